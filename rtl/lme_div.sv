@@ -1,0 +1,119 @@
+module lme_div #(
+    parameter int DIVIDEND_W     = 64,
+    parameter int DIVISOR_W      = 32,
+    parameter int QUOTIENT_W     = 32,
+    parameter int BITS_PER_STAGE = 1,
+    parameter int TAG_W          = 1
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_en,
+    input  logic                  i_valid,
+    input  logic [DIVIDEND_W-1:0] i_dividend,
+    input  logic [ DIVISOR_W-1:0] i_divisor,
+    input  logic [     TAG_W-1:0] i_tag,
+    output logic                  o_valid,
+    output logic [QUOTIENT_W-1:0] o_quotient,
+    output logic [ DIVISOR_W-1:0] o_remainder,
+    output logic                  o_overflow,
+    output logic [     TAG_W-1:0] o_tag
+);
+
+  localparam int STAGES = (QUOTIENT_W + BITS_PER_STAGE - 1) / BITS_PER_STAGE;
+  localparam int PAD_W = (DIVIDEND_W > QUOTIENT_W) ? DIVIDEND_W : QUOTIENT_W;
+  localparam int HIGH_W = (PAD_W - QUOTIENT_W > 0) ? PAD_W - QUOTIENT_W : 1;
+  localparam int COMPARE_W = (HIGH_W > DIVISOR_W) ? HIGH_W : DIVISOR_W;
+
+  // stage 0 holds the checked operands, stage s+1 the result of step s;
+  // work holds the dividend bits still to shift in, then the quotient bits
+  logic valid_r[STAGES+1];
+  logic overflow_r[STAGES+1];
+  logic [TAG_W-1:0] tag_r[STAGES+1];
+  logic [DIVISOR_W-1:0] divisor_r[STAGES+1];
+  logic [DIVISOR_W-1:0] remainder_r[STAGES+1];
+  logic [QUOTIENT_W-1:0] work_r[STAGES+1];
+
+  // input check: the quotient fits when dividend >> QUOTIENT_W is below the divisor
+  logic [PAD_W-1:0] dividend_pad;
+  logic [HIGH_W-1:0] dividend_high;
+  logic overflow;
+
+  assign dividend_pad = PAD_W'(i_dividend);
+  assign dividend_high = (PAD_W > QUOTIENT_W) ? HIGH_W'(dividend_pad >> QUOTIENT_W) : '0;
+  assign overflow = (i_divisor == '0) || (COMPARE_W'(dividend_high) >= COMPARE_W'(i_divisor));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r[0] <= 1'b0;
+    end else if (i_en) begin
+      valid_r[0] <= i_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      overflow_r[0] <= overflow;
+      tag_r[0] <= i_tag;
+      divisor_r[0] <= i_divisor;
+      remainder_r[0] <= DIVISOR_W'(dividend_high);
+      work_r[0] <= dividend_pad[QUOTIENT_W-1:0];
+    end
+  end
+
+  // compare-subtract stages
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    localparam int STEPS = (QUOTIENT_W - s * BITS_PER_STAGE < BITS_PER_STAGE) ?
+        QUOTIENT_W - s * BITS_PER_STAGE : BITS_PER_STAGE;
+
+    logic [ DIVISOR_W-1:0] remainder_nxt;
+    logic [QUOTIENT_W-1:0] work_nxt;
+
+    always_comb begin
+      logic [DIVISOR_W:0] trial;
+      remainder_nxt = remainder_r[s];
+      work_nxt = work_r[s];
+      for (int step = 0; step < STEPS; step++) begin
+        trial = {remainder_nxt, work_nxt[QUOTIENT_W-1]};
+        work_nxt = work_nxt << 1;
+        if (trial >= {1'b0, divisor_r[s]}) begin
+          trial = trial - {1'b0, divisor_r[s]};
+          work_nxt[0] = 1'b1;
+        end
+        remainder_nxt = trial[DIVISOR_W-1:0];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        valid_r[s+1] <= 1'b0;
+      end else if (i_en) begin
+        valid_r[s+1] <= valid_r[s];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        overflow_r[s+1] <= overflow_r[s];
+        tag_r[s+1] <= tag_r[s];
+        divisor_r[s+1] <= divisor_r[s];
+        remainder_r[s+1] <= remainder_nxt;
+        work_r[s+1] <= work_nxt;
+      end
+    end
+  end
+
+  assign o_valid = valid_r[STAGES];
+  assign o_quotient = work_r[STAGES];
+  assign o_remainder = remainder_r[STAGES];
+  assign o_overflow = overflow_r[STAGES];
+  assign o_tag = tag_r[STAGES];
+
+  // assertions
+  a_remainder_below_divisor :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !o_overflow |-> o_remainder < divisor_r[STAGES]);
+
+  a_known_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+
+endmodule

@@ -1,0 +1,34 @@
+module lme_prio_enc #(
+    parameter  int WIDTH     = 8,
+    parameter  bit MSB_FIRST = 1'b0,
+    localparam int INDEX_W   = (WIDTH > 1) ? $clog2(WIDTH) : 1
+) (
+    input  logic [  WIDTH-1:0] i_bits,
+    output logic [INDEX_W-1:0] o_index,
+    output logic               o_found
+);
+
+  always_comb begin
+    o_index = '0;
+    if (MSB_FIRST) begin
+      for (int i = 0; i < WIDTH; i++) begin
+        if (i_bits[i]) begin
+          o_index = INDEX_W'(i);
+        end
+      end
+    end else begin
+      for (int i = WIDTH - 1; i >= 0; i--) begin
+        if (i_bits[i]) begin
+          o_index = INDEX_W'(i);
+        end
+      end
+    end
+  end
+
+  assign o_found = |i_bits;
+
+  // assertions
+  a_index_set :
+  assert final (!o_found || i_bits[o_index]);
+
+endmodule

@@ -1,0 +1,172 @@
+module lme_ram_1r1w #(
+    parameter  int WIDTH  = 32,
+    parameter  int DEPTH  = 64,
+    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_rd_en,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_en,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data
+);
+
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam int MAX_TILES = 16;
+  localparam bit USE_FLOPS = (WIDTH * DEPTH) <= FLOP_MAX_BITS;
+
+  // macro table: width, depth, area in units of 0.01 um2
+  localparam int MACROS = 3;
+  localparam int MACRO_WIDTH[MACROS] = '{64, 64, 46};
+  localparam int MACRO_DEPTH[MACROS] = '{128, 64, 32};
+  localparam int MACRO_AREA[MACROS] = '{28090, 23408, 10214};
+
+  // smallest total macro area wins, ties go to the earlier entry
+  function automatic int pick_macro();
+    int best;
+    int cost;
+    int best_cost;
+    best = 0;
+    best_cost = 0;
+    for (int index = 0; index < MACROS; index++) begin
+      cost = ((WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index])
+          * ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index]) * MACRO_AREA[index];
+      if (index == 0 || cost < best_cost) begin
+        best = index;
+        best_cost = cost;
+      end
+    end
+    return best;
+  endfunction
+
+  localparam int MACRO = pick_macro();
+  localparam int TILE_WIDTH = MACRO_WIDTH[MACRO];
+  localparam int TILE_DEPTH = MACRO_DEPTH[MACRO];
+  localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+  localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+  localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+  localparam int PAD_ADDR_W = (ADDR_W > TILE_ADDR_W + ROW_W) ? ADDR_W : TILE_ADDR_W + ROW_W;
+  localparam int PAD_WIDTH = COLUMNS * TILE_WIDTH;
+
+  if (USE_FLOPS) begin : g_flops
+
+    logic [WIDTH-1:0] mem_r[DEPTH];
+    logic [WIDTH-1:0] rdata_r;
+
+    always_ff @(posedge i_clk) begin
+      if (i_wr_en) begin
+        mem_r[i_wr_addr] <= i_wr_data;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        rdata_r <= mem_r[i_rd_addr];
+      end
+    end
+
+    assign o_rd_data = rdata_r;
+
+  end else begin : g_macros
+
+    if (COLUMNS * ROWS > MAX_TILES) begin : g_too_large
+      $error(
+          "lme_ram_1r1w: %0d x %0d needs more than %0d register file tiles", DEPTH, WIDTH, MAX_TILES
+      );
+    end
+
+    logic [PAD_ADDR_W-1:0] read_addr_pad;
+    logic [PAD_ADDR_W-1:0] write_addr_pad;
+    logic [ROW_W-1:0] read_row;
+    logic [ROW_W-1:0] write_row;
+    logic [ROW_W-1:0] read_row_r;
+    logic [PAD_WIDTH-1:0] wdata_pad;
+    logic [PAD_WIDTH-1:0] row_rdata[ROWS];
+
+    assign read_addr_pad = PAD_ADDR_W'(i_rd_addr);
+    assign write_addr_pad = PAD_ADDR_W'(i_wr_addr);
+    assign read_row = (ROWS > 1) ? read_addr_pad[TILE_ADDR_W+:ROW_W] : '0;
+    assign write_row = (ROWS > 1) ? write_addr_pad[TILE_ADDR_W+:ROW_W] : '0;
+    assign wdata_pad = PAD_WIDTH'(i_wr_data);
+
+    // tile array
+    for (genvar r = 0; r < ROWS; r++) begin : g_row
+      logic tile_ren;
+      logic tile_wen;
+
+      assign tile_ren = i_rd_en && (read_row == ROW_W'(r));
+      assign tile_wen = i_wr_en && (write_row == ROW_W'(r));
+
+      for (genvar c = 0; c < COLUMNS; c++) begin : g_column
+        logic [TILE_WIDTH-1:0] tile_wdata;
+        logic [TILE_WIDTH-1:0] tile_rdata;
+
+        assign tile_wdata = wdata_pad[c*TILE_WIDTH+:TILE_WIDTH];
+        assign row_rdata[r][c*TILE_WIDTH+:TILE_WIDTH] = tile_rdata;
+
+        case (MACRO)
+          0: begin : g_128x64
+            fakeregfile_128x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (tile_ren),
+                .raddr_in (read_addr_pad[TILE_ADDR_W-1:0]),
+                .rdata_out(tile_rdata),
+                .wclk     (i_clk),
+                .wen_in   (tile_wen),
+                .waddr_in (write_addr_pad[TILE_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+          1: begin : g_64x64
+            fakeregfile_64x64 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (tile_ren),
+                .raddr_in (read_addr_pad[TILE_ADDR_W-1:0]),
+                .rdata_out(tile_rdata),
+                .wclk     (i_clk),
+                .wen_in   (tile_wen),
+                .waddr_in (write_addr_pad[TILE_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+          default:
+          begin : g_32x46
+            fakeregfile_32x46 u_macro (
+                .rclk     (i_clk),
+                .ren_in   (tile_ren),
+                .raddr_in (read_addr_pad[TILE_ADDR_W-1:0]),
+                .rdata_out(tile_rdata),
+                .wclk     (i_clk),
+                .wen_in   (tile_wen),
+                .waddr_in (write_addr_pad[TILE_ADDR_W-1:0]),
+                .wdata_in (tile_wdata),
+                .wmask_in ('1)
+            );
+          end
+        endcase
+      end
+    end
+
+    // output mux
+    always_ff @(posedge i_clk) begin
+      if (i_rd_en) begin
+        read_row_r <= read_row;
+      end
+    end
+
+    assign o_rd_data = row_rdata[read_row_r][WIDTH-1:0];
+
+  end
+
+  // assertions
+  a_read_range :
+  assert property (@(posedge i_clk) i_rd_en |-> 32'(i_rd_addr) < DEPTH);
+
+  a_write_range :
+  assert property (@(posedge i_clk) i_wr_en |-> 32'(i_wr_addr) < DEPTH);
+
+endmodule

@@ -1,0 +1,248 @@
+module lme_ram_pdp #(
+    parameter  int WIDTH       = 32,
+    parameter  int DEPTH       = 64,
+    parameter  int WB_DEPTH    = 4,
+    parameter  int HOLD_MARGIN = 2,
+    localparam int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+    input  logic              i_clk,
+    input  logic              i_rst_n,
+    input  logic              i_en,
+    input  logic              i_rd_valid,
+    input  logic [ADDR_W-1:0] i_rd_addr,
+    output logic [ WIDTH-1:0] o_rd_data,
+    input  logic              i_wr_valid,
+    input  logic [ADDR_W-1:0] i_wr_addr,
+    input  logic [ WIDTH-1:0] i_wr_data,
+    output logic              o_hold
+);
+
+  localparam int BANKS = 2;
+  localparam int BANK_DEPTH = (DEPTH + 1) / 2;
+  localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int ENTRY_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
+  localparam int COUNT_W = $clog2(WB_DEPTH + 1);
+  localparam int HOLD_LEVEL = WB_DEPTH - HOLD_MARGIN;
+
+  // write buffer
+  logic [WB_DEPTH-1:0] entry_valid_r;
+  logic [WB_DEPTH-1:0] entry_valid_nxt;
+  logic [ADDR_W-1:0] entry_addr_r[WB_DEPTH];
+  logic [WIDTH-1:0] entry_data_r[WB_DEPTH];
+  // older_r[i][j] is set when entry i was written before entry j
+  logic [WB_DEPTH-1:0] older_r[WB_DEPTH];
+  logic [COUNT_W-1:0] count_r;
+  logic [COUNT_W-1:0] count_nxt;
+
+  // read forwarding
+  logic forward_r;
+  logic forward_nxt;
+  logic [WIDTH-1:0] forward_data_r;
+  logic [WIDTH-1:0] forward_data_nxt;
+  logic read_bank_r;
+
+  // per-cycle decisions
+  logic read_bank;
+  logic write_bank;
+  logic [BANKS-1:0] bank_read;
+  logic [BANKS-1:0] bank_pending;
+  logic [WB_DEPTH-1:0] entry_bank_match[BANKS];
+  logic [WB_DEPTH-1:0] drain_oldest[BANKS];
+  logic [BANKS-1:0] drain;
+  logic [WB_DEPTH-1:0] drain_entries;
+  logic [ENTRY_W-1:0] drain_index[BANKS];
+  logic write_direct;
+  logic write_buffered;
+  logic [WB_DEPTH-1:0] write_hit;
+  logic coalesce;
+  logic [WB_DEPTH-1:0] entry_free;
+  logic free_found;
+  logic [ENTRY_W-1:0] free_index;
+  logic allocate;
+  logic [WB_DEPTH-1:0] read_hit;
+
+  // bank ports
+  logic [BANKS-1:0] bank_en;
+  logic [BANKS-1:0] bank_we;
+  logic [BANK_ADDR_W-1:0] bank_addr[BANKS];
+  logic [WIDTH-1:0] bank_wdata[BANKS];
+  logic [WIDTH-1:0] bank_rdata[BANKS];
+
+  assign read_bank  = i_rd_addr[0];
+  assign write_bank = i_wr_addr[0];
+  assign bank_read  = (i_rd_valid ? BANKS'(1) : BANKS'(0)) << read_bank;
+
+  // oldest pending entry of each bank
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        entry_bank_match[b][i] = entry_valid_r[i] && (entry_addr_r[i][0] == 1'(b));
+      end
+      bank_pending[b] = |entry_bank_match[b];
+      drain_index[b]  = '0;
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        drain_oldest[b][i] = entry_bank_match[b][i];
+        for (int j = 0; j < WB_DEPTH; j++) begin
+          if (entry_bank_match[b][j] && older_r[j][i]) begin
+            drain_oldest[b][i] = 1'b0;
+          end
+        end
+        if (drain_oldest[b][i]) begin
+          drain_index[b] = ENTRY_W'(i);
+        end
+      end
+      drain[b] = i_en && bank_pending[b] && !bank_read[b];
+    end
+    drain_entries = (drain[0] ? drain_oldest[0] : '0) | (drain[1] ? drain_oldest[1] : '0);
+  end
+
+  // write placement
+  always_comb begin
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      write_hit[i] = entry_valid_r[i] && (entry_addr_r[i] == i_wr_addr) && !drain_entries[i];
+      read_hit[i]  = entry_valid_r[i] && (entry_addr_r[i] == i_rd_addr);
+    end
+    write_direct = i_en && i_wr_valid && !bank_pending[write_bank]
+        && !(i_rd_valid && (read_bank == write_bank));
+    write_buffered = i_en && i_wr_valid && !write_direct;
+    coalesce = write_buffered && (|write_hit);
+    entry_free = ~entry_valid_r | drain_entries;
+    free_found = |entry_free;
+    free_index = '0;
+    for (int i = WB_DEPTH - 1; i >= 0; i--) begin
+      if (entry_free[i]) begin
+        free_index = ENTRY_W'(i);
+      end
+    end
+    allocate = write_buffered && !coalesce && free_found;
+  end
+
+  always_comb begin
+    entry_valid_nxt = entry_valid_r & ~drain_entries;
+    if (allocate) begin
+      entry_valid_nxt[free_index] = 1'b1;
+    end
+    count_nxt = count_r - COUNT_W'($countones(drain_entries)) + COUNT_W'(allocate);
+  end
+
+  // read forwarding: a write in the same cycle wins over the buffer
+  always_comb begin
+    forward_nxt = 1'b1;
+    forward_data_nxt = i_wr_data;
+    if (!(i_wr_valid && (i_wr_addr == i_rd_addr))) begin
+      forward_nxt = |read_hit;
+      forward_data_nxt = '0;
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        if (read_hit[i]) begin
+          forward_data_nxt = entry_data_r[i];
+        end
+      end
+    end
+  end
+
+  // control registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= '0;
+      count_r <= '0;
+      forward_r <= 1'b0;
+      read_bank_r <= 1'b0;
+      for (int i = 0; i < WB_DEPTH; i++) begin
+        older_r[i] <= '0;
+      end
+    end else if (i_en) begin
+      entry_valid_r <= entry_valid_nxt;
+      count_r <= count_nxt;
+      if (i_rd_valid) begin
+        forward_r   <= forward_nxt;
+        read_bank_r <= read_bank;
+      end
+      if (allocate) begin
+        for (int i = 0; i < WB_DEPTH; i++) begin
+          older_r[i][free_index] <= (ENTRY_W'(i) != free_index);
+        end
+        older_r[free_index] <= '0;
+      end
+    end
+  end
+
+  // data registers
+  always_ff @(posedge i_clk) begin
+    if (i_en && i_rd_valid) begin
+      forward_data_r <= forward_data_nxt;
+    end
+    for (int i = 0; i < WB_DEPTH; i++) begin
+      if ((allocate && (free_index == ENTRY_W'(i))) || (coalesce && write_hit[i])) begin
+        entry_addr_r[i] <= i_wr_addr;
+        entry_data_r[i] <= i_wr_data;
+      end
+    end
+  end
+
+  // bank access
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      bank_en[b] = 1'b0;
+      bank_we[b] = 1'b0;
+      bank_addr[b] = '0;
+      bank_wdata[b] = i_wr_data;
+      if (i_en && bank_read[b]) begin
+        bank_en[b]   = 1'b1;
+        bank_addr[b] = BANK_ADDR_W'(i_rd_addr >> 1);
+      end else if (drain[b]) begin
+        bank_en[b] = 1'b1;
+        bank_we[b] = 1'b1;
+        bank_addr[b] = BANK_ADDR_W'(entry_addr_r[drain_index[b]] >> 1);
+        bank_wdata[b] = entry_data_r[drain_index[b]];
+      end else if (write_direct && (write_bank == 1'(b))) begin
+        bank_en[b]   = 1'b1;
+        bank_we[b]   = 1'b1;
+        bank_addr[b] = BANK_ADDR_W'(i_wr_addr >> 1);
+      end
+    end
+  end
+
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    lme_ram_sp #(
+        .WIDTH(WIDTH),
+        .DEPTH(BANK_DEPTH)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_en   (bank_en[b]),
+        .i_we   (bank_we[b]),
+        .i_addr (bank_addr[b]),
+        .i_wdata(bank_wdata[b]),
+        .o_rdata(bank_rdata[b])
+    );
+  end
+
+  assign o_rd_data = forward_r ? forward_data_r : bank_rdata[read_bank_r];
+  assign o_hold = count_r > COUNT_W'(HOLD_LEVEL);
+
+  // assertions
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write_buffered && !coalesce |-> free_found);
+
+  a_count_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) == $countones(
+      entry_valid_r
+  ));
+
+  // one entry per address keeps forwarding and draining free of stale data
+  for (genvar i = 0; i < WB_DEPTH; i++) begin : g_unique
+    for (genvar j = i + 1; j < WB_DEPTH; j++) begin : g_pair
+      a_unique_address :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(entry_valid_r[i] && entry_valid_r[j] && (entry_addr_r[i] == entry_addr_r[j])));
+    end
+  end
+
+  a_bank_single_access :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(write_direct && drain[write_bank]) && !(write_direct && bank_read[write_bank]));
+
+  if (HOLD_MARGIN < 1 || HOLD_MARGIN > WB_DEPTH) begin : g_bad_margin
+    $error("lme_ram_pdp: HOLD_MARGIN must be between 1 and WB_DEPTH");
+  end
+
+endmodule
