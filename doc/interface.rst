@@ -1,0 +1,861 @@
+=====================================
+Lawsonite-ME interface specification
+=====================================
+
+Lawsonite-ME is an exchange matching engine with one clock and one synchronous
+active-low reset. Normalized order messages enter on one 64-bit AXI4-Stream per
+gateway. Every message is sequenced, journaled, checked against the instrument
+and participant tables, and then processed in sequence order per instrument by
+the matching core. Execution reports leave on one 64-bit AXI4-Stream per
+gateway, market data on one 128-bit stream, and every sequenced input on a
+256-bit journal stream. A 32-bit AXI4-Lite register file configures the block.
+
+This document specifies what is seen at the ports and registers. It is the
+reference for the transaction-level model and the tests. Where the RTL and this
+document disagree, the document decides which is fixed.
+
+.. contents::
+   :depth: 2
+
+Parameters and builds
+=====================
+
+The block has one top, ``lme_top``. The two builds are two parameter sets of it.
+
+===================  ==========================================  ============  ============
+parameter            range                                       equities      futures
+===================  ==========================================  ============  ============
+ALLOC_MODE           0 (price-time) or 1 (pro-rata)              0             1
+NUM_GATEWAYS         2 to 16                                     8             16
+NUM_INSTRUMENTS      1 to 4,096                                  512           128
+NUM_ORDERS           1,024 to 262,144, power of two              65,536        32,768
+NUM_LEVELS           1,024 to 65,536, power of two               16,384        8,192
+LADDER_TICKS         512 to 8,192, power of two                  2,048         2,048
+NUM_PARTICIPANTS     16 to 1,024, power of two                   256           256
+NUM_CONTEXTS         4 to 16                                     8             8
+HOLD_DEPTH           hold-back queue entries per port, 16 to 512 512           512
+PENDING_DEPTH        dispatcher pending buffer, 16 to 1,024      256           256
+REPORT_DEPTH         report buffer entries per gateway           1,024         1,024
+===================  ==========================================  ============  ============
+
+Fixed constants of the design (``lme_pkg``):
+
+=====================  ============  ==========================================================
+name                   value         meaning
+=====================  ============  ==========================================================
+SEQ_D_NS               64            arrival-to-compare allowance D of the late rule
+HOLD_W_MAX_NS          10,000        largest hold-back window W
+ROTATE_NS              1,000         rank rotation period
+TS_AHEAD_MAX_NS        1,000,000     largest lead of a timestamp over the time input
+WORD_TICKS             64            ticks per bitmap word, the unit of ladder moves
+=====================  ============  ==========================================================
+
+Ports
+=====
+
+All ports are synchronous to ``i_clk``. Every AXI4-Stream port follows the
+AXI4-Stream rules: a beat transfers in a cycle with valid and ready both high,
+and valid, data and last are held stable while valid is high and ready is low.
+Per-gateway signals are packed arrays indexed by gateway.
+
+===================  =====  ==================  ================================================
+port                 dir    width               meaning
+===================  =====  ==================  ================================================
+i_clk                in     1                   clock, 320 MHz target
+i_rst_n              in     1                   synchronous reset, active low
+i_time               in     64                  time input in nanoseconds (PTP), never decreases
+i_gw_rx_tvalid       in     NUM_GATEWAYS        gateway order stream, valid
+o_gw_rx_tready       out    NUM_GATEWAYS        ready
+i_gw_rx_tdata        in     NUM_GATEWAYS x 64   data, message byte 8b+k in bits [8k+7:8k] of beat b
+i_gw_rx_tlast        in     NUM_GATEWAYS        last beat of a message
+i_gw_link_up         in     NUM_GATEWAYS        gateway link state
+o_gw_tx_tvalid       out    NUM_GATEWAYS        execution report stream, valid
+i_gw_tx_tready       in     NUM_GATEWAYS        ready
+o_gw_tx_tdata        out    NUM_GATEWAYS x 64   data, same byte order
+o_gw_tx_tlast        out    NUM_GATEWAYS        last beat of a report (beat 6)
+o_md_tvalid          out    1                   market data stream, valid
+i_md_tready          in     1                   ready
+o_md_tdata           out    128                 data, record byte 16b+k in bits [8k+7:8k] of beat b
+o_md_tlast           out    1                   last beat of a record
+o_jnl_tvalid         out    1                   journal stream, valid
+i_jnl_tready         in     1                   ready
+o_jnl_tdata          out    256                 data, record bits [255:0] in beat 0
+o_jnl_tlast          out    1                   second beat of a record
+i_rpl_tvalid         in     1                   replay stream, valid
+o_rpl_tready         out    1                   ready
+i_rpl_tdata          in     256                 data, same layout as the journal
+i_rpl_tlast          in     1                   second beat of a record
+i_axil_awvalid       in     1                   AXI4-Lite write address
+o_axil_awready       out    1
+i_axil_awaddr        in     16                  byte address, bits [1:0] ignored
+i_axil_wvalid        in     1                   AXI4-Lite write data
+o_axil_wready        out    1
+i_axil_wdata         in     32
+i_axil_wstrb         in     4                   byte strobes, see register map
+o_axil_bvalid        out    1                   AXI4-Lite write response
+i_axil_bready        in     1
+o_axil_bresp         out    2                   OKAY, or SLVERR for an unmapped address
+i_axil_arvalid       in     1                   AXI4-Lite read address
+o_axil_arready       out    1
+i_axil_araddr        in     16
+o_axil_rvalid        out    1                   AXI4-Lite read data
+i_axil_rready        in     1
+o_axil_rdata         out    32
+o_axil_rresp         out    2                   OKAY, or SLVERR for an unmapped address
+o_irq                out    1                   interrupt, level, see IRQ_STATUS
+===================  =====  ==================  ================================================
+
+Reset and initialization
+========================
+
+``i_rst_n`` low for one or more cycles resets the whole block. There is one
+clock domain, so there is no partial reset. After ``i_rst_n`` rises, every unit
+runs an initialization sweep that clears its tables: instrument and participant
+tables to their defaults, book headers, level bucket valid bits, order record
+live bits, the free list, participant chain heads, the pending buffer's queue
+heads, rate counters and all counters. While the sweep runs, every ``tready``
+output, ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low, so
+no port accepts a transfer before the logic behind it is ready. STATUS.INIT_DONE
+rises when the sweep ends. The sweep takes at most max(NUM_ORDERS,
+NUM_LEVELS/8, NUM_INSTRUMENTS, NUM_PARTICIPANTS) / 2 + 64 cycles.
+
+A reset in mid-traffic loses every message and report in flight. The gateway
+models must treat a reset as a disconnect of every link. Sequence numbers,
+market-data sequence numbers and the core-cycle counter restart. The first
+sequence number after reset is 1. The first market-data sequence number of
+every instrument is 1.
+
+Default table values after reset:
+
+==================  ==============================================================
+table               default
+==================  ==============================================================
+instrument          disabled, phase CLOSED, tick size 1, lot size 1, reference
+                    price 0, ladder base -(LADDER_TICKS/2), base index 0,
+                    reference position LADDER_TICKS/2, band 0, maximum quantity 0,
+                    protection 0, minimum allocation 0
+participant         disabled, self-trade mode cancel newest, home gateway 0
+ingress copy        home gateway 0 for every participant
+rate limit          window 0 and limit 0 on every port (no limit)
+W                   0
+==================  ==============================================================
+
+Order message
+=============
+
+A message is exactly 8 beats (64 bytes) with ``tlast`` on the eighth beat.
+Multi-byte fields are little endian. Byte 8b+k of the message is carried in
+bits [8k+7:8k] of beat b.
+
+=======  =====  ==================  ============================================================
+bytes    bits   field               values
+=======  =====  ==================  ============================================================
+0        8      msg_type            1 new, 2 cancel, 3 replace, 4 mass cancel
+1        8      side                0 buy, 1 sell
+2        8      ord_type            0 limit, 1 market
+3        8      tif                 0 day, 1 IOC, 2 FOK
+4-5      16     participant         0 to NUM_PARTICIPANTS-1
+6-7      16     instrument          0 to NUM_INSTRUMENTS-1
+8-15     64     clord_id            client order ID, any value
+16-23    64     price               signed, in price units
+24-27    32     qty                 quantity
+28-31    32     handle              exchange order handle (cancel, replace)
+32-33    16     stp_group           self-trade group, 0 for none
+34       8      scope               mass cancel: 0 participant, 1 participant in instrument
+35-39    40     reserved            zero
+40-47    64     timestamp           gateway ingress time in nanoseconds
+48-63    128    reserved            zero
+=======  =====  ==================  ============================================================
+
+The fields each type uses. A field marked 0 must be zero. A field marked any
+is not checked and not used.
+
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====
+type          side  ord_type  tif   participant  instrument  price  qty     handle     stp
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====
+new           0-1   0-1       0-2   checked      checked     used   >0      0          any
+cancel        0     0         0     checked      checked     0      0       used       0
+replace       0     0         0     checked      checked     used   >0      used       0
+mass cancel   0     0         0     checked      scope 1     0      0       0          0
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====
+
+``clord_id`` and ``timestamp`` are used by every type. The scope byte must be
+zero except in a mass cancel, where it is 0 or 1. The instrument of a mass
+cancel with scope 0 must be zero. A new market order must have price zero and
+tif IOC or FOK.
+
+Ingress
+=======
+
+Each port assembles 8-beat messages. ``tready`` is low before initialization
+ends and while ``i_gw_link_up`` is low. The arrival time of a message is the
+value of ``i_time`` in the cycle its last beat is accepted.
+
+A message whose ``tlast`` comes on a beat other than the eighth is rejected for
+LENGTH when its ``tlast`` beat is accepted. Beats after a missing ``tlast`` are
+discarded up to and including the next ``tlast`` beat, and that whole run
+produces exactly one LENGTH reject. The port then starts a new message. A
+LENGTH reject carries the fields of the first 8 beats received, or zeros for
+beats not received.
+
+A complete message is checked in this order, and the first failing check gives
+the reason:
+
+1. FIELD: a field outside the values of the order message table, including
+   nonzero reserved bytes.
+2. PARTICIPANT: participant not below NUM_PARTICIPANTS.
+3. INSTRUMENT: instrument not below NUM_INSTRUMENTS, for a type that uses it.
+4. QUANTITY: zero quantity on a new order or a replace.
+5. HOME_GATEWAY: the ingress copy of the participant's home gateway is not
+   this port.
+6. TS_REGRESSION: the timestamp is below the last accepted timestamp of this
+   port.
+7. TS_AHEAD: the timestamp is greater than the arrival time plus
+   TS_AHEAD_MAX_NS.
+8. RATE: the participant has already had RATE_LIMIT accepted messages on this
+   port in the current rate window.
+
+Only a message that passes every check is accepted. An accepted message
+updates the port's last accepted timestamp (initially 0) and the participant's
+rate count. A rejected message changes neither.
+
+Rate windows are kept per port. The port holds a window start S, initially 0.
+When a message completes with arrival time A and A >= S + RATE_WINDOW, S
+becomes A and every participant's count on the port restarts at 0. A
+RATE_WINDOW or RATE_LIMIT of 0 disables the rate check.
+
+An accepted message goes into the port's hold-back queue. A rejected message
+goes to the sequencer's immediate queue with its reason, and is sequenced and
+journaled like any other.
+
+When ``i_gw_link_up`` falls, the port stops accepting beats and drops a partly
+received message. It puts a disconnect marker into its own hold-back queue,
+behind the messages already queued, with timestamp and arrival time equal to
+``i_time`` in the first cycle the link is seen low. The marker is sequenced
+like a message of that port.
+
+Sequencing
+==========
+
+The sequencer gives every message, reject, admin command and disconnect marker
+one sequence number. Sequence numbers are 64 bits, start at 1 after reset, and
+have no gap and no duplicate.
+
+Hold-back and release. Each accepted message and each disconnect marker has a
+key (timestamp, rank), where
+
+* slot = floor(timestamp / ROTATE_NS) mod NUM_GATEWAYS
+* rank = (port - slot) mod NUM_GATEWAYS
+
+and a release time timestamp + W, where W is the HOLD_W register when the
+message arrives. The message is late if arrival + SEQ_D_NS > timestamp + W.
+
+* A message that is not late is released when ``i_time`` >= timestamp + W and
+  its key is the smallest key among the heads of all non-empty hold-back
+  queues.
+* A late message is released as soon as it is at the head of its port's queue,
+  whatever the other keys are, and is flagged late.
+* Within one port, messages are released in arrival order.
+* A port whose queue holds a message whose key is not yet visible to the merge
+  blocks every release. SEQ_D_NS bounds the time from arrival until the key is
+  visible, so a message that is not late is never passed by a larger key.
+
+As a consequence, every message that is not late is released in (timestamp,
+rank) order. A late message carries no ordering guarantee against other ports.
+
+Immediate queue. Ingress rejects and admin commands need no hold-back. They
+enter the immediate queue in the order they reach it. When both the immediate
+queue and the merge have a message ready, the two alternate. The order between
+an immediate message and a held message is therefore decided by cycle timing,
+and the reference model takes it from the journal.
+
+Rate. The sequencer releases at most one message every two cycles. A hold-back
+queue holds HOLD_DEPTH messages. A port whose queue is full holds ``tready``
+low.
+
+Handles and the order store
+===========================
+
+Every new order that passes ingress gets a handle when it is released, in
+sequence order, unless it is rejected later. A handle is 32 bits: the order's
+index in its low log2(NUM_ORDERS) bits and, above them, the low bits of the
+sequence number of the message that allocated it.
+
+* The index is the lowest free index at allocation. Which indexes are free
+  depends on the timing of frees, so the reference model takes handle values
+  from the journal and checks that no live index is handed out twice.
+* A new order that finds no free index is rejected with STORE_FULL. It is
+  journaled with handle_valid 0.
+* An index is freed only after its order has ended and left its participant
+  chain.
+* Every order record has a live bit. It is cleared by the initialization sweep
+  and when its order ends. A cancel or replace is rejected with
+  UNKNOWN_HANDLE when the index is not below NUM_ORDERS, the record is not
+  live, the record's handle differs from the message's handle, or the record's
+  participant or instrument differs from the message's.
+
+Pre-trade
+=========
+
+Pre-trade holds the instrument table and the participant table and applies the
+checks of the instrument's phase, in sequence order. Table changes arrive only
+as sequenced admin commands, so every message sees the tables as left by the
+messages sequenced before it.
+
+Instrument fields: enable, phase, tick size T, lot size, reference price,
+ladder base, base index, reference position, band (ticks), maximum quantity,
+protection (ticks), minimum allocation.
+
+Participant fields: enable, self-trade mode, home gateway.
+
+Ladder. An instrument's ladder covers the prices ladder_base + p*T for
+positions p from 0 to LADDER_TICKS-1. The circular index of position p is
+(base_index + p) mod LADDER_TICKS. The base always moves in whole multiples of
+WORD_TICKS positions, and base_index moves with it, so a position keeps its
+circular index while the order rests.
+
+Checks on a new order or a replace, in this order:
+
+1. INSTR_DISABLED: the instrument is disabled (new only).
+2. PART_DISABLED: the participant is disabled (new only).
+3. PHASE: the phase table below refuses the message.
+4. MAX_QTY: the maximum quantity is nonzero and qty is above it.
+5. LOT: qty is not a multiple of the lot size.
+6. LADDER: for a limit order, price - ladder_base is negative or not below
+   T * LADDER_TICKS.
+7. TICK: for a limit order, price - ladder_base is not a multiple of T.
+8. BAND: for a limit order, the band is nonzero and the position differs
+   from the reference position by more than the band.
+9. STORE_FULL: a new order that found no free handle.
+
+A cancel is checked for PHASE only. A mass cancel is not checked.
+
+Phases and what each message does in them:
+
+==================  =========  ==========  ===========  ========  ==========
+message             CLOSED     PRE_OPEN    CONTINUOUS   HALTED    CLOSING
+==================  =========  ==========  ===========  ========  ==========
+new limit day       PHASE      rests       matches      PHASE     rests
+new IOC or FOK      PHASE      PHASE       matches      PHASE     PHASE
+new market          PHASE      PHASE       matches      PHASE     PHASE
+cancel              PHASE      accepted    accepted     accepted  accepted
+replace             PHASE      rests       matches      PHASE     rests
+mass cancel         accepted   accepted    accepted     accepted  accepted
+==================  =========  ==========  ===========  ========  ==========
+
+Phase transitions, set by the INSTR_PHASE command. Any other transition is an
+admin error.
+
+==============  ==============  ============================================================
+from            to              book work
+==============  ==============  ============================================================
+CLOSED          PRE_OPEN        none
+CLOSED          CONTINUOUS      none
+PRE_OPEN        CONTINUOUS      opening uncross
+PRE_OPEN        CLOSED          every resting order expires (EXPIRY)
+CONTINUOUS      HALTED          none
+CONTINUOUS      CLOSING         none
+CONTINUOUS      CLOSED          every resting order expires
+HALTED          CONTINUOUS      none
+HALTED          PRE_OPEN        none
+HALTED          CLOSED          every resting order expires
+CLOSING         CLOSED          closing uncross, then every resting order expires
+==============  ==============  ============================================================
+
+Because every order is a day order, a CLOSED instrument has an empty book.
+
+Reference price. INSTR_REF with price R requires R - ladder_base to be a
+multiple of T, or it is an admin error. Let d = (R - ladder_base) / T.
+
+* If 0 <= d < LADDER_TICKS, the base moves by s = floor(d / WORD_TICKS) -
+  LADDER_TICKS / (2 * WORD_TICKS) words (s may be negative or zero). The new
+  ladder base is ladder_base + 64*s*T, base_index becomes (base_index + 64*s)
+  mod LADDER_TICKS, and the reference position becomes d - 64*s. Resting
+  orders whose old position is below 64*s (s > 0) or at or above
+  LADDER_TICKS + 64*s (s < 0) are purged.
+* Otherwise every resting order of the instrument is purged, the ladder base
+  becomes R - (LADDER_TICKS/2)*T, base_index is unchanged and the reference
+  position is LADDER_TICKS/2.
+
+A purged order gets an unsolicited cancel with reason PURGE.
+
+INSTR_TICK sets tick and lot size. It is an admin error unless the phase is
+CLOSED, both values are nonzero and the reference price is a multiple of the
+new tick size. It sets the ladder base to R - (LADDER_TICKS/2)*T and the
+reference position to LADDER_TICKS/2.
+
+Matching
+========
+
+Messages of one instrument are processed strictly in sequence order. Messages
+of different instruments are processed concurrently, so the interleaving of
+their outputs is decided by the core's cycle timing. It is the same on replay.
+
+Continuous trading, price-time build. A buy order crosses when its limit is at
+or above the best ask, a sell when its limit is at or below the best bid. The
+aggressor fills against the best opposite level first, and within a level
+against the oldest order first. Every fill is at the resting order's price, for
+min(aggressor remaining, resting remaining). A resting order that reaches zero
+leaves the book, and a level with no order leaves the book.
+
+After the walk, the aggressor's remainder, if any:
+
+=====================  ===================================================
+order                  remainder
+=====================  ===================================================
+limit day              rests at the tail of its price level
+limit IOC              unsolicited cancel, reason IOC_REMAINDER
+market (IOC or FOK)    unsolicited cancel, reason MARKET_REMAINDER
+FOK                    never has a remainder (see below)
+=====================  ===================================================
+
+FOK. Before any fill, the core computes the quantity the order can fill within
+its limit, in match order. Without a self-trade group, it is the sum of the
+crossing levels' aggregate quantities. With a group, same-group resting orders
+are skipped when the participant's mode is cancel oldest, and the count stops
+at the first same-group order when the mode is cancel newest or cancel both.
+If that quantity is below the order's, the order is rejected with
+FOK_UNFILLABLE and nothing changes. Otherwise it is acknowledged and filled
+completely.
+
+Market orders. The limit of a market order is the best opposite price at the
+time the core processes it, plus (buy) or minus (sell) the instrument's
+protection in ticks, clipped to the ladder. A market order that finds no
+opposite order is rejected with NO_LIQUIDITY.
+
+Self-trade prevention. When the aggressor meets a resting order with the same
+nonzero self-trade group, the aggressor's participant mode applies:
+
+=================  ===========================================================
+mode               action
+=================  ===========================================================
+cancel newest      the aggressor's remainder is cancelled (SELF_TRADE) and it
+                   stops
+cancel oldest      the resting order is cancelled (SELF_TRADE) and the walk
+                   goes on
+cancel both        both are cancelled (SELF_TRADE) and the aggressor stops
+=================  ===========================================================
+
+A resting day limit order that cannot get a level record (both candidate
+buckets full) is refused: a new order that did not fill is rejected with
+LEVELS_FULL, and a remainder after fills gets an unsolicited cancel with
+reason LEVELS_FULL.
+
+Cancel. A cancel of a live order removes it and reports its remaining quantity
+as cancelled. A cancel of an order that has already ended is rejected with
+UNKNOWN_HANDLE. Because an instrument's messages are processed in order, a
+cancel sequenced after an aggressor that fills its order sees the order as
+it is after that aggressor.
+
+Replace. A replace gives a new total quantity Q and a new price for a resting
+order. It keeps the order's side, time in force and self-trade group. Q at or
+below the quantity already filled is rejected with REPLACE_FILLED. When the
+price is unchanged and Q is below the current total quantity, the order keeps
+its place and its remaining quantity becomes Q - filled. Otherwise the order
+leaves its level and enters again at the tail of the level of its new price
+with remaining quantity Q - filled, and in continuous trading it first
+aggresses like a new order. The handle does not change. After a replace the
+order's client order ID is the replace message's.
+
+Call phases. In PRE_OPEN and CLOSING, orders rest without matching, so the book
+can be crossed. At uncross the auction price is the price that maximizes
+executable volume, then minimizes the imbalance, then is nearest the reference
+price. All crossing orders trade at that price, in price-time order on each
+side. The result is published as an auction record, then the fills.
+
+Pro-rata build. Within a level, the top order (the order whose arrival made
+the level the new best price, if still resting) is filled first. The remaining
+quantity Q is then allocated to every other order of the level as floor(Q *
+q / T), where q is the order's remaining quantity and T the level's remaining
+total. A share below the instrument's minimum allocation is set to zero. What
+is left after the shares goes to the orders in time order. Each order gets at
+most one fill per level per aggressor.
+
+Mass cancel. A participant mass cancel cancels every order of the participant
+(scope 0), or of the participant in one instrument (scope 1), that was
+sequenced before the mass cancel. Orders sequenced after it are never
+cancelled by it. A disconnect marker does the same for every participant whose
+home gateway, as set by the last PART_CONFIG sequenced before the marker, is
+the marker's port. An instrument mass cancel (INSTR_CANCEL) cancels every
+order of the instrument. The cancelled orders get no individual report. The
+mass cancel is acknowledged when taken (RPT_MASS_ACK, qty 0, done 0) and again
+when complete (RPT_MASS_ACK, qty = orders cancelled, done 1).
+
+Execution reports
+=================
+
+A report is 48 bytes, 6 beats of 64 bits, ``tlast`` on the sixth. It goes to
+the home gateway of its participant, as set by the last PART_CONFIG sequenced
+before the report's cause. A reject of an ingress reject goes to the port the
+message arrived on. While a gateway's link is down, its reports, including
+those already buffered, are discarded and counted.
+
+=======  ====  =============  ======================================================
+bytes    bits  field          meaning
+=======  ====  =============  ======================================================
+0        8     rpt_type       1 ack, 2 reject, 3 fill, 4 cancelled, 5 unsolicited
+                              cancel, 6 replaced, 7 mass cancel ack
+1        8     reason         reason code, 0 when none
+2        8     side           side of the order
+3        8     flags          bit 0 late, bit 1 aggressor, bit 2 priority kept,
+                              bit 3 done (the order has ended)
+4-5      16    participant
+6-7      16    instrument
+8-15     64    seq            sequence number of the cause
+16-23    64    clord_id       client order ID of the order
+24-27    32    handle         handle of the order, 0 on a reject without one
+28-31    32    event_index    index of this report among its cause's reports, from 0
+32-39    64    price          order price; fill price on a fill
+40-43    32    qty            order quantity; fill quantity; cancelled quantity
+44-47    32    leaves         remaining quantity after the event
+=======  ====  =============  ======================================================
+
+The reports of one cause, in order:
+
+================================  ==================================================
+cause                             reports
+================================  ==================================================
+any rejected message              reject
+new order, rests without fills    ack
+new order that crosses            ack, then per fill: aggressor fill, resting fill,
+                                  then the remainder's unsolicited cancel if any
+cancel                            cancelled (qty = remaining cancelled)
+replace                           replaced, then the fills as for a new order
+mass cancel, disconnect           mass cancel ack at the take and at the end
+self-trade cancel                 unsolicited cancel for each order cancelled, at the
+                                  point of the walk where it happens
+================================  ==================================================
+
+A fill's ``leaves`` is the order's remaining quantity after the fill, and its
+done flag is set when that is zero.
+
+Market data
+===========
+
+Market data records are two or three beats of 128 bits. Beat 0 is the same for
+every record.
+
+=======  ====  =============  =================================================
+bytes    bits  field          meaning
+=======  ====  =============  =================================================
+0        8     md_type        1 level add, 2 level change, 3 level delete,
+                              4 trade, 5 auction, 6 phase, 7 snapshot begin,
+                              8 snapshot level, 9 snapshot end
+1        8     side           level side, or the aggressor's side in a trade
+2-3      16    instrument
+4-7      32    md_seq         per instrument, from 1, no gap
+8-15     64    seq            sequence number of the cause
+16-23    64    price          level price or trade price
+24-27    32    word_a         see below
+28-31    32    word_b
+32-35    32    word_c         third beat, trade and auction only
+36-39    32    word_d
+40-47    64    zero
+=======  ====  =============  =================================================
+
+============================  =============  ==============  ================  ===============
+record                        word_a         word_b          word_c            word_d
+============================  =============  ==============  ================  ===============
+level add, change, delete     level qty      order count     (none)            (none)
+trade                         traded qty     orders filled   level qty after   order count
+                                                                               after
+auction                       volume         imbalance qty   imbalance side    0
+phase                         new phase      0               (none)            (none)
+snapshot level                level qty      order count     (none)            (none)
+============================  =============  ==============  ================  ===============
+
+One trade record is sent per aggressor and level, when the aggressor leaves the
+level or stops. It carries the level's state after the aggressor, including
+self-trade cancels at that level. When the aggressor leaves a level where it
+filled nothing but cancelled resting orders, a level change or delete record
+is sent instead. A level that an order joins or leaves outside an aggression
+gets one level add, change or delete record.
+
+Journal and replay
+==================
+
+Every sequenced message becomes one 512-bit journal record, two beats of 256
+bits, when the dispatcher takes it. Bits [255:0] are beat 0.
+
+==========  ====  ===============  ====================================================
+bits        bits  field            meaning
+==========  ====  ===============  ====================================================
+3:0         4     kind             0 gateway message, 1 ingress reject, 2 admin,
+                                   3 disconnect marker
+7:4         4     msg_type
+8           1     side
+9           1     ord_type
+11:10       2     tif
+12          1     late
+13          1     handle_valid     a handle was allocated (new order)
+15:14       2     zero
+19:16       4     port
+23:20       4     zero
+31:24       8     reason           ingress reject reason, else 0
+47:32       16    participant
+63:48       16    instrument
+127:64      64    seq
+191:128     64    timestamp
+255:192     64    price
+319:256     64    clord_id
+351:320     32    qty
+383:352     32    handle           allocated handle of a new order, else the message's
+415:384     32    release_delta    release time minus timestamp, signed, saturating
+463:416     48    core_cycle       core cycle of the take
+479:464     16    stp_group
+487:480     8     scope
+495:488     8     admin_op
+511:496     16    check            low 16 bits of CRC-64/XZ of bits [495:0], byte 0
+                                   first
+==========  ====  ===============  ====================================================
+
+Admin records carry the command's arguments in participant, instrument, price,
+qty, handle, scope and clord_id, as in the register map.
+
+Determinism. Everything from the dispatcher to the output buffers is the core
+domain. It advances under one enable. The enable drops when an output buffer
+lacks room for the worst case of the next two cycles, and in replay while the
+next record is not at the dispatcher. The core-cycle counter counts enabled
+cycles from 0 after reset. Nothing in the core domain reads the time input or
+the tables. Given the same records at the same core cycles, the core makes the
+same steps and writes the same bytes to every output stream.
+
+Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set. In replay the
+ingress ports hold ``tready`` low, the journal output is idle, and records from
+the replay input pass through the handle allocator and pre-trade to the
+dispatcher, which takes each at its recorded core cycle. The allocator claims
+the journaled handle and waits while that index is still in use. Replay stops
+with an error status on a sequence gap, a bad check field, or a record whose
+core cycle is already past. Replaying a journal from reset gives byte-identical
+report and market-data streams and identical state hashes.
+
+Register map
+============
+
+All registers are 32 bits. Writes to read-only registers are ignored. An access
+to an unmapped address gets SLVERR. Byte strobes are honoured on RW registers;
+a write to CMD is taken whatever its strobes.
+
+=======  ==============  ====  ================================================================
+offset   name            type  fields
+=======  ==============  ====  ================================================================
+0x000    ID              RO    0x4C4D4531
+0x004    BUILD           RO    [0] ALLOC_MODE, [7:4] NUM_GATEWAYS-1, [31:16] NUM_INSTRUMENTS-1
+0x008    CTRL            RW    [0] REPLAY
+0x00C    STATUS          RO    [0] INIT_DONE, [1] IDLE, [2] REPLAY_ACTIVE, [3] REPLAY_ERROR,
+                               [15:8] replay error code, [16] CMD_BUSY
+0x010    HOLD_W          RW    [13:0] W in ns; a write above 10,000 stores 10,000
+0x014    IRQ_STATUS      W1C   [0] replay error, [1] admin error
+0x018    IRQ_ENABLE      RW    same bits
+0x01C    ADMIN_ERROR     RO    [7:0] reason of the last admin error, [31:8] low bits of its seq
+0x020    RATE_WINDOW_0   RW    port 0 rate window in ns; port p at 0x020 + 8p
+0x024    RATE_LIMIT_0    RW    [15:0] port 0 message limit per window; port p at 0x024 + 8p
+0x100    CMD_ARG0        RW    [15:0] instrument, [31:16] participant
+0x104    CMD_ARG1        RW    price bits [31:0]
+0x108    CMD_ARG2        RW    price bits [63:32]
+0x10C    CMD_ARG3        RW    value A (qty field)
+0x110    CMD_ARG4        RW    value B (handle field)
+0x114    CMD_ARG5        RW    [7:0] scope byte
+0x118    CMD             WO    [7:0] admin op; the write issues the command
+0x140    TBL_INDEX       RW    [15:0] entry index; a write loads TBL_DATA
+0x144    TBL_SELECT      RW    [0] 0 instrument, 1 participant
+0x148    TBL_DATA0..7    RO    at 0x148 + 4i, the loaded entry, see below
+0x200    COUNTER_LO/HI   RO    counter c at 0x200 + 8c (low word) and 0x204 + 8c (high word);
+                               reading the low word latches the high word
+=======  ==============  ====  ================================================================
+
+Admin commands. A write to CMD queues one admin command in the sequencer's
+immediate queue. While the command cannot be queued, STATUS.CMD_BUSY is set
+and the write response is held. The command's effect happens at its place in
+sequence order.
+
+==============  ====  ==============================================================
+op              code  arguments
+==============  ====  ==============================================================
+INSTR_REF       1     instrument, price = new reference price
+INSTR_TICK      2     instrument, A = tick size, B = lot size
+INSTR_LIMITS    3     instrument, A = maximum quantity, B = band in ticks
+INSTR_PROTECT   4     instrument, A = protection in ticks, B = minimum allocation
+INSTR_PHASE     5     instrument, scope = new phase
+INSTR_ENABLE    6     instrument, scope bit 0 = enable
+PART_CONFIG     7     participant, scope = {home gateway [7:4], 0, mode [2:1], enable [0]}
+INSTR_CANCEL    8     instrument
+PART_CANCEL     9     participant, instrument, scope as in a mass cancel message
+SNAPSHOT        10    instrument
+CHECKPOINT      11    none
+==============  ====  ==============================================================
+
+An admin command with an instrument or participant out of range, an unknown
+op, a refused phase transition, or invalid INSTR_REF or INSTR_TICK arguments
+is an admin error: it is sequenced and journaled, changes nothing, sets
+ADMIN_ERROR and IRQ_STATUS bit 1. PART_CONFIG also writes the ingress copy of
+the home gateway when the command is written, ahead of its sequenced effect.
+
+TBL_DATA words for an instrument: 0 {phase [3:1], enable [0]}, 1 tick size,
+2 lot size, 3 reference price low, 4 reference price high, 5 band, 6 maximum
+quantity, 7 protection. For a participant: 0 {home [7:4], mode [2:1],
+enable [0]}, others 0.
+
+Counters:
+
+=====  =======================================================
+index  counts
+=====  =======================================================
+0      messages sequenced
+1      ingress rejects
+2      pre-trade rejects
+3      late messages
+4      fills
+5      reports discarded on a down link
+6      core cycles
+7      admin errors
+=====  =======================================================
+
+Reason codes
+============
+
+=====  ==================  ============  ==========================================================
+code   name                raised by     meaning
+=====  ==================  ============  ==========================================================
+1      LENGTH              ingress       tlast not on the eighth beat
+2      FIELD               ingress       field out of range or reserved bits set
+3      PARTICIPANT         ingress       participant out of range
+4      INSTRUMENT          ingress       instrument out of range
+5      QUANTITY            ingress       zero quantity
+6      HOME_GATEWAY        ingress       participant not homed on this port
+7      TS_REGRESSION       ingress       timestamp below the port's last accepted
+8      TS_AHEAD            ingress       timestamp beyond time + TS_AHEAD_MAX_NS
+9      RATE                ingress       participant over the port's rate limit
+16     INSTR_DISABLED      pre-trade     instrument disabled
+17     PART_DISABLED       pre-trade     participant disabled
+18     PHASE               pre-trade     message not allowed in the phase
+19     MAX_QTY             pre-trade     above the maximum order quantity
+20     LOT                 pre-trade     not a multiple of the lot size
+21     TICK                pre-trade     price not on a tick
+22     LADDER              pre-trade     price outside the ladder
+23     BAND                pre-trade     price outside the band
+24     STORE_FULL          allocator     no free order handle
+25     ADMIN               pre-trade     admin error
+32     LEVELS_FULL         core          both candidate buckets full
+33     UNKNOWN_HANDLE      core          handle unknown, stale or not owned
+34     REPLACE_FILLED      core          replace quantity at or below filled
+35     NO_LIQUIDITY        core          market order with no opposite order
+36     FOK_UNFILLABLE      core          FOK not fully fillable
+37     SELF_TRADE          core          self-trade prevention cancel
+48     IOC_REMAINDER       core          IOC remainder cancelled
+49     MARKET_REMAINDER    core          market order remainder cancelled
+50     MASS_CANCEL         core          (reserved for mass cancel reports)
+51     DISCONNECT          core          (reserved for disconnect reports)
+52     PURGE               core          order outside the ladder after a reference move
+53     EXPIRY              core          day order expired at close
+54     INSTR_CANCEL        core          (reserved for instrument mass cancel)
+=====  ==================  ============  ==========================================================
+
+Requests that meet
+==================
+
+=====================================================  ==========================================================
+requests                                               outcome
+=====================================================  ==========================================================
+allocation and free of the same index in one cycle     the allocation cannot take that index in that cycle; it is
+                                                       free from the next cycle
+store full and a free in the same cycle                the allocation is refused (STORE_FULL) in that cycle
+cancel against an order being filled                   the cancel runs after the aggressor in sequence order and
+                                                       sees the result
+two messages of one instrument                         strictly in sequence order
+messages of two instruments                            concurrent; output interleaving by core cycle, repeated on
+                                                       replay
+table write against a message in flight                the write is an admin command; messages sequenced before it
+                                                       see the old value, after it the new
+two ports with the same key                            impossible: rank differs per port
+immediate queue against merge                          alternate; order taken from the journal
+walker cancel against a fill of the same order         in sequence order within the instrument; a cancel for an
+                                                       order already gone is dropped and counted
+new order during a mass cancel of its participant      never cancelled by that mass cancel
+PART_CONFIG against reports in flight                  reports of causes sequenced before it use the old home
+HOLD_W write against held messages                     a held message keeps the W of its arrival
+reset against any transfer                             lost; no port is ready until init ends
+=====================================================  ==========================================================
+
+Targets and how they are measured
+=================================
+
+=======================================================  ==========================  ============================
+target                                                   how measured                make target
+=======================================================  ==========================  ============================
+80 million sequenced messages per second (one per four   one-million-message random  ``make perf``
+cycles), 64 instruments, 30% crossing                    run, cycles per message
+each fill beyond the first at most two cycles            long sweep, cycles between  ``make test`` (core sweep)
+                                                         fill events at the core
+                                                         output
+ack within 64 cycles, W = 0, idle engine                 cycles from the last        ``make test`` (latency)
+                                                         ingress beat to the first
+                                                         ack beat
+auction uncross within 200 cycles plus two per level     dispatch of the uncross to  not built
+                                                         the auction record
+=======================================================  ==========================  ============================
+
+Unit interfaces
+===============
+
+The units connect with valid/ready handshakes carrying the ``lme_pkg``
+structures. A transfer happens in a cycle with valid and ready high. Valid and
+data are held while ready is low. Units in the core domain take the advance
+enable ``i_core_en``; in a cycle with it low, none of their state changes and
+none of their outputs transfers.
+
+=====================  ======================  ==========================  =====================================
+from                   to                      signals                     carries
+=====================  ======================  ==========================  =====================================
+lme_ingress[p]         lme_seq                 hold_valid/ready, hold_msg  msg_t, accepted message or disconnect
+lme_ingress[p]         lme_seq                 rej_valid/ready, rej_msg    msg_t, ingress reject with reason
+lme_regs               lme_seq                 admin_valid/ready,          msg_t, kind ADMIN
+                                               admin_msg
+lme_regs               lme_ingress[p]          home_wr_valid, part, port;  ingress home copy, rate settings
+                                               rate_window, rate_limit
+lme_regs               lme_seq                 hold_w                      W in ns
+lme_seq                lme_freelist            valid/ready, msg            alloc_msg_t, handle fields zero
+lme_replay             lme_freelist            valid/ready, msg            alloc_msg_t with journaled handle and
+                                                                           core cycle
+lme_freelist           lme_pretrade            valid/ready, msg            alloc_msg_t with handle
+lme_pchain             lme_freelist            free_valid, free_index      one free per cycle, always accepted
+lme_pretrade           lme_dispatch            valid/ready, msg            core_msg_t with table fields
+lme_dispatch           lme_journal             take_valid, take_msg,       core_msg_t and the core cycle, only
+                                               take_cycle; journal room    when the journal has room
+lme_dispatch           lme_match               start_valid, start_ctx,     core_msg_t for an idle context
+                                               start_msg
+lme_match              lme_dispatch            done_valid, done_ctx        context finished
+lme_dispatch           lme_pchain              link_valid, part, index,    link at the take; drop frees a
+                                               seq; drop_valid, index      handle of a message that never rests
+lme_match              lme_pchain              unlink_valid, index         order ended, up to one per cycle
+lme_dispatch           lme_evgen               rpt_valid, rpt; home_wr     report_t for rejects at the take,
+                                                                           home gateway updates
+lme_match              lme_evgen               rpt_valid[2], rpt[2],       report_t and md_event_t per core
+                                               md_valid, md                cycle
+lme_evgen              lme_egress[g]           valid, rpt                  report_t for gateway g
+lme_evgen              lme_mdtx                valid, md                   md_event_t
+lme_evgen, lme_mdtx,   lme_core_ctl            room                        room for two cycles of worst case
+lme_pchain
+=====================  ======================  ==========================  =====================================
+
+Latency budget, W = 0 and an idle engine, from the last ingress beat to the
+first ack beat (64 cycles allowed):
+
+=============================================  ======
+stage                                          cycles
+=============================================  ======
+ingress, last beat to hold-back queue          4
+hold-back queue to release                     8
+handle allocator                               2
+pre-trade, dividers included                   18
+take, journal tap and insert step              10
+event generator to first egress beat           6
+total                                          48
+=============================================  ======
+
+Level hash. A level is found by two-choice hashing of its key k = {instrument
+(16 bits), side (1 bit), circular index (13 bits)}, a 30-bit value. With B =
+log2(NUM_LEVELS / 8), the two candidate buckets are the top B bits of the low
+32 bits of k * 0x9E3779B1 (bucket RAM 0) and of k * 0x85EBCA6B (bucket RAM 1).
+Each bucket has four ways. A new level goes to the candidate bucket with fewer
+used ways, bucket RAM 0 on a tie, lowest free way first.
