@@ -248,7 +248,7 @@ key (timestamp, rank), where
 * rank = (port - slot) mod NUM_GATEWAYS
 
 and a release time timestamp + W, where W is the HOLD_W register when the
-message arrives. The message is late if arrival + SEQ_D_NS > timestamp + W.
+message enters its hold-back queue, at most four cycles after its arrival. The message is late if arrival + SEQ_D_NS > timestamp + W.
 
 * A message that is not late is released when ``i_time`` >= timestamp + W and
   its key is the smallest key among the heads of all non-empty hold-back

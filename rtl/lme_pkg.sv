@@ -294,6 +294,7 @@ package lme_pkg;
     logic [7:0] scope;
     admin_op_e admin_op;
     time_ns_t timestamp;
+    time_ns_t release_time;
     cycle_t replay_cycle;
     phase_e phase;
     pos_t pos;
