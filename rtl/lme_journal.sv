@@ -1,0 +1,191 @@
+module lme_journal
+  import lme_pkg::*;
+#(
+    parameter int DEPTH = 64
+) (
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_replay,
+    input  logic                       i_valid,
+    input  core_msg_t                  i_msg,
+    input  cycle_t                     i_cycle,
+    output logic                       o_room,
+    output logic                       o_tvalid,
+    input  logic                       i_tready,
+    output logic      [JNL_DATA_W-1:0] o_tdata,
+    output logic                       o_tlast
+);
+
+  localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
+  localparam int FIFO_CAPACITY = DEPTH + 6;
+  localparam int COUNT_W = $clog2(FIFO_CAPACITY + 1);
+  localparam int IN_FLIGHT = 2;
+  localparam int ROOM_MARGIN = 2;
+
+  logic take;
+  jnl_record_t record_nxt;
+  logic signed [TIME_W-1:0] delta_full;
+  logic signed [31:0] delta_sat;
+
+  logic stage1_valid_r;
+  jnl_record_t stage1_record_r;
+  logic [63:0] stage1_crc;
+  logic stage2_valid_r;
+  jnl_record_t stage2_record_r;
+
+  logic fifo_ready;
+  logic fifo_out_valid;
+  logic fifo_out_ready;
+  jnl_record_t fifo_out_record;
+  logic [COUNT_W-1:0] fifo_count;
+  logic fifo_empty;
+  logic fifo_full;
+
+  logic beat_valid_r;
+  logic beat_second_r;
+  jnl_record_t beat_record_r;
+
+  assign take = i_valid && !i_replay;
+
+  // saturating release delta
+  assign delta_full = $signed(i_msg.release_time - i_msg.timestamp);
+  always_comb begin
+    if (delta_full > 64'sh0000_0000_7FFF_FFFF) begin
+      delta_sat = 32'sh7FFF_FFFF;
+    end else if (delta_full < -64'sh0000_0000_8000_0000) begin
+      delta_sat = -32'sh8000_0000;
+    end else begin
+      delta_sat = delta_full[31:0];
+    end
+  end
+
+  // record image
+  always_comb begin
+    record_nxt               = '0;
+    record_nxt.kind          = i_msg.kind;
+    record_nxt.msg_type      = i_msg.msg_type[3:0];
+    record_nxt.side          = i_msg.side;
+    record_nxt.ord_type      = i_msg.ord_type;
+    record_nxt.tif           = i_msg.tif;
+    record_nxt.late          = i_msg.late;
+    record_nxt.handle_valid  = i_msg.handle_valid;
+    record_nxt.port          = i_msg.port;
+    record_nxt.reason        = (i_msg.kind == KIND_REJECT) ? i_msg.reason : RSN_NONE;
+    record_nxt.participant   = i_msg.participant;
+    record_nxt.instrument    = i_msg.instrument;
+    record_nxt.seq           = i_msg.seq;
+    record_nxt.timestamp     = i_msg.timestamp;
+    record_nxt.price         = i_msg.price;
+    record_nxt.clord_id      = i_msg.clord_id;
+    record_nxt.qty           = i_msg.qty;
+    record_nxt.handle        = i_msg.handle;
+    record_nxt.release_delta = delta_sat;
+    record_nxt.core_cycle    = i_cycle[JNL_CYCLE_W-1:0];
+    record_nxt.stp_group     = i_msg.stp_group;
+    record_nxt.scope         = i_msg.scope;
+    record_nxt.admin_op      = i_msg.admin_op;
+  end
+
+  // stage 1: capture the take
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage1_valid_r <= 1'b0;
+    end else begin
+      stage1_valid_r <= take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      stage1_record_r <= record_nxt;
+    end
+  end
+
+  // stage 2: check field
+  lme_crc64 #(
+      .WIDTH(CHECKED_W)
+  ) u_crc (
+      .i_data(stage1_record_r[CHECKED_W-1:0]),
+      .o_crc (stage1_crc)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stage2_valid_r <= 1'b0;
+    end else begin
+      stage2_valid_r <= stage1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (stage1_valid_r) begin
+      stage2_record_r       <= stage1_record_r;
+      stage2_record_r.check <= stage1_crc[JNL_CHECK_W-1:0];
+    end
+  end
+
+  // record buffer
+  lme_fifo_sram #(
+      .WIDTH(JNL_BITS),
+      .DEPTH(DEPTH)
+  ) u_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(stage2_valid_r),
+      .o_ready(fifo_ready),
+      .i_data (stage2_record_r),
+      .o_valid(fifo_out_valid),
+      .i_ready(fifo_out_ready),
+      .o_data (fifo_out_record),
+      .o_count(fifo_count),
+      .o_empty(fifo_empty),
+      .o_full (fifo_full)
+  );
+
+  // the two stages ahead of the buffer hold records already taken
+  assign o_room = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r) + ROOM_MARGIN)
+      < 32'(FIFO_CAPACITY - IN_FLIGHT);
+
+  // beat serializer
+  assign fifo_out_ready = !beat_valid_r || (beat_second_r && i_tready);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat_valid_r  <= 1'b0;
+      beat_second_r <= 1'b0;
+    end else if (fifo_out_valid && fifo_out_ready) begin
+      beat_valid_r  <= 1'b1;
+      beat_second_r <= 1'b0;
+    end else if (beat_valid_r && i_tready) begin
+      beat_valid_r  <= !beat_second_r;
+      beat_second_r <= !beat_second_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fifo_out_valid && fifo_out_ready) begin
+      beat_record_r <= fifo_out_record;
+    end
+  end
+
+  assign o_tvalid = beat_valid_r;
+  assign o_tlast = beat_second_r;
+  assign o_tdata  = beat_second_r ? beat_record_r[JNL_BITS-1:JNL_DATA_W]
+                                  : beat_record_r[JNL_DATA_W-1:0];
+
+  // assertions
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_valid_r |-> fifo_ready);
+
+  a_take_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> o_room);
+
+  a_stream_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && !i_tready |=> o_tvalid && $stable(
+      o_tdata
+  ) && $stable(
+      o_tlast
+  ));
+
+endmodule

@@ -1,0 +1,495 @@
+module lme_regs
+  import lme_pkg::*;
+#(
+    parameter int ALLOC_MODE       = ALLOC_PRICE_TIME,
+    parameter int NUM_GATEWAYS     = 8,
+    parameter int NUM_INSTRUMENTS  = 512,
+    parameter int NUM_PARTICIPANTS = 256,
+    parameter int NUM_COUNTERS     = 8,
+    parameter int COUNT_ADD_W      = 5
+) (
+    input  logic                                         i_clk,
+    input  logic                                         i_rst_n,
+    input  logic                                         i_init_done,
+    // axi4-lite
+    input  logic                                         i_axil_awvalid,
+    output logic                                         o_axil_awready,
+    input  logic    [  AXIL_ADDR_W-1:0]                  i_axil_awaddr,
+    input  logic                                         i_axil_wvalid,
+    output logic                                         o_axil_wready,
+    input  logic    [  AXIL_DATA_W-1:0]                  i_axil_wdata,
+    input  logic    [AXIL_DATA_W/8-1:0]                  i_axil_wstrb,
+    output logic                                         o_axil_bvalid,
+    input  logic                                         i_axil_bready,
+    output logic    [              1:0]                  o_axil_bresp,
+    input  logic                                         i_axil_arvalid,
+    output logic                                         o_axil_arready,
+    input  logic    [  AXIL_ADDR_W-1:0]                  i_axil_araddr,
+    output logic                                         o_axil_rvalid,
+    input  logic                                         i_axil_rready,
+    output logic    [  AXIL_DATA_W-1:0]                  o_axil_rdata,
+    output logic    [              1:0]                  o_axil_rresp,
+    // settings
+    output logic    [             13:0]                  o_hold_w,
+    output logic    [ NUM_GATEWAYS-1:0][           31:0] o_rate_window,
+    output logic    [ NUM_GATEWAYS-1:0][           15:0] o_rate_limit,
+    output logic                                         o_home_wr_valid,
+    output part_t                                        o_home_wr_part,
+    output port_t                                        o_home_wr_port,
+    // admin commands
+    output logic                                         o_admin_valid,
+    input  logic                                         i_admin_ready,
+    output msg_t                                         o_admin_msg,
+    // table readout
+    output logic                                         o_tbl_rd_valid,
+    output logic                                         o_tbl_rd_select,
+    output logic    [             15:0]                  o_tbl_rd_index,
+    input  logic                                         i_tbl_rd_done,
+    input  logic    [            255:0]                  i_tbl_rd_data,
+    // control and status
+    output logic                                         o_replay,
+    input  logic                                         i_idle,
+    input  logic                                         i_replay_error,
+    input  logic    [              7:0]                  i_replay_error_code,
+    input  logic                                         i_admin_error,
+    input  reason_e                                      i_admin_error_reason,
+    input  seq_t                                         i_admin_error_seq,
+    input  logic    [ NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] i_count_add,
+    output logic                                         o_irq
+);
+
+  localparam logic [31:0] ID_VALUE = 32'h4C4D_4531;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [13:0] HOLD_W_MAX = 14'(HOLD_W_MAX_NS);
+
+  // register offsets
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_ID = 16'h000;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_BUILD = 16'h004;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_CTRL = 16'h008;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_STATUS = 16'h00C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_HOLD_W = 16'h010;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_IRQ_STATUS = 16'h014;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_IRQ_ENABLE = 16'h018;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_ADMIN_ERROR = 16'h01C;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_RATE_BASE = 16'h020;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_CMD_ARG0 = 16'h100;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_CMD = 16'h118;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_INDEX = 16'h140;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_SELECT = 16'h144;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_DATA = 16'h148;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_COUNTER = 16'h200;
+  localparam int NUM_ARGS = 6;
+  localparam int NUM_TBL_WORDS = 8;
+
+  typedef enum logic [1:0] {
+    WR_IDLE,
+    WR_CMD,
+    WR_RESP
+  } wr_state_e;
+
+  // write channel
+  wr_state_e wr_state_r;
+  logic aw_held_r;
+  logic [AXIL_ADDR_W-1:0] aw_addr_r;
+  logic w_held_r;
+  logic [AXIL_DATA_W-1:0] w_data_r;
+  logic [AXIL_DATA_W/8-1:0] w_strb_r;
+  logic wr_fire;
+  logic [AXIL_ADDR_W-1:0] wr_addr;
+  logic wr_decode_ok;
+  logic [1:0] bresp_r;
+
+  // read channel
+  logic rvalid_r;
+  logic [AXIL_DATA_W-1:0] rdata_r;
+  logic [1:0] rresp_r;
+  logic [AXIL_DATA_W-1:0] rd_value;
+  logic rd_decode_ok;
+  logic rd_fire;
+  logic [AXIL_ADDR_W-1:0] rd_addr;
+
+  // registers
+  logic replay_r;
+  logic [13:0] hold_w_r;
+  logic [1:0] irq_status_r;
+  logic [1:0] irq_enable_r;
+  logic [7:0] admin_error_reason_r;
+  logic [23:0] admin_error_seq_r;
+  logic [NUM_GATEWAYS-1:0][31:0] rate_window_r;
+  logic [NUM_GATEWAYS-1:0][15:0] rate_limit_r;
+  logic [NUM_ARGS-1:0][31:0] arg_r;
+  logic [15:0] tbl_index_r;
+  logic tbl_select_r;
+  logic tbl_pending_r;
+  logic [255:0] tbl_data_r;
+  logic replay_error_seen_r;
+
+  // admin command
+  logic admin_valid_r;
+  msg_t admin_msg_r;
+  logic home_wr_valid_r;
+
+  // counters
+  logic [NUM_COUNTERS-1:0][63:0] counter_r;
+  logic [31:0] counter_hi_latch_r;
+
+  function automatic logic [31:0] merge_strobes(logic [31:0] old_value, logic [31:0] new_value,
+                                                logic [3:0] strobes);
+    logic [31:0] merged;
+    for (int b = 0; b < 4; b++) begin
+      merged[8*b+:8] = strobes[b] ? new_value[8*b+:8] : old_value[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic is_rate_addr(logic [AXIL_ADDR_W-1:0] addr);
+    return (addr >= ADDR_RATE_BASE) && (addr < ADDR_RATE_BASE + AXIL_ADDR_W'(8 * NUM_GATEWAYS));
+  endfunction
+
+  function automatic logic is_arg_addr(logic [AXIL_ADDR_W-1:0] addr);
+    return (addr >= ADDR_CMD_ARG0) && (addr < ADDR_CMD_ARG0 + AXIL_ADDR_W'(4 * NUM_ARGS));
+  endfunction
+
+  function automatic logic is_tbl_data_addr(logic [AXIL_ADDR_W-1:0] addr);
+    return (addr >= ADDR_TBL_DATA) && (addr < ADDR_TBL_DATA + AXIL_ADDR_W'(4 * NUM_TBL_WORDS));
+  endfunction
+
+  function automatic logic is_counter_addr(logic [AXIL_ADDR_W-1:0] addr);
+    return (addr >= ADDR_COUNTER) && (addr < ADDR_COUNTER + AXIL_ADDR_W'(8 * NUM_COUNTERS));
+  endfunction
+
+  // write address and data are taken separately, one write outstanding
+  assign o_axil_awready = i_init_done && (wr_state_r == WR_IDLE) && !aw_held_r;
+  assign o_axil_wready  = i_init_done && (wr_state_r == WR_IDLE) && !w_held_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r <= 1'b0;
+      w_held_r  <= 1'b0;
+    end else begin
+      if (i_axil_awvalid && o_axil_awready) begin
+        aw_held_r <= 1'b1;
+      end else if (wr_fire) begin
+        aw_held_r <= 1'b0;
+      end
+      if (i_axil_wvalid && o_axil_wready) begin
+        w_held_r <= 1'b1;
+      end else if (wr_fire) begin
+        w_held_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_axil_awvalid && o_axil_awready) begin
+      aw_addr_r <= i_axil_awaddr;
+    end
+    if (i_axil_wvalid && o_axil_wready) begin
+      w_data_r <= i_axil_wdata;
+      w_strb_r <= i_axil_wstrb;
+    end
+  end
+
+  assign wr_fire = (wr_state_r == WR_IDLE) && aw_held_r && w_held_r;
+  assign wr_addr = {aw_addr_r[AXIL_ADDR_W-1:2], 2'b00};
+
+  always_comb begin
+    wr_decode_ok = 1'b0;
+    unique case (1'b1)
+      wr_addr == ADDR_ID, wr_addr == ADDR_BUILD, wr_addr == ADDR_CTRL, wr_addr == ADDR_STATUS,
+      wr_addr == ADDR_HOLD_W, wr_addr == ADDR_IRQ_STATUS, wr_addr == ADDR_IRQ_ENABLE,
+      wr_addr == ADDR_ADMIN_ERROR, wr_addr == ADDR_CMD, wr_addr == ADDR_TBL_INDEX,
+      wr_addr == ADDR_TBL_SELECT:
+      wr_decode_ok = 1'b1;
+      is_rate_addr(
+          wr_addr
+      ), is_arg_addr(
+          wr_addr
+      ), is_tbl_data_addr(
+          wr_addr
+      ), is_counter_addr(
+          wr_addr
+      ):
+      wr_decode_ok = 1'b1;
+      default: wr_decode_ok = 1'b0;
+    endcase
+  end
+
+  // write sequencing: a command holds its response until the sequencer takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wr_state_r <= WR_IDLE;
+      bresp_r    <= RESP_OKAY;
+    end else begin
+      unique case (wr_state_r)
+        WR_IDLE: begin
+          if (wr_fire) begin
+            bresp_r    <= wr_decode_ok ? RESP_OKAY : RESP_SLVERR;
+            wr_state_r <= (wr_addr == ADDR_CMD) ? WR_CMD : WR_RESP;
+          end
+        end
+        WR_CMD: begin
+          if (admin_valid_r && i_admin_ready) begin
+            wr_state_r <= WR_RESP;
+          end
+        end
+        WR_RESP: begin
+          if (i_axil_bready) begin
+            wr_state_r <= WR_IDLE;
+          end
+        end
+        default: wr_state_r <= WR_IDLE;
+      endcase
+    end
+  end
+
+  assign o_axil_bvalid = (wr_state_r == WR_RESP);
+  assign o_axil_bresp  = bresp_r;
+
+  // register writes
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      replay_r      <= 1'b0;
+      hold_w_r      <= '0;
+      irq_enable_r  <= '0;
+      rate_window_r <= '0;
+      rate_limit_r  <= '0;
+      arg_r         <= '0;
+      tbl_index_r   <= '0;
+      tbl_select_r  <= 1'b0;
+    end else if (wr_fire) begin
+      if (wr_addr == ADDR_CTRL && w_strb_r[0] && i_idle) begin
+        replay_r <= w_data_r[0];
+      end
+      if (wr_addr == ADDR_HOLD_W) begin
+        logic [31:0] merged;
+        merged = merge_strobes({18'b0, hold_w_r}, w_data_r, w_strb_r);
+        hold_w_r <= (merged > 32'(HOLD_W_MAX)) ? HOLD_W_MAX : merged[13:0];
+      end
+      if (wr_addr == ADDR_IRQ_ENABLE && w_strb_r[0]) begin
+        irq_enable_r <= w_data_r[1:0];
+      end
+      for (int p = 0; p < NUM_GATEWAYS; p++) begin
+        if (wr_addr == ADDR_RATE_BASE + AXIL_ADDR_W'(8 * p)) begin
+          rate_window_r[p] <= merge_strobes(rate_window_r[p], w_data_r, w_strb_r);
+        end
+        if (wr_addr == ADDR_RATE_BASE + AXIL_ADDR_W'(8 * p + 4)) begin
+          rate_limit_r[p] <= 16'(merge_strobes({16'b0, rate_limit_r[p]}, w_data_r, w_strb_r));
+        end
+      end
+      for (int a = 0; a < NUM_ARGS; a++) begin
+        if (wr_addr == ADDR_CMD_ARG0 + AXIL_ADDR_W'(4 * a)) begin
+          arg_r[a] <= merge_strobes(arg_r[a], w_data_r, w_strb_r);
+        end
+      end
+      if (wr_addr == ADDR_TBL_INDEX) begin
+        tbl_index_r <= 16'(merge_strobes({16'b0, tbl_index_r}, w_data_r, w_strb_r));
+      end
+      if (wr_addr == ADDR_TBL_SELECT && w_strb_r[0]) begin
+        tbl_select_r <= w_data_r[0];
+      end
+    end
+  end
+
+  // admin command out
+  always_comb begin
+    admin_msg_r             = '0;
+    admin_msg_r.kind        = KIND_ADMIN;
+    admin_msg_r.reason      = RSN_NONE;
+    admin_msg_r.msg_type    = MSG_NONE;
+    admin_msg_r.admin_op    = admin_op_e'(w_data_r[7:0]);
+    admin_msg_r.instrument  = arg_r[0][15:0];
+    admin_msg_r.participant = arg_r[0][31:16];
+    admin_msg_r.price       = {arg_r[2], arg_r[1]};
+    admin_msg_r.qty         = arg_r[3];
+    admin_msg_r.handle      = arg_r[4];
+    admin_msg_r.scope       = arg_r[5][7:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      admin_valid_r   <= 1'b0;
+      home_wr_valid_r <= 1'b0;
+    end else begin
+      home_wr_valid_r <= 1'b0;
+      if (wr_fire && wr_addr == ADDR_CMD) begin
+        admin_valid_r <= 1'b1;
+        home_wr_valid_r <= (w_data_r[7:0] == 8'(ADMIN_PART_CONFIG))
+            && (32'(arg_r[0][31:16]) < 32'(NUM_PARTICIPANTS));
+      end else if (admin_valid_r && i_admin_ready) begin
+        admin_valid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_admin_valid   = admin_valid_r;
+  assign o_admin_msg     = admin_msg_r;
+  assign o_home_wr_valid = home_wr_valid_r;
+  assign o_home_wr_part  = arg_r[0][31:16];
+  assign o_home_wr_port  = arg_r[5][7:4];
+
+  // table readout
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_pending_r <= 1'b0;
+    end else if (wr_fire && wr_addr == ADDR_TBL_INDEX) begin
+      tbl_pending_r <= 1'b1;
+    end else if (i_tbl_rd_done) begin
+      tbl_pending_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tbl_data_r <= '0;
+    end else if (i_tbl_rd_done) begin
+      tbl_data_r <= i_tbl_rd_data;
+    end
+  end
+
+  assign o_tbl_rd_valid  = tbl_pending_r;
+  assign o_tbl_rd_select = tbl_select_r;
+  assign o_tbl_rd_index  = tbl_index_r;
+
+  // status and interrupt
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      irq_status_r         <= '0;
+      admin_error_reason_r <= '0;
+      admin_error_seq_r    <= '0;
+      replay_error_seen_r  <= 1'b0;
+    end else begin
+      replay_error_seen_r <= i_replay_error;
+      if (wr_fire && wr_addr == ADDR_IRQ_STATUS && w_strb_r[0]) begin
+        irq_status_r <= irq_status_r & ~w_data_r[1:0];
+      end
+      if (i_replay_error && !replay_error_seen_r) begin
+        irq_status_r[0] <= 1'b1;
+      end
+      if (i_admin_error) begin
+        irq_status_r[1]      <= 1'b1;
+        admin_error_reason_r <= i_admin_error_reason;
+        admin_error_seq_r    <= i_admin_error_seq[23:0];
+      end
+    end
+  end
+
+  assign o_irq = |(irq_status_r & irq_enable_r);
+
+  // counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      counter_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_COUNTERS; c++) begin
+        counter_r[c] <= counter_r[c] + 64'(i_count_add[c]);
+      end
+    end
+  end
+
+  // reads
+  assign o_axil_arready = i_init_done && !rvalid_r;
+  assign rd_fire = i_axil_arvalid && o_axil_arready;
+  assign rd_addr = {i_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+
+  always_comb begin
+    rd_value     = '0;
+    rd_decode_ok = 1'b1;
+    if (rd_addr == ADDR_ID) begin
+      rd_value = ID_VALUE;
+    end else if (rd_addr == ADDR_BUILD) begin
+      rd_value = {16'(NUM_INSTRUMENTS - 1), 8'b0, 4'(NUM_GATEWAYS - 1), 3'b0, 1'(ALLOC_MODE)};
+    end else if (rd_addr == ADDR_CTRL) begin
+      rd_value = {31'b0, replay_r};
+    end else if (rd_addr == ADDR_STATUS) begin
+      rd_value = {
+        15'b0,
+        admin_valid_r,
+        i_replay_error_code,
+        4'b0,
+        i_replay_error,
+        replay_r,
+        i_idle,
+        i_init_done
+      };
+    end else if (rd_addr == ADDR_HOLD_W) begin
+      rd_value = {18'b0, hold_w_r};
+    end else if (rd_addr == ADDR_IRQ_STATUS) begin
+      rd_value = {30'b0, irq_status_r};
+    end else if (rd_addr == ADDR_IRQ_ENABLE) begin
+      rd_value = {30'b0, irq_enable_r};
+    end else if (rd_addr == ADDR_ADMIN_ERROR) begin
+      rd_value = {admin_error_seq_r, admin_error_reason_r};
+    end else if (is_rate_addr(rd_addr)) begin
+      rd_value = rd_addr[2] ? {16'b0, rate_limit_r[(rd_addr-ADDR_RATE_BASE)>>3]}
+                            : rate_window_r[(rd_addr-ADDR_RATE_BASE)>>3];
+    end else if (is_arg_addr(rd_addr)) begin
+      rd_value = arg_r[(rd_addr-ADDR_CMD_ARG0)>>2];
+    end else if (rd_addr == ADDR_CMD) begin
+      rd_value = '0;
+    end else if (rd_addr == ADDR_TBL_INDEX) begin
+      rd_value = {16'b0, tbl_index_r};
+    end else if (rd_addr == ADDR_TBL_SELECT) begin
+      rd_value = {31'b0, tbl_select_r};
+    end else if (is_tbl_data_addr(rd_addr)) begin
+      rd_value = tbl_data_r[32*((rd_addr-ADDR_TBL_DATA)>>2)+:32];
+    end else if (is_counter_addr(rd_addr)) begin
+      rd_value = rd_addr[2] ? counter_hi_latch_r : counter_r[(rd_addr-ADDR_COUNTER)>>3][31:0];
+    end else begin
+      rd_decode_ok = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rvalid_r           <= 1'b0;
+      rdata_r            <= '0;
+      rresp_r            <= RESP_OKAY;
+      counter_hi_latch_r <= '0;
+    end else begin
+      if (rd_fire) begin
+        rvalid_r <= 1'b1;
+        rdata_r  <= rd_value;
+        rresp_r  <= rd_decode_ok ? RESP_OKAY : RESP_SLVERR;
+        if (is_counter_addr(rd_addr) && !rd_addr[2]) begin
+          counter_hi_latch_r <= counter_r[(rd_addr-ADDR_COUNTER)>>3][63:32];
+        end
+      end else if (rvalid_r && i_axil_rready) begin
+        rvalid_r <= 1'b0;
+      end
+    end
+  end
+
+  assign o_axil_rvalid = rvalid_r;
+  assign o_axil_rdata  = rdata_r;
+  assign o_axil_rresp  = rresp_r;
+  assign o_hold_w      = hold_w_r;
+  assign o_rate_window = rate_window_r;
+  assign o_rate_limit  = rate_limit_r;
+  assign o_replay      = replay_r;
+
+  // assertions
+  a_bvalid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
+      o_axil_bresp
+  ));
+
+  a_rvalid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
+      o_axil_rdata
+  ));
+
+  a_admin_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_admin_valid && !i_admin_ready |=> o_admin_valid && $stable(
+      o_admin_msg
+  ));
+
+  a_no_ready_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !i_init_done |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);
+
+endmodule
