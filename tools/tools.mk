@@ -1,0 +1,26 @@
+# simulator
+# the run, compile-only and option templates are filled in by scripts/run_tests.py
+SIM_DEFAULT := poppy
+SIM_RUN := poppy sim -f {files} --top {top} --seed {seed}
+SIM_ELAB := poppy sim --lint-only -f {files} --top {top}
+SIM_PARAM := -G{name}={value}
+SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
+
+# synthesis lint
+# chip rules refuse undriven and multiply driven nets and loops, --no-latches refuses latches
+ELAB_LINT := gatesyn lint --rules chip --no-latches --blackbox lme_clock_gate
+# the clock gate holds the one intended latch, so its own check leaves out --no-latches
+ELAB_LINT_CLOCK_GATE := gatesyn lint --rules chip
+
+# synthesis
+SYNTH_SCRIPT := tools/synth.sh
+SYNTH_THREADS ?= 8
+
+# layout, for the OpenROAD flow's OPENROAD_EXE
+PNR_EXE := laypnr
+
+# equivalence
+EQUIV_EXE := eqcheck
+
+TEAM_TOOLS := poppy gatesyn laypnr eqcheck
+TOOL_VERSIONS := poppy --version; gatesyn --version; eqcheck --version; laypnr -version
