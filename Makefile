@@ -1,0 +1,127 @@
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := help
+
+include tools/tools.mk
+include rtl/builds.mk
+include rtl/units.mk
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+SIM ?= $(SIM_DEFAULT)
+TESTS ?=
+GROUPS ?=
+IDS ?=
+PYTHON ?= python3
+
+# simulator templates for scripts/run_tests.py and scripts/mutants.py
+export LME_SIM := $(SIM)
+export LME_SIM_RUN := $(SIM_RUN)
+export LME_SIM_ELAB := $(SIM_ELAB)
+export LME_SIM_PARAM := $(SIM_PARAM)
+export LME_SIM_RANDINIT := $(SIM_RANDINIT)
+
+# checked tops: the shipped builds once lme_top exists, then every unit top
+CHECK_TOPS := $(if $(wildcard rtl/lme_top.sv),$(BUILDS)) $(UNIT_TOPS)
+UNIT_SEARCH := -y rtl -y rtl/macros +libext+.sv
+MACRO_MODELS := $(wildcard rtl/macros/*.sv)
+
+top_of = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
+sources_of = $(if $(filter $(1),$(BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv $(UNIT_SEARCH))
+elab_sources_of = $(if $(filter $(1),$(BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv -y rtl +libext+.sv)
+
+lint_cmd = verilator --lint-only -Wall --top-module $(call top_of,$(1)) lint/verilator.vlt $(call sources_of,$(1)) \
+	&& slang --quiet --top $(call top_of,$(1)) -f lint/slang.args $(call sources_of,$(1))
+elab_cmd = $(if $(filter lme_clock_gate,$(1)),$(ELAB_LINT_CLOCK_GATE),$(ELAB_LINT)) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
+
+# one PASS or FAIL line a top, then the closing count
+define check_tops
+mkdir -p $(BUILD)/$(1); pass=0; fail=0; \
+if [ -z "$(strip $(CHECK_TOPS))" ]; then echo "ERROR  no build or unit top to check"; fail=1; fi; \
+$(foreach t,$(CHECK_TOPS),\
+if ( $(call $(1)_cmd,$(t)) ) > $(BUILD)/$(1)/$(t).log 2>&1; then echo "PASS   $(1) $(t)"; pass=$$((pass+1)); \
+else echo "FAIL   $(1) $(t)  ($(BUILD)/$(1)/$(t).log)"; fail=$$((fail+1)); fi;) \
+echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+endef
+
+.PHONY: help lint elab test mutants mutants-draw model synth pnr coverage formal ci check-tools versions clean
+
+help:
+	@echo "make lint | elab | test [TESTS=glob GROUPS=list SIM=verilator] | mutants [IDS=...] | ci"
+	@echo "make model | synth | formal | pnr | coverage | versions | clean"
+
+lint:
+	@$(call check_tops,lint)
+
+elab:
+	@$(call check_tops,elab)
+
+test:
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --out $(BUILD)/test --tests '$(TESTS)' --groups '$(GROUPS)'
+
+mutants:
+	@$(PYTHON) scripts/mutants.py run -j $(JOBS) --out $(BUILD)/mutants --units '$(MUTANT_UNITS)' --ids '$(IDS)'
+
+mutants-draw:
+	@$(PYTHON) scripts/mutants.py draw --unit '$(UNIT)' --test '$(TEST)' --count '$(COUNT)' --seed '$(SEED)' --files $(FILES)
+
+model:
+	@mkdir -p $(BUILD)/model; pass=0; fail=0; \
+	models="$(wildcard model/*.m)"; \
+	if [ -z "$$models" ]; then echo "ERROR  no model/*.m"; fail=1; fi; \
+	for m in $$models; do \
+	  n=$$(basename $$m .m); out=$(BUILD)/model/$$n; \
+	  if ( rumur --output $$out.c $$m && cc -O2 -mcx16 -o $$out $$out.c -lpthread \
+	       && timeout 300 $$out ) > $$out.log 2>&1; then \
+	    echo "PASS   model $$n"; pass=$$((pass+1)); \
+	  else echo "FAIL   model $$n  ($$out.log)"; fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+synth:
+	@$(SYNTH_SCRIPT) lme_top $(equities_FILES) syn/lme_top.sdc $(BUILD)/synth $(equities_PARAMS)
+
+formal:
+	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
+	proofs="$(wildcard formal/*.sby)"; \
+	if [ -z "$$proofs" ]; then echo "formal: no formal/*.sby yet, not yet available"; exit 1; fi; \
+	for p in $$proofs; do \
+	  n=$$(basename $$p .sby); \
+	  if sby -f -d $(BUILD)/formal/$$n $$p > $(BUILD)/formal/$$n.log 2>&1 \
+	     && grep -q 'DONE (PASS' $(BUILD)/formal/$$n.log; then \
+	    echo "PASS   formal $$n"; pass=$$((pass+1)); \
+	  else echo "FAIL   formal $$n  ($(BUILD)/formal/$$n.log)"; fail=$$((fail+1)); fi; \
+	done; \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+pnr:
+	@echo "pnr would run synthesis at reduced size, then the OpenROAD flow with syn/config.mk"
+	@echo "pnr: not yet available"; exit 1
+
+coverage:
+	@echo "coverage would run every test under Verilator with --coverage and merge line and branch counts"
+	@echo "coverage: not yet available"; exit 1
+
+# every step runs even when an earlier one fails, and the closing line sums their counts
+ci:
+	@mkdir -p $(BUILD)/ci; pass=0; fail=0; \
+	for step in lint test elab mutants; do \
+	  echo "== $$step"; \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$step 2>&1 | tee $(BUILD)/ci/$$step.log; rc=$${PIPESTATUS[0]}; \
+	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -n 1); \
+	  if [ -z "$$counts" ]; then echo "ERROR  $$step gave no count"; fail=$$((fail+1)); continue; fi; \
+	  p=$${counts%% passed*}; f=$${counts#*, }; f=$${f%% failed}; \
+	  if [ $$rc -ne 0 ] && [ $$f -eq 0 ]; then echo "ERROR  $$step exited $$rc"; f=1; fi; \
+	  pass=$$((pass+p)); fail=$$((fail+f)); \
+	done; \
+	echo "== ci"; echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+
+check-tools:
+	@missing=0; for t in $(TEAM_TOOLS) verilator slang python3 shuf; do \
+	  command -v $$t >/dev/null || { echo "missing tool: $$t"; missing=1; }; done; exit $$missing
+
+versions:
+	@$(TOOL_VERSIONS); verilator --version; slang --version; sby --version; rumur --version 2>&1 | head -n 1
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants $(BUILD)/model $(BUILD)/synth $(BUILD)/formal $(BUILD)/ci

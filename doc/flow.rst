@@ -1,0 +1,219 @@
+Build and verification flow
+===========================
+
+Every step is a make target run from the repository root. The commands of the
+team's simulator, synthesis tool, router and equivalence checker are kept in
+``tools/tools.mk`` and ``tools/synth.sh``, and ``tools/README.rst`` lists their
+versions and which tool runs each step. Everything a step writes goes below
+``build/`` (``BUILD=dir`` moves it), which is never committed.
+
+Builds
+------
+
+The RTL is one flat folder, ``rtl/``, with one module per file and
+``rtl/lme_pkg.sv`` read first. The two shipped builds are parameter sets of
+``lme_top``, kept in ``rtl/builds.mk``:
+
+========  ====================  ==========  ============  ===============  ==========  ==========  ============
+build     file list             ALLOC_MODE  NUM_GATEWAYS  NUM_INSTRUMENTS  NUM_ORDERS  NUM_LEVELS  LADDER_TICKS
+========  ====================  ==========  ============  ===============  ==========  ==========  ============
+equities  rtl/lme_equities.f    PRICE_TIME  8             512              65536       16384       2048
+futures   rtl/lme_futures.f     PRO_RATA    16            128              32768       8192        2048
+========  ====================  ==========  ============  ===============  ==========  ==========  ============
+
+ALLOC_MODE is passed by number (0 and 1, as in ``lme_pkg``) because Verilator
+takes only literals after ``-G``. Paths in a file list count from the
+repository root, and a list may include others with ``-f``.
+
+``rtl/units.mk`` holds two lists kept by the integrator. ``UNIT_TOPS`` names
+the units that lint and elab check on their own, each read from
+``rtl/lme_pkg.sv`` and its own file with the modules below it found by file
+name in ``rtl/`` and ``rtl/macros/``. ``MUTANT_UNITS`` names the units whose
+mutants run in CI.
+
+Checks
+------
+
+=============  ============================================================  ==========
+target         what it runs                                                  in CI
+=============  ============================================================  ==========
+``lint``       Verilator ``--lint-only -Wall`` and slang on every build      yes
+               and unit top
+``elab``       the synthesis tool's lint with chip rules on every build      yes
+               and unit top
+``test``       every listed test in the simulator                            yes
+``mutants``    the mutant rows of ``MUTANT_UNITS``                           yes
+``ci``         lint, test, elab and mutants, with one closing count          yes
+``model``      each ``model/*.m`` in rumur, five minutes each                no
+``synth``      the full-size equities build at the ASAP7 slow corner         no
+``formal``     each ``formal/*.sby`` in SymbiYosys                           no
+``pnr``        layout at reduced size (not yet available)                    no
+``coverage``   line and branch coverage in Verilator (not yet available)     no
+=============  ============================================================  ==========
+
+Every target prints one line a check and closes with ``N passed, N failed``
+alone on a line. It exits non-zero when anything failed, and a check that
+cannot run (a missing tool, file list or report) counts as failed. The lint
+and elab checks count one check for each build or unit top. The builds are
+checked only once ``rtl/lme_top.sv`` exists.
+
+Lint
+~~~~
+
+Lint fails on any warning that is not waived. Verilator waivers are in
+``lint/verilator.vlt`` and slang's options in ``lint/slang.args``, each with
+its reason. Present waivers:
+
+=========================================  ==========================================================
+waiver                                     reason
+=========================================  ==========================================================
+all warnings in ``rtl/macros/`` (both)     simulation models of the memory macros, not taped out
+UNUSEDPARAM in ``rtl/lme_pkg.sv``          the package serves every unit and one unit uses only part
+slang ``useless-cast``                     a width cast in parameterized code is redundant only at
+                                           some parameter values
+=========================================  ==========================================================
+
+Elaboration
+~~~~~~~~~~~
+
+``make elab`` reads each build or unit top in the synthesis tool with chip
+rules and refuses latches, combinational loops, and undriven or multiply driven
+nets. ``lme_clock_gate`` is a black box in every check except its own, which
+leaves latches allowed because the gate holds the one intended latch. The macro
+models in ``rtl/macros/`` are read as trusted files and not judged.
+
+Tests
+-----
+
+``make test`` runs ``scripts/run_tests.py`` on every list in ``dv/tests.d/``.
+``TESTS=glob`` selects tests by name (several globs separated by commas),
+``GROUPS=name`` selects lists, ``JOBS=n`` sets the parallel runs (default, the
+number of cores) and ``SIM=verilator`` changes the simulator. Each test runs in
+``build/test/<name>/``, where ``sim.log`` is its log and ``files.f`` its file
+list with absolute paths. The runner passes ``+lme_root=<repository root>``, so
+that a testbench can find data files.
+
+List format
+~~~~~~~~~~~
+
+Each group of tests has its own list, ``dv/tests.d/<group>.list``, kept by the
+writer of those tests. A line holds whitespace-separated fields, and ``#``
+starts a comment::
+
+   <test-name> <tb-top-module> <file-list> <seed> [tokens...]
+
+==========================  ==================================================================
+token                       meaning
+==========================  ==================================================================
+``+name``, ``+name=value``  plusarg passed at run time
+``-GNAME=value``            parameter of the testbench top, set at compile time
+``randinit=module``         that module starts from a random two-state state, drawn from the
+                            seed (under Verilator the whole design starts random)
+``timeout=seconds``         wall-clock limit, 600 by default
+==========================  ==================================================================
+
+A test name is unique across all lists. The file list path counts from the
+repository root. A line that cannot be parsed, a duplicate name or a missing
+file list counts as a failure.
+
+Pass rule
+~~~~~~~~~
+
+A test passes only if the simulator exits with 0, its log holds a line
+``TEST PASSED``, and the log holds no ``TEST FAILED``, no error or fatal
+message and no assertion failure. Every testbench prints ``TEST PASSED`` or
+``TEST FAILED`` and has its own cycle watchdog. A run past its wall-clock
+limit is reported as ``TIMEOUT``, and a testbench that does not compile as
+``BUILD-ERROR``. Both count as failed.
+
+Under Verilator each distinct testbench top, file list and parameter set is
+compiled once into ``build/test/.verilator/`` and the binary is reused for
+every seed and plusarg.
+
+Known issues
+~~~~~~~~~~~~
+
+``dv/known_issues.list`` holds one test name a line with its reason after
+``#``. A listed test still runs, and its line reads ``KNOWN`` with the result.
+It counts neither as passed nor as failed. The runner names every known issue
+that now passes, so that it can be taken off the list.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` is the table of deliberate test bugs: one-line faults in the
+RTL, each applied to a copy and never to the design. Its columns are:
+
+==========  ==============================================================
+column      contents
+==========  ==============================================================
+id          M and a number, never reused
+unit        unit that the fault belongs to
+file        RTL file, from the repository root
+line        line number when drawn
+class       ``control`` or ``data``
+operator    operator from the fixed list below
+old         the line as drawn, without indentation
+new         the line with the fault
+test        test that should catch it
+status      last recorded outcome (``new`` until run with ``--update``)
+==========  ==============================================================
+
+New rows are drawn with::
+
+   make mutants-draw UNIT=lme_fifo TEST=common_fifo COUNT=3 SEED=7 FILES=rtl/lme_fifo.sv
+
+which orders the logic lines of the files (declarations, comments, blank lines
+and assertions left out) with ``shuf`` and a fixed random source, so a draw
+repeats exactly. Each drawn line takes the first operator that applies, from a
+place in the list that moves on with every row: invert a condition, swap
+``==`` and ``!=``, swap ``<`` and ``<=`` (or ``>`` and ``>=``), swap ``+`` and
+``-``, swap ``&`` and ``|``, swap ``&&`` and ``||``, flip a constant 0 or 1,
+drop a ``~`` or ``!``, change a reset value, and swap the branches of
+``?:``. The class follows the operator and may be corrected by hand. Draws
+only append rows.
+
+``make mutants`` runs the rows of ``MUTANT_UNITS`` (``IDS=M001,M004`` picks
+rows). Each row's test first runs on the unchanged tree. Then ``rtl/`` is
+copied to ``build/mutants/<id>/rtl``, the rest of the tree is linked beside it,
+the line is changed and the test runs there. A mutant that runs past ten times
+its clean run (at least a minute) is stopped.
+
+================  ===========================================================  =======
+outcome           meaning                                                      counts
+================  ===========================================================  =======
+``killed``        the test failed, or its cycle watchdog fired                 passed
+``survived``      the test passed                                              failed
+``build-error``   the changed RTL does not compile                             failed
+``timeout``       wall-clock limit reached                                     failed
+``gone``          the old text is no longer in the file                        failed
+``baseline-fail`` the test fails without the mutant                            failed
+================  ===========================================================  =======
+
+When the drawn line has moved, the row still applies if the old text occurs
+exactly once in the file. A row leaves the table only when it does not build
+or its line is gone. A survivor gets a new test or is shown to be equivalent.
+
+Other targets
+-------------
+
+``make model`` translates each ``model/*.m`` with rumur, compiles the checker
+with ``cc -O2 -mcx16`` and runs it with a five-minute limit.
+
+``make synth`` synthesizes the equities build at full size with the ASAP7
+slow-corner libraries and the memory macros' libraries and LEFs, under
+``syn/lme_top.sdc`` (3125 ps, the libraries' unit). It writes
+``build/synth/lme_top.v`` and fails when the netlist is missing or the clock
+is not met. It needs ``FLOW_HOME`` to point at OpenROAD-flow-scripts.
+
+``make formal`` runs every ``formal/*.sby`` and fails on any result other
+than PASS. ``make pnr`` and ``make coverage`` are not yet available and fail.
+``syn/config.mk`` holds the settings of the later reduced-size layout.
+
+Continuous integration
+----------------------
+
+``.ci/run`` runs on a clean clone as root. It installs the Debian packages it
+needs, checks that the simulator, the synthesis tool, Verilator and slang are
+on the path, and runs ``make ci``, which runs lint, test, elab and mutants
+even after a failure and sums their counts into one closing line.

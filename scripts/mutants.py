@@ -1,0 +1,488 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into dv/mutants.tsv and run them against their tests.
+
+draw: pick lines with shuf from a fixed random source, give each the first
+applicable operator of a fixed list (starting at a rotating place), and append
+rows. Existing rows are never rewritten.
+run: apply each row to a copy of rtl/ under build/mutants/<id>/ and run the
+row's test there through scripts/run_tests.py. A failing test or a testbench
+watchdog kills the mutant; a build error or a wall-clock time-out does not.
+"""
+
+import argparse
+import json
+import os
+import re
+import shutil
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+TABLE = "dv/mutants.tsv"
+COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old", "new", "test", "status"]
+HEADER = [
+    "# Deliberate test bugs: each row is a one-line fault that scripts/mutants.py applies to a copy",
+    "# of rtl/ under build/mutants/, never to the design itself. Rows are appended by",
+    "# 'scripts/mutants.py draw' and only leave the table when they do not build or their line is gone.",
+]
+
+DECLARATION = re.compile(
+    r"^\s*(logic|wire|reg|bit|int|integer|genvar|input|output|inout|parameter|localparam|typedef|"
+    r"module|endmodule|package|endpackage|import|function|endfunction|task|endtask|generate|"
+    r"endgenerate|begin|end\b|endcase|else\s*(begin)?\s*$|default\s*:\s*(begin)?\s*$|always_ff|"
+    r"always_comb|always_latch|always\b|initial|final|`|\)\s*;|\);|\(|\)|[a-z_]+\s*:\s*$|"
+    r"struct|enum|union|}|assert|assume|cover|property|endproperty|sequence|endsequence|"
+    r"\$(error|fatal|warning|info|display))"
+)
+ASSERTION_START = re.compile(r"\b(assert|assume|cover|property|sequence)\b")
+RESET_IF = re.compile(r"\bif\s*\(\s*!\s*\w*rst\w*_n\s*\)")
+
+
+def strip_comment(line):
+    return line.split("//", 1)[0].rstrip()
+
+
+def candidate_lines(path):
+    """Return (line number, text) of the logic lines of one file."""
+    lines = open(path).read().splitlines()
+    out = []
+    in_block_comment = False
+    in_assertion = False
+    in_reset = False
+    for number, raw in enumerate(lines, 1):
+        text = raw
+        if in_block_comment:
+            if "*/" not in text:
+                continue
+            text = text.split("*/", 1)[1]
+            in_block_comment = False
+        if "/*" in text:
+            head, _, tail = text.partition("/*")
+            if "*/" not in tail:
+                in_block_comment = True
+            text = head
+        text = strip_comment(text)
+        if in_assertion:
+            if ";" in text or "endproperty" in text or "endsequence" in text:
+                in_assertion = False
+            continue
+        if ASSERTION_START.search(text) and not text.strip().startswith(("if", "else")):
+            if ";" not in text:
+                in_assertion = True
+            continue
+        if RESET_IF.search(text):
+            in_reset = True
+        elif re.match(r"^\s*end\s+else\b|^\s*else\b", text):
+            in_reset = False
+        if not text.strip() or DECLARATION.match(text):
+            continue
+        out.append((number, text, in_reset))
+    return out
+
+
+def top_level_spans(text, start=0):
+    """Yield indexes of characters outside brackets and string literals."""
+    depth = 0
+    for index in range(start, len(text)):
+        char = text[index]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        yield index, depth
+
+
+def nonblocking_split(text):
+    """Split off the left-hand side of a nonblocking or blocking assignment."""
+    match = re.match(r"^(\s*[\w\[\]\.:'+\- ]+?\s*(<=|=)(?!=)\s*)(.*)$", text)
+    if match and "(" not in match.group(1) and "if" not in match.group(1).split():
+        return match.group(1), match.group(3)
+    return "", text
+
+
+def op_invert_condition(text, in_reset):
+    match = re.search(r"\b(if|while)\s*\(", text)
+    if not match or RESET_IF.search(text):
+        return None
+    open_at = match.end() - 1
+    depth = 0
+    for index in range(open_at, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            inner = text[open_at + 1:index]
+            return text[:open_at + 1] + "!(" + inner + ")" + text[index:]
+    return None
+
+
+def swap_first(text, pairs, guard=None, skip_lhs=True):
+    head, body = nonblocking_split(text) if skip_lhs else ("", text)
+    best = None
+    for old, new in pairs:
+        for match in re.finditer(old, body):
+            if guard and not guard(body, match.start(), match.end()):
+                continue
+            if best is None or match.start() < best[0]:
+                best = (match.start(), match.end(), new)
+            break
+    if best is None:
+        return None
+    start, end, new = best
+    return head + body[:start] + new + body[end:]
+
+
+def outside_brackets(body, start, end):
+    depth = 0
+    for char in body[:start]:
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+    return depth == 0
+
+
+def op_eq_ne(text, in_reset):
+    return swap_first(text, [(r"(?<![=!<>])==(?!=)", "!="), (r"!=(?!=)", "==")])
+
+
+def op_lt_le(text, in_reset):
+    return swap_first(text, [(r"(?<![<=!>])<=", "<"), (r"(?<![<=])<(?![<=])", "<="),
+                             (r"(?<![>=])>=", ">"), (r"(?<![>=-])>(?![>=])", ">=")])
+
+
+def op_add_sub(text, in_reset):
+    return swap_first(text, [(r"(?<![+:])\+(?![+:=])", "-"), (r"(?<![-:])-(?![-:>=])", "+")],
+                      guard=outside_brackets)
+
+
+def op_and_or(text, in_reset):
+    return swap_first(text, [(r"(?<![&|])&(?![&=])", "|"), (r"(?<![&|])\|(?![|=\->])", "&")])
+
+
+def op_land_lor(text, in_reset):
+    return swap_first(text, [(r"&&", "||"), (r"\|\|", "&&")])
+
+
+def op_constant(text, in_reset):
+    if in_reset:
+        return None
+    return swap_first(text, [(r"1'b0", "1'b1"), (r"1'b1", "1'b0"), (r"'0\b", "'1"), (r"'1\b", "'0")])
+
+
+def op_drop_not(text, in_reset):
+    if RESET_IF.search(text):
+        return None
+    return swap_first(text, [(r"~(?!\^)", ""), (r"!(?!=)", "")])
+
+
+def op_reset_value(text, in_reset):
+    if not in_reset:
+        return None
+    match = re.match(r"^(\s*[\w\[\]\.]+\s*<=\s*)(.+?)(\s*;.*)$", text)
+    if not match:
+        return None
+    value = match.group(2)
+    flips = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0", "0": "1", "1": "0"}
+    if value in flips:
+        return match.group(1) + flips[value] + match.group(3)
+    sized = re.fullmatch(r"(\d+)'([dhb])0+", value)
+    if sized:
+        return match.group(1) + f"{sized.group(1)}'{sized.group(2)}1" + match.group(3)
+    return None
+
+
+def op_swap_ternary(text, in_reset):
+    question = text.find("?")
+    if question < 0 or text.count("?") != 1:
+        return None
+    depth_at_q = None
+    colon = None
+    depth = 0
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        if index == question:
+            depth_at_q = depth
+        elif depth_at_q is not None and index > question and char == ":" and depth == depth_at_q:
+            colon = index
+            break
+    if colon is None:
+        return None
+    end = colon + 1
+    depth = 0
+    while end < len(text):
+        char = text[end]
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            if depth == 0:
+                break
+            depth -= 1
+        elif char in ";," and depth == 0:
+            break
+        end += 1
+    first = text[question + 1:colon].strip()
+    second = text[colon + 1:end].strip()
+    if not first or not second or first == second:
+        return None
+    return text[:question + 1] + " " + second + " : " + first + text[end:]
+
+
+# the fixed list, in the order in which draw tries them
+OPERATORS = [
+    ("invert-condition", "control", op_invert_condition),
+    ("eq-ne", "control", op_eq_ne),
+    ("lt-le", "control", op_lt_le),
+    ("add-sub", "data", op_add_sub),
+    ("and-or", "data", op_and_or),
+    ("land-lor", "control", op_land_lor),
+    ("constant", "data", op_constant),
+    ("drop-not", "data", op_drop_not),
+    ("reset-value", "control", op_reset_value),
+    ("swap-ternary", "control", op_swap_ternary),
+]
+
+
+def read_table(path):
+    rows = []
+    if not os.path.exists(path):
+        return rows
+    for raw in open(path).read().splitlines():
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        cells = raw.split("\t")
+        if cells == COLUMNS:
+            continue
+        if len(cells) != len(COLUMNS):
+            raise SystemExit(f"error: {path}: row with {len(cells)} columns: {raw[:60]}")
+        row = dict(zip(COLUMNS, cells))
+        row["old"] = unescape(row["old"])
+        row["new"] = unescape(row["new"])
+        rows.append(row)
+    return rows
+
+
+def escape(text):
+    return text.replace("\\", "\\\\").replace("\t", "\\t")
+
+
+def unescape(text):
+    return re.sub(r"\\(.)", lambda m: "\t" if m.group(1) == "t" else m.group(1), text)
+
+
+def shuffled(items, seed):
+    """Order items with shuf and a fixed random source, so a draw repeats exactly."""
+    result = subprocess.run(
+        ["bash", "-c", f"shuf --random-source=<(yes {int(seed)})"],
+        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def draw(args):
+    root = os.path.abspath(args.root)
+    table = os.path.join(root, TABLE)
+    if not args.unit or not args.test or not args.files or not args.count:
+        raise SystemExit("error: draw needs --unit, --test, --files and --count")
+    rows = read_table(table)
+    taken = {(r["file"], r["line"]) for r in rows}
+    numbers = [int(r["id"][1:]) for r in rows if re.fullmatch(r"M\d+", r["id"])]
+    next_id = max(numbers, default=0) + 1
+
+    candidates = {}
+    for name in args.files:
+        path = os.path.join(root, name)
+        if not os.path.isfile(path):
+            raise SystemExit(f"error: no file {name}")
+        for number, text, in_reset in candidate_lines(path):
+            if (name, str(number)) not in taken:
+                candidates[f"{name}:{number}"] = (name, number, text, in_reset)
+    order = shuffled(sorted(candidates), args.seed)
+
+    new_rows = []
+    rotation = int(args.seed) % len(OPERATORS)
+    for key in order:
+        if len(new_rows) >= int(args.count):
+            break
+        name, number, text, in_reset = candidates[key]
+        original = open(os.path.join(root, name)).read().splitlines()[number - 1]
+        for step in range(len(OPERATORS)):
+            operator, kind, function = OPERATORS[(rotation + step) % len(OPERATORS)]
+            mutated = function(original, in_reset)
+            if mutated is not None and mutated.strip() != original.strip():
+                new_rows.append({"id": f"M{next_id:03d}", "unit": args.unit, "file": name,
+                                 "line": str(number), "class": kind, "operator": operator,
+                                 "old": original.strip(), "new": mutated.strip(),
+                                 "test": args.test, "status": "new"})
+                next_id += 1
+                rotation += 1
+                break
+    if len(new_rows) < int(args.count):
+        print(f"warning: only {len(new_rows)} applicable lines found", file=sys.stderr)
+
+    fresh = not os.path.exists(table)
+    with open(table, "a") as handle:
+        if fresh:
+            handle.write("\n".join(HEADER) + "\n" + "\t".join(COLUMNS) + "\n")
+        for row in new_rows:
+            handle.write("\t".join(escape(row[c]) for c in COLUMNS) + "\n")
+    for row in new_rows:
+        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']}  {row['new']}")
+    return 0
+
+
+def apply(row, root, copy):
+    """Copy rtl/ into copy, link the rest of the tree, apply the row; return None or why not."""
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    shutil.copytree(os.path.join(root, "rtl"), os.path.join(copy, "rtl"), symlinks=True)
+    for entry in os.listdir(root):
+        if entry in ("rtl", "build", ".git"):
+            continue
+        os.symlink(os.path.join(root, entry), os.path.join(copy, entry))
+    if not row["file"].startswith("rtl/"):
+        return f"{row['file']} is not under rtl/"
+    target = os.path.join(copy, row["file"])
+    if not os.path.isfile(target):
+        return f"{row['file']} is gone"
+    lines = open(target).read().split("\n")
+    number = int(row["line"])
+    matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
+    if number - 1 in matches:
+        index = number - 1
+    elif len(matches) == 1:
+        index = matches[0]
+    else:
+        return f"old text not found at {row['file']}:{number}" if not matches else \
+            f"old text found {len(matches)} times in {row['file']}, not at line {number}"
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    open(target, "w").write("\n".join(lines))
+    return None
+
+
+def run_test(root, test, out, timeout_cap, json_path):
+    command = [sys.executable, os.path.join(os.path.dirname(os.path.abspath(__file__)), "run_tests.py"),
+               "--root", root, "--out", out, "--tests", test, "-j", "1", "--json", json_path]
+    if timeout_cap:
+        command += ["--timeout-cap", str(int(timeout_cap))]
+    with open(os.path.join(out + ".log"), "w") as handle:
+        subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
+    try:
+        data = json.load(open(json_path))
+    except (OSError, ValueError):
+        return "error", "runner wrote no results", 0.0
+    if data["errors"]:
+        return "error", data["errors"][0], 0.0
+    result = data["results"].get(test)
+    if result is None:
+        return "error", f"no test named {test}", 0.0
+    return result["status"], result["reason"], result["seconds"]
+
+
+def run(args):
+    root = os.path.abspath(args.root)
+    table = os.path.join(root, TABLE)
+    units = [u for u in re.split(r"[,\s]+", args.units) if u]
+    ids = [i for i in re.split(r"[,\s]+", args.ids) if i]
+    if not units and not ids and not args.all:
+        print("no unit selected for mutants (MUTANT_UNITS is empty)")
+        print("0 passed, 0 failed")
+        return 0
+    if not os.path.exists(table):
+        print(f"ERROR {TABLE} does not exist")
+        print("0 passed, 1 failed")
+        return 1
+    rows = read_table(table)
+    selected = [r for r in rows if (args.all or r["unit"] in units or r["id"] in ids)]
+    if ids:
+        selected = [r for r in selected if r["id"] in ids]
+    problems = [f"unit {u} has no rows" for u in units if not any(r["unit"] == u for r in rows)]
+    problems += [f"no row {i}" for i in ids if not any(r["id"] == i for r in rows)]
+
+    out = os.path.abspath(args.out) if args.out else os.path.join(root, "build", "mutants")
+    os.makedirs(out, exist_ok=True)
+
+    # the unmutated tests must pass first, or a kill means nothing
+    baseline = {}
+    for test in sorted({r["test"] for r in selected}):
+        folder = os.path.join(out, "baseline", test)
+        os.makedirs(os.path.dirname(folder), exist_ok=True)
+        status, reason, seconds = run_test(root, test, folder, 0, folder + ".json")
+        baseline[test] = (status, seconds)
+        shown = "passes" if status == "pass" else f"{status}: {reason}"
+        print(f"baseline {test} {shown} ({seconds:.1f} s)", flush=True)
+
+    lock = threading.Lock()
+    outcomes = {}
+
+    def work(row):
+        start = time.monotonic()
+        base_status, base_seconds = baseline[row["test"]]
+        if base_status != "pass":
+            outcome, reason = "baseline-fail", f"{row['test']} fails without the mutant"
+        else:
+            copy = os.path.join(out, row["id"])
+            why = apply(row, root, copy)
+            if why:
+                outcome, reason = "gone", why
+            else:
+                # a mutant that hangs ends at ten times the clean run, at least a minute
+                cap = max(60, 10 * base_seconds)
+                status, reason, _ = run_test(copy, row["test"], os.path.join(copy, "test"), cap,
+                                             os.path.join(copy, "result.json"))
+                outcome = {"pass": "survived", "fail": "killed"}.get(status, status)
+        outcomes[row["id"]] = outcome
+        with lock:
+            print(f"{outcome.upper():13} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+                  f"{row['operator']}  {reason}  {time.monotonic() - start:.1f} s", flush=True)
+
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        list(pool.map(work, selected))
+
+    with open(os.path.join(out, "results.tsv"), "w") as handle:
+        for row in selected:
+            handle.write(f"{row['id']}\t{outcomes[row['id']]}\n")
+    if args.update:
+        lines = open(table).read().splitlines()
+        with open(table, "w") as handle:
+            for raw in lines:
+                cells = raw.split("\t")
+                if len(cells) == len(COLUMNS) and cells[0] in outcomes:
+                    cells[-1] = outcomes[cells[0]]
+                    raw = "\t".join(cells)
+                handle.write(raw + "\n")
+
+    for problem in problems:
+        print(f"ERROR {problem}")
+    killed = sum(1 for o in outcomes.values() if o == "killed")
+    failed = len(outcomes) - killed + len(problems)
+    print(f"{killed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--root", default=".")
+    sub = parser.add_subparsers(dest="mode", required=True)
+    one = sub.add_parser("draw")
+    one.add_argument("--unit", default="")
+    one.add_argument("--test", default="")
+    one.add_argument("--files", nargs="*", default=[])
+    one.add_argument("--count", default="")
+    one.add_argument("--seed", default="1")
+    two = sub.add_parser("run")
+    two.add_argument("--units", default="")
+    two.add_argument("--ids", default="")
+    two.add_argument("--all", action="store_true")
+    two.add_argument("--out", default="", help="output folder (default ROOT/build/mutants)")
+    two.add_argument("--update", action="store_true", help="write each outcome to the status column")
+    two.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    args = parser.parse_args()
+    return draw(args) if args.mode == "draw" else run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
