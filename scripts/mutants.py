@@ -34,7 +34,7 @@ DECLARATION = re.compile(
     r"endgenerate|begin|end\b|endcase|else\s*(begin)?\s*$|default\s*:\s*(begin)?\s*$|always_ff|"
     r"always_comb|always_latch|always\b|initial|final|`|\)\s*;|\);|\(|\)|[a-z_]+\s*:\s*$|"
     r"struct|enum|union|}|assert|assume|cover|property|endproperty|sequence|endsequence|"
-    r"\$(error|fatal|warning|info|display))"
+    r"for\b|foreach\b|\$(error|fatal|warning|info|display))"
 )
 ASSERTION_START = re.compile(r"\b(assert|assume|cover|property|sequence)\b")
 RESET_IF = re.compile(r"\bif\s*\(\s*!\s*\w*rst\w*_n\s*\)")
@@ -51,8 +51,29 @@ def candidate_lines(path):
     in_block_comment = False
     in_assertion = False
     in_reset = False
+    checker_depth = 0
+    translate_off = False
     for number, raw in enumerate(lines, 1):
         text = raw
+        # checker code that synthesis never sees
+        if re.search(r"(pragma|synthesis|synopsys)\s+translate_off", raw):
+            translate_off = True
+        elif re.search(r"(pragma|synthesis|synopsys)\s+translate_on", raw):
+            translate_off = False
+            continue
+        if re.match(r"^\s*`ifndef\s+SYNTHESIS\b", raw) and checker_depth == 0:
+            checker_depth = 1
+            continue
+        if checker_depth:
+            if re.match(r"^\s*`if(n?def)\b", raw):
+                checker_depth += 1
+            elif re.match(r"^\s*`endif\b", raw):
+                checker_depth -= 1
+            elif re.match(r"^\s*`else\b", raw) and checker_depth == 1:
+                checker_depth = 0
+            continue
+        if translate_off:
+            continue
         if in_block_comment:
             if "*/" not in text:
                 continue
@@ -76,7 +97,8 @@ def candidate_lines(path):
             in_reset = True
         elif re.match(r"^\s*end\s+else\b|^\s*else\b", text):
             in_reset = False
-        if not text.strip() or DECLARATION.match(text):
+        # generate blocks are structure, not logic
+        if not text.strip() or DECLARATION.match(text) or re.search(r"\bbegin\s*:\s*\w+", text):
             continue
         out.append((number, text, in_reset))
     return out
