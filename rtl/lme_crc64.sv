@@ -20,7 +20,6 @@ module lme_crc64 #(
   function automatic logic [64*WIDTH-1:0] data_masks();
     logic [64*WIDTH-1:0] masks;
     logic [63:0] state;
-    masks = '0;
     for (int i = 0; i < WIDTH; i++) begin
       state = step(64'h0, 1'b1);
       for (int k = i + 1; k < WIDTH; k++) begin

@@ -52,6 +52,7 @@ module lme_fifo_sram #(
   logic [WIDTH-1:0] ram_rdata;
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
+  logic empty_r;
   logic push;
   logic pop;
 
@@ -101,6 +102,7 @@ module lme_fifo_sram #(
       ram_count_r <= '0;
       read_pending_r <= 1'b0;
       count_r <= '0;
+      empty_r <= 1'b1;
     end else begin
       if (ram_write) begin
         write_pointer_r <= advance(write_pointer_r);
@@ -111,6 +113,7 @@ module lme_fifo_sram #(
       ram_count_r <= ram_count_nxt;
       read_pending_r <= ram_read;
       count_r <= count_nxt;
+      empty_r <= count_nxt == '0;
     end
   end
 
@@ -144,7 +147,7 @@ module lme_fifo_sram #(
   );
 
   assign o_count = count_r;
-  assign o_empty = !o_valid;
+  assign o_empty = empty_r;
   assign o_full  = in_full;
 
   // assertions
@@ -164,7 +167,8 @@ module lme_fifo_sram #(
 
   a_stage_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (in_empty == !in_valid) && (out_empty == !o_valid) && (out_full == !out_ready));
+      (in_empty == !in_valid) && (out_empty == !o_valid) && (out_full == !out_ready)
+      && (o_empty == (count_r == '0)));
 
   a_no_push_when_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_full |-> !push);

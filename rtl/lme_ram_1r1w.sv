@@ -22,7 +22,11 @@ module lme_ram_1r1w #(
   localparam int MACRO_DEPTH[MACROS] = '{128, 64, 32};
   localparam int MACRO_AREA[MACROS] = '{28090, 23408, 10214};
 
-  // smallest total macro area wins, ties go to the earlier entry
+  // every tile is charged 100 um2 beyond its own area for halo and routing,
+  // so that a slightly denser macro does not win at the price of many tiles
+  localparam int TILE_OVERHEAD = 10000;
+
+  // smallest total area wins, ties go to the earlier entry
   function automatic int pick_macro();
     int best;
     int cost;
@@ -31,7 +35,8 @@ module lme_ram_1r1w #(
     best_cost = 0;
     for (int index = 0; index < MACROS; index++) begin
       cost = ((WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index])
-          * ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index]) * MACRO_AREA[index];
+          * ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index])
+          * (MACRO_AREA[index] + TILE_OVERHEAD);
       if (index == 0 || cost < best_cost) begin
         best = index;
         best_cost = cost;
@@ -158,7 +163,15 @@ module lme_ram_1r1w #(
       end
     end
 
-    assign o_rd_data = row_rdata[read_row_r][WIDTH-1:0];
+    // row mux, built as a loop so that no read passes the last row
+    always_comb begin
+      o_rd_data = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        if (32'(read_row_r) == r) begin
+          o_rd_data = row_rdata[r][WIDTH-1:0];
+        end
+      end
+    end
 
   end
 

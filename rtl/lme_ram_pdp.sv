@@ -50,7 +50,8 @@ module lme_ram_pdp #(
   logic [WB_DEPTH-1:0] drain_oldest[BANKS];
   logic [BANKS-1:0] drain;
   logic [WB_DEPTH-1:0] drain_entries;
-  logic [ENTRY_W-1:0] drain_index[BANKS];
+  logic [ADDR_W-1:0] drain_addr[BANKS];
+  logic [WIDTH-1:0] drain_data[BANKS];
   logic write_direct;
   logic write_buffered;
   logic [WB_DEPTH-1:0] write_hit;
@@ -79,7 +80,8 @@ module lme_ram_pdp #(
         entry_bank_match[b][i] = entry_valid_r[i] && (entry_addr_r[i][0] == 1'(b));
       end
       bank_pending[b] = |entry_bank_match[b];
-      drain_index[b]  = '0;
+      drain_addr[b]   = '0;
+      drain_data[b]   = '0;
       for (int i = 0; i < WB_DEPTH; i++) begin
         drain_oldest[b][i] = entry_bank_match[b][i];
         for (int j = 0; j < WB_DEPTH; j++) begin
@@ -88,7 +90,8 @@ module lme_ram_pdp #(
           end
         end
         if (drain_oldest[b][i]) begin
-          drain_index[b] = ENTRY_W'(i);
+          drain_addr[b] = entry_addr_r[i];
+          drain_data[b] = entry_data_r[i];
         end
       end
       drain[b] = i_en && bank_pending[b] && !bank_read[b];
@@ -192,8 +195,8 @@ module lme_ram_pdp #(
       end else if (drain[b]) begin
         bank_en[b] = 1'b1;
         bank_we[b] = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(entry_addr_r[drain_index[b]] >> 1);
-        bank_wdata[b] = entry_data_r[drain_index[b]];
+        bank_addr[b] = BANK_ADDR_W'(drain_addr[b] >> 1);
+        bank_wdata[b] = drain_data[b];
       end else if (write_direct && (write_bank == 1'(b))) begin
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;

@@ -20,7 +20,11 @@ module lme_ram_sp #(
   localparam int MACRO_DEPTH[MACROS] = '{2048, 256, 64, 128, 256, 64};
   localparam int MACRO_AREA[MACROS] = '{338698, 279300, 155610, 36115, 35112, 8778};
 
-  // smallest total macro area wins, ties go to the earlier entry
+  // every tile is charged 100 um2 beyond its own area for halo and routing,
+  // so that a slightly denser macro does not win at the price of many tiles
+  localparam int TILE_OVERHEAD = 10000;
+
+  // smallest total area wins, ties go to the earlier entry
   function automatic int pick_macro();
     int best;
     int cost;
@@ -29,7 +33,8 @@ module lme_ram_sp #(
     best_cost = 0;
     for (int index = 0; index < MACROS; index++) begin
       cost = ((WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index])
-          * ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index]) * MACRO_AREA[index];
+          * ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index])
+          * (MACRO_AREA[index] + TILE_OVERHEAD);
       if (index == 0 || cost < best_cost) begin
         best = index;
         best_cost = cost;
@@ -180,8 +185,16 @@ module lme_ram_sp #(
       end
     end
 
-    assign rdata_mux = row_rdata[read_row_r][WIDTH-1:0];
-    assign o_rdata   = read_r ? rdata_mux : rdata_hold_r;
+    // row mux, built as a loop so that no read passes the last row
+    always_comb begin
+      rdata_mux = '0;
+      for (int r = 0; r < ROWS; r++) begin
+        if (32'(read_row_r) == r) begin
+          rdata_mux = row_rdata[r][WIDTH-1:0];
+        end
+      end
+    end
+    assign o_rdata = read_r ? rdata_mux : rdata_hold_r;
 
   end
 

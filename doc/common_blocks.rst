@@ -1,0 +1,362 @@
+=============
+Common blocks
+=============
+
+The common blocks are small parameterized modules that the units share: RAM
+wrappers, FIFOs, a register slice, a pipelined divider, a CRC-64 network, a
+priority encoder, a round-robin arbiter and the clock gate. None of them uses
+``lme_pkg``. Every block that holds control state has ``i_clk`` and a
+synchronous active-low ``i_rst_n``. RAM contents are never reset, and no block
+relies on initial values. The file list ``rtl/lme_common.f`` names every block
+and every macro model, with paths from the repository root.
+
+Memories
+========
+
+Macro selection
+---------------
+
+An array of at most 4,096 bits is built from flops. A larger array is tiled
+onto one kind of ASAP7 macro, in width and in depth. The macro is chosen at
+elaboration by total cost, which is the number of tiles times the macro area
+plus 100 um\ :sup:`2` per tile for halo and routing. The overhead keeps a
+slightly denser small macro from winning at the price of many more tiles. Ties
+go to the earlier macro of the table. Unused columns of the last tile are
+written with padding and never read.
+
+=======================  ==================  =================  ==============
+macro                    used by             words x bits       area (um2)
+=======================  ==================  =================  ==============
+fakeram7_2048x39         ``lme_ram_sp``      2,048 x 39         3,386.98
+fakeram7_256x256         ``lme_ram_sp``      256 x 256          2,793.00
+fakeram7_64x256          ``lme_ram_sp``      64 x 256           1,556.10
+fakeram7_128x64          ``lme_ram_sp``      128 x 64           361.15
+fakeram7_256x32          ``lme_ram_sp``      256 x 32           351.12
+fakeram7_64x28           ``lme_ram_sp``      64 x 28            87.78
+fakeregfile_128x64       ``lme_ram_1r1w``    128 x 64           280.90
+fakeregfile_64x64        ``lme_ram_1r1w``    64 x 64            234.08
+fakeregfile_32x46        ``lme_ram_1r1w``    32 x 46            102.14
+=======================  ==================  =================  ==============
+
+Some results of the rule:
+
+===============  ==================  ==================
+words x bits     lme_ram_sp          lme_ram_1r1w
+===============  ==================  ==================
+2,048 x 64       2 x 2048x39         16 x 128x64
+4,096 x 64       4 x 2048x39         (too large)
+1,000 x 100      16 x 256x32         16 x 128x64
+1,024 x 32       4 x 256x32          8 x 128x64
+512 x 256        2 x 256x256         16 x 128x64
+512 x 64         4 x 256x32          4 x 128x64
+90 x 100         2 x 128x64          2 x 128x64
+===============  ==================  ==================
+
+The models under ``rtl/macros/`` are written from the pin names of the
+platform's LEF and Liberty files. All enables and write masks are active high.
+The single-port model drives unknown read data after a write, because the
+macro's read data after a write is not specified. The register file model
+reads before it writes on the same edge.
+
+lme_ram_sp
+----------
+
+A single-port RAM with one access per cycle. A read returns its data in the
+next cycle, and the data is held until the next read, also through writes and
+disabled cycles. On macros, the output is taken from the tile row of the last
+read and copied into a hold register in the cycle after every read, so nothing
+depends on what a macro drives after a write.
+
+=============  =========  ======================  ==========================================
+port           dir        width                   meaning
+=============  =========  ======================  ==========================================
+i_clk          in         1                       clock
+i_en           in         1                       access enable; nothing is accessed when low
+i_we           in         1                       write when high, read when low
+i_addr         in         ADDR_W                  word address, below DEPTH
+i_wdata        in         WIDTH                   write data
+o_rdata        out        WIDTH                   read data, from the cycle after the read
+=============  =========  ======================  ==========================================
+
+``ADDR_W`` is ``$clog2(DEPTH)``, and at least 1. The block has no reset.
+
+lme_ram_1r1w
+------------
+
+One read port and one write port, both usable in every cycle. Read data comes
+one cycle after the read and is held until the next read. A read of the
+address that is written in the same cycle returns the old data.
+
+=============  =========  ======================  ==========================================
+port           dir        width                   meaning
+=============  =========  ======================  ==========================================
+i_clk          in         1                       clock
+i_rd_en        in         1                       read enable
+i_rd_addr      in         ADDR_W                  read address
+o_rd_data      out        WIDTH                   read data, from the cycle after the read
+i_wr_en        in         1                       write enable
+i_wr_addr      in         ADDR_W                  write address
+i_wr_data      in         WIDTH                   write data
+=============  =========  ======================  ==========================================
+
+Arrays of more than 4,096 bits are tiled onto the register file macros while
+at most 16 tiles are needed (at most 131,072 bits, for example 2,048 x 64).
+A larger array stops elaboration with an error that names the size. A larger
+array with one read and one write per cycle should be built from
+``lme_ram_pdp``, which keeps the new-data rule instead.
+
+lme_ram_pdp
+-----------
+
+The pseudo-dual-port wrapper gives one read and one write per enabled cycle
+from two single-port banks, selected by the low address bit, and a write
+buffer of ``WB_DEPTH`` entries. In every enabled cycle the read goes to its
+bank. The write goes straight to the other bank when that bank is not read
+and the buffer holds no entry for it. Otherwise the write enters the buffer,
+or it overwrites the buffer entry of the same address, so the buffer never
+holds two entries for one address. Each bank that is not read in the cycle
+takes the oldest buffered write for that bank, so writes to one bank leave the
+buffer in order.
+
+A read returns its data in the next enabled cycle, and the data is held until
+the next read. A read in the same cycle as a write to the same address returns
+the new data. A read of an address held in the buffer returns the buffered
+data.
+
+=============  =========  ======================  ==================================================
+port           dir        width                   meaning
+=============  =========  ======================  ==================================================
+i_clk          in         1                       clock
+i_rst_n        in         1                       synchronous reset, active low
+i_en           in         1                       advance enable; no state changes and no bank is
+                                                  accessed while low
+i_rd_valid     in         1                       read request
+i_rd_addr      in         ADDR_W                  read address
+o_rd_data      out        WIDTH                   read data, in the enabled cycle after the read
+i_wr_valid     in         1                       write request
+i_wr_addr      in         ADDR_W                  write address
+i_wr_data      in         WIDTH                   write data
+o_hold         out        1                       stop issuing reads
+=============  =========  ======================  ==================================================
+
+======================  =========  ============================================
+parameter               default    meaning
+======================  =========  ============================================
+WIDTH                   32         data width
+DEPTH                   64         words; each bank holds (DEPTH + 1) / 2
+WB_DEPTH                4          write buffer entries
+HOLD_MARGIN             2          1 to WB_DEPTH
+======================  =========  ============================================
+
+The buffer only grows in a cycle with both a read and a write to the same
+bank, by one entry at most. If every read and every write hit the even bank,
+the buffer would never drain. ``o_hold`` is therefore asserted, from
+registered state, while the buffer holds more than
+``WB_DEPTH - HOLD_MARGIN`` entries. The user must stop issuing reads when it
+sees ``o_hold``, and may keep writing, for example for the steps already in
+flight. In a cycle without a read both banks drain, so the buffer can no
+longer grow, and it empties once the writes stop. The user may see ``o_hold``
+up to ``HOLD_MARGIN - 1`` enabled cycles late without overflowing the buffer.
+With one step issued every cycle, ``o_hold`` can stay asserted while writes go
+on at one per cycle to a bank that still holds entries.
+
+A synchronous reset empties the buffer, so writes that are still buffered at
+a reset are lost.
+
+The module asserts that a write that needs the buffer always finds an entry
+(no overflow), that no two buffer entries share an address, that the entry
+count matches the valid bits and that no bank is given two accesses in one
+cycle. The absence of stale reads follows from the unique entries and the
+forwarding order, and is checked against a reference model in the testbench.
+
+FIFOs and register slice
+========================
+
+The two FIFOs and the register slice share the handshake below. A transfer
+happens on each side in a cycle with valid and ready both high.
+
+=============  =========  ======================  ==========================================
+port           dir        width                   meaning
+=============  =========  ======================  ==========================================
+i_clk          in         1                       clock
+i_rst_n        in         1                       synchronous reset, active low
+i_valid        in         1                       input valid
+o_ready        out        1                       input ready, registered
+i_data         in         WIDTH                   input data
+o_valid        out        1                       output valid, registered
+i_ready        in         1                       output ready
+o_data         out        WIDTH                   output data, registered
+o_count        out        COUNT_W                 entries held (FIFOs only)
+o_empty        out        1                       no entries held (FIFOs only)
+o_full         out        1                       input not ready (FIFOs only)
+=============  =========  ======================  ==========================================
+
+lme_fifo
+--------
+
+A flop FIFO of ``DEPTH`` entries, with the head in the output register and
+the rest in a ring. ``COUNT_W`` is ``$clog2(DEPTH + 1)``. All outputs come from
+registers. ``o_ready`` is low exactly when the FIFO is full, so a push is not
+taken in a full cycle even if a pop happens in it. A push into an empty FIFO is
+seen at the output in the next cycle. With at least two entries the FIFO
+moves one entry per cycle in and out whenever it is not full. The module
+asserts that no push is taken when full, no pop happens when empty, the output
+holds while stalled, and, in simulation, that data leaves in the order it
+arrived.
+
+lme_fifo_sram
+-------------
+
+An input stage (a ``lme_fifo`` of ``IN_DEPTH`` entries), a ring of ``DEPTH``
+words in ``lme_ram_sp`` and an output stage (a ``lme_fifo`` of ``OUT_DEPTH``
+entries). The capacity is ``DEPTH + IN_DEPTH + OUT_DEPTH`` and ``COUNT_W`` is
+``$clog2`` of that plus one. ``o_count`` and ``o_empty`` count every entry
+held. ``o_full`` is the input stage's full flag, so it can rise for a cycle
+while the RAM still has room.
+
+The RAM does one access per cycle. A read is issued whenever the RAM holds
+entries and the output stage will have room for the data, counting a read
+already in flight and a pop in the same cycle. Otherwise the head of the input
+stage is written to the RAM. While the RAM and the read pipeline are empty,
+the head of the input stage moves straight to the output stage.
+
+==========================================  ========================================
+case                                        rate
+==========================================  ========================================
+RAM empty (bypass)                          one push and one pop per cycle
+RAM not empty                               push rate plus pop rate at most one per
+                                            cycle, for example one push and one pop
+                                            every two cycles without a stall
+pops stopped                                one push per cycle until the RAM is full
+burst into an empty input stage             ``IN_DEPTH`` pushes at one per cycle
+==========================================  ========================================
+
+A push into an empty FIFO is seen at the output two cycles later. Through the
+RAM, an entry takes at least four cycles. ``make test GROUPS=common``
+(``common_fifo_sram`` and ``common_fifo_sram_macro``) checks one push and one
+pop every two cycles in both phases with no stall, with 16 entries held.
+
+lme_skid
+--------
+
+A two-entry register slice with full throughput. The output register takes
+the input whenever it is empty or popped. A push while the output is stalled
+goes to the skid register, and ``o_ready`` (registered) falls until the skid
+register is emptied. The latency is one cycle.
+
+Arithmetic and logic
+====================
+
+lme_div
+-------
+
+A pipelined unsigned restoring divider that accepts one division in every
+enabled cycle. The input stage checks for overflow and registers the
+operands. Each following stage computes ``BITS_PER_STAGE`` quotient bits, each
+by one compare and subtract of ``DIVISOR_W + 1`` bits. The latency is
+``1 + ceil(QUOTIENT_W / BITS_PER_STAGE)`` enabled cycles: a division presented
+in enabled cycle t is seen on the outputs in enabled cycle t plus the latency,
+and the outputs hold while ``i_en`` is low.
+
+=============  =========  ======================  ==========================================
+port           dir        width                   meaning
+=============  =========  ======================  ==========================================
+i_clk          in         1                       clock
+i_rst_n        in         1                       synchronous reset, active low
+i_en           in         1                       advance enable
+i_valid        in         1                       division request
+i_dividend     in         DIVIDEND_W              dividend
+i_divisor      in         DIVISOR_W               divisor
+i_tag          in         TAG_W                   carried alongside
+o_valid        out        1                       result valid
+o_quotient     out        QUOTIENT_W              quotient
+o_remainder    out        DIVISOR_W               remainder
+o_overflow     out        1                       divisor zero, or quotient too wide
+o_tag          out        TAG_W                   tag of the result
+=============  =========  ======================  ==========================================
+
+The quotient fits in ``QUOTIENT_W`` bits exactly when the dividend is below
+``divisor << QUOTIENT_W``, which is checked at the input as
+``(dividend >> QUOTIENT_W) < divisor``. ``o_overflow`` is set when this fails
+or the divisor is zero, and the quotient and remainder are then not meaningful.
+Parameters: ``DIVIDEND_W`` (64), ``DIVISOR_W`` (32), ``QUOTIENT_W`` (32),
+``BITS_PER_STAGE`` (1), ``TAG_W`` (1). ``BITS_PER_STAGE`` of 1 or 2 is meant for
+the 320 MHz clock. Its timing has not been measured on the block alone.
+
+lme_crc64
+---------
+
+A combinational CRC-64/XZ (polynomial 0x42F0E1EBA9EA3693, reflected input and
+output, start value and final XOR all ones) of ``i_data``. Byte 0 of the
+message is ``i_data[7:0]`` and ``WIDTH`` must be a multiple of 8. Each output
+bit is the XOR of a constant mask of input bits, with the masks and the
+all-zero result computed at elaboration. The check value of the nine bytes
+"123456789" is 0x995DC9BBDF1939FA.
+
+==========  =========  ==========  ==========================================
+port        dir        width       meaning
+==========  =========  ==========  ==========================================
+i_data      in         WIDTH       message, byte 0 in bits [7:0]
+o_crc       out        64          CRC-64/XZ of the message
+==========  =========  ==========  ==========================================
+
+lme_prio_enc
+------------
+
+``o_index`` is the index of the lowest set bit of ``i_bits``, or of the highest
+when ``MSB_FIRST`` is 1. ``o_found`` is high when any bit is set, and
+``o_index`` is 0 otherwise. ``INDEX_W`` is ``$clog2(WIDTH)``, and at least 1.
+
+lme_rr_arb
+----------
+
+A round-robin arbiter over ``N`` requests. The grant goes to the first request
+at or above the pointer, wrapping around, and is combinational from
+``i_req``. The pointer moves to the input after the winner only in a cycle
+with ``i_advance`` high and a grant, so a grant that is not used keeps its
+priority. After reset input 0 has priority.
+
+=================  =========  ==========  ==========================================
+port               dir        width       meaning
+=================  =========  ==========  ==========================================
+i_clk              in         1           clock
+i_rst_n            in         1           synchronous reset, active low
+i_req              in         N           requests
+i_advance          in         1           the grant is used
+o_grant            out        N           one-hot grant, zero without requests
+o_grant_index      out        INDEX_W     index of the grant
+=================  =========  ==========  ==========================================
+
+Clock gate
+==========
+
+``lme_clock_gate`` is a latch-based gate. The enable ``i_en | i_test_en`` is
+caught while ``i_clk`` is low, and ``o_gclk`` is ``i_clk`` AND the latched
+enable, so a change of the enable during the high phase never reaches the
+gated clock. The synthesis lint checks the rest of the design with this
+module as a black box, and checks it alone with latches allowed.
+
+=============  =========  ==========  ==========================================
+port           dir        width       meaning
+=============  =========  ==========  ==========================================
+i_clk          in         1           clock
+i_en           in         1           functional enable
+i_test_en      in         1           test enable, forces the clock on
+o_gclk         out        1           gated clock
+=============  =========  ==========  ==========================================
+
+Verification
+============
+
+Each block has a self-checking testbench under ``dv/unit/common/``, run by
+``make test GROUPS=common`` on the team simulator and with
+``make test GROUPS=common SIM=verilator``. Every
+testbench has a cycle watchdog, random stimulus on a fixed seed and a
+reference written in the testbench: a queue for the FIFOs and the slice, an
+associative array for the RAMs, the ``/`` and ``%`` operators for the divider,
+a bit-serial CRC, and loops for the encoder and the arbiter. The blocks with a
+reset are reset in mid-traffic and accessed in the first cycle after it. The
+``lme_ram_pdp`` test runs every read and every write on the even bank at one
+of each per cycle for thousands of cycles, with the user seeing ``o_hold``
+``HOLD_MARGIN - 1`` cycles late, and reads back every written address at the
+end.

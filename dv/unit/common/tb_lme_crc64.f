@@ -1,0 +1,3 @@
++incdir+dv/unit/common
+-f rtl/lme_common.f
+dv/unit/common/tb_lme_crc64.sv
