@@ -45,7 +45,10 @@ module lme_journal
   logic beat_second_r;
   jnl_record_t beat_record_r;
 
+  logic unused_inputs;
+
   assign take = i_valid && !i_replay;
+  assign unused_inputs = ^{i_msg, i_cycle, stage1_crc, fifo_empty, fifo_full};
 
   // saturating release delta
   assign delta_full = $signed(i_msg.release_time - i_msg.timestamp);

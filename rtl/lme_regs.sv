@@ -134,6 +134,10 @@ module lme_regs
   logic [NUM_COUNTERS-1:0][63:0] counter_r;
   logic [31:0] counter_hi_latch_r;
 
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_axil_araddr[1:0], i_admin_error_seq, aw_addr_r[1:0]};
+
   function automatic logic [31:0] merge_strobes(logic [31:0] old_value, logic [31:0] new_value,
                                                 logic [3:0] strobes);
     logic [31:0] merged;
@@ -194,27 +198,18 @@ module lme_regs
   assign wr_fire = (wr_state_r == WR_IDLE) && aw_held_r && w_held_r;
   assign wr_addr = {aw_addr_r[AXIL_ADDR_W-1:2], 2'b00};
 
-  always_comb begin
-    wr_decode_ok = 1'b0;
-    unique case (1'b1)
-      wr_addr == ADDR_ID, wr_addr == ADDR_BUILD, wr_addr == ADDR_CTRL, wr_addr == ADDR_STATUS,
-      wr_addr == ADDR_HOLD_W, wr_addr == ADDR_IRQ_STATUS, wr_addr == ADDR_IRQ_ENABLE,
-      wr_addr == ADDR_ADMIN_ERROR, wr_addr == ADDR_CMD, wr_addr == ADDR_TBL_INDEX,
-      wr_addr == ADDR_TBL_SELECT:
-      wr_decode_ok = 1'b1;
-      is_rate_addr(
-          wr_addr
-      ), is_arg_addr(
-          wr_addr
-      ), is_tbl_data_addr(
-          wr_addr
-      ), is_counter_addr(
-          wr_addr
-      ):
-      wr_decode_ok = 1'b1;
-      default: wr_decode_ok = 1'b0;
-    endcase
-  end
+  assign wr_decode_ok = (wr_addr == ADDR_ID) || (wr_addr == ADDR_BUILD) || (wr_addr == ADDR_CTRL)
+      || (wr_addr == ADDR_STATUS) || (wr_addr == ADDR_HOLD_W) || (wr_addr == ADDR_IRQ_STATUS)
+      || (wr_addr == ADDR_IRQ_ENABLE) || (wr_addr == ADDR_ADMIN_ERROR) || (wr_addr == ADDR_CMD)
+      || (wr_addr == ADDR_TBL_INDEX) || (wr_addr == ADDR_TBL_SELECT) || is_rate_addr(
+      wr_addr
+  ) || is_arg_addr(
+      wr_addr
+  ) || is_tbl_data_addr(
+      wr_addr
+  ) || is_counter_addr(
+      wr_addr
+  );
 
   // write sequencing: a command holds its response until the sequencer takes it
   always_ff @(posedge i_clk) begin
@@ -222,7 +217,7 @@ module lme_regs
       wr_state_r <= WR_IDLE;
       bresp_r    <= RESP_OKAY;
     end else begin
-      unique case (wr_state_r)
+      case (wr_state_r)
         WR_IDLE: begin
           if (wr_fire) begin
             bresp_r    <= wr_decode_ok ? RESP_OKAY : RESP_SLVERR;
