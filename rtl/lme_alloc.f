@@ -1,0 +1,1 @@
+rtl/lme_freelist.sv
