@@ -12,6 +12,7 @@ task automatic finish_test(bit enough_traffic);
     $display("TEST PASSED");
   end else begin
     $display("TEST FAILED: %0d errors", errors);
+    $fatal(1);
   end
   $finish;
 endtask
