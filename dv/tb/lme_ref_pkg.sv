@@ -1,0 +1,1533 @@
+package lme_ref_pkg;
+
+  import lme_pkg::*;
+
+  typedef logic [MSG_BITS-1:0] msg_bits_t;
+  typedef logic [RPT_BITS-1:0] rpt_bits_t;
+  typedef logic [MD_BITS-1:0] md_bits_t;
+  typedef logic [JNL_BITS-1:0] jnl_bits_t;
+
+  // report stream classes besides the per-instrument ones
+  localparam int CLASS_TAKE = 65536;
+  localparam int CLASS_MASS = 65537;
+
+  // frees and allocations in flight between the allocator and the take
+  localparam int STORE_SLACK = 96;
+
+  localparam longint unsigned JNL_DELTA_MAX = 64'h7FFF_FFFF;
+
+  class ref_log;
+    static int errors = 0;
+    static int quiet = 0;
+    static int print_limit = 40;
+
+    static function void error(string text);
+      errors++;
+      if (quiet != 0) return;
+      if (errors <= print_limit) $display("ERROR: %s", text);
+      else if (errors == print_limit + 1) $display("ERROR: more errors follow, not printed");
+    endfunction
+
+    static function void note(string text);
+      if (quiet == 0) $display("note: %s", text);
+    endfunction
+  endclass
+
+  // crc-64/xz, reflected, byte 0 first
+  function automatic logic [63:0] crc64_xz_step(logic [63:0] crc, logic [7:0] data);
+    crc = crc ^ 64'(data);
+    for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ 64'hC96C_5795_D787_0F42) : (crc >> 1);
+    return crc;
+  endfunction
+
+  function automatic logic [63:0] crc64_xz_record(logic [495:0] bits);
+    logic [63:0] crc;
+    crc = '1;
+    for (int b = 0; b < 62; b++) crc = crc64_xz_step(crc, bits[8*b+:8]);
+    return ~crc;
+  endfunction
+
+  function automatic logic [63:0] crc64_xz_string(string text);
+    logic [63:0] crc;
+    crc = '1;
+    for (int b = 0; b < text.len(); b++) crc = crc64_xz_step(crc, text[b]);
+    return ~crc;
+  endfunction
+
+  function automatic jnl_bits_t journal_seal(jnl_bits_t bits);
+    logic [63:0] crc;
+    crc = crc64_xz_record(bits[495:0]);
+    bits[511:496] = crc[15:0];
+    return bits;
+  endfunction
+
+  // order message image
+  function automatic msg_bits_t order_image(logic [7:0] msg_type, logic [7:0] side, logic [7:0] ord_type,
+                                            logic [7:0] tif, logic [15:0] participant,
+                                            logic [15:0] instrument, logic [63:0] clord_id,
+                                            logic [63:0] price, logic [31:0] qty, logic [31:0] handle,
+                                            logic [15:0] stp_group, logic [7:0] scope,
+                                            logic [63:0] timestamp);
+    order_wire_t image;
+    image = '0;
+    image.msg_type = msg_type;
+    image.side = side;
+    image.ord_type = ord_type;
+    image.tif = tif;
+    image.participant = participant;
+    image.instrument = instrument;
+    image.clord_id = clord_id;
+    image.price = price;
+    image.qty = qty;
+    image.handle = handle;
+    image.stp_group = stp_group;
+    image.scope = scope;
+    image.timestamp = timestamp;
+    return msg_bits_t'(image);
+  endfunction
+
+  class ref_msg;
+    kind_e kind;
+    reason_e reason;
+    int port;
+    logic [7:0] msg_type;
+    logic [7:0] side;
+    logic [7:0] ord_type;
+    logic [7:0] tif;
+    logic [7:0] scope;
+    logic [7:0] admin_op;
+    logic [15:0] participant;
+    logic [15:0] instrument;
+    logic [15:0] stp_group;
+    logic [63:0] clord_id;
+    logic [63:0] price;
+    logic [31:0] qty;
+    logic [31:0] handle;
+    longint unsigned timestamp;
+    longint unsigned arrival;
+    longint unsigned ts_slack;
+    longint unsigned w_first;
+    longint unsigned w_last;
+    longint unsigned arrival_cycle;
+    bit check_timestamp;
+
+    function new();
+      kind = KIND_GATEWAY;
+      reason = RSN_NONE;
+      port = 0;
+      msg_type = 0;
+      side = 0;
+      ord_type = 0;
+      tif = 0;
+      scope = 0;
+      admin_op = 0;
+      participant = 0;
+      instrument = 0;
+      stp_group = 0;
+      clord_id = 0;
+      price = 0;
+      qty = 0;
+      handle = 0;
+      timestamp = 0;
+      arrival = 0;
+      ts_slack = 0;
+      w_first = 0;
+      w_last = 0;
+      arrival_cycle = 0;
+      check_timestamp = 1;
+    endfunction
+
+    function void from_image(msg_bits_t bits);
+      order_wire_t image;
+      image = order_wire_t'(bits);
+      msg_type = image.msg_type;
+      side = image.side;
+      ord_type = image.ord_type;
+      tif = image.tif;
+      participant = image.participant;
+      instrument = image.instrument;
+      clord_id = image.clord_id;
+      price = image.price;
+      qty = image.qty;
+      handle = image.handle;
+      stp_group = image.stp_group;
+      scope = image.scope;
+      timestamp = image.timestamp;
+    endfunction
+
+    function string describe();
+      return $sformatf("kind %0d type %0d port %0d part %0d instr %0d ts %0d reason %0d",
+                       kind, msg_type, port, participant, instrument, timestamp, reason);
+    endfunction
+  endclass
+
+  class ref_order;
+    int index;
+    logic [31:0] handle;
+    int participant;
+    int instrument;
+    int side;
+    int ord_type;
+    int tif;
+    longint price;
+    longint unsigned total;
+    longint unsigned filled;
+    longint unsigned remaining;
+    logic [63:0] clord_id;
+    logic [15:0] stp_group;
+    longint unsigned time_priority;
+  endclass
+
+  class ref_level;
+    longint price;
+    int side;
+    int cidx;
+    int ram;
+    int bucket;
+    longint unsigned qty;
+    ref_order orders[$];
+  endclass
+
+  class ref_instr;
+    bit enable;
+    int phase;
+    longint unsigned tick;
+    longint unsigned lot;
+    longint ref_price;
+    longint ladder_base;
+    int base_index;
+    int ref_pos;
+    longint unsigned band;
+    longint unsigned max_qty;
+    longint unsigned protect;
+    longint unsigned min_alloc;
+    ref_level bids[longint];
+    ref_level asks[longint];
+    longint unsigned md_seq;
+  endclass
+
+  class ref_part;
+    bit enable;
+    int mode;
+    int home;
+  endclass
+
+  class ref_report;
+    int port;
+    int stream;
+    bit unordered;
+    bit lossy;
+    longint unsigned cause;
+    report_wire_t image;
+
+    function string describe();
+      return $sformatf("port %0d type %0d reason %0d side %0d flags %b part %0d instr %0d seq %0d clord %0h handle %0h ev %0d price %0d qty %0d leaves %0d",
+                       port, image.rpt_type, image.reason, image.side,
+                       {image.done, image.priority_kept, image.aggressor, image.late}, image.participant,
+                       image.instrument, image.seq, image.clord_id, image.handle, image.event_index,
+                       $signed(image.price), image.qty, image.leaves);
+    endfunction
+  endclass
+
+  class ref_md;
+    int beats;
+    bit unordered;
+    md_wire_t image;
+
+    function string describe();
+      return $sformatf("md type %0d side %0d instr %0d md_seq %0d seq %0d price %0d a %0d b %0d c %0d d %0d",
+                       image.md_type, image.side, image.instrument, image.md_seq, image.seq,
+                       $signed(image.price), image.word_a, image.word_b, image.word_c, image.word_d);
+    endfunction
+  endclass
+
+  class lme_model;
+    int num_gateways;
+    int num_instruments;
+    int num_orders;
+    int num_levels;
+    int ladder_ticks;
+    int num_participants;
+    int alloc_mode;
+    int order_w;
+    int bucket_bits;
+
+    // ingress
+    logic [63:0] rx_beats[MAX_GATEWAYS][MSG_BEATS];
+    int rx_count[MAX_GATEWAYS];
+    bit rx_discard[MAX_GATEWAYS];
+    bit rx_down[MAX_GATEWAYS];
+    longint unsigned last_ts[MAX_GATEWAYS];
+    longint unsigned rate_start[MAX_GATEWAYS];
+    longint unsigned rate_window[MAX_GATEWAYS];
+    int rate_limit[MAX_GATEWAYS];
+    int rate_count[];
+    int home_copy[];
+    longint unsigned hold_w;
+    longint unsigned hold_w_cycle;
+    longint unsigned now_cycle;
+
+    // sequencer expectations
+    ref_msg held[MAX_GATEWAYS][$];
+    ref_msg rejected[MAX_GATEWAYS][$];
+    ref_msg admin[$];
+    longint unsigned next_seq;
+    longint unsigned last_core_cycle;
+    bit have_key;
+    longint unsigned last_key_ts;
+    int last_key_rank;
+    longint unsigned port_key_ts[MAX_GATEWAYS];
+    int port_key_rank[MAX_GATEWAYS];
+    bit port_key_valid[MAX_GATEWAYS];
+
+    // tables and book
+    ref_instr instr[];
+    ref_part part[];
+    ref_order orders[int];
+    int bucket_used[2][];
+
+    // cause in progress
+    longint unsigned cause_seq;
+    bit cause_late;
+    int cause_events;
+    bit cause_unordered;
+    bit cause_lossy;
+
+    // expected outputs, taken by the scoreboard
+    ref_report out_reports[$];
+    ref_md out_md[$];
+
+    longint unsigned counter[8];
+    logic [31:0] admin_error_reg;
+    bit irq_admin;
+    int journaled;
+    int unmodeled;
+
+    function new(int num_gateways, int num_instruments, int num_orders, int num_levels,
+                 int ladder_ticks, int num_participants, int alloc_mode);
+      this.num_gateways = num_gateways;
+      this.num_instruments = num_instruments;
+      this.num_orders = num_orders;
+      this.num_levels = num_levels;
+      this.ladder_ticks = ladder_ticks;
+      this.num_participants = num_participants;
+      this.alloc_mode = alloc_mode;
+      order_w = $clog2(num_orders);
+      bucket_bits = $clog2(num_levels / 8);
+      rate_count = new[MAX_GATEWAYS * num_participants];
+      home_copy = new[num_participants];
+      instr = new[num_instruments];
+      part = new[num_participants];
+      bucket_used[0] = new[1 << bucket_bits];
+      bucket_used[1] = new[1 << bucket_bits];
+      hold_w = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int p = 0; p < MAX_GATEWAYS; p++) begin
+        rx_count[p] = 0;
+        rx_discard[p] = 0;
+        rx_down[p] = 0;
+        last_ts[p] = 0;
+        rate_start[p] = 0;
+        rate_window[p] = 0;
+        rate_limit[p] = 0;
+        held[p].delete();
+        rejected[p].delete();
+        port_key_valid[p] = 0;
+      end
+      foreach (rate_count[i]) rate_count[i] = 0;
+      foreach (home_copy[i]) home_copy[i] = 0;
+      admin.delete();
+      hold_w = 0;
+      hold_w_cycle = 0;
+      next_seq = 1;
+      last_core_cycle = 0;
+      have_key = 0;
+      for (int i = 0; i < num_instruments; i++) begin
+        instr[i] = new();
+        instr[i].enable = 0;
+        instr[i].phase = PHASE_CLOSED;
+        instr[i].tick = 1;
+        instr[i].lot = 1;
+        instr[i].ref_price = 0;
+        instr[i].ladder_base = -longint'(ladder_ticks / 2);
+        instr[i].base_index = 0;
+        instr[i].ref_pos = ladder_ticks / 2;
+        instr[i].band = 0;
+        instr[i].max_qty = 0;
+        instr[i].protect = 0;
+        instr[i].min_alloc = 0;
+        instr[i].md_seq = 0;
+      end
+      for (int i = 0; i < num_participants; i++) begin
+        part[i] = new();
+        part[i].enable = 0;
+        part[i].mode = STP_CANCEL_NEWEST;
+        part[i].home = 0;
+      end
+      orders.delete();
+      for (int i = 0; i < (1 << bucket_bits); i++) begin
+        bucket_used[0][i] = 0;
+        bucket_used[1][i] = 0;
+      end
+      out_reports.delete();
+      out_md.delete();
+      foreach (counter[i]) counter[i] = 0;
+      admin_error_reg = 0;
+      irq_admin = 0;
+      journaled = 0;
+    endfunction
+
+    // ---------------------------------------------------------------- ingress
+
+    function void set_rate(int port, longint unsigned window, int limit);
+      rate_window[port] = window;
+      rate_limit[port] = limit;
+    endfunction
+
+    function void set_hold_w(longint unsigned value, longint unsigned cycle);
+      hold_w = value > HOLD_W_MAX_NS ? HOLD_W_MAX_NS : value;
+      hold_w_cycle = cycle;
+      // a message takes W up to four cycles after its arrival, so a recent one may see either value
+      for (int p = 0; p < MAX_GATEWAYS; p++)
+        for (int i = 0; i < held[p].size(); i++)
+          if (held[p][i].kind == KIND_GATEWAY && held[p][i].arrival_cycle + 6 >= cycle)
+            held[p][i].w_last = hold_w;
+    endfunction
+
+    function void link_change(int port, bit up, longint unsigned time_ns);
+      ref_msg m;
+      if (!up && !rx_down[port]) begin
+        rx_down[port] = 1;
+        rx_count[port] = 0;
+        rx_discard[port] = 0;
+        m = new();
+        m.kind = KIND_DISCONNECT;
+        m.port = port;
+        m.timestamp = time_ns;
+        m.arrival = time_ns;
+        m.ts_slack = 16;
+        m.w_first = hold_w;
+        m.w_last = hold_w;
+        held[port].push_back(m);
+      end else if (up) begin
+        rx_down[port] = 0;
+      end
+    endfunction
+
+    function void rx_beat(int port, logic [63:0] data, bit last, longint unsigned time_ns);
+      msg_bits_t bits;
+      if (rx_discard[port]) begin
+        if (last) begin
+          rx_discard[port] = 0;
+          for (int b = 0; b < MSG_BEATS; b++) bits[64*b+:64] = rx_beats[port][b];
+          length_reject(port, bits, time_ns);
+        end
+        return;
+      end
+      rx_beats[port][rx_count[port]] = data;
+      rx_count[port]++;
+      if (last) begin
+        for (int b = 0; b < MSG_BEATS; b++) bits[64*b+:64] = b < rx_count[port] ? rx_beats[port][b] : 64'd0;
+        if (rx_count[port] < MSG_BEATS) length_reject(port, bits, time_ns);
+        else complete(port, bits, time_ns);
+        rx_count[port] = 0;
+      end else if (rx_count[port] == MSG_BEATS) begin
+        rx_discard[port] = 1;
+        rx_count[port] = 0;
+      end
+    endfunction
+
+    function void length_reject(int port, msg_bits_t bits, longint unsigned time_ns);
+      ref_msg m;
+      m = new();
+      m.from_image(bits);
+      m.kind = KIND_REJECT;
+      m.reason = RSN_LENGTH;
+      m.port = port;
+      m.arrival = time_ns;
+      rejected[port].push_back(m);
+    endfunction
+
+    function reason_e field_check(ref_msg m, msg_bits_t bits);
+      order_wire_t image;
+      image = order_wire_t'(bits);
+      if (image.reserved_mid != 0 || image.reserved_hi != 0) return RSN_FIELD;
+      case (m.msg_type)
+        MSG_NEW: begin
+          if (m.side > 1 || m.ord_type > 1 || m.tif > 2 || m.handle != 0 || m.scope != 0) return RSN_FIELD;
+          if (m.ord_type == ORD_MARKET && (m.price != 0 || m.tif == TIF_DAY)) return RSN_FIELD;
+        end
+        MSG_CANCEL: begin
+          if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.price != 0 || m.qty != 0 ||
+              m.stp_group != 0 || m.scope != 0)
+            return RSN_FIELD;
+        end
+        MSG_REPLACE: begin
+          if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.stp_group != 0 || m.scope != 0)
+            return RSN_FIELD;
+        end
+        MSG_MASS_CANCEL: begin
+          if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.price != 0 || m.qty != 0 ||
+              m.handle != 0 || m.stp_group != 0 || m.scope > 1)
+            return RSN_FIELD;
+          if (m.scope == 0 && m.instrument != 0) return RSN_FIELD;
+        end
+        default: return RSN_FIELD;
+      endcase
+      return RSN_NONE;
+    endfunction
+
+    function void complete(int port, msg_bits_t bits, longint unsigned time_ns);
+      ref_msg m;
+      reason_e reason;
+      bit uses_instrument;
+      int slot;
+      m = new();
+      m.from_image(bits);
+      m.port = port;
+      m.arrival = time_ns;
+
+      // rate window
+      if (time_ns >= rate_start[port] + rate_window[port]) begin
+        rate_start[port] = time_ns;
+        for (int i = 0; i < num_participants; i++) rate_count[port*num_participants+i] = 0;
+      end
+
+      reason = field_check(m, bits);
+      uses_instrument = m.msg_type != MSG_MASS_CANCEL || m.scope == SCOPE_PART_INSTR;
+      if (reason == RSN_NONE && m.participant >= num_participants) reason = RSN_PARTICIPANT;
+      if (reason == RSN_NONE && uses_instrument && m.instrument >= num_instruments) reason = RSN_INSTRUMENT;
+      if (reason == RSN_NONE && (m.msg_type == MSG_NEW || m.msg_type == MSG_REPLACE) && m.qty == 0)
+        reason = RSN_QUANTITY;
+      if (reason == RSN_NONE && home_copy[m.participant] != port) reason = RSN_HOME_GATEWAY;
+      if (reason == RSN_NONE && m.timestamp < last_ts[port]) reason = RSN_TS_REGRESSION;
+      if (reason == RSN_NONE && m.timestamp > time_ns + TS_AHEAD_MAX_NS) reason = RSN_TS_AHEAD;
+      if (reason == RSN_NONE && rate_window[port] != 0 && rate_limit[port] != 0 &&
+          rate_count[port*num_participants+m.participant] >= rate_limit[port])
+        reason = RSN_RATE;
+
+      if (reason != RSN_NONE) begin
+        m.kind = KIND_REJECT;
+        m.reason = reason;
+        rejected[port].push_back(m);
+        return;
+      end
+      last_ts[port] = m.timestamp;
+      rate_count[port*num_participants+m.participant]++;
+      m.kind = KIND_GATEWAY;
+      m.w_first = hold_w;
+      m.w_last = hold_w;
+      m.arrival_cycle = now_cycle;
+      held[port].push_back(m);
+    endfunction
+
+    function void admin_write(logic [7:0] op, logic [31:0] arg0, logic [31:0] arg1, logic [31:0] arg2,
+                              logic [31:0] arg3, logic [31:0] arg4, logic [31:0] arg5);
+      ref_msg m;
+      m = new();
+      m.kind = KIND_ADMIN;
+      m.admin_op = op;
+      m.instrument = arg0[15:0];
+      m.participant = arg0[31:16];
+      m.price = {arg2, arg1};
+      m.qty = arg3;
+      m.handle = arg4;
+      m.scope = arg5[7:0];
+      m.check_timestamp = 0;
+      admin.push_back(m);
+      if (op == ADMIN_PART_CONFIG && arg0[31:16] < num_participants)
+        home_copy[arg0[31:16]] = int'(arg5[7:4]);
+    endfunction
+
+    function int pending_inputs();
+      int n;
+      n = admin.size();
+      for (int p = 0; p < MAX_GATEWAYS; p++) n += held[p].size() + rejected[p].size();
+      return n;
+    endfunction
+
+    // ---------------------------------------------------------------- journal
+
+    function int rank_of(longint unsigned ts, int port);
+      int slot;
+      slot = int'((ts / ROTATE_NS) % longint'(num_gateways));
+      return (port - slot + num_gateways) % num_gateways;
+    endfunction
+
+    function jnl_record_t expected_record(ref_msg m, longint unsigned seq);
+      jnl_record_t e;
+      e = '0;
+      e.kind = m.kind;
+      e.msg_type = m.msg_type[3:0];
+      e.side = m.side[0];
+      e.ord_type = m.ord_type[0];
+      e.tif = m.tif[1:0];
+      e.port = 4'(m.port);
+      e.reason = m.kind == KIND_REJECT ? m.reason : 8'd0;
+      e.participant = m.participant;
+      e.instrument = m.instrument;
+      e.seq = seq;
+      e.timestamp = m.timestamp;
+      e.price = m.price;
+      e.clord_id = m.clord_id;
+      e.qty = m.qty;
+      e.handle = m.handle;
+      e.stp_group = m.stp_group;
+      e.scope = m.scope;
+      e.admin_op = m.admin_op;
+      return e;
+    endfunction
+
+    // journal record as the engine would write it, for the model's own tests
+    function jnl_bits_t build_record(ref_msg m, longint unsigned seq, bit late, bit handle_valid,
+                                     logic [31:0] handle, longint release_delta, longint unsigned cycle);
+      jnl_record_t e;
+      e = expected_record(m, seq);
+      e.late = late;
+      e.handle_valid = handle_valid;
+      if (handle_valid) e.handle = handle;
+      e.release_delta = 32'(release_delta);
+      e.core_cycle = 48'(cycle);
+      return journal_seal(jnl_bits_t'(e));
+    endfunction
+
+    function void compare_record(jnl_record_t r, jnl_record_t e, ref_msg m);
+      string where;
+      where = $sformatf("journal seq %0d (%s)", r.seq, m.describe());
+      if (r.kind != e.kind) ref_log::error($sformatf("%s: kind %0d, expected %0d", where, r.kind, e.kind));
+      if (r.msg_type != e.msg_type) ref_log::error($sformatf("%s: msg_type %0d, expected %0d", where, r.msg_type, e.msg_type));
+      if (r.side != e.side || r.ord_type != e.ord_type || r.tif != e.tif)
+        ref_log::error($sformatf("%s: side/ord_type/tif %0d/%0d/%0d, expected %0d/%0d/%0d", where,
+                                 r.side, r.ord_type, r.tif, e.side, e.ord_type, e.tif));
+      if (r.port != e.port) ref_log::error($sformatf("%s: port %0d, expected %0d", where, r.port, e.port));
+      if (r.reason != e.reason) ref_log::error($sformatf("%s: reason %0d, expected %0d", where, r.reason, e.reason));
+      if (r.participant != e.participant || r.instrument != e.instrument)
+        ref_log::error($sformatf("%s: participant/instrument %0d/%0d, expected %0d/%0d", where,
+                                 r.participant, r.instrument, e.participant, e.instrument));
+      if (m.check_timestamp) begin
+        if (r.timestamp < e.timestamp || r.timestamp > e.timestamp + m.ts_slack)
+          ref_log::error($sformatf("%s: timestamp %0d, expected %0d", where, r.timestamp, e.timestamp));
+      end
+      if (r.price != e.price) ref_log::error($sformatf("%s: price %0d, expected %0d", where, r.price, e.price));
+      if (r.clord_id != e.clord_id) ref_log::error($sformatf("%s: clord_id %0h, expected %0h", where, r.clord_id, e.clord_id));
+      if (r.qty != e.qty) ref_log::error($sformatf("%s: qty %0d, expected %0d", where, r.qty, e.qty));
+      if (r.stp_group != e.stp_group || r.scope != e.scope || r.admin_op != e.admin_op)
+        ref_log::error($sformatf("%s: stp/scope/op %0d/%0d/%0d, expected %0d/%0d/%0d", where,
+                                 r.stp_group, r.scope, r.admin_op, e.stp_group, e.scope, e.admin_op));
+      if (r.reserved_a != 0 || r.reserved_b != 0) ref_log::error($sformatf("%s: reserved bits set", where));
+    endfunction
+
+    function ref_msg pop_expected(jnl_record_t r);
+      int port;
+      port = int'(r.port);
+      case (r.kind)
+        KIND_GATEWAY, KIND_DISCONNECT: begin
+          if (held[port].size() == 0) return null;
+          return held[port].pop_front();
+        end
+        KIND_REJECT: begin
+          if (rejected[port].size() == 0) return null;
+          return rejected[port].pop_front();
+        end
+        KIND_ADMIN: begin
+          if (admin.size() == 0) return null;
+          return admin.pop_front();
+        end
+        default: return null;
+      endcase
+    endfunction
+
+    function void sequencing_checks(jnl_record_t r, ref_msg m);
+      bit late_first, late_last;
+      longint unsigned ts;
+      longint unsigned delta;
+      int rank;
+      int port;
+      bit forced;
+      string where;
+      where = $sformatf("journal seq %0d (%s)", r.seq, m.describe());
+      port = m.port;
+      ts = r.timestamp;
+      if (m.kind == KIND_DISCONNECT) m.arrival = ts;
+      late_first = m.arrival + SEQ_D_NS > ts + m.w_first;
+      late_last = m.arrival + SEQ_D_NS > ts + m.w_last;
+      if (r.late != late_first && r.late != late_last)
+        ref_log::error($sformatf("%s: late %0d, expected %0d (arrival %0d, W %0d)", where, r.late,
+                                 late_first, m.arrival, m.w_first));
+      if (r.late) return;
+
+      // released no earlier than timestamp + W
+      delta = longint'($signed(r.release_delta));
+      if ($signed(r.release_delta) < 0 ||
+          (delta < m.w_first && delta < m.w_last && delta != JNL_DELTA_MAX))
+        ref_log::error($sformatf("%s: release_delta %0d below W %0d", where, $signed(r.release_delta), m.w_first));
+
+      // in-window messages in (timestamp, rank) order, except where port order forces a smaller key out later
+      rank = rank_of(ts, port);
+      forced = port_key_valid[port] &&
+               (ts < port_key_ts[port] || (ts == port_key_ts[port] && rank < port_key_rank[port]));
+      if (have_key && !forced &&
+          (ts < last_key_ts || (ts == last_key_ts && rank < last_key_rank)))
+        ref_log::error($sformatf("%s: key (%0d, %0d) released after key (%0d, %0d)", where, ts, rank,
+                                 last_key_ts, last_key_rank));
+      if (!forced) begin
+        have_key = 1;
+        last_key_ts = ts;
+        last_key_rank = rank;
+      end
+      port_key_valid[port] = 1;
+      port_key_ts[port] = ts;
+      port_key_rank[port] = rank;
+    endfunction
+
+    function void journal(jnl_bits_t bits);
+      jnl_record_t r;
+      jnl_record_t e;
+      ref_msg m;
+      logic [63:0] crc;
+      bit is_new;
+      int index;
+
+      r = jnl_record_t'(bits);
+      journaled++;
+      crc = crc64_xz_record(bits[495:0]);
+      if (r.check != crc[15:0])
+        ref_log::error($sformatf("journal seq %0d: check %04h, expected %04h", r.seq, r.check, crc[15:0]));
+      if (r.seq != next_seq) ref_log::error($sformatf("journal seq %0d, expected %0d", r.seq, next_seq));
+      next_seq = r.seq + 1;
+      if (longint'(r.core_cycle) < last_core_cycle)
+        ref_log::error($sformatf("journal seq %0d: core cycle %0d below %0d", r.seq, r.core_cycle, last_core_cycle));
+      last_core_cycle = r.core_cycle;
+
+      m = pop_expected(r);
+      if (m == null) begin
+        ref_log::error($sformatf("journal seq %0d: kind %0d port %0d, nothing of that kind is pending", r.seq,
+                                 r.kind, r.port));
+        return;
+      end
+      if (m.kind == KIND_DISCONNECT) m.timestamp = m.timestamp;
+      e = expected_record(m, r.seq);
+      compare_record(r, e, m);
+      if (m.kind == KIND_DISCONNECT) m.timestamp = r.timestamp;
+
+      if (m.kind == KIND_GATEWAY || m.kind == KIND_DISCONNECT) sequencing_checks(r, m);
+      else if (r.late) ref_log::error($sformatf("journal seq %0d: immediate message flagged late", r.seq));
+
+      // handles
+      is_new = m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW;
+      if (!is_new) begin
+        if (r.handle_valid) ref_log::error($sformatf("journal seq %0d: handle_valid on a message that allocates none", r.seq));
+        if (r.handle != m.handle) ref_log::error($sformatf("journal seq %0d: handle %0h, expected the message's %0h", r.seq, r.handle, m.handle));
+      end else if (r.handle_valid) begin
+        index = int'(r.handle & ((32'd1 << order_w) - 1));
+        if (r.handle != make_handle(order_w, r.handle, r.seq[31:0]))
+          ref_log::error($sformatf("journal seq %0d: handle %0h does not carry the sequence number", r.seq, r.handle));
+        if (orders.exists(index))
+          ref_log::error($sformatf("journal seq %0d: handle index %0d handed out while live", r.seq, index));
+      end else if (orders.size() < num_orders - STORE_SLACK) begin
+        ref_log::error($sformatf("journal seq %0d: no handle with %0d of %0d orders live", r.seq, orders.size(), num_orders));
+      end
+
+      counter[0]++;
+      if (r.late) counter[3]++;
+      execute(m, r);
+    endfunction
+
+    // ---------------------------------------------------------------- outputs
+
+    function int home_of(int participant);
+      if (participant < num_participants) return part[participant].home;
+      return 0;
+    endfunction
+
+    function void report(int port, int stream, rpt_type_e rpt_type, reason_e reason, int side, bit aggressor,
+                         bit kept, bit done, logic [15:0] participant, logic [15:0] instrument,
+                         logic [63:0] clord_id, logic [31:0] handle, longint price, longint unsigned qty,
+                         longint unsigned leaves);
+      ref_report x;
+      x = new();
+      x.port = port;
+      x.stream = stream;
+      x.unordered = cause_unordered || stream == CLASS_MASS;
+      x.lossy = cause_lossy;
+      x.cause = cause_seq;
+      x.image = '0;
+      x.image.rpt_type = rpt_type;
+      x.image.reason = reason;
+      x.image.side = 8'(side);
+      x.image.late = cause_late;
+      x.image.aggressor = aggressor;
+      x.image.priority_kept = kept;
+      x.image.done = done;
+      x.image.participant = participant;
+      x.image.instrument = instrument;
+      x.image.seq = cause_seq;
+      x.image.clord_id = clord_id;
+      x.image.handle = handle;
+      x.image.event_index = cause_events;
+      x.image.price = price;
+      x.image.qty = 32'(qty);
+      x.image.leaves = 32'(leaves);
+      cause_events++;
+      out_reports.push_back(x);
+    endfunction
+
+    function void order_report(ref_order o, rpt_type_e rpt_type, reason_e reason, bit aggressor, bit kept,
+                               bit done, longint price, longint unsigned qty, longint unsigned leaves);
+      report(home_of(o.participant), o.instrument, rpt_type, reason, o.side, aggressor, kept, done,
+             16'(o.participant), 16'(o.instrument), o.clord_id, o.handle, price, qty, leaves);
+    endfunction
+
+    function void md(int instrument, md_type_e md_type, int side, longint price, longint unsigned a,
+                     longint unsigned b, longint unsigned c, longint unsigned d);
+      ref_md x;
+      ref_instr in;
+      in = instr[instrument];
+      in.md_seq++;
+      x = new();
+      x.beats = md_beats(md_type);
+      x.unordered = cause_unordered;
+      x.image = '0;
+      x.image.md_type = md_type;
+      x.image.side = 8'(side);
+      x.image.instrument = 16'(instrument);
+      x.image.md_seq = 32'(in.md_seq);
+      x.image.seq = cause_seq;
+      x.image.price = price;
+      x.image.word_a = 32'(a);
+      x.image.word_b = 32'(b);
+      if (x.beats == 3) begin
+        x.image.word_c = 32'(c);
+        x.image.word_d = 32'(d);
+      end
+      out_md.push_back(x);
+    endfunction
+
+    function void level_record(int instrument, ref_level level);
+      md_type_e t;
+      if (level.orders.size() == 0) t = MD_LEVEL_DELETE;
+      else t = MD_LEVEL_CHANGE;
+      md(instrument, t, level.side, level.price, level.qty, level.orders.size(), 0, 0);
+    endfunction
+
+    // ---------------------------------------------------------------- levels
+
+    function int bucket_of(int ram, int instrument, int side, int cidx);
+      logic [63:0] key;
+      logic [63:0] product;
+      key = (64'(instrument & 16'hFFFF) << 14) | (64'(side) << 13) | 64'(cidx & 13'h1FFF);
+      product = key * (ram == 0 ? 64'h9E37_79B1 : 64'h85EB_CA6B);
+      return int'(product[31:0] >> (32 - bucket_bits));
+    endfunction
+
+    function int position_of(ref_instr in, longint price);
+      return int'((price - in.ladder_base) / longint'(in.tick));
+    endfunction
+
+    function ref_level find_level(ref_instr in, int side, longint price);
+      if (side == SIDE_BUY) return in.bids.exists(price) ? in.bids[price] : null;
+      return in.asks.exists(price) ? in.asks[price] : null;
+    endfunction
+
+    // a level that does not exist yet needs a way in one of its two buckets
+    function bit level_room(int instrument, int side, longint price);
+      ref_instr in;
+      int cidx;
+      int b0, b1;
+      in = instr[instrument];
+      if (find_level(in, side, price) != null) return 1;
+      cidx = (in.base_index + position_of(in, price)) % ladder_ticks;
+      b0 = bucket_of(0, instrument, side, cidx);
+      b1 = bucket_of(1, instrument, side, cidx);
+      return bucket_used[0][b0] < 4 || bucket_used[1][b1] < 4;
+    endfunction
+
+    function ref_level make_level(int instrument, int side, longint price);
+      ref_instr in;
+      ref_level level;
+      int b0, b1;
+      in = instr[instrument];
+      level = new();
+      level.price = price;
+      level.side = side;
+      level.qty = 0;
+      level.cidx = (in.base_index + position_of(in, price)) % ladder_ticks;
+      b0 = bucket_of(0, instrument, side, level.cidx);
+      b1 = bucket_of(1, instrument, side, level.cidx);
+      if (bucket_used[0][b0] >= 4 && bucket_used[1][b1] >= 4) return null;
+      if (bucket_used[0][b0] <= bucket_used[1][b1]) begin
+        level.ram = 0;
+        level.bucket = b0;
+      end else begin
+        level.ram = 1;
+        level.bucket = b1;
+      end
+      bucket_used[level.ram][level.bucket]++;
+      if (side == SIDE_BUY) in.bids[price] = level;
+      else in.asks[price] = level;
+      return level;
+    endfunction
+
+    function void drop_level(int instrument, ref_level level);
+      ref_instr in;
+      in = instr[instrument];
+      bucket_used[level.ram][level.bucket]--;
+      if (level.side == SIDE_BUY) in.bids.delete(level.price);
+      else in.asks.delete(level.price);
+    endfunction
+
+    function void end_order(ref_order o);
+      orders.delete(o.index);
+    endfunction
+
+    // take an order out of its level, with one level record
+    function void unlink(ref_order o, bit record);
+      ref_instr in;
+      ref_level level;
+      in = instr[o.instrument];
+      level = find_level(in, o.side, o.price);
+      if (level == null) begin
+        ref_log::error($sformatf("model: order %0h has no level", o.handle));
+        return;
+      end
+      foreach (level.orders[i])
+        if (level.orders[i] == o) begin
+          level.orders.delete(i);
+          break;
+        end
+      level.qty -= o.remaining;
+      if (record) level_record(o.instrument, level);
+      if (level.orders.size() == 0) drop_level(o.instrument, level);
+    endfunction
+
+    // rest at the tail of the level; 0 when no level record could be had
+    function bit rest(ref_order o);
+      ref_instr in;
+      ref_level level;
+      bit added;
+      in = instr[o.instrument];
+      level = find_level(in, o.side, o.price);
+      added = level == null;
+      if (added) level = make_level(o.instrument, o.side, o.price);
+      if (level == null) return 0;
+      level.orders.push_back(o);
+      level.qty += o.remaining;
+      md(o.instrument, added ? MD_LEVEL_ADD : MD_LEVEL_CHANGE, o.side, level.price, level.qty,
+         level.orders.size(), 0, 0);
+      return 1;
+    endfunction
+
+    function bit best_price(ref_instr in, int side, output longint price);
+      if (side == SIDE_BUY) return in.bids.last(price) != 0;
+      return in.asks.first(price) != 0;
+    endfunction
+
+    // ---------------------------------------------------------------- execution
+
+    function void execute(ref_msg m, jnl_record_t r);
+      cause_seq = r.seq;
+      cause_late = r.late;
+      cause_events = 0;
+      cause_unordered = 0;
+      cause_lossy = 0;
+      case (m.kind)
+        KIND_REJECT: begin
+          counter[1]++;
+          report(m.port, CLASS_TAKE, RPT_REJECT, m.reason, m.side[0], 0, 0, m.msg_type == MSG_NEW,
+                 m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, 0);
+        end
+        KIND_DISCONNECT: disconnect(m.port);
+        KIND_ADMIN: admin_command(m, r);
+        default: gateway(m, r.handle_valid, r.handle);
+      endcase
+    endfunction
+
+    function bit phase_allows(ref_msg m, int phase);
+      case (m.msg_type)
+        MSG_NEW:
+        if (m.ord_type == ORD_MARKET || m.tif != TIF_DAY) return phase == PHASE_CONTINUOUS;
+        else return phase == PHASE_PRE_OPEN || phase == PHASE_CONTINUOUS || phase == PHASE_CLOSING;
+        MSG_CANCEL: return phase != PHASE_CLOSED;
+        MSG_REPLACE: return phase == PHASE_PRE_OPEN || phase == PHASE_CONTINUOUS || phase == PHASE_CLOSING;
+        default: return 1;
+      endcase
+    endfunction
+
+    function reason_e pretrade(ref_msg m, bit handle_valid);
+      ref_instr in;
+      ref_part pa;
+      bit is_new;
+      bit limit;
+      logic signed [127:0] offset;
+      logic signed [127:0] span;
+      longint position;
+      longint distance;
+      in = instr[m.instrument];
+      pa = part[m.participant];
+      is_new = m.msg_type == MSG_NEW;
+      limit = !is_new || m.ord_type == ORD_LIMIT;
+      if (is_new && !in.enable) return RSN_INSTR_DISABLED;
+      if (is_new && !pa.enable) return RSN_PART_DISABLED;
+      if (!phase_allows(m, in.phase)) return RSN_PHASE;
+      if (m.msg_type == MSG_CANCEL) return RSN_NONE;
+      if (in.max_qty != 0 && m.qty > in.max_qty) return RSN_MAX_QTY;
+      if (longint'(m.qty) % longint'(in.lot) != 0) return RSN_LOT;
+      if (limit) begin
+        offset = 128'(signed'(m.price)) - 128'(in.ladder_base);
+        span = 128'(in.tick) * 128'(ladder_ticks);
+        if (offset < 0 || offset >= span) return RSN_LADDER;
+        if (offset % 128'(in.tick) != 0) return RSN_TICK;
+        position = longint'(offset / 128'(in.tick));
+        distance = position - in.ref_pos;
+        if (distance < 0) distance = -distance;
+        if (in.band != 0 && distance > longint'(in.band)) return RSN_BAND;
+      end
+      if (is_new && !handle_valid) return RSN_STORE_FULL;
+      return RSN_NONE;
+    endfunction
+
+    function void gateway(ref_msg m, bit handle_valid, logic [31:0] handle);
+      reason_e reason;
+      if (m.msg_type == MSG_MASS_CANCEL) begin
+        mass_cancel(m);
+        return;
+      end
+      reason = pretrade(m, handle_valid);
+      if (reason != RSN_NONE) begin
+        counter[2]++;
+        report(home_of(m.participant), CLASS_TAKE, RPT_REJECT, reason, m.side[0], 0, 0,
+               m.msg_type == MSG_NEW, m.participant, m.instrument, m.clord_id,
+               handle_valid ? handle : m.handle, m.price, m.qty, 0);
+        return;
+      end
+      case (m.msg_type)
+        MSG_NEW: new_order(m, handle);
+        MSG_CANCEL: cancel(m);
+        default: replace(m);
+      endcase
+    endfunction
+
+    // core reject of a message, in the instrument's stream
+    function void core_reject(ref_msg m, reason_e reason, logic [31:0] handle);
+      report(home_of(m.participant), m.instrument, RPT_REJECT, reason, m.side[0], 0, 0,
+             m.msg_type == MSG_NEW, m.participant, m.instrument, m.clord_id, handle, m.price, m.qty, 0);
+    endfunction
+
+    function void new_order(ref_msg m, logic [31:0] handle);
+      ref_order o;
+      ref_instr in;
+      in = instr[m.instrument];
+      o = new();
+      o.index = int'(handle & ((32'd1 << order_w) - 1));
+      o.handle = handle;
+      o.participant = m.participant;
+      o.instrument = m.instrument;
+      o.side = m.side[0];
+      o.ord_type = m.ord_type[0];
+      o.tif = m.tif[1:0];
+      o.price = m.price;
+      o.total = m.qty;
+      o.filled = 0;
+      o.remaining = m.qty;
+      o.clord_id = m.clord_id;
+      o.stp_group = m.stp_group;
+      o.time_priority = cause_seq;
+      if (in.phase == PHASE_CONTINUOUS) begin
+        aggress(m, o, 0);
+        return;
+      end
+      if (!level_room(o.instrument, o.side, o.price)) begin
+        core_reject(m, RSN_LEVELS_FULL, handle);
+        return;
+      end
+      orders[o.index] = o;
+      order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
+      void'(rest(o));
+    endfunction
+
+    function bit crosses(ref_order o, longint limit, longint price);
+      return o.side == SIDE_BUY ? price <= limit : price >= limit;
+    endfunction
+
+    function longint unsigned fok_quantity(ref_order o, longint limit);
+      ref_instr in;
+      longint price;
+      longint unsigned sum;
+      int mode;
+      bit found;
+      in = instr[o.instrument];
+      mode = part[o.participant].mode;
+      sum = 0;
+      if (o.side == SIDE_BUY) found = in.asks.first(price) != 0;
+      else found = in.bids.last(price) != 0;
+      while (found && crosses(o, limit, price)) begin
+        ref_level level;
+        level = o.side == SIDE_BUY ? in.asks[price] : in.bids[price];
+        foreach (level.orders[i]) begin
+          if (o.stp_group != 0 && level.orders[i].stp_group == o.stp_group) begin
+            if (mode == STP_CANCEL_OLDEST) continue;
+            return sum;
+          end
+          sum += level.orders[i].remaining;
+        end
+        if (o.side == SIDE_BUY) found = in.asks.next(price) != 0;
+        else found = in.bids.prev(price) != 0;
+      end
+      return sum;
+    endfunction
+
+    // whether the walk would fill previous it rests or stops
+    function bit would_fill(ref_order o, longint limit);
+      ref_instr in;
+      longint price;
+      int mode;
+      bit found;
+      in = instr[o.instrument];
+      mode = part[o.participant].mode;
+      if (o.side == SIDE_BUY) found = in.asks.first(price) != 0;
+      else found = in.bids.last(price) != 0;
+      while (found && crosses(o, limit, price)) begin
+        ref_level level;
+        level = o.side == SIDE_BUY ? in.asks[price] : in.bids[price];
+        foreach (level.orders[i]) begin
+          if (o.stp_group != 0 && level.orders[i].stp_group == o.stp_group) begin
+            if (mode == STP_CANCEL_OLDEST) continue;
+            return 0;
+          end
+          return 1;
+        end
+        if (o.side == SIDE_BUY) found = in.asks.next(price) != 0;
+        else found = in.bids.prev(price) != 0;
+      end
+      return 0;
+    endfunction
+
+    function void cancel_resting(ref_order r, reason_e reason);
+      order_report(r, RPT_UNSOLICITED, reason, 0, 0, 1, r.price, r.remaining, 0);
+      r.remaining = 0;
+      end_order(r);
+    endfunction
+
+    // continuous trading: walk the opposite side, then the remainder
+    function void aggress(ref_msg m, ref_order o, bit is_replace);
+      ref_instr in;
+      longint limit;
+      longint best;
+      longint top;
+      int opposite;
+      int mode;
+      bit stopped;
+      int fills;
+      in = instr[o.instrument];
+      opposite = o.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
+      mode = part[o.participant].mode;
+
+      if (o.ord_type == ORD_MARKET) begin
+        if (!best_price(in, opposite, best)) begin
+          core_reject(m, RSN_NO_LIQUIDITY, o.handle);
+          return;
+        end
+        if (o.side == SIDE_BUY) begin
+          top = in.ladder_base + longint'(ladder_ticks - 1) * longint'(in.tick);
+          limit = best + longint'(in.protect) * longint'(in.tick);
+          if (limit > top) limit = top;
+        end else begin
+          limit = best - longint'(in.protect) * longint'(in.tick);
+          if (limit < in.ladder_base) limit = in.ladder_base;
+        end
+      end else begin
+        limit = o.price;
+      end
+
+      if (o.tif == TIF_FOK && fok_quantity(o, limit) < o.remaining) begin
+        core_reject(m, RSN_FOK_UNFILLABLE, o.handle);
+        return;
+      end
+
+      if (!is_replace && o.ord_type == ORD_LIMIT && o.tif == TIF_DAY && !would_fill(o, limit) &&
+          !level_room(o.instrument, o.side, o.price)) begin
+        core_reject(m, RSN_LEVELS_FULL, o.handle);
+        return;
+      end
+
+      orders[o.index] = o;
+      if (!is_replace) order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
+
+      stopped = 0;
+      fills = 0;
+      while (o.remaining > 0 && !stopped && best_price(in, opposite, best) && crosses(o, limit, best)) begin
+        ref_level level;
+        longint unsigned traded;
+        int filled_orders;
+        int cancelled;
+        bit cancel_self;
+        level = find_level(in, opposite, best);
+        traded = 0;
+        filled_orders = 0;
+        cancelled = 0;
+        cancel_self = 0;
+        while (level.orders.size() > 0 && o.remaining > 0 && !stopped) begin
+          ref_order r;
+          longint unsigned q;
+          r = level.orders[0];
+          if (o.stp_group != 0 && r.stp_group == o.stp_group) begin
+            if (mode == STP_CANCEL_NEWEST) begin
+              stopped = 1;
+              cancel_self = 1;
+            end else begin
+              void'(level.orders.pop_front());
+              level.qty -= r.remaining;
+              cancel_resting(r, RSN_SELF_TRADE);
+              cancelled++;
+              if (mode == STP_CANCEL_BOTH) begin
+                stopped = 1;
+                cancel_self = 1;
+              end
+            end
+            continue;
+          end
+          q = o.remaining < r.remaining ? o.remaining : r.remaining;
+          o.remaining -= q;
+          o.filled += q;
+          r.remaining -= q;
+          r.filled += q;
+          level.qty -= q;
+          traded += q;
+          filled_orders++;
+          fills++;
+          counter[4]++;
+          order_report(o, RPT_FILL, RSN_NONE, 1, 0, o.remaining == 0, level.price, q, o.remaining);
+          order_report(r, RPT_FILL, RSN_NONE, 0, 0, r.remaining == 0, level.price, q, r.remaining);
+          if (r.remaining == 0) begin
+            void'(level.orders.pop_front());
+            end_order(r);
+          end
+        end
+        if (traded > 0)
+          md(o.instrument, MD_TRADE, o.side, level.price, traded, filled_orders, level.qty, level.orders.size());
+        else if (cancelled > 0) level_record(o.instrument, level);
+        if (level.orders.size() == 0) drop_level(o.instrument, level);
+        if (cancel_self) begin
+          order_report(o, RPT_UNSOLICITED, RSN_SELF_TRADE, 0, 0, 1, o.price, o.remaining, 0);
+          o.remaining = 0;
+        end
+      end
+
+      if (o.remaining == 0) begin
+        end_order(o);
+        return;
+      end
+      if (o.ord_type == ORD_MARKET || o.tif != TIF_DAY) begin
+        order_report(o, RPT_UNSOLICITED, o.ord_type == ORD_MARKET ? RSN_MARKET_REMAINDER : RSN_IOC_REMAINDER,
+                     0, 0, 1, o.price, o.remaining, 0);
+        end_order(o);
+        return;
+      end
+      if (!rest(o)) begin
+        order_report(o, RPT_UNSOLICITED, RSN_LEVELS_FULL, 0, 0, 1, o.price, o.remaining, 0);
+        end_order(o);
+      end
+    endfunction
+
+    function ref_order lookup(ref_msg m);
+      int index;
+      ref_order o;
+      index = int'(m.handle & ((32'd1 << order_w) - 1));
+      if (!orders.exists(index)) return null;
+      o = orders[index];
+      if (o.handle != m.handle || o.participant != m.participant || o.instrument != m.instrument) return null;
+      return o;
+    endfunction
+
+    function void cancel(ref_msg m);
+      ref_order o;
+      o = lookup(m);
+      if (o == null) begin
+        core_reject(m, RSN_UNKNOWN_HANDLE, m.handle);
+        return;
+      end
+      order_report(o, RPT_CANCELED, RSN_NONE, 0, 0, 1, o.price, o.remaining, 0);
+      unlink(o, 1);
+      end_order(o);
+    endfunction
+
+    function void replace(ref_msg m);
+      ref_order o;
+      ref_instr in;
+      ref_level level;
+      longint unsigned q;
+      longint unsigned previous;
+      o = lookup(m);
+      if (o == null) begin
+        core_reject(m, RSN_UNKNOWN_HANDLE, m.handle);
+        return;
+      end
+      q = m.qty;
+      if (q <= o.filled) begin
+        core_reject(m, RSN_REPLACE_FILLED, m.handle);
+        return;
+      end
+      in = instr[o.instrument];
+      o.clord_id = m.clord_id;
+      if (longint'(m.price) == o.price && q < o.total) begin
+        level = find_level(in, o.side, o.price);
+        previous = o.remaining;
+        o.total = q;
+        o.remaining = q - o.filled;
+        level.qty = level.qty - previous + o.remaining;
+        order_report(o, RPT_REPLACED, RSN_NONE, 0, 1, 0, o.price, o.total, o.remaining);
+        level_record(o.instrument, level);
+        return;
+      end
+      unlink(o, 1);
+      o.price = m.price;
+      o.total = q;
+      o.remaining = q - o.filled;
+      o.time_priority = cause_seq;
+      order_report(o, RPT_REPLACED, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
+      if (in.phase == PHASE_CONTINUOUS) begin
+        aggress(m, o, 1);
+        return;
+      end
+      if (!rest(o)) begin
+        order_report(o, RPT_UNSOLICITED, RSN_LEVELS_FULL, 0, 0, 1, o.price, o.remaining, 0);
+        end_order(o);
+      end
+    endfunction
+
+    // resting orders matching a filter, in book order
+    function void collect(int participant, int instrument, int home, ref ref_order found[$]);
+      for (int i = 0; i < num_instruments; i++) begin
+        ref_instr in;
+        longint price;
+        if (instrument >= 0 && i != instrument) continue;
+        in = instr[i];
+        foreach (in.bids[price])
+          foreach (in.bids[price].orders[k]) found.push_back(in.bids[price].orders[k]);
+        foreach (in.asks[price])
+          foreach (in.asks[price].orders[k]) found.push_back(in.asks[price].orders[k]);
+      end
+      for (int k = found.size() - 1; k >= 0; k--) begin
+        if (participant >= 0 && found[k].participant != participant) found.delete(k);
+        else if (home >= 0 && part[found[k].participant].home != home) found.delete(k);
+      end
+    endfunction
+
+    function int sweep(input bit silent, input reason_e reason, ref ref_order found[$]);
+      foreach (found[k]) begin
+        unlink(found[k], 1);
+        if (!silent) order_report(found[k], RPT_UNSOLICITED, reason, 0, 0, 1, found[k].price,
+                                  found[k].remaining, 0);
+        end_order(found[k]);
+      end
+      return found.size();
+    endfunction
+
+    function void mass_cancel(ref_msg m);
+      ref_order found[$];
+      int count;
+      int home;
+      home = home_of(m.participant);
+      cause_unordered = 1;
+      report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, m.participant, m.instrument,
+             m.clord_id, 0, 0, 0, 0);
+      collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found);
+      count = sweep(1, RSN_MASS_CANCEL, found);
+      report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, m.participant, m.instrument,
+             m.clord_id, 0, 0, count, 0);
+    endfunction
+
+    function void disconnect(int port);
+      ref_order found[$];
+      int count;
+      cause_unordered = 1;
+      cause_lossy = 1;
+      report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      collect(-1, -1, port, found);
+      count = sweep(1, RSN_DISCONNECT, found);
+      report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, 0, 0, 0, 0, 0, count, 0);
+    endfunction
+
+    // ---------------------------------------------------------------- admin
+
+    function bit phase_step_ok(int from, int to);
+      case (from)
+        PHASE_CLOSED: return to == PHASE_PRE_OPEN || to == PHASE_CONTINUOUS;
+        PHASE_PRE_OPEN: return to == PHASE_CONTINUOUS || to == PHASE_CLOSED;
+        PHASE_CONTINUOUS: return to == PHASE_HALTED || to == PHASE_CLOSING || to == PHASE_CLOSED;
+        PHASE_HALTED: return to == PHASE_CONTINUOUS || to == PHASE_PRE_OPEN || to == PHASE_CLOSED;
+        PHASE_CLOSING: return to == PHASE_CLOSED;
+        default: return 0;
+      endcase
+    endfunction
+
+    function bit book_crossed(ref_instr in);
+      longint bid, ask;
+      if (!best_price(in, SIDE_BUY, bid) || !best_price(in, SIDE_SELL, ask)) return 0;
+      return bid >= ask;
+    endfunction
+
+    function void admin_error(longint unsigned seq);
+      counter[7]++;
+      admin_error_reg = {seq[23:0], 8'(RSN_ADMIN)};
+      irq_admin = 1;
+    endfunction
+
+    function void admin_command(ref_msg m, jnl_record_t r);
+      int op;
+      bit instr_op;
+      ref_instr in;
+      logic signed [127:0] offset;
+      longint d;
+      longint s;
+      longint r_price;
+      longint old_base;
+      ref_order found[$];
+
+      op = m.admin_op;
+      instr_op = op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_LIMITS, ADMIN_INSTR_PROTECT,
+                            ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT};
+      if (op == 0 || op > ADMIN_CHECKPOINT ||
+          (instr_op && m.instrument >= num_instruments) ||
+          ((op == ADMIN_PART_CONFIG || op == ADMIN_PART_CANCEL) && m.participant >= num_participants) ||
+          (op == ADMIN_PART_CANCEL && m.scope == SCOPE_PART_INSTR && m.instrument >= num_instruments)) begin
+        admin_error(r.seq);
+        return;
+      end
+      if (instr_op) in = instr[m.instrument];
+      r_price = m.price;
+
+      case (op)
+        ADMIN_INSTR_REF: begin
+          offset = 128'(signed'(m.price)) - 128'(in.ladder_base);
+          if (offset % 128'(in.tick) != 0) begin
+            admin_error(r.seq);
+            return;
+          end
+          d = longint'(offset / 128'(in.tick));
+          cause_unordered = 1;
+          in.ref_price = r_price;
+          old_base = in.ladder_base;
+          if (offset >= 0 && d < ladder_ticks) begin
+            s = (d / WORD_TICKS) - ladder_ticks / (2 * WORD_TICKS);
+            collect(-1, m.instrument, -1, found);
+            for (int k = found.size() - 1; k >= 0; k--) begin
+              longint position;
+              position = (found[k].price - old_base) / longint'(in.tick);
+              if (!((s > 0 && position < WORD_TICKS * s) || (s < 0 && position >= ladder_ticks + WORD_TICKS * s)))
+                found.delete(k);
+            end
+            void'(sweep(0, RSN_PURGE, found));
+            in.ladder_base = old_base + WORD_TICKS * s * longint'(in.tick);
+            in.base_index = int'(((longint'(in.base_index) + WORD_TICKS * s) % ladder_ticks + ladder_ticks) % ladder_ticks);
+            in.ref_pos = int'(d - WORD_TICKS * s);
+          end else begin
+            collect(-1, m.instrument, -1, found);
+            void'(sweep(0, RSN_PURGE, found));
+            in.ladder_base = r_price - longint'(ladder_ticks / 2) * longint'(in.tick);
+            in.ref_pos = ladder_ticks / 2;
+          end
+        end
+        ADMIN_INSTR_TICK: begin
+          if (in.phase != PHASE_CLOSED || m.qty == 0 || m.handle == 0 ||
+              (in.ref_price % longint'(m.qty)) != 0) begin
+            admin_error(r.seq);
+            return;
+          end
+          in.tick = m.qty;
+          in.lot = m.handle;
+          in.ladder_base = in.ref_price - longint'(ladder_ticks / 2) * longint'(in.tick);
+          in.ref_pos = ladder_ticks / 2;
+        end
+        ADMIN_INSTR_LIMITS: begin
+          in.max_qty = m.qty;
+          in.band = m.handle;
+        end
+        ADMIN_INSTR_PROTECT: begin
+          in.protect = m.qty;
+          in.min_alloc = m.handle;
+        end
+        ADMIN_INSTR_PHASE: begin
+          if (!phase_step_ok(in.phase, m.scope)) begin
+            admin_error(r.seq);
+            return;
+          end
+          if (((in.phase == PHASE_PRE_OPEN && m.scope == PHASE_CONTINUOUS) ||
+               (in.phase == PHASE_CLOSING && m.scope == PHASE_CLOSED)) && book_crossed(in)) begin
+            unmodeled++;
+            ref_log::error($sformatf("model: uncross of a crossed book on instrument %0d is not modelled", m.instrument));
+          end
+          cause_unordered = 1;
+          in.phase = m.scope;
+          md(m.instrument, MD_PHASE, 0, 0, m.scope, 0, 0, 0);
+          if (m.scope == PHASE_CLOSED) begin
+            collect(-1, m.instrument, -1, found);
+            void'(sweep(0, RSN_EXPIRY, found));
+          end
+        end
+        ADMIN_INSTR_ENABLE: in.enable = m.scope[0];
+        ADMIN_PART_CONFIG: begin
+          part[m.participant].enable = m.scope[0];
+          part[m.participant].mode = m.scope[2:1];
+          part[m.participant].home = m.scope[7:4];
+        end
+        ADMIN_INSTR_CANCEL: begin
+          cause_unordered = 1;
+          collect(-1, m.instrument, -1, found);
+          void'(sweep(1, RSN_INSTR_CANCEL, found));
+        end
+        ADMIN_PART_CANCEL: mass_cancel(m);
+        ADMIN_SNAPSHOT: begin
+          longint price;
+          cause_unordered = 1;
+          md(m.instrument, MD_SNAPSHOT_BEGIN, 0, 0, 0, 0, 0, 0);
+          foreach (in.bids[price])
+            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, price, in.bids[price].qty, in.bids[price].orders.size(), 0, 0);
+          foreach (in.asks[price])
+            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, price, in.asks[price].qty, in.asks[price].orders.size(), 0, 0);
+          md(m.instrument, MD_SNAPSHOT_END, 0, 0, 0, 0, 0, 0);
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // ---------------------------------------------------------------- book views
+
+    function longint unsigned resting_quantity(int instrument, int side, longint price);
+      ref_level level;
+      level = find_level(instr[instrument], side, price);
+      return level == null ? 0 : level.qty;
+    endfunction
+
+    function int live_orders();
+      return orders.size();
+    endfunction
+
+    // internal consistency: level totals, counts and an uncrossed continuous book
+    function void self_check();
+      for (int i = 0; i < num_instruments; i++) begin
+        ref_instr in;
+        longint price;
+        in = instr[i];
+        foreach (in.bids[price]) begin
+          longint unsigned sum;
+          sum = 0;
+          foreach (in.bids[price].orders[k]) sum += in.bids[price].orders[k].remaining;
+          if (sum != in.bids[price].qty) ref_log::error($sformatf("model: bid level %0d of %0d sums %0d, holds %0d", price, i, sum, in.bids[price].qty));
+        end
+        foreach (in.asks[price]) begin
+          longint unsigned sum;
+          sum = 0;
+          foreach (in.asks[price].orders[k]) sum += in.asks[price].orders[k].remaining;
+          if (sum != in.asks[price].qty) ref_log::error($sformatf("model: ask level %0d of %0d sums %0d, holds %0d", price, i, sum, in.asks[price].qty));
+        end
+        if (in.phase == PHASE_CONTINUOUS && book_crossed(in))
+          ref_log::error($sformatf("model: instrument %0d crossed in continuous trading", i));
+      end
+    endfunction
+  endclass
+
+endpackage
