@@ -1,0 +1,5 @@
+-f rtl/lme_common.f
+rtl/lme_core_ctl.sv
+rtl/lme_dispatch_ring.sv
+rtl/lme_dispatch.sv
+rtl/lme_pchain.sv

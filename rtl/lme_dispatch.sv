@@ -1,0 +1,758 @@
+module lme_dispatch
+  import lme_pkg::*;
+#(
+    parameter  int NUM_INSTRUMENTS  = 64,
+    parameter  int NUM_ORDERS       = 1024,
+    parameter  int NUM_PARTICIPANTS = 16,
+    parameter  int NUM_CONTEXTS     = 8,
+    parameter  int PENDING_DEPTH    = 256,
+    localparam int ORDER_W          = $clog2(NUM_ORDERS),
+    localparam int CTX_W            = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_core_en,
+    input  cycle_t                  i_core_cycle,
+    input  logic                    i_replay,
+    input  logic                    i_valid,
+    output logic                    o_ready,
+    input  core_msg_t               i_msg,
+    output logic                    o_jnl_valid,
+    output core_msg_t               o_jnl_msg,
+    output cycle_t                  o_jnl_cycle,
+    input  logic                    i_jnl_room,
+    output logic                    o_start_valid,
+    output logic      [  CTX_W-1:0] o_start_ctx,
+    output core_msg_t               o_start_msg,
+    input  logic                    i_done_valid,
+    input  logic      [  CTX_W-1:0] i_done_ctx,
+    output logic                    o_link_valid,
+    output part_t                   o_link_part,
+    output logic      [ORDER_W-1:0] o_link_index,
+    output seq_t                    o_link_seq,
+    output logic                    o_drop_valid,
+    output logic      [ORDER_W-1:0] o_drop_index,
+    output logic                    o_rpt_valid,
+    output report_t                 o_rpt,
+    output logic                    o_home_wr_valid,
+    output part_t                   o_home_wr_part,
+    output port_t                   o_home_wr_port,
+    output logic                    o_replay_hold,
+    output logic                    o_idle,
+    output logic                    o_init_done
+);
+
+  localparam int INSTR_IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam int INSTR_BANK_DEPTH = (NUM_INSTRUMENTS + 1) / 2;
+  localparam int INSTR_BANK_W = (INSTR_BANK_DEPTH > 1) ? $clog2(INSTR_BANK_DEPTH) : 1;
+  localparam int PEND_W = $clog2(PENDING_DEPTH);
+  localparam int PEND_COUNT_W = $clog2(PENDING_DEPTH + 1);
+  localparam int RING_COUNT_W = $clog2(PENDING_DEPTH + 2);
+
+  typedef enum logic [1:0] {
+    CTX_FREE = 2'd0,
+    CTX_HELD = 2'd1,
+    CTX_RUN  = 2'd2
+  } ctx_state_e;
+
+  // queue of an instrument that waits for a context
+  typedef struct packed {
+    logic              valid;
+    logic [PEND_W-1:0] head;
+    logic [PEND_W-1:0] tail;
+  } instr_rec_t;
+
+  // pending buffer entry: the message less the fields only the journal uses
+  typedef struct packed {
+    kind_e              kind;
+    reason_e            reason;
+    seq_t               seq;
+    logic               late;
+    port_t              port;
+    msg_type_e          msg_type;
+    side_e              side;
+    ord_type_e          ord_type;
+    tif_e               tif;
+    part_t              participant;
+    instr_t             instrument;
+    clord_t             clord_id;
+    price_t             price;
+    qty_t               qty;
+    logic               handle_valid;
+    handle_t            handle;
+    stp_group_t         stp_group;
+    logic [7:0]         scope;
+    admin_op_e          admin_op;
+    phase_e             phase;
+    pos_t               pos;
+    pos_t               cidx;
+    logic [TICKS_W-1:0] protect_ticks;
+    qty_t               min_alloc;
+    stp_mode_e          stp_mode;
+    port_t              home;
+    logic [POS_W:0]     ref_shift;
+  } pend_rec_t;
+
+  localparam int INSTR_REC_W = $bits(instr_rec_t);
+  localparam int PEND_REC_W = $bits(pend_rec_t);
+
+  // the journal-only fields stay behind
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic pend_rec_t pack_rec(core_msg_t msg);
+    pend_rec_t rec;
+    rec.kind = msg.kind;
+    rec.reason = msg.reason;
+    rec.seq = msg.seq;
+    rec.late = msg.late;
+    rec.port = msg.port;
+    rec.msg_type = msg.msg_type;
+    rec.side = msg.side;
+    rec.ord_type = msg.ord_type;
+    rec.tif = msg.tif;
+    rec.participant = msg.participant;
+    rec.instrument = msg.instrument;
+    rec.clord_id = msg.clord_id;
+    rec.price = msg.price;
+    rec.qty = msg.qty;
+    rec.handle_valid = msg.handle_valid;
+    rec.handle = msg.handle;
+    rec.stp_group = msg.stp_group;
+    rec.scope = msg.scope;
+    rec.admin_op = msg.admin_op;
+    rec.phase = msg.phase;
+    rec.pos = msg.pos;
+    rec.cidx = msg.cidx;
+    rec.protect_ticks = msg.protect_ticks;
+    rec.min_alloc = msg.min_alloc;
+    rec.stp_mode = msg.stp_mode;
+    rec.home = msg.home;
+    rec.ref_shift = msg.ref_shift;
+    return rec;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic core_msg_t unpack_rec(pend_rec_t rec);
+    core_msg_t msg;
+    msg = '0;
+    msg.kind = rec.kind;
+    msg.reason = rec.reason;
+    msg.seq = rec.seq;
+    msg.late = rec.late;
+    msg.port = rec.port;
+    msg.msg_type = rec.msg_type;
+    msg.side = rec.side;
+    msg.ord_type = rec.ord_type;
+    msg.tif = rec.tif;
+    msg.participant = rec.participant;
+    msg.instrument = rec.instrument;
+    msg.clord_id = rec.clord_id;
+    msg.price = rec.price;
+    msg.qty = rec.qty;
+    msg.handle_valid = rec.handle_valid;
+    msg.handle = rec.handle;
+    msg.stp_group = rec.stp_group;
+    msg.scope = rec.scope;
+    msg.admin_op = rec.admin_op;
+    msg.phase = rec.phase;
+    msg.pos = rec.pos;
+    msg.cidx = rec.cidx;
+    msg.protect_ticks = rec.protect_ticks;
+    msg.min_alloc = rec.min_alloc;
+    msg.stp_mode = rec.stp_mode;
+    msg.home = rec.home;
+    msg.ref_shift = rec.ref_shift;
+    return msg;
+  endfunction
+
+  // init sweep
+  logic init_done_r;
+  logic [INSTR_BANK_W-1:0] sweep_r;
+  logic sweep_write;
+
+  // message decode
+  logic accepted;
+  logic order_msg;
+  logic admin_book;
+  logic book;
+  logic barrier;
+  logic link;
+  logic drop;
+  logic reject_report;
+  logic mass_ack;
+  logic replay_due;
+  logic take_ok;
+  logic take;
+  logic take_book;
+
+  // route stage
+  logic r_valid_r;
+  pend_rec_t r_rec_r;
+  logic [INSTR_IDX_W-1:0] r_instr_r;
+  logic [NUM_CONTEXTS-1:0] r_match;
+  logic r_bound;
+  logic [CTX_W-1:0] r_ctx;
+  logic route_append_ctx;
+  logic route_append_wait;
+  logic route_bind;
+  logic route_new_wait;
+
+  // bind of the oldest waiting instrument
+  logic bind_issue;
+  logic bind_exec_r;
+  logic [INSTR_IDX_W-1:0] bind_instr_r;
+
+  // instrument records, two banks by the low instrument bit
+  logic instr_rd;
+  logic [INSTR_IDX_W-1:0] instr_rd_index;
+  logic instr_rd_bank_r;
+  logic [INSTR_REC_W-1:0] instr_rdata[2];
+  instr_rec_t instr_rec;
+  logic instr_wr;
+  logic [INSTR_IDX_W-1:0] instr_wr_index;
+  instr_rec_t instr_wr_rec;
+  logic last_wr_valid_r;
+  logic [INSTR_IDX_W-1:0] last_wr_index_r;
+  instr_rec_t last_wr_rec_r;
+  logic [INSTR_IDX_W-1:0] exec_index;
+
+  // entry allocation
+  logic [PEND_COUNT_W-1:0] fresh_r;
+  logic fresh_left;
+  logic alloc;
+  logic alloc_from_ring;
+  logic [PEND_W-1:0] alloc_entry;
+  logic free_ring_valid;
+  logic [PEND_W-1:0] free_ring_data;
+  logic [RING_COUNT_W-1:0] free_ring_count;
+  logic [PEND_COUNT_W:0] free_total;
+  logic pend_room;
+
+  // waiting instruments
+  logic wait_valid;
+  logic [INSTR_IDX_W-1:0] wait_data;
+  logic [RING_COUNT_W-1:0] wait_count;
+
+  // contexts
+  ctx_state_e ctx_state_r[NUM_CONTEXTS];
+  logic [INSTR_IDX_W-1:0] ctx_instr_r[NUM_CONTEXTS];
+  logic [PEND_W-1:0] ctx_head_r[NUM_CONTEXTS];
+  logic [PEND_W-1:0] ctx_tail_r[NUM_CONTEXTS];
+  logic [NUM_CONTEXTS-1:0] ctx_queued_r;
+  logic [NUM_CONTEXTS-1:0] ctx_free;
+  logic [NUM_CONTEXTS-1:0] ctx_ready;
+  logic [NUM_CONTEXTS-1:0] ctx_grant;
+  logic [CTX_W-1:0] free_ctx;
+  logic free_found;
+  logic [CTX_W-1:0] pop_ctx;
+  logic pop;
+  logic pop_last;
+  logic [PEND_W-1:0] pop_entry;
+  logic load_valid_r;
+  logic [CTX_W-1:0] load_ctx_r;
+  logic start_valid_r;
+  logic [CTX_W-1:0] start_ctx_r;
+
+  // pending buffer rams
+  logic next_wr;
+  logic [PEND_W-1:0] next_wr_addr;
+  logic [PEND_W-1:0] next_rdata;
+  logic [PEND_REC_W-1:0] msg_rdata;
+  logic msg_hold;
+
+  // init sweep over both instrument banks at once
+  assign sweep_write = i_core_en && !init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      sweep_r <= '0;
+    end else if (sweep_write) begin
+      sweep_r <= sweep_r + 1'b1;
+      if (32'(sweep_r) == INSTR_BANK_DEPTH - 1) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // message decode
+  always_comb begin
+    accepted = i_msg.reason == RSN_NONE;
+    order_msg = (i_msg.kind == KIND_GATEWAY)
+        && (i_msg.msg_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE});
+    admin_book = (i_msg.kind == KIND_ADMIN)
+        && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_PHASE, ADMIN_INSTR_CANCEL,
+                                   ADMIN_SNAPSHOT});
+    book = accepted && (order_msg || admin_book);
+    barrier = accepted && (i_msg.kind == KIND_ADMIN)
+        && (i_msg.admin_op inside {ADMIN_CHECKPOINT, ADMIN_PART_CONFIG});
+    link = accepted && (i_msg.kind == KIND_GATEWAY) && (i_msg.msg_type == MSG_NEW)
+        && i_msg.handle_valid;
+    drop = i_msg.handle_valid && !link;
+    reject_report = (i_msg.kind == KIND_REJECT) || ((i_msg.kind == KIND_GATEWAY) && !accepted);
+    mass_ack = accepted && (i_msg.kind == KIND_GATEWAY) && (i_msg.msg_type == MSG_MASS_CANCEL);
+    replay_due = i_msg.replay_cycle == i_core_cycle;
+  end
+
+  // take
+  // in replay a record goes in exactly at its journaled core cycle and the journal room is not
+  // asked, so the take repeats whatever the journal output does
+  assign take_ok = i_core_en && init_done_r && !bind_issue
+      && (!book || (pend_room && !msg_hold)) && (!barrier || o_idle)
+      && (i_replay ? replay_due : i_jnl_room);
+  assign o_ready = take_ok;
+  assign take = i_valid && take_ok;
+  assign take_book = take && book;
+
+  // a taken record lets the core advance only once the next one is known
+  assign o_replay_hold = i_replay && (!i_valid || take);
+
+  // journal tap
+  assign o_jnl_valid = take;
+  assign o_jnl_msg = i_msg;
+  assign o_jnl_cycle = i_core_cycle;
+
+  // participant chain
+  assign o_link_valid = take && link;
+  assign o_link_part = i_msg.participant;
+  assign o_link_index = i_msg.handle[ORDER_W-1:0];
+  assign o_link_seq = i_msg.seq;
+  assign o_drop_valid = take && drop;
+  assign o_drop_index = i_msg.handle[ORDER_W-1:0];
+
+  // home gateway
+  assign o_home_wr_valid = take && barrier && (i_msg.admin_op == ADMIN_PART_CONFIG);
+  assign o_home_wr_part = i_msg.participant;
+  assign o_home_wr_port = i_msg.scope[7:4];
+
+  // reports at the take
+  always_comb begin
+    o_rpt = '0;
+    o_rpt.route_by_port = i_msg.kind == KIND_REJECT;
+    o_rpt.port = i_msg.port;
+    o_rpt.side = i_msg.side;
+    o_rpt.late = i_msg.late;
+    o_rpt.participant = i_msg.participant;
+    o_rpt.instrument = i_msg.instrument;
+    o_rpt.seq = i_msg.seq;
+    o_rpt.clord_id = i_msg.clord_id;
+    if (mass_ack) begin
+      o_rpt.rpt_type = RPT_MASS_ACK;
+      o_rpt.reason   = RSN_NONE;
+    end else begin
+      o_rpt.rpt_type = RPT_REJECT;
+      o_rpt.reason = i_msg.reason;
+      o_rpt.done = i_msg.msg_type == MSG_NEW;
+      o_rpt.handle = i_msg.handle;
+      o_rpt.price = i_msg.price;
+      o_rpt.qty = i_msg.qty;
+    end
+  end
+
+  assign o_rpt_valid = take && (reject_report || mass_ack);
+
+  // route stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      r_valid_r <= 1'b0;
+    end else if (i_core_en) begin
+      r_valid_r <= take_book;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (take_book) begin
+      r_rec_r   <= pack_rec(i_msg);
+      r_instr_r <= i_msg.instrument[INSTR_IDX_W-1:0];
+    end
+  end
+
+  // instrument record read, at the take or at a bind issue
+  assign instr_rd = take_book || bind_issue;
+  assign instr_rd_index = bind_issue ? wait_data : i_msg.instrument[INSTR_IDX_W-1:0];
+
+  // the record misses only the write of the cycle it was read in
+  assign exec_index = bind_exec_r ? bind_instr_r : r_instr_r;
+
+  always_comb begin
+    instr_rec = instr_rec_t'(instr_rdata[instr_rd_bank_r]);
+    if (last_wr_valid_r && (last_wr_index_r == exec_index)) begin
+      instr_rec = last_wr_rec_r;
+    end
+  end
+
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_match
+    assign r_match[c] = (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == r_instr_r);
+  end
+
+  lme_prio_enc #(
+      .WIDTH(NUM_CONTEXTS)
+  ) u_match_enc (
+      .i_bits (r_match),
+      .o_index(r_ctx),
+      .o_found(r_bound)
+  );
+
+  assign ctx_free = ctx_free_mask(ctx_state_r);
+
+  function automatic logic [NUM_CONTEXTS-1:0] ctx_free_mask(ctx_state_e state[NUM_CONTEXTS]);
+    logic [NUM_CONTEXTS-1:0] mask;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      mask[c] = state[c] == CTX_FREE;
+    end
+    return mask;
+  endfunction
+
+  lme_prio_enc #(
+      .WIDTH(NUM_CONTEXTS)
+  ) u_free_enc (
+      .i_bits (ctx_free),
+      .o_index(free_ctx),
+      .o_found(free_found)
+  );
+
+  // where the routed message goes: its instrument's context, its waiting queue, a free context
+  // when nobody waits, or a new waiting queue
+  always_comb begin
+    route_append_ctx = 1'b0;
+    route_append_wait = 1'b0;
+    route_bind = 1'b0;
+    route_new_wait = 1'b0;
+    if (i_core_en && r_valid_r) begin
+      if (r_bound) begin
+        route_append_ctx = 1'b1;
+      end else if (instr_rec.valid) begin
+        route_append_wait = 1'b1;
+      end else if (free_found && (wait_count == '0)) begin
+        route_bind = 1'b1;
+      end else begin
+        route_new_wait = 1'b1;
+      end
+    end
+  end
+
+  // bind the oldest waiting instrument to a free context
+  assign bind_issue = i_core_en && init_done_r && wait_valid && free_found && !bind_exec_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bind_exec_r <= 1'b0;
+    end else if (i_core_en) begin
+      bind_exec_r <= bind_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (bind_issue) begin
+      bind_instr_r <= wait_data;
+    end
+  end
+
+  // instrument record writes
+  always_comb begin
+    instr_wr = i_core_en && (route_append_wait || route_new_wait || bind_exec_r);
+    instr_wr_index = exec_index;
+    instr_wr_rec.valid = !bind_exec_r;
+    instr_wr_rec.head = route_new_wait ? alloc_entry : instr_rec.head;
+    instr_wr_rec.tail = alloc_entry;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_wr_valid_r <= 1'b0;
+    end else if (i_core_en) begin
+      last_wr_valid_r <= instr_wr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (instr_wr) begin
+      last_wr_index_r <= instr_wr_index;
+      last_wr_rec_r   <= instr_wr_rec;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_core_en && instr_rd) begin
+      instr_rd_bank_r <= instr_rd_index[0];
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_instr_bank
+    logic bank_rd;
+    logic bank_wr;
+    logic [INSTR_BANK_W-1:0] bank_wr_addr;
+    logic [INSTR_REC_W-1:0] bank_wr_data;
+
+    assign bank_rd = i_core_en && instr_rd && (instr_rd_index[0] == 1'(bank));
+    assign bank_wr = sweep_write || (instr_wr && (instr_wr_index[0] == 1'(bank)));
+    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'(instr_wr_index >> 1);
+    assign bank_wr_data = sweep_write ? '0 : instr_wr_rec;
+
+    lme_ram_1r1w #(
+        .WIDTH(INSTR_REC_W),
+        .DEPTH(INSTR_BANK_DEPTH)
+    ) u_instr (
+        .i_clk    (i_clk),
+        .i_rd_en  (bank_rd),
+        .i_rd_addr(INSTR_BANK_W'(instr_rd_index >> 1)),
+        .o_rd_data(instr_rdata[bank]),
+        .i_wr_en  (bank_wr),
+        .i_wr_addr(bank_wr_addr),
+        .i_wr_data(bank_wr_data)
+    );
+  end
+
+  // entry allocation: never-used entries first, then the ring of returned ones
+  assign fresh_left = 32'(fresh_r) < PENDING_DEPTH;
+  assign alloc = i_core_en && r_valid_r;
+  assign alloc_from_ring = !fresh_left;
+  assign alloc_entry = alloc_from_ring ? free_ring_data : PEND_W'(fresh_r);
+  assign free_total = (PEND_COUNT_W + 1)'(PENDING_DEPTH) - (PEND_COUNT_W + 1)'(fresh_r)
+      + (PEND_COUNT_W + 1)'(free_ring_count);
+  assign pend_room = free_total > (PEND_COUNT_W + 1)'(r_valid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fresh_r <= '0;
+    end else if (alloc && !alloc_from_ring) begin
+      fresh_r <= fresh_r + 1'b1;
+    end
+  end
+
+  lme_dispatch_ring #(
+      .WIDTH(PEND_W),
+      .DEPTH(PENDING_DEPTH)
+  ) u_free_ring (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_core_en),
+      .i_push     (pop),
+      .i_push_data(pop_entry),
+      .i_pop      (alloc && alloc_from_ring),
+      .o_valid    (free_ring_valid),
+      .o_data     (free_ring_data),
+      .o_count    (free_ring_count)
+  );
+
+  lme_dispatch_ring #(
+      .WIDTH(INSTR_IDX_W),
+      .DEPTH(PENDING_DEPTH)
+  ) u_wait_ring (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_core_en),
+      .i_push     (route_new_wait),
+      .i_push_data(r_instr_r),
+      .i_pop      (bind_issue),
+      .o_valid    (wait_valid),
+      .o_data     (wait_data),
+      .o_count    (wait_count)
+  );
+
+  // contexts ready to start their next message, one start a cycle
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ready
+    assign ctx_ready[c] = (ctx_state_r[c] == CTX_HELD) && ctx_queued_r[c];
+  end
+
+  lme_rr_arb #(
+      .N(NUM_CONTEXTS)
+  ) u_start_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (ctx_ready),
+      .i_advance    (i_core_en),
+      .o_grant      (ctx_grant),
+      .o_grant_index(pop_ctx)
+  );
+
+  assign pop = i_core_en && (|ctx_grant);
+  assign pop_entry = ctx_head_r[pop_ctx];
+  assign pop_last = ctx_head_r[pop_ctx] == ctx_tail_r[pop_ctx];
+
+  // context state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        ctx_state_r[c] <= CTX_FREE;
+      end
+      ctx_queued_r  <= '0;
+      load_valid_r  <= 1'b0;
+      start_valid_r <= 1'b0;
+    end else if (i_core_en) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (pop && (pop_ctx == CTX_W'(c))) begin
+          ctx_state_r[c] <= CTX_RUN;
+          if (pop_last && !(route_append_ctx && (r_ctx == CTX_W'(c)))) begin
+            ctx_queued_r[c] <= 1'b0;
+          end
+        end else if (i_done_valid && (i_done_ctx == CTX_W'(c))) begin
+          ctx_state_r[c] <= CTX_HELD;
+        end else if ((route_bind || bind_exec_r) && (free_ctx == CTX_W'(c))) begin
+          ctx_state_r[c]  <= CTX_HELD;
+          ctx_queued_r[c] <= 1'b1;
+        end else if ((ctx_state_r[c] == CTX_HELD) && !ctx_queued_r[c]
+                     && !(route_append_ctx && (r_ctx == CTX_W'(c)))) begin
+          ctx_state_r[c] <= CTX_FREE;
+        end
+        if (route_append_ctx && (r_ctx == CTX_W'(c))) begin
+          ctx_queued_r[c] <= 1'b1;
+        end
+      end
+      load_valid_r  <= pop && !pop_last;
+      start_valid_r <= pop;
+    end
+  end
+
+  // context queue pointers
+  always_ff @(posedge i_clk) begin
+    if (i_core_en) begin
+      if (load_valid_r) begin
+        ctx_head_r[load_ctx_r] <= next_rdata;
+      end
+      if (pop) begin
+        load_ctx_r  <= pop_ctx;
+        start_ctx_r <= pop_ctx;
+      end
+      if (route_bind) begin
+        ctx_instr_r[free_ctx] <= r_instr_r;
+        ctx_head_r[free_ctx]  <= alloc_entry;
+        ctx_tail_r[free_ctx]  <= alloc_entry;
+      end
+      if (bind_exec_r) begin
+        ctx_instr_r[free_ctx] <= bind_instr_r;
+        ctx_head_r[free_ctx]  <= instr_rec.head;
+        ctx_tail_r[free_ctx]  <= instr_rec.tail;
+      end
+      if (route_append_ctx) begin
+        ctx_tail_r[r_ctx] <= alloc_entry;
+        // an empty queue, or one whose last entry starts now, takes the entry as its head
+        if (!ctx_queued_r[r_ctx] || (pop && (pop_ctx == r_ctx) && pop_last)) begin
+          ctx_head_r[r_ctx] <= alloc_entry;
+        end
+      end
+    end
+  end
+
+  // next links
+  always_comb begin
+    next_wr = 1'b0;
+    next_wr_addr = instr_rec.tail;
+    if (route_append_wait) begin
+      next_wr = 1'b1;
+    end else if (route_append_ctx && ctx_queued_r[r_ctx]
+                 && !(pop && (pop_ctx == r_ctx) && pop_last)) begin
+      next_wr = 1'b1;
+      next_wr_addr = ctx_tail_r[r_ctx];
+    end
+  end
+
+  lme_ram_1r1w #(
+      .WIDTH(PEND_W),
+      .DEPTH(PENDING_DEPTH)
+  ) u_next (
+      .i_clk    (i_clk),
+      .i_rd_en  (pop),
+      .i_rd_addr(pop_entry),
+      .o_rd_data(next_rdata),
+      .i_wr_en  (next_wr),
+      .i_wr_addr(next_wr_addr),
+      .i_wr_data(alloc_entry)
+  );
+
+  // message store
+  lme_ram_pdp #(
+      .WIDTH(PEND_REC_W),
+      .DEPTH(PENDING_DEPTH)
+  ) u_msg (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(pop),
+      .i_rd_addr (pop_entry),
+      .o_rd_data (msg_rdata),
+      .i_wr_valid(alloc),
+      .i_wr_addr (alloc_entry),
+      .i_wr_data (r_rec_r),
+      .o_hold    (msg_hold)
+  );
+
+  assign o_start_valid = start_valid_r;
+  assign o_start_ctx = start_ctx_r;
+  assign o_start_msg = unpack_rec(pend_rec_t'(msg_rdata));
+
+  assign o_idle = (&ctx_free) && !r_valid_r && !bind_exec_r && (32'(free_total) == PENDING_DEPTH);
+  assign o_init_done = init_done_r;
+
+  // assertions
+  a_input_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && !o_ready |=> i_valid && $stable(
+      i_msg
+  ));
+
+  a_ready_with_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> i_core_en);
+
+  a_replay_not_past :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_replay && i_valid |-> i_msg.replay_cycle >= i_core_cycle);
+
+  a_replay_taken_when_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_replay && i_valid && replay_due && init_done_r |-> take);
+
+  a_book_instrument_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take_book |-> 32'(i_msg.instrument) < NUM_INSTRUMENTS);
+
+  a_link_participant_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_link_valid |-> 32'(i_msg.participant) < NUM_PARTICIPANTS);
+
+  a_one_exec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(r_valid_r && bind_exec_r));
+
+  a_alloc_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> fresh_left || free_ring_valid);
+
+  a_bind_finds_context :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && (route_bind || bind_exec_r) |-> free_found);
+
+  a_bind_waiting_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && bind_exec_r |-> instr_rec.valid);
+
+  a_done_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_done_valid |-> ctx_state_r[i_done_ctx] == CTX_RUN);
+
+  a_done_after_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_done_valid && start_valid_r |-> i_done_ctx != start_ctx_r);
+
+  a_start_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_start_valid |-> ctx_state_r[o_start_ctx] == CTX_RUN);
+
+  a_barrier_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && barrier |-> o_idle);
+
+  a_entries_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_total) <= PENDING_DEPTH);
+
+  a_load_while_running :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load_valid_r |-> ctx_state_r[load_ctx_r] == CTX_RUN);
+
+  // one context per instrument
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_unique
+    for (genvar d = c + 1; d < NUM_CONTEXTS; d++) begin : g_pair
+      a_instrument_once :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (ctx_state_r[c] != CTX_FREE) && (ctx_state_r[d] != CTX_FREE)
+          |-> ctx_instr_r[c] != ctx_instr_r[d]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,525 @@
+module lme_pchain
+  import lme_pkg::*;
+#(
+    parameter  int NUM_ORDERS       = 1024,
+    parameter  int NUM_PARTICIPANTS = 16,
+    localparam int ORDER_W          = $clog2(NUM_ORDERS)
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_core_en,
+    input  logic                             i_link_valid,
+    input  part_t                            i_link_part,
+    input  logic  [ORDER_W-1:0]              i_link_index,
+    input  seq_t                             i_link_seq,
+    input  logic                             i_drop_valid,
+    input  logic  [ORDER_W-1:0]              i_drop_index,
+    input  logic  [        1:0]              i_unlink_valid,
+    input  logic  [        1:0][ORDER_W-1:0] i_unlink_index,
+    output logic                             o_free_valid,
+    output logic  [ORDER_W-1:0]              o_free_index,
+    output logic                             o_room,
+    output logic                             o_init_done
+);
+
+  localparam int PART_IDX_W = $clog2(NUM_PARTICIPANTS);
+  localparam int PART_BANK_DEPTH = NUM_PARTICIPANTS / 2;
+  localparam int PART_BANK_W = (PART_BANK_DEPTH > 1) ? $clog2(PART_BANK_DEPTH) : 1;
+  localparam int COUNT_W = ORDER_W + 1;
+  localparam int LINK_DEPTH = 8;
+  localparam int LINK_COUNT_W = $clog2(LINK_DEPTH + 1);
+  localparam int UNLINK_DEPTH = 16;
+  localparam int UNLINK_PTR_W = $clog2(UNLINK_DEPTH);
+  localparam int UNLINK_COUNT_W = $clog2(UNLINK_DEPTH + 1);
+  // a held write buffer still takes the writes of the two operations in flight
+  localparam int WB_DEPTH = 8;
+  localparam int HOLD_MARGIN = 4;
+
+  typedef enum logic [1:0] {
+    OP_LINK   = 2'd0,
+    OP_DROP   = 2'd1,
+    OP_UNLINK = 2'd2
+  } op_e;
+
+  typedef struct packed {
+    logic                  drop;
+    logic [PART_IDX_W-1:0] part;
+    logic [ORDER_W-1:0]    index;
+    seq_t                  seq;
+  } link_entry_t;
+
+  typedef struct packed {
+    logic [ORDER_W-1:0] head;
+    logic [ORDER_W-1:0] tail;
+    logic [COUNT_W-1:0] count;
+  } part_rec_t;
+
+  localparam int LINK_ENTRY_W = $bits(link_entry_t);
+  localparam int PART_REC_W = $bits(part_rec_t);
+
+  // init sweep
+  logic init_done_r;
+  logic [PART_BANK_W-1:0] sweep_r;
+  logic sweep_write;
+
+  // link and drop queue
+  link_entry_t link_in;
+  link_entry_t link_head;
+  logic link_push;
+  logic link_pop;
+  logic link_valid;
+  logic link_ready;
+  logic [LINK_COUNT_W-1:0] link_count;
+  // the queue's room is taken from its count
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic link_empty;
+  logic link_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // unlink queue, two writes a cycle
+  logic [ORDER_W-1:0] unlink_ring_r[UNLINK_DEPTH];
+  logic [UNLINK_PTR_W-1:0] unlink_write_r;
+  logic [UNLINK_PTR_W-1:0] unlink_read_r;
+  logic [UNLINK_COUNT_W-1:0] unlink_count_r;
+  logic [UNLINK_COUNT_W-1:0] unlink_count_nxt;
+  logic [1:0] unlink_push;
+  logic unlink_pop;
+  logic [ORDER_W-1:0] unlink_head;
+
+  // issue
+  logic ram_hold;
+  logic issue_ok;
+  logic issue_link;
+  logic issue_unlink;
+
+  // stage a: order links read
+  logic a_valid_r;
+  op_e a_op_r;
+  logic [ORDER_W-1:0] a_index_r;
+  logic [PART_IDX_W-1:0] a_part_r;
+  seq_t a_seq_r;
+  logic [PART_IDX_W-1:0] a_part;
+  logic [ORDER_W-1:0] a_prev;
+  logic [ORDER_W-1:0] a_next;
+
+  // stage b: participant record read, then every write
+  logic b_valid_r;
+  op_e b_op_r;
+  logic [ORDER_W-1:0] b_index_r;
+  logic [PART_IDX_W-1:0] b_part_r;
+  seq_t b_seq_r;
+  logic [ORDER_W-1:0] b_prev_r;
+  logic [ORDER_W-1:0] b_next_r;
+  part_rec_t b_rec;
+  part_rec_t b_rec_nxt;
+  logic b_is_head;
+  logic b_is_tail;
+  logic b_middle;
+  logic b_link;
+  logic b_unlink;
+
+  // ram ports
+  logic [ORDER_W-1:0] ord_rd_addr;
+  logic ord_rd;
+  logic [PART_IDX_W-1:0] ord_part_rdata;
+  logic [ORDER_W-1:0] prev_rdata;
+  logic [ORDER_W-1:0] next_rdata;
+  // read ports of the walker's copies, idle until the walker is added
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [ORDER_W-1:0] next_copy_rdata;
+  seq_t seq_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic prev_wr;
+  logic [ORDER_W-1:0] prev_wr_addr;
+  logic [ORDER_W-1:0] prev_wr_data;
+  logic next_wr;
+  logic [ORDER_W-1:0] next_wr_addr;
+  logic [ORDER_W-1:0] next_wr_data;
+  logic [1:0] part_rd;
+  logic [PART_BANK_W-1:0] part_rd_addr;
+  logic [1:0] part_wr;
+  logic [PART_BANK_W-1:0] part_wr_addr;
+  part_rec_t part_wr_data;
+  logic [PART_REC_W-1:0] part_rdata[2];
+  logic [4:0] hold;
+  logic [1:0] part_hold;
+
+  // init sweep over both participant banks at once
+  assign sweep_write = i_core_en && !init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      sweep_r <= '0;
+    end else if (sweep_write) begin
+      sweep_r <= sweep_r + 1'b1;
+      if (32'(sweep_r) == PART_BANK_DEPTH - 1) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // link and drop queue
+  assign link_push = i_core_en && (i_link_valid || i_drop_valid);
+  assign link_in.drop = i_drop_valid;
+  assign link_in.part = i_link_part[PART_IDX_W-1:0];
+  assign link_in.index = i_drop_valid ? i_drop_index : i_link_index;
+  assign link_in.seq = i_link_seq;
+
+  lme_fifo #(
+      .WIDTH(LINK_ENTRY_W),
+      .DEPTH(LINK_DEPTH)
+  ) u_link_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(link_push),
+      .o_ready(link_ready),
+      .i_data (link_in),
+      .o_valid(link_valid),
+      .i_ready(link_pop),
+      .o_data (link_head),
+      .o_count(link_count),
+      .o_empty(link_empty),
+      .o_full (link_full)
+  );
+
+  // unlink queue
+  assign unlink_push[0] = i_core_en && i_unlink_valid[0];
+  assign unlink_push[1] = i_core_en && i_unlink_valid[1];
+  assign unlink_head = unlink_ring_r[unlink_read_r];
+  assign unlink_count_nxt = unlink_count_r + UNLINK_COUNT_W'(unlink_push[0])
+      + UNLINK_COUNT_W'(unlink_push[1]) - UNLINK_COUNT_W'(unlink_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unlink_write_r <= '0;
+      unlink_read_r  <= '0;
+      unlink_count_r <= '0;
+    end else if (i_core_en) begin
+      unlink_write_r <= unlink_write_r + UNLINK_PTR_W'(unlink_push[0]) + UNLINK_PTR_W'(unlink_push[1]);
+      unlink_read_r <= unlink_read_r + UNLINK_PTR_W'(unlink_pop);
+      unlink_count_r <= unlink_count_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (unlink_push[0]) begin
+      unlink_ring_r[unlink_write_r] <= i_unlink_index[0];
+    end
+    if (unlink_push[1]) begin
+      unlink_ring_r[unlink_write_r+UNLINK_PTR_W'(unlink_push[0])] <= i_unlink_index[1];
+    end
+  end
+
+  // room for two cycles of the worst case, counted before this cycle's input
+  assign o_room = (32'(link_count) <= LINK_DEPTH - 2) && (32'(unlink_count_r) <= UNLINK_DEPTH - 4);
+
+  // issue, links and drops ahead of unlinks so an order is always linked before it is unlinked
+  assign ram_hold = (|hold) || (|part_hold);
+  assign issue_ok = i_core_en && init_done_r && !ram_hold;
+  assign issue_link = issue_ok && link_valid;
+  assign issue_unlink = issue_ok && !link_valid && (unlink_count_r != '0);
+  assign link_pop = issue_link;
+  assign unlink_pop = issue_unlink;
+  assign ord_rd = issue_unlink;
+  assign ord_rd_addr = unlink_head;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r <= 1'b0;
+      b_valid_r <= 1'b0;
+    end else if (i_core_en) begin
+      a_valid_r <= issue_link || issue_unlink;
+      b_valid_r <= a_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_core_en) begin
+      if (issue_link || issue_unlink) begin
+        a_op_r <= issue_unlink ? OP_UNLINK : (link_head.drop ? OP_DROP : OP_LINK);
+        a_index_r <= issue_unlink ? unlink_head : link_head.index;
+        a_part_r <= link_head.part;
+        a_seq_r <= link_head.seq;
+      end
+      if (a_valid_r) begin
+        b_op_r <= a_op_r;
+        b_index_r <= a_index_r;
+        b_part_r <= a_part;
+        b_seq_r <= a_seq_r;
+        b_prev_r <= a_prev;
+        b_next_r <= a_next;
+      end
+    end
+  end
+
+  // stage a: the ram data misses only the writes of the operation now in stage b
+  always_comb begin
+    a_part = a_part_r;
+    a_prev = prev_rdata;
+    a_next = next_rdata;
+    if (a_op_r == OP_UNLINK) begin
+      a_part = ord_part_rdata;
+      if (b_valid_r && b_link && (b_index_r == a_index_r)) begin
+        a_part = b_part_r;
+      end
+    end
+    if (prev_wr && (prev_wr_addr == a_index_r)) begin
+      a_prev = prev_wr_data;
+    end
+    if (next_wr && (next_wr_addr == a_index_r)) begin
+      a_next = next_wr_data;
+    end
+  end
+
+  assign part_rd[0] = i_core_en && a_valid_r && (a_op_r != OP_DROP) && !a_part[0];
+  assign part_rd[1] = i_core_en && a_valid_r && (a_op_r != OP_DROP) && a_part[0];
+  assign part_rd_addr = PART_BANK_W'(a_part >> 1);
+
+  // stage b
+  assign b_link = b_op_r == OP_LINK;
+  assign b_unlink = b_op_r == OP_UNLINK;
+  assign b_rec = part_rec_t'(part_rdata[b_part_r[0]]);
+  assign b_is_head = b_rec.head == b_index_r;
+  assign b_is_tail = b_rec.tail == b_index_r;
+  assign b_middle = !b_is_head && !b_is_tail;
+
+  always_comb begin
+    b_rec_nxt = b_rec;
+    if (b_link) begin
+      b_rec_nxt.head  = (b_rec.count == '0) ? b_index_r : b_rec.head;
+      b_rec_nxt.tail  = b_index_r;
+      b_rec_nxt.count = b_rec.count + 1'b1;
+    end else begin
+      b_rec_nxt.head  = b_is_head ? b_next_r : b_rec.head;
+      b_rec_nxt.tail  = b_is_tail ? b_prev_r : b_rec.tail;
+      b_rec_nxt.count = b_rec.count - 1'b1;
+    end
+  end
+
+  // writes
+  always_comb begin
+    prev_wr = 1'b0;
+    prev_wr_addr = b_next_r;
+    prev_wr_data = b_prev_r;
+    next_wr = 1'b0;
+    next_wr_addr = b_prev_r;
+    next_wr_data = b_next_r;
+    if (b_valid_r && b_link) begin
+      prev_wr = 1'b1;
+      prev_wr_addr = b_index_r;
+      prev_wr_data = b_rec.tail;
+      next_wr = b_rec.count != '0;
+      next_wr_addr = b_rec.tail;
+      next_wr_data = b_index_r;
+    end else if (b_valid_r && b_unlink && b_middle) begin
+      prev_wr = 1'b1;
+      next_wr = 1'b1;
+    end
+  end
+
+  always_comb begin
+    part_wr = '0;
+    part_wr_addr = PART_BANK_W'(b_part_r >> 1);
+    part_wr_data = b_rec_nxt;
+    if (sweep_write) begin
+      part_wr = 2'b11;
+      part_wr_addr = sweep_r;
+      part_wr_data = '0;
+    end else if (b_valid_r && (b_link || b_unlink)) begin
+      part_wr[b_part_r[0]] = 1'b1;
+    end
+  end
+
+  assign o_free_valid = i_core_en && b_valid_r && !b_link;
+  assign o_free_index = b_index_r;
+  assign o_init_done  = init_done_r;
+
+  // order rams
+  lme_ram_pdp #(
+      .WIDTH      (PART_IDX_W),
+      .DEPTH      (NUM_ORDERS),
+      .WB_DEPTH   (WB_DEPTH),
+      .HOLD_MARGIN(HOLD_MARGIN)
+  ) u_order_part (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(ord_rd),
+      .i_rd_addr (ord_rd_addr),
+      .o_rd_data (ord_part_rdata),
+      .i_wr_valid(b_valid_r && b_link),
+      .i_wr_addr (b_index_r),
+      .i_wr_data (b_part_r),
+      .o_hold    (hold[0])
+  );
+
+  lme_ram_pdp #(
+      .WIDTH      (ORDER_W),
+      .DEPTH      (NUM_ORDERS),
+      .WB_DEPTH   (WB_DEPTH),
+      .HOLD_MARGIN(HOLD_MARGIN)
+  ) u_prev (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(ord_rd),
+      .i_rd_addr (ord_rd_addr),
+      .o_rd_data (prev_rdata),
+      .i_wr_valid(prev_wr),
+      .i_wr_addr (prev_wr_addr),
+      .i_wr_data (prev_wr_data),
+      .o_hold    (hold[1])
+  );
+
+  lme_ram_pdp #(
+      .WIDTH      (ORDER_W),
+      .DEPTH      (NUM_ORDERS),
+      .WB_DEPTH   (WB_DEPTH),
+      .HOLD_MARGIN(HOLD_MARGIN)
+  ) u_next (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(ord_rd),
+      .i_rd_addr (ord_rd_addr),
+      .o_rd_data (next_rdata),
+      .i_wr_valid(next_wr),
+      .i_wr_addr (next_wr_addr),
+      .i_wr_data (next_wr_data),
+      .o_hold    (hold[2])
+  );
+
+  // second copy of the next links and the order sequence numbers, read by the mass-cancel walker
+  lme_ram_pdp #(
+      .WIDTH      (ORDER_W),
+      .DEPTH      (NUM_ORDERS),
+      .WB_DEPTH   (WB_DEPTH),
+      .HOLD_MARGIN(HOLD_MARGIN)
+  ) u_next_copy (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(1'b0),
+      .i_rd_addr ('0),
+      .o_rd_data (next_copy_rdata),
+      .i_wr_valid(next_wr),
+      .i_wr_addr (next_wr_addr),
+      .i_wr_data (next_wr_data),
+      .o_hold    (hold[3])
+  );
+
+  lme_ram_pdp #(
+      .WIDTH      (SEQ_W),
+      .DEPTH      (NUM_ORDERS),
+      .WB_DEPTH   (WB_DEPTH),
+      .HOLD_MARGIN(HOLD_MARGIN)
+  ) u_seq (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(1'b0),
+      .i_rd_addr ('0),
+      .o_rd_data (seq_rdata),
+      .i_wr_valid(b_valid_r && b_link),
+      .i_wr_addr (b_index_r),
+      .i_wr_data (b_seq_r),
+      .o_hold    (hold[4])
+  );
+
+  // participant records, two banks by the low participant bit so the sweep clears two a cycle
+  for (genvar bank = 0; bank < 2; bank++) begin : g_part_bank
+    lme_ram_pdp #(
+        .WIDTH      (PART_REC_W),
+        .DEPTH      (PART_BANK_DEPTH),
+        .WB_DEPTH   (WB_DEPTH),
+        .HOLD_MARGIN(HOLD_MARGIN)
+    ) u_part (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_en      (i_core_en),
+        .i_rd_valid(part_rd[bank]),
+        .i_rd_addr (part_rd_addr),
+        .o_rd_data (part_rdata[bank]),
+        .i_wr_valid(part_wr[bank]),
+        .i_wr_addr (part_wr_addr),
+        .i_wr_data (part_wr_data),
+        .o_hold    (part_hold[bank])
+    );
+  end
+
+  // assertions
+  a_one_link_or_drop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en |-> !(i_link_valid && i_drop_valid));
+
+  a_link_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) link_push |-> link_ready);
+
+  a_unlink_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en |-> 32'(unlink_count_nxt) <= UNLINK_DEPTH);
+
+  a_link_participant_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_link_valid |-> 32'(i_link_part) < NUM_PARTICIPANTS);
+
+  a_no_traffic_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && !init_done_r |-> !link_valid && (unlink_count_r == '0) && !a_valid_r && !b_valid_r);
+
+  a_unlink_from_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && b_valid_r && b_unlink |-> b_rec.count != '0);
+
+  a_single_order_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && b_valid_r && b_unlink |-> (b_is_head && b_is_tail) == (b_rec.count == COUNT_W'(1)));
+
+  a_chain_ends :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && b_valid_r && (b_link || b_unlink) && (b_rec.count == COUNT_W'(1))
+      |-> b_rec.head == b_rec.tail);
+
+  a_links_not_self :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && b_valid_r && b_unlink && b_middle
+      |-> (b_prev_r != b_index_r) && (b_next_r != b_index_r) && (b_prev_r != b_next_r));
+
+  a_chain_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && b_valid_r && b_link |-> 32'(b_rec.count) < NUM_ORDERS);
+
+  a_link_not_in_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && b_valid_r && b_link && (b_rec.count != '0)
+      |-> (b_rec.head != b_index_r) && (b_rec.tail != b_index_r));
+
+`ifndef SYNTHESIS
+  // every order is linked once, unlinked once and freed once
+  logic linked_r[NUM_ORDERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_ORDERS; i++) begin
+        linked_r[i] <= 1'b0;
+      end
+    end else if (i_core_en && b_valid_r) begin
+      case (b_op_r)
+        OP_LINK: begin
+          a_link_once : assert (!linked_r[b_index_r]);
+          linked_r[b_index_r] <= 1'b1;
+        end
+        OP_UNLINK: begin
+          a_unlink_linked : assert (linked_r[b_index_r]);
+          linked_r[b_index_r] <= 1'b0;
+        end
+        default: begin
+          a_drop_unlinked : assert (!linked_r[b_index_r]);
+        end
+      endcase
+    end
+  end
+`endif
+
+endmodule
