@@ -1,0 +1,3 @@
+rtl/lme_pkg.sv
+-f rtl/lme_front.f
+dv/unit/seq/tb_lme_seq.sv

@@ -1,0 +1,355 @@
+module lme_seq
+  import lme_pkg::*;
+#(
+    parameter int NUM_GATEWAYS = 8,
+    parameter int HOLD_DEPTH   = 512
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  time_ns_t                    i_time,
+    input  logic     [            13:0] i_hold_w,
+    input  logic     [NUM_GATEWAYS-1:0] i_hold_valid,
+    output logic     [NUM_GATEWAYS-1:0] o_hold_ready,
+    input  msg_t     [NUM_GATEWAYS-1:0] i_hold_msg,
+    input  logic     [NUM_GATEWAYS-1:0] i_rej_valid,
+    output logic     [NUM_GATEWAYS-1:0] o_rej_ready,
+    input  msg_t     [NUM_GATEWAYS-1:0] i_rej_msg,
+    input  logic                        i_admin_valid,
+    output logic                        o_admin_ready,
+    input  msg_t                        i_admin_msg,
+    output logic                        o_valid,
+    input  logic                        i_ready,
+    output seq_msg_t                    o_msg,
+    output logic                        o_late,
+    output logic                        o_idle,
+    output logic                        o_init_done
+);
+
+  localparam int PORT_INDEX_W = (NUM_GATEWAYS > 1) ? $clog2(NUM_GATEWAYS) : 1;
+  localparam int KEY_W = TIME_W + PORT_W;
+  localparam int DUE_W = TIME_W + 1;
+  localparam int IMMEDIATE_DEPTH = 4;
+  localparam int SOURCES = NUM_GATEWAYS + 1;
+  localparam int SOURCE_INDEX_W = $clog2(SOURCES);
+  localparam int QUEUE_COUNT_W = $clog2(HOLD_DEPTH + 4 + 2 + 1);
+
+  // a held message with its release time and late flag, fixed when it enters its queue
+  typedef struct packed {
+    msg_t msg;
+    logic [DUE_W-1:0] due;
+    logic late;
+  } held_t;
+
+  // hold-back queues
+  held_t [NUM_GATEWAYS-1:0] push_entry;
+  held_t [NUM_GATEWAYS-1:0] head;
+  logic [NUM_GATEWAYS-1:0] head_valid;
+  logic [NUM_GATEWAYS-1:0] pop;
+  logic [NUM_GATEWAYS-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic [NUM_GATEWAYS-1:0] queue_busy;
+  logic [NUM_GATEWAYS-1:0][KEY_W-1:0] head_key;
+
+  // settling of the compare tree
+  logic [NUM_GATEWAYS-1:0] head_valid_prev_r;
+  logic [NUM_GATEWAYS-1:0] pop_prev_r;
+  logic [NUM_GATEWAYS-1:0] head_new;
+  logic [NUM_GATEWAYS-1:0] head_new_prev_r;
+  logic [NUM_GATEWAYS-1:0] port_settled;
+  logic settled;
+  logic [NUM_GATEWAYS-1:0] ripe_r;
+
+  // merge
+  logic tree_valid;
+  logic [PORT_INDEX_W-1:0] tree_index;
+  logic [NUM_GATEWAYS-1:0] late_head;
+  logic [NUM_GATEWAYS-1:0] late_request;
+  logic [NUM_GATEWAYS-1:0] late_grant;
+  logic [PORT_INDEX_W-1:0] late_index;
+  logic late_any;
+  logic held_ready;
+  logic [PORT_INDEX_W-1:0] held_index;
+  held_t held_pick;
+
+  // immediate queue
+  logic [SOURCES-1:0] source_valid;
+  logic [SOURCES-1:0] source_grant;
+  logic [SOURCE_INDEX_W-1:0] source_index;
+  msg_t source_msg;
+  logic immediate_push;
+  logic immediate_room;
+  logic immediate_valid;
+  logic immediate_pop;
+  msg_t immediate_msg;
+  logic [$clog2(IMMEDIATE_DEPTH+1)-1:0] immediate_count;
+  logic immediate_empty;
+  logic immediate_full;
+
+  // release
+  logic out_open;
+  logic load;
+  logic take_immediate;
+  logic last_immediate_r;
+  seq_t seq_r;
+  logic out_valid_r;
+  seq_msg_t out_msg_r;
+  logic late_pulse_r;
+  logic idle_r;
+  logic init_done_r;
+
+  function automatic port_t rank_of(port_t port, port_t slot);
+    logic [PORT_W:0] wide_port;
+    wide_port = {1'b0, port};
+    if (wide_port >= {1'b0, slot}) begin
+      return port_t'(wide_port - {1'b0, slot});
+    end
+    return port_t'(wide_port + (PORT_W + 1)'(NUM_GATEWAYS) - {1'b0, slot});
+  endfunction
+
+  // per port queue
+  for (genvar p = 0; p < NUM_GATEWAYS; p++) begin : g_port
+    logic queue_empty;
+    logic queue_full;
+
+    always_comb begin
+      push_entry[p].msg  = i_hold_msg[p];
+      push_entry[p].due  = {1'b0, i_hold_msg[p].timestamp} + DUE_W'(i_hold_w);
+      push_entry[p].late = ({1'b0, i_hold_msg[p].arrival} + DUE_W'(SEQ_D_NS)) > push_entry[p].due;
+    end
+
+    lme_fifo_sram #(
+        .WIDTH($bits(held_t)),
+        .DEPTH(HOLD_DEPTH)
+    ) u_queue (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_valid(i_hold_valid[p]),
+        .o_ready(o_hold_ready[p]),
+        .i_data (push_entry[p]),
+        .o_valid(head_valid[p]),
+        .i_ready(pop[p]),
+        .o_data (head[p]),
+        .o_count(queue_count[p]),
+        .o_empty(queue_empty),
+        .o_full (queue_full)
+    );
+
+    assign queue_busy[p] = queue_count[p] != '0;
+    assign head_key[p] = {head[p].msg.timestamp, rank_of(port_t'(p), head[p].msg.slot)};
+    assign late_head[p] = head_valid[p] && head[p].late;
+
+    // the tree output is two cycles old, so a head that changed in either of
+    // the last two cycles is not yet visible and holds every release
+    assign head_new[p] = (head_valid[p] != head_valid_prev_r[p]) || pop_prev_r[p];
+    assign port_settled[p] = !head_new[p] && !head_new_prev_r[p] && !(queue_busy[p] && !head_valid[p]);
+
+`ifndef FORMAL
+    a_slot_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hold_valid[p] && o_hold_ready[p] |-> 32'(i_hold_msg[p].slot) < NUM_GATEWAYS);
+
+    a_queue_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_full |-> !o_hold_ready[p] && !queue_empty);
+`endif
+
+    // ripe one cycle late, which only delays a release
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ripe_r[p] <= 1'b0;
+      end else begin
+        ripe_r[p] <= head_valid[p] && ({1'b0, i_time} >= head[p].due);
+      end
+    end
+  end
+
+  assign settled = &port_settled;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_valid_prev_r <= '0;
+      pop_prev_r <= '0;
+      head_new_prev_r <= '0;
+    end else begin
+      head_valid_prev_r <= head_valid;
+      pop_prev_r <= pop;
+      head_new_prev_r <= head_new;
+    end
+  end
+
+  // smallest (timestamp, rank) among the heads
+  lme_seq_merge #(
+      .N    (NUM_GATEWAYS),
+      .KEY_W(KEY_W)
+  ) u_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(head_valid),
+      .i_key  (head_key),
+      .o_valid(tree_valid),
+      .o_index(tree_index)
+  );
+
+  // late heads go first, in turn
+  lme_rr_arb #(
+      .N(NUM_GATEWAYS)
+  ) u_late_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (late_request),
+      .i_advance    (load && !take_immediate && late_any),
+      .o_grant      (late_grant),
+      .o_grant_index(late_index)
+  );
+
+  // gated by reset so that the arbiter never sees an unknown request before the first clock
+  assign late_request = late_head & {NUM_GATEWAYS{i_rst_n}};
+  assign late_any = |late_grant;
+  assign held_ready = settled && (late_any || (tree_valid && ripe_r[tree_index]));
+  assign held_index = late_any ? late_index : tree_index;
+  assign held_pick = head[held_index];
+
+  // immediate queue, fed in turn by the ingress rejects and the register file
+  assign source_valid = {i_admin_valid, i_rej_valid};
+
+  lme_rr_arb #(
+      .N(SOURCES)
+  ) u_source_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (source_valid),
+      .i_advance    (immediate_push),
+      .o_grant      (source_grant),
+      .o_grant_index(source_index)
+  );
+
+  assign source_msg = (32'(source_index) == NUM_GATEWAYS) ? i_admin_msg : i_rej_msg[source_index[PORT_INDEX_W-1:0]];
+  assign immediate_push = (|source_valid) && immediate_room;
+  assign o_rej_ready = source_grant[NUM_GATEWAYS-1:0] & {NUM_GATEWAYS{immediate_room}};
+  assign o_admin_ready = source_grant[NUM_GATEWAYS] && immediate_room;
+
+  lme_fifo #(
+      .WIDTH($bits(msg_t)),
+      .DEPTH(IMMEDIATE_DEPTH)
+  ) u_immediate (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(immediate_push),
+      .o_ready(immediate_room),
+      .i_data (source_msg),
+      .o_valid(immediate_valid),
+      .i_ready(immediate_pop),
+      .o_data (immediate_msg),
+      .o_count(immediate_count),
+      .o_empty(immediate_empty),
+      .o_full (immediate_full)
+  );
+
+  // release into an empty output register only, so transfers are at least two
+  // cycles apart; the two sources go in turn when both wait
+  assign out_open = !out_valid_r;
+  assign take_immediate = immediate_valid && (!held_ready || !last_immediate_r);
+  assign load = out_open && (immediate_valid || held_ready);
+  assign immediate_pop = load && take_immediate;
+
+  always_comb begin
+    pop = '0;
+    if (load && !take_immediate) begin
+      pop[held_index] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+      last_immediate_r <= 1'b0;
+      seq_r <= seq_t'(1);
+      late_pulse_r <= 1'b0;
+      idle_r <= 1'b0;
+      init_done_r <= 1'b0;
+    end else begin
+      if (load) begin
+        out_valid_r <= 1'b1;
+        last_immediate_r <= take_immediate;
+        seq_r <= seq_r + seq_t'(1);
+      end else if (i_ready) begin
+        out_valid_r <= 1'b0;
+      end
+      late_pulse_r <= load && !take_immediate && held_pick.late;
+      idle_r <= !(|queue_busy) && immediate_empty && !out_valid_r && !load;
+      init_done_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (load) begin
+      out_msg_r.msg <= take_immediate ? immediate_msg : held_pick.msg;
+      out_msg_r.late <= !take_immediate && held_pick.late;
+      out_msg_r.seq <= seq_r;
+      out_msg_r.release_time <= i_time;
+    end
+  end
+
+  assign o_valid = out_valid_r;
+  assign o_msg = out_msg_r;
+  assign o_late = late_pulse_r;
+  assign o_idle = idle_r;
+  assign o_init_done = init_done_r;
+
+  // merge order: a message that is not late leaves only with the smallest key
+  // of every head, once due, and while no queue holds a key the tree has not seen
+  logic [NUM_GATEWAYS-1:0] key_not_above;
+  logic merge_release;
+  logic merge_order_ok;
+
+  always_comb begin
+    for (int p = 0; p < NUM_GATEWAYS; p++) begin
+      key_not_above[p] = !head_valid[p] || (head_key[held_index] <= head_key[p]);
+    end
+  end
+
+  assign merge_release = load && !take_immediate && !held_pick.late;
+  assign merge_order_ok = !merge_release || ((&key_not_above) && !(|(queue_busy & ~head_valid))
+      && ({1'b0, i_time} >= held_pick.due));
+
+`ifdef FORMAL
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n) begin
+      assert (merge_order_ok);
+    end
+  end
+`else
+  // assertions
+  a_merge_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) merge_order_ok);
+
+  a_pop_from_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      pop
+  ) && ((pop & ~head_valid) == '0));
+
+  a_held_from_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      load && !take_immediate |-> head_valid[held_index] && settled);
+
+  a_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> !load);
+
+  a_output_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> o_valid && $stable(
+      o_msg
+  ));
+
+  a_seq_gap_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> o_msg.seq + seq_t'(1) == seq_r);
+
+  a_immediate_one_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {o_rej_ready & i_rej_valid, o_admin_ready && i_admin_valid}
+  ));
+
+  a_immediate_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (immediate_full == (32'(immediate_count) == IMMEDIATE_DEPTH)) && (immediate_empty == !immediate_valid));
+`endif
+
+endmodule
