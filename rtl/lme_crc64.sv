@@ -16,20 +16,14 @@ module lme_crc64 #(
     return (state >> 1) ^ (feedback ? POLY_REFLECTED : 64'h0);
   endfunction
 
-  // contribution of each data bit to each crc bit, with zero start state
-  function automatic logic [64*WIDTH-1:0] data_masks();
-    logic [64*WIDTH-1:0] masks;
+  // contribution of data bit i to the crc, with zero start state
+  function automatic logic [63:0] bit_mask(int i);
     logic [63:0] state;
-    for (int i = 0; i < WIDTH; i++) begin
-      state = step(64'h0, 1'b1);
-      for (int k = i + 1; k < WIDTH; k++) begin
-        state = step(state, 1'b0);
-      end
-      for (int j = 0; j < 64; j++) begin
-        masks[j*WIDTH+i] = state[j];
-      end
+    state = step(64'h0, 1'b1);
+    for (int k = i + 1; k < WIDTH; k++) begin
+      state = step(state, 1'b0);
     end
-    return masks;
+    return state;
   endfunction
 
   // crc of all-zero data, start and final xor included
@@ -42,11 +36,20 @@ module lme_crc64 #(
     return state ^ FINAL_XOR;
   endfunction
 
-  localparam logic [64*WIDTH-1:0] MASKS = data_masks();
   localparam logic [63:0] ZERO_CRC = zero_crc();
 
-  for (genvar j = 0; j < 64; j++) begin : g_bit
-    assign o_crc[j] = ^(i_data & MASKS[j*WIDTH+:WIDTH]) ^ ZERO_CRC[j];
+  logic [WIDTH-1:0][63:0] contribution;
+
+  for (genvar i = 0; i < WIDTH; i++) begin : g_data_bit
+    localparam logic [63:0] MASK = bit_mask(i);
+    assign contribution[i] = i_data[i] ? MASK : 64'h0;
+  end
+
+  always_comb begin
+    o_crc = ZERO_CRC;
+    for (int i = 0; i < WIDTH; i++) begin
+      o_crc = o_crc ^ contribution[i];
+    end
   end
 
   // assertions
