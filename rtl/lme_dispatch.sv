@@ -668,7 +668,7 @@ module lme_dispatch
       .i_rst_n   (i_rst_n),
       .i_en      (i_core_en),
       .i_rd_valid(pop),
-      .i_rd_addr (pop_entry),
+      .i_rd_addr (pop ? pop_entry : '0),
       .o_rd_data (msg_rdata),
       .i_wr_valid(alloc),
       .i_wr_addr (alloc_entry),

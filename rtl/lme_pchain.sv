@@ -57,6 +57,8 @@ module lme_pchain
   localparam int LINK_ENTRY_W = $bits(link_entry_t);
   localparam int PART_REC_W = $bits(part_rec_t);
 
+  logic advance;
+
   // init sweep
   logic init_done_r;
   logic [PART_BANK_W-1:0] sweep_r;
@@ -144,8 +146,13 @@ module lme_pchain
   logic [4:0] hold;
   logic [1:0] part_hold;
 
+  // the unit also advances in a stopped cycle while its own room is low, because the queues drain
+  // only here; the number of such steps depends only on the unit's state, so it is the same on
+  // replay, and the core cannot restart before the room is back
+  assign advance = i_core_en || !o_room;
+
   // init sweep over both participant banks at once
-  assign sweep_write = i_core_en && !init_done_r;
+  assign sweep_write = advance && !init_done_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -195,7 +202,7 @@ module lme_pchain
       unlink_write_r <= '0;
       unlink_read_r  <= '0;
       unlink_count_r <= '0;
-    end else if (i_core_en) begin
+    end else if (advance) begin
       unlink_write_r <= unlink_write_r + UNLINK_PTR_W'(unlink_push[0]) + UNLINK_PTR_W'(unlink_push[1]);
       unlink_read_r <= unlink_read_r + UNLINK_PTR_W'(unlink_pop);
       unlink_count_r <= unlink_count_nxt;
@@ -216,26 +223,26 @@ module lme_pchain
 
   // issue, links and drops ahead of unlinks so an order is always linked before it is unlinked
   assign ram_hold = (|hold) || (|part_hold);
-  assign issue_ok = i_core_en && init_done_r && !ram_hold;
+  assign issue_ok = advance && init_done_r && !ram_hold;
   assign issue_link = issue_ok && link_valid;
   assign issue_unlink = issue_ok && !link_valid && (unlink_count_r != '0);
   assign link_pop = issue_link;
   assign unlink_pop = issue_unlink;
   assign ord_rd = issue_unlink;
-  assign ord_rd_addr = unlink_head;
+  assign ord_rd_addr = ord_rd ? unlink_head : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
-    end else if (i_core_en) begin
+    end else if (advance) begin
       a_valid_r <= issue_link || issue_unlink;
       b_valid_r <= a_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_core_en) begin
+    if (advance) begin
       if (issue_link || issue_unlink) begin
         a_op_r <= issue_unlink ? OP_UNLINK : (link_head.drop ? OP_DROP : OP_LINK);
         a_index_r <= issue_unlink ? unlink_head : link_head.index;
@@ -272,9 +279,9 @@ module lme_pchain
     end
   end
 
-  assign part_rd[0] = i_core_en && a_valid_r && (a_op_r != OP_DROP) && !a_part[0];
-  assign part_rd[1] = i_core_en && a_valid_r && (a_op_r != OP_DROP) && a_part[0];
-  assign part_rd_addr = PART_BANK_W'(a_part >> 1);
+  assign part_rd[0] = advance && a_valid_r && (a_op_r != OP_DROP) && !a_part[0];
+  assign part_rd[1] = advance && a_valid_r && (a_op_r != OP_DROP) && a_part[0];
+  assign part_rd_addr = (|part_rd) ? PART_BANK_W'(a_part >> 1) : '0;
 
   // stage b
   assign b_link = b_op_r == OP_LINK;
@@ -331,7 +338,7 @@ module lme_pchain
     end
   end
 
-  assign o_free_valid = i_core_en && b_valid_r && !b_link;
+  assign o_free_valid = advance && b_valid_r && !b_link;
   assign o_free_index = b_index_r;
   assign o_init_done  = init_done_r;
 
@@ -344,7 +351,7 @@ module lme_pchain
   ) u_order_part (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (advance),
       .i_rd_valid(ord_rd),
       .i_rd_addr (ord_rd_addr),
       .o_rd_data (ord_part_rdata),
@@ -362,7 +369,7 @@ module lme_pchain
   ) u_prev (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (advance),
       .i_rd_valid(ord_rd),
       .i_rd_addr (ord_rd_addr),
       .o_rd_data (prev_rdata),
@@ -380,7 +387,7 @@ module lme_pchain
   ) u_next (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (advance),
       .i_rd_valid(ord_rd),
       .i_rd_addr (ord_rd_addr),
       .o_rd_data (next_rdata),
@@ -399,7 +406,7 @@ module lme_pchain
   ) u_next_copy (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (advance),
       .i_rd_valid(1'b0),
       .i_rd_addr ('0),
       .o_rd_data (next_copy_rdata),
@@ -417,7 +424,7 @@ module lme_pchain
   ) u_seq (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (advance),
       .i_rd_valid(1'b0),
       .i_rd_addr ('0),
       .o_rd_data (seq_rdata),
@@ -437,7 +444,7 @@ module lme_pchain
     ) u_part (
         .i_clk     (i_clk),
         .i_rst_n   (i_rst_n),
-        .i_en      (i_core_en),
+        .i_en      (advance),
         .i_rd_valid(part_rd[bank]),
         .i_rd_addr (part_rd_addr),
         .o_rd_data (part_rdata[bank]),
@@ -457,8 +464,11 @@ module lme_pchain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) link_push |-> link_ready);
 
   a_unlink_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(unlink_count_nxt) <= UNLINK_DEPTH);
+
+  a_no_input_when_stopped :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en |-> 32'(unlink_count_nxt) <= UNLINK_DEPTH);
+      !i_core_en |-> !link_push && (unlink_push == '0));
 
   a_link_participant_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -466,33 +476,33 @@ module lme_pchain
 
   a_no_traffic_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && !init_done_r |-> !link_valid && (unlink_count_r == '0) && !a_valid_r && !b_valid_r);
+      advance && !init_done_r |-> !link_valid && (unlink_count_r == '0) && !a_valid_r && !b_valid_r);
 
   a_unlink_from_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && b_valid_r && b_unlink |-> b_rec.count != '0);
+      advance && b_valid_r && b_unlink |-> b_rec.count != '0);
 
   a_single_order_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && b_valid_r && b_unlink |-> (b_is_head && b_is_tail) == (b_rec.count == COUNT_W'(1)));
+      advance && b_valid_r && b_unlink |-> (b_is_head && b_is_tail) == (b_rec.count == COUNT_W'(1)));
 
   a_chain_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && b_valid_r && (b_link || b_unlink) && (b_rec.count == COUNT_W'(1))
+      advance && b_valid_r && (b_link || b_unlink) && (b_rec.count == COUNT_W'(1))
       |-> b_rec.head == b_rec.tail);
 
   a_links_not_self :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && b_valid_r && b_unlink && b_middle
+      advance && b_valid_r && b_unlink && b_middle
       |-> (b_prev_r != b_index_r) && (b_next_r != b_index_r) && (b_prev_r != b_next_r));
 
   a_chain_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && b_valid_r && b_link |-> 32'(b_rec.count) < NUM_ORDERS);
+      advance && b_valid_r && b_link |-> 32'(b_rec.count) < NUM_ORDERS);
 
   a_link_not_in_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && b_valid_r && b_link && (b_rec.count != '0)
+      advance && b_valid_r && b_link && (b_rec.count != '0)
       |-> (b_rec.head != b_index_r) && (b_rec.tail != b_index_r));
 
 `ifndef SYNTHESIS
@@ -504,7 +514,7 @@ module lme_pchain
       for (int i = 0; i < NUM_ORDERS; i++) begin
         linked_r[i] <= 1'b0;
       end
-    end else if (i_core_en && b_valid_r) begin
+    end else if (advance && b_valid_r) begin
       case (b_op_r)
         OP_LINK: begin
           a_link_once : assert (!linked_r[b_index_r]);
