@@ -1,0 +1,854 @@
+package lme_tb_pkg;
+
+  import lme_pkg::*;
+  import lme_ref_pkg::*;
+
+  // register map
+  localparam logic [15:0] REG_ID = 16'h000;
+  localparam logic [15:0] REG_BUILD = 16'h004;
+  localparam logic [15:0] REG_CTRL = 16'h008;
+  localparam logic [15:0] REG_STATUS = 16'h00C;
+  localparam logic [15:0] REG_HOLD_W = 16'h010;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h014;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h018;
+  localparam logic [15:0] REG_ADMIN_ERROR = 16'h01C;
+  localparam logic [15:0] REG_RATE_WINDOW = 16'h020;
+  localparam logic [15:0] REG_RATE_LIMIT = 16'h024;
+  localparam logic [15:0] REG_CMD_ARG0 = 16'h100;
+  localparam logic [15:0] REG_CMD = 16'h118;
+  localparam logic [15:0] REG_TBL_INDEX = 16'h140;
+  localparam logic [15:0] REG_TBL_SELECT = 16'h144;
+  localparam logic [15:0] REG_TBL_DATA0 = 16'h148;
+  localparam logic [15:0] REG_COUNTER = 16'h200;
+
+  localparam logic [31:0] ID_VALUE = 32'h4C4D_4531;
+
+  class gw_item;
+    msg_bits_t bits;
+    int beats;
+    int last_at;
+    bit stamp;
+    longint ts_offset;
+
+    function new(msg_bits_t bits, bit stamp = 1, longint ts_offset = 0, int beats = MSG_BEATS,
+                 int last_at = MSG_BEATS);
+      this.bits = bits;
+      this.stamp = stamp;
+      this.ts_offset = ts_offset;
+      this.beats = beats;
+      this.last_at = last_at;
+    endfunction
+  endclass
+
+  // builds the next message of a port when the driver is about to send
+  virtual class gw_source;
+    pure virtual function gw_item next(int port);
+  endclass
+
+  class gw_driver;
+    virtual lme_gw_if vif;
+    virtual lme_sys_if sys;
+    int port;
+    int gap_percent;
+    gw_item pending[$];
+    gw_source source;
+    int source_left;
+    bit busy;
+    bit abort;
+    longint unsigned last_ts;
+    longint unsigned sent;
+    longint unsigned last_beat_cycle;
+
+    function new(virtual lme_gw_if vif, virtual lme_sys_if sys, int port);
+      this.vif = vif;
+      this.sys = sys;
+      this.port = port;
+      gap_percent = 0;
+      source_left = 0;
+      busy = 0;
+      abort = 0;
+      last_ts = 0;
+      sent = 0;
+    endfunction
+
+    function void idle_pins();
+      vif.rx_valid <= 1'b0;
+      vif.rx_last <= 1'b0;
+      vif.rx_data <= '0;
+    endfunction
+
+    function void flush();
+      pending.delete();
+      source_left = 0;
+      abort = busy;
+      last_ts = 0;
+    endfunction
+
+    function bit idle();
+      return !busy && pending.size() == 0 && source_left == 0;
+    endfunction
+
+    task run();
+      gw_item item;
+      idle_pins();
+      forever begin
+        @(posedge vif.clk);
+        if (pending.size() == 0 && source_left > 0 && source != null) begin
+          source_left--;
+          pending.push_back(source.next(port));
+        end
+        if (pending.size() == 0 || !vif.link_up) continue;
+        item = pending.pop_front();
+        busy = 1;
+        abort = 0;
+        if (item.stamp) begin
+          longint unsigned ts;
+          ts = longint'(sys.time_ns) + item.ts_offset;
+          if (ts < last_ts) ts = last_ts;
+          item.bits[40*8+:64] = ts;
+        end
+        last_ts = item.bits[40*8+:64];
+        send(item);
+        busy = 0;
+        sent++;
+      end
+    endtask
+
+    task send(gw_item item);
+      for (int b = 0; b < item.beats; b++) begin
+        while ($urandom_range(99) < gap_percent) begin
+          vif.rx_valid <= 1'b0;
+          @(posedge vif.clk);
+        end
+        vif.rx_valid <= 1'b1;
+        vif.rx_data <= item.bits[64*(b%MSG_BEATS)+:64];
+        vif.rx_last <= b == item.last_at - 1;
+        do begin
+          @(posedge vif.clk);
+          if (abort || !vif.link_up) begin
+            idle_pins();
+            return;
+          end
+        end while (!vif.rx_ready);
+      end
+      idle_pins();
+    endtask
+  endclass
+
+  // feeds accepted beats and link changes to the model
+  class gw_monitor;
+    virtual lme_gw_if vif;
+    virtual lme_sys_if sys;
+    lme_model model;
+    int port;
+    bit link_seen;
+    longint unsigned last_beat_cycle;
+    longint unsigned beats;
+
+    function new(virtual lme_gw_if vif, virtual lme_sys_if sys, lme_model model, int port);
+      this.vif = vif;
+      this.sys = sys;
+      this.model = model;
+      this.port = port;
+      link_seen = 0;
+      beats = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (!sys.rst_n) begin
+          link_seen = vif.link_up;
+          continue;
+        end
+        if (vif.link_up !== link_seen) begin
+          model.link_change(port, vif.link_up, sys.time_ns);
+          link_seen = vif.link_up;
+        end
+        if (vif.rx_valid && vif.rx_ready) begin
+          if (!vif.link_up) ref_log::error($sformatf("port %0d accepted a beat with its link down", port));
+          model.rx_beat(port, vif.rx_data, vif.rx_last, sys.time_ns);
+          last_beat_cycle = sys.cycle;
+          beats++;
+        end
+      end
+    endtask
+  endclass
+
+  class lme_scoreboard;
+    lme_model model;
+    int num_gateways;
+    ref_report expected[longint][$];
+    ref_report observed[longint][$];
+    ref_md md_expected[int][$];
+    ref_md md_observed[int][$];
+    longint unsigned md_next[int];
+    bit lossy_port[MAX_GATEWAYS];
+    ref_report all_reports[$];
+    longint unsigned reports_seen;
+    longint unsigned md_seen;
+    longint unsigned discarded;
+    longint unsigned first_report_cycle[MAX_GATEWAYS];
+
+    function new(lme_model model, int num_gateways);
+      this.model = model;
+      this.num_gateways = num_gateways;
+      flush();
+    endfunction
+
+    function void flush();
+      expected.delete();
+      observed.delete();
+      md_expected.delete();
+      md_observed.delete();
+      md_next.delete();
+      all_reports.delete();
+      foreach (lossy_port[p]) lossy_port[p] = 0;
+      reports_seen = 0;
+      md_seen = 0;
+      discarded = 0;
+    endfunction
+
+    function longint key_of(int port, int stream);
+      return longint'(port) * 1_000_000 + stream;
+    endfunction
+
+    function int stream_of(report_wire_t image);
+      if (image.rpt_type == RPT_MASS_ACK) return CLASS_MASS;
+      if (image.rpt_type == RPT_REJECT && image.reason < RSN_LEVELS_FULL) return CLASS_TAKE;
+      return int'(image.instrument);
+    endfunction
+
+    // take what the model produced for the records seen so far
+    function void collect();
+      while (model.out_reports.size() > 0) begin
+        ref_report x;
+        longint key;
+        x = model.out_reports.pop_front();
+        key = key_of(x.port, x.stream);
+        expected[key].push_back(x);
+        match(key);
+      end
+      while (model.out_md.size() > 0) begin
+        ref_md x;
+        int instrument;
+        x = model.out_md.pop_front();
+        instrument = int'(x.image.instrument);
+        md_expected[instrument].push_back(x);
+        match_md(instrument);
+      end
+    endfunction
+
+    function void observe_report(int port, rpt_bits_t bits);
+      ref_report x;
+      longint key;
+      x = new();
+      x.port = port;
+      x.image = report_wire_t'(bits);
+      x.stream = stream_of(x.image);
+      x.cause = x.image.seq;
+      reports_seen++;
+      all_reports.push_back(x);
+      key = key_of(port, x.stream);
+      observed[key].push_back(x);
+      match(key);
+    endfunction
+
+    function bit same_but_event(report_wire_t a, report_wire_t b);
+      a.event_index = 0;
+      b.event_index = 0;
+      return a == b;
+    endfunction
+
+    function void match(longint key);
+      while (expected.exists(key) && observed.exists(key) && expected[key].size() > 0 && observed[key].size() > 0) begin
+        ref_report seen;
+        ref_report want;
+        int found;
+        seen = observed[key].pop_front();
+        want = expected[key][0];
+        found = -1;
+        if (want.image == seen.image) found = 0;
+        else if (want.unordered) begin
+          foreach (expected[key][i])
+            if (expected[key][i].cause == seen.image.seq && same_but_event(expected[key][i].image, seen.image)) begin
+              found = i;
+              break;
+            end
+        end
+        if (found < 0 && lossy_port[seen.port]) begin
+          foreach (expected[key][i])
+            if (expected[key][i].image == seen.image ||
+                (expected[key][i].unordered && same_but_event(expected[key][i].image, seen.image))) begin
+              found = i;
+              break;
+            end
+          if (found > 0) begin
+            discarded += found;
+            repeat (found) void'(expected[key].pop_front());
+            found = 0;
+          end
+        end
+        if (found < 0) begin
+          ref_log::error($sformatf("report mismatch on port %0d\n  seen     %s\n  expected %s", seen.port,
+                                   seen.describe(), want.describe()));
+          void'(expected[key].pop_front());
+        end else begin
+          expected[key].delete(found);
+        end
+      end
+    endfunction
+
+    function void observe_md(md_bits_t bits, int beats);
+      ref_md x;
+      int instrument;
+      x = new();
+      x.image = md_wire_t'(bits);
+      x.beats = beats;
+      if (beats != md_beats(md_type_e'(x.image.md_type)))
+        ref_log::error($sformatf("md record of type %0d has %0d beats", x.image.md_type, beats));
+      if (beats == 3 && (x.image.word_e != 0 || x.image.word_f != 0))
+        ref_log::error("md record bytes 40-47 not zero");
+      md_seen++;
+      instrument = int'(x.image.instrument);
+      if (!md_next.exists(instrument)) md_next[instrument] = 1;
+      if (x.image.md_seq != 32'(md_next[instrument]))
+        ref_log::error($sformatf("md instrument %0d: md_seq %0d, expected %0d", instrument, x.image.md_seq,
+                                 md_next[instrument]));
+      md_next[instrument] = x.image.md_seq + 1;
+      md_observed[instrument].push_back(x);
+      match_md(instrument);
+    endfunction
+
+    function bit md_same(md_wire_t a, md_wire_t b);
+      a.md_seq = 0;
+      b.md_seq = 0;
+      return a == b;
+    endfunction
+
+    function void match_md(int instrument);
+      while (md_expected.exists(instrument) && md_observed.exists(instrument) &&
+             md_expected[instrument].size() > 0 && md_observed[instrument].size() > 0) begin
+        ref_md seen;
+        ref_md want;
+        int found;
+        seen = md_observed[instrument].pop_front();
+        want = md_expected[instrument][0];
+        found = -1;
+        if (md_same(want.image, seen.image)) found = 0;
+        else if (want.unordered)
+          foreach (md_expected[instrument][i])
+            if (md_expected[instrument][i].image.seq == seen.image.seq &&
+                md_same(md_expected[instrument][i].image, seen.image)) begin
+              found = i;
+              break;
+            end
+        if (found < 0) begin
+          ref_log::error($sformatf("md mismatch\n  seen     %s\n  expected %s", seen.describe(), want.describe()));
+          void'(md_expected[instrument].pop_front());
+        end else begin
+          md_expected[instrument].delete(found);
+        end
+      end
+    endfunction
+
+    function int outstanding();
+      int n;
+      n = 0;
+      foreach (expected[key]) if (!lossy_port[key / 1_000_000]) n += expected[key].size();
+      foreach (md_expected[i]) n += md_expected[i].size();
+      return n;
+    endfunction
+
+    function void final_check();
+      foreach (expected[key])
+        foreach (expected[key][i]) begin
+          if (lossy_port[key / 1_000_000]) discarded++;
+          else ref_log::error($sformatf("report never seen: %s", expected[key][i].describe()));
+        end
+      foreach (observed[key])
+        foreach (observed[key][i]) ref_log::error($sformatf("report not expected: %s", observed[key][i].describe()));
+      foreach (md_expected[n])
+        foreach (md_expected[n][i]) ref_log::error($sformatf("md record never seen: %s", md_expected[n][i].describe()));
+      foreach (md_observed[n])
+        foreach (md_observed[n][i]) ref_log::error($sformatf("md record not expected: %s", md_observed[n][i].describe()));
+    endfunction
+  endclass
+
+  // checks on the observed reports alone, replayed in cause order
+  class lme_invariants;
+    class shadow_order;
+      int instrument;
+      int side;
+      bit market;
+      longint price;
+      longint unsigned total;
+      longint unsigned filled;
+      longint unsigned cancelled;
+      longint unsigned rest_seq;
+      bit live;
+    endclass
+
+    shadow_order orders[logic [31:0]];
+    bit call_phase[int];
+    int violations;
+
+    function new();
+      violations = 0;
+    endfunction
+
+    function void flag(string text);
+      violations++;
+      ref_log::error($sformatf("invariant: %s", text));
+    endfunction
+
+    function bit earlier(ref_report a, ref_report b);
+      if (a.image.seq != b.image.seq) return a.image.seq < b.image.seq;
+      return a.image.event_index < b.image.event_index;
+    endfunction
+
+    function void check_book(int instrument);
+      longint bid;
+      longint ask;
+      bit have_bid;
+      bit have_ask;
+      if (call_phase.exists(instrument)) return;
+      have_bid = 0;
+      have_ask = 0;
+      foreach (orders[h]) begin
+        shadow_order o;
+        o = orders[h];
+        if (!o.live || o.instrument != instrument || o.market) continue;
+        if (o.side == SIDE_BUY && (!have_bid || o.price > bid)) begin
+          bid = o.price;
+          have_bid = 1;
+        end
+        if (o.side == SIDE_SELL && (!have_ask || o.price < ask)) begin
+          ask = o.price;
+          have_ask = 1;
+        end
+      end
+      if (have_bid && have_ask && bid >= ask)
+        flag($sformatf("instrument %0d crossed: bid %0d ask %0d", instrument, bid, ask));
+    endfunction
+
+    function void run(ref_report reports[$]);
+      ref_report sorted[$];
+      ref_report pending_aggressor;
+      longint unsigned cause;
+      int cause_instrument;
+      sorted = reports;
+      sorted.sort(x) with ({x.image.seq, x.image.event_index});
+      cause = 0;
+      cause_instrument = -1;
+      pending_aggressor = null;
+      foreach (sorted[i]) begin
+        report_wire_t r;
+        shadow_order o;
+        r = sorted[i].image;
+        if (r.seq != cause) begin
+          if (cause_instrument >= 0) check_book(cause_instrument);
+          cause = r.seq;
+          cause_instrument = -1;
+        end
+        if (r.handle != 0 && orders.exists(r.handle)) o = orders[r.handle];
+        else o = null;
+        case (r.rpt_type)
+          RPT_ACK: begin
+            o = new();
+            o.instrument = r.instrument;
+            o.side = r.side;
+            o.market = r.price == 0;
+            o.price = r.price;
+            o.total = r.qty;
+            o.filled = 0;
+            o.cancelled = 0;
+            o.rest_seq = r.seq;
+            o.live = 1;
+            orders[r.handle] = o;
+            cause_instrument = r.instrument;
+          end
+          RPT_REPLACED: if (o != null) begin
+            if (!(r.priority_kept && longint'(r.price) == o.price)) o.rest_seq = r.seq;
+            o.price = r.price;
+            o.total = r.qty;
+            cause_instrument = r.instrument;
+          end
+          RPT_FILL: if (o != null) begin
+            if (!r.aggressor) begin
+              // nothing on the resting side may stand ahead of the order that fills
+              foreach (orders[h]) begin
+                shadow_order other;
+                other = orders[h];
+                if (other == o || !other.live || other.instrument != o.instrument || other.side != o.side ||
+                    other.rest_seq >= r.seq)
+                  continue;
+                if ((o.side == SIDE_BUY && (other.price > r.price || (other.price == r.price && other.rest_seq < o.rest_seq))) ||
+                    (o.side == SIDE_SELL && (other.price < r.price || (other.price == r.price && other.rest_seq < o.rest_seq))))
+                  flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
+                                 $signed(r.price), h, other.price));
+              end
+              if (longint'(r.price) != o.price) flag($sformatf("seq %0d: resting order %0h filled away from its price", r.seq, r.handle));
+              if (pending_aggressor == null || pending_aggressor.image.seq != r.seq ||
+                  pending_aggressor.image.event_index + 1 != r.event_index ||
+                  pending_aggressor.image.price != r.price || pending_aggressor.image.qty != r.qty ||
+                  pending_aggressor.image.side == r.side)
+                flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
+              pending_aggressor = null;
+            end else begin
+              if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
+                                (o.side == SIDE_SELL && longint'(r.price) < o.price)))
+                flag($sformatf("seq %0d: aggressor %0h filled at %0d beyond its limit %0d", r.seq, r.handle,
+                               $signed(r.price), o.price));
+              pending_aggressor = sorted[i];
+            end
+            o.filled += r.qty;
+            cause_instrument = r.instrument;
+          end
+          RPT_CANCELED, RPT_UNSOLICITED: if (o != null) begin
+            o.cancelled += r.qty;
+            cause_instrument = r.instrument;
+          end
+          default: ;
+        endcase
+        if (o != null && r.rpt_type inside {RPT_FILL, RPT_CANCELED, RPT_UNSOLICITED, RPT_REPLACED}) begin
+          if (o.filled + o.cancelled > o.total)
+            flag($sformatf("order %0h: filled %0d plus cancelled %0d above quantity %0d", r.handle, o.filled,
+                           o.cancelled, o.total));
+          else if (r.leaves != o.total - o.filled - o.cancelled)
+            flag($sformatf("seq %0d: order %0h leaves %0d, quantity %0d filled %0d cancelled %0d", r.seq, r.handle,
+                           r.leaves, o.total, o.filled, o.cancelled));
+          if (r.done) o.live = 0;
+        end
+      end
+      if (cause_instrument >= 0) check_book(cause_instrument);
+    endfunction
+  endclass
+
+  class axil_driver;
+    virtual lme_axil_if vif;
+
+    function new(virtual lme_axil_if vif);
+      this.vif = vif;
+    endfunction
+
+    function void idle_pins();
+      vif.awvalid <= 1'b0;
+      vif.wvalid <= 1'b0;
+      vif.bready <= 1'b0;
+      vif.arvalid <= 1'b0;
+      vif.rready <= 1'b0;
+      vif.awaddr <= '0;
+      vif.wdata <= '0;
+      vif.wstrb <= '0;
+      vif.araddr <= '0;
+    endfunction
+
+    task write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp, input logic [3:0] strb = 4'hF);
+      bit aw_done;
+      bit w_done;
+      vif.awvalid <= 1'b1;
+      vif.awaddr <= addr;
+      vif.wvalid <= 1'b1;
+      vif.wdata <= data;
+      vif.wstrb <= strb;
+      vif.bready <= 1'b1;
+      aw_done = 0;
+      w_done = 0;
+      while (!(aw_done && w_done)) begin
+        @(posedge vif.clk);
+        if (vif.awready && vif.awvalid) begin
+          aw_done = 1;
+          vif.awvalid <= 1'b0;
+        end
+        if (vif.wready && vif.wvalid) begin
+          w_done = 1;
+          vif.wvalid <= 1'b0;
+        end
+      end
+      do @(posedge vif.clk); while (!vif.bvalid);
+      resp = vif.bresp;
+      vif.bready <= 1'b0;
+    endtask
+
+    task read(logic [15:0] addr, output logic [31:0] data, output logic [1:0] resp);
+      vif.arvalid <= 1'b1;
+      vif.araddr <= addr;
+      vif.rready <= 1'b1;
+      do @(posedge vif.clk); while (!vif.arready);
+      vif.arvalid <= 1'b0;
+      while (!vif.rvalid) @(posedge vif.clk);
+      data = vif.rdata;
+      resp = vif.rresp;
+      @(posedge vif.clk);
+      vif.rready <= 1'b0;
+    endtask
+  endclass
+
+  // random order traffic: participant p is homed on port p mod NUM_GATEWAYS
+  class lme_traffic extends gw_source;
+    lme_model model;
+    int num_gateways;
+    int instruments;
+    int participants_per_port;
+    int cross_percent;
+    int bad_percent;
+    int cancel_percent;
+    int replace_percent;
+    int ioc_percent;
+    int market_percent;
+    int mass_percent;
+    int ts_jitter;
+    int tick;
+    longint mid[];
+    longint unsigned clord;
+    longint unsigned made;
+
+    function new(lme_model model, int num_gateways, int instruments, int participants_per_port);
+      this.model = model;
+      this.num_gateways = num_gateways;
+      this.instruments = instruments;
+      this.participants_per_port = participants_per_port;
+      cross_percent = 30;
+      bad_percent = 0;
+      cancel_percent = 15;
+      replace_percent = 8;
+      ioc_percent = 8;
+      market_percent = 2;
+      mass_percent = 0;
+      ts_jitter = 40;
+      tick = 1;
+      mid = new[instruments];
+      foreach (mid[i]) mid[i] = 0;
+      clord = 1;
+      made = 0;
+    endfunction
+
+    function gw_item item_of(msg_bits_t bits, bit stamp, longint ts_offset, int beats = MSG_BEATS,
+                             int last_at = MSG_BEATS);
+      gw_item item;
+      item = new(bits, stamp, ts_offset, beats, last_at);
+      return item;
+    endfunction
+
+    function int participant_of(int port);
+      return port + num_gateways * $urandom_range(participants_per_port - 1);
+    endfunction
+
+    // a live order of the participant, from the model's book, or none
+    function ref_order pick_order(int participant, int instrument);
+      int index;
+      int tries;
+      tries = 0;
+      if (model.orders.size() == 0) return null;
+      void'(model.orders.first(index));
+      repeat ($urandom_range(31)) if (model.orders.next(index) == 0) void'(model.orders.first(index));
+      while (tries < 64) begin
+        if (model.orders[index].participant == participant) return model.orders[index];
+        if (model.orders.next(index) == 0) void'(model.orders.first(index));
+        tries++;
+      end
+      return null;
+    endfunction
+
+    function msg_bits_t bad_message(int port, int participant, int instrument);
+      msg_bits_t bits;
+      bits = order_image(MSG_NEW, SIDE_BUY, ORD_LIMIT, TIF_DAY, 16'(participant), 16'(instrument), clord, 0, 10,
+                         0, 0, 0, 0);
+      case ($urandom_range(6))
+        0: bits[7:0] = 8'($urandom_range(5, 255));
+        1: bits[15:8] = 8'd2;
+        2: bits[31:24] = 8'd3;
+        3: bits[8*36+:8] = 8'h01;
+        4: bits[8*4+:16] = 16'hFFFF;
+        5: bits[8*6+:16] = 16'hFFFF;
+        default: bits[8*24+:32] = 0;
+      endcase
+      return bits;
+    endfunction
+
+    virtual function gw_item next(int port);
+      int participant;
+      int instrument;
+      int roll;
+      int side;
+      longint price;
+      int qty;
+      ref_order o;
+      participant = participant_of(port);
+      instrument = $urandom_range(instruments - 1);
+      clord++;
+      made++;
+      roll = $urandom_range(99);
+      if (roll < bad_percent) begin
+        if ($urandom_range(3) == 0)
+          return item_of(bad_message(port, participant, instrument), 1, -$urandom_range(ts_jitter), MSG_BEATS,
+                     $urandom_range(1, 7));
+        return item_of(bad_message(port, participant, instrument), 1, -$urandom_range(ts_jitter));
+      end
+      roll = $urandom_range(99);
+      if (roll < cancel_percent || (roll < cancel_percent + replace_percent)) begin
+        o = pick_order(participant, instrument);
+        if (o != null) begin
+          if (roll < cancel_percent)
+            return item_of(order_image(MSG_CANCEL, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, 0, 0, o.handle,
+                                   0, 0, 0), 1, -$urandom_range(ts_jitter));
+          price = o.price + tick * ($urandom_range(4) - 2);
+          return item_of(order_image(MSG_REPLACE, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, price,
+                                 32'(o.total - $urandom_range(1) + $urandom_range(2)), o.handle, 0, 0, 0), 1,
+                     -$urandom_range(ts_jitter));
+        end
+      end
+      if ($urandom_range(99) < mass_percent)
+        return item_of(order_image(MSG_MASS_CANCEL, 0, 0, 0, 16'(participant), 16'(instrument), clord, 0, 0, 0, 0, 1, 0), 1,
+                   -$urandom_range(ts_jitter));
+      side = $urandom_range(1);
+      qty = $urandom_range(1, 20);
+      if ($urandom_range(99) < market_percent)
+        return item_of(order_image(MSG_NEW, 8'(side), ORD_MARKET, TIF_IOC, 16'(participant), 16'(instrument), clord, 0,
+                               32'(qty), 0, 0, 0, 0), 1, -$urandom_range(ts_jitter));
+      if ($urandom_range(99) < cross_percent)
+        price = side == SIDE_BUY ? mid[instrument] + tick * $urandom_range(3) : mid[instrument] - tick * $urandom_range(3);
+      else
+        price = side == SIDE_BUY ? mid[instrument] - tick * $urandom_range(1, 12) : mid[instrument] + tick * $urandom_range(1, 12);
+      return item_of(order_image(MSG_NEW, 8'(side), ORD_LIMIT, 8'($urandom_range(99) < ioc_percent ? $urandom_range(1, 2) : 0),
+                             16'(participant), 16'(instrument), clord, price, 32'(qty), 0,
+                             16'($urandom_range(3) == 0 ? $urandom_range(1, 2) : 0), 0, 0), 1,
+                 -$urandom_range(ts_jitter));
+    endfunction
+  endclass
+
+  class report_sink;
+    virtual lme_gw_if vif;
+    virtual lme_sys_if sys;
+    lme_scoreboard scoreboard;
+    int port;
+    int ready_percent;
+    rpt_bits_t bits;
+    int beat;
+    longint unsigned first_beat_cycle;
+
+    function new(virtual lme_gw_if vif, virtual lme_sys_if sys, lme_scoreboard scoreboard, int port);
+      this.vif = vif;
+      this.sys = sys;
+      this.scoreboard = scoreboard;
+      this.port = port;
+      ready_percent = 100;
+      beat = 0;
+      first_beat_cycle = 0;
+    endfunction
+
+    function void flush();
+      beat = 0;
+    endfunction
+
+    task run();
+      vif.tx_ready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (sys.rst_n && vif.tx_valid && vif.tx_ready) begin
+          if (first_beat_cycle == 0) first_beat_cycle = sys.cycle;
+          bits[64*beat+:64] = vif.tx_data;
+          if (vif.tx_last != (beat == RPT_BEATS - 1))
+            ref_log::error($sformatf("report on port %0d: tlast %0d on beat %0d", port, vif.tx_last, beat));
+          beat++;
+          if (vif.tx_last || beat == RPT_BEATS) begin
+            scoreboard.observe_report(port, bits);
+            beat = 0;
+          end
+        end
+        vif.tx_ready <= $urandom_range(99) < ready_percent;
+      end
+    endtask
+  endclass
+
+  class md_sink;
+    virtual lme_stream_if #(MD_DATA_W) vif;
+    virtual lme_sys_if sys;
+    lme_scoreboard scoreboard;
+    int ready_percent;
+    md_bits_t bits;
+    int beat;
+
+    function new(virtual lme_stream_if #(MD_DATA_W) vif, virtual lme_sys_if sys, lme_scoreboard scoreboard);
+      this.vif = vif;
+      this.sys = sys;
+      this.scoreboard = scoreboard;
+      ready_percent = 100;
+      beat = 0;
+    endfunction
+
+    function void flush();
+      beat = 0;
+    endfunction
+
+    task run();
+      vif.ready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (sys.rst_n && vif.valid && vif.ready) begin
+          if (beat == 0) bits = '0;
+          if (beat < MD_MAX_BEATS) bits[MD_DATA_W*beat+:MD_DATA_W] = vif.data;
+          beat++;
+          if (vif.last) begin
+            scoreboard.observe_md(bits, beat);
+            beat = 0;
+          end else if (beat > MD_MAX_BEATS) begin
+            ref_log::error("md record longer than three beats");
+          end
+        end
+        vif.ready <= $urandom_range(99) < ready_percent;
+      end
+    endtask
+  endclass
+
+  // the journal host: stores nothing, hands every record to the model
+  class journal_sink;
+    virtual lme_stream_if #(JNL_DATA_W) vif;
+    virtual lme_sys_if sys;
+    lme_model model;
+    lme_scoreboard scoreboard;
+    int ready_percent;
+    jnl_bits_t bits;
+    int beat;
+    longint unsigned records;
+    longint unsigned last_record_cycle;
+
+    function new(virtual lme_stream_if #(JNL_DATA_W) vif, virtual lme_sys_if sys, lme_model model,
+                 lme_scoreboard scoreboard);
+      this.vif = vif;
+      this.sys = sys;
+      this.model = model;
+      this.scoreboard = scoreboard;
+      ready_percent = 100;
+      beat = 0;
+      records = 0;
+    endfunction
+
+    function void flush();
+      beat = 0;
+    endfunction
+
+    task run();
+      vif.ready <= 1'b0;
+      forever begin
+        @(posedge vif.clk);
+        if (sys.rst_n && vif.valid && vif.ready) begin
+          bits[JNL_DATA_W*beat+:JNL_DATA_W] = vif.data;
+          if (vif.last != (beat == JNL_BEATS - 1))
+            ref_log::error($sformatf("journal: tlast %0d on beat %0d", vif.last, beat));
+          beat++;
+          if (beat == JNL_BEATS) begin
+            model.journal(bits);
+            scoreboard.collect();
+            records++;
+            last_record_cycle = sys.cycle;
+            beat = 0;
+          end
+        end
+        vif.ready <= $urandom_range(99) < ready_percent;
+      end
+    endtask
+  endclass
+
+endpackage

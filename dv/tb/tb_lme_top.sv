@@ -1,0 +1,835 @@
+module tb_lme_top #(
+    parameter int ALLOC_MODE = 0,
+    parameter int NUM_GATEWAYS = 8,
+    parameter int NUM_INSTRUMENTS = 512,
+    parameter int NUM_ORDERS = 65536,
+    parameter int NUM_LEVELS = 16384,
+    parameter int LADDER_TICKS = 2048,
+    parameter int NUM_PARTICIPANTS = 256,
+    parameter int NUM_CONTEXTS = 8,
+    parameter int HOLD_DEPTH = 512,
+    parameter int PENDING_DEPTH = 256,
+    parameter int REPORT_DEPTH = 1024
+);
+
+  import lme_pkg::*;
+  import lme_ref_pkg::*;
+  import lme_tb_pkg::*;
+
+  localparam int NG = NUM_GATEWAYS;
+  localparam int SWEEP_CYCLES = ((NUM_ORDERS > NUM_LEVELS / 8 ? NUM_ORDERS : NUM_LEVELS / 8) >
+                                 (NUM_INSTRUMENTS > NUM_PARTICIPANTS ? NUM_INSTRUMENTS : NUM_PARTICIPANTS) ?
+                                 (NUM_ORDERS > NUM_LEVELS / 8 ? NUM_ORDERS : NUM_LEVELS / 8) :
+                                 (NUM_INSTRUMENTS > NUM_PARTICIPANTS ? NUM_INSTRUMENTS : NUM_PARTICIPANTS)) / 2 + 64;
+
+  logic clk = 1'b0;
+  always #5 clk = !clk;
+
+  lme_sys_if sys (clk);
+  lme_gw_if gw[NG] (clk);
+  lme_stream_if #(MD_DATA_W) md (clk);
+  lme_stream_if #(JNL_DATA_W) jnl (clk);
+  lme_stream_if #(JNL_DATA_W) rpl (clk);
+  lme_axil_if axil (clk);
+
+  logic [NG-1:0] rx_tvalid;
+  logic [NG-1:0] rx_tready;
+  logic [NG-1:0][63:0] rx_tdata;
+  logic [NG-1:0] rx_tlast;
+  logic [NG-1:0] link_up;
+  logic [NG-1:0] tx_tvalid;
+  logic [NG-1:0] tx_tready;
+  logic [NG-1:0][63:0] tx_tdata;
+  logic [NG-1:0] tx_tlast;
+  logic irq;
+  logic [NG-1:0] link_ctl;
+
+  for (genvar g = 0; g < NG; g++) begin : g_port
+    assign rx_tvalid[g] = gw[g].rx_valid;
+    assign gw[g].rx_ready = rx_tready[g];
+    assign rx_tdata[g] = gw[g].rx_data;
+    assign rx_tlast[g] = gw[g].rx_last;
+    assign gw[g].link_up = link_ctl[g];
+    assign link_up[g] = link_ctl[g];
+    assign gw[g].tx_valid = tx_tvalid[g];
+    assign tx_tready[g] = gw[g].tx_ready;
+    assign gw[g].tx_data = tx_tdata[g];
+    assign gw[g].tx_last = tx_tlast[g];
+  end
+
+  lme_top #(
+      .ALLOC_MODE      (ALLOC_MODE),
+      .NUM_GATEWAYS    (NUM_GATEWAYS),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_LEVELS      (NUM_LEVELS),
+      .LADDER_TICKS    (LADDER_TICKS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .HOLD_DEPTH      (HOLD_DEPTH),
+      .PENDING_DEPTH   (PENDING_DEPTH),
+      .REPORT_DEPTH    (REPORT_DEPTH)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (sys.rst_n),
+      .i_time        (sys.time_ns),
+      .i_gw_rx_tvalid(rx_tvalid),
+      .o_gw_rx_tready(rx_tready),
+      .i_gw_rx_tdata (rx_tdata),
+      .i_gw_rx_tlast (rx_tlast),
+      .i_gw_link_up  (link_up),
+      .o_gw_tx_tvalid(tx_tvalid),
+      .i_gw_tx_tready(tx_tready),
+      .o_gw_tx_tdata (tx_tdata),
+      .o_gw_tx_tlast (tx_tlast),
+      .o_md_tvalid   (md.valid),
+      .i_md_tready   (md.ready),
+      .o_md_tdata    (md.data),
+      .o_md_tlast    (md.last),
+      .o_jnl_tvalid  (jnl.valid),
+      .i_jnl_tready  (jnl.ready),
+      .o_jnl_tdata   (jnl.data),
+      .o_jnl_tlast   (jnl.last),
+      .i_rpl_tvalid  (rpl.valid),
+      .o_rpl_tready  (rpl.ready),
+      .i_rpl_tdata   (rpl.data),
+      .i_rpl_tlast   (rpl.last),
+      .i_axil_awvalid(axil.awvalid),
+      .o_axil_awready(axil.awready),
+      .i_axil_awaddr (axil.awaddr),
+      .i_axil_wvalid (axil.wvalid),
+      .o_axil_wready (axil.wready),
+      .i_axil_wdata  (axil.wdata),
+      .i_axil_wstrb  (axil.wstrb),
+      .o_axil_bvalid (axil.bvalid),
+      .i_axil_bready (axil.bready),
+      .o_axil_bresp  (axil.bresp),
+      .i_axil_arvalid(axil.arvalid),
+      .o_axil_arready(axil.arready),
+      .i_axil_araddr (axil.araddr),
+      .o_axil_rvalid (axil.rvalid),
+      .i_axil_rready (axil.rready),
+      .o_axil_rdata  (axil.rdata),
+      .o_axil_rresp  (axil.rresp),
+      .o_irq         (irq)
+  );
+
+  // time input: 3.125 ns a cycle, as whole nanoseconds
+  longint unsigned time_base;
+  longint unsigned cycle;
+  initial begin
+    cycle = 0;
+    sys.cycle = 0;
+    sys.time_ns = '0;
+    sys.rst_n = 1'b0;
+  end
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    sys.cycle <= cycle + 1;
+    sys.time_ns <= time_base + ((cycle + 1) * 25) / 8;
+  end
+
+  assign rpl.valid = 1'b0;
+  assign rpl.data = '0;
+  assign rpl.last = 1'b0;
+
+  lme_model model;
+  lme_scoreboard scoreboard;
+  lme_invariants invariants;
+  gw_driver drivers[NG];
+  gw_monitor monitors[NG];
+  report_sink reports[NG];
+  md_sink md_out;
+  journal_sink jnl_out;
+  axil_driver host;
+  lme_traffic traffic;
+
+  virtual lme_gw_if gw_vif[NG];
+  for (genvar g = 0; g < NG; g++) begin : g_vif
+    initial gw_vif[g] = gw[g];
+  end
+
+  string test_name;
+  longint unsigned max_cycles = 400_000;
+  int failures;
+  longint unsigned hold_w;
+  bit call_phases_used;
+
+  always @(posedge clk) model.now_cycle = cycle;
+
+  // watchdog
+  always @(posedge clk)
+    if (cycle > max_cycles) begin
+      $display("ERROR: watchdog expired after %0d cycles in test %s", cycle, test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
+
+  function automatic void fail(string text);
+    failures++;
+    $display("ERROR: %s", text);
+  endfunction
+
+  // ---------------------------------------------------------------- host access
+
+  task automatic reg_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb = 4'hF);
+    logic [1:0] resp;
+    host.write(addr, data, resp, strb);
+    if (resp != 2'b00) fail($sformatf("write to %03h answered %0d", addr, resp));
+  endtask
+
+  task automatic reg_read(logic [15:0] addr, output logic [31:0] data);
+    logic [1:0] resp;
+    host.read(addr, data, resp);
+    if (resp != 2'b00) fail($sformatf("read of %03h answered %0d", addr, resp));
+  endtask
+
+  task automatic admin(int op, int instrument = 0, int participant = 0, longint price = 0, int a = 0, int b = 0,
+                       int scope = 0);
+    model.admin_write(8'(op), {16'(participant), 16'(instrument)}, price[31:0], price[63:32], 32'(a), 32'(b),
+                      32'(scope));
+    reg_write(REG_CMD_ARG0, {16'(participant), 16'(instrument)});
+    reg_write(REG_CMD_ARG0 + 4, price[31:0]);
+    reg_write(REG_CMD_ARG0 + 8, price[63:32]);
+    reg_write(REG_CMD_ARG0 + 12, 32'(a));
+    reg_write(REG_CMD_ARG0 + 16, 32'(b));
+    reg_write(REG_CMD_ARG0 + 20, 32'(scope));
+    reg_write(REG_CMD, 32'(op));
+  endtask
+
+  task automatic set_hold_w(longint unsigned value);
+    reg_write(REG_HOLD_W, 32'(value));
+    model.set_hold_w(value, cycle);
+    hold_w = value > HOLD_W_MAX_NS ? HOLD_W_MAX_NS : value;
+  endtask
+
+  task automatic set_rate(int port, int window, int limit);
+    reg_write(REG_RATE_WINDOW + 16'(8 * port), 32'(window));
+    reg_write(REG_RATE_LIMIT + 16'(8 * port), 32'(limit));
+    model.set_rate(port, window, limit);
+  endtask
+
+  // ---------------------------------------------------------------- reset and set-up
+
+  task automatic wait_init(output int cycles);
+    logic [31:0] status;
+    longint unsigned start;
+    start = cycle;
+    reg_read(REG_STATUS, status);
+    while (!status[0]) reg_read(REG_STATUS, status);
+    cycles = int'(cycle - start);
+  endtask
+
+  task automatic reset_dut();
+    int cycles;
+    sys.rst_n <= 1'b0;
+    foreach (drivers[p]) drivers[p].flush();
+    repeat (8) @(posedge clk);
+    foreach (reports[p]) reports[p].flush();
+    md_out.flush();
+    jnl_out.flush();
+    model.reset();
+    scoreboard.flush();
+    host.idle_pins();
+    sys.rst_n <= 1'b1;
+    wait_init(cycles);
+    if (cycles > SWEEP_CYCLES + 16)
+      fail($sformatf("initialization took %0d cycles, limit %0d", cycles, SWEEP_CYCLES));
+  endtask
+
+  // participant p is homed on port p mod NG and enabled
+  task automatic setup(int instruments, int participants_per_port, int phase = PHASE_CONTINUOUS,
+                       int mode = STP_CANCEL_NEWEST);
+    for (int k = 0; k < participants_per_port; k++)
+      for (int p = 0; p < NG; p++)
+        if (p + NG * k < NUM_PARTICIPANTS) admin(ADMIN_PART_CONFIG, 0, p + NG * k, 0, 0, 0, (p << 4) | (mode << 1) | 1);
+    for (int i = 0; i < instruments; i++) begin
+      admin(ADMIN_INSTR_ENABLE, i, 0, 0, 0, 0, 1);
+      if (phase != PHASE_CLOSED) admin(ADMIN_INSTR_PHASE, i, 0, 0, 0, 0, phase);
+    end
+    // the ingress copy of the home gateway is written with the command, so a short wait covers it
+    repeat (20) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------- traffic helpers
+
+  function automatic void send(int port, msg_bits_t bits, longint ts_offset = -20);
+    gw_item item;
+    item = new(bits, 1, ts_offset);
+    drivers[port].pending.push_back(item);
+  endfunction
+
+  function automatic void send_raw(int port, msg_bits_t bits, int beats, int last_at);
+    gw_item item;
+    item = new(bits, 1, -20, beats, last_at);
+    drivers[port].pending.push_back(item);
+  endfunction
+
+  function automatic msg_bits_t new_order(int side, int participant, int instrument, longint price, int qty,
+                                          int tif = TIF_DAY, int stp = 0, longint clord = 0);
+    return order_image(MSG_NEW, 8'(side), ORD_LIMIT, 8'(tif), 16'(participant), 16'(instrument),
+                       clord == 0 ? 64'(cycle) : 64'(clord), 64'(price), 32'(qty), 0, 16'(stp), 0, 0);
+  endfunction
+
+  function automatic msg_bits_t cancel_order(int participant, int instrument, logic [31:0] handle);
+    return order_image(MSG_CANCEL, 0, 0, 0, 16'(participant), 16'(instrument), 64'(cycle), 0, 0, handle, 0, 0, 0);
+  endfunction
+
+  function automatic msg_bits_t replace_order(int participant, int instrument, logic [31:0] handle, longint price,
+                                              int qty);
+    return order_image(MSG_REPLACE, 0, 0, 0, 16'(participant), 16'(instrument), 64'(cycle), 64'(price), 32'(qty),
+                       handle, 0, 0, 0);
+  endfunction
+
+  task automatic wait_sent();
+    bit busy;
+    do begin
+      @(posedge clk);
+      busy = 0;
+      foreach (drivers[p]) if (!drivers[p].idle()) busy = 1;
+    end while (busy);
+  endtask
+
+  // everything sent is journaled and every expected output has been seen
+  task automatic drain(int quiet_cycles = 400);
+    longint unsigned last_activity;
+    longint unsigned seen;
+    wait_sent();
+    last_activity = cycle;
+    seen = 0;
+    while (cycle - last_activity < quiet_cycles || model.pending_inputs() != 0 || scoreboard.outstanding() != 0) begin
+      longint unsigned now_seen;
+      @(posedge clk);
+      now_seen = jnl_out.records + scoreboard.reports_seen + scoreboard.md_seen;
+      if (now_seen != seen) begin
+        seen = now_seen;
+        last_activity = cycle;
+      end
+    end
+  endtask
+
+  // handle of the live order with this client order ID, once journaled
+  task automatic handle_by_clord(longint clord, output logic [31:0] handle);
+    handle = 0;
+    repeat (20000) begin
+      foreach (model.orders[i])
+        if (model.orders[i].clord_id == 64'(clord)) begin
+          handle = model.orders[i].handle;
+          return;
+        end
+      @(posedge clk);
+    end
+    fail($sformatf("order with client ID %0h never rested", clord));
+  endtask
+
+  // ---------------------------------------------------------------- final checks
+
+  task automatic check_counters();
+    logic [31:0] low;
+    logic [31:0] high;
+    int index[6] = '{0, 1, 2, 3, 4, 7};
+    foreach (index[k]) begin
+      reg_read(REG_COUNTER + 16'(8 * index[k]), low);
+      reg_read(REG_COUNTER + 16'(8 * index[k] + 4), high);
+      if ({high, low} != model.counter[index[k]])
+        fail($sformatf("counter %0d reads %0d, model %0d", index[k], {high, low}, model.counter[index[k]]));
+    end
+    if (model.counter[7] != 0) begin
+      reg_read(REG_ADMIN_ERROR, low);
+      if (low != model.admin_error_reg) fail($sformatf("ADMIN_ERROR %08h, model %08h", low, model.admin_error_reg));
+    end
+  endtask
+
+  task automatic finish();
+    logic [31:0] value;
+    bit lossy;
+    drain();
+    reg_read(REG_ID, value);
+    if (value != ID_VALUE) fail($sformatf("ID reads %08h", value));
+    reg_read(REG_BUILD, value);
+    if (value != {16'(NUM_INSTRUMENTS - 1), 8'h0, 4'(NUM_GATEWAYS - 1), 3'b0, 1'(ALLOC_MODE)})
+      fail($sformatf("BUILD reads %08h", value));
+    check_counters();
+    scoreboard.final_check();
+    model.self_check();
+    lossy = 0;
+    foreach (scoreboard.lossy_port[p]) lossy |= scoreboard.lossy_port[p];
+    if (lossy) $display("note: invariant replay skipped, a link went down and reports were discarded (%0d)",
+                        scoreboard.discarded);
+    else invariants.run(scoreboard.all_reports);
+    $display("summary: %0d journal records, %0d reports, %0d md records, %0d model errors, %0d testbench errors",
+             jnl_out.records, scoreboard.reports_seen, scoreboard.md_seen, ref_log::errors, failures);
+    if (ref_log::errors == 0 && failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+  // ---------------------------------------------------------------- tests
+
+  task automatic test_smoke();
+    setup(1, 1);
+    set_hold_w(200);
+    send(0, new_order(SIDE_SELL, 0, 0, 10, 100));
+    wait_sent();
+    repeat (200) @(posedge clk);
+    send(1 % NG, new_order(SIDE_BUY, 1 % NG, 0, 12, 30));
+  endtask
+
+  task automatic test_ingress_rejects();
+    msg_bits_t good;
+    int other;
+    other = 1 % NG;
+    setup(1, 2);
+    set_hold_w(300);
+    good = new_order(SIDE_BUY, 0, 0, -5, 10);
+    send(0, good);
+    begin
+      msg_bits_t bits;
+      bits = good;
+      bits[7:0] = 8'd9;
+      send(0, bits);
+      bits = good;
+      bits[15:8] = 8'd2;
+      send(0, bits);
+      bits = good;
+      bits[8*37+:8] = 8'h40;
+      send(0, bits);
+      bits = good;
+      bits[8*50+:8] = 8'h01;
+      send(0, bits);
+      bits = good;
+      bits[8*4+:16] = 16'(NUM_PARTICIPANTS);
+      send(0, bits);
+      bits = good;
+      bits[8*6+:16] = 16'(NUM_INSTRUMENTS);
+      send(0, bits);
+      bits = good;
+      bits[8*24+:32] = 0;
+      send(0, bits);
+      send(0, new_order(SIDE_BUY, other, 0, -5, 10));
+      send(0, good, -400);
+      send(0, good, 64'd2_000_000);
+      send(0, order_image(MSG_NEW, SIDE_BUY, ORD_MARKET, TIF_DAY, 0, 0, 1, 0, 10, 0, 0, 0, 0));
+      send(0, order_image(MSG_CANCEL, 0, 0, 0, 0, 0, 1, 0, 5, 32'h1, 0, 0, 0));
+      send(0, order_image(MSG_MASS_CANCEL, 0, 0, 0, 0, 3 % NUM_INSTRUMENTS + 1, 1, 0, 0, 0, 0, 0, 0));
+      send(0, order_image(MSG_MASS_CANCEL, 0, 0, 0, 0, 0, 1, 0, 0, 0, 0, 2, 0));
+      send_raw(0, good, 3, 3);
+      send_raw(0, good, 1, 1);
+      send_raw(0, good, 13, 13);
+      send(0, good);
+    end
+    wait_sent();
+    // rate: two messages per 2000 ns on the other port
+    set_rate(other, 2000, 2);
+    repeat (4) send(other, new_order(SIDE_SELL, other, 0, 50, 1));
+    wait_sent();
+    repeat (800) @(posedge clk);
+    send(other, new_order(SIDE_SELL, other, 0, 50, 1));
+    wait_sent();
+    set_rate(other, 0, 0);
+  endtask
+
+  task automatic test_pretrade_rejects();
+    int instrument_count;
+    instrument_count = NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS;
+    setup(instrument_count, 2);
+    set_hold_w(300);
+    admin(ADMIN_PART_CONFIG, 0, NG, 0, 0, 0, 0);
+    admin(ADMIN_INSTR_LIMITS, 0, 0, 0, 100, 30, 0);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_HALTED);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    if (instrument_count > 1) begin
+      admin(ADMIN_INSTR_PHASE, 1, 0, 0, 0, 0, PHASE_CLOSED);
+      admin(ADMIN_INSTR_TICK, 1, 0, 0, 4, 10, 0);
+      admin(ADMIN_INSTR_PHASE, 1, 0, 0, 0, 0, PHASE_CONTINUOUS);
+      admin(ADMIN_INSTR_ENABLE, 2, 0, 0, 0, 0, 0);
+    end
+    repeat (40) @(posedge clk);
+    send(0, new_order(SIDE_BUY, 0, 0, 0, 101));
+    send(0, new_order(SIDE_BUY, 0, 0, 31, 5));
+    send(0, new_order(SIDE_BUY, 0, 0, 30, 5));
+    send(0, new_order(SIDE_BUY, 0, 0, LADDER_TICKS, 5));
+    send(0, new_order(SIDE_BUY, 0, 0, -LADDER_TICKS / 2 - 1, 5));
+    send(0, new_order(SIDE_BUY, NG, 0, 0, 5));
+    send(0, order_image(MSG_NEW, SIDE_BUY, ORD_MARKET, TIF_FOK, 0, 0, 7, 0, 5, 0, 0, 0, 0));
+    send(0, cancel_order(0, 0, 32'h0000_1234));
+    send(0, replace_order(0, 0, 32'h0000_1234, 5, 5));
+    if (instrument_count > 1) begin
+      send(0, new_order(SIDE_BUY, 0, 1, 2, 10));
+      send(0, new_order(SIDE_BUY, 0, 1, 4, 15));
+      send(0, new_order(SIDE_BUY, 0, 2, 4, 10));
+    end
+    wait_sent();
+    repeat (200) @(posedge clk);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSING);
+    repeat (50) @(posedge clk);
+    send(0, new_order(SIDE_BUY, 0, 0, 0, 5, TIF_IOC));
+    send(0, new_order(SIDE_SELL, 0, 0, 20, 5));
+    wait_sent();
+    repeat (200) @(posedge clk);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+    repeat (50) @(posedge clk);
+    send(0, new_order(SIDE_BUY, 0, 0, 0, 5));
+    // admin errors
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_HALTED);
+    admin(ADMIN_INSTR_PHASE, NUM_INSTRUMENTS, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    admin(ADMIN_PART_CONFIG, 0, NUM_PARTICIPANTS, 0, 0, 0, 1);
+    admin(15);
+    admin(ADMIN_INSTR_TICK, 0, 0, 0, 0, 1, 0);
+    if (instrument_count > 1) admin(ADMIN_INSTR_REF, 1, 0, 3, 0, 0, 0);
+  endtask
+
+  // a cancel sequenced right behind the aggressor that fills its order
+  task automatic test_cancel_fill();
+    logic [31:0] handle;
+    int other;
+    other = 1 % NG;
+    setup(1, 1);
+    set_hold_w(2000);
+    for (int round = 0; round < 6; round++) begin
+      send(0, new_order(SIDE_SELL, 0, 0, 10, 10, TIF_DAY, 0, 'h5000 + round));
+      handle_by_clord('h5000 + round, handle);
+      send(other, new_order(SIDE_BUY, other, 0, 10, round < 3 ? 10 : 4), -100);
+      send(0, cancel_order(0, 0, handle), -99 + round);
+      wait_sent();
+      repeat (50) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_replace_cross();
+    logic [31:0] handle;
+    int other;
+    other = 1 % NG;
+    setup(1, 1);
+    set_hold_w(300);
+    send(0, new_order(SIDE_SELL, 0, 0, 12, 10));
+    send(0, new_order(SIDE_SELL, 0, 0, 13, 10));
+    send(other, new_order(SIDE_BUY, other, 0, 10, 15, TIF_DAY, 0, 'h6001));
+    handle_by_clord('h6001, handle);
+    send(other, replace_order(other, 0, handle, 10, 12));
+    send(other, replace_order(other, 0, handle, 13, 25));
+    wait_sent();
+    repeat (100) @(posedge clk);
+    send(other, replace_order(other, 0, handle, 13, 20));
+    send(other, replace_order(other, 0, handle, 13, 2));
+  endtask
+
+  task automatic test_fok_exact();
+    int other;
+    other = 1 % NG;
+    setup(1, 2, PHASE_CONTINUOUS, STP_CANCEL_OLDEST);
+    set_hold_w(300);
+    send(0, new_order(SIDE_SELL, 0, 0, 20, 10));
+    send(0, new_order(SIDE_SELL, 0, 0, 21, 7));
+    send(0, new_order(SIDE_SELL, NG, 0, 21, 3, TIF_DAY, 9));
+    send(0, new_order(SIDE_SELL, 0, 0, 23, 5));
+    wait_sent();
+    repeat (100) @(posedge clk);
+    send(other, new_order(SIDE_BUY, other, 0, 23, 26, TIF_FOK));
+    send(other, new_order(SIDE_BUY, other, 0, 22, 21, TIF_FOK));
+    send(other, new_order(SIDE_BUY, other, 0, 23, 25, TIF_FOK, 9));
+    send(other, new_order(SIDE_BUY, other, 0, 23, 22, TIF_FOK, 9));
+    wait_sent();
+    repeat (100) @(posedge clk);
+    send(0, new_order(SIDE_SELL, 0, 0, 20, 10));
+    send(0, new_order(SIDE_SELL, 0, 0, 21, 10));
+    send(0, new_order(SIDE_SELL, 0, 0, 22, 10));
+    wait_sent();
+    repeat (100) @(posedge clk);
+    send(other, new_order(SIDE_BUY, other, 0, 22, 30, TIF_FOK));
+  endtask
+
+  // fills the store, then races frees against allocations
+  task automatic test_store_full();
+    int other;
+    int total;
+    other = 1 % NG;
+    setup(1, 4);
+    set_hold_w(200);
+    total = NUM_ORDERS + 64;
+    for (int k = 0; k < total; k++) send(k % NG, new_order(SIDE_BUY, k % NG, 0, -1 - (k % 200), 1, TIF_DAY, 0, 'h10000 + k));
+    wait_sent();
+    repeat (400) @(posedge clk);
+    for (int k = 0; k < 200; k++) begin
+      ref_order o;
+      int index;
+      o = null;
+      if (model.orders.first(index)) o = model.orders[index];
+      if (o != null) send(o.participant % NG, cancel_order(o.participant, 0, o.handle), -30);
+      send(other, new_order(SIDE_BUY, other, 0, -3, 1), -30);
+      repeat ($urandom_range(2, 12)) @(posedge clk);
+    end
+  endtask
+
+  // every port with the same timestamp, several rounds
+  task automatic test_same_ts();
+    longint unsigned ts;
+    setup(1, 1);
+    set_hold_w(3000);
+    for (int round = 0; round < 8; round++) begin
+      ts = sys.time_ns + 200;
+      for (int p = 0; p < NG; p++) begin
+        gw_item item;
+        item = new(new_order(p % 2, p, 0, p % 2 == 0 ? -10 - p : 10 + p, 1 + round), 0);
+        item.bits[40*8+:64] = ts;
+        drivers[p].pending.push_back(item);
+      end
+      wait_sent();
+      repeat (300 + 97 * round) @(posedge clk);
+    end
+  endtask
+
+  task automatic test_ref_purge();
+    setup(1, 2);
+    set_hold_w(300);
+    for (int k = 0; k < 24; k++) begin
+      send(k % NG, new_order(SIDE_BUY, k % NG, 0, -LADDER_TICKS / 2 + 16 * k, 2));
+      send(k % NG, new_order(SIDE_SELL, k % NG, 0, LADDER_TICKS / 2 - 1 - 16 * k, 2));
+    end
+    wait_sent();
+    repeat (300) @(posedge clk);
+    admin(ADMIN_INSTR_REF, 0, 0, 200, 0, 0, 0);
+    repeat (300) @(posedge clk);
+    admin(ADMIN_INSTR_REF, 0, 0, -150, 0, 0, 0);
+    repeat (300) @(posedge clk);
+    send(0, new_order(SIDE_BUY, 0, 0, -100, 3));
+    send(0, new_order(SIDE_SELL, 0, 0, 100, 3));
+    wait_sent();
+    repeat (300) @(posedge clk);
+    admin(ADMIN_INSTR_REF, 0, 0, 10 * LADDER_TICKS, 0, 0, 0);
+    repeat (300) @(posedge clk);
+    send(0, new_order(SIDE_BUY, 0, 0, 10 * LADDER_TICKS - 5, 3));
+  endtask
+
+  task automatic run_random(longint unsigned messages, int instruments, int gap, int ready);
+    int per_port;
+    traffic = new(model, NG, instruments, NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG);
+    void'($value$plusargs("cross=%d", traffic.cross_percent));
+    void'($value$plusargs("bad=%d", traffic.bad_percent));
+    traffic.mass_percent = 1;
+    per_port = int'((messages + NG - 1) / NG);
+    foreach (drivers[p]) begin
+      drivers[p].source = traffic;
+      drivers[p].source_left = per_port;
+      drivers[p].gap_percent = gap;
+    end
+    foreach (reports[p]) reports[p].ready_percent = ready;
+    md_out.ready_percent = ready;
+    jnl_out.ready_percent = ready + (100 - ready) / 2;
+  endtask
+
+  task automatic test_random();
+    longint unsigned messages;
+    int instruments;
+    messages = 2000;
+    instruments = NUM_INSTRUMENTS >= 8 ? 8 : NUM_INSTRUMENTS;
+    void'($value$plusargs("messages=%d", messages));
+    void'($value$plusargs("instruments=%d", instruments));
+    setup(instruments, NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG);
+    set_hold_w(1000);
+    run_random(messages, instruments, 20, 70);
+    traffic.bad_percent = 3;
+    void'($value$plusargs("bad=%d", traffic.bad_percent));
+    wait_sent();
+  endtask
+
+  task automatic test_reset_mid();
+    int instruments;
+    instruments = NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS;
+    setup(instruments, 2);
+    set_hold_w(500);
+    run_random(1500, instruments, 10, 80);
+    repeat (2000 + $urandom_range(1000)) @(posedge clk);
+    $display("note: reset at cycle %0d after %0d journal records", cycle, jnl_out.records);
+    reset_dut();
+    setup(instruments, 2);
+    set_hold_w(500);
+    run_random(800, instruments, 10, 80);
+    wait_sent();
+  endtask
+
+  // an access and a beat in the first cycle after reset ends
+  task automatic test_first_access();
+    logic [31:0] status;
+    logic [1:0] resp;
+    longint unsigned start;
+    int waited;
+    sys.rst_n <= 1'b0;
+    repeat (4) @(posedge clk);
+    send(0, new_order(SIDE_BUY, 0, 0, 1, 1));
+    sys.rst_n <= 1'b1;
+    start = cycle;
+    fork
+      host.read(REG_STATUS, status, resp);
+      begin
+        waited = 0;
+        @(posedge clk);
+        while (!axil.arready) begin
+          foreach (gw_vif[p])
+            if (gw_vif[p].rx_ready) fail($sformatf("port %0d ready before initialization ended", p));
+          if (axil.awready || axil.wready) fail("register write ready before initialization ended");
+          waited++;
+          @(posedge clk);
+        end
+      end
+    join
+    if (!status[0]) fail("STATUS read after the sweep shows INIT_DONE low");
+    if (waited == 0) fail("read accepted in the first cycle after reset");
+    if (waited > SWEEP_CYCLES) fail($sformatf("sweep took %0d cycles, limit %0d", waited, SWEEP_CYCLES));
+    $display("note: first access waited %0d cycles for the sweep", waited);
+  endtask
+
+  task automatic test_latency();
+    longint unsigned last_beat;
+    longint unsigned ack;
+    setup(1, 1);
+    set_hold_w(0);
+    foreach (reports[p]) reports[p].ready_percent = 100;
+    repeat (300) @(posedge clk);
+    drain(200);
+    reports[0].first_beat_cycle = 0;
+    send(0, new_order(SIDE_BUY, 0, 0, -10, 5));
+    wait_sent();
+    last_beat = monitors[0].last_beat_cycle;
+    while (reports[0].first_beat_cycle == 0 && cycle < last_beat + 1000) @(posedge clk);
+    ack = reports[0].first_beat_cycle;
+    if (ack == 0) fail("no ack");
+    else begin
+      $display("latency: %0d cycles from the last ingress beat to the first ack beat (limit 64)", ack - last_beat);
+      if (ack - last_beat > 64) fail($sformatf("ack latency %0d cycles above 64", ack - last_beat));
+    end
+  endtask
+
+  task automatic test_fill_sweep();
+    int count;
+    int other;
+    longint unsigned first;
+    longint unsigned last;
+    other = 1 % NG;
+    count = 200;
+    void'($value$plusargs("fills=%d", count));
+    setup(1, 4);
+    set_hold_w(200);
+    for (int k = 0; k < count; k++) send(k % NG, new_order(SIDE_SELL, k % NG, 0, 1 + k % 64, 1));
+    wait_sent();
+    drain(300);
+    first = 0;
+    last = 0;
+    send(other, new_order(SIDE_BUY, other, 0, 64, count));
+    wait_sent();
+    while (scoreboard.outstanding() != 0 || model.pending_inputs() != 0) begin
+      @(posedge clk);
+      if (gw_vif[other].tx_valid && gw_vif[other].tx_ready) begin
+        if (first == 0) first = cycle;
+        last = cycle;
+      end
+    end
+    $display("fill sweep: %0d fills, %0d cycles at the aggressor's egress, %0.2f cycles a fill (egress bound 12)",
+             count, last - first, real'(last - first) / count);
+  endtask
+
+  task automatic test_throughput();
+    longint unsigned messages;
+    longint unsigned start;
+    real per_message;
+    messages = 1_000_000;
+    void'($value$plusargs("messages=%d", messages));
+    setup(64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS, 4);
+    set_hold_w(500);
+    run_random(messages, 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS, 0, 100);
+    traffic.cancel_percent = 20;
+    traffic.replace_percent = 10;
+    traffic.mass_percent = 0;
+    start = cycle;
+    wait_sent();
+    drain(200);
+    per_message = real'(jnl_out.last_record_cycle - start) / real'(messages);
+    $display("throughput: %0d messages in %0d cycles, %0.3f cycles a message (target 4)", messages,
+             jnl_out.last_record_cycle - start, per_message);
+    if (per_message > 4.0) fail($sformatf("throughput %0.3f cycles a message, above 4", per_message));
+  endtask
+
+  task automatic test_disconnect();
+    int down;
+    down = 1 % NG;
+    setup(1, 2);
+    set_hold_w(300);
+    for (int k = 0; k < 8; k++) send(k % NG, new_order(k % 2, k % NG, 0, k % 2 ? 20 + k : -20 - k, 5));
+    wait_sent();
+    repeat (400) @(posedge clk);
+    scoreboard.lossy_port[down] = 1;
+    link_ctl[down] <= 1'b0;
+    repeat (2000) @(posedge clk);
+    link_ctl[down] <= 1'b1;
+    repeat (100) @(posedge clk);
+    send(down, new_order(SIDE_BUY, down, 0, -3, 5));
+    send(0, new_order(SIDE_SELL, 0, 0, -3, 2));
+  endtask
+
+  // ---------------------------------------------------------------- main
+
+  initial begin
+    // the virtual interface handles are set by their own initial blocks
+    #1;
+    failures = 0;
+    time_base = 64'd1_000_000_000;
+    max_cycles = 400_000;
+    call_phases_used = 0;
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+
+    model = new(NUM_GATEWAYS, NUM_INSTRUMENTS, NUM_ORDERS, NUM_LEVELS, LADDER_TICKS, NUM_PARTICIPANTS, ALLOC_MODE);
+    scoreboard = new(model, NUM_GATEWAYS);
+    invariants = new();
+    host = new(axil);
+    host.idle_pins();
+    link_ctl = '1;
+    foreach (drivers[p]) begin
+      drivers[p] = new(gw_vif[p], sys, p);
+      monitors[p] = new(gw_vif[p], sys, model, p);
+      reports[p] = new(gw_vif[p], sys, scoreboard, p);
+    end
+    md_out = new(md, sys, scoreboard);
+    jnl_out = new(jnl, sys, model, scoreboard);
+    foreach (drivers[p]) begin
+      automatic int q = p;
+      fork
+        drivers[q].run();
+        monitors[q].run();
+        reports[q].run();
+      join_none
+    end
+    fork
+      md_out.run();
+      jnl_out.run();
+    join_none
+
+    if (test_name == "first_access") begin
+      @(posedge clk);
+      test_first_access();
+    end else begin
+      repeat (4) @(posedge clk);
+      reset_dut();
+      case (test_name)
+        "smoke": test_smoke();
+        "ingress_rejects": test_ingress_rejects();
+        "pretrade_rejects": test_pretrade_rejects();
+        "cancel_fill": test_cancel_fill();
+        "replace_cross": test_replace_cross();
+        "fok_exact": test_fok_exact();
+        "store_full": test_store_full();
+        "same_ts": test_same_ts();
+        "ref_purge": test_ref_purge();
+        "random": test_random();
+        "reset_mid": test_reset_mid();
+        "latency": test_latency();
+        "fill_sweep": test_fill_sweep();
+        "throughput": test_throughput();
+        "disconnect": test_disconnect();
+        default: fail($sformatf("unknown test %s", test_name));
+      endcase
+    end
+    finish();
+  end
+
+endmodule
