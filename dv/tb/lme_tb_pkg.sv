@@ -188,7 +188,8 @@ package lme_tb_pkg;
     longint unsigned reports_seen;
     longint unsigned md_seen;
     longint unsigned discarded;
-    longint unsigned first_report_cycle[MAX_GATEWAYS];
+    int type_hits[int];
+    int reason_hits[int];
 
     function new(lme_model model, int num_gateways);
       this.model = model;
@@ -249,6 +250,8 @@ package lme_tb_pkg;
       x.cause = x.image.seq;
       reports_seen++;
       all_reports.push_back(x);
+      type_hits[int'(x.image.rpt_type)]++;
+      reason_hits[int'(x.image.reason)]++;
       key = key_of(port, x.stream);
       observed[key].push_back(x);
       match(key);
@@ -358,6 +361,16 @@ package lme_tb_pkg;
       foreach (expected[key]) if (!lossy_port[key / 1_000_000]) n += expected[key].size();
       foreach (md_expected[i]) n += md_expected[i].size();
       return n;
+    endfunction
+
+    function void print_cover();
+      string text;
+      text = "cover: report types";
+      foreach (type_hits[t]) text = {text, $sformatf(" %0d:%0d", t, type_hits[t])};
+      $display("%s", text);
+      text = "cover: reasons";
+      foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
+      $display("%s", text);
     endfunction
 
     function void final_check();

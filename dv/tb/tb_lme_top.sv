@@ -351,6 +351,7 @@ module tb_lme_top #(
       fail($sformatf("BUILD reads %08h", value));
     check_counters();
     scoreboard.final_check();
+    scoreboard.print_cover();
     model.self_check();
     lossy = 0;
     foreach (scoreboard.lossy_port[p]) lossy |= scoreboard.lossy_port[p];
