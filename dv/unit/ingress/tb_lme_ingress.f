@@ -1,0 +1,3 @@
+rtl/lme_pkg.sv
+-f rtl/lme_front.f
+dv/unit/ingress/tb_lme_ingress.sv

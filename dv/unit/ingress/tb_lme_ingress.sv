@@ -1,0 +1,582 @@
+module tb_lme_ingress
+  import lme_pkg::*;
+#(
+    parameter int PORT             = 1,
+    parameter int NUM_GATEWAYS     = 8,
+    parameter int NUM_PARTICIPANTS = 64,
+    parameter int NUM_INSTRUMENTS  = 100
+);
+
+  localparam int WATCHDOG = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic enable;
+  time_ns_t now;
+  logic link_up;
+  logic rx_valid;
+  logic rx_ready;
+  logic [63:0] rx_data;
+  logic rx_last;
+  logic [31:0] rate_window;
+  logic [15:0] rate_limit;
+  logic home_wr_valid;
+  part_t home_wr_part;
+  port_t home_wr_port;
+  logic hold_valid;
+  logic hold_ready;
+  msg_t hold_msg;
+  logic rej_valid;
+  logic rej_ready;
+  msg_t rej_msg;
+  logic init_done;
+
+  always #5 clk = !clk;
+
+  lme_ingress #(
+      .PORT            (PORT),
+      .NUM_GATEWAYS    (NUM_GATEWAYS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_enable       (enable),
+      .i_time         (now),
+      .i_link_up      (link_up),
+      .i_rx_tvalid    (rx_valid),
+      .o_rx_tready    (rx_ready),
+      .i_rx_tdata     (rx_data),
+      .i_rx_tlast     (rx_last),
+      .i_rate_window  (rate_window),
+      .i_rate_limit   (rate_limit),
+      .i_home_wr_valid(home_wr_valid),
+      .i_home_wr_part (home_wr_part),
+      .i_home_wr_port (home_wr_port),
+      .o_hold_valid   (hold_valid),
+      .i_hold_ready   (hold_ready),
+      .o_hold_msg     (hold_msg),
+      .o_rej_valid    (rej_valid),
+      .i_rej_ready    (rej_ready),
+      .o_rej_msg      (rej_msg),
+      .o_init_done    (init_done)
+  );
+
+  typedef struct {
+    logic [63:0] data;
+    bit last;
+  } beat_t;
+
+  // stimulus and model state
+  beat_t beat_q[$];
+  logic [PART_W+PORT_W-1:0] home_q[$];
+  msg_t hold_q[$];
+  msg_t rej_q[$];
+  int reason_seen[int];
+  int errors = 0;
+  longint unsigned cycle = 0;
+  time_ns_t time_base;
+  int gap_percent = 0;
+  int ready_percent = 100;
+  bit model_home[NUM_PARTICIPANTS];
+  time_ns_t model_last_ts;
+  time_ns_t model_window_start;
+  int model_count[NUM_PARTICIPANTS];
+  logic [MSG_BEATS-1:0][63:0] model_words;
+  int model_index;
+  bit model_overflow;
+  bit link_prev;
+  int latency_max = 0;
+  longint unsigned last_beat_cycle;
+  int hold_seen = 0;
+  int markers_seen = 0;
+
+  function automatic time_ns_t time_of(longint unsigned at_cycle);
+    return time_base + time_ns_t'((at_cycle * 25) / 8);
+  endfunction
+
+  task automatic fail(string text);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR cycle %0d: %s", cycle, text);
+    end
+  endtask
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
+    $fatal(1);
+  end
+
+  task automatic model_reset();
+    for (int i = 0; i < NUM_PARTICIPANTS; i++) begin
+      model_home[i]  = (PORT == 0);
+      model_count[i] = 0;
+    end
+    model_last_ts = '0;
+    model_window_start = '0;
+    model_index = 0;
+    model_overflow = 1'b0;
+    hold_q.delete();
+    rej_q.delete();
+  endtask
+
+  // reference checks, in the order of the reason codes
+  function automatic reason_e check(order_wire_t w, time_ns_t arrival);
+    bit bad;
+    bit uses_instrument;
+    bad = !(w.msg_type inside {[8'd1 : 8'd4]}) || w.reserved_mid != 0 || w.reserved_hi != 0;
+    case (w.msg_type)
+      8'd1: begin
+        bad |= w.side > 1 || w.ord_type > 1 || w.tif > 2 || w.handle != 0 || w.scope != 0;
+        bad |= w.ord_type == 1 && (w.price != 0 || w.tif == 0);
+      end
+      8'd2:
+      bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.price != 0 || w.qty != 0
+          || w.stp_group != 0 || w.scope != 0;
+      8'd3: bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.stp_group != 0 || w.scope != 0;
+      8'd4: begin
+        bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.price != 0 || w.qty != 0
+            || w.handle != 0 || w.stp_group != 0 || w.scope > 1;
+        bad |= w.scope == 0 && w.instrument != 0;
+      end
+      default: ;
+    endcase
+    uses_instrument = w.msg_type != 8'd4 || w.scope == 1;
+    if (bad) return RSN_FIELD;
+    if (w.participant >= NUM_PARTICIPANTS) return RSN_PARTICIPANT;
+    if (uses_instrument && w.instrument >= NUM_INSTRUMENTS) return RSN_INSTRUMENT;
+    if ((w.msg_type == 8'd1 || w.msg_type == 8'd3) && w.qty == 0) return RSN_QUANTITY;
+    if (!model_home[w.participant]) return RSN_HOME_GATEWAY;
+    if (w.timestamp < model_last_ts) return RSN_TS_REGRESSION;
+    if (65'(w.timestamp) > 65'(arrival) + 65'(TS_AHEAD_MAX_NS)) return RSN_TS_AHEAD;
+    if (rate_window != 0 && rate_limit != 0 && model_count[w.participant] >= rate_limit)
+      return RSN_RATE;
+    return RSN_NONE;
+  endfunction
+
+  function automatic msg_t to_msg(order_wire_t w, time_ns_t arrival);
+    msg_t m;
+    m = '0;
+    m.kind = KIND_GATEWAY;
+    m.port = port_t'(PORT);
+    m.msg_type = msg_type_e'(w.msg_type);
+    m.side = side_e'(w.side[0]);
+    m.ord_type = ord_type_e'(w.ord_type[0]);
+    m.tif = tif_e'(w.tif[1:0]);
+    m.participant = w.participant;
+    m.instrument = w.instrument;
+    m.clord_id = w.clord_id;
+    m.price = w.price;
+    m.qty = w.qty;
+    m.handle = w.handle;
+    m.stp_group = w.stp_group;
+    m.scope = w.scope;
+    m.timestamp = w.timestamp;
+    m.arrival = arrival;
+    m.slot = port_t'((w.timestamp / ROTATE_NS) % NUM_GATEWAYS);
+    return m;
+  endfunction
+
+  task automatic model_complete(int beats, time_ns_t arrival);
+    order_wire_t w;
+    msg_t m;
+    reason_e reason;
+    for (int b = 0; b < MSG_BEATS; b++) begin
+      if (b >= beats) model_words[b] = '0;
+    end
+    w = order_wire_t'(model_words);
+    m = to_msg(w, arrival);
+    if (beats != MSG_BEATS || model_overflow) begin
+      m.kind   = KIND_REJECT;
+      m.reason = RSN_LENGTH;
+      m.slot   = '0;
+      rej_q.push_back(m);
+      reason_seen[int'(RSN_LENGTH)]++;
+      return;
+    end
+    if (arrival >= model_window_start + time_ns_t'(rate_window)) begin
+      model_window_start = arrival;
+      for (int i = 0; i < NUM_PARTICIPANTS; i++) model_count[i] = 0;
+    end
+    reason = check(w, arrival);
+    reason_seen[int'(reason)]++;
+    if (reason == RSN_NONE) begin
+      model_last_ts = w.timestamp;
+      model_count[w.participant]++;
+      hold_q.push_back(m);
+    end else begin
+      m.kind   = KIND_REJECT;
+      m.reason = reason;
+      rej_q.push_back(m);
+    end
+  endtask
+
+  // sample what crossed at this edge, then drive the next cycle
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    now   <= time_of(cycle + 1);
+    if (rst_n) begin
+      if (init_done && link_prev && !link_up) begin
+        msg_t marker;
+        marker = '0;
+        marker.kind = KIND_DISCONNECT;
+        marker.port = port_t'(PORT);
+        marker.timestamp = now;
+        marker.arrival = now;
+        marker.slot = port_t'((now / ROTATE_NS) % NUM_GATEWAYS);
+        hold_q.push_back(marker);
+        model_index = 0;
+        model_overflow = 1'b0;
+      end
+      if (rx_valid && rx_ready) begin
+        void'(beat_q.pop_front());
+        last_beat_cycle = cycle;
+        if (!model_overflow) model_words[model_index] = rx_data;
+        if (rx_last) begin
+          model_complete(model_overflow ? MSG_BEATS : model_index + 1, now);
+          model_index = 0;
+          model_overflow = 1'b0;
+        end else if (model_index == MSG_BEATS - 1) begin
+          model_overflow = 1'b1;
+        end else if (!model_overflow) begin
+          model_index++;
+        end
+      end
+      if (home_wr_valid && home_wr_part < NUM_PARTICIPANTS) begin
+        model_home[home_wr_part] = (home_wr_port == PORT);
+      end
+      if (hold_valid && hold_ready) begin
+        if (hold_q.size() == 0 || hold_q[0] != hold_msg) begin
+          fail($sformatf(
+               "hold message kind %0d clord %0h ts %0d unexpected (expected clord %0h ts %0d)",
+               hold_msg.kind,
+               hold_msg.clord_id,
+               hold_msg.timestamp,
+               hold_q.size() ? hold_q[0].clord_id : 0,
+               hold_q.size() ? hold_q[0].timestamp : 0
+               ));
+        end
+        if (hold_q.size() != 0) void'(hold_q.pop_front());
+        hold_seen++;
+        if (hold_msg.kind == KIND_DISCONNECT) markers_seen++;
+      end
+      if (rej_valid && rej_ready) begin
+        if (rej_q.size() == 0 || rej_q[0] != rej_msg) begin
+          fail($sformatf(
+               "reject reason %0d clord %0h unexpected (expected reason %0d clord %0h)",
+               rej_msg.reason,
+               rej_msg.clord_id,
+               rej_q.size() ? rej_q[0].reason : 0,
+               rej_q.size() ? rej_q[0].clord_id : 0
+               ));
+        end
+        if (rej_q.size() != 0) void'(rej_q.pop_front());
+      end
+      if (rx_ready && (!link_up || !enable || !init_done)) begin
+        fail("tready high with the link down, disabled or before init");
+      end
+    end
+    link_prev <= link_up && rst_n;
+
+    // drive
+    if (!(rx_valid && !rx_ready && rst_n)) begin
+      if (beat_q.size() > 0 && $urandom_range(99) >= gap_percent) begin
+        rx_valid <= 1'b1;
+        rx_data  <= beat_q[0].data;
+        rx_last  <= beat_q[0].last;
+      end else begin
+        rx_valid <= 1'b0;
+      end
+    end
+    home_wr_valid <= home_q.size() > 0;
+    if (home_q.size() > 0) begin
+      {home_wr_part, home_wr_port} <= home_q.pop_front();
+    end
+    hold_ready <= $urandom_range(99) < ready_percent;
+    rej_ready  <= $urandom_range(99) < ready_percent;
+  end
+
+  // latency from the last beat of a message to its hold-back output
+  logic hold_valid_prev = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && hold_valid && !hold_valid_prev && hold_msg.kind == KIND_GATEWAY) begin
+      if (int'(cycle - last_beat_cycle) > latency_max) latency_max = int'(cycle - last_beat_cycle);
+    end
+    hold_valid_prev <= hold_valid;
+  end
+
+  function automatic order_wire_t good_order(int participant);
+    order_wire_t w;
+    w = '0;
+    w.msg_type = 8'd1;
+    w.side = 8'($urandom_range(1));
+    w.tif = 8'd0;
+    w.participant = part_t'(participant);
+    w.instrument = instr_t'($urandom_range(NUM_INSTRUMENTS - 1));
+    w.clord_id = {$urandom(), $urandom()};
+    w.price = price_t'($urandom());
+    w.qty = qty_t'($urandom_range(1000, 1));
+    w.stp_group = stp_group_t'($urandom());
+    w.timestamp = time_of(cycle) - time_ns_t'($urandom_range(50));
+    if (w.timestamp < model_last_ts) w.timestamp = model_last_ts;
+    return w;
+  endfunction
+
+  task automatic send(order_wire_t w, int beats = MSG_BEATS, int last_at = MSG_BEATS);
+    logic [MSG_BITS-1:0] image;
+    beat_t b;
+    image = MSG_BITS'(w);
+    for (int i = 0; i < beats; i++) begin
+      b.data = (i < MSG_BEATS) ? image[i*64+:64] : 64'($urandom());
+      b.last = (i + 1 == last_at);
+      beat_q.push_back(b);
+    end
+  endtask
+
+  task automatic settle();
+    int guard;
+    guard = 0;
+    while ((beat_q.size() > 0 || rx_valid || hold_q.size() > 0 || rej_q.size() > 0) && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    repeat (8) @(posedge clk);
+  endtask
+
+  task automatic home_write(int participant, int port);
+    home_q.push_back({part_t'(participant), port_t'(port)});
+  endtask
+
+  task automatic wait_init();
+    while (!init_done) @(posedge clk);
+  endtask
+
+  // one message of every reject reason, with good ones in between
+  task automatic every_reason();
+    order_wire_t w;
+    for (int p = 0; p < NUM_PARTICIPANTS; p++) home_write(p, PORT);
+    home_write(5, (PORT + 1) % NUM_GATEWAYS);
+    while (home_q.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+    send(good_order(1));
+    w = good_order(2);
+    w.msg_type = 8'd9;
+    send(w);
+    w = good_order(2);
+    w.reserved_hi[77] = 1'b1;
+    send(w);
+    w = good_order(2);
+    w.ord_type = 8'd1;
+    w.tif = 8'd1;
+    send(w);
+    w.price = 0;
+    send(w);
+    w = good_order(2);
+    w.msg_type = 8'd2;
+    w.side = 8'd0;
+    w.qty = 0;
+    w.price = 0;
+    w.stp_group = 0;
+    w.handle = 32'h55;
+    send(w);
+    w.side = 8'd1;
+    send(w);
+    w = good_order(2);
+    w.msg_type = 8'd4;
+    w.side = 8'd0;
+    w.handle = 0;
+    w.qty = 0;
+    w.price = 0;
+    w.stp_group = 0;
+    w.scope = 8'd0;
+    w.instrument = 0;
+    send(w);
+    w.instrument = 3;
+    send(w);
+    w.scope = 8'd1;
+    w.instrument = instr_t'(NUM_INSTRUMENTS);
+    send(w);
+    w = good_order(NUM_PARTICIPANTS + 3);
+    send(w);
+    w = good_order(2);
+    w.instrument = instr_t'(NUM_INSTRUMENTS + 7);
+    send(w);
+    w = good_order(2);
+    w.qty = 0;
+    send(w);
+    w = good_order(5);
+    send(w);
+    w = good_order(2);
+    w.timestamp = 0;
+    send(w);
+    settle();
+    w = good_order(2);
+    w.timestamp = time_of(cycle) + time_ns_t'(TS_AHEAD_MAX_NS) + 1000;
+    send(w);
+    w = good_order(2);
+    w.timestamp = time_of(cycle) + time_ns_t'(TS_AHEAD_MAX_NS) - 200;
+    send(w);
+    settle();
+  endtask
+
+  // a short run, a long run and a clean message after each
+  task automatic length_runs();
+    send(good_order(3), 3, 3);
+    send(good_order(3));
+    send(good_order(3), 11, 11);
+    send(good_order(3));
+    send(good_order(3), 1, 1);
+    send(good_order(3), 9, 9);
+    send(good_order(3));
+    settle();
+  endtask
+
+  task automatic rate_window_run();
+    rate_window = 32'd2000;
+    rate_limit  = 16'd3;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < 6; i++) send(good_order(4));
+    for (int i = 0; i < 2; i++) send(good_order(6));
+    settle();
+    repeat (700) @(posedge clk);
+    for (int i = 0; i < 5; i++) send(good_order(4));
+    settle();
+    rate_window = 32'd0;
+    rate_limit  = 16'd0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic random_traffic(int count);
+    order_wire_t w;
+    gap_percent = 30;
+    ready_percent = 60;
+    rate_window = 32'd3000;
+    rate_limit = 16'd4;
+    repeat (2) @(posedge clk);
+    for (int i = 0; i < count; i++) begin
+      w = good_order($urandom_range(NUM_PARTICIPANTS + 1));
+      case ($urandom_range(
+          9
+      ))
+        0: w.msg_type = 8'($urandom_range(6));
+        1: w.qty = 0;
+        2: w.timestamp = w.timestamp - 2000;
+        3: send(w, $urandom_range(12, 1), $urandom_range(12, 1));
+        default: ;
+      endcase
+      send(w);
+      while (beat_q.size() > 16) begin
+        enable <= $urandom_range(9) != 0;
+        @(posedge clk);
+      end
+    end
+    enable <= 1'b1;
+    settle();
+    gap_percent = 0;
+    ready_percent = 100;
+    rate_window = 32'd0;
+    rate_limit = 16'd0;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // queued messages stay ahead of the marker, and a partial message is dropped
+  task automatic disconnect_run();
+    ready_percent = 0;
+    for (int i = 0; i < 3; i++) send(good_order(7));
+    send(good_order(7), 4, 9);
+    while (beat_q.size() > 0) @(posedge clk);
+    // past the next rotation boundary, so the marker slot differs from the messages' slot
+    repeat (400) @(posedge clk);
+    link_up <= 1'b0;
+    repeat (6) @(posedge clk);
+    ready_percent = 100;
+    repeat (20) @(posedge clk);
+    link_up <= 1'b1;
+    settle();
+    if (markers_seen != 1) fail($sformatf("%0d disconnect markers", markers_seen));
+  endtask
+
+  // reset in mid-message, the first beat waits for init and is taken at once
+  task automatic reset_run();
+    order_wire_t w;
+    send(good_order(1));
+    send(good_order(1), 5, 9);
+    repeat (12) @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    beat_q.delete();
+    model_reset();
+    send(good_order(1));
+    rst_n <= 1'b1;
+    link_prev = 1'b0;
+    @(posedge clk);
+    while (!init_done) begin
+      if (rx_ready) fail("tready before init");
+      @(posedge clk);
+    end
+    if (!rx_ready || !rx_valid) fail("first beat not offered in the first cycle after init");
+    settle();
+    w = good_order(0);
+    if (PORT == 0) begin
+      send(w);
+      settle();
+    end
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    enable = 1'b1;
+    link_up = 1'b1;
+    link_prev = 1'b1;
+    rx_valid = 1'b0;
+    rx_data = '0;
+    rx_last = 1'b0;
+    rate_window = '0;
+    rate_limit = '0;
+    home_wr_valid = 1'b0;
+    home_wr_part = '0;
+    home_wr_port = '0;
+    hold_ready = 1'b1;
+    rej_ready = 1'b1;
+    time_base = {$urandom(), $urandom()} >> 8;
+    now = time_of(0);
+    model_reset();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    wait_init();
+
+    $display("phase reasons %0d", cycle);
+    every_reason();
+    $display("phase length %0d", cycle);
+    length_runs();
+    $display("phase rate %0d", cycle);
+    rate_window_run();
+    $display("phase random %0d", cycle);
+    random_traffic(300);
+    $display("phase disconnect %0d", cycle);
+    disconnect_run();
+    $display("phase reset %0d", cycle);
+    reset_run();
+
+    if (hold_q.size() != 0 || rej_q.size() != 0) begin
+      fail($sformatf("%0d held and %0d rejects never came out", hold_q.size(), rej_q.size()));
+    end
+    foreach (reason_seen[r]) $display("reason %0d seen %0d times", r, reason_seen[r]);
+    for (int r = 1; r <= 9; r++) begin
+      if (!reason_seen.exists(r)) fail($sformatf("reason %0d never produced", r));
+    end
+    $display("ingress: %0d held, %0d markers, last beat to hold valid at most %0d cycles",
+             hold_seen, markers_seen, latency_max);
+    if (latency_max > 4) fail("last beat to hold valid above 4 cycles");
+    if (errors == 0 && hold_seen > 50) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
