@@ -485,10 +485,20 @@ Execution reports
 =================
 
 A report is 48 bytes, 6 beats of 64 bits, ``tlast`` on the sixth. It goes to
-the home gateway of its participant, as set by the last PART_CONFIG sequenced
-before the report's cause. A reject of an ingress reject goes to the port the
-message arrived on. While a gateway's link is down, its reports, including
-those already buffered, are discarded and counted.
+the home gateway of its participant as held by the event generator when the
+core produces the report. The event generator's copy is written when the
+dispatcher takes a PART_CONFIG. A report whose cause was sequenced before a
+PART_CONFIG can therefore still go to the new home, when its instrument is
+processed after that take. The choice depends only on core cycles, so replay
+repeats it. A reject of an ingress reject goes to the port the message arrived
+on.
+
+While a gateway's link is down, its reports, including those already buffered,
+are discarded and counted. A report whose first beat has left when the link
+drops is cut: ``tvalid`` falls without ``tlast``, and the report is counted as
+discarded. When the link returns, reports buffered before the drop are
+discarded first, so the gateway never receives a report from before the
+drop.
 
 =======  ====  =============  ======================================================
 bytes    bits  field          meaning
@@ -772,7 +782,7 @@ immediate queue against merge                          alternate; order taken fr
 walker cancel against a fill of the same order         in sequence order within the instrument; a cancel for an
                                                        order already gone is dropped and counted
 new order during a mass cancel of its participant      never cancelled by that mass cancel
-PART_CONFIG against reports in flight                  reports of causes sequenced before it use the old home
+PART_CONFIG against reports in flight                  a report uses the home held when the core produces it
 HOLD_W write against held messages                     a held message keeps the W of its arrival
 reset against any transfer                             lost; no port is ready until init ends
 =====================================================  ==========================================================
