@@ -380,8 +380,9 @@ module lme_dispatch
     end
   end
 
+  // request vectors are masked in reset so the encoders see known values before the first clock
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_match
-    assign r_match[c] = (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == r_instr_r);
+    assign r_match[c] = i_rst_n && (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == r_instr_r);
   end
 
   lme_prio_enc #(
@@ -397,7 +398,7 @@ module lme_dispatch
   function automatic logic [NUM_CONTEXTS-1:0] ctx_free_mask(ctx_state_e state[NUM_CONTEXTS]);
     logic [NUM_CONTEXTS-1:0] mask;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      mask[c] = state[c] == CTX_FREE;
+      mask[c] = i_rst_n && (state[c] == CTX_FREE);
     end
     return mask;
   endfunction
@@ -551,7 +552,7 @@ module lme_dispatch
 
   // contexts ready to start their next message, one start a cycle
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ready
-    assign ctx_ready[c] = (ctx_state_r[c] == CTX_HELD) && ctx_queued_r[c];
+    assign ctx_ready[c] = i_rst_n && (ctx_state_r[c] == CTX_HELD) && ctx_queued_r[c];
   end
 
   lme_rr_arb #(
