@@ -236,7 +236,9 @@ The model makes these choices. Each is a question on the specification.
   up to 16 ns.
 * An admin record has port 0, clord_id 0 and an unchecked timestamp.
 * A reject report carries the allocated handle when the journal shows one,
-  otherwise the message's handle. Its done flag is set for a new order only.
+  otherwise the message's handle, and leaves 0, except REPLACE_FILLED, whose
+  leaves is the order's remaining quantity. Its done flag is set for a new
+  order only.
 * The late flag of every report is the late flag of its cause.
 * The aggressor flag is set on the aggressor's fills only. The priority-kept
   flag is set on a replaced report that keeps its place.

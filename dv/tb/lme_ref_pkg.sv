@@ -1267,7 +1267,8 @@ package lme_ref_pkg;
       end
       q = m.qty;
       if (q <= o.filled) begin
-        core_reject(m, RSN_REPLACE_FILLED, m.handle);
+        report(home_of(m.participant), m.instrument, RPT_REJECT, RSN_REPLACE_FILLED, m.side[0], 0, 0, 0,
+               m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, o.remaining);
         return;
       end
       in = instr[o.instrument];

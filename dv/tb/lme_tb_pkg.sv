@@ -274,7 +274,7 @@ package lme_tb_pkg;
         if (want.image == seen.image) found = 0;
         else if (want.unordered) begin
           foreach (expected[key][i])
-            if (expected[key][i].cause == seen.image.seq && same_but_event(expected[key][i].image, seen.image)) begin
+            if (expected[key][i].cause == want.cause && same_but_event(expected[key][i].image, seen.image)) begin
               found = i;
               break;
             end
@@ -341,9 +341,19 @@ package lme_tb_pkg;
         if (md_same(want.image, seen.image)) found = 0;
         else if (want.unordered)
           foreach (md_expected[instrument][i])
-            if (md_expected[instrument][i].image.seq == seen.image.seq &&
+            if (md_expected[instrument][i].image.seq == want.image.seq &&
                 md_same(md_expected[instrument][i].image, seen.image)) begin
               found = i;
+              break;
+            end
+        // a record missing from the engine's stream costs one error, not every later record
+        if (found < 0)
+          foreach (md_expected[instrument][i])
+            if (md_same(md_expected[instrument][i].image, seen.image)) begin
+              for (int k = 0; k < i; k++)
+                ref_log::error($sformatf("md record never sent: %s", md_expected[instrument][k].describe()));
+              repeat (i) void'(md_expected[instrument].pop_front());
+              found = 0;
               break;
             end
         if (found < 0) begin
@@ -361,6 +371,17 @@ package lme_tb_pkg;
       foreach (expected[key]) if (!lossy_port[key / 1_000_000]) n += expected[key].size();
       foreach (md_expected[i]) n += md_expected[i].size();
       return n;
+    endfunction
+
+    function void dump_outstanding(int limit = 6);
+      int shown;
+      shown = 0;
+      foreach (expected[key])
+        foreach (expected[key][i])
+          if (shown++ < limit) $display("note: waiting for report %s", expected[key][i].describe());
+      foreach (md_expected[n])
+        foreach (md_expected[n][i])
+          if (shown++ < limit) $display("note: waiting for %s", md_expected[n][i].describe());
     endfunction
 
     function void print_cover();

@@ -161,6 +161,10 @@ module tb_lme_top #(
   always @(posedge clk)
     if (cycle > max_cycles) begin
       $display("ERROR: watchdog expired after %0d cycles in test %s", cycle, test_name);
+      $display("note: %0d journal records, %0d inputs not journaled, %0d outputs outstanding, %0d reports, %0d md records",
+               jnl_out.records, model.pending_inputs(), scoreboard.outstanding(), scoreboard.reports_seen,
+               scoreboard.md_seen);
+      scoreboard.dump_outstanding();
       $display("TEST FAILED");
       $finish;
     end
@@ -233,6 +237,7 @@ module tb_lme_top #(
     host.idle_pins();
     sys.rst_n <= 1'b1;
     wait_init(cycles);
+    $display("note: initialization done after %0d cycles", cycles);
     if (cycles > SWEEP_CYCLES + 16)
       fail($sformatf("initialization took %0d cycles, limit %0d", cycles, SWEEP_CYCLES));
   endtask
@@ -249,6 +254,7 @@ module tb_lme_top #(
     end
     // the ingress copy of the home gateway is written with the command, so a short wait covers it
     repeat (20) @(posedge clk);
+    $display("note: configured at cycle %0d", cycle);
   endtask
 
   // ---------------------------------------------------------------- traffic helpers
@@ -465,7 +471,7 @@ module tb_lme_top #(
     admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSING);
     repeat (50) @(posedge clk);
     send(0, new_order(SIDE_BUY, 0, 0, 0, 5, TIF_IOC));
-    send(0, new_order(SIDE_SELL, 0, 0, 20, 5));
+    send(0, new_order(SIDE_SELL, 0, 0, 40, 5));
     wait_sent();
     repeat (200) @(posedge clk);
     admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
@@ -686,8 +692,8 @@ module tb_lme_top #(
     setup(1, 1);
     set_hold_w(0);
     foreach (reports[p]) reports[p].ready_percent = 100;
-    repeat (300) @(posedge clk);
-    drain(200);
+    // idle engine: nothing sent since the set-up
+    repeat (600) @(posedge clk);
     reports[0].first_beat_cycle = 0;
     send(0, new_order(SIDE_BUY, 0, 0, -10, 5));
     wait_sent();
