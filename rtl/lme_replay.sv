@@ -1,0 +1,256 @@
+module lme_replay
+  import lme_pkg::*;
+(
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_replay,
+    input  logic                        i_rpl_tvalid,
+    output logic                        o_rpl_tready,
+    input  logic       [JNL_DATA_W-1:0] i_rpl_tdata,
+    input  logic                        i_rpl_tlast,
+    output logic                        o_valid,
+    input  logic                        i_ready,
+    output alloc_msg_t                  o_msg,
+    input  cycle_t                      i_core_cycle,
+    input  logic                        i_taken_valid,
+    input  cycle_t                      i_taken_cycle,
+    output logic                        o_error,
+    output logic       [           7:0] o_error_code,
+    output logic                        o_active
+);
+
+  localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
+
+  // error codes, as in STATUS
+  localparam logic [7:0] ERR_NONE = 8'd0;
+  localparam logic [7:0] ERR_FRAMING = 8'd1;
+  localparam logic [7:0] ERR_CHECK = 8'd2;
+  localparam logic [7:0] ERR_SEQ_GAP = 8'd3;
+  localparam logic [7:0] ERR_PAST = 8'd4;
+
+  logic input_open;
+  logic beat_take;
+  logic record_done;
+  logic frame_fault;
+  logic frame_fault_r;
+
+  logic first_valid_r;
+  logic [JNL_DATA_W-1:0] first_data_r;
+
+  logic rec_valid_r;
+  jnl_record_t rec_r;
+  logic [63:0] rec_crc;
+  logic check_bad;
+  logic seq_bad;
+  logic past_bad;
+  logic rec_fault;
+  logic [7:0] rec_code;
+  logic rec_leave;
+  logic rec_move;
+
+  logic started_r;
+  seq_t next_seq_r;
+  logic [JNL_CYCLE_W-1:0] last_cycle_r;
+
+  logic out_free;
+  logic out_valid_r;
+  time_ns_t release_time;
+  alloc_msg_t msg_nxt;
+  alloc_msg_t out_msg_r;
+
+  logic error_r;
+  logic [7:0] error_code_r;
+
+  logic unused_inputs;
+
+  assign unused_inputs = ^{i_taken_valid, i_taken_cycle, rec_crc[63:JNL_CHECK_W]};
+
+  // beat intake
+  // the second beat waits for an empty record stage, which keeps tready free of the
+  // output handshake and still takes one record every two cycles
+  assign input_open = i_replay && !error_r && !frame_fault_r;
+  assign o_rpl_tready = input_open && !(first_valid_r && rec_valid_r);
+  assign beat_take = i_rpl_tvalid && o_rpl_tready;
+  assign record_done = beat_take && first_valid_r && i_rpl_tlast;
+  assign frame_fault = beat_take && (first_valid_r ? !i_rpl_tlast : i_rpl_tlast);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_replay) begin
+      first_valid_r <= 1'b0;
+    end else if (beat_take) begin
+      first_valid_r <= !first_valid_r && !i_rpl_tlast;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (beat_take && !first_valid_r) begin
+      first_data_r <= i_rpl_tdata;
+    end
+  end
+
+  // record stage
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_replay) begin
+      rec_valid_r <= 1'b0;
+    end else if (record_done) begin
+      rec_valid_r <= 1'b1;
+    end else if (rec_leave) begin
+      rec_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (record_done) begin
+      rec_r <= {i_rpl_tdata, first_data_r};
+    end
+  end
+
+  // record checks
+  lme_crc64 #(
+      .WIDTH(CHECKED_W)
+  ) u_crc (
+      .i_data(rec_r[CHECKED_W-1:0]),
+      .o_crc (rec_crc)
+  );
+
+  assign check_bad = rec_crc[JNL_CHECK_W-1:0] != rec_r.check;
+  assign seq_bad = started_r && rec_r.seq != next_seq_r;
+
+  // a record at or below its predecessor's cycle cannot be taken at its cycle either
+  assign past_bad = cycle_t'(rec_r.core_cycle) < i_core_cycle
+      || (started_r && rec_r.core_cycle <= last_cycle_r);
+
+  always_comb begin
+    if (check_bad) begin
+      rec_code = ERR_CHECK;
+    end else if (seq_bad) begin
+      rec_code = ERR_SEQ_GAP;
+    end else if (past_bad) begin
+      rec_code = ERR_PAST;
+    end else begin
+      rec_code = ERR_NONE;
+    end
+  end
+
+  assign rec_fault = check_bad || seq_bad || past_bad;
+  assign out_free  = !out_valid_r || i_ready;
+  assign rec_leave = rec_valid_r && out_free && !error_r;
+  assign rec_move  = rec_leave && !rec_fault;
+
+  // sequence and cycle continuity
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_replay) begin
+      started_r <= 1'b0;
+    end else if (rec_move) begin
+      started_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_move) begin
+      next_seq_r   <= rec_r.seq + seq_t'(1);
+      last_cycle_r <= rec_r.core_cycle;
+    end
+  end
+
+  // message rebuild
+  assign release_time = rec_r.timestamp
+      + {{(TIME_W - 32) {rec_r.release_delta[31]}}, rec_r.release_delta};
+
+  always_comb begin
+    msg_nxt = '0;
+    msg_nxt.sm.msg.kind = kind_e'(rec_r.kind);
+    msg_nxt.sm.msg.reason = (rec_r.kind == KIND_REJECT) ? reason_e'(rec_r.reason) : RSN_NONE;
+    msg_nxt.sm.msg.port = rec_r.port;
+    msg_nxt.sm.msg.msg_type = msg_type_e'({4'b0, rec_r.msg_type});
+    msg_nxt.sm.msg.side = side_e'(rec_r.side);
+    msg_nxt.sm.msg.ord_type = ord_type_e'(rec_r.ord_type);
+    msg_nxt.sm.msg.tif = tif_e'(rec_r.tif);
+    msg_nxt.sm.msg.participant = rec_r.participant;
+    msg_nxt.sm.msg.instrument = rec_r.instrument;
+    msg_nxt.sm.msg.clord_id = rec_r.clord_id;
+    msg_nxt.sm.msg.price = rec_r.price;
+    msg_nxt.sm.msg.qty = rec_r.qty;
+    msg_nxt.sm.msg.handle = rec_r.handle_valid ? '0 : rec_r.handle;
+    msg_nxt.sm.msg.stp_group = rec_r.stp_group;
+    msg_nxt.sm.msg.scope = rec_r.scope;
+    msg_nxt.sm.msg.admin_op = admin_op_e'(rec_r.admin_op);
+    msg_nxt.sm.msg.timestamp = rec_r.timestamp;
+    msg_nxt.sm.seq = rec_r.seq;
+    msg_nxt.sm.late = rec_r.late;
+    msg_nxt.sm.release_time = release_time;
+    msg_nxt.handle_valid = rec_r.handle_valid;
+    msg_nxt.handle = rec_r.handle_valid ? rec_r.handle : '0;
+    msg_nxt.replay_cycle = cycle_t'(rec_r.core_cycle);
+  end
+
+  // output register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_replay) begin
+      out_valid_r <= 1'b0;
+    end else if (out_free) begin
+      out_valid_r <= rec_move;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rec_move) begin
+      out_msg_r <= msg_nxt;
+    end
+  end
+
+  assign o_valid = out_valid_r && i_replay;
+  assign o_msg   = out_msg_r;
+
+  // error status
+  // a framing fault waits for the record ahead of it, so that record's own fault is the
+  // one reported and every good record before the fault is still delivered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_replay) begin
+      frame_fault_r <= 1'b0;
+      error_r       <= 1'b0;
+      error_code_r  <= ERR_NONE;
+    end else begin
+      if (frame_fault) begin
+        frame_fault_r <= 1'b1;
+      end
+      if (rec_leave && rec_fault) begin
+        error_r      <= 1'b1;
+        error_code_r <= rec_code;
+      end else if (frame_fault_r && !rec_valid_r && !error_r) begin
+        error_r      <= 1'b1;
+        error_code_r <= ERR_FRAMING;
+      end
+    end
+  end
+
+  assign o_error      = error_r;
+  assign o_error_code = error_code_r;
+  assign o_active     = i_replay && !error_r;
+
+  // assertions
+  a_tready_in_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_replay |-> !o_rpl_tready);
+
+  a_no_record_overwrite :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) record_done |-> !rec_valid_r);
+
+  a_output_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !i_ready |=> !i_replay || (o_valid && $stable(
+      o_msg
+  )));
+
+  a_error_sticky :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error && i_replay |=> o_error);
+
+  a_error_closes_input :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> !o_rpl_tready);
+
+  a_error_stops_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error && !o_valid |=> !o_valid);
+
+  a_error_code_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> o_error_code != ERR_NONE);
+
+endmodule
