@@ -1,1 +1,3 @@
 rtl/lme_freelist.sv
+rtl/lme_pretrade_ref.sv
+rtl/lme_pretrade.sv
