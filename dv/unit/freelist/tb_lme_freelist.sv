@@ -70,11 +70,7 @@ module tb_lme_freelist
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
   endtask
 
-  initial begin
-    repeat (WATCHDOG) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
-    $fatal(1);
-  end
+  `include "tb_common.svh"
 
   function automatic int lowest_free();
     for (int i = 0; i < NUM_ORDERS; i++) begin
@@ -421,12 +417,7 @@ module tb_lme_freelist
     $display(
         "%s: %0d allocations, %0d refusals, %0d claims, %0d frees, %0d delivered, %0d stall cycles, %0d cycles",
         scenario, allocs, refusals, claims, frees, delivered, stall_cycles, cycle);
-    if (errors == 0 && delivered > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_test(delivered > 0);
   end
 
 endmodule

@@ -94,11 +94,7 @@ module tb_lme_pretrade
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, text);
   endtask
 
-  initial begin
-    repeat (WATCHDOG) @(posedge clk);
-    $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
-    $fatal(1);
-  end
+  `include "tb_common.svh"
 
   task automatic model_reset();
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
@@ -874,12 +870,8 @@ module tb_lme_pretrade
         scenario, delivered, rejects_seen, tbl_reads, back_to_back, max_latency, cycle);
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d reject pulses, expected %0d", rejects_seen, rejects_expected));
-    if (errors == 0 && missing == 0 && delivered > 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors, %0d coverage bins missing", errors, missing);
-    end
-    $finish;
+    if (missing != 0) fail($sformatf("%0d coverage bins missing", missing));
+    finish_test(delivered > 0);
   end
 
 endmodule
