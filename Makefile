@@ -44,10 +44,11 @@ else echo "FAIL   $(1) $(t)  ($(BUILD)/$(1)/$(t).log)"; fail=$$((fail+1)); fi;) 
 echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 endef
 
-.PHONY: help lint elab test mutants mutants-draw model synth pnr coverage formal ci check-tools versions clean
+.PHONY: help lint elab test perf mutants mutants-draw model synth pnr coverage formal ci check-tools versions clean
 
 help:
 	@echo "make lint | elab | test [TESTS=glob GROUPS=list SIM=verilator] | mutants [IDS=...] | ci"
+	@echo "make perf [TESTS=glob]"
 	@echo "make model | synth | formal | pnr | coverage | versions | clean"
 
 lint:
@@ -58,6 +59,10 @@ elab:
 
 test:
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --out $(BUILD)/test --tests '$(TESTS)' --groups '$(GROUPS)'
+
+# long throughput runs, outside CI
+perf:
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --out $(BUILD)/perf --list-dir dv/perf.d --tests '$(TESTS)'
 
 mutants:
 	@$(PYTHON) scripts/mutants.py run -j $(JOBS) --out $(BUILD)/mutants --units '$(MUTANT_UNITS)' --ids '$(IDS)'

@@ -310,6 +310,7 @@ def main():
     parser.add_argument("--out", default=None, help="output folder (default ROOT/build/test)")
     parser.add_argument("--tests", default="", help="test name globs, comma or space separated")
     parser.add_argument("--groups", default="", help="list names (dv/tests.d/NAME.list)")
+    parser.add_argument("--list-dir", default="dv/tests.d", help="folder of the test lists, from the root")
     parser.add_argument("--sim", default=os.environ.get("LME_SIM", ""),
                         help="'verilator', or any other name for the templated simulator")
     parser.add_argument("--sim-run", default=os.environ.get("LME_SIM_RUN", ""))
@@ -336,7 +337,7 @@ def main():
             print("0 passed, 1 failed")
             return 2
 
-    list_dir = os.path.join(root, "dv", "tests.d")
+    list_dir = os.path.join(root, args.list_dir)
     lists = sorted(f for f in os.listdir(list_dir) if f.endswith(".list")) if os.path.isdir(list_dir) else []
     groups = [g for g in re.split(r"[,\s]+", args.groups) if g]
     if groups:
@@ -347,7 +348,7 @@ def main():
 
     tests, errors = [], []
     for group in unknown:
-        errors.append(f"no list dv/tests.d/{group}.list")
+        errors.append(f"no list {args.list_dir}/{group}.list")
     for name in lists:
         found, bad = parse_list(os.path.join(list_dir, name), root)
         tests += found
@@ -364,7 +365,7 @@ def main():
     if patterns:
         tests = [t for t in tests if any(fnmatch.fnmatchcase(t.name, p) for p in patterns)]
     if not tests and not errors:
-        errors.append("no test selected" if (patterns or groups) else "no test lists in dv/tests.d")
+        errors.append("no test selected" if (patterns or groups) else f"no test lists in {args.list_dir}")
 
     for error in errors:
         print(f"ERROR {error}", flush=True)

@@ -1,0 +1,1 @@
+-f rtl/lme_top.f

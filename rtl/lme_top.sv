@@ -1,0 +1,605 @@
+module lme_top
+  import lme_pkg::*;
+#(
+    parameter int ALLOC_MODE       = ALLOC_PRICE_TIME,
+    parameter int NUM_GATEWAYS     = 8,
+    parameter int NUM_INSTRUMENTS  = 512,
+    parameter int NUM_ORDERS       = 65536,
+    parameter int NUM_LEVELS       = 16384,
+    parameter int LADDER_TICKS     = 2048,
+    parameter int NUM_PARTICIPANTS = 256,
+    parameter int NUM_CONTEXTS     = 8,
+    parameter int HOLD_DEPTH       = 512,
+    parameter int PENDING_DEPTH    = 256,
+    parameter int REPORT_DEPTH     = 1024
+) (
+    input  logic                                        i_clk,
+    input  logic                                        i_rst_n,
+    input  time_ns_t                                    i_time,
+    // gateway order streams
+    input  logic     [ NUM_GATEWAYS-1:0]                i_gw_rx_tvalid,
+    output logic     [ NUM_GATEWAYS-1:0]                o_gw_rx_tready,
+    input  logic     [ NUM_GATEWAYS-1:0][GW_DATA_W-1:0] i_gw_rx_tdata,
+    input  logic     [ NUM_GATEWAYS-1:0]                i_gw_rx_tlast,
+    input  logic     [ NUM_GATEWAYS-1:0]                i_gw_link_up,
+    // gateway report streams
+    output logic     [ NUM_GATEWAYS-1:0]                o_gw_tx_tvalid,
+    input  logic     [ NUM_GATEWAYS-1:0]                i_gw_tx_tready,
+    output logic     [ NUM_GATEWAYS-1:0][GW_DATA_W-1:0] o_gw_tx_tdata,
+    output logic     [ NUM_GATEWAYS-1:0]                o_gw_tx_tlast,
+    // market data
+    output logic                                        o_md_tvalid,
+    input  logic                                        i_md_tready,
+    output logic     [    MD_DATA_W-1:0]                o_md_tdata,
+    output logic                                        o_md_tlast,
+    // journal
+    output logic                                        o_jnl_tvalid,
+    input  logic                                        i_jnl_tready,
+    output logic     [   JNL_DATA_W-1:0]                o_jnl_tdata,
+    output logic                                        o_jnl_tlast,
+    // replay
+    input  logic                                        i_rpl_tvalid,
+    output logic                                        o_rpl_tready,
+    input  logic     [   JNL_DATA_W-1:0]                i_rpl_tdata,
+    input  logic                                        i_rpl_tlast,
+    // axi4-lite
+    input  logic                                        i_axil_awvalid,
+    output logic                                        o_axil_awready,
+    input  logic     [  AXIL_ADDR_W-1:0]                i_axil_awaddr,
+    input  logic                                        i_axil_wvalid,
+    output logic                                        o_axil_wready,
+    input  logic     [  AXIL_DATA_W-1:0]                i_axil_wdata,
+    input  logic     [AXIL_DATA_W/8-1:0]                i_axil_wstrb,
+    output logic                                        o_axil_bvalid,
+    input  logic                                        i_axil_bready,
+    output logic     [              1:0]                o_axil_bresp,
+    input  logic                                        i_axil_arvalid,
+    output logic                                        o_axil_arready,
+    input  logic     [  AXIL_ADDR_W-1:0]                i_axil_araddr,
+    output logic                                        o_axil_rvalid,
+    input  logic                                        i_axil_rready,
+    output logic     [  AXIL_DATA_W-1:0]                o_axil_rdata,
+    output logic     [              1:0]                o_axil_rresp,
+    output logic                                        o_irq
+);
+
+  localparam int ORDER_W = $clog2(NUM_ORDERS);
+  localparam int CTX_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1;
+  localparam int NUM_COUNTERS = 8;
+  localparam int COUNT_ADD_W = 5;
+  localparam int NUM_ROOMS = 3;
+
+  typedef enum int {
+    CNT_SEQUENCED = 0,
+    CNT_INGRESS_REJECT = 1,
+    CNT_PRETRADE_REJECT = 2,
+    CNT_LATE = 3,
+    CNT_FILL = 4,
+    CNT_DISCARD = 5,
+    CNT_CORE_CYCLE = 6,
+    CNT_ADMIN_ERROR = 7
+  } counter_e;
+
+  // initialization
+  logic init_done;
+  logic ingress_enable;
+  logic [NUM_GATEWAYS-1:0] ingress_init_done;
+  logic seq_init_done;
+  logic freelist_init_done;
+  logic pretrade_init_done;
+  logic dispatch_init_done;
+  logic match_init_done;
+  logic pchain_init_done;
+  logic evgen_init_done;
+  logic mdtx_init_done;
+
+  // register file
+  logic [13:0] hold_w;
+  logic [NUM_GATEWAYS-1:0][31:0] rate_window;
+  logic [NUM_GATEWAYS-1:0][15:0] rate_limit;
+  logic home_wr_valid;
+  part_t home_wr_part;
+  port_t home_wr_port;
+  logic admin_valid;
+  logic admin_ready;
+  msg_t admin_msg;
+  logic tbl_rd_valid;
+  logic tbl_rd_select;
+  logic [15:0] tbl_rd_index;
+  logic tbl_rd_done;
+  logic [255:0] tbl_rd_data;
+  logic replay;
+  logic idle;
+  logic [NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] count_add;
+
+  // ingress to sequencer
+  logic [NUM_GATEWAYS-1:0] hold_valid;
+  logic [NUM_GATEWAYS-1:0] hold_ready;
+  msg_t [NUM_GATEWAYS-1:0] hold_msg;
+  logic [NUM_GATEWAYS-1:0] rej_valid;
+  logic [NUM_GATEWAYS-1:0] rej_ready;
+  msg_t [NUM_GATEWAYS-1:0] rej_msg;
+
+  // sequencer to allocator
+  logic seq_valid;
+  logic seq_ready;
+  seq_msg_t seq_msg;
+  logic seq_late;
+  logic seq_idle;
+  alloc_msg_t seq_alloc_msg;
+
+  // replay reader
+  logic rpl_tready;
+  logic replay_valid;
+  logic replay_ready;
+  alloc_msg_t replay_msg;
+  logic replay_error;
+  logic [7:0] replay_error_code;
+  logic replay_active;
+  logic front_valid;
+  logic front_ready;
+  alloc_msg_t front_msg;
+
+  // allocator to pre-trade
+  logic alloc_valid;
+  logic alloc_ready;
+  alloc_msg_t alloc_msg;
+  logic free_valid;
+  logic [ORDER_W-1:0] free_index;
+  logic [ORDER_W:0] free_count;
+
+  // pre-trade to dispatcher
+  logic pretrade_valid;
+  logic pretrade_ready;
+  core_msg_t pretrade_msg;
+  logic pretrade_reject;
+  logic admin_error;
+  reason_e admin_error_reason;
+  seq_t admin_error_seq;
+
+  // core domain
+  logic core_en;
+  cycle_t core_cycle;
+  logic [NUM_ROOMS-1:0] rooms;
+  logic replay_hold;
+  logic jnl_valid;
+  core_msg_t jnl_msg;
+  cycle_t jnl_cycle;
+  logic jnl_room;
+  logic start_valid;
+  logic [CTX_W-1:0] start_ctx;
+  core_msg_t start_msg;
+  logic done_valid;
+  logic [CTX_W-1:0] done_ctx;
+  logic link_valid;
+  part_t link_part;
+  logic [ORDER_W-1:0] link_index;
+  seq_t link_seq;
+  logic drop_valid;
+  logic [ORDER_W-1:0] drop_index;
+  logic disp_rpt_valid;
+  report_t disp_rpt;
+  logic core_home_wr_valid;
+  part_t core_home_wr_part;
+  port_t core_home_wr_port;
+  logic dispatch_idle;
+  logic [1:0] unlink_valid;
+  logic [1:0][ORDER_W-1:0] unlink_index;
+  logic [1:0] match_rpt_valid;
+  report_t [1:0] match_rpt;
+  logic match_md_valid;
+  md_event_t match_md;
+  logic match_fill;
+  logic pchain_room;
+  logic [NUM_GATEWAYS-1:0] gw_rpt_valid;
+  report_t [NUM_GATEWAYS-1:0] gw_rpt;
+  logic [NUM_GATEWAYS-1:0] gw_room;
+  logic [NUM_GATEWAYS-1:0] gw_discard;
+  logic evgen_md_valid;
+  md_event_t evgen_md;
+  logic md_room;
+  logic evgen_room;
+
+  assign init_done = (&ingress_init_done) && seq_init_done && freelist_init_done
+      && pretrade_init_done && dispatch_init_done && match_init_done && pchain_init_done
+      && evgen_init_done && mdtx_init_done;
+  assign ingress_enable = init_done && !replay;
+
+  // register file
+  lme_regs #(
+      .ALLOC_MODE      (ALLOC_MODE),
+      .NUM_GATEWAYS    (NUM_GATEWAYS),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .NUM_COUNTERS    (NUM_COUNTERS),
+      .COUNT_ADD_W     (COUNT_ADD_W)
+  ) u_regs (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_init_done         (init_done),
+      .i_axil_awvalid      (i_axil_awvalid),
+      .o_axil_awready      (o_axil_awready),
+      .i_axil_awaddr       (i_axil_awaddr),
+      .i_axil_wvalid       (i_axil_wvalid),
+      .o_axil_wready       (o_axil_wready),
+      .i_axil_wdata        (i_axil_wdata),
+      .i_axil_wstrb        (i_axil_wstrb),
+      .o_axil_bvalid       (o_axil_bvalid),
+      .i_axil_bready       (i_axil_bready),
+      .o_axil_bresp        (o_axil_bresp),
+      .i_axil_arvalid      (i_axil_arvalid),
+      .o_axil_arready      (o_axil_arready),
+      .i_axil_araddr       (i_axil_araddr),
+      .o_axil_rvalid       (o_axil_rvalid),
+      .i_axil_rready       (i_axil_rready),
+      .o_axil_rdata        (o_axil_rdata),
+      .o_axil_rresp        (o_axil_rresp),
+      .o_hold_w            (hold_w),
+      .o_rate_window       (rate_window),
+      .o_rate_limit        (rate_limit),
+      .o_home_wr_valid     (home_wr_valid),
+      .o_home_wr_part      (home_wr_part),
+      .o_home_wr_port      (home_wr_port),
+      .o_admin_valid       (admin_valid),
+      .i_admin_ready       (admin_ready),
+      .o_admin_msg         (admin_msg),
+      .o_tbl_rd_valid      (tbl_rd_valid),
+      .o_tbl_rd_select     (tbl_rd_select),
+      .o_tbl_rd_index      (tbl_rd_index),
+      .i_tbl_rd_done       (tbl_rd_done),
+      .i_tbl_rd_data       (tbl_rd_data),
+      .o_replay            (replay),
+      .i_idle              (idle),
+      .i_replay_error      (replay_error),
+      .i_replay_error_code (replay_error_code),
+      .i_admin_error       (admin_error),
+      .i_admin_error_reason(admin_error_reason),
+      .i_admin_error_seq   (admin_error_seq),
+      .i_count_add         (count_add),
+      .o_irq               (o_irq)
+  );
+
+  // ingress ports
+  for (genvar p = 0; p < NUM_GATEWAYS; p++) begin : g_ingress
+    lme_ingress #(
+        .PORT            (p),
+        .NUM_GATEWAYS    (NUM_GATEWAYS),
+        .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+        .NUM_INSTRUMENTS (NUM_INSTRUMENTS)
+    ) u_ingress (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_enable       (ingress_enable),
+        .i_time         (i_time),
+        .i_link_up      (i_gw_link_up[p]),
+        .i_rx_tvalid    (i_gw_rx_tvalid[p]),
+        .o_rx_tready    (o_gw_rx_tready[p]),
+        .i_rx_tdata     (i_gw_rx_tdata[p]),
+        .i_rx_tlast     (i_gw_rx_tlast[p]),
+        .i_rate_window  (rate_window[p]),
+        .i_rate_limit   (rate_limit[p]),
+        .i_home_wr_valid(home_wr_valid),
+        .i_home_wr_part (home_wr_part),
+        .i_home_wr_port (home_wr_port),
+        .o_hold_valid   (hold_valid[p]),
+        .i_hold_ready   (hold_ready[p]),
+        .o_hold_msg     (hold_msg[p]),
+        .o_rej_valid    (rej_valid[p]),
+        .i_rej_ready    (rej_ready[p]),
+        .o_rej_msg      (rej_msg[p]),
+        .o_init_done    (ingress_init_done[p])
+    );
+  end
+
+  // sequencer
+  lme_seq #(
+      .NUM_GATEWAYS(NUM_GATEWAYS),
+      .HOLD_DEPTH  (HOLD_DEPTH)
+  ) u_seq (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_time       (i_time),
+      .i_hold_w     (hold_w),
+      .i_hold_valid (hold_valid),
+      .o_hold_ready (hold_ready),
+      .i_hold_msg   (hold_msg),
+      .i_rej_valid  (rej_valid),
+      .o_rej_ready  (rej_ready),
+      .i_rej_msg    (rej_msg),
+      .i_admin_valid(admin_valid),
+      .o_admin_ready(admin_ready),
+      .i_admin_msg  (admin_msg),
+      .o_valid      (seq_valid),
+      .i_ready      (seq_ready),
+      .o_msg        (seq_msg),
+      .o_late       (seq_late),
+      .o_idle       (seq_idle),
+      .o_init_done  (seq_init_done)
+  );
+
+  // replay reader replaces the sequencer while CTRL.REPLAY is set
+  lme_replay u_replay (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_replay     (replay),
+      .i_rpl_tvalid (i_rpl_tvalid),
+      .o_rpl_tready (rpl_tready),
+      .i_rpl_tdata  (i_rpl_tdata),
+      .i_rpl_tlast  (i_rpl_tlast),
+      .o_valid      (replay_valid),
+      .i_ready      (replay_ready),
+      .o_msg        (replay_msg),
+      .i_core_cycle (core_cycle),
+      .i_taken_valid(jnl_valid),
+      .i_taken_cycle(jnl_cycle),
+      .o_error      (replay_error),
+      .o_error_code (replay_error_code),
+      .o_active     (replay_active)
+  );
+
+  assign o_rpl_tready = rpl_tready && init_done;
+
+  always_comb begin
+    seq_alloc_msg    = '0;
+    seq_alloc_msg.sm = seq_msg;
+  end
+
+  assign front_valid  = replay ? replay_valid : seq_valid;
+  assign front_msg    = replay ? replay_msg : seq_alloc_msg;
+  assign seq_ready    = !replay && front_ready;
+  assign replay_ready = replay && front_ready;
+
+  // handle allocator
+  lme_freelist #(
+      .NUM_ORDERS(NUM_ORDERS)
+  ) u_freelist (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_replay    (replay),
+      .i_valid     (front_valid),
+      .o_ready     (front_ready),
+      .i_msg       (front_msg),
+      .o_valid     (alloc_valid),
+      .i_ready     (alloc_ready),
+      .o_msg       (alloc_msg),
+      .i_free_valid(free_valid),
+      .i_free_index(free_index),
+      .o_free_count(free_count),
+      .o_init_done (freelist_init_done)
+  );
+
+  // pre-trade
+  lme_pretrade #(
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .LADDER_TICKS    (LADDER_TICKS)
+  ) u_pretrade (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_valid             (alloc_valid),
+      .o_ready             (alloc_ready),
+      .i_msg               (alloc_msg),
+      .o_valid             (pretrade_valid),
+      .i_ready             (pretrade_ready),
+      .o_msg               (pretrade_msg),
+      .i_tbl_rd_valid      (tbl_rd_valid),
+      .i_tbl_rd_select     (tbl_rd_select),
+      .i_tbl_rd_index      (tbl_rd_index),
+      .o_tbl_rd_done       (tbl_rd_done),
+      .o_tbl_rd_data       (tbl_rd_data),
+      .o_reject            (pretrade_reject),
+      .o_admin_error       (admin_error),
+      .o_admin_error_reason(admin_error_reason),
+      .o_admin_error_seq   (admin_error_seq),
+      .o_init_done         (pretrade_init_done)
+  );
+
+  // core domain enable
+  assign rooms = {evgen_room, md_room, pchain_room};
+
+  lme_core_ctl #(
+      .N_ROOM(NUM_ROOMS)
+  ) u_core_ctl (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_room       (rooms),
+      .i_replay_hold(replay_hold),
+      .o_core_en    (core_en),
+      .o_core_cycle (core_cycle)
+  );
+
+  // dispatcher
+  lme_dispatch #(
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .NUM_CONTEXTS    (NUM_CONTEXTS),
+      .PENDING_DEPTH   (PENDING_DEPTH)
+  ) u_dispatch (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_core_en      (core_en),
+      .i_core_cycle   (core_cycle),
+      .i_replay       (replay),
+      .i_valid        (pretrade_valid),
+      .o_ready        (pretrade_ready),
+      .i_msg          (pretrade_msg),
+      .o_jnl_valid    (jnl_valid),
+      .o_jnl_msg      (jnl_msg),
+      .o_jnl_cycle    (jnl_cycle),
+      .i_jnl_room     (jnl_room),
+      .o_start_valid  (start_valid),
+      .o_start_ctx    (start_ctx),
+      .o_start_msg    (start_msg),
+      .i_done_valid   (done_valid),
+      .i_done_ctx     (done_ctx),
+      .o_link_valid   (link_valid),
+      .o_link_part    (link_part),
+      .o_link_index   (link_index),
+      .o_link_seq     (link_seq),
+      .o_drop_valid   (drop_valid),
+      .o_drop_index   (drop_index),
+      .o_rpt_valid    (disp_rpt_valid),
+      .o_rpt          (disp_rpt),
+      .o_home_wr_valid(core_home_wr_valid),
+      .o_home_wr_part (core_home_wr_part),
+      .o_home_wr_port (core_home_wr_port),
+      .o_replay_hold  (replay_hold),
+      .o_idle         (dispatch_idle),
+      .o_init_done    (dispatch_init_done)
+  );
+
+  // journal
+  lme_journal u_journal (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_replay(replay),
+      .i_valid (jnl_valid),
+      .i_msg   (jnl_msg),
+      .i_cycle (jnl_cycle),
+      .o_room  (jnl_room),
+      .o_tvalid(o_jnl_tvalid),
+      .i_tready(i_jnl_tready),
+      .o_tdata (o_jnl_tdata),
+      .o_tlast (o_jnl_tlast)
+  );
+
+  // matching core
+  lme_match #(
+      .ALLOC_MODE      (ALLOC_MODE),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_LEVELS      (NUM_LEVELS),
+      .LADDER_TICKS    (LADDER_TICKS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .NUM_CONTEXTS    (NUM_CONTEXTS)
+  ) u_match (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_core_en     (core_en),
+      .i_start_valid (start_valid),
+      .i_start_ctx   (start_ctx),
+      .i_start_msg   (start_msg),
+      .o_done_valid  (done_valid),
+      .o_done_ctx    (done_ctx),
+      .o_unlink_valid(unlink_valid),
+      .o_unlink_index(unlink_index),
+      .o_rpt_valid   (match_rpt_valid),
+      .o_rpt         (match_rpt),
+      .o_md_valid    (match_md_valid),
+      .o_md          (match_md),
+      .o_fill        (match_fill),
+      .o_init_done   (match_init_done)
+  );
+
+  // participant chains
+  lme_pchain #(
+      .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
+  ) u_pchain (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_core_en     (core_en),
+      .i_link_valid  (link_valid),
+      .i_link_part   (link_part),
+      .i_link_index  (link_index),
+      .i_link_seq    (link_seq),
+      .i_drop_valid  (drop_valid),
+      .i_drop_index  (drop_index),
+      .i_unlink_valid(unlink_valid),
+      .i_unlink_index(unlink_index),
+      .o_free_valid  (free_valid),
+      .o_free_index  (free_index),
+      .o_room        (pchain_room),
+      .o_init_done   (pchain_init_done)
+  );
+
+  // event generator
+  lme_evgen #(
+      .NUM_GATEWAYS    (NUM_GATEWAYS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
+  ) u_evgen (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_core_en        (core_en),
+      .i_disp_rpt_valid (disp_rpt_valid),
+      .i_disp_rpt       (disp_rpt),
+      .i_match_rpt_valid(match_rpt_valid),
+      .i_match_rpt      (match_rpt),
+      .i_md_valid       (match_md_valid),
+      .i_md             (match_md),
+      .i_home_wr_valid  (core_home_wr_valid),
+      .i_home_wr_part   (core_home_wr_part),
+      .i_home_wr_port   (core_home_wr_port),
+      .o_gw_valid       (gw_rpt_valid),
+      .o_gw_rpt         (gw_rpt),
+      .i_gw_room        (gw_room),
+      .o_md_valid       (evgen_md_valid),
+      .o_md             (evgen_md),
+      .i_md_room        (md_room),
+      .o_room           (evgen_room),
+      .o_init_done      (evgen_init_done)
+  );
+
+  // report egress
+  for (genvar g = 0; g < NUM_GATEWAYS; g++) begin : g_egress
+    lme_egress #(
+        .REPORT_DEPTH(REPORT_DEPTH)
+    ) u_egress (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_core_en  (core_en),
+        .i_valid    (gw_rpt_valid[g]),
+        .i_rpt      (gw_rpt[g]),
+        .o_room     (gw_room[g]),
+        .i_link_up  (i_gw_link_up[g]),
+        .o_tx_tvalid(o_gw_tx_tvalid[g]),
+        .i_tx_tready(i_gw_tx_tready[g]),
+        .o_tx_tdata (o_gw_tx_tdata[g]),
+        .o_tx_tlast (o_gw_tx_tlast[g]),
+        .o_discard  (gw_discard[g])
+    );
+  end
+
+  // market data
+  lme_mdtx #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_mdtx (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_core_en  (core_en),
+      .i_valid    (evgen_md_valid),
+      .i_md       (evgen_md),
+      .o_room     (md_room),
+      .o_tvalid   (o_md_tvalid),
+      .i_tready   (i_md_tready),
+      .o_tdata    (o_md_tdata),
+      .o_tlast    (o_md_tlast),
+      .o_init_done(mdtx_init_done)
+  );
+
+  // status and counters
+  logic unused_status;
+
+  assign unused_status = ^{replay_active, free_count};
+  assign idle = seq_idle && dispatch_idle && !alloc_valid && !pretrade_valid && !replay_valid;
+
+  always_comb begin
+    count_add = '0;
+    count_add[CNT_SEQUENCED] = COUNT_ADD_W'(seq_valid && seq_ready);
+    count_add[CNT_INGRESS_REJECT] = COUNT_ADD_W'(seq_valid && seq_ready
+        && seq_msg.msg.kind == KIND_REJECT);
+    count_add[CNT_PRETRADE_REJECT] = COUNT_ADD_W'(pretrade_reject);
+    count_add[CNT_LATE] = COUNT_ADD_W'(seq_late);
+    count_add[CNT_FILL] = COUNT_ADD_W'(match_fill && core_en);
+    count_add[CNT_DISCARD] = COUNT_ADD_W'($countones(gw_discard));
+    count_add[CNT_CORE_CYCLE] = COUNT_ADD_W'(core_en);
+    count_add[CNT_ADMIN_ERROR] = COUNT_ADD_W'(admin_error);
+  end
+
+  // assertions
+  a_no_ready_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !init_done |-> (o_gw_rx_tready == '0) && !o_rpl_tready);
+
+endmodule
