@@ -179,6 +179,8 @@ module lme_dispatch
   logic drop;
   logic reject_report;
   logic mass_ack;
+  logic disconnect_ack;
+  logic home_write;
   logic replay_due;
   logic take_ok;
   logic take;
@@ -283,13 +285,15 @@ module lme_dispatch
         && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_PHASE, ADMIN_INSTR_CANCEL,
                                    ADMIN_SNAPSHOT});
     book = accepted && (order_msg || admin_book);
-    barrier = accepted && (i_msg.kind == KIND_ADMIN)
-        && (i_msg.admin_op inside {ADMIN_CHECKPOINT, ADMIN_PART_CONFIG});
+    barrier = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_CHECKPOINT);
+    home_write = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_PART_CONFIG);
     link = accepted && (i_msg.kind == KIND_GATEWAY) && (i_msg.msg_type == MSG_NEW)
         && i_msg.handle_valid;
     drop = i_msg.handle_valid && !link;
     reject_report = (i_msg.kind == KIND_REJECT) || ((i_msg.kind == KIND_GATEWAY) && !accepted);
-    mass_ack = accepted && (i_msg.kind == KIND_GATEWAY) && (i_msg.msg_type == MSG_MASS_CANCEL);
+    mass_ack = accepted && (((i_msg.kind == KIND_GATEWAY) && (i_msg.msg_type == MSG_MASS_CANCEL))
+        || ((i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_PART_CANCEL)));
+    disconnect_ack = i_msg.kind == KIND_DISCONNECT;
     replay_due = i_msg.replay_cycle == i_core_cycle;
   end
 
@@ -320,35 +324,39 @@ module lme_dispatch
   assign o_drop_index = i_msg.handle[ORDER_W-1:0];
 
   // home gateway
-  assign o_home_wr_valid = take && barrier && (i_msg.admin_op == ADMIN_PART_CONFIG);
+  assign o_home_wr_valid = take && home_write;
   assign o_home_wr_part = i_msg.participant;
   assign o_home_wr_port = i_msg.scope[7:4];
 
-  // reports at the take
+  // reports at the take: rejects, and the first acknowledgement of a mass cancel or disconnect
   always_comb begin
     o_rpt = '0;
-    o_rpt.route_by_port = i_msg.kind == KIND_REJECT;
+    o_rpt.route_by_port = (i_msg.kind == KIND_REJECT) || disconnect_ack;
     o_rpt.port = i_msg.port;
-    o_rpt.side = i_msg.side;
     o_rpt.late = i_msg.late;
-    o_rpt.participant = i_msg.participant;
-    o_rpt.instrument = i_msg.instrument;
     o_rpt.seq = i_msg.seq;
-    o_rpt.clord_id = i_msg.clord_id;
-    if (mass_ack) begin
+    if (disconnect_ack) begin
       o_rpt.rpt_type = RPT_MASS_ACK;
-      o_rpt.reason   = RSN_NONE;
+    end else if (mass_ack) begin
+      o_rpt.rpt_type = RPT_MASS_ACK;
+      o_rpt.participant = i_msg.participant;
+      o_rpt.instrument = i_msg.instrument;
+      o_rpt.clord_id = i_msg.clord_id;
     end else begin
       o_rpt.rpt_type = RPT_REJECT;
       o_rpt.reason = i_msg.reason;
+      o_rpt.side = i_msg.side;
       o_rpt.done = i_msg.msg_type == MSG_NEW;
+      o_rpt.participant = i_msg.participant;
+      o_rpt.instrument = i_msg.instrument;
+      o_rpt.clord_id = i_msg.clord_id;
       o_rpt.handle = i_msg.handle;
       o_rpt.price = i_msg.price;
       o_rpt.qty = i_msg.qty;
     end
   end
 
-  assign o_rpt_valid = take && (reject_report || mass_ack);
+  assign o_rpt_valid = take && (reject_report || mass_ack || disconnect_ack);
 
   // route stage
   always_ff @(posedge i_clk) begin

@@ -172,8 +172,11 @@ module tb_lme_dispatch
   endfunction
 
   function automatic bit is_barrier(core_msg_t m);
-    return m.reason == RSN_NONE && m.kind == KIND_ADMIN
-        && m.admin_op inside {ADMIN_CHECKPOINT, ADMIN_PART_CONFIG};
+    return m.reason == RSN_NONE && m.kind == KIND_ADMIN && m.admin_op == ADMIN_CHECKPOINT;
+  endfunction
+
+  function automatic bit is_home_write(core_msg_t m);
+    return m.reason == RSN_NONE && m.kind == KIND_ADMIN && m.admin_op == ADMIN_PART_CONFIG;
   endfunction
 
   function automatic bit is_link(core_msg_t m);
@@ -183,21 +186,27 @@ module tb_lme_dispatch
 
   function automatic bit expect_report(core_msg_t m, output report_t r);
     r = '0;
-    r.route_by_port = m.kind == KIND_REJECT;
     r.port = m.port;
-    r.side = m.side;
     r.late = m.late;
+    r.seq = m.seq;
+    if (m.kind == KIND_DISCONNECT) begin
+      r.route_by_port = 1'b1;
+      r.rpt_type = RPT_MASS_ACK;
+      return 1'b1;
+    end
     r.participant = m.participant;
     r.instrument = m.instrument;
-    r.seq = m.seq;
     r.clord_id = m.clord_id;
-    if (m.kind == KIND_GATEWAY && m.reason == RSN_NONE && m.msg_type == MSG_MASS_CANCEL) begin
+    if (m.reason == RSN_NONE && ((m.kind == KIND_GATEWAY && m.msg_type == MSG_MASS_CANCEL)
+        || (m.kind == KIND_ADMIN && m.admin_op == ADMIN_PART_CANCEL))) begin
       r.rpt_type = RPT_MASS_ACK;
       return 1'b1;
     end
     if (m.kind == KIND_REJECT || (m.kind == KIND_GATEWAY && m.reason != RSN_NONE)) begin
+      r.route_by_port = m.kind == KIND_REJECT;
       r.rpt_type = RPT_REJECT;
       r.reason = m.reason;
+      r.side = m.side;
       r.done = m.msg_type == MSG_NEW;
       r.handle = m.handle;
       r.price = m.price;
@@ -377,7 +386,7 @@ module tb_lme_dispatch
       events.push_back($sformatf("%0d rpt %s", core_cycle, report_text(rpt)));
     end
     // home gateway
-    if (home_wr_valid != (is_barrier(m) && m.admin_op == ADMIN_PART_CONFIG)) fail("home write");
+    if (home_wr_valid != is_home_write(m)) fail("home write");
     if (home_wr_valid && (home_wr_part !== m.participant || home_wr_port !== m.scope[7:4])) begin
       fail("home write fields");
     end
