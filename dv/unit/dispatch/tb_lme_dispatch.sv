@@ -152,6 +152,7 @@ module tb_lme_dispatch
   int drop_count = 0;
   int barriers = 0;
   int last_ctx_instr[NUM_CONTEXTS];
+  longint min_latency = -1;
 
   task automatic fail(string message);
     errors++;
@@ -444,6 +445,9 @@ module tb_lme_dispatch
       if (inflight_instr[d] == instr) fail($sformatf("instrument %0d started twice", instr));
     end
     if (p.taken >= enabled_cycles) fail("start in the take cycle");
+    if (min_latency < 0 || enabled_cycles - p.taken < min_latency) begin
+      min_latency = enabled_cycles - p.taken;
+    end
     // a new binding must not pass an older waiting instrument for long
     if (!bound[instr]) begin
       for (int j = 0; j < NUM_INSTRUMENTS; j++) begin
@@ -607,6 +611,8 @@ module tb_lme_dispatch
              buffer_full, max_outstanding, max_busy);
     $display("live: %0d contexts reused for another instrument, %0d waiting instruments bound",
              ctx_reused, binds_waiting);
+    $display("live: take to start at least %0d core cycles", min_latency);
+    if (min_latency != 3) fail("take to start is not three core cycles on an idle context");
     if (journal.size() != msgs) fail($sformatf("%0d of %0d messages taken", journal.size(), msgs));
     if (max_busy < NUM_CONTEXTS && instr_used > NUM_CONTEXTS) fail("never every context busy");
     if (instr_used > 1 && ctx_reused == 0) fail("no context reused");

@@ -1,0 +1,325 @@
+===============================================
+Dispatcher, participant chains and core control
+===============================================
+
+Three units sit at the entry of the core domain. ``lme_core_ctl`` holds the
+advance enable and the core-cycle counter. ``lme_dispatch`` takes sequenced
+messages from pre-trade, taps them to the journal, ends the messages that need
+no book work and hands the rest to the contexts of ``lme_match``, one
+instrument per context. ``lme_pchain`` keeps every participant's chain of
+orders and returns the handle of every order that ends to the handle
+allocator.
+
+All three are synchronous to ``i_clk`` with a synchronous active-low reset.
+The dispatcher and the chain unit change state only in a cycle with
+``i_core_en`` high, with the one exception of the chain unit's drain described
+below.
+
+Core control
+============
+
+The enable register is set in cycle t+1 when every room input is high and the
+replay hold is low in cycle t. The core-cycle counter starts at 0 after reset
+and counts the cycles in which the enable is high, so the core cycle of a take
+is the counter value in the take cycle. The room inputs are combined in one
+AND, so the top decides which units stop the core. An ``o_init_done`` must not
+be given as a room, because the init sweeps themselves advance with the
+enable.
+
+===============  ===  ===========  ==============================================
+port             dir  width        meaning
+===============  ===  ===========  ==============================================
+i_room           in   N_ROOM       every unit's room for two core cycles
+i_replay_hold    in   1            replay record not at the dispatcher
+o_core_en        out  1            advance enable, a register
+o_core_cycle     out  64           enabled cycles since reset
+===============  ===  ===========  ==============================================
+
+Dispatcher
+==========
+
+The take
+--------
+
+A message is taken in a cycle with ``i_valid`` and ``o_ready`` high. ``o_ready``
+is high only in an enabled cycle after the init sweep, and only when these
+hold:
+
+* a message with book work finds a free pending-buffer entry, counting the one
+  the message of the previous cycle will use, and the message store's write
+  buffer is not holding;
+* a checkpoint finds the dispatcher idle;
+* no waiting instrument is being bound to a context in this cycle;
+* in live mode the journal has room; in replay mode the record's
+  ``replay_cycle`` equals ``i_core_cycle``.
+
+In the take cycle the message and the core cycle go to the journal tap, and
+the outputs of the table below are set from the message alone. A message is
+accepted when its reason is RSN_NONE.
+
+======================================  ================================================
+message                                 at the take
+======================================  ================================================
+accepted new, cancel, replace           to a context (new: ``o_link`` with its handle
+                                        index and sequence number)
+accepted INSTR_REF, INSTR_PHASE,        to a context
+INSTR_CANCEL, SNAPSHOT
+accepted PART_CONFIG                    ``o_home_wr``, port from scope bits [7:4]
+accepted CHECKPOINT                     taken only while the dispatcher is idle
+accepted mass cancel, PART_CANCEL       mass cancel acknowledgement to the home gateway
+disconnect marker                       mass cancel acknowledgement to the marker's port
+ingress reject (KIND_REJECT)            reject to the arrival port
+rejected gateway message                reject to the home gateway
+rejected admin command, other admin     nothing
+any message with a handle not linked    ``o_drop`` with its handle index
+======================================  ================================================
+
+The take reports carry event index 0, the cause's sequence number and late
+flag, and these fields:
+
+==============  ==============================  ========================================
+field           reject                          mass cancel acknowledgement
+==============  ==============================  ========================================
+route_by_port   1 for an ingress reject         1 for a disconnect marker
+rpt_type        RPT_REJECT                      RPT_MASS_ACK
+reason          the message's reason            0
+side            the message's side              0
+done            1 for a new order               0
+participant,    the message's                   the message's, 0 for a disconnect
+instrument,
+clord_id
+handle          the message's handle field      0
+price, qty      the message's                   0
+leaves          0                               0
+==============  ==============================  ========================================
+
+A message's handle field holds the allocated handle when ``handle_valid`` is
+set, so a rejected new order that was given a handle reports that handle and
+frees it through ``o_drop``.
+
+Contexts and the pending buffer
+-------------------------------
+
+Every message with book work passes through the pending buffer, a store of
+PENDING_DEPTH entries that keeps one queue per instrument. A message is
+written into a free entry in the cycle after its take (the route stage). An
+instrument is in one of three states:
+
+* bound: a context holds it, and its queue's head and tail are kept in the
+  context;
+* waiting: no context holds it, its queue's head and tail are in the
+  instrument record, and it stands in the waiting list;
+* free: no context and no queued message.
+
+The route stage appends the message to its instrument's queue. When the
+instrument is free, it is bound to the lowest free context if nobody waits,
+and otherwise it joins the tail of the waiting list. Whenever a context is free
+and the waiting list is not empty, the oldest waiting instrument is bound to
+the lowest free context. Because a bind is issued only in a cycle without a
+take, the route stage and a bind never meet.
+
+A bound context with a queued message and no message in ``lme_match`` is ready.
+One ready context a cycle, chosen round robin, starts its head message: the
+entry is read and freed, and the message leaves on ``o_start`` in the next core
+cycle. ``i_done`` returns the context. It then starts the next message of its
+instrument, and when its queue is empty and no message for its instrument is
+in the route stage, it becomes free. A message taken in the cycle of a done or
+before it therefore stays with that context.
+
+The waiting list, the free entries and the queue links live in RAM behind the
+wrappers, so the dispatcher stops taking only when every entry is in use.
+
+=====================  ============================  =======================================
+storage                size                          wrapper
+=====================  ============================  =======================================
+message store          PENDING_DEPTH x 463 bits      ``lme_ram_pdp``
+next links             PENDING_DEPTH x log2 depth    ``lme_ram_1r1w``
+instrument records     NUM_INSTRUMENTS x (1 + 2      two ``lme_ram_1r1w`` banks by the low
+                       entry indexes)                instrument bit
+returned entries       PENDING_DEPTH                 ``lme_dispatch_ring``
+waiting instruments    PENDING_DEPTH                 ``lme_dispatch_ring``
+=====================  ============================  =======================================
+
+The message store keeps the message without ``timestamp``, ``release_time``
+and ``replay_cycle``, which only the journal uses, so those fields are zero
+on ``o_start``. Entries never used since reset are handed out from a counter,
+so the returned-entry ring needs no clearing. The init sweep clears the
+instrument records two a cycle and takes ``(NUM_INSTRUMENTS + 1) / 2``
+enabled cycles.
+
+A message for an idle instrument with a free context leaves on ``o_start``
+three core cycles after its take (take, route, start issue). ``make test
+GROUPS=core`` prints this figure for every dispatcher test.
+
+Replay
+------
+
+In replay mode a record is taken exactly in the core cycle it carries.
+``o_replay_hold`` is high when no record is at the input and in the cycle of a
+take, because the next record is not known before the cycle after the take.
+The core therefore never enters a cycle for which a record could still
+arrive, at the price of one stopped cycle after each replayed record. The
+journal room is not asked in replay mode. Because the dispatcher's state
+depends only on what was taken in which core cycle and on ``i_done``, every
+take condition holds again at the recorded cycle.
+
+When the journal ends, the hold stays high until replay mode is left, so the
+core finishes the messages it holds only after that.
+
+===============  ===  ===============================================================
+port             dir  meaning
+===============  ===  ===============================================================
+i_valid/msg      in   message from pre-trade, held while ``o_ready`` is low
+o_ready          out  take possible, only with ``i_core_en``
+o_jnl_*          out  journal tap: the taken message and its core cycle
+i_jnl_room       in   journal room, asked in live mode only
+o_start_*        out  message for an idle context, ``lme_match`` always accepts
+i_done_*         in   context finished
+o_link_*         out  link of an accepted new order at the take
+o_drop_*         out  handle of a message that never rests
+o_rpt_*          out  report made at the take
+o_home_wr_*      out  home gateway of an accepted PART_CONFIG
+o_replay_hold    out  replay: hold the core
+o_idle           out  every context free, nothing queued or in the route stage
+o_init_done      out  instrument records swept
+===============  ===  ===============================================================
+
+Participant chains
+==================
+
+Each participant has a chain of its orders, oldest first. The participant
+record holds head, tail and count. Every order has a previous link, a next
+link, a second copy of the next link and its sequence number, so that the
+mass-cancel walker can read the chain and stop at the first order sequenced
+after its request. Every order record also holds its participant, which an
+unlink needs.
+
+Links and drops enter one queue of eight, in take order, and unlinks enter a
+second queue of sixteen that accepts two a cycle. One operation a cycle goes
+through a three-stage pipeline. The issue stage takes a link or drop whenever
+one is queued, and an unlink otherwise, so an order's link always goes ahead
+of its unlink. An unlink reads the order's participant and links, the next
+stage reads the participant record, and the last stage computes and writes
+everything:
+
+==========  ===================================================================
+operation   last stage
+==========  ===================================================================
+link        order record and sequence number written, previous link = old tail,
+            next link of the old tail = the order, tail = the order, count + 1
+unlink      neighbours joined (previous and next written when the order is in
+            the middle), head or tail moved when the order is at an end, count
+            - 1, ``o_free`` with the order's index
+drop        ``o_free`` with the index, no chain access
+==========  ===================================================================
+
+An operation misses only the writes of the operation one stage ahead, which
+are forwarded into the middle stage. Every other write reaches it through the
+RAM wrappers, whose read of an address written in the same cycle returns the
+new data. The pipeline stops issuing while any wrapper's write buffer is
+holding.
+
+``o_room`` is high when the link queue has two free places and the unlink
+queue four, which covers two core cycles at the worst input. The queues drain
+only through the pipeline, so the unit also advances in a cycle with the
+enable low while its own room is low. The number of such steps depends only on
+the unit's state, and the core cannot restart before the room is back, so the
+chains are the same at every core cycle on replay. ``o_free`` is valid in any
+cycle, and the handle allocator takes it in any cycle.
+
+=====================  ==============================  ===============================
+storage                size                            wrapper
+=====================  ==============================  ===============================
+previous, next, next   NUM_ORDERS x log2 NUM_ORDERS    ``lme_ram_pdp`` each
+copy
+order participant      NUM_ORDERS x log2               ``lme_ram_pdp``
+                       NUM_PARTICIPANTS
+order sequence number  NUM_ORDERS x 64                 ``lme_ram_pdp``
+participant records    NUM_PARTICIPANTS x (3 log2      two ``lme_ram_pdp`` banks by
+                       NUM_ORDERS + 1)                 the low participant bit
+=====================  ==============================  ===============================
+
+The init sweep clears the participant records two a cycle, in
+``NUM_PARTICIPANTS / 2`` enabled cycles.
+
+===============  ===  ===============================================================
+port             dir  meaning
+===============  ===  ===============================================================
+i_link_*         in   link at the take, with participant, index and sequence number
+i_drop_*         in   index of a handle that never rested
+i_unlink_*       in   up to two orders that ended
+o_free_*         out  index returned to the handle allocator, one a cycle
+o_room           out  room for two core cycles of worst case
+o_init_done      out  participant records swept
+===============  ===  ===============================================================
+
+Assertions
+==========
+
+The dispatcher asserts that its input is held while not ready, that a context
+runs one instrument and no instrument runs twice, that starts and dones match
+the context states, that a checkpoint passes only when idle, that an entry is
+always found for a routed message, and that in replay a record due in an
+enabled cycle is taken and none is past. The chain unit asserts the queue
+bounds, that an unlinked order is in a chain whose count is not zero, that a
+chain of one has head equal to tail, that a middle order's links point
+elsewhere, and that an order is linked once before its unlink and a dropped
+order is never linked.
+
+Verification
+============
+
+``dv/unit/dispatch/tb_lme_dispatch.sv`` drives random messages of every kind
+into the dispatcher, with random gaps at the source, random journal room and
+random enable gaps through ``lme_core_ctl``. It plays ``lme_match`` with
+completion times drawn per message in core cycles. Every take is checked
+against the tables above, every start against the oldest queued message of
+its instrument, and no instrument may run in two contexts or be bound beyond
+NUM_CONTEXTS. A newly bound instrument must not start while an older waiting
+one stays unbound for more than 2 NUM_CONTEXTS + 8 cycles, and a take of a
+message with book work may not be refused for more than six cycles while
+fewer than PENDING_DEPTH - 1 messages are held. After the live run the unit is
+reset and the journal is replayed, and the sequence of takes, links, drops,
+reports, home writes, starts and dones must repeat core cycle for core cycle.
+
+``dv/unit/pchain/tb_lme_pchain.sv`` links, drops and unlinks random orders, up
+to two unlinks a cycle, with enable gaps and a reset in mid-traffic. The model
+follows every operation as it leaves the pipeline and checks the participant
+record and the order's links that the unit read, so a broken chain shows at
+the next operation that touches it. Most orders end a few cycles after their
+link, and freed handles go back to a pool that gives them to any participant.
+At the end every order is unlinked and every handle must have been freed.
+
+===================  ============================================================
+test                 what it stresses
+===================  ============================================================
+pchain_random        mixed traffic, one reset
+pchain_random_s2     mixed traffic, two resets
+pchain_quick_reuse   orders ending right after their link, handle reuse
+pchain_full_queue    two unlinks a cycle, room low about a third of the time
+pchain_gaps          long enable gaps, long chains
+dispatch_mixed       every message kind, 12 instruments on 4 contexts
+dispatch_many_instr  40 instruments on 4 contexts
+dispatch_full        long completions, the pending buffer full
+dispatch_gaps        enable gaps in 60 % of cycles, journal room low
+dispatch_barrier     frequent checkpoints
+dispatch_ctx16       16 contexts
+dispatch_one_instr   one instrument, a buffer of 16
+dispatch_odd_sizes   37 instruments, 5 contexts, a buffer of 20
+dispatch_equities    equities sizes, 200 instruments, buffer full
+===================  ============================================================
+
+All run with ``make test GROUPS=core`` and with ``SIM=verilator``.
+
+Limits
+======
+
+The mass-cancel walker is not built. A participant mass cancel, PART_CANCEL
+and a disconnect marker end at the take after their first acknowledgement,
+and no order is cancelled by them. The second next-link copy and the sequence
+numbers are written but not yet read.
+
+A replay record that reaches the dispatcher after its core cycle is never
+taken. The hold makes this impossible for a journal whose core cycles rise,
+and the replay reader is expected to reject any other, but the dispatcher
+itself has no error output for it.
