@@ -1,7 +1,3 @@
-[tasks]
-words4x4 small
-words8x4 wide
-
 [options]
 mode prove
 
@@ -9,8 +5,7 @@ mode prove
 abc pdr
 
 [script]
-small: read_slang --ignore-assertions lme_pkg.sv lme_ram_1r1w.sv lme_freelist.sv lme_freelist_env.sv --top lme_freelist_env -G NUM_ORDERS=16 -G WORD_W=4
-wide: read_slang --ignore-assertions lme_pkg.sv lme_ram_1r1w.sv lme_freelist.sv lme_freelist_env.sv --top lme_freelist_env -G NUM_ORDERS=32 -G WORD_W=4
+read_slang --ignore-assertions lme_pkg.sv lme_ram_1r1w.sv lme_freelist.sv lme_freelist_env.sv --top lme_freelist_env -G NUM_ORDERS=32 -G WORD_W=4
 read_verilog -formal lme_freelist_proof.v
 hierarchy -top lme_freelist_proof
 proc
@@ -23,7 +18,7 @@ rtl/lme_ram_1r1w.sv
 rtl/lme_freelist.sv
 
 [file lme_freelist_env.sv]
-// the allocator with free inputs and a tracked index k; o_bad is raised when k is
+// the allocator at 32 orders in 4-bit words (eight leaf words, two summary groups) with free inputs and a tracked index k; o_bad is raised when k is
 // handed out (delivered with a valid handle) while it is already out
 module lme_freelist_env
   import lme_pkg::*;

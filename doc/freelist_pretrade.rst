@@ -1,0 +1,230 @@
+==============================
+Handle allocator and pre-trade
+==============================
+
+The handle allocator (``lme_freelist``) gives every accepted new order the
+lowest free order index and builds its handle. Pre-trade (``lme_pretrade``)
+holds the instrument and participant tables, applies the checks of the
+instrument's phase and applies the admin commands, in sequence order. Both sit
+between the sequencer and the dispatcher, outside the core domain.
+
+Handle allocator
+================
+
+Operation
+---------
+
+Free indexes are kept in a two-level bitmap of 64-bit words. Each leaf word
+covers 64 order indexes and is held in a register-file RAM (``lme_ram_1r1w``,
+banks of at most 2,048 words). One summary bit per leaf word, held in flops,
+is set when the word has a free index. The top level is the OR of each group of
+64 summary bits. The lowest free index is found from the summary flops and one
+leaf word.
+
+Allocation works from one leaf word held in a register, the cached word. An
+allocation takes the lowest set bit of the cached word when the cached word is
+the lowest word with a free index. Otherwise the allocator writes the cached
+word back, reads the lowest word from the RAM and takes the allocation one
+cycle later. After the init sweep word 0 is in the cache, so an allocation in
+the first cycle after ``o_init_done`` rises is served at once.
+
+A free of an index in the cached word updates the register. A free of another
+word is a read-modify-write of the RAM through a one-entry write stage, which
+merges a second free of the same word and hands its data to a refill of that
+word. A word whose summary bit is clear is taken as all zero, so its RAM
+content is not read.
+
+The allocator takes one message and one free per cycle. An allocation waits
+for one cycle when its word must be fetched. The refill also waits while a free
+of another non-empty word holds the RAM read port, or while a dirty cached word
+and the free write stage need the write port in the same cycle. A free is never
+refused.
+
+============================  =============================================================
+message                       action
+============================  =============================================================
+live mode, gateway new order  lowest free index; ``handle_valid`` 1 and ``handle`` set, or
+with reason NONE              ``handle_valid`` 0 when no index is free (reason stays NONE)
+replay mode, ``handle_valid`` the index of ``handle`` is claimed; the message waits while
+                              that index is in use
+any other message             passed through unchanged
+============================  =============================================================
+
+The handle is ``make_handle(ORDER_W, index, seq[31:0])``: the index in the low
+log2(NUM_ORDERS) bits and the low bits of the sequence number above it.
+
+A free and an allocation in the same cycle do not meet: the allocation of that
+cycle sees the bitmap before the free, as the specification requires for a full
+store.
+
+Ports and timing
+----------------
+
+===================  =====  ================  ==============================================
+port                 dir    width             meaning
+===================  =====  ================  ==============================================
+i_replay             in     1                 claim journaled handles instead of allocating
+i_valid, o_ready     in/out 1                 message handshake
+i_msg                in     alloc_msg_t       message from the sequencer or replay reader
+o_valid, i_ready     out/in 1                 message handshake towards pre-trade
+o_msg                out    alloc_msg_t       message with handle fields
+i_free_valid         in     1                 free of ``i_free_index``, always accepted
+i_free_index         in     ORDER_W           index to free
+o_free_count         out    ORDER_W+1         free indexes
+o_init_done          out    1                 init sweep finished
+===================  =====  ================  ==============================================
+
+A message is on ``o_valid`` two cycles after it is taken. ``o_ready`` depends
+combinationally on ``i_ready``. The init sweep writes one leaf word per cycle,
+NUM_ORDERS/64 cycles in all. Frees before ``o_init_done`` are ignored.
+
+The parameter ``WORD_W`` (default 64) sets the word width. Other values serve
+only the formal proof at small sizes.
+
+Checks
+------
+
+The module asserts that an allocated index is free and a freed index is in use
+(against a simulation-only reference bitmap), that the summary bit of the
+cached word matches its contents, and the output hold rule.
+
+``formal/lme_freelist.sby`` proves with ``abc pdr``, unbounded, that a tracked
+symbolic index is never delivered twice with ``handle_valid`` set unless it was
+freed in between. The environment may free the tracked index only while it is
+out, gives sequencer messages no handle, and is otherwise free (any message,
+replay mode in any cycle, any other free, any reset). The proof runs at 32
+orders in 4-bit words, which gives eight leaf words in two summary groups, so
+the cache refill, the write-back and the free write stage all take part.
+Concurrent assertions are left out of the proof, because
+the Yosys front end does not read them.
+
+Pre-trade
+=========
+
+Pipeline
+--------
+
+Pre-trade is one in-order pipeline with a single advance enable, so a message
+leaves exactly 18 cycles after it is taken when the output is ready.
+
+==========  ===================================================================
+cycle       step
+==========  ===================================================================
+0           take; read the instrument and participant entries
+1           table stage: disabled, phase and maximum quantity checks; admin
+            commands and their table write; lot divider started
+2           ladder window (price - ladder_base against T << LADDER_W); position
+            divider started
+2 + P       position divider result: TICK, BAND, position and circular index
+18          lot divider result: LOT; the reason is chosen and the message leaves
+==========  ===================================================================
+
+P is the position divider's latency, ceil(LADDER_W/2) + 1. Both dividers are
+``lme_div`` with two quotient bits per stage. The message itself waits in a
+32-entry RAM ring while its checks run.
+
+The reason is the first failing check in the order of the specification:
+INSTR_DISABLED, PART_DISABLED, PHASE, MAX_QTY, LOT, LADDER, TICK, BAND,
+STORE_FULL. An ingress reject keeps its reason. A disconnect marker and a mass
+cancel are not checked, and a cancel is checked for PHASE only.
+
+Tables
+------
+
+Both tables are single-port RAMs (``lme_ram_sp``). The init sweep writes the
+defaults of the specification to every entry in max(NUM_INSTRUMENTS,
+NUM_PARTICIPANTS) cycles.
+
+Table hazards are resolved by stalling. An admin command writes its entry in
+the cycle after it is taken, and nothing is taken in that cycle. A message
+taken after an admin command therefore reads the new value, even when it
+follows it directly. A register-file table read (``i_tbl_rd_valid``) takes the
+RAM port for one cycle, and no message is taken in that cycle.
+``o_tbl_rd_done`` rises in the next cycle with the entry in the TBL_DATA
+layout. An index out of range reads as zero.
+
+A message whose instrument or participant index is out of range reads entry 0.
+Its table fields are then those of entry 0 and carry no meaning.
+
+INSTR_REF and INSTR_TICK
+------------------------
+
+These two commands need an exact 64-bit division. Their arguments are worked
+out by ``lme_pretrade_ref`` before the command is taken: the unit reads the
+instrument entry, divides the price difference (INSTR_REF) or the reference
+price (INSTR_TICK) by the tick size in a 65-bit divider, and forms the new
+entry. Nothing behind the command is taken meanwhile, about 38 cycles. The
+command then passes through the pipeline like any other and writes the
+precomputed entry in its table stage.
+
+Admin commands
+--------------
+
+An admin command with an error changes nothing and leaves with reason ADMIN.
+``o_admin_error`` pulses when it leaves, with the cause on
+``o_admin_error_reason`` and its sequence number on ``o_admin_error_seq``.
+
+=====================================================  ===============
+error                                                  cause reported
+=====================================================  ===============
+unknown op (0 or above 11)                             FIELD
+instrument out of range (instrument ops, PART_CANCEL   INSTRUMENT
+with scope 1)
+participant out of range (PART_CONFIG, PART_CANCEL)    PARTICIPANT
+refused phase transition                               PHASE
+INSTR_TICK while the phase is not CLOSED               PHASE
+INSTR_REF price not a multiple of the tick size from   TICK
+the ladder base; INSTR_TICK with a zero argument or a
+reference price that is not a multiple of the new tick
+=====================================================  ===============
+
+Table fields on the output
+--------------------------
+
+==============  ================================================================
+field           value
+==============  ================================================================
+phase           the instrument's phase after the message
+pos             limit new or replace: position (floor of the division, 0 outside
+                the ladder); INSTR_REF: new reference position; INSTR_PHASE: the
+                phase before the command; otherwise 0
+cidx            limit new or replace: (base_index + pos) mod LADDER_TICKS;
+                INSTR_REF: base_index before the move; otherwise 0
+protect_ticks   the instrument's protection after the message
+min_alloc       the instrument's minimum allocation after the message
+stp_mode, home  the participant's entry after the message
+ref_shift       INSTR_REF: words moved, signed, or the most negative value for a
+                full purge; otherwise 0
+handle          the allocated handle when ``handle_valid``, else the message's
+==============  ================================================================
+
+``o_reject`` pulses when a gateway message leaves with a reason.
+
+Verification
+============
+
+The testbenches check every output against models written from the
+specification and end with ``TEST PASSED`` or ``TEST FAILED``. They are listed
+in ``dv/tests.d/alloc.list`` and run with ``make test GROUPS=alloc``.
+
+=========================  ======================================================
+test                       content
+=========================  ======================================================
+freelist_full_free         full store, a new order and a free in the same cycle
+freelist_exhaust           exhaustion, frees in random order, recovery
+freelist_random            random traffic and backpressure against a model,
+                           including full-store phases (also at 8,192 orders)
+freelist_replay            replay claims, some of indexes still in use
+freelist_reset             reset in mid-traffic, allocation in the first cycle
+                           after init, random start state
+freelist_randinit          random traffic from a random start state
+pretrade_random            every reason in every phase where it can occur,
+                           every transition, admin errors, reference moves,
+                           table reads
+pretrade_hazard            input always valid and output always ready: admin
+                           command then order for the same instrument, latency
+                           exactly 18
+pretrade_backpressure      output ready 30% of cycles, frequent table reads,
+                           random start state
+pretrade_wide_ladder       LADDER_TICKS 8,192 and 5 instruments
+=========================  ======================================================
