@@ -1,0 +1,3 @@
+rtl/lme_pkg.sv
+-f rtl/lme_match.f
+dv/unit/match/tb_lme_match.sv

@@ -1,0 +1,1100 @@
+module tb_lme_match #(
+    parameter int NUM_INSTRUMENTS  = 4,
+    parameter int NUM_ORDERS       = 1024,
+    parameter int NUM_LEVELS       = 1024,
+    parameter int LADDER_TICKS     = 512,
+    parameter int NUM_PARTICIPANTS = 16,
+    parameter int NUM_CONTEXTS     = 4
+);
+
+  import lme_pkg::*;
+
+  localparam int ORDER_W = $clog2(NUM_ORDERS);
+  localparam int CTX_W = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1;
+  localparam int BUCKETS = NUM_LEVELS / 8;
+  localparam int BUCKET_W = $clog2(BUCKETS);
+  localparam int WATCHDOG = 3_000_000;
+  localparam int MID = LADDER_TICKS / 2;
+
+  typedef struct {
+    side_e side;
+    stp_group_t stp;
+    handle_t handle;
+    clord_t clord;
+    price_t price;
+    int pos;
+    qty_t qty;
+    qty_t rem;
+    bit market;
+    tif_e tif;
+    bit acked;
+    int idx;
+  } agg_t;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic core_en;
+  logic start_valid;
+  logic [CTX_W-1:0] start_ctx;
+  core_msg_t start_msg;
+  logic done_valid;
+  logic [CTX_W-1:0] done_ctx;
+  logic [1:0] unlink_valid;
+  logic [1:0][ORDER_W-1:0] unlink_index;
+  logic [1:0] rpt_valid;
+  report_t [1:0] rpt;
+  logic md_valid;
+  md_event_t md;
+  logic fill;
+  logic init_done;
+
+  always #5 clk = !clk;
+
+  lme_match #(
+      .ALLOC_MODE      (ALLOC_PRICE_TIME),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_LEVELS      (NUM_LEVELS),
+      .LADDER_TICKS    (LADDER_TICKS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .NUM_CONTEXTS    (NUM_CONTEXTS)
+  ) u_dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_core_en     (core_en),
+      .i_start_valid (start_valid),
+      .i_start_ctx   (start_ctx),
+      .i_start_msg   (start_msg),
+      .o_done_valid  (done_valid),
+      .o_done_ctx    (done_ctx),
+      .o_unlink_valid(unlink_valid),
+      .o_unlink_index(unlink_index),
+      .o_rpt_valid   (rpt_valid),
+      .o_rpt         (rpt),
+      .o_md_valid    (md_valid),
+      .o_md          (md),
+      .o_fill        (fill),
+      .o_init_done   (init_done)
+  );
+
+  // book model
+  bit o_live[NUM_ORDERS];
+  handle_t o_handle[NUM_ORDERS];
+  part_t o_part[NUM_ORDERS];
+  instr_t o_instr[NUM_ORDERS];
+  side_e o_side[NUM_ORDERS];
+  stp_group_t o_stp[NUM_ORDERS];
+  clord_t o_clord[NUM_ORDERS];
+  price_t o_price[NUM_ORDERS];
+  qty_t o_qty[NUM_ORDERS];
+  qty_t o_leaves[NUM_ORDERS];
+  int o_pos[NUM_ORDERS];
+  int book[NUM_INSTRUMENTS][2][LADDER_TICKS][$];
+  bit way_valid[2][BUCKETS][4];
+  logic [29:0] way_key[2][BUCKETS][4];
+  phase_e phase[NUM_INSTRUMENTS];
+
+  // expected outputs, per instrument in order
+  report_t exp_rpt[NUM_INSTRUMENTS][$];
+  md_event_t exp_md[NUM_INSTRUMENTS][$];
+  int exp_unlink[NUM_ORDERS];
+  evidx_t event_count;
+
+  // dispatcher state
+  bit ctx_busy[NUM_CONTEXTS];
+  int ctx_instr[NUM_CONTEXTS];
+  bit instr_busy[NUM_INSTRUMENTS];
+  bit index_used[NUM_ORDERS];
+  bit even_only;
+  seq_t next_seq;
+  bit start_req;
+  core_msg_t start_req_msg;
+  core_msg_t started_msg;
+  int random_left;
+  int en_percent;
+  int cycle;
+  int errors;
+  int reports_checked;
+  int md_checked;
+  int unlinks_checked;
+  int fills_dut;
+  int fills_model;
+  int last_fill_cycle;
+  int max_fill_gap;
+  int fill_gaps;
+  bit measure_fills;
+  int live_count;
+  int reason_seen[256];
+
+  // level hash
+  function automatic int bucket_of(int instrument, int side, int cidx, logic [31:0] mul);
+    logic [29:0] key;
+    logic [31:0] product;
+    key = {16'(instrument), 1'(side), 13'(cidx)};
+    product = 32'(key) * mul;
+    return int'(product >> (32 - BUCKET_W));
+  endfunction
+
+  function automatic logic [29:0] key_of(int instrument, int side, int cidx);
+    return {16'(instrument), 1'(side), 13'(cidx)};
+  endfunction
+
+  function automatic bit level_create(int instrument, int side, int cidx);
+    int b[2];
+    int used[2];
+    int r;
+    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1);
+    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B);
+    for (int i = 0; i < 2; i++) begin
+      used[i] = 0;
+      for (int w = 0; w < 4; w++) used[i] += way_valid[i][b[i]][w];
+    end
+    if (used[0] == 4 && used[1] == 4) return 1'b0;
+    r = (used[1] < used[0]) ? 1 : 0;
+    for (int w = 0; w < 4; w++) begin
+      if (!way_valid[r][b[r]][w]) begin
+        way_valid[r][b[r]][w] = 1'b1;
+        way_key[r][b[r]][w]   = key_of(instrument, side, cidx);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void level_delete(int instrument, int side, int cidx);
+    int b[2];
+    int hits;
+    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1);
+    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B);
+    hits = 0;
+    for (int i = 0; i < 2; i++) begin
+      for (int w = 0; w < 4; w++) begin
+        if (way_valid[i][b[i]][w] && way_key[i][b[i]][w] == key_of(instrument, side, cidx)) begin
+          way_valid[i][b[i]][w] = 1'b0;
+          hits++;
+        end
+      end
+    end
+    if (hits != 1) begin
+      $display("ERROR model level %0d/%0d/%0d found %0d times", instrument, side, cidx, hits);
+      errors++;
+    end
+  endfunction
+
+  function automatic bit buckets_full(int instrument, int side, int cidx);
+    int b[2];
+    int used;
+    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1);
+    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B);
+    used = 0;
+    for (int i = 0; i < 2; i++) for (int w = 0; w < 4; w++) used += way_valid[i][b[i]][w];
+    return used == 8;
+  endfunction
+
+  function automatic qty_t level_qty(int instrument, int side, int pos);
+    qty_t total = 0;
+    foreach (book[instrument][side][pos][k]) total += o_leaves[book[instrument][side][pos][k]];
+    return total;
+  endfunction
+
+  function automatic int best_pos(int instrument, int side);
+    if (side == SIDE_SELL) begin
+      for (int p = 0; p < LADDER_TICKS; p++) if (book[instrument][side][p].size() != 0) return p;
+    end else begin
+      for (int p = LADDER_TICKS - 1; p >= 0; p--) begin
+        if (book[instrument][side][p].size() != 0) return p;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic void push_rpt(core_msg_t m, rpt_type_e t, reason_e reason, side_e side,
+                                   bit aggressor, bit kept, bit done, part_t part, clord_t clord,
+                                   handle_t handle, price_t price, qty_t qty, qty_t leaves);
+    report_t r;
+    r = '0;
+    r.port = m.port;
+    r.rpt_type = t;
+    r.reason = reason;
+    r.side = side;
+    r.late = m.late;
+    r.aggressor = aggressor;
+    r.priority_kept = kept;
+    r.done = done;
+    r.participant = part;
+    r.instrument = m.instrument;
+    r.seq = m.seq;
+    r.clord_id = clord;
+    r.handle = handle;
+    r.event_index = event_count;
+    r.price = price;
+    r.qty = qty;
+    r.leaves = leaves;
+    event_count++;
+    exp_rpt[m.instrument].push_back(r);
+  endfunction
+
+  function automatic void push_md(core_msg_t m, md_type_e t, side_e side, price_t price, qty_t a,
+                                  qty_t b, qty_t c, qty_t d);
+    md_event_t e;
+    e.md_type = t;
+    e.side = side;
+    e.instrument = m.instrument;
+    e.seq = m.seq;
+    e.price = price;
+    e.qty_a = a;
+    e.qty_b = b;
+    e.qty_c = c;
+    e.qty_d = d;
+    exp_md[m.instrument].push_back(e);
+  endfunction
+
+  function automatic void end_order(int idx);
+    exp_unlink[idx]++;
+  endfunction
+
+  function automatic void remove_from_level(int idx);
+    int i = o_instr[idx];
+    int s = o_side[idx];
+    int p = o_pos[idx];
+    foreach (book[i][s][p][k]) begin
+      if (book[i][s][p][k] == idx) begin
+        book[i][s][p].delete(k);
+        break;
+      end
+    end
+    o_live[idx] = 1'b0;
+    live_count--;
+  endfunction
+
+  // quantity a fill-or-kill order can fill
+  function automatic qty_t fok_available(core_msg_t m, agg_t a, int limit);
+    int opp = 1 - a.side;
+    int i = m.instrument;
+    longint total = 0;
+    for (int k = 0; k < LADDER_TICKS; k++) begin
+      int p = (a.side == SIDE_BUY) ? k : LADDER_TICKS - 1 - k;
+      if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
+      foreach (book[i][opp][p][j]) begin
+        int r = book[i][opp][p][j];
+        if (a.stp != 0 && o_stp[r] == a.stp) begin
+          if (m.stp_mode != STP_CANCEL_OLDEST)
+            return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
+        end else begin
+          total += o_leaves[r];
+        end
+      end
+    end
+    return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
+  endfunction
+
+  function automatic void model_rest(core_msg_t m, agg_t a);
+    int i = m.instrument;
+    int s = a.side;
+    int p = a.pos;
+    if (book[i][s][p].size() == 0) begin
+      if (!level_create(i, s, a.pos)) begin
+        push_rpt(m, a.acked ? RPT_UNSOLICITED : RPT_REJECT, RSN_LEVELS_FULL, a.side, 0, 0, 1,
+                 m.participant, a.clord, a.handle, a.price, a.acked ? a.rem : a.qty, 0);
+        end_order(a.idx);
+        return;
+      end
+      push_md(m, MD_LEVEL_ADD, a.side, a.price, a.rem, 1, 0, 0);
+    end else begin
+      push_md(m, MD_LEVEL_CHANGE, a.side, a.price, level_qty(i, s, p) + a.rem,
+              book[i][s][p].size() + 1, 0, 0);
+    end
+    if (!a.acked) begin
+      push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
+               a.qty, a.rem);
+    end
+    o_live[a.idx] = 1'b1;
+    o_handle[a.idx] = a.handle;
+    o_part[a.idx] = m.participant;
+    o_instr[a.idx] = m.instrument;
+    o_side[a.idx] = a.side;
+    o_stp[a.idx] = a.stp;
+    o_clord[a.idx] = a.clord;
+    o_price[a.idx] = a.price;
+    o_qty[a.idx] = a.qty;
+    o_leaves[a.idx] = a.rem;
+    o_pos[a.idx] = a.pos;
+    book[i][s][p].push_back(a.idx);
+    live_count++;
+  endfunction
+
+  function automatic void model_enter(core_msg_t m, agg_t a);
+    int i = m.instrument;
+    int opp = 1 - a.side;
+    int best;
+    int limit;
+    bit stop;
+    if (m.phase == PHASE_CONTINUOUS) begin
+      best = best_pos(i, opp);
+      if (a.market && best < 0) begin
+        push_rpt(m, RPT_REJECT, RSN_NO_LIQUIDITY, a.side, 0, 0, 1, m.participant, a.clord, a.handle,
+                 a.price, a.qty, 0);
+        end_order(a.idx);
+        return;
+      end
+      if (a.market) begin
+        if (a.side == SIDE_BUY) begin
+          limit = (longint'(best) + m.protect_ticks > LADDER_TICKS - 1) ? LADDER_TICKS - 1
+              : best + int'(m.protect_ticks);
+        end else begin
+          limit = (longint'(best) < m.protect_ticks) ? 0 : best - int'(m.protect_ticks);
+        end
+      end else begin
+        limit = a.pos;
+      end
+      if (a.tif == TIF_FOK) begin
+        if (fok_available(m, a, limit) < a.qty) begin
+          push_rpt(m, RPT_REJECT, RSN_FOK_UNFILLABLE, a.side, 0, 0, 1, m.participant, a.clord,
+                   a.handle, a.price, a.qty, 0);
+          end_order(a.idx);
+          return;
+        end
+        push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
+                 a.qty, a.rem);
+        a.acked = 1;
+      end
+      stop = 0;
+      while (a.rem > 0 && !stop) begin
+        int   p;
+        qty_t traded;
+        int   orders;
+        bit   changed;
+        p = best_pos(i, opp);
+        if (p < 0) break;
+        if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
+        if (!a.acked) begin
+          push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
+                   a.qty, a.rem);
+          a.acked = 1;
+        end
+        traded  = 0;
+        orders  = 0;
+        changed = 0;
+        while (book[i][opp][p].size() != 0 && a.rem > 0 && !stop) begin
+          int r = book[i][opp][p][0];
+          if (a.stp != 0 && o_stp[r] == a.stp) begin
+            if (m.stp_mode != STP_CANCEL_OLDEST) begin
+              push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, a.side, 0, 0, 1, m.participant, a.clord,
+                       a.handle, a.price, a.rem, 0);
+              stop = 1;
+            end
+            if (m.stp_mode != STP_CANCEL_NEWEST) begin
+              push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, o_side[r], 0, 0, 1, o_part[r],
+                       o_clord[r], o_handle[r], o_price[r], o_leaves[r], 0);
+              o_leaves[r] = 0;
+              remove_from_level(r);
+              end_order(r);
+              changed = 1;
+            end
+            if (stop) end_order(a.idx);
+          end else begin
+            qty_t q = (a.rem < o_leaves[r]) ? a.rem : o_leaves[r];
+            a.rem -= q;
+            o_leaves[r] -= q;
+            traded += q;
+            orders++;
+            fills_model++;
+            push_rpt(m, RPT_FILL, RSN_NONE, a.side, 1, 0, a.rem == 0, m.participant, a.clord,
+                     a.handle, price_t'(p), q, a.rem);
+            push_rpt(m, RPT_FILL, RSN_NONE, o_side[r], 0, 0, o_leaves[r] == 0, o_part[r],
+                     o_clord[r], o_handle[r], price_t'(p), q, o_leaves[r]);
+            if (o_leaves[r] == 0) begin
+              remove_from_level(r);
+              end_order(r);
+            end
+            if (a.rem == 0) end_order(a.idx);
+          end
+        end
+        if (book[i][opp][p].size() == 0) begin
+          level_delete(i, opp, p);
+          if (traded != 0) push_md(m, MD_TRADE, a.side, price_t'(p), traded, orders, 0, 0);
+          else if (changed) push_md(m, MD_LEVEL_DELETE, side_e'(opp), price_t'(p), 0, 0, 0, 0);
+        end else if (traded != 0) begin
+          push_md(m, MD_TRADE, a.side, price_t'(p), traded, orders, level_qty(i, opp, p),
+                  book[i][opp][p].size());
+        end else if (changed) begin
+          push_md(m, MD_LEVEL_CHANGE, side_e'(opp), price_t'(p), level_qty(i, opp, p),
+                  book[i][opp][p].size(), 0, 0);
+        end
+      end
+      if (stop || a.rem == 0) return;
+      if (a.market || a.tif != TIF_DAY) begin
+        if (!a.acked) begin
+          push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
+                   a.qty, a.rem);
+        end
+        push_rpt(m, RPT_UNSOLICITED, a.market ? RSN_MARKET_REMAINDER : RSN_IOC_REMAINDER, a.side, 0,
+                 0, 1, m.participant, a.clord, a.handle, a.price, a.rem, 0);
+        end_order(a.idx);
+        return;
+      end
+    end
+    model_rest(m, a);
+  endfunction
+
+  function automatic bit order_known(core_msg_t m, int idx);
+    return o_live[idx] && o_handle[idx] == m.handle && o_part[idx] == m.participant
+        && o_instr[idx] == m.instrument;
+  endfunction
+
+  function automatic void model_remove(core_msg_t m, int idx);
+    int i = o_instr[idx];
+    int s = o_side[idx];
+    int p = o_pos[idx];
+    remove_from_level(idx);
+    if (book[i][s][p].size() == 0) begin
+      level_delete(i, s, p);
+      push_md(m, MD_LEVEL_DELETE, side_e'(s), o_price[idx], 0, 0, 0, 0);
+    end else begin
+      push_md(m, MD_LEVEL_CHANGE, side_e'(s), o_price[idx], level_qty(i, s, p),
+              book[i][s][p].size(), 0, 0);
+    end
+  endfunction
+
+  function automatic void model_process(core_msg_t m);
+    int   idx = int'(m.handle[ORDER_W-1:0]);
+    agg_t a;
+    event_count = 0;
+    if (m.msg_type == MSG_NEW) begin
+      a.side = m.side;
+      a.stp = m.stp_group;
+      a.handle = m.handle;
+      a.clord = m.clord_id;
+      a.price = m.price;
+      a.pos = m.pos;
+      a.qty = m.qty;
+      a.rem = m.qty;
+      a.market = m.ord_type == ORD_MARKET;
+      a.tif = m.tif;
+      a.acked = 0;
+      a.idx = idx;
+      model_enter(m, a);
+    end else if (m.msg_type == MSG_CANCEL) begin
+      if (!order_known(m, idx)) begin
+        push_rpt(m, RPT_REJECT, RSN_UNKNOWN_HANDLE, m.side, 0, 0, 0, m.participant, m.clord_id,
+                 m.handle, m.price, m.qty, 0);
+        return;
+      end
+      model_remove(m, idx);
+      push_rpt(m, RPT_CANCELED, RSN_NONE, o_side[idx], 0, 0, 1, o_part[idx], o_clord[idx],
+               o_handle[idx], o_price[idx], o_leaves[idx], 0);
+      end_order(idx);
+    end else if (m.msg_type == MSG_REPLACE) begin
+      qty_t filled;
+      if (!order_known(m, idx)) begin
+        push_rpt(m, RPT_REJECT, RSN_UNKNOWN_HANDLE, m.side, 0, 0, 0, m.participant, m.clord_id,
+                 m.handle, m.price, m.qty, 0);
+        return;
+      end
+      filled = o_qty[idx] - o_leaves[idx];
+      if (m.qty <= filled) begin
+        push_rpt(m, RPT_REJECT, RSN_REPLACE_FILLED, o_side[idx], 0, 0, 0, m.participant, m.clord_id,
+                 m.handle, m.price, m.qty, o_leaves[idx]);
+        return;
+      end
+      if (m.price == o_price[idx] && m.qty < o_qty[idx]) begin
+        o_leaves[idx] = m.qty - filled;
+        o_qty[idx] = m.qty;
+        o_clord[idx] = m.clord_id;
+        push_rpt(m, RPT_REPLACED, RSN_NONE, o_side[idx], 0, 1, 0, o_part[idx], m.clord_id,
+                 o_handle[idx], o_price[idx], m.qty, o_leaves[idx]);
+        push_md(m, MD_LEVEL_CHANGE, o_side[idx], o_price[idx], level_qty(
+                o_instr[idx], o_side[idx], o_pos[idx]),
+                book[o_instr[idx]][o_side[idx]][o_pos[idx]].size(), 0, 0);
+        return;
+      end
+      model_remove(m, idx);
+      push_rpt(m, RPT_REPLACED, RSN_NONE, o_side[idx], 0, 0, 0, o_part[idx], m.clord_id,
+               o_handle[idx], m.price, m.qty, m.qty - filled);
+      a.side = o_side[idx];
+      a.stp = o_stp[idx];
+      a.handle = o_handle[idx];
+      a.clord = m.clord_id;
+      a.price = m.price;
+      a.pos = m.pos;
+      a.qty = m.qty;
+      a.rem = m.qty - filled;
+      a.market = 0;
+      a.tif = TIF_DAY;
+      a.acked = 1;
+      a.idx = idx;
+      model_enter(m, a);
+    end
+  endfunction
+
+  // messages
+  function automatic core_msg_t make_new(int instrument, int part, side_e side, int pos, int qty,
+                                         tif_e tif = TIF_DAY, ord_type_e ord_type = ORD_LIMIT,
+                                         int stp = 0, stp_mode_e mode = STP_CANCEL_NEWEST,
+                                         int protect = 0);
+    core_msg_t m = '0;
+    m.kind = KIND_GATEWAY;
+    m.msg_type = MSG_NEW;
+    m.side = side;
+    m.ord_type = ord_type;
+    m.tif = tif;
+    m.participant = part_t'(part);
+    m.instrument = instr_t'(instrument);
+    m.clord_id = {$urandom, $urandom};
+    m.price = (ord_type == ORD_MARKET) ? 0 : price_t'(pos);
+    m.qty = qty_t'(qty);
+    m.handle_valid = 1'b1;
+    m.stp_group = stp_group_t'(stp);
+    m.pos = (ord_type == ORD_MARKET) ? 0 : pos_t'(pos);
+    m.cidx = m.pos;
+    m.protect_ticks = 32'(protect);
+    m.stp_mode = mode;
+    m.late = $urandom_range(0, 7) == 0;
+    m.port = port_t'($urandom_range(0, 15));
+    return m;
+  endfunction
+
+  function automatic core_msg_t make_cancel(int instrument, int part, handle_t handle);
+    core_msg_t m = '0;
+    m.kind = KIND_GATEWAY;
+    m.msg_type = MSG_CANCEL;
+    m.participant = part_t'(part);
+    m.instrument = instr_t'(instrument);
+    m.clord_id = {$urandom, $urandom};
+    m.handle = handle;
+    return m;
+  endfunction
+
+  function automatic core_msg_t make_replace(int instrument, int part, handle_t handle, int pos,
+                                             int qty);
+    core_msg_t m = '0;
+    m.kind = KIND_GATEWAY;
+    m.msg_type = MSG_REPLACE;
+    m.participant = part_t'(part);
+    m.instrument = instr_t'(instrument);
+    m.clord_id = {$urandom, $urandom};
+    m.handle = handle;
+    m.price = price_t'(pos);
+    m.qty = qty_t'(qty);
+    m.pos = pos_t'(pos);
+    m.cidx = m.pos;
+    return m;
+  endfunction
+
+  function automatic int allocate_index();
+    for (int i = 0; i < NUM_ORDERS; i++) begin
+      if (!index_used[i] && (!even_only || i % 2 == 0)) begin
+        index_used[i] = 1'b1;
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // random message for one instrument, from the model's book
+  function automatic core_msg_t random_msg(int instrument);
+    int pick = $urandom_range(0, 99);
+    int part = $urandom_range(0, 7);
+    int live[$];
+    core_msg_t m;
+    if (live_count > NUM_ORDERS / 2) pick = 60 + $urandom_range(0, 39);
+    if (phase[instrument] != PHASE_CONTINUOUS && pick < 60 && pick >= 45) pick = 0;
+    if (pick >= 60 && pick < 97) begin
+      for (int i = 0; i < NUM_ORDERS; i++) begin
+        if (o_live[i] && o_instr[i] == instrument) live.push_back(i);
+      end
+      if (live.size() == 0) pick = 0;
+    end
+    if (pick < 45) begin
+      side_e side = side_e'($urandom_range(0, 1));
+      int pos = (side == SIDE_BUY) ? MID - $urandom_range(
+          0, 14
+      ) + 3 : MID + $urandom_range(
+          0, 14
+      ) - 3;
+      if ($urandom_range(0, 19) == 0)
+        pos = (side == SIDE_BUY) ? MID - 64 - $urandom_range(
+            0, 70
+        ) : MID + 64 + $urandom_range(
+            0, 70
+        );
+      m = make_new(
+          instrument,
+          part,
+          side,
+          pos,
+          $urandom_range(
+              1, 20
+          ),
+          TIF_DAY,
+          ORD_LIMIT,
+          $urandom_range(
+              0, 3
+          ) == 0 ? $urandom_range(
+              1, 2
+          ) : 0,
+          stp_mode_e'($urandom_range(
+              0, 2))
+      );
+    end else if (pick < 60) begin
+      side_e side = side_e'($urandom_range(0, 1));
+      int pos = (side == SIDE_BUY) ? MID + $urandom_range(
+          0, 8
+      ) - 3 : MID - $urandom_range(
+          0, 8
+      ) + 3;
+      int kind = $urandom_range(0, 3);
+      m = make_new(
+          instrument,
+          part,
+          side,
+          pos,
+          $urandom_range(
+              1, 40
+          ),
+          kind == 1 ? TIF_FOK : TIF_IOC,
+          kind >= 2 ? ORD_MARKET : ORD_LIMIT,
+          $urandom_range(
+              0, 2
+          ) == 0 ? $urandom_range(
+              1, 2
+          ) : 0,
+          stp_mode_e'($urandom_range(
+              0, 2
+          )),
+          $urandom_range(
+              0, 6)
+      );
+      if (kind == 3) m.tif = TIF_FOK;
+    end else if (pick < 97) begin
+      int idx = live[$urandom_range(0, live.size()-1)];
+      if (pick < 80) begin
+        m = make_cancel(instrument, o_part[idx], o_handle[idx]);
+      end else begin
+        int pos = o_pos[idx];
+        int qty = o_qty[idx] - $urandom_range(0, 3);
+        if ($urandom_range(0, 1) == 0) begin
+          pos = (o_side[idx] == SIDE_BUY) ? pos + $urandom_range(0, 6) - 2 :
+              pos - $urandom_range(0, 6) + 2;
+          qty = $urandom_range(1, 25);
+        end
+        if (qty < 1) qty = 1;
+        m = make_replace(instrument, o_part[idx], o_handle[idx], pos, qty);
+      end
+    end else begin
+      m = $urandom_range(0, 1) ? make_cancel(instrument, part, handle_t'($urandom)) :
+          make_replace(instrument, part, handle_t'($urandom_range(0, NUM_ORDERS - 1)), MID, 5);
+    end
+    return m;
+  endfunction
+
+  // start a message on an idle context
+  function automatic bit try_start(core_msg_t m_in, output core_msg_t m);
+    int ctx = -1;
+    int idx;
+    m = m_in;
+    if (instr_busy[m.instrument]) return 1'b0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      if (!ctx_busy[c]) begin
+        ctx = c;
+        break;
+      end
+    end
+    if (ctx < 0) return 1'b0;
+    m.seq   = next_seq;
+    m.phase = phase[m.instrument];
+    if (m.msg_type == MSG_NEW) begin
+      idx = allocate_index();
+      if (idx < 0) return 1'b0;
+      m.handle = make_handle(ORDER_W, handle_t'(idx), m.seq[31:0]);
+    end
+    next_seq++;
+    model_process(m);
+    ctx_busy[ctx] = 1'b1;
+    ctx_instr[ctx] = m.instrument;
+    instr_busy[m.instrument] = 1'b1;
+    start_valid = 1'b1;
+    start_ctx = CTX_W'(ctx);
+    start_msg = m;
+    return 1'b1;
+  endfunction
+
+  function automatic bit report_equal(report_t a, report_t b);
+    return a == b;
+  endfunction
+
+  // consume the outputs of one enabled cycle
+  function automatic void check_outputs();
+    for (int k = 0; k < 2; k++) begin
+      if (rpt_valid[k]) begin
+        report_t r = rpt[k];
+        reports_checked++;
+        reason_seen[r.reason]++;
+        if (exp_rpt[r.instrument].size() == 0) begin
+          $display("ERROR cycle %0d unexpected report type %0d reason %0d instr %0d seq %0d",
+                   cycle, r.rpt_type, r.reason, r.instrument, r.seq);
+          errors++;
+        end else begin
+          report_t e = exp_rpt[r.instrument].pop_front();
+          if (!report_equal(r, e)) begin
+            $display("ERROR cycle %0d report mismatch instr %0d seq %0d", cycle, r.instrument,
+                     r.seq);
+            $display(
+                "  got  type %0d rsn %0d side %0d ag %0d kept %0d done %0d part %0d h %h ev %0d px %0d q %0d lv %0d clord %h late %0d port %0d",
+                r.rpt_type, r.reason, r.side, r.aggressor, r.priority_kept, r.done, r.participant,
+                r.handle, r.event_index, r.price, r.qty, r.leaves, r.clord_id, r.late, r.port);
+            $display(
+                "  want type %0d rsn %0d side %0d ag %0d kept %0d done %0d part %0d h %h ev %0d px %0d q %0d lv %0d clord %h late %0d port %0d",
+                e.rpt_type, e.reason, e.side, e.aggressor, e.priority_kept, e.done, e.participant,
+                e.handle, e.event_index, e.price, e.qty, e.leaves, e.clord_id, e.late, e.port);
+            errors++;
+          end
+        end
+      end
+    end
+    if (md_valid) begin
+      md_checked++;
+      if (exp_md[md.instrument].size() == 0) begin
+        $display("ERROR cycle %0d unexpected md type %0d instr %0d seq %0d", cycle, md.md_type,
+                 md.instrument, md.seq);
+        errors++;
+      end else begin
+        md_event_t e = exp_md[md.instrument].pop_front();
+        if (md != e) begin
+          $display("ERROR cycle %0d md mismatch instr %0d seq %0d", cycle, md.instrument, md.seq);
+          $display("  got  type %0d side %0d px %0d a %0d b %0d c %0d d %0d", md.md_type, md.side,
+                   md.price, md.qty_a, md.qty_b, md.qty_c, md.qty_d);
+          $display("  want type %0d side %0d px %0d a %0d b %0d c %0d d %0d", e.md_type, e.side,
+                   e.price, e.qty_a, e.qty_b, e.qty_c, e.qty_d);
+          errors++;
+        end
+      end
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (unlink_valid[k]) begin
+        int idx = int'(unlink_index[k]);
+        unlinks_checked++;
+        if (exp_unlink[idx] <= 0) begin
+          $display("ERROR cycle %0d unexpected unlink of %0d", cycle, idx);
+          errors++;
+        end else begin
+          exp_unlink[idx]--;
+          index_used[idx] = 1'b0;
+        end
+      end
+    end
+    if (fill) begin
+      fills_dut++;
+      if (measure_fills) begin
+        if (last_fill_cycle >= 0) begin
+          fill_gaps++;
+          if (cycle - last_fill_cycle > max_fill_gap) max_fill_gap = cycle - last_fill_cycle;
+        end
+        last_fill_cycle = cycle;
+      end
+    end
+    if (done_valid) begin
+      if (!ctx_busy[done_ctx]) begin
+        $display("ERROR cycle %0d done from idle context %0d", cycle, done_ctx);
+        errors++;
+      end
+      ctx_busy[done_ctx] = 1'b0;
+      instr_busy[ctx_instr[done_ctx]] = 1'b0;
+    end
+  endfunction
+
+  // one clock: outputs, enable, starts
+  task automatic tick();
+    core_msg_t m;
+    @(negedge clk);
+    start_valid = 1'b0;
+    core_en = ($urandom_range(0, 99) < en_percent);
+    if (core_en) begin
+      check_outputs();
+      if (start_req) begin
+        if (try_start(start_req_msg, m)) begin
+          started_msg = m;
+          start_req   = 1'b0;
+        end
+      end else if (random_left > 0 && $urandom_range(0, 3) != 0) begin
+        int instrument = $urandom_range(0, NUM_INSTRUMENTS - 1);
+        if (!instr_busy[instrument]) begin
+          if (try_start(random_msg(instrument), m)) random_left--;
+        end
+      end
+    end
+    @(posedge clk);
+    cycle++;
+    if (cycle > WATCHDOG) begin
+      $display("ERROR watchdog: %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  task automatic send(core_msg_t m, output core_msg_t started);
+    start_req = 1'b1;
+    start_req_msg = m;
+    while (start_req) tick();
+    started = started_msg;
+  endtask
+
+  task automatic send_only(core_msg_t m);
+    core_msg_t unused;
+    send(m, unused);
+  endtask
+
+  task automatic wait_idle();
+    bit busy;
+    do begin
+      tick();
+      busy = start_req || random_left > 0;
+      for (int c = 0; c < NUM_CONTEXTS; c++) busy |= ctx_busy[c];
+    end while (busy);
+    repeat (4) tick();
+  endtask
+
+  // directed cases
+  task automatic case_basic();
+    core_msg_t a, b, c, d;
+    send(make_new(0, 1, SIDE_BUY, 250, 10), a);
+    send(make_new(0, 2, SIDE_BUY, 250, 7), b);
+    send(make_new(0, 3, SIDE_BUY, 249, 5), c);
+    send(make_new(0, 4, SIDE_SELL, 260, 8), d);
+    send_only(make_cancel(0, 2, b.handle));
+    send_only(make_cancel(0, 2, b.handle));
+    send_only(make_replace(0, 1, a.handle, 250, 6));
+    send_only(make_replace(0, 3, c.handle, 251, 9));
+    send_only(make_replace(0, 4, d.handle, 262, 3));
+    send_only(make_new(0, 5, SIDE_SELL, 249, 30));
+    send_only(make_cancel(0, 4, d.handle));
+    wait_idle();
+  endtask
+
+  task automatic case_fok_exact();
+    send_only(make_new(1, 1, SIDE_SELL, 260, 10));
+    send_only(make_new(1, 2, SIDE_SELL, 261, 5));
+    send_only(make_new(1, 3, SIDE_SELL, 261, 2));
+    send_only(make_new(1, 1, SIDE_SELL, 263, 5));
+    send_only(make_new(1, 4, SIDE_BUY, 263, 23, TIF_FOK));
+    send_only(make_new(1, 4, SIDE_BUY, 263, 22, TIF_FOK));
+    send_only(make_new(1, 1, SIDE_SELL, 264, 4));
+    send_only(make_new(1, 2, SIDE_SELL, 265, 4, TIF_DAY, ORD_LIMIT, 3));
+    send_only(make_new(1, 1, SIDE_SELL, 266, 4));
+    send_only(make_new(1, 5, SIDE_BUY, 266, 5, TIF_FOK, ORD_LIMIT, 3, STP_CANCEL_NEWEST));
+    send_only(make_new(1, 5, SIDE_BUY, 266, 8, TIF_FOK, ORD_LIMIT, 3, STP_CANCEL_OLDEST));
+    wait_idle();
+  endtask
+
+  task automatic case_replace_cross();
+    core_msg_t a;
+    send(make_new(2, 1, SIDE_BUY, 250, 100), a);
+    send_only(make_new(2, 2, SIDE_SELL, 255, 10));
+    send_only(make_new(2, 3, SIDE_SELL, 256, 10));
+    send_only(make_replace(2, 1, a.handle, 256, 100));
+    send_only(make_replace(2, 1, a.handle, 257, 15));
+    send_only(make_replace(2, 1, a.handle, 257, 20));
+    send_only(make_cancel(2, 1, a.handle));
+    wait_idle();
+  endtask
+
+  task automatic case_cancel_after_fill();
+    core_msg_t a, b;
+    send(make_new(3, 1, SIDE_SELL, 270, 10), a);
+    send(make_new(3, 1, SIDE_SELL, 270, 10), b);
+    send_only(make_new(3, 2, SIDE_BUY, 270, 14));
+    send_only(make_cancel(3, 1, a.handle));
+    send_only(make_cancel(3, 1, b.handle));
+    wait_idle();
+  endtask
+
+  task automatic case_no_rest();
+    core_msg_t a;
+    send_only(make_new(0, 1, SIDE_BUY, 200, 5, TIF_IOC));
+    send_only(make_new(0, 1, SIDE_BUY, 200, 5, TIF_FOK));
+    send_only(make_new(0, 1, SIDE_BUY, 0, 5, TIF_IOC, ORD_MARKET));
+    send_only(make_new(0, 1, SIDE_SELL, 0, 5, TIF_FOK, ORD_MARKET));
+    send(make_new(0, 2, SIDE_SELL, 300, 5, TIF_DAY, ORD_LIMIT, 7), a);
+    send_only(make_new(0, 3, SIDE_BUY, 300, 5));
+    send_only(make_new(0, 2, SIDE_SELL, 301, 5, TIF_DAY, ORD_LIMIT, 7));
+    send_only(make_new(0, 3, SIDE_BUY, 0, 9, TIF_IOC, ORD_MARKET, 7, STP_CANCEL_NEWEST, 3));
+    send_only(make_new(0, 3, SIDE_BUY, 305, 9, TIF_IOC, ORD_LIMIT, 7, STP_CANCEL_BOTH));
+    send_only(make_new(0, 2, SIDE_SELL, 302, 5));
+    send_only(make_new(0, 3, SIDE_BUY, 0, 9, TIF_IOC, ORD_MARKET, 0, STP_CANCEL_NEWEST, 0));
+    send_only(make_new(0, 2, SIDE_SELL, 303, 5));
+    send_only(make_new(0, 3, SIDE_BUY, 303, 2, TIF_IOC));
+    send_only(make_new(0, 3, SIDE_BUY, 303, 9, TIF_IOC));
+    wait_idle();
+  endtask
+
+  // levels are placed until some candidate pair of instrument 1 is full, with buys of
+  // instrument 1 kept below the target range and every book uncrossed
+  task automatic case_buckets_full();
+    int target;
+    int placed;
+    int full_seen;
+    int instrument;
+    int side;
+    int pos;
+    target = -1;
+    placed = 0;
+    for (int k = 0; k < 8 * LADDER_TICKS && target < 0; k++) begin
+      instrument = $urandom_range(0, NUM_INSTRUMENTS - 1);
+      side = $urandom_range(0, 1);
+      pos = (side == SIDE_BUY) ? $urandom_range(1, MID - 1) :
+          $urandom_range(MID + 1, LADDER_TICKS - 2);
+      if (instrument == 1 && side == SIDE_BUY && pos >= 150) continue;
+      if (book[instrument][side][pos].size() != 0 || buckets_full(instrument, side, pos)) continue;
+      send_only(make_new(instrument, 1, side_e'(side), pos, 3));
+      placed++;
+      for (int p = 160; p < 240 && target < 0; p++) begin
+        if (buckets_full(1, SIDE_BUY, p) && best_pos(1, SIDE_SELL) > p) target = p;
+      end
+    end
+    $display("buckets_full: %0d levels placed, target buy position %0d", placed, target);
+    if (target < 0) begin
+      $display("ERROR buckets_full: no candidate pair filled");
+      errors++;
+      return;
+    end
+    full_seen = 0;
+    send_only(make_new(1, 2, SIDE_BUY, target, 4));
+    wait_idle();
+    // a remainder after a fill that finds no level record
+    if (!buckets_full(1, SIDE_SELL, target)) begin
+      send_only(make_new(1, 3, SIDE_SELL, target, 2));
+      send_only(make_new(1, 2, SIDE_BUY, target, 6));
+    end
+    wait_idle();
+    $display("buckets_full: target still full %0d", buckets_full(1, SIDE_BUY, target));
+  endtask
+
+  task automatic case_sweep(int levels, int spacing);
+    core_msg_t m;
+    int base = 20;
+    for (int k = 0; k < levels; k++) begin
+      send_only(make_new(2, 1 + k % 4, SIDE_SELL, base + k * spacing, 3));
+    end
+    wait_idle();
+    measure_fills = 1'b1;
+    last_fill_cycle = -1;
+    max_fill_gap = 0;
+    fill_gaps = 0;
+    en_percent = 100;
+    send_only(make_new(2, 9, SIDE_BUY, LADDER_TICKS - 1, 3 * levels + 5));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("sweep: %0d levels spaced %0d: %0d fills, %0d gaps, largest gap %0d cycles", levels,
+             spacing, fill_gaps + 1, fill_gaps, max_fill_gap);
+    if (max_fill_gap > 2) begin
+      $display("ERROR sweep: a fill beyond the first took %0d cycles", max_fill_gap);
+      errors++;
+    end
+  endtask
+
+  task automatic case_even_hold();
+    even_only = 1'b1;
+    for (int k = 0; k < 60; k++) begin
+      send_only(make_new(0, 1, SIDE_SELL, 300 + k, 2));
+      send_only(make_new(3, 1, SIDE_BUY, 200 - k, 2));
+    end
+    wait_idle();
+    measure_fills = 1'b1;
+    last_fill_cycle = -1;
+    max_fill_gap = 0;
+    fill_gaps = 0;
+    en_percent = 100;
+    send_only(make_new(0, 2, SIDE_BUY, 400, 120));
+    send_only(make_new(3, 2, SIDE_SELL, 100, 120));
+    wait_idle();
+    measure_fills = 1'b0;
+    even_only = 1'b0;
+    $display("even_hold: %0d fills in two instruments, largest gap between fills %0d cycles",
+             fill_gaps + 1, max_fill_gap);
+  endtask
+
+  initial begin
+    string name;
+    int count;
+    errors = 0;
+    cycle = 0;
+    next_seq = 1;
+    start_req = 1'b0;
+    random_left = 0;
+    even_only = 1'b0;
+    measure_fills = 1'b0;
+    live_count = 0;
+    reports_checked = 0;
+    md_checked = 0;
+    unlinks_checked = 0;
+    fills_dut = 0;
+    fills_model = 0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
+    if (!$value$plusargs("test=%s", name)) name = "random";
+    if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
+    if (!$value$plusargs("count=%d", count)) count = 3000;
+    core_en = 1'b1;
+    start_valid = 1'b0;
+    start_ctx = '0;
+    start_msg = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    while (!init_done) @(posedge clk);
+    case (name)
+      "directed": begin
+        case_basic();
+        case_fok_exact();
+        case_replace_cross();
+        case_cancel_after_fill();
+        case_no_rest();
+      end
+      "buckets": case_buckets_full();
+      "sweep": begin
+        case_sweep(200, 1);
+        en_percent = 100;
+        case_sweep(6, 64);
+      end
+      "even": case_even_hold();
+      "random": begin
+        phase[NUM_INSTRUMENTS-1] = PHASE_PRE_OPEN;
+        random_left = count;
+        wait_idle();
+      end
+      default: begin
+        $display("ERROR unknown test %s", name);
+        errors++;
+      end
+    endcase
+    wait_idle();
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      if (exp_rpt[i].size() != 0 || exp_md[i].size() != 0) begin
+        $display("ERROR instrument %0d: %0d reports and %0d md records never came", i,
+                 exp_rpt[i].size(), exp_md[i].size());
+        errors++;
+      end
+    end
+    for (int i = 0; i < NUM_ORDERS; i++) begin
+      if (exp_unlink[i] != 0) begin
+        $display("ERROR order %0d: %0d unlinks missing", i, exp_unlink[i]);
+        errors++;
+      end
+    end
+    if (fills_dut != fills_model) begin
+      $display("ERROR fills: %0d counted, %0d expected", fills_dut, fills_model);
+      errors++;
+    end
+    $display("%s: %0d messages, %0d reports, %0d md records, %0d unlinks, %0d fills, %0d cycles",
+             name, next_seq - 1, reports_checked, md_checked, unlinks_checked, fills_dut, cycle);
+    $display(
+        "reasons: levels_full %0d unknown_handle %0d replace_filled %0d no_liquidity %0d fok %0d self_trade %0d ioc %0d market %0d",
+        reason_seen[RSN_LEVELS_FULL], reason_seen[RSN_UNKNOWN_HANDLE],
+        reason_seen[RSN_REPLACE_FILLED], reason_seen[RSN_NO_LIQUIDITY],
+        reason_seen[RSN_FOK_UNFILLABLE], reason_seen[RSN_SELF_TRADE],
+        reason_seen[RSN_IOC_REMAINDER], reason_seen[RSN_MARKET_REMAINDER]);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

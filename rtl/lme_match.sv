@@ -1,0 +1,389 @@
+module lme_match
+  import lme_pkg::*;
+  import lme_match_pkg::*;
+#(
+    parameter  int ALLOC_MODE       = ALLOC_PRICE_TIME,
+    parameter  int NUM_INSTRUMENTS  = 512,
+    parameter  int NUM_ORDERS       = 65536,
+    parameter  int NUM_LEVELS       = 16384,
+    parameter  int LADDER_TICKS     = 2048,
+    parameter  int NUM_PARTICIPANTS = 256,
+    parameter  int NUM_CONTEXTS     = 8,
+    localparam int ORDER_W          = $clog2(NUM_ORDERS),
+    localparam int CTX_W            = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_core_en,
+    input  logic                               i_start_valid,
+    input  logic      [CTX_W-1:0]              i_start_ctx,
+    input  core_msg_t                          i_start_msg,
+    output logic                               o_done_valid,
+    output logic      [CTX_W-1:0]              o_done_ctx,
+    output logic      [      1:0]              o_unlink_valid,
+    output logic      [      1:0][ORDER_W-1:0] o_unlink_index,
+    output logic      [      1:0]              o_rpt_valid,
+    output report_t   [      1:0]              o_rpt,
+    output logic                               o_md_valid,
+    output md_event_t                          o_md,
+    output logic                               o_fill,
+    output logic                               o_init_done
+);
+
+  localparam int LEVEL_W = $clog2(NUM_LEVELS);
+  localparam int BUCKETS = NUM_LEVELS / 8;
+  localparam int BUCKET_W = $clog2(BUCKETS);
+  localparam int WORDS = LADDER_TICKS / WORD_TICKS;
+  localparam int WORD_W = $clog2(WORDS);
+  localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam int BMP_DEPTH = NUM_INSTRUMENTS * 2 * WORDS;
+  localparam int BMP_W = INSTR_IDX_W + 1 + WORD_W;
+  localparam int HDR_DEPTH = NUM_INSTRUMENTS > 1 ? NUM_INSTRUMENTS : 2;
+  localparam int HDR_W = INSTR_IDX_W;
+  localparam int SWEEP_ORDERS = NUM_ORDERS / 2;
+  localparam int SWEEP_LEN = (SWEEP_ORDERS > BUCKETS)
+      ? ((SWEEP_ORDERS > NUM_INSTRUMENTS) ? SWEEP_ORDERS : NUM_INSTRUMENTS)
+      : ((BUCKETS > NUM_INSTRUMENTS) ? BUCKETS : NUM_INSTRUMENTS);
+  localparam int SWEEP_W = $clog2(SWEEP_LEN + 1);
+
+  // contexts
+  ctx_t ctx_r[NUM_CONTEXTS];
+  ctx_t start_ctx;
+  logic [NUM_CONTEXTS-1:0] ready;
+  logic [NUM_CONTEXTS-1:0] grant;
+  logic [CTX_W-1:0] grant_index;
+  logic issue;
+  logic hold;
+
+  // step pipeline
+  plan_t plan;
+  logic ex_valid_r;
+  logic [CTX_W-1:0] ex_ctx_r;
+  plan_t ex_plan_r;
+  ctx_t ex_ctx_nxt;
+  writes_t writes;
+  logic [1:0] x_rpt_valid;
+  report_t [1:0] x_rpt;
+  logic x_md_valid;
+  md_event_t x_md;
+  logic [1:0] x_unlink_valid;
+  oidx_t [1:0] x_unlink_index;
+  logic x_fill;
+  logic x_done;
+
+  // init sweep
+  logic sweeping_r;
+  logic [SWEEP_W-1:0] sweep_r;
+  logic init_done_r;
+
+  // read data
+  hdr_t hdr_data;
+  ord_rec_t ord_data;
+  logic [ORDER_W-1:0] next_data;
+  logic [ORDER_W-1:0] prev_data;
+  lvl_rec_t lvl_data;
+  way_t [BUCKET_RAMS-1:0][WAYS-1:0] way_data;
+  word_t bmp_data;
+
+  // holds of the wrappers
+  logic hold_hdr;
+  logic hold_ord;
+  logic hold_next;
+  logic hold_prev;
+  logic hold_lvl;
+  logic [BUCKET_RAMS*WAYS-1:0] hold_way;
+  logic hold_bmp;
+
+  // issue: one step per cycle, round robin over ready contexts
+  always_comb begin
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      ready[i] = ctx_r[i].busy && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)));
+    end
+  end
+
+  assign hold = hold_hdr || hold_ord || hold_next || hold_prev || hold_lvl || (|hold_way)
+      || hold_bmp;
+  assign issue = i_core_en && init_done_r && !hold && (|ready);
+
+  lme_rr_arb #(
+      .N(NUM_CONTEXTS)
+  ) u_arb (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (ready),
+      .i_advance    (issue),
+      .o_grant      (grant),
+      .o_grant_index(grant_index)
+  );
+
+  lme_match_issue #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_ORDERS     (NUM_ORDERS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS)
+  ) u_issue (
+      .i_ctx (ctx_r[grant_index]),
+      .o_plan(plan)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_valid_r <= 1'b0;
+      ex_ctx_r   <= '0;
+      ex_plan_r  <= '0;
+    end else if (i_core_en) begin
+      ex_valid_r <= issue;
+      if (issue) begin
+        ex_ctx_r  <= grant_index;
+        ex_plan_r <= plan;
+      end
+    end
+  end
+
+  // execute
+  lme_match_exec #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_ORDERS     (NUM_ORDERS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS)
+  ) u_exec (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (ex_valid_r),
+      .i_ctx         (ctx_r[ex_ctx_r]),
+      .i_plan        (ex_plan_r),
+      .i_hdr_data    (hdr_data),
+      .i_ord_data    (ord_data),
+      .i_next_data   (oidx_t'(next_data)),
+      .i_prev_data   (oidx_t'(prev_data)),
+      .i_lvl_data    (lvl_data),
+      .i_way_data    (way_data),
+      .i_bmp_data    (bmp_data),
+      .o_ctx         (ex_ctx_nxt),
+      .o_writes      (writes),
+      .o_rpt_valid   (x_rpt_valid),
+      .o_rpt         (x_rpt),
+      .o_md_valid    (x_md_valid),
+      .o_md          (x_md),
+      .o_unlink_valid(x_unlink_valid),
+      .o_unlink_index(x_unlink_index),
+      .o_fill        (x_fill),
+      .o_done        (x_done)
+  );
+
+  // context state
+  always_comb begin
+    start_ctx = '0;
+    start_ctx.busy = 1'b1;
+    start_ctx.step = STEP_HEAD;
+    start_ctx.msg = i_start_msg;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_CONTEXTS; i++) begin
+        ctx_r[i] <= '0;
+      end
+    end else if (i_core_en) begin
+      if (ex_valid_r) begin
+        ctx_r[ex_ctx_r] <= ex_ctx_nxt;
+      end
+      if (i_start_valid) begin
+        ctx_r[i_start_ctx] <= start_ctx;
+      end
+    end
+  end
+
+  // init sweep: header, bucket valid bits, order live bits
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweeping_r  <= 1'b1;
+      sweep_r     <= '0;
+      init_done_r <= 1'b0;
+    end else if (i_core_en && sweeping_r) begin
+      sweep_r <= sweep_r + 1'b1;
+      if (32'(sweep_r) == SWEEP_LEN - 1) begin
+        sweeping_r  <= 1'b0;
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // book header
+  lme_ram_pdp #(
+      .WIDTH($bits(hdr_t)),
+      .DEPTH(HDR_DEPTH)
+  ) u_hdr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(issue && plan.hdr_rd),
+      .i_rd_addr (HDR_W'(ctx_r[grant_index].msg.instrument)),
+      .o_rd_data (hdr_data),
+      .i_wr_valid((ex_valid_r && writes.hdr_wr) || (sweeping_r && 32'(sweep_r) < NUM_INSTRUMENTS)),
+      .i_wr_addr (sweeping_r ? HDR_W'(sweep_r) : HDR_W'(ctx_r[ex_ctx_r].msg.instrument)),
+      .i_wr_data (sweeping_r ? hdr_t'('0) : ex_ctx_nxt.hdr),
+      .o_hold    (hold_hdr)
+  );
+
+  // order records
+  lme_ostore #(
+      .WIDTH($bits(ord_rec_t)),
+      .DEPTH(NUM_ORDERS)
+  ) u_ord (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_en         (i_core_en),
+      .i_rd_valid   (issue && plan.ord_rd),
+      .i_rd_addr    (plan.ord_addr[ORDER_W-1:0]),
+      .o_rd_data    (ord_data),
+      .i_wr_valid   (ex_valid_r && writes.ord_wr),
+      .i_wr_addr    (writes.ord_addr[ORDER_W-1:0]),
+      .i_wr_data    (writes.ord_data),
+      .i_sweep_valid(sweeping_r && 32'(sweep_r) < SWEEP_ORDERS),
+      .i_sweep_addr ((ORDER_W - 1)'(sweep_r)),
+      .i_sweep_data ('0),
+      .o_hold       (hold_ord)
+  );
+
+  // level queue links
+  lme_ram_pdp #(
+      .WIDTH(ORDER_W),
+      .DEPTH(NUM_ORDERS)
+  ) u_next (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(issue && plan.next_rd),
+      .i_rd_addr (plan.link_addr[ORDER_W-1:0]),
+      .o_rd_data (next_data),
+      .i_wr_valid(ex_valid_r && writes.next_wr),
+      .i_wr_addr (writes.next_addr[ORDER_W-1:0]),
+      .i_wr_data (writes.next_data[ORDER_W-1:0]),
+      .o_hold    (hold_next)
+  );
+
+  lme_ram_pdp #(
+      .WIDTH(ORDER_W),
+      .DEPTH(NUM_ORDERS)
+  ) u_prev (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(issue && plan.prev_rd),
+      .i_rd_addr (plan.link_addr[ORDER_W-1:0]),
+      .o_rd_data (prev_data),
+      .i_wr_valid(ex_valid_r && writes.prev_wr),
+      .i_wr_addr (writes.prev_addr[ORDER_W-1:0]),
+      .i_wr_data (writes.prev_data[ORDER_W-1:0]),
+      .o_hold    (hold_prev)
+  );
+
+  // level records
+  lme_ram_pdp #(
+      .WIDTH($bits(lvl_rec_t)),
+      .DEPTH(NUM_LEVELS)
+  ) u_lvl (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(issue && plan.lvl_rd),
+      .i_rd_addr (plan.lvl_addr[LEVEL_W-1:0]),
+      .o_rd_data (lvl_data),
+      .i_wr_valid(ex_valid_r && writes.lvl_wr),
+      .i_wr_addr (writes.lvl_addr[LEVEL_W-1:0]),
+      .i_wr_data (writes.lvl_data),
+      .o_hold    (hold_lvl)
+  );
+
+  // level buckets, one wrapper per way so a way is written without a read
+  for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bucket
+    for (genvar w = 0; w < WAYS; w++) begin : g_way
+      lme_ram_pdp #(
+          .WIDTH($bits(way_t)),
+          .DEPTH(BUCKETS)
+      ) u_way (
+          .i_clk(i_clk),
+          .i_rst_n(i_rst_n),
+          .i_en(i_core_en),
+          .i_rd_valid(issue && plan.bkt_rd),
+          .i_rd_addr(plan.bkt_addr[r][BUCKET_W-1:0]),
+          .o_rd_data(way_data[r][w]),
+          .i_wr_valid((ex_valid_r && writes.way_wr && (writes.way_sel == 3'(r * WAYS + w)))
+                      || (sweeping_r && 32'(sweep_r) < BUCKETS)),
+          .i_wr_addr(sweeping_r ? BUCKET_W'(sweep_r) : writes.way_addr[BUCKET_W-1:0]),
+          .i_wr_data(sweeping_r ? way_t'('0) : writes.way_data),
+          .o_hold(hold_way[r*WAYS+w])
+      );
+    end
+  end
+
+  // bitmap words
+  lme_ram_pdp #(
+      .WIDTH(WORD_TICKS),
+      .DEPTH(BMP_DEPTH)
+  ) u_bmp (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(issue && plan.bmp_rd),
+      .i_rd_addr (plan.bmp_addr[BMP_W-1:0]),
+      .o_rd_data (bmp_data),
+      .i_wr_valid(ex_valid_r && writes.bmp_wr),
+      .i_wr_addr (writes.bmp_addr[BMP_W-1:0]),
+      .i_wr_data (writes.bmp_data),
+      .o_hold    (hold_bmp)
+  );
+
+  // outputs, registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_done_valid   <= 1'b0;
+      o_done_ctx     <= '0;
+      o_unlink_valid <= '0;
+      o_unlink_index <= '0;
+      o_rpt_valid    <= '0;
+      o_rpt          <= '0;
+      o_md_valid     <= 1'b0;
+      o_md           <= '0;
+      o_fill         <= 1'b0;
+    end else if (i_core_en) begin
+      o_done_valid   <= ex_valid_r && x_done;
+      o_done_ctx     <= ex_ctx_r;
+      o_unlink_valid <= ex_valid_r ? x_unlink_valid : 2'b00;
+      for (int i = 0; i < 2; i++) begin
+        o_unlink_index[i] <= x_unlink_index[i][ORDER_W-1:0];
+      end
+      o_rpt_valid <= ex_valid_r ? x_rpt_valid : 2'b00;
+      o_rpt       <= x_rpt;
+      o_md_valid  <= ex_valid_r && x_md_valid;
+      o_md        <= x_md;
+      o_fill      <= ex_valid_r && x_fill;
+    end
+  end
+
+  // assertions
+  a_start_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_start_valid |-> !ctx_r[i_start_ctx].busy);
+
+  a_start_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_start_valid |-> init_done_r);
+
+  a_issue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ready[grant_index]);
+
+  a_report_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt_valid != 2'b10);
+
+  a_issue_not_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !hold);
+
+  if (NUM_PARTICIPANTS < 1 || LADDER_TICKS < 2 * WORD_TICKS) begin : g_size
+    $error("lme_match: unsupported size");
+  end
+
+endmodule

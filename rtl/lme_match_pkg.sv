@@ -1,0 +1,268 @@
+package lme_match_pkg;
+
+  import lme_pkg::*;
+
+  // record fields are sized for the largest build, a unit uses the low bits
+  localparam int OIDX_W = 18;
+  localparam int LIDX_W = 16;
+  localparam int BIDX_W = 13;
+  localparam int WIDX_W = 7;
+  localparam int MAX_WORDS = MAX_LADDER_TICKS / WORD_TICKS;
+  localparam int KEY_W = INSTR_W + 1 + POS_W;
+  localparam int BMP_ADDR_W = 12 + 1 + WIDX_W;
+  localparam int WAYS = 4;
+  localparam int BUCKET_RAMS = 2;
+  localparam int SLOTS = 3;
+
+  localparam logic [31:0] HASH_MUL_0 = 32'h9E3779B1;
+  localparam logic [31:0] HASH_MUL_1 = 32'h85EBCA6B;
+
+  typedef logic [OIDX_W-1:0] oidx_t;
+  typedef logic [LIDX_W-1:0] lidx_t;
+  typedef logic [BIDX_W-1:0] bidx_t;
+  typedef logic [WIDX_W-1:0] widx_t;
+  typedef logic [KEY_W-1:0] key_t;
+  typedef logic [WORD_TICKS-1:0] word_t;
+  typedef logic [MAX_WORDS-1:0] summary_t;
+  typedef logic [BMP_ADDR_W-1:0] bmp_addr_t;
+
+  // order record
+  typedef struct packed {
+    logic live;
+    handle_t handle;
+    part_t participant;
+    instr_t instrument;
+    side_e side;
+    stp_group_t stp_group;
+    clord_t clord_id;
+    price_t price;
+    qty_t qty;
+    qty_t leaves;
+    lidx_t level;
+    pos_t cidx;
+  } ord_rec_t;
+
+  // level record
+  typedef struct packed {
+    price_t price;
+    qty_t   qty;
+    qty_t   count;
+    oidx_t  head;
+    oidx_t  tail;
+  } lvl_rec_t;
+
+  // one way of a level bucket
+  typedef struct packed {
+    logic valid;
+    key_t key;
+  } way_t;
+
+  // book header, summary indexed by side and circular word
+  typedef struct packed {
+    summary_t [1:0] summary;
+    pos_t base_index;
+  } hdr_t;
+
+  typedef enum logic [2:0] {
+    STEP_HEAD,
+    STEP_WALK,
+    STEP_INSERT,
+    STEP_JOIN,
+    STEP_REMOVE,
+    STEP_INPLACE,
+    STEP_FINISH
+  } step_e;
+
+  typedef enum logic [1:0] {
+    SLOT_EMPTY,
+    SLOT_INDEXED,
+    SLOT_LOADED
+  } slot_state_e;
+
+  // crossing level in the walk queue
+  typedef struct packed {
+    slot_state_e state;
+    lidx_t idx;
+    pos_t rel;
+    word_t word;
+    lvl_rec_t rec;
+  } slot_t;
+
+  // bitmap scan of the opposite side, positions relative to the base
+  typedef struct packed {
+    logic sw_valid;
+    widx_t sw_rw;
+    word_t sw_bits;
+    logic cursor_valid;
+    logic [5:0] cursor;
+    logic pf_valid;
+    widx_t pf_rw;
+    word_t pf_bits;
+    logic scan_end;
+    logic limit_set;
+    pos_t limit_rel;
+  } scan_t;
+
+  typedef struct packed {
+    logic busy;
+    step_e step;
+    core_msg_t msg;
+    hdr_t hdr;
+    // order being entered
+    side_e side;
+    stp_group_t stp_group;
+    handle_t handle;
+    clord_t clord_id;
+    price_t price;
+    pos_t cidx;
+    pos_t rel;
+    qty_t qty;
+    qty_t rem;
+    logic market;
+    tif_e tif;
+    logic acked;
+    evidx_t evidx;
+    // walk
+    logic dry;
+    qty_t dry_sum;
+    slot_t [SLOTS-1:0] q;
+    oidx_t order;
+    qty_t traded;
+    qty_t orders;
+    logic changed;
+    scan_t scan;
+    // order named by a cancel or replace
+    ord_rec_t orec;
+    oidx_t oprev;
+    oidx_t onext;
+    lidx_t ins_idx;
+  } ctx_t;
+
+  // reads of one step, decided at issue and carried to execute
+  typedef struct packed {
+    logic hdr_rd;
+    logic ord_rd;
+    oidx_t ord_addr;
+    logic next_rd;
+    logic prev_rd;
+    oidx_t link_addr;
+    logic lvl_rd;
+    lidx_t lvl_addr;
+    logic [1:0] lvl_slot;
+    logic bkt_rd;
+    bidx_t [BUCKET_RAMS-1:0] bkt_addr;
+    key_t key;
+    logic bmp_rd;
+    bmp_addr_t bmp_addr;
+    logic pf_load;
+    logic fill;
+    logic found;
+    logic [1:0] found_slot;
+    pos_t found_rel;
+    word_t found_word;
+    scan_t scan;
+  } plan_t;
+
+  // writes of one step
+  typedef struct packed {
+    logic hdr_wr;
+    hdr_t hdr_data;
+    logic ord_wr;
+    oidx_t ord_addr;
+    ord_rec_t ord_data;
+    logic next_wr;
+    oidx_t next_addr;
+    oidx_t next_data;
+    logic prev_wr;
+    oidx_t prev_addr;
+    oidx_t prev_data;
+    logic lvl_wr;
+    lidx_t lvl_addr;
+    lvl_rec_t lvl_data;
+    logic way_wr;
+    logic [2:0] way_sel;
+    bidx_t way_addr;
+    way_t way_data;
+    logic bmp_wr;
+    bmp_addr_t bmp_addr;
+    word_t bmp_data;
+  } writes_t;
+
+  function automatic logic [31:0] level_hash(key_t key, logic [31:0] mul);
+    logic [31:0] product;
+    product = 32'(key) * mul;
+    return product;
+  endfunction
+
+  // bits after bit_index in walk order: above it walking up, below it walking down
+  function automatic word_t beyond_mask(logic [5:0] bit_index, logic up);
+    word_t below;
+    word_t at;
+    at = word_t'(1) << bit_index;
+    below = at - word_t'(1);
+    return up ? ~(below | at) : below;
+  endfunction
+
+  // first set bit in walk order
+  function automatic logic [5:0] first_bit(word_t bits, logic up);
+    logic [5:0] index;
+    index = '0;
+    if (up) begin
+      for (int i = WORD_TICKS - 1; i >= 0; i--) begin
+        if (bits[i]) begin
+          index = 6'(i);
+        end
+      end
+    end else begin
+      for (int i = 0; i < WORD_TICKS; i++) begin
+        if (bits[i]) begin
+          index = 6'(i);
+        end
+      end
+    end
+    return index;
+  endfunction
+
+  function automatic report_t make_report(core_msg_t msg, rpt_type_e rpt_type, reason_e reason,
+                                          side_e side, logic aggressor, logic kept, logic done,
+                                          part_t participant, clord_t clord_id, handle_t handle,
+                                          price_t price, qty_t qty, qty_t leaves);
+    report_t rpt;
+    rpt = '0;
+    rpt.route_by_port = 1'b0;
+    rpt.port = msg.port;
+    rpt.rpt_type = rpt_type;
+    rpt.reason = reason;
+    rpt.side = side;
+    rpt.late = msg.late;
+    rpt.aggressor = aggressor;
+    rpt.priority_kept = kept;
+    rpt.done = done;
+    rpt.participant = participant;
+    rpt.instrument = msg.instrument;
+    rpt.seq = msg.seq;
+    rpt.clord_id = clord_id;
+    rpt.handle = handle;
+    rpt.price = price;
+    rpt.qty = qty;
+    rpt.leaves = leaves;
+    return rpt;
+  endfunction
+
+  function automatic md_event_t make_md(core_msg_t msg, md_type_e md_type, side_e side,
+                                        price_t price, qty_t word_a, qty_t word_b, qty_t word_c,
+                                        qty_t word_d);
+    md_event_t md;
+    md.md_type = md_type;
+    md.side = side;
+    md.instrument = msg.instrument;
+    md.seq = msg.seq;
+    md.price = price;
+    md.qty_a = word_a;
+    md.qty_b = word_b;
+    md.qty_c = word_c;
+    md.qty_d = word_d;
+    return md;
+  endfunction
+
+endpackage
