@@ -294,8 +294,9 @@ module lme_seq
   assign o_idle = idle_r;
   assign o_init_done = init_done_r;
 
-  // merge order: a message that is not late leaves only with the smallest key
-  // of every head, once due, and while no queue holds a key the tree has not seen
+  // merge order: a held message leaves from a head, and one that is not late only
+  // with the smallest key of every head, once due, and while no queue holds a key
+  // the tree has not seen
   logic [NUM_GATEWAYS-1:0] key_not_above;
   logic merge_release;
   logic merge_order_ok;
@@ -306,9 +307,9 @@ module lme_seq
     end
   end
 
-  assign merge_release = load && !take_immediate && !held_pick.late;
-  assign merge_order_ok = !merge_release || ((&key_not_above) && !(|(queue_busy & ~head_valid))
-      && ({1'b0, i_time} >= held_pick.due));
+  assign merge_release = load && !take_immediate;
+  assign merge_order_ok = !merge_release || (head_valid[held_index] && (held_pick.late
+      || ((&key_not_above) && !(|(queue_busy & ~head_valid)) && ({1'b0, i_time} >= held_pick.due))));
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin

@@ -1,0 +1,205 @@
+=======================
+Ingress and sequencer
+=======================
+
+Each gateway port has one ingress unit (``lme_ingress``) that turns 8-beat
+messages into ``msg_t`` records, checks them and sends them either to its
+hold-back queue in the sequencer or to the sequencer's immediate queue. The
+sequencer (``lme_seq``) merges the hold-back queues by (timestamp, rank),
+interleaves the immediate queue and gives every record its sequence number.
+
+Ingress
+=======
+
+Pipeline
+--------
+
+Beats are written into an 8-word assembly register, one beat per cycle. The
+cycle that takes a ``tlast`` beat (or a disconnect marker, see below) starts one
+unit down a three-stage pipeline. The pipeline never stalls. Instead
+``o_rx_tready`` is held low unless both output queues (4 entries each) have room
+for every unit in flight plus one.
+
+==========  =================================================================
+stage       work
+==========  =================================================================
+assembly    beat stored, arrival time and i_time + TS_AHEAD_MAX_NS registered
+1           field checks 1 to 7 on the assembly register, rate counter read
+2           rate check, last accepted timestamp, window start and counter write
+3           slot added, push to the hold-back output or the reject output
+==========  =================================================================
+
+The output queues are ``lme_fifo`` instances with a registered head, so
+``o_hold_valid`` rises 4 cycles after the last beat of an accepted message
+(``make test TESTS=ingress_basic`` reports the largest value seen).
+
+``o_rx_tready`` is low until the rate counter sweep ends, while ``i_enable`` or
+``i_link_up`` is low, and while a disconnect marker waits.
+
+Length errors
+-------------
+
+A ``tlast`` before the eighth beat ends the unit as a LENGTH reject. When the
+eighth beat has no ``tlast``, the port keeps the eight words and drops every
+further beat up to and including the next ``tlast``, which ends the run as one
+LENGTH reject. Words that were not received read as zero in the reject, and the
+slot of a LENGTH reject is 0.
+
+Checks
+------
+
+Checks 1 to 7 are evaluated in parallel in stage 1 and the first failing one
+gives the reason. The home-gateway check reads a NUM_PARTICIPANTS x 1 flop
+table, which is reset to "homed here" on port 0 and "not homed here" on every
+other port, and which is written by ``i_home_wr_*`` for participants below
+NUM_PARTICIPANTS. TS_AHEAD compares against i_time + TS_AHEAD_MAX_NS taken in
+the cycle of the last beat, in 65-bit arithmetic.
+
+The rate window test A >= S + RATE_WINDOW compares the arrival time with a
+register that holds S + RATE_WINDOW from the previous cycle. It is applied to
+every complete 8-beat message, accepted or not, but not to LENGTH rejects or
+markers. Because complete messages are at least 8 cycles apart, the one-cycle
+lag never meets a window change made by the previous message. A change of
+RATE_WINDOW or RATE_LIMIT applies to messages that reach stage 2 at least one
+cycle later.
+
+Rate counters
+-------------
+
+Counts are kept in two ``lme_ram_1r1w`` banks of NUM_PARTICIPANTS/2 entries,
+split by the low participant bit, so that the reset sweep clears two entries a
+cycle. An entry holds an 8-bit epoch and a 16-bit count that saturates. A new
+window increments the port's epoch instead of clearing the RAM, and an entry
+whose epoch differs from the current one counts as zero.
+
+=====================  ========================================================
+field                  meaning
+=====================  ========================================================
+epoch [23:16]          window in which the count was last written
+count [15:0]           accepted messages of the participant in that window
+=====================  ========================================================
+
+To stop an old epoch from matching again after 256 windows, a scrub walks both
+banks one row per cycle whenever stage 1 does not read, and rewrites a row with
+a stale epoch as (current epoch, 0). One pass takes at most about
+NUM_PARTICIPANTS/2 x 8/7 cycles, and the window can advance at most once per
+8 cycles, so an entry is revisited within far fewer than 256 window changes.
+The ``a_epoch_reach`` assertion checks that fewer than 127 windows start during
+one pass. A write in the same cycle as a read of the same row is forwarded to
+the read data.
+
+Rotation slot
+-------------
+
+The slot floor(ts / 1000) mod NUM_GATEWAYS is computed by ``lme_ingress_slot``
+in four stages without a divider. The 64-bit timestamp is split into sixteen
+4-bit digits, and a constant table, built at elaboration by a constant function,
+gives each digit's residue modulo 1000 x NUM_GATEWAYS. The stages add the
+residues in four groups, add the groups, reduce the sum below the modulus with a
+compare ladder over its first fifteen multiples, and turn the residue into the
+slot with a ladder over multiples of 1000. The pipeline starts from the
+timestamp beat (beat 5), so its result is ready when the message reaches
+stage 3.
+
+Disconnect
+----------
+
+The first cycle with ``i_link_up`` low after a high cycle drops the partial
+message and records i_time as the marker's timestamp and arrival time. The
+marker enters the pipeline two cycles later, once its slot is ready and the
+hold-back output has room, so it follows every message already accepted.
+``o_rx_tready`` stays low until the marker has entered. A second fall while a
+marker still waits adds no marker, because no beat can be taken between the
+two.
+
+Sequencer
+=========
+
+Hold-back queues
+----------------
+
+Each port has an ``lme_fifo_sram`` of HOLD_DEPTH entries (plus its 4-entry input
+and 2-entry output stages). An entry is the message with its due time
+timestamp + i_hold_w (65 bits) and its late flag, arrival + SEQ_D_NS > due, both
+fixed in the cycle the message is taken. The head of each queue is the output
+register of the FIFO, so the head keys are in flops.
+
+Merge
+-----
+
+``lme_seq_merge`` finds the smallest key (timestamp, rank), with
+rank = (port - slot) mod NUM_GATEWAYS, among the valid heads. It compares two
+levels per stage (groups of four, then the four group winners), so its result
+describes the heads of two cycles before. A release is allowed only while the
+merge is settled, which means that no head changed in the current or the
+previous cycle and no queue holds entries without a valid head. A head that
+arrives, or that follows a release, therefore holds every release until the
+tree has seen it. Each head also has a registered due flag,
+i_time >= due, taken one cycle late, which can only delay a release.
+
+Release rules, evaluated in the cycle the output register is loaded:
+
+* A late head is released first, in round-robin order among ports with a late
+  head.
+* Otherwise the tree winner is released if it is due.
+* Held and immediate messages alternate when both are ready.
+* A message is loaded only into an empty output register, so releases are at
+  least two cycles apart and ``o_valid`` never rises in the cycle after a
+  transfer.
+
+The sequence number (64 bits, 1 after reset) and ``release_time`` (i_time in the
+loading cycle) are written with the message. ``o_late`` pulses in the first
+cycle of ``o_valid`` for a late message.
+
+Immediate queue
+---------------
+
+Ingress rejects and admin commands are taken one per cycle by a round-robin
+arbiter over the NUM_GATEWAYS reject inputs and the admin input, into a 4-entry
+``lme_fifo``.
+
+Latency and rate
+----------------
+
+=====================================================  ========  ====================================
+path                                                   cycles    measured by
+=====================================================  ========  ====================================
+last ingress beat to ``o_hold_valid``                  4         ``make test TESTS=ingress_basic``
+hold-back transfer to ``o_valid``, idle, W = 0         5         ``make test TESTS=seq_latency``
+=====================================================  ========  ====================================
+
+Ordering
+--------
+
+A message that is not late has arrival + SEQ_D_NS <= timestamp + W. It is taken
+into its queue at most 4 cycles after arrival and holds every release from the
+next cycle, so it is visible within 8 cycles (25 ns) when its queue has room.
+Until then i_time is below timestamp + W, so a message from another port with
+the same W can only be released before it with a smaller timestamp. The
+guarantee does not cover a message that waited at a full hold-back queue, nor
+one whose W exceeds the W of a message released before it.
+
+The concurrent assertion ``a_merge_order`` checks in every simulation that a
+released held message comes from a valid head and, when it is not late, has the
+smallest key of all heads, is due, and leaves while no queue has an entry
+without a head. ``formal/lme_seq.sby`` proves the same expression by bounded
+model checking to depth 24 with 2 ports, HOLD_DEPTH 2 and times limited to
+12 bits.
+
+Assertions
+==========
+
+==========================  =====================================================================
+assertion                   checks
+==========================  =====================================================================
+a_merge_order               merge order, as above
+a_held_from_head            a held release reads a valid head while the merge is settled
+a_spacing                   no two loads in consecutive cycles
+a_seq_gap_free              each load takes the next sequence number
+a_output_stable             ``o_msg`` is held while ``o_valid`` waits for ``i_ready``
+a_hold_room, a_reject_room  the ingress credit never overfills an output queue
+a_ready_rules               ``o_rx_tready`` only with the link up, enabled and initialized
+a_epoch_reach               fewer than 127 windows start during one scrub pass
+a_message_spacing           complete messages reach the rate counters at least two cycles apart
+a_slot_range                every slot is below NUM_GATEWAYS
+==========================  =====================================================================
