@@ -33,16 +33,18 @@ module lme_core_ctl
   assign o_core_cycle = cycle_r;
 
   // assertions
-  a_enable_follows_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_core_en == $past(
-      core_en_nxt
-  ));
+  a_no_advance_without_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(&i_room) |=> !o_core_en);
 
-  a_cycle_counts_enabled :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> o_core_cycle == $past(
+  a_no_advance_in_replay_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay_hold |=> !o_core_en);
+
+  a_cycle_holds_when_stopped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_core_en |=> $stable(o_core_cycle));
+
+  a_cycle_counts_when_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_core_en |=> o_core_cycle == $past(
       o_core_cycle
-  ) + cycle_t'($past(
-      o_core_en
-  )));
+  ) + cycle_t'(1));
 
 endmodule

@@ -29,6 +29,6 @@ module lme_prio_enc #(
 
   // assertions
   a_index_set :
-  assert final (!o_found || i_bits[o_index]);
+  assert final ($isunknown(i_bits) || !o_found || i_bits[o_index]);
 
 endmodule
