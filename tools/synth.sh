@@ -11,56 +11,68 @@ filelist=$2
 sdc=$3
 out=$4
 shift 4
+here=$(cd "$(dirname "$0")" && pwd)
 
 command -v gatesyn >/dev/null || { echo "synth: gatesyn is not on PATH" >&2; exit 1; }
 [ -n "${FLOW_HOME:-}" ] || { echo "synth: FLOW_HOME is not set, so the ASAP7 platform cannot be found" >&2; exit 1; }
 platform=$FLOW_HOME/platforms/asap7
-nldm=$platform/lib/NLDM
-for need in "$filelist" "$sdc" "$nldm" "$platform/lef"; do
+for need in "$filelist" "$sdc" "$platform/lib/NLDM" "$platform/lef"; do
   [ -e "$need" ] || { echo "synth: missing $need" >&2; exit 1; }
 done
 
-# slow corner, standard cells first because the first library sets the time unit (ps)
-libs=(
-  "$nldm/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$nldm/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$nldm/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$nldm/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$nldm/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-for macro in "$nldm"/fakeram*.lib "$nldm"/fakeregfile*.lib; do
-  libs+=("$macro")
-done
-lefs=("$platform/lef/asap7_tech_1x_201209.lef" "$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef")
-for macro in "$platform"/lef/fakeram*.lef "$platform"/lef/fakeregfile*.lef; do
-  lefs+=("$macro")
-done
-
-args=(--top "$top" --sdc "$sdc" --same-polarity --threads "${SYNTH_THREADS:-8}")
-for lib in "${libs[@]}"; do args+=(--lib "$lib"); done
-for lef in "${lefs[@]}"; do args+=(--lef "$lef"); done
-# the platform's own exclusions
-for cell in '*x1p*_ASAP7*' '*xp*_ASAP7*' 'SDF*' 'ICG*'; do args+=(--dont-use "$cell"); done
-
-mkdir -p "$out"
-rm -f "$out/$top.v" "$out/$top.stat"
+mkdir -p "$out/ref"
+rm -f "$out/$top.v" "$out/report.txt" "$out/summary.txt" "$out/ref/$top.ref.v"
 set +e
-gatesyn "${args[@]}" --stat "$out/$top.stat" -o "$out/$top.v" "$@" -f "$filelist" 2>&1 | tee "$out/synth.log"
-status=${PIPESTATUS[0]}
+gatesyn "$here/synth.tcl" "$top" "$out" "$sdc" "$platform" "$@" -f "$filelist" > "$out/synth.log" 2>&1
+status=$?
 set -e
 
-if [ "$status" -ne 0 ] || [ ! -s "$out/$top.v" ]; then
-  echo "synth: FAILED (exit $status), see $out/synth.log" >&2
+fail() {
+  echo "synth: FAILED $top: $*" >&2
   exit 1
+}
+[ "$status" -eq 0 ] || fail "exit $status, see $out/synth.log"
+for need in "$out/$top.v" "$out/ref/$top.ref.v" "$out/report.txt"; do
+  [ -s "$need" ] || fail "no $need"
+done
+
+# one value from each report section, and the clock check of FLOW-040
+report=$out/report.txt
+for section in results "worst slack" cells estimate paths end; do
+  grep -qx "== $section" "$report" || fail "report section '$section' missing in $report"
+done
+cells=$(awk '/^== results/{r=1} r && $1=="cells"{print $2; exit}' "$report")
+registers=$(awk '/^== results/{r=1} r && $1=="registers"{print $2; exit}' "$report")
+area=$(awk '/^== results/{r=1} r && $1=="area"{print $2; exit}' "$report")
+ideal=$(awk '/^== worst slack/{r=1; next} r && /^worst slack/{print $3; exit}' "$report")
+macros=$(awk '/^== cells/{r=1} /^== estimate/{r=0} r && $NF ~ /^fake(ram|regfile)/{n += $1; k = k $1 "x" $NF " "} END{printf "%d %s", n, k}' "$report")
+for value in cells registers area ideal; do
+  [[ ${!value} =~ ^-?[0-9.]+$ ]] || fail "unparsed $value in $report"
+done
+summary=$(grep -E '\[FLOW-040\]' "$out/synth.log" | tail -n 1 || true)
+[ -n "$summary" ] || fail "no timing summary (FLOW-040) in $out/synth.log"
+if [[ $summary =~ is\ met\ with\ ([0-9.]+)\ ps ]]; then
+  slack=${BASH_REMATCH[1]}
+elif [[ $summary =~ (missed|short)[^0-9]*([0-9.]+)\ ps ]]; then
+  slack=-${BASH_REMATCH[2]}
+else
+  fail "unparsed timing summary: $summary"
 fi
-summary=$(grep -E '\[FLOW-040\]' "$out/synth.log" || true)
-if [ -z "$summary" ]; then
-  echo "synth: FAILED, no timing summary (FLOW-040) in $out/synth.log" >&2
-  exit 1
+
+{
+  echo "top $top"
+  echo "params ${*:-default}"
+  echo "cells $cells"
+  echo "registers $registers"
+  echo "area_um2 $area"
+  echo "macros ${macros%% *}"
+  echo "macro_list ${macros#* }"
+  echo "slack_ps $slack"
+  echo "slack_ideal_ps $ideal"
+} > "$out/summary.txt"
+
+if [[ $slack == -* ]] || ! grep -q 'is met' <<<"$summary"; then
+  fail "clock not met: $summary"
 fi
-if ! grep -q 'is met' <<<"$summary"; then
-  echo "synth: FAILED, clock not met: $summary" >&2
-  exit 1
-fi
-echo "synth: netlist $out/$top.v"
-echo "synth: $summary"
+printf 'synth: %-14s cells %-7s area %-10s macros %-3s slack %s ps (ideal clock %s ps)\n' \
+  "$top" "$cells" "$area" "${macros%% *}" "$slack" "$ideal"

@@ -19,8 +19,12 @@ SYNTH_THREADS ?= 8
 # layout, for the OpenROAD flow's OPENROAD_EXE
 PNR_EXE := laypnr
 
-# equivalence
+# equivalence of a netlist against the reference written at synthesis
 EQUIV_EXE := eqcheck
+EQUIV_SCRIPT := tools/equiv.sh
+
+# gate-level run from unknown values, with the cell models' timing left out
+GATE_SIM := poppy sim -nospecify --timescale 1ns/1ps
 
 TEAM_TOOLS := poppy gatesyn laypnr eqcheck
 TOOL_VERSIONS := poppy --version; gatesyn --version; eqcheck --version; laypnr -version
