@@ -220,8 +220,10 @@ updates the port's last accepted timestamp (initially 0) and the participant's
 rate count. A rejected message changes neither.
 
 Rate windows are kept per port. The port holds a window start S, initially 0.
-When a message completes with arrival time A and A >= S + RATE_WINDOW, S
-becomes A and every participant's count on the port restarts at 0. A
+When an 8-beat message completes with arrival time A and A >= S +
+RATE_WINDOW, S becomes A and every participant's count on the port restarts at
+0. This happens whether the message is accepted or rejected, but not for a
+LENGTH reject. A
 RATE_WINDOW or RATE_LIMIT of 0 disables the rate check.
 
 An accepted message goes into the port's hold-back queue. A rejected message
@@ -231,7 +233,8 @@ journaled like any other.
 When ``i_gw_link_up`` falls, the port stops accepting beats and drops a partly
 received message. It puts a disconnect marker into its own hold-back queue,
 behind the messages already queued, with timestamp and arrival time equal to
-``i_time`` in the first cycle the link is seen low. The marker is sequenced
+``i_time`` when the port registers the drop, at most 16 ns after the first
+cycle the link is low. The marker is sequenced
 like a message of that port.
 
 Sequencing
@@ -536,8 +539,27 @@ self-trade cancel                 unsolicited cancel for each order cancelled, a
                                   point of the walk where it happens
 ================================  ==================================================
 
-A fill's ``leaves`` is the order's remaining quantity after the fill, and its
-done flag is set when that is zero.
+Field rules:
+
+* Every report carries the late flag of its cause. The aggressor flag is set
+  on the aggressor's own fills only. The priority-kept flag is set on a
+  replaced report whose order keeps its place.
+* A fill's ``leaves`` is the order's remaining quantity after the fill, and
+  its done flag is set when that is zero.
+* A reject carries the allocated handle when the journal shows one, otherwise
+  the message's handle, and leaves 0, except REPLACE_FILLED, whose leaves is
+  the order's remaining quantity. Its done flag is set for a new order only.
+* A cancelled report carries the order's client order ID, price and remaining
+  quantity (as qty), with leaves 0.
+* An IOC that fills nothing is acknowledged and then cancelled with
+  IOC_REMAINDER.
+* With cancel both, the resting order's cancel is reported before the
+  aggressor's.
+* A replace whose re-entry finds no level gets its replaced report and then an
+  unsolicited cancel with LEVELS_FULL.
+* Mass cancel and PART_CANCEL acks go to the participant's home gateway. The
+  two acks of a disconnect go to the marker's port with participant,
+  instrument and client order ID 0. INSTR_CANCEL sends no report.
 
 Market data
 ===========
@@ -579,7 +601,14 @@ level or stops. It carries the level's state after the aggressor, including
 self-trade cancels at that level. When the aggressor leaves a level where it
 filled nothing but cancelled resting orders, a level change or delete record
 is sent instead. A level that an order joins or leaves outside an aggression
-gets one level add, change or delete record.
+gets one level add, change or delete record per order, also in a purge, an
+expiry or a mass cancel.
+
+Every accepted INSTR_PHASE command publishes one phase record for its
+instrument (word_a the new phase) before any record of the book work the
+change starts, such as expiries. A snapshot sends snapshot begin, the bid
+levels from low to high price, the ask levels from low to high price, then
+snapshot end. Begin and end carry zero words and price.
 
 Journal and replay
 ==================
@@ -620,7 +649,9 @@ bits        bits  field            meaning
 ==========  ====  ===============  ====================================================
 
 Admin records carry the command's arguments in participant, instrument, price,
-qty, handle, scope and clord_id, as in the register map.
+qty, handle and scope, as in the register map, with port 0, clord_id 0 and a
+timestamp of 0. Fields narrower in the journal than in the message (msg_type,
+side, ord_type, tif) carry the low bits of an ingress reject's raw field.
 
 Determinism. Everything from the dispatcher to the output buffers is the core
 domain. It advances under one enable. The enable drops when an output buffer
@@ -654,7 +685,8 @@ offset   name            type  fields
 0x008    CTRL            RW    [0] REPLAY
 0x00C    STATUS          RO    [0] INIT_DONE, [1] IDLE, [2] REPLAY_ACTIVE, [3] REPLAY_ERROR,
                                [15:8] replay error code, [16] CMD_BUSY
-0x010    HOLD_W          RW    [13:0] W in ns; a write above 10,000 stores 10,000
+0x010    HOLD_W          RW    [13:0] W in ns; a write whose 32-bit value is above 10,000
+                               stores 10,000
 0x014    IRQ_STATUS      W1C   [0] replay error, [1] admin error
 0x018    IRQ_ENABLE      RW    same bits
 0x01C    ADMIN_ERROR     RO    [7:0] reason of the last admin error, [31:8] low bits of its seq
