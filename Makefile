@@ -5,6 +5,7 @@ SHELL := bash
 include tools/tools.mk
 include rtl/builds.mk
 include rtl/units.mk
+include syn/pnr.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
@@ -83,8 +84,19 @@ model:
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# synthesis: the shipped builds once their file lists exist, else every unit top of SYNTH_TOPS
+SYNTH_RUNS := $(if $(wildcard $(equities_FILES)),$(BUILDS),$(SYNTH_TOPS))
+unit_list = { echo rtl/lme_pkg.sv; $(if $(wildcard rtl/$(1)_pkg.sv),echo rtl/$(1)_pkg.sv;) echo rtl/$(1).sv; \
+	echo -y rtl; echo -y rtl/macros; echo +libext+.sv; } > $(2)
+synth_cmd = $(if $(filter $(1),$(BUILDS)),$(SYNTH_SCRIPT) lme_top $($(1)_FILES) syn/lme_top.sdc $(BUILD)/synth/$(1) $($(1)_PARAMS),\
+	mkdir -p $(BUILD)/synth/$(1) && $(call unit_list,$(1),$(BUILD)/synth/$(1)/files.f) \
+	&& $(SYNTH_SCRIPT) $(1) $(BUILD)/synth/$(1)/files.f syn/lme_top.sdc $(BUILD)/synth/$(1))
+
 synth:
-	@$(SYNTH_SCRIPT) lme_top $(equities_FILES) syn/lme_top.sdc $(BUILD)/synth $(equities_PARAMS)
+	@mkdir -p $(BUILD)/synth; pass=0; fail=0; \
+	$(foreach t,$(SYNTH_RUNS),\
+	if $(call synth_cmd,$(t)); then pass=$$((pass+1)); else echo "FAIL   synth $(t)  ($(BUILD)/synth/$(t)/synth.log)"; fail=$$((fail+1)); fi;) \
+	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 formal:
 	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
@@ -99,9 +111,37 @@ formal:
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# layout: each top of PNR_TOPS synthesized at reduced size, laid out by OpenROAD-flow-scripts under the
+# router, timed at both corners, proved against its RTL, and its netlist run from X through reset
+PNR_JOBS ?= $(words $(PNR_TOPS))
+PNR_CORES ?= $(shell echo $$(( $(JOBS) / $(PNR_JOBS) > 1 ? $(JOBS) / $(PNR_JOBS) : 1 )))
+ASAP7 = $(FLOW_HOME)/platforms/asap7
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
+asap7_libs = $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_,AO_RVT_$(1)_nldm_211120.lib.gz INVBUF_RVT_$(1)_nldm_220122.lib.gz \
+	OA_RVT_$(1)_nldm_211120.lib.gz SIMPLE_RVT_$(1)_nldm_211120.lib.gz SEQ_RVT_$(1)_nldm_220123.lib) \
+	$(wildcard $(ASAP7)/lib/NLDM/fakeram7_*.lib $(ASAP7)/lib/NLDM/fakeregfile_*.lib)
+
 pnr:
-	@echo "pnr would run synthesis at reduced size, then the OpenROAD flow with syn/config.mk"
-	@echo "pnr: not yet available"; exit 1
+	@[ -n "$(FLOW_HOME)" ] || { echo "ERROR  FLOW_HOME is not set"; echo "0 passed, 1 failed"; exit 1; }
+	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_TOPS)) || true
+	@$(PYTHON) syn/pnr_summary.py $(BUILD)/pnr $(PNR_TOPS) | tee $(BUILD)/pnr/summary.txt
+
+# every step runs and leaves its own log, so that the summary names each unmet criterion
+pnr-%:
+	@d=$(BUILD)/pnr/$*; rm -rf $$d; mkdir -p $$d/flow; \
+	$(call unit_list,$*,$$d/files.f); \
+	$(SYNTH_SCRIPT) $* $$d/files.f syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS) || echo "FAIL   synth $*"; \
+	( cd $$d/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	    PNR_TOP=$* PNR_NETLIST=$(abspath $(BUILD))/pnr/$*/synth/$*.v WORK_HOME=$(abspath $(BUILD))/pnr/$*/flow \
+	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) ) > $$d/flow.log 2>&1 || echo "FAIL   layout $*  ($$d/flow.log)"; \
+	for corner in WC:SS BC:FF; do \
+	  SIGNOFF_TOP=$* SIGNOFF_DIR=$$d/flow/results/asap7/$*/base SIGNOFF_SDC=syn/lme_top.sdc SIGNOFF_CORNER=$${corner%:*} \
+	  SIGNOFF_LIBS="$$( [ $${corner#*:} = SS ] && echo '$(call asap7_libs,SS)' || echo '$(call asap7_libs,FF)' )" \
+	  sta -no_init -exit syn/signoff.tcl > $$d/signoff_$${corner%:*}.log 2>&1; \
+	done; \
+	$(EQUIV_SCRIPT) $* $$d/synth $$d/flow/results/asap7/$*/base/6_final.v $$d/equiv; \
+	$(GATE_SIM) -I dv/gate $$d/synth/$*.v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) dv/gate/tb_gate_$*.sv --top tb_gate_$* \
+	  > $$d/xcheck.log 2>&1; echo $$? > $$d/xcheck.rc
 
 coverage:
 	@echo "coverage would run every test under Verilator with --coverage and merge line and branch counts"
@@ -129,4 +169,4 @@ versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; sby --version; rumur --version 2>&1 | head -n 1
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants $(BUILD)/model $(BUILD)/synth $(BUILD)/formal $(BUILD)/ci
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants $(BUILD)/model $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/ci

@@ -1,12 +1,13 @@
-# reduced-size layout of lme_top on ASAP7, run by the stock OpenROAD flow from the synthesized netlist
-LME_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+# reduced-size layout on ASAP7 from a synthesized netlist, one unit top (or lme_top) a run
+# PNR_TOP and PNR_NETLIST come from the caller
+SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
-export DESIGN_NAME = lme_top
-export DESIGN_NICKNAME = lme_top
+export DESIGN_NAME = $(PNR_TOP)
+export DESIGN_NICKNAME = $(PNR_TOP)
 export PLATFORM = asap7
 
-export SYNTH_NETLIST_FILES ?= $(LME_ROOT)/build/pnr/lme_top.v
-export SDC_FILE = $(LME_ROOT)/syn/lme_top.sdc
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(SYN_DIR)/lme_top.sdc
 
 # memory macros of the RAM wrappers
 export ADDITIONAL_LEFS = $(sort $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef) $(wildcard $(PLATFORM_DIR)/lef/fakeregfile_*.lef))
@@ -20,5 +21,6 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.60
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+export HOLD_SLACK_MARGIN ?= 10

@@ -1,0 +1,10 @@
+# tops of make synth and make pnr
+
+# until lme_top and its file lists are wired, synthesis takes each unit top at its own default (full) sizes
+SYNTH_TOPS ?= lme_seq lme_pretrade lme_freelist lme_journal lme_regs lme_evgen lme_mdtx lme_egress lme_ingress lme_dispatch
+
+# layout runs unit by unit at reduced sizes, all from syn/config.mk and syn/lme_top.sdc
+PNR_TOPS ?= lme_regs lme_freelist lme_journal
+lme_regs_PNR_PARAMS := -GNUM_GATEWAYS=2 -GNUM_INSTRUMENTS=4 -GNUM_PARTICIPANTS=16
+lme_freelist_PNR_PARAMS := -GNUM_ORDERS=1024
+lme_journal_PNR_PARAMS := -GDEPTH=64
