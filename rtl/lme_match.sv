@@ -2,7 +2,10 @@ module lme_match
   import lme_pkg::*;
   import lme_match_pkg::*;
 #(
+    // the pro-rata allocation unit is not built, so every build allocates by time
+    /* verilator lint_off UNUSEDPARAM */
     parameter  int ALLOC_MODE       = ALLOC_PRICE_TIME,
+    /* verilator lint_on UNUSEDPARAM */
     parameter  int NUM_INSTRUMENTS  = 512,
     parameter  int NUM_ORDERS       = 65536,
     parameter  int NUM_LEVELS       = 16384,
@@ -36,9 +39,9 @@ module lme_match
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
   localparam int WORD_W = $clog2(WORDS);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
-  localparam int BMP_DEPTH = NUM_INSTRUMENTS * 2 * WORDS;
-  localparam int BMP_W = INSTR_IDX_W + 1 + WORD_W;
   localparam int HDR_DEPTH = NUM_INSTRUMENTS > 1 ? NUM_INSTRUMENTS : 2;
+  localparam int BMP_DEPTH = HDR_DEPTH * 2 * WORDS;
+  localparam int BMP_W = INSTR_IDX_W + 1 + WORD_W;
   localparam int HDR_W = INSTR_IDX_W;
   localparam int SWEEP_ORDERS = NUM_ORDERS / 2;
   localparam int SWEEP_LEN = (SWEEP_ORDERS > BUCKETS)
@@ -224,7 +227,7 @@ module lme_match
       .o_rd_data (hdr_data),
       .i_wr_valid((ex_valid_r && writes.hdr_wr) || (sweeping_r && 32'(sweep_r) < NUM_INSTRUMENTS)),
       .i_wr_addr (sweeping_r ? HDR_W'(sweep_r) : HDR_W'(ctx_r[ex_ctx_r].msg.instrument)),
-      .i_wr_data (sweeping_r ? hdr_t'('0) : ex_ctx_nxt.hdr),
+      .i_wr_data (sweeping_r ? hdr_t'('0) : writes.hdr_data),
       .o_hold    (hold_hdr)
   );
 
@@ -374,7 +377,8 @@ module lme_match
       i_core_en && i_start_valid |-> init_done_r);
 
   a_issue_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ready[grant_index]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ready[grant_index]
+      && grant[grant_index]);
 
   a_report_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt_valid != 2'b10);

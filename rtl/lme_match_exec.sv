@@ -11,8 +11,11 @@ module lme_match_exec
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
     input  logic                                  i_valid,
+    // records are sized for the largest build and a step reads only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_t                                  i_ctx,
     input  plan_t                                 i_plan,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  hdr_t                                  i_hdr_data,
     input  ord_rec_t                              i_ord_data,
     input  oidx_t                                 i_next_data,
@@ -46,7 +49,7 @@ module lme_match_exec
   side_e opposite;
   oidx_t self_index;
   oidx_t named_index;
-  logic [LADDER_W-1:0] base;
+  logic [WORD_W-1:0] base_word;
 
   // bucket lookup
   logic bucket_hit;
@@ -70,6 +73,8 @@ module lme_match_exec
   int rpt_count;
   ord_rec_t enter_record;
 
+  // helpers take whole fields and use the low bits of this build
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, pos_t cidx);
     return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, cidx[LADDER_W-1:6]});
   endfunction
@@ -83,7 +88,9 @@ module lme_match_exec
   endfunction
 
   function automatic pos_t relative(pos_t cidx, pos_t base_index);
-    return pos_t'(LADDER_W'(cidx) - LADDER_W'(base_index));
+    logic [LADDER_W-1:0] offset;
+    offset = cidx[LADDER_W-1:0] - base_index[LADDER_W-1:0];
+    return pos_t'(offset);
   endfunction
 
   // report on the order being entered
@@ -143,13 +150,15 @@ module lme_match_exec
     return to;
   endfunction
 
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign c = i_ctx;
   assign m = i_ctx.msg;
   assign up = i_ctx.side == SIDE_BUY;
   assign opposite = side_e'(~i_ctx.side);
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
   assign named_index = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
-  assign base = i_ctx.hdr.base_index[LADDER_W-1:0];
+  assign base_word = i_ctx.hdr.base_index[LADDER_W-1:6];
 
   // record of the order being entered
   always_comb begin
@@ -199,8 +208,8 @@ module lme_match_exec
       .i_valid      (i_valid && i_plan.fill && !i_ctx.dry),
       .i_agg_rem    (i_ctx.rem),
       .i_rest_leaves(i_ord_data.leaves),
-      .i_self_trade (self_trade),
-      .i_stp_mode   (i_ctx.msg.stp_mode),
+      .i_self_trade (self_trade || i_ctx.clear),
+      .i_stp_mode   (i_ctx.clear ? STP_CANCEL_OLDEST : i_ctx.msg.stp_mode),
       .o_fill       (alloc_fill),
       .o_fill_qty   (fill_qty),
       .o_agg_rem    (agg_rem),
@@ -264,7 +273,7 @@ module lme_match_exec
           n.clord_id = m.clord_id;
           n.price = m.price;
           n.cidx = m.cidx;
-          n.rel = pos_t'(LADDER_W'(m.cidx) - i_hdr_data.base_index[LADDER_W-1:0]);
+          n.rel = relative(m.cidx, i_hdr_data.base_index);
           n.qty = m.qty;
           n.rem = m.qty;
           n.market = m.ord_type == ORD_MARKET;
@@ -309,8 +318,24 @@ module lme_match_exec
           end else begin
             n.step = STEP_REMOVE;
           end
+        end else if (m.kind == KIND_ADMIN && (m.admin_op == ADMIN_INSTR_CANCEL
+            || (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED))) begin
+          // every resting order leaves, the sell side first
+          n.side = SIDE_BUY;
+          n.market = 1'b0;
+          n.rel = pos_t'(LADDER_TICKS - 1);
+          n.acked = 1'b1;
+          n.clear = 1'b1;
+          n.clear_reports = m.admin_op == ADMIN_INSTR_PHASE;
+          n.clear_second = 1'b0;
+          n.clear_count = '0;
+          n = start_walk(n, 1'b0);
+        end else if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) begin
+          o_md_valid = 1'b1;
+          o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
+          o_done = 1'b1;
         end else begin
-          // book work not built here ends without a change
+          // reference moves and snapshots are not built and end without a change
           o_done = 1'b1;
         end
       end
@@ -335,7 +360,7 @@ module lme_match_exec
           o_writes.bmp_addr = bitmap_addr(m.instrument, c.orec.side, c.orec.cidx);
           o_writes.bmp_data = bits;
           if (bits == '0) begin
-            n.hdr.summary[c.orec.side][c.orec.cidx[LADDER_W-1:6]] = 1'b0;
+            n.hdr.summary[c.orec.side][widx_t'(c.orec.cidx[LADDER_W-1:6])] = 1'b0;
             o_writes.hdr_wr = 1'b1;
           end
           o_md_valid = 1'b1;
@@ -502,12 +527,12 @@ module lme_match_exec
           o_writes.ord_addr = self_index;
           o_writes.ord_data = record;
           word = c.cidx[LADDER_W-1:6];
-          bits = (c.hdr.summary[c.side][word] ? i_bmp_data : '0) | (word_t'(1) << c.cidx[5:0]);
+          bits = (c.hdr.summary[c.side][widx_t'(word)] ? i_bmp_data : '0) | (word_t'(1) << c.cidx[5:0]);
           o_writes.bmp_wr = 1'b1;
           o_writes.bmp_addr = bitmap_addr(m.instrument, c.side, c.cidx);
           o_writes.bmp_data = bits;
-          if (!c.hdr.summary[c.side][word]) begin
-            n.hdr.summary[c.side][word] = 1'b1;
+          if (!c.hdr.summary[c.side][widx_t'(word)]) begin
+            n.hdr.summary[c.side][widx_t'(word)] = 1'b1;
             o_writes.hdr_wr = 1'b1;
           end
           if (!c.acked) begin
@@ -553,7 +578,31 @@ module lme_match_exec
 
       // remainder of an IOC or market order, or a market order with no liquidity
       STEP_FINISH: begin
-        if (c.market && !c.scan.limit_set) begin
+        if (c.clear) begin
+          if (c.clear_reports) begin
+            o_md_valid = 1'b1;
+            o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
+          end else begin
+            o_rpt_valid[0] = 1'b1;
+            o_rpt[0] = make_report(
+              m,
+              RPT_MASS_ACK,
+              RSN_INSTR_CANCEL,
+              m.side,
+              1'b0,
+              1'b0,
+              1'b1,
+              m.participant,
+              m.clord_id,
+              '0,
+              '0,
+              c.clear_count,
+              '0
+            );
+            rpt_count = 1;
+          end
+          o_done = 1'b1;
+        end else if (c.market && !c.scan.limit_set) begin
           o_rpt_valid[0] = 1'b1;
           o_rpt[0] = own_report(c, RPT_REJECT, RSN_NO_LIQUIDITY, 1'b1, c.qty, '0);
           rpt_count = 1;
@@ -568,8 +617,10 @@ module lme_match_exec
                                         RSN_IOC_REMAINDER, 1'b1, c.rem, '0);
           rpt_count = rpt_count + 1;
         end
-        o_unlink_valid[0] = 1'b1;
-        o_unlink_index[0] = self_index;
+        if (!c.clear) begin
+          o_unlink_valid[0] = 1'b1;
+          o_unlink_index[0] = self_index;
+        end
         o_done = 1'b1;
       end
 
@@ -663,12 +714,22 @@ module lme_match_exec
               o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
               rpt_count = rpt_count + 1;
             end
-            if (rest_cancel) begin
+            if (rest_cancel && (!c.clear || c.clear_reports)) begin
               o_rpt_valid[rpt_count] = 1'b1;
-              o_rpt[rpt_count] = rest_report(rest, m, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b0, 1'b1,
-                                             rest.price, rest.leaves, '0);
+              o_rpt[rpt_count] = rest_report(
+                rest,
+                m,
+                RPT_UNSOLICITED,
+                c.clear ? RSN_EXPIRY : RSN_SELF_TRADE,
+                1'b0,
+                1'b1,
+                rest.price,
+                rest.leaves,
+                '0
+              );
               rpt_count = rpt_count + 1;
             end
+            n.clear_count = c.clear_count + qty_t'(c.clear);
           end
           record = rest;
           record.leaves = rest_leaves;
@@ -694,13 +755,13 @@ module lme_match_exec
             o_writes.way_sel = way_select(c.q[0].idx);
             o_writes.way_addr = way_bucket(c.q[0].idx);
             o_writes.way_data = '0;
-            word = WORD_W'(c.q[0].rel[LADDER_W-1:6] + base[LADDER_W-1:6]);
+            word = c.q[0].rel[LADDER_W-1:6] + base_word;
             bits = c.q[0].word & beyond_mask(c.q[0].rel[5:0], up);
             o_writes.bmp_wr = 1'b1;
             o_writes.bmp_addr = bmp_addr_t'({m.instrument[INSTR_IDX_W-1:0], opposite, word});
             o_writes.bmp_data = bits;
             if (bits == '0) begin
-              n.hdr.summary[opposite][word] = 1'b0;
+              n.hdr.summary[opposite][widx_t'(word)] = 1'b0;
               o_writes.hdr_wr = 1'b1;
             end
           end else if (stop) begin
@@ -768,8 +829,13 @@ module lme_match_exec
           end
         end else if (stop) begin
           o_done = 1'b1;
+        end else if (walk_over && c.clear && !c.clear_second) begin
+          n.side = SIDE_SELL;
+          n.rel = '0;
+          n = start_walk(n, 1'b0);
+          n.clear_second = 1'b1;
         end else if (walk_over) begin
-          n.step = (c.tif == TIF_DAY && !c.market) ? STEP_INSERT : STEP_FINISH;
+          n.step = (c.tif == TIF_DAY && !c.market && !c.clear) ? STEP_INSERT : STEP_FINISH;
         end
       end
 
@@ -793,6 +859,7 @@ module lme_match_exec
       o_fill = 1'b0;
       o_done = 1'b0;
     end
+    o_writes.hdr_data = n.hdr;
     o_ctx = n;
   end
 

@@ -8,7 +8,10 @@ module lme_match_issue
     parameter  int LADDER_TICKS    = 2048,
     localparam int ORDER_W         = $clog2(NUM_ORDERS)
 ) (
+    // the issue reads only the fields that address the step
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_t  i_ctx,
+    /* verilator lint_on UNUSEDSIGNAL */
     output plan_t o_plan
 );
 
@@ -45,10 +48,12 @@ module lme_match_issue
     return bidx_t'(hash >> (32 - BUCKET_W));
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side,
                                             logic [WORD_W-1:0] word);
     return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, word});
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign up = i_ctx.side == SIDE_BUY;
   assign opposite = side_e'(~i_ctx.side);
@@ -56,8 +61,10 @@ module lme_match_issue
 
   // opposite summary in walk order
   always_comb begin
+    logic [WORD_W-1:0] circular;
     for (int i = 0; i < WORDS; i++) begin
-      summary_rel[i] = i_ctx.hdr.summary[opposite][WORD_W'(i)+base_word];
+      circular = WORD_W'(i) + base_word;
+      summary_rel[i] = i_ctx.hdr.summary[opposite][widx_t'(circular)];
     end
   end
 

@@ -131,6 +131,11 @@ package lme_match_pkg;
     qty_t orders;
     logic changed;
     scan_t scan;
+    // removal of every resting order: expiry at close or instrument mass cancel
+    logic clear;
+    logic clear_reports;
+    logic clear_second;
+    qty_t clear_count;
     // order named by a cancel or replace
     ord_rec_t orec;
     oidx_t oprev;
@@ -223,6 +228,8 @@ package lme_match_pkg;
     return index;
   endfunction
 
+  // a report or record takes a few fields of its cause
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic report_t make_report(core_msg_t msg, rpt_type_e rpt_type, reason_e reason,
                                           side_e side, logic aggressor, logic kept, logic done,
                                           part_t participant, clord_t clord_id, handle_t handle,
@@ -264,5 +271,7 @@ package lme_match_pkg;
     md.qty_d = word_d;
     return md;
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -193,7 +193,9 @@ module tb_lme_match #(
 
   function automatic qty_t level_qty(int instrument, int side, int pos);
     qty_t total = 0;
-    foreach (book[instrument][side][pos][k]) total += o_leaves[book[instrument][side][pos][k]];
+    for (int k = 0; k < book[instrument][side][pos].size(); k++) begin
+      total += o_leaves[book[instrument][side][pos][k]];
+    end
     return total;
   endfunction
 
@@ -257,7 +259,7 @@ module tb_lme_match #(
     int i = o_instr[idx];
     int s = o_side[idx];
     int p = o_pos[idx];
-    foreach (book[i][s][p][k]) begin
+    for (int k = 0; k < book[i][s][p].size(); k++) begin
       if (book[i][s][p][k] == idx) begin
         book[i][s][p].delete(k);
         break;
@@ -275,7 +277,7 @@ module tb_lme_match #(
     for (int k = 0; k < LADDER_TICKS; k++) begin
       int p = (a.side == SIDE_BUY) ? k : LADDER_TICKS - 1 - k;
       if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
-      foreach (book[i][opp][p][j]) begin
+      for (int j = 0; j < book[i][opp][p].size(); j++) begin
         int r = book[i][opp][p][j];
         if (a.stp != 0 && o_stp[r] == a.stp) begin
           if (m.stp_mode != STP_CANCEL_OLDEST)
@@ -456,11 +458,45 @@ module tb_lme_match #(
     end
   endfunction
 
+  // expiry at close (with reports) or instrument mass cancel (without)
+  function automatic void model_clear(core_msg_t m, bit reports);
+    int i = m.instrument;
+    int count = 0;
+    for (int k = 0; k < 2 * LADDER_TICKS; k++) begin
+      int s = (k < LADDER_TICKS) ? SIDE_SELL : SIDE_BUY;
+      int p = (k < LADDER_TICKS) ? k : 2 * LADDER_TICKS - 1 - k;
+      if (book[i][s][p].size() == 0) continue;
+      while (book[i][s][p].size() != 0) begin
+        int r = book[i][s][p][0];
+        if (reports) begin
+          push_rpt(m, RPT_UNSOLICITED, RSN_EXPIRY, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                   o_handle[r], o_price[r], o_leaves[r], 0);
+        end
+        remove_from_level(r);
+        end_order(r);
+        count++;
+      end
+      level_delete(i, s, p);
+      push_md(m, MD_LEVEL_DELETE, side_e'(s), price_t'(p), 0, 0, 0, 0);
+    end
+    if (reports) push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
+    else begin
+      push_rpt(m, RPT_MASS_ACK, RSN_INSTR_CANCEL, m.side, 0, 0, 1, m.participant, m.clord_id, 0, 0,
+               count, 0);
+    end
+  endfunction
+
   function automatic void model_process(core_msg_t m);
     int   idx = int'(m.handle[ORDER_W-1:0]);
     agg_t a;
     event_count = 0;
-    if (m.msg_type == MSG_NEW) begin
+    if (m.kind == KIND_ADMIN) begin
+      if (m.admin_op == ADMIN_INSTR_CANCEL) model_clear(m, 0);
+      else if (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED) model_clear(m, 1);
+      else if (m.admin_op == ADMIN_INSTR_PHASE) begin
+        push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
+      end
+    end else if (m.msg_type == MSG_NEW) begin
       a.side = m.side;
       a.stp = m.stp_group;
       a.handle = m.handle;
@@ -581,6 +617,17 @@ module tb_lme_match #(
     return m;
   endfunction
 
+  function automatic core_msg_t make_admin(int instrument, admin_op_e op, phase_e new_phase);
+    core_msg_t m = '0;
+    m.kind = KIND_ADMIN;
+    m.admin_op = op;
+    m.participant = part_t'($urandom_range(0, NUM_PARTICIPANTS - 1));
+    m.instrument = instr_t'(instrument);
+    m.clord_id = {$urandom, $urandom};
+    m.phase = new_phase;
+    return m;
+  endfunction
+
   function automatic int allocate_index();
     for (int i = 0; i < NUM_ORDERS; i++) begin
       if (!index_used[i] && (!even_only || i % 2 == 0)) begin
@@ -597,6 +644,16 @@ module tb_lme_match #(
     int part = $urandom_range(0, 7);
     int live[$];
     core_msg_t m;
+    if (phase[instrument] == PHASE_CLOSED) begin
+      return make_admin(
+          instrument,
+          ADMIN_INSTR_PHASE,
+          instrument == NUM_INSTRUMENTS - 1 ? PHASE_PRE_OPEN : PHASE_CONTINUOUS
+      );
+    end
+    if ($urandom_range(0, 199) == 0)
+      return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
+    if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
     if (live_count > NUM_ORDERS / 2) pick = 60 + $urandom_range(0, 39);
     if (phase[instrument] != PHASE_CONTINUOUS && pick < 60 && pick >= 45) pick = 0;
     if (pick >= 60 && pick < 97) begin
@@ -701,8 +758,9 @@ module tb_lme_match #(
       end
     end
     if (ctx < 0) return 1'b0;
-    m.seq   = next_seq;
-    m.phase = phase[m.instrument];
+    m.seq = next_seq;
+    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) phase[m.instrument] = m.phase;
+    else m.phase = phase[m.instrument];
     if (m.msg_type == MSG_NEW) begin
       idx = allocate_index();
       if (idx < 0) return 1'b0;
@@ -1013,6 +1071,31 @@ module tb_lme_match #(
              fill_gaps + 1, max_fill_gap);
   endtask
 
+  task automatic case_admin();
+    core_msg_t a;
+    for (int k = 0; k < 6; k++) begin
+      send_only(make_new(2, 1 + k % 3, SIDE_SELL, 300 + k % 3, 4 + k));
+      send_only(make_new(2, 4 + k % 3, SIDE_BUY, 290 - k % 2, 2 + k));
+    end
+    send_only(make_new(2, 7, SIDE_BUY, 300, 5));
+    send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    for (int k = 0; k < 5; k++) begin
+      send_only(make_new(2, 1, SIDE_SELL, 310 + 40 * k, 3));
+      send_only(make_new(2, 2, SIDE_BUY, 250 - 64 * (k % 3), 3));
+    end
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send(make_new(2, 1, SIDE_SELL, 300, 3), a);
+    send_only(make_new(2, 2, SIDE_BUY, 305, 3));
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    send_only(make_new(2, 3, SIDE_BUY, 300, 1));
+    send_only(make_admin(2, ADMIN_INSTR_REF, PHASE_CONTINUOUS));
+    send_only(make_admin(2, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
+    send_only(make_cancel(2, 1, a.handle));
+    wait_idle();
+  endtask
+
   initial begin
     string name;
     int count;
@@ -1048,6 +1131,7 @@ module tb_lme_match #(
         case_replace_cross();
         case_cancel_after_fill();
         case_no_rest();
+        case_admin();
       end
       "buckets": case_buckets_full();
       "sweep": begin
@@ -1086,6 +1170,8 @@ module tb_lme_match #(
     end
     $display("%s: %0d messages, %0d reports, %0d md records, %0d unlinks, %0d fills, %0d cycles",
              name, next_seq - 1, reports_checked, md_checked, unlinks_checked, fills_dut, cycle);
+    $display("admin: expiry reports %0d, mass cancel acks %0d", reason_seen[RSN_EXPIRY],
+             reason_seen[RSN_INSTR_CANCEL]);
     $display(
         "reasons: levels_full %0d unknown_handle %0d replace_filled %0d no_liquidity %0d fok %0d self_trade %0d ioc %0d market %0d",
         reason_seen[RSN_LEVELS_FULL], reason_seen[RSN_UNKNOWN_HANDLE],
