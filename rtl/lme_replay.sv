@@ -134,7 +134,7 @@ module lme_replay
 
   assign rec_fault = check_bad || seq_bad || past_bad;
   assign out_free  = !out_valid_r || i_ready;
-  assign rec_leave = rec_valid_r && out_free && !error_r;
+  assign rec_leave = rec_valid_r && out_free;
   assign rec_move  = rec_leave && !rec_fault;
 
   // sequence and cycle continuity
@@ -249,6 +249,9 @@ module lme_replay
 
   a_error_stops_output :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error && !o_valid |=> !o_valid);
+
+  a_error_empties_record :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> !rec_valid_r);
 
   a_error_code_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> o_error_code != ERR_NONE);

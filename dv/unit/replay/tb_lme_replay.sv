@@ -229,6 +229,8 @@ module tb_lme_replay
         $urandom_range(3) != 0;
     f.port = 4'($urandom());
     f.reason = f.kind == 4'(KIND_REJECT) ? 8'($urandom_range(1, 9)) : 8'd0;
+    // a reason on another kind is not journaled and must not be rebuilt
+    if ($urandom_range(9) == 0) f.reason = 8'($urandom());
     f.participant = 16'($urandom());
     f.instrument = 16'($urandom());
     f.seq = seq;
@@ -502,14 +504,18 @@ module tb_lme_replay
     core_percent  = $urandom_range(90);
   endtask
 
-  // good records only
-  task automatic run_stream(int count);
+  task automatic queue_good(int count);
     fields_t f[$];
     make_stream(count, f);
     foreach (f[i]) begin
       queue_record(pack_record(f[i]));
       expected_q.push_back(expect_from_fields(f[i]));
     end
+  endtask
+
+  // good records only
+  task automatic run_stream(int count);
+    queue_good(count);
     wait_drained(40 * count + 200);
     if (error) fail($sformatf("unexpected error %0d", error_code));
   endtask
@@ -591,13 +597,8 @@ module tb_lme_replay
   endtask
 
   task automatic run_drop(int count);
-    fields_t f[$];
     int wait_cycles;
-    make_stream(count, f);
-    foreach (f[i]) begin
-      queue_record(pack_record(f[i]));
-      expected_q.push_back(expect_from_fields(f[i]));
-    end
+    queue_good(count);
     wait_cycles = $urandom_range(0, 2 * count + 10);
     for (int i = 0; i < wait_cycles && (expected_q.size() != 0 || beat_q.size() != 0); i++) step();
     if (error) fail($sformatf("unexpected error %0d", error_code));
@@ -605,13 +606,8 @@ module tb_lme_replay
   endtask
 
   task automatic run_reset(int count);
-    fields_t f[$];
     int release_cycle;
-    make_stream(count, f);
-    foreach (f[i]) begin
-      queue_record(pack_record(f[i]));
-      expected_q.push_back(expect_from_fields(f[i]));
-    end
+    queue_good(count);
     step($urandom_range(0, 2 * count + 10));
     rst_n = 1'b0;
     flush();
@@ -619,11 +615,7 @@ module tb_lme_replay
     step($urandom_range(1, 3));
 
     // a new stream whose first beat is offered in the first cycle after reset
-    make_stream(count, f);
-    foreach (f[i]) begin
-      queue_record(pack_record(f[i]));
-      expected_q.push_back(expect_from_fields(f[i]));
-    end
+    queue_good(count);
     force_offer = 1'b1;
     first_accept_cycle = -1;
     rst_n = 1'b1;
@@ -642,15 +634,10 @@ module tb_lme_replay
   endtask
 
   task automatic run_rate(int count);
-    fields_t f[$];
     gap_percent = 0;
     ready_percent = 100;
     first_out_cycle = -1;
-    make_stream(count, f);
-    foreach (f[i]) begin
-      queue_record(pack_record(f[i]));
-      expected_q.push_back(expect_from_fields(f[i]));
-    end
+    queue_good(count);
     wait_drained(4 * count + 20);
     if (last_out_cycle - first_out_cycle != 2 * (count - 1)) begin
       fail($sformatf(
