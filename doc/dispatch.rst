@@ -317,7 +317,9 @@ Limits
 The mass-cancel walker is not built. A participant mass cancel, PART_CANCEL
 and a disconnect marker end at the take after their first acknowledgement,
 and no order is cancelled by them. The second next-link copy and the sequence
-numbers are written but not yet read.
+numbers are written but not yet read. An order's tag follows from its index and
+sequence number, but its instrument is not given with the link, so the chain
+entries cannot yet serve a mass cancel limited to one instrument.
 
 A replay record that reaches the dispatcher after its core cycle is never
 taken. The hold makes this impossible for a journal whose core cycles rise,

@@ -401,15 +401,9 @@ module lme_dispatch
       .o_found(r_bound)
   );
 
-  assign ctx_free = ctx_free_mask(ctx_state_r);
-
-  function automatic logic [NUM_CONTEXTS-1:0] ctx_free_mask(ctx_state_e state[NUM_CONTEXTS]);
-    logic [NUM_CONTEXTS-1:0] mask;
-    for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      mask[c] = i_rst_n && (state[c] == CTX_FREE);
-    end
-    return mask;
-  endfunction
+  for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_free
+    assign ctx_free[c] = i_rst_n && (ctx_state_r[c] == CTX_FREE);
+  end
 
   lme_prio_enc #(
       .WIDTH(NUM_CONTEXTS)
