@@ -125,6 +125,9 @@ module tb_lme_match #(
   bit measure_fills;
   int live_count;
   int reason_seen[256];
+  int hold_cycles;
+  int last_agg_fill[NUM_INSTRUMENTS];
+  int max_agg_gap;
 
   // level hash
   function automatic int bucket_of(int instrument, int side, int cidx, logic [31:0] mul);
@@ -788,6 +791,12 @@ module tb_lme_match #(
         report_t r = rpt[k];
         reports_checked++;
         reason_seen[r.reason]++;
+        if (measure_fills && r.rpt_type == RPT_FILL && r.aggressor) begin
+          if (last_agg_fill[r.instrument] >= 0 && cycle - last_agg_fill[r.instrument] > max_agg_gap) begin
+            max_agg_gap = cycle - last_agg_fill[r.instrument];
+          end
+          last_agg_fill[r.instrument] = cycle;
+        end
         if (exp_rpt[r.instrument].size() == 0) begin
           $display("ERROR cycle %0d unexpected report type %0d reason %0d instr %0d seq %0d",
                    cycle, r.rpt_type, r.reason, r.instrument, r.seq);
@@ -883,6 +892,7 @@ module tb_lme_match #(
     end
     @(posedge clk);
     cycle++;
+    if (u_dut.hold) hold_cycles++;
     if (cycle > WATCHDOG) begin
       $display("ERROR watchdog: %0d cycles", cycle);
       $display("TEST FAILED");
@@ -1035,6 +1045,9 @@ module tb_lme_match #(
     end
     wait_idle();
     measure_fills = 1'b1;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) last_agg_fill[i] = -1;
+    max_agg_gap = 0;
+    hold_cycles = 0;
     last_fill_cycle = -1;
     max_fill_gap = 0;
     fill_gaps = 0;
@@ -1044,7 +1057,9 @@ module tb_lme_match #(
     measure_fills = 1'b0;
     $display("sweep: %0d levels spaced %0d: %0d fills, %0d gaps, largest gap %0d cycles", levels,
              spacing, fill_gaps + 1, fill_gaps, max_fill_gap);
-    if (max_fill_gap > 2) begin
+    $display("sweep: largest gap between the aggressor's fill reports %0d cycles, %0d held cycles",
+             max_agg_gap, hold_cycles);
+    if (max_fill_gap > 2 || max_agg_gap > 2) begin
       $display("ERROR sweep: a fill beyond the first took %0d cycles", max_fill_gap);
       errors++;
     end
@@ -1058,6 +1073,9 @@ module tb_lme_match #(
     end
     wait_idle();
     measure_fills = 1'b1;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) last_agg_fill[i] = -1;
+    max_agg_gap = 0;
+    hold_cycles = 0;
     last_fill_cycle = -1;
     max_fill_gap = 0;
     fill_gaps = 0;
@@ -1069,6 +1087,8 @@ module tb_lme_match #(
     even_only = 1'b0;
     $display("even_hold: %0d fills in two instruments, largest gap between fills %0d cycles",
              fill_gaps + 1, max_fill_gap);
+    $display("even_hold: largest gap between one aggressor's fills %0d cycles, %0d held cycles",
+             max_agg_gap, hold_cycles);
   endtask
 
   task automatic case_admin();
