@@ -235,7 +235,11 @@ received message. It puts a disconnect marker into its own hold-back queue,
 behind the messages already queued, with timestamp and arrival time equal to
 ``i_time`` when the port registers the drop, at most 16 ns after the first
 cycle the link is low. The marker is sequenced
-like a message of that port.
+like a message of that port. A fall of ``i_gw_link_up`` while an earlier
+marker of the port still waits to be queued adds no marker.
+
+A LENGTH reject has slot 0. An ingress reject keeps only the low bits of its
+raw side, ord_type and tif fields (1, 1 and 2 bits).
 
 Sequencing
 ==========

@@ -91,7 +91,7 @@ module lme_fifo_sram #(
   assign out_push = read_pending_r || bypass;
   assign out_push_data = read_pending_r ? ram_rdata : in_data;
 
-  function automatic logic [ADDR_W-1:0] advance(logic [ADDR_W-1:0] pointer);
+  function automatic logic [ADDR_W-1:0] next_address(logic [ADDR_W-1:0] pointer);
     return (32'(pointer) == DEPTH - 1) ? '0 : pointer + 1'b1;
   endfunction
 
@@ -105,10 +105,10 @@ module lme_fifo_sram #(
       empty_r <= 1'b1;
     end else begin
       if (ram_write) begin
-        write_pointer_r <= advance(write_pointer_r);
+        write_pointer_r <= next_address(write_pointer_r);
       end
       if (ram_read) begin
-        read_pointer_r <= advance(read_pointer_r);
+        read_pointer_r <= next_address(read_pointer_r);
       end
       ram_count_r <= ram_count_nxt;
       read_pending_r <= ram_read;
