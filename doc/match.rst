@@ -1,0 +1,306 @@
+==========================
+Matching core (lme_match)
+==========================
+
+The matching core holds every instrument's book and carries out the book work of
+the messages the dispatcher starts. It has NUM_CONTEXTS contexts. Each context
+holds one message of one instrument from start to done, and performs it as a
+sequence of steps. A shared two-stage step pipeline issues at most one step per
+cycle, taken round robin from the contexts that are ready. A step reads each
+book RAM at most once and writes each at most once.
+
+The core is in the core domain. Every register update and every RAM access is
+gated by ``i_core_en``, through the RAM wrappers' enables.
+
+The price-time build is described here. The pro-rata allocation unit is not
+built, so a build with ALLOC_MODE 1 allocates by time as well.
+
+Units
+=====
+
+======================  ==============================================================
+module                  contents
+======================  ==============================================================
+``lme_match``           contexts, arbiter, step pipeline registers, book RAMs, init
+                        sweep, output registers
+``lme_match_issue``     issue stage: the reads of the next step of one context
+``lme_match_exec``      execute stage: the writes, outputs and next state of a step
+``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
+``lme_ostore``          order record store, two wrappers split by the top index bit
+``lme_match_pkg``       record, context and step types of the core
+======================  ==============================================================
+
+Ports
+=====
+
+==================  ===  ==========================  ==================================================
+port                dir  type                        meaning
+==================  ===  ==========================  ==================================================
+i_core_en           in   1                           advance enable of the core domain
+i_start_valid       in   1                           start a message on an idle context
+i_start_ctx         in   CTX_W                       the context
+i_start_msg         in   core_msg_t                  the message
+o_done_valid        out  1                           a context has finished its message
+o_done_ctx          out  CTX_W                       the context
+o_unlink_valid      out  2                           an order has ended
+o_unlink_index      out  2 x ORDER_W                 its index
+o_rpt_valid         out  2                           execution reports, element 0 before element 1
+o_rpt               out  2 x report_t
+o_md_valid          out  1                           market data record
+o_md                out  md_event_t
+o_fill              out  1                           one pulse per fill
+o_init_done         out  1                           the init sweep has ended
+==================  ===  ==========================  ==================================================
+
+Every output is registered. An output is valid in a cycle with ``i_core_en``
+high and holds its value while the enable is low. A start is taken only with
+the enable high and must name an idle context. The dispatcher keeps one
+instrument on at most one context, in sequence order.
+
+Book RAMs
+=========
+
+Every large RAM is an ``lme_ram_pdp`` wrapper, or a pair of them.
+
+==============  ======================  ==========================================================
+RAM             depth                   word
+==============  ======================  ==========================================================
+header          NUM_INSTRUMENTS         summary word per side (one bit per bitmap word, by
+                                        circular word index) and base index
+bitmap          NUM_INSTRUMENTS x 2 x   64 bits, one per tick, by circular index
+                LADDER_TICKS/64
+bucket ways     NUM_LEVELS/8, eight     valid bit and 30-bit level key; two bucket RAMs of
+                wrappers                four ways, one wrapper per way
+level           NUM_LEVELS              price, quantity, order count, head and tail order
+order           NUM_ORDERS              live bit, handle, participant, instrument, side,
+                                        self-trade group, client order ID, price, quantity,
+                                        remaining quantity, level index, circular index
+next link       NUM_ORDERS              next order of the level, towards the tail
+previous link   NUM_ORDERS              previous order of the level, towards the head
+==============  ======================  ==========================================================
+
+Record fields are sized for the largest build (``lme_match_pkg``) and each build
+uses the low bits. A level index is {bucket RAM, bucket, way}, so the bucket and
+way of a level follow from its index and a level is removed by one way write,
+with no read of the bucket.
+
+The next link of a level's tail and the previous link of its head are never
+read, so they are not written. The level record and the order records need no
+clearing, because a level record is read only through a valid way and an order
+record only after its live bit is checked. A bitmap word is read only when its
+summary bit is set, and it is written whole when that bit is set.
+
+Initialization
+==============
+
+After reset the core writes zero to every header, every bucket way and every
+order record, and then raises ``o_init_done``. The order store writes both of
+its halves in each cycle, so the sweep takes max(NUM_ORDERS/2, NUM_LEVELS/8,
+NUM_INSTRUMENTS) enabled cycles. No step issues before the sweep ends.
+
+Level hash
+==========
+
+A level key is {instrument (16 bits), side, circular index (13 bits)}. With
+B = log2(NUM_LEVELS/8), the candidate bucket in bucket RAM 0 is the top B bits
+of the low 32 bits of key x 0x9E3779B1, and in bucket RAM 1 of key x
+0x85EBCA6B. A lookup reads both candidate buckets, all eight ways, in one step.
+A new level goes to the candidate with fewer valid ways, bucket RAM 0 on a tie,
+at its lowest free way. When both candidates have four valid ways, the level
+cannot be created (LEVELS_FULL).
+
+Ladder and best price
+=====================
+
+Positions are ordered by their offset (circular index - base index) mod
+LADDER_TICKS, with the base index held in the header. The base moves in whole
+words, so the offset of a word's bits keeps the order of the bits. The best
+ask is the lowest offset with a resting sell, the best bid the highest offset
+with a resting buy. It is found from the summary word of the header and one
+bitmap word read. Reference moves are not built, so the base index keeps the
+value 0 written by the init sweep.
+
+Contexts and steps
+==================
+
+A context holds the message, the instrument's header, the order being entered
+(side, self-trade group, handle, price, quantity and remaining quantity), the
+walk state and the record of an order named by a cancel or replace. It is
+ready when it is busy and its previous step has left the pipeline, so one
+context issues at most every second cycle.
+
+=================  =============================================================================
+step               reads, and what its execution does
+=================  =============================================================================
+head               header; for a cancel or replace also the order record and both links.
+                   Checks the handle, and chooses the next step.
+walk               order record and next link of the current resting order, level record of
+                   the next indexed level, both buckets of the next crossing position, and a
+                   bitmap word ahead. Fills or cancels one resting order.
+insert             both buckets and the bitmap word of the order's own price. Creates the
+                   level on a miss (way, level record, bitmap word, summary bit, order record).
+join               level record. Puts the order at the tail (level, next link of the old tail,
+                   previous link, order record).
+remove             level record and bitmap word of the named order. Unlinks it from its level,
+                   deleting the level when it was the last order.
+in place           level record. Lowers the order's quantity without moving it.
+finish             nothing. Sends the last reports of an order that does not rest, or of a
+                   clearing walk.
+=================  =============================================================================
+
+==================================  ====================================================
+message                             steps
+==================================  ====================================================
+new order, call phase               head, insert, join if the level exists
+new order, continuous phase         head, walk until the walk ends, then as above for a
+                                    resting remainder, or finish
+cancel                              head, remove
+replace, lower quantity same price  head, in place
+other replace                       head, remove, then as a new order
+INSTR_CANCEL, INSTR_PHASE to        head, walk of the sell side, walk of the buy side,
+CLOSED                              finish
+other admin messages                head
+==================================  ====================================================
+
+Step pipeline
+=============
+
+In the issue stage the arbiter picks a ready context, and ``lme_match_issue``
+computes that step's reads from the context state alone. The reads go to the
+RAMs in the same cycle, and the read plan is registered. In the next enabled
+cycle, the execute stage (``lme_match_exec``) takes the read data, writes the
+RAMs, drives the outputs and the context's next state. The context can issue
+again in the cycle after that.
+
+A step issues only when ``i_core_en`` is high, the init sweep has ended and no
+wrapper raises ``o_hold``. While a hold is up, the step already in the execute
+stage completes, and the wrappers drain their write buffers because no reads
+are issued. The hold is a function of core-domain state only, so replay makes
+the same steps.
+
+Hazards and forwarding
+======================
+
+A step writes in its execute cycle, and the next step of any context reads in
+that same cycle at the earliest. ``lme_ram_pdp`` forwards a write to a read of
+the same address in the same cycle, and serves later reads from its write
+buffer or its banks. Every read therefore sees every earlier step's writes.
+
+The state that a context keeps across steps is private to its instrument:
+header, level records read ahead, bitmap words read ahead and order records.
+Only the bucket ways are shared between instruments. Every bucket read that
+leads to a write happens in the step that writes, and a level index read ahead
+stays valid because only the instrument's own context can delete that level.
+
+A bitmap word read ahead is used to delete the levels of that word in walk
+order. When a level is deleted, the word is written as the copy read ahead
+with every bit up to and including that level cleared, which is exactly the
+word's content at that point of the walk. The summary bit is cleared when that
+value is zero.
+
+Walk
+====
+
+An aggressor walks the opposite side from its best price. The walk keeps a
+queue of three crossing levels, each empty, indexed (bucket lookup done) or
+loaded (level record read), and a scan of the bitmap with the current word and
+one word read ahead. Each walk step can fill the order at the head of the first
+loaded level, read the level record of the first indexed level, look up the
+buckets of the next crossing position and read the next occupied word. A
+level therefore reaches the head of the queue loaded, and moving to the next
+level costs no step. A new order has its first fill on its fifth step, and one
+fill per step follows, so a single aggressor fills one resting order every two
+cycles.
+
+The crossing limit is the order's own position, or for a market order the best
+opposite position at the first walk step plus (buy) or minus (sell) the
+protection in ticks, clipped to the ladder. A market order that finds no
+opposite order is rejected with NO_LIQUIDITY.
+
+A fill-or-kill order first makes a dry walk that writes nothing. Without a
+self-trade group it adds the level quantities, one level per step. With a group
+it reads order by order, skips same-group orders under cancel oldest, and stops
+at the first same-group order under cancel newest or cancel both. When the sum
+reaches the order's quantity, the order is acknowledged and the walk starts
+again from the best price. Otherwise it is rejected with FOK_UNFILLABLE.
+
+``lme_alloc_fifo`` gives each fill: the quantity is the smaller of the two
+remaining quantities. A same-group resting order is not filled. The aggressor
+is cancelled under cancel newest and cancel both, and the resting order under
+cancel oldest and cancel both.
+
+When the walk ends with a remainder, a day limit order rests through the insert
+step. An IOC or market remainder is cancelled in the finish step.
+
+A clearing walk (expiry on INSTR_PHASE to CLOSED, and INSTR_CANCEL) is a walk
+without limit in which every resting order is treated as a same-group order
+under cancel oldest. It clears the sell side from the lowest price, then the
+buy side from the highest price.
+
+Unlinks
+=======
+
+Every order that ends gives one unlink: a resting order filled out, cancelled,
+cancelled by self-trade prevention or by a clearing walk, and an aggressor that
+is filled, cancelled by self-trade prevention, rejected (LEVELS_FULL,
+FOK_UNFILLABLE, NO_LIQUIDITY) or has its IOC or market remainder cancelled. A
+replace keeps the order's handle and gives no unlink unless the order ends.
+
+Reports and market data
+=======================
+
+Reports carry the cause's sequence number, instrument, port and late flag, an
+event index counted from 0 per cause, and route_by_port 0. Field values that
+the specification leaves to the core:
+
+=========================  ============================================================
+report                     fields
+=========================  ============================================================
+ack                        order price (0 for a market order), qty the order quantity,
+                           leaves the remaining quantity
+fill                       fill price, fill quantity, leaves after the fill, done when
+                           that is zero; the aggressor's has the aggressor flag
+reject of a new order      order price and quantity, leaves 0, done
+reject of a cancel or      the message's participant, handle, client order ID, price
+replace                    and quantity; done 0; REPLACE_FILLED carries the order's
+                           side and remaining quantity
+cancelled                  the order's client order ID and price, qty the quantity
+                           cancelled, done
+replaced                   the message's client order ID, new price, qty the new total,
+                           leaves the new remaining quantity; priority kept when in place
+unsolicited cancel         qty the quantity cancelled, done; under cancel both the
+                           aggressor's report comes first
+instrument mass cancel     RPT_MASS_ACK with reason INSTR_CANCEL, qty the orders
+                           cancelled, done, handle 0
+=========================  ============================================================
+
+A day order that crossed and then cannot get a level record gets an
+unsolicited cancel with LEVELS_FULL, because it has already been acknowledged,
+even when self-trade prevention left it unfilled. An order that was not
+acknowledged is rejected.
+
+Market data records are level add, change and delete for a level that an order
+joins or leaves outside a walk, one trade record per aggressor and level (or a
+level change or delete when only self-trade cancels happened there), a level
+delete per level removed by a clearing walk, and a phase record at the end of
+every INSTR_PHASE.
+
+Not built
+=========
+
+Reference moves and purge (INSTR_REF), snapshots, auction uncross and the
+pro-rata allocation are not built. Their messages end at the head step without
+a book change and without output.
+
+Verification
+============
+
+The testbench ``tb_lme_match`` drives the ports as the dispatcher would and
+checks every report, market data record, unlink and fill against its own book
+model, per instrument in order, with random gaps in ``i_core_en`` and a cycle
+watchdog. Its tests are listed in ``dv/tests.d/match.list``. The fill spacing
+is measured by ``match_sweep`` (``make test``): in a sweep of 200 single-order
+levels, and of levels 64 ticks apart, the aggressor's fills are two cycles
+apart. In ``match_even_hold`` every resting order has an even index, the write
+buffers fill, and the hold stretches the spacing of one aggressor's fills to up
+to four cycles.
