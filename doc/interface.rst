@@ -232,9 +232,10 @@ journaled like any other.
 
 When ``i_gw_link_up`` falls, the port stops accepting beats and drops a partly
 received message. It puts a disconnect marker into its own hold-back queue,
-behind the messages already queued, with timestamp and arrival time equal to
-``i_time`` when the port registers the drop, at most 16 ns after the first
-cycle the link is low. The marker is sequenced
+behind the messages already queued. Its arrival time is ``i_time`` when the
+port registers the drop, at most 16 ns after the first cycle the link is low.
+Its timestamp is the larger of that arrival time and the port's last accepted
+timestamp, so timestamps never decrease within a port's queue. The marker is sequenced
 like a message of that port. A fall of ``i_gw_link_up`` while an earlier
 marker of the port still waits to be queued adds no marker.
 
@@ -263,6 +264,9 @@ message enters its hold-back queue, at most four cycles after its arrival. The m
 * A late message is released as soon as it is at the head of its port's queue,
   whatever the other keys are, and is flagged late.
 * Within one port, messages are released in arrival order.
+* When several heads are late, the lowest port goes first.
+* A port whose head key is not yet loaded holds back the merge but never the
+  immediate queue.
 * A port whose queue holds a message whose key is not yet visible to the merge
   blocks every release. SEQ_D_NS bounds the time from arrival until the key is
   visible, so a message that is not late is never passed by a larger key.
@@ -481,7 +485,10 @@ most one fill per level per aggressor.
 Mass cancel. A participant mass cancel cancels every order of the participant
 (scope 0), or of the participant in one instrument (scope 1), that was
 sequenced before the mass cancel. Orders sequenced after it are never
-cancelled by it. A disconnect marker does the same for every participant whose
+cancelled by it. The walker follows the participant's chain from its oldest
+order and stops at the first order sequenced after the request, because each
+chain entry holds its order's sequence number. Requests taken while the
+walker is busy wait in sequence order. A disconnect marker does the same for every participant whose
 home gateway, as set by the last PART_CONFIG sequenced before the marker, is
 the marker's port. An instrument mass cancel (INSTR_CANCEL) cancels every
 order of the instrument. The cancelled orders get no individual report. The
