@@ -50,6 +50,10 @@ module lme_match_exec
   oidx_t self_index;
   oidx_t named_index;
   logic [WORD_W-1:0] base_word;
+  logic purge_all;
+  logic [LADDER_W-1:0] move_ticks;
+  logic [LADDER_W-1:0] moved_base;
+  logic [LADDER_W-1:0] purge_limit;
 
   // bucket lookup
   logic bucket_hit;
@@ -154,11 +158,17 @@ module lme_match_exec
 
   assign c = i_ctx;
   assign m = i_ctx.msg;
-  assign up = i_ctx.side == SIDE_BUY;
+  assign up = (i_ctx.side == SIDE_BUY) ^ i_ctx.reverse;
   assign opposite = side_e'(~i_ctx.side);
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
   assign named_index = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
   assign base_word = i_ctx.hdr.base_index[LADDER_W-1:6];
+
+  // reference move in ticks, whole words, modulo the ladder
+  assign purge_all = i_ctx.msg.ref_shift == {1'b1, {POS_W{1'b0}}};
+  assign move_ticks = LADDER_W'(i_ctx.msg.ref_shift) << 6;
+  assign moved_base = i_hdr_data.base_index[LADDER_W-1:0] + move_ticks;
+  assign purge_limit = i_ctx.msg.ref_shift[POS_W] ? move_ticks : move_ticks - 1'b1;
 
   // record of the order being entered
   always_comb begin
@@ -318,17 +328,32 @@ module lme_match_exec
           end else begin
             n.step = STEP_REMOVE;
           end
-        end else if (m.kind == KIND_ADMIN && (m.admin_op == ADMIN_INSTR_CANCEL
-            || (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED))) begin
-          // every resting order leaves, the sell side first
+        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
+            && (m.admin_op == ADMIN_INSTR_CANCEL
+            || (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED)
+            || (m.admin_op == ADMIN_INSTR_REF && m.ref_shift != '0))) begin
+          // resting orders leave, the sell side first, then the buy side
           n.side = SIDE_BUY;
           n.market = 1'b0;
-          n.rel = pos_t'(LADDER_TICKS - 1);
           n.acked = 1'b1;
           n.clear = 1'b1;
-          n.clear_reports = m.admin_op == ADMIN_INSTR_PHASE;
+          n.clear_reason = (m.admin_op == ADMIN_INSTR_PHASE) ? RSN_EXPIRY
+              : (m.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_NONE;
           n.clear_second = 1'b0;
           n.clear_count = '0;
+          n.new_base = i_hdr_data.base_index;
+          n.rel = pos_t'(LADDER_TICKS - 1);
+          n.reverse = 1'b0;
+          n.second_limit = '0;
+          n.second_reverse = 1'b0;
+          if (m.admin_op == ADMIN_INSTR_REF && !purge_all) begin
+            // a move purges the words that leave the ladder, at the low end for a move up
+            n.new_base = pos_t'(moved_base);
+            n.rel = pos_t'(purge_limit);
+            n.reverse = m.ref_shift[POS_W];
+            n.second_limit = n.rel;
+            n.second_reverse = !m.ref_shift[POS_W];
+          end
           n = start_walk(n, 1'b0);
         end else if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) begin
           o_md_valid = 1'b1;
@@ -579,7 +604,10 @@ module lme_match_exec
       // remainder of an IOC or market order, or a market order with no liquidity
       STEP_FINISH: begin
         if (c.clear) begin
-          if (c.clear_reports) begin
+          if (c.clear_reason == RSN_PURGE) begin
+            n.hdr.base_index = c.new_base;
+            o_writes.hdr_wr  = 1'b1;
+          end else if (c.clear_reason == RSN_EXPIRY) begin
             o_md_valid = 1'b1;
             o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
           end else begin
@@ -714,13 +742,13 @@ module lme_match_exec
               o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
               rpt_count = rpt_count + 1;
             end
-            if (rest_cancel && (!c.clear || c.clear_reports)) begin
+            if (rest_cancel && (!c.clear || c.clear_reason != RSN_NONE)) begin
               o_rpt_valid[rpt_count] = 1'b1;
               o_rpt[rpt_count] = rest_report(
                 rest,
                 m,
                 RPT_UNSOLICITED,
-                c.clear ? RSN_EXPIRY : RSN_SELF_TRADE,
+                c.clear ? c.clear_reason : RSN_SELF_TRADE,
                 1'b0,
                 1'b1,
                 rest.price,
@@ -831,7 +859,8 @@ module lme_match_exec
           o_done = 1'b1;
         end else if (walk_over && c.clear && !c.clear_second) begin
           n.side = SIDE_SELL;
-          n.rel = '0;
+          n.rel = c.second_limit;
+          n.reverse = c.second_reverse;
           n = start_walk(n, 1'b0);
           n.clear_second = 1'b1;
         end else if (walk_over) begin

@@ -55,7 +55,7 @@ module lme_match_issue
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign up = i_ctx.side == SIDE_BUY;
+  assign up = (i_ctx.side == SIDE_BUY) ^ i_ctx.reverse;
   assign opposite = side_e'(~i_ctx.side);
   assign base_word = i_ctx.hdr.base_index[LADDER_W-1:6];
 

@@ -133,8 +133,12 @@ package lme_match_pkg;
     scan_t scan;
     // removal of every resting order: expiry at close or instrument mass cancel
     logic clear;
-    logic clear_reports;
+    reason_e clear_reason;
     logic clear_second;
+    logic reverse;
+    logic second_reverse;
+    pos_t second_limit;
+    pos_t new_base;
     qty_t clear_count;
     // order named by a cancel or replace
     ord_rec_t orec;

@@ -28,6 +28,7 @@ module tb_lme_match #(
     bit market;
     tif_e tif;
     bit acked;
+    int cidx;
     int idx;
   } agg_t;
 
@@ -93,6 +94,8 @@ module tb_lme_match #(
   bit way_valid[2][BUCKETS][4];
   logic [29:0] way_key[2][BUCKETS][4];
   phase_e phase[NUM_INSTRUMENTS];
+  int base_index[NUM_INSTRUMENTS];
+  longint ladder_base[NUM_INSTRUMENTS];
 
   // expected outputs, per instrument in order
   report_t exp_rpt[NUM_INSTRUMENTS][$];
@@ -194,6 +197,15 @@ module tb_lme_match #(
     return used == 8;
   endfunction
 
+  // positions are offsets from the base index, the book is kept by circular index
+  function automatic int cidx_of(int instrument, int pos);
+    return (pos + base_index[instrument]) % LADDER_TICKS;
+  endfunction
+
+  function automatic int rel_of(int instrument, int cidx);
+    return (cidx - base_index[instrument] + LADDER_TICKS) % LADDER_TICKS;
+  endfunction
+
   function automatic qty_t level_qty(int instrument, int side, int pos);
     qty_t total = 0;
     for (int k = 0; k < book[instrument][side][pos].size(); k++) begin
@@ -203,12 +215,9 @@ module tb_lme_match #(
   endfunction
 
   function automatic int best_pos(int instrument, int side);
-    if (side == SIDE_SELL) begin
-      for (int p = 0; p < LADDER_TICKS; p++) if (book[instrument][side][p].size() != 0) return p;
-    end else begin
-      for (int p = LADDER_TICKS - 1; p >= 0; p--) begin
-        if (book[instrument][side][p].size() != 0) return p;
-      end
+    for (int k = 0; k < LADDER_TICKS; k++) begin
+      int p = (side == SIDE_SELL) ? k : LADDER_TICKS - 1 - k;
+      if (book[instrument][side][cidx_of(instrument, p)].size() != 0) return p;
     end
     return -1;
   endfunction
@@ -280,8 +289,8 @@ module tb_lme_match #(
     for (int k = 0; k < LADDER_TICKS; k++) begin
       int p = (a.side == SIDE_BUY) ? k : LADDER_TICKS - 1 - k;
       if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
-      for (int j = 0; j < book[i][opp][p].size(); j++) begin
-        int r = book[i][opp][p][j];
+      for (int j = 0; j < book[i][opp][cidx_of(i, p)].size(); j++) begin
+        int r = book[i][opp][cidx_of(i, p)][j];
         if (a.stp != 0 && o_stp[r] == a.stp) begin
           if (m.stp_mode != STP_CANCEL_OLDEST)
             return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
@@ -296,9 +305,9 @@ module tb_lme_match #(
   function automatic void model_rest(core_msg_t m, agg_t a);
     int i = m.instrument;
     int s = a.side;
-    int p = a.pos;
+    int p = a.cidx;
     if (book[i][s][p].size() == 0) begin
-      if (!level_create(i, s, a.pos)) begin
+      if (!level_create(i, s, a.cidx)) begin
         push_rpt(m, a.acked ? RPT_UNSOLICITED : RPT_REJECT, RSN_LEVELS_FULL, a.side, 0, 0, 1,
                  m.participant, a.clord, a.handle, a.price, a.acked ? a.rem : a.qty, 0);
         end_order(a.idx);
@@ -323,7 +332,7 @@ module tb_lme_match #(
     o_price[a.idx] = a.price;
     o_qty[a.idx] = a.qty;
     o_leaves[a.idx] = a.rem;
-    o_pos[a.idx] = a.pos;
+    o_pos[a.idx] = a.cidx;
     book[i][s][p].push_back(a.idx);
     live_count++;
   endfunction
@@ -365,13 +374,17 @@ module tb_lme_match #(
       end
       stop = 0;
       while (a.rem > 0 && !stop) begin
-        int   p;
+        int p;
+        int c;
+        price_t level_price;
         qty_t traded;
-        int   orders;
-        bit   changed;
+        int orders;
+        bit changed;
         p = best_pos(i, opp);
         if (p < 0) break;
         if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
+        c = cidx_of(i, p);
+        level_price = o_price[book[i][opp][c][0]];
         if (!a.acked) begin
           push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
                    a.qty, a.rem);
@@ -380,8 +393,8 @@ module tb_lme_match #(
         traded  = 0;
         orders  = 0;
         changed = 0;
-        while (book[i][opp][p].size() != 0 && a.rem > 0 && !stop) begin
-          int r = book[i][opp][p][0];
+        while (book[i][opp][c].size() != 0 && a.rem > 0 && !stop) begin
+          int r = book[i][opp][c][0];
           if (a.stp != 0 && o_stp[r] == a.stp) begin
             if (m.stp_mode != STP_CANCEL_OLDEST) begin
               push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, a.side, 0, 0, 1, m.participant, a.clord,
@@ -405,9 +418,9 @@ module tb_lme_match #(
             orders++;
             fills_model++;
             push_rpt(m, RPT_FILL, RSN_NONE, a.side, 1, 0, a.rem == 0, m.participant, a.clord,
-                     a.handle, price_t'(p), q, a.rem);
+                     a.handle, level_price, q, a.rem);
             push_rpt(m, RPT_FILL, RSN_NONE, o_side[r], 0, 0, o_leaves[r] == 0, o_part[r],
-                     o_clord[r], o_handle[r], price_t'(p), q, o_leaves[r]);
+                     o_clord[r], o_handle[r], level_price, q, o_leaves[r]);
             if (o_leaves[r] == 0) begin
               remove_from_level(r);
               end_order(r);
@@ -415,16 +428,16 @@ module tb_lme_match #(
             if (a.rem == 0) end_order(a.idx);
           end
         end
-        if (book[i][opp][p].size() == 0) begin
-          level_delete(i, opp, p);
-          if (traded != 0) push_md(m, MD_TRADE, a.side, price_t'(p), traded, orders, 0, 0);
-          else if (changed) push_md(m, MD_LEVEL_DELETE, side_e'(opp), price_t'(p), 0, 0, 0, 0);
+        if (book[i][opp][c].size() == 0) begin
+          level_delete(i, opp, c);
+          if (traded != 0) push_md(m, MD_TRADE, a.side, level_price, traded, orders, 0, 0);
+          else if (changed) push_md(m, MD_LEVEL_DELETE, side_e'(opp), level_price, 0, 0, 0, 0);
         end else if (traded != 0) begin
-          push_md(m, MD_TRADE, a.side, price_t'(p), traded, orders, level_qty(i, opp, p),
-                  book[i][opp][p].size());
+          push_md(m, MD_TRADE, a.side, level_price, traded, orders, level_qty(i, opp, c),
+                  book[i][opp][c].size());
         end else if (changed) begin
-          push_md(m, MD_LEVEL_CHANGE, side_e'(opp), price_t'(p), level_qty(i, opp, p),
-                  book[i][opp][p].size(), 0, 0);
+          push_md(m, MD_LEVEL_CHANGE, side_e'(opp), level_price, level_qty(i, opp, c),
+                  book[i][opp][c].size(), 0, 0);
         end
       end
       if (stop || a.rem == 0) return;
@@ -461,31 +474,59 @@ module tb_lme_match #(
     end
   endfunction
 
-  // expiry at close (with reports) or instrument mass cancel (without)
-  function automatic void model_clear(core_msg_t m, bit reports);
+  // removal of the orders whose positions are in [low, high], the sell side first
+  function automatic int model_clear(core_msg_t m, reason_e reason, int low, int high, bit sell_up,
+                                     bit buy_up);
     int i = m.instrument;
     int count = 0;
-    for (int k = 0; k < 2 * LADDER_TICKS; k++) begin
-      int s = (k < LADDER_TICKS) ? SIDE_SELL : SIDE_BUY;
-      int p = (k < LADDER_TICKS) ? k : 2 * LADDER_TICKS - 1 - k;
-      if (book[i][s][p].size() == 0) continue;
-      while (book[i][s][p].size() != 0) begin
-        int r = book[i][s][p][0];
-        if (reports) begin
-          push_rpt(m, RPT_UNSOLICITED, RSN_EXPIRY, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
-                   o_handle[r], o_price[r], o_leaves[r], 0);
+    for (int side_step = 0; side_step < 2; side_step++) begin
+      int s = (side_step == 0) ? SIDE_SELL : SIDE_BUY;
+      bit up = (side_step == 0) ? sell_up : buy_up;
+      for (int k = 0; k < LADDER_TICKS; k++) begin
+        int p = up ? k : LADDER_TICKS - 1 - k;
+        int c = cidx_of(i, p);
+        price_t level_price;
+        if (p < low || p > high || book[i][s][c].size() == 0) continue;
+        level_price = o_price[book[i][s][c][0]];
+        while (book[i][s][c].size() != 0) begin
+          int r = book[i][s][c][0];
+          if (reason != RSN_NONE) begin
+            push_rpt(m, RPT_UNSOLICITED, reason, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                     o_handle[r], o_price[r], o_leaves[r], 0);
+          end
+          remove_from_level(r);
+          end_order(r);
+          count++;
         end
-        remove_from_level(r);
-        end_order(r);
-        count++;
+        level_delete(i, s, c);
+        push_md(m, MD_LEVEL_DELETE, side_e'(s), level_price, 0, 0, 0, 0);
       end
-      level_delete(i, s, p);
-      push_md(m, MD_LEVEL_DELETE, side_e'(s), price_t'(p), 0, 0, 0, 0);
     end
-    if (reports) push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
-    else begin
+    return count;
+  endfunction
+
+  function automatic void model_admin(core_msg_t m);
+    int i = m.instrument;
+    int count;
+    int shift;
+    if (m.admin_op == ADMIN_INSTR_CANCEL) begin
+      count = model_clear(m, RSN_NONE, 0, LADDER_TICKS - 1, 1, 0);
       push_rpt(m, RPT_MASS_ACK, RSN_INSTR_CANCEL, m.side, 0, 0, 1, m.participant, m.clord_id, 0, 0,
                count, 0);
+    end else if (m.admin_op == ADMIN_INSTR_PHASE) begin
+      if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
+      push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
+    end else if (m.admin_op == ADMIN_INSTR_REF) begin
+      if (m.ref_shift == {1'b1, {POS_W{1'b0}}}) begin
+        count = model_clear(m, RSN_PURGE, 0, LADDER_TICKS - 1, 1, 0);
+        ladder_base[i] += 1000;
+      end else if (m.ref_shift != 0) begin
+        shift = int'($signed(m.ref_shift)) * WORD_TICKS;
+        if (shift > 0) count = model_clear(m, RSN_PURGE, 0, shift - 1, 1, 1);
+        else count = model_clear(m, RSN_PURGE, LADDER_TICKS + shift, LADDER_TICKS - 1, 0, 0);
+        base_index[i] = (base_index[i] + shift + LADDER_TICKS) % LADDER_TICKS;
+        ladder_base[i] += shift;
+      end
     end
   endfunction
 
@@ -494,11 +535,7 @@ module tb_lme_match #(
     agg_t a;
     event_count = 0;
     if (m.kind == KIND_ADMIN) begin
-      if (m.admin_op == ADMIN_INSTR_CANCEL) model_clear(m, 0);
-      else if (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED) model_clear(m, 1);
-      else if (m.admin_op == ADMIN_INSTR_PHASE) begin
-        push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
-      end
+      model_admin(m);
     end else if (m.msg_type == MSG_NEW) begin
       a.side = m.side;
       a.stp = m.stp_group;
@@ -506,6 +543,7 @@ module tb_lme_match #(
       a.clord = m.clord_id;
       a.price = m.price;
       a.pos = m.pos;
+      a.cidx = m.cidx;
       a.qty = m.qty;
       a.rem = m.qty;
       a.market = m.ord_type == ORD_MARKET;
@@ -556,6 +594,7 @@ module tb_lme_match #(
       a.clord = m.clord_id;
       a.price = m.price;
       a.pos = m.pos;
+      a.cidx = m.cidx;
       a.qty = m.qty;
       a.rem = m.qty - filled;
       a.market = 0;
@@ -580,12 +619,12 @@ module tb_lme_match #(
     m.participant = part_t'(part);
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
-    m.price = (ord_type == ORD_MARKET) ? 0 : price_t'(pos);
+    m.price = (ord_type == ORD_MARKET) ? 0 : price_t'(ladder_base[instrument] + pos);
     m.qty = qty_t'(qty);
     m.handle_valid = 1'b1;
     m.stp_group = stp_group_t'(stp);
     m.pos = (ord_type == ORD_MARKET) ? 0 : pos_t'(pos);
-    m.cidx = m.pos;
+    m.cidx = (ord_type == ORD_MARKET) ? 0 : pos_t'(cidx_of(instrument, pos));
     m.protect_ticks = 32'(protect);
     m.stp_mode = mode;
     m.late = $urandom_range(0, 7) == 0;
@@ -613,10 +652,10 @@ module tb_lme_match #(
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
     m.handle = handle;
-    m.price = price_t'(pos);
+    m.price = price_t'(ladder_base[instrument] + pos);
     m.qty = qty_t'(qty);
     m.pos = pos_t'(pos);
-    m.cidx = m.pos;
+    m.cidx = pos_t'(cidx_of(instrument, pos));
     return m;
   endfunction
 
@@ -628,6 +667,13 @@ module tb_lme_match #(
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
     m.phase = new_phase;
+    return m;
+  endfunction
+
+  // a shift of -1000 stands for a full purge
+  function automatic core_msg_t make_ref(int instrument, int words);
+    core_msg_t m = make_admin(instrument, ADMIN_INSTR_REF, PHASE_CONTINUOUS);
+    m.ref_shift = (words == -1000) ? {1'b1, {POS_W{1'b0}}} : (POS_W + 1)'(words);
     return m;
   endfunction
 
@@ -657,6 +703,12 @@ module tb_lme_match #(
     if ($urandom_range(0, 199) == 0)
       return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
     if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
+    if ($urandom_range(0, 249) == 0) begin
+      m = make_admin(instrument, ADMIN_INSTR_REF, PHASE_CLOSED);
+      m.ref_shift = ($urandom_range(0, 4) == 0) ?
+          {1'b1, {POS_W{1'b0}}} : (POS_W + 1)'($urandom_range(0, 4) - 2);
+      return m;
+    end
     if (live_count > NUM_ORDERS / 2) pick = 60 + $urandom_range(0, 39);
     if (phase[instrument] != PHASE_CONTINUOUS && pick < 60 && pick >= 45) pick = 0;
     if (pick >= 60 && pick < 97) begin
@@ -731,7 +783,7 @@ module tb_lme_match #(
       if (pick < 80) begin
         m = make_cancel(instrument, o_part[idx], o_handle[idx]);
       end else begin
-        int pos = o_pos[idx];
+        int pos = rel_of(instrument, o_pos[idx]);
         int qty = o_qty[idx] - $urandom_range(0, 3);
         if ($urandom_range(0, 1) == 0) begin
           pos = (o_side[idx] == SIDE_BUY) ? pos + $urandom_range(0, 6) - 2 :
@@ -1093,6 +1145,7 @@ module tb_lme_match #(
 
   task automatic case_admin();
     core_msg_t a;
+    int move_positions[6] = '{210, 230, 250, 262, 270, 290};
     for (int k = 0; k < 6; k++) begin
       send_only(make_new(2, 1 + k % 3, SIDE_SELL, 300 + k % 3, 4 + k));
       send_only(make_new(2, 4 + k % 3, SIDE_BUY, 290 - k % 2, 2 + k));
@@ -1110,9 +1163,24 @@ module tb_lme_match #(
     send_only(make_new(2, 2, SIDE_BUY, 305, 3));
     send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
     send_only(make_new(2, 3, SIDE_BUY, 300, 1));
-    send_only(make_admin(2, ADMIN_INSTR_REF, PHASE_CONTINUOUS));
     send_only(make_admin(2, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
     send_only(make_cancel(2, 1, a.handle));
+    // reference moves: up a word, down two words, no move, then a full purge
+    foreach (move_positions[k]) begin
+      send_only(make_new(2, 1 + k % 3, SIDE_BUY, move_positions[k] - 200, 2 + k));
+      send_only(make_new(2, 4 + k % 3, SIDE_SELL, move_positions[k] + 200, 3 + k));
+    end
+    send_only(make_ref(2, 1));
+    send_only(make_new(2, 7, SIDE_BUY, MID - 60, 4));
+    send_only(make_new(2, 7, SIDE_SELL, 3, 50));
+    send_only(make_ref(2, -2));
+    send_only(make_new(2, 8, SIDE_SELL, MID + 100, 4));
+    send_only(make_new(2, 8, SIDE_BUY, MID + 120, 10));
+    send_only(make_ref(2, 0));
+    send_only(make_new(2, 8, SIDE_BUY, MID - 100, 4));
+    send_only(make_ref(2, -1000));
+    send_only(make_new(2, 1, SIDE_BUY, MID, 4));
+    send_only(make_new(2, 2, SIDE_SELL, MID, 1));
     wait_idle();
   endtask
 
@@ -1190,8 +1258,8 @@ module tb_lme_match #(
     end
     $display("%s: %0d messages, %0d reports, %0d md records, %0d unlinks, %0d fills, %0d cycles",
              name, next_seq - 1, reports_checked, md_checked, unlinks_checked, fills_dut, cycle);
-    $display("admin: expiry reports %0d, mass cancel acks %0d", reason_seen[RSN_EXPIRY],
-             reason_seen[RSN_INSTR_CANCEL]);
+    $display("admin: expiry reports %0d, mass cancel acks %0d, purge reports %0d",
+             reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display(
         "reasons: levels_full %0d unknown_handle %0d replace_filled %0d no_liquidity %0d fok %0d self_trade %0d ioc %0d market %0d",
         reason_seen[RSN_LEVELS_FULL], reason_seen[RSN_UNKNOWN_HANDLE],
