@@ -146,8 +146,10 @@ module lme_replay
     end
   end
 
+  // data registers load on every hand-off, faulty or not, to keep the check tree off their
+  // enables; after a fault nothing reads them until replay restarts
   always_ff @(posedge i_clk) begin
-    if (rec_move) begin
+    if (rec_leave) begin
       next_seq_r   <= rec_r.seq + seq_t'(1);
       last_cycle_r <= rec_r.core_cycle;
     end
@@ -194,7 +196,7 @@ module lme_replay
   end
 
   always_ff @(posedge i_clk) begin
-    if (rec_move) begin
+    if (rec_leave) begin
       out_msg_r <= msg_nxt;
     end
   end
