@@ -393,7 +393,7 @@ A purged order gets an unsolicited cancel with reason PURGE.
 INSTR_TICK sets tick and lot size. It is an admin error unless the phase is
 CLOSED, both values are nonzero and the reference price is a multiple of the
 new tick size. It sets the ladder base to R - (LADDER_TICKS/2)*T and the
-reference position to LADDER_TICKS/2.
+reference position to LADDER_TICKS/2, and leaves base_index unchanged.
 
 Matching
 ========
@@ -700,7 +700,7 @@ offset   name            type  fields
                                stores 10,000
 0x014    IRQ_STATUS      W1C   [0] replay error, [1] admin error
 0x018    IRQ_ENABLE      RW    same bits
-0x01C    ADMIN_ERROR     RO    [7:0] reason of the last admin error, [31:8] low bits of its seq
+0x01C    ADMIN_ERROR     RO    [7:0] cause of the last admin error, [31:8] low bits of its seq
 0x020    RATE_WINDOW_0   RW    port 0 rate window in ns; port p at 0x020 + 8p
 0x024    RATE_LIMIT_0    RW    [15:0] port 0 message limit per window; port p at 0x024 + 8p
 0x100    CMD_ARG0        RW    [15:0] instrument, [31:16] participant
@@ -741,10 +741,15 @@ CHECKPOINT      11    none
 An admin command with an instrument or participant out of range, an unknown
 op, a refused phase transition, or invalid INSTR_REF or INSTR_TICK arguments
 is an admin error: it is sequenced and journaled, changes nothing, sets
-ADMIN_ERROR and IRQ_STATUS bit 1. PART_CONFIG also writes the ingress copy of
+ADMIN_ERROR and IRQ_STATUS bit 1. ADMIN_ERROR gives the cause as a reason
+code: FIELD for an unknown op, INSTRUMENT or PARTICIPANT for an index out of
+range, PHASE for a refused transition or an INSTR_TICK outside CLOSED, and TICK
+for invalid INSTR_REF or INSTR_TICK arguments. Self-trade mode 3 is reserved
+and must not be written. PART_CONFIG also writes the ingress copy of
 the home gateway when the command is written, ahead of its sequenced effect.
 
-TBL_DATA words for an instrument: 0 {phase [3:1], enable [0]}, 1 tick size,
+A TBL_INDEX out of range loads the fields of entry 0. TBL_DATA words for an
+instrument: 0 {phase [3:1], enable [0]}, 1 tick size,
 2 lot size, 3 reference price low, 4 reference price high, 5 band, 6 maximum
 quantity, 7 protection. For a participant: 0 {home [7:4], mode [2:1],
 enable [0]}, others 0.
@@ -890,6 +895,12 @@ lme_evgen              lme_mdtx                valid, md                   md_ev
 lme_evgen, lme_mdtx,   lme_core_ctl            room                        room for two cycles of worst case
 lme_pchain
 =====================  ======================  ==========================  =====================================
+
+Admin commands reuse core_msg_t fields on their way to the core. For
+INSTR_PHASE, pos[2:0] carries the phase before the command and phase the new
+one. For INSTR_REF, ref_shift is the number of words the base moves (the most
+negative value means a full purge), cidx is the base index before the move and
+pos the new reference position.
 
 Latency budget, W = 0 and an idle engine, from the last ingress beat to the
 first ack beat (64 cycles allowed):
