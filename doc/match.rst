@@ -117,8 +117,14 @@ LADDER_TICKS, with the base index held in the header. The base moves in whole
 words, so the offset of a word's bits keeps the order of the bits. The best
 ask is the lowest offset with a resting sell, the best bid the highest offset
 with a resting buy. It is found from the summary word of the header and one
-bitmap word read. Reference moves are not built, so the base index keeps the
-value 0 written by the init sweep.
+bitmap word read.
+
+An INSTR_REF command carries the move s in words (``core_msg_t.ref_shift``),
+or the most negative value for a full purge. The core purges the orders whose
+offset is below 64s (s > 0) or at or above LADDER_TICKS + 64s (s < 0), or every
+order for a full purge, and then writes the new base index, base + 64s modulo
+LADDER_TICKS (unchanged for a full purge). Resting orders keep their circular
+index, so the bitmap and the level keys do not move.
 
 Contexts and steps
 ==================
@@ -158,7 +164,7 @@ cancel                              head, remove
 replace, lower quantity same price  head, in place
 other replace                       head, remove, then as a new order
 INSTR_CANCEL, INSTR_PHASE to        head, walk of the sell side, walk of the buy side,
-CLOSED                              finish
+CLOSED, INSTR_REF with a move       finish
 other admin messages                head
 ==================================  ====================================================
 
@@ -232,16 +238,18 @@ cancel oldest and cancel both.
 When the walk ends with a remainder, a day limit order rests through the insert
 step. An IOC or market remainder is cancelled in the finish step.
 
-A clearing walk (expiry on INSTR_PHASE to CLOSED, and INSTR_CANCEL) is a walk
-without limit in which every resting order is treated as a same-group order
-under cancel oldest. It clears the sell side from the lowest price, then the
-buy side from the highest price.
+A clearing walk (expiry on INSTR_PHASE to CLOSED, INSTR_CANCEL and the purge of
+INSTR_REF) is a walk in which every resting order is treated as a same-group
+order under cancel oldest. Expiry and instrument mass cancel clear the sell
+side from the lowest price, then the buy side from the highest price. A purge
+walks each side from the end of the ladder that leaves it up to the limit of
+the purged range, so a context flag reverses the scan of one side.
 
 Unlinks
 =======
 
 Every order that ends gives one unlink: a resting order filled out, cancelled,
-cancelled by self-trade prevention or by a clearing walk, and an aggressor that
+cancelled by self-trade prevention, expired or purged, and an aggressor that
 is filled, cancelled by self-trade prevention, rejected (LEVELS_FULL,
 FOK_UNFILLABLE, NO_LIQUIDITY) or has its IOC or market remainder cancelled. A
 replace keeps the order's handle and gives no unlink unless the order ends.
@@ -269,7 +277,8 @@ cancelled                  the order's client order ID and price, qty the quanti
 replaced                   the message's client order ID, new price, qty the new total,
                            leaves the new remaining quantity; priority kept when in place
 unsolicited cancel         qty the quantity cancelled, done; under cancel both the
-                           aggressor's report comes first
+                           aggressor's report comes first; one per order expired
+                           (EXPIRY) or purged (PURGE)
 instrument mass cancel     RPT_MASS_ACK with reason INSTR_CANCEL, qty the orders
                            cancelled, done, handle 0
 =========================  ============================================================
@@ -288,9 +297,10 @@ every INSTR_PHASE.
 Not built
 =========
 
-Reference moves and purge (INSTR_REF), snapshots, auction uncross and the
-pro-rata allocation are not built. Their messages end at the head step without
-a book change and without output.
+Snapshots, auction uncross (so a change from PRE_OPEN to CONTINUOUS or from
+CLOSING to CLOSED does no uncross) and the pro-rata allocation are not built.
+SNAPSHOT and the other admin messages end at the head step without a book
+change and without output.
 
 Verification
 ============
