@@ -3,5 +3,6 @@ rtl/lme_match_pkg.sv
 rtl/lme_alloc_fifo.sv
 rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
+rtl/lme_match_walk.sv
 rtl/lme_match_exec.sv
 rtl/lme_match.sv

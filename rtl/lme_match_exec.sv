@@ -45,11 +45,8 @@ module lme_match_exec
   ctx_t c;
   ctx_t n;
   core_msg_t m;
-  logic up;
-  side_e opposite;
   oidx_t self_index;
   oidx_t named_index;
-  logic [WORD_W-1:0] base_word;
   logic purge_all;
   logic [LADDER_W-1:0] move_ticks;
   logic [LADDER_W-1:0] moved_base;
@@ -62,17 +59,17 @@ module lme_match_exec
   logic [1:0] free_way[BUCKET_RAMS];
   logic new_ram;
 
-  // resting order against the aggressor
-  ord_rec_t rest;
-  logic self_trade;
-  logic alloc_fill;
-  qty_t fill_qty;
-  qty_t agg_rem;
-  qty_t rest_leaves;
-  logic agg_cancel;
-  logic rest_cancel;
-  logic agg_end;
-  logic rest_end;
+  // walk step
+  ctx_t walk_ctx;
+  writes_t walk_writes;
+  logic [1:0] walk_rpt_valid;
+  report_t [1:0] walk_rpt;
+  logic walk_md_valid;
+  md_event_t walk_md;
+  logic [1:0] walk_unlink_valid;
+  oidx_t [1:0] walk_unlink_index;
+  logic walk_fill;
+  logic walk_done;
 
   int rpt_count;
   ord_rec_t enter_record;
@@ -83,86 +80,18 @@ module lme_match_exec
     return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, cidx[LADDER_W-1:6]});
   endfunction
 
-  function automatic logic [2:0] way_select(lidx_t idx);
-    return {idx[LEVEL_W-1], idx[1:0]};
-  endfunction
-
-  function automatic bidx_t way_bucket(lidx_t idx);
-    return bidx_t'(idx[LEVEL_W-2:2]);
-  endfunction
-
   function automatic pos_t relative(pos_t cidx, pos_t base_index);
     logic [LADDER_W-1:0] offset;
     offset = cidx[LADDER_W-1:0] - base_index[LADDER_W-1:0];
     return pos_t'(offset);
   endfunction
 
-  // report on the order being entered
-  function automatic report_t own_report(ctx_t from, rpt_type_e rpt_type, reason_e reason,
-                                         logic done, qty_t qty, qty_t leaves);
-    return make_report(
-        from.msg,
-        rpt_type,
-        reason,
-        from.side,
-        1'b0,
-        1'b0,
-        done,
-        from.msg.participant,
-        from.clord_id,
-        from.handle,
-        from.price,
-        qty,
-        leaves
-    );
-  endfunction
-
-  // report on a resting order
-  function automatic report_t rest_report(ord_rec_t record, core_msg_t msg, rpt_type_e rpt_type,
-                                          reason_e reason, logic aggressor, logic done,
-                                          price_t price, qty_t qty, qty_t leaves);
-    return make_report(
-        msg,
-        rpt_type,
-        reason,
-        record.side,
-        aggressor,
-        1'b0,
-        done,
-        record.participant,
-        record.clord_id,
-        record.handle,
-        price,
-        qty,
-        leaves
-    );
-  endfunction
-
-  function automatic ctx_t start_walk(ctx_t from, logic dry);
-    ctx_t to;
-    to = from;
-    to.step = STEP_WALK;
-    to.dry = dry;
-    to.dry_sum = '0;
-    to.q = '0;
-    to.traded = '0;
-    to.orders = '0;
-    to.changed = 1'b0;
-    to.scan = '0;
-    to.scan.limit_set = !from.market;
-    to.scan.limit_rel = from.rel;
-    return to;
-  endfunction
-
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign c = i_ctx;
   assign m = i_ctx.msg;
-  assign up = (i_ctx.side == SIDE_BUY) ^ i_ctx.reverse;
-  assign opposite = side_e'(~i_ctx.side);
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
   assign named_index = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
-  assign base_word = i_ctx.hdr.base_index[LADDER_W-1:6];
 
   // reference move in ticks, whole words, modulo the ladder
   assign purge_all = i_ctx.msg.ref_shift == {1'b1, {POS_W{1'b0}}};
@@ -208,39 +137,39 @@ module lme_match_exec
     new_ram = used[1] < used[0];
   end
 
-  // price-time allocation
-  assign rest = i_ord_data;
-  assign self_trade = (i_ctx.stp_group != '0) && (i_ord_data.stp_group == i_ctx.stp_group);
-
-  lme_alloc_fifo u_alloc (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_valid && i_plan.fill && !i_ctx.dry),
-      .i_agg_rem    (i_ctx.rem),
-      .i_rest_leaves(i_ord_data.leaves),
-      .i_self_trade (self_trade || i_ctx.clear),
-      .i_stp_mode   (i_ctx.clear ? STP_CANCEL_OLDEST : i_ctx.msg.stp_mode),
-      .o_fill       (alloc_fill),
-      .o_fill_qty   (fill_qty),
-      .o_agg_rem    (agg_rem),
-      .o_rest_leaves(rest_leaves),
-      .o_agg_cancel (agg_cancel),
-      .o_rest_cancel(rest_cancel),
-      .o_agg_end    (agg_end),
-      .o_rest_end   (rest_end)
+  lme_match_walk #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_ORDERS     (NUM_ORDERS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS)
+  ) u_walk (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid && i_ctx.step == STEP_WALK),
+      .i_ctx         (i_ctx),
+      .i_plan        (i_plan),
+      .i_ord_data    (i_ord_data),
+      .i_next_data   (i_next_data),
+      .i_lvl_data    (i_lvl_data),
+      .i_bmp_data    (i_bmp_data),
+      .i_hit_index   (hit_index),
+      .o_ctx         (walk_ctx),
+      .o_writes      (walk_writes),
+      .o_rpt_valid   (walk_rpt_valid),
+      .o_rpt         (walk_rpt),
+      .o_md_valid    (walk_md_valid),
+      .o_md          (walk_md),
+      .o_unlink_valid(walk_unlink_valid),
+      .o_unlink_index(walk_unlink_index),
+      .o_fill        (walk_fill),
+      .o_done        (walk_done)
   );
 
   always_comb begin
     ord_rec_t record;
     lvl_rec_t level;
-    slot_t [SLOTS-1:0] queue;
     qty_t filled;
     qty_t leaves;
-    logic loaded_before;
-    logic level_done;
-    logic stop;
-    logic dry_stop;
-    logic walk_over;
     logic known;
     logic [WORD_W-1:0] word;
     word_t bits;
@@ -259,14 +188,8 @@ module lme_match_exec
     rpt_count = 0;
     record = '0;
     level = '0;
-    queue = c.q;
     filled = '0;
     leaves = '0;
-    loaded_before = 1'b0;
-    level_done = 1'b0;
-    stop = 1'b0;
-    dry_stop = 1'b0;
-    walk_over = 1'b0;
     known = 1'b0;
     word = '0;
     bits = '0;
@@ -355,7 +278,8 @@ module lme_match_exec
             n.second_reverse = !m.ref_shift[POS_W];
           end
           n = start_walk(n, 1'b0);
-        end else if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) begin
+        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
+            && m.admin_op == ADMIN_INSTR_PHASE) begin
           o_md_valid = 1'b1;
           o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
           o_done = 1'b1;
@@ -377,8 +301,8 @@ module lme_match_exec
         o_writes.ord_data = record;
         if (level.count == '0) begin
           o_writes.way_wr = 1'b1;
-          o_writes.way_sel = way_select(c.orec.level);
-          o_writes.way_addr = way_bucket(c.orec.level);
+          o_writes.way_sel = way_select(c.orec.level, LEVEL_W);
+          o_writes.way_addr = way_bucket(c.orec.level, LEVEL_W);
           o_writes.way_data = '0;
           bits = i_bmp_data & ~(word_t'(1) << c.orec.cidx[5:0]);
           o_writes.bmp_wr = 1'b1;
@@ -654,218 +578,16 @@ module lme_match_exec
 
       // one step of the walk across crossing levels
       STEP_WALK: begin
-        n.scan = i_plan.scan;
-        if (i_plan.pf_load) begin
-          n.scan.pf_valid = 1'b1;
-          n.scan.pf_bits  = i_bmp_data;
-        end
-        if (i_plan.lvl_rd) begin
-          queue[i_plan.lvl_slot].rec   = i_lvl_data;
-          queue[i_plan.lvl_slot].state = SLOT_LOADED;
-        end
-        if (i_plan.bkt_rd) begin
-          queue[i_plan.found_slot] = '{
-              state: SLOT_INDEXED,
-              idx: hit_index,
-              rel: i_plan.found_rel,
-              word: i_plan.found_word,
-              rec: '0
-          };
-        end
-        if (i_plan.found && !c.acked && !c.dry) begin
-          o_rpt_valid[0] = 1'b1;
-          o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
-          rpt_count = 1;
-          n.acked = 1'b1;
-        end
-
-        loaded_before = c.q[0].state == SLOT_LOADED;
-        level = c.q[0].rec;
-        if (loaded_before && c.dry) begin
-          // fill-or-kill count, by level or by order under a self-trade group
-          if (c.stp_group == '0) begin
-            n.dry_sum  = c.dry_sum + level.qty;
-            level_done = 1'b1;
-          end else begin
-            if (self_trade && c.msg.stp_mode != STP_CANCEL_OLDEST) begin
-              dry_stop = 1'b1;
-            end else if (!self_trade) begin
-              n.dry_sum = c.dry_sum + rest.leaves;
-            end
-            level_done = c.order == level.tail;
-            n.order = i_next_data;
-          end
-        end else if (loaded_before) begin
-          // fill or self-trade cancel against the oldest order
-          level.qty = level.qty - (rest_cancel ? rest.leaves : fill_qty);
-          if (rest_end) begin
-            level.count = level.count - 1;
-            level.head  = i_next_data;
-          end
-          if (alloc_fill) begin
-            n.traded = c.traded + fill_qty;
-            n.orders = c.orders + 1;
-            n.rem = agg_rem;
-            o_fill = 1'b1;
-            o_rpt_valid = 2'b11;
-            o_rpt[0] = make_report(
-              m,
-              RPT_FILL,
-              RSN_NONE,
-              c.side,
-              1'b1,
-              1'b0,
-              agg_rem == '0,
-              m.participant,
-              c.clord_id,
-              c.handle,
-              level.price,
-              fill_qty,
-              agg_rem
-            );
-            o_rpt[1] = rest_report(
-              rest,
-              m,
-              RPT_FILL,
-              RSN_NONE,
-              1'b0,
-              rest_leaves == '0,
-              level.price,
-              fill_qty,
-              rest_leaves
-            );
-            rpt_count = 2;
-          end else begin
-            n.changed = c.changed || rest_cancel;
-            if (agg_cancel) begin
-              o_rpt_valid[rpt_count] = 1'b1;
-              o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
-              rpt_count = rpt_count + 1;
-            end
-            if (rest_cancel && (!c.clear || c.clear_reason != RSN_NONE)) begin
-              o_rpt_valid[rpt_count] = 1'b1;
-              o_rpt[rpt_count] = rest_report(
-                rest,
-                m,
-                RPT_UNSOLICITED,
-                c.clear ? c.clear_reason : RSN_SELF_TRADE,
-                1'b0,
-                1'b1,
-                rest.price,
-                rest.leaves,
-                '0
-              );
-              rpt_count = rpt_count + 1;
-            end
-            n.clear_count = c.clear_count + qty_t'(c.clear);
-          end
-          record = rest;
-          record.leaves = rest_leaves;
-          record.live = !rest_end;
-          o_writes.ord_wr = 1'b1;
-          o_writes.ord_addr = c.order;
-          o_writes.ord_data = record;
-          if (rest_end) begin
-            o_unlink_valid[0] = 1'b1;
-            o_unlink_index[0] = c.order;
-          end
-          if (agg_end) begin
-            o_unlink_valid[1] = 1'b1;
-            o_unlink_index[1] = self_index;
-          end
-          n.order = rest_end ? i_next_data : c.order;
-          queue[0].rec = level;
-          stop = agg_end;
-          level_done = level.count == '0;
-          if (level_done) begin
-            // the level leaves the book
-            o_writes.way_wr = 1'b1;
-            o_writes.way_sel = way_select(c.q[0].idx);
-            o_writes.way_addr = way_bucket(c.q[0].idx);
-            o_writes.way_data = '0;
-            word = c.q[0].rel[LADDER_W-1:6] + base_word;
-            bits = c.q[0].word & beyond_mask(c.q[0].rel[5:0], up);
-            o_writes.bmp_wr = 1'b1;
-            o_writes.bmp_addr = bmp_addr_t'({m.instrument[INSTR_IDX_W-1:0], opposite, word});
-            o_writes.bmp_data = bits;
-            if (bits == '0) begin
-              n.hdr.summary[opposite][widx_t'(word)] = 1'b0;
-              o_writes.hdr_wr = 1'b1;
-            end
-          end else if (stop) begin
-            o_writes.lvl_wr   = 1'b1;
-            o_writes.lvl_addr = c.q[0].idx;
-            o_writes.lvl_data = level;
-          end
-          if (level_done || stop) begin
-            if (n.traded != '0) begin
-              o_md_valid = 1'b1;
-              o_md = make_md(m, MD_TRADE, c.side, level.price, n.traded, n.orders, level.qty,
-                             level.count);
-            end else if (n.changed) begin
-              o_md_valid = 1'b1;
-              o_md = make_md(
-                m,
-                level_done ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
-                opposite,
-                level.price,
-                level.qty,
-                level.count,
-                '0,
-                '0
-              );
-            end
-          end
-        end
-
-        // advance the queue past a finished level
-        if (level_done) begin
-          queue[0] = queue[1];
-          queue[1] = queue[2];
-          queue[2] = '0;
-        end
-        if (queue[0].state == SLOT_LOADED && (level_done || !loaded_before)) begin
-          n.order   = queue[0].rec.head;
-          n.traded  = '0;
-          n.orders  = '0;
-          n.changed = 1'b0;
-        end
-        n.q = queue;
-
-        walk_over = queue[0].state == SLOT_EMPTY && n.scan.scan_end;
-        if (c.dry) begin
-          if (n.dry_sum >= c.qty) begin
-            n = start_walk(n, 1'b0);
-            n.acked = 1'b1;
-            o_rpt_valid[0] = 1'b1;
-            o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
-            rpt_count = 1;
-          end else if (dry_stop || walk_over) begin
-            o_rpt_valid[0] = 1'b1;
-            o_rpt[0] = own_report(
-              c,
-              RPT_REJECT,
-              (c.market && !n.scan.limit_set) ? RSN_NO_LIQUIDITY : RSN_FOK_UNFILLABLE,
-              1'b1,
-              c.qty,
-              '0
-            );
-            rpt_count = 1;
-            o_unlink_valid[0] = 1'b1;
-            o_unlink_index[0] = self_index;
-            o_done = 1'b1;
-          end
-        end else if (stop) begin
-          o_done = 1'b1;
-        end else if (walk_over && c.clear && !c.clear_second) begin
-          n.side = SIDE_SELL;
-          n.rel = c.second_limit;
-          n.reverse = c.second_reverse;
-          n = start_walk(n, 1'b0);
-          n.clear_second = 1'b1;
-        end else if (walk_over) begin
-          n.step = (c.tif == TIF_DAY && !c.market && !c.clear) ? STEP_INSERT : STEP_FINISH;
-        end
+        n = walk_ctx;
+        o_writes = walk_writes;
+        o_rpt_valid = walk_rpt_valid;
+        o_rpt = walk_rpt;
+        o_md_valid = walk_md_valid;
+        o_md = walk_md;
+        o_unlink_valid = walk_unlink_valid;
+        o_unlink_index = walk_unlink_index;
+        o_fill = walk_fill;
+        o_done = walk_done;
       end
 
       default: begin
@@ -876,7 +598,7 @@ module lme_match_exec
     for (int i = 0; i < 2; i++) begin
       o_rpt[i].event_index = c.evidx + evidx_t'(i);
     end
-    n.evidx = c.evidx + evidx_t'(rpt_count);
+    n.evidx = c.evidx + evidx_t'($countones(o_rpt_valid));
     if (o_done) begin
       n.busy = 1'b0;
     end
@@ -897,16 +619,10 @@ module lme_match_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_ctx.step == STEP_WALK && i_plan.bkt_rd |-> bucket_hit);
 
-  a_fill_has_level :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.fill |-> i_ctx.q[0].state == SLOT_LOADED);
 
-  a_resting_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.fill && !i_ctx.dry |-> i_ord_data.live);
 
-  a_walk_level_owned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_ctx.step == STEP_WALK && i_plan.lvl_rd |-> i_lvl_data.count != '0);
+
+
+
 
 endmodule

@@ -276,6 +276,74 @@ package lme_match_pkg;
     return md;
   endfunction
 
+  // report on the order being entered
+  function automatic report_t own_report(ctx_t from, rpt_type_e rpt_type, reason_e reason,
+                                         logic done, qty_t qty, qty_t leaves);
+    return make_report(
+        from.msg,
+        rpt_type,
+        reason,
+        from.side,
+        1'b0,
+        1'b0,
+        done,
+        from.msg.participant,
+        from.clord_id,
+        from.handle,
+        from.price,
+        qty,
+        leaves
+    );
+  endfunction
+
+  // report on a resting order
+  function automatic report_t rest_report(ord_rec_t record, core_msg_t msg, rpt_type_e rpt_type,
+                                          reason_e reason, logic aggressor, logic done,
+                                          price_t price, qty_t qty, qty_t leaves);
+    return make_report(
+        msg,
+        rpt_type,
+        reason,
+        record.side,
+        aggressor,
+        1'b0,
+        done,
+        record.participant,
+        record.clord_id,
+        record.handle,
+        price,
+        qty,
+        leaves
+    );
+  endfunction
+
+  function automatic ctx_t start_walk(ctx_t from, logic dry);
+    ctx_t to;
+    to = from;
+    to.step = STEP_WALK;
+    to.dry = dry;
+    to.dry_sum = '0;
+    to.q = '0;
+    to.traded = '0;
+    to.orders = '0;
+    to.changed = 1'b0;
+    to.scan = '0;
+    to.scan.limit_set = !from.market;
+    to.scan.limit_rel = from.rel;
+    return to;
+  endfunction
+
+  // a level index is {bucket RAM, bucket, way}
+  function automatic logic [2:0] way_select(lidx_t idx, int unsigned level_bits);
+    return {idx[level_bits-1], idx[1:0]};
+  endfunction
+
+  function automatic bidx_t way_bucket(lidx_t idx, int unsigned level_bits);
+    lidx_t bucket_mask;
+    bucket_mask = (lidx_t'(1) << (level_bits - 1)) - lidx_t'(1);
+    return bidx_t'((idx & bucket_mask) >> 2);
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -1,0 +1,351 @@
+module lme_match_walk
+  import lme_pkg::*;
+  import lme_match_pkg::*;
+#(
+    parameter  int NUM_INSTRUMENTS = 512,
+    parameter  int NUM_ORDERS      = 65536,
+    parameter  int NUM_LEVELS      = 16384,
+    parameter  int LADDER_TICKS    = 2048,
+    localparam int ORDER_W         = $clog2(NUM_ORDERS)
+) (
+    input  logic            i_clk,
+    input  logic            i_rst_n,
+    input  logic            i_valid,
+    // records are sized for the largest build and a step reads only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_t            i_ctx,
+    input  plan_t           i_plan,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ord_rec_t        i_ord_data,
+    input  oidx_t           i_next_data,
+    input  lvl_rec_t        i_lvl_data,
+    input  word_t           i_bmp_data,
+    input  lidx_t           i_hit_index,
+    output ctx_t            o_ctx,
+    output writes_t         o_writes,
+    output logic      [1:0] o_rpt_valid,
+    output report_t   [1:0] o_rpt,
+    output logic            o_md_valid,
+    output md_event_t       o_md,
+    output logic      [1:0] o_unlink_valid,
+    output oidx_t     [1:0] o_unlink_index,
+    output logic            o_fill,
+    output logic            o_done
+);
+
+  localparam int LADDER_W = $clog2(LADDER_TICKS);
+  localparam int WORDS = LADDER_TICKS / WORD_TICKS;
+  localparam int WORD_W = $clog2(WORDS);
+  localparam int LEVEL_W = $clog2(NUM_LEVELS);
+  localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
+
+  ctx_t c;
+  ctx_t n;
+  core_msg_t m;
+  logic up;
+  side_e opposite;
+  oidx_t self_index;
+  logic [WORD_W-1:0] base_word;
+  lidx_t hit_index;
+
+  // resting order against the aggressor
+  ord_rec_t rest;
+  logic self_trade;
+  logic alloc_fill;
+  qty_t fill_qty;
+  qty_t agg_rem;
+  qty_t rest_leaves;
+  logic agg_cancel;
+  logic rest_cancel;
+  logic agg_end;
+  logic rest_end;
+
+  int rpt_count;
+
+  assign c = i_ctx;
+  assign m = i_ctx.msg;
+  assign up = (i_ctx.side == SIDE_BUY) ^ i_ctx.reverse;
+  assign opposite = side_e'(~i_ctx.side);
+  assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
+  assign base_word = i_ctx.hdr.base_index[LADDER_W-1:6];
+  assign hit_index = i_hit_index;
+
+  // price-time allocation, and every order of a clearing walk as a self-trade
+  assign rest = i_ord_data;
+  assign self_trade = (i_ctx.stp_group != '0) && (i_ord_data.stp_group == i_ctx.stp_group);
+
+  lme_alloc_fifo u_alloc (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid && i_plan.fill && !i_ctx.dry),
+      .i_agg_rem    (i_ctx.rem),
+      .i_rest_leaves(i_ord_data.leaves),
+      .i_self_trade (self_trade || i_ctx.clear),
+      .i_stp_mode   (i_ctx.clear ? STP_CANCEL_OLDEST : i_ctx.msg.stp_mode),
+      .o_fill       (alloc_fill),
+      .o_fill_qty   (fill_qty),
+      .o_agg_rem    (agg_rem),
+      .o_rest_leaves(rest_leaves),
+      .o_agg_cancel (agg_cancel),
+      .o_rest_cancel(rest_cancel),
+      .o_agg_end    (agg_end),
+      .o_rest_end   (rest_end)
+  );
+
+  always_comb begin
+    ord_rec_t record;
+    lvl_rec_t level;
+    slot_t [SLOTS-1:0] queue;
+    logic loaded_before;
+    logic level_done;
+    logic stop;
+    logic dry_stop;
+    logic walk_over;
+    logic [WORD_W-1:0] word;
+    word_t bits;
+
+    n = c;
+    o_writes = '0;
+    o_rpt_valid = '0;
+    o_rpt = '0;
+    o_md_valid = 1'b0;
+    o_md = '0;
+    o_unlink_valid = '0;
+    o_unlink_index = '0;
+    o_fill = 1'b0;
+    o_done = 1'b0;
+    rpt_count = 0;
+    record = '0;
+    level = '0;
+    queue = c.q;
+    loaded_before = 1'b0;
+    level_done = 1'b0;
+    stop = 1'b0;
+    dry_stop = 1'b0;
+    walk_over = 1'b0;
+    word = '0;
+    bits = '0;
+
+    n.scan = i_plan.scan;
+    if (i_plan.pf_load) begin
+      n.scan.pf_valid = 1'b1;
+      n.scan.pf_bits  = i_bmp_data;
+    end
+    if (i_plan.lvl_rd) begin
+      queue[i_plan.lvl_slot].rec   = i_lvl_data;
+      queue[i_plan.lvl_slot].state = SLOT_LOADED;
+    end
+    if (i_plan.bkt_rd) begin
+      queue[i_plan.found_slot] = '{
+          state: SLOT_INDEXED,
+          idx: hit_index,
+          rel: i_plan.found_rel,
+          word: i_plan.found_word,
+          rec: '0
+      };
+    end
+    if (i_plan.found && !c.acked && !c.dry) begin
+      o_rpt_valid[0] = 1'b1;
+      o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+      rpt_count = 1;
+      n.acked = 1'b1;
+    end
+
+    loaded_before = c.q[0].state == SLOT_LOADED;
+    level = c.q[0].rec;
+    if (loaded_before && c.dry) begin
+      // fill-or-kill count, by level or by order under a self-trade group
+      if (c.stp_group == '0) begin
+        n.dry_sum  = c.dry_sum + level.qty;
+        level_done = 1'b1;
+      end else begin
+        if (self_trade && c.msg.stp_mode != STP_CANCEL_OLDEST) begin
+          dry_stop = 1'b1;
+        end else if (!self_trade) begin
+          n.dry_sum = c.dry_sum + rest.leaves;
+        end
+        level_done = c.order == level.tail;
+        n.order = i_next_data;
+      end
+    end else if (loaded_before) begin
+      // fill or self-trade cancel against the oldest order
+      level.qty = level.qty - (rest_cancel ? rest.leaves : fill_qty);
+      if (rest_end) begin
+        level.count = level.count - 1;
+        level.head  = i_next_data;
+      end
+      if (alloc_fill) begin
+        n.traded = c.traded + fill_qty;
+        n.orders = c.orders + 1;
+        n.rem = agg_rem;
+        o_fill = 1'b1;
+        o_rpt_valid = 2'b11;
+        o_rpt[0] = make_report(
+          m,
+          RPT_FILL,
+          RSN_NONE,
+          c.side,
+          1'b1,
+          1'b0,
+          agg_rem == '0,
+          m.participant,
+          c.clord_id,
+          c.handle,
+          level.price,
+          fill_qty,
+          agg_rem
+        );
+        o_rpt[1] = rest_report(rest, m, RPT_FILL, RSN_NONE, 1'b0, rest_leaves == '0, level.price,
+                               fill_qty, rest_leaves);
+        rpt_count = 2;
+      end else begin
+        n.changed = c.changed || rest_cancel;
+        if (agg_cancel) begin
+          o_rpt_valid[rpt_count] = 1'b1;
+          o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
+          rpt_count = rpt_count + 1;
+        end
+        if (rest_cancel && (!c.clear || c.clear_reason != RSN_NONE)) begin
+          o_rpt_valid[rpt_count] = 1'b1;
+          o_rpt[rpt_count] = rest_report(
+            rest,
+            m,
+            RPT_UNSOLICITED,
+            c.clear ? c.clear_reason : RSN_SELF_TRADE,
+            1'b0,
+            1'b1,
+            rest.price,
+            rest.leaves,
+            '0
+          );
+          rpt_count = rpt_count + 1;
+        end
+        n.clear_count = c.clear_count + qty_t'(c.clear);
+      end
+      record = rest;
+      record.leaves = rest_leaves;
+      record.live = !rest_end;
+      o_writes.ord_wr = 1'b1;
+      o_writes.ord_addr = c.order;
+      o_writes.ord_data = record;
+      if (rest_end) begin
+        o_unlink_valid[0] = 1'b1;
+        o_unlink_index[0] = c.order;
+      end
+      if (agg_end) begin
+        o_unlink_valid[1] = 1'b1;
+        o_unlink_index[1] = self_index;
+      end
+      n.order = rest_end ? i_next_data : c.order;
+      queue[0].rec = level;
+      stop = agg_end;
+      level_done = level.count == '0;
+      if (level_done) begin
+        // the level leaves the book
+        o_writes.way_wr = 1'b1;
+        o_writes.way_sel = way_select(c.q[0].idx, LEVEL_W);
+        o_writes.way_addr = way_bucket(c.q[0].idx, LEVEL_W);
+        o_writes.way_data = '0;
+        word = c.q[0].rel[LADDER_W-1:6] + base_word;
+        bits = c.q[0].word & beyond_mask(c.q[0].rel[5:0], up);
+        o_writes.bmp_wr = 1'b1;
+        o_writes.bmp_addr = bmp_addr_t'({m.instrument[INSTR_IDX_W-1:0], opposite, word});
+        o_writes.bmp_data = bits;
+        if (bits == '0) begin
+          n.hdr.summary[opposite][widx_t'(word)] = 1'b0;
+          o_writes.hdr_wr = 1'b1;
+        end
+      end else if (stop) begin
+        o_writes.lvl_wr   = 1'b1;
+        o_writes.lvl_addr = c.q[0].idx;
+        o_writes.lvl_data = level;
+      end
+      if (level_done || stop) begin
+        if (n.traded != '0) begin
+          o_md_valid = 1'b1;
+          o_md =
+              make_md(m, MD_TRADE, c.side, level.price, n.traded, n.orders, level.qty, level.count);
+        end else if (n.changed) begin
+          o_md_valid = 1'b1;
+          o_md = make_md(
+            m,
+            level_done ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
+            opposite,
+            level.price,
+            level.qty,
+            level.count,
+            '0,
+            '0
+          );
+        end
+      end
+    end
+
+    // advance the queue past a finished level
+    if (level_done) begin
+      queue[0] = queue[1];
+      queue[1] = queue[2];
+      queue[2] = '0;
+    end
+    if (queue[0].state == SLOT_LOADED && (level_done || !loaded_before)) begin
+      n.order   = queue[0].rec.head;
+      n.traded  = '0;
+      n.orders  = '0;
+      n.changed = 1'b0;
+    end
+    n.q = queue;
+
+    walk_over = queue[0].state == SLOT_EMPTY && n.scan.scan_end;
+    if (c.dry) begin
+      if (n.dry_sum >= c.qty) begin
+        n = start_walk(n, 1'b0);
+        n.acked = 1'b1;
+        o_rpt_valid[0] = 1'b1;
+        o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+        rpt_count = 1;
+      end else if (dry_stop || walk_over) begin
+        o_rpt_valid[0] = 1'b1;
+        o_rpt[0] = own_report(
+          c,
+          RPT_REJECT,
+          (c.market && !n.scan.limit_set) ? RSN_NO_LIQUIDITY : RSN_FOK_UNFILLABLE,
+          1'b1,
+          c.qty,
+          '0
+        );
+        rpt_count = 1;
+        o_unlink_valid[0] = 1'b1;
+        o_unlink_index[0] = self_index;
+        o_done = 1'b1;
+      end
+    end else if (stop) begin
+      o_done = 1'b1;
+    end else if (walk_over && c.clear && !c.clear_second) begin
+      n.side = SIDE_SELL;
+      n.rel = c.second_limit;
+      n.reverse = c.second_reverse;
+      n = start_walk(n, 1'b0);
+      n.clear_second = 1'b1;
+    end else if (walk_over) begin
+      n.step = (c.tif == TIF_DAY && !c.market && !c.clear) ? STEP_INSERT : STEP_FINISH;
+    end
+    o_ctx = n;
+  end
+
+  // assertions
+  a_fill_has_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill |-> i_ctx.q[0].state == SLOT_LOADED);
+
+  a_resting_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry |-> i_ord_data.live);
+
+  a_walk_level_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.lvl_rd |-> i_lvl_data.count != '0);
+
+  a_walk_reports_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_rpt_valid != 2'b10);
+
+endmodule
