@@ -677,8 +677,20 @@ ingress ports hold ``tready`` low, the journal output is idle, and records from
 the replay input pass through the handle allocator and pre-trade to the
 dispatcher, which takes each at its recorded core cycle. The allocator claims
 the journaled handle and waits while that index is still in use. Replay stops
-with an error status on a sequence gap, a bad check field, or a record whose
-core cycle is already past. Replaying a journal from reset gives byte-identical
+with an error status, STATUS[15:8] giving the code:
+
+====  ===========  ==============================================================
+code  name         fault
+====  ===========  ==============================================================
+1     framing      ``tlast`` on the first beat of a record, or missing on the second
+2     check        check field wrong
+3     gap          sequence number not the previous one plus 1
+4     past         core cycle not above the previous record's, or already below
+                   the core-cycle counter when the record reaches the allocator
+====  ===========  ==============================================================
+
+Records ahead of the faulty one are delivered. Nothing from the faulty record
+on is delivered until CTRL.REPLAY is cleared. Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
 Register map

@@ -19,8 +19,9 @@ module lme_journal
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
   localparam int FIFO_CAPACITY = DEPTH + 6;
   localparam int COUNT_W = $clog2(FIFO_CAPACITY + 1);
+  localparam int FRONT_DEPTH = 8;
+  localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
   localparam int IN_FLIGHT = 2;
-  localparam int ROOM_MARGIN = 2;
 
   logic take;
   jnl_record_t record_nxt;
@@ -33,6 +34,12 @@ module lme_journal
   logic stage2_valid_r;
   jnl_record_t stage2_record_r;
 
+  logic front_ready;
+  logic front_valid;
+  jnl_record_t front_record;
+  logic [FRONT_COUNT_W-1:0] front_count;
+  logic front_empty;
+  logic front_full;
   logic fifo_ready;
   logic fifo_out_valid;
   logic fifo_out_ready;
@@ -48,7 +55,8 @@ module lme_journal
   logic unused_inputs;
 
   assign take = i_valid && !i_replay;
-  assign unused_inputs = ^{i_msg, i_cycle, stage1_crc, fifo_empty, fifo_full};
+  assign unused_inputs = ^{i_msg, i_cycle, stage1_crc, fifo_count, fifo_empty, fifo_full,
+      front_empty, front_full};
 
   // saturating release delta
   assign delta_full = $signed(i_msg.release_time - i_msg.timestamp);
@@ -127,6 +135,25 @@ module lme_journal
     end
   end
 
+  // the front stage takes one record a cycle, because the buffer's ram turns
+  // between writes and output reads and so takes one every two cycles
+  lme_fifo #(
+      .WIDTH(JNL_BITS),
+      .DEPTH(FRONT_DEPTH)
+  ) u_front (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(stage2_valid_r),
+      .o_ready(front_ready),
+      .i_data (stage2_record_r),
+      .o_valid(front_valid),
+      .i_ready(fifo_ready),
+      .o_data (front_record),
+      .o_count(front_count),
+      .o_empty(front_empty),
+      .o_full (front_full)
+  );
+
   // record buffer
   lme_fifo_sram #(
       .WIDTH(JNL_BITS),
@@ -134,9 +161,9 @@ module lme_journal
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(stage2_valid_r),
+      .i_valid(front_valid),
       .o_ready(fifo_ready),
-      .i_data (stage2_record_r),
+      .i_data (front_record),
       .o_valid(fifo_out_valid),
       .i_ready(fifo_out_ready),
       .o_data (fifo_out_record),
@@ -145,9 +172,9 @@ module lme_journal
       .o_full (fifo_full)
   );
 
-  // the two stages ahead of the buffer hold records already taken
-  assign o_room = (32'(fifo_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r) + ROOM_MARGIN)
-      < 32'(FIFO_CAPACITY - IN_FLIGHT);
+  // the two stages ahead of the front hold records already taken
+  assign o_room = (32'(front_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r))
+      < 32'(FRONT_DEPTH - IN_FLIGHT);
 
   // beat serializer
   assign fifo_out_ready = !beat_valid_r || (beat_second_r && i_tready);
@@ -178,7 +205,7 @@ module lme_journal
 
   // assertions
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_valid_r |-> fifo_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage2_valid_r |-> front_ready);
 
   a_take_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> o_room);
