@@ -388,9 +388,8 @@ module lme_dispatch
     end
   end
 
-  // request vectors are masked in reset so the encoders see known values before the first clock
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_match
-    assign r_match[c] = i_rst_n && (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == r_instr_r);
+    assign r_match[c] = (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == r_instr_r);
   end
 
   lme_prio_enc #(
@@ -402,7 +401,7 @@ module lme_dispatch
   );
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_free
-    assign ctx_free[c] = i_rst_n && (ctx_state_r[c] == CTX_FREE);
+    assign ctx_free[c] = ctx_state_r[c] == CTX_FREE;
   end
 
   lme_prio_enc #(
@@ -554,7 +553,7 @@ module lme_dispatch
 
   // contexts ready to start their next message, one start a cycle
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ready
-    assign ctx_ready[c] = i_rst_n && (ctx_state_r[c] == CTX_HELD) && ctx_queued_r[c];
+    assign ctx_ready[c] = (ctx_state_r[c] == CTX_HELD) && ctx_queued_r[c];
   end
 
   lme_rr_arb #(
