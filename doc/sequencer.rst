@@ -105,12 +105,20 @@ Disconnect
 ----------
 
 The first cycle with ``i_link_up`` low after a high cycle drops the partial
-message and records i_time as the marker's timestamp and arrival time. The
-marker enters the pipeline two cycles later, once its slot is ready and the
-hold-back output has room, so it follows every message already accepted.
-``o_rx_tready`` stays low until the marker has entered. A second fall while a
-marker still waits adds no marker, because no beat can be taken between the
-two.
+message and records i_time as the marker's arrival time. In the next cycle the
+marker's timestamp is set to the larger of the arrival time and the port's last
+accepted timestamp, and the same value starts the slot pipeline. A message whose
+last beat was taken before the fall is by then either in stage 2, where its
+timestamp is used if it is accepted in that cycle, or already counted in the last
+accepted timestamp. Timestamps therefore never decrease within the port's
+hold-back queue, and the marker's slot is computed from its timestamp, not from
+its arrival time.
+
+The marker enters the pipeline three cycles after the fall, or later if the
+hold-back output has no room, so it follows every message already accepted and
+reaches stage 3 no earlier than its slot. ``o_rx_tready`` stays low until the
+marker has entered. A second fall while a marker still waits adds no marker,
+because no beat can be taken between the two.
 
 Sequencer
 =========
@@ -201,5 +209,7 @@ a_hold_room, a_reject_room  the ingress credit never overfills an output queue
 a_ready_rules               ``o_rx_tready`` only with the link up, enabled and initialized
 a_epoch_reach               fewer than 127 windows start during one scrub pass
 a_message_spacing           complete messages reach the rate counters at least two cycles apart
+a_marker_stamp_order        a marker enters stage 1 with no message left to accept, and its
+                            timestamp is at least its arrival and the last accepted timestamp
 a_slot_range                every slot is below NUM_GATEWAYS
 ==========================  =====================================================================

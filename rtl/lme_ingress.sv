@@ -67,6 +67,11 @@ module lme_ingress
   logic marker_pending_r;
   logic [1:0] marker_wait_r;
   time_ns_t marker_time_r;
+  logic marker_stamp_load;
+  logic marker_above_last;
+  logic marker_above_stage_two;
+  time_ns_t marker_stamp_nxt;
+  time_ns_t marker_stamp_r;
   logic marker_go;
   time_ns_t slot_time_r;
   port_t slot;
@@ -229,10 +234,31 @@ module lme_ingress
     end
   end
 
-  // rotation slot, started from the timestamp beat or the marker time
+  // marker timestamp, taken one cycle after the fall while the last message that can
+  // still be accepted is in stage 2, with both candidates compared ahead of the accept
+  // so that the rate check stays off the compare path
+  assign marker_stamp_load = marker_pending_r && (marker_wait_r == 2'(MARKER_WAIT));
+
+  always_comb begin
+    marker_above_last = marker_time_r >= last_ts_r;
+    marker_above_stage_two = marker_time_r >= s2_msg_r.timestamp;
+    if (s2_accept) begin
+      marker_stamp_nxt = marker_above_stage_two ? marker_time_r : s2_msg_r.timestamp;
+    end else begin
+      marker_stamp_nxt = marker_above_last ? marker_time_r : last_ts_r;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
-    if (link_fall && !marker_pending_r) begin
-      slot_time_r <= i_time;
+    if (marker_stamp_load) begin
+      marker_stamp_r <= marker_stamp_nxt;
+    end
+  end
+
+  // rotation slot, started from the timestamp beat or the marker timestamp
+  always_ff @(posedge i_clk) begin
+    if (marker_stamp_load) begin
+      slot_time_r <= marker_stamp_nxt;
     end else if (beat_take && !overflow_r && (32'(beat_index_r) == 5)) begin
       slot_time_r <= i_rx_tdata;
     end
@@ -350,7 +376,7 @@ module lme_ingress
     s1_msg.arrival = s1_arrival_r;
     if (s1_kind_r == UNIT_MARKER) begin
       s1_msg.kind = KIND_DISCONNECT;
-      s1_msg.timestamp = s1_arrival_r;
+      s1_msg.timestamp = marker_stamp_r;
     end else begin
       s1_msg.kind = KIND_GATEWAY;
       s1_msg.msg_type = msg_type_e'(order.msg_type);
@@ -613,6 +639,11 @@ module lme_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       (hold_empty == !o_hold_valid) && (rej_empty == !o_rej_valid) && (hold_full == !hold_in_ready)
       && (rej_full == !rej_in_ready));
+
+  a_marker_stamp_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      s1_valid_r && s1_kind_r == UNIT_MARKER |-> !s2_accept && marker_stamp_r >= last_ts_r
+      && marker_stamp_r >= s1_arrival_r);
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_push |-> 32'(s3_msg.slot) < NUM_GATEWAYS);

@@ -90,9 +90,15 @@ module tb_lme_ingress
   longint unsigned last_beat_cycle;
   int hold_seen = 0;
   int markers_seen = 0;
+  msg_t marker_out;
+  int stamp_from_stage_two = 0;
 
   function automatic time_ns_t time_of(longint unsigned at_cycle);
     return time_base + time_ns_t'((at_cycle * 25) / 8);
+  endfunction
+
+  function automatic port_t slot_of(time_ns_t timestamp);
+    return port_t'((timestamp / ROTATE_NS) % NUM_GATEWAYS);
   endfunction
 
   task automatic fail(string text);
@@ -174,7 +180,7 @@ module tb_lme_ingress
     m.scope = w.scope;
     m.timestamp = w.timestamp;
     m.arrival = arrival;
-    m.slot = port_t'((w.timestamp / ROTATE_NS) % NUM_GATEWAYS);
+    m.slot = slot_of(w.timestamp);
     return m;
   endfunction
 
@@ -222,9 +228,9 @@ module tb_lme_ingress
         marker = '0;
         marker.kind = KIND_DISCONNECT;
         marker.port = port_t'(PORT);
-        marker.timestamp = now;
+        marker.timestamp = (model_last_ts > now) ? model_last_ts : now;
         marker.arrival = now;
-        marker.slot = port_t'((now / ROTATE_NS) % NUM_GATEWAYS);
+        marker.slot = slot_of(marker.timestamp);
         hold_q.push_back(marker);
         model_index = 0;
         model_overflow = 1'b0;
@@ -259,7 +265,10 @@ module tb_lme_ingress
         end
         if (hold_q.size() != 0) void'(hold_q.pop_front());
         hold_seen++;
-        if (hold_msg.kind == KIND_DISCONNECT) markers_seen++;
+        if (hold_msg.kind == KIND_DISCONNECT) begin
+          markers_seen++;
+          marker_out = hold_msg;
+        end
       end
       if (rej_valid && rej_ready) begin
         if (rej_q.size() == 0 || rej_q[0] != rej_msg) begin
@@ -295,6 +304,11 @@ module tb_lme_ingress
     end
     hold_ready <= $urandom_range(99) < ready_percent;
     rej_ready  <= $urandom_range(99) < ready_percent;
+  end
+
+  // marker stamps taken while the last message is still in stage 2
+  always @(posedge clk) begin
+    if (rst_n && u_dut.marker_stamp_load && u_dut.s2_accept) stamp_from_stage_two++;
   end
 
   // latency from the last beat of a message to its hold-back output
@@ -498,6 +512,78 @@ module tb_lme_ingress
     if (markers_seen != 1) fail($sformatf("%0d disconnect markers", markers_seen));
   endtask
 
+  // drop the link a number of cycles after the last beat of a message is taken,
+  // then bring it back and wait for the marker
+  task automatic drop_after(order_wire_t w, int delay);
+    int markers_before;
+    markers_before = markers_seen;
+    send(w);
+    do @(posedge clk); while (!(rx_valid && rx_ready && rx_last));
+    repeat (delay) @(posedge clk);
+    link_up <= 1'b0;
+    repeat (4) @(posedge clk);
+    link_up <= 1'b1;
+    settle();
+    if (markers_seen != markers_before + 1) fail("no marker after the drop");
+  endtask
+
+  // a marker behind a message stamped ahead of i_time takes that timestamp and its
+  // slot, whether the message is still in the pipeline at the drop or has left it.
+  // Runs after the reset, which brings the last accepted timestamp back to 0.
+  task automatic marker_stamp_run();
+    int delays[4] = '{0, 1, 2, 20};
+    order_wire_t w;
+    time_ns_t period;
+    port_t message_slot;
+    port_t arrival_slot;
+    home_write(8, PORT);
+    while (home_q.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+    foreach (delays[i]) begin
+      while (time_of(cycle) % ROTATE_NS >= 100) @(posedge clk);
+      period = time_of(cycle) - time_of(cycle) % ROTATE_NS;
+      w = good_order(8);
+      w.timestamp = period + ROTATE_NS + ROTATE_NS / 2;
+      drop_after(w, delays[i]);
+      message_slot = slot_of(w.timestamp);
+      arrival_slot = slot_of(marker_out.arrival);
+      if (marker_out.timestamp != w.timestamp || marker_out.slot != message_slot) begin
+        fail($sformatf(
+             "marker after %0d cycles: ts %0d slot %0d, expected ts %0d slot %0d",
+             delays[i],
+             marker_out.timestamp,
+             marker_out.slot,
+             w.timestamp,
+             message_slot
+             ));
+      end
+      if (marker_out.arrival >= w.timestamp || arrival_slot == message_slot) begin
+        fail($sformatf(
+             "marker after %0d cycles: arrival %0d does not test the stamp",
+             delays[i],
+             marker_out.arrival
+             ));
+      end
+    end
+    if (stamp_from_stage_two == 0) fail("no marker stamp taken from stage 2");
+
+    // plain case, the arrival is past the last timestamp
+    while (time_of(cycle) <= model_last_ts + ROTATE_NS) @(posedge clk);
+    w = good_order(8);
+    drop_after(w, 1);
+    arrival_slot = slot_of(marker_out.arrival);
+    if (marker_out.timestamp != marker_out.arrival || marker_out.timestamp <= w.timestamp
+        || marker_out.slot != arrival_slot) begin
+      fail($sformatf(
+           "plain marker: ts %0d arrival %0d slot %0d after message ts %0d",
+           marker_out.timestamp,
+           marker_out.arrival,
+           marker_out.slot,
+           w.timestamp
+           ));
+    end
+  endtask
+
   // reset in mid-message, the first beat waits for init and is taken at once
   task automatic reset_run();
     order_wire_t w;
@@ -559,6 +645,8 @@ module tb_lme_ingress
     disconnect_run();
     $display("phase reset %0d", cycle);
     reset_run();
+    $display("phase marker stamp %0d", cycle);
+    marker_stamp_run();
 
     if (hold_q.size() != 0 || rej_q.size() != 0) begin
       fail($sformatf("%0d held and %0d rejects never came out", hold_q.size(), rej_q.size()));
@@ -567,8 +655,9 @@ module tb_lme_ingress
     for (int r = 1; r <= 9; r++) begin
       if (!reason_seen.exists(r)) fail($sformatf("reason %0d never produced", r));
     end
-    $display("ingress: %0d held, %0d markers, last beat to hold valid at most %0d cycles",
-             hold_seen, markers_seen, latency_max);
+    $display("ingress: %0d held, %0d markers, %0d marker stamps from stage 2", hold_seen,
+             markers_seen, stamp_from_stage_two);
+    $display("ingress: last beat to hold valid at most %0d cycles", latency_max);
     if (latency_max > 4) fail("last beat to hold valid above 4 cycles");
     if (errors == 0 && hold_seen > 50) begin
       $display("TEST PASSED");
