@@ -146,8 +146,23 @@ module tb_lme_model;
       fail($sformatf("%s: model flagged %0d errors, expected %0d", where, ref_log::errors - errors_before, count));
   endfunction
 
+  // journals the head message with another timestamp, which the model must flag `count` times
+  function automatic void journal_stamped(ref_msg m, longint unsigned ts, longint delta, int count, string where);
+    jnl_record_t r;
+    int errors_before;
+    r = jnl_record_t'(model.build_record(m, seq, 0, 0, 0, delta, cycle));
+    r.timestamp = ts;
+    errors_before = ref_log::errors;
+    ref_log::quiet = 1;
+    model.journal(journal_seal(jnl_bits_t'(r)));
+    ref_log::quiet = 0;
+    expect_model_errors(errors_before, count, where);
+    seq++;
+  endfunction
+
   initial begin
     longint unsigned s;
+    longint unsigned ts_ahead;
     int errors_before;
     logic [31:0] h_sell, h_buy, h_a, h_b, h_c, h_cc, h_e8, h_121;
 
@@ -596,6 +611,81 @@ module tb_lme_model;
     expect_md(MD_PHASE, 0, 3, 15, s, 0, PHASE_CLOSED, 0);
     expect_md(MD_LEVEL_DELETE, 1, 3, 16, s, 40, 0, 0);
     expect_quiet("expiry");
+
+    // disconnect marker behind a message stamped ahead of the time input takes that stamp
+    now_ns += 20_000;
+    ts_ahead = now_ns + 5000;
+    send(2, order(MSG_CANCEL, 0, 0, 0, 6, 0, 'h1A1, 0, 0, 32'h1, 0, 0, ts_ahead));
+    model.link_change(2, 0, now_ns);
+    checks++;
+    if (model.held[2].size() != 2 || model.held[2][1].timestamp != ts_ahead || model.held[2][1].ts_slack != 0)
+      fail("marker not stamped with the last accepted timestamp");
+    errors_before = ref_log::errors;
+    journal_from(KIND_GATEWAY, 2);
+    journal_from(KIND_DISCONNECT, 2);
+    expect_model_errors(errors_before, 0, "marker at the last accepted timestamp");
+    model.out_reports.delete();
+    model.out_md.delete();
+    now_ns += 20_000;
+    send(3, order(MSG_CANCEL, 0, 0, 0, 7, 0, 'h1A2, 0, 0, 32'h1, 0, 0, now_ns + 5000));
+    model.link_change(3, 0, now_ns);
+    journal_from(KIND_GATEWAY, 3);
+    journal_stamped(model.held[3][0], now_ns, 500, 2, "marker stamped with the time input alone");
+    model.out_reports.delete();
+    model.out_md.delete();
+
+    // an admin record carries a zero timestamp
+    model.admin_write(8'(ADMIN_CHECKPOINT), 0, 0, 0, 0, 0, 0);
+    journal_stamped(model.admin[0], 5, 0, 1, "admin record with a timestamp");
+
+    // a home change lets reports in flight go to the new home
+    model.home_move_part.delete();
+    model.home_move_port.delete();
+    admin(ADMIN_PART_CONFIG, 0, 1, 0, 0, 0, 8'h11);
+    admin(ADMIN_PART_CONFIG, 0, 1, 0, 0, 0, 8'h11);
+    checks++;
+    if (model.home_move_part.size() != 1 || model.home_move_part[0] != 1 || model.home_move_port[0] != 1)
+      fail("home change not announced exactly once");
+    model.home_move_part.delete();
+    model.home_move_port.delete();
+    admin(ADMIN_PART_CONFIG, 0, 1, 0, 0, 0, 8'h01);
+    model.home_move_part.delete();
+    model.home_move_port.delete();
+
+    // snapshot: begin, bids from low to high, asks from low to high, end, in that order
+    admin(ADMIN_INSTR_ENABLE, 1, 0, 0, 0, 0, 1);
+    admin(ADMIN_INSTR_PHASE, 1, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    send(0, order(MSG_NEW, SIDE_BUY, 0, 0, 1, 1, 'h1B1, 5, 4));
+    journal_from(KIND_GATEWAY, 0);
+    send(0, order(MSG_NEW, SIDE_BUY, 0, 0, 1, 1, 'h1B2, 3, 6));
+    journal_from(KIND_GATEWAY, 0);
+    send(0, order(MSG_NEW, SIDE_SELL, 0, 0, 1, 1, 'h1B3, 12, 7));
+    journal_from(KIND_GATEWAY, 0);
+    send(0, order(MSG_NEW, SIDE_SELL, 0, 0, 1, 1, 'h1B4, 9, 8));
+    journal_from(KIND_GATEWAY, 0);
+    model.out_reports.delete();
+    model.out_md.delete();
+    s = seq;
+    admin(ADMIN_SNAPSHOT, 1, 0, 0, 0, 0, 0);
+    checks++;
+    foreach (model.out_md[i]) if (model.out_md[i].unordered) fail("snapshot record left unordered");
+    expect_md(MD_SNAPSHOT_BEGIN, 0, 1, 6, s, 0, 0, 0);
+    expect_md(MD_SNAPSHOT_LEVEL, SIDE_BUY, 1, 7, s, 3, 6, 1);
+    expect_md(MD_SNAPSHOT_LEVEL, SIDE_BUY, 1, 8, s, 5, 4, 1);
+    expect_md(MD_SNAPSHOT_LEVEL, SIDE_SELL, 1, 9, s, 9, 8, 1);
+    expect_md(MD_SNAPSHOT_LEVEL, SIDE_SELL, 1, 10, s, 12, 7, 1);
+    expect_md(MD_SNAPSHOT_END, 0, 1, 11, s, 0, 0, 0);
+    expect_quiet("snapshot");
+
+    // the phase record leads the expiries and is not matched out of order
+    s = seq;
+    admin(ADMIN_INSTR_PHASE, 1, 0, 0, 0, 0, PHASE_CLOSED);
+    checks++;
+    if (model.out_md.size() != 5 || model.out_md[0].unordered || !model.out_md[1].unordered)
+      fail("phase record not first and ordered");
+    expect_md(MD_PHASE, 0, 1, 12, s, 0, PHASE_CLOSED, 0);
+    model.out_reports.delete();
+    model.out_md.delete();
 
     model.self_check();
     checks++;

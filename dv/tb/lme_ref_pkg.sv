@@ -105,11 +105,12 @@ package lme_ref_pkg;
     logic [31:0] handle;
     longint unsigned timestamp;
     longint unsigned arrival;
+    longint unsigned arrival_last;
     longint unsigned ts_slack;
+    longint unsigned ts_floor;
     longint unsigned w_first;
     longint unsigned w_last;
     longint unsigned arrival_cycle;
-    bit check_timestamp;
 
     function new();
       kind = KIND_GATEWAY;
@@ -130,11 +131,12 @@ package lme_ref_pkg;
       handle = 0;
       timestamp = 0;
       arrival = 0;
+      arrival_last = 0;
       ts_slack = 0;
+      ts_floor = 0;
       w_first = 0;
       w_last = 0;
       arrival_cycle = 0;
-      check_timestamp = 1;
     endfunction
 
     function void from_image(msg_bits_t bits);
@@ -214,6 +216,9 @@ package lme_ref_pkg;
 
   class ref_report;
     int port;
+    // participant whose home routes the report, or -1, and the later homes it may still go to
+    int home_part;
+    logic [MAX_GATEWAYS-1:0] alt_ports;
     int stream;
     bit unordered;
     bit lossy;
@@ -276,9 +281,6 @@ package lme_ref_pkg;
     bit have_key;
     longint unsigned last_key_ts;
     int last_key_rank;
-    longint unsigned port_key_ts[MAX_GATEWAYS];
-    int port_key_rank[MAX_GATEWAYS];
-    bit port_key_valid[MAX_GATEWAYS];
 
     // tables and book
     ref_instr instr[];
@@ -295,6 +297,8 @@ package lme_ref_pkg;
 
     // expected outputs, taken by the scoreboard
     ref_report out_reports[$];
+    int home_move_part[$];
+    int home_move_port[$];
     ref_md out_md[$];
 
     longint unsigned counter[8];
@@ -335,7 +339,6 @@ package lme_ref_pkg;
         rate_limit[p] = 0;
         held[p].delete();
         rejected[p].delete();
-        port_key_valid[p] = 0;
       end
       foreach (rate_count[i]) rate_count[i] = 0;
       foreach (home_copy[i]) home_copy[i] = 0;
@@ -374,6 +377,8 @@ package lme_ref_pkg;
       end
       out_reports.delete();
       out_md.delete();
+      home_move_part.delete();
+      home_move_port.delete();
       foreach (counter[i]) counter[i] = 0;
       admin_error_reg = 0;
       irq_admin = 0;
@@ -403,12 +408,15 @@ package lme_ref_pkg;
         rx_down[port] = 1;
         rx_count[port] = 0;
         rx_discard[port] = 0;
+        // the port registers the drop up to 16 ns late, and the marker never goes below the last accepted stamp
         m = new();
         m.kind = KIND_DISCONNECT;
         m.port = port;
-        m.timestamp = time_ns;
         m.arrival = time_ns;
-        m.ts_slack = 16;
+        m.arrival_last = time_ns + 16;
+        m.ts_floor = last_ts[port];
+        m.timestamp = time_ns > last_ts[port] ? time_ns : last_ts[port];
+        m.ts_slack = m.arrival_last > m.timestamp ? m.arrival_last - m.timestamp : 0;
         m.w_first = hold_w;
         m.w_last = hold_w;
         held[port].push_back(m);
@@ -489,6 +497,7 @@ package lme_ref_pkg;
       m.from_image(bits);
       m.port = port;
       m.arrival = time_ns;
+      m.arrival_last = time_ns;
 
       // rate window
       if (time_ns >= rate_start[port] + rate_window[port]) begin
@@ -536,7 +545,6 @@ package lme_ref_pkg;
       m.qty = arg3;
       m.handle = arg4;
       m.scope = arg5[7:0];
-      m.check_timestamp = 0;
       admin.push_back(m);
       if (op == ADMIN_PART_CONFIG && arg0[31:16] < num_participants)
         home_copy[arg0[31:16]] = int'(arg5[7:4]);
@@ -607,10 +615,8 @@ package lme_ref_pkg;
       if (r.participant != e.participant || r.instrument != e.instrument)
         ref_log::error($sformatf("%s: participant/instrument %0d/%0d, expected %0d/%0d", where,
                                  r.participant, r.instrument, e.participant, e.instrument));
-      if (m.check_timestamp) begin
-        if (r.timestamp < e.timestamp || r.timestamp > e.timestamp + m.ts_slack)
-          ref_log::error($sformatf("%s: timestamp %0d, expected %0d", where, r.timestamp, e.timestamp));
-      end
+      if (r.timestamp < e.timestamp || r.timestamp > e.timestamp + m.ts_slack)
+        ref_log::error($sformatf("%s: timestamp %0d, expected %0d", where, r.timestamp, e.timestamp));
       if (r.price != e.price) ref_log::error($sformatf("%s: price %0d, expected %0d", where, r.price, e.price));
       if (r.clord_id != e.clord_id) ref_log::error($sformatf("%s: clord_id %0h, expected %0h", where, r.clord_id, e.clord_id));
       if (r.qty != e.qty) ref_log::error($sformatf("%s: qty %0d, expected %0d", where, r.qty, e.qty));
@@ -640,23 +646,35 @@ package lme_ref_pkg;
       endcase
     endfunction
 
+    function bit late_rule(longint unsigned arrival, longint unsigned ts, longint unsigned w);
+      return arrival + SEQ_D_NS > ts + w;
+    endfunction
+
     function void sequencing_checks(jnl_record_t r, ref_msg m);
-      bit late_first, late_last;
+      bit late_ok;
       longint unsigned ts;
       longint unsigned delta;
+      longint unsigned arrival_first;
+      longint unsigned arrival_last;
       int rank;
-      int port;
-      bit forced;
       string where;
       where = $sformatf("journal seq %0d (%s)", r.seq, m.describe());
-      port = m.port;
       ts = r.timestamp;
-      if (m.kind == KIND_DISCONNECT) m.arrival = ts;
-      late_first = m.arrival + SEQ_D_NS > ts + m.w_first;
-      late_last = m.arrival + SEQ_D_NS > ts + m.w_last;
-      if (r.late != late_first && r.late != late_last)
+
+      // a marker stamped above its last accepted stamp carries its own arrival time
+      arrival_first = m.arrival;
+      arrival_last = m.arrival_last > ts ? ts : m.arrival_last;
+      if (m.kind == KIND_DISCONNECT && ts > m.ts_floor) begin
+        arrival_first = ts;
+        arrival_last = ts;
+      end
+      late_ok = 0;
+      if (r.late == late_rule(arrival_first, ts, m.w_first) || r.late == late_rule(arrival_first, ts, m.w_last) ||
+          r.late == late_rule(arrival_last, ts, m.w_first) || r.late == late_rule(arrival_last, ts, m.w_last))
+        late_ok = 1;
+      if (!late_ok)
         ref_log::error($sformatf("%s: late %0d, expected %0d (arrival %0d, W %0d)", where, r.late,
-                                 late_first, m.arrival, m.w_first));
+                                 late_rule(arrival_first, ts, m.w_first), arrival_first, m.w_first));
       if (r.late) return;
 
       // released no earlier than timestamp + W
@@ -665,22 +683,14 @@ package lme_ref_pkg;
           (delta < m.w_first && delta < m.w_last && delta != JNL_DELTA_MAX))
         ref_log::error($sformatf("%s: release_delta %0d below W %0d", where, $signed(r.release_delta), m.w_first));
 
-      // in-window messages in (timestamp, rank) order, except where port order forces a smaller key out later
-      rank = rank_of(ts, port);
-      forced = port_key_valid[port] &&
-               (ts < port_key_ts[port] || (ts == port_key_ts[port] && rank < port_key_rank[port]));
-      if (have_key && !forced &&
-          (ts < last_key_ts || (ts == last_key_ts && rank < last_key_rank)))
+      // every message that is not late leaves in (timestamp, rank) order, disconnect markers included
+      rank = rank_of(ts, m.port);
+      if (have_key && (ts < last_key_ts || (ts == last_key_ts && rank < last_key_rank)))
         ref_log::error($sformatf("%s: key (%0d, %0d) released after key (%0d, %0d)", where, ts, rank,
                                  last_key_ts, last_key_rank));
-      if (!forced) begin
-        have_key = 1;
-        last_key_ts = ts;
-        last_key_rank = rank;
-      end
-      port_key_valid[port] = 1;
-      port_key_ts[port] = ts;
-      port_key_rank[port] = rank;
+      have_key = 1;
+      last_key_ts = ts;
+      last_key_rank = rank;
     endfunction
 
     function void journal(jnl_bits_t bits);
@@ -708,10 +718,13 @@ package lme_ref_pkg;
                                  r.kind, r.port));
         return;
       end
-      if (m.kind == KIND_DISCONNECT) m.timestamp = m.timestamp;
       e = expected_record(m, r.seq);
       compare_record(r, e, m);
-      if (m.kind == KIND_DISCONNECT) m.timestamp = r.timestamp;
+      if (m.kind == KIND_DISCONNECT) begin
+        ref_log::note($sformatf("marker of port %0d stamped %0d, link seen low at %0d, last accepted stamp %0d",
+                                m.port, r.timestamp, m.arrival, m.ts_floor));
+        m.timestamp = r.timestamp;
+      end
 
       if (m.kind == KIND_GATEWAY || m.kind == KIND_DISCONNECT) sequencing_checks(r, m);
       else if (r.late) ref_log::error($sformatf("journal seq %0d: immediate message flagged late", r.seq));
@@ -746,10 +759,12 @@ package lme_ref_pkg;
     function void report(int port, int stream, rpt_type_e rpt_type, reason_e reason, int side, bit aggressor,
                          bit kept, bit done, logic [15:0] participant, logic [15:0] instrument,
                          logic [63:0] clord_id, logic [31:0] handle, longint price, longint unsigned qty,
-                         longint unsigned leaves);
+                         longint unsigned leaves, int home_part = -1);
       ref_report x;
       x = new();
       x.port = port;
+      x.home_part = home_part;
+      x.alt_ports = '0;
       x.stream = stream;
       x.unordered = cause_unordered || stream == CLASS_MASS;
       x.lossy = cause_lossy;
@@ -778,7 +793,7 @@ package lme_ref_pkg;
     function void order_report(ref_order o, rpt_type_e rpt_type, reason_e reason, bit aggressor, bit kept,
                                bit done, longint price, longint unsigned qty, longint unsigned leaves);
       report(home_of(o.participant), o.instrument, rpt_type, reason, o.side, aggressor, kept, done,
-             16'(o.participant), 16'(o.instrument), o.clord_id, o.handle, price, qty, leaves);
+             16'(o.participant), 16'(o.instrument), o.clord_id, o.handle, price, qty, leaves, int'(o.participant));
     endfunction
 
     function void md(int instrument, md_type_e md_type, int side, longint price, longint unsigned a,
@@ -1000,7 +1015,7 @@ package lme_ref_pkg;
         counter[2]++;
         report(home_of(m.participant), CLASS_TAKE, RPT_REJECT, reason, m.side[0], 0, 0,
                m.msg_type == MSG_NEW, m.participant, m.instrument, m.clord_id,
-               handle_valid ? handle : m.handle, m.price, m.qty, 0);
+               handle_valid ? handle : m.handle, m.price, m.qty, 0, int'(m.participant));
         return;
       end
       case (m.msg_type)
@@ -1013,7 +1028,8 @@ package lme_ref_pkg;
     // core reject of a message, in the instrument's stream
     function void core_reject(ref_msg m, reason_e reason, logic [31:0] handle);
       report(home_of(m.participant), m.instrument, RPT_REJECT, reason, m.side[0], 0, 0,
-             m.msg_type == MSG_NEW, m.participant, m.instrument, m.clord_id, handle, m.price, m.qty, 0);
+             m.msg_type == MSG_NEW, m.participant, m.instrument, m.clord_id, handle, m.price, m.qty, 0,
+             int'(m.participant));
     endfunction
 
     function void new_order(ref_msg m, logic [31:0] handle);
@@ -1268,7 +1284,7 @@ package lme_ref_pkg;
       q = m.qty;
       if (q <= o.filled) begin
         report(home_of(m.participant), m.instrument, RPT_REJECT, RSN_REPLACE_FILLED, m.side[0], 0, 0, 0,
-               m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, o.remaining);
+               m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, o.remaining, int'(m.participant));
         return;
       end
       in = instr[o.instrument];
@@ -1334,11 +1350,11 @@ package lme_ref_pkg;
       home = home_of(m.participant);
       cause_unordered = 1;
       report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, m.participant, m.instrument,
-             m.clord_id, 0, 0, 0, 0);
+             m.clord_id, 0, 0, 0, 0, int'(m.participant));
       collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found);
       count = sweep(1, RSN_MASS_CANCEL, found);
       report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, m.participant, m.instrument,
-             m.clord_id, 0, 0, count, 0);
+             m.clord_id, 0, 0, count, 0, int'(m.participant));
     endfunction
 
     function void disconnect(int port);
@@ -1461,9 +1477,10 @@ package lme_ref_pkg;
             unmodeled++;
             ref_log::error($sformatf("model: uncross of a crossed book on instrument %0d is not modelled", m.instrument));
           end
-          cause_unordered = 1;
+          // the phase record leads, the expiries after it come in any order
           in.phase = m.scope;
           md(m.instrument, MD_PHASE, 0, 0, m.scope, 0, 0, 0);
+          cause_unordered = 1;
           if (m.scope == PHASE_CLOSED) begin
             collect(-1, m.instrument, -1, found);
             void'(sweep(0, RSN_EXPIRY, found));
@@ -1471,6 +1488,11 @@ package lme_ref_pkg;
         end
         ADMIN_INSTR_ENABLE: in.enable = m.scope[0];
         ADMIN_PART_CONFIG: begin
+          // reports still in flight for the participant may go to the new home from the take on
+          if (part[m.participant].home != int'(m.scope[7:4])) begin
+            home_move_part.push_back(int'(m.participant));
+            home_move_port.push_back(int'(m.scope[7:4]));
+          end
           part[m.participant].enable = m.scope[0];
           part[m.participant].mode = m.scope[2:1];
           part[m.participant].home = m.scope[7:4];
@@ -1483,7 +1505,6 @@ package lme_ref_pkg;
         ADMIN_PART_CANCEL: mass_cancel(m);
         ADMIN_SNAPSHOT: begin
           longint price;
-          cause_unordered = 1;
           md(m.instrument, MD_SNAPSHOT_BEGIN, 0, 0, 0, 0, 0, 0);
           foreach (in.bids[price])
             md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, price, in.bids[price].qty, in.bids[price].orders.size(), 0, 0);

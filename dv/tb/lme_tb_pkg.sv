@@ -23,6 +23,9 @@ package lme_tb_pkg;
 
   localparam logic [31:0] ID_VALUE = 32'h4C4D_4531;
 
+  // cycles the engine may take to see a link drop, 16 ns rounded up
+  localparam int LINK_DROP_CYCLES = 6;
+
   class gw_item;
     msg_bits_t bits;
     int beats;
@@ -188,6 +191,7 @@ package lme_tb_pkg;
     longint unsigned reports_seen;
     longint unsigned md_seen;
     longint unsigned discarded;
+    longint unsigned moved;
     int type_hits[int];
     int reason_hits[int];
 
@@ -208,6 +212,7 @@ package lme_tb_pkg;
       reports_seen = 0;
       md_seen = 0;
       discarded = 0;
+      moved = 0;
     endfunction
 
     function longint key_of(int port, int stream);
@@ -238,6 +243,34 @@ package lme_tb_pkg;
         md_expected[instrument].push_back(x);
         match_md(instrument);
       end
+      while (model.home_move_part.size() > 0)
+        move_home(model.home_move_part.pop_front(), model.home_move_port.pop_front());
+    endfunction
+
+    // a PART_CONFIG taken: every report of the participant not yet seen may also go to the new home
+    function void move_home(int participant, int port);
+      foreach (expected[key])
+        foreach (expected[key][i])
+          if (expected[key][i].home_part == participant) expected[key][i].alt_ports[port] = 1'b1;
+      foreach (observed[key]) if (observed[key].size() > 0) match(key);
+    endfunction
+
+    // a report expected on another port that the home change lets come here
+    function bit match_moved(ref_report seen);
+      foreach (expected[other]) begin
+        if (other % 1_000_000 != seen.stream || other / 1_000_000 == seen.port) continue;
+        foreach (expected[other][i]) begin
+          ref_report want;
+          want = expected[other][i];
+          if (!want.alt_ports[seen.port] || want.home_part != int'(seen.image.participant)) continue;
+          if (want.image == seen.image || (want.unordered && same_but_event(want.image, seen.image))) begin
+            expected[other].delete(i);
+            moved++;
+            return 1;
+          end
+        end
+      end
+      return 0;
     endfunction
 
     function void observe_report(int port, rpt_bits_t bits);
@@ -264,11 +297,19 @@ package lme_tb_pkg;
     endfunction
 
     function void match(longint key);
-      while (expected.exists(key) && observed.exists(key) && expected[key].size() > 0 && observed[key].size() > 0) begin
+      while (observed.exists(key) && observed[key].size() > 0) begin
         ref_report seen;
         ref_report want;
         int found;
-        seen = observed[key].pop_front();
+        seen = observed[key][0];
+        if (!expected.exists(key) || expected[key].size() == 0) begin
+          if (match_moved(seen)) begin
+            void'(observed[key].pop_front());
+            continue;
+          end
+          break;
+        end
+        void'(observed[key].pop_front());
         want = expected[key][0];
         found = -1;
         if (want.image == seen.image) found = 0;
@@ -292,6 +333,7 @@ package lme_tb_pkg;
             found = 0;
           end
         end
+        if (found < 0 && match_moved(seen)) continue;
         if (found < 0) begin
           ref_log::error($sformatf("report mismatch on port %0d\n  seen     %s\n  expected %s", seen.port,
                                    seen.describe(), want.describe()));
@@ -389,6 +431,7 @@ package lme_tb_pkg;
       text = "cover: report types";
       foreach (type_hits[t]) text = {text, $sformatf(" %0d:%0d", t, type_hits[t])};
       $display("%s", text);
+      $display("cover: %0d reports went to a home set after their cause", moved);
       text = "cover: reasons";
       foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
       $display("%s", text);
@@ -761,6 +804,8 @@ package lme_tb_pkg;
     rpt_bits_t bits;
     int beat;
     longint unsigned first_beat_cycle;
+    int down_cycles;
+    longint unsigned cut;
 
     function new(virtual lme_gw_if vif, virtual lme_sys_if sys, lme_scoreboard scoreboard, int port);
       this.vif = vif;
@@ -770,6 +815,8 @@ package lme_tb_pkg;
       ready_percent = 100;
       beat = 0;
       first_beat_cycle = 0;
+      down_cycles = 0;
+      cut = 0;
     endfunction
 
     function void flush();
@@ -780,15 +827,28 @@ package lme_tb_pkg;
       vif.tx_ready <= 1'b0;
       forever begin
         @(posedge vif.clk);
-        if (sys.rst_n && vif.tx_valid && vif.tx_ready) begin
-          if (first_beat_cycle == 0) first_beat_cycle = sys.cycle;
-          bits[64*beat+:64] = vif.tx_data;
-          if (vif.tx_last != (beat == RPT_BEATS - 1))
-            ref_log::error($sformatf("report on port %0d: tlast %0d on beat %0d", port, vif.tx_last, beat));
-          beat++;
-          if (vif.tx_last || beat == RPT_BEATS) begin
-            scoreboard.observe_report(port, bits);
-            beat = 0;
+        // a report under way when the link drops is cut, and nothing may leave while the link stays down
+        if (!vif.link_up) begin
+          if (beat != 0) begin
+            cut++;
+            $display("note: report on port %0d cut after %0d beats by the link drop", port, beat);
+          end
+          beat = 0;
+          if (sys.rst_n && vif.tx_valid && vif.tx_ready && down_cycles > LINK_DROP_CYCLES)
+            ref_log::error($sformatf("report beat on port %0d with its link down for %0d cycles", port, down_cycles));
+          down_cycles++;
+        end else begin
+          down_cycles = 0;
+          if (sys.rst_n && vif.tx_valid && vif.tx_ready) begin
+            if (first_beat_cycle == 0) first_beat_cycle = sys.cycle;
+            bits[64*beat+:64] = vif.tx_data;
+            if (vif.tx_last != (beat == RPT_BEATS - 1))
+              ref_log::error($sformatf("report on port %0d: tlast %0d on beat %0d", port, vif.tx_last, beat));
+            beat++;
+            if (vif.tx_last || beat == RPT_BEATS) begin
+              scoreboard.observe_report(port, bits);
+              beat = 0;
+            end
           end
         end
         vif.tx_ready <= $urandom_range(99) < ready_percent;

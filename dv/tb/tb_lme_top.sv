@@ -265,6 +265,29 @@ module tb_lme_top #(
     drivers[port].pending.push_back(item);
   endfunction
 
+  function automatic void send_at(int port, msg_bits_t bits, longint unsigned ts);
+    gw_item item;
+    item = new(bits, 0);
+    item.bits[40*8+:64] = ts;
+    drivers[port].pending.push_back(item);
+  endfunction
+
+  function automatic msg_bits_t mass_cancel(int participant, int instrument = 0, int scope = SCOPE_PARTICIPANT);
+    return order_image(MSG_MASS_CANCEL, 0, 0, 0, 16'(participant), 16'(instrument), 64'(cycle), 0, 0, 0, 0,
+                       8'(scope), 0);
+  endfunction
+
+  // a timestamp at least `lead` ns ahead whose rotation slot is 0, so port 0 has rank 0
+  function automatic longint unsigned slot_zero_ts(longint unsigned lead);
+    longint unsigned turn;
+    turn = ROTATE_NS * NG;
+    return ((sys.time_ns + lead) / turn + 1) * turn + 100;
+  endfunction
+
+  task automatic wait_records(longint unsigned count);
+    while (jnl_out.records < count) @(posedge clk);
+  endtask
+
   function automatic void send_raw(int port, msg_bits_t bits, int beats, int last_at);
     gw_item item;
     item = new(bits, 1, -20, beats, last_at);
@@ -773,6 +796,137 @@ module tb_lme_top #(
     send(0, new_order(SIDE_SELL, 0, 0, -3, 2));
   endtask
 
+  // the disconnect marker behind a message stamped ahead of the time input takes that stamp
+  task automatic test_marker_ts();
+    int down;
+    int early;
+    int late_port;
+    down = 1 % NG;
+    early = 0;
+    late_port = 2 % NG;
+    setup(1, 1);
+    set_hold_w(200);
+    for (int round = 0; round < 4; round++) begin
+      send(down, new_order(SIDE_BUY, down, 0, -50 - round, 3, TIF_IOC), 3000 + 200 * round);
+      send(early, new_order(SIDE_SELL, early, 0, 50 + round, 2, TIF_IOC), 1500);
+      wait_sent();
+      scoreboard.lossy_port[down] = 1;
+      link_ctl[down] <= 1'b0;
+      repeat (3) @(posedge clk);
+      if (late_port != down && late_port != early)
+        send(late_port, new_order(SIDE_SELL, late_port, 0, 60 + round, 1, TIF_IOC), 4000 + 200 * round);
+      repeat (2500) @(posedge clk);
+      link_ctl[down] <= 1'b1;
+      repeat (200) @(posedge clk);
+    end
+  endtask
+
+  // after reset an order handle from before it names no live order
+  task automatic test_reset_handle();
+    logic [31:0] old[4];
+    logic [31:0] fresh;
+    setup(1, 1);
+    set_hold_w(200);
+    for (int k = 0; k < 4; k++) send(0, new_order(SIDE_SELL, 0, 0, 20 + k, 5, TIF_DAY, 0, 'h7000 + k));
+    for (int k = 0; k < 4; k++) handle_by_clord('h7000 + k, old[k]);
+    drain();
+    $display("note: reset with %0d live orders", model.live_orders());
+    reset_dut();
+    setup(1, 1);
+    set_hold_w(200);
+    for (int k = 0; k < 4; k++) send(0, cancel_order(0, 0, old[k]));
+    send(0, replace_order(0, 0, old[1], 21, 8));
+    wait_sent();
+    drain();
+    send(0, new_order(SIDE_SELL, 0, 0, 30, 5, TIF_DAY, 0, 'h7100));
+    handle_by_clord('h7100, fresh);
+    send(0, cancel_order(0, 0, old[0]));
+    send(1 % NG, new_order(SIDE_BUY, 1 % NG, 0, 30, 2));
+    send(0, new_order(SIDE_SELL, 0, 0, 31, 5, TIF_DAY, 0, 'h7101));
+    wait_sent();
+    drain();
+    send(0, cancel_order(0, 0, fresh));
+  endtask
+
+  // a mass cancel taken while the walker is busy must not cancel an order sequenced after it
+  task automatic test_walk_busy();
+    int other;
+    longint unsigned ts;
+    other = 1 % NG;
+    setup(1, 1);
+    set_hold_w(200);
+    for (int k = 0; k < 40; k++) send(0, new_order(SIDE_SELL, 0, 0, 20 + k % 30, 1));
+    for (int k = 0; k < 3; k++) send(other, new_order(SIDE_BUY, other, 0, -20 - k, 1));
+    wait_sent();
+    drain();
+    for (int round = 0; round < 3; round++) begin
+      ts = slot_zero_ts(1000);
+      send_at(0, mass_cancel(0), ts);
+      send_at(other, mass_cancel(other), ts);
+      send_at(other, new_order(SIDE_BUY, other, 0, -30 - round, 1, TIF_DAY, 0, 'h7200 + round), ts);
+      wait_sent();
+      drain();
+      for (int k = 0; k < 20; k++) send(0, new_order(SIDE_SELL, 0, 0, 20 + k, 1));
+      wait_sent();
+      drain();
+    end
+  endtask
+
+  // the walker holds an order as its next step while the core fills and unlinks it
+  task automatic test_walk_unlink();
+    int other;
+    int third;
+    int depth;
+    longint unsigned ts;
+    other = 1 % NG;
+    third = 2 % NG;
+    depth = 120;
+    setup(2, 1);
+    set_hold_w(200);
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < depth; k++) send(other, new_order(SIDE_SELL, other, 1, 100 + k, 1));
+      for (int k = 0; k < 6; k++) send(0, new_order(SIDE_SELL, 0, 0, 50 + k, 1));
+      send(0, new_order(SIDE_SELL, 0, 1, 100 + depth, 1));
+      for (int k = 0; k < 6; k++) send(0, new_order(SIDE_SELL, 0, 0, 60 + k, 1));
+      wait_sent();
+      drain();
+      ts = slot_zero_ts(1000);
+      send_at(third, new_order(SIDE_BUY, third, 1, 100 + depth, depth + 1, TIF_IOC), ts - 10 - 20 * round);
+      send_at(0, mass_cancel(0), ts);
+      wait_sent();
+      drain();
+    end
+  endtask
+
+  // a home change while the participant's reports are still being produced
+  task automatic test_home_move();
+    int other;
+    int new_home;
+    int depth;
+    longint unsigned taken;
+    other = 1 % NG;
+    new_home = 2 % NG;
+    depth = 150;
+    setup(2, 1);
+    set_hold_w(200);
+    for (int k = 0; k < depth; k++) send(0, new_order(SIDE_SELL, 0, 0, 100 + k, 1));
+    for (int k = 0; k < 4; k++) send(0, new_order(SIDE_SELL, 0, 1, 100 + k, 2, TIF_DAY, 0, 'h7300 + k));
+    wait_sent();
+    drain();
+    taken = jnl_out.records;
+    send(other, new_order(SIDE_BUY, other, 0, 100 + depth, depth, TIF_IOC));
+    wait_records(taken + 1);
+    admin(ADMIN_PART_CONFIG, 0, 0, 0, 0, 0, (new_home << 4) | 1);
+    wait_sent();
+    drain();
+    begin
+      logic [31:0] handle;
+      handle_by_clord('h7300, handle);
+      send(new_home, cancel_order(0, 1, handle));
+    end
+    send(other, new_order(SIDE_BUY, other, 1, 103, 6));
+  endtask
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -833,6 +987,11 @@ module tb_lme_top #(
         "fill_sweep": test_fill_sweep();
         "throughput": test_throughput();
         "disconnect": test_disconnect();
+        "marker_ts": test_marker_ts();
+        "reset_handle": test_reset_handle();
+        "walk_busy": test_walk_busy();
+        "walk_unlink": test_walk_unlink();
+        "home_move": test_home_move();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
