@@ -25,6 +25,7 @@ module                  contents
                         sweep, output registers
 ``lme_match_issue``     issue stage: the reads of the next step of one context
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step
+``lme_match_walk``      execute stage of a walk step
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
 ``lme_ostore``          order record store, two wrappers split by the top index bit
 ``lme_match_pkg``       record, context and step types of the core
