@@ -1089,11 +1089,12 @@ module tb_lme_match #(
     $display("buckets_full: target still full %0d", buckets_full(1, SIDE_BUY, target));
   endtask
 
-  task automatic case_sweep(int levels, int spacing);
-    core_msg_t m;
-    int base = 20;
+  // resting single-order levels, then one aggressor across all of them
+  task automatic case_sweep(int levels, int spacing, side_e side);
+    int first = (side == SIDE_BUY) ? 20 : LADDER_TICKS - 20;
+    int step = (side == SIDE_BUY) ? spacing : -spacing;
     for (int k = 0; k < levels; k++) begin
-      send_only(make_new(2, 1 + k % 4, SIDE_SELL, base + k * spacing, 3));
+      send_only(make_new(2, 1 + k % 4, side_e'(!side), first + k * step, 3));
     end
     wait_idle();
     measure_fills = 1'b1;
@@ -1104,11 +1105,12 @@ module tb_lme_match #(
     max_fill_gap = 0;
     fill_gaps = 0;
     en_percent = 100;
-    send_only(make_new(2, 9, SIDE_BUY, LADDER_TICKS - 1, 3 * levels + 5));
+    send_only(make_new(
+              2, 9, side, (side == SIDE_BUY) ? LADDER_TICKS - 1 : 0, 3 * levels + 5, TIF_IOC));
     wait_idle();
     measure_fills = 1'b0;
-    $display("sweep: %0d levels spaced %0d: %0d fills, %0d gaps, largest gap %0d cycles", levels,
-             spacing, fill_gaps + 1, fill_gaps, max_fill_gap);
+    $display("sweep: %s across %0d levels spaced %0d: %0d fills, largest gap %0d cycles",
+             side == SIDE_BUY ? "buy" : "sell", levels, spacing, fill_gaps + 1, max_fill_gap);
     $display("sweep: largest gap between the aggressor's fill reports %0d cycles, %0d held cycles",
              max_agg_gap, hold_cycles);
     if (max_fill_gap > 2 || max_agg_gap > 2) begin
@@ -1223,9 +1225,10 @@ module tb_lme_match #(
       end
       "buckets": case_buckets_full();
       "sweep": begin
-        case_sweep(200, 1);
-        en_percent = 100;
-        case_sweep(6, 64);
+        case_sweep(200, 1, SIDE_BUY);
+        case_sweep(6, 64, SIDE_BUY);
+        case_sweep(150, 1, SIDE_SELL);
+        case_sweep(5, 65, SIDE_SELL);
       end
       "even": case_even_hold();
       "random": begin
