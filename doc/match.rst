@@ -310,8 +310,9 @@ The testbench ``tb_lme_match`` drives the ports as the dispatcher would and
 checks every report, market data record, unlink and fill against its own book
 model, per instrument in order, with random gaps in ``i_core_en`` and a cycle
 watchdog. Its tests are listed in ``dv/tests.d/match.list``. The fill spacing
-is measured by ``match_sweep`` (``make test``): in a sweep of 200 single-order
-levels, and of levels 64 ticks apart, the aggressor's fills are two cycles
-apart. In ``match_even_hold`` every resting order has an even index, the write
+is measured by ``match_sweep`` (``make test``): an IOC buy across 200
+single-order levels on adjacent ticks and across 6 levels 64 ticks apart, and
+an IOC sell across 150 adjacent levels and across 5 levels 65 ticks apart, fill
+two cycles apart after the first fill. In ``match_even_hold`` every resting order has an even index, the write
 buffers fill, and the hold stretches the spacing of one aggressor's fills to up
 to four cycles.
