@@ -71,7 +71,7 @@ module lme_ram_pdp #(
 
   assign read_bank  = i_rd_addr[0];
   assign write_bank = i_wr_addr[0];
-  assign bank_read  = (i_rd_valid ? BANKS'(1) : BANKS'(0)) << read_bank;
+  assign bank_read  = i_rd_valid ? (BANKS'(1) << read_bank) : BANKS'(0);
 
   // oldest pending entry of each bank
   always_comb begin
