@@ -118,9 +118,33 @@ def top_level_spans(text, start=0):
 
 def nonblocking_split(text):
     """Split off the left-hand side of a nonblocking or blocking assignment."""
-    match = re.match(r"^(\s*[\w\[\]\.:'+\- ]+?\s*(<=|=)(?!=)\s*)(.*)$", text)
-    if match and "(" not in match.group(1) and "if" not in match.group(1).split():
-        return match.group(1), match.group(3)
+    depth = 0
+    for index, char in enumerate(text):
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+        elif depth == 0 and char == "=" and index + 1 < len(text) and text[index + 1] != "=":
+            previous = text[index - 1] if index else ""
+            if previous in "!=>":
+                return "", text
+            cut = index - 1 if previous == "<" else index
+            # the target outside its brackets must be a plain name path
+            outside, level = "", 0
+            for lhs_char in text[:cut]:
+                if lhs_char == "[":
+                    level += 1
+                elif lhs_char == "]":
+                    level -= 1
+                elif level == 0:
+                    outside += lhs_char
+            outside = re.sub(r"^\s*assign\s+", "", outside)
+            if re.fullmatch(r"\s*[\w.]+\s*", outside) and outside.split()[0] != "if":
+                end = index + 1
+                while end < len(text) and text[end] == " ":
+                    end += 1
+                return text[:end], text[end:]
+            return "", text
     return "", text
 
 
