@@ -20,7 +20,9 @@ component                   job
                             sends short and long messages for the LENGTH checks
 ``gw_monitor``              hands every accepted beat, with the time input of that cycle, and
                             every link change to the model
-``report_sink``             takes execution reports with random ``tready``, checks ``tlast``
+``report_sink``             takes execution reports with random ``tready``, checks ``tlast``,
+                            drops a report cut by a link drop and flags a beat taken more
+                            than six cycles into a link-down period
 ``md_sink``                 takes market data records with random ``tready``
 ``journal_sink``            the journal host: takes records with random ``tready`` and feeds
                             each to the model
@@ -34,6 +36,7 @@ component                   job
 The time input advances by 3.125 ns a cycle as a whole number of nanoseconds,
 floor(cycle * 25 / 8), from an offset of 10^9 ns. Every test has a cycle
 watchdog (``+max_cycles``) and ends with ``TEST PASSED`` or ``TEST FAILED``.
+``+trace`` prints every report and market data record as it is taken.
 
 Reference model
 ===============
@@ -44,6 +47,12 @@ timestamp and the ingress copy of the home gateway. An accepted message goes
 to the port's expected hold-back queue and a rejected one to the port's
 expected immediate queue. Admin commands are queued when CMD is written.
 
+A link drop queues a disconnect marker behind the port's messages. Its
+arrival time lies between the time input of the first cycle the link is seen
+low and 16 ns later, and its timestamp must be the larger of that arrival
+time and the port's last accepted timestamp. When the journal shows a stamp
+above the last accepted one, that stamp is taken as the arrival time.
+
 The interleaving of the immediate queue with the merge, and the handle values,
 depend on cycle timing, so the model takes the sequence order and the handles
 from the journal and checks them against the rules:
@@ -53,11 +62,11 @@ from the journal and checks them against the rules:
 * sequence numbers start at 1 and have no gap and no duplicate;
 * the late flag equals arrival + SEQ_D_NS > timestamp + W, with W the value in
   force at arrival (a W written within six cycles of the arrival may give
-  either value);
-* a message that is not late has release_delta >= W and a key (timestamp,
-  rank) no smaller than that of the previous such message, except where its
-  own port's order forces a smaller key out later (a disconnect marker behind
-  a message stamped ahead of the time input);
+  either value, and a marker's arrival may lie anywhere in its 16 ns);
+* a message that is not late, disconnect markers included, has release_delta
+  >= W and a key (timestamp, rank) no smaller than that of the previous such
+  message;
+* an admin record has port 0, clord_id 0 and timestamp 0;
 * a new order's handle carries the low sequence bits above its index, and the
   index is not held by a live order;
 * a new order without a handle is allowed only when at least NUM_ORDERS - 96
@@ -75,6 +84,14 @@ SNAPSHOT, and LEVELS_FULL from the level hash with its two bucket RAMs of four
 ways. Each event produces the report and market data byte images of the
 specification.
 
+The model has its own test, ``model_selftest``, which needs no design. It
+plays the engine's part by journaling the heads of the model's queues, and
+compares every report and record with values worked out by hand. It also
+feeds records the model must flag (a wrong late flag, a larger key released
+first, a marker stamped with the time input alone, an admin record with a
+timestamp, a sequence gap) and counts the errors. It passes in the simulator
+and in Verilator.
+
 Comparison
 ==========
 
@@ -91,11 +108,21 @@ instrument i    every other report of instrument i, in sequence order
 ==============  =============================================================
 
 Within one cause whose order among orders is not specified (purge, expiry,
-mass cancel, instrument cancel, snapshot), reports and records are matched in
-any order and event_index is left out of the match. Market data is compared per
-instrument in md_seq order, and md_seq is checked for a gap on every record.
-After a link goes down its gateway's reports are compared as a subsequence,
-and the ones missing are counted as discarded.
+mass cancel, instrument cancel), reports and records are matched in any order
+and event_index is left out of the match. The phase record of an INSTR_PHASE
+must come before the expiries it starts, and a snapshot is compared in its
+specified order (begin, bids from low to high price, asks from low to high,
+end). Market data is compared per instrument in md_seq order, and md_seq is
+checked for a gap on every record. After a link goes down its gateway's
+reports are compared as a subsequence, and the ones missing are counted as
+discarded.
+
+A report goes to the home its participant has in the event generator when the
+core produces it, which the ports do not show. The model routes each report
+by the home at its cause's place in sequence order. When the journal shows a
+PART_CONFIG that moves a participant, every report of that participant not yet
+seen may also arrive at the new home, where it is matched in its class in the
+same way. The closing ``cover:`` line counts the reports that did.
 
 At the end the testbench reads counters 0 to 4 and 7, ADMIN_ERROR, ID and
 BUILD and compares them with the model. Every expected report and record must
@@ -117,7 +144,8 @@ from the model:
 * no instrument is crossed after a cause, unless a call phase was used.
 
 The replay is skipped in a test where a link went down, because discarded
-reports leave the shadow book incomplete; the model comparison still runs.
+reports leave the shadow book incomplete, and in the throughput run, for its
+length; the model comparison still runs in both.
 
 Cover points
 ============
@@ -152,11 +180,38 @@ disconnect               a link drop with resting orders of its participants
 first_access             a register read and a gateway beat from the first cycle
                          after reset
 reset_mid                reset in mid-traffic, then traffic again
-random                   random traffic with gaps, backpressure and 3% bad messages
+marker_ts                a message stamped 3,000 ns ahead of the time input, then a
+                         link drop: the marker must carry that stamp and leave after
+                         the message, with messages of other ports stamped below and
+                         above it, four rounds
+reset_handle             four resting orders, reset, then cancels and a replace with
+                         the old handles (UNKNOWN_HANDLE), then a new order that takes
+                         index 0 again and is filled and cancelled normally
+walk_busy                mass cancels of two participants with one timestamp, port 0
+                         first, then a new order of the second participant right behind
+                         its mass cancel, which must survive
+walk_unlink              a participant's orders on two instruments, an aggressor that
+                         sweeps 121 levels of the second instrument and fills that
+                         participant's order last, and the participant's mass cancel
+                         sequenced right after it, four rounds
+home_move                a PART_CONFIG moving a participant taken right after an
+                         aggressor sweeps 150 of its orders, then orders from the new
+                         home
+link_cut                 a link drop in the middle of a report while 50 more fill
+                         reports of one sweep wait at 30% ``tready``; a report must be
+                         cut, none of the sweep's may arrive after the link returns,
+                         and a new order's reports must then arrive whole
+random                   random traffic with gaps, backpressure, 3% bad messages and
+                         1% participant mass cancels (``+mass=0`` leaves them out)
 latency                  W = 0, idle engine, one non-crossing order
-fill_sweep               one aggressor against 1,000 resting orders
+fill_sweep               one aggressor against 1,000 resting orders of one lot each,
+                         rotated over the ports other than the aggressor's
 throughput               one million messages on 64 instruments, 30% crossing
 =======================  ===========================================================
+
+The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
+come from the counterexamples of the protocol models. The first two need the
+mass-cancel walker.
 
 Corner cases of the requirements:
 
@@ -205,9 +260,17 @@ cycles
 ==========================================  ==================  ====================
 
 The fill cost is specified at the core output, which the ports do not show.
-The sweep reports cycles a fill at the aggressor's egress, where a report takes
-six beats, so it bounds the core from above and cannot show the two-cycle
-target.
+The sweep prints two figures. At the aggressor's egress every fill costs a
+six-beat report, so that figure is bound by the egress. The resting orders'
+fills go to the other ports in rotation, one every seven fills on each, so
+their reports leave at the pace the core makes them. The mean spacing of
+their last beats bounds the core's fill cost from above. The test prints both
+and does not fail on them.
+
+The throughput run counts cycles from the start of traffic to the last journal
+record and fails above four cycles a message. It also prints the cycles in
+which a port was held off and the journal and market data beats, to show
+where the engine waits. ``+messages`` shortens it.
 
 What the model leaves out
 =========================
@@ -220,42 +283,65 @@ What the model leaves out
   bucket ways in sequence order, which matches the engine only while the
   buckets are not near full.
 * Counter 5 (reports discarded) and counter 6 (core cycles) are not compared.
+* A second link drop while the first marker still waits to be queued. The
+  model adds a marker for every drop after the link was seen up again.
+* Which reports a returning link receives. A gateway that went down is compared
+  as a subsequence, so a report buffered before the drop and delivered after
+  it is not caught.
+* The timing of walker cancels against fills of the same order. The model runs
+  a mass cancel or disconnect whole at its place in sequence order.
 
 Where the specification is silent
 =================================
 
 The model makes these choices. Each is a question on the specification.
 
-* release_delta is the time input at release minus the timestamp.
-* A HOLD_W write above 10,000 stores 10,000 from the whole 32-bit value.
-* The rate window moves on every complete 8-beat message, accepted or not, and
-  not on a LENGTH reject.
-* The journal carries the low bits of fields wider than their journal field
-  (msg_type, side, ord_type, tif) of an ingress reject.
-* A disconnect marker's timestamp may lag the first low cycle of the link by
-  up to 16 ns.
-* An admin record has port 0, clord_id 0 and an unchecked timestamp.
-* A reject report carries the allocated handle when the journal shows one,
-  otherwise the message's handle, and leaves 0, except REPLACE_FILLED, whose
-  leaves is the order's remaining quantity. Its done flag is set for a new
-  order only.
-* The late flag of every report is the late flag of its cause.
-* The aggressor flag is set on the aggressor's fills only. The priority-kept
-  flag is set on a replaced report that keeps its place.
-* A cancelled report carries the order's client order ID, price and
-  remaining quantity.
-* A new limit day order that cannot fill and finds no level is rejected with
-  LEVELS_FULL without an ack, and nothing changes. A replace in the same
-  state gets its replaced report and then an unsolicited LEVELS_FULL cancel.
-* Cancel both reports the resting order's cancel before the aggressor's.
-* An IOC that fills nothing is acknowledged and then cancelled with
-  IOC_REMAINDER.
-* A mass cancel and PART_CANCEL report to the participant's home gateway. The
-  two acks of a disconnect go to the marker's port with participant,
-  instrument and client order ID 0. INSTR_CANCEL sends no report.
-* A level that an order joins or leaves outside an aggression gets one record
-  per order, also in a purge, an expiry or a mass cancel.
-* INSTR_PHASE publishes the phase record, then expires orders. The snapshot
-  sends begin, bids from low to high price, asks from low to high, then end,
-  with zero words in begin and end.
-* ADMIN_ERROR[7:0] reads 25 (ADMIN).
+* release_delta is checked only against W (at least W, or saturated).
+* A disconnect marker does not change the port's last accepted timestamp.
+* ADMIN_ERROR[7:0] reads 25 (ADMIN), the only reason code the reason table
+  gives for an admin error.
+* A report sink may see a beat of a report in the first six cycles of a link
+  drop, while the engine registers the drop. Such a beat is dropped with the
+  cut report.
+
+Status
+======
+
+The top group was run against the committed design with ``make test
+GROUPS=top``, four tests at a time. Every test not named below passed. The
+throughput run was made with 100,000 messages, not one million.
+
+=========================  ===========================================================
+test                       failure
+=========================  ===========================================================
+top_pretrade_rejects       the phase record of a change to CLOSED comes after the
+                           expiry level records it starts, and ADMIN_ERROR[7:0]
+                           reads 21 (TICK) after an INSTR_REF off the tick
+top_store_full             initialization takes 2052 cycles at NUM_ORDERS 1,024 with
+                           NUM_LEVELS 16,384, above the bound of 1,088
+top_disconnect,            the mass-cancel walker is not built: no cancel of resting
+top_walk_busy,             orders and no completion ack
+top_walk_unlink
+top_random_s1, _s2, _s3,   the same, through the 1% participant mass cancels of the
+top_randinit,              random traffic; each has a variant with ``+mass=0``
+top_reset_mid,
+top_random_small,
+top_random_16gw
+top_throughput             4.05 cycles a message, above four
+=========================  ===========================================================
+
+These tests are listed in ``dv/known_issues.list``.
+
+==========================================  =================================  ==================
+target                                      measured                           test
+==========================================  =================================  ==================
+ack within 64 cycles, W = 0, idle engine    45 cycles                          top_latency
+each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
+cycles                                      ports, 6.00 at the aggressor's
+                                            egress (1,000 fills)
+one message every four cycles               4.05 cycles a message (100,000     top_throughput
+                                            messages)
+==========================================  =================================  ==================
+
+Not run: the futures parameter point, replay, the auction, pro-rata, and the
+coverage target.

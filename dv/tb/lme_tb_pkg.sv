@@ -192,6 +192,7 @@ package lme_tb_pkg;
     longint unsigned md_seen;
     longint unsigned discarded;
     longint unsigned moved;
+    bit trace;
     int type_hits[int];
     int reason_hits[int];
 
@@ -281,6 +282,7 @@ package lme_tb_pkg;
       x.image = report_wire_t'(bits);
       x.stream = stream_of(x.image);
       x.cause = x.image.seq;
+      if (trace) $display("trace: report seen %s", x.describe());
       reports_seen++;
       all_reports.push_back(x);
       type_hits[int'(x.image.rpt_type)]++;
@@ -354,6 +356,7 @@ package lme_tb_pkg;
         ref_log::error($sformatf("md record of type %0d has %0d beats", x.image.md_type, beats));
       if (beats == 3 && (x.image.word_e != 0 || x.image.word_f != 0))
         ref_log::error("md record bytes 40-47 not zero");
+      if (trace) $display("trace: %s seen", x.describe());
       md_seen++;
       instrument = int'(x.image.instrument);
       if (!md_next.exists(instrument)) md_next[instrument] = 1;
@@ -595,7 +598,11 @@ package lme_tb_pkg;
           else if (r.leaves != o.total - o.filled - o.cancelled)
             flag($sformatf("seq %0d: order %0h leaves %0d, quantity %0d filled %0d cancelled %0d", r.seq, r.handle,
                            r.leaves, o.total, o.filled, o.cancelled));
-          if (r.done) o.live = 0;
+          // an ended order leaves the shadow book, so the scans stay as short as the live book
+          if (r.done) begin
+            o.live = 0;
+            orders.delete(r.handle);
+          end
         end
       end
       if (cause_instrument >= 0) check_book(cause_instrument);
@@ -806,6 +813,7 @@ package lme_tb_pkg;
     longint unsigned first_beat_cycle;
     int down_cycles;
     longint unsigned cut;
+    longint unsigned taken;
 
     function new(virtual lme_gw_if vif, virtual lme_sys_if sys, lme_scoreboard scoreboard, int port);
       this.vif = vif;
@@ -817,6 +825,7 @@ package lme_tb_pkg;
       first_beat_cycle = 0;
       down_cycles = 0;
       cut = 0;
+      taken = 0;
     endfunction
 
     function void flush();
@@ -846,6 +855,7 @@ package lme_tb_pkg;
               ref_log::error($sformatf("report on port %0d: tlast %0d on beat %0d", port, vif.tx_last, beat));
             beat++;
             if (vif.tx_last || beat == RPT_BEATS) begin
+              taken++;
               scoreboard.observe_report(port, bits);
               beat = 0;
             end

@@ -157,6 +157,20 @@ module tb_lme_top #(
 
   always @(posedge clk) model.now_cycle = cycle;
 
+  // where the throughput run waits
+  bit measuring = 0;
+  longint unsigned busy_cycles = 0;
+  longint unsigned held_off_cycles = 0;
+  longint unsigned journal_beats = 0;
+  longint unsigned md_beats = 0;
+  always @(posedge clk)
+    if (measuring) begin
+      busy_cycles++;
+      if ((rx_tvalid & ~rx_tready & link_up) != '0) held_off_cycles++;
+      if (jnl.valid && jnl.ready) journal_beats++;
+      if (md.valid && md.ready) md_beats++;
+    end
+
   // watchdog
   always @(posedge clk)
     if (cycle > max_cycles) begin
@@ -386,6 +400,7 @@ module tb_lme_top #(
     foreach (scoreboard.lossy_port[p]) lossy |= scoreboard.lossy_port[p];
     if (lossy) $display("note: invariant replay skipped, a link went down and reports were discarded (%0d)",
                         scoreboard.discarded);
+    else if (test_name == "throughput") $display("note: invariant replay skipped in the throughput run");
     else invariants.run(scoreboard.all_reports);
     $display("summary: %0d journal records, %0d reports, %0d md records, %0d model errors, %0d testbench errors",
              jnl_out.records, scoreboard.reports_seen, scoreboard.md_seen, ref_log::errors, failures);
@@ -637,6 +652,7 @@ module tb_lme_top #(
     void'($value$plusargs("cross=%d", traffic.cross_percent));
     void'($value$plusargs("bad=%d", traffic.bad_percent));
     traffic.mass_percent = 1;
+    void'($value$plusargs("mass=%d", traffic.mass_percent));
     per_port = int'((messages + NG - 1) / NG);
     foreach (drivers[p]) begin
       drivers[p].source = traffic;
@@ -666,13 +682,13 @@ module tb_lme_top #(
   task automatic test_reset_mid();
     int instruments;
     instruments = NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS;
-    setup(instruments, 2);
+    setup(instruments, NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG);
     set_hold_w(500);
     run_random(1500, instruments, 10, 80);
     repeat (2000 + $urandom_range(1000)) @(posedge clk);
     $display("note: reset at cycle %0d after %0d journal records", cycle, jnl_out.records);
     reset_dut();
-    setup(instruments, 2);
+    setup(instruments, NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG);
     set_hold_w(500);
     run_random(800, instruments, 10, 80);
     wait_sent();
@@ -730,21 +746,35 @@ module tb_lme_top #(
     end
   endtask
 
+  // one aggressor against `fills` resting orders, each alone in its report stream's turn
   task automatic test_fill_sweep();
     int count;
     int other;
+    int port;
+    int resting;
     longint unsigned first;
     longint unsigned last;
+    longint unsigned rest_first;
+    longint unsigned rest_last;
     other = 1 % NG;
     count = 200;
     void'($value$plusargs("fills=%d", count));
     setup(1, 4);
     set_hold_w(200);
-    for (int k = 0; k < count; k++) send(k % NG, new_order(SIDE_SELL, k % NG, 0, 1 + k % 64, 1));
+    // resting orders rotate over the ports other than the aggressor's, in fill order
+    port = 0;
+    for (int k = 0; k < count; k++) begin
+      if (port == other) port = (port + 1) % NG;
+      send(port, new_order(SIDE_SELL, port, 0, 1 + (k * 64) / count, 1));
+      port = (port + 1) % NG;
+    end
     wait_sent();
     drain(300);
     first = 0;
     last = 0;
+    rest_first = 0;
+    rest_last = 0;
+    resting = 0;
     send(other, new_order(SIDE_BUY, other, 0, 64, count));
     wait_sent();
     while (scoreboard.outstanding() != 0 || model.pending_inputs() != 0) begin
@@ -753,9 +783,18 @@ module tb_lme_top #(
         if (first == 0) first = cycle;
         last = cycle;
       end
+      foreach (gw_vif[p])
+        if (p != other && gw_vif[p].tx_valid && gw_vif[p].tx_ready && gw_vif[p].tx_last) begin
+          if (rest_first == 0) rest_first = cycle;
+          rest_last = cycle;
+          resting++;
+        end
     end
-    $display("fill sweep: %0d fills, %0d cycles at the aggressor's egress, %0.2f cycles a fill (egress bound 12)",
+    $display("fill sweep: %0d fills, %0d cycles at the aggressor's egress, %0.2f cycles a fill (six beats a report)",
              count, last - first, real'(last - first) / count);
+    if (resting > 1)
+      $display("fill sweep: %0d resting fill reports on the other ports over %0d cycles, %0.2f cycles a fill (target 2)",
+               resting, rest_last - rest_first, real'(rest_last - rest_first) / (resting - 1));
   endtask
 
   task automatic test_throughput();
@@ -771,11 +810,15 @@ module tb_lme_top #(
     traffic.replace_percent = 10;
     traffic.mass_percent = 0;
     start = cycle;
+    measuring = 1;
     wait_sent();
+    measuring = 0;
     drain(200);
     per_message = real'(jnl_out.last_record_cycle - start) / real'(messages);
     $display("throughput: %0d messages in %0d cycles, %0.3f cycles a message (target 4)", messages,
              jnl_out.last_record_cycle - start, per_message);
+    $display("throughput: while sending, %0d cycles, %0d with a port held off, %0d journal beats, %0d md beats",
+             busy_cycles, held_off_cycles, journal_beats, md_beats);
     if (per_message > 4.0) fail($sformatf("throughput %0.3f cycles a message, above 4", per_message));
   endtask
 
@@ -927,6 +970,44 @@ module tb_lme_top #(
     send(other, new_order(SIDE_BUY, other, 1, 103, 6));
   endtask
 
+  // a link drop in the middle of a report, with more of the sweep's reports still buffered
+  task automatic test_link_cut();
+    int down;
+    int aggressor;
+    int reconnect_at;
+    longint unsigned sweep_seq;
+    down = 1 % NG;
+    aggressor = 0;
+    setup(1, 1);
+    set_hold_w(200);
+    reports[down].ready_percent = 30;
+    for (int k = 0; k < 60; k++) send(down, new_order(SIDE_SELL, down, 0, 10 + k % 5, 1));
+    wait_sent();
+    drain();
+    send(aggressor, new_order(SIDE_BUY, aggressor, 0, 14, 60, TIF_IOC, 0, 'h7400));
+    while (reports[down].taken < 70) @(posedge clk);
+    while (reports[down].beat == 0) @(posedge clk);
+    scoreboard.lossy_port[down] = 1;
+    link_ctl[down] <= 1'b0;
+    repeat (600) @(posedge clk);
+    link_ctl[down] <= 1'b1;
+    reconnect_at = scoreboard.all_reports.size();
+    repeat (50) @(posedge clk);
+    send(down, new_order(SIDE_SELL, down, 0, 20, 3, TIF_DAY, 0, 'h7401));
+    wait_sent();
+    repeat (300) @(posedge clk);
+    send(aggressor, new_order(SIDE_BUY, aggressor, 0, 20, 2));
+    wait_sent();
+    drain();
+    if (reports[down].cut == 0) fail("the link drop cut no report");
+    sweep_seq = 0;
+    foreach (scoreboard.all_reports[i])
+      if (scoreboard.all_reports[i].image.clord_id == 'h7400) sweep_seq = scoreboard.all_reports[i].image.seq;
+    for (int i = reconnect_at; i < scoreboard.all_reports.size(); i++)
+      if (scoreboard.all_reports[i].port == down && scoreboard.all_reports[i].image.seq == sweep_seq)
+        fail($sformatf("a report of seq %0d buffered before the drop arrived after the link returned", sweep_seq));
+  endtask
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -941,6 +1022,7 @@ module tb_lme_top #(
 
     model = new(NUM_GATEWAYS, NUM_INSTRUMENTS, NUM_ORDERS, NUM_LEVELS, LADDER_TICKS, NUM_PARTICIPANTS, ALLOC_MODE);
     scoreboard = new(model, NUM_GATEWAYS);
+    scoreboard.trace = $test$plusargs("trace");
     invariants = new();
     host = new(axil);
     host.idle_pins();
@@ -992,6 +1074,7 @@ module tb_lme_top #(
         "walk_busy": test_walk_busy();
         "walk_unlink": test_walk_unlink();
         "home_move": test_home_move();
+        "link_cut": test_link_cut();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
