@@ -897,7 +897,7 @@ lme_dispatch           lme_match               start_valid, start_ctx,     core_
 lme_match              lme_dispatch            done_valid, done_ctx        context finished
 lme_dispatch           lme_pchain              link_valid, part, index,    link at the take; drop frees a
                                                seq; drop_valid, index      handle of a message that never rests
-lme_match              lme_pchain              unlink_valid, index         order ended, up to one per cycle
+lme_match              lme_pchain              unlink_valid, index         orders ended, up to two per cycle
 lme_dispatch           lme_evgen               rpt_valid, rpt; home_wr     report_t for rejects at the take,
                                                                            home gateway updates
 lme_match              lme_evgen               rpt_valid[2], rpt[2],       report_t and md_event_t per core
