@@ -127,11 +127,12 @@ pnr:
 	@$(PYTHON) syn/pnr_summary.py $(BUILD)/pnr $(PNR_TOPS) | tee $(BUILD)/pnr/summary.txt
 
 # every step runs and leaves its own log, so that the summary names each unmet criterion
+# the flow's own make runs alone, because its steps write side files that a parallel make does not wait for
 pnr-%:
 	@d=$(BUILD)/pnr/$*; rm -rf $$d; mkdir -p $$d/flow; \
 	$(call unit_list,$*,$$d/files.f); \
 	$(SYNTH_SCRIPT) $* $$d/files.f syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS) || echo "FAIL   synth $*"; \
-	( cd $$d/flow && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	( cd $$d/flow && MAKEFLAGS= make -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	    PNR_TOP=$* PNR_NETLIST=$(abspath $(BUILD))/pnr/$*/synth/$*.v WORK_HOME=$(abspath $(BUILD))/pnr/$*/flow \
 	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) ) > $$d/flow.log 2>&1 || echo "FAIL   layout $*  ($$d/flow.log)"; \
 	for corner in WC:SS BC:FF; do \
