@@ -106,8 +106,12 @@ module lme_journal
     end
   end
 
+  // record registers are reset so their constant fields start known, which lets the
+  // equivalence check match synthesis, where those bits become constants
   always_ff @(posedge i_clk) begin
-    if (take) begin
+    if (!i_rst_n) begin
+      stage1_record_r <= '0;
+    end else if (take) begin
       stage1_record_r <= record_nxt;
     end
   end
@@ -129,7 +133,9 @@ module lme_journal
   end
 
   always_ff @(posedge i_clk) begin
-    if (stage1_valid_r) begin
+    if (!i_rst_n) begin
+      stage2_record_r <= '0;
+    end else if (stage1_valid_r) begin
       stage2_record_r       <= stage1_record_r;
       stage2_record_r.check <= stage1_crc[JNL_CHECK_W-1:0];
     end
@@ -193,7 +199,9 @@ module lme_journal
   end
 
   always_ff @(posedge i_clk) begin
-    if (fifo_out_valid && fifo_out_ready) begin
+    if (!i_rst_n) begin
+      beat_record_r <= '0;
+    end else if (fifo_out_valid && fifo_out_ready) begin
       beat_record_r <= fifo_out_record;
     end
   end
