@@ -30,6 +30,7 @@ module lme_dispatch
     output part_t                   o_link_part,
     output logic      [ORDER_W-1:0] o_link_index,
     output seq_t                    o_link_seq,
+    output instr_t                  o_link_instr,
     output logic                    o_drop_valid,
     output logic      [ORDER_W-1:0] o_drop_index,
     output logic                    o_rpt_valid,
@@ -37,6 +38,16 @@ module lme_dispatch
     output logic                    o_home_wr_valid,
     output part_t                   o_home_wr_part,
     output port_t                   o_home_wr_port,
+    output logic                    o_walk_valid,
+    input  logic                    i_walk_ready,
+    output core_msg_t               o_walk_msg,
+    input  logic                    i_cancel_valid,
+    output logic                    o_cancel_ready,
+    input  core_msg_t               i_cancel_msg,
+    input  logic                    i_walk_end_valid,
+    output logic                    o_walk_end_ready,
+    input  report_t                 i_walk_end_rpt,
+    input  logic                    i_done_gone,
     output logic                    o_replay_hold,
     output logic                    o_idle,
     output logic                    o_init_done
@@ -48,6 +59,10 @@ module lme_dispatch
   localparam int PEND_W = $clog2(PENDING_DEPTH);
   localparam int PEND_COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int RING_COUNT_W = $clog2(PENDING_DEPTH + 2);
+  localparam int WALK_OUT_W = $clog2(PENDING_DEPTH + NUM_CONTEXTS + 2);
+  localparam int WALK_REQ_W = 6;
+  // scope byte that marks a cancel made by the walker
+  localparam logic [7:0] WALK_SCOPE = 8'hFF;
 
   typedef enum logic [1:0] {
     CTX_FREE = 2'd0,
@@ -186,6 +201,20 @@ module lme_dispatch
   logic take;
   logic take_book;
 
+  // mass-cancel walker: requests, its cancels and the closing acknowledgement
+  logic walk_req;
+  logic cancel_ok;
+  logic cancel_take;
+  logic end_ok;
+  logic end_report;
+  logic [NUM_CONTEXTS-1:0] ctx_walk_r;
+  logic start_walk;
+  logic done_walk;
+  logic [WALK_OUT_W-1:0] walk_out_r;
+  logic [WALK_REQ_W-1:0] walk_reqs_r;
+  qty_t gone_r;
+  core_msg_t route_msg;
+
   // route stage
   logic r_valid_r;
   pend_rec_t r_rec_r;
@@ -294,15 +323,17 @@ module lme_dispatch
     mass_ack = accepted && (((i_msg.kind == KIND_GATEWAY) && (i_msg.msg_type == MSG_MASS_CANCEL))
         || ((i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_PART_CANCEL)));
     disconnect_ack = i_msg.kind == KIND_DISCONNECT;
+    walk_req = mass_ack || disconnect_ack || home_write;
     replay_due = i_msg.replay_cycle == i_core_cycle;
   end
 
   // take
   // in replay a record goes in exactly at its journaled core cycle and the journal room is not
   // asked, so the take repeats whatever the journal output does
-  assign take_ok = i_core_en && init_done_r && !bind_issue
+  // a walker cancel and the walker's closing acknowledgement go ahead of the take
+  assign take_ok = i_core_en && init_done_r && !bind_issue && !cancel_take && !end_report
       && (!book || (pend_room && !msg_hold)) && (!barrier || o_idle)
-      && (i_replay ? replay_due : i_jnl_room);
+      && (!walk_req || i_walk_ready) && (i_replay ? replay_due : i_jnl_room);
   assign o_ready = take_ok;
   assign take = i_valid && take_ok;
   assign take_book = take && book;
@@ -320,6 +351,7 @@ module lme_dispatch
   assign o_link_part = i_msg.participant;
   assign o_link_index = i_msg.handle[ORDER_W-1:0];
   assign o_link_seq = i_msg.seq;
+  assign o_link_instr = i_msg.instrument;
   assign o_drop_valid = take && drop;
   assign o_drop_index = i_msg.handle[ORDER_W-1:0];
 
@@ -354,29 +386,76 @@ module lme_dispatch
       o_rpt.price = i_msg.price;
       o_rpt.qty = i_msg.qty;
     end
+    if (end_report) begin
+      o_rpt = i_walk_end_rpt;
+      o_rpt.qty = i_walk_end_rpt.qty - gone_r;
+    end
   end
 
-  assign o_rpt_valid = take && (reject_report || mass_ack || disconnect_ack);
+  assign o_rpt_valid = (take && (reject_report || mass_ack || disconnect_ack)) || end_report;
+
+  // walker requests in take order; PART_CONFIG goes too, so a disconnect walk sees the homes
+  // set before its marker
+  assign o_walk_valid = take && walk_req;
+  assign o_walk_msg = i_msg;
+
+  // walker cancels enter the route stage like a taken message
+  assign cancel_ok = i_core_en && init_done_r && !bind_issue && pend_room && !msg_hold;
+  assign cancel_take = i_cancel_valid && cancel_ok;
+  assign o_cancel_ready = cancel_ok;
+
+  // the closing acknowledgement waits until every cancel of the request has run
+  assign end_ok = i_core_en && init_done_r && i_walk_end_valid && (walk_out_r == '0);
+  assign end_report = end_ok && (i_walk_end_rpt.rpt_type == RPT_MASS_ACK);
+  assign o_walk_end_ready = end_ok;
+
+  assign start_walk = (o_start_msg.kind == KIND_GATEWAY) && (o_start_msg.msg_type == MSG_CANCEL)
+      && (o_start_msg.scope == WALK_SCOPE);
+  assign done_walk = i_core_en && i_done_valid && ctx_walk_r[i_done_ctx];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctx_walk_r  <= '0;
+      walk_out_r  <= '0;
+      walk_reqs_r <= '0;
+      gone_r      <= '0;
+    end else if (i_core_en) begin
+      for (int c = 0; c < NUM_CONTEXTS; c++) begin
+        if (start_valid_r && (start_ctx_r == CTX_W'(c))) begin
+          ctx_walk_r[c] <= start_walk;
+        end
+      end
+      walk_out_r <= walk_out_r + WALK_OUT_W'(cancel_take) - WALK_OUT_W'(done_walk);
+      walk_reqs_r <= walk_reqs_r + WALK_REQ_W'(o_walk_valid) - WALK_REQ_W'(end_ok);
+      if (end_ok) begin
+        gone_r <= '0;
+      end else if (done_walk && i_done_gone) begin
+        gone_r <= gone_r + 1'b1;
+      end
+    end
+  end
 
   // route stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       r_valid_r <= 1'b0;
     end else if (i_core_en) begin
-      r_valid_r <= take_book;
+      r_valid_r <= take_book || cancel_take;
     end
   end
+
+  assign route_msg = cancel_take ? i_cancel_msg : i_msg;
 
   always_ff @(posedge i_clk) begin
-    if (take_book) begin
-      r_rec_r   <= pack_rec(i_msg);
-      r_instr_r <= i_msg.instrument[INSTR_IDX_W-1:0];
+    if (take_book || cancel_take) begin
+      r_rec_r   <= pack_rec(route_msg);
+      r_instr_r <= route_msg.instrument[INSTR_IDX_W-1:0];
     end
   end
 
-  // instrument record read, at the take or at a bind issue
-  assign instr_rd = take_book || bind_issue;
-  assign instr_rd_index = bind_issue ? wait_data : i_msg.instrument[INSTR_IDX_W-1:0];
+  // instrument record read, at the take, a walker cancel or a bind issue
+  assign instr_rd = take_book || cancel_take || bind_issue;
+  assign instr_rd_index = bind_issue ? wait_data : route_msg.instrument[INSTR_IDX_W-1:0];
 
   // the record misses only the write of the cycle it was read in
   assign exec_index = bind_exec_r ? bind_instr_r : r_instr_r;
@@ -682,7 +761,8 @@ module lme_dispatch
   assign o_start_ctx = start_ctx_r;
   assign o_start_msg = unpack_rec(pend_rec_t'(msg_rdata));
 
-  assign o_idle = (&ctx_free) && !r_valid_r && !bind_exec_r && (32'(free_total) == PENDING_DEPTH);
+  assign o_idle = (&ctx_free) && !r_valid_r && !bind_exec_r && (32'(free_total) == PENDING_DEPTH)
+      && (walk_reqs_r == '0) && (walk_out_r == '0);
   assign o_init_done = init_done_r;
 
   // assertions
@@ -736,6 +816,23 @@ module lme_dispatch
   a_start_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_start_valid |-> ctx_state_r[o_start_ctx] == CTX_RUN);
+
+  a_walk_request_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> i_walk_ready);
+
+  a_walk_requests_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_valid |-> walk_reqs_r != '1);
+
+  a_walk_cancel_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) done_walk |-> walk_out_r != '0);
+
+  a_walk_end_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_ok |-> walk_reqs_r != '0);
+
+  a_walk_cancel_instrument_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      cancel_take |-> 32'(i_cancel_msg.instrument) < NUM_INSTRUMENTS);
 
   a_barrier_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take && barrier |-> o_idle);

@@ -3,6 +3,7 @@ module lme_pchain
 #(
     parameter  int NUM_ORDERS       = 1024,
     parameter  int NUM_PARTICIPANTS = 16,
+    parameter  int NUM_INSTRUMENTS  = 4096,
     localparam int ORDER_W          = $clog2(NUM_ORDERS)
 ) (
     input  logic                             i_clk,
@@ -12,6 +13,7 @@ module lme_pchain
     input  part_t                            i_link_part,
     input  logic  [ORDER_W-1:0]              i_link_index,
     input  seq_t                             i_link_seq,
+    input  instr_t                           i_link_instr,
     input  logic                             i_drop_valid,
     input  logic  [ORDER_W-1:0]              i_drop_index,
     input  logic  [        1:0]              i_unlink_valid,
@@ -19,10 +21,20 @@ module lme_pchain
     output logic                             o_free_valid,
     output logic  [ORDER_W-1:0]              o_free_index,
     output logic                             o_room,
+    input  logic                             i_walk_valid,
+    output logic                             o_walk_ready,
+    input  core_msg_t                        i_walk_msg,
+    output logic                             o_cancel_valid,
+    input  logic                             i_cancel_ready,
+    output core_msg_t                        o_cancel_msg,
+    output logic                             o_walk_end_valid,
+    input  logic                             i_walk_end_ready,
+    output report_t                          o_walk_end_rpt,
     output logic                             o_init_done
 );
 
   localparam int PART_IDX_W = $clog2(NUM_PARTICIPANTS);
+  localparam int INSTR_IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam int PART_BANK_DEPTH = NUM_PARTICIPANTS / 2;
   localparam int PART_BANK_W = (PART_BANK_DEPTH > 1) ? $clog2(PART_BANK_DEPTH) : 1;
   localparam int COUNT_W = ORDER_W + 1;
@@ -38,7 +50,8 @@ module lme_pchain
   typedef enum logic [1:0] {
     OP_LINK   = 2'd0,
     OP_DROP   = 2'd1,
-    OP_UNLINK = 2'd2
+    OP_UNLINK = 2'd2,
+    OP_WALK   = 2'd3
   } op_e;
 
   typedef struct packed {
@@ -46,6 +59,7 @@ module lme_pchain
     logic [PART_IDX_W-1:0] part;
     logic [ORDER_W-1:0]    index;
     seq_t                  seq;
+    logic [INSTR_IDX_W-1:0] instr;
   } link_entry_t;
 
   typedef struct packed {
@@ -93,6 +107,7 @@ module lme_pchain
   logic issue_ok;
   logic issue_link;
   logic issue_unlink;
+  logic issue_walk;
 
   // stage a: order links read
   logic a_valid_r;
@@ -100,6 +115,7 @@ module lme_pchain
   logic [ORDER_W-1:0] a_index_r;
   logic [PART_IDX_W-1:0] a_part_r;
   seq_t a_seq_r;
+  logic [INSTR_IDX_W-1:0] a_instr_r;
   logic [PART_IDX_W-1:0] a_part;
   logic [ORDER_W-1:0] a_prev;
   logic [ORDER_W-1:0] a_next;
@@ -110,6 +126,7 @@ module lme_pchain
   logic [ORDER_W-1:0] b_index_r;
   logic [PART_IDX_W-1:0] b_part_r;
   seq_t b_seq_r;
+  logic [INSTR_IDX_W-1:0] b_instr_r;
   logic [ORDER_W-1:0] b_prev_r;
   logic [ORDER_W-1:0] b_next_r;
   part_rec_t b_rec;
@@ -119,6 +136,7 @@ module lme_pchain
   logic b_middle;
   logic b_link;
   logic b_unlink;
+  logic b_walk;
 
   // ram ports
   logic [ORDER_W-1:0] ord_rd_addr;
@@ -126,11 +144,9 @@ module lme_pchain
   logic [PART_IDX_W-1:0] ord_part_rdata;
   logic [ORDER_W-1:0] prev_rdata;
   logic [ORDER_W-1:0] next_rdata;
-  // read ports of the walker's copies, idle until the walker is added
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [ORDER_W-1:0] next_copy_rdata;
   seq_t seq_rdata;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [INSTR_IDX_W-1:0] instr_rdata;
   logic prev_wr;
   logic [ORDER_W-1:0] prev_wr_addr;
   logic [ORDER_W-1:0] prev_wr_data;
@@ -143,8 +159,17 @@ module lme_pchain
   logic [PART_BANK_W-1:0] part_wr_addr;
   part_rec_t part_wr_data;
   logic [PART_REC_W-1:0] part_rdata[2];
-  logic [4:0] hold;
+  logic [5:0] hold;
   logic [1:0] part_hold;
+
+  // walker
+  logic walk_start;
+  logic [PART_IDX_W-1:0] walk_part;
+  logic walk_rd;
+  logic [ORDER_W-1:0] walk_rd_index;
+  logic walk_init_done;
+  logic walk_cursor_valid;
+  logic [ORDER_W-1:0] walk_cursor;
 
   // the unit also advances in a stopped cycle while its own room is low, because the queues drain
   // only here; the number of such steps depends only on the unit's state, so it is the same on
@@ -172,6 +197,7 @@ module lme_pchain
   assign link_in.part = i_link_part[PART_IDX_W-1:0];
   assign link_in.index = i_drop_valid ? i_drop_index : i_link_index;
   assign link_in.seq = i_link_seq;
+  assign link_in.instr = i_link_instr[INSTR_IDX_W-1:0];
 
   lme_fifo #(
       .WIDTH(LINK_ENTRY_W),
@@ -221,11 +247,14 @@ module lme_pchain
   // room for two cycles of the worst case, counted before this cycle's input
   assign o_room = (32'(link_count) <= LINK_DEPTH - 2) && (32'(unlink_count_r) <= UNLINK_DEPTH - 4);
 
-  // issue, links and drops ahead of unlinks so an order is always linked before it is unlinked
+  // issue, links and drops ahead of unlinks so an order is always linked before it is unlinked;
+  // a walk start waits for the link queue to empty, so every order taken before the request is
+  // in the chain when the walk reads the head
   assign ram_hold = (|hold) || (|part_hold);
   assign issue_ok = advance && init_done_r && !ram_hold;
   assign issue_link = issue_ok && link_valid;
-  assign issue_unlink = issue_ok && !link_valid && (unlink_count_r != '0);
+  assign issue_walk = issue_ok && !link_valid && walk_start;
+  assign issue_unlink = issue_ok && !link_valid && !walk_start && (unlink_count_r != '0);
   assign link_pop = issue_link;
   assign unlink_pop = issue_unlink;
   assign ord_rd = issue_unlink;
@@ -236,24 +265,30 @@ module lme_pchain
       a_valid_r <= 1'b0;
       b_valid_r <= 1'b0;
     end else if (advance) begin
-      a_valid_r <= issue_link || issue_unlink;
+      a_valid_r <= issue_link || issue_unlink || issue_walk;
       b_valid_r <= a_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      if (issue_link || issue_unlink) begin
-        a_op_r <= issue_unlink ? OP_UNLINK : (link_head.drop ? OP_DROP : OP_LINK);
+      if (issue_link || issue_unlink || issue_walk) begin
+        if (issue_walk) begin
+          a_op_r <= OP_WALK;
+        end else begin
+          a_op_r <= issue_unlink ? OP_UNLINK : (link_head.drop ? OP_DROP : OP_LINK);
+        end
         a_index_r <= issue_unlink ? unlink_head : link_head.index;
-        a_part_r <= link_head.part;
+        a_part_r <= issue_walk ? walk_part : link_head.part;
         a_seq_r <= link_head.seq;
+        a_instr_r <= link_head.instr;
       end
       if (a_valid_r) begin
         b_op_r <= a_op_r;
         b_index_r <= a_index_r;
         b_part_r <= a_part;
         b_seq_r <= a_seq_r;
+        b_instr_r <= a_instr_r;
         b_prev_r <= a_prev;
         b_next_r <= a_next;
       end
@@ -286,6 +321,7 @@ module lme_pchain
   // stage b
   assign b_link = b_op_r == OP_LINK;
   assign b_unlink = b_op_r == OP_UNLINK;
+  assign b_walk = b_op_r == OP_WALK;
   assign b_rec = part_rec_t'(part_rdata[b_part_r[0]]);
   assign b_is_head = b_rec.head == b_index_r;
   assign b_is_tail = b_rec.tail == b_index_r;
@@ -338,9 +374,9 @@ module lme_pchain
     end
   end
 
-  assign o_free_valid = advance && b_valid_r && !b_link;
+  assign o_free_valid = advance && b_valid_r && (b_op_r inside {OP_DROP, OP_UNLINK});
   assign o_free_index = b_index_r;
-  assign o_init_done  = init_done_r;
+  assign o_init_done  = init_done_r && walk_init_done;
 
   // order rams
   lme_ram_pdp #(
@@ -407,8 +443,8 @@ module lme_pchain
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (advance),
-      .i_rd_valid(1'b0),
-      .i_rd_addr ('0),
+      .i_rd_valid(walk_rd),
+      .i_rd_addr (walk_rd_index),
       .o_rd_data (next_copy_rdata),
       .i_wr_valid(next_wr),
       .i_wr_addr (next_wr_addr),
@@ -425,13 +461,74 @@ module lme_pchain
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (advance),
-      .i_rd_valid(1'b0),
-      .i_rd_addr ('0),
+      .i_rd_valid(walk_rd),
+      .i_rd_addr (walk_rd_index),
       .o_rd_data (seq_rdata),
       .i_wr_valid(b_valid_r && b_link),
       .i_wr_addr (b_index_r),
       .i_wr_data (b_seq_r),
       .o_hold    (hold[4])
+  );
+
+  lme_ram_pdp #(
+      .WIDTH      (INSTR_IDX_W),
+      .DEPTH      (NUM_ORDERS),
+      .WB_DEPTH   (WB_DEPTH),
+      .HOLD_MARGIN(HOLD_MARGIN)
+  ) u_instr (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (advance),
+      .i_rd_valid(walk_rd),
+      .i_rd_addr (walk_rd_index),
+      .o_rd_data (instr_rdata),
+      .i_wr_valid(b_valid_r && b_link),
+      .i_wr_addr (b_index_r),
+      .i_wr_data (b_instr_r),
+      .o_hold    (hold[5])
+  );
+
+  // mass-cancel walker
+  lme_mcancel #(
+      .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS)
+  ) u_walker (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_core_en     (i_core_en),
+      .i_advance     (advance),
+      .i_req_valid   (i_walk_valid),
+      .o_req_ready   (o_walk_ready),
+      .i_req_msg     (i_walk_msg),
+      .o_start_valid (walk_start),
+      .o_start_part  (walk_part),
+      .i_start_issue (issue_walk),
+      .i_b_walk      (advance && b_valid_r && b_walk),
+      .i_b_head      (b_rec.head),
+      .i_b_tail      (b_rec.tail),
+      .i_b_empty     (b_rec.count == '0),
+      .i_b_change    (advance && b_valid_r && (b_link || b_unlink)),
+      .i_b_part      (b_part_r),
+      .i_b_tail_nxt  (b_rec_nxt.tail),
+      .i_b_unlink    (advance && b_valid_r && b_unlink),
+      .i_b_index     (b_index_r),
+      .i_b_next      (b_next_r),
+      .i_b_is_tail   (b_is_tail),
+      .o_rd_valid    (walk_rd),
+      .o_rd_index    (walk_rd_index),
+      .i_rd_next     (next_copy_rdata),
+      .i_rd_seq      (seq_rdata),
+      .i_rd_instr    (instr_rdata),
+      .o_cancel_valid(o_cancel_valid),
+      .i_cancel_ready(i_cancel_ready),
+      .o_cancel_msg  (o_cancel_msg),
+      .o_end_valid   (o_walk_end_valid),
+      .i_end_ready   (i_walk_end_ready),
+      .o_end_rpt     (o_walk_end_rpt),
+      .o_cursor_valid(walk_cursor_valid),
+      .o_cursor      (walk_cursor),
+      .o_init_done   (walk_init_done)
   );
 
   // participant records, two banks by the low participant bit so the sweep clears two a cycle
@@ -473,6 +570,10 @@ module lme_pchain
   a_link_participant_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_core_en && i_link_valid |-> 32'(i_link_part) < NUM_PARTICIPANTS);
+
+  a_link_instrument_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_link_valid |-> 32'(i_link_instr) < NUM_INSTRUMENTS);
 
   a_no_traffic_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -524,10 +625,19 @@ module lme_pchain
           a_unlink_linked : assert (linked_r[b_index_r]);
           linked_r[b_index_r] <= 1'b0;
         end
-        default: begin
+        OP_DROP: begin
           a_drop_unlinked : assert (!linked_r[b_index_r]);
         end
+        default: begin
+        end
       endcase
+    end
+  end
+
+  // the walker never holds a freed order
+  always_ff @(posedge i_clk) begin
+    if (i_rst_n && walk_cursor_valid) begin
+      a_cursor_linked : assert (linked_r[walk_cursor]);
     end
   end
 `endif

@@ -64,6 +64,16 @@ module tb_lme_dispatch
   part_t home_wr_part;
   port_t home_wr_port;
   logic replay_hold;
+  instr_t link_instr;
+  logic walk_valid;
+  logic walk_ready;
+  core_msg_t walk_msg;
+  logic cancel_ready;
+  logic walk_end_valid;
+  logic walk_end_ready;
+  // walker stand-in: requests end after a delay drawn from their sequence number, in core
+  // cycles, so replay repeats every take
+  longint walk_due[$];
   logic idle;
   logic init_done;
 
@@ -108,6 +118,7 @@ module tb_lme_dispatch
       .o_link_part    (link_part),
       .o_link_index   (link_index),
       .o_link_seq     (link_seq),
+      .o_link_instr   (link_instr),
       .o_drop_valid   (drop_valid),
       .o_drop_index   (drop_index),
       .o_rpt_valid    (rpt_valid),
@@ -115,6 +126,16 @@ module tb_lme_dispatch
       .o_home_wr_valid(home_wr_valid),
       .o_home_wr_part (home_wr_part),
       .o_home_wr_port (home_wr_port),
+      .o_walk_valid   (walk_valid),
+      .i_walk_ready   (walk_ready),
+      .o_walk_msg     (walk_msg),
+      .i_cancel_valid (1'b0),
+      .o_cancel_ready (cancel_ready),
+      .i_cancel_msg   ('0),
+      .i_walk_end_valid(walk_end_valid),
+      .o_walk_end_ready(walk_end_ready),
+      .i_walk_end_rpt ('0),
+      .i_done_gone    (1'b0),
       .o_replay_hold  (replay_hold),
       .o_idle         (idle),
       .o_init_done    (init_done)
@@ -482,6 +503,18 @@ module tb_lme_dispatch
         fail("take outputs without a take");
       end
       if (u_dut.bind_exec_r) binds_waiting++;
+      if (walk_valid) begin
+        if (!(walk_msg.kind == KIND_DISCONNECT || (walk_msg.reason == RSN_NONE
+              && (walk_msg.msg_type == MSG_MASS_CANCEL && walk_msg.kind == KIND_GATEWAY
+              || walk_msg.kind == KIND_ADMIN && walk_msg.admin_op inside
+              {ADMIN_PART_CANCEL, ADMIN_PART_CONFIG})))) begin
+          fail($sformatf("walker request for %0d", walk_msg.seq));
+        end
+        if (!(in_valid && in_ready) || walk_msg !== in_msg) fail("walker request without its take");
+        walk_due.push_back(longint'(core_cycle) + longint'(walk_msg.seq % 7) * 3);
+      end
+      if (walk_end_valid && walk_end_ready) void'(walk_due.pop_front());
+      if (link_valid && link_instr !== in_msg.instrument) fail("link instrument");
       if (done_valid) check_done();
       if (start_valid) check_start();
       // stopped taking while the buffer has room
@@ -517,6 +550,8 @@ module tb_lme_dispatch
   // drivers, for the edge ahead; the enable and the core cycle are registers, so they are known here
   task automatic drive();
     int pick_ctx;
+    walk_ready = walk_due.size() < 4;
+    walk_end_valid = walk_due.size() > 0 && walk_due[0] <= longint'(core_cycle);
     gap_room = $urandom_range(99) >= gap_pct;
     jnl_room = $urandom_range(99) >= jnl_pct;
     if (!in_valid || taken) begin
@@ -549,6 +584,9 @@ module tb_lme_dispatch
     in_msg = '0;
     done_valid = 1'b0;
     done_ctx = '0;
+    walk_due.delete();
+    walk_ready = 1'b1;
+    walk_end_valid = 1'b0;
     gap_room = 1'b1;
     jnl_room = 1'b1;
     src_next = 0;

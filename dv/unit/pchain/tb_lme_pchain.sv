@@ -72,6 +72,7 @@ module tb_lme_pchain
       .i_link_part   (link_part),
       .i_link_index  (link_index),
       .i_link_seq    (link_seq),
+      .i_link_instr  ('0),
       .i_drop_valid  (drop_valid),
       .i_drop_index  (drop_index),
       .i_unlink_valid(unlink_valid),
@@ -79,6 +80,15 @@ module tb_lme_pchain
       .o_free_valid  (free_valid),
       .o_free_index  (free_index),
       .o_room        (room),
+      .i_walk_valid  (1'b0),
+      .o_walk_ready  (),
+      .i_walk_msg    ('0),
+      .o_cancel_valid(),
+      .i_cancel_ready(1'b1),
+      .o_cancel_msg  (),
+      .o_walk_end_valid(),
+      .i_walk_end_ready(1'b1),
+      .o_walk_end_rpt(),
       .o_init_done   (init_done)
   );
 

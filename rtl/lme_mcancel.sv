@@ -1,0 +1,474 @@
+module lme_mcancel
+  import lme_pkg::*;
+#(
+    parameter  int NUM_ORDERS       = 1024,
+    parameter  int NUM_PARTICIPANTS = 16,
+    parameter  int NUM_INSTRUMENTS  = 4096,
+    parameter  int REQ_DEPTH        = 8,
+    localparam int ORDER_W          = $clog2(NUM_ORDERS),
+    localparam int PART_IDX_W       = $clog2(NUM_PARTICIPANTS),
+    localparam int INSTR_IDX_W      = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
+) (
+    input  logic                   i_clk,
+    input  logic                   i_rst_n,
+    input  logic                   i_core_en,
+    input  logic                   i_advance,
+    input  logic                   i_req_valid,
+    output logic                   o_req_ready,
+    // a request keeps only the fields a walk and its report use
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  core_msg_t              i_req_msg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                   o_start_valid,
+    output logic [ PART_IDX_W-1:0] o_start_part,
+    input  logic                   i_start_issue,
+    input  logic                   i_b_walk,
+    input  logic [    ORDER_W-1:0] i_b_head,
+    input  logic [    ORDER_W-1:0] i_b_tail,
+    input  logic                   i_b_empty,
+    input  logic                   i_b_change,
+    input  logic [ PART_IDX_W-1:0] i_b_part,
+    input  logic [    ORDER_W-1:0] i_b_tail_nxt,
+    input  logic                   i_b_unlink,
+    input  logic [    ORDER_W-1:0] i_b_index,
+    input  logic [    ORDER_W-1:0] i_b_next,
+    input  logic                   i_b_is_tail,
+    output logic                   o_rd_valid,
+    output logic [    ORDER_W-1:0] o_rd_index,
+    input  logic [    ORDER_W-1:0] i_rd_next,
+    input  seq_t                   i_rd_seq,
+    input  logic [INSTR_IDX_W-1:0] i_rd_instr,
+    output logic                   o_cancel_valid,
+    input  logic                   i_cancel_ready,
+    output core_msg_t              o_cancel_msg,
+    output logic                   o_end_valid,
+    input  logic                   i_end_ready,
+    output report_t                o_end_rpt,
+    output logic                   o_cursor_valid,
+    output logic [    ORDER_W-1:0] o_cursor,
+    output logic                   o_init_done
+);
+
+  localparam int BANK_DEPTH = NUM_PARTICIPANTS / 2;
+  localparam int BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int CANCEL_DEPTH = 2;
+  // scope byte that marks a cancel made by the walker
+  localparam logic [7:0] WALK_SCOPE = 8'hFF;
+
+  typedef enum logic [1:0] {
+    REQ_HOME = 2'd0,
+    REQ_PART = 2'd1,
+    REQ_DISCONNECT = 2'd2
+  } req_kind_e;
+
+  typedef enum logic [3:0] {
+    ST_IDLE     = 4'd0,
+    ST_SCAN_RD  = 4'd1,
+    ST_SCAN_CMP = 4'd2,
+    ST_NEXT     = 4'd3,
+    ST_START    = 4'd4,
+    ST_HEAD     = 4'd5,
+    ST_WALK     = 4'd6,
+    ST_END      = 4'd7
+  } state_e;
+
+  typedef struct packed {
+    req_kind_e kind;
+    logic      one_instr;
+    part_t     participant;
+    instr_t    instrument;
+    port_t     port;
+    seq_t      seq;
+    logic      late;
+    clord_t    clord_id;
+  } req_t;
+
+  typedef struct packed {
+    logic [PART_IDX_W-1:0]  part;
+    logic [INSTR_IDX_W-1:0] instr;
+    handle_t                handle;
+  } cancel_t;
+
+  localparam int REQ_W = $bits(req_t);
+  localparam int CANCEL_W = $bits(cancel_t);
+  localparam int REQ_COUNT_W = $clog2(REQ_DEPTH + 1);
+  localparam int CANCEL_COUNT_W = $clog2(CANCEL_DEPTH + 1);
+
+  // init sweep of the home table
+  logic init_done_r;
+  logic [BANK_W-1:0] sweep_r;
+  logic sweep_write;
+
+  // request queue
+  req_t req_in;
+  req_t req_head;
+  logic req_push;
+  logic req_pop;
+  logic req_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [REQ_COUNT_W-1:0] req_count;
+  logic req_empty;
+  logic req_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // active request
+  state_e state_r;
+  req_t act_r;
+  qty_t issued_r;
+  logic [BANK_W-1:0] scan_r;
+  logic [1:0] found_r;
+  logic [PART_IDX_W-1:0] part_r;
+
+  // home table
+  logic [1:0] home_rd;
+  logic [1:0] home_wr;
+  logic [BANK_W-1:0] home_wr_addr;
+  port_t home_wr_data;
+  port_t home_rdata[2];
+  logic [1:0] home_match;
+
+  // cursor
+  logic [ORDER_W-1:0] cur_r;
+  logic [ORDER_W-1:0] tail_r;
+  logic rd_r;
+  logic cur_unlinked;
+  logic next_unlinked;
+  logic newer;
+  logic in_scope;
+  logic last;
+  logic [ORDER_W-1:0] step_to;
+  logic read_issue;
+  logic decide;
+  logic part_done;
+
+  // cancel queue
+  cancel_t cancel_in;
+  cancel_t cancel_head;
+  logic cancel_push;
+  logic cancel_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CANCEL_COUNT_W-1:0] cancel_count;
+  logic cancel_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cancel_empty;
+
+  // init sweep, both banks at once, in step with the chain unit's own sweep
+  assign sweep_write = i_advance && !init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      sweep_r <= '0;
+    end else if (sweep_write) begin
+      sweep_r <= sweep_r + 1'b1;
+      if (32'(sweep_r) == BANK_DEPTH - 1) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_init_done = init_done_r;
+
+  // request decode
+  always_comb begin
+    req_in = '0;
+    req_in.participant = i_req_msg.participant;
+    req_in.instrument = i_req_msg.instrument;
+    req_in.port = i_req_msg.port;
+    req_in.seq = i_req_msg.seq;
+    req_in.late = i_req_msg.late;
+    req_in.clord_id = i_req_msg.clord_id;
+    req_in.one_instr = i_req_msg.scope == SCOPE_PART_INSTR;
+    if (i_req_msg.kind == KIND_DISCONNECT) begin
+      req_in.kind = REQ_DISCONNECT;
+    end else if ((i_req_msg.kind == KIND_ADMIN) && (i_req_msg.admin_op == ADMIN_PART_CONFIG)) begin
+      req_in.kind = REQ_HOME;
+      req_in.port = i_req_msg.scope[7:4];
+    end else begin
+      req_in.kind = REQ_PART;
+    end
+  end
+
+  // request queue, in take order; home writes queue with the walks so a disconnect sees the
+  // homes of exactly the PART_CONFIG commands sequenced before it
+  assign req_push = i_core_en && i_req_valid;
+  assign req_pop  = i_advance && init_done_r && (state_r == ST_IDLE) && req_valid;
+
+  lme_fifo #(
+      .WIDTH(REQ_W),
+      .DEPTH(REQ_DEPTH)
+  ) u_req_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(req_push),
+      .o_ready(o_req_ready),
+      .i_data (req_in),
+      .o_valid(req_valid),
+      .i_ready(req_pop),
+      .o_data (req_head),
+      .o_count(req_count),
+      .o_empty(req_empty),
+      .o_full (req_full)
+  );
+
+  // home table
+  assign home_rd = (i_advance && (state_r == ST_SCAN_RD)) ? 2'b11 : 2'b00;
+
+  always_comb begin
+    home_wr = '0;
+    home_wr_addr = BANK_W'(req_head.participant[PART_IDX_W-1:1]);
+    home_wr_data = req_head.port;
+    if (sweep_write) begin
+      home_wr = 2'b11;
+      home_wr_addr = sweep_r;
+      home_wr_data = '0;
+    end else if (req_pop && (req_head.kind == REQ_HOME)) begin
+      home_wr[req_head.participant[0]] = 1'b1;
+    end
+  end
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_home
+    lme_ram_1r1w #(
+        .WIDTH(PORT_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_home (
+        .i_clk    (i_clk),
+        .i_rd_en  (home_rd[bank]),
+        .i_rd_addr(home_rd[bank] ? scan_r : '0),
+        .o_rd_data(home_rdata[bank]),
+        .i_wr_en  (home_wr[bank]),
+        .i_wr_addr(home_wr_addr),
+        .i_wr_data(home_wr_data)
+    );
+    assign home_match[bank] = home_rdata[bank] == act_r.port;
+  end
+
+  // walk step: read the cursor's next link, sequence number and instrument, then decide
+  assign cur_unlinked = (state_r == ST_WALK) && i_b_unlink && (i_b_index == cur_r);
+  assign read_issue = i_advance && (state_r == ST_WALK) && !rd_r && !cur_unlinked && cancel_room;
+  assign decide = i_advance && (state_r == ST_WALK) && rd_r && !cur_unlinked;
+  assign o_rd_valid = read_issue;
+  assign o_rd_index = read_issue ? cur_r : '0;
+
+  // an unlink of the order the walker steps to in this cycle gives that order's next instead
+  assign next_unlinked = i_b_unlink && (i_b_index == i_rd_next);
+  assign newer = i_rd_seq > act_r.seq;
+  assign in_scope = !act_r.one_instr || (i_rd_instr == act_r.instrument[INSTR_IDX_W-1:0]);
+  assign last = (cur_r == tail_r) || (next_unlinked && i_b_is_tail);
+  assign step_to = next_unlinked ? i_b_next : i_rd_next;
+
+  always_comb begin
+    part_done = 1'b0;
+    if (i_advance && (state_r == ST_WALK)) begin
+      if (cur_unlinked) begin
+        part_done = i_b_is_tail;
+      end else if (decide) begin
+        part_done = newer || last;
+      end
+    end else if (i_advance && (state_r == ST_HEAD) && i_b_walk) begin
+      part_done = i_b_empty;
+    end
+  end
+
+  assign cancel_push = decide && !newer && in_scope;
+  assign cancel_in.part = part_r;
+  assign cancel_in.instr = i_rd_instr;
+  assign cancel_in.handle = make_handle(ORDER_W, handle_t'(cur_r), i_rd_seq[HANDLE_W-1:0]);
+
+  // start of one participant's walk through the chain pipeline
+  assign o_start_valid = i_advance && (state_r == ST_START);
+  assign o_start_part = part_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_IDLE;
+      rd_r <= 1'b0;
+    end else if (i_advance) begin
+      case (state_r)
+        ST_IDLE: begin
+          if (req_pop) begin
+            case (req_head.kind)
+              REQ_HOME: state_r <= ST_END;
+              REQ_PART: state_r <= ST_START;
+              default:  state_r <= ST_SCAN_RD;
+            endcase
+          end
+        end
+        ST_SCAN_RD: state_r <= ST_SCAN_CMP;
+        ST_SCAN_CMP: state_r <= ST_NEXT;
+        ST_NEXT: begin
+          if (found_r != '0) begin
+            state_r <= ST_START;
+          end else if (32'(scan_r) == BANK_DEPTH - 1) begin
+            state_r <= ST_END;
+          end else begin
+            state_r <= ST_SCAN_RD;
+          end
+        end
+        ST_START: begin
+          if (i_start_issue) begin
+            state_r <= ST_HEAD;
+          end
+        end
+        ST_HEAD, ST_WALK: begin
+          if (part_done) begin
+            state_r <= (act_r.kind == REQ_DISCONNECT) ? ST_NEXT : ST_END;
+          end else if (state_r == ST_HEAD && i_b_walk) begin
+            state_r <= ST_WALK;
+          end
+        end
+        default: begin
+          if (o_end_valid && i_end_ready) begin
+            state_r <= ST_IDLE;
+          end
+        end
+      endcase
+      if (state_r == ST_HEAD) begin
+        rd_r <= 1'b0;
+      end else if (cur_unlinked || decide) begin
+        rd_r <= 1'b0;
+      end else if (read_issue) begin
+        rd_r <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_advance) begin
+      if (req_pop) begin
+        act_r <= req_head;
+        part_r <= req_head.participant[PART_IDX_W-1:0];
+        scan_r <= '0;
+        found_r <= '0;
+      end
+      if (state_r == ST_SCAN_CMP) begin
+        found_r <= home_match;
+      end
+      if (state_r == ST_NEXT) begin
+        if (found_r[0]) begin
+          part_r <= {scan_r, 1'b0};
+          found_r[0] <= 1'b0;
+        end else if (found_r[1]) begin
+          part_r <= {scan_r, 1'b1};
+          found_r[1] <= 1'b0;
+        end else begin
+          scan_r <= scan_r + 1'b1;
+        end
+      end
+      // cursor and the participant's tail, kept in step with every chain change
+      if (state_r == ST_HEAD && i_b_walk) begin
+        cur_r  <= i_b_head;
+        tail_r <= i_b_tail;
+      end
+      if (state_r == ST_WALK) begin
+        if (i_b_change && (i_b_part == part_r)) begin
+          tail_r <= i_b_tail_nxt;
+        end
+        if (cur_unlinked && !i_b_is_tail) begin
+          cur_r <= i_b_next;
+        end else if (decide && !part_done) begin
+          cur_r <= step_to;
+        end
+      end
+    end
+  end
+
+  // cancels issued in this request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issued_r <= '0;
+    end else if (req_pop) begin
+      issued_r <= '0;
+    end else if (cancel_push) begin
+      issued_r <= issued_r + 1'b1;
+    end
+  end
+
+  // cancel queue to the dispatcher
+  lme_fifo #(
+      .WIDTH(CANCEL_W),
+      .DEPTH(CANCEL_DEPTH)
+  ) u_cancel_queue (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(cancel_push),
+      .o_ready(cancel_room),
+      .i_data (cancel_in),
+      .o_valid(o_cancel_valid),
+      .i_ready(i_cancel_ready),
+      .o_data (cancel_head),
+      .o_count(cancel_count),
+      .o_empty(cancel_empty),
+      .o_full (cancel_full)
+  );
+
+  always_comb begin
+    o_cancel_msg = '0;
+    o_cancel_msg.kind = KIND_GATEWAY;
+    o_cancel_msg.reason = RSN_NONE;
+    o_cancel_msg.seq = act_r.seq;
+    o_cancel_msg.late = act_r.late;
+    o_cancel_msg.port = act_r.port;
+    o_cancel_msg.msg_type = MSG_CANCEL;
+    o_cancel_msg.participant = part_t'(cancel_head.part);
+    o_cancel_msg.instrument = instr_t'(cancel_head.instr);
+    o_cancel_msg.handle = cancel_head.handle;
+    o_cancel_msg.scope = WALK_SCOPE;
+  end
+
+  assign o_cursor_valid = state_r == ST_WALK;
+  assign o_cursor = cur_r;
+
+  // end of the request, once every cancel has left
+  assign o_end_valid = (state_r == ST_END) && cancel_empty;
+
+  always_comb begin
+    o_end_rpt = '0;
+    o_end_rpt.route_by_port = act_r.kind == REQ_DISCONNECT;
+    o_end_rpt.port = act_r.port;
+    o_end_rpt.rpt_type = (act_r.kind == REQ_HOME) ? rpt_type_e'(8'd0) : RPT_MASS_ACK;
+    o_end_rpt.late = act_r.late;
+    o_end_rpt.done = 1'b1;
+    o_end_rpt.seq = act_r.seq;
+    o_end_rpt.qty = issued_r;
+    if (act_r.kind != REQ_DISCONNECT) begin
+      o_end_rpt.participant = act_r.participant;
+      o_end_rpt.instrument = act_r.instrument;
+      o_end_rpt.clord_id = act_r.clord_id;
+    end
+  end
+
+  // assertions
+  a_request_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> o_req_ready);
+
+  a_request_after_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> init_done_r);
+
+  a_cancel_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_push |-> cancel_room);
+
+  a_cancel_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cancel_valid && !i_cancel_ready |=> o_cancel_valid && $stable(
+      o_cancel_msg
+  ));
+
+  a_cancel_with_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_cancel_valid && i_cancel_ready |-> i_core_en);
+
+  a_end_with_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid && i_end_ready |-> i_core_en);
+
+  a_walk_start_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_walk |-> state_r == ST_HEAD);
+
+  a_walk_older_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_push |-> i_rd_seq < act_r.seq);
+
+  a_cursor_not_unlinked_twice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_advance && (state_r == ST_WALK) && cur_unlinked && !i_b_is_tail |-> i_b_next != cur_r);
+
+endmodule
