@@ -1,0 +1,4 @@
++incdir+dv/unit/common
+rtl/lme_pkg.sv
+-f rtl/lme_hash.f
+dv/unit/hash/tb_lme_hash.sv

@@ -1,0 +1,2 @@
+-f rtl/lme_common.f
+rtl/lme_hash.sv

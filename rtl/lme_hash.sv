@@ -1,0 +1,350 @@
+module lme_hash
+  import lme_pkg::*;
+#(
+    parameter  int NUM_INSTRUMENTS = 512,
+    localparam int IMAGE_W         = 256,
+    localparam int HASH_W          = 64,
+    localparam int EPOCH_W         = 32
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic                 i_core_en,
+    input  logic                 i_upd_valid,
+    input  instr_t               i_upd_instr,
+    input  logic                 i_upd_old_valid,
+    input  logic   [IMAGE_W-1:0] i_upd_old_image,
+    input  logic                 i_upd_new_valid,
+    input  logic   [IMAGE_W-1:0] i_upd_new_image,
+    input  logic                 i_checkpoint,
+    input  logic                 i_rd_valid,
+    input  instr_t               i_rd_instr,
+    output logic                 o_rd_done,
+    output logic   [ HASH_W-1:0] o_rd_value,
+    output logic   [EPOCH_W-1:0] o_rd_epoch,
+    output logic                 o_init_done
+);
+
+  localparam int INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam int BANKS = 2;
+  localparam int BANK_DEPTH = (NUM_INSTRUMENTS + 1) / 2;
+  localparam int ROW_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+
+  typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [ROW_W-1:0] row_t;
+  typedef logic [HASH_W-1:0] hash_t;
+
+  function automatic row_t row_of(index_t index);
+    return row_t'(index >> 1);
+  endfunction
+
+  // init sweep
+  logic init_done_r;
+  row_t sweep_r;
+  logic sweep_write;
+
+  // stage 1: difference of the two images
+  logic s1_valid_r;
+  index_t s1_index_r;
+  logic [IMAGE_W-1:0] s1_diff_r;
+  logic s1_pair_r;
+  logic s1_checkpoint_r;
+  logic [IMAGE_W-1:0] diff;
+  hash_t s1_crc;
+  hash_t zero_crc;
+
+  // stage 2: read-modify-write of the current hash
+  logic s2_valid_r;
+  index_t s2_index_r;
+  hash_t s2_delta_r;
+  logic s2_checkpoint_r;
+  logic s2_write;
+  logic s2_copy;
+  logic s2_forward;
+  hash_t s2_old;
+  hash_t s2_new;
+
+  // last written hash, for the update behind it
+  logic last_valid_r;
+  index_t last_index_r;
+  hash_t last_value_r;
+
+  // epochs
+  logic [NUM_INSTRUMENTS-1:0] copied_r;
+  logic [NUM_INSTRUMENTS-1:0] copied_nxt;
+  logic [EPOCH_W-1:0] epoch_r;
+
+  // readout
+  index_t rd_index;
+  logic rd1_valid_r;
+  logic rd1_bank_r;
+  logic rd1_copied_r;
+  logic rd1_ready_r;
+  logic [EPOCH_W-1:0] rd1_epoch_r;
+  hash_t rd1_value;
+  logic rd_done_r;
+  hash_t rd_value_r;
+  logic [EPOCH_W-1:0] rd_epoch_r;
+
+  // ram ports, one of each a bank
+  logic [BANKS-1:0] hash_rd;
+  logic [BANKS-1:0] hash_wr;
+  logic [BANKS-1:0] copy_rd;
+  logic [BANKS-1:0] checkpoint_wr;
+  row_t hash_wr_row;
+  hash_t hash_wr_data;
+  hash_t hash_rdata[BANKS];
+  hash_t copy_rdata[BANKS];
+  hash_t checkpoint_rdata[BANKS];
+
+  // init sweep, both banks a cycle
+  assign sweep_write = i_core_en && !init_done_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_done_r <= 1'b0;
+      sweep_r <= '0;
+    end else if (sweep_write) begin
+      sweep_r <= sweep_r + 1'b1;
+      if (32'(sweep_r) == BANK_DEPTH - 1) begin
+        init_done_r <= 1'b1;
+      end
+    end
+  end
+
+  // stage 1
+  // crc(a) ^ crc(b) equals crc(a ^ b) ^ crc(0), so one crc of the difference serves both images;
+  // the constant is left out when only one image is valid, whose own crc is the change
+  assign diff = (i_upd_old_valid ? i_upd_old_image : '0) ^ (i_upd_new_valid ? i_upd_new_image : '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s1_valid_r <= 1'b0;
+      s1_checkpoint_r <= 1'b0;
+    end else if (i_core_en) begin
+      s1_valid_r <= i_upd_valid;
+      s1_checkpoint_r <= i_checkpoint;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_core_en && i_upd_valid) begin
+      s1_index_r <= index_t'(i_upd_instr);
+      s1_diff_r  <= diff;
+      s1_pair_r  <= i_upd_old_valid == i_upd_new_valid;
+    end
+  end
+
+  lme_crc64 #(
+      .WIDTH(IMAGE_W)
+  ) u_crc (
+      .i_data(s1_diff_r),
+      .o_crc (s1_crc)
+  );
+
+  // crc of the all-zero image, a constant
+  lme_crc64 #(
+      .WIDTH(IMAGE_W)
+  ) u_zero_crc (
+      .i_data('0),
+      .o_crc (zero_crc)
+  );
+
+  // stage 2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s2_valid_r <= 1'b0;
+      s2_checkpoint_r <= 1'b0;
+    end else if (i_core_en) begin
+      s2_valid_r <= s1_valid_r;
+      s2_checkpoint_r <= s1_checkpoint_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_core_en && s1_valid_r) begin
+      s2_index_r <= s1_index_r;
+      s2_delta_r <= s1_crc ^ (s1_pair_r ? zero_crc : '0);
+    end
+  end
+
+  // the ram read of this update was issued beside the write of the update ahead, and a read
+  // of the address being written returns the old data, so that one write is forwarded
+  assign s2_forward = last_valid_r && (last_index_r == s2_index_r);
+  assign s2_old = s2_forward ? last_value_r : hash_rdata[s2_index_r[0]];
+  assign s2_new = s2_old ^ s2_delta_r;
+  assign s2_write = i_core_en && s2_valid_r;
+  assign s2_copy = !copied_r[s2_index_r];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_valid_r <= 1'b0;
+    end else if (s2_write) begin
+      last_valid_r <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_write) begin
+      last_index_r <= s2_index_r;
+      last_value_r <= s2_new;
+    end
+  end
+
+  // epochs
+  // a checkpoint travels with the updates presented beside it, so it counts them in the old epoch
+  always_comb begin
+    copied_nxt = copied_r;
+    if (s2_valid_r) begin
+      copied_nxt[s2_index_r] = 1'b1;
+    end
+    if (s2_checkpoint_r) begin
+      copied_nxt = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      copied_r <= '0;
+      epoch_r  <= '0;
+    end else if (i_core_en) begin
+      copied_r <= copied_nxt;
+      if (s2_checkpoint_r) begin
+        epoch_r <= epoch_r + 1'b1;
+      end
+    end
+  end
+
+  // readout
+  // the readout has read ports of its own and changes no core state, so it runs whatever the
+  // enable, and answers while the core is stopped
+  assign rd_index = (32'(i_rd_instr) < NUM_INSTRUMENTS) ? index_t'(i_rd_instr) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd1_valid_r <= 1'b0;
+      rd_done_r   <= 1'b0;
+    end else begin
+      rd1_valid_r <= i_rd_valid;
+      rd_done_r   <= rd1_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      rd1_bank_r   <= rd_index[0];
+      rd1_copied_r <= copied_r[rd_index];
+      rd1_ready_r  <= init_done_r;
+      rd1_epoch_r  <= epoch_r;
+    end
+  end
+
+  always_comb begin
+    rd1_value = copy_rdata[rd1_bank_r];
+    if (rd1_copied_r) begin
+      rd1_value = checkpoint_rdata[rd1_bank_r];
+    end
+    if (!rd1_ready_r) begin
+      rd1_value = '0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd1_valid_r) begin
+      rd_value_r <= rd1_value;
+      rd_epoch_r <= rd1_epoch_r;
+    end
+  end
+
+  assign o_rd_done = rd_done_r;
+  assign o_rd_value = rd_value_r;
+  assign o_rd_epoch = rd_epoch_r;
+  assign o_init_done = init_done_r;
+
+  // rams, two banks by the low instrument bit so the sweep clears two entries a cycle
+  assign hash_wr_row = sweep_write ? sweep_r : row_of(s2_index_r);
+  assign hash_wr_data = sweep_write ? '0 : s2_new;
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    assign hash_rd[bank] = i_core_en && s1_valid_r && (s1_index_r[0] == 1'(bank));
+    assign hash_wr[bank] = sweep_write || (s2_write && (s2_index_r[0] == 1'(bank)));
+    assign copy_rd[bank] = i_rd_valid && (rd_index[0] == 1'(bank));
+    assign checkpoint_wr[bank] = s2_write && s2_copy && (s2_index_r[0] == 1'(bank));
+
+    // current hash, read by the updates
+    lme_ram_1r1w #(
+        .WIDTH(HASH_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_hash (
+        .i_clk    (i_clk),
+        .i_rd_en  (hash_rd[bank]),
+        .i_rd_addr(row_of(s1_index_r)),
+        .o_rd_data(hash_rdata[bank]),
+        .i_wr_en  (hash_wr[bank]),
+        .i_wr_addr(hash_wr_row),
+        .i_wr_data(hash_wr_data)
+    );
+
+    // copy of the current hash, read by the readout
+    lme_ram_1r1w #(
+        .WIDTH(HASH_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_hash_copy (
+        .i_clk    (i_clk),
+        .i_rd_en  (copy_rd[bank]),
+        .i_rd_addr(row_of(rd_index)),
+        .o_rd_data(copy_rdata[bank]),
+        .i_wr_en  (hash_wr[bank]),
+        .i_wr_addr(hash_wr_row),
+        .i_wr_data(hash_wr_data)
+    );
+
+    // value at the checkpoint, written by the first update of the epoch
+    lme_ram_1r1w #(
+        .WIDTH(HASH_W),
+        .DEPTH(BANK_DEPTH)
+    ) u_checkpoint (
+        .i_clk    (i_clk),
+        .i_rd_en  (copy_rd[bank]),
+        .i_rd_addr(row_of(rd_index)),
+        .o_rd_data(checkpoint_rdata[bank]),
+        .i_wr_en  (checkpoint_wr[bank]),
+        .i_wr_addr(row_of(s2_index_r)),
+        .i_wr_data(s2_old)
+    );
+  end
+
+  // assertions
+  a_update_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_upd_valid |-> 32'(i_upd_instr) < NUM_INSTRUMENTS);
+
+  a_no_update_before_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && !init_done_r |-> !i_upd_valid && !i_checkpoint);
+
+  a_no_sweep_with_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(sweep_write && s2_write));
+
+  a_read_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> ##1 o_rd_done);
+
+  a_epoch_clears_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && s2_checkpoint_r |=> copied_r == '0);
+
+  a_stopped_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(copied_r));
+
+  a_stopped_epoch :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(epoch_r));
+
+  a_stopped_stage1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(s1_valid_r));
+
+  a_stopped_stage2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(s2_valid_r));
+
+  a_stopped_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(sweep_r));
+
+endmodule
