@@ -51,7 +51,7 @@ module lme_mcancel
 
   localparam int BANK_DEPTH = NUM_PARTICIPANTS / 2;
   localparam int BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
-  localparam int CANCEL_DEPTH = 2;
+  localparam int CANCEL_DEPTH = 4;
   // scope byte that marks a cancel made by the walker
   localparam logic [7:0] WALK_SCOPE = 8'hFF;
 

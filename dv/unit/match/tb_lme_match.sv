@@ -111,6 +111,7 @@ module tb_lme_match #(
   bit even_only;
   seq_t next_seq;
   bit start_req;
+  bit driver_go = 1'b0;
   core_msg_t start_req_msg;
   core_msg_t started_msg;
   int random_left;
@@ -952,10 +953,16 @@ module tb_lme_match #(
     end
   endtask
 
+  // the driver is the only caller of tick, so the simulator builds one copy of it
+  initial begin
+    wait (driver_go);
+    forever tick();
+  end
+
   task automatic send(core_msg_t m, output core_msg_t started);
     start_req = 1'b1;
     start_req_msg = m;
-    while (start_req) tick();
+    while (start_req) @(posedge clk);
     started = started_msg;
   endtask
 
@@ -967,11 +974,11 @@ module tb_lme_match #(
   task automatic wait_idle();
     bit busy;
     do begin
-      tick();
+      @(posedge clk);
       busy = start_req || random_left > 0;
       for (int c = 0; c < NUM_CONTEXTS; c++) busy |= ctx_busy[c];
     end while (busy);
-    repeat (4) tick();
+    repeat (4) @(posedge clk);
   endtask
 
   // directed cases
@@ -1214,6 +1221,7 @@ module tb_lme_match #(
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     while (!init_done) @(posedge clk);
+    driver_go = 1'b1;
     case (name)
       "directed": begin
         case_basic();

@@ -1,0 +1,3 @@
+rtl/lme_pkg.sv
+-f rtl/lme_core.f
+dv/unit/walker/tb_lme_walker.sv
