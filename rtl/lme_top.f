@@ -10,11 +10,13 @@ rtl/lme_pretrade.sv
 rtl/lme_core_ctl.sv
 rtl/lme_dispatch_ring.sv
 rtl/lme_dispatch.sv
+rtl/lme_mcancel.sv
 rtl/lme_pchain.sv
 rtl/lme_match_pkg.sv
 rtl/lme_alloc_fifo.sv
 rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
+rtl/lme_match_walk.sv
 rtl/lme_match_exec.sv
 rtl/lme_match.sv
 rtl/lme_evgen_queue.sv

@@ -176,6 +176,17 @@ module lme_top
   logic [ORDER_W-1:0] link_index;
   seq_t link_seq;
   logic drop_valid;
+  instr_t link_instr;
+  logic walk_valid;
+  logic walk_ready;
+  core_msg_t walk_msg;
+  logic walk_cancel_valid;
+  logic walk_cancel_ready;
+  core_msg_t walk_cancel_msg;
+  logic walk_end_valid;
+  logic walk_end_ready;
+  report_t walk_end_rpt;
+  logic done_gone;
   logic [ORDER_W-1:0] drop_index;
   logic disp_rpt_valid;
   report_t disp_rpt;
@@ -416,37 +427,48 @@ module lme_top
       .NUM_CONTEXTS    (NUM_CONTEXTS),
       .PENDING_DEPTH   (PENDING_DEPTH)
   ) u_dispatch (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_core_en      (core_en),
-      .i_core_cycle   (core_cycle),
-      .i_replay       (replay),
-      .i_valid        (pretrade_valid),
-      .o_ready        (pretrade_ready),
-      .i_msg          (pretrade_msg),
-      .o_jnl_valid    (jnl_valid),
-      .o_jnl_msg      (jnl_msg),
-      .o_jnl_cycle    (jnl_cycle),
-      .i_jnl_room     (jnl_room),
-      .o_start_valid  (start_valid),
-      .o_start_ctx    (start_ctx),
-      .o_start_msg    (start_msg),
-      .i_done_valid   (done_valid),
-      .i_done_ctx     (done_ctx),
-      .o_link_valid   (link_valid),
-      .o_link_part    (link_part),
-      .o_link_index   (link_index),
-      .o_link_seq     (link_seq),
-      .o_drop_valid   (drop_valid),
-      .o_drop_index   (drop_index),
-      .o_rpt_valid    (disp_rpt_valid),
-      .o_rpt          (disp_rpt),
-      .o_home_wr_valid(core_home_wr_valid),
-      .o_home_wr_part (core_home_wr_part),
-      .o_home_wr_port (core_home_wr_port),
-      .o_replay_hold  (replay_hold),
-      .o_idle         (dispatch_idle),
-      .o_init_done    (dispatch_init_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_core_en       (core_en),
+      .i_core_cycle    (core_cycle),
+      .i_replay        (replay),
+      .i_valid         (pretrade_valid),
+      .o_ready         (pretrade_ready),
+      .i_msg           (pretrade_msg),
+      .o_jnl_valid     (jnl_valid),
+      .o_jnl_msg       (jnl_msg),
+      .o_jnl_cycle     (jnl_cycle),
+      .i_jnl_room      (jnl_room),
+      .o_start_valid   (start_valid),
+      .o_start_ctx     (start_ctx),
+      .o_start_msg     (start_msg),
+      .i_done_valid    (done_valid),
+      .i_done_ctx      (done_ctx),
+      .o_link_valid    (link_valid),
+      .o_link_part     (link_part),
+      .o_link_index    (link_index),
+      .o_link_seq      (link_seq),
+      .o_link_instr    (link_instr),
+      .o_walk_valid    (walk_valid),
+      .i_walk_ready    (walk_ready),
+      .o_walk_msg      (walk_msg),
+      .i_cancel_valid  (walk_cancel_valid),
+      .o_cancel_ready  (walk_cancel_ready),
+      .i_cancel_msg    (walk_cancel_msg),
+      .i_walk_end_valid(walk_end_valid),
+      .o_walk_end_ready(walk_end_ready),
+      .i_walk_end_rpt  (walk_end_rpt),
+      .i_done_gone     (done_gone),
+      .o_drop_valid    (drop_valid),
+      .o_drop_index    (drop_index),
+      .o_rpt_valid     (disp_rpt_valid),
+      .o_rpt           (disp_rpt),
+      .o_home_wr_valid (core_home_wr_valid),
+      .o_home_wr_part  (core_home_wr_part),
+      .o_home_wr_port  (core_home_wr_port),
+      .o_replay_hold   (replay_hold),
+      .o_idle          (dispatch_idle),
+      .o_init_done     (dispatch_init_done)
   );
 
   // journal
@@ -492,26 +514,39 @@ module lme_top
       .o_init_done   (match_init_done)
   );
 
+  // the core does not yet tell a walker cancel that found its order gone
+  assign done_gone = 1'b0;
+
   // participant chains
   lme_pchain #(
       .NUM_ORDERS      (NUM_ORDERS),
       .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
   ) u_pchain (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_core_en     (core_en),
-      .i_link_valid  (link_valid),
-      .i_link_part   (link_part),
-      .i_link_index  (link_index),
-      .i_link_seq    (link_seq),
-      .i_drop_valid  (drop_valid),
-      .i_drop_index  (drop_index),
-      .i_unlink_valid(unlink_valid),
-      .i_unlink_index(unlink_index),
-      .o_free_valid  (free_valid),
-      .o_free_index  (free_index),
-      .o_room        (pchain_room),
-      .o_init_done   (pchain_init_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_core_en       (core_en),
+      .i_link_valid    (link_valid),
+      .i_link_part     (link_part),
+      .i_link_index    (link_index),
+      .i_link_seq      (link_seq),
+      .i_link_instr    (link_instr),
+      .i_walk_valid    (walk_valid),
+      .o_walk_ready    (walk_ready),
+      .i_walk_msg      (walk_msg),
+      .o_cancel_valid  (walk_cancel_valid),
+      .i_cancel_ready  (walk_cancel_ready),
+      .o_cancel_msg    (walk_cancel_msg),
+      .o_walk_end_valid(walk_end_valid),
+      .i_walk_end_ready(walk_end_ready),
+      .o_walk_end_rpt  (walk_end_rpt),
+      .i_drop_valid    (drop_valid),
+      .i_drop_index    (drop_index),
+      .i_unlink_valid  (unlink_valid),
+      .i_unlink_index  (unlink_index),
+      .o_free_valid    (free_valid),
+      .o_free_index    (free_index),
+      .o_room          (pchain_room),
+      .o_init_done     (pchain_init_done)
   );
 
   // event generator
