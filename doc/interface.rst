@@ -117,7 +117,7 @@ heads, rate counters and all counters. While the sweep runs, every ``tready``
 output, ``o_axil_awready``, ``o_axil_wready`` and ``o_axil_arready`` are low, so
 no port accepts a transfer before the logic behind it is ready. STATUS.INIT_DONE
 rises when the sweep ends. The sweep takes at most max(NUM_ORDERS,
-NUM_LEVELS/8, NUM_INSTRUMENTS, NUM_PARTICIPANTS) / 2 + 64 cycles.
+NUM_LEVELS/8, NUM_INSTRUMENTS, NUM_PARTICIPANTS) + 64 cycles.
 
 A reset in mid-traffic loses every message and report in flight. The gateway
 models must treat a reset as a disconnect of every link. Sequence numbers,
@@ -264,7 +264,10 @@ message enters its hold-back queue, at most four cycles after its arrival. The m
 * A late message is released as soon as it is at the head of its port's queue,
   whatever the other keys are, and is flagged late.
 * Within one port, messages are released in arrival order.
-* When several heads are late, the lowest port goes first.
+* When several heads are late, they go round-robin: the first late port at or
+  after the one following the last late port taken goes first (port 0 after
+  reset). With W = 0 most messages are late, so a fixed priority would starve
+  the high ports.
 * A port whose head key is not yet loaded holds back the merge but never the
   immediate queue.
 * A port whose queue holds a message whose key is not yet visible to the merge
