@@ -12,6 +12,9 @@ module tb_lme_walker
   localparam int ORDER_W = $clog2(NUM_ORDERS);
   localparam int CTX_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1;
   localparam logic [7:0] WALK_SCOPE = 8'hFF;
+  // walker states read through the hierarchy
+  localparam int WALKER_IDLE = 0;
+  localparam int WALKER_WALK = 6;
 
   typedef enum int {
     ORD_POOL,
@@ -587,7 +590,7 @@ module tb_lme_walker
       if (start_valid) on_start();
     end
     if (rst_n && u_chain.advance) begin
-      if (u_chain.u_walker.state_r == u_chain.u_walker.ST_WALK) begin
+      if (int'(u_chain.u_walker.state_r) == WALKER_WALK) begin
         walk_cycles++;
         if (u_chain.u_walker.decide) walk_steps++;
         if (reqs.size() > 0) begin
@@ -744,7 +747,7 @@ module tb_lme_walker
     keep_index.push_back(keep);
     keep_handle.push_back(ohandle[keep]);
     send(msg_new(3, 6, 1'b0));
-    if (u_chain.u_walker.state_r == u_chain.u_walker.ST_IDLE) fail("walker idle before the second request");
+    if (int'(u_chain.u_walker.state_r) == WALKER_IDLE) fail("walker idle before the second request");
     settle();
     if (ostate[keep] != ORD_LIVE || ohandle[keep] != keep_handle[0])
       fail("the new order taken after a waiting mass cancel was cancelled");
@@ -880,12 +883,12 @@ module tb_lme_walker
           @(negedge clk);
           if (t == reset_at) begin
             // the reset falls in the middle of a walk
-            for (int w = 0; w < 100000 && u_chain.u_walker.state_r != u_chain.u_walker.ST_WALK;
+            for (int w = 0; w < 100000 && int'(u_chain.u_walker.state_r) != WALKER_WALK;
                  w++) begin
               drive(1'b1);
               @(negedge clk);
             end
-            if (u_chain.u_walker.state_r == u_chain.u_walker.ST_WALK) begin
+            if (int'(u_chain.u_walker.state_r) == WALKER_WALK) begin
               mid_walk_resets++;
               $display("reset in mid-walk with %0d requests pending", reqs.size());
             end
