@@ -8,7 +8,9 @@ messages from pre-trade, taps them to the journal, ends the messages that need
 no book work and hands the rest to the contexts of ``lme_match``, one
 instrument per context. ``lme_pchain`` keeps every participant's chain of
 orders and returns the handle of every order that ends to the handle
-allocator.
+allocator. The mass-cancel walker (``lme_mcancel``, inside the chain unit)
+follows those chains and sends one cancel per order back into the
+dispatcher.
 
 All three are synchronous to ``i_clk`` with a synchronous active-low reset.
 The dispatcher and the chain unit change state only in a cycle with
@@ -49,7 +51,11 @@ hold:
   the message of the previous cycle will use, and the message store's write
   buffer is not holding;
 * a checkpoint finds the dispatcher idle;
-* no waiting instrument is being bound to a context in this cycle;
+* no waiting instrument is being bound to a context in this cycle, and
+  neither a walker cancel nor the walker's closing acknowledgement is taken in
+  this cycle;
+* a mass cancel, PART_CANCEL, disconnect marker or PART_CONFIG finds room in
+  the walker's request queue (``i_walk_ready``);
 * in live mode the journal has room; in replay mode the record's
   ``replay_cycle`` equals ``i_core_cycle``.
 
@@ -64,10 +70,13 @@ accepted new, cancel, replace           to a context (new: ``o_link`` with its h
                                         index and sequence number)
 accepted INSTR_REF, INSTR_PHASE,        to a context
 INSTR_CANCEL, SNAPSHOT
-accepted PART_CONFIG                    ``o_home_wr``, port from scope bits [7:4]
+accepted PART_CONFIG                    ``o_home_wr``, port from scope bits [7:4], and
+                                        ``o_walk`` request
 accepted CHECKPOINT                     taken only while the dispatcher is idle
-accepted mass cancel, PART_CANCEL       mass cancel acknowledgement to the home gateway
-disconnect marker                       mass cancel acknowledgement to the marker's port
+accepted mass cancel, PART_CANCEL       mass cancel acknowledgement to the home gateway,
+                                        ``o_walk`` request
+disconnect marker                       mass cancel acknowledgement to the marker's port,
+                                        ``o_walk`` request
 ingress reject (KIND_REJECT)            reject to the arrival port
 rejected gateway message                reject to the home gateway
 rejected admin command, other admin     nothing
@@ -175,12 +184,18 @@ o_jnl_*          out  journal tap: the taken message and its core cycle
 i_jnl_room       in   journal room, asked in live mode only
 o_start_*        out  message for an idle context, ``lme_match`` always accepts
 i_done_*         in   context finished
-o_link_*         out  link of an accepted new order at the take
+i_done_gone      in   with ``i_done``: the finished message was a walker cancel whose
+                      order had already ended
+o_link_*         out  link of an accepted new order at the take, with its instrument
+o_walk_*         out  walker request at the take, valid/ready, the taken message
+i_cancel_*       in   walker cancel, valid/ready, ``core_msg_t``
+i_walk_end_*     in   end of a walker request, valid/ready, closing report
 o_drop_*         out  handle of a message that never rests
 o_rpt_*          out  report made at the take
 o_home_wr_*      out  home gateway of an accepted PART_CONFIG
 o_replay_hold    out  replay: hold the core
-o_idle           out  every context free, nothing queued or in the route stage
+o_idle           out  every context free, nothing queued or in the route stage, no
+                      walker request open and no walker cancel in flight
 o_init_done      out  instrument records swept
 ===============  ===  ===============================================================
 
@@ -235,6 +250,8 @@ copy
 order participant      NUM_ORDERS x log2               ``lme_ram_pdp``
                        NUM_PARTICIPANTS
 order sequence number  NUM_ORDERS x 64                 ``lme_ram_pdp``
+order instrument       NUM_ORDERS x log2               ``lme_ram_pdp``
+                       NUM_INSTRUMENTS
 participant records    NUM_PARTICIPANTS x (3 log2      two ``lme_ram_pdp`` banks by
                        NUM_ORDERS + 1)                 the low participant bit
 =====================  ==============================  ===============================
@@ -245,13 +262,93 @@ The init sweep clears the participant records two a cycle, in
 ===============  ===  ===============================================================
 port             dir  meaning
 ===============  ===  ===============================================================
-i_link_*         in   link at the take, with participant, index and sequence number
+i_link_*         in   link at the take, with participant, index, sequence number and
+                      instrument
+i_walk_*         in   walker request from the dispatcher's take, valid/ready
+o_cancel_*       out  walker cancel to the dispatcher, valid/ready
+o_walk_end_*     out  end of a walker request and its closing report, valid/ready
 i_drop_*         in   index of a handle that never rested
 i_unlink_*       in   up to two orders that ended
 o_free_*         out  index returned to the handle allocator, one a cycle
 o_room           out  room for two core cycles of worst case
 o_init_done      out  participant records swept
 ===============  ===  ===============================================================
+
+Mass-cancel walker
+==================
+
+The dispatcher sends every accepted participant mass cancel, PART_CANCEL,
+disconnect marker and PART_CONFIG to the walker at its take. The walker keeps
+them in a request queue of eight, in take order, and serves one at a time. A
+take of such a message waits while the queue is full. A PART_CONFIG writes
+the walker's own copy of the home gateway when it leaves the queue, so a
+disconnect walk sees exactly the homes set by the PART_CONFIG commands
+sequenced before its marker. The copy is a table of NUM_PARTICIPANTS entries
+in two ``lme_ram_1r1w`` banks by the low participant bit, cleared by an init
+sweep of ``NUM_PARTICIPANTS / 2`` cycles alongside the participant records.
+
+A participant request walks one chain. A disconnect reads the home table, two
+participants at a time, and walks the chain of every participant whose home is
+the marker's port, in participant order. A chain walk starts with a walk
+operation in the chain unit's pipeline. It is issued only while the link queue
+is empty and ahead of the unlinks, so every order taken before the request is
+already in the chain, and it reads the participant's head, tail and count in
+the last stage like any other operation. The walker then loads its cursor
+with the head and keeps a copy of the participant's tail, which every later
+link or unlink of that participant updates.
+
+Each step takes two cycles. The first reads the cursor's entry in the
+next-link copy, the sequence number and the instrument RAMs. In the second the
+walker decides:
+
+===================================================  ===============================================
+entry                                                step
+===================================================  ===============================================
+sequenced after the request                          the participant is done, no cancel
+another instrument in a scope-1 walk                 no cancel, the cursor moves on
+otherwise                                            one cancel, the cursor moves on
+cursor equal to the tail copy                        the participant is done after this entry
+===================================================  ===============================================
+
+The chain unit's last stage is the only writer of the chains, and its writes
+reach a walker read of the same cycle through the RAM wrappers. A write of the
+following cycle is not seen by the data the walker holds, so the last stage
+corrects the walker whenever it unlinks an order:
+
+* an unlink of the cursor's order moves the cursor to that order's next link
+  (the participant is done when the order was the tail), drops the read in
+  flight and starts a new read;
+* an unlink of the order the walker steps to in that cycle gives the unlinked
+  order's next link instead, and ends the participant when that order was the
+  tail;
+* a link behind the cursor's order in the cycle of the step cannot be followed
+  through the data read, so the tail copy from the start of the cycle ends the
+  participant there. Such an order was taken after the request.
+
+The walker therefore never holds a freed index, and no cancel names an order
+sequenced after the request.
+
+A cancel leaves through a queue of four to the dispatcher as a
+``core_msg_t``: kind KIND_GATEWAY, msg_type MSG_CANCEL, the order's handle
+(index and the low bits of its sequence number), participant and instrument,
+the request's sequence number, late flag and port, and scope 8'hFF, which
+marks it as a walker cancel. A walker cancel enters the route stage ahead of
+the take in its cycle and joins its instrument's queue like a taken message.
+It is not journaled. ``lme_match`` sends no report for it, and one whose order
+has already ended is dropped and counted, and returned with ``i_done_gone``.
+
+The dispatcher counts the walker cancels in flight. When the walker has sent
+the last cancel of a request it offers the closing report, and the dispatcher
+takes it once no walker cancel is in flight, in place of a take in that
+cycle. The report is RPT_MASS_ACK with done 1 and qty equal to the cancels
+sent less those returned gone, addressed as the acknowledgement at the take.
+The walker serves its next request only after that. A PART_CONFIG ends the
+same way without a report.
+
+The walker advances with the chain unit's own enable, so it may step in a
+stopped cycle while the unit drains its queues. Its cancels and its end only
+transfer in enabled cycles. Its state therefore depends only on what the core
+took in which core cycle, and replay repeats every walk.
 
 Assertions
 ==========
@@ -264,7 +361,11 @@ enabled cycle is taken and none is past. The chain unit asserts the queue
 bounds, that an unlinked order is in a chain whose count is not zero, that a
 chain of one has head equal to tail, that a middle order's links point
 elsewhere, and that an order is linked once before its unlink and a dropped
-order is never linked.
+order is never linked. The walker asserts that its queues never overflow, that
+its cancels hold while not taken and transfer only in enabled cycles, that a
+cancel names an order sequenced before its request, and that its cursor always
+names a linked order. The dispatcher asserts that a walker request finds room
+and that every returned walker cancel and every end was outstanding.
 
 Verification
 ============
@@ -309,17 +410,52 @@ dispatch_odd_sizes   37 instruments, 5 contexts, a buffer of 20
 dispatch_equities    equities sizes, 200 instruments, buffer full
 ===================  ============================================================
 
+``dv/unit/walker/tb_lme_walker.sv`` connects the dispatcher and the chain unit
+as the top does and plays ``lme_match`` and the handle allocator. Its stand-in
+applies each message when it starts, ends orders at random as fills would, and
+returns gone walker cancels. It checks every walker cancel against the request
+at the head of its model (participant, home gateway at the request, scope,
+instrument, sequence number), the closing report's fields and count, and that
+every order of the walked set sequenced before the request has ended by the
+closing report. The rate of a long walk is taken as walker cycles for each
+order reached and as core cycles between cancels at the dispatcher.
+
+===================  ============================================================
+test                 what it stresses
+===================  ============================================================
+walker_busy          a request taken while the walker is busy, then a new order of
+                     its participant that must survive
+walker_unlink_next   orders ending while the walker reads and steps onto them,
+                     swept over 48 delays
+walker_disconnect    one marker over several participants, a home moved onto the
+                     port after the marker
+walker_rate          a walk of 3,000 orders with new orders, cancels and fills of
+                     the same participant alongside, rate checked
+walker_rate_gaps     the same with enable gaps in 30 % of cycles
+walker_random        mixed traffic with every request kind and scope
+walker_random_gaps   enable gaps, walks of 300 orders
+walker_reset         a reset in the middle of a walk
+walker_busy_core     frequent requests, a slow core and a pending buffer of 16
+walker_wide          equities sizes, walks of 1,000 orders
+===================  ============================================================
+
 All run with ``make test GROUPS=core`` and with ``SIM=verilator``.
+
+With a stand-in core that finishes each message in one cycle, the walks of
+``walker_rate`` and ``walker_rate_gaps`` take 2.000 cycles an order (2,405 and
+2,402 orders). Where the stand-in takes up to three cycles a message, the
+pending buffer fills now and then and the walk slows to at most 2.005 cycles
+an order (``walker_random_gaps``, ``walker_reset``).
 
 Limits
 ======
 
-The mass-cancel walker is not built. A participant mass cancel, PART_CANCEL
-and a disconnect marker end at the take after their first acknowledgement,
-and no order is cancelled by them. The second next-link copy and the sequence
-numbers are written but not yet read. An order's tag follows from its index and
-sequence number, but its instrument is not given with the link, so the chain
-entries cannot yet serve a mass cancel limited to one instrument.
+A scope-1 walk follows the participant's whole chain, so its time grows with
+the participant's orders in every instrument. A disconnect reads the home
+table at two participants every three cycles between chain walks. The closing
+report of a request waits until its last cancel has run in the core, and the
+walker starts its next request only then. While the request queue is full,
+the take stops at the next request, which holds every message behind it.
 
 A replay record that reaches the dispatcher after its core cycle is never
 taken. The hold makes this impossible for a journal whose core cycles rise,
