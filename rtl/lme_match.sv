@@ -88,6 +88,9 @@ module lme_match
   way_t [BUCKET_RAMS-1:0][WAYS-1:0] way_data;
   word_t bmp_data;
 
+  // no RAM access while reset is asserted, when the wrappers' buffers are not yet cleared
+  logic ram_en;
+
   // holds of the wrappers
   logic hold_hdr;
   logic hold_ord;
@@ -103,6 +106,8 @@ module lme_match
       ready[i] = ctx_r[i].busy && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)));
     end
   end
+
+  assign ram_en = i_core_en && i_rst_n;
 
   assign hold = hold_hdr || hold_ord || hold_next || hold_prev || hold_lvl || (|hold_way)
       || hold_bmp;
@@ -221,7 +226,7 @@ module lme_match
   ) u_hdr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (ram_en),
       .i_rd_valid(issue && plan.hdr_rd),
       .i_rd_addr (HDR_W'(ctx_r[grant_index].msg.instrument)),
       .o_rd_data (hdr_data),
@@ -238,7 +243,7 @@ module lme_match
   ) u_ord (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_en         (i_core_en),
+      .i_en         (ram_en),
       .i_rd_valid   (issue && plan.ord_rd),
       .i_rd_addr    (plan.ord_addr[ORDER_W-1:0]),
       .o_rd_data    (ord_data),
@@ -258,7 +263,7 @@ module lme_match
   ) u_next (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (ram_en),
       .i_rd_valid(issue && plan.next_rd),
       .i_rd_addr (plan.link_addr[ORDER_W-1:0]),
       .o_rd_data (next_data),
@@ -274,7 +279,7 @@ module lme_match
   ) u_prev (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (ram_en),
       .i_rd_valid(issue && plan.prev_rd),
       .i_rd_addr (plan.link_addr[ORDER_W-1:0]),
       .o_rd_data (prev_data),
@@ -291,7 +296,7 @@ module lme_match
   ) u_lvl (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (ram_en),
       .i_rd_valid(issue && plan.lvl_rd),
       .i_rd_addr (plan.lvl_addr[LEVEL_W-1:0]),
       .o_rd_data (lvl_data),
@@ -310,7 +315,7 @@ module lme_match
       ) u_way (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
-          .i_en(i_core_en),
+          .i_en(ram_en),
           .i_rd_valid(issue && plan.bkt_rd),
           .i_rd_addr(plan.bkt_addr[r][BUCKET_W-1:0]),
           .o_rd_data(way_data[r][w]),
@@ -330,7 +335,7 @@ module lme_match
   ) u_bmp (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
-      .i_en      (i_core_en),
+      .i_en      (ram_en),
       .i_rd_valid(issue && plan.bmp_rd),
       .i_rd_addr (plan.bmp_addr[BMP_W-1:0]),
       .o_rd_data (bmp_data),

@@ -55,6 +55,7 @@ module lme_match_exec
   // bucket lookup
   logic bucket_hit;
   lidx_t hit_index;
+  logic [3:0] hit_count;
   logic [2:0] used[BUCKET_RAMS];
   logic [1:0] free_way[BUCKET_RAMS];
   logic new_ram;
@@ -119,6 +120,7 @@ module lme_match_exec
   always_comb begin
     bucket_hit = 1'b0;
     hit_index  = '0;
+    hit_count  = '0;
     for (int r = 0; r < BUCKET_RAMS; r++) begin
       used[r] = '0;
       free_way[r] = '0;
@@ -127,6 +129,7 @@ module lme_match_exec
           used[r] = used[r] + 3'd1;
           if (i_way_data[r][w].key == i_plan.key) begin
             bucket_hit = 1'b1;
+            hit_count  = hit_count + 4'd1;
             hit_index  = lidx_t'({1'(r), i_plan.bkt_addr[r][BUCKET_W-1:0], 2'(w)});
           end
         end else begin
@@ -619,10 +622,13 @@ module lme_match_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_ctx.step == STEP_WALK && i_plan.bkt_rd |-> bucket_hit);
 
+  a_new_level_way_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_ctx.step == STEP_INSERT && !bucket_hit && o_writes.way_wr
+      |-> !i_way_data[o_writes.way_sel[2]][o_writes.way_sel[1:0]].valid);
 
-
-
-
-
+  a_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.bkt_rd |-> hit_count <= 1);
 
 endmodule
