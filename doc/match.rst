@@ -316,3 +316,26 @@ an IOC sell across 150 adjacent levels and across 5 levels 65 ticks apart, fill
 two cycles apart after the first fill. In ``match_even_hold`` every resting order has an even index, the write
 buffers fill, and the hold stretches the spacing of one aggressor's fills to up
 to four cycles.
+
+Limits
+======
+
+The execute stage is one combinational path from the RAM read data, through
+the allocation and the queue update, to the RAM write data and the context
+registers. The issue stage holds the two hash multiplies and the summary
+rotation. Neither has been synthesized against the 320 MHz clock.
+
+A new order that does not cross takes four or five steps in the continuous
+phase (head, two walk steps, insert, and join for an existing level), and a
+cancel takes two. The plan's budget of about 1.3 steps per message is not met,
+so the message rate of one instrument is bounded by its context, and the core
+rate by about one message every four cycles across contexts.
+
+The hold of the RAM wrappers is the only guard against a write buffer that
+fills. When all the orders a step reads and writes sit in one bank, as in
+``match_even_hold``, the hold stops issue for a share of the cycles and one
+aggressor's fills come up to four cycles apart, against the target of two.
+
+Context registers hold the whole message and three level records, about 2,700
+bits per context. Records are sized for the largest build, so the order and
+level RAMs carry unused bits in smaller builds.
