@@ -327,9 +327,8 @@ rotation. Neither has been synthesized against the 320 MHz clock.
 
 A new order that does not cross takes four or five steps in the continuous
 phase (head, two walk steps, insert, and join for an existing level), and a
-cancel takes two. The plan's budget of about 1.3 steps per message is not met,
-so the message rate of one instrument is bounded by its context, and the core
-rate by about one message every four cycles across contexts.
+cancel takes two. The plan's budget of about 1.3 steps per message is not met.
+The message rate of the core has not been measured.
 
 The hold of the RAM wrappers is the only guard against a write buffer that
 fills. When all the orders a step reads and writes sit in one bank, as in
