@@ -113,9 +113,12 @@ and event_index is left out of the match. The phase record of an INSTR_PHASE
 must come before the expiries it starts, and a snapshot is compared in its
 specified order (begin, bids from low to high price, asks from low to high,
 end). Market data is compared per instrument in md_seq order, and md_seq is
-checked for a gap on every record. After a link goes down its gateway's
-reports are compared as a subsequence, and the ones missing are counted as
-discarded.
+checked for a gap on every record. The level records of a participant mass
+cancel or a disconnect come from the walker, which reaches an instrument while
+its later messages run, so records of later causes may pass them. Mass cancel
+acks of one gateway are matched in any order, with every field compared.
+After a link goes down its gateway's reports are compared as a subsequence,
+and the ones missing are counted as discarded.
 
 A report goes to the home its participant has in the event generator when the
 core produces it, which the ports do not show. The model routes each report
@@ -201,6 +204,9 @@ link_cut                 a link drop in the middle of a report while 50 more fil
                          reports of one sweep wait at 30% ``tready``; a report must be
                          cut, none of the sweep's may arrive after the link returns,
                          and a new order's reports must then arrive whole
+late_order               two ports send a late message each with their last beats in
+                         one cycle; the lower port's record must be journaled first,
+                         eight pairs of ports
 random                   random traffic with gaps, backpressure, 3% bad messages and
                          1% participant mass cancels (``+mass=0`` leaves them out)
 latency                  W = 0, idle engine, one non-crossing order
@@ -210,8 +216,7 @@ throughput               one million messages on 64 instruments, 30% crossing
 =======================  ===========================================================
 
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
-come from the counterexamples of the protocol models. The first two need the
-mass-cancel walker.
+come from the counterexamples of the protocol models.
 
 Corner cases of the requirements:
 
@@ -270,7 +275,11 @@ and does not fail on them.
 The throughput run counts cycles from the start of traffic to the last journal
 record and fails above four cycles a message. It also prints the cycles in
 which a port was held off and the journal and market data beats, to show
-where the engine waits. ``+messages`` shortens it.
+where the engine waits. ``+messages`` shortens it. While more than a quarter
+of NUM_ORDERS orders are live, every message that finds a live order of its
+participant cancels it. Without that cap the store fills within the run, and
+most new orders then become STORE_FULL rejects, which cost the engine less
+than an order and flatter the figure.
 
 What the model leaves out
 =========================
@@ -288,8 +297,12 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
-* The timing of walker cancels against fills of the same order. The model runs
-  a mass cancel or disconnect whole at its place in sequence order.
+* The timing of walker cancels against later messages. The model runs a mass
+  cancel or disconnect whole at its place in sequence order. Its level records
+  may be passed by those of later causes, but a later message that fills,
+  cancels or joins the level of an order the walker has not yet reached gives
+  outputs the model cannot foresee. The directed walker tests avoid this, and
+  the random traffic does not.
 
 Where the specification is silent
 =================================
@@ -300,6 +313,10 @@ The model makes these choices. Each is a question on the specification.
 * A disconnect marker does not change the port's last accepted timestamp.
 * ADMIN_ERROR[7:0] reads 25 (ADMIN), the only reason code the reason table
   gives for an admin error.
+* A REPLACE_FILLED reject carries the side of the order it names. Other
+  rejects of a cancel or replace carry the message's side field, which is 0.
+* A walker cancel of an order already gone sends nothing, and the completion
+  ack's qty counts only the orders cancelled.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
@@ -308,8 +325,9 @@ Status
 ======
 
 The top group was run against the committed design with ``make test
-GROUPS=top``, four tests at a time. Every test not named below passed. The
-throughput run was made with 100,000 messages, not one million.
+GROUPS=top``, three or four tests at a time. Every test not named below
+passed. The throughput run was made with 100,000 messages. top_smoke_small
+and top_ingress_small were also run in Verilator and passed.
 
 =========================  ===========================================================
 test                       failure
@@ -319,15 +337,19 @@ top_pretrade_rejects       the phase record of a change to CLOSED comes after th
                            reads 21 (TICK) after an INSTR_REF off the tick
 top_store_full             initialization takes 2052 cycles at NUM_ORDERS 1,024 with
                            NUM_LEVELS 16,384, above the bound of 1,088
-top_disconnect,            the mass-cancel walker is not built: no cancel of resting
-top_walk_busy,             orders and no completion ack
-top_walk_unlink
-top_random_s1, _s2, _s3,   the same, through the 1% participant mass cancels of the
-top_randinit,              random traffic; each has a variant with ``+mass=0``
-top_reset_mid,
+top_walk_busy              every order the walker cancels gets a cancelled report, and
+                           the completion ack has event_index 0
+top_walk_unlink            the same, and the walker's cancel of an order the sweep
+                           filled first is rejected to the gateway (UNKNOWN_HANDLE)
+                           and counted in the completion ack
+top_random_s1, _s2, _s3,   the same faults, through the 1% participant mass cancels of
+top_randinit,              the random traffic; each has a variant with ``+mass=0``,
+top_reset_mid,             which passes
 top_random_small,
 top_random_16gw
-top_throughput             4.05 cycles a message, above four
+top_late_order             port 7's late message leaves before that of port 2, 4 or 6
+                           arriving in the same cycle
+top_throughput             4.49 cycles a message, above four
 =========================  ===========================================================
 
 These tests are listed in ``dv/known_issues.list``.
@@ -339,9 +361,13 @@ ack within 64 cycles, W = 0, idle engine    45 cycles                          t
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
-one message every four cycles               4.05 cycles a message (100,000     top_throughput
+one message every four cycles               4.49 cycles a message (100,000     top_throughput
                                             messages)
 ==========================================  =================================  ==================
+
+In the throughput run a port was held off in 98% of the cycles, while the
+journal carried a beat in 44% and market data in 50%, so the engine waits at
+or before the take, not on its outputs.
 
 Not run: the futures parameter point, replay, the auction, pro-rata, and the
 coverage target.

@@ -453,7 +453,7 @@ module tb_lme_model;
     send(0, order(MSG_REPLACE, 0, 0, 0, 1, 0, 'h126, 45, 5, h_b));
     s = seq;
     journal_from(KIND_GATEWAY, 0);
-    expect_report(0, RPT_REJECT, RSN_REPLACE_FILLED, 0, 4'b0000, 1, 0, s, 'h126, h_b, 0, 45, 5, 15);
+    expect_report(0, RPT_REJECT, RSN_REPLACE_FILLED, 1, 4'b0000, 1, 0, s, 'h126, h_b, 0, 45, 5, 15);
     expect_quiet("replace filled");
 
     // market buy with protection 2 ticks: best ask 45, limit 47, fills 15 at 45, remainder cancelled

@@ -237,6 +237,8 @@ package lme_ref_pkg;
   class ref_md;
     int beats;
     bit unordered;
+    // a walker's record, which later causes of the instrument may pass
+    bit walk;
     md_wire_t image;
 
     function string describe();
@@ -294,6 +296,7 @@ package lme_ref_pkg;
     int cause_events;
     bit cause_unordered;
     bit cause_lossy;
+    bit cause_walk;
 
     // expected outputs, taken by the scoreboard
     ref_report out_reports[$];
@@ -306,6 +309,10 @@ package lme_ref_pkg;
     bit irq_admin;
     int journaled;
     int unmodeled;
+    // ports and late flags of the journaled records, kept while a test asks for them
+    bit log_ports;
+    int logged_port[$];
+    bit logged_late[$];
 
     function new(int num_gateways, int num_instruments, int num_orders, int num_levels,
                  int ladder_ticks, int num_participants, int alloc_mode);
@@ -712,6 +719,10 @@ package lme_ref_pkg;
         ref_log::error($sformatf("journal seq %0d: core cycle %0d below %0d", r.seq, r.core_cycle, last_core_cycle));
       last_core_cycle = r.core_cycle;
 
+      if (log_ports) begin
+        logged_port.push_back(int'(r.port));
+        logged_late.push_back(r.late);
+      end
       m = pop_expected(r);
       if (m == null) begin
         ref_log::error($sformatf("journal seq %0d: kind %0d port %0d, nothing of that kind is pending", r.seq,
@@ -805,6 +816,7 @@ package lme_ref_pkg;
       x = new();
       x.beats = md_beats(md_type);
       x.unordered = cause_unordered;
+      x.walk = cause_walk;
       x.image = '0;
       x.image.md_type = md_type;
       x.image.side = 8'(side);
@@ -948,6 +960,7 @@ package lme_ref_pkg;
       cause_events = 0;
       cause_unordered = 0;
       cause_lossy = 0;
+      cause_walk = 0;
       case (m.kind)
         KIND_REJECT: begin
           counter[1]++;
@@ -1282,8 +1295,9 @@ package lme_ref_pkg;
         return;
       end
       q = m.qty;
+      // the order is known, so the reject carries its side
       if (q <= o.filled) begin
-        report(home_of(m.participant), m.instrument, RPT_REJECT, RSN_REPLACE_FILLED, m.side[0], 0, 0, 0,
+        report(home_of(m.participant), m.instrument, RPT_REJECT, RSN_REPLACE_FILLED, o.side, 0, 0, 0,
                m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, o.remaining, int'(m.participant));
         return;
       end
@@ -1349,6 +1363,7 @@ package lme_ref_pkg;
       int home;
       home = home_of(m.participant);
       cause_unordered = 1;
+      cause_walk = 1;
       report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, m.participant, m.instrument,
              m.clord_id, 0, 0, 0, 0, int'(m.participant));
       collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found);
@@ -1362,6 +1377,7 @@ package lme_ref_pkg;
       int count;
       cause_unordered = 1;
       cause_lossy = 1;
+      cause_walk = 1;
       report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
       collect(-1, -1, port, found);
       count = sweep(1, RSN_DISCONNECT, found);

@@ -315,7 +315,14 @@ package lme_tb_pkg;
         want = expected[key][0];
         found = -1;
         if (want.image == seen.image) found = 0;
-        else if (want.unordered) begin
+        else if (seen.stream == CLASS_MASS) begin
+          // acks of different mass cancels interleave, and each carries its own event index
+          foreach (expected[key][i])
+            if (expected[key][i].image == seen.image) begin
+              found = i;
+              break;
+            end
+        end else if (want.unordered) begin
           foreach (expected[key][i])
             if (expected[key][i].cause == want.cause && same_but_event(expected[key][i].image, seen.image)) begin
               found = i;
@@ -374,6 +381,20 @@ package lme_tb_pkg;
       return a == b;
     endfunction
 
+    // index of the expected record that `seen` may stand for, starting at `from`: the record itself, or one of
+    // its cause when that cause's records come in any order
+    function int md_find(int instrument, int from, ref_md seen);
+      ref_md want;
+      want = md_expected[instrument][from];
+      if (md_same(want.image, seen.image)) return from;
+      if (want.unordered)
+        for (int i = from; i < md_expected[instrument].size(); i++)
+          if (md_expected[instrument][i].image.seq == want.image.seq &&
+              md_same(md_expected[instrument][i].image, seen.image))
+            return i;
+      return -1;
+    endfunction
+
     function void match_md(int instrument);
       while (md_expected.exists(instrument) && md_observed.exists(instrument) &&
              md_expected[instrument].size() > 0 && md_observed[instrument].size() > 0) begin
@@ -382,15 +403,17 @@ package lme_tb_pkg;
         int found;
         seen = md_observed[instrument].pop_front();
         want = md_expected[instrument][0];
-        found = -1;
-        if (md_same(want.image, seen.image)) found = 0;
-        else if (want.unordered)
-          foreach (md_expected[instrument][i])
-            if (md_expected[instrument][i].image.seq == want.image.seq &&
-                md_same(md_expected[instrument][i].image, seen.image)) begin
-              found = i;
-              break;
-            end
+        found = md_find(instrument, 0, seen);
+        // the walker's cancels reach the instrument while its later messages run, so those may pass them
+        if (found < 0 && want.walk) begin
+          int first;
+          first = 0;
+          while (first < md_expected[instrument].size() && md_expected[instrument][first].walk) begin
+            if (md_same(md_expected[instrument][first].image, seen.image)) break;
+            first++;
+          end
+          if (first < md_expected[instrument].size()) found = md_find(instrument, first, seen);
+        end
         // a record missing from the engine's stream costs one error, not every later record
         if (found < 0)
           foreach (md_expected[instrument][i])
@@ -682,11 +705,14 @@ package lme_tb_pkg;
     int ioc_percent;
     int market_percent;
     int mass_percent;
+    int live_cap;
     int ts_jitter;
     int tick;
     longint mid[];
     longint unsigned clord;
     longint unsigned made;
+    // with a live cap, handles already named by a cancel or replace, so that no order is named twice
+    bit targeted[logic [31:0]];
 
     function new(lme_model model, int num_gateways, int instruments, int participants_per_port);
       this.model = model;
@@ -700,6 +726,7 @@ package lme_tb_pkg;
       ioc_percent = 8;
       market_percent = 2;
       mass_percent = 0;
+      live_cap = 0;
       ts_jitter = 40;
       tick = 1;
       mid = new[instruments];
@@ -725,10 +752,16 @@ package lme_tb_pkg;
       int tries;
       tries = 0;
       if (model.orders.size() == 0) return null;
-      void'(model.orders.first(index));
-      repeat ($urandom_range(31)) if (model.orders.next(index) == 0) void'(model.orders.first(index));
+      // start at a random index so every part of the store is reached
+      index = $urandom_range(model.num_orders - 1);
+      if (!model.orders.exists(index) && model.orders.next(index) == 0) void'(model.orders.first(index));
       while (tries < 64) begin
-        if (model.orders[index].participant == participant) return model.orders[index];
+        ref_order o;
+        o = model.orders[index];
+        if (o.participant == participant && (live_cap == 0 || !targeted.exists(o.handle))) begin
+          if (live_cap > 0) targeted[o.handle] = 1'b1;
+          return o;
+        end
         if (model.orders.next(index) == 0) void'(model.orders.first(index));
         tries++;
       end
@@ -771,6 +804,8 @@ package lme_tb_pkg;
         return item_of(bad_message(port, participant, instrument), 1, -$urandom_range(ts_jitter));
       end
       roll = $urandom_range(99);
+      // above the cap every message that finds a live order of its participant cancels it
+      if (live_cap > 0 && model.orders.size() > live_cap) roll = 0;
       if (roll < cancel_percent || (roll < cancel_percent + replace_percent)) begin
         o = pick_order(participant, instrument);
         if (o != null) begin

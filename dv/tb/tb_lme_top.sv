@@ -809,6 +809,8 @@ module tb_lme_top #(
     traffic.cancel_percent = 20;
     traffic.replace_percent = 10;
     traffic.mass_percent = 0;
+    // the book is held well below the store so that new orders keep resting and matching
+    traffic.live_cap = NUM_ORDERS / 4;
     start = cycle;
     measuring = 1;
     wait_sent();
@@ -1008,6 +1010,34 @@ module tb_lme_top #(
         fail($sformatf("a report of seq %0d buffered before the drop arrived after the link returned", sweep_seq));
   endtask
 
+  // late heads of several ports in one cycle leave lowest port first
+  task automatic test_late_order();
+    int low;
+    int high;
+    setup(1, 1);
+    set_hold_w(200);
+    drain();
+    model.log_ports = 1;
+    for (int round = 0; round < 8; round++) begin
+      low = round % (NG - 1);
+      high = NG - 1 - (round % 2);
+      if (high <= low) high = NG - 1;
+      model.logged_port.delete();
+      model.logged_late.delete();
+      send(high, new_order(SIDE_BUY, high, 0, -40 - round, 1, TIF_IOC), -2000);
+      send(low, new_order(SIDE_SELL, low, 0, 40 + round, 1, TIF_IOC), -2000);
+      wait_sent();
+      drain();
+      if (model.logged_port.size() != 2 || !model.logged_late[0] || !model.logged_late[1])
+        fail($sformatf("round %0d: expected two late records, journal shows %0d", round, model.logged_port.size()));
+      else if (model.logged_port[0] != low)
+        fail($sformatf("round %0d: late heads of ports %0d and %0d, last beats at cycles %0d and %0d, left port %0d first",
+                       round, low, high, monitors[low].last_beat_cycle, monitors[high].last_beat_cycle,
+                       model.logged_port[0]));
+    end
+    model.log_ports = 0;
+  endtask
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -1075,6 +1105,7 @@ module tb_lme_top #(
         "walk_unlink": test_walk_unlink();
         "home_move": test_home_move();
         "link_cut": test_link_cut();
+        "late_order": test_late_order();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
