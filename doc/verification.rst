@@ -207,6 +207,13 @@ link_cut                 a link drop in the middle of a report while 50 more fil
 late_order               two ports send a late message each with their last beats in
                          one cycle; the lower port's record must be journaled first,
                          eight pairs of ports
+admin_book               snapshots of a book with shared levels, CHECKPOINT, market
+                         orders under protection (IOC and FOK), INSTR_CANCEL, then
+                         HALTED, PRE_OPEN with orders resting uncrossed, CLOSED and
+                         CONTINUOUS again (``+no_snapshot`` leaves out the snapshots)
+part_cancel              PART_CANCEL of one participant in one instrument, then in
+                         all instruments, with another participant's orders at the
+                         same levels
 random                   random traffic with gaps, backpressure, 3% bad messages and
                          1% participant mass cancels (``+mass=0`` leaves them out)
 latency                  W = 0, idle engine, one non-crossing order
@@ -349,6 +356,10 @@ top_random_small,
 top_random_16gw
 top_late_order             port 7's late message leaves before that of port 2, 4 or 6
                            arriving in the same cycle
+top_admin_book             SNAPSHOT publishes no record
+top_admin_book_nosnap      INSTR_CANCEL sends a mass cancel ack, and the phase record
+                           of a change from PRE_OPEN to CLOSED follows its expiries
+top_part_cancel            the walker faults of top_walk_busy
 top_throughput             4.49 cycles a message, above four
 =========================  ===========================================================
 

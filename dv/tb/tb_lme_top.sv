@@ -1038,6 +1038,71 @@ module tb_lme_top #(
     model.log_ports = 0;
   endtask
 
+  // snapshot, protection, instrument cancel, checkpoint and the call phases without an uncross
+  task automatic test_admin_book();
+    int other;
+    int third;
+    bit snapshots;
+    snapshots = !$test$plusargs("no_snapshot");
+    other = 1 % NG;
+    third = 2 % NG;
+    setup(2, 1);
+    set_hold_w(200);
+    send(0, new_order(SIDE_BUY, 0, 0, -5, 4));
+    send(0, new_order(SIDE_BUY, 0, 0, -3, 6));
+    send(other, new_order(SIDE_BUY, other, 0, -3, 2));
+    send(other, new_order(SIDE_BUY, other, 0, -1, 3));
+    send(0, new_order(SIDE_SELL, 0, 0, 4, 5));
+    send(other, new_order(SIDE_SELL, other, 0, 2, 7));
+    send(0, new_order(SIDE_SELL, 0, 1, 30, 5));
+    send(other, new_order(SIDE_BUY, other, 1, 10, 5));
+    wait_sent();
+    drain();
+    if (snapshots) admin(ADMIN_SNAPSHOT, 0);
+    admin(ADMIN_CHECKPOINT);
+    admin(ADMIN_INSTR_PROTECT, 0, 0, 0, 2, 0);
+    drain();
+    send(third, order_image(MSG_NEW, SIDE_BUY, ORD_MARKET, TIF_IOC, 16'(third), 0, 64'h7500, 0, 20, 0, 0, 0, 0));
+    send(third, order_image(MSG_NEW, SIDE_SELL, ORD_MARKET, TIF_FOK, 16'(third), 0, 64'h7501, 0, 6, 0, 0, 0, 0));
+    wait_sent();
+    drain();
+    if (snapshots) admin(ADMIN_SNAPSHOT, 0);
+    admin(ADMIN_INSTR_CANCEL, 1);
+    if (snapshots) admin(ADMIN_SNAPSHOT, 1);
+    drain();
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_HALTED);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_PRE_OPEN);
+    drain();
+    send(0, new_order(SIDE_SELL, 0, 0, 6, 2));
+    send(other, new_order(SIDE_BUY, other, 0, -2, 2));
+    wait_sent();
+    drain();
+    if (snapshots) admin(ADMIN_SNAPSHOT, 0);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    if (snapshots) admin(ADMIN_SNAPSHOT, 0);
+    drain();
+    send(0, new_order(SIDE_SELL, 0, 0, 3, 2));
+    send(other, new_order(SIDE_BUY, other, 0, 3, 1));
+  endtask
+
+  // an admin mass cancel of one participant in one instrument, then of all its instruments
+  task automatic test_part_cancel();
+    int other;
+    other = 1 % NG;
+    setup(2, 1);
+    set_hold_w(200);
+    for (int k = 0; k < 6; k++) send(0, new_order(SIDE_SELL, 0, k % 2, 10 + k, 2));
+    for (int k = 0; k < 3; k++) send(other, new_order(SIDE_SELL, other, 0, 10 + k, 1));
+    wait_sent();
+    drain();
+    admin(ADMIN_PART_CANCEL, 1, 0, 0, 0, 0, SCOPE_PART_INSTR);
+    drain();
+    admin(ADMIN_PART_CANCEL, 0, 0, 0, 0, 0, SCOPE_PARTICIPANT);
+    drain();
+    send(other, new_order(SIDE_BUY, other, 0, 20, 4));
+  endtask
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -1106,6 +1171,8 @@ module tb_lme_top #(
         "home_move": test_home_move();
         "link_cut": test_link_cut();
         "late_order": test_late_order();
+        "admin_book": test_admin_book();
+        "part_cancel": test_part_cancel();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
