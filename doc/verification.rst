@@ -333,8 +333,10 @@ Status
 
 The top group was run against the committed design with ``make test
 GROUPS=top``, three or four tests at a time. Every test not named below
-passed. The throughput run was made with 100,000 messages. top_smoke_small
-and top_ingress_small were also run in Verilator and passed.
+passed. The new tests top_admin_book, top_admin_book_nosnap and
+top_part_cancel were run on their own. The throughput run was made with one
+million messages (``make perf``) and with 100,000. top_smoke_small and
+top_ingress_small were also run in Verilator and passed.
 
 =========================  ===========================================================
 test                       failure
@@ -360,7 +362,7 @@ top_admin_book             SNAPSHOT publishes no record
 top_admin_book_nosnap      INSTR_CANCEL sends a mass cancel ack, and the phase record
                            of a change from PRE_OPEN to CLOSED follows its expiries
 top_part_cancel            the walker faults of top_walk_busy
-top_throughput             4.49 cycles a message, above four
+top_throughput             4.07 cycles a message, above four
 =========================  ===========================================================
 
 These tests are listed in ``dv/known_issues.list``.
@@ -372,13 +374,15 @@ ack within 64 cycles, W = 0, idle engine    45 cycles                          t
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
-one message every four cycles               4.49 cycles a message (100,000     top_throughput
-                                            messages)
+one message every four cycles               4.07 cycles a message over one     top_throughput
+                                            million messages, 4.49 over the
+                                            first 100,000
 ==========================================  =================================  ==================
 
-In the throughput run a port was held off in 98% of the cycles, while the
-journal carried a beat in 44% and market data in 50%, so the engine waits at
-or before the take, not on its outputs.
+In the million-message run a port was held off in all but 0.2% of the
+cycles, while the journal carried a beat in 49% and market data in 54%, so
+the engine waits at or before the take, not on its outputs. Every report and
+record of that run matched the model.
 
 Not run: the futures parameter point, replay, the auction, pro-rata, and the
 coverage target.
