@@ -230,7 +230,7 @@ Corner cases of the requirements:
 =====================================================  =====================================
 corner case                                            test
 =====================================================  =====================================
-cancel sequenced against an order already being       top_cancel_fill
+cancel sequenced against an order already being        top_cancel_fill
 filled
 replace that crosses the book                          top_replace_cross
 FOK exactly equal to the quantity across several       top_fok_exact
