@@ -387,6 +387,26 @@ module tb_lme_ingress
     send(w);
     w.price = 0;
     send(w);
+    w.tif = 8'd0;
+    send(w);
+    w.tif = 8'd2;
+    w.price = 1;
+    send(w);
+
+    // new order fields out of range, one at a time
+    for (int field = 0; field < 5; field++) begin
+      w = good_order(2);
+      case (field)
+        0: w.side = 8'd2;
+        1: w.ord_type = 8'd2;
+        2: w.tif = 8'd3;
+        3: w.handle = 1;
+        default: w.scope = 8'd1;
+      endcase
+      send(w);
+    end
+    send(good_order(2));
+
     w = good_order(2);
     w.msg_type = 8'd2;
     w.side = 8'd0;

@@ -29,6 +29,11 @@ module tb_lme_pchain
   int quick_pct = 50;
   int gap_pct = 20;
   int watchdog = 0;
+  // even order indexes only, and alternating runs of links and unlinks
+  int one_bank = 0;
+  int link_run = 0;
+  int unlink_run = 0;
+  int expect_hold = 0;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -110,6 +115,7 @@ module tb_lme_pchain
   int frees = 0;
   int reuse_other = 0;
   int room_low = 0;
+  int hold_cycles = 0;
   int last_owner[NUM_ORDERS];
 
   task automatic fail(string message);
@@ -123,7 +129,7 @@ module tb_lme_pchain
     pool.delete();
     for (int i = 0; i < NUM_ORDERS; i++) begin
       state[i] = ORD_POOL;
-      pool.push_back(i);
+      if (!one_bank || i % 2 == 0) pool.push_back(i);
       last_owner[i] = -1;
     end
     pool.shuffle();
@@ -237,6 +243,9 @@ module tb_lme_pchain
         if (unlink_valid[k]) unlink_expect.push_back(int'(unlink_index[k]));
       end
     end
+    if (rst_n && u_dut.advance && (|u_dut.hold)) begin
+      hold_cycles++;
+    end
     if (rst_n && !core_en && room) begin
       if (free_valid || (u_dut.advance && u_dut.b_valid_r))
         fail("unit advanced while stopped with room");
@@ -341,6 +350,9 @@ module tb_lme_pchain
 
   initial begin
     int reset_at[$];
+    int base_link_pct;
+    int base_drop_pct;
+    int base_unlink_pct;
     void'($value$plusargs("cycles=%d", cycles));
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("link_pct=%d", link_pct));
@@ -348,6 +360,13 @@ module tb_lme_pchain
     void'($value$plusargs("unlink_pct=%d", unlink_pct));
     void'($value$plusargs("quick_pct=%d", quick_pct));
     void'($value$plusargs("gap_pct=%d", gap_pct));
+    void'($value$plusargs("one_bank=%d", one_bank));
+    void'($value$plusargs("link_run=%d", link_run));
+    void'($value$plusargs("unlink_run=%d", unlink_run));
+    void'($value$plusargs("expect_hold=%d", expect_hold));
+    base_link_pct = link_pct;
+    base_drop_pct = drop_pct;
+    base_unlink_pct = unlink_pct;
     watchdog = 4 * cycles + 20 * NUM_ORDERS + 20000;
     for (int r = 0; r < resets; r++) begin
       reset_at.push_back($urandom_range(cycles / 4, 3 * cycles / 4));
@@ -372,8 +391,24 @@ module tb_lme_pchain
         $display("reset at step %0d", t);
         continue;
       end
+      if (link_run > 0 && unlink_run > 0) begin
+        // links only, then unlinks only, so the unlinks read the order rams every cycle
+        if (t % (link_run + unlink_run) < link_run) begin
+          link_pct = base_link_pct;
+          drop_pct = base_drop_pct;
+          unlink_pct = 0;
+        end else begin
+          link_pct = 0;
+          drop_pct = 0;
+          unlink_pct = base_unlink_pct;
+        end
+      end
       drive(1'b1);
     end
+
+    link_pct = base_link_pct;
+    drop_pct = base_drop_pct;
+    unlink_pct = base_unlink_pct;
 
     // drain: end every remaining order
     for (int t = 0; t < 20 * NUM_ORDERS && outstanding() > 0; t++) begin
@@ -393,7 +428,9 @@ module tb_lme_pchain
     if (reuse_other == 0) fail("no handle reused by another participant");
     $display("links %0d drops %0d unlinks %0d frees %0d, reused by another participant %0d,",
              links, drops, unlinks, frees, reuse_other);
-    $display("room low in %0d of %0d enabled cycles", room_low, enabled_cycles);
+    $display("room low in %0d of %0d enabled cycles, order ram hold in %0d cycles", room_low,
+             enabled_cycles, hold_cycles);
+    if (expect_hold && hold_cycles == 0) fail("order rams never held");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
