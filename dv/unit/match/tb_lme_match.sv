@@ -112,6 +112,7 @@ module tb_lme_match #(
   seq_t next_seq;
   bit start_req;
   bit driver_go = 1'b0;
+  bit reset_req = 1'b0;
   core_msg_t start_req_msg;
   core_msg_t started_msg;
   int random_left;
@@ -924,10 +925,42 @@ module tb_lme_match #(
   endfunction
 
   // one clock: outputs, enable, starts
+  // a reset loses the book, and the model starts again with it
+  function automatic void model_reset();
+    for (int i = 0; i < NUM_ORDERS; i++) begin
+      o_live[i] = 1'b0;
+      index_used[i] = 1'b0;
+    end
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      for (int sd = 0; sd < 2; sd++) begin
+        for (int c = 0; c < LADDER_TICKS; c++) book[i][sd][c].delete();
+      end
+      base_index[i]  = 0;
+      ladder_base[i] = 0;
+      instr_busy[i]  = 1'b0;
+    end
+    for (int r = 0; r < 2; r++) begin
+      for (int b = 0; b < BUCKETS; b++) begin
+        for (int w = 0; w < 4; w++) way_valid[r][b][w] = 1'b0;
+      end
+    end
+    for (int c = 0; c < NUM_CONTEXTS; c++) ctx_busy[c] = 1'b0;
+    live_count = 0;
+  endfunction
+
   task automatic tick();
     core_msg_t m;
     @(negedge clk);
     start_valid = 1'b0;
+    if (reset_req) begin
+      rst_n   = 1'b0;
+      core_en = 1'b1;
+      model_reset();
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      while (!init_done) @(negedge clk);
+      reset_req = 1'b0;
+    end
     core_en = ($urandom_range(0, 99) < en_percent);
     if (core_en) begin
       check_outputs();
@@ -1126,6 +1159,26 @@ module tb_lme_match #(
     end
   endtask
 
+  // an order record from before a reset must not answer a cancel after it
+  task automatic case_reset();
+    core_msg_t a;
+    core_msg_t b;
+    core_msg_t c;
+    send(make_new(0, 1, SIDE_BUY, 200, 5), a);
+    send(make_new(0, 1, SIDE_BUY, 201, 5), b);
+    send(make_new(0, 2, SIDE_SELL, 300, 5), c);
+    wait_idle();
+    reset_req = 1'b1;
+    while (reset_req) @(posedge clk);
+    send_only(make_cancel(0, 1, a.handle));
+    send_only(make_replace(0, 1, b.handle, 201, 3));
+    send_only(make_new(0, 3, SIDE_SELL, 200, 2));
+    send_only(make_cancel(0, 1, a.handle));
+    send_only(make_cancel(0, 2, c.handle));
+    send_only(make_new(0, 4, SIDE_BUY, 200, 2));
+    wait_idle();
+  endtask
+
   task automatic case_even_hold();
     even_only = 1'b1;
     for (int k = 0; k < 60; k++) begin
@@ -1239,6 +1292,7 @@ module tb_lme_match #(
         case_sweep(5, 65, SIDE_SELL);
       end
       "even": case_even_hold();
+      "reset": case_reset();
       "random": begin
         phase[NUM_INSTRUMENTS-1] = PHASE_PRE_OPEN;
         random_left = count;
