@@ -313,9 +313,11 @@ watchdog. Its tests are listed in ``dv/tests.d/match.list``. The fill spacing
 is measured by ``match_sweep`` (``make test``): an IOC buy across 200
 single-order levels on adjacent ticks and across 6 levels 64 ticks apart, and
 an IOC sell across 150 adjacent levels and across 5 levels 65 ticks apart, fill
-two cycles apart after the first fill. In ``match_even_hold`` every resting order has an even index, the write
-buffers fill, and the hold stretches the spacing of one aggressor's fills to up
-to four cycles.
+two cycles apart after the first fill. In ``match_even_hold`` every resting
+order has an even index, the write buffers fill, and the hold stretches the
+spacing of one aggressor's fills to up to four cycles. In ``match_reset`` a
+reset falls between orders and the cancels and replaces that name them, which
+are rejected with UNKNOWN_HANDLE.
 
 Limits
 ======
