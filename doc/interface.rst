@@ -491,12 +491,19 @@ sequenced before the mass cancel. Orders sequenced after it are never
 cancelled by it. The walker follows the participant's chain from its oldest
 order and stops at the first order sequenced after the request, because each
 chain entry holds its order's sequence number. Requests taken while the
-walker is busy wait in sequence order. A disconnect marker does the same for every participant whose
-home gateway, as set by the last PART_CONFIG sequenced before the marker, is
-the marker's port. An instrument mass cancel (INSTR_CANCEL) cancels every
-order of the instrument. The cancelled orders get no individual report. The
-mass cancel is acknowledged when taken (RPT_MASS_ACK, qty 0, done 0) and again
-when complete (RPT_MASS_ACK, qty = orders cancelled, done 1).
+walker is busy wait in sequence order. A disconnect marker does the same for
+every participant whose home gateway, as set by the last PART_CONFIG sequenced
+before the marker, is the marker's port. Orders cancelled by a participant mass
+cancel or a disconnect get no individual report. The mass cancel is
+acknowledged when taken (RPT_MASS_ACK, qty 0, done 0, event_index 0) and again
+when complete (RPT_MASS_ACK, qty = orders cancelled, done 1, event_index 1). A
+walker cancel that finds its order already gone (filled or cancelled by an
+earlier message of its instrument) changes nothing, sends nothing and is not
+counted in qty.
+
+An instrument mass cancel (INSTR_CANCEL) cancels every order of the
+instrument, and each cancelled order gets an unsolicited cancel with reason
+INSTR_CANCEL, as purged and expired orders do with PURGE and EXPIRY.
 
 Execution reports
 =================
@@ -573,7 +580,10 @@ Field rules:
   unsolicited cancel with LEVELS_FULL.
 * Mass cancel and PART_CANCEL acks go to the participant's home gateway. The
   two acks of a disconnect go to the marker's port with participant,
-  instrument and client order ID 0. INSTR_CANCEL sends no report.
+  instrument and client order ID 0. INSTR_CANCEL sends one unsolicited cancel
+  per cancelled order and no ack.
+* A REPLACE_FILLED reject carries the side of the order it names.
+* A disconnect marker does not change the port's last accepted timestamp.
 
 Market data
 ===========
@@ -821,7 +831,7 @@ code   name                raised by     meaning
 51     DISCONNECT          core          (reserved for disconnect reports)
 52     PURGE               core          order outside the ladder after a reference move
 53     EXPIRY              core          day order expired at close
-54     INSTR_CANCEL        core          (reserved for instrument mass cancel)
+54     INSTR_CANCEL        core          order cancelled by an instrument mass cancel
 =====  ==================  ============  ==========================================================
 
 Requests that meet
@@ -843,7 +853,7 @@ table write against a message in flight                the write is an admin com
 two ports with the same key                            impossible: rank differs per port
 immediate queue against merge                          alternate; order taken from the journal
 walker cancel against a fill of the same order         in sequence order within the instrument; a cancel for an
-                                                       order already gone is dropped and counted
+                                                       order already gone is dropped and not counted
 new order during a mass cancel of its participant      never cancelled by that mass cancel
 PART_CONFIG against reports in flight                  a report uses the home held when the core produces it
 HOLD_W write against held messages                     a held message keeps the W of its arrival
