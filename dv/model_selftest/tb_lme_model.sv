@@ -160,6 +160,12 @@ module tb_lme_model;
     seq++;
   endfunction
 
+  function automatic void expect_admin_error(reason_e cause, longint unsigned cause_seq, string where);
+    checks++;
+    if (model.admin_error_reg != {cause_seq[23:0], 8'(cause)})
+      fail($sformatf("%s: ADMIN_ERROR %08h, expected %08h", where, model.admin_error_reg, {cause_seq[23:0], 8'(cause)}));
+  endfunction
+
   initial begin
     longint unsigned s;
     longint unsigned ts_ahead;
@@ -502,10 +508,18 @@ module tb_lme_model;
 
     // admin errors: bad phase step, tick change outside closed, unknown op
     errors_before = int'(model.counter[7]);
+    s = seq;
     admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_PRE_OPEN);
+    expect_admin_error(RSN_PHASE, s, "refused phase step");
+    s = seq;
     admin(ADMIN_INSTR_TICK, 0, 0, 0, 2, 1, 0);
+    expect_admin_error(RSN_PHASE, s, "tick change outside closed");
+    s = seq;
     admin(12, 0, 0, 0, 0, 0, 0);
+    expect_admin_error(RSN_FIELD, s, "unknown op");
+    s = seq;
     admin(ADMIN_INSTR_REF, 3, 0, 21, 0, 0, 0);
+    expect_admin_error(RSN_TICK, s, "reference off the tick");
     checks++;
     if (model.counter[7] - errors_before != 4) fail($sformatf("admin errors %0d, expected 4", model.counter[7] - errors_before));
     expect_quiet("admin errors");
@@ -686,6 +700,93 @@ module tb_lme_model;
     expect_md(MD_PHASE, 0, 1, 12, s, 0, PHASE_CLOSED, 0);
     model.out_reports.delete();
     model.out_md.delete();
+
+    // admin error causes: index out of range and invalid tick arguments
+    errors_before = int'(model.counter[7]);
+    s = seq;
+    admin(ADMIN_INSTR_ENABLE, NI, 0, 0, 0, 0, 1);
+    expect_admin_error(RSN_INSTRUMENT, s, "instrument out of range");
+    s = seq;
+    admin(ADMIN_PART_CONFIG, 0, NP, 0, 0, 0, 8'h01);
+    expect_admin_error(RSN_PARTICIPANT, s, "participant out of range");
+    s = seq;
+    admin(ADMIN_PART_CANCEL, NI, 1, 0, 0, 0, SCOPE_PART_INSTR);
+    expect_admin_error(RSN_INSTRUMENT, s, "participant cancel in an instrument out of range");
+    s = seq;
+    admin(ADMIN_INSTR_TICK, 1, 0, 0, 0, 1, 0);
+    expect_admin_error(RSN_TICK, s, "zero tick");
+    s = seq;
+    admin(ADMIN_INSTR_TICK, 1, 0, 0, 2, 0, 0);
+    expect_admin_error(RSN_TICK, s, "zero lot");
+    admin(ADMIN_INSTR_REF, 1, 0, 3, 0, 0, 0);
+    s = seq;
+    admin(ADMIN_INSTR_TICK, 1, 0, 0, 2, 1, 0);
+    expect_admin_error(RSN_TICK, s, "reference not a multiple of the new tick");
+    checks++;
+    if (model.counter[7] - errors_before != 6) fail($sformatf("admin errors %0d, expected 6", model.counter[7] - errors_before));
+    model.out_reports.delete();
+    model.out_md.delete();
+
+    // an instrument mass cancel sends an unsolicited cancel per order and no ack
+    begin
+      logic [31:0] h_sell2, h_buy2;
+      int md_base;
+      send(0, order(MSG_NEW, SIDE_SELL, 0, 0, 1, 2, 'h1C1, 30, 5));
+      h_sell2 = handle_of(next_index, seq);
+      journal_from(KIND_GATEWAY, 0);
+      send(1, order(MSG_NEW, SIDE_BUY, 0, 0, 2, 2, 'h1C2, 10, 4));
+      h_buy2 = handle_of(next_index, seq);
+      journal_from(KIND_GATEWAY, 1);
+      model.out_reports.delete();
+      model.out_md.delete();
+      md_base = int'(model.instr[2].md_seq);
+      s = seq;
+      admin(ADMIN_INSTR_CANCEL, 2, 0, 0, 0, 0, 0);
+      expect_report(1, RPT_UNSOLICITED, RSN_INSTR_CANCEL, 0, 4'b1000, 2, 2, s, 'h1C2, h_buy2, 0, 10, 4, 0);
+      expect_report(0, RPT_UNSOLICITED, RSN_INSTR_CANCEL, 1, 4'b1000, 1, 2, s, 'h1C1, h_sell2, 1, 30, 5, 0);
+      expect_md(MD_LEVEL_DELETE, 0, 2, md_base + 1, s, 10, 0, 0);
+      expect_md(MD_LEVEL_DELETE, 1, 2, md_base + 2, s, 30, 0, 0);
+      expect_quiet("instrument cancel");
+      checks++;
+      if (model.live_orders() != 0) fail($sformatf("%0d orders live after the instrument cancel", model.live_orders()));
+    end
+
+    // late heads go round-robin from the port after the last late port taken
+    checks++;
+    model.last_late_port = -1;
+    if (model.late_first(3, 1) != 1) fail("late heads after reset: port 1 must lead port 3");
+    model.last_late_port = 1;
+    if (model.late_first(1, 3) != 3 || model.late_first(0, 2) != 2) fail("late heads after port 1");
+    model.last_late_port = 3;
+    if (model.late_first(3, 2) != 2 || model.late_first(1, 0) != 0) fail("late heads after port 3");
+    model.link_change(2, 1, now_ns);
+    model.link_change(3, 1, now_ns);
+    now_ns += 10_000;
+    send(2, order(MSG_CANCEL, 0, 0, 0, 6, 0, 'h1D1, 0, 0, 32'h1, 0, 0, now_ns - 2000));
+    journal_from(KIND_GATEWAY, 2);
+    checks++;
+    if (model.last_late_port != 2) fail($sformatf("last late port %0d after a late record of port 2", model.last_late_port));
+    model.out_reports.delete();
+    model.out_md.delete();
+
+    // a disconnect marker leaves the port's last accepted timestamp as it was
+    begin
+      longint unsigned ts_before;
+      now_ns += 10_000;
+      ts_before = model.last_ts[0];
+      model.link_change(0, 0, now_ns);
+      checks++;
+      if (model.last_ts[0] != ts_before) fail("marker changed the last accepted timestamp");
+      journal_from(KIND_DISCONNECT, 0);
+      model.link_change(0, 1, now_ns);
+      send(0, order(MSG_CANCEL, 0, 0, 0, 1, 0, 'h1E1, 0, 0, 32'h1, 0, 0, now_ns - 5000));
+      checks++;
+      if (model.rejected[0].size() != 0 || model.held[0].size() != 1)
+        fail("a message stamped below the marker but above the last accepted stamp was not accepted");
+      journal_from(KIND_GATEWAY, 0);
+      model.out_reports.delete();
+      model.out_md.delete();
+    end
 
     model.self_check();
     checks++;

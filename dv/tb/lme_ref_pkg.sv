@@ -283,6 +283,8 @@ package lme_ref_pkg;
     bit have_key;
     longint unsigned last_key_ts;
     int last_key_rank;
+    // port of the last late record journaled, -1 after reset
+    int last_late_port;
 
     // tables and book
     ref_instr instr[];
@@ -355,6 +357,7 @@ package lme_ref_pkg;
       next_seq = 1;
       last_core_cycle = 0;
       have_key = 0;
+      last_late_port = -1;
       for (int i = 0; i < num_instruments; i++) begin
         instr[i] = new();
         instr[i].enable = 0;
@@ -653,6 +656,14 @@ package lme_ref_pkg;
       endcase
     endfunction
 
+    // of two late heads, the port that goes first: round-robin from the port after the last late one taken
+    function int late_first(int port_a, int port_b);
+      int start;
+      start = (last_late_port + 1) % num_gateways;
+      return (port_a - start + num_gateways) % num_gateways <= (port_b - start + num_gateways) % num_gateways ?
+          port_a : port_b;
+    endfunction
+
     function bit late_rule(longint unsigned arrival, longint unsigned ts, longint unsigned w);
       return arrival + SEQ_D_NS > ts + w;
     endfunction
@@ -723,6 +734,7 @@ package lme_ref_pkg;
         logged_port.push_back(int'(r.port));
         logged_late.push_back(r.late);
       end
+      if (r.late && (r.kind == KIND_GATEWAY || r.kind == KIND_DISCONNECT)) last_late_port = int'(r.port);
       m = pop_expected(r);
       if (m == null) begin
         ref_log::error($sformatf("journal seq %0d: kind %0d port %0d, nothing of that kind is pending", r.seq,
@@ -1403,9 +1415,9 @@ package lme_ref_pkg;
       return bid >= ask;
     endfunction
 
-    function void admin_error(longint unsigned seq);
+    function void admin_error(longint unsigned seq, reason_e cause);
       counter[7]++;
-      admin_error_reg = {seq[23:0], 8'(RSN_ADMIN)};
+      admin_error_reg = {seq[23:0], 8'(cause)};
       irq_admin = 1;
     endfunction
 
@@ -1423,11 +1435,17 @@ package lme_ref_pkg;
       op = m.admin_op;
       instr_op = op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_LIMITS, ADMIN_INSTR_PROTECT,
                             ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT};
-      if (op == 0 || op > ADMIN_CHECKPOINT ||
-          (instr_op && m.instrument >= num_instruments) ||
-          ((op == ADMIN_PART_CONFIG || op == ADMIN_PART_CANCEL) && m.participant >= num_participants) ||
+      if (op == 0 || op > ADMIN_CHECKPOINT) begin
+        admin_error(r.seq, RSN_FIELD);
+        return;
+      end
+      if ((op == ADMIN_PART_CONFIG || op == ADMIN_PART_CANCEL) && m.participant >= num_participants) begin
+        admin_error(r.seq, RSN_PARTICIPANT);
+        return;
+      end
+      if ((instr_op && m.instrument >= num_instruments) ||
           (op == ADMIN_PART_CANCEL && m.scope == SCOPE_PART_INSTR && m.instrument >= num_instruments)) begin
-        admin_error(r.seq);
+        admin_error(r.seq, RSN_INSTRUMENT);
         return;
       end
       if (instr_op) in = instr[m.instrument];
@@ -1437,7 +1455,7 @@ package lme_ref_pkg;
         ADMIN_INSTR_REF: begin
           offset = 128'(signed'(m.price)) - 128'(in.ladder_base);
           if (offset % 128'(in.tick) != 0) begin
-            admin_error(r.seq);
+            admin_error(r.seq, RSN_TICK);
             return;
           end
           d = longint'(offset / 128'(in.tick));
@@ -1465,9 +1483,12 @@ package lme_ref_pkg;
           end
         end
         ADMIN_INSTR_TICK: begin
-          if (in.phase != PHASE_CLOSED || m.qty == 0 || m.handle == 0 ||
-              (in.ref_price % longint'(m.qty)) != 0) begin
-            admin_error(r.seq);
+          if (in.phase != PHASE_CLOSED) begin
+            admin_error(r.seq, RSN_PHASE);
+            return;
+          end
+          if (m.qty == 0 || m.handle == 0 || (in.ref_price % longint'(m.qty)) != 0) begin
+            admin_error(r.seq, RSN_TICK);
             return;
           end
           in.tick = m.qty;
@@ -1485,7 +1506,7 @@ package lme_ref_pkg;
         end
         ADMIN_INSTR_PHASE: begin
           if (!phase_step_ok(in.phase, m.scope)) begin
-            admin_error(r.seq);
+            admin_error(r.seq, RSN_PHASE);
             return;
           end
           if (((in.phase == PHASE_PRE_OPEN && m.scope == PHASE_CONTINUOUS) ||
@@ -1516,7 +1537,7 @@ package lme_ref_pkg;
         ADMIN_INSTR_CANCEL: begin
           cause_unordered = 1;
           collect(-1, m.instrument, -1, found);
-          void'(sweep(1, RSN_INSTR_CANCEL, found));
+          void'(sweep(0, RSN_INSTR_CANCEL, found));
         end
         ADMIN_PART_CANCEL: mass_cancel(m);
         ADMIN_SNAPSHOT: begin

@@ -20,7 +20,7 @@ module tb_lme_top #(
   localparam int SWEEP_CYCLES = ((NUM_ORDERS > NUM_LEVELS / 8 ? NUM_ORDERS : NUM_LEVELS / 8) >
                                  (NUM_INSTRUMENTS > NUM_PARTICIPANTS ? NUM_INSTRUMENTS : NUM_PARTICIPANTS) ?
                                  (NUM_ORDERS > NUM_LEVELS / 8 ? NUM_ORDERS : NUM_LEVELS / 8) :
-                                 (NUM_INSTRUMENTS > NUM_PARTICIPANTS ? NUM_INSTRUMENTS : NUM_PARTICIPANTS)) / 2 + 64;
+                                 (NUM_INSTRUMENTS > NUM_PARTICIPANTS ? NUM_INSTRUMENTS : NUM_PARTICIPANTS)) + 64;
 
   logic clk = 1'b0;
   always #5 clk = !clk;
@@ -826,6 +826,7 @@ module tb_lme_top #(
 
   task automatic test_disconnect();
     int down;
+    longint unsigned drop_ns;
     down = 1 % NG;
     setup(1, 2);
     set_hold_w(300);
@@ -833,12 +834,58 @@ module tb_lme_top #(
     wait_sent();
     repeat (400) @(posedge clk);
     scoreboard.lossy_port[down] = 1;
+    drop_ns = sys.time_ns;
     link_ctl[down] <= 1'b0;
     repeat (2000) @(posedge clk);
     link_ctl[down] <= 1'b1;
     repeat (100) @(posedge clk);
     send(down, new_order(SIDE_BUY, down, 0, -3, 5));
     send(0, new_order(SIDE_SELL, 0, 0, -3, 2));
+    // stamped below the marker and above the last accepted stamp: accepted, as the marker moves no stamp
+    send_at(down, new_order(SIDE_BUY, down, 0, -4, 1, TIF_DAY, 0, 'h7601), drop_ns - 300);
+  endtask
+
+  // each admin error cause in ADMIN_ERROR[7:0], read after every command
+  task automatic expect_admin_error(string where);
+    logic [31:0] value;
+    drain();
+    reg_read(REG_ADMIN_ERROR, value);
+    if (value != model.admin_error_reg) fail($sformatf("%s: ADMIN_ERROR %08h, model %08h", where, value, model.admin_error_reg));
+    reg_read(REG_IRQ_STATUS, value);
+    if (!value[1]) fail($sformatf("%s: IRQ_STATUS bit 1 low after an admin error", where));
+  endtask
+
+  task automatic test_admin_errors();
+    setup(NUM_INSTRUMENTS >= 2 ? 2 : 1, 1);
+    set_hold_w(200);
+    admin(15);
+    expect_admin_error("unknown op");
+    admin(0);
+    expect_admin_error("op 0");
+    admin(ADMIN_INSTR_PHASE, NUM_INSTRUMENTS, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    expect_admin_error("instrument out of range");
+    admin(ADMIN_PART_CONFIG, 0, NUM_PARTICIPANTS, 0, 0, 0, 1);
+    expect_admin_error("participant out of range");
+    admin(ADMIN_PART_CANCEL, NUM_INSTRUMENTS, 0, 0, 0, 0, SCOPE_PART_INSTR);
+    expect_admin_error("participant cancel in an instrument out of range");
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_PRE_OPEN);
+    expect_admin_error("refused phase step");
+    admin(ADMIN_INSTR_TICK, 0, 0, 0, 2, 1, 0);
+    expect_admin_error("tick change outside closed");
+    admin(ADMIN_INSTR_REF, 0, 0, 7, 0, 0, 0);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+    admin(ADMIN_INSTR_TICK, 0, 0, 0, 0, 1, 0);
+    expect_admin_error("zero tick");
+    admin(ADMIN_INSTR_TICK, 0, 0, 0, 2, 0, 0);
+    expect_admin_error("zero lot");
+    admin(ADMIN_INSTR_TICK, 0, 0, 0, 2, 1, 0);
+    expect_admin_error("reference not a multiple of the new tick");
+    admin(ADMIN_INSTR_REF, 0, 0, 8, 0, 0, 0);
+    admin(ADMIN_INSTR_TICK, 0, 0, 0, 4, 1, 0);
+    admin(ADMIN_INSTR_REF, 0, 0, 10, 0, 0, 0);
+    expect_admin_error("reference off the tick");
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    send(0, new_order(SIDE_BUY, 0, 0, 4, 2));
   endtask
 
   // the disconnect marker behind a message stamped ahead of the time input takes that stamp
@@ -1010,10 +1057,11 @@ module tb_lme_top #(
         fail($sformatf("a report of seq %0d buffered before the drop arrived after the link returned", sweep_seq));
   endtask
 
-  // late heads of several ports in one cycle leave lowest port first
+  // late heads of two ports in one cycle leave round-robin, from the port after the last late one taken
   task automatic test_late_order();
     int low;
     int high;
+    int first;
     setup(1, 1);
     set_hold_w(200);
     drain();
@@ -1024,16 +1072,17 @@ module tb_lme_top #(
       if (high <= low) high = NG - 1;
       model.logged_port.delete();
       model.logged_late.delete();
+      first = model.late_first(low, high);
       send(high, new_order(SIDE_BUY, high, 0, -40 - round, 1, TIF_IOC), -2000);
       send(low, new_order(SIDE_SELL, low, 0, 40 + round, 1, TIF_IOC), -2000);
       wait_sent();
       drain();
       if (model.logged_port.size() != 2 || !model.logged_late[0] || !model.logged_late[1])
         fail($sformatf("round %0d: expected two late records, journal shows %0d", round, model.logged_port.size()));
-      else if (model.logged_port[0] != low)
-        fail($sformatf("round %0d: late heads of ports %0d and %0d, last beats at cycles %0d and %0d, left port %0d first",
+      else if (model.logged_port[0] != first)
+        fail($sformatf("round %0d: late heads of ports %0d and %0d, last beats at cycles %0d and %0d, left port %0d first, expected %0d",
                        round, low, high, monitors[low].last_beat_cycle, monitors[high].last_beat_cycle,
-                       model.logged_port[0]));
+                       model.logged_port[0], first));
     end
     model.log_ports = 0;
   endtask
@@ -1173,6 +1222,7 @@ module tb_lme_top #(
         "late_order": test_late_order();
         "admin_book": test_admin_book();
         "part_cancel": test_part_cancel();
+        "admin_errors": test_admin_errors();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
