@@ -156,7 +156,8 @@ operator    operator from the fixed list below
 old         the line as drawn, without indentation
 new         the line with the fault
 test        test that should catch it
-status      last recorded outcome (``new`` until run with ``--update``)
+status      last recorded outcome (``new`` until run with ``--update``),
+            ``equivalent: <proof>`` or ``waived: <reason>``
 ==========  ==============================================================
 
 New rows are drawn with::
@@ -188,11 +189,28 @@ outcome           meaning                                                      c
 ``timeout``       wall-clock limit reached                                     failed
 ``gone``          the old text is no longer in the file                        failed
 ``baseline-fail`` the test fails without the mutant                            failed
+``proved``        the row's equivalence proof passed                           passed
+``unproved``      the proof ended without a pass, or could not start           failed
 ================  ===========================================================  =======
 
 When the drawn line has moved, the row still applies if the old text occurs
 exactly once in the file. A row leaves the table only when it does not build
-or its line is gone. A survivor gets a new test or is shown to be equivalent.
+or its line is gone.
+
+A survivor gets a new test, which may replace the row's test, or an
+equivalence proof. A row whose status is ``equivalent: formal/eqy/<id>.eqy``
+is not simulated. Its proof runs instead, from the repository root, as::
+
+   eqy -f -d $(BUILD)/mutants/<id>/eqy formal/eqy/<id>.eqy
+
+and only a pass counts. A proof that fails, cannot start or runs past half an
+hour (``--proof-timeout``) counts as failed. Each proof file reads the design
+from ``rtl/`` and has its gate script call ``scripts/mutants.py mutate --id
+<id> --out build/proofs/<id>/rtl``, which writes the changed file there. At
+most two rows may have the status ``waived: <reason>``. They are not run and
+are listed as ``WAIVED`` with their reason, and a third waiver fails the run.
+``--update`` leaves these two statuses as they are. The survivors, the proofs
+and the waivers are described in the mutant survivors document.
 
 Other targets
 -------------

@@ -7,6 +7,10 @@ rows. Existing rows are never rewritten.
 run: apply each row to a copy of rtl/ under build/mutants/<id>/ and run the
 row's test there through scripts/run_tests.py. A failing test or a testbench
 watchdog kills the mutant; a build error or a wall-clock time-out does not.
+A row whose status is "equivalent: <proof>" is not tested; its eqy proof runs
+instead and must pass. A row whose status is "waived: <reason>" is not run, and
+at most two rows may be waived.
+mutate: write the file of one row with its fault, for a proof to read.
 """
 
 import argparse
@@ -379,21 +383,13 @@ def draw(args):
     return 0
 
 
-def apply(row, root, copy):
-    """Copy rtl/ into copy, link the rest of the tree, apply the row; return None or why not."""
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    shutil.copytree(os.path.join(root, "rtl"), os.path.join(copy, "rtl"), symlinks=True)
-    for entry in os.listdir(root):
-        if entry in ("rtl", "build", ".git"):
-            continue
-        os.symlink(os.path.join(root, entry), os.path.join(copy, entry))
+def mutate(row, source, target):
+    """Write source with the row's fault to target; return None or why not."""
     if not row["file"].startswith("rtl/"):
         return f"{row['file']} is not under rtl/"
-    target = os.path.join(copy, row["file"])
-    if not os.path.isfile(target):
+    if not os.path.isfile(source):
         return f"{row['file']} is gone"
-    lines = open(target).read().split("\n")
+    lines = open(source).read().split("\n")
     number = int(row["line"])
     matches = [i for i, line in enumerate(lines) if line.strip() == row["old"]]
     if number - 1 in matches:
@@ -405,8 +401,74 @@ def apply(row, root, copy):
             f"old text found {len(matches)} times in {row['file']}, not at line {number}"
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
+    if os.path.lexists(target):
+        os.remove(target)
     open(target, "w").write("\n".join(lines))
     return None
+
+
+def write_mutant(args):
+    root = os.path.abspath(args.root)
+    rows = [r for r in read_table(os.path.join(root, TABLE)) if r["id"] == args.id]
+    if not rows:
+        raise SystemExit(f"error: no row {args.id}")
+    os.makedirs(args.out, exist_ok=True)
+    row = rows[0]
+    why = mutate(row, os.path.join(root, row["file"]), os.path.join(args.out, os.path.basename(row["file"])))
+    if why:
+        raise SystemExit(f"error: {args.id}: {why}")
+    return 0
+
+
+def apply(row, root, copy):
+    """Copy rtl/ into copy, link the rest of the tree, apply the row; return None or why not."""
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    shutil.copytree(os.path.join(root, "rtl"), os.path.join(copy, "rtl"), symlinks=True)
+    for entry in os.listdir(root):
+        if entry in ("rtl", "build", ".git"):
+            continue
+        os.symlink(os.path.join(root, entry), os.path.join(copy, entry))
+    return mutate(row, os.path.join(root, row["file"]), os.path.join(copy, row["file"]))
+
+
+WAIVER_LIMIT = 2
+PROOF_TIMEOUT = 1800
+
+
+def row_kind(row):
+    """Return ("waived", reason), ("equivalent", proof file) or ("test", "")."""
+    for kind in ("waived", "equivalent"):
+        if row["status"].startswith(kind + ":"):
+            return kind, row["status"].split(":", 1)[1].strip()
+    return "test", ""
+
+
+def run_proof(root, proof, workdir, timeout):
+    """Run one row's eqy proof from the repository root; return (outcome, reason)."""
+    if not re.fullmatch(r"formal/eqy/[\w.-]+\.eqy", proof):
+        return "unproved", f"proof {proof} is not a file formal/eqy/<name>.eqy"
+    if not os.path.isfile(os.path.join(root, proof)):
+        return "unproved", f"no proof file {proof}"
+    if shutil.which("eqy") is None:
+        return "unproved", "eqy is not on the path"
+    shutil.rmtree(workdir, ignore_errors=True)
+    os.makedirs(os.path.dirname(workdir), exist_ok=True)
+    log = workdir + ".log"
+    with open(log, "w") as handle:
+        process = subprocess.Popen(["eqy", "-f", "-d", workdir, proof], cwd=root, stdout=handle,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, 9)
+            process.wait()
+            return "timeout", f"proof unfinished after {timeout} s ({log})"
+    text = open(log).read()
+    if code == 0 and "DONE (PASS, rc=0)" in text and os.path.exists(os.path.join(workdir, "PASS")):
+        return "proved", f"{proof} passes"
+    last = [line for line in text.splitlines() if "DONE" in line or "ERROR" in line]
+    return "unproved", f"{proof} exit {code}: {last[-1].strip() if last else 'no result'} ({log})"
 
 
 def run_test(root, test, out, timeout_cap, json_path):
@@ -447,13 +509,19 @@ def run(args):
         selected = [r for r in selected if r["id"] in ids]
     problems = [f"unit {u} has no rows" for u in units if not any(r["unit"] == u for r in rows)]
     problems += [f"no row {i}" for i in ids if not any(r["id"] == i for r in rows)]
+    waived_all = [r for r in rows if row_kind(r)[0] == "waived"]
+    if len(waived_all) > WAIVER_LIMIT:
+        problems.append(f"{len(waived_all)} waived rows, at most {WAIVER_LIMIT} are allowed")
+    problems += [f"{r['id']} waived without a reason" for r in waived_all if not row_kind(r)[1]]
+    waived = [r for r in selected if row_kind(r)[0] == "waived"]
+    selected = [r for r in selected if row_kind(r)[0] != "waived"]
 
     out = os.path.abspath(args.out) if args.out else os.path.join(root, "build", "mutants")
     os.makedirs(out, exist_ok=True)
 
     # the unmutated tests must pass first, or a kill means nothing
     baseline = {}
-    for test in sorted({r["test"] for r in selected}):
+    for test in sorted({r["test"] for r in selected if row_kind(r)[0] == "test"}):
         folder = os.path.join(out, "baseline", test)
         os.makedirs(os.path.dirname(folder), exist_ok=True)
         status, reason, seconds = run_test(root, test, folder, 0, folder + ".json")
@@ -466,10 +534,14 @@ def run(args):
 
     def work(row):
         start = time.monotonic()
-        base_status, base_seconds = baseline[row["test"]]
-        if base_status != "pass":
+        kind, proof = row_kind(row)
+        if kind == "equivalent":
+            outcome, reason = run_proof(root, proof, os.path.join(out, row["id"], "eqy"),
+                                        args.proof_timeout)
+        elif baseline[row["test"]][0] != "pass":
             outcome, reason = "baseline-fail", f"{row['test']} fails without the mutant"
         else:
+            base_seconds = baseline[row["test"]][1]
             copy = os.path.join(out, row["id"])
             why = apply(row, root, copy)
             if why:
@@ -485,6 +557,10 @@ def run(args):
             print(f"{outcome.upper():13} {row['id']} {row['unit']} {row['file']}:{row['line']} "
                   f"{row['operator']}  {reason}  {time.monotonic() - start:.1f} s", flush=True)
 
+    for row in waived:
+        print(f"{'WAIVED':13} {row['id']} {row['unit']} {row['file']}:{row['line']} "
+              f"{row['operator']}  {row_kind(row)[1]}", flush=True)
+
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         list(pool.map(work, selected))
 
@@ -496,14 +572,15 @@ def run(args):
         with open(table, "w") as handle:
             for raw in lines:
                 cells = raw.split("\t")
-                if len(cells) == len(COLUMNS) and cells[0] in outcomes:
+                if len(cells) == len(COLUMNS) and cells[0] in outcomes \
+                        and not re.match(r"(waived|equivalent):", cells[-1]):
                     cells[-1] = outcomes[cells[0]]
                     raw = "\t".join(cells)
                 handle.write(raw + "\n")
 
     for problem in problems:
         print(f"ERROR {problem}")
-    killed = sum(1 for o in outcomes.values() if o == "killed")
+    killed = sum(1 for o in outcomes.values() if o in ("killed", "proved"))
     failed = len(outcomes) - killed + len(problems)
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
@@ -526,8 +603,17 @@ def main():
     two.add_argument("--out", default="", help="output folder (default ROOT/build/mutants)")
     two.add_argument("--update", action="store_true", help="write each outcome to the status column")
     two.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    two.add_argument("--proof-timeout", type=int, default=PROOF_TIMEOUT,
+                     help="seconds before an unfinished proof fails")
+    three = sub.add_parser("mutate", help="write the file of one row with its fault, for a proof")
+    three.add_argument("--id", required=True)
+    three.add_argument("--out", required=True, help="folder for the changed file")
     args = parser.parse_args()
-    return draw(args) if args.mode == "draw" else run(args)
+    if args.mode == "draw":
+        return draw(args)
+    if args.mode == "mutate":
+        return write_mutant(args)
+    return run(args)
 
 
 if __name__ == "__main__":
