@@ -788,6 +788,50 @@ module tb_lme_model;
       model.out_md.delete();
     end
 
+    // a walk that reaches instrument 0 after a later aggressor: the filled order is skipped and not counted
+    begin
+      logic [31:0] h_fa, h_fb, h_ioc;
+      longint unsigned s_mass;
+      int md0, md2;
+      now_ns += 10_000;
+      send(0, order(MSG_NEW, SIDE_SELL, 0, 0, 1, 0, 'h1F1, 5000, 2));
+      h_fa = handle_of(next_index, seq);
+      journal_from(KIND_GATEWAY, 0);
+      send(0, order(MSG_NEW, SIDE_SELL, 0, 0, 1, 0, 'h1F2, 5001, 2));
+      h_fb = handle_of(next_index, seq);
+      journal_from(KIND_GATEWAY, 0);
+      send(0, order(MSG_NEW, SIDE_SELL, 0, 0, 1, 2, 'h1F5, 30, 1));
+      journal_from(KIND_GATEWAY, 0);
+      model.out_reports.delete();
+      model.out_md.delete();
+      md0 = int'(model.instr[0].md_seq);
+      md2 = int'(model.instr[2].md_seq);
+      model.walk_late_instrument = 0;
+      send(0, order(MSG_MASS_CANCEL, 0, 0, 0, 1, 0, 'h1F4, 0, 0));
+      s_mass = seq;
+      journal_from(KIND_GATEWAY, 0);
+      expect_report(0, RPT_MASS_ACK, 0, 0, 4'b0000, 1, 0, s_mass, 'h1F4, 0, 0, 0, 0, 0);
+      expect_md(MD_LEVEL_DELETE, 1, 2, md2 + 1, s_mass, 30, 0, 0);
+      expect_quiet("walk held before instrument 0");
+      send(1, order(MSG_NEW, SIDE_BUY, 0, TIF_IOC, 2, 0, 'h1F3, 5001, 3));
+      s = seq;
+      h_ioc = handle_of(next_index, s);
+      journal_from(KIND_GATEWAY, 1);
+      expect_report(1, RPT_ACK, 0, 0, 4'b0000, 2, 0, s, 'h1F3, h_ioc, 0, 5001, 3, 3);
+      expect_report(1, RPT_FILL, 0, 0, 4'b0010, 2, 0, s, 'h1F3, h_ioc, 1, 5000, 2, 1);
+      expect_report(0, RPT_FILL, 0, 1, 4'b1000, 1, 0, s, 'h1F1, h_fa, 2, 5000, 2, 0);
+      expect_report(1, RPT_FILL, 0, 0, 4'b1010, 2, 0, s, 'h1F3, h_ioc, 3, 5001, 1, 0);
+      expect_report(0, RPT_FILL, 0, 1, 4'b0000, 1, 0, s, 'h1F2, h_fb, 4, 5001, 1, 1);
+      expect_report(0, RPT_MASS_ACK, 0, 0, 4'b1000, 1, 0, s_mass, 'h1F4, 0, 1, 0, 2, 0);
+      expect_md(MD_TRADE, 0, 0, md0 + 1, s, 5000, 2, 1, 0, 0);
+      expect_md(MD_TRADE, 0, 0, md0 + 2, s, 5001, 1, 1, 1, 1);
+      expect_md(MD_LEVEL_DELETE, 1, 0, md0 + 3, s_mass, 5001, 0, 0);
+      expect_quiet("walk after the aggressor");
+      model.walk_late_instrument = -1;
+      checks++;
+      if (model.live_orders() != 0) fail($sformatf("%0d orders live after the walk", model.live_orders()));
+    end
+
     model.self_check();
     checks++;
     if (ref_log::errors != provoked) fail($sformatf("%0d model errors, %0d provoked", ref_log::errors, provoked));

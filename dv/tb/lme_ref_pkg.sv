@@ -286,6 +286,17 @@ package lme_ref_pkg;
     // port of the last late record journaled, -1 after reset
     int last_late_port;
 
+    // a test that knows the walker reaches this instrument only after the instrument's next message sets it;
+    // the walk's cancels there and its completion ack then follow that message
+    int walk_late_instrument;
+    ref_order walk_deferred[$];
+    bit walk_waiting;
+    ref_msg walk_cause;
+    longint unsigned walk_seq;
+    bit walk_late;
+    int walk_home;
+    int walk_count;
+
     // tables and book
     ref_instr instr[];
     ref_part part[];
@@ -358,6 +369,9 @@ package lme_ref_pkg;
       last_core_cycle = 0;
       have_key = 0;
       last_late_port = -1;
+      walk_late_instrument = -1;
+      walk_deferred.delete();
+      walk_waiting = 0;
       for (int i = 0; i < num_instruments; i++) begin
         instr[i] = new();
         instr[i].enable = 0;
@@ -983,6 +997,29 @@ package lme_ref_pkg;
         KIND_ADMIN: admin_command(m, r);
         default: gateway(m, r.handle_valid, r.handle);
       endcase
+      if (walk_waiting && m.kind == KIND_GATEWAY && m.msg_type != MSG_MASS_CANCEL &&
+          int'(m.instrument) == walk_late_instrument)
+        finish_walk();
+    endfunction
+
+    // the walker reaches the deferred orders: one still live is cancelled, one already gone is skipped
+    function void finish_walk();
+      walk_waiting = 0;
+      cause_seq = walk_seq;
+      cause_late = walk_late;
+      cause_events = 1;
+      cause_unordered = 1;
+      cause_lossy = 0;
+      cause_walk = 1;
+      foreach (walk_deferred[k])
+        if (orders.exists(walk_deferred[k].index) && orders[walk_deferred[k].index] == walk_deferred[k]) begin
+          unlink(walk_deferred[k], 1);
+          end_order(walk_deferred[k]);
+          walk_count++;
+        end
+      walk_deferred.delete();
+      report(walk_home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, walk_cause.participant,
+             walk_cause.instrument, walk_cause.clord_id, 0, 0, walk_count, 0, int'(walk_cause.participant));
     endfunction
 
     function bit phase_allows(ref_msg m, int phase);
@@ -1379,6 +1416,23 @@ package lme_ref_pkg;
       report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, m.participant, m.instrument,
              m.clord_id, 0, 0, 0, 0, int'(m.participant));
       collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found);
+      if (walk_late_instrument >= 0 && !walk_waiting) begin
+        walk_deferred.delete();
+        for (int k = found.size() - 1; k >= 0; k--)
+          if (found[k].instrument == walk_late_instrument) begin
+            walk_deferred.push_front(found[k]);
+            found.delete(k);
+          end
+        if (walk_deferred.size() > 0) begin
+          walk_waiting = 1;
+          walk_cause = m;
+          walk_seq = cause_seq;
+          walk_late = cause_late;
+          walk_home = home;
+          walk_count = sweep(1, RSN_MASS_CANCEL, found);
+          return;
+        end
+      end
       count = sweep(1, RSN_MASS_CANCEL, found);
       report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, m.participant, m.instrument,
              m.clord_id, 0, 0, count, 0, int'(m.participant));

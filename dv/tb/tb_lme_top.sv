@@ -990,6 +990,31 @@ module tb_lme_top #(
     end
   endtask
 
+  // a later aggressor reaches the participant's newest orders before the walker, which must skip the one it filled
+  task automatic test_walk_fill();
+    int other;
+    longint unsigned ts;
+    other = 1 % NG;
+    setup(2, 1);
+    set_hold_w(200);
+    for (int round = 0; round < 3; round++) begin
+      for (int k = 0; k < 150; k++) send(0, new_order(SIDE_SELL, 0, 1, 100 + k, 1));
+      send(0, new_order(SIDE_SELL, 0, 0, 50, 2));
+      send(0, new_order(SIDE_SELL, 0, 0, 51, 2));
+      send(0, new_order(SIDE_SELL, 0, 0, 52, 2));
+      wait_sent();
+      drain();
+      // the walker has 150 older orders of instrument 1 to cancel first
+      model.walk_late_instrument = 0;
+      ts = slot_zero_ts(1000);
+      send_at(0, mass_cancel(0), ts);
+      send_at(other, new_order(SIDE_BUY, other, 0, 51, 3, TIF_IOC, 0, 'h7700 + round), ts);
+      wait_sent();
+      drain();
+      model.walk_late_instrument = -1;
+    end
+  endtask
+
   // a home change while the participant's reports are still being produced
   task automatic test_home_move();
     int other;
@@ -1162,6 +1187,7 @@ module tb_lme_top #(
     max_cycles = 400_000;
     call_phases_used = 0;
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("print_limit=%d", ref_log::print_limit));
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
 
     model = new(NUM_GATEWAYS, NUM_INSTRUMENTS, NUM_ORDERS, NUM_LEVELS, LADDER_TICKS, NUM_PARTICIPANTS, ALLOC_MODE);
@@ -1217,6 +1243,7 @@ module tb_lme_top #(
         "reset_handle": test_reset_handle();
         "walk_busy": test_walk_busy();
         "walk_unlink": test_walk_unlink();
+        "walk_fill": test_walk_fill();
         "home_move": test_home_move();
         "link_cut": test_link_cut();
         "late_order": test_late_order();
