@@ -288,7 +288,7 @@ in two ``lme_ram_1r1w`` banks by the low participant bit, cleared by an init
 sweep of ``NUM_PARTICIPANTS / 2`` cycles alongside the participant records.
 
 A participant request walks one chain. A disconnect reads the home table, two
-participants at a time, and walks the chain of every participant whose home is
+participants a cycle, and walks the chain of every participant whose home is
 the marker's port, in participant order. A chain walk starts with a walk
 operation in the chain unit's pipeline. It is issued only while the link queue
 is empty and ahead of the unlinks, so every order taken before the request is
@@ -437,6 +437,8 @@ walker_random_gaps   enable gaps, walks of 300 orders
 walker_reset         a reset in the middle of a walk
 walker_busy_core     frequent requests, a slow core and a pending buffer of 16
 walker_wide          equities sizes, walks of 1,000 orders
+walker_replay        the live run's takes, dones and unlinks again from reset with
+                     other enable gaps, every event compared by core cycle
 ===================  ============================================================
 
 All run with ``make test GROUPS=core`` and with ``SIM=verilator``.
@@ -452,7 +454,9 @@ Limits
 
 A scope-1 walk follows the participant's whole chain, so its time grows with
 the participant's orders in every instrument. A disconnect reads the home
-table at two participants every three cycles between chain walks. The closing
+table at two participants a cycle, and each participant it walks costs about
+six cycles more than its orders, for the walk operation and the restart of
+the scan. The closing
 report of a request waits until its last cancel has run in the core, and the
 walker starts its next request only then. While the request queue is full,
 the take stops at the next request, which holds every message behind it.

@@ -126,6 +126,9 @@ module lme_mcancel
   port_t home_wr_data;
   port_t home_rdata[2];
   logic [1:0] home_match;
+  logic scan_last;
+  logic scan_on;
+  logic [BANK_W-1:0] scan_addr;
 
   // cursor
   logic [ORDER_W-1:0] cur_r;
@@ -212,7 +215,11 @@ module lme_mcancel
   );
 
   // home table
-  assign home_rd = (i_advance && (state_r == ST_SCAN_RD)) ? 2'b11 : 2'b00;
+  // the scan reads a pair a cycle while no participant of the pair is homed on the port
+  assign scan_last = 32'(scan_r) == BANK_DEPTH - 1;
+  assign scan_on = (state_r == ST_SCAN_CMP) && (home_match == '0) && !scan_last;
+  assign scan_addr = scan_on ? scan_r + 1'b1 : scan_r;
+  assign home_rd = (i_advance && ((state_r == ST_SCAN_RD) || scan_on)) ? 2'b11 : 2'b00;
 
   always_comb begin
     home_wr = '0;
@@ -234,7 +241,7 @@ module lme_mcancel
     ) u_home (
         .i_clk    (i_clk),
         .i_rd_en  (home_rd[bank]),
-        .i_rd_addr(home_rd[bank] ? scan_r : '0),
+        .i_rd_addr(home_rd[bank] ? scan_addr : '0),
         .o_rd_data(home_rdata[bank]),
         .i_wr_en  (home_wr[bank]),
         .i_wr_addr(home_wr_addr),
@@ -295,11 +302,17 @@ module lme_mcancel
           end
         end
         ST_SCAN_RD: state_r <= ST_SCAN_CMP;
-        ST_SCAN_CMP: state_r <= ST_NEXT;
+        ST_SCAN_CMP: begin
+          if (home_match != '0) begin
+            state_r <= ST_NEXT;
+          end else if (scan_last) begin
+            state_r <= ST_END;
+          end
+        end
         ST_NEXT: begin
           if (found_r != '0) begin
             state_r <= ST_START;
-          end else if (32'(scan_r) == BANK_DEPTH - 1) begin
+          end else if (scan_last) begin
             state_r <= ST_END;
           end else begin
             state_r <= ST_SCAN_RD;
@@ -343,6 +356,9 @@ module lme_mcancel
       end
       if (state_r == ST_SCAN_CMP) begin
         found_r <= home_match;
+      end
+      if (scan_on) begin
+        scan_r <= scan_r + 1'b1;
       end
       if (state_r == ST_NEXT) begin
         if (found_r[0]) begin

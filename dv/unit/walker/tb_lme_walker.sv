@@ -117,6 +117,9 @@ module tb_lme_walker
   logic replay_hold;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  bit replaying;
+  logic replay_on;
+
   always #5 clk = !clk;
 
   lme_core_ctl #(
@@ -125,7 +128,7 @@ module tb_lme_walker
       .i_clk        (clk),
       .i_rst_n      (rst_n),
       .i_room       ({gap_room, chain_room}),
-      .i_replay_hold(1'b0),
+      .i_replay_hold(replay_hold),
       .o_core_en    (core_en),
       .o_core_cycle (core_cycle)
   );
@@ -141,7 +144,7 @@ module tb_lme_walker
       .i_rst_n         (rst_n),
       .i_core_en       (core_en),
       .i_core_cycle    (core_cycle),
-      .i_replay        (1'b0),
+      .i_replay        (replay_on),
       .i_valid         (in_valid),
       .o_ready         (in_ready),
       .i_msg           (in_msg),
@@ -212,6 +215,15 @@ module tb_lme_walker
       .o_walk_end_rpt  (walk_end_rpt),
       .o_init_done     (chain_init_done)
   );
+
+  // replay: the live run's takes, dones and unlinks by core cycle, and the events both runs make
+  core_msg_t journal[$];
+  int journal_next;
+  logic [CTX_W+1:0] done_log[longint];
+  logic [2*ORDER_W+1:0] unlink_log[longint];
+  string events_live[$];
+  string events_replay[$];
+  longint last_live_cycle;
 
   // order model, by index
   ord_state_e ostate[NUM_ORDERS];
@@ -565,10 +577,48 @@ module tb_lme_walker
     end
   endtask
 
+  task automatic log_event(string text);
+    string line;
+    line = $sformatf("%0d %s", core_cycle, text);
+    if (replaying) events_replay.push_back(line);
+    else events_live.push_back(line);
+  endtask
+
+  // events by core cycle, for the replay comparison
+  always @(posedge clk) begin
+    if (rst_n && core_en) begin
+      if (in_valid && in_ready) log_event($sformatf("take %0d", in_msg.seq));
+      if (cancel_valid && cancel_ready)
+        log_event($sformatf("cancel %0h %0d %0d", cancel_msg.handle, cancel_msg.instrument,
+                            cancel_msg.participant));
+      if (rpt_valid)
+        log_event($sformatf("rpt %0d %0d %0d %0d", rpt.rpt_type, rpt.seq, rpt.qty, rpt.done));
+      if (start_valid) log_event($sformatf("start %0d %0d %0h", start_ctx, start_msg.seq,
+                                           start_msg.handle));
+      if (walk_end_valid && walk_end_ready) log_event("end");
+      if (link_valid) log_event($sformatf("link %0d", link_index));
+      if (!replaying) begin
+        if (in_valid && in_ready) begin
+          core_msg_t record;
+          record = in_msg;
+          record.replay_cycle = core_cycle;
+          journal.push_back(record);
+        end
+        if (done_valid) done_log[longint'(core_cycle)] = {done_gone, 1'b1, done_ctx};
+        if (unlink_valid != '0) begin
+          unlink_log[longint'(core_cycle)] = {unlink_valid, unlink_index};
+        end
+        last_live_cycle = longint'(core_cycle);
+      end
+    end
+  end
+
   // monitor
   always @(posedge clk) begin
     taken = 1'b0;
-    if (rst_n && core_en && disp_init_done && chain_init_done) begin
+    if (replaying) begin
+      if (rst_n && core_en && in_valid && in_ready) taken = 1'b1;
+    end else if (rst_n && core_en && disp_init_done && chain_init_done) begin
       enabled_cycles++;
       if (rpt_valid && rpt.rpt_type == RPT_MASS_ACK && rpt.done) on_final_ack();
       if (in_valid && in_ready) begin
@@ -595,14 +645,14 @@ module tb_lme_walker
         if (u_chain.u_walker.decide) walk_steps++;
         if (reqs.size() > 0) begin
           reqs[0].walk_cycles++;
-          if (u_chain.u_walker.decide || (u_chain.u_walker.cur_unlinked && u_chain.u_walker.rd_r))
+          if (u_chain.u_walker.decide || u_chain.u_walker.cur_unlinked)
             reqs[0].visited++;
         end
         if (u_chain.u_walker.decide && u_chain.u_walker.next_unlinked) next_moves++;
         if (u_chain.u_walker.cur_unlinked) cursor_moves++;
       end
     end
-    if (rst_n && free_valid) begin
+    if (rst_n && free_valid && !replaying) begin
       if (!(ostate[free_index] inside {ORD_ENDING, ORD_DROPPED}))
         fail($sformatf("free of %0d in state %0d", free_index, ostate[free_index]));
       ostate[free_index] = ORD_POOL;
@@ -611,6 +661,55 @@ module tb_lme_walker
   end
 
   // drivers for the edge ahead
+  task automatic drive_replay();
+    longint cycle = longint'(core_cycle);
+    gap_room = $urandom_range(99) >= gap_pct;
+    if (taken) journal_next++;
+    in_valid = journal_next < journal.size();
+    in_msg = in_valid ? journal[journal_next] : '0;
+    replay_on = in_valid;
+    done_valid = 1'b0;
+    done_ctx = '0;
+    done_gone = 1'b0;
+    unlink_valid = '0;
+    unlink_index = '0;
+    if (core_en && done_log.exists(cycle)) begin
+      {done_gone, done_valid, done_ctx} = done_log[cycle];
+    end
+    if (core_en && unlink_log.exists(cycle)) begin
+      {unlink_valid, unlink_index} = unlink_log[cycle];
+    end
+  endtask
+
+  // the live run's journal, dones and unlinks again from reset, with other enable gaps
+  task automatic run_replay();
+    int mismatches = 0;
+    rst_n = 1'b0;
+    replaying = 1;
+    journal_next = 0;
+    in_valid = 1'b0;
+    done_valid = 1'b0;
+    unlink_valid = '0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    while (journal_next < journal.size() || longint'(core_cycle) <= last_live_cycle + 200) begin
+      @(negedge clk);
+      drive_replay();
+    end
+    if (events_live.size() != events_replay.size()) begin
+      fail($sformatf("replay made %0d events, the live run %0d", events_replay.size(),
+                     events_live.size()));
+    end
+    for (int i = 0; i < events_live.size() && i < events_replay.size(); i++) begin
+      if (events_live[i] != events_replay[i]) begin
+        mismatches++;
+        if (mismatches <= 3) fail($sformatf("replay event %0d: %s, live %s", i, events_replay[i],
+                                            events_live[i]));
+      end
+    end
+    $display("replay: %0d takes, %0d events compared", journal.size(), events_live.size());
+  endtask
+
   task automatic drive(bit allow_new);
     int pick;
     gap_room = $urandom_range(99) >= gap_pct;
@@ -723,7 +822,7 @@ module tb_lme_walker
 
   // rests orders for one participant, spread over the instruments
   task automatic rest_orders(int part, int count);
-    for (int k = 0; k < count; k++) begin
+    for (int k = 0; k < count && pool.size() >= 8; k++) begin
       send(msg_new(part, k % NUM_INSTRUMENTS, 1'b0));
     end
   endtask
@@ -858,6 +957,8 @@ module tb_lme_walker
     void'($value$plusargs("rate_check=%d", rate_check));
 
     rst_n = 1'b0;
+    replaying = 0;
+    replay_on = 1'b0;
     gap_room = 1'b1;
     in_valid = 1'b0;
     done_valid = 1'b0;
@@ -904,6 +1005,13 @@ module tb_lme_walker
       end
     endcase
     settle();
+    if (mode == "replay") begin
+      repeat (200) begin
+        @(negedge clk);
+        drive(1'b0);
+      end
+      run_replay();
+    end
 
     $display("takes %0d, requests: %0d participant, %0d one instrument, %0d disconnect, %0d home",
              takes, part_walks, instr_walks, disconnects, config_takes);
