@@ -50,7 +50,10 @@ module lme_match
   localparam int SWEEP_W = $clog2(SWEEP_LEN + 1);
 
   // contexts
-  ctx_t ctx_r[NUM_CONTEXTS];
+  ctx_t [NUM_CONTEXTS-1:0] ctx_q;
+  logic [NUM_CONTEXTS-1:0] busy;
+  ctx_t grant_ctx;
+  ctx_t ex_ctx;
   ctx_t start_ctx;
   logic [NUM_CONTEXTS-1:0] ready;
   logic [NUM_CONTEXTS-1:0] grant;
@@ -103,7 +106,7 @@ module lme_match
   // issue: one step per cycle, round robin over ready contexts
   always_comb begin
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
-      ready[i] = ctx_r[i].busy && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)));
+      ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)));
     end
   end
 
@@ -130,7 +133,7 @@ module lme_match
       .NUM_LEVELS     (NUM_LEVELS),
       .LADDER_TICKS   (LADDER_TICKS)
   ) u_issue (
-      .i_ctx (ctx_r[grant_index]),
+      .i_ctx (grant_ctx),
       .o_plan(plan)
   );
 
@@ -158,7 +161,7 @@ module lme_match
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_valid       (ex_valid_r),
-      .i_ctx         (ctx_r[ex_ctx_r]),
+      .i_ctx         (ex_ctx),
       .i_plan        (ex_plan_r),
       .i_hdr_data    (hdr_data),
       .i_ord_data    (ord_data),
@@ -187,17 +190,36 @@ module lme_match
     start_ctx.msg = i_start_msg;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      for (int i = 0; i < NUM_CONTEXTS; i++) begin
-        ctx_r[i] <= '0;
+  // one register per context, so that synthesis keeps them as flops and reads them through muxes
+  for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_ctx
+    ctx_t ctx_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ctx_r <= '0;
+      end else if (i_core_en) begin
+        if (i_start_valid && i_start_ctx == CTX_W'(i)) begin
+          ctx_r <= start_ctx;
+        end else if (ex_valid_r && ex_ctx_r == CTX_W'(i)) begin
+          ctx_r <= ex_ctx_nxt;
+        end
       end
-    end else if (i_core_en) begin
-      if (ex_valid_r) begin
-        ctx_r[ex_ctx_r] <= ex_ctx_nxt;
+    end
+
+    assign ctx_q[i] = ctx_r;
+    assign busy[i]  = ctx_r.busy;
+  end
+
+  // context reads
+  always_comb begin
+    grant_ctx = '0;
+    ex_ctx = '0;
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      if (grant_index == CTX_W'(i)) begin
+        grant_ctx = grant_ctx | ctx_q[i];
       end
-      if (i_start_valid) begin
-        ctx_r[i_start_ctx] <= start_ctx;
+      if (ex_ctx_r == CTX_W'(i)) begin
+        ex_ctx = ex_ctx | ctx_q[i];
       end
     end
   end
@@ -228,10 +250,10 @@ module lme_match
       .i_rst_n   (i_rst_n),
       .i_en      (ram_en),
       .i_rd_valid(issue && plan.hdr_rd),
-      .i_rd_addr (HDR_W'(ctx_r[grant_index].msg.instrument)),
+      .i_rd_addr (HDR_W'(grant_ctx.msg.instrument)),
       .o_rd_data (hdr_data),
       .i_wr_valid((ex_valid_r && writes.hdr_wr) || (sweeping_r && 32'(sweep_r) < NUM_INSTRUMENTS)),
-      .i_wr_addr (sweeping_r ? HDR_W'(sweep_r) : HDR_W'(ctx_r[ex_ctx_r].msg.instrument)),
+      .i_wr_addr (sweeping_r ? HDR_W'(sweep_r) : HDR_W'(ex_ctx.msg.instrument)),
       .i_wr_data (sweeping_r ? hdr_t'('0) : writes.hdr_data),
       .o_hold    (hold_hdr)
   );
@@ -375,7 +397,7 @@ module lme_match
   // assertions
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && i_start_valid |-> !ctx_r[i_start_ctx].busy);
+      i_core_en && i_start_valid |-> !busy[i_start_ctx]);
 
   a_start_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
