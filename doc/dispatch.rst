@@ -340,8 +340,9 @@ has already ended is dropped and counted, and returned with ``i_done_gone``.
 The dispatcher counts the walker cancels in flight. When the walker has sent
 the last cancel of a request it offers the closing report, and the dispatcher
 takes it once no walker cancel is in flight, in place of a take in that
-cycle. The report is RPT_MASS_ACK with done 1 and qty equal to the cancels
-sent less those returned gone, addressed as the acknowledgement at the take.
+cycle. The report is RPT_MASS_ACK with done 1, event index 1 and qty equal
+to the cancels sent less those returned gone, addressed as the
+acknowledgement at the take.
 The walker serves its next request only after that. A PART_CONFIG ends the
 same way without a report.
 

@@ -446,6 +446,8 @@ module lme_mcancel
     o_end_rpt.late = act_r.late;
     o_end_rpt.done = 1'b1;
     o_end_rpt.seq = act_r.seq;
+    // the second report of its cause, behind the acknowledgement at the take
+    o_end_rpt.event_index = evidx_t'(1);
     o_end_rpt.qty = issued_r;
     if (act_r.kind != REQ_DISCONNECT) begin
       o_end_rpt.participant = act_r.participant;

@@ -546,6 +546,7 @@ module tb_lme_walker
     r = reqs.pop_front();
     final_acks++;
     if (rpt.seq != seq_t'(r.seq) || !rpt.done || rpt.qty != qty_t'(r.cancelled)
+        || rpt.event_index != 1 || rpt.late != r.late || rpt.rpt_type != RPT_MASS_ACK
         || rpt.route_by_port != (r.kind == REQ_DISCONNECT) || rpt.port != port_t'(r.port)) begin
       fail($sformatf("closing acknowledgement of %0d: seq %0d qty %0d done %0d, expected qty %0d",
                      r.seq, rpt.seq, rpt.qty, rpt.done, r.cancelled));
