@@ -23,6 +23,7 @@ module lme_match
     input  core_msg_t                          i_start_msg,
     output logic                               o_done_valid,
     output logic      [CTX_W-1:0]              o_done_ctx,
+    output logic                               o_done_gone,
     output logic      [      1:0]              o_unlink_valid,
     output logic      [      1:0][ORDER_W-1:0] o_unlink_index,
     output logic      [      1:0]              o_rpt_valid,
@@ -76,6 +77,7 @@ module lme_match
   oidx_t [1:0] x_unlink_index;
   logic x_fill;
   logic x_done;
+  logic x_gone;
 
   // init sweep
   logic sweeping_r;
@@ -179,7 +181,8 @@ module lme_match
       .o_unlink_valid(x_unlink_valid),
       .o_unlink_index(x_unlink_index),
       .o_fill        (x_fill),
-      .o_done        (x_done)
+      .o_done        (x_done),
+      .o_gone        (x_gone)
   );
 
   // context state
@@ -372,6 +375,7 @@ module lme_match
     if (!i_rst_n) begin
       o_done_valid   <= 1'b0;
       o_done_ctx     <= '0;
+      o_done_gone    <= 1'b0;
       o_unlink_valid <= '0;
       o_unlink_index <= '0;
       o_rpt_valid    <= '0;
@@ -382,6 +386,7 @@ module lme_match
     end else if (i_core_en) begin
       o_done_valid   <= ex_valid_r && x_done;
       o_done_ctx     <= ex_ctx_r;
+      o_done_gone    <= ex_valid_r && x_gone;
       o_unlink_valid <= ex_valid_r ? x_unlink_valid : 2'b00;
       for (int i = 0; i < 2; i++) begin
         o_unlink_index[i] <= x_unlink_index[i][ORDER_W-1:0];
@@ -406,6 +411,9 @@ module lme_match
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ready[grant_index]
       && grant[grant_index]);
+
+  a_gone_with_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done_gone |-> o_done_valid);
 
   a_report_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt_valid != 2'b10);

@@ -32,7 +32,8 @@ module lme_match_exec
     output logic      [            1:0]           o_unlink_valid,
     output oidx_t     [            1:0]           o_unlink_index,
     output logic                                  o_fill,
-    output logic                                  o_done
+    output logic                                  o_done,
+    output logic                                  o_gone
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
@@ -48,6 +49,7 @@ module lme_match_exec
   oidx_t self_index;
   oidx_t named_index;
   logic purge_all;
+  logic walker;
   logic [LADDER_W-1:0] move_ticks;
   logic [LADDER_W-1:0] moved_base;
   logic [LADDER_W-1:0] purge_limit;
@@ -93,6 +95,10 @@ module lme_match_exec
   assign m = i_ctx.msg;
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
   assign named_index = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
+
+  // a walker cancel reports nothing and returns gone when its order has ended
+  assign walker = i_ctx.msg.kind == KIND_GATEWAY && i_ctx.msg.msg_type == MSG_CANCEL
+      && i_ctx.msg.scope == WALK_SCOPE;
 
   // reference move in ticks, whole words, modulo the ladder
   assign purge_all = i_ctx.msg.ref_shift == {1'b1, {POS_W{1'b0}}};
@@ -188,6 +194,7 @@ module lme_match_exec
     o_unlink_index = '0;
     o_fill = 1'b0;
     o_done = 1'b0;
+    o_gone = 1'b0;
     rpt_count = 0;
     record = '0;
     level = '0;
@@ -229,7 +236,10 @@ module lme_match_exec
           known = i_ord_data.live && i_ord_data.handle == m.handle
               && i_ord_data.participant == m.participant
               && i_ord_data.instrument == m.instrument;
-          if (!known || (m.msg_type == MSG_REPLACE && m.qty <= filled)) begin
+          if (!known && walker) begin
+            o_gone = 1'b1;
+            o_done = 1'b1;
+          end else if (!known || (m.msg_type == MSG_REPLACE && m.qty <= filled)) begin
             o_rpt_valid[0] = 1'b1;
             o_rpt[0] = make_report(
               m,
@@ -264,9 +274,8 @@ module lme_match_exec
           n.acked = 1'b1;
           n.clear = 1'b1;
           n.clear_reason = (m.admin_op == ADMIN_INSTR_PHASE) ? RSN_EXPIRY
-              : (m.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_NONE;
+              : (m.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_INSTR_CANCEL;
           n.clear_second = 1'b0;
-          n.clear_count = '0;
           n.new_base = i_hdr_data.base_index;
           n.rel = pos_t'(LADDER_TICKS - 1);
           n.reverse = 1'b0;
@@ -281,6 +290,11 @@ module lme_match_exec
             n.second_reverse = !m.ref_shift[POS_W];
           end
           n = start_walk(n, 1'b0);
+          // the phase record goes ahead of the expiries
+          if (m.admin_op == ADMIN_INSTR_PHASE) begin
+            o_md_valid = 1'b1;
+            o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
+          end
         end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
             && m.admin_op == ADMIN_INSTR_PHASE) begin
           o_md_valid = 1'b1;
@@ -340,7 +354,7 @@ module lme_match_exec
                          '0, '0);
         end
         if (m.msg_type == MSG_CANCEL) begin
-          o_rpt_valid[0] = 1'b1;
+          o_rpt_valid[0] = !walker;
           o_rpt[0] = make_report(
             m,
             RPT_CANCELED,
@@ -356,7 +370,7 @@ module lme_match_exec
             c.orec.leaves,
             '0
           );
-          rpt_count = 1;
+          rpt_count = walker ? 0 : 1;
           o_unlink_valid[0] = 1'b1;
           o_unlink_index[0] = named_index;
           o_done = 1'b1;
@@ -534,27 +548,6 @@ module lme_match_exec
           if (c.clear_reason == RSN_PURGE) begin
             n.hdr.base_index = c.new_base;
             o_writes.hdr_wr  = 1'b1;
-          end else if (c.clear_reason == RSN_EXPIRY) begin
-            o_md_valid = 1'b1;
-            o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
-          end else begin
-            o_rpt_valid[0] = 1'b1;
-            o_rpt[0] = make_report(
-              m,
-              RPT_MASS_ACK,
-              RSN_INSTR_CANCEL,
-              m.side,
-              1'b0,
-              1'b0,
-              1'b1,
-              m.participant,
-              m.clord_id,
-              '0,
-              '0,
-              c.clear_count,
-              '0
-            );
-            rpt_count = 1;
           end
           o_done = 1'b1;
         end else if (c.market && !c.scan.limit_set) begin
@@ -612,6 +605,7 @@ module lme_match_exec
       o_unlink_valid = '0;
       o_fill = 1'b0;
       o_done = 1'b0;
+      o_gone = 1'b0;
     end
     o_writes.hdr_data = n.hdr;
     o_ctx = n;

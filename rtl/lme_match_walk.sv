@@ -199,13 +199,9 @@ module lme_match_walk
                                fill_qty, rest_leaves);
         rpt_count = 2;
       end else begin
+        // under cancel both the resting order's cancel comes first
         n.changed = c.changed || rest_cancel;
-        if (agg_cancel) begin
-          o_rpt_valid[rpt_count] = 1'b1;
-          o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
-          rpt_count = rpt_count + 1;
-        end
-        if (rest_cancel && (!c.clear || c.clear_reason != RSN_NONE)) begin
+        if (rest_cancel) begin
           o_rpt_valid[rpt_count] = 1'b1;
           o_rpt[rpt_count] = rest_report(
             rest,
@@ -220,7 +216,11 @@ module lme_match_walk
           );
           rpt_count = rpt_count + 1;
         end
-        n.clear_count = c.clear_count + qty_t'(c.clear);
+        if (agg_cancel) begin
+          o_rpt_valid[rpt_count] = 1'b1;
+          o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
+          rpt_count = rpt_count + 1;
+        end
       end
       record = rest;
       record.leaves = rest_leaves;
@@ -260,7 +260,20 @@ module lme_match_walk
         o_writes.lvl_addr = c.q[0].idx;
         o_writes.lvl_data = level;
       end
-      if (level_done || stop) begin
+      if (c.clear) begin
+        // a clearing walk gives one level record per order
+        o_md_valid = 1'b1;
+        o_md = make_md(
+          m,
+          level_done ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
+          opposite,
+          level.price,
+          level.qty,
+          level.count,
+          '0,
+          '0
+        );
+      end else if (level_done || stop) begin
         if (n.traded != '0) begin
           o_md_valid = 1'b1;
           o_md =

@@ -40,6 +40,7 @@ module tb_lme_match #(
   core_msg_t start_msg;
   logic done_valid;
   logic [CTX_W-1:0] done_ctx;
+  logic done_gone;
   logic [1:0] unlink_valid;
   logic [1:0][ORDER_W-1:0] unlink_index;
   logic [1:0] rpt_valid;
@@ -68,6 +69,7 @@ module tb_lme_match #(
       .i_start_msg   (start_msg),
       .o_done_valid  (done_valid),
       .o_done_ctx    (done_ctx),
+      .o_done_gone   (done_gone),
       .o_unlink_valid(unlink_valid),
       .o_unlink_index(unlink_index),
       .o_rpt_valid   (rpt_valid),
@@ -105,6 +107,10 @@ module tb_lme_match #(
 
   // dispatcher state
   bit ctx_busy[NUM_CONTEXTS];
+  bit ctx_gone[NUM_CONTEXTS];
+  bit model_gone;
+  int walker_cancels;
+  int walker_gone;
   int ctx_instr[NUM_CONTEXTS];
   bit instr_busy[NUM_INSTRUMENTS];
   bit index_used[NUM_ORDERS];
@@ -398,11 +404,7 @@ module tb_lme_match #(
         while (book[i][opp][c].size() != 0 && a.rem > 0 && !stop) begin
           int r = book[i][opp][c][0];
           if (a.stp != 0 && o_stp[r] == a.stp) begin
-            if (m.stp_mode != STP_CANCEL_OLDEST) begin
-              push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, a.side, 0, 0, 1, m.participant, a.clord,
-                       a.handle, a.price, a.rem, 0);
-              stop = 1;
-            end
+            // under cancel both the resting order's cancel is reported first
             if (m.stp_mode != STP_CANCEL_NEWEST) begin
               push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, o_side[r], 0, 0, 1, o_part[r],
                        o_clord[r], o_handle[r], o_price[r], o_leaves[r], 0);
@@ -410,6 +412,11 @@ module tb_lme_match #(
               remove_from_level(r);
               end_order(r);
               changed = 1;
+            end
+            if (m.stp_mode != STP_CANCEL_OLDEST) begin
+              push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, a.side, 0, 0, 1, m.participant, a.clord,
+                       a.handle, a.price, a.rem, 0);
+              stop = 1;
             end
             if (stop) end_order(a.idx);
           end else begin
@@ -492,13 +499,15 @@ module tb_lme_match #(
         level_price = o_price[book[i][s][c][0]];
         while (book[i][s][c].size() != 0) begin
           int r = book[i][s][c][0];
-          if (reason != RSN_NONE) begin
-            push_rpt(m, RPT_UNSOLICITED, reason, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
-                     o_handle[r], o_price[r], o_leaves[r], 0);
-          end
+          push_rpt(m, RPT_UNSOLICITED, reason, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                   o_handle[r], o_price[r], o_leaves[r], 0);
           remove_from_level(r);
           end_order(r);
           count++;
+          if (book[i][s][c].size() != 0) begin
+            push_md(m, MD_LEVEL_CHANGE, side_e'(s), level_price, level_qty(i, s, c),
+                    book[i][s][c].size(), 0, 0);
+          end
         end
         level_delete(i, s, c);
         push_md(m, MD_LEVEL_DELETE, side_e'(s), level_price, 0, 0, 0, 0);
@@ -512,12 +521,10 @@ module tb_lme_match #(
     int count;
     int shift;
     if (m.admin_op == ADMIN_INSTR_CANCEL) begin
-      count = model_clear(m, RSN_NONE, 0, LADDER_TICKS - 1, 1, 0);
-      push_rpt(m, RPT_MASS_ACK, RSN_INSTR_CANCEL, m.side, 0, 0, 1, m.participant, m.clord_id, 0, 0,
-               count, 0);
+      count = model_clear(m, RSN_INSTR_CANCEL, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_INSTR_PHASE) begin
-      if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
       push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
+      if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_INSTR_REF) begin
       if (m.ref_shift == {1'b1, {POS_W{1'b0}}}) begin
         count = model_clear(m, RSN_PURGE, 0, LADDER_TICKS - 1, 1, 0);
@@ -536,8 +543,19 @@ module tb_lme_match #(
     int   idx = int'(m.handle[ORDER_W-1:0]);
     agg_t a;
     event_count = 0;
+    model_gone = 1'b0;
     if (m.kind == KIND_ADMIN) begin
       model_admin(m);
+    end else if (m.msg_type == MSG_CANCEL && m.scope == 8'hFF) begin
+      // walker cancel: no report, and an order already gone changes nothing
+      walker_cancels++;
+      if (!order_known(m, idx)) begin
+        model_gone = 1'b1;
+        walker_gone++;
+        return;
+      end
+      model_remove(m, idx);
+      end_order(idx);
     end else if (m.msg_type == MSG_NEW) begin
       a.side = m.side;
       a.stp = m.stp_group;
@@ -642,6 +660,15 @@ module tb_lme_match #(
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
     m.handle = handle;
+    return m;
+  endfunction
+
+  function automatic core_msg_t make_walker_cancel(int instrument, int part, handle_t handle);
+    core_msg_t m = make_cancel(instrument, part, handle);
+    m.scope = 8'hFF;
+    m.clord_id = '0;
+    m.late = $urandom_range(0, 3) == 0;
+    m.port = port_t'($urandom_range(0, 15));
     return m;
   endfunction
 
@@ -782,7 +809,9 @@ module tb_lme_match #(
       if (kind == 3) m.tif = TIF_FOK;
     end else if (pick < 97) begin
       int idx = live[$urandom_range(0, live.size()-1)];
-      if (pick < 80) begin
+      if (pick < 66) begin
+        m = make_walker_cancel(instrument, o_part[idx], o_handle[idx]);
+      end else if (pick < 80) begin
         m = make_cancel(instrument, o_part[idx], o_handle[idx]);
       end else begin
         int pos = rel_of(instrument, o_pos[idx]);
@@ -796,8 +825,11 @@ module tb_lme_match #(
         m = make_replace(instrument, o_part[idx], o_handle[idx], pos, qty);
       end
     end else begin
-      m = $urandom_range(0, 1) ? make_cancel(instrument, part, handle_t'($urandom)) :
-          make_replace(instrument, part, handle_t'($urandom_range(0, NUM_ORDERS - 1)), MID, 5);
+      case ($urandom_range(0, 2))
+        0: m = make_cancel(instrument, part, handle_t'($urandom));
+        1: m = make_replace(instrument, part, handle_t'($urandom_range(0, NUM_ORDERS - 1)), MID, 5);
+        default: m = make_walker_cancel(instrument, part, handle_t'($urandom));
+      endcase
     end
     return m;
   endfunction
@@ -826,6 +858,7 @@ module tb_lme_match #(
     next_seq++;
     model_process(m);
     ctx_busy[ctx] = 1'b1;
+    ctx_gone[ctx] = model_gone;
     ctx_instr[ctx] = m.instrument;
     instr_busy[m.instrument] = 1'b1;
     start_valid = 1'b1;
@@ -919,8 +952,16 @@ module tb_lme_match #(
         $display("ERROR cycle %0d done from idle context %0d", cycle, done_ctx);
         errors++;
       end
+      if (done_gone != ctx_gone[done_ctx]) begin
+        $display("ERROR cycle %0d context %0d done gone %0d, expected %0d", cycle, done_ctx,
+                 done_gone, ctx_gone[done_ctx]);
+        errors++;
+      end
       ctx_busy[done_ctx] = 1'b0;
       instr_busy[ctx_instr[done_ctx]] = 1'b0;
+    end else if (done_gone) begin
+      $display("ERROR cycle %0d done gone without done", cycle);
+      errors++;
     end
   endfunction
 
@@ -1028,6 +1069,23 @@ module tb_lme_match #(
     send_only(make_replace(0, 4, d.handle, 262, 3));
     send_only(make_new(0, 5, SIDE_SELL, 249, 30));
     send_only(make_cancel(0, 4, d.handle));
+    wait_idle();
+  endtask
+
+  // walker cancels: a live order, the same order again, a wrong participant, a stale handle
+  task automatic case_walker();
+    core_msg_t a, b, c;
+    send(make_new(3, 1, SIDE_BUY, 240, 10), a);
+    send(make_new(3, 2, SIDE_BUY, 240, 6), b);
+    send(make_new(3, 2, SIDE_SELL, 280, 4), c);
+    send_only(make_walker_cancel(3, 1, a.handle));
+    send_only(make_walker_cancel(3, 1, a.handle));
+    send_only(make_walker_cancel(3, 1, b.handle));
+    send_only(make_walker_cancel(2, 2, b.handle));
+    send_only(make_walker_cancel(3, 2, b.handle ^ (1 << ORDER_W)));
+    send_only(make_walker_cancel(3, 2, b.handle));
+    send_only(make_walker_cancel(3, 2, c.handle));
+    send_only(make_cancel(3, 2, c.handle));
     wait_idle();
   endtask
 
@@ -1262,6 +1320,8 @@ module tb_lme_match #(
     unlinks_checked = 0;
     fills_dut = 0;
     fills_model = 0;
+    walker_cancels = 0;
+    walker_gone = 0;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
@@ -1278,6 +1338,7 @@ module tb_lme_match #(
     case (name)
       "directed": begin
         case_basic();
+        case_walker();
         case_fok_exact();
         case_replace_cross();
         case_cancel_after_fill();
@@ -1323,8 +1384,9 @@ module tb_lme_match #(
     end
     $display("%s: %0d messages, %0d reports, %0d md records, %0d unlinks, %0d fills, %0d cycles",
              name, next_seq - 1, reports_checked, md_checked, unlinks_checked, fills_dut, cycle);
-    $display("admin: expiry reports %0d, mass cancel acks %0d, purge reports %0d",
+    $display("admin: expiry reports %0d, instrument cancel reports %0d, purge reports %0d",
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
+    $display("walker cancels %0d, %0d of them gone", walker_cancels, walker_gone);
     $display(
         "reasons: levels_full %0d unknown_handle %0d replace_filled %0d no_liquidity %0d fok %0d self_trade %0d ioc %0d market %0d",
         reason_seen[RSN_LEVELS_FULL], reason_seen[RSN_UNKNOWN_HANDLE],
