@@ -260,8 +260,11 @@ module lme_match_walk
         o_writes.lvl_addr = c.q[0].idx;
         o_writes.lvl_data = level;
       end
-      if (c.clear) begin
-        // a clearing walk gives one level record per order
+      // a clearing walk gives one level record per order, an aggression one per level
+      if ((level_done || stop) && n.traded != '0) begin
+        o_md_valid = 1'b1;
+        o_md = make_md(m, MD_TRADE, c.side, level.price, n.traded, n.orders, level.qty, level.count);
+      end else if (c.clear || ((level_done || stop) && n.changed)) begin
         o_md_valid = 1'b1;
         o_md = make_md(
           m,
@@ -273,24 +276,6 @@ module lme_match_walk
           '0,
           '0
         );
-      end else if (level_done || stop) begin
-        if (n.traded != '0) begin
-          o_md_valid = 1'b1;
-          o_md =
-              make_md(m, MD_TRADE, c.side, level.price, n.traded, n.orders, level.qty, level.count);
-        end else if (n.changed) begin
-          o_md_valid = 1'b1;
-          o_md = make_md(
-            m,
-            level_done ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
-            opposite,
-            level.price,
-            level.qty,
-            level.count,
-            '0,
-            '0
-          );
-        end
       end
     end
 
