@@ -77,7 +77,7 @@ model:
 	if [ -z "$$models" ]; then echo "ERROR  no model/*.m"; fail=1; fi; \
 	for m in $$models; do \
 	  n=$$(basename $$m .m); out=$(BUILD)/model/$$n; \
-	  if ( rumur --output $$out.c $$m && cc -O2 -mcx16 -o $$out $$out.c -lpthread \
+	  if ( rumur $$(cat model/$$n.opts 2>/dev/null) --output $$out.c $$m && cc -O2 -mcx16 -o $$out $$out.c -lpthread \
 	       && timeout 300 $$out ) > $$out.log 2>&1; then \
 	    echo "PASS   model $$n"; pass=$$((pass+1)); \
 	  else echo "FAIL   model $$n  ($$out.log)"; fail=$$((fail+1)); fi; \

@@ -5,8 +5,9 @@ Two Murphi models are checked with rumur before the sequencer and the
 participant chain unit are written in RTL. ``model/lme_msg.m`` covers the
 message protocol from the gateways to the chain unit's free. ``model/lme_chain.m``
 covers the chain unit's pipeline cycle by cycle. Both run outside CI. Each is
-translated by rumur (``--deadlock-detection stuck`` for the message model,
-``off`` for the chain unit model) and its C output is compiled with
+translated by rumur with the options in its ``.opts`` file beside it
+(``--deadlock-detection stuck`` for the message model, ``off`` for the chain
+unit model), and its C output is compiled with
 ``cc -O2 -mcx16 ... -lpthread``. Each model
 contains the fixes listed below, so both pass as committed. The counterexamples
 were found on copies that put back the behaviour of the plan.
