@@ -504,6 +504,7 @@ module lme_top
       .i_start_msg   (start_msg),
       .o_done_valid  (done_valid),
       .o_done_ctx    (done_ctx),
+      .o_done_gone   (done_gone),
       .o_unlink_valid(unlink_valid),
       .o_unlink_index(unlink_index),
       .o_rpt_valid   (match_rpt_valid),
@@ -513,9 +514,6 @@ module lme_top
       .o_fill        (match_fill),
       .o_init_done   (match_init_done)
   );
-
-  // the core does not yet tell a walker cancel that found its order gone
-  assign done_gone = 1'b0;
 
   // participant chains
   lme_pchain #(
