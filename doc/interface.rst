@@ -706,6 +706,95 @@ Records ahead of the faulty one are delivered. Nothing from the faulty record
 on is delivered until CTRL.REPLAY is cleared. Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
+State hash
+==========
+
+The state hash of an instrument is the XOR of the CRC-64/XZ of
+each of the following 32-byte images: the order image of every resting order
+of the instrument, the instrument's image, and the instrument's image at
+reset. The last term makes every hash zero after reset. An image is taken as
+32 bytes with byte 0 in bits [7:0], as the journal's check field is.
+
+Order image:
+
+========  ====  ===========  ===========================================================
+bits      bits  field        meaning
+========  ====  ===========  ===========================================================
+31:0      32    handle       the order's handle
+46:32     15    participant  below NUM_PARTICIPANTS
+47        1     side         0 buy, 1 sell
+63:48     16    stp_group    self-trade group, 0 for none
+127:64    64    price        the order's price
+191:128   64    clord_id     client order ID, the replace's after a replace
+223:192   32    qty          total quantity: the new order's, or Q after a replace
+255:224   32    leaves       remaining quantity
+========  ====  ===========  ===========================================================
+
+The quantity filled is qty minus leaves. The image does not hold the order's
+place in its level, so two books that differ only in time priority within a
+level have the same hash.
+
+Instrument image:
+
+========  ====  ===============  =====================================================
+bits      bits  field            meaning
+========  ====  ===============  =====================================================
+0         1     enable
+3:1       3     phase            as in ``phase_e``
+15:4      12    zero
+31:16     16    instrument       the instrument's index
+44:32     13    base_index       circular index of ladder position 0
+47:45     3     zero
+60:48     13    ref_pos          reference position
+63:61     3     zero
+127:64    64    ref_price        reference price
+191:128   64    ladder_base      price of ladder position 0
+223:192   32    tick_size
+255:224   32    lot_size
+========  ====  ===============  =====================================================
+
+The image at reset holds the defaults of the instrument table: disabled,
+CLOSED, base index 0, reference position LADDER_TICKS/2, reference price 0,
+ladder base -(LADDER_TICKS/2), tick size 1 and lot size 1. The band, maximum
+quantity, protection and minimum allocation are left out for room. They act
+through the pre-trade checks and the walk, whose results appear in the report
+stream.
+
+Updates. The core presents one update for every order that comes to rest
+(old image invalid), every resting order that leaves the book (new image
+invalid), every change of a resting order's image (a fill that leaves a
+remainder, a replace), and every change of the instrument image (INSTR_REF,
+INSTR_TICK, INSTR_PHASE, INSTR_ENABLE). A replace that loses its place may be
+presented as one change, because the place is not in the image.
+
+Checkpoint. A CHECKPOINT command starts a new epoch when the dispatcher takes
+it, once every context is idle. The value at the checkpoint therefore holds
+every message sequenced before the command and none after it. Epochs count
+from 0 at reset, and epoch 0 starts when the initialization sweep ends. The
+value of every instrument at the start of the current epoch is readable until
+the next checkpoint. The hash as it is between checkpoints cannot be read.
+
+Registers, at free offsets of the register map:
+
+=======  ==========  ====  ================================================================
+offset   name        type  fields
+=======  ==========  ====  ================================================================
+0x180    HASH_INSTR  RW    [15:0] instrument; a write loads HASH_LO, HASH_HI and HASH_EPOCH
+0x184    HASH_LO     RO    hash bits [31:0] at the start of the loaded epoch
+0x188    HASH_HI     RO    hash bits [63:32]
+0x18C    HASH_EPOCH  RO    the loaded epoch, checkpoints since reset modulo 2\ :sup:`32`
+=======  ==========  ====  ================================================================
+
+The write response of HASH_INSTR is sent once the three registers hold the
+new values. An instrument at or above NUM_INSTRUMENTS loads instrument 0, as
+TBL_INDEX does. To read a checkpoint, software writes CMD with CHECKPOINT,
+then writes HASH_INSTR and reads HASH_EPOCH until the epoch has advanced. It
+then loads each instrument in turn. A HASH_EPOCH that moved on during the
+pass shows that a later checkpoint was taken.
+
+The state hash is not yet connected to the core, and its registers are not
+yet in the register file.
+
 Register map
 ============
 
