@@ -425,7 +425,7 @@ module lme_dispatch
           ctx_walk_r[c] <= start_walk;
         end
       end
-      walk_out_r <= walk_out_r + WALK_OUT_W'(cancel_take) - WALK_OUT_W'(done_walk);
+      walk_out_r  <= walk_out_r + WALK_OUT_W'(cancel_take) - WALK_OUT_W'(done_walk);
       walk_reqs_r <= walk_reqs_r + WALK_REQ_W'(o_walk_valid) - WALK_REQ_W'(end_ok);
       if (end_ok) begin
         gone_r <= '0;
@@ -821,8 +821,7 @@ module lme_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> i_walk_ready);
 
   a_walk_requests_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_walk_valid |-> walk_reqs_r != '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> walk_reqs_r != '1);
 
   a_walk_cancel_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_walk |-> walk_out_r != '0);

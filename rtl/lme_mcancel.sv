@@ -9,44 +9,44 @@ module lme_mcancel
     localparam int PART_IDX_W       = $clog2(NUM_PARTICIPANTS),
     localparam int INSTR_IDX_W      = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1
 ) (
-    input  logic                   i_clk,
-    input  logic                   i_rst_n,
-    input  logic                   i_core_en,
-    input  logic                   i_advance,
-    input  logic                   i_req_valid,
-    output logic                   o_req_ready,
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_core_en,
+    input  logic                        i_advance,
+    input  logic                        i_req_valid,
+    output logic                        o_req_ready,
     // a request keeps only the fields a walk and its report use
     /* verilator lint_off UNUSEDSIGNAL */
-    input  core_msg_t              i_req_msg,
+    input  core_msg_t                   i_req_msg,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   o_start_valid,
-    output logic [ PART_IDX_W-1:0] o_start_part,
-    input  logic                   i_start_issue,
-    input  logic                   i_b_walk,
-    input  logic [    ORDER_W-1:0] i_b_head,
-    input  logic [    ORDER_W-1:0] i_b_tail,
-    input  logic                   i_b_empty,
-    input  logic                   i_b_change,
-    input  logic [ PART_IDX_W-1:0] i_b_part,
-    input  logic [    ORDER_W-1:0] i_b_tail_nxt,
-    input  logic                   i_b_unlink,
-    input  logic [    ORDER_W-1:0] i_b_index,
-    input  logic [    ORDER_W-1:0] i_b_next,
-    input  logic                   i_b_is_tail,
-    output logic                   o_rd_valid,
-    output logic [    ORDER_W-1:0] o_rd_index,
-    input  logic [    ORDER_W-1:0] i_rd_next,
-    input  seq_t                   i_rd_seq,
-    input  logic [INSTR_IDX_W-1:0] i_rd_instr,
-    output logic                   o_cancel_valid,
-    input  logic                   i_cancel_ready,
-    output core_msg_t              o_cancel_msg,
-    output logic                   o_end_valid,
-    input  logic                   i_end_ready,
-    output report_t                o_end_rpt,
-    output logic                   o_cursor_valid,
-    output logic [    ORDER_W-1:0] o_cursor,
-    output logic                   o_init_done
+    output logic                        o_start_valid,
+    output logic      [ PART_IDX_W-1:0] o_start_part,
+    input  logic                        i_start_issue,
+    input  logic                        i_b_walk,
+    input  logic      [    ORDER_W-1:0] i_b_head,
+    input  logic      [    ORDER_W-1:0] i_b_tail,
+    input  logic                        i_b_empty,
+    input  logic                        i_b_change,
+    input  logic      [ PART_IDX_W-1:0] i_b_part,
+    input  logic      [    ORDER_W-1:0] i_b_tail_nxt,
+    input  logic                        i_b_unlink,
+    input  logic      [    ORDER_W-1:0] i_b_index,
+    input  logic      [    ORDER_W-1:0] i_b_next,
+    input  logic                        i_b_is_tail,
+    output logic                        o_rd_valid,
+    output logic      [    ORDER_W-1:0] o_rd_index,
+    input  logic      [    ORDER_W-1:0] i_rd_next,
+    input  seq_t                        i_rd_seq,
+    input  logic      [INSTR_IDX_W-1:0] i_rd_instr,
+    output logic                        o_cancel_valid,
+    input  logic                        i_cancel_ready,
+    output core_msg_t                   o_cancel_msg,
+    output logic                        o_end_valid,
+    input  logic                        i_end_ready,
+    output report_t                     o_end_rpt,
+    output logic                        o_cursor_valid,
+    output logic      [    ORDER_W-1:0] o_cursor,
+    output logic                        o_init_done
 );
 
   localparam int BANK_DEPTH = NUM_PARTICIPANTS / 2;
@@ -217,9 +217,9 @@ module lme_mcancel
   // home table
   // the scan reads a pair a cycle while no participant of the pair is homed on the port
   assign scan_last = 32'(scan_r) == BANK_DEPTH - 1;
-  assign scan_on = (state_r == ST_SCAN_CMP) && (home_match == '0) && !scan_last;
+  assign scan_on   = (state_r == ST_SCAN_CMP) && (home_match == '0) && !scan_last;
   assign scan_addr = scan_on ? scan_r + 1'b1 : scan_r;
-  assign home_rd = (i_advance && ((state_r == ST_SCAN_RD) || scan_on)) ? 2'b11 : 2'b00;
+  assign home_rd   = (i_advance && ((state_r == ST_SCAN_RD) || scan_on)) ? 2'b11 : 2'b00;
 
   always_comb begin
     home_wr = '0;
@@ -349,9 +349,9 @@ module lme_mcancel
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
       if (req_pop) begin
-        act_r <= req_head;
-        part_r <= req_head.participant[PART_IDX_W-1:0];
-        scan_r <= '0;
+        act_r   <= req_head;
+        part_r  <= req_head.participant[PART_IDX_W-1:0];
+        scan_r  <= '0;
         found_r <= '0;
       end
       if (state_r == ST_SCAN_CMP) begin

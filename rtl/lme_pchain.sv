@@ -6,31 +6,31 @@ module lme_pchain
     parameter  int NUM_INSTRUMENTS  = 4096,
     localparam int ORDER_W          = $clog2(NUM_ORDERS)
 ) (
-    input  logic                             i_clk,
-    input  logic                             i_rst_n,
-    input  logic                             i_core_en,
-    input  logic                             i_link_valid,
-    input  part_t                            i_link_part,
-    input  logic  [ORDER_W-1:0]              i_link_index,
-    input  seq_t                             i_link_seq,
-    input  instr_t                           i_link_instr,
-    input  logic                             i_drop_valid,
-    input  logic  [ORDER_W-1:0]              i_drop_index,
-    input  logic  [        1:0]              i_unlink_valid,
-    input  logic  [        1:0][ORDER_W-1:0] i_unlink_index,
-    output logic                             o_free_valid,
-    output logic  [ORDER_W-1:0]              o_free_index,
-    output logic                             o_room,
-    input  logic                             i_walk_valid,
-    output logic                             o_walk_ready,
-    input  core_msg_t                        i_walk_msg,
-    output logic                             o_cancel_valid,
-    input  logic                             i_cancel_ready,
-    output core_msg_t                        o_cancel_msg,
-    output logic                             o_walk_end_valid,
-    input  logic                             i_walk_end_ready,
-    output report_t                          o_walk_end_rpt,
-    output logic                             o_init_done
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_core_en,
+    input  logic                                 i_link_valid,
+    input  part_t                                i_link_part,
+    input  logic      [ORDER_W-1:0]              i_link_index,
+    input  seq_t                                 i_link_seq,
+    input  instr_t                               i_link_instr,
+    input  logic                                 i_drop_valid,
+    input  logic      [ORDER_W-1:0]              i_drop_index,
+    input  logic      [        1:0]              i_unlink_valid,
+    input  logic      [        1:0][ORDER_W-1:0] i_unlink_index,
+    output logic                                 o_free_valid,
+    output logic      [ORDER_W-1:0]              o_free_index,
+    output logic                                 o_room,
+    input  logic                                 i_walk_valid,
+    output logic                                 o_walk_ready,
+    input  core_msg_t                            i_walk_msg,
+    output logic                                 o_cancel_valid,
+    input  logic                                 i_cancel_ready,
+    output core_msg_t                            o_cancel_msg,
+    output logic                                 o_walk_end_valid,
+    input  logic                                 i_walk_end_ready,
+    output report_t                              o_walk_end_rpt,
+    output logic                                 o_init_done
 );
 
   localparam int PART_IDX_W = $clog2(NUM_PARTICIPANTS);
@@ -55,10 +55,10 @@ module lme_pchain
   } op_e;
 
   typedef struct packed {
-    logic                  drop;
-    logic [PART_IDX_W-1:0] part;
-    logic [ORDER_W-1:0]    index;
-    seq_t                  seq;
+    logic                   drop;
+    logic [PART_IDX_W-1:0]  part;
+    logic [ORDER_W-1:0]     index;
+    seq_t                   seq;
     logic [INSTR_IDX_W-1:0] instr;
   } link_entry_t;
 
@@ -279,8 +279,8 @@ module lme_pchain
           a_op_r <= issue_unlink ? OP_UNLINK : (link_head.drop ? OP_DROP : OP_LINK);
         end
         a_index_r <= issue_unlink ? unlink_head : link_head.index;
-        a_part_r <= issue_walk ? walk_part : link_head.part;
-        a_seq_r <= link_head.seq;
+        a_part_r  <= issue_walk ? walk_part : link_head.part;
+        a_seq_r   <= link_head.seq;
         a_instr_r <= link_head.instr;
       end
       if (a_valid_r) begin

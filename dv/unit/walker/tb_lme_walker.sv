@@ -471,7 +471,7 @@ module tb_lme_walker
     if (ctx_busy[c]) fail("start on a busy context");
     ctx_busy[c] = 1;
     ctx_gone[c] = 0;
-    ctx_due[c] = enabled_cycles + $urandom_range(1, maxdur);
+    ctx_due[c]  = enabled_cycles + $urandom_range(1, maxdur);
     if (m.kind != KIND_GATEWAY) return;
     hit = ostate[index] inside {ORD_LINKED, ORD_LIVE} && ohandle[index] == m.handle
         && opart[index] == int'(m.participant) && oinstr[index] == int'(m.instrument);
@@ -520,8 +520,9 @@ module tb_lme_walker
       fail("walker cancel fields differ from the order");
     if (!reqs[0].target[part]) fail($sformatf("walker cancel of participant %0d not walked", part));
     if (reqs[0].one_instr && instr != reqs[0].instr) fail("walker cancel outside the instrument");
-    if (order_seq > reqs[0].seq) fail($sformatf("walker cancel of order %0d sequenced after request %0d",
-                                                order_seq, reqs[0].seq));
+    if (order_seq > reqs[0].seq)
+      fail($sformatf(
+           "walker cancel of order %0d sequenced after request %0d", order_seq, reqs[0].seq));
     foreach (keep_handle[k]) begin
       if (keep_handle[k] == m.handle) fail("walker cancel of an order that must survive");
     end
@@ -548,8 +549,14 @@ module tb_lme_walker
     if (rpt.seq != seq_t'(r.seq) || !rpt.done || rpt.qty != qty_t'(r.cancelled)
         || rpt.event_index != 1 || rpt.late != r.late || rpt.rpt_type != RPT_MASS_ACK
         || rpt.route_by_port != (r.kind == REQ_DISCONNECT) || rpt.port != port_t'(r.port)) begin
-      fail($sformatf("closing acknowledgement of %0d: seq %0d qty %0d done %0d, expected qty %0d",
-                     r.seq, rpt.seq, rpt.qty, rpt.done, r.cancelled));
+      fail($sformatf(
+           "closing acknowledgement of %0d: seq %0d qty %0d done %0d, expected qty %0d",
+           r.seq,
+           rpt.seq,
+           rpt.qty,
+           rpt.done,
+           r.cancelled
+           ));
     end
     if (r.kind == REQ_DISCONNECT) begin
       if (rpt.participant != 0 || rpt.instrument != 0 || rpt.clord_id != 0)
@@ -560,8 +567,13 @@ module tb_lme_walker
     for (int i = 0; i < NUM_ORDERS; i++) begin
       if (ostate[i] inside {ORD_LINKED, ORD_LIVE} && oseq[i] < r.seq && r.target[opart[i]]
           && (!r.one_instr || oinstr[i] == r.instr)) begin
-        fail($sformatf("order %0d of participant %0d, number %0d, survived request %0d", i,
-                       opart[i], oseq[i], r.seq));
+        fail($sformatf(
+             "order %0d of participant %0d, number %0d, survived request %0d",
+             i,
+             opart[i],
+             oseq[i],
+             r.seq
+             ));
         break;
       end
     end
@@ -590,12 +602,14 @@ module tb_lme_walker
     if (rst_n && core_en) begin
       if (in_valid && in_ready) log_event($sformatf("take %0d", in_msg.seq));
       if (cancel_valid && cancel_ready)
-        log_event($sformatf("cancel %0h %0d %0d", cancel_msg.handle, cancel_msg.instrument,
-                            cancel_msg.participant));
+        log_event(
+            $sformatf(
+            "cancel %0h %0d %0d", cancel_msg.handle, cancel_msg.instrument, cancel_msg.participant
+            ));
       if (rpt_valid)
         log_event($sformatf("rpt %0d %0d %0d %0d", rpt.rpt_type, rpt.seq, rpt.qty, rpt.done));
-      if (start_valid) log_event($sformatf("start %0d %0d %0h", start_ctx, start_msg.seq,
-                                           start_msg.handle));
+      if (start_valid)
+        log_event($sformatf("start %0d %0d %0h", start_ctx, start_msg.seq, start_msg.handle));
       if (walk_end_valid && walk_end_ready) log_event("end");
       if (link_valid) log_event($sformatf("link %0d", link_index));
       if (!replaying) begin
@@ -646,8 +660,7 @@ module tb_lme_walker
         if (u_chain.u_walker.decide) walk_steps++;
         if (reqs.size() > 0) begin
           reqs[0].walk_cycles++;
-          if (u_chain.u_walker.decide || u_chain.u_walker.cur_unlinked)
-            reqs[0].visited++;
+          if (u_chain.u_walker.decide || u_chain.u_walker.cur_unlinked) reqs[0].visited++;
         end
         if (u_chain.u_walker.decide && u_chain.u_walker.next_unlinked) next_moves++;
         if (u_chain.u_walker.cur_unlinked) cursor_moves++;
@@ -698,14 +711,14 @@ module tb_lme_walker
       drive_replay();
     end
     if (events_live.size() != events_replay.size()) begin
-      fail($sformatf("replay made %0d events, the live run %0d", events_replay.size(),
-                     events_live.size()));
+      fail($sformatf(
+           "replay made %0d events, the live run %0d", events_replay.size(), events_live.size()));
     end
     for (int i = 0; i < events_live.size() && i < events_replay.size(); i++) begin
       if (events_live[i] != events_replay[i]) begin
         mismatches++;
-        if (mismatches <= 3) fail($sformatf("replay event %0d: %s, live %s", i, events_replay[i],
-                                            events_live[i]));
+        if (mismatches <= 3)
+          fail($sformatf("replay event %0d: %s, live %s", i, events_replay[i], events_live[i]));
       end
     end
     $display("replay: %0d takes, %0d events compared", journal.size(), events_live.size());
@@ -737,8 +750,8 @@ module tb_lme_walker
     end
     if (core_en && pick >= 0) begin
       done_valid = 1'b1;
-      done_ctx = CTX_W'(pick);
-      done_gone = ctx_gone[pick];
+      done_ctx   = CTX_W'(pick);
+      done_gone  = ctx_gone[pick];
     end
     // orders that end: up to two unlinks a cycle, and now and then a fill by other traffic
     unlink_valid = '0;
@@ -787,8 +800,7 @@ module tb_lme_walker
   endtask
 
   function automatic bit quiet();
-    return !src_has && reqs.size() == 0 && unlink_queue.size() == 0 && disp_idle
-        && !walk_end_valid;
+    return !src_has && reqs.size() == 0 && unlink_queue.size() == 0 && disp_idle && !walk_end_valid;
   endfunction
 
   task automatic settle();
@@ -835,7 +847,7 @@ module tb_lme_walker
     int saved_fill = fill_pct;
     int saved_ioc = ioc_pct;
     fill_pct = 0;
-    ioc_pct = 0;
+    ioc_pct  = 0;
     rest_orders(1, 400);
     rest_orders(2, 3);
     settle();
@@ -847,13 +859,14 @@ module tb_lme_walker
     keep_index.push_back(keep);
     keep_handle.push_back(ohandle[keep]);
     send(msg_new(3, 6, 1'b0));
-    if (int'(u_chain.u_walker.state_r) == WALKER_IDLE) fail("walker idle before the second request");
+    if (int'(u_chain.u_walker.state_r) == WALKER_IDLE)
+      fail("walker idle before the second request");
     settle();
     if (ostate[keep] != ORD_LIVE || ohandle[keep] != keep_handle[0])
       fail("the new order taken after a waiting mass cancel was cancelled");
     else survivors_checked++;
     fill_pct = saved_fill;
-    ioc_pct = saved_ioc;
+    ioc_pct  = saved_ioc;
   endtask
 
   // counterexample: an order ends while the walker steps onto it; the delay of the end after
@@ -863,7 +876,7 @@ module tb_lme_walker
     int saved_ioc = ioc_pct;
     int orders[$];
     fill_pct = 0;
-    ioc_pct = 0;
+    ioc_pct  = 0;
     for (int delay = 0; delay < 48; delay++) begin
       orders.delete();
       for (int k = 0; k < 6; k++) begin
@@ -884,7 +897,7 @@ module tb_lme_walker
       settle();
     end
     fill_pct = saved_fill;
-    ioc_pct = saved_ioc;
+    ioc_pct  = saved_ioc;
   endtask
 
   // disconnect over several participants, with homes moved before and after the marker
@@ -985,8 +998,7 @@ module tb_lme_walker
           @(negedge clk);
           if (t == reset_at) begin
             // the reset falls in the middle of a walk
-            for (int w = 0; w < 100000 && int'(u_chain.u_walker.state_r) != WALKER_WALK;
-                 w++) begin
+            for (int w = 0; w < 100000 && int'(u_chain.u_walker.state_r) != WALKER_WALK; w++) begin
               drive(1'b1);
               @(negedge clk);
             end
@@ -1021,8 +1033,12 @@ module tb_lme_walker
     $display("walker: %0d steps in %0d cycles, cursor moves %0d, step-target moves %0d, resets %0d",
              walk_steps, walk_cycles, cursor_moves, next_moves, total_resets);
     if (rated_walks > 0)
-      $display("rate over %0d long walks: best %0.4f, worst %0.4f cycles an order",
-               rated_walks, best_rate, worst_rate);
+      $display(
+          "rate over %0d long walks: best %0.4f, worst %0.4f cycles an order",
+          rated_walks,
+          best_rate,
+          worst_rate
+      );
     if (first_acks != final_acks + 0 && total_resets == 0) fail("a request was never closed");
     if (mode == "unlink_next" && (next_moves == 0 || cursor_moves == 0))
       fail("the unlink never met the walker's cursor or step");
