@@ -4,77 +4,123 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second review of the plan followed. Each finding
-below is a concrete case worked through the plan. The table gives the fix that
+below is a concrete case worked through the plan. The tables give the fix that
 went into the architecture and the specification, and the test or run that
-covers it. A row whose test does not exist yet says so, and the README lists it
-among the known issues.
+covers it. A row whose test does not exist yet says so, and the README lists
+it among the known issues.
 
 First review
 ============
 
-====  ====================================================  ========  ==================================================  ==========================================
-no.   failing case                                          severity  fix                                                 covered by
-====  ====================================================  ========  ==================================================  ==========================================
-1     An order linked into its participant chain ends       high      Every order that ends is unlinked, whether it       pchain_quick_reuse, pchain_random
-      without resting (reject, IOC, FOK, full fill) and                rested or not. Frees come only from the chain       (unit). The top-level test of handle
-      is never unlinked. Its handle is reused by another               unit after the unlink. Links are made at the         reuse followed by a mass cancel is not
-      participant and two chains merge.                                dispatcher's take.                                   written, because mass cancel is not built.
-2     Instruments share level buckets. Live and replay      high      The core advances under one enable and replay        match_buckets (unit, both buckets full).
-      interleave two instruments differently, so one run               takes each record at its journaled core cycle.      The replay comparison under bucket
-      rejects for bucket full and the other does not.                  Two-choice hashing over two bucket RAMs.            pressure is not written yet.
-3     Replay is not byte-identical: sweeps on two           high      Core-cycle determinism as in 2. Ingress rejects     replay_roundtrip (journal into replay
-      instruments interleave differently, and ingress                  are sequenced, journaled and reported by the        reader). A top-level replay of every
-      rejects were not journaled.                                      event generator.                                    stream is not written yet.
-4     Four-message hold-back FIFOs mark a burst late and    high      SRAM hold-back queue of HOLD_DEPTH (512) per        seq_burst (unit, line-rate burst at
-      let a larger timestamp pass.                                     port. The merge holds only head keys.               W = 10 us, nothing late).
-5     Pro-rata spends a step on every order of a level,     high      The allocation unit scans the level from a          Not covered: pro-rata is not built.
-      zero shares included.                                            mirror at one order per cycle and the core steps
-                                                                       only on orders that receive quantity.
-6     With W = 0, a message that enters at time T is not    high      Late if arrival + D > timestamp + W, with D =       seq_edge, seq_edge_sixteen (unit),
-      late, but a larger key from another port was                     SEQ_D_NS. A port whose head key is not yet in       the bounded proof in formal/lme_seq.sby.
-      already released.                                               the compare blocks every release.
-7     A four-deep follow-on queue per context stalls the    high      A pending buffer in SRAM with a linked queue per    dispatch_many_instr, dispatch_full (unit).
-      dispatcher for every instrument.                                 instrument. The dispatcher stops only when it is    The top-level test with a 5,000-order mass
-                                                                       full.                                               cancel is not written (no mass cancel).
-8     A circular ladder whose base sits inside a word       high      The ladder base moves only in whole 64-tick words.  pretrade_random (unit, reference moves).
-      hides the true best bid.                                                                                             top_ref_purge needs the purge, which the
-                                                                                                                           core does not build yet.
-9     A disconnected gateway's reports fill its buffer      high      Reports of a down link are discarded and counted.   out_link (unit). top_disconnect needs the
-      and stall the engine. Held orders are released                   The disconnect marker queues behind the port's      walker, which is not built.
-      after the cancel-on-disconnect and rest.                         held messages.
-10    Mass cancel sequenced order by order falls below      high      One journal record per request. The walker runs     Not covered: the walker is not built.
-      one order every two cycles.                                      in the core domain.
-11    An aggressor's reports and market data exceed the     high      SRAM report buffers per gateway. One trade record   out_worst, out_rate (unit). top_fill_sweep
-      output streams and stall everything.                             per aggressor and level carrying the level's new    measures at the egress only.
-                                                                       state.
-12    The auction walk shares round-robin steps and         medium    The uncrossing context has priority.                Not covered: the auction unit is not built.
-      misses its target.
-====  ====================================================  ========  ==================================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - An order linked into its participant chain ends without resting (reject, IOC, FOK, full fill) and is never unlinked. Its handle is reused by another participant and two chains merge.
+     - high
+     - Every order that ends is unlinked, whether it rested or not. Frees come only from the chain unit after the unlink. Links are made at the dispatcher's take.
+     - pchain_quick_reuse and pchain_random (unit). The random top-level tests with participant mass cancels (top_random_s1 to s3) reuse handles under mass cancel.
+   * - 2
+     - Instruments share level buckets. Live and replay interleave two instruments differently, so one run rejects for bucket full and the other does not.
+     - high
+     - The core advances under one enable and replay takes each record at its journaled core cycle. Two-choice hashing over two bucket RAMs.
+     - match_buckets (unit, both buckets full). A top-level replay under bucket pressure is not written: the replay reader is not yet tested at the top level.
+   * - 3
+     - Replay is not byte-identical: sweeps on two instruments interleave differently, and ingress rejects were not journaled.
+     - high
+     - Core-cycle determinism as in 2. Ingress rejects are sequenced, journaled and reported by the event generator.
+     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal). A top-level replay of every stream is not written.
+   * - 4
+     - Four-message hold-back FIFOs mark a burst late and let a larger timestamp pass.
+     - high
+     - SRAM hold-back queue of HOLD_DEPTH (512) per port. The merge holds only head keys.
+     - seq_burst (unit, line-rate burst at W = 10 us, nothing late).
+   * - 5
+     - Pro-rata spends a step on every order of a level, zero shares included.
+     - high
+     - The allocation unit scans the level from a mirror at one order per cycle, and the core steps only on orders that receive quantity.
+     - Not covered: pro-rata is not built.
+   * - 6
+     - With W = 0, a message that enters at time T is not late, but a larger key from another port was already released.
+     - high
+     - Late if arrival + D > timestamp + W, with D = SEQ_D_NS. A port whose head key is not yet in the compare blocks every release.
+     - seq_edge and seq_edge_sixteen (unit), the bounded proof formal/lme_seq.sby.
+   * - 7
+     - A four-deep follow-on queue per context stalls the dispatcher for every instrument.
+     - high
+     - A pending buffer in SRAM with a linked queue per instrument. The dispatcher stops only when it is full.
+     - dispatch_many_instr and dispatch_full (unit). The top-level test with a 5,000-order mass cancel beside other traffic is not written.
+   * - 8
+     - A circular ladder whose base sits inside a word hides the true best bid.
+     - high
+     - The ladder base moves only in whole 64-tick words.
+     - pretrade_random (unit, reference moves), top_ref_purge and top_ref_purge_small.
+   * - 9
+     - A disconnected gateway's reports fill its buffer and stall the engine. Held orders are released after the cancel-on-disconnect and rest.
+     - high
+     - Reports of a down link are discarded and counted. The disconnect marker queues behind the port's held messages.
+     - out_link (unit), top_disconnect, top_link_cut.
+   * - 10
+     - Mass cancel sequenced order by order falls below one order every two cycles.
+     - high
+     - One journal record per request. The walker runs in the core domain at one order every two cycles.
+     - The walker's unit test measures its rate. The rate beside full traffic at the top level is not measured.
+   * - 11
+     - An aggressor's reports and market data exceed the output streams and stall everything.
+     - high
+     - SRAM report buffers per gateway. One trade record per aggressor and level carrying the level's new state.
+     - out_worst and out_rate (unit), top_fill_sweep.
+   * - 12
+     - The auction walk shares round-robin steps and misses its target.
+     - medium
+     - The uncrossing context has priority.
+     - Not covered: the auction unit is not built.
 
 Second review
 =============
 
-====  ====================================================  ========  ==================================================  ==========================================
-no.   failing case                                          severity  fix                                                 covered by
-====  ====================================================  ========  ==================================================  ==========================================
-1     Two aggressors whose resting orders all have even     high      The pseudo-dual-port wrapper raises a hold when     common_ram_pdp (unit, even-bank pattern),
-      indexes keep one bank busy with reads, so buffered               its write buffer nears full, and the core stops     match_even_hold (core).
-      writes never drain and a fill is lost.                           issuing steps while the RAMs drain. The hold is
-                                                                       core-domain state, so replay repeats it.
-2     Order records survive reset, so a stale handle        high      Every order record has a live bit, cleared by the   match_directed (unit). The top-level
-      passes the tag check and frees another order's                   init sweep and when the order ends. A cancel or     reset test does not yet send an old
-      index.                                                           replace of a record that is not live is rejected.   handle after reset.
-3     A disconnect walk reaches orders entered after the    high      The mass-cancel rule in the specification: orders   Not covered: the walker is not built. The
-      gateway reconnected and cancels them.                            sequenced after the request are never cancelled.    chain unit keeps each order's sequence
-                                                                       The chain unit keeps each order's sequence number.  number for it.
-4     A timestamp far in the future blocks its port and     high      Ingress rejects a timestamp more than               ingress_basic (unit), top_ingress_rejects.
-      the disconnect marker behind it.                                 TS_AHEAD_MAX_NS ahead of the time input with
-                                                                       TS_AHEAD and leaves the port's last timestamp.
-5     Home-gateway changes steer reports and disconnect     high      PART_CONFIG is a sequenced admin command. The       Not covered by a test that changes the
-      walks but are not journaled.                                     event generator and pre-trade keep copies written   home gateway under traffic.
-                                                                       in sequence order. Ingress keeps its own copy.
-6     Mass-cancel confirmations exceed a gateway's egress   high      Mass cancels send no per-order report, only an      Not covered: mass cancel is not built.
-      rate, and level records per cancel exceed the                    ack at the take and one at the end. Level records   The market-data rate of a long mass
-      market-data stream.                                              are still one per order, so the market-data part    cancel stays open.
-                                                                       is open.
-====  ====================================================  ========  ==================================================  ==========================================
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - 1
+     - Two aggressors whose resting orders all have even indexes keep one bank busy with reads, so buffered writes never drain and a fill is lost.
+     - high
+     - The pseudo-dual-port wrapper raises a hold when its write buffer nears full, and the core stops issuing steps while the RAMs drain. The hold is core-domain state, so replay repeats it.
+     - common_ram_pdp (unit, even-bank pattern), match_even_hold (core), pchain_one_bank (chain unit).
+   * - 2
+     - Order records survive reset, so a stale handle passes the tag check and frees another order's index.
+     - high
+     - Every order record has a live bit, cleared by the init sweep and when the order ends. A cancel or replace of a record that is not live is rejected.
+     - match_directed (unit), top_reset_handle.
+   * - 3
+     - A disconnect walk reaches orders entered after the gateway reconnected and cancels them. A mass cancel taken while the walker is busy has the same fault.
+     - high
+     - Each chain entry holds its order's sequence number and a walk ends at the first order sequenced after its request. Requests taken while the walker is busy wait in sequence order.
+     - The walker's unit tests, top_walk_busy.
+   * - 4
+     - A timestamp far in the future blocks its port and the disconnect marker behind it.
+     - high
+     - Ingress rejects a timestamp more than TS_AHEAD_MAX_NS ahead of the time input with TS_AHEAD and leaves the port's last timestamp.
+     - ingress_basic (unit), top_ingress_rejects.
+   * - 5
+     - Home-gateway changes steer reports and disconnect walks but are not journaled.
+     - high
+     - PART_CONFIG is a sequenced admin command. The event generator, the walker and pre-trade keep copies written in sequence order, and ingress keeps its own copy.
+     - top_home_move.
+   * - 6
+     - Mass-cancel confirmations exceed a gateway's egress rate, and level records per cancel exceed the market-data stream.
+     - high
+     - A participant mass cancel sends no per-order report, only an ack at the take and one at the end. Level records are still one per order, so the market-data part is open.
+     - The report part by top_part_cancel. The market-data rate of a long mass cancel is open and listed in the README.

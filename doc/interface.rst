@@ -22,21 +22,21 @@ Parameters and builds
 
 The block has one top, ``lme_top``. The two builds are two parameter sets of it.
 
-===================  ==========================================  ============  ============
-parameter            range                                       equities      futures
-===================  ==========================================  ============  ============
-ALLOC_MODE           0 (price-time) or 1 (pro-rata)              0             1
-NUM_GATEWAYS         2 to 16                                     8             16
-NUM_INSTRUMENTS      1 to 4,096                                  512           128
-NUM_ORDERS           1,024 to 262,144, power of two              65,536        32,768
-NUM_LEVELS           1,024 to 65,536, power of two               16,384        8,192
-LADDER_TICKS         512 to 8,192, power of two                  2,048         2,048
-NUM_PARTICIPANTS     16 to 1,024, power of two                   256           256
-NUM_CONTEXTS         4 to 16                                     8             8
-HOLD_DEPTH           hold-back queue entries per port, 16 to 512 512           512
-PENDING_DEPTH        dispatcher pending buffer, 16 to 1,024      256           256
-REPORT_DEPTH         report buffer entries per gateway           1,024         1,024
-===================  ==========================================  ============  ============
+==================  ==================================================  ========  ========
+parameter           range                                               equities  futures
+==================  ==================================================  ========  ========
+ALLOC_MODE          0 (price-time) or 1 (pro-rata)                      0         1
+NUM_GATEWAYS        2 to 16                                             8         16
+NUM_INSTRUMENTS     1 to 4,096                                          512       128
+NUM_ORDERS          1,024 to 262,144, power of two                      65,536    32,768
+NUM_LEVELS          1,024 to 65,536, power of two                       16,384    8,192
+LADDER_TICKS        512 to 8,192, power of two                          2,048     2,048
+NUM_PARTICIPANTS    16 to 1,024, power of two                           256       256
+NUM_CONTEXTS        4 to 16                                             8         8
+HOLD_DEPTH          hold-back queue entries per port, 16 to 512         512       512
+PENDING_DEPTH       dispatcher pending buffer entries, 16 to 1,024      256       256
+REPORT_DEPTH        report buffer entries per gateway, 16 to 1,024      1,024     1,024
+==================  ==================================================  ========  ========
 
 Fixed constants of the design (``lme_pkg``):
 
