@@ -180,18 +180,18 @@ copied to ``build/mutants/<id>/rtl``, the rest of the tree is linked beside it,
 the line is changed and the test runs there. A mutant that runs past ten times
 its clean run (at least a minute) is stopped.
 
-================  ===========================================================  =======
-outcome           meaning                                                      counts
-================  ===========================================================  =======
-``killed``        the test failed, or its cycle watchdog fired                 passed
-``survived``      the test passed                                              failed
-``build-error``   the changed RTL does not compile                             failed
-``timeout``       wall-clock limit reached                                     failed
-``gone``          the old text is no longer in the file                        failed
-``baseline-fail`` the test fails without the mutant                            failed
-``proved``        the row's equivalence proof passed                           passed
-``unproved``      the proof ended without a pass, or could not start           failed
-================  ===========================================================  =======
+=================  ===========================================================  =======
+outcome            meaning                                                      counts
+=================  ===========================================================  =======
+``killed``         the test failed, or its cycle watchdog fired                 passed
+``survived``       the test passed                                              failed
+``build-error``    the changed RTL does not compile                             failed
+``timeout``        wall-clock limit reached                                     failed
+``gone``           the old text is no longer in the file                        failed
+``baseline-fail``  the test fails without the mutant                            failed
+``proved``         the row's equivalence proof passed                           passed
+``unproved``       the proof ended without a pass, or could not start           failed
+=================  ===========================================================  =======
 
 When the drawn line has moved, the row still applies if the old text occurs
 exactly once in the file. A row leaves the table only when it does not build
