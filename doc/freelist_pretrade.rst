@@ -40,15 +40,15 @@ of another non-empty word holds the RAM read port, or while a dirty cached word
 and the free write stage need the write port in the same cycle. A free is never
 refused.
 
-============================  =============================================================
-message                       action
-============================  =============================================================
-live mode, gateway new order  lowest free index; ``handle_valid`` 1 and ``handle`` set, or
-with reason NONE              ``handle_valid`` 0 when no index is free (reason stays NONE)
-replay mode, ``handle_valid`` the index of ``handle`` is claimed; the message waits while
-                              that index is in use
-any other message             passed through unchanged
-============================  =============================================================
+==============================  =============================================================
+message                         action
+==============================  =============================================================
+live mode, gateway new order    lowest free index; ``handle_valid`` 1 and ``handle`` set, or
+with reason NONE                ``handle_valid`` 0 when no index is free (reason stays NONE)
+replay mode, ``handle_valid``   the index of ``handle`` is claimed; the message waits while
+                                that index is in use
+any other message               passed through unchanged
+==============================  =============================================================
 
 The handle is ``make_handle(ORDER_W, index, seq[31:0])``: the index in the low
 log2(NUM_ORDERS) bits and the low bits of the sequence number above it.
@@ -60,19 +60,19 @@ store.
 Ports and timing
 ----------------
 
-===================  =====  ================  ==============================================
-port                 dir    width             meaning
-===================  =====  ================  ==============================================
-i_replay             in     1                 claim journaled handles instead of allocating
-i_valid, o_ready     in/out 1                 message handshake
-i_msg                in     alloc_msg_t       message from the sequencer or replay reader
-o_valid, i_ready     out/in 1                 message handshake towards pre-trade
-o_msg                out    alloc_msg_t       message with handle fields
-i_free_valid         in     1                 free of ``i_free_index``, always accepted
-i_free_index         in     ORDER_W           index to free
-o_free_count         out    ORDER_W+1         free indexes
-o_init_done          out    1                 init sweep finished
-===================  =====  ================  ==============================================
+===================  ======  ================  ==============================================
+port                 dir     width             meaning
+===================  ======  ================  ==============================================
+i_replay             in      1                 claim journaled handles instead of allocating
+i_valid, o_ready     in/out  1                 message handshake
+i_msg                in      alloc_msg_t       message from the sequencer or replay reader
+o_valid, i_ready     out/in  1                 message handshake towards pre-trade
+o_msg                out     alloc_msg_t       message with handle fields
+i_free_valid         in      1                 free of ``i_free_index``, always accepted
+i_free_index         in      ORDER_W           index to free
+o_free_count         out     ORDER_W+1         free indexes
+o_init_done          out     1                 init sweep finished
+===================  ======  ================  ==============================================
 
 A message is on ``o_valid`` two cycles after it is taken. ``o_ready`` depends
 combinationally on ``i_ready``. The init sweep writes one leaf word per cycle,
@@ -164,19 +164,19 @@ An admin command with an error changes nothing and leaves with reason ADMIN.
 ``o_admin_error`` pulses when it leaves, with the cause on
 ``o_admin_error_reason`` and its sequence number on ``o_admin_error_seq``.
 
-=====================================================  ===============
-error                                                  cause reported
-=====================================================  ===============
-unknown op (0 or above 11)                             FIELD
-instrument out of range (instrument ops, PART_CANCEL   INSTRUMENT
+=======================================================  ===============
+error                                                    cause reported
+=======================================================  ===============
+unknown op (0 or above 11)                               FIELD
+instrument out of range (instrument ops, PART_CANCEL     INSTRUMENT
 with scope 1)
-participant out of range (PART_CONFIG, PART_CANCEL)    PARTICIPANT
-refused phase transition                               PHASE
-INSTR_TICK while the phase is not CLOSED               PHASE
-INSTR_REF price not a multiple of the tick size from   TICK
+participant out of range (PART_CONFIG, PART_CANCEL)      PARTICIPANT
+refused phase transition                                 PHASE
+INSTR_TICK while the phase is not CLOSED                 PHASE
+INSTR_REF price not a multiple of the tick size from     TICK
 the ladder base; INSTR_TICK with a zero argument or a
 reference price that is not a multiple of the new tick
-=====================================================  ===============
+=======================================================  ===============
 
 Table fields on the output
 --------------------------
