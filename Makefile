@@ -29,11 +29,13 @@ MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 
 top_of = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
 sources_of = $(if $(filter $(1),$(BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv $(UNIT_SEARCH))
-elab_sources_of = $(if $(filter $(1),$(BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv -y rtl +libext+.sv)
+# a build's list is flattened without the macro models, which the synthesis lint reads as trusted files
+flat_list = bash -c 'expand() { while read -r line; do case "$$line" in -f*) expand < $${line\#-f };; "") ;; *) echo "$$line";; esac; done; }; expand < $(1) | grep -v "^rtl/macros/"' > $(2)
+elab_sources_of = $(if $(filter $(1),$(BUILDS)),-f $(BUILD)/elab/$(1).f $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv -y rtl +libext+.sv)
 
 lint_cmd = verilator --lint-only -Wall --top-module $(call top_of,$(1)) lint/verilator.vlt $(call sources_of,$(1)) \
 	&& slang --quiet --top $(call top_of,$(1)) -f lint/slang.args $(call sources_of,$(1))
-elab_cmd = $(if $(filter lme_clock_gate,$(1)),$(ELAB_LINT_CLOCK_GATE),$(ELAB_LINT)) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
+elab_cmd = $(if $(filter $(1),$(BUILDS)),$(call flat_list,$($(1)_FILES),$(BUILD)/elab/$(1).f) && )$(if $(filter lme_clock_gate,$(1)),$(ELAB_LINT_CLOCK_GATE),$(ELAB_LINT)) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
 
 # one PASS or FAIL line a top, then the closing count
 define check_tops

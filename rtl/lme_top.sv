@@ -518,6 +518,7 @@ module lme_top
   // participant chains
   lme_pchain #(
       .NUM_ORDERS      (NUM_ORDERS),
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
       .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
   ) u_pchain (
       .i_clk           (i_clk),
