@@ -998,7 +998,13 @@ lme_dispatch           lme_match               start_valid, start_ctx,     core_
                                                start_msg
 lme_match              lme_dispatch            done_valid, done_ctx        context finished
 lme_dispatch           lme_pchain              link_valid, part, index,    link at the take; drop frees a
-                                               seq; drop_valid, index      handle of a message that never rests
+                                               seq, instr; drop_valid,     handle of a message that never rests
+                                               index
+lme_dispatch           lme_pchain              walk_valid/ready, walk_msg  a mass cancel or disconnect taken
+lme_pchain             lme_dispatch            cancel_valid/ready,         walker cancels, and the closing ack
+                                               cancel_msg, walk_end_valid  once the walk is complete
+                                               and ready, walk_end_rpt
+lme_match              lme_dispatch            done_gone                   a walker cancel found its order gone
 lme_match              lme_pchain              unlink_valid, index         orders ended, up to two per cycle
 lme_dispatch           lme_evgen               rpt_valid, rpt; home_wr     report_t for rejects at the take,
                                                                            home gateway updates
@@ -1009,6 +1015,13 @@ lme_evgen              lme_mdtx                valid, md                   md_ev
 lme_evgen, lme_mdtx,   lme_core_ctl            room                        room for two cycles of worst case
 lme_pchain
 =====================  ======================  ==========================  =====================================
+
+The mass-cancel walker in the chain unit sends each cancel to the dispatcher as
+a core_msg_t of kind KIND_GATEWAY and msg_type MSG_CANCEL with scope 8'hFF,
+carrying the order's handle, participant and instrument and the request's
+sequence number. It joins its instrument's queue like a taken message but is
+not journaled, because replay repeats the walk. The core sends no report for
+it and raises done_gone with its done when the order was already gone.
 
 Admin commands reuse core_msg_t fields on their way to the core. For
 INSTR_PHASE, pos[2:0] carries the phase before the command and phase the new
