@@ -74,15 +74,26 @@ from the journal and checks them against the rules:
 * the check field is the low 16 bits of CRC-64/XZ of bits [495:0], and the
   core cycle never decreases.
 
+The model also keeps the port of the last late record, from which a test
+works out which of two late heads must leave first under the round-robin
+rule.
+
 The record is then executed in sequence order: pre-trade checks against the
 tables as left by earlier records, then the book. The book models price-time
 matching with IOC, FOK (with the self-trade group count), market orders with
 the protection limit clipped to the ladder, the three self-trade modes,
 replace with and without priority, cancel, mass cancel, disconnect, INSTR_REF
-with partial and full purge, phase changes with expiry, INSTR_CANCEL,
-SNAPSHOT, and LEVELS_FULL from the level hash with its two bucket RAMs of four
-ways. Each event produces the report and market data byte images of the
+with partial and full purge, phase changes with expiry, INSTR_CANCEL with an
+unsolicited cancel per order, SNAPSHOT, admin errors with their cause in
+ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
+four ways. Each event produces the report and market data byte images of the
 specification.
+
+A participant mass cancel or a disconnect runs whole at its place in sequence
+order. A test that knows the walker reaches one instrument only after that
+instrument's next message sets ``walk_late_instrument``. The walk's orders in
+that instrument are then cancelled after that message, those already gone are
+skipped and not counted, and the completion ack follows.
 
 The model has its own test, ``model_selftest``, which needs no design. It
 plays the engine's part by journaling the heads of the model's queues, and
@@ -156,7 +167,8 @@ Cover points
 The scoreboard prints the count of every report type and every reason code
 seen (lines starting ``cover:``). The directed tests aim at every ingress,
 pre-trade and core reason except LEVELS_FULL, which only the model self-test
-reaches, and the reserved codes 50, 51 and 54.
+reaches, and the reserved codes 50 and 51. Every admin error cause is read
+from ADMIN_ERROR by top_admin_errors.
 
 Tests
 =====
@@ -179,7 +191,9 @@ store_full               the store filled past NUM_ORDERS, then frees and
 same_ts                  every port with the same timestamp, eight rounds
 ref_purge                reference moves that purge the low and high ends, then a
                          move off the ladder
-disconnect               a link drop with resting orders of its participants
+disconnect               a link drop with resting orders of its participants, then a
+                         message on that port stamped below the marker and above the
+                         last accepted stamp, which must be accepted
 first_access             a register read and a gateway beat from the first cycle
                          after reset
 reset_mid                reset in mid-traffic, then traffic again
@@ -197,6 +211,12 @@ walk_unlink              a participant's orders on two instruments, an aggressor
                          sweeps 121 levels of the second instrument and fills that
                          participant's order last, and the participant's mass cancel
                          sequenced right after it, four rounds
+walk_fill                150 orders of a participant on one instrument, then three on
+                         another; its mass cancel and, right behind it, an IOC of
+                         another participant that fills the first of the three and
+                         part of the second before the walker gets there; the walker
+                         must skip the filled order, cancel the rest and count 152,
+                         three rounds
 home_move                a PART_CONFIG moving a participant taken right after an
                          aggressor sweeps 150 of its orders, then orders from the new
                          home
@@ -205,8 +225,9 @@ link_cut                 a link drop in the middle of a report while 50 more fil
                          cut, none of the sweep's may arrive after the link returns,
                          and a new order's reports must then arrive whole
 late_order               two ports send a late message each with their last beats in
-                         one cycle; the lower port's record must be journaled first,
-                         eight pairs of ports
+                         one cycle; the first port at or after the one following the
+                         last late port taken must be journaled first, eight pairs of
+                         ports
 admin_book               snapshots of a book with shared levels, CHECKPOINT, market
                          orders under protection (IOC and FOK), INSTR_CANCEL, then
                          HALTED, PRE_OPEN with orders resting uncrossed, CLOSED and
@@ -214,6 +235,10 @@ admin_book               snapshots of a book with shared levels, CHECKPOINT, mar
 part_cancel              PART_CANCEL of one participant in one instrument, then in
                          all instruments, with another participant's orders at the
                          same levels
+admin_errors             each admin error cause (unknown op, instrument and
+                         participant out of range, refused phase step, INSTR_TICK
+                         outside CLOSED, zero tick or lot, reference off the tick),
+                         with ADMIN_ERROR and IRQ_STATUS read after each
 random                   random traffic with gaps, backpressure, 3% bad messages and
                          1% participant mass cancels (``+mass=0`` leaves them out)
 latency                  W = 0, idle engine, one non-crossing order
@@ -223,7 +248,9 @@ throughput               one million messages on 64 instruments, 30% crossing
 =======================  ===========================================================
 
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
-come from the counterexamples of the protocol models.
+come from the counterexamples of the protocol models. walk_fill is the
+walker cancel against a fill of the same order, from the table of requests
+that meet.
 
 Corner cases of the requirements:
 
@@ -308,8 +335,9 @@ What the model leaves out
   cancel or disconnect whole at its place in sequence order. Its level records
   may be passed by those of later causes, but a later message that fills,
   cancels or joins the level of an order the walker has not yet reached gives
-  outputs the model cannot foresee. The directed walker tests avoid this, and
-  the random traffic does not.
+  outputs the model cannot foresee. top_walk_fill tells the model where the
+  walk lands, the other directed walker tests avoid the race, and the random
+  traffic does not.
 
 Where the specification is silent
 =================================
@@ -317,13 +345,13 @@ Where the specification is silent
 The model makes these choices. Each is a question on the specification.
 
 * release_delta is checked only against W (at least W, or saturated).
-* A disconnect marker does not change the port's last accepted timestamp.
-* ADMIN_ERROR[7:0] reads 25 (ADMIN), the only reason code the reason table
-  gives for an admin error.
-* A REPLACE_FILLED reject carries the side of the order it names. Other
-  rejects of a cancel or replace carry the message's side field, which is 0.
-* A walker cancel of an order already gone sends nothing, and the completion
-  ack's qty counts only the orders cancelled.
+* An admin command that fails more than one check gives the first cause in
+  this order: FIELD, PARTICIPANT, INSTRUMENT, then PHASE before TICK for an
+  INSTR_TICK.
+* Rejects of a cancel or replace other than REPLACE_FILLED carry the message's
+  side field, which is 0.
+* The level records of INSTR_CANCEL are compared in sequence order, as the
+  core's own work, not as the walker's.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
@@ -332,22 +360,19 @@ Status
 ======
 
 The top group was run against the committed design with ``make test
-GROUPS=top``, three or four tests at a time. Every test not named below
-passed. The new tests top_admin_book, top_admin_book_nosnap and
-top_part_cancel were run on their own. The throughput run was made with one
-million messages (``make perf``) and with 100,000. top_smoke_small and
-top_ingress_small were also run in Verilator and passed.
+GROUPS=top``, four tests at a time, on a copy of the committed ``rtl/``. 32
+tests passed and 14 failed, all listed in ``dv/known_issues.list``. The
+throughput run was made with one million messages (``make perf``).
+model_selftest also passes in Verilator.
 
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
 top_pretrade_rejects       the phase record of a change to CLOSED comes after the
-                           expiry level records it starts, and ADMIN_ERROR[7:0]
-                           reads 21 (TICK) after an INSTR_REF off the tick
-top_store_full             initialization takes 2052 cycles at NUM_ORDERS 1,024 with
-                           NUM_LEVELS 16,384, above the bound of 1,088
-top_walk_busy              every order the walker cancels gets a cancelled report, and
-                           the completion ack has event_index 0
+                           expiry level records it starts
+top_walk_busy,             every order the walker cancels gets a cancelled report
+top_walk_fill,
+top_part_cancel
 top_walk_unlink            the same, and the walker's cancel of an order the sweep
                            filled first is rejected to the gateway (UNKNOWN_HANDLE)
                            and counted in the completion ack
@@ -356,16 +381,18 @@ top_randinit,              the random traffic; each has a variant with ``+mass=0
 top_reset_mid,             which passes
 top_random_small,
 top_random_16gw
-top_late_order             port 7's late message leaves before that of port 2, 4 or 6
-                           arriving in the same cycle
 top_admin_book             SNAPSHOT publishes no record
-top_admin_book_nosnap      INSTR_CANCEL sends a mass cancel ack, and the phase record
-                           of a change from PRE_OPEN to CLOSED follows its expiries
-top_part_cancel            the walker faults of top_walk_busy
+top_admin_book_nosnap      INSTR_CANCEL sends one mass cancel ack (reason 54, qty the
+                           orders cancelled) and no unsolicited cancel, and the phase
+                           record of a change from PRE_OPEN to CLOSED follows its
+                           expiries
 top_throughput             4.07 cycles a message, above four
 =========================  ===========================================================
 
-These tests are listed in ``dv/known_issues.list``.
+In top_walk_fill the aggressor filled the participant's order before the
+walker reached it in every round, the walker left that order alone, and the
+completion ack counted 152, as the specification asks. Only the cancelled
+reports differ.
 
 ==========================================  =================================  ==================
 target                                      measured                           test
@@ -375,8 +402,7 @@ each fill beyond the first at most two      2.00 cycles a fill at the resting  t
 cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               4.07 cycles a message over one     top_throughput
-                                            million messages, 4.49 over the
-                                            first 100,000
+                                            million messages
 ==========================================  =================================  ==================
 
 In the million-message run a port was held off in all but 0.2% of the
