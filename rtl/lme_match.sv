@@ -41,8 +41,7 @@ module lme_match
   localparam int WORD_W = $clog2(WORDS);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam int HDR_DEPTH = NUM_INSTRUMENTS > 1 ? NUM_INSTRUMENTS : 2;
-  localparam int BMP_DEPTH = HDR_DEPTH * 2 * WORDS;
-  localparam int BMP_W = INSTR_IDX_W + 1 + WORD_W;
+  localparam int BMP_DEPTH = HDR_DEPTH * WORDS;
   localparam int HDR_W = INSTR_IDX_W;
   localparam int SWEEP_ORDERS = NUM_ORDERS / 2;
   localparam int SWEEP_LEN = (SWEEP_ORDERS > BUCKETS)
@@ -91,7 +90,7 @@ module lme_match
   logic [ORDER_W-1:0] prev_data;
   lvl_rec_t lvl_data;
   way_t [BUCKET_RAMS-1:0][WAYS-1:0] way_data;
-  word_t bmp_data;
+  word_t [1:0] bmp_data;
 
   // no RAM access while reset is asserted, when the wrappers' buffers are not yet cleared
   logic ram_en;
@@ -103,7 +102,7 @@ module lme_match
   logic hold_prev;
   logic hold_lvl;
   logic [BUCKET_RAMS*WAYS-1:0] hold_way;
-  logic hold_bmp;
+  logic [1:0] hold_bmp;
 
   // issue: one step per cycle, round robin over ready contexts
   always_comb begin
@@ -115,7 +114,7 @@ module lme_match
   assign ram_en = i_core_en && i_rst_n;
 
   assign hold = hold_hdr || hold_ord || hold_next || hold_prev || hold_lvl || (|hold_way)
-      || hold_bmp;
+      || (|hold_bmp);
   assign issue = i_core_en && init_done_r && !hold && (|ready);
 
   lme_rr_arb #(
@@ -353,22 +352,24 @@ module lme_match
     end
   end
 
-  // bitmap words
-  lme_ram_pdp #(
-      .WIDTH(WORD_TICKS),
-      .DEPTH(BMP_DEPTH)
-  ) u_bmp (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (ram_en),
-      .i_rd_valid(issue && plan.bmp_rd),
-      .i_rd_addr (plan.bmp_addr[BMP_W-1:0]),
-      .o_rd_data (bmp_data),
-      .i_wr_valid(ex_valid_r && writes.bmp_wr),
-      .i_wr_addr (writes.bmp_addr[BMP_W-1:0]),
-      .i_wr_data (writes.bmp_data),
-      .o_hold    (hold_bmp)
-  );
+  // bitmap words, one wrapper per side, addressed by instrument and circular word
+  for (genvar s = 0; s < 2; s++) begin : g_bmp
+    lme_ram_pdp #(
+        .WIDTH(WORD_TICKS),
+        .DEPTH(BMP_DEPTH)
+    ) u_bmp (
+        .i_clk(i_clk),
+        .i_rst_n(i_rst_n),
+        .i_en(ram_en),
+        .i_rd_valid(issue && plan.bmp_rd[s]),
+        .i_rd_addr({plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]}),
+        .o_rd_data(bmp_data[s]),
+        .i_wr_valid(ex_valid_r && writes.bmp_wr && writes.bmp_addr[WORD_W] == 1'(s)),
+        .i_wr_addr({writes.bmp_addr[WORD_W+1+:INSTR_IDX_W], writes.bmp_addr[WORD_W-1:0]}),
+        .i_wr_data(writes.bmp_data),
+        .o_hold(hold_bmp[s])
+    );
+  end
 
   // outputs, registered
   always_ff @(posedge i_clk) begin

@@ -22,7 +22,7 @@ module lme_match_exec
     input  oidx_t                                 i_prev_data,
     input  lvl_rec_t                              i_lvl_data,
     input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
-    input  word_t                                 i_bmp_data,
+    input  word_t     [            1:0]           i_bmp_data,
     output ctx_t                                  o_ctx,
     output writes_t                               o_writes,
     output logic      [            1:0]           o_rpt_valid,
@@ -75,12 +75,41 @@ module lme_match_exec
   logic walk_done;
 
   int rpt_count;
-  ord_rec_t enter_record;
+
+  // crossing test of a new order at its head step
+  side_e head_opposite;
+  logic [WORD_W-1:0] head_base_word;
+  logic [LADDER_W-1:0] head_rel;
+  logic [WORDS-1:0] head_summary_rel;
+  word_t head_word;
+  logic head_crosses;
+
+  // entry of a resting order: at the head step or after a walk or a replace
+  logic enter;
+  ctx_t entering;
 
   // helpers take whole fields and use the low bits of this build
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, pos_t cidx);
     return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, cidx[LADDER_W-1:6]});
+  endfunction
+
+  // record of the order being entered
+  function automatic ord_rec_t entry_record(ctx_t from);
+    ord_rec_t record;
+    record = '0;
+    record.live = 1'b1;
+    record.handle = from.handle;
+    record.participant = from.msg.participant;
+    record.instrument = from.msg.instrument;
+    record.side = from.side;
+    record.stp_group = from.stp_group;
+    record.clord_id = from.clord_id;
+    record.price = from.price;
+    record.qty = from.qty;
+    record.leaves = from.rem;
+    record.cidx = from.cidx;
+    return record;
   endfunction
 
   function automatic pos_t relative(pos_t cidx, pos_t base_index);
@@ -106,20 +135,28 @@ module lme_match_exec
   assign moved_base = i_hdr_data.base_index[LADDER_W-1:0] + move_ticks;
   assign purge_limit = i_ctx.msg.ref_shift[POS_W] ? move_ticks : move_ticks - 1'b1;
 
-  // record of the order being entered
+  // opposite orders at or better than the new order's price: summary words before its own
+  // word in walk order, then the bits of its own word
+  assign head_opposite = side_e'(~i_ctx.msg.side);
+  assign head_base_word = i_hdr_data.base_index[LADDER_W-1:6];
+  assign head_rel = i_ctx.msg.cidx[LADDER_W-1:0] - i_hdr_data.base_index[LADDER_W-1:0];
+  assign head_word = i_hdr_data.summary[head_opposite][widx_t'(i_ctx.msg.cidx[LADDER_W-1:6])]
+      ? i_bmp_data[head_opposite] : '0;
+
   always_comb begin
-    enter_record = '0;
-    enter_record.live = 1'b1;
-    enter_record.handle = i_ctx.handle;
-    enter_record.participant = i_ctx.msg.participant;
-    enter_record.instrument = i_ctx.msg.instrument;
-    enter_record.side = i_ctx.side;
-    enter_record.stp_group = i_ctx.stp_group;
-    enter_record.clord_id = i_ctx.clord_id;
-    enter_record.price = i_ctx.price;
-    enter_record.qty = i_ctx.qty;
-    enter_record.leaves = i_ctx.rem;
-    enter_record.cidx = i_ctx.cidx;
+    logic [WORD_W-1:0] circular;
+    logic [WORD_W-1:0] own_word;
+    logic up;
+    up = i_ctx.msg.side == SIDE_BUY;
+    own_word = head_rel[LADDER_W-1:6];
+    head_crosses = (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
+    for (int i = 0; i < WORDS; i++) begin
+      circular = WORD_W'(i) + head_base_word;
+      head_summary_rel[i] = i_hdr_data.summary[head_opposite][widx_t'(circular)];
+      if (head_summary_rel[i] && (up ? (WORD_W'(i) < own_word) : (WORD_W'(i) > own_word))) begin
+        head_crosses = 1'b1;
+      end
+    end
   end
 
   // bucket lookup: hit, used ways, chosen way
@@ -160,7 +197,7 @@ module lme_match_exec
       .i_ord_data    (i_ord_data),
       .i_next_data   (i_next_data),
       .i_lvl_data    (i_lvl_data),
-      .i_bmp_data    (i_bmp_data),
+      .i_bmp_data    (i_bmp_data[1'(~i_ctx.side)]),
       .i_hit_index   (hit_index),
       .o_ctx         (walk_ctx),
       .o_writes      (walk_writes),
@@ -183,6 +220,7 @@ module lme_match_exec
     logic [WORD_W-1:0] word;
     word_t bits;
     lidx_t index;
+    oidx_t entry_index;
 
     n = c;
     o_writes = '0;
@@ -195,6 +233,8 @@ module lme_match_exec
     o_fill = 1'b0;
     o_done = 1'b0;
     o_gone = 1'b0;
+    enter = 1'b0;
+    entering = c;
     rpt_count = 0;
     record = '0;
     level = '0;
@@ -204,6 +244,7 @@ module lme_match_exec
     word = '0;
     bits = '0;
     index = '0;
+    entry_index = '0;
 
     case (c.step)
       // header load and request check
@@ -222,10 +263,13 @@ module lme_match_exec
           n.market = m.ord_type == ORD_MARKET;
           n.tif = m.tif;
           n.acked = 1'b0;
-          if (m.phase == PHASE_CONTINUOUS) begin
+          if (m.phase == PHASE_CONTINUOUS && (n.market || m.tif == TIF_FOK || head_crosses)) begin
             n = start_walk(n, m.tif == TIF_FOK);
+          end else if (m.phase == PHASE_CONTINUOUS && m.tif != TIF_DAY) begin
+            n.step = STEP_FINISH;
           end else begin
-            n.step = STEP_INSERT;
+            enter = 1'b1;
+            entering = n;
           end
         end else if (m.kind == KIND_GATEWAY
             && (m.msg_type == MSG_CANCEL || m.msg_type == MSG_REPLACE)) begin
@@ -321,7 +365,7 @@ module lme_match_exec
           o_writes.way_sel = way_select(c.orec.level, LEVEL_W);
           o_writes.way_addr = way_bucket(c.orec.level, LEVEL_W);
           o_writes.way_data = '0;
-          bits = i_bmp_data & ~(word_t'(1) << c.orec.cidx[5:0]);
+          bits = i_bmp_data[c.orec.side] & ~(word_t'(1) << c.orec.cidx[5:0]);
           o_writes.bmp_wr = 1'b1;
           o_writes.bmp_addr = bitmap_addr(m.instrument, c.orec.side, c.orec.cidx);
           o_writes.bmp_data = bits;
@@ -455,66 +499,12 @@ module lme_match_exec
 
       // level lookup of a resting order, creating the level on a miss
       STEP_INSERT: begin
-        record = enter_record;
-        if (bucket_hit) begin
-          n.ins_idx = hit_index;
-          n.step = STEP_JOIN;
-        end else if (used[0] == 3'(WAYS) && used[1] == 3'(WAYS)) begin
-          o_rpt_valid[0] = 1'b1;
-          o_rpt[0] = own_report(
-            c,
-            c.acked ? RPT_UNSOLICITED : RPT_REJECT,
-            RSN_LEVELS_FULL,
-            1'b1,
-            c.acked ? c.rem : c.qty,
-            '0
-          );
-          rpt_count = 1;
-          o_unlink_valid[0] = 1'b1;
-          o_unlink_index[0] = self_index;
-          o_done = 1'b1;
-        end else begin
-          index = lidx_t'({new_ram, i_plan.bkt_addr[new_ram][BUCKET_W-1:0], free_way[new_ram]});
-          record.level = index;
-          o_writes.way_wr = 1'b1;
-          o_writes.way_sel = {new_ram, free_way[new_ram]};
-          o_writes.way_addr = i_plan.bkt_addr[new_ram];
-          o_writes.way_data = '{valid: 1'b1, key: i_plan.key};
-          o_writes.lvl_wr = 1'b1;
-          o_writes.lvl_addr = index;
-          o_writes.lvl_data = '{
-              price: c.price,
-              qty: c.rem,
-              count: qty_t'(1),
-              head: self_index,
-              tail: self_index
-          };
-          o_writes.ord_wr = 1'b1;
-          o_writes.ord_addr = self_index;
-          o_writes.ord_data = record;
-          word = c.cidx[LADDER_W-1:6];
-          bits = (c.hdr.summary[c.side][widx_t'(word)] ? i_bmp_data : '0) | (word_t'(1) << c.cidx[5:0]);
-          o_writes.bmp_wr = 1'b1;
-          o_writes.bmp_addr = bitmap_addr(m.instrument, c.side, c.cidx);
-          o_writes.bmp_data = bits;
-          if (!c.hdr.summary[c.side][widx_t'(word)]) begin
-            n.hdr.summary[c.side][widx_t'(word)] = 1'b1;
-            o_writes.hdr_wr = 1'b1;
-          end
-          if (!c.acked) begin
-            o_rpt_valid[0] = 1'b1;
-            o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
-            rpt_count = 1;
-          end
-          o_md_valid = 1'b1;
-          o_md = make_md(m, MD_LEVEL_ADD, c.side, c.price, c.rem, qty_t'(1), '0, '0);
-          o_done = 1'b1;
-        end
+        enter = 1'b1;
       end
 
       // join an existing level at its tail
       STEP_JOIN: begin
-        record = enter_record;
+        record = entry_record(c);
         record.level = c.ins_idx;
         level = i_lvl_data;
         level.tail = self_index;
@@ -591,6 +581,68 @@ module lme_match_exec
       end
     endcase
 
+    // level lookup of a resting order, creating the level on a miss
+    if (enter) begin
+      record = entry_record(entering);
+      entry_index = oidx_t'(entering.handle[ORDER_W-1:0]);
+      if (bucket_hit) begin
+        n.ins_idx = hit_index;
+        n.step = STEP_JOIN;
+      end else if (used[0] == 3'(WAYS) && used[1] == 3'(WAYS)) begin
+        o_rpt_valid[0] = 1'b1;
+        o_rpt[0] = own_report(
+          entering,
+          entering.acked ? RPT_UNSOLICITED : RPT_REJECT,
+          RSN_LEVELS_FULL,
+          1'b1,
+          entering.acked ? entering.rem : entering.qty,
+          '0
+        );
+        rpt_count = 1;
+        o_unlink_valid[0] = 1'b1;
+        o_unlink_index[0] = entry_index;
+        o_done = 1'b1;
+      end else begin
+        index = lidx_t'({new_ram, i_plan.bkt_addr[new_ram][BUCKET_W-1:0], free_way[new_ram]});
+        record.level = index;
+        o_writes.way_wr = 1'b1;
+        o_writes.way_sel = {new_ram, free_way[new_ram]};
+        o_writes.way_addr = i_plan.bkt_addr[new_ram];
+        o_writes.way_data = '{valid: 1'b1, key: i_plan.key};
+        o_writes.lvl_wr = 1'b1;
+        o_writes.lvl_addr = index;
+        o_writes.lvl_data = '{
+            price: entering.price,
+            qty: entering.rem,
+            count: qty_t'(1),
+            head: entry_index,
+            tail: entry_index
+        };
+        o_writes.ord_wr = 1'b1;
+        o_writes.ord_addr = entry_index;
+        o_writes.ord_data = record;
+        word = entering.cidx[LADDER_W-1:6];
+        bits = (entering.hdr.summary[entering.side][widx_t'(word)] ? i_bmp_data[entering.side] : '0)
+            | (word_t'(1) << entering.cidx[5:0]);
+        o_writes.bmp_wr = 1'b1;
+        o_writes.bmp_addr = bitmap_addr(m.instrument, entering.side, entering.cidx);
+        o_writes.bmp_data = bits;
+        if (!entering.hdr.summary[entering.side][widx_t'(word)]) begin
+          n.hdr.summary[entering.side][widx_t'(word)] = 1'b1;
+          o_writes.hdr_wr = 1'b1;
+        end
+        if (!entering.acked) begin
+          o_rpt_valid[0] = 1'b1;
+          o_rpt[0] = own_report(entering, RPT_ACK, RSN_NONE, 1'b0, entering.qty, entering.rem);
+          rpt_count = 1;
+        end
+        o_md_valid = 1'b1;
+        o_md = make_md(m, MD_LEVEL_ADD, entering.side, entering.price, entering.rem, qty_t'(1), '0,
+                       '0);
+        o_done = 1'b1;
+      end
+    end
+
     for (int i = 0; i < 2; i++) begin
       o_rpt[i].event_index = c.evidx + evidx_t'(i);
     end
@@ -618,7 +670,8 @@ module lme_match_exec
 
   a_new_level_way_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_ctx.step == STEP_INSERT && !bucket_hit && o_writes.way_wr
+      i_valid && (i_ctx.step == STEP_INSERT || i_ctx.step == STEP_HEAD) && !bucket_hit
+      && o_writes.way_wr
       |-> !i_way_data[o_writes.way_sel[2]][o_writes.way_sel[1:0]].valid);
 
   a_one_hit :

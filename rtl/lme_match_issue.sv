@@ -169,6 +169,18 @@ module lme_match_issue
           o_plan.prev_rd = 1'b1;
           o_plan.ord_addr = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
           o_plan.link_addr = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
+        end else if (i_ctx.msg.kind == KIND_GATEWAY && i_ctx.msg.msg_type == MSG_NEW) begin
+          // level lookup and both sides' words at the order's own price, so that an order
+          // that does not cross rests without a walk
+          o_plan.bkt_rd = 1'b1;
+          o_plan.key = {i_ctx.msg.instrument, i_ctx.msg.side, i_ctx.msg.cidx};
+          o_plan.bkt_addr[0] = bucket_of(o_plan.key, HASH_MUL_0);
+          o_plan.bkt_addr[1] = bucket_of(o_plan.key, HASH_MUL_1);
+          for (int s = 0; s < 2; s++) begin
+            o_plan.bmp_rd[s] = 1'b1;
+            o_plan.bmp_addr[s] =
+                bitmap_addr(i_ctx.msg.instrument, side_e'(s), i_ctx.msg.cidx[LADDER_W-1:6]);
+          end
         end
       end
 
@@ -207,9 +219,10 @@ module lme_match_issue
         o_plan.scan = scan;
         if (!scan.scan_end && !scan.pf_valid) begin
           if (next_found) begin
-            o_plan.bmp_rd = 1'b1;
+            o_plan.bmp_rd[opposite] = 1'b1;
             o_plan.pf_load = 1'b1;
-            o_plan.bmp_addr = bitmap_addr(i_ctx.msg.instrument, opposite, next_word + base_word);
+            o_plan.bmp_addr[opposite] =
+                bitmap_addr(i_ctx.msg.instrument, opposite, next_word + base_word);
             o_plan.scan.pf_rw = widx_t'(next_word);
           end else if (!got && remaining == '0) begin
             o_plan.scan.scan_end = 1'b1;
@@ -222,8 +235,9 @@ module lme_match_issue
         o_plan.key = {i_ctx.msg.instrument, i_ctx.side, i_ctx.cidx};
         o_plan.bkt_addr[0] = bucket_of(o_plan.key, HASH_MUL_0);
         o_plan.bkt_addr[1] = bucket_of(o_plan.key, HASH_MUL_1);
-        o_plan.bmp_rd = 1'b1;
-        o_plan.bmp_addr = bitmap_addr(i_ctx.msg.instrument, i_ctx.side, i_ctx.cidx[LADDER_W-1:6]);
+        o_plan.bmp_rd[i_ctx.side] = 1'b1;
+        o_plan.bmp_addr[i_ctx.side] =
+            bitmap_addr(i_ctx.msg.instrument, i_ctx.side, i_ctx.cidx[LADDER_W-1:6]);
       end
 
       STEP_JOIN: begin
@@ -234,8 +248,8 @@ module lme_match_issue
       STEP_REMOVE: begin
         o_plan.lvl_rd = 1'b1;
         o_plan.lvl_addr = i_ctx.orec.level;
-        o_plan.bmp_rd = 1'b1;
-        o_plan.bmp_addr =
+        o_plan.bmp_rd[i_ctx.orec.side] = 1'b1;
+        o_plan.bmp_addr[i_ctx.orec.side] =
             bitmap_addr(i_ctx.msg.instrument, i_ctx.orec.side, i_ctx.orec.cidx[LADDER_W-1:6]);
       end
 

@@ -163,8 +163,9 @@ package lme_match_pkg;
     logic bkt_rd;
     bidx_t [BUCKET_RAMS-1:0] bkt_addr;
     key_t key;
-    logic bmp_rd;
-    bmp_addr_t bmp_addr;
+    // one bitmap read per side, indexed by side
+    logic [1:0] bmp_rd;
+    bmp_addr_t [1:0] bmp_addr;
     logic pf_load;
     logic fill;
     logic found;

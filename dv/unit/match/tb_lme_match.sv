@@ -108,6 +108,26 @@ module tb_lme_match #(
   // dispatcher state
   bit ctx_busy[NUM_CONTEXTS];
   bit ctx_gone[NUM_CONTEXTS];
+
+  // steps per message, by kind of operation
+  localparam int KINDS = 9;
+  localparam string KIND_NAME[KINDS] = '{
+      "new order, new level",
+      "new order, existing level",
+      "new order that crosses",
+      "new order, no rest",
+      "cancel",
+      "walker cancel",
+      "replace",
+      "admin",
+      "reject of a cancel or replace"
+  };
+  int model_kind;
+  int ctx_kind[NUM_CONTEXTS];
+  int ctx_steps[NUM_CONTEXTS];
+  int kind_steps[KINDS];
+  int kind_count[KINDS];
+  int kind_max[KINDS];
   bit model_gone;
   int walker_cancels;
   int walker_gone;
@@ -314,6 +334,7 @@ module tb_lme_match #(
     int i = m.instrument;
     int s = a.side;
     int p = a.cidx;
+    if (model_kind == 3) model_kind = (book[i][s][p].size() == 0) ? 0 : 1;
     if (book[i][s][p].size() == 0) begin
       if (!level_create(i, s, a.cidx)) begin
         push_rpt(m, a.acked ? RPT_UNSOLICITED : RPT_REJECT, RSN_LEVELS_FULL, a.side, 0, 0, 1,
@@ -351,6 +372,7 @@ module tb_lme_match #(
     int best;
     int limit;
     bit stop;
+    model_kind = 3;
     if (m.phase == PHASE_CONTINUOUS) begin
       best = best_pos(i, opp);
       if (a.market && best < 0) begin
@@ -392,6 +414,7 @@ module tb_lme_match #(
         if (p < 0) break;
         if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
         c = cidx_of(i, p);
+        model_kind = 2;
         level_price = o_price[book[i][opp][c][0]];
         if (!a.acked) begin
           push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
@@ -544,11 +567,14 @@ module tb_lme_match #(
     agg_t a;
     event_count = 0;
     model_gone = 1'b0;
+    model_kind = 8;
     if (m.kind == KIND_ADMIN) begin
+      model_kind = 7;
       model_admin(m);
     end else if (m.msg_type == MSG_CANCEL && m.scope == 8'hFF) begin
       // walker cancel: no report, and an order already gone changes nothing
       walker_cancels++;
+      model_kind = 5;
       if (!order_known(m, idx)) begin
         model_gone = 1'b1;
         walker_gone++;
@@ -577,6 +603,7 @@ module tb_lme_match #(
                  m.handle, m.price, m.qty, 0);
         return;
       end
+      model_kind = 4;
       model_remove(m, idx);
       push_rpt(m, RPT_CANCELED, RSN_NONE, o_side[idx], 0, 0, 1, o_part[idx], o_clord[idx],
                o_handle[idx], o_price[idx], o_leaves[idx], 0);
@@ -595,6 +622,7 @@ module tb_lme_match #(
         return;
       end
       if (m.price == o_price[idx] && m.qty < o_qty[idx]) begin
+        model_kind = 6;
         o_leaves[idx] = m.qty - filled;
         o_qty[idx] = m.qty;
         o_clord[idx] = m.clord_id;
@@ -622,6 +650,7 @@ module tb_lme_match #(
       a.acked = 1;
       a.idx = idx;
       model_enter(m, a);
+      model_kind = 6;
     end
   endfunction
 
@@ -859,6 +888,8 @@ module tb_lme_match #(
     model_process(m);
     ctx_busy[ctx] = 1'b1;
     ctx_gone[ctx] = model_gone;
+    ctx_kind[ctx] = model_kind;
+    ctx_steps[ctx] = 0;
     ctx_instr[ctx] = m.instrument;
     instr_busy[m.instrument] = 1'b1;
     start_valid = 1'b1;
@@ -957,6 +988,11 @@ module tb_lme_match #(
                  done_gone, ctx_gone[done_ctx]);
         errors++;
       end
+      kind_steps[ctx_kind[done_ctx]] += ctx_steps[done_ctx];
+      kind_count[ctx_kind[done_ctx]]++;
+      if (ctx_steps[done_ctx] > kind_max[ctx_kind[done_ctx]]) begin
+        kind_max[ctx_kind[done_ctx]] = ctx_steps[done_ctx];
+      end
       ctx_busy[done_ctx] = 1'b0;
       instr_busy[ctx_instr[done_ctx]] = 1'b0;
     end else if (done_gone) begin
@@ -1017,6 +1053,7 @@ module tb_lme_match #(
         end
       end
     end
+    if (u_dut.issue) ctx_steps[u_dut.grant_index]++;
     @(posedge clk);
     cycle++;
     if (u_dut.hold) hold_cycles++;
@@ -1387,6 +1424,13 @@ module tb_lme_match #(
     $display("admin: expiry reports %0d, instrument cancel reports %0d, purge reports %0d",
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone", walker_cancels, walker_gone);
+    for (int k = 0; k < KINDS; k++) begin
+      if (kind_count[k] != 0) begin
+        $display("steps: %s: %0d messages, %0d.%02d steps on average, %0d at most", KIND_NAME[k],
+                 kind_count[k], kind_steps[k] / kind_count[k],
+                 (100 * kind_steps[k] / kind_count[k]) % 100, kind_max[k]);
+      end
+    end
     $display(
         "reasons: levels_full %0d unknown_handle %0d replace_filled %0d no_liquidity %0d fok %0d self_trade %0d ioc %0d market %0d",
         reason_seen[RSN_LEVELS_FULL], reason_seen[RSN_UNKNOWN_HANDLE],
