@@ -76,7 +76,8 @@ module lme_match_exec
 
   int rpt_count;
 
-  // crossing test of a new order at its head step
+  // crossing test of a new order or a replace at its head step
+  side_e head_side;
   side_e head_opposite;
   logic [WORD_W-1:0] head_base_word;
   logic [LADDER_W-1:0] head_rel;
@@ -137,7 +138,8 @@ module lme_match_exec
 
   // opposite orders at or better than the new order's price: summary words before its own
   // word in walk order, then the bits of its own word
-  assign head_opposite = side_e'(~i_ctx.msg.side);
+  assign head_side = (i_ctx.msg.msg_type == MSG_REPLACE) ? i_ord_data.side : i_ctx.msg.side;
+  assign head_opposite = side_e'(~head_side);
   assign head_base_word = i_hdr_data.base_index[LADDER_W-1:6];
   assign head_rel = i_ctx.msg.cidx[LADDER_W-1:0] - i_hdr_data.base_index[LADDER_W-1:0];
   assign head_word = i_hdr_data.summary[head_opposite][widx_t'(i_ctx.msg.cidx[LADDER_W-1:6])]
@@ -147,7 +149,7 @@ module lme_match_exec
     logic [WORD_W-1:0] circular;
     logic [WORD_W-1:0] own_word;
     logic up;
-    up = i_ctx.msg.side == SIDE_BUY;
+    up = head_side == SIDE_BUY;
     own_word = head_rel[LADDER_W-1:6];
     head_crosses = (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
     for (int i = 0; i < WORDS; i++) begin
@@ -274,6 +276,7 @@ module lme_match_exec
         end else if (m.kind == KIND_GATEWAY
             && (m.msg_type == MSG_CANCEL || m.msg_type == MSG_REPLACE)) begin
           n.orec = i_ord_data;
+          n.crosses = head_crosses;
           n.oprev = i_prev_data;
           n.onext = i_next_data;
           filled = i_ord_data.qty - i_ord_data.leaves;
@@ -450,7 +453,7 @@ module lme_match_exec
             m.qty - filled
           );
           rpt_count = 1;
-          if (m.phase == PHASE_CONTINUOUS) begin
+          if (m.phase == PHASE_CONTINUOUS && c.crosses) begin
             n = start_walk(n, 1'b0);
           end else begin
             n.step = STEP_INSERT;

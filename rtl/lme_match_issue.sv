@@ -170,12 +170,16 @@ module lme_match_issue
           o_plan.ord_addr = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
           o_plan.link_addr = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
         end else if (i_ctx.msg.kind == KIND_GATEWAY && i_ctx.msg.msg_type == MSG_NEW) begin
-          // level lookup and both sides' words at the order's own price, so that an order
-          // that does not cross rests without a walk
+          // level lookup at the order's own price, so that an order that does not cross
+          // rests without a walk
           o_plan.bkt_rd = 1'b1;
           o_plan.key = {i_ctx.msg.instrument, i_ctx.msg.side, i_ctx.msg.cidx};
           o_plan.bkt_addr[0] = bucket_of(o_plan.key, HASH_MUL_0);
           o_plan.bkt_addr[1] = bucket_of(o_plan.key, HASH_MUL_1);
+        end
+        // both sides' words at the new price, for the crossing test of a new order or replace
+        if (i_ctx.msg.kind == KIND_GATEWAY
+            && (i_ctx.msg.msg_type == MSG_NEW || i_ctx.msg.msg_type == MSG_REPLACE)) begin
           for (int s = 0; s < 2; s++) begin
             o_plan.bmp_rd[s] = 1'b1;
             o_plan.bmp_addr[s] =

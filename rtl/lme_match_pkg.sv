@@ -144,6 +144,7 @@ package lme_match_pkg;
     pos_t new_base;
     // order named by a cancel or replace
     ord_rec_t orec;
+    logic crosses;
     oidx_t oprev;
     oidx_t onext;
     lidx_t ins_idx;
