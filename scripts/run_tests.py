@@ -318,6 +318,10 @@ def main():
     parser.add_argument("--sim-param", default=os.environ.get("LME_SIM_PARAM", ""))
     parser.add_argument("--sim-randinit", default=os.environ.get("LME_SIM_RANDINIT", ""))
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--heavy-top", default="tb_lme_top",
+                        help="testbench top whose runs are memory-heavy (full-size engine)")
+    parser.add_argument("--heavy-jobs", type=int, default=3,
+                        help="how many memory-heavy runs may go at once")
     parser.add_argument("--timeout-cap", type=int, default=0,
                         help="lower every test's wall-clock limit to this many seconds")
     parser.add_argument("--compile-timeout", type=int, default=900)
@@ -377,8 +381,14 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     results = {}
 
+    heavy_slots = threading.Semaphore(max(1, args.heavy_jobs))
+
     def work(test):
-        status, reason, seconds = runner.run_one(test)
+        if test.top == args.heavy_top:
+            with heavy_slots:
+                status, reason, seconds = runner.run_one(test)
+        else:
+            status, reason, seconds = runner.run_one(test)
         results[test.name] = {"status": status, "reason": reason, "seconds": round(seconds, 2),
                               "known": known.get(test.name, ""), "where": test.where}
         log = os.path.relpath(os.path.join(args.out, test.name, "sim.log"), os.getcwd())
