@@ -489,6 +489,10 @@ package lme_tb_pkg;
       longint unsigned filled;
       longint unsigned cancelled;
       longint unsigned rest_seq;
+      longint unsigned first_seq;
+      int participant;
+      // a walker may have cancelled it, which sends no report
+      bit doubt;
       bit live;
     endclass
 
@@ -521,7 +525,7 @@ package lme_tb_pkg;
       foreach (orders[h]) begin
         shadow_order o;
         o = orders[h];
-        if (!o.live || o.instrument != instrument || o.market) continue;
+        if (!o.live || o.doubt || o.instrument != instrument || o.market) continue;
         if (o.side == SIDE_BUY && (!have_bid || o.price > bid)) begin
           bid = o.price;
           have_bid = 1;
@@ -567,6 +571,9 @@ package lme_tb_pkg;
             o.filled = 0;
             o.cancelled = 0;
             o.rest_seq = r.seq;
+            o.first_seq = r.seq;
+            o.participant = r.participant;
+            o.doubt = 0;
             o.live = 1;
             orders[r.handle] = o;
             cause_instrument = r.instrument;
@@ -583,7 +590,7 @@ package lme_tb_pkg;
               foreach (orders[h]) begin
                 shadow_order other;
                 other = orders[h];
-                if (other == o || !other.live || other.instrument != o.instrument || other.side != o.side ||
+                if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
                     other.rest_seq >= r.seq)
                   continue;
                 if ((o.side == SIDE_BUY && (other.price > r.price || (other.price == r.price && other.rest_seq < o.rest_seq))) ||
@@ -612,6 +619,12 @@ package lme_tb_pkg;
             o.cancelled += r.qty;
             cause_instrument = r.instrument;
           end
+          // the participant's older orders may end from here on without a report (scope 1 names its instrument)
+          RPT_MASS_ACK:
+          foreach (orders[h])
+            if (orders[h].participant == int'(r.participant) && orders[h].first_seq < r.seq &&
+                (r.instrument == 0 || orders[h].instrument == int'(r.instrument)))
+              orders[h].doubt = 1;
           default: ;
         endcase
         if (o != null && r.rpt_type inside {RPT_FILL, RPT_CANCELED, RPT_UNSOLICITED, RPT_REPLACED}) begin
