@@ -84,6 +84,8 @@ module lme_match_exec
   logic [WORDS-1:0] head_summary_rel;
   word_t head_word;
   logic head_crosses;
+  logic head_before;
+  logic head_first;
 
   // entry of a resting order: at the head step or after a walk or a replace
   logic enter;
@@ -151,14 +153,16 @@ module lme_match_exec
     logic up;
     up = head_side == SIDE_BUY;
     own_word = head_rel[LADDER_W-1:6];
-    head_crosses = (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
+    head_before = 1'b0;
     for (int i = 0; i < WORDS; i++) begin
       circular = WORD_W'(i) + head_base_word;
       head_summary_rel[i] = i_hdr_data.summary[head_opposite][widx_t'(circular)];
       if (head_summary_rel[i] && (up ? (WORD_W'(i) < own_word) : (WORD_W'(i) > own_word))) begin
-        head_crosses = 1'b1;
+        head_before = 1'b1;
       end
     end
+    head_first = !head_before && head_word != '0;
+    head_crosses = head_before || (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
   end
 
   // bucket lookup: hit, used ways, chosen way
@@ -267,6 +271,12 @@ module lme_match_exec
           n.acked = 1'b0;
           if (m.phase == PHASE_CONTINUOUS && (n.market || m.tif == TIF_FOK || head_crosses)) begin
             n = start_walk(n, m.tif == TIF_FOK);
+            // the best opposite word was read with the header, so the scan starts with it
+            if (!n.market && head_first) begin
+              n.scan.pf_valid = 1'b1;
+              n.scan.pf_rw = widx_t'(head_rel[LADDER_W-1:6]);
+              n.scan.pf_bits = head_word;
+            end
           end else if (m.phase == PHASE_CONTINUOUS && m.tif != TIF_DAY) begin
             n.step = STEP_FINISH;
           end else begin
