@@ -157,6 +157,11 @@ from the model:
 * leaves equals quantity minus filled minus cancelled on every report;
 * no instrument is crossed after a cause, unless a call phase was used.
 
+A walker cancel sends no report, so the replay cannot tell when it ends an
+order. From a participant's mass cancel ack on, that participant's older
+orders (in the ack's instrument, when it names one other than 0) are left out
+of the ranking and crossing checks.
+
 The replay is skipped in a test where a link went down, because discarded
 reports leave the shadow book incomplete, and in the throughput run, for its
 length; the model comparison still runs in both.
@@ -336,8 +341,9 @@ What the model leaves out
   may be passed by those of later causes, but a later message that fills,
   cancels or joins the level of an order the walker has not yet reached gives
   outputs the model cannot foresee. top_walk_fill tells the model where the
-  walk lands, the other directed walker tests avoid the race, and the random
-  traffic does not.
+  walk lands, and the other directed walker tests avoid the race. The random
+  traffic does not, and five random tests with mass cancels fail on it (see
+  Status).
 
 Where the specification is silent
 =================================
@@ -360,44 +366,33 @@ Status
 ======
 
 The top group was run against the committed design with ``make test
-GROUPS=top``, four tests at a time, on a copy of the committed ``rtl/``. 32
-tests passed and 14 failed, all listed in ``dv/known_issues.list``. The
-throughput run was made with one million messages (``make perf``).
-model_selftest also passes in Verilator.
+GROUPS=top``, on a copy of the committed ``rtl/``. 40 tests passed and 6
+failed, all listed in ``dv/known_issues.list``. The throughput run was made
+with one million messages (``make perf``). model_selftest also passes in
+Verilator.
 
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
-top_pretrade_rejects       the phase record of a change to CLOSED comes after the
-                           expiry level records it starts
-top_walk_busy,             every order the walker cancels gets a cancelled report
-top_walk_fill,
-top_part_cancel
-top_walk_unlink            the same, and the walker's cancel of an order the sweep
-                           filled first is rejected to the gateway (UNKNOWN_HANDLE)
-                           and counted in the completion ack
-top_random_s1, _s2, _s3,   the same faults, through the 1% participant mass cancels of
-top_randinit,              the random traffic; each has a variant with ``+mass=0``,
-top_reset_mid,             which passes
-top_random_small,
-top_random_16gw
 top_admin_book             SNAPSHOT publishes no record
-top_admin_book_nosnap      INSTR_CANCEL sends one mass cancel ack (reason 54, qty the
-                           orders cancelled) and no unsolicited cancel, and the phase
-                           record of a change from PRE_OPEN to CLOSED follows its
-                           expiries
+top_random_s1, _s2, _s3,   a later message joins or fills at the level of an order
+top_random_small           before the walker reaches it, which the model cannot
+                           foresee (a limit of the testbench); the first mismatch of
+                           each run is of this kind, and the rest was not judged
 top_throughput             4.07 cycles a message, above four
 =========================  ===========================================================
 
-In top_walk_fill the aggressor filled the participant's order before the
-walker reached it in every round, the walker left that order alone, and the
-completion ack counted 152, as the specification asks. Only the cancelled
-reports differ.
+In top_random_s2 (seed 22) participant 11's mass cancel in instrument 6 is seq
+470 and an aggressor of seq 472 fills that participant's order at -3 before
+the walker gets there. The walker leaves the order alone and its completion
+ack counts 1, as the specification allows, where the model cancelled the
+order at seq 470 and counts 2. The +mass=0 variants of these tests pass, and
+so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 
 ==========================================  =================================  ==================
 target                                      measured                           test
 ==========================================  =================================  ==================
-ack within 64 cycles, W = 0, idle engine    45 cycles                          top_latency
+ack within 64 cycles, W = 0, idle engine    41 cycles                          top_latency
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)

@@ -352,13 +352,29 @@ module lme_match_exec
             o_md_valid = 1'b1;
             o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
           end
+        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE && m.admin_op == ADMIN_SNAPSHOT)
+            begin
+          // a walk that writes nothing: the bids from low to high, then the asks
+          n.side = SIDE_SELL;
+          n.market = 1'b0;
+          n.acked = 1'b1;
+          n.clear = 1'b1;
+          n.clear_reason = RSN_NONE;
+          n.clear_second = 1'b0;
+          n.new_base = i_hdr_data.base_index;
+          n.rel = pos_t'(LADDER_TICKS - 1);
+          n.reverse = 1'b1;
+          n.second_limit = pos_t'(LADDER_TICKS - 1);
+          n.second_reverse = 1'b0;
+          n = start_walk(n, 1'b1);
+          o_md_valid = 1'b1;
+          o_md = make_md(m, MD_SNAPSHOT_BEGIN, SIDE_BUY, '0, '0, '0, '0, '0);
         end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
             && m.admin_op == ADMIN_INSTR_PHASE) begin
           o_md_valid = 1'b1;
           o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
           o_done = 1'b1;
         end else begin
-          // reference moves and snapshots are not built and end without a change
           o_done = 1'b1;
         end
       end
@@ -551,6 +567,10 @@ module lme_match_exec
           if (c.clear_reason == RSN_PURGE) begin
             n.hdr.base_index = c.new_base;
             o_writes.hdr_wr  = 1'b1;
+          end
+          if (c.dry) begin
+            o_md_valid = 1'b1;
+            o_md = make_md(m, MD_SNAPSHOT_END, SIDE_BUY, '0, '0, '0, '0, '0);
           end
           o_done = 1'b1;
         end else if (c.market && !c.scan.limit_set) begin

@@ -158,6 +158,11 @@ module lme_match_walk
       if (c.stp_group == '0) begin
         n.dry_sum  = c.dry_sum + level.qty;
         level_done = 1'b1;
+        if (c.clear) begin
+          o_md_valid = 1'b1;
+          o_md = make_md(m, MD_SNAPSHOT_LEVEL, opposite, level.price, level.qty, level.count, '0,
+                         '0);
+        end
       end else begin
         if (self_trade && c.msg.stp_mode != STP_CANCEL_OLDEST) begin
           dry_stop = 1'b1;
@@ -294,7 +299,7 @@ module lme_match_walk
     n.q = queue;
 
     walk_over = queue[0].state == SLOT_EMPTY && n.scan.scan_end;
-    if (c.dry) begin
+    if (c.dry && !c.clear) begin
       if (n.dry_sum >= c.qty) begin
         n = start_walk(n, 1'b0);
         n.acked = 1'b1;
@@ -319,10 +324,10 @@ module lme_match_walk
     end else if (stop) begin
       o_done = 1'b1;
     end else if (walk_over && c.clear && !c.clear_second) begin
-      n.side = SIDE_SELL;
+      n.side = side_e'(~c.side);
       n.rel = c.second_limit;
       n.reverse = c.second_reverse;
-      n = start_walk(n, 1'b0);
+      n = start_walk(n, c.dry);
       n.clear_second = 1'b1;
     end else if (walk_over) begin
       n.step = (c.tif == TIF_DAY && !c.market && !c.clear) ? STEP_INSERT : STEP_FINISH;

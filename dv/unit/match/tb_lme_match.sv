@@ -131,6 +131,7 @@ module tb_lme_match #(
   bit model_gone;
   int walker_cancels;
   int walker_gone;
+  int snapshot_levels;
   int ctx_instr[NUM_CONTEXTS];
   bit instr_busy[NUM_INSTRUMENTS];
   bit index_used[NUM_ORDERS];
@@ -548,6 +549,19 @@ module tb_lme_match #(
     end else if (m.admin_op == ADMIN_INSTR_PHASE) begin
       push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
       if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
+    end else if (m.admin_op == ADMIN_SNAPSHOT) begin
+      push_md(m, MD_SNAPSHOT_BEGIN, SIDE_BUY, 0, 0, 0, 0, 0);
+      for (int s = 0; s < 2; s++) begin
+        int sd = (s == 0) ? SIDE_BUY : SIDE_SELL;
+        for (int p = 0; p < LADDER_TICKS; p++) begin
+          int c = cidx_of(i, p);
+          if (book[i][sd][c].size() != 0) begin
+            push_md(m, MD_SNAPSHOT_LEVEL, side_e'(sd), o_price[book[i][sd][c][0]],
+                    level_qty(i, sd, c), book[i][sd][c].size(), 0, 0);
+          end
+        end
+      end
+      push_md(m, MD_SNAPSHOT_END, SIDE_BUY, 0, 0, 0, 0, 0);
     end else if (m.admin_op == ADMIN_INSTR_REF) begin
       if (m.ref_shift == {1'b1, {POS_W{1'b0}}}) begin
         count = model_clear(m, RSN_PURGE, 0, LADDER_TICKS - 1, 1, 0);
@@ -761,6 +775,7 @@ module tb_lme_match #(
     if ($urandom_range(0, 199) == 0)
       return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
     if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
+    if ($urandom_range(0, 149) == 0) return make_admin(instrument, ADMIN_SNAPSHOT, PHASE_CLOSED);
     if ($urandom_range(0, 249) == 0) begin
       m = make_admin(instrument, ADMIN_INSTR_REF, PHASE_CLOSED);
       m.ref_shift = ($urandom_range(0, 4) == 0) ?
@@ -939,6 +954,7 @@ module tb_lme_match #(
     end
     if (md_valid) begin
       md_checked++;
+      if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
       if (exp_md[md.instrument].size() == 0) begin
         $display("ERROR cycle %0d unexpected md type %0d instr %0d seq %0d", cycle, md.md_type,
                  md.instrument, md.seq);
@@ -1359,6 +1375,7 @@ module tb_lme_match #(
     fills_model = 0;
     walker_cancels = 0;
     walker_gone = 0;
+    snapshot_levels = 0;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
@@ -1423,7 +1440,8 @@ module tb_lme_match #(
              name, next_seq - 1, reports_checked, md_checked, unlinks_checked, fills_dut, cycle);
     $display("admin: expiry reports %0d, instrument cancel reports %0d, purge reports %0d",
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
-    $display("walker cancels %0d, %0d of them gone", walker_cancels, walker_gone);
+    $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
+             walker_gone, snapshot_levels);
     for (int k = 0; k < KINDS; k++) begin
       if (kind_count[k] != 0) begin
         $display("steps: %s: %0d messages, %0d.%02d steps on average, %0d at most", KIND_NAME[k],
