@@ -366,10 +366,10 @@ Status
 ======
 
 The top group was run against the committed design with ``make test
-GROUPS=top``, on a copy of the committed ``rtl/``. 40 tests passed and 6
+GROUPS=top``, on a copy of the committed ``rtl/``. 40 tests passed and 5
 failed, all listed in ``dv/known_issues.list``. The throughput run was made
-with one million messages (``make perf``). model_selftest also passes in
-Verilator.
+with one million messages (``make perf``) and passed. model_selftest also
+passes in Verilator.
 
 =========================  ===========================================================
 test                       failure
@@ -379,7 +379,6 @@ top_random_s1, _s2, _s3,   a later message joins or fills at the level of an ord
 top_random_small           before the walker reaches it, which the model cannot
                            foresee (a limit of the testbench); the first mismatch of
                            each run is of this kind, and the rest was not judged
-top_throughput             4.07 cycles a message, above four
 =========================  ===========================================================
 
 In top_random_s2 (seed 22) participant 11's mass cancel in instrument 6 is seq
@@ -396,14 +395,13 @@ ack within 64 cycles, W = 0, idle engine    41 cycles                          t
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
-one message every four cycles               4.07 cycles a message over one     top_throughput
+one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
 ==========================================  =================================  ==================
 
-In the million-message run a port was held off in all but 0.2% of the
-cycles, while the journal carried a beat in 49% and market data in 54%, so
-the engine waits at or before the take, not on its outputs. Every report and
-record of that run matched the model.
+In the million-message run a port was held off in all but 0.3% of the
+cycles, while the journal carried a beat in 67% and market data in 73%.
+Every report and record of that run matched the model.
 
 Not run: the futures parameter point, replay, the auction, pro-rata, and the
 coverage target.
