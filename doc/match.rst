@@ -43,6 +43,8 @@ i_start_ctx         in   CTX_W                       the context
 i_start_msg         in   core_msg_t                  the message
 o_done_valid        out  1                           a context has finished its message
 o_done_ctx          out  CTX_W                       the context
+o_done_gone         out  1                           with o_done_valid: the message was a walker cancel
+                                                     whose order had already ended
 o_unlink_valid      out  2                           an order has ended
 o_unlink_index      out  2 x ORDER_W                 its index
 o_rpt_valid         out  2                           execution reports, element 0 before element 1
@@ -68,8 +70,9 @@ RAM             depth                   word
 ==============  ======================  ==========================================================
 header          NUM_INSTRUMENTS         summary word per side (one bit per bitmap word, by
                                         circular word index) and base index
-bitmap          NUM_INSTRUMENTS x 2 x   64 bits, one per tick, by circular index
-                LADDER_TICKS/64
+bitmap          NUM_INSTRUMENTS x       64 bits, one per tick, by circular index; one wrapper
+                LADDER_TICKS/64, two    per side, so a step can read a word of each side
+                wrappers
 bucket ways     NUM_LEVELS/8, eight     valid bit and 30-bit level key; two bucket RAMs of
                 wrappers                four ways, one wrapper per way
 level           NUM_LEVELS              price, quantity, order count, head and tail order
@@ -139,8 +142,11 @@ context issues at most every second cycle.
 =================  =============================================================================
 step               reads, and what its execution does
 =================  =============================================================================
-head               header; for a cancel or replace also the order record and both links.
-                   Checks the handle, and chooses the next step.
+head               header; for a cancel or replace also the order record and both links; for
+                   a new order or a replace the bitmap word of each side at the new price,
+                   and for a new order both buckets of its own level. Checks the handle and
+                   whether the order crosses. A new order that does not cross is entered
+                   here: it creates its level on a miss, or goes on to join on a hit.
 walk               order record and next link of the current resting order, level record of
                    the next indexed level, both buckets of the next crossing position, and a
                    bitmap word ahead. Fills or cancels one resting order.
@@ -158,16 +164,24 @@ finish             nothing. Sends the last reports of an order that does not res
 ==================================  ====================================================
 message                             steps
 ==================================  ====================================================
-new order, call phase               head, insert, join if the level exists
-new order, continuous phase         head, walk until the walk ends, then as above for a
-                                    resting remainder, or finish
-cancel                              head, remove
+new day order that does not cross,  head, and join if the level exists
+or any new order in a call phase
+new IOC order that does not cross   head, finish
+other new order                     head, walk until the walk ends, then insert and
+                                    join for a resting remainder, or finish
+cancel, walker cancel               head, remove
 replace, lower quantity same price  head, in place
-other replace                       head, remove, then as a new order
+replace that does not cross         head, remove, insert, join if the level exists
+other replace                       head, remove, then walk as a new order
 INSTR_CANCEL, INSTR_PHASE to        head, walk of the sell side, walk of the buy side,
 CLOSED, INSTR_REF with a move       finish
+SNAPSHOT                            head, walk of the buy side, walk of the sell side,
+                                    finish
 other admin messages                head
 ==================================  ====================================================
+
+A cancel needs two steps because the level record is addressed by the order
+record, and the two cannot be read in one step.
 
 Step pipeline
 =============
@@ -215,7 +229,9 @@ one word read ahead. Each walk step can fill the order at the head of the first
 loaded level, read the level record of the first indexed level, look up the
 buckets of the next crossing position and read the next occupied word. A
 level therefore reaches the head of the queue loaded, and moving to the next
-level costs no step. A new order has its first fill on its fifth step, and one
+level costs no step. When the best opposite price lies in the word of the new
+order's own price, the word read at the head step starts the scan. A new order
+then has its first fill on its fourth step, and otherwise on its fifth. One
 fill per step follows, so a single aggressor fills one resting order every two
 cycles.
 
@@ -241,10 +257,21 @@ step. An IOC or market remainder is cancelled in the finish step.
 
 A clearing walk (expiry on INSTR_PHASE to CLOSED, INSTR_CANCEL and the purge of
 INSTR_REF) is a walk in which every resting order is treated as a same-group
-order under cancel oldest. Expiry and instrument mass cancel clear the sell
+order under cancel oldest. A snapshot is a clearing walk that writes nothing:
+like the count of a fill-or-kill order, it takes one level per step and sends
+its snapshot level record. Expiry and instrument mass cancel clear the sell
 side from the lowest price, then the buy side from the highest price. A purge
 walks each side from the end of the ladder that leaves it up to the limit of
 the purged range, so a context flag reverses the scan of one side.
+
+Walker cancels
+==============
+
+A cancel from the mass-cancel walker arrives as a gateway cancel with scope
+8'hFF. It takes the steps of a cancel and gives the level record and the
+unlink, but no report. When its order has already ended (not live, or another
+handle, participant or instrument), it changes nothing, sends nothing and
+finishes at the head step with ``o_done_gone`` high.
 
 Unlinks
 =======
@@ -272,16 +299,15 @@ fill                       fill price, fill quantity, leaves after the fill, don
 reject of a new order      order price and quantity, leaves 0, done
 reject of a cancel or      the message's participant, handle, client order ID, price
 replace                    and quantity; done 0; REPLACE_FILLED carries the order's
-                           side and remaining quantity
+                           side and remaining quantity; none for a walker cancel
 cancelled                  the order's client order ID and price, qty the quantity
                            cancelled, done
 replaced                   the message's client order ID, new price, qty the new total,
                            leaves the new remaining quantity; priority kept when in place
 unsolicited cancel         qty the quantity cancelled, done; under cancel both the
-                           aggressor's report comes first; one per order expired
-                           (EXPIRY) or purged (PURGE)
-instrument mass cancel     RPT_MASS_ACK with reason INSTR_CANCEL, qty the orders
-                           cancelled, done, handle 0
+                           resting order's report comes first; one per order expired
+                           (EXPIRY), purged (PURGE) or cancelled by INSTR_CANCEL
+                           (INSTR_CANCEL), and INSTR_CANCEL sends no ack
 =========================  ============================================================
 
 A day order that crossed and then cannot get a level record gets an
@@ -292,16 +318,18 @@ acknowledged is rejected.
 Market data records are level add, change and delete for a level that an order
 joins or leaves outside a walk, one trade record per aggressor and level (or a
 level change or delete when only self-trade cancels happened there), a level
-delete per level removed by a clearing walk, and a phase record at the end of
-every INSTR_PHASE.
+change or delete per order removed by a clearing walk, and a phase record at
+the head step of every INSTR_PHASE, ahead of any expiry. A snapshot sends its
+begin record at the head step, a level record per walk step and its end
+record at the finish step.
 
 Not built
 =========
 
-Snapshots, auction uncross (so a change from PRE_OPEN to CONTINUOUS or from
-CLOSING to CLOSED does no uncross) and the pro-rata allocation are not built.
-SNAPSHOT and the other admin messages end at the head step without a book
-change and without output.
+Auction uncross (so a change from PRE_OPEN to CONTINUOUS or from CLOSING to
+CLOSED does no uncross) and the pro-rata allocation are not built. Admin
+messages without book work end at the head step without a book change and
+without output.
 
 Verification
 ============
@@ -317,7 +345,23 @@ two cycles apart after the first fill. In ``match_even_hold`` every resting
 order has an even index, the write buffers fill, and the hold stretches the
 spacing of one aggressor's fills to up to four cycles. In ``match_reset`` a
 reset falls between orders and the cancels and replaces that name them, which
-are rejected with UNKNOWN_HANDLE.
+are rejected with UNKNOWN_HANDLE. The random tests mix in walker cancels of
+live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
+
+Every test counts the steps each message takes, by kind of operation, from
+the issues of its context. In ``match_random_1`` (``make test``):
+
+=================================  =============  ==========
+operation                          mean steps     most steps
+=================================  =============  ==========
+new order, new level               1.00           1
+new order, existing level          2.00           2
+new order that crosses             6.19           15
+new order that does not rest       3.32           9
+cancel                             2.00           2
+walker cancel                      1.84           2
+replace                            2.77           8
+=================================  =============  ==========
 
 Limits
 ======
@@ -325,12 +369,16 @@ Limits
 The execute stage is one combinational path from the RAM read data, through
 the allocation and the queue update, to the RAM write data and the context
 registers. The issue stage holds the two hash multiplies and the summary
-rotation. Neither has been synthesized against the 320 MHz clock.
+rotation. Synthesis of the core alone (``make synth SYNTH_RUNS=lme_match``)
+estimates the 320 MHz clock met with 54 ps to spare once wires and buffers
+are placed. Its path report with an ideal clock is 2,020 ps short, on a path
+from the execute stage's context select through the step's writes and the
+wrappers' hold to the order store's read address, where one unbuffered gate
+driving 64 macro address pins takes 2,312 ps. No layout has been made.
 
-A new order that does not cross takes four or five steps in the continuous
-phase (head, two walk steps, insert, and join for an existing level), and a
-cancel takes two. The plan's budget of about 1.3 steps per message is not met.
-The message rate of the core has not been measured.
+A cancel takes two steps, and a new order that joins an existing level two.
+The plan's budget of about 1.3 steps per message is not met. The message rate
+of the core alone has not been measured.
 
 The hold of the RAM wrappers is the only guard against a write buffer that
 fills. When all the orders a step reads and writes sit in one bank, as in
@@ -338,5 +386,6 @@ fills. When all the orders a step reads and writes sit in one bank, as in
 aggressor's fills come up to four cycles apart, against the target of two.
 
 Context registers hold the whole message and three level records, about 2,700
-bits per context. Records are sized for the largest build, so the order and
-level RAMs carry unused bits in smaller builds.
+bits per context, kept in flops (about 21,700 bits for eight contexts).
+Records are sized for the largest build, so the order and level RAMs carry
+unused bits in smaller builds.
