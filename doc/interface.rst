@@ -491,7 +491,11 @@ sequenced before the mass cancel. Orders sequenced after it are never
 cancelled by it. The walker follows the participant's chain from its oldest
 order and stops at the first order sequenced after the request, because each
 chain entry holds its order's sequence number. Requests taken while the
-walker is busy wait in sequence order. A disconnect marker does the same for
+walker is busy wait in sequence order. A mass cancel is not atomic. The walker
+issues one cancel every two core cycles, and each joins its instrument's queue
+when it is issued, so until the walker reaches an order, messages sequenced
+after the request can still fill, replace or cancel it. The point at which
+each order is reached depends only on core cycles, so replay repeats it. A disconnect marker does the same for
 every participant whose home gateway, as set by the last PART_CONFIG sequenced
 before the marker, is the marker's port. Orders cancelled by a participant mass
 cancel or a disconnect get no individual report. The mass cancel is
