@@ -186,49 +186,52 @@ lme_replay      6165     927       0       12          26           pass
 The slack is that of the layout estimate, which is judged. The ideal-clock
 slack (ideal clock, wires by fan-out, before any repair) is recorded only.
 ``lme_seq`` misses the clock by 48 ps on the path from ``i_hold_w[0]`` to
-``g_port[2].u_queue.u_in.out_data_r[0]``. ``lme_match`` stops at the array
-limit above.
+``g_port[2].u_queue.u_in.out_data_r[0]``. ``lme_match`` stopped at the array
+limit above. After its contexts were made separate registers,
+``make synth SYNTH_RUNS=lme_match`` passed with 139,137 cells, 29,918
+registers and 464 macros, and +54 ps on the layout estimate, but -2,020 ps with
+an ideal clock, on a path from the execute stage's context select through the
+step's writes to the order store's read address, 2,312 ps of which is one
+unbuffered gate driving 64 macro address pins. No layout of the matching core
+was made.
 
-``make pnr`` at the reduced sizes gave:
+``make pnr`` at the reduced sizes, run again after the journal tap's record
+registers were given a reset, gave:
 
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 unit          cells  setup WC  hold WC  setup BC  hold BC  DRC    unrouted  equivalence  X check
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 lme_regs      5374   233.92    55.17    1380.45   16.69    0      0         equivalent   pass
 lme_freelist  9382   1179.72   69.93    1536.60   22.21    0      0         equivalent   pass
-lme_journal   19738  524.64    68.44    1530.47   19.50    0      0         different    pass
+lme_journal   32933  222.02    50.21    1384.01   17.76    0      0         equivalent   pass
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 
 Slacks are in picoseconds. Cells are those of synthesis, before layout adds
 buffers, taps and fillers. ``lme_journal`` places its two fakeram7_64x256
 macros. The equivalence of ``lme_regs`` holds with x of the reference free to
 take any value, because reads past the end of five arrays give x there (SV-276
-in the synthesis log). The equivalence check of ``lme_journal`` found its
-routed netlist different from the RTL at the write data of the first macro
-and at ``o_room``, with a witness of ten cycles from power-up that the checker
-marks incomplete and that depends on its race input. The synthesized netlist,
-checked by the same job, is refuted in the same way, so layout is not the
-cause. Synthesis reports 36 register bits without a reset as constants, taken
-to power up at their constant value. It is listed below.
+in the synthesis log). The equivalence check of ``lme_journal`` first found its
+routed netlist different from the RTL, because 36 record register bits without
+a reset were constants in synthesis but unknown in the RTL from power-up.
+Those registers now have a reset, and the check passes.
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``make synth`` fails on both shipped builds at the array limit in
-  ``lme_match``.
-* ``lme_seq`` at full size misses the clock by 48 ps in synthesis.
-* The routed ``lme_journal`` is not proved equal to its RTL.
-* ``make pnr`` fails while the last item stands.
+* ``lme_seq`` at full size misses the clock by 48 ps in synthesis on its own,
+  from the ``i_hold_w`` port with its input delay; inside ``lme_top`` the path
+  starts at a register of the register file and was not timed separately.
+* ``lme_match`` meets the layout estimate but not the ideal-clock figure; its
+  execute stage drives the order store's address through one unbuffered gate.
+* The shipped builds and the matching core were not laid out.
 
 Not run
 -------
 
-* The shipped builds were not laid out, neither at full nor at reduced size,
-  because their synthesis stops at the array limit. The reduced set for
-  ``lme_top`` is given above.
+* The shipped builds were not laid out, neither at full nor at reduced size.
+  The reduced set for ``lme_top`` is given above.
 * Only three units were laid out (``lme_regs``, ``lme_freelist`` and
   ``lme_journal``). The other units were synthesized at full size only.
-* The synthesized netlist has not yet run a top-level test, because the full
-  build does not synthesize.
+* The synthesized netlist has not yet run a top-level test.
 * No DRC or LVS beyond the router's own check was run, since the platform has
   no sign-off deck.
