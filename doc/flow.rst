@@ -45,9 +45,9 @@ target         what it runs                                                  in 
 ``mutants``    the mutant rows of ``MUTANT_UNITS``                           yes
 ``ci``         lint, test, elab and mutants, with one closing count          yes
 ``model``      each ``model/*.m`` in rumur, five minutes each                no
-``synth``      the full-size equities build at the ASAP7 slow corner         no
+``synth``      both full-size builds at the ASAP7 slow corner                no
 ``formal``     each ``formal/*.sby`` in SymbiYosys                           no
-``pnr``        layout at reduced size (not yet available)                    no
+``pnr``        layout at reduced size, unit by unit, with equivalence        no
 ``coverage``   line and branch coverage in Verilator (not yet available)     no
 =============  ============================================================  ==========
 
@@ -218,15 +218,17 @@ Other targets
 ``make model`` translates each ``model/*.m`` with rumur, compiles the checker
 with ``cc -O2 -mcx16`` and runs it with a five-minute limit.
 
-``make synth`` synthesizes the equities build at full size with the ASAP7
+``make synth`` synthesizes both builds at full size with the ASAP7
 slow-corner libraries and the memory macros' libraries and LEFs, under
-``syn/lme_top.sdc`` (3125 ps, the libraries' unit). It writes
-``build/synth/lme_top.v`` and fails when the netlist is missing or the clock
-is not met. It needs ``FLOW_HOME`` to point at OpenROAD-flow-scripts.
+``syn/lme_top.sdc`` (3125 ps, the libraries' unit), into ``build/synth/``. It
+fails when the netlist or a report section is missing or the clock is not
+met. ``make pnr`` lays out the units of ``syn/pnr.mk`` at reduced sizes and
+checks each routed netlist for equivalence with its RTL. Both need
+``FLOW_HOME`` to point at OpenROAD-flow-scripts. The Implementation document
+describes both.
 
 ``make formal`` runs every ``formal/*.sby`` and fails on any result other
-than PASS. ``make pnr`` and ``make coverage`` are not yet available and fail.
-``syn/config.mk`` holds the settings of the later reduced-size layout.
+than PASS. ``make coverage`` is not yet available and fails.
 
 Continuous integration
 ----------------------
