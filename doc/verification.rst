@@ -366,7 +366,7 @@ Status
 ======
 
 The top group was run against the committed design with ``make test
-GROUPS=top``, on a copy of the committed ``rtl/``. 40 tests passed and 5
+GROUPS=top``, on a copy of the committed ``rtl/``. 42 tests passed and 4
 failed, all listed in ``dv/known_issues.list``. The throughput run was made
 with one million messages (``make perf``) and passed. model_selftest also
 passes in Verilator.
@@ -374,7 +374,6 @@ passes in Verilator.
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
-top_admin_book             SNAPSHOT publishes no record
 top_random_s1, _s2, _s3,   a later message joins or fills at the level of an order
 top_random_small           before the walker reaches it, which the model cannot
                            foresee (a limit of the testbench); the first mismatch of
@@ -382,10 +381,10 @@ top_random_small           before the walker reaches it, which the model cannot
 =========================  ===========================================================
 
 In top_random_s2 (seed 22) participant 11's mass cancel in instrument 6 is seq
-470 and an aggressor of seq 472 fills that participant's order at -3 before
+468 and an aggressor of seq 470 fills that participant's order at -3 before
 the walker gets there. The walker leaves the order alone and its completion
 ack counts 1, as the specification allows, where the model cancelled the
-order at seq 470 and counts 2. The +mass=0 variants of these tests pass, and
+order at seq 468 and counts 2. The +mass=0 variants of these tests pass, and
 so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 
 ==========================================  =================================  ==================
