@@ -25,7 +25,7 @@ First review
      - An order linked into its participant chain ends without resting (reject, IOC, FOK, full fill) and is never unlinked. Its handle is reused by another participant and two chains merge.
      - high
      - Every order that ends is unlinked, whether it rested or not. Frees come only from the chain unit after the unlink. Links are made at the dispatcher's take.
-     - pchain_quick_reuse and pchain_random (unit). The random top-level tests with participant mass cancels (top_random_s1 to s3) reuse handles under mass cancel.
+     - pchain_quick_reuse and pchain_random (unit), top_part_cancel and top_walk_busy (mass cancels over chains whose orders ended in several ways). The full case, each way of ending followed by reuse by another participant and a mass cancel of each, is not written as one test.
    * - 2
      - Instruments share level buckets. Live and replay interleave two instruments differently, so one run rejects for bucket full and the other does not.
      - high
@@ -70,7 +70,7 @@ First review
      - Mass cancel sequenced order by order falls below one order every two cycles.
      - high
      - One journal record per request. The walker runs in the core domain at one order every two cycles.
-     - The walker's unit test measures its rate. The rate beside full traffic at the top level is not measured.
+     - walker_rate and walker_rate_gaps (unit, 2.00 cycles an order against a core that finishes each cancel at once). The rate beside full traffic at the top level is not measured.
    * - 11
      - An aggressor's reports and market data exceed the output streams and stall everything.
      - high
