@@ -61,8 +61,6 @@ module lme_dispatch
   localparam int RING_COUNT_W = $clog2(PENDING_DEPTH + 2);
   localparam int WALK_OUT_W = $clog2(PENDING_DEPTH + NUM_CONTEXTS + 2);
   localparam int WALK_REQ_W = 6;
-  // scope byte that marks a cancel made by the walker
-  localparam logic [7:0] WALK_SCOPE = 8'hFF;
 
   typedef enum logic [1:0] {
     CTX_FREE = 2'd0,

@@ -14,9 +14,6 @@ package lme_match_pkg;
   localparam int BUCKET_RAMS = 2;
   localparam int SLOTS = 3;
 
-  // scope byte of a cancel made by the mass-cancel walker
-  localparam logic [7:0] WALK_SCOPE = 8'hFF;
-
   localparam logic [31:0] HASH_MUL_0 = 32'h9E3779B1;
   localparam logic [31:0] HASH_MUL_1 = 32'h85EBCA6B;
 

@@ -52,8 +52,6 @@ module lme_mcancel
   localparam int BANK_DEPTH = NUM_PARTICIPANTS / 2;
   localparam int BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
   localparam int CANCEL_DEPTH = 4;
-  // scope byte that marks a cancel made by the walker
-  localparam logic [7:0] WALK_SCOPE = 8'hFF;
 
   typedef enum logic [1:0] {
     REQ_HOME = 2'd0,

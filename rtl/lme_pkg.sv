@@ -93,6 +93,9 @@ package lme_pkg;
     SCOPE_PART_INSTR  = 8'd1
   } mc_scope_e;
 
+  // scope byte of a cancel made by the mass-cancel walker
+  localparam logic [7:0] WALK_SCOPE = 8'hFF;
+
   // sequenced record kinds
   typedef enum logic [3:0] {
     KIND_GATEWAY    = 4'd0,
