@@ -613,10 +613,28 @@ module lme_top
   );
 
   // status and counters
+  localparam int IN_FLIGHT_W = 8;
+
   logic unused_status;
+  logic front_take;
+  logic dispatch_take;
+  logic [IN_FLIGHT_W-1:0] in_flight_r;
 
   assign unused_status = ^{replay_active, free_count};
-  assign idle = seq_idle && dispatch_idle && !alloc_valid && !pretrade_valid && !replay_valid;
+  assign idle = seq_idle && dispatch_idle && (in_flight_r == '0) && !replay_valid;
+
+  // messages between the front mux and the dispatcher's take, so that IDLE
+  // also covers the allocator's and pre-trade's inner pipeline stages
+  assign front_take = front_valid && front_ready;
+  assign dispatch_take = pretrade_valid && pretrade_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_flight_r <= '0;
+    end else if (front_take != dispatch_take) begin
+      in_flight_r <= front_take ? in_flight_r + 1'b1 : in_flight_r - 1'b1;
+    end
+  end
 
   always_comb begin
     count_add = '0;
@@ -632,6 +650,10 @@ module lme_top
   end
 
   // assertions
+  a_in_flight_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(dispatch_take && !front_take && in_flight_r == '0));
+
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done |-> (o_gw_rx_tready == '0) && !o_rpl_tready);
