@@ -195,6 +195,20 @@ step's writes to the order store's read address, 2,312 ps of which is one
 unbuffered gate driving 64 macro address pins. No layout of the matching core
 was made.
 
+``make synth`` was run again on the shipped builds once the matching core's
+contexts were separate registers. Both passed on the layout estimate:
+
+========  =========  ==========  ======  ==========  ===========
+build     cells      registers   macros  slack (ps)  ideal clock
+========  =========  ==========  ======  ==========  ===========
+equities  1,058,234  276,838     1,183   75          -1,899
+futures   1,710,420  460,039     1,225   78          -1,796
+========  =========  ==========  ======  ==========  ===========
+
+The ideal-clock figure shows that the design does not yet meet 320 MHz once
+wires are placed. The worst paths are in the matching core's execute stage,
+as above.
+
 ``make pnr`` at the reduced sizes, run again after the journal tap's record
 registers were given a reset, gave:
 
