@@ -117,5 +117,5 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   matching core's execute stage misses it by about 2 ns with an ideal clock.
   The shipped builds were not laid out and their netlists have not run a
   top-level test.
-* The mutant table holds 30 rows: 25 killed, 2 proved equivalent, 2 waived
+* The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
   (reasons in doc/mutants.rst).
