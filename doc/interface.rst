@@ -351,7 +351,7 @@ message             CLOSED     PRE_OPEN    CONTINUOUS   HALTED    CLOSING
 ==================  =========  ==========  ===========  ========  ==========
 new limit day       PHASE      rests       matches      PHASE     rests
 new IOC or FOK      PHASE      PHASE       matches      PHASE     PHASE
-new market          PHASE      PHASE       matches      PHASE     PHASE
+new market          PHASE      rests       matches      PHASE     rests
 cancel              PHASE      accepted    accepted     accepted  accepted
 replace             PHASE      rests       matches      PHASE     rests
 mass cancel         accepted   accepted    accepted     accepted  accepted
@@ -472,18 +472,104 @@ aggresses like a new order. The handle does not change. After a replace the
 order's client order ID is the replace message's.
 
 Call phases. In PRE_OPEN and CLOSING, orders rest without matching, so the book
-can be crossed. At uncross the auction price is the price that maximizes
-executable volume, then minimizes the imbalance, then is nearest the reference
-price. All crossing orders trade at that price, in price-time order on each
-side. The result is published as an auction record, then the fills.
+can be crossed. A new limit day order or a replace rests at its price. A new
+market order is accepted and becomes a limit day order at its protection limit:
+the reference position plus (buy) or minus (sell) the protection in ticks,
+clipped to positions 0 and LADDER_TICKS-1, at the price of that position. The
+limit is fixed when pre-trade checks the order, its ack carries that price, and
+from then on it is an ordinary limit order, also after the uncross. New IOC and
+FOK orders are refused with PHASE, because nothing can execute before the
+uncross.
 
-Pro-rata build. Within a level, the top order (the order whose arrival made
-the level the new best price, if still resting) is filled first. The remaining
-quantity Q is then allocated to every other order of the level as floor(Q *
-q / T), where q is the order's remaining quantity and T the level's remaining
-total. A share below the instrument's minimum allocation is set to zero. What
-is left after the shares goes to the orders in time order. Each order gets at
-most one fill per level per aggressor.
+Uncross. The opening uncross runs when INSTR_PHASE moves an instrument from
+PRE_OPEN to CONTINUOUS, the closing uncross when it moves from CLOSING to
+CLOSED. For a price p, let B(p) be the total remaining quantity of the resting
+buy orders with price at or above p, and S(p) that of the sell orders at or
+below p. The executable volume is V(p) = min(B(p), S(p)) and the imbalance is
+B(p) - S(p). The candidates are the prices of the occupied levels of both
+sides. The auction price is the candidate that, in this order:
+
+1. maximizes V(p),
+2. minimizes the absolute imbalance,
+3. is nearest the instrument's reference price,
+4. is the lower of the two, when two candidates are equally near the
+   reference price.
+
+If the largest V(p) is zero (an empty side, or a book that does not cross),
+nothing executes and the auction record has volume 0, imbalance 0, imbalance
+side 0 and the reference price as its price.
+
+Otherwise every buy order priced at or above the auction price P and every
+sell order at or below it is executable, and exactly V(P) trades on each side.
+Both sides are taken in price-time order: buys from the highest price and
+sells from the lowest, oldest first within a level. Two cursors pair the next
+buy with the next sell, and each fill is min(buy remaining, sell remaining) at
+price P. The side with the larger executable quantity is cut in time order at
+its last level, in both builds, so the marginal level is never allocated pro
+rata. Orders that are not filled completely keep resting with their remaining
+quantity and their place.
+
+The uncross publishes, in order: the auction record (price P, word_a V(P),
+word_b the absolute imbalance at P, word_c the imbalance side, 0 when buys are
+in surplus or there is no imbalance and 1 when sells are), then for each fill
+the buy order's fill report and the sell order's fill report (aggressor flag
+clear on both, price P), then the level records of the levels the fills
+changed, then the phase record. The fills' level records are one level change
+or delete record per level, sent when the cursor of its side leaves the level
+or stops in it. A closing uncross is followed by the expiry of every resting
+order. Every report and record of the uncross carries the sequence number of
+the INSTR_PHASE command. Messages of the instrument sequenced after the command
+wait in its queue and see the book after the uncross and the new phase.
+
+Pro-rata build. The allocation differs from the price-time build only within
+a level. Which levels the aggressor reaches, the FOK check, IOC and market
+order remainders and the trade record per level are as in the price-time
+build.
+
+The top order of a level is the order that created the level while its price
+was better than the best price of its side, or while that side was empty. A
+top order is always the head of its level. It stays the top order while it
+rests there, also after a replace that keeps its place. Once it leaves, the
+level has no top order until the level is deleted and created again.
+
+When the aggressor reaches a level with remaining quantity Q, the eligible
+orders of the level are found first (see self-trade prevention below). The top
+order, if it is eligible, is filled min(Q, q) first, where q is its remaining
+quantity. Let Q' be what is left of Q and T the total remaining quantity of
+the other eligible orders. If Q' >= T, every other eligible order is filled
+completely. Otherwise each other eligible order gets the share floor(Q' x q /
+T), a share below the instrument's minimum allocation is set to zero, and the
+rest of Q', Q' minus the sum of the shares, is given in time order, each order
+taking up to its remaining quantity less its share. An order's fill is its
+share plus what it took of the rest. T and the product Q' x q are exact, so a
+level total above 2\ :sup:`32` - 1 is allocated correctly. Each order gets at
+most one fill per level per aggressor. The fills are reported in time order,
+and an order whose fill is zero gets no report.
+
+Self-trade prevention in a pro-rata level applies when the aggressor has a
+nonzero self-trade group and the level holds an order of that group:
+
+=================  ===========================================================
+mode               eligible orders and action
+=================  ===========================================================
+cancel oldest      every other order of the level is eligible. Each order of
+                   the group is cancelled (SELF_TRADE), so T leaves it out.
+cancel newest      the orders ahead of the first order of the group, in time
+                   order. After their fills, if the aggressor has quantity
+                   left, its remainder is cancelled (SELF_TRADE) and it stops.
+cancel both        as cancel newest, but before the aggressor's cancel the
+                   first order of the group is cancelled too (SELF_TRADE).
+=================  ===========================================================
+
+The fills and SELF_TRADE cancels of one level are reported in the time order
+of the resting orders, so this is the same set of orders that the FOK check
+counts. Under cancel newest and cancel both, an aggressor that is filled
+completely within the eligible orders stops without a self-trade cancel.
+
+A cancel or replace of an order of a level that an aggressor is allocating is
+sequenced after or before the aggressor, and sees the book after or before all
+of its fills. Aggressors of different instruments allocate at once in
+different contexts, and their results do not depend on each other.
 
 Mass cancel. A participant mass cancel cancels every order of the participant
 (scope 0), or of the participant in one instrument (scope 1), that was
@@ -562,6 +648,7 @@ replace                           replaced, then the fills as for a new order
 mass cancel, disconnect           mass cancel ack at the take and at the end
 self-trade cancel                 unsolicited cancel for each order cancelled, at the
                                   point of the walk where it happens
+uncross (INSTR_PHASE)             per fill: buy order's fill, sell order's fill
 ================================  ==================================================
 
 Field rules:
@@ -633,8 +720,11 @@ gets one level add, change or delete record per order, also in a purge, an
 expiry or a mass cancel.
 
 Every accepted INSTR_PHASE command publishes one phase record for its
-instrument (word_a the new phase) before any record of the book work the
-change starts, such as expiries. A snapshot sends snapshot begin, the bid
+instrument (word_a the new phase). It comes after the records of an uncross
+and before any other record of the book work the change starts, such as
+expiries.
+
+A snapshot sends snapshot begin, the bid
 levels from low to high price, the ask levels from low to high price, then
 snapshot end. Begin and end carry zero words and price.
 
@@ -830,7 +920,7 @@ offset   name            type  fields
 0x118    CMD             WO    [7:0] admin op; the write issues the command
 0x140    TBL_INDEX       RW    [15:0] entry index; a write loads TBL_DATA
 0x144    TBL_SELECT      RW    [0] 0 instrument, 1 participant
-0x148    TBL_DATA0..7    RO    at 0x148 + 4i, the loaded entry, see below
+0x148    TBL_DATA0..8    RO    at 0x148 + 4i, the loaded entry, see below
 0x200    COUNTER_LO/HI   RO    counter c at 0x200 + 8c (low word) and 0x204 + 8c (high word);
                                reading the low word latches the high word
 =======  ==============  ====  ================================================================
@@ -869,7 +959,7 @@ the home gateway when the command is written, ahead of its sequenced effect.
 A TBL_INDEX out of range loads the fields of entry 0. TBL_DATA words for an
 instrument: 0 {phase [3:1], enable [0]}, 1 tick size,
 2 lot size, 3 reference price low, 4 reference price high, 5 band, 6 maximum
-quantity, 7 protection. For a participant: 0 {home [7:4], mode [2:1],
+quantity, 7 protection, 8 minimum allocation. For a participant: 0 {home [7:4], mode [2:1],
 enable [0]}, others 0.
 
 Counters:
@@ -967,7 +1057,7 @@ each fill beyond the first at most two cycles            long sweep, cycles betw
 ack within 64 cycles, W = 0, idle engine                 cycles from the last        ``make test`` (latency)
                                                          ingress beat to the first
                                                          ack beat
-auction uncross within 200 cycles plus two per level     dispatch of the uncross to  not built
+auction uncross within 200 cycles plus two per level     dispatch of the uncross to  ``make test`` (auction)
                                                          the auction record
 =======================================================  ==========================  ============================
 
