@@ -80,7 +80,7 @@ First review
      - The auction walk shares round-robin steps and misses its target.
      - medium
      - The uncrossing context has priority.
-     - Not covered: the auction unit is not built.
+     - top_auction_busy and top_auction_busy_futures: the opening uncross of a 300-level book, timed from the take of the phase command to the auction record against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments. top_auction_levels_* time the uncross alone.
 
 Second review
 =============

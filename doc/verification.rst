@@ -89,6 +89,20 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
+The call auctions are kept in a file of their own within the model. In PRE_OPEN
+and CLOSING a market order rests as a day limit order at the reference position
+plus or minus the protection, clipped to the ladder, and limit IOC and FOK
+orders are refused with PHASE. At the opening and the closing uncross the model
+computes B(p), S(p), V(p) and the imbalance at every occupied price of either
+side from cumulative sums in one pass per side, and picks the price by the
+four rules in their order. It then runs the two cursors, buys from the highest
+price and sells from the lowest, oldest first, and pairs them until V(P) has
+traded on each side. It publishes the auction record, a buy fill and a sell
+fill per pair, one level record for each level a cursor leaves or stops in,
+then the phase record and, at the close, the expiries. Each uncross is logged
+with its sequence number, the core cycle of its journal record, the number of
+occupied levels and the result, for the tests that time or inspect it.
+
 A participant mass cancel or a disconnect runs whole at its place in sequence
 order. A test that knows the walker reaches one instrument only after that
 instrument's next message sets ``walk_late_instrument``. The walk's orders in
@@ -120,7 +134,9 @@ instrument i    every other report of instrument i, in sequence order
 
 Within one cause whose order among orders is not specified (purge, expiry,
 mass cancel, instrument cancel), reports and records are matched in any order
-and event_index is left out of the match. The phase record of an INSTR_PHASE
+and event_index is left out of the match. The reports and records of an
+uncross are compared in their specified order, and only the expiries after a
+closing uncross are matched in any order. The phase record of an INSTR_PHASE
 must come before the expiries it starts, and a snapshot is compared in its
 specified order (begin, bids from low to high price, asks from low to high,
 end). Market data is compared per instrument in md_seq order, and md_seq is
@@ -152,10 +168,16 @@ from the model:
   and quantity, on the opposite side;
 * the aggressor's fill price is within its limit and a resting order fills at
   its own price;
+* a fill with the aggressor flag clear that does not answer an aggressor fill
+  is an uncross fill: it must be a buy, followed at the next event index by a
+  sell's fill at the same price and quantity, and the price must lie within
+  both orders' limits;
 * no resting order fills while an order on its side with a better price, or the
   same price and an earlier resting sequence number, is live;
 * leaves equals quantity minus filled minus cancelled on every report;
-* no instrument is crossed after a cause, unless a call phase was used.
+* no instrument is crossed after a cause while it is outside PRE_OPEN and
+  CLOSING, as the phase commands in the journal set them, so every uncross
+  must leave an uncrossed book.
 
 A walker cancel sends no report, so the replay cannot tell when it ends an
 order. From a participant's mass cancel ack on, that participant's older
@@ -250,7 +272,40 @@ latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
 throughput               one million messages on 64 instruments, 30% crossing
+auction_rules            five rounds, each decided by one rule of the price choice
+                         against the rules below it (volume, imbalance, distance to
+                         the reference, the lower price, and distance to a moved
+                         reference), each as an opening and as a closing uncross
+auction_one_side         every buy at the auction price with the sells cut in time
+                         order at the marginal level, then the mirror image
+auction_market           market orders in a call at a protection of 3 ticks and at
+                         one past the ladder (clipped to both ends), limit IOC and
+                         FOK refused; the market buy's remainder then trades as a
+                         limit order
+auction_levels           an opening and a closing uncross on a book of ``+levels``
+                         occupied levels, timed
+auction_cancel           cancels and a replace of orders the uncross fills, cuts and
+                         leaves alone, sent right behind the phase command of a
+                         300-level book, and a crossing order after them
+auction_busy             the opening uncross of a 300-level book while random
+                         traffic with no gaps runs on the other instruments, timed
+auction_close            a closing uncross with a market order and a resting
+                         continuous book, the expiry of the rest, a cancel and an
+                         order refused in CLOSED, then an opening
+auction_empty            volume 0 at the reference price on an empty book, a book
+                         with one side and a book that does not cross, at a
+                         reference of 0 and of 64
+auction_reset            reset at a random point of the uncross of a 400-level book,
+                         a register read and a gateway beat from the first cycle
+                         after it, then a normal auction
+random ``+phases=1``     the random traffic while instruments step through HALTED,
+                         PRE_OPEN, CLOSING and CLOSED with their uncrosses, at a
+                         protection of 2 ticks
 =======================  ===========================================================
+
+Each auction test checks the auction price, volume and imbalance that the model
+works out against figures worked out by hand in the test, and the scoreboard
+compares every report and record of the engine with the model.
 
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
 come from the counterexamples of the protocol models. walk_fill is the
@@ -289,7 +344,14 @@ equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 ord
 smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
             participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
 sixteen     16 gateways, the rest as equities
+futures     the futures build of ``rtl/builds.mk`` (pro-rata, 16 gateways, 128
+            instruments, 32,768 orders, 8,192 levels), auction tests only
 ==========  =============================================================================
+
+The auction tests of ``dv/tests.d/top_auction.list`` run at the equities point,
+at the smallest point where they need one instrument, and at the futures point.
+The marginal level of an uncross is cut by time in both builds, so the same
+expected values hold in both.
 
 Measured targets
 ================
@@ -301,7 +363,28 @@ ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
 one message every four cycles               top_throughput      ``make perf``
 each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
+uncross within 200 cycles plus two per      top_auction_levels  ``make test``
+occupied level                              and top_auction_busy
 ==========================================  ==================  ====================
+
+The uncross is timed from the take of the INSTR_PHASE command to the first
+beat of its auction record on the market-data port. The take is seen only as
+the core-cycle field of the command's journal record, so the test ties core
+cycles to clock cycles through counter 6. It reads counter 6 before the
+command, noting the cycle of the address handshake, and the first beat of the
+auction record is taken from the port. The take's clock cycle is at most the
+handshake cycle plus the difference between the take's core cycle and the
+value read, because the core never advances faster than the clock and the
+counter is sampled at the handshake or later. The figure printed is therefore
+an upper bound, exact to within the read's sampling delay when the core
+advanced in every cycle. The test reads counter 6 again after the record and
+says when the core was held in between (every output is ready in every
+cycle, so it is held only under load). The occupied levels are those of both
+sides of the instrument when the command is taken, as the model counts them.
+The test fails above 200 cycles plus two per level. Books of 1 and 100 levels
+and of every ladder position of both sides (4,096 levels, 800 at the smallest
+point) are timed, opening and closing, and top_auction_busy times a 300-level
+uncross while the other instruments trade.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -323,9 +406,9 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The pro-rata build. The futures point is not run.
-* The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
-  with a crossed book is flagged as not modelled.
+* The pro-rata build. The futures point runs only the auction tests, whose
+  continuous trading either fills one order a level or, in top_auction_busy
+  and the random lines, follows price-time allocation.
 * Replay. The replay input is held idle.
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
@@ -361,6 +444,16 @@ The model makes these choices. Each is a question on the specification.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
+* When both cursors of an uncross leave their levels at one fill, or stop at
+  the last fill, the buy level's record is sent before the sell level's.
+* An uncross of a book with no order at all sends the auction record with
+  volume 0 at the reference price, as a book with one side does.
+* The uncross applies no self-trade prevention: the specification's uncross
+  names none.
+* A market order entered in a call phase gets no band check, as the band
+  applies to limit orders. The auction tests keep the band at 0.
+* The auction record's side byte is 0, and each uncross fill (a buy and a sell
+  report) counts once in counter 4.
 
 Status
 ======
@@ -402,5 +495,12 @@ In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
-Not run: the futures parameter point, replay, the auction, pro-rata, and the
-coverage target.
+The model's uncross was checked by model_selftest against hand-worked opening
+and closing auctions (a unique volume, a market order at its protection limit,
+the distance rule, an empty book and the lower of two equally near prices).
+Without the uncross in the engine, every test of ``top_auction.list`` fails at
+its first auction record, and top_pretrade_rejects fails at the volume-0
+auction record of its closing. They are listed in ``dv/known_issues.list``.
+
+Not run: the futures parameter point outside the auction tests, replay,
+pro-rata, and the coverage target.

@@ -832,6 +832,7 @@ module tb_lme_model;
       if (model.live_orders() != 0) fail($sformatf("%0d orders live after the walk", model.live_orders()));
     end
 
+`include "tb_lme_model_auction.svh"
     model.self_check();
     checks++;
     if (ref_log::errors != provoked) fail($sformatf("%0d model errors, %0d provoked", ref_log::errors, provoked));

@@ -321,7 +321,6 @@ package lme_ref_pkg;
     logic [31:0] admin_error_reg;
     bit irq_admin;
     int journaled;
-    int unmodeled;
     // ports and late flags of the journaled records, kept while a test asks for them
     bit log_ports;
     int logged_port[$];
@@ -407,6 +406,7 @@ package lme_ref_pkg;
       admin_error_reg = 0;
       irq_admin = 0;
       journaled = 0;
+      auction_reset();
     endfunction
 
     // ---------------------------------------------------------------- ingress
@@ -1025,7 +1025,7 @@ package lme_ref_pkg;
     function bit phase_allows(ref_msg m, int phase);
       case (m.msg_type)
         MSG_NEW:
-        if (m.ord_type == ORD_MARKET || m.tif != TIF_DAY) return phase == PHASE_CONTINUOUS;
+        if (m.ord_type == ORD_LIMIT && m.tif != TIF_DAY) return phase == PHASE_CONTINUOUS;
         else return phase == PHASE_PRE_OPEN || phase == PHASE_CONTINUOUS || phase == PHASE_CLOSING;
         MSG_CANCEL: return phase != PHASE_CLOSED;
         MSG_REPLACE: return phase == PHASE_PRE_OPEN || phase == PHASE_CONTINUOUS || phase == PHASE_CLOSING;
@@ -1116,6 +1116,11 @@ package lme_ref_pkg;
       if (in.phase == PHASE_CONTINUOUS) begin
         aggress(m, o, 0);
         return;
+      end
+      if (o.ord_type == ORD_MARKET) begin
+        o.price = call_limit(in, o.side);
+        o.ord_type = ORD_LIMIT;
+        o.tif = TIF_DAY;
       end
       if (!level_room(o.instrument, o.side, o.price)) begin
         core_reject(m, RSN_LEVELS_FULL, handle);
@@ -1563,12 +1568,9 @@ package lme_ref_pkg;
             admin_error(r.seq, RSN_PHASE);
             return;
           end
-          if (((in.phase == PHASE_PRE_OPEN && m.scope == PHASE_CONTINUOUS) ||
-               (in.phase == PHASE_CLOSING && m.scope == PHASE_CLOSED)) && book_crossed(in)) begin
-            unmodeled++;
-            ref_log::error($sformatf("model: uncross of a crossed book on instrument %0d is not modelled", m.instrument));
-          end
-          // the phase record leads, the expiries after it come in any order
+          if (uncross_step(in.phase, m.scope)) uncross(m.instrument, r);
+          note_phase(m.instrument, r.seq, m.scope);
+          // the phase record follows the uncross and leads the expiries, which come in any order
           in.phase = m.scope;
           md(m.instrument, MD_PHASE, 0, 0, m.scope, 0, 0, 0);
           cause_unordered = 1;
@@ -1641,6 +1643,7 @@ package lme_ref_pkg;
           ref_log::error($sformatf("model: instrument %0d crossed in continuous trading", i));
       end
     endfunction
+`include "lme_ref_auction.svh"
   endclass
 
 endpackage

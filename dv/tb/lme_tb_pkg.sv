@@ -361,7 +361,7 @@ package lme_tb_pkg;
       x.beats = beats;
       if (beats != md_beats(md_type_e'(x.image.md_type)))
         ref_log::error($sformatf("md record of type %0d has %0d beats", x.image.md_type, beats));
-      if (beats == 3 && (x.image.word_e != 0 || x.image.word_f != 0))
+      if (beats == 3 && x.image.md_type != MD_AUCTION && (x.image.word_e != 0 || x.image.word_f != 0))
         ref_log::error("md record bytes 40-47 not zero");
       if (trace) $display("trace: %s seen", x.describe());
       md_seen++;
@@ -499,6 +499,10 @@ package lme_tb_pkg;
     shadow_order orders[logic [31:0]];
     bit call_phase[int];
     int violations;
+    // accepted phase changes in sequence order, from the journal
+    int phase_instrument[$];
+    longint unsigned phase_seq[$];
+    int phase_to[$];
 
     function new();
       violations = 0;
@@ -507,6 +511,12 @@ package lme_tb_pkg;
     function void flag(string text);
       violations++;
       ref_log::error($sformatf("invariant: %s", text));
+    endfunction
+
+    // a fill that answers `first`: the next report of the cause, same price and quantity, other side
+    function bit pairs(ref_report first, report_wire_t r);
+      return first != null && first.image.seq == r.seq && first.image.event_index + 1 == r.event_index &&
+          first.image.price == r.price && first.image.qty == r.qty && first.image.side != r.side;
     endfunction
 
     function bit earlier(ref_report a, ref_report b);
@@ -542,13 +552,17 @@ package lme_tb_pkg;
     function void run(ref_report reports[$]);
       ref_report sorted[$];
       ref_report pending_aggressor;
+      ref_report pending_auction;
       longint unsigned cause;
       int cause_instrument;
+      int next_phase;
       sorted = reports;
       sorted.sort(x) with ({x.image.seq, x.image.event_index});
       cause = 0;
       cause_instrument = -1;
       pending_aggressor = null;
+      pending_auction = null;
+      next_phase = 0;
       foreach (sorted[i]) begin
         report_wire_t r;
         shadow_order o;
@@ -557,9 +571,19 @@ package lme_tb_pkg;
           if (cause_instrument >= 0) check_book(cause_instrument);
           cause = r.seq;
           cause_instrument = -1;
+          while (next_phase < phase_seq.size() && phase_seq[next_phase] <= cause) begin
+            if (phase_to[next_phase] inside {PHASE_PRE_OPEN, PHASE_CLOSING}) call_phase[phase_instrument[next_phase]] = 1;
+            else call_phase.delete(phase_instrument[next_phase]);
+            next_phase++;
+          end
         end
         if (r.handle != 0 && orders.exists(r.handle)) o = orders[r.handle];
         else o = null;
+        if (pending_auction != null && (r.rpt_type != RPT_FILL || r.aggressor || o == null)) begin
+          flag($sformatf("seq %0d: uncross fill of %0h has no sell fill", pending_auction.image.seq,
+                         pending_auction.image.handle));
+          pending_auction = null;
+        end
         case (r.rpt_type)
           RPT_ACK: begin
             o = new();
@@ -598,12 +622,22 @@ package lme_tb_pkg;
                   flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
                                  $signed(r.price), h, other.price));
               end
-              if (longint'(r.price) != o.price) flag($sformatf("seq %0d: resting order %0h filled away from its price", r.seq, r.handle));
-              if (pending_aggressor == null || pending_aggressor.image.seq != r.seq ||
-                  pending_aggressor.image.event_index + 1 != r.event_index ||
-                  pending_aggressor.image.price != r.price || pending_aggressor.image.qty != r.qty ||
-                  pending_aggressor.image.side == r.side)
+              // an uncross pairs two resting orders at one price within both limits, the buy's fill first
+              if (pending_auction != null) begin
+                if (!pairs(pending_auction, r) || r.side != SIDE_SELL)
+                  flag($sformatf("seq %0d: uncross fill of %0h not paired with a buy fill", r.seq, r.handle));
+                if (longint'(r.price) < o.price)
+                  flag($sformatf("seq %0d: sell %0h filled at %0d below its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+                pending_auction = null;
+              end else if (pairs(pending_aggressor, r) && pending_aggressor.image.aggressor) begin
+                if (longint'(r.price) != o.price) flag($sformatf("seq %0d: resting order %0h filled away from its price", r.seq, r.handle));
+              end else if (r.side == SIDE_BUY) begin
+                if (longint'(r.price) > o.price)
+                  flag($sformatf("seq %0d: buy %0h filled at %0d above its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+                pending_auction = sorted[i];
+              end else begin
                 flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
+              end
               pending_aggressor = null;
             end else begin
               if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
@@ -641,6 +675,8 @@ package lme_tb_pkg;
           end
         end
       end
+      if (pending_auction != null) flag($sformatf("seq %0d: uncross fill of %0h has no sell fill",
+                                                  pending_auction.image.seq, pending_auction.image.handle));
       if (cause_instrument >= 0) check_book(cause_instrument);
     endfunction
   endclass

@@ -238,8 +238,8 @@ module tb_lme_top #(
     cycles = int'(cycle - start);
   endtask
 
-  task automatic reset_dut();
-    int cycles;
+  // reset held low, with everything in flight dropped on both sides
+  task automatic reset_enter();
     sys.rst_n <= 1'b0;
     foreach (drivers[p]) drivers[p].flush();
     repeat (8) @(posedge clk);
@@ -249,6 +249,11 @@ module tb_lme_top #(
     model.reset();
     scoreboard.flush();
     host.idle_pins();
+  endtask
+
+  task automatic reset_dut();
+    int cycles;
+    reset_enter();
     sys.rst_n <= 1'b1;
     wait_init(cycles);
     $display("note: initialization done after %0d cycles", cycles);
@@ -401,7 +406,12 @@ module tb_lme_top #(
     if (lossy) $display("note: invariant replay skipped, a link went down and reports were discarded (%0d)",
                         scoreboard.discarded);
     else if (test_name == "throughput") $display("note: invariant replay skipped in the throughput run");
-    else invariants.run(scoreboard.all_reports);
+    else begin
+      invariants.phase_instrument = model.phase_instrument;
+      invariants.phase_seq = model.phase_seq;
+      invariants.phase_to = model.phase_to;
+      invariants.run(scoreboard.all_reports);
+    end
     $display("summary: %0d journal records, %0d reports, %0d md records, %0d model errors, %0d testbench errors",
              jnl_out.records, scoreboard.reports_seen, scoreboard.md_seen, ref_log::errors, failures);
     if (ref_log::errors == 0 && failures == 0) $display("TEST PASSED");
@@ -676,6 +686,7 @@ module tb_lme_top #(
     run_random(messages, instruments, 20, 70);
     traffic.bad_percent = 3;
     void'($value$plusargs("bad=%d", traffic.bad_percent));
+    if ($test$plusargs("phases")) walk_phases(instruments);
     wait_sent();
   endtask
 
@@ -1177,6 +1188,8 @@ module tb_lme_top #(
     send(other, new_order(SIDE_BUY, other, 0, 20, 4));
   endtask
 
+`include "tb_lme_top_auction.svh"
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -1250,6 +1263,15 @@ module tb_lme_top #(
         "admin_book": test_admin_book();
         "part_cancel": test_part_cancel();
         "admin_errors": test_admin_errors();
+        "auction_rules": test_auction_rules();
+        "auction_one_side": test_auction_one_side();
+        "auction_market": test_auction_market();
+        "auction_levels": test_auction_levels();
+        "auction_cancel": test_auction_cancel();
+        "auction_busy": test_auction_busy();
+        "auction_close": test_auction_close();
+        "auction_empty": test_auction_empty();
+        "auction_reset": test_auction_reset();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end

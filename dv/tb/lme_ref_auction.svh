@@ -1,0 +1,223 @@
+    // call auctions, part of lme_model
+
+    class ref_uncross;
+      int instrument;
+      longint unsigned seq;
+      longint unsigned core_cycle;
+      int levels;
+      longint price;
+      longint unsigned volume;
+      longint unsigned imbalance;
+      int imbalance_side;
+      int fills;
+    endclass
+
+    // every uncross in sequence order, for the tests that time or inspect them
+    ref_uncross uncrosses[$];
+
+    // accepted phase changes in sequence order, for the invariant replay
+    int phase_instrument[$];
+    longint unsigned phase_seq[$];
+    int phase_to[$];
+
+    function void auction_reset();
+      uncrosses.delete();
+      phase_instrument.delete();
+      phase_seq.delete();
+      phase_to.delete();
+    endfunction
+
+    function bit uncross_step(int from, int to);
+      return (from == PHASE_PRE_OPEN && to == PHASE_CONTINUOUS) || (from == PHASE_CLOSING && to == PHASE_CLOSED);
+    endfunction
+
+    // a market order entered in a call phase becomes a day limit order at the reference position plus or
+    // minus the protection, clipped to the ladder
+    function longint call_limit(ref_instr in, int side);
+      longint position;
+      if (side == SIDE_BUY) position = longint'(in.ref_pos) + longint'(in.protect);
+      else position = longint'(in.ref_pos) - longint'(in.protect);
+      if (position < 0) position = 0;
+      if (position > ladder_ticks - 1) position = ladder_ticks - 1;
+      return in.ladder_base + position * longint'(in.tick);
+    endfunction
+
+    // prices sort as unsigned offset values, because one simulator sorts a queue of longint unsigned
+    function longint unsigned ordered(longint price);
+      return longint'(price) ^ 64'h8000_0000_0000_0000;
+    endfunction
+
+    function longint unsigned price_distance(longint a, longint b);
+      return a > b ? longint'(a - b) : longint'(b - a);
+    endfunction
+
+    // volume and imbalance can pass 32 bits, so their high words go in bytes 40 to 47
+    function void auction_record(int instrument, longint price, longint unsigned volume,
+                                 longint unsigned imbalance, int side);
+      md(instrument, MD_AUCTION, 0, price, volume, imbalance, side, 0);
+      out_md[out_md.size()-1].image.word_e = volume[63:32];
+      out_md[out_md.size()-1].image.word_f = imbalance[63:32];
+    endfunction
+
+    // the cursor of one side leaves its level or stops in it: one level record
+    function void leave_level(int instrument, ref_level level);
+      level_record(instrument, level);
+      if (level.orders.size() == 0) drop_level(instrument, level);
+    endfunction
+
+    function void uncross(int instrument, jnl_record_t r);
+      ref_instr in;
+      ref_uncross u;
+      longint candidate[$];
+      longint bid_prices[$];
+      longint ask_prices[$];
+      int bid_next;
+      int ask_next;
+      longint unsigned buy_above[$];
+      longint unsigned sell_below[$];
+      longint unsigned sum;
+      int k;
+      int best;
+      longint unsigned best_volume;
+      longint unsigned best_gap;
+      longint unsigned best_distance;
+      longint unsigned left;
+      ref_level bid;
+      ref_level ask;
+
+      in = instr[instrument];
+      u = new();
+      u.instrument = instrument;
+      u.seq = r.seq;
+      u.core_cycle = longint'(r.core_cycle);
+      u.levels = in.bids.num() + in.asks.num();
+      u.fills = 0;
+
+      // candidates: every occupied price of either side, ascending
+      foreach (in.bids[p]) candidate.push_back(p);
+      foreach (in.asks[p]) candidate.push_back(p);
+      candidate.sort(x) with (ordered(x));
+      for (int i = candidate.size() - 1; i > 0; i--) if (candidate[i] == candidate[i-1]) candidate.delete(i);
+
+      // cumulative sell quantity at or below each candidate, buy quantity at or above it
+      sell_below = {};
+      buy_above = {};
+      foreach (candidate[i]) begin
+        sell_below.push_back(0);
+        buy_above.push_back(0);
+      end
+      sum = 0;
+      k = 0;
+      foreach (in.asks[p]) ask_prices.push_back(p);
+      ask_prices.sort(x) with (ordered(x));
+      foreach (ask_prices[j]) begin
+        while (candidate[k] < ask_prices[j]) begin
+          sell_below[k] = sum;
+          k++;
+        end
+        sum += in.asks[ask_prices[j]].qty;
+      end
+      for (; k < candidate.size(); k++) sell_below[k] = sum;
+      sum = 0;
+      k = candidate.size() - 1;
+      foreach (in.bids[p]) bid_prices.push_back(p);
+      bid_prices.rsort(x) with (ordered(x));
+      foreach (bid_prices[j]) begin
+        while (candidate[k] > bid_prices[j]) begin
+          buy_above[k] = sum;
+          k--;
+        end
+        sum += in.bids[bid_prices[j]].qty;
+      end
+      for (; k >= 0; k--) buy_above[k] = sum;
+
+      // most volume, then least imbalance, then nearest the reference, then the lower price
+      best = -1;
+      best_volume = 0;
+      best_gap = 0;
+      best_distance = 0;
+      foreach (candidate[i]) begin
+        longint unsigned volume;
+        longint unsigned gap;
+        longint unsigned near;
+        volume = buy_above[i] < sell_below[i] ? buy_above[i] : sell_below[i];
+        gap = buy_above[i] > sell_below[i] ? buy_above[i] - sell_below[i] : sell_below[i] - buy_above[i];
+        near = price_distance(candidate[i], in.ref_price);
+        if (volume == 0) continue;
+        if (best < 0 || volume > best_volume || (volume == best_volume && gap < best_gap) ||
+            (volume == best_volume && gap == best_gap && near < best_distance)) begin
+          best = i;
+          best_volume = volume;
+          best_gap = gap;
+          best_distance = near;
+        end
+      end
+
+      if (best < 0) begin
+        u.price = in.ref_price;
+        u.volume = 0;
+        u.imbalance = 0;
+        u.imbalance_side = 0;
+        uncrosses.push_back(u);
+        auction_record(instrument, in.ref_price, 0, 0, 0);
+        return;
+      end
+      u.price = candidate[best];
+      u.volume = best_volume;
+      u.imbalance = best_gap;
+      u.imbalance_side = sell_below[best] > buy_above[best] ? 1 : 0;
+      uncrosses.push_back(u);
+      auction_record(instrument, u.price, u.volume, u.imbalance, u.imbalance_side);
+
+      // two cursors in price-time order, buys from the top and sells from the bottom
+      bid_next = 0;
+      ask_next = 0;
+      bid = in.bids[bid_prices[0]];
+      ask = in.asks[ask_prices[0]];
+      left = best_volume;
+      while (left > 0) begin
+        ref_order buy;
+        ref_order sell;
+        longint unsigned q;
+        buy = bid.orders[0];
+        sell = ask.orders[0];
+        q = buy.remaining < sell.remaining ? buy.remaining : sell.remaining;
+        buy.remaining -= q;
+        buy.filled += q;
+        sell.remaining -= q;
+        sell.filled += q;
+        bid.qty -= q;
+        ask.qty -= q;
+        left -= q;
+        u.fills++;
+        counter[4]++;
+        order_report(buy, RPT_FILL, RSN_NONE, 0, 0, buy.remaining == 0, u.price, q, buy.remaining);
+        order_report(sell, RPT_FILL, RSN_NONE, 0, 0, sell.remaining == 0, u.price, q, sell.remaining);
+        if (buy.remaining == 0) begin
+          void'(bid.orders.pop_front());
+          end_order(buy);
+        end
+        if (sell.remaining == 0) begin
+          void'(ask.orders.pop_front());
+          end_order(sell);
+        end
+
+        // the buy side's record goes first when both cursors move at one fill
+        if (bid.orders.size() == 0 || left == 0) begin
+          leave_level(instrument, bid);
+          bid_next++;
+          if (left > 0) bid = in.bids[bid_prices[bid_next]];
+        end
+        if (ask.orders.size() == 0 || left == 0) begin
+          leave_level(instrument, ask);
+          ask_next++;
+          if (left > 0) ask = in.asks[ask_prices[ask_next]];
+        end
+      end
+    endfunction
+
+    function void note_phase(int instrument, longint unsigned seq, int to);
+      phase_instrument.push_back(instrument);
+      phase_seq.push_back(seq);
+      phase_to.push_back(to);
+    endfunction

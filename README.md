@@ -110,6 +110,11 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   s2, s3 and small) fail on a limit of the reference model, which cannot
   foresee when the walker reaches each order. Their variants without mass
   cancels pass. They are in `dv/known_issues.list`.
+* The auction tests of `dv/tests.d/top_auction.list` (directed, timed and
+  random with phase changes, at the equities, smallest and futures points)
+  fail until the uncross is built, and so does top_pretrade_rejects, whose
+  closing now publishes a volume-0 auction record. They are in
+  `dv/known_issues.list`.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
