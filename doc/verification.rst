@@ -419,6 +419,14 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
+* Books with negative prices in Verilator. Verilator 5.052 orders an
+  associative array indexed by a signed 64-bit price with its negative keys
+  after the positive ones, and sorts a queue of such prices as unsigned. The
+  model's best prices, its collections in book order and the snapshot order
+  rely on the array's order, so a top-level test whose book spans zero is
+  judged correctly only in the simulator. The uncross sorts its own price
+  lists on a key with the sign bit inverted and gives the same result in both
+  (model_selftest passes in both).
 * The timing of walker cancels against later messages. The model runs a mass
   cancel or disconnect whole at its place in sequence order. Its level records
   may be passed by those of later causes, but a later message that fills,
