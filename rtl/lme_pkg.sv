@@ -417,6 +417,29 @@ package lme_pkg;
     return (md_type == MD_TRADE || md_type == MD_AUCTION) ? 3 : 2;
   endfunction
 
+  // call auction: a volume sums the remaining quantities of one side, up to 262,144 orders
+  localparam int VOL_W = QTY_W + 18;
+
+  typedef logic [VOL_W-1:0] vol_t;
+
+  // one occupied position of the crossed range, both sides' level quantities
+  typedef struct packed {
+    pos_t pos;
+    price_t price;
+    qty_t buy_qty;
+    qty_t sell_qty;
+    logic last;
+  } auc_level_t;
+
+  // auction price and what trades there
+  typedef struct packed {
+    pos_t pos;
+    price_t price;
+    vol_t volume;
+    vol_t imbalance;
+    side_e surplus;
+  } auc_result_t;
+
   // handle layout: index in the low bits, low bits of the allocating sequence number above
   function automatic handle_t make_handle(int unsigned index_bits, handle_t index,
                                           handle_t seq_low);
