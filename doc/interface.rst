@@ -509,8 +509,8 @@ its last level, in both builds, so the marginal level is never allocated pro
 rata. Orders that are not filled completely keep resting with their remaining
 quantity and their place.
 
-The uncross publishes, in order: the auction record (price P, word_a V(P),
-word_b the absolute imbalance at P, word_c the imbalance side, 0 when buys are
+The uncross publishes, in order: the auction record (price P, volume V(P),
+imbalance the absolute imbalance at P, word_c the imbalance side, 0 when buys are
 in surplus or there is no imbalance and 1 when sells are), then for each fill
 the buy order's fill report and the sell order's fill report (aggressor flag
 clear on both, price P), then the level records of the levels the fills
@@ -697,7 +697,8 @@ bytes    bits  field          meaning
 28-31    32    word_b
 32-35    32    word_c         third beat, trade and auction only
 36-39    32    word_d
-40-47    64    zero
+40-43    32    word_e         auction only, else zero
+44-47    32    word_f         auction only, else zero
 =======  ====  =============  =================================================
 
 ============================  =============  ==============  ================  ===============
@@ -706,10 +707,15 @@ record                        word_a         word_b          word_c            w
 level add, change, delete     level qty      order count     (none)            (none)
 trade                         traded qty     orders filled   level qty after   order count
                                                                                after
-auction                       volume         imbalance qty   imbalance side    0
+auction                       volume bits    imbalance bits  imbalance side    0
+                              [31:0]         [31:0]
 phase                         new phase      0               (none)            (none)
 snapshot level                level qty      order count     (none)            (none)
 ============================  =============  ==============  ================  ===============
+
+The volume and the imbalance of an auction can exceed 32 bits, because they
+add up whole sides of the book. The auction record carries bits [63:32] of the
+volume in word_e and bits [63:32] of the imbalance in word_f.
 
 One trade record is sent per aggressor and level, when the aggressor leaves the
 level or stops. It carries the level's state after the aggressor, including
