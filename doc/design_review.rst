@@ -79,8 +79,8 @@ First review
    * - 12
      - The auction walk shares round-robin steps and misses its target.
      - medium
-     - The uncrossing context has priority.
-     - Not covered: the auction unit is not built.
+     - The uncrossing context has priority. The price search reads each level of the crossed range once.
+     - The price search unit alone by auction_rate (unit, a stand-in reader at one level every two cycles). The uncrossing context and its priority are not built, so the row is not covered at the core or the top.
 
 Second review
 =============

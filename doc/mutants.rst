@@ -5,7 +5,7 @@ The mutant table in ``dv/mutants.tsv`` holds deliberate test bugs, one-line
 faults that ``make mutants`` applies to a copy of the RTL and runs against a
 named test. The flow document describes the table, the runner and its
 outcomes. This document covers the rows whose fault the first runs did not
-catch, and what closes each of them. Every one of them is closed by a new test
+catch, and what closes each of them. Every one of them but M034 is closed by a new test
 case, by an equivalence proof that ``make mutants`` runs again each time, or by
 one of the two waivers that the table allows.
 
@@ -23,6 +23,8 @@ M020      ingress           ``>=`` becomes ``>`` in the marker     proof
 M021      ingress           new-order field check cleared          ``ingress_basic``
 M026      chain unit        ``|hold`` becomes ``&hold`` on the     ``pchain_one_bank``
                             order RAM hold
+M034      auction           reset value of the high cursor's end   open
+                            flag becomes one
 ========  ================  =====================================  ======================
 
 New tests
@@ -97,3 +99,15 @@ read and written through the same select, so the sequence numbers on the output
 are the same and only the layout of the counter RAM differs. It is not proved
 because the RAM contents of the two designs differ, and an equivalence check
 that matches state cannot relate them.
+
+Open rows
+---------
+
+M034 sets the reset value of ``high_end_r`` in the auction unit to one. The
+flag is cleared in every enabled cycle in which the unit is idle, and an
+auction can only start from idle, so the flag is zero whenever it is read and
+the fault is not visible at the ports. The row survives ``auction_random``. An
+equivalence proof needs the reset state, because from an arbitrary state the
+two designs differ while the enable stays low, and the proofs above match
+registers one step at a time. No such proof has been written, so ``make
+mutants`` fails on this row.
