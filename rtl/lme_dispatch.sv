@@ -104,6 +104,7 @@ module lme_dispatch
     stp_mode_e          stp_mode;
     port_t              home;
     logic [POS_W:0]     ref_shift;
+    price_t             ref_price;
   } pend_rec_t;
 
   localparam int INSTR_REC_W = $bits(instr_rec_t);
@@ -140,6 +141,7 @@ module lme_dispatch
     rec.stp_mode = msg.stp_mode;
     rec.home = msg.home;
     rec.ref_shift = msg.ref_shift;
+    rec.ref_price = msg.ref_price;
     return rec;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -174,6 +176,7 @@ module lme_dispatch
     msg.stp_mode = rec.stp_mode;
     msg.home = rec.home;
     msg.ref_shift = rec.ref_shift;
+    msg.ref_price = rec.ref_price;
     return msg;
   endfunction
 

@@ -95,6 +95,29 @@ module lme_match
   // no RAM access while reset is asserted, when the wrappers' buffers are not yet cleared
   logic ram_en;
 
+  // auction walk, one instrument at a time, ahead of the round robin
+  logic auction_busy;
+  logic auction_req;
+  logic [CTX_W-1:0] auction_ctx;
+  logic auction_first;
+  logic [NUM_CONTEXTS-1:0] auction_mask;
+  logic [NUM_CONTEXTS-1:0] arb_req;
+  logic auction_start;
+  logic [CTX_W-1:0] auction_start_ctx;
+  ctx_t auction_start_state;
+  logic ex_auction_r;
+  plan_t auction_plan;
+  writes_t auction_writes;
+  hdr_t auction_hdr;
+  logic [1:0] auction_rpt_valid;
+  report_t [1:0] auction_rpt;
+  logic auction_md_valid;
+  md_event_t auction_md;
+  logic [1:0] auction_unlink_valid;
+  oidx_t [1:0] auction_unlink_index;
+  logic auction_fill;
+  logic auction_back;
+
   // holds of the wrappers
   logic hold_hdr;
   logic hold_ord;
@@ -105,10 +128,15 @@ module lme_match
   logic [1:0] hold_bmp;
 
   // issue: one step per cycle, round robin over ready contexts
+  // a context in the auction walk issues only when the walk asks
   always_comb begin
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
-      ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)));
+      ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)))
+          && (ctx_q[i].step != STEP_AUCTION || (auction_req && auction_ctx == CTX_W'(i)));
+      auction_mask[i] = auction_req && auction_ctx == CTX_W'(i);
     end
+    auction_first = |(ready & auction_mask);
+    arb_req = auction_first ? auction_mask : ready;
   end
 
   assign ram_en = i_core_en && i_rst_n;
@@ -122,7 +150,7 @@ module lme_match
   ) u_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (ready),
+      .i_req        (arb_req),
       .i_advance    (issue),
       .o_grant      (grant),
       .o_grant_index(grant_index)
@@ -134,9 +162,18 @@ module lme_match
       .NUM_LEVELS     (NUM_LEVELS),
       .LADDER_TICKS   (LADDER_TICKS)
   ) u_issue (
-      .i_ctx (grant_ctx),
-      .o_plan(plan)
+      .i_ctx         (grant_ctx),
+      .i_auction_plan(auction_plan),
+      .o_plan        (plan)
   );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_auction_r <= 1'b0;
+    end else if (i_core_en) begin
+      ex_auction_r <= issue && auction_first;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -159,29 +196,39 @@ module lme_match
       .NUM_LEVELS     (NUM_LEVELS),
       .LADDER_TICKS   (LADDER_TICKS)
   ) u_exec (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (ex_valid_r),
-      .i_ctx         (ex_ctx),
-      .i_plan        (ex_plan_r),
-      .i_hdr_data    (hdr_data),
-      .i_ord_data    (ord_data),
-      .i_next_data   (oidx_t'(next_data)),
-      .i_prev_data   (oidx_t'(prev_data)),
-      .i_lvl_data    (lvl_data),
-      .i_way_data    (way_data),
-      .i_bmp_data    (bmp_data),
-      .o_ctx         (ex_ctx_nxt),
-      .o_writes      (writes),
-      .o_rpt_valid   (x_rpt_valid),
-      .o_rpt         (x_rpt),
-      .o_md_valid    (x_md_valid),
-      .o_md          (x_md),
-      .o_unlink_valid(x_unlink_valid),
-      .o_unlink_index(x_unlink_index),
-      .o_fill        (x_fill),
-      .o_done        (x_done),
-      .o_gone        (x_gone)
+      .i_clk                 (i_clk),
+      .i_rst_n               (i_rst_n),
+      .i_valid               (ex_valid_r),
+      .i_ctx                 (ex_ctx),
+      .i_plan                (ex_plan_r),
+      .i_hdr_data            (hdr_data),
+      .i_ord_data            (ord_data),
+      .i_next_data           (oidx_t'(next_data)),
+      .i_prev_data           (oidx_t'(prev_data)),
+      .i_lvl_data            (lvl_data),
+      .i_way_data            (way_data),
+      .i_bmp_data            (bmp_data),
+      .i_auction_writes      (auction_writes),
+      .i_auction_hdr         (auction_hdr),
+      .i_auction_rpt_valid   (auction_rpt_valid),
+      .i_auction_rpt         (auction_rpt),
+      .i_auction_md_valid    (auction_md_valid),
+      .i_auction_md          (auction_md),
+      .i_auction_unlink_valid(auction_unlink_valid),
+      .i_auction_unlink_index(auction_unlink_index),
+      .i_auction_fill        (auction_fill),
+      .i_auction_back        (auction_back),
+      .o_ctx                 (ex_ctx_nxt),
+      .o_writes              (writes),
+      .o_rpt_valid           (x_rpt_valid),
+      .o_rpt                 (x_rpt),
+      .o_md_valid            (x_md_valid),
+      .o_md                  (x_md),
+      .o_unlink_valid        (x_unlink_valid),
+      .o_unlink_index        (x_unlink_index),
+      .o_fill                (x_fill),
+      .o_done                (x_done),
+      .o_gone                (x_gone)
   );
 
   // context state
@@ -225,6 +272,60 @@ module lme_match
       end
     end
   end
+
+  // the lowest context waiting for the auction walk starts it
+  always_comb begin
+    auction_start = 1'b0;
+    auction_start_ctx = '0;
+    auction_start_state = '0;
+    for (int i = NUM_CONTEXTS - 1; i >= 0; i--) begin
+      if (busy[i] && ctx_q[i].step == STEP_AUCTION) begin
+        auction_start = !auction_busy;
+        auction_start_ctx = CTX_W'(i);
+      end
+    end
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      if (auction_start_ctx == CTX_W'(i)) begin
+        auction_start_state = auction_start_state | ctx_q[i];
+      end
+    end
+  end
+
+  lme_auction_walk #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS),
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
+  ) u_auction (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_en          (i_core_en),
+      .i_start       (auction_start),
+      .i_start_ctx   (auction_start_ctx),
+      .i_start_msg   (auction_start_state.msg),
+      .i_start_hdr   (auction_start_state.hdr),
+      .i_issued      (issue && auction_first),
+      .i_exec        (ex_valid_r && ex_auction_r),
+      .i_ord_data    (ord_data),
+      .i_next_data   (oidx_t'(next_data)),
+      .i_lvl_data    (lvl_data),
+      .i_way_data    (way_data),
+      .i_bmp_data    (bmp_data),
+      .o_busy        (auction_busy),
+      .o_req         (auction_req),
+      .o_ctx         (auction_ctx),
+      .o_plan        (auction_plan),
+      .o_writes      (auction_writes),
+      .o_hdr         (auction_hdr),
+      .o_rpt_valid   (auction_rpt_valid),
+      .o_rpt         (auction_rpt),
+      .o_md_valid    (auction_md_valid),
+      .o_md          (auction_md),
+      .o_unlink_valid(auction_unlink_valid),
+      .o_unlink_index(auction_unlink_index),
+      .o_fill        (auction_fill),
+      .o_back        (auction_back)
+  );
 
   // init sweep: header, bucket valid bits, order live bits
   always_ff @(posedge i_clk) begin
@@ -418,6 +519,10 @@ module lme_match
 
   a_report_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt_valid != 2'b10);
+
+  a_auction_step_issued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ex_valid_r && ex_auction_r |-> ex_ctx.step == STEP_AUCTION && ex_ctx_r == auction_ctx);
 
   a_issue_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !hold);

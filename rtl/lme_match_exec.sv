@@ -23,6 +23,17 @@ module lme_match_exec
     input  lvl_rec_t                              i_lvl_data,
     input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
     input  word_t     [            1:0]           i_bmp_data,
+    // step of the auction walk, registered in lme_auction_walk
+    input  writes_t                               i_auction_writes,
+    input  hdr_t                                  i_auction_hdr,
+    input  logic      [            1:0]           i_auction_rpt_valid,
+    input  report_t   [            1:0]           i_auction_rpt,
+    input  logic                                  i_auction_md_valid,
+    input  md_event_t                             i_auction_md,
+    input  logic      [            1:0]           i_auction_unlink_valid,
+    input  oidx_t     [            1:0]           i_auction_unlink_index,
+    input  logic                                  i_auction_fill,
+    input  logic                                  i_auction_back,
     output ctx_t                                  o_ctx,
     output writes_t                               o_writes,
     output logic      [            1:0]           o_rpt_valid,
@@ -161,7 +172,7 @@ module lme_match_exec
         head_before = 1'b1;
       end
     end
-    head_first = !head_before && head_word != '0;
+    head_first   = !head_before && head_word != '0;
     head_crosses = head_before || (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
   end
 
@@ -321,6 +332,14 @@ module lme_match_exec
           end else begin
             n.step = STEP_REMOVE;
           end
+        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
+            && m.admin_op == ADMIN_INSTR_PHASE && !c.auctioned
+            && ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
+            || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED))) begin
+          // the auction walk uncrosses first, then the head step runs again for the phase
+          // record and the expiry
+          n.step = STEP_AUCTION;
+          n.auctioned = 1'b1;
         end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
             && (m.admin_op == ADMIN_INSTR_CANCEL
             || (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED)
@@ -593,6 +612,22 @@ module lme_match_exec
           o_unlink_index[0] = self_index;
         end
         o_done = 1'b1;
+      end
+
+      // a step of the auction walk
+      STEP_AUCTION: begin
+        n.hdr = i_auction_hdr;
+        o_writes = i_auction_writes;
+        o_rpt_valid = i_auction_rpt_valid;
+        o_rpt = i_auction_rpt;
+        o_md_valid = i_auction_md_valid;
+        o_md = i_auction_md;
+        o_unlink_valid = i_auction_unlink_valid;
+        o_unlink_index = i_auction_unlink_index;
+        o_fill = i_auction_fill;
+        if (i_auction_back) begin
+          n.step = STEP_HEAD;
+        end
       end
 
       // one step of the walk across crossing levels

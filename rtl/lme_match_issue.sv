@@ -12,6 +12,7 @@ module lme_match_issue
     /* verilator lint_off UNUSEDSIGNAL */
     input  ctx_t  i_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  plan_t i_auction_plan,
     output plan_t o_plan
 );
 
@@ -260,6 +261,10 @@ module lme_match_issue
       STEP_INPLACE: begin
         o_plan.lvl_rd   = 1'b1;
         o_plan.lvl_addr = i_ctx.orec.level;
+      end
+
+      STEP_AUCTION: begin
+        o_plan = i_auction_plan;
       end
 
       default: begin

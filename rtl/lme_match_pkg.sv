@@ -70,7 +70,8 @@ package lme_match_pkg;
     STEP_JOIN,
     STEP_REMOVE,
     STEP_INPLACE,
-    STEP_FINISH
+    STEP_FINISH,
+    STEP_AUCTION
   } step_e;
 
   typedef enum logic [1:0] {
@@ -145,6 +146,8 @@ package lme_match_pkg;
     oidx_t oprev;
     oidx_t onext;
     lidx_t ins_idx;
+    // the uncross of an INSTR_PHASE is done
+    logic auctioned;
   } ctx_t;
 
   // reads of one step, decided at issue and carried to execute
@@ -274,6 +277,8 @@ package lme_match_pkg;
     md.qty_b = word_b;
     md.qty_c = word_c;
     md.qty_d = word_d;
+    md.qty_e = '0;
+    md.qty_f = '0;
     return md;
   endfunction
 

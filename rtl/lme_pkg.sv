@@ -307,6 +307,7 @@ package lme_pkg;
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    price_t ref_price;
   } core_msg_t;
 
   // execution report, before the egress packs it into 48 bytes
@@ -342,6 +343,8 @@ package lme_pkg;
     qty_t qty_b;
     qty_t qty_c;
     qty_t qty_d;
+    qty_t qty_e;
+    qty_t qty_f;
   } md_event_t;
 
   // journal record, 512 bits, beat 0 in bits [255:0]

@@ -68,6 +68,7 @@ module lme_pretrade
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    price_t ref_price;
   } check_t;
 
   // default table entries
@@ -434,6 +435,7 @@ module lme_pretrade
     table_check.phase = instr.phase;
     table_check.protect_ticks = instr.protect_ticks;
     table_check.min_alloc = instr.min_alloc;
+    table_check.ref_price = instr.ref_price;
     table_check.stp_mode = part.stp_mode;
     table_check.home = part.home;
     table_check.diff = diff_t'(m.price) - diff_t'(instr.ladder_base);
@@ -491,6 +493,8 @@ module lme_pretrade
             if (transition_ok) begin
               instr_new.phase = phase_e'(m.scope[2:0]);
               write_instr = 1'b1;
+              // the uncross chooses between prices by their distance to the reference
+              table_check.cidx = instr.ref_pos;
             end else begin
               table_check.admin_error  = 1'b1;
               table_check.admin_reason = RSN_PHASE;
@@ -519,6 +523,7 @@ module lme_pretrade
         table_check.phase = instr_new.phase;
         table_check.protect_ticks = instr_new.protect_ticks;
         table_check.min_alloc = instr_new.min_alloc;
+        table_check.ref_price = instr_new.ref_price;
       end
       if (write_part) begin
         table_check.stp_mode = part_new.stp_mode;
@@ -771,6 +776,7 @@ module lme_pretrade
     o_msg.stp_mode = last.stp_mode;
     o_msg.home = last.home;
     o_msg.ref_shift = last.ref_shift;
+    o_msg.ref_price = last.ref_price;
   end
 
   assign o_valid = check_valid_r[LAST];

@@ -13,6 +13,8 @@ rtl/lme_dispatch.sv
 rtl/lme_mcancel.sv
 rtl/lme_pchain.sv
 rtl/lme_match_pkg.sv
+rtl/lme_auction.sv
+rtl/lme_auction_walk.sv
 rtl/lme_alloc_fifo.sv
 rtl/lme_ostore.sv
 rtl/lme_match_issue.sv

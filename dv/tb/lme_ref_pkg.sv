@@ -1567,6 +1567,10 @@ package lme_ref_pkg;
                (in.phase == PHASE_CLOSING && m.scope == PHASE_CLOSED)) && book_crossed(in)) begin
             unmodeled++;
             ref_log::error($sformatf("model: uncross of a crossed book on instrument %0d is not modelled", m.instrument));
+          end else if ((in.phase == PHASE_PRE_OPEN && m.scope == PHASE_CONTINUOUS) ||
+                       (in.phase == PHASE_CLOSING && m.scope == PHASE_CLOSED)) begin
+            // nothing executes: the auction record carries the reference price and zeros
+            md(m.instrument, MD_AUCTION, 0, in.ref_price, 0, 0, 0, 0);
           end
           // the phase record leads, the expiries after it come in any order
           in.phase = m.scope;

@@ -151,6 +151,15 @@ module tb_lme_match #(
   int unlinks_checked;
   int fills_dut;
   int fills_model;
+  int auctions_empty;
+  int auctions_crossed;
+  bit auction_traffic;
+  // uncross time: start of the command to its auction record
+  int auction_start_cycle[NUM_INSTRUMENTS];
+  int auction_levels[NUM_INSTRUMENTS];
+  int auction_worst_excess;
+  int auction_worst_levels;
+  int auction_worst_cycles;
   int last_fill_cycle;
   int max_fill_gap;
   int fill_gaps;
@@ -289,6 +298,8 @@ module tb_lme_match #(
     e.qty_b = b;
     e.qty_c = c;
     e.qty_d = d;
+    e.qty_e = '0;
+    e.qty_f = '0;
     exp_md[m.instrument].push_back(e);
   endfunction
 
@@ -540,6 +551,161 @@ module tb_lme_match #(
     return count;
   endfunction
 
+  // uncross at the auction price: the four rules over every occupied position, then the fills
+  // of the two cursors in price-time order
+  function automatic void model_uncross(core_msg_t m);
+    int i = m.instrument;
+    longint unsigned buys[LADDER_TICKS];
+    longint unsigned sells[LADDER_TICKS];
+    longint unsigned above;
+    longint unsigned below;
+    longint unsigned b;
+    longint unsigned s;
+    longint unsigned v;
+    longint unsigned imbalance;
+    longint unsigned best_volume;
+    longint unsigned best_imbalance;
+    int best_distance;
+    int chosen;
+    int ref_index;
+    int distance;
+    int buy_list[$];
+    int sell_list[$];
+    int bi;
+    int si;
+    int last_pos[2];
+    price_t price;
+    md_event_t e;
+
+    ref_index = int'(m.cidx);
+    auction_start_cycle[i] = cycle;
+    auction_levels[i] = 0;
+    for (int c = 0; c < LADDER_TICKS; c++) begin
+      auction_levels[i] += (book[i][SIDE_BUY][c].size() != 0) + (book[i][SIDE_SELL][c].size() != 0);
+    end
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      buys[p]  = 0;
+      sells[p] = 0;
+      for (int k = 0; k < book[i][SIDE_BUY][cidx_of(i, p)].size(); k++)
+        buys[p] += o_leaves[book[i][SIDE_BUY][cidx_of(i, p)][k]];
+      for (int k = 0; k < book[i][SIDE_SELL][cidx_of(i, p)].size(); k++)
+        sells[p] += o_leaves[book[i][SIDE_SELL][cidx_of(i, p)][k]];
+    end
+
+    best_volume = 0;
+    best_imbalance = 0;
+    best_distance = 0;
+    chosen = -1;
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      if (buys[p] == 0 && sells[p] == 0) continue;
+      b = 0;
+      s = 0;
+      for (int q = p; q < LADDER_TICKS; q++) b += buys[q];
+      for (int q = 0; q <= p; q++) s += sells[q];
+      v = (b < s) ? b : s;
+      imbalance = (b > s) ? b - s : s - b;
+      distance = (p > ref_index) ? p - ref_index : ref_index - p;
+      if (v == 0) continue;
+      if (chosen < 0 || v > best_volume || (v == best_volume && imbalance < best_imbalance)
+          || (v == best_volume && imbalance == best_imbalance && distance < best_distance)) begin
+        chosen = p;
+        best_volume = v;
+        best_imbalance = imbalance;
+        best_distance = distance;
+      end
+    end
+
+    e = '0;
+    e.md_type = MD_AUCTION;
+    e.side = SIDE_BUY;
+    e.instrument = m.instrument;
+    e.seq = m.seq;
+    if (chosen < 0) begin
+      e.price = m.ref_price;
+      exp_md[i].push_back(e);
+      auctions_empty++;
+      return;
+    end
+    price = o_price[(buys[chosen] != 0) ? book[i][SIDE_BUY][cidx_of(i, chosen)][0]
+                                        : book[i][SIDE_SELL][cidx_of(i, chosen)][0]];
+    b = 0;
+    s = 0;
+    for (int q = chosen; q < LADDER_TICKS; q++) b += buys[q];
+    for (int q = 0; q <= chosen; q++) s += sells[q];
+    e.price = price;
+    e.qty_a = best_volume[31:0];
+    e.qty_b = best_imbalance[31:0];
+    e.qty_c = (s > b) ? 1 : 0;
+    e.qty_e = best_volume[63:32];
+    e.qty_f = best_imbalance[63:32];
+    exp_md[i].push_back(e);
+    auctions_crossed++;
+
+    // executable orders in price-time order
+    for (int p = LADDER_TICKS - 1; p >= chosen; p--) begin
+      for (int k = 0; k < book[i][SIDE_BUY][cidx_of(i, p)].size(); k++)
+        buy_list.push_back(book[i][SIDE_BUY][cidx_of(i, p)][k]);
+    end
+    for (int p = 0; p <= chosen; p++) begin
+      for (int k = 0; k < book[i][SIDE_SELL][cidx_of(i, p)].size(); k++)
+        sell_list.push_back(book[i][SIDE_SELL][cidx_of(i, p)][k]);
+    end
+
+    bi = 0;
+    si = 0;
+    v = best_volume;
+    last_pos = '{-1, -1};
+    while (v > 0) begin
+      int buy = buy_list[bi];
+      int sell = sell_list[si];
+      qty_t q = (o_leaves[buy] < o_leaves[sell]) ? o_leaves[buy] : o_leaves[sell];
+      price_t level_price;
+      int p;
+      o_leaves[buy] -= q;
+      o_leaves[sell] -= q;
+      v -= q;
+      fills_model++;
+      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_BUY, 0, 0, o_leaves[buy] == 0, o_part[buy],
+               o_clord[buy], o_handle[buy], price, q, o_leaves[buy]);
+      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_SELL, 0, 0, o_leaves[sell] == 0, o_part[sell],
+               o_clord[sell], o_handle[sell], price, q, o_leaves[sell]);
+      last_pos[SIDE_BUY] = o_pos[buy];
+      last_pos[SIDE_SELL] = o_pos[sell];
+      // a level left empty is deleted, the buy side's first
+      if (o_leaves[buy] == 0) begin
+        p = o_pos[buy];
+        level_price = o_price[buy];
+        remove_from_level(buy);
+        end_order(buy);
+        bi++;
+        if (book[i][SIDE_BUY][p].size() == 0) begin
+          level_delete(i, SIDE_BUY, p);
+          push_md(m, MD_LEVEL_DELETE, SIDE_BUY, level_price, 0, 0, 0, 0);
+          last_pos[SIDE_BUY] = -1;
+        end
+      end
+      if (o_leaves[sell] == 0) begin
+        p = o_pos[sell];
+        level_price = o_price[sell];
+        remove_from_level(sell);
+        end_order(sell);
+        si++;
+        if (book[i][SIDE_SELL][p].size() == 0) begin
+          level_delete(i, SIDE_SELL, p);
+          push_md(m, MD_LEVEL_DELETE, SIDE_SELL, level_price, 0, 0, 0, 0);
+          last_pos[SIDE_SELL] = -1;
+        end
+      end
+    end
+    // the levels where the cursors stop
+    for (int sd = 0; sd < 2; sd++) begin
+      if (last_pos[sd] >= 0) begin
+        push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][last_pos[sd]][0]],
+                level_qty(i, sd, last_pos[sd]), book[i][sd][last_pos[sd]].size(), 0, 0);
+      end
+    end
+  endfunction
+
   function automatic void model_admin(core_msg_t m);
     int i = m.instrument;
     int count;
@@ -547,6 +713,10 @@ module tb_lme_match #(
     if (m.admin_op == ADMIN_INSTR_CANCEL) begin
       count = model_clear(m, RSN_INSTR_CANCEL, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_INSTR_PHASE) begin
+      if ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
+          || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED)) begin
+        model_uncross(m);
+      end
       push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
       if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_SNAPSHOT) begin
@@ -774,6 +944,14 @@ module tb_lme_match #(
     end
     if ($urandom_range(0, 199) == 0)
       return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
+    if (auction_traffic && $urandom_range(0, 79) == 0) begin
+      case (phase[instrument])
+        PHASE_PRE_OPEN: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
+        PHASE_CONTINUOUS: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSING);
+        PHASE_CLOSING: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
+        default: ;
+      endcase
+    end
     if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
     if ($urandom_range(0, 149) == 0) return make_admin(instrument, ADMIN_SNAPSHOT, PHASE_CLOSED);
     if ($urandom_range(0, 249) == 0) begin
@@ -892,8 +1070,15 @@ module tb_lme_match #(
     end
     if (ctx < 0) return 1'b0;
     m.seq = next_seq;
-    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) phase[m.instrument] = m.phase;
-    else m.phase = phase[m.instrument];
+    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) begin
+      // pre-trade hands the core the phase before the change and the reference
+      m.pos = pos_t'(phase[m.instrument]);
+      if (m.cidx == '0) m.cidx = pos_t'(MID - 8 + $urandom_range(0, 16));
+      m.ref_price = price_t'(ladder_base[m.instrument] + longint'(m.cidx));
+      phase[m.instrument] = m.phase;
+    end else begin
+      m.phase = phase[m.instrument];
+    end
     if (m.msg_type == MSG_NEW) begin
       idx = allocate_index();
       if (idx < 0) return 1'b0;
@@ -955,6 +1140,14 @@ module tb_lme_match #(
     if (md_valid) begin
       md_checked++;
       if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
+      if (md.md_type == MD_AUCTION) begin
+        int spent = cycle - auction_start_cycle[md.instrument];
+        if (spent - 2 * auction_levels[md.instrument] > auction_worst_excess) begin
+          auction_worst_excess = spent - 2 * auction_levels[md.instrument];
+          auction_worst_levels = auction_levels[md.instrument];
+          auction_worst_cycles = spent;
+        end
+      end
       if (exp_md[md.instrument].size() == 0) begin
         $display("ERROR cycle %0d unexpected md type %0d instr %0d seq %0d", cycle, md.md_type,
                  md.instrument, md.seq);
@@ -1357,6 +1550,38 @@ module tb_lme_match #(
     wait_idle();
   endtask
 
+  // call books on one instrument, uncrossed on opening and closing, beside traffic on the others
+  task automatic case_auction(int books);
+    core_msg_t a;
+    int instrument = 1;
+    for (int k = 0; k < books; k++) begin
+      int orders = $urandom_range(0, 40);
+      int spread = $urandom_range(2, 20);
+      int overlap = $urandom_range(0, 3) == 0 ? -$urandom_range(1, 4) : $urandom_range(0, spread);
+      phase_e call = (k % 2 == 0) ? PHASE_PRE_OPEN : PHASE_CLOSING;
+      send_only(make_admin(instrument, ADMIN_INSTR_PHASE,
+                           (call == PHASE_PRE_OPEN) ? PHASE_CLOSED : PHASE_CONTINUOUS));
+      send_only(make_admin(instrument, ADMIN_INSTR_PHASE, call));
+      for (int n = 0; n < orders; n++) begin
+        side_e side = side_e'($urandom_range(0, 1));
+        int pos = (side == SIDE_BUY) ? MID - spread + overlap + $urandom_range(0, spread)
+            : MID + spread - overlap - $urandom_range(0, spread);
+        send(make_new(instrument, $urandom_range(0, 7), side, pos,
+                      ($urandom_range(0, 1) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 60)),
+             a);
+        // cancels and replaces in the call phase, and traffic on another instrument
+        if ($urandom_range(0, 5) == 0) send_only(make_cancel(instrument, a.participant, a.handle));
+        if ($urandom_range(0, 3) == 0) send_only(random_msg(0));
+      end
+      a = make_admin(instrument, ADMIN_INSTR_PHASE,
+                     (call == PHASE_PRE_OPEN) ? PHASE_CONTINUOUS : PHASE_CLOSED);
+      if ($urandom_range(0, 2) == 0) a.cidx = pos_t'(MID - spread + $urandom_range(0, 2 * spread));
+      send_only(a);
+      for (int n = 0; n < 4; n++) send_only(random_msg(instrument));
+    end
+    wait_idle();
+  endtask
+
   initial begin
     string name;
     int count;
@@ -1373,6 +1598,10 @@ module tb_lme_match #(
     unlinks_checked = 0;
     fills_dut = 0;
     fills_model = 0;
+    auctions_empty = 0;
+    auctions_crossed = 0;
+    auction_worst_excess = -1000000;
+    auction_traffic = 1'b0;
     walker_cancels = 0;
     walker_gone = 0;
     snapshot_levels = 0;
@@ -1407,6 +1636,12 @@ module tb_lme_match #(
         case_sweep(5, 65, SIDE_SELL);
       end
       "even": case_even_hold();
+      "auction": begin
+        case_auction(count);
+        auction_traffic = 1'b1;
+        random_left = 40 * count;
+        wait_idle();
+      end
       "reset": case_reset();
       "random": begin
         phase[NUM_INSTRUMENTS-1] = PHASE_PRE_OPEN;
@@ -1442,6 +1677,15 @@ module tb_lme_match #(
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
              walker_gone, snapshot_levels);
+    $display("uncrosses: %0d with fills, %0d without", auctions_crossed, auctions_empty);
+    if (auctions_crossed + auctions_empty > 0) begin
+      $display("uncross time: worst %0d cycles above two a level (%0d cycles, %0d levels)",
+               auction_worst_excess, auction_worst_cycles, auction_worst_levels);
+    end
+    if (name == "auction" && (auctions_crossed == 0 || auctions_empty == 0)) begin
+      $display("ERROR no uncross of each kind");
+      errors++;
+    end
     for (int k = 0; k < KINDS; k++) begin
       if (kind_count[k] != 0) begin
         $display("steps: %s: %0d messages, %0d.%02d steps on average, %0d at most", KIND_NAME[k],

@@ -209,6 +209,10 @@ module tb_lme_out
       b[8*32+:32] = e.qty_c;
       b[8*36+:32] = e.qty_d;
     end
+    if (e.md_type == MD_AUCTION) begin
+      b[8*40+:32] = e.qty_e;
+      b[8*44+:32] = e.qty_f;
+    end
     return b;
   endfunction
 

@@ -168,6 +168,7 @@ module tb_lme_pretrade
     e.msg.phase = ie.phase;
     e.msg.protect_ticks = ie.protect_ticks;
     e.msg.min_alloc = ie.min_alloc;
+    e.msg.ref_price = ie.ref_price;
     e.msg.stp_mode = pe.stp_mode;
     e.msg.home = pe.home;
 
@@ -303,6 +304,7 @@ module tb_lme_pretrade
               why = RSN_PHASE;
             end
             e.msg.pos = pos_t'(ie.phase);
+            e.msg.cidx = ie.ref_pos;
           end
           ADMIN_INSTR_ENABLE: ni.enable = m.scope[0];
           ADMIN_PART_CONFIG: begin
@@ -329,6 +331,7 @@ module tb_lme_pretrade
       e.msg.phase = ni.phase;
       e.msg.protect_ticks = ni.protect_ticks;
       e.msg.min_alloc = ni.min_alloc;
+      e.msg.ref_price = ni.ref_price;
       if (!err && m.admin_op == ADMIN_PART_CONFIG) begin
         e.msg.stp_mode = np.stp_mode;
         e.msg.home = np.home;
