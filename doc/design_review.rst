@@ -79,8 +79,8 @@ First review
    * - 12
      - The auction walk shares round-robin steps and misses its target.
      - medium
-     - The uncrossing context has priority.
-     - top_auction_busy and top_auction_busy_futures: the opening uncross of a 300-level book, timed from the take of the phase command to the auction record against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments. top_auction_levels_* time the uncross alone.
+     - The uncrossing context has priority. The price search reads each level of the crossed range once.
+     - auction_rate (unit, the price search with a stand-in reader at one level every two cycles). top_auction_busy and top_auction_busy_futures: the opening uncross of a 300-level book, timed from the take of the phase command to the auction record against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments. top_auction_levels_* time the uncross alone.
 
 Second review
 =============

@@ -307,6 +307,7 @@ package lme_pkg;
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    price_t ref_price;
   } core_msg_t;
 
   // execution report, before the egress packs it into 48 bytes
@@ -342,6 +343,8 @@ package lme_pkg;
     qty_t qty_b;
     qty_t qty_c;
     qty_t qty_d;
+    qty_t qty_e;
+    qty_t qty_f;
   } md_event_t;
 
   // journal record, 512 bits, beat 0 in bits [255:0]
@@ -416,6 +419,29 @@ package lme_pkg;
   function automatic int unsigned md_beats(md_type_e md_type);
     return (md_type == MD_TRADE || md_type == MD_AUCTION) ? 3 : 2;
   endfunction
+
+  // call auction: a volume sums the remaining quantities of one side, up to 262,144 orders
+  localparam int VOL_W = QTY_W + 18;
+
+  typedef logic [VOL_W-1:0] vol_t;
+
+  // one occupied position of the crossed range, both sides' level quantities
+  typedef struct packed {
+    pos_t pos;
+    price_t price;
+    qty_t buy_qty;
+    qty_t sell_qty;
+    logic last;
+  } auc_level_t;
+
+  // auction price and what trades there
+  typedef struct packed {
+    pos_t pos;
+    price_t price;
+    vol_t volume;
+    vol_t imbalance;
+    side_e surplus;
+  } auc_result_t;
 
   // handle layout: index in the low bits, low bits of the allocating sequence number above
   function automatic handle_t make_handle(int unsigned index_bits, handle_t index,
