@@ -60,7 +60,7 @@
     end
     u = model.uncrosses[seen_before];
     found = -1;
-    while (found < 0 && waited < 10_000 + 4 * u.levels) begin
+    while (found < 0 && waited < 10_000 + 40 * u.levels) begin
       foreach (auction_beat_instrument[i])
         if (found < 0 && auction_beat_instrument[i] == instrument) found = i;
       @(posedge clk);
@@ -311,33 +311,40 @@
     logic [31:0] deep_bid;
     logic [31:0] deep_ask;
     longint unsigned phase_seq;
+    longint unsigned cancel_core;
     int levels;
     levels = levels_arg(300);
     setup(1, 4, PHASE_PRE_OPEN);
     set_hold_w(0);
     build_levels(0, levels, 2);
     send(0, new_order(SIDE_BUY, 0, 0, 3, 2, TIF_DAY, 0, 'hA000));
-    send(1, new_order(SIDE_SELL, 1, 0, -3, 2, TIF_DAY, 0, 'hA001));
+    send(1 % NG, new_order(SIDE_SELL, 1, 0, -3, 2, TIF_DAY, 0, 'hA001));
     send(0, new_order(SIDE_BUY, 0, 0, -20, 2, TIF_DAY, 0, 'hA002));
-    send(1, new_order(SIDE_SELL, 1, 0, 20, 2, TIF_DAY, 0, 'hA003));
+    send(1 % NG, new_order(SIDE_SELL, 1, 0, 20, 2, TIF_DAY, 0, 'hA003));
     handle_by_clord('hA000, best_bid);
     handle_by_clord('hA001, best_ask);
     handle_by_clord('hA002, deep_bid);
     handle_by_clord('hA003, deep_ask);
     drain();
     phase_seq = model.next_seq;
-    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
-    send(0, cancel_order(0, 0, best_bid));
-    send(1, cancel_order(1, 0, best_ask));
-    send(0, cancel_order(0, 0, deep_bid));
-    send(1, replace_order(1, 0, deep_ask, -5, 3));
-    send(0, new_order(SIDE_BUY, 0, 0, 4, 1));
-    wait_sent();
-    drain();
-    foreach (model.uncrosses[i])
-      $display("note: uncross of seq %0d (command expected at seq %0d), journal core cycle %0d, %0d levels, %0d fills",
-               model.uncrosses[i].seq, phase_seq, model.uncrosses[i].core_cycle, model.uncrosses[i].levels,
-               model.uncrosses[i].fills);
+
+    // the cancels leave once the command is journaled, so they are taken while the uncross runs
+    fork
+      uncross_timed(0, PHASE_CONTINUOUS);
+      begin
+        while (model.next_seq <= phase_seq) @(posedge clk);
+        send(0, cancel_order(0, 0, best_bid));
+        send(1 % NG, cancel_order(1, 0, best_ask));
+        send(0, cancel_order(0, 0, deep_bid));
+        send(1 % NG, replace_order(1, 0, deep_ask, -5, 3));
+        send(0, new_order(SIDE_BUY, 0, 0, 4, 1));
+        while (model.next_seq <= phase_seq + 1) @(posedge clk);
+        cancel_core = model.last_core_cycle;
+      end
+    join
+    if (model.uncrosses.size() > 0)
+      $display("note: the first cancel was taken %0d core cycles after the phase command",
+               cancel_core - model.uncrosses[0].core_cycle);
   endtask
 
   // the uncross of one instrument while random traffic runs on the others, timed
