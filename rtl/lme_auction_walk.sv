@@ -55,13 +55,13 @@ module lme_auction_walk
     ST_HASH,
     ST_REQ,
     ST_EXEC,
-    ST_WAIT
+    ST_WAIT,
+    ST_SEARCH
   } state_e;
 
   // book work of the walk
   typedef enum logic [2:0] {
     WORK_BEST,
-    WORK_SEARCH,
     WORK_RECORD,
     WORK_FILL,
     WORK_STOP,
@@ -106,23 +106,12 @@ module lme_auction_walk
     lidx_t found_index;
   } cursor_t;
 
-  // item being built by a search cursor
-  typedef struct packed {
-    logic busy;
-    rel_t pos;
-    logic [1:0] need;
-    logic looked;
-    lidx_t index;
-    qty_t [1:0] qty;
-  } item_t;
-
   state_e state_r;
   work_e work_r;
   read_e read_r;
   logic [CTX_W-1:0] ctx_r;
   core_msg_t msg_r;
   hdr_t hdr_r;
-  logic which_r;
   logic lookup_side_r;
   logic both_ended_r;
   logic [1:0] ask_bid_valid_r;
@@ -147,18 +136,20 @@ module lme_auction_walk
   logic fill_r;
   logic back_r;
 
-  // search
-  scan_t [1:0] search_r;
-  item_t [1:0] item_r;
-  logic [1:0] feed_valid_r;
-  auc_level_t [1:0] feed_r;
-  logic [1:0] feed_ready;
+  // price search and its reader
   logic search_start_r;
   logic search_cross_r;
   logic search_done;
   auc_result_t search_result;
   auc_result_t result_r;
   logic search_busy;
+  logic reader_start_r;
+  logic reader_req;
+  plan_t reader_plan;
+  logic reader_busy;
+  logic [1:0] item_valid;
+  logic [1:0] item_ready;
+  auc_level_t [1:0] item;
 
   // fills, index 0 the buy side from the best bid down, 1 the sell side from the best ask up
   scan_t [1:0] fill_scan_r;
@@ -188,13 +179,13 @@ module lme_auction_walk
   logic step_nxt;
   logic both_ended_nxt;
   hdr_t hdr_nxt;
-  scan_t [1:0] search_nxt;
-  item_t [1:0] item_nxt;
   scan_t [1:0] fill_scan_nxt;
   cursor_t [1:0] cursor_nxt;
   vol_t left_nxt;
-  logic which_nxt;
   logic lookup_side_nxt;
+
+  // best bid at or above the best ask
+  logic crossed;
 
   // lookup of the last step
   logic hit;
@@ -262,9 +253,9 @@ module lme_auction_walk
   endfunction
 
   assign o_busy = state_r != ST_IDLE;
-  assign o_req = state_r == ST_REQ;
+  assign o_req = (state_r == ST_REQ) || (state_r == ST_SEARCH && reader_req);
   assign o_ctx = ctx_r;
-  assign o_plan = plan_r;
+  assign o_plan = (state_r == ST_SEARCH) ? reader_plan : plan_r;
   assign o_hdr = hdr_r;
 
   // the bundle holds from the prepare cycle to the execute cycle of its step, and the core takes
@@ -283,6 +274,12 @@ module lme_auction_walk
     start_ask = next_word(i_start_hdr, 2'b10, 1'b0, '0, 1'b1, start_ask_word);
     start_bid = next_word(i_start_hdr, 2'b01, 1'b0, '0, 1'b0, start_bid_word);
   end
+
+  assign crossed = {best_bid_r[LADDER_W-1:6], first_bit(
+      bmp_r[SIDE_BUY], 1'b0
+  )} >= {best_ask_r[LADDER_W-1:6], first_bit(
+      bmp_r[SIDE_SELL], 1'b1
+  )};
 
   // level found by the lookup of the last step
   always_comb begin
@@ -306,15 +303,42 @@ module lme_auction_walk
       .i_cross     (search_cross_r),
       .i_ref_pos   (msg_r.cidx),
       .i_ref_price (msg_r.ref_price),
-      .i_low_valid (feed_valid_r[0]),
-      .o_low_ready (feed_ready[0]),
-      .i_low       (feed_r[0]),
-      .i_high_valid(feed_valid_r[1]),
-      .o_high_ready(feed_ready[1]),
-      .i_high      (feed_r[1]),
+      .i_low_valid (item_valid[0]),
+      .o_low_ready (item_ready[0]),
+      .i_low       (item[0]),
+      .i_high_valid(item_valid[1]),
+      .o_high_ready(item_ready[1]),
+      .i_high      (item[1]),
       .o_busy      (search_busy),
       .o_done      (search_done),
       .o_result    (search_result)
+  );
+
+  lme_auction_read #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS)
+  ) u_read (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (i_en),
+      .i_start     (reader_start_r),
+      .i_instrument(msg_r.instrument),
+      .i_hdr       (hdr_r),
+      .i_best_ask  (best_ask_r),
+      .i_best_bid  (best_bid_r),
+      .i_stop      (search_done),
+      .i_issued    (i_issued && state_r == ST_SEARCH),
+      .i_exec      (i_exec && state_r == ST_SEARCH),
+      .i_way_data  (i_way_data),
+      .i_lvl_data  (i_lvl_data),
+      .i_bmp_data  (i_bmp_data),
+      .o_req       (reader_req),
+      .o_plan      (reader_plan),
+      .o_busy      (reader_busy),
+      .o_item_valid(item_valid),
+      .i_item_ready(item_ready),
+      .o_item      (item)
   );
 
   // prepare the next step from the state and the data of the last one
@@ -329,7 +353,6 @@ module lme_auction_walk
     logic [1:0] ends;
     side_e side;
     cursor_t cur;
-    rword_t far_word;
 
     work_nxt = work_r;
     read_nxt = READ_NONE;
@@ -345,12 +368,9 @@ module lme_auction_walk
     back_nxt = 1'b0;
     step_nxt = 1'b0;
     hdr_nxt = hdr_r;
-    search_nxt = search_r;
-    item_nxt = item_r;
     fill_scan_nxt = fill_scan_r;
     cursor_nxt = cursor_r;
     left_nxt = left_r;
-    which_nxt = which_r;
     lookup_side_nxt = lookup_side_r;
     both_ended_nxt = both_ended_r;
     word = '0;
@@ -363,7 +383,6 @@ module lme_auction_walk
     ends = '0;
     side = SIDE_BUY;
     cur = '0;
-    far_word = '0;
 
     case (work_r)
       // the words of the best bid and ask
@@ -377,76 +396,6 @@ module lme_auction_walk
           plan_nxt.bmp_addr[SIDE_SELL] = bitmap_addr(msg_r.instrument, SIDE_SELL, circular_word(
                                                      best_ask_r[LADDER_W-1:6], hdr_r.base_index));
           read_nxt = READ_BEST;
-          step_nxt = 1'b1;
-        end
-      end
-
-      // the search cursors feed the price search, one lookup or level read a step
-      WORK_SEARCH: begin
-        if (!search_busy && !search_start_r) begin
-          work_nxt = WORK_RECORD;
-        end else if (!item_r[which_r].busy) begin
-          // the other cursor first, when its feed is free
-          which_nxt = !which_r;
-          if (feed_valid_r[!which_r] || search_r[!which_r].ended) begin
-            which_nxt = which_r;
-          end
-          up = which_nxt == 1'b0;
-          far_word = which_nxt ? best_ask_r[LADDER_W-1:6] : best_bid_r[LADDER_W-1:6];
-          if (!feed_valid_r[which_nxt] && !search_r[which_nxt].ended) begin
-            if (!search_r[which_nxt].loaded) begin
-              // the first word is the one of the cursor's own end of the range
-              if (!search_r[which_nxt].started) begin
-                found = 1'b1;
-                word  = which_nxt ? best_bid_r[LADDER_W-1:6] : best_ask_r[LADDER_W-1:6];
-              end else begin
-                found = next_word(hdr_r, 2'b11, 1'b1, search_r[which_nxt].word, up, word);
-              end
-              if (!found || (up ? word > far_word : word < far_word)) begin
-                search_nxt[which_nxt].ended = 1'b1;
-              end else begin
-                search_nxt[which_nxt].word = word;
-                search_nxt[which_nxt].started = 1'b1;
-                circular = circular_word(word, hdr_r.base_index);
-                plan_nxt.bmp_rd = 2'b11;
-                plan_nxt.bmp_addr[SIDE_BUY] = bitmap_addr(msg_r.instrument, SIDE_BUY, circular);
-                plan_nxt.bmp_addr[SIDE_SELL] = bitmap_addr(msg_r.instrument, SIDE_SELL, circular);
-                read_nxt = READ_WORD;
-                step_nxt = 1'b1;
-              end
-            end else begin
-              bits = search_r[which_nxt].bits[0] | search_r[which_nxt].bits[1];
-              if (bits == '0) begin
-                search_nxt[which_nxt].loaded = 1'b0;
-              end else begin
-                bit_index = first_bit(bits, up);
-                item_nxt[which_nxt] = '0;
-                item_nxt[which_nxt].busy = 1'b1;
-                item_nxt[which_nxt].pos = {search_r[which_nxt].word, bit_index};
-                item_nxt[which_nxt].need = {
-                  search_r[which_nxt].bits[1][bit_index], search_r[which_nxt].bits[0][bit_index]
-                };
-                for (int s = 0; s < 2; s++) begin
-                  search_nxt[which_nxt].bits[s][bit_index] = 1'b0;
-                end
-              end
-            end
-          end
-        end else begin
-          // lookup, then level read, the sell side first
-          side = side_e'(item_r[which_r].need[SIDE_SELL]);
-          lookup_side_nxt = side;
-          if (!item_r[which_r].looked) begin
-            plan_nxt.bkt_rd = 1'b1;
-            plan_nxt.key = {
-              msg_r.instrument, side, circular_pos(item_r[which_r].pos, hdr_r.base_index)
-            };
-            read_nxt = READ_LOOKUP;
-          end else begin
-            plan_nxt.lvl_rd = 1'b1;
-            plan_nxt.lvl_addr = item_r[which_r].index;
-            read_nxt = READ_LEVEL;
-          end
           step_nxt = 1'b1;
         end
       end
@@ -655,7 +604,6 @@ module lme_auction_walk
       ctx_r <= '0;
       msg_r <= '0;
       hdr_r <= '0;
-      which_r <= 1'b0;
       lookup_side_r <= 1'b0;
       both_ended_r <= 1'b0;
       ask_bid_valid_r <= '0;
@@ -671,11 +619,8 @@ module lme_auction_walk
       unlink_index_r <= '0;
       fill_r <= 1'b0;
       back_r <= 1'b0;
-      search_r <= '0;
-      item_r <= '0;
-      feed_valid_r <= '0;
-      feed_r <= '0;
       search_start_r <= 1'b0;
+      reader_start_r <= 1'b0;
       search_cross_r <= 1'b0;
       result_r <= '0;
       fill_scan_r <= '0;
@@ -683,13 +628,9 @@ module lme_auction_walk
       left_r <= '0;
     end else if (i_en) begin
       search_start_r <= 1'b0;
+      reader_start_r <= 1'b0;
       if (search_done) begin
         result_r <= search_result;
-      end
-      for (int c = 0; c < 2; c++) begin
-        if (feed_valid_r[c] && feed_ready[c]) begin
-          feed_valid_r[c] <= 1'b0;
-        end
       end
 
       case (state_r)
@@ -700,11 +641,7 @@ module lme_auction_walk
             ctx_r <= i_start_ctx;
             msg_r <= i_start_msg;
             hdr_r <= i_start_hdr;
-            which_r <= 1'b1;
             both_ended_r <= 1'b0;
-            search_r <= '0;
-            item_r <= '0;
-            feed_valid_r <= '0;
             fill_scan_r <= '0;
             cursor_r <= '0;
             result_r <= '0;
@@ -733,12 +670,9 @@ module lme_auction_walk
           fill_r <= fill_nxt;
           back_r <= back_nxt;
           hdr_r <= hdr_nxt;
-          search_r <= search_nxt;
-          item_r <= item_nxt;
           fill_scan_r <= fill_scan_nxt;
           cursor_r <= cursor_nxt;
           left_r <= left_nxt;
-          which_r <= which_nxt;
           lookup_side_r <= lookup_side_nxt;
           both_ended_r <= both_ended_nxt;
         end
@@ -760,6 +694,14 @@ module lme_auction_walk
           state_r <= back_r ? ST_IDLE : ST_WAIT;
         end
 
+        // the reader has the steps until the price is found and its last step is back
+        ST_SEARCH: begin
+          if (!search_busy && !search_start_r && !reader_busy && !reader_start_r) begin
+            state_r <= ST_PREP;
+            work_r  <= WORK_RECORD;
+          end
+        end
+
         // the data of the executed step is taken in
         default: begin
           state_r <= ST_PREP;
@@ -768,67 +710,24 @@ module lme_auction_walk
               best_bid_r[5:0] <= first_bit(bmp_r[SIDE_BUY], 1'b0);
               best_ask_r[5:0] <= first_bit(bmp_r[SIDE_SELL], 1'b1);
               search_start_r <= 1'b1;
-              search_cross_r <= {best_bid_r[LADDER_W-1:6], first_bit(
-                  bmp_r[SIDE_BUY], 1'b0
-              )} >= {best_ask_r[LADDER_W-1:6], first_bit(
-                  bmp_r[SIDE_SELL], 1'b1
-              )};
-              work_r <= WORK_SEARCH;
+              search_cross_r <= crossed;
+              reader_start_r <= crossed;
+              state_r <= ST_SEARCH;
             end
             READ_WORD: begin
-              if (work_r == WORK_SEARCH) begin
-                search_r[which_r].loaded <= 1'b1;
-                for (int s = 0; s < 2; s++) begin
-                  search_r[which_r].bits[s] <= bmp_r[s] &
-                      bound_mask(search_r[which_r].word, which_r ? best_ask_r : best_bid_r,
-                                 !which_r) & bound_mask(search_r[which_r].word,
-                                                        which_r ? best_bid_r : best_ask_r, which_r);
-                end
-              end else begin
-                fill_scan_r[lookup_side_r].loaded <= 1'b1;
-                fill_scan_r[lookup_side_r].bits[lookup_side_r] <= bmp_r[lookup_side_r];
-                fill_scan_r[lookup_side_r].orig[lookup_side_r] <= bmp_r[lookup_side_r];
-              end
+              fill_scan_r[lookup_side_r].loaded <= 1'b1;
+              fill_scan_r[lookup_side_r].bits[lookup_side_r] <= bmp_r[lookup_side_r];
+              fill_scan_r[lookup_side_r].orig[lookup_side_r] <= bmp_r[lookup_side_r];
             end
             READ_LOOKUP: begin
-              if (work_r == WORK_SEARCH) begin
-                item_r[which_r].looked <= 1'b1;
-                item_r[which_r].index  <= hit_index;
-              end else begin
-                cursor_r[lookup_side_r].found_valid <= 1'b1;
-                cursor_r[lookup_side_r].found_index <= hit_index;
-              end
+              cursor_r[lookup_side_r].found_valid <= 1'b1;
+              cursor_r[lookup_side_r].found_index <= hit_index;
             end
             READ_LEVEL: begin
-              if (work_r == WORK_SEARCH) begin
-                item_r[which_r].qty[lookup_side_r] <= lvl_r.qty;
-                item_r[which_r].need[lookup_side_r] <= 1'b0;
-                item_r[which_r].looked <= 1'b0;
-                if (lookup_side_r == SIDE_SELL && item_r[which_r].need[SIDE_BUY]) begin
-                  item_r[which_r].busy <= 1'b1;
-                end else begin
-                  item_r[which_r].busy <= 1'b0;
-                  feed_valid_r[which_r] <= 1'b1;
-                  feed_r[which_r] <= '{
-                      pos: pos_t'(item_r[which_r].pos),
-                      price: lvl_r.price,
-                      buy_qty: (lookup_side_r == SIDE_BUY) ? lvl_r.qty : '0,
-                      sell_qty:
-                      (
-                      lookup_side_r == SIDE_SELL
-                      ) ?
-                      lvl_r.qty
-                      :
-                      item_r[which_r].qty[SIDE_SELL],
-                      last: item_r[which_r].pos == (which_r ? best_ask_r : best_bid_r)
-                  };
-                end
-              end else begin
-                cursor_r[lookup_side_r].found_valid <= 1'b0;
-                cursor_r[lookup_side_r].level_valid <= 1'b1;
-                cursor_r[lookup_side_r].level_changed <= 1'b0;
-                cursor_r[lookup_side_r].level <= lvl_r;
-              end
+              cursor_r[lookup_side_r].found_valid <= 1'b0;
+              cursor_r[lookup_side_r].level_valid <= 1'b1;
+              cursor_r[lookup_side_r].level_changed <= 1'b0;
+              cursor_r[lookup_side_r].level <= lvl_r;
             end
             READ_ORDER: begin
               cursor_r[lookup_side_r].order_valid <= 1'b1;
@@ -849,10 +748,12 @@ module lme_auction_walk
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_start |-> state_r == ST_IDLE);
 
   a_issue_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_issued |-> state_r == ST_REQ);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_issued |-> state_r == ST_REQ || state_r == ST_SEARCH);
 
   a_exec_after_issue :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_exec |-> state_r == ST_EXEC);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_exec |-> state_r == ST_EXEC || state_r == ST_SEARCH);
 
   a_fill_level_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,6 +1,7 @@
 -f rtl/lme_common.f
 rtl/lme_match_pkg.sv
 rtl/lme_auction.sv
+rtl/lme_auction_read.sv
 rtl/lme_auction_walk.sv
 rtl/lme_alloc_fifo.sv
 rtl/lme_ostore.sv

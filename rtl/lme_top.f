@@ -14,6 +14,7 @@ rtl/lme_mcancel.sv
 rtl/lme_pchain.sv
 rtl/lme_match_pkg.sv
 rtl/lme_auction.sv
+rtl/lme_auction_read.sv
 rtl/lme_auction_walk.sv
 rtl/lme_alloc_fifo.sv
 rtl/lme_ostore.sv

@@ -160,6 +160,8 @@ module tb_lme_match #(
   int auction_worst_excess;
   int auction_worst_levels;
   int auction_worst_cycles;
+  int auction_deepest_levels;
+  int auction_deepest_cycles;
   int last_fill_cycle;
   int max_fill_gap;
   int fill_gaps;
@@ -1140,8 +1142,13 @@ module tb_lme_match #(
     if (md_valid) begin
       md_checked++;
       if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
-      if (md.md_type == MD_AUCTION) begin
+      // one uncross at a time, in the directed part: others wait for the auction walk
+      if (md.md_type == MD_AUCTION && !auction_traffic) begin
         int spent = cycle - auction_start_cycle[md.instrument];
+        if (auction_levels[md.instrument] > auction_deepest_levels) begin
+          auction_deepest_levels = auction_levels[md.instrument];
+          auction_deepest_cycles = spent;
+        end
         if (spent - 2 * auction_levels[md.instrument] > auction_worst_excess) begin
           auction_worst_excess = spent - 2 * auction_levels[md.instrument];
           auction_worst_levels = auction_levels[md.instrument];
@@ -1551,12 +1558,12 @@ module tb_lme_match #(
   endtask
 
   // call books on one instrument, uncrossed on opening and closing, beside traffic on the others
-  task automatic case_auction(int books);
+  task automatic case_auction(int books, int depth, int width);
     core_msg_t a;
     int instrument = 1;
     for (int k = 0; k < books; k++) begin
-      int orders = $urandom_range(0, 40);
-      int spread = $urandom_range(2, 20);
+      int orders = $urandom_range(0, depth);
+      int spread = $urandom_range(2, width);
       int overlap = $urandom_range(0, 3) == 0 ? -$urandom_range(1, 4) : $urandom_range(0, spread);
       phase_e call = (k % 2 == 0) ? PHASE_PRE_OPEN : PHASE_CLOSING;
       send_only(make_admin(instrument, ADMIN_INSTR_PHASE,
@@ -1601,6 +1608,8 @@ module tb_lme_match #(
     auctions_empty = 0;
     auctions_crossed = 0;
     auction_worst_excess = -1000000;
+    auction_deepest_levels = 0;
+    auction_deepest_cycles = 0;
     auction_traffic = 1'b0;
     walker_cancels = 0;
     walker_gone = 0;
@@ -1637,7 +1646,11 @@ module tb_lme_match #(
       end
       "even": case_even_hold();
       "auction": begin
-        case_auction(count);
+        int depth;
+        int width;
+        if (!$value$plusargs("depth=%d", depth)) depth = 40;
+        if (!$value$plusargs("width=%d", width)) width = 20;
+        case_auction(count, depth, width);
         auction_traffic = 1'b1;
         random_left = 40 * count;
         wait_idle();
@@ -1681,6 +1694,8 @@ module tb_lme_match #(
     if (auctions_crossed + auctions_empty > 0) begin
       $display("uncross time: worst %0d cycles above two a level (%0d cycles, %0d levels)",
                auction_worst_excess, auction_worst_cycles, auction_worst_levels);
+      $display("uncross time: deepest book %0d levels in %0d cycles", auction_deepest_levels,
+               auction_deepest_cycles);
     end
     if (name == "auction" && (auctions_crossed == 0 || auctions_empty == 0)) begin
       $display("ERROR no uncross of each kind");
