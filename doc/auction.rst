@@ -1,23 +1,118 @@
-==================================
-Auction price search (lme_auction)
-==================================
+=============
+Auction unit
+=============
 
-``lme_auction`` finds the auction price of a call book. It is handed the
-occupied positions of the crossed range, from the best ask up to the best bid,
-and reads each of them once. Two cursors take them from the two ends. The low
-cursor starts at the best ask and moves up, the high cursor starts at the best
-bid and moves down, and the unit decides in each step which cursor takes its
-next position. The cursors meet exactly where the imbalance B(p) - S(p) changes
-sign, and the price follows from the two positions at the meeting point and
-the positions nearest to them. The unit makes one pass over the levels of the
-crossed range. Levels outside it are not read, because their executable volume
-is zero and a crossed book always has a price with volume above zero.
+The auction unit uncrosses a call book inside the matching core. When the head
+step of an INSTR_PHASE from PRE_OPEN to CONTINUOUS or from CLOSING to CLOSED
+finds its command accepted, the context moves to the auction step and the
+auction walk takes it over. The walk finds the best bid and ask, has the
+reader feed the crossed range to the price search, publishes the auction
+record, fills the executable orders at the auction price and writes the book
+back. It then returns the context to its head step, which sends the phase
+record and, for the closing uncross, starts the expiry of every resting order.
+Messages of the instrument sequenced after the command wait in its queue at
+the dispatcher, because the dispatcher starts the next message of an
+instrument only after the context's done. Other instruments keep their
+contexts and keep trading.
 
-The unit is in the core domain and changes state only in a cycle with
-``i_en`` high.
+======================  ==================================================================
+module                  contents
+======================  ==================================================================
+``lme_auction_walk``    the walk: best bid and ask, auction record, fills, level and order
+                        writes, the steps it hands the core
+``lme_auction_read``    the reader: both ends of the crossed range, one lookup and one
+                        level read a step
+``lme_auction``         the price search
+======================  ==================================================================
 
-Price rule
-==========
+One walk serves every instrument, one uncross at a time. A second context that
+reaches the auction step waits there until the walk is free, and the lowest
+such context is taken first.
+
+Steps
+=====
+
+The walk issues its book accesses as steps of the core's step pipeline, like a
+context. Each step is held in registers of the walk from before its issue to
+the end of its execute cycle: the reads (``plan_t``), and the writes, reports,
+market data record, unlinks and fill pulse that the execute stage passes on in
+the auction step. The execute stage adds no logic of the walk to its path. A
+context in the auction step is ready only while the walk asks for a step, and
+the walk's step goes ahead of the round robin. Like every context it issues at
+most every second cycle, so the other contexts keep the cycles in between.
+
+The walk's own steps are sequential. A step is prepared from the walk's state
+and the data of the last step, the bucket addresses of a lookup are hashed in
+the next cycle, and the step is then asked for, issued and executed. A walk
+step therefore takes five cycles or more.
+
+=================  =================================================================
+work               steps
+=================  =================================================================
+best               one step reads the bitmap word of the best bid and of the best ask,
+                   found from the header's summaries
+search             the reader's steps, until the price search has its result
+record             one step sends the auction record
+fill               per side: bitmap word, lookup, level record and order record reads
+                   as a cursor needs them; one step per fill; one step per level that
+                   the fills empty; one more step when both orders of a fill end
+stop               one step per side that stops in a level it changed
+end                one step hands the context back
+=================  =================================================================
+
+The buy cursor walks the buy levels from the best bid down to the auction
+price and the sell cursor the sell levels from the best ask up to it, each in
+time order within a level, until V(P) has traded. A fill takes min(buy
+remaining, sell remaining) at the auction price and sends the buy order's fill
+report, then the sell order's, both without the aggressor flag. An order that
+ends is written with its live bit clear and unlinked, so its handle returns to
+the allocator. The level it leaves gets its next order as head and one order
+less. A level left without orders is deleted by one step: the way is cleared,
+the bitmap word is written as the copy read with every bit up to the level
+cleared, the summary bit is cleared when the word becomes zero, and a level
+delete record is sent. A level where a cursor stops is written back with its
+quantity, count and head, with the partly filled order's record, and a level
+change record is sent. Every level record and report carries the sequence
+number of the INSTR_PHASE command, and the reports take event indexes from 0
+in the order they are sent.
+
+Without a cross, or with an empty side, the search is started without feeds
+and returns the reference price with zero volume. The auction record is sent
+with it, and nothing else changes.
+
+Reader
+======
+
+The reader holds a window of two bitmap words (both sides) for each cursor of
+the search. The low cursor starts at the best ask and walks up to the best
+bid, the high cursor starts at the best bid and walks down to the best ask.
+Each cursor opens positions from its window, the one with fewer positions
+open first, and a position with levels on both sides gives its sell level and
+then its buy level. Each level passes through a key register and a hash
+register, so that the bucket multiplies have a cycle of their own. Every step
+of the reader carries the next lookup, the level read of an index found two
+steps before, and a bitmap word read for a cursor whose next window is empty.
+The index and the level data come back through registers, so no RAM output
+reaches a RAM address in the same cycle. A finished position waits in a
+buffer of its cursor until the price search takes it.
+
+A cursor keeps at most six positions open, which covers the twelve cycles from
+opening a position to its level data. Found indexes wait in a queue of four,
+and a lookup is issued only while the queue has room for it. A word whose
+summary bit is clear is taken as empty, because its RAM content is stale. The
+reader stops asking for steps when the search has its result, and is idle once
+its last step has come back.
+
+Price search
+============
+
+The search takes the occupied positions of the crossed range from its two
+cursors and reads each of them once. The cursors meet exactly where the
+imbalance B(p) - S(p) changes sign, and the price follows from the positions
+at the meeting point and the positions nearest to them. Levels outside the
+crossed range are not read, because their executable volume is zero and a
+crossed book always has a price with volume above zero. With the reader's
+steps, the unit therefore makes one pass over the levels of the crossed range.
 
 Let c(1) < ... < c(n) be the occupied positions of the crossed range, with
 buy quantity b and sell quantity s at each (either may be zero). B is
@@ -50,16 +145,26 @@ one. A run is empty when its cursor took nothing, and the other run wins.
 
 Positions are ladder offsets from the base, and the reference price lies on
 the ladder at the reference position, so the distance in positions orders the
-candidates as the distance in price does.
+candidates as the distance in price does. Pre-trade gives the INSTR_PHASE
+command the reference position in ``cidx`` and the reference price in
+``ref_price``.
 
-Ports
-=====
+Volumes are VOL_W = 50 bits (``lme_pkg``), enough for 262,144 orders of
+2\ :sup:`32` - 1 each, so no sum of the largest book wraps.
+
+Each cursor of the search has a head register, and a feed transfers into an
+empty head. A decision needs both heads and takes one cycle: one three-input
+add of D and the two heads' quantities, and its sign. D, S_low and B_high are
+updated with one add each, in parallel with the decision. A head refills in
+the cycle after it is taken, so the search takes at most one position every
+second cycle. After the meeting it spends two cycles on the imbalances and the
+choice, and its result is valid in the cycle after that.
 
 ==============  ===  ============  ====================================================
 port            dir  type          meaning
 ==============  ===  ============  ====================================================
 i_en            in   1             advance enable of the core domain
-i_start         in   1             start an auction, only while ``o_busy`` is low
+i_start         in   1             start a search, only while ``o_busy`` is low
 i_cross         in   1             with ``i_start``: the best bid is at or above the
                                    best ask, so the cursors are fed
 i_ref_pos       in   POS_W         reference position
@@ -70,46 +175,26 @@ i_low           in   auc_level_t   position, level price, buy and sell quantity,
                                    (the best bid)
 i_high_*        in   as above      next position from the best bid downwards, last at the
                                    best ask
-o_busy          out  1             an auction is running
+o_busy          out  1             a search is running
 o_done          out  1             one cycle, ``o_result`` holds the price
 o_result        out  auc_result_t  position, price, volume, absolute imbalance, surplus
                                    side
 ==============  ===  ============  ====================================================
 
-A feed carries every occupied position of the crossed range in its order. A
-position with levels on both sides comes as one item with both quantities.
-The unit stops taking items at the meeting point, so the feeds are dropped
-when ``o_done`` rises. Without a cross the result is the reference position
-and price with volume, imbalance and side zero.
-
-Volumes are VOL_W = 50 bits (``lme_pkg``), enough for 262,144 orders of
-2\ :sup:`32` - 1 each, so no sum of the largest book wraps.
-
-Timing
-======
-
-Each cursor has a head register, and a feed transfers into an empty head. A
-decision needs both heads and takes one cycle: one three-input add of D and the
-two heads' quantities, and its sign. D, S_low and B_high are updated with one
-add each, in parallel with the decision. A head refills in the cycle after it
-is taken, so the unit takes at most one position every second cycle, the rate
-at which the core can read one level per step. After the meeting it spends two cycles on the imbalances and the choice, and
-``o_done`` rises in the cycle after that.
-
 Verification
 ============
 
-``dv/unit/auction/tb_lme_auction.sv`` builds random books of buy and sell
-quantities over the ladder, some crossed and some not, some with an empty
-side, with quantities from 1 to 4 (to make ties), up to 1,000, or near
-2\ :sup:`32` - 1 (to make volumes wider than 32 bits). It feeds the two
-cursors as the core would, with random gaps and enable gaps, holding each item
-until it is taken. The expected result is computed from the specification
-alone: B(p) and S(p) at every occupied position of the whole book, then the
-four rules in order. The testbench counts which rule decided each auction and
-fails unless every rule and the no-volume case were reached. Eight directed
-books reach each rule, a book that does not cross, a one-sided book and an
-empty book. A reset falls in the middle of some auctions.
+``dv/unit/auction/tb_lme_auction.sv`` tests the price search alone. It builds
+random books of buy and sell quantities over the ladder, some crossed and some
+not, some with an empty side, with quantities from 1 to 4 (to make ties), up
+to 1,000, or near 2\ :sup:`32` - 1 (to make volumes wider than 32 bits). It
+feeds the two cursors as the reader would, with random gaps and enable gaps,
+holding each item until it is taken. The expected result is computed from the
+specification alone: B(p) and S(p) at every occupied position of the whole
+book, then the four rules in order. The testbench counts which rule decided
+each auction and fails unless every rule and the no-volume case were reached.
+Eight directed books reach each rule, a book that does not cross, a one-sided
+book and an empty book. A reset falls in the middle of some auctions.
 
 ===================  ==========================================================
 test                 content
@@ -121,36 +206,62 @@ auction_gaps         feed gaps in 70 % and enable gaps in 60 % of cycles
 auction_rate         feeds at one level every two cycles, search time checked
 ===================  ==========================================================
 
-They run with ``make test GROUPS=auction``. In ``auction_rate`` the feeds
-stand in for the core's reader and deliver one level every two cycles between
-them, a position with both sides costing two levels. The longest search, a book
-of 758 occupied levels, took 1,524 cycles from ``i_start`` to ``o_done``, and
-the smallest margin to 200 cycles plus two per occupied level was 188 cycles.
-These figures are the unit's alone.
+They run with ``make test GROUPS=auction``. In ``auction_rate`` the feeds give
+one level every two cycles between them, a position with both sides costing
+two levels. The longest search, a book of 758 occupied levels, took 1,524
+cycles from ``i_start`` to ``o_done``.
 
-The mutant table holds six rows of the unit (M034 to M039). Five were killed by
-``auction_random``. M034 sets the reset value of the high cursor's end flag to
-one. The flag is cleared in every enabled cycle in which the unit is idle, so
-it is always zero when an auction starts, and the fault cannot be seen at the
-ports. It survives, and no equivalence proof has been written for it.
+The uncross in the core is tested by ``tb_lme_match`` (``make test
+GROUPS=match``), whose book model uncrosses from the specification: B(p) and
+S(p) over every occupied position, the four rules, then the two cursors over
+the executable orders in price-time order. Every report, record, unlink and
+fill of the uncross is compared with it. The model also gives the INSTR_PHASE
+command the phase before it and a random reference position, as pre-trade
+does.
 
-Not built
-=========
+===================  ==========================================================
+test                 content
+===================  ==========================================================
+match_directed       a crossed PRE_OPEN book opened among the directed cases
+match_auction        60 call books on one instrument, opened or closed, with
+                     cancels and traffic on another instrument, then random
+                     traffic that moves every instrument through the call
+                     phases
+match_auction_2      the same on eight instruments and contexts, enable gaps in
+                     40 % of cycles
+match_auction_time   no enable gaps, the uncross time measured
+match_auction_deep   books of up to 400 orders over 200 ticks
+===================  ==========================================================
 
-The unit is not connected to the core, so INSTR_PHASE still changes the phase
-without an uncross. The parts still to build are:
+The uncross time is counted from the core cycle in which the INSTR_PHASE
+starts at the core to the auction record at the core's output, for the
+directed books, one uncross at a time and without enable gaps. In
+``match_auction_deep`` the deepest book, 159 occupied levels, took 368 cycles,
+and no book took more than 50 cycles above two cycles per occupied level. In
+``match_auction_time`` no book took more than 56 cycles above two per level.
+The take at the dispatcher, three cycles before the start, and the path from
+the core's output to the market data port are not in these figures, and the
+time has not been measured at the top.
 
-* the reader, which finds the best bid and ask from the header and bitmap
-  words, scans the crossed range from both ends and reads each level through
-  the step pipeline (bucket lookup, then level record) to feed the cursors;
-* the fills at the auction price with the two cursors over resting orders,
-  their reports, level records and unlinks, the auction and phase records, and
-  the expiry after the closing uncross;
-* the uncrossing context's issue priority, and the reference position and
-  price on the INSTR_PHASE command at the core, which ``core_msg_t`` does not
-  carry yet;
-* call-phase market orders, which pre-trade still refuses with PHASE.
+Limits
+======
+
+The walk serves one uncross at a time. When several instruments uncross
+together, each waits for the walks ahead of it, so its uncross time grows by
+theirs.
+
+The fills run at five cycles or more per step, with a step for each order read
+and each fill, so an uncross with many fills holds its instrument for several
+times longer than its search. Other instruments are not held, because they
+issue in the cycles between the walk's steps.
 
 Level records hold a 32-bit quantity, so a level whose orders add up to more
-than 2\ :sup:`32` - 1 would hand the unit a wrapped quantity. The testbench
-keeps each level within 32 bits.
+than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit
+testbench keeps each level within 32 bits.
+
+The mutant table holds six rows of the price search (M034 to M039). Five were
+killed by ``auction_random``. M034 sets the reset value of the high cursor's
+end flag to one. The flag is cleared in every enabled cycle in which the
+search is idle, so it is always zero when a search starts, and the fault
+cannot be seen at the ports. It survives, and no equivalence proof has been
+written for it. The walk and the reader have no mutant rows.

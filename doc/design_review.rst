@@ -80,7 +80,7 @@ First review
      - The auction walk shares round-robin steps and misses its target.
      - medium
      - The uncrossing context has priority. The price search reads each level of the crossed range once.
-     - The price search unit alone by auction_rate (unit, a stand-in reader at one level every two cycles). The uncrossing context and its priority are not built, so the row is not covered at the core or the top.
+     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). Not measured at the top.
 
 Second review
 =============

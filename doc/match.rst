@@ -26,6 +26,9 @@ module                  contents
 ``lme_match_issue``     issue stage: the reads of the next step of one context
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step
 ``lme_match_walk``      execute stage of a walk step
+``lme_auction_walk``    auction walk of an uncrossing INSTR_PHASE, with its reader
+                        ``lme_auction_read`` and price search ``lme_auction`` (see the
+                        auction unit document)
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
 ``lme_ostore``          order record store, two wrappers split by the top index bit
 ``lme_match_pkg``       record, context and step types of the core
@@ -137,7 +140,10 @@ A context holds the message, the instrument's header, the order being entered
 (side, self-trade group, handle, price, quantity and remaining quantity), the
 walk state and the record of an order named by a cancel or replace. It is
 ready when it is busy and its previous step has left the pipeline, so one
-context issues at most every second cycle.
+context issues at most every second cycle. A context in the auction step is
+ready only while the auction walk asks for a step, and it then issues ahead of
+the round robin. A flag in the context marks an INSTR_PHASE that has been
+uncrossed, so its head step runs a second time without starting the walk.
 
 =================  =============================================================================
 step               reads, and what its execution does
@@ -159,6 +165,8 @@ remove             level record and bitmap word of the named order. Unlinks it f
 in place           level record. Lowers the order's quantity without moving it.
 finish             nothing. Sends the last reports of an order that does not rest, or of a
                    clearing walk.
+auction            what the auction walk asks for. Passes on the writes and outputs that the
+                   walk holds in registers for the step.
 =================  =============================================================================
 
 ==================================  ====================================================
@@ -173,6 +181,8 @@ cancel, walker cancel               head, remove
 replace, lower quantity same price  head, in place
 replace that does not cross         head, remove, insert, join if the level exists
 other replace                       head, remove, then walk as a new order
+INSTR_PHASE from PRE_OPEN to        head, auction steps, then head again and as below
+CONTINUOUS or CLOSING to CLOSED
 INSTR_CANCEL, INSTR_PHASE to        head, walk of the sell side, walk of the buy side,
 CLOSED, INSTR_REF with a move       finish
 SNAPSHOT                            head, walk of the buy side, walk of the sell side,
@@ -326,10 +336,8 @@ record at the finish step.
 Not built
 =========
 
-Auction uncross (so a change from PRE_OPEN to CONTINUOUS or from CLOSING to
-CLOSED does no uncross) and the pro-rata allocation are not built. Admin
-messages without book work end at the head step without a book change and
-without output.
+The pro-rata allocation is not built. Admin messages without book work end
+at the head step without a book change and without output.
 
 Verification
 ============

@@ -324,8 +324,10 @@ What the model leaves out
 =========================
 
 * The pro-rata build. The futures point is not run.
-* The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
-  with a crossed book is flagged as not modelled.
+* The opening and closing uncross of a crossed book, which is flagged as not
+  modelled. The model sends the auction record of a book that does not cross.
+  The uncross itself is tested in the matching core's testbench (auction unit
+  document).
 * Replay. The replay input is held idle.
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the

@@ -59,6 +59,10 @@ and 16-gateway points.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
+* Opening and closing call auctions: the uncross at INSTR_PHASE, with the
+  price search in one pass over the crossed range, the auction record, fills
+  at the auction price in price-time order and the level records (tested in
+  the matching core's testbench).
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -75,7 +79,7 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | not measured: the price search unit is not connected to the core; the unit alone, fed at one level every two cycles, found the price of a 758-level book in 1,524 cycles | `make test` (auction_rate) |
+| auction uncross within 200 cycles plus two per occupied level | at the core, from the start of the command to the auction record: 159 levels in 368 cycles, at most 56 cycles above two per level; not measured at the top | `make test` (match_auction_deep, match_auction_time) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -96,13 +100,12 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: pro-rata allocation (the futures build allocates by time), the
-  call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to CLOSED do not
-  uncross, so a crossed call book stays crossed), market orders in PRE_OPEN
-  and CLOSING (refused with PHASE), and the futures parameter point of the
-  top-level tests. The auction price search unit is built and tested on its
-  own (doc/auction.rst), but nothing reads the book for it and the fills are
-  not built.
+* Not built: pro-rata allocation (the futures build allocates by time),
+  market orders in PRE_OPEN and CLOSING (refused with PHASE), and the futures
+  parameter point of the top-level tests.
+* The top-level reference model does not yet uncross a crossed call book, so
+  no top-level test uncrosses one. The uncross is tested in the matching
+  core's testbench. The auction walk serves one instrument at a time.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
