@@ -516,7 +516,9 @@ the buy order's fill report and the sell order's fill report (aggressor flag
 clear on both, price P), then the level records of the levels the fills
 changed, then the phase record. The fills' level records are one level change
 or delete record per level, sent when the cursor of its side leaves the level
-or stops in it. A closing uncross is followed by the expiry of every resting
+or stops in it. When both cursors leave or stop at one fill, the buy side's
+record comes first. Self-trade prevention does not apply to the fills of an
+uncross. A closing uncross is followed by the expiry of every resting
 order. Every report and record of the uncross carries the sequence number of
 the INSTR_PHASE command. Messages of the instrument sequenced after the command
 wait in its queue and see the book after the uncross and the new phase.
