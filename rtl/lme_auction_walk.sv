@@ -353,6 +353,8 @@ module lme_auction_walk
     logic [1:0] ends;
     side_e side;
     cursor_t cur;
+    logic delete_level;
+    logic [1:0] stopping;
 
     work_nxt = work_r;
     read_nxt = READ_NONE;
@@ -383,6 +385,8 @@ module lme_auction_walk
     ends = '0;
     side = SIDE_BUY;
     cur = '0;
+    delete_level = 1'b0;
+    stopping = '0;
 
     case (work_r)
       // the words of the best bid and ask
@@ -423,37 +427,20 @@ module lme_auction_walk
       // one fill of the two cursors, or the reads and writes around it
       WORK_FILL: begin
         if (both_ended_r) begin
-          // both orders ended in the last fill: the sell order's record is written here
+          // both orders ended in the last fill: the sell order's record is written here, and
+          // its unlink goes with the write so that its handle cannot come back before it
           writes_nxt.ord_wr = 1'b1;
           writes_nxt.ord_addr = cursor_r[SIDE_SELL].order_index;
           writes_nxt.ord_data = cursor_r[SIDE_SELL].order;
+          unlink_valid_nxt[SIDE_SELL] = 1'b1;
+          unlink_index_nxt[SIDE_SELL] = cursor_r[SIDE_SELL].order_index;
           both_ended_nxt = 1'b0;
-          step_nxt = 1'b1;
-        end else if (cursor_r[SIDE_BUY].level_delete || cursor_r[SIDE_SELL].level_delete) begin
-          // a level that lost its last order leaves the book
-          side = side_e'(!cursor_r[SIDE_BUY].level_delete);
-          cur = cursor_r[side];
-          up = side == SIDE_SELL;
-          writes_nxt.way_wr = 1'b1;
-          writes_nxt.way_sel = way_select(cur.level_index, LEVEL_W);
-          writes_nxt.way_addr = way_bucket(cur.level_index, LEVEL_W);
-          writes_nxt.way_data = '0;
-          bits = fill_scan_r[side].orig[side] & beyond_mask(cur.pos[5:0], up);
-          circular = circular_word(cur.pos[LADDER_W-1:6], hdr_r.base_index);
-          writes_nxt.bmp_wr = 1'b1;
-          writes_nxt.bmp_addr = bitmap_addr(msg_r.instrument, side, circular);
-          writes_nxt.bmp_data = bits;
-          if (bits == '0) begin
-            hdr_nxt.summary[side][widx_t'(circular)] = 1'b0;
-            writes_nxt.hdr_wr = 1'b1;
-          end
-          md_valid_nxt = 1'b1;
-          md_nxt = make_md(msg_r, MD_LEVEL_DELETE, side, cur.level.price, '0, '0, '0, '0);
-          cursor_nxt[side].level_delete = 1'b0;
-          cursor_nxt[side].level_valid = 1'b0;
           step_nxt = 1'b1;
         end else if (left_r == '0) begin
           work_nxt = WORK_STOP;
+        end else if (cursor_r[SIDE_BUY].level_delete || cursor_r[SIDE_SELL].level_delete) begin
+          delete_level = 1'b1;
+          side = side_e'(!cursor_r[SIDE_BUY].level_delete);
         end else if (cursor_r[SIDE_BUY].order_valid && cursor_r[SIDE_SELL].order_valid) begin
           // the fill at the auction price, the buy order's report first
           quantity = (cursor_r[SIDE_BUY].order.leaves < cursor_r[SIDE_SELL].order.leaves)
@@ -496,6 +483,7 @@ module lme_auction_walk
           writes_nxt.ord_addr = cursor_r[side].order_index;
           writes_nxt.ord_data = cursor_nxt[side].order;
           both_ended_nxt = &ends;
+          unlink_valid_nxt[SIDE_SELL] = ends[SIDE_SELL] && !ends[SIDE_BUY];
           step_nxt = 1'b1;
         end else begin
           // a cursor without an order reads the next one, from its level or a new level
@@ -553,10 +541,17 @@ module lme_auction_walk
 
       // the cursors stop: a partly filled order and its level are written back
       WORK_STOP: begin
-        if ((cursor_r[SIDE_BUY].level_valid && cursor_r[SIDE_BUY].level_changed)
-            || (cursor_r[SIDE_SELL].level_valid && cursor_r[SIDE_SELL].level_changed)) begin
-          side = side_e'(!(cursor_r[SIDE_BUY].level_valid && cursor_r[SIDE_BUY].level_changed));
-          cur  = cursor_r[side];
+        stopping[SIDE_BUY] = cursor_r[SIDE_BUY].level_delete
+            || (cursor_r[SIDE_BUY].level_valid && cursor_r[SIDE_BUY].level_changed);
+        stopping[SIDE_SELL] = cursor_r[SIDE_SELL].level_delete
+            || (cursor_r[SIDE_SELL].level_valid && cursor_r[SIDE_SELL].level_changed);
+        side = side_e'(!stopping[SIDE_BUY]);
+        cur = cursor_r[side];
+        if (!(|stopping)) begin
+          work_nxt = WORK_END;
+        end else if (cur.level_delete) begin
+          delete_level = 1'b1;
+        end else begin
           if (cur.order_valid && cur.order_changed) begin
             writes_nxt.ord_wr   = 1'b1;
             writes_nxt.ord_addr = cur.order_index;
@@ -570,8 +565,6 @@ module lme_auction_walk
                            cur.level.count, '0, '0);
           cursor_nxt[side].level_changed = 1'b0;
           step_nxt = 1'b1;
-        end else begin
-          work_nxt = WORK_END;
         end
       end
 
@@ -581,6 +574,30 @@ module lme_auction_walk
         step_nxt = 1'b1;
       end
     endcase
+
+    // a level that lost its last order leaves the book, the buy side's first
+    if (delete_level) begin
+      cur = cursor_r[side];
+      up = side == SIDE_SELL;
+      writes_nxt.way_wr = 1'b1;
+      writes_nxt.way_sel = way_select(cur.level_index, LEVEL_W);
+      writes_nxt.way_addr = way_bucket(cur.level_index, LEVEL_W);
+      writes_nxt.way_data = '0;
+      bits = fill_scan_r[side].orig[side] & beyond_mask(cur.pos[5:0], up);
+      circular = circular_word(cur.pos[LADDER_W-1:6], hdr_r.base_index);
+      writes_nxt.bmp_wr = 1'b1;
+      writes_nxt.bmp_addr = bitmap_addr(msg_r.instrument, side, circular);
+      writes_nxt.bmp_data = bits;
+      if (bits == '0) begin
+        hdr_nxt.summary[side][widx_t'(circular)] = 1'b0;
+        writes_nxt.hdr_wr = 1'b1;
+      end
+      md_valid_nxt = 1'b1;
+      md_nxt = make_md(msg_r, MD_LEVEL_DELETE, side, cur.level.price, '0, '0, '0, '0);
+      cursor_nxt[side].level_delete = 1'b0;
+      cursor_nxt[side].level_valid = 1'b0;
+      step_nxt = 1'b1;
+    end
 
     writes_nxt.hdr_data = hdr_nxt;
   end

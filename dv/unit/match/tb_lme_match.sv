@@ -154,6 +154,7 @@ module tb_lme_match #(
   int auctions_empty;
   int auctions_crossed;
   bit auction_traffic;
+  bit auction_measure;
   // uncross time: start of the command to its auction record
   int auction_start_cycle[NUM_INSTRUMENTS];
   int auction_levels[NUM_INSTRUMENTS];
@@ -661,8 +662,7 @@ module tb_lme_match #(
       int buy = buy_list[bi];
       int sell = sell_list[si];
       qty_t q = (o_leaves[buy] < o_leaves[sell]) ? o_leaves[buy] : o_leaves[sell];
-      price_t level_price;
-      int p;
+      int order[2];
       o_leaves[buy] -= q;
       o_leaves[sell] -= q;
       v -= q;
@@ -671,39 +671,29 @@ module tb_lme_match #(
                o_clord[buy], o_handle[buy], price, q, o_leaves[buy]);
       push_rpt(m, RPT_FILL, RSN_NONE, SIDE_SELL, 0, 0, o_leaves[sell] == 0, o_part[sell],
                o_clord[sell], o_handle[sell], price, q, o_leaves[sell]);
-      last_pos[SIDE_BUY] = o_pos[buy];
-      last_pos[SIDE_SELL] = o_pos[sell];
-      // a level left empty is deleted, the buy side's first
-      if (o_leaves[buy] == 0) begin
-        p = o_pos[buy];
-        level_price = o_price[buy];
-        remove_from_level(buy);
-        end_order(buy);
-        bi++;
-        if (book[i][SIDE_BUY][p].size() == 0) begin
-          level_delete(i, SIDE_BUY, p);
-          push_md(m, MD_LEVEL_DELETE, SIDE_BUY, level_price, 0, 0, 0, 0);
-          last_pos[SIDE_BUY] = -1;
+      // a level left empty is deleted, the buy side's first; after the last fill each side
+      // sends the record of the level it leaves or stops in, the buy side's first
+      order = '{buy, sell};
+      for (int sd = 0; sd < 2; sd++) begin
+        int r = order[sd];
+        int p = o_pos[r];
+        price_t level_price = o_price[r];
+        last_pos[sd] = p;
+        if (o_leaves[r] == 0) begin
+          remove_from_level(r);
+          end_order(r);
+          if (sd == SIDE_BUY) bi++;
+          else si++;
+          if (book[i][sd][p].size() == 0) begin
+            level_delete(i, sd, p);
+            push_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0, 0, 0);
+            last_pos[sd] = -1;
+          end
         end
-      end
-      if (o_leaves[sell] == 0) begin
-        p = o_pos[sell];
-        level_price = o_price[sell];
-        remove_from_level(sell);
-        end_order(sell);
-        si++;
-        if (book[i][SIDE_SELL][p].size() == 0) begin
-          level_delete(i, SIDE_SELL, p);
-          push_md(m, MD_LEVEL_DELETE, SIDE_SELL, level_price, 0, 0, 0, 0);
-          last_pos[SIDE_SELL] = -1;
+        if (v == 0 && last_pos[sd] >= 0) begin
+          push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][p][0]],
+                  level_qty(i, sd, p), book[i][sd][p].size(), 0, 0);
         end
-      end
-    end
-    // the levels where the cursors stop
-    for (int sd = 0; sd < 2; sd++) begin
-      if (last_pos[sd] >= 0) begin
-        push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][last_pos[sd]][0]],
-                level_qty(i, sd, last_pos[sd]), book[i][sd][last_pos[sd]].size(), 0, 0);
       end
     end
   endfunction
@@ -1143,7 +1133,7 @@ module tb_lme_match #(
       md_checked++;
       if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
       // one uncross at a time, in the directed part: others wait for the auction walk
-      if (md.md_type == MD_AUCTION && !auction_traffic) begin
+      if (md.md_type == MD_AUCTION && auction_measure) begin
         int spent = cycle - auction_start_cycle[md.instrument];
         if (auction_levels[md.instrument] > auction_deepest_levels) begin
           auction_deepest_levels = auction_levels[md.instrument];
@@ -1558,9 +1548,26 @@ module tb_lme_match #(
   endtask
 
   // call books on one instrument, uncrossed on opening and closing, beside traffic on the others
+  // two call books of the same orders, opened and closed one after the other
+  task automatic case_auction_pair();
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSING));
+    for (int i = 0; i < 2; i++) begin
+      send_only(make_new(i, 0, SIDE_SELL, MID - 5, 4));
+      send_only(make_new(i, 1, SIDE_SELL, MID + 4, 3));
+      send_only(make_new(i, 2, SIDE_BUY, MID + 3, 6));
+    end
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    wait_idle();
+  endtask
+
   task automatic case_auction(int books, int depth, int width);
     core_msg_t a;
     int instrument = 1;
+    case_auction_pair();
+    auction_measure = 1'b1;
     for (int k = 0; k < books; k++) begin
       int orders = $urandom_range(0, depth);
       int spread = $urandom_range(2, width);
@@ -1587,6 +1594,7 @@ module tb_lme_match #(
       for (int n = 0; n < 4; n++) send_only(random_msg(instrument));
     end
     wait_idle();
+    auction_measure = 1'b0;
   endtask
 
   initial begin
@@ -1611,6 +1619,7 @@ module tb_lme_match #(
     auction_deepest_levels = 0;
     auction_deepest_cycles = 0;
     auction_traffic = 1'b0;
+    auction_measure = 1'b0;
     walker_cancels = 0;
     walker_gone = 0;
     snapshot_levels = 0;
