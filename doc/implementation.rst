@@ -20,7 +20,7 @@ constraint                  value
 ==========================  ==============================================
 clock period                3125 on ``i_clk``
 setup uncertainty           50
-hold uncertainty            10
+hold uncertainty            50
 input delay, maximum        625 (a fifth of the period), every input but
                             ``i_clk``, the reset included
 input delay, minimum        20, the same inputs
@@ -30,9 +30,9 @@ input driver                ``BUFx2_ASAP7_75t_R``
 output load                 2 fF
 ==========================  ==============================================
 
-There are no timing exceptions. The hold uncertainty is smaller than the
-setup uncertainty because jitter moves both edges of a hold check alike, so
-only a margin for skew that extraction misses is kept.
+There are no timing exceptions. Hold is checked with the same uncertainty as
+setup, and hold violations are repaired by the layout flow at its default
+margin.
 
 Synthesis
 ---------
@@ -97,7 +97,6 @@ variable                   value
 ``GDS_ALLOW_EMPTY``        ``fake.*``
 ``CORE_UTILIZATION``       40
 ``PLACE_DENSITY``          0.60
-``HOLD_SLACK_MARGIN``      10
 =========================  ===============================================
 
 Reduced sizes

@@ -4,9 +4,8 @@ set io_max [expr {$clock_period * 0.2}]
 set io_min 20
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
-# jitter moves both edges of a hold check alike, so hold keeps only a margin for skew that extraction misses
 set_clock_uncertainty -setup 50 [get_clocks core_clk]
-set_clock_uncertainty -hold 10 [get_clocks core_clk]
+set_clock_uncertainty -hold 50 [get_clocks core_clk]
 
 # every port but the clock, the reset included
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
