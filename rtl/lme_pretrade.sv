@@ -352,179 +352,69 @@ module lme_pretrade
   // table stage: checks without division, admin commands
   instr_entry_t instr;
   part_entry_t part;
-  logic instr_in_range;
-  logic part_in_range;
-  logic gateway;
-  logic is_new;
-  logic is_replace;
-  logic is_cancel;
-  logic limit_day;
-  logic phase_ok;
-  logic max_qty_bad;
-  logic needs_instr;
-  logic needs_part;
-  logic transition_ok;
   check_t table_check;
+  reason_e table_early_reason;
+  logic table_admin_error;
+  reason_e table_admin_reason;
+  logic table_order_check;
+  logic table_limit_check;
+  logic table_store_check;
+  logic [POS_W:0] table_ref_shift;
+  pos_t table_pos;
+  pos_t table_cidx;
 
   assign instr = instr_rdata;
-  assign part = part_rdata;
-  assign instr_in_range = 32'(m.instrument) < NUM_INSTRUMENTS;
-  assign part_in_range = 32'(m.participant) < NUM_PARTICIPANTS;
-  assign gateway = m.kind == KIND_GATEWAY && m.reason == RSN_NONE;
-  assign is_new = gateway && m.msg_type == MSG_NEW;
-  assign is_replace = gateway && m.msg_type == MSG_REPLACE;
-  assign is_cancel = gateway && m.msg_type == MSG_CANCEL;
-  assign limit_day = m.ord_type == ORD_LIMIT && m.tif == TIF_DAY;
-  assign max_qty_bad = instr.max_qty != '0 && m.qty > instr.max_qty;
+  assign part  = part_rdata;
 
-  // phase table
-  always_comb begin
-    phase_ok = 1'b1;
-    if ((is_new && limit_day) || is_replace) begin
-      phase_ok = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CONTINUOUS
-          || instr.phase == PHASE_CLOSING;
-    end else if (is_new) begin
-      phase_ok = instr.phase == PHASE_CONTINUOUS;
-    end else if (is_cancel) begin
-      phase_ok = instr.phase != PHASE_CLOSED;
-    end
-  end
+  lme_pretrade_table #(
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
+  ) u_table (
+      .i_msg         (m),
+      .i_handle_valid(s0_msg_r.handle_valid),
+      .i_instr       (instr),
+      .i_part        (part),
+      .i_ref_error   (s0_ref_error_r),
+      .i_ref_reason  (s0_ref_reason_r),
+      .i_ref_entry   (s0_ref_entry_r),
+      .i_ref_shift   (s0_ref_shift_r),
+      .o_early_reason(table_early_reason),
+      .o_admin_error (table_admin_error),
+      .o_admin_reason(table_admin_reason),
+      .o_order_check (table_order_check),
+      .o_limit_check (table_limit_check),
+      .o_store_check (table_store_check),
+      .o_ref_shift   (table_ref_shift),
+      .o_pos         (table_pos),
+      .o_cidx        (table_cidx),
+      .o_write_instr (write_instr),
+      .o_instr       (instr_new),
+      .o_write_part  (write_part),
+      .o_part        (part_new)
+  );
 
-  // transition table
-  always_comb begin
-    case (instr.phase)
-      PHASE_CLOSED:
-      transition_ok = m.scope == 8'(PHASE_PRE_OPEN) || m.scope == 8'(PHASE_CONTINUOUS);
-      PHASE_PRE_OPEN:
-      transition_ok = m.scope == 8'(PHASE_CONTINUOUS) || m.scope == 8'(PHASE_CLOSED);
-      PHASE_CONTINUOUS:
-      transition_ok = m.scope == 8'(PHASE_HALTED) || m.scope == 8'(PHASE_CLOSING)
-          || m.scope == 8'(PHASE_CLOSED);
-      PHASE_HALTED:
-      transition_ok = m.scope == 8'(PHASE_CONTINUOUS) || m.scope == 8'(PHASE_PRE_OPEN)
-          || m.scope == 8'(PHASE_CLOSED);
-      PHASE_CLOSING: transition_ok = m.scope == 8'(PHASE_CLOSED);
-      default: transition_ok = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    case (m.admin_op)
-      ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_LIMITS, ADMIN_INSTR_PROTECT,
-          ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT:
-      needs_instr = 1'b1;
-      ADMIN_PART_CANCEL: needs_instr = m.scope == 8'(SCOPE_PART_INSTR);
-      default: needs_instr = 1'b0;
-    endcase
-    needs_part = m.admin_op == ADMIN_PART_CONFIG || m.admin_op == ADMIN_PART_CANCEL;
-  end
-
+  // a table written by an admin command passes its new fields down the pipeline
   always_comb begin
     table_check = '0;
-    instr_new = instr;
-    part_new = part;
-    write_instr = 1'b0;
-    write_part = 1'b0;
-
-    table_check.early_reason = m.reason;
+    table_check.early_reason = table_early_reason;
+    table_check.admin_error = table_admin_error;
+    table_check.admin_reason = table_admin_reason;
+    table_check.order_check = table_order_check;
+    table_check.limit_check = table_limit_check;
+    table_check.store_check = table_store_check;
+    table_check.ref_shift = table_ref_shift;
+    table_check.pos = table_pos;
+    table_check.cidx = table_cidx;
     table_check.tick_size = instr.tick_size;
     table_check.band_ticks = instr.band_ticks;
     table_check.ref_pos = instr.ref_pos;
     table_check.base_index = instr.base_index;
-    table_check.phase = instr.phase;
-    table_check.protect_ticks = instr.protect_ticks;
-    table_check.min_alloc = instr.min_alloc;
-    table_check.stp_mode = part.stp_mode;
-    table_check.home = part.home;
     table_check.diff = diff_t'(m.price) - diff_t'(instr.ladder_base);
-
-    // order checks in the specified order; LOT and the ladder checks follow later
-    if (is_new && !instr.enable) begin
-      table_check.early_reason = RSN_INSTR_DISABLED;
-    end else if (is_new && !part.enable) begin
-      table_check.early_reason = RSN_PART_DISABLED;
-    end else if (!phase_ok) begin
-      table_check.early_reason = RSN_PHASE;
-    end else if ((is_new || is_replace) && max_qty_bad) begin
-      table_check.early_reason = RSN_MAX_QTY;
-    end
-    table_check.order_check = is_new || is_replace;
-    table_check.limit_check = (is_new || is_replace) && m.ord_type == ORD_LIMIT;
-    table_check.store_check = is_new && !s0_msg_r.handle_valid;
-
-    // admin commands
-    if (m.kind == KIND_ADMIN) begin
-      if (m.admin_op == ADMIN_NONE || m.admin_op > ADMIN_CHECKPOINT) begin
-        table_check.admin_error  = 1'b1;
-        table_check.admin_reason = RSN_FIELD;
-      end else if (needs_instr && !instr_in_range) begin
-        table_check.admin_error  = 1'b1;
-        table_check.admin_reason = RSN_INSTRUMENT;
-      end else if (needs_part && !part_in_range) begin
-        table_check.admin_error  = 1'b1;
-        table_check.admin_reason = RSN_PARTICIPANT;
-      end else begin
-        case (m.admin_op)
-          ADMIN_INSTR_REF, ADMIN_INSTR_TICK: begin
-            table_check.admin_error = s0_ref_error_r;
-            table_check.admin_reason = s0_ref_reason_r;
-            instr_new = s0_ref_entry_r;
-            write_instr = !s0_ref_error_r;
-            if (m.admin_op == ADMIN_INSTR_REF && !s0_ref_error_r) begin
-              // the core gets the word move and the base index before it
-              table_check.ref_shift = s0_ref_shift_r;
-              table_check.pos = s0_ref_entry_r.ref_pos;
-              table_check.cidx = instr.base_index;
-            end
-          end
-          ADMIN_INSTR_LIMITS: begin
-            instr_new.max_qty = m.qty;
-            instr_new.band_ticks = m.handle;
-            write_instr = 1'b1;
-          end
-          ADMIN_INSTR_PROTECT: begin
-            instr_new.protect_ticks = m.qty;
-            instr_new.min_alloc = m.handle;
-            write_instr = 1'b1;
-          end
-          ADMIN_INSTR_PHASE: begin
-            if (transition_ok) begin
-              instr_new.phase = phase_e'(m.scope[2:0]);
-              write_instr = 1'b1;
-            end else begin
-              table_check.admin_error  = 1'b1;
-              table_check.admin_reason = RSN_PHASE;
-            end
-            // the core needs the phase before the change for the book work
-            table_check.pos = pos_t'(instr.phase);
-          end
-          ADMIN_INSTR_ENABLE: begin
-            instr_new.enable = m.scope[0];
-            write_instr = 1'b1;
-          end
-          ADMIN_PART_CONFIG: begin
-            part_new.enable = m.scope[0];
-            part_new.stp_mode = stp_mode_e'(m.scope[2:1]);
-            part_new.home = m.scope[7:4];
-            write_part = 1'b1;
-          end
-          default: ;
-        endcase
-      end
-      table_check.early_reason = table_check.admin_error ? RSN_ADMIN : RSN_NONE;
-      table_check.order_check  = 1'b0;
-      table_check.limit_check  = 1'b0;
-      table_check.store_check  = 1'b0;
-      if (write_instr) begin
-        table_check.phase = instr_new.phase;
-        table_check.protect_ticks = instr_new.protect_ticks;
-        table_check.min_alloc = instr_new.min_alloc;
-      end
-      if (write_part) begin
-        table_check.stp_mode = part_new.stp_mode;
-        table_check.home = part_new.home;
-      end
-    end
+    table_check.phase = write_instr ? instr_new.phase : instr.phase;
+    table_check.protect_ticks = write_instr ? instr_new.protect_ticks : instr.protect_ticks;
+    table_check.min_alloc = write_instr ? instr_new.min_alloc : instr.min_alloc;
+    table_check.stp_mode = write_part ? part_new.stp_mode : part.stp_mode;
+    table_check.home = write_part ? part_new.home : part.home;
   end
 
   // outputs left unread
@@ -532,8 +422,6 @@ module lme_pretrade
   qty_t lot_quotient;
   logic lot_tag;
   logic pos_tag;
-  logic payload_empty;
-  logic payload_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // lot divider, started from the table stage
@@ -637,74 +525,23 @@ module lme_pretrade
   end
 
   // message payload, held in a RAM ring while its checks run
-  // one write at the take and one read a cycle keep pace with the pipeline, which a
-  // single-port queue cannot; the read is issued only with room in the output queue
-  localparam int RING_W = $clog2(PAYLOAD_DEPTH);
-  localparam int OUT_DEPTH = 2;
-
-  logic [RING_W-1:0] ring_write_r;
-  logic [RING_W-1:0] ring_read_r;
-  logic [RING_W:0] ring_count_r;
-  logic ring_read;
-  logic ring_pending_r;
-  alloc_msg_t ring_rdata;
-  logic out_queue_ready;
-  logic [$clog2(OUT_DEPTH+1)-1:0] out_queue_count;
   logic payload_valid;
   logic payload_pop;
   alloc_msg_t payload;
 
   assign payload_pop = o_valid && i_ready;
-  assign payload_ready = 32'(ring_count_r) < PAYLOAD_DEPTH;
-  assign ring_read = ring_count_r != '0
-      && (32'(out_queue_count) - 32'(payload_pop) + 32'(ring_pending_r)) < OUT_DEPTH;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ring_write_r <= '0;
-      ring_read_r <= '0;
-      ring_count_r <= '0;
-      ring_pending_r <= 1'b0;
-    end else begin
-      if (take) begin
-        ring_write_r <= ring_write_r + 1'b1;
-      end
-      if (ring_read) begin
-        ring_read_r <= ring_read_r + 1'b1;
-      end
-      ring_count_r   <= ring_count_r + (RING_W + 1)'(take) - (RING_W + 1)'(ring_read);
-      ring_pending_r <= ring_read;
-    end
-  end
-
-  lme_ram_1r1w #(
-      .WIDTH($bits(alloc_msg_t)),
+  lme_pretrade_payload #(
       .DEPTH(PAYLOAD_DEPTH)
-  ) u_payload_ring (
-      .i_clk    (i_clk),
-      .i_rd_en  (ring_read),
-      .i_rd_addr(ring_read_r),
-      .o_rd_data(ring_rdata),
-      .i_wr_en  (take),
-      .i_wr_addr(ring_write_r),
-      .i_wr_data(i_msg)
-  );
-
-  lme_fifo #(
-      .WIDTH($bits(alloc_msg_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_payload_out (
+  ) u_payload (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(ring_pending_r),
-      .o_ready(out_queue_ready),
-      .i_data (ring_rdata),
+      .i_push (take),
+      .i_msg  (i_msg),
+      .o_room (payload_ready),
       .o_valid(payload_valid),
-      .i_ready(payload_pop),
-      .o_data (payload),
-      .o_count(out_queue_count),
-      .o_empty(payload_empty),
-      .o_full (payload_full)
+      .i_pop  (payload_pop),
+      .o_msg  (payload)
   );
 
   // output
@@ -809,9 +646,6 @@ module lme_pretrade
       i_valid && !o_ready |=> i_valid && $stable(
       i_msg
   ));
-
-  a_payload_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) ring_pending_r |-> out_queue_ready);
 
   a_tbl_rd_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rd_done |-> !tbl_rd_go);

@@ -6,6 +6,8 @@ rtl/lme_ingress_slot.sv
 rtl/lme_ingress.sv
 rtl/lme_freelist.sv
 rtl/lme_pretrade_ref.sv
+rtl/lme_pretrade_table.sv
+rtl/lme_pretrade_payload.sv
 rtl/lme_pretrade.sv
 rtl/lme_core_ctl.sv
 rtl/lme_dispatch_ring.sv

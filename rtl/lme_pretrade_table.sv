@@ -1,0 +1,202 @@
+module lme_pretrade_table
+  import lme_pkg::*;
+#(
+    parameter int NUM_INSTRUMENTS  = 512,
+    parameter int NUM_PARTICIPANTS = 256
+) (
+    input  msg_t                   i_msg,
+    input  logic                   i_handle_valid,
+    input  instr_entry_t           i_instr,
+    input  part_entry_t            i_part,
+    input  logic                   i_ref_error,
+    input  reason_e                i_ref_reason,
+    input  instr_entry_t           i_ref_entry,
+    input  logic         [POS_W:0] i_ref_shift,
+    output reason_e                o_early_reason,
+    output logic                   o_admin_error,
+    output reason_e                o_admin_reason,
+    output logic                   o_order_check,
+    output logic                   o_limit_check,
+    output logic                   o_store_check,
+    output logic         [POS_W:0] o_ref_shift,
+    output pos_t                   o_pos,
+    output pos_t                   o_cidx,
+    output logic                   o_write_instr,
+    output instr_entry_t           o_instr,
+    output logic                   o_write_part,
+    output part_entry_t            o_part
+);
+
+  // the checks read only some fields of the message
+  /* verilator lint_off UNUSEDSIGNAL */
+  msg_t m;
+  /* verilator lint_on UNUSEDSIGNAL */
+  instr_entry_t instr;
+  part_entry_t part;
+  logic instr_in_range;
+  logic part_in_range;
+  logic gateway;
+  logic is_new;
+  logic is_replace;
+  logic is_cancel;
+  logic limit_day;
+  logic phase_ok;
+  logic max_qty_bad;
+  logic needs_instr;
+  logic needs_part;
+  logic transition_ok;
+
+  assign m = i_msg;
+  assign instr = i_instr;
+  assign part = i_part;
+  assign instr_in_range = 32'(m.instrument) < NUM_INSTRUMENTS;
+  assign part_in_range = 32'(m.participant) < NUM_PARTICIPANTS;
+  assign gateway = m.kind == KIND_GATEWAY && m.reason == RSN_NONE;
+  assign is_new = gateway && m.msg_type == MSG_NEW;
+  assign is_replace = gateway && m.msg_type == MSG_REPLACE;
+  assign is_cancel = gateway && m.msg_type == MSG_CANCEL;
+  assign limit_day = m.ord_type == ORD_LIMIT && m.tif == TIF_DAY;
+  assign max_qty_bad = instr.max_qty != '0 && m.qty > instr.max_qty;
+
+  // phase table
+  always_comb begin
+    phase_ok = 1'b1;
+    if ((is_new && limit_day) || is_replace) begin
+      phase_ok = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CONTINUOUS
+          || instr.phase == PHASE_CLOSING;
+    end else if (is_new) begin
+      phase_ok = instr.phase == PHASE_CONTINUOUS;
+    end else if (is_cancel) begin
+      phase_ok = instr.phase != PHASE_CLOSED;
+    end
+  end
+
+  // transition table
+  always_comb begin
+    case (instr.phase)
+      PHASE_CLOSED:
+      transition_ok = m.scope == 8'(PHASE_PRE_OPEN) || m.scope == 8'(PHASE_CONTINUOUS);
+      PHASE_PRE_OPEN:
+      transition_ok = m.scope == 8'(PHASE_CONTINUOUS) || m.scope == 8'(PHASE_CLOSED);
+      PHASE_CONTINUOUS:
+      transition_ok = m.scope == 8'(PHASE_HALTED) || m.scope == 8'(PHASE_CLOSING)
+          || m.scope == 8'(PHASE_CLOSED);
+      PHASE_HALTED:
+      transition_ok = m.scope == 8'(PHASE_CONTINUOUS) || m.scope == 8'(PHASE_PRE_OPEN)
+          || m.scope == 8'(PHASE_CLOSED);
+      PHASE_CLOSING: transition_ok = m.scope == 8'(PHASE_CLOSED);
+      default: transition_ok = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    case (m.admin_op)
+      ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_LIMITS, ADMIN_INSTR_PROTECT,
+          ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT:
+      needs_instr = 1'b1;
+      ADMIN_PART_CANCEL: needs_instr = m.scope == 8'(SCOPE_PART_INSTR);
+      default: needs_instr = 1'b0;
+    endcase
+    needs_part = m.admin_op == ADMIN_PART_CONFIG || m.admin_op == ADMIN_PART_CANCEL;
+  end
+
+  always_comb begin
+    o_early_reason = m.reason;
+    o_admin_error = 1'b0;
+    o_admin_reason = RSN_NONE;
+    o_ref_shift = '0;
+    o_pos = '0;
+    o_cidx = '0;
+    o_instr = instr;
+    o_part = part;
+    o_write_instr = 1'b0;
+    o_write_part = 1'b0;
+
+    // order checks in the specified order; LOT and the ladder checks follow later
+    if (is_new && !instr.enable) begin
+      o_early_reason = RSN_INSTR_DISABLED;
+    end else if (is_new && !part.enable) begin
+      o_early_reason = RSN_PART_DISABLED;
+    end else if (!phase_ok) begin
+      o_early_reason = RSN_PHASE;
+    end else if ((is_new || is_replace) && max_qty_bad) begin
+      o_early_reason = RSN_MAX_QTY;
+    end
+    o_order_check = is_new || is_replace;
+    o_limit_check = (is_new || is_replace) && m.ord_type == ORD_LIMIT;
+    o_store_check = is_new && !i_handle_valid;
+
+    // admin commands
+    if (m.kind == KIND_ADMIN) begin
+      if (m.admin_op == ADMIN_NONE || m.admin_op > ADMIN_CHECKPOINT) begin
+        o_admin_error  = 1'b1;
+        o_admin_reason = RSN_FIELD;
+      end else if (needs_instr && !instr_in_range) begin
+        o_admin_error  = 1'b1;
+        o_admin_reason = RSN_INSTRUMENT;
+      end else if (needs_part && !part_in_range) begin
+        o_admin_error  = 1'b1;
+        o_admin_reason = RSN_PARTICIPANT;
+      end else begin
+        case (m.admin_op)
+          ADMIN_INSTR_REF, ADMIN_INSTR_TICK: begin
+            o_admin_error = i_ref_error;
+            o_admin_reason = i_ref_reason;
+            o_instr = i_ref_entry;
+            o_write_instr = !i_ref_error;
+            if (m.admin_op == ADMIN_INSTR_REF && !i_ref_error) begin
+              // the core gets the word move and the base index before it
+              o_ref_shift = i_ref_shift;
+              o_pos = i_ref_entry.ref_pos;
+              o_cidx = instr.base_index;
+            end
+          end
+          ADMIN_INSTR_LIMITS: begin
+            o_instr.max_qty = m.qty;
+            o_instr.band_ticks = m.handle;
+            o_write_instr = 1'b1;
+          end
+          ADMIN_INSTR_PROTECT: begin
+            o_instr.protect_ticks = m.qty;
+            o_instr.min_alloc = m.handle;
+            o_write_instr = 1'b1;
+          end
+          ADMIN_INSTR_PHASE: begin
+            if (transition_ok) begin
+              o_instr.phase = phase_e'(m.scope[2:0]);
+              o_write_instr = 1'b1;
+            end else begin
+              o_admin_error  = 1'b1;
+              o_admin_reason = RSN_PHASE;
+            end
+            // the core needs the phase before the change for the book work
+            o_pos = pos_t'(instr.phase);
+          end
+          ADMIN_INSTR_ENABLE: begin
+            o_instr.enable = m.scope[0];
+            o_write_instr  = 1'b1;
+          end
+          ADMIN_PART_CONFIG: begin
+            o_part.enable = m.scope[0];
+            o_part.stp_mode = stp_mode_e'(m.scope[2:1]);
+            o_part.home = m.scope[7:4];
+            o_write_part = 1'b1;
+          end
+          default: ;
+        endcase
+      end
+      o_early_reason = o_admin_error ? RSN_ADMIN : RSN_NONE;
+      o_order_check  = 1'b0;
+      o_limit_check  = 1'b0;
+      o_store_check  = 1'b0;
+    end
+  end
+
+  // assertions
+  always_comb begin
+    if (m.kind != KIND_ADMIN) begin
+      a_orders_write_nothing : assert (!o_write_instr && !o_write_part && !o_admin_error);
+    end
+  end
+
+endmodule
