@@ -20,17 +20,27 @@ module lme_ram_pdp #(
   localparam int BANKS = 2;
   localparam int BANK_DEPTH = (DEPTH + 1) / 2;
   localparam int BANK_ADDR_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
-  localparam int ENTRY_W = (WB_DEPTH > 1) ? $clog2(WB_DEPTH) : 1;
-  localparam int COUNT_W = $clog2(WB_DEPTH + 1);
+  // o_hold follows the buffer one cycle behind the staged write, so one more write
+  // than WB_DEPTH - HOLD_MARGIN can be in flight when it rises
+  localparam int ENTRIES = WB_DEPTH + 1;
+  localparam int ENTRY_W = $clog2(ENTRIES);
+  localparam int COUNT_W = $clog2(ENTRIES + 1);
   localparam int HOLD_LEVEL = WB_DEPTH - HOLD_MARGIN;
 
+  // write stage
+  // a write is registered before it reaches a bank, so that the user's late write
+  // address never drives the macro pins; reads forward from it meanwhile
+  logic stage_valid_r;
+  logic [ADDR_W-1:0] stage_addr_r;
+  logic [WIDTH-1:0] stage_data_r;
+
   // write buffer
-  logic [WB_DEPTH-1:0] entry_valid_r;
-  logic [WB_DEPTH-1:0] entry_valid_nxt;
-  logic [ADDR_W-1:0] entry_addr_r[WB_DEPTH];
-  logic [WIDTH-1:0] entry_data_r[WB_DEPTH];
+  logic [ENTRIES-1:0] entry_valid_r;
+  logic [ENTRIES-1:0] entry_valid_nxt;
+  logic [ADDR_W-1:0] entry_addr_r[ENTRIES];
+  logic [WIDTH-1:0] entry_data_r[ENTRIES];
   // older_r[i][j] is set when entry i was written before entry j
-  logic [WB_DEPTH-1:0] older_r[WB_DEPTH];
+  logic [ENTRIES-1:0] older_r[ENTRIES];
   logic [COUNT_W-1:0] count_r;
   logic [COUNT_W-1:0] count_nxt;
 
@@ -46,21 +56,21 @@ module lme_ram_pdp #(
   logic write_bank;
   logic [BANKS-1:0] bank_read;
   logic [BANKS-1:0] bank_pending;
-  logic [WB_DEPTH-1:0] entry_bank_match[BANKS];
-  logic [WB_DEPTH-1:0] drain_oldest[BANKS];
+  logic [ENTRIES-1:0] entry_bank_match[BANKS];
+  logic [ENTRIES-1:0] drain_oldest[BANKS];
   logic [BANKS-1:0] drain;
-  logic [WB_DEPTH-1:0] drain_entries;
+  logic [ENTRIES-1:0] drain_entries;
   logic [ADDR_W-1:0] drain_addr[BANKS];
   logic [WIDTH-1:0] drain_data[BANKS];
   logic write_direct;
   logic write_buffered;
-  logic [WB_DEPTH-1:0] write_hit;
+  logic [ENTRIES-1:0] write_hit;
   logic coalesce;
-  logic [WB_DEPTH-1:0] entry_free;
+  logic [ENTRIES-1:0] entry_free;
   logic free_found;
   logic [ENTRY_W-1:0] free_index;
   logic allocate;
-  logic [WB_DEPTH-1:0] read_hit;
+  logic [ENTRIES-1:0] read_hit;
 
   // bank ports
   logic [BANKS-1:0] bank_en;
@@ -70,21 +80,21 @@ module lme_ram_pdp #(
   logic [WIDTH-1:0] bank_rdata[BANKS];
 
   assign read_bank  = i_rd_addr[0];
-  assign write_bank = i_wr_addr[0];
+  assign write_bank = stage_addr_r[0];
   assign bank_read  = i_rd_valid ? (BANKS'(1) << read_bank) : BANKS'(0);
 
   // oldest pending entry of each bank
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      for (int i = 0; i < WB_DEPTH; i++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
         entry_bank_match[b][i] = entry_valid_r[i] && (entry_addr_r[i][0] == 1'(b));
       end
       bank_pending[b] = |entry_bank_match[b];
       drain_addr[b]   = '0;
       drain_data[b]   = '0;
-      for (int i = 0; i < WB_DEPTH; i++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
         drain_oldest[b][i] = entry_bank_match[b][i];
-        for (int j = 0; j < WB_DEPTH; j++) begin
+        for (int j = 0; j < ENTRIES; j++) begin
           if (entry_bank_match[b][j] && older_r[j][i]) begin
             drain_oldest[b][i] = 1'b0;
           end
@@ -101,18 +111,18 @@ module lme_ram_pdp #(
 
   // write placement
   always_comb begin
-    for (int i = 0; i < WB_DEPTH; i++) begin
-      write_hit[i] = entry_valid_r[i] && (entry_addr_r[i] == i_wr_addr) && !drain_entries[i];
+    for (int i = 0; i < ENTRIES; i++) begin
+      write_hit[i] = entry_valid_r[i] && (entry_addr_r[i] == stage_addr_r) && !drain_entries[i];
       read_hit[i]  = entry_valid_r[i] && (entry_addr_r[i] == i_rd_addr);
     end
-    write_direct = i_en && i_wr_valid && !bank_pending[write_bank]
+    write_direct = i_en && stage_valid_r && !bank_pending[write_bank]
         && !(i_rd_valid && (read_bank == write_bank));
-    write_buffered = i_en && i_wr_valid && !write_direct;
+    write_buffered = i_en && stage_valid_r && !write_direct;
     coalesce = write_buffered && (|write_hit);
     entry_free = ~entry_valid_r | drain_entries;
     free_found = |entry_free;
     free_index = '0;
-    for (int i = WB_DEPTH - 1; i >= 0; i--) begin
+    for (int i = ENTRIES - 1; i >= 0; i--) begin
       if (entry_free[i]) begin
         free_index = ENTRY_W'(i);
       end
@@ -128,16 +138,19 @@ module lme_ram_pdp #(
     count_nxt = count_r - COUNT_W'($countones(drain_entries)) + COUNT_W'(allocate);
   end
 
-  // read forwarding: a write in the same cycle wins over the buffer
+  // read forwarding: a write in the same cycle wins over the staged write, which wins over the buffer
   always_comb begin
     forward_nxt = 1'b1;
     forward_data_nxt = i_wr_data;
     if (!(i_wr_valid && (i_wr_addr == i_rd_addr))) begin
-      forward_nxt = |read_hit;
-      forward_data_nxt = '0;
-      for (int i = 0; i < WB_DEPTH; i++) begin
-        if (read_hit[i]) begin
-          forward_data_nxt = entry_data_r[i];
+      forward_data_nxt = stage_data_r;
+      if (!(stage_valid_r && (stage_addr_r == i_rd_addr))) begin
+        forward_nxt = |read_hit;
+        forward_data_nxt = '0;
+        for (int i = 0; i < ENTRIES; i++) begin
+          if (read_hit[i]) begin
+            forward_data_nxt = entry_data_r[i];
+          end
         end
       end
     end
@@ -146,14 +159,16 @@ module lme_ram_pdp #(
   // control registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      stage_valid_r <= 1'b0;
       entry_valid_r <= '0;
       count_r <= '0;
       forward_r <= 1'b0;
       read_bank_r <= 1'b0;
-      for (int i = 0; i < WB_DEPTH; i++) begin
+      for (int i = 0; i < ENTRIES; i++) begin
         older_r[i] <= '0;
       end
     end else if (i_en) begin
+      stage_valid_r <= i_wr_valid;
       entry_valid_r <= entry_valid_nxt;
       count_r <= count_nxt;
       if (i_rd_valid) begin
@@ -161,7 +176,7 @@ module lme_ram_pdp #(
         read_bank_r <= read_bank;
       end
       if (allocate) begin
-        for (int i = 0; i < WB_DEPTH; i++) begin
+        for (int i = 0; i < ENTRIES; i++) begin
           older_r[i][free_index] <= (ENTRY_W'(i) != free_index);
         end
         older_r[free_index] <= '0;
@@ -174,10 +189,14 @@ module lme_ram_pdp #(
     if (i_en && i_rd_valid) begin
       forward_data_r <= forward_data_nxt;
     end
-    for (int i = 0; i < WB_DEPTH; i++) begin
+    if (i_en && i_wr_valid) begin
+      stage_addr_r <= i_wr_addr;
+      stage_data_r <= i_wr_data;
+    end
+    for (int i = 0; i < ENTRIES; i++) begin
       if ((allocate && (free_index == ENTRY_W'(i))) || (coalesce && write_hit[i])) begin
-        entry_addr_r[i] <= i_wr_addr;
-        entry_data_r[i] <= i_wr_data;
+        entry_addr_r[i] <= stage_addr_r;
+        entry_data_r[i] <= stage_data_r;
       end
     end
   end
@@ -188,7 +207,7 @@ module lme_ram_pdp #(
       bank_en[b] = 1'b0;
       bank_we[b] = 1'b0;
       bank_addr[b] = '0;
-      bank_wdata[b] = i_wr_data;
+      bank_wdata[b] = stage_data_r;
       if (i_en && bank_read[b]) begin
         bank_en[b]   = 1'b1;
         bank_addr[b] = BANK_ADDR_W'(i_rd_addr >> 1);
@@ -200,7 +219,7 @@ module lme_ram_pdp #(
       end else if (write_direct && (write_bank == 1'(b))) begin
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(i_wr_addr >> 1);
+        bank_addr[b] = BANK_ADDR_W'(stage_addr_r >> 1);
       end
     end
   end
@@ -232,8 +251,8 @@ module lme_ram_pdp #(
   ));
 
   // one entry per address keeps forwarding and draining free of stale data
-  for (genvar i = 0; i < WB_DEPTH; i++) begin : g_unique
-    for (genvar j = i + 1; j < WB_DEPTH; j++) begin : g_pair
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_unique
+    for (genvar j = i + 1; j < ENTRIES; j++) begin : g_pair
       a_unique_address :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
           !(entry_valid_r[i] && entry_valid_r[j] && (entry_addr_r[i] == entry_addr_r[j])));
