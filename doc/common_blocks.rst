@@ -110,9 +110,11 @@ lme_ram_pdp
 
 The pseudo-dual-port wrapper gives one read and one write per enabled cycle
 from two single-port banks, selected by the low address bit, and a write
-buffer of ``WB_DEPTH`` entries. In every enabled cycle the read goes to its
-bank. The write goes straight to the other bank when that bank is not read
-and the buffer holds no entry for it. Otherwise the write enters the buffer,
+buffer. Every write is first registered in a write stage and reaches the banks
+in the next enabled cycle, so that a write address computed late in the
+user's cycle never drives the macro pins. In every enabled cycle the read goes
+to its bank. The staged write goes straight to the other bank when that bank
+is not read and the buffer holds no entry for it. Otherwise the write enters the buffer,
 or it overwrites the buffer entry of the same address, so the buffer never
 holds two entries for one address. Each bank that is not read in the cycle
 takes the oldest buffered write for that bank, so writes to one bank leave the
@@ -120,8 +122,8 @@ buffer in order.
 
 A read returns its data in the next enabled cycle, and the data is held until
 the next read. A read in the same cycle as a write to the same address returns
-the new data. A read of an address held in the buffer returns the buffered
-data.
+the new data. A read of an address held in the write stage or the buffer
+returns that data, the newest first.
 
 =============  =========  ======================  ==================================================
 port           dir        width                   meaning
@@ -144,7 +146,7 @@ parameter               default    meaning
 ======================  =========  ============================================
 WIDTH                   32         data width
 DEPTH                   64         words; each bank holds (DEPTH + 1) / 2
-WB_DEPTH                4          write buffer entries
+WB_DEPTH                4          write buffer entries that ``o_hold`` counts
 HOLD_MARGIN             2          1 to WB_DEPTH
 ======================  =========  ============================================
 
@@ -152,7 +154,8 @@ The buffer only grows in a cycle with both a read and a write to the same
 bank, by one entry at most. If every read and every write hit the even bank,
 the buffer would never drain. ``o_hold`` is therefore asserted, from
 registered state, while the buffer holds more than
-``WB_DEPTH - HOLD_MARGIN`` entries. The user must stop issuing reads when it
+``WB_DEPTH - HOLD_MARGIN`` entries. Because ``o_hold`` does not count the
+staged write, the buffer has ``WB_DEPTH + 1`` entries. The user must stop issuing reads when it
 sees ``o_hold``, and may keep writing, for example for the steps already in
 flight. In a cycle without a read both banks drain, so the buffer can no
 longer grow, and it empties once the writes stop. The user may see ``o_hold``
