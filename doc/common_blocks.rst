@@ -4,11 +4,12 @@ Common blocks
 
 The common blocks are small parameterized modules that the units share: RAM
 wrappers, FIFOs, a register slice, a pipelined divider, a CRC-64 network, a
-priority encoder, a round-robin arbiter and the clock gate. None of them uses
-``lme_pkg``. Every block that holds control state has ``i_clk`` and a
-synchronous active-low ``i_rst_n``. RAM contents are never reset, and no block
-relies on initial values. The file list ``rtl/lme_common.f`` names every block
-and every macro model, with paths from the repository root.
+priority encoder, a round-robin arbiter, an init-sweep counter and the clock
+gate. None of them uses ``lme_pkg``. Every block that holds control state has
+``i_clk`` and a synchronous active-low ``i_rst_n``. RAM contents are never
+reset, and no block relies on initial values. The file list
+``rtl/lme_common.f`` names every block and every macro model, with paths from
+the repository root.
 
 Memories
 ========
@@ -329,6 +330,26 @@ i_advance          in         1           the grant is used
 o_grant            out        N           one-hot grant, zero without requests
 o_grant_index      out        INDEX_W     index of the grant
 =================  =========  ==========  ==========================================
+
+lme_sweep
+---------
+
+The counter of an initialization sweep. After reset ``o_index`` is 0 and
+``o_done`` is low. In every cycle with ``i_en`` high and ``o_done`` low the
+index steps by one, and ``o_done`` rises after the cycle with index
+``LENGTH - 1``. The user writes its cleared entries at ``o_index`` in every
+such cycle, and ``o_done`` then stays high until the next reset. ``INDEX_W``
+is ``$clog2(LENGTH)`` and at least 1 by default, and may be set wider.
+
+=============  =========  ==========  ==========================================
+port           dir        width       meaning
+=============  =========  ==========  ==========================================
+i_clk          in         1           clock
+i_rst_n        in         1           synchronous reset, active low
+i_en           in         1           advance enable
+o_index        out        INDEX_W     entry written in this cycle
+o_done         out        1           the sweep has ended
+=============  =========  ==========  ==========================================
 
 Clock gate
 ==========

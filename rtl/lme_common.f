@@ -9,6 +9,7 @@ rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/lme_clock_gate.sv
 rtl/lme_prio_enc.sv
+rtl/lme_sweep.sv
 rtl/lme_rr_arb.sv
 rtl/lme_skid.sv
 rtl/lme_fifo.sv

@@ -305,17 +305,16 @@ module lme_freelist
   end
 
   // init sweep
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r  <= 1'b0;
-      sweep_word_r <= '0;
-    end else if (!init_done_r) begin
-      sweep_word_r <= sweep_word_r + 1'b1;
-      if (sweep_word_r == word_idx_t'(NUM_WORDS - 1)) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (NUM_WORDS),
+      .INDEX_W(WORD_IDX_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .o_index(sweep_word_r),
+      .o_done (init_done_r)
+  );
 
   // bitmap state
   always_ff @(posedge i_clk) begin

@@ -99,17 +99,16 @@ module lme_hash
   // init sweep, both banks a cycle
   assign sweep_write = i_core_en && !init_done_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      sweep_r <= '0;
-    end else if (sweep_write) begin
-      sweep_r <= sweep_r + 1'b1;
-      if (32'(sweep_r) == BANK_DEPTH - 1) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (BANK_DEPTH),
+      .INDEX_W(ROW_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_core_en),
+      .o_index(sweep_r),
+      .o_done (init_done_r)
+  );
 
   // stage 1
   // crc(a) ^ crc(b) equals crc(a ^ b) ^ crc(0), so one crc of the difference serves both images;

@@ -227,19 +227,18 @@ module lme_match
   end
 
   // init sweep: header, bucket valid bits, order live bits
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      sweeping_r  <= 1'b1;
-      sweep_r     <= '0;
-      init_done_r <= 1'b0;
-    end else if (i_core_en && sweeping_r) begin
-      sweep_r <= sweep_r + 1'b1;
-      if (32'(sweep_r) == SWEEP_LEN - 1) begin
-        sweeping_r  <= 1'b0;
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (SWEEP_LEN),
+      .INDEX_W(SWEEP_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_core_en),
+      .o_index(sweep_r),
+      .o_done (init_done_r)
+  );
+
+  assign sweeping_r  = !init_done_r;
 
   assign o_init_done = init_done_r;
 

@@ -156,17 +156,16 @@ module lme_mcancel
   // init sweep, both banks at once, in step with the chain unit's own sweep
   assign sweep_write = i_advance && !init_done_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      sweep_r <= '0;
-    end else if (sweep_write) begin
-      sweep_r <= sweep_r + 1'b1;
-      if (32'(sweep_r) == BANK_DEPTH - 1) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (BANK_DEPTH),
+      .INDEX_W(BANK_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (i_advance),
+      .o_index(sweep_r),
+      .o_done (init_done_r)
+  );
 
   assign o_init_done = init_done_r;
 

@@ -179,17 +179,16 @@ module lme_pchain
   // init sweep over both participant banks at once
   assign sweep_write = advance && !init_done_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      sweep_r <= '0;
-    end else if (sweep_write) begin
-      sweep_r <= sweep_r + 1'b1;
-      if (32'(sweep_r) == PART_BANK_DEPTH - 1) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (PART_BANK_DEPTH),
+      .INDEX_W(PART_BANK_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (advance),
+      .o_index(sweep_r),
+      .o_done (init_done_r)
+  );
 
   // link and drop queue
   assign link_push = i_core_en && (i_link_valid || i_drop_valid);

@@ -89,17 +89,16 @@ module lme_pretrade
   logic init_done_r;
   logic [SWEEP_W-1:0] sweep_r;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      sweep_r <= '0;
-    end else if (!init_done_r) begin
-      sweep_r <= sweep_r + 1'b1;
-      if (sweep_r == SWEEP_W'(SWEEP_N - 1)) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (SWEEP_N),
+      .INDEX_W(SWEEP_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .o_index(sweep_r),
+      .o_done (init_done_r)
+  );
 
   // pipeline advance, shared by every stage and both dividers
   logic advance;
