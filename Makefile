@@ -28,10 +28,10 @@ UNIT_SEARCH := -y rtl -y rtl/macros +libext+.sv
 MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 
 top_of = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
-sources_of = $(if $(filter $(1),$(BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv $(UNIT_SEARCH))
+sources_of = $(if $(filter $(1),$(BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv $(wildcard rtl/$(1)_pkg.sv) rtl/$(1).sv $(UNIT_SEARCH))
 # a build's list is flattened without the macro models, which the synthesis lint reads as trusted files
 flat_list = bash -c 'expand() { while read -r line; do case "$$line" in -f*) expand < $${line\#-f };; "") ;; *) echo "$$line";; esac; done; }; expand < $(1) | grep -v "^rtl/macros/"' > $(2)
-elab_sources_of = $(if $(filter $(1),$(BUILDS)),-f $(BUILD)/elab/$(1).f $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv -y rtl +libext+.sv)
+elab_sources_of = $(if $(filter $(1),$(BUILDS)),-f $(BUILD)/elab/$(1).f $($(1)_PARAMS),rtl/lme_pkg.sv $(wildcard rtl/$(1)_pkg.sv) rtl/$(1).sv -y rtl +libext+.sv)
 
 lint_cmd = verilator --lint-only -Wall --top-module $(call top_of,$(1)) lint/verilator.vlt $(call sources_of,$(1)) \
 	&& slang --quiet --top $(call top_of,$(1)) -f lint/slang.args $(call sources_of,$(1))

@@ -143,15 +143,16 @@ storage                size                          wrapper
 =====================  ============================  =======================================
 message store          PENDING_DEPTH x 463 bits      ``lme_ram_pdp``
 next links             PENDING_DEPTH x log2 depth    ``lme_ram_1r1w``
-instrument records     NUM_INSTRUMENTS x (1 + 2      two ``lme_ram_1r1w`` banks by the low
-                       entry indexes)                instrument bit
+instrument records     NUM_INSTRUMENTS x (1 + 2      ``lme_dispatch_instr``, two
+                       entry indexes)                ``lme_ram_1r1w`` banks by the low
+                                                     instrument bit
 returned entries       PENDING_DEPTH                 ``lme_dispatch_ring``
 waiting instruments    PENDING_DEPTH                 ``lme_dispatch_ring``
 =====================  ============================  =======================================
 
 The message store keeps the message without ``timestamp``, ``release_time``
 and ``replay_cycle``, which only the journal uses, so those fields are zero
-on ``o_start``. Entries never used since reset are handed out from a counter,
+on ``o_start``. The stored record and its packing are in ``lme_dispatch_pkg``. Entries never used since reset are handed out from a counter,
 so the returned-entry ring needs no clearing. The init sweep clears the
 instrument records two a cycle and takes ``(NUM_INSTRUMENTS + 1) / 2``
 enabled cycles.

@@ -1,5 +1,6 @@
 module lme_dispatch
   import lme_pkg::*;
+  import lme_dispatch_pkg::*;
 #(
     parameter  int NUM_INSTRUMENTS  = 64,
     parameter  int NUM_ORDERS       = 1024,
@@ -54,8 +55,6 @@ module lme_dispatch
 );
 
   localparam int INSTR_IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
-  localparam int INSTR_BANK_DEPTH = (NUM_INSTRUMENTS + 1) / 2;
-  localparam int INSTR_BANK_W = (INSTR_BANK_DEPTH > 1) ? $clog2(INSTR_BANK_DEPTH) : 1;
   localparam int PEND_W = $clog2(PENDING_DEPTH);
   localparam int PEND_COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int RING_COUNT_W = $clog2(PENDING_DEPTH + 2);
@@ -75,112 +74,11 @@ module lme_dispatch
     logic [PEND_W-1:0] tail;
   } instr_rec_t;
 
-  // pending buffer entry: the message less the fields only the journal uses
-  typedef struct packed {
-    kind_e              kind;
-    reason_e            reason;
-    seq_t               seq;
-    logic               late;
-    port_t              port;
-    msg_type_e          msg_type;
-    side_e              side;
-    ord_type_e          ord_type;
-    tif_e               tif;
-    part_t              participant;
-    instr_t             instrument;
-    clord_t             clord_id;
-    price_t             price;
-    qty_t               qty;
-    logic               handle_valid;
-    handle_t            handle;
-    stp_group_t         stp_group;
-    logic [7:0]         scope;
-    admin_op_e          admin_op;
-    phase_e             phase;
-    pos_t               pos;
-    pos_t               cidx;
-    logic [TICKS_W-1:0] protect_ticks;
-    qty_t               min_alloc;
-    stp_mode_e          stp_mode;
-    port_t              home;
-    logic [POS_W:0]     ref_shift;
-  } pend_rec_t;
-
   localparam int INSTR_REC_W = $bits(instr_rec_t);
   localparam int PEND_REC_W = $bits(pend_rec_t);
 
-  // the journal-only fields stay behind
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic pend_rec_t pack_rec(core_msg_t msg);
-    pend_rec_t rec;
-    rec.kind = msg.kind;
-    rec.reason = msg.reason;
-    rec.seq = msg.seq;
-    rec.late = msg.late;
-    rec.port = msg.port;
-    rec.msg_type = msg.msg_type;
-    rec.side = msg.side;
-    rec.ord_type = msg.ord_type;
-    rec.tif = msg.tif;
-    rec.participant = msg.participant;
-    rec.instrument = msg.instrument;
-    rec.clord_id = msg.clord_id;
-    rec.price = msg.price;
-    rec.qty = msg.qty;
-    rec.handle_valid = msg.handle_valid;
-    rec.handle = msg.handle;
-    rec.stp_group = msg.stp_group;
-    rec.scope = msg.scope;
-    rec.admin_op = msg.admin_op;
-    rec.phase = msg.phase;
-    rec.pos = msg.pos;
-    rec.cidx = msg.cidx;
-    rec.protect_ticks = msg.protect_ticks;
-    rec.min_alloc = msg.min_alloc;
-    rec.stp_mode = msg.stp_mode;
-    rec.home = msg.home;
-    rec.ref_shift = msg.ref_shift;
-    return rec;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic core_msg_t unpack_rec(pend_rec_t rec);
-    core_msg_t msg;
-    msg = '0;
-    msg.kind = rec.kind;
-    msg.reason = rec.reason;
-    msg.seq = rec.seq;
-    msg.late = rec.late;
-    msg.port = rec.port;
-    msg.msg_type = rec.msg_type;
-    msg.side = rec.side;
-    msg.ord_type = rec.ord_type;
-    msg.tif = rec.tif;
-    msg.participant = rec.participant;
-    msg.instrument = rec.instrument;
-    msg.clord_id = rec.clord_id;
-    msg.price = rec.price;
-    msg.qty = rec.qty;
-    msg.handle_valid = rec.handle_valid;
-    msg.handle = rec.handle;
-    msg.stp_group = rec.stp_group;
-    msg.scope = rec.scope;
-    msg.admin_op = rec.admin_op;
-    msg.phase = rec.phase;
-    msg.pos = rec.pos;
-    msg.cidx = rec.cidx;
-    msg.protect_ticks = rec.protect_ticks;
-    msg.min_alloc = rec.min_alloc;
-    msg.stp_mode = rec.stp_mode;
-    msg.home = rec.home;
-    msg.ref_shift = rec.ref_shift;
-    return msg;
-  endfunction
-
-  // init sweep
+  // init sweep of the instrument records
   logic init_done_r;
-  logic [INSTR_BANK_W-1:0] sweep_r;
-  logic sweep_write;
 
   // message decode
   logic accepted;
@@ -230,18 +128,14 @@ module lme_dispatch
   logic bind_exec_r;
   logic [INSTR_IDX_W-1:0] bind_instr_r;
 
-  // instrument records, two banks by the low instrument bit
+  // instrument records
   logic instr_rd;
   logic [INSTR_IDX_W-1:0] instr_rd_index;
-  logic instr_rd_bank_r;
-  logic [INSTR_REC_W-1:0] instr_rdata[2];
+  logic [INSTR_REC_W-1:0] instr_rdata;
   instr_rec_t instr_rec;
   logic instr_wr;
   logic [INSTR_IDX_W-1:0] instr_wr_index;
   instr_rec_t instr_wr_rec;
-  logic last_wr_valid_r;
-  logic [INSTR_IDX_W-1:0] last_wr_index_r;
-  instr_rec_t last_wr_rec_r;
   logic [INSTR_IDX_W-1:0] exec_index;
 
   // entry allocation
@@ -287,21 +181,6 @@ module lme_dispatch
   logic [PEND_W-1:0] next_rdata;
   logic [PEND_REC_W-1:0] msg_rdata;
   logic msg_hold;
-
-  // init sweep over both instrument banks at once
-  assign sweep_write = i_core_en && !init_done_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      sweep_r <= '0;
-    end else if (sweep_write) begin
-      sweep_r <= sweep_r + 1'b1;
-      if (32'(sweep_r) == INSTR_BANK_DEPTH - 1) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
 
   // message decode
   always_comb begin
@@ -455,15 +334,8 @@ module lme_dispatch
   assign instr_rd = take_book || cancel_take || bind_issue;
   assign instr_rd_index = bind_issue ? wait_data : route_msg.instrument[INSTR_IDX_W-1:0];
 
-  // the record misses only the write of the cycle it was read in
   assign exec_index = bind_exec_r ? bind_instr_r : r_instr_r;
-
-  always_comb begin
-    instr_rec = instr_rec_t'(instr_rdata[instr_rd_bank_r]);
-    if (last_wr_valid_r && (last_wr_index_r == exec_index)) begin
-      instr_rec = last_wr_rec_r;
-    end
-  end
+  assign instr_rec = instr_rec_t'(instr_rdata);
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_match
     assign r_match[c] = (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == r_instr_r);
@@ -535,51 +407,22 @@ module lme_dispatch
     instr_wr_rec.tail = alloc_entry;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      last_wr_valid_r <= 1'b0;
-    end else if (i_core_en) begin
-      last_wr_valid_r <= instr_wr;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (instr_wr) begin
-      last_wr_index_r <= instr_wr_index;
-      last_wr_rec_r   <= instr_wr_rec;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_core_en && instr_rd) begin
-      instr_rd_bank_r <= instr_rd_index[0];
-    end
-  end
-
-  for (genvar bank = 0; bank < 2; bank++) begin : g_instr_bank
-    logic bank_rd;
-    logic bank_wr;
-    logic [INSTR_BANK_W-1:0] bank_wr_addr;
-    logic [INSTR_REC_W-1:0] bank_wr_data;
-
-    assign bank_rd = i_core_en && instr_rd && (instr_rd_index[0] == 1'(bank));
-    assign bank_wr = sweep_write || (instr_wr && (instr_wr_index[0] == 1'(bank)));
-    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'(instr_wr_index >> 1);
-    assign bank_wr_data = sweep_write ? '0 : instr_wr_rec;
-
-    lme_ram_1r1w #(
-        .WIDTH(INSTR_REC_W),
-        .DEPTH(INSTR_BANK_DEPTH)
-    ) u_instr (
-        .i_clk    (i_clk),
-        .i_rd_en  (bank_rd),
-        .i_rd_addr(INSTR_BANK_W'(instr_rd_index >> 1)),
-        .o_rd_data(instr_rdata[bank]),
-        .i_wr_en  (bank_wr),
-        .i_wr_addr(bank_wr_addr),
-        .i_wr_data(bank_wr_data)
-    );
-  end
+  lme_dispatch_instr #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .WIDTH          (INSTR_REC_W)
+  ) u_instr (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (i_core_en),
+      .i_rd_valid  (instr_rd),
+      .i_rd_index  (instr_rd_index),
+      .i_exec_index(exec_index),
+      .o_rd_rec    (instr_rdata),
+      .i_wr_valid  (instr_wr),
+      .i_wr_index  (instr_wr_index),
+      .i_wr_rec    (instr_wr_rec),
+      .o_init_done (init_done_r)
+  );
 
   // entry allocation: never-used entries first, then the ring of returned ones
   assign fresh_left = 32'(fresh_r) < PENDING_DEPTH;

@@ -10,7 +10,9 @@ rtl/lme_pretrade_table.sv
 rtl/lme_pretrade_payload.sv
 rtl/lme_pretrade.sv
 rtl/lme_core_ctl.sv
+rtl/lme_dispatch_pkg.sv
 rtl/lme_dispatch_ring.sv
+rtl/lme_dispatch_instr.sv
 rtl/lme_dispatch.sv
 rtl/lme_mcancel.sv
 rtl/lme_pchain.sv
