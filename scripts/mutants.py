@@ -1,16 +1,8 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults into dv/mutants.tsv and run them against their tests.
 
-draw: pick lines with shuf from a fixed random source, give each the first
-applicable operator of a fixed list (starting at a rotating place), and append
-rows. Existing rows are never rewritten.
-run: apply each row to a copy of rtl/ under build/mutants/<id>/ and run the
-row's test there through scripts/run_tests.py. A failing test or a testbench
-watchdog kills the mutant; a build error or a wall-clock time-out does not.
-A row whose status is "equivalent: <proof>" is not tested; its eqy proof runs
-instead and must pass. A row whose status is "waived: <reason>" is not run, and
-at most two rows may be waived.
-mutate: write the file of one row with its fault, for a proof to read.
+draw appends rows, run applies each row to a copy of rtl/ and runs its test (or its
+eqy proof), and mutate writes one row's changed file for a proof to read.
 """
 
 import argparse
@@ -31,6 +23,8 @@ HEADER = [
     "# of rtl/ under build/mutants/, never to the design itself. Rows are appended by",
     "# 'scripts/mutants.py draw' and only leave the table when they do not build or their line is gone.",
 ]
+WAIVER_LIMIT = 2
+PROOF_TIMEOUT = 1800
 
 DECLARATION = re.compile(
     r"^\s*(logic|wire|reg|bit|int|integer|genvar|input|output|inout|parameter|localparam|typedef|"
@@ -44,28 +38,14 @@ ASSERTION_START = re.compile(r"\b(assert|assume|cover|property|sequence)\b")
 RESET_IF = re.compile(r"\bif\s*\(\s*!\s*\w*rst\w*_n\s*\)")
 
 
-def strip_comment(line):
-    return line.split("//", 1)[0].rstrip()
-
-
 def candidate_lines(path):
-    """Return (line number, text) of the logic lines of one file."""
-    lines = open(path).read().splitlines()
+    """(line number, text, inside a reset branch) of the logic lines of one file."""
     out = []
-    in_block_comment = False
-    in_assertion = False
-    in_reset = False
+    in_comment = in_assertion = in_reset = False
     checker_depth = 0
-    translate_off = False
-    for number, raw in enumerate(lines, 1):
-        text = raw
+    for number, raw in enumerate(open(path).read().splitlines(), 1):
         # checker code that synthesis never sees
-        if re.search(r"(pragma|synthesis|synopsys)\s+translate_off", raw):
-            translate_off = True
-        elif re.search(r"(pragma|synthesis|synopsys)\s+translate_on", raw):
-            translate_off = False
-            continue
-        if re.match(r"^\s*`ifndef\s+SYNTHESIS\b", raw) and checker_depth == 0:
+        if checker_depth == 0 and re.match(r"^\s*`ifndef\s+SYNTHESIS\b", raw):
             checker_depth = 1
             continue
         if checker_depth:
@@ -76,102 +56,69 @@ def candidate_lines(path):
             elif re.match(r"^\s*`else\b", raw) and checker_depth == 1:
                 checker_depth = 0
             continue
-        if translate_off:
-            continue
-        if in_block_comment:
+        text = raw
+        if in_comment:
             if "*/" not in text:
                 continue
-            text = text.split("*/", 1)[1]
-            in_block_comment = False
+            text, in_comment = text.split("*/", 1)[1], False
         if "/*" in text:
-            head, _, tail = text.partition("/*")
-            if "*/" not in tail:
-                in_block_comment = True
-            text = head
-        text = strip_comment(text)
+            text, _, tail = text.partition("/*")
+            in_comment = "*/" not in tail
+        text = text.split("//", 1)[0].rstrip()
         if in_assertion:
-            if ";" in text or "endproperty" in text or "endsequence" in text:
-                in_assertion = False
+            in_assertion = not (";" in text or "endproperty" in text or "endsequence" in text)
             continue
         if ASSERTION_START.search(text) and not text.strip().startswith(("if", "else")):
-            if ";" not in text:
-                in_assertion = True
+            in_assertion = ";" not in text
             continue
         if RESET_IF.search(text):
             in_reset = True
         elif re.match(r"^\s*end\s+else\b|^\s*else\b", text):
             in_reset = False
         # generate blocks are structure, not logic
-        if not text.strip() or DECLARATION.match(text) or re.search(r"\bbegin\s*:\s*\w+", text):
-            continue
-        out.append((number, text, in_reset))
+        if text.strip() and not DECLARATION.match(text) and not re.search(r"\bbegin\s*:\s*\w+", text):
+            out.append((number, text, in_reset))
     return out
 
 
-def top_level_spans(text, start=0):
-    """Yield indexes of characters outside brackets and string literals."""
-    depth = 0
-    for index in range(start, len(text)):
-        char = text[index]
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            depth -= 1
-        yield index, depth
-
-
-def nonblocking_split(text):
-    """Split off the left-hand side of a nonblocking or blocking assignment."""
+def split_target(text):
+    """Split off the target of an assignment, so that operators apply to its right-hand side."""
     depth = 0
     for index, char in enumerate(text):
-        if char == "[":
-            depth += 1
-        elif char == "]":
-            depth -= 1
-        elif depth == 0 and char == "=" and index + 1 < len(text) and text[index + 1] != "=":
-            previous = text[index - 1] if index else ""
-            if previous in "!=>":
-                return "", text
-            cut = index - 1 if previous == "<" else index
-            # the target outside its brackets must be a plain name path
-            outside, level = "", 0
-            for lhs_char in text[:cut]:
-                if lhs_char == "[":
-                    level += 1
-                elif lhs_char == "]":
-                    level -= 1
-                elif level == 0:
-                    outside += lhs_char
-            outside = re.sub(r"^\s*assign\s+", "", outside)
-            if re.fullmatch(r"\s*[\w.]+\s*", outside) and outside.split()[0] != "if":
-                end = index + 1
-                while end < len(text) and text[end] == " ":
-                    end += 1
-                return text[:end], text[end:]
+        depth += {"[": 1, "]": -1}.get(char, 0)
+        if depth or char != "=" or index + 1 >= len(text) or text[index + 1] == "=":
+            continue
+        previous = text[index - 1] if index else ""
+        if previous in "!=>":
             return "", text
+        cut = index - 1 if previous == "<" else index
+        # the target outside its brackets must be a plain name path
+        outside, level = "", 0
+        for target_char in text[:cut]:
+            level += {"[": 1, "]": -1}.get(target_char, 0)
+            if level == 0 and target_char not in "[]":
+                outside += target_char
+        outside = re.sub(r"^\s*assign\s+", "", outside)
+        if re.fullmatch(r"\s*[\w.]+\s*", outside) and outside.split()[0] != "if":
+            end = index + 1
+            while end < len(text) and text[end] == " ":
+                end += 1
+            return text[:end], text[end:]
+        return "", text
     return "", text
 
 
-def op_invert_condition(text, in_reset):
-    match = re.search(r"\b(if|while)\s*\(", text)
-    if not match or RESET_IF.search(text):
-        return None
-    open_at = match.end() - 1
-    depth = 0
-    for index in range(open_at, len(text)):
-        depth += {"(": 1, ")": -1}.get(text[index], 0)
-        if depth == 0:
-            inner = text[open_at + 1:index]
-            return text[:open_at + 1] + "!(" + inner + ")" + text[index:]
-    return None
+def outside_brackets(body, start):
+    return body[:start].count("[") == body[:start].count("]")
 
 
-def swap_first(text, pairs, guard=None, skip_lhs=True):
-    head, body = nonblocking_split(text) if skip_lhs else ("", text)
+def swap_first(text, pairs, guard=None):
+    """Replace the leftmost first match of any pattern on the right-hand side."""
+    head, body = split_target(text)
     best = None
     for old, new in pairs:
         for match in re.finditer(old, body):
-            if guard and not guard(body, match.start(), match.end()):
+            if guard and not guard(body, match.start()):
                 continue
             if best is None or match.start() < best[0]:
                 best = (match.start(), match.end(), new)
@@ -182,78 +129,41 @@ def swap_first(text, pairs, guard=None, skip_lhs=True):
     return head + body[:start] + new + body[end:]
 
 
-def outside_brackets(body, start, end):
-    depth = 0
-    for char in body[:start]:
-        if char == "[":
-            depth += 1
-        elif char == "]":
-            depth -= 1
-    return depth == 0
-
-
-def op_eq_ne(text, in_reset):
-    return swap_first(text, [(r"(?<![=!<>])==(?!=)", "!="), (r"!=(?!=)", "==")])
-
-
-def op_lt_le(text, in_reset):
-    return swap_first(text, [(r"(?<![<=!>])<=", "<"), (r"(?<![<=])<(?![<=])", "<="),
-                             (r"(?<![>=])>=", ">"), (r"(?<![>=-])>(?![>=])", ">=")])
-
-
-def op_add_sub(text, in_reset):
-    return swap_first(text, [(r"(?<![+:])\+(?![+:=])", "-"), (r"(?<![-:])-(?![-:>=])", "+")],
-                      guard=outside_brackets)
-
-
-def op_and_or(text, in_reset):
-    return swap_first(text, [(r"(?<![&|])&(?![&=])", "|"), (r"(?<![&|])\|(?![|=\->])", "&")])
-
-
-def op_land_lor(text, in_reset):
-    return swap_first(text, [(r"&&", "||"), (r"\|\|", "&&")])
-
-
-def op_constant(text, in_reset):
-    if in_reset:
+def op_invert_condition(text, in_reset):
+    match = re.search(r"\b(if|while)\s*\(", text)
+    if not match or RESET_IF.search(text):
         return None
-    return swap_first(text, [(r"1'b0", "1'b1"), (r"1'b1", "1'b0"), (r"'0\b", "'1"), (r"'1\b", "'0")])
-
-
-def op_drop_not(text, in_reset):
-    if RESET_IF.search(text):
-        return None
-    return swap_first(text, [(r"~(?!\^)", ""), (r"!(?!=)", "")])
+    open_at, depth = match.end() - 1, 0
+    for index in range(open_at, len(text)):
+        depth += {"(": 1, ")": -1}.get(text[index], 0)
+        if depth == 0:
+            return text[:open_at + 1] + "!(" + text[open_at + 1:index] + ")" + text[index:]
+    return None
 
 
 def op_reset_value(text, in_reset):
-    if not in_reset:
-        return None
-    match = re.match(r"^(\s*[\w\[\]\.]+\s*<=\s*)(.+?)(\s*;.*)$", text)
+    match = re.match(r"^(\s*[\w\[\]\.]+\s*<=\s*)(.+?)(\s*;.*)$", text) if in_reset else None
     if not match:
         return None
-    value = match.group(2)
     flips = {"'0": "'1", "'1": "'0", "1'b0": "1'b1", "1'b1": "1'b0", "0": "1", "1": "0"}
-    if value in flips:
-        return match.group(1) + flips[value] + match.group(3)
+    value = match.group(2)
     sized = re.fullmatch(r"(\d+)'([dhb])0+", value)
-    if sized:
-        return match.group(1) + f"{sized.group(1)}'{sized.group(2)}1" + match.group(3)
-    return None
+    if value in flips:
+        value = flips[value]
+    elif sized:
+        value = f"{sized.group(1)}'{sized.group(2)}1"
+    else:
+        return None
+    return match.group(1) + value + match.group(3)
 
 
 def op_swap_ternary(text, in_reset):
     question = text.find("?")
     if question < 0 or text.count("?") != 1:
         return None
-    depth_at_q = None
-    colon = None
-    depth = 0
+    depth, depth_at_q, colon = 0, None, None
     for index, char in enumerate(text):
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            depth -= 1
+        depth += 1 if char in "([{" else -1 if char in ")]}" else 0
         if index == question:
             depth_at_q = depth
         elif depth_at_q is not None and index > question and char == ":" and depth == depth_at_q:
@@ -261,36 +171,34 @@ def op_swap_ternary(text, in_reset):
             break
     if colon is None:
         return None
-    end = colon + 1
-    depth = 0
+    end, depth = colon + 1, 0
     while end < len(text):
         char = text[end]
-        if char in "([{":
-            depth += 1
-        elif char in ")]}":
-            if depth == 0:
-                break
-            depth -= 1
-        elif char in ";," and depth == 0:
+        if char in ")]}" and depth == 0 or char in ";," and depth == 0:
             break
+        depth += 1 if char in "([{" else -1 if char in ")]}" else 0
         end += 1
-    first = text[question + 1:colon].strip()
-    second = text[colon + 1:end].strip()
+    first, second = text[question + 1:colon].strip(), text[colon + 1:end].strip()
     if not first or not second or first == second:
         return None
     return text[:question + 1] + " " + second + " : " + first + text[end:]
 
 
-# the fixed list, in the order in which draw tries them
+# the fixed list, in the order in which draw tries them: name, class, fault
 OPERATORS = [
     ("invert-condition", "control", op_invert_condition),
-    ("eq-ne", "control", op_eq_ne),
-    ("lt-le", "control", op_lt_le),
-    ("add-sub", "data", op_add_sub),
-    ("and-or", "data", op_and_or),
-    ("land-lor", "control", op_land_lor),
-    ("constant", "data", op_constant),
-    ("drop-not", "data", op_drop_not),
+    ("eq-ne", "control", lambda t, r: swap_first(t, [(r"(?<![=!<>])==(?!=)", "!="), (r"!=(?!=)", "==")])),
+    ("lt-le", "control", lambda t, r: swap_first(t, [(r"(?<![<=!>])<=", "<"), (r"(?<![<=])<(?![<=])", "<="),
+                                                     (r"(?<![>=])>=", ">"), (r"(?<![>=-])>(?![>=])", ">=")])),
+    ("add-sub", "data", lambda t, r: swap_first(
+        t, [(r"(?<![+:])\+(?![+:=])", "-"), (r"(?<![-:])-(?![-:>=])", "+")], guard=outside_brackets)),
+    ("and-or", "data", lambda t, r: swap_first(
+        t, [(r"(?<![&|])&(?![&=])", "|"), (r"(?<![&|])\|(?![|=\->])", "&")])),
+    ("land-lor", "control", lambda t, r: swap_first(t, [(r"&&", "||"), (r"\|\|", "&&")])),
+    ("constant", "data", lambda t, r: None if r else swap_first(
+        t, [(r"1'b0", "1'b1"), (r"1'b1", "1'b0"), (r"'0\b", "'1"), (r"'1\b", "'0")])),
+    ("drop-not", "data", lambda t, r: None if RESET_IF.search(t) else swap_first(
+        t, [(r"~(?!\^)", ""), (r"!(?!=)", "")])),
     ("reset-value", "control", op_reset_value),
     ("swap-ternary", "control", op_swap_ternary),
 ]
@@ -298,37 +206,17 @@ OPERATORS = [
 
 def read_table(path):
     rows = []
-    if not os.path.exists(path):
-        return rows
-    for raw in open(path).read().splitlines():
-        if not raw.strip() or raw.startswith("#"):
-            continue
+    for raw in open(path).read().splitlines() if os.path.exists(path) else []:
         cells = raw.split("\t")
-        if cells == COLUMNS:
+        if not raw.strip() or raw.startswith("#") or cells == COLUMNS:
             continue
         if len(cells) != len(COLUMNS):
             raise SystemExit(f"error: {path}: row with {len(cells)} columns: {raw[:60]}")
         row = dict(zip(COLUMNS, cells))
-        row["old"] = unescape(row["old"])
-        row["new"] = unescape(row["new"])
+        for key in ("old", "new"):
+            row[key] = re.sub(r"\\(.)", lambda m: "\t" if m.group(1) == "t" else m.group(1), row[key])
         rows.append(row)
     return rows
-
-
-def escape(text):
-    return text.replace("\\", "\\\\").replace("\t", "\\t")
-
-
-def unescape(text):
-    return re.sub(r"\\(.)", lambda m: "\t" if m.group(1) == "t" else m.group(1), text)
-
-
-def shuffled(items, seed):
-    """Order items with shuf and a fixed random source, so a draw repeats exactly."""
-    result = subprocess.run(
-        ["bash", "-c", f"shuf --random-source=<(yes {int(seed)})"],
-        input="\n".join(items) + "\n", capture_output=True, text=True, check=True)
-    return [line for line in result.stdout.splitlines() if line]
 
 
 def draw(args):
@@ -338,48 +226,43 @@ def draw(args):
         raise SystemExit("error: draw needs --unit, --test, --files and --count")
     rows = read_table(table)
     taken = {(r["file"], r["line"]) for r in rows}
-    numbers = [int(r["id"][1:]) for r in rows if re.fullmatch(r"M\d+", r["id"])]
-    next_id = max(numbers, default=0) + 1
-
+    next_id = max((int(r["id"][1:]) for r in rows if re.fullmatch(r"M\d+", r["id"])), default=0) + 1
     candidates = {}
     for name in args.files:
-        path = os.path.join(root, name)
-        if not os.path.isfile(path):
+        if not os.path.isfile(os.path.join(root, name)):
             raise SystemExit(f"error: no file {name}")
-        for number, text, in_reset in candidate_lines(path):
+        for number, _, in_reset in candidate_lines(os.path.join(root, name)):
             if (name, str(number)) not in taken:
-                candidates[f"{name}:{number}"] = (name, number, text, in_reset)
-    order = shuffled(sorted(candidates), args.seed)
+                candidates[f"{name}:{number}"] = (name, number, in_reset)
+    # shuf with a fixed random source, so a draw repeats exactly
+    order = subprocess.run(["bash", "-c", f"shuf --random-source=<(yes {int(args.seed)})"],
+                           input="\n".join(sorted(candidates)) + "\n", capture_output=True, text=True,
+                           check=True).stdout.split()
 
     new_rows = []
     rotation = int(args.seed) % len(OPERATORS)
     for key in order:
         if len(new_rows) >= int(args.count):
             break
-        name, number, text, in_reset = candidates[key]
+        name, number, in_reset = candidates[key]
         original = open(os.path.join(root, name)).read().splitlines()[number - 1]
         for step in range(len(OPERATORS)):
-            operator, kind, function = OPERATORS[(rotation + step) % len(OPERATORS)]
-            mutated = function(original, in_reset)
+            operator, kind, fault = OPERATORS[(rotation + step) % len(OPERATORS)]
+            mutated = fault(original, in_reset)
             if mutated is not None and mutated.strip() != original.strip():
-                new_rows.append({"id": f"M{next_id:03d}", "unit": args.unit, "file": name,
-                                 "line": str(number), "class": kind, "operator": operator,
-                                 "old": original.strip(), "new": mutated.strip(),
-                                 "test": args.test, "status": "new"})
+                new_rows.append([f"M{next_id:03d}", args.unit, name, str(number), kind, operator,
+                                 original.strip(), mutated.strip(), args.test, "new"])
                 next_id += 1
                 rotation += 1
                 break
     if len(new_rows) < int(args.count):
         print(f"warning: only {len(new_rows)} applicable lines found", file=sys.stderr)
-
-    fresh = not os.path.exists(table)
     with open(table, "a") as handle:
-        if fresh:
-            handle.write("\n".join(HEADER) + "\n" + "\t".join(COLUMNS) + "\n")
+        if handle.tell() == 0:
+            handle.write("\n".join(HEADER + ["\t".join(COLUMNS)]) + "\n")
         for row in new_rows:
-            handle.write("\t".join(escape(row[c]) for c in COLUMNS) + "\n")
-    for row in new_rows:
-        print(f"{row['id']}  {row['file']}:{row['line']}  {row['operator']}  {row['new']}")
+            handle.write("\t".join(c.replace("\\", "\\\\").replace("\t", "\\t") for c in row) + "\n")
+            print(f"{row[0]}  {row[2]}:{row[3]}  {row[5]}  {row[7]}")
     return 0
 
 
@@ -396,11 +279,11 @@ def mutate(row, source, target):
         index = number - 1
     elif len(matches) == 1:
         index = matches[0]
+    elif not matches:
+        return f"old text not found at {row['file']}:{number}"
     else:
-        return f"old text not found at {row['file']}:{number}" if not matches else \
-            f"old text found {len(matches)} times in {row['file']}, not at line {number}"
-    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
-    lines[index] = indent + row["new"]
+        return f"old text found {len(matches)} times in {row['file']}, not at line {number}"
+    lines[index] = lines[index][:len(lines[index]) - len(lines[index].lstrip())] + row["new"]
     if os.path.lexists(target):
         os.remove(target)
     open(target, "w").write("\n".join(lines))
@@ -413,31 +296,15 @@ def write_mutant(args):
     if not rows:
         raise SystemExit(f"error: no row {args.id}")
     os.makedirs(args.out, exist_ok=True)
-    row = rows[0]
-    why = mutate(row, os.path.join(root, row["file"]), os.path.join(args.out, os.path.basename(row["file"])))
+    why = mutate(rows[0], os.path.join(root, rows[0]["file"]),
+                 os.path.join(args.out, os.path.basename(rows[0]["file"])))
     if why:
         raise SystemExit(f"error: {args.id}: {why}")
     return 0
 
 
-def apply(row, root, copy):
-    """Copy rtl/ into copy, link the rest of the tree, apply the row; return None or why not."""
-    shutil.rmtree(copy, ignore_errors=True)
-    os.makedirs(copy)
-    shutil.copytree(os.path.join(root, "rtl"), os.path.join(copy, "rtl"), symlinks=True)
-    for entry in os.listdir(root):
-        if entry in ("rtl", "build", ".git"):
-            continue
-        os.symlink(os.path.join(root, entry), os.path.join(copy, entry))
-    return mutate(row, os.path.join(root, row["file"]), os.path.join(copy, row["file"]))
-
-
-WAIVER_LIMIT = 2
-PROOF_TIMEOUT = 1800
-
-
 def row_kind(row):
-    """Return ("waived", reason), ("equivalent", proof file) or ("test", "")."""
+    """("waived", reason), ("equivalent", proof file) or ("test", "")."""
     for kind in ("waived", "equivalent"):
         if row["status"].startswith(kind + ":"):
             return kind, row["status"].split(":", 1)[1].strip()
@@ -476,7 +343,7 @@ def run_test(root, test, out, timeout_cap, json_path):
                "--root", root, "--out", out, "--tests", test, "-j", "1", "--json", json_path]
     if timeout_cap:
         command += ["--timeout-cap", str(int(timeout_cap))]
-    with open(os.path.join(out + ".log"), "w") as handle:
+    with open(out + ".log", "w") as handle:
         subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT)
     try:
         data = json.load(open(json_path))
@@ -495,7 +362,7 @@ def run(args):
     table = os.path.join(root, TABLE)
     units = [u for u in re.split(r"[,\s]+", args.units) if u]
     ids = [i for i in re.split(r"[,\s]+", args.ids) if i]
-    if not units and not ids and not args.all:
+    if not units and not ids:
         print("no unit selected for mutants (MUTANT_UNITS is empty)")
         print("0 passed, 0 failed")
         return 0
@@ -504,9 +371,7 @@ def run(args):
         print("0 passed, 1 failed")
         return 1
     rows = read_table(table)
-    selected = [r for r in rows if (args.all or r["unit"] in units or r["id"] in ids)]
-    if ids:
-        selected = [r for r in selected if r["id"] in ids]
+    selected = [r for r in rows if (r["id"] in ids if ids else r["unit"] in units)]
     problems = [f"unit {u} has no rows" for u in units if not any(r["unit"] == u for r in rows)]
     problems += [f"no row {i}" for i in ids if not any(r["id"] == i for r in rows)]
     waived_all = [r for r in rows if row_kind(r)[0] == "waived"]
@@ -515,19 +380,17 @@ def run(args):
     problems += [f"{r['id']} waived without a reason" for r in waived_all if not row_kind(r)[1]]
     waived = [r for r in selected if row_kind(r)[0] == "waived"]
     selected = [r for r in selected if row_kind(r)[0] != "waived"]
-
     out = os.path.abspath(args.out) if args.out else os.path.join(root, "build", "mutants")
-    os.makedirs(out, exist_ok=True)
+    os.makedirs(os.path.join(out, "baseline"), exist_ok=True)
 
     # the unmutated tests must pass first, or a kill means nothing
     baseline = {}
     for test in sorted({r["test"] for r in selected if row_kind(r)[0] == "test"}):
         folder = os.path.join(out, "baseline", test)
-        os.makedirs(os.path.dirname(folder), exist_ok=True)
         status, reason, seconds = run_test(root, test, folder, 0, folder + ".json")
         baseline[test] = (status, seconds)
-        shown = "passes" if status == "pass" else f"{status}: {reason}"
-        print(f"baseline {test} {shown} ({seconds:.1f} s)", flush=True)
+        print(f"baseline {test} {'passes' if status == 'pass' else f'{status}: {reason}'} ({seconds:.1f} s)",
+              flush=True)
 
     lock = threading.Lock()
     outcomes = {}
@@ -535,20 +398,23 @@ def run(args):
     def work(row):
         start = time.monotonic()
         kind, proof = row_kind(row)
+        copy = os.path.join(out, row["id"])
         if kind == "equivalent":
-            outcome, reason = run_proof(root, proof, os.path.join(out, row["id"], "eqy"),
-                                        args.proof_timeout)
+            outcome, reason = run_proof(root, proof, os.path.join(copy, "eqy"), args.proof_timeout)
         elif baseline[row["test"]][0] != "pass":
             outcome, reason = "baseline-fail", f"{row['test']} fails without the mutant"
         else:
-            base_seconds = baseline[row["test"]][1]
-            copy = os.path.join(out, row["id"])
-            why = apply(row, root, copy)
+            # rtl/ is copied, the rest of the tree linked beside it
+            shutil.rmtree(copy, ignore_errors=True)
+            shutil.copytree(os.path.join(root, "rtl"), os.path.join(copy, "rtl"), symlinks=True)
+            for entry in set(os.listdir(root)) - {"rtl", "build", ".git"}:
+                os.symlink(os.path.join(root, entry), os.path.join(copy, entry))
+            why = mutate(row, os.path.join(root, row["file"]), os.path.join(copy, row["file"]))
             if why:
                 outcome, reason = "gone", why
             else:
                 # a mutant that hangs ends at ten times the clean run, at least a minute
-                cap = max(60, 10 * base_seconds)
+                cap = max(60, 10 * baseline[row["test"]][1])
                 status, reason, _ = run_test(copy, row["test"], os.path.join(copy, "test"), cap,
                                              os.path.join(copy, "result.json"))
                 outcome = {"pass": "survived", "fail": "killed"}.get(status, status)
@@ -560,13 +426,11 @@ def run(args):
     for row in waived:
         print(f"{'WAIVED':13} {row['id']} {row['unit']} {row['file']}:{row['line']} "
               f"{row['operator']}  {row_kind(row)[1]}", flush=True)
-
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         list(pool.map(work, selected))
 
     with open(os.path.join(out, "results.tsv"), "w") as handle:
-        for row in selected:
-            handle.write(f"{row['id']}\t{outcomes[row['id']]}\n")
+        handle.writelines(f"{row['id']}\t{outcomes[row['id']]}\n" for row in selected)
     if args.update:
         lines = open(table).read().splitlines()
         with open(table, "w") as handle:
@@ -574,8 +438,7 @@ def run(args):
                 cells = raw.split("\t")
                 if len(cells) == len(COLUMNS) and cells[0] in outcomes \
                         and not re.match(r"(waived|equivalent):", cells[-1]):
-                    cells[-1] = outcomes[cells[0]]
-                    raw = "\t".join(cells)
+                    raw = "\t".join(cells[:-1] + [outcomes[cells[0]]])
                 handle.write(raw + "\n")
 
     for problem in problems:
@@ -591,15 +454,13 @@ def main():
     parser.add_argument("--root", default=".")
     sub = parser.add_subparsers(dest="mode", required=True)
     one = sub.add_parser("draw")
-    one.add_argument("--unit", default="")
-    one.add_argument("--test", default="")
+    for name in ("unit", "test", "count"):
+        one.add_argument(f"--{name}", default="")
     one.add_argument("--files", nargs="*", default=[])
-    one.add_argument("--count", default="")
     one.add_argument("--seed", default="1")
     two = sub.add_parser("run")
     two.add_argument("--units", default="")
     two.add_argument("--ids", default="")
-    two.add_argument("--all", action="store_true")
     two.add_argument("--out", default="", help="output folder (default ROOT/build/mutants)")
     two.add_argument("--update", action="store_true", help="write each outcome to the status column")
     two.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
@@ -609,11 +470,7 @@ def main():
     three.add_argument("--id", required=True)
     three.add_argument("--out", required=True, help="folder for the changed file")
     args = parser.parse_args()
-    if args.mode == "draw":
-        return draw(args)
-    if args.mode == "mutate":
-        return write_mutant(args)
-    return run(args)
+    return {"draw": draw, "mutate": write_mutant, "run": run}[args.mode](args)
 
 
 if __name__ == "__main__":
