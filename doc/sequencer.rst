@@ -128,9 +128,9 @@ Hold-back queues
 
 Each port has an ``lme_fifo_sram`` of HOLD_DEPTH entries (plus its 4-entry input
 and 2-entry output stages). An entry is the message with its due time
-timestamp + i_hold_w (65 bits) and its late flag, arrival + SEQ_D_NS > due, both
-fixed in the cycle the message is taken. The head of each queue is the output
-register of the FIFO, so the head keys are in flops.
+timestamp + i_hold_w (65 bits), fixed in the cycle the message is taken. The
+head of each queue is the output register of the FIFO, so the head keys are in
+flops.
 
 Merge
 -----
@@ -142,8 +142,12 @@ describes the heads of two cycles before. A release is allowed only while the
 merge is settled, which means that no head changed in the current or the
 previous cycle and no queue holds entries without a valid head. A head that
 arrives, or that follows a release, therefore holds every release until the
-tree has seen it. Each head also has a registered due flag,
-i_time >= due, taken one cycle late, which can only delay a release.
+tree has seen it. Each head also has two registered flags, taken one cycle
+after the head: due (i_time >= due), which can only delay a release, and late
+(arrival + SEQ_D_NS > due). The late flag is computed from the head rather than
+at the push, so that the compare stays off the path from the input ports. A
+head is settled for two cycles before it can be released, so its late flag is
+always current when it is used.
 
 Release rules, evaluated in the cycle the output register is loaded:
 

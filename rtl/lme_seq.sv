@@ -33,11 +33,10 @@ module lme_seq
   localparam int SOURCE_INDEX_W = $clog2(SOURCES);
   localparam int QUEUE_COUNT_W = $clog2(HOLD_DEPTH + 4 + 2 + 1);
 
-  // a held message with its release time and late flag, fixed when it enters its queue
+  // a held message with its release time, fixed when it enters its queue
   typedef struct packed {
     msg_t msg;
     logic [DUE_W-1:0] due;
-    logic late;
   } held_t;
 
   // hold-back queues
@@ -57,6 +56,7 @@ module lme_seq
   logic [NUM_GATEWAYS-1:0] port_settled;
   logic settled;
   logic [NUM_GATEWAYS-1:0] ripe_r;
+  logic [NUM_GATEWAYS-1:0] late_r;
 
   // merge
   logic tree_valid;
@@ -69,6 +69,7 @@ module lme_seq
   logic held_ready;
   logic [PORT_INDEX_W-1:0] held_index;
   held_t held_pick;
+  logic held_late;
 
   // immediate queue
   logic [SOURCES-1:0] source_valid;
@@ -111,9 +112,8 @@ module lme_seq
     logic queue_full;
 
     always_comb begin
-      push_entry[p].msg  = i_hold_msg[p];
-      push_entry[p].due  = {1'b0, i_hold_msg[p].timestamp} + DUE_W'(i_hold_w);
-      push_entry[p].late = ({1'b0, i_hold_msg[p].arrival} + DUE_W'(SEQ_D_NS)) > push_entry[p].due;
+      push_entry[p].msg = i_hold_msg[p];
+      push_entry[p].due = {1'b0, i_hold_msg[p].timestamp} + DUE_W'(i_hold_w);
     end
 
     lme_fifo_sram #(
@@ -135,7 +135,7 @@ module lme_seq
 
     assign queue_busy[p] = queue_count[p] != '0;
     assign head_key[p] = {head[p].msg.timestamp, rank_of(port_t'(p), head[p].msg.slot)};
-    assign late_head[p] = head_valid[p] && head[p].late;
+    assign late_head[p] = head_valid[p] && late_r[p];
 
     // the tree output is two cycles old, so a head that changed in either of
     // the last two cycles is not yet visible and holds every release
@@ -151,12 +151,16 @@ module lme_seq
     assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_full |-> !o_hold_ready[p] && !queue_empty);
 `endif
 
-    // ripe one cycle late, which only delays a release
+    // ripe and late one cycle after the head, which only delays a release
+    // late is worked out here rather than at the push, to keep the compare off the input
+    // path; a head is settled for two cycles before it is released, so late_r is current then
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ripe_r[p] <= 1'b0;
+        late_r[p] <= 1'b0;
       end else begin
         ripe_r[p] <= head_valid[p] && ({1'b0, i_time} >= head[p].due);
+        late_r[p] <= head_valid[p] && (({1'b0, head[p].msg.arrival} + DUE_W'(SEQ_D_NS)) > head[p].due);
       end
     end
   end
@@ -206,6 +210,7 @@ module lme_seq
   assign held_ready = settled && (late_any || (tree_valid && ripe_r[tree_index]));
   assign held_index = late_any ? late_index : tree_index;
   assign held_pick = head[held_index];
+  assign held_late = late_r[held_index];
 
   // immediate queue, fed in turn by the ingress rejects and the register file
   assign source_valid = {i_admin_valid, i_rej_valid};
@@ -273,7 +278,7 @@ module lme_seq
       end else if (i_ready) begin
         out_valid_r <= 1'b0;
       end
-      late_pulse_r <= load && !take_immediate && held_pick.late;
+      late_pulse_r <= load && !take_immediate && held_late;
       idle_r <= !(|queue_busy) && immediate_empty && !out_valid_r && !load;
       init_done_r <= 1'b1;
     end
@@ -282,7 +287,7 @@ module lme_seq
   always_ff @(posedge i_clk) begin
     if (load) begin
       out_msg_r.msg <= take_immediate ? immediate_msg : held_pick.msg;
-      out_msg_r.late <= !take_immediate && held_pick.late;
+      out_msg_r.late <= !take_immediate && held_late;
       out_msg_r.seq <= seq_r;
       out_msg_r.release_time <= i_time;
     end
@@ -308,7 +313,7 @@ module lme_seq
   end
 
   assign merge_release = load && !take_immediate;
-  assign merge_order_ok = !merge_release || (head_valid[held_index] && (held_pick.late
+  assign merge_order_ok = !merge_release || (head_valid[held_index] && (held_late
       || ((&key_not_above) && !(|(queue_busy & ~head_valid)) && ({1'b0, i_time} >= held_pick.due))));
 
 `ifdef FORMAL
