@@ -154,12 +154,15 @@ module tb_lme_match #(
   int auctions_empty;
   int auctions_crossed;
   bit auction_traffic;
+  bit auction_measure;
   // uncross time: start of the command to its auction record
   int auction_start_cycle[NUM_INSTRUMENTS];
   int auction_levels[NUM_INSTRUMENTS];
   int auction_worst_excess;
   int auction_worst_levels;
   int auction_worst_cycles;
+  int auction_deepest_levels;
+  int auction_deepest_cycles;
   int last_fill_cycle;
   int max_fill_gap;
   int fill_gaps;
@@ -659,8 +662,7 @@ module tb_lme_match #(
       int buy = buy_list[bi];
       int sell = sell_list[si];
       qty_t q = (o_leaves[buy] < o_leaves[sell]) ? o_leaves[buy] : o_leaves[sell];
-      price_t level_price;
-      int p;
+      int order[2];
       o_leaves[buy] -= q;
       o_leaves[sell] -= q;
       v -= q;
@@ -669,39 +671,29 @@ module tb_lme_match #(
                o_clord[buy], o_handle[buy], price, q, o_leaves[buy]);
       push_rpt(m, RPT_FILL, RSN_NONE, SIDE_SELL, 0, 0, o_leaves[sell] == 0, o_part[sell],
                o_clord[sell], o_handle[sell], price, q, o_leaves[sell]);
-      last_pos[SIDE_BUY] = o_pos[buy];
-      last_pos[SIDE_SELL] = o_pos[sell];
-      // a level left empty is deleted, the buy side's first
-      if (o_leaves[buy] == 0) begin
-        p = o_pos[buy];
-        level_price = o_price[buy];
-        remove_from_level(buy);
-        end_order(buy);
-        bi++;
-        if (book[i][SIDE_BUY][p].size() == 0) begin
-          level_delete(i, SIDE_BUY, p);
-          push_md(m, MD_LEVEL_DELETE, SIDE_BUY, level_price, 0, 0, 0, 0);
-          last_pos[SIDE_BUY] = -1;
+      // a level left empty is deleted, the buy side's first; after the last fill each side
+      // sends the record of the level it leaves or stops in, the buy side's first
+      order = '{buy, sell};
+      for (int sd = 0; sd < 2; sd++) begin
+        int r = order[sd];
+        int p = o_pos[r];
+        price_t level_price = o_price[r];
+        last_pos[sd] = p;
+        if (o_leaves[r] == 0) begin
+          remove_from_level(r);
+          end_order(r);
+          if (sd == SIDE_BUY) bi++;
+          else si++;
+          if (book[i][sd][p].size() == 0) begin
+            level_delete(i, sd, p);
+            push_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0, 0, 0);
+            last_pos[sd] = -1;
+          end
         end
-      end
-      if (o_leaves[sell] == 0) begin
-        p = o_pos[sell];
-        level_price = o_price[sell];
-        remove_from_level(sell);
-        end_order(sell);
-        si++;
-        if (book[i][SIDE_SELL][p].size() == 0) begin
-          level_delete(i, SIDE_SELL, p);
-          push_md(m, MD_LEVEL_DELETE, SIDE_SELL, level_price, 0, 0, 0, 0);
-          last_pos[SIDE_SELL] = -1;
+        if (v == 0 && last_pos[sd] >= 0) begin
+          push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][p][0]],
+                  level_qty(i, sd, p), book[i][sd][p].size(), 0, 0);
         end
-      end
-    end
-    // the levels where the cursors stop
-    for (int sd = 0; sd < 2; sd++) begin
-      if (last_pos[sd] >= 0) begin
-        push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][last_pos[sd]][0]],
-                level_qty(i, sd, last_pos[sd]), book[i][sd][last_pos[sd]].size(), 0, 0);
       end
     end
   endfunction
@@ -1140,8 +1132,13 @@ module tb_lme_match #(
     if (md_valid) begin
       md_checked++;
       if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
-      if (md.md_type == MD_AUCTION) begin
+      // one uncross at a time, in the directed part: others wait for the auction walk
+      if (md.md_type == MD_AUCTION && auction_measure) begin
         int spent = cycle - auction_start_cycle[md.instrument];
+        if (auction_levels[md.instrument] > auction_deepest_levels) begin
+          auction_deepest_levels = auction_levels[md.instrument];
+          auction_deepest_cycles = spent;
+        end
         if (spent - 2 * auction_levels[md.instrument] > auction_worst_excess) begin
           auction_worst_excess = spent - 2 * auction_levels[md.instrument];
           auction_worst_levels = auction_levels[md.instrument];
@@ -1551,12 +1548,29 @@ module tb_lme_match #(
   endtask
 
   // call books on one instrument, uncrossed on opening and closing, beside traffic on the others
-  task automatic case_auction(int books);
+  // two call books of the same orders, opened and closed one after the other
+  task automatic case_auction_pair();
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSING));
+    for (int i = 0; i < 2; i++) begin
+      send_only(make_new(i, 0, SIDE_SELL, MID - 5, 4));
+      send_only(make_new(i, 1, SIDE_SELL, MID + 4, 3));
+      send_only(make_new(i, 2, SIDE_BUY, MID + 3, 6));
+    end
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    wait_idle();
+  endtask
+
+  task automatic case_auction(int books, int depth, int width);
     core_msg_t a;
     int instrument = 1;
+    case_auction_pair();
+    auction_measure = 1'b1;
     for (int k = 0; k < books; k++) begin
-      int orders = $urandom_range(0, 40);
-      int spread = $urandom_range(2, 20);
+      int orders = $urandom_range(0, depth);
+      int spread = $urandom_range(2, width);
       int overlap = $urandom_range(0, 3) == 0 ? -$urandom_range(1, 4) : $urandom_range(0, spread);
       phase_e call = (k % 2 == 0) ? PHASE_PRE_OPEN : PHASE_CLOSING;
       send_only(make_admin(instrument, ADMIN_INSTR_PHASE,
@@ -1580,6 +1594,7 @@ module tb_lme_match #(
       for (int n = 0; n < 4; n++) send_only(random_msg(instrument));
     end
     wait_idle();
+    auction_measure = 1'b0;
   endtask
 
   initial begin
@@ -1601,7 +1616,10 @@ module tb_lme_match #(
     auctions_empty = 0;
     auctions_crossed = 0;
     auction_worst_excess = -1000000;
+    auction_deepest_levels = 0;
+    auction_deepest_cycles = 0;
     auction_traffic = 1'b0;
+    auction_measure = 1'b0;
     walker_cancels = 0;
     walker_gone = 0;
     snapshot_levels = 0;
@@ -1637,7 +1655,11 @@ module tb_lme_match #(
       end
       "even": case_even_hold();
       "auction": begin
-        case_auction(count);
+        int depth;
+        int width;
+        if (!$value$plusargs("depth=%d", depth)) depth = 40;
+        if (!$value$plusargs("width=%d", width)) width = 20;
+        case_auction(count, depth, width);
         auction_traffic = 1'b1;
         random_left = 40 * count;
         wait_idle();
@@ -1681,6 +1703,8 @@ module tb_lme_match #(
     if (auctions_crossed + auctions_empty > 0) begin
       $display("uncross time: worst %0d cycles above two a level (%0d cycles, %0d levels)",
                auction_worst_excess, auction_worst_cycles, auction_worst_levels);
+      $display("uncross time: deepest book %0d levels in %0d cycles", auction_deepest_levels,
+               auction_deepest_cycles);
     end
     if (name == "auction" && (auctions_crossed == 0 || auctions_empty == 0)) begin
       $display("ERROR no uncross of each kind");
