@@ -282,8 +282,9 @@ auction_market           market orders in a call at a protection of 3 ticks and 
                          one past the ladder (clipped to both ends), limit IOC and
                          FOK refused; the market buy's remainder then trades as a
                          limit order
-auction_levels           an opening and a closing uncross on a book of ``+levels``
-                         occupied levels, timed
+auction_levels           an opening on a book of ``+levels`` occupied levels crossed
+                         over three prices, then a closing on one of the same size
+                         with every level in the crossed range, both timed
 auction_cancel           cancels and a replace of orders the uncross fills, cuts and
                          leaves alone, sent right behind the phase command of a
                          300-level book, and a crossing order after them
@@ -295,7 +296,8 @@ auction_close            a closing uncross with a market order and a resting
 auction_empty            volume 0 at the reference price on an empty book, a book
                          with one side and a book that does not cross, at a
                          reference of 0 and of 64
-auction_reset            reset at a random point of the uncross of a 400-level book,
+auction_reset            reset at a random point of the uncross of a 400-level book
+                         crossed over 200 prices,
                          a register read and a gateway beat from the first cycle
                          after it, then a normal auction
 random ``+phases=1``     the random traffic while instruments step through HALTED,
@@ -383,8 +385,9 @@ cycle, so it is held only under load). The occupied levels are those of both
 sides of the instrument when the command is taken, as the model counts them.
 The test fails above 200 cycles plus two per level. Books of 1 and 100 levels
 and of every ladder position of both sides (4,096 levels, 800 at the smallest
-point) are timed, opening and closing, and top_auction_busy times a 300-level
-uncross while the other instruments trade.
+point) are timed, each crossed narrowly at the opening and over all its levels
+at the closing, and top_auction_busy times a 300-level uncross while the other
+instruments trade.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a

@@ -258,9 +258,9 @@
     send(7 % NG, market_order(SIDE_SELL, 7, 0, 2, TIF_IOC));
   endtask
 
-  // a book of `levels` occupied levels split between the sides, crossing over three prices when it is small
-  // and over the whole ladder when every position is taken
-  task automatic build_levels(int instrument, int levels, int first_participant);
+  // a book of `levels` occupied levels split between the sides, bids from `spread` down and asks from -`spread`
+  // up, so it crosses over 2 * `spread` + 1 prices, or over the whole ladder when every position is taken
+  task automatic build_levels(int instrument, int levels, int first_participant, int spread = 1);
     int bids;
     int asks;
     longint bid_top;
@@ -268,9 +268,11 @@
     bids = (levels + 1) / 2;
     asks = levels / 2;
     bid_top = -LADDER_TICKS / 2 + bids - 1;
-    if (bid_top < 1) bid_top = 1;
+    if (bid_top < spread) bid_top = spread;
+    if (bid_top > LADDER_TICKS / 2 - 1) bid_top = LADDER_TICKS / 2 - 1;
     ask_bottom = LADDER_TICKS / 2 - asks;
-    if (ask_bottom > -1) ask_bottom = -1;
+    if (ask_bottom > -spread) ask_bottom = -spread;
+    if (ask_bottom < -LADDER_TICKS / 2) ask_bottom = -LADDER_TICKS / 2;
     for (int k = 0; k < bids; k++)
       rest(first_participant + k % (2 * NG), instrument, SIDE_BUY, bid_top - k, 1 + k % 3);
     for (int k = 0; k < asks; k++)
@@ -289,7 +291,8 @@
     return levels;
   endfunction
 
-  // the uncross target on a book of +levels occupied levels with nothing else running, opening and closing
+  // the uncross target on a book of +levels occupied levels with nothing else running: the opening with the book
+  // crossed over three prices, the closing with every level in the crossed range
   task automatic test_auction_levels();
     int levels;
     levels = levels_arg(100);
@@ -300,7 +303,7 @@
     drain();
     admin(ADMIN_INSTR_CANCEL, 0);
     admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSING);
-    build_levels(0, levels, 0);
+    build_levels(0, levels, 0, levels / 4);
     uncross_timed(0, PHASE_CLOSED);
   endtask
 
@@ -442,11 +445,12 @@
     levels = levels_arg(400);
     setup(1, 4, PHASE_PRE_OPEN);
     set_hold_w(0);
-    build_levels(0, levels, 0);
+    build_levels(0, levels, 0, levels / 4);
     seen_before = model.uncrosses.size();
+    auction_beat_cycle.delete();
     admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
     while (model.uncrosses.size() == seen_before) @(posedge clk);
-    repeat ($urandom_range(1, 2 * levels)) @(posedge clk);
+    repeat ($urandom_range(0, levels)) @(posedge clk);
     $display("note: reset at cycle %0d, %0d auction records seen", cycle, auction_beat_cycle.size());
     reset_enter();
     test_first_access();
