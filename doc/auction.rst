@@ -147,7 +147,7 @@ Positions are ladder offsets from the base, and the reference price lies on
 the ladder at the reference position, so the distance in positions orders the
 candidates as the distance in price does. Pre-trade gives the INSTR_PHASE
 command the reference position in ``cidx`` and the reference price in
-``ref_price``.
+``call_price``.
 
 Volumes are VOL_W = 50 bits (``lme_pkg``), enough for 262,144 orders of
 2\ :sup:`32` - 1 each, so no sum of the largest book wraps.

@@ -302,7 +302,7 @@ module lme_auction_walk
       .i_start     (search_start_r),
       .i_cross     (search_cross_r),
       .i_ref_pos   (msg_r.cidx),
-      .i_ref_price (msg_r.ref_price),
+      .i_ref_price (msg_r.call_price),
       .i_low_valid (item_valid[0]),
       .o_low_ready (item_ready[0]),
       .i_low       (item[0]),
@@ -663,7 +663,7 @@ module lme_auction_walk
             cursor_r <= '0;
             result_r <= '0;
             result_r.pos <= i_start_msg.cidx;
-            result_r.price <= i_start_msg.ref_price;
+            result_r.price <= i_start_msg.call_price;
             ask_bid_valid_r <= {start_ask, start_bid};
             best_ask_r <= {start_ask_word, 6'd0};
             best_bid_r <= {start_bid_word, 6'd0};

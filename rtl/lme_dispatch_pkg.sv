@@ -31,7 +31,7 @@ package lme_dispatch_pkg;
     stp_mode_e          stp_mode;
     port_t              home;
     logic [POS_W:0]     ref_shift;
-    price_t             ref_price;
+    price_t             call_price;
   } pend_rec_t;
 
   // the journal-only fields stay behind
@@ -65,7 +65,7 @@ package lme_dispatch_pkg;
     rec.stp_mode = msg.stp_mode;
     rec.home = msg.home;
     rec.ref_shift = msg.ref_shift;
-    rec.ref_price = msg.ref_price;
+    rec.call_price = msg.call_price;
     return rec;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -100,7 +100,7 @@ package lme_dispatch_pkg;
     msg.stp_mode = rec.stp_mode;
     msg.home = rec.home;
     msg.ref_shift = rec.ref_shift;
-    msg.ref_price = rec.ref_price;
+    msg.call_price = rec.call_price;
     return msg;
   endfunction
 

@@ -280,6 +280,12 @@ module lme_match_exec
           n.market = m.ord_type == ORD_MARKET;
           n.tif = m.tif;
           n.acked = 1'b0;
+          // pre-trade made a market order of a call phase a day order at its protection limit
+          if (n.market && (m.phase == PHASE_PRE_OPEN || m.phase == PHASE_CLOSING)) begin
+            n.price = m.call_price;
+            n.market = 1'b0;
+            n.tif = TIF_DAY;
+          end
           if (m.phase == PHASE_CONTINUOUS && (n.market || m.tif == TIF_FOK || head_crosses)) begin
             n = start_walk(n, m.tif == TIF_FOK);
             // the best opposite word was read with the header, so the scan starts with it

@@ -307,7 +307,7 @@ package lme_pkg;
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
-    price_t ref_price;
+    price_t call_price;
   } core_msg_t;
 
   // execution report, before the egress packs it into 48 bytes

@@ -68,7 +68,8 @@ module lme_pretrade
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
-    price_t ref_price;
+    logic call_market;
+    price_t call_price;
   } check_t;
 
   // default table entries
@@ -362,13 +363,16 @@ module lme_pretrade
   logic [POS_W:0] table_ref_shift;
   pos_t table_pos;
   pos_t table_cidx;
+  logic table_call_market;
+  logic [LADDER_W+QTY_W-1:0] call_product;
 
   assign instr = instr_rdata;
   assign part  = part_rdata;
 
   lme_pretrade_table #(
       .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
-      .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .LADDER_TICKS    (LADDER_TICKS)
   ) u_table (
       .i_msg         (m),
       .i_handle_valid(s0_msg_r.handle_valid),
@@ -387,6 +391,7 @@ module lme_pretrade
       .o_ref_shift   (table_ref_shift),
       .o_pos         (table_pos),
       .o_cidx        (table_cidx),
+      .o_call_market (table_call_market),
       .o_write_instr (write_instr),
       .o_instr       (instr_new),
       .o_write_part  (write_part),
@@ -405,6 +410,7 @@ module lme_pretrade
     table_check.ref_shift = table_ref_shift;
     table_check.pos = table_pos;
     table_check.cidx = table_cidx;
+    table_check.call_market = table_call_market;
     table_check.tick_size = instr.tick_size;
     table_check.band_ticks = instr.band_ticks;
     table_check.ref_pos = instr.ref_pos;
@@ -413,7 +419,7 @@ module lme_pretrade
     table_check.phase = write_instr ? instr_new.phase : instr.phase;
     table_check.protect_ticks = write_instr ? instr_new.protect_ticks : instr.protect_ticks;
     table_check.min_alloc = write_instr ? instr_new.min_alloc : instr.min_alloc;
-    table_check.ref_price = write_instr ? instr_new.ref_price : instr.ref_price;
+    table_check.call_price = write_instr ? instr_new.ref_price : instr.ref_price;
     table_check.stp_mode = write_part ? part_new.stp_mode : part.stp_mode;
     table_check.home = write_part ? part_new.home : part.home;
   end
@@ -505,6 +511,9 @@ module lme_pretrade
     end
   end
 
+  assign call_product = (LADDER_W + QTY_W)'(check_r[0].pos[LADDER_W-1:0])
+      * (LADDER_W + QTY_W)'(check_r[0].tick_size);
+
   // check pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -521,6 +530,14 @@ module lme_pretrade
       check_r[1].out_ladder <= out_ladder;
       for (int stage = 2; stage <= LAST; stage++) begin
         check_r[stage] <= (stage == POS_LATENCY + 1) ? pos_check : check_r[stage-1];
+      end
+      // the limit price of a call-phase market order, its position times the tick, then less
+      // the difference, which is minus the ladder base for a market order's zero price
+      if (check_r[0].call_market) begin
+        check_r[1].call_price <= price_t'(call_product);
+      end
+      if (check_r[1].call_market) begin
+        check_r[2].call_price <= check_r[1].call_price - price_t'(check_r[1].diff);
       end
     end
   end
@@ -609,7 +626,7 @@ module lme_pretrade
     o_msg.stp_mode = last.stp_mode;
     o_msg.home = last.home;
     o_msg.ref_shift = last.ref_shift;
-    o_msg.ref_price = last.ref_price;
+    o_msg.call_price = last.call_price;
   end
 
   assign o_valid = check_valid_r[LAST];

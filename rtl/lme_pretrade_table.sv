@@ -2,7 +2,8 @@ module lme_pretrade_table
   import lme_pkg::*;
 #(
     parameter int NUM_INSTRUMENTS  = 512,
-    parameter int NUM_PARTICIPANTS = 256
+    parameter int NUM_PARTICIPANTS = 256,
+    parameter int LADDER_TICKS     = 2048
 ) (
     input  msg_t                   i_msg,
     input  logic                   i_handle_valid,
@@ -21,11 +22,15 @@ module lme_pretrade_table
     output logic         [POS_W:0] o_ref_shift,
     output pos_t                   o_pos,
     output pos_t                   o_cidx,
+    output logic                   o_call_market,
     output logic                   o_write_instr,
     output instr_entry_t           o_instr,
     output logic                   o_write_part,
     output part_entry_t            o_part
 );
+
+  localparam int LADDER_W = $clog2(LADDER_TICKS);
+  localparam logic [LADDER_W-1:0] LAST_POS = LADDER_W'(LADDER_TICKS - 1);
 
   // the checks read only some fields of the message
   /* verilator lint_off UNUSEDSIGNAL */
@@ -45,6 +50,10 @@ module lme_pretrade_table
   logic needs_instr;
   logic needs_part;
   logic transition_ok;
+  logic call_phase;
+  logic [TICKS_W:0] limit_sum;
+  logic [LADDER_W-1:0] limit_pos;
+  logic [LADDER_W-1:0] limit_cidx;
 
   assign m = i_msg;
   assign instr = i_instr;
@@ -56,12 +65,25 @@ module lme_pretrade_table
   assign is_replace = gateway && m.msg_type == MSG_REPLACE;
   assign is_cancel = gateway && m.msg_type == MSG_CANCEL;
   assign limit_day = m.ord_type == ORD_LIMIT && m.tif == TIF_DAY;
+  assign call_phase = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CLOSING;
   assign max_qty_bad = instr.max_qty != '0 && m.qty > instr.max_qty;
+
+  // protection limit around the reference position, clipped to the ladder
+  always_comb begin
+    limit_sum = (TICKS_W + 1)'(instr.ref_pos[LADDER_W-1:0]) + (TICKS_W + 1)'(instr.protect_ticks);
+    if (m.side == SIDE_BUY) begin
+      limit_pos = (limit_sum > (TICKS_W + 1)'(LAST_POS)) ? LAST_POS : LADDER_W'(limit_sum);
+    end else begin
+      limit_pos = (instr.protect_ticks > TICKS_W'(instr.ref_pos[LADDER_W-1:0])) ? '0
+          : instr.ref_pos[LADDER_W-1:0] - LADDER_W'(instr.protect_ticks);
+    end
+    limit_cidx = limit_pos + instr.base_index[LADDER_W-1:0];
+  end
 
   // phase table
   always_comb begin
     phase_ok = 1'b1;
-    if ((is_new && limit_day) || is_replace) begin
+    if ((is_new && (limit_day || m.ord_type == ORD_MARKET)) || is_replace) begin
       phase_ok = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CONTINUOUS
           || instr.phase == PHASE_CLOSING;
     end else if (is_new) begin
@@ -125,6 +147,13 @@ module lme_pretrade_table
     o_order_check = is_new || is_replace;
     o_limit_check = (is_new || is_replace) && m.ord_type == ORD_LIMIT;
     o_store_check = is_new && !i_handle_valid;
+
+    // a market order in a call phase rests at its protection limit
+    o_call_market = is_new && m.ord_type == ORD_MARKET && call_phase;
+    if (o_call_market) begin
+      o_pos  = pos_t'(limit_pos);
+      o_cidx = pos_t'(limit_cidx);
+    end
 
     // admin commands
     if (m.kind == KIND_ADMIN) begin

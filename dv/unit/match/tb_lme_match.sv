@@ -155,6 +155,7 @@ module tb_lme_match #(
   int auctions_crossed;
   bit auction_traffic;
   bit auction_measure;
+  int call_markets;
   // uncross time: start of the command to its auction record
   int auction_start_cycle[NUM_INSTRUMENTS];
   int auction_levels[NUM_INSTRUMENTS];
@@ -624,7 +625,7 @@ module tb_lme_match #(
     e.instrument = m.instrument;
     e.seq = m.seq;
     if (chosen < 0) begin
-      e.price = m.ref_price;
+      e.price = m.call_price;
       exp_md[i].push_back(e);
       auctions_empty++;
       return;
@@ -772,6 +773,13 @@ module tb_lme_match #(
       a.tif = m.tif;
       a.acked = 0;
       a.idx = idx;
+      // a market order of a call phase rests at the limit pre-trade gave it
+      if (a.market && (m.phase == PHASE_PRE_OPEN || m.phase == PHASE_CLOSING)) begin
+        a.price = m.call_price;
+        a.market = 0;
+        a.tif = TIF_DAY;
+        call_markets++;
+      end
       model_enter(m, a);
     end else if (m.msg_type == MSG_CANCEL) begin
       if (!order_known(m, idx)) begin
@@ -1066,7 +1074,7 @@ module tb_lme_match #(
       // pre-trade hands the core the phase before the change and the reference
       m.pos = pos_t'(phase[m.instrument]);
       if (m.cidx == '0) m.cidx = pos_t'(MID - 8 + $urandom_range(0, 16));
-      m.ref_price = price_t'(ladder_base[m.instrument] + longint'(m.cidx));
+      m.call_price = price_t'(ladder_base[m.instrument] + longint'(m.cidx));
       phase[m.instrument] = m.phase;
     end else begin
       m.phase = phase[m.instrument];
@@ -1583,8 +1591,19 @@ module tb_lme_match #(
         send(make_new(instrument, $urandom_range(0, 7), side, pos,
                       ($urandom_range(0, 1) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 60)),
              a);
-        // cancels and replaces in the call phase, and traffic on another instrument
+        // cancels and market orders in the call phase, and traffic on another instrument
         if ($urandom_range(0, 5) == 0) send_only(make_cancel(instrument, a.participant, a.handle));
+        if ($urandom_range(0, 7) == 0) begin
+          side_e market_side = side_e'($urandom_range(0, 1));
+          int limit = (market_side == SIDE_BUY) ? MID + $urandom_range(0, spread)
+              : MID - $urandom_range(0, spread);
+          a = make_new(instrument, $urandom_range(0, 7), market_side, 0, $urandom_range(1, 30),
+                       TIF_IOC, ORD_MARKET);
+          a.pos = pos_t'(limit);
+          a.cidx = pos_t'(cidx_of(instrument, limit));
+          a.call_price = price_t'(ladder_base[instrument] + limit);
+          send_only(a);
+        end
         if ($urandom_range(0, 3) == 0) send_only(random_msg(0));
       end
       a = make_admin(instrument, ADMIN_INSTR_PHASE,
@@ -1620,6 +1639,7 @@ module tb_lme_match #(
     auction_deepest_cycles = 0;
     auction_traffic = 1'b0;
     auction_measure = 1'b0;
+    call_markets = 0;
     walker_cancels = 0;
     walker_gone = 0;
     snapshot_levels = 0;
@@ -1699,14 +1719,16 @@ module tb_lme_match #(
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
              walker_gone, snapshot_levels);
-    $display("uncrosses: %0d with fills, %0d without", auctions_crossed, auctions_empty);
+    $display("uncrosses: %0d with fills, %0d without, %0d market orders in a call phase",
+             auctions_crossed, auctions_empty, call_markets);
     if (auctions_crossed + auctions_empty > 0) begin
       $display("uncross time: worst %0d cycles above two a level (%0d cycles, %0d levels)",
                auction_worst_excess, auction_worst_cycles, auction_worst_levels);
       $display("uncross time: deepest book %0d levels in %0d cycles", auction_deepest_levels,
                auction_deepest_cycles);
     end
-    if (name == "auction" && (auctions_crossed == 0 || auctions_empty == 0)) begin
+    if (name == "auction" && (auctions_crossed == 0 || auctions_empty == 0 || call_markets == 0))
+        begin
       $display("ERROR no uncross of each kind");
       errors++;
     end

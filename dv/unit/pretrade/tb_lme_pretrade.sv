@@ -75,6 +75,7 @@ module tb_lme_pretrade
   int delivered = 0;
   int rejects_seen = 0;
   int rejects_expected = 0;
+  int call_markets = 0;
   int tbl_reads = 0;
   int max_latency = 0;
   int back_to_back = 0;
@@ -168,7 +169,7 @@ module tb_lme_pretrade
     e.msg.phase = ie.phase;
     e.msg.protect_ticks = ie.protect_ticks;
     e.msg.min_alloc = ie.min_alloc;
-    e.msg.ref_price = ie.ref_price;
+    e.msg.call_price = ie.ref_price;
     e.msg.stp_mode = pe.stp_mode;
     e.msg.home = pe.home;
 
@@ -186,7 +187,8 @@ module tb_lme_pretrade
       is_new = m.msg_type == MSG_NEW;
       is_replace = m.msg_type == MSG_REPLACE;
       phase_ok = 1'b1;
-      if ((is_new && m.ord_type == ORD_LIMIT && m.tif == TIF_DAY) || is_replace) begin
+      if ((is_new && ((m.ord_type == ORD_LIMIT && m.tif == TIF_DAY) || m.ord_type == ORD_MARKET))
+          || is_replace) begin
         phase_ok = ie.phase inside {PHASE_PRE_OPEN, PHASE_CONTINUOUS, PHASE_CLOSING};
       end else if (is_new) begin
         phase_ok = ie.phase == PHASE_CONTINUOUS;
@@ -215,6 +217,22 @@ module tb_lme_pretrade
       if (limit) begin
         e.msg.pos  = pos_t'(pos);
         e.msg.cidx = pos_t'((longint'(ie.base_index) + pos) % LADDER_TICKS);
+      end
+      // a market order in a call phase rests at its protection limit
+      if (is_new && m.ord_type == ORD_MARKET && ie.phase inside {PHASE_PRE_OPEN, PHASE_CLOSING})
+          begin
+        longint limit_pos;
+        if (m.side == SIDE_BUY) begin
+          limit_pos = longint'(ie.ref_pos) + longint'(ie.protect_ticks);
+          if (limit_pos > LADDER_TICKS - 1) limit_pos = LADDER_TICKS - 1;
+        end else begin
+          limit_pos = longint'(ie.ref_pos) - longint'(ie.protect_ticks);
+          if (limit_pos < 0) limit_pos = 0;
+        end
+        e.msg.pos = pos_t'(limit_pos);
+        e.msg.cidx = pos_t'((longint'(ie.base_index) + limit_pos) % LADDER_TICKS);
+        e.msg.call_price = price_t'(ie.ladder_base + limit_pos * longint'(ie.tick_size));
+        call_markets++;
       end
       reason_phase[r][ie.phase]++;
     end else if (m.kind == KIND_ADMIN) begin
@@ -331,7 +349,7 @@ module tb_lme_pretrade
       e.msg.phase = ni.phase;
       e.msg.protect_ticks = ni.protect_ticks;
       e.msg.min_alloc = ni.min_alloc;
-      e.msg.ref_price = ni.ref_price;
+      e.msg.call_price = ni.ref_price;
       if (!err && m.admin_op == ADMIN_PART_CONFIG) begin
         e.msg.stp_mode = np.stp_mode;
         e.msg.home = np.home;
@@ -871,10 +889,11 @@ module tb_lme_pretrade
     $display(
         "%s: %0d delivered, %0d rejects, %0d table reads, %0d back-to-back, latency %0d, %0d cycles",
         scenario, delivered, rejects_seen, tbl_reads, back_to_back, max_latency, cycle);
+    $display("market orders in a call phase: %0d", call_markets);
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d reject pulses, expected %0d", rejects_seen, rejects_expected));
     if (missing != 0) fail($sformatf("%0d coverage bins missing", missing));
-    finish_test(delivered > 0);
+    finish_test(delivered > 0 && call_markets > 0);
   end
 
 endmodule
