@@ -149,6 +149,11 @@ candidates as the distance in price does. Pre-trade gives the INSTR_PHASE
 command the reference position in ``cidx`` and the reference price in
 ``call_price``.
 
+A market order entered in PRE_OPEN or CLOSING reaches the core with the
+position and price of its protection limit (``pos``, ``cidx`` and
+``call_price``), and the head step enters it as a day limit order at that
+price. From then on it is an ordinary resting order, also in the uncross.
+
 Volumes are VOL_W = 50 bits (``lme_pkg``), enough for 262,144 orders of
 2\ :sup:`32` - 1 each, so no sum of the largest book wraps.
 
@@ -224,9 +229,9 @@ test                 content
 ===================  ==========================================================
 match_directed       a crossed PRE_OPEN book opened among the directed cases
 match_auction        60 call books on one instrument, opened or closed, with
-                     cancels and traffic on another instrument, then random
-                     traffic that moves every instrument through the call
-                     phases
+                     cancels, market orders and traffic on another instrument,
+                     then random traffic that moves every instrument through
+                     the call phases
 match_auction_2      the same on eight instruments and contexts, enable gaps in
                      40 % of cycles
 match_auction_time   no enable gaps, the uncross time measured
@@ -236,9 +241,9 @@ match_auction_deep   books of up to 400 orders over 200 ticks
 The uncross time is counted from the core cycle in which the INSTR_PHASE
 starts at the core to the auction record at the core's output, for the
 directed books, one uncross at a time and without enable gaps. In
-``match_auction_deep`` the deepest book, 159 occupied levels, took 368 cycles,
-and no book took more than 50 cycles above two cycles per occupied level. In
-``match_auction_time`` no book took more than 56 cycles above two per level.
+``match_auction_deep`` the deepest book, 202 occupied levels, took 458 cycles,
+and no book took more than 72 cycles above two cycles per occupied level. In
+``match_auction_time`` no book took more than 50 cycles above two per level.
 The take at the dispatcher, three cycles before the start, and the path from
 the core's output to the market data port are not in these figures, and the
 time has not been measured at the top.

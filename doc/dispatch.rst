@@ -141,7 +141,7 @@ wrappers, so the dispatcher stops taking only when every entry is in use.
 =====================  ============================  =======================================
 storage                size                          wrapper
 =====================  ============================  =======================================
-message store          PENDING_DEPTH x 463 bits      ``lme_ram_pdp``
+message store          PENDING_DEPTH x 527 bits      ``lme_ram_pdp``
 next links             PENDING_DEPTH x log2 depth    ``lme_ram_1r1w``
 instrument records     NUM_INSTRUMENTS x (1 + 2      ``lme_dispatch_instr``, two
                        entry indexes)                ``lme_ram_1r1w`` banks by the low

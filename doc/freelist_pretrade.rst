@@ -186,10 +186,14 @@ field           value
 ==============  ================================================================
 phase           the instrument's phase after the message
 pos             limit new or replace: position (floor of the division, 0 outside
-                the ladder); INSTR_REF: new reference position; INSTR_PHASE: the
-                phase before the command; otherwise 0
-cidx            limit new or replace: (base_index + pos) mod LADDER_TICKS;
-                INSTR_REF: base_index before the move; otherwise 0
+                the ladder); new market order in PRE_OPEN or CLOSING: position of
+                its protection limit; INSTR_REF: new reference position;
+                INSTR_PHASE: the phase before the command; otherwise 0
+cidx            limit new or replace, call-phase market order: (base_index + pos)
+                mod LADDER_TICKS; INSTR_REF: base_index before the move; accepted
+                INSTR_PHASE: the reference position; otherwise 0
+call_price      new market order in PRE_OPEN or CLOSING: the price of its protection
+                limit; otherwise the instrument's reference price after the message
 protect_ticks   the instrument's protection after the message
 min_alloc       the instrument's minimum allocation after the message
 stp_mode, home  the participant's entry after the message
@@ -197,6 +201,14 @@ ref_shift       INSTR_REF: words moved, signed, or the most negative value for a
                 full purge; otherwise 0
 handle          the allocated handle when ``handle_valid``, else the message's
 ==============  ================================================================
+
+A new market order in PRE_OPEN or CLOSING passes the phase check. Its limit
+position is the reference position plus (buy) or minus (sell) the protection,
+clipped to 0 and LADDER_TICKS-1, worked out in the table stage. Its price, the
+position times the tick size less the ladder difference of its zero price, is
+formed in the next two stages (a multiply, then an add), and the message
+leaves with ``call_price`` set. The LADDER, TICK and BAND checks do not apply
+to it.
 
 ``o_reject`` pulses when a gateway message leaves with a reason.
 

@@ -61,8 +61,9 @@ and 16-gateway points.
   snapshots.
 * Opening and closing call auctions: the uncross at INSTR_PHASE, with the
   price search in one pass over the crossed range, the auction record, fills
-  at the auction price in price-time order and the level records (tested in
-  the matching core's testbench).
+  at the auction price in price-time order and the level records, and market
+  orders of a call phase resting at their protection limit (tested in the
+  pre-trade and matching core testbenches).
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -79,7 +80,7 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | at the core, from the start of the command to the auction record: 159 levels in 368 cycles, at most 56 cycles above two per level; not measured at the top | `make test` (match_auction_deep, match_auction_time) |
+| auction uncross within 200 cycles plus two per occupied level | at the core, from the start of the command to the auction record: 202 levels in 458 cycles, at most 72 cycles above two per level; not measured at the top | `make test` (match_auction_deep, match_auction_time) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -100,9 +101,8 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: pro-rata allocation (the futures build allocates by time),
-  market orders in PRE_OPEN and CLOSING (refused with PHASE), and the futures
-  parameter point of the top-level tests.
+* Not built: pro-rata allocation (the futures build allocates by time), and
+  the futures parameter point of the top-level tests.
 * The top-level reference model does not yet uncross a crossed call book, so
   no top-level test uncrosses one. The uncross is tested in the matching
   core's testbench. The auction walk serves one instrument at a time.
