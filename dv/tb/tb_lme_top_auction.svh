@@ -464,6 +464,7 @@
   task automatic walk_phases(int instruments);
     int phase[];
     bit busy;
+    int fills;
     phase = new[instruments];
     foreach (phase[i]) begin
       phase[i] = PHASE_CONTINUOUS;
@@ -472,7 +473,7 @@
     do begin
       int i;
       int next;
-      repeat ($urandom_range(300, 1500)) @(posedge clk);
+      repeat ($urandom_range(20, 200)) @(posedge clk);
       i = $urandom_range(instruments - 1);
       case (phase[i])
         PHASE_CONTINUOUS: next = $urandom_range(3) == 0 ? PHASE_HALTED : PHASE_CLOSING;
@@ -486,5 +487,7 @@
       busy = 0;
       foreach (drivers[p]) if (!drivers[p].idle()) busy = 1;
     end while (busy);
-    $display("note: %0d uncrosses during the random traffic", model.uncrosses.size());
+    fills = 0;
+    foreach (model.uncrosses[k]) fills += model.uncrosses[k].fills;
+    $display("note: %0d uncrosses with %0d fills during the random traffic", model.uncrosses.size(), fills);
   endtask
