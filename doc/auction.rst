@@ -264,9 +264,10 @@ Level records hold a 32-bit quantity, so a level whose orders add up to more
 than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit
 testbench keeps each level within 32 bits.
 
-The mutant table holds six rows of the price search (M034 to M039). Five were
-killed by ``auction_random``. M034 sets the reset value of the high cursor's
-end flag to one. The flag is cleared in every enabled cycle in which the
-search is idle, so it is always zero when a search starts, and the fault
-cannot be seen at the ports. It survives, and no equivalence proof has been
-written for it. The walk and the reader have no mutant rows.
+The mutant table holds six rows of the price search (M034 to M039, test
+``auction_random``) and four of the walk and the reader (M040 to M043, test
+``match_auction``). All but M034 were killed. M034 sets the reset value of the
+high cursor's end flag to one. The flag is cleared in every enabled cycle in
+which the search is idle, so it is always zero when a search starts, and the
+fault cannot be seen at the ports. It survives, and no equivalence proof has
+been written for it.

@@ -124,7 +124,7 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   The shipped builds were not laid out and their netlists have not run a
   top-level test.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
-  (reasons in doc/mutants.rst). Six rows of the auction unit were added: five
-  are killed, and M034 survives. It changes a reset value that is overwritten
-  before an auction starts, and no equivalence proof has been written, so
-  `make mutants` fails on it.
+  (reasons in doc/mutants.rst). Ten rows of the auction unit were added
+  (M034 to M043): nine are killed, and M034 survives. It changes a reset value
+  that is overwritten before an auction starts, and no equivalence proof has
+  been written, so `make mutants` fails on it.
