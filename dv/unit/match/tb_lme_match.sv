@@ -1571,6 +1571,22 @@ module tb_lme_match #(
     wait_idle();
   endtask
 
+  // a book crossed over every position of a range, both sides at every position
+  task automatic case_auction_full(int range);
+    int instrument = 2;
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    for (int p = MID - range; p < MID + range; p++) begin
+      send_only(make_new(instrument, $urandom_range(0, 7), SIDE_BUY, p, $urandom_range(1, 9)));
+      send_only(make_new(instrument, $urandom_range(0, 7), SIDE_SELL, p, $urandom_range(1, 9)));
+    end
+    wait_idle();
+    auction_measure = 1'b1;
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    wait_idle();
+    auction_measure = 1'b0;
+  endtask
+
   task automatic case_auction(int books, int depth, int width);
     core_msg_t a;
     int instrument = 1;
@@ -1677,8 +1693,10 @@ module tb_lme_match #(
       "auction": begin
         int depth;
         int width;
+        int full;
         if (!$value$plusargs("depth=%d", depth)) depth = 40;
         if (!$value$plusargs("width=%d", width)) width = 20;
+        if ($value$plusargs("full=%d", full)) case_auction_full(full);
         case_auction(count, depth, width);
         auction_traffic = 1'b1;
         random_left = 40 * count;
