@@ -393,7 +393,8 @@ fills. When all the orders a step reads and writes sit in one bank, as in
 ``match_even_hold``, the hold stops issue for a share of the cycles and one
 aggressor's fills come up to four cycles apart, against the target of two.
 
-Context registers hold the whole message and three level records, about 2,700
-bits per context, kept in flops (about 21,700 bits for eight contexts).
+Context registers hold the whole message and three level records, about 2,750
+bits per context, kept in flops (21,992 bits for eight contexts, as counted by
+synthesis).
 Records are sized for the largest build, so the order and level RAMs carry
 unused bits in smaller builds.
