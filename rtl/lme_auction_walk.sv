@@ -78,7 +78,7 @@ module lme_auction_walk
     READ_ORDER
   } read_e;
 
-  // scan of one side, or of both sides for a search cursor
+  // scan of the fill cursor of one side
   typedef struct packed {
     logic loaded;
     logic started;
