@@ -82,7 +82,6 @@ module lme_auction_walk
   typedef struct packed {
     logic loaded;
     logic started;
-    logic ended;
     rword_t word;
     word_t [1:0] bits;
     word_t [1:0] orig;
@@ -98,7 +97,6 @@ module lme_auction_walk
     rel_t pos;
     logic order_valid;
     logic order_changed;
-    logic order_ended;
     oidx_t order_index;
     ord_rec_t order;
     oidx_t order_next;
@@ -109,6 +107,8 @@ module lme_auction_walk
   state_e state_r;
   work_e work_r;
   read_e read_r;
+
+  // the context and its command
   logic [CTX_W-1:0] ctx_r;
   core_msg_t msg_r;
   hdr_t hdr_r;
