@@ -236,6 +236,7 @@ match_auction_2      the same on eight instruments and contexts, enable gaps in
                      40 % of cycles
 match_auction_time   no enable gaps, the uncross time measured
 match_auction_deep   books of up to 400 orders over 200 ticks
+match_auction_full   a book with buys and sells at each of 480 positions
 ===================  ==========================================================
 
 The uncross time is counted from the core cycle in which the INSTR_PHASE
@@ -243,7 +244,9 @@ starts at the core to the auction record at the core's output, for the
 directed books, one uncross at a time and without enable gaps. In
 ``match_auction_deep`` the deepest book, 202 occupied levels, took 458 cycles,
 and no book took more than 72 cycles above two cycles per occupied level. In
-``match_auction_time`` no book took more than 50 cycles above two per level.
+``match_auction_time`` no book took more than 50 cycles above two per level,
+and in ``match_auction_full`` the book of 960 levels, crossed at every
+position, took 1,970 cycles.
 The take at the dispatcher, three cycles before the start, and the path from
 the core's output to the market data port are not in these figures, and the
 time has not been measured at the top.
