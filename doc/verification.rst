@@ -365,8 +365,8 @@ ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
 one message every four cycles               top_throughput      ``make perf``
 each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
-uncross within 200 cycles plus two per      top_auction_levels  ``make test``
-occupied level                              and top_auction_busy
+uncross within 200 cycles plus two per      top_auction_*       ``make test``
+occupied level
 ==========================================  ==================  ====================
 
 The uncross is timed from the take of the INSTR_PHASE command to the first
@@ -374,7 +374,7 @@ beat of its auction record on the market-data port. The take is seen only as
 the core-cycle field of the command's journal record, so the test ties core
 cycles to clock cycles through counter 6. It reads counter 6 before the
 command, noting the cycle of the address handshake, and the first beat of the
-auction record is taken from the port. The take's clock cycle is at most the
+auction record is taken from the port. The take's clock cycle is at least the
 handshake cycle plus the difference between the take's core cycle and the
 value read, because the core never advances faster than the clock and the
 counter is sampled at the handshake or later. The figure printed is therefore
@@ -409,9 +409,11 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The pro-rata build. The futures point runs only the auction tests, whose
-  continuous trading either fills one order a level or, in top_auction_busy
-  and the random lines, follows price-time allocation.
+* The pro-rata build. The futures point runs only the auction tests. Their
+  continuous trading fills one order a level, except in top_auction_busy and
+  the random lines of the futures point, where the model allocates by time as
+  the futures build still does. Those two lines need the pro-rata model once
+  pro-rata is built.
 * Replay. The replay input is held idle.
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
@@ -455,16 +457,14 @@ The model makes these choices. Each is a question on the specification.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
-* When both cursors of an uncross leave their levels at one fill, or stop at
-  the last fill, the buy level's record is sent before the sell level's.
 * An uncross of a book with no order at all sends the auction record with
   volume 0 at the reference price, as a book with one side does.
-* The uncross applies no self-trade prevention: the specification's uncross
-  names none.
 * A market order entered in a call phase gets no band check, as the band
   applies to limit orders. The auction tests keep the band at 0.
 * The auction record's side byte is 0, and each uncross fill (a buy and a sell
   report) counts once in counter 4.
+* The occupied levels of the uncross target are those of both sides when the
+  command is taken.
 
 Status
 ======
@@ -494,6 +494,9 @@ so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 ==========================================  =================================  ==================
 target                                      measured                           test
 ==========================================  =================================  ==================
+uncross within 200 cycles plus two per      8,247 cycles for 4,096 levels      top_auction_levels
+occupied level                              crossed over the whole ladder      _max, equities and
+                                            (limit 8,392), see below           futures
 ack within 64 cycles, W = 0, idle engine    41 cycles                          top_latency
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
@@ -509,9 +512,34 @@ Every report and record of that run matched the model.
 The model's uncross was checked by model_selftest against hand-worked opening
 and closing auctions (a unique volume, a market order at its protection limit,
 the distance rule, an empty book and the lower of two equally near prices).
-Without the uncross in the engine, every test of ``top_auction.list`` fails at
-its first auction record, and top_pretrade_rejects fails at the volume-0
-auction record of its closing. They are listed in ``dv/known_issues.list``.
+
+The auction group was run with ``make test GROUPS=top_auction``: 31 tests
+passed and none failed, at the equities, smallest and futures points. In the
+random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
+equities point, 60 at the smallest and 5 at the futures point. In
+top_auction_cancel the first cancel was taken 45 core cycles after the phase
+command, while the price search ran (its auction record came 77 cycles after
+the take).
+
+==================================  ======  ==============  ==========================================
+book                                levels  cycles (limit)  test
+==================================  ======  ==============  ==========================================
+one bid                             1       18 (202)        top_auction_levels_1, all three points
+three prices crossed                100     63 (400)        top_auction_levels_100, all three points
+every level crossed                 100     253 (400)       top_auction_levels_100, all three points
+every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities, futures
+three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
+every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
+three prices, traffic beside        289     60 (778)        top_auction_busy
+three prices, traffic beside        280     65 (760)        top_auction_busy_futures
+==================================  ======  ==============  ==========================================
+
+The cycles run from the take of the phase command to the first beat of the
+auction record, measured as described under Measured targets. The target is met in every
+test. Counter 6 showed the core advancing in every cycle of every timed
+window, top_auction_busy included, so each figure is exact to within the
+sampling delay of the counter read. The directed books took the same
+number of cycles in both builds.
 
 Not run: the futures parameter point outside the auction tests, replay,
 pro-rata, and the coverage target.

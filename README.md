@@ -63,7 +63,8 @@ and 16-gateway points.
   price search in one pass over the crossed range, the auction record, fills
   at the auction price in price-time order and the level records, and market
   orders of a call phase resting at their protection limit (tested in the
-  pre-trade and matching core testbenches).
+  pre-trade and matching core testbenches, and at the top by the tests of
+  `dv/tests.d/top_auction.list` at the equities, smallest and futures points).
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -80,7 +81,7 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | at the core, from the start of the command to the auction record: 202 levels in 458 cycles, at most 72 cycles above two per level; not measured at the top | `make test` (match_auction_deep, match_auction_time) |
+| auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -101,11 +102,11 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: pro-rata allocation (the futures build allocates by time), and
-  the futures parameter point of the top-level tests.
-* The top-level reference model does not yet uncross a crossed call book, so
-  no top-level test uncrosses one. The uncross is tested in the matching
-  core's testbench. The auction walk serves one instrument at a time.
+* Not built: pro-rata allocation (the futures build allocates by time). At
+  the top, the futures parameter point runs only the auction tests.
+* The auction walk serves one instrument at a time, so an uncross that starts
+  while another instrument's runs waits for it. The top-level tests time one
+  uncross at a time, never several together.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
@@ -116,11 +117,6 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   s2, s3 and small) fail on a limit of the reference model, which cannot
   foresee when the walker reaches each order. Their variants without mass
   cancels pass. They are in `dv/known_issues.list`.
-* The auction tests of `dv/tests.d/top_auction.list` (directed, timed and
-  random with phase changes, at the equities, smallest and futures points)
-  fail until the uncross is built, and so does top_pretrade_rejects, whose
-  closing now publishes a volume-0 auction record. They are in
-  `dv/known_issues.list`.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
