@@ -188,7 +188,8 @@ module lme_auction_read
   endfunction
 
   assign o_busy = busy_r;
-  assign o_req  = plan_valid_r && !stop_r;
+  // no request while a step is out, so the context is always ready when asked for
+  assign o_req  = plan_valid_r && !stop_r && !flight_r;
   assign o_plan = plan_r;
 
   for (genvar c = 0; c < 2; c++) begin : g_item

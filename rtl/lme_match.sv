@@ -131,12 +131,13 @@ module lme_match
   // a context in the auction walk issues only when the walk asks
   always_comb begin
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
-      ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)))
-          && (ctx_q[i].step != STEP_AUCTION || (auction_req && auction_ctx == CTX_W'(i)));
       auction_mask[i] = auction_req && auction_ctx == CTX_W'(i);
+      ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)))
+          && (ctx_q[i].step != STEP_AUCTION || auction_mask[i]);
+      // the walk asks only when its context can issue, so its request alone masks the others
+      arb_req[i] = ready[i] && (!auction_req || auction_mask[i]);
     end
-    auction_first = |(ready & auction_mask);
-    arb_req = auction_first ? auction_mask : ready;
+    auction_first = auction_req;
   end
 
   assign ram_en = i_core_en && i_rst_n;
@@ -518,6 +519,9 @@ module lme_match
 
   a_report_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rpt_valid != 2'b10);
+
+  a_auction_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) auction_req |-> ready[auction_ctx]);
 
   a_auction_step_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
