@@ -38,8 +38,11 @@ the end of its execute cycle: the reads (``plan_t``), and the writes, reports,
 market data record, unlinks and fill pulse that the execute stage passes on in
 the auction step. The execute stage adds no logic of the walk to its path. A
 context in the auction step is ready only while the walk asks for a step, and
-the walk's step goes ahead of the round robin. Like every context it issues at
-most every second cycle, so the other contexts keep the cycles in between.
+the walk's step goes ahead of the round robin. The walk asks only while no
+step of its own is out, so its context can always issue when asked for, and
+the request masks the other contexts' requests without looking at them. Like
+every context it issues at most every second cycle, so the other contexts keep
+the cycles in between.
 
 The walk's own steps are sequential. A step is prepared from the walk's state
 and the data of the last step, the bucket addresses of a lookup are hashed in
