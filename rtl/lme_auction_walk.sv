@@ -599,6 +599,11 @@ module lme_auction_walk
       step_nxt = 1'b1;
     end
 
+    // a step that writes an order record also reads it, so the old record is seen at its write
+    if (writes_nxt.ord_wr) begin
+      plan_nxt.ord_rd   = 1'b1;
+      plan_nxt.ord_addr = writes_nxt.ord_addr;
+    end
     writes_nxt.hdr_data = hdr_nxt;
   end
 
@@ -622,7 +627,7 @@ module lme_auction_walk
       msg_r <= '0;
       hdr_r <= '0;
       lookup_side_r <= 1'b0;
-      both_ended_r <= 1'b0;
+      both_ended_r <= '0;
       ask_bid_valid_r <= '0;
       best_ask_r <= '0;
       best_bid_r <= '0;
