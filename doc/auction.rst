@@ -77,7 +77,11 @@ delete record is sent. A level where a cursor stops is written back with its
 quantity, count and head, with the partly filled order's record, and a level
 change record is sent. Every level record and report carries the sequence
 number of the INSTR_PHASE command, and the reports take event indexes from 0
-in the order they are sent.
+in the order they are sent. A step that writes an order record also reads that
+record, as every step of the core that writes one does, so the record before
+the write is at hand in the same step. When both orders of a fill end, the
+sell order is unlinked with the step that writes its record, so its handle
+cannot come back before the write.
 
 Without a cross, or with an empty side, the search is started without feeds
 and returns the reference price with zero volume. The auction record is sent
