@@ -78,8 +78,7 @@ quantity, count and head, with the partly filled order's record, and a level
 change record is sent. Every level record and report carries the sequence
 number of the INSTR_PHASE command, and the reports take event indexes from 0
 in the order they are sent. A step that writes an order record also reads that
-record, as every step of the core that writes one does, so the record before
-the write is at hand in the same step. When both orders of a fill end, the
+record, so the record before the write is at hand in the same step. When both orders of a fill end, the
 sell order is unlinked with the step that writes its record, so its handle
 cannot come back before the write.
 
