@@ -270,13 +270,13 @@ times longer than its search. Other instruments are not held, because they
 issue in the cycles between the walk's steps.
 
 ``make synth SYNTH_RUNS=lme_match`` of the core with the auction unit gave
-198,817 cells and 464 macros, and +77 ps on the layout estimate. With an ideal
-clock the worst path, -1,360 ps, starts at the reader's request and runs
-through the arbiter, the context select and the issue stage to the order
-store's read address, where one unbuffered gate drives 64 macro address pins.
-The tightest path inside the walk, from a cursor's order record to the volume
-left to trade, has 93 ps on the layout estimate. The shipped builds were not
-synthesized again.
+199,067 cells and 464 macros, and +61 ps on the layout estimate. With an ideal
+clock the worst path, -1,362 ps, runs from the execute stage's context index
+through the issue stage to the order store's read address, where one
+unbuffered gate drives 64 macro address pins. A run one change earlier, before
+the walk read the order records it writes, had its ideal-clock worst path
+(-1,360 ps) starting at the reader's request instead. The shipped builds were
+not synthesized again.
 
 Level records hold a 32-bit quantity, so a level whose orders add up to more
 than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit

@@ -121,9 +121,9 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   allocator's uniqueness proof is unbounded at 32 orders.
 * Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
   matching core's execute stage misses it by about 2 ns with an ideal clock.
-  With the auction unit, `make synth SYNTH_RUNS=lme_match` gives +77 ps on the
-  layout estimate and -1,360 ps with an ideal clock, on a path from the auction
-  reader's request through the arbiter to the order store's read address.
+  With the auction unit, `make synth SYNTH_RUNS=lme_match` gives +61 ps on the
+  layout estimate and -1,362 ps with an ideal clock, on a path from the
+  execute stage's context index to the order store's read address.
   The shipped builds were not laid out and their netlists have not run a
   top-level test.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
