@@ -38,8 +38,11 @@ the end of its execute cycle: the reads (``plan_t``), and the writes, reports,
 market data record, unlinks and fill pulse that the execute stage passes on in
 the auction step. The execute stage adds no logic of the walk to its path. A
 context in the auction step is ready only while the walk asks for a step, and
-the walk's step goes ahead of the round robin. Like every context it issues at
-most every second cycle, so the other contexts keep the cycles in between.
+the walk's step goes ahead of the round robin. The walk asks only while no
+step of its own is out, so its context can always issue when asked for, and
+the request masks the other contexts' requests without looking at them. Like
+every context it issues at most every second cycle, so the other contexts keep
+the cycles in between.
 
 The walk's own steps are sequential. A step is prepared from the walk's state
 and the data of the last step, the bucket addresses of a lookup are hashed in
@@ -74,7 +77,10 @@ delete record is sent. A level where a cursor stops is written back with its
 quantity, count and head, with the partly filled order's record, and a level
 change record is sent. Every level record and report carries the sequence
 number of the INSTR_PHASE command, and the reports take event indexes from 0
-in the order they are sent.
+in the order they are sent. A step that writes an order record also reads that
+record, so the record before the write is at hand in the same step. When both orders of a fill end, the
+sell order is unlinked with the step that writes its record, so its handle
+cannot come back before the write.
 
 Without a cross, or with an empty side, the search is started without feeds
 and returns the reference price with zero volume. The auction record is sent
@@ -262,6 +268,15 @@ The fills run at five cycles or more per step, with a step for each order read
 and each fill, so an uncross with many fills holds its instrument for several
 times longer than its search. Other instruments are not held, because they
 issue in the cycles between the walk's steps.
+
+``make synth SYNTH_RUNS=lme_match`` of the core with the auction unit gave
+199,067 cells and 464 macros, and +61 ps on the layout estimate. With an ideal
+clock the worst path, -1,362 ps, runs from the execute stage's context index
+through the issue stage to the order store's read address, where one
+unbuffered gate drives 64 macro address pins. A run one change earlier, before
+the walk read the order records it writes, had its ideal-clock worst path
+(-1,360 ps) starting at the reader's request instead. The shipped builds were
+not synthesized again.
 
 Level records hold a 32-bit quantity, so a level whose orders add up to more
 than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit
