@@ -1,0 +1,632 @@
+module tb_lme_alloc_prorata #(
+    parameter int NUM_ORDERS = 1024,
+    parameter int LEVELS     = 6,
+    parameter int WATCHDOG   = 4000000
+);
+
+  import lme_pkg::*;
+
+  localparam int ORDER_W = $clog2(NUM_ORDERS);
+  localparam int COUNT_W = ORDER_W + 1;
+  localparam int TAG_W = 3;
+
+  logic clk = 1'b0;
+  logic rst_n;
+  logic core_en;
+  int   errors = 0;
+
+  always #5 clk = !clk;
+
+  // core side of the unit
+  logic ord_wr;
+  logic [ORDER_W-1:0] ord_index;
+  qty_t ord_leaves;
+  stp_group_t ord_group;
+  logic next_wr;
+  logic [ORDER_W-1:0] next_index;
+  logic [ORDER_W-1:0] next_link;
+  logic hold;
+  logic req_valid;
+  logic req_ready;
+  logic [ORDER_W-1:0] req_head;
+  logic [COUNT_W-1:0] req_count;
+  logic req_top;
+  logic req_chain;
+  qty_t req_qty;
+  stp_group_t req_group;
+  stp_mode_e req_mode;
+  qty_t req_min_alloc;
+  logic [TAG_W-1:0] req_tag;
+  logic out_valid;
+  logic out_ready;
+  logic [TAG_W-1:0] out_tag;
+  logic out_rest_valid;
+  logic [ORDER_W-1:0] out_index;
+  qty_t out_fill;
+  qty_t out_leaves;
+  logic out_rest_cancel;
+  logic out_agg_cancel;
+  qty_t out_agg_rem;
+  logic out_prev_valid;
+  logic [ORDER_W-1:0] out_prev;
+  logic out_next_valid;
+  logic [ORDER_W-1:0] out_next;
+  logic out_level_end;
+
+  lme_alloc_prorata #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .TAG_W     (TAG_W)
+  ) u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_core_en      (core_en),
+      .i_ord_wr       (ord_wr),
+      .i_ord_index    (ord_index),
+      .i_ord_leaves   (ord_leaves),
+      .i_ord_group    (ord_group),
+      .i_next_wr      (next_wr),
+      .i_next_index   (next_index),
+      .i_next_link    (next_link),
+      .o_hold         (hold),
+      .i_req_valid    (req_valid),
+      .o_req_ready    (req_ready),
+      .i_req_head     (req_head),
+      .i_req_count    (req_count),
+      .i_req_top      (req_top),
+      .i_req_chain    (req_chain),
+      .i_req_qty      (req_qty),
+      .i_req_group    (req_group),
+      .i_req_mode     (req_mode),
+      .i_req_min_alloc(req_min_alloc),
+      .i_req_tag      (req_tag),
+      .o_valid        (out_valid),
+      .i_ready        (out_ready),
+      .o_tag          (out_tag),
+      .o_rest_valid   (out_rest_valid),
+      .o_index        (out_index),
+      .o_fill         (out_fill),
+      .o_leaves       (out_leaves),
+      .o_rest_cancel  (out_rest_cancel),
+      .o_agg_cancel   (out_agg_cancel),
+      .o_agg_rem      (out_agg_rem),
+      .o_prev_valid   (out_prev_valid),
+      .o_prev         (out_prev),
+      .o_next_valid   (out_next_valid),
+      .o_next         (out_next),
+      .o_level_end    (out_level_end)
+  );
+
+  `include "tb_common.svh"
+
+  // book model: each level is a queue of order indexes, oldest first
+  int unsigned leaves_m[NUM_ORDERS];
+  int unsigned group_m[NUM_ORDERS];
+  int book[LEVELS][$];
+  bit top_m[LEVELS];
+  int free_list[$];
+
+  // expected entries of one aggression
+  typedef struct {
+    bit rest_valid;
+    int index;
+    longint unsigned fill;
+    bit rest_cancel;
+    bit agg_cancel;
+    bit level_end;
+    int level;
+  } expect_t;
+
+  expect_t expected[$];
+
+  // entry as taken from the unit
+  typedef struct packed {
+    logic rest_valid;
+    logic [ORDER_W-1:0] index;
+    qty_t fill;
+    qty_t leaves;
+    logic rest_cancel;
+    logic agg_cancel;
+    logic prev_valid;
+    logic [ORDER_W-1:0] prev;
+    logic next_valid;
+    logic [ORDER_W-1:0] next;
+    logic level_end;
+  } seen_t;
+
+  // settings of the run
+  string test;
+  int aggressions;
+  int en_percent;
+  int ready_percent;
+  int entries_seen = 0;
+  int levels_seen = 0;
+  int cancels_seen = 0;
+  int agg_cancels_seen = 0;
+  int zero_share_levels = 0;
+  int wide_levels = 0;
+
+  // measured in the cost tests
+  int request_cycle;
+  int first_entry_cycle;
+  int last_entry_cycle;
+  int entry_cycles[$];
+  int cycle = 0;
+
+  always @(posedge clk) cycle++;
+
+  // reference allocation of one level, written from the rules of the pro-rata build
+  function automatic longint unsigned allocate_level(int level, longint unsigned qty,
+                                                     int unsigned group, stp_mode_e mode,
+                                                     longint unsigned min_alloc);
+    int count;
+    int boundary;
+    bit top_eligible;
+    longint unsigned top_fill;
+    longint unsigned rest_qty;
+    longint unsigned total;
+    longint unsigned share[$];
+    longint unsigned share_sum;
+    longint unsigned rest;
+    longint unsigned fill;
+    longint unsigned left;
+    bit eligible[$];
+    bit in_group[$];
+    bit zero_shares;
+    expect_t e;
+    // an aggressor that has ended never reaches the level
+    if (qty == 0) begin
+      e = '{default: 0};
+      e.level = level;
+      e.level_end = 1'b1;
+      expected.push_back(e);
+      return 0;
+    end
+    count = book[level].size();
+    boundary = count;
+    for (int i = 0; i < count; i++) begin
+      in_group.push_back(group != 0 && group_m[book[level][i]] == group);
+    end
+    if (group != 0 && mode != STP_CANCEL_OLDEST) begin
+      for (int i = count - 1; i >= 0; i--) if (in_group[i]) boundary = i;
+    end
+    for (int i = 0; i < count; i++) eligible.push_back(i < boundary && !in_group[i]);
+    top_eligible = top_m[level] && eligible[0];
+    top_fill = 0;
+    if (top_eligible) top_fill = (qty < leaves_m[book[level][0]]) ? qty : leaves_m[book[level][0]];
+    rest_qty = qty - top_fill;
+    total = 0;
+    for (int i = 0; i < count; i++) begin
+      if (eligible[i] && !(i == 0 && top_eligible)) total += leaves_m[book[level][i]];
+    end
+    if (total > 64'hFFFF_FFFF) wide_levels++;
+    share_sum   = 0;
+    zero_shares = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      longint unsigned s;
+      s = 0;
+      if (eligible[i] && !(i == 0 && top_eligible) && rest_qty < total) begin
+        s = (rest_qty * longint'(leaves_m[book[level][i]])) / total;
+        if (s != 0) zero_shares = 1'b0;
+        if (s < min_alloc) s = 0;
+      end
+      share.push_back(s);
+      share_sum += s;
+    end
+    if (rest_qty < total && zero_shares) zero_share_levels++;
+    rest = rest_qty - share_sum;
+    left = qty;
+    for (int i = 0; i < count; i++) begin
+      e = '{default: 0};
+      e.level = level;
+      e.index = book[level][i];
+      if (in_group[i] && mode == STP_CANCEL_OLDEST) begin
+        e.rest_valid  = 1'b1;
+        e.rest_cancel = 1'b1;
+        expected.push_back(e);
+      end else if (eligible[i]) begin
+        if (i == 0 && top_eligible) begin
+          fill = top_fill;
+        end else if (rest_qty >= total) begin
+          fill = leaves_m[book[level][i]];
+        end else begin
+          longint unsigned extra;
+          extra = leaves_m[book[level][i]] - share[i];
+          if (extra > rest) extra = rest;
+          rest -= extra;
+          fill = share[i] + extra;
+        end
+        left -= fill;
+        if (fill != 0) begin
+          e.rest_valid = 1'b1;
+          e.fill = fill;
+          expected.push_back(e);
+        end
+      end
+    end
+    // the aggressor meets the first order of its group with quantity left
+    if (boundary < count && left != 0) begin
+      e = '{default: 0};
+      e.level = level;
+      e.index = book[level][boundary];
+      e.agg_cancel = 1'b1;
+      e.rest_valid = mode == STP_CANCEL_BOTH;
+      e.rest_cancel = mode == STP_CANCEL_BOTH;
+      expected.push_back(e);
+      left = 0;
+    end
+    if (expected.size() == 0 || expected[$].level != level || expected[$].level_end) begin
+      e = '{default: 0};
+      e.level = level;
+      expected.push_back(e);
+    end
+    expected[$].level_end = 1'b1;
+    return left;
+  endfunction
+
+  // mirror writes, one of each kind a cycle, with the enable up
+  task automatic write_order(int index);
+    @(negedge clk);
+    ord_wr = 1'b1;
+    ord_index = ORDER_W'(index);
+    ord_leaves = leaves_m[index];
+    ord_group = stp_group_t'(group_m[index]);
+    do @(posedge clk); while (!core_en);
+    #1 ord_wr = 1'b0;
+  endtask
+
+  task automatic write_link(int index, int link);
+    @(negedge clk);
+    next_wr = 1'b1;
+    next_index = ORDER_W'(index);
+    next_link = ORDER_W'(link);
+    do @(posedge clk); while (!core_en);
+    #1 next_wr = 1'b0;
+  endtask
+
+  task automatic add_order(int level, int unsigned qty, int unsigned group);
+    int index;
+    index = free_list.pop_front();
+    leaves_m[index] = qty;
+    group_m[index] = group;
+    write_order(index);
+    if (book[level].size() != 0) write_link(book[level][$], index);
+    if (book[level].size() == 0) top_m[level] = ($urandom_range(0, 1) == 1);
+    book[level].push_back(index);
+  endtask
+
+  task automatic clear_level(int level);
+    while (book[level].size() != 0) free_list.push_back(book[level].pop_front());
+    top_m[level] = 1'b0;
+  endtask
+
+  function automatic int unsigned random_qty(int kind);
+    case (kind)
+      0: return $urandom_range(1, 10);
+      1: return $urandom_range(1, 1000);
+      2: return $urandom_range(32'hF000_0000, 32'hFFFF_FFFF);
+      default: return $urandom_range(1, 100000);
+    endcase
+  endfunction
+
+  task automatic fill_level(int level, int orders, int kind, int unsigned group, int group_percent);
+    clear_level(level);
+    for (int i = 0; i < orders; i++) begin
+      add_order(level, random_qty(kind), ($urandom_range(1, 100) <= group_percent) ? group : 0);
+    end
+  endtask
+
+  // apply one entry to the book as the core would
+  task automatic apply_entry(int level, int position, bit removed, qty_t leaves);
+    int index;
+    index = book[level][position];
+    if (removed) begin
+      if (position == 0) top_m[level] = 1'b0;
+      book[level].delete(position);
+      free_list.push_back(index);
+      if (position != 0 && position < book[level].size()) begin
+        write_link(book[level][position-1], book[level][position]);
+      end
+    end else begin
+      leaves_m[index] = leaves;
+      write_order(index);
+    end
+  endtask
+
+  // one aggression across chained levels
+  task automatic aggress(int level_list[$], longint unsigned qty, int unsigned group,
+                         stp_mode_e mode, longint unsigned min_alloc);
+    longint unsigned left;
+    int position[LEVELS];
+    int got;
+    int done_levels;
+    expected.delete();
+    left = qty;
+    foreach (level_list[k]) left = allocate_level(level_list[k], left, group, mode, min_alloc);
+    got = 0;
+    done_levels = 0;
+    entry_cycles.delete();
+    fork
+      begin
+        foreach (level_list[k]) begin
+          @(negedge clk);
+          req_valid = 1'b1;
+          req_head = ORDER_W'(book[level_list[k]][0]);
+          req_count = COUNT_W'(book[level_list[k]].size());
+          req_top = top_m[level_list[k]];
+          req_chain = k != 0;
+          req_qty = QTY_W'(qty);
+          req_group = stp_group_t'(group);
+          req_mode = mode;
+          req_min_alloc = QTY_W'(min_alloc);
+          req_tag = TAG_W'(k);
+          do @(posedge clk); while (!(req_ready && core_en));
+          if (k == 0) request_cycle = cycle;
+          #1 req_valid = 1'b0;
+        end
+      end
+      begin
+        foreach (level_list[k]) position[level_list[k]] = 0;
+        while (got < expected.size()) begin
+          @(negedge clk);
+          out_ready = ($urandom_range(1, 100) <= ready_percent);
+          @(posedge clk);
+          if (out_valid && out_ready && core_en) begin
+            expect_t e;
+            int level;
+            int p;
+            seen_t o;
+            o = '{
+                out_rest_valid,
+                out_index,
+                out_fill,
+                out_leaves,
+                out_rest_cancel,
+                out_agg_cancel,
+                out_prev_valid,
+                out_prev,
+                out_next_valid,
+                out_next,
+                out_level_end
+            };
+            e = expected[got];
+            level = e.level;
+            if (got == 0) first_entry_cycle = cycle;
+            last_entry_cycle = cycle;
+            entry_cycles.push_back(cycle);
+            #1 out_ready = 1'b0;
+            if (o.rest_valid !== e.rest_valid || o.rest_cancel !== e.rest_cancel ||
+                o.agg_cancel !== e.agg_cancel || o.level_end !== e.level_end ||
+                (e.rest_valid && (int'(o.index) != e.index || o.fill != QTY_W'(e.fill)))) begin
+              $display(
+                  "ERROR entry %0d of level %0d: rest %0b order %0d fill %0d cancel %0b agg %0b end %0b, expected rest %0b order %0d fill %0d cancel %0b agg %0b end %0b",
+                  got, level, o.rest_valid, o.index, o.fill, o.rest_cancel, o.agg_cancel,
+                  o.level_end, e.rest_valid, e.index, e.fill, e.rest_cancel, e.agg_cancel,
+                  e.level_end);
+              errors++;
+            end
+            if (e.rest_valid && errors == 0) begin
+              // the order's place in the level, and its neighbours now
+              p = position[level];
+              while (p < book[level].size() && book[level][p] != e.index) p++;
+              if (p == book[level].size()) begin
+                $display("ERROR order %0d not in level %0d", e.index, level);
+                errors++;
+              end else begin
+                if (o.prev_valid !== (p != 0) || (p != 0 && int'(o.prev) != book[level][p-1])) begin
+                  $display("ERROR order %0d: previous %0b %0d, expected %0b %0d", e.index,
+                           o.prev_valid, o.prev, p != 0, (p != 0) ? book[level][p-1] : -1);
+                  errors++;
+                end
+                if (o.next_valid !== (p + 1 < book[level].size()) ||
+                    (p + 1 < book[level].size() && int'(o.next) != book[level][p+1])) begin
+                  $display("ERROR order %0d: next %0b %0d", e.index, o.next_valid, o.next);
+                  errors++;
+                end
+                if (!e.rest_cancel && o.leaves != leaves_m[e.index] - QTY_W'(e.fill)) begin
+                  $display("ERROR order %0d: leaves %0d", e.index, o.leaves);
+                  errors++;
+                end
+                apply_entry(level, p, o.rest_cancel || o.leaves == 0, o.leaves);
+                position[level] = (o.rest_cancel || o.leaves == 0) ? p : p + 1;
+              end
+            end
+            if (e.rest_cancel) cancels_seen++;
+            if (e.agg_cancel) agg_cancels_seen++;
+            if (e.level_end) levels_seen++;
+            entries_seen++;
+            got++;
+          end
+        end
+      end
+    join
+    if (errors != 0) finish_test(1'b0);
+  endtask
+
+  // enable gaps
+  always @(negedge clk) begin
+    if ($urandom_range(1, 100) <= en_percent) core_en = 1'b1;
+    else core_en = 1'b0;
+  end
+
+  function automatic stp_mode_e random_mode();
+    return stp_mode_e'($urandom_range(0, 2));
+  endfunction
+
+  task automatic random_aggression();
+    int level_list[$];
+    int first;
+    int chain;
+    longint unsigned total;
+    longint unsigned qty;
+    int unsigned group;
+    first = $urandom_range(0, LEVELS - 1);
+    chain = $urandom_range(1, 3);
+    group = ($urandom_range(0, 1) == 1) ? $urandom_range(1, 3) : 0;
+    total = 0;
+    for (int k = 0; k < chain; k++) begin
+      int level;
+      level = (first + k) % LEVELS;
+      if (book[level].size() == 0 || $urandom_range(0, 3) == 0) begin
+        fill_level(level, $urandom_range(1, 24), $urandom_range(0, 3), $urandom_range(1, 3), 20);
+      end
+      level_list.push_back(level);
+      for (int i = 0; i < book[level].size(); i++) total += leaves_m[book[level][i]];
+    end
+    case ($urandom_range(
+        0, 5
+    ))
+      0: qty = 1;
+      1: qty = total;
+      2: qty = (total > 1) ? total - 1 : 1;
+      default: qty = ($urandom() % total) + 1;
+    endcase
+    if (qty > 64'hFFFF_FFFF) qty = 64'hFFFF_FFFF;
+    aggress(level_list, qty, group, random_mode(), ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(
+            1, 50));
+  endtask
+
+  // one level, every order its own share
+  task automatic directed_level(int orders, int kind, longint unsigned qty, int unsigned group,
+                                int group_percent, stp_mode_e mode, longint unsigned min_alloc,
+                                bit top);
+    int level_list[$];
+    fill_level(0, orders, kind, $urandom_range(1, 3), 0);
+    for (int i = 0; i < book[0].size(); i++) begin
+      if (group != 0 && $urandom_range(1, 100) <= group_percent) begin
+        group_m[book[0][i]] = group;
+        write_order(book[0][i]);
+      end
+    end
+    top_m[0] = top;
+    level_list.push_back(0);
+    aggress(level_list, qty, group, mode, min_alloc);
+  endtask
+
+  function automatic longint unsigned level_total(int level);
+    longint unsigned total;
+    total = 0;
+    for (int i = 0; i < book[level].size(); i++) total += leaves_m[book[level][i]];
+    return total;
+  endfunction
+
+  // one level of ten orders against the level total less short
+  task automatic whole_level(int short, bit top, longint unsigned min_alloc);
+    int level_list[$] = '{0};
+    fill_level(0, 10, 1, 1, 0);
+    top_m[0] = top;
+    aggress(level_list, level_total(0) - short, 0, STP_CANCEL_NEWEST, min_alloc);
+  endtask
+
+  task automatic edge_cases();
+    // every share zero
+    directed_level(16, 1, 5, 0, 0, STP_CANCEL_NEWEST, 0, 1'b0);
+    // every share below the minimum
+    directed_level(12, 3, 200, 0, 0, STP_CANCEL_NEWEST, 1000, 1'b0);
+    directed_level(12, 3, 3000, 0, 0, STP_CANCEL_NEWEST, 100000, 1'b1);
+    // Q equal to T and one below
+    whole_level(0, 1'b0, 0);
+    whole_level(1, 1'b0, 0);
+    whole_level(1, 1'b1, 7);
+    // a single order, with and without the top flag
+    directed_level(1, 1, 3, 0, 0, STP_CANCEL_NEWEST, 0, 1'b0);
+    directed_level(1, 1, 5000, 0, 0, STP_CANCEL_NEWEST, 0, 1'b1);
+    // totals past 32 bits
+    for (int i = 0; i < 6; i++) begin
+      directed_level(8 + i, 2, 64'hFFFF_FFFF - longint'(i), 0, 0, STP_CANCEL_NEWEST, i * 1000,
+                     i[0]);
+    end
+    directed_level(20, 2, 64'h8000_0001, 5, 30, STP_CANCEL_OLDEST, 0, 1'b1);
+    // each self-trade mode, with the group at the head, in the middle and absent
+    for (int mode = 0; mode < 3; mode++) begin
+      for (int i = 0; i < 6; i++) begin
+        directed_level(10, 1, $urandom_range(1, 3000), 2, i * 20, stp_mode_e'(mode), 0, i[0]);
+      end
+    end
+    // the aggressor ends inside the first level and the chained levels get nothing
+    fill_level(1, 5, 1, 1, 0);
+    fill_level(2, 5, 1, 1, 0);
+    begin
+      int level_list[$] = '{1, 2};
+      aggress(level_list, level_total(1) / 2, 0, STP_CANCEL_NEWEST, 0);
+    end
+    // cancel newest stops the aggressor, so the next level is void
+    fill_level(1, 5, 1, 1, 0);
+    fill_level(2, 5, 1, 1, 0);
+    group_m[book[1][2]] = 4;
+    write_order(book[1][2]);
+    begin
+      int level_list[$] = '{1, 2};
+      aggress(level_list, level_total(1) + 10, 4, STP_CANCEL_NEWEST, 0);
+    end
+  endtask
+
+  // scan cost: a long level where most shares are zero, then one where every order gets a share
+  task automatic cost();
+    int level_list[$] = '{0};
+    int orders;
+    int gaps;
+    int worst;
+    orders = 200;
+    fill_level(0, orders, 1, 1, 0);
+    top_m[0] = 1'b0;
+    aggress(level_list, 20, 0, STP_CANCEL_NEWEST, 0);
+    $display(
+        "COST sparse level: %0d orders, %0d entries, %0d cycles from request to last entry, %.2f cycles per order",
+        orders, entry_cycles.size(), last_entry_cycle - request_cycle,
+        real'(last_entry_cycle - request_cycle) / orders);
+    fill_level(0, orders, 1, 1, 0);
+    top_m[0] = 1'b0;
+    aggress(level_list, level_total(0) - 1, 0, STP_CANCEL_NEWEST, 0);
+    worst = 0;
+    for (int i = 1; i < entry_cycles.size(); i++) begin
+      gaps = entry_cycles[i] - entry_cycles[i-1];
+      if (gaps > worst) worst = gaps;
+    end
+    $display(
+        "COST dense level: %0d orders, %0d entries, first entry %0d cycles after the request, %0d cycles to the last, widest gap %0d",
+        orders, entry_cycles.size(), first_entry_cycle - request_cycle,
+        last_entry_cycle - request_cycle, worst);
+    if (worst > 1) begin
+      $display("ERROR entries of a dense level more than one cycle apart: %0d", worst);
+      errors++;
+    end
+    fill_level(0, orders, 1, 1, 0);
+    top_m[0] = 1'b0;
+    aggress(level_list, level_total(0) + 5, 0, STP_CANCEL_NEWEST, 0);
+    $display("COST full level: %0d orders, %0d cycles from request to last entry", orders,
+             last_entry_cycle - request_cycle);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test)) test = "random";
+    if (!$value$plusargs("count=%d", aggressions)) aggressions = 300;
+    if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    for (int i = 0; i < NUM_ORDERS; i++) free_list.push_back(i);
+    rst_n = 1'b0;
+    core_en = 1'b1;
+    ord_wr = 1'b0;
+    next_wr = 1'b0;
+    req_valid = 1'b0;
+    out_ready = 1'b0;
+    repeat (4) @(posedge clk);
+    #1 rst_n = 1'b1;
+    case (test)
+      "edges": edge_cases();
+      "cost": begin
+        en_percent = 100;
+        ready_percent = 100;
+        cost();
+      end
+      default: begin
+        for (int i = 0; i < aggressions; i++) random_aggression();
+      end
+    endcase
+    repeat (10) @(posedge clk);
+    $display(
+        "%0d entries, %0d levels, %0d resting cancels, %0d aggressor cancels, %0d levels with every share zero, %0d levels past 32 bits",
+        entries_seen, levels_seen, cancels_seen, agg_cancels_seen, zero_share_levels, wide_levels);
+    finish_test(levels_seen > 0);
+  end
+
+endmodule

@@ -1,0 +1,430 @@
+module lme_alloc_prorata
+  import lme_pkg::*;
+#(
+    parameter  int NUM_ORDERS  = 32768,
+    parameter  int TAG_W       = 3,
+    parameter  int OUT_DEPTH   = 8,
+    parameter  int LEVEL_DEPTH = 4,
+    localparam int ORDER_W     = $clog2(NUM_ORDERS),
+    localparam int COUNT_W     = ORDER_W + 1
+) (
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_core_en,
+    // mirror of the order records and next links, written with the core's writes
+    input  logic                     i_ord_wr,
+    input  logic       [ORDER_W-1:0] i_ord_index,
+    input  qty_t                     i_ord_leaves,
+    input  stp_group_t               i_ord_group,
+    input  logic                     i_next_wr,
+    input  logic       [ORDER_W-1:0] i_next_index,
+    input  logic       [ORDER_W-1:0] i_next_link,
+    output logic                     o_hold,
+    // level request
+    input  logic                     i_req_valid,
+    output logic                     o_req_ready,
+    input  logic       [ORDER_W-1:0] i_req_head,
+    input  logic       [COUNT_W-1:0] i_req_count,
+    input  logic                     i_req_top,
+    input  logic                     i_req_chain,
+    input  qty_t                     i_req_qty,
+    input  stp_group_t               i_req_group,
+    input  stp_mode_e                i_req_mode,
+    input  qty_t                     i_req_min_alloc,
+    input  logic       [  TAG_W-1:0] i_req_tag,
+    // allocation entries in time order
+    output logic                     o_valid,
+    input  logic                     i_ready,
+    output logic       [  TAG_W-1:0] o_tag,
+    output logic                     o_rest_valid,
+    output logic       [ORDER_W-1:0] o_index,
+    output qty_t                     o_fill,
+    output qty_t                     o_leaves,
+    output logic                     o_rest_cancel,
+    output logic                     o_agg_cancel,
+    output qty_t                     o_agg_rem,
+    output logic                     o_prev_valid,
+    output logic       [ORDER_W-1:0] o_prev,
+    output logic                     o_next_valid,
+    output logic       [ORDER_W-1:0] o_next,
+    output logic                     o_level_end
+);
+
+  localparam int ID_W = 3;
+  localparam int TOTAL_W = QTY_W + ORDER_W;
+  localparam int PRODUCT_W = 2 * QTY_W;
+  localparam int SHARE_STAGES = 1;
+  localparam int STALL_LEVEL = OUT_DEPTH - 2;
+
+  // entry carried beside the multiply and through the divider
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic emit;
+    logic [1:0] kind;
+    logic [ORDER_W-1:0] index;
+    qty_t leaves;
+    logic [ORDER_W-1:0] next;
+    logic tail;
+    logic last;
+  } entry_t;
+
+  localparam int ENTRY_W = $bits(entry_t);
+
+  // level parameters queued for the emitter
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    qty_t qty;
+    qty_t rest_qty;
+    logic full;
+    stp_mode_e mode;
+    logic [COUNT_W-1:0] group_count;
+    qty_t min_alloc;
+    logic agg_cancel;
+    logic [TAG_W-1:0] tag;
+  } level_t;
+
+  localparam int LEVEL_W = $bits(level_t);
+
+  // allocation entry for the core
+  typedef struct packed {
+    logic [TAG_W-1:0] tag;
+    logic rest_valid;
+    logic [ORDER_W-1:0] index;
+    qty_t fill;
+    qty_t leaves;
+    logic rest_cancel;
+    logic agg_cancel;
+    qty_t agg_rem;
+    logic prev_valid;
+    logic [ORDER_W-1:0] prev;
+    logic next_valid;
+    logic [ORDER_W-1:0] next;
+    logic level_end;
+  } out_t;
+
+  localparam int OUT_W = $bits(out_t);
+
+  // the whole share pipeline stops while the output queue is nearly full
+  logic stall_r;
+  logic advance;
+
+  assign advance = i_core_en && !stall_r;
+
+  // mirror
+  logic read_valid;
+  logic [ORDER_W-1:0] read_addr;
+  logic [QTY_W+STP_GROUP_W-1:0] qty_rd_data;
+  logic [ORDER_W-1:0] link_rd_data;
+  logic qty_hold;
+  logic link_hold;
+
+  lme_ram_pdp #(
+      .WIDTH(QTY_W + STP_GROUP_W),
+      .DEPTH(NUM_ORDERS)
+  ) u_qty_mirror (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(read_valid),
+      .i_rd_addr (read_addr),
+      .o_rd_data (qty_rd_data),
+      .i_wr_valid(i_ord_wr),
+      .i_wr_addr (i_ord_index),
+      .i_wr_data ({i_ord_group, i_ord_leaves}),
+      .o_hold    (qty_hold)
+  );
+
+  lme_ram_pdp #(
+      .WIDTH(ORDER_W),
+      .DEPTH(NUM_ORDERS)
+  ) u_link_mirror (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_en      (i_core_en),
+      .i_rd_valid(read_valid),
+      .i_rd_addr (read_addr),
+      .o_rd_data (link_rd_data),
+      .i_wr_valid(i_next_wr),
+      .i_wr_addr (i_next_index),
+      .i_wr_data (i_next_link),
+      .o_hold    (link_hold)
+  );
+
+  assign o_hold = qty_hold || link_hold;
+
+  // level scan
+  logic level_valid;
+  logic level_ready;
+  level_t level_in;
+  logic entry_valid;
+  entry_t entry_in;
+  qty_t entry_rest_qty;
+  logic [TOTAL_W-1:0] entry_total;
+  logic abort_valid_r;
+  logic [ID_W-1:0] abort_id_r;
+
+  lme_alloc_prorata_scan #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .TAG_W     (TAG_W),
+      .ID_W      (ID_W)
+  ) u_scan (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_en               (advance),
+      .i_hold             (o_hold),
+      .i_req_valid        (i_req_valid),
+      .o_req_ready        (o_req_ready),
+      .i_req_head         (i_req_head),
+      .i_req_count        (i_req_count),
+      .i_req_top          (i_req_top),
+      .i_req_chain        (i_req_chain),
+      .i_req_qty          (i_req_qty),
+      .i_req_group        (i_req_group),
+      .i_req_mode         (i_req_mode),
+      .i_req_min_alloc    (i_req_min_alloc),
+      .i_req_tag          (i_req_tag),
+      .o_rd_valid         (read_valid),
+      .o_rd_addr          (read_addr),
+      .i_rd_leaves        (qty_rd_data[QTY_W-1:0]),
+      .i_rd_group         (qty_rd_data[QTY_W+:STP_GROUP_W]),
+      .i_rd_next          (link_rd_data),
+      .o_level_valid      (level_valid),
+      .i_level_ready      (level_ready),
+      .o_level_id         (level_in.id),
+      .o_level_qty        (level_in.qty),
+      .o_level_rest_qty   (level_in.rest_qty),
+      .o_level_full       (level_in.full),
+      .o_level_mode       (level_in.mode),
+      .o_level_group_count(level_in.group_count),
+      .o_level_min_alloc  (level_in.min_alloc),
+      .o_level_agg_cancel (level_in.agg_cancel),
+      .o_level_tag        (level_in.tag),
+      .o_entry_valid      (entry_valid),
+      .o_entry_id         (entry_in.id),
+      .o_entry_emit       (entry_in.emit),
+      .o_entry_kind       (entry_in.kind),
+      .o_entry_index      (entry_in.index),
+      .o_entry_leaves     (entry_in.leaves),
+      .o_entry_next       (entry_in.next),
+      .o_entry_tail       (entry_in.tail),
+      .o_entry_last       (entry_in.last),
+      .o_entry_rest_qty   (entry_rest_qty),
+      .o_entry_total      (entry_total),
+      .i_abort_valid      (abort_valid_r),
+      .i_abort_id         (abort_id_r)
+  );
+
+  // level queue
+  logic level_out_valid;
+  logic level_out_ready;
+  logic [LEVEL_W-1:0] level_out_bits;
+  level_t level_out;
+  // queue status and the divider's remainder are not needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(LEVEL_DEPTH+1)-1:0] level_count;
+  logic level_empty;
+  logic level_full;
+  logic [TOTAL_W-1:0] share_remainder;
+  logic share_overflow;
+  logic out_empty;
+  logic out_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lme_fifo #(
+      .WIDTH(LEVEL_W),
+      .DEPTH(LEVEL_DEPTH)
+  ) u_level_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(level_valid),
+      .o_ready(level_ready),
+      .i_data (level_in),
+      .o_valid(level_out_valid),
+      .i_ready(level_out_ready && advance),
+      .o_data (level_out_bits),
+      .o_count(level_count),
+      .o_empty(level_empty),
+      .o_full (level_full)
+  );
+
+  assign level_out = level_t'(level_out_bits);
+
+  // multiply stage
+  logic product_valid_r;
+  logic [PRODUCT_W-1:0] product_r;
+  logic [TOTAL_W-1:0] total_r;
+  entry_t product_entry_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      product_valid_r <= 1'b0;
+    end else if (advance) begin
+      product_valid_r <= entry_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      product_r <= PRODUCT_W'(entry_rest_qty) * PRODUCT_W'(entry_in.leaves);
+      total_r <= entry_total;
+      product_entry_r <= entry_in;
+    end
+  end
+
+  // share divider, floor(Q' x q / T)
+  logic share_valid;
+  qty_t share_quotient;
+  logic [ENTRY_W-1:0] share_entry_bits;
+  entry_t share_entry;
+
+  lme_div #(
+      .DIVIDEND_W    (PRODUCT_W),
+      .DIVISOR_W     (TOTAL_W),
+      .QUOTIENT_W    (QTY_W),
+      .BITS_PER_STAGE(SHARE_STAGES),
+      .TAG_W         (ENTRY_W)
+  ) u_div (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (advance),
+      .i_valid    (product_valid_r),
+      .i_dividend (product_r),
+      .i_divisor  (total_r),
+      .i_tag      (product_entry_r),
+      .o_valid    (share_valid),
+      .o_quotient (share_quotient),
+      .o_remainder(share_remainder),
+      .o_overflow (share_overflow),
+      .o_tag      (share_entry_bits)
+  );
+
+  assign share_entry = entry_t'(share_entry_bits);
+
+  // emitter
+  logic emit_valid;
+  out_t emit_out;
+  logic abort_valid;
+  logic [ID_W-1:0] abort_id;
+
+  lme_alloc_prorata_emit #(
+      .NUM_ORDERS(NUM_ORDERS),
+      .TAG_W     (TAG_W),
+      .ID_W      (ID_W)
+  ) u_emit (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_en               (advance),
+      .i_valid            (share_valid),
+      .i_id               (share_entry.id),
+      .i_emit             (share_entry.emit),
+      .i_kind             (share_entry.kind),
+      .i_index            (share_entry.index),
+      .i_leaves           (share_entry.leaves),
+      .i_next             (share_entry.next),
+      .i_tail             (share_entry.tail),
+      .i_last             (share_entry.last),
+      .i_share            (share_quotient),
+      .i_level_valid      (level_out_valid),
+      .o_level_ready      (level_out_ready),
+      .i_level_id         (level_out.id),
+      .i_level_qty        (level_out.qty),
+      .i_level_rest_qty   (level_out.rest_qty),
+      .i_level_full       (level_out.full),
+      .i_level_mode       (level_out.mode),
+      .i_level_group_count(level_out.group_count),
+      .i_level_min_alloc  (level_out.min_alloc),
+      .i_level_agg_cancel (level_out.agg_cancel),
+      .i_level_tag        (level_out.tag),
+      .o_valid            (emit_valid),
+      .o_tag              (emit_out.tag),
+      .o_rest_valid       (emit_out.rest_valid),
+      .o_index            (emit_out.index),
+      .o_fill             (emit_out.fill),
+      .o_leaves           (emit_out.leaves),
+      .o_rest_cancel      (emit_out.rest_cancel),
+      .o_agg_cancel       (emit_out.agg_cancel),
+      .o_agg_rem          (emit_out.agg_rem),
+      .o_prev_valid       (emit_out.prev_valid),
+      .o_prev             (emit_out.prev),
+      .o_next_valid       (emit_out.next_valid),
+      .o_next             (emit_out.next),
+      .o_level_end        (emit_out.level_end),
+      .o_abort_valid      (abort_valid),
+      .o_abort_id         (abort_id)
+  );
+
+  // the scan hears of an early end a cycle later and drops what it pushed meanwhile
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      abort_valid_r <= 1'b0;
+    end else if (advance) begin
+      abort_valid_r <= abort_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      abort_id_r <= abort_id;
+    end
+  end
+
+  // output queue, registered towards the core
+  logic out_ready;
+  logic out_valid;
+  logic [OUT_W-1:0] out_bits;
+  logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
+  out_t out;
+
+  lme_fifo #(
+      .WIDTH(OUT_W),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(emit_valid && advance),
+      .o_ready(out_ready),
+      .i_data (emit_out),
+      .o_valid(out_valid),
+      .i_ready(i_ready && i_core_en),
+      .o_data (out_bits),
+      .o_count(out_count),
+      .o_empty(out_empty),
+      .o_full (out_full)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stall_r <= 1'b0;
+    end else if (i_core_en) begin
+      stall_r <= 32'(out_count) >= STALL_LEVEL;
+    end
+  end
+
+  assign out = out_t'(out_bits);
+  assign o_valid = out_valid;
+  assign o_tag = out.tag;
+  assign o_rest_valid = out.rest_valid;
+  assign o_index = out.index;
+  assign o_fill = out.fill;
+  assign o_leaves = out.leaves;
+  assign o_rest_cancel = out.rest_cancel;
+  assign o_agg_cancel = out.agg_cancel;
+  assign o_agg_rem = out.agg_rem;
+  assign o_prev_valid = out.prev_valid;
+  assign o_prev = out.prev;
+  assign o_next_valid = out.next_valid;
+  assign o_next = out.next;
+  assign o_level_end = out.level_end;
+
+  // assertions
+  a_out_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_valid && advance |-> out_ready);
+
+
+  a_out_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && !(i_ready && i_core_en) |=> o_valid && $stable(
+      out_bits
+  ));
+
+endmodule

@@ -1,0 +1,228 @@
+module lme_alloc_prorata_emit
+  import lme_pkg::*;
+#(
+    parameter  int NUM_ORDERS = 32768,
+    parameter  int TAG_W      = 3,
+    parameter  int ID_W       = 3,
+    localparam int ORDER_W    = $clog2(NUM_ORDERS),
+    localparam int COUNT_W    = ORDER_W + 1
+) (
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
+    input  logic                    i_en,
+    // entry with its share, in scan order
+    input  logic                    i_valid,
+    input  logic      [   ID_W-1:0] i_id,
+    input  logic                    i_emit,
+    input  logic      [        1:0] i_kind,
+    input  logic      [ORDER_W-1:0] i_index,
+    input  qty_t                    i_leaves,
+    input  logic      [ORDER_W-1:0] i_next,
+    input  logic                    i_tail,
+    input  logic                    i_last,
+    input  qty_t                    i_share,
+    // parameters of the oldest level in flight
+    input  logic                    i_level_valid,
+    output logic                    o_level_ready,
+    input  logic      [   ID_W-1:0] i_level_id,
+    input  qty_t                    i_level_qty,
+    input  qty_t                    i_level_rest_qty,
+    input  logic                    i_level_full,
+    input  stp_mode_e               i_level_mode,
+    input  logic      [COUNT_W-1:0] i_level_group_count,
+    input  qty_t                    i_level_min_alloc,
+    input  logic                    i_level_agg_cancel,
+    input  logic      [  TAG_W-1:0] i_level_tag,
+    // allocation entry
+    output logic                    o_valid,
+    output logic      [  TAG_W-1:0] o_tag,
+    output logic                    o_rest_valid,
+    output logic      [ORDER_W-1:0] o_index,
+    output qty_t                    o_fill,
+    output qty_t                    o_leaves,
+    output logic                    o_rest_cancel,
+    output logic                    o_agg_cancel,
+    output qty_t                    o_agg_rem,
+    output logic                    o_prev_valid,
+    output logic      [ORDER_W-1:0] o_prev,
+    output logic                    o_next_valid,
+    output logic      [ORDER_W-1:0] o_next,
+    output logic                    o_level_end,
+    // level finished, later entries of it are dropped
+    output logic                    o_abort_valid,
+    output logic      [   ID_W-1:0] o_abort_id
+);
+
+  localparam logic [1:0] KIND_OTHER = 2'd0;
+  localparam logic [1:0] KIND_TOP = 2'd1;
+  localparam logic [1:0] KIND_GROUP = 2'd2;
+  localparam logic [1:0] KIND_VOID = 2'd3;
+
+  // level state
+  logic started_r;
+  qty_t share_sum_r;
+  qty_t qty_rem_r;
+  qty_t rest_r;
+  logic [COUNT_W-1:0] group_left_r;
+  logic prev_valid_r;
+  logic [ORDER_W-1:0] prev_r;
+  logic started_nxt;
+  qty_t share_sum_nxt;
+  qty_t qty_rem_nxt;
+  qty_t rest_nxt;
+  logic [COUNT_W-1:0] group_left_nxt;
+  logic prev_valid_nxt;
+  logic [ORDER_W-1:0] prev_nxt;
+
+  // share after the minimum allocation
+  logic take;
+  qty_t share;
+
+  assign take  = i_valid && i_en && i_level_valid && (i_id == i_level_id);
+  assign share = (i_share < i_level_min_alloc) ? '0 : i_share;
+
+  always_comb begin
+    qty_t qty_rem;
+    qty_t rest;
+    logic [COUNT_W-1:0] group_left;
+    qty_t fill;
+    qty_t extra;
+    qty_t room;
+    logic cancel;
+    logic agg_cancel;
+    logic final_entry;
+
+    started_nxt = started_r;
+    share_sum_nxt = share_sum_r;
+    qty_rem_nxt = qty_rem_r;
+    rest_nxt = rest_r;
+    group_left_nxt = group_left_r;
+    prev_valid_nxt = prev_valid_r;
+    prev_nxt = prev_r;
+
+    qty_rem = started_r ? qty_rem_r : i_level_qty;
+    rest = started_r ? rest_r : i_level_rest_qty - share_sum_r;
+    group_left = started_r ? group_left_r : i_level_group_count;
+    fill = '0;
+    extra = '0;
+    room = i_leaves - share;
+    cancel = 1'b0;
+    agg_cancel = 1'b0;
+    final_entry = 1'b0;
+
+    o_valid = 1'b0;
+    o_level_ready = 1'b0;
+    o_abort_valid = 1'b0;
+
+    if (take && !i_emit) begin
+      // sum of the shares
+      if (i_kind == KIND_OTHER) begin
+        share_sum_nxt = share_sum_r + share;
+      end
+    end else if (take) begin
+      case (i_kind)
+        KIND_TOP: begin
+          fill = (qty_rem < i_leaves) ? qty_rem : i_leaves;
+        end
+        KIND_OTHER: begin
+          if (i_level_full) begin
+            fill = i_leaves;
+          end else begin
+            extra = (rest < room) ? rest : room;
+            fill  = share + extra;
+            rest  = rest - extra;
+          end
+        end
+        KIND_GROUP: begin
+          if (i_level_mode == STP_CANCEL_OLDEST) begin
+            cancel = 1'b1;
+            group_left = group_left - COUNT_W'(1);
+          end else begin
+            cancel = i_level_mode == STP_CANCEL_BOTH && i_level_agg_cancel;
+            agg_cancel = i_level_agg_cancel;
+          end
+        end
+        default: begin
+        end
+      endcase
+      qty_rem = qty_rem - fill;
+      final_entry = i_last || (qty_rem == '0 && group_left == '0);
+
+      o_valid = fill != '0 || cancel || agg_cancel || final_entry;
+
+      // the previous order that stays in the level
+      if (i_kind != KIND_VOID && !cancel && fill != i_leaves) begin
+        prev_valid_nxt = 1'b1;
+        prev_nxt = i_index;
+      end
+      started_nxt = 1'b1;
+      qty_rem_nxt = qty_rem;
+      rest_nxt = rest;
+      group_left_nxt = group_left;
+
+      if (final_entry) begin
+        o_level_ready = 1'b1;
+        o_abort_valid = 1'b1;
+        started_nxt = 1'b0;
+        share_sum_nxt = '0;
+        prev_valid_nxt = 1'b0;
+      end
+    end
+
+    o_rest_valid = (i_kind == KIND_GROUP) ? cancel : (i_kind != KIND_VOID) && fill != '0;
+    o_fill = fill;
+    o_leaves = cancel ? '0 : i_leaves - fill;
+    o_rest_cancel = cancel;
+    o_agg_cancel = agg_cancel;
+    o_agg_rem = agg_cancel ? '0 : qty_rem;
+    o_level_end = final_entry;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      started_r <= 1'b0;
+      share_sum_r <= '0;
+      prev_valid_r <= 1'b0;
+      prev_r <= '0;
+    end else if (i_en) begin
+      started_r <= started_nxt;
+      share_sum_r <= share_sum_nxt;
+      prev_valid_r <= prev_valid_nxt;
+      prev_r <= prev_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_en) begin
+      qty_rem_r <= qty_rem_nxt;
+      rest_r <= rest_nxt;
+      group_left_r <= group_left_nxt;
+    end
+  end
+
+  assign o_tag = i_level_tag;
+  assign o_index = i_index;
+  assign o_prev_valid = prev_valid_r && started_r;
+  assign o_prev = prev_r;
+  assign o_next_valid = !i_tail;
+  assign o_next = i_tail ? '0 : i_next;
+  assign o_abort_id = i_level_id;
+
+  // assertions
+  a_fill_within_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_rest_valid |-> o_fill <= i_leaves);
+
+  a_share_below_leaves :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && i_kind == KIND_OTHER && !i_level_full |-> i_share < i_leaves);
+
+  a_rest_given :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && o_level_end && !o_agg_cancel && !i_level_full |-> o_agg_rem == '0);
+
+  a_entry_has_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_en && i_level_valid |-> i_id == i_level_id || i_id == i_level_id - ID_W'(1));
+
+endmodule
