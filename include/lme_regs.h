@@ -96,6 +96,18 @@
 #define LME_TBL_INSTRUMENT            0u
 #define LME_TBL_PARTICIPANT           1u
 
+/* TBL_DATA words of an instrument entry */
+#define LME_TBL_WORDS                 9u
+#define LME_TBL_STATE                 0u
+#define LME_TBL_TICK_SIZE             1u
+#define LME_TBL_LOT_SIZE              2u
+#define LME_TBL_REF_PRICE_LO          3u
+#define LME_TBL_REF_PRICE_HI          4u
+#define LME_TBL_BAND                  5u
+#define LME_TBL_MAX_QTY               6u
+#define LME_TBL_PROTECT               7u
+#define LME_TBL_MIN_ALLOC             8u
+
 /* counters */
 #define LME_CNT_SEQUENCED             0u
 #define LME_CNT_INGRESS_REJECT        1u

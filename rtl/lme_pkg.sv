@@ -18,6 +18,8 @@ package lme_pkg;
   localparam int POS_W = 13;
   localparam int CYCLE_W = 64;
   localparam int MDSEQ_W = 32;
+  localparam int TBL_WORDS = 9;
+  localparam int TBL_DATA_W = 32 * TBL_WORDS;
   localparam int EVIDX_W = 32;
   localparam int REASON_W = 8;
   localparam int TICKS_W = 32;

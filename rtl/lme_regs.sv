@@ -45,7 +45,7 @@ module lme_regs
     output logic                                         o_tbl_rd_select,
     output logic    [             15:0]                  o_tbl_rd_index,
     input  logic                                         i_tbl_rd_done,
-    input  logic    [            255:0]                  i_tbl_rd_data,
+    input  logic    [   TBL_DATA_W-1:0]                  i_tbl_rd_data,
     // control and status
     output logic                                         o_replay,
     input  logic                                         i_idle,
@@ -80,7 +80,7 @@ module lme_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_DATA = 16'h148;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_COUNTER = 16'h200;
   localparam int NUM_ARGS = 6;
-  localparam int NUM_TBL_WORDS = 8;
+  localparam int NUM_TBL_WORDS = TBL_WORDS;
 
   typedef enum logic [1:0] {
     WR_IDLE,
@@ -122,7 +122,7 @@ module lme_regs
   logic [15:0] tbl_index_r;
   logic tbl_select_r;
   logic tbl_pending_r;
-  logic [255:0] tbl_data_r;
+  logic [TBL_DATA_W-1:0] tbl_data_r;
   logic replay_error_seen_r;
 
   // admin command

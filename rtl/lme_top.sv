@@ -107,7 +107,7 @@ module lme_top
   logic tbl_rd_select;
   logic [15:0] tbl_rd_index;
   logic tbl_rd_done;
-  logic [255:0] tbl_rd_data;
+  logic [TBL_DATA_W-1:0] tbl_rd_data;
   logic replay;
   logic idle;
   logic [NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] count_add;

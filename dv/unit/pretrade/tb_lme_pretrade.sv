@@ -23,7 +23,7 @@ module tb_lme_pretrade
   logic tbl_rd_select;
   logic [15:0] tbl_rd_index;
   logic tbl_rd_done;
-  logic [255:0] tbl_rd_data;
+  logic [TBL_DATA_W-1:0] tbl_rd_data;
   logic reject;
   logic admin_error;
   reason_e admin_error_reason;
@@ -584,7 +584,7 @@ module tb_lme_pretrade
     cycle++;
     if (rst_n) begin
       if (tbl_rd_done) begin
-        logic [255:0] exp;
+        logic [TBL_DATA_W-1:0] exp;
         int index;
         exp   = '0;
         index = int'(tbl_rd_index);
@@ -601,6 +601,7 @@ module tb_lme_pretrade
           exp[191:160] = instr_m[index].band_ticks;
           exp[223:192] = instr_m[index].max_qty;
           exp[255:224] = instr_m[index].protect_ticks;
+          exp[287:256] = instr_m[index].min_alloc;
         end
         if (tbl_rd_data !== exp)
           fail($sformatf(
