@@ -553,7 +553,8 @@ nonzero self-trade group and the level holds an order of that group:
 mode               eligible orders and action
 =================  ===========================================================
 cancel oldest      every other order of the level is eligible. Each order of
-                   the group is cancelled (SELF_TRADE), so T leaves it out.
+                   the group is cancelled (SELF_TRADE), so T leaves it out,
+                   also one that comes after the aggressor's last fill.
 cancel newest      the orders ahead of the first order of the group, in time
                    order. After their fills, if the aggressor has quantity
                    left, its remainder is cancelled (SELF_TRADE) and it stops.
@@ -565,6 +566,8 @@ The fills and SELF_TRADE cancels of one level are reported in the time order
 of the resting orders, so this is the same set of orders that the FOK check
 counts. Under cancel newest and cancel both, an aggressor that is filled
 completely within the eligible orders stops without a self-trade cancel.
+Under cancel oldest, an aggressor that is filled completely in a level still
+cancels every order of its group in that level, and reaches no further level.
 
 A cancel or replace of an order of a level that an aggressor is allocating is
 sequenced after or before the aggressor, and sees the book after or before all
