@@ -36,6 +36,7 @@ Ports
 port               dir  width          meaning
 =================  ===  =============  ==============================================================
 i_core_en          in   1              advance enable of the core domain
+i_flush            in   1              drop every request, pass and entry; the mirror is kept
 i_ord_wr           in   1              order-record write of the core
 i_ord_index        in   ORDER_W        its index
 i_ord_leaves       in   32             the record's remaining quantity
@@ -115,7 +116,21 @@ parameters wait in a four-entry level queue for the emitter.
 The emit pass ends early, at the entry that leaves the aggressor with nothing
 and no group order still to cancel. The emitter then drops the rest of the
 level's entries still in the pipeline, and the scan stops feeding that level one
-cycle later. Every entry and level carries a 3-bit level number for this.
+cycle later. Every entry and level carries a 6-bit level number for this, which
+no level number can pass while an entry is still in the divider.
+
+A level of one order needs no count pass. Its order takes min(Q, q), which is
+also its share plus the rest, or its group's action, so the scan reads it once
+and pushes the level's parameters with the entry. The scan takes the next
+request in the cycle its last pass ends, so single-order levels pass at one
+every two cycles.
+
+Entries of a level that Q' covers, single-order levels included, bypass the
+divider and go from the multiply stage straight to the emitter. Only a level
+that needs shares uses the divider, and such a level uses up the aggressor, so
+no later level of the same aggressor can overtake it. A divider entry that
+meets a bypass entry is a dropped entry of an earlier level, and the bypass
+entry goes first.
 
 Arithmetic
 ==========
@@ -148,7 +163,7 @@ enable always high:
 case                                    cycles
 ======================================  ==================================================
 request to first entry, shares needed   440 (count 200, sum 200, decision and pipeline 40)
-request to last entry, full level       438 (count and emit, no sum pass)
+request to last entry, full level       405 (count and emit, no sum pass, no divider)
 entries of one level, once started      one per cycle
 level where most shares are zero        2.20 per order, request to last entry
 ======================================  ==================================================
@@ -181,6 +196,9 @@ prorata_random_1..3  random levels of 1 to 24 orders, quantities from 1 to near
                      2\ :sup:`32`, random groups, modes and minimum allocations; one at
                      4,096 orders and one from a random initial state
 prorata_cost         the latency and cost figures above
+
+The testbench never raises ``i_flush``. The flush is exercised by the core's
+tests in the pro-rata build (``match_prorata_*``).
 ===================  ==================================================================
 
 Limits
@@ -188,8 +206,8 @@ Limits
 
 The unit serves one level request at a time, and the core must send the levels
 of one aggressor in order with nothing between them, because a chained request
-takes its Q from the previous request. Two aggressors of different
-instruments therefore take turns at the level granularity.
+takes its Q from the previous request. The core therefore gives the unit to one
+aggressor at a time and flushes it when that aggressor's walk ends.
 
 The count pass always runs, because the core's level record holds a 32-bit
 quantity that cannot give T for a level above 2\ :sup:`32` - 1. A level of N

@@ -11,6 +11,8 @@ module lme_alloc_prorata
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_core_en,
+    // drops every request and entry, but not the mirror
+    input  logic                     i_flush,
     // mirror of the order records and next links, written with the core's writes
     input  logic                     i_ord_wr,
     input  logic       [ORDER_W-1:0] i_ord_index,
@@ -50,7 +52,8 @@ module lme_alloc_prorata
     output logic                     o_level_end
 );
 
-  localparam int ID_W = 3;
+  // level numbers outlast the divider's latency at two cycles a level
+  localparam int ID_W = 6;
   localparam int TOTAL_W = QTY_W + ORDER_W;
   localparam int PRODUCT_W = 2 * QTY_W;
   localparam int SHARE_STAGES = 1;
@@ -60,6 +63,7 @@ module lme_alloc_prorata
   typedef struct packed {
     logic [ID_W-1:0] id;
     logic emit;
+    logic bypass;
     logic [1:0] kind;
     logic [ORDER_W-1:0] index;
     qty_t leaves;
@@ -107,8 +111,24 @@ module lme_alloc_prorata
   // the whole share pipeline stops while the output queue is nearly full
   logic stall_r;
   logic advance;
+  logic run_rst_n;
+  logic scan_req_ready;
 
-  assign advance = i_core_en && !stall_r;
+  // a flush resets for two enabled cycles, so that assertions see a reset that spans a
+  // whole cycle; a disabled cycle changes nothing
+  logic flush_hold_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flush_hold_r <= 1'b0;
+    end else if (i_core_en) begin
+      flush_hold_r <= i_flush;
+    end
+  end
+
+  assign run_rst_n = i_rst_n && !(i_core_en && (i_flush || flush_hold_r));
+
+  assign advance   = i_core_en && !stall_r;
 
   // mirror
   logic read_valid;
@@ -169,11 +189,11 @@ module lme_alloc_prorata
       .ID_W      (ID_W)
   ) u_scan (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (run_rst_n),
       .i_en               (advance),
       .i_hold             (o_hold),
       .i_req_valid        (i_req_valid),
-      .o_req_ready        (o_req_ready),
+      .o_req_ready        (scan_req_ready),
       .i_req_head         (i_req_head),
       .i_req_count        (i_req_count),
       .i_req_top          (i_req_top),
@@ -202,6 +222,7 @@ module lme_alloc_prorata
       .o_entry_valid      (entry_valid),
       .o_entry_id         (entry_in.id),
       .o_entry_emit       (entry_in.emit),
+      .o_entry_bypass     (entry_in.bypass),
       .o_entry_kind       (entry_in.kind),
       .o_entry_index      (entry_in.index),
       .o_entry_leaves     (entry_in.leaves),
@@ -213,6 +234,8 @@ module lme_alloc_prorata
       .i_abort_valid      (abort_valid_r),
       .i_abort_id         (abort_id_r)
   );
+
+  assign o_req_ready = scan_req_ready && !i_flush && !flush_hold_r;
 
   // level queue
   logic level_out_valid;
@@ -235,7 +258,7 @@ module lme_alloc_prorata
       .DEPTH(LEVEL_DEPTH)
   ) u_level_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(run_rst_n),
       .i_valid(level_valid),
       .o_ready(level_ready),
       .i_data (level_in),
@@ -256,7 +279,7 @@ module lme_alloc_prorata
   entry_t product_entry_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!run_rst_n) begin
       product_valid_r <= 1'b0;
     end else if (advance) begin
       product_valid_r <= entry_valid;
@@ -285,9 +308,9 @@ module lme_alloc_prorata
       .TAG_W         (ENTRY_W)
   ) u_div (
       .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
+      .i_rst_n    (run_rst_n),
       .i_en       (advance),
-      .i_valid    (product_valid_r),
+      .i_valid    (product_valid_r && !product_entry_r.bypass),
       .i_dividend (product_r),
       .i_divisor  (total_r),
       .i_tag      (product_entry_r),
@@ -298,7 +321,20 @@ module lme_alloc_prorata
       .o_tag      (share_entry_bits)
   );
 
+  // a bypass entry leaves the multiply stage straight for the emitter. Only a level that
+  // used the divider and ended early can leave entries there behind a later level, so a
+  // divider entry that meets a bypass entry is stale and is dropped.
+  logic   bypass_valid;
+  logic   emit_in_valid;
+  // the emitter has no use for the bypass flag
+  /* verilator lint_off UNUSEDSIGNAL */
+  entry_t emit_in;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   assign share_entry = entry_t'(share_entry_bits);
+  assign bypass_valid = product_valid_r && product_entry_r.bypass;
+  assign emit_in_valid = bypass_valid || share_valid;
+  assign emit_in = bypass_valid ? product_entry_r : share_entry;
 
   // emitter
   logic emit_valid;
@@ -312,17 +348,17 @@ module lme_alloc_prorata
       .ID_W      (ID_W)
   ) u_emit (
       .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
+      .i_rst_n            (run_rst_n),
       .i_en               (advance),
-      .i_valid            (share_valid),
-      .i_id               (share_entry.id),
-      .i_emit             (share_entry.emit),
-      .i_kind             (share_entry.kind),
-      .i_index            (share_entry.index),
-      .i_leaves           (share_entry.leaves),
-      .i_next             (share_entry.next),
-      .i_tail             (share_entry.tail),
-      .i_last             (share_entry.last),
+      .i_valid            (emit_in_valid),
+      .i_id               (emit_in.id),
+      .i_emit             (emit_in.emit),
+      .i_kind             (emit_in.kind),
+      .i_index            (emit_in.index),
+      .i_leaves           (emit_in.leaves),
+      .i_next             (emit_in.next),
+      .i_tail             (emit_in.tail),
+      .i_last             (emit_in.last),
       .i_share            (share_quotient),
       .i_level_valid      (level_out_valid),
       .o_level_ready      (level_out_ready),
@@ -355,7 +391,7 @@ module lme_alloc_prorata
 
   // the scan hears of an early end a cycle later and drops what it pushed meanwhile
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!run_rst_n) begin
       abort_valid_r <= 1'b0;
     end else if (advance) begin
       abort_valid_r <= abort_valid;
@@ -380,7 +416,7 @@ module lme_alloc_prorata
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_rst_n(run_rst_n),
       .i_valid(emit_valid && advance),
       .o_ready(out_ready),
       .i_data (emit_out),
@@ -393,7 +429,7 @@ module lme_alloc_prorata
   );
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!run_rst_n) begin
       stall_r <= 1'b0;
     end else if (i_core_en) begin
       stall_r <= 32'(out_count) >= STALL_LEVEL;
@@ -417,12 +453,16 @@ module lme_alloc_prorata
   assign o_level_end = out.level_end;
 
   // assertions
+  a_bypass_meets_stale :
+  assert property (@(posedge i_clk) disable iff (!run_rst_n)
+      bypass_valid && share_valid |-> !level_out_valid || share_entry.id != level_out.id);
+
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) emit_valid && advance |-> out_ready);
+  assert property (@(posedge i_clk) disable iff (!run_rst_n) emit_valid && advance |-> out_ready);
 
 
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+  assert property (@(posedge i_clk) disable iff (!run_rst_n)
       o_valid && !(i_ready && i_core_en) |=> o_valid && $stable(
       out_bits
   ));

@@ -221,8 +221,9 @@ module lme_alloc_prorata_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && o_level_end && !o_agg_cancel && !i_level_full |-> o_agg_rem == '0);
 
-  a_entry_has_level :
+  // an entry is of the oldest level in flight, or a dropped one of an earlier level
+  a_entry_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_en && i_level_valid |-> i_id == i_level_id || i_id == i_level_id - ID_W'(1));
+      i_valid && i_en && i_level_valid |-> ID_W'(i_level_id - i_id) < ID_W'(1 << (ID_W - 1)));
 
 endmodule

@@ -46,6 +46,7 @@ module lme_alloc_prorata_scan
     output logic                     o_entry_valid,
     output logic       [   ID_W-1:0] o_entry_id,
     output logic                     o_entry_emit,
+    output logic                     o_entry_bypass,
     output logic       [        1:0] o_entry_kind,
     output logic       [ORDER_W-1:0] o_entry_index,
     output qty_t                     o_entry_leaves,
@@ -69,7 +70,8 @@ module lme_alloc_prorata_scan
     ST_COUNT,
     ST_DECIDE,
     ST_SUM,
-    ST_EMIT
+    ST_EMIT,
+    ST_SINGLE
   } state_e;
 
   state_e state_r;
@@ -110,9 +112,11 @@ module lme_alloc_prorata_scan
   // level decision
   qty_t qty_left_r;
   qty_t rest_qty_r;
+  logic full_r;
   logic [ID_W-1:0] id_r;
   qty_t qty_left_nxt;
   qty_t rest_qty_nxt;
+  logic full_nxt;
   logic [ID_W-1:0] id_nxt;
 
   // read chain
@@ -156,6 +160,7 @@ module lme_alloc_prorata_scan
 
   always_comb begin
     logic start;
+    logic accept;
     logic more;
     logic issue;
     logic [ORDER_W-1:0] issue_addr;
@@ -177,6 +182,7 @@ module lme_alloc_prorata_scan
     scope_nxt = scope_r;
     qty_left_nxt = qty_left_r;
     rest_qty_nxt = rest_qty_r;
+    full_nxt = full_r;
     id_nxt = id_r;
     data_nxt = data_r;
     resume_nxt = resume_r;
@@ -186,36 +192,16 @@ module lme_alloc_prorata_scan
     o_req_ready = 1'b0;
     o_level_valid = 1'b0;
     o_entry_valid = 1'b0;
-    o_entry_emit = state_r == ST_EMIT || state_r == ST_DECIDE;
+    o_entry_emit = state_r == ST_EMIT || state_r == ST_DECIDE || state_r == ST_SINGLE;
     o_entry_kind = kind;
     start = 1'b0;
+    accept = 1'b0;
     more = 1'b0;
     issue = 1'b0;
     issue_addr = head_r;
 
     case (state_r)
       ST_IDLE: begin
-        o_req_ready = i_en;
-        if (i_req_valid) begin
-          head_nxt = i_req_head;
-          count_nxt = i_req_count;
-          top_nxt = i_req_top;
-          chain_nxt = i_req_chain;
-          req_qty_nxt = i_req_qty;
-          group_nxt = i_req_group;
-          mode_nxt = i_req_mode;
-          min_alloc_nxt = i_req_min_alloc;
-          tag_nxt = i_req_tag;
-          total_nxt = '0;
-          top_qty_nxt = '0;
-          group_count_nxt = '0;
-          boundary_nxt = 1'b0;
-          scope_nxt = i_req_count;
-          state_nxt = ST_COUNT;
-          resume_nxt = 1'b1;
-          resume_addr_nxt = i_req_head;
-          pos_nxt = '0;
-        end
       end
 
       ST_COUNT: begin
@@ -246,6 +232,7 @@ module lme_alloc_prorata_scan
         if (i_level_ready) begin
           id_nxt = id_r + ID_W'(1);
           rest_qty_nxt = rest_qty;
+          full_nxt = full;
           if (agg_cancel) begin
             qty_left_nxt = '0;
           end else begin
@@ -280,10 +267,55 @@ module lme_alloc_prorata_scan
         end
       end
 
+      // a level of one order needs no count: it takes min(Q, q), or its group's action
+      ST_SINGLE: begin
+        if (data_r) begin
+          o_level_valid = 1'b1;
+          if (i_level_ready) begin
+            data_nxt = 1'b0;
+            id_nxt = id_r + ID_W'(1);
+            o_entry_valid = 1'b1;
+            o_entry_kind = (level_qty == '0) ? KIND_VOID : group_match ? KIND_GROUP : KIND_TOP;
+            if (group_match) begin
+              qty_left_nxt = (mode_r == STP_CANCEL_OLDEST) ? level_qty : '0;
+            end else begin
+              qty_left_nxt = level_qty - ((level_qty < i_rd_leaves) ? level_qty : i_rd_leaves);
+            end
+            state_nxt = ST_IDLE;
+          end
+        end
+      end
+
       default: begin
         state_nxt = ST_IDLE;
       end
     endcase
+
+    // a new level is taken as soon as the scan is free, also in the cycle its last pass ends
+    if (state_nxt == ST_IDLE) begin
+      o_req_ready = i_en;
+      if (i_req_valid) begin
+        accept = 1'b1;
+        head_nxt = i_req_head;
+        count_nxt = i_req_count;
+        top_nxt = i_req_top;
+        chain_nxt = i_req_chain;
+        req_qty_nxt = i_req_qty;
+        group_nxt = i_req_group;
+        mode_nxt = i_req_mode;
+        min_alloc_nxt = i_req_min_alloc;
+        tag_nxt = i_req_tag;
+        total_nxt = '0;
+        top_qty_nxt = '0;
+        group_count_nxt = '0;
+        boundary_nxt = 1'b0;
+        scope_nxt = i_req_count;
+        state_nxt = (i_req_count == COUNT_W'(1)) ? ST_SINGLE : ST_COUNT;
+        resume_nxt = 1'b1;
+        resume_addr_nxt = i_req_head;
+        pos_nxt = '0;
+      end
+    end
 
     // next read: the head at a pass start, else the link just read; a pass
     // start reads the head in the next cycle, off the decision path
@@ -296,7 +328,7 @@ module lme_alloc_prorata_scan
       resume_addr_nxt = i_rd_next;
       pos_nxt = pos_r + COUNT_W'(1);
     end
-    if (resume_nxt && !start && state_r != ST_IDLE && !i_hold) begin
+    if (resume_nxt && !start && !accept && !i_hold) begin
       issue = 1'b1;
       issue_addr = resume_addr_nxt;
       resume_nxt = 1'b0;
@@ -318,12 +350,14 @@ module lme_alloc_prorata_scan
       resume_r <= 1'b0;
       id_r <= '0;
       qty_left_r <= '0;
+      full_r <= 1'b0;
     end else if (i_en) begin
       state_r <= state_nxt;
       data_r <= data_nxt;
       resume_r <= resume_nxt;
       id_r <= id_nxt;
       qty_left_r <= qty_left_nxt;
+      full_r <= full_nxt;
     end
   end
 
@@ -353,20 +387,26 @@ module lme_alloc_prorata_scan
   assign o_level_id = id_r;
   assign o_level_qty = level_qty;
   assign o_level_rest_qty = rest_qty;
-  assign o_level_full = full;
+  assign o_level_full = full || state_r == ST_SINGLE;
   assign o_level_mode = (group_r == '0) ? STP_CANCEL_OLDEST : mode_r;
-  assign o_level_group_count = group_count_r;
+  assign o_level_group_count = (state_r == ST_SINGLE)
+      ? COUNT_W'(group_match && mode_r == STP_CANCEL_OLDEST) : group_count_r;
   assign o_level_min_alloc = min_alloc_r;
-  assign o_level_agg_cancel = agg_cancel;
+  assign o_level_agg_cancel = agg_cancel || state_r == ST_SINGLE;
   assign o_level_tag = tag_r;
 
   // pipeline entry; a void entry is pushed from the decision, after id_r moved on
-  assign o_entry_id = (state_r == ST_DECIDE) ? id_r : id_r - ID_W'(1);
+  assign o_entry_id = (state_r == ST_DECIDE || state_r == ST_SINGLE) ? id_r : id_r - ID_W'(1);
   assign o_entry_index = resume_addr_r;
   assign o_entry_leaves = i_rd_leaves;
   assign o_entry_next = i_rd_next;
   assign o_entry_tail = at_tail;
   assign o_entry_last = at_scope_end || (state_r == ST_DECIDE);
+
+  // entries of a level that Q' covers skip the divider; a void entry keeps to it, behind
+  // the entries of the level that used up the aggressor
+  assign o_entry_bypass = (state_r == ST_EMIT && full_r)
+      || (state_r == ST_SINGLE && level_qty != '0);
   assign o_entry_rest_qty = rest_qty_r;
   assign o_entry_total = total_r;
 

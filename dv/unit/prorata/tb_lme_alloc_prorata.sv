@@ -60,6 +60,7 @@ module tb_lme_alloc_prorata #(
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_core_en      (core_en),
+      .i_flush        (1'b0),
       .i_ord_wr       (ord_wr),
       .i_ord_index    (ord_index),
       .i_ord_leaves   (ord_leaves),
