@@ -12,8 +12,9 @@ book RAM at most once and writes each at most once.
 The core is in the core domain. Every register update and every RAM access is
 gated by ``i_core_en``, through the RAM wrappers' enables.
 
-The price-time build is described here. The pro-rata allocation unit is not
-built, so a build with ALLOC_MODE 1 allocates by time as well.
+The price-time build is described first. The pro-rata build (ALLOC_MODE 1)
+differs only in how a walk divides a level among its orders, as described in
+the section on the pro-rata build.
 
 Units
 =====
@@ -27,6 +28,10 @@ module                  contents
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step
 ``lme_match_walk``      execute stage of a walk step
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
+``lme_match_prorata``   pro-rata build: owner of the allocation unit, level requests,
+                        entries for fill steps
+``lme_match_top_order`` pro-rata build: whether a new level is the best of its side
+``lme_alloc_prorata``   pro-rata allocation unit (see its own document)
 ``lme_ostore``          order record store, two wrappers split by the top index bit
 ``lme_match_pkg``       record, context and step types of the core
 ======================  ==============================================================
@@ -75,7 +80,8 @@ bitmap          NUM_INSTRUMENTS x       64 bits, one per tick, by circular index
                 wrappers
 bucket ways     NUM_LEVELS/8, eight     valid bit and 30-bit level key; two bucket RAMs of
                 wrappers                four ways, one wrapper per way
-level           NUM_LEVELS              price, quantity, order count, head and tail order
+level           NUM_LEVELS              price, quantity, order count, head and tail order,
+                                        top bit (pro-rata build)
 order           NUM_ORDERS              live bit, handle, participant, instrument, side,
                                         self-trade group, client order ID, price, quantity,
                                         remaining quantity, level index, circular index
@@ -264,6 +270,45 @@ side from the lowest price, then the buy side from the highest price. A purge
 walks each side from the end of the ladder that leaves it up to the limit of
 the purged range, so a context flag reverses the scan of one side.
 
+Pro-rata build
+==============
+
+In the pro-rata build a level record carries a top bit. It is set when the
+level is created at a price better than every level of its side, or on an
+empty side, so the order that creates it is the top order. The insert and head
+steps find this from the summary word and the bitmap word of the order's own
+side, which they already read. The bit is cleared whenever the head of the
+level leaves it, by a fill, a cancel or a replace that loses its place, and a
+level created again starts with the value found at its creation.
+
+The allocation unit ``lme_alloc_prorata`` serves one aggressor at a time. A
+context becomes its owner when its walk reaches a loaded level that needs the
+unit, and stays the owner until its walk ends. The owner's levels are then
+requested in walk order, as each slot of the walk queue is loaded, so the unit
+scans the next levels while the core fills the current one. The first request
+carries the aggressor's remaining quantity, and each later request takes its
+quantity from the unit's own account of the previous level. When the owner's
+walk ends, the unit is flushed, which drops any entries of levels that the
+aggressor never reached.
+
+A fill step of the owner takes the unit's next entry at issue. The issue
+stage reads the order record that the entry names, and the entry travels
+beside the read plan to the execute stage, which fills or cancels that order,
+unlinks it with the neighbours that the entry gives when it leaves the level,
+and writes the level record when the entry is the level's last. A context
+whose level waits for an entry can still issue steps that load levels ahead,
+and is held back only when there is none to do. The unit's mirror write
+buffers join the hold of the core's own RAMs.
+
+A level of one order is filled by the core as in the price-time build, without
+the unit, while no request of the unit is outstanding, because min(Q, q) is
+also the pro-rata fill of a lone order and the self-trade actions are the
+same. A sweep across single-order levels therefore keeps the price-time fill
+rate.
+
+Fill-or-kill counts and clearing walks are the same as in the price-time
+build.
+
 Walker cancels
 ==============
 
@@ -327,7 +372,7 @@ Not built
 =========
 
 Auction uncross (so a change from PRE_OPEN to CONTINUOUS or from CLOSING to
-CLOSED does no uncross) and the pro-rata allocation are not built. Admin
+CLOSED does no uncross) is not built. Admin
 messages without book work end at the head step without a book change and
 without output.
 
@@ -347,6 +392,17 @@ spacing of one aggressor's fills to up to four cycles. In ``match_reset`` a
 reset falls between orders and the cancels and replaces that name them, which
 are rejected with UNKNOWN_HANDLE. The random tests mix in walker cancels of
 live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
+
+The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
+model then allocates each level from the rules of the pro-rata build,
+including the top order, the minimum allocation and the three self-trade
+modes, and random messages carry random minimum allocations.
+``match_prorata_shares`` (``make test``) sweeps one level of 100 orders with a
+buy and one of 60 orders with a sell, 10 each, with an aggressor one short of
+the level, so that every order receives a share. Each fill beyond the first
+comes two cycles after the one before it at the core output.
+``match_prorata_sweep``
+repeats ``match_sweep`` in the pro-rata build, also at two cycles a fill.
 
 Every test counts the steps each message takes, by kind of operation, from
 the issues of its context. In ``match_random_1`` (``make test``):
@@ -384,6 +440,13 @@ The hold of the RAM wrappers is the only guard against a write buffer that
 fills. When all the orders a step reads and writes sit in one bank, as in
 ``match_even_hold``, the hold stops issue for a share of the cycles and one
 aggressor's fills come up to four cycles apart, against the target of two.
+
+In the pro-rata build the unit serves one aggressor at a time, so a second
+context that reaches a level of several orders waits until the first
+aggressor's walk ends. The fill step's allocation adds a two-way select, from
+the registered entry or the price-time allocation, to the execute stage's
+fill path, and the issue stage selects the order address from the entry.
+Neither build has been synthesized since.
 
 Context registers hold the whole message and three level records, about 2,700
 bits per context, kept in flops (about 21,700 bits for eight contexts).

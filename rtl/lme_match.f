@@ -1,6 +1,11 @@
 -f rtl/lme_common.f
 rtl/lme_match_pkg.sv
 rtl/lme_alloc_fifo.sv
+rtl/lme_alloc_prorata_scan.sv
+rtl/lme_alloc_prorata_emit.sv
+rtl/lme_alloc_prorata.sv
+rtl/lme_match_top_order.sv
+rtl/lme_match_prorata.sv
 rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv

@@ -2,10 +2,7 @@ module lme_match
   import lme_pkg::*;
   import lme_match_pkg::*;
 #(
-    // the pro-rata allocation unit is not built, so every build allocates by time
-    /* verilator lint_off UNUSEDPARAM */
     parameter  int ALLOC_MODE       = ALLOC_PRICE_TIME,
-    /* verilator lint_on UNUSEDPARAM */
     parameter  int NUM_INSTRUMENTS  = 512,
     parameter  int NUM_ORDERS       = 65536,
     parameter  int NUM_LEVELS       = 16384,
@@ -62,7 +59,14 @@ module lme_match
   logic hold;
 
   // step pipeline
+  plan_t issue_plan;
   plan_t plan;
+  logic [NUM_CONTEXTS-1:0] alloc_wait;
+  logic alloc_use;
+  logic alloc_needs;
+  alloc_t alloc_entry;
+  alloc_t ex_alloc_r;
+  logic alloc_hold;
   logic ex_valid_r;
   logic [CTX_W-1:0] ex_ctx_r;
   plan_t ex_plan_r;
@@ -107,14 +111,14 @@ module lme_match
   // issue: one step per cycle, round robin over ready contexts
   always_comb begin
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
-      ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i)));
+      ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i))) && !alloc_wait[i];
     end
   end
 
   assign ram_en = i_core_en && i_rst_n;
 
   assign hold = hold_hdr || hold_ord || hold_next || hold_prev || hold_lvl || (|hold_way)
-      || (|hold_bmp);
+      || (|hold_bmp) || alloc_hold;
   assign issue = i_core_en && init_done_r && !hold && (|ready);
 
   lme_rr_arb #(
@@ -135,25 +139,73 @@ module lme_match
       .LADDER_TICKS   (LADDER_TICKS)
   ) u_issue (
       .i_ctx (grant_ctx),
-      .o_plan(plan)
+      .o_plan(issue_plan)
   );
+
+  // pro-rata build: a fill step reads the order that the allocation unit names
+  if (ALLOC_MODE == ALLOC_PRO_RATA) begin : g_prorata
+    lme_match_prorata #(
+        .NUM_ORDERS  (NUM_ORDERS),
+        .NUM_CONTEXTS(NUM_CONTEXTS)
+    ) u_prorata (
+        .i_clk         (i_clk),
+        .i_rst_n       (i_rst_n),
+        .i_core_en     (i_core_en),
+        .i_ctx         (ctx_q),
+        .i_writes      (writes),
+        .i_ex_ctx_nxt  (ex_ctx_nxt),
+        .i_issue       (issue),
+        .i_grant_index (grant_index),
+        .o_wait        (alloc_wait),
+        .o_use         (alloc_use),
+        .o_needs       (alloc_needs),
+        .o_entry       (alloc_entry),
+        .i_ex_valid    (ex_valid_r),
+        .i_ex_ctx      (ex_ctx_r),
+        .i_ex_done     (x_done),
+        .i_ex_level_end(ex_alloc_r.valid && ex_alloc_r.level_end),
+        .o_hold        (alloc_hold)
+    );
+  end else begin : g_price_time
+    assign alloc_wait  = '0;
+    assign alloc_use   = 1'b0;
+    assign alloc_needs = 1'b0;
+    assign alloc_entry = '0;
+    assign alloc_hold  = 1'b0;
+  end
+
+  always_comb begin
+    plan = issue_plan;
+    if (alloc_use) begin
+      plan.ord_rd   = alloc_entry.rest_valid;
+      plan.ord_addr = alloc_entry.index;
+      plan.next_rd  = 1'b0;
+    end else if (alloc_needs) begin
+      plan.fill = 1'b0;
+      plan.ord_rd = 1'b0;
+      plan.next_rd = 1'b0;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ex_valid_r <= 1'b0;
       ex_ctx_r   <= '0;
       ex_plan_r  <= '0;
+      ex_alloc_r <= '0;
     end else if (i_core_en) begin
       ex_valid_r <= issue;
       if (issue) begin
-        ex_ctx_r  <= grant_index;
-        ex_plan_r <= plan;
+        ex_ctx_r   <= grant_index;
+        ex_plan_r  <= plan;
+        ex_alloc_r <= alloc_entry;
       end
     end
   end
 
   // execute
   lme_match_exec #(
+      .ALLOC_MODE     (ALLOC_MODE),
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_ORDERS     (NUM_ORDERS),
       .NUM_LEVELS     (NUM_LEVELS),
@@ -171,6 +223,7 @@ module lme_match
       .i_lvl_data    (lvl_data),
       .i_way_data    (way_data),
       .i_bmp_data    (bmp_data),
+      .i_alloc       (ex_alloc_r),
       .o_ctx         (ex_ctx_nxt),
       .o_writes      (writes),
       .o_rpt_valid   (x_rpt_valid),

@@ -2,6 +2,7 @@ module lme_match_exec
   import lme_pkg::*;
   import lme_match_pkg::*;
 #(
+    parameter  int ALLOC_MODE      = ALLOC_PRICE_TIME,
     parameter  int NUM_INSTRUMENTS = 512,
     parameter  int NUM_ORDERS      = 65536,
     parameter  int NUM_LEVELS      = 16384,
@@ -23,6 +24,7 @@ module lme_match_exec
     input  lvl_rec_t                              i_lvl_data,
     input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
     input  word_t     [            1:0]           i_bmp_data,
+    input  alloc_t                                i_alloc,
     output ctx_t                                  o_ctx,
     output writes_t                               o_writes,
     output logic      [            1:0]           o_rpt_valid,
@@ -90,6 +92,7 @@ module lme_match_exec
   // entry of a resting order: at the head step or after a walk or a replace
   logic enter;
   ctx_t entering;
+  logic entering_top;
 
   // helpers take whole fields and use the low bits of this build
   /* verilator lint_off UNUSEDSIGNAL */
@@ -189,7 +192,36 @@ module lme_match_exec
     new_ram = used[1] < used[0];
   end
 
+  // a new level is the top level of its side when nothing on that side is better; a new
+  // order enters at its head step, anything else at the insert step
+  if (ALLOC_MODE == ALLOC_PRO_RATA) begin : g_top
+    side_e top_side;
+    pos_t  top_cidx;
+    hdr_t  top_hdr;
+    word_t top_word;
+
+    assign top_side = (i_ctx.step == STEP_HEAD) ? i_ctx.msg.side : i_ctx.side;
+    assign top_cidx = (i_ctx.step == STEP_HEAD) ? i_ctx.msg.cidx : i_ctx.cidx;
+    assign top_hdr = (i_ctx.step == STEP_HEAD) ? i_hdr_data : i_ctx.hdr;
+    assign top_word = top_hdr.summary[top_side][widx_t'(top_cidx[LADDER_W-1:6])]
+        ? i_bmp_data[top_side] : '0;
+
+    lme_match_top_order #(
+        .LADDER_TICKS(LADDER_TICKS)
+    ) u_top_order (
+        .i_summary   (top_hdr.summary[top_side]),
+        .i_word      (top_word),
+        .i_side      (top_side),
+        .i_cidx      (top_cidx),
+        .i_base_index(top_hdr.base_index),
+        .o_top       (entering_top)
+    );
+  end else begin : g_no_top
+    assign entering_top = 1'b0;
+  end
+
   lme_match_walk #(
+      .ALLOC_MODE     (ALLOC_MODE),
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_ORDERS     (NUM_ORDERS),
       .NUM_LEVELS     (NUM_LEVELS),
@@ -205,6 +237,7 @@ module lme_match_exec
       .i_lvl_data    (i_lvl_data),
       .i_bmp_data    (i_bmp_data[1'(~i_ctx.side)]),
       .i_hit_index   (hit_index),
+      .i_alloc       (i_alloc),
       .o_ctx         (walk_ctx),
       .o_writes      (walk_writes),
       .o_rpt_valid   (walk_rpt_valid),
@@ -407,6 +440,7 @@ module lme_match_exec
         end else begin
           if (i_lvl_data.head == named_index) begin
             level.head = c.onext;
+            level.top  = 1'b0;
           end else begin
             o_writes.next_wr   = 1'b1;
             o_writes.next_addr = c.oprev;
@@ -649,7 +683,8 @@ module lme_match_exec
             qty: entering.rem,
             count: qty_t'(1),
             head: entry_index,
-            tail: entry_index
+            tail: entry_index,
+            top: entering_top
         };
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = entry_index;

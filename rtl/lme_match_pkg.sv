@@ -42,14 +42,31 @@ package lme_match_pkg;
     pos_t cidx;
   } ord_rec_t;
 
-  // level record
+  // level record; top is set while the head is the level's top order (pro-rata build)
   typedef struct packed {
     price_t price;
     qty_t   qty;
     qty_t   count;
     oidx_t  head;
     oidx_t  tail;
+    logic   top;
   } lvl_rec_t;
+
+  // pro-rata allocation of one resting order, or the aggressor's self-trade cancel
+  typedef struct packed {
+    logic  valid;
+    logic  rest_valid;
+    oidx_t index;
+    qty_t  fill;
+    qty_t  leaves;
+    logic  rest_cancel;
+    logic  agg_cancel;
+    logic  prev_valid;
+    oidx_t prev;
+    logic  next_valid;
+    oidx_t next;
+    logic  level_end;
+  } alloc_t;
 
   // one way of a level bucket
   typedef struct packed {

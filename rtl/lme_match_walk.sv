@@ -2,6 +2,7 @@ module lme_match_walk
   import lme_pkg::*;
   import lme_match_pkg::*;
 #(
+    parameter  int ALLOC_MODE      = ALLOC_PRICE_TIME,
     parameter  int NUM_INSTRUMENTS = 512,
     parameter  int NUM_ORDERS      = 65536,
     parameter  int NUM_LEVELS      = 16384,
@@ -21,6 +22,7 @@ module lme_match_walk
     input  lvl_rec_t        i_lvl_data,
     input  word_t           i_bmp_data,
     input  lidx_t           i_hit_index,
+    input  alloc_t          i_alloc,
     output ctx_t            o_ctx,
     output writes_t         o_writes,
     output logic      [1:0] o_rpt_valid,
@@ -50,7 +52,17 @@ module lme_match_walk
 
   // resting order against the aggressor
   ord_rec_t rest;
+  oidx_t rest_index;
+  logic prorata;
   logic self_trade;
+  logic time_fill;
+  qty_t time_fill_qty;
+  qty_t time_agg_rem;
+  qty_t time_rest_leaves;
+  logic time_agg_cancel;
+  logic time_rest_cancel;
+  logic time_agg_end;
+  logic time_rest_end;
   logic alloc_fill;
   qty_t fill_qty;
   qty_t agg_rem;
@@ -77,20 +89,37 @@ module lme_match_walk
   lme_alloc_fifo u_alloc (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_valid      (i_valid && i_plan.fill && !i_ctx.dry),
+      .i_valid      (i_valid && i_plan.fill && !i_ctx.dry && !prorata),
       .i_agg_rem    (i_ctx.rem),
       .i_rest_leaves(i_ord_data.leaves),
       .i_self_trade (self_trade || i_ctx.clear),
       .i_stp_mode   (i_ctx.clear ? STP_CANCEL_OLDEST : i_ctx.msg.stp_mode),
-      .o_fill       (alloc_fill),
-      .o_fill_qty   (fill_qty),
-      .o_agg_rem    (agg_rem),
-      .o_rest_leaves(rest_leaves),
-      .o_agg_cancel (agg_cancel),
-      .o_rest_cancel(rest_cancel),
-      .o_agg_end    (agg_end),
-      .o_rest_end   (rest_end)
+      .o_fill       (time_fill),
+      .o_fill_qty   (time_fill_qty),
+      .o_agg_rem    (time_agg_rem),
+      .o_rest_leaves(time_rest_leaves),
+      .o_agg_cancel (time_agg_cancel),
+      .o_rest_cancel(time_rest_cancel),
+      .o_agg_end    (time_agg_end),
+      .o_rest_end   (time_rest_end)
   );
+
+  // pro-rata: the allocation unit has decided the order and its fill; the aggressor ends
+  // only at the level's last entry, because group orders after its last fill are still
+  // cancelled under cancel oldest. A fill step without an entry is a level of one order,
+  // which the price-time allocation gives the same fill.
+  assign prorata = (ALLOC_MODE == ALLOC_PRO_RATA) && i_alloc.valid;
+  assign rest_index = prorata ? i_alloc.index : i_ctx.order;
+  assign alloc_fill = prorata ? i_alloc.rest_valid && !i_alloc.rest_cancel : time_fill;
+  assign fill_qty = prorata ? i_alloc.fill : time_fill_qty;
+  assign agg_rem = prorata ? i_ctx.rem - i_alloc.fill : time_agg_rem;
+  assign rest_leaves = prorata ? i_alloc.leaves : time_rest_leaves;
+  assign agg_cancel = prorata ? i_alloc.agg_cancel : time_agg_cancel;
+  assign rest_cancel = prorata ? i_alloc.rest_cancel : time_rest_cancel;
+  assign agg_end = prorata ? i_alloc.agg_cancel || (agg_rem == '0 && i_alloc.level_end)
+      : time_agg_end;
+  assign rest_end = prorata ? i_alloc.rest_valid && (i_alloc.rest_cancel || i_alloc.leaves == '0)
+      : time_rest_end;
 
   always_comb begin
     ord_rec_t record;
@@ -98,6 +127,7 @@ module lme_match_walk
     slot_t [SLOTS-1:0] queue;
     logic loaded_before;
     logic level_done;
+    logic level_empty;
     logic stop;
     logic dry_stop;
     logic walk_over;
@@ -120,6 +150,7 @@ module lme_match_walk
     queue = c.q;
     loaded_before = 1'b0;
     level_done = 1'b0;
+    level_empty = 1'b0;
     stop = 1'b0;
     dry_stop = 1'b0;
     walk_over = 1'b0;
@@ -172,12 +203,32 @@ module lme_match_walk
         level_done = c.order == level.tail;
         n.order = i_next_data;
       end
-    end else if (loaded_before) begin
-      // fill or self-trade cancel against the oldest order
+    end else if (loaded_before && i_plan.fill) begin
+      // fill or self-trade cancel against the oldest order, or the order the allocation names
       level.qty = level.qty - (rest_cancel ? rest.leaves : fill_qty);
       if (rest_end) begin
         level.count = level.count - 1;
-        level.head  = i_next_data;
+      end
+      if (rest_end && !prorata) begin
+        level.head = i_next_data;
+        level.top  = 1'b0;
+      end
+      if (rest_end && prorata) begin
+        if (!i_alloc.prev_valid) begin
+          level.head = i_alloc.next;
+          level.top  = 1'b0;
+        end else if (i_alloc.next_valid) begin
+          o_writes.next_wr   = 1'b1;
+          o_writes.next_addr = i_alloc.prev;
+          o_writes.next_data = i_alloc.next;
+        end
+        if (!i_alloc.next_valid) begin
+          level.tail = i_alloc.prev;
+        end else if (i_alloc.prev_valid) begin
+          o_writes.prev_wr   = 1'b1;
+          o_writes.prev_addr = i_alloc.next;
+          o_writes.prev_data = i_alloc.prev;
+        end
       end
       if (alloc_fill) begin
         n.traded = c.traded + fill_qty;
@@ -230,12 +281,12 @@ module lme_match_walk
       record = rest;
       record.leaves = rest_leaves;
       record.live = !rest_end;
-      o_writes.ord_wr = 1'b1;
-      o_writes.ord_addr = c.order;
+      o_writes.ord_wr = !prorata || i_alloc.rest_valid;
+      o_writes.ord_addr = rest_index;
       o_writes.ord_data = record;
       if (rest_end) begin
         o_unlink_valid[0] = 1'b1;
-        o_unlink_index[0] = c.order;
+        o_unlink_index[0] = rest_index;
       end
       if (agg_end) begin
         o_unlink_valid[1] = 1'b1;
@@ -244,8 +295,9 @@ module lme_match_walk
       n.order = rest_end ? i_next_data : c.order;
       queue[0].rec = level;
       stop = agg_end;
-      level_done = level.count == '0;
-      if (level_done) begin
+      level_empty = level.count == '0;
+      level_done = prorata ? i_alloc.level_end : level_empty;
+      if (level_empty) begin
         // the level leaves the book
         o_writes.way_wr = 1'b1;
         o_writes.way_sel = way_select(c.q[0].idx, LEVEL_W);
@@ -260,7 +312,7 @@ module lme_match_walk
           n.hdr.summary[opposite][widx_t'(word)] = 1'b0;
           o_writes.hdr_wr = 1'b1;
         end
-      end else if (stop) begin
+      end else if (stop || level_done) begin
         o_writes.lvl_wr   = 1'b1;
         o_writes.lvl_addr = c.q[0].idx;
         o_writes.lvl_data = level;
@@ -273,7 +325,7 @@ module lme_match_walk
         o_md_valid = 1'b1;
         o_md = make_md(
           m,
-          level_done ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
+          level_empty ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
           opposite,
           level.price,
           level.qty,
@@ -342,7 +394,13 @@ module lme_match_walk
 
   a_resting_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.fill && !i_ctx.dry |-> i_ord_data.live);
+      i_valid && i_plan.fill && !i_ctx.dry && (!prorata || i_alloc.rest_valid) |-> i_ord_data.live);
+
+  a_empty_level_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && prorata && i_alloc.rest_valid && i_alloc.index == i_ctx.q[0].rec.tail
+      && i_alloc.index == i_ctx.q[0].rec.head && (i_alloc.rest_cancel || i_alloc.leaves == '0)
+      |-> i_alloc.level_end);
 
   a_walk_level_owned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,4 +1,5 @@
 module tb_lme_match #(
+    parameter int ALLOC_MODE       = 0,
     parameter int NUM_INSTRUMENTS  = 4,
     parameter int NUM_ORDERS       = 1024,
     parameter int NUM_LEVELS       = 1024,
@@ -53,7 +54,7 @@ module tb_lme_match #(
   always #5 clk = !clk;
 
   lme_match #(
-      .ALLOC_MODE      (ALLOC_PRICE_TIME),
+      .ALLOC_MODE      (ALLOC_MODE),
       .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
       .NUM_ORDERS      (NUM_ORDERS),
       .NUM_LEVELS      (NUM_LEVELS),
@@ -93,6 +94,7 @@ module tb_lme_match #(
   qty_t o_leaves[NUM_ORDERS];
   int o_pos[NUM_ORDERS];
   int book[NUM_INSTRUMENTS][2][LADDER_TICKS][$];
+  bit top_level[NUM_INSTRUMENTS][2][LADDER_TICKS];
   bit way_valid[2][BUCKETS][4];
   logic [29:0] way_key[2][BUCKETS][4];
   phase_e phase[NUM_INSTRUMENTS];
@@ -159,6 +161,7 @@ module tb_lme_match #(
   int reason_seen[256];
   int hold_cycles;
   int last_agg_fill[NUM_INSTRUMENTS];
+  int shared_levels;
   int max_agg_gap;
 
   // level hash
@@ -302,6 +305,7 @@ module tb_lme_match #(
     int p = o_pos[idx];
     for (int k = 0; k < book[i][s][p].size(); k++) begin
       if (book[i][s][p][k] == idx) begin
+        if (k == 0) top_level[i][s][p] = 1'b0;
         book[i][s][p].delete(k);
         break;
       end
@@ -337,6 +341,10 @@ module tb_lme_match #(
     int p = a.cidx;
     if (model_kind == 3) model_kind = (book[i][s][p].size() == 0) ? 0 : 1;
     if (book[i][s][p].size() == 0) begin
+      // a level created beyond the best of its side, or on an empty side, has a top order
+      int best = best_pos(i, s);
+      top_level[i][s][p] = ALLOC_MODE == ALLOC_PRO_RATA
+          && (best < 0 || (s == SIDE_BUY ? a.pos > best : a.pos < best));
       if (!level_create(i, s, a.cidx)) begin
         push_rpt(m, a.acked ? RPT_UNSOLICITED : RPT_REJECT, RSN_LEVELS_FULL, a.side, 0, 0, 1,
                  m.participant, a.clord, a.handle, a.price, a.acked ? a.rem : a.qty, 0);
@@ -365,6 +373,108 @@ module tb_lme_match #(
     o_pos[a.idx] = a.cidx;
     book[i][s][p].push_back(a.idx);
     live_count++;
+  endfunction
+
+  // pro-rata allocation of one level: top order, shares, the rest in time order
+  function automatic void prorata_level(core_msg_t m, inout agg_t a, input int c,
+                                        input price_t level_price, inout qty_t traded,
+                                        inout int orders, inout bit changed, inout bit stop);
+    int i = m.instrument;
+    int opp = 1 - a.side;
+    int ids[$];
+    bit in_group[$];
+    bit eligible[$];
+    longint unsigned share[$];
+    int boundary;
+    bit top;
+    longint unsigned qty;
+    longint unsigned top_fill;
+    longint unsigned rest_qty;
+    longint unsigned total;
+    longint unsigned share_sum;
+    longint unsigned rest;
+    ids = book[i][opp][c];
+    boundary = ids.size();
+    foreach (ids[k]) in_group.push_back(a.stp != 0 && o_stp[ids[k]] == a.stp);
+    if (a.stp != 0 && m.stp_mode != STP_CANCEL_OLDEST) begin
+      for (int k = ids.size() - 1; k >= 0; k--) if (in_group[k]) boundary = k;
+    end
+    foreach (ids[k]) eligible.push_back(k < boundary && !in_group[k]);
+    top = top_level[i][opp][c] && eligible[0];
+    qty = a.rem;
+    top_fill = 0;
+    if (top) top_fill = (qty < o_leaves[ids[0]]) ? qty : o_leaves[ids[0]];
+    rest_qty = qty - top_fill;
+    total = 0;
+    foreach (ids[k]) if (eligible[k] && !(k == 0 && top)) total += o_leaves[ids[k]];
+    share_sum = 0;
+    foreach (ids[k]) begin
+      longint unsigned portion = 0;
+      if (eligible[k] && !(k == 0 && top) && rest_qty < total) begin
+        portion = (rest_qty * longint'(o_leaves[ids[k]])) / total;
+        if (portion < m.min_alloc) portion = 0;
+      end
+      share.push_back(portion);
+      share_sum += portion;
+    end
+    rest = rest_qty - share_sum;
+    if (rest_qty < total && ids.size() > 1) shared_levels++;
+    foreach (ids[k]) begin
+      int r = ids[k];
+      longint unsigned fill_qty = 0;
+      if (in_group[k] && m.stp_mode == STP_CANCEL_OLDEST) begin
+        push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                 o_handle[r], o_price[r], o_leaves[r], 0);
+        o_leaves[r] = 0;
+        remove_from_level(r);
+        end_order(r);
+        changed = 1;
+      end else if (eligible[k]) begin
+        if (k == 0 && top) begin
+          fill_qty = top_fill;
+        end else if (rest_qty >= total) begin
+          fill_qty = o_leaves[r];
+        end else begin
+          longint unsigned extra = o_leaves[r] - share[k];
+          if (extra > rest) extra = rest;
+          rest -= extra;
+          fill_qty = share[k] + extra;
+        end
+        if (fill_qty != 0) begin
+          a.rem -= qty_t'(fill_qty);
+          o_leaves[r] -= qty_t'(fill_qty);
+          traded += qty_t'(fill_qty);
+          orders++;
+          fills_model++;
+          push_rpt(m, RPT_FILL, RSN_NONE, a.side, 1, 0, a.rem == 0, m.participant, a.clord,
+                   a.handle, level_price, qty_t'(fill_qty), a.rem);
+          push_rpt(m, RPT_FILL, RSN_NONE, o_side[r], 0, 0, o_leaves[r] == 0, o_part[r], o_clord[r],
+                   o_handle[r], level_price, qty_t'(fill_qty), o_leaves[r]);
+          if (o_leaves[r] == 0) begin
+            remove_from_level(r);
+            end_order(r);
+          end
+        end
+      end
+    end
+    // the aggressor meets its own group with quantity left
+    if (boundary < ids.size() && a.rem != 0) begin
+      int r = ids[boundary];
+      if (m.stp_mode == STP_CANCEL_BOTH) begin
+        push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                 o_handle[r], o_price[r], o_leaves[r], 0);
+        o_leaves[r] = 0;
+        remove_from_level(r);
+        end_order(r);
+        changed = 1;
+      end
+      push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, a.side, 0, 0, 1, m.participant, a.clord,
+               a.handle, a.price, a.rem, 0);
+      stop = 1;
+      end_order(a.idx);
+    end else if (a.rem == 0) begin
+      end_order(a.idx);
+    end
   endfunction
 
   function automatic void model_enter(core_msg_t m, agg_t a);
@@ -425,7 +535,11 @@ module tb_lme_match #(
         traded  = 0;
         orders  = 0;
         changed = 0;
-        while (book[i][opp][c].size() != 0 && a.rem > 0 && !stop) begin
+        if (ALLOC_MODE == ALLOC_PRO_RATA) begin
+          prorata_level(m, a, c, level_price, traded, orders, changed, stop);
+        end
+        while (ALLOC_MODE != ALLOC_PRO_RATA && book[i][opp][c].size() != 0 && a.rem > 0 && !stop)
+            begin
           int r = book[i][opp][c][0];
           if (a.stp != 0 && o_stp[r] == a.stp) begin
             // under cancel both the resting order's cancel is reported first
@@ -875,6 +989,9 @@ module tb_lme_match #(
         default: m = make_walker_cancel(instrument, part, handle_t'($urandom));
       endcase
     end
+    if (ALLOC_MODE == ALLOC_PRO_RATA && $urandom_range(0, 2) == 0) begin
+      m.min_alloc = qty_t'($urandom_range(1, 4));
+    end
     return m;
   endfunction
 
@@ -1240,14 +1357,8 @@ module tb_lme_match #(
     $display("buckets_full: target still full %0d", buckets_full(1, SIDE_BUY, target));
   endtask
 
-  // resting single-order levels, then one aggressor across all of them
-  task automatic case_sweep(int levels, int spacing, side_e side);
-    int first = (side == SIDE_BUY) ? 20 : LADDER_TICKS - 20;
-    int step = (side == SIDE_BUY) ? spacing : -spacing;
-    for (int k = 0; k < levels; k++) begin
-      send_only(make_new(2, 1 + k % 4, side_e'(!side), first + k * step, 3));
-    end
-    wait_idle();
+  // fill spacing of the next aggressor, with the enable always up
+  task automatic start_fill_measure();
     measure_fills = 1'b1;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) last_agg_fill[i] = -1;
     max_agg_gap = 0;
@@ -1256,6 +1367,17 @@ module tb_lme_match #(
     max_fill_gap = 0;
     fill_gaps = 0;
     en_percent = 100;
+  endtask
+
+  // resting single-order levels, then one aggressor across all of them
+  task automatic case_sweep(int levels, int spacing, side_e side);
+    int first = (side == SIDE_BUY) ? 20 : LADDER_TICKS - 20;
+    int step = (side == SIDE_BUY) ? spacing : -spacing;
+    for (int k = 0; k < levels; k++) begin
+      send_only(make_new(2, 1 + k % 4, side_e'(!side), first + k * step, 3));
+    end
+    wait_idle();
+    start_fill_measure();
     send_only(make_new(
               2, 9, side, (side == SIDE_BUY) ? LADDER_TICKS - 1 : 0, 3 * levels + 5, TIF_IOC));
     wait_idle();
@@ -1266,6 +1388,31 @@ module tb_lme_match #(
              max_agg_gap, hold_cycles);
     if (max_fill_gap > 2 || max_agg_gap > 2) begin
       $display("ERROR sweep: a fill beyond the first took %0d cycles", max_fill_gap);
+      errors++;
+    end
+  endtask
+
+  // one level where every order gets a share: the top order, then shares and the rest
+  task automatic case_share_sweep(int orders, side_e side);
+    int pos = (side == SIDE_BUY) ? MID + 10 : MID - 10;
+    for (int k = 0; k < orders; k++) begin
+      send_only(make_new(2, 1 + k % 4, side_e'(!side), pos, 10));
+    end
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(2, 9, side, pos, 10 * orders - 1, TIF_IOC));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("share sweep: %s across one level of %0d orders: %0d fills, largest gap %0d cycles",
+             side == SIDE_BUY ? "buy" : "sell", orders, fill_gaps + 1, max_fill_gap);
+    $display("share sweep: largest gap between the aggressor's fill reports %0d cycles",
+             max_agg_gap);
+    if (fill_gaps + 1 != orders) begin
+      $display("ERROR share sweep: %0d fills, expected one per order", fill_gaps + 1);
+      errors++;
+    end
+    if (max_fill_gap > 2 || max_agg_gap > 2) begin
+      $display("ERROR share sweep: a fill beyond the first took %0d cycles", max_fill_gap);
       errors++;
     end
   endtask
@@ -1297,14 +1444,7 @@ module tb_lme_match #(
       send_only(make_new(3, 1, SIDE_BUY, 200 - k, 2));
     end
     wait_idle();
-    measure_fills = 1'b1;
-    for (int i = 0; i < NUM_INSTRUMENTS; i++) last_agg_fill[i] = -1;
-    max_agg_gap = 0;
-    hold_cycles = 0;
-    last_fill_cycle = -1;
-    max_fill_gap = 0;
-    fill_gaps = 0;
-    en_percent = 100;
+    start_fill_measure();
     send_only(make_new(0, 2, SIDE_BUY, 400, 120));
     send_only(make_new(3, 2, SIDE_SELL, 100, 120));
     wait_idle();
@@ -1407,6 +1547,11 @@ module tb_lme_match #(
         case_sweep(5, 65, SIDE_SELL);
       end
       "even": case_even_hold();
+      "shares": begin
+        case_share_sweep(100, SIDE_BUY);
+        case_share_sweep(60, SIDE_SELL);
+        case_sweep(40, 1, SIDE_BUY);
+      end
       "reset": case_reset();
       "random": begin
         phase[NUM_INSTRUMENTS-1] = PHASE_PRE_OPEN;
@@ -1442,6 +1587,9 @@ module tb_lme_match #(
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
              walker_gone, snapshot_levels);
+    if (ALLOC_MODE == ALLOC_PRO_RATA) begin
+      $display("pro-rata: %0d levels of several orders divided by shares", shared_levels);
+    end
     for (int k = 0; k < KINDS; k++) begin
       if (kind_count[k] != 0) begin
         $display("steps: %s: %0d messages, %0d.%02d steps on average, %0d at most", KIND_NAME[k],
