@@ -192,29 +192,15 @@ module lme_match_exec
     new_ram = used[1] < used[0];
   end
 
-  // a new level is the top level of its side when nothing on that side is better; a new
-  // order enters at its head step, anything else at the insert step
+  // a new level is the top level of its side when nothing on that side is better
   if (ALLOC_MODE == ALLOC_PRO_RATA) begin : g_top
-    side_e top_side;
-    pos_t  top_cidx;
-    hdr_t  top_hdr;
-    word_t top_word;
-
-    assign top_side = (i_ctx.step == STEP_HEAD) ? i_ctx.msg.side : i_ctx.side;
-    assign top_cidx = (i_ctx.step == STEP_HEAD) ? i_ctx.msg.cidx : i_ctx.cidx;
-    assign top_hdr = (i_ctx.step == STEP_HEAD) ? i_hdr_data : i_ctx.hdr;
-    assign top_word = top_hdr.summary[top_side][widx_t'(top_cidx[LADDER_W-1:6])]
-        ? i_bmp_data[top_side] : '0;
-
     lme_match_top_order #(
         .LADDER_TICKS(LADDER_TICKS)
     ) u_top_order (
-        .i_summary   (top_hdr.summary[top_side]),
-        .i_word      (top_word),
-        .i_side      (top_side),
-        .i_cidx      (top_cidx),
-        .i_base_index(top_hdr.base_index),
-        .o_top       (entering_top)
+        .i_ctx     (i_ctx),
+        .i_hdr_data(i_hdr_data),
+        .i_bmp_data(i_bmp_data),
+        .o_top     (entering_top)
     );
   end else begin : g_no_top
     assign entering_top = 1'b0;
