@@ -452,7 +452,29 @@ module lme_alloc_prorata
   assign o_next = out.next;
   assign o_level_end = out.level_end;
 
+  // levels the emitter has finished, for the check that the scan stops feeding them
+  logic [1:0] finished_r;
+  logic [1:0][ID_W-1:0] finished_id_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!run_rst_n) begin
+      finished_r <= '0;
+    end else if (advance) begin
+      finished_r <= {finished_r[0], level_out_valid && level_out_ready};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      finished_id_r <= {finished_id_r[0], level_out.id};
+    end
+  end
+
   // assertions
+  a_finished_level_stops :
+  assert property (@(posedge i_clk) disable iff (!run_rst_n)
+      entry_valid && advance && finished_r[1] |-> entry_in.id != finished_id_r[1]);
+
   a_bypass_meets_stale :
   assert property (@(posedge i_clk) disable iff (!run_rst_n)
       bypass_valid && share_valid |-> !level_out_valid || share_entry.id != level_out.id);

@@ -468,7 +468,9 @@ module tb_lme_alloc_prorata #(
       int level;
       level = (first + k) % LEVELS;
       if (book[level].size() == 0 || $urandom_range(0, 3) == 0) begin
-        fill_level(level, $urandom_range(1, 24), $urandom_range(0, 3), $urandom_range(1, 3), 20);
+        // now and then a level longer than the divider, so an early end stops the scan mid-pass
+        fill_level(level, ($urandom_range(0, 7) == 0) ? $urandom_range(40, 100) : $urandom_range(
+                   1, 24), $urandom_range(0, 3), $urandom_range(1, 3), 20);
       end
       level_list.push_back(level);
       for (int i = 0; i < book[level].size(); i++) total += leaves_m[book[level][i]];
@@ -612,6 +614,13 @@ module tb_lme_alloc_prorata #(
     out_ready = 1'b0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+    // the unit takes a request in the first enabled cycle after reset
+    @(negedge clk);
+    #1;
+    if (core_en && req_ready !== 1'b1) begin
+      $display("ERROR no request taken in the first cycle after reset");
+      errors++;
+    end
     case (test)
       "edges": edge_cases();
       "cost": begin
