@@ -34,7 +34,7 @@ Two parameter sets of one top, `lme_top` (`rtl/builds.mk`):
 | build | allocation | gateways | instruments | orders | levels | ladder |
 |---|---|---|---|---|---|---|
 | equities | price-time | 8 | 512 | 65,536 | 16,384 | 2,048 ticks |
-| futures | pro-rata, not built: allocates by time | 16 | 128 | 32,768 | 8,192 | 2,048 ticks |
+| futures | pro-rata | 16 | 128 | 32,768 | 8,192 | 2,048 ticks |
 
 ## What works
 
@@ -59,6 +59,13 @@ and 16-gateway points.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
+* Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
+  from a pipelined divider with T exact past 32 bits, minimum allocation, the
+  rest in time order and the three self-trade modes within a level. The
+  allocation unit scans each level from its own mirror of the order store, so
+  the core spends a step only on orders that receive quantity or a self-trade
+  cancel (doc/alloc.rst). It is tested on its own and in the matching core;
+  the futures build has no top-level test yet.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -74,7 +81,7 @@ and 16-gateway points.
 |---|---|---|
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
-| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
+| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
@@ -96,10 +103,19 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: pro-rata allocation (the futures build allocates by time), the
-  call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to CLOSED do not
-  uncross, so a crossed call book stays crossed), and the futures parameter
-  point of the top-level tests.
+* Not built: the call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to
+  CLOSED do not uncross, so a crossed call book stays crossed), and the futures
+  parameter point of the top-level tests, so pro-rata allocation is tested only
+  by its unit tests and the matching core's tests in the pro-rata build.
+* The pro-rata allocation unit serves one aggressor at a time, so a second
+  context that reaches a level of several orders waits until the first
+  aggressor's walk ends. Before its first fill on such a level an aggressor
+  waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
+* The matching core with the pro-rata changes has not been synthesized. The
+  fill step's allocation adds a two-way select to the execute stage, which
+  already misses the clock. `lme_match_exec` holds 672 lines that are neither
+  blank nor comments (653 before the pro-rata hooks), above the style's limit
+  of about 600.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
