@@ -204,6 +204,14 @@ tests in the pro-rata build (``match_prorata_*``).
 Limits
 ======
 
+Synthesis of the unit alone at its default size of 32,768 orders
+(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 36,589 cells, 9,675
+registers and 48 memory macros for the two mirrors, and meets the 320 MHz
+clock on the layout estimate with 0 ps to spare. With an ideal clock the worst
+path is 406 ps short. It runs from the emitter's sum of the shares through the
+entry's fill and the end-of-level decision to the pop of the level queue.
+No layout of the unit was made.
+
 The unit serves one level request at a time, and the core must send the levels
 of one aggressor in order with nothing between them, because a chained request
 takes its Q from the previous request. The core therefore gives the unit to one
