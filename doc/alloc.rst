@@ -73,6 +73,10 @@ o_level_end        out  1              last entry of the level
 o_tag              out  TAG_W          the request's tag
 =================  ===  =============  ==============================================================
 
+A request that has not been taken may be withdrawn or changed. The core does
+so when its walk ends, and when the level at the head of its walk queue turns
+out to be a level of one order that it fills itself.
+
 An entry with ``o_rest_valid`` low and ``o_agg_cancel`` low is a void entry. It
 is the only entry of a chained level that the aggressor never reaches, because
 it ended in an earlier level. Every output comes from a register of the output
@@ -197,8 +201,11 @@ prorata_random_1..3  random levels of 1 to 24 orders, quantities from 1 to near
                      4,096 orders and one from a random initial state
 prorata_cost         the latency and cost figures above
 
-The testbench never raises ``i_flush``. The flush is exercised by the core's
-tests in the pro-rata build (``match_prorata_*``).
+In ``prorata_random_2`` and ``prorata_random_3`` one aggressor in seven or ten
+is cut short after a random number of entries, its later requests are
+withdrawn, and the unit is flushed. No entry may appear after the flush, and
+the next aggressor is checked against the book as the entries taken so far
+left it.
 ===================  ==================================================================
 
 Limits

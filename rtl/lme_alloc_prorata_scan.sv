@@ -422,8 +422,4 @@ module lme_alloc_prorata_scan
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && o_req_ready |-> i_req_count != '0);
 
-  a_request_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid && !o_req_ready |=> i_req_valid);
-
 endmodule

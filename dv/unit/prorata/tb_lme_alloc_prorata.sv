@@ -13,6 +13,7 @@ module tb_lme_alloc_prorata #(
   logic clk = 1'b0;
   logic rst_n;
   logic core_en;
+  logic flush;
   int   errors = 0;
 
   always #5 clk = !clk;
@@ -60,7 +61,7 @@ module tb_lme_alloc_prorata #(
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_core_en      (core_en),
-      .i_flush        (1'b0),
+      .i_flush        (flush),
       .i_ord_wr       (ord_wr),
       .i_ord_index    (ord_index),
       .i_ord_leaves   (ord_leaves),
@@ -137,6 +138,10 @@ module tb_lme_alloc_prorata #(
   // settings of the run
   string test;
   int aggressions;
+  int flush_percent;
+  int flushes = 0;
+  int cut;
+  bit cutting;
   int en_percent;
   int ready_percent;
   int entries_seen = 0;
@@ -343,6 +348,10 @@ module tb_lme_alloc_prorata #(
     expected.delete();
     left = qty;
     foreach (level_list[k]) left = allocate_level(level_list[k], left, group, mode, min_alloc);
+    // now and then the aggressor is cut short and the unit flushed, as the core does when a
+    // walk ends
+    cut = ($urandom_range(1, 100) <= flush_percent) ? $urandom_range(0, expected.size() - 1) : -1;
+    cutting = 1'b0;
     got = 0;
     done_levels = 0;
     entry_cycles.delete();
@@ -360,14 +369,15 @@ module tb_lme_alloc_prorata #(
           req_mode = mode;
           req_min_alloc = QTY_W'(min_alloc);
           req_tag = TAG_W'(k);
-          do @(posedge clk); while (!(req_ready && core_en));
+          do @(posedge clk); while (!(req_ready && core_en) && !cutting);
           if (k == 0) request_cycle = cycle;
           #1 req_valid = 1'b0;
+          if (cutting) break;
         end
       end
       begin
         foreach (level_list[k]) position[level_list[k]] = 0;
-        while (got < expected.size()) begin
+        while (got < expected.size() && got != cut) begin
           @(negedge clk);
           out_ready = ($urandom_range(1, 100) <= ready_percent);
           @(posedge clk);
@@ -438,9 +448,27 @@ module tb_lme_alloc_prorata #(
             got++;
           end
         end
+        cutting = 1'b1;
       end
     join
+    if (cut >= 0) flush_unit();
     if (errors != 0) finish_test(1'b0);
+  endtask
+
+  // a flush drops every entry and request; nothing comes out until the next request
+  task automatic flush_unit();
+    @(negedge clk);
+    flush = 1'b1;
+    do @(posedge clk); while (!core_en);
+    #1 flush = 1'b0;
+    repeat (8) begin
+      @(posedge clk);
+      if (out_valid) begin
+        $display("ERROR an entry after a flush");
+        errors++;
+      end
+    end
+    flushes++;
   endtask
 
   // enable gaps
@@ -605,6 +633,8 @@ module tb_lme_alloc_prorata #(
     if (!$value$plusargs("count=%d", aggressions)) aggressions = 300;
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("flush=%d", flush_percent)) flush_percent = 0;
+    flush = 1'b0;
     for (int i = 0; i < NUM_ORDERS; i++) free_list.push_back(i);
     rst_n = 1'b0;
     core_en = 1'b1;
@@ -634,8 +664,9 @@ module tb_lme_alloc_prorata #(
     endcase
     repeat (10) @(posedge clk);
     $display(
-        "%0d entries, %0d levels, %0d resting cancels, %0d aggressor cancels, %0d levels with every share zero, %0d levels past 32 bits",
-        entries_seen, levels_seen, cancels_seen, agg_cancels_seen, zero_share_levels, wide_levels);
+        "%0d entries, %0d levels, %0d resting cancels, %0d aggressor cancels, %0d levels with every share zero, %0d levels past 32 bits, %0d flushes",
+        entries_seen, levels_seen, cancels_seen, agg_cancels_seen, zero_share_levels, wide_levels,
+        flushes);
     finish_test(levels_seen > 0);
   end
 
