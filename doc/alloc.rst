@@ -120,8 +120,9 @@ parameters wait in a four-entry level queue for the emitter.
 The emit pass ends early, at the entry that leaves the aggressor with nothing
 and no group order still to cancel. The emitter then drops the rest of the
 level's entries still in the pipeline, and the scan stops feeding that level one
-cycle later. Every entry and level carries a 6-bit level number for this, which
-no level number can pass while an entry is still in the divider.
+cycle later. Every entry and level carries a 6-bit level number for this. At
+two cycles a level, the number does not wrap while an entry of a level is
+still in the divider.
 
 A level of one order needs no count pass. Its order takes min(Q, q), which is
 also its share plus the rest, or its group's action, so the scan reads it once
@@ -196,17 +197,19 @@ prorata_edges        every share zero, every share below the minimum, Q equal to
                      one below it, a single order, totals past 32 bits, each self-trade
                      mode with the group at the head, inside the level and absent, an
                      aggressor that ends or stops before a chained level
-prorata_random_1..3  random levels of 1 to 24 orders, quantities from 1 to near
+prorata_random_1..3  random levels of 1 to 24 orders, one in eight of 40 to 100 so that
+                     an early end stops the scan within a pass, quantities from 1 to near
                      2\ :sup:`32`, random groups, modes and minimum allocations; one at
                      4,096 orders and one from a random initial state
 prorata_cost         the latency and cost figures above
+===================  ==================================================================
 
 In ``prorata_random_2`` and ``prorata_random_3`` one aggressor in seven or ten
 is cut short after a random number of entries, its later requests are
 withdrawn, and the unit is flushed. No entry may appear after the flush, and
 the next aggressor is checked against the book as the entries taken so far
-left it.
-===================  ==================================================================
+left it. Every test also checks that a request is taken in the first enabled
+cycle after reset.
 
 Limits
 ======
@@ -224,7 +227,7 @@ of one aggressor in order with nothing between them, because a chained request
 takes its Q from the previous request. The core therefore gives the unit to one
 aggressor at a time and flushes it when that aggressor's walk ends.
 
-The count pass always runs, because the core's level record holds a 32-bit
-quantity that cannot give T for a level above 2\ :sup:`32` - 1. A level of N
-orders therefore costs at least 2N cycles of scan even when the aggressor takes
-only its top order.
+The count pass runs for every level of more than one order, because the
+core's level record holds a 32-bit quantity that cannot give T for a level
+above 2\ :sup:`32` - 1. Such a level of N orders therefore costs at least 2N
+cycles of scan even when the aggressor takes only its top order.
