@@ -395,7 +395,7 @@ module lme_alloc_prorata_scan
   assign o_level_agg_cancel = agg_cancel || state_r == ST_SINGLE;
   assign o_level_tag = tag_r;
 
-  // pipeline entry; a void entry is pushed from the decision, after id_r moved on
+  // pipeline entry; the decision moves id_r on, so the passes after it carry id_r - 1
   assign o_entry_id = (state_r == ST_DECIDE || state_r == ST_SINGLE) ? id_r : id_r - ID_W'(1);
   assign o_entry_index = resume_addr_r;
   assign o_entry_leaves = i_rd_leaves;
