@@ -396,7 +396,9 @@ live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
 including the top order, the minimum allocation and the three self-trade
-modes, and random messages carry random minimum allocations.
+modes, and random messages carry random minimum allocations. In
+``match_prorata_random_1`` to ``_3`` the model divided 52, 62 and 58 levels of
+several orders by shares.
 ``match_prorata_shares`` (``make test``) sweeps one level of 100 orders with a
 buy and one of 60 orders with a sell, 10 each, with an aggressor one short of
 the level, so that every order receives a share. Each fill beyond the first
