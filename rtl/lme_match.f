@@ -4,6 +4,11 @@ rtl/lme_auction.sv
 rtl/lme_auction_read.sv
 rtl/lme_auction_walk.sv
 rtl/lme_alloc_fifo.sv
+rtl/lme_alloc_prorata_scan.sv
+rtl/lme_alloc_prorata_emit.sv
+rtl/lme_alloc_prorata.sv
+rtl/lme_match_top_order.sv
+rtl/lme_match_prorata.sv
 rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv
