@@ -243,6 +243,8 @@ match_auction_2      the same on eight instruments and contexts, enable gaps in
 match_auction_time   no enable gaps, the uncross time measured
 match_auction_deep   books of up to 400 orders over 200 ticks
 match_auction_full   a book with buys and sells at each of 480 positions
+match_prorata_       as match_auction in the pro-rata build, whose allocation
+auction              unit takes no part in the uncross
 ===================  ==========================================================
 
 The uncross time is counted from the core cycle in which the INSTR_PHASE
@@ -269,7 +271,8 @@ and each fill, so an uncross with many fills holds its instrument for several
 times longer than its search. Other instruments are not held, because they
 issue in the cycles between the walk's steps.
 
-``make synth SYNTH_RUNS=lme_match`` of the core with the auction unit gave
+``make synth SYNTH_RUNS=lme_match`` of the core with the auction unit, before the
+pro-rata changes were merged, gave
 199,067 cells and 464 macros, and +61 ps on the layout estimate. With an ideal
 clock the worst path, -1,362 ps, runs from the execute stage's context index
 through the issue stage to the order store's read address, where one
@@ -282,9 +285,9 @@ Level records hold a 32-bit quantity, so a level whose orders add up to more
 than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit
 testbench keeps each level within 32 bits.
 
-The mutant table holds six rows of the price search (M034 to M039, test
-``auction_random``) and four of the walk and the reader (M040 to M043, test
-``match_auction``). All but M034 were killed. M034 sets the reset value of the
+The mutant table holds six rows of the price search (M038 to M043, test
+``auction_random``) and four of the walk and the reader (M044 to M047, test
+``match_auction``). All but M038 were killed. M038 sets the reset value of the
 high cursor's end flag to one. The flag is cleared in every enabled cycle in
 which the search is idle, so it is always zero when a search starts, and the
 fault cannot be seen at the ports. It survives, and no equivalence proof has

@@ -5,7 +5,7 @@ The mutant table in ``dv/mutants.tsv`` holds deliberate test bugs, one-line
 faults that ``make mutants`` applies to a copy of the RTL and runs against a
 named test. The flow document describes the table, the runner and its
 outcomes. This document covers the rows whose fault the first runs did not
-catch, and what closes each of them. Every one of them but M034 is closed by a new test
+catch, and what closes each of them. Every one of them but M038 is closed by a new test
 case, by an equivalence proof that ``make mutants`` runs again each time, or by
 one of the two waivers that the table allows.
 
@@ -23,7 +23,7 @@ M020      ingress           ``>=`` becomes ``>`` in the marker     proof
 M021      ingress           new-order field check cleared          ``ingress_basic``
 M026      chain unit        ``|hold`` becomes ``&hold`` on the     ``pchain_one_bank``
                             order RAM hold
-M034      auction           reset value of the high cursor's end   open
+M038      auction           reset value of the high cursor's end   open
                             flag becomes one
 ========  ================  =====================================  ======================
 
@@ -103,7 +103,7 @@ that matches state cannot relate them.
 Open rows
 ---------
 
-M034 sets the reset value of ``high_end_r`` in the auction unit to one. The
+M038 sets the reset value of ``high_end_r`` in the auction unit to one. The
 flag is cleared in every enabled cycle in which the unit is idle, and an
 auction can only start from idle, so the flag is zero whenever it is read and
 the fault is not visible at the ports. The row survives ``auction_random``. An

@@ -34,7 +34,7 @@ Two parameter sets of one top, `lme_top` (`rtl/builds.mk`):
 | build | allocation | gateways | instruments | orders | levels | ladder |
 |---|---|---|---|---|---|---|
 | equities | price-time | 8 | 512 | 65,536 | 16,384 | 2,048 ticks |
-| futures | pro-rata, not built: allocates by time | 16 | 128 | 32,768 | 8,192 | 2,048 ticks |
+| futures | pro-rata | 16 | 128 | 32,768 | 8,192 | 2,048 ticks |
 
 ## What works
 
@@ -65,6 +65,13 @@ and 16-gateway points.
   orders of a call phase resting at their protection limit (tested in the
   pre-trade and matching core testbenches, and at the top by the tests of
   `dv/tests.d/top_auction.list` at the equities, smallest and futures points).
+* Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
+  from a pipelined divider with T exact past 32 bits, minimum allocation, the
+  rest in time order and the three self-trade modes within a level. The
+  allocation unit scans each level from its own mirror of the order store, so
+  the core spends a step only on orders that receive quantity or a self-trade
+  cancel (doc/alloc.rst). It is tested on its own and in the matching core;
+  at the top, the futures build runs only the auction tests.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -80,7 +87,7 @@ and 16-gateway points.
 |---|---|---|
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
-| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
+| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
@@ -102,11 +109,21 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: pro-rata allocation (the futures build allocates by time). At
-  the top, the futures parameter point runs only the auction tests.
+* Not built: the futures parameter point of the top-level tests outside the
+  auction tests, so pro-rata allocation is tested only by its unit tests and
+  the matching core's tests in the pro-rata build.
 * The auction walk serves one instrument at a time, so an uncross that starts
   while another instrument's runs waits for it. The top-level tests time one
   uncross at a time, never several together.
+* The pro-rata allocation unit serves one aggressor at a time, so a second
+  context that reaches a level of several orders waits until the first
+  aggressor's walk ends. Before its first fill on such a level an aggressor
+  waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
+* The matching core with the pro-rata changes has not been synthesized. The
+  fill step's allocation adds a two-way select to the execute stage, which
+  already misses the clock. `lme_match_exec` holds 672 lines that are neither
+  blank nor comments (653 before the pro-rata hooks), above the style's limit
+  of about 600.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
@@ -122,13 +139,14 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   allocator's uniqueness proof is unbounded at 32 orders.
 * Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
   matching core's execute stage misses it by about 2 ns with an ideal clock.
-  With the auction unit, `make synth SYNTH_RUNS=lme_match` gives +61 ps on the
-  layout estimate and -1,362 ps with an ideal clock, on a path from the
-  execute stage's context index to the order store's read address.
+  With the auction unit and before the pro-rata changes, `make synth
+  SYNTH_RUNS=lme_match` gave +61 ps on the layout estimate and -1,362 ps with
+  an ideal clock, on a path from the execute stage's context index to the
+  order store's read address.
   The shipped builds were not laid out and their netlists have not run a
   top-level test.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
   (reasons in doc/mutants.rst). Ten rows of the auction unit were added
-  (M034 to M043): nine are killed, and M034 survives. It changes a reset value
+  (M038 to M047): nine are killed, and M038 survives. It changes a reset value
   that is overwritten before an auction starts, and no equivalence proof has
   been written, so `make mutants` fails on it.
