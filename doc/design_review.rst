@@ -80,7 +80,7 @@ First review
      - The auction walk shares round-robin steps and misses its target.
      - medium
      - The uncrossing context has priority. The price search reads each level of the crossed range once.
-     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). At the top, top_auction_busy and top_auction_busy_futures time the opening uncross of a 300-level book from the take of the phase command to the auction record, against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments, and top_auction_levels_* time the uncross alone.
+     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). At the top, top_auction_busy and top_auction_busy_futures time the opening uncross of a 300-level book from the take of the phase command to the auction record, against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments, and top_auction_levels_* time the uncross alone. top_auction_busy_futures fails on the other instruments' pro-rata fills, which the model does not allocate yet, after its uncross was timed.
 
 Second review
 =============

@@ -410,10 +410,10 @@ What the model leaves out
 =========================
 
 * The pro-rata build. The futures point runs only the auction tests. Their
-  continuous trading fills one order a level, except in top_auction_busy and
-  the random lines of the futures point, where the model allocates by time as
-  the futures build still does. Those two lines need the pro-rata model once
-  pro-rata is built.
+  continuous trading fills one order a level, except in
+  top_auction_busy_futures and top_random_phases_futures, where the model
+  allocates by time and the design pro rata, so those two fail until the model
+  allocates pro rata.
 * Replay. The replay input is held idle.
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
@@ -513,8 +513,12 @@ The model's uncross was checked by model_selftest against hand-worked opening
 and closing auctions (a unique volume, a market order at its protection limit,
 the distance rule, an empty book and the lower of two equally near prices).
 
-The auction group was run with ``make test GROUPS=top_auction``: 31 tests
-passed and none failed, at the equities, smallest and futures points. In the
+The auction group was run with ``make test GROUPS=top_auction`` on the design
+with pro-rata allocation in the futures build: 29 tests passed and 2 failed,
+both listed in ``dv/known_issues.list``. top_auction_busy_futures and
+top_random_phases_futures fail at the first continuous fill of a level with
+several orders on another instrument, which the futures build allocates pro
+rata and the model by time. Before pro-rata was built all 31 passed. In the
 random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
 equities point, 60 at the smallest and 5 at the futures point. In
 top_auction_cancel the first cancel was taken 45 core cycles after the phase
@@ -531,15 +535,15 @@ every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_m
 three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
 every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
 three prices, traffic beside        289     60 (778)        top_auction_busy
-three prices, traffic beside        280     65 (760)        top_auction_busy_futures
+three prices, traffic beside        280     63 (760)        top_auction_busy_futures
 ==================================  ======  ==============  ==========================================
 
 The cycles run from the take of the phase command to the first beat of the
-auction record, measured as described under Measured targets. The target is met in every
-test. Counter 6 showed the core advancing in every cycle of every timed
-window, top_auction_busy included, so each figure is exact to within the
-sampling delay of the counter read. The directed books took the same
-number of cycles in both builds.
+auction record, measured as described under Measured targets. The target is
+met in every test. Counter 6 showed the core advancing in every cycle of every
+timed window, top_auction_busy included, so each figure is exact to within the
+sampling delay of the counter read. The directed books took the same number
+of cycles in both builds.
 
 Not run: the futures parameter point outside the auction tests, replay,
 pro-rata, and the coverage target.

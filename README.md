@@ -115,6 +115,9 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * The auction walk serves one instrument at a time, so an uncross that starts
   while another instrument's runs waits for it. The top-level tests time one
   uncross at a time, never several together.
+* top_auction_busy_futures and top_random_phases_futures fail: the futures
+  build allocates continuous fills pro rata and the top-level reference model
+  by time. They are in `dv/known_issues.list`.
 * The pro-rata allocation unit serves one aggressor at a time, so a second
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
