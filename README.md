@@ -120,9 +120,9 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
 * The matching core with the pro-rata changes has not been synthesized. The
   fill step's allocation adds a two-way select to the execute stage, which
-  already misses the clock. `lme_match_exec` holds 672 lines that are neither
-  blank nor comments (653 before the pro-rata hooks), above the style's limit
-  of about 600.
+  already misses the clock. `lme_match_exec` holds 707 lines that are neither
+  blank nor comments (653 before the pro-rata hooks, 672 with them, and 35
+  more for the auction's hooks), above the style's limit of about 600.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
