@@ -118,6 +118,10 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * top_auction_busy_futures and top_random_phases_futures fail: the futures
   build allocates continuous fills pro rata and the top-level reference model
   by time. They are in `dv/known_issues.list`.
+* In Verilator 5.052 the top-level reference model orders a book with
+  negative prices wrongly, because an associative array indexed by a signed
+  64-bit price there puts negative keys after positive ones. Top-level tests
+  are judged in the simulator. Only model_selftest was run in Verilator.
 * The pro-rata allocation unit serves one aggressor at a time, so a second
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
