@@ -2,8 +2,7 @@ module lme_hash
   import lme_pkg::*;
 #(
     parameter  int NUM_INSTRUMENTS = 512,
-    localparam int IMAGE_W         = 256,
-    localparam int HASH_W          = 64,
+    localparam int HASH_W          = STATE_HASH_W,
     localparam int EPOCH_W         = 32
 ) (
     input  logic                 i_clk,
@@ -15,6 +14,8 @@ module lme_hash
     input  logic   [IMAGE_W-1:0] i_upd_old_image,
     input  logic                 i_upd_new_valid,
     input  logic   [IMAGE_W-1:0] i_upd_new_image,
+    input  logic                 i_upd_direct,
+    input  logic   [ HASH_W-1:0] i_upd_delta,
     input  logic                 i_checkpoint,
     input  logic                 i_rd_valid,
     input  instr_t               i_rd_instr,
@@ -47,6 +48,7 @@ module lme_hash
   index_t s1_index_r;
   logic [IMAGE_W-1:0] s1_diff_r;
   logic s1_pair_r;
+  logic s1_direct_r;
   logic s1_checkpoint_r;
   logic [IMAGE_W-1:0] diff;
   hash_t s1_crc;
@@ -128,9 +130,10 @@ module lme_hash
 
   always_ff @(posedge i_clk) begin
     if (i_core_en && i_upd_valid) begin
-      s1_index_r <= index_t'(i_upd_instr);
-      s1_diff_r  <= diff;
-      s1_pair_r  <= i_upd_old_valid == i_upd_new_valid;
+      s1_index_r  <= index_t'(i_upd_instr);
+      s1_diff_r   <= i_upd_direct ? IMAGE_W'(i_upd_delta) : diff;
+      s1_pair_r   <= i_upd_old_valid == i_upd_new_valid;
+      s1_direct_r <= i_upd_direct;
     end
   end
 
@@ -163,7 +166,8 @@ module lme_hash
   always_ff @(posedge i_clk) begin
     if (i_core_en && s1_valid_r) begin
       s2_index_r <= s1_index_r;
-      s2_delta_r <= s1_crc ^ (s1_pair_r ? zero_crc : '0);
+      // a delta worked out ahead bypasses the crc
+      s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ (s1_pair_r ? zero_crc : '0);
     end
   end
 

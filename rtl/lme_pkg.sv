@@ -21,6 +21,8 @@ package lme_pkg;
   localparam int EVIDX_W = 32;
   localparam int REASON_W = 8;
   localparam int TICKS_W = 32;
+  localparam int STATE_HASH_W = 64;
+  localparam int IMAGE_W = 256;
   localparam int MAX_GATEWAYS = 16;
 
   // streams
@@ -62,6 +64,8 @@ package lme_pkg;
   typedef logic [CYCLE_W-1:0] cycle_t;
   typedef logic [MDSEQ_W-1:0] mdseq_t;
   typedef logic [EVIDX_W-1:0] evidx_t;
+  typedef logic [STATE_HASH_W-1:0] state_hash_t;
+  typedef logic [IMAGE_W-1:0] image_t;
 
   // order message fields
   typedef enum logic [7:0] {
@@ -307,7 +311,19 @@ package lme_pkg;
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    state_hash_t hash_delta;
   } core_msg_t;
+
+  // state hash update from the core: two images, or a delta worked out ahead for the instrument
+  typedef struct packed {
+    instr_t instrument;
+    logic old_valid;
+    image_t old_image;
+    logic new_valid;
+    image_t new_image;
+    logic direct;
+    state_hash_t delta;
+  } hash_upd_t;
 
   // execution report, before the egress packs it into 48 bytes
   typedef struct packed {
@@ -424,5 +440,23 @@ package lme_pkg;
     index_mask = (handle_t'(1) << index_bits) - handle_t'(1);
     return (seq_low << index_bits) | (index & index_mask);
   endfunction
+
+  // instrument image of the state hash; the limits are left out of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic image_t instr_image(instr_entry_t entry, instr_t instrument);
+    image_t image;
+    image = '0;
+    image[0] = entry.enable;
+    image[3:1] = entry.phase;
+    image[31:16] = instrument;
+    image[44:32] = entry.base_index;
+    image[60:48] = entry.ref_pos;
+    image[127:64] = entry.ref_price;
+    image[191:128] = entry.ladder_base;
+    image[223:192] = entry.tick_size;
+    image[255:224] = entry.lot_size;
+    return image;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -5,15 +5,12 @@ module tb_lme_hash
     parameter int CYCLES = 20000
 );
 
-  localparam int IMAGE_W = 256;
-  localparam int HASH_W = 64;
+  localparam int HASH_W = STATE_HASH_W;
   localparam int EPOCH_W = 32;
   localparam int WATCHDOG = 3 * CYCLES + 40 * NUM_INSTRUMENTS + 10000;
   localparam int MAX_RESTING = 24;
   localparam int INIT_BOUND = NUM_INSTRUMENTS / 2 + 64;
-  localparam logic [HASH_W-1:0] POLY_REFLECTED = 64'hC96C_5795_D787_0F42;
 
-  typedef logic [IMAGE_W-1:0] image_t;
   typedef logic [HASH_W-1:0] hash_t;
 
   typedef struct {
@@ -49,6 +46,8 @@ module tb_lme_hash
   image_t upd_old_image;
   logic upd_new_valid;
   image_t upd_new_image;
+  logic upd_direct;
+  hash_t upd_delta;
   logic checkpoint;
   logic rd_valid;
   instr_t rd_instr;
@@ -71,6 +70,8 @@ module tb_lme_hash
       .i_upd_old_image(upd_old_image),
       .i_upd_new_valid(upd_new_valid),
       .i_upd_new_image(upd_new_image),
+      .i_upd_direct   (upd_direct),
+      .i_upd_delta    (upd_delta),
       .i_checkpoint   (checkpoint),
       .i_rd_valid     (rd_valid),
       .i_rd_instr     (rd_instr),
@@ -96,6 +97,7 @@ module tb_lme_hash
 
   // traffic counts, each must be seen for a pass
   int updates = 0;
+  int direct_updates = 0;
   int back_to_back = 0;
   int one_apart = 0;
   int checkpoints = 0;
@@ -116,16 +118,10 @@ module tb_lme_hash
     end
   endtask
 
-  // bit-serial crc-64/xz, byte 0 in bits [7:0], each byte least significant bit first
+  `include "tb_crc64.svh"
+
   function automatic hash_t crc64(image_t data, int bits);
-    hash_t state;
-    logic  feedback;
-    state = '1;
-    for (int i = 0; i < bits; i++) begin
-      feedback = state[0] ^ data[i];
-      state = (state >> 1) ^ (feedback ? POLY_REFLECTED : '0);
-    end
-    return ~state;
+    return crc64_serial(data, bits);
   endfunction
 
   function automatic bit coin(int pct);
@@ -183,6 +179,16 @@ module tb_lme_hash
       upd_new_image = instr_image[instr];
       upd_new_image[64*$urandom_range(3)+:64] = {$urandom(), $urandom()};
       instr_image[instr] = upd_new_image;
+      // half of them as a delta worked out ahead, with random images beside it
+      if (coin(50)) begin
+        upd_direct = 1'b1;
+        upd_delta = crc64(upd_old_image, IMAGE_W) ^ crc64(upd_new_image, IMAGE_W);
+        upd_old_valid = 1'($urandom());
+        upd_new_valid = 1'($urandom());
+        upd_old_image = random_image();
+        upd_new_image = random_image();
+        direct_updates++;
+      end
     end else if (op < instr_pct + 1) begin
       // an update with neither image changes nothing
     end else if (book[instr].size() == 0 || (book[instr].size() < MAX_RESTING && coin(45))) begin
@@ -205,6 +211,7 @@ module tb_lme_hash
     presented.instr = instr;
     presented.delta = (upd_old_valid ? crc64(upd_old_image, IMAGE_W) : '0) ^
         (upd_new_valid ? crc64(upd_new_image, IMAGE_W) : '0);
+    if (upd_direct) presented.delta = upd_delta;
   endtask
 
   task automatic drive_idle();
@@ -215,6 +222,8 @@ module tb_lme_hash
     upd_old_image = '0;
     upd_new_valid = 1'b0;
     upd_new_image = '0;
+    upd_direct = 1'b0;
+    upd_delta = '0;
     checkpoint = 1'b0;
     rd_valid = 1'b0;
     rd_instr = '0;
@@ -237,6 +246,8 @@ module tb_lme_hash
       upd_new_valid = 1'($urandom());
       upd_old_image = random_image();
       upd_new_image = random_image();
+      upd_direct = 1'($urandom());
+      upd_delta = {$urandom(), $urandom()};
       checkpoint = 1'($urandom());
     end else if (traffic && init_done) begin
       if (first_after_init || coin(upd_pct)) begin
@@ -429,12 +440,14 @@ module tb_lme_hash
     end
     final_check();
 
-    $display("updates %0d, back to back %0d, one apart %0d", updates, back_to_back, one_apart);
+    $display("updates %0d, direct %0d, back to back %0d, one apart %0d", updates, direct_updates,
+             back_to_back, one_apart);
     $display("checkpoints %0d, reads %0d, behind the live value %0d, while stopped %0d",
              checkpoints, reads_done, reads_behind, reads_stopped);
     $display("first reads after init %0d, resets %0d", first_reads, resets_done);
     enough = updates > CYCLES / 10 && back_to_back > 0 && one_apart > 0 && reads_done > 0;
     enough = enough && (checkpoint_pct == 0 || reads_behind > 0);
+    enough = enough && (instr_pct == 0 || direct_updates > 0);
     enough = enough && (gap_pct == 0 || reads_stopped > 0) && resets_done == resets;
     finish_test(enough);
   end
