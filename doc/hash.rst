@@ -32,6 +32,8 @@ i_upd_old_valid    in   1         the old image is valid (0 for an order that co
 i_upd_old_image    in   256       old image
 i_upd_new_valid    in   1         the new image is valid (0 for an order that leaves)
 i_upd_new_image    in   256       new image
+i_upd_direct       in   1         the update is the delta below, and the images are ignored
+i_upd_delta        in   64        delta worked out ahead, XORed into the hash as it is
 i_checkpoint       in   1         start a new epoch, taken in a cycle with ``i_core_en``
 i_rd_valid         in   1         read request, taken in any cycle
 i_rd_instr         in   16        instrument to read; out of range reads instrument 0
@@ -42,7 +44,9 @@ o_init_done        out  1         the initialization sweep has ended
 =================  ===  ========  ==================================================================
 
 The one parameter is NUM_INSTRUMENTS (1 to 4,096, default 512). At most one
-update and one checkpoint are taken a cycle. An update in the same cycle as a
+update and one checkpoint are taken a cycle. A direct update carries the
+change of the hash itself, crc(old) XOR crc(new), for an image that its sender
+has already reduced. An update in the same cycle as a
 checkpoint counts in the epoch that the checkpoint ends. An update with
 neither image valid changes nothing. Updates and checkpoints must not be
 presented before ``o_init_done``. Every output is registered.
@@ -69,7 +73,9 @@ t + 2       the CRC is XORed into the hash read, and the result is written to th
 Because CRC-64/XZ is affine, crc(a) XOR crc(b) equals crc(a XOR b) XOR
 crc(0). One ``lme_crc64`` over 256 bits therefore serves both images. The
 constant crc(0) is XORed in when both images are valid or neither is, and
-left out when only one is, whose own CRC is then the change.
+left out when only one is, whose own CRC is then the change. A direct update
+carries its delta through the input register in place of the XOR of the
+images and bypasses the CRC.
 
 An update presented in enabled cycle t is written at the end of enabled cycle
 t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
@@ -132,6 +138,38 @@ Synthesis of the unit alone at 512 instruments (``make synth
 SYNTH_RUNS=lme_hash``) gave 8,733 cells and an area of 4,563 um\ :sup:`2` with
 the twelve macros, and met the 3,125 ps clock with 1,320 ps to spare by the
 synthesis tool's layout estimate.
+
+Connection
+----------
+
+The unit sits beside the matching core in ``lme_top``. Its updates come from
+``lme_match_hash`` in the core, which registers one update per core cycle
+from the execute stage:
+
+=========================  ==================================================================
+source                     update
+=========================  ==================================================================
+order record write         the record written is the new image, valid when its live bit is
+                           set; the old image is the record read in the same step (a walk
+                           step's fill or cancel), or the record that the head step of a
+                           cancel or replace read (remove and in-place steps), or none (an
+                           order that comes to rest)
+head step of INSTR_REF,    a direct update with the message's ``hash_delta``
+INSTR_TICK, INSTR_PHASE,
+INSTR_ENABLE
+=========================  ==================================================================
+
+A step writes the order RAM at most once and the head step of an admin
+command writes no order record, so one update a cycle is enough and the core
+never waits for the unit. Pre-trade works out ``hash_delta`` from its table:
+the XOR of the instrument images before and after the command is registered
+in its table stage, and the CRC of that XOR, with crc(0) XORed in, is taken in
+the next stage. The dispatcher raises the checkpoint in the cycle it takes a
+CHECKPOINT, which it does only with every context idle. The last update of a
+message ahead of it has then already been presented, and the first update of
+a message behind it comes at least three cycles later. The register file
+issues one read per HASH_INSTR write and holds the write response until
+``o_rd_done``.
 
 Verification
 ============

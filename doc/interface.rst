@@ -859,14 +859,19 @@ Updates. The core presents one update for every order that comes to rest
 invalid), every change of a resting order's image (a fill that leaves a
 remainder, a replace), and every change of the instrument image (INSTR_REF,
 INSTR_TICK, INSTR_PHASE, INSTR_ENABLE). A replace that loses its place may be
-presented as one change, because the place is not in the image.
+presented as one change, because the place is not in the image. An admin
+command that is an admin error changes no image.
 
 Checkpoint. A CHECKPOINT command starts a new epoch when the dispatcher takes
 it, once every context is idle. The value at the checkpoint therefore holds
-every message sequenced before the command and none after it. Epochs count
-from 0 at reset, and epoch 0 starts when the initialization sweep ends. The
-value of every instrument at the start of the current epoch is readable until
-the next checkpoint. The hash as it is between checkpoints cannot be read.
+every message sequenced before the command and none after it. The cancels of
+the mass-cancel walker are not sequenced: a checkpoint taken while a mass
+cancel or a disconnect is being walked holds the orders the walker cancelled
+before the take, and not those it cancels after. That point depends only on
+core cycles, so replay repeats it. Epochs count from 0 at reset, and epoch 0
+starts when the initialization sweep ends. The value of every instrument at
+the start of the current epoch is readable until the next checkpoint. The hash
+as it is between checkpoints cannot be read.
 
 Registers, at free offsets of the register map:
 
@@ -884,10 +889,8 @@ new values. An instrument at or above NUM_INSTRUMENTS loads instrument 0, as
 TBL_INDEX does. To read a checkpoint, software writes CMD with CHECKPOINT,
 then writes HASH_INSTR and reads HASH_EPOCH until the epoch has advanced. It
 then loads each instrument in turn. A HASH_EPOCH that moved on during the
-pass shows that a later checkpoint was taken.
-
-The state hash is not yet connected to the core, and its registers are not
-yet in the register file.
+pass shows that a later checkpoint was taken. HASH_LO, HASH_HI and HASH_EPOCH
+read 0 until the first HASH_INSTR write after reset.
 
 Register map
 ============
@@ -921,6 +924,10 @@ offset   name            type  fields
 0x140    TBL_INDEX       RW    [15:0] entry index; a write loads TBL_DATA
 0x144    TBL_SELECT      RW    [0] 0 instrument, 1 participant
 0x148    TBL_DATA0..8    RO    at 0x148 + 4i, the loaded entry, see below
+0x180    HASH_INSTR      RW    state hash readout, see State hash
+0x184    HASH_LO         RO
+0x188    HASH_HI         RO
+0x18C    HASH_EPOCH      RO
 0x200    COUNTER_LO/HI   RO    counter c at 0x200 + 8c (low word) and 0x204 + 8c (high word);
                                reading the low word latches the high word
 =======  ==============  ====  ================================================================
@@ -1108,6 +1115,11 @@ lme_evgen              lme_egress[g]           valid, rpt                  repor
 lme_evgen              lme_mdtx                valid, md                   md_event_t
 lme_evgen, lme_mdtx,   lme_core_ctl            room                        room for two cycles of worst case
 lme_pchain
+lme_match              lme_hash                hash_valid, hash_upd        hash_upd_t, one state hash update
+                                                                           a core cycle
+lme_dispatch           lme_hash                checkpoint                  CHECKPOINT taken
+lme_regs               lme_hash                hash_rd_valid, instr;       HASH_INSTR readout
+                                               done, value, epoch
 =====================  ======================  ==========================  =====================================
 
 The mass-cancel walker in the chain unit sends each cancel to the dispatcher as
@@ -1121,7 +1133,11 @@ Admin commands reuse core_msg_t fields on their way to the core. For
 INSTR_PHASE, pos[2:0] carries the phase before the command and phase the new
 one. For INSTR_REF, ref_shift is the number of words the base moves (the most
 negative value means a full purge), cidx is the base index before the move and
-pos the new reference position.
+pos the new reference position. For INSTR_REF, INSTR_TICK, INSTR_PHASE and
+INSTR_ENABLE, hash_delta is the CRC-64/XZ of the instrument image before the
+command XOR that of the image after it, worked out by pre-trade from its
+table. These four commands go to the core, which passes hash_delta to the
+state hash at their head step.
 
 Latency budget, W = 0 and an idle engine, from the last ingress beat to the
 first ack beat (64 cycles allowed):

@@ -27,6 +27,7 @@ module                  contents
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step
 ``lme_match_walk``      execute stage of a walk step
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
+``lme_match_hash``      state hash updates of the execute stage, registered
 ``lme_ostore``          order record store, two wrappers split by the top index bit
 ``lme_match_pkg``       record, context and step types of the core
 ======================  ==============================================================
@@ -52,6 +53,9 @@ o_rpt               out  2 x report_t
 o_md_valid          out  1                           market data record
 o_md                out  md_event_t
 o_fill              out  1                           one pulse per fill
+o_hash_valid        out  1                           a state hash update
+o_hash_upd          out  hash_upd_t                  the update: instrument and two order images, or an
+                                                     instrument image delta
 o_init_done         out  1                           the init sweep has ended
 ==================  ===  ==========================  ==================================================
 
@@ -329,7 +333,8 @@ Not built
 Auction uncross (so a change from PRE_OPEN to CONTINUOUS or from CLOSING to
 CLOSED does no uncross) and the pro-rata allocation are not built. Admin
 messages without book work end at the head step without a book change and
-without output.
+without output, apart from the state hash update of INSTR_REF, INSTR_TICK,
+INSTR_PHASE and INSTR_ENABLE (see the state hash unit).
 
 Verification
 ============

@@ -24,6 +24,10 @@
 #define LME_TBL_INDEX         0x140u
 #define LME_TBL_SELECT        0x144u
 #define LME_TBL_DATA(i)       (0x148u + 4u * (uint32_t)(i))
+#define LME_HASH_INSTR        0x180u
+#define LME_HASH_LO           0x184u
+#define LME_HASH_HI           0x188u
+#define LME_HASH_EPOCH        0x18Cu
 #define LME_COUNTER_LO(c)     (0x200u + 8u * (uint32_t)(c))
 #define LME_COUNTER_HI(c)     (0x204u + 8u * (uint32_t)(c))
 

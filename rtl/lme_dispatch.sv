@@ -49,6 +49,7 @@ module lme_dispatch
     input  report_t                 i_walk_end_rpt,
     input  logic                    i_done_gone,
     output logic                    o_replay_hold,
+    output logic                    o_checkpoint,
     output logic                    o_idle,
     output logic                    o_init_done
 );
@@ -104,6 +105,7 @@ module lme_dispatch
     stp_mode_e          stp_mode;
     port_t              home;
     logic [POS_W:0]     ref_shift;
+    state_hash_t        hash_delta;
   } pend_rec_t;
 
   localparam int INSTR_REC_W = $bits(instr_rec_t);
@@ -140,6 +142,7 @@ module lme_dispatch
     rec.stp_mode = msg.stp_mode;
     rec.home = msg.home;
     rec.ref_shift = msg.ref_shift;
+    rec.hash_delta = msg.hash_delta;
     return rec;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -174,6 +177,7 @@ module lme_dispatch
     msg.stp_mode = rec.stp_mode;
     msg.home = rec.home;
     msg.ref_shift = rec.ref_shift;
+    msg.hash_delta = rec.hash_delta;
     return msg;
   endfunction
 
@@ -309,8 +313,8 @@ module lme_dispatch
     order_msg = (i_msg.kind == KIND_GATEWAY)
         && (i_msg.msg_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE});
     admin_book = (i_msg.kind == KIND_ADMIN)
-        && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_PHASE, ADMIN_INSTR_CANCEL,
-                                   ADMIN_SNAPSHOT});
+        && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE,
+                                   ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT});
     book = accepted && (order_msg || admin_book);
     barrier = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_CHECKPOINT);
     home_write = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_PART_CONFIG);
@@ -338,6 +342,9 @@ module lme_dispatch
 
   // a taken record lets the core advance only once the next one is known
   assign o_replay_hold = i_replay && (!i_valid || take);
+
+  // a checkpoint starts its epoch at the take, with every context idle
+  assign o_checkpoint = take && barrier;
 
   // journal tap
   assign o_jnl_valid = take;

@@ -5,4 +5,5 @@ rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv
 rtl/lme_match_exec.sv
+rtl/lme_match_hash.sv
 rtl/lme_match.sv

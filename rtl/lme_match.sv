@@ -31,6 +31,8 @@ module lme_match
     output logic                               o_md_valid,
     output md_event_t                          o_md,
     output logic                               o_fill,
+    output logic                               o_hash_valid,
+    output hash_upd_t                          o_hash_upd,
     output logic                               o_init_done
 );
 
@@ -182,6 +184,23 @@ module lme_match
       .o_fill        (x_fill),
       .o_done        (x_done),
       .o_gone        (x_gone)
+  );
+
+  // state hash updates
+  lme_match_hash u_hash (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_core_en    (i_core_en),
+      .i_valid      (ex_valid_r),
+      .i_ctx        (ex_ctx),
+      .i_ord_rdata  (ord_data),
+      .i_ord_wdata  (writes.ord_data),
+      .i_ord_rd     (ex_plan_r.ord_rd),
+      .i_ord_rd_addr(ex_plan_r.ord_addr),
+      .i_ord_wr     (writes.ord_wr),
+      .i_ord_wr_addr(writes.ord_addr),
+      .o_upd_valid  (o_hash_valid),
+      .o_upd        (o_hash_upd)
   );
 
   // context state

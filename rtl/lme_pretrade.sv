@@ -68,6 +68,7 @@ module lme_pretrade
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    state_hash_t hash_delta;
   } check_t;
 
   // default table entries
@@ -365,6 +366,7 @@ module lme_pretrade
   logic needs_part;
   logic transition_ok;
   check_t table_check;
+  image_t image_diff;
 
   assign instr = instr_rdata;
   assign part = part_rdata;
@@ -527,6 +529,10 @@ module lme_pretrade
     end
   end
 
+  // change of the instrument's state hash image, whose crc is taken in the next stage
+  assign image_diff = write_instr
+      ? instr_image(instr, m.instrument) ^ instr_image(instr_new, m.instrument) : '0;
+
   // outputs left unread
   /* verilator lint_off UNUSEDSIGNAL */
   qty_t lot_quotient;
@@ -616,6 +622,31 @@ module lme_pretrade
     end
   end
 
+  // state hash delta of the instrument image, crc(old) ^ crc(new)
+  image_t image_diff_r;
+  state_hash_t image_crc;
+  state_hash_t zero_crc;
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      image_diff_r <= image_diff;
+    end
+  end
+
+  lme_crc64 #(
+      .WIDTH(IMAGE_W)
+  ) u_image_crc (
+      .i_data(image_diff_r),
+      .o_crc (image_crc)
+  );
+
+  lme_crc64 #(
+      .WIDTH(IMAGE_W)
+  ) u_zero_crc (
+      .i_data('0),
+      .o_crc (zero_crc)
+  );
+
   // check pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -630,6 +661,7 @@ module lme_pretrade
       check_r[0] <= table_check;
       check_r[1] <= check_r[0];
       check_r[1].out_ladder <= out_ladder;
+      check_r[1].hash_delta <= image_crc ^ zero_crc;
       for (int stage = 2; stage <= LAST; stage++) begin
         check_r[stage] <= (stage == POS_LATENCY + 1) ? pos_check : check_r[stage-1];
       end
@@ -771,6 +803,7 @@ module lme_pretrade
     o_msg.stp_mode = last.stp_mode;
     o_msg.home = last.home;
     o_msg.ref_shift = last.ref_shift;
+    o_msg.hash_delta = last.hash_delta;
   end
 
   assign o_valid = check_valid_r[LAST];

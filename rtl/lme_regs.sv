@@ -46,6 +46,12 @@ module lme_regs
     output logic    [             15:0]                  o_tbl_rd_index,
     input  logic                                         i_tbl_rd_done,
     input  logic    [            255:0]                  i_tbl_rd_data,
+    // state hash readout
+    output logic                                         o_hash_rd_valid,
+    output instr_t                                       o_hash_rd_instr,
+    input  logic                                         i_hash_rd_done,
+    input  state_hash_t                                  i_hash_rd_value,
+    input  logic    [             31:0]                  i_hash_rd_epoch,
     // control and status
     output logic                                         o_replay,
     input  logic                                         i_idle,
@@ -78,6 +84,10 @@ module lme_regs
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_INDEX = 16'h140;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_SELECT = 16'h144;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_DATA = 16'h148;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_HASH_INSTR = 16'h180;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_HASH_LO = 16'h184;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_HASH_HI = 16'h188;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_HASH_EPOCH = 16'h18C;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_COUNTER = 16'h200;
   localparam int NUM_ARGS = 6;
   localparam int NUM_TBL_WORDS = 8;
@@ -85,6 +95,7 @@ module lme_regs
   typedef enum logic [1:0] {
     WR_IDLE,
     WR_CMD,
+    WR_HASH,
     WR_RESP
   } wr_state_e;
 
@@ -124,6 +135,10 @@ module lme_regs
   logic tbl_pending_r;
   logic [255:0] tbl_data_r;
   logic replay_error_seen_r;
+  logic [15:0] hash_instr_r;
+  logic hash_rd_valid_r;
+  state_hash_t hash_value_r;
+  logic [31:0] hash_epoch_r;
 
   // admin command
   logic admin_valid_r;
@@ -201,7 +216,9 @@ module lme_regs
   assign wr_decode_ok = (wr_addr == ADDR_ID) || (wr_addr == ADDR_BUILD) || (wr_addr == ADDR_CTRL)
       || (wr_addr == ADDR_STATUS) || (wr_addr == ADDR_HOLD_W) || (wr_addr == ADDR_IRQ_STATUS)
       || (wr_addr == ADDR_IRQ_ENABLE) || (wr_addr == ADDR_ADMIN_ERROR) || (wr_addr == ADDR_CMD)
-      || (wr_addr == ADDR_TBL_INDEX) || (wr_addr == ADDR_TBL_SELECT) || is_rate_addr(
+      || (wr_addr == ADDR_TBL_INDEX) || (wr_addr == ADDR_TBL_SELECT) || (wr_addr == ADDR_HASH_INSTR)
+      || (wr_addr == ADDR_HASH_LO) || (wr_addr == ADDR_HASH_HI) || (wr_addr == ADDR_HASH_EPOCH)
+      || is_rate_addr(
       wr_addr
   ) || is_arg_addr(
       wr_addr
@@ -211,7 +228,8 @@ module lme_regs
       wr_addr
   );
 
-  // write sequencing: a command holds its response until the sequencer takes it
+  // write sequencing: a command holds its response until the sequencer takes it, and a
+  // HASH_INSTR write until the hash registers are loaded
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_state_r <= WR_IDLE;
@@ -221,7 +239,13 @@ module lme_regs
         WR_IDLE: begin
           if (wr_fire) begin
             bresp_r    <= wr_decode_ok ? RESP_OKAY : RESP_SLVERR;
-            wr_state_r <= (wr_addr == ADDR_CMD) ? WR_CMD : WR_RESP;
+            wr_state_r <= (wr_addr == ADDR_CMD) ? WR_CMD
+                : (wr_addr == ADDR_HASH_INSTR) ? WR_HASH : WR_RESP;
+          end
+        end
+        WR_HASH: begin
+          if (i_hash_rd_done) begin
+            wr_state_r <= WR_RESP;
           end
         end
         WR_CMD: begin
@@ -253,6 +277,7 @@ module lme_regs
       arg_r         <= '0;
       tbl_index_r   <= '0;
       tbl_select_r  <= 1'b0;
+      hash_instr_r  <= '0;
     end else if (wr_fire) begin
       if (wr_addr == ADDR_CTRL && w_strb_r[0] && i_idle) begin
         replay_r <= w_data_r[0];
@@ -283,6 +308,9 @@ module lme_regs
       end
       if (wr_addr == ADDR_TBL_SELECT && w_strb_r[0]) begin
         tbl_select_r <= w_data_r[0];
+      end
+      if (wr_addr == ADDR_HASH_INSTR) begin
+        hash_instr_r <= 16'(merge_strobes({16'b0, hash_instr_r}, w_data_r, w_strb_r));
       end
     end
   end
@@ -346,6 +374,28 @@ module lme_regs
   assign o_tbl_rd_valid  = tbl_pending_r;
   assign o_tbl_rd_select = tbl_select_r;
   assign o_tbl_rd_index  = tbl_index_r;
+
+  // state hash readout, one request a HASH_INSTR write
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hash_rd_valid_r <= 1'b0;
+    end else begin
+      hash_rd_valid_r <= wr_fire && wr_addr == ADDR_HASH_INSTR;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hash_value_r <= '0;
+      hash_epoch_r <= '0;
+    end else if (wr_state_r == WR_HASH && i_hash_rd_done) begin
+      hash_value_r <= i_hash_rd_value;
+      hash_epoch_r <= i_hash_rd_epoch;
+    end
+  end
+
+  assign o_hash_rd_valid = hash_rd_valid_r;
+  assign o_hash_rd_instr = instr_t'(hash_instr_r);
 
   // status and interrupt
   always_ff @(posedge i_clk) begin
@@ -427,6 +477,14 @@ module lme_regs
       rd_value = {16'b0, tbl_index_r};
     end else if (rd_addr == ADDR_TBL_SELECT) begin
       rd_value = {31'b0, tbl_select_r};
+    end else if (rd_addr == ADDR_HASH_INSTR) begin
+      rd_value = {16'b0, hash_instr_r};
+    end else if (rd_addr == ADDR_HASH_LO) begin
+      rd_value = hash_value_r[31:0];
+    end else if (rd_addr == ADDR_HASH_HI) begin
+      rd_value = hash_value_r[63:32];
+    end else if (rd_addr == ADDR_HASH_EPOCH) begin
+      rd_value = hash_epoch_r;
     end else if (is_tbl_data_addr(rd_addr)) begin
       rd_value = tbl_data_r[32*((rd_addr-ADDR_TBL_DATA)>>2)+:32];
     end else if (is_counter_addr(rd_addr)) begin
@@ -482,6 +540,10 @@ module lme_regs
       o_admin_valid && !i_admin_ready |=> o_admin_valid && $stable(
       o_admin_msg
   ));
+
+  a_hash_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hash_rd_valid |-> wr_state_r == WR_HASH ##2 i_hash_rd_done);
 
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

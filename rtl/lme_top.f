@@ -18,12 +18,14 @@ rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv
 rtl/lme_match_exec.sv
+rtl/lme_match_hash.sv
 rtl/lme_match.sv
 rtl/lme_evgen_queue.sv
 rtl/lme_evgen.sv
 rtl/lme_egress.sv
 rtl/lme_mdtx.sv
 rtl/lme_replay.sv
+rtl/lme_hash.sv
 rtl/lme_journal.sv
 rtl/lme_regs.sv
 rtl/lme_top.sv

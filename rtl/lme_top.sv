@@ -92,6 +92,7 @@ module lme_top
   logic pchain_init_done;
   logic evgen_init_done;
   logic mdtx_init_done;
+  logic hash_init_done;
 
   // register file
   logic [13:0] hold_w;
@@ -108,6 +109,11 @@ module lme_top
   logic [15:0] tbl_rd_index;
   logic tbl_rd_done;
   logic [255:0] tbl_rd_data;
+  logic hash_rd_valid;
+  instr_t hash_rd_instr;
+  logic hash_rd_done;
+  state_hash_t hash_rd_value;
+  logic [31:0] hash_rd_epoch;
   logic replay;
   logic idle;
   logic [NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] count_add;
@@ -201,6 +207,9 @@ module lme_top
   logic match_md_valid;
   md_event_t match_md;
   logic match_fill;
+  logic hash_upd_valid;
+  hash_upd_t hash_upd;
+  logic checkpoint;
   logic pchain_room;
   logic [NUM_GATEWAYS-1:0] gw_rpt_valid;
   report_t [NUM_GATEWAYS-1:0] gw_rpt;
@@ -213,7 +222,7 @@ module lme_top
 
   assign init_done = (&ingress_init_done) && seq_init_done && freelist_init_done
       && pretrade_init_done && dispatch_init_done && match_init_done && pchain_init_done
-      && evgen_init_done && mdtx_init_done;
+      && evgen_init_done && mdtx_init_done && hash_init_done;
   assign ingress_enable = init_done && !replay;
 
   // register file
@@ -259,6 +268,11 @@ module lme_top
       .o_tbl_rd_index      (tbl_rd_index),
       .i_tbl_rd_done       (tbl_rd_done),
       .i_tbl_rd_data       (tbl_rd_data),
+      .o_hash_rd_valid     (hash_rd_valid),
+      .o_hash_rd_instr     (hash_rd_instr),
+      .i_hash_rd_done      (hash_rd_done),
+      .i_hash_rd_value     (hash_rd_value),
+      .i_hash_rd_epoch     (hash_rd_epoch),
       .o_replay            (replay),
       .i_idle              (idle),
       .i_replay_error      (replay_error),
@@ -467,6 +481,7 @@ module lme_top
       .o_home_wr_part  (core_home_wr_part),
       .o_home_wr_port  (core_home_wr_port),
       .o_replay_hold   (replay_hold),
+      .o_checkpoint    (checkpoint),
       .o_idle          (dispatch_idle),
       .o_init_done     (dispatch_init_done)
   );
@@ -512,7 +527,33 @@ module lme_top
       .o_md_valid    (match_md_valid),
       .o_md          (match_md),
       .o_fill        (match_fill),
+      .o_hash_valid  (hash_upd_valid),
+      .o_hash_upd    (hash_upd),
       .o_init_done   (match_init_done)
+  );
+
+  // state hash
+  lme_hash #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
+  ) u_hash (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_core_en      (core_en),
+      .i_upd_valid    (hash_upd_valid),
+      .i_upd_instr    (hash_upd.instrument),
+      .i_upd_old_valid(hash_upd.old_valid),
+      .i_upd_old_image(hash_upd.old_image),
+      .i_upd_new_valid(hash_upd.new_valid),
+      .i_upd_new_image(hash_upd.new_image),
+      .i_upd_direct   (hash_upd.direct),
+      .i_upd_delta    (hash_upd.delta),
+      .i_checkpoint   (checkpoint),
+      .i_rd_valid     (hash_rd_valid),
+      .i_rd_instr     (hash_rd_instr),
+      .o_rd_done      (hash_rd_done),
+      .o_rd_value     (hash_rd_value),
+      .o_rd_epoch     (hash_rd_epoch),
+      .o_init_done    (hash_init_done)
   );
 
   // participant chains

@@ -1,6 +1,6 @@
 module tb_gate_lme_regs;
 
-  localparam int CONTROLS = 10;
+  localparam int CONTROLS = 11;
 
   `include "gate_reset.svh"
 
@@ -41,6 +41,11 @@ module tb_gate_lme_regs;
       .o_tbl_rd_index      (),
       .i_tbl_rd_done       ('0),
       .i_tbl_rd_data       ('0),
+      .o_hash_rd_valid     (controls[10]),
+      .o_hash_rd_instr     (),
+      .i_hash_rd_done      ('0),
+      .i_hash_rd_value     ('0),
+      .i_hash_rd_epoch     ('0),
       .o_replay            (controls[8]),
       .i_idle              ('0),
       .i_replay_error      ('0),

@@ -44,6 +44,7 @@ module tb_lme_dispatch
   logic in_ready;
   core_msg_t in_msg;
   logic jnl_valid;
+  logic checkpoint;
   core_msg_t jnl_msg;
   cycle_t jnl_cycle;
   logic jnl_room;
@@ -137,6 +138,7 @@ module tb_lme_dispatch
       .i_walk_end_rpt  ('0),
       .i_done_gone     (1'b0),
       .o_replay_hold   (replay_hold),
+      .o_checkpoint    (checkpoint),
       .o_idle          (idle),
       .o_init_done     (init_done)
   );
@@ -187,8 +189,8 @@ module tb_lme_dispatch
     if (m.reason != RSN_NONE) return 1'b0;
     if (m.kind == KIND_GATEWAY) return m.msg_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE};
     if (m.kind == KIND_ADMIN) begin
-      return m.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_PHASE, ADMIN_INSTR_CANCEL,
-                                ADMIN_SNAPSHOT};
+      return m.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE,
+                                ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT};
     end
     return 1'b0;
   endfunction
@@ -414,6 +416,7 @@ module tb_lme_dispatch
     end
     if (home_wr_valid)
       events.push_back($sformatf("%0d home %0d %0d", core_cycle, home_wr_part, home_wr_port));
+    if (checkpoint != is_barrier(m)) fail("checkpoint at the take");
     // barrier: every earlier message has finished
     if (is_barrier(m)) begin
       barriers++;
@@ -499,7 +502,8 @@ module tb_lme_dispatch
       if (in_valid && in_ready) begin
         taken = 1'b1;
         check_take();
-      end else if (jnl_valid || link_valid || drop_valid || rpt_valid || home_wr_valid) begin
+      end else if (jnl_valid || link_valid || drop_valid || rpt_valid || home_wr_valid || checkpoint)
+          begin
         fail("take outputs without a take");
       end
       if (u_dut.bind_exec_r) binds_waiting++;

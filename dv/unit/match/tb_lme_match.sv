@@ -48,6 +48,8 @@ module tb_lme_match #(
   logic md_valid;
   md_event_t md;
   logic fill;
+  logic hash_valid;
+  hash_upd_t hash_upd;
   logic init_done;
 
   always #5 clk = !clk;
@@ -77,6 +79,8 @@ module tb_lme_match #(
       .o_md_valid    (md_valid),
       .o_md          (md),
       .o_fill        (fill),
+      .o_hash_valid  (hash_valid),
+      .o_hash_upd    (hash_upd),
       .o_init_done   (init_done)
   );
 
@@ -130,6 +134,12 @@ module tb_lme_match #(
   int kind_max[KINDS];
   bit model_gone;
   int walker_cancels;
+
+  // state hash: what the core's updates sum to, and the instrument deltas sent to it
+  state_hash_t dut_hash[NUM_INSTRUMENTS];
+  state_hash_t instr_hash[NUM_INSTRUMENTS];
+  int hash_updates;
+  int hash_checks;
   int walker_gone;
   int snapshot_levels;
   int ctx_instr[NUM_CONTEXTS];
@@ -731,6 +741,34 @@ module tb_lme_match #(
     return m;
   endfunction
 
+  `include "tb_crc64.svh"
+
+  function automatic state_hash_t crc64(image_t data);
+    return crc64_serial(data, IMAGE_W);
+  endfunction
+
+  function automatic image_t model_order_image(int idx);
+    return {o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx], o_stp[idx], o_side[idx],
+            o_part[idx][14:0], o_handle[idx]};
+  endfunction
+
+  // the hash of every instrument from the model's resting orders
+  function automatic void check_hash();
+    state_hash_t expected[NUM_INSTRUMENTS];
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) expected[i] = instr_hash[i];
+    for (int k = 0; k < NUM_ORDERS; k++) begin
+      if (o_live[k]) expected[o_instr[k]] ^= crc64(model_order_image(k));
+    end
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      hash_checks++;
+      if (dut_hash[i] !== expected[i]) begin
+        $display("ERROR cycle %0d state hash of instrument %0d: updates give %h, book %h", cycle,
+                 i, dut_hash[i], expected[i]);
+        errors++;
+      end
+    end
+  endfunction
+
   function automatic core_msg_t make_admin(int instrument, admin_op_e op, phase_e new_phase);
     core_msg_t m = '0;
     m.kind = KIND_ADMIN;
@@ -739,6 +777,7 @@ module tb_lme_match #(
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
     m.phase = new_phase;
+    m.hash_delta = {$urandom, $urandom};
     return m;
   endfunction
 
@@ -776,6 +815,11 @@ module tb_lme_match #(
       return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
     if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
     if ($urandom_range(0, 149) == 0) return make_admin(instrument, ADMIN_SNAPSHOT, PHASE_CLOSED);
+    // image changes without book work, which the core passes to the state hash
+    if ($urandom_range(0, 199) == 0) begin
+      return make_admin(instrument, $urandom_range(0, 1) ? ADMIN_INSTR_TICK : ADMIN_INSTR_ENABLE,
+                        PHASE_CLOSED);
+    end
     if ($urandom_range(0, 249) == 0) begin
       m = make_admin(instrument, ADMIN_INSTR_REF, PHASE_CLOSED);
       m.ref_shift = ($urandom_range(0, 4) == 0) ?
@@ -900,6 +944,10 @@ module tb_lme_match #(
       m.handle = make_handle(ORDER_W, handle_t'(idx), m.seq[31:0]);
     end
     next_seq++;
+    if (m.kind == KIND_ADMIN && m.reason == RSN_NONE && (m.admin_op inside {ADMIN_INSTR_REF,
+        ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE})) begin
+      instr_hash[m.instrument] ^= m.hash_delta;
+    end
     model_process(m);
     ctx_busy[ctx] = 1'b1;
     ctx_gone[ctx] = model_gone;
@@ -984,6 +1032,16 @@ module tb_lme_match #(
         end
       end
     end
+    if (hash_valid) begin
+      hash_upd_t u = hash_upd;
+      hash_updates++;
+      if (u.direct) begin
+        dut_hash[u.instrument] ^= u.delta;
+      end else begin
+        if (u.old_valid) dut_hash[u.instrument] ^= crc64(u.old_image);
+        if (u.new_valid) dut_hash[u.instrument] ^= crc64(u.new_image);
+      end
+    end
     if (fill) begin
       fills_dut++;
       if (measure_fills) begin
@@ -1031,6 +1089,8 @@ module tb_lme_match #(
       base_index[i]  = 0;
       ladder_base[i] = 0;
       instr_busy[i]  = 1'b0;
+      dut_hash[i]    = '0;
+      instr_hash[i]  = '0;
     end
     for (int r = 0; r < 2; r++) begin
       for (int b = 0; b < BUCKETS; b++) begin
@@ -1106,6 +1166,7 @@ module tb_lme_match #(
       for (int c = 0; c < NUM_CONTEXTS; c++) busy |= ctx_busy[c];
     end while (busy);
     repeat (4) @(posedge clk);
+    check_hash();
   endtask
 
   // directed cases
@@ -1375,6 +1436,12 @@ module tb_lme_match #(
     fills_model = 0;
     walker_cancels = 0;
     walker_gone = 0;
+    hash_updates = 0;
+    hash_checks = 0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      dut_hash[i] = '0;
+      instr_hash[i] = '0;
+    end
     snapshot_levels = 0;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
     if (!$value$plusargs("test=%s", name)) name = "random";
@@ -1419,6 +1486,7 @@ module tb_lme_match #(
       end
     endcase
     wait_idle();
+    check_hash();
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
       if (exp_rpt[i].size() != 0 || exp_md[i].size() != 0) begin
         $display("ERROR instrument %0d: %0d reports and %0d md records never came", i,
@@ -1442,6 +1510,11 @@ module tb_lme_match #(
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
              walker_gone, snapshot_levels);
+    $display("state hash: %0d updates, %0d instruments checked", hash_updates, hash_checks);
+    if (hash_updates == 0) begin
+      $display("ERROR no state hash update seen");
+      errors++;
+    end
     for (int k = 0; k < KINDS; k++) begin
       if (kind_count[k] != 0) begin
         $display("steps: %s: %0d messages, %0d.%02d steps on average, %0d at most", KIND_NAME[k],

@@ -180,6 +180,7 @@ module tb_lme_walker
       .i_walk_end_rpt  (walk_end_rpt),
       .i_done_gone     (done_gone),
       .o_replay_hold   (replay_hold),
+      .o_checkpoint    (),
       .o_idle          (disp_idle),
       .o_init_done     (disp_init_done)
   );

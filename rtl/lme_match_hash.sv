@@ -1,0 +1,109 @@
+module lme_match_hash
+  import lme_pkg::*;
+  import lme_match_pkg::*;
+(
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_core_en,
+    input  logic      i_valid,
+    // a step touches only a few fields of its context
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_t      i_ctx,
+    input  ord_rec_t  i_ord_rdata,
+    input  ord_rec_t  i_ord_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      i_ord_rd,
+    input  oidx_t     i_ord_rd_addr,
+    input  logic      i_ord_wr,
+    input  oidx_t     i_ord_wr_addr,
+    output logic      o_upd_valid,
+    output hash_upd_t o_upd
+);
+
+  logic order_upd;
+  logic instr_upd;
+  logic old_from_read;
+  logic old_from_ctx;
+  hash_upd_t upd;
+  logic upd_valid_r;
+  hash_upd_t upd_r;
+
+  // the place, level and instrument of an order are not in its image
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic image_t order_image(ord_rec_t record);
+    image_t image;
+    image = '0;
+    image[31:0] = record.handle;
+    image[46:32] = record.participant[14:0];
+    image[47] = record.side;
+    image[63:48] = record.stp_group;
+    image[127:64] = record.price;
+    image[191:128] = record.clord_id;
+    image[223:192] = record.qty;
+    image[255:224] = record.leaves;
+    return image;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // every order record write changes a resting order's image, and the live bit tells resting
+  assign order_upd = i_valid && i_ord_wr;
+  assign instr_upd = i_valid && i_ctx.step == STEP_HEAD && i_ctx.msg.kind == KIND_ADMIN
+      && i_ctx.msg.reason == RSN_NONE
+      && (i_ctx.msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE,
+                                     ADMIN_INSTR_ENABLE});
+
+  // the record before the write: read in this step, or held from the head step
+  assign old_from_read = i_ord_rd;
+  assign old_from_ctx = i_ctx.step == STEP_REMOVE || i_ctx.step == STEP_INPLACE;
+
+  always_comb begin
+    upd = '0;
+    upd.instrument = i_ctx.msg.instrument;
+    upd.new_valid = i_ord_wdata.live;
+    upd.new_image = order_image(i_ord_wdata);
+    if (old_from_read) begin
+      upd.old_valid = i_ord_rdata.live;
+      upd.old_image = order_image(i_ord_rdata);
+    end else if (old_from_ctx) begin
+      upd.old_valid = i_ctx.orec.live;
+      upd.old_image = order_image(i_ctx.orec);
+    end
+    if (instr_upd) begin
+      upd.old_valid = 1'b0;
+      upd.new_valid = 1'b0;
+      upd.direct = 1'b1;
+      upd.delta = i_ctx.msg.hash_delta;
+    end
+  end
+
+  // registered ahead of the hash unit, off the execute stage's path
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      upd_valid_r <= 1'b0;
+    end else if (i_core_en) begin
+      upd_valid_r <= order_upd || instr_upd;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_core_en && (order_upd || instr_upd)) begin
+      upd_r <= upd;
+    end
+  end
+
+  assign o_upd_valid = upd_valid_r;
+  assign o_upd = upd_r;
+
+  // assertions
+  a_one_update :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_upd && instr_upd));
+
+  a_read_is_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_upd && i_ord_rd |-> i_ord_rd_addr == i_ord_wr_addr);
+
+  a_ctx_record_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      order_upd && !i_ord_rd && old_from_ctx |-> i_ctx.orec.live);
+
+endmodule
