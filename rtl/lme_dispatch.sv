@@ -571,7 +571,7 @@ module lme_dispatch
 
     assign bank_rd = i_core_en && instr_rd && (instr_rd_index[0] == 1'(bank));
     assign bank_wr = sweep_write || (instr_wr && (instr_wr_index[0] == 1'(bank)));
-    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'(instr_wr_index >> 1);
+    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'({1'b0, instr_wr_index} >> 1);
     assign bank_wr_data = sweep_write ? '0 : instr_wr_rec;
 
     lme_ram_1r1w #(
@@ -580,7 +580,7 @@ module lme_dispatch
     ) u_instr (
         .i_clk    (i_clk),
         .i_rd_en  (bank_rd),
-        .i_rd_addr(INSTR_BANK_W'(instr_rd_index >> 1)),
+        .i_rd_addr(INSTR_BANK_W'({1'b0, instr_rd_index} >> 1)),
         .o_rd_data(instr_rdata[bank]),
         .i_wr_en  (bank_wr),
         .i_wr_addr(bank_wr_addr),

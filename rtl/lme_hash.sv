@@ -35,7 +35,7 @@ module lme_hash
   typedef logic [HASH_W-1:0] hash_t;
 
   function automatic row_t row_of(index_t index);
-    return row_t'(index >> 1);
+    return row_t'({1'b0, index} >> 1);
   endfunction
 
   // init sweep

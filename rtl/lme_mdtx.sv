@@ -92,7 +92,7 @@ module lme_mdtx
 
   // sequence counters
   assign in_index = i_md.instrument[INSTR_IDX_W-1:0];
-  assign in_word  = WORD_ADDR_W'(in_index >> 1);
+  assign in_word  = WORD_ADDR_W'({1'b0, in_index} >> 1);
 
   lme_ram_1r1w #(
       .WIDTH(WORD_W),

@@ -191,16 +191,16 @@ module lme_ram_pdp #(
       bank_wdata[b] = i_wr_data;
       if (i_en && bank_read[b]) begin
         bank_en[b]   = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(i_rd_addr >> 1);
+        bank_addr[b] = BANK_ADDR_W'({1'b0, i_rd_addr} >> 1);
       end else if (drain[b]) begin
         bank_en[b] = 1'b1;
         bank_we[b] = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(drain_addr[b] >> 1);
+        bank_addr[b] = BANK_ADDR_W'({1'b0, drain_addr[b]} >> 1);
         bank_wdata[b] = drain_data[b];
       end else if (write_direct && (write_bank == 1'(b))) begin
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(i_wr_addr >> 1);
+        bank_addr[b] = BANK_ADDR_W'({1'b0, i_wr_addr} >> 1);
       end
     end
   end
