@@ -661,6 +661,8 @@ Field rules:
 * A reject carries the allocated handle when the journal shows one, otherwise
   the message's handle, and leaves 0, except REPLACE_FILLED, whose leaves is
   the order's remaining quantity. Its done flag is set for a new order only.
+  An ingress reject counts as a new order when the low four bits of its
+  msg_type byte are 1, because the journal keeps only those bits.
 * A cancelled report carries the order's client order ID, price and remaining
   quantity (as qty), with leaves 0.
 * An IOC that fills nothing is acknowledged and then cancelled with

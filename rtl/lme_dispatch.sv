@@ -383,7 +383,9 @@ module lme_dispatch
       o_rpt.rpt_type = RPT_REJECT;
       o_rpt.reason = i_msg.reason;
       o_rpt.side = i_msg.side;
-      o_rpt.done = i_msg.msg_type == MSG_NEW;
+      // an ingress reject is judged on the four bits of its type the journal keeps, so that
+      // replay repeats it
+      o_rpt.done = i_msg.msg_type[3:0] == 4'(MSG_NEW);
       o_rpt.participant = i_msg.participant;
       o_rpt.instrument = i_msg.instrument;
       o_rpt.clord_id = i_msg.clord_id;

@@ -990,7 +990,7 @@ package lme_ref_pkg;
       case (m.kind)
         KIND_REJECT: begin
           counter[1]++;
-          report(m.port, CLASS_TAKE, RPT_REJECT, m.reason, m.side[0], 0, 0, m.msg_type == MSG_NEW,
+          report(m.port, CLASS_TAKE, RPT_REJECT, m.reason, m.side[0], 0, 0, 4'(m.msg_type) == 4'(MSG_NEW),
                  m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, 0);
         end
         KIND_DISCONNECT: disconnect(m.port);
