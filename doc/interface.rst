@@ -775,13 +775,18 @@ side, ord_type, tif) carry the low bits of an ingress reject's raw field.
 
 Determinism. Everything from the dispatcher to the output buffers is the core
 domain. It advances under one enable. The enable drops when an output buffer
-lacks room for the worst case of the next two cycles, and in replay while the
-next record is not at the dispatcher. The core-cycle counter counts enabled
+lacks room for the worst case of the next two cycles. In replay it also drops
+in the cycle after each take, and while the next record is not at the
+dispatcher, except that while a record that has left the replay reader is on
+its way, the core runs until the counter reaches that record's core cycle.
+Work that frees a handle the allocator waits for is therefore done, as it was
+when the journal was written. The core-cycle counter counts enabled
 cycles from 0 after reset. Nothing in the core domain reads the time input or
 the tables. Given the same records at the same core cycles, the core makes the
 same steps and writes the same bytes to every output stream.
 
-Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set. In replay the
+Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set, and it can be
+cleared at any time. In replay the
 ingress ports hold ``tready`` low, the journal output is idle, and records from
 the replay input pass through the handle allocator and pre-trade to the
 dispatcher, which takes each at its recorded core cycle. The allocator claims
@@ -799,7 +804,9 @@ code  name         fault
 ====  ===========  ==============================================================
 
 Records ahead of the faulty one are delivered. Nothing from the faulty record
-on is delivered until CTRL.REPLAY is cleared. Replaying a journal from reset gives byte-identical
+on is delivered until CTRL.REPLAY is cleared. Clearing it discards what the
+replay reader holds. Records that have already left the reader are then taken
+as in live operation, without waiting for their core cycle, and journaled. Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
 State hash

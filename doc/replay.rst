@@ -26,6 +26,17 @@ The first record after CTRL.REPLAY rises, or after reset, sets the expected
 sequence number and core cycle. Every later record must carry the previous
 sequence number plus one and a core cycle above the previous record's.
 
+Records on their way
+--------------------
+
+The core cycle of every record handed to the allocator is noted in a 32-entry
+FIFO (``o_due_valid``, ``o_due_cycle``), and each take by the dispatcher
+(``i_taken_valid``) removes the oldest. The dispatcher lets the core advance
+up to the cycle of that oldest record while it is still in the allocator or
+pre-trade, so that an allocator waiting for a handle index the core is about
+to free is not left waiting on a stopped core. A record is delivered only
+while the FIFO has room, and the FIFO is cleared with CTRL.REPLAY.
+
 Rebuilt message
 ---------------
 

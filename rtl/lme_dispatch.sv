@@ -14,6 +14,8 @@ module lme_dispatch
     input  logic                    i_core_en,
     input  cycle_t                  i_core_cycle,
     input  logic                    i_replay,
+    input  logic                    i_due_valid,
+    input  logic [ JNL_CYCLE_W-1:0] i_due_cycle,
     input  logic                    i_valid,
     output logic                    o_ready,
     input  core_msg_t               i_msg,
@@ -199,6 +201,7 @@ module lme_dispatch
   logic disconnect_ack;
   logic home_write;
   logic replay_due;
+  logic due_ahead;
   logic take_ok;
   logic take;
   logic take_book;
@@ -340,8 +343,11 @@ module lme_dispatch
   assign take = i_valid && take_ok;
   assign take_book = take && book;
 
-  // a taken record lets the core advance only once the next one is known
-  assign o_replay_hold = i_replay && (!i_valid || take);
+  // a taken record lets the core advance only once the next one is known; while the next
+  // record is still on its way, the core runs up to the cycle before its own
+  assign due_ahead = i_due_valid
+      && ((i_core_cycle + cycle_t'(i_core_en)) < cycle_t'(i_due_cycle));
+  assign o_replay_hold = i_replay && (take || !(i_valid || due_ahead));
 
   // a checkpoint starts its epoch at the take, with every context idle
   assign o_checkpoint = take && barrier;

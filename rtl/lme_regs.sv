@@ -279,7 +279,8 @@ module lme_regs
       tbl_select_r  <= 1'b0;
       hash_instr_r  <= '0;
     end else if (wr_fire) begin
-      if (wr_addr == ADDR_CTRL && w_strb_r[0] && i_idle) begin
+      // only setting REPLAY waits for IDLE; clearing it is how a stopped replay is left
+      if (wr_addr == ADDR_CTRL && w_strb_r[0] && (i_idle || !w_data_r[0])) begin
         replay_r <= w_data_r[0];
       end
       if (wr_addr == ADDR_HOLD_W) begin

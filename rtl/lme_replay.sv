@@ -14,12 +14,16 @@ module lme_replay
     input  cycle_t                      i_core_cycle,
     input  logic                        i_taken_valid,
     input  cycle_t                      i_taken_cycle,
+    output logic                        o_due_valid,
+    output logic       [JNL_CYCLE_W-1:0] o_due_cycle,
     output logic                        o_error,
     output logic       [           7:0] o_error_code,
     output logic                        o_active
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
+  localparam int DUE_DEPTH = 32;
+  localparam int DUE_COUNT_W = $clog2(DUE_DEPTH + 1);
 
   // error codes, as in STATUS
   localparam logic [7:0] ERR_NONE = 8'd0;
@@ -61,9 +65,19 @@ module lme_replay
   logic error_r;
   logic [7:0] error_code_r;
 
+  // core cycles of the records delivered and not yet taken, oldest first
+  logic due_rst_n;
+  logic due_push;
+  logic due_room;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DUE_COUNT_W-1:0] due_count;
+  logic due_empty;
+  logic due_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_taken_valid, i_taken_cycle, rec_crc[63:JNL_CHECK_W]};
+  assign unused_inputs = ^{i_taken_cycle[CYCLE_W-1:JNL_CYCLE_W], rec_crc[63:JNL_CHECK_W]};
 
   // beat intake
   // the second beat waits for an empty record stage, which keeps tready free of the
@@ -133,7 +147,7 @@ module lme_replay
   end
 
   assign rec_fault = check_bad || seq_bad || past_bad;
-  assign out_free  = !out_valid_r || i_ready;
+  assign out_free  = !out_valid_r || (i_ready && due_room);
   assign rec_leave = rec_valid_r && out_free;
   assign rec_move  = rec_leave && !rec_fault;
 
@@ -201,8 +215,32 @@ module lme_replay
     end
   end
 
-  assign o_valid = out_valid_r && i_replay;
+  // a record is delivered only with room to note its core cycle
+  assign o_valid = out_valid_r && i_replay && due_room;
   assign o_msg   = out_msg_r;
+
+  // the dispatcher lets the core run up to the cycle of the oldest record on its way, so
+  // that work which frees a handle the allocator waits for still gets done
+  assign due_rst_n = i_rst_n && i_replay;
+  assign due_push  = o_valid && i_ready;
+
+  // flops, whose ready falls only after a push, so the delivery it gates stays valid
+  lme_fifo #(
+      .WIDTH(JNL_CYCLE_W),
+      .DEPTH(DUE_DEPTH)
+  ) u_due (
+      .i_clk  (i_clk),
+      .i_rst_n(due_rst_n),
+      .i_valid(due_push),
+      .o_ready(due_room),
+      .i_data (out_msg_r.replay_cycle[JNL_CYCLE_W-1:0]),
+      .o_valid(o_due_valid),
+      .i_ready(i_taken_valid && i_replay),
+      .o_data (o_due_cycle),
+      .o_count(due_count),
+      .o_empty(due_empty),
+      .o_full (due_full)
+  );
 
   // error status
   // a framing fault waits for the record ahead of it, so that record's own fault is the
@@ -254,6 +292,10 @@ module lme_replay
 
   a_error_empties_record :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> !rec_valid_r);
+
+  a_taken_is_due :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_replay && i_taken_valid |-> o_due_valid && o_due_cycle == i_taken_cycle[JNL_CYCLE_W-1:0]);
 
   a_error_code_set :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> o_error_code != ERR_NONE);

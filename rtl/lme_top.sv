@@ -142,6 +142,8 @@ module lme_top
   logic replay_error;
   logic [7:0] replay_error_code;
   logic replay_active;
+  logic replay_due_valid;
+  logic [JNL_CYCLE_W-1:0] replay_due_cycle;
   logic front_valid;
   logic front_ready;
   alloc_msg_t front_msg;
@@ -357,6 +359,8 @@ module lme_top
       .i_core_cycle (core_cycle),
       .i_taken_valid(jnl_valid),
       .i_taken_cycle(jnl_cycle),
+      .o_due_valid  (replay_due_valid),
+      .o_due_cycle  (replay_due_cycle),
       .o_error      (replay_error),
       .o_error_code (replay_error_code),
       .o_active     (replay_active)
@@ -446,6 +450,8 @@ module lme_top
       .i_core_en       (core_en),
       .i_core_cycle    (core_cycle),
       .i_replay        (replay),
+      .i_due_valid     (replay_due_valid),
+      .i_due_cycle     (replay_due_cycle),
       .i_valid         (pretrade_valid),
       .o_ready         (pretrade_ready),
       .i_msg           (pretrade_msg),

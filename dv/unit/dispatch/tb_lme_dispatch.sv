@@ -103,6 +103,8 @@ module tb_lme_dispatch
       .i_core_en       (core_en),
       .i_core_cycle    (core_cycle),
       .i_replay        (replay && !replay_end),
+      .i_due_valid     (1'b0),
+      .i_due_cycle     ('0),
       .i_valid         (in_valid),
       .o_ready         (in_ready),
       .i_msg           (in_msg),

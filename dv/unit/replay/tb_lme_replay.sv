@@ -68,6 +68,10 @@ module tb_lme_replay
   logic error;
   logic [7:0] error_code;
   logic active;
+  logic taken_valid;
+  cycle_t taken_cycle;
+  logic due_valid;
+  logic [JNL_CYCLE_W-1:0] due_cycle;
 
   logic drv_tvalid;
   logic [255:0] drv_tdata;
@@ -101,8 +105,10 @@ module tb_lme_replay
       .i_ready      (out_ready),
       .o_msg        (out_msg),
       .i_core_cycle (core_cycle),
-      .i_taken_valid(1'b0),
-      .i_taken_cycle('0),
+      .i_taken_valid(taken_valid),
+      .i_taken_cycle(taken_cycle),
+      .o_due_valid  (due_valid),
+      .o_due_cycle  (due_cycle),
       .o_error      (error),
       .o_error_code (error_code),
       .o_active     (active)
@@ -125,6 +131,9 @@ module tb_lme_replay
   int errors = 0;
   int cycle = 0;
   int delivered = 0;
+  int dues_taken = 0;
+  // core cycles of the records delivered and not yet taken, as the dispatcher would take them
+  logic [JNL_CYCLE_W-1:0] due_q[$];
   int beats_taken = 0;
   int fault_count[6];
   string scenario;
@@ -365,6 +374,7 @@ module tb_lme_replay
   // monitor: handshakes at the clock edge
   always @(posedge clk) begin
     cycle++;
+    if (!rst_n) due_q.delete();
     if (rst_n) begin
       if (!roundtrip && drv_offer && rpl_tvalid && rpl_tready) begin
         void'(beat_q.pop_front());
@@ -393,6 +403,20 @@ module tb_lme_replay
         if (first_out_cycle < 0) first_out_cycle = cycle;
         last_out_cycle = cycle;
       end
+      if (replay && due_valid && (due_q.size() == 0 || due_cycle !== due_q[0])) begin
+        fail($sformatf("due cycle %0d, expected %0d of %0d noted", due_cycle,
+                       due_q.size() == 0 ? 0 : due_q[0], due_q.size()));
+      end
+      if (replay && taken_valid) begin
+        if (!due_valid || due_q.size() == 0 || due_cycle !== due_q[0]) begin
+          fail($sformatf("take of core cycle %0d: due valid %0d, cycle %0d", taken_cycle, due_valid,
+                         due_cycle));
+        end
+        if (due_q.size() != 0) void'(due_q.pop_front());
+        dues_taken++;
+      end
+      if (replay && out_valid && out_ready) due_q.push_back(out_msg.replay_cycle[JNL_CYCLE_W-1:0]);
+      if (!replay) due_q.delete();
       if (!replay && (rpl_tready || out_valid || active)) begin
         fail("tready, valid or active outside replay");
       end
@@ -421,6 +445,8 @@ module tb_lme_replay
     drv_tdata   = drv_offer ? beat_q[0].data : random_wide();
     drv_tlast   = drv_offer ? beat_q[0].last : 1'($urandom());
     out_ready   = $urandom_range(99) < ready_percent;
+    taken_valid = replay && rst_n && due_valid && $urandom_range(99) < ready_percent;
+    taken_cycle = taken_valid ? cycle_t'(due_cycle) : {$urandom(), $urandom()};
 
     jnl_valid   = 1'b0;
     jnl_msg     = random_core(jnl_seq);
@@ -758,6 +784,7 @@ module tb_lme_replay
     endcase
 
     step(10);
+    $display("%s: %0d records taken from the due list", scenario, dues_taken);
     $display("%s: %0d records delivered, %0d beats taken, faults %p", scenario, delivered,
              beats_taken, fault_count);
     finish_test(delivered > 0);

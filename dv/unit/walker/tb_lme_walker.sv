@@ -145,6 +145,8 @@ module tb_lme_walker
       .i_core_en       (core_en),
       .i_core_cycle    (core_cycle),
       .i_replay        (replay_on),
+      .i_due_valid     (1'b0),
+      .i_due_cycle     ('0),
       .i_valid         (in_valid),
       .o_ready         (in_ready),
       .i_msg           (in_msg),
