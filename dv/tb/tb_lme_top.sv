@@ -171,6 +171,34 @@ module tb_lme_top #(
       if (md.valid && md.ready) md_beats++;
     end
 
+  // walker window of the mass-cancel rate run: walker cancels, other takes and stopped cycles
+  bit walk_watch = 0;
+  longint unsigned walk_first = 0;
+  longint unsigned walk_last = 0;
+  longint unsigned walk_cancels = 0;
+  longint unsigned walk_takes = 0;
+  longint unsigned walk_md_beats = 0;
+  longint unsigned walk_stopped = 0;
+  bit walk_done = 0;
+  always @(posedge clk)
+    if (walk_watch && !walk_done) begin
+      if (u_dut.walk_cancel_valid && u_dut.walk_cancel_ready) begin
+        if (walk_cancels == 0) walk_first = cycle;
+        walk_last = cycle;
+        walk_cancels++;
+      end
+      if (walk_cancels != 0) begin
+        if (u_dut.jnl_valid) walk_takes++;
+        if (md.valid && md.ready) walk_md_beats++;
+        if (!u_dut.core_en) walk_stopped++;
+      end
+      // the closing acknowledgement ends the walk
+      if (walk_cancels != 0 && u_dut.walk_end_valid && u_dut.walk_end_ready && u_dut.core_en) begin
+        walk_done = 1;
+        walk_last = cycle;
+      end
+    end
+
   // watchdog
   always @(posedge clk)
     if (cycle > max_cycles) begin
@@ -824,6 +852,116 @@ module tb_lme_top #(
     if (per_message > 4.0) fail($sformatf("throughput %0.3f cycles a message, above 4", per_message));
   endtask
 
+  // a participant with many resting orders mass-cancels beside the throughput mix of the others
+  task automatic test_mass_rate();
+    int resting;
+    int heavy;
+    int instruments;
+    longint unsigned span;
+    resting = 5000;
+    void'($value$plusargs("resting=%d", resting));
+    instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
+    heavy = 4 * NG;
+    setup(instruments, 5);
+    set_hold_w(500);
+    for (int k = 0; k < resting; k++) begin
+      send(0, new_order(k % 2, heavy, (k / 2) % instruments, k % 2 ? 300 + k % 97 : -300 - k % 97, 1 + k % 5));
+    end
+    wait_sent();
+    drain();
+    run_random(resting * 2, instruments, 0, 100);
+    traffic.cancel_percent = 20;
+    traffic.replace_percent = 10;
+    traffic.mass_percent = 0;
+    traffic.live_cap = NUM_ORDERS / 4 + resting;
+    repeat (3000) @(posedge clk);
+    walk_watch = 1;
+    send(0, mass_cancel(heavy));
+    while (!walk_done && cycle < max_cycles - 1000) @(posedge clk);
+    walk_watch = 0;
+    span = walk_last - walk_first + 1;
+    if (!walk_done) fail("the mass cancel did not complete");
+    $display("mass rate: %0d walker cancels in %0d cycles to the closing acknowledgement, %0.2f cycles a cancel (target 2)",
+             walk_cancels, span,
+             real'(span) / real'(walk_cancels));
+    $display("mass rate: %0d messages taken meanwhile, %0.2f cycles a message (target 4)", walk_takes,
+             walk_takes == 0 ? 0.0 : real'(span) / real'(walk_takes));
+    $display("mass rate: %0d md beats, %0d cycles with the core stopped", walk_md_beats, walk_stopped);
+    if (real'(span) / real'(walk_cancels) > 2.0) fail("walker slower than one cancel every two cycles");
+    if (walk_takes == 0 || real'(span) / real'(walk_takes) > 4.0) fail("messages slower than one every four cycles");
+    wait_sent();
+  endtask
+
+  // state hash at checkpoints, against images worked out here
+  function automatic logic [63:0] image_crc(logic [255:0] image);
+    logic [63:0] state;
+    state = '1;
+    for (int i = 0; i < 256; i++) state = (state >> 1) ^ ((state[0] ^ image[i]) ? 64'hC96C_5795_D787_0F42 : 64'h0);
+    return ~state;
+  endfunction
+
+  function automatic logic [255:0] instrument_image(int instrument, bit enable, int phase);
+    logic [255:0] image;
+    image = '0;
+    image[0] = enable;
+    image[3:1] = 3'(phase);
+    image[31:16] = 16'(instrument);
+    image[60:48] = 13'(LADDER_TICKS / 2);
+    image[191:128] = -64'(LADDER_TICKS / 2);
+    image[223:192] = 32'd1;
+    image[255:224] = 32'd1;
+    return image;
+  endfunction
+
+  // a checkpoint, then HASH_INSTR written until HASH_EPOCH shows it
+  task automatic read_hash(int instrument, int epoch, output logic [63:0] value);
+    logic [31:0] word;
+    admin(ADMIN_CHECKPOINT);
+    repeat (200) begin
+      reg_write(16'h180, 32'(instrument));
+      reg_read(16'h18C, word);
+      if (word == 32'(epoch)) break;
+    end
+    if (word != 32'(epoch)) fail($sformatf("HASH_EPOCH reads %0d, expected %0d", word, epoch));
+    reg_read(16'h184, word);
+    value[31:0] = word;
+    reg_read(16'h188, word);
+    value[63:32] = word;
+  endtask
+
+  task automatic test_hash_regs();
+    logic [31:0] word;
+    logic [63:0] value;
+    logic [63:0] expected;
+    logic [255:0] order;
+    logic [31:0] handle;
+    for (int r = 0; r < 4; r++) begin
+      reg_read(16'h180 + 16'(4 * r), word);
+      if (word != 0) fail($sformatf("hash register %0d reads %08h before any load", r, word));
+    end
+    setup(1, 1);
+    expected = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS)) ^ image_crc(instrument_image(0, 0, PHASE_CLOSED));
+    read_hash(0, 1, value);
+    if (value != expected) fail($sformatf("hash of the enabled instrument %016h, expected %016h", value, expected));
+    send(0, new_order(SIDE_SELL, 0, 0, 40, 7, TIF_DAY, 3, 'h4a11));
+    drain();
+    handle_by_clord('h4a11, handle);
+    order = {32'd7, 32'd7, 64'h4a11, 64'd40, 16'd3, 1'b1, 15'd0, handle};
+    expected ^= image_crc(order);
+    read_hash(NUM_INSTRUMENTS, 2, value);
+    if (value != expected) fail($sformatf("hash with one resting order %016h, expected %016h", value, expected));
+    reg_read(16'h180, word);
+    if (word != 32'(NUM_INSTRUMENTS)) fail($sformatf("HASH_INSTR reads %0d", word));
+    send(0, new_order(SIDE_BUY, 0, 0, 40, 3, TIF_DAY, 0, 'h4a12));
+    drain();
+    order[255:224] = 32'd4;
+    expected = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS)) ^ image_crc(instrument_image(0, 0, PHASE_CLOSED))
+        ^ image_crc(order);
+    read_hash(0, 3, value);
+    if (value != expected) fail($sformatf("hash after a partial fill %016h, expected %016h", value, expected));
+    $display("note: state hash %016h at epoch 3", value);
+  endtask
+
   task automatic test_disconnect();
     int down;
     longint unsigned drop_ns;
@@ -1238,6 +1376,8 @@ module tb_lme_top #(
         "latency": test_latency();
         "fill_sweep": test_fill_sweep();
         "throughput": test_throughput();
+        "mass_rate": test_mass_rate();
+        "hash_regs": test_hash_regs();
         "disconnect": test_disconnect();
         "marker_ts": test_marker_ts();
         "reset_handle": test_reset_handle();
