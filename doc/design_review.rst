@@ -35,7 +35,7 @@ First review
      - Replay is not byte-identical: sweeps on two instruments interleave differently, and ingress rejects were not journaled.
      - high
      - Core-cycle determinism as in 2. Ingress rejects are sequenced, journaled and reported by the event generator.
-     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal). A top-level replay of every stream is not written.
+     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal), top_replay and top_replay_race_small (the engine's journal replayed at the top level).
    * - 4
      - Four-message hold-back FIFOs mark a burst late and let a larger timestamp pass.
      - high
@@ -55,7 +55,7 @@ First review
      - A four-deep follow-on queue per context stalls the dispatcher for every instrument.
      - high
      - A pending buffer in SRAM with a linked queue per instrument. The dispatcher stops only when it is full.
-     - dispatch_many_instr and dispatch_full (unit). The top-level test with a 5,000-order mass cancel beside other traffic is not written.
+     - dispatch_many_instr and dispatch_full (unit), top_mass_rate (``make perf``, a 5,000-order mass cancel beside other traffic, whose rates miss; see the README's known issues).
    * - 8
      - A circular ladder whose base sits inside a word hides the true best bid.
      - high

@@ -206,6 +206,18 @@ hash_futures       128 instruments
 hash_largest       4,096 instruments, random start state
 =================  ================================================================
 
+Half of the instrument image changes are presented as direct updates, with
+random images beside them, and a test passes only when some were.
+
+In the core, ``tb_lme_match`` sums the updates of ``o_hash_upd`` per
+instrument with its own CRC and, at every point where the core is idle,
+compares the sums with the CRCs of its model's resting orders and of the
+instrument deltas it sent. ``top_hash_regs`` reads the registers at the top
+level after checkpoints and compares them with images worked out in the
+testbench. A copy of the design whose in-place steps present no
+old image failed match_random_1 and match_directed, and a copy whose
+pre-trade sends a zero delta failed top_hash_regs.
+
 ``make test GROUPS=hash`` passes all 11 tests in the team simulator, and
 ``make test GROUPS=hash SIM=verilator`` passes all 11. ``make lint`` and
 ``make elab`` pass on ``lme_hash``. Ten faults were applied by hand to copies

@@ -240,6 +240,11 @@ admin_book               snapshots of a book with shared levels, CHECKPOINT, mar
 part_cancel              PART_CANCEL of one participant in one instrument, then in
                          all instruments, with another participant's orders at the
                          same levels
+hash_regs                the state hash registers before any load, then after three
+                         CHECKPOINT commands (instrument enabled, an order resting,
+                         the order partly filled), read through HASH_INSTR in and out
+                         of range and compared with images worked out in the
+                         testbench
 admin_errors             each admin error cause (unknown op, instrument and
                          participant out of range, refused phase step, INSTR_TICK
                          outside CLOSED, zero tick or lot, reference off the tick),
@@ -301,7 +306,15 @@ ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
 one message every four cycles               top_throughput      ``make perf``
 each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
+mass cancel at one order every two cycles   top_mass_rate       ``make perf``
+beside other messages at one every four
 ==========================================  ==================  ====================
+
+The mass-cancel run rests 5,000 orders of one participant over 64 instruments,
+starts the throughput mix of the other participants, and sends a participant
+mass cancel. It counts the walker's cancels from the first to the closing
+acknowledgement and the messages taken over the same cycles, and fails when
+either rate misses.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -396,6 +409,8 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
+mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
+other messages at one every four            cycles a message, both missed
 ==========================================  =================================  ==================
 
 In the million-message run a port was held off in all but 0.3% of the

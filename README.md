@@ -65,8 +65,9 @@ and 16-gateway points.
   per-instrument sequence numbers, journal output.
 * AXI4-Lite register file with admin commands, table readout, counters and
   interrupt.
-* Replay reader and state hash unit, each tested on its own (see the known
-  issues).
+* State hash per instrument, updated by the core at its own step rate, with
+  checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
+* Replay reader, tested on its own (see the known issues).
 
 ## Measured results
 
@@ -76,6 +77,7 @@ and 16-gateway points.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
+| mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.98 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -100,12 +102,15 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to CLOSED do not
   uncross, so a crossed call book stays crossed), and the futures parameter
   point of the top-level tests.
-* The state hash unit is tested on its own but not connected to the core, and
-  its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
   but no top-level replay test re-drives the engine and compares the streams.
-* A participant mass cancel or disconnect sends one level record per
-  cancelled order, so a long mass cancel can exceed the market-data rate.
+* A mass cancel beside other traffic misses both rates (see the measured
+  results). A walker cancel takes two core steps and sends a two-beat level
+  record, so a walk at one order every two cycles uses every step of the core
+  and nearly every beat of the market-data stream, and the other messages wait.
+  Letting the dispatcher take messages ahead of walker cancels gave 5.90 cycles
+  an order and 4.03 cycles a message, and broke the walker's own rate test, so
+  it was not kept.
 * Four random top-level tests with participant mass cancels (top_random_s1,
   s2, s3 and small) fail on a limit of the reference model, which cannot
   foresee when the walker reaches each order. Their variants without mass
