@@ -57,8 +57,9 @@ Design
 Pipeline
 --------
 
-An update goes through an input register and two stages, all advanced only
-by ``i_core_en``. The cycles below are enabled cycles.
+An update goes through an input register and two stages. It is taken only in
+a cycle with ``i_core_en``, and the stages behind the input register advance
+in every cycle. Cycle t below is the enabled cycle that takes the update.
 
 ==========  ===============================================================================
 cycle       work
@@ -77,8 +78,7 @@ left out when only one is, whose own CRC is then the change. A direct update
 carries its delta through the input register in place of the XOR of the
 images and bypasses the CRC.
 
-An update presented in enabled cycle t is written at the end of enabled cycle
-t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
+An update taken in cycle t is written at the end of cycle t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
 update ahead, and a read of the address being written returns the old data.
 The value written last is therefore kept in a register and replaces the read
 data when the next update names the same instrument. Every older write is
@@ -89,6 +89,11 @@ of cycle t + 2 the epoch counter steps and every instrument's copied flag is
 cleared. A copied flag is set by an instrument's first update of the epoch,
 which also writes the value it found into the checkpoint RAM. The flags are
 flops, one per instrument, so the whole set clears in one cycle.
+
+The stages drain without the enable because the core can stop right after the
+take of a CHECKPOINT. In replay it stops whenever the next record is not yet
+known, and the epoch must still show. The order of the writes is that of the
+updates taken, so the hashes do not depend on when the stages drain.
 
 Readout
 -------
@@ -109,8 +114,8 @@ epoch 0.
 =====================================  ===========================
 path                                   cycles
 =====================================  ===========================
-update presented to the hash RAM       2 enabled cycles
-checkpoint presented to the new epoch  2 enabled cycles
+update taken to the hash RAM           2 cycles
+checkpoint taken to the new epoch      2 cycles
 read request to ``o_rd_done``          2 cycles
 initialization sweep                   (NUM_INSTRUMENTS + 1) / 2
                                        enabled cycles
@@ -181,7 +186,7 @@ update inputs while the enable is low, checkpoints in mid-traffic and read
 requests in any cycle, some beyond NUM_INSTRUMENTS. Its model holds the
 current and checkpoint hash of every instrument, computed with a bit-serial
 CRC-64/XZ that is checked against the published check value, and commits each
-update two enabled cycles after it is presented. Every answer is compared with
+update two cycles after the enabled cycle that takes it. Every answer is compared with
 the model for value, epoch and timing. Resets come in mid-traffic, and a read
 and an update are made in the first cycle after ``o_init_done``. The sweep is
 checked against the bound NUM_INSTRUMENTS/2 + 64. At the end a last
@@ -220,11 +225,12 @@ pre-trade sends a zero delta failed top_hash_regs.
 
 ``make test GROUPS=hash`` passes all 11 tests in the team simulator, and
 ``make test GROUPS=hash SIM=verilator`` passes all 11. ``make lint`` and
-``make elab`` pass on ``lme_hash``. Ten faults were applied by hand to copies
-of the RTL: no forwarding, copied flags not cleared by a checkpoint, the
+``make elab`` pass on ``lme_hash``. Before the stages drained without the
+enable, ten faults were applied by hand to copies of the RTL: no forwarding, copied flags not cleared by a checkpoint, the
 copied flag ignored at the readout, the crc(0) term dropped, one bank left out
 of the sweep, a checkpoint write on every update, no epoch step, the readout
 gated by the enable, writes not gated by the enable, and no zero before
 ``o_init_done``. Each was run with the settings of ``hash_hot``,
 ``hash_checkpoints`` and ``hash_resets`` (seed 3, random start state), and
-each failed all three. They are not rows of the mutant table.
+each failed all three. They were not run again on the present unit, and they
+are not rows of the mutant table.

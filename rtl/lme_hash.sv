@@ -118,13 +118,16 @@ module lme_hash
   // the constant is left out when only one image is valid, whose own crc is the change
   assign diff = (i_upd_old_valid ? i_upd_old_image : '0) ^ (i_upd_new_valid ? i_upd_new_image : '0);
 
+  // updates and checkpoints enter only with the enable; the stages behind drain in every
+  // cycle, so a checkpoint shows two cycles after its take even while the core is stopped,
+  // as it is in replay once the input holds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s1_checkpoint_r <= 1'b0;
-    end else if (i_core_en) begin
-      s1_valid_r <= i_upd_valid;
-      s1_checkpoint_r <= i_checkpoint;
+    end else begin
+      s1_valid_r <= i_core_en && i_upd_valid;
+      s1_checkpoint_r <= i_core_en && i_checkpoint;
     end
   end
 
@@ -157,14 +160,14 @@ module lme_hash
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
       s2_checkpoint_r <= 1'b0;
-    end else if (i_core_en) begin
+    end else begin
       s2_valid_r <= s1_valid_r;
       s2_checkpoint_r <= s1_checkpoint_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_core_en && s1_valid_r) begin
+    if (s1_valid_r) begin
       s2_index_r <= s1_index_r;
       // a delta worked out ahead bypasses the crc
       s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ (s1_pair_r ? zero_crc : '0);
@@ -176,7 +179,7 @@ module lme_hash
   assign s2_forward = last_valid_r && (last_index_r == s2_index_r);
   assign s2_old = s2_forward ? last_value_r : hash_rdata[s2_index_r[0]];
   assign s2_new = s2_old ^ s2_delta_r;
-  assign s2_write = i_core_en && s2_valid_r;
+  assign s2_write = s2_valid_r;
   assign s2_copy = !copied_r[s2_index_r];
 
   always_ff @(posedge i_clk) begin
@@ -210,7 +213,7 @@ module lme_hash
     if (!i_rst_n) begin
       copied_r <= '0;
       epoch_r  <= '0;
-    end else if (i_core_en) begin
+    end else begin
       copied_r <= copied_nxt;
       if (s2_checkpoint_r) begin
         epoch_r <= epoch_r + 1'b1;
@@ -269,7 +272,7 @@ module lme_hash
   assign hash_wr_data = sweep_write ? '0 : s2_new;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign hash_rd[bank] = i_core_en && s1_valid_r && (s1_index_r[0] == 1'(bank));
+    assign hash_rd[bank] = s1_valid_r && (s1_index_r[0] == 1'(bank));
     assign hash_wr[bank] = sweep_write || (s2_write && (s2_index_r[0] == 1'(bank)));
     assign copy_rd[bank] = i_rd_valid && (rd_index[0] == 1'(bank));
     assign checkpoint_wr[bank] = s2_write && s2_copy && (s2_index_r[0] == 1'(bank));
@@ -333,20 +336,11 @@ module lme_hash
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> ##1 o_rd_done);
 
   a_epoch_clears_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_checkpoint_r |=> copied_r == '0);
+
+  a_stopped_takes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && s2_checkpoint_r |=> copied_r == '0);
-
-  a_stopped_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(copied_r));
-
-  a_stopped_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(epoch_r));
-
-  a_stopped_stage1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(s1_valid_r));
-
-  a_stopped_stage2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(s2_valid_r));
+      !i_core_en |=> !s1_valid_r && !s1_checkpoint_r);
 
   a_stopped_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(sweep_r));

@@ -267,8 +267,8 @@ module tb_lme_hash
     end
   endtask
 
-  // the edge: reads see the state before this edge's commit, updates commit two enabled cycles
-  // after they are presented, and a checkpoint after the update beside it
+  // the edge: reads see the state before this edge's commit, updates commit two cycles after
+  // the enabled cycle that takes them, and a checkpoint after the update beside it
   task automatic model_edge();
     int instr;
     if (rst_n && rd_valid) begin
@@ -279,8 +279,8 @@ module tb_lme_hash
     end
     if (!rst_n) begin
       model_reset();
-    end else if (core_en) begin
-      enabled_count++;
+    end else begin
+      // only an enabled cycle takes an update; the two stages behind drain in every cycle
       if (pipe[1].valid) begin
         cur[pipe[1].instr] ^= pipe[1].delta;
       end
@@ -289,14 +289,17 @@ module tb_lme_hash
         epoch++;
       end
       pipe[1] = pipe[0];
-      pipe[0] = presented;
-      if (presented.valid) begin
-        updates++;
-        if (last_update_cycle[presented.instr] == enabled_count - 1) back_to_back++;
-        if (last_update_cycle[presented.instr] == enabled_count - 2) one_apart++;
-        last_update_cycle[presented.instr] = enabled_count;
+      pipe[0] = core_en ? presented : '{default: 0};
+      if (core_en) begin
+        enabled_count++;
+        if (presented.valid) begin
+          updates++;
+          if (last_update_cycle[presented.instr] == cycle - 1) back_to_back++;
+          if (last_update_cycle[presented.instr] == cycle - 2) one_apart++;
+          last_update_cycle[presented.instr] = cycle;
+        end
+        if (presented.checkpoint) checkpoints++;
       end
-      if (presented.checkpoint) checkpoints++;
     end
     cycle++;
   endtask
