@@ -780,7 +780,9 @@ in the cycle after each take, and while the next record is not at the
 dispatcher, except that while a record that has left the replay reader is on
 its way, the core runs until the counter reaches that record's core cycle.
 Work that frees a handle the allocator waits for is therefore done, as it was
-when the journal was written. The core-cycle counter counts enabled
+when the journal was written. When the replay input holds, the core stops in
+the cycle after the last take, and the work of that record goes on when the
+next record arrives or when CTRL.REPLAY is cleared. The core-cycle counter counts enabled
 cycles from 0 after reset. Nothing in the core domain reads the time input or
 the tables. Given the same records at the same core cycles, the core makes the
 same steps and writes the same bytes to every output stream.
@@ -878,8 +880,10 @@ the mass-cancel walker are not sequenced: a checkpoint taken while a mass
 cancel or a disconnect is being walked holds the orders the walker cancelled
 before the take, and not those it cancels after. That point depends only on
 core cycles, so replay repeats it. Epochs count from 0 at reset, and epoch 0
-starts when the initialization sweep ends. The value of every instrument at
-the start of the current epoch is readable until the next checkpoint. The hash
+starts when the initialization sweep ends. The new epoch shows in HASH_EPOCH
+within a few cycles of the take, also while the core is stopped. The value of
+every instrument at the start of the current epoch is readable until the next
+checkpoint. The hash
 as it is between checkpoints cannot be read.
 
 Registers, at free offsets of the register map:
