@@ -74,6 +74,7 @@ module tb_lme_pretrade
   int cycle = 0;
   int delivered = 0;
   int rejects_seen = 0;
+  int hash_deltas = 0;
   int rejects_expected = 0;
   int tbl_reads = 0;
   int max_latency = 0;
@@ -95,6 +96,13 @@ module tb_lme_pretrade
   endtask
 
   `include "tb_common.svh"
+  `include "tb_crc64.svh"
+
+  // state hash image of an instrument, from the specification's table
+  function automatic logic [255:0] hash_image(instr_entry_t entry, int instrument);
+    return {entry.lot_size, entry.tick_size, entry.ladder_base, entry.ref_price, 3'b0, entry.ref_pos,
+            3'b0, entry.base_index, 16'(instrument), 12'b0, entry.phase, entry.enable};
+  endfunction
 
   task automatic model_reset();
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
@@ -325,6 +333,10 @@ module tb_lme_pretrade
       e.admin_reason = why;
       if (err) admin_reason_seen[why]++;
       if (!err && instr_ok) instr_m[ii] = ni;
+      if (!err && instr_ok) begin
+        e.msg.hash_delta = crc64_serial(hash_image(ie, ii), 256) ^ crc64_serial(hash_image(ni, ii), 256);
+        if (e.msg.hash_delta != 0) hash_deltas++;
+      end
       if (!err && part_ok && m.admin_op == ADMIN_PART_CONFIG) part_m[pi] = np;
       e.msg.phase = ni.phase;
       e.msg.protect_ticks = ni.protect_ticks;
@@ -635,7 +647,10 @@ module tb_lme_pretrade
             if (cycle - e.take_cycle > max_latency) max_latency = cycle - e.take_cycle;
             if (cycle - e.take_cycle != 18) fail($sformatf("latency %0d", cycle - e.take_cycle));
           end
-          if (out_msg !== e.msg) begin
+          if (out_msg.hash_delta !== e.msg.hash_delta) begin
+            fail($sformatf("seq %0d op %0d: hash delta %h, expected %h", out_msg.seq, e.msg.admin_op,
+                           out_msg.hash_delta, e.msg.hash_delta));
+          end else if (out_msg !== e.msg) begin
             fail($sformatf(
                  "seq %0d kind %0d op %0d type %0d: reason %0d phase %0d pos %0d cidx %0d shift %h, expected %0d %0d %0d %0d %h",
                  out_msg.seq,
@@ -871,7 +886,8 @@ module tb_lme_pretrade
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d reject pulses, expected %0d", rejects_seen, rejects_expected));
     if (missing != 0) fail($sformatf("%0d coverage bins missing", missing));
-    finish_test(delivered > 0);
+    $display("%s: %0d nonzero instrument hash deltas", scenario, hash_deltas);
+    finish_test(delivered > 0 && hash_deltas > 0);
   end
 
 endmodule
