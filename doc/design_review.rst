@@ -35,7 +35,7 @@ First review
      - Replay is not byte-identical: sweeps on two instruments interleave differently, and ingress rejects were not journaled.
      - high
      - Core-cycle determinism as in 2. Ingress rejects are sequenced, journaled and reported by the event generator.
-     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal), top_replay and top_replay_race_small (the engine's journal replayed at the top level).
+     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal). A top-level replay of every stream is not written.
    * - 4
      - Four-message hold-back FIFOs mark a burst late and let a larger timestamp pass.
      - high
