@@ -4,11 +4,12 @@ Common blocks
 
 The common blocks are small parameterized modules that the units share: RAM
 wrappers, FIFOs, a register slice, a pipelined divider, a CRC-64 network, a
-priority encoder, a round-robin arbiter and the clock gate. None of them uses
-``lme_pkg``. Every block that holds control state has ``i_clk`` and a
-synchronous active-low ``i_rst_n``. RAM contents are never reset, and no block
-relies on initial values. The file list ``rtl/lme_common.f`` names every block
-and every macro model, with paths from the repository root.
+priority encoder, a round-robin arbiter, an init-sweep counter and the clock
+gate. None of them uses ``lme_pkg``. Every block that holds control state has
+``i_clk`` and a synchronous active-low ``i_rst_n``. RAM contents are never
+reset, and no block relies on initial values. The file list
+``rtl/lme_common.f`` names every block and every macro model, with paths from
+the repository root.
 
 Memories
 ========
@@ -110,9 +111,11 @@ lme_ram_pdp
 
 The pseudo-dual-port wrapper gives one read and one write per enabled cycle
 from two single-port banks, selected by the low address bit, and a write
-buffer of ``WB_DEPTH`` entries. In every enabled cycle the read goes to its
-bank. The write goes straight to the other bank when that bank is not read
-and the buffer holds no entry for it. Otherwise the write enters the buffer,
+buffer. Every write is first registered in a write stage and reaches the banks
+in the next enabled cycle, so that a write address computed late in the
+user's cycle never drives the macro pins. In every enabled cycle the read goes
+to its bank. The staged write goes straight to the other bank when that bank
+is not read and the buffer holds no entry for it. Otherwise the write enters the buffer,
 or it overwrites the buffer entry of the same address, so the buffer never
 holds two entries for one address. Each bank that is not read in the cycle
 takes the oldest buffered write for that bank, so writes to one bank leave the
@@ -120,8 +123,8 @@ buffer in order.
 
 A read returns its data in the next enabled cycle, and the data is held until
 the next read. A read in the same cycle as a write to the same address returns
-the new data. A read of an address held in the buffer returns the buffered
-data.
+the new data. A read of an address held in the write stage or the buffer
+returns that data, the newest first.
 
 =============  =========  ======================  ==================================================
 port           dir        width                   meaning
@@ -144,7 +147,7 @@ parameter               default    meaning
 ======================  =========  ============================================
 WIDTH                   32         data width
 DEPTH                   64         words; each bank holds (DEPTH + 1) / 2
-WB_DEPTH                4          write buffer entries
+WB_DEPTH                4          write buffer entries that ``o_hold`` counts
 HOLD_MARGIN             2          1 to WB_DEPTH
 ======================  =========  ============================================
 
@@ -152,7 +155,8 @@ The buffer only grows in a cycle with both a read and a write to the same
 bank, by one entry at most. If every read and every write hit the even bank,
 the buffer would never drain. ``o_hold`` is therefore asserted, from
 registered state, while the buffer holds more than
-``WB_DEPTH - HOLD_MARGIN`` entries. The user must stop issuing reads when it
+``WB_DEPTH - HOLD_MARGIN`` entries. Because ``o_hold`` does not count the
+staged write, the buffer has ``WB_DEPTH + 1`` entries. The user must stop issuing reads when it
 sees ``o_hold``, and may keep writing, for example for the steps already in
 flight. In a cycle without a read both banks drain, so the buffer can no
 longer grow, and it empties once the writes stop. The user may see ``o_hold``
@@ -326,6 +330,26 @@ i_advance          in         1           the grant is used
 o_grant            out        N           one-hot grant, zero without requests
 o_grant_index      out        INDEX_W     index of the grant
 =================  =========  ==========  ==========================================
+
+lme_sweep
+---------
+
+The counter of an initialization sweep. After reset ``o_index`` is 0 and
+``o_done`` is low. In every cycle with ``i_en`` high and ``o_done`` low the
+index steps by one, and ``o_done`` rises after the cycle with index
+``LENGTH - 1``. The user writes its cleared entries at ``o_index`` in every
+such cycle, and ``o_done`` then stays high until the next reset. ``INDEX_W``
+is ``$clog2(LENGTH)`` and at least 1 by default, and may be set wider.
+
+=============  =========  ==========  ==========================================
+port           dir        width       meaning
+=============  =========  ==========  ==========================================
+i_clk          in         1           clock
+i_rst_n        in         1           synchronous reset, active low
+i_en           in         1           advance enable
+o_index        out        INDEX_W     entry written in this cycle
+o_done         out        1           the sweep has ended
+=============  =========  ==========  ==========================================
 
 Clock gate
 ==========
