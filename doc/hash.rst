@@ -166,7 +166,9 @@ INSTR_ENABLE
 
 A step writes the order RAM at most once and the head step of an admin
 command writes no order record, so one update a cycle is enough and the core
-never waits for the unit. Pre-trade works out ``hash_delta`` from its table:
+never waits for the unit. A new kind of step that reads an order record and
+writes it back, as a fill of the uncross will, is covered by the first rule
+with no change to ``lme_match_hash``. Pre-trade works out ``hash_delta`` from its table:
 the XOR of the instrument images before and after the command is registered
 in its table stage, and the CRC of that XOR, with crc(0) XORed in, is taken in
 the next stage. The dispatcher raises the checkpoint in the cycle it takes a
