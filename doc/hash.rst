@@ -171,7 +171,11 @@ writes it back, as a fill of the uncross will, is covered by the first rule
 with no change to ``lme_match_hash``. Pre-trade works out ``hash_delta`` from its table:
 the XOR of the instrument images before and after the command is registered
 in its table stage, and the CRC of that XOR, with crc(0) XORed in, is taken in
-the next stage. The dispatcher raises the checkpoint in the cycle it takes a
+the next stage. Synthesis of pre-trade alone with this stage, before its
+table stage was split into a module of its own (``make synth
+SYNTH_RUNS=lme_pretrade``), gave 58,077 cells and 41 ps of slack by the
+synthesis tool's layout estimate, and its worst paths were not in the new
+stage. The dispatcher raises the checkpoint in the cycle it takes a
 CHECKPOINT, which it does only with every context idle. The last update of a
 message ahead of it has then already been presented, and the first update of
 a message behind it comes at least three cycles later. The register file
