@@ -353,6 +353,8 @@ module lme_pretrade
   instr_entry_t instr;
   part_entry_t part;
   check_t table_check;
+  image_t image_before;
+  image_t image_after;
   image_t image_diff;
   reason_e table_early_reason;
   logic table_admin_error;
@@ -419,8 +421,9 @@ module lme_pretrade
   end
 
   // change of the instrument's state hash image, whose crc is taken in the next stage
-  assign image_diff = write_instr
-      ? instr_image(instr, m.instrument) ^ instr_image(instr_new, m.instrument) : '0;
+  assign image_before = instr_image(instr, m.instrument);
+  assign image_after  = instr_image(instr_new, m.instrument);
+  assign image_diff   = write_instr ? image_before ^ image_after : '0;
 
   // outputs left unread
   /* verilator lint_off UNUSEDSIGNAL */

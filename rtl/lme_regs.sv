@@ -8,60 +8,60 @@ module lme_regs
     parameter int NUM_COUNTERS     = 8,
     parameter int COUNT_ADD_W      = 5
 ) (
-    input  logic                                         i_clk,
-    input  logic                                         i_rst_n,
-    input  logic                                         i_init_done,
+    input  logic                                             i_clk,
+    input  logic                                             i_rst_n,
+    input  logic                                             i_init_done,
     // axi4-lite
-    input  logic                                         i_axil_awvalid,
-    output logic                                         o_axil_awready,
-    input  logic    [  AXIL_ADDR_W-1:0]                  i_axil_awaddr,
-    input  logic                                         i_axil_wvalid,
-    output logic                                         o_axil_wready,
-    input  logic    [  AXIL_DATA_W-1:0]                  i_axil_wdata,
-    input  logic    [AXIL_DATA_W/8-1:0]                  i_axil_wstrb,
-    output logic                                         o_axil_bvalid,
-    input  logic                                         i_axil_bready,
-    output logic    [              1:0]                  o_axil_bresp,
-    input  logic                                         i_axil_arvalid,
-    output logic                                         o_axil_arready,
-    input  logic    [  AXIL_ADDR_W-1:0]                  i_axil_araddr,
-    output logic                                         o_axil_rvalid,
-    input  logic                                         i_axil_rready,
-    output logic    [  AXIL_DATA_W-1:0]                  o_axil_rdata,
-    output logic    [              1:0]                  o_axil_rresp,
+    input  logic                                             i_axil_awvalid,
+    output logic                                             o_axil_awready,
+    input  logic        [  AXIL_ADDR_W-1:0]                  i_axil_awaddr,
+    input  logic                                             i_axil_wvalid,
+    output logic                                             o_axil_wready,
+    input  logic        [  AXIL_DATA_W-1:0]                  i_axil_wdata,
+    input  logic        [AXIL_DATA_W/8-1:0]                  i_axil_wstrb,
+    output logic                                             o_axil_bvalid,
+    input  logic                                             i_axil_bready,
+    output logic        [              1:0]                  o_axil_bresp,
+    input  logic                                             i_axil_arvalid,
+    output logic                                             o_axil_arready,
+    input  logic        [  AXIL_ADDR_W-1:0]                  i_axil_araddr,
+    output logic                                             o_axil_rvalid,
+    input  logic                                             i_axil_rready,
+    output logic        [  AXIL_DATA_W-1:0]                  o_axil_rdata,
+    output logic        [              1:0]                  o_axil_rresp,
     // settings
-    output logic    [             13:0]                  o_hold_w,
-    output logic    [ NUM_GATEWAYS-1:0][           31:0] o_rate_window,
-    output logic    [ NUM_GATEWAYS-1:0][           15:0] o_rate_limit,
-    output logic                                         o_home_wr_valid,
-    output part_t                                        o_home_wr_part,
-    output port_t                                        o_home_wr_port,
+    output logic        [             13:0]                  o_hold_w,
+    output logic        [ NUM_GATEWAYS-1:0][           31:0] o_rate_window,
+    output logic        [ NUM_GATEWAYS-1:0][           15:0] o_rate_limit,
+    output logic                                             o_home_wr_valid,
+    output part_t                                            o_home_wr_part,
+    output port_t                                            o_home_wr_port,
     // admin commands
-    output logic                                         o_admin_valid,
-    input  logic                                         i_admin_ready,
-    output msg_t                                         o_admin_msg,
+    output logic                                             o_admin_valid,
+    input  logic                                             i_admin_ready,
+    output msg_t                                             o_admin_msg,
     // table readout
-    output logic                                         o_tbl_rd_valid,
-    output logic                                         o_tbl_rd_select,
-    output logic    [             15:0]                  o_tbl_rd_index,
-    input  logic                                         i_tbl_rd_done,
-    input  logic    [            255:0]                  i_tbl_rd_data,
+    output logic                                             o_tbl_rd_valid,
+    output logic                                             o_tbl_rd_select,
+    output logic        [             15:0]                  o_tbl_rd_index,
+    input  logic                                             i_tbl_rd_done,
+    input  logic        [            255:0]                  i_tbl_rd_data,
     // state hash readout
-    output logic                                         o_hash_rd_valid,
-    output instr_t                                       o_hash_rd_instr,
-    input  logic                                         i_hash_rd_done,
-    input  state_hash_t                                  i_hash_rd_value,
-    input  logic    [             31:0]                  i_hash_rd_epoch,
+    output logic                                             o_hash_rd_valid,
+    output instr_t                                           o_hash_rd_instr,
+    input  logic                                             i_hash_rd_done,
+    input  state_hash_t                                      i_hash_rd_value,
+    input  logic        [             31:0]                  i_hash_rd_epoch,
     // control and status
-    output logic                                         o_replay,
-    input  logic                                         i_idle,
-    input  logic                                         i_replay_error,
-    input  logic    [              7:0]                  i_replay_error_code,
-    input  logic                                         i_admin_error,
-    input  reason_e                                      i_admin_error_reason,
-    input  seq_t                                         i_admin_error_seq,
-    input  logic    [ NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] i_count_add,
-    output logic                                         o_irq
+    output logic                                             o_replay,
+    input  logic                                             i_idle,
+    input  logic                                             i_replay_error,
+    input  logic        [              7:0]                  i_replay_error_code,
+    input  logic                                             i_admin_error,
+    input  reason_e                                          i_admin_error_reason,
+    input  seq_t                                             i_admin_error_seq,
+    input  logic        [ NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] i_count_add,
+    output logic                                             o_irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4C4D_4531;
@@ -238,7 +238,7 @@ module lme_regs
       case (wr_state_r)
         WR_IDLE: begin
           if (wr_fire) begin
-            bresp_r    <= wr_decode_ok ? RESP_OKAY : RESP_SLVERR;
+            bresp_r <= wr_decode_ok ? RESP_OKAY : RESP_SLVERR;
             wr_state_r <= (wr_addr == ADDR_CMD) ? WR_CMD
                 : (wr_addr == ADDR_HASH_INSTR) ? WR_HASH : WR_RESP;
           end

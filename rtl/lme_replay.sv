@@ -1,24 +1,24 @@
 module lme_replay
   import lme_pkg::*;
 (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_replay,
-    input  logic                        i_rpl_tvalid,
-    output logic                        o_rpl_tready,
-    input  logic       [JNL_DATA_W-1:0] i_rpl_tdata,
-    input  logic                        i_rpl_tlast,
-    output logic                        o_valid,
-    input  logic                        i_ready,
-    output alloc_msg_t                  o_msg,
-    input  cycle_t                      i_core_cycle,
-    input  logic                        i_taken_valid,
-    input  cycle_t                      i_taken_cycle,
-    output logic                        o_due_valid,
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_replay,
+    input  logic                         i_rpl_tvalid,
+    output logic                         o_rpl_tready,
+    input  logic       [ JNL_DATA_W-1:0] i_rpl_tdata,
+    input  logic                         i_rpl_tlast,
+    output logic                         o_valid,
+    input  logic                         i_ready,
+    output alloc_msg_t                   o_msg,
+    input  cycle_t                       i_core_cycle,
+    input  logic                         i_taken_valid,
+    input  cycle_t                       i_taken_cycle,
+    output logic                         o_due_valid,
     output logic       [JNL_CYCLE_W-1:0] o_due_cycle,
-    output logic                        o_error,
-    output logic       [           7:0] o_error_code,
-    output logic                        o_active
+    output logic                         o_error,
+    output logic       [            7:0] o_error_code,
+    output logic                         o_active
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
@@ -217,12 +217,12 @@ module lme_replay
 
   // a record is delivered only with room to note its core cycle
   assign o_valid = out_valid_r && i_replay && due_room;
-  assign o_msg   = out_msg_r;
+  assign o_msg = out_msg_r;
 
   // the dispatcher lets the core run up to the cycle of the oldest record on its way, so
   // that work which frees a handle the allocator waits for still gets done
   assign due_rst_n = i_rst_n && i_replay;
-  assign due_push  = o_valid && i_ready;
+  assign due_push = o_valid && i_ready;
 
   // flops, whose ready falls only after a push, so the delivery it gates stays valid
   lme_fifo #(
