@@ -777,8 +777,9 @@ Determinism. Everything from the dispatcher to the output buffers is the core
 domain. It advances under one enable. The enable drops when an output buffer
 lacks room for the worst case of the next two cycles. In replay it also drops
 in the cycle after each take, and while the next record is not at the
-dispatcher, except that while a record that has left the replay reader is on
-its way, the core runs until the counter reaches that record's core cycle.
+dispatcher, except that while a record that has reached the replay reader's
+output is on its way, the core runs until the counter reaches that record's
+core cycle.
 Work that frees a handle the allocator waits for is therefore done, as it was
 when the journal was written. When the replay input holds, the core stops in
 the cycle after the last take, and the work of that record goes on when the
@@ -807,8 +808,10 @@ code  name         fault
 
 Records ahead of the faulty one are delivered. Nothing from the faulty record
 on is delivered until CTRL.REPLAY is cleared. Clearing it discards what the
-replay reader holds. Records that have already left the reader are then taken
-as in live operation, without waiting for their core cycle, and journaled. Replaying a journal from reset gives byte-identical
+replay reader holds, also a record at its output that the handle allocator is
+still refusing. Records that the allocator has already taken are then taken
+by the dispatcher as in live operation, without waiting for their core cycle,
+and journaled. Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
 State hash

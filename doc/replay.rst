@@ -29,13 +29,16 @@ sequence number plus one and a core cycle above the previous record's.
 Records on their way
 --------------------
 
-The core cycle of every record handed to the allocator is noted in a 32-entry
-FIFO (``o_due_valid``, ``o_due_cycle``), and each take by the dispatcher
-(``i_taken_valid``) removes the oldest. The dispatcher lets the core advance
-up to the cycle of that oldest record while it is still in the allocator or
-pre-trade, so that an allocator waiting for a handle index the core is about
-to free is not left waiting on a stopped core. A record is delivered only
-while the FIFO has room, and the FIFO is cleared with CTRL.REPLAY.
+The core cycle of every record is noted in a 32-entry FIFO (``o_due_valid``,
+``o_due_cycle``) when it enters the output register, and each take by the
+dispatcher (``i_taken_valid``) removes the oldest. The dispatcher lets the
+core advance up to the cycle of that oldest record while it waits at the
+allocator's input or passes through the allocator and pre-trade, so that an
+allocator waiting for a handle index the core is about to free is not left
+waiting on a stopped core. A record enters the output register only while the
+FIFO has room, and the FIFO is cleared with CTRL.REPLAY. Clearing CTRL.REPLAY
+withdraws a record the allocator is still refusing, which the allocator's
+input assumption allows.
 
 Rebuilt message
 ---------------

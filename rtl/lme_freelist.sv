@@ -430,11 +430,13 @@ module lme_freelist
       o_msg
   ));
 
+  // clearing replay mode withdraws a replayed record the allocator is still refusing
   a_in_hold :
-  assume property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && !o_ready |=> i_valid && $stable(
+  assume property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !o_ready |=> $changed(
+      i_replay
+  ) || (i_valid && $stable(
       i_msg
-  ));
+  )));
 
 `ifndef SYNTHESIS
   // reference bitmap, simulation only

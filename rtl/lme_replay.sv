@@ -147,8 +147,8 @@ module lme_replay
   end
 
   assign rec_fault = check_bad || seq_bad || past_bad;
-  assign out_free  = !out_valid_r || (i_ready && due_room);
-  assign rec_leave = rec_valid_r && out_free;
+  assign out_free  = !out_valid_r || i_ready;
+  assign rec_leave = rec_valid_r && out_free && due_room;
   assign rec_move  = rec_leave && !rec_fault;
 
   // sequence and cycle continuity
@@ -215,16 +215,15 @@ module lme_replay
     end
   end
 
-  // a record is delivered only with room to note its core cycle
-  assign o_valid = out_valid_r && i_replay && due_room;
+  assign o_valid = out_valid_r && i_replay;
   assign o_msg = out_msg_r;
 
   // the dispatcher lets the core run up to the cycle of the oldest record on its way, so
-  // that work which frees a handle the allocator waits for still gets done
+  // that work which frees a handle the allocator waits for still gets done; a record is
+  // noted when it enters the output register, since the allocator may refuse it there
   assign due_rst_n = i_rst_n && i_replay;
-  assign due_push = o_valid && i_ready;
+  assign due_push = rec_move;
 
-  // flops, whose ready falls only after a push, so the delivery it gates stays valid
   lme_fifo #(
       .WIDTH(JNL_CYCLE_W),
       .DEPTH(DUE_DEPTH)
@@ -233,7 +232,7 @@ module lme_replay
       .i_rst_n(due_rst_n),
       .i_valid(due_push),
       .o_ready(due_room),
-      .i_data (out_msg_r.replay_cycle[JNL_CYCLE_W-1:0]),
+      .i_data (rec_r.core_cycle),
       .o_valid(o_due_valid),
       .i_ready(i_taken_valid && i_replay),
       .o_data (o_due_cycle),

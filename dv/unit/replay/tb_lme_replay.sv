@@ -403,9 +403,14 @@ module tb_lme_replay
         if (first_out_cycle < 0) first_out_cycle = cycle;
         last_out_cycle = cycle;
       end
-      if (replay && due_valid && (due_q.size() == 0 || due_cycle !== due_q[0])) begin
-        fail($sformatf("due cycle %0d, expected %0d of %0d noted", due_cycle,
-                       due_q.size() == 0 ? 0 : due_q[0], due_q.size()));
+      // the oldest record noted is the oldest delivered and not taken, else the one offered
+      if (replay && due_q.size() != 0 && (!due_valid || due_cycle !== due_q[0])) begin
+        fail($sformatf("due %0d cycle %0d, expected %0d of %0d delivered", due_valid, due_cycle,
+                       due_q[0], due_q.size()));
+      end else if (replay && due_q.size() == 0 && out_valid
+                   && (!due_valid || due_cycle !== out_msg.replay_cycle[JNL_CYCLE_W-1:0])) begin
+        fail($sformatf("due %0d cycle %0d, expected the offered record's %0d", due_valid,
+                       due_cycle, out_msg.replay_cycle));
       end
       if (replay && taken_valid) begin
         if (!due_valid || due_q.size() == 0 || due_cycle !== due_q[0]) begin
@@ -445,7 +450,8 @@ module tb_lme_replay
     drv_tdata   = drv_offer ? beat_q[0].data : random_wide();
     drv_tlast   = drv_offer ? beat_q[0].last : 1'($urandom());
     out_ready   = $urandom_range(99) < ready_percent;
-    taken_valid = replay && rst_n && due_valid && $urandom_range(99) < ready_percent;
+    taken_valid = replay && rst_n && due_valid && due_q.size() != 0
+        && $urandom_range(99) < ready_percent;
     taken_cycle = taken_valid ? cycle_t'(due_cycle) : {$urandom(), $urandom()};
 
     jnl_valid   = 1'b0;
