@@ -108,7 +108,7 @@ module lme_top
   logic tbl_rd_select;
   logic [15:0] tbl_rd_index;
   logic tbl_rd_done;
-  logic [255:0] tbl_rd_data;
+  logic [TBL_DATA_W-1:0] tbl_rd_data;
   logic hash_rd_valid;
   instr_t hash_rd_instr;
   logic hash_rd_done;
