@@ -409,7 +409,7 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
-mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
+mass cancel at one order every two cycles,  2.21 cycles an order and 19.83     top_mass_rate
 other messages at one every four            cycles a message, both missed
 ==========================================  =================================  ==================
 

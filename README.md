@@ -84,7 +84,7 @@ and 16-gateway points.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
-| mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.98 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
+| mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
