@@ -127,6 +127,9 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   Letting the dispatcher take messages ahead of walker cancels gave 5.90 cycles
   an order and 4.03 cycles a message, and broke the walker's own rate test, so
   it was not kept.
+* A CHECKPOINT taken while a mass cancel is being walked holds the orders the
+  walker reached before its take. No output shows that point, so a model can
+  judge such a checkpoint's hashes only by replay, not from the streams.
 * Four random top-level tests with participant mass cancels (top_random_s1,
   s2, s3 and small) fail on a limit of the reference model, which cannot
   foresee when the walker reaches each order. Their variants without mass
