@@ -886,11 +886,11 @@ the mass-cancel walker are not sequenced: a checkpoint taken while a mass
 cancel or a disconnect is being walked holds the orders the walker cancelled
 before the take, and not those it cancels after. That point depends only on
 core cycles, so replay repeats it. Epochs count from 0 at reset, and epoch 0
-starts when the initialization sweep ends. The new epoch shows in HASH_EPOCH
-within a few cycles of the take, also while the core is stopped. The value of
-every instrument at the start of the current epoch is readable until the next
-checkpoint. The hash
-as it is between checkpoints cannot be read.
+starts when the initialization sweep ends. A HASH_INSTR load that reaches the
+hash unit two or more cycles after the take shows the new epoch, also while
+the core is stopped. The value of every instrument at the start of the
+current epoch is readable until the next checkpoint. The hash as it is
+between checkpoints cannot be read.
 
 Registers, at free offsets of the register map:
 
