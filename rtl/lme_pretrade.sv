@@ -68,6 +68,7 @@ module lme_pretrade
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    state_hash_t hash_delta;
   } check_t;
 
   // default table entries
@@ -353,6 +354,9 @@ module lme_pretrade
   instr_entry_t instr;
   part_entry_t part;
   check_t table_check;
+  image_t image_before;
+  image_t image_after;
+  image_t image_diff;
   reason_e table_early_reason;
   logic table_admin_error;
   reason_e table_admin_reason;
@@ -416,6 +420,11 @@ module lme_pretrade
     table_check.stp_mode = write_part ? part_new.stp_mode : part.stp_mode;
     table_check.home = write_part ? part_new.home : part.home;
   end
+
+  // change of the instrument's state hash image, whose crc is taken in the next stage
+  assign image_before = instr_image(instr, m.instrument);
+  assign image_after  = instr_image(instr_new, m.instrument);
+  assign image_diff   = write_instr ? image_before ^ image_after : '0;
 
   // outputs left unread
   /* verilator lint_off UNUSEDSIGNAL */
@@ -504,6 +513,31 @@ module lme_pretrade
     end
   end
 
+  // state hash delta of the instrument image, crc(old) ^ crc(new)
+  image_t image_diff_r;
+  state_hash_t image_crc;
+  state_hash_t zero_crc;
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      image_diff_r <= image_diff;
+    end
+  end
+
+  lme_crc64 #(
+      .WIDTH(IMAGE_W)
+  ) u_image_crc (
+      .i_data(image_diff_r),
+      .o_crc (image_crc)
+  );
+
+  lme_crc64 #(
+      .WIDTH(IMAGE_W)
+  ) u_zero_crc (
+      .i_data('0),
+      .o_crc (zero_crc)
+  );
+
   // check pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -518,6 +552,7 @@ module lme_pretrade
       check_r[0] <= table_check;
       check_r[1] <= check_r[0];
       check_r[1].out_ladder <= out_ladder;
+      check_r[1].hash_delta <= image_crc ^ zero_crc;
       for (int stage = 2; stage <= LAST; stage++) begin
         check_r[stage] <= (stage == POS_LATENCY + 1) ? pos_check : check_r[stage-1];
       end
@@ -608,6 +643,7 @@ module lme_pretrade
     o_msg.stp_mode = last.stp_mode;
     o_msg.home = last.home;
     o_msg.ref_shift = last.ref_shift;
+    o_msg.hash_delta = last.hash_delta;
   end
 
   assign o_valid = check_valid_r[LAST];
