@@ -79,8 +79,8 @@ First review
    * - 12
      - The auction walk shares round-robin steps and misses its target.
      - medium
-     - The uncrossing context has priority.
-     - Not covered: the auction unit is not built.
+     - The uncrossing context has priority. The price search reads each level of the crossed range once.
+     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). Not measured at the top.
 
 Second review
 =============

@@ -59,6 +59,11 @@ and 16-gateway points.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
+* Opening and closing call auctions: the uncross at INSTR_PHASE, with the
+  price search in one pass over the crossed range, the auction record, fills
+  at the auction price in price-time order and the level records, and market
+  orders of a call phase resting at their protection limit (tested in the
+  pre-trade and matching core testbenches).
 * Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
   from a pipelined divider with T exact past 32 bits, minimum allocation, the
   rest in time order and the three self-trade modes within a level. The
@@ -83,7 +88,7 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
+| auction uncross within 200 cycles plus two per occupied level | at the core, from the start of the command to the auction record: 202 levels in 458 cycles, at most 72 cycles above two per level; not measured at the top | `make test` (match_auction_deep, match_auction_time) |
 | mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
@@ -105,19 +110,21 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: the call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to
-  CLOSED do not uncross, so a crossed call book stays crossed), and the futures
-  parameter point of the top-level tests, so pro-rata allocation is tested only
-  by its unit tests and the matching core's tests in the pro-rata build.
+* Not built: the futures parameter point of the top-level tests, so pro-rata
+  allocation is tested only by its unit tests and the matching core's tests in
+  the pro-rata build.
+* The top-level reference model does not yet uncross a crossed call book, so
+  no top-level test uncrosses one. The uncross is tested in the matching
+  core's testbench. The auction walk serves one instrument at a time.
 * The pro-rata allocation unit serves one aggressor at a time, so a second
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
   waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
 * The matching core with the pro-rata changes has not been synthesized. The
   fill step's allocation adds a two-way select to the execute stage, which
-  already misses the clock. `lme_match_exec` holds 672 lines that are neither
-  blank nor comments (653 before the pro-rata hooks), above the style's limit
-  of about 600.
+  already misses the clock. `lme_match_exec` holds 707 lines that are neither
+  blank nor comments (653 before the pro-rata hooks, 672 with them, and 35
+  more for the auction's hooks), above the style's limit of about 600.
 * The replay reader is wired and tested on its own and with the journal tap,
   but no top-level replay test re-drives the engine and compares the streams.
 * A mass cancel beside other traffic misses both rates (see the measured
@@ -139,7 +146,14 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   allocator's uniqueness proof is unbounded at 32 orders.
 * Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
   matching core's execute stage misses it by about 2 ns with an ideal clock.
+  With the auction unit and before the pro-rata changes, `make synth
+  SYNTH_RUNS=lme_match` gave +61 ps on the layout estimate and -1,362 ps with
+  an ideal clock, on a path from the execute stage's context index to the
+  order store's read address.
   The shipped builds were not laid out and their netlists have not run a
   top-level test.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
-  (reasons in doc/mutants.rst).
+  (reasons in doc/mutants.rst). Ten rows of the auction unit were added
+  (M038 to M047): nine are killed, and M038 survives. It changes a reset value
+  that is overwritten before an auction starts, and no equivalence proof has
+  been written, so `make mutants` fails on it.
