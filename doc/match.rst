@@ -27,6 +27,9 @@ module                  contents
 ``lme_match_issue``     issue stage: the reads of the next step of one context
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step
 ``lme_match_walk``      execute stage of a walk step
+``lme_auction_walk``    auction walk of an uncrossing INSTR_PHASE, with its reader
+                        ``lme_auction_read`` and price search ``lme_auction`` (see the
+                        auction unit document)
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
 ``lme_match_hash``      state hash updates of the execute stage, registered
 ``lme_match_prorata``   pro-rata build: owner of the allocation unit, level requests,
@@ -147,7 +150,10 @@ A context holds the message, the instrument's header, the order being entered
 (side, self-trade group, handle, price, quantity and remaining quantity), the
 walk state and the record of an order named by a cancel or replace. It is
 ready when it is busy and its previous step has left the pipeline, so one
-context issues at most every second cycle.
+context issues at most every second cycle. A context in the auction step is
+ready only while the auction walk asks for a step, and it then issues ahead of
+the round robin. A flag in the context marks an INSTR_PHASE that has been
+uncrossed, so its head step runs a second time without starting the walk.
 
 =================  =============================================================================
 step               reads, and what its execution does
@@ -169,6 +175,8 @@ remove             level record and bitmap word of the named order. Unlinks it f
 in place           level record. Lowers the order's quantity without moving it.
 finish             nothing. Sends the last reports of an order that does not rest, or of a
                    clearing walk.
+auction            what the auction walk asks for. Passes on the writes and outputs that the
+                   walk holds in registers for the step.
 =================  =============================================================================
 
 ==================================  ====================================================
@@ -183,6 +191,8 @@ cancel, walker cancel               head, remove
 replace, lower quantity same price  head, in place
 replace that does not cross         head, remove, insert, join if the level exists
 other replace                       head, remove, then walk as a new order
+INSTR_PHASE from PRE_OPEN to        head, auction steps, then head again and as below
+CONTINUOUS or CLOSING to CLOSED
 INSTR_CANCEL, INSTR_PHASE to        head, walk of the sell side, walk of the buy side,
 CLOSED, INSTR_REF with a move       finish
 SNAPSHOT                            head, walk of the buy side, walk of the sell side,
@@ -372,13 +382,11 @@ the head step of every INSTR_PHASE, ahead of any expiry. A snapshot sends its
 begin record at the head step, a level record per walk step and its end
 record at the finish step.
 
-Not built
-=========
+Admin messages
+==============
 
-Auction uncross (so a change from PRE_OPEN to CONTINUOUS or from CLOSING to
-CLOSED does no uncross) is not built. Admin
-messages without book work end at the head step without a book change and
-without output, apart from the state hash update of INSTR_REF, INSTR_TICK,
+Admin messages without book work end at the head step without a book change
+and without output, apart from the state hash update of INSTR_REF, INSTR_TICK,
 INSTR_PHASE and INSTR_ENABLE (see the state hash unit).
 
 Verification
@@ -401,7 +409,9 @@ live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
 including the top order, the minimum allocation and the three self-trade
-modes, and random messages carry random minimum allocations.
+modes, and random messages carry random minimum allocations. In
+``match_prorata_random_1`` to ``_3`` the model divided 52, 62 and 58 levels of
+several orders by shares.
 ``match_prorata_shares`` (``make test``) sweeps one level of 100 orders with a
 buy and one of 60 orders with a sell, 10 each, with an aggressor one short of
 the level, so that every order receives a share. Each fill beyond the first
@@ -453,7 +463,8 @@ the registered entry or the price-time allocation, to the execute stage's
 fill path, and the issue stage selects the order address from the entry.
 Neither build has been synthesized since.
 
-Context registers hold the whole message and three level records, about 2,700
-bits per context, kept in flops (about 21,700 bits for eight contexts).
+Context registers hold the whole message and three level records, about 2,750
+bits per context, kept in flops (21,992 bits for eight contexts, as counted by
+synthesis before the pro-rata changes).
 Records are sized for the largest build, so the order and level RAMs carry
 unused bits in smaller builds.

@@ -32,6 +32,7 @@ package lme_dispatch_pkg;
     port_t              home;
     logic [POS_W:0]     ref_shift;
     state_hash_t        hash_delta;
+    price_t             call_price;
   } pend_rec_t;
 
   // the journal-only fields stay behind
@@ -66,6 +67,7 @@ package lme_dispatch_pkg;
     rec.home = msg.home;
     rec.ref_shift = msg.ref_shift;
     rec.hash_delta = msg.hash_delta;
+    rec.call_price = msg.call_price;
     return rec;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -101,6 +103,7 @@ package lme_dispatch_pkg;
     msg.home = rec.home;
     msg.ref_shift = rec.ref_shift;
     msg.hash_delta = rec.hash_delta;
+    msg.call_price = rec.call_price;
     return msg;
   endfunction
 
