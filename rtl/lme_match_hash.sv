@@ -47,8 +47,10 @@ module lme_match_hash
 
   // every order record write changes a resting order's image, and the live bit tells resting
   assign order_upd = i_valid && i_ord_wr;
-  assign instr_upd = i_valid && i_ctx.step == STEP_HEAD && i_ctx.msg.kind == KIND_ADMIN
-      && i_ctx.msg.reason == RSN_NONE
+  // an INSTR_PHASE that uncrosses runs its head step again after the auction walk, and only
+  // the first counts
+  assign instr_upd = i_valid && i_ctx.step == STEP_HEAD && !i_ctx.auctioned
+      && i_ctx.msg.kind == KIND_ADMIN && i_ctx.msg.reason == RSN_NONE
       && (i_ctx.msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE,
                                      ADMIN_INSTR_ENABLE});
 

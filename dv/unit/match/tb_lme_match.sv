@@ -1061,7 +1061,8 @@ module tb_lme_match #(
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
     m.phase = new_phase;
-    m.hash_delta = {$urandom, $urandom};
+    // taken from the client order ID, so that the random stream of the other tests stays
+    m.hash_delta = {m.clord_id[31:0], m.clord_id[63:32]};
     return m;
   endfunction
 
@@ -1107,11 +1108,6 @@ module tb_lme_match #(
     end
     if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
     if ($urandom_range(0, 149) == 0) return make_admin(instrument, ADMIN_SNAPSHOT, PHASE_CLOSED);
-    // image changes without book work, which the core passes to the state hash
-    if ($urandom_range(0, 199) == 0) begin
-      return make_admin(instrument, $urandom_range(0, 1) ? ADMIN_INSTR_TICK : ADMIN_INSTR_ENABLE,
-                        PHASE_CLOSED);
-    end
     if ($urandom_range(0, 249) == 0) begin
       m = make_admin(instrument, ADMIN_INSTR_REF, PHASE_CLOSED);
       m.ref_shift = ($urandom_range(0, 4) == 0) ?
@@ -1725,6 +1721,9 @@ module tb_lme_match #(
     send_only(make_new(2, 7, SIDE_BUY, 300, 5));
     send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
     send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    // image changes without book work, which the core passes to the state hash
+    send_only(make_admin(2, ADMIN_INSTR_TICK, PHASE_CONTINUOUS));
+    send_only(make_admin(2, ADMIN_INSTR_ENABLE, PHASE_CONTINUOUS));
     for (int k = 0; k < 5; k++) begin
       send_only(make_new(2, 1, SIDE_SELL, 310 + 40 * k, 3));
       send_only(make_new(2, 2, SIDE_BUY, 250 - 64 * (k % 3), 3));
