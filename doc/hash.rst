@@ -159,16 +159,16 @@ order record write         the record written is the new image, valid when its l
                            step's fill or cancel), or the record that the head step of a
                            cancel or replace read (remove and in-place steps), or none (an
                            order that comes to rest)
-head step of INSTR_REF,    a direct update with the message's ``hash_delta``
-INSTR_TICK, INSTR_PHASE,
-INSTR_ENABLE
+head step of INSTR_REF,    a direct update with the message's ``hash_delta``; an INSTR_PHASE
+INSTR_TICK, INSTR_PHASE,   that uncrosses runs its head step again after the auction walk,
+INSTR_ENABLE               and only the first counts
 =========================  ==================================================================
 
 A step writes the order RAM at most once and the head step of an admin
 command writes no order record, so one update a cycle is enough and the core
-never waits for the unit. A new kind of step that reads an order record and
-writes it back, as a fill of the uncross will, is covered by the first rule
-with no change to ``lme_match_hash``. Pre-trade works out ``hash_delta`` from its table:
+never waits for the unit. Every step of the auction walk that writes an order
+record reads the same record in that step, so the uncross fills are covered by
+the first rule. Pre-trade works out ``hash_delta`` from its table:
 the XOR of the instrument images before and after the command is registered
 in its table stage, and the CRC of that XOR, with crc(0) XORed in, is taken in
 the next stage. Synthesis of pre-trade alone with this stage, before its
