@@ -10,48 +10,51 @@ module lme_dispatch
     localparam int ORDER_W          = $clog2(NUM_ORDERS),
     localparam int CTX_W            = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_core_en,
-    input  cycle_t                  i_core_cycle,
-    input  logic                    i_replay,
-    input  logic                    i_valid,
-    output logic                    o_ready,
-    input  core_msg_t               i_msg,
-    output logic                    o_jnl_valid,
-    output core_msg_t               o_jnl_msg,
-    output cycle_t                  o_jnl_cycle,
-    input  logic                    i_jnl_room,
-    output logic                    o_start_valid,
-    output logic      [  CTX_W-1:0] o_start_ctx,
-    output core_msg_t               o_start_msg,
-    input  logic                    i_done_valid,
-    input  logic      [  CTX_W-1:0] i_done_ctx,
-    output logic                    o_link_valid,
-    output part_t                   o_link_part,
-    output logic      [ORDER_W-1:0] o_link_index,
-    output seq_t                    o_link_seq,
-    output instr_t                  o_link_instr,
-    output logic                    o_drop_valid,
-    output logic      [ORDER_W-1:0] o_drop_index,
-    output logic                    o_rpt_valid,
-    output report_t                 o_rpt,
-    output logic                    o_home_wr_valid,
-    output part_t                   o_home_wr_part,
-    output port_t                   o_home_wr_port,
-    output logic                    o_walk_valid,
-    input  logic                    i_walk_ready,
-    output core_msg_t               o_walk_msg,
-    input  logic                    i_cancel_valid,
-    output logic                    o_cancel_ready,
-    input  core_msg_t               i_cancel_msg,
-    input  logic                    i_walk_end_valid,
-    output logic                    o_walk_end_ready,
-    input  report_t                 i_walk_end_rpt,
-    input  logic                    i_done_gone,
-    output logic                    o_replay_hold,
-    output logic                    o_idle,
-    output logic                    o_init_done
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_core_en,
+    input  cycle_t                      i_core_cycle,
+    input  logic                        i_replay,
+    input  logic                        i_due_valid,
+    input  logic      [JNL_CYCLE_W-1:0] i_due_cycle,
+    input  logic                        i_valid,
+    output logic                        o_ready,
+    input  core_msg_t                   i_msg,
+    output logic                        o_jnl_valid,
+    output core_msg_t                   o_jnl_msg,
+    output cycle_t                      o_jnl_cycle,
+    input  logic                        i_jnl_room,
+    output logic                        o_start_valid,
+    output logic      [      CTX_W-1:0] o_start_ctx,
+    output core_msg_t                   o_start_msg,
+    input  logic                        i_done_valid,
+    input  logic      [      CTX_W-1:0] i_done_ctx,
+    output logic                        o_link_valid,
+    output part_t                       o_link_part,
+    output logic      [    ORDER_W-1:0] o_link_index,
+    output seq_t                        o_link_seq,
+    output instr_t                      o_link_instr,
+    output logic                        o_drop_valid,
+    output logic      [    ORDER_W-1:0] o_drop_index,
+    output logic                        o_rpt_valid,
+    output report_t                     o_rpt,
+    output logic                        o_home_wr_valid,
+    output part_t                       o_home_wr_part,
+    output port_t                       o_home_wr_port,
+    output logic                        o_walk_valid,
+    input  logic                        i_walk_ready,
+    output core_msg_t                   o_walk_msg,
+    input  logic                        i_cancel_valid,
+    output logic                        o_cancel_ready,
+    input  core_msg_t                   i_cancel_msg,
+    input  logic                        i_walk_end_valid,
+    output logic                        o_walk_end_ready,
+    input  report_t                     i_walk_end_rpt,
+    input  logic                        i_done_gone,
+    output logic                        o_replay_hold,
+    output logic                        o_checkpoint,
+    output logic                        o_idle,
+    output logic                        o_init_done
 );
 
   localparam int INSTR_IDX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
@@ -93,6 +96,7 @@ module lme_dispatch
   logic disconnect_ack;
   logic home_write;
   logic replay_due;
+  logic due_ahead;
   logic take_ok;
   logic take;
   logic take_book;
@@ -188,8 +192,8 @@ module lme_dispatch
     order_msg = (i_msg.kind == KIND_GATEWAY)
         && (i_msg.msg_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE});
     admin_book = (i_msg.kind == KIND_ADMIN)
-        && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_PHASE, ADMIN_INSTR_CANCEL,
-                                   ADMIN_SNAPSHOT});
+        && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE,
+                                   ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT});
     book = accepted && (order_msg || admin_book);
     barrier = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_CHECKPOINT);
     home_write = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_PART_CONFIG);
@@ -215,8 +219,13 @@ module lme_dispatch
   assign take = i_valid && take_ok;
   assign take_book = take && book;
 
-  // a taken record lets the core advance only once the next one is known
-  assign o_replay_hold = i_replay && (!i_valid || take);
+  // a taken record lets the core advance only once the next one is known; while the next
+  // record is still on its way, the core runs up to the cycle before its own
+  assign due_ahead = i_due_valid && ((i_core_cycle + cycle_t'(i_core_en)) < cycle_t'(i_due_cycle));
+  assign o_replay_hold = i_replay && (take || !(i_valid || due_ahead));
+
+  // a checkpoint starts its epoch at the take, with every context idle
+  assign o_checkpoint = take && barrier;
 
   // journal tap
   assign o_jnl_valid = take;
@@ -255,7 +264,9 @@ module lme_dispatch
       o_rpt.rpt_type = RPT_REJECT;
       o_rpt.reason = i_msg.reason;
       o_rpt.side = i_msg.side;
-      o_rpt.done = i_msg.msg_type == MSG_NEW;
+      // an ingress reject is judged on the four bits of its type the journal keeps, so that
+      // replay repeats it
+      o_rpt.done = i_msg.msg_type[3:0] == 4'(MSG_NEW);
       o_rpt.participant = i_msg.participant;
       o_rpt.instrument = i_msg.instrument;
       o_rpt.clord_id = i_msg.clord_id;

@@ -2,8 +2,7 @@ module lme_hash
   import lme_pkg::*;
 #(
     parameter  int NUM_INSTRUMENTS = 512,
-    localparam int IMAGE_W         = 256,
-    localparam int HASH_W          = 64,
+    localparam int HASH_W          = STATE_HASH_W,
     localparam int EPOCH_W         = 32
 ) (
     input  logic                 i_clk,
@@ -15,6 +14,8 @@ module lme_hash
     input  logic   [IMAGE_W-1:0] i_upd_old_image,
     input  logic                 i_upd_new_valid,
     input  logic   [IMAGE_W-1:0] i_upd_new_image,
+    input  logic                 i_upd_direct,
+    input  logic   [ HASH_W-1:0] i_upd_delta,
     input  logic                 i_checkpoint,
     input  logic                 i_rd_valid,
     input  instr_t               i_rd_instr,
@@ -34,7 +35,7 @@ module lme_hash
   typedef logic [HASH_W-1:0] hash_t;
 
   function automatic row_t row_of(index_t index);
-    return row_t'(index >> 1);
+    return row_t'({1'b0, index} >> 1);
   endfunction
 
   // init sweep
@@ -47,6 +48,7 @@ module lme_hash
   index_t s1_index_r;
   logic [IMAGE_W-1:0] s1_diff_r;
   logic s1_pair_r;
+  logic s1_direct_r;
   logic s1_checkpoint_r;
   logic [IMAGE_W-1:0] diff;
   hash_t s1_crc;
@@ -115,21 +117,25 @@ module lme_hash
   // the constant is left out when only one image is valid, whose own crc is the change
   assign diff = (i_upd_old_valid ? i_upd_old_image : '0) ^ (i_upd_new_valid ? i_upd_new_image : '0);
 
+  // updates and checkpoints enter only with the enable; the stages behind drain in every
+  // cycle, so a checkpoint shows two cycles after its take even while the core is stopped,
+  // as it is in replay once the input holds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
       s1_checkpoint_r <= 1'b0;
-    end else if (i_core_en) begin
-      s1_valid_r <= i_upd_valid;
-      s1_checkpoint_r <= i_checkpoint;
+    end else begin
+      s1_valid_r <= i_core_en && i_upd_valid;
+      s1_checkpoint_r <= i_core_en && i_checkpoint;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_core_en && i_upd_valid) begin
-      s1_index_r <= index_t'(i_upd_instr);
-      s1_diff_r  <= diff;
-      s1_pair_r  <= i_upd_old_valid == i_upd_new_valid;
+      s1_index_r  <= index_t'(i_upd_instr);
+      s1_diff_r   <= i_upd_direct ? IMAGE_W'(i_upd_delta) : diff;
+      s1_pair_r   <= i_upd_old_valid == i_upd_new_valid;
+      s1_direct_r <= i_upd_direct;
     end
   end
 
@@ -153,16 +159,17 @@ module lme_hash
     if (!i_rst_n) begin
       s2_valid_r <= 1'b0;
       s2_checkpoint_r <= 1'b0;
-    end else if (i_core_en) begin
+    end else begin
       s2_valid_r <= s1_valid_r;
       s2_checkpoint_r <= s1_checkpoint_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_core_en && s1_valid_r) begin
+    if (s1_valid_r) begin
       s2_index_r <= s1_index_r;
-      s2_delta_r <= s1_crc ^ (s1_pair_r ? zero_crc : '0);
+      // a delta worked out ahead bypasses the crc
+      s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ (s1_pair_r ? zero_crc : '0);
     end
   end
 
@@ -171,7 +178,7 @@ module lme_hash
   assign s2_forward = last_valid_r && (last_index_r == s2_index_r);
   assign s2_old = s2_forward ? last_value_r : hash_rdata[s2_index_r[0]];
   assign s2_new = s2_old ^ s2_delta_r;
-  assign s2_write = i_core_en && s2_valid_r;
+  assign s2_write = s2_valid_r;
   assign s2_copy = !copied_r[s2_index_r];
 
   always_ff @(posedge i_clk) begin
@@ -205,7 +212,7 @@ module lme_hash
     if (!i_rst_n) begin
       copied_r <= '0;
       epoch_r  <= '0;
-    end else if (i_core_en) begin
+    end else begin
       copied_r <= copied_nxt;
       if (s2_checkpoint_r) begin
         epoch_r <= epoch_r + 1'b1;
@@ -264,7 +271,7 @@ module lme_hash
   assign hash_wr_data = sweep_write ? '0 : s2_new;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign hash_rd[bank] = i_core_en && s1_valid_r && (s1_index_r[0] == 1'(bank));
+    assign hash_rd[bank] = s1_valid_r && (s1_index_r[0] == 1'(bank));
     assign hash_wr[bank] = sweep_write || (s2_write && (s2_index_r[0] == 1'(bank)));
     assign copy_rd[bank] = i_rd_valid && (rd_index[0] == 1'(bank));
     assign checkpoint_wr[bank] = s2_write && s2_copy && (s2_index_r[0] == 1'(bank));
@@ -328,20 +335,11 @@ module lme_hash
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |=> ##1 o_rd_done);
 
   a_epoch_clears_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_checkpoint_r |=> copied_r == '0);
+
+  a_stopped_takes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && s2_checkpoint_r |=> copied_r == '0);
-
-  a_stopped_copies :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(copied_r));
-
-  a_stopped_epoch :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(epoch_r));
-
-  a_stopped_stage1 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(s1_valid_r));
-
-  a_stopped_stage2 :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(s2_valid_r));
+      !i_core_en |=> !s1_valid_r && !s1_checkpoint_r);
 
   a_stopped_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_core_en |=> $stable(sweep_r));
