@@ -31,6 +31,16 @@ component                   job
 ``lme_model``               the reference model (``lme_ref_pkg``)
 ``lme_scoreboard``          compares reports and market data with the model
 ``lme_invariants``          replays the observed reports in cause order and checks the book
+``report_tap``, ``md_tap``  keep every whole report of a port and every market data record,
+                            as they left the engine, for the replay comparison
+``journal_tap``             keeps the journal of a live run, and counts journal beats offered
+                            while the journal must be idle
+``replay_driver``           drives stored records into the replay port with random gaps and
+                            stalls, holds after each CHECKPOINT record, and can corrupt one
+                            record
+``replay_compare``          compares the streams of a replay with those of the live run
+``level_traffic``           the random traffic with a share of small orders spread far over
+                            the ladder, to fill level buckets
 ==========================  =================================================================
 
 The time input advances by 3.125 ns a cycle as a whole number of nanoseconds,
@@ -88,6 +98,14 @@ unsolicited cancel per order, SNAPSHOT, admin errors with their cause in
 ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
+
+The model computes the state hash of every instrument from its own book, by
+the definition of the specification: the CRC-64/XZ of the 32-byte image of
+every resting order, of the instrument image and of the instrument image at
+reset, combined by XOR. An instrument whose image equals the one at reset and
+that holds no order has hash 0. The hashes of all instruments are taken when
+the model executes a CHECKPOINT record and are kept by epoch. This code is
+in its own file, ``lme_ref_hash.svh``, included in the model class.
 
 A participant mass cancel or a disconnect runs whole at its place in sequence
 order. A test that knows the walker reaches one instrument only after that
@@ -165,6 +183,110 @@ of the ranking and crossing checks.
 The replay is skipped in a test where a link went down, because discarded
 reports leave the shadow book incomplete, and in the throughput run, for its
 length; the model comparison still runs in both.
+
+Replay
+======
+
+A replay test has two runs of the engine. The live run is random traffic in
+rounds, with CHECKPOINT commands between and during the rounds. The taps keep
+every report of every gateway, the market data and the journal. The engine is
+then reset, CTRL.REPLAY is set while STATUS.IDLE is set, and the journal is
+driven into the replay port. The replay run uses other ``tready`` patterns
+than the live run (35% on even ports and 100% on odd ones against 70%, and 45%
+against 70% on market data), and the replay input has random gaps and stalls
+of up to 100 cycles. The live run waits 100 cycles after initialization
+before its first command, so that the replay's first record reaches the
+dispatcher before the core cycle it was taken at.
+
+The checks of the replay run:
+
+* every report stream is identical, report by report, to the live run's; a
+  port whose link went down in the live run lost the reports the engine
+  discarded, so its live stream must be a subsequence of the replay's;
+* the market data stream is identical, record by record, with the same record
+  lengths;
+* at every CHECKPOINT record the replay input holds, and the hashes are read
+  with the register procedure of the specification (HASH_INSTR written until
+  HASH_EPOCH shows the epoch, then each instrument loaded and HASH_LO,
+  HASH_HI and HASH_EPOCH read); every value equals the live run's, and an
+  instrument read in the replay only must be 0;
+* the gateway ports hold ``tready`` low and the journal output stays idle
+  while CTRL.REPLAY is set;
+* CTRL reads 1 in replay and 0 once cleared, and STATUS shows no replay error
+  at the end.
+
+In the live run the same register procedure reads the hashes after each
+CHECKPOINT, and each value must equal the model's hash of that epoch. The
+instruments read are those with traffic, the next one, the last one and
+NUM_INSTRUMENTS, which must load instrument 0. The replay reads every
+instrument at its last checkpoint when there are at most 512. The counters
+of both runs are printed and not compared, because the specification does not
+say which of them count replayed records.
+
+The model judges the live run only where it is exact. With ``+judge=0`` the
+scoreboard and the model are left out, and the live run is judged by the
+replay alone. This is needed for mass cancels and link drops inside the
+traffic, where the model cannot foresee the walker, for the futures build,
+whose pro-rata allocation the model does not have, for level buckets near
+full, where the model's LEVELS_FULL is exact only while the buckets have
+room, and for call phases, whose uncross the model does not have. The model
+cancels a walk's orders in book order, while the walker takes them in chain
+order, so even a participant mass cancel at a quiet point gives level
+records the model does not match when the participant has two orders at one
+level. The judged tests therefore run no mass cancel and no link drop.
+
+Options of the replay tests:
+
+===================  ========  ==============================================================
+plusarg              default   effect
+===================  ========  ==============================================================
+``+messages``        2000      messages of the live run, spread over the rounds
+``+rounds``          4         rounds of traffic
+``+instruments``     8         instruments with traffic (at most NUM_INSTRUMENTS)
+``+judge``           1         the model judges the live run
+``+hash``            1         read the state hash at every checkpoint in both runs
+``+mass``            0         percent of participant mass cancels inside the traffic
+``+quiet_mass``      !judge    one participant mass cancel at a quiet point each round
+``+disconnect``      !judge    a link drop inside the traffic in even rounds and one at a quiet
+                               point in odd rounds
+``+ref_moves``       1         a reference move after each round, by a quarter to a third of
+                               the ladder (a partial purge), off the ladder in the last round
+``+buckets``         0         percent of orders of one to five lots spread up to
+                               min(LADDER_TICKS/2 - 80, 400) ticks from the reference
+``+auction``         0         an opening call (HALTED, PRE_OPEN) or a closing call (CLOSING,
+                               then CLOSED and PRE_OPEN) on one instrument during each round,
+                               with the uncross at CONTINUOUS
+``+fault``           check     replay_fault: frame_first, frame_last, check, gap, past_order
+                               or past_core
+===================  ========  ==============================================================
+
+The pro-rata build runs through ALLOC_MODE 1, which also sets a minimum
+allocation of 2 and a protection of 5 ticks on every traded instrument.
+
+Replay faults. ``replay_fault`` runs a live run, then replays its journal
+with one faulty record, placed at random in the middle third of the journal
+(past_core: the first record). frame_first sets ``tlast`` on the record's
+first beat, frame_last clears it on the second, check flips one random bit of
+the record, gap changes the sequence number by one, past_order gives the
+record the previous record's core cycle or one less, and past_core gives the
+first record a core cycle of 1 to 20. The last three are sealed with a
+correct check field. With IRQ_ENABLE bit 0 set, STATUS must show
+REPLAY_ERROR and the code, and IRQ_STATUS bit 0 and ``o_irq`` must be set.
+The driver goes on offering the next records as a host unaware of the fault
+would. CTRL.REPLAY is then cleared, IRQ_STATUS bit 0 is written with 1 and
+must read 0 with ``o_irq`` low, and the outputs are compared with the live
+run's for the causes ahead of the faulty record: every class of every port
+and the market data of every instrument in order, and nothing of a cause at
+or after the faulty record.
+
+Reset in replay. ``replay_reset`` resets the engine while a replay is a
+quarter to half way through the journal, at a random point of a record.
+From the first cycle after reset a STATUS read is issued and the replay
+driver offers the journal's first beat. No gateway, replay or register write
+port may be ready before the read is taken, the read must wait for the
+initialization sweep, and STATUS must show INIT_DONE and no replay state,
+CTRL must read 0, and no replay beat may be taken before CTRL.REPLAY is set.
+The whole journal is then replayed and compared with the live run as above.
 
 Cover points
 ============
@@ -250,6 +372,9 @@ latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
 throughput               one million messages on 64 instruments, 30% crossing
+replay                   a live run replayed from reset and compared (see Replay)
+replay_fault             a replay stopped by one faulty record
+replay_reset             reset in mid-replay, then the whole journal again
 =======================  ===========================================================
 
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
@@ -289,6 +414,12 @@ equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 ord
 smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
             participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
 sixteen     16 gateways, the rest as equities
+largest     16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels, 8,192 ticks,
+            1,024 participants, 16 contexts, PENDING_DEPTH 1,024, HOLD_DEPTH 512,
+            REPORT_DEPTH 1,024
+futures     ALLOC_MODE 1, 16 gateways, 128 instruments, 32,768 orders, 8,192 levels, the
+            rest as equities; the futures build is also run at the smallest and largest
+            points with ALLOC_MODE 1
 ==========  =============================================================================
 
 Measured targets
@@ -323,10 +454,12 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The pro-rata build. The futures point is not run.
+* The pro-rata build. The futures point runs only in the replay tests, where
+  the model does not judge it.
 * The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
   with a crossed book is flagged as not modelled.
-* Replay. The replay input is held idle.
+* Replay. A replay run is compared with its own live run, and the model
+  judges only the live run, and only where it is exact (see Replay).
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
   buckets are not near full.
@@ -402,5 +535,40 @@ In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
-Not run: the futures parameter point, replay, the auction, pro-rata, and the
-coverage target.
+The replay group was run with ``make test GROUPS=top_replay`` on the
+committed design with the state hash connected. 4 tests passed and 20
+failed, all listed in ``dv/known_issues.list``. The live runs of the judged
+tests matched the model, and every hash read in a live run equalled the
+model's. In every test that reached the end of its journal, the replay's
+report and market data streams equalled the live run's apart from the
+rejects below, and the count of reports missing from the live run on ports
+whose link went down equalled counter 5. The level bucket tests had 543
+(equities) and 566 (futures) LEVELS_FULL rejects in the live run.
+
+===========================  ==========================================================
+test                         result
+===========================  ==========================================================
+top_replay_lead,             pass; with the input held one record after each
+top_replay_reset,            CHECKPOINT, every hash of the replay equals the live
+top_replay_reset_fut,        run's
+top_replay_err_past_core
+all other normal replays     HASH_EPOCH does not reach the epoch of a CHECKPOINT
+                             record while the replay input holds after it, because
+                             a record is not taken until the next one arrives
+top_replay, _large, _race,   also: an ingress reject of a message whose msg_type
+_fut, _fut_small,            byte is invalid but has low bits 1 is replayed with the
+_fut_buckets, _auction,      done flag set, as the journal keeps only four bits
+_fut_auction
+top_replay_race_small,       the replay hangs on a new order whose handle index the
+top_replay_reset_small       core frees after the previous record's take (a walker
+                             cancel, or an order that ends)
+top_replay_err_frame_first,  the code, IRQ_STATUS and ``o_irq`` are right, but
+_frame_last, _check, _gap,   CTRL.REPLAY is not cleared while STATUS.IDLE is low, so
+_past_order, _fut_check      the records ahead of the fault are not finished
+===========================  ==========================================================
+
+A replay test at the largest point takes about three and a half minutes and
+1.3 GB, the others one to two and a half minutes.
+
+Not run: the auction and pro-rata models (the call phases and the futures
+build are judged by the replay alone), and the coverage target.

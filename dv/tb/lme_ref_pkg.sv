@@ -407,6 +407,7 @@ package lme_ref_pkg;
       admin_error_reg = 0;
       irq_admin = 0;
       journaled = 0;
+      hash_reset();
     endfunction
 
     // ---------------------------------------------------------------- ingress
@@ -1603,6 +1604,7 @@ package lme_ref_pkg;
             md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, price, in.asks[price].qty, in.asks[price].orders.size(), 0, 0);
           md(m.instrument, MD_SNAPSHOT_END, 0, 0, 0, 0, 0, 0);
         end
+        ADMIN_CHECKPOINT: take_checkpoint();
         default: ;
       endcase
     endfunction
@@ -1641,6 +1643,8 @@ package lme_ref_pkg;
           ref_log::error($sformatf("model: instrument %0d crossed in continuous trading", i));
       end
     endfunction
+
+    `include "lme_ref_hash.svh"
   endclass
 
 endpackage

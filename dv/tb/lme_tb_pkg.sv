@@ -193,6 +193,8 @@ package lme_tb_pkg;
     longint unsigned discarded;
     longint unsigned moved;
     bit trace;
+    // set while outputs are judged elsewhere, as in a replay run
+    bit muted;
     int type_hits[int];
     int reason_hits[int];
 
@@ -277,6 +279,7 @@ package lme_tb_pkg;
     function void observe_report(int port, rpt_bits_t bits);
       ref_report x;
       longint key;
+      if (muted) return;
       x = new();
       x.port = port;
       x.image = report_wire_t'(bits);
@@ -356,6 +359,7 @@ package lme_tb_pkg;
     function void observe_md(md_bits_t bits, int beats);
       ref_md x;
       int instrument;
+      if (muted) return;
       x = new();
       x.image = md_wire_t'(bits);
       x.beats = beats;
@@ -991,8 +995,10 @@ package lme_tb_pkg;
             ref_log::error($sformatf("journal: tlast %0d on beat %0d", vif.last, beat));
           beat++;
           if (beat == JNL_BEATS) begin
-            model.journal(bits);
-            scoreboard.collect();
+            if (!scoreboard.muted) begin
+              model.journal(bits);
+              scoreboard.collect();
+            end
             records++;
             last_record_cycle = sys.cycle;
             beat = 0;

@@ -129,10 +129,6 @@ module tb_lme_top #(
     sys.time_ns <= time_base + ((cycle + 1) * 25) / 8;
   end
 
-  assign rpl.valid = 1'b0;
-  assign rpl.data = '0;
-  assign rpl.last = 1'b0;
-
   lme_model model;
   lme_scoreboard scoreboard;
   lme_invariants invariants;
@@ -1177,6 +1173,8 @@ module tb_lme_top #(
     send(other, new_order(SIDE_BUY, other, 0, 20, 4));
   endtask
 
+  `include "tb_replay_tests.svh"
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -1250,6 +1248,9 @@ module tb_lme_top #(
         "admin_book": test_admin_book();
         "part_cancel": test_part_cancel();
         "admin_errors": test_admin_errors();
+        "replay": test_replay();
+        "replay_fault": test_replay_fault();
+        "replay_reset": test_replay_reset();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end

@@ -1,0 +1,502 @@
+package lme_replay_pkg;
+
+  import lme_pkg::*;
+  import lme_ref_pkg::*;
+  import lme_tb_pkg::*;
+
+  // state hash registers
+  localparam logic [15:0] REG_HASH_INSTR = 16'h180;
+  localparam logic [15:0] REG_HASH_LO = 16'h184;
+  localparam logic [15:0] REG_HASH_HI = 16'h188;
+  localparam logic [15:0] REG_HASH_EPOCH = 16'h18C;
+
+  // replay error codes of STATUS[15:8]
+  localparam int RPL_ERR_FRAMING = 1;
+  localparam int RPL_ERR_CHECK = 2;
+  localparam int RPL_ERR_GAP = 3;
+  localparam int RPL_ERR_PAST = 4;
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_FRAME_FIRST,
+    FAULT_FRAME_LAST,
+    FAULT_CHECK,
+    FAULT_GAP,
+    FAULT_PAST_ORDER,
+    FAULT_PAST_CORE
+  } replay_fault_e;
+
+  function automatic int fault_code(replay_fault_e fault);
+    case (fault)
+      FAULT_FRAME_FIRST, FAULT_FRAME_LAST: return RPL_ERR_FRAMING;
+      FAULT_CHECK: return RPL_ERR_CHECK;
+      FAULT_GAP: return RPL_ERR_GAP;
+      FAULT_PAST_ORDER, FAULT_PAST_CORE: return RPL_ERR_PAST;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic replay_fault_e fault_of(string name);
+    case (name)
+      "frame_first": return FAULT_FRAME_FIRST;
+      "frame_last": return FAULT_FRAME_LAST;
+      "check": return FAULT_CHECK;
+      "gap": return FAULT_GAP;
+      "past_order": return FAULT_PAST_ORDER;
+      "past_core": return FAULT_PAST_CORE;
+      default: return FAULT_NONE;
+    endcase
+  endfunction
+
+  function automatic string report_text(int port, rpt_bits_t bits);
+    ref_report x;
+    x = new();
+    x.port = port;
+    x.image = report_wire_t'(bits);
+    return x.describe();
+  endfunction
+
+  function automatic string md_text(md_bits_t bits);
+    ref_md x;
+    x = new();
+    x.image = md_wire_t'(bits);
+    return x.describe();
+  endfunction
+
+  // every whole report of one gateway, as it left the port
+  class report_tap;
+    virtual lme_gw_if vif;
+    virtual lme_sys_if sys;
+    int port;
+    rpt_bits_t reports[$];
+    rpt_bits_t bits;
+    int beat;
+    bit link_dropped;
+
+    function new(virtual lme_gw_if vif, virtual lme_sys_if sys, int port);
+      this.vif = vif;
+      this.sys = sys;
+      this.port = port;
+      clear();
+    endfunction
+
+    function void clear();
+      reports.delete();
+      beat = 0;
+      link_dropped = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (!sys.rst_n) begin
+          beat = 0;
+          continue;
+        end
+        // a report cut by a link drop is not kept
+        if (!vif.link_up) begin
+          link_dropped = 1;
+          beat = 0;
+          continue;
+        end
+        if (vif.tx_valid && vif.tx_ready) begin
+          bits[64*beat+:64] = vif.tx_data;
+          beat++;
+          if (vif.tx_last || beat == RPT_BEATS) begin
+            reports.push_back(bits);
+            beat = 0;
+          end
+        end
+      end
+    endtask
+  endclass
+
+  // every record of a stream that ends each record with tlast, and the beats offered while it must be idle
+  class record_tap #(
+      type RECORD_T = md_bits_t,
+      int WIDTH = MD_DATA_W,
+      int MAX_BEATS = MD_MAX_BEATS
+  );
+    virtual lme_stream_if #(WIDTH) vif;
+    virtual lme_sys_if sys;
+    RECORD_T records[$];
+    int lengths[$];
+    RECORD_T bits;
+    int beat;
+    bit idle_expected;
+    longint unsigned beats_while_idle;
+
+    function new(virtual lme_stream_if #(WIDTH) vif, virtual lme_sys_if sys);
+      this.vif = vif;
+      this.sys = sys;
+      idle_expected = 0;
+      clear();
+    endfunction
+
+    function void clear();
+      records.delete();
+      lengths.delete();
+      beat = 0;
+      beats_while_idle = 0;
+    endfunction
+
+    task run();
+      forever begin
+        @(posedge vif.clk);
+        if (!sys.rst_n) begin
+          beat = 0;
+          continue;
+        end
+        if (idle_expected && vif.valid) beats_while_idle++;
+        if (vif.valid && vif.ready) begin
+          if (beat == 0) bits = '0;
+          if (beat < MAX_BEATS) bits[WIDTH*beat+:WIDTH] = vif.data;
+          beat++;
+          if (vif.last) begin
+            records.push_back(bits);
+            lengths.push_back(beat);
+            beat = 0;
+          end
+        end
+      end
+    endtask
+  endclass
+
+  typedef record_tap#(md_bits_t, MD_DATA_W, MD_MAX_BEATS) md_tap;
+  typedef record_tap#(jnl_bits_t, JNL_DATA_W, JNL_BEATS) journal_tap;
+
+  // drives stored journal records into the replay port, with gaps, pauses and one optional fault
+  class replay_driver;
+    virtual lme_stream_if #(JNL_DATA_W) vif;
+    virtual lme_sys_if sys;
+    jnl_bits_t records[$];
+    int next;
+    bit active;
+    int gap_percent;
+    int stall_percent;
+    int stall_cycles;
+    // checkpoints: the driver holds after these records until released
+    bit pause_after[int];
+    // offer beats while the engine is held in reset
+    bit drive_in_reset;
+    bit paused;
+    int paused_at;
+    replay_fault_e fault;
+    int fault_index;
+    bit fault_sent;
+    longint unsigned refused_beats;
+    longint unsigned accepted_after_fault;
+    longint unsigned beats;
+
+    function new(virtual lme_stream_if #(JNL_DATA_W) vif, virtual lme_sys_if sys);
+      this.vif = vif;
+      this.sys = sys;
+      gap_percent = 0;
+      stall_percent = 0;
+      stall_cycles = 100;
+      fault = FAULT_NONE;
+      fault_index = -1;
+      drive_in_reset = 0;
+      stop();
+    endfunction
+
+    function void idle_pins();
+      vif.valid <= 1'b0;
+      vif.last <= 1'b0;
+      vif.data <= '0;
+    endfunction
+
+    function void stop();
+      active = 0;
+      paused = 0;
+      paused_at = -1;
+      next = 0;
+      fault_sent = 0;
+      refused_beats = 0;
+      accepted_after_fault = 0;
+      beats = 0;
+    endfunction
+
+    function void start(ref jnl_bits_t journal[$]);
+      stop();
+      records = journal;
+      active = 1;
+    endfunction
+
+    function void release_pause();
+      paused = 0;
+    endfunction
+
+    function bit done();
+      return !active || next >= records.size();
+    endfunction
+
+    // the faulty copy of a record, resealed where the fault is not the check itself
+    function jnl_bits_t faulty(int index);
+      jnl_record_t r;
+      jnl_record_t previous;
+      jnl_bits_t bits;
+      bits = records[index];
+      r = jnl_record_t'(bits);
+      case (fault)
+        FAULT_CHECK: bits[$urandom_range(JNL_BITS - 1)] ^= 1'b1;
+        FAULT_GAP: begin
+          r.seq = $urandom_range(1) ? r.seq + 1 : r.seq - 1;
+          bits = journal_seal(jnl_bits_t'(r));
+        end
+        FAULT_PAST_ORDER: begin
+          previous = jnl_record_t'(records[index-1]);
+          r.core_cycle = $urandom_range(1) ? previous.core_cycle : previous.core_cycle - 1;
+          bits = journal_seal(jnl_bits_t'(r));
+        end
+        FAULT_PAST_CORE: begin
+          r.core_cycle = 48'($urandom_range(1, 20));
+          bits = journal_seal(jnl_bits_t'(r));
+        end
+        default: ;
+      endcase
+      return bits;
+    endfunction
+
+    // one beat offered until taken; 0 when the driver was stopped, or refused for `limit` cycles (0 for none)
+    task automatic offer(logic [JNL_DATA_W-1:0] data, bit last, int limit, output bit taken);
+      int waited;
+      while ($urandom_range(99) < gap_percent) begin
+        vif.valid <= 1'b0;
+        @(posedge vif.clk);
+      end
+      vif.valid <= 1'b1;
+      vif.data <= data;
+      vif.last <= last;
+      waited = 0;
+      taken = 0;
+      do begin
+        @(posedge vif.clk);
+        if ((!sys.rst_n && !drive_in_reset) || !active) begin
+          idle_pins();
+          return;
+        end
+        waited++;
+        if (limit != 0 && waited > limit && !vif.ready) begin
+          refused_beats++;
+          idle_pins();
+          return;
+        end
+      end while (!vif.ready);
+      beats++;
+      taken = 1;
+    endtask
+
+    task run();
+      idle_pins();
+      forever begin
+        jnl_bits_t bits;
+        bit first_last;
+        bit second_last;
+        bit is_fault;
+        int limit;
+        bit taken;
+        @(posedge vif.clk);
+        if (!sys.rst_n && !drive_in_reset) begin
+          if (active) stop();
+          idle_pins();
+          continue;
+        end
+        if (!active || paused || next >= records.size()) begin
+          idle_pins();
+          continue;
+        end
+        if ($urandom_range(99) < stall_percent) begin
+          idle_pins();
+          repeat ($urandom_range(1, stall_cycles)) @(posedge vif.clk);
+        end
+
+        // the records after a fault are offered as a host unaware of it would, and any beat taken is counted;
+        // a faulty beat may be refused, and one refused for long ends the run
+        is_fault = next == fault_index;
+        limit = fault_sent ? 2000 : is_fault ? 100_000 : 0;
+        bits = is_fault ? faulty(next) : records[next];
+        first_last = is_fault && fault == FAULT_FRAME_FIRST;
+        second_last = !(is_fault && fault == FAULT_FRAME_LAST);
+        offer(bits[JNL_DATA_W-1:0], first_last, limit, taken);
+        if (taken && fault_sent) accepted_after_fault++;
+        if (taken && !first_last) begin
+          offer(bits[JNL_BITS-1:JNL_DATA_W], second_last, limit, taken);
+          if (taken && fault_sent) accepted_after_fault++;
+        end
+        idle_pins();
+        if (!active) continue;
+        if (is_fault) fault_sent = 1;
+        if (!taken) begin
+          if (fault_sent) active = 0;
+          next++;
+          continue;
+        end
+        if (pause_after.exists(next)) begin
+          paused = 1;
+          paused_at = next;
+        end
+        next++;
+      end
+    endtask
+  endclass
+
+  // random traffic with a share of small resting orders spread far over the ladder, to fill level buckets
+  class level_traffic extends lme_traffic;
+    int spread_percent;
+    int spread;
+
+    function new(lme_model model, int num_gateways, int instruments, int participants_per_port, int spread);
+      super.new(model, num_gateways, instruments, participants_per_port);
+      spread_percent = 0;
+      this.spread = spread;
+    endfunction
+
+    virtual function gw_item next(int port);
+      int participant;
+      int instrument;
+      int side;
+      longint price;
+      if ($urandom_range(99) >= spread_percent) return super.next(port);
+      participant = participant_of(port);
+      instrument = $urandom_range(instruments - 1);
+      clord++;
+      made++;
+      side = $urandom_range(1);
+      price = side == SIDE_BUY ? mid[instrument] - tick * $urandom_range(13, spread) :
+          mid[instrument] + tick * $urandom_range(13, spread);
+      return item_of(order_image(MSG_NEW, 8'(side), ORD_LIMIT, TIF_DAY, 16'(participant), 16'(instrument), clord, price,
+                                 32'($urandom_range(1, 5)), 0, 0, 0, 0), 1, -$urandom_range(ts_jitter));
+    endfunction
+  endclass
+
+  // reports of one port grouped as the scoreboard does: take, mass, or one instrument
+  function automatic int report_class(rpt_bits_t bits);
+    report_wire_t image;
+    image = report_wire_t'(bits);
+    if (image.rpt_type == RPT_MASS_ACK) return CLASS_MASS;
+    if (image.rpt_type == RPT_REJECT && image.reason < RSN_LEVELS_FULL) return CLASS_TAKE;
+    return int'(image.instrument);
+  endfunction
+
+  // compares two runs' outputs and counts differences
+  class replay_compare;
+    int errors;
+    int print_limit;
+
+    function new();
+      errors = 0;
+      print_limit = 20;
+    endfunction
+
+    function void error(string text);
+      errors++;
+      if (errors <= print_limit) $display("ERROR: replay: %s", text);
+      else if (errors == print_limit + 1) $display("ERROR: replay: more differences follow, not printed");
+    endfunction
+
+    // every report of the port, in order; a port whose link went down in the live run lost the reports the
+    // engine discarded, so its live stream must be a subsequence of the replay's
+    function int reports(int port, ref rpt_bits_t live[$], ref rpt_bits_t replay[$], input bit lossy);
+      int k;
+      int skipped;
+      if (!lossy) begin
+        if (live.size() != replay.size())
+          error($sformatf("port %0d: %0d reports live, %0d in replay", port, live.size(), replay.size()));
+        for (int i = 0; i < live.size() && i < replay.size(); i++)
+          if (live[i] != replay[i])
+            error($sformatf("port %0d report %0d differs\n  live   %s\n  replay %s", port, i,
+                            report_text(port, live[i]), report_text(port, replay[i])));
+        return 0;
+      end
+      k = 0;
+      skipped = 0;
+      foreach (live[i]) begin
+        int found;
+        found = k;
+        while (found < replay.size() && replay[found] != live[i]) found++;
+        if (found == replay.size()) begin
+          error($sformatf("port %0d: live report %0d not in the replay's stream: %s", port, i,
+                          report_text(port, live[i])));
+          continue;
+        end
+        skipped += found - k;
+        k = found + 1;
+      end
+      return skipped + replay.size() - k;
+    endfunction
+
+    function void md(ref md_bits_t live[$], ref md_bits_t replay[$]);
+      if (live.size() != replay.size())
+        error($sformatf("%0d market data records live, %0d in replay", live.size(), replay.size()));
+      for (int i = 0; i < live.size() && i < replay.size(); i++)
+        if (live[i] != replay[i])
+          error($sformatf("market data record %0d differs\n  live   %s\n  replay %s", i, md_text(live[i]),
+                          md_text(replay[i])));
+    endfunction
+
+    // after a fault at `limit`: the live outputs of causes below it, each class and instrument in order, and
+    // nothing of a later cause
+    // whether every report of `part` appears in `whole`, in order
+    function bit subsequence(ref rpt_bits_t part[$], ref rpt_bits_t whole[$]);
+      int k;
+      k = 0;
+      foreach (part[i]) begin
+        while (k < whole.size() && whole[k] != part[i]) k++;
+        if (k == whole.size()) return 0;
+        k++;
+      end
+      return 1;
+    endfunction
+
+    function void reports_before(int port, ref rpt_bits_t live[$], ref rpt_bits_t replay[$], input longint limit,
+                                 input bit lossy);
+      rpt_bits_t want[int][$];
+      rpt_bits_t seen[int][$];
+      report_wire_t image;
+      foreach (live[i]) begin
+        image = report_wire_t'(live[i]);
+        if (longint'(image.seq) < limit) want[report_class(live[i])].push_back(live[i]);
+      end
+      foreach (replay[i]) begin
+        image = report_wire_t'(replay[i]);
+        if (longint'(image.seq) >= limit)
+          error($sformatf("port %0d: report of a record at or after the fault: %s", port,
+                          report_text(port, replay[i])));
+        else seen[report_class(replay[i])].push_back(replay[i]);
+      end
+      foreach (want[c]) begin
+        if (!seen.exists(c)) seen[c] = {};
+        if (lossy ? !subsequence(want[c], seen[c]) : want[c] != seen[c])
+          error($sformatf("port %0d class %0d: %0d reports live before the fault, %0d in replay, or they differ",
+                          port, c, want[c].size(), seen[c].size()));
+      end
+      foreach (seen[c])
+        if (!want.exists(c) && !lossy) error($sformatf("port %0d class %0d: reports in replay only", port, c));
+    endfunction
+
+    function void md_before(ref md_bits_t live[$], ref md_bits_t replay[$], input longint limit);
+      md_bits_t want[int][$];
+      md_bits_t seen[int][$];
+      md_wire_t image;
+      foreach (live[i]) begin
+        image = md_wire_t'(live[i]);
+        if (longint'(image.seq) < limit) want[int'(image.instrument)].push_back(live[i]);
+      end
+      foreach (replay[i]) begin
+        image = md_wire_t'(replay[i]);
+        if (longint'(image.seq) >= limit) error($sformatf("market data of a record at or after the fault: %s",
+                                                          md_text(replay[i])));
+        else seen[int'(image.instrument)].push_back(replay[i]);
+      end
+      foreach (want[n]) begin
+        if (!seen.exists(n)) seen[n] = {};
+        if (want[n] != seen[n])
+          error($sformatf("instrument %0d: %0d md records live before the fault, %0d in replay, or they differ", n,
+                          want[n].size(), seen[n].size()));
+      end
+      foreach (seen[n]) if (!want.exists(n)) error($sformatf("instrument %0d: md records in replay only", n));
+    endfunction
+  endclass
+
+endpackage

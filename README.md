@@ -102,8 +102,25 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   point of the top-level tests.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
-* The replay reader is wired and tested on its own and with the journal tap,
-  but no top-level replay test re-drives the engine and compares the streams.
+* Top-level replay (`dv/tests.d/top_replay.list`): a live run's journal,
+  replayed from reset, gives the same report and market-data streams byte for
+  byte in every test at both builds and three points, apart from the faults
+  below. The live run's state hashes equal the reference model's at every
+  checkpoint. The failing tests are in `dv/known_issues.list`.
+  * In replay a record is not taken until the next record arrives, so the
+    epoch of a CHECKPOINT record is not reached while the replay input holds
+    after it, and a journal's last record is never taken. Read one record
+    later, every hash equals the live run's (top_replay_lead passes).
+  * A replayed ingress reject of a message whose msg_type byte is invalid but
+    has low bits 1 carries the done flag, which the live reject does not,
+    because the journal keeps only four bits of the field.
+  * Replay hangs on a new order whose handle index a disconnect's walker
+    frees after the previous record's take (seen at the smallest point): the
+    core waits for the record and the record waits in the allocator for the
+    core.
+  * CTRL.REPLAY cannot be cleared while STATUS.IDLE is low. After a replay
+    fault the engine stays in replay mode until reset, and the records ahead
+    of the fault are not finished.
 * A participant mass cancel or disconnect sends one level record per
   cancelled order, so a long mass cancel can exceed the market-data rate.
 * Four random top-level tests with participant mass cancels (top_random_s1,
