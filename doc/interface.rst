@@ -661,6 +661,8 @@ Field rules:
 * A reject carries the allocated handle when the journal shows one, otherwise
   the message's handle, and leaves 0, except REPLACE_FILLED, whose leaves is
   the order's remaining quantity. Its done flag is set for a new order only.
+  An ingress reject counts as a new order when the low four bits of its
+  msg_type byte are 1, because the journal keeps only those bits.
 * A cancelled report carries the order's client order ID, price and remaining
   quantity (as qty), with leaves 0.
 * An IOC that fills nothing is acknowledged and then cancelled with
@@ -773,13 +775,20 @@ side, ord_type, tif) carry the low bits of an ingress reject's raw field.
 
 Determinism. Everything from the dispatcher to the output buffers is the core
 domain. It advances under one enable. The enable drops when an output buffer
-lacks room for the worst case of the next two cycles, and in replay while the
-next record is not at the dispatcher. The core-cycle counter counts enabled
+lacks room for the worst case of the next two cycles. In replay it also drops
+in the cycle after each take, and while the next record is not at the
+dispatcher, except that while a record that has left the replay reader is on
+its way, the core runs until the counter reaches that record's core cycle.
+Work that frees a handle the allocator waits for is therefore done, as it was
+when the journal was written. When the replay input holds, the core stops in
+the cycle after the last take, and the work of that record goes on when the
+next record arrives or when CTRL.REPLAY is cleared. The core-cycle counter counts enabled
 cycles from 0 after reset. Nothing in the core domain reads the time input or
 the tables. Given the same records at the same core cycles, the core makes the
 same steps and writes the same bytes to every output stream.
 
-Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set. In replay the
+Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set, and it can be
+cleared at any time. In replay the
 ingress ports hold ``tready`` low, the journal output is idle, and records from
 the replay input pass through the handle allocator and pre-trade to the
 dispatcher, which takes each at its recorded core cycle. The allocator claims
@@ -797,7 +806,9 @@ code  name         fault
 ====  ===========  ==============================================================
 
 Records ahead of the faulty one are delivered. Nothing from the faulty record
-on is delivered until CTRL.REPLAY is cleared. Replaying a journal from reset gives byte-identical
+on is delivered until CTRL.REPLAY is cleared. Clearing it discards what the
+replay reader holds. Records that have already left the reader are then taken
+as in live operation, without waiting for their core cycle, and journaled. Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
 State hash
@@ -869,8 +880,10 @@ the mass-cancel walker are not sequenced: a checkpoint taken while a mass
 cancel or a disconnect is being walked holds the orders the walker cancelled
 before the take, and not those it cancels after. That point depends only on
 core cycles, so replay repeats it. Epochs count from 0 at reset, and epoch 0
-starts when the initialization sweep ends. The value of every instrument at
-the start of the current epoch is readable until the next checkpoint. The hash
+starts when the initialization sweep ends. The new epoch shows in HASH_EPOCH
+within a few cycles of the take, also while the core is stopped. The value of
+every instrument at the start of the current epoch is readable until the next
+checkpoint. The hash
 as it is between checkpoints cannot be read.
 
 Registers, at free offsets of the register map:

@@ -14,6 +14,8 @@ module lme_dispatch
     input  logic                    i_core_en,
     input  cycle_t                  i_core_cycle,
     input  logic                    i_replay,
+    input  logic                    i_due_valid,
+    input  logic [ JNL_CYCLE_W-1:0] i_due_cycle,
     input  logic                    i_valid,
     output logic                    o_ready,
     input  core_msg_t               i_msg,
@@ -199,6 +201,7 @@ module lme_dispatch
   logic disconnect_ack;
   logic home_write;
   logic replay_due;
+  logic due_ahead;
   logic take_ok;
   logic take;
   logic take_book;
@@ -340,8 +343,11 @@ module lme_dispatch
   assign take = i_valid && take_ok;
   assign take_book = take && book;
 
-  // a taken record lets the core advance only once the next one is known
-  assign o_replay_hold = i_replay && (!i_valid || take);
+  // a taken record lets the core advance only once the next one is known; while the next
+  // record is still on its way, the core runs up to the cycle before its own
+  assign due_ahead = i_due_valid
+      && ((i_core_cycle + cycle_t'(i_core_en)) < cycle_t'(i_due_cycle));
+  assign o_replay_hold = i_replay && (take || !(i_valid || due_ahead));
 
   // a checkpoint starts its epoch at the take, with every context idle
   assign o_checkpoint = take && barrier;
@@ -383,7 +389,9 @@ module lme_dispatch
       o_rpt.rpt_type = RPT_REJECT;
       o_rpt.reason = i_msg.reason;
       o_rpt.side = i_msg.side;
-      o_rpt.done = i_msg.msg_type == MSG_NEW;
+      // an ingress reject is judged on the four bits of its type the journal keeps, so that
+      // replay repeats it
+      o_rpt.done = i_msg.msg_type[3:0] == 4'(MSG_NEW);
       o_rpt.participant = i_msg.participant;
       o_rpt.instrument = i_msg.instrument;
       o_rpt.clord_id = i_msg.clord_id;
@@ -571,7 +579,7 @@ module lme_dispatch
 
     assign bank_rd = i_core_en && instr_rd && (instr_rd_index[0] == 1'(bank));
     assign bank_wr = sweep_write || (instr_wr && (instr_wr_index[0] == 1'(bank)));
-    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'(instr_wr_index >> 1);
+    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'({1'b0, instr_wr_index} >> 1);
     assign bank_wr_data = sweep_write ? '0 : instr_wr_rec;
 
     lme_ram_1r1w #(
@@ -580,7 +588,7 @@ module lme_dispatch
     ) u_instr (
         .i_clk    (i_clk),
         .i_rd_en  (bank_rd),
-        .i_rd_addr(INSTR_BANK_W'(instr_rd_index >> 1)),
+        .i_rd_addr(INSTR_BANK_W'({1'b0, instr_rd_index} >> 1)),
         .o_rd_data(instr_rdata[bank]),
         .i_wr_en  (bank_wr),
         .i_wr_addr(bank_wr_addr),
