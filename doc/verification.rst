@@ -196,7 +196,11 @@ than the live run (35% on even ports and 100% on odd ones against 70%, and 45%
 against 70% on market data), and the replay input has random gaps and stalls
 of up to 100 cycles. The live run waits 100 cycles after initialization
 before its first command, so that the replay's first record reaches the
-dispatcher before the core cycle it was taken at.
+dispatcher before the core cycle it was taken at, and it ends with an
+INSTR_LIMITS command that changes nothing, so that the last CHECKPOINT is not
+the journal's last record. Once the whole journal has been fed and the
+outputs have been quiet for 2,000 cycles, CTRL.REPLAY is cleared, which lets
+the core finish the work of the last record.
 
 The checks of the replay run:
 
@@ -205,7 +209,8 @@ The checks of the replay run:
   discarded, so its live stream must be a subsequence of the replay's;
 * the market data stream is identical, record by record, with the same record
   lengths;
-* at every CHECKPOINT record the replay input holds, and the hashes are read
+* after every CHECKPOINT record the replay input holds (``+pause_lead=1``
+  holds one record later), and the hashes are read
   with the register procedure of the specification (HASH_INSTR written until
   HASH_EPOCH shows the epoch, then each instrument loaded and HASH_LO,
   HASH_HI and HASH_EPOCH read); every value equals the live run's, and an
@@ -216,10 +221,12 @@ The checks of the replay run:
   at the end.
 
 In the live run the same register procedure reads the hashes after each
-CHECKPOINT, and each value must equal the model's hash of that epoch. The
-instruments read are those with traffic, the next one, the last one and
-NUM_INSTRUMENTS, which must load instrument 0. The replay reads every
-instrument at its last checkpoint when there are at most 512. The counters
+CHECKPOINT, and each value must equal the model's hash of that epoch. With
+at most 128 instruments every instrument is read at every checkpoint. With
+more, the instruments read are those with traffic, the next one and the last
+one, and the replay reads every instrument at its last checkpoint when there
+are at most 512. HASH_INSTR is also written with NUM_INSTRUMENTS, which must
+load instrument 0. Each pass prints how many of its hashes are not zero. The counters
 of both runs are printed and not compared, because the specification does not
 say which of them count replayed records.
 
@@ -256,6 +263,8 @@ plusarg              default   effect
 ``+auction``         0         an opening call (HALTED, PRE_OPEN) or a closing call (CLOSING,
                                then CLOSED and PRE_OPEN) on one instrument during each round,
                                with the uncross at CONTINUOUS
+``+bad``             3         percent of malformed messages (ingress rejects)
+``+pause_lead``      0         records fed after a CHECKPOINT record before the input holds
 ``+fault``           check     replay_fault: frame_first, frame_last, check, gap, past_order
                                or past_core
 ===================  ========  ==============================================================
@@ -551,39 +560,31 @@ cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
 The replay group was run with ``make test GROUPS=top_replay`` on the
-committed design with the state hash connected. 4 tests passed and 20
-failed, all listed in ``dv/known_issues.list``. The live runs of the judged
-tests matched the model, and every hash read in a live run equalled the
-model's. In every test that reached the end of its journal, the replay's
-report and market data streams equalled the live run's apart from the
-rejects below, and the count of reports missing from the live run on ports
-whose link went down equalled counter 5. The level bucket tests had 543
-(equities) and 566 (futures) LEVELS_FULL rejects in the live run.
+committed design with the state hash connected. 22 tests passed and 2
+failed, both listed in ``dv/known_issues.list``. The live runs of the judged
+tests matched the model, and every hash they read equalled the model's. In
+every test that reached the end of its journal, the replay's report and
+market data streams and its hashes equalled the live run's, and the count of
+reports missing from the live run on ports whose link went down equalled
+counter 5. The level bucket tests had 543 (equities) and 566 (futures)
+LEVELS_FULL rejects in the live run.
 
-===========================  ==========================================================
-test                         result
-===========================  ==========================================================
-top_replay_lead,             pass; with the input held one record after each
-top_replay_reset,            CHECKPOINT, every hash of the replay equals the live
-top_replay_reset_fut,        run's
-top_replay_err_past_core
-all other normal replays     HASH_EPOCH does not reach the epoch of a CHECKPOINT
-                             record while the replay input holds after it, because
-                             a record is not taken until the next one arrives
-top_replay, _large, _race,   also: an ingress reject of a message whose msg_type
-_fut, _fut_small,            byte is invalid but has low bits 1 is replayed with the
-_fut_buckets, _auction,      done flag set, as the journal keeps only four bits
-_fut_auction
-top_replay_race_small,       the replay hangs on a new order whose handle index the
-top_replay_reset_small       core frees after the previous record's take (a walker
-                             cancel, or an order that ends)
-top_replay_err_frame_first,  the code, IRQ_STATUS and ``o_irq`` are right, but
-_frame_last, _check, _gap,   CTRL.REPLAY is not cleared while STATUS.IDLE is low, so
-_past_order, _fut_check      the records ahead of the fault are not finished
-===========================  ==========================================================
+=========================  ==============================================================
+test                       failure
+=========================  ==============================================================
+top_replay_race_small,     the replay stops on a new order whose journaled handle index
+top_replay_fut_small       the core frees after the previous record's take (after a
+                           disconnect in the first); the allocator refuses the record,
+                           so it has not left the replay reader and the core stays
+                           stopped; clearing CTRL.REPLAY then withdraws the refused
+                           record from the handle allocator's input, which fails its
+                           input-hold assumption
+=========================  ==============================================================
 
 A replay test at the largest point takes about three and a half minutes and
 1.3 GB, the others one to two and a half minutes.
 
-Not run: the auction and pro-rata models (the call phases and the futures
-build are judged by the replay alone), and the coverage target.
+The design has no uncross and no pro-rata allocation yet, so the call phases
+of the auction tests end without an uncross and the futures build allocates
+by time. Not run: the auction and pro-rata models (the call phases and the
+futures build are judged by the replay alone), and the coverage target.

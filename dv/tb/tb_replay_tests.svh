@@ -110,9 +110,13 @@
     logic [31:0] high;
     int count;
     int polls;
+    int nonzero;
     int list[$];
+    // every instrument up to 128 of them, else those with traffic, the next and the last, and all of at most 512
+    // at the replay's last checkpoint
     count = replay_instruments < NUM_INSTRUMENTS ? replay_instruments + 1 : NUM_INSTRUMENTS;
-    if (NUM_INSTRUMENTS <= 512 && epoch == live_epochs && !live) count = NUM_INSTRUMENTS;
+    if (NUM_INSTRUMENTS <= 128 || (NUM_INSTRUMENTS <= 512 && epoch == live_epochs && !live)) count = NUM_INSTRUMENTS;
+    nonzero = 0;
     for (int i = 0; i < count; i++) list.push_back(i);
     if (count < NUM_INSTRUMENTS) list.push_back(NUM_INSTRUMENTS - 1);
     list.push_back(NUM_INSTRUMENTS);
@@ -141,6 +145,7 @@
       reg_read(REG_HASH_HI, high);
       reg_read(REG_HASH_EPOCH, value);
       hash = {high, low};
+      if (hash != 0) nonzero++;
       if (value != 32'(epoch)) fail($sformatf("epoch moved on to %0d during the pass of epoch %0d", value, epoch));
       if (live) begin
         if (!live_hash[epoch].exists(instrument)) live_hash[epoch][instrument] = hash;
@@ -161,7 +166,8 @@
         fail($sformatf("epoch %0d instrument %0d: replay hash %016h, not read live", epoch, instrument, hash));
       end
     end
-    $display("note: %s hashes of epoch %0d read for %0d instruments", live ? "live" : "replay", epoch, list.size());
+    $display("note: %s hashes of epoch %0d read for %0d instruments, %0d not zero", live ? "live" : "replay", epoch,
+             list.size(), nonzero);
   endtask
 
   task automatic live_checkpoint();

@@ -67,7 +67,9 @@ and 16-gateway points.
   interrupt.
 * State hash per instrument, updated by the core at its own step rate, with
   checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
-* Replay reader, tested on its own (see the known issues).
+* Replay reader and replay mode: a live run's journal replayed from reset
+  gives byte-identical reports and market data and the same state hashes
+  (see the known issues).
 
 ## Measured results
 
@@ -101,26 +103,17 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * Not built: pro-rata allocation (the futures build allocates by time), the
   call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to CLOSED do not
   uncross, so a crossed call book stays crossed), and the futures parameter
-  point of the top-level tests.
+  point of the model-judged top-level tests (the replay tests run it, judged
+  by the replay alone).
 * Top-level replay (`dv/tests.d/top_replay.list`): a live run's journal,
   replayed from reset, gives the same report and market-data streams byte for
-  byte in every test at both builds and three points, apart from the faults
-  below. The live run's state hashes equal the reference model's at every
-  checkpoint. The failing tests are in `dv/known_issues.list`.
-  * In replay a record is not taken until the next record arrives, so the
-    epoch of a CHECKPOINT record is not reached while the replay input holds
-    after it, and a journal's last record is never taken. Read one record
-    later, every hash equals the live run's (top_replay_lead passes).
-  * A replayed ingress reject of a message whose msg_type byte is invalid but
-    has low bits 1 carries the done flag, which the live reject does not,
-    because the journal keeps only four bits of the field.
-  * Replay hangs on a new order whose handle index a disconnect's walker
-    frees after the previous record's take (seen at the smallest point): the
-    core waits for the record and the record waits in the allocator for the
-    core.
-  * CTRL.REPLAY cannot be cleared while STATUS.IDLE is low. After a replay
-    fault the engine stays in replay mode until reset, and the records ahead
-    of the fault are not finished.
+  byte and the same state hash at every checkpoint, at both builds and three
+  points. Two tests at the smallest point fail and are in
+  `dv/known_issues.list`. Replay stops on a new order whose journaled handle
+  index the core frees after the previous record's take: the allocator
+  refuses the record, so it never leaves the replay reader and the core stays
+  stopped. Clearing CTRL.REPLAY then withdraws the refused record from the
+  handle allocator's input, which fails its input-hold assumption.
 * A mass cancel beside other traffic misses both rates (see the measured
   results). A walker cancel takes two core steps and sends a two-beat level
   record, so a walk at one order every two cycles uses every step of the core
