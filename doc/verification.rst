@@ -560,29 +560,18 @@ cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
 The replay group was run with ``make test GROUPS=top_replay`` on the
-committed design with the state hash connected. 22 tests passed and 2
-failed, both listed in ``dv/known_issues.list``. The live runs of the judged
-tests matched the model, and every hash they read equalled the model's. In
-every test that reached the end of its journal, the replay's report and
-market data streams and its hashes equalled the live run's, and the count of
-reports missing from the live run on ports whose link went down equalled
-counter 5. The level bucket tests had 543 (equities) and 566 (futures)
-LEVELS_FULL rejects in the live run.
+committed design with the state hash connected, and all 24 tests passed. The
+live runs of the judged tests matched the model, and every hash they read
+equalled the model's. Every replay's report and market data streams and its
+hashes equalled its live run's, and the count of reports missing from the
+live run on ports whose link went down equalled counter 5. The level bucket
+tests had 543 (equities) and 566 (futures) LEVELS_FULL rejects in the live
+run. Every replay error code was reported in STATUS with IRQ_STATUS and
+``o_irq``, and the outputs ahead of each faulty record equalled the live
+run's.
 
-=========================  ==============================================================
-test                       failure
-=========================  ==============================================================
-top_replay_race_small,     the replay stops on a new order whose journaled handle index
-top_replay_fut_small       the core frees after the previous record's take (after a
-                           disconnect in the first); the allocator refuses the record,
-                           so it has not left the replay reader and the core stays
-                           stopped; clearing CTRL.REPLAY then withdraws the refused
-                           record from the handle allocator's input, which fails its
-                           input-hold assumption
-=========================  ==============================================================
-
-A replay test at the largest point takes about three and a half minutes and
-1.3 GB, the others one to two and a half minutes.
+A replay test at the largest point took four to six minutes and 1.3 GB on a
+loaded machine, the others one to six minutes.
 
 The design has no uncross and no pro-rata allocation yet, so the call phases
 of the auction tests end without an uncross and the futures build allocates

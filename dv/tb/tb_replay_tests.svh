@@ -101,7 +101,7 @@
     wait_idle_outputs(500);
   endtask
 
-  // ---------------------------------------------------------------- state hash reads
+  // state hash reads
 
   // the register procedure of the specification: wait for the epoch, then load each instrument
   task automatic hash_pass(int epoch, bit live);
@@ -176,7 +176,7 @@
     if (replay_hash) hash_pass(live_epochs, 1);
   endtask
 
-  // ---------------------------------------------------------------- live events
+  // live events
 
   // a participant mass cancel on its home port, at a point where no message of the participant races it
   task automatic live_mass_cancel();
@@ -229,7 +229,7 @@
     admin(ADMIN_INSTR_PHASE, instrument, 0, 0, 0, 0, PHASE_CONTINUOUS);
   endtask
 
-  // ---------------------------------------------------------------- live run
+  // live run
 
   task automatic replay_live();
     int mass;
@@ -355,7 +355,7 @@
              live_journal.size(), live_md.size(), live_epochs, cycle);
   endtask
 
-  // ---------------------------------------------------------------- replay run
+  // replay run
 
   // reset, CTRL.REPLAY while STATUS.IDLE, and the replay input armed with the live journal
   task automatic replay_begin(int gap, int stall);
@@ -522,7 +522,7 @@
     replay_finish();
   endtask
 
-  // ---------------------------------------------------------------- replay faults
+  // replay faults
 
   task automatic test_replay_fault();
     string name;
@@ -553,7 +553,7 @@
     $display("note: fault %s in record %0d of %0d (seq %0d)", name, index, live_journal.size(), limit);
     replay_feed_to_fault();
 
-    // the reader stops with the code, and the record held after the fault is never taken
+    // the reader stops with the fault's code
     start = cycle;
     reg_read(REG_STATUS, value);
     while (!value[3] && cycle - start < 5000) reg_read(REG_STATUS, value);
@@ -601,7 +601,7 @@
     if (replayer.refused_beats != 0 && !replayer.fault_sent) fail("a beat ahead of the fault was refused");
   endtask
 
-  // ---------------------------------------------------------------- reset in mid-replay
+  // reset in mid-replay
 
   task automatic test_replay_reset();
     int stop_at;

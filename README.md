@@ -68,8 +68,8 @@ and 16-gateway points.
 * State hash per instrument, updated by the core at its own step rate, with
   checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
 * Replay reader and replay mode: a live run's journal replayed from reset
-  gives byte-identical reports and market data and the same state hashes
-  (see the known issues).
+  gives byte-identical reports and market data and the same state hashes, at
+  both builds and three points (`dv/tests.d/top_replay.list`).
 
 ## Measured results
 
@@ -105,15 +105,6 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   uncross, so a crossed call book stays crossed), and the futures parameter
   point of the model-judged top-level tests (the replay tests run it, judged
   by the replay alone).
-* Top-level replay (`dv/tests.d/top_replay.list`): a live run's journal,
-  replayed from reset, gives the same report and market-data streams byte for
-  byte and the same state hash at every checkpoint, at both builds and three
-  points. Two tests at the smallest point fail and are in
-  `dv/known_issues.list`. Replay stops on a new order whose journaled handle
-  index the core frees after the previous record's take: the allocator
-  refuses the record, so it never leaves the replay reader and the core stays
-  stopped. Clearing CTRL.REPLAY then withdraws the refused record from the
-  handle allocator's input, which fails its input-hold assumption.
 * A mass cancel beside other traffic misses both rates (see the measured
   results). A walker cancel takes two core steps and sends a two-beat level
   record, so a walk at one order every two cycles uses every step of the core
