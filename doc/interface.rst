@@ -553,7 +553,8 @@ nonzero self-trade group and the level holds an order of that group:
 mode               eligible orders and action
 =================  ===========================================================
 cancel oldest      every other order of the level is eligible. Each order of
-                   the group is cancelled (SELF_TRADE), so T leaves it out.
+                   the group is cancelled (SELF_TRADE), so T leaves it out,
+                   also one that comes after the aggressor's last fill.
 cancel newest      the orders ahead of the first order of the group, in time
                    order. After their fills, if the aggressor has quantity
                    left, its remainder is cancelled (SELF_TRADE) and it stops.
@@ -565,6 +566,8 @@ The fills and SELF_TRADE cancels of one level are reported in the time order
 of the resting orders, so this is the same set of orders that the FOK check
 counts. Under cancel newest and cancel both, an aggressor that is filled
 completely within the eligible orders stops without a self-trade cancel.
+Under cancel oldest, an aggressor that is filled completely in a level still
+cancels every order of its group in that level, and reaches no further level.
 
 A cancel or replace of an order of a level that an aggressor is allocating is
 sequenced after or before the aggressor, and sees the book after or before all
@@ -883,11 +886,11 @@ the mass-cancel walker are not sequenced: a checkpoint taken while a mass
 cancel or a disconnect is being walked holds the orders the walker cancelled
 before the take, and not those it cancels after. That point depends only on
 core cycles, so replay repeats it. Epochs count from 0 at reset, and epoch 0
-starts when the initialization sweep ends. The new epoch shows in HASH_EPOCH
-within a few cycles of the take, also while the core is stopped. The value of
-every instrument at the start of the current epoch is readable until the next
-checkpoint. The hash
-as it is between checkpoints cannot be read.
+starts when the initialization sweep ends. A HASH_INSTR load that reaches the
+hash unit two or more cycles after the take shows the new epoch, also while
+the core is stopped. The value of every instrument at the start of the
+current epoch is readable until the next checkpoint. The hash as it is
+between checkpoints cannot be read.
 
 Registers, at free offsets of the register map:
 
