@@ -30,12 +30,12 @@ First review
      - Instruments share level buckets. Live and replay interleave two instruments differently, so one run rejects for bucket full and the other does not.
      - high
      - The core advances under one enable and replay takes each record at its journaled core cycle. Two-choice hashing over two bucket RAMs.
-     - match_buckets (unit, both buckets full), top_replay_buckets and top_replay_fut_buckets (eight instruments filling 1,024 levels with LEVELS_FULL rejects, the live run replayed from reset and every stream compared byte for byte). Both pass.
+     - match_buckets (unit, both buckets full), top_replay_buckets and top_replay_fut_buckets (eight instruments filling 1,024 levels with LEVELS_FULL rejects, the live run replayed from reset and every stream compared byte for byte). top_replay_buckets passes. top_replay_fut_buckets gives identical streams and hashes but fails an assertion of the pro-rata allocation unit in replay (known issues).
    * - 3
      - Replay is not byte-identical: sweeps on two instruments interleave differently, and ingress rejects were not journaled.
      - high
      - Core-cycle determinism as in 2. Ingress rejects are sequenced, journaled and reported by the event generator.
-     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal), and the top-level replay tests of ``dv/tests.d/top_replay.list`` (both builds at three points, with ingress rejects, sweeps, mass cancels and link drops on several instruments), which compare every report stream, the market data and the state hash at every checkpoint with the live run. They pass, and top_replay_err_* check the outputs ahead of a faulty record of each replay error code.
+     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal), and the top-level replay tests of ``dv/tests.d/top_replay.list`` (both builds at three points, with ingress rejects, sweeps, mass cancels and link drops on several instruments), which compare every report stream, the market data and the state hash at every checkpoint with the live run. The equities tests pass, and top_replay_err_* check the outputs ahead of a faulty record of each replay error code. Most futures tests fail an assertion of the pro-rata allocation unit in replay, with identical streams (known issues).
    * - 4
      - Four-message hold-back FIFOs mark a burst late and let a larger timestamp pass.
      - high

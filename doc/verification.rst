@@ -560,20 +560,34 @@ cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
 The replay group was run with ``make test GROUPS=top_replay`` on the
-committed design with the state hash connected, and all 24 tests passed. The
-live runs of the judged tests matched the model, and every hash they read
-equalled the model's. Every replay's report and market data streams and its
-hashes equalled its live run's, and the count of reports missing from the
-live run on ports whose link went down equalled counter 5. The level bucket
-tests had 543 (equities) and 566 (futures) LEVELS_FULL rejects in the live
-run. Every replay error code was reported in STATUS with IRQ_STATUS and
-``o_irq``, and the outputs ahead of each faulty record equalled the live
-run's.
+committed design with the state hash connected and the pro-rata allocation
+unit in the futures build. 18 tests passed and 6 failed, all listed in
+``dv/known_issues.list``. The live runs of the judged tests matched the
+model, and every hash they read equalled the model's. Every replay's report
+and market data streams and its hashes equalled its live run's, and the count
+of reports missing from the live run on ports whose link went down equalled
+counter 5. The level bucket tests had 543 (equities) and 566 (futures)
+LEVELS_FULL rejects in the live run. Every replay error code was reported in
+STATUS with IRQ_STATUS and ``o_irq``, and the outputs ahead of each faulty
+record equalled the live run's.
+
+=========================  ==============================================================
+test                       failure
+=========================  ==============================================================
+top_replay_fut, _fut_      in the replay run only, an output or level FIFO of the
+buckets, _fut_large,       pro-rata allocation unit changes its output while it is held
+_fut_auction,              (``a_out_stable`` of ``lme_alloc_prorata``, ``a_output_stable``
+top_replay_err_fut_check,  of ``lme_fifo``), under the core enable of replay; the streams
+top_replay_reset_fut       and hashes still equal the live run's
+=========================  ==============================================================
+
+top_replay_fut_small passes. Before the pro-rata unit was merged, with the
+futures build allocating by time, all 24 tests passed.
 
 A replay test at the largest point took four to six minutes and 1.3 GB on a
 loaded machine, the others one to six minutes.
 
-The design has no uncross and no pro-rata allocation yet, so the call phases
-of the auction tests end without an uncross and the futures build allocates
-by time. Not run: the auction and pro-rata models (the call phases and the
+The design has no uncross yet, so the call phases of the auction tests end
+without an uncross. The futures tests run the pro-rata allocation unit. Not
+run: the auction and pro-rata models (the call phases and the
 futures build are judged by the replay alone), and the coverage target.

@@ -122,6 +122,10 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   already misses the clock. `lme_match_exec` holds 672 lines that are neither
   blank nor comments (653 before the pro-rata hooks), above the style's limit
   of about 600.
+* Replay in the futures build: six replay tests of the futures build give
+  streams and hashes identical to their live runs, but in the replay run an
+  output or level FIFO of the pro-rata allocation unit changes its output
+  while held, which its assertions catch. They are in `dv/known_issues.list`.
 * A mass cancel beside other traffic misses both rates (see the measured
   results). A walker cancel takes two core steps and sends a two-beat level
   record, so a walk at one order every two cycles uses every step of the core
