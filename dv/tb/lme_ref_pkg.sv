@@ -407,6 +407,7 @@ package lme_ref_pkg;
       irq_admin = 0;
       journaled = 0;
       auction_reset();
+      hash_reset();
     endfunction
 
     // ---------------------------------------------------------------- ingress
@@ -1605,6 +1606,7 @@ package lme_ref_pkg;
             md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, price, in.asks[price].qty, in.asks[price].orders.size(), 0, 0);
           md(m.instrument, MD_SNAPSHOT_END, 0, 0, 0, 0, 0, 0);
         end
+        ADMIN_CHECKPOINT: take_checkpoint();
         default: ;
       endcase
     endfunction
@@ -1644,6 +1646,8 @@ package lme_ref_pkg;
       end
     endfunction
 `include "lme_ref_auction.svh"
+
+    `include "lme_ref_hash.svh"
   endclass
 
 endpackage

@@ -129,10 +129,6 @@ module tb_lme_top #(
     sys.time_ns <= time_base + ((cycle + 1) * 25) / 8;
   end
 
-  assign rpl.valid = 1'b0;
-  assign rpl.data = '0;
-  assign rpl.last = 1'b0;
-
   lme_model model;
   lme_scoreboard scoreboard;
   lme_invariants invariants;
@@ -1327,6 +1323,7 @@ module tb_lme_top #(
   endtask
 
 `include "tb_lme_top_auction.svh"
+  `include "tb_replay_tests.svh"
 
   // ---------------------------------------------------------------- main
 
@@ -1412,6 +1409,9 @@ module tb_lme_top #(
         "auction_close": test_auction_close();
         "auction_empty": test_auction_empty();
         "auction_reset": test_auction_reset();
+        "replay": test_replay();
+        "replay_fault": test_replay_fault();
+        "replay_reset": test_replay_reset();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end

@@ -80,7 +80,9 @@ and 16-gateway points.
   interrupt.
 * State hash per instrument, updated by the core at its own step rate, with
   checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
-* Replay reader, tested on its own (see the known issues).
+* Replay reader and replay mode: a live run's journal replayed from reset
+  gives byte-identical reports and market data and the same state hashes, at
+  both builds and three points (`dv/tests.d/top_replay.list`).
 
 ## Measured results
 
@@ -133,8 +135,10 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   already misses the clock. `lme_match_exec` holds 707 lines that are neither
   blank nor comments (653 before the pro-rata hooks, 672 with them, and 35
   more for the auction's hooks), above the style's limit of about 600.
-* The replay reader is wired and tested on its own and with the journal tap,
-  but no top-level replay test re-drives the engine and compares the streams.
+* Replay in the futures build: six replay tests of the futures build give
+  streams and hashes identical to their live runs, but in the replay run an
+  output or level FIFO of the pro-rata allocation unit changes its output
+  while held, which its assertions catch. They are in `dv/known_issues.list`.
 * A mass cancel beside other traffic misses both rates (see the measured
   results). A walker cancel takes two core steps and sends a two-beat level
   record, so a walk at one order every two cycles uses every step of the core
