@@ -1,3 +1,4 @@
 rtl/lme_pkg.sv
++incdir+dv/tb
 dv/tb/lme_ref_pkg.sv
 dv/model_selftest/tb_lme_model.sv

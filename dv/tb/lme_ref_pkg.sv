@@ -178,6 +178,8 @@ package lme_ref_pkg;
     logic [63:0] clord_id;
     logic [15:0] stp_group;
     longint unsigned time_priority;
+    // sequence number of the new order, its place in the participant's chain
+    longint unsigned entry_seq;
   endclass
 
   class ref_level;
@@ -248,6 +250,9 @@ package lme_ref_pkg;
     endfunction
   endclass
 
+  typedef class lme_model;
+`include "lme_ref_walk.svh"
+
   class lme_model;
     int num_gateways;
     int num_instruments;
@@ -297,6 +302,9 @@ package lme_ref_pkg;
     int walk_home;
     int walk_count;
 
+    // participant and disconnect walks, placed from the engine's market data
+    lme_walk_ledger walks;
+
     // tables and book
     ref_instr instr[];
     ref_part part[];
@@ -345,6 +353,7 @@ package lme_ref_pkg;
       bucket_used[0] = new[1 << bucket_bits];
       bucket_used[1] = new[1 << bucket_bits];
       hold_w = 0;
+      walks = new(this);
       reset();
     endfunction
 
@@ -372,6 +381,7 @@ package lme_ref_pkg;
       walk_late_instrument = -1;
       walk_deferred.delete();
       walk_waiting = 0;
+      walks.reset();
       for (int i = 0; i < num_instruments; i++) begin
         instr[i] = new();
         instr[i].enable = 0;
@@ -775,7 +785,7 @@ package lme_ref_pkg;
         index = int'(r.handle & ((32'd1 << order_w) - 1));
         if (r.handle != make_handle(order_w, r.handle, r.seq[31:0]))
           ref_log::error($sformatf("journal seq %0d: handle %0h does not carry the sequence number", r.seq, r.handle));
-        if (orders.exists(index))
+        if (orders.exists(index) && !walks.displace(orders[index]))
           ref_log::error($sformatf("journal seq %0d: handle index %0d handed out while live", r.seq, index));
       end else if (orders.size() < num_orders - STORE_SLACK) begin
         ref_log::error($sformatf("journal seq %0d: no handle with %0d of %0d orders live", r.seq, orders.size(), num_orders));
@@ -783,7 +793,7 @@ package lme_ref_pkg;
 
       counter[0]++;
       if (r.late) counter[3]++;
-      execute(m, r);
+      if (walks.route(m, r)) execute(m, r);
     endfunction
 
     // ---------------------------------------------------------------- outputs
@@ -933,7 +943,8 @@ package lme_ref_pkg;
     endfunction
 
     function void end_order(ref_order o);
-      orders.delete(o.index);
+      if (orders.exists(o.index) && orders[o.index] == o) orders.delete(o.index);
+      else void'(walks.end_displaced(o));
     endfunction
 
     // take an order out of its level, with one level record
@@ -1113,6 +1124,7 @@ package lme_ref_pkg;
       o.clord_id = m.clord_id;
       o.stp_group = m.stp_group;
       o.time_priority = cause_seq;
+      o.entry_seq = cause_seq;
       if (in.phase == PHASE_CONTINUOUS) begin
         aggress(m, o, 0);
         return;
@@ -1121,7 +1133,7 @@ package lme_ref_pkg;
         core_reject(m, RSN_LEVELS_FULL, handle);
         return;
       end
-      orders[o.index] = o;
+      walks.put(o);
       order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
       void'(rest(o));
     endfunction
@@ -1231,7 +1243,7 @@ package lme_ref_pkg;
         return;
       end
 
-      orders[o.index] = o;
+      walks.put(o);
       if (!is_replace) order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
 
       stopped = 0;
@@ -1314,8 +1326,9 @@ package lme_ref_pkg;
       int index;
       ref_order o;
       index = int'(m.handle & ((32'd1 << order_w) - 1));
-      if (!orders.exists(index)) return null;
-      o = orders[index];
+      o = orders.exists(index) ? orders[index] : null;
+      if (o == null || o.handle != m.handle) o = walks.find_displaced(m.handle);
+      if (o == null) return null;
       if (o.handle != m.handle || o.participant != m.participant || o.instrument != m.instrument) return null;
       return o;
     endfunction
@@ -1415,6 +1428,10 @@ package lme_ref_pkg;
       cause_walk = 1;
       report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, m.participant, m.instrument,
              m.clord_id, 0, 0, 0, 0, int'(m.participant));
+      if (walks.judged()) begin
+        walks.start(m, home, cause_seq, cause_late, 0);
+        return;
+      end
       collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found);
       if (walk_late_instrument >= 0 && !walk_waiting) begin
         walk_deferred.delete();
@@ -1445,6 +1462,10 @@ package lme_ref_pkg;
       cause_lossy = 1;
       cause_walk = 1;
       report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      if (walks.judged()) begin
+        walks.start(null, port, cause_seq, cause_late, 1);
+        return;
+      end
       collect(-1, -1, port, found);
       count = sweep(1, RSN_DISCONNECT, found);
       report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, 0, 0, 0, 0, 0, count, 0);
@@ -1616,7 +1637,7 @@ package lme_ref_pkg;
     endfunction
 
     function int live_orders();
-      return orders.size();
+      return orders.size() + walks.displaced.size();
     endfunction
 
     // internal consistency: level totals, counts and an uncrossed continuous book

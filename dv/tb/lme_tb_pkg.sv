@@ -290,6 +290,10 @@ package lme_tb_pkg;
       key = key_of(port, x.stream);
       observed[key].push_back(x);
       match(key);
+      if (model.walks.held(int'(x.image.instrument))) begin
+        model.walks.progress(int'(x.image.instrument));
+        collect();
+      end
     endfunction
 
     function bit same_but_event(report_wire_t a, report_wire_t b);
@@ -322,6 +326,12 @@ package lme_tb_pkg;
               found = i;
               break;
             end
+          // an ack whose cause the model has not yet run comes later: its journal record or its walk is
+          // still to come, and one that never matches is left for the final check
+          if (found < 0) begin
+            observed[key].push_front(seen);
+            break;
+          end
         end else if (want.unordered) begin
           foreach (expected[key][i])
             if (expected[key][i].cause == want.cause && same_but_event(expected[key][i].image, seen.image)) begin
@@ -373,6 +383,10 @@ package lme_tb_pkg;
       md_next[instrument] = x.image.md_seq + 1;
       md_observed[instrument].push_back(x);
       match_md(instrument);
+      if (model.walks.held(instrument)) begin
+        model.walks.progress(instrument);
+        collect();
+      end
     endfunction
 
     function bit md_same(md_wire_t a, md_wire_t b);
@@ -477,6 +491,8 @@ package lme_tb_pkg;
         foreach (md_observed[n][i]) ref_log::error($sformatf("md record not expected: %s", md_observed[n][i].describe()));
     endfunction
   endclass
+
+`include "lme_tb_walk.svh"
 
   // checks on the observed reports alone, replayed in cause order
   class lme_invariants;

@@ -349,6 +349,11 @@ module tb_lme_top #(
         last_activity = cycle;
       end
     end
+    // the engine is quiet, so a walk still waiting for a level record will never get it
+    if (model.walks.any_held()) begin
+      model.walks.progress_all(1);
+      scoreboard.collect();
+    end
   endtask
 
   // handle of the live order with this client order ID, once journaled
@@ -1193,6 +1198,12 @@ module tb_lme_top #(
     model = new(NUM_GATEWAYS, NUM_INSTRUMENTS, NUM_ORDERS, NUM_LEVELS, LADDER_TICKS, NUM_PARTICIPANTS, ALLOC_MODE);
     scoreboard = new(model, NUM_GATEWAYS);
     scoreboard.trace = $test$plusargs("trace");
+    begin
+      scoreboard_md_view view;
+      view = new(scoreboard);
+      model.walks.view = view;
+      model.walks.trace = scoreboard.trace;
+    end
     invariants = new();
     host = new(axil);
     host.idle_pins();

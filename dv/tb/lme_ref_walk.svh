@@ -1,0 +1,634 @@
+  // the engine's outputs seen but not yet explained by the model, one instrument at a time
+  virtual class walk_md_view;
+    pure virtual function ref_md peek(int instrument, int depth = 0);
+    // the report of this cause and event index on the port and stream, or null while none is seen
+    pure virtual function ref_report peek_report(int port, int stream, longint unsigned seq, int event_index);
+  endclass
+
+  class walk_level_save;
+    ref_level level;
+    longint unsigned qty;
+    ref_order orders[$];
+  endclass
+
+  class walk_order_save;
+    ref_order order;
+    longint price;
+    longint unsigned total;
+    longint unsigned filled;
+    longint unsigned remaining;
+    logic [63:0] clord_id;
+    longint unsigned time_priority;
+  endclass
+
+  // one instrument's book and the model's shared counts, kept while a message runs on trial
+  class walk_snapshot;
+    int instrument;
+    longint unsigned md_seq;
+    ref_level bids[longint];
+    ref_level asks[longint];
+    walk_level_save levels[$];
+    walk_order_save orders[$];
+    bit present[int];
+    ref_order occupant[int];
+    int buckets[2][];
+    longint unsigned counter[8];
+    ref_order displaced[logic [31:0]];
+    int reports;
+    int records;
+  endclass
+
+  class walk_run;
+    longint unsigned seq;
+    bit late;
+    bit lossy;
+    int home;
+    int home_part;
+    int port;
+    logic [15:0] participant;
+    logic [15:0] instrument;
+    logic [63:0] clord_id;
+    // instruments whose entries are not yet taken, and entries not yet reached
+    int markers_left;
+    int open;
+    int count;
+    bit is_disconnect;
+  endclass
+
+  class walk_entry;
+    ref_order order;
+    walk_run walk;
+  endclass
+
+  // a journaled message, or the start of a walk in one instrument, waiting for its turn
+  class walk_item;
+    ref_msg m;
+    jnl_record_t r;
+    walk_run walk;
+  endclass
+
+  // Judges participant mass cancels and disconnect walks against the engine's own placement. The model holds
+  // an instrument's later messages while a walk has orders there that the walker has not reached, and takes
+  // the place of each walker cancel from the engine's market data: a level record that carries the request's
+  // sequence number, at its place in the instrument's md_seq order.
+  class lme_walk_ledger;
+    lme_model model;
+    walk_md_view view;
+    walk_item queue[int][$];
+    walk_entry pending[int][$];
+    walk_item held_global[$];
+    // orders put aside when the engine hands out their index again before the model has ended them
+    ref_order displaced[logic [31:0]];
+    longint unsigned walks_started;
+    longint unsigned walker_cancels;
+    longint unsigned skipped_gone;
+    longint unsigned held_messages;
+    int max_held;
+    // walker cancels placed against a held message by its reports
+    longint unsigned trial_placed;
+    bit trace;
+
+    function new(lme_model model);
+      this.model = model;
+      view = null;
+      trace = 0;
+      reset();
+    endfunction
+
+    function void reset();
+      queue.delete();
+      pending.delete();
+      held_global.delete();
+      displaced.delete();
+      walks_started = 0;
+      walker_cancels = 0;
+      skipped_gone = 0;
+      held_messages = 0;
+      max_held = 0;
+      trial_placed = 0;
+    endfunction
+
+    function bit judged();
+      return view != null && model.walk_late_instrument < 0;
+    endfunction
+
+    function bit held(int instrument);
+      return (queue.exists(instrument) && queue[instrument].size() > 0) ||
+          (pending.exists(instrument) && pending[instrument].size() > 0);
+    endfunction
+
+    function bit any_held();
+      foreach (queue[i]) if (queue[i].size() > 0) return 1;
+      foreach (pending[i]) if (pending[i].size() > 0) return 1;
+      return held_global.size() > 0;
+    endfunction
+
+    function int held_count();
+      int n;
+      n = held_global.size();
+      foreach (queue[i]) n += queue[i].size();
+      return n;
+    endfunction
+
+    // ---------------------------------------------------------------- order identity
+
+    function bit live(ref_order o);
+      if (model.orders.exists(o.index) && model.orders[o.index] == o) return 1;
+      return displaced.exists(o.handle) && displaced[o.handle] == o;
+    endfunction
+
+    // the engine reused the index of an order whose end the model still holds back
+    function bit displace(ref_order o);
+      if (!judged() || !held(o.instrument)) return 0;
+      displaced[o.handle] = o;
+      model.orders.delete(o.index);
+      if (trace) $display("trace: order %0h put aside, its index handed out again", o.handle);
+      return 1;
+    endfunction
+
+    // an order rests under its index; one that still holds the index is put aside. A replace stores its order
+    // again, which must leave an order already put aside where it is.
+    function void put(ref_order o);
+      ref_order occupant;
+      if (displaced.exists(o.handle) && displaced[o.handle] == o) return;
+      if (model.orders.exists(o.index)) begin
+        occupant = model.orders[o.index];
+        if (occupant != o) begin
+          displaced[occupant.handle] = occupant;
+          if (trace) $display("trace: order %0h put aside for %0h", occupant.handle, o.handle);
+        end
+      end
+      model.orders[o.index] = o;
+    endfunction
+
+    function ref_order find_displaced(logic [31:0] handle);
+      return displaced.exists(handle) ? displaced[handle] : null;
+    endfunction
+
+    function bit end_displaced(ref_order o);
+      if (!displaced.exists(o.handle) || displaced[o.handle] != o) return 0;
+      displaced.delete(o.handle);
+      return 1;
+    endfunction
+
+    // ---------------------------------------------------------------- routing at the take
+
+    // the instrument a message works on alone, or -1 when it reaches across instruments
+    function int local_instrument(ref_msg m);
+      case (m.kind)
+        KIND_GATEWAY:
+        if (m.msg_type == MSG_MASS_CANCEL && m.scope != SCOPE_PART_INSTR) return -1;
+        else return int'(m.instrument);
+        KIND_ADMIN: begin
+          if (m.instrument >= model.num_instruments) return -1;
+          if (m.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_LIMITS, ADMIN_INSTR_PROTECT,
+                                 ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT})
+            return int'(m.instrument);
+          if (m.admin_op == ADMIN_PART_CANCEL && m.scope == SCOPE_PART_INSTR &&
+              m.participant < model.num_participants)
+            return int'(m.instrument);
+          return -1;
+        end
+        default: return -1;
+      endcase
+    endfunction
+
+    // messages across instruments that start no walk see every table as it is in sequence order
+    function bit needs_barrier(ref_msg m);
+      if (m.kind == KIND_ADMIN)
+        return !(m.admin_op == ADMIN_CHECKPOINT ||
+                 (m.admin_op == ADMIN_PART_CANCEL && m.participant < model.num_participants));
+      return 0;
+    endfunction
+
+    // 1 when the model runs the message now, 0 when it waits behind the instrument's walk
+    function bit route(ref_msg m, jnl_record_t r);
+      walk_item item;
+      if (!judged() || m.kind == KIND_REJECT) return 1;
+      if (held_global.size() > 0 || (needs_barrier(m) && any_held())) begin
+        item = new();
+        item.m = m;
+        item.r = r;
+        held_global.push_back(item);
+        held_messages++;
+        return 0;
+      end
+      return place(m, r);
+    endfunction
+
+    function bit place(ref_msg m, jnl_record_t r);
+      walk_item item;
+      int instrument;
+      instrument = local_instrument(m);
+      if (instrument < 0 || !held(instrument)) return 1;
+      item = new();
+      item.m = m;
+      item.r = r;
+      queue[instrument].push_back(item);
+      held_messages++;
+      if (queue[instrument].size() > max_held) max_held = queue[instrument].size();
+      progress(instrument);
+      return 0;
+    endfunction
+
+    // ---------------------------------------------------------------- walk start
+
+    // a disconnect has no message here, and `home` is the marker's port
+    function void start(ref_msg m, int home, longint unsigned seq, bit late, bit is_disconnect);
+      walk_run w;
+      w = new();
+      w.seq = seq;
+      w.late = late;
+      w.lossy = is_disconnect;
+      w.home = home;
+      w.home_part = -1;
+      w.port = home;
+      w.participant = 0;
+      w.instrument = 0;
+      w.clord_id = 0;
+      if (!is_disconnect) begin
+        w.home_part = int'(m.participant);
+        w.participant = m.participant;
+        w.instrument = m.instrument;
+        w.clord_id = m.clord_id;
+      end
+      w.is_disconnect = is_disconnect;
+      w.markers_left = 0;
+      w.open = 0;
+      w.count = 0;
+      walks_started++;
+      if (!is_disconnect && m.scope == SCOPE_PART_INSTR) begin
+        w.markers_left = 1;
+        take(w, int'(m.instrument));
+      end else begin
+        w.markers_left = model.num_instruments;
+        for (int i = 0; i < model.num_instruments; i++) begin
+          if (held(i)) begin
+            walk_item item;
+            item = new();
+            item.walk = w;
+            queue[i].push_back(item);
+          end else begin
+            take(w, i);
+          end
+        end
+      end
+      close_if_done(w);
+    endfunction
+
+    // the walk's eligible orders of one instrument, in chain order, as they stand at its place in sequence
+    function void take(walk_run w, int instrument);
+      ref_order found[$];
+      if (w.is_disconnect) model.collect(-1, instrument, w.port, found);
+      else model.collect(int'(w.participant), instrument, -1, found);
+      found.sort(o) with (o.entry_seq);
+      foreach (found[k]) begin
+        walk_entry e;
+        e = new();
+        e.order = found[k];
+        e.walk = w;
+        pending[instrument].push_back(e);
+        if (trace) $display("trace: walk seq %0d takes order %0h of instrument %0d side %0d price %0d leaves %0d",
+                            w.seq, e.order.handle, instrument, e.order.side, e.order.price, e.order.remaining);
+        w.open++;
+      end
+      w.markers_left--;
+    endfunction
+
+    function void close_if_done(walk_run w);
+      if (w.markers_left != 0 || w.open != 0) return;
+      model.cause_seq = w.seq;
+      model.cause_late = w.late;
+      model.cause_events = 1;
+      model.cause_unordered = 1;
+      model.cause_lossy = w.lossy;
+      model.cause_walk = 0;
+      model.report(w.home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, w.participant, w.instrument,
+                   w.clord_id, 0, 0, w.count, 0, w.home_part);
+    endfunction
+
+    // ---------------------------------------------------------------- placement
+
+    // entries whose order has ended are reached silently, whenever the walker gets there
+    function void drop_gone(int instrument);
+      for (int k = pending[instrument].size() - 1; k >= 0; k--) begin
+        walk_entry e;
+        e = pending[instrument][k];
+        if (!live(e.order)) begin
+          pending[instrument].delete(k);
+          if (trace) $display("trace: walk seq %0d finds order %0h gone", e.walk.seq, e.order.handle);
+          skipped_gone++;
+          e.walk.open--;
+          close_if_done(e.walk);
+        end
+      end
+    endfunction
+
+    function bit record_of(walk_entry e, ref_md seen);
+      ref_level level;
+      int count;
+      longint unsigned qty;
+      level = model.find_level(model.instr[e.order.instrument], e.order.side, e.order.price);
+      if (level == null) return 0;
+      count = level.orders.size() - 1;
+      qty = level.qty - e.order.remaining;
+      return seen.image.md_type == (count == 0 ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE) &&
+          seen.image.side == 8'(e.order.side) && seen.image.price == e.order.price &&
+          seen.image.word_a == 32'(qty) && seen.image.word_b == 32'(count);
+    endfunction
+
+    function walk_run walk_of(int instrument, ref_md seen);
+      if (!(seen.image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE})) return null;
+      foreach (pending[instrument][k])
+        if (pending[instrument][k].walk.seq == seen.image.seq) return pending[instrument][k].walk;
+      return null;
+    endfunction
+
+    // the walker's record `seen` cancels one eligible order: the first live one of its participant's chain
+    function int chosen_entry(int instrument, walk_run w, ref_md seen, output bit skipped);
+      int chosen;
+      int first_of[int];
+      chosen = -1;
+      skipped = 0;
+      foreach (pending[instrument][k]) begin
+        walk_entry e;
+        e = pending[instrument][k];
+        if (e.walk.seq < w.seq) begin
+          ref_log::error($sformatf("walk seq %0d cancels in instrument %0d before walk seq %0d has reached order %0h",
+                                   w.seq, instrument, e.walk.seq, e.order.handle));
+          return -1;
+        end
+        if (e.walk != w) continue;
+        if (!first_of.exists(e.order.participant)) begin
+          first_of[e.order.participant] = k;
+          if (chosen < 0 && record_of(e, seen)) chosen = k;
+        end
+      end
+      if (chosen < 0)
+        foreach (pending[instrument][k])
+          if (pending[instrument][k].walk == w && record_of(pending[instrument][k], seen)) begin
+            skipped = 1;
+            chosen = k;
+            break;
+          end
+      if (chosen < 0) begin
+        ref_log::error($sformatf("walk seq %0d: level record fits no order eligible for it in instrument %0d (%s)",
+                                 w.seq, instrument, seen.describe()));
+      end
+      return chosen;
+    endfunction
+
+    function void apply(int instrument, int k);
+      walk_entry e;
+      e = pending[instrument][k];
+      pending[instrument].delete(k);
+      if (trace) $display("trace: walk seq %0d cancels order %0h", e.walk.seq, e.order.handle);
+      model.cause_seq = e.walk.seq;
+      model.cause_late = e.walk.late;
+      model.cause_events = 0;
+      model.cause_unordered = 0;
+      model.cause_lossy = e.walk.lossy;
+      model.cause_walk = 0;
+      model.unlink(e.order, 1);
+      model.end_order(e.order);
+      walker_cancels++;
+      e.walk.count++;
+      e.walk.open--;
+      close_if_done(e.walk);
+    endfunction
+
+    function void run_item(int instrument, walk_item item);
+      if (item.walk != null) begin
+        take(item.walk, instrument);
+        close_if_done(item.walk);
+      end else begin
+        if (trace) $display("trace: held seq %0d runs", item.r.seq);
+        model.execute(item.m, item.r);
+      end
+    endfunction
+
+    // ---------------------------------------------------------------- trial runs
+
+    function void keep_index(walk_snapshot snap, int index);
+      if (snap.present.exists(index)) return;
+      snap.present[index] = model.orders.exists(index);
+      if (snap.present[index]) snap.occupant[index] = model.orders[index];
+    endfunction
+
+    function void keep_level(walk_snapshot snap, ref_level level);
+      walk_level_save l;
+      l = new();
+      l.level = level;
+      l.qty = level.qty;
+      l.orders = level.orders;
+      snap.levels.push_back(l);
+      foreach (level.orders[k]) begin
+        walk_order_save o;
+        o = new();
+        o.order = level.orders[k];
+        o.price = o.order.price;
+        o.total = o.order.total;
+        o.filled = o.order.filled;
+        o.remaining = o.order.remaining;
+        o.clord_id = o.order.clord_id;
+        o.time_priority = o.order.time_priority;
+        snap.orders.push_back(o);
+        keep_index(snap, o.order.index);
+      end
+    endfunction
+
+    function walk_snapshot save(int instrument, jnl_record_t r);
+      walk_snapshot snap;
+      ref_instr in;
+      longint price;
+      snap = new();
+      in = model.instr[instrument];
+      snap.instrument = instrument;
+      snap.md_seq = in.md_seq;
+      snap.bids = in.bids;
+      snap.asks = in.asks;
+      foreach (in.bids[price]) keep_level(snap, in.bids[price]);
+      foreach (in.asks[price]) keep_level(snap, in.asks[price]);
+      keep_index(snap, int'(r.handle & ((32'd1 << model.order_w) - 1)));
+      snap.buckets[0] = model.bucket_used[0];
+      snap.buckets[1] = model.bucket_used[1];
+      snap.counter = model.counter;
+      snap.displaced = displaced;
+      snap.reports = model.out_reports.size();
+      snap.records = model.out_md.size();
+      return snap;
+    endfunction
+
+    function void restore(walk_snapshot snap);
+      ref_instr in;
+      in = model.instr[snap.instrument];
+      in.md_seq = snap.md_seq;
+      in.bids = snap.bids;
+      in.asks = snap.asks;
+      foreach (snap.levels[k]) begin
+        snap.levels[k].level.qty = snap.levels[k].qty;
+        snap.levels[k].level.orders = snap.levels[k].orders;
+      end
+      foreach (snap.orders[k]) begin
+        walk_order_save o;
+        o = snap.orders[k];
+        o.order.price = o.price;
+        o.order.total = o.total;
+        o.order.filled = o.filled;
+        o.order.remaining = o.remaining;
+        o.order.clord_id = o.clord_id;
+        o.order.time_priority = o.time_priority;
+      end
+      foreach (snap.present[index])
+        if (snap.present[index]) model.orders[index] = snap.occupant[index];
+        else if (model.orders.exists(index)) model.orders.delete(index);
+      model.bucket_used[0] = snap.buckets[0];
+      model.bucket_used[1] = snap.buckets[1];
+      model.counter = snap.counter;
+      displaced = snap.displaced;
+      while (model.out_reports.size() > snap.reports) void'(model.out_reports.pop_back());
+      while (model.out_md.size() > snap.records) void'(model.out_md.pop_back());
+    endfunction
+
+    // runs the held message on trial, after the walker cancel at `k` when `walk_first`, and gives its outputs
+    function void trial(int instrument, walk_item item, int k, bit walk_first, output int records,
+                        output ref_report reports[$]);
+      walk_snapshot snap;
+      walk_entry e;
+      int first;
+      snap = save(instrument, item.r);
+      e = pending[instrument][k];
+      if (walk_first) begin
+        model.unlink(e.order, 1);
+        model.end_order(e.order);
+      end
+      first = model.out_md.size();
+      reports.delete();
+      model.execute(item.m, item.r);
+      records = model.out_md.size() - first;
+      for (int n = snap.reports; n < model.out_reports.size(); n++) reports.push_back(model.out_reports[n]);
+      restore(snap);
+    endfunction
+
+    // The walker's record is the next one seen, so the walker went ahead of every held message that would
+    // have published first. A message that publishes nothing when it goes first is placed by what follows:
+    // its own records after the walker's, or its reports. Returns 0 to wait, 1 for the walker first, 2 for
+    // the message first.
+    function int order_against(int instrument, int k, bit settle);
+      walk_item item;
+      int records_first;
+      int records_after;
+      ref_report first[$];
+      ref_report after[$];
+      ref_md next;
+      item = queue[instrument][0];
+      if (item.walk != null || item.m.kind != KIND_GATEWAY || item.m.msg_type == MSG_MASS_CANCEL) return 1;
+      trial(instrument, item, k, 0, records_first, first);
+      if (records_first > 0) return 1;
+      trial(instrument, item, k, 1, records_after, after);
+      if (records_after > 0) begin
+        next = view.peek(instrument, 1);
+        if (next == null) return settle ? 2 : 0;
+        return next.image.seq == item.r.seq ? 1 : 2;
+      end
+      foreach (first[n]) begin
+        ref_report seen;
+        if (n >= after.size()) break;
+        if (first[n].image == after[n].image) continue;
+        seen = view.peek_report(first[n].port, first[n].stream, first[n].cause, int'(first[n].image.event_index));
+        if (seen == null) return settle ? 1 : 0;
+        trial_placed++;
+        return seen.image == first[n].image ? 2 : 1;
+      end
+      return 1;
+    endfunction
+
+    // run what the engine's market data has decided; `settle` once the engine is quiet
+    function void progress(int instrument, bit settle = 0);
+      int guard;
+      guard = 0;
+      if (!queue.exists(instrument)) queue[instrument] = {};
+      if (!pending.exists(instrument)) pending[instrument] = {};
+      while (guard++ < 1_000_000) begin
+        drop_gone(instrument);
+        if (pending[instrument].size() > 0) begin
+          ref_md seen;
+          walk_run w;
+          seen = view.peek(instrument);
+          w = seen == null ? null : walk_of(instrument, seen);
+          if (w != null) begin
+            int k;
+            int order;
+            bit skipped;
+            k = chosen_entry(instrument, w, seen, skipped);
+            if (k < 0) begin
+              abandon(instrument);
+              continue;
+            end
+            order = queue[instrument].size() == 0 ? 1 : order_against(instrument, k, settle);
+            if (order == 0) break;
+            if (order == 1) begin
+              if (skipped)
+                ref_log::error($sformatf("walk seq %0d cancels order %0h out of chain order in instrument %0d (%s)",
+                                         w.seq, pending[instrument][k].order.handle, instrument, seen.describe()));
+              apply(instrument, k);
+              continue;
+            end
+          end else begin
+            if (seen == null && !settle) break;
+            if (queue[instrument].size() == 0) begin
+              if (!settle) break;
+              foreach (pending[instrument][k])
+                ref_log::error($sformatf("walk seq %0d never reached order %0h of instrument %0d",
+                                         pending[instrument][k].walk.seq, pending[instrument][k].order.handle,
+                                         instrument));
+              abandon(instrument);
+              break;
+            end
+          end
+        end else if (queue[instrument].size() == 0) begin
+          break;
+        end
+        run_item(instrument, queue[instrument].pop_front());
+      end
+      if (!any_held_local()) release_global();
+    endfunction
+
+    // a placement that cannot be judged: the instrument's entries are dropped and the scoreboard shows the rest
+    function void abandon(int instrument);
+      foreach (pending[instrument][k]) begin
+        pending[instrument][k].walk.open--;
+        close_if_done(pending[instrument][k].walk);
+      end
+      pending[instrument].delete();
+    endfunction
+
+    function bit any_held_local();
+      foreach (queue[i]) if (queue[i].size() > 0) return 1;
+      foreach (pending[i]) if (pending[i].size() > 0) return 1;
+      return 0;
+    endfunction
+
+    // messages held behind one that reaches across instruments
+    function void release_global();
+      while (held_global.size() > 0) begin
+        walk_item item;
+        item = held_global[0];
+        if (needs_barrier(item.m) && any_held_local()) return;
+        void'(held_global.pop_front());
+        if (place(item.m, item.r)) model.execute(item.m, item.r);
+      end
+    endfunction
+
+    function void progress_all(bit settle = 0);
+      int names[$];
+      foreach (queue[i]) names.push_back(i);
+      foreach (pending[i]) if (!queue.exists(i)) names.push_back(i);
+      if (!settle && view == null) return;
+      foreach (names[k]) progress(names[k], settle);
+      if (settle && any_held()) begin
+        foreach (names[k]) progress(names[k], settle);
+        release_global();
+      end
+    endfunction
+  endclass
