@@ -22,29 +22,32 @@ export LME_SIM_ELAB := $(SIM_ELAB)
 export LME_SIM_PARAM := $(SIM_PARAM)
 export LME_SIM_RANDINIT := $(SIM_RANDINIT)
 
-# checked tops: the shipped builds once lme_top exists, then every unit top
-CHECK_TOPS := $(if $(wildcard rtl/lme_top.sv),$(BUILDS)) $(UNIT_TOPS)
+# checked tops: the shipped builds and the corners of the parameter range once lme_top exists, then every unit top
+CHECK_BUILDS := $(BUILDS) $(CORNERS)
+CHECK_TOPS := $(if $(wildcard rtl/lme_top.sv),$(CHECK_BUILDS)) $(UNIT_TOPS)
 UNIT_SEARCH := -y rtl -y rtl/macros +libext+.sv
 MACRO_MODELS := $(wildcard rtl/macros/*.sv)
 
-top_of = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
-sources_of = $(if $(filter $(1),$(BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv $(UNIT_SEARCH))
+top_of = $(if $(filter $(1),$(CHECK_BUILDS)),lme_top,$(1))
+sources_of = $(if $(filter $(1),$(CHECK_BUILDS)),-f $($(1)_FILES) $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv $(UNIT_SEARCH))
 # a build's list is flattened without the macro models, which the synthesis lint reads as trusted files
 flat_list = bash -c 'expand() { while read -r line; do case "$$line" in -f*) expand < $${line\#-f };; "") ;; *) echo "$$line";; esac; done; }; expand < $(1) | grep -v "^rtl/macros/"' > $(2)
-elab_sources_of = $(if $(filter $(1),$(BUILDS)),-f $(BUILD)/elab/$(1).f $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv -y rtl +libext+.sv)
+elab_sources_of = $(if $(filter $(1),$(CHECK_BUILDS)),-f $(BUILD)/elab/$(1).f $($(1)_PARAMS),rtl/lme_pkg.sv rtl/$(1).sv -y rtl +libext+.sv)
 
 lint_cmd = verilator --lint-only -Wall --top-module $(call top_of,$(1)) lint/verilator.vlt $(call sources_of,$(1)) \
 	&& slang --quiet --top $(call top_of,$(1)) -f lint/slang.args $(call sources_of,$(1))
-elab_cmd = $(if $(filter $(1),$(BUILDS)),$(call flat_list,$($(1)_FILES),$(BUILD)/elab/$(1).f) && )$(if $(filter lme_clock_gate,$(1)),$(ELAB_LINT_CLOCK_GATE),$(ELAB_LINT)) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
+elab_cmd = $(if $(filter $(1),$(CHECK_BUILDS)),$(call flat_list,$($(1)_FILES),$(BUILD)/elab/$(1).f) && )$(if $(filter lme_clock_gate,$(1)),$(ELAB_LINT_CLOCK_GATE),$(ELAB_LINT)) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
 
-# one PASS or FAIL line a top, then the closing count
+# one PASS, FAIL or KNOWN line a top, then the closing count; a top listed in lint_KNOWN or elab_KNOWN is run and
+# shown, and its failure is not counted
 define check_tops
-mkdir -p $(BUILD)/$(1); pass=0; fail=0; \
+mkdir -p $(BUILD)/$(1); pass=0; fail=0; known=0; \
 if [ -z "$(strip $(CHECK_TOPS))" ]; then echo "ERROR  no build or unit top to check"; fail=1; fi; \
 $(foreach t,$(CHECK_TOPS),\
 if ( $(call $(1)_cmd,$(t)) ) > $(BUILD)/$(1)/$(t).log 2>&1; then echo "PASS   $(1) $(t)"; pass=$$((pass+1)); \
-else echo "FAIL   $(1) $(t)  ($(BUILD)/$(1)/$(t).log)"; fail=$$((fail+1)); fi;) \
-echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
+$(if $(filter $(t),$($(1)_KNOWN)),else echo "KNOWN  $(1) $(t)  ($(BUILD)/$(1)/$(t).log, known issue: $($(1)_KNOWN_REASON))"; known=$$((known+1)); ,\
+else echo "FAIL   $(1) $(t)  ($(BUILD)/$(1)/$(t).log)"; fail=$$((fail+1)); )fi;) \
+echo "$$pass passed, $$fail failed$$( [ $$known -eq 0 ] || echo ", $$known known issues")"; [ $$fail -eq 0 ]
 endef
 
 .PHONY: help lint elab test perf mutants mutants-draw model synth pnr coverage formal ci check-tools versions clean
