@@ -25,7 +25,7 @@ First review
      - An order linked into its participant chain ends without resting (reject, IOC, FOK, full fill) and is never unlinked. Its handle is reused by another participant and two chains merge.
      - high
      - Every order that ends is unlinked, whether it rested or not. Frees come only from the chain unit after the unlink. Links are made at the dispatcher's take.
-     - pchain_quick_reuse and pchain_random (unit), top_part_cancel and top_walk_busy (mass cancels over chains whose orders ended in several ways). The full case, each way of ending followed by reuse by another participant and a mass cancel of each, is not written as one test.
+     - pchain_quick_reuse and pchain_random (unit), top_part_cancel and top_walk_busy, and top_mass_reuse, the full case: an order ended by a pre-trade reject, an IOC, a FOK kill, a full fill, a cancel, a crossing replace, a self-trade cancel and a market order without liquidity, each followed by another participant's new order (seven of the eight took the freed index, the crossing replace freed a lower one), then a mass cancel of each participant.
    * - 2
      - Instruments share level buckets. Live and replay interleave two instruments differently, so one run rejects for bucket full and the other does not.
      - high
@@ -55,7 +55,7 @@ First review
      - A four-deep follow-on queue per context stalls the dispatcher for every instrument.
      - high
      - A pending buffer in SRAM with a linked queue per instrument. The dispatcher stops only when it is full.
-     - dispatch_many_instr and dispatch_full (unit). The top-level test with a 5,000-order mass cancel beside other traffic is not written.
+     - dispatch_many_instr and dispatch_full (unit), and top_mass_rate, a 5,000-order mass cancel beside the throughput mix of the other participants. The outputs match the model, but the other messages are sequenced at 21.52 cycles a message during the walk, against one every four cycles (``make test``), so the row is open and the test is a known issue.
    * - 8
      - A circular ladder whose base sits inside a word hides the true best bid.
      - high
@@ -70,7 +70,7 @@ First review
      - Mass cancel sequenced order by order falls below one order every two cycles.
      - high
      - One journal record per request. The walker runs in the core domain at one order every two cycles.
-     - walker_rate and walker_rate_gaps (unit, 2.00 cycles an order against a core that finishes each cancel at once). The rate beside full traffic at the top level is not measured.
+     - walker_rate and walker_rate_gaps (unit, 2.00 cycles an order against a core that finishes each cancel at once). At the top, top_mass_rate measures 2.32 cycles an order beside the throughput mix (``make test``), above the two cycles of the requirement, so the row is open and the test is a known issue.
    * - 11
      - An aggressor's reports and market data exceed the output streams and stall everything.
      - high

@@ -89,11 +89,41 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
-A participant mass cancel or a disconnect runs whole at its place in sequence
-order. A test that knows the walker reaches one instrument only after that
-instrument's next message sets ``walk_late_instrument``. The walk's orders in
-that instrument are then cancelled after that message, those already gone are
-skipped and not counted, and the completion ack follows.
+Participant mass cancels and disconnects are judged against the engine's own
+placement, because the specification lets the walker's timing decide where
+each walker cancel falls among the later messages of an instrument. When a
+walk starts, the model lists its eligible orders in each instrument, in chain
+order (the sequence number of the new order), as they stand at the walk's
+place in that instrument's sequence. While an instrument has eligible orders
+that the walker has not reached, the model holds the instrument's later
+messages. The engine's next level change or delete record of the instrument
+that carries the request's sequence number is a walker cancel. It must fit the
+first live eligible order of its participant's chain (side, price, and the
+level's quantity and order count after the cancel), and the model cancels that
+order at that place. Any other record lets the next held message run. An
+eligible order that has ended by the time the walker would reach it is skipped
+and not counted, and the completion ack counts the cancels placed.
+
+These are errors: a walker record that fits no eligible order, one that skips
+a live order of its participant's chain, one of a later walk while an earlier
+walk still has live orders in the instrument, a walker record before the
+request in the instrument's order (it then fails the comparison), and an
+eligible order still live when the engine has gone quiet.
+
+A held message that publishes no market data when it runs ahead of the walker
+cancel (a replace rejected with REPLACE_FILLED, a FOK that cannot fill, an IOC
+stopped by self-trade prevention) is run on trial both ways on a copy of the
+instrument's book. Its own records after the walker's, or its first report
+that differs between the two orders, place it. Messages of other instruments
+run at once. Admin commands that reach across instruments (PART_CONFIG and
+admin errors) wait until no instrument is held, and so does every record after
+them. When the engine hands out the index of an order whose end the model
+still holds back, the model keeps that order aside under its handle.
+
+A test that knows the walker reaches one instrument only after that
+instrument's next message may still set ``walk_late_instrument``, which turns
+the placement off and runs the walk at its place in sequence order, with the
+walk's orders in that instrument cancelled after that message.
 
 The model has its own test, ``model_selftest``, which needs no design. It
 plays the engine's part by journaling the heads of the model's queues, and
@@ -125,9 +155,11 @@ must come before the expiries it starts, and a snapshot is compared in its
 specified order (begin, bids from low to high price, asks from low to high,
 end). Market data is compared per instrument in md_seq order, and md_seq is
 checked for a gap on every record. The level records of a participant mass
-cancel or a disconnect come from the walker, which reaches an instrument while
-its later messages run, so records of later causes may pass them. Mass cancel
-acks of one gateway are matched in any order, with every field compared.
+cancel or a disconnect are compared at the place the model gave them from the
+engine's stream, as above. Mass cancel acks of one gateway are matched in any
+order, with every field compared. An ack whose cause the model has not yet
+run (its journal record is late, or its walk is held) waits for it, and one
+left over at the end is an error.
 After a link goes down its gateway's reports are compared as a subsequence,
 and the ones missing are counted as discarded.
 
@@ -245,7 +277,17 @@ admin_errors             each admin error cause (unknown op, instrument and
                          outside CLOSED, zero tick or lot, reference off the tick),
                          with ADMIN_ERROR and IRQ_STATUS read after each
 random                   random traffic with gaps, backpressure, 3% bad messages and
-                         1% participant mass cancels (``+mass=0`` leaves them out)
+                         1% participant mass cancels (``+mass=0`` leaves them out,
+                         ``+mass=3`` raises them)
+mass_reuse               orders of one participant ended each way (pre-trade reject,
+                         IOC, FOK kill, full fill, cancel, crossing replace,
+                         self-trade cancel of both, market order on an empty book),
+                         each followed by another participant's new order, which
+                         takes the freed index, then a mass cancel of each
+                         participant
+mass_rate                5,000 resting orders of one participant on 64 instruments,
+                         then its mass cancel once 4,000 messages of the throughput
+                         mix of the other participants have been journaled
 latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
@@ -289,7 +331,28 @@ equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 ord
 smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
             participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
 sixteen     16 gateways, the rest as equities
+largest     16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels, 8,192 ticks,
+            1,024 participants, 16 contexts, PENDING_DEPTH 1,024, price-time
 ==========  =============================================================================
+
+The largest point runs smoke, random and reset_mid. Its initialization sweep
+takes 262,208 cycles, which keeps the random run short.
+
+Lint and elaboration (``make lint``, ``make elab``) also check ``lme_top`` at
+four corners of the parameter range, set in ``rtl/builds.mk``:
+
+==============  ==========================================================================
+corner          parameters
+==============  ==========================================================================
+range_small     price-time, 2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512
+                ticks, 16 participants, 4 contexts, every depth 16
+range_large     pro-rata, 16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels,
+                8,192 ticks, 1,024 participants, 16 contexts, PENDING_DEPTH 1,024
+range_mixed_a   price-time, 16 gateways, 1 instrument, 262,144 orders, 1,024 levels,
+                8,192 ticks
+range_mixed_b   pro-rata, 2 gateways, 4,096 instruments, 1,024 orders, 65,536 levels,
+                512 ticks, 1,024 participants, 16 contexts
+==============  ==========================================================================
 
 Measured targets
 ================
@@ -301,7 +364,16 @@ ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
 one message every four cycles               top_throughput      ``make perf``
 each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
+mass cancel at one order every two cycles   top_mass_rate       ``make test``
+beside other traffic
+other messages at one every four cycles     top_mass_rate       ``make test``
+during a mass cancel
 ==========================================  ==================  ====================
+
+The mass cancel rate is taken between the walk's two acks (cycles over orders
+cancelled) and, as a check, between its first and last level records. The
+other messages' rate is the cycles between the two acks over the records
+journaled meanwhile. The test fails if the mix runs out before the walk ends.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -336,14 +408,15 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
-* The timing of walker cancels against later messages. The model runs a mass
-  cancel or disconnect whole at its place in sequence order. Its level records
-  may be passed by those of later causes, but a later message that fills,
-  cancels or joins the level of an order the walker has not yet reached gives
-  outputs the model cannot foresee. top_walk_fill tells the model where the
-  walk lands, and the other directed walker tests avoid the race. The random
-  traffic does not, and five random tests with mass cancels fail on it (see
-  Status).
+* The walker's order across instruments. The placement is judged within each
+  instrument, because the outputs of two instruments interleave by core
+  timing. Within a disconnect walk the order among participants is not
+  checked.
+* Bucket ways while an instrument is held. The model takes and frees level
+  bucket ways in the order it runs messages, so a LEVELS_FULL decision near
+  full buckets may differ from the engine's while a walk holds an instrument.
+* The trial runs assume that a message which publishes no market data changed
+  no resting order.
 
 Where the specification is silent
 =================================
@@ -365,27 +438,36 @@ The model makes these choices. Each is a question on the specification.
 Status
 ======
 
-The top group was run against the committed design with ``make test
-GROUPS=top``, on a copy of the committed ``rtl/``. 42 tests passed and 4
-failed, all listed in ``dv/known_issues.list``. The throughput run was made
-with one million messages (``make perf``) and passed. model_selftest also
-passes in Verilator.
+The throughput run was made with one million messages (``make perf``) and
+passed. model_selftest also passes in Verilator.
+
+With the walker's placement taken from the engine, top_random_s1, _s2, _s3
+and top_random_small pass and have left the known issues, as do the three
+20,000-message runs of ``dv/tests.d/top_mass.list``, top_mass_reuse and the
+largest equities point (``dv/tests.d/top_large.list``). Their run times in the
+simulator, two or three at once on a loaded machine:
+
+=========================  ==========  =========================================
+test                       seconds     stimulus
+=========================  ==========  =========================================
+top_random_long_s1         111         20,000 messages, 8 instruments
+top_random_long_s2         83          20,000 messages, 50% crossing, 3% mass
+                                       cancels
+top_random_long_s3         178         20,000 messages, one instrument
+top_mass_reuse             34          each way an order ends, index reuse
+top_mass_rate              about 180   5,000-order mass cancel beside the mix
+top_smoke_large            76          largest point
+top_random_large           127         largest point, 3,000 messages
+top_reset_mid_large        191         largest point
+=========================  ==========  =========================================
 
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
-top_random_s1, _s2, _s3,   a later message joins or fills at the level of an order
-top_random_small           before the walker reaches it, which the model cannot
-                           foresee (a limit of the testbench); the first mismatch of
-                           each run is of this kind, and the rest was not judged
+top_mass_rate              both rates miss (see below): each walker cancel sends a
+                           two-beat level record, which fills the market data
+                           stream
 =========================  ===========================================================
-
-In top_random_s2 (seed 22) participant 11's mass cancel in instrument 6 is seq
-468 and an aggressor of seq 470 fills that participant's order at -3 before
-the walker gets there. The walker leaves the order alone and its completion
-ack counts 1, as the specification allows, where the model cancelled the
-order at seq 468 and counts 2. The +mass=0 variants of these tests pass, and
-so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 
 ==========================================  =================================  ==================
 target                                      measured                           test
@@ -396,7 +478,21 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
+mass cancel at one order every two cycles   2.32 cycles an order (5,000        top_mass_rate
+beside other traffic                        orders), missed
+other messages at one every four cycles     21.52 cycles a message, missed     top_mass_rate
+during a mass cancel
 ==========================================  =================================  ==================
+
+In top_mass_rate the walk's 5,000 level records left over 11,561 cycles, 2.31
+cycles a record, and only 538 other messages were journaled between the two
+acks. Every report and record of the run matched the model, so the outputs are
+right and only the rates miss.
+
+``make lint`` fails at range_small and range_mixed_a, the corners with one
+instrument, where slang refuses a shift by one of a one-bit index. They are
+listed in ``rtl/builds.mk`` and shown as KNOWN. The corners with 4,096
+instruments pass, and ``make elab`` passes at all four.
 
 In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.

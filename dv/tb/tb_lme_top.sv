@@ -1182,6 +1182,8 @@ module tb_lme_top #(
     send(other, new_order(SIDE_BUY, other, 0, 20, 4));
   endtask
 
+`include "tb_lme_mass.svh"
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -1261,6 +1263,8 @@ module tb_lme_top #(
         "admin_book": test_admin_book();
         "part_cancel": test_part_cancel();
         "admin_errors": test_admin_errors();
+        "mass_rate": test_mass_rate();
+        "mass_reuse": test_mass_reuse();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end

@@ -75,6 +75,8 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
+| mass cancel in the background at one order every two cycles | 2.32 cycles an order for a 5,000-order mass cancel beside the throughput mix, missed | `make test` (top_mass_rate) |
+| one sequenced message every four cycles while a mass cancel runs | 21.52 cycles a message, missed | `make test` (top_mass_rate) |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
@@ -87,7 +89,7 @@ make elab      # synthesis lint: no latches, loops, undriven or multiply driven 
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
 make mutants   # the mutant table
 make ci        # lint, test, elab and mutants, the command CI runs (.ci/run)
-make perf      # one-million-message throughput run, outside CI
+make perf      # one-million-message throughput run and random run with mass cancels, outside CI
 make model     # Murphi protocol models, outside CI
 make formal    # SymbiYosys proofs
 make synth     # full-size synthesis of both builds
@@ -105,11 +107,14 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * The replay reader is wired and tested on its own and with the journal tap,
   but no top-level replay test re-drives the engine and compares the streams.
 * A participant mass cancel or disconnect sends one level record per
-  cancelled order, so a long mass cancel can exceed the market-data rate.
-* Four random top-level tests with participant mass cancels (top_random_s1,
-  s2, s3 and small) fail on a limit of the reference model, which cannot
-  foresee when the walker reaches each order. Their variants without mass
-  cancels pass. They are in `dv/known_issues.list`.
+  cancelled order, so a long mass cancel fills the market-data stream. A
+  5,000-order mass cancel beside the throughput mix walks at 2.32 cycles an
+  order (target 2) and holds the other messages to 21.52 cycles a message
+  (target 4). top_mass_rate is in `dv/known_issues.list` with these figures.
+* `make lint` fails at the range corners with one instrument (range_small
+  and range_mixed_a): slang refuses a shift by one of a one-bit index. They
+  are listed in `rtl/builds.mk` and shown as KNOWN. Elaboration passes at all
+  four corners.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
