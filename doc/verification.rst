@@ -272,6 +272,11 @@ admin_book               snapshots of a book with shared levels, CHECKPOINT, mar
 part_cancel              PART_CANCEL of one participant in one instrument, then in
                          all instruments, with another participant's orders at the
                          same levels
+hash_regs                the state hash registers before any load, then after three
+                         CHECKPOINT commands (instrument enabled, an order resting,
+                         the order partly filled), read through HASH_INSTR in and out
+                         of range and compared with images worked out in the
+                         testbench
 admin_errors             each admin error cause (unknown op, instrument and
                          participant out of range, refused phase step, INSTR_TICK
                          outside CLOSED, zero tick or lot, reference off the tick),
@@ -285,7 +290,7 @@ mass_reuse               orders of one participant ended each way (pre-trade rej
                          each followed by another participant's new order, which
                          takes the freed index, then a mass cancel of each
                          participant
-mass_rate                5,000 resting orders of one participant on 64 instruments,
+mass_walk                5,000 resting orders of one participant on 64 instruments,
                          then its mass cancel once 4,000 messages of the throughput
                          mix of the other participants have been journaled
 latency                  W = 0, idle engine, one non-crossing order
@@ -364,16 +369,24 @@ ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
 one message every four cycles               top_throughput      ``make perf``
 each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
-mass cancel at one order every two cycles   top_mass_rate       ``make test``
+mass cancel at one order every two cycles   top_mass_walk       ``make test``
 beside other traffic
-other messages at one every four cycles     top_mass_rate       ``make test``
+other messages at one every four cycles     top_mass_walk       ``make test``
 during a mass cancel
+mass cancel at one order every two cycles   top_mass_rate       ``make perf``
+beside other messages at one every four
 ==========================================  ==================  ====================
 
-The mass cancel rate is taken between the walk's two acks (cycles over orders
-cancelled) and, as a check, between its first and last level records. The
-other messages' rate is the cycles between the two acks over the records
-journaled meanwhile. The test fails if the mix runs out before the walk ends.
+Both mass-cancel runs rest 5,000 orders of one participant over 64
+instruments, start the throughput mix of the other participants and then send
+that participant's mass cancel. top_mass_walk works from the ports: the
+walker's rate is the cycles between the walk's two acks over the orders
+cancelled (and, as a check, the spacing of its level records), and the other
+messages' rate is the same cycles over the records journaled meanwhile. It
+fails if the mix runs out before the walk ends, and its outputs are compared
+with the model like any other test. top_mass_rate counts the walker's cancels
+from the first to the closing acknowledgement and the messages taken over the
+same cycles. Each fails when either rate misses.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -455,7 +468,7 @@ top_random_long_s2         83          20,000 messages, 50% crossing, 3% mass
                                        cancels
 top_random_long_s3         178         20,000 messages, one instrument
 top_mass_reuse             34          each way an order ends, index reuse
-top_mass_rate              about 180   5,000-order mass cancel beside the mix
+top_mass_walk              about 180   5,000-order mass cancel beside the mix
 top_smoke_large            76          largest point
 top_random_large           127         largest point, 3,000 messages
 top_reset_mid_large        191         largest point
@@ -464,9 +477,8 @@ top_reset_mid_large        191         largest point
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
-top_mass_rate              both rates miss (see below): each walker cancel sends a
-                           two-beat level record, which fills the market data
-                           stream
+top_mass_walk,             both rates miss (see below): a walker cancel takes two
+top_mass_rate              core steps and sends a two-beat level record
 =========================  ===========================================================
 
 ==========================================  =================================  ==================
@@ -478,13 +490,15 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
-mass cancel at one order every two cycles   2.32 cycles an order (5,000        top_mass_rate
+mass cancel at one order every two cycles   2.32 cycles an order (5,000        top_mass_walk
 beside other traffic                        orders), missed
-other messages at one every four cycles     21.52 cycles a message, missed     top_mass_rate
+other messages at one every four cycles     21.52 cycles a message, missed     top_mass_walk
 during a mass cancel
+mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
+other messages at one every four            cycles a message, both missed
 ==========================================  =================================  ==================
 
-In top_mass_rate the walk's 5,000 level records left over 11,561 cycles, 2.31
+In top_mass_walk the walk's 5,000 level records left over 11,561 cycles, 2.31
 cycles a record, and only 538 other messages were journaled between the two
 acks. Every report and record of the run matched the model, so the outputs are
 right and only the rates miss.

@@ -14,6 +14,8 @@ module lme_dispatch
     input  logic                    i_core_en,
     input  cycle_t                  i_core_cycle,
     input  logic                    i_replay,
+    input  logic                    i_due_valid,
+    input  logic [ JNL_CYCLE_W-1:0] i_due_cycle,
     input  logic                    i_valid,
     output logic                    o_ready,
     input  core_msg_t               i_msg,
@@ -49,6 +51,7 @@ module lme_dispatch
     input  report_t                 i_walk_end_rpt,
     input  logic                    i_done_gone,
     output logic                    o_replay_hold,
+    output logic                    o_checkpoint,
     output logic                    o_idle,
     output logic                    o_init_done
 );
@@ -104,6 +107,7 @@ module lme_dispatch
     stp_mode_e          stp_mode;
     port_t              home;
     logic [POS_W:0]     ref_shift;
+    state_hash_t        hash_delta;
   } pend_rec_t;
 
   localparam int INSTR_REC_W = $bits(instr_rec_t);
@@ -140,6 +144,7 @@ module lme_dispatch
     rec.stp_mode = msg.stp_mode;
     rec.home = msg.home;
     rec.ref_shift = msg.ref_shift;
+    rec.hash_delta = msg.hash_delta;
     return rec;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -174,6 +179,7 @@ module lme_dispatch
     msg.stp_mode = rec.stp_mode;
     msg.home = rec.home;
     msg.ref_shift = rec.ref_shift;
+    msg.hash_delta = rec.hash_delta;
     return msg;
   endfunction
 
@@ -195,6 +201,7 @@ module lme_dispatch
   logic disconnect_ack;
   logic home_write;
   logic replay_due;
+  logic due_ahead;
   logic take_ok;
   logic take;
   logic take_book;
@@ -309,8 +316,8 @@ module lme_dispatch
     order_msg = (i_msg.kind == KIND_GATEWAY)
         && (i_msg.msg_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE});
     admin_book = (i_msg.kind == KIND_ADMIN)
-        && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_PHASE, ADMIN_INSTR_CANCEL,
-                                   ADMIN_SNAPSHOT});
+        && (i_msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE,
+                                   ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT});
     book = accepted && (order_msg || admin_book);
     barrier = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_CHECKPOINT);
     home_write = accepted && (i_msg.kind == KIND_ADMIN) && (i_msg.admin_op == ADMIN_PART_CONFIG);
@@ -336,8 +343,14 @@ module lme_dispatch
   assign take = i_valid && take_ok;
   assign take_book = take && book;
 
-  // a taken record lets the core advance only once the next one is known
-  assign o_replay_hold = i_replay && (!i_valid || take);
+  // a taken record lets the core advance only once the next one is known; while the next
+  // record is still on its way, the core runs up to the cycle before its own
+  assign due_ahead = i_due_valid
+      && ((i_core_cycle + cycle_t'(i_core_en)) < cycle_t'(i_due_cycle));
+  assign o_replay_hold = i_replay && (take || !(i_valid || due_ahead));
+
+  // a checkpoint starts its epoch at the take, with every context idle
+  assign o_checkpoint = take && barrier;
 
   // journal tap
   assign o_jnl_valid = take;
@@ -376,7 +389,9 @@ module lme_dispatch
       o_rpt.rpt_type = RPT_REJECT;
       o_rpt.reason = i_msg.reason;
       o_rpt.side = i_msg.side;
-      o_rpt.done = i_msg.msg_type == MSG_NEW;
+      // an ingress reject is judged on the four bits of its type the journal keeps, so that
+      // replay repeats it
+      o_rpt.done = i_msg.msg_type[3:0] == 4'(MSG_NEW);
       o_rpt.participant = i_msg.participant;
       o_rpt.instrument = i_msg.instrument;
       o_rpt.clord_id = i_msg.clord_id;
@@ -564,7 +579,7 @@ module lme_dispatch
 
     assign bank_rd = i_core_en && instr_rd && (instr_rd_index[0] == 1'(bank));
     assign bank_wr = sweep_write || (instr_wr && (instr_wr_index[0] == 1'(bank)));
-    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'(instr_wr_index >> 1);
+    assign bank_wr_addr = sweep_write ? sweep_r : INSTR_BANK_W'({1'b0, instr_wr_index} >> 1);
     assign bank_wr_data = sweep_write ? '0 : instr_wr_rec;
 
     lme_ram_1r1w #(
@@ -573,7 +588,7 @@ module lme_dispatch
     ) u_instr (
         .i_clk    (i_clk),
         .i_rd_en  (bank_rd),
-        .i_rd_addr(INSTR_BANK_W'(instr_rd_index >> 1)),
+        .i_rd_addr(INSTR_BANK_W'({1'b0, instr_rd_index} >> 1)),
         .o_rd_data(instr_rdata[bank]),
         .i_wr_en  (bank_wr),
         .i_wr_addr(bank_wr_addr),

@@ -38,7 +38,7 @@
 
   // a participant with `resting` orders over 64 instruments mass-cancels beside the throughput mix of the
   // others; the walker's rate comes from its two acks and its level records, the others' from the journal
-  task automatic test_mass_rate();
+  task automatic test_mass_walk();
     int resting;
     int instruments;
     int walker;

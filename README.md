@@ -65,8 +65,9 @@ and 16-gateway points.
   per-instrument sequence numbers, journal output.
 * AXI4-Lite register file with admin commands, table readout, counters and
   interrupt.
-* Replay reader and state hash unit, each tested on its own (see the known
-  issues).
+* State hash per instrument, updated by the core at its own step rate, with
+  checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
+* Replay reader, tested on its own (see the known issues).
 
 ## Measured results
 
@@ -75,9 +76,10 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
-| mass cancel in the background at one order every two cycles | 2.32 cycles an order for a 5,000-order mass cancel beside the throughput mix, missed | `make test` (top_mass_rate) |
-| one sequenced message every four cycles while a mass cancel runs | 21.52 cycles a message, missed | `make test` (top_mass_rate) |
+| mass cancel at one order every two cycles beside the throughput mix, from the ports | 2.32 cycles an order between the two acks (5,000 orders, 64 instruments), missed | `make test` (top_mass_walk) |
+| one sequenced message every four cycles while that mass cancel runs | 21.52 cycles a message, missed | `make test` (top_mass_walk) |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
+| mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.98 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -102,15 +104,15 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to CLOSED do not
   uncross, so a crossed call book stays crossed), and the futures parameter
   point of the top-level tests.
-* The state hash unit is tested on its own but not connected to the core, and
-  its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
   but no top-level replay test re-drives the engine and compares the streams.
-* A participant mass cancel or disconnect sends one level record per
-  cancelled order, so a long mass cancel fills the market-data stream. A
-  5,000-order mass cancel beside the throughput mix walks at 2.32 cycles an
-  order (target 2) and holds the other messages to 21.52 cycles a message
-  (target 4). top_mass_rate is in `dv/known_issues.list` with these figures.
+* A mass cancel beside other traffic misses both rates (see the measured
+  results). A walker cancel takes two core steps and sends a two-beat level
+  record, so a walk at one order every two cycles uses every step of the core
+  and nearly every beat of the market-data stream, and the other messages wait.
+  Letting the dispatcher take messages ahead of walker cancels gave 5.90 cycles
+  an order and 4.03 cycles a message, and broke the walker's own rate test, so
+  it was not kept.
 * `make lint` fails at the range corners with one instrument (range_small
   and range_mixed_a): slang refuses a shift by one of a one-bit index. They
   are listed in `rtl/builds.mk` and shown as KNOWN. Elaboration passes at all
