@@ -38,16 +38,14 @@ lint_cmd = verilator --lint-only -Wall --top-module $(call top_of,$(1)) lint/ver
 	&& slang --quiet --top $(call top_of,$(1)) -f lint/slang.args $(call sources_of,$(1))
 elab_cmd = $(if $(filter $(1),$(CHECK_BUILDS)),$(call flat_list,$($(1)_FILES),$(BUILD)/elab/$(1).f) && )$(if $(filter lme_clock_gate,$(1)),$(ELAB_LINT_CLOCK_GATE),$(ELAB_LINT)) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
 
-# one PASS, FAIL or KNOWN line a top, then the closing count; a top listed in lint_KNOWN or elab_KNOWN is run and
-# shown, and its failure is not counted
+# one PASS or FAIL line a top, then the closing count
 define check_tops
-mkdir -p $(BUILD)/$(1); pass=0; fail=0; known=0; \
+mkdir -p $(BUILD)/$(1); pass=0; fail=0; \
 if [ -z "$(strip $(CHECK_TOPS))" ]; then echo "ERROR  no build or unit top to check"; fail=1; fi; \
 $(foreach t,$(CHECK_TOPS),\
 if ( $(call $(1)_cmd,$(t)) ) > $(BUILD)/$(1)/$(t).log 2>&1; then echo "PASS   $(1) $(t)"; pass=$$((pass+1)); \
-$(if $(filter $(t),$($(1)_KNOWN)),else echo "KNOWN  $(1) $(t)  ($(BUILD)/$(1)/$(t).log, known issue: $($(1)_KNOWN_REASON))"; known=$$((known+1)); ,\
-else echo "FAIL   $(1) $(t)  ($(BUILD)/$(1)/$(t).log)"; fail=$$((fail+1)); )fi;) \
-echo "$$pass passed, $$fail failed$$( [ $$known -eq 0 ] || echo ", $$known known issues")"; [ $$fail -eq 0 ]
+else echo "FAIL   $(1) $(t)  ($(BUILD)/$(1)/$(t).log)"; fail=$$((fail+1)); fi;) \
+echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 endef
 
 .PHONY: help lint elab test perf mutants mutants-draw model synth pnr coverage formal ci check-tools versions clean

@@ -503,10 +503,7 @@ cycles a record, and only 538 other messages were journaled between the two
 acks. Every report and record of the run matched the model, so the outputs are
 right and only the rates miss.
 
-``make lint`` fails at range_small and range_mixed_a, the corners with one
-instrument, where slang refuses a shift by one of a one-bit index. They are
-listed in ``rtl/builds.mk`` and shown as KNOWN. The corners with 4,096
-instruments pass, and ``make elab`` passes at all four.
+``make lint`` and ``make elab`` pass at the four range corners.
 
 In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.

@@ -26,7 +26,3 @@ range_mixed_a_PARAMS := -GALLOC_MODE=0 -GNUM_GATEWAYS=16 -GNUM_INSTRUMENTS=1 -GN
 range_mixed_b_FILES := rtl/lme_futures.f
 range_mixed_b_PARAMS := -GALLOC_MODE=1 -GNUM_GATEWAYS=2 -GNUM_INSTRUMENTS=4096 -GNUM_ORDERS=1024 -GNUM_LEVELS=65536 -GLADDER_TICKS=512 \
 	-GNUM_PARTICIPANTS=1024 -GNUM_CONTEXTS=16 -GHOLD_DEPTH=16 -GPENDING_DEPTH=1024 -GREPORT_DEPTH=16
-
-# corners whose check fails on the design, run and shown by make lint but not counted
-lint_KNOWN := range_small range_mixed_a
-lint_KNOWN_REASON := with NUM_INSTRUMENTS = 1 slang refuses a shift by one of a one-bit instrument or bank index (-Wshift-count-overflow) in lme_dispatch, lme_mdtx and lme_ram_pdp

@@ -113,10 +113,6 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   Letting the dispatcher take messages ahead of walker cancels gave 5.90 cycles
   an order and 4.03 cycles a message, and broke the walker's own rate test, so
   it was not kept.
-* `make lint` fails at the range corners with one instrument (range_small
-  and range_mixed_a): slang refuses a shift by one of a one-bit index. They
-  are listed in `rtl/builds.mk` and shown as KNOWN. Elaboration passes at all
-  four corners.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
