@@ -283,7 +283,9 @@ admin_errors             each admin error cause (unknown op, instrument and
                          with ADMIN_ERROR and IRQ_STATUS read after each
 random                   random traffic with gaps, backpressure, 3% bad messages and
                          1% participant mass cancels (``+mass=0`` leaves them out,
-                         ``+mass=3`` raises them)
+                         ``+mass=3`` raises them); 3,000 messages in the short lines,
+                         20,000 in top_random_long_s1 to _s3, one million in
+                         top_random_million (``make perf``)
 mass_reuse               orders of one participant ended each way (pre-trade reject,
                          IOC, FOK kill, full fill, cancel, crossing replace,
                          self-trade cancel of both, market order on an empty book),
@@ -447,6 +449,9 @@ The model makes these choices. Each is a question on the specification.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
+* A participant's chain is in the order of its new orders' sequence numbers,
+  and a replace leaves an order's place in the chain, so the walker still
+  cancels an order replaced after the request.
 
 Status
 ======
@@ -474,6 +479,18 @@ top_random_large           127         largest point, 3,000 messages
 top_reset_mid_large        191         largest point
 =========================  ==========  =========================================
 
+In top_random_long_s1 the model placed 1,940 walker cancels of 149 walks from
+the engine's market data, found 41 eligible orders gone before the walker got
+there, and held 4,006 messages behind walks (at most 40 in one instrument).
+The closing ``cover:`` line of every run gives these counts.
+
+top_random_million (``make perf``) was started and stopped after six minutes
+of simulator time, when it held 2.8 GB and was still growing. The
+testbench's memory grows with the length of a run (a 20,000-message run peaks
+at 841 MB with mass cancels and 649 MB without), so one million messages would
+need more memory than the shared machine it was run on could give. The cause
+of the growth was not looked into, and the run has not been made to the end.
+
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
@@ -490,18 +507,18 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
-mass cancel at one order every two cycles   2.32 cycles an order (5,000        top_mass_walk
+mass cancel at one order every two cycles   2.53 cycles an order (5,000        top_mass_walk
 beside other traffic                        orders), missed
-other messages at one every four cycles     21.52 cycles a message, missed     top_mass_walk
+other messages at one every four cycles     24.15 cycles a message, missed     top_mass_walk
 during a mass cancel
 mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
 other messages at one every four            cycles a message, both missed
 ==========================================  =================================  ==================
 
-In top_mass_walk the walk's 5,000 level records left over 11,561 cycles, 2.31
-cycles a record, and only 538 other messages were journaled between the two
-acks. Every report and record of the run matched the model, so the outputs are
-right and only the rates miss.
+In top_mass_walk the walk's 4,997 level records (three of the 5,000 orders
+were filled first) left over 12,632 cycles, 2.53 cycles a record, and only 524
+other messages were journaled between the two acks. Every report and record of
+the run matched the model, so the outputs are right and only the rates miss.
 
 ``make lint`` and ``make elab`` pass at the four range corners.
 

@@ -31,7 +31,8 @@
     walk_order_save orders[$];
     bit present[int];
     ref_order occupant[int];
-    int buckets[2][];
+    // bucket ways in use, by ram * 2^20 + bucket, for the buckets the trial can touch
+    int buckets[int];
     longint unsigned counter[8];
     ref_order displaced[logic [31:0]];
     int reports;
@@ -123,14 +124,13 @@
       return held_global.size() > 0;
     endfunction
 
-    function int held_count();
-      int n;
-      n = held_global.size();
-      foreach (queue[i]) n += queue[i].size();
-      return n;
+    function string summary();
+      return $sformatf({"cover: %0d walks, %0d walker cancels placed, %0d orders found gone, %0d messages held ",
+                        "(at most %0d in one instrument), %0d placed by their reports"},
+                       walks_started, walker_cancels, skipped_gone, held_messages, max_held, trial_placed);
     endfunction
 
-    // ---------------------------------------------------------------- order identity
+    // order identity
 
     function bit live(ref_order o);
       if (model.orders.exists(o.index) && model.orders[o.index] == o) return 1;
@@ -171,7 +171,7 @@
       return 1;
     endfunction
 
-    // ---------------------------------------------------------------- routing at the take
+    // routing at the take
 
     // the instrument a message works on alone, or -1 when it reaches across instruments
     function int local_instrument(ref_msg m);
@@ -231,7 +231,7 @@
       return 0;
     endfunction
 
-    // ---------------------------------------------------------------- walk start
+    // walk start
 
     // a disconnect has no message here, and `home` is the marker's port
     function void start(ref_msg m, int home, longint unsigned seq, bit late, bit is_disconnect);
@@ -307,7 +307,7 @@
                    w.clord_id, 0, 0, w.count, 0, w.home_part);
     endfunction
 
-    // ---------------------------------------------------------------- placement
+    // placement
 
     // entries whose order has ended are reached silently, whenever the walker gets there
     function void drop_gone(int instrument);
@@ -407,7 +407,7 @@
       end
     endfunction
 
-    // ---------------------------------------------------------------- trial runs
+    // trial runs
 
     function void keep_index(walk_snapshot snap, int index);
       if (snap.present.exists(index)) return;
@@ -437,10 +437,15 @@
       end
     endfunction
 
-    function walk_snapshot save(int instrument, jnl_record_t r);
+    function void keep_bucket(walk_snapshot snap, int ram, int bucket);
+      snap.buckets[(ram << 20) + bucket] = model.bucket_used[ram][bucket];
+    endfunction
+
+    function walk_snapshot save(int instrument, walk_item item);
       walk_snapshot snap;
       ref_instr in;
       longint price;
+      longint position;
       snap = new();
       in = model.instr[instrument];
       snap.instrument = instrument;
@@ -449,9 +454,19 @@
       snap.asks = in.asks;
       foreach (in.bids[price]) keep_level(snap, in.bids[price]);
       foreach (in.asks[price]) keep_level(snap, in.asks[price]);
-      keep_index(snap, int'(r.handle & ((32'd1 << model.order_w) - 1)));
-      snap.buckets[0] = model.bucket_used[0];
-      snap.buckets[1] = model.bucket_used[1];
+      keep_index(snap, int'(item.r.handle & ((32'd1 << model.order_w) - 1)));
+      foreach (snap.levels[k]) keep_bucket(snap, snap.levels[k].level.ram, snap.levels[k].level.bucket);
+
+      // the only level a trial can add is at the held message's own price
+      position = (longint'(item.m.price) - in.ladder_base) / longint'(in.tick);
+      if (position >= 0 && position < model.ladder_ticks) begin
+        int cidx;
+        cidx = int'((longint'(in.base_index) + position) % model.ladder_ticks);
+        for (int side = 0; side < 2; side++) begin
+          keep_bucket(snap, 0, model.bucket_of(0, instrument, side, cidx));
+          keep_bucket(snap, 1, model.bucket_of(1, instrument, side, cidx));
+        end
+      end
       snap.counter = model.counter;
       snap.displaced = displaced;
       snap.reports = model.out_reports.size();
@@ -482,8 +497,7 @@
       foreach (snap.present[index])
         if (snap.present[index]) model.orders[index] = snap.occupant[index];
         else if (model.orders.exists(index)) model.orders.delete(index);
-      model.bucket_used[0] = snap.buckets[0];
-      model.bucket_used[1] = snap.buckets[1];
+      foreach (snap.buckets[key]) model.bucket_used[key >> 20][key & 20'hFFFFF] = snap.buckets[key];
       model.counter = snap.counter;
       displaced = snap.displaced;
       while (model.out_reports.size() > snap.reports) void'(model.out_reports.pop_back());
@@ -496,7 +510,7 @@
       walk_snapshot snap;
       walk_entry e;
       int first;
-      snap = save(instrument, item.r);
+      snap = save(instrument, item);
       e = pending[instrument][k];
       if (walk_first) begin
         model.unlink(e.order, 1);

@@ -472,6 +472,7 @@ package lme_tb_pkg;
       foreach (type_hits[t]) text = {text, $sformatf(" %0d:%0d", t, type_hits[t])};
       $display("%s", text);
       $display("cover: %0d reports went to a home set after their cause", moved);
+      if (model.walks.judged()) $display("%s", model.walks.summary());
       text = "cover: reasons";
       foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
       $display("%s", text);

@@ -19,9 +19,11 @@
       longint key;
       key = scoreboard.key_of(port, stream);
       if (!scoreboard.observed.exists(key)) return null;
-      foreach (scoreboard.observed[key][i])
-        if (scoreboard.observed[key][i].image.seq == seq && scoreboard.observed[key][i].image.event_index == event_index)
-          return scoreboard.observed[key][i];
+      foreach (scoreboard.observed[key][i]) begin
+        report_wire_t image;
+        image = scoreboard.observed[key][i].image;
+        if (image.seq == seq && image.event_index == event_index) return scoreboard.observed[key][i];
+      end
       return null;
     endfunction
   endclass

@@ -85,7 +85,7 @@
     walk_probe_seq = seq;
     wait_mass_ack(walker, 1, done_at, unused, count);
     records_at_done = jnl_out.records;
-    if (drivers[1].source_left == 0) fail("the mix ran out before the walk ended, so the rates were not measured beside it");
+    if (drivers[1].source_left == 0) fail("the mix ran out before the walk ended, so the rates are not beside it");
     wait_sent();
     drain();
 
@@ -172,10 +172,11 @@
       wait_sent();
       drain();
       ended = 0;
-      foreach (scoreboard.all_reports[k])
-        if (scoreboard.all_reports[k].image.participant == 16'(owner) && scoreboard.all_reports[k].image.clord_id == 64'(clord) &&
-            scoreboard.all_reports[k].image.handle != 0)
-          ended = scoreboard.all_reports[k].image.handle;
+      foreach (scoreboard.all_reports[k]) begin
+        report_wire_t image;
+        image = scoreboard.all_reports[k].image;
+        if (image.participant == 16'(owner) && image.clord_id == 64'(clord) && image.handle != 0) ended = image.handle;
+      end
       send(other, new_order(SIDE_SELL, other, 0, 60 + way, 2, TIF_DAY, 0, clord + 8));
       handle_by_clord(clord + 8, taker);
       wait_sent();
