@@ -459,24 +459,29 @@ Status
 The throughput run was made with one million messages (``make perf``) and
 passed. model_selftest also passes in Verilator.
 
+``make test GROUPS='top top_large'`` passed all 50 tests on the design as
+merged from the designer's branch, and ``GROUPS=top_mass`` passed 4 with
+top_mass_walk run as a known issue. The unit groups were not run again.
+
 With the walker's placement taken from the engine, top_random_s1, _s2, _s3
 and top_random_small pass and have left the known issues, as do the three
 20,000-message runs of ``dv/tests.d/top_mass.list``, top_mass_reuse and the
 largest equities point (``dv/tests.d/top_large.list``). Their run times in the
-simulator, two or three at once on a loaded machine:
+simulator, on the merged design, two or three at once on a machine shared
+with other runs (load average above 60 on 8 cores):
 
 =========================  ==========  =========================================
 test                       seconds     stimulus
 =========================  ==========  =========================================
-top_random_long_s1         111         20,000 messages, 8 instruments
-top_random_long_s2         83          20,000 messages, 50% crossing, 3% mass
+top_random_long_s1         99          20,000 messages, 8 instruments
+top_random_long_s2         141         20,000 messages, 50% crossing, 3% mass
                                        cancels
-top_random_long_s3         178         20,000 messages, one instrument
-top_mass_reuse             34          each way an order ends, index reuse
-top_mass_walk              about 180   5,000-order mass cancel beside the mix
-top_smoke_large            76          largest point
-top_random_large           127         largest point, 3,000 messages
-top_reset_mid_large        191         largest point
+top_random_long_s3         220         20,000 messages, one instrument
+top_mass_reuse             38          each way an order ends, index reuse
+top_mass_walk              215         5,000-order mass cancel beside the mix
+top_smoke_large            74          largest point
+top_random_large           209         largest point, 3,000 messages
+top_reset_mid_large        268         largest point
 =========================  ==========  =========================================
 
 In top_random_long_s1 the model placed 1,940 walker cancels of 149 walks from
@@ -508,7 +513,7 @@ cycles                                      ports, 6.00 at the aggressor's
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
 mass cancel at one order every two cycles   2.53 cycles an order (5,000        top_mass_walk
-beside other traffic                        orders), missed
+beside other traffic                        resting), missed
 other messages at one every four cycles     24.15 cycles a message, missed     top_mass_walk
 during a mass cancel
 mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
