@@ -86,7 +86,7 @@ and 16-gateway points.
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on both builds and every unit top
+make lint      # Verilator -Wall and slang on both builds, four range corners and every unit top
 make elab      # synthesis lint: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
 make mutants   # the mutant table
