@@ -55,7 +55,7 @@ First review
      - A four-deep follow-on queue per context stalls the dispatcher for every instrument.
      - high
      - A pending buffer in SRAM with a linked queue per instrument. The dispatcher stops only when it is full.
-     - dispatch_many_instr and dispatch_full (unit), and two runs of a 5,000-order mass cancel beside the throughput mix of the other participants: top_mass_walk (``make test``), judged against the model from the ports, and top_mass_rate (``make perf``). The other messages are sequenced at 24.15 and 19.98 cycles a message during the walk, against one every four cycles, so the row is open and both tests are known issues.
+     - dispatch_many_instr and dispatch_full (unit), and two runs of a 5,000-order mass cancel beside the throughput mix of the other participants: top_mass_walk (``make test``), judged against the model from the ports, and top_mass_rate (``make perf``). The other messages are sequenced at 21.14 and 19.98 cycles a message during the walk, against one every four cycles, so the row is open and both tests are known issues.
    * - 8
      - A circular ladder whose base sits inside a word hides the true best bid.
      - high
@@ -70,7 +70,7 @@ First review
      - Mass cancel sequenced order by order falls below one order every two cycles.
      - high
      - One journal record per request. The walker runs in the core domain at one order every two cycles.
-     - walker_rate and walker_rate_gaps (unit, 2.00 cycles an order against a core that finishes each cancel at once). At the top, top_mass_walk measures 2.53 cycles an order beside the throughput mix (``make test``) and top_mass_rate 2.21 (``make perf``), above the two cycles of the requirement, so the row is open and both tests are known issues.
+     - walker_rate and walker_rate_gaps (unit, 2.00 cycles an order against a core that finishes each cancel at once). At the top, top_mass_walk measures 2.39 cycles an order beside the throughput mix (``make test``) and top_mass_rate 2.21 (``make perf``), above the two cycles of the requirement, so the row is open and both tests are known issues.
    * - 11
      - An aggressor's reports and market data exceed the output streams and stall everything.
      - high

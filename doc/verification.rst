@@ -459,9 +459,9 @@ Status
 The throughput run was made with one million messages (``make perf``) and
 passed. model_selftest also passes in Verilator.
 
-``make test GROUPS='top top_large'`` passed all 50 tests on the design as
-merged from the designer's branch, and ``GROUPS=top_mass`` passed 4 with
-top_mass_walk run as a known issue. The unit groups were not run again.
+``make test GROUPS='top top_mass top_large'`` passed 54 tests on the design as
+merged from the designer's branch (which holds main), with top_mass_walk run
+as a known issue. The unit groups were not run again.
 
 With the walker's placement taken from the engine, top_random_s1, _s2, _s3
 and top_random_small pass and have left the known issues, as do the three
@@ -473,15 +473,15 @@ with other runs (load average above 60 on 8 cores):
 =========================  ==========  =========================================
 test                       seconds     stimulus
 =========================  ==========  =========================================
-top_random_long_s1         99          20,000 messages, 8 instruments
-top_random_long_s2         141         20,000 messages, 50% crossing, 3% mass
+top_random_long_s1         117         20,000 messages, 8 instruments
+top_random_long_s2         132         20,000 messages, 50% crossing, 3% mass
                                        cancels
-top_random_long_s3         220         20,000 messages, one instrument
-top_mass_reuse             38          each way an order ends, index reuse
-top_mass_walk              215         5,000-order mass cancel beside the mix
-top_smoke_large            74          largest point
-top_random_large           209         largest point, 3,000 messages
-top_reset_mid_large        268         largest point
+top_random_long_s3         243         20,000 messages, one instrument
+top_mass_reuse             41          each way an order ends, index reuse
+top_mass_walk              115         5,000-order mass cancel beside the mix
+top_smoke_large            92          largest point
+top_random_large           150         largest point, 3,000 messages
+top_reset_mid_large        215         largest point
 =========================  ==========  =========================================
 
 In top_random_long_s1 the model placed 1,940 walker cancels of 149 walks from
@@ -512,16 +512,16 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
-mass cancel at one order every two cycles   2.53 cycles an order (5,000        top_mass_walk
+mass cancel at one order every two cycles   2.39 cycles an order (5,000        top_mass_walk
 beside other traffic                        resting), missed
-other messages at one every four cycles     24.15 cycles a message, missed     top_mass_walk
+other messages at one every four cycles     21.14 cycles a message, missed     top_mass_walk
 during a mass cancel
 mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
 other messages at one every four            cycles a message, both missed
 ==========================================  =================================  ==================
 
 In top_mass_walk the walk's 4,997 level records (three of the 5,000 orders
-were filled first) left over 12,632 cycles, 2.53 cycles a record, and only 524
+were filled first) left over 11,865 cycles, 2.37 cycles a record, and only 564
 other messages were journaled between the two acks. Every report and record of
 the run matched the model, so the outputs are right and only the rates miss.
 

@@ -76,8 +76,8 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
-| mass cancel at one order every two cycles beside the throughput mix, from the ports | 2.53 cycles an order between the two acks (4,997 of 5,000 orders reached live, 64 instruments), missed | `make test` (top_mass_walk) |
-| one sequenced message every four cycles while that mass cancel runs | 24.15 cycles a message, missed | `make test` (top_mass_walk) |
+| mass cancel at one order every two cycles beside the throughput mix, from the ports | 2.39 cycles an order between the two acks (4,997 cancelled of 5,000 resting, 64 instruments), missed | `make test` (top_mass_walk) |
+| one sequenced message every four cycles while that mass cancel runs | 21.14 cycles a message, missed | `make test` (top_mass_walk) |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
 | mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.98 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
