@@ -378,6 +378,11 @@ module tb_lme_top #(
         last_activity = cycle;
       end
     end
+    // the engine is quiet, so a walk still waiting for a level record will never get it
+    if (model.walks.any_held()) begin
+      model.walks.progress_all(1);
+      scoreboard.collect();
+    end
   endtask
 
   // handle of the live order with this client order ID, once journaled
@@ -1324,6 +1329,7 @@ module tb_lme_top #(
 
 `include "tb_lme_top_auction.svh"
   `include "tb_replay_tests.svh"
+`include "tb_lme_mass.svh"
 
   // ---------------------------------------------------------------- main
 
@@ -1341,6 +1347,12 @@ module tb_lme_top #(
     model = new(NUM_GATEWAYS, NUM_INSTRUMENTS, NUM_ORDERS, NUM_LEVELS, LADDER_TICKS, NUM_PARTICIPANTS, ALLOC_MODE);
     scoreboard = new(model, NUM_GATEWAYS);
     scoreboard.trace = $test$plusargs("trace");
+    begin
+      scoreboard_md_view view;
+      view = new(scoreboard);
+      model.walks.view = view;
+      model.walks.trace = scoreboard.trace;
+    end
     invariants = new();
     host = new(axil);
     host.idle_pins();
@@ -1412,6 +1424,8 @@ module tb_lme_top #(
         "replay": test_replay();
         "replay_fault": test_replay_fault();
         "replay_reset": test_replay_reset();
+        "mass_walk": test_mass_walk();
+        "mass_reuse": test_mass_reuse();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end

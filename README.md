@@ -93,18 +93,20 @@ and 16-gateway points.
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
 | mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
+| mass cancel at one order every two cycles beside the throughput mix, from the ports | 2.39 cycles an order between the two acks (4,997 cancelled of 5,000 resting, 64 instruments), missed | `make test` (top_mass_walk) |
+| one sequenced message every four cycles while that mass cancel runs | 21.14 cycles a message, missed | `make test` (top_mass_walk) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on both builds and every unit top
+make lint      # Verilator -Wall and slang on both builds, four range corners and every unit top
 make elab      # synthesis lint: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
 make mutants   # the mutant table
 make ci        # lint, test, elab and mutants, the command CI runs (.ci/run)
-make perf      # one-million-message throughput run, outside CI
+make perf      # one-million-message throughput run and random run with mass cancels, outside CI
 make model     # Murphi protocol models, outside CI
 make formal    # SymbiYosys proofs
 make synth     # full-size synthesis of both builds
@@ -149,10 +151,10 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * A CHECKPOINT taken while a mass cancel is being walked holds the orders the
   walker reached before its take. No output shows that point, so a model can
   judge such a checkpoint's hashes only by replay, not from the streams.
-* Four random top-level tests with participant mass cancels (top_random_s1,
-  s2, s3 and small) fail on a limit of the reference model, which cannot
-  foresee when the walker reaches each order. Their variants without mass
-  cancels pass. They are in `dv/known_issues.list`.
+* The one-million-message random run with mass cancels (`make perf`,
+  top_random_million) has not been run to the end: the testbench's memory
+  grows with the run (841 MB at 20,000 messages), and the run was stopped at
+  2.8 GB.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
