@@ -3,16 +3,16 @@
   longint unsigned walk_probe_records = 0;
   longint unsigned walk_probe_first = 0;
   longint unsigned walk_probe_last = 0;
-  int md_beat_index = 0;
+  int walk_md_beat_index = 0;
   always @(posedge clk)
     if (md.valid && md.ready) begin
-      if (md_beat_index == 0 && walk_probe_seq != 0 && md.data[127:64] == walk_probe_seq &&
+      if (walk_md_beat_index == 0 && walk_probe_seq != 0 && md.data[127:64] == walk_probe_seq &&
           md.data[7:0] inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE}) begin
         if (walk_probe_records == 0) walk_probe_first = cycle;
         walk_probe_last = cycle;
         walk_probe_records++;
       end
-      md_beat_index = md.last ? 0 : md_beat_index + 1;
+      walk_md_beat_index = md.last ? 0 : walk_md_beat_index + 1;
     end
 
   // the two acks of a mass cancel, found among the reports seen so far
