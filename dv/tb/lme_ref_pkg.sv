@@ -188,6 +188,9 @@ package lme_ref_pkg;
     int bucket;
     longint unsigned qty;
     ref_order orders[$];
+    // pro-rata top order, by the time priority of the order that created the level
+    bit has_top;
+    longint unsigned top_priority;
   endclass
 
   class ref_instr;
@@ -247,6 +250,8 @@ package lme_ref_pkg;
                        $signed(image.price), image.word_a, image.word_b, image.word_c, image.word_d);
     endfunction
   endclass
+
+  `include "lme_ref_prorata.svh"
 
   class lme_model;
     int num_gateways;
@@ -961,11 +966,17 @@ package lme_ref_pkg;
       ref_instr in;
       ref_level level;
       bit added;
+      bit top;
       in = instr[o.instrument];
       level = find_level(in, o.side, o.price);
       added = level == null;
+      top = added && ref_prorata::top_on_create(in, o.side, o.price);
       if (added) level = make_level(o.instrument, o.side, o.price);
       if (level == null) return 0;
+      if (top) begin
+        level.has_top = 1;
+        level.top_priority = o.time_priority;
+      end
       level.orders.push_back(o);
       level.qty += o.remaining;
       md(o.instrument, added ? MD_LEVEL_ADD : MD_LEVEL_CHANGE, o.side, level.price, level.qty,
@@ -1247,7 +1258,9 @@ package lme_ref_pkg;
         filled_orders = 0;
         cancelled = 0;
         cancel_self = 0;
-        while (level.orders.size() > 0 && o.remaining > 0 && !stopped) begin
+        if (alloc_mode == ALLOC_PRO_RATA)
+          ref_prorata::walk_level(this, o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
+        while (alloc_mode != ALLOC_PRO_RATA && level.orders.size() > 0 && o.remaining > 0 && !stopped) begin
           ref_order r;
           longint unsigned q;
           r = level.orders[0];

@@ -499,9 +499,12 @@ package lme_tb_pkg;
     shadow_order orders[logic [31:0]];
     bit call_phase[int];
     int violations;
+    // time priority within a level holds in the price-time build only
+    bit time_priority;
 
     function new();
       violations = 0;
+      time_priority = 1;
     endfunction
 
     function void flag(string text);
@@ -593,8 +596,8 @@ package lme_tb_pkg;
                 if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
                     other.rest_seq >= r.seq)
                   continue;
-                if ((o.side == SIDE_BUY && (other.price > r.price || (other.price == r.price && other.rest_seq < o.rest_seq))) ||
-                    (o.side == SIDE_SELL && (other.price < r.price || (other.price == r.price && other.rest_seq < o.rest_seq))))
+                if ((o.side == SIDE_BUY && (other.price > r.price || (time_priority && other.price == r.price && other.rest_seq < o.rest_seq))) ||
+                    (o.side == SIDE_SELL && (other.price < r.price || (time_priority && other.price == r.price && other.rest_seq < o.rest_seq))))
                   flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
                                  $signed(r.price), h, other.price));
               end

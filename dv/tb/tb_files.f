@@ -1,3 +1,4 @@
++incdir+dv/tb
 dv/tb/lme_tb_if.sv
 dv/tb/lme_ref_pkg.sv
 dv/tb/lme_tb_pkg.sv

@@ -1177,6 +1177,8 @@ module tb_lme_top #(
     send(other, new_order(SIDE_BUY, other, 0, 20, 4));
   endtask
 
+  `include "tb_prorata_tests.svh"
+
   // ---------------------------------------------------------------- main
 
   initial begin
@@ -1194,6 +1196,7 @@ module tb_lme_top #(
     scoreboard = new(model, NUM_GATEWAYS);
     scoreboard.trace = $test$plusargs("trace");
     invariants = new();
+    invariants.time_priority = ALLOC_MODE == ALLOC_PRICE_TIME;
     host = new(axil);
     host.idle_pins();
     link_ctl = '1;
@@ -1230,6 +1233,7 @@ module tb_lme_top #(
         "cancel_fill": test_cancel_fill();
         "replace_cross": test_replace_cross();
         "fok_exact": test_fok_exact();
+        "prorata": test_prorata();
         "store_full": test_store_full();
         "same_ts": test_same_ts();
         "ref_purge": test_ref_purge();

@@ -1,0 +1,141 @@
+  typedef class lme_model;
+
+  // allocation of one aggressor within one level of the pro-rata build
+  class ref_prorata;
+
+    // a level's top order: it created the level at a price better than its side's best, and is still the head
+    static function bit top_on_create(ref_instr in, int side, longint price);
+      longint best;
+      if (side == SIDE_BUY) return in.bids.last(best) == 0 || price > best;
+      return in.asks.first(best) == 0 || price < best;
+    endfunction
+
+    static function bit has_top(ref_level level);
+      return level.has_top && level.orders.size() > 0 && level.orders[0].time_priority == level.top_priority;
+    endfunction
+
+    // fills and self-trade cancels per order of the level, in time order; stop when the aggressor's remainder
+    // is cancelled after the level
+    static function void allocate(ref ref_order orders[$], input bit top, input longint unsigned quantity,
+                                  input logic [15:0] group, input int mode, input longint unsigned min_alloc,
+                                  output longint unsigned fill[$], output bit cancel[$], output bit stop);
+      bit eligible[$];
+      int first_group;
+      int start;
+      longint unsigned left;
+      logic [127:0] total;
+      logic [127:0] given;
+      logic [127:0] share;
+      longint unsigned rest;
+
+      fill.delete();
+      cancel.delete();
+      stop = 0;
+      first_group = orders.size();
+
+      // eligible orders
+      foreach (orders[i]) begin
+        fill.push_back(0);
+        cancel.push_back(0);
+        eligible.push_back(1);
+        if (group != 0 && orders[i].stp_group == group) begin
+          if (mode == STP_CANCEL_OLDEST) begin
+            eligible[i] = 0;
+            cancel[i] = 1;
+          end else if (first_group == orders.size()) begin
+            first_group = i;
+          end
+        end
+      end
+      if (mode != STP_CANCEL_OLDEST)
+        for (int i = first_group; i < orders.size(); i++) eligible[i] = 0;
+
+      // top order first
+      left = quantity;
+      start = 0;
+      if (top && orders.size() > 0 && eligible[0]) begin
+        fill[0] = left < orders[0].remaining ? left : orders[0].remaining;
+        left -= fill[0];
+        start = 1;
+      end
+
+      // shares of the others, then the rest in time order
+      total = 0;
+      for (int i = start; i < orders.size(); i++) if (eligible[i]) total += 128'(orders[i].remaining);
+      if (128'(left) >= total) begin
+        for (int i = start; i < orders.size(); i++) if (eligible[i]) fill[i] = orders[i].remaining;
+        left -= longint'(total);
+      end else begin
+        given = 0;
+        for (int i = start; i < orders.size(); i++) begin
+          if (!eligible[i]) continue;
+          share = (128'(left) * 128'(orders[i].remaining)) / total;
+          if (share < 128'(min_alloc)) share = 0;
+          fill[i] = longint'(share);
+          given += share;
+        end
+        rest = left - longint'(given);
+        for (int i = start; i < orders.size() && rest > 0; i++) begin
+          longint unsigned take;
+          if (!eligible[i]) continue;
+          take = orders[i].remaining - fill[i];
+          if (take > rest) take = rest;
+          fill[i] += take;
+          rest -= take;
+        end
+        left = 0;
+      end
+
+      // cancel newest and cancel both stop at the first order of the group
+      if (mode != STP_CANCEL_OLDEST && first_group < orders.size() && left > 0) begin
+        stop = 1;
+        if (mode == STP_CANCEL_BOTH) cancel[first_group] = 1;
+      end
+    endfunction
+
+    // the level's reports in time order, as the price-time walk gives them per order
+    static function void walk_level(lme_model model, ref_order o, ref_level level, int mode,
+                                    inout longint unsigned traded, inout int filled_orders, inout int cancelled,
+                                    inout bit stopped, inout bit cancel_self, inout int fills);
+      ref_order orders[$];
+      longint unsigned fill[$];
+      bit cancel[$];
+      bit stop;
+      orders = level.orders;
+      allocate(orders, has_top(level), o.remaining, o.stp_group, mode, model.instr[o.instrument].min_alloc, fill,
+               cancel, stop);
+      level.orders.delete();
+      foreach (orders[i]) begin
+        ref_order r;
+        longint unsigned q;
+        r = orders[i];
+        if (cancel[i]) begin
+          level.qty -= r.remaining;
+          model.cancel_resting(r, RSN_SELF_TRADE);
+          cancelled++;
+          continue;
+        end
+        q = fill[i];
+        if (q > 0) begin
+          o.remaining -= q;
+          o.filled += q;
+          r.remaining -= q;
+          r.filled += q;
+          level.qty -= q;
+          traded += q;
+          filled_orders++;
+          fills++;
+          model.counter[4]++;
+          model.order_report(o, RPT_FILL, RSN_NONE, 1, 0, o.remaining == 0, level.price, q, o.remaining);
+          model.order_report(r, RPT_FILL, RSN_NONE, 0, 0, r.remaining == 0, level.price, q, r.remaining);
+        end
+        if (r.remaining == 0) model.end_order(r);
+        else level.orders.push_back(r);
+      end
+      if (stop) begin
+        stopped = 1;
+        cancel_self = 1;
+      end
+    endfunction
+  endclass
+
