@@ -45,7 +45,7 @@ First review
      - Pro-rata spends a step on every order of a level, zero shares included.
      - high
      - The allocation unit scans the level from a mirror at one order per cycle, and the core steps only on orders that receive quantity.
-     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation). The futures build's top-level tests are not written.
+     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation), top_prorata_sweep (futures build: 2.00 cycles a fill at the resting orders' egress, 1,000 orders that each get a share), top_prorata_scan (futures build: 2.00 cycles an order from ack to last output, levels of 100 and 1,000 orders where every share is zero). The scan costs two cycles an order at the top level, not the one of the fix.
    * - 6
      - With W = 0, a message that enters at time T is not late, but a larger key from another port was already released.
      - high

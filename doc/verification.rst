@@ -89,6 +89,33 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
+Pro-rata allocation
+-------------------
+
+With ALLOC_MODE 1 the model allocates within a level as the pro-rata build
+does, and keeps everything else of the price-time walk. A level created at a
+price better than the best of its side, or on an empty side, records the time
+priority of the order that created it. The level has a top order while the
+head of its queue still carries that priority. A replace that keeps its place
+keeps the priority, and an order that leaves and comes back gets a new one,
+so no other state is needed.
+
+When the aggressor reaches a level, the model marks the eligible orders and
+the self-trade cancels from the participant's mode, fills the top order
+first, and gives each other eligible order floor(Q' x q / T) in 128-bit
+arithmetic, set to zero below the instrument's minimum allocation. The rest
+goes out in time order. It then reports, in the time order of the resting
+orders, each nonzero fill (aggressor's fill, then the resting order's) and
+each self-trade cancel, followed by the trade record of the level and the
+aggressor's self-trade cancel when it stops.
+
+The allocation has its own test, ``model_prorata``, which needs no design. It
+compares the fills, cancels and stop flag of 24 levels with values worked out
+by hand: the top order, shares and rest, the minimum allocation, Q equal to T
+and one below, each self-trade mode with the group at the head and between
+other orders, and level totals above 2\ :sup:`32` - 1. It passes in the
+simulator and in Verilator.
+
 A participant mass cancel or a disconnect runs whole at its place in sequence
 order. A test that knows the walker reaches one instrument only after that
 instrument's next message sets ``walk_late_instrument``. The walk's orders in
@@ -153,7 +180,8 @@ from the model:
 * the aggressor's fill price is within its limit and a resting order fills at
   its own price;
 * no resting order fills while an order on its side with a better price, or the
-  same price and an earlier resting sequence number, is live;
+  same price and an earlier resting sequence number, is live (the second part
+  in the price-time build only, since pro-rata fills a level as a whole);
 * leaves equals quantity minus filled minus cancelled on every report;
 * no instrument is crossed after a cause, unless a call phase was used.
 
@@ -252,6 +280,44 @@ fill_sweep               one aggressor against 1,000 resting orders of one lot e
 throughput               one million messages on 64 instruments, 30% crossing
 =======================  ===========================================================
 
+The pro-rata tests run as ``+test=prorata +case=NAME``. Resting orders come
+from one port, so their time priority is the order they are sent in. A level
+without a top order is made behind a better guard order, which is then
+cancelled.
+
+===============  ===============================================================
+case             stimulus
+===============  ===============================================================
+top_order        a top order filled first, then shares of the rest; a top order
+                 larger than the aggressor; a sweep through a top level, a level
+                 that lost its top order and one that never had one
+no_top           a level created behind the best, then shares with a rest of
+                 one, on both sides
+min_alloc        minimum allocation 4 with every share below it, then with some
+                 shares above it; minimum 1,000 behind a top order
+q_equal_t        Q equal to T and one below it, without and behind a top order
+self_trade       each mode against a level with group orders between the
+                 others, an aggressor filled within the orders ahead of the
+                 group, and a top order of the group
+fok              FOK one above and exactly equal to the quantity of three
+                 levels, one on an empty book, one ending inside a level
+ioc              IOC within a level, then one that empties it and is cancelled
+market           market orders under a protection of two ticks (IOC across two
+                 levels, IOC past the protection, FOK within one level)
+cancel_race      a cancel and a replace (keeping and losing its place) stamped
+                 one or two nanoseconds behind, or ahead of, the aggressor that
+                 allocates their level, four rounds
+top_leaves       the top order cancelled, replaced smaller, replaced larger and
+                 filled, then an aggressor; the level deleted and created again
+many             aggressors with one timestamp on four instruments, each with a
+                 level of its own, three rounds
+wide             a level total above 2\ :sup:`32` - 1, without and with a top
+                 order, aggressors up to 2\ :sup:`32` - 1
+sweep            one aggressor against 1,000 orders that each receive a share
+scan             an aggressor whose shares are all zero against 100 and 1,000
+                 orders
+===============  ===============================================================
+
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
 come from the counterexamples of the protocol models. walk_fill is the
 walker cancel against a fill of the same order, from the table of requests
@@ -259,20 +325,20 @@ that meet.
 
 Corner cases of the requirements:
 
-=====================================================  =====================================
+=====================================================  ===========================================
 corner case                                            test
-=====================================================  =====================================
-cancel sequenced against an order already being        top_cancel_fill
+=====================================================  ===========================================
+cancel sequenced against an order already being        top_cancel_fill, top_prorata_cancel_race
 filled
 replace that crosses the book                          top_replace_cross
-FOK exactly equal to the quantity across several       top_fok_exact
-levels
+FOK exactly equal to the quantity across several       top_fok_exact, top_fok_exact_futures,
+levels                                                 top_prorata_fok
 order store full while a slot frees in the same        top_store_full, top_store_full_small
 cycle
 all 16 ports carrying the same timestamp               top_same_ts_16gw
 reference price moving so resting orders fall          top_ref_purge, top_ref_purge_small
 outside the ladder
-=====================================================  =====================================
+=====================================================  ===========================================
 
 The store-full case cannot force a free and an allocation into one cycle
 from the ports. The test sends cancels and new orders close together many
@@ -282,26 +348,45 @@ checks that no live index is handed out twice.
 Parameter points
 ================
 
-==========  =============================================================================
-point       parameters
-==========  =============================================================================
-equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 orders)
-smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
-            participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
-sixteen     16 gateways, the rest as equities
-==========  =============================================================================
+==============  ==========================================================================
+point           parameters
+==============  ==========================================================================
+equities        the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 orders)
+smallest        2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
+                participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
+sixteen         16 gateways, the rest as equities
+futures         ALLOC_MODE 1, 16 gateways, 128 instruments, 32,768 orders, 8,192 levels,
+                the rest as equities
+futures_small   ALLOC_MODE 1 with the smallest set
+futures_large   ALLOC_MODE 1 and the largest legal set: 16 gateways, 4,096 instruments,
+                262,144 orders, 65,536 levels, 8,192 ticks, 1,024 participants, 16
+                contexts, HOLD_DEPTH 512, PENDING_DEPTH 1,024, REPORT_DEPTH 1,024
+==============  ==========================================================================
+
+The futures build's tests are in ``dv/tests.d/top_futures.list``. At the
+futures point they repeat every directed, reset, random and measured test of
+the equities point, with the store-full test at 1,024 orders as there, and
+add the pro-rata cases. The smallest point repeats the tests the equities
+list runs there, with seven pro-rata cases. The largest legal set simulates
+in CI time (its smoke test took 81 s and its longest test, reset in
+mid-traffic, 284 s), so it is the third point. It runs smoke, first access, two pro-rata cases, reset in
+mid-traffic, random start state and random traffic. The store-full test is
+left out there, because it would send 262,208 orders.
 
 Measured targets
 ================
 
-==========================================  ==================  ====================
-target                                      test                make target
-==========================================  ==================  ====================
-ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
-one message every four cycles               top_throughput      ``make perf``
-each fill beyond the first at most two      top_fill_sweep      ``make test``
-cycles
-==========================================  ==================  ====================
+==========================================  ========================  ====================
+target                                      test                      make target
+==========================================  ========================  ====================
+ack within 64 cycles, W = 0, idle engine    top_latency,              ``make test``
+                                            top_latency_futures
+one message every four cycles               top_throughput,           ``make perf``
+                                            top_throughput_futures
+each fill beyond the first at most two      top_fill_sweep,           ``make test``
+cycles                                      top_fill_sweep_futures,
+                                            top_prorata_sweep
+==========================================  ========================  ====================
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -310,6 +395,19 @@ fills go to the other ports in rotation, one every seven fills on each, so
 their reports leave at the pace the core makes them. The mean spacing of
 their last beats bounds the core's fill cost from above. The test prints both
 and does not fail on them.
+
+top_prorata_sweep measures the same spacing on one pro-rata level of 1,000
+orders of 10 lots, made without a top order, against an aggressor of 5,000,
+so that every order receives a share of exactly 5. The resting orders'
+reports rotate over the 15 ports other than the aggressor's. It fails above
+two cycles a fill.
+
+top_prorata_scan reports the scan cost of a level where every share is zero.
+An aggressor of 20 meets a level of 10-lot orders without a top order, so
+two orders fill by time. The test counts cycles from the first beat of the
+aggressor's ack to the last beat of any report or market data record, for a
+level of 100 orders and for one of 1,000, and prints the difference divided
+by 900. There is no target for it.
 
 The throughput run counts cycles from the start of traffic to the last journal
 record and fails above four cycles a message. It also prints the cycles in
@@ -323,7 +421,6 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The pro-rata build. The futures point is not run.
 * The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
   with a crossed book is flagged as not modelled.
 * Replay. The replay input is held idle.
@@ -358,6 +455,8 @@ The model makes these choices. Each is a question on the specification.
   side field, which is 0.
 * The level records of INSTR_CANCEL are compared in sequence order, as the
   core's own work, not as the walker's.
+* A level record or trade record whose level quantity is above
+  2\ :sup:`32` - 1 carries its low 32 bits.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
@@ -402,5 +501,47 @@ In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
-Not run: the futures parameter point, replay, the auction, pro-rata, and the
-coverage target.
+The futures build was run with the pro-rata allocation in place, list by
+list with ``make test TESTS=...`` over ``top_futures.list``: model_prorata,
+the 23 pro-rata cases at the three points and the 50 other futures tests, 74
+in all. 68 passed and 6 failed, all listed in ``dv/known_issues.list``. The
+million-message run of ``make perf`` also fails, on its rate.
+
+==================================  =======================================================
+test                                failure
+==================================  =======================================================
+top_random_futures_s1, _s2, _s3,    the walker race of top_random_s1 above, so in each run
+top_random_futures_small,           the first mismatch is a level record that the model
+top_reset_mid_futures               expected from a participant mass cancel (seq 1156, 740,
+                                    568, 78 and 718), passed by a later message of the
+                                    instrument
+top_throughput_futures              5.313 cycles a message over one million messages
+==================================  =======================================================
+
+Their +mass=0 variants pass, and so do top_randinit_futures,
+top_reset_mid_futures_large and top_randinit_futures_large with mass cancels.
+
+========================================  =================================  ======================
+target, futures build                     measured                           test
+========================================  =================================  ======================
+ack within 64 cycles, W = 0, idle engine  41 cycles                          top_latency_futures
+each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_sweep
+cycles, every order with a share          ports (1,000 fills)
+each fill beyond the first at most two    2.00 cycles a fill at the resting  top_fill_sweep_futures
+cycles, levels filled whole               ports (1,000 fills)
+one message every four cycles             5.313 cycles a message over one    top_throughput_futures
+                                          million messages, missed           (``make perf``)
+scan of a level where every share is      2.00 cycles an order (no target)   top_prorata_scan
+zero
+========================================  =================================  ======================
+
+Every report and record of the futures million-message run matched the model.
+A port was held off in all but 0.1% of the cycles, the journal carried a beat
+in 38% of them and market data in 41%. The first 20,000 messages of the same
+traffic take 5.89 cycles a message with ALLOC_MODE 1 and 3.01 with ALLOC_MODE
+0 at the same parameters, so the extra cost lies in the pro-rata path.
+
+Not run: replay, the auction and the coverage target. The futures tests were
+run in the simulator only. The testbench with the pro-rata files passes
+Verilator's lint at the futures parameters and model_prorata passes in
+Verilator, but the top-level futures tests were not run there.

@@ -34,13 +34,14 @@ Two parameter sets of one top, `lme_top` (`rtl/builds.mk`):
 | build | allocation | gateways | instruments | orders | levels | ladder |
 |---|---|---|---|---|---|---|
 | equities | price-time | 8 | 512 | 65,536 | 16,384 | 2,048 ticks |
-| futures | pro-rata, not built: allocates by time | 16 | 128 | 32,768 | 8,192 | 2,048 ticks |
+| futures | pro-rata | 16 | 128 | 32,768 | 8,192 | 2,048 ticks |
 
 ## What works
 
 Each item below is exercised by the unit tests and the top-level tests named
 in doc/verification.rst, run on the equities parameters and at the smallest
-and 16-gateway points.
+and 16-gateway points, and on the futures build at its own parameters, the
+smallest legal set and the largest.
 
 * Ingress per gateway: message assembly, LENGTH resynchronization, every field
   check, home gateway, timestamp regression and lead, rate limit per
@@ -59,6 +60,9 @@ and 16-gateway points.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
+* Matching core, pro-rata (futures build): top order, shares floor(Q' x q /
+  T) with exact level totals, minimum allocation, the rest in time order, and
+  self-trade prevention inside a level.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -75,6 +79,10 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
+| futures build: ack within 64 cycles, W = 0, idle engine | 41 cycles, met | `make test` (top_latency_futures) |
+| futures build: each fill beyond the first at most two cycles | 2.00 cycles a fill at the resting orders' egress on a pro-rata level where all 1,000 orders get a share (top_prorata_sweep), and 2.00 on levels filled whole (top_fill_sweep_futures), met | `make test` |
+| futures build: one sequenced message every four cycles, as above | 5.313 cycles a message (1,000,000 in 5,313,130 cycles), missed | `make perf` (top_throughput_futures) |
+| futures build: scan of a pro-rata level where every share is zero (no target) | 2.00 cycles an order | `make test` (top_prorata_scan) |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
@@ -96,20 +104,25 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: pro-rata allocation (the futures build allocates by time), the
-  call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to CLOSED do not
-  uncross, so a crossed call book stays crossed), and the futures parameter
-  point of the top-level tests.
+* Not built: the call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to
+  CLOSED do not uncross, so a crossed call book stays crossed).
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
   but no top-level replay test re-drives the engine and compares the streams.
 * A participant mass cancel or disconnect sends one level record per
   cancelled order, so a long mass cancel can exceed the market-data rate.
-* Four random top-level tests with participant mass cancels (top_random_s1,
-  s2, s3 and small) fail on a limit of the reference model, which cannot
-  foresee when the walker reaches each order. Their variants without mass
-  cancels pass. They are in `dv/known_issues.list`.
+* Random top-level tests with participant mass cancels fail on a limit of
+  the reference model, which cannot foresee when the walker reaches each
+  order: top_random_s1, s2, s3 and small, and on the futures build
+  top_random_futures_s1, s2, s3 and small and top_reset_mid_futures. Their
+  variants without mass cancels pass. They are in `dv/known_issues.list`.
+* The futures build misses the throughput target: 5.313 cycles a message over
+  one million messages, where four is allowed. The same traffic runs at about
+  3 cycles a message on the price-time allocation, so the cost is in the
+  pro-rata path. Every output of the run matched the model.
+* The pro-rata scan takes two cycles an order on a level where every share
+  is zero, where the design review's fix for it states one.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
