@@ -73,6 +73,10 @@ o_level_end        out  1              last entry of the level
 o_tag              out  TAG_W          the request's tag
 =================  ===  =============  ==============================================================
 
+A request that has not been taken may be withdrawn or changed. The core does
+so when its walk ends, and when the level at the head of its walk queue turns
+out to be a level of one order that it fills itself.
+
 An entry with ``o_rest_valid`` low and ``o_agg_cancel`` low is a void entry. It
 is the only entry of a chained level that the aggressor never reaches, because
 it ended in an earlier level. Every output comes from a register of the output
@@ -116,8 +120,9 @@ parameters wait in a four-entry level queue for the emitter.
 The emit pass ends early, at the entry that leaves the aggressor with nothing
 and no group order still to cancel. The emitter then drops the rest of the
 level's entries still in the pipeline, and the scan stops feeding that level one
-cycle later. Every entry and level carries a 6-bit level number for this, which
-no level number can pass while an entry is still in the divider.
+cycle later. Every entry and level carries a 6-bit level number for this. At
+two cycles a level, the number does not wrap while an entry of a level is
+still in the divider.
 
 A level of one order needs no count pass. Its order takes min(Q, q), which is
 also its share plus the rest, or its group's action, so the scan reads it once
@@ -192,24 +197,37 @@ prorata_edges        every share zero, every share below the minimum, Q equal to
                      one below it, a single order, totals past 32 bits, each self-trade
                      mode with the group at the head, inside the level and absent, an
                      aggressor that ends or stops before a chained level
-prorata_random_1..3  random levels of 1 to 24 orders, quantities from 1 to near
+prorata_random_1..3  random levels of 1 to 24 orders, one in eight of 40 to 100 so that
+                     an early end stops the scan within a pass, quantities from 1 to near
                      2\ :sup:`32`, random groups, modes and minimum allocations; one at
                      4,096 orders and one from a random initial state
 prorata_cost         the latency and cost figures above
-
-The testbench never raises ``i_flush``. The flush is exercised by the core's
-tests in the pro-rata build (``match_prorata_*``).
 ===================  ==================================================================
+
+In ``prorata_random_2`` and ``prorata_random_3`` one aggressor in seven or ten
+is cut short after a random number of entries, its later requests are
+withdrawn, and the unit is flushed. No entry may appear after the flush, and
+the next aggressor is checked against the book as the entries taken so far
+left it. Every test also checks that a request is taken in the first enabled
+cycle after reset.
 
 Limits
 ======
+
+Synthesis of the unit alone at its default size of 32,768 orders
+(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 36,589 cells, 9,675
+registers and 48 memory macros for the two mirrors, and meets the 320 MHz
+clock on the layout estimate with 0 ps to spare. With an ideal clock the worst
+path is 406 ps short. It runs from the emitter's sum of the shares through the
+entry's fill and the end-of-level decision to the pop of the level queue.
+No layout of the unit was made.
 
 The unit serves one level request at a time, and the core must send the levels
 of one aggressor in order with nothing between them, because a chained request
 takes its Q from the previous request. The core therefore gives the unit to one
 aggressor at a time and flushes it when that aggressor's walk ends.
 
-The count pass always runs, because the core's level record holds a 32-bit
-quantity that cannot give T for a level above 2\ :sup:`32` - 1. A level of N
-orders therefore costs at least 2N cycles of scan even when the aggressor takes
-only its top order.
+The count pass runs for every level of more than one order, because the
+core's level record holds a 32-bit quantity that cannot give T for a level
+above 2\ :sup:`32` - 1. Such a level of N orders therefore costs at least 2N
+cycles of scan even when the aggressor takes only its top order.

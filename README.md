@@ -60,9 +60,13 @@ smallest legal set and the largest.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
-* Matching core, pro-rata (futures build): top order, shares floor(Q' x q /
-  T) with exact level totals, minimum allocation, the rest in time order, and
-  self-trade prevention inside a level.
+* Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
+  from a pipelined divider with T exact past 32 bits, minimum allocation, the
+  rest in time order and the three self-trade modes within a level. The
+  allocation unit scans each level from its own mirror of the order store, so
+  the core spends a step only on orders that receive quantity or a self-trade
+  cancel (doc/alloc.rst). It is tested on its own, in the matching core and at
+  the top level on the futures build.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -78,7 +82,7 @@ smallest legal set and the largest.
 |---|---|---|
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
-| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
+| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
 | futures build: ack within 64 cycles, W = 0, idle engine | 41 cycles, met | `make test` (top_latency_futures) |
 | futures build: each fill beyond the first at most two cycles | 2.00 cycles a fill at the resting orders' egress on a pro-rata level where all 1,000 orders get a share (top_prorata_sweep), and 2.00 on levels filled whole (top_fill_sweep_futures), met | `make test` |
 | futures build: one sequenced message every four cycles, as above | 5.313 cycles a message (1,000,000 in 5,313,130 cycles), missed | `make perf` (top_throughput_futures) |
@@ -106,6 +110,15 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 * Not built: the call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to
   CLOSED do not uncross, so a crossed call book stays crossed).
+* The pro-rata allocation unit serves one aggressor at a time, so a second
+  context that reaches a level of several orders waits until the first
+  aggressor's walk ends. Before its first fill on such a level an aggressor
+  waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
+* The matching core with the pro-rata changes has not been synthesized. The
+  fill step's allocation adds a two-way select to the execute stage, which
+  already misses the clock. `lme_match_exec` holds 672 lines that are neither
+  blank nor comments (653 before the pro-rata hooks), above the style's limit
+  of about 600.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
