@@ -515,6 +515,11 @@ top_random_futures_small,           the first mismatch is a level record that th
 top_reset_mid_futures               expected from a participant mass cancel (seq 1156, 740,
                                     568, 78 and 718), passed by a later message of the
                                     instrument
+top_random_futures_large            the same race: participant 7's mass cancel in
+                                    instrument 3 is seq 1257, an aggressor of seq 1382
+                                    fills that participant's order at 2 before the walker
+                                    gets there, and the completion ack counts 1, where the
+                                    model cancelled the order at seq 1257
 top_throughput_futures              5.313 cycles a message over one million messages
 ==================================  =======================================================
 

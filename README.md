@@ -128,7 +128,7 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * Random top-level tests with participant mass cancels fail on a limit of
   the reference model, which cannot foresee when the walker reaches each
   order: top_random_s1, s2, s3 and small, and on the futures build
-  top_random_futures_s1, s2, s3 and small and top_reset_mid_futures. Their
+  top_random_futures_s1, s2, s3, small and large and top_reset_mid_futures. Their
   variants without mass cancels pass. They are in `dv/known_issues.list`.
 * The futures build misses the throughput target: 5.313 cycles a message over
   one million messages, where four is allowed. The same traffic runs at about
