@@ -520,7 +520,7 @@ top_random_futures_large            the same race: participant 7's mass cancel i
                                     fills that participant's order at 2 before the walker
                                     gets there, and the completion ack counts 1, where the
                                     model cancelled the order at seq 1257
-top_throughput_futures              5.313 cycles a message over one million messages
+top_throughput_futures              5.332 cycles a message over one million messages
 ==================================  =======================================================
 
 Their +mass=0 variants pass, and so do top_randinit_futures,
@@ -534,7 +534,7 @@ each fill beyond the first at most two    2.00 cycles a fill at the resting  top
 cycles, every order with a share          ports (1,000 fills)
 each fill beyond the first at most two    2.00 cycles a fill at the resting  top_fill_sweep_futures
 cycles, levels filled whole               ports (1,000 fills)
-one message every four cycles             5.313 cycles a message over one    top_throughput_futures
+one message every four cycles             5.332 cycles a message over one    top_throughput_futures
                                           million messages, missed           (``make perf``)
 scan of a level where every share is      2.00 cycles an order (no target)   top_prorata_scan
 zero

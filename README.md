@@ -85,7 +85,7 @@ smallest legal set and the largest.
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
 | futures build: ack within 64 cycles, W = 0, idle engine | 41 cycles, met | `make test` (top_latency_futures) |
 | futures build: each fill beyond the first at most two cycles | 2.00 cycles a fill at the resting orders' egress on a pro-rata level where all 1,000 orders get a share (top_prorata_sweep), and 2.00 on levels filled whole (top_fill_sweep_futures), met | `make test` |
-| futures build: one sequenced message every four cycles, as above | 5.313 cycles a message (1,000,000 in 5,313,130 cycles), missed | `make perf` (top_throughput_futures) |
+| futures build: one sequenced message every four cycles, as above | 5.332 cycles a message (1,000,000 in 5,332,001 cycles), missed | `make perf` (top_throughput_futures) |
 | futures build: scan of a pro-rata level where every share is zero (no target) | 2.00 cycles an order | `make test` (top_prorata_scan) |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
@@ -130,7 +130,7 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   order: top_random_s1, s2, s3 and small, and on the futures build
   top_random_futures_s1, s2, s3, small and large and top_reset_mid_futures. Their
   variants without mass cancels pass. They are in `dv/known_issues.list`.
-* The futures build misses the throughput target: 5.313 cycles a message over
+* The futures build misses the throughput target: 5.332 cycles a message over
   one million messages, where four is allowed. The same traffic runs at about
   3 cycles a message on the price-time allocation, so the cost is in the
   pro-rata path. Every output of the run matched the model.
