@@ -116,6 +116,20 @@ and one below, each self-trade mode with the group at the head and between
 other orders, and level totals above 2\ :sup:`32` - 1. It passes in the
 simulator and in Verilator.
 
+The call auctions are kept in a file of their own within the model. In PRE_OPEN
+and CLOSING a market order rests as a day limit order at the reference position
+plus or minus the protection, clipped to the ladder, and limit IOC and FOK
+orders are refused with PHASE. At the opening and the closing uncross the model
+computes B(p), S(p), V(p) and the imbalance at every occupied price of either
+side from cumulative sums in one pass per side, and picks the price by the
+four rules in their order. It then runs the two cursors, buys from the highest
+price and sells from the lowest, oldest first, and pairs them until V(P) has
+traded on each side. It publishes the auction record, a buy fill and a sell
+fill per pair, one level record for each level a cursor leaves or stops in,
+then the phase record and, at the close, the expiries. Each uncross is logged
+with its sequence number, the core cycle of its journal record, the number of
+occupied levels and the result, for the tests that time or inspect it.
+
 A participant mass cancel or a disconnect runs whole at its place in sequence
 order. A test that knows the walker reaches one instrument only after that
 instrument's next message sets ``walk_late_instrument``. The walk's orders in
@@ -147,7 +161,9 @@ instrument i    every other report of instrument i, in sequence order
 
 Within one cause whose order among orders is not specified (purge, expiry,
 mass cancel, instrument cancel), reports and records are matched in any order
-and event_index is left out of the match. The phase record of an INSTR_PHASE
+and event_index is left out of the match. The reports and records of an
+uncross are compared in their specified order, and only the expiries after a
+closing uncross are matched in any order. The phase record of an INSTR_PHASE
 must come before the expiries it starts, and a snapshot is compared in its
 specified order (begin, bids from low to high price, asks from low to high,
 end). Market data is compared per instrument in md_seq order, and md_seq is
@@ -179,11 +195,17 @@ from the model:
   and quantity, on the opposite side;
 * the aggressor's fill price is within its limit and a resting order fills at
   its own price;
+* a fill with the aggressor flag clear that does not answer an aggressor fill
+  is an uncross fill: it must be a buy, followed at the next event index by a
+  sell's fill at the same price and quantity, and the price must lie within
+  both orders' limits;
 * no resting order fills while an order on its side with a better price, or the
   same price and an earlier resting sequence number, is live (the second part
   in the price-time build only, since pro-rata fills a level as a whole);
 * leaves equals quantity minus filled minus cancelled on every report;
-* no instrument is crossed after a cause, unless a call phase was used.
+* no instrument is crossed after a cause while it is outside PRE_OPEN and
+  CLOSING, as the phase commands in the journal set them, so every uncross
+  must leave an uncrossed book.
 
 A walker cancel sends no report, so the replay cannot tell when it ends an
 order. From a participant's mass cancel ack on, that participant's older
@@ -278,6 +300,37 @@ latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
 throughput               one million messages on 64 instruments, 30% crossing
+auction_rules            five rounds, each decided by one rule of the price choice
+                         against the rules below it (volume, imbalance, distance to
+                         the reference, the lower price, and distance to a moved
+                         reference), each as an opening and as a closing uncross
+auction_one_side         every buy at the auction price with the sells cut in time
+                         order at the marginal level, then the mirror image
+auction_market           market orders in a call at a protection of 3 ticks and at
+                         one past the ladder (clipped to both ends), limit IOC and
+                         FOK refused; the market buy's remainder then trades as a
+                         limit order
+auction_levels           an opening on a book of ``+levels`` occupied levels crossed
+                         over three prices, then a closing on one of the same size
+                         with every level in the crossed range, both timed
+auction_cancel           cancels and a replace of orders the uncross fills, cuts and
+                         leaves alone, sent right behind the phase command of a
+                         300-level book, and a crossing order after them
+auction_busy             the opening uncross of a 300-level book while random
+                         traffic with no gaps runs on the other instruments, timed
+auction_close            a closing uncross with a market order and a resting
+                         continuous book, the expiry of the rest, a cancel and an
+                         order refused in CLOSED, then an opening
+auction_empty            volume 0 at the reference price on an empty book, a book
+                         with one side and a book that does not cross, at a
+                         reference of 0 and of 64
+auction_reset            reset at a random point of the uncross of a 400-level book
+                         crossed over 200 prices,
+                         a register read and a gateway beat from the first cycle
+                         after it, then a normal auction
+random ``+phases=1``     the random traffic while instruments step through HALTED,
+                         PRE_OPEN, CLOSING and CLOSED with their uncrosses, at a
+                         protection of 2 ticks
 =======================  ===========================================================
 
 The pro-rata tests run as ``+test=prorata +case=NAME``. Resting orders come
@@ -317,6 +370,10 @@ sweep            one aggressor against 1,000 orders that each receive a share
 scan             an aggressor whose shares are all zero against 100 and 1,000
                  orders
 ===============  ===============================================================
+
+Each auction test checks the auction price, volume and imbalance that the model
+works out against figures worked out by hand in the test, and the scoreboard
+compares every report and record of the engine with the model.
 
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
 come from the counterexamples of the protocol models. walk_fill is the
@@ -373,6 +430,11 @@ mid-traffic, 284 s), so it is the third point. It runs smoke, first access, two 
 mid-traffic, random start state and random traffic. The store-full test is
 left out there, because it would send 262,208 orders.
 
+The auction tests of ``dv/tests.d/top_auction.list`` run at the equities point,
+at the smallest point where they need one instrument, and at the futures point.
+The marginal level of an uncross is cut by time in both builds, so the same
+expected values hold in both.
+
 Measured targets
 ================
 
@@ -386,7 +448,29 @@ one message every four cycles               top_throughput,           ``make per
 each fill beyond the first at most two      top_fill_sweep,           ``make test``
 cycles                                      top_fill_sweep_futures,
                                             top_prorata_sweep
+uncross within 200 cycles plus two per      top_auction_*             ``make test``
+occupied level
 ==========================================  ========================  ====================
+
+The uncross is timed from the take of the INSTR_PHASE command to the first
+beat of its auction record on the market-data port. The take is seen only as
+the core-cycle field of the command's journal record, so the test ties core
+cycles to clock cycles through counter 6. It reads counter 6 before the
+command, noting the cycle of the address handshake, and the first beat of the
+auction record is taken from the port. The take's clock cycle is at least the
+handshake cycle plus the difference between the take's core cycle and the
+value read, because the core never advances faster than the clock and the
+counter is sampled at the handshake or later. The figure printed is therefore
+an upper bound, exact to within the read's sampling delay when the core
+advanced in every cycle. The test reads counter 6 again after the record and
+says when the core was held in between (every output is ready in every
+cycle, so it is held only under load). The occupied levels are those of both
+sides of the instrument when the command is taken, as the model counts them.
+The test fails above 200 cycles plus two per level. Books of 1 and 100 levels
+and of every ladder position of both sides (4,096 levels, 800 at the smallest
+point) are timed, each crossed narrowly at the opening and over all its levels
+at the closing, and top_auction_busy times a 300-level uncross while the other
+instruments trade.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -421,8 +505,6 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
-  with a crossed book is flagged as not modelled.
 * Replay. The replay input is held idle.
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
@@ -433,6 +515,14 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
+* Books with negative prices in Verilator. Verilator 5.052 orders an
+  associative array indexed by a signed 64-bit price with its negative keys
+  after the positive ones, and sorts a queue of such prices as unsigned. The
+  model's best prices, its collections in book order and the snapshot order
+  rely on the array's order, so a top-level test whose book spans zero is
+  judged correctly only in the simulator. The uncross sorts its own price
+  lists on a key with the sign bit inverted and gives the same result in both
+  (model_selftest passes in both).
 * The timing of walker cancels against later messages. The model runs a mass
   cancel or disconnect whole at its place in sequence order. Its level records
   may be passed by those of later causes, but a later message that fills,
@@ -460,6 +550,14 @@ The model makes these choices. Each is a question on the specification.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
+* An uncross of a book with no order at all sends the auction record with
+  volume 0 at the reference price, as a book with one side does.
+* A market order entered in a call phase gets no band check, as the band
+  applies to limit orders. The auction tests keep the band at 0.
+* The auction record's side byte is 0, and each uncross fill (a buy and a sell
+  report) counts once in counter 4.
+* The occupied levels of the uncross target are those of both sides when the
+  command is taken.
 
 Status
 ======
@@ -489,6 +587,9 @@ so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 ==========================================  =================================  ==================
 target                                      measured                           test
 ==========================================  =================================  ==================
+uncross within 200 cycles plus two per      8,247 cycles for 4,096 levels      top_auction_levels
+occupied level                              crossed over the whole ladder      _max, equities and
+                                            (limit 8,392), see below           futures
 ack within 64 cycles, W = 0, idle engine    41 cycles                          top_latency
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
@@ -500,6 +601,42 @@ one message every four cycles               3.00 cycles a message over one     t
 In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
+
+The model's uncross was checked by model_selftest against hand-worked opening
+and closing auctions (a unique volume, a market order at its protection limit,
+the distance rule, an empty book and the lower of two equally near prices).
+
+The auction group was run with ``make test GROUPS=top_auction`` on the design
+with pro-rata allocation in the futures build: 29 tests passed and 2 failed,
+both listed in ``dv/known_issues.list``. top_auction_busy_futures and
+top_random_phases_futures fail at the first continuous fill of a level with
+several orders on another instrument, which the futures build allocates pro
+rata and the model by time. Before pro-rata was built all 31 passed. In the
+random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
+equities point, 60 at the smallest and 5 at the futures point. In
+top_auction_cancel the first cancel was taken 45 core cycles after the phase
+command, while the price search ran (its auction record came 77 cycles after
+the take).
+
+==================================  ======  ==============  ==========================================
+book                                levels  cycles (limit)  test
+==================================  ======  ==============  ==========================================
+one bid                             1       18 (202)        top_auction_levels_1, all three points
+three prices crossed                100     63 (400)        top_auction_levels_100, all three points
+every level crossed                 100     253 (400)       top_auction_levels_100, all three points
+every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities, futures
+three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
+every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
+three prices, traffic beside        289     60 (778)        top_auction_busy
+three prices, traffic beside        280     63 (760)        top_auction_busy_futures
+==================================  ======  ==============  ==========================================
+
+The cycles run from the take of the phase command to the first beat of the
+auction record, measured as described under Measured targets. The target is
+met in every test. Counter 6 showed the core advancing in every cycle of every
+timed window, top_auction_busy included, so each figure is exact to within the
+sampling delay of the counter read. The directed books took the same number
+of cycles in both builds.
 
 The futures build was run with the pro-rata allocation in place, list by
 list with ``make test TESTS=...`` over ``top_futures.list``: model_prorata,
@@ -532,8 +669,8 @@ target, futures build                     measured                           tes
 ack within 64 cycles, W = 0, idle engine  41 cycles                          top_latency_futures
 each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_sweep
 cycles, every order with a share          ports (1,000 fills)
-each fill beyond the first at most two    2.00 cycles a fill at the resting  top_fill_sweep_futures
-cycles, levels filled whole               ports (1,000 fills)
+each fill beyond the first at most two    2.57 cycles a fill at the resting  top_fill_sweep_futures
+cycles, levels filled whole               ports (1,000 fills), missed
 one message every four cycles             5.332 cycles a message over one    top_throughput_futures
                                           million messages, missed           (``make perf``)
 scan of a level where every share is      2.00 cycles an order (no target)   top_prorata_scan
@@ -544,9 +681,13 @@ Every report and record of the futures million-message run matched the model.
 A port was held off in all but 0.1% of the cycles, the journal carried a beat
 in 38% of them and market data in 41%. The first 20,000 messages of the same
 traffic take 5.89 cycles a message with ALLOC_MODE 1 and 3.01 with ALLOC_MODE
-0 at the same parameters, so the extra cost lies in the pro-rata path.
+0 at the same parameters, so the extra cost lies in the pro-rata path. The
+fill sweep on levels filled whole gave 2.00 cycles a fill before main's last
+pro-rata changes and 2.57 after them, and 2.00 with ALLOC_MODE 0 on the same
+tree. The test prints the figure and does not fail on it, as in the equities
+build.
 
-Not run: replay, the auction and the coverage target. The futures tests were
+Not run: replay and the coverage target. The futures tests were
 run in the simulator only. The testbench with the pro-rata files passes
 Verilator's lint at the futures parameters and model_prorata passes in
 Verilator, but the top-level futures tests were not run there.

@@ -60,6 +60,12 @@ smallest legal set and the largest.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
+* Opening and closing call auctions: the uncross at INSTR_PHASE, with the
+  price search in one pass over the crossed range, the auction record, fills
+  at the auction price in price-time order and the level records, and market
+  orders of a call phase resting at their protection limit (tested in the
+  pre-trade and matching core testbenches, and at the top by the tests of
+  `dv/tests.d/top_auction.list` at the equities, smallest and futures points).
 * Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
   from a pipelined divider with T exact past 32 bits, minimum allocation, the
   rest in time order and the three self-trade modes within a level. The
@@ -84,10 +90,10 @@ smallest legal set and the largest.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
 | futures build: ack within 64 cycles, W = 0, idle engine | 41 cycles, met | `make test` (top_latency_futures) |
-| futures build: each fill beyond the first at most two cycles | 2.00 cycles a fill at the resting orders' egress on a pro-rata level where all 1,000 orders get a share (top_prorata_sweep), and 2.00 on levels filled whole (top_fill_sweep_futures), met | `make test` |
+| futures build: each fill beyond the first at most two cycles | 2.00 cycles a fill at the resting orders' egress on a pro-rata level where all 1,000 orders get a share (top_prorata_sweep), met; 2.57 on levels of about 16 orders filled whole (top_fill_sweep_futures), missed | `make test` |
 | futures build: one sequenced message every four cycles, as above | 5.332 cycles a message (1,000,000 in 5,332,001 cycles), missed | `make perf` (top_throughput_futures) |
 | futures build: scan of a pro-rata level where every share is zero (no target) | 2.00 cycles an order | `make test` (top_prorata_scan) |
-| auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
+| auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -108,17 +114,25 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: the call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to
-  CLOSED do not uncross, so a crossed call book stays crossed).
+* The auction walk serves one instrument at a time, so an uncross that starts
+  while another instrument's runs waits for it. The top-level tests time one
+  uncross at a time, never several together.
+* top_auction_busy_futures and top_random_phases_futures fail: the futures
+  build allocates continuous fills pro rata and the top-level reference model
+  by time. They are in `dv/known_issues.list`.
+* In Verilator 5.052 the top-level reference model orders a book with
+  negative prices wrongly, because an associative array indexed by a signed
+  64-bit price there puts negative keys after positive ones. Top-level tests
+  are judged in the simulator. Only model_selftest was run in Verilator.
 * The pro-rata allocation unit serves one aggressor at a time, so a second
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
   waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
 * The matching core with the pro-rata changes has not been synthesized. The
   fill step's allocation adds a two-way select to the execute stage, which
-  already misses the clock. `lme_match_exec` holds 672 lines that are neither
-  blank nor comments (653 before the pro-rata hooks), above the style's limit
-  of about 600.
+  already misses the clock. `lme_match_exec` holds 707 lines that are neither
+  blank nor comments (653 before the pro-rata hooks, 672 with them, and 35
+  more for the auction's hooks), above the style's limit of about 600.
 * The state hash unit is tested on its own but not connected to the core, and
   its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
@@ -134,6 +148,10 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   one million messages, where four is allowed. The same traffic runs at about
   3 cycles a message on the price-time allocation, so the cost is in the
   pro-rata path. Every output of the run matched the model.
+* On the futures build, top_fill_sweep_futures gives 2.57 cycles a fill at the
+  resting orders' egress, where two are allowed, on levels of about 16 orders
+  that the aggressor fills whole. It gave 2.00 before main's last pro-rata
+  changes, and gives 2.00 at the same parameters with ALLOC_MODE 0.
 * The pro-rata scan takes two cycles an order on a level where every share
   is zero, where the design review's fix for it states one.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
@@ -141,7 +159,14 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   allocator's uniqueness proof is unbounded at 32 orders.
 * Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
   matching core's execute stage misses it by about 2 ns with an ideal clock.
+  With the auction unit and before the pro-rata changes, `make synth
+  SYNTH_RUNS=lme_match` gave +61 ps on the layout estimate and -1,362 ps with
+  an ideal clock, on a path from the execute stage's context index to the
+  order store's read address.
   The shipped builds were not laid out and their netlists have not run a
   top-level test.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
-  (reasons in doc/mutants.rst).
+  (reasons in doc/mutants.rst). Ten rows of the auction unit were added
+  (M038 to M047): nine are killed, and M038 survives. It changes a reset value
+  that is overwritten before an auction starts, and no equivalence proof has
+  been written, so `make mutants` fails on it.
