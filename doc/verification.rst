@@ -608,10 +608,11 @@ the distance rule, an empty book and the lower of two equally near prices).
 
 The auction group was run with ``make test GROUPS=top_auction`` on the design
 with pro-rata allocation in the futures build: 29 tests passed and 2 failed,
-both listed in ``dv/known_issues.list``. top_auction_busy_futures and
-top_random_phases_futures fail at the first continuous fill of a level with
-several orders on another instrument, which the futures build allocates pro
-rata and the model by time. Before pro-rata was built all 31 passed. In the
+top_auction_busy_futures and top_random_phases_futures, at the first
+continuous fill of a level with several orders on another instrument, which
+the futures build allocated pro rata and the model then by time. Before
+pro-rata was built all 31 passed. With the model's pro-rata allocation merged,
+both were run again with ``make test TESTS=...`` and pass. In the
 random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
 equities point, 60 at the smallest and 5 at the futures point. In
 top_auction_cancel the first cancel was taken 45 core cycles after the phase
@@ -638,8 +639,9 @@ timed window, top_auction_busy included, so each figure is exact to within the
 sampling delay of the counter read. The directed books took the same number
 of cycles in both builds.
 
-The futures build was run with the pro-rata allocation in place, list by
-list with ``make test TESTS=...`` over ``top_futures.list``: model_prorata,
+The futures build was run with the pro-rata allocation in place, before the
+auction unit was merged, with ``make test TESTS=...`` over
+``top_futures.list``: model_prorata,
 the 23 pro-rata cases at the three points and the 50 other futures tests, 74
 in all. 68 passed and 6 failed, all listed in ``dv/known_issues.list``. The
 million-message run of ``make perf`` also fails, on its rate.

@@ -1,8 +1,5 @@
 +incdir+dv/tb
-<<<<<<< HEAD
-=======
 +incdir+dv/model_selftest
->>>>>>> main
 rtl/lme_pkg.sv
 dv/tb/lme_ref_pkg.sv
 dv/model_selftest/tb_lme_model.sv

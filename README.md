@@ -117,9 +117,6 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * The auction walk serves one instrument at a time, so an uncross that starts
   while another instrument's runs waits for it. The top-level tests time one
   uncross at a time, never several together.
-* top_auction_busy_futures and top_random_phases_futures fail: the futures
-  build allocates continuous fills pro rata and the top-level reference model
-  by time. They are in `dv/known_issues.list`.
 * In Verilator 5.052 the top-level reference model orders a book with
   negative prices wrongly, because an associative array indexed by a signed
   64-bit price there puts negative keys after positive ones. Top-level tests
