@@ -641,10 +641,15 @@ of cycles in both builds.
 
 The futures build was run with the pro-rata allocation in place, before the
 auction unit was merged, with ``make test TESTS=...`` over
-``top_futures.list``: model_prorata,
-the 23 pro-rata cases at the three points and the 50 other futures tests, 74
-in all. 68 passed and 6 failed, all listed in ``dv/known_issues.list``. The
-million-message run of ``make perf`` also fails, on its rate.
+``top_futures.list``: model_prorata, the 23 pro-rata cases at the three
+points and the 50 other futures tests, 74 in all. 68 passed and 6 failed, all
+listed in ``dv/known_issues.list``. The million-message run of ``make perf``
+also fails, on its rate. After the auction unit was merged, model_selftest,
+model_prorata, top_prorata_top_order, top_prorata_self_trade,
+top_prorata_wide_small, top_smoke_futures_small, top_auction_busy_futures,
+top_random_phases_futures, top_smoke and top_cancel_fill were run again and
+pass, and top_random_futures_large fails again at its first mismatch. The
+rest of the futures list was not run again on that tree.
 
 ==================================  =======================================================
 test                                failure
@@ -654,7 +659,8 @@ top_random_futures_small,           the first mismatch is a level record that th
 top_reset_mid_futures               expected from a participant mass cancel (seq 1156, 740,
                                     568, 78 and 718), passed by a later message of the
                                     instrument
-top_random_futures_large            the same race: participant 7's mass cancel in
+top_random_futures_large            the same race, traced on the design before main's
+                                    last pro-rata changes: participant 7's mass cancel in
                                     instrument 3 is seq 1257, an aggressor of seq 1382
                                     fills that participant's order at 2 before the walker
                                     gets there, and the completion ack counts 1, where the
