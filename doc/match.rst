@@ -31,6 +31,7 @@ module                  contents
                         ``lme_auction_read`` and price search ``lme_auction`` (see the
                         auction unit document)
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
+``lme_match_hash``      state hash updates of the execute stage, registered
 ``lme_match_prorata``   pro-rata build: owner of the allocation unit, level requests,
                         entries for fill steps
 ``lme_match_top_order`` pro-rata build: whether a new level is the best of its side
@@ -60,6 +61,9 @@ o_rpt               out  2 x report_t
 o_md_valid          out  1                           market data record
 o_md                out  md_event_t
 o_fill              out  1                           one pulse per fill
+o_hash_valid        out  1                           a state hash update
+o_hash_upd          out  hash_upd_t                  the update: instrument and two order images, or an
+                                                     instrument image delta
 o_init_done         out  1                           the init sweep has ended
 ==================  ===  ==========================  ==================================================
 
@@ -382,7 +386,8 @@ Admin messages
 ==============
 
 Admin messages without book work end at the head step without a book change
-and without output.
+and without output, apart from the state hash update of INSTR_REF, INSTR_TICK,
+INSTR_PHASE and INSTR_ENABLE (see the state hash unit).
 
 Verification
 ============

@@ -77,7 +77,7 @@ module lme_dispatch_instr #(
 
     assign bank_rd = i_en && i_rd_valid && (i_rd_index[0] == 1'(bank));
     assign bank_wr = sweep_write || (i_wr_valid && (i_wr_index[0] == 1'(bank)));
-    assign bank_wr_addr = sweep_write ? sweep_r : BANK_W'(i_wr_index >> 1);
+    assign bank_wr_addr = sweep_write ? sweep_r : BANK_W'({1'b0, i_wr_index} >> 1);
     assign bank_wr_data = sweep_write ? '0 : i_wr_rec;
 
     lme_ram_1r1w #(
@@ -86,7 +86,7 @@ module lme_dispatch_instr #(
     ) u_instr (
         .i_clk    (i_clk),
         .i_rd_en  (bank_rd),
-        .i_rd_addr(BANK_W'(i_rd_index >> 1)),
+        .i_rd_addr(BANK_W'({1'b0, i_rd_index} >> 1)),
         .o_rd_data(bank_rdata[bank]),
         .i_wr_en  (bank_wr),
         .i_wr_addr(bank_wr_addr),

@@ -79,8 +79,9 @@ smallest legal set and the largest.
   per-instrument sequence numbers, journal output.
 * AXI4-Lite register file with admin commands, table readout, counters and
   interrupt.
-* Replay reader and state hash unit, each tested on its own (see the known
-  issues).
+* State hash per instrument, updated by the core at its own step rate, with
+  checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
+* Replay reader, tested on its own (see the known issues).
 
 ## Measured results
 
@@ -94,6 +95,7 @@ smallest legal set and the largest.
 | futures build: one sequenced message every four cycles, as above | 5.332 cycles a message (1,000,000 in 5,332,001 cycles), missed | `make perf` (top_throughput_futures) |
 | futures build: scan of a pro-rata level where every share is zero (no target) | 2.00 cycles an order | `make test` (top_prorata_scan) |
 | auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
+| mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -130,12 +132,18 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   already misses the clock. `lme_match_exec` holds 707 lines that are neither
   blank nor comments (653 before the pro-rata hooks, 672 with them, and 35
   more for the auction's hooks), above the style's limit of about 600.
-* The state hash unit is tested on its own but not connected to the core, and
-  its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
   but no top-level replay test re-drives the engine and compares the streams.
-* A participant mass cancel or disconnect sends one level record per
-  cancelled order, so a long mass cancel can exceed the market-data rate.
+* A mass cancel beside other traffic misses both rates (see the measured
+  results). A walker cancel takes two core steps and sends a two-beat level
+  record, so a walk at one order every two cycles uses every step of the core
+  and nearly every beat of the market-data stream, and the other messages wait.
+  Letting the dispatcher take messages ahead of walker cancels gave 5.90 cycles
+  an order and 4.03 cycles a message, and broke the walker's own rate test, so
+  it was not kept.
+* A CHECKPOINT taken while a mass cancel is being walked holds the orders the
+  walker reached before its take. No output shows that point, so a model can
+  judge such a checkpoint's hashes only by replay, not from the streams.
 * Random top-level tests with participant mass cancels fail on a limit of
   the reference model, which cannot foresee when the walker reaches each
   order: top_random_s1, s2, s3 and small, and on the futures build
