@@ -663,7 +663,7 @@ also fails, on its rate. After the auction unit was merged, model_selftest,
 model_prorata, top_prorata_top_order, top_prorata_self_trade,
 top_prorata_wide_small, top_smoke_futures_small, top_auction_busy_futures,
 top_random_phases_futures, top_smoke and top_cancel_fill were run again and
-pass, and top_random_futures_large fails again at its first mismatch. The
+pass, and top_random_futures_large fails again on the walker race. The
 rest of the futures list was not run again on that tree.
 
 ==================================  =======================================================
@@ -674,12 +674,14 @@ top_random_futures_small,           the first mismatch is a level record that th
 top_reset_mid_futures               expected from a participant mass cancel (seq 1156, 740,
                                     568, 78 and 718), passed by a later message of the
                                     instrument
-top_random_futures_large            the same race, traced on the design before main's
-                                    last pro-rata changes: participant 7's mass cancel in
-                                    instrument 3 is seq 1257, an aggressor of seq 1382
-                                    fills that participant's order at 2 before the walker
-                                    gets there, and the completion ack counts 1, where the
-                                    model cancelled the order at seq 1257
+top_random_futures_large            the same race: participant 22's mass cancel in
+                                    instrument 2 is seq 637, and an order of seq 665 joins
+                                    the level at 7 before the walker reaches that
+                                    participant's order there (traced after the auction
+                                    merge; before main's last pro-rata changes the first
+                                    mismatch was a fill at seq 1382 of an order that
+                                    participant 7's mass cancel of seq 1257 had not yet
+                                    reached)
 top_throughput_futures              5.332 cycles a message over one million messages
 ==================================  =======================================================
 
