@@ -99,6 +99,33 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
+Pro-rata allocation
+-------------------
+
+With ALLOC_MODE 1 the model allocates within a level as the pro-rata build
+does, and keeps everything else of the price-time walk. A level created at a
+price better than the best of its side, or on an empty side, records the time
+priority of the order that created it. The level has a top order while the
+head of its queue still carries that priority. A replace that keeps its place
+keeps the priority, and an order that leaves and comes back gets a new one,
+so no other state is needed.
+
+When the aggressor reaches a level, the model marks the eligible orders and
+the self-trade cancels from the participant's mode, fills the top order
+first, and gives each other eligible order floor(Q' x q / T) in 128-bit
+arithmetic, set to zero below the instrument's minimum allocation. The rest
+goes out in time order. It then reports, in the time order of the resting
+orders, each nonzero fill (aggressor's fill, then the resting order's) and
+each self-trade cancel, followed by the trade record of the level and the
+aggressor's self-trade cancel when it stops.
+
+The allocation has its own test, ``model_prorata``, which needs no design. It
+compares the fills, cancels and stop flag of 24 levels with values worked out
+by hand: the top order, shares and rest, the minimum allocation, Q equal to T
+and one below, each self-trade mode with the group at the head and between
+other orders, and level totals above 2\ :sup:`32` - 1. It passes in the
+simulator and in Verilator.
+
 The call auctions are kept in a file of their own within the model. In PRE_OPEN
 and CLOSING a market order rests as a day limit order at the reference position
 plus or minus the protection, clipped to the ladder, and limit IOC and FOK
@@ -222,7 +249,8 @@ from the model:
   sell's fill at the same price and quantity, and the price must lie within
   both orders' limits;
 * no resting order fills while an order on its side with a better price, or the
-  same price and an earlier resting sequence number, is live;
+  same price and an earlier resting sequence number, is live (the second part
+  in the price-time build only, since pro-rata fills a level as a whole);
 * leaves equals quantity minus filled minus cancelled on every report;
 * no instrument is crossed after a cause while it is outside PRE_OPEN and
   CLOSING, as the phase commands in the journal set them, so every uncross
@@ -487,6 +515,44 @@ replay_fault             a replay stopped by one faulty record
 replay_reset             reset in mid-replay, then the whole journal again
 =======================  ===========================================================
 
+The pro-rata tests run as ``+test=prorata +case=NAME``. Resting orders come
+from one port, so their time priority is the order they are sent in. A level
+without a top order is made behind a better guard order, which is then
+cancelled.
+
+===============  ===============================================================
+case             stimulus
+===============  ===============================================================
+top_order        a top order filled first, then shares of the rest; a top order
+                 larger than the aggressor; a sweep through a top level, a level
+                 that lost its top order and one that never had one
+no_top           a level created behind the best, then shares with a rest of
+                 one, on both sides
+min_alloc        minimum allocation 4 with every share below it, then with some
+                 shares above it; minimum 1,000 behind a top order
+q_equal_t        Q equal to T and one below it, without and behind a top order
+self_trade       each mode against a level with group orders between the
+                 others, an aggressor filled within the orders ahead of the
+                 group, and a top order of the group
+fok              FOK one above and exactly equal to the quantity of three
+                 levels, one on an empty book, one ending inside a level
+ioc              IOC within a level, then one that empties it and is cancelled
+market           market orders under a protection of two ticks (IOC across two
+                 levels, IOC past the protection, FOK within one level)
+cancel_race      a cancel and a replace (keeping and losing its place) stamped
+                 one or two nanoseconds behind, or ahead of, the aggressor that
+                 allocates their level, four rounds
+top_leaves       the top order cancelled, replaced smaller, replaced larger and
+                 filled, then an aggressor; the level deleted and created again
+many             aggressors with one timestamp on four instruments, each with a
+                 level of its own, three rounds
+wide             a level total above 2\ :sup:`32` - 1, without and with a top
+                 order, aggressors up to 2\ :sup:`32` - 1
+sweep            one aggressor against 1,000 orders that each receive a share
+scan             an aggressor whose shares are all zero against 100 and 1,000
+                 orders
+===============  ===============================================================
+
 Each auction test checks the auction price, volume and imbalance that the model
 works out against figures worked out by hand in the test, and the scoreboard
 compares every report and record of the engine with the model.
@@ -498,20 +564,20 @@ that meet.
 
 Corner cases of the requirements:
 
-=====================================================  =====================================
+=====================================================  ===========================================
 corner case                                            test
-=====================================================  =====================================
-cancel sequenced against an order already being        top_cancel_fill
+=====================================================  ===========================================
+cancel sequenced against an order already being        top_cancel_fill, top_prorata_cancel_race
 filled
 replace that crosses the book                          top_replace_cross
-FOK exactly equal to the quantity across several       top_fok_exact
-levels
+FOK exactly equal to the quantity across several       top_fok_exact, top_fok_exact_futures,
+levels                                                 top_prorata_fok
 order store full while a slot frees in the same        top_store_full, top_store_full_small
 cycle
 all 16 ports carrying the same timestamp               top_same_ts_16gw
 reference price moving so resting orders fall          top_ref_purge, top_ref_purge_small
 outside the ladder
-=====================================================  =====================================
+=====================================================  ===========================================
 
 The store-full case cannot force a free and an allocation into one cycle
 from the ports. The test sends cancels and new orders close together many
@@ -521,20 +587,33 @@ checks that no live index is handed out twice.
 Parameter points
 ================
 
-==========  =============================================================================
-point       parameters
-==========  =============================================================================
-equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 orders)
-smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
-            participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
-sixteen     16 gateways, the rest as equities
-largest     16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels, 8,192 ticks,
-            1,024 participants, 16 contexts, PENDING_DEPTH 1,024, HOLD_DEPTH 512,
-            REPORT_DEPTH 1,024
-futures     ALLOC_MODE 1, 16 gateways, 128 instruments, 32,768 orders, 8,192 levels, the
-            rest as equities; the futures build is also run at the smallest and largest
-            points with ALLOC_MODE 1
-==========  =============================================================================
+==============  ==========================================================================
+point           parameters
+==============  ==========================================================================
+equities        the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 orders)
+smallest        2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
+                participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
+sixteen         16 gateways, the rest as equities
+largest         16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels, 8,192 ticks,
+                1,024 participants, 16 contexts, PENDING_DEPTH 1,024, HOLD_DEPTH 512,
+                REPORT_DEPTH 1,024
+futures         ALLOC_MODE 1, 16 gateways, 128 instruments, 32,768 orders, 8,192 levels,
+                the rest as equities
+futures_small   ALLOC_MODE 1 with the smallest set
+futures_large   ALLOC_MODE 1 and the largest legal set: 16 gateways, 4,096 instruments,
+                262,144 orders, 65,536 levels, 8,192 ticks, 1,024 participants, 16
+                contexts, HOLD_DEPTH 512, PENDING_DEPTH 1,024, REPORT_DEPTH 1,024
+==============  ==========================================================================
+
+The futures build's tests are in ``dv/tests.d/top_futures.list``. At the
+futures point they repeat every directed, reset, random and measured test of
+the equities point, with the store-full test at 1,024 orders as there, and
+add the pro-rata cases. The smallest point repeats the tests the equities
+list runs there, with seven pro-rata cases. The largest legal set simulates
+in CI time (its smoke test took 81 s and its longest test, reset in
+mid-traffic, 284 s), so it is the third point. It runs smoke, first access, two pro-rata cases, reset in
+mid-traffic, random start state and random traffic. The store-full test is
+left out there, because it would send 262,208 orders.
 
 The auction tests of ``dv/tests.d/top_auction.list`` run at the equities point,
 at the smallest point where they need one instrument, and at the futures point.
@@ -563,22 +642,25 @@ range_mixed_b   pro-rata, 2 gateways, 4,096 instruments, 1,024 orders, 65,536 le
 Measured targets
 ================
 
-==========================================  ==================  ====================
-target                                      test                make target
-==========================================  ==================  ====================
-ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
-one message every four cycles               top_throughput      ``make perf``
-each fill beyond the first at most two      top_fill_sweep      ``make test``
-cycles
-uncross within 200 cycles plus two per      top_auction_*       ``make test``
+==========================================  ========================  ====================
+target                                      test                      make target
+==========================================  ========================  ====================
+ack within 64 cycles, W = 0, idle engine    top_latency,              ``make test``
+                                            top_latency_futures
+one message every four cycles               top_throughput,           ``make perf``
+                                            top_throughput_futures
+each fill beyond the first at most two      top_fill_sweep,           ``make test``
+cycles                                      top_fill_sweep_futures,
+                                            top_prorata_sweep
+uncross within 200 cycles plus two per      top_auction_*             ``make test``
 occupied level
-mass cancel at one order every two cycles   top_mass_walk       ``make test``
+mass cancel at one order every two cycles   top_mass_walk             ``make test``
 beside other traffic
-other messages at one every four cycles     top_mass_walk       ``make test``
+other messages at one every four cycles     top_mass_walk             ``make test``
 during a mass cancel
-mass cancel at one order every two cycles   top_mass_rate       ``make perf``
+mass cancel at one order every two cycles   top_mass_rate             ``make perf``
 beside other messages at one every four
-==========================================  ==================  ====================
+==========================================  ========================  ====================
 
 The uncross is timed from the take of the INSTR_PHASE command to the first
 beat of its auction record on the market-data port. The take is seen only as
@@ -619,6 +701,19 @@ their reports leave at the pace the core makes them. The mean spacing of
 their last beats bounds the core's fill cost from above. The test prints both
 and does not fail on them.
 
+top_prorata_sweep measures the same spacing on one pro-rata level of 1,000
+orders of 10 lots, made without a top order, against an aggressor of 5,000,
+so that every order receives a share of exactly 5. The resting orders'
+reports rotate over the 15 ports other than the aggressor's. It fails above
+two cycles a fill.
+
+top_prorata_scan reports the scan cost of a level where every share is zero.
+An aggressor of 20 meets a level of 10-lot orders without a top order, so
+two orders fill by time. The test counts cycles from the first beat of the
+aggressor's ack to the last beat of any report or market data record, for a
+level of 100 orders and for one of 1,000, and prints the difference divided
+by 900. There is no target for it.
+
 The throughput run counts cycles from the start of traffic to the last journal
 record and fails above four cycles a message. It also prints the cycles in
 which a port was held off and the journal and market data beats, to show
@@ -631,11 +726,6 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The pro-rata build. The futures point runs only the auction tests. Their
-  continuous trading fills one order a level, except in
-  top_auction_busy_futures and top_random_phases_futures, where the model
-  allocates by time and the design pro rata, so those two fail until the model
-  allocates pro rata.
 * Replay. The replay input is held idle.
 * The pro-rata build. The futures point runs only in the replay tests, where
   the model does not judge it.
@@ -683,6 +773,8 @@ The model makes these choices. Each is a question on the specification.
   side field, which is 0.
 * The level records of INSTR_CANCEL are compared in sequence order, as the
   core's own work, not as the walker's.
+* A level record or trade record whose level quantity is above
+  2\ :sup:`32` - 1 carries its low 32 bits.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
@@ -785,10 +877,11 @@ the distance rule, an empty book and the lower of two equally near prices).
 
 The auction group was run with ``make test GROUPS=top_auction`` on the design
 with pro-rata allocation in the futures build: 29 tests passed and 2 failed,
-both listed in ``dv/known_issues.list``. top_auction_busy_futures and
-top_random_phases_futures fail at the first continuous fill of a level with
-several orders on another instrument, which the futures build allocates pro
-rata and the model by time. Before pro-rata was built all 31 passed. In the
+top_auction_busy_futures and top_random_phases_futures, at the first
+continuous fill of a level with several orders on another instrument, which
+the futures build allocated pro rata and the model then by time. Before
+pro-rata was built all 31 passed. With the model's pro-rata allocation merged,
+both were run again with ``make test TESTS=...`` and pass. In the
 random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
 equities point, 60 at the smallest and 5 at the futures point. In
 top_auction_cancel the first cancel was taken 45 core cycles after the phase
@@ -849,3 +942,65 @@ The design has no uncross yet, so the call phases of the auction tests end
 without an uncross. The futures tests run the pro-rata allocation unit. Not
 run: the auction and pro-rata models (the call phases and the
 futures build are judged by the replay alone), and the coverage target.
+The futures build was run with the pro-rata allocation in place, before the
+auction unit was merged, with ``make test TESTS=...`` over
+``top_futures.list``: model_prorata, the 23 pro-rata cases at the three
+points and the 50 other futures tests, 74 in all. 68 passed and 6 failed, all
+listed in ``dv/known_issues.list``. The million-message run of ``make perf``
+also fails, on its rate. After the auction unit was merged, model_selftest,
+model_prorata, top_prorata_top_order, top_prorata_self_trade,
+top_prorata_wide_small, top_smoke_futures_small, top_auction_busy_futures,
+top_random_phases_futures, top_smoke and top_cancel_fill were run again and
+pass, and top_random_futures_large fails again on the walker race. The
+rest of the futures list was not run again on that tree.
+
+==================================  =======================================================
+test                                failure
+==================================  =======================================================
+top_random_futures_s1, _s2, _s3,    the walker race of top_random_s1 above, so in each run
+top_random_futures_small,           the first mismatch is a level record that the model
+top_reset_mid_futures               expected from a participant mass cancel (seq 1156, 740,
+                                    568, 78 and 718), passed by a later message of the
+                                    instrument
+top_random_futures_large            the same race: participant 22's mass cancel in
+                                    instrument 2 is seq 637, and an order of seq 665 joins
+                                    the level at 7 before the walker reaches that
+                                    participant's order there (traced after the auction
+                                    merge; before main's last pro-rata changes the first
+                                    mismatch was a fill at seq 1382 of an order that
+                                    participant 7's mass cancel of seq 1257 had not yet
+                                    reached)
+top_throughput_futures              5.332 cycles a message over one million messages
+==================================  =======================================================
+
+Their +mass=0 variants pass, and so do top_randinit_futures,
+top_reset_mid_futures_large and top_randinit_futures_large with mass cancels.
+
+========================================  =================================  ======================
+target, futures build                     measured                           test
+========================================  =================================  ======================
+ack within 64 cycles, W = 0, idle engine  41 cycles                          top_latency_futures
+each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_sweep
+cycles, every order with a share          ports (1,000 fills)
+each fill beyond the first at most two    2.57 cycles a fill at the resting  top_fill_sweep_futures
+cycles, levels filled whole               ports (1,000 fills), missed
+one message every four cycles             5.332 cycles a message over one    top_throughput_futures
+                                          million messages, missed           (``make perf``)
+scan of a level where every share is      2.00 cycles an order (no target)   top_prorata_scan
+zero
+========================================  =================================  ======================
+
+Every report and record of the futures million-message run matched the model.
+A port was held off in all but 0.1% of the cycles, the journal carried a beat
+in 38% of them and market data in 41%. The first 20,000 messages of the same
+traffic take 5.89 cycles a message with ALLOC_MODE 1 and 3.01 with ALLOC_MODE
+0 at the same parameters, so the extra cost lies in the pro-rata path. The
+fill sweep on levels filled whole gave 2.00 cycles a fill before main's last
+pro-rata changes and 2.57 after them, and 2.00 with ALLOC_MODE 0 on the same
+tree. The test prints the figure and does not fail on it, as in the equities
+build.
+
+Not run: replay and the coverage target. The futures tests were
+run in the simulator only. The testbench with the pro-rata files passes
+Verilator's lint at the futures parameters and model_prorata passes in
+Verilator, but the top-level futures tests were not run there.

@@ -1327,6 +1327,8 @@ module tb_lme_top #(
     send(other, new_order(SIDE_BUY, other, 0, 20, 4));
   endtask
 
+  `include "tb_prorata_tests.svh"
+
 `include "tb_lme_top_auction.svh"
   `include "tb_replay_tests.svh"
 `include "tb_lme_mass.svh"
@@ -1354,6 +1356,7 @@ module tb_lme_top #(
       model.walks.trace = scoreboard.trace;
     end
     invariants = new();
+    invariants.time_priority = ALLOC_MODE == ALLOC_PRICE_TIME;
     host = new(axil);
     host.idle_pins();
     link_ctl = '1;
@@ -1390,6 +1393,7 @@ module tb_lme_top #(
         "cancel_fill": test_cancel_fill();
         "replace_cross": test_replace_cross();
         "fok_exact": test_fok_exact();
+        "prorata": test_prorata();
         "store_full": test_store_full();
         "same_ts": test_same_ts();
         "ref_purge": test_ref_purge();

@@ -40,7 +40,8 @@ Two parameter sets of one top, `lme_top` (`rtl/builds.mk`):
 
 Each item below is exercised by the unit tests and the top-level tests named
 in doc/verification.rst, run on the equities parameters and at the smallest
-and 16-gateway points.
+and 16-gateway points, and on the futures build at its own parameters, the
+smallest legal set and the largest.
 
 * Ingress per gateway: message assembly, LENGTH resynchronization, every field
   check, home gateway, timestamp regression and lead, rate limit per
@@ -70,8 +71,8 @@ and 16-gateway points.
   rest in time order and the three self-trade modes within a level. The
   allocation unit scans each level from its own mirror of the order store, so
   the core spends a step only on orders that receive quantity or a self-trade
-  cancel (doc/alloc.rst). It is tested on its own and in the matching core;
-  at the top, the futures build runs only the auction tests.
+  cancel (doc/alloc.rst). It is tested on its own, in the matching core and at
+  the top level on the futures build.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -91,6 +92,10 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
+| futures build: ack within 64 cycles, W = 0, idle engine | 41 cycles, met | `make test` (top_latency_futures) |
+| futures build: each fill beyond the first at most two cycles | 2.00 cycles a fill at the resting orders' egress on a pro-rata level where all 1,000 orders get a share (top_prorata_sweep), met; 2.57 on levels of about 16 orders filled whole (top_fill_sweep_futures), missed | `make test` |
+| futures build: one sequenced message every four cycles, as above | 5.332 cycles a message (1,000,000 in 5,332,001 cycles), missed | `make perf` (top_throughput_futures) |
+| futures build: scan of a pro-rata level where every share is zero (no target) | 2.00 cycles an order | `make test` (top_prorata_scan) |
 | auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
 | mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | mass cancel at one order every two cycles beside the throughput mix, from the ports | 2.39 cycles an order between the two acks (4,997 cancelled of 5,000 resting, 64 instruments), missed | `make test` (top_mass_walk) |
@@ -115,15 +120,9 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: the futures parameter point of the top-level tests outside the
-  auction tests, so pro-rata allocation is tested only by its unit tests and
-  the matching core's tests in the pro-rata build.
 * The auction walk serves one instrument at a time, so an uncross that starts
   while another instrument's runs waits for it. The top-level tests time one
   uncross at a time, never several together.
-* top_auction_busy_futures and top_random_phases_futures fail: the futures
-  build allocates continuous fills pro rata and the top-level reference model
-  by time. They are in `dv/known_issues.list`.
 * In Verilator 5.052 the top-level reference model orders a book with
   negative prices wrongly, because an associative array indexed by a signed
   64-bit price there puts negative keys after positive ones. Top-level tests
@@ -155,6 +154,16 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   top_random_million) has not been run to the end: the testbench's memory
   grows with the run (841 MB at 20,000 messages), and the run was stopped at
   2.8 GB.
+* The futures build misses the throughput target: 5.332 cycles a message over
+  one million messages, where four is allowed. The same traffic runs at about
+  3 cycles a message on the price-time allocation, so the cost is in the
+  pro-rata path. Every output of the run matched the model.
+* On the futures build, top_fill_sweep_futures gives 2.57 cycles a fill at the
+  resting orders' egress, where two are allowed, on levels of about 16 orders
+  that the aggressor fills whole. It gave 2.00 before main's last pro-rata
+  changes, and gives 2.00 at the same parameters with ALLOC_MODE 0.
+* The pro-rata scan takes two cycles an order on a level where every share
+  is zero, where the design review's fix for it states one.
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
