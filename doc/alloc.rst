@@ -202,6 +202,9 @@ prorata_random_1..3  random levels of 1 to 24 orders, one in eight of 40 to 100 
                      2\ :sup:`32`, random groups, modes and minimum allocations; one at
                      4,096 orders and one from a random initial state
 prorata_cost         the latency and cost figures above
+prorata_en_edge      as ``prorata_random_2``, with the enable changed at the rising edge
+                     as the core controller's register drives it, and a flush after
+                     two aggressors in five
 ===================  ==================================================================
 
 In ``prorata_random_2`` and ``prorata_random_3`` one aggressor in seven or ten
@@ -225,7 +228,11 @@ No layout of the unit was made.
 The unit serves one level request at a time, and the core must send the levels
 of one aggressor in order with nothing between them, because a chained request
 takes its Q from the previous request. The core therefore gives the unit to one
-aggressor at a time and flushes it when that aggressor's walk ends.
+aggressor at a time and flushes it when that aggressor's walk ends. The flush
+resets the scan, the divider, the emitter and both queues from the enabled
+cycle in which ``i_flush`` is high through the next enabled cycle, and the
+reset is held in the disabled cycles between them. The reset therefore never
+ends at an edge where the enable falls.
 
 The count pass runs for every level of more than one order, because the
 core's level record holds a 32-bit quantity that cannot give T for a level

@@ -114,8 +114,9 @@ module lme_alloc_prorata
   logic run_rst_n;
   logic scan_req_ready;
 
-  // a flush resets for two enabled cycles, so that assertions see a reset that spans a
-  // whole cycle; a disabled cycle changes nothing
+  // a flush resets from its enabled cycle through the next enabled cycle, and the disabled
+  // cycles between them hold the reset. The reset must not end at the edge where the
+  // enable falls, or assertions see the flushed outputs change without a reset.
   logic flush_hold_r;
 
   always_ff @(posedge i_clk) begin
@@ -126,7 +127,7 @@ module lme_alloc_prorata
     end
   end
 
-  assign run_rst_n = i_rst_n && !(i_core_en && (i_flush || flush_hold_r));
+  assign run_rst_n = i_rst_n && !(i_core_en && i_flush) && !flush_hold_r;
 
   assign advance   = i_core_en && !stall_r;
 

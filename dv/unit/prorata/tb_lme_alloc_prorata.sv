@@ -143,6 +143,7 @@ module tb_lme_alloc_prorata #(
   int cut;
   bit cutting;
   int en_percent;
+  bit en_at_edge;
   int ready_percent;
   int entries_seen = 0;
   int levels_seen = 0;
@@ -471,10 +472,14 @@ module tb_lme_alloc_prorata #(
     flushes++;
   endtask
 
-  // enable gaps
+  // enable gaps, changed at the falling edge or, like the core controller's register, at the
+  // rising edge, where a flush in the last enabled cycle meets the enable's fall
   always @(negedge clk) begin
-    if ($urandom_range(1, 100) <= en_percent) core_en = 1'b1;
-    else core_en = 1'b0;
+    if (!en_at_edge) core_en = ($urandom_range(1, 100) <= en_percent);
+  end
+
+  always @(posedge clk) begin
+    if (en_at_edge && rst_n) core_en <= ($urandom_range(1, 100) <= en_percent);
   end
 
   function automatic stp_mode_e random_mode();
@@ -634,6 +639,7 @@ module tb_lme_alloc_prorata #(
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
     if (!$value$plusargs("flush=%d", flush_percent)) flush_percent = 0;
+    en_at_edge = $test$plusargs("en_edge");
     flush = 1'b0;
     for (int i = 0; i < NUM_ORDERS; i++) free_list.push_back(i);
     rst_n = 1'b0;
