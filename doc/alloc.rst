@@ -238,3 +238,20 @@ The count pass runs for every level of more than one order, because the
 core's level record holds a 32-bit quantity that cannot give T for a level
 above 2\ :sup:`32` - 1. Such a level of N orders therefore costs at least 2N
 cycles of scan even when the aggressor takes only its top order.
+
+A level that the aggressor takes whole costs the same 2N cycles of scan, while
+the core takes one entry every two cycles. The emit pass is held to that rate
+by the output queue, so the count pass of the next level starts only after the
+last read of the emit pass, when the queue holds no more than about six
+entries. The core takes those in 12 cycles and then waits for the rest of the
+count pass and the decision at every level change. ``match_prorata_whole``
+measures 2.53 cycles a fill on levels of 16 orders, about 9 cycles beyond two a
+fill at each level change, and 2.54 on levels of 5, against the target of two.
+The same test gives the same figures on the design as it stood when the unit
+was first connected to the core.
+
+Because every order is read twice through the mirror's one read port, even a
+scan that ran the next count pass beside the emit pass would need 2N read
+cycles for N fills, plus the decision. Two cycles a fill therefore needs the
+emit pass of a small level to be served from a buffer that its count pass
+fills, with the next level's count pass on the read port meanwhile.

@@ -413,6 +413,12 @@ the level, so that every order receives a share. Each fill beyond the first
 comes two cycles after the one before it at the core output.
 ``match_prorata_sweep``
 repeats ``match_sweep`` in the pro-rata build, also at two cycles a fill.
+``match_prorata_whole`` sweeps an IOC buy across 16 adjacent levels of 16
+orders of one lot and an IOC sell across 8 levels of 5, each level taken
+whole. It measures 2.53 and 2.54 cycles a fill beyond the first against the
+target of two, with gaps of up to 11 cycles where the walk crosses to the next
+level, and it is listed among the known issues. The cause is described under
+Limits in the allocation unit's document.
 
 Every test counts the steps each message takes, by kind of operation, from
 the issues of its context. In ``match_random_1`` (``make test``):

@@ -167,6 +167,8 @@ module tb_lme_match #(
   int auction_deepest_levels;
   int auction_deepest_cycles;
   int last_fill_cycle;
+  int first_fill_cycle;
+  int fill_span;
   int max_fill_gap;
   int fill_gaps;
   bit measure_fills;
@@ -1302,6 +1304,8 @@ module tb_lme_match #(
     if (fill) begin
       fills_dut++;
       if (measure_fills) begin
+        if (last_fill_cycle < 0) first_fill_cycle = cycle;
+        fill_span = cycle - first_fill_cycle;
         if (last_fill_cycle >= 0) begin
           fill_gaps++;
           if (cycle - last_fill_cycle > max_fill_gap) max_fill_gap = cycle - last_fill_cycle;
@@ -1615,6 +1619,32 @@ module tb_lme_match #(
     end
   endtask
 
+  // levels of several orders that the aggressor takes whole, measured on average over the run
+  task automatic case_whole_sweep(int levels, int orders, side_e side);
+    int first = (side == SIDE_BUY) ? MID + 10 : MID - 10;
+    int step = (side == SIDE_BUY) ? 1 : -1;
+    for (int k = 0; k < levels * orders; k++) begin
+      send_only(make_new(2, 1 + k % 4, side_e'(!side), first + (k / orders) * step, 1));
+    end
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(2, 9, side, first + levels * step, levels * orders, TIF_IOC));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("whole sweep: %s across %0d levels of %0d orders: %0d fills over %0d cycles, %.2f cycles a fill beyond the first, largest gap %0d",
+             side == SIDE_BUY ? "buy" : "sell", levels, orders, fill_gaps + 1, fill_span,
+             real'(fill_span) / fill_gaps, max_fill_gap);
+    if (fill_gaps + 1 != levels * orders) begin
+      $display("ERROR whole sweep: %0d fills, expected %0d", fill_gaps + 1, levels * orders);
+      errors++;
+    end
+    if (fill_span > 2 * fill_gaps) begin
+      $display("ERROR whole sweep: %.2f cycles a fill beyond the first, target 2",
+               real'(fill_span) / fill_gaps);
+      errors++;
+    end
+  endtask
+
   // an order record from before a reset must not answer a cancel after it
   task automatic case_reset();
     core_msg_t a;
@@ -1846,6 +1876,10 @@ module tb_lme_match #(
         case_share_sweep(100, SIDE_BUY);
         case_share_sweep(60, SIDE_SELL);
         case_sweep(40, 1, SIDE_BUY);
+      end
+      "whole": begin
+        case_whole_sweep(16, 16, SIDE_BUY);
+        case_whole_sweep(8, 5, SIDE_SELL);
       end
       "reset": case_reset();
       "random": begin

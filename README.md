@@ -87,7 +87,7 @@ and 16-gateway points.
 |---|---|---|
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
-| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
+| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met; on levels of several orders taken whole 2.53 cycles a fill (match_prorata_whole), missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
@@ -126,6 +126,12 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
   waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
+* In the futures build a level of several orders that the aggressor takes
+  whole costs 2.53 cycles a fill beyond the first (match_prorata_whole, levels
+  of 16 orders), against the target of two. The allocation unit reads every
+  order of such a level twice, and the next level's count pass waits for the
+  emit pass, which the output queue holds to the core's rate. The test is in
+  `dv/known_issues.list`, and the allocation unit's document gives the cause.
 * The matching core with the pro-rata changes has not been synthesized. The
   fill step's allocation adds a two-way select to the execute stage, which
   already misses the clock. `lme_match_exec` holds 707 lines that are neither
