@@ -55,7 +55,7 @@ First review
      - A four-deep follow-on queue per context stalls the dispatcher for every instrument.
      - high
      - A pending buffer in SRAM with a linked queue per instrument. The dispatcher stops only when it is full.
-     - dispatch_many_instr and dispatch_full (unit). The top-level test with a 5,000-order mass cancel beside other traffic is not written.
+     - dispatch_many_instr and dispatch_full (unit), top_mass_rate (``make perf``, a 5,000-order mass cancel beside other traffic, whose rates miss; see the README's known issues).
    * - 8
      - A circular ladder whose base sits inside a word hides the true best bid.
      - high

@@ -32,6 +32,8 @@ i_upd_old_valid    in   1         the old image is valid (0 for an order that co
 i_upd_old_image    in   256       old image
 i_upd_new_valid    in   1         the new image is valid (0 for an order that leaves)
 i_upd_new_image    in   256       new image
+i_upd_direct       in   1         the update is the delta below, and the images are ignored
+i_upd_delta        in   64        delta worked out ahead, XORed into the hash as it is
 i_checkpoint       in   1         start a new epoch, taken in a cycle with ``i_core_en``
 i_rd_valid         in   1         read request, taken in any cycle
 i_rd_instr         in   16        instrument to read; out of range reads instrument 0
@@ -42,7 +44,9 @@ o_init_done        out  1         the initialization sweep has ended
 =================  ===  ========  ==================================================================
 
 The one parameter is NUM_INSTRUMENTS (1 to 4,096, default 512). At most one
-update and one checkpoint are taken a cycle. An update in the same cycle as a
+update and one checkpoint are taken a cycle. A direct update carries the
+change of the hash itself, crc(old) XOR crc(new), for an image that its sender
+has already reduced. An update in the same cycle as a
 checkpoint counts in the epoch that the checkpoint ends. An update with
 neither image valid changes nothing. Updates and checkpoints must not be
 presented before ``o_init_done``. Every output is registered.
@@ -53,8 +57,9 @@ Design
 Pipeline
 --------
 
-An update goes through an input register and two stages, all advanced only
-by ``i_core_en``. The cycles below are enabled cycles.
+An update goes through an input register and two stages. It is taken only in
+a cycle with ``i_core_en``, and the stages behind the input register advance
+in every cycle. Cycle t below is the enabled cycle that takes the update.
 
 ==========  ===============================================================================
 cycle       work
@@ -69,10 +74,11 @@ t + 2       the CRC is XORed into the hash read, and the result is written to th
 Because CRC-64/XZ is affine, crc(a) XOR crc(b) equals crc(a XOR b) XOR
 crc(0). One ``lme_crc64`` over 256 bits therefore serves both images. The
 constant crc(0) is XORed in when both images are valid or neither is, and
-left out when only one is, whose own CRC is then the change.
+left out when only one is, whose own CRC is then the change. A direct update
+carries its delta through the input register in place of the XOR of the
+images and bypasses the CRC.
 
-An update presented in enabled cycle t is written at the end of enabled cycle
-t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
+An update taken in cycle t is written at the end of cycle t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
 update ahead, and a read of the address being written returns the old data.
 The value written last is therefore kept in a register and replaces the read
 data when the next update names the same instrument. Every older write is
@@ -83,6 +89,11 @@ of cycle t + 2 the epoch counter steps and every instrument's copied flag is
 cleared. A copied flag is set by an instrument's first update of the epoch,
 which also writes the value it found into the checkpoint RAM. The flags are
 flops, one per instrument, so the whole set clears in one cycle.
+
+The stages drain without the enable because the core can stop right after the
+take of a CHECKPOINT. In replay it stops whenever the next record is not yet
+known, and the epoch must still show. The order of the writes is that of the
+updates taken, so the hashes do not depend on when the stages drain.
 
 Readout
 -------
@@ -103,8 +114,8 @@ epoch 0.
 =====================================  ===========================
 path                                   cycles
 =====================================  ===========================
-update presented to the hash RAM       2 enabled cycles
-checkpoint presented to the new epoch  2 enabled cycles
+update taken to the hash RAM           2 cycles
+checkpoint taken to the new epoch      2 cycles
 read request to ``o_rd_done``          2 cycles
 initialization sweep                   (NUM_INSTRUMENTS + 1) / 2
                                        enabled cycles
@@ -133,6 +144,44 @@ SYNTH_RUNS=lme_hash``) gave 8,733 cells and an area of 4,563 um\ :sup:`2` with
 the twelve macros, and met the 3,125 ps clock with 1,320 ps to spare by the
 synthesis tool's layout estimate.
 
+Connection
+----------
+
+The unit sits beside the matching core in ``lme_top``. Its updates come from
+``lme_match_hash`` in the core, which registers one update per core cycle
+from the execute stage:
+
+=========================  ==================================================================
+source                     update
+=========================  ==================================================================
+order record write         the record written is the new image, valid when its live bit is
+                           set; the old image is the record read in the same step (a walk
+                           step's fill or cancel), or the record that the head step of a
+                           cancel or replace read (remove and in-place steps), or none (an
+                           order that comes to rest)
+head step of INSTR_REF,    a direct update with the message's ``hash_delta``; an INSTR_PHASE
+INSTR_TICK, INSTR_PHASE,   that uncrosses runs its head step again after the auction walk,
+INSTR_ENABLE               and only the first counts
+=========================  ==================================================================
+
+A step writes the order RAM at most once and the head step of an admin
+command writes no order record, so one update a cycle is enough and the core
+never waits for the unit. Every step of the auction walk that writes an order
+record reads the same record in that step, so the uncross fills are covered by
+the first rule. Pre-trade works out ``hash_delta`` from its table:
+the XOR of the instrument images before and after the command is registered
+in its table stage, and the CRC of that XOR, with crc(0) XORed in, is taken in
+the next stage. Synthesis of pre-trade alone with this stage, before its
+table stage was split into a module of its own (``make synth
+SYNTH_RUNS=lme_pretrade``), gave 58,077 cells and 41 ps of slack by the
+synthesis tool's layout estimate, and its worst paths were not in the new
+stage. The dispatcher raises the checkpoint in the cycle it takes a
+CHECKPOINT, which it does only with every context idle. The last update of a
+message ahead of it has then already been presented, and the first update of
+a message behind it comes at least three cycles later. The register file
+issues one read per HASH_INSTR write and holds the write response until
+``o_rd_done``.
+
 Verification
 ============
 
@@ -143,7 +192,7 @@ update inputs while the enable is low, checkpoints in mid-traffic and read
 requests in any cycle, some beyond NUM_INSTRUMENTS. Its model holds the
 current and checkpoint hash of every instrument, computed with a bit-serial
 CRC-64/XZ that is checked against the published check value, and commits each
-update two enabled cycles after it is presented. Every answer is compared with
+update two cycles after the enabled cycle that takes it. Every answer is compared with
 the model for value, epoch and timing. Resets come in mid-traffic, and a read
 and an update are made in the first cycle after ``o_init_done``. The sweep is
 checked against the bound NUM_INSTRUMENTS/2 + 64. At the end a last
@@ -168,13 +217,26 @@ hash_futures       128 instruments
 hash_largest       4,096 instruments, random start state
 =================  ================================================================
 
+Half of the instrument image changes are presented as direct updates, with
+random images beside them, and a test passes only when some were.
+
+In the core, ``tb_lme_match`` sums the updates of ``o_hash_upd`` per
+instrument with its own CRC and, at every point where the core is idle,
+compares the sums with the CRCs of its model's resting orders and of the
+instrument deltas it sent. ``top_hash_regs`` reads the registers at the top
+level after checkpoints and compares them with images worked out in the
+testbench. A copy of the design whose in-place steps present no
+old image failed match_random_1 and match_directed, and a copy whose
+pre-trade sends a zero delta failed top_hash_regs.
+
 ``make test GROUPS=hash`` passes all 11 tests in the team simulator, and
 ``make test GROUPS=hash SIM=verilator`` passes all 11. ``make lint`` and
-``make elab`` pass on ``lme_hash``. Ten faults were applied by hand to copies
-of the RTL: no forwarding, copied flags not cleared by a checkpoint, the
+``make elab`` pass on ``lme_hash``. Before the stages drained without the
+enable, ten faults were applied by hand to copies of the RTL: no forwarding, copied flags not cleared by a checkpoint, the
 copied flag ignored at the readout, the crc(0) term dropped, one bank left out
 of the sweep, a checkpoint write on every update, no epoch step, the readout
 gated by the enable, writes not gated by the enable, and no zero before
 ``o_init_done``. Each was run with the settings of ``hash_hot``,
 ``hash_checkpoints`` and ``hash_resets`` (seed 3, random start state), and
-each failed all three. They are not rows of the mutant table.
+each failed all three. They were not run again on the present unit, and they
+are not rows of the mutant table.

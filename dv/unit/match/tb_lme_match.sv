@@ -49,6 +49,8 @@ module tb_lme_match #(
   logic md_valid;
   md_event_t md;
   logic fill;
+  logic hash_valid;
+  hash_upd_t hash_upd;
   logic init_done;
 
   always #5 clk = !clk;
@@ -78,6 +80,8 @@ module tb_lme_match #(
       .o_md_valid    (md_valid),
       .o_md          (md),
       .o_fill        (fill),
+      .o_hash_valid  (hash_valid),
+      .o_hash_upd    (hash_upd),
       .o_init_done   (init_done)
   );
 
@@ -132,6 +136,12 @@ module tb_lme_match #(
   int kind_max[KINDS];
   bit model_gone;
   int walker_cancels;
+
+  // state hash: what the core's updates sum to, and the instrument deltas sent to it
+  state_hash_t dut_hash[NUM_INSTRUMENTS];
+  state_hash_t instr_hash[NUM_INSTRUMENTS];
+  int hash_updates;
+  int hash_checks;
   int walker_gone;
   int snapshot_levels;
   int ctx_instr[NUM_CONTEXTS];
@@ -1017,6 +1027,34 @@ module tb_lme_match #(
     return m;
   endfunction
 
+  `include "tb_crc64.svh"
+
+  function automatic state_hash_t crc64(image_t data);
+    return crc64_serial(data, IMAGE_W);
+  endfunction
+
+  function automatic image_t model_order_image(int idx);
+    return {o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx], o_stp[idx], o_side[idx],
+            o_part[idx][14:0], o_handle[idx]};
+  endfunction
+
+  // the hash of every instrument from the model's resting orders
+  function automatic void check_hash();
+    state_hash_t expected[NUM_INSTRUMENTS];
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) expected[i] = instr_hash[i];
+    for (int k = 0; k < NUM_ORDERS; k++) begin
+      if (o_live[k]) expected[o_instr[k]] ^= crc64(model_order_image(k));
+    end
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      hash_checks++;
+      if (dut_hash[i] !== expected[i]) begin
+        $display("ERROR cycle %0d state hash of instrument %0d: updates give %h, book %h", cycle,
+                 i, dut_hash[i], expected[i]);
+        errors++;
+      end
+    end
+  endfunction
+
   function automatic core_msg_t make_admin(int instrument, admin_op_e op, phase_e new_phase);
     core_msg_t m = '0;
     m.kind = KIND_ADMIN;
@@ -1025,6 +1063,8 @@ module tb_lme_match #(
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
     m.phase = new_phase;
+    // taken from the client order ID, so that the random stream of the other tests stays
+    m.hash_delta = {m.clord_id[31:0], m.clord_id[63:32]};
     return m;
   endfunction
 
@@ -1204,6 +1244,10 @@ module tb_lme_match #(
       m.handle = make_handle(ORDER_W, handle_t'(idx), m.seq[31:0]);
     end
     next_seq++;
+    if (m.kind == KIND_ADMIN && m.reason == RSN_NONE && (m.admin_op inside {ADMIN_INSTR_REF,
+        ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE})) begin
+      instr_hash[m.instrument] ^= m.hash_delta;
+    end
     model_process(m);
     ctx_busy[ctx] = 1'b1;
     ctx_gone[ctx] = model_gone;
@@ -1301,6 +1345,16 @@ module tb_lme_match #(
         end
       end
     end
+    if (hash_valid) begin
+      hash_upd_t u = hash_upd;
+      hash_updates++;
+      if (u.direct) begin
+        dut_hash[u.instrument] ^= u.delta;
+      end else begin
+        if (u.old_valid) dut_hash[u.instrument] ^= crc64(u.old_image);
+        if (u.new_valid) dut_hash[u.instrument] ^= crc64(u.new_image);
+      end
+    end
     if (fill) begin
       fills_dut++;
       if (measure_fills) begin
@@ -1350,6 +1404,8 @@ module tb_lme_match #(
       base_index[i]  = 0;
       ladder_base[i] = 0;
       instr_busy[i]  = 1'b0;
+      dut_hash[i]    = '0;
+      instr_hash[i]  = '0;
     end
     for (int r = 0; r < 2; r++) begin
       for (int b = 0; b < BUCKETS; b++) begin
@@ -1425,6 +1481,7 @@ module tb_lme_match #(
       for (int c = 0; c < NUM_CONTEXTS; c++) busy |= ctx_busy[c];
     end while (busy);
     repeat (4) @(posedge clk);
+    check_hash();
   endtask
 
   // directed cases
@@ -1694,6 +1751,9 @@ module tb_lme_match #(
     send_only(make_new(2, 7, SIDE_BUY, 300, 5));
     send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
     send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    // image changes without book work, which the core passes to the state hash
+    send_only(make_admin(2, ADMIN_INSTR_TICK, PHASE_CONTINUOUS));
+    send_only(make_admin(2, ADMIN_INSTR_ENABLE, PHASE_CONTINUOUS));
     for (int k = 0; k < 5; k++) begin
       send_only(make_new(2, 1, SIDE_SELL, 310 + 40 * k, 3));
       send_only(make_new(2, 2, SIDE_BUY, 250 - 64 * (k % 3), 3));
@@ -1828,6 +1888,12 @@ module tb_lme_match #(
     call_markets = 0;
     walker_cancels = 0;
     walker_gone = 0;
+    hash_updates = 0;
+    hash_checks = 0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      dut_hash[i] = '0;
+      instr_hash[i] = '0;
+    end
     snapshot_levels = 0;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
     if (!$value$plusargs("test=%s", name)) name = "random";
@@ -1893,6 +1959,7 @@ module tb_lme_match #(
       end
     endcase
     wait_idle();
+    check_hash();
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
       if (exp_rpt[i].size() != 0 || exp_md[i].size() != 0) begin
         $display("ERROR instrument %0d: %0d reports and %0d md records never came", i,
@@ -1916,6 +1983,11 @@ module tb_lme_match #(
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
              walker_gone, snapshot_levels);
+    $display("state hash: %0d updates, %0d instruments checked", hash_updates, hash_checks);
+    if (hash_updates == 0) begin
+      $display("ERROR no state hash update seen");
+      errors++;
+    end
     $display("uncrosses: %0d with fills, %0d without, %0d market orders in a call phase",
              auctions_crossed, auctions_empty, call_markets);
     if (auctions_crossed + auctions_empty > 0) begin
