@@ -202,6 +202,9 @@ prorata_random_1..3  random levels of 1 to 24 orders, one in eight of 40 to 100 
                      2\ :sup:`32`, random groups, modes and minimum allocations; one at
                      4,096 orders and one from a random initial state
 prorata_cost         the latency and cost figures above
+prorata_en_edge      as ``prorata_random_2``, with the enable changed at the rising edge
+                     as the core controller's register drives it, and a flush after
+                     two aggressors in five
 ===================  ==================================================================
 
 In ``prorata_random_2`` and ``prorata_random_3`` one aggressor in seven or ten
@@ -225,9 +228,30 @@ No layout of the unit was made.
 The unit serves one level request at a time, and the core must send the levels
 of one aggressor in order with nothing between them, because a chained request
 takes its Q from the previous request. The core therefore gives the unit to one
-aggressor at a time and flushes it when that aggressor's walk ends.
+aggressor at a time and flushes it when that aggressor's walk ends. The flush
+resets the scan, the divider, the emitter and both queues from the enabled
+cycle in which ``i_flush`` is high through the next enabled cycle, and the
+reset is held in the disabled cycles between them. The reset therefore never
+ends at an edge where the enable falls.
 
 The count pass runs for every level of more than one order, because the
 core's level record holds a 32-bit quantity that cannot give T for a level
 above 2\ :sup:`32` - 1. Such a level of N orders therefore costs at least 2N
 cycles of scan even when the aggressor takes only its top order.
+
+A level that the aggressor takes whole costs the same 2N cycles of scan, while
+the core takes one entry every two cycles. The emit pass is held to that rate
+by the output queue, so the count pass of the next level starts only after the
+last read of the emit pass, when the queue holds no more than about six
+entries. The core takes those in 12 cycles and then waits for the rest of the
+count pass and the decision at every level change. ``match_prorata_whole``
+measures 2.53 cycles a fill on levels of 16 orders, about 9 cycles beyond two a
+fill at each level change, and 2.54 on levels of 5, against the target of two.
+The same test gives the same figures on the design as it stood when the unit
+was first connected to the core.
+
+Because every order is read twice through the mirror's one read port, even a
+scan that ran the next count pass beside the emit pass would need 2N read
+cycles for N fills, plus the decision. Two cycles a fill therefore needs the
+emit pass of a small level to be served from a buffer that its count pass
+fills, with the next level's count pass on the read port meanwhile.

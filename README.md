@@ -91,7 +91,7 @@ smallest legal set and the largest.
 |---|---|---|
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
-| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
+| each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met; on levels of several orders taken whole 2.53 cycles a fill (match_prorata_whole), missed | `make test` |
 | futures build: ack within 64 cycles, W = 0, idle engine | 41 cycles, met | `make test` (top_latency_futures) |
 | futures build: each fill beyond the first at most two cycles | 2.00 cycles a fill at the resting orders' egress on a pro-rata level where all 1,000 orders get a share (top_prorata_sweep), met; 2.57 on levels of about 16 orders filled whole (top_fill_sweep_futures), missed | `make test` |
 | futures build: one sequenced message every four cycles, as above | 5.332 cycles a message (1,000,000 in 5,332,001 cycles), missed | `make perf` (top_throughput_futures) |
@@ -131,6 +131,12 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
   waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
+* In the futures build a level of several orders that the aggressor takes
+  whole costs 2.53 cycles a fill beyond the first (match_prorata_whole, levels
+  of 16 orders), against the target of two. The allocation unit reads every
+  order of such a level twice, and the next level's count pass waits for the
+  emit pass, which the output queue holds to the core's rate. The test is in
+  `dv/known_issues.list`, and the allocation unit's document gives the cause.
 * The matching core with the pro-rata changes has not been synthesized. The
   fill step's allocation adds a two-way select to the execute stage, which
   already misses the clock. `lme_match_exec` holds 707 lines that are neither
