@@ -156,7 +156,13 @@ bank, by one entry at most. If every read and every write hit the even bank,
 the buffer would never drain. ``o_hold`` is therefore asserted, from
 registered state, while the buffer holds more than
 ``WB_DEPTH - HOLD_MARGIN`` entries. Because ``o_hold`` does not count the
-staged write, the buffer has ``WB_DEPTH + 1`` entries. The user must stop issuing reads when it
+staged write, the buffer has ``WB_DEPTH + 1`` entries.
+
+A bank of at most 4,096 bits is built from flops inside the wrapper rather
+than from ``lme_ram_sp``. Its read takes ``i_rd_addr`` directly, and its write
+takes the address and data of the drained entry or the staged write, so the
+late read address never passes the bank's address mux. The behaviour at the
+ports is the same for both kinds of bank. The user must stop issuing reads when it
 sees ``o_hold``, and may keep writing, for example for the steps already in
 flight. In a cycle without a read both banks drain, so the buffer can no
 longer grow, and it empties once the writes stop. The user may see ``o_hold``

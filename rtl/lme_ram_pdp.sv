@@ -26,6 +26,8 @@ module lme_ram_pdp #(
   localparam int ENTRY_W = $clog2(ENTRIES);
   localparam int COUNT_W = $clog2(ENTRIES + 1);
   localparam int HOLD_LEVEL = WB_DEPTH - HOLD_MARGIN;
+  // the limit of lme_ram_sp, below which a bank is built from flops
+  localparam bit FLOP_BANKS = (WIDTH * BANK_DEPTH) <= 4096;
 
   // write stage
   // a write is registered before it reaches a bank, so that the user's late write
@@ -75,8 +77,11 @@ module lme_ram_pdp #(
   // bank ports
   logic [BANKS-1:0] bank_en;
   logic [BANKS-1:0] bank_we;
+  // address and data ports of macro banks only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [BANK_ADDR_W-1:0] bank_addr[BANKS];
   logic [WIDTH-1:0] bank_wdata[BANKS];
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WIDTH-1:0] bank_rdata[BANKS];
 
   assign read_bank  = i_rd_addr[0];
@@ -225,17 +230,41 @@ module lme_ram_pdp #(
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    lme_ram_sp #(
-        .WIDTH(WIDTH),
-        .DEPTH(BANK_DEPTH)
-    ) u_bank (
-        .i_clk  (i_clk),
-        .i_en   (bank_en[b]),
-        .i_we   (bank_we[b]),
-        .i_addr (bank_addr[b]),
-        .i_wdata(bank_wdata[b]),
-        .o_rdata(bank_rdata[b])
-    );
+    if (FLOP_BANKS) begin : g_flops
+      // a bank of flops reads at the read address itself, so that the late read address
+      // skips the bank's address mux; a pending entry means that any write here is a drain
+      logic [WIDTH-1:0] mem_r[BANK_DEPTH];
+      logic [WIDTH-1:0] rdata_r;
+      logic [BANK_ADDR_W-1:0] write_addr;
+      logic [WIDTH-1:0] write_data;
+
+      assign write_addr = BANK_ADDR_W'((bank_pending[b] ? drain_addr[b] : stage_addr_r) >> 1);
+      assign write_data = bank_pending[b] ? drain_data[b] : stage_data_r;
+
+      always_ff @(posedge i_clk) begin
+        if (bank_en[b] && bank_we[b]) begin
+          mem_r[write_addr] <= write_data;
+        end
+        if (i_en && bank_read[b]) begin
+          rdata_r <= mem_r[BANK_ADDR_W'(i_rd_addr>>1)];
+        end
+      end
+
+      assign bank_rdata[b] = rdata_r;
+
+    end else begin : g_macros
+      lme_ram_sp #(
+          .WIDTH(WIDTH),
+          .DEPTH(BANK_DEPTH)
+      ) u_bank (
+          .i_clk  (i_clk),
+          .i_en   (bank_en[b]),
+          .i_we   (bank_we[b]),
+          .i_addr (bank_addr[b]),
+          .i_wdata(bank_wdata[b]),
+          .o_rdata(bank_rdata[b])
+      );
+    end
   end
 
   assign o_rd_data = forward_r ? forward_data_r : bank_rdata[read_bank_r];
