@@ -27,8 +27,9 @@ repository root, and a list may include others with ``-f``.
 
 ``rtl/units.mk`` holds two lists kept by the integrator. ``UNIT_TOPS`` names
 the units that lint and elab check on their own, each read from
-``rtl/lme_pkg.sv`` and its own file with the modules below it found by file
-name in ``rtl/`` and ``rtl/macros/``. ``MUTANT_UNITS`` names the units whose
+``rtl/lme_pkg.sv``, its own package where it has one (``rtl/<unit>_pkg.sv``)
+and its own file, with the modules below it found by file name in ``rtl/``
+and ``rtl/macros/``. ``MUTANT_UNITS`` names the units whose
 mutants run in CI.
 
 Checks
