@@ -121,7 +121,9 @@ cycle       step
 
 P is the position divider's latency, ceil(LADDER_W/2) + 1. Both dividers are
 ``lme_div`` with two quotient bits per stage. The message itself waits in a
-32-entry RAM ring while its checks run.
+32-entry RAM ring while its checks run. The checks and admin commands of the
+table stage are in ``lme_pretrade_table``, and the ring with its output queue
+is ``lme_pretrade_payload``.
 
 The reason is the first failing check in the order of the specification:
 INSTR_DISABLED, PART_DISABLED, PHASE, MAX_QTY, LOT, LADDER, TICK, BAND,
