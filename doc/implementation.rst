@@ -112,7 +112,13 @@ unit              sizes
 ``lme_freelist``  NUM_ORDERS 1024
 ``lme_journal``   DEPTH 64 (its default, kept so that two fakeram7_64x256
                   macros are placed)
+``lme_seq``       NUM_GATEWAYS 2, HOLD_DEPTH 16
+``lme_match``     NUM_INSTRUMENTS 4, NUM_ORDERS 1024, NUM_LEVELS 1024,
+                  LADDER_TICKS 512, NUM_PARTICIPANTS 16, NUM_CONTEXTS 4
 ================  ===========================================================
+
+The sizes of ``lme_seq`` and ``lme_match`` are those of the reduced
+``lme_top`` below.
 
 When ``lme_top`` is laid out at reduced size, the sizes are NUM_GATEWAYS 2,
 NUM_INSTRUMENTS 4, NUM_ORDERS 1024, NUM_LEVELS 1024, LADDER_TICKS 512,
@@ -145,7 +151,8 @@ Reset check
 ~~~~~~~~~~~
 
 The testbenches in ``dv/gate/`` (``tb_gate_<unit>.sv``) drive every input to
-0, hold ``i_rst_n`` low for 8 cycles and then check that each control output
+0, except the core enable of ``lme_match``, which is held at 1 so that its
+init sweep runs. They hold ``i_rst_n`` low for 8 cycles and then check that each control output
 (valid, ready, room, done and interrupt flags) is neither X nor Z at each
 falling edge over 64 cycles. The netlist starts with every register unknown. A
 copy of the ``lme_regs`` testbench that never asserts the reset was seen to
@@ -154,21 +161,46 @@ fail.
 Results
 -------
 
-The figures below were measured on the tree of the commit that added this
-document, with the RTL of the working tree at that time.
+Each figure below names the make target that measured it. Slacks are in
+picoseconds. The figures marked as earlier were measured on the tree before
+the changes described in this section and were not measured again.
 
-``make synth`` on the shipped builds stopped in synthesis, for both
-``equities`` and ``futures``: the context array ``ctx_r`` of ``lme_match``
-(``rtl/lme_match.sv``, line 53) holds over 21,000 bits in registers, over the
-limit of 4096 bits for an array that is not behind a RAM wrapper. No full-size
-figure exists yet. The unit tops were then synthesized at their default sizes
-(``make synth SYNTH_RUNS=...``, the list of ``SYNTH_TOPS`` and ``lme_match``
-and ``lme_replay``):
+Synthesis
+~~~~~~~~~
+
+``make synth`` on the shipped builds, with every change below in place:
+
+========  =========  ==========  ======  ==========  ===========
+build     cells      registers   macros  slack (ps)  ideal clock
+========  =========  ==========  ======  ==========  ===========
+equities  1,079,968  282,803     1,183   30          -1,506
+futures   -          -           -       -           -
+========  =========  ==========  ======  ==========  ===========
+
+The slack is that of the synthesis tool's layout estimate (wires, clock tree
+and port buffers), which is judged. The ideal-clock slack (ideal clock, wires
+by fan-out, before any repair) is recorded only. The futures run of the same
+``make synth`` call had not finished when these figures were recorded, so no
+figure of the futures build after these changes exists. The worst
+ideal-clock path of the equities build is now in a report egress
+(``g_egress[4].u_egress``), from its front counter to the input stage of its
+buffer, ending in one gate that drives 51 pins with no buffers. The unit alone
+showed the same kind of path (-1,580 ps below). Before the write stage of
+``lme_ram_pdp`` the same runs gave -1,899 ps (equities) and -1,796 ps
+(futures) with an ideal clock, on a path from the execute stage's context
+select through the step's writes to the order store's address, 2,312 ps of
+which was one gate driving 64 macro address pins.
+
+The unit tops were synthesized alone at their default (full) sizes with
+``make synth SYNTH_RUNS=<unit>``. The rows of ``lme_seq`` and ``lme_match``
+were measured again after the changes below. The other rows are earlier
+figures.
 
 ==============  =======  ========  ======  ==========  ===========  ======
 unit            cells    area um2  macros  slack (ps)  ideal clock  result
 ==============  =======  ========  ======  ==========  ===========  ======
-lme_seq         109233   104519    32      -48         -283         FAIL
+lme_seq         107949   104443    32      74          -143         pass
+lme_match       153378   1362046   464     42          -1196        pass
 lme_pretrade    50922    16119     35      1           -411         pass
 lme_freelist    13221    3998      8       87          136          pass
 lme_journal     19738    5889      2       209         122          pass
@@ -178,38 +210,71 @@ lme_mdtx        15892    7002      14      168         215          pass
 lme_egress      16822    18967     48      197         -1580        pass
 lme_ingress     41749    6178      0       13          -310         pass
 lme_dispatch    44589    11881     16      542         805          pass
-lme_match                                                           FAIL
 lme_replay      6165     927       0       12          26           pass
 ==============  =======  ========  ======  ==========  ===========  ======
 
-The slack is that of the layout estimate, which is judged. The ideal-clock
-slack (ideal clock, wires by fan-out, before any repair) is recorded only.
-``lme_seq`` misses the clock by 48 ps on the path from ``i_hold_w[0]`` to
-``g_port[2].u_queue.u_in.out_data_r[0]``. ``lme_match`` stopped at the array
-limit above. After its contexts were made separate registers,
-``make synth SYNTH_RUNS=lme_match`` passed with 139,137 cells, 29,918
-registers and 464 macros, and +54 ps on the layout estimate, but -2,020 ps with
-an ideal clock, on a path from the execute stage's context select through the
-step's writes to the order store's read address, 2,312 ps of which is one
-unbuffered gate driving 64 macro address pins. No layout of the matching core
-was made.
+Sequencer
+   ``lme_seq`` missed the clock by 48 ps, on the path from ``i_hold_w`` with
+   its input delay through the due-time adder and the late compare into the
+   input stage of a hold-back queue. The late flag is now computed from the
+   queue head one cycle after it (the Sequencer document), which leaves only
+   the adder on that path. ``make synth SYNTH_RUNS=lme_seq`` gives +74 ps
+   (-143 ps with an ideal clock), where it gave -48 ps (-283 ps).
 
-``make synth`` was run again on the shipped builds once the matching core's
-contexts were separate registers. Both passed on the layout estimate:
+Matching core
+   The writes of the execute stage reached the macro address pins of the
+   order store through the write placement of ``lme_ram_pdp``, in the same
+   cycle. Every write of the wrapper is now registered first and reaches its
+   bank in the next enabled cycle, with reads forwarded from the staged write
+   (the Common blocks document). ``make synth SYNTH_RUNS=lme_match`` gives
+   +42 ps on the layout estimate and -1,196 ps with an ideal clock, where it
+   gave +54 ps and -2,020 ps. The worst path now runs from the execute
+   context index through the ready mask, the arbiter, the context select and
+   the issue plan to the order store's read address, 1,922 ps, and then
+   through one gate with no buffers to 64 macro address pins (2,299 ps with
+   ideal wires). The read address has to reach the macros in the issue cycle,
+   so only buffering shortens that last stage. That is done by the layout and
+   left out of the ideal-clock figure. The fill cost of two cycles per fill
+   beyond the first is unchanged (``match_sweep``, ``top_fill_sweep``).
 
-========  =========  ==========  ======  ==========  ===========
-build     cells      registers   macros  slack (ps)  ideal clock
-========  =========  ==========  ======  ==========  ===========
-equities  1,058,234  276,838     1,183   75          -1,899
-futures   1,710,420  460,039     1,225   78          -1,796
-========  =========  ==========  ======  ==========  ===========
+Layout
+~~~~~~
 
-The ideal-clock figure shows that the design does not yet meet 320 MHz once
-wires are placed. The worst paths are in the matching core's execute stage,
-as above.
+``make pnr`` at the reduced sizes gave:
 
-``make pnr`` at the reduced sizes, run again after the journal tap's record
-registers were given a reset, gave:
+============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
+unit          cells  setup WC  hold WC  setup BC  hold BC  DRC    unrouted  equivalence  X check
+============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
+lme_seq       31942  276.17    -165.46  1403.79   -119.63  0      0         equivalent   pass
+============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
+
+Cells are those of synthesis, before layout adds buffers, taps and fillers.
+The runs of ``lme_seq`` and ``lme_match`` used the 50 ps hold uncertainty and
+the flow's default hold margin.
+The hold failures of ``lme_seq`` are on paths from the input ports, whose
+minimum input delay of 20 ps is counted from the ideal clock edge at the port,
+to flops behind a clock tree of about 260 ps. The flow's hold repair stopped
+at its buffer limit (9,361 buffers at global route, and 8,733 endpoints in
+violation before it), so the layout does not close hold there.
+
+The layout of ``lme_match`` had reached detailed routing when these figures
+were recorded, so it has no sign-off timing, route check, equivalence or X
+check yet, and it is not in the table. It was synthesized (246,275 cells,
+72 fakeram7_256x32 macros) before the flop banks of ``lme_ram_pdp`` were
+changed to read at the read address, with the write stage already in. Its
+synthesis missed the layout estimate by 93 ps (-353 ps with an ideal clock),
+on the issue path from the context arbiter through the bucket hash to the
+read register of a level bucket way, which is built from flops at this size.
+The flow's own timing at global route, which is not a pass criterion, showed
++352 ps of setup slack and +0.47 ps of hold slack, with 65,241 hold buffers
+and no endpoint in violation. The hold repair after clock tree synthesis had
+stopped at its buffer limit with 43,181 endpoints still in violation. The core
+enable and the reset reach almost every register from the input ports, with
+the same 20 ps minimum input delay as in ``lme_seq``.
+
+The three units laid out earlier passed with the hold uncertainty at 10 ps and
+a hold margin of 10 ps. They have not been laid out again since the hold
+uncertainty went back to 50 ps:
 
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 unit          cells  setup WC  hold WC  setup BC  hold BC  DRC    unrouted  equivalence  X check
@@ -219,32 +284,36 @@ lme_freelist  9382   1179.72   69.93    1536.60   22.21    0      0         equi
 lme_journal   32933  222.02    50.21    1384.01   17.76    0      0         equivalent   pass
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 
-Slacks are in picoseconds. Cells are those of synthesis, before layout adds
-buffers, taps and fillers. ``lme_journal`` places its two fakeram7_64x256
-macros. The equivalence of ``lme_regs`` holds with x of the reference free to
-take any value, because reads past the end of five arrays give x there (SV-276
-in the synthesis log). The equivalence check of ``lme_journal`` first found its
-routed netlist different from the RTL, because 36 record register bits without
-a reset were constants in synthesis but unknown in the RTL from power-up.
-Those registers now have a reset, and the check passes.
+``lme_journal`` places its two fakeram7_64x256 macros. The equivalence of
+``lme_regs`` holds with x of the reference free to take any value, because
+reads past the end of five arrays give x there (SV-276 in the synthesis log).
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``lme_seq`` at full size misses the clock by 48 ps in synthesis on its own,
-  from the ``i_hold_w`` port with its input delay; inside ``lme_top`` the path
-  starts at a register of the register file and was not timed separately.
-* ``lme_match`` meets the layout estimate but not the ideal-clock figure; its
-  execute stage drives the order store's address through one unbuffered gate.
-* The shipped builds and the matching core were not laid out.
+* ``lme_seq`` at reduced size fails hold by 165.46 ps (WC) and 119.63 ps
+  (BC) in ``make pnr``. Setup, routing, equivalence and the X check pass.
+* ``lme_match`` at full size meets the layout estimate (+42 ps) but misses by
+  1,196 ps with an ideal clock (``make synth SYNTH_RUNS=lme_match``), on the
+  issue path to the order store's read address. This is the second attempt
+  at this clock for that step, and -1,196 ps is its best figure.
+* The layout of ``lme_match`` at reduced size did not finish in time to be
+  recorded, and its synthesis at that size missed the layout estimate by
+  93 ps (``make pnr``, synthesis step).
+* The futures build was not synthesized again after these changes.
+* ``lme_regs``, ``lme_freelist`` and ``lme_journal`` passed layout under the
+  earlier 10 ps hold uncertainty only.
 
 Not run
 -------
 
 * The shipped builds were not laid out, neither at full nor at reduced size.
   The reduced set for ``lme_top`` is given above.
-* Only three units were laid out (``lme_regs``, ``lme_freelist`` and
-  ``lme_journal``). The other units were synthesized at full size only.
+* The futures build was not synthesized again, and the layout of
+  ``lme_match`` did not finish, before these figures were recorded.
+* ``lme_regs``, ``lme_freelist`` and ``lme_journal`` were not laid out again
+  under the 50 ps hold uncertainty. Units other than the five named in the
+  layout tables were synthesized at full size only.
 * The synthesized netlist has not yet run a top-level test.
 * No DRC or LVS beyond the router's own check was run, since the platform has
   no sign-off deck.

@@ -4,7 +4,9 @@
 SYNTH_TOPS ?= lme_seq lme_pretrade lme_freelist lme_journal lme_regs lme_evgen lme_mdtx lme_egress lme_ingress lme_dispatch
 
 # layout runs unit by unit at reduced sizes, all from syn/config.mk and syn/lme_top.sdc
-PNR_TOPS ?= lme_regs lme_freelist lme_journal
+PNR_TOPS ?= lme_regs lme_freelist lme_journal lme_seq lme_match
 lme_regs_PNR_PARAMS := -GNUM_GATEWAYS=2 -GNUM_INSTRUMENTS=4 -GNUM_PARTICIPANTS=16
 lme_freelist_PNR_PARAMS := -GNUM_ORDERS=1024
 lme_journal_PNR_PARAMS := -GDEPTH=64
+lme_seq_PNR_PARAMS := -GNUM_GATEWAYS=2 -GHOLD_DEPTH=16
+lme_match_PNR_PARAMS := -GNUM_INSTRUMENTS=4 -GNUM_ORDERS=1024 -GNUM_LEVELS=1024 -GLADDER_TICKS=512 -GNUM_PARTICIPANTS=16 -GNUM_CONTEXTS=4

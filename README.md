@@ -76,8 +76,8 @@ and 16-gateway points.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
-| 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
-| routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
+| 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock (worst path in a report egress); futures: not synthesized again after the timing changes (earlier: +78 ps and -1,796 ps); no layout of either build | `make synth` |
+| routed, no DRC, no negative slack at WC and BC, equivalent | not met: `lme_seq` (reduced size) is routed with no DRC, equivalent, setup met at both corners (+276 ps WC), but hold is -165 ps (WC) and -120 ps (BC); `lme_match` (reduced size) had not finished routing when this was recorded; the register file, handle allocator and journal tap passed under the earlier 10 ps hold uncertainty and were not laid out again | `make pnr` |
 
 ## Running
 
@@ -113,9 +113,24 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
-* Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
-  matching core's execute stage misses it by about 2 ns with an ideal clock.
-  The shipped builds were not laid out and their netlists have not run a
-  top-level test.
+* Timing, matching core: at full size it meets the synthesis tool's layout
+  estimate (+42 ps) but misses by 1,196 ps with an ideal clock
+  (`make synth SYNTH_RUNS=lme_match`), on the issue path from the execute
+  context index to the order store's read address, which ends in one gate
+  driving 64 macro address pins. This is the second attempt at this clock
+  for that step, after the write stage of the RAM wrapper took the execute
+  stage's writes off the macro pins (-2,020 ps before). Its reduced-size
+  layout did not finish in time to be recorded, and its synthesis at that
+  size missed the layout estimate by 93 ps.
+* Timing, hold at reduced size: `lme_seq` misses hold by 165 ps (WC) and
+  120 ps (BC) in `make pnr`, on paths from the input ports (minimum input
+  delay 20 ps from the ideal clock edge) to flops behind a clock tree of
+  about 260 ps, because the flow's hold repair stops at its buffer limit.
+  The hold constraint is 50 ps and was not eased. `lme_regs`, `lme_freelist`
+  and `lme_journal` passed under the earlier 10 ps hold uncertainty and were
+  not laid out again.
+* The shipped builds were not laid out and their netlists have not run a
+  top-level test. The futures build was not synthesized again after the
+  timing changes.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
   (reasons in doc/mutants.rst).
