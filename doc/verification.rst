@@ -89,6 +89,20 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
+The call auctions are kept in a file of their own within the model. In PRE_OPEN
+and CLOSING a market order rests as a day limit order at the reference position
+plus or minus the protection, clipped to the ladder, and limit IOC and FOK
+orders are refused with PHASE. At the opening and the closing uncross the model
+computes B(p), S(p), V(p) and the imbalance at every occupied price of either
+side from cumulative sums in one pass per side, and picks the price by the
+four rules in their order. It then runs the two cursors, buys from the highest
+price and sells from the lowest, oldest first, and pairs them until V(P) has
+traded on each side. It publishes the auction record, a buy fill and a sell
+fill per pair, one level record for each level a cursor leaves or stops in,
+then the phase record and, at the close, the expiries. Each uncross is logged
+with its sequence number, the core cycle of its journal record, the number of
+occupied levels and the result, for the tests that time or inspect it.
+
 A participant mass cancel or a disconnect runs whole at its place in sequence
 order. A test that knows the walker reaches one instrument only after that
 instrument's next message sets ``walk_late_instrument``. The walk's orders in
@@ -120,7 +134,9 @@ instrument i    every other report of instrument i, in sequence order
 
 Within one cause whose order among orders is not specified (purge, expiry,
 mass cancel, instrument cancel), reports and records are matched in any order
-and event_index is left out of the match. The phase record of an INSTR_PHASE
+and event_index is left out of the match. The reports and records of an
+uncross are compared in their specified order, and only the expiries after a
+closing uncross are matched in any order. The phase record of an INSTR_PHASE
 must come before the expiries it starts, and a snapshot is compared in its
 specified order (begin, bids from low to high price, asks from low to high,
 end). Market data is compared per instrument in md_seq order, and md_seq is
@@ -152,10 +168,16 @@ from the model:
   and quantity, on the opposite side;
 * the aggressor's fill price is within its limit and a resting order fills at
   its own price;
+* a fill with the aggressor flag clear that does not answer an aggressor fill
+  is an uncross fill: it must be a buy, followed at the next event index by a
+  sell's fill at the same price and quantity, and the price must lie within
+  both orders' limits;
 * no resting order fills while an order on its side with a better price, or the
   same price and an earlier resting sequence number, is live;
 * leaves equals quantity minus filled minus cancelled on every report;
-* no instrument is crossed after a cause, unless a call phase was used.
+* no instrument is crossed after a cause while it is outside PRE_OPEN and
+  CLOSING, as the phase commands in the journal set them, so every uncross
+  must leave an uncrossed book.
 
 A walker cancel sends no report, so the replay cannot tell when it ends an
 order. From a participant's mass cancel ack on, that participant's older
@@ -250,7 +272,42 @@ latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
 throughput               one million messages on 64 instruments, 30% crossing
+auction_rules            five rounds, each decided by one rule of the price choice
+                         against the rules below it (volume, imbalance, distance to
+                         the reference, the lower price, and distance to a moved
+                         reference), each as an opening and as a closing uncross
+auction_one_side         every buy at the auction price with the sells cut in time
+                         order at the marginal level, then the mirror image
+auction_market           market orders in a call at a protection of 3 ticks and at
+                         one past the ladder (clipped to both ends), limit IOC and
+                         FOK refused; the market buy's remainder then trades as a
+                         limit order
+auction_levels           an opening on a book of ``+levels`` occupied levels crossed
+                         over three prices, then a closing on one of the same size
+                         with every level in the crossed range, both timed
+auction_cancel           cancels and a replace of orders the uncross fills, cuts and
+                         leaves alone, sent right behind the phase command of a
+                         300-level book, and a crossing order after them
+auction_busy             the opening uncross of a 300-level book while random
+                         traffic with no gaps runs on the other instruments, timed
+auction_close            a closing uncross with a market order and a resting
+                         continuous book, the expiry of the rest, a cancel and an
+                         order refused in CLOSED, then an opening
+auction_empty            volume 0 at the reference price on an empty book, a book
+                         with one side and a book that does not cross, at a
+                         reference of 0 and of 64
+auction_reset            reset at a random point of the uncross of a 400-level book
+                         crossed over 200 prices,
+                         a register read and a gateway beat from the first cycle
+                         after it, then a normal auction
+random ``+phases=1``     the random traffic while instruments step through HALTED,
+                         PRE_OPEN, CLOSING and CLOSED with their uncrosses, at a
+                         protection of 2 ticks
 =======================  ===========================================================
+
+Each auction test checks the auction price, volume and imbalance that the model
+works out against figures worked out by hand in the test, and the scoreboard
+compares every report and record of the engine with the model.
 
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
 come from the counterexamples of the protocol models. walk_fill is the
@@ -289,7 +346,14 @@ equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 ord
 smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
             participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
 sixteen     16 gateways, the rest as equities
+futures     the futures build of ``rtl/builds.mk`` (pro-rata, 16 gateways, 128
+            instruments, 32,768 orders, 8,192 levels), auction tests only
 ==========  =============================================================================
+
+The auction tests of ``dv/tests.d/top_auction.list`` run at the equities point,
+at the smallest point where they need one instrument, and at the futures point.
+The marginal level of an uncross is cut by time in both builds, so the same
+expected values hold in both.
 
 Measured targets
 ================
@@ -301,7 +365,29 @@ ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
 one message every four cycles               top_throughput      ``make perf``
 each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
+uncross within 200 cycles plus two per      top_auction_*       ``make test``
+occupied level
 ==========================================  ==================  ====================
+
+The uncross is timed from the take of the INSTR_PHASE command to the first
+beat of its auction record on the market-data port. The take is seen only as
+the core-cycle field of the command's journal record, so the test ties core
+cycles to clock cycles through counter 6. It reads counter 6 before the
+command, noting the cycle of the address handshake, and the first beat of the
+auction record is taken from the port. The take's clock cycle is at least the
+handshake cycle plus the difference between the take's core cycle and the
+value read, because the core never advances faster than the clock and the
+counter is sampled at the handshake or later. The figure printed is therefore
+an upper bound, exact to within the read's sampling delay when the core
+advanced in every cycle. The test reads counter 6 again after the record and
+says when the core was held in between (every output is ready in every
+cycle, so it is held only under load). The occupied levels are those of both
+sides of the instrument when the command is taken, as the model counts them.
+The test fails above 200 cycles plus two per level. Books of 1 and 100 levels
+and of every ladder position of both sides (4,096 levels, 800 at the smallest
+point) are timed, each crossed narrowly at the opening and over all its levels
+at the closing, and top_auction_busy times a 300-level uncross while the other
+instruments trade.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -323,9 +409,11 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The pro-rata build. The futures point is not run.
-* The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
-  with a crossed book is flagged as not modelled.
+* The pro-rata build. The futures point runs only the auction tests. Their
+  continuous trading fills one order a level, except in
+  top_auction_busy_futures and top_random_phases_futures, where the model
+  allocates by time and the design pro rata, so those two fail until the model
+  allocates pro rata.
 * Replay. The replay input is held idle.
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
@@ -336,6 +424,14 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
+* Books with negative prices in Verilator. Verilator 5.052 orders an
+  associative array indexed by a signed 64-bit price with its negative keys
+  after the positive ones, and sorts a queue of such prices as unsigned. The
+  model's best prices, its collections in book order and the snapshot order
+  rely on the array's order, so a top-level test whose book spans zero is
+  judged correctly only in the simulator. The uncross sorts its own price
+  lists on a key with the sign bit inverted and gives the same result in both
+  (model_selftest passes in both).
 * The timing of walker cancels against later messages. The model runs a mass
   cancel or disconnect whole at its place in sequence order. Its level records
   may be passed by those of later causes, but a later message that fills,
@@ -361,6 +457,14 @@ The model makes these choices. Each is a question on the specification.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
+* An uncross of a book with no order at all sends the auction record with
+  volume 0 at the reference price, as a book with one side does.
+* A market order entered in a call phase gets no band check, as the band
+  applies to limit orders. The auction tests keep the band at 0.
+* The auction record's side byte is 0, and each uncross fill (a buy and a sell
+  report) counts once in counter 4.
+* The occupied levels of the uncross target are those of both sides when the
+  command is taken.
 
 Status
 ======
@@ -390,6 +494,9 @@ so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 ==========================================  =================================  ==================
 target                                      measured                           test
 ==========================================  =================================  ==================
+uncross within 200 cycles plus two per      8,247 cycles for 4,096 levels      top_auction_levels
+occupied level                              crossed over the whole ladder      _max, equities and
+                                            (limit 8,392), see below           futures
 ack within 64 cycles, W = 0, idle engine    41 cycles                          top_latency
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
@@ -402,5 +509,41 @@ In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
-Not run: the futures parameter point, replay, the auction, pro-rata, and the
-coverage target.
+The model's uncross was checked by model_selftest against hand-worked opening
+and closing auctions (a unique volume, a market order at its protection limit,
+the distance rule, an empty book and the lower of two equally near prices).
+
+The auction group was run with ``make test GROUPS=top_auction`` on the design
+with pro-rata allocation in the futures build: 29 tests passed and 2 failed,
+both listed in ``dv/known_issues.list``. top_auction_busy_futures and
+top_random_phases_futures fail at the first continuous fill of a level with
+several orders on another instrument, which the futures build allocates pro
+rata and the model by time. Before pro-rata was built all 31 passed. In the
+random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
+equities point, 60 at the smallest and 5 at the futures point. In
+top_auction_cancel the first cancel was taken 45 core cycles after the phase
+command, while the price search ran (its auction record came 77 cycles after
+the take).
+
+==================================  ======  ==============  ==========================================
+book                                levels  cycles (limit)  test
+==================================  ======  ==============  ==========================================
+one bid                             1       18 (202)        top_auction_levels_1, all three points
+three prices crossed                100     63 (400)        top_auction_levels_100, all three points
+every level crossed                 100     253 (400)       top_auction_levels_100, all three points
+every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities, futures
+three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
+every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
+three prices, traffic beside        289     60 (778)        top_auction_busy
+three prices, traffic beside        280     63 (760)        top_auction_busy_futures
+==================================  ======  ==============  ==========================================
+
+The cycles run from the take of the phase command to the first beat of the
+auction record, measured as described under Measured targets. The target is
+met in every test. Counter 6 showed the core advancing in every cycle of every
+timed window, top_auction_busy included, so each figure is exact to within the
+sampling delay of the counter read. The directed books took the same number
+of cycles in both builds.
+
+Not run: the futures parameter point outside the auction tests, replay,
+pro-rata, and the coverage target.

@@ -2,6 +2,7 @@ module lme_match_exec
   import lme_pkg::*;
   import lme_match_pkg::*;
 #(
+    parameter  int ALLOC_MODE      = ALLOC_PRICE_TIME,
     parameter  int NUM_INSTRUMENTS = 512,
     parameter  int NUM_ORDERS      = 65536,
     parameter  int NUM_LEVELS      = 16384,
@@ -23,6 +24,18 @@ module lme_match_exec
     input  lvl_rec_t                              i_lvl_data,
     input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
     input  word_t     [            1:0]           i_bmp_data,
+    input  alloc_t                                i_alloc,
+    // step of the auction walk, registered in lme_auction_walk
+    input  writes_t                               i_auction_writes,
+    input  hdr_t                                  i_auction_hdr,
+    input  logic      [            1:0]           i_auction_rpt_valid,
+    input  report_t   [            1:0]           i_auction_rpt,
+    input  logic                                  i_auction_md_valid,
+    input  md_event_t                             i_auction_md,
+    input  logic      [            1:0]           i_auction_unlink_valid,
+    input  oidx_t     [            1:0]           i_auction_unlink_index,
+    input  logic                                  i_auction_fill,
+    input  logic                                  i_auction_back,
     output ctx_t                                  o_ctx,
     output writes_t                               o_writes,
     output logic      [            1:0]           o_rpt_valid,
@@ -90,6 +103,7 @@ module lme_match_exec
   // entry of a resting order: at the head step or after a walk or a replace
   logic enter;
   ctx_t entering;
+  logic entering_top;
 
   // helpers take whole fields and use the low bits of this build
   /* verilator lint_off UNUSEDSIGNAL */
@@ -161,7 +175,7 @@ module lme_match_exec
         head_before = 1'b1;
       end
     end
-    head_first = !head_before && head_word != '0;
+    head_first   = !head_before && head_word != '0;
     head_crosses = head_before || (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
   end
 
@@ -189,7 +203,22 @@ module lme_match_exec
     new_ram = used[1] < used[0];
   end
 
+  // a new level is the top level of its side when nothing on that side is better
+  if (ALLOC_MODE == ALLOC_PRO_RATA) begin : g_top
+    lme_match_top_order #(
+        .LADDER_TICKS(LADDER_TICKS)
+    ) u_top_order (
+        .i_ctx     (i_ctx),
+        .i_hdr_data(i_hdr_data),
+        .i_bmp_data(i_bmp_data),
+        .o_top     (entering_top)
+    );
+  end else begin : g_no_top
+    assign entering_top = 1'b0;
+  end
+
   lme_match_walk #(
+      .ALLOC_MODE     (ALLOC_MODE),
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_ORDERS     (NUM_ORDERS),
       .NUM_LEVELS     (NUM_LEVELS),
@@ -205,6 +234,7 @@ module lme_match_exec
       .i_lvl_data    (i_lvl_data),
       .i_bmp_data    (i_bmp_data[1'(~i_ctx.side)]),
       .i_hit_index   (hit_index),
+      .i_alloc       (i_alloc),
       .o_ctx         (walk_ctx),
       .o_writes      (walk_writes),
       .o_rpt_valid   (walk_rpt_valid),
@@ -269,6 +299,12 @@ module lme_match_exec
           n.market = m.ord_type == ORD_MARKET;
           n.tif = m.tif;
           n.acked = 1'b0;
+          // pre-trade made a market order of a call phase a day order at its protection limit
+          if (n.market && (m.phase == PHASE_PRE_OPEN || m.phase == PHASE_CLOSING)) begin
+            n.price = m.call_price;
+            n.market = 1'b0;
+            n.tif = TIF_DAY;
+          end
           if (m.phase == PHASE_CONTINUOUS && (n.market || m.tif == TIF_FOK || head_crosses)) begin
             n = start_walk(n, m.tif == TIF_FOK);
             // the best opposite word was read with the header, so the scan starts with it
@@ -321,6 +357,14 @@ module lme_match_exec
           end else begin
             n.step = STEP_REMOVE;
           end
+        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
+            && m.admin_op == ADMIN_INSTR_PHASE && !c.auctioned
+            && ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
+            || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED))) begin
+          // the auction walk uncrosses first, then the head step runs again for the phase
+          // record and the expiry
+          n.step = STEP_AUCTION;
+          n.auctioned = 1'b1;
         end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
             && (m.admin_op == ADMIN_INSTR_CANCEL
             || (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED)
@@ -407,6 +451,7 @@ module lme_match_exec
         end else begin
           if (i_lvl_data.head == named_index) begin
             level.head = c.onext;
+            level.top  = 1'b0;
           end else begin
             o_writes.next_wr   = 1'b1;
             o_writes.next_addr = c.oprev;
@@ -595,6 +640,22 @@ module lme_match_exec
         o_done = 1'b1;
       end
 
+      // a step of the auction walk
+      STEP_AUCTION: begin
+        n.hdr = i_auction_hdr;
+        o_writes = i_auction_writes;
+        o_rpt_valid = i_auction_rpt_valid;
+        o_rpt = i_auction_rpt;
+        o_md_valid = i_auction_md_valid;
+        o_md = i_auction_md;
+        o_unlink_valid = i_auction_unlink_valid;
+        o_unlink_index = i_auction_unlink_index;
+        o_fill = i_auction_fill;
+        if (i_auction_back) begin
+          n.step = STEP_HEAD;
+        end
+      end
+
       // one step of the walk across crossing levels
       STEP_WALK: begin
         n = walk_ctx;
@@ -649,7 +710,8 @@ module lme_match_exec
             qty: entering.rem,
             count: qty_t'(1),
             head: entry_index,
-            tail: entry_index
+            tail: entry_index,
+            top: entering_top
         };
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = entry_index;

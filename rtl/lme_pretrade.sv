@@ -5,24 +5,24 @@ module lme_pretrade
     parameter int NUM_PARTICIPANTS = 256,
     parameter int LADDER_TICKS     = 2048
 ) (
-    input  logic               i_clk,
-    input  logic               i_rst_n,
-    input  logic               i_valid,
-    output logic               o_ready,
-    input  alloc_msg_t         i_msg,
-    output logic               o_valid,
-    input  logic               i_ready,
-    output core_msg_t          o_msg,
-    input  logic               i_tbl_rd_valid,
-    input  logic               i_tbl_rd_select,
-    input  logic       [ 15:0] i_tbl_rd_index,
-    output logic               o_tbl_rd_done,
-    output logic       [255:0] o_tbl_rd_data,
-    output logic               o_reject,
-    output logic               o_admin_error,
-    output reason_e            o_admin_error_reason,
-    output seq_t               o_admin_error_seq,
-    output logic               o_init_done
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_valid,
+    output logic                        o_ready,
+    input  alloc_msg_t                  i_msg,
+    output logic                        o_valid,
+    input  logic                        i_ready,
+    output core_msg_t                   o_msg,
+    input  logic                        i_tbl_rd_valid,
+    input  logic                        i_tbl_rd_select,
+    input  logic       [          15:0] i_tbl_rd_index,
+    output logic                        o_tbl_rd_done,
+    output logic       [TBL_DATA_W-1:0] o_tbl_rd_data,
+    output logic                        o_reject,
+    output logic                        o_admin_error,
+    output reason_e                     o_admin_error_reason,
+    output seq_t                        o_admin_error_seq,
+    output logic                        o_init_done
 );
 
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
@@ -68,6 +68,8 @@ module lme_pretrade
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    logic call_market;
+    price_t call_price;
   } check_t;
 
   // default table entries
@@ -293,6 +295,7 @@ module lme_pretrade
         o_tbl_rd_data[191:160] = instr_rdata.band_ticks;
         o_tbl_rd_data[223:192] = instr_rdata.max_qty;
         o_tbl_rd_data[255:224] = instr_rdata.protect_ticks;
+        o_tbl_rd_data[287:256] = instr_rdata.min_alloc;
       end
     end
   end
@@ -361,13 +364,16 @@ module lme_pretrade
   logic [POS_W:0] table_ref_shift;
   pos_t table_pos;
   pos_t table_cidx;
+  logic table_call_market;
+  logic [LADDER_W+QTY_W-1:0] call_product;
 
   assign instr = instr_rdata;
   assign part  = part_rdata;
 
   lme_pretrade_table #(
       .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
-      .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .LADDER_TICKS    (LADDER_TICKS)
   ) u_table (
       .i_msg         (m),
       .i_handle_valid(s0_msg_r.handle_valid),
@@ -386,6 +392,7 @@ module lme_pretrade
       .o_ref_shift   (table_ref_shift),
       .o_pos         (table_pos),
       .o_cidx        (table_cidx),
+      .o_call_market (table_call_market),
       .o_write_instr (write_instr),
       .o_instr       (instr_new),
       .o_write_part  (write_part),
@@ -404,6 +411,7 @@ module lme_pretrade
     table_check.ref_shift = table_ref_shift;
     table_check.pos = table_pos;
     table_check.cidx = table_cidx;
+    table_check.call_market = table_call_market;
     table_check.tick_size = instr.tick_size;
     table_check.band_ticks = instr.band_ticks;
     table_check.ref_pos = instr.ref_pos;
@@ -412,6 +420,7 @@ module lme_pretrade
     table_check.phase = write_instr ? instr_new.phase : instr.phase;
     table_check.protect_ticks = write_instr ? instr_new.protect_ticks : instr.protect_ticks;
     table_check.min_alloc = write_instr ? instr_new.min_alloc : instr.min_alloc;
+    table_check.call_price = write_instr ? instr_new.ref_price : instr.ref_price;
     table_check.stp_mode = write_part ? part_new.stp_mode : part.stp_mode;
     table_check.home = write_part ? part_new.home : part.home;
   end
@@ -503,6 +512,9 @@ module lme_pretrade
     end
   end
 
+  assign call_product = (LADDER_W + QTY_W)'(check_r[0].pos[LADDER_W-1:0])
+      * (LADDER_W + QTY_W)'(check_r[0].tick_size);
+
   // check pipeline
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -519,6 +531,14 @@ module lme_pretrade
       check_r[1].out_ladder <= out_ladder;
       for (int stage = 2; stage <= LAST; stage++) begin
         check_r[stage] <= (stage == POS_LATENCY + 1) ? pos_check : check_r[stage-1];
+      end
+      // the limit price of a call-phase market order, its position times the tick, then less
+      // the difference, which is minus the ladder base for a market order's zero price
+      if (check_r[0].call_market) begin
+        check_r[1].call_price <= price_t'(call_product);
+      end
+      if (check_r[1].call_market) begin
+        check_r[2].call_price <= check_r[1].call_price - price_t'(check_r[1].diff);
       end
     end
   end
@@ -607,6 +627,7 @@ module lme_pretrade
     o_msg.stp_mode = last.stp_mode;
     o_msg.home = last.home;
     o_msg.ref_shift = last.ref_shift;
+    o_msg.call_price = last.call_price;
   end
 
   assign o_valid = check_valid_r[LAST];

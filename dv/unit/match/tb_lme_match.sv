@@ -1,4 +1,5 @@
 module tb_lme_match #(
+    parameter int ALLOC_MODE       = 0,
     parameter int NUM_INSTRUMENTS  = 4,
     parameter int NUM_ORDERS       = 1024,
     parameter int NUM_LEVELS       = 1024,
@@ -53,7 +54,7 @@ module tb_lme_match #(
   always #5 clk = !clk;
 
   lme_match #(
-      .ALLOC_MODE      (ALLOC_PRICE_TIME),
+      .ALLOC_MODE      (ALLOC_MODE),
       .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
       .NUM_ORDERS      (NUM_ORDERS),
       .NUM_LEVELS      (NUM_LEVELS),
@@ -93,6 +94,7 @@ module tb_lme_match #(
   qty_t o_leaves[NUM_ORDERS];
   int o_pos[NUM_ORDERS];
   int book[NUM_INSTRUMENTS][2][LADDER_TICKS][$];
+  bit top_level[NUM_INSTRUMENTS][2][LADDER_TICKS];
   bit way_valid[2][BUCKETS][4];
   logic [29:0] way_key[2][BUCKETS][4];
   phase_e phase[NUM_INSTRUMENTS];
@@ -151,6 +153,19 @@ module tb_lme_match #(
   int unlinks_checked;
   int fills_dut;
   int fills_model;
+  int auctions_empty;
+  int auctions_crossed;
+  bit auction_traffic;
+  bit auction_measure;
+  int call_markets;
+  // uncross time: start of the command to its auction record
+  int auction_start_cycle[NUM_INSTRUMENTS];
+  int auction_levels[NUM_INSTRUMENTS];
+  int auction_worst_excess;
+  int auction_worst_levels;
+  int auction_worst_cycles;
+  int auction_deepest_levels;
+  int auction_deepest_cycles;
   int last_fill_cycle;
   int max_fill_gap;
   int fill_gaps;
@@ -159,6 +174,7 @@ module tb_lme_match #(
   int reason_seen[256];
   int hold_cycles;
   int last_agg_fill[NUM_INSTRUMENTS];
+  int shared_levels;
   int max_agg_gap;
 
   // level hash
@@ -289,6 +305,8 @@ module tb_lme_match #(
     e.qty_b = b;
     e.qty_c = c;
     e.qty_d = d;
+    e.qty_e = '0;
+    e.qty_f = '0;
     exp_md[m.instrument].push_back(e);
   endfunction
 
@@ -302,6 +320,7 @@ module tb_lme_match #(
     int p = o_pos[idx];
     for (int k = 0; k < book[i][s][p].size(); k++) begin
       if (book[i][s][p][k] == idx) begin
+        if (k == 0) top_level[i][s][p] = 1'b0;
         book[i][s][p].delete(k);
         break;
       end
@@ -337,6 +356,10 @@ module tb_lme_match #(
     int p = a.cidx;
     if (model_kind == 3) model_kind = (book[i][s][p].size() == 0) ? 0 : 1;
     if (book[i][s][p].size() == 0) begin
+      // a level created beyond the best of its side, or on an empty side, has a top order
+      int best = best_pos(i, s);
+      top_level[i][s][p] = ALLOC_MODE == ALLOC_PRO_RATA
+          && (best < 0 || (s == SIDE_BUY ? a.pos > best : a.pos < best));
       if (!level_create(i, s, a.cidx)) begin
         push_rpt(m, a.acked ? RPT_UNSOLICITED : RPT_REJECT, RSN_LEVELS_FULL, a.side, 0, 0, 1,
                  m.participant, a.clord, a.handle, a.price, a.acked ? a.rem : a.qty, 0);
@@ -365,6 +388,108 @@ module tb_lme_match #(
     o_pos[a.idx] = a.cidx;
     book[i][s][p].push_back(a.idx);
     live_count++;
+  endfunction
+
+  // pro-rata allocation of one level: top order, shares, the rest in time order
+  function automatic void prorata_level(core_msg_t m, inout agg_t a, input int c,
+                                        input price_t level_price, inout qty_t traded,
+                                        inout int orders, inout bit changed, inout bit stop);
+    int i = m.instrument;
+    int opp = 1 - a.side;
+    int ids[$];
+    bit in_group[$];
+    bit eligible[$];
+    longint unsigned share[$];
+    int boundary;
+    bit top;
+    longint unsigned qty;
+    longint unsigned top_fill;
+    longint unsigned rest_qty;
+    longint unsigned total;
+    longint unsigned share_sum;
+    longint unsigned rest;
+    ids = book[i][opp][c];
+    boundary = ids.size();
+    foreach (ids[k]) in_group.push_back(a.stp != 0 && o_stp[ids[k]] == a.stp);
+    if (a.stp != 0 && m.stp_mode != STP_CANCEL_OLDEST) begin
+      for (int k = ids.size() - 1; k >= 0; k--) if (in_group[k]) boundary = k;
+    end
+    foreach (ids[k]) eligible.push_back(k < boundary && !in_group[k]);
+    top = top_level[i][opp][c] && eligible[0];
+    qty = a.rem;
+    top_fill = 0;
+    if (top) top_fill = (qty < o_leaves[ids[0]]) ? qty : o_leaves[ids[0]];
+    rest_qty = qty - top_fill;
+    total = 0;
+    foreach (ids[k]) if (eligible[k] && !(k == 0 && top)) total += o_leaves[ids[k]];
+    share_sum = 0;
+    foreach (ids[k]) begin
+      longint unsigned portion = 0;
+      if (eligible[k] && !(k == 0 && top) && rest_qty < total) begin
+        portion = (rest_qty * longint'(o_leaves[ids[k]])) / total;
+        if (portion < m.min_alloc) portion = 0;
+      end
+      share.push_back(portion);
+      share_sum += portion;
+    end
+    rest = rest_qty - share_sum;
+    if (rest_qty < total && ids.size() > 1) shared_levels++;
+    foreach (ids[k]) begin
+      int r = ids[k];
+      longint unsigned fill_qty = 0;
+      if (in_group[k] && m.stp_mode == STP_CANCEL_OLDEST) begin
+        push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                 o_handle[r], o_price[r], o_leaves[r], 0);
+        o_leaves[r] = 0;
+        remove_from_level(r);
+        end_order(r);
+        changed = 1;
+      end else if (eligible[k]) begin
+        if (k == 0 && top) begin
+          fill_qty = top_fill;
+        end else if (rest_qty >= total) begin
+          fill_qty = o_leaves[r];
+        end else begin
+          longint unsigned extra = o_leaves[r] - share[k];
+          if (extra > rest) extra = rest;
+          rest -= extra;
+          fill_qty = share[k] + extra;
+        end
+        if (fill_qty != 0) begin
+          a.rem -= qty_t'(fill_qty);
+          o_leaves[r] -= qty_t'(fill_qty);
+          traded += qty_t'(fill_qty);
+          orders++;
+          fills_model++;
+          push_rpt(m, RPT_FILL, RSN_NONE, a.side, 1, 0, a.rem == 0, m.participant, a.clord,
+                   a.handle, level_price, qty_t'(fill_qty), a.rem);
+          push_rpt(m, RPT_FILL, RSN_NONE, o_side[r], 0, 0, o_leaves[r] == 0, o_part[r], o_clord[r],
+                   o_handle[r], level_price, qty_t'(fill_qty), o_leaves[r]);
+          if (o_leaves[r] == 0) begin
+            remove_from_level(r);
+            end_order(r);
+          end
+        end
+      end
+    end
+    // the aggressor meets its own group with quantity left
+    if (boundary < ids.size() && a.rem != 0) begin
+      int r = ids[boundary];
+      if (m.stp_mode == STP_CANCEL_BOTH) begin
+        push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                 o_handle[r], o_price[r], o_leaves[r], 0);
+        o_leaves[r] = 0;
+        remove_from_level(r);
+        end_order(r);
+        changed = 1;
+      end
+      push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, a.side, 0, 0, 1, m.participant, a.clord,
+               a.handle, a.price, a.rem, 0);
+      stop = 1;
+      end_order(a.idx);
+    end else if (a.rem == 0) begin
+      end_order(a.idx);
+    end
   endfunction
 
   function automatic void model_enter(core_msg_t m, agg_t a);
@@ -425,7 +550,11 @@ module tb_lme_match #(
         traded  = 0;
         orders  = 0;
         changed = 0;
-        while (book[i][opp][c].size() != 0 && a.rem > 0 && !stop) begin
+        if (ALLOC_MODE == ALLOC_PRO_RATA) begin
+          prorata_level(m, a, c, level_price, traded, orders, changed, stop);
+        end
+        while (ALLOC_MODE != ALLOC_PRO_RATA && book[i][opp][c].size() != 0 && a.rem > 0 && !stop)
+            begin
           int r = book[i][opp][c][0];
           if (a.stp != 0 && o_stp[r] == a.stp) begin
             // under cancel both the resting order's cancel is reported first
@@ -540,6 +669,150 @@ module tb_lme_match #(
     return count;
   endfunction
 
+  // uncross at the auction price: the four rules over every occupied position, then the fills
+  // of the two cursors in price-time order
+  function automatic void model_uncross(core_msg_t m);
+    int i = m.instrument;
+    longint unsigned buys[LADDER_TICKS];
+    longint unsigned sells[LADDER_TICKS];
+    longint unsigned above;
+    longint unsigned below;
+    longint unsigned b;
+    longint unsigned s;
+    longint unsigned v;
+    longint unsigned imbalance;
+    longint unsigned best_volume;
+    longint unsigned best_imbalance;
+    int best_distance;
+    int chosen;
+    int ref_index;
+    int distance;
+    int buy_list[$];
+    int sell_list[$];
+    int bi;
+    int si;
+    int last_pos[2];
+    price_t price;
+    md_event_t e;
+
+    ref_index = int'(m.cidx);
+    auction_start_cycle[i] = cycle;
+    auction_levels[i] = 0;
+    for (int c = 0; c < LADDER_TICKS; c++) begin
+      auction_levels[i] += (book[i][SIDE_BUY][c].size() != 0) + (book[i][SIDE_SELL][c].size() != 0);
+    end
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      buys[p]  = 0;
+      sells[p] = 0;
+      for (int k = 0; k < book[i][SIDE_BUY][cidx_of(i, p)].size(); k++)
+        buys[p] += o_leaves[book[i][SIDE_BUY][cidx_of(i, p)][k]];
+      for (int k = 0; k < book[i][SIDE_SELL][cidx_of(i, p)].size(); k++)
+        sells[p] += o_leaves[book[i][SIDE_SELL][cidx_of(i, p)][k]];
+    end
+
+    best_volume = 0;
+    best_imbalance = 0;
+    best_distance = 0;
+    chosen = -1;
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      if (buys[p] == 0 && sells[p] == 0) continue;
+      b = 0;
+      s = 0;
+      for (int q = p; q < LADDER_TICKS; q++) b += buys[q];
+      for (int q = 0; q <= p; q++) s += sells[q];
+      v = (b < s) ? b : s;
+      imbalance = (b > s) ? b - s : s - b;
+      distance = (p > ref_index) ? p - ref_index : ref_index - p;
+      if (v == 0) continue;
+      if (chosen < 0 || v > best_volume || (v == best_volume && imbalance < best_imbalance)
+          || (v == best_volume && imbalance == best_imbalance && distance < best_distance)) begin
+        chosen = p;
+        best_volume = v;
+        best_imbalance = imbalance;
+        best_distance = distance;
+      end
+    end
+
+    e = '0;
+    e.md_type = MD_AUCTION;
+    e.side = SIDE_BUY;
+    e.instrument = m.instrument;
+    e.seq = m.seq;
+    if (chosen < 0) begin
+      e.price = m.call_price;
+      exp_md[i].push_back(e);
+      auctions_empty++;
+      return;
+    end
+    price = o_price[(buys[chosen] != 0) ? book[i][SIDE_BUY][cidx_of(i, chosen)][0]
+                                        : book[i][SIDE_SELL][cidx_of(i, chosen)][0]];
+    b = 0;
+    s = 0;
+    for (int q = chosen; q < LADDER_TICKS; q++) b += buys[q];
+    for (int q = 0; q <= chosen; q++) s += sells[q];
+    e.price = price;
+    e.qty_a = best_volume[31:0];
+    e.qty_b = best_imbalance[31:0];
+    e.qty_c = (s > b) ? 1 : 0;
+    e.qty_e = best_volume[63:32];
+    e.qty_f = best_imbalance[63:32];
+    exp_md[i].push_back(e);
+    auctions_crossed++;
+
+    // executable orders in price-time order
+    for (int p = LADDER_TICKS - 1; p >= chosen; p--) begin
+      for (int k = 0; k < book[i][SIDE_BUY][cidx_of(i, p)].size(); k++)
+        buy_list.push_back(book[i][SIDE_BUY][cidx_of(i, p)][k]);
+    end
+    for (int p = 0; p <= chosen; p++) begin
+      for (int k = 0; k < book[i][SIDE_SELL][cidx_of(i, p)].size(); k++)
+        sell_list.push_back(book[i][SIDE_SELL][cidx_of(i, p)][k]);
+    end
+
+    bi = 0;
+    si = 0;
+    v = best_volume;
+    last_pos = '{-1, -1};
+    while (v > 0) begin
+      int buy = buy_list[bi];
+      int sell = sell_list[si];
+      qty_t q = (o_leaves[buy] < o_leaves[sell]) ? o_leaves[buy] : o_leaves[sell];
+      int order[2];
+      o_leaves[buy] -= q;
+      o_leaves[sell] -= q;
+      v -= q;
+      fills_model++;
+      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_BUY, 0, 0, o_leaves[buy] == 0, o_part[buy],
+               o_clord[buy], o_handle[buy], price, q, o_leaves[buy]);
+      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_SELL, 0, 0, o_leaves[sell] == 0, o_part[sell],
+               o_clord[sell], o_handle[sell], price, q, o_leaves[sell]);
+      // a level left empty is deleted, the buy side's first; after the last fill each side
+      // sends the record of the level it leaves or stops in, the buy side's first
+      order = '{buy, sell};
+      for (int sd = 0; sd < 2; sd++) begin
+        int r = order[sd];
+        int p = o_pos[r];
+        price_t level_price = o_price[r];
+        last_pos[sd] = p;
+        if (o_leaves[r] == 0) begin
+          remove_from_level(r);
+          end_order(r);
+          if (sd == SIDE_BUY) bi++;
+          else si++;
+          if (book[i][sd][p].size() == 0) begin
+            level_delete(i, sd, p);
+            push_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0, 0, 0);
+            last_pos[sd] = -1;
+          end
+        end
+        if (v == 0 && last_pos[sd] >= 0) begin
+          push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][p][0]],
+                  level_qty(i, sd, p), book[i][sd][p].size(), 0, 0);
+        end
+      end
+    end
+  endfunction
+
   function automatic void model_admin(core_msg_t m);
     int i = m.instrument;
     int count;
@@ -547,6 +820,10 @@ module tb_lme_match #(
     if (m.admin_op == ADMIN_INSTR_CANCEL) begin
       count = model_clear(m, RSN_INSTR_CANCEL, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_INSTR_PHASE) begin
+      if ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
+          || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED)) begin
+        model_uncross(m);
+      end
       push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
       if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_SNAPSHOT) begin
@@ -610,6 +887,13 @@ module tb_lme_match #(
       a.tif = m.tif;
       a.acked = 0;
       a.idx = idx;
+      // a market order of a call phase rests at the limit pre-trade gave it
+      if (a.market && (m.phase == PHASE_PRE_OPEN || m.phase == PHASE_CLOSING)) begin
+        a.price = m.call_price;
+        a.market = 0;
+        a.tif = TIF_DAY;
+        call_markets++;
+      end
       model_enter(m, a);
     end else if (m.msg_type == MSG_CANCEL) begin
       if (!order_known(m, idx)) begin
@@ -774,6 +1058,14 @@ module tb_lme_match #(
     end
     if ($urandom_range(0, 199) == 0)
       return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
+    if (auction_traffic && $urandom_range(0, 79) == 0) begin
+      case (phase[instrument])
+        PHASE_PRE_OPEN: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
+        PHASE_CONTINUOUS: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSING);
+        PHASE_CLOSING: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
+        default: ;
+      endcase
+    end
     if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
     if ($urandom_range(0, 149) == 0) return make_admin(instrument, ADMIN_SNAPSHOT, PHASE_CLOSED);
     if ($urandom_range(0, 249) == 0) begin
@@ -875,6 +1167,9 @@ module tb_lme_match #(
         default: m = make_walker_cancel(instrument, part, handle_t'($urandom));
       endcase
     end
+    if (ALLOC_MODE == ALLOC_PRO_RATA && $urandom_range(0, 2) == 0) begin
+      m.min_alloc = qty_t'($urandom_range(1, 4));
+    end
     return m;
   endfunction
 
@@ -892,8 +1187,15 @@ module tb_lme_match #(
     end
     if (ctx < 0) return 1'b0;
     m.seq = next_seq;
-    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) phase[m.instrument] = m.phase;
-    else m.phase = phase[m.instrument];
+    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) begin
+      // pre-trade hands the core the phase before the change and the reference
+      m.pos = pos_t'(phase[m.instrument]);
+      if (m.cidx == '0) m.cidx = pos_t'(MID - 8 + $urandom_range(0, 16));
+      m.call_price = price_t'(ladder_base[m.instrument] + longint'(m.cidx));
+      phase[m.instrument] = m.phase;
+    end else begin
+      m.phase = phase[m.instrument];
+    end
     if (m.msg_type == MSG_NEW) begin
       idx = allocate_index();
       if (idx < 0) return 1'b0;
@@ -955,6 +1257,19 @@ module tb_lme_match #(
     if (md_valid) begin
       md_checked++;
       if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
+      // one uncross at a time, in the directed part: others wait for the auction walk
+      if (md.md_type == MD_AUCTION && auction_measure) begin
+        int spent = cycle - auction_start_cycle[md.instrument];
+        if (auction_levels[md.instrument] > auction_deepest_levels) begin
+          auction_deepest_levels = auction_levels[md.instrument];
+          auction_deepest_cycles = spent;
+        end
+        if (spent - 2 * auction_levels[md.instrument] > auction_worst_excess) begin
+          auction_worst_excess = spent - 2 * auction_levels[md.instrument];
+          auction_worst_levels = auction_levels[md.instrument];
+          auction_worst_cycles = spent;
+        end
+      end
       if (exp_md[md.instrument].size() == 0) begin
         $display("ERROR cycle %0d unexpected md type %0d instr %0d seq %0d", cycle, md.md_type,
                  md.instrument, md.seq);
@@ -1240,14 +1555,8 @@ module tb_lme_match #(
     $display("buckets_full: target still full %0d", buckets_full(1, SIDE_BUY, target));
   endtask
 
-  // resting single-order levels, then one aggressor across all of them
-  task automatic case_sweep(int levels, int spacing, side_e side);
-    int first = (side == SIDE_BUY) ? 20 : LADDER_TICKS - 20;
-    int step = (side == SIDE_BUY) ? spacing : -spacing;
-    for (int k = 0; k < levels; k++) begin
-      send_only(make_new(2, 1 + k % 4, side_e'(!side), first + k * step, 3));
-    end
-    wait_idle();
+  // fill spacing of the next aggressor, with the enable always up
+  task automatic start_fill_measure();
     measure_fills = 1'b1;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) last_agg_fill[i] = -1;
     max_agg_gap = 0;
@@ -1256,6 +1565,17 @@ module tb_lme_match #(
     max_fill_gap = 0;
     fill_gaps = 0;
     en_percent = 100;
+  endtask
+
+  // resting single-order levels, then one aggressor across all of them
+  task automatic case_sweep(int levels, int spacing, side_e side);
+    int first = (side == SIDE_BUY) ? 20 : LADDER_TICKS - 20;
+    int step = (side == SIDE_BUY) ? spacing : -spacing;
+    for (int k = 0; k < levels; k++) begin
+      send_only(make_new(2, 1 + k % 4, side_e'(!side), first + k * step, 3));
+    end
+    wait_idle();
+    start_fill_measure();
     send_only(make_new(
               2, 9, side, (side == SIDE_BUY) ? LADDER_TICKS - 1 : 0, 3 * levels + 5, TIF_IOC));
     wait_idle();
@@ -1266,6 +1586,31 @@ module tb_lme_match #(
              max_agg_gap, hold_cycles);
     if (max_fill_gap > 2 || max_agg_gap > 2) begin
       $display("ERROR sweep: a fill beyond the first took %0d cycles", max_fill_gap);
+      errors++;
+    end
+  endtask
+
+  // one level where every order gets a share: the top order, then shares and the rest
+  task automatic case_share_sweep(int orders, side_e side);
+    int pos = (side == SIDE_BUY) ? MID + 10 : MID - 10;
+    for (int k = 0; k < orders; k++) begin
+      send_only(make_new(2, 1 + k % 4, side_e'(!side), pos, 10));
+    end
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(2, 9, side, pos, 10 * orders - 1, TIF_IOC));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("share sweep: %s across one level of %0d orders: %0d fills, largest gap %0d cycles",
+             side == SIDE_BUY ? "buy" : "sell", orders, fill_gaps + 1, max_fill_gap);
+    $display("share sweep: largest gap between the aggressor's fill reports %0d cycles",
+             max_agg_gap);
+    if (fill_gaps + 1 != orders) begin
+      $display("ERROR share sweep: %0d fills, expected one per order", fill_gaps + 1);
+      errors++;
+    end
+    if (max_fill_gap > 2 || max_agg_gap > 2) begin
+      $display("ERROR share sweep: a fill beyond the first took %0d cycles", max_fill_gap);
       errors++;
     end
   endtask
@@ -1297,14 +1642,7 @@ module tb_lme_match #(
       send_only(make_new(3, 1, SIDE_BUY, 200 - k, 2));
     end
     wait_idle();
-    measure_fills = 1'b1;
-    for (int i = 0; i < NUM_INSTRUMENTS; i++) last_agg_fill[i] = -1;
-    max_agg_gap = 0;
-    hold_cycles = 0;
-    last_fill_cycle = -1;
-    max_fill_gap = 0;
-    fill_gaps = 0;
-    en_percent = 100;
+    start_fill_measure();
     send_only(make_new(0, 2, SIDE_BUY, 400, 120));
     send_only(make_new(3, 2, SIDE_SELL, 100, 120));
     wait_idle();
@@ -1357,6 +1695,83 @@ module tb_lme_match #(
     wait_idle();
   endtask
 
+  // call books on one instrument, uncrossed on opening and closing, beside traffic on the others
+  // two call books of the same orders, opened and closed one after the other
+  task automatic case_auction_pair();
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSING));
+    for (int i = 0; i < 2; i++) begin
+      send_only(make_new(i, 0, SIDE_SELL, MID - 5, 4));
+      send_only(make_new(i, 1, SIDE_SELL, MID + 4, 3));
+      send_only(make_new(i, 2, SIDE_BUY, MID + 3, 6));
+    end
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    wait_idle();
+  endtask
+
+  // a book crossed over every position of a range, both sides at every position
+  task automatic case_auction_full(int range);
+    int instrument = 2;
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    for (int p = MID - range; p < MID + range; p++) begin
+      send_only(make_new(instrument, $urandom_range(0, 7), SIDE_BUY, p, $urandom_range(1, 9)));
+      send_only(make_new(instrument, $urandom_range(0, 7), SIDE_SELL, p, $urandom_range(1, 9)));
+    end
+    wait_idle();
+    auction_measure = 1'b1;
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    wait_idle();
+    auction_measure = 1'b0;
+  endtask
+
+  task automatic case_auction(int books, int depth, int width);
+    core_msg_t a;
+    int instrument = 1;
+    case_auction_pair();
+    auction_measure = 1'b1;
+    for (int k = 0; k < books; k++) begin
+      int orders = $urandom_range(0, depth);
+      int spread = $urandom_range(2, width);
+      int overlap = $urandom_range(0, 3) == 0 ? -$urandom_range(1, 4) : $urandom_range(0, spread);
+      phase_e call = (k % 2 == 0) ? PHASE_PRE_OPEN : PHASE_CLOSING;
+      send_only(make_admin(instrument, ADMIN_INSTR_PHASE,
+                           (call == PHASE_PRE_OPEN) ? PHASE_CLOSED : PHASE_CONTINUOUS));
+      send_only(make_admin(instrument, ADMIN_INSTR_PHASE, call));
+      for (int n = 0; n < orders; n++) begin
+        side_e side = side_e'($urandom_range(0, 1));
+        int pos = (side == SIDE_BUY) ? MID - spread + overlap + $urandom_range(0, spread)
+            : MID + spread - overlap - $urandom_range(0, spread);
+        send(make_new(instrument, $urandom_range(0, 7), side, pos,
+                      ($urandom_range(0, 1) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 60)),
+             a);
+        // cancels and market orders in the call phase, and traffic on another instrument
+        if ($urandom_range(0, 5) == 0) send_only(make_cancel(instrument, a.participant, a.handle));
+        if ($urandom_range(0, 7) == 0) begin
+          side_e market_side = side_e'($urandom_range(0, 1));
+          int limit = (market_side == SIDE_BUY) ? MID + $urandom_range(0, spread)
+              : MID - $urandom_range(0, spread);
+          a = make_new(instrument, $urandom_range(0, 7), market_side, 0, $urandom_range(1, 30),
+                       TIF_IOC, ORD_MARKET);
+          a.pos = pos_t'(limit);
+          a.cidx = pos_t'(cidx_of(instrument, limit));
+          a.call_price = price_t'(ladder_base[instrument] + limit);
+          send_only(a);
+        end
+        if ($urandom_range(0, 3) == 0) send_only(random_msg(0));
+      end
+      a = make_admin(instrument, ADMIN_INSTR_PHASE,
+                     (call == PHASE_PRE_OPEN) ? PHASE_CONTINUOUS : PHASE_CLOSED);
+      if ($urandom_range(0, 2) == 0) a.cidx = pos_t'(MID - spread + $urandom_range(0, 2 * spread));
+      send_only(a);
+      for (int n = 0; n < 4; n++) send_only(random_msg(instrument));
+    end
+    wait_idle();
+    auction_measure = 1'b0;
+  endtask
+
   initial begin
     string name;
     int count;
@@ -1373,6 +1788,14 @@ module tb_lme_match #(
     unlinks_checked = 0;
     fills_dut = 0;
     fills_model = 0;
+    auctions_empty = 0;
+    auctions_crossed = 0;
+    auction_worst_excess = -1000000;
+    auction_deepest_levels = 0;
+    auction_deepest_cycles = 0;
+    auction_traffic = 1'b0;
+    auction_measure = 1'b0;
+    call_markets = 0;
     walker_cancels = 0;
     walker_gone = 0;
     snapshot_levels = 0;
@@ -1407,6 +1830,23 @@ module tb_lme_match #(
         case_sweep(5, 65, SIDE_SELL);
       end
       "even": case_even_hold();
+      "auction": begin
+        int depth;
+        int width;
+        int full;
+        if (!$value$plusargs("depth=%d", depth)) depth = 40;
+        if (!$value$plusargs("width=%d", width)) width = 20;
+        if ($value$plusargs("full=%d", full)) case_auction_full(full);
+        case_auction(count, depth, width);
+        auction_traffic = 1'b1;
+        random_left = 40 * count;
+        wait_idle();
+      end
+      "shares": begin
+        case_share_sweep(100, SIDE_BUY);
+        case_share_sweep(60, SIDE_SELL);
+        case_sweep(40, 1, SIDE_BUY);
+      end
       "reset": case_reset();
       "random": begin
         phase[NUM_INSTRUMENTS-1] = PHASE_PRE_OPEN;
@@ -1442,6 +1882,22 @@ module tb_lme_match #(
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
              walker_gone, snapshot_levels);
+    $display("uncrosses: %0d with fills, %0d without, %0d market orders in a call phase",
+             auctions_crossed, auctions_empty, call_markets);
+    if (auctions_crossed + auctions_empty > 0) begin
+      $display("uncross time: worst %0d cycles above two a level (%0d cycles, %0d levels)",
+               auction_worst_excess, auction_worst_cycles, auction_worst_levels);
+      $display("uncross time: deepest book %0d levels in %0d cycles", auction_deepest_levels,
+               auction_deepest_cycles);
+    end
+    if (name == "auction" && (auctions_crossed == 0 || auctions_empty == 0 || call_markets == 0))
+        begin
+      $display("ERROR no uncross of each kind");
+      errors++;
+    end
+    if (ALLOC_MODE == ALLOC_PRO_RATA) begin
+      $display("pro-rata: %0d levels of several orders divided by shares", shared_levels);
+    end
     for (int k = 0; k < KINDS; k++) begin
       if (kind_count[k] != 0) begin
         $display("steps: %s: %0d messages, %0d.%02d steps on average, %0d at most", KIND_NAME[k],

@@ -1,0 +1,294 @@
+=============
+Auction unit
+=============
+
+The auction unit uncrosses a call book inside the matching core. When the head
+step of an INSTR_PHASE from PRE_OPEN to CONTINUOUS or from CLOSING to CLOSED
+finds its command accepted, the context moves to the auction step and the
+auction walk takes it over. The walk finds the best bid and ask, has the
+reader feed the crossed range to the price search, publishes the auction
+record, fills the executable orders at the auction price and writes the book
+back. It then returns the context to its head step, which sends the phase
+record and, for the closing uncross, starts the expiry of every resting order.
+Messages of the instrument sequenced after the command wait in its queue at
+the dispatcher, because the dispatcher starts the next message of an
+instrument only after the context's done. Other instruments keep their
+contexts and keep trading.
+
+======================  ==================================================================
+module                  contents
+======================  ==================================================================
+``lme_auction_walk``    the walk: best bid and ask, auction record, fills, level and order
+                        writes, the steps it hands the core
+``lme_auction_read``    the reader: both ends of the crossed range, one lookup and one
+                        level read a step
+``lme_auction``         the price search
+======================  ==================================================================
+
+One walk serves every instrument, one uncross at a time. A second context that
+reaches the auction step waits there until the walk is free, and the lowest
+such context is taken first.
+
+Steps
+=====
+
+The walk issues its book accesses as steps of the core's step pipeline, like a
+context. Each step is held in registers of the walk from before its issue to
+the end of its execute cycle: the reads (``plan_t``), and the writes, reports,
+market data record, unlinks and fill pulse that the execute stage passes on in
+the auction step. The execute stage adds no logic of the walk to its path. A
+context in the auction step is ready only while the walk asks for a step, and
+the walk's step goes ahead of the round robin. The walk asks only while no
+step of its own is out, so its context can always issue when asked for, and
+the request masks the other contexts' requests without looking at them. Like
+every context it issues at most every second cycle, so the other contexts keep
+the cycles in between.
+
+The walk's own steps are sequential. A step is prepared from the walk's state
+and the data of the last step, the bucket addresses of a lookup are hashed in
+the next cycle, and the step is then asked for, issued and executed. A walk
+step therefore takes five cycles or more.
+
+=================  =================================================================
+work               steps
+=================  =================================================================
+best               one step reads the bitmap word of the best bid and of the best ask,
+                   found from the header's summaries
+search             the reader's steps, until the price search has its result
+record             one step sends the auction record
+fill               per side: bitmap word, lookup, level record and order record reads
+                   as a cursor needs them; one step per fill; one step per level that
+                   the fills empty; one more step when both orders of a fill end
+stop               one step per side that stops in a level it changed
+end                one step hands the context back
+=================  =================================================================
+
+The buy cursor walks the buy levels from the best bid down to the auction
+price and the sell cursor the sell levels from the best ask up to it, each in
+time order within a level, until V(P) has traded. A fill takes min(buy
+remaining, sell remaining) at the auction price and sends the buy order's fill
+report, then the sell order's, both without the aggressor flag. An order that
+ends is written with its live bit clear and unlinked, so its handle returns to
+the allocator. The level it leaves gets its next order as head and one order
+less. A level left without orders is deleted by one step: the way is cleared,
+the bitmap word is written as the copy read with every bit up to the level
+cleared, the summary bit is cleared when the word becomes zero, and a level
+delete record is sent. A level where a cursor stops is written back with its
+quantity, count and head, with the partly filled order's record, and a level
+change record is sent. Every level record and report carries the sequence
+number of the INSTR_PHASE command, and the reports take event indexes from 0
+in the order they are sent. A step that writes an order record also reads that
+record, so the record before the write is at hand in the same step. When both orders of a fill end, the
+sell order is unlinked with the step that writes its record, so its handle
+cannot come back before the write.
+
+Without a cross, or with an empty side, the search is started without feeds
+and returns the reference price with zero volume. The auction record is sent
+with it, and nothing else changes.
+
+Reader
+======
+
+The reader holds a window of two bitmap words (both sides) for each cursor of
+the search. The low cursor starts at the best ask and walks up to the best
+bid, the high cursor starts at the best bid and walks down to the best ask.
+Each cursor opens positions from its window, the one with fewer positions
+open first, and a position with levels on both sides gives its sell level and
+then its buy level. Each level passes through a key register and a hash
+register, so that the bucket multiplies have a cycle of their own. Every step
+of the reader carries the next lookup, the level read of an index found two
+steps before, and a bitmap word read for a cursor whose next window is empty.
+The index and the level data come back through registers, so no RAM output
+reaches a RAM address in the same cycle. A finished position waits in a
+buffer of its cursor until the price search takes it.
+
+A cursor keeps at most six positions open, which covers the twelve cycles from
+opening a position to its level data. Found indexes wait in a queue of four,
+and a lookup is issued only while the queue has room for it. A word whose
+summary bit is clear is taken as empty, because its RAM content is stale. The
+reader stops asking for steps when the search has its result, and is idle once
+its last step has come back.
+
+Price search
+============
+
+The search takes the occupied positions of the crossed range from its two
+cursors and reads each of them once. The cursors meet exactly where the
+imbalance B(p) - S(p) changes sign, and the price follows from the positions
+at the meeting point and the positions nearest to them. Levels outside the
+crossed range are not read, because their executable volume is zero and a
+crossed book always has a price with volume above zero. With the reader's
+steps, the unit therefore makes one pass over the levels of the crossed range.
+
+Let c(1) < ... < c(n) be the occupied positions of the crossed range, with
+buy quantity b and sell quantity s at each (either may be zero). B is
+nonincreasing and S nondecreasing along them, so the imbalance I = B - S is
+nonincreasing. Let k be the first position with I <= 0. Below k the volume
+is S and grows towards k, from k on it is B and falls. The largest volume is
+therefore found in one of two runs: the positions ending at k-1 with the
+same B and S as k-1, and the positions starting at k with the same B and S as
+k. Within a run the volume and the imbalance are equal, so only the distance
+to the reference price separates its positions.
+
+The cursors keep S_low, the sells at or below the low cursor, and B_high, the
+buys at or above the high cursor, and their difference D = B_high - S_low.
+With the next positions l (low) and h (high) and at least one position
+between them still untaken, I(l) >= D + b(l) + b(h) - s(l) and I(h) <= D +
+b(h) - s(l) - s(h). When the first bound is above zero, I(l) > 0 and the low
+cursor takes l. Otherwise the second bound is at most zero, so I(h) <= 0 and
+the high cursor takes h. When l and h are the same position, the last one, its
+imbalance D + b - s is exact. Every position below the meeting point therefore
+has I > 0 and every position above it I <= 0, so the meeting point is k.
+
+Two neighbouring positions taken by the low cursor are in the same run when the
+lower one has no buys and the upper one no sells. The high cursor uses the
+same test the other way round. Each cursor keeps the position nearest to the
+reference price in its current run, the lower one on a tie. After the meeting,
+the volumes are S_low and B_high, and the imbalances are D + b of the last low
+position and s of the last high position less D. The unit picks the larger
+volume, then the smaller imbalance, then the nearer position, then the lower
+one. A run is empty when its cursor took nothing, and the other run wins.
+
+Positions are ladder offsets from the base, and the reference price lies on
+the ladder at the reference position, so the distance in positions orders the
+candidates as the distance in price does. Pre-trade gives the INSTR_PHASE
+command the reference position in ``cidx`` and the reference price in
+``call_price``.
+
+A market order entered in PRE_OPEN or CLOSING reaches the core with the
+position and price of its protection limit (``pos``, ``cidx`` and
+``call_price``), and the head step enters it as a day limit order at that
+price. From then on it is an ordinary resting order, also in the uncross.
+
+Volumes are VOL_W = 50 bits (``lme_pkg``), enough for 262,144 orders of
+2\ :sup:`32` - 1 each, so no sum of the largest book wraps.
+
+Each cursor of the search has a head register, and a feed transfers into an
+empty head. A decision needs both heads and takes one cycle: one three-input
+add of D and the two heads' quantities, and its sign. D, S_low and B_high are
+updated with one add each, in parallel with the decision. A head refills in
+the cycle after it is taken, so the search takes at most one position every
+second cycle. After the meeting it spends two cycles on the imbalances and the
+choice, and its result is valid in the cycle after that.
+
+==============  ===  ============  ====================================================
+port            dir  type          meaning
+==============  ===  ============  ====================================================
+i_en            in   1             advance enable of the core domain
+i_start         in   1             start a search, only while ``o_busy`` is low
+i_cross         in   1             with ``i_start``: the best bid is at or above the
+                                   best ask, so the cursors are fed
+i_ref_pos       in   POS_W         reference position
+i_ref_price     in   price_t       reference price
+i_low_valid     in   1             next position from the best ask upwards
+o_low_ready     out  1
+i_low           in   auc_level_t   position, level price, buy and sell quantity, last
+                                   (the best bid)
+i_high_*        in   as above      next position from the best bid downwards, last at the
+                                   best ask
+o_busy          out  1             a search is running
+o_done          out  1             one cycle, ``o_result`` holds the price
+o_result        out  auc_result_t  position, price, volume, absolute imbalance, surplus
+                                   side
+==============  ===  ============  ====================================================
+
+Verification
+============
+
+``dv/unit/auction/tb_lme_auction.sv`` tests the price search alone. It builds
+random books of buy and sell quantities over the ladder, some crossed and some
+not, some with an empty side, with quantities from 1 to 4 (to make ties), up
+to 1,000, or near 2\ :sup:`32` - 1 (to make volumes wider than 32 bits). It
+feeds the two cursors as the reader would, with random gaps and enable gaps,
+holding each item until it is taken. The expected result is computed from the
+specification alone: B(p) and S(p) at every occupied position of the whole
+book, then the four rules in order. The testbench counts which rule decided
+each auction and fails unless every rule and the no-volume case were reached.
+Eight directed books reach each rule, a book that does not cross, a one-sided
+book and an empty book. A reset falls in the middle of some auctions.
+
+===================  ==========================================================
+test                 content
+===================  ==========================================================
+auction_random       2,000 books, random start state
+auction_small_ties   small quantities and few levels, so most prices tie
+auction_deep         2,048-tick ladder, up to 600 levels a side
+auction_gaps         feed gaps in 70 % and enable gaps in 60 % of cycles
+auction_rate         feeds at one level every two cycles, search time checked
+===================  ==========================================================
+
+They run with ``make test GROUPS=auction``. In ``auction_rate`` the feeds give
+one level every two cycles between them, a position with both sides costing
+two levels. The longest search, a book of 758 occupied levels, took 1,524
+cycles from ``i_start`` to ``o_done``.
+
+The uncross in the core is tested by ``tb_lme_match`` (``make test
+GROUPS=match``), whose book model uncrosses from the specification: B(p) and
+S(p) over every occupied position, the four rules, then the two cursors over
+the executable orders in price-time order. Every report, record, unlink and
+fill of the uncross is compared with it. The model also gives the INSTR_PHASE
+command the phase before it and a random reference position, as pre-trade
+does.
+
+===================  ==========================================================
+test                 content
+===================  ==========================================================
+match_directed       a crossed PRE_OPEN book opened among the directed cases
+match_auction        60 call books on one instrument, opened or closed, with
+                     cancels, market orders and traffic on another instrument,
+                     then random traffic that moves every instrument through
+                     the call phases
+match_auction_2      the same on eight instruments and contexts, enable gaps in
+                     40 % of cycles
+match_auction_time   no enable gaps, the uncross time measured
+match_auction_deep   books of up to 400 orders over 200 ticks
+match_auction_full   a book with buys and sells at each of 480 positions
+match_prorata_       as match_auction in the pro-rata build, whose allocation
+auction              unit takes no part in the uncross
+===================  ==========================================================
+
+The uncross time is counted from the core cycle in which the INSTR_PHASE
+starts at the core to the auction record at the core's output, for the
+directed books, one uncross at a time and without enable gaps. In
+``match_auction_deep`` the deepest book, 202 occupied levels, took 458 cycles,
+and no book took more than 72 cycles above two cycles per occupied level. In
+``match_auction_time`` no book took more than 50 cycles above two per level,
+and in ``match_auction_full`` the book of 960 levels, crossed at every
+position, took 1,970 cycles.
+The take at the dispatcher, three cycles before the start, and the path from
+the core's output to the market data port are not in these figures, and the
+time has not been measured at the top.
+
+Limits
+======
+
+The walk serves one uncross at a time. When several instruments uncross
+together, each waits for the walks ahead of it, so its uncross time grows by
+theirs.
+
+The fills run at five cycles or more per step, with a step for each order read
+and each fill, so an uncross with many fills holds its instrument for several
+times longer than its search. Other instruments are not held, because they
+issue in the cycles between the walk's steps.
+
+``make synth SYNTH_RUNS=lme_match`` of the core with the auction unit, before the
+pro-rata changes were merged, gave
+199,067 cells and 464 macros, and +61 ps on the layout estimate. With an ideal
+clock the worst path, -1,362 ps, runs from the execute stage's context index
+through the issue stage to the order store's read address, where one
+unbuffered gate drives 64 macro address pins. A run one change earlier, before
+the walk read the order records it writes, had its ideal-clock worst path
+(-1,360 ps) starting at the reader's request instead. The shipped builds were
+not synthesized again.
+
+Level records hold a 32-bit quantity, so a level whose orders add up to more
+than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit
+testbench keeps each level within 32 bits.
+
+The mutant table holds six rows of the price search (M038 to M043, test
+``auction_random``) and four of the walk and the reader (M044 to M047, test
+``match_auction``). All but M038 were killed. M038 sets the reset value of the
+high cursor's end flag to one. The flag is cleared in every enabled cycle in
+which the search is idle, so it is always zero when a search starts, and the
+fault cannot be seen at the ports. It survives, and no equivalence proof has
+been written for it.
