@@ -163,7 +163,12 @@ Results
 
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
-the changes described in this section and were not measured again.
+the changes described in this section and were not measured again. Every
+figure of this section was measured before the auction unit and pro-rata
+allocation joined the matching core. With the auction unit and before the
+pro-rata changes, ``make synth SYNTH_RUNS=lme_match`` gave +61 ps on the
+layout estimate and -1,362 ps with an ideal clock, on a path from the execute
+stage's context index to the order store's read address.
 
 Synthesis
 ~~~~~~~~~
@@ -258,8 +263,10 @@ at its buffer limit (9,361 buffers at global route, and 8,733 endpoints in
 violation before it), so the layout does not close hold there.
 
 The layout of ``lme_match`` had reached detailed routing when these figures
-were recorded, so it has no sign-off timing, route check, equivalence or X
-check yet, and it is not in the table. It was synthesized (246,275 cells,
+were recorded, so it has no sign-off timing, route check or equivalence yet,
+and it is not in the table. Its X check, which runs on the synthesized
+netlist, was run by hand with the command of the ``make pnr`` step while the
+layout went on, and passed. It was synthesized (246,275 cells,
 72 fakeram7_256x32 macros) before the flop banks of ``lme_ram_pdp`` were
 changed to read at the read address, with the write stage already in. Its
 synthesis missed the layout estimate by 93 ps (-353 ps with an ideal clock),
