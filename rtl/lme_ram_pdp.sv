@@ -215,16 +215,16 @@ module lme_ram_pdp #(
       bank_wdata[b] = stage_data_r;
       if (i_en && bank_read[b]) begin
         bank_en[b]   = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(i_rd_addr >> 1);
+        bank_addr[b] = BANK_ADDR_W'({1'b0, i_rd_addr} >> 1);
       end else if (drain[b]) begin
         bank_en[b] = 1'b1;
         bank_we[b] = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(drain_addr[b] >> 1);
+        bank_addr[b] = BANK_ADDR_W'({1'b0, drain_addr[b]} >> 1);
         bank_wdata[b] = drain_data[b];
       end else if (write_direct && (write_bank == 1'(b))) begin
         bank_en[b]   = 1'b1;
         bank_we[b]   = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'(stage_addr_r >> 1);
+        bank_addr[b] = BANK_ADDR_W'({1'b0, stage_addr_r} >> 1);
       end
     end
   end
