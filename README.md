@@ -159,8 +159,10 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   driving 64 macro address pins. This is the second attempt at this clock
   for that step, after the write stage of the RAM wrapper took the execute
   stage's writes off the macro pins (-2,020 ps before). Its reduced-size
-  layout did not finish in time to be recorded, and its synthesis at that
-  size missed the layout estimate by 93 ps.
+  layout is routed with no DRC, but its sign-off timing and equivalence had
+  not finished when this was recorded; the flow's final report shows -6.19 ps
+  of hold slack, and its synthesis at that size missed the layout estimate by
+  93 ps.
 * Timing, hold at reduced size: `lme_seq` misses hold by 165 ps (WC) and
   120 ps (BC) in `make pnr`, on paths from the input ports (minimum input
   delay 20 ps from the ideal clock edge) to flops behind a clock tree of
