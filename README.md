@@ -100,8 +100,8 @@ smallest legal set and the largest.
 | mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | mass cancel at one order every two cycles beside the throughput mix, from the ports | 2.39 cycles an order between the two acks (4,997 cancelled of 5,000 resting, 64 instruments), missed | `make test` (top_mass_walk) |
 | one sequenced message every four cycles while that mass cancel runs | 21.14 cycles a message, missed | `make test` (top_mass_walk) |
-| 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
-| routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
+| 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock (worst path in a report egress); futures: not synthesized again after the timing changes (earlier: +78 ps and -1,796 ps); measured before the auction unit and pro-rata allocation were merged; no layout of either build | `make synth` |
+| routed, no DRC, no negative slack at WC and BC, equivalent | not met: `lme_seq` (reduced size) is routed with no DRC, equivalent, setup met at both corners (+276 ps WC), but hold is -165 ps (WC) and -120 ps (BC); `lme_match` (reduced size) is routed with no DRC, and the flow's final report gives +363 ps setup and -6.19 ps hold, with its sign-off timing and equivalence not finished when this was recorded; the register file, handle allocator and journal tap passed under the earlier 10 ps hold uncertainty and were not laid out again | `make pnr` |
 
 ## Running
 
@@ -173,14 +173,32 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 * Coverage is not measured (`make coverage` fails), and the formal proofs are
   not in CI. The sequencer's ordering proof is bounded (depth 24); the
   allocator's uniqueness proof is unbounded at 32 orders.
-* Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
-  matching core's execute stage misses it by about 2 ns with an ideal clock.
-  With the auction unit and before the pro-rata changes, `make synth
+* Timing, matching core: at full size it meets the synthesis tool's layout
+  estimate (+42 ps) but misses by 1,196 ps with an ideal clock
+  (`make synth SYNTH_RUNS=lme_match`), on the issue path from the execute
+  context index to the order store's read address, which ends in one gate
+  driving 64 macro address pins. This is the second attempt at this clock
+  for that step, after the write stage of the RAM wrapper took the execute
+  stage's writes off the macro pins (-2,020 ps before). Its reduced-size
+  layout is routed with no DRC, but its sign-off timing and equivalence had
+  not finished when this was recorded; the flow's final report shows -6.19 ps
+  of hold slack, and its synthesis at that size missed the layout estimate by
+  93 ps.
+* Timing, hold at reduced size: `lme_seq` misses hold by 165 ps (WC) and
+  120 ps (BC) in `make pnr`, on paths from the input ports (minimum input
+  delay 20 ps from the ideal clock edge) to flops behind a clock tree of
+  about 260 ps, because the flow's hold repair stops at its buffer limit.
+  The hold constraint is 50 ps and was not eased. `lme_regs`, `lme_freelist`
+  and `lme_journal` passed under the earlier 10 ps hold uncertainty and were
+  not laid out again.
+* With the auction unit and before the pro-rata changes, `make synth
   SYNTH_RUNS=lme_match` gave +61 ps on the layout estimate and -1,362 ps with
   an ideal clock, on a path from the execute stage's context index to the
-  order store's read address.
-  The shipped builds were not laid out and their netlists have not run a
-  top-level test.
+  order store's read address. The figures above were measured before the
+  auction unit and pro-rata allocation were merged.
+* The shipped builds were not laid out and their netlists have not run a
+  top-level test. The futures build was not synthesized again after the
+  timing changes.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
   (reasons in doc/mutants.rst). Ten rows of the auction unit were added
   (M038 to M047): nine are killed, and M038 survives. It changes a reset value
