@@ -290,5 +290,5 @@ The mutant table holds six rows of the price search (M038 to M043, test
 ``match_auction``). All but M038 were killed. M038 sets the reset value of the
 high cursor's end flag to one. The flag is cleared in every enabled cycle in
 which the search is idle, so it is always zero when a search starts, and the
-fault cannot be seen at the ports. It survives, and no equivalence proof has
-been written for it.
+fault cannot be seen at the ports. It survives its test and is proved
+equivalent from reset, as the mutant survivors document describes.

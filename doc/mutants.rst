@@ -5,7 +5,7 @@ The mutant table in ``dv/mutants.tsv`` holds deliberate test bugs, one-line
 faults that ``make mutants`` applies to a copy of the RTL and runs against a
 named test. The flow document describes the table, the runner and its
 outcomes. This document covers the rows whose fault the first runs did not
-catch, and what closes each of them. Every one of them but M038 is closed by a new test
+catch, and what closes each of them. Every one of them is closed by a new test
 case, by an equivalence proof that ``make mutants`` runs again each time, or by
 one of the two waivers that the table allows.
 
@@ -23,7 +23,7 @@ M020      ingress           ``>=`` becomes ``>`` in the marker     proof
 M021      ingress           new-order field check cleared          ``ingress_basic``
 M026      chain unit        ``|hold`` becomes ``&hold`` on the     ``pchain_one_bank``
                             order RAM hold
-M038      auction           reset value of the high cursor's end   open
+M038      auction           reset value of the high cursor's end   proof
                             flag becomes one
 ========  ================  =====================================  ======================
 
@@ -58,9 +58,12 @@ Each proof is an eqy file in ``formal/eqy/``. The gold design is read from
 ``scripts/mutants.py mutate`` writes to ``build/proofs/<id>/rtl/``. Only the
 changed unit's own logic is compared. Its submodules are black boxes, which is
 sound here because the two designs contain the same submodules, connected to
-nets that the proof shows to be equal. The named nets are collected into one
-partition, with the registers as cut points, and a depth of one is enough
-because each fault changes only logic between registers. A few nets without
+nets that the proof shows to be equal. A proof that does not end in a pass,
+or that runs past the runner's time limit, counts as a failed row.
+
+M013 and M020 change only logic between registers. Their named nets are
+collected into one partition, with the registers as cut points, and a depth of
+one is enough. A few nets without
 names stay in partitions of their own, one a bit (264 in the pre-trade proof).
 Every partition is proved with the SAT solver of Yosys, which finished where
 SymbiYosys with Yices had not left its induction step after five minutes.
@@ -76,8 +79,33 @@ its own time when the two are equal. The two values are then the same, so the
 stamp does not change. The compare itself is left unmatched, since it differs
 between the designs.
 
-A proof that does not end in a pass, or that runs past the runner's time limit,
-counts as a failed row.
+M038 sets the reset value of ``high_end_r`` in the auction unit to one. The
+flag is only read through ``met``, which matters only while the unit runs an
+auction. The flag is cleared in every enabled cycle in which the unit is idle,
+and the state register leaves idle only in an enabled cycle, so the flag is
+zero whenever the unit runs and the fault is not visible at the ports. The row
+survives ``auction_random``. Because the two designs leave reset in different
+states and differ while the unit is idle with the enable low, the method of
+the other two proofs cannot be used. Both designs are first simulated for one
+clock with ``i_rst_n`` low by the ``sim`` command of Yosys, and the state that
+this leaves is written back as the initial value of every register. The proof
+therefore starts from reset, and a later reset is still an input of the
+proof. ``high_end_r``, ``met`` and ``state_r`` are left unmatched, so every
+partition that depends on them holds both copies of the flag and of the state
+register as state. The other registers are matched by name and stay cut
+points.
+
+Each partition of M038 is proved by the PDR engine of ABC, through the sby
+strategy of eqy. PDR gives an unbounded proof and finds the invariant on its
+own, which is that the two state registers are equal and that the two flags
+are equal whenever the unit is not idle. Induction cannot prove the same
+partitions at any depth. With the enable held low, an unreachable pair of
+states, one design in the run state and the other in the sum state, keeps the
+partition outputs equal for any number of cycles, and SymbiYosys with Yices at
+depth 20 left 18 partitions undecided. The proof runs at the package's widths
+with no size reduced, and took 119 s under ``make mutants IDS=M038``. A run
+with the gate's clear in the idle state also removed, so that the flag is one
+during the first auction, failed on the ``decide`` partition.
 
 Waivers
 -------
@@ -99,15 +127,3 @@ read and written through the same select, so the sequence numbers on the output
 are the same and only the layout of the counter RAM differs. It is not proved
 because the RAM contents of the two designs differ, and an equivalence check
 that matches state cannot relate them.
-
-Open rows
----------
-
-M038 sets the reset value of ``high_end_r`` in the auction unit to one. The
-flag is cleared in every enabled cycle in which the unit is idle, and an
-auction can only start from idle, so the flag is zero whenever it is read and
-the fault is not visible at the ports. The row survives ``auction_random``. An
-equivalence proof needs the reset state, because from an arbitrary state the
-two designs differ while the enable stays low, and the proofs above match
-registers one step at a time. No such proof has been written, so ``make
-mutants`` fails on this row.

@@ -146,6 +146,5 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   top-level test.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
   (reasons in doc/mutants.rst). Ten rows of the auction unit were added
-  (M038 to M047): nine are killed, and M038 survives. It changes a reset value
-  that is overwritten before an auction starts, and no equivalence proof has
-  been written, so `make mutants` fails on it.
+  (M038 to M047): nine are killed, and M038, which changes a reset value that
+  is overwritten before an auction starts, is proved equivalent from reset.
