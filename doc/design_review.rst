@@ -55,7 +55,7 @@ First review
      - A four-deep follow-on queue per context stalls the dispatcher for every instrument.
      - high
      - A pending buffer in SRAM with a linked queue per instrument. The dispatcher stops only when it is full.
-     - dispatch_many_instr and dispatch_full (unit). The top-level test with a 5,000-order mass cancel beside other traffic is not written.
+     - dispatch_many_instr and dispatch_full (unit), top_mass_rate (``make perf``, a 5,000-order mass cancel beside other traffic, whose rates miss; see the README's known issues).
    * - 8
      - A circular ladder whose base sits inside a word hides the true best bid.
      - high
@@ -80,7 +80,7 @@ First review
      - The auction walk shares round-robin steps and misses its target.
      - medium
      - The uncrossing context has priority. The price search reads each level of the crossed range once.
-     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). Not measured at the top.
+     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). At the top, top_auction_busy and top_auction_busy_futures time the opening uncross of a 300-level book from the take of the phase command to the auction record, against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments, and top_auction_levels_* time the uncross alone. top_auction_busy_futures fails on the other instruments' pro-rata fills, which the model does not allocate yet, after its uncross was timed.
 
 Second review
 =============

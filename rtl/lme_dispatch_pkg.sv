@@ -31,6 +31,7 @@ package lme_dispatch_pkg;
     stp_mode_e          stp_mode;
     port_t              home;
     logic [POS_W:0]     ref_shift;
+    state_hash_t        hash_delta;
     price_t             call_price;
   } pend_rec_t;
 
@@ -65,6 +66,7 @@ package lme_dispatch_pkg;
     rec.stp_mode = msg.stp_mode;
     rec.home = msg.home;
     rec.ref_shift = msg.ref_shift;
+    rec.hash_delta = msg.hash_delta;
     rec.call_price = msg.call_price;
     return rec;
   endfunction
@@ -100,6 +102,7 @@ package lme_dispatch_pkg;
     msg.stp_mode = rec.stp_mode;
     msg.home = rec.home;
     msg.ref_shift = rec.ref_shift;
+    msg.hash_delta = rec.hash_delta;
     msg.call_price = rec.call_price;
     return msg;
   endfunction

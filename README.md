@@ -63,22 +63,24 @@ and 16-gateway points.
   price search in one pass over the crossed range, the auction record, fills
   at the auction price in price-time order and the level records, and market
   orders of a call phase resting at their protection limit (tested in the
-  pre-trade and matching core testbenches).
+  pre-trade and matching core testbenches, and at the top by the tests of
+  `dv/tests.d/top_auction.list` at the equities, smallest and futures points).
 * Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
   from a pipelined divider with T exact past 32 bits, minimum allocation, the
   rest in time order and the three self-trade modes within a level. The
   allocation unit scans each level from its own mirror of the order store, so
   the core spends a step only on orders that receive quantity or a self-trade
   cancel (doc/alloc.rst). It is tested on its own and in the matching core;
-  the futures build has no top-level test yet.
+  at the top, the futures build runs only the auction tests.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
   per-instrument sequence numbers, journal output.
 * AXI4-Lite register file with admin commands, table readout, counters and
   interrupt.
-* Replay reader and state hash unit, each tested on its own (see the known
-  issues).
+* State hash per instrument, updated by the core at its own step rate, with
+  checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
+* Replay reader, tested on its own (see the known issues).
 
 ## Measured results
 
@@ -87,7 +89,8 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | at the core, from the start of the command to the auction record: 202 levels in 458 cycles, at most 72 cycles above two per level; not measured at the top | `make test` (match_auction_deep, match_auction_time) |
+| auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
+| mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
@@ -108,12 +111,19 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: the futures parameter point of the top-level tests, so pro-rata
-  allocation is tested only by its unit tests and the matching core's tests in
-  the pro-rata build.
-* The top-level reference model does not yet uncross a crossed call book, so
-  no top-level test uncrosses one. The uncross is tested in the matching
-  core's testbench. The auction walk serves one instrument at a time.
+* Not built: the futures parameter point of the top-level tests outside the
+  auction tests, so pro-rata allocation is tested only by its unit tests and
+  the matching core's tests in the pro-rata build.
+* The auction walk serves one instrument at a time, so an uncross that starts
+  while another instrument's runs waits for it. The top-level tests time one
+  uncross at a time, never several together.
+* top_auction_busy_futures and top_random_phases_futures fail: the futures
+  build allocates continuous fills pro rata and the top-level reference model
+  by time. They are in `dv/known_issues.list`.
+* In Verilator 5.052 the top-level reference model orders a book with
+  negative prices wrongly, because an associative array indexed by a signed
+  64-bit price there puts negative keys after positive ones. Top-level tests
+  are judged in the simulator. Only model_selftest was run in Verilator.
 * The pro-rata allocation unit serves one aggressor at a time, so a second
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
@@ -123,12 +133,18 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   already misses the clock. `lme_match_exec` holds 707 lines that are neither
   blank nor comments (653 before the pro-rata hooks, 672 with them, and 35
   more for the auction's hooks), above the style's limit of about 600.
-* The state hash unit is tested on its own but not connected to the core, and
-  its registers are not in the register file.
 * The replay reader is wired and tested on its own and with the journal tap,
   but no top-level replay test re-drives the engine and compares the streams.
-* A participant mass cancel or disconnect sends one level record per
-  cancelled order, so a long mass cancel can exceed the market-data rate.
+* A mass cancel beside other traffic misses both rates (see the measured
+  results). A walker cancel takes two core steps and sends a two-beat level
+  record, so a walk at one order every two cycles uses every step of the core
+  and nearly every beat of the market-data stream, and the other messages wait.
+  Letting the dispatcher take messages ahead of walker cancels gave 5.90 cycles
+  an order and 4.03 cycles a message, and broke the walker's own rate test, so
+  it was not kept.
+* A CHECKPOINT taken while a mass cancel is being walked holds the orders the
+  walker reached before its take. No output shows that point, so a model can
+  judge such a checkpoint's hashes only by replay, not from the streams.
 * Four random top-level tests with participant mass cancels (top_random_s1,
   s2, s3 and small) fail on a limit of the reference model, which cannot
   foresee when the walker reaches each order. Their variants without mass
