@@ -238,7 +238,7 @@ module lme_ram_pdp #(
       logic [BANK_ADDR_W-1:0] write_addr;
       logic [WIDTH-1:0] write_data;
 
-      assign write_addr = BANK_ADDR_W'((bank_pending[b] ? drain_addr[b] : stage_addr_r) >> 1);
+      assign write_addr = BANK_ADDR_W'({1'b0, bank_pending[b] ? drain_addr[b] : stage_addr_r} >> 1);
       assign write_data = bank_pending[b] ? drain_data[b] : stage_data_r;
 
       always_ff @(posedge i_clk) begin
@@ -246,7 +246,7 @@ module lme_ram_pdp #(
           mem_r[write_addr] <= write_data;
         end
         if (i_en && bank_read[b]) begin
-          rdata_r <= mem_r[BANK_ADDR_W'(i_rd_addr>>1)];
+          rdata_r <= mem_r[BANK_ADDR_W'({1'b0, i_rd_addr} >> 1)];
         end
       end
 
