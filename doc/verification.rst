@@ -31,6 +31,16 @@ component                   job
 ``lme_model``               the reference model (``lme_ref_pkg``)
 ``lme_scoreboard``          compares reports and market data with the model
 ``lme_invariants``          replays the observed reports in cause order and checks the book
+``report_tap``, ``md_tap``  keep every whole report of a port and every market data record,
+                            as they left the engine, for the replay comparison
+``journal_tap``             keeps the journal of a live run, and counts journal beats offered
+                            while the journal must be idle
+``replay_driver``           drives stored records into the replay port with random gaps and
+                            stalls, holds after each CHECKPOINT record, and can corrupt one
+                            record
+``replay_compare``          compares the streams of a replay with those of the live run
+``level_traffic``           the random traffic with a share of small orders spread far over
+                            the ladder, to fill level buckets
 ==========================  =================================================================
 
 The time input advances by 3.125 ns a cycle as a whole number of nanoseconds,
@@ -102,12 +112,49 @@ fill per pair, one level record for each level a cursor leaves or stops in,
 then the phase record and, at the close, the expiries. Each uncross is logged
 with its sequence number, the core cycle of its journal record, the number of
 occupied levels and the result, for the tests that time or inspect it.
+The model computes the state hash of every instrument from its own book, by
+the definition of the specification: the CRC-64/XZ of the 32-byte image of
+every resting order, of the instrument image and of the instrument image at
+reset, combined by XOR. An instrument whose image equals the one at reset and
+that holds no order has hash 0. The hashes of all instruments are taken when
+the model executes a CHECKPOINT record and are kept by epoch. This code is
+in its own file, ``lme_ref_hash.svh``, included in the model class.
 
-A participant mass cancel or a disconnect runs whole at its place in sequence
-order. A test that knows the walker reaches one instrument only after that
-instrument's next message sets ``walk_late_instrument``. The walk's orders in
-that instrument are then cancelled after that message, those already gone are
-skipped and not counted, and the completion ack follows.
+Participant mass cancels and disconnects are judged against the engine's own
+placement, because the specification lets the walker's timing decide where
+each walker cancel falls among the later messages of an instrument. When a
+walk starts, the model lists its eligible orders in each instrument, in chain
+order (the sequence number of the new order), as they stand at the walk's
+place in that instrument's sequence. While an instrument has eligible orders
+that the walker has not reached, the model holds the instrument's later
+messages. The engine's next level change or delete record of the instrument
+that carries the request's sequence number is a walker cancel. It must fit the
+first live eligible order of its participant's chain (side, price, and the
+level's quantity and order count after the cancel), and the model cancels that
+order at that place. Any other record lets the next held message run. An
+eligible order that has ended by the time the walker would reach it is skipped
+and not counted, and the completion ack counts the cancels placed.
+
+These are errors: a walker record that fits no eligible order, one that skips
+a live order of its participant's chain, one of a later walk while an earlier
+walk still has live orders in the instrument, a walker record before the
+request in the instrument's order (it then fails the comparison), and an
+eligible order still live when the engine has gone quiet.
+
+A held message that publishes no market data when it runs ahead of the walker
+cancel (a replace rejected with REPLACE_FILLED, a FOK that cannot fill, an IOC
+stopped by self-trade prevention) is run on trial both ways on a copy of the
+instrument's book. Its own records after the walker's, or its first report
+that differs between the two orders, place it. Messages of other instruments
+run at once. Admin commands that reach across instruments (PART_CONFIG and
+admin errors) wait until no instrument is held, and so does every record after
+them. When the engine hands out the index of an order whose end the model
+still holds back, the model keeps that order aside under its handle.
+
+A test that knows the walker reaches one instrument only after that
+instrument's next message may still set ``walk_late_instrument``, which turns
+the placement off and runs the walk at its place in sequence order, with the
+walk's orders in that instrument cancelled after that message.
 
 The model has its own test, ``model_selftest``, which needs no design. It
 plays the engine's part by journaling the heads of the model's queues, and
@@ -141,9 +188,11 @@ must come before the expiries it starts, and a snapshot is compared in its
 specified order (begin, bids from low to high price, asks from low to high,
 end). Market data is compared per instrument in md_seq order, and md_seq is
 checked for a gap on every record. The level records of a participant mass
-cancel or a disconnect come from the walker, which reaches an instrument while
-its later messages run, so records of later causes may pass them. Mass cancel
-acks of one gateway are matched in any order, with every field compared.
+cancel or a disconnect are compared at the place the model gave them from the
+engine's stream, as above. Mass cancel acks of one gateway are matched in any
+order, with every field compared. An ack whose cause the model has not yet
+run (its journal record is late, or its walk is held) waits for it, and one
+left over at the end is an error.
 After a link goes down its gateway's reports are compared as a subsequence,
 and the ones missing are counted as discarded.
 
@@ -187,6 +236,119 @@ of the ranking and crossing checks.
 The replay is skipped in a test where a link went down, because discarded
 reports leave the shadow book incomplete, and in the throughput run, for its
 length; the model comparison still runs in both.
+
+Replay
+======
+
+A replay test has two runs of the engine. The live run is random traffic in
+rounds, with CHECKPOINT commands between and during the rounds. The taps keep
+every report of every gateway, the market data and the journal. The engine is
+then reset, CTRL.REPLAY is set while STATUS.IDLE is set, and the journal is
+driven into the replay port. The replay run uses other ``tready`` patterns
+than the live run (35% on even ports and 100% on odd ones against 70%, and 45%
+against 70% on market data), and the replay input has random gaps and stalls
+of up to 100 cycles. The live run waits 100 cycles after initialization
+before its first command, so that the replay's first record reaches the
+dispatcher before the core cycle it was taken at, and it ends with an
+INSTR_LIMITS command that changes nothing, so that the last CHECKPOINT is not
+the journal's last record. Once the whole journal has been fed and the
+outputs have been quiet for 2,000 cycles, CTRL.REPLAY is cleared, which lets
+the core finish the work of the last record.
+
+The checks of the replay run:
+
+* every report stream is identical, report by report, to the live run's; a
+  port whose link went down in the live run lost the reports the engine
+  discarded, so its live stream must be a subsequence of the replay's;
+* the market data stream is identical, record by record, with the same record
+  lengths;
+* after every CHECKPOINT record the replay input holds (``+pause_lead=1``
+  holds one record later), and the hashes are read
+  with the register procedure of the specification (HASH_INSTR written until
+  HASH_EPOCH shows the epoch, then each instrument loaded and HASH_LO,
+  HASH_HI and HASH_EPOCH read); every value equals the live run's, and an
+  instrument read in the replay only must be 0;
+* the gateway ports hold ``tready`` low and the journal output stays idle
+  while CTRL.REPLAY is set;
+* CTRL reads 1 in replay and 0 once cleared, and STATUS shows no replay error
+  at the end.
+
+In the live run the same register procedure reads the hashes after each
+CHECKPOINT, and each value must equal the model's hash of that epoch. With
+at most 128 instruments every instrument is read at every checkpoint. With
+more, the instruments read are those with traffic, the next one and the last
+one, and the replay reads every instrument at its last checkpoint when there
+are at most 512. HASH_INSTR is also written with NUM_INSTRUMENTS, which must
+load instrument 0. Each pass prints how many of its hashes are not zero. The counters
+of both runs are printed and not compared, because the specification does not
+say which of them count replayed records.
+
+The model judges the live run only where it is exact. With ``+judge=0`` the
+scoreboard and the model are left out, and the live run is judged by the
+replay alone. This is needed for mass cancels and link drops inside the
+traffic, where the model cannot foresee the walker, for the futures build,
+whose pro-rata allocation the model does not have, for level buckets near
+full, where the model's LEVELS_FULL is exact only while the buckets have
+room, and for call phases, whose uncross the model does not have. The model
+cancels a walk's orders in book order, while the walker takes them in chain
+order, so even a participant mass cancel at a quiet point gives level
+records the model does not match when the participant has two orders at one
+level. The judged tests therefore run no mass cancel and no link drop.
+
+Options of the replay tests:
+
+===================  ========  ==============================================================
+plusarg              default   effect
+===================  ========  ==============================================================
+``+messages``        2000      messages of the live run, spread over the rounds
+``+rounds``          4         rounds of traffic
+``+instruments``     8         instruments with traffic (at most NUM_INSTRUMENTS)
+``+judge``           1         the model judges the live run
+``+hash``            1         read the state hash at every checkpoint in both runs
+``+mass``            0         percent of participant mass cancels inside the traffic
+``+quiet_mass``      !judge    one participant mass cancel at a quiet point each round
+``+disconnect``      !judge    a link drop inside the traffic in even rounds and one at a quiet
+                               point in odd rounds
+``+ref_moves``       1         a reference move after each round, by a quarter to a third of
+                               the ladder (a partial purge), off the ladder in the last round
+``+buckets``         0         percent of orders of one to five lots spread up to
+                               min(LADDER_TICKS/2 - 80, 400) ticks from the reference
+``+auction``         0         an opening call (HALTED, PRE_OPEN) or a closing call (CLOSING,
+                               then CLOSED and PRE_OPEN) on one instrument during each round,
+                               with the uncross at CONTINUOUS
+``+bad``             3         percent of malformed messages (ingress rejects)
+``+pause_lead``      0         records fed after a CHECKPOINT record before the input holds
+``+fault``           check     replay_fault: frame_first, frame_last, check, gap, past_order
+                               or past_core
+===================  ========  ==============================================================
+
+The pro-rata build runs through ALLOC_MODE 1, which also sets a minimum
+allocation of 2 and a protection of 5 ticks on every traded instrument.
+
+Replay faults. ``replay_fault`` runs a live run, then replays its journal
+with one faulty record, placed at random in the middle third of the journal
+(past_core: the first record). frame_first sets ``tlast`` on the record's
+first beat, frame_last clears it on the second, check flips one random bit of
+the record, gap changes the sequence number by one, past_order gives the
+record the previous record's core cycle or one less, and past_core gives the
+first record a core cycle of 1 to 20. The last three are sealed with a
+correct check field. With IRQ_ENABLE bit 0 set, STATUS must show
+REPLAY_ERROR and the code, and IRQ_STATUS bit 0 and ``o_irq`` must be set.
+The driver goes on offering the next records as a host unaware of the fault
+would. CTRL.REPLAY is then cleared, IRQ_STATUS bit 0 is written with 1 and
+must read 0 with ``o_irq`` low, and the outputs are compared with the live
+run's for the causes ahead of the faulty record: every class of every port
+and the market data of every instrument in order, and nothing of a cause at
+or after the faulty record.
+
+Reset in replay. ``replay_reset`` resets the engine while a replay is a
+quarter to half way through the journal, at a random point of a record.
+From the first cycle after reset a STATUS read is issued and the replay
+driver offers the journal's first beat. No gateway, replay or register write
+port may be ready before the read is taken, the read must wait for the
+initialization sweep, and STATUS must show INIT_DONE and no replay state,
+CTRL must read 0, and no replay beat may be taken before CTRL.REPLAY is set.
+The whole journal is then replayed and compared with the live run as above.
 
 Cover points
 ============
@@ -272,7 +434,19 @@ admin_errors             each admin error cause (unknown op, instrument and
                          outside CLOSED, zero tick or lot, reference off the tick),
                          with ADMIN_ERROR and IRQ_STATUS read after each
 random                   random traffic with gaps, backpressure, 3% bad messages and
-                         1% participant mass cancels (``+mass=0`` leaves them out)
+                         1% participant mass cancels (``+mass=0`` leaves them out,
+                         ``+mass=3`` raises them); 3,000 messages in the short lines,
+                         20,000 in top_random_long_s1 to _s3, one million in
+                         top_random_million (``make perf``)
+mass_reuse               orders of one participant ended each way (pre-trade reject,
+                         IOC, FOK kill, full fill, cancel, crossing replace,
+                         self-trade cancel of both, market order on an empty book),
+                         each followed by another participant's new order, which
+                         takes the freed index, then a mass cancel of each
+                         participant
+mass_walk                5,000 resting orders of one participant on 64 instruments,
+                         then its mass cancel once 4,000 messages of the throughput
+                         mix of the other participants have been journaled
 latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
@@ -308,6 +482,9 @@ auction_reset            reset at a random point of the uncross of a 400-level b
 random ``+phases=1``     the random traffic while instruments step through HALTED,
                          PRE_OPEN, CLOSING and CLOSED with their uncrosses, at a
                          protection of 2 ticks
+replay                   a live run replayed from reset and compared (see Replay)
+replay_fault             a replay stopped by one faulty record
+replay_reset             reset in mid-replay, then the whole journal again
 =======================  ===========================================================
 
 Each auction test checks the auction price, volume and imbalance that the model
@@ -351,14 +528,37 @@ equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 ord
 smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
             participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
 sixteen     16 gateways, the rest as equities
-futures     the futures build of ``rtl/builds.mk`` (pro-rata, 16 gateways, 128
-            instruments, 32,768 orders, 8,192 levels), auction tests only
+largest     16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels, 8,192 ticks,
+            1,024 participants, 16 contexts, PENDING_DEPTH 1,024, HOLD_DEPTH 512,
+            REPORT_DEPTH 1,024
+futures     ALLOC_MODE 1, 16 gateways, 128 instruments, 32,768 orders, 8,192 levels, the
+            rest as equities; the futures build is also run at the smallest and largest
+            points with ALLOC_MODE 1
 ==========  =============================================================================
 
 The auction tests of ``dv/tests.d/top_auction.list`` run at the equities point,
 at the smallest point where they need one instrument, and at the futures point.
 The marginal level of an uncross is cut by time in both builds, so the same
 expected values hold in both.
+
+The largest point runs smoke, random and reset_mid. Its initialization sweep
+takes 262,208 cycles, which keeps the random run short.
+
+Lint and elaboration (``make lint``, ``make elab``) also check ``lme_top`` at
+four corners of the parameter range, set in ``rtl/builds.mk``:
+
+==============  ==========================================================================
+corner          parameters
+==============  ==========================================================================
+range_small     price-time, 2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512
+                ticks, 16 participants, 4 contexts, every depth 16
+range_large     pro-rata, 16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels,
+                8,192 ticks, 1,024 participants, 16 contexts, PENDING_DEPTH 1,024
+range_mixed_a   price-time, 16 gateways, 1 instrument, 262,144 orders, 1,024 levels,
+                8,192 ticks
+range_mixed_b   pro-rata, 2 gateways, 4,096 instruments, 1,024 orders, 65,536 levels,
+                512 ticks, 1,024 participants, 16 contexts
+==============  ==========================================================================
 
 Measured targets
 ================
@@ -372,6 +572,10 @@ each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
 uncross within 200 cycles plus two per      top_auction_*       ``make test``
 occupied level
+mass cancel at one order every two cycles   top_mass_walk       ``make test``
+beside other traffic
+other messages at one every four cycles     top_mass_walk       ``make test``
+during a mass cancel
 mass cancel at one order every two cycles   top_mass_rate       ``make perf``
 beside other messages at one every four
 ==========================================  ==================  ====================
@@ -396,11 +600,16 @@ point) are timed, each crossed narrowly at the opening and over all its levels
 at the closing, and top_auction_busy times a 300-level uncross while the other
 instruments trade.
 
-The mass-cancel run rests 5,000 orders of one participant over 64 instruments,
-starts the throughput mix of the other participants, and sends a participant
-mass cancel. It counts the walker's cancels from the first to the closing
-acknowledgement and the messages taken over the same cycles, and fails when
-either rate misses.
+Both mass-cancel runs rest 5,000 orders of one participant over 64
+instruments, start the throughput mix of the other participants and then send
+that participant's mass cancel. top_mass_walk works from the ports: the
+walker's rate is the cycles between the walk's two acks over the orders
+cancelled (and, as a check, the spacing of its level records), and the other
+messages' rate is the same cycles over the records journaled meanwhile. It
+fails if the mix runs out before the walk ends, and its outputs are compared
+with the model like any other test. top_mass_rate counts the walker's cancels
+from the first to the closing acknowledgement and the messages taken over the
+same cycles. Each fails when either rate misses.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -428,6 +637,12 @@ What the model leaves out
   allocates by time and the design pro rata, so those two fail until the model
   allocates pro rata.
 * Replay. The replay input is held idle.
+* The pro-rata build. The futures point runs only in the replay tests, where
+  the model does not judge it.
+* The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
+  with a crossed book is flagged as not modelled.
+* Replay. A replay run is compared with its own live run, and the model
+  judges only the live run, and only where it is exact (see Replay).
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
   buckets are not near full.
@@ -445,14 +660,15 @@ What the model leaves out
   judged correctly only in the simulator. The uncross sorts its own price
   lists on a key with the sign bit inverted and gives the same result in both
   (model_selftest passes in both).
-* The timing of walker cancels against later messages. The model runs a mass
-  cancel or disconnect whole at its place in sequence order. Its level records
-  may be passed by those of later causes, but a later message that fills,
-  cancels or joins the level of an order the walker has not yet reached gives
-  outputs the model cannot foresee. top_walk_fill tells the model where the
-  walk lands, and the other directed walker tests avoid the race. The random
-  traffic does not, and five random tests with mass cancels fail on it (see
-  Status).
+* The walker's order across instruments. The placement is judged within each
+  instrument, because the outputs of two instruments interleave by core
+  timing. Within a disconnect walk the order among participants is not
+  checked.
+* Bucket ways while an instrument is held. The model takes and frees level
+  bucket ways in the order it runs messages, so a LEVELS_FULL decision near
+  full buckets may differ from the engine's while a walk holds an instrument.
+* The trial runs assume that a message which publishes no market data changed
+  no resting order.
 
 Where the specification is silent
 =================================
@@ -478,31 +694,59 @@ The model makes these choices. Each is a question on the specification.
   report) counts once in counter 4.
 * The occupied levels of the uncross target are those of both sides when the
   command is taken.
+* A participant's chain is in the order of its new orders' sequence numbers,
+  and a replace leaves an order's place in the chain, so the walker still
+  cancels an order replaced after the request.
 
 Status
 ======
 
-The top group was run against the committed design with ``make test
-GROUPS=top``, on a copy of the committed ``rtl/``. 42 tests passed and 4
-failed, all listed in ``dv/known_issues.list``. The throughput run was made
-with one million messages (``make perf``) and passed. model_selftest also
-passes in Verilator.
+The throughput run was made with one million messages (``make perf``) and
+passed. model_selftest also passes in Verilator.
+
+``make test GROUPS='top top_mass top_large'`` passed 54 tests on the design as
+merged from the designer's branch (which holds main), with top_mass_walk run
+as a known issue. The unit groups were not run again.
+
+With the walker's placement taken from the engine, top_random_s1, _s2, _s3
+and top_random_small pass and have left the known issues, as do the three
+20,000-message runs of ``dv/tests.d/top_mass.list``, top_mass_reuse and the
+largest equities point (``dv/tests.d/top_large.list``). Their run times in the
+simulator, on the merged design, two or three at once on a machine shared
+with other runs (load average above 60 on 8 cores):
+
+=========================  ==========  =========================================
+test                       seconds     stimulus
+=========================  ==========  =========================================
+top_random_long_s1         117         20,000 messages, 8 instruments
+top_random_long_s2         132         20,000 messages, 50% crossing, 3% mass
+                                       cancels
+top_random_long_s3         243         20,000 messages, one instrument
+top_mass_reuse             41          each way an order ends, index reuse
+top_mass_walk              115         5,000-order mass cancel beside the mix
+top_smoke_large            92          largest point
+top_random_large           150         largest point, 3,000 messages
+top_reset_mid_large        215         largest point
+=========================  ==========  =========================================
+
+In top_random_long_s1 the model placed 1,940 walker cancels of 149 walks from
+the engine's market data, found 41 eligible orders gone before the walker got
+there, and held 4,006 messages behind walks (at most 40 in one instrument).
+The closing ``cover:`` line of every run gives these counts.
+
+top_random_million (``make perf``) was started and stopped after six minutes
+of simulator time, when it held 2.8 GB and was still growing. The
+testbench's memory grows with the length of a run (a 20,000-message run peaks
+at 841 MB with mass cancels and 649 MB without), so one million messages would
+need more memory than the shared machine it was run on could give. The cause
+of the growth was not looked into, and the run has not been made to the end.
 
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
-top_random_s1, _s2, _s3,   a later message joins or fills at the level of an order
-top_random_small           before the walker reaches it, which the model cannot
-                           foresee (a limit of the testbench); the first mismatch of
-                           each run is of this kind, and the rest was not judged
+top_mass_walk,             both rates miss (see below): a walker cancel takes two
+top_mass_rate              core steps and sends a two-beat level record
 =========================  ===========================================================
-
-In top_random_s2 (seed 22) participant 11's mass cancel in instrument 6 is seq
-468 and an aggressor of seq 470 fills that participant's order at -3 before
-the walker gets there. The walker leaves the order alone and its completion
-ack counts 1, as the specification allows, where the model cancelled the
-order at seq 468 and counts 2. The +mass=0 variants of these tests pass, and
-so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 
 ==========================================  =================================  ==================
 target                                      measured                           test
@@ -516,9 +760,20 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
-mass cancel at one order every two cycles,  2.21 cycles an order and 19.83     top_mass_rate
+mass cancel at one order every two cycles   2.39 cycles an order (5,000        top_mass_walk
+beside other traffic                        resting), missed
+other messages at one every four cycles     21.14 cycles a message, missed     top_mass_walk
+during a mass cancel
+mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
 other messages at one every four            cycles a message, both missed
 ==========================================  =================================  ==================
+
+In top_mass_walk the walk's 4,997 level records (three of the 5,000 orders
+were filled first) left over 11,865 cycles, 2.37 cycles a record, and only 564
+other messages were journaled between the two acks. Every report and record of
+the run matched the model, so the outputs are right and only the rates miss.
+
+``make lint`` and ``make elab`` pass at the four range corners.
 
 In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
@@ -562,3 +817,35 @@ of cycles in both builds.
 
 Not run: the futures parameter point outside the auction tests, replay,
 pro-rata, and the coverage target.
+The replay group was run with ``make test GROUPS=top_replay`` on the
+committed design with the state hash connected and the pro-rata allocation
+unit in the futures build. 18 tests passed and 6 failed, all listed in
+``dv/known_issues.list``. The live runs of the judged tests matched the
+model, and every hash they read equalled the model's. Every replay's report
+and market data streams and its hashes equalled its live run's, and the count
+of reports missing from the live run on ports whose link went down equalled
+counter 5. The level bucket tests had 543 (equities) and 566 (futures)
+LEVELS_FULL rejects in the live run. Every replay error code was reported in
+STATUS with IRQ_STATUS and ``o_irq``, and the outputs ahead of each faulty
+record equalled the live run's.
+
+=========================  ==============================================================
+test                       failure
+=========================  ==============================================================
+top_replay_fut, _fut_      in the replay run only, an output or level FIFO of the
+buckets, _fut_large,       pro-rata allocation unit changes its output while it is held
+_fut_auction,              (``a_out_stable`` of ``lme_alloc_prorata``, ``a_output_stable``
+top_replay_err_fut_check,  of ``lme_fifo``), under the core enable of replay; the streams
+top_replay_reset_fut       and hashes still equal the live run's
+=========================  ==============================================================
+
+top_replay_fut_small passes. Before the pro-rata unit was merged, with the
+futures build allocating by time, all 24 tests passed.
+
+A replay test at the largest point took four to six minutes and 1.3 GB on a
+loaded machine, the others one to six minutes.
+
+The design has no uncross yet, so the call phases of the auction tests end
+without an uncross. The futures tests run the pro-rata allocation unit. Not
+run: the auction and pro-rata models (the call phases and the
+futures build are judged by the replay alone), and the coverage target.

@@ -193,6 +193,8 @@ package lme_tb_pkg;
     longint unsigned discarded;
     longint unsigned moved;
     bit trace;
+    // set while outputs are judged elsewhere, as in a replay run
+    bit muted;
     int type_hits[int];
     int reason_hits[int];
 
@@ -277,6 +279,7 @@ package lme_tb_pkg;
     function void observe_report(int port, rpt_bits_t bits);
       ref_report x;
       longint key;
+      if (muted) return;
       x = new();
       x.port = port;
       x.image = report_wire_t'(bits);
@@ -290,6 +293,10 @@ package lme_tb_pkg;
       key = key_of(port, x.stream);
       observed[key].push_back(x);
       match(key);
+      if (model.walks.held(int'(x.image.instrument))) begin
+        model.walks.progress(int'(x.image.instrument));
+        collect();
+      end
     endfunction
 
     function bit same_but_event(report_wire_t a, report_wire_t b);
@@ -322,6 +329,12 @@ package lme_tb_pkg;
               found = i;
               break;
             end
+          // an ack whose cause the model has not yet run comes later: its journal record or its walk is
+          // still to come, and one that never matches is left for the final check
+          if (found < 0) begin
+            observed[key].push_front(seen);
+            break;
+          end
         end else if (want.unordered) begin
           foreach (expected[key][i])
             if (expected[key][i].cause == want.cause && same_but_event(expected[key][i].image, seen.image)) begin
@@ -356,6 +369,7 @@ package lme_tb_pkg;
     function void observe_md(md_bits_t bits, int beats);
       ref_md x;
       int instrument;
+      if (muted) return;
       x = new();
       x.image = md_wire_t'(bits);
       x.beats = beats;
@@ -373,6 +387,10 @@ package lme_tb_pkg;
       md_next[instrument] = x.image.md_seq + 1;
       md_observed[instrument].push_back(x);
       match_md(instrument);
+      if (model.walks.held(instrument)) begin
+        model.walks.progress(instrument);
+        collect();
+      end
     endfunction
 
     function bit md_same(md_wire_t a, md_wire_t b);
@@ -458,6 +476,7 @@ package lme_tb_pkg;
       foreach (type_hits[t]) text = {text, $sformatf(" %0d:%0d", t, type_hits[t])};
       $display("%s", text);
       $display("cover: %0d reports went to a home set after their cause", moved);
+      if (model.walks.judged()) $display("%s", model.walks.summary());
       text = "cover: reasons";
       foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
       $display("%s", text);
@@ -477,6 +496,8 @@ package lme_tb_pkg;
         foreach (md_observed[n][i]) ref_log::error($sformatf("md record not expected: %s", md_observed[n][i].describe()));
     endfunction
   endclass
+
+`include "lme_tb_walk.svh"
 
   // checks on the observed reports alone, replayed in cause order
   class lme_invariants;
@@ -1027,8 +1048,10 @@ package lme_tb_pkg;
             ref_log::error($sformatf("journal: tlast %0d on beat %0d", vif.last, beat));
           beat++;
           if (beat == JNL_BEATS) begin
-            model.journal(bits);
-            scoreboard.collect();
+            if (!scoreboard.muted) begin
+              model.journal(bits);
+              scoreboard.collect();
+            end
             records++;
             last_record_cycle = sys.cycle;
             beat = 0;

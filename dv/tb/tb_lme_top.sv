@@ -129,10 +129,6 @@ module tb_lme_top #(
     sys.time_ns <= time_base + ((cycle + 1) * 25) / 8;
   end
 
-  assign rpl.valid = 1'b0;
-  assign rpl.data = '0;
-  assign rpl.last = 1'b0;
-
   lme_model model;
   lme_scoreboard scoreboard;
   lme_invariants invariants;
@@ -381,6 +377,11 @@ module tb_lme_top #(
         seen = now_seen;
         last_activity = cycle;
       end
+    end
+    // the engine is quiet, so a walk still waiting for a level record will never get it
+    if (model.walks.any_held()) begin
+      model.walks.progress_all(1);
+      scoreboard.collect();
     end
   endtask
 
@@ -1327,6 +1328,8 @@ module tb_lme_top #(
   endtask
 
 `include "tb_lme_top_auction.svh"
+  `include "tb_replay_tests.svh"
+`include "tb_lme_mass.svh"
 
   // ---------------------------------------------------------------- main
 
@@ -1344,6 +1347,12 @@ module tb_lme_top #(
     model = new(NUM_GATEWAYS, NUM_INSTRUMENTS, NUM_ORDERS, NUM_LEVELS, LADDER_TICKS, NUM_PARTICIPANTS, ALLOC_MODE);
     scoreboard = new(model, NUM_GATEWAYS);
     scoreboard.trace = $test$plusargs("trace");
+    begin
+      scoreboard_md_view view;
+      view = new(scoreboard);
+      model.walks.view = view;
+      model.walks.trace = scoreboard.trace;
+    end
     invariants = new();
     host = new(axil);
     host.idle_pins();
@@ -1412,6 +1421,11 @@ module tb_lme_top #(
         "auction_close": test_auction_close();
         "auction_empty": test_auction_empty();
         "auction_reset": test_auction_reset();
+        "replay": test_replay();
+        "replay_fault": test_replay_fault();
+        "replay_reset": test_replay_reset();
+        "mass_walk": test_mass_walk();
+        "mass_reuse": test_mass_reuse();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
