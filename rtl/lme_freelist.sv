@@ -437,13 +437,20 @@ module lme_freelist
   ));
 
 `ifndef SYNTHESIS
-  // reference bitmap, simulation only
+  // reference bitmaps, simulation only: indexes free inside the allocator, and handles out at the output
   logic ref_free_r[NUM_ORDERS];
+  logic ref_out_r[NUM_ORDERS];
+  logic deliver_handle;
+  logic [ORDER_W-1:0] deliver_index;
+
+  assign deliver_handle = o_valid && i_ready && o_msg.handle_valid;
+  assign deliver_index = o_msg.handle[ORDER_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_ORDERS; i++) begin
         ref_free_r[i] <= 1'b1;
+        ref_out_r[i] <= 1'b0;
       end
     end else begin
       if (take_index) begin
@@ -451,6 +458,12 @@ module lme_freelist
       end
       if (free_go) begin
         ref_free_r[i_free_index] <= 1'b1;
+      end
+      if (i_free_valid) begin
+        ref_out_r[i_free_index] <= 1'b0;
+      end
+      if (deliver_handle) begin
+        ref_out_r[deliver_index] <= 1'b1;
       end
     end
   end
@@ -460,6 +473,10 @@ module lme_freelist
 
   a_free_allocated_index :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) free_go |-> !ref_free_r[i_free_index]);
+
+  // the property of the uniqueness proof: no handle is delivered while it is out
+  a_handle_unique :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) deliver_handle |-> !ref_out_r[deliver_index]);
 `endif
 
 endmodule
