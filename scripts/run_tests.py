@@ -233,6 +233,7 @@ class Runner:
             command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                        "--x-initial", "unique", "--top-module", test.top, "-f", listing,
                        "-Mdir", folder, "-o", "Vsim", "-j", str(jobs)] + params
+            command += shlex.split(self.args.verilator_args)
             compile_log = os.path.join(folder, "compile.log")
             code, _ = self.execute(command, compile_log, folder, self.args.compile_timeout, "w")
             binary = os.path.join(folder, "Vsim")
@@ -314,6 +315,7 @@ def main():
     parser.add_argument("--sim", default=os.environ.get("LME_SIM", ""),
                         help="'verilator', or any other name for the templated simulator")
     parser.add_argument("--sim-run", default=os.environ.get("LME_SIM_RUN", ""))
+    parser.add_argument("--verilator-args", default="", help="more Verilator options, such as coverage")
     parser.add_argument("--sim-elab", default=os.environ.get("LME_SIM_ELAB", ""))
     parser.add_argument("--sim-param", default=os.environ.get("LME_SIM_PARAM", ""))
     parser.add_argument("--sim-randinit", default=os.environ.get("LME_SIM_RANDINIT", ""))
