@@ -196,9 +196,58 @@ package lme_tb_pkg;
     int type_hits[int];
     int reason_hits[int];
 
+    // cover points of the test plan; LEVELS_FULL and the reserved codes 50 and 51 are not aimed at
+    covergroup report_cover with function sample (int rpt_type, int reason);
+      report_type: coverpoint rpt_type {
+        bins ack = {RPT_ACK};
+        bins reject = {RPT_REJECT};
+        bins fill = {RPT_FILL};
+        bins canceled = {RPT_CANCELED};
+        bins unsolicited = {RPT_UNSOLICITED};
+        bins replaced = {RPT_REPLACED};
+        bins mass_ack = {RPT_MASS_ACK};
+      }
+      report_reason: coverpoint reason {
+        bins length = {RSN_LENGTH};
+        bins field = {RSN_FIELD};
+        bins participant = {RSN_PARTICIPANT};
+        bins instrument = {RSN_INSTRUMENT};
+        bins quantity = {RSN_QUANTITY};
+        bins home_gateway = {RSN_HOME_GATEWAY};
+        bins ts_regression = {RSN_TS_REGRESSION};
+        bins ts_ahead = {RSN_TS_AHEAD};
+        bins rate = {RSN_RATE};
+        bins instr_disabled = {RSN_INSTR_DISABLED};
+        bins part_disabled = {RSN_PART_DISABLED};
+        bins phase = {RSN_PHASE};
+        bins max_qty = {RSN_MAX_QTY};
+        bins lot = {RSN_LOT};
+        bins tick = {RSN_TICK};
+        bins ladder = {RSN_LADDER};
+        bins band = {RSN_BAND};
+        bins store_full = {RSN_STORE_FULL};
+        bins unknown_handle = {RSN_UNKNOWN_HANDLE};
+        bins replace_filled = {RSN_REPLACE_FILLED};
+        bins no_liquidity = {RSN_NO_LIQUIDITY};
+        bins fok_unfillable = {RSN_FOK_UNFILLABLE};
+        bins self_trade = {RSN_SELF_TRADE};
+        bins ioc_remainder = {RSN_IOC_REMAINDER};
+        bins market_remainder = {RSN_MARKET_REMAINDER};
+        bins purge = {RSN_PURGE};
+        bins expiry = {RSN_EXPIRY};
+        bins instr_cancel = {RSN_INSTR_CANCEL};
+      }
+    endgroup
+
+    covergroup home_cover with function sample (bit home_after_cause);
+      home_moved: coverpoint home_after_cause {bins moved = {1'b1};}
+    endgroup
+
     function new(lme_model model, int num_gateways);
       this.model = model;
       this.num_gateways = num_gateways;
+      report_cover = new();
+      home_cover = new();
       flush();
     endfunction
 
@@ -267,6 +316,7 @@ package lme_tb_pkg;
           if (want.image == seen.image || (want.unordered && same_but_event(want.image, seen.image))) begin
             expected[other].delete(i);
             moved++;
+            home_cover.sample(1'b1);
             return 1;
           end
         end
@@ -287,6 +337,7 @@ package lme_tb_pkg;
       all_reports.push_back(x);
       type_hits[int'(x.image.rpt_type)]++;
       reason_hits[int'(x.image.reason)]++;
+      report_cover.sample(int'(x.image.rpt_type), int'(x.image.reason));
       key = key_of(port, x.stream);
       observed[key].push_back(x);
       match(key);

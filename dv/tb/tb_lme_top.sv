@@ -845,11 +845,24 @@ module tb_lme_top #(
     send_at(down, new_order(SIDE_BUY, down, 0, -4, 1, TIF_DAY, 0, 'h7601), drop_ns - 300);
   endtask
 
+  covergroup admin_error_cover with function sample (logic [7:0] cause);
+    admin_cause: coverpoint cause {
+      bins field = {RSN_FIELD};
+      bins participant = {RSN_PARTICIPANT};
+      bins instrument = {RSN_INSTRUMENT};
+      bins phase = {RSN_PHASE};
+      bins tick = {RSN_TICK};
+    }
+  endgroup
+
+  admin_error_cover admin_errors_seen = new();
+
   // each admin error cause in ADMIN_ERROR[7:0], read after every command
   task automatic expect_admin_error(string where);
     logic [31:0] value;
     drain();
     reg_read(REG_ADMIN_ERROR, value);
+    admin_errors_seen.sample(value[7:0]);
     if (value != model.admin_error_reg) fail($sformatf("%s: ADMIN_ERROR %08h, model %08h", where, value, model.admin_error_reg));
     reg_read(REG_IRQ_STATUS, value);
     if (!value[1]) fail($sformatf("%s: IRQ_STATUS bit 1 low after an admin error", where));
