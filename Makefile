@@ -100,16 +100,21 @@ synth:
 	if $(call synth_cmd,$(t)); then pass=$$((pass+1)); else echo "FAIL   synth $(t)  ($(BUILD)/synth/$(t)/synth.log)"; fail=$$((fail+1)); fi;) \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
+# a proof past this wall-clock limit fails
+FORMAL_TIMEOUT ?= 1800
+
 formal:
 	@mkdir -p $(BUILD)/formal; pass=0; fail=0; \
 	proofs="$(wildcard formal/*.sby)"; \
 	if [ -z "$$proofs" ]; then echo "formal: no formal/*.sby yet, not yet available"; exit 1; fi; \
 	for p in $$proofs; do \
 	  n=$$(basename $$p .sby); \
-	  if sby -f -d $(BUILD)/formal/$$n $$p > $(BUILD)/formal/$$n.log 2>&1 \
+	  depth=$$(awk '$$1 == "mode" && $$2 == "bmc" {bmc = 1} $$1 == "depth" {depth = $$2} END {if (bmc) print "bounded, depth " depth; else print "unbounded"}' $$p); \
+	  start=$$(date +%s); \
+	  if timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$n $$p > $(BUILD)/formal/$$n.log 2>&1 \
 	     && grep -q 'DONE (PASS' $(BUILD)/formal/$$n.log; then \
-	    echo "PASS   formal $$n"; pass=$$((pass+1)); \
-	  else echo "FAIL   formal $$n  ($(BUILD)/formal/$$n.log)"; fail=$$((fail+1)); fi; \
+	    echo "PASS   formal $$n  ($$depth, $$(( $$(date +%s) - start )) s)"; pass=$$((pass+1)); \
+	  else echo "FAIL   formal $$n  ($$depth, $(BUILD)/formal/$$n.log)"; fail=$$((fail+1)); fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
@@ -146,14 +151,14 @@ pnr-%:
 	$(GATE_SIM) -I dv/gate $$d/synth/$*.v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) dv/gate/tb_gate_$*.sv --top tb_gate_$* \
 	  > $$d/xcheck.log 2>&1; echo $$? > $$d/xcheck.rc
 
+# the tests of dv/coverage_tests in Verilator, merged line, branch and cover point counts
 coverage:
-	@echo "coverage would run every test under Verilator with --coverage and merge line and branch counts"
-	@echo "coverage: not yet available"; exit 1
+	@$(PYTHON) scripts/coverage.py -j $(JOBS) --out $(BUILD)/coverage
 
 # every step runs even when an earlier one fails, and the closing line sums their counts
 ci:
 	@mkdir -p $(BUILD)/ci; pass=0; fail=0; \
-	for step in lint test elab mutants; do \
+	for step in lint test elab mutants coverage formal; do \
 	  echo "== $$step"; \
 	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $$step 2>&1 | tee $(BUILD)/ci/$$step.log; rc=$${PIPESTATUS[0]}; \
 	  counts=$$(grep -E '^[0-9]+ passed, [0-9]+ failed$$' $(BUILD)/ci/$$step.log | tail -n 1); \
@@ -165,11 +170,11 @@ ci:
 	echo "== ci"; echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 
 check-tools:
-	@missing=0; for t in $(TEAM_TOOLS) verilator slang python3 shuf; do \
+	@missing=0; for t in $(TEAM_TOOLS) verilator verilator_coverage slang sby yosys yosys-abc yosys-smtbmc bitwuzla python3 shuf; do \
 	  command -v $$t >/dev/null || { echo "missing tool: $$t"; missing=1; }; done; exit $$missing
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; sby --version; rumur --version 2>&1 | head -n 1
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants $(BUILD)/model $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/ci
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants $(BUILD)/model $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/coverage $(BUILD)/ci
