@@ -14,7 +14,8 @@ from collections import defaultdict
 # the requirements' figure for lines and for branches
 TARGET = 90.0
 
-VERILATOR_ARGS = "--coverage-line --coverage-user"
+# the generated code is compiled without optimization, because its compile takes longer than the tests
+VERILATOR_ARGS = "--coverage-line --coverage-user -CFLAGS -O0"
 POINT = re.compile(r"^C '(.*)' (\d+)$")
 KNOWN_SOURCES = re.compile(r"^rtl/[^/]+\.sv$")
 
@@ -147,19 +148,28 @@ def main():
         passed += good
         failed += not good
 
-    # tests
-    tests = read_tests(args.tests)
-    run = subprocess.run([sys.executable, "scripts/run_tests.py", "--sim", "verilator", "-j", str(args.jobs),
-                          "--out", os.path.join(out, "tests"), "--tests", ",".join(tests),
-                          "--verilator-args", VERILATOR_ARGS],
-                         stdout=subprocess.PIPE, text=True)
-    print(run.stdout, end="", flush=True)
-    counts = re.findall(r"^(\d+) passed, (\d+) failed$", run.stdout, re.M)
-    if counts:
-        passed += int(counts[-1][0])
-        failed += int(counts[-1][1])
-    else:
-        verdict(False, "coverage tests gave no count")
+    # tests; the top-level ones start at once beside the unit tests, because their compile is the longest
+    tests = ",".join(read_tests(args.tests))
+    top_jobs = max(1, args.jobs // 2)
+    runs = []
+    for groups, jobs in (("top", top_jobs), ("", max(1, args.jobs - top_jobs))):
+        command = [sys.executable, "scripts/run_tests.py", "--sim", "verilator", "-j", str(jobs),
+                   "--out", os.path.join(out, "tests"), "--tests", tests, "--verilator-args", VERILATOR_ARGS]
+        if groups:
+            command += ["--groups", groups]
+        else:
+            command += ["--groups", ",".join(sorted(os.path.basename(p)[:-5] for p in glob.glob("dv/tests.d/*.list")
+                                                    if not p.endswith("/top.list")))]
+        runs.append(subprocess.Popen(command, stdout=subprocess.PIPE, text=True))
+    for run in runs:
+        text = run.communicate()[0]
+        print(text, end="", flush=True)
+        counts = re.findall(r"^(\d+) passed, (\d+) failed$", text, re.M)
+        if counts:
+            passed += int(counts[-1][0])
+            failed += int(counts[-1][1])
+        else:
+            verdict(False, "coverage tests gave no count")
 
     # merge
     data = sorted(glob.glob(os.path.join(out, "tests", "*", "coverage.dat")))
