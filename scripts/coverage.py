@@ -7,6 +7,7 @@ import glob
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 from collections import defaultdict
@@ -139,7 +140,8 @@ def main():
 
     root = os.path.abspath(".")
     out = os.path.abspath(args.out)
-    os.makedirs(out, exist_ok=True)
+    shutil.rmtree(out, ignore_errors=True)
+    os.makedirs(out)
     passed, failed = 0, 0
 
     def verdict(good, text):
