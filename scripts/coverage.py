@@ -152,7 +152,7 @@ def main():
 
     # tests; the top-level ones start at once beside the unit tests, because their compile is the longest
     tests = ",".join(read_tests(args.tests))
-    top_jobs = max(1, args.jobs // 2)
+    top_jobs = max(1, (args.jobs + 1) // 2)
     runs = []
     for groups, jobs in (("top", top_jobs), ("", max(1, args.jobs - top_jobs))):
         command = [sys.executable, "scripts/run_tests.py", "--sim", "verilator", "-j", str(jobs),
