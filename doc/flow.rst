@@ -43,12 +43,13 @@ target         what it runs                                                  in 
                and unit top
 ``test``       every listed test in the simulator                            yes
 ``mutants``    the mutant rows of ``MUTANT_UNITS``                           yes
-``ci``         lint, test, elab and mutants, with one closing count          yes
+``coverage``   line, branch and cover point coverage in Verilator            yes
+``formal``     each ``formal/*.sby`` in SymbiYosys                           yes
+``ci``         lint, test, elab, mutants, coverage and formal, with one      yes
+               closing count
 ``model``      each ``model/*.m`` in rumur, five minutes each                no
 ``synth``      both full-size builds at the ASAP7 slow corner                no
-``formal``     each ``formal/*.sby`` in SymbiYosys                           no
 ``pnr``        layout at reduced size, unit by unit, with equivalence        no
-``coverage``   line and branch coverage in Verilator (not yet available)     no
 =============  ============================================================  ==========
 
 Every target prints one line a check and closes with ``N passed, N failed``
@@ -227,13 +228,48 @@ checks each routed netlist for equivalence with its RTL. Both need
 ``FLOW_HOME`` to point at OpenROAD-flow-scripts. The Implementation document
 describes both.
 
-``make formal`` runs every ``formal/*.sby`` and fails on any result other
-than PASS. ``make coverage`` is not yet available and fails.
+Coverage
+--------
+
+``make coverage`` runs ``scripts/coverage.py``. The tests named in
+``dv/coverage_tests`` are run in Verilator through the test runner, compiled
+with ``--coverage-line --coverage-user``, into ``build/coverage/tests/``. The
+counts are merged with ``verilator_coverage`` into
+``build/coverage/merged.dat``, and an annotated copy of the sources is written
+to ``build/coverage/annotated/``. A coverage point is counted once for all
+instances of its line, so a line is hit when any instance in any test hits
+it. Only ``rtl/*.sv`` is counted, which leaves out the testbench and the macro
+models of ``rtl/macros/``. Lines and branches of code that no test elaborates
+(a generate branch of parameters that no test uses) carry no coverage point
+and are not counted.
+
+``dv/coverage_exclusions`` lists every exclusion, one a line, as a file
+pattern, the text of the first and of the last line left out, and the reason
+after ``#``. A line without a reason, or one that matches no source line,
+fails. ``dv/coverage_points`` names the covergroup coverpoints of the test
+plan, whose bins are read from the merged counts because Verilator's
+``get_coverage()`` returns 0.
+
+``build/coverage/summary.txt`` holds lines and branches per RTL file and in
+total. The target prints one line for each test run, one for the total of
+lines, one for the total of branches, one for each cover point and one for
+each RTL module that no test reaches. A total below 90%, a cover point bin
+never hit, a failed test or a missing data file fails.
+
+Formal
+------
+
+``make formal`` runs every ``formal/*.sby`` under a wall-clock limit of half
+an hour (``FORMAL_TIMEOUT``, in seconds). Only a result of PASS passes, so a
+proof that ends undecided, fails or runs out of time fails. The line of each
+proof gives its depth when it is bounded, and its run time.
 
 Continuous integration
 ----------------------
 
 ``.ci/run`` runs on a clean clone as root. It installs the Debian packages it
-needs, checks that the simulator, the synthesis tool, Verilator and slang are
-on the path, and runs ``make ci``, which runs lint, test, elab and mutants
+needs, checks that the simulator, the synthesis tool, Verilator,
+``verilator_coverage``, slang, SymbiYosys, Yosys with ``yosys-abc`` and
+``yosys-smtbmc``, and bitwuzla are on the path (``make check-tools``), and
+runs ``make ci``, which runs lint, test, elab, mutants, coverage and formal
 even after a failure and sums their counts into one closing line.
