@@ -172,8 +172,161 @@ Cover points
 The scoreboard prints the count of every report type and every reason code
 seen (lines starting ``cover:``). The directed tests aim at every ingress,
 pre-trade and core reason except LEVELS_FULL, which only the model self-test
-reaches, and the reserved codes 50 and 51. Every admin error cause is read
-from ADMIN_ERROR by top_admin_errors.
+reaches, and the reserved codes 50 and 51. ADMIN (25) belongs to an admin
+command, which has no gateway, so it is seen in ADMIN_ERROR and never in a
+report. Every admin error cause is read from ADMIN_ERROR by top_admin_errors.
+
+The same points are covergroups of the testbench, which the coverage run
+counts (``dv/coverage_points``):
+
+===============  ==================================================  =======================
+coverpoint       bins                                                sampled
+===============  ==================================================  =======================
+report_type      the seven report types                              every report taken
+report_reason    reasons 1 to 9, 16 to 24, 33 to 37, 48, 49 and 52   every report taken
+                 to 54
+home_moved       a report matched at a home set after its cause      each such match
+admin_cause      FIELD, PARTICIPANT, INSTRUMENT, PHASE and TICK      every ADMIN_ERROR read
+                                                                     of top_admin_errors
+===============  ==================================================  =======================
+
+Coverage
+========
+
+Line and branch coverage of ``rtl/`` is measured in Verilator by ``make
+coverage``, on the tests named in ``dv/coverage_tests``. The target is 90% of
+the lines and 90% of the branches. The testbench and the macro models are not
+counted.
+
+Verilator compiles the testbench once for each parameter set, so the run
+takes a subset of the test lists. It holds every unit testbench at its
+default parameters, the parameter sets that elaborate other RTL (the SRAM
+FIFO, the RAM wrappers at macro size, the priority encoder from the top bit
+and the matching core in the pro-rata build), and twelve directed top-level
+tests at the equities point that reach the report types, reasons and admin
+causes. Left out are the other parameter sets of the unit testbenches, which
+run the same RTL at other sizes, model_selftest, which has no RTL, the
+smallest and 16-gateway top-level points, top_store_full and the long random
+and measurement runs of the top list. The top-level binary alone takes
+several minutes to compile. top_disconnect and top_reset_mid are left out
+because they fail in Verilator and pass in the simulator. In both the engine
+reports a trade where the model expects a new level: in top_disconnect at seq
+30 (a trade of 2 at -3 where the model expects a level of 5), after a link
+drop, and in top_reset_mid at seq 59, after the reset in mid-traffic, where
+the model then also flags handle index 17 as handed out while live. The cause
+was not found.
+
+``make coverage`` was run at JOBS=3 on this machine while other jobs shared
+it, and took 32 minutes of wall-clock time (40 minutes of processor time).
+That run still held top_disconnect and top_reset_mid, which failed, so the
+step reported 108 checks passed and 3 failed. Lines and branches met the
+target:
+
+==============================  =======  ============  ========  ============
+module file                     lines    hit           branches  hit
+==============================  =======  ============  ========  ============
+``lme_alloc_fifo.sv``           100.0%   2 of 2        100.0%    6 of 6
+``lme_alloc_prorata.sv``        100.0%   37 of 37      100.0%    18 of 18
+``lme_alloc_prorata_emit.sv``   100.0%   92 of 92      100.0%    36 of 36
+``lme_alloc_prorata_scan.sv``   98.9%    182 of 184    95.2%     59 of 62
+``lme_clock_gate.sv``           100.0%   3 of 3        100.0%    2 of 2
+``lme_core_ctl.sv``             100.0%   8 of 8        100.0%    4 of 4
+``lme_crc64.sv``                23.8%    5 of 21       100.0%    2 of 2
+``lme_dispatch.sv``             100.0%   159 of 159    100.0%    54 of 54
+``lme_dispatch_instr.sv``       100.0%   17 of 17      100.0%    12 of 12
+``lme_dispatch_ring.sv``        100.0%   33 of 33      100.0%    14 of 14
+``lme_div.sv``                  100.0%   37 of 37      100.0%    12 of 12
+``lme_egress.sv``               100.0%   51 of 51      100.0%    12 of 12
+``lme_evgen.sv``                100.0%   50 of 50      100.0%    20 of 20
+``lme_evgen_queue.sv``          100.0%   20 of 20      100.0%    8 of 8
+``lme_fifo.sv``                 100.0%   43 of 43      100.0%    12 of 12
+``lme_fifo_sram.sv``            100.0%   26 of 26      100.0%    10 of 10
+``lme_freelist.sv``             100.0%   109 of 109    100.0%    48 of 48
+``lme_hash.sv``                 100.0%   75 of 75      100.0%    38 of 38
+``lme_ingress.sv``              100.0%   265 of 265    99.1%     109 of 110
+``lme_ingress_slot.sv``         74.3%    26 of 35      100.0%    4 of 4
+``lme_journal.sv``              100.0%   69 of 69      100.0%    16 of 16
+``lme_match.sv``                100.0%   70 of 70      100.0%    20 of 20
+``lme_match_exec.sv``           96.8%    451 of 466    100.0%    56 of 56
+``lme_match_issue.sv``          100.0%   149 of 149    97.6%     41 of 42
+``lme_match_prorata.sv``        100.0%   63 of 63      100.0%    8 of 8
+``lme_match_top_order.sv``      100.0%   12 of 12      100.0%    10 of 10
+``lme_match_walk.sv``           97.4%    228 of 234    97.3%     72 of 74
+``lme_mcancel.sv``              100.0%   144 of 144    100.0%    54 of 54
+``lme_mdtx.sv``                 100.0%   60 of 60      100.0%    22 of 22
+``lme_ostore.sv``               100.0%   7 of 7        100.0%    6 of 6
+``lme_pchain.sv``               98.9%    91 of 92      98.0%     49 of 50
+``lme_pretrade.sv``             100.0%   187 of 187    98.1%     53 of 54
+``lme_pretrade_payload.sv``     100.0%   13 of 13      100.0%    6 of 6
+``lme_pretrade_ref.sv``         100.0%   68 of 68      100.0%    26 of 26
+``lme_pretrade_table.sv``       99.0%    101 of 102    100.0%    12 of 12
+``lme_prio_enc.sv``             100.0%   10 of 10      100.0%    6 of 6
+``lme_ram_1r1w.sv``             53.3%    16 of 30      85.7%     12 of 14
+``lme_ram_pdp.sv``              100.0%   98 of 98      100.0%    32 of 32
+``lme_ram_sp.sv``               57.6%    19 of 33      87.5%     14 of 16
+``lme_regs.sv``                 83.8%    165 of 197    78.4%     58 of 74
+``lme_replay.sv``               100.0%   83 of 83      100.0%    28 of 28
+``lme_rr_arb.sv``               100.0%   14 of 14      100.0%    10 of 10
+``lme_seq.sv``                  98.3%    58 of 59      95.0%     19 of 20
+``lme_seq_merge.sv``            94.9%    37 of 39      83.3%     10 of 12
+``lme_skid.sv``                 100.0%   25 of 25      100.0%    8 of 8
+``lme_sweep.sv``                100.0%   8 of 8        100.0%    4 of 4
+``lme_top.sv``                  100.0%   21 of 21      75.0%     6 of 8
+total                           96.9%    3507 of 3620  97.1%     1138 of 1172
+==============================  =======  ============  ========  ============
+
+Without the counts of the two failing tests the totals and every file's
+figures are the same. What was not reached:
+
+* Three bins of report_reason: TS_REGRESSION, which only top_disconnect
+  reached in the run, STORE_FULL, which the store-full tests are written to
+  reach (both outside the run), and IOC_REMAINDER, which none of the
+  top-level tests of the run produced. The cover point check fails on them
+  until tests that reach them join the run.
+* In ``lme_crc64``, ``lme_ingress_slot``, ``lme_ram_sp`` and
+  ``lme_ram_1r1w`` the lines missed are constant functions, which run during
+  elaboration. Verilator folds them and never counts them. They are not
+  excluded.
+* ``lme_regs`` (84% of lines, 78% of branches): register accesses that the
+  twelve top-level tests do not make, among them replay mode in CTRL, a
+  HOLD_W above its maximum, IRQ_ENABLE, the table readout (TBL_INDEX,
+  TBL_SELECT and TBL_DATA) and reads of the rate and argument registers.
+* ``lme_top``: the replay side of the front-end select, because no test of
+  the run drives replay at the top level.
+
+==============================  ==============================================================
+exclusion                       reason
+==============================  ==============================================================
+from ``// assertions`` to       the assertion section at the end of every module, with the
+``endmodule``, every file       reference state behind its assertions (the allocator's
+                                reference bitmaps), is a simulation check and is not taped out
+==============================  ==============================================================
+
+Formal proofs
+=============
+
+``make formal`` runs two proofs in SymbiYosys. Each drives one unit with free
+inputs at a small size and checks one property, which the unit also asserts
+as concurrent SVA at the end of its module, so the unit tests run the same
+check in the simulator.
+
+============  =========================================  =======================  ==================  ===================
+proof         property                                   size                     result              assertion and tests
+============  =========================================  =======================  ==================  ===================
+lme_seq       a message that is not late leaves the      2 gateways,              bounded, depth 24   ``a_merge_order``,
+              merge from a head, with the smallest key   HOLD_DEPTH 2, times      (smtbmc with        seq_* tests
+              of every head, once due, and while no      below 4,096 ns           bitwuzla)
+              queue holds a key the compare tree has
+              not seen
+lme_freelist  no handle is delivered while it is out,    32 orders in 4-bit       unbounded           ``a_handle_unique``,
+              that is delivered and not freed since      words                    (abc pdr)           freelist_* tests
+============  =========================================  =======================  ==================  ===================
+
+The sequencer's proof starts from reset and holds for the first 24 cycles of
+every input sequence, so a failure that needs a longer run is not excluded.
+Both proofs passed with ``make formal``. On this machine, while other jobs
+shared it, lme_seq took 339 s of wall-clock time (82 s of process time) and
+lme_freelist 369 s (149 s). They run one after the other in CI.
 
 Tests
 =====
@@ -402,5 +555,5 @@ In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
-Not run: the futures parameter point, replay, the auction, pro-rata, and the
-coverage target.
+Not run: the futures parameter point, replay, the auction and pro-rata. The
+coverage figures are under Coverage.

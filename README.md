@@ -93,10 +93,11 @@ make lint      # Verilator -Wall and slang on both builds and every unit top
 make elab      # synthesis lint: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
 make mutants   # the mutant table
-make ci        # lint, test, elab and mutants, the command CI runs (.ci/run)
+make coverage  # line, branch and cover point coverage in Verilator, tests of dv/coverage_tests
+make formal    # SymbiYosys proofs
+make ci        # lint, test, elab, mutants, coverage and formal, the command CI runs (.ci/run)
 make perf      # one-million-message throughput run, outside CI
 make model     # Murphi protocol models, outside CI
-make formal    # SymbiYosys proofs
 make synth     # full-size synthesis of both builds
 make pnr       # reduced-size layout, unit by unit, with equivalence
 ```
@@ -126,9 +127,19 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   s2, s3 and small) fail on a limit of the reference model, which cannot
   foresee when the walker reaches each order. Their variants without mass
   cancels pass. They are in `dv/known_issues.list`.
-* Coverage is not measured (`make coverage` fails), and the formal proofs are
-  not in CI. The sequencer's ordering proof is bounded (depth 24); the
-  allocator's uniqueness proof is unbounded at 32 orders.
+* Coverage (`make coverage`, a subset of the tests in Verilator): 96.9% of
+  lines and 97.1% of branches of the RTL, above the target of 90%, but three
+  report reason bins of the test plan's cover points are not hit
+  (TS_REGRESSION, STORE_FULL and IOC_REMAINDER), so the coverage step fails
+  in CI. The run that gave these figures still held top_disconnect and
+  top_reset_mid; without them the totals are the same.
+* top_disconnect and top_reset_mid fail in Verilator and pass in the
+  simulator. In both the engine reports a trade where the model expects a new
+  level, at seq 30 after a link drop and at seq 59 after the reset in
+  mid-traffic. The cause was not found, and both are left out of the coverage
+  run.
+* The sequencer's ordering proof is bounded (depth 24); the allocator's
+  uniqueness proof is unbounded at 32 orders.
 * Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
   matching core's execute stage misses it by about 2 ns with an ideal clock.
   The shipped builds were not laid out and their netlists have not run a
