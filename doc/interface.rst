@@ -509,14 +509,16 @@ its last level, in both builds, so the marginal level is never allocated pro
 rata. Orders that are not filled completely keep resting with their remaining
 quantity and their place.
 
-The uncross publishes, in order: the auction record (price P, word_a V(P),
-word_b the absolute imbalance at P, word_c the imbalance side, 0 when buys are
+The uncross publishes, in order: the auction record (price P, volume V(P),
+imbalance the absolute imbalance at P, word_c the imbalance side, 0 when buys are
 in surplus or there is no imbalance and 1 when sells are), then for each fill
 the buy order's fill report and the sell order's fill report (aggressor flag
 clear on both, price P), then the level records of the levels the fills
 changed, then the phase record. The fills' level records are one level change
 or delete record per level, sent when the cursor of its side leaves the level
-or stops in it. A closing uncross is followed by the expiry of every resting
+or stops in it. When both cursors leave or stop at one fill, the buy side's
+record comes first. Self-trade prevention does not apply to the fills of an
+uncross. A closing uncross is followed by the expiry of every resting
 order. Every report and record of the uncross carries the sequence number of
 the INSTR_PHASE command. Messages of the instrument sequenced after the command
 wait in its queue and see the book after the uncross and the new phase.
@@ -664,6 +666,8 @@ Field rules:
 * A reject carries the allocated handle when the journal shows one, otherwise
   the message's handle, and leaves 0, except REPLACE_FILLED, whose leaves is
   the order's remaining quantity. Its done flag is set for a new order only.
+  An ingress reject counts as a new order when the low four bits of its
+  msg_type byte are 1, because the journal keeps only those bits.
 * A cancelled report carries the order's client order ID, price and remaining
   quantity (as qty), with leaves 0.
 * An IOC that fills nothing is acknowledged and then cancelled with
@@ -700,7 +704,8 @@ bytes    bits  field          meaning
 28-31    32    word_b
 32-35    32    word_c         third beat, trade and auction only
 36-39    32    word_d
-40-47    64    zero
+40-43    32    word_e         auction only, else zero
+44-47    32    word_f         auction only, else zero
 =======  ====  =============  =================================================
 
 ============================  =============  ==============  ================  ===============
@@ -709,10 +714,15 @@ record                        word_a         word_b          word_c            w
 level add, change, delete     level qty      order count     (none)            (none)
 trade                         traded qty     orders filled   level qty after   order count
                                                                                after
-auction                       volume         imbalance qty   imbalance side    0
+auction                       volume bits    imbalance bits  imbalance side    0
+                              [31:0]         [31:0]
 phase                         new phase      0               (none)            (none)
 snapshot level                level qty      order count     (none)            (none)
 ============================  =============  ==============  ================  ===============
+
+The volume and the imbalance of an auction can exceed 32 bits, because they
+add up whole sides of the book. The auction record carries bits [63:32] of the
+volume in word_e and bits [63:32] of the imbalance in word_f.
 
 One trade record is sent per aggressor and level, when the aggressor leaves the
 level or stops. It carries the level's state after the aggressor, including
@@ -776,13 +786,21 @@ side, ord_type, tif) carry the low bits of an ingress reject's raw field.
 
 Determinism. Everything from the dispatcher to the output buffers is the core
 domain. It advances under one enable. The enable drops when an output buffer
-lacks room for the worst case of the next two cycles, and in replay while the
-next record is not at the dispatcher. The core-cycle counter counts enabled
+lacks room for the worst case of the next two cycles. In replay it also drops
+in the cycle after each take, and while the next record is not at the
+dispatcher, except that while a record that has reached the replay reader's
+output is on its way, the core runs until the counter reaches that record's
+core cycle.
+Work that frees a handle the allocator waits for is therefore done, as it was
+when the journal was written. When the replay input holds, the core stops in
+the cycle after the last take, and the work of that record goes on when the
+next record arrives or when CTRL.REPLAY is cleared. The core-cycle counter counts enabled
 cycles from 0 after reset. Nothing in the core domain reads the time input or
 the tables. Given the same records at the same core cycles, the core makes the
 same steps and writes the same bytes to every output stream.
 
-Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set. In replay the
+Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set, and it can be
+cleared at any time. In replay the
 ingress ports hold ``tready`` low, the journal output is idle, and records from
 the replay input pass through the handle allocator and pre-trade to the
 dispatcher, which takes each at its recorded core cycle. The allocator claims
@@ -800,7 +818,11 @@ code  name         fault
 ====  ===========  ==============================================================
 
 Records ahead of the faulty one are delivered. Nothing from the faulty record
-on is delivered until CTRL.REPLAY is cleared. Replaying a journal from reset gives byte-identical
+on is delivered until CTRL.REPLAY is cleared. Clearing it discards what the
+replay reader holds, also a record at its output that the handle allocator is
+still refusing. Records that the allocator has already taken are then taken
+by the dispatcher as in live operation, without waiting for their core cycle,
+and journaled. Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
 State hash
@@ -862,14 +884,21 @@ Updates. The core presents one update for every order that comes to rest
 invalid), every change of a resting order's image (a fill that leaves a
 remainder, a replace), and every change of the instrument image (INSTR_REF,
 INSTR_TICK, INSTR_PHASE, INSTR_ENABLE). A replace that loses its place may be
-presented as one change, because the place is not in the image.
+presented as one change, because the place is not in the image. An admin
+command that is an admin error changes no image.
 
 Checkpoint. A CHECKPOINT command starts a new epoch when the dispatcher takes
 it, once every context is idle. The value at the checkpoint therefore holds
-every message sequenced before the command and none after it. Epochs count
-from 0 at reset, and epoch 0 starts when the initialization sweep ends. The
-value of every instrument at the start of the current epoch is readable until
-the next checkpoint. The hash as it is between checkpoints cannot be read.
+every message sequenced before the command and none after it. The cancels of
+the mass-cancel walker are not sequenced: a checkpoint taken while a mass
+cancel or a disconnect is being walked holds the orders the walker cancelled
+before the take, and not those it cancels after. That point depends only on
+core cycles, so replay repeats it. Epochs count from 0 at reset, and epoch 0
+starts when the initialization sweep ends. A HASH_INSTR load that reaches the
+hash unit two or more cycles after the take shows the new epoch, also while
+the core is stopped. The value of every instrument at the start of the
+current epoch is readable until the next checkpoint. The hash as it is
+between checkpoints cannot be read.
 
 Registers, at free offsets of the register map:
 
@@ -887,10 +916,8 @@ new values. An instrument at or above NUM_INSTRUMENTS loads instrument 0, as
 TBL_INDEX does. To read a checkpoint, software writes CMD with CHECKPOINT,
 then writes HASH_INSTR and reads HASH_EPOCH until the epoch has advanced. It
 then loads each instrument in turn. A HASH_EPOCH that moved on during the
-pass shows that a later checkpoint was taken.
-
-The state hash is not yet connected to the core, and its registers are not
-yet in the register file.
+pass shows that a later checkpoint was taken. HASH_LO, HASH_HI and HASH_EPOCH
+read 0 until the first HASH_INSTR write after reset.
 
 Register map
 ============
@@ -924,6 +951,10 @@ offset   name            type  fields
 0x140    TBL_INDEX       RW    [15:0] entry index; a write loads TBL_DATA
 0x144    TBL_SELECT      RW    [0] 0 instrument, 1 participant
 0x148    TBL_DATA0..8    RO    at 0x148 + 4i, the loaded entry, see below
+0x180    HASH_INSTR      RW    state hash readout, see State hash
+0x184    HASH_LO         RO
+0x188    HASH_HI         RO
+0x18C    HASH_EPOCH      RO
 0x200    COUNTER_LO/HI   RO    counter c at 0x200 + 8c (low word) and 0x204 + 8c (high word);
                                reading the low word latches the high word
 =======  ==============  ====  ================================================================
@@ -1111,6 +1142,11 @@ lme_evgen              lme_egress[g]           valid, rpt                  repor
 lme_evgen              lme_mdtx                valid, md                   md_event_t
 lme_evgen, lme_mdtx,   lme_core_ctl            room                        room for two cycles of worst case
 lme_pchain
+lme_match              lme_hash                hash_valid, hash_upd        hash_upd_t, one state hash update
+                                                                           a core cycle
+lme_dispatch           lme_hash                checkpoint                  CHECKPOINT taken
+lme_regs               lme_hash                hash_rd_valid, instr;       HASH_INSTR readout
+                                               done, value, epoch
 =====================  ======================  ==========================  =====================================
 
 The mass-cancel walker in the chain unit sends each cancel to the dispatcher as
@@ -1124,7 +1160,11 @@ Admin commands reuse core_msg_t fields on their way to the core. For
 INSTR_PHASE, pos[2:0] carries the phase before the command and phase the new
 one. For INSTR_REF, ref_shift is the number of words the base moves (the most
 negative value means a full purge), cidx is the base index before the move and
-pos the new reference position.
+pos the new reference position. For INSTR_REF, INSTR_TICK, INSTR_PHASE and
+INSTR_ENABLE, hash_delta is the CRC-64/XZ of the instrument image before the
+command XOR that of the image after it, worked out by pre-trade from its
+table. These four commands go to the core, which passes hash_delta to the
+state hash at their head step.
 
 Latency budget, W = 0 and an idle engine, from the last ingress beat to the
 first ack beat (64 cycles allowed):

@@ -31,6 +31,16 @@ component                   job
 ``lme_model``               the reference model (``lme_ref_pkg``)
 ``lme_scoreboard``          compares reports and market data with the model
 ``lme_invariants``          replays the observed reports in cause order and checks the book
+``report_tap``, ``md_tap``  keep every whole report of a port and every market data record,
+                            as they left the engine, for the replay comparison
+``journal_tap``             keeps the journal of a live run, and counts journal beats offered
+                            while the journal must be idle
+``replay_driver``           drives stored records into the replay port with random gaps and
+                            stalls, holds after each CHECKPOINT record, and can corrupt one
+                            record
+``replay_compare``          compares the streams of a replay with those of the live run
+``level_traffic``           the random traffic with a share of small orders spread far over
+                            the ladder, to fill level buckets
 ==========================  =================================================================
 
 The time input advances by 3.125 ns a cycle as a whole number of nanoseconds,
@@ -89,11 +99,62 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
-A participant mass cancel or a disconnect runs whole at its place in sequence
-order. A test that knows the walker reaches one instrument only after that
-instrument's next message sets ``walk_late_instrument``. The walk's orders in
-that instrument are then cancelled after that message, those already gone are
-skipped and not counted, and the completion ack follows.
+The call auctions are kept in a file of their own within the model. In PRE_OPEN
+and CLOSING a market order rests as a day limit order at the reference position
+plus or minus the protection, clipped to the ladder, and limit IOC and FOK
+orders are refused with PHASE. At the opening and the closing uncross the model
+computes B(p), S(p), V(p) and the imbalance at every occupied price of either
+side from cumulative sums in one pass per side, and picks the price by the
+four rules in their order. It then runs the two cursors, buys from the highest
+price and sells from the lowest, oldest first, and pairs them until V(P) has
+traded on each side. It publishes the auction record, a buy fill and a sell
+fill per pair, one level record for each level a cursor leaves or stops in,
+then the phase record and, at the close, the expiries. Each uncross is logged
+with its sequence number, the core cycle of its journal record, the number of
+occupied levels and the result, for the tests that time or inspect it.
+The model computes the state hash of every instrument from its own book, by
+the definition of the specification: the CRC-64/XZ of the 32-byte image of
+every resting order, of the instrument image and of the instrument image at
+reset, combined by XOR. An instrument whose image equals the one at reset and
+that holds no order has hash 0. The hashes of all instruments are taken when
+the model executes a CHECKPOINT record and are kept by epoch. This code is
+in its own file, ``lme_ref_hash.svh``, included in the model class.
+
+Participant mass cancels and disconnects are judged against the engine's own
+placement, because the specification lets the walker's timing decide where
+each walker cancel falls among the later messages of an instrument. When a
+walk starts, the model lists its eligible orders in each instrument, in chain
+order (the sequence number of the new order), as they stand at the walk's
+place in that instrument's sequence. While an instrument has eligible orders
+that the walker has not reached, the model holds the instrument's later
+messages. The engine's next level change or delete record of the instrument
+that carries the request's sequence number is a walker cancel. It must fit the
+first live eligible order of its participant's chain (side, price, and the
+level's quantity and order count after the cancel), and the model cancels that
+order at that place. Any other record lets the next held message run. An
+eligible order that has ended by the time the walker would reach it is skipped
+and not counted, and the completion ack counts the cancels placed.
+
+These are errors: a walker record that fits no eligible order, one that skips
+a live order of its participant's chain, one of a later walk while an earlier
+walk still has live orders in the instrument, a walker record before the
+request in the instrument's order (it then fails the comparison), and an
+eligible order still live when the engine has gone quiet.
+
+A held message that publishes no market data when it runs ahead of the walker
+cancel (a replace rejected with REPLACE_FILLED, a FOK that cannot fill, an IOC
+stopped by self-trade prevention) is run on trial both ways on a copy of the
+instrument's book. Its own records after the walker's, or its first report
+that differs between the two orders, place it. Messages of other instruments
+run at once. Admin commands that reach across instruments (PART_CONFIG and
+admin errors) wait until no instrument is held, and so does every record after
+them. When the engine hands out the index of an order whose end the model
+still holds back, the model keeps that order aside under its handle.
+
+A test that knows the walker reaches one instrument only after that
+instrument's next message may still set ``walk_late_instrument``, which turns
+the placement off and runs the walk at its place in sequence order, with the
+walk's orders in that instrument cancelled after that message.
 
 The model has its own test, ``model_selftest``, which needs no design. It
 plays the engine's part by journaling the heads of the model's queues, and
@@ -120,14 +181,18 @@ instrument i    every other report of instrument i, in sequence order
 
 Within one cause whose order among orders is not specified (purge, expiry,
 mass cancel, instrument cancel), reports and records are matched in any order
-and event_index is left out of the match. The phase record of an INSTR_PHASE
+and event_index is left out of the match. The reports and records of an
+uncross are compared in their specified order, and only the expiries after a
+closing uncross are matched in any order. The phase record of an INSTR_PHASE
 must come before the expiries it starts, and a snapshot is compared in its
 specified order (begin, bids from low to high price, asks from low to high,
 end). Market data is compared per instrument in md_seq order, and md_seq is
 checked for a gap on every record. The level records of a participant mass
-cancel or a disconnect come from the walker, which reaches an instrument while
-its later messages run, so records of later causes may pass them. Mass cancel
-acks of one gateway are matched in any order, with every field compared.
+cancel or a disconnect are compared at the place the model gave them from the
+engine's stream, as above. Mass cancel acks of one gateway are matched in any
+order, with every field compared. An ack whose cause the model has not yet
+run (its journal record is late, or its walk is held) waits for it, and one
+left over at the end is an error.
 After a link goes down its gateway's reports are compared as a subsequence,
 and the ones missing are counted as discarded.
 
@@ -152,10 +217,16 @@ from the model:
   and quantity, on the opposite side;
 * the aggressor's fill price is within its limit and a resting order fills at
   its own price;
+* a fill with the aggressor flag clear that does not answer an aggressor fill
+  is an uncross fill: it must be a buy, followed at the next event index by a
+  sell's fill at the same price and quantity, and the price must lie within
+  both orders' limits;
 * no resting order fills while an order on its side with a better price, or the
   same price and an earlier resting sequence number, is live;
 * leaves equals quantity minus filled minus cancelled on every report;
-* no instrument is crossed after a cause, unless a call phase was used.
+* no instrument is crossed after a cause while it is outside PRE_OPEN and
+  CLOSING, as the phase commands in the journal set them, so every uncross
+  must leave an uncrossed book.
 
 A walker cancel sends no report, so the replay cannot tell when it ends an
 order. From a participant's mass cancel ack on, that participant's older
@@ -165,6 +236,119 @@ of the ranking and crossing checks.
 The replay is skipped in a test where a link went down, because discarded
 reports leave the shadow book incomplete, and in the throughput run, for its
 length; the model comparison still runs in both.
+
+Replay
+======
+
+A replay test has two runs of the engine. The live run is random traffic in
+rounds, with CHECKPOINT commands between and during the rounds. The taps keep
+every report of every gateway, the market data and the journal. The engine is
+then reset, CTRL.REPLAY is set while STATUS.IDLE is set, and the journal is
+driven into the replay port. The replay run uses other ``tready`` patterns
+than the live run (35% on even ports and 100% on odd ones against 70%, and 45%
+against 70% on market data), and the replay input has random gaps and stalls
+of up to 100 cycles. The live run waits 100 cycles after initialization
+before its first command, so that the replay's first record reaches the
+dispatcher before the core cycle it was taken at, and it ends with an
+INSTR_LIMITS command that changes nothing, so that the last CHECKPOINT is not
+the journal's last record. Once the whole journal has been fed and the
+outputs have been quiet for 2,000 cycles, CTRL.REPLAY is cleared, which lets
+the core finish the work of the last record.
+
+The checks of the replay run:
+
+* every report stream is identical, report by report, to the live run's; a
+  port whose link went down in the live run lost the reports the engine
+  discarded, so its live stream must be a subsequence of the replay's;
+* the market data stream is identical, record by record, with the same record
+  lengths;
+* after every CHECKPOINT record the replay input holds (``+pause_lead=1``
+  holds one record later), and the hashes are read
+  with the register procedure of the specification (HASH_INSTR written until
+  HASH_EPOCH shows the epoch, then each instrument loaded and HASH_LO,
+  HASH_HI and HASH_EPOCH read); every value equals the live run's, and an
+  instrument read in the replay only must be 0;
+* the gateway ports hold ``tready`` low and the journal output stays idle
+  while CTRL.REPLAY is set;
+* CTRL reads 1 in replay and 0 once cleared, and STATUS shows no replay error
+  at the end.
+
+In the live run the same register procedure reads the hashes after each
+CHECKPOINT, and each value must equal the model's hash of that epoch. With
+at most 128 instruments every instrument is read at every checkpoint. With
+more, the instruments read are those with traffic, the next one and the last
+one, and the replay reads every instrument at its last checkpoint when there
+are at most 512. HASH_INSTR is also written with NUM_INSTRUMENTS, which must
+load instrument 0. Each pass prints how many of its hashes are not zero. The counters
+of both runs are printed and not compared, because the specification does not
+say which of them count replayed records.
+
+The model judges the live run only where it is exact. With ``+judge=0`` the
+scoreboard and the model are left out, and the live run is judged by the
+replay alone. This is needed for mass cancels and link drops inside the
+traffic, where the model cannot foresee the walker, for the futures build,
+whose pro-rata allocation the model does not have, for level buckets near
+full, where the model's LEVELS_FULL is exact only while the buckets have
+room, and for call phases, whose uncross the model does not have. The model
+cancels a walk's orders in book order, while the walker takes them in chain
+order, so even a participant mass cancel at a quiet point gives level
+records the model does not match when the participant has two orders at one
+level. The judged tests therefore run no mass cancel and no link drop.
+
+Options of the replay tests:
+
+===================  ========  ==============================================================
+plusarg              default   effect
+===================  ========  ==============================================================
+``+messages``        2000      messages of the live run, spread over the rounds
+``+rounds``          4         rounds of traffic
+``+instruments``     8         instruments with traffic (at most NUM_INSTRUMENTS)
+``+judge``           1         the model judges the live run
+``+hash``            1         read the state hash at every checkpoint in both runs
+``+mass``            0         percent of participant mass cancels inside the traffic
+``+quiet_mass``      !judge    one participant mass cancel at a quiet point each round
+``+disconnect``      !judge    a link drop inside the traffic in even rounds and one at a quiet
+                               point in odd rounds
+``+ref_moves``       1         a reference move after each round, by a quarter to a third of
+                               the ladder (a partial purge), off the ladder in the last round
+``+buckets``         0         percent of orders of one to five lots spread up to
+                               min(LADDER_TICKS/2 - 80, 400) ticks from the reference
+``+auction``         0         an opening call (HALTED, PRE_OPEN) or a closing call (CLOSING,
+                               then CLOSED and PRE_OPEN) on one instrument during each round,
+                               with the uncross at CONTINUOUS
+``+bad``             3         percent of malformed messages (ingress rejects)
+``+pause_lead``      0         records fed after a CHECKPOINT record before the input holds
+``+fault``           check     replay_fault: frame_first, frame_last, check, gap, past_order
+                               or past_core
+===================  ========  ==============================================================
+
+The pro-rata build runs through ALLOC_MODE 1, which also sets a minimum
+allocation of 2 and a protection of 5 ticks on every traded instrument.
+
+Replay faults. ``replay_fault`` runs a live run, then replays its journal
+with one faulty record, placed at random in the middle third of the journal
+(past_core: the first record). frame_first sets ``tlast`` on the record's
+first beat, frame_last clears it on the second, check flips one random bit of
+the record, gap changes the sequence number by one, past_order gives the
+record the previous record's core cycle or one less, and past_core gives the
+first record a core cycle of 1 to 20. The last three are sealed with a
+correct check field. With IRQ_ENABLE bit 0 set, STATUS must show
+REPLAY_ERROR and the code, and IRQ_STATUS bit 0 and ``o_irq`` must be set.
+The driver goes on offering the next records as a host unaware of the fault
+would. CTRL.REPLAY is then cleared, IRQ_STATUS bit 0 is written with 1 and
+must read 0 with ``o_irq`` low, and the outputs are compared with the live
+run's for the causes ahead of the faulty record: every class of every port
+and the market data of every instrument in order, and nothing of a cause at
+or after the faulty record.
+
+Reset in replay. ``replay_reset`` resets the engine while a replay is a
+quarter to half way through the journal, at a random point of a record.
+From the first cycle after reset a STATUS read is issued and the replay
+driver offers the journal's first beat. No gateway, replay or register write
+port may be ready before the read is taken, the read must wait for the
+initialization sweep, and STATUS must show INIT_DONE and no replay state,
+CTRL must read 0, and no replay beat may be taken before CTRL.REPLAY is set.
+The whole journal is then replayed and compared with the live run as above.
 
 Cover points
 ============
@@ -393,17 +577,72 @@ admin_book               snapshots of a book with shared levels, CHECKPOINT, mar
 part_cancel              PART_CANCEL of one participant in one instrument, then in
                          all instruments, with another participant's orders at the
                          same levels
+hash_regs                the state hash registers before any load, then after three
+                         CHECKPOINT commands (instrument enabled, an order resting,
+                         the order partly filled), read through HASH_INSTR in and out
+                         of range and compared with images worked out in the
+                         testbench
 admin_errors             each admin error cause (unknown op, instrument and
                          participant out of range, refused phase step, INSTR_TICK
                          outside CLOSED, zero tick or lot, reference off the tick),
                          with ADMIN_ERROR and IRQ_STATUS read after each
 random                   random traffic with gaps, backpressure, 3% bad messages and
-                         1% participant mass cancels (``+mass=0`` leaves them out)
+                         1% participant mass cancels (``+mass=0`` leaves them out,
+                         ``+mass=3`` raises them); 3,000 messages in the short lines,
+                         20,000 in top_random_long_s1 to _s3, one million in
+                         top_random_million (``make perf``)
+mass_reuse               orders of one participant ended each way (pre-trade reject,
+                         IOC, FOK kill, full fill, cancel, crossing replace,
+                         self-trade cancel of both, market order on an empty book),
+                         each followed by another participant's new order, which
+                         takes the freed index, then a mass cancel of each
+                         participant
+mass_walk                5,000 resting orders of one participant on 64 instruments,
+                         then its mass cancel once 4,000 messages of the throughput
+                         mix of the other participants have been journaled
 latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
 throughput               one million messages on 64 instruments, 30% crossing
+auction_rules            five rounds, each decided by one rule of the price choice
+                         against the rules below it (volume, imbalance, distance to
+                         the reference, the lower price, and distance to a moved
+                         reference), each as an opening and as a closing uncross
+auction_one_side         every buy at the auction price with the sells cut in time
+                         order at the marginal level, then the mirror image
+auction_market           market orders in a call at a protection of 3 ticks and at
+                         one past the ladder (clipped to both ends), limit IOC and
+                         FOK refused; the market buy's remainder then trades as a
+                         limit order
+auction_levels           an opening on a book of ``+levels`` occupied levels crossed
+                         over three prices, then a closing on one of the same size
+                         with every level in the crossed range, both timed
+auction_cancel           cancels and a replace of orders the uncross fills, cuts and
+                         leaves alone, sent right behind the phase command of a
+                         300-level book, and a crossing order after them
+auction_busy             the opening uncross of a 300-level book while random
+                         traffic with no gaps runs on the other instruments, timed
+auction_close            a closing uncross with a market order and a resting
+                         continuous book, the expiry of the rest, a cancel and an
+                         order refused in CLOSED, then an opening
+auction_empty            volume 0 at the reference price on an empty book, a book
+                         with one side and a book that does not cross, at a
+                         reference of 0 and of 64
+auction_reset            reset at a random point of the uncross of a 400-level book
+                         crossed over 200 prices,
+                         a register read and a gateway beat from the first cycle
+                         after it, then a normal auction
+random ``+phases=1``     the random traffic while instruments step through HALTED,
+                         PRE_OPEN, CLOSING and CLOSED with their uncrosses, at a
+                         protection of 2 ticks
+replay                   a live run replayed from reset and compared (see Replay)
+replay_fault             a replay stopped by one faulty record
+replay_reset             reset in mid-replay, then the whole journal again
 =======================  ===========================================================
+
+Each auction test checks the auction price, volume and imbalance that the model
+works out against figures worked out by hand in the test, and the scoreboard
+compares every report and record of the engine with the model.
 
 The walk_busy and walk_unlink tests and the marker_ts and reset_handle tests
 come from the counterexamples of the protocol models. walk_fill is the
@@ -442,7 +681,37 @@ equities    the defaults of ``lme_top`` (8 gateways, 512 instruments, 65,536 ord
 smallest    2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512 ticks, 16
             participants, 4 contexts, HOLD_DEPTH 16, PENDING_DEPTH 16, REPORT_DEPTH 64
 sixteen     16 gateways, the rest as equities
+largest     16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels, 8,192 ticks,
+            1,024 participants, 16 contexts, PENDING_DEPTH 1,024, HOLD_DEPTH 512,
+            REPORT_DEPTH 1,024
+futures     ALLOC_MODE 1, 16 gateways, 128 instruments, 32,768 orders, 8,192 levels, the
+            rest as equities; the futures build is also run at the smallest and largest
+            points with ALLOC_MODE 1
 ==========  =============================================================================
+
+The auction tests of ``dv/tests.d/top_auction.list`` run at the equities point,
+at the smallest point where they need one instrument, and at the futures point.
+The marginal level of an uncross is cut by time in both builds, so the same
+expected values hold in both.
+
+The largest point runs smoke, random and reset_mid. Its initialization sweep
+takes 262,208 cycles, which keeps the random run short.
+
+Lint and elaboration (``make lint``, ``make elab``) also check ``lme_top`` at
+four corners of the parameter range, set in ``rtl/builds.mk``:
+
+==============  ==========================================================================
+corner          parameters
+==============  ==========================================================================
+range_small     price-time, 2 gateways, 1 instrument, 1,024 orders, 1,024 levels, 512
+                ticks, 16 participants, 4 contexts, every depth 16
+range_large     pro-rata, 16 gateways, 4,096 instruments, 262,144 orders, 65,536 levels,
+                8,192 ticks, 1,024 participants, 16 contexts, PENDING_DEPTH 1,024
+range_mixed_a   price-time, 16 gateways, 1 instrument, 262,144 orders, 1,024 levels,
+                8,192 ticks
+range_mixed_b   pro-rata, 2 gateways, 4,096 instruments, 1,024 orders, 65,536 levels,
+                512 ticks, 1,024 participants, 16 contexts
+==============  ==========================================================================
 
 Measured targets
 ================
@@ -454,7 +723,46 @@ ack within 64 cycles, W = 0, idle engine    top_latency         ``make test``
 one message every four cycles               top_throughput      ``make perf``
 each fill beyond the first at most two      top_fill_sweep      ``make test``
 cycles
+uncross within 200 cycles plus two per      top_auction_*       ``make test``
+occupied level
+mass cancel at one order every two cycles   top_mass_walk       ``make test``
+beside other traffic
+other messages at one every four cycles     top_mass_walk       ``make test``
+during a mass cancel
+mass cancel at one order every two cycles   top_mass_rate       ``make perf``
+beside other messages at one every four
 ==========================================  ==================  ====================
+
+The uncross is timed from the take of the INSTR_PHASE command to the first
+beat of its auction record on the market-data port. The take is seen only as
+the core-cycle field of the command's journal record, so the test ties core
+cycles to clock cycles through counter 6. It reads counter 6 before the
+command, noting the cycle of the address handshake, and the first beat of the
+auction record is taken from the port. The take's clock cycle is at least the
+handshake cycle plus the difference between the take's core cycle and the
+value read, because the core never advances faster than the clock and the
+counter is sampled at the handshake or later. The figure printed is therefore
+an upper bound, exact to within the read's sampling delay when the core
+advanced in every cycle. The test reads counter 6 again after the record and
+says when the core was held in between (every output is ready in every
+cycle, so it is held only under load). The occupied levels are those of both
+sides of the instrument when the command is taken, as the model counts them.
+The test fails above 200 cycles plus two per level. Books of 1 and 100 levels
+and of every ladder position of both sides (4,096 levels, 800 at the smallest
+point) are timed, each crossed narrowly at the opening and over all its levels
+at the closing, and top_auction_busy times a 300-level uncross while the other
+instruments trade.
+
+Both mass-cancel runs rest 5,000 orders of one participant over 64
+instruments, start the throughput mix of the other participants and then send
+that participant's mass cancel. top_mass_walk works from the ports: the
+walker's rate is the cycles between the walk's two acks over the orders
+cancelled (and, as a check, the spacing of its level records), and the other
+messages' rate is the same cycles over the records journaled meanwhile. It
+fails if the mix runs out before the walk ends, and its outputs are compared
+with the model like any other test. top_mass_rate counts the walker's cancels
+from the first to the closing acknowledgement and the messages taken over the
+same cycles. Each fails when either rate misses.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -476,10 +784,18 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* The pro-rata build. The futures point is not run.
+* The pro-rata build. The futures point runs only the auction tests. Their
+  continuous trading fills one order a level, except in
+  top_auction_busy_futures and top_random_phases_futures, where the model
+  allocates by time and the design pro rata, so those two fail until the model
+  allocates pro rata.
+* Replay. The replay input is held idle.
+* The pro-rata build. The futures point runs only in the replay tests, where
+  the model does not judge it.
 * The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
   with a crossed book is flagged as not modelled.
-* Replay. The replay input is held idle.
+* Replay. A replay run is compared with its own live run, and the model
+  judges only the live run, and only where it is exact (see Replay).
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
   buckets are not near full.
@@ -489,14 +805,23 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
-* The timing of walker cancels against later messages. The model runs a mass
-  cancel or disconnect whole at its place in sequence order. Its level records
-  may be passed by those of later causes, but a later message that fills,
-  cancels or joins the level of an order the walker has not yet reached gives
-  outputs the model cannot foresee. top_walk_fill tells the model where the
-  walk lands, and the other directed walker tests avoid the race. The random
-  traffic does not, and five random tests with mass cancels fail on it (see
-  Status).
+* Books with negative prices in Verilator. Verilator 5.052 orders an
+  associative array indexed by a signed 64-bit price with its negative keys
+  after the positive ones, and sorts a queue of such prices as unsigned. The
+  model's best prices, its collections in book order and the snapshot order
+  rely on the array's order, so a top-level test whose book spans zero is
+  judged correctly only in the simulator. The uncross sorts its own price
+  lists on a key with the sign bit inverted and gives the same result in both
+  (model_selftest passes in both).
+* The walker's order across instruments. The placement is judged within each
+  instrument, because the outputs of two instruments interleave by core
+  timing. Within a disconnect walk the order among participants is not
+  checked.
+* Bucket ways while an instrument is held. The model takes and frees level
+  bucket ways in the order it runs messages, so a LEVELS_FULL decision near
+  full buckets may differ from the engine's while a walk holds an instrument.
+* The trial runs assume that a message which publishes no market data changed
+  no resting order.
 
 Where the specification is silent
 =================================
@@ -514,46 +839,166 @@ The model makes these choices. Each is a question on the specification.
 * A report sink may see a beat of a report in the first six cycles of a link
   drop, while the engine registers the drop. Such a beat is dropped with the
   cut report.
+* An uncross of a book with no order at all sends the auction record with
+  volume 0 at the reference price, as a book with one side does.
+* A market order entered in a call phase gets no band check, as the band
+  applies to limit orders. The auction tests keep the band at 0.
+* The auction record's side byte is 0, and each uncross fill (a buy and a sell
+  report) counts once in counter 4.
+* The occupied levels of the uncross target are those of both sides when the
+  command is taken.
+* A participant's chain is in the order of its new orders' sequence numbers,
+  and a replace leaves an order's place in the chain, so the walker still
+  cancels an order replaced after the request.
 
 Status
 ======
 
-The top group was run against the committed design with ``make test
-GROUPS=top``, on a copy of the committed ``rtl/``. 42 tests passed and 4
-failed, all listed in ``dv/known_issues.list``. The throughput run was made
-with one million messages (``make perf``) and passed. model_selftest also
-passes in Verilator.
+The throughput run was made with one million messages (``make perf``) and
+passed. model_selftest also passes in Verilator.
+
+``make test GROUPS='top top_mass top_large'`` passed 54 tests on the design as
+merged from the designer's branch (which holds main), with top_mass_walk run
+as a known issue. The unit groups were not run again.
+
+With the walker's placement taken from the engine, top_random_s1, _s2, _s3
+and top_random_small pass and have left the known issues, as do the three
+20,000-message runs of ``dv/tests.d/top_mass.list``, top_mass_reuse and the
+largest equities point (``dv/tests.d/top_large.list``). Their run times in the
+simulator, on the merged design, two or three at once on a machine shared
+with other runs (load average above 60 on 8 cores):
+
+=========================  ==========  =========================================
+test                       seconds     stimulus
+=========================  ==========  =========================================
+top_random_long_s1         117         20,000 messages, 8 instruments
+top_random_long_s2         132         20,000 messages, 50% crossing, 3% mass
+                                       cancels
+top_random_long_s3         243         20,000 messages, one instrument
+top_mass_reuse             41          each way an order ends, index reuse
+top_mass_walk              115         5,000-order mass cancel beside the mix
+top_smoke_large            92          largest point
+top_random_large           150         largest point, 3,000 messages
+top_reset_mid_large        215         largest point
+=========================  ==========  =========================================
+
+In top_random_long_s1 the model placed 1,940 walker cancels of 149 walks from
+the engine's market data, found 41 eligible orders gone before the walker got
+there, and held 4,006 messages behind walks (at most 40 in one instrument).
+The closing ``cover:`` line of every run gives these counts.
+
+top_random_million (``make perf``) was started and stopped after six minutes
+of simulator time, when it held 2.8 GB and was still growing. The
+testbench's memory grows with the length of a run (a 20,000-message run peaks
+at 841 MB with mass cancels and 649 MB without), so one million messages would
+need more memory than the shared machine it was run on could give. The cause
+of the growth was not looked into, and the run has not been made to the end.
 
 =========================  ===========================================================
 test                       failure
 =========================  ===========================================================
-top_random_s1, _s2, _s3,   a later message joins or fills at the level of an order
-top_random_small           before the walker reaches it, which the model cannot
-                           foresee (a limit of the testbench); the first mismatch of
-                           each run is of this kind, and the rest was not judged
+top_mass_walk,             both rates miss (see below): a walker cancel takes two
+top_mass_rate              core steps and sends a two-beat level record
 =========================  ===========================================================
-
-In top_random_s2 (seed 22) participant 11's mass cancel in instrument 6 is seq
-468 and an aggressor of seq 470 fills that participant's order at -3 before
-the walker gets there. The walker leaves the order alone and its completion
-ack counts 1, as the specification allows, where the model cancelled the
-order at seq 468 and counts 2. The +mass=0 variants of these tests pass, and
-so do top_random_16gw, top_randinit and top_reset_mid with mass cancels.
 
 ==========================================  =================================  ==================
 target                                      measured                           test
 ==========================================  =================================  ==================
+uncross within 200 cycles plus two per      8,247 cycles for 4,096 levels      top_auction_levels
+occupied level                              crossed over the whole ladder      _max, equities and
+                                            (limit 8,392), see below           futures
 ack within 64 cycles, W = 0, idle engine    41 cycles                          top_latency
 each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
 cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
+mass cancel at one order every two cycles   2.39 cycles an order (5,000        top_mass_walk
+beside other traffic                        resting), missed
+other messages at one every four cycles     21.14 cycles a message, missed     top_mass_walk
+during a mass cancel
+mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
+other messages at one every four            cycles a message, both missed
 ==========================================  =================================  ==================
+
+In top_mass_walk the walk's 4,997 level records (three of the 5,000 orders
+were filled first) left over 11,865 cycles, 2.37 cycles a record, and only 564
+other messages were journaled between the two acks. Every report and record of
+the run matched the model, so the outputs are right and only the rates miss.
+
+``make lint`` and ``make elab`` pass at the four range corners.
 
 In the million-message run a port was held off in all but 0.3% of the
 cycles, while the journal carried a beat in 67% and market data in 73%.
 Every report and record of that run matched the model.
 
-Not run: the futures parameter point, replay, the auction and pro-rata. The
-coverage figures are under Coverage.
+The model's uncross was checked by model_selftest against hand-worked opening
+and closing auctions (a unique volume, a market order at its protection limit,
+the distance rule, an empty book and the lower of two equally near prices).
+
+The auction group was run with ``make test GROUPS=top_auction`` on the design
+with pro-rata allocation in the futures build: 29 tests passed and 2 failed,
+both listed in ``dv/known_issues.list``. top_auction_busy_futures and
+top_random_phases_futures fail at the first continuous fill of a level with
+several orders on another instrument, which the futures build allocates pro
+rata and the model by time. Before pro-rata was built all 31 passed. In the
+random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
+equities point, 60 at the smallest and 5 at the futures point. In
+top_auction_cancel the first cancel was taken 45 core cycles after the phase
+command, while the price search ran (its auction record came 77 cycles after
+the take).
+
+==================================  ======  ==============  ==========================================
+book                                levels  cycles (limit)  test
+==================================  ======  ==============  ==========================================
+one bid                             1       18 (202)        top_auction_levels_1, all three points
+three prices crossed                100     63 (400)        top_auction_levels_100, all three points
+every level crossed                 100     253 (400)       top_auction_levels_100, all three points
+every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities, futures
+three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
+every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
+three prices, traffic beside        289     60 (778)        top_auction_busy
+three prices, traffic beside        280     63 (760)        top_auction_busy_futures
+==================================  ======  ==============  ==========================================
+
+The cycles run from the take of the phase command to the first beat of the
+auction record, measured as described under Measured targets. The target is
+met in every test. Counter 6 showed the core advancing in every cycle of every
+timed window, top_auction_busy included, so each figure is exact to within the
+sampling delay of the counter read. The directed books took the same number
+of cycles in both builds.
+
+Not run: the futures parameter point outside the auction tests, replay and
+pro-rata. The coverage figures are under Coverage.
+The replay group was run with ``make test GROUPS=top_replay`` on the
+committed design with the state hash connected and the pro-rata allocation
+unit in the futures build. 18 tests passed and 6 failed, all listed in
+``dv/known_issues.list``. The live runs of the judged tests matched the
+model, and every hash they read equalled the model's. Every replay's report
+and market data streams and its hashes equalled its live run's, and the count
+of reports missing from the live run on ports whose link went down equalled
+counter 5. The level bucket tests had 543 (equities) and 566 (futures)
+LEVELS_FULL rejects in the live run. Every replay error code was reported in
+STATUS with IRQ_STATUS and ``o_irq``, and the outputs ahead of each faulty
+record equalled the live run's.
+
+=========================  ==============================================================
+test                       failure
+=========================  ==============================================================
+top_replay_fut, _fut_      in the replay run only, an output or level FIFO of the
+buckets, _fut_large,       pro-rata allocation unit changes its output while it is held
+_fut_auction,              (``a_out_stable`` of ``lme_alloc_prorata``, ``a_output_stable``
+top_replay_err_fut_check,  of ``lme_fifo``), under the core enable of replay; the streams
+top_replay_reset_fut       and hashes still equal the live run's
+=========================  ==============================================================
+
+top_replay_fut_small passes. Before the pro-rata unit was merged, with the
+futures build allocating by time, all 24 tests passed.
+
+A replay test at the largest point took four to six minutes and 1.3 GB on a
+loaded machine, the others one to six minutes.
+
+The design has no uncross yet, so the call phases of the auction tests end
+without an uncross. The futures tests run the pro-rata allocation unit. Not
+run: the auction and pro-rata models (the call phases and the
+futures build are judged by the replay alone).

@@ -1,5 +1,8 @@
 -f rtl/lme_common.f
 rtl/lme_match_pkg.sv
+rtl/lme_auction.sv
+rtl/lme_auction_read.sv
+rtl/lme_auction_walk.sv
 rtl/lme_alloc_fifo.sv
 rtl/lme_alloc_prorata_scan.sv
 rtl/lme_alloc_prorata_emit.sv
@@ -10,4 +13,5 @@ rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv
 rtl/lme_match_exec.sv
+rtl/lme_match_hash.sv
 rtl/lme_match.sv

@@ -92,7 +92,7 @@ module lme_mdtx
 
   // sequence counters
   assign in_index = i_md.instrument[INSTR_IDX_W-1:0];
-  assign in_word  = WORD_ADDR_W'(in_index >> 1);
+  assign in_word  = WORD_ADDR_W'({1'b0, in_index} >> 1);
 
   lme_ram_1r1w #(
       .WIDTH(WORD_W),
@@ -162,6 +162,10 @@ module lme_mdtx
     if (md_beats(stage_md_r.md_type) == MD_MAX_BEATS) begin
       stage_record.word_c = stage_md_r.qty_c;
       stage_record.word_d = stage_md_r.qty_d;
+    end
+    if (stage_md_r.md_type == MD_AUCTION) begin
+      stage_record.word_e = stage_md_r.qty_e;
+      stage_record.word_f = stage_md_r.qty_f;
     end
   end
 

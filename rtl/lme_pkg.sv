@@ -23,6 +23,8 @@ package lme_pkg;
   localparam int EVIDX_W = 32;
   localparam int REASON_W = 8;
   localparam int TICKS_W = 32;
+  localparam int STATE_HASH_W = 64;
+  localparam int IMAGE_W = 256;
   localparam int MAX_GATEWAYS = 16;
 
   // streams
@@ -64,6 +66,8 @@ package lme_pkg;
   typedef logic [CYCLE_W-1:0] cycle_t;
   typedef logic [MDSEQ_W-1:0] mdseq_t;
   typedef logic [EVIDX_W-1:0] evidx_t;
+  typedef logic [STATE_HASH_W-1:0] state_hash_t;
+  typedef logic [IMAGE_W-1:0] image_t;
 
   // order message fields
   typedef enum logic [7:0] {
@@ -309,7 +313,20 @@ package lme_pkg;
     stp_mode_e stp_mode;
     port_t home;
     logic [POS_W:0] ref_shift;
+    state_hash_t hash_delta;
+    price_t call_price;
   } core_msg_t;
+
+  // state hash update from the core: two images, or a delta worked out ahead for the instrument
+  typedef struct packed {
+    instr_t instrument;
+    logic old_valid;
+    image_t old_image;
+    logic new_valid;
+    image_t new_image;
+    logic direct;
+    state_hash_t delta;
+  } hash_upd_t;
 
   // execution report, before the egress packs it into 48 bytes
   typedef struct packed {
@@ -344,6 +361,8 @@ package lme_pkg;
     qty_t qty_b;
     qty_t qty_c;
     qty_t qty_d;
+    qty_t qty_e;
+    qty_t qty_f;
   } md_event_t;
 
   // journal record, 512 bits, beat 0 in bits [255:0]
@@ -419,6 +438,29 @@ package lme_pkg;
     return (md_type == MD_TRADE || md_type == MD_AUCTION) ? 3 : 2;
   endfunction
 
+  // call auction: a volume sums the remaining quantities of one side, up to 262,144 orders
+  localparam int VOL_W = QTY_W + 18;
+
+  typedef logic [VOL_W-1:0] vol_t;
+
+  // one occupied position of the crossed range, both sides' level quantities
+  typedef struct packed {
+    pos_t pos;
+    price_t price;
+    qty_t buy_qty;
+    qty_t sell_qty;
+    logic last;
+  } auc_level_t;
+
+  // auction price and what trades there
+  typedef struct packed {
+    pos_t pos;
+    price_t price;
+    vol_t volume;
+    vol_t imbalance;
+    side_e surplus;
+  } auc_result_t;
+
   // handle layout: index in the low bits, low bits of the allocating sequence number above
   function automatic handle_t make_handle(int unsigned index_bits, handle_t index,
                                           handle_t seq_low);
@@ -426,5 +468,23 @@ package lme_pkg;
     index_mask = (handle_t'(1) << index_bits) - handle_t'(1);
     return (seq_low << index_bits) | (index & index_mask);
   endfunction
+
+  // instrument image of the state hash; the limits are left out of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic image_t instr_image(instr_entry_t entry, instr_t instrument);
+    image_t image;
+    image = '0;
+    image[0] = entry.enable;
+    image[3:1] = entry.phase;
+    image[31:16] = instrument;
+    image[44:32] = entry.base_index;
+    image[60:48] = entry.ref_pos;
+    image[127:64] = entry.ref_price;
+    image[191:128] = entry.ladder_base;
+    image[223:192] = entry.tick_size;
+    image[255:224] = entry.lot_size;
+    return image;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

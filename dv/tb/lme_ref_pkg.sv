@@ -178,6 +178,8 @@ package lme_ref_pkg;
     logic [63:0] clord_id;
     logic [15:0] stp_group;
     longint unsigned time_priority;
+    // sequence number of the new order, its place in the participant's chain
+    longint unsigned entry_seq;
   endclass
 
   class ref_level;
@@ -248,6 +250,9 @@ package lme_ref_pkg;
     endfunction
   endclass
 
+  typedef class lme_model;
+`include "lme_ref_walk.svh"
+
   class lme_model;
     int num_gateways;
     int num_instruments;
@@ -297,6 +302,9 @@ package lme_ref_pkg;
     int walk_home;
     int walk_count;
 
+    // participant and disconnect walks, placed from the engine's market data
+    lme_walk_ledger walks;
+
     // tables and book
     ref_instr instr[];
     ref_part part[];
@@ -321,7 +329,6 @@ package lme_ref_pkg;
     logic [31:0] admin_error_reg;
     bit irq_admin;
     int journaled;
-    int unmodeled;
     // ports and late flags of the journaled records, kept while a test asks for them
     bit log_ports;
     int logged_port[$];
@@ -345,6 +352,7 @@ package lme_ref_pkg;
       bucket_used[0] = new[1 << bucket_bits];
       bucket_used[1] = new[1 << bucket_bits];
       hold_w = 0;
+      walks = new(this);
       reset();
     endfunction
 
@@ -372,6 +380,7 @@ package lme_ref_pkg;
       walk_late_instrument = -1;
       walk_deferred.delete();
       walk_waiting = 0;
+      walks.reset();
       for (int i = 0; i < num_instruments; i++) begin
         instr[i] = new();
         instr[i].enable = 0;
@@ -407,6 +416,8 @@ package lme_ref_pkg;
       admin_error_reg = 0;
       irq_admin = 0;
       journaled = 0;
+      auction_reset();
+      hash_reset();
     endfunction
 
     // ---------------------------------------------------------------- ingress
@@ -775,7 +786,7 @@ package lme_ref_pkg;
         index = int'(r.handle & ((32'd1 << order_w) - 1));
         if (r.handle != make_handle(order_w, r.handle, r.seq[31:0]))
           ref_log::error($sformatf("journal seq %0d: handle %0h does not carry the sequence number", r.seq, r.handle));
-        if (orders.exists(index))
+        if (orders.exists(index) && !walks.displace(orders[index]))
           ref_log::error($sformatf("journal seq %0d: handle index %0d handed out while live", r.seq, index));
       end else if (orders.size() < num_orders - STORE_SLACK) begin
         ref_log::error($sformatf("journal seq %0d: no handle with %0d of %0d orders live", r.seq, orders.size(), num_orders));
@@ -783,7 +794,7 @@ package lme_ref_pkg;
 
       counter[0]++;
       if (r.late) counter[3]++;
-      execute(m, r);
+      if (walks.route(m, r)) execute(m, r);
     endfunction
 
     // ---------------------------------------------------------------- outputs
@@ -933,7 +944,8 @@ package lme_ref_pkg;
     endfunction
 
     function void end_order(ref_order o);
-      orders.delete(o.index);
+      if (orders.exists(o.index) && orders[o.index] == o) orders.delete(o.index);
+      else void'(walks.end_displaced(o));
     endfunction
 
     // take an order out of its level, with one level record
@@ -990,7 +1002,7 @@ package lme_ref_pkg;
       case (m.kind)
         KIND_REJECT: begin
           counter[1]++;
-          report(m.port, CLASS_TAKE, RPT_REJECT, m.reason, m.side[0], 0, 0, m.msg_type == MSG_NEW,
+          report(m.port, CLASS_TAKE, RPT_REJECT, m.reason, m.side[0], 0, 0, 4'(m.msg_type) == 4'(MSG_NEW),
                  m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, 0);
         end
         KIND_DISCONNECT: disconnect(m.port);
@@ -1025,7 +1037,7 @@ package lme_ref_pkg;
     function bit phase_allows(ref_msg m, int phase);
       case (m.msg_type)
         MSG_NEW:
-        if (m.ord_type == ORD_MARKET || m.tif != TIF_DAY) return phase == PHASE_CONTINUOUS;
+        if (m.ord_type == ORD_LIMIT && m.tif != TIF_DAY) return phase == PHASE_CONTINUOUS;
         else return phase == PHASE_PRE_OPEN || phase == PHASE_CONTINUOUS || phase == PHASE_CLOSING;
         MSG_CANCEL: return phase != PHASE_CLOSED;
         MSG_REPLACE: return phase == PHASE_PRE_OPEN || phase == PHASE_CONTINUOUS || phase == PHASE_CLOSING;
@@ -1113,15 +1125,21 @@ package lme_ref_pkg;
       o.clord_id = m.clord_id;
       o.stp_group = m.stp_group;
       o.time_priority = cause_seq;
+      o.entry_seq = cause_seq;
       if (in.phase == PHASE_CONTINUOUS) begin
         aggress(m, o, 0);
         return;
+      end
+      if (o.ord_type == ORD_MARKET) begin
+        o.price = call_limit(in, o.side);
+        o.ord_type = ORD_LIMIT;
+        o.tif = TIF_DAY;
       end
       if (!level_room(o.instrument, o.side, o.price)) begin
         core_reject(m, RSN_LEVELS_FULL, handle);
         return;
       end
-      orders[o.index] = o;
+      walks.put(o);
       order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
       void'(rest(o));
     endfunction
@@ -1231,7 +1249,7 @@ package lme_ref_pkg;
         return;
       end
 
-      orders[o.index] = o;
+      walks.put(o);
       if (!is_replace) order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
 
       stopped = 0;
@@ -1314,8 +1332,9 @@ package lme_ref_pkg;
       int index;
       ref_order o;
       index = int'(m.handle & ((32'd1 << order_w) - 1));
-      if (!orders.exists(index)) return null;
-      o = orders[index];
+      o = orders.exists(index) ? orders[index] : null;
+      if (o == null || o.handle != m.handle) o = walks.find_displaced(m.handle);
+      if (o == null) return null;
       if (o.handle != m.handle || o.participant != m.participant || o.instrument != m.instrument) return null;
       return o;
     endfunction
@@ -1415,6 +1434,10 @@ package lme_ref_pkg;
       cause_walk = 1;
       report(home, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, m.participant, m.instrument,
              m.clord_id, 0, 0, 0, 0, int'(m.participant));
+      if (walks.judged()) begin
+        walks.start(m, home, cause_seq, cause_late, 0);
+        return;
+      end
       collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found);
       if (walk_late_instrument >= 0 && !walk_waiting) begin
         walk_deferred.delete();
@@ -1445,6 +1468,10 @@ package lme_ref_pkg;
       cause_lossy = 1;
       cause_walk = 1;
       report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      if (walks.judged()) begin
+        walks.start(null, port, cause_seq, cause_late, 1);
+        return;
+      end
       collect(-1, -1, port, found);
       count = sweep(1, RSN_DISCONNECT, found);
       report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, 0, 0, 0, 0, 0, count, 0);
@@ -1563,12 +1590,9 @@ package lme_ref_pkg;
             admin_error(r.seq, RSN_PHASE);
             return;
           end
-          if (((in.phase == PHASE_PRE_OPEN && m.scope == PHASE_CONTINUOUS) ||
-               (in.phase == PHASE_CLOSING && m.scope == PHASE_CLOSED)) && book_crossed(in)) begin
-            unmodeled++;
-            ref_log::error($sformatf("model: uncross of a crossed book on instrument %0d is not modelled", m.instrument));
-          end
-          // the phase record leads, the expiries after it come in any order
+          if (uncross_step(in.phase, m.scope)) uncross(m.instrument, r);
+          note_phase(m.instrument, r.seq, m.scope);
+          // the phase record follows the uncross and leads the expiries, which come in any order
           in.phase = m.scope;
           md(m.instrument, MD_PHASE, 0, 0, m.scope, 0, 0, 0);
           cause_unordered = 1;
@@ -1603,6 +1627,7 @@ package lme_ref_pkg;
             md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, price, in.asks[price].qty, in.asks[price].orders.size(), 0, 0);
           md(m.instrument, MD_SNAPSHOT_END, 0, 0, 0, 0, 0, 0);
         end
+        ADMIN_CHECKPOINT: take_checkpoint();
         default: ;
       endcase
     endfunction
@@ -1616,7 +1641,7 @@ package lme_ref_pkg;
     endfunction
 
     function int live_orders();
-      return orders.size();
+      return orders.size() + walks.displaced.size();
     endfunction
 
     // internal consistency: level totals, counts and an uncrossed continuous book
@@ -1641,6 +1666,9 @@ package lme_ref_pkg;
           ref_log::error($sformatf("model: instrument %0d crossed in continuous trading", i));
       end
     endfunction
+`include "lme_ref_auction.svh"
+
+    `include "lme_ref_hash.svh"
   endclass
 
 endpackage

@@ -193,6 +193,8 @@ package lme_tb_pkg;
     longint unsigned discarded;
     longint unsigned moved;
     bit trace;
+    // set while outputs are judged elsewhere, as in a replay run
+    bit muted;
     int type_hits[int];
     int reason_hits[int];
 
@@ -327,6 +329,7 @@ package lme_tb_pkg;
     function void observe_report(int port, rpt_bits_t bits);
       ref_report x;
       longint key;
+      if (muted) return;
       x = new();
       x.port = port;
       x.image = report_wire_t'(bits);
@@ -341,6 +344,10 @@ package lme_tb_pkg;
       key = key_of(port, x.stream);
       observed[key].push_back(x);
       match(key);
+      if (model.walks.held(int'(x.image.instrument))) begin
+        model.walks.progress(int'(x.image.instrument));
+        collect();
+      end
     endfunction
 
     function bit same_but_event(report_wire_t a, report_wire_t b);
@@ -373,6 +380,12 @@ package lme_tb_pkg;
               found = i;
               break;
             end
+          // an ack whose cause the model has not yet run comes later: its journal record or its walk is
+          // still to come, and one that never matches is left for the final check
+          if (found < 0) begin
+            observed[key].push_front(seen);
+            break;
+          end
         end else if (want.unordered) begin
           foreach (expected[key][i])
             if (expected[key][i].cause == want.cause && same_but_event(expected[key][i].image, seen.image)) begin
@@ -407,12 +420,13 @@ package lme_tb_pkg;
     function void observe_md(md_bits_t bits, int beats);
       ref_md x;
       int instrument;
+      if (muted) return;
       x = new();
       x.image = md_wire_t'(bits);
       x.beats = beats;
       if (beats != md_beats(md_type_e'(x.image.md_type)))
         ref_log::error($sformatf("md record of type %0d has %0d beats", x.image.md_type, beats));
-      if (beats == 3 && (x.image.word_e != 0 || x.image.word_f != 0))
+      if (beats == 3 && x.image.md_type != MD_AUCTION && (x.image.word_e != 0 || x.image.word_f != 0))
         ref_log::error("md record bytes 40-47 not zero");
       if (trace) $display("trace: %s seen", x.describe());
       md_seen++;
@@ -424,6 +438,10 @@ package lme_tb_pkg;
       md_next[instrument] = x.image.md_seq + 1;
       md_observed[instrument].push_back(x);
       match_md(instrument);
+      if (model.walks.held(instrument)) begin
+        model.walks.progress(instrument);
+        collect();
+      end
     endfunction
 
     function bit md_same(md_wire_t a, md_wire_t b);
@@ -509,6 +527,7 @@ package lme_tb_pkg;
       foreach (type_hits[t]) text = {text, $sformatf(" %0d:%0d", t, type_hits[t])};
       $display("%s", text);
       $display("cover: %0d reports went to a home set after their cause", moved);
+      if (model.walks.judged()) $display("%s", model.walks.summary());
       text = "cover: reasons";
       foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
       $display("%s", text);
@@ -528,6 +547,8 @@ package lme_tb_pkg;
         foreach (md_observed[n][i]) ref_log::error($sformatf("md record not expected: %s", md_observed[n][i].describe()));
     endfunction
   endclass
+
+`include "lme_tb_walk.svh"
 
   // checks on the observed reports alone, replayed in cause order
   class lme_invariants;
@@ -550,6 +571,10 @@ package lme_tb_pkg;
     shadow_order orders[logic [31:0]];
     bit call_phase[int];
     int violations;
+    // accepted phase changes in sequence order, from the journal
+    int phase_instrument[$];
+    longint unsigned phase_seq[$];
+    int phase_to[$];
 
     function new();
       violations = 0;
@@ -558,6 +583,12 @@ package lme_tb_pkg;
     function void flag(string text);
       violations++;
       ref_log::error($sformatf("invariant: %s", text));
+    endfunction
+
+    // a fill that answers `first`: the next report of the cause, same price and quantity, other side
+    function bit pairs(ref_report first, report_wire_t r);
+      return first != null && first.image.seq == r.seq && first.image.event_index + 1 == r.event_index &&
+          first.image.price == r.price && first.image.qty == r.qty && first.image.side != r.side;
     endfunction
 
     function bit earlier(ref_report a, ref_report b);
@@ -593,13 +624,17 @@ package lme_tb_pkg;
     function void run(ref_report reports[$]);
       ref_report sorted[$];
       ref_report pending_aggressor;
+      ref_report pending_auction;
       longint unsigned cause;
       int cause_instrument;
+      int next_phase;
       sorted = reports;
       sorted.sort(x) with ({x.image.seq, x.image.event_index});
       cause = 0;
       cause_instrument = -1;
       pending_aggressor = null;
+      pending_auction = null;
+      next_phase = 0;
       foreach (sorted[i]) begin
         report_wire_t r;
         shadow_order o;
@@ -608,9 +643,19 @@ package lme_tb_pkg;
           if (cause_instrument >= 0) check_book(cause_instrument);
           cause = r.seq;
           cause_instrument = -1;
+          while (next_phase < phase_seq.size() && phase_seq[next_phase] <= cause) begin
+            if (phase_to[next_phase] inside {PHASE_PRE_OPEN, PHASE_CLOSING}) call_phase[phase_instrument[next_phase]] = 1;
+            else call_phase.delete(phase_instrument[next_phase]);
+            next_phase++;
+          end
         end
         if (r.handle != 0 && orders.exists(r.handle)) o = orders[r.handle];
         else o = null;
+        if (pending_auction != null && (r.rpt_type != RPT_FILL || r.aggressor || o == null)) begin
+          flag($sformatf("seq %0d: uncross fill of %0h has no sell fill", pending_auction.image.seq,
+                         pending_auction.image.handle));
+          pending_auction = null;
+        end
         case (r.rpt_type)
           RPT_ACK: begin
             o = new();
@@ -644,17 +689,27 @@ package lme_tb_pkg;
                 if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
                     other.rest_seq >= r.seq)
                   continue;
-                if ((o.side == SIDE_BUY && (other.price > r.price || (other.price == r.price && other.rest_seq < o.rest_seq))) ||
-                    (o.side == SIDE_SELL && (other.price < r.price || (other.price == r.price && other.rest_seq < o.rest_seq))))
+                if ((o.side == SIDE_BUY && (other.price > o.price || (other.price == o.price && other.rest_seq < o.rest_seq))) ||
+                    (o.side == SIDE_SELL && (other.price < o.price || (other.price == o.price && other.rest_seq < o.rest_seq))))
                   flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
                                  $signed(r.price), h, other.price));
               end
-              if (longint'(r.price) != o.price) flag($sformatf("seq %0d: resting order %0h filled away from its price", r.seq, r.handle));
-              if (pending_aggressor == null || pending_aggressor.image.seq != r.seq ||
-                  pending_aggressor.image.event_index + 1 != r.event_index ||
-                  pending_aggressor.image.price != r.price || pending_aggressor.image.qty != r.qty ||
-                  pending_aggressor.image.side == r.side)
+              // an uncross pairs two resting orders at one price within both limits, the buy's fill first
+              if (pending_auction != null) begin
+                if (!pairs(pending_auction, r) || r.side != SIDE_SELL)
+                  flag($sformatf("seq %0d: uncross fill of %0h not paired with a buy fill", r.seq, r.handle));
+                if (longint'(r.price) < o.price)
+                  flag($sformatf("seq %0d: sell %0h filled at %0d below its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+                pending_auction = null;
+              end else if (pairs(pending_aggressor, r) && pending_aggressor.image.aggressor) begin
+                if (longint'(r.price) != o.price) flag($sformatf("seq %0d: resting order %0h filled away from its price", r.seq, r.handle));
+              end else if (r.side == SIDE_BUY) begin
+                if (longint'(r.price) > o.price)
+                  flag($sformatf("seq %0d: buy %0h filled at %0d above its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+                pending_auction = sorted[i];
+              end else begin
                 flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
+              end
               pending_aggressor = null;
             end else begin
               if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
@@ -692,6 +747,8 @@ package lme_tb_pkg;
           end
         end
       end
+      if (pending_auction != null) flag($sformatf("seq %0d: uncross fill of %0h has no sell fill",
+                                                  pending_auction.image.seq, pending_auction.image.handle));
       if (cause_instrument >= 0) check_book(cause_instrument);
     endfunction
   endclass
@@ -1042,8 +1099,10 @@ package lme_tb_pkg;
             ref_log::error($sformatf("journal: tlast %0d on beat %0d", vif.last, beat));
           beat++;
           if (beat == JNL_BEATS) begin
-            model.journal(bits);
-            scoreboard.collect();
+            if (!scoreboard.muted) begin
+              model.journal(bits);
+              scoreboard.collect();
+            end
             records++;
             last_record_cycle = sys.cycle;
             beat = 0;

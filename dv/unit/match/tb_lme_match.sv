@@ -49,6 +49,8 @@ module tb_lme_match #(
   logic md_valid;
   md_event_t md;
   logic fill;
+  logic hash_valid;
+  hash_upd_t hash_upd;
   logic init_done;
 
   always #5 clk = !clk;
@@ -78,6 +80,8 @@ module tb_lme_match #(
       .o_md_valid    (md_valid),
       .o_md          (md),
       .o_fill        (fill),
+      .o_hash_valid  (hash_valid),
+      .o_hash_upd    (hash_upd),
       .o_init_done   (init_done)
   );
 
@@ -132,6 +136,12 @@ module tb_lme_match #(
   int kind_max[KINDS];
   bit model_gone;
   int walker_cancels;
+
+  // state hash: what the core's updates sum to, and the instrument deltas sent to it
+  state_hash_t dut_hash[NUM_INSTRUMENTS];
+  state_hash_t instr_hash[NUM_INSTRUMENTS];
+  int hash_updates;
+  int hash_checks;
   int walker_gone;
   int snapshot_levels;
   int ctx_instr[NUM_CONTEXTS];
@@ -153,6 +163,19 @@ module tb_lme_match #(
   int unlinks_checked;
   int fills_dut;
   int fills_model;
+  int auctions_empty;
+  int auctions_crossed;
+  bit auction_traffic;
+  bit auction_measure;
+  int call_markets;
+  // uncross time: start of the command to its auction record
+  int auction_start_cycle[NUM_INSTRUMENTS];
+  int auction_levels[NUM_INSTRUMENTS];
+  int auction_worst_excess;
+  int auction_worst_levels;
+  int auction_worst_cycles;
+  int auction_deepest_levels;
+  int auction_deepest_cycles;
   int last_fill_cycle;
   int max_fill_gap;
   int fill_gaps;
@@ -292,6 +315,8 @@ module tb_lme_match #(
     e.qty_b = b;
     e.qty_c = c;
     e.qty_d = d;
+    e.qty_e = '0;
+    e.qty_f = '0;
     exp_md[m.instrument].push_back(e);
   endfunction
 
@@ -654,6 +679,150 @@ module tb_lme_match #(
     return count;
   endfunction
 
+  // uncross at the auction price: the four rules over every occupied position, then the fills
+  // of the two cursors in price-time order
+  function automatic void model_uncross(core_msg_t m);
+    int i = m.instrument;
+    longint unsigned buys[LADDER_TICKS];
+    longint unsigned sells[LADDER_TICKS];
+    longint unsigned above;
+    longint unsigned below;
+    longint unsigned b;
+    longint unsigned s;
+    longint unsigned v;
+    longint unsigned imbalance;
+    longint unsigned best_volume;
+    longint unsigned best_imbalance;
+    int best_distance;
+    int chosen;
+    int ref_index;
+    int distance;
+    int buy_list[$];
+    int sell_list[$];
+    int bi;
+    int si;
+    int last_pos[2];
+    price_t price;
+    md_event_t e;
+
+    ref_index = int'(m.cidx);
+    auction_start_cycle[i] = cycle;
+    auction_levels[i] = 0;
+    for (int c = 0; c < LADDER_TICKS; c++) begin
+      auction_levels[i] += (book[i][SIDE_BUY][c].size() != 0) + (book[i][SIDE_SELL][c].size() != 0);
+    end
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      buys[p]  = 0;
+      sells[p] = 0;
+      for (int k = 0; k < book[i][SIDE_BUY][cidx_of(i, p)].size(); k++)
+        buys[p] += o_leaves[book[i][SIDE_BUY][cidx_of(i, p)][k]];
+      for (int k = 0; k < book[i][SIDE_SELL][cidx_of(i, p)].size(); k++)
+        sells[p] += o_leaves[book[i][SIDE_SELL][cidx_of(i, p)][k]];
+    end
+
+    best_volume = 0;
+    best_imbalance = 0;
+    best_distance = 0;
+    chosen = -1;
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      if (buys[p] == 0 && sells[p] == 0) continue;
+      b = 0;
+      s = 0;
+      for (int q = p; q < LADDER_TICKS; q++) b += buys[q];
+      for (int q = 0; q <= p; q++) s += sells[q];
+      v = (b < s) ? b : s;
+      imbalance = (b > s) ? b - s : s - b;
+      distance = (p > ref_index) ? p - ref_index : ref_index - p;
+      if (v == 0) continue;
+      if (chosen < 0 || v > best_volume || (v == best_volume && imbalance < best_imbalance)
+          || (v == best_volume && imbalance == best_imbalance && distance < best_distance)) begin
+        chosen = p;
+        best_volume = v;
+        best_imbalance = imbalance;
+        best_distance = distance;
+      end
+    end
+
+    e = '0;
+    e.md_type = MD_AUCTION;
+    e.side = SIDE_BUY;
+    e.instrument = m.instrument;
+    e.seq = m.seq;
+    if (chosen < 0) begin
+      e.price = m.call_price;
+      exp_md[i].push_back(e);
+      auctions_empty++;
+      return;
+    end
+    price = o_price[(buys[chosen] != 0) ? book[i][SIDE_BUY][cidx_of(i, chosen)][0]
+                                        : book[i][SIDE_SELL][cidx_of(i, chosen)][0]];
+    b = 0;
+    s = 0;
+    for (int q = chosen; q < LADDER_TICKS; q++) b += buys[q];
+    for (int q = 0; q <= chosen; q++) s += sells[q];
+    e.price = price;
+    e.qty_a = best_volume[31:0];
+    e.qty_b = best_imbalance[31:0];
+    e.qty_c = (s > b) ? 1 : 0;
+    e.qty_e = best_volume[63:32];
+    e.qty_f = best_imbalance[63:32];
+    exp_md[i].push_back(e);
+    auctions_crossed++;
+
+    // executable orders in price-time order
+    for (int p = LADDER_TICKS - 1; p >= chosen; p--) begin
+      for (int k = 0; k < book[i][SIDE_BUY][cidx_of(i, p)].size(); k++)
+        buy_list.push_back(book[i][SIDE_BUY][cidx_of(i, p)][k]);
+    end
+    for (int p = 0; p <= chosen; p++) begin
+      for (int k = 0; k < book[i][SIDE_SELL][cidx_of(i, p)].size(); k++)
+        sell_list.push_back(book[i][SIDE_SELL][cidx_of(i, p)][k]);
+    end
+
+    bi = 0;
+    si = 0;
+    v = best_volume;
+    last_pos = '{-1, -1};
+    while (v > 0) begin
+      int buy = buy_list[bi];
+      int sell = sell_list[si];
+      qty_t q = (o_leaves[buy] < o_leaves[sell]) ? o_leaves[buy] : o_leaves[sell];
+      int order[2];
+      o_leaves[buy] -= q;
+      o_leaves[sell] -= q;
+      v -= q;
+      fills_model++;
+      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_BUY, 0, 0, o_leaves[buy] == 0, o_part[buy],
+               o_clord[buy], o_handle[buy], price, q, o_leaves[buy]);
+      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_SELL, 0, 0, o_leaves[sell] == 0, o_part[sell],
+               o_clord[sell], o_handle[sell], price, q, o_leaves[sell]);
+      // a level left empty is deleted, the buy side's first; after the last fill each side
+      // sends the record of the level it leaves or stops in, the buy side's first
+      order = '{buy, sell};
+      for (int sd = 0; sd < 2; sd++) begin
+        int r = order[sd];
+        int p = o_pos[r];
+        price_t level_price = o_price[r];
+        last_pos[sd] = p;
+        if (o_leaves[r] == 0) begin
+          remove_from_level(r);
+          end_order(r);
+          if (sd == SIDE_BUY) bi++;
+          else si++;
+          if (book[i][sd][p].size() == 0) begin
+            level_delete(i, sd, p);
+            push_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0, 0, 0);
+            last_pos[sd] = -1;
+          end
+        end
+        if (v == 0 && last_pos[sd] >= 0) begin
+          push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][p][0]],
+                  level_qty(i, sd, p), book[i][sd][p].size(), 0, 0);
+        end
+      end
+    end
+  endfunction
+
   function automatic void model_admin(core_msg_t m);
     int i = m.instrument;
     int count;
@@ -661,6 +830,10 @@ module tb_lme_match #(
     if (m.admin_op == ADMIN_INSTR_CANCEL) begin
       count = model_clear(m, RSN_INSTR_CANCEL, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_INSTR_PHASE) begin
+      if ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
+          || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED)) begin
+        model_uncross(m);
+      end
       push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
       if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_SNAPSHOT) begin
@@ -724,6 +897,13 @@ module tb_lme_match #(
       a.tif = m.tif;
       a.acked = 0;
       a.idx = idx;
+      // a market order of a call phase rests at the limit pre-trade gave it
+      if (a.market && (m.phase == PHASE_PRE_OPEN || m.phase == PHASE_CLOSING)) begin
+        a.price = m.call_price;
+        a.market = 0;
+        a.tif = TIF_DAY;
+        call_markets++;
+      end
       model_enter(m, a);
     end else if (m.msg_type == MSG_CANCEL) begin
       if (!order_known(m, idx)) begin
@@ -845,6 +1025,34 @@ module tb_lme_match #(
     return m;
   endfunction
 
+  `include "tb_crc64.svh"
+
+  function automatic state_hash_t crc64(image_t data);
+    return crc64_serial(data, IMAGE_W);
+  endfunction
+
+  function automatic image_t model_order_image(int idx);
+    return {o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx], o_stp[idx], o_side[idx],
+            o_part[idx][14:0], o_handle[idx]};
+  endfunction
+
+  // the hash of every instrument from the model's resting orders
+  function automatic void check_hash();
+    state_hash_t expected[NUM_INSTRUMENTS];
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) expected[i] = instr_hash[i];
+    for (int k = 0; k < NUM_ORDERS; k++) begin
+      if (o_live[k]) expected[o_instr[k]] ^= crc64(model_order_image(k));
+    end
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      hash_checks++;
+      if (dut_hash[i] !== expected[i]) begin
+        $display("ERROR cycle %0d state hash of instrument %0d: updates give %h, book %h", cycle,
+                 i, dut_hash[i], expected[i]);
+        errors++;
+      end
+    end
+  endfunction
+
   function automatic core_msg_t make_admin(int instrument, admin_op_e op, phase_e new_phase);
     core_msg_t m = '0;
     m.kind = KIND_ADMIN;
@@ -853,6 +1061,8 @@ module tb_lme_match #(
     m.instrument = instr_t'(instrument);
     m.clord_id = {$urandom, $urandom};
     m.phase = new_phase;
+    // taken from the client order ID, so that the random stream of the other tests stays
+    m.hash_delta = {m.clord_id[31:0], m.clord_id[63:32]};
     return m;
   endfunction
 
@@ -888,6 +1098,14 @@ module tb_lme_match #(
     end
     if ($urandom_range(0, 199) == 0)
       return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
+    if (auction_traffic && $urandom_range(0, 79) == 0) begin
+      case (phase[instrument])
+        PHASE_PRE_OPEN: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
+        PHASE_CONTINUOUS: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSING);
+        PHASE_CLOSING: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
+        default: ;
+      endcase
+    end
     if ($urandom_range(0, 299) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED);
     if ($urandom_range(0, 149) == 0) return make_admin(instrument, ADMIN_SNAPSHOT, PHASE_CLOSED);
     if ($urandom_range(0, 249) == 0) begin
@@ -1009,14 +1227,25 @@ module tb_lme_match #(
     end
     if (ctx < 0) return 1'b0;
     m.seq = next_seq;
-    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) phase[m.instrument] = m.phase;
-    else m.phase = phase[m.instrument];
+    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_PHASE) begin
+      // pre-trade hands the core the phase before the change and the reference
+      m.pos = pos_t'(phase[m.instrument]);
+      if (m.cidx == '0) m.cidx = pos_t'(MID - 8 + $urandom_range(0, 16));
+      m.call_price = price_t'(ladder_base[m.instrument] + longint'(m.cidx));
+      phase[m.instrument] = m.phase;
+    end else begin
+      m.phase = phase[m.instrument];
+    end
     if (m.msg_type == MSG_NEW) begin
       idx = allocate_index();
       if (idx < 0) return 1'b0;
       m.handle = make_handle(ORDER_W, handle_t'(idx), m.seq[31:0]);
     end
     next_seq++;
+    if (m.kind == KIND_ADMIN && m.reason == RSN_NONE && (m.admin_op inside {ADMIN_INSTR_REF,
+        ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE})) begin
+      instr_hash[m.instrument] ^= m.hash_delta;
+    end
     model_process(m);
     ctx_busy[ctx] = 1'b1;
     ctx_gone[ctx] = model_gone;
@@ -1072,6 +1301,19 @@ module tb_lme_match #(
     if (md_valid) begin
       md_checked++;
       if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
+      // one uncross at a time, in the directed part: others wait for the auction walk
+      if (md.md_type == MD_AUCTION && auction_measure) begin
+        int spent = cycle - auction_start_cycle[md.instrument];
+        if (auction_levels[md.instrument] > auction_deepest_levels) begin
+          auction_deepest_levels = auction_levels[md.instrument];
+          auction_deepest_cycles = spent;
+        end
+        if (spent - 2 * auction_levels[md.instrument] > auction_worst_excess) begin
+          auction_worst_excess = spent - 2 * auction_levels[md.instrument];
+          auction_worst_levels = auction_levels[md.instrument];
+          auction_worst_cycles = spent;
+        end
+      end
       if (exp_md[md.instrument].size() == 0) begin
         $display("ERROR cycle %0d unexpected md type %0d instr %0d seq %0d", cycle, md.md_type,
                  md.instrument, md.seq);
@@ -1099,6 +1341,16 @@ module tb_lme_match #(
           exp_unlink[idx]--;
           index_used[idx] = 1'b0;
         end
+      end
+    end
+    if (hash_valid) begin
+      hash_upd_t u = hash_upd;
+      hash_updates++;
+      if (u.direct) begin
+        dut_hash[u.instrument] ^= u.delta;
+      end else begin
+        if (u.old_valid) dut_hash[u.instrument] ^= crc64(u.old_image);
+        if (u.new_valid) dut_hash[u.instrument] ^= crc64(u.new_image);
       end
     end
     if (fill) begin
@@ -1148,6 +1400,8 @@ module tb_lme_match #(
       base_index[i]  = 0;
       ladder_base[i] = 0;
       instr_busy[i]  = 1'b0;
+      dut_hash[i]    = '0;
+      instr_hash[i]  = '0;
     end
     for (int r = 0; r < 2; r++) begin
       for (int b = 0; b < BUCKETS; b++) begin
@@ -1223,6 +1477,7 @@ module tb_lme_match #(
       for (int c = 0; c < NUM_CONTEXTS; c++) busy |= ctx_busy[c];
     end while (busy);
     repeat (4) @(posedge clk);
+    check_hash();
   endtask
 
   // directed cases
@@ -1466,6 +1721,9 @@ module tb_lme_match #(
     send_only(make_new(2, 7, SIDE_BUY, 300, 5));
     send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
     send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    // image changes without book work, which the core passes to the state hash
+    send_only(make_admin(2, ADMIN_INSTR_TICK, PHASE_CONTINUOUS));
+    send_only(make_admin(2, ADMIN_INSTR_ENABLE, PHASE_CONTINUOUS));
     for (int k = 0; k < 5; k++) begin
       send_only(make_new(2, 1, SIDE_SELL, 310 + 40 * k, 3));
       send_only(make_new(2, 2, SIDE_BUY, 250 - 64 * (k % 3), 3));
@@ -1497,6 +1755,83 @@ module tb_lme_match #(
     wait_idle();
   endtask
 
+  // call books on one instrument, uncrossed on opening and closing, beside traffic on the others
+  // two call books of the same orders, opened and closed one after the other
+  task automatic case_auction_pair();
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSING));
+    for (int i = 0; i < 2; i++) begin
+      send_only(make_new(i, 0, SIDE_SELL, MID - 5, 4));
+      send_only(make_new(i, 1, SIDE_SELL, MID + 4, 3));
+      send_only(make_new(i, 2, SIDE_BUY, MID + 3, 6));
+    end
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    wait_idle();
+  endtask
+
+  // a book crossed over every position of a range, both sides at every position
+  task automatic case_auction_full(int range);
+    int instrument = 2;
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    for (int p = MID - range; p < MID + range; p++) begin
+      send_only(make_new(instrument, $urandom_range(0, 7), SIDE_BUY, p, $urandom_range(1, 9)));
+      send_only(make_new(instrument, $urandom_range(0, 7), SIDE_SELL, p, $urandom_range(1, 9)));
+    end
+    wait_idle();
+    auction_measure = 1'b1;
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    wait_idle();
+    auction_measure = 1'b0;
+  endtask
+
+  task automatic case_auction(int books, int depth, int width);
+    core_msg_t a;
+    int instrument = 1;
+    case_auction_pair();
+    auction_measure = 1'b1;
+    for (int k = 0; k < books; k++) begin
+      int orders = $urandom_range(0, depth);
+      int spread = $urandom_range(2, width);
+      int overlap = $urandom_range(0, 3) == 0 ? -$urandom_range(1, 4) : $urandom_range(0, spread);
+      phase_e call = (k % 2 == 0) ? PHASE_PRE_OPEN : PHASE_CLOSING;
+      send_only(make_admin(instrument, ADMIN_INSTR_PHASE,
+                           (call == PHASE_PRE_OPEN) ? PHASE_CLOSED : PHASE_CONTINUOUS));
+      send_only(make_admin(instrument, ADMIN_INSTR_PHASE, call));
+      for (int n = 0; n < orders; n++) begin
+        side_e side = side_e'($urandom_range(0, 1));
+        int pos = (side == SIDE_BUY) ? MID - spread + overlap + $urandom_range(0, spread)
+            : MID + spread - overlap - $urandom_range(0, spread);
+        send(make_new(instrument, $urandom_range(0, 7), side, pos,
+                      ($urandom_range(0, 1) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 60)),
+             a);
+        // cancels and market orders in the call phase, and traffic on another instrument
+        if ($urandom_range(0, 5) == 0) send_only(make_cancel(instrument, a.participant, a.handle));
+        if ($urandom_range(0, 7) == 0) begin
+          side_e market_side = side_e'($urandom_range(0, 1));
+          int limit = (market_side == SIDE_BUY) ? MID + $urandom_range(0, spread)
+              : MID - $urandom_range(0, spread);
+          a = make_new(instrument, $urandom_range(0, 7), market_side, 0, $urandom_range(1, 30),
+                       TIF_IOC, ORD_MARKET);
+          a.pos = pos_t'(limit);
+          a.cidx = pos_t'(cidx_of(instrument, limit));
+          a.call_price = price_t'(ladder_base[instrument] + limit);
+          send_only(a);
+        end
+        if ($urandom_range(0, 3) == 0) send_only(random_msg(0));
+      end
+      a = make_admin(instrument, ADMIN_INSTR_PHASE,
+                     (call == PHASE_PRE_OPEN) ? PHASE_CONTINUOUS : PHASE_CLOSED);
+      if ($urandom_range(0, 2) == 0) a.cidx = pos_t'(MID - spread + $urandom_range(0, 2 * spread));
+      send_only(a);
+      for (int n = 0; n < 4; n++) send_only(random_msg(instrument));
+    end
+    wait_idle();
+    auction_measure = 1'b0;
+  endtask
+
   initial begin
     string name;
     int count;
@@ -1513,8 +1848,22 @@ module tb_lme_match #(
     unlinks_checked = 0;
     fills_dut = 0;
     fills_model = 0;
+    auctions_empty = 0;
+    auctions_crossed = 0;
+    auction_worst_excess = -1000000;
+    auction_deepest_levels = 0;
+    auction_deepest_cycles = 0;
+    auction_traffic = 1'b0;
+    auction_measure = 1'b0;
+    call_markets = 0;
     walker_cancels = 0;
     walker_gone = 0;
+    hash_updates = 0;
+    hash_checks = 0;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      dut_hash[i] = '0;
+      instr_hash[i] = '0;
+    end
     snapshot_levels = 0;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
     if (!$value$plusargs("test=%s", name)) name = "random";
@@ -1547,6 +1896,18 @@ module tb_lme_match #(
         case_sweep(5, 65, SIDE_SELL);
       end
       "even": case_even_hold();
+      "auction": begin
+        int depth;
+        int width;
+        int full;
+        if (!$value$plusargs("depth=%d", depth)) depth = 40;
+        if (!$value$plusargs("width=%d", width)) width = 20;
+        if ($value$plusargs("full=%d", full)) case_auction_full(full);
+        case_auction(count, depth, width);
+        auction_traffic = 1'b1;
+        random_left = 40 * count;
+        wait_idle();
+      end
       "shares": begin
         case_share_sweep(100, SIDE_BUY);
         case_share_sweep(60, SIDE_SELL);
@@ -1564,6 +1925,7 @@ module tb_lme_match #(
       end
     endcase
     wait_idle();
+    check_hash();
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
       if (exp_rpt[i].size() != 0 || exp_md[i].size() != 0) begin
         $display("ERROR instrument %0d: %0d reports and %0d md records never came", i,
@@ -1587,6 +1949,24 @@ module tb_lme_match #(
              reason_seen[RSN_EXPIRY], reason_seen[RSN_INSTR_CANCEL], reason_seen[RSN_PURGE]);
     $display("walker cancels %0d, %0d of them gone, %0d snapshot level records", walker_cancels,
              walker_gone, snapshot_levels);
+    $display("state hash: %0d updates, %0d instruments checked", hash_updates, hash_checks);
+    if (hash_updates == 0) begin
+      $display("ERROR no state hash update seen");
+      errors++;
+    end
+    $display("uncrosses: %0d with fills, %0d without, %0d market orders in a call phase",
+             auctions_crossed, auctions_empty, call_markets);
+    if (auctions_crossed + auctions_empty > 0) begin
+      $display("uncross time: worst %0d cycles above two a level (%0d cycles, %0d levels)",
+               auction_worst_excess, auction_worst_cycles, auction_worst_levels);
+      $display("uncross time: deepest book %0d levels in %0d cycles", auction_deepest_levels,
+               auction_deepest_cycles);
+    end
+    if (name == "auction" && (auctions_crossed == 0 || auctions_empty == 0 || call_markets == 0))
+        begin
+      $display("ERROR no uncross of each kind");
+      errors++;
+    end
     if (ALLOC_MODE == ALLOC_PRO_RATA) begin
       $display("pro-rata: %0d levels of several orders divided by shares", shared_levels);
     end

@@ -74,7 +74,9 @@ module tb_lme_pretrade
   int cycle = 0;
   int delivered = 0;
   int rejects_seen = 0;
+  int hash_deltas = 0;
   int rejects_expected = 0;
+  int call_markets = 0;
   int tbl_reads = 0;
   int max_latency = 0;
   int back_to_back = 0;
@@ -95,6 +97,13 @@ module tb_lme_pretrade
   endtask
 
   `include "tb_common.svh"
+  `include "tb_crc64.svh"
+
+  // state hash image of an instrument, from the specification's table
+  function automatic logic [255:0] hash_image(instr_entry_t entry, int instrument);
+    return {entry.lot_size, entry.tick_size, entry.ladder_base, entry.ref_price, 3'b0, entry.ref_pos,
+            3'b0, entry.base_index, 16'(instrument), 12'b0, entry.phase, entry.enable};
+  endfunction
 
   task automatic model_reset();
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
@@ -168,6 +177,7 @@ module tb_lme_pretrade
     e.msg.phase = ie.phase;
     e.msg.protect_ticks = ie.protect_ticks;
     e.msg.min_alloc = ie.min_alloc;
+    e.msg.call_price = ie.ref_price;
     e.msg.stp_mode = pe.stp_mode;
     e.msg.home = pe.home;
 
@@ -185,7 +195,8 @@ module tb_lme_pretrade
       is_new = m.msg_type == MSG_NEW;
       is_replace = m.msg_type == MSG_REPLACE;
       phase_ok = 1'b1;
-      if ((is_new && m.ord_type == ORD_LIMIT && m.tif == TIF_DAY) || is_replace) begin
+      if ((is_new && ((m.ord_type == ORD_LIMIT && m.tif == TIF_DAY) || m.ord_type == ORD_MARKET))
+          || is_replace) begin
         phase_ok = ie.phase inside {PHASE_PRE_OPEN, PHASE_CONTINUOUS, PHASE_CLOSING};
       end else if (is_new) begin
         phase_ok = ie.phase == PHASE_CONTINUOUS;
@@ -214,6 +225,22 @@ module tb_lme_pretrade
       if (limit) begin
         e.msg.pos  = pos_t'(pos);
         e.msg.cidx = pos_t'((longint'(ie.base_index) + pos) % LADDER_TICKS);
+      end
+      // a market order in a call phase rests at its protection limit
+      if (is_new && m.ord_type == ORD_MARKET && ie.phase inside {PHASE_PRE_OPEN, PHASE_CLOSING})
+          begin
+        longint limit_pos;
+        if (m.side == SIDE_BUY) begin
+          limit_pos = longint'(ie.ref_pos) + longint'(ie.protect_ticks);
+          if (limit_pos > LADDER_TICKS - 1) limit_pos = LADDER_TICKS - 1;
+        end else begin
+          limit_pos = longint'(ie.ref_pos) - longint'(ie.protect_ticks);
+          if (limit_pos < 0) limit_pos = 0;
+        end
+        e.msg.pos = pos_t'(limit_pos);
+        e.msg.cidx = pos_t'((longint'(ie.base_index) + limit_pos) % LADDER_TICKS);
+        e.msg.call_price = price_t'(ie.ladder_base + limit_pos * longint'(ie.tick_size));
+        call_markets++;
       end
       reason_phase[r][ie.phase]++;
     end else if (m.kind == KIND_ADMIN) begin
@@ -303,6 +330,7 @@ module tb_lme_pretrade
               why = RSN_PHASE;
             end
             e.msg.pos = pos_t'(ie.phase);
+            e.msg.cidx = ie.ref_pos;
           end
           ADMIN_INSTR_ENABLE: ni.enable = m.scope[0];
           ADMIN_PART_CONFIG: begin
@@ -325,10 +353,15 @@ module tb_lme_pretrade
       e.admin_reason = why;
       if (err) admin_reason_seen[why]++;
       if (!err && instr_ok) instr_m[ii] = ni;
+      if (!err && instr_ok) begin
+        e.msg.hash_delta = crc64_serial(hash_image(ie, ii), 256) ^ crc64_serial(hash_image(ni, ii), 256);
+        if (e.msg.hash_delta != 0) hash_deltas++;
+      end
       if (!err && part_ok && m.admin_op == ADMIN_PART_CONFIG) part_m[pi] = np;
       e.msg.phase = ni.phase;
       e.msg.protect_ticks = ni.protect_ticks;
       e.msg.min_alloc = ni.min_alloc;
+      e.msg.call_price = ni.ref_price;
       if (!err && m.admin_op == ADMIN_PART_CONFIG) begin
         e.msg.stp_mode = np.stp_mode;
         e.msg.home = np.home;
@@ -636,7 +669,10 @@ module tb_lme_pretrade
             if (cycle - e.take_cycle > max_latency) max_latency = cycle - e.take_cycle;
             if (cycle - e.take_cycle != 18) fail($sformatf("latency %0d", cycle - e.take_cycle));
           end
-          if (out_msg !== e.msg) begin
+          if (out_msg.hash_delta !== e.msg.hash_delta) begin
+            fail($sformatf("seq %0d op %0d: hash delta %h, expected %h", out_msg.seq, e.msg.admin_op,
+                           out_msg.hash_delta, e.msg.hash_delta));
+          end else if (out_msg !== e.msg) begin
             fail($sformatf(
                  "seq %0d kind %0d op %0d type %0d: reason %0d phase %0d pos %0d cidx %0d shift %h, expected %0d %0d %0d %0d %h",
                  out_msg.seq,
@@ -869,10 +905,12 @@ module tb_lme_pretrade
     $display(
         "%s: %0d delivered, %0d rejects, %0d table reads, %0d back-to-back, latency %0d, %0d cycles",
         scenario, delivered, rejects_seen, tbl_reads, back_to_back, max_latency, cycle);
+    $display("market orders in a call phase: %0d", call_markets);
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d reject pulses, expected %0d", rejects_seen, rejects_expected));
     if (missing != 0) fail($sformatf("%0d coverage bins missing", missing));
-    finish_test(delivered > 0);
+    $display("%s: %0d nonzero instrument hash deltas", scenario, hash_deltas);
+    finish_test(delivered > 0 && hash_deltas > 0 && call_markets > 0);
   end
 
 endmodule

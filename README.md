@@ -59,21 +59,30 @@ and 16-gateway points.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
+* Opening and closing call auctions: the uncross at INSTR_PHASE, with the
+  price search in one pass over the crossed range, the auction record, fills
+  at the auction price in price-time order and the level records, and market
+  orders of a call phase resting at their protection limit (tested in the
+  pre-trade and matching core testbenches, and at the top by the tests of
+  `dv/tests.d/top_auction.list` at the equities, smallest and futures points).
 * Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
   from a pipelined divider with T exact past 32 bits, minimum allocation, the
   rest in time order and the three self-trade modes within a level. The
   allocation unit scans each level from its own mirror of the order store, so
   the core spends a step only on orders that receive quantity or a self-trade
   cancel (doc/alloc.rst). It is tested on its own and in the matching core;
-  the futures build has no top-level test yet.
+  at the top, the futures build runs only the auction tests.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
   per-instrument sequence numbers, journal output.
 * AXI4-Lite register file with admin commands, table readout, counters and
   interrupt.
-* Replay reader and state hash unit, each tested on its own (see the known
-  issues).
+* State hash per instrument, updated by the core at its own step rate, with
+  checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
+* Replay reader and replay mode: a live run's journal replayed from reset
+  gives byte-identical reports and market data and the same state hashes, at
+  both builds and three points (`dv/tests.d/top_replay.list`).
 
 ## Measured results
 
@@ -82,21 +91,24 @@ and 16-gateway points.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met | `make perf` (top_throughput) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles, met | `make test` (top_latency) |
 | each fill beyond the first at most two cycles | 2 cycles at the core output (match_sweep) and 2.00 cycles a fill at the resting orders' egress (top_fill_sweep), met; pro-rata build: 2 cycles at the core output on a level where every order gets a share (match_prorata_shares) and across single-order levels (match_prorata_sweep), met | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | not measured: no auction unit | |
+| auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
+| mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
+| mass cancel at one order every two cycles beside the throughput mix, from the ports | 2.39 cycles an order between the two acks (4,997 cancelled of 5,000 resting, 64 instruments), missed | `make test` (top_mass_walk) |
+| one sequenced message every four cycles while that mass cancel runs | 21.14 cycles a message, missed | `make test` (top_mass_walk) |
 | 320 MHz on ASAP7, full size | equities: 1,058,234 cells, 1,183 macros, +75 ps on the synthesis tool's layout estimate, -1,899 ps with an ideal clock; futures: 1,710,420 cells, 1,225 macros, +78 ps and -1,796 ps; no layout of either build | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | met by the three units laid out (register file, handle allocator, journal tap) | `make pnr` |
 
 ## Running
 
 ```
-make lint      # Verilator -Wall and slang on both builds and every unit top
+make lint      # Verilator -Wall and slang on both builds, four range corners and every unit top
 make elab      # synthesis lint: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
 make mutants   # the mutant table
 make coverage  # line, branch and cover point coverage in Verilator, tests of dv/coverage_tests
 make formal    # SymbiYosys proofs
 make ci        # lint, test, elab, mutants, coverage and formal, the command CI runs (.ci/run)
-make perf      # one-million-message throughput run, outside CI
+make perf      # one-million-message throughput run and random run with mass cancels, outside CI
 make model     # Murphi protocol models, outside CI
 make synth     # full-size synthesis of both builds
 make pnr       # reduced-size layout, unit by unit, with equivalence
@@ -104,29 +116,46 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 ## Known issues
 
-* Not built: the call-auction uncross (PRE_OPEN to CONTINUOUS and CLOSING to
-  CLOSED do not uncross, so a crossed call book stays crossed), and the futures
-  parameter point of the top-level tests, so pro-rata allocation is tested only
-  by its unit tests and the matching core's tests in the pro-rata build.
+* Not built: the futures parameter point of the top-level tests outside the
+  auction tests, so pro-rata allocation is tested only by its unit tests and
+  the matching core's tests in the pro-rata build.
+* The auction walk serves one instrument at a time, so an uncross that starts
+  while another instrument's runs waits for it. The top-level tests time one
+  uncross at a time, never several together.
+* top_auction_busy_futures and top_random_phases_futures fail: the futures
+  build allocates continuous fills pro rata and the top-level reference model
+  by time. They are in `dv/known_issues.list`.
+* In Verilator 5.052 the top-level reference model orders a book with
+  negative prices wrongly, because an associative array indexed by a signed
+  64-bit price there puts negative keys after positive ones. Top-level tests
+  are judged in the simulator. Only model_selftest was run in Verilator.
 * The pro-rata allocation unit serves one aggressor at a time, so a second
   context that reaches a level of several orders waits until the first
   aggressor's walk ends. Before its first fill on such a level an aggressor
   waits for two scans of the level (440 cycles for 200 orders, prorata_cost).
 * The matching core with the pro-rata changes has not been synthesized. The
   fill step's allocation adds a two-way select to the execute stage, which
-  already misses the clock. `lme_match_exec` holds 672 lines that are neither
-  blank nor comments (653 before the pro-rata hooks), above the style's limit
-  of about 600.
-* The state hash unit is tested on its own but not connected to the core, and
-  its registers are not in the register file.
-* The replay reader is wired and tested on its own and with the journal tap,
-  but no top-level replay test re-drives the engine and compares the streams.
-* A participant mass cancel or disconnect sends one level record per
-  cancelled order, so a long mass cancel can exceed the market-data rate.
-* Four random top-level tests with participant mass cancels (top_random_s1,
-  s2, s3 and small) fail on a limit of the reference model, which cannot
-  foresee when the walker reaches each order. Their variants without mass
-  cancels pass. They are in `dv/known_issues.list`.
+  already misses the clock. `lme_match_exec` holds 707 lines that are neither
+  blank nor comments (653 before the pro-rata hooks, 672 with them, and 35
+  more for the auction's hooks), above the style's limit of about 600.
+* Replay in the futures build: six replay tests of the futures build give
+  streams and hashes identical to their live runs, but in the replay run an
+  output or level FIFO of the pro-rata allocation unit changes its output
+  while held, which its assertions catch. They are in `dv/known_issues.list`.
+* A mass cancel beside other traffic misses both rates (see the measured
+  results). A walker cancel takes two core steps and sends a two-beat level
+  record, so a walk at one order every two cycles uses every step of the core
+  and nearly every beat of the market-data stream, and the other messages wait.
+  Letting the dispatcher take messages ahead of walker cancels gave 5.90 cycles
+  an order and 4.03 cycles a message, and broke the walker's own rate test, so
+  it was not kept.
+* A CHECKPOINT taken while a mass cancel is being walked holds the orders the
+  walker reached before its take. No output shows that point, so a model can
+  judge such a checkpoint's hashes only by replay, not from the streams.
+* The one-million-message random run with mass cancels (`make perf`,
+  top_random_million) has not been run to the end: the testbench's memory
+  grows with the run (841 MB at 20,000 messages), and the run was stopped at
+  2.8 GB.
 * Coverage (`make coverage`, a subset of the tests in Verilator): 96.9% of
   lines and 97.1% of branches of the RTL, above the target of 90%, but three
   report reason bins of the test plan's cover points are not hit
@@ -142,7 +171,14 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   uniqueness proof is unbounded at 32 orders.
 * Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
   matching core's execute stage misses it by about 2 ns with an ideal clock.
+  With the auction unit and before the pro-rata changes, `make synth
+  SYNTH_RUNS=lme_match` gave +61 ps on the layout estimate and -1,362 ps with
+  an ideal clock, on a path from the execute stage's context index to the
+  order store's read address.
   The shipped builds were not laid out and their netlists have not run a
   top-level test.
 * The mutant table holds 30 rows: 26 killed, 2 proved equivalent, 2 waived
-  (reasons in doc/mutants.rst).
+  (reasons in doc/mutants.rst). Ten rows of the auction unit were added
+  (M038 to M047): nine are killed, and M038 survives. It changes a reset value
+  that is overwritten before an auction starts, and no equivalence proof has
+  been written, so `make mutants` fails on it.
