@@ -166,7 +166,12 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   simulator. In both the engine reports a trade where the model expects a new
   level, at seq 30 after a link drop and at seq 59 after the reset in
   mid-traffic. The cause was not found, and both are left out of the coverage
-  run.
+  run. auction_small_ties also fails in Verilator, where its random books give
+  no volume above 32 bits and its closing traffic check fails, and is left out
+  of the coverage run too.
+* The coverage figures were measured before the auction unit, the uncross and
+  the connected state hash were merged, and `make coverage` has not been run
+  on the merged design.
 * The sequencer's ordering proof is bounded (depth 24); the allocator's
   uniqueness proof is unbounded at 32 orders.
 * Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
