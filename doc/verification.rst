@@ -402,6 +402,8 @@ was not found.
 
 ``make coverage`` was run at JOBS=3 on this machine while other jobs shared
 it, and took 32 minutes of wall-clock time (40 minutes of processor time).
+The run still held top_disconnect and top_reset_mid, which failed, so the
+step reported 108 checks passed and 3 failed.
 It ran on the design before the auction unit, the uncross and the connected
 state hash were merged, and was not repeated on the merged design, so the
 auction files (``lme_auction``, ``lme_auction_read``, ``lme_auction_walk``)
@@ -409,9 +411,7 @@ and ``lme_match_hash`` have no figure below. auction_random and auction_gaps
 were then added to the run after they passed alone in Verilator with the
 coverage options. auction_small_ties is left out because in Verilator its
 random books give no volume above 32 bits, so its closing traffic check fails,
-while it passes in the simulator.
-That run still held top_disconnect and top_reset_mid, which failed, so the
-step reported 108 checks passed and 3 failed. Lines and branches met the
+while it passes in the simulator. Lines and branches of the run met the
 target:
 
 ==============================  =======  ============  ========  ============
