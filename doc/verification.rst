@@ -518,7 +518,8 @@ The sequencer's proof starts from reset and holds for the first 24 cycles of
 every input sequence, so a failure that needs a longer run is not excluded.
 Both proofs passed with ``make formal``. On this machine, while other jobs
 shared it, lme_seq took 339 s of wall-clock time (82 s of process time) and
-lme_freelist 369 s (149 s). They run one after the other in CI.
+lme_freelist 369 s (149 s). A second run on the merged design, with the
+machine less loaded, took 63 s and 146 s. They run one after the other in CI.
 
 Tests
 =====
