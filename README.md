@@ -110,10 +110,11 @@ make lint      # Verilator -Wall and slang on both builds, four range corners an
 make elab      # synthesis lint: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
 make mutants   # the mutant table
-make ci        # lint, test, elab and mutants, the command CI runs (.ci/run)
+make coverage  # line, branch and cover point coverage in Verilator, tests of dv/coverage_tests
+make formal    # SymbiYosys proofs
+make ci        # lint, test, elab, mutants, coverage and formal, the command CI runs (.ci/run)
 make perf      # one-million-message throughput run and random run with mass cancels, outside CI
 make model     # Murphi protocol models, outside CI
-make formal    # SymbiYosys proofs
 make synth     # full-size synthesis of both builds
 make pnr       # reduced-size layout, unit by unit, with equivalence
 ```
@@ -192,6 +193,27 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   and `lme_journal` passed under the earlier 10 ps hold uncertainty and were
   not laid out again.
 * With the auction unit and before the pro-rata changes, `make synth
+* Coverage (`make coverage`, a subset of the tests in Verilator): 96.9% of
+  lines and 97.1% of branches of the RTL, above the target of 90%, but three
+  report reason bins of the test plan's cover points are not hit
+  (TS_REGRESSION, STORE_FULL and IOC_REMAINDER), so the coverage step fails
+  in CI. The run that gave these figures still held top_disconnect and
+  top_reset_mid; without them the totals are the same.
+* top_disconnect and top_reset_mid fail in Verilator and pass in the
+  simulator. In both the engine reports a trade where the model expects a new
+  level, at seq 30 after a link drop and at seq 59 after the reset in
+  mid-traffic. The cause was not found, and both are left out of the coverage
+  run. auction_small_ties also fails in Verilator, where its random books give
+  no volume above 32 bits and its closing traffic check fails, and is left out
+  of the coverage run too.
+* The coverage figures were measured before the auction unit, the uncross and
+  the connected state hash were merged, and `make coverage` has not been run
+  on the merged design.
+* The sequencer's ordering proof is bounded (depth 24); the allocator's
+  uniqueness proof is unbounded at 32 orders.
+* Timing: `lme_seq` on its own misses the clock by 48 ps in synthesis, and the
+  matching core's execute stage misses it by about 2 ns with an ideal clock.
+  With the auction unit and before the pro-rata changes, `make synth
   SYNTH_RUNS=lme_match` gave +61 ps on the layout estimate and -1,362 ps with
   an ideal clock, on a path from the execute stage's context index to the
   order store's read address. The figures above were measured before the
