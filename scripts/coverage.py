@@ -125,6 +125,17 @@ def tally(points, excluded):
     return table
 
 
+def read_known(path):
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for raw in handle:
+                text, _, reason = raw.partition("#")
+                if text.strip().startswith("cover."):
+                    known[text.strip()] = reason.strip()
+    return known
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -219,15 +230,22 @@ def main():
     verdict(totals[3] > 0 and branch_figure >= TARGET,
             f"coverage branches {branch_figure:.1f}% ({totals[2]} of {totals[3]}), target {TARGET:.0f}%")
 
-    # cover points of the test plan
+    # cover points of the test plan; a missed bin listed in the known issues as cover.GROUP.BIN is
+    # reported and not counted, as a listed failing test is
+    known = read_known(os.path.join(root, "dv", "known_issues.list"))
     for pattern in read_tests(args.cover_points):
         names = sorted(name for name in groups if fnmatch.fnmatchcase(name, pattern))
         if not names:
             verdict(False, f"coverage cover point {pattern} not in the coverage data")
             continue
         missed = [name for name in names if groups[name] == 0]
-        verdict(not missed, f"coverage cover point {pattern}: {len(names) - len(missed)} of {len(names)} bins hit"
+        unknown_missed = [n for n in missed if "cover." + ".".join(n.split(".")[-2:]) not in known]
+        verdict(not unknown_missed, f"coverage cover point {pattern}: {len(names) - len(missed)} of {len(names)} bins hit"
                 + (f", missed {' '.join(n.rsplit('.', 1)[-1] for n in missed)}" if missed else ""))
+        for name in missed:
+            key = "cover." + ".".join(name.split(".")[-2:])
+            if key in known:
+                print(f"KNOWN  {key}  not hit  (known issue: {known[key]})", flush=True)
 
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
