@@ -9,6 +9,8 @@ include syn/pnr.mk
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
+# full-engine simulations at once; the largest point takes about 1.3 GB
+HEAVY_JOBS ?= 6
 SIM ?= $(SIM_DEFAULT)
 TESTS ?=
 GROUPS ?=
@@ -62,7 +64,7 @@ elab:
 	@$(call check_tops,elab)
 
 test:
-	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --out $(BUILD)/test --tests '$(TESTS)' --groups '$(GROUPS)'
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --heavy-jobs $(HEAVY_JOBS) --out $(BUILD)/test --tests '$(TESTS)' --groups '$(GROUPS)'
 
 # long throughput runs, outside CI
 perf:
