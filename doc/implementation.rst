@@ -263,11 +263,10 @@ at its buffer limit (9,361 buffers at global route, and 8,733 endpoints in
 violation before it), so the layout does not close hold there.
 
 The layout of ``lme_match`` was routed with no route DRC violation. Its
-sign-off timing at WC gave +365.99 ps of setup slack and +6.16 ps of hold
-slack, but the BC timing and the equivalence check had not finished when
-these figures were recorded, so it is not in the table. The flow's own final
-report, which is not a pass criterion, gave -6.19 ps of hold slack on 15
-endpoints. Its X check, which runs on the synthesized
+sign-off timing gave +365.99 ps of setup and +6.16 ps of hold slack at WC,
+and +1511.07 ps of setup and -6.13 ps of hold slack at BC, so it fails hold
+at BC. Its equivalence check had not finished when these figures were
+recorded, so it is not in the table. Its X check, which runs on the synthesized
 netlist, was run by hand with the command of the ``make pnr`` step while the
 layout went on, and passed. It was synthesized (246,275 cells,
 72 fakeram7_256x32 macros) before the flop banks of ``lme_ram_pdp`` were
@@ -307,10 +306,10 @@ Known issues
   1,196 ps with an ideal clock (``make synth SYNTH_RUNS=lme_match``), on the
   issue path to the order store's read address. This is the second attempt
   at this clock for that step, and -1,196 ps is its best figure.
-* The layout of ``lme_match`` at reduced size meets setup and hold at WC
-  (+365.99 ps and +6.16 ps, ``make pnr``), but its BC timing and equivalence
-  were not finished, and its synthesis at that size missed the layout
-  estimate by 93 ps (``make pnr``, synthesis step).
+* The layout of ``lme_match`` at reduced size fails hold at BC by 6.13 ps
+  (``make pnr``). Setup is met at both corners, its equivalence check did not
+  finish, and its synthesis at that size missed the layout estimate by 93 ps
+  (``make pnr``, synthesis step).
 * The futures build was not synthesized again after these changes.
 * ``lme_regs``, ``lme_freelist`` and ``lme_journal`` passed layout under the
   earlier 10 ps hold uncertainty only.
@@ -320,9 +319,9 @@ Not run
 
 * The shipped builds were not laid out, neither at full nor at reduced size.
   The reduced set for ``lme_top`` is given above.
-* The futures build was not synthesized again, and the BC timing and
-  equivalence of the ``lme_match`` layout did not finish, before these
-  figures were recorded.
+* The futures build was not synthesized again, and the equivalence check of
+  the ``lme_match`` layout did not finish, before these figures were
+  recorded.
 * ``lme_regs``, ``lme_freelist`` and ``lme_journal`` were not laid out again
   under the 50 ps hold uncertainty. Units other than the five named in the
   layout tables were synthesized at full size only.

@@ -92,7 +92,7 @@ and 16-gateway points.
 | auction uncross within 200 cycles plus two per occupied level | at the top, from the take of the phase command to the first beat of the auction record: 8,247 cycles for 4,096 levels crossed over the whole ladder (limit 8,392), 253 for 100 levels all in the crossed range (limit 400), 60 for 289 levels beside random traffic on seven other instruments (limit 778), in both builds, met; at the core, 202 levels in 458 cycles | `make test` (top_auction_levels_*, top_auction_busy; match_auction_deep) |
 | mass cancel at one order every two cycles, beside the other participants' messages at one every four cycles (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order to the closing acknowledgement, other messages 19.83 cycles a message during the walk, both missed | `make perf` (top_mass_rate) |
 | 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock (worst path in a report egress); futures: not synthesized again after the timing changes (earlier: +78 ps and -1,796 ps); measured before the auction unit and pro-rata allocation were merged; no layout of either build | `make synth` |
-| routed, no DRC, no negative slack at WC and BC, equivalent | not met: `lme_seq` (reduced size) is routed with no DRC, equivalent, setup met at both corners (+276 ps WC), but hold is -165 ps (WC) and -120 ps (BC); `lme_match` (reduced size) is routed with no DRC and meets setup and hold at WC (+366 ps, +6.16 ps), with its BC timing and equivalence not finished when this was recorded; the register file, handle allocator and journal tap passed under the earlier 10 ps hold uncertainty and were not laid out again | `make pnr` |
+| routed, no DRC, no negative slack at WC and BC, equivalent | not met: `lme_seq` (reduced size) is routed with no DRC, equivalent, setup met at both corners (+276 ps WC), but hold is -165 ps (WC) and -120 ps (BC); `lme_match` (reduced size) is routed with no DRC, meets setup at both corners, and hold at WC (+6.16 ps) but not at BC (-6.13 ps), with its equivalence check not finished when this was recorded; the register file, handle allocator and journal tap passed under the earlier 10 ps hold uncertainty and were not laid out again | `make pnr` |
 
 ## Running
 
@@ -159,9 +159,10 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
   driving 64 macro address pins. This is the second attempt at this clock
   for that step, after the write stage of the RAM wrapper took the execute
   stage's writes off the macro pins (-2,020 ps before). Its reduced-size
-  layout is routed with no DRC and meets setup and hold at WC, but its BC
-  timing and equivalence had not finished when this was recorded, and its
-  synthesis at that size missed the layout estimate by 93 ps.
+  layout is routed with no DRC and meets setup at both corners, but misses
+  hold at BC by 6.13 ps, its equivalence check had not finished when this
+  was recorded, and its synthesis at that size missed the layout estimate
+  by 93 ps.
 * Timing, hold at reduced size: `lme_seq` misses hold by 165 ps (WC) and
   120 ps (BC) in `make pnr`, on paths from the input ports (minimum input
   delay 20 ps from the ideal clock edge) to flops behind a clock tree of
