@@ -100,7 +100,7 @@ hash were merged; the other figures come from the merged design.
 | mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf`, `make test` |
 | 90% of lines and branches | 96.9% of lines and 97.1% of branches; three cover point bins of the test plan not reached (known issues) | `make coverage` |
 | 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock; `lme_match` alone -1,196 ps with an ideal clock; futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth` |
-| routed, no DRC, no negative slack at WC and BC, equivalent | `lme_seq` at reduced size routed with no DRC and equivalent, but hold -165 ps (WC) and -120 ps (BC); `lme_match` at reduced size routed with no DRC, WC +366 ps setup and +6 ps hold, BC and equivalence not finished; missed | `make pnr` |
+| routed, no DRC, no negative slack at WC and BC, equivalent | `lme_seq` at reduced size routed with no DRC and equivalent, but hold -165 ps (WC) and -120 ps (BC); `lme_match` at reduced size routed with no DRC, setup met at both corners (WC +366 ps), hold +6 ps at WC and -6 ps at BC, equivalence not finished; missed | `make pnr` |
 
 ## Running
 
@@ -165,8 +165,8 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   ideal clock, on the issue path to the order store's read address. This is
   the second attempt at this clock, after the RAM wrapper's write stage
   (-2,020 ps before). At reduced size `lme_seq` fails hold by 165 ps because
-  the layout's hold repair stops at its buffer limit, and the BC timing and
-  equivalence of `lme_match` had not finished. `lme_regs`, `lme_freelist`
+  the layout's hold repair stops at its buffer limit, `lme_match` fails hold
+  at BC by 6 ps, and its equivalence check did not finish. `lme_regs`, `lme_freelist`
   and `lme_journal` passed layout under the earlier 10 ps hold uncertainty
   only. The shipped builds were not laid out, their netlists have not run a
   top-level test, and the synthesis figures predate the auction unit and
