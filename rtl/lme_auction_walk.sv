@@ -471,6 +471,7 @@ module lme_auction_walk
               cur.order_valid = 1'b0;
               cur.level.count = cursor_r[s].level.count - 1;
               cur.level.head = cursor_r[s].order_next;
+              cur.level.top = 1'b0;
               cur.level_delete = cur.level.count == '0;
               unlink_valid_nxt[s] = 1'b1;
               unlink_index_nxt[s] = cursor_r[s].order_index;
