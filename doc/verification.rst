@@ -955,6 +955,20 @@ The model makes these choices. Each is a question on the specification.
 Status
 ======
 
+The paragraphs below record each group's runs as they were made while the
+units were merged, so some name failures that were fixed later. On the merged
+design the known issues (``dv/known_issues.list``) hold only the missed
+targets (top_throughput_futures, match_prorata_whole, top_mass_rate,
+top_mass_walk) and three cover point bins. After the pro-rata unit's flush
+fix, top_replay_fut, _fut_buckets, _fut_large, _fut_auction,
+top_replay_err_fut_check and top_replay_reset_fut pass. With the walker's
+placement taken from the engine, top_random_futures_s1, _s2, _s3, _small,
+_large and top_reset_mid_futures pass. top_random_phases_futures failed
+because an uncross fill that completed a level's top order left the top flag
+on the next head, so the next aggressor filled that order first and whole.
+The uncross now clears the flag as continuous fills do, and the test passes.
+The whole suite is run by ``make ci``.
+
 The throughput run was made with one million messages (``make perf``) and
 passed. model_selftest also passes in Verilator.
 

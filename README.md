@@ -133,13 +133,6 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   first fill on a level of N orders that needs shares, and a level whose
   shares are all zero is scanned at two cycles an order, where the design
   review's fix states one.
-* top_random_phases_futures fails: after three uncrosses, a pro-rata fill at
-  one level differs from the model (the engine fills one order first and
-  whole, as a top order). Whether the engine or the model is right had not
-  been decided when this landed.
-* top_random_futures_s3 and top_random_futures_large are listed for the
-  walker race of the old model, and were not run again after the scoreboard
-  learnt to take the walker's placement from the engine.
 * A mass cancel beside other traffic misses both rates. A walker cancel takes
   two core steps and a two-beat level record, so a walk at one order every two
   cycles uses every step of the core. Letting the dispatcher take messages
