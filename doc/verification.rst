@@ -888,11 +888,6 @@ than an order and flatter the figure.
 What the model leaves out
 =========================
 
-* Replay. The replay input is held idle.
-* The pro-rata build. The futures point runs only in the replay tests, where
-  the model does not judge it.
-* The opening and closing uncross. A phase change out of PRE_OPEN or CLOSING
-  with a crossed book is flagged as not modelled.
 * Replay. A replay run is compared with its own live run, and the model
   judges only the live run, and only where it is exact (see Replay).
 * LEVELS_FULL across instruments processed at once: the model frees and takes
