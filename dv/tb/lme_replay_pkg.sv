@@ -438,7 +438,7 @@ package lme_replay_pkg;
     // after a fault at `limit`: the live outputs of causes below it, each class and instrument in order, and
     // nothing of a later cause
     // whether every report of `part` appears in `whole`, in order
-    function bit subsequence(ref rpt_bits_t part[$], ref rpt_bits_t whole[$]);
+    function bit subsequence(rpt_bits_t part[$], rpt_bits_t whole[$]);
       int k;
       k = 0;
       foreach (part[i]) begin
