@@ -428,6 +428,15 @@ drop, and in top_reset_mid at seq 59, after the reset in mid-traffic, where
 the model then also flags handle index 17 as handed out while live. The cause
 was not found.
 
+On the merged design (the auction unit, pro-rata allocation and the state
+hash in place), ``make coverage`` at JOBS=6 reported 96.4% of lines (4,380 of
+4,543) and 96.0% of branches (1,321 of 1,376), every cover point bin but
+TS_REGRESSION, STORE_FULL and IOC_REMAINDER, which are listed in
+``dv/known_issues.list`` as ``cover.report_reason.*`` and reported without
+being counted, and 111 passed, 0 failed. The lowest files were ``lme_regs``
+(79.5% of lines, 75.0% of branches), ``lme_auction_read`` (93.4%, 87.9%) and
+``lme_auction_walk`` (96.7%, 87.0%). The table below is from the earlier run.
+
 ``make coverage`` was run at JOBS=3 on this machine while other jobs shared
 it, and took 32 minutes of wall-clock time (40 minutes of processor time).
 The run still held top_disconnect and top_reset_mid, which failed, so the
