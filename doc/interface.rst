@@ -548,6 +548,16 @@ level total above 2\ :sup:`32` - 1 is allocated correctly. Each order gets at
 most one fill per level per aggressor. The fills are reported in time order,
 and an order whose fill is zero gets no report.
 
+A level is taken whole when Q is at or above the total remaining quantity of
+all its orders, same-group orders included. Every eligible order of such a
+level is then filled completely, and the rules above and below give exactly
+the fills, cancels and report order of the price-time build: the orders are
+filled or cancelled in time order, and self-trade prevention acts as in the
+price-time build. The engine fills such a level as the price-time build does,
+with no shares computed. Only the last level an aggressor reaches can be
+taken in part, and only that level is divided pro rata. A level total above
+2\ :sup:`32` - 1 is never taken whole, because Q has 32 bits.
+
 Self-trade prevention in a pro-rata level applies when the aggressor has a
 nonzero self-trade group and the level holds an order of that group:
 
