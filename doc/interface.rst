@@ -554,9 +554,13 @@ level is then filled completely, and the rules above and below give exactly
 the fills, cancels and report order of the price-time build: the orders are
 filled or cancelled in time order, and self-trade prevention acts as in the
 price-time build. The engine fills such a level as the price-time build does,
-with no shares computed. Only the last level an aggressor reaches can be
-taken in part, and only that level is divided pro rata. A level total above
-2\ :sup:`32` - 1 is never taken whole, because Q has 32 bits.
+with no shares computed. Only a level that is not taken whole is divided pro
+rata, and it is the last level the aggressor reaches, with one exception.
+Under cancel oldest the orders of the aggressor's group can bring a level's
+total above Q while Q' still covers T. Every eligible order of that level is
+then filled completely, its group orders are cancelled, and the aggressor goes
+on to the next level with what is left. A level total above 2\ :sup:`32` - 1
+is never taken whole, because Q has 32 bits.
 
 Self-trade prevention in a pro-rata level applies when the aggressor has a
 nonzero self-trade group and the level holds an order of that group:
