@@ -1,8 +1,8 @@
 module lme_alloc_prorata
   import lme_pkg::*;
+  import lme_alloc_prorata_pkg::*;
 #(
     parameter  int NUM_ORDERS  = 32768,
-    parameter  int TAG_W       = 3,
     parameter  int OUT_DEPTH   = 8,
     parameter  int LEVEL_DEPTH = 4,
     localparam int ORDER_W     = $clog2(NUM_ORDERS),
@@ -25,19 +25,10 @@ module lme_alloc_prorata
     // level request
     input  logic                     i_req_valid,
     output logic                     o_req_ready,
-    input  logic       [ORDER_W-1:0] i_req_head,
-    input  logic       [COUNT_W-1:0] i_req_count,
-    input  logic                     i_req_top,
-    input  logic                     i_req_chain,
-    input  qty_t                     i_req_qty,
-    input  stp_group_t               i_req_group,
-    input  stp_mode_e                i_req_mode,
-    input  qty_t                     i_req_min_alloc,
-    input  logic       [  TAG_W-1:0] i_req_tag,
+    input  alloc_req_t               i_req,
     // allocation entries in time order
     output logic                     o_valid,
     input  logic                     i_ready,
-    output logic       [  TAG_W-1:0] o_tag,
     output logic                     o_rest_valid,
     output logic       [ORDER_W-1:0] o_index,
     output qty_t                     o_fill,
@@ -80,18 +71,17 @@ module lme_alloc_prorata
     qty_t qty;
     qty_t rest_qty;
     logic full;
+    logic zero;
     stp_mode_e mode;
     logic [COUNT_W-1:0] group_count;
     qty_t min_alloc;
     logic agg_cancel;
-    logic [TAG_W-1:0] tag;
   } level_t;
 
   localparam int LEVEL_W = $bits(level_t);
 
   // allocation entry for the core
   typedef struct packed {
-    logic [TAG_W-1:0] tag;
     logic rest_valid;
     logic [ORDER_W-1:0] index;
     qty_t fill;
@@ -186,7 +176,6 @@ module lme_alloc_prorata
 
   lme_alloc_prorata_scan #(
       .NUM_ORDERS(NUM_ORDERS),
-      .TAG_W     (TAG_W),
       .ID_W      (ID_W)
   ) u_scan (
       .i_clk              (i_clk),
@@ -195,15 +184,7 @@ module lme_alloc_prorata
       .i_hold             (o_hold),
       .i_req_valid        (i_req_valid),
       .o_req_ready        (scan_req_ready),
-      .i_req_head         (i_req_head),
-      .i_req_count        (i_req_count),
-      .i_req_top          (i_req_top),
-      .i_req_chain        (i_req_chain),
-      .i_req_qty          (i_req_qty),
-      .i_req_group        (i_req_group),
-      .i_req_mode         (i_req_mode),
-      .i_req_min_alloc    (i_req_min_alloc),
-      .i_req_tag          (i_req_tag),
+      .i_req              (i_req),
       .o_rd_valid         (read_valid),
       .o_rd_addr          (read_addr),
       .i_rd_leaves        (qty_rd_data[QTY_W-1:0]),
@@ -215,11 +196,11 @@ module lme_alloc_prorata
       .o_level_qty        (level_in.qty),
       .o_level_rest_qty   (level_in.rest_qty),
       .o_level_full       (level_in.full),
+      .o_level_zero       (level_in.zero),
       .o_level_mode       (level_in.mode),
       .o_level_group_count(level_in.group_count),
       .o_level_min_alloc  (level_in.min_alloc),
       .o_level_agg_cancel (level_in.agg_cancel),
-      .o_level_tag        (level_in.tag),
       .o_entry_valid      (entry_valid),
       .o_entry_id         (entry_in.id),
       .o_entry_emit       (entry_in.emit),
@@ -345,7 +326,6 @@ module lme_alloc_prorata
 
   lme_alloc_prorata_emit #(
       .NUM_ORDERS(NUM_ORDERS),
-      .TAG_W     (TAG_W),
       .ID_W      (ID_W)
   ) u_emit (
       .i_clk              (i_clk),
@@ -367,13 +347,12 @@ module lme_alloc_prorata
       .i_level_qty        (level_out.qty),
       .i_level_rest_qty   (level_out.rest_qty),
       .i_level_full       (level_out.full),
+      .i_level_zero       (level_out.zero),
       .i_level_mode       (level_out.mode),
       .i_level_group_count(level_out.group_count),
       .i_level_min_alloc  (level_out.min_alloc),
       .i_level_agg_cancel (level_out.agg_cancel),
-      .i_level_tag        (level_out.tag),
       .o_valid            (emit_valid),
-      .o_tag              (emit_out.tag),
       .o_rest_valid       (emit_out.rest_valid),
       .o_index            (emit_out.index),
       .o_fill             (emit_out.fill),
@@ -439,7 +418,6 @@ module lme_alloc_prorata
 
   assign out = out_t'(out_bits);
   assign o_valid = out_valid;
-  assign o_tag = out.tag;
   assign o_rest_valid = out.rest_valid;
   assign o_index = out.index;
   assign o_fill = out.fill;

@@ -2,7 +2,6 @@ module lme_alloc_prorata_emit
   import lme_pkg::*;
 #(
     parameter  int NUM_ORDERS = 32768,
-    parameter  int TAG_W      = 3,
     parameter  int ID_W       = 3,
     localparam int ORDER_W    = $clog2(NUM_ORDERS),
     localparam int COUNT_W    = ORDER_W + 1
@@ -28,14 +27,13 @@ module lme_alloc_prorata_emit
     input  qty_t                    i_level_qty,
     input  qty_t                    i_level_rest_qty,
     input  logic                    i_level_full,
+    input  logic                    i_level_zero,
     input  stp_mode_e               i_level_mode,
     input  logic      [COUNT_W-1:0] i_level_group_count,
     input  qty_t                    i_level_min_alloc,
     input  logic                    i_level_agg_cancel,
-    input  logic      [  TAG_W-1:0] i_level_tag,
     // allocation entry
     output logic                    o_valid,
-    output logic      [  TAG_W-1:0] o_tag,
     output logic                    o_rest_valid,
     output logic      [ORDER_W-1:0] o_index,
     output qty_t                    o_fill,
@@ -56,7 +54,6 @@ module lme_alloc_prorata_emit
   localparam logic [1:0] KIND_OTHER = 2'd0;
   localparam logic [1:0] KIND_TOP = 2'd1;
   localparam logic [1:0] KIND_GROUP = 2'd2;
-  localparam logic [1:0] KIND_VOID = 2'd3;
 
   // level state
   logic started_r;
@@ -79,7 +76,7 @@ module lme_alloc_prorata_emit
   qty_t share;
 
   assign take  = i_valid && i_en && i_level_valid && (i_id == i_level_id);
-  assign share = (i_share < i_level_min_alloc) ? '0 : i_share;
+  assign share = (i_level_zero || i_share < i_level_min_alloc) ? '0 : i_share;
 
   always_comb begin
     qty_t qty_rem;
@@ -151,7 +148,7 @@ module lme_alloc_prorata_emit
       o_valid = fill != '0 || cancel || agg_cancel || final_entry;
 
       // the previous order that stays in the level
-      if (i_kind != KIND_VOID && !cancel && fill != i_leaves) begin
+      if (!cancel && fill != i_leaves) begin
         prev_valid_nxt = 1'b1;
         prev_nxt = i_index;
       end
@@ -169,7 +166,7 @@ module lme_alloc_prorata_emit
       end
     end
 
-    o_rest_valid = (i_kind == KIND_GROUP) ? cancel : (i_kind != KIND_VOID) && fill != '0;
+    o_rest_valid = (i_kind == KIND_GROUP) ? cancel : fill != '0;
     o_fill = fill;
     o_leaves = cancel ? '0 : i_leaves - fill;
     o_rest_cancel = cancel;
@@ -200,7 +197,6 @@ module lme_alloc_prorata_emit
     end
   end
 
-  assign o_tag = i_level_tag;
   assign o_index = i_index;
   assign o_prev_valid = prev_valid_r && started_r;
   assign o_prev = prev_r;
@@ -215,7 +211,7 @@ module lme_alloc_prorata_emit
 
   a_share_below_leaves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && i_kind == KIND_OTHER && !i_level_full |-> i_share < i_leaves);
+      take && i_kind == KIND_OTHER && !i_level_full && !i_level_zero |-> i_share < i_leaves);
 
   a_rest_given :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

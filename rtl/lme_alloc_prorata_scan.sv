@@ -1,8 +1,8 @@
 module lme_alloc_prorata_scan
   import lme_pkg::*;
+  import lme_alloc_prorata_pkg::*;
 #(
     parameter  int NUM_ORDERS = 32768,
-    parameter  int TAG_W      = 3,
     parameter  int ID_W       = 3,
     localparam int ORDER_W    = $clog2(NUM_ORDERS),
     localparam int COUNT_W    = ORDER_W + 1,
@@ -15,15 +15,7 @@ module lme_alloc_prorata_scan
     // level request
     input  logic                     i_req_valid,
     output logic                     o_req_ready,
-    input  logic       [ORDER_W-1:0] i_req_head,
-    input  logic       [COUNT_W-1:0] i_req_count,
-    input  logic                     i_req_top,
-    input  logic                     i_req_chain,
-    input  qty_t                     i_req_qty,
-    input  stp_group_t               i_req_group,
-    input  stp_mode_e                i_req_mode,
-    input  qty_t                     i_req_min_alloc,
-    input  logic       [  TAG_W-1:0] i_req_tag,
+    input  alloc_req_t               i_req,
     // mirror read, data in the next enabled cycle
     output logic                     o_rd_valid,
     output logic       [ORDER_W-1:0] o_rd_addr,
@@ -37,11 +29,11 @@ module lme_alloc_prorata_scan
     output qty_t                     o_level_qty,
     output qty_t                     o_level_rest_qty,
     output logic                     o_level_full,
+    output logic                     o_level_zero,
     output stp_mode_e                o_level_mode,
     output logic       [COUNT_W-1:0] o_level_group_count,
     output qty_t                     o_level_min_alloc,
     output logic                     o_level_agg_cancel,
-    output logic       [  TAG_W-1:0] o_level_tag,
     // one order a cycle into the share pipeline
     output logic                     o_entry_valid,
     output logic       [   ID_W-1:0] o_entry_id,
@@ -63,12 +55,15 @@ module lme_alloc_prorata_scan
   localparam logic [1:0] KIND_OTHER = 2'd0;
   localparam logic [1:0] KIND_TOP = 2'd1;
   localparam logic [1:0] KIND_GROUP = 2'd2;
-  localparam logic [1:0] KIND_VOID = 2'd3;
+  localparam int PRODUCT_W = 2 * QTY_W;
+  localparam int HALF_W = QTY_W / 2;
 
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_COUNT,
     ST_DECIDE,
+    ST_PEAK,
+    ST_CHECK,
     ST_SUM,
     ST_EMIT,
     ST_SINGLE
@@ -77,46 +72,40 @@ module lme_alloc_prorata_scan
   state_e state_r;
   state_e state_nxt;
 
-  // level request
-  logic [ORDER_W-1:0] head_r;
-  logic [COUNT_W-1:0] count_r;
-  logic top_r;
-  logic chain_r;
-  qty_t req_qty_r;
-  stp_group_t group_r;
-  stp_mode_e mode_r;
-  qty_t min_alloc_r;
-  logic [TAG_W-1:0] tag_r;
-  logic [ORDER_W-1:0] head_nxt;
-  logic [COUNT_W-1:0] count_nxt;
-  logic top_nxt;
-  logic chain_nxt;
-  qty_t req_qty_nxt;
-  stp_group_t group_nxt;
-  stp_mode_e mode_nxt;
-  qty_t min_alloc_nxt;
-  logic [TAG_W-1:0] tag_nxt;
+  // level request, sized for the largest build
+  /* verilator lint_off UNUSEDSIGNAL */
+  alloc_req_t req_r;
+  alloc_req_t req_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ORDER_W-1:0] head;
+  logic [COUNT_W-1:0] count;
 
   // count pass results
   logic [TOTAL_W-1:0] total_r;
   qty_t top_qty_r;
+  qty_t peak_r;
   logic [COUNT_W-1:0] group_count_r;
   logic boundary_r;
   logic [COUNT_W-1:0] scope_r;
   logic [TOTAL_W-1:0] total_nxt;
   qty_t top_qty_nxt;
+  qty_t peak_nxt;
   logic [COUNT_W-1:0] group_count_nxt;
   logic boundary_nxt;
   logic [COUNT_W-1:0] scope_nxt;
 
   // level decision
-  qty_t qty_left_r;
   qty_t rest_qty_r;
   logic full_r;
+  logic zero_r;
+  logic agg_cancel_r;
+  logic [PRODUCT_W-HALF_W-1:0] peak_low_r;
+  logic [PRODUCT_W-HALF_W-1:0] peak_high_r;
   logic [ID_W-1:0] id_r;
-  qty_t qty_left_nxt;
   qty_t rest_qty_nxt;
   logic full_nxt;
+  logic zero_nxt;
+  logic agg_cancel_nxt;
   logic [ID_W-1:0] id_nxt;
 
   // read chain
@@ -129,20 +118,29 @@ module lme_alloc_prorata_scan
   logic [ORDER_W-1:0] resume_addr_nxt;
   logic [COUNT_W-1:0] pos_nxt;
 
+  assign head  = req_r.head[ORDER_W-1:0];
+  assign count = req_r.count[COUNT_W-1:0];
+
   // decision arithmetic
-  qty_t level_qty;
   qty_t top_fill;
   qty_t rest_qty;
   logic full;
   logic agg_cancel;
   logic [TOTAL_W-1:0] rest_wide;
 
-  assign level_qty = chain_r ? qty_left_r : req_qty_r;
-  assign top_fill = (level_qty < top_qty_r) ? level_qty : top_qty_r;
-  assign rest_qty = level_qty - top_fill;
+  assign top_fill = (req_r.qty < top_qty_r) ? req_r.qty : top_qty_r;
+  assign rest_qty = req_r.qty - top_fill;
   assign rest_wide = TOTAL_W'(rest_qty);
   assign full = rest_wide >= total_r;
   assign agg_cancel = boundary_r && (rest_wide > total_r);
+
+  // every share is zero when Q' x q < T for the largest q, so the sum pass is skipped. The
+  // product is made from two half products, one cycle ahead, to keep the multiply short.
+  logic [PRODUCT_W-1:0] peak_product;
+  logic zero;
+
+  assign peak_product = PRODUCT_W'(peak_low_r) + (PRODUCT_W'(peak_high_r) << HALF_W);
+  assign zero = peak_product < PRODUCT_W'(total_r);
 
   // order at the read data
   logic group_match;
@@ -150,9 +148,9 @@ module lme_alloc_prorata_scan
   logic at_tail;
   logic at_scope_end;
 
-  assign group_match = (group_r != '0) && (i_rd_group == group_r);
-  assign kind = group_match ? KIND_GROUP : (pos_r == '0 && top_r) ? KIND_TOP : KIND_OTHER;
-  assign at_tail = pos_r == count_r - COUNT_W'(1);
+  assign group_match = (req_r.group != '0) && (i_rd_group == req_r.group);
+  assign kind = group_match ? KIND_GROUP : (pos_r == '0 && req_r.top) ? KIND_TOP : KIND_OTHER;
+  assign at_tail = pos_r == count - COUNT_W'(1);
   assign at_scope_end = pos_r == scope_r - COUNT_W'(1);
 
   logic aborted;
@@ -166,23 +164,17 @@ module lme_alloc_prorata_scan
     logic [ORDER_W-1:0] issue_addr;
 
     state_nxt = state_r;
-    head_nxt = head_r;
-    count_nxt = count_r;
-    top_nxt = top_r;
-    chain_nxt = chain_r;
-    req_qty_nxt = req_qty_r;
-    group_nxt = group_r;
-    mode_nxt = mode_r;
-    min_alloc_nxt = min_alloc_r;
-    tag_nxt = tag_r;
+    req_nxt = req_r;
     total_nxt = total_r;
     top_qty_nxt = top_qty_r;
+    peak_nxt = peak_r;
     group_count_nxt = group_count_r;
     boundary_nxt = boundary_r;
     scope_nxt = scope_r;
-    qty_left_nxt = qty_left_r;
     rest_qty_nxt = rest_qty_r;
     full_nxt = full_r;
+    zero_nxt = zero_r;
+    agg_cancel_nxt = agg_cancel_r;
     id_nxt = id_r;
     data_nxt = data_r;
     resume_nxt = resume_r;
@@ -192,13 +184,13 @@ module lme_alloc_prorata_scan
     o_req_ready = 1'b0;
     o_level_valid = 1'b0;
     o_entry_valid = 1'b0;
-    o_entry_emit = state_r == ST_EMIT || state_r == ST_DECIDE || state_r == ST_SINGLE;
+    o_entry_emit = state_r == ST_EMIT || state_r == ST_SINGLE;
     o_entry_kind = kind;
     start = 1'b0;
     accept = 1'b0;
     more = 1'b0;
     issue = 1'b0;
-    issue_addr = head_r;
+    issue_addr = head;
 
     case (state_r)
       ST_IDLE: begin
@@ -209,7 +201,7 @@ module lme_alloc_prorata_scan
           data_nxt = 1'b0;
           more = !at_tail;
           if (kind == KIND_GROUP) begin
-            if (mode_r == STP_CANCEL_OLDEST) begin
+            if (req_r.mode == STP_CANCEL_OLDEST) begin
               group_count_nxt = group_count_r + COUNT_W'(1);
             end else begin
               boundary_nxt = 1'b1;
@@ -220,6 +212,9 @@ module lme_alloc_prorata_scan
             top_qty_nxt = i_rd_leaves;
           end else begin
             total_nxt = total_r + TOTAL_W'(i_rd_leaves);
+            if (i_rd_leaves > peak_r) begin
+              peak_nxt = i_rd_leaves;
+            end
           end
           if (!more) begin
             state_nxt = ST_DECIDE;
@@ -227,26 +222,26 @@ module lme_alloc_prorata_scan
         end
       end
 
+      // Q' against T; a level Q' covers goes straight to the emit pass
       ST_DECIDE: begin
+        rest_qty_nxt = rest_qty;
+        full_nxt = full;
+        zero_nxt = 1'b0;
+        agg_cancel_nxt = agg_cancel;
+        state_nxt = full ? ST_CHECK : ST_PEAK;
+      end
+
+      ST_PEAK: begin
+        state_nxt = ST_CHECK;
+      end
+
+      ST_CHECK: begin
         o_level_valid = 1'b1;
         if (i_level_ready) begin
           id_nxt = id_r + ID_W'(1);
-          rest_qty_nxt = rest_qty;
-          full_nxt = full;
-          if (agg_cancel) begin
-            qty_left_nxt = '0;
-          end else begin
-            qty_left_nxt = full ? QTY_W'(rest_wide - total_r) : '0;
-          end
-          if (level_qty == '0) begin
-            // a chained level after the aggressor ended gets one void entry
-            o_entry_valid = 1'b1;
-            o_entry_kind = KIND_VOID;
-            state_nxt = ST_IDLE;
-          end else begin
-            start = 1'b1;
-            state_nxt = full ? ST_EMIT : ST_SUM;
-          end
+          zero_nxt = !full_r && zero;
+          start = 1'b1;
+          state_nxt = (full_r || zero) ? ST_EMIT : ST_SUM;
         end
       end
 
@@ -275,12 +270,7 @@ module lme_alloc_prorata_scan
             data_nxt = 1'b0;
             id_nxt = id_r + ID_W'(1);
             o_entry_valid = 1'b1;
-            o_entry_kind = (level_qty == '0) ? KIND_VOID : group_match ? KIND_GROUP : KIND_TOP;
-            if (group_match) begin
-              qty_left_nxt = (mode_r == STP_CANCEL_OLDEST) ? level_qty : '0;
-            end else begin
-              qty_left_nxt = level_qty - ((level_qty < i_rd_leaves) ? level_qty : i_rd_leaves);
-            end
+            o_entry_kind = group_match ? KIND_GROUP : KIND_TOP;
             state_nxt = ST_IDLE;
           end
         end
@@ -296,23 +286,16 @@ module lme_alloc_prorata_scan
       o_req_ready = i_en;
       if (i_req_valid) begin
         accept = 1'b1;
-        head_nxt = i_req_head;
-        count_nxt = i_req_count;
-        top_nxt = i_req_top;
-        chain_nxt = i_req_chain;
-        req_qty_nxt = i_req_qty;
-        group_nxt = i_req_group;
-        mode_nxt = i_req_mode;
-        min_alloc_nxt = i_req_min_alloc;
-        tag_nxt = i_req_tag;
+        req_nxt = i_req;
         total_nxt = '0;
         top_qty_nxt = '0;
+        peak_nxt = '0;
         group_count_nxt = '0;
         boundary_nxt = 1'b0;
-        scope_nxt = i_req_count;
-        state_nxt = (i_req_count == COUNT_W'(1)) ? ST_SINGLE : ST_COUNT;
+        scope_nxt = i_req.count[COUNT_W-1:0];
+        state_nxt = (i_req.count[COUNT_W-1:0] == COUNT_W'(1)) ? ST_SINGLE : ST_COUNT;
         resume_nxt = 1'b1;
-        resume_addr_nxt = i_req_head;
+        resume_addr_nxt = i_req.head[ORDER_W-1:0];
         pos_nxt = '0;
       end
     end
@@ -321,7 +304,7 @@ module lme_alloc_prorata_scan
     // start reads the head in the next cycle, off the decision path
     if (start) begin
       resume_nxt = 1'b1;
-      resume_addr_nxt = head_r;
+      resume_addr_nxt = head;
       pos_nxt = '0;
     end else if (more) begin
       resume_nxt = 1'b1;
@@ -349,35 +332,31 @@ module lme_alloc_prorata_scan
       data_r <= 1'b0;
       resume_r <= 1'b0;
       id_r <= '0;
-      qty_left_r <= '0;
       full_r <= 1'b0;
+      zero_r <= 1'b0;
     end else if (i_en) begin
       state_r <= state_nxt;
       data_r <= data_nxt;
       resume_r <= resume_nxt;
       id_r <= id_nxt;
-      qty_left_r <= qty_left_nxt;
       full_r <= full_nxt;
+      zero_r <= zero_nxt;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (i_en) begin
-      head_r <= head_nxt;
-      count_r <= count_nxt;
-      top_r <= top_nxt;
-      chain_r <= chain_nxt;
-      req_qty_r <= req_qty_nxt;
-      group_r <= group_nxt;
-      mode_r <= mode_nxt;
-      min_alloc_r <= min_alloc_nxt;
-      tag_r <= tag_nxt;
+      req_r <= req_nxt;
       total_r <= total_nxt;
       top_qty_r <= top_qty_nxt;
+      peak_r <= peak_nxt;
       group_count_r <= group_count_nxt;
       boundary_r <= boundary_nxt;
       scope_r <= scope_nxt;
       rest_qty_r <= rest_qty_nxt;
+      agg_cancel_r <= agg_cancel_nxt;
+      peak_low_r <= (PRODUCT_W - HALF_W)'(rest_qty_r) * (PRODUCT_W - HALF_W)'(peak_r[HALF_W-1:0]);
+      peak_high_r <= (PRODUCT_W - HALF_W)'(rest_qty_r) * (PRODUCT_W - HALF_W)'(peak_r[QTY_W-1:HALF_W]);
       resume_addr_r <= resume_addr_nxt;
       pos_r <= pos_nxt;
     end
@@ -385,28 +364,26 @@ module lme_alloc_prorata_scan
 
   // level parameters
   assign o_level_id = id_r;
-  assign o_level_qty = level_qty;
-  assign o_level_rest_qty = rest_qty;
-  assign o_level_full = full || state_r == ST_SINGLE;
-  assign o_level_mode = (group_r == '0) ? STP_CANCEL_OLDEST : mode_r;
+  assign o_level_qty = req_r.qty;
+  assign o_level_rest_qty = rest_qty_r;
+  assign o_level_full = full_r || state_r == ST_SINGLE;
+  assign o_level_zero = zero && !full_r;
+  assign o_level_mode = (req_r.group == '0) ? STP_CANCEL_OLDEST : req_r.mode;
   assign o_level_group_count = (state_r == ST_SINGLE)
-      ? COUNT_W'(group_match && mode_r == STP_CANCEL_OLDEST) : group_count_r;
-  assign o_level_min_alloc = min_alloc_r;
-  assign o_level_agg_cancel = agg_cancel || state_r == ST_SINGLE;
-  assign o_level_tag = tag_r;
+      ? COUNT_W'(group_match && req_r.mode == STP_CANCEL_OLDEST) : group_count_r;
+  assign o_level_min_alloc = req_r.min_alloc;
+  assign o_level_agg_cancel = agg_cancel_r || state_r == ST_SINGLE;
 
-  // pipeline entry; the decision moves id_r on, so the passes after it carry id_r - 1
-  assign o_entry_id = (state_r == ST_DECIDE || state_r == ST_SINGLE) ? id_r : id_r - ID_W'(1);
+  // pipeline entry; the check moves id_r on, so the passes after it carry id_r - 1
+  assign o_entry_id = (state_r == ST_SINGLE) ? id_r : id_r - ID_W'(1);
   assign o_entry_index = resume_addr_r;
   assign o_entry_leaves = i_rd_leaves;
   assign o_entry_next = i_rd_next;
   assign o_entry_tail = at_tail;
-  assign o_entry_last = at_scope_end || (state_r == ST_DECIDE);
+  assign o_entry_last = at_scope_end;
 
-  // entries of a level that Q' covers skip the divider; a void entry keeps to it, behind
-  // the entries of the level that used up the aggressor
-  assign o_entry_bypass = (state_r == ST_EMIT && full_r)
-      || (state_r == ST_SINGLE && level_qty != '0);
+  // entries of a level that Q' covers or where every share is zero skip the divider
+  assign o_entry_bypass = (state_r == ST_EMIT && (full_r || zero_r)) || state_r == ST_SINGLE;
   assign o_entry_rest_qty = rest_qty_r;
   assign o_entry_total = total_r;
 
@@ -416,10 +393,15 @@ module lme_alloc_prorata_scan
 
   a_scope_in_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_SUM || state_r == ST_EMIT |-> scope_r <= count_r && scope_r != '0);
+      state_r == ST_SUM || state_r == ST_EMIT |-> scope_r <= count && scope_r != '0);
 
   a_request_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid && o_req_ready |-> i_req_count != '0);
+      i_req_valid && o_req_ready |-> i_req.count != '0 && i_req.qty != '0);
+
+  a_request_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid && o_req_ready |-> (i_req.head >> ORDER_W) == '0
+      && (i_req.count >> COUNT_W) == '0);
 
 endmodule

@@ -582,7 +582,8 @@ module lme_match_exec
         record.level = c.ins_idx;
         level = i_lvl_data;
         level.tail = self_index;
-        level.qty = i_lvl_data.qty + c.rem;
+        {level.wide, level.qty} = {1'b0, i_lvl_data.qty} + {1'b0, c.rem};
+        level.wide = level.wide || i_lvl_data.wide;
         level.count = i_lvl_data.count + 1;
         o_writes.lvl_wr = 1'b1;
         o_writes.lvl_addr = c.ins_idx;
@@ -711,7 +712,8 @@ module lme_match_exec
             count: qty_t'(1),
             head: entry_index,
             tail: entry_index,
-            top: entering_top
+            top: entering_top,
+            wide: 1'b0
         };
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = entry_index;

@@ -42,7 +42,8 @@ package lme_match_pkg;
     pos_t cidx;
   } ord_rec_t;
 
-  // level record; top is set while the head is the level's top order (pro-rata build)
+  // level record; top is set while the head is the level's top order (pro-rata build), and
+  // wide once the level's total has passed 32 bits, until the level is deleted
   typedef struct packed {
     price_t price;
     qty_t   qty;
@@ -50,6 +51,7 @@ package lme_match_pkg;
     oidx_t  head;
     oidx_t  tail;
     logic   top;
+    logic   wide;
   } lvl_rec_t;
 
   // pro-rata allocation of one resting order, or the aggressor's self-trade cancel

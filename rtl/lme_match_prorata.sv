@@ -1,6 +1,7 @@
 module lme_match_prorata
   import lme_pkg::*;
   import lme_match_pkg::*;
+  import lme_alloc_prorata_pkg::*;
 #(
     parameter  int NUM_ORDERS   = 32768,
     parameter  int NUM_CONTEXTS = 8,
@@ -31,29 +32,26 @@ module lme_match_prorata
     output logic                       o_hold
 );
 
-  localparam int REQ_W = $clog2(SLOTS + 1);
+  // two allocation units, each owned by one aggressor for one level
+  localparam int LANES = 2;
 
-  // the unit serves one aggressor at a time, from its first level to the end of its walk
-  logic owner_valid_r;
-  logic [CTX_W-1:0] owner_r;
-  logic [REQ_W-1:0] requested_r;
-  logic flush_r;
-  logic owner_valid_nxt;
-  logic [CTX_W-1:0] owner_nxt;
-  logic [REQ_W-1:0] requested_nxt;
-  logic flush_nxt;
-
-  // a context whose walk has a loaded level to allocate needs an entry for every fill step
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic needs_entry(ctx_t from);
-    return from.busy && from.step == STEP_WALK && !from.dry && !from.clear
-        && from.q[0].state == SLOT_LOADED;
+  function automatic logic walking(ctx_t from);
+    return from.busy && from.step == STEP_WALK && !from.dry && !from.clear;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+
+  // a level is taken whole when Q covers its total; a wide total is never covered
+  function automatic logic whole(lvl_rec_t level, qty_t qty);
+    return !level.wide && qty >= level.qty;
+  endfunction
+
+  // the level taken in part needs shares unless it holds one order, which the core fills itself
+  function automatic logic in_part(lvl_rec_t level, qty_t qty);
+    return level.count != qty_t'(1) && !whole(level, qty);
+  endfunction
 
   // without an entry, a step can still load levels ahead while a slot waits for its record
   // or the scan has more levels to find; such steps let the requests run ahead of the fills
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic can_look_ahead(ctx_t from);
     logic work;
     work = 1'b0;
@@ -65,187 +63,302 @@ module lme_match_prorata
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // lanes
+  logic [LANES-1:0] owned_r;
+  logic [LANES-1:0][CTX_W-1:0] owner_r;
+  lidx_t [LANES-1:0] level_r;
+  logic [LANES-1:0] flush_r;
+  logic [LANES-1:0] owned_nxt;
+  logic [LANES-1:0][CTX_W-1:0] owner_nxt;
+  lidx_t [LANES-1:0] level_nxt;
+  logic [LANES-1:0] flush_nxt;
+
+  logic [LANES-1:0] req_valid;
+  logic [LANES-1:0] req_ready;
+  logic [LANES-1:0] out_valid;
+  logic [LANES-1:0] out_ready;
+  logic [LANES-1:0] out_rest_valid;
+  logic [LANES-1:0][ORDER_W-1:0] out_index;
+  qty_t [LANES-1:0] out_fill;
+  qty_t [LANES-1:0] out_leaves;
+  logic [LANES-1:0] out_rest_cancel;
+  logic [LANES-1:0] out_agg_cancel;
+  logic [LANES-1:0] out_prev_valid;
+  logic [LANES-1:0][ORDER_W-1:0] out_prev;
+  logic [LANES-1:0] out_next_valid;
+  logic [LANES-1:0][ORDER_W-1:0] out_next;
+  logic [LANES-1:0] out_level_end;
+  logic [LANES-1:0] lane_hold;
+  // the core keeps the aggressor's quantity itself
+  /* verilator lint_off UNUSEDSIGNAL */
+  qty_t [LANES-1:0] out_agg_rem;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // lane of each context, and whether its current level is that lane's
+  logic [NUM_CONTEXTS-1:0] owns;
+  logic [NUM_CONTEXTS-1:0][$clog2(LANES)-1:0] lane_of;
+  logic [NUM_CONTEXTS-1:0] at_level;
   logic [NUM_CONTEXTS-1:0] needs;
   logic [NUM_CONTEXTS-1:0] ahead;
-  logic [NUM_CONTEXTS-1:0] outstanding;
 
-  // a level of one order is allocated by the core itself, as in the price-time build, when no
-  // request of the unit is outstanding: min(Q, q) is also its pro-rata fill
   always_comb begin
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
-      outstanding[i] = owner_valid_r && owner_r == CTX_W'(i) && requested_r != '0;
-      needs[i] = needs_entry(i_ctx[i]) && (i_ctx[i].q[0].rec.count != qty_t'(1) || outstanding[i]);
+      owns[i] = 1'b0;
+      lane_of[i] = '0;
+      at_level[i] = 1'b0;
+      for (int l = 0; l < LANES; l++) begin
+        if (owned_r[l] && owner_r[l] == CTX_W'(i)) begin
+          owns[i] = 1'b1;
+          lane_of[i] = 1'(l);
+          at_level[i] = i_ctx[i].q[0].idx == level_r[l];
+        end
+      end
+      needs[i] = walking(i_ctx[i]) && i_ctx[i].q[0].state == SLOT_LOADED &&
+          (at_level[i] || in_part(i_ctx[i].q[0].rec, i_ctx[i].rem));
       ahead[i] = can_look_ahead(i_ctx[i]);
     end
   end
 
-
-  // the request reads a few fields of the owner's context
-  /* verilator lint_off UNUSEDSIGNAL */
-  ctx_t owner_ctx;
-  slot_t request_slot;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic release_owner;
-  logic level_left;
-
-  // allocation unit
-  logic req_valid;
-  logic req_ready;
-  logic out_valid;
-  logic out_ready;
-  logic [CTX_W-1:0] out_tag;
-  logic out_rest_valid;
-  logic [ORDER_W-1:0] out_index;
-  qty_t out_fill;
-  qty_t out_leaves;
-  logic out_rest_cancel;
-  logic out_agg_cancel;
-  logic out_prev_valid;
-  logic [ORDER_W-1:0] out_prev;
-  logic out_next_valid;
-  logic [ORDER_W-1:0] out_next;
-  logic out_level_end;
-  // the core keeps the aggressor's quantity itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  qty_t out_agg_rem;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The level taken in part is requested as soon as it is loaded, so its scan runs beside
+  // the fills of the levels ahead of it. Without a self-trade group the levels ahead are
+  // taken whole and their fills leave rem less their totals for it; with a group, cancels
+  // make that unknown, so such an aggressor asks only when the level is its current one.
+  logic [NUM_CONTEXTS-1:0] cand;
+  lidx_t [NUM_CONTEXTS-1:0] cand_level;
+  alloc_req_t [NUM_CONTEXTS-1:0] cand_req;
 
   always_comb begin
-    owner_ctx = '0;
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
-      if (owner_r == CTX_W'(i)) begin
-        owner_ctx = i_ctx[i];
+      qty_t qty;
+      logic reach;
+      cand[i] = 1'b0;
+      cand_level[i] = '0;
+      cand_req[i] = '0;
+      qty = i_ctx[i].rem;
+      reach = walking(i_ctx[i]) && !owns[i];
+      for (int k = 0; k < SLOTS; k++) begin
+        if (reach && i_ctx[i].q[k].state == SLOT_LOADED && qty != '0) begin
+          if (in_part(i_ctx[i].q[k].rec, qty) && !cand[i]) begin
+            cand[i] = 1'b1;
+            cand_level[i] = i_ctx[i].q[k].idx;
+            cand_req[i].head = ALLOC_ORDER_W'(i_ctx[i].q[k].rec.head);
+            cand_req[i].count = ALLOC_COUNT_W'(i_ctx[i].q[k].rec.count);
+            cand_req[i].top = i_ctx[i].q[k].rec.top;
+            cand_req[i].qty = qty;
+          end
+          reach = whole(i_ctx[i].q[k].rec, qty) && i_ctx[i].stp_group == '0;
+          qty   = qty - i_ctx[i].q[k].rec.qty;
+        end else begin
+          reach = 1'b0;
+        end
       end
+      cand_req[i].group = i_ctx[i].stp_group;
+      cand_req[i].mode = i_ctx[i].msg.stp_mode;
+      cand_req[i].min_alloc = i_ctx[i].msg.min_alloc;
     end
   end
 
-  // levels are requested in walk order, as they reach the queue
-  assign request_slot = owner_ctx.q[requested_r[1:0]];
-  assign req_valid = owner_valid_r && !flush_r && requested_r < REQ_W'(SLOTS)
-      && owner_ctx.busy && owner_ctx.step == STEP_WALK && !owner_ctx.dry && !owner_ctx.clear
-      && request_slot.state == SLOT_LOADED
-      && (requested_r != '0 || request_slot.rec.count != qty_t'(1));
+  // one candidate a cycle, by round robin, registered
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CONTEXTS-1:0] cand_grant;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CTX_W-1:0] cand_index;
+  logic pick_valid_r;
+  logic [CTX_W-1:0] pick_ctx_r;
+  lidx_t pick_level_r;
+  alloc_req_t pick_req_r;
+  logic pick_live;
+  logic pick_taken;
 
-  assign release_owner = owner_valid_r && i_ex_valid && i_ex_ctx == owner_r
-      && (i_ex_done || i_ex_ctx_nxt.step != STEP_WALK);
-  assign level_left = owner_valid_r && i_ex_valid && i_ex_ctx == owner_r && i_ex_level_end;
+  lme_rr_arb #(
+      .N(NUM_CONTEXTS)
+  ) u_pick (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_req        (cand),
+      .i_advance    (i_core_en && (|cand)),
+      .o_grant      (cand_grant),
+      .o_grant_index(cand_index)
+  );
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+    end else if (i_core_en) begin
+      pick_valid_r <= |cand;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_core_en) begin
+      pick_ctx_r   <= cand_index;
+      pick_level_r <= cand_level[cand_index];
+      pick_req_r   <= cand_req[cand_index];
+    end
+  end
+
+  // the pick is a cycle old: its context must still be walking with the level queued, and
+  // must not have been given a lane meanwhile
   always_comb begin
-    owner_valid_nxt = owner_valid_r;
-    owner_nxt = owner_r;
-    requested_nxt = requested_r + REQ_W'(req_valid && req_ready) - REQ_W'(level_left);
-    flush_nxt = 1'b0;
-    if (release_owner) begin
-      owner_valid_nxt = 1'b0;
-      requested_nxt = '0;
-      flush_nxt = 1'b1;
-    end else if (!owner_valid_r && !flush_r) begin
-      for (int i = NUM_CONTEXTS - 1; i >= 0; i--) begin
-        if (needs[i]) begin
-          owner_valid_nxt = 1'b1;
-          owner_nxt = CTX_W'(i);
-        end
+    pick_live = 1'b0;
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
+      if (pick_ctx_r == CTX_W'(i)) begin
+        pick_live = walking(i_ctx[i]) && !owns[i];
+        pick_live &= (i_ctx[i].q[0].state == SLOT_LOADED && i_ctx[i].q[0].idx == pick_level_r)
+            || (i_ctx[i].q[1].state == SLOT_LOADED && i_ctx[i].q[1].idx == pick_level_r)
+            || (i_ctx[i].q[2].state == SLOT_LOADED && i_ctx[i].q[2].idx == pick_level_r);
+      end
+    end
+    pick_live &= pick_valid_r;
+  end
+
+  // the first free lane takes the pick
+  always_comb begin
+    logic offered;
+    offered = 1'b0;
+    for (int l = 0; l < LANES; l++) begin
+      req_valid[l] = pick_live && !owned_r[l] && !flush_r[l] && !offered;
+      offered |= !owned_r[l] && !flush_r[l];
+    end
+  end
+
+  assign pick_taken = |(req_valid & req_ready);
+
+  // a lane is released when its level ends or its owner's walk does, and is then flushed
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      logic release_lane;
+      owned_nxt[l] = owned_r[l];
+      owner_nxt[l] = owner_r[l];
+      level_nxt[l] = level_r[l];
+      flush_nxt[l] = 1'b0;
+      release_lane = owned_r[l] && i_ex_valid && i_ex_ctx == owner_r[l]
+          && (i_ex_done || i_ex_ctx_nxt.step != STEP_WALK || i_ex_level_end);
+      if (release_lane) begin
+        owned_nxt[l] = 1'b0;
+        flush_nxt[l] = 1'b1;
+      end else if (req_valid[l] && req_ready[l]) begin
+        owned_nxt[l] = 1'b1;
+        owner_nxt[l] = pick_ctx_r;
+        level_nxt[l] = pick_level_r;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owner_valid_r <= 1'b0;
+      owned_r <= '0;
       owner_r <= '0;
-      requested_r <= '0;
-      flush_r <= 1'b0;
+      level_r <= '0;
+      flush_r <= '0;
     end else if (i_core_en) begin
-      owner_valid_r <= owner_valid_nxt;
+      owned_r <= owned_nxt;
       owner_r <= owner_nxt;
-      requested_r <= requested_nxt;
+      level_r <= level_nxt;
       flush_r <= flush_nxt;
     end
   end
 
   // an entry is taken by the issue of the owner's fill step
+  logic [LANES-1:0] entry_ready;
+
   always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      entry_ready[l] = out_valid[l] && owned_r[l] && !flush_r[l];
+    end
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
-      o_wait[i] = needs[i] && !ahead[i]
-          && !(owner_valid_r && owner_r == CTX_W'(i) && out_valid && !flush_r);
+      o_wait[i] = needs[i] && !ahead[i] && !(at_level[i] && entry_ready[lane_of[i]]);
     end
   end
 
-  assign o_use = owner_valid_r && i_grant_index == owner_r && needs[i_grant_index] && out_valid
-      && !flush_r;
+  assign o_use = needs[i_grant_index] && at_level[i_grant_index]
+      && entry_ready[lane_of[i_grant_index]];
   assign o_needs = needs[i_grant_index];
-  assign out_ready = i_issue && o_use;
 
   always_comb begin
+    logic [$clog2(LANES)-1:0] lane;
+    lane = lane_of[i_grant_index];
+    for (int l = 0; l < LANES; l++) begin
+      out_ready[l] = i_issue && o_use && lane == 1'(l);
+    end
     o_entry = '0;
-    o_entry.valid = out_ready;
-    o_entry.rest_valid = out_rest_valid;
-    o_entry.index = oidx_t'(out_index);
-    o_entry.fill = out_fill;
-    o_entry.leaves = out_leaves;
-    o_entry.rest_cancel = out_rest_cancel;
-    o_entry.agg_cancel = out_agg_cancel;
-    o_entry.prev_valid = out_prev_valid;
-    o_entry.prev = oidx_t'(out_prev);
-    o_entry.next_valid = out_next_valid;
-    o_entry.next = oidx_t'(out_next);
-    o_entry.level_end = out_level_end;
+    o_entry.valid = i_issue && o_use;
+    o_entry.rest_valid = out_rest_valid[lane];
+    o_entry.index = oidx_t'(out_index[lane]);
+    o_entry.fill = out_fill[lane];
+    o_entry.leaves = out_leaves[lane];
+    o_entry.rest_cancel = out_rest_cancel[lane];
+    o_entry.agg_cancel = out_agg_cancel[lane];
+    o_entry.prev_valid = out_prev_valid[lane];
+    o_entry.prev = oidx_t'(out_prev[lane]);
+    o_entry.next_valid = out_next_valid[lane];
+    o_entry.next = oidx_t'(out_next[lane]);
+    o_entry.level_end = out_level_end[lane];
   end
 
-  lme_alloc_prorata #(
-      .NUM_ORDERS(NUM_ORDERS),
-      .TAG_W     (CTX_W)
-  ) u_alloc (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_core_en      (i_core_en),
-      .i_flush        (flush_r),
-      .i_ord_wr       (i_ex_valid && i_writes.ord_wr),
-      .i_ord_index    (i_writes.ord_addr[ORDER_W-1:0]),
-      .i_ord_leaves   (i_writes.ord_data.leaves),
-      .i_ord_group    (i_writes.ord_data.stp_group),
-      .i_next_wr      (i_ex_valid && i_writes.next_wr),
-      .i_next_index   (i_writes.next_addr[ORDER_W-1:0]),
-      .i_next_link    (i_writes.next_data[ORDER_W-1:0]),
-      .o_hold         (o_hold),
-      .i_req_valid    (req_valid),
-      .o_req_ready    (req_ready),
-      .i_req_head     (request_slot.rec.head[ORDER_W-1:0]),
-      .i_req_count    ((ORDER_W + 1)'(request_slot.rec.count)),
-      .i_req_top      (request_slot.rec.top),
-      .i_req_chain    (requested_r != '0),
-      .i_req_qty      (owner_ctx.rem),
-      .i_req_group    (owner_ctx.stp_group),
-      .i_req_mode     (owner_ctx.msg.stp_mode),
-      .i_req_min_alloc(owner_ctx.msg.min_alloc),
-      .i_req_tag      (owner_r),
-      .o_valid        (out_valid),
-      .i_ready        (out_ready),
-      .o_tag          (out_tag),
-      .o_rest_valid   (out_rest_valid),
-      .o_index        (out_index),
-      .o_fill         (out_fill),
-      .o_leaves       (out_leaves),
-      .o_rest_cancel  (out_rest_cancel),
-      .o_agg_cancel   (out_agg_cancel),
-      .o_agg_rem      (out_agg_rem),
-      .o_prev_valid   (out_prev_valid),
-      .o_prev         (out_prev),
-      .o_next_valid   (out_next_valid),
-      .o_next         (out_next),
-      .o_level_end    (out_level_end)
-  );
+  // each unit keeps its own mirror, written with every write of the core
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    lme_alloc_prorata #(
+        .NUM_ORDERS(NUM_ORDERS)
+    ) u_alloc (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_core_en    (i_core_en),
+        .i_flush      (flush_r[l]),
+        .i_ord_wr     (i_ex_valid && i_writes.ord_wr),
+        .i_ord_index  (i_writes.ord_addr[ORDER_W-1:0]),
+        .i_ord_leaves (i_writes.ord_data.leaves),
+        .i_ord_group  (i_writes.ord_data.stp_group),
+        .i_next_wr    (i_ex_valid && i_writes.next_wr),
+        .i_next_index (i_writes.next_addr[ORDER_W-1:0]),
+        .i_next_link  (i_writes.next_data[ORDER_W-1:0]),
+        .o_hold       (lane_hold[l]),
+        .i_req_valid  (req_valid[l]),
+        .o_req_ready  (req_ready[l]),
+        .i_req        (pick_req_r),
+        .o_valid      (out_valid[l]),
+        .i_ready      (out_ready[l]),
+        .o_rest_valid (out_rest_valid[l]),
+        .o_index      (out_index[l]),
+        .o_fill       (out_fill[l]),
+        .o_leaves     (out_leaves[l]),
+        .o_rest_cancel(out_rest_cancel[l]),
+        .o_agg_cancel (out_agg_cancel[l]),
+        .o_agg_rem    (out_agg_rem[l]),
+        .o_prev_valid (out_prev_valid[l]),
+        .o_prev       (out_prev[l]),
+        .o_next_valid (out_next_valid[l]),
+        .o_next       (out_next[l]),
+        .o_level_end  (out_level_end[l])
+    );
+  end
+
+  assign o_hold = |lane_hold;
 
   // assertions
-  a_entry_for_owner :
+  a_one_lane_a_context :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid && owner_valid_r && !flush_r |-> out_tag == owner_r);
+      !(owned_r[0] && owned_r[1] && owner_r[0] == owner_r[1]));
 
   a_no_entry_unowned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !owner_valid_r && !flush_r |-> !out_valid);
+      out_valid[0] |-> owned_r[0] || flush_r[0]);
 
-  a_level_left_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) level_left |-> requested_r != '0);
+  // a level taken whole stays so through its fills
+  logic whole_step;
+  logic whole_after;
+
+  assign whole_step = i_ex_valid && walking(i_ctx[i_ex_ctx])
+      && i_ctx[i_ex_ctx].q[0].state == SLOT_LOADED && !needs[i_ex_ctx] && walking(i_ex_ctx_nxt)
+      && i_ex_ctx_nxt.q[0].idx == i_ctx[i_ex_ctx].q[0].idx;
+  assign whole_after = !in_part(i_ex_ctx_nxt.q[0].rec, i_ex_ctx_nxt.rem);
+
+  a_taken_whole_stays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) whole_step |-> whole_after);
+
+  a_pick_taken_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_taken |-> $onehot(
+      req_valid & req_ready
+  ));
 
 endmodule

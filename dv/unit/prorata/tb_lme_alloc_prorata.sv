@@ -5,10 +5,10 @@ module tb_lme_alloc_prorata #(
 );
 
   import lme_pkg::*;
+  import lme_alloc_prorata_pkg::*;
 
   localparam int ORDER_W = $clog2(NUM_ORDERS);
   localparam int COUNT_W = ORDER_W + 1;
-  localparam int TAG_W = 3;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -29,18 +29,9 @@ module tb_lme_alloc_prorata #(
   logic hold;
   logic req_valid;
   logic req_ready;
-  logic [ORDER_W-1:0] req_head;
-  logic [COUNT_W-1:0] req_count;
-  logic req_top;
-  logic req_chain;
-  qty_t req_qty;
-  stp_group_t req_group;
-  stp_mode_e req_mode;
-  qty_t req_min_alloc;
-  logic [TAG_W-1:0] req_tag;
+  alloc_req_t req;
   logic out_valid;
   logic out_ready;
-  logic [TAG_W-1:0] out_tag;
   logic out_rest_valid;
   logic [ORDER_W-1:0] out_index;
   qty_t out_fill;
@@ -55,8 +46,7 @@ module tb_lme_alloc_prorata #(
   logic out_level_end;
 
   lme_alloc_prorata #(
-      .NUM_ORDERS(NUM_ORDERS),
-      .TAG_W     (TAG_W)
+      .NUM_ORDERS(NUM_ORDERS)
   ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
@@ -72,18 +62,9 @@ module tb_lme_alloc_prorata #(
       .o_hold         (hold),
       .i_req_valid    (req_valid),
       .o_req_ready    (req_ready),
-      .i_req_head     (req_head),
-      .i_req_count    (req_count),
-      .i_req_top      (req_top),
-      .i_req_chain    (req_chain),
-      .i_req_qty      (req_qty),
-      .i_req_group    (req_group),
-      .i_req_mode     (req_mode),
-      .i_req_min_alloc(req_min_alloc),
-      .i_req_tag      (req_tag),
+      .i_req          (req),
       .o_valid        (out_valid),
       .i_ready        (out_ready),
-      .o_tag          (out_tag),
       .o_rest_valid   (out_rest_valid),
       .o_index        (out_index),
       .o_fill         (out_fill),
@@ -180,14 +161,6 @@ module tb_lme_alloc_prorata #(
     bit in_group[$];
     bit zero_shares;
     expect_t e;
-    // an aggressor that has ended never reaches the level
-    if (qty == 0) begin
-      e = '{default: 0};
-      e.level = level;
-      e.level_end = 1'b1;
-      expected.push_back(e);
-      return 0;
-    end
     count = book[level].size();
     boundary = count;
     for (int i = 0; i < count; i++) begin
@@ -339,7 +312,7 @@ module tb_lme_alloc_prorata #(
     end
   endtask
 
-  // one aggression across chained levels
+  // one aggression, one level a request
   task automatic aggress(int level_list[$], longint unsigned qty, int unsigned group,
                          stp_mode_e mode, longint unsigned min_alloc);
     longint unsigned left;
@@ -361,15 +334,14 @@ module tb_lme_alloc_prorata #(
         foreach (level_list[k]) begin
           @(negedge clk);
           req_valid = 1'b1;
-          req_head = ORDER_W'(book[level_list[k]][0]);
-          req_count = COUNT_W'(book[level_list[k]].size());
-          req_top = top_m[level_list[k]];
-          req_chain = k != 0;
-          req_qty = QTY_W'(qty);
-          req_group = stp_group_t'(group);
-          req_mode = mode;
-          req_min_alloc = QTY_W'(min_alloc);
-          req_tag = TAG_W'(k);
+          req = '0;
+          req.head = ALLOC_ORDER_W'(book[level_list[k]][0]);
+          req.count = ALLOC_COUNT_W'(book[level_list[k]].size());
+          req.top = top_m[level_list[k]];
+          req.qty = QTY_W'(qty);
+          req.group = stp_group_t'(group);
+          req.mode = mode;
+          req.min_alloc = QTY_W'(min_alloc);
           do @(posedge clk); while (!(req_ready && core_en) && !cutting);
           if (k == 0) request_cycle = cycle;
           #1 req_valid = 1'b0;
@@ -486,28 +458,28 @@ module tb_lme_alloc_prorata #(
     return stp_mode_e'($urandom_range(0, 2));
   endfunction
 
+  function automatic longint unsigned level_total(int level);
+    longint unsigned total;
+    total = 0;
+    for (int i = 0; i < book[level].size(); i++) total += leaves_m[book[level][i]];
+    return total;
+  endfunction
+
   task automatic random_aggression();
     int level_list[$];
-    int first;
-    int chain;
+    int level;
     longint unsigned total;
     longint unsigned qty;
     int unsigned group;
-    first = $urandom_range(0, LEVELS - 1);
-    chain = $urandom_range(1, 3);
+    level = $urandom_range(0, LEVELS - 1);
     group = ($urandom_range(0, 1) == 1) ? $urandom_range(1, 3) : 0;
-    total = 0;
-    for (int k = 0; k < chain; k++) begin
-      int level;
-      level = (first + k) % LEVELS;
-      if (book[level].size() == 0 || $urandom_range(0, 3) == 0) begin
-        // now and then a level longer than the divider, so an early end stops the scan mid-pass
-        fill_level(level, ($urandom_range(0, 7) == 0) ? $urandom_range(40, 100) : $urandom_range(
-                   1, 24), $urandom_range(0, 3), $urandom_range(1, 3), 20);
-      end
-      level_list.push_back(level);
-      for (int i = 0; i < book[level].size(); i++) total += leaves_m[book[level][i]];
+    if (book[level].size() == 0 || $urandom_range(0, 3) == 0) begin
+      // now and then a level longer than the divider, so an early end stops the scan mid-pass
+      fill_level(level, ($urandom_range(0, 7) == 0) ? $urandom_range(40, 100) : $urandom_range(
+                 1, 24), $urandom_range(0, 3), $urandom_range(1, 3), 20);
     end
+    level_list.push_back(level);
+    total = level_total(level);
     case ($urandom_range(
         0, 5
     ))
@@ -538,12 +510,6 @@ module tb_lme_alloc_prorata #(
     aggress(level_list, qty, group, mode, min_alloc);
   endtask
 
-  function automatic longint unsigned level_total(int level);
-    longint unsigned total;
-    total = 0;
-    for (int i = 0; i < book[level].size(); i++) total += leaves_m[book[level][i]];
-    return total;
-  endfunction
 
   // one level of ten orders against the level total less short
   task automatic whole_level(int short, bit top, longint unsigned min_alloc);
@@ -578,21 +544,31 @@ module tb_lme_alloc_prorata #(
         directed_level(10, 1, $urandom_range(1, 3000), 2, i * 20, stp_mode_e'(mode), 0, i[0]);
       end
     end
-    // the aggressor ends inside the first level and the chained levels get nothing
+    // the aggressor ends inside the level, then a request follows at once
     fill_level(1, 5, 1, 1, 0);
     fill_level(2, 5, 1, 1, 0);
     begin
-      int level_list[$] = '{1, 2};
+      int level_list[$] = '{1};
       aggress(level_list, level_total(1) / 2, 0, STP_CANCEL_NEWEST, 0);
+      level_list = '{2};
+      aggress(level_list, level_total(2) / 2, 0, STP_CANCEL_NEWEST, 0);
     end
-    // cancel newest stops the aggressor, so the next level is void
+    // cancel newest stops the aggressor inside the level
     fill_level(1, 5, 1, 1, 0);
-    fill_level(2, 5, 1, 1, 0);
     group_m[book[1][2]] = 4;
     write_order(book[1][2]);
     begin
-      int level_list[$] = '{1, 2};
+      int level_list[$] = '{1};
       aggress(level_list, level_total(1) + 10, 4, STP_CANCEL_NEWEST, 0);
+    end
+    // cancel oldest with a large group order: Q' covers the others, and quantity is left
+    fill_level(1, 6, 1, 1, 0);
+    group_m[book[1][1]] = 4;
+    leaves_m[book[1][1]] = 5000;
+    write_order(book[1][1]);
+    begin
+      int level_list[$] = '{1};
+      aggress(level_list, level_total(1) - 10, 4, STP_CANCEL_OLDEST, 0);
     end
   endtask
 
