@@ -519,9 +519,22 @@ module tb_lme_alloc_prorata #(
     aggress(level_list, level_total(0) - short, 0, STP_CANCEL_NEWEST, min_alloc);
   endtask
 
+  // one level of the given quantities, no top order
+  task automatic listed_level(int unsigned quantities[$], longint unsigned qty);
+    int level_list[$] = '{0};
+    clear_level(0);
+    foreach (quantities[i]) add_order(0, quantities[i], 0);
+    top_m[0] = 1'b0;
+    aggress(level_list, qty, 0, STP_CANCEL_NEWEST, 0);
+  endtask
+
   task automatic edge_cases();
     // every share zero
     directed_level(16, 1, 5, 0, 0, STP_CANCEL_NEWEST, 0, 1'b0);
+    // Q' x q equal to T for the largest order, whose share is then one, and one below
+    listed_level('{5, 5}, 2);
+    listed_level('{3, 7, 10}, 2);
+    listed_level('{4, 9, 7}, 1);
     // every share below the minimum
     directed_level(12, 3, 200, 0, 0, STP_CANCEL_NEWEST, 1000, 1'b0);
     directed_level(12, 3, 3000, 0, 0, STP_CANCEL_NEWEST, 100000, 1'b1);
