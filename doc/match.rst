@@ -295,30 +295,36 @@ side, which they already read. The bit is cleared whenever the head of the
 level leaves it, by a fill, a cancel or a replace that loses its place, and a
 level created again starts with the value found at its creation.
 
-The allocation unit ``lme_alloc_prorata`` serves one aggressor at a time. A
-context becomes its owner when its walk reaches a loaded level that needs the
-unit, and stays the owner until its walk ends. The owner's levels are then
-requested in walk order, as each slot of the walk queue is loaded, so the unit
-scans the next levels while the core fills the current one. The first request
-carries the aggressor's remaining quantity, and each later request takes its
-quantity from the unit's own account of the previous level. When the owner's
-walk ends, the unit is flushed, which drops any entries of levels that the
-aggressor never reached.
+A level record also carries a wide bit, set by a join whose quantity carries
+out of the record's 32 bits and kept until the level is deleted.
 
-A fill step of the owner takes the unit's next entry at issue. The issue
-stage reads the order record that the entry names, and the entry travels
+A level is taken whole when the aggressor's remaining quantity is at or above
+the level's quantity and the wide bit is clear. Such a level, and any level of
+one order, is filled by the core as in the price-time build, one order a step
+in time order, because the pro-rata rules give the same fills, cancels and
+reports there. Only a level of several orders that the aggressor takes in part
+goes to one of the two allocation units (``lme_alloc_prorata``) of
+``lme_match_prorata``. A level taken whole stays so through its fills, because
+every step lowers the aggressor's quantity at least as much as the level's.
+
+A context is given a unit for one level. Without a self-trade group, the
+levels ahead of the level taken in part are taken whole, so its quantity is
+the remaining quantity less their totals, and the request is sent as soon as
+the level is loaded in the walk queue. The unit then scans it while the core
+fills the levels ahead. With a group, the request waits until the level is
+the current one. One request a cycle is picked by round robin and registered,
+and the first free unit takes it if its context still holds the level. The
+unit is released and flushed when its owner executes the level's last entry
+or its walk ends.
+
+A fill step on the level of its unit takes the unit's next entry at issue. The
+issue stage reads the order record that the entry names, and the entry travels
 beside the read plan to the execute stage, which fills or cancels that order,
 unlinks it with the neighbours that the entry gives when it leaves the level,
 and writes the level record when the entry is the level's last. A context
-whose level waits for an entry can still issue steps that load levels ahead,
-and is held back only when there is none to do. The unit's mirror write
-buffers join the hold of the core's own RAMs.
-
-A level of one order is filled by the core as in the price-time build, without
-the unit, while no request of the unit is outstanding, because min(Q, q) is
-also the pro-rata fill of a lone order and the self-trade actions are the
-same. A sweep across single-order levels therefore keeps the price-time fill
-rate.
+whose level waits for an entry, or for a unit, can still issue steps that load
+levels ahead, and is held back only when there is none to do. The units'
+mirror write buffers join the hold of the core's own RAMs.
 
 Fill-or-kill counts and clearing walks are the same as in the price-time
 build.
@@ -420,10 +426,8 @@ comes two cycles after the one before it at the core output.
 repeats ``match_sweep`` in the pro-rata build, also at two cycles a fill.
 ``match_prorata_whole`` sweeps an IOC buy across 16 adjacent levels of 16
 orders of one lot and an IOC sell across 8 levels of 5, each level taken
-whole. It measures 2.53 and 2.54 cycles a fill beyond the first against the
-target of two, with gaps of up to 11 cycles where the walk crosses to the next
-level, and it is listed among the known issues. The cause is described under
-Limits in the allocation unit's document.
+whole. Both fill two cycles apart after the first fill (2.00 cycles a fill
+beyond the first, largest gap 2).
 
 Every test counts the steps each message takes, by kind of operation, from
 the issues of its context. In ``match_random_1`` (``make test``):
@@ -462,12 +466,14 @@ fills. When all the orders a step reads and writes sit in one bank, as in
 ``match_even_hold``, the hold stops issue for a share of the cycles and one
 aggressor's fills come up to four cycles apart, against the target of two.
 
-In the pro-rata build the unit serves one aggressor at a time, so a second
-context that reaches a level of several orders waits until the first
-aggressor's walk ends. The fill step's allocation adds a two-way select, from
-the registered entry or the price-time allocation, to the execute stage's
-fill path, and the issue stage selects the order address from the entry.
-Neither build has been synthesized since.
+In the pro-rata build two aggressors at most allocate levels taken in part at
+once, and a third waits for a unit. The fill step's allocation adds a two-way
+select, from the registered entry or the price-time allocation, to the execute
+stage's fill path, and the issue stage selects the order address from the
+entry. The request pick of ``lme_match_prorata`` compares the remaining
+quantity with the totals of up to three queued levels for every context, and
+its result is registered before a unit takes it. The core has not been
+synthesized with these changes.
 
 Context registers hold the whole message and three level records, about 2,750
 bits per context, kept in flops (21,992 bits for eight contexts, as counted by
