@@ -68,11 +68,13 @@ smallest legal set and the largest.
   `dv/tests.d/top_auction.list` at the equities, smallest and futures points).
 * Pro-rata allocation in the futures build: top order, shares floor(Q' x q / T)
   from a pipelined divider with T exact past 32 bits, minimum allocation, the
-  rest in time order and the three self-trade modes within a level. The
-  allocation unit scans each level from its own mirror of the order store, so
-  the core spends a step only on orders that receive quantity or a self-trade
-  cancel (doc/alloc.rst). It is tested on its own, in the matching core and at
-  the top level on the futures build.
+  rest in time order and the three self-trade modes within a level. A level
+  taken whole is filled in time order as in the price-time build. A level taken
+  in part goes to one of two allocation units, which scan it from their own
+  mirrors of the order store, so two aggressors of different instruments
+  allocate at once and the core spends a step only on orders that receive
+  quantity or a self-trade cancel (doc/alloc.rst). It is tested on its own, in
+  the matching core and at the top level on the futures build.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
 * Event generator, report egress with link-down discard, market data with
@@ -93,9 +95,9 @@ hash were merged; the other figures come from the merged design.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 5.332 cycles a message, missed | `make perf` (top_throughput, top_throughput_futures) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 3.112 cycles a message over the first 20,000 messages (20,000 in 62,234 cycles), the million-message run not repeated since the pro-rata rework | `make perf` (top_throughput; top_throughput_futures, run with +messages=20000) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
-| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), met, and 2.53 (match_prorata_whole) to 2.57 (top_fill_sweep_futures) on levels of several orders taken whole, missed | `make test` |
+| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
 | mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf`, `make test` |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
@@ -122,17 +124,18 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 The failing tests are in `dv/known_issues.list`, each with its reason.
 
-* The futures build misses the throughput target (5.332 cycles a message).
-  The same traffic runs at about 3 cycles a message with price-time
-  allocation, so the cost is in the pro-rata path.
-* In the futures build a level of several orders that the aggressor takes
-  whole costs 2.53 cycles a fill. The allocation unit reads every order of
-  such a level twice through one mirror port, and the next level's count
-  waits for the current level's fills (doc/alloc.rst). The unit also serves
-  one aggressor at a time, an aggressor waits about 2N + 40 cycles before its
-  first fill on a level of N orders that needs shares, and a level whose
-  shares are all zero is scanned at two cycles an order, where the design
-  review's fix states one.
+* The one-million-message throughput run of the futures build
+  (top_throughput_futures) has not been repeated since levels taken whole left
+  the allocation unit. A 20,000-message run of the same traffic gives 3.112
+  cycles a message, where it gave 5.89 before, so the test stays listed until
+  the full run passes.
+* In the futures build a level taken in part that needs shares waits for the
+  allocation unit's count pass, sum pass and divider, about 2N + 42 cycles for
+  N orders, before its first fill, less what the count pass ran beside the
+  fills of the levels ahead. An aggressor with a self-trade group requests its
+  level only when it reaches it. Two aggressors allocate at once, and a third
+  waits for a unit. Each unit keeps a full mirror of the order quantities,
+  groups and links.
 * A mass cancel beside other traffic misses both rates. A walker cancel takes
   two core steps and a two-beat level record, so a walk at one order every two
   cycles uses every step of the core. Letting the dispatcher take messages
@@ -166,5 +169,5 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   pro-rata allocation.
 * `lme_match_exec` holds 707 lines of logic, above the style's limit of about
   600.
-* The mutant table holds 44 rows: 39 killed, 3 proved equivalent (M013, M020,
+* The mutant table holds 49 rows: 44 killed, 3 proved equivalent (M013, M020,
   M038) and 2 waived, with reasons in doc/mutants.rst.
