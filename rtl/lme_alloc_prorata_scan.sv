@@ -121,6 +121,13 @@ module lme_alloc_prorata_scan
   assign head  = req_r.head[ORDER_W-1:0];
   assign count = req_r.count[COUNT_W-1:0];
 
+  // the request's fields as this build sizes them
+  logic [ORDER_W-1:0] head_in;
+  logic [COUNT_W-1:0] count_in;
+
+  assign head_in  = i_req.head[ORDER_W-1:0];
+  assign count_in = i_req.count[COUNT_W-1:0];
+
   // decision arithmetic
   qty_t top_fill;
   qty_t rest_qty;
@@ -292,10 +299,10 @@ module lme_alloc_prorata_scan
         peak_nxt = '0;
         group_count_nxt = '0;
         boundary_nxt = 1'b0;
-        scope_nxt = i_req.count[COUNT_W-1:0];
-        state_nxt = (i_req.count[COUNT_W-1:0] == COUNT_W'(1)) ? ST_SINGLE : ST_COUNT;
+        scope_nxt = count_in;
+        state_nxt = (count_in == COUNT_W'(1)) ? ST_SINGLE : ST_COUNT;
         resume_nxt = 1'b1;
-        resume_addr_nxt = i_req.head[ORDER_W-1:0];
+        resume_addr_nxt = head_in;
         pos_nxt = '0;
       end
     end
@@ -401,7 +408,7 @@ module lme_alloc_prorata_scan
 
   a_request_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_req_valid && o_req_ready |-> (i_req.head >> ORDER_W) == '0
-      && (i_req.count >> COUNT_W) == '0);
+      i_req_valid && o_req_ready |-> ALLOC_ORDER_W'(head_in) == i_req.head
+      && ALLOC_COUNT_W'(count_in) == i_req.count);
 
 endmodule
