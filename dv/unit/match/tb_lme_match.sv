@@ -1702,6 +1702,35 @@ module tb_lme_match #(
     end
   endtask
 
+  // levels taken whole, then one level taken in part as the sweep's last
+  task automatic case_mixed_sweep(int levels, int orders, int last_orders, int qty, int short,
+                                  int expected, side_e side, string label);
+    int first = (side == SIDE_BUY) ? MID + 10 : MID - 10;
+    int step = (side == SIDE_BUY) ? 1 : -1;
+    for (int k = 0; k < levels * orders + last_orders; k++) begin
+      int level = (k / orders < levels) ? k / orders : levels;
+      send_only(make_new(2, 1 + k % 4, side_e'(!side), first + level * step, qty));
+    end
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(2, 9, side, first + levels * step, (levels * orders + last_orders) * qty -
+                       short, TIF_IOC));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("mixed sweep, %s: %0d levels of %0d orders taken whole and one of %0d in part: %0d fills over %0d cycles, %.2f cycles a fill beyond the first, largest gap %0d",
+             label, levels, orders, last_orders, fill_gaps + 1, fill_span,
+             real'(fill_span) / fill_gaps, max_fill_gap);
+    if (fill_gaps + 1 != expected) begin
+      $display("ERROR mixed sweep: %0d fills, expected %0d", fill_gaps + 1, expected);
+      errors++;
+    end
+    if (fill_span > 2 * fill_gaps) begin
+      $display("ERROR mixed sweep: %.2f cycles a fill beyond the first, target 2",
+               real'(fill_span) / fill_gaps);
+      errors++;
+    end
+  endtask
+
   // an order record from before a reset must not answer a cancel after it
   task automatic case_reset();
     core_msg_t a;
@@ -1946,6 +1975,14 @@ module tb_lme_match #(
       "whole": begin
         case_whole_sweep(16, 16, SIDE_BUY);
         case_whole_sweep(8, 5, SIDE_SELL);
+      end
+      "mixed": begin
+        int orders;
+        if (!$value$plusargs("orders=%d", orders)) orders = 8;
+        // every share of the last level is zero, so its fills are the rest in time order
+        case_mixed_sweep(4, orders, 40, 1, 1, 4 * orders + 39, SIDE_BUY, "shares zero");
+        // every order of the last level gets a share
+        case_mixed_sweep(4, orders, 30, 10, 1, 4 * orders + 30, SIDE_SELL, "every order a share");
       end
       "reset": case_reset();
       "random": begin
