@@ -427,7 +427,17 @@ repeats ``match_sweep`` in the pro-rata build, also at two cycles a fill.
 ``match_prorata_whole`` sweeps an IOC buy across 16 adjacent levels of 16
 orders of one lot and an IOC sell across 8 levels of 5, each level taken
 whole. Both fill two cycles apart after the first fill (2.00 cycles a fill
-beyond the first, largest gap 2).
+beyond the first, largest gap 2). ``match_prorata_mixed`` sweeps four levels
+taken whole and then one taken in part, once where every share of the last
+level is zero and once where every order gets a share. With levels of 40
+orders ahead (``match_prorata_mixed_deep``) both sweeps fill at 2.00 cycles a
+fill beyond the first. With levels of 8 orders ahead they take 2.30 and 3.23,
+with gaps of 23 and 77 cycles where the walk reaches the level taken in part,
+and the test is listed among the known issues. The walk queue holds three
+levels, so the level taken in part is requested only when two levels remain
+ahead of it, 32 cycles of fills in that sweep, while its count pass takes one
+cycle an order and a level that needs shares adds the sum pass and the
+divider.
 
 Every test counts the steps each message takes, by kind of operation, from
 the issues of its context. In ``match_random_1`` (``make test``):
