@@ -211,6 +211,9 @@ level where every share is zero         1.04 per order, request to last entry
 The core takes one entry every two cycles. On a level that needs shares, the
 count pass and the sum pass cost one cycle an order each before the first
 entry, less what the count pass overlapped with the fills of the levels ahead.
+An aggressor that meets such a level of 100 orders first has its first fill
+252 cycles after its start at the core, whose head step issues in the next
+cycle (``match_prorata_shares``, ``make test``).
 
 Verification
 ============

@@ -178,6 +178,7 @@ module tb_lme_match #(
   int auction_deepest_cycles;
   int last_fill_cycle;
   int first_fill_cycle;
+  int last_start_cycle;
   int fill_span;
   int max_fill_gap;
   int fill_gaps;
@@ -1258,6 +1259,7 @@ module tb_lme_match #(
     start_valid = 1'b1;
     start_ctx = CTX_W'(ctx);
     start_msg = m;
+    last_start_cycle = cycle;
     return 1'b1;
   endfunction
 
@@ -1664,6 +1666,8 @@ module tb_lme_match #(
     measure_fills = 1'b0;
     $display("share sweep: %s across one level of %0d orders: %0d fills, largest gap %0d cycles",
              side == SIDE_BUY ? "buy" : "sell", orders, fill_gaps + 1, max_fill_gap);
+    $display("share sweep: first fill %0d cycles after the aggressor's start, whose head step issues next",
+             first_fill_cycle - last_start_cycle);
     $display("share sweep: largest gap between the aggressor's fill reports %0d cycles",
              max_agg_gap);
     if (fill_gaps + 1 != orders) begin
