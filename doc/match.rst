@@ -32,10 +32,11 @@ module                  contents
                         auction unit document)
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
 ``lme_match_hash``      state hash updates of the execute stage, registered
-``lme_match_prorata``   pro-rata build: owner of the allocation unit, level requests,
-                        entries for fill steps
+``lme_match_prorata``   pro-rata build: the two allocation units, their owners, level
+                        requests, entries for fill steps
 ``lme_match_top_order`` pro-rata build: whether a new level is the best of its side
-``lme_alloc_prorata``   pro-rata allocation unit (see its own document)
+``lme_alloc_prorata``   pro-rata allocation unit, request type in
+                        ``lme_alloc_prorata_pkg`` (see its own document)
 ``lme_ostore``          order record store, two wrappers split by the top index bit
 ``lme_match_pkg``       record, context and step types of the core
 ======================  ==============================================================
