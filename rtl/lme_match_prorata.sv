@@ -94,6 +94,18 @@ module lme_match_prorata
   qty_t [LANES-1:0] out_agg_rem;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // whether a context's current level is taken in part, registered from the step that writes
+  // the context, so the quantity compare stays off the issue path
+  logic [NUM_CONTEXTS-1:0] part_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      part_r <= '0;
+    end else if (i_core_en && i_ex_valid) begin
+      part_r[i_ex_ctx] <= in_part(i_ex_ctx_nxt.q[0].rec, i_ex_ctx_nxt.rem);
+    end
+  end
+
   // lane of each context, and whether its current level is that lane's
   logic [NUM_CONTEXTS-1:0] owns;
   logic [NUM_CONTEXTS-1:0][$clog2(LANES)-1:0] lane_of;
@@ -114,7 +126,7 @@ module lme_match_prorata
         end
       end
       needs[i] = walking(i_ctx[i]) && i_ctx[i].q[0].state == SLOT_LOADED &&
-          (at_level[i] || in_part(i_ctx[i].q[0].rec, i_ctx[i].rem));
+          (at_level[i] || part_r[i]);
       ahead[i] = can_look_ahead(i_ctx[i]);
     end
   end
@@ -355,6 +367,14 @@ module lme_match_prorata
 
   a_taken_whole_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) whole_step |-> whole_after);
+
+  // a context is written only by a start, which leaves it off the walk, or by its own step
+  for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_part_check
+    a_part_current :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        walking(i_ctx[i]) && i_ctx[i].q[0].state == SLOT_LOADED
+        |-> part_r[i] == in_part(i_ctx[i].q[0].rec, i_ctx[i].rem));
+  end
 
   a_pick_taken_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_taken |-> $onehot(
