@@ -438,7 +438,9 @@ and the test is listed among the known issues. The walk queue holds three
 levels, so the level taken in part is requested only when two levels remain
 ahead of it, 32 cycles of fills in that sweep, while its count pass takes one
 cycle an order and a level that needs shares adds the sum pass and the
-divider.
+divider. ``match_prorata_two_books`` starts two aggressors back to back on two
+instruments whose levels of 40 orders need shares, and checks that the
+second's fills start before the first's end (they run one cycle apart).
 
 Every test counts the steps each message takes, by kind of operation, from
 the issues of its context. In ``match_random_1`` (``make test``):

@@ -187,6 +187,7 @@ module tb_lme_match #(
   int reason_seen[256];
   int hold_cycles;
   int last_agg_fill[NUM_INSTRUMENTS];
+  int first_agg_fill[NUM_INSTRUMENTS];
   int shared_levels;
   int max_agg_gap;
 
@@ -1278,6 +1279,7 @@ module tb_lme_match #(
           if (last_agg_fill[r.instrument] >= 0 && cycle - last_agg_fill[r.instrument] > max_agg_gap) begin
             max_agg_gap = cycle - last_agg_fill[r.instrument];
           end
+          if (last_agg_fill[r.instrument] < 0) first_agg_fill[r.instrument] = cycle;
           last_agg_fill[r.instrument] = cycle;
         end
         if (exp_rpt[r.instrument].size() == 0) begin
@@ -1735,6 +1737,31 @@ module tb_lme_match #(
     end
   endtask
 
+  // two instruments each with a level that needs shares, aggressors started back to back: the
+  // second must be allocated beside the first, not after it
+  task automatic case_two_books(int orders);
+    int first_end;
+    int second_start;
+    for (int k = 0; k < orders; k++) begin
+      send_only(make_new(0, 1 + k % 4, SIDE_SELL, MID + 10, 10));
+      send_only(make_new(1, 1 + k % 4, SIDE_SELL, MID + 10, 10));
+    end
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(0, 9, SIDE_BUY, MID + 10, 5 * orders, TIF_IOC));
+    send_only(make_new(1, 9, SIDE_BUY, MID + 10, 5 * orders, TIF_IOC));
+    wait_idle();
+    measure_fills = 1'b0;
+    first_end = (last_agg_fill[0] < last_agg_fill[1]) ? last_agg_fill[0] : last_agg_fill[1];
+    second_start = (first_agg_fill[0] > first_agg_fill[1]) ? first_agg_fill[0] : first_agg_fill[1];
+    $display("two books: fills of instrument 0 from cycle %0d to %0d, of instrument 1 from %0d to %0d",
+             first_agg_fill[0], last_agg_fill[0], first_agg_fill[1], last_agg_fill[1]);
+    if (second_start > first_end) begin
+      $display("ERROR two books: the second aggressor's first fill came after the first's last");
+      errors++;
+    end
+  endtask
+
   // an order record from before a reset must not answer a cancel after it
   task automatic case_reset();
     core_msg_t a;
@@ -1980,6 +2007,7 @@ module tb_lme_match #(
         case_whole_sweep(16, 16, SIDE_BUY);
         case_whole_sweep(8, 5, SIDE_SELL);
       end
+      "two_books": case_two_books(40);
       "mixed": begin
         int orders;
         if (!$value$plusargs("orders=%d", orders)) orders = 8;
