@@ -1217,6 +1217,49 @@ package lme_ref_pkg;
       end_order(r);
     endfunction
 
+    // one level in time order: fills, and self-trade prevention at each order of the aggressor's group
+    function void walk_time_order(ref_order o, ref_level level, int mode, inout longint unsigned traded,
+                                  inout int filled_orders, inout int cancelled, inout bit stopped,
+                                  inout bit cancel_self, inout int fills);
+      while (level.orders.size() > 0 && o.remaining > 0 && !stopped) begin
+        ref_order r;
+        longint unsigned q;
+        r = level.orders[0];
+        if (o.stp_group != 0 && r.stp_group == o.stp_group) begin
+          if (mode == STP_CANCEL_NEWEST) begin
+            stopped = 1;
+            cancel_self = 1;
+          end else begin
+            void'(level.orders.pop_front());
+            level.qty -= r.remaining;
+            cancel_resting(r, RSN_SELF_TRADE);
+            cancelled++;
+            if (mode == STP_CANCEL_BOTH) begin
+              stopped = 1;
+              cancel_self = 1;
+            end
+          end
+          continue;
+        end
+        q = o.remaining < r.remaining ? o.remaining : r.remaining;
+        o.remaining -= q;
+        o.filled += q;
+        r.remaining -= q;
+        r.filled += q;
+        level.qty -= q;
+        traded += q;
+        filled_orders++;
+        fills++;
+        counter[4]++;
+        order_report(o, RPT_FILL, RSN_NONE, 1, 0, o.remaining == 0, level.price, q, o.remaining);
+        order_report(r, RPT_FILL, RSN_NONE, 0, 0, r.remaining == 0, level.price, q, r.remaining);
+        if (r.remaining == 0) begin
+          void'(level.orders.pop_front());
+          end_order(r);
+        end
+      end
+    endfunction
+
     // continuous trading: walk the opposite side, then the remainder
     function void aggress(ref_msg m, ref_order o, bit is_replace);
       ref_instr in;
@@ -1277,43 +1320,7 @@ package lme_ref_pkg;
         cancel_self = 0;
         if (alloc_mode == ALLOC_PRO_RATA)
           ref_prorata::walk_level(this, o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
-        while (alloc_mode != ALLOC_PRO_RATA && level.orders.size() > 0 && o.remaining > 0 && !stopped) begin
-          ref_order r;
-          longint unsigned q;
-          r = level.orders[0];
-          if (o.stp_group != 0 && r.stp_group == o.stp_group) begin
-            if (mode == STP_CANCEL_NEWEST) begin
-              stopped = 1;
-              cancel_self = 1;
-            end else begin
-              void'(level.orders.pop_front());
-              level.qty -= r.remaining;
-              cancel_resting(r, RSN_SELF_TRADE);
-              cancelled++;
-              if (mode == STP_CANCEL_BOTH) begin
-                stopped = 1;
-                cancel_self = 1;
-              end
-            end
-            continue;
-          end
-          q = o.remaining < r.remaining ? o.remaining : r.remaining;
-          o.remaining -= q;
-          o.filled += q;
-          r.remaining -= q;
-          r.filled += q;
-          level.qty -= q;
-          traded += q;
-          filled_orders++;
-          fills++;
-          counter[4]++;
-          order_report(o, RPT_FILL, RSN_NONE, 1, 0, o.remaining == 0, level.price, q, o.remaining);
-          order_report(r, RPT_FILL, RSN_NONE, 0, 0, r.remaining == 0, level.price, q, r.remaining);
-          if (r.remaining == 0) begin
-            void'(level.orders.pop_front());
-            end_order(r);
-          end
-        end
+        else walk_time_order(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
         if (traded > 0)
           md(o.instrument, MD_TRADE, o.side, level.price, traded, filled_orders, level.qty, level.orders.size());
         else if (cancelled > 0) level_record(o.instrument, level);

@@ -3,6 +3,10 @@
   // allocation of one aggressor within one level of the pro-rata build
   class ref_prorata;
 
+    // levels walked by each path, read by the model's self-test
+    static int whole_levels;
+    static int divided_levels;
+
     // a level's top order: it created the level at a price better than its side's best, and is still the head
     static function bit top_on_create(ref_instr in, int side, longint price);
       longint best;
@@ -93,6 +97,14 @@
       end
     endfunction
 
+    // Q at or above the remaining quantity of every order of the level, same-group orders included
+    static function bit taken_whole(ref_order o, ref_level level);
+      logic [127:0] total;
+      total = 0;
+      foreach (level.orders[i]) total += 128'(level.orders[i].remaining);
+      return 128'(o.remaining) >= total;
+    endfunction
+
     // the level's reports in time order, as the price-time walk gives them per order
     static function void walk_level(lme_model model, ref_order o, ref_level level, int mode,
                                     inout longint unsigned traded, inout int filled_orders, inout int cancelled,
@@ -101,6 +113,15 @@
       longint unsigned fill[$];
       bit cancel[$];
       bit stop;
+
+      // a level taken whole fills as in the price-time build, with no shares
+      if (taken_whole(o, level)) begin
+        whole_levels++;
+        model.walk_time_order(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
+        return;
+      end
+
+      divided_levels++;
       orders = level.orders;
       allocate(orders, has_top(level), o.remaining, o.stp_group, mode, model.instr[o.instrument].min_alloc, fill,
                cancel, stop);
