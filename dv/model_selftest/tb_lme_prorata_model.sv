@@ -245,6 +245,14 @@ module tb_lme_prorata_model;
                 {"A ack 49, A fill 10, R0 fill 10, R1 stp 10, A fill 10, R2 fill 10, R3 stp 10, A fill 10, R4 fill 10, ",
                  "A ioc 19 / trade 10 30 3"}, 0, 1);
 
+    // under cancel oldest a level not taken whole can still leave quantity for the next level: 19 goes on, and
+    // against 20 gets shares of 9 and 9 and a rest of 1
+    sell_level(10, '{10, 10, 10, 10, 10}, '{0, 5, 0, 5, 0});
+    sell_level(11, '{10, 10});
+    expect_walk("divided, cancel oldest, then the next level divided", 11, 49, 5, STP_CANCEL_OLDEST,
+                {"A ack 49, A fill 10, R0 fill 10, R1 stp 10, A fill 10, R2 fill 10, R3 stp 10, A fill 10, R4 fill 10, ",
+                 "A fill 10, R5 fill 10, A fill 9, R6 fill 9 / trade 10 30 3, trade 11 19 2"}, 0, 2);
+
     // two levels taken whole, the second with a top order, then one divided: shares 5, 10 and 15
     sell_level(10, '{5, 5});
     sell_level(11, '{4, 6}, '{0}, 1);
