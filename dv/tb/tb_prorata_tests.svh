@@ -263,55 +263,71 @@
     take_order(0, SIDE_BUY, 120, 32'd4_294_967_295);
   endtask
 
-  // one aggressor against `count` orders that each receive a share, rotated over the other ports
-  task automatic prorata_sweep();
-    int count;
-    int other;
+  // `count` sells of `qty` at `price`, rotated over the ports not listed in `skip`
+  function automatic void rest_rotated(int instrument, longint price, int qty, int count, int skip[$]);
     int port;
-    int resting;
-    longint unsigned rest_first;
-    longint unsigned rest_last;
-    real spacing;
-    other = 1 % NG;
-    count = 1000;
-    void'($value$plusargs("fills=%d", count));
-    rest_order(0, SIDE_SELL, 9, 1, 0, 0, 'h9300);
-    settle();
     port = 0;
     for (int k = 0; k < count; k++) begin
-      if (port == other) port = (port + 1) % NG;
-      send(port, new_order(SIDE_SELL, port, 0, 10, 10));
+      while (port inside {skip}) port = (port + 1) % NG;
+      send(port, new_order(SIDE_SELL, port, instrument, price, qty));
       port = (port + 1) % NG;
     end
-    wait_sent();
-    begin
-      logic [31:0] guard;
-      handle_by_clord('h9300, guard);
-      send(0, cancel_order(maker(0), 0, guard));
-    end
+  endfunction
+
+  // the same behind a better guard order, which is cancelled, so the level has no top order
+  task automatic rest_without_top(int instrument, longint price, int qty, int count, int skip[$]);
+    logic [31:0] guard;
+    longint clord;
+    clord = 'h9500_0000 + cycle;
+    rest_order(instrument, SIDE_SELL, price - 1, 1, 0, 0, clord);
     settle();
-    rest_first = 0;
-    rest_last = 0;
-    resting = 0;
-    take_order(0, SIDE_BUY, 10, 5 * count);
+    rest_rotated(instrument, price, qty, count, skip);
     wait_sent();
+    handle_by_clord(clord, guard);
+    send(0, cancel_order(maker(0), instrument, guard));
+    settle();
+  endtask
+
+  // spacing of the resting fill reports, judged only where the resting ports can carry one every 2 cycles
+  task automatic resting_fill_cost(string label, int skip[$]);
+    int resting;
+    longint unsigned first;
+    longint unsigned last;
+    real spacing;
+    resting = 0;
+    first = 0;
+    last = 0;
     while (scoreboard.outstanding() != 0 || model.pending_inputs() != 0) begin
       @(posedge clk);
       foreach (gw_vif[p])
-        if (p != other && gw_vif[p].tx_valid && gw_vif[p].tx_ready && gw_vif[p].tx_last) begin
-          if (rest_first == 0) rest_first = cycle;
-          rest_last = cycle;
+        if (!(p inside {skip}) && gw_vif[p].tx_valid && gw_vif[p].tx_ready && gw_vif[p].tx_last) begin
+          if (first == 0) first = cycle;
+          last = cycle;
           resting++;
         end
     end
     if (resting < 2) begin
-      fail($sformatf("pro-rata sweep: %0d resting fill reports", resting));
+      fail($sformatf("%s: %0d resting fill reports", label, resting));
       return;
     end
-    spacing = real'(rest_last - rest_first) / (resting - 1);
-    $display("pro-rata sweep: %0d resting fill reports over %0d cycles, %0.2f cycles a fill (target 2)", resting,
-             rest_last - rest_first, spacing);
-    if (spacing > 2.0) fail($sformatf("pro-rata fill cost %0.2f cycles, above 2", spacing));
+    spacing = real'(last - first) / (resting - 1);
+    $display("%s: %0d resting fill reports over %0d cycles, %0.2f cycles a fill (target 2)", label, resting,
+             last - first, spacing);
+    if ((NG - skip.size()) * 2 < RPT_BEATS)
+      $display("note: %s: fill cost not judged, as the resting ports (%0d) carry one report every %0.2f cycles at most",
+               label, NG - skip.size(), real'(RPT_BEATS) / (NG - skip.size()));
+    else if (spacing > 2.0) fail($sformatf("%s: fill cost %0.2f cycles, above 2", label, spacing));
+  endtask
+
+  // one aggressor against `count` orders that each receive a share, rotated over the other ports
+  task automatic prorata_sweep();
+    int count;
+    count = 1000;
+    void'($value$plusargs("fills=%d", count));
+    rest_without_top(0, 10, 10, count, '{1 % NG});
+    take_order(0, SIDE_BUY, 10, 5 * count);
+    wait_sent();
+    resting_fill_cost("pro-rata sweep", '{1 % NG});
   endtask
 
   // cycles from the aggressor's ack to the last output of its cause, on an otherwise idle engine
@@ -358,6 +374,244 @@
              real'(longint'(deep) - longint'(shallow)) / (depth - 100));
   endtask
 
+  // every share is zero, so the whole quantity goes by time: count + 1 orders of 1 against an aggressor of count
+  task automatic prorata_zero_shares();
+    int count;
+    count = 1000;
+    void'($value$plusargs("fills=%d", count));
+    rest_without_top(0, 10, 1, count + 1, '{1 % NG});
+    take_order(0, SIDE_BUY, 10, count);
+    wait_sent();
+    resting_fill_cost("pro-rata zero shares", '{1 % NG});
+  endtask
+
+  // levels taken whole, then one divided; each level is created better than the last, so each has a top order
+  task automatic prorata_mixed();
+    int per_level;
+    int whole;
+    per_level = 200;
+    whole = 4;
+    void'($value$plusargs("per_level=%d", per_level));
+    void'($value$plusargs("whole=%d", whole));
+    for (int level = whole; level >= 0; level--) begin
+      rest_rotated(0, 10 + level, 10, per_level, '{1 % NG});
+      settle();
+    end
+    start_watch();
+    take_order(0, SIDE_BUY, 10 + whole, whole * per_level * 10 + per_level * 5);
+    wait_sent();
+    resting_fill_cost($sformatf("pro-rata mixed sweep of %0d whole levels and one divided", whole), '{1 % NG});
+    stop_watch();
+    level_spans(whole + 1);
+  endtask
+
+  // resting fills of each level of the sweep at prices 10 and up: count, span, and gap after the level before
+  function automatic void level_spans(int levels);
+    longint unsigned first[$];
+    longint unsigned last[$];
+    int fills[$];
+    for (int level = 0; level < levels; level++) begin
+      first.push_back(0);
+      last.push_back(0);
+      fills.push_back(0);
+    end
+    foreach (egress_log[i]) begin
+      int level;
+      level = int'($signed(egress_log[i].image.price)) - 10;
+      if (egress_log[i].image.rpt_type != RPT_FILL || egress_log[i].image.aggressor || level < 0 || level >= levels)
+        continue;
+      if (fills[level] == 0) first[level] = egress_log[i].cycle;
+      last[level] = egress_log[i].cycle;
+      fills[level]++;
+    end
+    foreach (fills[level])
+      $display("pro-rata mixed sweep: level %0d, %0d resting fills over %0d cycles, %0d cycles after the level before",
+               10 + level, fills[level], last[level] - first[level],
+               level == 0 ? 0 : longint'(first[level]) - longint'(last[level - 1]));
+  endfunction
+
+  // reports at the ports by first beat, and the cycles of the last ingress beats
+  typedef struct {
+    longint unsigned cycle;
+    int port;
+    report_wire_t image;
+  } egress_report_t;
+
+  egress_report_t egress_log[$];
+  longint unsigned ingress_end[NG][$];
+  int egress_count[NG];
+  bit egress_on = 0;
+
+  task automatic watch_ports();
+    rpt_bits_t bits[NG];
+    int beat[NG];
+    longint unsigned start[NG];
+    egress_log.delete();
+    foreach (beat[p]) begin
+      beat[p] = 0;
+      egress_count[p] = 0;
+      ingress_end[p].delete();
+    end
+    while (egress_on) begin
+      @(posedge clk);
+      foreach (gw_vif[p]) begin
+        if (gw_vif[p].rx_valid && gw_vif[p].rx_ready && gw_vif[p].rx_last) ingress_end[p].push_back(cycle);
+        if (gw_vif[p].tx_valid && gw_vif[p].tx_ready) begin
+          if (beat[p] == 0) start[p] = cycle;
+          bits[p][64*beat[p]+:64] = gw_vif[p].tx_data;
+          beat[p]++;
+          if (gw_vif[p].tx_last) begin
+            egress_log.push_back(egress_report_t'{start[p], p, report_wire_t'(bits[p])});
+            egress_count[p]++;
+            beat[p] = 0;
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic start_watch();
+    egress_on = 1;
+    fork
+      watch_ports();
+    join_none
+    @(posedge clk);
+  endtask
+
+  task automatic stop_watch();
+    wait_sent();
+    while (scoreboard.outstanding() != 0 || model.pending_inputs() != 0) @(posedge clk);
+    egress_on = 0;
+    @(posedge clk);
+  endtask
+
+  // first report of a type at any port, and of an instrument, or 0
+  function automatic longint unsigned first_report(int rpt_type, int instrument = -1, int port = -1,
+                                                   bit resting = 0);
+    foreach (egress_log[i])
+      if (egress_log[i].image.rpt_type == rpt_type && (instrument < 0 || egress_log[i].image.instrument == instrument) &&
+          (port < 0 || egress_log[i].port == port) && (!resting || !egress_log[i].image.aggressor))
+        return egress_log[i].cycle;
+    return 0;
+  endfunction
+
+  function automatic longint unsigned last_resting_fill(int instrument);
+    longint unsigned last;
+    last = 0;
+    foreach (egress_log[i])
+      if (egress_log[i].image.rpt_type == RPT_FILL && egress_log[i].image.instrument == instrument &&
+          !egress_log[i].image.aggressor)
+        last = egress_log[i].cycle;
+    return last;
+  endfunction
+
+  // one aggressor on a level of `depth` orders of 10 without a top order, measured from its ports
+  task automatic first_fill_on(string label, int depth, int quantity);
+    int other;
+    longint unsigned last_beat;
+    longint unsigned ack;
+    longint unsigned fill;
+    longint unsigned own;
+    other = 1 % NG;
+    rest_without_top(0, 10, 10, depth, '{other});
+    start_watch();
+    take_order(0, SIDE_BUY, 10, quantity);
+    stop_watch();
+    last_beat = ingress_end[other].size() == 1 ? ingress_end[other][0] : 0;
+    ack = first_report(RPT_ACK, 0, other);
+    fill = first_report(RPT_FILL, 0);
+    own = first_report(RPT_FILL, 0, other);
+    if (last_beat == 0 || ack == 0 || fill == 0 || own == 0) begin
+      fail($sformatf("pro-rata first fill, %s: ingress end %0d, ack %0d, fill %0d", label, last_beat, ack, fill));
+      return;
+    end
+    $display("pro-rata first fill, %s, %0d orders: %0d cycles from the aggressor's last ingress beat and %0d from its ack to the first fill report (%0d and %0d to the aggressor's own)",
+             label, depth, fill - last_beat, longint'(fill) - longint'(ack), own - last_beat, own - ack);
+    clear_book(0);
+  endtask
+
+  // no limit: printed beside the same level taken whole
+  task automatic prorata_first_fill();
+    int depth;
+    depth = 100;
+    void'($value$plusargs("depth=%d", depth));
+    set_hold_w(0);
+    first_fill_on("level that needs shares", depth, 5 * depth);
+    first_fill_on("level taken whole", depth, 10 * depth);
+  endtask
+
+  // two aggressors dividing levels on instruments 0 and 1, entered back to back, while instrument 2 takes one order
+  // at a time; the second must not wait for the first to end
+  task automatic prorata_two_books();
+    int depth;
+    int orders;
+    int skip[$];
+    longint unsigned latency[$];
+    longint unsigned first_end;
+    longint unsigned second_first;
+    longint unsigned second_end;
+    longint unsigned worst;
+    longint unsigned sum;
+    int during;
+    depth = 1000;
+    orders = 100;
+    void'($value$plusargs("depth=%d", depth));
+    void'($value$plusargs("orders=%d", orders));
+    if (NG < 5 || NUM_INSTRUMENTS < 3) begin
+      fail("pro-rata two books: needs 5 ports and 3 instruments");
+      return;
+    end
+    skip = '{1, 2, 3};
+    rest_without_top(0, 10, 10, depth, skip);
+    rest_without_top(1, 10, 10, depth, skip);
+    set_hold_w(0);
+    start_watch();
+    fork
+      for (int k = 0; k < orders; k++) begin
+        send(3, new_order(SIDE_BUY, 3, 2, -10, 1));
+        while (egress_count[3] <= k) @(posedge clk);
+        repeat (8) @(posedge clk);
+      end
+      begin
+        send(1, new_order(SIDE_BUY, 1, 0, 10, 5 * depth));
+        while (ingress_end[1].size() == 0) @(posedge clk);
+        send(2, new_order(SIDE_BUY, 2, 1, 10, 5 * depth));
+      end
+    join
+    stop_watch();
+
+    first_end = last_resting_fill(0);
+    second_first = first_report(RPT_FILL, 1, -1, 1);
+    second_end = last_resting_fill(1);
+    if (ingress_end[1].size() != 1 || ingress_end[2].size() != 1 || first_end == 0 || second_first == 0 ||
+        ingress_end[3].size() != orders) begin
+      fail("pro-rata two books: an aggressor or an order of instrument 2 is missing at the ports");
+      return;
+    end
+    $display("pro-rata two books: first aggressor's resting fills from %0d to %0d cycles after its last ingress beat",
+             first_report(RPT_FILL, 0, -1, 1) - ingress_end[1][0], first_end - ingress_end[1][0]);
+    $display("pro-rata two books: second aggressor waits %0d cycles from its last ingress beat to its first fill report, %0d to its last",
+             second_first - ingress_end[2][0], second_end - ingress_end[2][0]);
+    if (second_first > first_end)
+      fail($sformatf("pro-rata two books: second aggressor's first fill %0d cycles after the first aggressor's last",
+                     second_first - first_end));
+
+    // ack latency of instrument 2, from each order's last ingress beat
+    foreach (egress_log[i])
+      if (egress_log[i].port == 3 && egress_log[i].image.rpt_type == RPT_ACK)
+        latency.push_back(egress_log[i].cycle - ingress_end[3][latency.size()]);
+    worst = 0;
+    sum = 0;
+    during = 0;
+    foreach (latency[k]) begin
+      if (latency[k] > worst) worst = latency[k];
+      sum += latency[k];
+      if (ingress_end[3][k] < (first_end > second_end ? first_end : second_end)) during++;
+    end
+    $display("pro-rata two books: instrument 2 ack latency %0.1f cycles on average and %0d at most over %0d orders, %0d of them entered before the last fill",
+             real'(sum) / latency.size(), worst, latency.size(), during);
+  endtask
+
   task automatic test_prorata();
     string name;
     if (!$value$plusargs("case=%s", name)) name = "top_order";
@@ -378,6 +632,10 @@
       "wide": prorata_wide();
       "sweep": prorata_sweep();
       "scan": prorata_scan();
+      "zero_shares": prorata_zero_shares();
+      "mixed": prorata_mixed();
+      "first_fill": prorata_first_fill();
+      "two_books": prorata_two_books();
       default: fail($sformatf("unknown pro-rata case %s", name));
     endcase
   endtask
