@@ -116,8 +116,25 @@
 
       // a level taken whole fills as in the price-time build, with no shares
       if (taken_whole(o, level)) begin
+        longint unsigned filled_before[$];
         whole_levels++;
+        orders = level.orders;
+        foreach (orders[i]) filled_before.push_back(orders[i].filled);
+        allocate(orders, has_top(level), o.remaining, o.stp_group, mode, model.instr[o.instrument].min_alloc, fill,
+                 cancel, stop);
         model.walk_time_order(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
+
+        // the allocation rules must give the same fills, cancels and stop
+        foreach (orders[i])
+          if (orders[i].filled - filled_before[i] != fill[i] ||
+              (orders[i].remaining == 0 && orders[i].filled == filled_before[i]) != cancel[i])
+            ref_log::error($sformatf("model: order %0h of a level taken whole: fill %0d, cancel %0d, by the allocation rules %0d and %0d",
+                                     orders[i].handle, orders[i].filled - filled_before[i],
+                                     orders[i].remaining == 0 && orders[i].filled == filled_before[i], fill[i],
+                                     cancel[i]));
+        if (stopped != stop)
+          ref_log::error($sformatf("model: a level taken whole stops the aggressor %0h: %0d, the allocation: %0d",
+                                   o.handle, stopped, stop));
         return;
       end
 
