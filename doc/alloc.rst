@@ -213,7 +213,9 @@ count pass and the sum pass cost one cycle an order each before the first
 entry, less what the count pass overlapped with the fills of the levels ahead.
 An aggressor that meets such a level of 100 orders first has its first fill
 252 cycles after its start at the core, whose head step issues in the next
-cycle (``match_prorata_shares``, ``make test``).
+cycle (``match_prorata_shares``, ``make test``). At the top level the first
+fill report leaves 247 cycles after the aggressor's ack, against 4 on the same
+level taken whole (``top_prorata_first_fill``, ``make test``).
 
 Verification
 ============

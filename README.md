@@ -97,7 +97,7 @@ hash were merged; the other figures come from the merged design.
 |---|---|---|
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 3.112 cycles a message over the first 20,000 messages (20,000 in 62,234 cycles), the million-message run not repeated since the pro-rata rework | `make perf` (top_throughput; top_throughput_futures, run with +messages=20000) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
-| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
+| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; 2.00 on a level where every share is zero (top_prorata_zero_shares), met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep) and of 200 (top_prorata_mixed), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
 | mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf`, `make test` |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
