@@ -1,7 +1,8 @@
 # simulator
 # the run, compile-only and option templates are filled in by scripts/run_tests.py
 SIM_DEFAULT := poppy
-SIM_RUN := poppy sim -f {files} --top {top} --seed {seed}
+# one thread a run, because the runner starts several runs at once
+SIM_RUN := poppy sim --threads 1 -f {files} --top {top} --seed {seed}
 SIM_ELAB := poppy sim --lint-only -f {files} --top {top}
 SIM_PARAM := -G{name}={value}
 SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
