@@ -587,8 +587,11 @@ cancels every order of its group in that level, and reaches no further level.
 
 A cancel or replace of an order of a level that an aggressor is allocating is
 sequenced after or before the aggressor, and sees the book after or before all
-of its fills. Aggressors of different instruments allocate at once in
-different contexts, and their results do not depend on each other.
+of its fills. Aggressors of different instruments are matched in different
+contexts, and their results do not depend on each other. In the pro-rata
+build two of them can divide levels taken in part at once. A third that
+reaches such a level waits until one of the two has finished its level, which
+delays its outputs but does not change them.
 
 Mass cancel. A participant mass cancel cancels every order of the participant
 (scope 0), or of the participant in one instrument (scope 1), that was
