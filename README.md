@@ -89,13 +89,14 @@ smallest legal set and the largest.
 
 ## Measured results
 
-Figures of the futures build are marked. The throughput runs and synthesis
-were not repeated after the auction unit, pro-rata allocation and the state
-hash were merged; the other figures come from the merged design.
+Figures of the futures build are marked. The equities throughput run and
+synthesis were not repeated after the auction unit, pro-rata allocation and
+the state hash were merged. The other figures, the futures throughput run
+included, come from the merged design.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 3.112 cycles a message over the first 20,000 messages (20,000 in 62,234 cycles), the million-message run not repeated since the pro-rata rework | `make perf` (top_throughput; top_throughput_futures, run with +messages=20000) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 3.01 cycles a message (1,000,000 in 3,009,075 cycles), met | `make perf` (top_throughput, top_throughput_futures) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; 2.00 on a level where every share is zero (top_prorata_zero_shares), met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep) and of 200 (top_prorata_mixed), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
@@ -124,11 +125,6 @@ make pnr       # reduced-size layout, unit by unit, with equivalence
 
 The failing tests are in `dv/known_issues.list`, each with its reason.
 
-* The one-million-message throughput run of the futures build
-  (top_throughput_futures) has not been repeated since levels taken whole left
-  the allocation unit. A 20,000-message run of the same traffic gives 3.112
-  cycles a message, where it gave 5.89 before, so the test stays listed until
-  the full run passes.
 * In the futures build a level taken in part that needs shares waits for the
   allocation unit's count pass, sum pass and divider, about 2N + 42 cycles for
   N orders, before its first fill, less what the count pass ran beside the
