@@ -183,7 +183,9 @@ One request a cycle is picked by round robin among the contexts that have
 one and own no unit, and registered. In the next cycle the first free unit
 takes it, if its context still holds the level in its queue. A unit is
 released, and flushed, when its owner executes the level's last entry or its
-walk ends.
+walk ends. Whether a context's current level is taken in part is registered
+from the step that writes the context, so the quantity compare stays off the
+issue stage's path.
 
 A level record carries a wide bit beside its 32-bit quantity. A join that
 carries out of the quantity sets it, and it stays set until the level is
