@@ -134,9 +134,9 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   that level is zero and 3.23 when every order gets a share
   (match_prorata_mixed); with levels of 40 orders ahead both take 2.00. An
   aggressor with a self-trade group requests its level only when it reaches
-  it. Two aggressors allocate at once, and a third waits for a unit
-  (top_prorata_three_books on the verification branch). Each unit keeps a full
-  mirror of the order quantities, groups and links. The first fill on a level
+  it. Two aggressors allocate at once (top_prorata_two_books), and a third
+  waits for a unit. Each unit keeps a full mirror of the order quantities,
+  groups and links. The first fill on a level
   of 100 orders that needs shares leaves 247 cycles after the aggressor's ack
   (top_prorata_first_fill).
 * A mass cancel beside other traffic misses both rates. A walker cancel takes
