@@ -540,76 +540,87 @@
     first_fill_on("level taken whole", depth, 10 * depth);
   endtask
 
-  // two aggressors dividing levels on instruments 0 and 1, entered back to back, while instrument 2 takes one order
-  // at a time; the second must not wait for the first to end
-  task automatic prorata_two_books();
+  // aggressors dividing levels on instruments 0 and up, entered back to back from ports 1 and up, while the next
+  // instrument takes one order at a time from the next port; none may wait for the first to end
+  task automatic prorata_books();
+    int books;
     int depth;
     int orders;
+    int traffic;
     int skip[$];
     longint unsigned latency[$];
     longint unsigned first_end;
-    longint unsigned second_first;
-    longint unsigned second_end;
+    longint unsigned last_end;
     longint unsigned worst;
     longint unsigned sum;
     int during;
+    books = 2;
     depth = 1000;
     orders = 100;
+    void'($value$plusargs("books=%d", books));
     void'($value$plusargs("depth=%d", depth));
     void'($value$plusargs("orders=%d", orders));
-    if (NG < 5 || NUM_INSTRUMENTS < 3) begin
-      fail("pro-rata two books: needs 5 ports and 3 instruments");
+    traffic = books + 1;
+    if (books < 2 || NG < books + 3 || NUM_INSTRUMENTS < 4 || books > 3) begin
+      fail($sformatf("pro-rata books: %0d books need %0d ports and %0d instruments, and at most 3", books, books + 3,
+                     books + 1));
       return;
     end
-    skip = '{1, 2, 3};
-    rest_without_top(0, 10, 10, depth, skip);
-    rest_without_top(1, 10, 10, depth, skip);
+    for (int port = 1; port <= traffic; port++) skip.push_back(port);
+    for (int book = 0; book < books; book++) rest_without_top(book, 10, 10, depth, skip);
     set_hold_w(0);
     start_watch();
     fork
       for (int k = 0; k < orders; k++) begin
-        send(3, new_order(SIDE_BUY, 3, 2, -10, 1));
-        while (egress_count[3] <= k) @(posedge clk);
+        send(traffic, new_order(SIDE_BUY, traffic, books, -10, 1));
+        while (egress_count[traffic] <= k) @(posedge clk);
         repeat (8) @(posedge clk);
       end
-      begin
-        send(1, new_order(SIDE_BUY, 1, 0, 10, 5 * depth));
-        while (ingress_end[1].size() == 0) @(posedge clk);
-        send(2, new_order(SIDE_BUY, 2, 1, 10, 5 * depth));
+      for (int book = 0; book < books; book++) begin
+        send(1 + book, new_order(SIDE_BUY, 1 + book, book, 10, 5 * depth));
+        while (ingress_end[1 + book].size() == 0) @(posedge clk);
       end
     join
     stop_watch();
 
     first_end = last_resting_fill(0);
-    second_first = first_report(RPT_FILL, 1, -1, 1);
-    second_end = last_resting_fill(1);
-    if (ingress_end[1].size() != 1 || ingress_end[2].size() != 1 || first_end == 0 || second_first == 0 ||
-        ingress_end[3].size() != orders) begin
-      fail("pro-rata two books: an aggressor or an order of instrument 2 is missing at the ports");
+    last_end = 0;
+    for (int book = 0; book < books; book++) begin
+      longint unsigned first;
+      longint unsigned last;
+      first = first_report(RPT_FILL, book, -1, 1);
+      last = last_resting_fill(book);
+      if (ingress_end[1 + book].size() != 1 || first == 0) begin
+        fail($sformatf("pro-rata books: aggressor %0d or its fills missing at the ports", book));
+        return;
+      end
+      if (last > last_end) last_end = last;
+      $display("pro-rata books: aggressor %0d waits %0d cycles from its last ingress beat to its first resting fill report, %0d to its last",
+               book, first - ingress_end[1 + book][0], last - ingress_end[1 + book][0]);
+      if (book > 0 && first > first_end)
+        fail($sformatf("pro-rata books: aggressor %0d's first fill %0d cycles after the last of aggressor 0",
+                       book, first - first_end));
+    end
+
+    // ack latency of the traffic, from each order's last ingress beat
+    if (ingress_end[traffic].size() != orders) begin
+      fail($sformatf("pro-rata books: %0d of %0d orders of instrument %0d seen", ingress_end[traffic].size(), orders,
+                     books));
       return;
     end
-    $display("pro-rata two books: first aggressor's resting fills from %0d to %0d cycles after its last ingress beat",
-             first_report(RPT_FILL, 0, -1, 1) - ingress_end[1][0], first_end - ingress_end[1][0]);
-    $display("pro-rata two books: second aggressor waits %0d cycles from its last ingress beat to its first fill report, %0d to its last",
-             second_first - ingress_end[2][0], second_end - ingress_end[2][0]);
-    if (second_first > first_end)
-      fail($sformatf("pro-rata two books: second aggressor's first fill %0d cycles after the first aggressor's last",
-                     second_first - first_end));
-
-    // ack latency of instrument 2, from each order's last ingress beat
     foreach (egress_log[i])
-      if (egress_log[i].port == 3 && egress_log[i].image.rpt_type == RPT_ACK)
-        latency.push_back(egress_log[i].cycle - ingress_end[3][latency.size()]);
+      if (egress_log[i].port == traffic && egress_log[i].image.rpt_type == RPT_ACK)
+        latency.push_back(egress_log[i].cycle - ingress_end[traffic][latency.size()]);
     worst = 0;
     sum = 0;
     during = 0;
     foreach (latency[k]) begin
       if (latency[k] > worst) worst = latency[k];
       sum += latency[k];
-      if (ingress_end[3][k] < (first_end > second_end ? first_end : second_end)) during++;
+      if (ingress_end[traffic][k] < last_end) during++;
     end
-    $display("pro-rata two books: instrument 2 ack latency %0.1f cycles on average and %0d at most over %0d orders, %0d of them entered before the last fill",
-             real'(sum) / latency.size(), worst, latency.size(), during);
+    $display("pro-rata books: instrument %0d ack latency %0.1f cycles on average and %0d at most over %0d orders, %0d of them entered before the last fill",
+             books, real'(sum) / latency.size(), worst, latency.size(), during);
   endtask
 
   task automatic test_prorata();
@@ -635,7 +646,7 @@
       "zero_shares": prorata_zero_shares();
       "mixed": prorata_mixed();
       "first_fill": prorata_first_fill();
-      "two_books": prorata_two_books();
+      "books": prorata_books();
       default: fail($sformatf("unknown pro-rata case %s", name));
     endcase
   endtask
