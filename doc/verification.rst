@@ -119,12 +119,39 @@ orders, each nonzero fill (aggressor's fill, then the resting order's) and
 each self-trade cancel, followed by the trade record of the level and the
 aggressor's self-trade cancel when it stops.
 
+A level is taken whole when the aggressor's remaining quantity is at or
+above the total of all its orders, same-group orders included. The model then
+walks it with the price-time loop itself, with no shares, and divides only a
+level taken in part. The specification says the allocation rules give the
+same fills, cancels and report order on such a level, so the model also runs
+them there and flags any fill, self-trade cancel or stop that differs. Every
+futures test checks that claim in this way. The model counts the levels that
+take each path for its self-test.
+
 The allocation has its own test, ``model_prorata``, which needs no design. It
 compares the fills, cancels and stop flag of 24 levels with values worked out
 by hand: the top order, shares and rest, the minimum allocation, Q equal to T
 and one below, each self-trade mode with the group at the head and between
-other orders, and level totals above 2\ :sup:`32` - 1. It passes in the
-simulator and in Verilator.
+other orders, and level totals above 2\ :sup:`32` - 1. It then lets the model
+walk 14 hand-built books with an IOC aggressor and compares every report and
+trade record, and the number of levels taken whole and divided, with a trace
+worked out by hand:
+
+* a level taken whole with Q equal to its total, and divided with Q one below,
+  without and with a top order,
+* a level of five orders with group orders second and fourth, taken whole by
+  an aggressor without a group and by one of the group under cancel oldest,
+  cancel newest and cancel both, under cancel oldest also with Q equal to the
+  total, and with Q one below it (divided, with the same fills and cancels),
+* that last level under cancel oldest followed by a level of two orders, which
+  the aggressor reaches with what is left and divides,
+* two levels taken whole, the second with a top order, then a level divided,
+* a level total of 7 x 10\ :sup:`9` against Q = 2\ :sup:`32` - 1 (divided),
+  and a total of exactly 2\ :sup:`32` - 1 (taken whole).
+
+It passes in the simulator and in Verilator. With the test for taken whole
+changed from "at or above" to "above", four of the walks fail on the path
+count.
 
 The call auctions are kept in a file of their own within the model. In PRE_OPEN
 and CLOSING a market order rests as a day limit order at the reference position
@@ -722,6 +749,17 @@ wide             a level total above 2\ :sup:`32` - 1, without and with a top
 sweep            one aggressor against 1,000 orders that each receive a share
 scan             an aggressor whose shares are all zero against 100 and 1,000
                  orders
+zero_shares      1,001 orders of one lot against an aggressor of 1,000, so
+                 every share is zero and the fills all come from the rest
+mixed            four levels of 200 orders of 10 taken whole, then a level of
+                 200 divided, each level with a top order
+first_fill       an aggressor on a level of 100 orders of 10 without a top
+                 order that needs shares of 5, then on the same level taken
+                 whole, at W = 0
+books            levels of 1,000 orders of 10 on instruments 0 and 1 (and 2
+                 with ``+books=3``), and aggressors of 5,000 on each entered
+                 back to back from ports of their own, while the next port
+                 sends orders of the next instrument one at a time, at W = 0
 ===============  ===============================================================
 
 Each auction test checks the auction price, volume and imbalance that the model
@@ -780,7 +818,7 @@ The futures build's tests are in ``dv/tests.d/top_futures.list``. At the
 futures point they repeat every directed, reset, random and measured test of
 the equities point, with the store-full test at 1,024 orders as there, and
 add the pro-rata cases. The smallest point repeats the tests the equities
-list runs there, with seven pro-rata cases. The largest legal set simulates
+list runs there, with ten pro-rata cases. The largest legal set simulates
 in CI time (its smoke test took 81 s and its longest test, reset in
 mid-traffic, 284 s), so it is the third point. It runs smoke, first access, two pro-rata cases, reset in
 mid-traffic, random start state and random traffic. The store-full test is
@@ -822,7 +860,11 @@ one message every four cycles               top_throughput,           ``make per
                                             top_throughput_futures
 each fill beyond the first at most two      top_fill_sweep,           ``make test``
 cycles                                      top_fill_sweep_futures,
-                                            top_prorata_sweep
+                                            top_prorata_sweep,
+                                            top_prorata_zero_shares,
+                                            top_prorata_mixed
+a second aggressor on another instrument    top_prorata_two_books     ``make test``
+allocated without waiting for the first
 uncross within 200 cycles plus two per      top_auction_*             ``make test``
 occupied level
 mass cancel at one order every two cycles   top_mass_walk             ``make test``
@@ -877,6 +919,32 @@ orders of 10 lots, made without a top order, against an aggressor of 5,000,
 so that every order receives a share of exactly 5. The resting orders'
 reports rotate over the 15 ports other than the aggressor's. It fails above
 two cycles a fill.
+
+top_prorata_zero_shares and top_prorata_mixed measure the same spacing,
+rotated the same way, on a level whose shares are all zero, so that 1,000
+orders are filled from the rest in time order, and on a sweep of 1,000 fills
+over four levels taken whole and one divided. The mixed test also prints the
+span of each level and the cycles between the last fill of a level and the
+first of the next. Both fail above two cycles a fill. At the smallest point
+(``_small``) one port carries every resting report, six beats each, so the
+spacing is bound by that port. There the tests print the figure and a note
+that it is not judged, and are kept for the comparison with the model.
+
+top_prorata_first_fill takes an aggressor of 500 against 100 orders of 10, so
+that each gets a share of 5, and prints the cycles from the aggressor's last
+ingress beat and from the first beat of its ack to the first beat of the
+first fill report at any port. It prints the same for the level taken whole
+(an aggressor of 1,000). There is no limit.
+
+top_prorata_two_books and top_prorata_three_books send each aggressor once
+the last beat of the one before is taken. They fail when the first fill of
+a later aggressor's resting orders leaves after the last fill of the first
+aggressor's, because aggressors of different instruments allocate at once.
+They print, from each aggressor's last ingress beat, the span of its resting
+fills, and the ack latency of the orders of the other instrument, each from
+its last ingress beat to the first beat of its ack, with how many were
+entered before the last fill. Every report and record of these tests is
+compared with the model.
 
 top_prorata_scan reports the scan cost of a level where every share is zero.
 An aggressor of 20 meets a level of 10-lot orders without a top order, so
@@ -1168,7 +1236,45 @@ one message every four cycles             5.332 cycles a message over one    top
                                           million messages, missed           (``make perf``)
 scan of a level where every share is      2.00 cycles an order (no target)   top_prorata_scan
 zero
+each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_zero_shares
+cycles, every share zero                  ports (1,000 fills)
+each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_mixed
+cycles, four levels taken whole and one   ports (1,000 fills), 3.01 before
+divided                                   levels taken whole were filled in
+                                          time order
+a second aggressor on another instrument  first fill 2,090 cycles after its  top_prorata_two_books
+allocated without waiting for the first   last ingress beat, as the first
+                                          aggressor's (6,152 before the
+                                          second allocation unit)
+aggressors of three instruments           the third's first fill 2,046       top_prorata_three_books
+allocated at once                         cycles after the first's last,
+                                          missed
+first fill on a level of 100 orders that  290 cycles from the last ingress   top_prorata_first_fill
+needs shares (no target)                  beat, 247 from the ack
 ========================================  =================================  ======================
+
+The figures above for these five tests were measured on the design in which
+a level taken whole is filled in time order and levels taken in part go to
+one of two allocation units. There top_prorata_mixed fills every level 2.00
+cycles apart with 2 cycles between levels, and top_prorata_first_fill gives
+47 cycles from the last ingress beat and 4 from the ack on the 100-order
+level taken whole. In top_prorata_two_books both aggressors' resting fills
+run from about 2,090 to 4,150 cycles after their last ingress beats, and
+instrument 2 was served meanwhile, with an ack 43.3 cycles after the last
+ingress beat on average and 45 at most. top_prorata_three_books fails there:
+the third aggressor waits for one of the two units, and its first fill comes
+6,178 cycles after its last ingress beat. It is listed as a known issue.
+
+On the design before it, the fills within each level of top_prorata_mixed
+were 2.00 cycles apart, but each level taken whole waited about one cycle for
+each of its 200 orders (195 cycles) before its first fill, and the divided
+level 429, for 3.01 cycles a fill. The level taken whole in
+top_prorata_first_fill took 111 cycles from the ack to its first fill. In
+top_prorata_two_books the second aggressor's first fill came 6,152 cycles
+after its last ingress beat, 2,044 after the first aggressor's last fill.
+
+Every report and record of these runs matched the model. The _small runs of
+zero_shares, mixed and first_fill pass, with the fill cost not judged there.
 
 Every report and record of the futures million-message run matched the model.
 A port was held off in all but 0.1% of the cycles, the journal carried a beat
