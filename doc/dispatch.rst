@@ -51,9 +51,9 @@ hold:
   the message of the previous cycle will use, and the message store's write
   buffer is not holding;
 * a checkpoint finds the dispatcher idle;
-* no waiting instrument is being bound to a context in this cycle, and
-  neither a walker cancel nor the walker's closing acknowledgement is taken in
-  this cycle;
+* no waiting instrument is being bound to a context in this cycle, the
+  walker's closing acknowledgement is not taken in this cycle, and no walker
+  cancel goes ahead of the take by the walker's share (below);
 * a mass cancel, PART_CANCEL, disconnect marker or PART_CONFIG finds room in
   the walker's request queue (``i_walk_ready``);
 * in live mode the journal has room; in replay mode the record's
@@ -333,10 +333,32 @@ A cancel leaves through a queue of four to the dispatcher as a
 ``core_msg_t``: kind KIND_GATEWAY, msg_type MSG_CANCEL, the order's handle
 (index and the low bits of its sequence number), participant and instrument,
 the request's sequence number, late flag and port, and scope 8'hFF, which
-marks it as a walker cancel. A walker cancel enters the route stage ahead of
-the take in its cycle and joins its instrument's queue like a taken message.
-It is not journaled. ``lme_match`` sends no report for it, and one whose order
+marks it as a walker cancel. A walker cancel enters the route stage and joins
+its instrument's queue like a taken message, so it needs a free pending-buffer
+entry. It is not journaled. ``lme_match`` sends no report for it, and one whose order
 has already ended is dropped and counted, and returned with ``i_done_gone``.
+
+A take and a walker cancel never enter in the same cycle. The dispatcher
+shares the entry between them by a count of the walker cancels admitted since
+the last take, which saturates at two (``WALK_SHARE``):
+
+==========  ==================================================================
+count       in a cycle where a walker cancel and a take are both possible
+==========  ==================================================================
+0 or 1      the walker cancel enters and the take waits, count + 1
+2           the take goes ahead and the cancel waits for a cycle without a take
+==========  ==================================================================
+
+Every take clears the count, and a cancel admitted while the count is two
+leaves it at two. A walk on its own therefore keeps its rate of one cancel
+every two cycles, and the other messages alone are never held by it. While
+both wait for entries of a full pending buffer, the entries go two to the
+walker and one to the messages. The matching core runs what it is given in
+instrument order, and the event generator and the market-data transmitter
+carry the core's output in core-cycle order, so this ratio also divides the
+core steps and the market-data beats between the two. The count changes only
+in enabled cycles with a take or a walker cancel, both of which replay
+repeats, so replay admits every walker cancel in the same core cycle.
 
 The dispatcher counts the walker cancels in flight. When the walker has sent
 the last cancel of a request it offers the closing report, and the dispatcher

@@ -593,10 +593,11 @@ cancelled by it. The walker follows the participant's chain from its oldest
 order and stops at the first order sequenced after the request, because each
 chain entry holds its order's sequence number. Requests taken while the
 walker is busy wait in sequence order. A mass cancel is not atomic. The walker
-issues one cancel every two core cycles, and each joins its instrument's queue
-when it is issued, so until the walker reaches an order, messages sequenced
-after the request can still fill, replace or cancel it. The point at which
-each order is reached depends only on core cycles, so replay repeats it. A disconnect marker does the same for
+issues at most one cancel every two core cycles, and each joins its
+instrument's queue when the dispatcher admits it, so until the walker reaches
+an order, messages sequenced after the request can still fill, replace or
+cancel it. The point at which each order is reached depends only on core
+cycles, so replay repeats it. A disconnect marker does the same for
 every participant whose home gateway, as set by the last PART_CONFIG sequenced
 before the marker, is the marker's port. Orders cancelled by a participant mass
 cancel or a disconnect get no individual report. The mass cancel is
@@ -609,6 +610,26 @@ counted in qty.
 An instrument mass cancel (INSTR_CANCEL) cancels every order of the
 instrument, and each cancelled order gets an unsolicited cancel with reason
 INSTR_CANCEL, as purged and expired orders do with PURGE and EXPIRY.
+
+Mass cancels run in the background. The dispatcher admits walker cancels and
+taken messages into the matching core, one of them a core cycle. While a
+walker cancel and a message both wait, it admits two walker cancels and then
+one message, and either is admitted alone while the other does not wait. An
+instrument mass cancel is one message whose walk cancels one order a core
+step. Its steps go ahead of the core's round robin, except that after two of
+them a step of another ready context goes first. The core steps and the
+market-data records
+follow the admitted work, so these ratios also divide the core steps and the
+market-data beats, and neither a walk nor the other messages wait for the
+other to finish. Both arbitrations are core-domain state and replay repeats
+them. Where a walker cancel falls among the messages of its instrument is
+seen on the outputs and is not fixed further.
+
+With nothing else to do, the walker issues one cancel every two core cycles,
+and the core completes one in the same time. An instrument mass cancel sends
+one report per order to the order's home gateway, which sends one report every
+six cycles, so its rate is also bound by how its orders spread over the
+gateways.
 
 Execution reports
 =================
@@ -1103,6 +1124,16 @@ ack within 64 cycles, W = 0, idle engine                 cycles from the last   
                                                          ack beat
 auction uncross within 200 cycles plus two per level     dispatch of the uncross to  ``make test`` (auction)
                                                          the auction record
+participant mass cancel or disconnect of 5,000 orders,   cycles from the take        ``make test`` (top-level
+idle engine: at most 2.00 cycles an order                acknowledgement to the      mass cancel tests)
+                                                         closing one, per order
+participant mass cancel of 5,000 orders over 64          the same for the walker,    ``make perf``
+instruments beside the throughput mix offered at one     and cycles per message      (top_mass_rate), ``make
+message every four cycles: walker at most 4.00 cycles    sequenced over the walk     test`` (top_mass_walk)
+an order, other messages at most 8.00 cycles a message
+the same for INSTR_CANCEL beside traffic on other        the command's take to its   ``make test`` (top-level
+instruments                                              last record, per order,     mass cancel tests)
+                                                         and per message meanwhile
 =======================================================  ==========================  ============================
 
 Unit interfaces
