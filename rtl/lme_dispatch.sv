@@ -63,6 +63,8 @@ module lme_dispatch
   localparam int RING_COUNT_W = $clog2(PENDING_DEPTH + 2);
   localparam int WALK_OUT_W = $clog2(PENDING_DEPTH + NUM_CONTEXTS + 2);
   localparam int WALK_REQ_W = 6;
+  localparam int WALK_SHARE = 2;
+  localparam int WALK_RUN_W = $clog2(WALK_SHARE + 1);
 
   typedef enum logic [1:0] {
     CTX_FREE = 2'd0,
@@ -103,6 +105,10 @@ module lme_dispatch
 
   // mass-cancel walker: requests, its cancels and the closing acknowledgement
   logic walk_req;
+  logic cancel_room;
+  logic cancel_first;
+  logic take_first;
+  logic [WALK_RUN_W-1:0] walk_run_r;
   logic cancel_ok;
   logic cancel_take;
   logic end_ok;
@@ -211,8 +217,9 @@ module lme_dispatch
   // take
   // in replay a record goes in exactly at its journaled core cycle and the journal room is not
   // asked, so the take repeats whatever the journal output does
-  // a walker cancel and the walker's closing acknowledgement go ahead of the take
-  assign take_ok = i_core_en && init_done_r && !bind_issue && !cancel_take && !end_report
+  // the walker's closing acknowledgement goes ahead of the take, and so does a walker cancel
+  // unless the walker has had its share
+  assign take_ok = i_core_en && init_done_r && !bind_issue && !cancel_first && !end_report
       && (!book || (pend_room && !msg_hold)) && (!barrier || o_idle)
       && (!walk_req || i_walk_ready) && (i_replay ? replay_due : i_jnl_room);
   assign o_ready = take_ok;
@@ -288,9 +295,27 @@ module lme_dispatch
   assign o_walk_msg = i_msg;
 
   // walker cancels enter the route stage like a taken message
-  assign cancel_ok = i_core_en && init_done_r && !bind_issue && pend_room && !msg_hold;
+  assign cancel_room = i_core_en && init_done_r && !bind_issue && pend_room && !msg_hold;
+  assign cancel_ok = cancel_room && !(take_first && take);
   assign cancel_take = i_cancel_valid && cancel_ok;
   assign o_cancel_ready = cancel_ok;
+
+  // walker share: after WALK_SHARE walker cancels in a row, a take goes ahead of the next one.
+  // The count moves only with takes and cancels, which replay repeats, so the share repeats too.
+  assign take_first = walk_run_r == WALK_RUN_W'(WALK_SHARE);
+  assign cancel_first = i_cancel_valid && cancel_room && !take_first;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      walk_run_r <= '0;
+    end else if (i_core_en) begin
+      if (take) begin
+        walk_run_r <= '0;
+      end else if (cancel_take && !take_first) begin
+        walk_run_r <= walk_run_r + 1'b1;
+      end
+    end
+  end
 
   // the closing acknowledgement waits until every cancel of the request has run
   assign end_ok = i_core_en && init_done_r && i_walk_end_valid && (walk_out_r == '0);
@@ -680,6 +705,9 @@ module lme_dispatch
 
   a_walk_end_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_ok |-> walk_reqs_r != '0);
+
+  a_walk_cancel_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && cancel_take));
 
   a_walk_cancel_instrument_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

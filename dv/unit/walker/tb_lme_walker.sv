@@ -65,6 +65,9 @@ module tb_lme_walker
   int resets = 0;
   int orders_per_part = 0;
   int rate_check = 0;
+  real rate_limit = 2.0;
+  int beside = 1;
+  int share_min = 0;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -311,6 +314,20 @@ module tb_lme_walker
   endfunction
 
   // message builders; the sequence number is given when the message reaches the input
+  // the walker's share of the dispatcher's entry: walker cancels since the last take
+  int share_count = 0;
+  int share_yields = 0;
+  int share_firsts = 0;
+
+  function automatic bit book_work(core_msg_t m);
+    if (m.reason != RSN_NONE) return 1'b0;
+    if (m.kind == KIND_GATEWAY) return m.msg_type inside {MSG_NEW, MSG_CANCEL, MSG_REPLACE};
+    if (m.kind == KIND_ADMIN)
+      return m.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE,
+                                ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT};
+    return 1'b0;
+  endfunction
+
   function automatic core_msg_t msg_new(int part, int instr, bit reject);
     core_msg_t m = '0;
     int index;
@@ -639,6 +656,17 @@ module tb_lme_walker
     end else if (rst_n && core_en && disp_init_done && chain_init_done) begin
       enabled_cycles++;
       if (rpt_valid && rpt.rpt_type == RPT_MASS_ACK && rpt.done) on_final_ack();
+      // two walker cancels, then a take goes ahead; a take with book work never passes a
+      // waiting cancel before that
+      if (in_valid && in_ready && cancel_valid && cancel_ready) fail("a take and a walker cancel in one cycle");
+      if (in_valid && in_ready && cancel_valid && share_count < 2 && book_work(in_msg))
+        fail($sformatf("a take went ahead of a waiting walker cancel after %0d cancels", share_count));
+      if (cancel_valid && cancel_ready && in_valid && book_work(in_msg) && share_count == 2)
+        fail("a walker cancel went ahead of a take after two walker cancels");
+      if (in_valid && in_ready && cancel_valid && share_count == 2) share_yields++;
+      if (cancel_valid && cancel_ready && in_valid && book_work(in_msg) && share_count < 2) share_firsts++;
+      if (in_valid && in_ready) share_count = 0;
+      else if (cancel_valid && cancel_ready && share_count < 2) share_count++;
       if (in_valid && in_ready) begin
         taken = 1'b1;
         on_take();
@@ -657,6 +685,7 @@ module tb_lme_walker
       end
       if (start_valid) on_start();
     end
+    if (!rst_n) share_count = 0;
     if (rst_n && u_chain.advance) begin
       if (int'(u_chain.u_walker.state_r) == WALKER_WALK) begin
         walk_cycles++;
@@ -942,7 +971,7 @@ module tb_lme_walker
     rest_orders(10, count);
     settle();
     send(msg_mass(10, 0, 1'b0, 1'b0));
-    for (int k = 0; k < count / 2; k++) begin
+    for (int k = 0; k < count / 2 && beside; k++) begin
       if (pool.size() < 16) break;
       if ($urandom_range(3) == 0) begin
         send(msg_new(10, $urandom_range(NUM_INSTRUMENTS - 1), 1'b0));
@@ -972,6 +1001,9 @@ module tb_lme_walker
     void'($value$plusargs("resets=%d", resets));
     void'($value$plusargs("orders_per_part=%d", orders_per_part));
     void'($value$plusargs("rate_check=%d", rate_check));
+    void'($value$plusargs("rate_limit=%f", rate_limit));
+    void'($value$plusargs("beside=%d", beside));
+    void'($value$plusargs("share_min=%d", share_min));
 
     rst_n = 1'b0;
     replaying = 0;
@@ -1046,8 +1078,12 @@ module tb_lme_walker
     if (mode == "unlink_next" && (next_moves == 0 || cursor_moves == 0))
       fail("the unlink never met the walker's cursor or step");
     if (mode == "busy" && survivors_checked == 0) fail("survivor not checked");
-    if (rate_check && (rated_walks == 0 || worst_rate > 2.0))
-      fail("walk slower than one order every two core cycles");
+    $display("cover: %0d takes went ahead of a waiting walker cancel, %0d walker cancels ahead of a take",
+             share_yields, share_firsts);
+    if (rate_check && (rated_walks == 0 || worst_rate > rate_limit))
+      fail($sformatf("walk slower than %0.2f cycles an order", rate_limit));
+    if (share_yields < share_min || share_firsts < share_min)
+      fail($sformatf("the walker's share was exercised fewer than %0d times each way", share_min));
     if (walk_cancels == 0) fail("no walker cancel");
     if (resets > 0 && mid_walk_resets == 0) fail("no reset fell in a walk");
     if (errors == 0) $display("TEST PASSED");
