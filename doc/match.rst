@@ -155,6 +155,15 @@ ready only while the auction walk asks for a step, and it then issues ahead of
 the round robin. A flag in the context marks an INSTR_PHASE that has been
 uncrossed, so its head step runs a second time without starting the walk.
 
+The walk steps of an INSTR_CANCEL also go ahead of the round robin, after the
+auction, but they share the steps with the other contexts. A count of such
+steps issued ahead of the others saturates at two (``CLEAR_SHARE``). At two,
+the next cycle in which the walk and another context are both ready issues the
+other context and clears the count. Because a context issues at most every second cycle, an
+instrument mass cancel beside busy contexts takes two steps in five, and alone
+it takes one step every two cycles. The count changes only with issued steps,
+so replay repeats the share.
+
 =================  =============================================================================
 step               reads, and what its execution does
 =================  =============================================================================

@@ -108,6 +108,15 @@ module lme_match
   logic auction_first;
   logic [NUM_CONTEXTS-1:0] auction_mask;
   logic [NUM_CONTEXTS-1:0] arb_req;
+
+  // instrument mass cancel walks, ahead of the round robin in two of every three ready cycles
+  // while another context is ready
+  localparam int CLEAR_SHARE = 2;
+  logic [NUM_CONTEXTS-1:0] clear_walk;
+  logic clear_ready;
+  logic other_ready;
+  logic clear_yield;
+  logic [1:0] clear_run_r;
   logic auction_start;
   logic [CTX_W-1:0] auction_start_ctx;
   ctx_t auction_start_state;
@@ -140,10 +149,36 @@ module lme_match
       auction_mask[i] = auction_req && auction_ctx == CTX_W'(i);
       ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i))) && !alloc_wait[i]
           && (ctx_q[i].step != STEP_AUCTION || auction_mask[i]);
+      clear_walk[i] = (ctx_q[i].step == STEP_WALK) && (ctx_q[i].msg.kind == KIND_ADMIN)
+          && (ctx_q[i].msg.admin_op == ADMIN_INSTR_CANCEL);
+    end
+    clear_ready = |(ready & clear_walk);
+    other_ready = |(ready & ~clear_walk);
+    clear_yield = (clear_run_r == 2'(CLEAR_SHARE)) && clear_ready && other_ready;
+    for (int i = 0; i < NUM_CONTEXTS; i++) begin
       // the walk asks only when its context can issue, so its request alone masks the others
-      arb_req[i] = ready[i] && (!auction_req || auction_mask[i]);
+      if (auction_req) begin
+        arb_req[i] = auction_mask[i];
+      end else if (clear_yield) begin
+        arb_req[i] = ready[i] && !clear_walk[i];
+      end else begin
+        arb_req[i] = ready[i] && (!clear_ready || clear_walk[i]);
+      end
     end
     auction_first = auction_req;
+  end
+
+  // after two clearing steps ahead of the round robin, one step of another context goes first
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clear_run_r <= '0;
+    end else if (issue && !auction_req) begin
+      if (clear_yield) begin
+        clear_run_r <= '0;
+      end else if (clear_ready && (clear_run_r != 2'(CLEAR_SHARE))) begin
+        clear_run_r <= clear_run_r + 1'b1;
+      end
+    end
   end
 
   assign ram_en = i_core_en && i_rst_n;
@@ -598,6 +633,10 @@ module lme_match
   a_auction_step_issued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ex_valid_r && ex_auction_r |-> ex_ctx.step == STEP_AUCTION && ex_ctx_r == auction_ctx);
+
+  a_clear_yield_other :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && clear_yield && !auction_req |-> !clear_walk[grant_index]);
 
   a_issue_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !hold);

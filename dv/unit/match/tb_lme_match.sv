@@ -155,6 +155,14 @@ module tb_lme_match #(
   core_msg_t start_req_msg;
   core_msg_t started_msg;
   int random_left;
+
+  // share of the steps between an instrument mass cancel's walk and the other contexts
+  bit clear_watch = 1'b0;
+  int clear_run = 0;
+  int clear_steps = 0;
+  int clear_other_steps = 0;
+  int clear_yields = 0;
+  int clear_cycles = 0;
   int en_percent;
   int cycle;
   int errors;
@@ -1424,6 +1432,7 @@ module tb_lme_match #(
       rst_n   = 1'b0;
       core_en = 1'b1;
       model_reset();
+      clear_run = 0;
       repeat (3) @(negedge clk);
       rst_n = 1'b1;
       while (!init_done) @(negedge clk);
@@ -1445,6 +1454,7 @@ module tb_lme_match #(
       end
     end
     if (u_dut.issue) ctx_steps[u_dut.grant_index]++;
+    check_clear_share();
     @(posedge clk);
     cycle++;
     if (u_dut.hold) hold_cycles++;
@@ -1454,6 +1464,44 @@ module tb_lme_match #(
       $finish;
     end
   endtask
+
+  // a clearing walk goes ahead of the round robin until it has two steps in a row, and then
+  // yields one step to another ready context
+  function automatic void check_clear_share();
+    bit walk[NUM_CONTEXTS];
+    bit clear_ready;
+    bit other_ready;
+    bit granted;
+    if (!(u_dut.issue && !u_dut.auction_req)) return;
+    clear_ready = 1'b0;
+    other_ready = 1'b0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      walk[c] = ctx_busy[c] && (u_dut.ctx_q[c].step == lme_match_pkg::STEP_WALK) && (u_dut.ctx_q[c].msg.kind == KIND_ADMIN)
+          && (u_dut.ctx_q[c].msg.admin_op == ADMIN_INSTR_CANCEL);
+      if (u_dut.ready[c] && walk[c]) clear_ready = 1'b1;
+      if (u_dut.ready[c] && !walk[c]) other_ready = 1'b1;
+    end
+    granted = walk[u_dut.grant_index];
+    if (clear_run == 2 && other_ready && clear_ready && granted) begin
+      $display("ERROR cycle %0d: a clearing walk took a third step while another context was ready", cycle);
+      errors++;
+    end
+    if (clear_run < 2 && clear_ready && !granted) begin
+      $display("ERROR cycle %0d: another context went ahead of a clearing walk after %0d steps", cycle,
+               clear_run);
+      errors++;
+    end
+    if (clear_run == 2 && other_ready && clear_ready) begin
+      clear_run = 0;
+      clear_yields++;
+    end else if (granted && clear_run < 2) begin
+      clear_run++;
+    end
+    if (clear_watch && granted) clear_steps++;
+    if (clear_watch && !granted && clear_ready) clear_other_steps++;
+  endfunction
+
+  always @(posedge clk) if (clear_watch) clear_cycles++;
 
   // the driver is the only caller of tick, so the simulator builds one copy of it
   initial begin
@@ -1817,10 +1865,43 @@ module tb_lme_match #(
     auction_measure = 1'b0;
   endtask
 
+  // an instrument mass cancel of a deep book beside traffic on the other instruments
+  task automatic case_clear(int orders);
+    core_msg_t a;
+    for (int n = 0; n < orders; n++) begin
+      side_e side = side_e'(n % 2);
+      int pos = (side == SIDE_BUY) ? MID - 2 - n % 50 : MID + 2 + n % 50;
+      send(make_new(0, n % 8, side, pos, 1 + n % 5), a);
+    end
+    wait_idle();
+    clear_steps = 0;
+    clear_other_steps = 0;
+    clear_cycles = 0;
+    clear_watch = 1'b1;
+    random_left = 8 * orders;
+    repeat (200) @(posedge clk);
+    send_only(make_admin(0, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    while (instr_busy[0]) @(posedge clk);
+    clear_watch = 1'b0;
+    $display("clear: %0d orders, %0d walk steps and %0d steps of other contexts while it was ready, %0d cycles",
+             orders, clear_steps, clear_other_steps, clear_cycles);
+    if (clear_steps < orders) begin
+      $display("ERROR the clearing walk made %0d steps for %0d orders", clear_steps, orders);
+      errors++;
+    end
+    wait_idle();
+  endtask
+
   task automatic case_auction(int books, int depth, int width);
     core_msg_t a;
     int instrument = 1;
     case_auction_pair();
+    // an opening call whose orders do not cross, so every run has an uncross without fills
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send(make_new(instrument, 1, SIDE_BUY, MID - 5, 3), a);
+    send(make_new(instrument, 2, SIDE_SELL, MID + 5, 3), a);
+    send_only(make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
     auction_measure = 1'b1;
     for (int k = 0; k < books; k++) begin
       int orders = $urandom_range(0, depth);
@@ -1948,6 +2029,14 @@ module tb_lme_match #(
         case_whole_sweep(8, 5, SIDE_SELL);
       end
       "reset": case_reset();
+      "clear": begin
+        case_clear(count);
+        $display("cover: a clearing walk yielded %0d steps to other contexts", clear_yields);
+        if (clear_yields == 0) begin
+          $display("ERROR the clearing walk never yielded a step");
+          errors++;
+        end
+      end
       "random": begin
         phase[NUM_INSTRUMENTS-1] = PHASE_PRE_OPEN;
         random_left = count;
