@@ -124,6 +124,19 @@
       return held_global.size() > 0;
     endfunction
 
+    // the oldest cause whose outputs the model still holds back, or `low` when none is older
+    function longint unsigned oldest_open(longint unsigned low);
+      foreach (queue[i])
+        foreach (queue[i][k]) begin
+          longint unsigned seq;
+          seq = queue[i][k].walk != null ? queue[i][k].walk.seq : longint'(queue[i][k].r.seq);
+          if (seq < low) low = seq;
+        end
+      foreach (pending[i]) foreach (pending[i][k]) if (pending[i][k].walk.seq < low) low = pending[i][k].walk.seq;
+      foreach (held_global[k]) if (held_global[k].r.seq < low) low = held_global[k].r.seq;
+      return low;
+    endfunction
+
     function string summary();
       return $sformatf({"cover: %0d walks, %0d walker cancels placed, %0d orders found gone, %0d messages held ",
                         "(at most %0d in one instrument), %0d placed by their reports"},

@@ -178,6 +178,8 @@ package lme_tb_pkg;
     endtask
   endclass
 
+  typedef class lme_invariants;
+
   class lme_scoreboard;
     lme_model model;
     int num_gateways;
@@ -187,7 +189,12 @@ package lme_tb_pkg;
     ref_md md_observed[int][$];
     longint unsigned md_next[int];
     bit lossy_port[MAX_GATEWAYS];
+    // every report seen, kept only for a test that looks back at them
+    bit keep_reports;
     ref_report all_reports[$];
+    // the invariant replay takes each report once every report of an earlier cause has been seen
+    lme_invariants invariants;
+    longint unsigned since_settle;
     longint unsigned reports_seen;
     longint unsigned md_seen;
     longint unsigned discarded;
@@ -248,6 +255,8 @@ package lme_tb_pkg;
     function new(lme_model model, int num_gateways);
       this.model = model;
       this.num_gateways = num_gateways;
+      keep_reports = 0;
+      invariants = null;
       report_cover = new();
       home_cover = new();
       flush();
@@ -260,6 +269,8 @@ package lme_tb_pkg;
       md_observed.delete();
       md_next.delete();
       all_reports.delete();
+      if (invariants != null) invariants.reset();
+      since_settle = 0;
       foreach (lossy_port[p]) lossy_port[p] = 0;
       reports_seen = 0;
       md_seen = 0;
@@ -337,7 +348,8 @@ package lme_tb_pkg;
       x.cause = x.image.seq;
       if (trace) $display("trace: report seen %s", x.describe());
       reports_seen++;
-      all_reports.push_back(x);
+      if (keep_reports) all_reports.push_back(x);
+      replay_invariants(x);
       type_hits[int'(x.image.rpt_type)]++;
       reason_hits[int'(x.image.reason)]++;
       report_cover.sample(int'(x.image.rpt_type), int'(x.image.reason));
@@ -348,6 +360,37 @@ package lme_tb_pkg;
         model.walks.progress(int'(x.image.instrument));
         collect();
       end
+    endfunction
+
+    function bit any_lossy();
+      foreach (lossy_port[p]) if (lossy_port[p]) return 1;
+      return 0;
+    endfunction
+
+    // every report of a cause below this sequence number has been seen, as far as the model knows
+    function longint unsigned settled_seq();
+      longint unsigned low;
+      low = model.next_seq;
+      if (model.walk_waiting && model.walk_seq < low) low = model.walk_seq;
+      low = model.walks.oldest_open(low);
+      foreach (expected[key])
+        if (!lossy_port[key / 1_000_000])
+          foreach (expected[key][i]) if (expected[key][i].cause < low) low = expected[key][i].cause;
+      return low;
+    endfunction
+
+    // Reports go to the invariant replay as they arrive and leave it in cause order. Once a link has gone
+    // down the replay stops, because discarded reports would leave its shadow book incomplete.
+    function void replay_invariants(ref_report x);
+      if (invariants == null || !invariants.enabled || invariants.stopped) return;
+      if (any_lossy()) begin
+        invariants.stop();
+        return;
+      end
+      invariants.add(x);
+      if (++since_settle < 64) return;
+      since_settle = 0;
+      invariants.advance(settled_seq());
     endfunction
 
     function bit same_but_event(report_wire_t a, report_wire_t b);
@@ -569,18 +612,81 @@ package lme_tb_pkg;
     endclass
 
     shadow_order orders[logic [31:0]];
+    // handle resting under each store index, so that an order the walker ended leaves when its index is reused
+    logic [31:0] index_handle[int];
+    logic [31:0] index_mask;
     bit call_phase[int];
     int violations;
     // time priority within a level holds in the price-time build only
     bit time_priority;
     // accepted phase changes in sequence order, from the journal
-    int phase_instrument[$];
-    longint unsigned phase_seq[$];
-    int phase_to[$];
+    lme_model model;
+    bit enabled;
+    bit stopped;
+    // reports not yet replayed, by sequence number, event index and arrival
+    ref_report waiting[logic [127:0]];
+    longint unsigned arrivals;
+    longint unsigned replayed;
+    longint unsigned stopped_at;
+    ref_report pending_aggressor;
+    ref_report pending_auction;
+    longint unsigned cause;
+    int cause_instrument;
+    int next_phase;
 
-    function new();
+    function new(lme_model model, int num_orders);
+      this.model = model;
+      index_mask = 32'(num_orders - 1);
       violations = 0;
       time_priority = 1;
+      enabled = 1;
+      reset();
+    endfunction
+
+    function void reset();
+      orders.delete();
+      index_handle.delete();
+      call_phase.delete();
+      waiting.delete();
+      stopped = 0;
+      arrivals = 0;
+      replayed = 0;
+      stopped_at = 0;
+      pending_aggressor = null;
+      pending_auction = null;
+      cause = 0;
+      cause_instrument = -1;
+      next_phase = 0;
+    endfunction
+
+    function void add(ref_report x);
+      waiting[{x.image.seq, x.image.event_index, 32'(arrivals)}] = x;
+      arrivals++;
+    endfunction
+
+    // replays every waiting report of a cause below `limit`
+    function void advance(longint unsigned limit);
+      logic [127:0] key;
+      while (waiting.first(key) != 0 && key[127:64] < limit) begin
+        step(waiting[key]);
+        waiting.delete(key);
+      end
+    endfunction
+
+    function void stop();
+      stopped = 1;
+      stopped_at = cause;
+      waiting.delete();
+      orders.delete();
+      index_handle.delete();
+    endfunction
+
+    // the rest of the reports, then the checks that close the run
+    function void close();
+      advance(64'hFFFF_FFFF_FFFF_FFFF);
+      if (pending_auction != null) flag($sformatf("seq %0d: uncross fill of %0h has no sell fill",
+                                                  pending_auction.image.seq, pending_auction.image.handle));
+      if (cause_instrument >= 0) check_book(cause_instrument);
     endfunction
 
     function void flag(string text);
@@ -624,135 +730,125 @@ package lme_tb_pkg;
         flag($sformatf("instrument %0d crossed: bid %0d ask %0d", instrument, bid, ask));
     endfunction
 
-    function void run(ref_report reports[$]);
-      ref_report sorted[$];
-      ref_report pending_aggressor;
-      ref_report pending_auction;
-      longint unsigned cause;
-      int cause_instrument;
-      int next_phase;
-      sorted = reports;
-      sorted.sort(x) with ({x.image.seq, x.image.event_index});
-      cause = 0;
-      cause_instrument = -1;
-      pending_aggressor = null;
-      pending_auction = null;
-      next_phase = 0;
-      foreach (sorted[i]) begin
-        report_wire_t r;
-        shadow_order o;
-        r = sorted[i].image;
-        if (r.seq != cause) begin
-          if (cause_instrument >= 0) check_book(cause_instrument);
-          cause = r.seq;
-          cause_instrument = -1;
-          while (next_phase < phase_seq.size() && phase_seq[next_phase] <= cause) begin
-            if (phase_to[next_phase] inside {PHASE_PRE_OPEN, PHASE_CLOSING}) call_phase[phase_instrument[next_phase]] = 1;
-            else call_phase.delete(phase_instrument[next_phase]);
-            next_phase++;
-          end
-        end
-        if (r.handle != 0 && orders.exists(r.handle)) o = orders[r.handle];
-        else o = null;
-        if (pending_auction != null && (r.rpt_type != RPT_FILL || r.aggressor || o == null)) begin
-          flag($sformatf("seq %0d: uncross fill of %0h has no sell fill", pending_auction.image.seq,
-                         pending_auction.image.handle));
-          pending_auction = null;
-        end
-        case (r.rpt_type)
-          RPT_ACK: begin
-            o = new();
-            o.instrument = r.instrument;
-            o.side = r.side;
-            o.market = r.price == 0;
-            o.price = r.price;
-            o.total = r.qty;
-            o.filled = 0;
-            o.cancelled = 0;
-            o.rest_seq = r.seq;
-            o.first_seq = r.seq;
-            o.participant = r.participant;
-            o.doubt = 0;
-            o.live = 1;
-            orders[r.handle] = o;
-            cause_instrument = r.instrument;
-          end
-          RPT_REPLACED: if (o != null) begin
-            if (!(r.priority_kept && longint'(r.price) == o.price)) o.rest_seq = r.seq;
-            o.price = r.price;
-            o.total = r.qty;
-            cause_instrument = r.instrument;
-          end
-          RPT_FILL: if (o != null) begin
-            if (!r.aggressor) begin
-              // nothing on the resting side may stand ahead of the order that fills
-              foreach (orders[h]) begin
-                shadow_order other;
-                other = orders[h];
-                if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
-                    other.rest_seq >= r.seq)
-                  continue;
-                if ((o.side == SIDE_BUY && (other.price > o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))) ||
-                    (o.side == SIDE_SELL && (other.price < o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))))
-                  flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
-                                 $signed(r.price), h, other.price));
-              end
-              // an uncross pairs two resting orders at one price within both limits, the buy's fill first
-              if (pending_auction != null) begin
-                if (!pairs(pending_auction, r) || r.side != SIDE_SELL)
-                  flag($sformatf("seq %0d: uncross fill of %0h not paired with a buy fill", r.seq, r.handle));
-                if (longint'(r.price) < o.price)
-                  flag($sformatf("seq %0d: sell %0h filled at %0d below its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
-                pending_auction = null;
-              end else if (pairs(pending_aggressor, r) && pending_aggressor.image.aggressor) begin
-                if (longint'(r.price) != o.price) flag($sformatf("seq %0d: resting order %0h filled away from its price", r.seq, r.handle));
-              end else if (r.side == SIDE_BUY) begin
-                if (longint'(r.price) > o.price)
-                  flag($sformatf("seq %0d: buy %0h filled at %0d above its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
-                pending_auction = sorted[i];
-              end else begin
-                flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
-              end
-              pending_aggressor = null;
-            end else begin
-              if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
-                                (o.side == SIDE_SELL && longint'(r.price) < o.price)))
-                flag($sformatf("seq %0d: aggressor %0h filled at %0d beyond its limit %0d", r.seq, r.handle,
-                               $signed(r.price), o.price));
-              pending_aggressor = sorted[i];
-            end
-            o.filled += r.qty;
-            cause_instrument = r.instrument;
-          end
-          RPT_CANCELED, RPT_UNSOLICITED: if (o != null) begin
-            o.cancelled += r.qty;
-            cause_instrument = r.instrument;
-          end
-          // the participant's older orders may end from here on without a report (scope 1 names its instrument)
-          RPT_MASS_ACK:
-          foreach (orders[h])
-            if (orders[h].participant == int'(r.participant) && orders[h].first_seq < r.seq &&
-                (r.instrument == 0 || orders[h].instrument == int'(r.instrument)))
-              orders[h].doubt = 1;
-          default: ;
-        endcase
-        if (o != null && r.rpt_type inside {RPT_FILL, RPT_CANCELED, RPT_UNSOLICITED, RPT_REPLACED}) begin
-          if (o.filled + o.cancelled > o.total)
-            flag($sformatf("order %0h: filled %0d plus cancelled %0d above quantity %0d", r.handle, o.filled,
-                           o.cancelled, o.total));
-          else if (r.leaves != o.total - o.filled - o.cancelled)
-            flag($sformatf("seq %0d: order %0h leaves %0d, quantity %0d filled %0d cancelled %0d", r.seq, r.handle,
-                           r.leaves, o.total, o.filled, o.cancelled));
-          // an ended order leaves the shadow book, so the scans stay as short as the live book
-          if (r.done) begin
-            o.live = 0;
-            orders.delete(r.handle);
-          end
+    function void step(ref_report x);
+      report_wire_t r;
+      shadow_order o;
+      r = x.image;
+      replayed++;
+      if (r.seq != cause) begin
+        if (cause_instrument >= 0) check_book(cause_instrument);
+        cause = r.seq;
+        cause_instrument = -1;
+        while (next_phase < model.phase_seq.size() && model.phase_seq[next_phase] <= cause) begin
+          if (model.phase_to[next_phase] inside {PHASE_PRE_OPEN, PHASE_CLOSING})
+            call_phase[model.phase_instrument[next_phase]] = 1;
+          else call_phase.delete(model.phase_instrument[next_phase]);
+          next_phase++;
         end
       end
-      if (pending_auction != null) flag($sformatf("seq %0d: uncross fill of %0h has no sell fill",
-                                                  pending_auction.image.seq, pending_auction.image.handle));
-      if (cause_instrument >= 0) check_book(cause_instrument);
+      if (r.handle != 0 && orders.exists(r.handle)) o = orders[r.handle];
+      else o = null;
+      if (pending_auction != null && (r.rpt_type != RPT_FILL || r.aggressor || o == null)) begin
+        flag($sformatf("seq %0d: uncross fill of %0h has no sell fill", pending_auction.image.seq,
+                       pending_auction.image.handle));
+        pending_auction = null;
+      end
+      case (r.rpt_type)
+        RPT_ACK: begin
+          // the order that held this index has ended, though a walker may have ended it without a report
+          if (index_handle.exists(int'(r.handle & index_mask)) && index_handle[int'(r.handle & index_mask)] != r.handle)
+            orders.delete(index_handle[int'(r.handle & index_mask)]);
+          index_handle[int'(r.handle & index_mask)] = r.handle;
+          o = new();
+          o.instrument = r.instrument;
+          o.side = r.side;
+          o.market = r.price == 0;
+          o.price = r.price;
+          o.total = r.qty;
+          o.filled = 0;
+          o.cancelled = 0;
+          o.rest_seq = r.seq;
+          o.first_seq = r.seq;
+          o.participant = r.participant;
+          o.doubt = 0;
+          o.live = 1;
+          orders[r.handle] = o;
+          cause_instrument = r.instrument;
+        end
+        RPT_REPLACED: if (o != null) begin
+          if (!(r.priority_kept && longint'(r.price) == o.price)) o.rest_seq = r.seq;
+          o.price = r.price;
+          o.total = r.qty;
+          cause_instrument = r.instrument;
+        end
+        RPT_FILL: if (o != null) begin
+          if (!r.aggressor) begin
+            // nothing on the resting side may stand ahead of the order that fills
+            foreach (orders[h]) begin
+              shadow_order other;
+              other = orders[h];
+              if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
+                  other.rest_seq >= r.seq)
+                continue;
+              if ((o.side == SIDE_BUY && (other.price > o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))) ||
+                  (o.side == SIDE_SELL && (other.price < o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))))
+                flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
+                               $signed(r.price), h, other.price));
+            end
+            // an uncross pairs two resting orders at one price within both limits, the buy's fill first
+            if (pending_auction != null) begin
+              if (!pairs(pending_auction, r) || r.side != SIDE_SELL)
+                flag($sformatf("seq %0d: uncross fill of %0h not paired with a buy fill", r.seq, r.handle));
+              if (longint'(r.price) < o.price)
+                flag($sformatf("seq %0d: sell %0h filled at %0d below its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+              pending_auction = null;
+            end else if (pairs(pending_aggressor, r) && pending_aggressor.image.aggressor) begin
+              if (longint'(r.price) != o.price) flag($sformatf("seq %0d: resting order %0h filled away from its price", r.seq, r.handle));
+            end else if (r.side == SIDE_BUY) begin
+              if (longint'(r.price) > o.price)
+                flag($sformatf("seq %0d: buy %0h filled at %0d above its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+              pending_auction = x;
+            end else begin
+              flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
+            end
+            pending_aggressor = null;
+          end else begin
+            if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
+                              (o.side == SIDE_SELL && longint'(r.price) < o.price)))
+              flag($sformatf("seq %0d: aggressor %0h filled at %0d beyond its limit %0d", r.seq, r.handle,
+                             $signed(r.price), o.price));
+            pending_aggressor = x;
+          end
+          o.filled += r.qty;
+          cause_instrument = r.instrument;
+        end
+        RPT_CANCELED, RPT_UNSOLICITED: if (o != null) begin
+          o.cancelled += r.qty;
+          cause_instrument = r.instrument;
+        end
+        // the participant's older orders may end from here on without a report (scope 1 names its instrument)
+        RPT_MASS_ACK:
+        foreach (orders[h])
+          if (orders[h].participant == int'(r.participant) && orders[h].first_seq < r.seq &&
+              (r.instrument == 0 || orders[h].instrument == int'(r.instrument)))
+            orders[h].doubt = 1;
+        default: ;
+      endcase
+      if (o != null && r.rpt_type inside {RPT_FILL, RPT_CANCELED, RPT_UNSOLICITED, RPT_REPLACED}) begin
+        if (o.filled + o.cancelled > o.total)
+          flag($sformatf("order %0h: filled %0d plus cancelled %0d above quantity %0d", r.handle, o.filled,
+                         o.cancelled, o.total));
+        else if (r.leaves != o.total - o.filled - o.cancelled)
+          flag($sformatf("seq %0d: order %0h leaves %0d, quantity %0d filled %0d cancelled %0d", r.seq, r.handle,
+                         r.leaves, o.total, o.filled, o.cancelled));
+        // an ended order leaves the shadow book, so the scans stay as short as the live book
+        if (r.done) begin
+          o.live = 0;
+          orders.delete(r.handle);
+          if (index_handle.exists(int'(r.handle & index_mask)) && index_handle[int'(r.handle & index_mask)] == r.handle)
+            index_handle.delete(int'(r.handle & index_mask));
+        end
+      end
     endfunction
   endclass
 
@@ -892,6 +988,17 @@ package lme_tb_pkg;
       return null;
     endfunction
 
+    // handles of orders that have ended leave the targeted set
+    function void prune_targeted();
+      logic [31:0] gone[$];
+      foreach (targeted[h]) begin
+        int index;
+        index = int'(h & 32'(model.num_orders - 1));
+        if (!model.orders.exists(index) || model.orders[index].handle != h) gone.push_back(h);
+      end
+      foreach (gone[k]) targeted.delete(gone[k]);
+    endfunction
+
     function msg_bits_t bad_message(int port, int participant, int instrument);
       msg_bits_t bits;
       bits = order_image(MSG_NEW, SIDE_BUY, ORD_LIMIT, TIF_DAY, 16'(participant), 16'(instrument), clord, 0, 10,
@@ -920,6 +1027,7 @@ package lme_tb_pkg;
       instrument = $urandom_range(instruments - 1);
       clord++;
       made++;
+      if (live_cap > 0 && made % 4096 == 0) prune_targeted();
       roll = $urandom_range(99);
       if (roll < bad_percent) begin
         if ($urandom_range(3) == 0)

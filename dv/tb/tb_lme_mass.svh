@@ -59,6 +59,7 @@
     void'($value$plusargs("resting=%d", resting));
     void'($value$plusargs("messages=%d", messages));
     instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
+    scoreboard.keep_reports = 1;
     // the traffic uses four participants a port, so the walker's participant is the fifth of port 0
     walker = 4 * NG;
     setup(instruments, 4);
@@ -116,6 +117,7 @@
     logic [31:0] taker;
     owner = 0;
     other = 1 % NG;
+    scoreboard.keep_reports = 1;
     reused = 0;
     ways = 0;
     setup(2, 1, PHASE_CONTINUOUS, STP_CANCEL_BOTH);

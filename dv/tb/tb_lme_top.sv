@@ -432,14 +432,14 @@ module tb_lme_top #(
     model.self_check();
     lossy = 0;
     foreach (scoreboard.lossy_port[p]) lossy |= scoreboard.lossy_port[p];
-    if (lossy) $display("note: invariant replay skipped, a link went down and reports were discarded (%0d)",
-                        scoreboard.discarded);
-    else if (test_name == "throughput") $display("note: invariant replay skipped in the throughput run");
+    if (lossy)
+      $display("note: invariant replay stopped at seq %0d after %0d reports, a link went down and reports were discarded (%0d)",
+               invariants.stopped_at, invariants.replayed, scoreboard.discarded);
+    else if (!invariants.enabled) $display("note: invariant replay skipped in the throughput run");
     else begin
-      invariants.phase_instrument = model.phase_instrument;
-      invariants.phase_seq = model.phase_seq;
-      invariants.phase_to = model.phase_to;
-      invariants.run(scoreboard.all_reports);
+      $display("note: invariant replay of %0d reports, %0d of them left for the end", invariants.arrivals,
+               invariants.waiting.size());
+      invariants.close();
     end
     $display("summary: %0d journal records, %0d reports, %0d md records, %0d model errors, %0d testbench errors",
              jnl_out.records, scoreboard.reports_seen, scoreboard.md_seen, ref_log::errors, failures);
@@ -843,6 +843,7 @@ module tb_lme_top #(
     real per_message;
     messages = 1_000_000;
     void'($value$plusargs("messages=%d", messages));
+    invariants.enabled = 0;
     setup(64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS, 4);
     set_hold_w(500);
     run_random(messages, 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS, 0, 100);
@@ -1215,6 +1216,7 @@ module tb_lme_top #(
     longint unsigned sweep_seq;
     down = 1 % NG;
     aggressor = 0;
+    scoreboard.keep_reports = 1;
     setup(1, 1);
     set_hold_w(200);
     reports[down].ready_percent = 30;
@@ -1368,8 +1370,9 @@ module tb_lme_top #(
       model.walks.view = view;
       model.walks.trace = scoreboard.trace;
     end
-    invariants = new();
+    invariants = new(model, NUM_ORDERS);
     invariants.time_priority = ALLOC_MODE == ALLOC_PRICE_TIME;
+    scoreboard.invariants = invariants;
     host = new(axil);
     host.idle_pins();
     link_ctl = '1;

@@ -260,6 +260,7 @@
              replay_messages, replay_rounds, replay_instruments, replay_judge, replay_hash, mass, buckets, auction);
 
     scoreboard.muted = !replay_judge;
+    invariants.enabled = ALLOC_MODE == ALLOC_PRICE_TIME && auction == 0;
     live_epochs = 0;
     live_hash.delete();
     foreach (report_taps[p]) report_taps[p].clear();
@@ -334,7 +335,7 @@
       model.self_check();
       lossy = 0;
       foreach (scoreboard.lossy_port[p]) lossy |= scoreboard.lossy_port[p];
-      if (!lossy && ALLOC_MODE == ALLOC_PRICE_TIME && auction == 0) invariants.run(scoreboard.all_reports);
+      if (!lossy && invariants.enabled) invariants.close();
       scoreboard.print_cover();
     end
     for (int c = 0; c < 8; c++) begin
