@@ -195,6 +195,14 @@ module tb_lme_top #(
       end
     end
 
+  // progress of a long run
+  longint unsigned progress_mark = 0;
+  always @(posedge clk)
+    if (jnl_out != null && jnl_out.records >= progress_mark + 100_000) begin
+      progress_mark = jnl_out.records;
+      $display("note: %0d journal records at cycle %0d", jnl_out.records, cycle);
+    end
+
   // watchdog
   always @(posedge clk)
     if (cycle > max_cycles) begin
