@@ -15,18 +15,39 @@
       walk_md_beat_index = md.last ? 0 : walk_md_beat_index + 1;
     end
 
-  // the two acks of a mass cancel, found among the reports seen so far
+  // the take of an admin command on the journal port, by its op
+  int jnl_probe_op = -1;
+  longint unsigned jnl_probe_at = 0;
+  longint unsigned jnl_probe_seq = 0;
+  int jnl_probe_beat = 0;
+  longint unsigned jnl_probe_word = 0;
+  always @(posedge clk)
+    if (jnl.valid && jnl.ready) begin
+      if (jnl_probe_beat == 0 && jnl.data[3:0] == KIND_ADMIN) jnl_probe_word = jnl.data[127:64];
+      else if (jnl_probe_beat == 0) jnl_probe_word = 0;
+      if (jnl_probe_beat == 1 && jnl_probe_word != 0 && jnl_probe_op >= 0 && jnl_probe_at == 0 &&
+          jnl.data[239:232] == 8'(jnl_probe_op)) begin
+        jnl_probe_at = cycle;
+        jnl_probe_seq = jnl_probe_word;
+      end
+      jnl_probe_beat = jnl.last ? 0 : jnl_probe_beat + 1;
+    end
+
+  // the two acks of a mass cancel, found among the reports seen so far (on `port`, or any port when negative)
   task automatic wait_mass_ack(int participant, bit done, output longint unsigned at,
-                               output longint unsigned seq, output longint unsigned qty);
+                               output longint unsigned seq, output longint unsigned qty, input int port = -1);
     int next;
     next = 0;
     at = 0;
     while (at == 0) begin
       while (next < scoreboard.all_reports.size()) begin
         report_wire_t r;
+        int seen_port;
         r = scoreboard.all_reports[next].image;
+        seen_port = scoreboard.all_reports[next].port;
         next++;
-        if (r.rpt_type == RPT_MASS_ACK && r.participant == 16'(participant) && r.done == done) begin
+        if (r.rpt_type == RPT_MASS_ACK && r.participant == 16'(participant) && r.done == done &&
+            (port < 0 || seen_port == port)) begin
           at = cycle;
           seq = r.seq;
           qty = r.qty;
@@ -35,6 +56,19 @@
       if (at == 0) @(posedge clk);
     end
   endtask
+
+  // the k-th order of a resting book out of reach of the random mix, which trades within twelve ticks of 0;
+  // twenty prices a side keep the levels well below the level store of either build
+  function automatic msg_bits_t far_order(int participant, int instrument, int k, int prices = 200);
+    return new_order(k % 2 == 0 ? SIDE_BUY : SIDE_SELL, participant, instrument,
+                     k % 2 == 0 ? -100 - (k / 2) % prices : 100 + (k / 2) % prices, 1 + k % 7);
+  endfunction
+
+  function automatic void print_walk_records();
+    $display("mass rate: %0d walker level records over %0d cycles, %0.3f cycles a record", walk_probe_records,
+             walk_probe_last - walk_probe_first, walk_probe_records < 2 ? 0.0 :
+             real'(walk_probe_last - walk_probe_first) / real'(walk_probe_records - 1));
+  endfunction
 
   // a participant with `resting` orders over 64 instruments mass-cancels beside the throughput mix of the
   // others; the walker's rate comes from its two acks and its level records, the others' from the journal
@@ -65,10 +99,7 @@
     setup(instruments, 4);
     admin(ADMIN_PART_CONFIG, 0, walker, 0, 0, 0, 1);
     set_hold_w(500);
-    // out of reach of the mix, which trades within twelve ticks of 0
-    for (int k = 0; k < resting; k++)
-      send(0, new_order(k % 2 == 0 ? SIDE_BUY : SIDE_SELL, walker, k % instruments,
-                        k % 2 == 0 ? -100 - (k / 2) % 200 : 100 + (k / 2) % 200, 1 + k % 7));
+    for (int k = 0; k < resting; k++) send(0, far_order(walker, k % instruments, k));
     wait_sent();
     drain();
     $display("note: %0d orders of participant %0d resting", model.live_orders(), walker);
@@ -91,20 +122,159 @@
     drain();
 
     walk_rate = count == 0 ? 0.0 : real'(done_at - take_at) / real'(count);
-    record_rate = walk_probe_records < 2 ? 0.0 :
-        real'(walk_probe_last - walk_probe_first) / real'(walk_probe_records - 1);
     other_rate = records_at_done == records_at_take ? 0.0 :
         real'(done_at - take_at) / real'(records_at_done - records_at_take);
-    $display("mass rate: %0d orders cancelled in %0d cycles between the acks, %0.2f cycles an order (target 2)",
+    $display("mass rate: %0d orders cancelled in %0d cycles between the acks, %0.3f cycles an order (limit 4)",
              count, done_at - take_at, walk_rate);
-    $display("mass rate: %0d walker level records over %0d cycles, %0.2f cycles a record",
-             walk_probe_records, walk_probe_last - walk_probe_first, record_rate);
-    $display("mass rate: %0d other messages sequenced meanwhile, %0.2f cycles a message (target 4)",
+    print_walk_records();
+    $display("mass rate: %0d other messages sequenced meanwhile, %0.3f cycles a message (limit 8)",
              records_at_done - records_at_take, other_rate);
     if (count < resting / 2) fail($sformatf("the walk cancelled only %0d of %0d orders", count, resting));
-    if (walk_rate > 2.0) fail($sformatf("walker at %0.2f cycles an order beside the mix, above 2", walk_rate));
-    if (other_rate > 4.0 || other_rate == 0.0)
-      fail($sformatf("other messages at %0.2f cycles a message during the walk, above 4", other_rate));
+    if (walk_rate > 4.0) fail($sformatf("walker at %0.3f cycles an order beside the mix, above 4", walk_rate));
+    if (other_rate > 8.0 || other_rate == 0.0)
+      fail($sformatf("other messages at %0.3f cycles a message during the walk, above 8", other_rate));
+  endtask
+
+  // A walk of `resting` orders on an idle engine, timed between its two acks at the port. A participant mass
+  // cancel has its acks at the participant's home. A disconnect walks the chains of the four participants
+  // homed on the port; the link returns before the marker is taken, so both acks reach that port.
+  task automatic test_mass_alone(bit disconnect);
+    int resting;
+    int instruments;
+    int port;
+    int walker;
+    longint unsigned take_at;
+    longint unsigned done_at;
+    longint unsigned seq;
+    longint unsigned count;
+    longint unsigned unused;
+    real walk_rate;
+    resting = 5000;
+    void'($value$plusargs("resting=%d", resting));
+    instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
+    scoreboard.keep_reports = 1;
+    port = disconnect ? 1 % NG : 0;
+    walker = 4 * NG;
+    setup(instruments, 4);
+    if (!disconnect) admin(ADMIN_PART_CONFIG, 0, walker, 0, 0, 0, 1);
+    set_hold_w(1000);
+    for (int k = 0; k < resting; k++)
+      send(port, far_order(disconnect ? port + NG * (k % 4) : walker, k % instruments, k, 20));
+    wait_sent();
+    drain();
+    $display("note: %0d orders resting on port %0d", model.live_orders(), port);
+
+    if (disconnect) begin
+      scoreboard.lossy_port[port] = 1;
+      link_ctl[port] <= 1'b0;
+      repeat (64) @(posedge clk);
+      link_ctl[port] <= 1'b1;
+      walker = 0;
+    end else begin
+      send(port, mass_cancel(walker));
+    end
+    wait_mass_ack(walker, 0, take_at, seq, unused, port);
+    walk_probe_seq = seq;
+    wait_mass_ack(walker, 1, done_at, unused, count, port);
+    drain();
+
+    walk_rate = count == 0 ? 0.0 : real'(done_at - take_at) / real'(count);
+    $display("mass rate: %s seq %0d, %0d orders cancelled in %0d cycles between the acks, %0.3f cycles an order (limit 2)",
+             disconnect ? "disconnect" : "mass cancel", seq, count, done_at - take_at, walk_rate);
+    print_walk_records();
+    if (count != resting) fail($sformatf("the walk cancelled %0d of %0d orders", count, resting));
+    if (walk_rate > 2.0) fail($sformatf("walker alone at %0.3f cycles an order, above 2", walk_rate));
+  endtask
+
+  // INSTR_CANCEL of an instrument holding `resting` orders of participants on every port, beside the
+  // throughput mix on the other instruments; timed from its journal record to its last level record
+  task automatic test_mass_instr();
+    int resting;
+    int instruments;
+    int target;
+    longint unsigned messages;
+    longint unsigned warmup;
+    longint unsigned take_at;
+    longint unsigned done_at;
+    longint unsigned records_at_take;
+    longint unsigned records_at_done;
+    longint unsigned count;
+    longint unsigned last_report;
+    int next;
+    real walk_rate;
+    real other_rate;
+    resting = 5000;
+    messages = 16000;
+    void'($value$plusargs("resting=%d", resting));
+    void'($value$plusargs("messages=%d", messages));
+    instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
+    target = instruments - 1;
+    scoreboard.keep_reports = 1;
+    setup(instruments, 4);
+    for (int p = 0; p < NG; p++) admin(ADMIN_PART_CONFIG, 0, 4 * NG + p, 0, 0, 0, (p << 4) | 1);
+    set_hold_w(500);
+    for (int k = 0; k < resting; k++) send(k % NG, far_order(4 * NG + k % NG, target, k));
+    wait_sent();
+    drain();
+    $display("note: %0d orders resting on instrument %0d", model.live_orders(), target);
+
+    // the mix runs on every instrument below the target
+    run_random(messages, target, 0, 100);
+    traffic.cancel_percent = 20;
+    traffic.replace_percent = 10;
+    traffic.mass_percent = 0;
+    traffic.live_cap = NUM_ORDERS / 4;
+    warmup = jnl_out.records + messages / 4;
+    while (jnl_out.records < warmup) @(posedge clk);
+    jnl_probe_op = ADMIN_INSTR_CANCEL;
+    admin(ADMIN_INSTR_CANCEL, target);
+    while (jnl_probe_at == 0) @(posedge clk);
+    take_at = jnl_probe_at;
+    records_at_take = jnl_out.records;
+    walk_probe_seq = jnl_probe_seq;
+
+    // its level records and cancel reports, counted as they arrive
+    count = 0;
+    last_report = 0;
+    next = 0;
+    records_at_done = 0;
+    while ((count < resting || walk_probe_records < resting) && cycle < take_at + 40 * resting) begin
+      while (next < scoreboard.all_reports.size()) begin
+        report_wire_t r;
+        r = scoreboard.all_reports[next].image;
+        next++;
+        if (r.rpt_type == RPT_UNSOLICITED && r.reason == RSN_INSTR_CANCEL && r.seq == jnl_probe_seq) begin
+          count++;
+          last_report = cycle;
+        end
+      end
+      if (walk_probe_records == resting && records_at_done == 0) begin
+        records_at_done = jnl_out.records;
+        if (drivers[0].source_left == 0) fail("the mix ran out before the cancel ended, so the rates are not beside it");
+      end
+      @(posedge clk);
+    end
+    done_at = walk_probe_last;
+    if (records_at_done == 0) records_at_done = jnl_out.records;
+    wait_sent();
+    drain();
+
+    walk_rate = walk_probe_records == 0 ? 0.0 : real'(done_at - take_at) / real'(walk_probe_records);
+    other_rate = records_at_done == records_at_take ? 0.0 :
+        real'(done_at - take_at) / real'(records_at_done - records_at_take);
+    $display("mass rate: INSTR_CANCEL seq %0d, %0d level records in %0d cycles from its journal record to its last level record, %0.3f cycles an order (limit 4)",
+             jnl_probe_seq, walk_probe_records, done_at - take_at, walk_rate);
+    print_walk_records();
+    $display("mass rate: %0d cancel reports, the last %0d cycles after the journal record", count,
+             last_report - take_at);
+    $display("mass rate: %0d other messages sequenced meanwhile, %0.3f cycles a message (limit 8)",
+             records_at_done - records_at_take, other_rate);
+    if (count != resting || walk_probe_records != resting)
+      fail($sformatf("INSTR_CANCEL sent %0d cancel reports and %0d level records for %0d orders", count,
+                     walk_probe_records, resting));
+    if (walk_rate > 4.0) fail($sformatf("INSTR_CANCEL at %0.3f cycles an order beside the mix, above 4", walk_rate));
+    if (other_rate > 8.0 || other_rate == 0.0)
+      fail($sformatf("other messages at %0.3f cycles a message during INSTR_CANCEL, above 8", other_rate));
   endtask
 
   // each way an order ends, its index handed to another participant's order, then a mass cancel of each

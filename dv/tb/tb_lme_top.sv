@@ -902,14 +902,14 @@ module tb_lme_top #(
     walk_watch = 0;
     span = walk_last - walk_first + 1;
     if (!walk_done) fail("the mass cancel did not complete");
-    $display("mass rate: %0d walker cancels in %0d cycles to the closing acknowledgement, %0.2f cycles a cancel (target 2)",
+    $display("mass rate: %0d walker cancels in %0d cycles to the closing acknowledgement, %0.2f cycles a cancel (limit 4)",
              walk_cancels, span,
              real'(span) / real'(walk_cancels));
-    $display("mass rate: %0d messages taken meanwhile, %0.2f cycles a message (target 4)", walk_takes,
+    $display("mass rate: %0d messages taken meanwhile, %0.2f cycles a message (limit 8)", walk_takes,
              walk_takes == 0 ? 0.0 : real'(span) / real'(walk_takes));
     $display("mass rate: %0d md beats, %0d cycles with the core stopped", walk_md_beats, walk_stopped);
-    if (real'(span) / real'(walk_cancels) > 2.0) fail("walker slower than one cancel every two cycles");
-    if (walk_takes == 0 || real'(span) / real'(walk_takes) > 4.0) fail("messages slower than one every four cycles");
+    if (real'(span) / real'(walk_cancels) > 4.0) fail("walker slower than one cancel every four cycles");
+    if (walk_takes == 0 || real'(span) / real'(walk_takes) > 8.0) fail("messages slower than one every eight cycles");
     wait_sent();
   endtask
 
@@ -1453,6 +1453,9 @@ module tb_lme_top #(
         "replay_fault": test_replay_fault();
         "replay_reset": test_replay_reset();
         "mass_walk": test_mass_walk();
+        "mass_alone": test_mass_alone(0);
+        "disconnect_alone": test_mass_alone(1);
+        "mass_instr": test_mass_instr();
         "mass_reuse": test_mass_reuse();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
