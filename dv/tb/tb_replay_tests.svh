@@ -202,14 +202,89 @@
     replay_drain();
   endtask
 
-  task automatic live_disconnect(bit racing);
-    int down;
-    down = 1 + $urandom_range(NG - 2);
+  task automatic live_disconnect(bit racing, int down = -1);
+    if (down < 0) down = 1 + $urandom_range(NG - 2);
     scoreboard.lossy_port[down] = 1;
     link_ctl[down] <= 1'b0;
     repeat (racing ? 300 : 600) @(posedge clk);
     link_ctl[down] <= 1'b1;
     if (!racing) replay_drain();
+  endtask
+
+  // the participant after the traffic's own on a port, which rests the orders of a long walk
+  function automatic int walk_participant(int port);
+    return port + NG * replay_participants;
+  endfunction
+
+  // `count` orders of the port's walk participant, twenty ticks and more from the traffic's mid price
+  task automatic live_walk_book(int port, int count, longint mids[]);
+    for (int k = 0; k < count; k++) begin
+      int instrument;
+      longint offset;
+      instrument = k % replay_instruments;
+      offset = 20 + (k / 2) % 100;
+      send(port, new_order(k % 2 == 0 ? SIDE_BUY : SIDE_SELL, walk_participant(port), instrument,
+                           k % 2 == 0 ? mids[instrument] - offset : mids[instrument] + offset, 1 + k % 5));
+    end
+    wait_sent();
+    replay_drain();
+  endtask
+
+  function automatic longint unsigned traffic_left();
+    longint unsigned left;
+    left = 0;
+    foreach (drivers[p]) left += drivers[p].source_left;
+    return left;
+  endfunction
+
+  // the two acks of a long walk on its port's tap, with the round's messages still to be sent at each; the
+  // walk must start while the traffic runs
+  task automatic watch_long_walk(int port, int participant);
+    int next;
+    next = report_taps[port].reports.size();
+    fork
+      begin
+        longint unsigned take_left;
+        bit taken;
+        bit closed;
+        taken = 0;
+        closed = 0;
+        take_left = traffic_left();
+        while (!closed && cycle < max_cycles) begin
+          while (next < report_taps[port].reports.size()) begin
+            report_wire_t r;
+            r = report_wire_t'(report_taps[port].reports[next]);
+            next++;
+            if (r.rpt_type != RPT_MASS_ACK || r.participant != 16'(participant)) continue;
+            if (!r.done && !taken) begin
+              taken = 1;
+              take_left = traffic_left();
+              if (take_left == 0) fail($sformatf("long walk seq %0d taken after the round's traffic", r.seq));
+            end else if (r.done) begin
+              closed = 1;
+              $display("note: long walk seq %0d on port %0d cancelled %0d orders, %s %0d messages of the round to send, closed at cycle %0d with %0d",
+                       r.seq, port, r.qty, taken ? "taken with" : "take ack not seen, started with", take_left,
+                       cycle, traffic_left());
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join_none
+  endtask
+
+  // a long walk beside the round's traffic: the walk participant's mass cancel with a checkpoint during its
+  // walk, or a link drop of its port, whose walk the round's mid-round checkpoint then meets
+  task automatic live_long_walk(int port, bit disconnect);
+    watch_long_walk(port, disconnect ? 0 : walk_participant(port));
+    repeat (100) @(posedge clk);
+    if (disconnect) begin
+      live_disconnect(1, port);
+    end else begin
+      send(port, mass_cancel(walk_participant(port)));
+      repeat (400) @(posedge clk);
+      live_checkpoint();
+    end
   endtask
 
   // a call phase: opening (HALTED, PRE_OPEN) or closing (CLOSING), the round's traffic, then the uncross
@@ -238,6 +313,8 @@
     int ref_moves;
     int buckets;
     int auction;
+    int walk_orders;
+    int walk_port;
     int per_round;
     longint mids[];
     level_traffic source;
@@ -250,14 +327,17 @@
     ref_moves = 1;
     buckets = 0;
     auction = 0;
+    walk_orders = 0;
+    void'($value$plusargs("walk_orders=%d", walk_orders));
     void'($value$plusargs("mass=%d", mass));
     void'($value$plusargs("quiet_mass=%d", quiet_mass));
     void'($value$plusargs("disconnect=%d", disconnects));
     void'($value$plusargs("ref_moves=%d", ref_moves));
     void'($value$plusargs("buckets=%d", buckets));
     void'($value$plusargs("auction=%d", auction));
-    $display("note: replay run, %0d messages in %0d rounds on %0d instruments, judge %0d, hash %0d, mass %0d%%, buckets %0d%%, auction %0d",
-             replay_messages, replay_rounds, replay_instruments, replay_judge, replay_hash, mass, buckets, auction);
+    $display("note: replay run, %0d messages in %0d rounds on %0d instruments, judge %0d, hash %0d, mass %0d%%, buckets %0d%%, auction %0d, walk orders %0d",
+             replay_messages, replay_rounds, replay_instruments, replay_judge, replay_hash, mass, buckets, auction,
+             walk_orders);
 
     scoreboard.muted = !replay_judge;
     invariants.enabled = ALLOC_MODE == ALLOC_PRICE_TIME && auction == 0;
@@ -272,6 +352,8 @@
     setup(replay_instruments, replay_participants);
     if (ALLOC_MODE == ALLOC_PRO_RATA)
       for (int i = 0; i < replay_instruments; i++) admin(ADMIN_INSTR_PROTECT, i, 0, 0, 5, 2);
+    if (walk_orders != 0)
+      for (int p = 0; p < NG; p++) admin(ADMIN_PART_CONFIG, 0, walk_participant(p), 0, 0, 0, (p << 4) | 1);
     set_hold_w(1000);
     live_checkpoint();
 
@@ -284,6 +366,8 @@
       call_instrument = round % replay_instruments;
       closing = round % 2 == 1;
       if (auction != 0) live_call_start(call_instrument, closing);
+      walk_port = round % 2 == 0 ? 0 : 1 + $urandom_range(NG - 2);
+      if (walk_orders != 0) live_walk_book(walk_port, walk_orders, mids);
 
       run_random(per_round, replay_instruments, 20, 70);
       source = new(model, NG, replay_instruments, replay_participants, LADDER_TICKS / 2 - 80 < 400 ?
@@ -298,6 +382,7 @@
       foreach (drivers[p]) drivers[p].source = source;
 
       // events inside the traffic where the model does not judge
+      if (walk_orders != 0) live_long_walk(walk_port, round % 2 == 1);
       if (!replay_judge && disconnects != 0 && round % 2 == 0) begin
         repeat (per_round / 2) @(posedge clk);
         live_disconnect(1);
