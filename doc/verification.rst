@@ -261,9 +261,21 @@ order. From a participant's mass cancel ack on, that participant's older
 orders (in the ack's instrument, when it names one other than 0) are left out
 of the ranking and crossing checks.
 
-The replay is skipped in a test where a link went down, because discarded
-reports leave the shadow book incomplete, and in the throughput run, for its
-length; the model comparison still runs in both.
+Reports enter the replay as they arrive and are replayed once the model has
+no report outstanding of an earlier cause: every journal record before them
+has been run, no walk or held message of an earlier sequence number is still
+open, and every expected report of an earlier cause has been matched. A
+replayed report is dropped, and so is a shadow order whose store index is
+handed to a new order, which also ends an order that a walker cancelled
+without a report. The testbench therefore holds only the live book and the
+reports in flight, and its memory does not grow with the length of a run.
+The scoreboard keeps the list of every report seen only in the tests that
+look back at it (link_cut, mass_reuse and the mass-cancel rate tests).
+
+The replay stops in a test where a link goes down, because discarded reports
+leave the shadow book incomplete, and the reports replayed before the drop
+stay judged. It is left out of the throughput run, for its length. The model
+comparison still runs in both.
 
 Replay
 ======
@@ -348,6 +360,11 @@ plusarg              default   effect
 ``+pause_lead``      0         records fed after a CHECKPOINT record before the input holds
 ``+fault``           check     replay_fault: frame_first, frame_last, check, gap, past_order
                                or past_core
+``+walk_orders``     0         orders a participant rests before each round's traffic; its
+                               mass cancel is sent 100 cycles into the traffic of even
+                               rounds, with a checkpoint 400 cycles later, and its port's
+                               link drops 100 cycles into odd rounds, ahead of the
+                               mid-round checkpoint
 ===================  ========  ==============================================================
 
 The pro-rata build runs through ALLOC_MODE 1, which also sets a minimum
@@ -646,6 +663,15 @@ mass_reuse               orders of one participant ended each way (pre-trade rej
 mass_walk                5,000 resting orders of one participant on 64 instruments,
                          then its mass cancel once 4,000 messages of the throughput
                          mix of the other participants have been journaled
+mass_alone               5,000 resting orders of one participant on 64 instruments,
+                         then its mass cancel on an otherwise idle engine
+disconnect_alone         5,000 resting orders of the four participants homed on port 1,
+                         then a link drop of 64 cycles that ends before the marker is
+                         taken (W = 1,000 ns), on an otherwise idle engine
+mass_instr               5,000 resting orders on one instrument from participants of
+                         every port, then its INSTR_CANCEL once 8,000 messages of the
+                         throughput mix on the other 63 instruments have been
+                         journaled
 latency                  W = 0, idle engine, one non-crossing order
 fill_sweep               one aggressor against 1,000 resting orders of one lot each,
                          rotated over the ports other than the aggressor's
@@ -825,12 +851,19 @@ cycles                                      top_fill_sweep_futures,
                                             top_prorata_sweep
 uncross within 200 cycles plus two per      top_auction_*             ``make test``
 occupied level
-mass cancel at one order every two cycles   top_mass_walk             ``make test``
-beside other traffic
-other messages at one every four cycles     top_mass_walk             ``make test``
-during a mass cancel
-mass cancel at one order every two cycles   top_mass_rate             ``make perf``
-beside other messages at one every four
+participant mass cancel of 5,000 orders,    top_mass_alone,           ``make test``
+idle engine, at most 2.00 cycles an order   top_mass_alone_futures
+disconnect walk of 5,000 orders, idle       top_disconnect_alone,     ``make test``
+engine, at most 2.00 cycles an order        top_disconnect_alone_
+                                            futures
+mass cancel beside the throughput mix, at   top_mass_walk             ``make test``
+most 4.00 cycles an order, other messages
+at most 8.00 cycles a message
+the same, counted inside the engine         top_mass_rate             ``make perf``
+INSTR_CANCEL of 5,000 orders beside the     top_mass_instr            ``make test``
+mix on other instruments, at most 4.00
+cycles an order, other messages at most
+8.00 cycles a message
 ==========================================  ========================  ====================
 
 The uncross is timed from the take of the INSTR_PHASE command to the first
@@ -853,16 +886,39 @@ point) are timed, each crossed narrowly at the opening and over all its levels
 at the closing, and top_auction_busy times a 300-level uncross while the other
 instruments trade.
 
-Both mass-cancel runs rest 5,000 orders of one participant over 64
+The mass-cancel rates are taken from the ports. A participant mass cancel's
+span runs from the cycle its take ack (done 0) is seen at the participant's
+home port to the cycle its closing ack (done 1) is seen there, and the rate is
+that span over the orders cancelled, the closing ack's qty. A disconnect's
+acks go to the marker's port, whose link is down while the marker waits, so
+top_disconnect_alone brings the link back 64 cycles after the drop, well
+before the marker is released (W = 1,000 ns). The engine registers the drop,
+queues the marker and sends both acks to the port once it is up again. The
+disconnect's span is then measured between its two acks at that port in the
+same way. Every tready is held at 100%, and each test also prints the spacing
+of the walk's level records on the market-data port. The walk-alone tests
+fail above 2.00 cycles an order, compared without rounding.
+
+top_mass_walk and top_mass_rate rest 5,000 orders of one participant over 64
 instruments, start the throughput mix of the other participants and then send
-that participant's mass cancel. top_mass_walk works from the ports: the
-walker's rate is the cycles between the walk's two acks over the orders
-cancelled (and, as a check, the spacing of its level records), and the other
-messages' rate is the same cycles over the records journaled meanwhile. It
-fails if the mix runs out before the walk ends, and its outputs are compared
-with the model like any other test. top_mass_rate counts the walker's cancels
-from the first to the closing acknowledgement and the messages taken over the
-same cycles. Each fails when either rate misses.
+that participant's mass cancel. top_mass_walk times the walk between its acks
+as above, and the other messages' rate is the same cycles over the records
+journaled meanwhile. It fails if the mix runs out before the walk ends, and
+its outputs are compared with the model like any other test. top_mass_rate
+counts the walker's cancels inside the engine, from the first to the closing
+acknowledgement, and the messages taken over the same cycles. Both fail above
+4.00 cycles an order or 8.00 cycles a message.
+
+INSTR_CANCEL sends no ack. top_mass_instr marks its take by the last beat of
+the command's journal record and its end by the last level record that
+carries the command's sequence number. The rate is that span over the 5,000
+level records, and the other messages' rate is the same span over the records
+journaled until the last level record. The journal record leaves a few
+cycles after the take, so the span is short of the specified one by that
+delay. The test also counts the 5,000 unsolicited cancels and prints when
+the last one arrived. The resting orders
+belong to participants of every port, because each gateway sends one report
+every six cycles.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
