@@ -442,39 +442,56 @@ at the head of its model (participant, home gateway at the request, scope,
 instrument, sequence number), the closing report's fields and count, and that
 every order of the walked set sequenced before the request has ended by the
 closing report. The rate of a long walk is taken as walker cycles for each
-order reached and as core cycles between cancels at the dispatcher.
+order reached and as core cycles between cancels at the dispatcher. In every
+enabled cycle of a live run it also checks the walker's share at the
+dispatcher's ports, with its own count of the walker cancels since the last
+take: a take and a walker cancel never transfer together, a take with book
+work never passes a waiting walker cancel below the count of two, and a walker
+cancel never passes a take with book work at two.
 
-===================  ============================================================
-test                 what it stresses
-===================  ============================================================
-walker_busy          a request taken while the walker is busy, then a new order of
-                     its participant that must survive
-walker_unlink_next   orders ending while the walker reads and steps onto them,
-                     swept over 48 delays
-walker_disconnect    one marker over several participants, a home moved onto the
-                     port after the marker
-walker_rate          a walk of 3,000 orders with new orders, cancels and fills of
-                     the same participant alongside, rate checked
-walker_rate_gaps     the same with enable gaps in 30 % of cycles
-walker_random        mixed traffic with every request kind and scope
-walker_random_gaps   enable gaps, walks of 300 orders
-walker_reset         a reset in the middle of a walk
-walker_busy_core     frequent requests, a slow core and a pending buffer of 16
-walker_wide          equities sizes, walks of 1,000 orders
-walker_replay        the live run's takes, dones and unlinks again from reset with
-                     other enable gaps, every event compared by core cycle
-===================  ============================================================
+======================  ============================================================
+test                    what it stresses
+======================  ============================================================
+walker_busy             a request taken while the walker is busy, then a new order of
+                        its participant that must survive
+walker_unlink_next      orders ending while the walker reads and steps onto them,
+                        swept over 48 delays
+walker_disconnect       one marker over several participants, a home moved onto the
+                        port after the marker
+walker_rate_alone       a walk of 3,000 orders on its own, at most 2.00 cycles an
+                        order
+walker_rate_alone_gaps  the same with enable gaps in 30 % of cycles
+walker_rate             the walk with new orders, cancels and fills of the same
+                        participant alongside, at most 3.00 cycles an order
+walker_rate_gaps        the same with enable gaps in 30 % of cycles
+walker_share            a source that always waits and a slow core, so the share
+                        decides at least 100 entries each way
+walker_random           mixed traffic with every request kind and scope
+walker_random_gaps      enable gaps, walks of 300 orders
+walker_reset            a reset in the middle of a walk
+walker_busy_core        frequent requests, a slow core and a pending buffer of 16
+walker_wide             equities sizes, walks of 1,000 orders
+walker_replay           the live run's takes, dones and unlinks again from reset with
+                        other enable gaps, every event compared by core cycle
+======================  ============================================================
 
 All run with ``make test GROUPS=core`` and with ``SIM=verilator``.
 
 With a stand-in core that finishes each message in one cycle, the walks of
-``walker_rate`` and ``walker_rate_gaps`` take 2.000 cycles an order (2,405 and
-2,402 orders). Where the stand-in takes up to three cycles a message, the
-pending buffer fills now and then and the walk slows to at most 2.005 cycles
-an order (``walker_random_gaps``, ``walker_reset``).
+``walker_rate_alone`` and ``walker_rate_alone_gaps`` take 2.000 cycles an
+order (2,447 and 2,369 orders). With the participant's own traffic alongside,
+the share gives that traffic up to one entry in three, and the walks of
+``walker_rate`` and ``walker_rate_gaps`` take 2.632 and 2.653 cycles an
+order.
 
 Limits
 ======
+
+A walk alone is held to one cancel every two core cycles by the matching
+core, which spends two steps on each walker cancel, and by the market-data
+stream, which carries a two-beat level record for each. The closing report
+follows the last cancel's done, so between its two reports a walk of N orders
+takes 2N cycles plus about 14 at its two ends.
 
 A scope-1 walk follows the participant's whole chain, so its time grows with
 the participant's orders in every instrument. A disconnect reads the home

@@ -414,6 +414,13 @@ spacing of one aggressor's fills to up to four cycles. In ``match_reset`` a
 reset falls between orders and the cancels and replaces that name them, which
 are rejected with UNKNOWN_HANDLE. The random tests mix in walker cancels of
 live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
+In ``match_clear`` and ``match_clear_gaps`` an INSTR_CANCEL of 600 resting
+orders runs beside random traffic on seven other instruments, and the
+testbench checks every issued step against the share of the clearing walk,
+with its own count. With no enable gaps the walk took 605 steps and yielded
+301 to other contexts while it was ready, in 1,766 cycles. The auction tests
+begin with an opening call whose orders do not cross, so that every run has
+an uncross without fills.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
