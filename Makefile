@@ -74,7 +74,7 @@ mutants:
 	@$(PYTHON) scripts/mutants.py run -j $(JOBS) --out $(BUILD)/mutants --units '$(MUTANT_UNITS)' --ids '$(IDS)'
 
 mutants-draw:
-	@$(PYTHON) scripts/mutants.py draw --unit '$(UNIT)' --test '$(TEST)' --count '$(COUNT)' --seed '$(SEED)' --files $(FILES)
+	@$(PYTHON) scripts/mutants.py draw --unit '$(UNIT)' --test '$(TEST)' --count '$(COUNT)' --seed '$(SEED)' --lines '$(LINES)' --match '$(MATCH)' --files $(FILES)
 
 model:
 	@mkdir -p $(BUILD)/model; pass=0; fail=0; \

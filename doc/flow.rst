@@ -176,6 +176,14 @@ drop a ``~`` or ``!``, change a reset value, and swap the branches of
 ``?:``. The class follows the operator and may be corrected by hand. Draws
 only append rows.
 
+A draw can be confined to the code of one rule. ``LINES=150-153,385-391``
+keeps only the logic lines with those numbers, and ``MATCH=regex`` only those
+whose text matches the regular expression, in every file of ``FILES``. The
+line is still drawn at random among those left, and its fault still comes
+from the list above::
+
+   make mutants-draw UNIT=match TEST=match_random_1 COUNT=1 SEED=3 FILES=rtl/lme_match_exec.sv LINES=329-334
+
 ``make mutants`` runs the rows of ``MUTANT_UNITS`` (``IDS=M001,M004`` picks
 rows). Each row's test first runs on the unchanged tree. Then ``rtl/`` is
 copied to ``build/mutants/<id>/rtl``, the rest of the tree is linked beside it,

@@ -219,6 +219,17 @@ def read_table(path):
     return rows
 
 
+def line_ranges(text):
+    """Line numbers of a list of ranges such as 150-153,385."""
+    numbers = set()
+    for part in filter(None, re.split(r"[,\s]+", text)):
+        match = re.fullmatch(r"(\d+)(?:-(\d+))?", part)
+        if not match:
+            raise SystemExit(f"error: bad line range {part}")
+        numbers.update(range(int(match.group(1)), int(match.group(2) or match.group(1)) + 1))
+    return numbers
+
+
 def draw(args):
     root = os.path.abspath(args.root)
     table = os.path.join(root, TABLE)
@@ -227,11 +238,18 @@ def draw(args):
     rows = read_table(table)
     taken = {(r["file"], r["line"]) for r in rows}
     next_id = max((int(r["id"][1:]) for r in rows if re.fullmatch(r"M\d+", r["id"])), default=0) + 1
+    # a draw may be confined to the lines of a rule, by number or by text
+    within = line_ranges(args.lines) if args.lines else None
+    pattern = re.compile(args.match) if args.match else None
     candidates = {}
     for name in args.files:
         if not os.path.isfile(os.path.join(root, name)):
             raise SystemExit(f"error: no file {name}")
-        for number, _, in_reset in candidate_lines(os.path.join(root, name)):
+        for number, text, in_reset in candidate_lines(os.path.join(root, name)):
+            if within is not None and number not in within:
+                continue
+            if pattern and not pattern.search(text):
+                continue
             if (name, str(number)) not in taken:
                 candidates[f"{name}:{number}"] = (name, number, in_reset)
     # shuf with a fixed random source, so a draw repeats exactly
@@ -458,6 +476,8 @@ def main():
         one.add_argument(f"--{name}", default="")
     one.add_argument("--files", nargs="*", default=[])
     one.add_argument("--seed", default="1")
+    one.add_argument("--lines", default="", help="draw only among these lines, such as 150-153,385")
+    one.add_argument("--match", default="", help="draw only among lines that match this regular expression")
     two = sub.add_parser("run")
     two.add_argument("--units", default="")
     two.add_argument("--ids", default="")
