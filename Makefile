@@ -112,11 +112,12 @@ formal:
 	if [ -z "$$proofs" ]; then echo "formal: no formal/*.sby yet, not yet available"; exit 1; fi; \
 	for p in $$proofs; do \
 	  n=$$(basename $$p .sby); \
-	  depth=$$(awk '$$1 == "mode" && $$2 == "bmc" {bmc = 1} $$1 == "depth" {depth = $$2} END {if (bmc) print "bounded, depth " depth; else print "unbounded"}' $$p); \
+	  depth=$$(awk '$$1 == "mode" {mode = $$2} $$1 == "depth" {depth = $$2} END {if (mode == "bmc") print "bounded, depth " depth; else if (mode == "cover") print "cover, depth " depth; else if (depth) print "unbounded, induction depth " depth; else print "unbounded"}' $$p); \
 	  start=$$(date +%s); \
 	  if timeout $(FORMAL_TIMEOUT) sby -f -d $(BUILD)/formal/$$n $$p > $(BUILD)/formal/$$n.log 2>&1 \
 	     && grep -q 'DONE (PASS' $(BUILD)/formal/$$n.log; then \
-	    echo "PASS   formal $$n  ($$depth, $$(( $$(date +%s) - start )) s)"; pass=$$((pass+1)); \
+	    cpu=$$(sed -n 's/.*Elapsed process time.*(\([0-9]*\)).*/\1/p' $(BUILD)/formal/$$n.log | tail -n 1); \
+	    echo "PASS   formal $$n  ($$depth, $$(( $$(date +%s) - start )) s, $${cpu:-?} s of process time)"; pass=$$((pass+1)); \
 	  else echo "FAIL   formal $$n  ($$depth, $(BUILD)/formal/$$n.log)"; fail=$$((fail+1)); fi; \
 	done; \
 	echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]

@@ -270,8 +270,10 @@ Formal
 
 ``make formal`` runs every ``formal/*.sby`` under a wall-clock limit of half
 an hour (``FORMAL_TIMEOUT``, in seconds). Only a result of PASS passes, so a
-proof that ends undecided, fails or runs out of time fails. The line of each
-proof gives its depth when it is bounded, and its run time.
+proof that ends undecided, fails or runs out of time fails. A file in cover
+mode passes only when every cover statement is reached. The line of each
+check gives its mode and depth, its wall-clock time and the process time that
+SymbiYosys reports.
 
 Continuous integration
 ----------------------

@@ -196,7 +196,8 @@ released held message comes from a valid head and, when it is not late, has the
 smallest key of all heads, is due, and leaves while no queue has an entry
 without a head. ``formal/lme_seq.sby`` proves the same expression by bounded
 model checking to depth 24 with 2 ports, HOLD_DEPTH 2 and times limited to
-12 bits.
+12 bits, and ``formal/lme_seq_unbounded.sby`` proves it at every depth by
+k-induction with 4 ports, HOLD_DEPTH 4 and full-width times.
 
 Assertions
 ==========

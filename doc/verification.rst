@@ -534,29 +534,56 @@ from ``// assertions`` to       the assertion section at the end of every module
 Formal proofs
 =============
 
-``make formal`` runs two proofs in SymbiYosys. Each drives one unit with free
-inputs at a small size and checks one property, which the unit also asserts
-as concurrent SVA at the end of its module, so the unit tests run the same
-check in the simulator.
+``make formal`` runs three proofs and one cover check in SymbiYosys. Each
+proof drives one unit with free inputs at a small size and checks one
+property, which the unit also asserts as concurrent SVA at the end of its
+module, so the unit tests run the same check in the simulator.
 
-============  =========================================  =======================  ==================  ===================
-proof         property                                   size                     result              assertion and tests
-============  =========================================  =======================  ==================  ===================
-lme_seq       a message that is not late leaves the      2 gateways,              bounded, depth 24   ``a_merge_order``,
-              merge from a head, with the smallest key   HOLD_DEPTH 2, times      (smtbmc with        seq_* tests
-              of every head, once due, and while no      below 4,096 ns           bitwuzla)
-              queue holds a key the compare tree has
-              not seen
-lme_freelist  no handle is delivered while it is out,    32 orders in 4-bit       unbounded           ``a_handle_unique``,
-              that is delivered and not freed since      words                    (abc pdr)           freelist_* tests
-============  =========================================  =======================  ==================  ===================
+==================  =====================================  ====================  ==================  ===================
+proof               property                               size                  result              assertion and tests
+==================  =====================================  ====================  ==================  ===================
+lme_seq             a message that is not late leaves the  2 gateways,           bounded, depth 24   ``a_merge_order``,
+                    merge from a head, with the smallest   HOLD_DEPTH 2, times   (smtbmc with        seq_* tests
+                    key of every head, once due, and       below 4,096 ns        bitwuzla)
+                    while no queue holds a key the
+                    compare tree has not seen
+lme_seq_unbounded   the same                               4 gateways,           unbounded           ``a_merge_order``,
+                                                           HOLD_DEPTH 4, full    (k-induction,       seq_* tests
+                                                           64-bit times          depth 8, smtbmc
+                                                                                 with bitwuzla)
+lme_freelist        no handle is delivered while it is     32 orders in 4-bit    unbounded           ``a_handle_unique``,
+                    out, that is delivered and not freed   words                 (abc pdr)           freelist_* tests
+                    since
+==================  =====================================  ====================  ==================  ===================
 
-The sequencer's proof starts from reset and holds for the first 24 cycles of
-every input sequence, so a failure that needs a longer run is not excluded.
-Both proofs passed with ``make formal``. On this machine, while other jobs
-shared it, lme_seq took 339 s of wall-clock time (82 s of process time) and
-lme_freelist 369 s (149 s). A second run on the merged design, with the
-machine less loaded, took 63 s and 146 s. They run one after the other in CI.
+Both sequencer proofs read the same wrapper (``formal/lme_seq_env.sv``). Its
+assumptions are the interface's rules: reset in the first cycle, a time input
+that never decreases, and slots below NUM_GATEWAYS. The bounded proof also
+keeps every time below 4,096 ns. The unbounded proof needs no invariant
+beyond the design's own logic, because every register that the property reads
+(the merge tree, the settling flags, the due and late flags) is rebuilt from
+the inputs of the last few cycles, and a head register holds while it is
+valid and not taken, so induction closes at a small depth. The same proof at 8 gateways and HOLD_DEPTH 8 closed
+its induction step, but its base case had not reached depth 8 when it was
+stopped after about two minutes, and it is not run.
+
+``lme_seq_cover`` checks that the property is not vacuous: from reset, at the
+size of the unbounded proof, a held message that is not late leaves the
+merge. It is reached at depth 5 and fails if it is not reached by depth 12.
+
+``make formal`` passed all four on a shared, heavily loaded machine:
+
+==================  ===============  ==============
+check               wall-clock time  process time
+==================  ===============  ==============
+lme_freelist        323 s            138 s
+lme_seq             257 s            79 s
+lme_seq_cover       34 s             10 s
+lme_seq_unbounded   121 s            27 s
+==================  ===============  ==============
+
+The whole target took 735 s and 259 s of processor time. They run one after
+the other in CI, each under ``FORMAL_TIMEOUT``.
 
 Tests
 =====

@@ -84,6 +84,10 @@ smallest legal set and the largest.
 * Replay reader and replay mode: a live run's journal replayed from reset
   gives byte-identical reports and market data and the same state hashes, at
   both builds and three points (`dv/tests.d/top_replay.list`).
+* Proofs (`make formal`): the sequencer's merge order at every depth by
+  k-induction with 4 gateways and HOLD_DEPTH 4, and to depth 24 with 2
+  gateways, and the handle allocator's uniqueness at every depth, each also an
+  assertion that the unit tests check in the simulator (doc/verification.rst).
 
 ## Measured results
 
