@@ -1574,6 +1574,22 @@ module tb_lme_match #(
     wait_idle();
   endtask
 
+  // market orders whose protection limit is clipped at either end of the ladder, or spans it
+  task automatic case_market_edges();
+    send_only(make_new(3, 1, SIDE_BUY, 1, 4));
+    send_only(make_new(3, 1, SIDE_BUY, 2, 5));
+    send_only(make_new(3, 2, SIDE_SELL, 0, 3, TIF_IOC, ORD_MARKET, 0, STP_CANCEL_NEWEST, 10));
+    send_only(make_new(3, 2, SIDE_SELL, 0, 5, TIF_IOC, ORD_MARKET, 0, STP_CANCEL_NEWEST, 0));
+    send_only(make_new(3, 3, SIDE_SELL, LADDER_TICKS - 3, 5));
+    send_only(make_new(3, 3, SIDE_SELL, LADDER_TICKS - 1, 5));
+    send_only(make_new(3, 4, SIDE_BUY, 0, 3, TIF_IOC, ORD_MARKET, 0, STP_CANCEL_NEWEST, 10));
+    send_only(make_new(3, 4, SIDE_BUY, 0, 6, TIF_IOC, ORD_MARKET, 0, STP_CANCEL_NEWEST,
+                       LADDER_TICKS + 5));
+    send_only(make_new(3, 2, SIDE_SELL, 0, 9, TIF_IOC, ORD_MARKET, 0, STP_CANCEL_NEWEST,
+                       LADDER_TICKS + 5));
+    wait_idle();
+  endtask
+
   // levels are placed until some candidate pair of instrument 1 is full, with buys of
   // instrument 1 kept below the target range and every book uncrossed
   task automatic case_buckets_full();
@@ -1916,6 +1932,7 @@ module tb_lme_match #(
         case_replace_cross();
         case_cancel_after_fill();
         case_no_rest();
+        case_market_edges();
         case_admin();
       end
       "buckets": case_buckets_full();
