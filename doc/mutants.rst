@@ -25,7 +25,48 @@ M026      chain unit        ``|hold`` becomes ``&hold`` on the     ``pchain_one_
                             order RAM hold
 M038      auction           reset value of the high cursor's end   proof
                             flag becomes one
+M048      matching core     the fill-or-kill count no longer       ``match_directed``
+                            stops at an order of the aggressor's
+                            self-trade group
+M052      matching core     a sell market order's protection       ``match_directed``
+                            limit below the ladder's end becomes
+                            the top position
+M064      walker            ``>`` becomes ``>=`` in the walk's     proof
+                            sequence bound
 ========  ================  =====================================  ======================
+
+Rows drawn within one rule
+--------------------------
+
+The matching core has a row for each rule below. Each row was drawn with
+``LINES`` from the lines that carry out the rule, so the line is random among
+them and the fault comes from the fixed list as for any other row.
+
+==============================  ===========================================  ====
+rule                            lines drawn among                            row
+==============================  ===========================================  ====
+self-trade, cancel newest       ``lme_match_walk.sv`` 198-199, 275-278       M048
+self-trade, cancel oldest       ``lme_alloc_fifo.sv`` 23, 29, 31             M049
+self-trade, cancel both         ``lme_match_walk.sv`` 259-273                M050
+FOK against the crossing total  ``lme_match_walk.sv`` 189-203, 355           M051
+market protection limit         ``lme_match_issue.sv`` 110-126               M052
+replace priority                ``lme_match_exec.sv`` 354-358, 527-531,      M053
+                                536-571
+IOC remainder                   ``lme_match_exec.sv`` 316-317, 625-635       M054
+purge on a reference move       ``lme_match_exec.sv`` 150-153, 385-391,      M055
+                                612-614
+expiry at close                 ``lme_match_exec.sv`` 363, 370, 377          M056
+level delete at count zero      ``lme_match_exec.sv`` 436-450                M057
+walker cancel of an ended       ``lme_match_exec.sv`` 146-147, 332-334       M058
+order
+state hash update               ``lme_match_hash.sv`` 48-95                  M059
+==============================  ===========================================  ====
+
+The walker's second row (M064) was drawn from its request decode and its
+sequence and scope decision (``lme_mcancel.sv`` 172-190 and 259-280), away
+from the timing of its reads. The rows of the hash unit, journal, register
+file, replay reader and event generator (M060 to M063, M065) were drawn from
+the whole file.
 
 New tests
 ---------
@@ -49,6 +90,27 @@ it also go to bank 0, so the writes are buffered and the hold is raised. The
 run under ``make test TESTS=pchain_one_bank`` saw a hold in 3717 cycles, and
 the test fails if it sees none. With the fault the write buffer overflows, and
 the RAM's overflow assertion fails.
+
+M048 lets a fill-or-kill order under a self-trade group count past an order of
+its own group when its mode is cancel newest or cancel both. The row was drawn
+against ``match_random_1``, whose fill-or-kill orders seldom meet an order of
+their own group ahead of enough quantity, and it survived. The ``fok_exact``
+case of ``match_directed`` already sends such an order: a buy of 5 in group 3
+under cancel newest, with 4 at the best price, 4 of its own group behind and 4
+more beyond. It must be rejected as unfillable. With the fault the order goes
+live, fills 4 and is then cancelled by self-trade prevention, and the test
+fails, so the row now names ``match_directed``.
+
+M052 turns the clip of a sell market order's protection limit at the bottom of
+the ladder into the top position, so such an order finds no crossing level.
+Every market order of the random tests meets its best price near the middle
+of the ladder, where the clip is never used. A new case of
+``match_directed`` places bids at the first two positions of the ladder and
+asks at the last two, then sends market orders whose protection reaches past
+the bottom, past the top and past the whole ladder, and one without
+protection, which stops at the best level. With the fault the first sell
+market order is not filled and the test fails. The row now names
+``match_directed``.
 
 Proofs
 ------
@@ -106,6 +168,24 @@ depth 20 left 18 partitions undecided. The proof runs at the package's widths
 with no size reduced, and took 119 s under ``make mutants IDS=M038``. A run
 with the gate's clear in the idle state also removed, so that the flag is one
 during the first auction, failed on the ``decide`` partition.
+
+M064 lets the walker cancel an order whose sequence number equals that of the
+request it walks, where the design cancels only orders numbered below it.
+Every sequenced message takes its own number, an order carries the number of
+the message that entered it and a request that of its mass cancel, so no
+order read from a chain carries the number of the request being walked, and
+the fault is not visible. The row survives ``walker_random``. At the unit's
+ports the two numbers are free, so both designs are read with the module of
+``formal/eqy/M064_rule.sv`` bound into the walker, and the gold and gate
+scripts move the walker's own uses of ``i_rd_seq`` onto that module's output.
+The module passes the order number on unchanged unless it equals the number
+of the request being walked, which it moves one up, so every other value
+still reaches the walker. Both designs are then flattened with their FIFOs and
+RAMs, the named nets form one partition with the registers as cut points, and
+SAT at depth one proves it. Without the rule the same proof fails on the
+partition of the request register, which shows that the rule is what the
+proof rests on. It took 105 s of wall-clock time and 42 s of processor time
+under ``make mutants IDS=M064``.
 
 Waivers
 -------
