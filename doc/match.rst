@@ -405,6 +405,8 @@ spacing of one aggressor's fills to up to four cycles. In ``match_reset`` a
 reset falls between orders and the cancels and replaces that name them, which
 are rejected with UNKNOWN_HANDLE. The random tests mix in walker cancels of
 live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
+``match_directed`` also sends market orders whose protection limit is clipped
+at the bottom or the top of the ladder, or spans the whole ladder.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
