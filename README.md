@@ -170,5 +170,8 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   pro-rata allocation.
 * `lme_match_exec` holds 707 lines of logic, above the style's limit of about
   600.
-* The mutant table holds 44 rows: 39 killed, 3 proved equivalent (M013, M020,
-  M038) and 2 waived, with reasons in doc/mutants.rst.
+* The mutant table holds 62 rows: 56 killed, 4 proved equivalent (M013, M020,
+  M038, M064) and 2 waived, with reasons in doc/mutants.rst (`make mutants`).
+  The proof of M064 rests on the rule that no order read from a chain carries
+  the number of the mass cancel being walked, which the system keeps but the
+  walker's ports do not.
