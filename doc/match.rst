@@ -414,6 +414,8 @@ spacing of one aggressor's fills to up to four cycles. In ``match_reset`` a
 reset falls between orders and the cancels and replaces that name them, which
 are rejected with UNKNOWN_HANDLE. The random tests mix in walker cancels of
 live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
+``match_directed`` also sends market orders whose protection limit is clipped
+at the bottom or the top of the ladder, or spans the whole ladder.
 In ``match_clear`` and ``match_clear_gaps`` an INSTR_CANCEL of 600 resting
 orders runs beside random traffic on seven other instruments, and the
 testbench checks every issued step against the share of the clearing walk,
