@@ -105,7 +105,7 @@ hash were merged; the other figures come from the merged design.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), met, and 2.53 (match_prorata_whole) to 2.57 (top_fill_sweep_futures) on levels of several orders taken whole, missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
-| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
+| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 in both builds (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
