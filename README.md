@@ -100,8 +100,9 @@ smallest legal set and the largest.
 Figures of the futures build are marked. The equities throughput run and
 synthesis were not repeated after the auction unit, pro-rata allocation and
 the state hash were merged. The futures throughput run was made before the
-mass-cancel arbitration was merged. After it, a 20,000-message run of the same
-traffic takes 3.137 cycles a message, against 3.112 before. The other figures
+mass-cancel arbitration was merged. After it, the same test line run with
++messages=20000 (top_throughput_futures of `make perf`) takes 3.137 cycles a
+message, against 3.112 before. The other figures
 come from the merged design.
 
 | target of the requirements | measured | make target |
