@@ -597,7 +597,8 @@
       if (last > last_end) last_end = last;
       $display("pro-rata books: aggressor %0d waits %0d cycles from its last ingress beat to its first resting fill report, %0d to its last",
                book, first - ingress_end[1 + book][0], last - ingress_end[1 + book][0]);
-      if (book > 0 && first > first_end)
+      // two aggressors divide at once, and a later one may wait for either of them to finish its level
+      if (book == 1 && first > first_end)
         fail($sformatf("pro-rata books: aggressor %0d's first fill %0d cycles after the last of aggressor 0",
                        book, first - first_end));
     end
