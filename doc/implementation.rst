@@ -34,6 +34,33 @@ There are no timing exceptions. Hold is checked with the same uncertainty as
 setup, and hold violations are repaired by the layout flow at its default
 margin.
 
+Port clock
+~~~~~~~~~~
+
+Inside the chip the ports of a block are driven and read by flops on the same
+clock tree as its own registers. The port delays of a block that has been laid
+out are therefore timed against a virtual clock ``io_clk`` of the same period,
+whose source latency is the insertion delay of the block's own clock tree.
+Without it, an input with its 20 ps minimum delay counted from the ideal clock
+edge reaches flops behind some 100 to 260 ps of tree, and no hold repair can
+close that. The port delays, uncertainties and budgets above are unchanged.
+
+The insertion delay is read after clock-tree synthesis, where the layout flow
+prints ``report_clock_latency`` for each corner (``syn/cts_latency.tcl``, in
+``4_1_cts.log``). The figure is the latest clock arrival at a register at that
+corner, and it is written per block and per corner in the table
+``tree_delay`` of ``syn/lme_top.sdc``. A block missing from the table keeps
+its ports on ``core_clk``, as the full-size synthesis runs do.
+
+Sign-off timing runs one corner at a time, and there the virtual clock takes
+that corner's figure. The layout flow times both corners in one run, where a
+latency cannot differ by corner, so it takes the smaller figure as the early
+latency (hold) and the larger as the late latency (setup). That is never more
+lenient than either corner. Before the clock tree exists, ``core_clk`` carries
+the larger figure as ideal latency, so that the ports see the same balance
+during placement, and the synthesis tool then takes every clock as given
+instead of estimating a tree.
+
 Synthesis
 ---------
 

@@ -23,3 +23,6 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# insertion delay of the clock tree, read into the constraints' table of port clocks
+export POST_CTS_TCL = $(SYN_DIR)/cts_latency.tcl

@@ -3,16 +3,49 @@ set clock_period 3125
 set io_max [expr {$clock_period * 0.2}]
 set io_min 20
 
+# clock-tree insertion delay of each laid-out block, slow (WC) and fast (BC) corner
+# the latest clock arrival at a register, as the layout flow reports it after clock-tree synthesis (make pnr)
+array set tree_delay {
+}
+
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
-set_clock_uncertainty -setup 50 [get_clocks core_clk]
-set_clock_uncertainty -hold 50 [get_clocks core_clk]
+
+# ports of a block with a measured clock tree are timed against a virtual clock that
+# arrives as late as the block's own tree, because inside the chip they come from
+# flops on that tree; a source latency survives the switch to the propagated clock
+# the design is a name in the timer and an object in synthesis
+set top [current_design]
+catch {set top [get_name $top]}
+set port_clock core_clk
+if {[info exists tree_delay($top)]} {
+  array set delay $tree_delay($top)
+  set scenes {}
+  catch {set scenes [get_scenes]}
+  if {[llength $scenes] == 1 && [info exists delay($scenes)]} {
+    set early $delay($scenes)
+    set late $delay($scenes)
+  } else {
+    # both corners in one run: the earlier figure for hold, the later for setup
+    set early [expr {min($delay(WC), $delay(BC))}]
+    set late [expr {max($delay(WC), $delay(BC))}]
+  }
+  create_clock -name io_clk -period $clock_period
+  set_clock_latency -source -early $early [get_clocks io_clk]
+  set_clock_latency -source -late $late [get_clocks io_clk]
+  # before the clock tree exists the registers see it as ideal latency
+  set_clock_latency $late [get_clocks core_clk]
+  set port_clock io_clk
+}
+
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 50 [all_clocks]
 
 # every port but the clock, the reset included
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]
-set_input_delay -max $io_max -clock core_clk $inputs
-set_input_delay -min $io_min -clock core_clk $inputs
-set_output_delay -max $io_max -clock core_clk [all_outputs]
-set_output_delay -min $io_min -clock core_clk [all_outputs]
+set_input_delay -max $io_max -clock $port_clock $inputs
+set_input_delay -min $io_min -clock $port_clock $inputs
+set_output_delay -max $io_max -clock $port_clock [all_outputs]
+set_output_delay -min $io_min -clock $port_clock [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2 [all_outputs]

@@ -4,6 +4,8 @@ set top $::env(SIGNOFF_TOP)
 set results $::env(SIGNOFF_DIR)
 set corner $::env(SIGNOFF_CORNER)
 
+# the corner named, so that the constraints take its own clock-tree figure
+define_corners $corner
 foreach lib $::env(SIGNOFF_LIBS) { read_liberty $lib }
 read_verilog $results/6_final.v
 link_design $top
