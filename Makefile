@@ -125,6 +125,9 @@ formal:
 # router, timed at both corners, proved against its RTL, and its netlist run from X through reset
 PNR_JOBS ?= $(words $(PNR_TOPS))
 PNR_CORES ?= $(shell echo $$(( $(JOBS) / $(PNR_JOBS) > 1 ? $(JOBS) / $(PNR_JOBS) : 1 )))
+# PNR_KEEP_SYNTH=1 lays out the netlist of an earlier synthesis of the same top, where there is one
+# the flow's goal, the whole flow when empty; cts stops after the clock tree, whose insertion delay it reports
+PNR_FLOW_GOAL ?=
 ASAP7 = $(FLOW_HOME)/platforms/asap7
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7)/verilog/stdcell/*RVT*.v) $(ASAP7)/verilog/stdcell/empty.v
 asap7_libs = $(addprefix $(ASAP7)/lib/NLDM/asap7sc7p5t_,AO_RVT_$(1)_nldm_211120.lib.gz INVBUF_RVT_$(1)_nldm_220122.lib.gz \
@@ -138,21 +141,29 @@ pnr:
 
 # every step runs and leaves its own log, so that the summary names each unmet criterion
 # the flow's own make runs alone, because its steps write side files that a parallel make does not wait for
+# a shipped build runs as lme_top from its file list, and its netlist runs the smoke test of the testbench
+pnr_design = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
+pnr_files = $(if $(filter $(1),$(BUILDS)),$($(1)_FILES),$(2)/files.f)
+pnr_xcheck = $(if $(filter $(1),$(BUILDS)),\
+	$(GATE_SIM) +define+LME_GATE rtl/lme_pkg.sv -f dv/tb/tb_files.f $(2)/synth/lme_top.v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) \
+	  --top tb_lme_top --seed 1 $($(1)_PNR_PARAMS) +test=smoke,\
+	$(GATE_SIM) -I dv/gate $(2)/synth/$(1).v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) dv/gate/tb_gate_$(1).sv --top tb_gate_$(1))
+
 pnr-%:
-	@d=$(BUILD)/pnr/$*; rm -rf $$d; mkdir -p $$d/flow; \
-	$(call unit_list,$*,$$d/files.f); \
-	$(SYNTH_SCRIPT) $* $$d/files.f syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS) || echo "FAIL   synth $*"; \
+	@d=$(BUILD)/pnr/$*; top=$(call pnr_design,$*); \
+	$(if $(PNR_KEEP_SYNTH),mkdir -p $$d && find $$d -mindepth 1 -maxdepth 1 ! -name synth -exec rm -rf {} +,rm -rf $$d); mkdir -p $$d/flow; \
+	$(if $(filter $*,$(BUILDS)),,$(call unit_list,$*,$$d/files.f);) \
+	$(if $(PNR_KEEP_SYNTH),[ -s $$d/synth/$$top.v ] ||) $(SYNTH_SCRIPT) $$top $(call pnr_files,$*,$$d) syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS) || echo "FAIL   synth $*"; \
 	( cd $$d/flow && MAKEFLAGS= make -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	    PNR_TOP=$* PNR_NETLIST=$(abspath $(BUILD))/pnr/$*/synth/$*.v WORK_HOME=$(abspath $(BUILD))/pnr/$*/flow \
-	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) ) > $$d/flow.log 2>&1 || echo "FAIL   layout $*  ($$d/flow.log)"; \
+	    PNR_TOP=$$top PNR_NETLIST=$(abspath $(BUILD))/pnr/$*/synth/$$top.v WORK_HOME=$(abspath $(BUILD))/pnr/$*/flow \
+	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_GOAL) ) > $$d/flow.log 2>&1 || echo "FAIL   layout $*  ($$d/flow.log)"; \
 	for corner in WC:SS BC:FF; do \
-	  SIGNOFF_TOP=$* SIGNOFF_DIR=$$d/flow/results/asap7/$*/base SIGNOFF_SDC=syn/lme_top.sdc SIGNOFF_CORNER=$${corner%:*} \
+	  SIGNOFF_TOP=$$top SIGNOFF_DIR=$$d/flow/results/asap7/$$top/base SIGNOFF_SDC=syn/lme_top.sdc SIGNOFF_CORNER=$${corner%:*} \
 	  SIGNOFF_LIBS="$$( [ $${corner#*:} = SS ] && echo '$(call asap7_libs,SS)' || echo '$(call asap7_libs,FF)' )" \
 	  sta -no_init -exit syn/signoff.tcl > $$d/signoff_$${corner%:*}.log 2>&1; \
 	done; \
-	$(EQUIV_SCRIPT) $* $$d/synth $$d/flow/results/asap7/$*/base/6_final.v $$d/equiv; \
-	$(GATE_SIM) -I dv/gate $$d/synth/$*.v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) dv/gate/tb_gate_$*.sv --top tb_gate_$* \
-	  > $$d/xcheck.log 2>&1; echo $$? > $$d/xcheck.rc
+	$(EQUIV_SCRIPT) $$top $$d/synth $$d/flow/results/asap7/$$top/base/6_final.v $$d/equiv; \
+	$(call pnr_xcheck,$*,$$d) > $$d/xcheck.log 2>&1; echo $$? > $$d/xcheck.rc
 
 # the tests of dv/coverage_tests in Verilator, merged line, branch and cover point counts
 coverage:

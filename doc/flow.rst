@@ -224,8 +224,11 @@ with ``cc -O2 -mcx16`` and runs it with a five-minute limit.
 slow-corner libraries and the memory macros' libraries and LEFs, under
 ``syn/lme_top.sdc`` (3125 ps, the libraries' unit), into ``build/synth/``. It
 fails when the netlist or a report section is missing or the clock is not
-met. ``make pnr`` lays out the units of ``syn/pnr.mk`` at reduced sizes and
-checks each routed netlist for equivalence with its RTL. Both need
+met. ``make pnr`` lays out the units and both builds of ``syn/pnr.mk`` at
+reduced sizes, checks each routed netlist for equivalence with its RTL, and
+runs the top-level smoke test on the netlist of each build. ``PNR_TOPS``
+chooses the tops and ``PNR_FLOW_GOAL=cts`` stops the layout after the clock
+tree, whose insertion delay it reports. Both need
 ``FLOW_HOME`` to point at OpenROAD-flow-scripts. The Implementation document
 describes both.
 

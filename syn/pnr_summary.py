@@ -75,11 +75,15 @@ def main():
         run = root / top
         problems = []
         cells = None
+        # a shipped build runs as lme_top, which its synthesis summary names
+        design = top
         summary = run / "synth" / "summary.txt"
         if summary.exists():
             for line in summary.read_text().splitlines():
                 if line.startswith("cells "):
                     cells = line.split()[1]
+                if line.startswith("top "):
+                    design = line.split()[1]
         row = [top, cells or "-"]
         for corner in CORNERS:
             setup, hold = timing(run, corner)
@@ -91,8 +95,8 @@ def main():
                     if value < 0:
                         problems.append(f"{kind} {corner} {value:.2f} ps")
                     row.append(f"{value:.2f}")
-        drc = route_drc(run, top)
-        unrouted = unrouted_nets(run, top)
+        drc = route_drc(run, design)
+        unrouted = unrouted_nets(run, design)
         for name, value in (("route DRC", drc), ("unrouted", unrouted)):
             if value is None:
                 problems.append(f"{name} unread")

@@ -57,6 +57,10 @@ module tb_lme_top #(
     assign gw[g].tx_last = tx_tlast[g];
   end
 
+`ifdef LME_GATE
+  // the netlist was built at the sizes given to the testbench
+  lme_top u_dut (
+`else
   lme_top #(
       .ALLOC_MODE      (ALLOC_MODE),
       .NUM_GATEWAYS    (NUM_GATEWAYS),
@@ -70,6 +74,7 @@ module tb_lme_top #(
       .PENDING_DEPTH   (PENDING_DEPTH),
       .REPORT_DEPTH    (REPORT_DEPTH)
   ) u_dut (
+`endif
       .i_clk         (clk),
       .i_rst_n       (sys.rst_n),
       .i_time        (sys.time_ns),
@@ -176,6 +181,8 @@ module tb_lme_top #(
   longint unsigned walk_md_beats = 0;
   longint unsigned walk_stopped = 0;
   bit walk_done = 0;
+  // the netlist keeps none of the inner handshakes, so the gate-level run never opens this window
+`ifndef LME_GATE
   always @(posedge clk)
     if (walk_watch && !walk_done) begin
       if (u_dut.walk_cancel_valid && u_dut.walk_cancel_ready) begin
@@ -194,6 +201,7 @@ module tb_lme_top #(
         walk_last = cycle;
       end
     end
+`endif
 
   // watchdog
   always @(posedge clk)
@@ -211,6 +219,20 @@ module tb_lme_top #(
     failures++;
     $display("ERROR: %s", text);
   endfunction
+
+`ifdef LME_GATE
+  // every control output of the netlist known at each falling edge after the first reset
+  localparam int RESET_WATCH_CYCLES = 64;
+  initial begin
+    @(posedge sys.rst_n);
+    for (int watch = 0; watch < RESET_WATCH_CYCLES; watch++) begin
+      @(negedge clk);
+      if ($isunknown({rx_tready, tx_tvalid, md.valid, jnl.valid, rpl.ready, axil.awready, axil.wready, axil.bvalid,
+                      axil.arready, axil.rvalid, irq}))
+        fail($sformatf("control output unknown %0d cycles after reset", watch));
+    end
+  end
+`endif
 
   // ---------------------------------------------------------------- host access
 
