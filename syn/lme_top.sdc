@@ -6,6 +6,9 @@ set io_min 20
 # clock-tree insertion delay of each laid-out block, slow (WC) and fast (BC) corner
 # the latest clock arrival at a register, as the layout flow reports it after clock-tree synthesis (make pnr)
 array set tree_delay {
+  lme_regs {WC 109.9 BC 70.6}
+  lme_freelist {WC 150.8 BC 88.1}
+  lme_journal {WC 286.9 BC 172.4}
 }
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]

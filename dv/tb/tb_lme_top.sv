@@ -224,7 +224,7 @@ module tb_lme_top #(
   // every control output of the netlist known at each falling edge after the first reset
   localparam int RESET_WATCH_CYCLES = 64;
   initial begin
-    @(posedge sys.rst_n);
+    wait (sys.rst_n === 1'b1);
     for (int watch = 0; watch < RESET_WATCH_CYCLES; watch++) begin
       @(negedge clk);
       if ($isunknown({rx_tready, tx_tvalid, md.valid, jnl.valid, rpl.ready, axil.awready, axil.wready, axil.bvalid,
