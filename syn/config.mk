@@ -26,3 +26,10 @@ export PLACE_DENSITY ?= 0.60
 
 # insertion delay of the clock tree, read into the constraints' table of port clocks
 export POST_CTS_TCL = $(SYN_DIR)/cts_latency.tcl
+
+# hold is repaired to a margin, because the flow's estimated parasitics read a
+# little faster than the extracted ones of sign-off (lme_regs missed by 0.32 ps at BC without it)
+export HOLD_SLACK_MARGIN ?= 10
+# with a higher cap on the hold buffers (lme_freelist stopped at 20% with 2,665 ends short)
+export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl

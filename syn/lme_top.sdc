@@ -9,6 +9,7 @@ array set tree_delay {
   lme_regs {WC 109.9 BC 70.6}
   lme_freelist {WC 150.8 BC 88.1}
   lme_journal {WC 286.9 BC 172.4}
+  lme_seq {WC 259.2 BC 156.2}
 }
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
