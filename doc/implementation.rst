@@ -108,8 +108,13 @@ parallel (``PNR_JOBS``), each in ``build/pnr/<top>/``, through these steps:
 #. equivalence of the routed netlist ``6_final.v`` against the RTL
    (``equiv/``),
 #. a gate-level run of the synthesized netlist from unknown values, with the
-   kit's cell models and their timing left out, through reset
-   (``xcheck.log``).
+   kit's cell models and their timing left out, through reset, and for a
+   shipped build through the top-level smoke test (``xcheck.log``).
+
+``PNR_FLOW_GOAL=cts`` stops the flow after clock-tree synthesis, which is how
+the clock-tree figures of the port clock are measured. ``PNR_KEEP_SYNTH=1``
+lays out the netlist of an earlier synthesis of the same top instead of
+synthesizing again.
 
 The layout settings in ``syn/config.mk`` are:
 
@@ -124,13 +129,21 @@ variable                   value
 ``GDS_ALLOW_EMPTY``        ``fake.*``
 ``CORE_UTILIZATION``       40
 ``PLACE_DENSITY``          0.60
+``HOLD_SLACK_MARGIN``      10
+``POST_CTS_TCL``           ``syn/cts_latency.tcl``, the insertion delay
+``PRE_CTS_TCL``,           ``syn/hold_buffers.tcl``, hold buffers up to 80%
+``PRE_GLOBAL_ROUTE_TCL``   of the design instead of the default 20%
 =========================  ===============================================
+
+The hold margin covers the difference between the flow's estimated
+parasitics and the extracted ones of sign-off. The higher buffer cap is
+needed because the 50 ps hold uncertainty asks for delay on most short
+register-to-register paths, and the flow stops repairing at its default cap.
 
 Reduced sizes
 ~~~~~~~~~~~~~
 
-The whole top is over 40,000 cells, so layout runs unit by unit. The units
-and their sizes are:
+The units laid out alone and their sizes are:
 
 ================  ===========================================================
 unit              sizes
@@ -147,10 +160,13 @@ unit              sizes
 The sizes of ``lme_seq`` and ``lme_match`` are those of the reduced
 ``lme_top`` below.
 
-When ``lme_top`` is laid out at reduced size, the sizes are NUM_GATEWAYS 2,
-NUM_INSTRUMENTS 4, NUM_ORDERS 1024, NUM_LEVELS 1024, LADDER_TICKS 512,
-NUM_PARTICIPANTS 16, NUM_CONTEXTS 4, HOLD_DEPTH 16, PENDING_DEPTH 16 and
-REPORT_DEPTH 16. That run has not been made.
+The shipped builds run as ``lme_top`` under their own names (``equities``
+and ``futures``), each with its own allocation mode (ALLOC_MODE 0 and 1) and
+the reduced sizes NUM_GATEWAYS 2, NUM_INSTRUMENTS 4, NUM_ORDERS 1024,
+NUM_LEVELS 1024, LADDER_TICKS 512, NUM_PARTICIPANTS 16, NUM_CONTEXTS 4,
+HOLD_DEPTH 16, PENDING_DEPTH 16 and REPORT_DEPTH 16. Many arrays of the top
+do not scale with these sizes, so the reduced equities top still synthesizes
+to 634,105 cells (164,793 registers, 195 macros).
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -185,14 +201,26 @@ falling edge over 64 cycles. The netlist starts with every register unknown. A
 copy of the ``lme_regs`` testbench that never asserts the reset was seen to
 fail.
 
+The netlist of a shipped build runs the top-level smoke test instead
+(``+test=smoke``). The class-based testbench of ``dv/tb`` is compiled with
+``LME_GATE`` defined, which instantiates the netlist without parameters and
+leaves out the one monitor that reads inner signals. Traffic, model and
+scoreboard are those of the RTL run. The same define adds the reset check of
+every control output (gateway ready and valid, market data and journal valid,
+replay ready, the register bus handshakes and the interrupt) over 64 cycles
+from the first cycle with reset released. A copy of the testbench that never
+asserts the reset reported an unknown control output on each of the 64 cycles
+(that run was stopped there, before the end of its traffic).
+
 Results
 -------
 
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
-the changes described in this section and were not measured again. Every
-figure of this section was measured before the auction unit and pro-rata
-allocation joined the matching core. With the auction unit and before the
+the changes described in this section and were not measured again. The
+synthesis figures at full size were measured before the auction unit and
+pro-rata allocation joined the matching core, and the layout figures and the
+reduced builds on the present design. With the auction unit and before the
 pro-rata changes, ``make synth SYNTH_RUNS=lme_match`` gave +61 ps on the
 layout estimate and -1,362 ps with an ideal clock, on a path from the execute
 stage's context index to the order store's read address.
@@ -272,86 +300,119 @@ Matching core
 Layout
 ~~~~~~
 
-``make pnr`` at the reduced sizes gave:
+The units were laid out again under the port clock, one at a time with three
+cores. Their clock-tree figures were measured first by ``make pnr
+PNR_FLOW_GOAL=cts`` and are those of ``syn/lme_top.sdc``. The tree of the final layout, which the same report
+gives, is listed beside them (latest arrival at a register, WC and BC):
+
+============  ===========  ===================  =====================
+unit          figure       tree of the layout   hold buffers (CTS, GRT)
+============  ===========  ===================  =====================
+lme_regs      109.9, 70.6  146.8, 79.4          2,681, 54
+lme_freelist  150.8, 88.1  150.3, 81.8          7,492, 63
+lme_journal   286.9, 172.4 265.0, 151.6         16,568, 717
+lme_seq       259.2, 156.2 266.9, 161.3         23,627, 996
+============  ===========  ===================  =====================
+
+``make pnr PNR_TOPS="lme_seq lme_journal lme_regs lme_freelist" JOBS=3 PNR_JOBS=1``
+then gave, with every criterion met:
 
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 unit          cells  setup WC  hold WC  setup BC  hold BC  DRC    unrouted  equivalence  X check
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
-lme_seq       31942  276.17    -165.46  1403.79   -119.63  0      0         equivalent   pass
+lme_regs      5850   256.37    66.45    1378.72   9.67     0      0         equivalent   pass
+lme_freelist  9417   1157.71   78.21    1571.16   9.97     0      0         equivalent   pass
+lme_journal   33067  236.52    73.31    1342.51   7.33     0      0         equivalent   pass
+lme_seq       32465  298.80    67.86    1335.33   2.84     0      0         equivalent   pass
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 
 Cells are those of synthesis, before layout adds buffers, taps and fillers.
-The runs of ``lme_seq`` and ``lme_match`` used the 50 ps hold uncertainty and
-the flow's default hold margin.
-The hold failures of ``lme_seq`` are on paths from the input ports, whose
-minimum input delay of 20 ps is counted from the ideal clock edge at the port,
-to flops behind a clock tree of about 260 ps. The flow's hold repair stopped
-at its buffer limit (9,361 buffers at global route, and 8,733 endpoints in
-violation before it), so the layout does not close hold there.
+The measuring runs were synthesized under the constraints without a figure,
+and the final runs under those with one, so the netlists and trees differ a
+little. The figure was below the final tree of ``lme_regs`` by 37 ps at WC and
+above that of ``lme_journal`` by 22 ps. The flow takes the smaller figure
+early and the larger late at both corners, and that spread covered the
+difference, but a figure that follows the layout more closely would need the
+measuring run to use the final netlist.
 
-The layout of ``lme_match`` was routed with no route DRC violation. Its
-sign-off timing gave +365.99 ps of setup and +6.16 ps of hold slack at WC,
-and +1511.07 ps of setup and -6.13 ps of hold slack at BC, so it fails hold
-at BC. Its equivalence check had not finished when these figures were
-recorded, so it is not in the table. Its X check, which runs on the synthesized
-netlist, was run by hand with the command of the ``make pnr`` step while the
-layout went on, and passed. It was synthesized (246,275 cells,
-72 fakeram7_256x32 macros) before the flop banks of ``lme_ram_pdp`` were
-changed to read at the read address, with the write stage already in. Its
-synthesis missed the layout estimate by 93 ps (-353 ps with an ideal clock),
-on the issue path from the context arbiter through the bucket hash to the
-read register of a level bucket way, which is built from flops at this size.
-The flow's own timing at global route, which is not a pass criterion, showed
-+352 ps of setup slack and +0.47 ps of hold slack, with 65,241 hold buffers
-and no endpoint in violation. The hold repair after clock tree synthesis had
-stopped at its buffer limit with 43,181 endpoints still in violation. The core
-enable and the reset reach almost every register from the input ports, with
-the same 20 ps minimum input delay as in ``lme_seq``.
+``lme_seq`` failed hold by 165.46 ps (WC) and 119.63 ps (BC) before the port
+clock, with its ports timed from the ideal clock edge and the hold repair
+stopped at its buffer limit. It now passes every criterion.
 
-The three units laid out earlier passed with the hold uncertainty at 10 ps and
-a hold margin of 10 ps. They have not been laid out again since the hold
-uncertainty went back to 50 ps:
+The first runs under the port clock, at the flow's default hold margin of 0
+and buffer cap of 20%, missed hold at BC. ``lme_regs`` missed by 0.32 ps, and
+``lme_freelist`` by 13.26 ps on a flop's own enable loop, after the repair
+had stopped at the cap with 2,665 ends short. Both were equivalent and passed
+the X check. The margin and the cap of ``syn/config.mk`` come from these runs.
 
-============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
-unit          cells  setup WC  hold WC  setup BC  hold BC  DRC    unrouted  equivalence  X check
-============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
-lme_regs      5374   233.92    55.17    1380.45   16.69    0      0         equivalent   pass
-lme_freelist  9382   1179.72   69.93    1536.60   22.21    0      0         equivalent   pass
-lme_journal   32933  222.02    50.21    1384.01   17.76    0      0         equivalent   pass
-============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
+``lme_journal`` places its two fakeram7_64x256 macros and ``lme_seq`` its four.
+The equivalence of ``lme_regs`` holds with x of the reference free to take any
+value, because reads past the end of five arrays give x there (SV-276 in the
+synthesis log).
 
-``lme_journal`` places its two fakeram7_64x256 macros. The equivalence of
-``lme_regs`` holds with x of the reference free to take any value, because
-reads past the end of five arrays give x there (SV-276 in the synthesis log).
+``lme_match`` was not laid out again. Its last layout (246,275 cells, before
+the port clock) routed with no DRC violation, met setup at both corners
+(+365.99 ps at WC) and missed hold at BC by 6.13 ps, and its equivalence check
+did not finish. Under the port clock it needs a measuring run and then the
+layout itself, and at this size that did not fit in the time left (the
+reduced equities build took 66 minutes to the end of global placement).
+
+Shipped builds
+~~~~~~~~~~~~~~
+
+The equities build at reduced size synthesizes to 634,105 cells (164,793
+registers, area 147,268 um2) and 195 macros (104 fakeram7_256x32, 72
+fakeram7_64x28, 6 fakeram7_64x256, 13 fakeregfile_32x46). Its synthesis
+misses the layout estimate by 73 ps (-441 ps with an ideal clock), on the
+issue path of ``lme_match`` from the execute context index through the bucket
+hash to the read register of a level bucket way, which is built from flops at
+this size. That is the path on which ``lme_match`` alone missed by 93 ps.
+Synthesis took 21 minutes with three threads.
+
+Its layout (``make pnr PNR_TOPS=equities PNR_KEEP_SYNTH=1 JOBS=3 PNR_JOBS=1``)
+was stopped after global placement, which ended 66 minutes after the flow
+started, because it could not be routed and signed off in the time left. No
+clock-tree figure was measured for ``lme_top``, so the SDC table has none, and
+that run used a provisional one (early 180 ps, late 480 ps) that was not
+committed. The futures build was not synthesized at reduced size.
+
+The netlist of the reduced equities build ran the top-level smoke test from
+unknown values with the command of the X check step (run by hand, since the
+layout was stopped before that step). It passed: 6 journal records, 4 reports
+and 3 market data records judged by the model and scoreboard with no error,
+and no control output unknown over the 64 cycles after reset. It took 1
+minute 42 seconds and 1.5 GB.
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``lme_seq`` at reduced size fails hold by 165.46 ps (WC) and 119.63 ps
-  (BC) in ``make pnr``. Setup, routing, equivalence and the X check pass.
 * ``lme_match`` at full size meets the layout estimate (+42 ps) but misses by
   1,196 ps with an ideal clock (``make synth SYNTH_RUNS=lme_match``), on the
   issue path to the order store's read address. This is the second attempt
   at this clock for that step, and -1,196 ps is its best figure.
-* The layout of ``lme_match`` at reduced size fails hold at BC by 6.13 ps
-  (``make pnr``). Setup is met at both corners, its equivalence check did not
-  finish, and its synthesis at that size missed the layout estimate by 93 ps
-  (``make pnr``, synthesis step).
-* The futures build was not synthesized again after these changes.
-* ``lme_regs``, ``lme_freelist`` and ``lme_journal`` passed layout under the
-  earlier 10 ps hold uncertainty only.
+* ``lme_match`` at reduced size was not laid out under the port clock. Its
+  last layout failed hold at BC by 6.13 ps (``make pnr``), and its
+  equivalence check did not finish.
+* The reduced equities build misses the synthesis tool's layout estimate by
+  73 ps, on the same issue path to a level bucket way, and its layout was
+  stopped after global placement. The reduced futures build was not laid
+  out.
+* The hold slack at BC of the units is small (+2.84 ps in ``lme_seq``)
+  against the 10 ps margin that the flow repairs to, because the flow's
+  estimated parasitics read faster than the extracted ones.
+* The futures build was not synthesized again at full size.
 
 Not run
 -------
 
-* The shipped builds were not laid out, neither at full nor at reduced size.
-  The reduced set for ``lme_top`` is given above.
-* The futures build was not synthesized again, and the equivalence check of
-  the ``lme_match`` layout did not finish, before these figures were
-  recorded.
-* ``lme_regs``, ``lme_freelist`` and ``lme_journal`` were not laid out again
-  under the 50 ps hold uncertainty. Units other than the five named in the
-  layout tables were synthesized at full size only.
-* The synthesized netlist has not yet run a top-level test.
+* Neither shipped build was laid out to the end at reduced size, and neither
+  at full size. The equities layout was stopped after global placement for
+  time, and the futures layout was not started.
+* ``lme_match`` was not laid out again, and its equivalence check did not
+  finish.
+* ``make synth`` at full size was not run on the present design, for either
+  build, because it would have shared the cores of the layouts.
+* Units other than the five named in the layout tables were synthesized at
+  full size only.
 * No DRC or LVS beyond the router's own check was run, since the platform has
   no sign-off deck.
