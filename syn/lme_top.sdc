@@ -4,7 +4,7 @@ set io_max [expr {$clock_period * 0.2}]
 set io_min 20
 
 # clock-tree insertion delay of each laid-out block, slow (WC) and fast (BC) corner
-# the latest clock arrival at a register, as the layout flow reports it after clock-tree synthesis (make pnr)
+# the latest clock arrival at a register, as the layout flow reports it after clock-tree synthesis (make pnr PNR_FLOW_GOAL=cts)
 array set tree_delay {
   lme_regs {WC 109.9 BC 70.6}
   lme_freelist {WC 150.8 BC 88.1}
@@ -14,12 +14,13 @@ array set tree_delay {
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]
 
-# ports of a block with a measured clock tree are timed against a virtual clock that
-# arrives as late as the block's own tree, because inside the chip they come from
-# flops on that tree; a source latency survives the switch to the propagated clock
 # the design is a name in the timer and an object in synthesis
 set top [current_design]
 catch {set top [get_name $top]}
+
+# ports of a block with a measured clock tree are timed against a virtual clock that
+# arrives as late as the block's own tree, because inside the chip they come from flops
+# on that tree (a source latency, which the switch to the propagated clock keeps)
 set port_clock core_clk
 if {[info exists tree_delay($top)]} {
   array set delay $tree_delay($top)
