@@ -363,25 +363,37 @@ Shipped builds
 The equities build at reduced size synthesizes to 634,105 cells (164,793
 registers, area 147,268 um2) and 195 macros (104 fakeram7_256x32, 72
 fakeram7_64x28, 6 fakeram7_64x256, 13 fakeregfile_32x46). Its synthesis
-misses the layout estimate by 73 ps (-441 ps with an ideal clock), on the
-issue path of ``lme_match`` from the execute context index through the bucket
-hash to the read register of a level bucket way, which is built from flops at
-this size. That is the path on which ``lme_match`` alone missed by 93 ps.
-Synthesis took 21 minutes with three threads.
+misses the layout estimate by 73 ps, on a path of ``lme_pretrade`` from the
+first stage's message register to a check register. With an ideal clock the
+worst path (-441 ps) is the issue path of ``lme_match`` from the execute
+context index through the bucket hash to the read register of a level bucket
+way, which is built from flops at this size, the path on which ``lme_match``
+alone missed by 93 ps.
+Synthesis took 21 minutes with three threads. It is the synthesis step of
+``make pnr``, run with the same command ahead of the layout, which then took
+its netlist through ``PNR_KEEP_SYNTH=1``.
 
 Its layout (``make pnr PNR_TOPS=equities PNR_KEEP_SYNTH=1 JOBS=3 PNR_JOBS=1``)
 was stopped after global placement, which ended 66 minutes after the flow
 started, because it could not be routed and signed off in the time left. No
 clock-tree figure was measured for ``lme_top``, so the SDC table has none, and
 that run used a provisional one (early 180 ps, late 480 ps) that was not
-committed. The futures build was not synthesized at reduced size.
+committed.
 
-The netlist of the reduced equities build ran the top-level smoke test from
-unknown values with the command of the X check step (run by hand, since the
-layout was stopped before that step). It passed: 6 journal records, 4 reports
-and 3 market data records judged by the model and scoreboard with no error,
-and no control output unknown over the 64 cycles after reset. It took 1
-minute 42 seconds and 1.5 GB.
+The futures build at reduced size synthesizes, by the same command, to
+677,291 cells (173,583 registers, area 157,247 um2) and 207 macros (116
+fakeram7_256x32, 72 fakeram7_64x28, 6 fakeram7_64x256, 13 fakeregfile_32x46).
+It misses the layout estimate by 7 ps, on a stage of the lot-size divider of
+``lme_pretrade``, and with an ideal clock by 352 ps, on a stage of the
+reference-price divider of the same unit. Synthesis took 10 minutes with
+three threads. It was not laid out.
+
+The netlists of both reduced builds ran the top-level smoke test from
+unknown values with the command of the X check step (run by hand, since no
+layout reached that step). Both passed: 6 journal records, 4 reports and 3
+market data records judged by the model and scoreboard with no error, and no
+control output unknown over the 64 cycles after reset. Each run took under
+two minutes and 1.5 GB.
 
 Known issues
 ~~~~~~~~~~~~
@@ -393,10 +405,9 @@ Known issues
 * ``lme_match`` at reduced size was not laid out under the port clock. Its
   last layout failed hold at BC by 6.13 ps (``make pnr``), and its
   equivalence check did not finish.
-* The reduced equities build misses the synthesis tool's layout estimate by
-  73 ps, on the same issue path to a level bucket way, and its layout was
-  stopped after global placement. The reduced futures build was not laid
-  out.
+* The reduced builds miss the synthesis tool's layout estimate, equities by
+  73 ps and futures by 7 ps, both in ``lme_pretrade``. The equities layout was
+  stopped after global placement, and the futures build was not laid out.
 * The hold slack at BC of the units is small (+2.84 ps in ``lme_seq``)
   against the 10 ps margin that the flow repairs to, because the flow's
   estimated parasitics read faster than the extracted ones.

@@ -100,8 +100,8 @@ hash were merged; the other figures come from the merged design.
 | mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf`, `make test` |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
 | 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock; `lme_match` alone -1,196 ps with an ideal clock; futures not synthesized again (earlier -1,796 ps); no layout of either build; both builds not synthesized again on the present design; missed | `make synth` |
-| top-level test of the netlist | the reduced equities netlist ran the smoke test from unknown values and passed, with every control output known after reset; futures netlist not built | X check step of `make pnr` |
-| routed, no DRC, no negative slack at WC and BC, equivalent | at reduced size under the port clock of the Implementation document: `lme_seq` met (hold +67.86 ps WC, +2.84 ps BC; setup +298.80 ps WC), `lme_journal` (+73.31, +7.33), `lme_regs` (+66.45, +9.67) and `lme_freelist` (+78.21, +9.97) met, each routed with no DRC, equivalent and through the X check; `lme_match` not laid out again (last: hold -6 ps at BC, equivalence not finished); the equities build (634,105 cells) stopped after global placement for time, the futures build not run; missed | `make pnr` |
+| top-level test of the netlist | the synthesized netlists of both reduced builds ran the smoke test from unknown values and passed, with every control output known after reset | the X check command of `make pnr`, run by hand on the synthesis step's netlists |
+| routed, no DRC, no negative slack at WC and BC, equivalent | at reduced size under the port clock of the Implementation document: `lme_seq` met (hold +67.86 ps WC, +2.84 ps BC; setup +298.80 ps WC), `lme_journal` (hold +73.31 and +7.33 ps), `lme_regs` (+66.45, +9.67) and `lme_freelist` (+78.21, +9.97) met, each routed with no DRC, equivalent and through the X check; `lme_match` not laid out again (last: hold -6 ps at BC, equivalence not finished); the equities build (634,105 cells) stopped after global placement for time, the futures build not run; missed | `make pnr` |
 
 ## Running
 
@@ -116,7 +116,7 @@ make ci        # lint, test, elab, mutants, coverage and formal, the command CI 
 make perf      # one-million-message throughput run and random run with mass cancels, outside CI
 make model     # Murphi protocol models, outside CI
 make synth     # full-size synthesis of both builds
-make pnr       # reduced-size layout, unit by unit, with equivalence
+make pnr       # reduced-size layout of the units and both builds, with equivalence
 ```
 
 ## Known issues
@@ -160,13 +160,14 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   the second attempt at this clock, after the RAM wrapper's write stage
   (-2,020 ps before). At reduced size the ports of a laid-out block are now
   timed against a virtual clock at the block's own clock-tree delay, and
-  `lme_seq`, `lme_journal`, `lme_regs` and `lme_freelist` pass layout with it. `lme_match`
-  was not laid out again (last: hold -6 ps at BC, equivalence not finished).
-  The reduced equities build (634,105 cells) misses the synthesis estimate by
-  73 ps on the same issue path, and its layout was stopped after global
-  placement for time. The futures build was not laid out. The reduced
-  equities netlist passes the top-level smoke test. Full-size synthesis was
-  not run again on the present design.
+  `lme_seq`, `lme_journal`, `lme_regs` and `lme_freelist` pass layout with
+  it. `lme_match` was not laid out again (last: hold -6 ps at BC, equivalence
+  not finished). The reduced builds miss the synthesis estimate in
+  `lme_pretrade` (equities by 73 ps at 634,105 cells, futures by 7 ps at
+  677,291 cells). The equities layout was stopped after global placement for
+  time, and the futures build was not laid out. The netlists of both reduced
+  builds pass the top-level smoke test. Full-size synthesis was not run again
+  on the present design.
 * `lme_match_exec` holds 707 lines of logic, above the style's limit of about
   600.
 * The mutant table holds 44 rows: 39 killed, 3 proved equivalent (M013, M020,
