@@ -51,9 +51,9 @@ hold:
   the message of the previous cycle will use, and the message store's write
   buffer is not holding;
 * a checkpoint finds the dispatcher idle;
-* no waiting instrument is being bound to a context in this cycle, and
-  neither a walker cancel nor the walker's closing acknowledgement is taken in
-  this cycle;
+* no waiting instrument is being bound to a context in this cycle, the
+  walker's closing acknowledgement is not taken in this cycle, and no walker
+  cancel goes ahead of the take by the walker's share (below);
 * a mass cancel, PART_CANCEL, disconnect marker or PART_CONFIG finds room in
   the walker's request queue (``i_walk_ready``);
 * in live mode the journal has room; in replay mode the record's
@@ -333,10 +333,32 @@ A cancel leaves through a queue of four to the dispatcher as a
 ``core_msg_t``: kind KIND_GATEWAY, msg_type MSG_CANCEL, the order's handle
 (index and the low bits of its sequence number), participant and instrument,
 the request's sequence number, late flag and port, and scope 8'hFF, which
-marks it as a walker cancel. A walker cancel enters the route stage ahead of
-the take in its cycle and joins its instrument's queue like a taken message.
-It is not journaled. ``lme_match`` sends no report for it, and one whose order
+marks it as a walker cancel. A walker cancel enters the route stage and joins
+its instrument's queue like a taken message, so it needs a free pending-buffer
+entry. It is not journaled. ``lme_match`` sends no report for it, and one whose order
 has already ended is dropped and counted, and returned with ``i_done_gone``.
+
+A take and a walker cancel never enter in the same cycle. The dispatcher
+shares the entry between them by a count of the walker cancels admitted since
+the last take, which saturates at two (``WALK_SHARE``):
+
+==========  ==================================================================
+count       in a cycle where a walker cancel and a take are both possible
+==========  ==================================================================
+0 or 1      the walker cancel enters and the take waits, count + 1
+2           the take goes ahead and the cancel waits for a cycle without a take
+==========  ==================================================================
+
+Every take clears the count, and a cancel admitted while the count is two
+leaves it at two. A walk on its own therefore keeps its rate of one cancel
+every two cycles, and the other messages alone are never held by it. While
+both wait for entries of a full pending buffer, the entries go two to the
+walker and one to the messages. The matching core runs what it is given in
+instrument order, and the event generator and the market-data transmitter
+carry the core's output in core-cycle order, so this ratio also divides the
+core steps and the market-data beats between the two. The count changes only
+in enabled cycles with a take or a walker cancel, both of which replay
+repeats, so replay admits every walker cancel in the same core cycle.
 
 The dispatcher counts the walker cancels in flight. When the walker has sent
 the last cancel of a request it offers the closing report, and the dispatcher
@@ -420,39 +442,56 @@ at the head of its model (participant, home gateway at the request, scope,
 instrument, sequence number), the closing report's fields and count, and that
 every order of the walked set sequenced before the request has ended by the
 closing report. The rate of a long walk is taken as walker cycles for each
-order reached and as core cycles between cancels at the dispatcher.
+order reached and as core cycles between cancels at the dispatcher. In every
+enabled cycle of a live run it also checks the walker's share at the
+dispatcher's ports, with its own count of the walker cancels since the last
+take: a take and a walker cancel never transfer together, a take with book
+work never passes a waiting walker cancel below the count of two, and a walker
+cancel never passes a take with book work at two.
 
-===================  ============================================================
-test                 what it stresses
-===================  ============================================================
-walker_busy          a request taken while the walker is busy, then a new order of
-                     its participant that must survive
-walker_unlink_next   orders ending while the walker reads and steps onto them,
-                     swept over 48 delays
-walker_disconnect    one marker over several participants, a home moved onto the
-                     port after the marker
-walker_rate          a walk of 3,000 orders with new orders, cancels and fills of
-                     the same participant alongside, rate checked
-walker_rate_gaps     the same with enable gaps in 30 % of cycles
-walker_random        mixed traffic with every request kind and scope
-walker_random_gaps   enable gaps, walks of 300 orders
-walker_reset         a reset in the middle of a walk
-walker_busy_core     frequent requests, a slow core and a pending buffer of 16
-walker_wide          equities sizes, walks of 1,000 orders
-walker_replay        the live run's takes, dones and unlinks again from reset with
-                     other enable gaps, every event compared by core cycle
-===================  ============================================================
+======================  ============================================================
+test                    what it stresses
+======================  ============================================================
+walker_busy             a request taken while the walker is busy, then a new order of
+                        its participant that must survive
+walker_unlink_next      orders ending while the walker reads and steps onto them,
+                        swept over 48 delays
+walker_disconnect       one marker over several participants, a home moved onto the
+                        port after the marker
+walker_rate_alone       a walk of 3,000 orders on its own, at most 2.00 cycles an
+                        order
+walker_rate_alone_gaps  the same with enable gaps in 30 % of cycles
+walker_rate             the walk with new orders, cancels and fills of the same
+                        participant alongside, at most 3.00 cycles an order
+walker_rate_gaps        the same with enable gaps in 30 % of cycles
+walker_share            a source that always waits and a slow core, so the share
+                        decides at least 100 entries each way
+walker_random           mixed traffic with every request kind and scope
+walker_random_gaps      enable gaps, walks of 300 orders
+walker_reset            a reset in the middle of a walk
+walker_busy_core        frequent requests, a slow core and a pending buffer of 16
+walker_wide             equities sizes, walks of 1,000 orders
+walker_replay           the live run's takes, dones and unlinks again from reset with
+                        other enable gaps, every event compared by core cycle
+======================  ============================================================
 
 All run with ``make test GROUPS=core`` and with ``SIM=verilator``.
 
 With a stand-in core that finishes each message in one cycle, the walks of
-``walker_rate`` and ``walker_rate_gaps`` take 2.000 cycles an order (2,405 and
-2,402 orders). Where the stand-in takes up to three cycles a message, the
-pending buffer fills now and then and the walk slows to at most 2.005 cycles
-an order (``walker_random_gaps``, ``walker_reset``).
+``walker_rate_alone`` and ``walker_rate_alone_gaps`` take 2.000 cycles an
+order (2,447 and 2,369 orders). With the participant's own traffic alongside,
+the share gives that traffic up to one entry in three, and the walks of
+``walker_rate`` and ``walker_rate_gaps`` take 2.632 and 2.653 cycles an
+order.
 
 Limits
 ======
+
+A walk alone is held to one cancel every two core cycles by the matching
+core, which spends two steps on each walker cancel, and by the market-data
+stream, which carries a two-beat level record for each. The closing report
+follows the last cancel's done, so between its two reports a walk of N orders
+takes 2N cycles plus about 14 at its two ends.
 
 A scope-1 walk follows the participant's whole chain, so its time grows with
 the participant's orders in every instrument. A disconnect reads the home

@@ -155,6 +155,15 @@ ready only while the auction walk asks for a step, and it then issues ahead of
 the round robin. A flag in the context marks an INSTR_PHASE that has been
 uncrossed, so its head step runs a second time without starting the walk.
 
+The walk steps of an INSTR_CANCEL also go ahead of the round robin, after the
+auction, but they share the steps with the other contexts. A count of such
+steps issued ahead of the others saturates at two (``CLEAR_SHARE``). At two,
+the next cycle in which the walk and another context are both ready issues the
+other context and clears the count. Because a context issues at most every second cycle, an
+instrument mass cancel beside busy contexts takes two steps in five, and alone
+it takes one step every two cycles. The count changes only with issued steps,
+so replay repeats the share.
+
 =================  =============================================================================
 step               reads, and what its execution does
 =================  =============================================================================
@@ -405,6 +414,15 @@ spacing of one aggressor's fills to up to four cycles. In ``match_reset`` a
 reset falls between orders and the cancels and replaces that name them, which
 are rejected with UNKNOWN_HANDLE. The random tests mix in walker cancels of
 live and ended orders, checking ``o_done_gone`` at every done, and snapshots.
+``match_directed`` also sends market orders whose protection limit is clipped
+at the bottom or the top of the ladder, or spans the whole ladder.
+In ``match_clear`` and ``match_clear_gaps`` an INSTR_CANCEL of 600 resting
+orders runs beside random traffic on seven other instruments, and the
+testbench checks every issued step against the share of the clearing walk,
+with its own count. With no enable gaps the walk took 605 steps and yielded
+301 to other contexts while it was ready, in 1,766 cycles. The auction tests
+begin with an opening call whose orders do not cross, so that every run has
+an uncross without fills.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,

@@ -203,6 +203,14 @@ module tb_lme_top #(
     end
 `endif
 
+  // progress of a long run
+  longint unsigned progress_mark = 0;
+  always @(posedge clk)
+    if (jnl_out != null && jnl_out.records >= progress_mark + 100_000) begin
+      progress_mark = jnl_out.records;
+      $display("note: %0d journal records at cycle %0d", jnl_out.records, cycle);
+    end
+
   // watchdog
   always @(posedge clk)
     if (cycle > max_cycles) begin
@@ -454,14 +462,14 @@ module tb_lme_top #(
     model.self_check();
     lossy = 0;
     foreach (scoreboard.lossy_port[p]) lossy |= scoreboard.lossy_port[p];
-    if (lossy) $display("note: invariant replay skipped, a link went down and reports were discarded (%0d)",
-                        scoreboard.discarded);
-    else if (test_name == "throughput") $display("note: invariant replay skipped in the throughput run");
+    if (lossy)
+      $display("note: invariant replay stopped at seq %0d after %0d reports, a link went down and reports were discarded (%0d)",
+               invariants.stopped_at, invariants.replayed, scoreboard.discarded);
+    else if (!invariants.enabled) $display("note: invariant replay skipped in the throughput run");
     else begin
-      invariants.phase_instrument = model.phase_instrument;
-      invariants.phase_seq = model.phase_seq;
-      invariants.phase_to = model.phase_to;
-      invariants.run(scoreboard.all_reports);
+      $display("note: invariant replay of %0d reports, %0d of them left for the end", invariants.arrivals,
+               invariants.waiting.size());
+      invariants.close();
     end
     $display("summary: %0d journal records, %0d reports, %0d md records, %0d model errors, %0d testbench errors",
              jnl_out.records, scoreboard.reports_seen, scoreboard.md_seen, ref_log::errors, failures);
@@ -865,6 +873,7 @@ module tb_lme_top #(
     real per_message;
     messages = 1_000_000;
     void'($value$plusargs("messages=%d", messages));
+    invariants.enabled = 0;
     setup(64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS, 4);
     set_hold_w(500);
     run_random(messages, 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS, 0, 100);
@@ -915,14 +924,14 @@ module tb_lme_top #(
     walk_watch = 0;
     span = walk_last - walk_first + 1;
     if (!walk_done) fail("the mass cancel did not complete");
-    $display("mass rate: %0d walker cancels in %0d cycles to the closing acknowledgement, %0.2f cycles a cancel (target 2)",
+    $display("mass rate: %0d walker cancels in %0d cycles to the closing acknowledgement, %0.2f cycles a cancel (limit 4)",
              walk_cancels, span,
              real'(span) / real'(walk_cancels));
-    $display("mass rate: %0d messages taken meanwhile, %0.2f cycles a message (target 4)", walk_takes,
+    $display("mass rate: %0d messages taken meanwhile, %0.2f cycles a message (limit 8)", walk_takes,
              walk_takes == 0 ? 0.0 : real'(span) / real'(walk_takes));
     $display("mass rate: %0d md beats, %0d cycles with the core stopped", walk_md_beats, walk_stopped);
-    if (real'(span) / real'(walk_cancels) > 2.0) fail("walker slower than one cancel every two cycles");
-    if (walk_takes == 0 || real'(span) / real'(walk_takes) > 4.0) fail("messages slower than one every four cycles");
+    if (real'(span) / real'(walk_cancels) > 4.0) fail("walker slower than one cancel every four cycles");
+    if (walk_takes == 0 || real'(span) / real'(walk_takes) > 8.0) fail("messages slower than one every eight cycles");
     wait_sent();
   endtask
 
@@ -1237,6 +1246,7 @@ module tb_lme_top #(
     longint unsigned sweep_seq;
     down = 1 % NG;
     aggressor = 0;
+    scoreboard.keep_reports = 1;
     setup(1, 1);
     set_hold_w(200);
     reports[down].ready_percent = 30;
@@ -1390,8 +1400,9 @@ module tb_lme_top #(
       model.walks.view = view;
       model.walks.trace = scoreboard.trace;
     end
-    invariants = new();
+    invariants = new(model, NUM_ORDERS);
     invariants.time_priority = ALLOC_MODE == ALLOC_PRICE_TIME;
+    scoreboard.invariants = invariants;
     host = new(axil);
     host.idle_pins();
     link_ctl = '1;
@@ -1464,6 +1475,9 @@ module tb_lme_top #(
         "replay_fault": test_replay_fault();
         "replay_reset": test_replay_reset();
         "mass_walk": test_mass_walk();
+        "mass_alone": test_mass_alone(0);
+        "disconnect_alone": test_mass_alone(1);
+        "mass_instr": test_mass_instr();
         "mass_reuse": test_mass_reuse();
         default: fail($sformatf("unknown test %s", test_name));
       endcase

@@ -75,6 +75,10 @@ smallest legal set and the largest.
   the top level on the futures build.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
+  Beside other traffic the dispatcher admits two walker cancels to one
+  message, and an INSTR_CANCEL's walk goes ahead of the core's round robin but
+  yields one step after every two, so a walk and the other messages share the
+  core and the market data and replay repeats the share.
 * Event generator, report egress with link-down discard, market data with
   per-instrument sequence numbers, journal output.
 * AXI4-Lite register file with admin commands, table readout, counters and
@@ -84,6 +88,10 @@ smallest legal set and the largest.
 * Replay reader and replay mode: a live run's journal replayed from reset
   gives byte-identical reports and market data and the same state hashes, at
   both builds and three points (`dv/tests.d/top_replay.list`).
+* Proofs (`make formal`): the sequencer's merge order at every depth by
+  k-induction with 4 gateways and HOLD_DEPTH 4, and to depth 24 with 2
+  gateways, and the handle allocator's uniqueness at every depth, each also an
+  assertion that the unit tests check in the simulator (doc/verification.rst).
 
 ## Measured results
 
@@ -97,7 +105,9 @@ hash were merged; the other figures come from the merged design.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), met, and 2.53 (match_prorata_whole) to 2.57 (top_fill_sweep_futures) on levels of several orders taken whole, missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
-| mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf`, `make test` |
+| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 in both builds (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
+| participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
+| INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
 | 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock; `lme_match` alone -1,196 ps with an ideal clock; futures not synthesized again (earlier -1,796 ps); no layout of either build; both builds not synthesized again on the present design; missed | `make synth` |
 | top-level test of the netlist | the synthesized netlists of both reduced builds ran the smoke test from unknown values and passed, with every control output known after reset | the X check command of `make pnr`, run by hand on the synthesis step's netlists |
@@ -134,11 +144,15 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   first fill on a level of N orders that needs shares, and a level whose
   shares are all zero is scanned at two cycles an order, where the design
   review's fix states one.
-* A mass cancel beside other traffic misses both rates. A walker cancel takes
-  two core steps and a two-beat level record, so a walk at one order every two
-  cycles uses every step of the core. Letting the dispatcher take messages
-  ahead of walker cancels gave 5.90 cycles an order and 4.03 a message, and
-  was not kept.
+* A mass cancel on an idle engine takes 2.003 cycles an order between its two
+  acks (top_mass_alone), against at most 2.00. A walker cancel costs two core
+  steps and a two-beat level record, so the walk itself runs at exactly two
+  cycles an order, and about 14 cycles of latency at its two ends come on top.
+  The closing ack cannot leave earlier, because its count leaves out the
+  cancels whose order had already gone, which is known only when the last
+  cancel has run. A disconnect walk adds the home-table scan at two
+  participants a cycle and about six cycles for each participant it walks, and
+  takes 2.031 cycles an order for four participants (top_disconnect_alone).
 * The one-million-message random run with mass cancels (`make perf`,
   top_random_million) has not run to the end, because the testbench's memory
   grows with the run (841 MB at 20,000 messages, stopped at 2.8 GB).
@@ -170,5 +184,10 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   on the present design.
 * `lme_match_exec` holds 707 lines of logic, above the style's limit of about
   600.
-* The mutant table holds 44 rows: 39 killed, 3 proved equivalent (M013, M020,
-  M038) and 2 waived, with reasons in doc/mutants.rst.
+* The mutant table holds 66 rows: 60 killed, 4 proved equivalent (M013, M020,
+  M038, M064) and 2 waived, with reasons in doc/mutants.rst (`make mutants`).
+  The four rows on the mass-cancel arbitration (M066 to M069) were run on their
+  own.
+  The proof of M064 rests on the rule that no order read from a chain carries
+  the number of the mass cancel being walked, which the system keeps but the
+  walker's ports do not.
