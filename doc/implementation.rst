@@ -219,8 +219,10 @@ Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
 synthesis figures at full size were measured before the auction unit and
-pro-rata allocation joined the matching core, and the layout figures and the
-reduced builds on the present design. With the auction unit and before the
+pro-rata allocation joined the matching core. The layouts of the units are
+of the present design. The reduced builds were synthesized before the
+mass-cancel arbitration reached the dispatcher and the matching core, and
+were not synthesized again. With the auction unit and before the
 pro-rata changes, ``make synth SYNTH_RUNS=lme_match`` gave +61 ps on the
 layout estimate and -1,362 ps with an ideal clock, on a path from the execute
 stage's context index to the order store's read address.
