@@ -230,7 +230,26 @@ stage's context index to the order store's read address.
 Synthesis
 ~~~~~~~~~
 
-``make synth`` on the shipped builds, with every change below in place:
+``make synth SYNTH_RUNS=equities`` on the present design, with the auction
+unit, pro-rata allocation and the mass-cancel arbitration, and three threads,
+gave:
+
+========  =========  ==========  ======  ============  ==========  ===========
+build     cells      registers   macros  area (um2)    slack (ps)  ideal clock
+========  =========  ==========  ======  ============  ==========  ===========
+equities  1,163,109  300,182     1,199   2,515,939     64          -1,772
+futures   -          -           -       -             -           -
+========  =========  ==========  ======  ============  ==========  ===========
+
+The macros are 616 fakeram7_2048x39, 490 fakeram7_256x32, 32
+fakeram7_256x256, 20 fakeram7_128x64, 2 fakeram7_64x256, 26
+fakeregfile_128x64 and 13 fakeregfile_32x46. The latest path by the layout
+estimate runs between two check stages of ``lme_pretrade``, and the worst
+ideal-clock path is in a report egress, as below. The run took 19 minutes.
+The futures build was not synthesized at full size on the present design,
+because that run would not have ended in the time left.
+
+Before the auction unit and pro-rata allocation, ``make synth`` gave:
 
 ========  =========  ==========  ======  ==========  ===========
 build     cells      registers   macros  slack (ps)  ideal clock
@@ -413,7 +432,9 @@ Known issues
 * The hold slack at BC of the units is small (+2.84 ps in ``lme_seq``)
   against the 10 ps margin that the flow repairs to, because the flow's
   estimated parasitics read faster than the extracted ones.
-* The futures build was not synthesized again at full size.
+* The futures build was not synthesized again at full size. The equities
+  build meets the layout estimate (+64 ps) but misses by 1,772 ps with an
+  ideal clock, in a report egress.
 
 Not run
 -------
@@ -423,8 +444,8 @@ Not run
   time, and the futures layout was not started.
 * ``lme_match`` was not laid out again, and its equivalence check did not
   finish.
-* ``make synth`` at full size was not run on the present design, for either
-  build, because it would have shared the cores of the layouts.
+* ``make synth`` at full size was not run on the present design for the
+  futures build, for time.
 * Units other than the five named in the layout tables were synthesized at
   full size only.
 * No DRC or LVS beyond the router's own check was run, since the platform has

@@ -95,9 +95,10 @@ smallest legal set and the largest.
 
 ## Measured results
 
-Figures of the futures build are marked. The throughput runs and synthesis
-were not repeated after the auction unit, pro-rata allocation and the state
-hash were merged; the other figures come from the merged design.
+Figures of the futures build are marked. The throughput runs and the
+futures synthesis were not repeated after the auction unit, pro-rata
+allocation and the state hash were merged. The other figures come from the
+merged design.
 
 | target of the requirements | measured | make target |
 |---|---|---|
@@ -109,7 +110,7 @@ hash were merged; the other figures come from the merged design.
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
-| 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock; `lme_match` alone -1,196 ps with an ideal clock; futures not synthesized again (earlier -1,796 ps); no layout of either build; both builds not synthesized again on the present design; missed | `make synth` |
+| 320 MHz on ASAP7, full size | equities on the present design: 1,163,109 cells, 300,182 registers, 1,199 macros, area 2,515,939 um2, +64 ps on the synthesis tool's layout estimate, -1,772 ps with an ideal clock (a report egress); `lme_match` alone -1,196 ps with an ideal clock (earlier); futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth SYNTH_RUNS=equities` |
 | top-level test of the netlist | the synthesized netlists of both reduced builds ran the smoke test from unknown values and passed, with every control output known after reset | the X check command of `make pnr`, run by hand on the synthesis step's netlists |
 | routed, no DRC, no negative slack at WC and BC, equivalent | at reduced size under the port clock of the Implementation document: `lme_seq` met (hold +67.86 ps WC, +2.84 ps BC; setup +298.80 ps WC), `lme_journal` (hold +73.31 and +7.33 ps), `lme_regs` (+66.45, +9.67) and `lme_freelist` (+78.21, +9.97) met, each routed with no DRC, equivalent and through the X check; `lme_match` not laid out again (last: hold -6 ps at BC, equivalence not finished); the equities build (634,105 cells) stopped after global placement for time, the futures build not run; missed | `make pnr` |
 
@@ -180,8 +181,9 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   `lme_pretrade` (equities by 73 ps at 634,105 cells, futures by 7 ps at
   677,291 cells). The equities layout was stopped after global placement for
   time, and the futures build was not laid out. The netlists of both reduced
-  builds pass the top-level smoke test. Full-size synthesis was not run again
-  on the present design.
+  builds pass the top-level smoke test. At full size the equities build meets
+  the synthesis estimate (+64 ps) and the futures build was not synthesized
+  again.
 * `lme_match_exec` holds 707 lines of logic, above the style's limit of about
   600.
 * The mutant table holds 66 rows: 60 killed, 4 proved equivalent (M013, M020,
