@@ -326,14 +326,14 @@ cores. Their clock-tree figures were measured first by ``make pnr
 PNR_FLOW_GOAL=cts`` and are those of ``syn/lme_top.sdc``. The tree of the final layout, which the same report
 gives, is listed beside them (latest arrival at a register, WC and BC):
 
-============  ===========  ===================  =====================
-unit          figure       tree of the layout   hold buffers (CTS, GRT)
-============  ===========  ===================  =====================
-lme_regs      109.9, 70.6  146.8, 79.4          2,681, 54
-lme_freelist  150.8, 88.1  150.3, 81.8          7,492, 63
-lme_journal   286.9, 172.4 265.0, 151.6         16,568, 717
-lme_seq       259.2, 156.2 266.9, 161.3         23,627, 996
-============  ===========  ===================  =====================
+============  ============  ==================  =======================
+unit          figure        tree of the layout  hold buffers (CTS, GRT)
+============  ============  ==================  =======================
+lme_regs      109.9, 70.6   146.8, 79.4         2,681, 54
+lme_freelist  150.8, 88.1   150.3, 81.8         7,492, 63
+lme_journal   286.9, 172.4  265.0, 151.6        16,568, 717
+lme_seq       259.2, 156.2  266.9, 161.3        23,627, 996
+============  ============  ==================  =======================
 
 ``make pnr PNR_TOPS="lme_seq lme_journal lme_regs lme_freelist" JOBS=3 PNR_JOBS=1``
 then gave, with every criterion met:
