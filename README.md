@@ -115,8 +115,9 @@ come from the merged design.
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
-| 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock; `lme_match` alone -1,196 ps with an ideal clock; futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth` |
-| routed, no DRC, no negative slack at WC and BC, equivalent | `lme_seq` at reduced size routed with no DRC and equivalent, but hold -165 ps (WC) and -120 ps (BC); `lme_match` at reduced size routed with no DRC, setup met at both corners (WC +366 ps), hold +6 ps at WC and -6 ps at BC, equivalence not finished; missed | `make pnr` |
+| 320 MHz on ASAP7, full size | equities on the present design: 1,163,109 cells, 300,182 registers, 1,199 macros, area 2,515,939 um2, +64 ps on the synthesis tool's layout estimate, -1,772 ps with an ideal clock (a report egress); `lme_match` alone -1,196 ps with an ideal clock (earlier); futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth SYNTH_RUNS=equities` |
+| top-level test of the netlist | the synthesized netlists of both reduced builds (design before the mass-cancel arbitration) ran the smoke test from unknown values and passed, with every control output known after reset | the X check command of `make pnr`, run by hand on the synthesis step's netlists |
+| routed, no DRC, no negative slack at WC and BC, equivalent | at reduced size under the port clock of the Implementation document: `lme_seq` met (hold +67.86 ps WC, +2.84 ps BC; setup +298.80 ps WC), `lme_journal` (hold +73.31 and +7.33 ps), `lme_regs` (+66.45, +9.67) and `lme_freelist` (+78.21, +9.97) met, each routed with no DRC, equivalent and through the X check; `lme_match` not laid out again (last: hold -6 ps at BC, equivalence not finished); the equities build (634,105 cells) stopped after global placement for time, the futures build not run; missed | `make pnr` |
 
 ## Running
 
@@ -131,7 +132,7 @@ make ci        # lint, test, elab, mutants, coverage and formal, the command CI 
 make perf      # one-million-message throughput run and random run with mass cancels, outside CI
 make model     # Murphi protocol models, outside CI
 make synth     # full-size synthesis of both builds
-make pnr       # reduced-size layout, unit by unit, with equivalence
+make pnr       # reduced-size layout of the units and both builds, with equivalence
 ```
 
 ## Known issues
@@ -179,13 +180,17 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
 * Timing: the matching core misses 320 MHz at full size by 1,196 ps with an
   ideal clock, on the issue path to the order store's read address. This is
   the second attempt at this clock, after the RAM wrapper's write stage
-  (-2,020 ps before). At reduced size `lme_seq` fails hold by 165 ps because
-  the layout's hold repair stops at its buffer limit, `lme_match` fails hold
-  at BC by 6 ps, and its equivalence check did not finish. `lme_regs`, `lme_freelist`
-  and `lme_journal` passed layout under the earlier 10 ps hold uncertainty
-  only. The shipped builds were not laid out, their netlists have not run a
-  top-level test, and the synthesis figures predate the auction unit and
-  pro-rata allocation.
+  (-2,020 ps before). At reduced size the ports of a laid-out block are now
+  timed against a virtual clock at the block's own clock-tree delay, and
+  `lme_seq`, `lme_journal`, `lme_regs` and `lme_freelist` pass layout with
+  it. `lme_match` was not laid out again (last: hold -6 ps at BC, equivalence
+  not finished). The reduced builds miss the synthesis estimate in
+  `lme_pretrade` (equities by 73 ps at 634,105 cells, futures by 7 ps at
+  677,291 cells). The equities layout was stopped after global placement for
+  time, and the futures build was not laid out. The netlists of both reduced
+  builds pass the top-level smoke test. At full size the equities build meets
+  the synthesis estimate (+64 ps) and the futures build was not synthesized
+  again.
 * `lme_match_exec` holds 707 lines of logic, above the style's limit of about
   600.
 * The mutant table holds 71 rows: 65 killed, 4 proved equivalent (M013, M020,
