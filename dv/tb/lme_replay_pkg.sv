@@ -379,10 +379,38 @@ package lme_replay_pkg;
     return int'(image.instrument);
   endfunction
 
+  // a participant mass cancel, PART_CANCEL or disconnect sequenced before a replay fault
+  class fault_walk;
+    longint unsigned seq;
+    int index;
+    int instrument;
+    bit participants[int];
+    // in progress when the faulty record was taken, so its later cancels depend on messages replay never delivers
+    bit open;
+    int replay_cancels;
+  endclass
+
+  // an order the replay's reports leave resting
+  class fault_order;
+    int participant;
+    int instrument;
+    int side;
+    longint price;
+    longint unsigned remaining;
+    longint unsigned seq;
+    bit ended;
+  endclass
+
   // compares two runs' outputs and counts differences
   class replay_compare;
     int errors;
     int print_limit;
+    fault_walk walks[longint unsigned];
+    // earliest new order of each participant and instrument, by participant * 65536 + instrument
+    longint unsigned first_order[int];
+    // orders the replay's reports leave resting, and the order holding each handle
+    fault_order resting[$];
+    int holder[int];
 
     function new();
       errors = 0;
@@ -456,14 +484,18 @@ package lme_replay_pkg;
       report_wire_t image;
       foreach (live[i]) begin
         image = report_wire_t'(live[i]);
-        if (longint'(image.seq) < limit) want[report_class(live[i])].push_back(live[i]);
+        if (longint'(image.seq) < limit) want[report_class(live[i])].push_back(without_open_count(live[i]));
       end
       foreach (replay[i]) begin
         image = report_wire_t'(replay[i]);
         if (longint'(image.seq) >= limit)
           error($sformatf("port %0d: report of a record at or after the fault: %s", port,
                           report_text(port, replay[i])));
-        else seen[report_class(replay[i])].push_back(replay[i]);
+        else seen[report_class(replay[i])].push_back(without_open_count(replay[i]));
+        if (image.rpt_type == RPT_MASS_ACK && image.done && walks.exists(image.seq) && walks[image.seq].open &&
+            image.qty != 32'(walks[image.seq].replay_cancels))
+          error($sformatf("port %0d: closing ack counts %0d cancels, the replay's market data shows %0d: %s", port,
+                          image.qty, walks[image.seq].replay_cancels, report_text(port, replay[i])));
       end
       foreach (want[c]) begin
         if (!seen.exists(c)) seen[c] = {};
@@ -475,13 +507,179 @@ package lme_replay_pkg;
         if (!want.exists(c) && !lossy) error($sformatf("port %0d class %0d: reports in replay only", port, c));
     endfunction
 
+    // walks taken ahead of the fault, with the homes and orders the journal shows before each
+    function void walks_before(ref jnl_bits_t journal[$], input longint limit);
+      jnl_record_t r;
+      int home[int];
+      fault_walk w;
+      walks.delete();
+      first_order.delete();
+      foreach (journal[i]) begin
+        r = jnl_record_t'(journal[i]);
+        if (longint'(r.seq) >= limit) break;
+        if (r.kind == KIND_ADMIN && r.admin_op == ADMIN_PART_CONFIG) home[int'(r.participant)] = int'(r.scope[7:4]);
+        if (r.kind == KIND_GATEWAY && r.msg_type == 4'(MSG_NEW)) begin
+          int key;
+          key = int'(r.participant) * 65536 + int'(r.instrument);
+          if (!first_order.exists(key)) first_order[key] = r.seq;
+        end
+        if (!((r.kind == KIND_GATEWAY && r.msg_type == 4'(MSG_MASS_CANCEL)) ||
+              (r.kind == KIND_ADMIN && r.admin_op == ADMIN_PART_CANCEL) || r.kind == KIND_DISCONNECT))
+          continue;
+        w = new();
+        w.seq = r.seq;
+        w.index = walks.num();
+        w.open = 0;
+        w.replay_cancels = 0;
+        w.instrument = r.kind != KIND_DISCONNECT && r.scope == SCOPE_PART_INSTR ? int'(r.instrument) : -1;
+        if (r.kind == KIND_DISCONNECT) begin
+          foreach (home[p]) if (home[p] == int'(r.port)) w.participants[p] = 1;
+        end else w.participants[int'(r.participant)] = 1;
+        walks[r.seq] = w;
+      end
+    endfunction
+
+    // Replays every report in cause order, so the orders left are those live when the last cause before the fault
+    // ran. A walker cancel sends no report, so an order it took is still among them, also once its handle is reused.
+    function void orders_after(rpt_bits_t reports[$]);
+      report_wire_t images[$];
+      resting.delete();
+      holder.delete();
+      foreach (reports[i]) images.push_back(report_wire_t'(reports[i]));
+      images.sort() with ({item.seq, item.event_index});
+      foreach (images[i]) begin
+        report_wire_t x;
+        int handle;
+        x = images[i];
+        handle = int'(x.handle);
+        case (x.rpt_type)
+          RPT_ACK: begin
+            fault_order o;
+            o = new();
+            o.participant = int'(x.participant);
+            o.instrument = int'(x.instrument);
+            o.side = int'(x.side[0]);
+            o.price = x.price;
+            o.remaining = x.leaves;
+            o.seq = x.seq;
+            o.ended = 0;
+            holder[handle] = resting.size();
+            resting.push_back(o);
+          end
+          RPT_FILL, RPT_REPLACED, RPT_CANCELED, RPT_UNSOLICITED:
+          if (holder.exists(handle)) begin
+            fault_order o;
+            o = resting[holder[handle]];
+            o.remaining = x.leaves;
+            if (x.rpt_type == RPT_REPLACED) o.price = x.price;
+            if (x.done || x.rpt_type inside {RPT_CANCELED, RPT_UNSOLICITED}) begin
+              o.ended = 1;
+              holder.delete(handle);
+            end
+          end
+          default: ;
+        endcase
+      end
+    endfunction
+
+    // takes the order that walker record `image` cancelled, or returns 0 when no order of the walk fits it
+    function bit take_order(fault_walk w, int instrument, md_wire_t image, longint unsigned cancelled);
+      foreach (resting[k]) begin
+        fault_order o;
+        o = resting[k];
+        if (!o.ended && o.instrument == instrument && (w.instrument < 0 || w.instrument == instrument) &&
+            w.participants.exists(o.participant) && o.seq < w.seq &&
+            o.side == int'(image.side[0]) && o.price == image.price && o.remaining == cancelled) begin
+          o.ended = 1;
+          return 1;
+        end
+      end
+      return 0;
+    endfunction
+
+    // whether `image` is a level record that walk `w` may send in `instrument`
+    function bit walk_may_touch(fault_walk w, int instrument, md_wire_t image);
+      if (!(image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE})) return 0;
+      if (w.instrument >= 0 && w.instrument != instrument) return 0;
+      foreach (w.participants[p])
+        if (first_order.exists(p * 65536 + instrument) && first_order[p * 65536 + instrument] < w.seq) return 1;
+      return 0;
+    endfunction
+
+    // one instrument's records from `from` on: md_seq without a gap, and every record of a cause before the
+    // fault a legal walker cancel of an open walk, one order off a level the stream shows
+    function void walk_tail(string run, int instrument, ref md_bits_t records[$], input int from, input longint limit);
+      longint unsigned qty[int][longint];
+      int count[int][longint];
+      int last_walk;
+      md_wire_t image;
+      last_walk = -1;
+      foreach (records[i]) begin
+        int side;
+        image = md_wire_t'(records[i]);
+        side = int'(image.side[0]);
+        if (i >= from) begin
+          md_wire_t previous;
+          previous = i > 0 ? md_wire_t'(records[i-1]) : '0;
+          if (image.md_seq != previous.md_seq + 1)
+            error($sformatf("%s instrument %0d: md_seq %0d follows %0d", run, instrument, image.md_seq,
+                            previous.md_seq));
+        end
+        if (run == "replay" && walks.exists(image.seq) && image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE} &&
+            count[side].exists(image.price) &&
+            !take_order(walks[image.seq], instrument, image, qty[side][image.price] - image.word_a))
+          error($sformatf("replay instrument %0d: walker record cancels no resting order of its walk: %s",
+                          instrument, md_text(records[i])));
+        if (i >= from && longint'(image.seq) < limit) begin
+          fault_walk w;
+          w = walks.exists(image.seq) ? walks[image.seq] : null;
+          if (w == null || !w.open || !walk_may_touch(w, instrument, image))
+            error($sformatf("%s instrument %0d: record after a later cause's that no open walk can send: %s", run,
+                            instrument, md_text(records[i])));
+          else begin
+            if (w.index < last_walk)
+              error($sformatf("%s instrument %0d: walk seq %0d cancels after a later walk: %s", run, instrument,
+                              w.seq, md_text(records[i])));
+            last_walk = w.index;
+            if (!count[side].exists(image.price) ||
+                (image.md_type == MD_LEVEL_DELETE ? count[side][image.price] != 1 || image.word_a != 0 ||
+                 image.word_b != 0 : image.word_b != count[side][image.price] - 1 || image.word_a == 0 ||
+                 image.word_a >= qty[side][image.price]))
+              error($sformatf("%s instrument %0d: walker record takes no one order off a level: %s", run,
+                              instrument, md_text(records[i])));
+          end
+        end
+
+        // the level as the record leaves it
+        if (image.md_type == MD_TRADE) begin
+          side = 1 - side;
+          image.word_a = image.word_c;
+          image.word_b = image.word_d;
+        end
+        if (image.md_type inside {MD_LEVEL_ADD, MD_LEVEL_CHANGE, MD_LEVEL_DELETE, MD_TRADE}) begin
+          if (image.md_type == MD_LEVEL_DELETE || image.word_b == 0) begin
+            count[side].delete(image.price);
+            qty[side].delete(image.price);
+          end else begin
+            count[side][image.price] = int'(image.word_b);
+            qty[side][image.price] = image.word_a;
+          end
+        end
+      end
+    endfunction
+
+    // A walk in progress at the fault can reach an order before or after the later messages that replay never
+    // delivers, so each instrument is judged exactly up to the live run's first record of a cause at or after the
+    // fault, and the replay may add only legal cancels of such walks after that point.
     function void md_before(ref md_bits_t live[$], ref md_bits_t replay[$], input longint limit);
       md_bits_t want[int][$];
       md_bits_t seen[int][$];
+      int cut[int];
+      int first_open;
       md_wire_t image;
       foreach (live[i]) begin
         image = md_wire_t'(live[i]);
-        if (longint'(image.seq) < limit) want[int'(image.instrument)].push_back(live[i]);
+        want[int'(image.instrument)].push_back(live[i]);
       end
       foreach (replay[i]) begin
         image = md_wire_t'(replay[i]);
@@ -489,13 +687,61 @@ package lme_replay_pkg;
                                                           md_text(replay[i])));
         else seen[int'(image.instrument)].push_back(replay[i]);
       end
+
+      // walks are taken one at a time, so every walk from the first with a record past a cut is open
+      first_open = walks.num();
       foreach (want[n]) begin
+        cut[n] = want[n].size();
+        for (int i = want[n].size() - 1; i >= 0; i--) begin
+          image = md_wire_t'(want[n][i]);
+          if (longint'(image.seq) >= limit) cut[n] = i;
+        end
+        if (cut[n] == want[n].size()) continue;
+        for (int i = cut[n]; i < want[n].size(); i++) begin
+          image = md_wire_t'(want[n][i]);
+          if (walks.exists(image.seq) && walks[image.seq].index < first_open) first_open = walks[image.seq].index;
+        end
+        if (seen.exists(n))
+          for (int i = cut[n]; i < seen[n].size(); i++) begin
+            image = md_wire_t'(seen[n][i]);
+            if (walks.exists(image.seq) && walks[image.seq].index < first_open) first_open = walks[image.seq].index;
+          end
+      end
+      foreach (walks[s]) walks[s].open = walks[s].index >= first_open;
+      $display("note: %0d walks before the fault, %0d of them open at it", walks.num(), walks.num() - first_open);
+      foreach (replay[i]) begin
+        image = md_wire_t'(replay[i]);
+        if (walks.exists(image.seq) && image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE})
+          walks[image.seq].replay_cancels++;
+      end
+
+      foreach (want[n]) begin
+        bit same;
         if (!seen.exists(n)) seen[n] = {};
-        if (want[n] != seen[n])
+        same = seen[n].size() >= cut[n];
+        for (int i = 0; same && i < cut[n]; i++) same = want[n][i] == seen[n][i];
+        if (cut[n] == want[n].size()) same = same && seen[n].size() == cut[n];
+        if (!same)
           error($sformatf("instrument %0d: %0d md records live before the fault, %0d in replay, or they differ", n,
-                          want[n].size(), seen[n].size()));
+                          cut[n], seen[n].size()));
+        else if (cut[n] < want[n].size()) begin
+          walk_tail("live", n, want[n], cut[n], limit);
+          walk_tail("replay", n, seen[n], cut[n], limit);
+          if (seen[n].size() > cut[n])
+            $display("note: instrument %0d: %0d records before a later cause's, %0d walker records after them",
+                     n, cut[n], seen[n].size() - cut[n]);
+        end
       end
       foreach (seen[n]) if (!want.exists(n)) error($sformatf("instrument %0d: md records in replay only", n));
+    endfunction
+
+    // the closing ack of an open walk, with qty cleared, since the live run's count can differ from the replay's
+    function rpt_bits_t without_open_count(rpt_bits_t bits);
+      report_wire_t image;
+      image = report_wire_t'(bits);
+      if (image.rpt_type == RPT_MASS_ACK && image.done && walks.exists(image.seq) && walks[image.seq].open)
+        image.qty = '0;
+      return rpt_bits_t'(image);
     endfunction
   endclass
 

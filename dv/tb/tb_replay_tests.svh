@@ -618,6 +618,7 @@
     longint limit;
     logic [31:0] value;
     longint unsigned start;
+    rpt_bits_t all_reports[$];
     if (!$value$plusargs("fault=%s", name)) name = "check";
     fault = fault_of(name);
     if (fault == FAULT_NONE) begin
@@ -664,9 +665,13 @@
     repeat (2) @(posedge clk);
     if (irq) fail("o_irq high after IRQ_STATUS bit 0 was cleared");
     wait_idle_outputs(2000);
+    compare.walks_before(live_journal, limit);
+    all_reports = {};
+    foreach (report_taps[p]) all_reports = {all_reports, report_taps[p].reports};
+    compare.orders_after(all_reports);
+    compare.md_before(live_md, md_tap_out.records, limit);
     foreach (report_taps[p])
       compare.reports_before(p, live_reports[p], report_taps[p].reports, limit, live_lossy[p]);
-    compare.md_before(live_md, md_tap_out.records, limit);
     $display("note: %0d records fed before the fault", index);
     $display("summary: fault %s at record %0d, %0d replay differences, %0d testbench errors", name, index,
              compare.errors, failures);
