@@ -386,6 +386,17 @@ run's for the causes ahead of the faulty record: every class of every port
 and the market data of every instrument in order, and nothing of a cause at
 or after the faulty record.
 
+A participant mass cancel or disconnect walk that is still running at the
+fault meets later messages in the live run but not in the replay, so the
+engine decides where its cancels fall. Each instrument's market data is
+therefore compared exactly up to the live run's first record of a later
+cause, and after that point the replay may only add level change or delete
+records of such walks. Each must take one order of the walking participant
+off a level it rested at, with that order's remaining quantity, in walk order
+and with md_seq following on. The closing mass cancel ack of such a walk is
+compared without its qty, which must equal the walker records the replay
+shows.
+
 Reset in replay. ``replay_reset`` resets the engine while a replay is a
 quarter to half way through the journal, at a random point of a record.
 From the first cycle after reset a STATUS read is issued and the replay
