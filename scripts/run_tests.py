@@ -25,6 +25,7 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 DEFAULT_TIMEOUT = 600
+COSTLIEST_SHOWN = 10
 
 # a run fails on any of these lines, whatever its exit code
 FAILURE_LINE = re.compile(
@@ -174,6 +175,20 @@ def expand_filelist(path, root, seen=None):
     return out
 
 
+def wait_with_usage(process, deadline):
+    """Reap a child by wait4 so that its resource use is kept; (None, None) past the deadline."""
+    pause = 0.005
+    while True:
+        pid, status, usage = os.wait4(process.pid, 0 if deadline is None else os.WNOHANG)
+        if pid == process.pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage
+        if time.monotonic() >= deadline:
+            return None, None
+        time.sleep(pause)
+        pause = min(pause * 2, 0.2)
+
+
 def fill(template, **values):
     return [word.format(**values) for word in shlex.split(template)]
 
@@ -193,7 +208,11 @@ class Runner:
             print(text, flush=True)
 
     def execute(self, command, log, cwd, timeout, mode="a"):
-        """Run a command into a log; return (exit code or None on timeout, seconds)."""
+        """Run a command into a log; return (exit code or None on timeout, seconds, CPU seconds).
+
+        The CPU time is the user and system time of the child and of every
+        process it waited for, so a simulator's own compile steps count.
+        """
         start = time.monotonic()
         with open(log, mode) as handle:
             handle.write("$ " + " ".join(shlex.quote(w) for w in command) + "\n")
@@ -204,17 +223,17 @@ class Runner:
                                            start_new_session=True)
             except OSError as err:
                 handle.write(f"cannot start: {err}\n")
-                return 127, 0.0
-            try:
-                code = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
+                return 127, 0.0, 0.0
+            code, usage = wait_with_usage(process, start + timeout)
+            if code is None:
                 os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                code, usage = wait_with_usage(process, None)
                 handle.write(f"\nwall-clock limit of {timeout} s reached\n")
                 code = None
-        return code, time.monotonic() - start
+        return code, time.monotonic() - start, usage.ru_utime + usage.ru_stime
 
     def verilator_binary(self, test, filelist_words, log):
+        """Return (binary or None, compile log, exit code, CPU seconds of a compile made by this call)."""
         params = [f"-G{p}={v}" for p, v in test.params]
         key_text = json.dumps([test.top, filelist_words, params])
         key = hashlib.sha1(key_text.encode()).hexdigest()[:16]
@@ -222,7 +241,7 @@ class Runner:
             lock = self.compile_locks.setdefault(key, threading.Lock())
         with lock:
             if key in self.compile_results:
-                return self.compile_results[key]
+                return self.compile_results[key] + (0.0,)
             folder = os.path.join(self.out, ".verilator", key)
             shutil.rmtree(folder, ignore_errors=True)
             os.makedirs(folder)
@@ -235,13 +254,14 @@ class Runner:
                        "-Mdir", folder, "-o", "Vsim", "-j", str(jobs)] + params
             command += shlex.split(self.args.verilator_args)
             compile_log = os.path.join(folder, "compile.log")
-            code, _ = self.execute(command, compile_log, folder, self.args.compile_timeout, "w")
+            code, _, cpu = self.execute(command, compile_log, folder, self.args.compile_timeout, "w")
             binary = os.path.join(folder, "Vsim")
             result = (binary if code == 0 and os.path.exists(binary) else None, compile_log, code)
             self.compile_results[key] = result
-            return result
+            return result + (cpu,)
 
     def run_one(self, test):
+        """Return (status, reason, seconds, CPU seconds); a shared Verilator compile counts once."""
         folder = os.path.join(self.out, test.name)
         shutil.rmtree(folder, ignore_errors=True)
         os.makedirs(folder)
@@ -255,19 +275,20 @@ class Runner:
         except ListError as err:
             with open(log, "a") as handle:
                 handle.write(f"{err}\n")
-            return "error", str(err), 0.0
+            return "error", str(err), 0.0, 0.0
         listing = os.path.join(folder, "files.f")
         with open(listing, "w") as handle:
             handle.write("\n".join(words) + "\n")
         plusargs = test.plusargs + [f"+lme_root={self.root}"]
 
+        compile_cpu = 0.0
         if self.args.sim == "verilator":
-            binary, compile_log, code = self.verilator_binary(test, words, log)
+            binary, compile_log, code, compile_cpu = self.verilator_binary(test, words, log)
             if binary is None:
                 with open(log, "a") as handle:
                     handle.write(open(compile_log).read())
                 what = "compile timed out" if code is None else "compile failed"
-                return "build-error", f"{what}, see {os.path.relpath(compile_log, self.root)}", 0.0
+                return "build-error", f"{what}, see {os.path.relpath(compile_log, self.root)}", 0.0, compile_cpu
             command = [binary, f"+verilator+seed+{test.seed}"]
             if test.randinit:
                 # Verilator cannot limit the random start to one module, so the whole design starts random
@@ -281,28 +302,30 @@ class Runner:
                 command += fill(self.args.sim_randinit, module=module, seed=test.seed)
             command += plusargs
 
-        code, seconds = self.execute(command, log, folder, timeout)
+        code, seconds, cpu = self.execute(command, log, folder, timeout)
+        cpu += compile_cpu
         if code is None:
-            return "timeout", f"wall-clock limit of {timeout} s", seconds
+            return "timeout", f"wall-clock limit of {timeout} s", seconds, cpu
         text = open(log, errors="replace").read()
         failures = [line.strip() for line in text.splitlines() if FAILURE_LINE.search(line)]
         if code == 0 and not failures and PASS_LINE.search(text):
-            return "pass", "", seconds
+            return "pass", "", seconds, cpu
         if self.args.sim != "verilator" and self.args.sim_elab:
             check = fill(self.args.sim_elab, files=listing, top=test.top)
             for param, value in test.params:
                 check += fill(self.args.sim_param, name=param, value=value)
-            elab_code, _ = self.execute(check, os.path.join(folder, "elab.log"), folder,
-                                        self.args.compile_timeout, "w")
+            elab_code, _, elab_cpu = self.execute(check, os.path.join(folder, "elab.log"), folder,
+                                                  self.args.compile_timeout, "w")
+            cpu += elab_cpu
             if elab_code != 0:
-                return "build-error", "does not compile, see elab.log", seconds
+                return "build-error", "does not compile, see elab.log", seconds, cpu
         if failures:
             reason = failures[0]
         elif code != 0:
             reason = f"exit code {code}"
         else:
             reason = "no TEST PASSED line"
-        return "fail", reason[:160], seconds
+        return "fail", reason[:160], seconds, cpu
 
 
 def main():
@@ -327,7 +350,7 @@ def main():
     parser.add_argument("--timeout-cap", type=int, default=0,
                         help="lower every test's wall-clock limit to this many seconds")
     parser.add_argument("--compile-timeout", type=int, default=900)
-    parser.add_argument("--json", default="", help="write results to this file")
+    parser.add_argument("--json", default="", help="write results to this file (default OUT/results.json)")
     args = parser.parse_args()
 
     root = os.path.abspath(args.root)
@@ -388,17 +411,18 @@ def main():
     def work(test):
         if test.top == args.heavy_top:
             with heavy_slots:
-                status, reason, seconds = runner.run_one(test)
+                status, reason, seconds, cpu = runner.run_one(test)
         else:
-            status, reason, seconds = runner.run_one(test)
+            status, reason, seconds, cpu = runner.run_one(test)
         results[test.name] = {"status": status, "reason": reason, "seconds": round(seconds, 2),
-                              "known": known.get(test.name, ""), "where": test.where}
+                              "cpu_seconds": round(cpu, 2), "known": known.get(test.name, ""),
+                              "where": test.where}
         log = os.path.relpath(os.path.join(args.out, test.name, "sim.log"), os.getcwd())
         if test.name in known:
             shown = "passes" if status == "pass" else f"{status}: {reason}"
             runner.say(f"KNOWN  {test.name}  {shown}  (known issue: {known[test.name]})")
         elif status == "pass":
-            runner.say(f"PASS   {test.name}  {seconds:.1f} s")
+            runner.say(f"PASS   {test.name}  {seconds:.1f} s, {cpu:.1f} s CPU")
         else:
             runner.say(f"{status.upper():6} {test.name}  {reason}  ({log})")
 
@@ -414,9 +438,13 @@ def main():
         print(f"{len(known_run)} known issues run, not counted", flush=True)
         if now_pass:
             print("known issues that now pass: " + ", ".join(now_pass), flush=True)
-    if args.json:
-        with open(args.json, "w") as handle:
-            json.dump({"results": results, "errors": errors}, handle, indent=1)
+    cpu_total = sum(r["cpu_seconds"] for r in results.values())
+    costliest = sorted(results, key=lambda n: results[n]["cpu_seconds"], reverse=True)[:COSTLIEST_SHOWN]
+    if costliest:
+        print(f"CPU time {cpu_total / 60:.1f} min in all; costliest: "
+              + ", ".join(f"{n} {results[n]['cpu_seconds']:.0f} s" for n in costliest), flush=True)
+    with open(args.json or os.path.join(args.out, "results.json"), "w") as handle:
+        json.dump({"results": results, "errors": errors, "cpu_seconds": round(cpu_total, 2)}, handle, indent=1)
     print(f"{passed} passed, {failed} failed", flush=True)
     return 1 if failed else 0
 
