@@ -12,6 +12,8 @@ import subprocess
 import sys
 from collections import defaultdict
 
+from run_tests import parse_known
+
 # the requirements' figure for lines and for branches
 TARGET = 90.0
 
@@ -125,17 +127,6 @@ def tally(points, excluded):
     return table
 
 
-def read_known(path):
-    known = {}
-    if os.path.exists(path):
-        with open(path) as handle:
-            for raw in handle:
-                text, _, reason = raw.partition("#")
-                if text.strip().startswith("cover."):
-                    known[text.strip()] = reason.strip()
-    return known
-
-
 def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
@@ -232,7 +223,9 @@ def main():
 
     # cover points of the test plan; a missed bin listed in the known issues as cover.GROUP.BIN is
     # reported and not counted, as a listed failing test is
-    known = read_known(os.path.join(root, "dv", "known_issues.list"))
+    known, known_errors = parse_known(os.path.join(root, "dv", "known_issues.list"))
+    for error in known_errors:
+        verdict(False, f"coverage known issue {error}")
     for pattern in read_tests(args.cover_points):
         names = sorted(name for name in groups if fnmatch.fnmatchcase(name, pattern))
         if not names:
