@@ -147,6 +147,7 @@ module lme_auction_read
   rel_t gen_pos;
   logic [1:0] gen_sides;
   logic gen_make;
+  logic [WORDS-1:0] occupied;
   logic [1:0] want_word;
   logic word_cursor;
   logic [1:0] next_found;
@@ -157,22 +158,6 @@ module lme_auction_read
   logic take_hashed;
   logic take_found;
   logic prepare;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, rword_t circular);
-    return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, circular});
-  endfunction
-
-  function automatic rword_t circular_word(rword_t relative, pos_t base_index);
-    return relative + base_index[LADDER_W-1:6];
-  endfunction
-
-  function automatic pos_t circular_pos(rel_t relative, pos_t base_index);
-    rel_t cidx;
-    cidx = relative + base_index[LADDER_W-1:0];
-    return pos_t'(cidx);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // bits of a word from the start of the range to its bound, in the walk direction
   function automatic word_t range_mask(rword_t word, rel_t from, rel_t to, logic up);
@@ -198,6 +183,14 @@ module lme_auction_read
     assign item_take[c] = i_en && o_item_valid[c] && i_item_ready[c];
   end
 
+  // words with a level on either side, counted from the base
+  always_comb begin
+    for (int i = 0; i < WORDS; i++) begin
+      occupied[i] = hdr_r.summary[SIDE_BUY][circular_word(widx_t'(i), hdr_r.base_index, WORD_W)] ||
+          hdr_r.summary[SIDE_SELL][circular_word(widx_t'(i), hdr_r.base_index, WORD_W)];
+    end
+  end
+
   // next word of each cursor with a level on either side, up to its bound
   always_comb begin
     for (int c = 0; c < 2; c++) begin
@@ -208,24 +201,16 @@ module lme_auction_read
         next_word_index[c] = start_r[c][LADDER_W-1:6];
       end else if (c == 0) begin
         for (int i = WORDS - 1; i >= 0; i--) begin
-          if ((hdr_r.summary[SIDE_BUY][widx_t'(circular_word(
-                  rword_t'(i), hdr_r.base_index
-              ))] || hdr_r.summary[SIDE_SELL][widx_t'(circular_word(
-                  rword_t'(i), hdr_r.base_index
-              ))]) && rword_t'(i) > asked_word_r[c] &&
-                  rword_t'(i) <= bound_r[c][LADDER_W-1:6]) begin
+          if (occupied[i] && rword_t'(i) > asked_word_r[c] &&
+              rword_t'(i) <= bound_r[c][LADDER_W-1:6]) begin
             next_found[c] = 1'b1;
             next_word_index[c] = rword_t'(i);
           end
         end
       end else begin
         for (int i = 0; i < WORDS; i++) begin
-          if ((hdr_r.summary[SIDE_BUY][widx_t'(circular_word(
-                  rword_t'(i), hdr_r.base_index
-              ))] || hdr_r.summary[SIDE_SELL][widx_t'(circular_word(
-                  rword_t'(i), hdr_r.base_index
-              ))]) && rword_t'(i) < asked_word_r[c] &&
-                  rword_t'(i) >= bound_r[c][LADDER_W-1:6]) begin
+          if (occupied[i] && rword_t'(i) < asked_word_r[c] &&
+              rword_t'(i) >= bound_r[c][LADDER_W-1:6]) begin
             next_found[c] = 1'b1;
             next_word_index[c] = rword_t'(i);
           end
@@ -344,7 +329,11 @@ module lme_auction_read
           key_valid_r <= 1'b1;
           if (pending_buy_r) begin
             key_tag_r <= pending_tag_r;
-            key_r <= {instrument_r, SIDE_BUY, circular_pos(pending_tag_r.pos, hdr_r.base_index)};
+            key_r <= {
+              instrument_r,
+              SIDE_BUY,
+              circular_pos(pos_t'(pending_tag_r.pos), hdr_r.base_index, LADDER_W)
+            };
             pending_buy_r <= 1'b0;
           end else begin
             current_r[gen_cursor].bits[0][gen_bit] <= 1'b0;
@@ -362,7 +351,7 @@ module lme_auction_read
             key_r <= {
               instrument_r,
               gen_sides[SIDE_SELL] ? SIDE_SELL : SIDE_BUY,
-              circular_pos(gen_pos, hdr_r.base_index)
+              circular_pos(pos_t'(gen_pos), hdr_r.base_index, LADDER_W)
             };
             if (gen_sides[SIDE_SELL] && gen_sides[SIDE_BUY]) begin
               pending_buy_r <= 1'b1;
@@ -412,7 +401,10 @@ module lme_auction_read
                 instrument_r,
                 side_e'(s),
                 circular_word(
-                    next_word_index[word_cursor], hdr_r.base_index)
+                    widx_t'(next_word_index[word_cursor]), hdr_r.base_index, WORD_W
+                ),
+                INSTR_IDX_W,
+                WORD_W
             );
           end
           if (|want_word) begin
@@ -476,9 +468,9 @@ module lme_auction_read
           next_r[back_word_cursor_r].word <= asked_word_r[back_word_cursor_r];
           // a word whose summary bit is clear holds stale bits
           for (int s = 0; s < 2; s++) begin
-            next_r[back_word_cursor_r].bits[s] <= (hdr_r.summary[s][widx_t'(circular_word(
-                asked_word_r[back_word_cursor_r], hdr_r.base_index
-            ))] ? back_bmp_r[s] : '0) & range_mask(
+            next_r[back_word_cursor_r].bits[s] <= (hdr_r.summary[s][circular_word(
+                widx_t'(asked_word_r[back_word_cursor_r]), hdr_r.base_index, WORD_W
+            )] ? back_bmp_r[s] : '0) & range_mask(
                 asked_word_r[back_word_cursor_r],
                 start_r[back_word_cursor_r],
                 bound_r[back_word_cursor_r],

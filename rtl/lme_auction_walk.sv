@@ -191,25 +191,9 @@ module lme_auction_walk
   logic hit;
   lidx_t hit_index;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, rword_t circular);
-    return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, circular});
-  endfunction
-
-  function automatic rword_t circular_word(rword_t relative, pos_t base_index);
-    return relative + base_index[LADDER_W-1:6];
-  endfunction
-
-  function automatic pos_t circular_pos(rel_t relative, pos_t base_index);
-    rel_t cidx;
-    cidx = relative + base_index[LADDER_W-1:0];
-    return pos_t'(cidx);
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // summary bit of a relative word
   function automatic logic summary_bit(hdr_t hdr, side_e side, rword_t relative);
-    return hdr.summary[side][widx_t'(circular_word(relative, hdr.base_index))];
+    return hdr.summary[side][circular_word(widx_t'(relative), hdr.base_index, WORD_W)];
   endfunction
 
   // next relative word in the walk direction with a summary bit set on one of the sides
@@ -344,7 +328,7 @@ module lme_auction_walk
   // prepare the next step from the state and the data of the last one
   always_comb begin
     rword_t word;
-    rword_t circular;
+    widx_t circular;
     logic found;
     logic up;
     logic [5:0] bit_index;
@@ -395,10 +379,24 @@ module lme_auction_walk
           work_nxt = WORK_RECORD;
         end else begin
           plan_nxt.bmp_rd = 2'b11;
-          plan_nxt.bmp_addr[SIDE_BUY] = bitmap_addr(msg_r.instrument, SIDE_BUY, circular_word(
-                                                    best_bid_r[LADDER_W-1:6], hdr_r.base_index));
-          plan_nxt.bmp_addr[SIDE_SELL] = bitmap_addr(msg_r.instrument, SIDE_SELL, circular_word(
-                                                     best_ask_r[LADDER_W-1:6], hdr_r.base_index));
+          plan_nxt.bmp_addr[SIDE_BUY] = bitmap_addr(
+            msg_r.instrument,
+            SIDE_BUY,
+            circular_word(
+              widx_t'(best_bid_r[LADDER_W-1:6]), hdr_r.base_index, WORD_W
+            ),
+            INSTR_IDX_W,
+            WORD_W
+          );
+          plan_nxt.bmp_addr[SIDE_SELL] = bitmap_addr(
+            msg_r.instrument,
+            SIDE_SELL,
+            circular_word(
+              widx_t'(best_ask_r[LADDER_W-1:6]), hdr_r.base_index, WORD_W
+            ),
+            INSTR_IDX_W,
+            WORD_W
+          );
           read_nxt = READ_BEST;
           step_nxt = 1'b1;
         end
@@ -516,7 +514,7 @@ module lme_auction_walk
             plan_nxt.key = {
               msg_r.instrument,
               side,
-              circular_pos({fill_scan_r[side].word, bit_index}, hdr_r.base_index)
+              circular_pos(pos_t'({fill_scan_r[side].word, bit_index}), hdr_r.base_index, LADDER_W)
             };
             read_nxt = READ_LOOKUP;
             step_nxt = 1'b1;
@@ -531,9 +529,10 @@ module lme_auction_walk
             );
             fill_scan_nxt[side].word = word;
             fill_scan_nxt[side].started = 1'b1;
-            circular = circular_word(word, hdr_r.base_index);
+            circular = circular_word(widx_t'(word), hdr_r.base_index, WORD_W);
             plan_nxt.bmp_rd[side] = 1'b1;
-            plan_nxt.bmp_addr[side] = bitmap_addr(msg_r.instrument, side, circular);
+            plan_nxt.bmp_addr[side] =
+                bitmap_addr(msg_r.instrument, side, circular, INSTR_IDX_W, WORD_W);
             read_nxt = READ_WORD;
             step_nxt = found;
           end
@@ -585,12 +584,12 @@ module lme_auction_walk
       writes_nxt.way_addr = way_bucket(cur.level_index, LEVEL_W);
       writes_nxt.way_data = '0;
       bits = fill_scan_r[side].orig[side] & beyond_mask(cur.pos[5:0], up);
-      circular = circular_word(cur.pos[LADDER_W-1:6], hdr_r.base_index);
+      circular = circular_word(widx_t'(cur.pos[LADDER_W-1:6]), hdr_r.base_index, WORD_W);
       writes_nxt.bmp_wr = 1'b1;
-      writes_nxt.bmp_addr = bitmap_addr(msg_r.instrument, side, circular);
+      writes_nxt.bmp_addr = bitmap_addr(msg_r.instrument, side, circular, INSTR_IDX_W, WORD_W);
       writes_nxt.bmp_data = bits;
       if (bits == '0) begin
-        hdr_nxt.summary[side][widx_t'(circular)] = 1'b0;
+        hdr_nxt.summary[side][circular] = 1'b0;
         writes_nxt.hdr_wr = 1'b1;
       end
       md_valid_nxt = 1'b1;

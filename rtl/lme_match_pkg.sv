@@ -367,6 +367,29 @@ package lme_match_pkg;
     return bidx_t'((idx & bucket_mask) >> 2);
   endfunction
 
+  // ladder helpers: a unit passes the widths of its build
+  function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, widx_t circular,
+                                            int unsigned instr_bits, int unsigned word_bits);
+    bmp_addr_t instrument_mask;
+    instrument_mask = (bmp_addr_t'(1) << instr_bits) - bmp_addr_t'(1);
+    return ((bmp_addr_t'(instrument) & instrument_mask) << (word_bits + 1))
+        | (bmp_addr_t'(side) << word_bits) | bmp_addr_t'(circular);
+  endfunction
+
+  // the masks wrap to all ones at the widest ladder
+  function automatic widx_t circular_word(widx_t relative, pos_t base_index,
+                                          int unsigned word_bits);
+    widx_t word_mask;
+    word_mask = (widx_t'(1) << word_bits) - widx_t'(1);
+    return (relative + widx_t'(base_index >> 6)) & word_mask;
+  endfunction
+
+  function automatic pos_t circular_pos(pos_t relative, pos_t base_index, int unsigned ladder_bits);
+    pos_t ladder_mask;
+    ladder_mask = (pos_t'(1) << ladder_bits) - pos_t'(1);
+    return (relative + base_index) & ladder_mask;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
