@@ -95,6 +95,13 @@ number of cores) and ``SIM=verilator`` changes the simulator. Each test runs in
 list with absolute paths. The runner passes ``+lme_root=<repository root>``, so
 that a testbench can find data files.
 
+Every result is written with its wall-clock and processor seconds to
+``results.json`` in the output folder (``build/test/`` for ``make test``), and
+the summary before the closing count gives the total processor time and the
+ten costliest runs. The processor time of a run is the user and system time of
+the simulator and of every process it waited for. Under Verilator a compile
+counts once, against the test that made it.
+
 List format
 ~~~~~~~~~~~
 
