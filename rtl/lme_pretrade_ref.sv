@@ -62,6 +62,7 @@ module lme_pretrade_ref
   logic [DIVIDEND_W-1:0] quotient;
   qty_t remainder;
   logic overflow;
+  // one division is in flight at a time, so the divider's tag is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   logic div_tag;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -69,6 +69,7 @@ module lme_replay
   logic due_rst_n;
   logic due_push;
   logic due_room;
+  // the queue's fill level is not needed, because due_room alone holds a record back
   /* verilator lint_off UNUSEDSIGNAL */
   logic [DUE_COUNT_W-1:0] due_count;
   logic due_empty;
