@@ -18,8 +18,10 @@ contexts and keep trading.
 ======================  ==================================================================
 module                  contents
 ======================  ==================================================================
-``lme_auction_walk``    the walk: best bid and ask, auction record, fills, level and order
-                        writes, the steps it hands the core
+``lme_auction_walk``    the walk: its step sequence, best bid and ask, auction record and
+                        the steps it hands the core
+``lme_auction_fill``    the fill cursors: their scans, levels and orders, and the fill,
+                        stop and level delete steps
 ``lme_auction_read``    the reader: both ends of the crossed range, one lookup and one
                         level read a step
 ``lme_auction``         the price search
@@ -286,8 +288,8 @@ than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit
 testbench keeps each level within 32 bits.
 
 The mutant table holds six rows of the price search (M038 to M043, test
-``auction_random``) and four of the walk and the reader (M044 to M047, test
-``match_auction``). All but M038 were killed. M038 sets the reset value of the
+``auction_random``) and four of the fill cursors and the reader (M044 to M047,
+test ``match_auction``). All but M038 were killed. M038 sets the reset value of the
 high cursor's end flag to one. The flag is cleared in every enabled cycle in
 which the search is idle, so it is always zero when a search starts, and the
 fault cannot be seen at the ports. It survives its test and is proved

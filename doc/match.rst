@@ -27,9 +27,9 @@ module                  contents
 ``lme_match_issue``     issue stage: the reads of the next step of one context
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step
 ``lme_match_walk``      execute stage of a walk step
-``lme_auction_walk``    auction walk of an uncrossing INSTR_PHASE, with its reader
-                        ``lme_auction_read`` and price search ``lme_auction`` (see the
-                        auction unit document)
+``lme_auction_walk``    auction walk of an uncrossing INSTR_PHASE, with its fill cursors
+                        ``lme_auction_fill``, reader ``lme_auction_read`` and price
+                        search ``lme_auction`` (see the auction unit document)
 ``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
 ``lme_match_hash``      state hash updates of the execute stage, registered
 ``lme_match_prorata``   pro-rata build: owner of the allocation unit, level requests,

@@ -435,7 +435,9 @@ TS_REGRESSION, STORE_FULL and IOC_REMAINDER, which are listed in
 ``dv/known_issues.list`` as ``cover.report_reason.*`` and reported without
 being counted, and 111 passed, 0 failed. The lowest files were ``lme_regs``
 (79.5% of lines, 75.0% of branches), ``lme_auction_read`` (93.4%, 87.9%) and
-``lme_auction_walk`` (96.7%, 87.0%). The table below is from the earlier run.
+``lme_auction_walk`` (96.7%, 87.0%), measured before the fill cursors were
+split from the walk into ``lme_auction_fill``. The table below is from the
+earlier run.
 
 ``make coverage`` was run at JOBS=3 on this machine while other jobs shared
 it, and took 32 minutes of wall-clock time (40 minutes of processor time).

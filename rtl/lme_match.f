@@ -2,6 +2,7 @@
 rtl/lme_match_pkg.sv
 rtl/lme_auction.sv
 rtl/lme_auction_read.sv
+rtl/lme_auction_fill.sv
 rtl/lme_auction_walk.sv
 rtl/lme_alloc_fifo.sv
 rtl/lme_alloc_prorata_scan.sv

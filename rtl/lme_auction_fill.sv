@@ -1,0 +1,456 @@
+module lme_auction_fill
+  import lme_pkg::*;
+  import lme_match_pkg::*;
+#(
+    parameter  int NUM_INSTRUMENTS = 512,
+    parameter  int NUM_LEVELS      = 16384,
+    parameter  int LADDER_TICKS    = 2048,
+    localparam int LADDER_W        = $clog2(LADDER_TICKS),
+    localparam int WORD_W          = $clog2(LADDER_TICKS / WORD_TICKS)
+) (
+    input  logic                                 i_clk,
+    input  logic                                 i_rst_n,
+    input  logic                                 i_en,
+    input  hdr_t                                 i_start_hdr,
+    output logic      [         1:0]             o_best_valid,
+    output logic      [         1:0][WORD_W-1:0] o_best_word,
+    input  logic                                 i_start,
+    input  logic                                 i_record,
+    input  vol_t                                 i_volume,
+    input  logic                                 i_prepare,
+    input  logic                                 i_fill,
+    input  logic                                 i_stop,
+    input  logic                                 i_take,
+    input  core_msg_t                            i_msg,
+    input  hdr_t                                 i_hdr,
+    input  logic      [LADDER_W-1:0]             i_pos,
+    input  price_t                               i_price,
+    input  word_t     [         1:0]             i_bmp_data,
+    input  logic                                 i_hit,
+    input  lidx_t                                i_hit_index,
+    input  lvl_rec_t                             i_lvl_data,
+    input  ord_rec_t                             i_ord_data,
+    input  oidx_t                                i_next_data,
+    output logic                                 o_step,
+    output logic                                 o_stop,
+    output logic                                 o_end,
+    output plan_t                                o_plan,
+    output writes_t                              o_writes,
+    output hdr_t                                 o_hdr,
+    output logic      [         1:0]             o_rpt_valid,
+    output report_t   [         1:0]             o_rpt,
+    output logic                                 o_md_valid,
+    output md_event_t                            o_md,
+    output logic      [         1:0]             o_unlink_valid,
+    output oidx_t     [         1:0]             o_unlink_index,
+    output logic                                 o_fill
+);
+
+  localparam int WORDS = LADDER_TICKS / WORD_TICKS;
+  localparam int LEVEL_W = $clog2(NUM_LEVELS);
+  localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
+
+  typedef logic [LADDER_W-1:0] rel_t;
+  typedef logic [WORD_W-1:0] rword_t;
+
+  // what the executed step read
+  typedef enum logic [2:0] {
+    READ_NONE,
+    READ_WORD,
+    READ_LOOKUP,
+    READ_LEVEL,
+    READ_ORDER
+  } read_e;
+
+  // scan of the fill cursor of one side
+  typedef struct packed {
+    logic loaded;
+    logic started;
+    rword_t word;
+    word_t [1:0] bits;
+    word_t [1:0] orig;
+  } scan_t;
+
+  // level and order under a fill cursor
+  typedef struct packed {
+    logic level_valid;
+    logic level_changed;
+    logic level_delete;
+    lidx_t level_index;
+    lvl_rec_t level;
+    rel_t pos;
+    logic order_valid;
+    logic order_changed;
+    oidx_t order_index;
+    ord_rec_t order;
+    oidx_t order_next;
+    logic found_valid;
+    lidx_t found_index;
+  } cursor_t;
+
+  read_e read_r;
+  logic lookup_side_r;
+  logic both_ended_r;
+
+  // index 0 the buy side from the best bid down, 1 the sell side from the best ask up
+  scan_t [1:0] fill_scan_r;
+  cursor_t [1:0] cursor_r;
+  vol_t left_r;
+
+  read_e read_nxt;
+  logic both_ended_nxt;
+  scan_t [1:0] fill_scan_nxt;
+  cursor_t [1:0] cursor_nxt;
+  vol_t left_nxt;
+  logic lookup_side_nxt;
+
+  // summary bit of a relative word
+  function automatic logic summary_bit(hdr_t hdr, side_e side, rword_t relative);
+    return hdr.summary[side][circular_word(widx_t'(relative), hdr.base_index, WORD_W)];
+  endfunction
+
+  // next relative word in the walk direction with a summary bit set on one of the sides
+  function automatic logic next_word(hdr_t hdr, logic [1:0] sides, logic started, rword_t from,
+                                     logic up, output rword_t found);
+    logic any;
+    logic [1:0] side_bits;
+    any   = 1'b0;
+    found = '0;
+    if (up) begin
+      for (int i = WORDS - 1; i >= 0; i--) begin
+        side_bits[0] = summary_bit(hdr, SIDE_BUY, rword_t'(i));
+        side_bits[1] = summary_bit(hdr, SIDE_SELL, rword_t'(i));
+        if (|(side_bits & sides) && (!started || rword_t'(i) > from)) begin
+          any   = 1'b1;
+          found = rword_t'(i);
+        end
+      end
+    end else begin
+      for (int i = 0; i < WORDS; i++) begin
+        side_bits[0] = summary_bit(hdr, SIDE_BUY, rword_t'(i));
+        side_bits[1] = summary_bit(hdr, SIDE_SELL, rword_t'(i));
+        if (|(side_bits & sides) && (!started || rword_t'(i) < from)) begin
+          any   = 1'b1;
+          found = rword_t'(i);
+        end
+      end
+    end
+    return any;
+  endfunction
+
+  // bits of a word that lie on the walk's side of a bound, the bound included
+  function automatic word_t bound_mask(rword_t word, rel_t bound, logic up);
+    word_t mask;
+    if (word == bound[LADDER_W-1:6]) begin
+      mask = beyond_mask(bound[5:0], !up) | (word_t'(1) << bound[5:0]);
+    end else begin
+      mask = '1;
+    end
+    return mask;
+  endfunction
+
+  // words of the best bid and ask at the start
+  always_comb begin
+    o_best_valid[SIDE_BUY] = next_word(i_start_hdr, 2'b01, 1'b0, '0, 1'b0, o_best_word[SIDE_BUY]);
+    o_best_valid[SIDE_SELL] = next_word(i_start_hdr, 2'b10, 1'b0, '0, 1'b1, o_best_word[SIDE_SELL]);
+  end
+
+  // prepare the next fill or stop step from the cursors and the data of the last step
+  always_comb begin
+    rword_t word;
+    widx_t circular;
+    logic found;
+    logic up;
+    logic [5:0] bit_index;
+    word_t bits;
+    qty_t quantity;
+    logic [1:0] ends;
+    side_e side;
+    cursor_t cur;
+    logic delete_level;
+    logic [1:0] stopping;
+
+    read_nxt = READ_NONE;
+    o_step = 1'b0;
+    o_stop = 1'b0;
+    o_end = 1'b0;
+    o_plan = '0;
+    o_writes = '0;
+    o_hdr = i_hdr;
+    o_rpt_valid = '0;
+    o_rpt = '0;
+    o_md_valid = 1'b0;
+    o_md = '0;
+    o_unlink_valid = '0;
+    o_unlink_index = '0;
+    o_fill = 1'b0;
+    fill_scan_nxt = fill_scan_r;
+    cursor_nxt = cursor_r;
+    left_nxt = left_r;
+    lookup_side_nxt = lookup_side_r;
+    both_ended_nxt = both_ended_r;
+    word = '0;
+    circular = '0;
+    found = 1'b0;
+    up = 1'b0;
+    bit_index = '0;
+    bits = '0;
+    quantity = '0;
+    ends = '0;
+    side = SIDE_BUY;
+    cur = '0;
+    delete_level = 1'b0;
+    stopping = '0;
+
+    // the auction record's step loads the volume to fill
+    if (i_record) begin
+      left_nxt = i_volume;
+    end
+
+    // one fill of the two cursors, or the reads and writes around it
+    if (i_fill) begin
+      if (both_ended_r) begin
+        // both orders ended in the last fill: the sell order's record is written here, and
+        // its unlink goes with the write so that its handle cannot come back before it
+        o_writes.ord_wr = 1'b1;
+        o_writes.ord_addr = cursor_r[SIDE_SELL].order_index;
+        o_writes.ord_data = cursor_r[SIDE_SELL].order;
+        o_unlink_valid[SIDE_SELL] = 1'b1;
+        o_unlink_index[SIDE_SELL] = cursor_r[SIDE_SELL].order_index;
+        both_ended_nxt = 1'b0;
+        o_step = 1'b1;
+      end else if (left_r == '0) begin
+        o_stop = 1'b1;
+      end else if (cursor_r[SIDE_BUY].level_delete || cursor_r[SIDE_SELL].level_delete) begin
+        delete_level = 1'b1;
+        side = side_e'(!cursor_r[SIDE_BUY].level_delete);
+      end else if (cursor_r[SIDE_BUY].order_valid && cursor_r[SIDE_SELL].order_valid) begin
+        // the fill at the auction price, the buy order's report first
+        quantity = (cursor_r[SIDE_BUY].order.leaves < cursor_r[SIDE_SELL].order.leaves)
+            ? cursor_r[SIDE_BUY].order.leaves : cursor_r[SIDE_SELL].order.leaves;
+        o_fill = 1'b1;
+        left_nxt = left_r - vol_t'(quantity);
+        for (int s = 0; s < 2; s++) begin
+          cur = cursor_r[s];
+          cur.order.leaves = cursor_r[s].order.leaves - quantity;
+          cur.order_changed = 1'b1;
+          cur.level.qty = cursor_r[s].level.qty - quantity;
+          cur.level_changed = 1'b1;
+          o_rpt_valid[s] = 1'b1;
+          o_rpt[s] = rest_report(
+            cursor_r[s].order,
+            i_msg,
+            RPT_FILL,
+            RSN_NONE,
+            1'b0,
+            cur.order.leaves == '0,
+            i_price,
+            quantity,
+            cur.order.leaves
+          );
+          if (cur.order.leaves == '0) begin
+            ends[s] = 1'b1;
+            cur.order.live = 1'b0;
+            cur.order_valid = 1'b0;
+            cur.level.count = cursor_r[s].level.count - 1;
+            cur.level.head = cursor_r[s].order_next;
+            cur.level.top = 1'b0;
+            cur.level_delete = cur.level.count == '0;
+            o_unlink_valid[s] = 1'b1;
+            o_unlink_index[s] = cursor_r[s].order_index;
+          end
+          cursor_nxt[s] = cur;
+        end
+        // one order record a step, the buy order's first
+        side = ends[SIDE_BUY] ? SIDE_BUY : SIDE_SELL;
+        o_writes.ord_wr = |ends;
+        o_writes.ord_addr = cursor_r[side].order_index;
+        o_writes.ord_data = cursor_nxt[side].order;
+        both_ended_nxt = &ends;
+        o_unlink_valid[SIDE_SELL] = ends[SIDE_SELL] && !ends[SIDE_BUY];
+        o_step = 1'b1;
+      end else begin
+        // a cursor without an order reads the next one, from its level or a new level
+        side = side_e'(cursor_r[SIDE_BUY].order_valid);
+        cur = cursor_r[side];
+        up = side == SIDE_SELL;
+        lookup_side_nxt = side;
+        bits = fill_scan_r[side].bits[side] & bound_mask(fill_scan_r[side].word, i_pos, up);
+        if (cur.level_valid) begin
+          o_plan.ord_rd = 1'b1;
+          o_plan.next_rd = 1'b1;
+          o_plan.ord_addr = cur.level.head;
+          o_plan.link_addr = cur.level.head;
+          cursor_nxt[side].order_index = cur.level.head;
+          read_nxt = READ_ORDER;
+          o_step = 1'b1;
+        end else if (cur.found_valid) begin
+          o_plan.lvl_rd = 1'b1;
+          o_plan.lvl_addr = cur.found_index;
+          cursor_nxt[side].level_index = cur.found_index;
+          read_nxt = READ_LEVEL;
+          o_step = 1'b1;
+        end else if (fill_scan_r[side].loaded && bits != '0) begin
+          bit_index = first_bit(bits, up);
+          fill_scan_nxt[side].bits[side][bit_index] = 1'b0;
+          cursor_nxt[side].pos = {fill_scan_r[side].word, bit_index};
+          o_plan.bkt_rd = 1'b1;
+          o_plan.key = {
+            i_msg.instrument,
+            side,
+            circular_pos(pos_t'({fill_scan_r[side].word, bit_index}), i_hdr.base_index, LADDER_W)
+          };
+          read_nxt = READ_LOOKUP;
+          o_step = 1'b1;
+        end else begin
+          found = next_word(
+            i_hdr,
+            (side == SIDE_BUY) ? 2'b01 : 2'b10,
+            fill_scan_r[side].started,
+            fill_scan_r[side].word,
+            up,
+            word
+          );
+          fill_scan_nxt[side].word = word;
+          fill_scan_nxt[side].started = 1'b1;
+          circular = circular_word(widx_t'(word), i_hdr.base_index, WORD_W);
+          o_plan.bmp_rd[side] = 1'b1;
+          o_plan.bmp_addr[side] =
+              bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
+          read_nxt = READ_WORD;
+          o_step = found;
+        end
+      end
+    end
+
+    // the cursors stop: a partly filled order and its level are written back
+    if (i_stop) begin
+      stopping[SIDE_BUY] = cursor_r[SIDE_BUY].level_delete
+          || (cursor_r[SIDE_BUY].level_valid && cursor_r[SIDE_BUY].level_changed);
+      stopping[SIDE_SELL] = cursor_r[SIDE_SELL].level_delete
+          || (cursor_r[SIDE_SELL].level_valid && cursor_r[SIDE_SELL].level_changed);
+      side = side_e'(!stopping[SIDE_BUY]);
+      cur = cursor_r[side];
+      if (!(|stopping)) begin
+        o_end = 1'b1;
+      end else if (cur.level_delete) begin
+        delete_level = 1'b1;
+      end else begin
+        if (cur.order_valid && cur.order_changed) begin
+          o_writes.ord_wr   = 1'b1;
+          o_writes.ord_addr = cur.order_index;
+          o_writes.ord_data = cur.order;
+        end
+        o_writes.lvl_wr = 1'b1;
+        o_writes.lvl_addr = cur.level_index;
+        o_writes.lvl_data = cur.level;
+        o_md_valid = 1'b1;
+        o_md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.qty,
+                       cur.level.count, '0, '0);
+        cursor_nxt[side].level_changed = 1'b0;
+        o_step = 1'b1;
+      end
+    end
+
+    // a level that lost its last order leaves the book, the buy side's first
+    if (delete_level) begin
+      cur = cursor_r[side];
+      up = side == SIDE_SELL;
+      o_writes.way_wr = 1'b1;
+      o_writes.way_sel = way_select(cur.level_index, LEVEL_W);
+      o_writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
+      o_writes.way_data = '0;
+      bits = fill_scan_r[side].orig[side] & beyond_mask(cur.pos[5:0], up);
+      circular = circular_word(widx_t'(cur.pos[LADDER_W-1:6]), i_hdr.base_index, WORD_W);
+      o_writes.bmp_wr = 1'b1;
+      o_writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
+      o_writes.bmp_data = bits;
+      if (bits == '0) begin
+        o_hdr.summary[side][circular] = 1'b0;
+        o_writes.hdr_wr = 1'b1;
+      end
+      o_md_valid = 1'b1;
+      o_md = make_md(i_msg, MD_LEVEL_DELETE, side, cur.level.price, '0, '0, '0, '0);
+      cursor_nxt[side].level_delete = 1'b0;
+      cursor_nxt[side].level_valid = 1'b0;
+      o_step = 1'b1;
+    end
+
+    // a step that writes an order record also reads it, so the old record is seen at its write
+    if (o_writes.ord_wr) begin
+      o_plan.ord_rd   = 1'b1;
+      o_plan.ord_addr = o_writes.ord_addr;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_r <= READ_NONE;
+      lookup_side_r <= 1'b0;
+      both_ended_r <= '0;
+      fill_scan_r <= '0;
+      cursor_r <= '0;
+      left_r <= '0;
+    end else if (i_en) begin
+      if (i_start) begin
+        both_ended_r <= 1'b0;
+        fill_scan_r <= '0;
+        cursor_r <= '0;
+      end
+
+      if (i_prepare) begin
+        read_r <= read_nxt;
+        fill_scan_r <= fill_scan_nxt;
+        cursor_r <= cursor_nxt;
+        left_r <= left_nxt;
+        lookup_side_r <= lookup_side_nxt;
+        both_ended_r <= both_ended_nxt;
+      end
+
+      // the data of the executed step is taken in
+      if (i_take) begin
+        case (read_r)
+          READ_WORD: begin
+            fill_scan_r[lookup_side_r].loaded <= 1'b1;
+            fill_scan_r[lookup_side_r].bits[lookup_side_r] <= i_bmp_data[lookup_side_r];
+            fill_scan_r[lookup_side_r].orig[lookup_side_r] <= i_bmp_data[lookup_side_r];
+          end
+          READ_LOOKUP: begin
+            cursor_r[lookup_side_r].found_valid <= 1'b1;
+            cursor_r[lookup_side_r].found_index <= i_hit_index;
+          end
+          READ_LEVEL: begin
+            cursor_r[lookup_side_r].found_valid <= 1'b0;
+            cursor_r[lookup_side_r].level_valid <= 1'b1;
+            cursor_r[lookup_side_r].level_changed <= 1'b0;
+            cursor_r[lookup_side_r].level <= i_lvl_data;
+          end
+          READ_ORDER: begin
+            cursor_r[lookup_side_r].order_valid <= 1'b1;
+            cursor_r[lookup_side_r].order_changed <= 1'b0;
+            cursor_r[lookup_side_r].order <= i_ord_data;
+            cursor_r[lookup_side_r].order_next <= i_next_data;
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // assertions
+  a_start_or_prepare :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(i_start && (i_prepare || i_take)) && !(i_prepare && i_take));
+
+  a_fill_or_stop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fill && i_stop));
+
+  a_lookup_hits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take && read_r == READ_LOOKUP |-> i_hit);
+
+  a_fill_orders_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take && read_r == READ_ORDER |-> i_ord_data.live);
+
+endmodule
