@@ -8,42 +8,34 @@ module lme_auction_fill
     localparam int LADDER_W        = $clog2(LADDER_TICKS),
     localparam int WORD_W          = $clog2(LADDER_TICKS / WORD_TICKS)
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_en,
-    input  hdr_t                                 i_start_hdr,
-    output logic      [         1:0]             o_best_valid,
-    output logic      [         1:0][WORD_W-1:0] o_best_word,
-    input  logic                                 i_start,
-    input  logic                                 i_record,
-    input  vol_t                                 i_volume,
-    input  logic                                 i_prepare,
-    input  logic                                 i_fill,
-    input  logic                                 i_stop,
-    input  logic                                 i_take,
-    input  core_msg_t                            i_msg,
-    input  hdr_t                                 i_hdr,
-    input  logic      [LADDER_W-1:0]             i_pos,
-    input  price_t                               i_price,
-    input  word_t     [         1:0]             i_bmp_data,
-    input  logic                                 i_hit,
-    input  lidx_t                                i_hit_index,
-    input  lvl_rec_t                             i_lvl_data,
-    input  ord_rec_t                             i_ord_data,
-    input  oidx_t                                i_next_data,
-    output logic                                 o_step,
-    output logic                                 o_stop,
-    output logic                                 o_end,
-    output plan_t                                o_plan,
-    output writes_t                              o_writes,
-    output hdr_t                                 o_hdr,
-    output logic      [         1:0]             o_rpt_valid,
-    output report_t   [         1:0]             o_rpt,
-    output logic                                 o_md_valid,
-    output md_event_t                            o_md,
-    output logic      [         1:0]             o_unlink_valid,
-    output oidx_t     [         1:0]             o_unlink_index,
-    output logic                                 o_fill
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
+    input  logic                                     i_en,
+    input  hdr_t                                     i_start_hdr,
+    output logic          [         1:0]             o_best_valid,
+    output logic          [         1:0][WORD_W-1:0] o_best_word,
+    input  logic                                     i_start,
+    input  logic                                     i_record,
+    input  vol_t                                     i_volume,
+    input  logic                                     i_prepare,
+    input  logic                                     i_fill,
+    input  logic                                     i_stop,
+    input  logic                                     i_take,
+    input  core_msg_t                                i_msg,
+    input  hdr_t                                     i_hdr,
+    input  logic          [LADDER_W-1:0]             i_pos,
+    input  price_t                                   i_price,
+    input  word_t         [         1:0]             i_bmp_data,
+    input  logic                                     i_hit,
+    input  lidx_t                                    i_hit_index,
+    input  lvl_rec_t                                 i_lvl_data,
+    input  ord_rec_t                                 i_ord_data,
+    input  oidx_t                                    i_next_data,
+    output logic                                     o_request,
+    output logic                                     o_stop,
+    output logic                                     o_end,
+    output plan_t                                    o_plan,
+    output auction_step_t                            o_step
 );
 
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
@@ -171,19 +163,12 @@ module lme_auction_fill
     logic [1:0] stopping;
 
     read_nxt = READ_NONE;
-    o_step = 1'b0;
+    o_request = 1'b0;
     o_stop = 1'b0;
     o_end = 1'b0;
     o_plan = '0;
-    o_writes = '0;
-    o_hdr = i_hdr;
-    o_rpt_valid = '0;
-    o_rpt = '0;
-    o_md_valid = 1'b0;
-    o_md = '0;
-    o_unlink_valid = '0;
-    o_unlink_index = '0;
-    o_fill = 1'b0;
+    o_step = '0;
+    o_step.hdr = i_hdr;
     fill_scan_nxt = fill_scan_r;
     cursor_nxt = cursor_r;
     left_nxt = left_r;
@@ -212,13 +197,13 @@ module lme_auction_fill
       if (both_ended_r) begin
         // both orders ended in the last fill: the sell order's record is written here, and
         // its unlink goes with the write so that its handle cannot come back before it
-        o_writes.ord_wr = 1'b1;
-        o_writes.ord_addr = cursor_r[SIDE_SELL].order_index;
-        o_writes.ord_data = cursor_r[SIDE_SELL].order;
-        o_unlink_valid[SIDE_SELL] = 1'b1;
-        o_unlink_index[SIDE_SELL] = cursor_r[SIDE_SELL].order_index;
+        o_step.writes.ord_wr = 1'b1;
+        o_step.writes.ord_addr = cursor_r[SIDE_SELL].order_index;
+        o_step.writes.ord_data = cursor_r[SIDE_SELL].order;
+        o_step.unlink_valid[SIDE_SELL] = 1'b1;
+        o_step.unlink_index[SIDE_SELL] = cursor_r[SIDE_SELL].order_index;
         both_ended_nxt = 1'b0;
-        o_step = 1'b1;
+        o_request = 1'b1;
       end else if (left_r == '0) begin
         o_stop = 1'b1;
       end else if (cursor_r[SIDE_BUY].level_delete || cursor_r[SIDE_SELL].level_delete) begin
@@ -228,7 +213,7 @@ module lme_auction_fill
         // the fill at the auction price, the buy order's report first
         quantity = (cursor_r[SIDE_BUY].order.leaves < cursor_r[SIDE_SELL].order.leaves)
             ? cursor_r[SIDE_BUY].order.leaves : cursor_r[SIDE_SELL].order.leaves;
-        o_fill = 1'b1;
+        o_step.fill = 1'b1;
         left_nxt = left_r - vol_t'(quantity);
         for (int s = 0; s < 2; s++) begin
           cur = cursor_r[s];
@@ -236,8 +221,8 @@ module lme_auction_fill
           cur.order_changed = 1'b1;
           cur.level.qty = cursor_r[s].level.qty - quantity;
           cur.level_changed = 1'b1;
-          o_rpt_valid[s] = 1'b1;
-          o_rpt[s] = rest_report(
+          o_step.rpt_valid[s] = 1'b1;
+          o_step.rpt[s] = rest_report(
             cursor_r[s].order,
             i_msg,
             RPT_FILL,
@@ -256,19 +241,19 @@ module lme_auction_fill
             cur.level.head = cursor_r[s].order_next;
             cur.level.top = 1'b0;
             cur.level_delete = cur.level.count == '0;
-            o_unlink_valid[s] = 1'b1;
-            o_unlink_index[s] = cursor_r[s].order_index;
+            o_step.unlink_valid[s] = 1'b1;
+            o_step.unlink_index[s] = cursor_r[s].order_index;
           end
           cursor_nxt[s] = cur;
         end
         // one order record a step, the buy order's first
         side = ends[SIDE_BUY] ? SIDE_BUY : SIDE_SELL;
-        o_writes.ord_wr = |ends;
-        o_writes.ord_addr = cursor_r[side].order_index;
-        o_writes.ord_data = cursor_nxt[side].order;
+        o_step.writes.ord_wr = |ends;
+        o_step.writes.ord_addr = cursor_r[side].order_index;
+        o_step.writes.ord_data = cursor_nxt[side].order;
         both_ended_nxt = &ends;
-        o_unlink_valid[SIDE_SELL] = ends[SIDE_SELL] && !ends[SIDE_BUY];
-        o_step = 1'b1;
+        o_step.unlink_valid[SIDE_SELL] = ends[SIDE_SELL] && !ends[SIDE_BUY];
+        o_request = 1'b1;
       end else begin
         // a cursor without an order reads the next one, from its level or a new level
         side = side_e'(cursor_r[SIDE_BUY].order_valid);
@@ -283,13 +268,13 @@ module lme_auction_fill
           o_plan.link_addr = cur.level.head;
           cursor_nxt[side].order_index = cur.level.head;
           read_nxt = READ_ORDER;
-          o_step = 1'b1;
+          o_request = 1'b1;
         end else if (cur.found_valid) begin
           o_plan.lvl_rd = 1'b1;
           o_plan.lvl_addr = cur.found_index;
           cursor_nxt[side].level_index = cur.found_index;
           read_nxt = READ_LEVEL;
-          o_step = 1'b1;
+          o_request = 1'b1;
         end else if (fill_scan_r[side].loaded && bits != '0) begin
           bit_index = first_bit(bits, up);
           fill_scan_nxt[side].bits[side][bit_index] = 1'b0;
@@ -301,7 +286,7 @@ module lme_auction_fill
             circular_pos(pos_t'({fill_scan_r[side].word, bit_index}), i_hdr.base_index, LADDER_W)
           };
           read_nxt = READ_LOOKUP;
-          o_step = 1'b1;
+          o_request = 1'b1;
         end else begin
           found = next_word(
             i_hdr,
@@ -318,7 +303,7 @@ module lme_auction_fill
           o_plan.bmp_addr[side] =
               bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
           read_nxt = READ_WORD;
-          o_step = found;
+          o_request = found;
         end
       end
     end
@@ -337,18 +322,18 @@ module lme_auction_fill
         delete_level = 1'b1;
       end else begin
         if (cur.order_valid && cur.order_changed) begin
-          o_writes.ord_wr   = 1'b1;
-          o_writes.ord_addr = cur.order_index;
-          o_writes.ord_data = cur.order;
+          o_step.writes.ord_wr   = 1'b1;
+          o_step.writes.ord_addr = cur.order_index;
+          o_step.writes.ord_data = cur.order;
         end
-        o_writes.lvl_wr = 1'b1;
-        o_writes.lvl_addr = cur.level_index;
-        o_writes.lvl_data = cur.level;
-        o_md_valid = 1'b1;
-        o_md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.qty,
-                       cur.level.count, '0, '0);
+        o_step.writes.lvl_wr = 1'b1;
+        o_step.writes.lvl_addr = cur.level_index;
+        o_step.writes.lvl_data = cur.level;
+        o_step.md_valid = 1'b1;
+        o_step.md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.qty,
+                            cur.level.count, '0, '0);
         cursor_nxt[side].level_changed = 1'b0;
-        o_step = 1'b1;
+        o_request = 1'b1;
       end
     end
 
@@ -356,30 +341,30 @@ module lme_auction_fill
     if (delete_level) begin
       cur = cursor_r[side];
       up = side == SIDE_SELL;
-      o_writes.way_wr = 1'b1;
-      o_writes.way_sel = way_select(cur.level_index, LEVEL_W);
-      o_writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
-      o_writes.way_data = '0;
+      o_step.writes.way_wr = 1'b1;
+      o_step.writes.way_sel = way_select(cur.level_index, LEVEL_W);
+      o_step.writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
+      o_step.writes.way_data = '0;
       bits = fill_scan_r[side].orig[side] & beyond_mask(cur.pos[5:0], up);
       circular = circular_word(widx_t'(cur.pos[LADDER_W-1:6]), i_hdr.base_index, WORD_W);
-      o_writes.bmp_wr = 1'b1;
-      o_writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
-      o_writes.bmp_data = bits;
+      o_step.writes.bmp_wr = 1'b1;
+      o_step.writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
+      o_step.writes.bmp_data = bits;
       if (bits == '0) begin
-        o_hdr.summary[side][circular] = 1'b0;
-        o_writes.hdr_wr = 1'b1;
+        o_step.hdr.summary[side][circular] = 1'b0;
+        o_step.writes.hdr_wr = 1'b1;
       end
-      o_md_valid = 1'b1;
-      o_md = make_md(i_msg, MD_LEVEL_DELETE, side, cur.level.price, '0, '0, '0, '0);
+      o_step.md_valid = 1'b1;
+      o_step.md = make_md(i_msg, MD_LEVEL_DELETE, side, cur.level.price, '0, '0, '0, '0);
       cursor_nxt[side].level_delete = 1'b0;
       cursor_nxt[side].level_valid = 1'b0;
-      o_step = 1'b1;
+      o_request = 1'b1;
     end
 
     // a step that writes an order record also reads it, so the old record is seen at its write
-    if (o_writes.ord_wr) begin
+    if (o_step.writes.ord_wr) begin
       o_plan.ord_rd   = 1'b1;
-      o_plan.ord_addr = o_writes.ord_addr;
+      o_plan.ord_addr = o_step.writes.ord_addr;
     end
   end
 

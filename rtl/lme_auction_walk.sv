@@ -8,34 +8,25 @@ module lme_auction_walk
     parameter  int NUM_CONTEXTS    = 8,
     localparam int CTX_W           = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_en,
-    input  logic                                  i_start,
-    input  logic      [      CTX_W-1:0]           i_start_ctx,
-    input  core_msg_t                             i_start_msg,
-    input  hdr_t                                  i_start_hdr,
-    input  logic                                  i_issued,
-    input  logic                                  i_exec,
-    input  ord_rec_t                              i_ord_data,
-    input  oidx_t                                 i_next_data,
-    input  lvl_rec_t                              i_lvl_data,
-    input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
-    input  word_t     [            1:0]           i_bmp_data,
-    output logic                                  o_busy,
-    output logic                                  o_req,
-    output logic      [      CTX_W-1:0]           o_ctx,
-    output plan_t                                 o_plan,
-    output writes_t                               o_writes,
-    output hdr_t                                  o_hdr,
-    output logic      [            1:0]           o_rpt_valid,
-    output report_t   [            1:0]           o_rpt,
-    output logic                                  o_md_valid,
-    output md_event_t                             o_md,
-    output logic      [            1:0]           o_unlink_valid,
-    output oidx_t     [            1:0]           o_unlink_index,
-    output logic                                  o_fill,
-    output logic                                  o_back
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_en,
+    input  logic                                      i_start,
+    input  logic          [      CTX_W-1:0]           i_start_ctx,
+    input  core_msg_t                                 i_start_msg,
+    input  hdr_t                                      i_start_hdr,
+    input  logic                                      i_issued,
+    input  logic                                      i_exec,
+    input  ord_rec_t                                  i_ord_data,
+    input  oidx_t                                     i_next_data,
+    input  lvl_rec_t                                  i_lvl_data,
+    input  way_t          [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
+    input  word_t         [            1:0]           i_bmp_data,
+    output logic                                      o_busy,
+    output logic                                      o_req,
+    output logic          [      CTX_W-1:0]           o_ctx,
+    output plan_t                                     o_plan,
+    output auction_step_t                             o_step
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
@@ -72,7 +63,6 @@ module lme_auction_walk
   // the context and its command
   logic [CTX_W-1:0] ctx_r;
   core_msg_t msg_r;
-  hdr_t hdr_r;
   logic [1:0] ask_bid_valid_r;
   rel_t best_ask_r;
   rel_t best_bid_r;
@@ -81,17 +71,10 @@ module lme_auction_walk
   logic [1:0] start_valid;
   logic [1:0][WORD_W-1:0] start_word;
 
-  // step bundle, held from the request to the end of the execute cycle
+  // step bundle, held from the request to the end of the execute cycle, with the
+  // instrument's header as the walk keeps it
   plan_t plan_r;
-  writes_t writes_r;
-  logic [1:0] rpt_valid_r;
-  report_t [1:0] rpt_r;
-  logic md_valid_r;
-  md_event_t md_r;
-  logic [1:0] unlink_valid_r;
-  oidx_t [1:0] unlink_index_r;
-  logic fill_r;
-  logic back_r;
+  auction_step_t step_r;
 
   // price search and its reader
   logic search_start_r;
@@ -109,19 +92,11 @@ module lme_auction_walk
   auc_level_t [1:0] item;
 
   // fill cursors
-  logic fill_step;
+  logic fill_request;
   logic fill_stop;
   logic fill_end;
   plan_t fill_plan;
-  writes_t fill_writes;
-  hdr_t fill_hdr;
-  logic [1:0] fill_rpt_valid;
-  report_t [1:0] fill_rpt;
-  logic fill_md_valid;
-  md_event_t fill_md;
-  logic [1:0] fill_unlink_valid;
-  oidx_t [1:0] fill_unlink_index;
-  logic fill_fill;
+  auction_step_t fill_step;
 
   // read data of the last step
   word_t [1:0] bmp_r;
@@ -134,17 +109,8 @@ module lme_auction_walk
   work_e work_nxt;
   logic read_best_nxt;
   plan_t plan_nxt;
-  writes_t writes_nxt;
-  logic [1:0] rpt_valid_nxt;
-  report_t [1:0] rpt_nxt;
-  logic md_valid_nxt;
-  md_event_t md_nxt;
-  logic [1:0] unlink_valid_nxt;
-  oidx_t [1:0] unlink_index_nxt;
-  logic fill_nxt;
-  logic back_nxt;
-  logic step_nxt;
-  hdr_t hdr_nxt;
+  auction_step_t step_nxt;
+  logic request_nxt;
 
   // best bid at or above the best ask
   logic crossed;
@@ -157,19 +123,10 @@ module lme_auction_walk
   assign o_req = (state_r == ST_REQ) || (state_r == ST_SEARCH && reader_req);
   assign o_ctx = ctx_r;
   assign o_plan = (state_r == ST_SEARCH) ? reader_plan : plan_r;
-  assign o_hdr = hdr_r;
 
   // the bundle holds from the prepare cycle to the execute cycle of its step, and the core takes
   // it only in that cycle
-  assign o_writes = writes_r;
-  assign o_rpt_valid = rpt_valid_r;
-  assign o_rpt = rpt_r;
-  assign o_md_valid = md_valid_r;
-  assign o_md = md_r;
-  assign o_unlink_valid = unlink_valid_r;
-  assign o_unlink_index = unlink_index_r;
-  assign o_fill = fill_r;
-  assign o_back = back_r;
+  assign o_step = step_r;
 
   assign crossed = {best_bid_r[LADDER_W-1:6], first_bit(
       bmp_r[SIDE_BUY], 1'b0
@@ -220,7 +177,7 @@ module lme_auction_walk
       .i_en        (i_en),
       .i_start     (reader_start_r),
       .i_instrument(msg_r.instrument),
-      .i_hdr       (hdr_r),
+      .i_hdr       (step_r.hdr),
       .i_best_ask  (best_ask_r),
       .i_best_bid  (best_bid_r),
       .i_stop      (search_done),
@@ -242,42 +199,34 @@ module lme_auction_walk
       .NUM_LEVELS     (NUM_LEVELS),
       .LADDER_TICKS   (LADDER_TICKS)
   ) u_fill (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_en          (i_en),
-      .i_start_hdr   (i_start_hdr),
-      .o_best_valid  (start_valid),
-      .o_best_word   (start_word),
-      .i_start       (state_r == ST_IDLE && i_start),
-      .i_record      (work_r == WORK_RECORD),
-      .i_volume      (result_r.volume),
-      .i_prepare     (state_r == ST_PREP),
-      .i_fill        (work_r == WORK_FILL),
-      .i_stop        (work_r == WORK_STOP),
-      .i_take        (state_r == ST_WAIT),
-      .i_msg         (msg_r),
-      .i_hdr         (hdr_r),
-      .i_pos         (result_r.pos[LADDER_W-1:0]),
-      .i_price       (result_r.price),
-      .i_bmp_data    (bmp_r),
-      .i_hit         (hit),
-      .i_hit_index   (hit_index),
-      .i_lvl_data    (lvl_r),
-      .i_ord_data    (ord_r),
-      .i_next_data   (next_r),
-      .o_step        (fill_step),
-      .o_stop        (fill_stop),
-      .o_end         (fill_end),
-      .o_plan        (fill_plan),
-      .o_writes      (fill_writes),
-      .o_hdr         (fill_hdr),
-      .o_rpt_valid   (fill_rpt_valid),
-      .o_rpt         (fill_rpt),
-      .o_md_valid    (fill_md_valid),
-      .o_md          (fill_md),
-      .o_unlink_valid(fill_unlink_valid),
-      .o_unlink_index(fill_unlink_index),
-      .o_fill        (fill_fill)
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_en        (i_en),
+      .i_start_hdr (i_start_hdr),
+      .o_best_valid(start_valid),
+      .o_best_word (start_word),
+      .i_start     (state_r == ST_IDLE && i_start),
+      .i_record    (work_r == WORK_RECORD),
+      .i_volume    (result_r.volume),
+      .i_prepare   (state_r == ST_PREP),
+      .i_fill      (work_r == WORK_FILL),
+      .i_stop      (work_r == WORK_STOP),
+      .i_take      (state_r == ST_WAIT),
+      .i_msg       (msg_r),
+      .i_hdr       (step_r.hdr),
+      .i_pos       (result_r.pos[LADDER_W-1:0]),
+      .i_price     (result_r.price),
+      .i_bmp_data  (bmp_r),
+      .i_hit       (hit),
+      .i_hit_index (hit_index),
+      .i_lvl_data  (lvl_r),
+      .i_ord_data  (ord_r),
+      .i_next_data (next_r),
+      .o_request   (fill_request),
+      .o_stop      (fill_stop),
+      .o_end       (fill_end),
+      .o_plan      (fill_plan),
+      .o_step      (fill_step)
   );
 
   // prepare the next step from the state and the data of the last one
@@ -285,17 +234,9 @@ module lme_auction_walk
     work_nxt = work_r;
     read_best_nxt = 1'b0;
     plan_nxt = '0;
-    writes_nxt = '0;
-    rpt_valid_nxt = '0;
-    rpt_nxt = '0;
-    md_valid_nxt = 1'b0;
-    md_nxt = '0;
-    unlink_valid_nxt = '0;
-    unlink_index_nxt = '0;
-    fill_nxt = 1'b0;
-    back_nxt = 1'b0;
-    step_nxt = 1'b0;
-    hdr_nxt = hdr_r;
+    step_nxt = '0;
+    step_nxt.hdr = step_r.hdr;
+    request_nxt = 1'b0;
 
     case (work_r)
       // the words of the best bid and ask
@@ -308,7 +249,7 @@ module lme_auction_walk
             msg_r.instrument,
             SIDE_BUY,
             circular_word(
-              widx_t'(best_bid_r[LADDER_W-1:6]), hdr_r.base_index, WORD_W
+              widx_t'(best_bid_r[LADDER_W-1:6]), step_r.hdr.base_index, WORD_W
             ),
             INSTR_IDX_W,
             WORD_W
@@ -317,20 +258,20 @@ module lme_auction_walk
             msg_r.instrument,
             SIDE_SELL,
             circular_word(
-              widx_t'(best_ask_r[LADDER_W-1:6]), hdr_r.base_index, WORD_W
+              widx_t'(best_ask_r[LADDER_W-1:6]), step_r.hdr.base_index, WORD_W
             ),
             INSTR_IDX_W,
             WORD_W
           );
           read_best_nxt = 1'b1;
-          step_nxt = 1'b1;
+          request_nxt = 1'b1;
         end
       end
 
       // the auction record
       WORK_RECORD: begin
-        md_valid_nxt = 1'b1;
-        md_nxt = make_md(
+        step_nxt.md_valid = 1'b1;
+        step_nxt.md = make_md(
           msg_r,
           MD_AUCTION,
           SIDE_BUY,
@@ -340,10 +281,10 @@ module lme_auction_walk
           qty_t'(result_r.surplus),
           '0
         );
-        md_nxt.qty_e = qty_t'(result_r.volume >> 32);
-        md_nxt.qty_f = qty_t'(result_r.imbalance >> 32);
+        step_nxt.md.qty_e = qty_t'(result_r.volume >> 32);
+        step_nxt.md.qty_f = qty_t'(result_r.imbalance >> 32);
         work_nxt = (result_r.volume == '0) ? WORK_END : WORK_FILL;
-        step_nxt = 1'b1;
+        request_nxt = 1'b1;
       end
 
       // fills and the stop, from the cursors
@@ -354,26 +295,18 @@ module lme_auction_walk
           work_nxt = WORK_STOP;
         end
         plan_nxt = fill_plan;
-        writes_nxt = fill_writes;
-        rpt_valid_nxt = fill_rpt_valid;
-        rpt_nxt = fill_rpt;
-        md_valid_nxt = fill_md_valid;
-        md_nxt = fill_md;
-        unlink_valid_nxt = fill_unlink_valid;
-        unlink_index_nxt = fill_unlink_index;
-        fill_nxt = fill_fill;
         step_nxt = fill_step;
-        hdr_nxt = fill_hdr;
+        request_nxt = fill_request;
       end
 
       // back to the context, which sends the phase record and any expiry
       default: begin
-        back_nxt = 1'b1;
-        step_nxt = 1'b1;
+        step_nxt.back = 1'b1;
+        request_nxt   = 1'b1;
       end
     endcase
 
-    writes_nxt.hdr_data = hdr_nxt;
+    step_nxt.writes.hdr_data = step_nxt.hdr;
   end
 
   // data of the executed step
@@ -394,20 +327,11 @@ module lme_auction_walk
       read_best_r <= 1'b0;
       ctx_r <= '0;
       msg_r <= '0;
-      hdr_r <= '0;
       ask_bid_valid_r <= '0;
       best_ask_r <= '0;
       best_bid_r <= '0;
       plan_r <= '0;
-      writes_r <= '0;
-      rpt_valid_r <= '0;
-      rpt_r <= '0;
-      md_valid_r <= 1'b0;
-      md_r <= '0;
-      unlink_valid_r <= '0;
-      unlink_index_r <= '0;
-      fill_r <= 1'b0;
-      back_r <= 1'b0;
+      step_r <= '0;
       search_start_r <= 1'b0;
       reader_start_r <= 1'b0;
       search_cross_r <= 1'b0;
@@ -426,7 +350,7 @@ module lme_auction_walk
             work_r <= WORK_BEST;
             ctx_r <= i_start_ctx;
             msg_r <= i_start_msg;
-            hdr_r <= i_start_hdr;
+            step_r.hdr <= i_start_hdr;
             result_r <= '0;
             result_r.pos <= i_start_msg.cidx;
             result_r.price <= i_start_msg.call_price;
@@ -437,22 +361,13 @@ module lme_auction_walk
         end
 
         ST_PREP: begin
-          if (step_nxt) begin
+          if (request_nxt) begin
             state_r <= ST_HASH;
           end
           work_r <= work_nxt;
           read_best_r <= read_best_nxt;
           plan_r <= plan_nxt;
-          writes_r <= writes_nxt;
-          rpt_valid_r <= rpt_valid_nxt;
-          rpt_r <= rpt_nxt;
-          md_valid_r <= md_valid_nxt;
-          md_r <= md_nxt;
-          unlink_valid_r <= unlink_valid_nxt;
-          unlink_index_r <= unlink_index_nxt;
-          fill_r <= fill_nxt;
-          back_r <= back_nxt;
-          hdr_r <= hdr_nxt;
+          step_r <= step_nxt;
         end
 
         // bucket addresses, in a cycle of their own for the multiplies
@@ -469,7 +384,7 @@ module lme_auction_walk
         end
 
         ST_EXEC: begin
-          state_r <= back_r ? ST_IDLE : ST_WAIT;
+          state_r <= step_r.back ? ST_IDLE : ST_WAIT;
         end
 
         // the reader has the steps until the price is found and its last step is back
@@ -510,6 +425,6 @@ module lme_auction_walk
 
   a_fill_level_found :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      state_r == ST_PREP && work_r == WORK_FILL && !step_nxt |-> work_nxt != WORK_FILL);
+      state_r == ST_PREP && work_r == WORK_FILL && !request_nxt |-> work_nxt != WORK_FILL);
 
 endmodule

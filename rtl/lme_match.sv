@@ -113,16 +113,7 @@ module lme_match
   ctx_t auction_start_state;
   logic ex_auction_r;
   plan_t auction_plan;
-  writes_t auction_writes;
-  hdr_t auction_hdr;
-  logic [1:0] auction_rpt_valid;
-  report_t [1:0] auction_rpt;
-  logic auction_md_valid;
-  md_event_t auction_md;
-  logic [1:0] auction_unlink_valid;
-  oidx_t [1:0] auction_unlink_index;
-  logic auction_fill;
-  logic auction_back;
+  auction_step_t auction_step;
 
   // holds of the wrappers
   logic hold_hdr;
@@ -264,16 +255,7 @@ module lme_match
       .i_way_data            (way_data),
       .i_bmp_data            (bmp_data),
       .i_alloc               (ex_alloc_r),
-      .i_auction_writes      (auction_writes),
-      .i_auction_hdr         (auction_hdr),
-      .i_auction_rpt_valid   (auction_rpt_valid),
-      .i_auction_rpt         (auction_rpt),
-      .i_auction_md_valid    (auction_md_valid),
-      .i_auction_md          (auction_md),
-      .i_auction_unlink_valid(auction_unlink_valid),
-      .i_auction_unlink_index(auction_unlink_index),
-      .i_auction_fill        (auction_fill),
-      .i_auction_back        (auction_back),
+      .i_auction             (auction_step),
       .o_ctx                 (ex_ctx_nxt),
       .o_writes              (writes),
       .o_rpt_valid           (x_rpt_valid),
@@ -388,16 +370,7 @@ module lme_match
       .o_req         (auction_req),
       .o_ctx         (auction_ctx),
       .o_plan        (auction_plan),
-      .o_writes      (auction_writes),
-      .o_hdr         (auction_hdr),
-      .o_rpt_valid   (auction_rpt_valid),
-      .o_rpt         (auction_rpt),
-      .o_md_valid    (auction_md_valid),
-      .o_md          (auction_md),
-      .o_unlink_valid(auction_unlink_valid),
-      .o_unlink_index(auction_unlink_index),
-      .o_fill        (auction_fill),
-      .o_back        (auction_back)
+      .o_step        (auction_step)
   );
 
   // init sweep: header, bucket valid bits, order live bits

@@ -26,16 +26,7 @@ module lme_match_exec
     input  word_t     [            1:0]           i_bmp_data,
     input  alloc_t                                i_alloc,
     // step of the auction walk, registered in lme_auction_walk
-    input  writes_t                               i_auction_writes,
-    input  hdr_t                                  i_auction_hdr,
-    input  logic      [            1:0]           i_auction_rpt_valid,
-    input  report_t   [            1:0]           i_auction_rpt,
-    input  logic                                  i_auction_md_valid,
-    input  md_event_t                             i_auction_md,
-    input  logic      [            1:0]           i_auction_unlink_valid,
-    input  oidx_t     [            1:0]           i_auction_unlink_index,
-    input  logic                                  i_auction_fill,
-    input  logic                                  i_auction_back,
+    input  auction_step_t                         i_auction,
     output ctx_t                                  o_ctx,
     output writes_t                               o_writes,
     output logic      [            1:0]           o_rpt_valid,
@@ -642,16 +633,16 @@ module lme_match_exec
 
       // a step of the auction walk
       STEP_AUCTION: begin
-        n.hdr = i_auction_hdr;
-        o_writes = i_auction_writes;
-        o_rpt_valid = i_auction_rpt_valid;
-        o_rpt = i_auction_rpt;
-        o_md_valid = i_auction_md_valid;
-        o_md = i_auction_md;
-        o_unlink_valid = i_auction_unlink_valid;
-        o_unlink_index = i_auction_unlink_index;
-        o_fill = i_auction_fill;
-        if (i_auction_back) begin
+        n.hdr = i_auction.hdr;
+        o_writes = i_auction.writes;
+        o_rpt_valid = i_auction.rpt_valid;
+        o_rpt = i_auction.rpt;
+        o_md_valid = i_auction.md_valid;
+        o_md = i_auction.md;
+        o_unlink_valid = i_auction.unlink_valid;
+        o_unlink_index = i_auction.unlink_index;
+        o_fill = i_auction.fill;
+        if (i_auction.back) begin
           n.step = STEP_HEAD;
         end
       end

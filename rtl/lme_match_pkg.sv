@@ -218,6 +218,20 @@ package lme_match_pkg;
     word_t bmp_data;
   } writes_t;
 
+  // a step of the auction walk, passed on by the execute stage
+  typedef struct packed {
+    writes_t writes;
+    hdr_t hdr;
+    logic [1:0] rpt_valid;
+    report_t [1:0] rpt;
+    logic md_valid;
+    md_event_t md;
+    logic [1:0] unlink_valid;
+    oidx_t [1:0] unlink_index;
+    logic fill;
+    logic back;
+  } auction_step_t;
+
   function automatic logic [31:0] level_hash(key_t key, logic [31:0] mul);
     logic [31:0] product;
     product = 32'(key) * mul;
