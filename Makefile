@@ -66,7 +66,7 @@ elab:
 test:
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --heavy-jobs $(HEAVY_JOBS) --out $(BUILD)/test --tests '$(TESTS)' --groups '$(GROUPS)'
 
-# long throughput runs, outside CI
+# long runs and target measurements, outside CI (dv/perf.d)
 perf:
 	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --out $(BUILD)/perf --list-dir dv/perf.d --tests '$(TESTS)'
 

@@ -48,6 +48,8 @@ target         what it runs                                                  in 
 ``formal``     each ``formal/*.sby`` in SymbiYosys                           yes
 ``ci``         lint, test, elab, mutants, coverage and formal, with one      yes
                closing count
+``perf``       the lists of ``dv/perf.d``: long runs, target measurements    no
+               and the runs that CI leaves out to keep its processor time
 ``model``      each ``model/*.m`` in rumur, five minutes each                no
 ``synth``      both full-size builds at the ASAP7 slow corner                no
 ``pnr``        layout at reduced size, unit by unit, with equivalence        no

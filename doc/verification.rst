@@ -825,11 +825,14 @@ one message every four cycles               top_throughput,           ``make per
 each fill beyond the first at most two      top_fill_sweep,           ``make test``
 cycles                                      top_fill_sweep_futures,
                                             top_prorata_sweep
-uncross within 200 cycles plus two per      top_auction_*             ``make test``
-occupied level
-mass cancel at one order every two cycles   top_mass_walk             ``make test``
+uncross within 200 cycles plus two per      top_auction_levels_max,   ``make perf``
+occupied level                              top_auction_levels_max_
+                                            futures
+uncross within 200 cycles plus two per      the other top_auction_*   ``make test``
+occupied level                              tests
+mass cancel at one order every two cycles   top_mass_walk             ``make perf``
 beside other traffic
-other messages at one every four cycles     top_mass_walk             ``make test``
+other messages at one every four cycles     top_mass_walk             ``make perf``
 during a mass cancel
 mass cancel at one order every two cycles   top_mass_rate             ``make perf``
 beside other messages at one every four
@@ -984,8 +987,9 @@ as a known issue. The unit groups were not run again.
 
 With the walker's placement taken from the engine, top_random_s1, _s2, _s3
 and top_random_small pass and have left the known issues, as do the three
-20,000-message runs of ``dv/tests.d/top_mass.list``, top_mass_reuse and the
-largest equities point (``dv/tests.d/top_large.list``). Their run times in the
+20,000-message runs (now in ``dv/perf.d/mass.list``), top_mass_reuse and the
+largest equities point (``dv/tests.d/top_large.list``, whose random and reset
+runs are now in ``dv/perf.d/large.list``). Their run times in the
 simulator, on the merged design, two or three at once on a machine shared
 with other runs (load average above 60 on 8 cores):
 
@@ -1077,6 +1081,7 @@ one bid                             1       18 (202)        top_auction_levels_1
 three prices crossed                100     63 (400)        top_auction_levels_100, all three points
 every level crossed                 100     253 (400)       top_auction_levels_100, all three points
 every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities, futures
+                                                            (``make perf``)
 three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
 every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
 three prices, traffic beside        289     60 (778)        top_auction_busy

@@ -96,8 +96,8 @@ hash were merged; the other figures come from the merged design.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 5.332 cycles a message, missed | `make perf` (top_throughput, top_throughput_futures) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), met, and 2.53 (match_prorata_whole) to 2.57 (top_fill_sweep_futures) on levels of several orders taken whole, missed | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
-| mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf`, `make test` |
+| auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make perf` (4,096 levels: top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_1, _100, top_auction_busy) |
+| mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf` |
 | 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
 | 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock; `lme_match` alone -1,196 ps with an ideal clock; futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | `lme_seq` at reduced size routed with no DRC and equivalent, but hold -165 ps (WC) and -120 ps (BC); `lme_match` at reduced size routed with no DRC, setup met at both corners (WC +366 ps), hold +6 ps at WC and -6 ps at BC, equivalence not finished; missed | `make pnr` |
@@ -112,11 +112,40 @@ make mutants   # the mutant table
 make coverage  # line, branch and cover point coverage in Verilator, tests of dv/coverage_tests
 make formal    # SymbiYosys proofs
 make ci        # lint, test, elab, mutants, coverage and formal, the command CI runs (.ci/run)
-make perf      # one-million-message throughput run and random run with mass cancels, outside CI
+make perf      # long runs and target measurements of dv/perf.d, outside CI (below)
 make model     # Murphi protocol models, outside CI
 make synth     # full-size synthesis of both builds
 make pnr       # reduced-size layout, unit by unit, with equivalence
 ```
+
+## What CI does not run
+
+CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
+cores, it is kept to about 200 minutes of processor time, and these checks
+are left out of it and run by hand:
+
+* `make perf`, the lists of `dv/perf.d`:
+  * the one-million-message throughput runs (top_throughput,
+    top_throughput_futures) and random run (top_random_million)
+  * the mass-cancel rate runs (top_mass_rate, top_mass_walk)
+  * the 20,000-message random runs with mass cancels (top_random_long_s1 to
+    _s3)
+  * the uncross of every ladder position at the equities and futures points
+    (top_auction_levels_max, top_auction_levels_max_futures)
+  * at the largest point, the random and mid-traffic reset runs
+    (top_random_large, top_reset_mid_large) and the replays of both builds
+    (top_replay_large, top_replay_fut_large)
+  * the random runs without mass cancels beyond one seed a build (the eight
+    lines of `dv/perf.d/random.list`)
+* `make model`, the protocol models.
+* `make synth` and `make pnr`, full-size synthesis and the reduced-size
+  layout with its equivalence checks.
+
+CI keeps shorter or sibling runs of the same stimulus: the 3,000-message
+random runs, every random line with mass cancels, top_random_nomass_s1 and
+top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
+and of 800 levels at the smallest, top_smoke_large at the largest point, and
+the replays at the other points.
 
 ## Known issues
 
