@@ -132,20 +132,21 @@ are left out of it and run by hand:
     _s3)
   * the uncross of every ladder position at the equities and futures points
     (top_auction_levels_max, top_auction_levels_max_futures)
-  * at the largest point, the random and mid-traffic reset runs
-    (top_random_large, top_reset_mid_large) and the replays of both builds
-    (top_replay_large, top_replay_fut_large)
-  * the random runs without mass cancels beyond one seed a build (the eight
+  * at the largest point of both builds, the random and mid-traffic reset
+    runs (top_random_large, top_reset_mid_large, top_random_futures_large,
+    top_random_nomass_futures_large, top_reset_mid_futures_large) and the
+    replays (top_replay_large, top_replay_fut_large)
+  * the random runs without mass cancels beyond one seed a build (the seven
     lines of `dv/perf.d/random.list`)
 * `make model`, the protocol models.
 * `make synth` and `make pnr`, full-size synthesis and the reduced-size
   layout with its equivalence checks.
 
-CI keeps shorter or sibling runs of the same stimulus: the 3,000-message
-random runs, every random line with mass cancels, top_random_nomass_s1 and
+CI keeps shorter or sibling runs of the same stimulus: the random runs with
+mass cancels at every point but the largest, top_random_nomass_s1 and
 top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
-and of 800 levels at the smallest, top_smoke_large at the largest point, and
-the replays at the other points.
+and of 800 levels at the smallest, the directed tests at the largest points,
+and the replays at the other points.
 
 ## Known issues
 
