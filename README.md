@@ -84,6 +84,10 @@ smallest legal set and the largest.
 * Replay reader and replay mode: a live run's journal replayed from reset
   gives byte-identical reports and market data and the same state hashes, at
   both builds and three points (`dv/tests.d/top_replay.list`).
+* Proofs (`make formal`): the sequencer's merge order at every depth by
+  k-induction with 4 gateways and HOLD_DEPTH 4, and to depth 24 with 2
+  gateways, and the handle allocator's uniqueness at every depth, each also an
+  assertion that the unit tests check in the simulator (doc/verification.rst).
 
 ## Measured results
 
@@ -196,5 +200,8 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   pro-rata allocation.
 * `lme_match_exec` holds 707 lines of logic, above the style's limit of about
   600.
-* The mutant table holds 44 rows: 39 killed, 3 proved equivalent (M013, M020,
-  M038) and 2 waived, with reasons in doc/mutants.rst.
+* The mutant table holds 62 rows: 56 killed, 4 proved equivalent (M013, M020,
+  M038, M064) and 2 waived, with reasons in doc/mutants.rst (`make mutants`).
+  The proof of M064 rests on the rule that no order read from a chain carries
+  the number of the mass cancel being walked, which the system keeps but the
+  walker's ports do not.
