@@ -48,6 +48,8 @@ target         what it runs                                                  in 
 ``formal``     each ``formal/*.sby`` in SymbiYosys                           yes
 ``ci``         lint, test, elab, mutants, coverage and formal, with one      yes
                closing count
+``perf``       the lists of ``dv/perf.d``: long runs, target measurements    no
+               and the runs that CI leaves out to keep its processor time
 ``model``      each ``model/*.m`` in rumur, five minutes each                no
 ``synth``      both full-size builds at the ASAP7 slow corner                no
 ``pnr``        layout at reduced size, unit by unit, with equivalence        no
@@ -94,6 +96,13 @@ number of cores) and ``SIM=verilator`` changes the simulator. Each test runs in
 ``build/test/<name>/``, where ``sim.log`` is its log and ``files.f`` its file
 list with absolute paths. The runner passes ``+lme_root=<repository root>``, so
 that a testbench can find data files.
+
+Every result is written with its wall-clock and processor seconds to
+``results.json`` in the output folder (``build/test/`` for ``make test``), and
+the summary before the closing count gives the total processor time and the
+ten costliest runs. The processor time of a run is the user and system time of
+the simulator and of every process it waited for. Under Verilator a compile
+counts once, against the test that made it.
 
 List format
 ~~~~~~~~~~~

@@ -490,7 +490,9 @@ TS_REGRESSION, STORE_FULL and IOC_REMAINDER, which are listed in
 ``dv/known_issues.list`` as ``cover.report_reason.*`` and reported without
 being counted, and 111 passed, 0 failed. The lowest files were ``lme_regs``
 (79.5% of lines, 75.0% of branches), ``lme_auction_read`` (93.4%, 87.9%) and
-``lme_auction_walk`` (96.7%, 87.0%). The table below is from the earlier run.
+``lme_auction_walk`` (96.7%, 87.0%), measured before the fill cursors were
+split from the walk into ``lme_auction_fill``. The table below is from the
+earlier run.
 
 ``make coverage`` was run at JOBS=3 on this machine while other jobs shared
 it, and took 32 minutes of wall-clock time (40 minutes of processor time).
@@ -929,8 +931,11 @@ cycles                                      top_fill_sweep_futures,
                                             top_prorata_mixed
 a second aggressor on another instrument    top_prorata_two_books     ``make test``
 allocated without waiting for the first
-uncross within 200 cycles plus two per      top_auction_*             ``make test``
-occupied level
+uncross within 200 cycles plus two per      top_auction_levels_max,   ``make perf``
+occupied level                              top_auction_levels_max_
+                                            futures
+uncross within 200 cycles plus two per      the other top_auction_*   ``make test``
+occupied level                              tests
 participant mass cancel of 5,000 orders,    top_mass_alone,           ``make test``
 idle engine, at most 2.00 cycles an order   top_mass_alone_futures
 disconnect walk of 5,000 orders, idle       top_disconnect_alone,     ``make test``
@@ -1146,8 +1151,9 @@ as a known issue. The unit groups were not run again.
 
 With the walker's placement taken from the engine, top_random_s1, _s2, _s3
 and top_random_small pass and have left the known issues, as do the three
-20,000-message runs of ``dv/tests.d/top_mass.list``, top_mass_reuse and the
-largest equities point (``dv/tests.d/top_large.list``). Their run times in the
+20,000-message runs (now in ``dv/perf.d/mass.list``), top_mass_reuse and the
+largest equities point (``dv/tests.d/top_large.list``, whose random and reset
+runs are now in ``dv/perf.d/large.list``). Their run times in the
 simulator, on the merged design, two or three at once on a machine shared
 with other runs (load average above 60 on 8 cores):
 
@@ -1239,6 +1245,7 @@ one bid                             1       18 (202)        top_auction_levels_1
 three prices crossed                100     63 (400)        top_auction_levels_100, all three points
 every level crossed                 100     253 (400)       top_auction_levels_100, all three points
 every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities, futures
+                                                            (``make perf``)
 three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
 every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
 three prices, traffic beside        289     60 (778)        top_auction_busy

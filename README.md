@@ -110,7 +110,7 @@ come from the merged design.
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 3.01 cycles a message (1,000,000 in 3,009,075 cycles), met | `make perf` (top_throughput, top_throughput_futures) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; 2.00 on a level where every share is zero (top_prorata_zero_shares), met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep) and of 200 (top_prorata_mixed), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
+| auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make perf` (4,096 levels: top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_1, _100, top_auction_busy) |
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 in both builds (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
@@ -129,11 +129,41 @@ make mutants   # the mutant table
 make coverage  # line, branch and cover point coverage in Verilator, tests of dv/coverage_tests
 make formal    # SymbiYosys proofs
 make ci        # lint, test, elab, mutants, coverage and formal, the command CI runs (.ci/run)
-make perf      # one-million-message throughput run and random run with mass cancels, outside CI
+make perf      # long runs and target measurements of dv/perf.d, outside CI (below)
 make model     # Murphi protocol models, outside CI
 make synth     # full-size synthesis of both builds
 make pnr       # reduced-size layout of the units and both builds, with equivalence
 ```
+
+## What CI does not run
+
+CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
+cores, it is kept to about 200 minutes of processor time, and these checks
+are left out of it and run by hand:
+
+* `make perf`, the lists of `dv/perf.d`:
+  * the one-million-message throughput runs (top_throughput,
+    top_throughput_futures) and random run (top_random_million)
+  * the mass-cancel rate run counted inside the engine (top_mass_rate)
+  * the 20,000-message random runs with mass cancels (top_random_long_s1 to
+    _s3)
+  * the uncross of every ladder position at the equities and futures points
+    (top_auction_levels_max, top_auction_levels_max_futures)
+  * at the largest point of both builds, the random and mid-traffic reset
+    runs (top_random_large, top_reset_mid_large, top_random_futures_large,
+    top_random_nomass_futures_large, top_reset_mid_futures_large) and the
+    replays (top_replay_large, top_replay_fut_large)
+  * the random runs without mass cancels beyond one seed a build (the seven
+    lines of `dv/perf.d/random.list`)
+* `make model`, the protocol models.
+* `make synth` and `make pnr`, full-size synthesis and the reduced-size
+  layout with its equivalence checks.
+
+CI keeps shorter or sibling runs of the same stimulus: the random runs with
+mass cancels at every point but the largest, top_random_nomass_s1 and
+top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
+and of 800 levels at the smallest, the directed tests at the largest points,
+and the replays at the other points.
 
 ## Known issues
 
