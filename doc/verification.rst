@@ -99,6 +99,14 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
+Each side of a book is an associative array keyed by the price with its sign
+bit inverted. Verilator 5.052 orders a signed 64-bit key as unsigned, so a
+book keyed by the price itself put its negative prices above the positive ones
+in Verilator and judged a book that spans zero wrongly there. With the
+inverted key both simulators walk a book in price order. model_selftest holds
+a book with asks at 23 and -3 and a buy at -3, which fails in Verilator
+without the inverted key.
+
 Pro-rata allocation
 -------------------
 
@@ -908,14 +916,6 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
-* Books with negative prices in Verilator. Verilator 5.052 orders an
-  associative array indexed by a signed 64-bit price with its negative keys
-  after the positive ones, and sorts a queue of such prices as unsigned. The
-  model's best prices, its collections in book order and the snapshot order
-  rely on the array's order, so a top-level test whose book spans zero is
-  judged correctly only in the simulator. The uncross sorts its own price
-  lists on a key with the sign bit inverted and gives the same result in both
-  (model_selftest passes in both).
 * The walker's order across instruments. The placement is judged within each
   instrument, because the outputs of two instruments interleave by core
   timing. Within a disconnect walk the order among participants is not

@@ -832,6 +832,46 @@ module tb_lme_model;
       if (model.live_orders() != 0) fail($sformatf("%0d orders live after the walk", model.live_orders()));
     end
 
+    // a book on both sides of price zero, in a model of its own
+    begin
+      lme_model main;
+      longint unsigned main_seq;
+      int main_index;
+      logic [31:0] h_neg, h_cross;
+      main = model;
+      main_seq = seq;
+      main_index = next_index;
+      model = new(NG, NI, NO, NL, LT, NP, 0);
+      model.set_hold_w(10_000, 0);
+      seq = 1;
+      next_index = 0;
+      admin(ADMIN_PART_CONFIG, 0, 1, 0, 0, 0, 8'h01);
+      admin(ADMIN_PART_CONFIG, 0, 2, 0, 0, 0, 8'h11);
+      admin(ADMIN_INSTR_ENABLE, 0, 0, 0, 0, 0, 1);
+      admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
+      now_ns += 10_000;
+      send(0, order(MSG_NEW, SIDE_SELL, ORD_LIMIT, TIF_DAY, 1, 0, 'h201, 23, 5));
+      journal_from(KIND_GATEWAY, 0);
+      send(0, order(MSG_NEW, SIDE_SELL, ORD_LIMIT, TIF_DAY, 1, 0, 'h202, -3, 2));
+      h_neg = handle_of(next_index, seq);
+      journal_from(KIND_GATEWAY, 0);
+      model.out_reports.delete();
+      model.out_md.delete();
+      send(1, order(MSG_NEW, SIDE_BUY, ORD_LIMIT, TIF_DAY, 2, 0, 'h203, -3, 2));
+      s = seq;
+      h_cross = handle_of(next_index, s);
+      journal_from(KIND_GATEWAY, 1);
+      expect_report(1, RPT_ACK, 0, 0, 4'b0000, 2, 0, s, 'h203, h_cross, 0, -3, 2, 2);
+      expect_report(1, RPT_FILL, 0, 0, 4'b1010, 2, 0, s, 'h203, h_cross, 1, -3, 2, 0);
+      expect_report(0, RPT_FILL, 0, 1, 4'b1000, 1, 0, s, 'h202, h_neg, 2, -3, 2, 0);
+      expect_md(MD_TRADE, 0, 0, 4, s, -3, 2, 1, 0, 0);
+      expect_quiet("best ask below zero beside one above");
+      model.self_check();
+      model = main;
+      seq = main_seq;
+      next_index = main_index;
+    end
+
 `include "tb_lme_model_auction.svh"
     model.self_check();
     checks++;

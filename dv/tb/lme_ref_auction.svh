@@ -94,8 +94,8 @@
       u.fills = 0;
 
       // candidates: every occupied price of either side, ascending
-      foreach (in.bids[p]) candidate.push_back(p);
-      foreach (in.asks[p]) candidate.push_back(p);
+      foreach (in.bids[p]) candidate.push_back(book_price(p));
+      foreach (in.asks[p]) candidate.push_back(book_price(p));
       candidate.sort(x) with (ordered(x));
       for (int i = candidate.size() - 1; i > 0; i--) if (candidate[i] == candidate[i-1]) candidate.delete(i);
 
@@ -108,26 +108,26 @@
       end
       sum = 0;
       k = 0;
-      foreach (in.asks[p]) ask_prices.push_back(p);
+      foreach (in.asks[p]) ask_prices.push_back(book_price(p));
       ask_prices.sort(x) with (ordered(x));
       foreach (ask_prices[j]) begin
         while (candidate[k] < ask_prices[j]) begin
           sell_below[k] = sum;
           k++;
         end
-        sum += in.asks[ask_prices[j]].qty;
+        sum += in.asks[book_key(ask_prices[j])].qty;
       end
       for (; k < candidate.size(); k++) sell_below[k] = sum;
       sum = 0;
       k = candidate.size() - 1;
-      foreach (in.bids[p]) bid_prices.push_back(p);
+      foreach (in.bids[p]) bid_prices.push_back(book_price(p));
       bid_prices.rsort(x) with (ordered(x));
       foreach (bid_prices[j]) begin
         while (candidate[k] > bid_prices[j]) begin
           buy_above[k] = sum;
           k--;
         end
-        sum += in.bids[bid_prices[j]].qty;
+        sum += in.bids[book_key(bid_prices[j])].qty;
       end
       for (; k >= 0; k--) buy_above[k] = sum;
 
@@ -172,8 +172,8 @@
       // two cursors in price-time order, buys from the top and sells from the bottom
       bid_next = 0;
       ask_next = 0;
-      bid = in.bids[bid_prices[0]];
-      ask = in.asks[ask_prices[0]];
+      bid = in.bids[book_key(bid_prices[0])];
+      ask = in.asks[book_key(ask_prices[0])];
       left = best_volume;
       while (left > 0) begin
         ref_order buy;
@@ -206,12 +206,12 @@
         if (bid.orders.size() == 0 || left == 0) begin
           leave_level(instrument, bid);
           bid_next++;
-          if (left > 0) bid = in.bids[bid_prices[bid_next]];
+          if (left > 0) bid = in.bids[book_key(bid_prices[bid_next])];
         end
         if (ask.orders.size() == 0 || left == 0) begin
           leave_level(instrument, ask);
           ask_next++;
-          if (left > 0) ask = in.asks[ask_prices[ask_next]];
+          if (left > 0) ask = in.asks[book_key(ask_prices[ask_next])];
         end
       end
     endfunction

@@ -16,6 +16,17 @@ package lme_ref_pkg;
 
   localparam longint unsigned JNL_DELTA_MAX = 64'h7FFF_FFFF;
 
+  // a book is keyed by the price with its sign bit flipped, because Verilator orders a signed key as unsigned
+  typedef longint unsigned book_key_t;
+
+  function automatic book_key_t book_key(longint price);
+    return book_key_t'(price) ^ 64'h8000_0000_0000_0000;
+  endfunction
+
+  function automatic longint book_price(book_key_t key);
+    return longint'(key ^ 64'h8000_0000_0000_0000);
+  endfunction
+
   class ref_log;
     static int errors = 0;
     static int quiet = 0;
@@ -208,8 +219,8 @@ package lme_ref_pkg;
     longint unsigned max_qty;
     longint unsigned protect;
     longint unsigned min_alloc;
-    ref_level bids[longint];
-    ref_level asks[longint];
+    ref_level bids[book_key_t];
+    ref_level asks[book_key_t];
     longint unsigned md_seq;
   endclass
 
@@ -896,8 +907,8 @@ package lme_ref_pkg;
     endfunction
 
     function ref_level find_level(ref_instr in, int side, longint price);
-      if (side == SIDE_BUY) return in.bids.exists(price) ? in.bids[price] : null;
-      return in.asks.exists(price) ? in.asks[price] : null;
+      if (side == SIDE_BUY) return in.bids.exists(book_key(price)) ? in.bids[book_key(price)] : null;
+      return in.asks.exists(book_key(price)) ? in.asks[book_key(price)] : null;
     endfunction
 
     // a level that does not exist yet needs a way in one of its two buckets
@@ -934,8 +945,8 @@ package lme_ref_pkg;
         level.bucket = b1;
       end
       bucket_used[level.ram][level.bucket]++;
-      if (side == SIDE_BUY) in.bids[price] = level;
-      else in.asks[price] = level;
+      if (side == SIDE_BUY) in.bids[book_key(price)] = level;
+      else in.asks[book_key(price)] = level;
       return level;
     endfunction
 
@@ -943,8 +954,8 @@ package lme_ref_pkg;
       ref_instr in;
       in = instr[instrument];
       bucket_used[level.ram][level.bucket]--;
-      if (level.side == SIDE_BUY) in.bids.delete(level.price);
-      else in.asks.delete(level.price);
+      if (level.side == SIDE_BUY) in.bids.delete(book_key(level.price));
+      else in.asks.delete(book_key(level.price));
     endfunction
 
     function void end_order(ref_order o);
@@ -996,8 +1007,12 @@ package lme_ref_pkg;
     endfunction
 
     function bit best_price(ref_instr in, int side, output longint price);
-      if (side == SIDE_BUY) return in.bids.last(price) != 0;
-      return in.asks.first(price) != 0;
+      book_key_t key;
+      bit found;
+      if (side == SIDE_BUY) found = in.bids.last(key) != 0;
+      else found = in.asks.first(key) != 0;
+      price = book_price(key);
+      return found;
     endfunction
 
     // ---------------------------------------------------------------- execution
@@ -1160,18 +1175,18 @@ package lme_ref_pkg;
 
     function longint unsigned fok_quantity(ref_order o, longint limit);
       ref_instr in;
-      longint price;
+      book_key_t key;
       longint unsigned sum;
       int mode;
       bit found;
       in = instr[o.instrument];
       mode = part[o.participant].mode;
       sum = 0;
-      if (o.side == SIDE_BUY) found = in.asks.first(price) != 0;
-      else found = in.bids.last(price) != 0;
-      while (found && crosses(o, limit, price)) begin
+      if (o.side == SIDE_BUY) found = in.asks.first(key) != 0;
+      else found = in.bids.last(key) != 0;
+      while (found && crosses(o, limit, book_price(key))) begin
         ref_level level;
-        level = o.side == SIDE_BUY ? in.asks[price] : in.bids[price];
+        level = o.side == SIDE_BUY ? in.asks[key] : in.bids[key];
         foreach (level.orders[i]) begin
           if (o.stp_group != 0 && level.orders[i].stp_group == o.stp_group) begin
             if (mode == STP_CANCEL_OLDEST) continue;
@@ -1179,8 +1194,8 @@ package lme_ref_pkg;
           end
           sum += level.orders[i].remaining;
         end
-        if (o.side == SIDE_BUY) found = in.asks.next(price) != 0;
-        else found = in.bids.prev(price) != 0;
+        if (o.side == SIDE_BUY) found = in.asks.next(key) != 0;
+        else found = in.bids.prev(key) != 0;
       end
       return sum;
     endfunction
@@ -1188,16 +1203,16 @@ package lme_ref_pkg;
     // whether the walk would fill previous it rests or stops
     function bit would_fill(ref_order o, longint limit);
       ref_instr in;
-      longint price;
+      book_key_t key;
       int mode;
       bit found;
       in = instr[o.instrument];
       mode = part[o.participant].mode;
-      if (o.side == SIDE_BUY) found = in.asks.first(price) != 0;
-      else found = in.bids.last(price) != 0;
-      while (found && crosses(o, limit, price)) begin
+      if (o.side == SIDE_BUY) found = in.asks.first(key) != 0;
+      else found = in.bids.last(key) != 0;
+      while (found && crosses(o, limit, book_price(key))) begin
         ref_level level;
-        level = o.side == SIDE_BUY ? in.asks[price] : in.bids[price];
+        level = o.side == SIDE_BUY ? in.asks[key] : in.bids[key];
         foreach (level.orders[i]) begin
           if (o.stp_group != 0 && level.orders[i].stp_group == o.stp_group) begin
             if (mode == STP_CANCEL_OLDEST) continue;
@@ -1205,8 +1220,8 @@ package lme_ref_pkg;
           end
           return 1;
         end
-        if (o.side == SIDE_BUY) found = in.asks.next(price) != 0;
-        else found = in.bids.prev(price) != 0;
+        if (o.side == SIDE_BUY) found = in.asks.next(key) != 0;
+        else found = in.bids.prev(key) != 0;
       end
       return 0;
     endfunction
@@ -1413,13 +1428,12 @@ package lme_ref_pkg;
     function void collect(int participant, int instrument, int home, ref ref_order found[$]);
       for (int i = 0; i < num_instruments; i++) begin
         ref_instr in;
-        longint price;
         if (instrument >= 0 && i != instrument) continue;
         in = instr[i];
-        foreach (in.bids[price])
-          foreach (in.bids[price].orders[k]) found.push_back(in.bids[price].orders[k]);
-        foreach (in.asks[price])
-          foreach (in.asks[price].orders[k]) found.push_back(in.asks[price].orders[k]);
+        foreach (in.bids[key])
+          foreach (in.bids[key].orders[k]) found.push_back(in.bids[key].orders[k]);
+        foreach (in.asks[key])
+          foreach (in.asks[key].orders[k]) found.push_back(in.asks[key].orders[k]);
       end
       for (int k = found.size() - 1; k >= 0; k--) begin
         if (participant >= 0 && found[k].participant != participant) found.delete(k);
@@ -1631,12 +1645,11 @@ package lme_ref_pkg;
         end
         ADMIN_PART_CANCEL: mass_cancel(m);
         ADMIN_SNAPSHOT: begin
-          longint price;
           md(m.instrument, MD_SNAPSHOT_BEGIN, 0, 0, 0, 0, 0, 0);
-          foreach (in.bids[price])
-            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, price, in.bids[price].qty, in.bids[price].orders.size(), 0, 0);
-          foreach (in.asks[price])
-            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, price, in.asks[price].qty, in.asks[price].orders.size(), 0, 0);
+          foreach (in.bids[key])
+            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, book_price(key), in.bids[key].qty, in.bids[key].orders.size(), 0, 0);
+          foreach (in.asks[key])
+            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, book_price(key), in.asks[key].qty, in.asks[key].orders.size(), 0, 0);
           md(m.instrument, MD_SNAPSHOT_END, 0, 0, 0, 0, 0, 0);
         end
         ADMIN_CHECKPOINT: take_checkpoint();
@@ -1660,19 +1673,18 @@ package lme_ref_pkg;
     function void self_check();
       for (int i = 0; i < num_instruments; i++) begin
         ref_instr in;
-        longint price;
         in = instr[i];
-        foreach (in.bids[price]) begin
+        foreach (in.bids[key]) begin
           longint unsigned sum;
           sum = 0;
-          foreach (in.bids[price].orders[k]) sum += in.bids[price].orders[k].remaining;
-          if (sum != in.bids[price].qty) ref_log::error($sformatf("model: bid level %0d of %0d sums %0d, holds %0d", price, i, sum, in.bids[price].qty));
+          foreach (in.bids[key].orders[k]) sum += in.bids[key].orders[k].remaining;
+          if (sum != in.bids[key].qty) ref_log::error($sformatf("model: bid level %0d of %0d sums %0d, holds %0d", book_price(key), i, sum, in.bids[key].qty));
         end
-        foreach (in.asks[price]) begin
+        foreach (in.asks[key]) begin
           longint unsigned sum;
           sum = 0;
-          foreach (in.asks[price].orders[k]) sum += in.asks[price].orders[k].remaining;
-          if (sum != in.asks[price].qty) ref_log::error($sformatf("model: ask level %0d of %0d sums %0d, holds %0d", price, i, sum, in.asks[price].qty));
+          foreach (in.asks[key].orders[k]) sum += in.asks[key].orders[k].remaining;
+          if (sum != in.asks[key].qty) ref_log::error($sformatf("model: ask level %0d of %0d sums %0d, holds %0d", book_price(key), i, sum, in.asks[key].qty));
         end
         if (in.phase == PHASE_CONTINUOUS && book_crossed(in))
           ref_log::error($sformatf("model: instrument %0d crossed in continuous trading", i));

@@ -5,9 +5,9 @@
 
     // a level's top order: it created the level at a price better than its side's best, and is still the head
     static function bit top_on_create(ref_instr in, int side, longint price);
-      longint best;
-      if (side == SIDE_BUY) return in.bids.last(best) == 0 || price > best;
-      return in.asks.first(best) == 0 || price < best;
+      book_key_t best;
+      if (side == SIDE_BUY) return in.bids.last(best) == 0 || book_key(price) > best;
+      return in.asks.first(best) == 0 || book_key(price) < best;
     endfunction
 
     static function bit has_top(ref_level level);

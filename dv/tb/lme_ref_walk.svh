@@ -25,8 +25,8 @@
   class walk_snapshot;
     int instrument;
     longint unsigned md_seq;
-    ref_level bids[longint];
-    ref_level asks[longint];
+    ref_level bids[book_key_t];
+    ref_level asks[book_key_t];
     walk_level_save levels[$];
     walk_order_save orders[$];
     bit present[int];
