@@ -229,7 +229,8 @@ class Runner:
             listing = os.path.join(folder, "files.f")
             with open(listing, "w") as handle:
                 handle.write("\n".join(filelist_words) + "\n")
-            jobs = max(1, (os.cpu_count() or 2) // 2)
+            # the compile keeps within the runner's own job count
+            jobs = max(1, min(self.args.jobs, (os.cpu_count() or 2) // 2))
             command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
                        "--x-initial", "unique", "--top-module", test.top, "-f", listing,
                        "-Mdir", folder, "-o", "Vsim", "-j", str(jobs)] + params
