@@ -16,6 +16,8 @@ TESTS ?=
 GROUPS ?=
 IDS ?=
 PYTHON ?= python3
+# wall-clock limit of one Verilator compile, in seconds
+COMPILE_TIMEOUT ?= 900
 
 # simulator templates for scripts/run_tests.py and scripts/mutants.py
 export LME_SIM := $(SIM)
@@ -50,10 +52,11 @@ else echo "FAIL   $(1) $(t)  ($(BUILD)/$(1)/$(t).log)"; fail=$$((fail+1)); fi;) 
 echo "$$pass passed, $$fail failed"; [ $$fail -eq 0 ]
 endef
 
-.PHONY: help lint elab test perf mutants mutants-draw model synth pnr coverage formal ci check-tools versions clean
+.PHONY: help lint elab test test-verilator perf mutants mutants-draw model synth pnr coverage formal ci check-tools versions clean
 
 help:
 	@echo "make lint | elab | test [TESTS=glob GROUPS=list SIM=verilator] | mutants [IDS=...] | ci"
+	@echo "make test-verilator [TESTS=glob]"
 	@echo "make perf [TESTS=glob]"
 	@echo "make model | synth | formal | pnr | coverage | versions | clean"
 
@@ -64,7 +67,16 @@ elab:
 	@$(call check_tops,elab)
 
 test:
-	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --heavy-jobs $(HEAVY_JOBS) --out $(BUILD)/test --tests '$(TESTS)' --groups '$(GROUPS)'
+	@$(PYTHON) scripts/run_tests.py -j $(JOBS) --heavy-jobs $(HEAVY_JOBS) --out $(BUILD)/test --tests '$(TESTS)' --groups '$(GROUPS)' \
+	  --compile-timeout $(COMPILE_TIMEOUT)
+
+# the top-level tests of dv/verilator_tests in Verilator, outside CI; without optimization, because the
+# compile takes longer than the directed tests
+VERILATOR_TESTS := $(shell sed 's/\#.*//' dv/verilator_tests 2>/dev/null)
+
+test-verilator:
+	@$(PYTHON) scripts/run_tests.py --sim verilator -j $(JOBS) --heavy-jobs $(HEAVY_JOBS) --out $(BUILD)/test-verilator \
+	  --verilator-args='-CFLAGS -O0' --tests '$(or $(TESTS),$(strip $(VERILATOR_TESTS)),none)' --compile-timeout $(COMPILE_TIMEOUT)
 
 # long throughput runs, outside CI
 perf:
@@ -156,7 +168,7 @@ pnr-%:
 
 # the tests of dv/coverage_tests in Verilator, merged line, branch and cover point counts
 coverage:
-	@$(PYTHON) scripts/coverage.py -j $(JOBS) --out $(BUILD)/coverage
+	@$(PYTHON) scripts/coverage.py -j $(JOBS) --out $(BUILD)/coverage --compile-timeout $(COMPILE_TIMEOUT)
 
 # every step runs even when an earlier one fails, and the closing line sums their counts
 ci:
@@ -180,4 +192,4 @@ versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; sby --version; rumur --version 2>&1 | head -n 1
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/mutants $(BUILD)/model $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/coverage $(BUILD)/ci
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/test-verilator $(BUILD)/mutants $(BUILD)/model $(BUILD)/synth $(BUILD)/pnr $(BUILD)/formal $(BUILD)/coverage $(BUILD)/ci

@@ -35,23 +35,24 @@ mutants run in CI.
 Checks
 ------
 
-=============  ============================================================  ==========
-target         what it runs                                                  in CI
-=============  ============================================================  ==========
-``lint``       Verilator ``--lint-only -Wall`` and slang on every build      yes
-               and unit top
-``elab``       the synthesis tool's lint with chip rules on every build      yes
-               and unit top
-``test``       every listed test in the simulator                            yes
-``mutants``    the mutant rows of ``MUTANT_UNITS``                           yes
-``coverage``   line, branch and cover point coverage in Verilator            yes
-``formal``     each ``formal/*.sby`` in SymbiYosys                           yes
-``ci``         lint, test, elab, mutants, coverage and formal, with one      yes
-               closing count
-``model``      each ``model/*.m`` in rumur, five minutes each                no
-``synth``      both full-size builds at the ASAP7 slow corner                no
-``pnr``        layout at reduced size, unit by unit, with equivalence        no
-=============  ============================================================  ==========
+==================  ============================================================  ==========
+target              what it runs                                                  in CI
+==================  ============================================================  ==========
+``lint``            Verilator ``--lint-only -Wall`` and slang on every build      yes
+                    and unit top
+``elab``            the synthesis tool's lint with chip rules on every build      yes
+                    and unit top
+``test``            every listed test in the simulator                            yes
+``mutants``         the mutant rows of ``MUTANT_UNITS``                           yes
+``coverage``        line, branch and cover point coverage in Verilator            yes
+``formal``          each ``formal/*.sby`` in SymbiYosys                           yes
+``ci``              lint, test, elab, mutants, coverage and formal, with one      yes
+                    closing count
+``test-verilator``  the top-level tests of ``dv/verilator_tests`` in Verilator    no
+``model``           each ``model/*.m`` in rumur, five minutes each                no
+``synth``           both full-size builds at the ASAP7 slow corner                no
+``pnr``             layout at reduced size, unit by unit, with equivalence        no
+==================  ============================================================  ==========
 
 Every target prints one line a check and closes with ``N passed, N failed``
 alone on a line. It exits non-zero when anything failed, and a check that
@@ -130,7 +131,21 @@ limit is reported as ``TIMEOUT``, and a testbench that does not compile as
 
 Under Verilator each distinct testbench top, file list and parameter set is
 compiled once into ``build/test/.verilator/`` and the binary is reused for
-every seed and plusarg.
+every seed and plusarg. The compile runs at most ``JOBS`` threads and at most
+half the cores, and fails past ``COMPILE_TIMEOUT`` seconds of wall-clock time
+(900 by default), which ``make test``, ``make test-verilator`` and ``make
+coverage`` take.
+
+``make test-verilator`` runs the top-level tests named in
+``dv/verilator_tests`` in Verilator, into ``build/test-verilator/``, under the
+same pass rule and known issues. The file holds name patterns, and names every
+directed test of the equities and futures builds at the build's own
+parameters, the store-full tests at their reduced order count and both model
+self-tests. Random and replay runs and the smallest, 16-gateway and largest
+points run in the simulator only, because every parameter set is a Verilator
+compile of its own. The tests are compiled without optimization, because the
+compile takes longer than the directed tests. ``TESTS=glob`` runs the named
+tests in Verilator instead of the file's. The target is outside CI.
 
 Known issues
 ~~~~~~~~~~~~

@@ -147,6 +147,7 @@ def main():
     parser.add_argument("--tests", default="dv/coverage_tests")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions")
     parser.add_argument("--cover-points", default="dv/coverage_points")
+    parser.add_argument("--compile-timeout", type=int, default=900, help="wall-clock limit of one compile, in seconds")
     args = parser.parse_args()
 
     root = os.path.abspath(".")
@@ -167,7 +168,8 @@ def main():
     runs = []
     for groups, jobs in (("top", top_jobs), ("", max(1, args.jobs - top_jobs))):
         command = [sys.executable, "scripts/run_tests.py", "--sim", "verilator", "-j", str(jobs),
-                   "--out", os.path.join(out, "tests"), "--tests", tests, "--verilator-args", VERILATOR_ARGS]
+                   "--out", os.path.join(out, "tests"), "--tests", tests, "--verilator-args", VERILATOR_ARGS,
+                   "--compile-timeout", str(args.compile_timeout)]
         if groups:
             command += ["--groups", groups]
         else:

@@ -108,6 +108,7 @@ hash were merged; the other figures come from the merged design.
 make lint      # Verilator -Wall and slang on both builds, four range corners and every unit top
 make elab      # synthesis lint: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
+make test-verilator  # directed top-level tests of both builds in Verilator, outside CI
 make mutants   # the mutant table
 make coverage  # line, branch and cover point coverage in Verilator, tests of dv/coverage_tests
 make formal    # SymbiYosys proofs
