@@ -422,22 +422,36 @@ Verilator compiles the testbench once for each parameter set, so the run
 takes a subset of the test lists. It holds every unit testbench at its
 default parameters, the parameter sets that elaborate other RTL (the SRAM
 FIFO, the RAM wrappers at macro size, the priority encoder from the top bit
-and the matching core in the pro-rata build), and twelve directed top-level
+and the matching core in the pro-rata build), fourteen directed top-level
 tests at the equities point that reach the report types, reasons and admin
-causes. Left out are the other parameter sets of the unit testbenches, which
-run the same RTL at other sizes, model_selftest, which has no RTL, the
-smallest and 16-gateway top-level points, top_store_full and the long random
-and measurement runs of the top list. The top-level binary alone takes
-several minutes to compile. top_disconnect and top_reset_mid are left out
-because they fail in Verilator and pass in the simulator. In both the engine
-reports a trade where the model expects a new level: in top_disconnect at seq
-30 (a trade of 2 at -3 where the model expects a level of 5), after a link
-drop, and in top_reset_mid at seq 59, after the reset in mid-traffic, where
-the model then also flags handle index 17 as handed out while live. The cause
-was not found.
+causes, and top_store_full at its reduced order count, which is a compile of
+its own. top_disconnect is the test that reaches TS_REGRESSION, top_marker_ts
+reaches IOC_REMAINDER and top_store_full reaches STORE_FULL. Left out are the
+other parameter sets of the unit testbenches, which run the same RTL at other
+sizes, model_selftest, which has no RTL, the smallest and 16-gateway top-level
+points, top_reset_mid and the long random and measurement runs of the top
+list. The top-level binary alone takes several minutes to compile.
+top_disconnect and top_reset_mid failed in Verilator and passed in the
+simulator until the model's books were keyed with the sign bit inverted (see
+Reference model). In top_disconnect the engine traded a buy at -3 against an
+ask at -3 that the model's book held behind the asks at 23 to 27. top_reset_mid
+passes in Verilator and stays out of the run for its 2,300 random messages.
 
-On the merged design (the auction unit, pro-rata allocation and the state
-hash in place), ``make coverage`` at JOBS=6 reported 96.4% of lines (4,380 of
+With top_disconnect, top_marker_ts and top_store_full in the run, ``make
+coverage JOBS=2 COMPILE_TIMEOUT=7200`` reported 96.4% of lines (4,380 of
+4,543) and 96.0% of branches (1,321 of 1,376), the same figures as before, with
+every cover point bin hit, and 114 passed, 0 failed. On a machine shared with
+other runs (load average about 75 on 8 cores) it took 73 minutes of
+wall-clock time and 58.2 minutes of processor time (3,490 s of user and system
+time from ``/usr/bin/time``). The three added tests cost 10.3 minutes of it,
+measured on their own: 7.5 minutes for the compile of the store-full build
+with the coverage options and its run, and 1.2 and 1.6 minutes for the runs of
+top_disconnect and top_marker_ts. The run without them was not timed on its
+own, and comes to about 48 minutes by difference.
+
+Before those tests were added, on the merged design (the auction unit,
+pro-rata allocation and the state hash in place), ``make coverage`` at JOBS=6
+reported 96.4% of lines (4,380 of
 4,543) and 96.0% of branches (1,321 of 1,376), every cover point bin but
 TS_REGRESSION, STORE_FULL and IOC_REMAINDER, which are listed in
 ``dv/known_issues.list`` as ``cover.report_reason.*`` and reported without

@@ -98,7 +98,7 @@ hash were merged; the other figures come from the merged design.
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), met, and 2.53 (match_prorata_whole) to 2.57 (top_fill_sweep_futures) on levels of several orders taken whole, missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make test` (top_auction_levels_*, top_auction_busy) |
 | mass cancel at one order every two cycles beside the other participants' messages at one every four (5,000 resting orders, 64 instruments) | walker 2.21 cycles an order, other messages 19.83 cycles a message (top_mass_rate); 2.39 and 21.14 measured from the ports (top_mass_walk); missed | `make perf`, `make test` |
-| 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
+| 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; every cover point bin of the test plan reached | `make coverage` |
 | 320 MHz on ASAP7, full size | equities: 1,079,968 cells, 1,183 macros, +30 ps on the synthesis tool's layout estimate, -1,506 ps with an ideal clock; `lme_match` alone -1,196 ps with an ideal clock; futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth` |
 | routed, no DRC, no negative slack at WC and BC, equivalent | `lme_seq` at reduced size routed with no DRC and equivalent, but hold -165 ps (WC) and -120 ps (BC); `lme_match` at reduced size routed with no DRC, setup met at both corners (WC +366 ps), hold +6 ps at WC and -6 ps at BC, equivalence not finished; missed | `make pnr` |
 
@@ -147,14 +147,16 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   replay only.
 * The auction walk serves one instrument at a time, so uncrosses that start
   together run one after another. No test times several together.
-* In Verilator, top_disconnect and top_reset_mid fail (a trade where the
-  model expects a new level) and pass in the simulator. The cause is not
-  known: it can be a race that the simulator hides. The Verilator run of the
-  top-level model also orders a book with negative prices wrongly (a signed
-  associative array key), so top-level tests are judged in the simulator.
-* Coverage: the coverage run misses the cover point bins TS_REGRESSION,
-  STORE_FULL and IOC_REMAINDER, which are listed as known issues. It leaves
-  out top_disconnect and top_reset_mid (above) and the store-full tests.
+* Verilator runs the directed top-level tests of both builds through
+  `make test-verilator`, outside CI. top_disconnect and
+  top_reset_mid used to fail there because Verilator orders a signed
+  associative array key as unsigned, which put the model's negative prices
+  above the positive ones. The model now keys its books by the price with the
+  sign bit inverted, and both tests pass in Verilator.
+* auction_small_ties fails in Verilator and passes in the simulator. Its
+  closing check asks for a book with volume above 32 bits, and with 95% small
+  quantities such a book depends on the random stream, which differs between
+  the two simulators for the same seed. It is left out of the coverage run.
 * Timing: the matching core misses 320 MHz at full size by 1,196 ps with an
   ideal clock, on the issue path to the order store's read address. This is
   the second attempt at this clock, after the RAM wrapper's write stage
