@@ -977,7 +977,7 @@ The paragraphs below record each group's runs as they were made while the
 units were merged, so some name failures that were fixed later. On the merged
 design the known issues (``dv/known_issues.list``) hold only the missed
 targets (top_throughput_futures, match_prorata_whole, top_mass_rate,
-top_mass_walk) and three cover point bins. After the pro-rata unit's flush
+top_mass_walk). After the pro-rata unit's flush
 fix, top_replay_fut, _fut_buckets, _fut_large, _fut_auction,
 top_replay_err_fut_check and top_replay_reset_fut pass. With the walker's
 placement taken from the engine, top_random_futures_s1, _s2, _s3, _small,
@@ -989,6 +989,31 @@ The whole suite is run by ``make ci``.
 
 The throughput run was made with one million messages (``make perf``) and
 passed. model_selftest also passes in Verilator.
+
+``make test-verilator JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200`` was run with
+the model's books keyed by the inverted sign bit, beside a second run of the
+same target with ``TESTS`` set to the futures tests of ``top_futures.list``.
+Of the 94 tests that ``dv/verilator_tests`` selects, 89 ran and passed in
+Verilator: both model self-tests, every directed equities test with
+top_store_full, top_disconnect, top_reset_mid and the eleven auction tests,
+every directed futures test of ``top_futures.list`` and nine of the eleven
+futures auction tests. The run was stopped before top_auction_levels_max_futures,
+top_auction_busy_futures, top_store_full_futures, top_mass_reuse and
+top_mass_walk, which were not run in Verilator. No other disagreement between
+the two simulators was seen on these tests. The same tests were not all run
+again in the simulator after the change to the model, only model_selftest,
+model_prorata, top_disconnect, top_reset_mid, top_store_full, top_marker_ts,
+top_walk_busy, top_admin_book, top_part_cancel, top_auction_rules,
+top_auction_levels_100, top_auction_empty_futures, top_prorata_top_order,
+top_prorata_ioc, top_random_s1, top_random_futures_s1 and top_replay, which
+passed.
+
+auction_small_ties fails in Verilator (``make test SIM=verilator``) and passes
+in the simulator. Its closing check asks for at least one auction with volume
+above 32 bits, and with 95% of the levels at one to four lots such a book
+comes from the random stream alone, which differs between the two simulators
+for the same seed. Verilator's run gave 2,008 auctions and none above 32 bits,
+the simulator's one.
 
 ``make test GROUPS='top top_mass top_large'`` passed 54 tests on the design as
 merged from the designer's branch (which holds main), with top_mass_walk run
@@ -1197,5 +1222,6 @@ build.
 Not run: replay and the coverage target. The futures tests were
 run in the simulator only. The testbench with the pro-rata files passes
 Verilator's lint at the futures parameters and model_prorata passes in
-Verilator, but the top-level futures tests were not run there.
+Verilator. The top-level futures tests were run in Verilator later, by ``make
+test-verilator`` (see above).
 futures build are judged by the replay alone).
