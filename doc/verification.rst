@@ -993,13 +993,14 @@ passed. model_selftest also passes in Verilator.
 ``make test-verilator JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200`` was run with
 the model's books keyed by the inverted sign bit, beside a second run of the
 same target with ``TESTS`` set to the futures tests of ``top_futures.list``.
-Of the 94 tests that ``dv/verilator_tests`` selects, 89 ran and passed in
+Of the 94 tests that ``dv/verilator_tests`` selects, 91 ran and passed in
 Verilator: both model self-tests, every directed equities test with
 top_store_full, top_disconnect, top_reset_mid and the eleven auction tests,
-every directed futures test of ``top_futures.list`` and nine of the eleven
-futures auction tests. The run was stopped before top_auction_levels_max_futures,
-top_auction_busy_futures, top_store_full_futures, top_mass_reuse and
-top_mass_walk, which were not run in Verilator. No other disagreement between
+every directed futures test of ``top_futures.list`` and the eleven futures
+auction tests. top_mass_reuse passed when the runner's equities binary was run
+by hand with the runner's command. The run was stopped before
+top_store_full_futures and top_mass_walk, which were not run in Verilator.
+No other disagreement between
 the two simulators was seen on these tests. The same tests were not all run
 again in the simulator after the change to the model, only model_selftest,
 model_prorata, top_disconnect, top_reset_mid, top_store_full, top_marker_ts,

@@ -153,8 +153,8 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   associative array key as unsigned, which put the model's negative prices
   above the positive ones. The model now keys its books by the price with the
   sign bit inverted, and both tests pass in Verilator. Of the 94 tests of
-  `make test-verilator`, 89 ran and passed; top_auction_levels_max_futures,
-  top_auction_busy_futures, top_store_full_futures, top_mass_reuse and
+  `make test-verilator`, 92 ran and passed (top_mass_reuse from the runner's
+  binary by hand); top_store_full_futures and
   top_mass_walk were not run in Verilator.
 * auction_small_ties fails in Verilator and passes in the simulator. Its
   closing check asks for a book with volume above 32 bits, and with 95% small
