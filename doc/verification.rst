@@ -99,6 +99,14 @@ ADMIN_ERROR, and LEVELS_FULL from the level hash with its two bucket RAMs of
 four ways. Each event produces the report and market data byte images of the
 specification.
 
+Each side of a book is an associative array keyed by the price with its sign
+bit inverted. Verilator 5.052 orders a signed 64-bit key as unsigned, so a
+book keyed by the price itself put its negative prices above the positive ones
+in Verilator and judged a book that spans zero wrongly there. With the
+inverted key both simulators walk a book in price order. model_selftest holds
+a book with asks at 23 and -3 and a buy at -3, which fails in Verilator
+without the inverted key.
+
 Pro-rata allocation
 -------------------
 
@@ -469,22 +477,36 @@ Verilator compiles the testbench once for each parameter set, so the run
 takes a subset of the test lists. It holds every unit testbench at its
 default parameters, the parameter sets that elaborate other RTL (the SRAM
 FIFO, the RAM wrappers at macro size, the priority encoder from the top bit
-and the matching core in the pro-rata build), and twelve directed top-level
+and the matching core in the pro-rata build), fourteen directed top-level
 tests at the equities point that reach the report types, reasons and admin
-causes. Left out are the other parameter sets of the unit testbenches, which
-run the same RTL at other sizes, model_selftest, which has no RTL, the
-smallest and 16-gateway top-level points, top_store_full and the long random
-and measurement runs of the top list. The top-level binary alone takes
-several minutes to compile. top_disconnect and top_reset_mid are left out
-because they fail in Verilator and pass in the simulator. In both the engine
-reports a trade where the model expects a new level: in top_disconnect at seq
-30 (a trade of 2 at -3 where the model expects a level of 5), after a link
-drop, and in top_reset_mid at seq 59, after the reset in mid-traffic, where
-the model then also flags handle index 17 as handed out while live. The cause
-was not found.
+causes, and top_store_full at its reduced order count, which is a compile of
+its own. top_disconnect is the test that reaches TS_REGRESSION, top_marker_ts
+reaches IOC_REMAINDER and top_store_full reaches STORE_FULL. Left out are the
+other parameter sets of the unit testbenches, which run the same RTL at other
+sizes, model_selftest, which has no RTL, the smallest and 16-gateway top-level
+points, top_reset_mid and the long random and measurement runs of the top
+list. The top-level binary alone takes several minutes to compile.
+top_disconnect and top_reset_mid failed in Verilator and passed in the
+simulator until the model's books were keyed with the sign bit inverted (see
+Reference model). In top_disconnect the engine traded a buy at -3 against an
+ask at -3 that the model's book held behind the asks at 23 to 27. top_reset_mid
+passes in Verilator and stays out of the run for its 2,300 random messages.
 
-On the merged design (the auction unit, pro-rata allocation and the state
-hash in place), ``make coverage`` at JOBS=6 reported 96.4% of lines (4,380 of
+With top_disconnect, top_marker_ts and top_store_full in the run, ``make
+coverage JOBS=2 COMPILE_TIMEOUT=7200`` reported 96.4% of lines (4,380 of
+4,543) and 96.0% of branches (1,321 of 1,376), the same figures as before, with
+every cover point bin hit, and 114 passed, 0 failed. On a machine shared with
+other runs (load average about 75 on 8 cores) it took 73 minutes of
+wall-clock time and 58.2 minutes of processor time (3,490 s of user and system
+time from ``/usr/bin/time``). The three added tests cost 10.3 minutes of it,
+measured on their own: 7.5 minutes for the compile of the store-full build
+with the coverage options and its run, and 1.2 and 1.6 minutes for the runs of
+top_disconnect and top_marker_ts. The run without them was not timed on its
+own, and comes to about 48 minutes by difference.
+
+Before those tests were added, on the merged design (the auction unit,
+pro-rata allocation and the state hash in place), ``make coverage`` at JOBS=6
+reported 96.4% of lines (4,380 of
 4,543) and 96.0% of branches (1,321 of 1,376), every cover point bin but
 TS_REGRESSION, STORE_FULL and IOC_REMAINDER, which are listed in
 ``dv/known_issues.list`` as ``cover.report_reason.*`` and reported without
@@ -1077,14 +1099,6 @@ What the model leaves out
 * Which reports a returning link receives. A gateway that went down is compared
   as a subsequence, so a report buffered before the drop and delivered after
   it is not caught.
-* Books with negative prices in Verilator. Verilator 5.052 orders an
-  associative array indexed by a signed 64-bit price with its negative keys
-  after the positive ones, and sorts a queue of such prices as unsigned. The
-  model's best prices, its collections in book order and the snapshot order
-  rely on the array's order, so a top-level test whose book spans zero is
-  judged correctly only in the simulator. The uncross sorts its own price
-  lists on a key with the sign bit inverted and gives the same result in both
-  (model_selftest passes in both).
 * The walker's order across instruments. The placement is judged within each
   instrument, because the outputs of two instruments interleave by core
   timing. Within a disconnect walk the order among participants is not
@@ -1132,7 +1146,7 @@ The paragraphs below record each group's runs as they were made while the
 units were merged, so some name failures that were fixed later. On the merged
 design the known issues (``dv/known_issues.list``) hold only the missed
 targets (top_throughput_futures, match_prorata_whole, top_mass_rate,
-top_mass_walk) and three cover point bins. After the pro-rata unit's flush
+top_mass_walk). After the pro-rata unit's flush
 fix, top_replay_fut, _fut_buckets, _fut_large, _fut_auction,
 top_replay_err_fut_check and top_replay_reset_fut pass. With the walker's
 placement taken from the engine, top_random_futures_s1, _s2, _s3, _small,
@@ -1144,6 +1158,32 @@ The whole suite is run by ``make ci``.
 
 The throughput run was made with one million messages (``make perf``) and
 passed. model_selftest also passes in Verilator.
+
+``make test-verilator JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200`` was run with
+the model's books keyed by the inverted sign bit, beside a second run of the
+same target with ``TESTS`` set to the futures tests of ``top_futures.list``.
+Of the 94 tests that ``dv/verilator_tests`` selects, 91 ran and passed in
+Verilator: both model self-tests, every directed equities test with
+top_store_full, top_disconnect, top_reset_mid and the eleven auction tests,
+every directed futures test of ``top_futures.list`` and the eleven futures
+auction tests. top_mass_reuse passed when the runner's equities binary was run
+by hand with the runner's command. The run was stopped before
+top_store_full_futures and top_mass_walk, which were not run in Verilator.
+No other disagreement between
+the two simulators was seen on these tests. The same tests were not all run
+again in the simulator after the change to the model, only model_selftest,
+model_prorata, top_disconnect, top_reset_mid, top_store_full, top_marker_ts,
+top_walk_busy, top_admin_book, top_part_cancel, top_auction_rules,
+top_auction_levels_100, top_auction_empty_futures, top_prorata_top_order,
+top_prorata_ioc, top_random_s1, top_random_futures_s1 and top_replay, which
+passed.
+
+auction_small_ties fails in Verilator (``make test SIM=verilator``) and passes
+in the simulator. Its closing check asks for at least one auction with volume
+above 32 bits, and with 95% of the levels at one to four lots such a book
+comes from the random stream alone, which differs between the two simulators
+for the same seed. Verilator's run gave 2,008 auctions and none above 32 bits,
+the simulator's one.
 
 ``make test GROUPS='top top_mass top_large'`` passed 54 tests on the design as
 merged from the designer's branch (which holds main), with top_mass_walk run
@@ -1391,5 +1431,6 @@ build.
 Not run: replay and the coverage target. The futures tests were
 run in the simulator only. The testbench with the pro-rata files passes
 Verilator's lint at the futures parameters and model_prorata passes in
-Verilator, but the top-level futures tests were not run there.
+Verilator. The top-level futures tests were run in Verilator later, by ``make
+test-verilator`` (see above).
 futures build are judged by the replay alone).

@@ -114,7 +114,7 @@ come from the merged design.
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 in both builds (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
-| 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; three cover point bins of the test plan not reached (known issues) | `make coverage` |
+| 90% of lines and branches | 96.4% of lines (4,380 of 4,543) and 96.0% of branches (1,321 of 1,376), met; every cover point bin of the test plan reached | `make coverage` |
 | 320 MHz on ASAP7, full size | equities on the present design: 1,163,109 cells, 300,182 registers, 1,199 macros, area 2,515,939 um2, +64 ps on the synthesis tool's layout estimate, -1,772 ps with an ideal clock (a report egress); `lme_match` alone -1,196 ps with an ideal clock (earlier); futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth SYNTH_RUNS=equities` |
 | top-level test of the netlist | the synthesized netlists of both reduced builds (design before the mass-cancel arbitration) ran the smoke test from unknown values and passed, with every control output known after reset | the X check command of `make pnr`, run by hand on the synthesis step's netlists |
 | routed, no DRC, no negative slack at WC and BC, equivalent | at reduced size under the port clock of the Implementation document: `lme_seq` met (hold +67.86 ps WC, +2.84 ps BC; setup +298.80 ps WC), `lme_journal` (hold +73.31 and +7.33 ps), `lme_regs` (+66.45, +9.67) and `lme_freelist` (+78.21, +9.97) met, each routed with no DRC, equivalent and through the X check; `lme_match` not laid out again (last: hold -6 ps at BC, equivalence not finished); the equities build (634,105 cells) stopped after global placement for time, the futures build not run; missed | `make pnr` |
@@ -125,6 +125,7 @@ come from the merged design.
 make lint      # Verilator -Wall and slang on both builds, four range corners and every unit top
 make elab      # synthesis lint: no latches, loops, undriven or multiply driven nets
 make test      # unit and top-level tests in the simulator (SIM=verilator for Verilator)
+make test-verilator  # directed top-level tests of both builds in Verilator, outside CI
 make mutants   # the mutant table
 make coverage  # line, branch and cover point coverage in Verilator, tests of dv/coverage_tests
 make formal    # SymbiYosys proofs
@@ -199,14 +200,19 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   replay only.
 * The auction walk serves one instrument at a time, so uncrosses that start
   together run one after another. No test times several together.
-* In Verilator, top_disconnect and top_reset_mid fail (a trade where the
-  model expects a new level) and pass in the simulator. The cause is not
-  known: it can be a race that the simulator hides. The Verilator run of the
-  top-level model also orders a book with negative prices wrongly (a signed
-  associative array key), so top-level tests are judged in the simulator.
-* Coverage: the coverage run misses the cover point bins TS_REGRESSION,
-  STORE_FULL and IOC_REMAINDER, which are listed as known issues. It leaves
-  out top_disconnect and top_reset_mid (above) and the store-full tests.
+* Verilator runs the directed top-level tests of both builds through
+  `make test-verilator`, outside CI. top_disconnect and
+  top_reset_mid used to fail there because Verilator orders a signed
+  associative array key as unsigned, which put the model's negative prices
+  above the positive ones. The model now keys its books by the price with the
+  sign bit inverted, and both tests pass in Verilator. Of the 94 tests of
+  `make test-verilator`, 92 ran and passed (top_mass_reuse from the runner's
+  binary by hand); top_store_full_futures and
+  top_mass_walk were not run in Verilator.
+* auction_small_ties fails in Verilator and passes in the simulator. Its
+  closing check asks for a book with volume above 32 bits, and with 95% small
+  quantities such a book depends on the random stream, which differs between
+  the two simulators for the same seed. It is left out of the coverage run.
 * Timing: the matching core misses 320 MHz at full size by 1,196 ps with an
   ideal clock, on the issue path to the order store's read address. This is
   the second attempt at this clock, after the RAM wrapper's write stage
