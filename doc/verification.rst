@@ -267,8 +267,8 @@ has been run, no walk or held message of an earlier sequence number is still
 open, and every expected report of an earlier cause has been matched. A
 replayed report is dropped, and so is a shadow order whose store index is
 handed to a new order, which also ends an order that a walker cancelled
-without a report. The testbench therefore holds only the live book and the
-reports in flight, and its memory does not grow with the length of a run.
+without a report. The testbench therefore holds the live book and the
+reports in flight rather than every report of the run.
 The scoreboard keeps the list of every report seen only in the tests that
 look back at it (link_cut, mass_reuse and the mass-cancel rate tests).
 
@@ -1019,7 +1019,8 @@ The paragraphs below record each group's runs as they were made while the
 units were merged, so some name failures that were fixed later. On the merged
 design the known issues (``dv/known_issues.list``) hold only the missed
 targets (top_throughput_futures, match_prorata_whole, top_mass_rate,
-top_mass_walk) and three cover point bins. After the pro-rata unit's flush
+top_mass_walk, top_mass_instr and the four walk-alone tests) and three cover
+point bins. After the pro-rata unit's flush
 fix, top_replay_fut, _fut_buckets, _fut_large, _fut_auction,
 top_replay_err_fut_check and top_replay_reset_fut pass. With the walker's
 placement taken from the engine, top_random_futures_s1, _s2, _s3, _small,
@@ -1062,18 +1063,65 @@ the engine's market data, found 41 eligible orders gone before the walker got
 there, and held 4,006 messages behind walks (at most 40 in one instrument).
 The closing ``cover:`` line of every run gives these counts.
 
-top_random_million (``make perf``) was started and stopped after six minutes
-of simulator time, when it held 2.8 GB and was still growing. The
-testbench's memory grows with the length of a run (a 20,000-message run peaks
-at 841 MB with mass cancels and 649 MB without), so one million messages would
-need more memory than the shared machine it was run on could give. The cause
-of the growth was not looked into, and the run has not been made to the end.
+The testbench's memory grew with the length of a run, because the scoreboard
+kept every report for an invariant replay at the end and the shadow book kept
+every order that a walker had ended. Both are now retired (see Invariants).
+Sampled every two seconds, a 20,000-message run of top_random_long_s2's
+traffic stayed between 0.57 and 0.76 GB once initialization had ended (peak
+759 MB). A 200,000-message random run (seed 61) without the bound reached
+2.97 GB after 12 minutes and was still growing when it was stopped, while
+the same run with the bound stayed between 0.65 and 0.98 GB until it was
+stopped after 12 minutes on the loaded machine. In a 40,000-message run the
+reports waiting for the invariant replay stayed below 2,700, as far behind
+the journal as the oldest open walk (about 1,500 sequence numbers), and the
+held messages and open walk entries stayed below 100 and 250. What still
+grows is the book itself, because the random traffic has no cap on live
+orders (8,691 after 40,000 messages), and the orders put aside by the walk
+placement when the engine reuses their index (467 after 40,000 messages),
+which was not looked into further.
+
+top_random_million (``make perf TESTS=top_random_million``) was run with the
+bound in place, under the system's ``time -v``. Its peak
+resident memory in each stretch of 100,000 journal records, sampled every 20
+s, was:
+
+==========================  ========  ========  ========  ========  ========
+journal records (1,000s)    0-100     100-200   200-300   300-400   400-500
+peak resident memory (GB)   1.08      1.30      1.49      1.74      1.88
+journal records (1,000s)    500-600   600-700   700-800   800-900   900-1,000
+peak resident memory (GB)   2.19      2.57      2.63      3.08      3.58
+==========================  ========  ========  ========  ========  ========
+
+The run reached its end after 2 hours and 14 minutes of wall-clock time on
+the loaded machine, with 1,000,048 journal records, 1,639,770 reports and
+1,189,548 market-data records, and a peak of 3.58 GB. No error was reported
+while the traffic ran, but the run failed with 256 model errors at its end.
+The 40 that were printed all say that, once the outputs had been quiet for
+400 cycles, the walks of the last two mass cancels (seq 998,743 and 999,125)
+still had eligible orders that no walker record had reached. The store was
+full by then, so each participant's chain held about 2,000 orders, and a
+scope-1 walk steps over the orders of other instruments without an output.
+Such a walk can stay silent for longer than the 400 cycles the drain waits,
+so the testbench may have judged the walks before the walker ended them. This
+was not confirmed, and the run is listed in the known issues. The memory still grows by about 0.23 GB every 100,000 messages,
+less than before the bound (2.8 GB after six minutes of an earlier run) but
+not flat. The containers traced in the 40,000-message run stay bounded, and
+the live book cannot grow past NUM_ORDERS, so the rest of the growth lies
+elsewhere. Its cause was not found.
 
 =========================  ===========================================================
-test                       failure
+test                       failure, on the design without the mass-cancel arbitration
 =========================  ===========================================================
-top_mass_walk,             both rates miss (see below): a walker cancel takes two
-top_mass_rate              core steps and sends a two-beat level record
+top_mass_walk,             the other messages miss (see below): a walker cancel takes
+top_mass_rate              two core steps and sends a two-beat level record, and the
+                           walk uses the core nearly whole
+top_mass_instr             INSTR_CANCEL misses: its steps wait their turn in the core's
+                           round robin with every other context
+top_mass_alone,            2.003 cycles an order, 14 cycles over two a cancel
+top_mass_alone_futures
+top_disconnect_alone,      2.031 cycles an order
+top_disconnect_alone_
+futures
 =========================  ===========================================================
 
 ==========================================  =================================  ==================
@@ -1088,18 +1136,56 @@ cycles                                      ports, 6.00 at the aggressor's
                                             egress (1,000 fills)
 one message every four cycles               3.00 cycles a message over one     top_throughput
                                             million messages
-mass cancel at one order every two cycles   2.39 cycles an order (5,000        top_mass_walk
-beside other traffic                        resting), missed
-other messages at one every four cycles     21.14 cycles a message, missed     top_mass_walk
-during a mass cancel
-mass cancel at one order every two cycles,  2.21 cycles an order and 19.98     top_mass_rate
-other messages at one every four            cycles a message, both missed
+participant mass cancel alone, at most      2.003 cycles an order (10,014      top_mass_alone,
+2.00 cycles an order                        cycles between the acks), missed   _futures
+disconnect walk alone, at most 2.00         2.031 cycles an order (10,155      top_disconnect_
+cycles an order                             cycles), missed                    alone, _futures
+mass cancel beside the mix, at most 4.00    2.398 cycles an order and 21.291   top_mass_walk
+cycles an order and 8.00 a message          cycles a message, missed
+the same, counted inside the engine         2.21 cycles an order and 19.98     top_mass_rate
+                                            cycles a message (an earlier run,  (``make perf``)
+                                            not repeated), missed
+INSTR_CANCEL beside the mix, at most 4.00   7.915 cycles an order and 3.068    top_mass_instr
+cycles an order and 8.00 a message          cycles a message, missed
 ==========================================  =================================  ==================
 
-In top_mass_walk the walk's 4,997 level records (three of the 5,000 orders
-were filled first) left over 11,865 cycles, 2.37 cycles a record, and only 564
+In top_mass_walk the walk's 4,998 level records (two of the 5,000 orders were
+filled first) left over 11,961 cycles, 2.39 cycles a record, and only 563
 other messages were journaled between the two acks. Every report and record of
 the run matched the model, so the outputs are right and only the rates miss.
+The walk-alone figures are the same in both builds. The level records of a
+lone participant walk are 2.000 cycles apart, so the market data is full, and
+the rest is the latency from the take to the first cancel and from the last
+cancel to the closing ack.
+
+The mass-cancel arbitration of the designer's branch (its commit 5f80128,
+which shares the dispatcher's entry two walker cancels to one message and puts
+an INSTR_CANCEL's steps ahead of the core's round robin) was merged with this
+testbench on a scratch branch, which is not part of this tree, and the rate
+and replay tests were run there. Every report and record matched the model
+in the judged tests:
+
+===============================  ============================================  ========
+test                             measured                                      result
+===============================  ============================================  ========
+top_mass_alone, _futures         2.003 cycles an order (10,014 cycles)         missed
+top_disconnect_alone, _futures   2.031 cycles an order (10,155 cycles)         missed
+top_mass_walk                    3.564 cycles an order, 6.104 cycles a         met
+                                 message
+top_mass_rate (``make perf``)    3.40 cycles an order, 5.91 cycles a message   met
+top_mass_instr                   3.274 cycles an order, 5.078 cycles a         met
+                                 message
+top_replay_walks, _fut           every stream and hash equal to the live run   passed
+top_random_long_s2               placement judged, no error                    passed
+===============================  ============================================  ========
+
+The walk-alone figures do not move with the arbitration. A walker cancel takes
+two core steps, so 5,000 cancels need 10,000 core cycles, and the first step
+and the closing ack add 14 cycles of latency that the walk cannot hide,
+because the closing ack counts only the cancels that found their order. The
+figure is 2.00 to the two places of the target and above it when compared
+exactly, as the tests compare. The disconnect walk adds the home table scan
+and a few cycles for each participant walked.
 
 ``make lint`` and ``make elab`` pass at the four range corners.
 
