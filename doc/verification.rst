@@ -1179,6 +1179,11 @@ top_replay_walks, _fut           every stream and hash equal to the live run   p
 top_random_long_s2               placement judged, no error                    passed
 ===============================  ============================================  ========
 
+top_walk_busy, top_walk_fill, top_walk_unlink, top_random_s1,
+top_random_long_s1, top_random_futures_s1 and top_replay_race also passed on
+that merge, so new orders of a participant during its mass cancel and the
+walker's placement among the messages of an instrument stay as specified.
+
 The walk-alone figures do not move with the arbitration. A walker cancel takes
 two core steps, so 5,000 cancels need 10,000 core cycles, and the first step
 and the closing ack add 14 cycles of latency that the walk cannot hide,
