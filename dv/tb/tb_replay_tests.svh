@@ -366,8 +366,11 @@
       call_instrument = round % replay_instruments;
       closing = round % 2 == 1;
       if (auction != 0) live_call_start(call_instrument, closing);
-      walk_port = round % 2 == 0 ? 0 : 1 + $urandom_range(NG - 2);
-      if (walk_orders != 0) live_walk_book(walk_port, walk_orders, mids);
+      // drawn only for a long walk, so the other lines keep their random streams
+      if (walk_orders != 0) begin
+        walk_port = round % 2 == 0 ? 0 : 1 + $urandom_range(NG - 2);
+        live_walk_book(walk_port, walk_orders, mids);
+      end
 
       run_random(per_round, replay_instruments, 20, 70);
       source = new(model, NG, replay_instruments, replay_participants, LADDER_TICKS / 2 - 80 < 400 ?
