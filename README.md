@@ -97,13 +97,13 @@ smallest legal set and the largest.
 
 ## Measured results
 
-Figures of the futures build are marked. The equities throughput run and
-synthesis were not repeated after the auction unit, pro-rata allocation and
-the state hash were merged. The futures throughput run was made before the
-mass-cancel arbitration was merged. After it, the same test line run with
+Figures of the futures build are marked. The equities throughput run was not
+repeated after the auction unit, pro-rata allocation and the state hash were
+merged. The futures throughput run was made before the mass-cancel
+arbitration was merged. After it, the same test line run with
 +messages=20000 (top_throughput_futures of `make perf`) takes 3.137 cycles a
-message, against 3.112 before. The other figures
-come from the merged design.
+message, against 3.112 before. The other figures come from the merged design
+unless the row says otherwise.
 
 | target of the requirements | measured | make target |
 |---|---|---|
@@ -193,8 +193,22 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   participants a cycle and about six cycles for each participant it walks, and
   takes 2.031 cycles an order for four participants (top_disconnect_alone).
 * The one-million-message random run with mass cancels (`make perf`,
-  top_random_million) has not run to the end, because the testbench's memory
-  grows with the run (841 MB at 20,000 messages, stopped at 2.8 GB).
+  top_random_million) runs to its end on the bounded testbench (1,000,048
+  journal records, no error while the traffic ran) but then fails with 256
+  model errors, which say that the walks of the last two mass cancels never
+  reached some orders. The likely cause is the testbench's end-of-run drain,
+  which takes 400 quiet cycles as the end, while a walk of one instrument
+  can step silently over a long chain of the participant's other orders.
+  This is not confirmed. The run peaked at 3.58 GB, and the testbench's
+  memory still grows by about 0.23 GB for every 100,000 messages, for a
+  reason not found. It was run before the mass-cancel arbitration was
+  merged.
+* A replay fault's comparison takes the engine's records of a walk still
+  running at the fault from the outputs and checks them for legality, as the
+  walker's place is timing-dependent. A PART_CONFIG sequenced after the fault
+  can in the same way send a report of an earlier cause to a new home gateway
+  in the live run only. The comparison does not allow for that, and no test
+  provokes it.
 * A CHECKPOINT taken while a mass cancel is walked holds the cancels made
   before its take. No output shows that point, so such hashes are judged by
   replay only.
@@ -227,8 +241,11 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   builds pass the top-level smoke test. At full size the equities build meets
   the synthesis estimate (+64 ps) and the futures build was not synthesized
   again.
-* `lme_match_exec` holds 707 lines of logic, above the style's limit of about
-  600.
+* `lme_match_exec` holds 769 lines, above the style's limit of about 600
+  lines of logic. It was not split, as the pro-rata and mass-cancel changes
+  were made in the core at the same time.
+* The pro-rata build carries two allocation units with a full mirror each,
+  96 memory macros at the futures size instead of 48.
 * The mutant table holds 71 rows: 65 killed, 4 proved equivalent (M013, M020,
   M038, M064) and 2 waived, with reasons in doc/mutants.rst (`make mutants`).
   The four rows on the mass-cancel arbitration (M066 to M069) and the five on
