@@ -45,7 +45,7 @@ First review
      - Pro-rata spends a step on every order of a level, zero shares included.
      - high
      - The allocation unit scans the level from a mirror at one order per cycle, and the core steps only on orders that receive quantity.
-     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation), top_prorata_sweep (futures build: 2.00 cycles a fill at the resting orders' egress, 1,000 orders that each get a share), top_prorata_scan (futures build: 2.00 cycles an order from ack to last output, levels of 100 and 1,000 orders where every share is zero). The scan costs two cycles an order at the top level, not the one of the fix.
+     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation), top_prorata_sweep (futures build: 2.00 cycles a fill at the resting orders' egress, 1,000 orders that each get a share), top_prorata_scan (futures build: 1.00 cycle an order from ack to last output, levels of 100 and 1,000 orders where every share is zero, where it was 2.00 before the later decision below). Levels taken whole fill in time order at 2.00 cycles a fill (match_prorata_whole, top_fill_sweep_futures), the futures build runs one million messages at 3.009 cycles a message (top_throughput_futures, ``make perf``), and a sweep of levels of 8 orders taken whole into a level taken in part misses at 2.30 to 3.23 cycles a fill (match_prorata_mixed, a known issue).
    * - 6
      - With W = 0, a message that enters at time T is not late, but a larger key from another port was already released.
      - high

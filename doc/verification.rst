@@ -1463,12 +1463,14 @@ target, futures build                     measured                           tes
 ack within 64 cycles, W = 0, idle engine  41 cycles                          top_latency_futures
 each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_sweep
 cycles, every order with a share          ports (1,000 fills)
-each fill beyond the first at most two    2.57 cycles a fill at the resting  top_fill_sweep_futures
-cycles, levels filled whole               ports (1,000 fills), missed
-one message every four cycles             5.332 cycles a message over one    top_throughput_futures
-                                          million messages, missed           (``make perf``)
-scan of a level where every share is      2.00 cycles an order (no target)   top_prorata_scan
-zero
+each fill beyond the first at most two    2.00 cycles a fill at the resting  top_fill_sweep_futures
+cycles, levels filled whole               ports (1,000 fills), 2.57 before
+                                          levels taken whole were filled in
+                                          time order
+one message every four cycles             3.009 cycles a message over one    top_throughput_futures
+                                          million messages, 5.332 before     (``make perf``)
+scan of a level where every share is      1.00 cycle an order (no target),   top_prorata_scan
+zero                                      2.00 before
 each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_zero_shares
 cycles, every share zero                  ports (1,000 fills)
 each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_mixed
