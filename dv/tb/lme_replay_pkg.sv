@@ -608,7 +608,7 @@ package lme_replay_pkg;
 
     // one instrument's records from `from` on: md_seq without a gap, and every record of a cause before the
     // fault a legal walker cancel of an open walk, one order off a level the stream shows
-    function void walk_tail(string run, int instrument, ref md_bits_t records[$], input int from, input longint limit);
+    function void walk_tail(string run, int instrument, md_bits_t records[$], int from, longint limit);
       longint unsigned qty[int][longint];
       int count[int][longint];
       int last_walk;
