@@ -1,8 +1,9 @@
 # simulator
 # the run, compile-only and option templates are filled in by scripts/run_tests.py
 SIM_DEFAULT := poppy
-# one thread a run, because the runner starts several runs at once
-SIM_RUN := poppy sim --threads 1 -f {files} --top {top} --seed {seed}
+# one thread a run, because the runner starts several runs at once, and a failing run
+# ends at its 100th error, so that a fault that repeats every cycle meets no wall-clock limit
+SIM_RUN := poppy sim --threads 1 --stop-after-errors 100 -f {files} --top {top} --seed {seed}
 SIM_ELAB := poppy sim --lint-only -f {files} --top {top}
 SIM_PARAM := -G{name}={value}
 SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
