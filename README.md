@@ -248,8 +248,11 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   96 memory macros at the futures size instead of 48.
 * The mutant table holds 71 rows: 65 killed, 4 proved equivalent (M013, M020,
   M038, M064) and 2 waived, with reasons in doc/mutants.rst (`make mutants`).
-  The four rows on the mass-cancel arbitration (M066 to M069) and the five on
-  the pro-rata allocation path (M070 to M074) were run on their own.
+  On the first CI run of the merged design two rows failed: M028 ended at
+  the runner's wall-clock limit, because the matching core's testbench went
+  on printing an assertion failure every cycle up to its cycle watchdog, and
+  M054's line had moved. A failing simulation now ends at its hundredth
+  error, M054 follows its line, and both are killed (`make mutants`).
   The proof of M064 rests on the rule that no order read from a chain carries
   the number of the mass cancel being walked, which the system keeps but the
   walker's ports do not.
