@@ -241,6 +241,10 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   builds pass the top-level smoke test. At full size the equities build meets
   the synthesis estimate (+64 ps) and the futures build was not synthesized
   again.
+* CI's processor time: the merged design's .ci/run passed (581 passed, 0
+  failed) in 42 minutes on 8 cores and used 217.2 CPU-minutes, above the
+  budget of about 200 for a two-core machine. More long lines must move to
+  `make perf`.
 * `lme_match_exec` holds 769 lines, above the style's limit of about 600
   lines of logic. It was not split, as the pro-rata and mass-cancel changes
   were made in the core at the same time.
