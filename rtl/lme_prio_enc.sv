@@ -1,7 +1,6 @@
 module lme_prio_enc #(
-    parameter  int WIDTH     = 8,
-    parameter  bit MSB_FIRST = 1'b0,
-    localparam int INDEX_W   = (WIDTH > 1) ? $clog2(WIDTH) : 1
+    parameter  int WIDTH   = 8,
+    localparam int INDEX_W = (WIDTH > 1) ? $clog2(WIDTH) : 1
 ) (
     input  logic [  WIDTH-1:0] i_bits,
     output logic [INDEX_W-1:0] o_index,
@@ -10,17 +9,9 @@ module lme_prio_enc #(
 
   always_comb begin
     o_index = '0;
-    if (MSB_FIRST) begin
-      for (int i = 0; i < WIDTH; i++) begin
-        if (i_bits[i]) begin
-          o_index = INDEX_W'(i);
-        end
-      end
-    end else begin
-      for (int i = WIDTH - 1; i >= 0; i--) begin
-        if (i_bits[i]) begin
-          o_index = INDEX_W'(i);
-        end
+    for (int i = WIDTH - 1; i >= 0; i--) begin
+      if (i_bits[i]) begin
+        o_index = INDEX_W'(i);
       end
     end
   end

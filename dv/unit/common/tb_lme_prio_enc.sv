@@ -1,6 +1,5 @@
 module tb_lme_prio_enc #(
     parameter int WIDTH = 13,
-    parameter bit MSB_FIRST = 1'b0,
     parameter int VECTORS = 5000
 );
 
@@ -14,8 +13,7 @@ module tb_lme_prio_enc #(
   int errors = 0;
 
   lme_prio_enc #(
-      .WIDTH    (WIDTH),
-      .MSB_FIRST(MSB_FIRST)
+      .WIDTH(WIDTH)
   ) u_dut (
       .i_bits (bits),
       .o_index(index),
@@ -32,7 +30,7 @@ module tb_lme_prio_enc #(
     int expected;
     expected = -1;
     for (int i = 0; i < WIDTH; i++) begin
-      if (value[i] && (expected < 0 || MSB_FIRST)) expected = i;
+      if (value[i] && expected < 0) expected = i;
     end
     bits = value;
     #1;
