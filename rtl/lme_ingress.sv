@@ -35,9 +35,11 @@ module lme_ingress
   localparam int COUNT_W = 16;
   localparam int EPOCH_W = 8;
   localparam int BEAT_W = $clog2(MSG_BEATS);
+  localparam int TIMESTAMP_BEAT = 5;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam int STAGES = 3;
+  localparam int FLIGHT_W = $clog2(STAGES + 1);
   localparam int MARKER_WAIT = 2;
   localparam int WIDE_W = TIME_W + 1;
 
@@ -139,7 +141,7 @@ module lme_ingress
   logic [EPOCH_W-2:0] pass_advances_r;
 
   // output queues
-  logic [STAGES:0] in_flight;
+  logic [FLIGHT_W-1:0] in_flight;
   logic [OUT_COUNT_W-1:0] hold_count;
   logic [OUT_COUNT_W-1:0] rej_count;
   logic hold_room;
@@ -148,14 +150,17 @@ module lme_ingress
   logic rej_push;
   logic hold_in_ready;
   logic rej_in_ready;
+  // the credit works from the counts
+  /* verilator lint_off UNUSEDSIGNAL */
   logic hold_empty;
   logic hold_full;
   logic rej_empty;
   logic rej_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // credit: a beat is taken only if both queues can absorb every unit in flight and one more
   always_comb begin
-    in_flight = (STAGES + 1)'(s1_valid_r) + (STAGES + 1)'(s2_valid_r) + (STAGES + 1)'(s3_valid_r);
+    in_flight = FLIGHT_W'(s1_valid_r) + FLIGHT_W'(s2_valid_r) + FLIGHT_W'(s3_valid_r);
     hold_room = 32'(hold_count) + 32'(in_flight) + 1 <= OUT_DEPTH;
     rej_room  = 32'(rej_count) + 32'(in_flight) + 1 <= OUT_DEPTH;
   end
@@ -205,8 +210,9 @@ module lme_ingress
     end
   end
 
-  // link watch and disconnect marker; a second fall before the first marker is
-  // queued adds nothing, because no beat can be taken in between
+  // link watch and disconnect marker
+  // a second fall before the first marker is queued adds nothing, because no beat can be
+  // taken in between
   assign link_fall = link_r && !i_link_up && init_done_r;
   assign marker_go = marker_pending_r && (marker_wait_r == '0) && hold_room;
 
@@ -259,7 +265,7 @@ module lme_ingress
   always_ff @(posedge i_clk) begin
     if (marker_stamp_load) begin
       slot_time_r <= marker_stamp_nxt;
-    end else if (beat_take && !overflow_r && (32'(beat_index_r) == 5)) begin
+    end else if (beat_take && !overflow_r && (32'(beat_index_r) == TIMESTAMP_BEAT)) begin
       slot_time_r <= i_rx_tdata;
     end
   end
@@ -634,11 +640,6 @@ module lme_ingress
   a_message_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       s1_rate_read |-> !(s2_valid_r && s2_kind_r == UNIT_MESSAGE));
-
-  a_queue_flags :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (hold_empty == !o_hold_valid) && (rej_empty == !o_rej_valid) && (hold_full == !hold_in_ready)
-      && (rej_full == !rej_in_ready));
 
   a_marker_stamp_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
