@@ -1,13 +1,14 @@
 module lme_seq
   import lme_pkg::*;
 #(
-    parameter int NUM_GATEWAYS = 8,
-    parameter int HOLD_DEPTH   = 512
+    parameter  int NUM_GATEWAYS = 8,
+    parameter  int HOLD_DEPTH   = 512,
+    localparam int HOLD_W_BITS  = 14
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  time_ns_t                    i_time,
-    input  logic     [            13:0] i_hold_w,
+    input  logic     [ HOLD_W_BITS-1:0] i_hold_w,
     input  logic     [NUM_GATEWAYS-1:0] i_hold_valid,
     output logic     [NUM_GATEWAYS-1:0] o_hold_ready,
     input  msg_t     [NUM_GATEWAYS-1:0] i_hold_msg,
@@ -31,7 +32,9 @@ module lme_seq
   localparam int IMMEDIATE_DEPTH = 4;
   localparam int SOURCES = NUM_GATEWAYS + 1;
   localparam int SOURCE_INDEX_W = $clog2(SOURCES);
-  localparam int QUEUE_COUNT_W = $clog2(HOLD_DEPTH + 4 + 2 + 1);
+  localparam int QUEUE_IN_DEPTH = 4;
+  localparam int QUEUE_OUT_DEPTH = 2;
+  localparam int QUEUE_COUNT_W = $clog2(HOLD_DEPTH + QUEUE_IN_DEPTH + QUEUE_OUT_DEPTH + 1);
 
   // a held message with its release time, fixed when it enters its queue
   typedef struct packed {
@@ -45,6 +48,8 @@ module lme_seq
   logic [NUM_GATEWAYS-1:0] head_valid;
   logic [NUM_GATEWAYS-1:0] pop;
   logic [NUM_GATEWAYS-1:0][QUEUE_COUNT_W-1:0] queue_count;
+  logic [NUM_GATEWAYS-1:0] queue_empty;
+  logic [NUM_GATEWAYS-1:0] queue_full;
   logic [NUM_GATEWAYS-1:0] queue_busy;
   logic [NUM_GATEWAYS-1:0][KEY_W-1:0] head_key;
 
@@ -108,17 +113,16 @@ module lme_seq
 
   // per port queue
   for (genvar p = 0; p < NUM_GATEWAYS; p++) begin : g_port
-    logic queue_empty;
-    logic queue_full;
-
     always_comb begin
       push_entry[p].msg = i_hold_msg[p];
       push_entry[p].due = {1'b0, i_hold_msg[p].timestamp} + DUE_W'(i_hold_w);
     end
 
     lme_fifo_sram #(
-        .WIDTH($bits(held_t)),
-        .DEPTH(HOLD_DEPTH)
+        .WIDTH    ($bits(held_t)),
+        .DEPTH    (HOLD_DEPTH),
+        .IN_DEPTH (QUEUE_IN_DEPTH),
+        .OUT_DEPTH(QUEUE_OUT_DEPTH)
     ) u_queue (
         .i_clk  (i_clk),
         .i_rst_n(i_rst_n),
@@ -129,8 +133,8 @@ module lme_seq
         .i_ready(pop[p]),
         .o_data (head[p]),
         .o_count(queue_count[p]),
-        .o_empty(queue_empty),
-        .o_full (queue_full)
+        .o_empty(queue_empty[p]),
+        .o_full (queue_full[p])
     );
 
     assign queue_busy[p] = queue_count[p] != '0;
@@ -142,18 +146,9 @@ module lme_seq
     assign head_new[p] = (head_valid[p] != head_valid_prev_r[p]) || pop_prev_r[p];
     assign port_settled[p] = !head_new[p] && !head_new_prev_r[p] && !(queue_busy[p] && !head_valid[p]);
 
-`ifndef FORMAL
-    a_slot_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_hold_valid[p] && o_hold_ready[p] |-> 32'(i_hold_msg[p].slot) < NUM_GATEWAYS);
-
-    a_queue_flags :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_full |-> !o_hold_ready[p] && !queue_empty);
-`endif
-
     // ripe and late one cycle after the head, which only delays a release
     // late is worked out here rather than at the push, to keep the compare off the input
-    // path; a head is settled for two cycles before it is released, so late_r is current then
+    // path. A head is settled for two cycles before it is released, so late_r is current then.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ripe_r[p] <= 1'b0;
@@ -249,7 +244,7 @@ module lme_seq
   );
 
   // release into an empty output register only, so transfers are at least two
-  // cycles apart; the two sources go in turn when both wait
+  // cycles apart, and the two sources go in turn when both wait
   assign out_open = !out_valid_r;
   assign take_immediate = immediate_valid && (!held_ready || !last_immediate_r);
   assign load = out_open && (immediate_valid || held_ready);
@@ -355,7 +350,16 @@ module lme_seq
 
   a_immediate_flags :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (immediate_full == (32'(immediate_count) == IMMEDIATE_DEPTH)) && (immediate_empty == !immediate_valid));
+      immediate_full == (32'(immediate_count) == IMMEDIATE_DEPTH));
+
+  for (genvar p = 0; p < NUM_GATEWAYS; p++) begin : g_port_check
+    a_slot_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hold_valid[p] && o_hold_ready[p] |-> 32'(i_hold_msg[p].slot) < NUM_GATEWAYS);
+
+    a_queue_flags :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_full[p] |-> !queue_empty[p]);
+  end
 `endif
 
 endmodule

@@ -11,7 +11,7 @@ module lme_seq_merge #(
     output logic [INDEX_W-1:0]            o_index
 );
 
-  // two compare levels per stage: groups of four, then the four group winners;
+  // two compare levels per stage, groups of four and then the four group winners
   // inputs past N are never valid, so their compares fold away
   localparam int GROUPS = 4;
   localparam int SLOTS = GROUPS * 4;
@@ -44,7 +44,10 @@ module lme_seq_merge #(
   logic [GROUPS-1:0][KEY_W-1:0] group_key_r;
   logic [GROUPS-1:0][INDEX_W-1:0] group_index_r;
   candidate_t [GROUPS-1:0] group_r;
+  // the final key is not needed, only its port
+  /* verilator lint_off UNUSEDSIGNAL */
   candidate_t final_nxt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic final_valid_r;
   logic [INDEX_W-1:0] final_index_r;
 
@@ -103,10 +106,6 @@ module lme_seq_merge #(
   always_ff @(posedge i_clk) begin
     final_index_r <= final_nxt.index;
   end
-
-  // the final key is not needed, only its port
-  logic unused_final_key;
-  assign unused_final_key = ^final_nxt.key;
 
   assign o_valid = final_valid_r;
   assign o_index = final_index_r;
