@@ -34,10 +34,6 @@ module lme_freelist
   localparam int BANK_ADDR_W = $clog2(BANK_WORDS);
   localparam int BANK_SEL_W = (NUM_BANKS > 1) ? $clog2(NUM_BANKS) : 1;
 
-  if (NUM_WORDS < 2 || NUM_WORDS > WORD_W * WORD_W) begin : g_size_check
-    $error("lme_freelist: NUM_ORDERS must lie between 2 and WORD_W*WORD_W words");
-  end
-
   typedef logic [WORD_W-1:0] word_t;
   typedef logic [WORD_IDX_W-1:0] word_idx_t;
   typedef logic [BIT_W-1:0] bit_idx_t;
@@ -373,8 +369,8 @@ module lme_freelist
     msg_nxt = i_msg;
     if (!i_replay && live_new) begin
       msg_nxt.handle_valid = any_free;
-      msg_nxt.handle = any_free ? make_handle(ORDER_W, handle_t'(take_order), i_msg.sm.seq[31:0]) :
-          '0;
+      msg_nxt.handle = any_free ?
+          make_handle(ORDER_W, handle_t'(take_order), i_msg.sm.seq[HANDLE_W-1:0]) : '0;
     end
   end
 
@@ -410,6 +406,9 @@ module lme_freelist
   assign o_init_done = init_done_r;
 
   // assertions
+  if (NUM_WORDS < 2 || NUM_WORDS > WORD_W * WORD_W) begin : g_size_check
+    $error("lme_freelist: NUM_ORDERS must lie between 2 and WORD_W*WORD_W words");
+  end
 
   a_no_free_during_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r |-> !i_free_valid);
@@ -446,13 +445,13 @@ module lme_freelist
   logic [ORDER_W-1:0] deliver_index;
 
   assign deliver_handle = o_valid && i_ready && o_msg.handle_valid;
-  assign deliver_index = o_msg.handle[ORDER_W-1:0];
+  assign deliver_index  = o_msg.handle[ORDER_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int i = 0; i < NUM_ORDERS; i++) begin
         ref_free_r[i] <= 1'b1;
-        ref_out_r[i] <= 1'b0;
+        ref_out_r[i]  <= 1'b0;
       end
     end else begin
       if (take_index) begin
