@@ -113,13 +113,13 @@ module lme_hash
   );
 
   // stage 1
-  // crc(a) ^ crc(b) equals crc(a ^ b) ^ crc(0), so one crc of the difference serves both images;
-  // the constant is left out when only one image is valid, whose own crc is the change
+  // crc(a) ^ crc(b) equals crc(a ^ b) ^ crc(0), so one crc of the difference serves both images.
+  // The constant is left out when only one image is valid, whose own crc is the change.
   assign diff = (i_upd_old_valid ? i_upd_old_image : '0) ^ (i_upd_new_valid ? i_upd_new_image : '0);
 
-  // updates and checkpoints enter only with the enable; the stages behind drain in every
-  // cycle, so a checkpoint shows two cycles after its take even while the core is stopped,
-  // as it is in replay once the input holds
+  // updates and checkpoints enter only with the enable, and the stages behind drain in every
+  // cycle, so a checkpoint shows two cycles after its take even while the core is stopped, as
+  // it is in replay once the input holds
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;

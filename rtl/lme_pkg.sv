@@ -469,7 +469,7 @@ package lme_pkg;
     return (seq_low << index_bits) | (index & index_mask);
   endfunction
 
-  // instrument image of the state hash; the limits are left out of it
+  // instrument image of the state hash, without the limits
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic image_t instr_image(instr_entry_t entry, instr_t instrument);
     image_t image;
