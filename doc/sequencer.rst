@@ -11,6 +11,44 @@ interleaves the immediate queue and gives every record its sequence number.
 Ingress
 =======
 
+Ports
+-----
+
+===============  ===  =====  =============================================================
+port             dir  width  meaning
+===============  ===  =====  =============================================================
+i_clk            in   1      clock
+i_rst_n          in   1      synchronous reset, active low
+i_enable         in   1      beats may be taken (initialization has ended, no replay)
+i_time           in   64     time in ns
+i_link_up        in   1      gateway link state
+i_rx_tvalid      in   1      gateway stream valid
+o_rx_tready      out  1      gateway stream ready
+i_rx_tdata       in   64     beat, byte 0 in bits [7:0]
+i_rx_tlast       in   1      last beat of a message
+i_rate_window    in   32     RATE_WINDOW of the port in ns
+i_rate_limit     in   16     RATE_LIMIT of the port
+i_home_wr_valid  in   1      write of the home table copy
+i_home_wr_part   in   16     its participant, ignored at or above NUM_PARTICIPANTS
+i_home_wr_port   in   4      the participant's home gateway
+o_hold_valid     out  1      accepted message or disconnect marker for the hold-back queue
+i_hold_ready     in   1      hold-back queue ready
+o_hold_msg       out  msg_t  the message with its slot
+o_rej_valid      out  1      ingress reject for the immediate queue
+i_rej_ready      in   1      immediate queue ready
+o_rej_msg        out  msg_t  the reject, kind REJECT with its reason
+o_init_done      out  1      the rate counter sweep has ended
+===============  ===  =====  =============================================================
+
+================  =======  ============================================================
+parameter         default  meaning
+================  =======  ============================================================
+PORT              0        the port's own number, for the home check and ``msg_t.port``
+NUM_GATEWAYS      8        ports, 2 to 16, for the rotation slot
+NUM_PARTICIPANTS  256      participants, a power of two
+NUM_INSTRUMENTS   512      instruments, for the INSTRUMENT check
+================  =======  ============================================================
+
 Pipeline
 --------
 
@@ -122,6 +160,41 @@ because no beat can be taken between the two.
 
 Sequencer
 =========
+
+Ports
+-----
+
+=============  ===  ====================  ====================================================
+port           dir  width                 meaning
+=============  ===  ====================  ====================================================
+i_clk          in   1                     clock
+i_rst_n        in   1                     synchronous reset, active low
+i_time         in   64                    time in ns
+i_hold_w       in   14                    HOLD_W in ns, fixed for each message at its push
+i_hold_valid   in   NUM_GATEWAYS          per port, a message for its hold-back queue
+o_hold_ready   out  NUM_GATEWAYS          per port, the hold-back queue has room
+i_hold_msg     in   NUM_GATEWAYS x msg_t  the messages
+i_rej_valid    in   NUM_GATEWAYS          per port, an ingress reject
+o_rej_ready    out  NUM_GATEWAYS          per port, the reject is taken
+i_rej_msg      in   NUM_GATEWAYS x msg_t  the rejects
+i_admin_valid  in   1                     admin command from the register file
+o_admin_ready  out  1                     the command is taken
+i_admin_msg    in   msg_t                 the command
+o_valid        out  1                     sequenced message, from a register
+i_ready        in   1                     the allocator takes it
+o_msg          out  seq_msg_t             message, sequence number, late flag and release time
+o_late         out  1                     one-cycle pulse in the first cycle of a late message
+o_idle         out  1                     no queue holds a message and the output is empty,
+                                          one cycle behind
+o_init_done    out  1                     high from the first cycle after reset
+=============  ===  ====================  ====================================================
+
+============  =======  ============================================
+parameter     default  meaning
+============  =======  ============================================
+NUM_GATEWAYS  8        ports, 2 to 16 (the limit of the merge tree)
+HOLD_DEPTH    512      RAM entries of each hold-back queue
+============  =======  ============================================
 
 Hold-back queues
 ----------------
