@@ -229,7 +229,7 @@ testbench. A copy of the design whose in-place steps present no
 old image failed match_random_1 and match_directed, and a copy whose
 pre-trade sends a zero delta failed top_hash_regs.
 
-``make test GROUPS=hash`` passes all 11 tests in the team simulator, and
+``make test GROUPS=hash`` passes all 11 tests in the simulator, and
 ``make test GROUPS=hash SIM=verilator`` passes all 11. ``make lint`` and
 ``make elab`` pass on ``lme_hash``. Before the stages drained without the
 enable, ten faults were applied by hand to copies of the RTL: no forwarding, copied flags not cleared by a checkpoint, the
