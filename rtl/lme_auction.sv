@@ -85,7 +85,9 @@ module lme_auction
   logic high_same_run;
   logic choose_low;
   logic done_nxt;
+  logic done_r;
   auc_result_t result_nxt;
+  auc_result_t result_r;
 
   function automatic pos_t distance(pos_t a, pos_t b);
     return (a > b) ? a - b : b - a;
@@ -111,6 +113,8 @@ module lme_auction
   assign o_low_ready = state_r == ST_RUN && !low_valid_r;
   assign o_high_ready = state_r == ST_RUN && !high_valid_r;
   assign o_busy = state_r != ST_IDLE;
+  assign o_done = done_r;
+  assign o_result = result_r;
 
   always_comb begin
     state_nxt = state_r;
@@ -178,10 +182,10 @@ module lme_auction
       low_end_r <= 1'b0;
       high_seen_r <= 1'b0;
       high_end_r <= 1'b0;
-      o_done <= 1'b0;
+      done_r <= 1'b0;
     end else if (i_en) begin
       state_r <= state_nxt;
-      o_done  <= done_nxt;
+      done_r  <= done_nxt;
       if (state_r == ST_IDLE) begin
         low_valid_r <= 1'b0;
         high_valid_r <= 1'b0;
@@ -230,7 +234,7 @@ module lme_auction
       gap_r <= '0;
       low_imbalance_r <= '0;
       high_imbalance_r <= '0;
-      o_result <= '0;
+      result_r <= '0;
     end else if (i_en) begin
       if (state_r == ST_IDLE && i_start) begin
         ref_pos_r <= i_ref_pos;
@@ -286,7 +290,7 @@ module lme_auction
       end
 
       if (state_r == ST_PICK) begin
-        o_result <= result_nxt;
+        result_r <= result_nxt;
       end
     end
   end
