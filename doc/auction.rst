@@ -176,6 +176,8 @@ choice, and its result is valid in the cycle after that.
 ==============  ===  ============  ====================================================
 port            dir  type          meaning
 ==============  ===  ============  ====================================================
+i_clk           in   1             clock
+i_rst_n         in   1             synchronous reset, active low
 i_en            in   1             advance enable of the core domain
 i_start         in   1             start a search, only while ``o_busy`` is low
 i_cross         in   1             with ``i_start``: the best bid is at or above the
@@ -183,13 +185,14 @@ i_cross         in   1             with ``i_start``: the best bid is at or above
 i_ref_pos       in   POS_W         reference position
 i_ref_price     in   price_t       reference price
 i_low_valid     in   1             next position from the best ask upwards
-o_low_ready     out  1
+o_low_ready     out  1             the low cursor's head register is empty
 i_low           in   auc_level_t   position, level price, buy and sell quantity, last
                                    (the best bid)
 i_high_*        in   as above      next position from the best bid downwards, last at the
                                    best ask
 o_busy          out  1             a search is running
-o_done          out  1             one cycle, ``o_result`` holds the price
+o_done          out  1             one enabled cycle, ``o_result`` then holds the
+                                   result until the next search
 o_result        out  auc_result_t  position, price, volume, absolute imbalance, surplus
                                    side
 ==============  ===  ============  ====================================================
@@ -232,34 +235,38 @@ fill of the uncross is compared with it. The model also gives the INSTR_PHASE
 command the phase before it and a random reference position, as pre-trade
 does.
 
-===================  ==========================================================
-test                 content
-===================  ==========================================================
-match_directed       a crossed PRE_OPEN book opened among the directed cases
-match_auction        60 call books on one instrument, opened or closed, with
-                     cancels, market orders and traffic on another instrument,
-                     then random traffic that moves every instrument through
-                     the call phases
-match_auction_2      the same on eight instruments and contexts, enable gaps in
-                     40 % of cycles
-match_auction_time   no enable gaps, the uncross time measured
-match_auction_deep   books of up to 400 orders over 200 ticks
-match_auction_full   a book with buys and sells at each of 480 positions
-match_prorata_       as match_auction in the pro-rata build, whose allocation
-auction              unit takes no part in the uncross
-===================  ==========================================================
+=====================  ==========================================================
+test                   content
+=====================  ==========================================================
+match_directed         a crossed PRE_OPEN book opened among the directed cases
+match_auction          60 call books on one instrument, opened or closed, with
+                       cancels, market orders and traffic on another instrument,
+                       then random traffic that moves every instrument through
+                       the call phases
+match_auction_2        the same on eight instruments and contexts, enable gaps in
+                       40 % of cycles
+match_auction_time     no enable gaps, the uncross time measured
+match_auction_deep     books of up to 400 orders over 200 ticks
+match_auction_full     a book with buys and sells at each of 480 positions
+match_prorata_auction  as match_auction in the pro-rata build, whose allocation
+                       unit takes no part in the uncross
+=====================  ==========================================================
 
 The uncross time is counted from the core cycle in which the INSTR_PHASE
 starts at the core to the auction record at the core's output, for the
 directed books, one uncross at a time and without enable gaps. In
-``match_auction_deep`` the deepest book, 202 occupied levels, took 458 cycles,
-and no book took more than 72 cycles above two cycles per occupied level. In
-``match_auction_time`` no book took more than 50 cycles above two per level,
+``match_auction_deep`` the deepest book, 118 occupied levels, took 274 cycles,
+and no book took more than 58 cycles above two cycles per occupied level. In
+``match_auction_time`` no book took more than 52 cycles above two per level,
 and in ``match_auction_full`` the book of 960 levels, crossed at every
-position, took 1,970 cycles.
-The take at the dispatcher, three cycles before the start, and the path from
-the core's output to the market data port are not in these figures, and the
-time has not been measured at the top.
+position, took 1,962 cycles (``make test TESTS=match_auction_*``). The take
+at the dispatcher, three cycles before the start, and the path from the core's
+output to the market data port are not in these figures.
+
+At the top, the tests of ``dv/tests.d/top_auction.list`` count from the take
+of the phase command to the first beat of the auction record on the market
+data port. ``top_auction_levels_100`` took 253 cycles for 100 occupied levels
+against its limit of 400 (``make test TESTS=top_auction_levels_100``).
 
 Limits
 ======
