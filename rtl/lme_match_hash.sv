@@ -20,6 +20,20 @@ module lme_match_hash
     output hash_upd_t o_upd
 );
 
+  localparam int IMAGE_PART_W = 15;
+
+  // order image of the state hash, from bit 255 down
+  typedef struct packed {
+    qty_t leaves;
+    qty_t qty;
+    clord_t clord_id;
+    price_t price;
+    stp_group_t stp_group;
+    side_e side;
+    logic [IMAGE_PART_W-1:0] participant;
+    handle_t handle;
+  } order_image_t;
+
   logic order_upd;
   logic instr_upd;
   logic old_from_read;
@@ -31,17 +45,16 @@ module lme_match_hash
   // the place, level and instrument of an order are not in its image
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic image_t order_image(ord_rec_t record);
-    image_t image;
-    image = '0;
-    image[31:0] = record.handle;
-    image[46:32] = record.participant[14:0];
-    image[47] = record.side;
-    image[63:48] = record.stp_group;
-    image[127:64] = record.price;
-    image[191:128] = record.clord_id;
-    image[223:192] = record.qty;
-    image[255:224] = record.leaves;
-    return image;
+    order_image_t image;
+    image.leaves = record.leaves;
+    image.qty = record.qty;
+    image.clord_id = record.clord_id;
+    image.price = record.price;
+    image.stp_group = record.stp_group;
+    image.side = record.side;
+    image.participant = record.participant[IMAGE_PART_W-1:0];
+    image.handle = record.handle;
+    return image_t'(image);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -97,6 +110,10 @@ module lme_match_hash
   assign o_upd = upd_r;
 
   // assertions
+  if ($bits(order_image_t) != IMAGE_W) begin : g_image_size
+    $error("lme_match_hash: the order image is not %0d bits", IMAGE_W);
+  end
+
   a_one_update :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(order_upd && instr_upd));
 
