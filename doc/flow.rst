@@ -35,25 +35,6 @@ mutants run in CI.
 Checks
 ------
 
-target         what it runs                                                  in CI
-=============  ============================================================  ==========
-``lint``       Verilator ``--lint-only -Wall`` and slang on every build      yes
-               and unit top
-``elab``       the synthesis tool's lint with chip rules on every build      yes
-               and unit top
-``test``       every listed test in the simulator                            yes
-``mutants``    the mutant rows of ``MUTANT_UNITS``                           yes
-``coverage``   line, branch and cover point coverage in Verilator            yes
-``formal``     each ``formal/*.sby`` in SymbiYosys                           yes
-``ci``         lint, test, elab, mutants, coverage and formal, with one      yes
-               closing count
-``perf``       the lists of ``dv/perf.d``: long runs, target measurements    no
-               and the runs that CI leaves out to keep its processor time
-``model``      each ``model/*.m`` in rumur, five minutes each                no
-``synth``      both full-size builds at the ASAP7 slow corner                no
-``pnr``        layout at reduced size, unit by unit, with equivalence        no
-=============  ============================================================  ==========
-=======
 ==================  ============================================================  ==========
 target              what it runs                                                  in CI
 ==================  ============================================================  ==========
