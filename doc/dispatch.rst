@@ -150,6 +150,16 @@ returned entries       PENDING_DEPTH                 ``lme_dispatch_ring``
 waiting instruments    PENDING_DEPTH                 ``lme_dispatch_ring``
 =====================  ============================  =======================================
 
+Both rings are ``lme_dispatch_ring`` and not the common ``lme_fifo``, for
+three reasons. They hold up to ``PENDING_DEPTH`` entries, which is RAM behind
+``lme_ram_1r1w`` rather than flops. They step only in a cycle with the core
+enable high, as the rest of the dispatcher does. They need no ready or full
+flag, because each holds distinct entry indexes or distinct waiting
+instruments, and neither can number more than ``PENDING_DEPTH``. The 1R1W RAM
+takes a push and a pop in every enabled cycle, which ``lme_fifo_sram`` with its
+single-port RAM cannot, and a push into an empty ring is at the head in the
+next enabled cycle, as in ``lme_fifo``.
+
 The message store keeps the message without ``timestamp``, ``release_time``
 and ``replay_cycle``, which only the journal uses, so those fields are zero
 on ``o_start``. The stored record and its packing are in ``lme_dispatch_pkg``. Entries never used since reset are handed out from a counter,
