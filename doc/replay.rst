@@ -75,19 +75,22 @@ delivered, including a record already on ``o_valid``. Nothing from the faulty
 record on is delivered, and a beat taken in the cycle the fault is found is
 discarded.
 
-====  ============  ===============================================================
-code  name          fault
-====  ============  ===============================================================
-1     framing       ``tlast`` on beat 0, or no ``tlast`` on beat 1
-2     check         low 16 bits of the CRC-64/XZ of bits [495:0] differ from the
-                    check field
-3     sequence gap  seq is not the previous record's seq plus one
-4     past cycle    core_cycle is below ``i_core_cycle``, or not above the previous
-                    record's core_cycle, when the record moves to the output
-                    register
-====  ============  ===============================================================
+====  =======  ===================  ===========================================================
+code  name     ``lme_pkg`` value    fault
+====  =======  ===================  ===========================================================
+1     framing  ``RPL_ERR_FRAMING``  ``tlast`` on beat 0, or no ``tlast`` on beat 1
+2     check    ``RPL_ERR_CHECK``    low 16 bits of the CRC-64/XZ of bits [495:0] differ from
+                                    the check field
+3     gap      ``RPL_ERR_GAP``      seq is not the previous record's seq plus one
+4     past     ``RPL_ERR_PAST``     core_cycle is below ``i_core_cycle``, or not above the
+                                    previous record's core_cycle, when the record moves to
+                                    the output register
+====  =======  ===================  ===========================================================
 
-One record is judged at a time, in the order check, sequence gap, past cycle,
+The codes are the type ``replay_error_e`` of ``lme_pkg``, which the register
+block also takes, and their names are those of the STATUS register.
+
+One record is judged at a time, in the order check, gap, past,
 so a record with a bad check field is never reported for its other fields. A
 framing fault found while the record ahead of it is still in the record stage
 is reported only after that record has left, so the earlier record's own fault
@@ -117,7 +120,7 @@ i_core_cycle    in    cycle_t       current core cycle
 i_taken_valid   in    1             the dispatcher took a replayed record; not used
 i_taken_cycle   in    cycle_t       core cycle of that take; not used
 o_error         out   1             a fault stopped the reader
-o_error_code    out   8             code of the fault, 0 without one
+o_error_code    out   8             fault code (``replay_error_e``), 0 without one
 o_active        out   1             replay mode and no fault
 ==============  ====  ============  ====================================================
 

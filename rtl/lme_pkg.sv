@@ -176,6 +176,15 @@ package lme_pkg;
     RSN_INSTR_CANCEL     = 8'd54
   } reason_e;
 
+  // replay error codes of STATUS[15:8]
+  typedef enum logic [7:0] {
+    RPL_ERR_NONE    = 8'd0,
+    RPL_ERR_FRAMING = 8'd1,
+    RPL_ERR_CHECK   = 8'd2,
+    RPL_ERR_GAP     = 8'd3,
+    RPL_ERR_PAST    = 8'd4
+  } replay_error_e;
+
   // execution report types
   typedef enum logic [7:0] {
     RPT_ACK         = 8'd1,

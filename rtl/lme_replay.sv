@@ -1,36 +1,29 @@
 module lme_replay
   import lme_pkg::*;
 (
-    input  logic                         i_clk,
-    input  logic                         i_rst_n,
-    input  logic                         i_replay,
-    input  logic                         i_rpl_tvalid,
-    output logic                         o_rpl_tready,
-    input  logic       [ JNL_DATA_W-1:0] i_rpl_tdata,
-    input  logic                         i_rpl_tlast,
-    output logic                         o_valid,
-    input  logic                         i_ready,
-    output alloc_msg_t                   o_msg,
-    input  cycle_t                       i_core_cycle,
-    input  logic                         i_taken_valid,
-    input  cycle_t                       i_taken_cycle,
-    output logic                         o_due_valid,
-    output logic       [JNL_CYCLE_W-1:0] o_due_cycle,
-    output logic                         o_error,
-    output logic       [            7:0] o_error_code,
-    output logic                         o_active
+    input  logic                            i_clk,
+    input  logic                            i_rst_n,
+    input  logic                            i_replay,
+    input  logic                            i_rpl_tvalid,
+    output logic                            o_rpl_tready,
+    input  logic          [ JNL_DATA_W-1:0] i_rpl_tdata,
+    input  logic                            i_rpl_tlast,
+    output logic                            o_valid,
+    input  logic                            i_ready,
+    output alloc_msg_t                      o_msg,
+    input  cycle_t                          i_core_cycle,
+    input  logic                            i_taken_valid,
+    input  cycle_t                          i_taken_cycle,
+    output logic                            o_due_valid,
+    output logic          [JNL_CYCLE_W-1:0] o_due_cycle,
+    output logic                            o_error,
+    output replay_error_e                   o_error_code,
+    output logic                            o_active
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
   localparam int DUE_DEPTH = 32;
   localparam int DUE_COUNT_W = $clog2(DUE_DEPTH + 1);
-
-  // error codes, as in STATUS
-  localparam logic [7:0] ERR_NONE = 8'd0;
-  localparam logic [7:0] ERR_FRAMING = 8'd1;
-  localparam logic [7:0] ERR_CHECK = 8'd2;
-  localparam logic [7:0] ERR_SEQ_GAP = 8'd3;
-  localparam logic [7:0] ERR_PAST = 8'd4;
 
   logic input_open;
   logic beat_take;
@@ -48,7 +41,7 @@ module lme_replay
   logic seq_bad;
   logic past_bad;
   logic rec_fault;
-  logic [7:0] rec_code;
+  replay_error_e rec_code;
   logic rec_leave;
   logic rec_move;
 
@@ -63,7 +56,7 @@ module lme_replay
   alloc_msg_t out_msg_r;
 
   logic error_r;
-  logic [7:0] error_code_r;
+  replay_error_e error_code_r;
 
   // core cycles of the records delivered and not yet taken, oldest first
   logic due_rst_n;
@@ -137,13 +130,13 @@ module lme_replay
 
   always_comb begin
     if (check_bad) begin
-      rec_code = ERR_CHECK;
+      rec_code = RPL_ERR_CHECK;
     end else if (seq_bad) begin
-      rec_code = ERR_SEQ_GAP;
+      rec_code = RPL_ERR_GAP;
     end else if (past_bad) begin
-      rec_code = ERR_PAST;
+      rec_code = RPL_ERR_PAST;
     end else begin
-      rec_code = ERR_NONE;
+      rec_code = RPL_ERR_NONE;
     end
   end
 
@@ -249,7 +242,7 @@ module lme_replay
     if (!i_rst_n || !i_replay) begin
       frame_fault_r <= 1'b0;
       error_r       <= 1'b0;
-      error_code_r  <= ERR_NONE;
+      error_code_r  <= RPL_ERR_NONE;
     end else begin
       if (frame_fault) begin
         frame_fault_r <= 1'b1;
@@ -259,7 +252,7 @@ module lme_replay
         error_code_r <= rec_code;
       end else if (frame_fault_r && !rec_valid_r && !error_r) begin
         error_r      <= 1'b1;
-        error_code_r <= ERR_FRAMING;
+        error_code_r <= RPL_ERR_FRAMING;
       end
     end
   end
@@ -298,6 +291,6 @@ module lme_replay
       i_replay && i_taken_valid |-> o_due_valid && o_due_cycle == i_taken_cycle[JNL_CYCLE_W-1:0]);
 
   a_error_code_set :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> o_error_code != ERR_NONE);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_error |-> o_error_code != RPL_ERR_NONE);
 
 endmodule

@@ -140,7 +140,7 @@ module lme_top
   logic replay_ready;
   alloc_msg_t replay_msg;
   logic replay_error;
-  logic [7:0] replay_error_code;
+  replay_error_e replay_error_code;
   logic replay_active;
   logic replay_due_valid;
   logic [JNL_CYCLE_W-1:0] replay_due_cycle;

@@ -10,12 +10,6 @@ package lme_replay_pkg;
   localparam logic [15:0] REG_HASH_HI = 16'h188;
   localparam logic [15:0] REG_HASH_EPOCH = 16'h18C;
 
-  // replay error codes of STATUS[15:8]
-  localparam int RPL_ERR_FRAMING = 1;
-  localparam int RPL_ERR_CHECK = 2;
-  localparam int RPL_ERR_GAP = 3;
-  localparam int RPL_ERR_PAST = 4;
-
   typedef enum int {
     FAULT_NONE,
     FAULT_FRAME_FIRST,

@@ -9,11 +9,6 @@ module tb_lme_replay
   localparam logic [63:0] CRC_POLY_REFLECTED = 64'hC96C_5795_D787_0F42;
   localparam logic [63:0] CRC_CHECK_VALUE = 64'h995D_C9BB_DF19_39FA;
 
-  localparam logic [7:0] ERR_FRAMING = 8'd1;
-  localparam logic [7:0] ERR_CHECK = 8'd2;
-  localparam logic [7:0] ERR_SEQ_GAP = 8'd3;
-  localparam logic [7:0] ERR_PAST = 8'd4;
-
   typedef enum int {
     FAULT_FRAME_FIRST,
     FAULT_FRAME_LAST,
@@ -602,10 +597,10 @@ module tb_lme_replay
     end
 
     case (fault)
-      FAULT_FRAME_FIRST, FAULT_FRAME_LAST: want = ERR_FRAMING;
-      FAULT_CHECK: want = ERR_CHECK;
-      FAULT_GAP: want = ERR_SEQ_GAP;
-      default: want = ERR_PAST;
+      FAULT_FRAME_FIRST, FAULT_FRAME_LAST: want = RPL_ERR_FRAMING;
+      FAULT_CHECK: want = RPL_ERR_CHECK;
+      FAULT_GAP: want = RPL_ERR_GAP;
+      default: want = RPL_ERR_PAST;
     endcase
 
     waited = 0;
