@@ -6,9 +6,11 @@ Execution reports and market-data events leave the core through three units.
 ``lme_evgen`` routes each report to its gateway and stages it, ``lme_egress``
 (one per gateway) buffers reports and sends them as 48-byte records on the
 gateway's 64-bit stream, and ``lme_mdtx`` numbers market-data records per
-instrument and sends them on the 128-bit stream. The write side of each unit is
-in the core domain and changes state only in a cycle with ``i_core_en`` high.
-The stream sides run freely.
+instrument and sends them on the 128-bit stream. The write sides of the event
+generator and the transmitter are in the core domain and change state only in
+a cycle with ``i_core_en`` high. The egress has no core enable and takes a
+report in any cycle, because the event generator's queues drain while the core
+is held. The stream sides run freely.
 
 Event generator
 ===============
@@ -84,9 +86,6 @@ link is down:
 report and a cut can fall in the same cycle, and the second pulse then
 follows in the next cycle. ``o_tx_tvalid`` is never high while the registered
 link state is low, and a report is never resumed after a cut.
-
-``i_core_en`` is not used, because the event generator's queues drain while
-the core is held.
 
 Market-data transmitter
 =======================

@@ -5,7 +5,6 @@ module lme_egress
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    input  logic                    i_core_en,
     input  logic                    i_valid,
     input  report_t                 i_rpt,
     output logic                    o_room,
@@ -66,7 +65,6 @@ module lme_egress
 
   report_wire_t head_image;
   logic unused_flags;
-  logic unused_core_en;
 
   // wire image
   always_comb begin
@@ -204,10 +202,6 @@ module lme_egress
   assign o_tx_tvalid = beat_valid_r && link_r;
   assign o_tx_tlast = beat_last;
   assign o_tx_tdata = wire_r[GW_DATA_W*beat_r+:GW_DATA_W];
-
-  // the event generator's queues drain while the core is held, so a report
-  // is taken in any cycle
-  assign unused_core_en = i_core_en;
 
   assign unused_flags = ^{front_empty, front_full, buffer_empty, buffer_full, head_rpt.route_by_port,
       head_rpt.port};

@@ -629,7 +629,6 @@ module lme_top
     ) u_egress (
         .i_clk      (i_clk),
         .i_rst_n    (i_rst_n),
-        .i_core_en  (core_en),
         .i_valid    (gw_rpt_valid[g]),
         .i_rpt      (gw_rpt[g]),
         .o_room     (gw_room[g]),

@@ -90,7 +90,6 @@ module tb_lme_out
     ) u_egress (
         .i_clk      (clk),
         .i_rst_n    (rst_n),
-        .i_core_en  (core_en),
         .i_valid    (gw_valid[g]),
         .i_rpt      (gw_rpt[g]),
         .o_room     (gw_room[g]),
