@@ -19,7 +19,10 @@ module lme_egress
   localparam int RPT_W = $bits(report_t);
   localparam int FRONT_DEPTH = 4;
   localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
-  localparam int BUFFER_CAPACITY = REPORT_DEPTH + 4 + 2;
+  // the sram buffer holds its ring and its input and output stages
+  localparam int BUFFER_IN_DEPTH = 4;
+  localparam int BUFFER_OUT_DEPTH = 2;
+  localparam int BUFFER_CAPACITY = REPORT_DEPTH + BUFFER_IN_DEPTH + BUFFER_OUT_DEPTH;
   localparam int BUFFER_COUNT_W = $clog2(BUFFER_CAPACITY + 1);
   localparam int TOTAL_CAPACITY = BUFFER_CAPACITY + FRONT_DEPTH;
   localparam int TOTAL_COUNT_W = $clog2(TOTAL_CAPACITY + 1);
@@ -120,8 +123,10 @@ module lme_egress
 
   // report buffer
   lme_fifo_sram #(
-      .WIDTH(RPT_W),
-      .DEPTH(REPORT_DEPTH)
+      .WIDTH    (RPT_W),
+      .DEPTH    (REPORT_DEPTH),
+      .IN_DEPTH (BUFFER_IN_DEPTH),
+      .OUT_DEPTH(BUFFER_OUT_DEPTH)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

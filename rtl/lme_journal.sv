@@ -17,8 +17,11 @@ module lme_journal
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
-  localparam int FIFO_CAPACITY = DEPTH + 6;
-  localparam int COUNT_W = $clog2(FIFO_CAPACITY + 1);
+  // the sram buffer holds its ring and its input and output stages
+  localparam int BUFFER_IN_DEPTH = 4;
+  localparam int BUFFER_OUT_DEPTH = 2;
+  localparam int BUFFER_CAPACITY = DEPTH + BUFFER_IN_DEPTH + BUFFER_OUT_DEPTH;
+  localparam int COUNT_W = $clog2(BUFFER_CAPACITY + 1);
   localparam int FRONT_DEPTH = 8;
   localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
   localparam int IN_FLIGHT = 2;
@@ -162,8 +165,10 @@ module lme_journal
 
   // record buffer
   lme_fifo_sram #(
-      .WIDTH(JNL_BITS),
-      .DEPTH(DEPTH)
+      .WIDTH    (JNL_BITS),
+      .DEPTH    (DEPTH),
+      .IN_DEPTH (BUFFER_IN_DEPTH),
+      .OUT_DEPTH(BUFFER_OUT_DEPTH)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),

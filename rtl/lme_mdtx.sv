@@ -24,7 +24,10 @@ module lme_mdtx
   localparam int BUFFER_DEPTH = 256;
   localparam int FRONT_DEPTH = 4;
   localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
-  localparam int BUFFER_CAPACITY = BUFFER_DEPTH + 4 + 2;
+  // the sram buffer holds its ring and its input and output stages
+  localparam int BUFFER_IN_DEPTH = 4;
+  localparam int BUFFER_OUT_DEPTH = 2;
+  localparam int BUFFER_CAPACITY = BUFFER_DEPTH + BUFFER_IN_DEPTH + BUFFER_OUT_DEPTH;
   localparam int BUFFER_COUNT_W = $clog2(BUFFER_CAPACITY + 1);
   localparam int TOTAL_CAPACITY = BUFFER_CAPACITY + FRONT_DEPTH;
   localparam int ROOM_MARGIN = 2;
@@ -188,8 +191,10 @@ module lme_mdtx
   );
 
   lme_fifo_sram #(
-      .WIDTH(RECORD_W),
-      .DEPTH(BUFFER_DEPTH)
+      .WIDTH    (RECORD_W),
+      .DEPTH    (BUFFER_DEPTH),
+      .IN_DEPTH (BUFFER_IN_DEPTH),
+      .OUT_DEPTH(BUFFER_OUT_DEPTH)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
