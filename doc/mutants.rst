@@ -66,7 +66,9 @@ The walker's second row (M064) was drawn from its request decode and its
 sequence and scope decision (``lme_mcancel.sv`` 172-190 and 259-280), away
 from the timing of its reads. The rows of the hash unit, journal, register
 file, replay reader and event generator (M060 to M063, M065) were drawn from
-the whole file.
+the whole file. M065 was drawn on the event generator's own sweep counter, and its
+line followed that counter into ``lme_sweep``, which the event generator now
+instantiates.
 
 New tests
 ---------

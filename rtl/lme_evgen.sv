@@ -39,8 +39,8 @@ module lme_evgen
   report_t [SLOTS-1:0] in_rpt;
   logic [SLOTS-1:0][PART_IDX_W-1:0] in_part;
 
-  logic init_done_r;
-  logic [BANK_ADDR_W-1:0] init_address_r;
+  logic init_done;
+  logic [BANK_ADDR_W-1:0] init_address;
   logic home_write;
   logic [BANK_ADDR_W-1:0] table_wr_address;
   logic [1:0] table_wr_bank;
@@ -73,29 +73,28 @@ module lme_evgen
   end
 
   // home table sweep
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_address_r <= '0;
-    end else if (!init_done_r) begin
-      init_address_r <= init_address_r + 1'b1;
-      if (32'(init_address_r) == BANK_DEPTH - 1) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (BANK_DEPTH),
+      .INDEX_W(BANK_ADDR_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .o_index(init_address),
+      .o_done (init_done)
+  );
 
   // home table, one copy per slot, even and odd participants in separate banks
   // so that the sweep clears two entries per cycle
-  assign home_write = i_core_en && init_done_r && i_home_wr_valid;
-  assign table_wr_address = init_done_r ? i_home_wr_part[PART_IDX_W-1:1] : init_address_r;
-  assign table_wr_data = init_done_r ? i_home_wr_port : '0;
+  assign home_write = i_core_en && init_done && i_home_wr_valid;
+  assign table_wr_address = init_done ? i_home_wr_part[PART_IDX_W-1:1] : init_address;
+  assign table_wr_data = init_done ? i_home_wr_port : '0;
 
   always_comb begin
     table_wr_bank = '0;
     if (!i_rst_n) begin
       table_wr_bank = '0;
-    end else if (!init_done_r) begin
+    end else if (!init_done) begin
       table_wr_bank = 2'b11;
     end else if (home_write) begin
       table_wr_bank[i_home_wr_part[0]] = 1'b1;
@@ -196,7 +195,7 @@ module lme_evgen
   assign o_md_valid = md_valid_r;
   assign o_md = md_r;
   assign o_room = (&queue_room) && i_md_room;
-  assign o_init_done = init_done_r;
+  assign o_init_done = init_done;
   assign unused_part_bits = ^i_home_wr_part[PART_W-1:PART_IDX_W];
 
   // assertions
@@ -209,7 +208,7 @@ module lme_evgen
 
   a_no_input_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !init_done_r && i_core_en |-> !(|in_valid) && !i_md_valid && !i_home_wr_valid);
+      !init_done && i_core_en |-> !(|in_valid) && !i_md_valid && !i_home_wr_valid);
 
   a_gateway_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_core_en |-> !(|stage_misrouted));

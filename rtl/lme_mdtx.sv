@@ -33,8 +33,8 @@ module lme_mdtx
   localparam int ROOM_MARGIN = 2;
   localparam int BEAT_W = 2;
 
-  logic init_done_r;
-  logic [WORD_ADDR_W-1:0] init_address_r;
+  logic init_done;
+  logic [WORD_ADDR_W-1:0] init_address;
 
   logic [INSTR_IDX_W-1:0] in_index;
   logic [WORD_ADDR_W-1:0] in_word;
@@ -81,17 +81,16 @@ module lme_mdtx
   logic unused_flags;
 
   // counter sweep, two instruments per word
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_address_r <= '0;
-    end else if (!init_done_r) begin
-      init_address_r <= init_address_r + 1'b1;
-      if (32'(init_address_r) == WORDS - 1) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (WORDS),
+      .INDEX_W(WORD_ADDR_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .o_index(init_address),
+      .o_done (init_done)
+  );
 
   // sequence counters
   assign in_index = i_md.instrument[INSTR_IDX_W-1:0];
@@ -147,9 +146,9 @@ module lme_mdtx
   end
 
   assign stage_push = i_core_en && stage_valid_r;
-  assign counter_wr_en = i_rst_n && (!init_done_r || stage_push);
-  assign counter_wr_address = init_done_r ? stage_word_r : init_address_r;
-  assign counter_wr_data = init_done_r ? updated_word : '0;
+  assign counter_wr_en = i_rst_n && (!init_done || stage_push);
+  assign counter_wr_address = init_done ? stage_word_r : init_address;
+  assign counter_wr_data = init_done ? updated_word : '0;
 
   // record image
   always_comb begin
@@ -241,7 +240,7 @@ module lme_mdtx
   assign o_tvalid = beat_valid_r;
   assign o_tlast = beat_valid_r && beat_last;
   assign o_tdata = record_r[MD_DATA_W*beat_r+:MD_DATA_W];
-  assign o_init_done = init_done_r;
+  assign o_init_done = init_done;
 
   assign unused_flags = ^{front_empty, front_full, buffer_empty, buffer_full};
 
@@ -250,7 +249,7 @@ module lme_mdtx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_push |-> front_ready);
 
   a_no_input_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r && i_core_en |-> !i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done && i_core_en |-> !i_valid);
 
   a_instrument_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
