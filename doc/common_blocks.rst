@@ -5,7 +5,8 @@ Common blocks
 The common blocks are small parameterized modules that the units share: RAM
 wrappers, FIFOs, a register slice, a pipelined divider, a CRC-64 network, a
 priority encoder, a round-robin arbiter, an init-sweep counter and the clock
-gate. None of them uses ``lme_pkg``. Every block that holds control state has
+gate. None of them uses ``lme_pkg``, and only the RAM wrappers import a package
+of their own, ``lme_ram_pkg``. Every block that holds control state has
 ``i_clk`` and a synchronous active-low ``i_rst_n``. RAM contents are never
 reset, and no block relies on initial values. The file list
 ``rtl/lme_common.f`` names every block and every macro model, with paths from
@@ -23,7 +24,9 @@ elaboration by total cost, which is the number of tiles times the macro area
 plus 100 um\ :sup:`2` per tile for halo and routing. The overhead keeps a
 slightly denser small macro from winning at the price of many more tiles. Ties
 go to the earlier macro of the table. Unused columns of the last tile are
-written with padding and never read.
+written with padding and never read. The flop limit, the macro tables and the
+choice are kept once, in ``lme_ram_pkg``, which ``rtl/lme_common.f`` lists
+first. The tables are in the order of the wrappers' macro instances.
 
 =======================  ==================  =================  ==============
 macro                    used by             words x bits       area (um2)

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --ignore-assertions lme_pkg.sv lme_ram_1r1w.sv lme_sweep.sv lme_freelist.sv lme_freelist_env.sv --top lme_freelist_env -G NUM_ORDERS=32 -G WORD_W=4
+read_slang --ignore-assertions lme_pkg.sv lme_ram_pkg.sv lme_ram_1r1w.sv lme_sweep.sv lme_freelist.sv lme_freelist_env.sv --top lme_freelist_env -G NUM_ORDERS=32 -G WORD_W=4
 read_verilog -formal lme_freelist_proof.v
 hierarchy -top lme_freelist_proof
 proc
@@ -14,6 +14,7 @@ prep -top lme_freelist_proof
 
 [files]
 rtl/lme_pkg.sv
+rtl/lme_ram_pkg.sv
 rtl/lme_ram_1r1w.sv
 rtl/lme_sweep.sv
 rtl/lme_freelist.sv

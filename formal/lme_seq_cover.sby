@@ -6,7 +6,7 @@ depth 12
 smtbmc bitwuzla
 
 [script]
-read_slang --ignore-assertions lme_pkg.sv lme_prio_enc.sv lme_rr_arb.sv lme_fifo.sv lme_ram_sp.sv lme_fifo_sram.sv lme_seq_merge.sv lme_seq.sv lme_seq_env.sv --top lme_seq_env -G NUM_GATEWAYS=4 -G HOLD_DEPTH=4 -G TIME_BITS=64
+read_slang --ignore-assertions lme_pkg.sv lme_ram_pkg.sv lme_prio_enc.sv lme_rr_arb.sv lme_fifo.sv lme_ram_sp.sv lme_fifo_sram.sv lme_seq_merge.sv lme_seq.sv lme_seq_env.sv --top lme_seq_env -G NUM_GATEWAYS=4 -G HOLD_DEPTH=4 -G TIME_BITS=64
 read_verilog -formal lme_seq_cover.v
 hierarchy -top lme_seq_cover
 proc
@@ -15,6 +15,7 @@ prep -top lme_seq_cover
 
 [files]
 rtl/lme_pkg.sv
+rtl/lme_ram_pkg.sv
 rtl/lme_prio_enc.sv
 rtl/lme_rr_arb.sv
 rtl/lme_fifo.sv

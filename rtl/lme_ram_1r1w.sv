@@ -1,4 +1,6 @@
-module lme_ram_1r1w #(
+module lme_ram_1r1w
+  import lme_ram_pkg::*;
+#(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -12,42 +14,11 @@ module lme_ram_1r1w #(
     input  logic [ WIDTH-1:0] i_wr_data
 );
 
-  localparam int FLOP_MAX_BITS = 4096;
   localparam int MAX_TILES = 16;
-  localparam bit USE_FLOPS = (WIDTH * DEPTH) <= FLOP_MAX_BITS;
-
-  // macro table: width, depth, area in units of 0.01 um2
-  localparam int MACROS = 3;
-  localparam int MACRO_WIDTH[MACROS] = '{64, 64, 46};
-  localparam int MACRO_DEPTH[MACROS] = '{128, 64, 32};
-  localparam int MACRO_AREA[MACROS] = '{28090, 23408, 10214};
-
-  // every tile is charged 100 um2 beyond its own area for halo and routing,
-  // so that a slightly denser macro does not win at the price of many tiles
-  localparam int TILE_OVERHEAD = 10000;
-
-  // smallest total area wins, ties go to the earlier entry
-  function automatic int pick_macro();
-    int best;
-    int cost;
-    int best_cost;
-    best = 0;
-    best_cost = 0;
-    for (int index = 0; index < MACROS; index++) begin
-      cost = ((WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index])
-          * ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index])
-          * (MACRO_AREA[index] + TILE_OVERHEAD);
-      if (index == 0 || cost < best_cost) begin
-        best = index;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int MACRO = pick_macro();
-  localparam int TILE_WIDTH = MACRO_WIDTH[MACRO];
-  localparam int TILE_DEPTH = MACRO_DEPTH[MACRO];
+  localparam bit USE_FLOPS = ram_uses_flops(WIDTH, DEPTH);
+  localparam int MACRO = ram_pick_macro(RAM_REGISTER_FILE, WIDTH, DEPTH);
+  localparam int TILE_WIDTH = ram_tile_width(RAM_REGISTER_FILE, MACRO);
+  localparam int TILE_DEPTH = ram_tile_depth(RAM_REGISTER_FILE, MACRO);
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;

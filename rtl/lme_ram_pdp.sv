@@ -1,4 +1,6 @@
-module lme_ram_pdp #(
+module lme_ram_pdp
+  import lme_ram_pkg::*;
+#(
     parameter  int WIDTH       = 32,
     parameter  int DEPTH       = 64,
     parameter  int WB_DEPTH    = 4,
@@ -27,7 +29,7 @@ module lme_ram_pdp #(
   localparam int COUNT_W = $clog2(ENTRIES + 1);
   localparam int HOLD_LEVEL = WB_DEPTH - HOLD_MARGIN;
   // the limit of lme_ram_sp, below which a bank is built from flops
-  localparam bit FLOP_BANKS = (WIDTH * BANK_DEPTH) <= 4096;
+  localparam bit FLOP_BANKS = ram_uses_flops(WIDTH, BANK_DEPTH);
 
   // write stage
   // a write is registered before it reaches a bank, so that the user's late write

@@ -1,4 +1,6 @@
-module lme_ram_sp #(
+module lme_ram_sp
+  import lme_ram_pkg::*;
+#(
     parameter  int WIDTH  = 32,
     parameter  int DEPTH  = 64,
     localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
@@ -11,41 +13,10 @@ module lme_ram_sp #(
     output logic [ WIDTH-1:0] o_rdata
 );
 
-  localparam int FLOP_MAX_BITS = 4096;
-  localparam bit USE_FLOPS = (WIDTH * DEPTH) <= FLOP_MAX_BITS;
-
-  // macro table: width, depth, area in units of 0.01 um2
-  localparam int MACROS = 6;
-  localparam int MACRO_WIDTH[MACROS] = '{39, 256, 256, 64, 32, 28};
-  localparam int MACRO_DEPTH[MACROS] = '{2048, 256, 64, 128, 256, 64};
-  localparam int MACRO_AREA[MACROS] = '{338698, 279300, 155610, 36115, 35112, 8778};
-
-  // every tile is charged 100 um2 beyond its own area for halo and routing,
-  // so that a slightly denser macro does not win at the price of many tiles
-  localparam int TILE_OVERHEAD = 10000;
-
-  // smallest total area wins, ties go to the earlier entry
-  function automatic int pick_macro();
-    int best;
-    int cost;
-    int best_cost;
-    best = 0;
-    best_cost = 0;
-    for (int index = 0; index < MACROS; index++) begin
-      cost = ((WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index])
-          * ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index])
-          * (MACRO_AREA[index] + TILE_OVERHEAD);
-      if (index == 0 || cost < best_cost) begin
-        best = index;
-        best_cost = cost;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int MACRO = pick_macro();
-  localparam int TILE_WIDTH = MACRO_WIDTH[MACRO];
-  localparam int TILE_DEPTH = MACRO_DEPTH[MACRO];
+  localparam bit USE_FLOPS = ram_uses_flops(WIDTH, DEPTH);
+  localparam int MACRO = ram_pick_macro(RAM_SINGLE_PORT, WIDTH, DEPTH);
+  localparam int TILE_WIDTH = ram_tile_width(RAM_SINGLE_PORT, MACRO);
+  localparam int TILE_DEPTH = ram_tile_depth(RAM_SINGLE_PORT, MACRO);
   localparam int TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
   localparam int ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;

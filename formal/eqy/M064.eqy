@@ -3,7 +3,7 @@
 
 # the rule module takes the place of i_rd_seq inside the walker, in both designs
 [gold]
-read_slang --ignore-assertions --keep-hierarchy --top lme_mcancel rtl/lme_pkg.sv rtl/lme_sweep.sv rtl/lme_fifo.sv rtl/lme_ram_1r1w.sv rtl/lme_mcancel.sv formal/eqy/M064_rule.sv
+read_slang --ignore-assertions --keep-hierarchy --top lme_mcancel rtl/lme_pkg.sv rtl/lme_ram_pkg.sv rtl/lme_sweep.sv rtl/lme_fifo.sv rtl/lme_ram_1r1w.sv rtl/lme_mcancel.sv formal/eqy/M064_rule.sv
 hierarchy -top lme_mcancel
 cd lme_mcancel
 rename i_rd_seq rd_seq_apart
@@ -16,7 +16,7 @@ prep -flatten -top lme_mcancel
 
 [gate]
 exec -expect-return 0 -- python3 scripts/mutants.py mutate --id M064 --out build/proofs/M064/rtl
-read_slang --ignore-assertions --keep-hierarchy --top lme_mcancel rtl/lme_pkg.sv rtl/lme_sweep.sv rtl/lme_fifo.sv rtl/lme_ram_1r1w.sv build/proofs/M064/rtl/lme_mcancel.sv formal/eqy/M064_rule.sv
+read_slang --ignore-assertions --keep-hierarchy --top lme_mcancel rtl/lme_pkg.sv rtl/lme_ram_pkg.sv rtl/lme_sweep.sv rtl/lme_fifo.sv rtl/lme_ram_1r1w.sv build/proofs/M064/rtl/lme_mcancel.sv formal/eqy/M064_rule.sv
 hierarchy -top lme_mcancel
 cd lme_mcancel
 rename i_rd_seq rd_seq_apart
