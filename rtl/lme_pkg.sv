@@ -41,6 +41,7 @@ package lme_pkg;
   localparam int JNL_BITS = JNL_DATA_W * JNL_BEATS;
   localparam int AXIL_ADDR_W = 16;
   localparam int AXIL_DATA_W = 32;
+  localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
 
   // sequencing constants, in nanoseconds
   localparam longint unsigned SEQ_D_NS = 64;
@@ -175,6 +176,30 @@ package lme_pkg;
     RSN_EXPIRY           = 8'd53,
     RSN_INSTR_CANCEL     = 8'd54
   } reason_e;
+
+  // axi4-lite register port, manager to subordinate and back
+  typedef struct packed {
+    logic awvalid;
+    logic [AXIL_ADDR_W-1:0] awaddr;
+    logic wvalid;
+    logic [AXIL_DATA_W-1:0] wdata;
+    logic [AXIL_STRB_W-1:0] wstrb;
+    logic bready;
+    logic arvalid;
+    logic [AXIL_ADDR_W-1:0] araddr;
+    logic rready;
+  } axil_req_t;
+
+  typedef struct packed {
+    logic awready;
+    logic wready;
+    logic bvalid;
+    logic [1:0] bresp;
+    logic arready;
+    logic rvalid;
+    logic [AXIL_DATA_W-1:0] rdata;
+    logic [1:0] rresp;
+  } axil_rsp_t;
 
   // replay error codes of STATUS[15:8]
   typedef enum logic [7:0] {

@@ -8,60 +8,45 @@ module lme_regs
     parameter int NUM_COUNTERS     = 8,
     parameter int COUNT_ADD_W      = 5
 ) (
-    input  logic                                               i_clk,
-    input  logic                                               i_rst_n,
-    input  logic                                               i_init_done,
+    input  logic                                              i_clk,
+    input  logic                                              i_rst_n,
+    input  logic                                              i_init_done,
     // axi4-lite
-    input  logic                                               i_axil_awvalid,
-    output logic                                               o_axil_awready,
-    input  logic          [  AXIL_ADDR_W-1:0]                  i_axil_awaddr,
-    input  logic                                               i_axil_wvalid,
-    output logic                                               o_axil_wready,
-    input  logic          [  AXIL_DATA_W-1:0]                  i_axil_wdata,
-    input  logic          [AXIL_DATA_W/8-1:0]                  i_axil_wstrb,
-    output logic                                               o_axil_bvalid,
-    input  logic                                               i_axil_bready,
-    output logic          [              1:0]                  o_axil_bresp,
-    input  logic                                               i_axil_arvalid,
-    output logic                                               o_axil_arready,
-    input  logic          [  AXIL_ADDR_W-1:0]                  i_axil_araddr,
-    output logic                                               o_axil_rvalid,
-    input  logic                                               i_axil_rready,
-    output logic          [  AXIL_DATA_W-1:0]                  o_axil_rdata,
-    output logic          [              1:0]                  o_axil_rresp,
+    input  axil_req_t                                         i_axil,
+    output axil_rsp_t                                         o_axil,
     // settings
-    output logic          [             13:0]                  o_hold_w,
-    output logic          [ NUM_GATEWAYS-1:0][           31:0] o_rate_window,
-    output logic          [ NUM_GATEWAYS-1:0][           15:0] o_rate_limit,
-    output logic                                               o_home_wr_valid,
-    output part_t                                              o_home_wr_part,
-    output port_t                                              o_home_wr_port,
+    output logic          [            13:0]                  o_hold_w,
+    output logic          [NUM_GATEWAYS-1:0][           31:0] o_rate_window,
+    output logic          [NUM_GATEWAYS-1:0][           15:0] o_rate_limit,
+    output logic                                              o_home_wr_valid,
+    output part_t                                             o_home_wr_part,
+    output port_t                                             o_home_wr_port,
     // admin commands
-    output logic                                               o_admin_valid,
-    input  logic                                               i_admin_ready,
-    output msg_t                                               o_admin_msg,
+    output logic                                              o_admin_valid,
+    input  logic                                              i_admin_ready,
+    output msg_t                                              o_admin_msg,
     // table readout
-    output logic                                               o_tbl_rd_valid,
-    output logic                                               o_tbl_rd_select,
-    output logic          [             15:0]                  o_tbl_rd_index,
-    input  logic                                               i_tbl_rd_done,
-    input  logic          [   TBL_DATA_W-1:0]                  i_tbl_rd_data,
+    output logic                                              o_tbl_rd_valid,
+    output logic                                              o_tbl_rd_select,
+    output logic          [            15:0]                  o_tbl_rd_index,
+    input  logic                                              i_tbl_rd_done,
+    input  logic          [  TBL_DATA_W-1:0]                  i_tbl_rd_data,
     // state hash readout
-    output logic                                               o_hash_rd_valid,
-    output instr_t                                             o_hash_rd_instr,
-    input  logic                                               i_hash_rd_done,
-    input  state_hash_t                                        i_hash_rd_value,
-    input  logic          [             31:0]                  i_hash_rd_epoch,
+    output logic                                              o_hash_rd_valid,
+    output instr_t                                            o_hash_rd_instr,
+    input  logic                                              i_hash_rd_done,
+    input  state_hash_t                                       i_hash_rd_value,
+    input  logic          [            31:0]                  i_hash_rd_epoch,
     // control and status
-    output logic                                               o_replay,
-    input  logic                                               i_idle,
-    input  logic                                               i_replay_error,
-    input  replay_error_e                                      i_replay_error_code,
-    input  logic                                               i_admin_error,
-    input  reason_e                                            i_admin_error_reason,
-    input  seq_t                                               i_admin_error_seq,
-    input  logic          [ NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] i_count_add,
-    output logic                                               o_irq
+    output logic                                              o_replay,
+    input  logic                                              i_idle,
+    input  logic                                              i_replay_error,
+    input  replay_error_e                                     i_replay_error_code,
+    input  logic                                              i_admin_error,
+    input  reason_e                                           i_admin_error_reason,
+    input  seq_t                                              i_admin_error_seq,
+    input  logic          [NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] i_count_add,
+    output logic                                              o_irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4C4D_4531;
@@ -151,7 +136,7 @@ module lme_regs
 
   logic unused_inputs;
 
-  assign unused_inputs = ^{i_axil_araddr[1:0], i_admin_error_seq, aw_addr_r[1:0]};
+  assign unused_inputs = ^{i_axil.araddr[1:0], i_admin_error_seq, aw_addr_r[1:0]};
 
   function automatic logic [31:0] merge_strobes(logic [31:0] old_value, logic [31:0] new_value,
                                                 logic [3:0] strobes);
@@ -179,20 +164,20 @@ module lme_regs
   endfunction
 
   // write address and data are taken separately, one write outstanding
-  assign o_axil_awready = i_init_done && (wr_state_r == WR_IDLE) && !aw_held_r;
-  assign o_axil_wready  = i_init_done && (wr_state_r == WR_IDLE) && !w_held_r;
+  assign o_axil.awready = i_init_done && (wr_state_r == WR_IDLE) && !aw_held_r;
+  assign o_axil.wready  = i_init_done && (wr_state_r == WR_IDLE) && !w_held_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       aw_held_r <= 1'b0;
       w_held_r  <= 1'b0;
     end else begin
-      if (i_axil_awvalid && o_axil_awready) begin
+      if (i_axil.awvalid && o_axil.awready) begin
         aw_held_r <= 1'b1;
       end else if (wr_fire) begin
         aw_held_r <= 1'b0;
       end
-      if (i_axil_wvalid && o_axil_wready) begin
+      if (i_axil.wvalid && o_axil.wready) begin
         w_held_r <= 1'b1;
       end else if (wr_fire) begin
         w_held_r <= 1'b0;
@@ -201,12 +186,12 @@ module lme_regs
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_axil_awvalid && o_axil_awready) begin
-      aw_addr_r <= i_axil_awaddr;
+    if (i_axil.awvalid && o_axil.awready) begin
+      aw_addr_r <= i_axil.awaddr;
     end
-    if (i_axil_wvalid && o_axil_wready) begin
-      w_data_r <= i_axil_wdata;
-      w_strb_r <= i_axil_wstrb;
+    if (i_axil.wvalid && o_axil.wready) begin
+      w_data_r <= i_axil.wdata;
+      w_strb_r <= i_axil.wstrb;
     end
   end
 
@@ -254,7 +239,7 @@ module lme_regs
           end
         end
         WR_RESP: begin
-          if (i_axil_bready) begin
+          if (i_axil.bready) begin
             wr_state_r <= WR_IDLE;
           end
         end
@@ -263,8 +248,8 @@ module lme_regs
     end
   end
 
-  assign o_axil_bvalid = (wr_state_r == WR_RESP);
-  assign o_axil_bresp  = bresp_r;
+  assign o_axil.bvalid = (wr_state_r == WR_RESP);
+  assign o_axil.bresp  = bresp_r;
 
   // register writes
   always_ff @(posedge i_clk) begin
@@ -435,9 +420,9 @@ module lme_regs
   end
 
   // reads
-  assign o_axil_arready = i_init_done && !rvalid_r;
-  assign rd_fire = i_axil_arvalid && o_axil_arready;
-  assign rd_addr = {i_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign o_axil.arready = i_init_done && !rvalid_r;
+  assign rd_fire = i_axil.arvalid && o_axil.arready;
+  assign rd_addr = {i_axil.araddr[AXIL_ADDR_W-1:2], 2'b00};
 
   always_comb begin
     rd_value     = '0;
@@ -509,15 +494,15 @@ module lme_regs
         if (is_counter_addr(rd_addr) && !rd_addr[2]) begin
           counter_hi_latch_r <= counter_r[(rd_addr-ADDR_COUNTER)>>3][63:32];
         end
-      end else if (rvalid_r && i_axil_rready) begin
+      end else if (rvalid_r && i_axil.rready) begin
         rvalid_r <= 1'b0;
       end
     end
   end
 
-  assign o_axil_rvalid = rvalid_r;
-  assign o_axil_rdata  = rdata_r;
-  assign o_axil_rresp  = rresp_r;
+  assign o_axil.rvalid = rvalid_r;
+  assign o_axil.rdata  = rdata_r;
+  assign o_axil.rresp  = rresp_r;
   assign o_hold_w      = hold_w_r;
   assign o_rate_window = rate_window_r;
   assign o_rate_limit  = rate_limit_r;
@@ -526,14 +511,14 @@ module lme_regs
   // assertions
   a_bvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_bvalid && !i_axil_bready |=> o_axil_bvalid && $stable(
-      o_axil_bresp
+      o_axil.bvalid && !i_axil.bready |=> o_axil.bvalid && $stable(
+      o_axil.bresp
   ));
 
   a_rvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_axil_rvalid && !i_axil_rready |=> o_axil_rvalid && $stable(
-      o_axil_rdata
+      o_axil.rvalid && !i_axil.rready |=> o_axil.rvalid && $stable(
+      o_axil.rdata
   ));
 
   a_admin_stable :
@@ -548,6 +533,6 @@ module lme_regs
 
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !i_init_done |-> !o_axil_awready && !o_axil_wready && !o_axil_arready);
+      !i_init_done |-> !o_axil.awready && !o_axil.wready && !o_axil.arready);
 
 endmodule

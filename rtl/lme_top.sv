@@ -95,6 +95,8 @@ module lme_top
   logic hash_init_done;
 
   // register file
+  axil_req_t axil_request;
+  axil_rsp_t axil_response;
   logic [13:0] hold_w;
   logic [NUM_GATEWAYS-1:0][31:0] rate_window;
   logic [NUM_GATEWAYS-1:0][15:0] rate_limit;
@@ -228,6 +230,27 @@ module lme_top
   assign ingress_enable = init_done && !replay;
 
   // register file
+  assign axil_request = '{
+          awvalid: i_axil_awvalid,
+          awaddr: i_axil_awaddr,
+          wvalid: i_axil_wvalid,
+          wdata: i_axil_wdata,
+          wstrb: i_axil_wstrb,
+          bready: i_axil_bready,
+          arvalid: i_axil_arvalid,
+          araddr: i_axil_araddr,
+          rready: i_axil_rready
+      };
+
+  assign o_axil_awready = axil_response.awready;
+  assign o_axil_wready = axil_response.wready;
+  assign o_axil_bvalid = axil_response.bvalid;
+  assign o_axil_bresp = axil_response.bresp;
+  assign o_axil_arready = axil_response.arready;
+  assign o_axil_rvalid = axil_response.rvalid;
+  assign o_axil_rdata = axil_response.rdata;
+  assign o_axil_rresp = axil_response.rresp;
+
   lme_regs #(
       .ALLOC_MODE      (ALLOC_MODE),
       .NUM_GATEWAYS    (NUM_GATEWAYS),
@@ -239,23 +262,8 @@ module lme_top
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_init_done         (init_done),
-      .i_axil_awvalid      (i_axil_awvalid),
-      .o_axil_awready      (o_axil_awready),
-      .i_axil_awaddr       (i_axil_awaddr),
-      .i_axil_wvalid       (i_axil_wvalid),
-      .o_axil_wready       (o_axil_wready),
-      .i_axil_wdata        (i_axil_wdata),
-      .i_axil_wstrb        (i_axil_wstrb),
-      .o_axil_bvalid       (o_axil_bvalid),
-      .i_axil_bready       (i_axil_bready),
-      .o_axil_bresp        (o_axil_bresp),
-      .i_axil_arvalid      (i_axil_arvalid),
-      .o_axil_arready      (o_axil_arready),
-      .i_axil_araddr       (i_axil_araddr),
-      .o_axil_rvalid       (o_axil_rvalid),
-      .i_axil_rready       (i_axil_rready),
-      .o_axil_rdata        (o_axil_rdata),
-      .o_axil_rresp        (o_axil_rresp),
+      .i_axil              (axil_request),
+      .o_axil              (axil_response),
       .o_hold_w            (hold_w),
       .o_rate_window       (rate_window),
       .o_rate_limit        (rate_limit),

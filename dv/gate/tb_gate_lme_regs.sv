@@ -6,27 +6,22 @@ module tb_gate_lme_regs;
 
   logic [CONTROLS-1:0] controls;
 
+  // the netlist's o_axil is axil_rsp_t flattened: awready, wready, bvalid, bresp,
+  // arready, rvalid, rdata and rresp from bit 40 down
+  logic [40:0] axil_response;
+
+  assign controls[0] = axil_response[40];
+  assign controls[1] = axil_response[39];
+  assign controls[2] = axil_response[38];
+  assign controls[3] = axil_response[35];
+  assign controls[4] = axil_response[34];
+
   lme_regs u_dut (
       .i_clk               (clk),
       .i_rst_n             (rst_n),
       .i_init_done         ('0),
-      .i_axil_awvalid      ('0),
-      .o_axil_awready      (controls[0]),
-      .i_axil_awaddr       ('0),
-      .i_axil_wvalid       ('0),
-      .o_axil_wready       (controls[1]),
-      .i_axil_wdata        ('0),
-      .i_axil_wstrb        ('0),
-      .o_axil_bvalid       (controls[2]),
-      .i_axil_bready       ('0),
-      .o_axil_bresp        (),
-      .i_axil_arvalid      ('0),
-      .o_axil_arready      (controls[3]),
-      .i_axil_araddr       ('0),
-      .o_axil_rvalid       (controls[4]),
-      .i_axil_rready       ('0),
-      .o_axil_rdata        (),
-      .o_axil_rresp        (),
+      .i_axil              ('0),
+      .o_axil              (axil_response),
       .o_hold_w            (),
       .o_rate_window       (),
       .o_rate_limit        (),
