@@ -10,7 +10,9 @@ of their own, ``lme_ram_pkg``. Every block that holds control state has
 ``i_clk`` and a synchronous active-low ``i_rst_n``. RAM contents are never
 reset, and no block relies on initial values. The file list
 ``rtl/lme_common.f`` names every block and every macro model, with paths from
-the repository root.
+the repository root. The unit lists (``rtl/lme_core.f`` and the like) leave it out, so
+that ``rtl/lme_top.f`` and every unit testbench's list read it exactly once,
+ahead of the unit lists they include.
 
 Memories
 ========

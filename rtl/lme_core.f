@@ -1,4 +1,3 @@
--f rtl/lme_common.f
 rtl/lme_core_ctl.sv
 rtl/lme_dispatch_pkg.sv
 rtl/lme_dispatch_ring.sv

@@ -1,4 +1,3 @@
--f rtl/lme_common.f
 rtl/lme_seq_merge.sv
 rtl/lme_seq.sv
 rtl/lme_ingress_slot.sv

@@ -1,2 +1,1 @@
--f rtl/lme_common.f
 rtl/lme_hash.sv

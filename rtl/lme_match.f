@@ -1,4 +1,3 @@
--f rtl/lme_common.f
 rtl/lme_match_pkg.sv
 rtl/lme_auction.sv
 rtl/lme_auction_read.sv

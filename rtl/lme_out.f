@@ -1,4 +1,3 @@
--f rtl/lme_common.f
 rtl/lme_evgen_queue.sv
 rtl/lme_evgen.sv
 rtl/lme_egress.sv

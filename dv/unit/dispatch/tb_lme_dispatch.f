@@ -1,3 +1,4 @@
 rtl/lme_pkg.sv
+-f rtl/lme_common.f
 -f rtl/lme_core.f
 dv/unit/dispatch/tb_lme_dispatch.sv
