@@ -23,5 +23,6 @@ rtl/lme_ram_sp.sv
 rtl/lme_fifo_sram.sv
 rtl/lme_seq_merge.sv
 rtl/lme_seq.sv
+dv/unit/seq/lme_seq_dut.svh
 formal/lme_seq_env.sv
 formal/lme_seq_proof.v

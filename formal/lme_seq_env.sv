@@ -15,51 +15,12 @@ module lme_seq_env
     output logic o_on_time_release
 );
 
-  // free inputs, left undriven and made arbitrary in every cycle
-  logic rst_n;
-  time_ns_t now;
-  logic [13:0] hold_w;
-  logic [NUM_GATEWAYS-1:0] hold_valid;
-  msg_t [NUM_GATEWAYS-1:0] hold_msg;
-  logic [NUM_GATEWAYS-1:0] rej_valid;
-  msg_t [NUM_GATEWAYS-1:0] rej_msg;
-  logic admin_valid;
-  msg_t admin_msg;
-  logic out_ready;
+  logic clk;
 
-  logic [NUM_GATEWAYS-1:0] hold_ready;
-  logic [NUM_GATEWAYS-1:0] rej_ready;
-  logic admin_ready;
-  logic out_valid;
-  seq_msg_t out_msg;
-  logic late;
-  logic idle;
-  logic init_done;
+  assign clk = i_clk;
 
-  lme_seq #(
-      .NUM_GATEWAYS(NUM_GATEWAYS),
-      .HOLD_DEPTH  (HOLD_DEPTH)
-  ) u_dut (
-      .i_clk        (i_clk),
-      .i_rst_n      (rst_n),
-      .i_time       (now),
-      .i_hold_w     (hold_w),
-      .i_hold_valid (hold_valid),
-      .o_hold_ready (hold_ready),
-      .i_hold_msg   (hold_msg),
-      .i_rej_valid  (rej_valid),
-      .o_rej_ready  (rej_ready),
-      .i_rej_msg    (rej_msg),
-      .i_admin_valid(admin_valid),
-      .o_admin_ready(admin_ready),
-      .i_admin_msg  (admin_msg),
-      .o_valid      (out_valid),
-      .i_ready      (out_ready),
-      .o_msg        (out_msg),
-      .o_late       (late),
-      .o_idle       (idle),
-      .o_init_done  (init_done)
-  );
+  // the sequencer's inputs are left undriven and made arbitrary in every cycle
+  `include "lme_seq_dut.svh"
 
   logic started_r = 1'b0;
   time_ns_t now_r;

@@ -1,3 +1,4 @@
++incdir+dv/unit/seq
 rtl/lme_pkg.sv
 -f rtl/lme_common.f
 -f rtl/lme_front.f

@@ -9,51 +9,10 @@ module tb_lme_seq
   localparam int WATCHDOG = 400_000;
 
   logic clk = 1'b0;
-  logic rst_n;
-  time_ns_t now;
-  logic [13:0] hold_w;
-  logic [G-1:0] hold_valid;
-  logic [G-1:0] hold_ready;
-  msg_t [G-1:0] hold_msg;
-  logic [G-1:0] rej_valid;
-  logic [G-1:0] rej_ready;
-  msg_t [G-1:0] rej_msg;
-  logic admin_valid;
-  logic admin_ready;
-  msg_t admin_msg;
-  logic out_valid;
-  logic out_ready;
-  seq_msg_t out_msg;
-  logic late_pulse;
-  logic idle;
-  logic init_done;
 
   always #5 clk = !clk;
 
-  lme_seq #(
-      .NUM_GATEWAYS(G),
-      .HOLD_DEPTH  (HOLD_DEPTH)
-  ) u_dut (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_time       (now),
-      .i_hold_w     (hold_w),
-      .i_hold_valid (hold_valid),
-      .o_hold_ready (hold_ready),
-      .i_hold_msg   (hold_msg),
-      .i_rej_valid  (rej_valid),
-      .o_rej_ready  (rej_ready),
-      .i_rej_msg    (rej_msg),
-      .i_admin_valid(admin_valid),
-      .o_admin_ready(admin_ready),
-      .i_admin_msg  (admin_msg),
-      .o_valid      (out_valid),
-      .i_ready      (out_ready),
-      .o_msg        (out_msg),
-      .o_late       (late_pulse),
-      .o_idle       (idle),
-      .o_init_done  (init_done)
-  );
+  `include "lme_seq_dut.svh"
 
   // expected entries
   typedef struct {
@@ -320,7 +279,7 @@ module tb_lme_seq
         end
         check_release(out_msg);
       end
-      if (late_pulse) begin
+      if (late) begin
         late_pulses++;
       end
       last_transfer = out_valid && out_ready;
