@@ -151,14 +151,15 @@ waiting instruments    PENDING_DEPTH                 ``lme_dispatch_ring``
 =====================  ============================  =======================================
 
 Both rings are ``lme_dispatch_ring`` and not the common ``lme_fifo``, for
-three reasons. They hold up to ``PENDING_DEPTH`` entries, which is RAM behind
-``lme_ram_1r1w`` rather than flops. They step only in a cycle with the core
-enable high, as the rest of the dispatcher does. They need no ready or full
-flag, because each holds distinct entry indexes or distinct waiting
-instruments, and neither can number more than ``PENDING_DEPTH``. The 1R1W RAM
-takes a push and a pop in every enabled cycle, which ``lme_fifo_sram`` with its
-single-port RAM cannot, and a push into an empty ring is at the head in the
-next enabled cycle, as in ``lme_fifo``.
+three reasons. Their storage is an ``lme_ram_1r1w``, which is built from flops
+at the shipped depth of 256 and from register file macros at the largest
+``PENDING_DEPTH`` of 1,024, where a flop FIFO would be too large. They step
+only in a cycle with the core enable high, as the rest of the dispatcher does.
+They need no ready or full flag, because each holds distinct entry indexes or
+distinct waiting instruments, and neither can number more than
+``PENDING_DEPTH``. The 1R1W RAM takes a push and a pop in every enabled cycle,
+which ``lme_fifo_sram`` with its single-port RAM cannot, and a push into an
+empty ring is at the head in the next cycle, as in ``lme_fifo``.
 
 The message store keeps the message without ``timestamp``, ``release_time``
 and ``replay_cycle``, which only the journal uses, so those fields are zero

@@ -14,8 +14,8 @@ module lme_dispatch_ring #(
     output logic [COUNT_W-1:0] o_count
 );
 
-  // unlike lme_fifo: ram storage, stepped by the core enable, and no full flag,
-  // because the dispatcher never holds more than DEPTH entries or instruments
+  // unlike lme_fifo: storage in lme_ram_1r1w, stepped by the core enable, and no
+  // full flag, because the dispatcher never holds more than DEPTH entries or instruments
   localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int RAM_COUNT_W = $clog2(DEPTH + 1);
 
