@@ -175,14 +175,9 @@ replay_roundtrip            the journal tap fed with random messages at most one
                             cycles, its stream read back, messages compared with the
                             originals
 replay_roundtrip_long       the same for 20,000 messages, journal tap from a random state
-replay_roundtrip_burst      the same with one message per cycle (known issue, below)
+replay_roundtrip_burst      the same with one message per cycle
 ==========================  ==============================================================
 
 Each fault test checks the code, that every good record ahead of the fault
 came out, that nothing came out after it, and that clearing CTRL.REPLAY clears
 the fault.
-
-``replay_roundtrip_burst`` fails in the journal tap. With a take in every
-cycle, the tap's record buffer refuses input while its RAM serves the output
-every other cycle, although the room flag still shows space, and the buffer
-overflows. It is listed in ``dv/known_issues.list``.
