@@ -5,7 +5,6 @@ module lme_egress
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
-    input  logic                    i_core_en,
     input  logic                    i_valid,
     input  report_t                 i_rpt,
     output logic                    o_room,
@@ -20,7 +19,10 @@ module lme_egress
   localparam int RPT_W = $bits(report_t);
   localparam int FRONT_DEPTH = 4;
   localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
-  localparam int BUFFER_CAPACITY = REPORT_DEPTH + 4 + 2;
+  // the sram buffer holds its ring and its input and output stages
+  localparam int BUFFER_IN_DEPTH = 4;
+  localparam int BUFFER_OUT_DEPTH = 2;
+  localparam int BUFFER_CAPACITY = REPORT_DEPTH + BUFFER_IN_DEPTH + BUFFER_OUT_DEPTH;
   localparam int BUFFER_COUNT_W = $clog2(BUFFER_CAPACITY + 1);
   localparam int TOTAL_CAPACITY = BUFFER_CAPACITY + FRONT_DEPTH;
   localparam int TOTAL_COUNT_W = $clog2(TOTAL_CAPACITY + 1);
@@ -66,7 +68,6 @@ module lme_egress
 
   report_wire_t head_image;
   logic unused_flags;
-  logic unused_core_en;
 
   // wire image
   always_comb begin
@@ -122,8 +123,10 @@ module lme_egress
 
   // report buffer
   lme_fifo_sram #(
-      .WIDTH(RPT_W),
-      .DEPTH(REPORT_DEPTH)
+      .WIDTH    (RPT_W),
+      .DEPTH    (REPORT_DEPTH),
+      .IN_DEPTH (BUFFER_IN_DEPTH),
+      .OUT_DEPTH(BUFFER_OUT_DEPTH)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -204,10 +207,6 @@ module lme_egress
   assign o_tx_tvalid = beat_valid_r && link_r;
   assign o_tx_tlast = beat_last;
   assign o_tx_tdata = wire_r[GW_DATA_W*beat_r+:GW_DATA_W];
-
-  // the event generator's queues drain while the core is held, so a report
-  // is taken in any cycle
-  assign unused_core_en = i_core_en;
 
   assign unused_flags = ^{front_empty, front_full, buffer_empty, buffer_full, head_rpt.route_by_port,
       head_rpt.port};

@@ -24,14 +24,17 @@ module lme_mdtx
   localparam int BUFFER_DEPTH = 256;
   localparam int FRONT_DEPTH = 4;
   localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
-  localparam int BUFFER_CAPACITY = BUFFER_DEPTH + 4 + 2;
+  // the sram buffer holds its ring and its input and output stages
+  localparam int BUFFER_IN_DEPTH = 4;
+  localparam int BUFFER_OUT_DEPTH = 2;
+  localparam int BUFFER_CAPACITY = BUFFER_DEPTH + BUFFER_IN_DEPTH + BUFFER_OUT_DEPTH;
   localparam int BUFFER_COUNT_W = $clog2(BUFFER_CAPACITY + 1);
   localparam int TOTAL_CAPACITY = BUFFER_CAPACITY + FRONT_DEPTH;
   localparam int ROOM_MARGIN = 2;
   localparam int BEAT_W = 2;
 
-  logic init_done_r;
-  logic [WORD_ADDR_W-1:0] init_address_r;
+  logic init_done;
+  logic [WORD_ADDR_W-1:0] init_address;
 
   logic [INSTR_IDX_W-1:0] in_index;
   logic [WORD_ADDR_W-1:0] in_word;
@@ -78,17 +81,16 @@ module lme_mdtx
   logic unused_flags;
 
   // counter sweep, two instruments per word
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      init_done_r <= 1'b0;
-      init_address_r <= '0;
-    end else if (!init_done_r) begin
-      init_address_r <= init_address_r + 1'b1;
-      if (32'(init_address_r) == WORDS - 1) begin
-        init_done_r <= 1'b1;
-      end
-    end
-  end
+  lme_sweep #(
+      .LENGTH (WORDS),
+      .INDEX_W(WORD_ADDR_W)
+  ) u_sweep (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_en   (1'b1),
+      .o_index(init_address),
+      .o_done (init_done)
+  );
 
   // sequence counters
   assign in_index = i_md.instrument[INSTR_IDX_W-1:0];
@@ -144,9 +146,9 @@ module lme_mdtx
   end
 
   assign stage_push = i_core_en && stage_valid_r;
-  assign counter_wr_en = i_rst_n && (!init_done_r || stage_push);
-  assign counter_wr_address = init_done_r ? stage_word_r : init_address_r;
-  assign counter_wr_data = init_done_r ? updated_word : '0;
+  assign counter_wr_en = i_rst_n && (!init_done || stage_push);
+  assign counter_wr_address = init_done ? stage_word_r : init_address;
+  assign counter_wr_data = init_done ? updated_word : '0;
 
   // record image
   always_comb begin
@@ -188,8 +190,10 @@ module lme_mdtx
   );
 
   lme_fifo_sram #(
-      .WIDTH(RECORD_W),
-      .DEPTH(BUFFER_DEPTH)
+      .WIDTH    (RECORD_W),
+      .DEPTH    (BUFFER_DEPTH),
+      .IN_DEPTH (BUFFER_IN_DEPTH),
+      .OUT_DEPTH(BUFFER_OUT_DEPTH)
   ) u_buffer (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
@@ -236,7 +240,7 @@ module lme_mdtx
   assign o_tvalid = beat_valid_r;
   assign o_tlast = beat_valid_r && beat_last;
   assign o_tdata = record_r[MD_DATA_W*beat_r+:MD_DATA_W];
-  assign o_init_done = init_done_r;
+  assign o_init_done = init_done;
 
   assign unused_flags = ^{front_empty, front_full, buffer_empty, buffer_full};
 
@@ -245,7 +249,7 @@ module lme_mdtx
   assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_push |-> front_ready);
 
   a_no_input_before_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done_r && i_core_en |-> !i_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !init_done && i_core_en |-> !i_valid);
 
   a_instrument_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
