@@ -3,7 +3,7 @@ Common blocks
 =============
 
 The common blocks are small parameterized modules that the units share: RAM
-wrappers, FIFOs, a register slice, a pipelined divider, a CRC-64 network, a
+wrappers, FIFOs, a pipelined divider, a CRC-64 network, a
 priority encoder, a round-robin arbiter, an init-sweep counter and the clock
 gate. None of them uses ``lme_pkg``, and only the RAM wrappers import a package
 of their own, ``lme_ram_pkg``. Every block that holds control state has
@@ -184,10 +184,10 @@ count matches the valid bits and that no bank is given two accesses in one
 cycle. The absence of stale reads follows from the unique entries and the
 forwarding order, and is checked against a reference model in the testbench.
 
-FIFOs and register slice
-========================
+FIFOs
+=====
 
-The two FIFOs and the register slice share the handshake below. A transfer
+The two FIFOs share the handshake below. A transfer
 happens on each side in a cycle with valid and ready both high.
 
 =============  =========  ======================  ==========================================
@@ -250,14 +250,6 @@ A push into an empty FIFO is seen at the output two cycles later. Through the
 RAM, an entry takes at least four cycles. ``make test GROUPS=common``
 (``common_fifo_sram`` and ``common_fifo_sram_macro``) checks one push and one
 pop every two cycles in both phases with no stall, with 16 entries held.
-
-lme_skid
---------
-
-A two-entry register slice with full throughput. The output register takes
-the input whenever it is empty or popped. A push while the output is stalled
-goes to the skid register, and ``o_ready`` (registered) falls until the skid
-register is emptied. The latency is one cycle.
 
 Arithmetic and logic
 ====================
@@ -371,6 +363,11 @@ enable, so a change of the enable during the high phase never reaches the
 gated clock. The synthesis lint checks the rest of the design with this
 module as a black box, and checks it alone with latches allowed.
 
+No unit instantiates the gate. The core domain advances under the enable of
+``lme_core_ctl`` on every register and RAM, which the architecture allows in
+place of a gated clock. The wrapper is kept so that a build which gates the
+domain's clock puts the latch behind it.
+
 =============  =========  ==========  ==========================================
 port           dir        width       meaning
 =============  =========  ==========  ==========================================
@@ -384,10 +381,10 @@ Verification
 ============
 
 Each block has a self-checking testbench under ``dv/unit/common/``, run by
-``make test GROUPS=common`` on the team simulator and with
+``make test GROUPS=common`` in the simulator and with
 ``make test GROUPS=common SIM=verilator``. Every
 testbench has a cycle watchdog, random stimulus on a fixed seed and a
-reference written in the testbench: a queue for the FIFOs and the slice, an
+reference written in the testbench: a queue for the FIFOs, an
 associative array for the RAMs, the ``/`` and ``%`` operators for the divider,
 a bit-serial CRC, and loops for the encoder and the arbiter. The blocks with a
 reset are reset in mid-traffic and accessed in the first cycle after it. The

@@ -577,7 +577,6 @@ module file                     lines    hit           branches  hit
 ``lme_rr_arb.sv``               100.0%   14 of 14      100.0%    10 of 10
 ``lme_seq.sv``                  98.3%    58 of 59      95.0%     19 of 20
 ``lme_seq_merge.sv``            94.9%    37 of 39      83.3%     10 of 12
-``lme_skid.sv``                 100.0%   25 of 25      100.0%    8 of 8
 ``lme_sweep.sv``                100.0%   8 of 8        100.0%    4 of 4
 ``lme_top.sv``                  100.0%   21 of 21      75.0%     6 of 8
 total                           96.9%    3507 of 3620  97.1%     1138 of 1172

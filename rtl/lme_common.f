@@ -12,7 +12,6 @@ rtl/lme_clock_gate.sv
 rtl/lme_prio_enc.sv
 rtl/lme_sweep.sv
 rtl/lme_rr_arb.sv
-rtl/lme_skid.sv
 rtl/lme_fifo.sv
 rtl/lme_ram_sp.sv
 rtl/lme_ram_pdp.sv
