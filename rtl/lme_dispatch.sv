@@ -283,7 +283,7 @@ module lme_dispatch
     end
     if (end_report) begin
       o_rpt = i_walk_end_rpt;
-      o_rpt.qty = i_walk_end_rpt.qty - gone_r;
+      o_rpt.qty = i_walk_end_rpt.qty - gone_r - qty_t'(done_walk && i_done_gone);
     end
   end
 
@@ -317,8 +317,11 @@ module lme_dispatch
     end
   end
 
-  // the closing acknowledgement waits until every cancel of the request has run
-  assign end_ok = i_core_en && init_done_r && i_walk_end_valid && (walk_out_r == '0);
+  // the closing acknowledgement waits until every cancel of the request has run, and is taken in
+  // the cycle of the last done; the walker offers it only with its cancel queue empty, so no
+  // cancel enters in that cycle
+  assign end_ok = i_core_en && init_done_r && i_walk_end_valid
+      && (walk_out_r == WALK_OUT_W'(done_walk));
   assign end_report = end_ok && (i_walk_end_rpt.rpt_type == RPT_MASS_ACK);
   assign o_walk_end_ready = end_ok;
 
@@ -705,6 +708,9 @@ module lme_dispatch
 
   a_walk_end_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) end_ok |-> walk_reqs_r != '0);
+
+  a_walk_end_without_cancel :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) end_ok |-> !i_cancel_valid);
 
   a_walk_cancel_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(take && cancel_take));
