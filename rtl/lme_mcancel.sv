@@ -46,6 +46,8 @@ module lme_mcancel
     output report_t                     o_end_rpt,
     output logic                        o_cursor_valid,
     output logic      [    ORDER_W-1:0] o_cursor,
+    output logic                        o_next_valid,
+    output logic      [    ORDER_W-1:0] o_next_head,
     output logic                        o_init_done
 );
 
@@ -59,15 +61,11 @@ module lme_mcancel
     REQ_DISCONNECT = 2'd2
   } req_kind_e;
 
-  typedef enum logic [3:0] {
-    ST_IDLE     = 4'd0,
-    ST_SCAN_RD  = 4'd1,
-    ST_SCAN_CMP = 4'd2,
-    ST_NEXT     = 4'd3,
-    ST_START    = 4'd4,
-    ST_HEAD     = 4'd5,
-    ST_WALK     = 4'd6,
-    ST_END      = 4'd7
+  typedef enum logic [1:0] {
+    ST_IDLE = 2'd0,
+    ST_HOME = 2'd1,
+    ST_WALK = 2'd2,
+    ST_END  = 2'd3
   } state_e;
 
   typedef struct packed {
@@ -97,11 +95,15 @@ module lme_mcancel
   logic [BANK_W-1:0] sweep_r;
   logic sweep_write;
 
-  // request queue
+  // request queue, and the request straight from the take while the queue is empty
   req_t req_in;
   req_t req_head;
+  req_t req_next;
   logic req_push;
   logic req_pop;
+  logic req_bypass;
+  logic req_load;
+  logic load_ready;
   logic req_valid;
   /* verilator lint_off UNUSEDSIGNAL */
   logic [REQ_COUNT_W-1:0] req_count;
@@ -113,31 +115,59 @@ module lme_mcancel
   state_e state_r;
   req_t act_r;
   qty_t issued_r;
-  logic [BANK_W-1:0] scan_r;
-  logic [1:0] found_r;
-  logic [PART_IDX_W-1:0] part_r;
+  logic walk_over;
 
-  // home table
+  // home table and scan
   logic [1:0] home_rd;
+  logic [BANK_W-1:0] home_rd_addr;
   logic [1:0] home_wr;
   logic [BANK_W-1:0] home_wr_addr;
   port_t home_wr_data;
   port_t home_rdata[2];
-  logic [1:0] home_match;
+  logic [1:0] load_match;
+  logic [1:0] scan_match;
+  logic scan_holds;
+  logic scan_data;
   logic scan_last;
-  logic scan_on;
-  logic [BANK_W-1:0] scan_addr;
+  logic scan_read;
+  logic load_scan;
+  logic scan_left_r;
+  logic scan_rd_r;
+  logic [BANK_W-1:0] scan_r;
+
+  // participants found and not yet started
+  logic [1:0] cand_r;
+  logic [BANK_W-1:0] cand_pair_r;
+  logic start_pick;
+
+  // next participant: its walk operation in the chain unit, then its head and tail
+  logic slot_wait_r;
+  logic slot_full_r;
+  logic [PART_IDX_W-1:0] next_part_r;
+  logic [ORDER_W-1:0] next_head_r;
+  logic [ORDER_W-1:0] next_tail_r;
+  logic slot_head_unlinked;
+  logic slot_emptied;
+  logic [ORDER_W-1:0] slot_head;
+  logic [ORDER_W-1:0] slot_tail;
 
   // cursor
+  logic walking_r;
+  logic [PART_IDX_W-1:0] part_r;
   logic [ORDER_W-1:0] cur_r;
   logic [ORDER_W-1:0] tail_r;
   logic rd_r;
+  logic cursor_open;
+  logic take_slot;
+  logic take_walk;
   logic cur_unlinked;
   logic next_unlinked;
   logic newer;
   logic in_scope;
   logic last;
   logic [ORDER_W-1:0] step_to;
+  logic read_step;
+  logic read_head;
   logic read_issue;
   logic decide;
   logic part_done;
@@ -192,7 +222,11 @@ module lme_mcancel
   // request queue, in take order; home writes queue with the walks so a disconnect sees the
   // homes of exactly the PART_CONFIG commands sequenced before it
   assign req_push = i_core_en && i_req_valid;
-  assign req_pop  = i_advance && init_done_r && (state_r == ST_IDLE) && req_valid;
+  assign load_ready = i_advance && init_done_r && (state_r == ST_IDLE);
+  assign req_pop = load_ready && req_valid;
+  assign req_bypass = load_ready && req_push && !req_valid;
+  assign req_load = req_pop || req_bypass;
+  assign req_next = req_valid ? req_head : req_in;
 
   lme_fifo #(
       .WIDTH(REQ_W),
@@ -200,7 +234,7 @@ module lme_mcancel
   ) u_req_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(req_push),
+      .i_valid(req_push && !req_bypass),
       .o_ready(o_req_ready),
       .i_data (req_in),
       .o_valid(req_valid),
@@ -212,22 +246,36 @@ module lme_mcancel
   );
 
   // home table
-  // the scan reads a pair a cycle while no participant of the pair is homed on the port
+  // pair 0 is read in every cycle the scan leaves the port alone, so a disconnect compares its
+  // first pair when it is loaded and reads the second at once; no home write falls between that
+  // read and the load, because the table is written only in ST_HOME, which ST_END always follows
+  assign scan_holds = (state_r == ST_WALK) && scan_left_r;
+  assign scan_data = i_advance && scan_holds && scan_rd_r;
   assign scan_last = 32'(scan_r) == BANK_DEPTH - 1;
-  assign scan_on   = (state_r == ST_SCAN_CMP) && (home_match == '0) && !scan_last;
-  assign scan_addr = scan_on ? scan_r + 1'b1 : scan_r;
-  assign home_rd   = (i_advance && ((state_r == ST_SCAN_RD) || scan_on)) ? 2'b11 : 2'b00;
+  assign scan_read = i_advance && scan_holds && (scan_rd_r ? ((scan_match == '0) && !scan_last)
+                                                            : (cand_r == '0));
+  assign load_scan = req_load && (req_next.kind == REQ_DISCONNECT) && (load_match == '0)
+      && (BANK_DEPTH > 1);
+  assign home_rd = (scan_read || !scan_holds) ? 2'b11 : 2'b00;
+  always_comb begin
+    home_rd_addr = '0;
+    if (load_scan) begin
+      home_rd_addr = BANK_W'(1);
+    end else if (scan_read) begin
+      home_rd_addr = scan_rd_r ? scan_r + 1'b1 : scan_r;
+    end
+  end
 
   always_comb begin
     home_wr = '0;
-    home_wr_addr = BANK_W'(req_head.participant[PART_IDX_W-1:1]);
-    home_wr_data = req_head.port;
+    home_wr_addr = BANK_W'(act_r.participant[PART_IDX_W-1:0] >> 1);
+    home_wr_data = act_r.port;
     if (sweep_write) begin
       home_wr = 2'b11;
       home_wr_addr = sweep_r;
       home_wr_data = '0;
-    end else if (req_pop && (req_head.kind == REQ_HOME)) begin
-      home_wr[req_head.participant[0]] = 1'b1;
+    end else if (i_advance && (state_r == ST_HOME)) begin
+      home_wr[act_r.participant[0]] = 1'b1;
     end
   end
 
@@ -238,21 +286,43 @@ module lme_mcancel
     ) u_home (
         .i_clk    (i_clk),
         .i_rd_en  (home_rd[bank]),
-        .i_rd_addr(home_rd[bank] ? scan_addr : '0),
+        .i_rd_addr(home_rd_addr),
         .o_rd_data(home_rdata[bank]),
         .i_wr_en  (home_wr[bank]),
         .i_wr_addr(home_wr_addr),
         .i_wr_data(home_wr_data)
     );
-    assign home_match[bank] = home_rdata[bank] == act_r.port;
+    assign load_match[bank] = home_rdata[bank] == req_next.port;
+    assign scan_match[bank] = home_rdata[bank] == act_r.port;
   end
 
-  // walk step: read the cursor's next link, sequence number and instrument, then decide
-  assign cur_unlinked = (state_r == ST_WALK) && i_b_unlink && (i_b_index == cur_r);
-  assign read_issue = i_advance && (state_r == ST_WALK) && !rd_r && !cur_unlinked && cancel_room;
-  assign decide = i_advance && (state_r == ST_WALK) && rd_r && !cur_unlinked;
+  // the next participant's walk operation, lower participant of a pair first
+  assign start_pick = !cand_r[0];
+  assign o_start_valid = i_advance && (state_r == ST_WALK) && (cand_r != '0) && !slot_wait_r
+      && !slot_full_r;
+  assign o_start_part = PART_IDX_W'({cand_pair_r, start_pick});
+
+  // the next participant's head and tail, kept in step with its chain until the cursor takes them
+  assign slot_head_unlinked = slot_full_r && i_b_unlink && (i_b_index == next_head_r);
+  assign slot_emptied = slot_head_unlinked && i_b_is_tail;
+  assign slot_head = slot_head_unlinked ? i_b_next : next_head_r;
+  assign slot_tail = (i_b_change && (i_b_part == next_part_r)) ? i_b_tail_nxt : next_tail_r;
+
+  // cursor: it takes the waiting head, or the head of a walk operation that returns while the
+  // cursor is free
+  assign cursor_open = i_advance && (!walking_r || part_done);
+  assign take_slot = cursor_open && slot_full_r && !slot_emptied;
+  assign take_walk = cursor_open && i_b_walk && !i_b_empty;
+
+  // walk step: read the cursor's next link, sequence number and instrument, then decide; a head
+  // that arrives while the cursor is idle is read in its own cycle
+  assign cur_unlinked = walking_r && i_b_unlink && (i_b_index == cur_r);
+  assign read_step = i_advance && walking_r && !rd_r && !cur_unlinked && cancel_room;
+  assign read_head = i_b_walk && !i_b_empty && !walking_r && cancel_room;
+  assign read_issue = read_step || read_head;
+  assign decide = i_advance && walking_r && rd_r && !cur_unlinked;
   assign o_rd_valid = read_issue;
-  assign o_rd_index = read_issue ? cur_r : '0;
+  assign o_rd_index = read_head ? i_b_head : (read_step ? cur_r : '0);
 
   // an unlink of the order the walker steps to in this cycle gives that order's next instead
   assign next_unlinked = i_b_unlink && (i_b_index == i_rd_next);
@@ -263,14 +333,12 @@ module lme_mcancel
 
   always_comb begin
     part_done = 1'b0;
-    if (i_advance && (state_r == ST_WALK)) begin
+    if (i_advance && walking_r) begin
       if (cur_unlinked) begin
         part_done = i_b_is_tail;
       end else if (decide) begin
         part_done = newer || last;
       end
-    end else if (i_advance && (state_r == ST_HEAD) && i_b_walk) begin
-      part_done = i_b_empty;
     end
   end
 
@@ -279,52 +347,31 @@ module lme_mcancel
   assign cancel_in.instr = i_rd_instr;
   assign cancel_in.handle = make_handle(ORDER_W, handle_t'(cur_r), i_rd_seq[HANDLE_W-1:0]);
 
-  // start of one participant's walk through the chain pipeline
-  assign o_start_valid = i_advance && (state_r == ST_START);
-  assign o_start_part = part_r;
+  // the request ends once the scan is over and no participant is left anywhere
+  assign walk_over = (state_r == ST_WALK) && !scan_left_r && (cand_r == '0) && !slot_wait_r
+      && !slot_full_r && !walking_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_IDLE;
+      scan_left_r <= 1'b0;
+      scan_rd_r <= 1'b0;
+      cand_r <= '0;
+      slot_wait_r <= 1'b0;
+      slot_full_r <= 1'b0;
+      walking_r <= 1'b0;
       rd_r <= 1'b0;
     end else if (i_advance) begin
       case (state_r)
         ST_IDLE: begin
-          if (req_pop) begin
-            case (req_head.kind)
-              REQ_HOME: state_r <= ST_END;
-              REQ_PART: state_r <= ST_START;
-              default:  state_r <= ST_SCAN_RD;
-            endcase
+          if (req_load) begin
+            state_r <= (req_next.kind == REQ_HOME) ? ST_HOME : ST_WALK;
           end
         end
-        ST_SCAN_RD: state_r <= ST_SCAN_CMP;
-        ST_SCAN_CMP: begin
-          if (home_match != '0) begin
-            state_r <= ST_NEXT;
-          end else if (scan_last) begin
+        ST_HOME: state_r <= ST_END;
+        ST_WALK: begin
+          if (walk_over) begin
             state_r <= ST_END;
-          end
-        end
-        ST_NEXT: begin
-          if (found_r != '0) begin
-            state_r <= ST_START;
-          end else if (scan_last) begin
-            state_r <= ST_END;
-          end else begin
-            state_r <= ST_SCAN_RD;
-          end
-        end
-        ST_START: begin
-          if (i_start_issue) begin
-            state_r <= ST_HEAD;
-          end
-        end
-        ST_HEAD, ST_WALK: begin
-          if (part_done) begin
-            state_r <= (act_r.kind == REQ_DISCONNECT) ? ST_NEXT : ST_END;
-          end else if (state_r == ST_HEAD && i_b_walk) begin
-            state_r <= ST_WALK;
           end
         end
         default: begin
@@ -333,11 +380,54 @@ module lme_mcancel
           end
         end
       endcase
-      if (state_r == ST_HEAD) begin
-        rd_r <= 1'b0;
+
+      // participants to walk: one for a participant request, the homes on the port for a
+      // disconnect, whose scan goes on from pair 1
+      if (req_load) begin
+        scan_left_r <= (req_next.kind == REQ_DISCONNECT) && (BANK_DEPTH > 1);
+        scan_rd_r   <= load_scan;
+        case (req_next.kind)
+          REQ_PART: cand_r <= req_next.participant[0] ? 2'b10 : 2'b01;
+          REQ_DISCONNECT: cand_r <= load_match;
+          default: cand_r <= '0;
+        endcase
+      end else begin
+        if (scan_data) begin
+          cand_r <= scan_match;
+          scan_rd_r <= scan_read;
+          if (scan_last) begin
+            scan_left_r <= 1'b0;
+          end
+        end else if (scan_read) begin
+          scan_rd_r <= 1'b1;
+        end
+        if (i_start_issue) begin
+          cand_r[start_pick] <= 1'b0;
+        end
+      end
+
+      // walk operation in flight, then the head and tail it returned
+      if (i_start_issue) begin
+        slot_wait_r <= 1'b1;
+      end else if (i_b_walk) begin
+        slot_wait_r <= 1'b0;
+      end
+      if (i_b_walk) begin
+        slot_full_r <= !i_b_empty && !cursor_open;
+      end else if (take_slot || slot_emptied) begin
+        slot_full_r <= 1'b0;
+      end
+
+      if (take_slot || take_walk) begin
+        walking_r <= 1'b1;
+      end else if (part_done) begin
+        walking_r <= 1'b0;
+      end
+      if (take_slot || take_walk) begin
+        rd_r <= read_head;
       end else if (cur_unlinked || decide) begin
         rd_r <= 1'b0;
-      end else if (read_issue) begin
+      end else if (read_step) begin
         rd_r <= 1'b1;
       end
     end
@@ -345,35 +435,41 @@ module lme_mcancel
 
   always_ff @(posedge i_clk) begin
     if (i_advance) begin
-      if (req_pop) begin
-        act_r   <= req_head;
-        part_r  <= req_head.participant[PART_IDX_W-1:0];
-        scan_r  <= '0;
-        found_r <= '0;
-      end
-      if (state_r == ST_SCAN_CMP) begin
-        found_r <= home_match;
-      end
-      if (scan_on) begin
-        scan_r <= scan_r + 1'b1;
-      end
-      if (state_r == ST_NEXT) begin
-        if (found_r[0]) begin
-          part_r <= {scan_r, 1'b0};
-          found_r[0] <= 1'b0;
-        end else if (found_r[1]) begin
-          part_r <= {scan_r, 1'b1};
-          found_r[1] <= 1'b0;
-        end else begin
+      if (req_load) begin
+        act_r <= req_next;
+        cand_pair_r <= (req_next.kind == REQ_DISCONNECT) ? '0
+            : BANK_W'(req_next.participant[PART_IDX_W-1:0] >> 1);
+        scan_r <= (BANK_DEPTH > 1) ? BANK_W'(1) : '0;
+      end else begin
+        if (scan_data) begin
+          cand_pair_r <= scan_r;
+        end
+        if (scan_data && !scan_last) begin
           scan_r <= scan_r + 1'b1;
         end
       end
+
+      if (i_start_issue) begin
+        next_part_r <= o_start_part;
+      end
+      if (i_b_walk) begin
+        next_head_r <= i_b_head;
+        next_tail_r <= i_b_tail;
+      end else if (slot_full_r) begin
+        next_head_r <= slot_head;
+        next_tail_r <= slot_tail;
+      end
+
       // cursor and the participant's tail, kept in step with every chain change
-      if (state_r == ST_HEAD && i_b_walk) begin
+      if (take_slot) begin
+        part_r <= next_part_r;
+        cur_r  <= slot_head;
+        tail_r <= slot_tail;
+      end else if (take_walk) begin
+        part_r <= next_part_r;
         cur_r  <= i_b_head;
         tail_r <= i_b_tail;
-      end
-      if (state_r == ST_WALK) begin
+      end else if (walking_r) begin
         if (i_b_change && (i_b_part == part_r)) begin
           tail_r <= i_b_tail_nxt;
         end
@@ -390,7 +486,7 @@ module lme_mcancel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       issued_r <= '0;
-    end else if (req_pop) begin
+    end else if (req_load) begin
       issued_r <= '0;
     end else if (cancel_push) begin
       issued_r <= issued_r + 1'b1;
@@ -429,8 +525,10 @@ module lme_mcancel
     o_cancel_msg.scope = WALK_SCOPE;
   end
 
-  assign o_cursor_valid = state_r == ST_WALK;
+  assign o_cursor_valid = walking_r;
   assign o_cursor = cur_r;
+  assign o_next_valid = slot_full_r;
+  assign o_next_head = next_head_r;
 
   // end of the request, once every cancel has left
   assign o_end_valid = (state_r == ST_END) && cancel_empty;
@@ -460,6 +558,9 @@ module lme_mcancel
   a_request_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> init_done_r);
 
+  a_bypass_only_when_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) req_bypass |-> req_empty);
+
   a_cancel_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_push |-> cancel_room);
 
@@ -473,17 +574,30 @@ module lme_mcancel
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_cancel_valid && i_cancel_ready |-> i_core_en);
 
+  a_cancel_every_second_cycle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_push |=> !cancel_push);
+
   a_end_with_enable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_end_valid && i_end_ready |-> i_core_en);
 
+  a_start_issued_when_asked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_issue |-> o_start_valid);
+
   a_walk_start_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_walk |-> state_r == ST_HEAD);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_walk |-> slot_wait_r && !slot_full_r);
+
+  a_scan_one_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_data |-> cand_r == '0);
 
   a_walk_older_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cancel_push |-> i_rd_seq < act_r.seq);
 
   a_cursor_not_unlinked_twice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_advance && (state_r == ST_WALK) && cur_unlinked && !i_b_is_tail |-> i_b_next != cur_r);
+      cur_unlinked && !i_b_is_tail |-> i_b_next != cur_r);
+
+  a_next_head_not_unlinked_twice :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      slot_head_unlinked && !i_b_is_tail |-> i_b_next != next_head_r);
 
 endmodule

@@ -170,6 +170,8 @@ module lme_pchain
   logic walk_init_done;
   logic walk_cursor_valid;
   logic [ORDER_W-1:0] walk_cursor;
+  logic walk_next_valid;
+  logic [ORDER_W-1:0] walk_next_head;
 
   // the unit also advances in a stopped cycle while its own room is low, because the queues drain
   // only here; the number of such steps depends only on the unit's state, so it is the same on
@@ -527,6 +529,8 @@ module lme_pchain
       .o_end_rpt     (o_walk_end_rpt),
       .o_cursor_valid(walk_cursor_valid),
       .o_cursor      (walk_cursor),
+      .o_next_valid  (walk_next_valid),
+      .o_next_head   (walk_next_head),
       .o_init_done   (walk_init_done)
   );
 
@@ -633,10 +637,13 @@ module lme_pchain
     end
   end
 
-  // the walker never holds a freed order
+  // the walker never holds a freed order, at its cursor or as the next participant's head
   always_ff @(posedge i_clk) begin
     if (i_rst_n && walk_cursor_valid) begin
       a_cursor_linked : assert (linked_r[walk_cursor]);
+    end
+    if (i_rst_n && walk_next_valid) begin
+      a_next_head_linked : assert (linked_r[walk_next_head]);
     end
   end
 `endif

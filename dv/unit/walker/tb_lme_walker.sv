@@ -12,9 +12,8 @@ module tb_lme_walker
   localparam int ORDER_W = $clog2(NUM_ORDERS);
   localparam int CTX_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1;
   localparam logic [7:0] WALK_SCOPE = 8'hFF;
-  // walker states read through the hierarchy
+  // walker state read through the hierarchy
   localparam int WALKER_IDLE = 0;
-  localparam int WALKER_WALK = 6;
 
   typedef enum int {
     ORD_POOL,
@@ -47,6 +46,7 @@ module tb_lme_walker
     longint last_cancel;
     longint walk_cycles;
     longint visited;
+    longint take_at;
   } req_rec_t;
 
   // settings
@@ -278,6 +278,8 @@ module tb_lme_walker
   real best_rate = 0.0;
   real worst_rate = 0.0;
   int rated_walks = 0;
+  longint last_span = 0;
+  int last_span_cancels = 0;
   int total_resets = 0;
   int mid_walk_resets = 0;
 
@@ -469,6 +471,7 @@ module tb_lme_walker
       r.last_cancel = -1;
       r.walk_cycles = 0;
       r.visited = 0;
+      r.take_at = enabled_cycles;
       reqs.push_back(r);
       if (r.kind == REQ_DISCONNECT) disconnects++;
       else if (r.one_instr) instr_walks++;
@@ -566,6 +569,8 @@ module tb_lme_walker
     end
     r = reqs.pop_front();
     final_acks++;
+    last_span = enabled_cycles - r.take_at;
+    last_span_cancels = r.cancelled;
     if (rpt.seq != seq_t'(r.seq) || !rpt.done || rpt.qty != qty_t'(r.cancelled)
         || rpt.event_index != 1 || rpt.late != r.late || rpt.rpt_type != RPT_MASS_ACK
         || rpt.route_by_port != (r.kind == REQ_DISCONNECT) || rpt.port != port_t'(r.port)) begin
@@ -605,8 +610,9 @@ module tb_lme_walker
       rated_walks++;
       if (rated_walks == 1 || walk_rate < best_rate) best_rate = walk_rate;
       if (rated_walks == 1 || walk_rate > worst_rate) worst_rate = walk_rate;
-      $display("walk of %0d orders, %0d cancels: %0.4f cycles an order, %0.4f core cycles a cancel",
-               r.visited, r.issued, walk_rate, rate);
+      $display(
+          "walk of %0d orders, %0d cancels: %0.4f cycles an order, %0.4f core cycles a cancel, %0d cycles between the acks",
+          r.visited, r.issued, walk_rate, rate, last_span);
     end
   endtask
 
@@ -658,13 +664,16 @@ module tb_lme_walker
       if (rpt_valid && rpt.rpt_type == RPT_MASS_ACK && rpt.done) on_final_ack();
       // two walker cancels, then a take goes ahead; a take with book work never passes a
       // waiting cancel before that
-      if (in_valid && in_ready && cancel_valid && cancel_ready) fail("a take and a walker cancel in one cycle");
+      if (in_valid && in_ready && cancel_valid && cancel_ready)
+        fail("a take and a walker cancel in one cycle");
       if (in_valid && in_ready && cancel_valid && share_count < 2 && book_work(in_msg))
-        fail($sformatf("a take went ahead of a waiting walker cancel after %0d cancels", share_count));
+        fail($sformatf("a take went ahead of a waiting walker cancel after %0d cancels", share_count
+             ));
       if (cancel_valid && cancel_ready && in_valid && book_work(in_msg) && share_count == 2)
         fail("a walker cancel went ahead of a take after two walker cancels");
       if (in_valid && in_ready && cancel_valid && share_count == 2) share_yields++;
-      if (cancel_valid && cancel_ready && in_valid && book_work(in_msg) && share_count < 2) share_firsts++;
+      if (cancel_valid && cancel_ready && in_valid && book_work(in_msg) && share_count < 2)
+        share_firsts++;
       if (in_valid && in_ready) share_count = 0;
       else if (cancel_valid && cancel_ready && share_count < 2) share_count++;
       if (in_valid && in_ready) begin
@@ -687,7 +696,7 @@ module tb_lme_walker
     end
     if (!rst_n) share_count = 0;
     if (rst_n && u_chain.advance) begin
-      if (int'(u_chain.u_walker.state_r) == WALKER_WALK) begin
+      if (u_chain.u_walker.walking_r) begin
         walk_cycles++;
         if (u_chain.u_walker.decide) walk_steps++;
         if (reqs.size() > 0) begin
@@ -901,30 +910,37 @@ module tb_lme_walker
     ioc_pct  = saved_ioc;
   endtask
 
+  function automatic void end_order(int index);
+    if (ostate[index] == ORD_LIVE) begin
+      ostate[index] = ORD_ENDING;
+      unlink_queue.push_back(index);
+    end
+  endfunction
+
   // counterexample: an order ends while the walker steps onto it; the delay of the end after
-  // the request sweeps across the walker's read and step cycles
+  // the request sweeps across the walker's read and step cycles, and in the first sixteen rounds
+  // order 1 ends as the request is offered, so that its unlink meets the walker's first step
   task automatic case_unlink_next();
     int saved_fill = fill_pct;
     int saved_ioc = ioc_pct;
     int orders[$];
     fill_pct = 0;
     ioc_pct  = 0;
-    for (int delay = 0; delay < 48; delay++) begin
+    for (int delay = 0; delay < 64; delay++) begin
+      int late = delay - 16;
       orders.delete();
       for (int k = 0; k < 6; k++) begin
         orders.push_back(pool[0]);
         send(msg_new(4, k, 1'b0));
       end
       settle();
+      if (late < 0) end_order(orders[1]);
       send(msg_mass(4, 0, 1'b0, 1'b0));
-      idle_cycles(delay / 8);
+      idle_cycles(late < 0 ? delay % 4 : late / 8);
       // end orders 1 to 3 one after another
-      for (int k = 1; k <= 3; k++) begin
-        if (ostate[orders[k]] == ORD_LIVE) begin
-          ostate[orders[k]] = ORD_ENDING;
-          unlink_queue.push_back(orders[k]);
-        end
-        idle_cycles(delay % 8 / 3);
+      for (int k = (late < 0) ? 2 : 1; k <= 3; k++) begin
+        end_order(orders[k]);
+        idle_cycles(late < 0 ? delay / 4 % 3 : late % 8 / 3);
       end
       settle();
     end
@@ -985,6 +1001,46 @@ module tb_lme_walker
     config_pct = saved_config;
   endtask
 
+  // a disconnect of four participants, with one without orders among them, against a participant
+  // mass cancel of as many orders; between its acks the disconnect may take longer only by the
+  // scan up to its first participant
+  task automatic case_overlap(int count);
+    int walked[4] = '{6, 7, 9, 10};
+    longint part_span;
+    int part_count;
+    int saved_fill = fill_pct;
+    int saved_ioc = ioc_pct;
+    fill_pct = 0;
+    ioc_pct  = 0;
+    rest_orders(3, 4 * count);
+    settle();
+    send(msg_mass(3, 0, 1'b0, 1'b0));
+    settle();
+    part_span  = last_span;
+    part_count = last_span_cancels;
+    foreach (walked[k]) send(msg_config(walked[k], 3));
+    send(msg_config(8, 3));
+    for (int k = 0; k < 4 * count && pool.size() >= 8; k++) begin
+      send(msg_new(walked[k%4], k % NUM_INSTRUMENTS, 1'b0));
+    end
+    settle();
+    send(msg_disconnect(3));
+    settle();
+    $display(
+        "overlap: mass cancel of %0d orders in %0d cycles, disconnect of %0d orders in %0d cycles",
+        part_count, part_span, last_span_cancels, last_span);
+    if (last_span_cancels != part_count || part_count == 0)
+      fail($sformatf(
+           "the disconnect cancelled %0d orders, the mass cancel %0d", last_span_cancels, part_count
+           ));
+    // the scan reaches the first pair with a participant on the port one pair a cycle after pair 0
+    if (last_span > part_span + walked[0] / 2)
+      fail(
+          "the disconnect took longer than a mass cancel of as many orders and its scan to the first");
+    fill_pct = saved_fill;
+    ioc_pct  = saved_ioc;
+  endtask
+
   initial begin
     int reset_at;
     void'($value$plusargs("mode=%s", mode));
@@ -1027,17 +1083,18 @@ module tb_lme_walker
       "unlink_next": case_unlink_next();
       "disconnect": case_disconnect();
       "long": case_long_walk(orders_per_part);
+      "overlap": case_overlap(orders_per_part);
       default: begin
         reset_at = (resets > 0) ? $urandom_range(msgs / 4, 3 * msgs / 4) : -1;
         for (int t = 0; t < msgs; t++) begin
           @(negedge clk);
           if (t == reset_at) begin
             // the reset falls in the middle of a walk
-            for (int w = 0; w < 100000 && int'(u_chain.u_walker.state_r) != WALKER_WALK; w++) begin
+            for (int w = 0; w < 100000 && !u_chain.u_walker.walking_r; w++) begin
               drive(1'b1);
               @(negedge clk);
             end
-            if (int'(u_chain.u_walker.state_r) == WALKER_WALK) begin
+            if (u_chain.u_walker.walking_r) begin
               mid_walk_resets++;
               $display("reset in mid-walk with %0d requests pending", reqs.size());
             end
@@ -1078,8 +1135,9 @@ module tb_lme_walker
     if (mode == "unlink_next" && (next_moves == 0 || cursor_moves == 0))
       fail("the unlink never met the walker's cursor or step");
     if (mode == "busy" && survivors_checked == 0) fail("survivor not checked");
-    $display("cover: %0d takes went ahead of a waiting walker cancel, %0d walker cancels ahead of a take",
-             share_yields, share_firsts);
+    $display(
+        "cover: %0d takes went ahead of a waiting walker cancel, %0d walker cancels ahead of a take",
+        share_yields, share_firsts);
     if (rate_check && (rated_walks == 0 || worst_rate > rate_limit))
       fail($sformatf("walk slower than %0.2f cycles an order", rate_limit));
     if (share_yields < share_min || share_firsts < share_min)
