@@ -271,6 +271,8 @@ module tb_lme_walker
   int config_takes = 0;
   int next_moves = 0;
   int cursor_moves = 0;
+  int waiting_moves = 0;
+  int waiting_drops = 0;
   int survivors_checked = 0;
   longint enabled_cycles = 0;
   longint walk_cycles = 0;
@@ -706,6 +708,11 @@ module tb_lme_walker
         if (u_chain.u_walker.decide && u_chain.u_walker.next_unlinked) next_moves++;
         if (u_chain.u_walker.cur_unlinked) cursor_moves++;
       end
+      // the next participant's head ends while it waits for the cursor
+      if (u_chain.u_walker.slot_head_unlinked) begin
+        if (u_chain.u_walker.slot_emptied) waiting_drops++;
+        else waiting_moves++;
+      end
     end
     if (rst_n && free_valid && !replaying) begin
       if (!(ostate[free_index] inside {ORD_ENDING, ORD_DROPPED}))
@@ -911,10 +918,19 @@ module tb_lme_walker
   endtask
 
   function automatic void end_order(int index);
-    if (ostate[index] == ORD_LIVE) begin
+    if (index >= 0 && ostate[index] == ORD_LIVE) begin
       ostate[index] = ORD_ENDING;
       unlink_queue.push_back(index);
     end
+  endfunction
+
+  function automatic int oldest_order(int part);
+    int index = -1;
+    for (int i = 0; i < NUM_ORDERS; i++) begin
+      if (ostate[i] == ORD_LIVE && opart[i] == part && (index < 0 || oseq[i] < oseq[index]))
+        index = i;
+    end
+    return index;
   endfunction
 
   // counterexample: an order ends while the walker steps onto it; the delay of the end after
@@ -961,6 +977,12 @@ module tb_lme_walker
     send(msg_mass(9, 0, 1'b0, 1'b0));
     rest_orders(9, 30);
     send(msg_disconnect(2));
+    // while participant 5 is walked, the only order of participant 6 ends as it waits for the
+    // cursor, and then the oldest order of participant 7, which waits next
+    idle_cycles(16);
+    end_order(oldest_order(6));
+    idle_cycles(24);
+    end_order(oldest_order(7));
     // moved onto the port after the marker: participant 8 keeps its orders
     send(msg_config(8, 2));
     rest_orders(5, 5);
@@ -1124,6 +1146,8 @@ module tb_lme_walker
              first_acks, final_acks, walk_cancels, walk_gone, gateway_cancels);
     $display("walker: %0d steps in %0d cycles, cursor moves %0d, step-target moves %0d, resets %0d",
              walk_steps, walk_cycles, cursor_moves, next_moves, total_resets);
+    $display("walker: waiting heads moved %0d, waiting participants emptied %0d", waiting_moves,
+             waiting_drops);
     if (rated_walks > 0)
       $display(
           "rate over %0d long walks: best %0.4f, worst %0.4f cycles an order",
@@ -1135,6 +1159,8 @@ module tb_lme_walker
     if (mode == "unlink_next" && (next_moves == 0 || cursor_moves == 0))
       fail("the unlink never met the walker's cursor or step");
     if (mode == "busy" && survivors_checked == 0) fail("survivor not checked");
+    if (mode == "disconnect" && (waiting_moves == 0 || waiting_drops == 0))
+      fail("no order of a waiting participant ended while it waited");
     $display(
         "cover: %0d takes went ahead of a waiting walker cancel, %0d walker cancels ahead of a take",
         share_yields, share_firsts);
