@@ -322,7 +322,8 @@ module lme_mcancel
   assign read_issue = read_step || read_head;
   assign decide = i_advance && walking_r && rd_r && !cur_unlinked;
   assign o_rd_valid = read_issue;
-  assign o_rd_index = read_head ? i_b_head : (read_step ? cur_r : '0);
+  // the address is chosen by a register alone, so the enable reaches only the read's valid
+  assign o_rd_index = walking_r ? cur_r : i_b_head;
 
   // an unlink of the order the walker steps to in this cycle gives that order's next instead
   assign next_unlinked = i_b_unlink && (i_b_index == i_rd_next);
