@@ -279,24 +279,50 @@ Mass-cancel walker
 ==================
 
 The dispatcher sends every accepted participant mass cancel, PART_CANCEL,
-disconnect marker and PART_CONFIG to the walker at its take. The walker keeps
-them in a request queue of eight, in take order, and serves one at a time. A
-take of such a message waits while the queue is full. A PART_CONFIG writes
-the walker's own copy of the home gateway when it leaves the queue, so a
-disconnect walk sees exactly the homes set by the PART_CONFIG commands
-sequenced before its marker. The copy is a table of NUM_PARTICIPANTS entries
-in two ``lme_ram_1r1w`` banks by the low participant bit, cleared by an init
-sweep of ``NUM_PARTICIPANTS / 2`` cycles alongside the participant records.
+disconnect marker and PART_CONFIG to the walker at its take. The walker serves
+one request at a time. A request that finds the walker idle and its queue
+empty is loaded in its take cycle, and the others wait in a request queue of
+eight, in take order. A take of such a message waits while the queue is full.
+A PART_CONFIG writes the walker's own copy of the home gateway in the cycle
+after it is loaded, so a disconnect walk sees exactly the homes set by the
+PART_CONFIG commands sequenced before its marker. The copy is a table of
+NUM_PARTICIPANTS entries in two ``lme_ram_1r1w`` banks by the low participant
+bit, cleared by an init sweep of ``NUM_PARTICIPANTS / 2`` cycles alongside the
+participant records.
 
-A participant request walks one chain. A disconnect reads the home table, two
-participants a cycle, and walks the chain of every participant whose home is
-the marker's port, in participant order. A chain walk starts with a walk
-operation in the chain unit's pipeline. It is issued only while the link queue
-is empty and ahead of the unlinks, so every order taken before the request is
-already in the chain, and it reads the participant's head, tail and count in
-the last stage like any other operation. The walker then loads its cursor
-with the head and keeps a copy of the participant's tail, which every later
-link or unlink of that participant updates.
+A participant request walks one chain. A disconnect walks the chain of every
+participant whose home is the marker's port, in participant order. It finds
+them by a scan of the home table, one pair of participants a cycle. Whenever
+the scan is not running, the walker reads pair 0, so a disconnect compares its
+first pair in the cycle it is loaded and reads pair 1 at once. The scan stops
+at a pair with a participant on the port and goes on once both of the pair
+have been started, so it runs ahead of the walk.
+
+Three stages work on the participants of a request at the same time:
+
+==============  ==================================================================
+stage           contents
+==============  ==================================================================
+start           the next participant found, sent to the chain unit as a walk
+                operation
+next            head and tail returned by that walk operation, kept in step with
+                every later change of the participant's chain
+cursor          the participant being walked, its current order and its tail
+==============  ==================================================================
+
+A walk operation is issued only while the link queue is empty and ahead of the
+unlinks, so every order taken before the request is already in the chain. It
+reads the participant's head, tail and count in the chain unit's last stage
+like any other operation. Only one walk operation is in flight, and the next
+is issued once the next stage is free. A participant without orders is dropped
+when its walk operation returns. While the next stage holds a head, an unlink
+of that order replaces it by the order's next link (or drops the participant
+when the order was its tail), and every link or unlink of the participant
+updates the tail. When the cursor finishes a participant, it takes the next
+stage's head and tail in the same cycle and reads the head in the following
+one, so the walk runs on across participants without a gap. A walk operation
+that returns while the cursor is idle goes straight to the cursor, and the
+head's read is issued in that cycle from the returned head.
 
 Each step takes two cycles. The first reads the cursor's entry in the
 next-link copy, the sequence number and the instrument RAMs. In the second the
@@ -326,8 +352,9 @@ corrects the walker whenever it unlinks an order:
   through the data read, so the tail copy from the start of the cycle ends the
   participant there. Such an order was taken after the request.
 
-The walker therefore never holds a freed index, and no cancel names an order
-sequenced after the request.
+The walker therefore never holds a freed index, at the cursor or in the next
+stage, and no cancel names an order sequenced after the request. A request
+ends once the scan is over and the start, next and cursor stages are empty.
 
 A cancel leaves through a queue of four to the dispatcher as a
 ``core_msg_t``: kind KIND_GATEWAY, msg_type MSG_CANCEL, the order's handle
@@ -362,12 +389,14 @@ repeats, so replay admits every walker cancel in the same core cycle.
 
 The dispatcher counts the walker cancels in flight. When the walker has sent
 the last cancel of a request it offers the closing report, and the dispatcher
-takes it once no walker cancel is in flight, in place of a take in that
-cycle. The report is RPT_MASS_ACK with done 1, event index 1 and qty equal
-to the cancels sent less those returned gone, addressed as the
-acknowledgement at the take.
-The walker serves its next request only after that. A PART_CONFIG ends the
-same way without a report.
+takes it in place of a take in the cycle in which the last walker cancel in
+flight returns its done, or later. The report is RPT_MASS_ACK with done 1,
+event index 1 and qty equal to the cancels sent less those returned gone,
+including a gone flag that arrives with that last done, addressed as the
+acknowledgement at the take. The walker offers the report only with its
+cancel queue empty, so no walker cancel enters in that cycle. The walker
+serves its next request only after that. A PART_CONFIG ends the same way
+without a report.
 
 The walker advances with the chain unit's own enable, so it may step in a
 stopped cycle while the unit drains its queues. Its cancels and its end only
@@ -386,10 +415,14 @@ bounds, that an unlinked order is in a chain whose count is not zero, that a
 chain of one has head equal to tail, that a middle order's links point
 elsewhere, and that an order is linked once before its unlink and a dropped
 order is never linked. The walker asserts that its queues never overflow, that
-its cancels hold while not taken and transfer only in enabled cycles, that a
-cancel names an order sequenced before its request, and that its cursor always
-names a linked order. The dispatcher asserts that a walker request finds room
-and that every returned walker cancel and every end was outstanding.
+its cancels hold while not taken and transfer only in enabled cycles, that it
+never pushes cancels in two cycles in a row, that a cancel names an order
+sequenced before its request, that a walk operation returns only while one is
+outstanding, that a scanned pair arrives only with no participant found and
+not started, and that its cursor and the waiting head always name linked
+orders. The dispatcher asserts that a walker request finds room, that every
+returned walker cancel and every end was outstanding, and that the closing
+report is never taken while a walker cancel is offered.
 
 Verification
 ============
@@ -455,9 +488,14 @@ test                    what it stresses
 walker_busy             a request taken while the walker is busy, then a new order of
                         its participant that must survive
 walker_unlink_next      orders ending while the walker reads and steps onto them,
-                        swept over 48 delays
+                        swept over 64 delays, the first 16 ending an order as the
+                        request is offered
 walker_disconnect       one marker over several participants, a home moved onto the
                         port after the marker
+walker_overlap          a disconnect of four participants of 900 orders each and one
+                        without orders, against a mass cancel of 3,600 orders of one
+                        participant
+walker_overlap_gaps     the same with enable gaps in 30 % of cycles
 walker_rate_alone       a walk of 3,000 orders on its own, at most 2.00 cycles an
                         order
 walker_rate_alone_gaps  the same with enable gaps in 30 % of cycles
@@ -478,26 +516,51 @@ walker_replay           the live run's takes, dones and unlinks again from reset
 All run with ``make test GROUPS=core`` and with ``SIM=verilator``.
 
 With a stand-in core that finishes each message in one cycle, the walks of
-``walker_rate_alone`` and ``walker_rate_alone_gaps`` take 2.000 cycles an
-order (2,447 and 2,369 orders). With the participant's own traffic alongside,
-the share gives that traffic up to one entry in three, and the walks of
-``walker_rate`` and ``walker_rate_gaps`` take 2.632 and 2.653 cycles an
-order.
+``walker_rate_alone`` and ``walker_rate_alone_gaps`` take 1.999 and 2.000
+cycles an order (2,446 and 2,369 orders). With the participant's own traffic
+alongside, the share gives that traffic up to one entry in three, and the
+walks of ``walker_rate`` and ``walker_rate_gaps`` take 2.613 and 2.644 cycles
+an order.
+
+``walker_overlap`` and ``walker_overlap_gaps`` time both requests between
+their acknowledgements in enabled cycles. They fail when the disconnect takes
+longer than the mass cancel by more than one cycle for each pair its scan
+reads before the first participant on the port, three here. Both measure
+7,208 cycles for the mass cancel and 7,211 for the disconnect, whose cancels
+are 2.000 core cycles apart across its four participants. ``walker_disconnect``
+ends the only order of a participant while it waits for the cursor, and then
+the oldest order of the participant that waits next, and fails unless both
+reach the waiting stage.
 
 Limits
 ======
 
 A walk alone is held to one cancel every two core cycles by the matching
 core, which spends two steps on each walker cancel, and by the market-data
-stream, which carries a two-beat level record for each. The closing report
-follows the last cancel's done, so between its two reports a walk of N orders
-takes 2N cycles plus about 14 at its two ends.
+stream, which carries a two-beat level record for each. On an idle engine the
+cancels of a walk of N orders enter the dispatcher 2(N - 1) cycles apart from
+first to last, and 13 cycles come on top at the two ends. Five go from the
+take to the first cancel (the walk operation's three stages, the last of
+which reads the head, the decision and the cancel queue), and eight from the
+last cancel to its done (route stage, start, the head and remove steps and
+the core's done register). The closing report is taken in the cycle of that
+done and cannot leave sooner, because its count leaves out the cancels whose
+order was gone, which the core reports with the done. A participant mass
+cancel of 5,000 orders therefore takes 10,011 cycles between its reports,
+2.002 cycles an order (top_mass_alone, ``make test``).
 
 A scope-1 walk follows the participant's whole chain, so its time grows with
-the participant's orders in every instrument. A disconnect reads the home
-table at two participants a cycle, and each participant it walks costs about
-six cycles more than its orders, for the walk operation and the restart of
-the scan. The closing
+the participant's orders in every instrument. A disconnect reaches its first
+participant once the scan has read the pairs before it, one pair a cycle
+after pair 0. The scan and the walk operation of every later participant
+overlap the walk of the one before, and a participant without orders costs
+only its walk operation, so a disconnect whose first participant is in pair 0
+takes as long as a participant mass cancel of as many orders (10,011 cycles
+for 5,000 orders of four participants, top_disconnect_alone). A participant
+whose walk is shorter than the scan to the next participant and that
+participant's walk operation leaves a gap in the cancels. Reading a
+returned head in the cycle it arrives puts the participant record's read
+data and the address of the walker's RAM reads in one cycle. The closing
 report of a request waits until its last cancel has run in the core, and the
 walker starts its next request only then. While the request queue is full,
 the take stops at the next request, which holds every message behind it.

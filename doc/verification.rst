@@ -1345,6 +1345,38 @@ figure is 2.00 to the two places of the target and above it when compared
 exactly, as the tests compare. The disconnect walk adds the home table scan
 and a few cycles for each participant walked.
 
+A second attempt at the walk-alone figures loads a request in its take cycle,
+reads the first head in the cycle its walk operation returns, overlaps a
+disconnect's home-table scan and the walk operation of each participant with
+the walk of the one before, and lets the dispatcher take the closing ack in
+the cycle of the last done. Every report and record matched the model in the
+judged tests:
+
+===============================  ============================================  ========
+test                             measured                                      result
+===============================  ============================================  ========
+top_mass_alone, _futures         2.002 cycles an order (10,011 cycles)         missed
+top_disconnect_alone, _futures   2.002 cycles an order (10,011 cycles)         missed
+top_mass_walk                    3.561 cycles an order, 6.076 cycles a         met
+                                 message
+top_mass_instr                   3.274 cycles an order, 5.078 cycles a         met
+                                 message
+top_mass_rate (``make perf``)    3.39 cycles an order, 5.92 cycles a message   met
+top_replay_walks, _fut           no replay difference, no model error          passed
+===============================  ============================================  ========
+
+Of the 10,011 cycles, 9,998 separate the first and the last cancel at the
+dispatcher, and the other 13 are the latency at the two ends of the walk, as
+the Limits section of the dispatcher, participant chains and core control
+document counts them. They come from the chain unit's pipeline, the
+dispatcher's route and start stages and the core's two steps for the last
+cancel, and the closing ack's count needs that last done, so the walk alone
+stays above 2.00 when compared exactly. On the same design top_disconnect,
+top_walk_busy, top_walk_unlink, top_walk_fill, top_part_cancel, their futures
+twins, top_mass_reuse, top_random_s1, top_random_futures_s1 and
+top_replay_race pass, and so do the unit tests of the chain unit, the
+dispatcher and the walker.
+
 ``make lint`` and ``make elab`` pass at the four range corners.
 
 In the million-message run a port was held off in all but 0.3% of the

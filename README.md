@@ -111,8 +111,8 @@ unless the row says otherwise.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; 2.00 on a level where every share is zero (top_prorata_zero_shares), met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep) and of 200 (top_prorata_mixed), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make perf` (4,096 levels: top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_1, _100, top_auction_busy) |
-| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 in both builds (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
-| participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
+| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.002 in both builds (10,011 cycles), disconnect walk of four participants 2.002 in both builds (10,011 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
+| participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.08 (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 96.4% of lines (4,449 of 4,617) and 96.2% of branches (1,349 of 1,402), met; every cover point bin of the test plan reached | `make coverage` |
 | 320 MHz on ASAP7, full size | equities on the present design: 1,163,109 cells, 300,182 registers, 1,199 macros, area 2,515,939 um2, +64 ps on the synthesis tool's layout estimate, -1,772 ps with an ideal clock (a report egress); `lme_match` alone -1,196 ps with an ideal clock (earlier); futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth SYNTH_RUNS=equities` |
@@ -183,15 +183,17 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   waits for a unit. Each unit keeps a full mirror of the order quantities,
   groups and links. The first fill on a level of 100 orders that needs shares
   leaves 247 cycles after the aggressor's ack (top_prorata_first_fill).
-* A mass cancel on an idle engine takes 2.003 cycles an order between its two
-  acks (top_mass_alone), against at most 2.00. A walker cancel costs two core
-  steps and a two-beat level record, so the walk itself runs at exactly two
-  cycles an order, and about 14 cycles of latency at its two ends come on top.
-  The closing ack cannot leave earlier, because its count leaves out the
-  cancels whose order had already gone, which is known only when the last
-  cancel has run. A disconnect walk adds the home-table scan at two
-  participants a cycle and about six cycles for each participant it walks, and
-  takes 2.031 cycles an order for four participants (top_disconnect_alone).
+* A mass cancel on an idle engine takes 2.002 cycles an order between its two
+  acks (top_mass_alone, 10,011 cycles for 5,000 orders), against at most
+  2.00. A walker cancel costs two core steps and a two-beat level record, so
+  the cancels enter the dispatcher two cycles apart, and 13 cycles of latency
+  at the two ends come on top: five from the take to the first cancel and
+  eight from the last cancel to its done, in whose cycle the closing ack is
+  taken. The closing ack cannot leave earlier, because its count leaves out
+  the cancels whose order had already gone, which the core reports only with
+  the done. A disconnect walk overlaps its home-table scan and the start of
+  each participant with the walk, and takes the same 10,011 cycles for four
+  participants (top_disconnect_alone). Both builds give the same figures.
 * The one-million-message random run with mass cancels (`make perf`,
   top_random_million) runs to its end on the bounded testbench (1,000,048
   journal records, no error while the traffic ran) but then fails with 256
@@ -250,8 +252,12 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   were made in the core at the same time.
 * The pro-rata build carries two allocation units with a full mirror each,
   96 memory macros at the futures size instead of 48.
-* The mutant table holds 71 rows: 65 killed, 4 proved equivalent (M013, M020,
-  M038, M064) and 2 waived, with reasons in doc/mutants.rst (`make mutants`).
+* On the merged design's CI run the mutant table held 71 rows: 65 killed, 4
+  proved equivalent (M013, M020, M038, M064) and 2 waived, with reasons in
+  doc/mutants.rst (`make mutants`). The walker's rewrite for the overlapped
+  disconnect took away the line of M032, and its three new rows M075 to
+  M077 are killed (`make mutants IDS=M075,M076,M077`), while M064 is still
+  proved.
   On the first CI run of the merged design two rows failed: M028 ended at
   the runner's wall-clock limit, because the matching core's testbench went
   on printing an assertion failure every cycle up to its cycle watchdog, and
