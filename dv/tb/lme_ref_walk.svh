@@ -78,6 +78,8 @@
     walk_item queue[int][$];
     walk_entry pending[int][$];
     walk_item held_global[$];
+    // walks started and not yet closed, by the request's sequence number
+    walk_run open_walks[longint unsigned];
     // orders put aside when the engine hands out their index again before the model has ended them
     ref_order displaced[logic [31:0]];
     longint unsigned walks_started;
@@ -100,6 +102,7 @@
       queue.delete();
       pending.delete();
       held_global.delete();
+      open_walks.delete();
       displaced.delete();
       walks_started = 0;
       walker_cancels = 0;
@@ -270,6 +273,7 @@
       w.open = 0;
       w.count = 0;
       walks_started++;
+      open_walks[seq] = w;
       if (!is_disconnect && m.scope == SCOPE_PART_INSTR) begin
         w.markers_left = 1;
         take(w, int'(m.instrument));
@@ -310,6 +314,7 @@
 
     function void close_if_done(walk_run w);
       if (w.markers_left != 0 || w.open != 0) return;
+      open_walks.delete(w.seq);
       model.cause_seq = w.seq;
       model.cause_late = w.late;
       model.cause_events = 1;

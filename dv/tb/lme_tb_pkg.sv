@@ -553,6 +553,26 @@ package lme_tb_pkg;
       return n;
     endfunction
 
+    // A walk ends with its closing ack, and a walk of a long chain can step over the participant's other orders
+    // without an output for far longer than any quiet time, so the drain waits for that ack. The ack of a
+    // disconnect goes to a port whose link may be down, so such a walk is left to the quiet time.
+    function bit walk_unended();
+      if (muted) return 0;
+      foreach (model.walks.open_walks[seq])
+        if (!model.walks.open_walks[seq].lossy && !closing_ack_seen(seq)) return 1;
+      return 0;
+    endfunction
+
+    function bit closing_ack_seen(longint unsigned seq);
+      foreach (observed[key])
+        if (key % 1_000_000 == CLASS_MASS)
+          foreach (observed[key][i])
+            if (observed[key][i].image.rpt_type == RPT_MASS_ACK && observed[key][i].image.done &&
+                observed[key][i].cause == seq)
+              return 1;
+      return 0;
+    endfunction
+
     function void dump_outstanding(int limit = 6);
       int shown;
       shown = 0;

@@ -368,3 +368,43 @@
     drain();
     if (model.live_orders() != 0) fail($sformatf("%0d orders rest after both mass cancels", model.live_orders()));
   endtask
+
+  // Random traffic, then the store filled with one participant's orders in instrument 0 and a few of its orders
+  // in instrument 1 at the end of its chain. A scope-one mass cancel of instrument 1 steps over the whole chain
+  // before its first cancel, with no output for that time, and the drain must still wait for its closing ack.
+  task automatic test_mass_chain();
+    longint unsigned messages;
+    int instruments;
+    int walker;
+    int resting;
+    int tail;
+    messages = 600;
+    tail = 8;
+    void'($value$plusargs("messages=%d", messages));
+    instruments = NUM_INSTRUMENTS >= 2 ? 2 : NUM_INSTRUMENTS;
+    walker = 4 * NG;
+    setup(instruments, 4);
+    admin(ADMIN_PART_CONFIG, 0, walker, 0, 0, 0, 1);
+    set_hold_w(1000);
+    run_random(messages, instruments, 20, 70);
+    wait_sent();
+    drain();
+
+    traffic.mass_percent = 0;
+    resting = NUM_ORDERS - model.live_orders() - tail;
+    void'($value$plusargs("resting=%d", resting));
+    for (int k = 0; k < resting; k++) send(0, far_order(walker, 0, k, 100));
+    for (int k = 0; k < tail; k++) send(0, far_order(walker, instruments - 1, k, 100));
+    wait_sent();
+    drain();
+    $display("note: %0d orders resting, %0d of them in participant %0d's chain", model.live_orders(),
+             resting + tail, walker);
+
+    send(0, mass_cancel(walker, instruments - 1, SCOPE_PART_INSTR));
+    wait_sent();
+    drain();
+    foreach (model.orders[index])
+      if (model.orders[index].participant == walker && model.orders[index].instrument == instruments - 1)
+        fail($sformatf("order %0h of instrument %0d rests after the mass cancel", model.orders[index].handle,
+                       instruments - 1));
+  endtask

@@ -392,14 +392,15 @@ module tb_lme_top #(
     end while (busy);
   endtask
 
-  // everything sent is journaled and every expected output has been seen
+  // everything sent is journaled, every expected output has been seen and every walk has sent its closing ack
   task automatic drain(int quiet_cycles = 400);
     longint unsigned last_activity;
     longint unsigned seen;
     wait_sent();
     last_activity = cycle;
     seen = 0;
-    while (cycle - last_activity < quiet_cycles || model.pending_inputs() != 0 || scoreboard.outstanding() != 0) begin
+    while (cycle - last_activity < quiet_cycles || model.pending_inputs() != 0 || scoreboard.outstanding() != 0 ||
+           scoreboard.walk_unended()) begin
       longint unsigned now_seen;
       @(posedge clk);
       now_seen = jnl_out.records + scoreboard.reports_seen + scoreboard.md_seen;
@@ -1479,6 +1480,7 @@ module tb_lme_top #(
         "disconnect_alone": test_mass_alone(1);
         "mass_instr": test_mass_instr();
         "mass_reuse": test_mass_reuse();
+        "mass_chain": test_mass_chain();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
