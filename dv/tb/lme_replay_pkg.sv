@@ -63,11 +63,12 @@ package lme_replay_pkg;
     return x.describe();
   endfunction
 
-  // every whole report of one gateway, as it left the port
+  // every whole report of one gateway, as it left the port, kept once a replay test sets `keep`
   class report_tap;
     virtual lme_gw_if vif;
     virtual lme_sys_if sys;
     int port;
+    bit keep;
     rpt_bits_t reports[$];
     rpt_bits_t bits;
     int beat;
@@ -77,6 +78,7 @@ package lme_replay_pkg;
       this.vif = vif;
       this.sys = sys;
       this.port = port;
+      keep = 0;
       clear();
     endfunction
 
@@ -103,7 +105,7 @@ package lme_replay_pkg;
           bits[64*beat+:64] = vif.tx_data;
           beat++;
           if (vif.tx_last || beat == RPT_BEATS) begin
-            reports.push_back(bits);
+            if (keep) reports.push_back(bits);
             beat = 0;
           end
         end
@@ -111,7 +113,8 @@ package lme_replay_pkg;
     endtask
   endclass
 
-  // every record of a stream that ends each record with tlast, and the beats offered while it must be idle
+  // every record of a stream that ends each record with tlast, kept once a replay test sets `keep`, and the beats
+  // offered while it must be idle
   class record_tap #(
       type RECORD_T = md_bits_t,
       int WIDTH = MD_DATA_W,
@@ -119,6 +122,7 @@ package lme_replay_pkg;
   );
     virtual lme_stream_if #(WIDTH) vif;
     virtual lme_sys_if sys;
+    bit keep;
     RECORD_T records[$];
     int lengths[$];
     RECORD_T bits;
@@ -129,6 +133,7 @@ package lme_replay_pkg;
     function new(virtual lme_stream_if #(WIDTH) vif, virtual lme_sys_if sys);
       this.vif = vif;
       this.sys = sys;
+      keep = 0;
       idle_expected = 0;
       clear();
     endfunction
@@ -153,8 +158,10 @@ package lme_replay_pkg;
           if (beat < MAX_BEATS) bits[WIDTH*beat+:WIDTH] = vif.data;
           beat++;
           if (vif.last) begin
-            records.push_back(bits);
-            lengths.push_back(beat);
+            if (keep) begin
+              records.push_back(bits);
+              lengths.push_back(beat);
+            end
             beat = 0;
           end
         end

@@ -55,7 +55,11 @@
       if (rx_tready != '0) fail($sformatf("gateway tready %b in replay mode", rx_tready));
     end
 
+  // the taps keep every output only in the replay tests, so the other runs do not grow with their length
   function automatic void replay_options();
+    foreach (report_taps[p]) report_taps[p].keep = 1;
+    md_tap_out.keep = 1;
+    journal_tap_out.keep = 1;
     replay_judge = 1;
     replay_hash = 1;
     replay_rounds = 4;
