@@ -230,6 +230,11 @@ package lme_ref_pkg;
     int home;
   endclass
 
+  // a participant's settings from the PART_CONFIG with this sequence number on
+  class ref_part_change extends ref_part;
+    longint unsigned seq;
+  endclass
+
   class ref_report;
     int port;
     // participant whose home routes the report, or -1, and the later homes it may still go to
@@ -323,6 +328,8 @@ package lme_ref_pkg;
     // tables and book
     ref_instr instr[];
     ref_part part[];
+    // every setting a participant has had, in sequence order, once a PART_CONFIG has changed it
+    ref_part_change part_history[int][$];
     ref_order orders[int];
     int bucket_used[2][];
 
@@ -418,6 +425,7 @@ package lme_ref_pkg;
         part[i].mode = STP_CANCEL_NEWEST;
         part[i].home = 0;
       end
+      part_history.delete();
       orders.delete();
       for (int i = 0; i < (1 << bucket_bits); i++) begin
         bucket_used[0][i] = 0;
@@ -814,8 +822,27 @@ package lme_ref_pkg;
 
     // ---------------------------------------------------------------- outputs
 
+    // A PART_CONFIG takes effect at its place in sequence, and the model runs it when its record is journaled.
+    // A message held behind a walk runs later, so it looks up the settings as they were at its own place.
+    function ref_part part_at(int participant, longint unsigned seq);
+      if (!part_history.exists(participant)) return part[participant];
+      for (int k = part_history[participant].size() - 1; k >= 0; k--)
+        if (part_history[participant][k].seq < seq) return part_history[participant][k];
+      return part_history[participant][0];
+    endfunction
+
+    function void remember_part(int participant, longint unsigned seq);
+      ref_part_change change;
+      change = new();
+      change.seq = seq;
+      change.enable = part[participant].enable;
+      change.mode = part[participant].mode;
+      change.home = part[participant].home;
+      part_history[participant].push_back(change);
+    endfunction
+
     function int home_of(int participant);
-      if (participant < num_participants) return part[participant].home;
+      if (participant < num_participants) return part_at(participant, cause_seq).home;
       return 0;
     endfunction
 
@@ -849,6 +876,11 @@ package lme_ref_pkg;
       x.image.price = price;
       x.image.qty = 32'(qty);
       x.image.leaves = 32'(leaves);
+      // a home set by a PART_CONFIG sequenced after the cause and already run may take the report
+      if (home_part >= 0 && part_history.exists(home_part))
+        foreach (part_history[home_part][k])
+          if (part_history[home_part][k].seq > cause_seq && part_history[home_part][k].home != port)
+            x.alt_ports[part_history[home_part][k].home] = 1'b1;
       cause_events++;
       out_reports.push_back(x);
     endfunction
@@ -1080,7 +1112,7 @@ package lme_ref_pkg;
       longint position;
       longint distance;
       in = instr[m.instrument];
-      pa = part[m.participant];
+      pa = part_at(m.participant, cause_seq);
       is_new = m.msg_type == MSG_NEW;
       limit = !is_new || m.ord_type == ORD_LIMIT;
       if (is_new && !in.enable) return RSN_INSTR_DISABLED;
@@ -1180,7 +1212,7 @@ package lme_ref_pkg;
       int mode;
       bit found;
       in = instr[o.instrument];
-      mode = part[o.participant].mode;
+      mode = part_at(o.participant, cause_seq).mode;
       sum = 0;
       if (o.side == SIDE_BUY) found = in.asks.first(key) != 0;
       else found = in.bids.last(key) != 0;
@@ -1207,7 +1239,7 @@ package lme_ref_pkg;
       int mode;
       bit found;
       in = instr[o.instrument];
-      mode = part[o.participant].mode;
+      mode = part_at(o.participant, cause_seq).mode;
       if (o.side == SIDE_BUY) found = in.asks.first(key) != 0;
       else found = in.bids.last(key) != 0;
       while (found && crosses(o, limit, book_price(key))) begin
@@ -1287,7 +1319,7 @@ package lme_ref_pkg;
       int fills;
       in = instr[o.instrument];
       opposite = o.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
-      mode = part[o.participant].mode;
+      mode = part_at(o.participant, cause_seq).mode;
 
       if (o.ord_type == ORD_MARKET) begin
         if (!best_price(in, opposite, best)) begin
@@ -1431,8 +1463,11 @@ package lme_ref_pkg;
       end
     endfunction
 
-    // resting orders matching a filter, in book order
-    function void collect(int participant, int instrument, int home, ref ref_order found[$]);
+    // resting orders of a participant, or of the participants homed on `home` as of sequence number `at` (the
+    // cause's when 0), in book order
+    function void collect(int participant, int instrument, int home, ref ref_order found[$],
+                          input longint unsigned at = 0);
+      if (at == 0) at = cause_seq;
       for (int i = 0; i < num_instruments; i++) begin
         ref_instr in;
         if (instrument >= 0 && i != instrument) continue;
@@ -1444,7 +1479,7 @@ package lme_ref_pkg;
       end
       for (int k = found.size() - 1; k >= 0; k--) begin
         if (participant >= 0 && found[k].participant != participant) found.delete(k);
-        else if (home >= 0 && part[found[k].participant].home != home) found.delete(k);
+        else if (home >= 0 && part_at(found[k].participant, at).home != home) found.delete(k);
       end
     endfunction
 
@@ -1641,9 +1676,11 @@ package lme_ref_pkg;
             home_move_part.push_back(int'(m.participant));
             home_move_port.push_back(int'(m.scope[7:4]));
           end
+          if (!part_history.exists(m.participant)) remember_part(int'(m.participant), 0);
           part[m.participant].enable = m.scope[0];
           part[m.participant].mode = m.scope[2:1];
           part[m.participant].home = m.scope[7:4];
+          remember_part(int'(m.participant), cause_seq);
         end
         ADMIN_INSTR_CANCEL: begin
           cause_unordered = 1;

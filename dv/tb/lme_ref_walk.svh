@@ -212,15 +212,20 @@
     // messages across instruments that start no walk see every table as it is in sequence order
     function bit needs_barrier(ref_msg m);
       if (m.kind == KIND_ADMIN)
-        return !(m.admin_op == ADMIN_CHECKPOINT ||
+        return !(m.admin_op == ADMIN_CHECKPOINT || part_config(m) ||
                  (m.admin_op == ADMIN_PART_CANCEL && m.participant < model.num_participants));
       return 0;
+    endfunction
+
+    // the model keeps every participant setting with its sequence number, so a PART_CONFIG runs at once
+    function bit part_config(ref_msg m);
+      return m.kind == KIND_ADMIN && m.admin_op == ADMIN_PART_CONFIG && m.participant < model.num_participants;
     endfunction
 
     // 1 when the model runs the message now, 0 when it waits behind the instrument's walk
     function bit route(ref_msg m, jnl_record_t r);
       walk_item item;
-      if (!judged() || m.kind == KIND_REJECT) return 1;
+      if (!judged() || m.kind == KIND_REJECT || part_config(m)) return 1;
       if (held_global.size() > 0 || (needs_barrier(m) && any_held())) begin
         item = new();
         item.m = m;
@@ -296,8 +301,8 @@
     // the walk's eligible orders of one instrument, in chain order, as they stand at its place in sequence
     function void take(walk_run w, int instrument);
       ref_order found[$];
-      if (w.is_disconnect) model.collect(-1, instrument, w.port, found);
-      else model.collect(int'(w.participant), instrument, -1, found);
+      if (w.is_disconnect) model.collect(-1, instrument, w.port, found, w.seq);
+      else model.collect(int'(w.participant), instrument, -1, found, w.seq);
       found.sort(o) with (o.entry_seq);
       foreach (found[k]) begin
         walk_entry e;

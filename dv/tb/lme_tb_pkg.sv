@@ -297,6 +297,9 @@ package lme_tb_pkg;
         key = key_of(x.port, x.stream);
         expected[key].push_back(x);
         match(key);
+        // the report may already have been seen at a home set after its cause
+        for (int p = 0; p < num_gateways; p++)
+          if (x.alt_ports[p] && observed.exists(key_of(p, x.stream))) match(key_of(p, x.stream));
       end
       while (model.out_md.size() > 0) begin
         ref_md x;
@@ -426,6 +429,7 @@ package lme_tb_pkg;
           // an ack whose cause the model has not yet run comes later: its journal record or its walk is
           // still to come, and one that never matches is left for the final check
           if (found < 0) begin
+            if (match_moved(seen)) continue;
             observed[key].push_front(seen);
             break;
           end
@@ -555,11 +559,14 @@ package lme_tb_pkg;
 
     // A walk ends with its closing ack, and a walk of a long chain can step over the participant's other orders
     // without an output for far longer than any quiet time, so the drain waits for that ack. The ack of a
-    // disconnect goes to a port whose link may be down, so such a walk is left to the quiet time.
+    // disconnect, or of a walk whose home link has gone down, may be discarded, so such a walk is left to the
+    // quiet time.
     function bit walk_unended();
       if (muted) return 0;
       foreach (model.walks.open_walks[seq])
-        if (!model.walks.open_walks[seq].lossy && !closing_ack_seen(seq)) return 1;
+        if (!model.walks.open_walks[seq].lossy && !lossy_port[model.walks.open_walks[seq].home] &&
+            !closing_ack_seen(seq))
+          return 1;
       return 0;
     endfunction
 
