@@ -514,6 +514,54 @@ package lme_replay_pkg;
         if (!want.exists(c) && !lossy) error($sformatf("port %0d class %0d: reports in replay only", port, c));
     endfunction
 
+    // A report of a cause before the fault goes to the home its participant has when the core produces it, so
+    // in the live run it can follow a PART_CONFIG sequenced after the fault, which the replay never takes. Such a
+    // report is taken out of both runs' streams when the live port is a home set by one of those commands and
+    // the replay sent the same report to the participant's home at the fault.
+    function void home_moves(ref jnl_bits_t journal[$], input longint limit, ref rpt_bits_t live[int][$],
+                             ref rpt_bits_t replay[int][$]);
+      jnl_record_t r;
+      int home[int];
+      bit later_home[int][int];
+      int moved;
+      moved = 0;
+      foreach (journal[i]) begin
+        r = jnl_record_t'(journal[i]);
+        if (r.kind != KIND_ADMIN || r.admin_op != ADMIN_PART_CONFIG) continue;
+        if (longint'(r.seq) < limit) home[int'(r.participant)] = int'(r.scope[7:4]);
+        else later_home[int'(r.participant)][int'(r.scope[7:4])] = 1;
+      end
+      foreach (live[port])
+        for (int i = live[port].size() - 1; i >= 0; i--) begin
+          report_wire_t image;
+          rpt_bits_t want;
+          int participant;
+          int at;
+          int old_home;
+          image = report_wire_t'(live[port][i]);
+          participant = int'(image.participant);
+          if (longint'(image.seq) >= limit || report_class(live[port][i]) == CLASS_TAKE ||
+              !later_home.exists(participant) || !later_home[participant].exists(port))
+            continue;
+          want = without_open_count(live[port][i]);
+          if (find_report(replay[port], want) >= 0) continue;
+          old_home = home.exists(participant) ? home[participant] : 0;
+          at = replay.exists(old_home) && old_home != port ? find_report(replay[old_home], want) : -1;
+          if (at < 0) continue;
+          live[port].delete(i);
+          replay[old_home].delete(at);
+          moved++;
+          $display("note: report moved to port %0d by a PART_CONFIG after the fault, port %0d in replay: %s", port,
+                   old_home, report_text(port, rpt_bits_t'(image)));
+        end
+      $display("note: %0d reports of causes before the fault went to a home set after it in the live run", moved);
+    endfunction
+
+    function int find_report(ref rpt_bits_t reports[$], input rpt_bits_t want);
+      foreach (reports[k]) if (without_open_count(reports[k]) == want) return k;
+      return -1;
+    endfunction
+
     // walks taken ahead of the fault, with the homes and orders the journal shows before each
     function void walks_before(ref jnl_bits_t journal[$], input longint limit);
       jnl_record_t r;

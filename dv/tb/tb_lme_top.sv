@@ -1474,6 +1474,7 @@ module tb_lme_top #(
         "auction_reset": test_auction_reset();
         "replay": test_replay();
         "replay_fault": test_replay_fault();
+        "replay_home_move": test_replay_home_move();
         "replay_reset": test_replay_reset();
         "mass_walk": test_mass_walk();
         "mass_alone": test_mass_alone(0);

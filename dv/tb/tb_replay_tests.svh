@@ -310,6 +310,20 @@
 
   // live run
 
+  task automatic replay_live_start(bit invariants_apply);
+    scoreboard.muted = !replay_judge;
+    invariants.enabled = ALLOC_MODE == ALLOC_PRICE_TIME && invariants_apply;
+    live_epochs = 0;
+    live_hash.delete();
+    foreach (report_taps[p]) report_taps[p].clear();
+    md_tap_out.clear();
+    journal_tap_out.clear();
+
+    // the replay's first record must reach the dispatcher before the core cycle it was taken at
+    repeat (100) @(posedge clk);
+    setup(replay_instruments, replay_participants);
+  endtask
+
   task automatic replay_live();
     int mass;
     int quiet_mass;
@@ -343,17 +357,7 @@
              replay_messages, replay_rounds, replay_instruments, replay_judge, replay_hash, mass, buckets, auction,
              walk_orders);
 
-    scoreboard.muted = !replay_judge;
-    invariants.enabled = ALLOC_MODE == ALLOC_PRICE_TIME && auction == 0;
-    live_epochs = 0;
-    live_hash.delete();
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
-
-    // the replay's first record must reach the dispatcher before the core cycle it was taken at
-    repeat (100) @(posedge clk);
-    setup(replay_instruments, replay_participants);
+    replay_live_start(auction == 0);
     if (ALLOC_MODE == ALLOC_PRO_RATA)
       for (int i = 0; i < replay_instruments; i++) admin(ADMIN_INSTR_PROTECT, i, 0, 0, 5, 2);
     if (walk_orders != 0)
@@ -418,8 +422,11 @@
     // a command that changes nothing, so that the last checkpoint is not the journal's last record
     admin(ADMIN_INSTR_LIMITS, 0, 0, 0, 0, 0);
     replay_drain();
+    replay_live_end();
+  endtask
 
-    // the live run is judged by the model before the replay
+  // the live run is judged by the model before the replay, and its outputs are kept
+  task automatic replay_live_end();
     if (replay_judge) begin
       bit lossy;
       check_counters();
@@ -621,11 +628,6 @@
     string name;
     replay_fault_e fault;
     int index;
-    jnl_record_t faulty_record;
-    longint limit;
-    logic [31:0] value;
-    longint unsigned start;
-    rpt_bits_t all_reports[$];
     if (!$value$plusargs("fault=%s", name)) name = "check";
     fault = fault_of(name);
     if (fault == FAULT_NONE) begin
@@ -635,9 +637,20 @@
     replay_options();
     replay_hash = 0;
     replay_live();
-
     if (fault == FAULT_PAST_CORE) index = 0;
     else index = $urandom_range(live_journal.size() / 3, 2 * live_journal.size() / 3);
+    replay_fault_run(fault, name, index);
+  endtask
+
+  // the live journal replayed with `fault` in record `index`, and the outputs of the records ahead of it compared
+  task automatic replay_fault_run(replay_fault_e fault, string name, int index);
+    jnl_record_t faulty_record;
+    longint limit;
+    logic [31:0] value;
+    longint unsigned start;
+    rpt_bits_t all_reports[$];
+    rpt_bits_t live_by_port[int][$];
+    rpt_bits_t replay_by_port[int][$];
     faulty_record = jnl_record_t'(live_journal[index]);
     limit = longint'(faulty_record.seq);
     replay_begin(15, 1);
@@ -677,8 +690,13 @@
     foreach (report_taps[p]) all_reports = {all_reports, report_taps[p].reports};
     compare.orders_after(all_reports);
     compare.md_before(live_md, md_tap_out.records, limit);
+    foreach (report_taps[p]) begin
+      live_by_port[p] = live_reports[p];
+      replay_by_port[p] = report_taps[p].reports;
+    end
+    compare.home_moves(live_journal, limit, live_by_port, replay_by_port);
     foreach (report_taps[p])
-      compare.reports_before(p, live_reports[p], report_taps[p].reports, limit, live_lossy[p]);
+      compare.reports_before(p, live_by_port[p], replay_by_port[p], limit, live_lossy[p]);
     $display("note: %0d records fed before the fault", index);
     $display("summary: fault %s at record %0d, %0d replay differences, %0d testbench errors", name, index,
              compare.errors, failures);
@@ -697,6 +715,82 @@
     end
     if (!replayer.fault_sent) fail("the faulty record was never sent");
     if (replayer.refused_beats != 0 && !replayer.fault_sent) fail("a beat ahead of the fault was refused");
+  endtask
+
+  // A participant's mass cancel walks a long book while a PART_CONFIG moves the participant's home, so the
+  // closing ack of the walk goes to the new home in the live run. The replay stops at a fault in the PART_CONFIG
+  // record, so there the ack goes to the old home.
+  task automatic test_replay_home_move();
+    int walker;
+    int walk_orders;
+    int index;
+    int ack_port;
+    longint unsigned mass_seq;
+    replay_options();
+    replay_hash = 0;
+    walk_orders = 2000;
+    void'($value$plusargs("walk_orders=%d", walk_orders));
+    walker = walk_participant(0);
+    replay_live_start(1);
+    admin(ADMIN_PART_CONFIG, 0, walker, 0, 0, 0, 1);
+    set_hold_w(1000);
+    run_random(replay_messages / 2, replay_instruments, 20, 70);
+    wait_sent();
+    replay_drain();
+    live_walk_book(0, walk_orders, traffic.mid);
+
+    // the move is written once the take ack is out, so it is sequenced after the mass cancel
+    send(0, mass_cancel(walker));
+    wait_take_ack(0, walker, mass_seq);
+    admin(ADMIN_PART_CONFIG, 0, walker, 0, 0, 0, (1 << 4) | 1);
+    run_random(replay_messages / 2, replay_instruments, 20, 70);
+    wait_sent();
+    replay_drain();
+    replay_live_end();
+
+    ack_port = -1;
+    foreach (live_reports[p])
+      foreach (live_reports[p][i]) begin
+        report_wire_t r;
+        r = report_wire_t'(live_reports[p][i]);
+        if (r.rpt_type == RPT_MASS_ACK && r.done && r.seq == mass_seq) ack_port = p;
+      end
+    $display("note: the closing ack of mass cancel seq %0d went to port %0d in the live run", mass_seq, ack_port);
+    if (ack_port != 1) fail("the closing ack did not go to the new home, so the probe did not provoke a moved report");
+
+    index = -1;
+    foreach (live_journal[i]) begin
+      jnl_record_t r;
+      r = jnl_record_t'(live_journal[i]);
+      if (index < 0 && r.seq > mass_seq && r.kind == KIND_ADMIN && r.admin_op == ADMIN_PART_CONFIG &&
+          r.participant == 16'(walker))
+        index = i;
+    end
+    if (index < 0) begin
+      fail("the PART_CONFIG that moves the home is not in the journal");
+      return;
+    end
+    replay_fault_run(FAULT_CHECK, "check", index);
+  endtask
+
+  // the take ack of `participant`'s mass cancel on `port`, as the tap sees it
+  task automatic wait_take_ack(int port, int participant, output longint unsigned seq);
+    int next;
+    bit seen;
+    next = 0;
+    seen = 0;
+    while (!seen) begin
+      while (!seen && next < report_taps[port].reports.size()) begin
+        report_wire_t r;
+        r = report_wire_t'(report_taps[port].reports[next]);
+        next++;
+        if (r.rpt_type == RPT_MASS_ACK && !r.done && r.participant == 16'(participant)) begin
+          seen = 1;
+          seq = r.seq;
+        end
+      end
+      if (!seen) @(posedge clk);
+    end
   endtask
 
   // reset in mid-replay
