@@ -378,6 +378,11 @@
     int walker;
     int resting;
     int tail;
+    longint unsigned take_at;
+    longint unsigned done_at;
+    longint unsigned seq;
+    longint unsigned count;
+    longint unsigned unused;
     messages = 600;
     tail = 8;
     void'($value$plusargs("messages=%d", messages));
@@ -400,9 +405,16 @@
     $display("note: %0d orders resting, %0d of them in participant %0d's chain", model.live_orders(),
              resting + tail, walker);
 
+    scoreboard.keep_reports = 1;
     send(0, mass_cancel(walker, instruments - 1, SCOPE_PART_INSTR));
-    wait_sent();
+    wait_mass_ack(walker, 0, take_at, seq, unused);
+    walk_probe_seq = seq;
+    wait_mass_ack(walker, 1, done_at, unused, count);
     drain();
+    $display("mass chain: seq %0d cancelled %0d orders, first level record %0d cycles after the take ack, closing ack after %0d",
+             seq, count, walk_probe_first - take_at, done_at - take_at);
+    if (walk_probe_records == 0 || walk_probe_first - take_at <= 400)
+      fail("the walk was not silent for longer than the drain's quiet time, so the wait for its closing ack went untried");
     foreach (model.orders[index])
       if (model.orders[index].participant == walker && model.orders[index].instrument == instruments - 1)
         fail($sformatf("order %0h of instrument %0d rests after the mass cancel", model.orders[index].handle,
