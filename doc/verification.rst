@@ -201,16 +201,25 @@ These are errors: a walker record that fits no eligible order, one that skips
 a live order of its participant's chain, one of a later walk while an earlier
 walk still has live orders in the instrument, a walker record before the
 request in the instrument's order (it then fails the comparison), and an
-eligible order still live when the engine has gone quiet.
+eligible order still live at the end of the drain. A walk of scope 1 steps over
+the participant's orders of other instruments without any output, which can
+take far longer than any quiet time when the store is full. The drain at the
+end of a test therefore waits until every open walk's closing ack has been
+seen and the outputs have then been quiet for 400 cycles. A disconnect walk,
+and a walk whose home link has gone down, are left to the quiet time alone,
+because their closing ack can be discarded.
 
 A held message that publishes no market data when it runs ahead of the walker
 cancel (a replace rejected with REPLACE_FILLED, a FOK that cannot fill, an IOC
 stopped by self-trade prevention) is run on trial both ways on a copy of the
 instrument's book. Its own records after the walker's, or its first report
 that differs between the two orders, place it. Messages of other instruments
-run at once. Admin commands that reach across instruments (PART_CONFIG and
-admin errors) wait until no instrument is held, and so does every record after
-them. When the engine hands out the index of an order whose end the model
+run at once. Admin commands that reach across instruments (admin errors
+among them) wait until no instrument is held, and so does every record after
+them. A valid PART_CONFIG runs when its record is journaled. The model keeps
+every setting of a participant with the sequence number that set it, so a
+message held behind a walk sees the enable, self-trade mode and home of its
+own place in sequence, and a disconnect walk sees the homes at its marker. When the engine hands out the index of an order whose end the model
 still holds back, the model keeps that order aside under its handle.
 
 A test that knows the walker reaches one instrument only after that
@@ -263,7 +272,8 @@ core produces it, which the ports do not show. The model routes each report
 by the home at its cause's place in sequence order. When the journal shows a
 PART_CONFIG that moves a participant, every report of that participant not yet
 seen may also arrive at the new home, where it is matched in its class in the
-same way. The closing ``cover:`` line counts the reports that did.
+same way, and so may every report that the model produces later for a cause
+sequenced before that PART_CONFIG. The closing ``cover:`` line counts the reports that did.
 
 At the end the testbench reads counters 0 to 4 and 7, ADMIN_ERROR, ID and
 BUILD and compares them with the model. Every expected report and record must
@@ -431,6 +441,21 @@ off a level it rested at, with that order's remaining quantity, in walk order
 and with md_seq following on. The closing mass cancel ack of such a walk is
 compared without its qty, which must equal the walker records the replay
 shows.
+
+A report goes to the home its participant has when the core produces it, so
+in the live run a report of a cause ahead of the fault can follow a
+PART_CONFIG sequenced after the fault, which the replay never takes. Before
+the reports are compared, a live report of a cause ahead of the fault is
+taken out of both runs' streams when it arrived at a home that such a
+PART_CONFIG set for its participant and the replay sent the same report to
+the participant's home at the fault. Each one is printed, with a count.
+``replay_home_move`` provokes this case. A participant rests 2,000 orders
+over eight instruments among the random traffic of the others, sends its
+mass cancel, and, once the take ack is out, a PART_CONFIG moves its home
+from port 0 to port 1 while the walk runs, with more traffic behind it. The
+live run must send the closing ack to port 1. The journal is then replayed
+with a check fault in the PART_CONFIG record, so the replay sends the ack to
+port 0.
 
 Reset in replay. ``replay_reset`` resets the engine while a replay is a
 quarter to half way through the journal, at a random point of a record.
@@ -757,6 +782,11 @@ mass_alone               5,000 resting orders of one participant on 64 instrumen
 disconnect_alone         5,000 resting orders of the four participants homed on port 1,
                          then a link drop of 64 cycles that ends before the marker is
                          taken (W = 1,000 ns), on an otherwise idle engine
+mass_chain               random traffic on two instruments, then the store filled with
+                         one participant's orders on instrument 0 and eight more on
+                         instrument 1 at the end of its chain, and its scope-1 mass
+                         cancel of instrument 1, which is silent until the walker
+                         has stepped over the rest of the chain
 mass_instr               5,000 resting orders on one instrument from participants of
                          every port, then its INSTR_CANCEL once 8,000 messages of the
                          throughput mix on the other 63 instruments have been
@@ -798,6 +828,8 @@ random ``+phases=1``     the random traffic while instruments step through HALTE
                          protection of 2 ticks
 replay                   a live run replayed from reset and compared (see Replay)
 replay_fault             a replay stopped by one faulty record
+replay_home_move         a replay stopped by a fault in a PART_CONFIG that moved a
+                         participant's home while its mass cancel walked (see Replay)
 replay_reset             reset in mid-replay, then the whole journal again
 =======================  ===========================================================
 
@@ -1248,19 +1280,46 @@ peak resident memory (GB)   2.19      2.57      2.63      3.08      3.58
 The run reached its end after 2 hours and 14 minutes of wall-clock time on
 the loaded machine, with 1,000,048 journal records, 1,639,770 reports and
 1,189,548 market-data records, and a peak of 3.58 GB. No error was reported
-while the traffic ran, but the run failed with 256 model errors at its end.
-The 40 that were printed all say that, once the outputs had been quiet for
-400 cycles, the walks of the last two mass cancels (seq 998,743 and 999,125)
-still had eligible orders that no walker record had reached. The store was
-full by then, so each participant's chain held about 2,000 orders, and a
-scope-1 walk steps over the orders of other instruments without an output.
-Such a walk can stay silent for longer than the 400 cycles the drain waits,
-so the testbench may have judged the walks before the walker ended them. This
-was not confirmed, and the run is listed in the known issues. The memory still grows by about 0.23 GB every 100,000 messages,
-less than before the bound (2.8 GB after six minutes of an earlier run) but
-not flat. The containers traced in the 40,000-message run stay bounded, and
-the live book cannot grow past NUM_ORDERS, so the rest of the growth lies
-elsewhere. Its cause was not found.
+while the traffic ran, but the run failed with 256 model errors at its end,
+all saying that the walks of the last two mass cancels (seq 998,743 and
+999,125) still had eligible orders once the outputs had been quiet for 400
+cycles. The cause was the drain, which ended on those 400 quiet cycles alone.
+With the store full a scope-1 walk steps over the participant's orders of
+other instruments without any output, for longer than that. mass_chain
+reproduces it. With the old drain, top_mass_chain_small (and the default
+point with 3,000 resting orders) ended with "never reached" errors for every
+order of the walk and a closing ack the model could not match, and with the
+drain that waits for the closing ack it passes. At the smallest point the
+walk sends its first level record 1,807 cycles after its take ack.
+
+The million-message line was not run to its end again, because on the
+loaded machine it would not have ended within the session. The same line cut
+to 300,000 messages (``+messages=300000``, seed 61, with the new drain and
+the taps still keeping everything) passed in ``make perf`` after 1 hour 11
+minutes of wall-clock time, with 300,048 journal records, 491,194 reports, 346,595
+market-data records, 2,397 walks whose 98,119 walker cancels were placed from
+the engine's market data, and a peak of 1.62 GB. No new order was refused
+with STORE_FULL in that run, so the store did not fill and its end did not
+repeat the condition of the million-message run. top_mass_chain and
+top_mass_chain_small cover that condition.
+
+About half of the remaining growth came from the report, market-data and
+journal taps of the replay tests, which ran in every test and kept every
+whole report, market-data record and journal record. They now keep them only
+in the replay tests. Peak resident memory, from the system's ``time -v`` over
+``make perf``:
+
+===========================  =============  ===========  ==========
+run                          messages       taps kept    taps off
+===========================  =============  ===========  ==========
+top_random_long_s1           20,000         802 MB       802 MB
+top_random_100k              100,000        1,023 MB     908 MB
+===========================  =============  ===========  ==========
+
+Between 20,000 and 100,000 messages the peak now grows by 106 MB instead of
+221 MB. The rest of that growth was not traced. The live book still grows
+over that stretch, because the random traffic has no cap on live orders and
+no new order was refused with STORE_FULL.
 
 =========================  ===========================================================
 test                       failure, on the design without the mass-cancel arbitration
