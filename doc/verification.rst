@@ -1289,8 +1289,10 @@ other instruments without any output, for longer than that. mass_chain
 reproduces it. With the old drain, top_mass_chain_small (and the default
 point with 3,000 resting orders) ended with "never reached" errors for every
 order of the walk and a closing ack the model could not match, and with the
-drain that waits for the closing ack it passes. At the smallest point the
-walk sends its first level record 1,807 cycles after its take ack.
+drain that waits for the closing ack it passes. The walk sends its first
+level record 1,807 cycles after its take ack at the smallest point (``make
+test``, top_mass_chain_small), and 130,588 cycles after it over a chain of
+65,299 orders at the default point (``make perf``, top_mass_chain).
 
 The million-message line was not run to its end again, because on the
 loaded machine it would not have ended within the session. The same line cut
