@@ -78,6 +78,8 @@
     walk_item queue[int][$];
     walk_entry pending[int][$];
     walk_item held_global[$];
+    // walks started and not yet closed, by the request's sequence number
+    walk_run open_walks[longint unsigned];
     // orders put aside when the engine hands out their index again before the model has ended them
     ref_order displaced[logic [31:0]];
     longint unsigned walks_started;
@@ -100,6 +102,7 @@
       queue.delete();
       pending.delete();
       held_global.delete();
+      open_walks.delete();
       displaced.delete();
       walks_started = 0;
       walker_cancels = 0;
@@ -209,15 +212,20 @@
     // messages across instruments that start no walk see every table as it is in sequence order
     function bit needs_barrier(ref_msg m);
       if (m.kind == KIND_ADMIN)
-        return !(m.admin_op == ADMIN_CHECKPOINT ||
+        return !(m.admin_op == ADMIN_CHECKPOINT || part_config(m) ||
                  (m.admin_op == ADMIN_PART_CANCEL && m.participant < model.num_participants));
       return 0;
+    endfunction
+
+    // the model keeps every participant setting with its sequence number, so a PART_CONFIG runs at once
+    function bit part_config(ref_msg m);
+      return m.kind == KIND_ADMIN && m.admin_op == ADMIN_PART_CONFIG && m.participant < model.num_participants;
     endfunction
 
     // 1 when the model runs the message now, 0 when it waits behind the instrument's walk
     function bit route(ref_msg m, jnl_record_t r);
       walk_item item;
-      if (!judged() || m.kind == KIND_REJECT) return 1;
+      if (!judged() || m.kind == KIND_REJECT || part_config(m)) return 1;
       if (held_global.size() > 0 || (needs_barrier(m) && any_held())) begin
         item = new();
         item.m = m;
@@ -270,6 +278,7 @@
       w.open = 0;
       w.count = 0;
       walks_started++;
+      open_walks[seq] = w;
       if (!is_disconnect && m.scope == SCOPE_PART_INSTR) begin
         w.markers_left = 1;
         take(w, int'(m.instrument));
@@ -292,8 +301,8 @@
     // the walk's eligible orders of one instrument, in chain order, as they stand at its place in sequence
     function void take(walk_run w, int instrument);
       ref_order found[$];
-      if (w.is_disconnect) model.collect(-1, instrument, w.port, found);
-      else model.collect(int'(w.participant), instrument, -1, found);
+      if (w.is_disconnect) model.collect(-1, instrument, w.port, found, w.seq);
+      else model.collect(int'(w.participant), instrument, -1, found, w.seq);
       found.sort(o) with (o.entry_seq);
       foreach (found[k]) begin
         walk_entry e;
@@ -310,6 +319,7 @@
 
     function void close_if_done(walk_run w);
       if (w.markers_left != 0 || w.open != 0) return;
+      open_walks.delete(w.seq);
       model.cause_seq = w.seq;
       model.cause_late = w.late;
       model.cause_events = 1;
