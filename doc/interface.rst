@@ -855,6 +855,8 @@ code  name         fault
                    the core-cycle counter when the record reaches the allocator
 ====  ===========  ==============================================================
 
+STATUS.REPLAY_ACTIVE is set while CTRL.REPLAY is set and no replay error
+holds, so it falls when replay stops with an error and REPLAY_ERROR rises.
 Records ahead of the faulty one are delivered. Nothing from the faulty record
 on is delivered until CTRL.REPLAY is cleared. Clearing it discards what the
 replay reader holds, also a record at its output that the handle allocator is

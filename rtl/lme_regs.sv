@@ -40,6 +40,7 @@ module lme_regs
     // control and status
     output logic                                              o_replay,
     input  logic                                              i_idle,
+    input  logic                                              i_replay_active,
     input  logic                                              i_replay_error,
     input  replay_error_e                                     i_replay_error_code,
     input  logic                                              i_admin_error,
@@ -440,7 +441,7 @@ module lme_regs
         i_replay_error_code,
         4'b0,
         i_replay_error,
-        replay_r,
+        i_replay_active,
         i_idle,
         i_init_done
       };

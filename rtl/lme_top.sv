@@ -285,6 +285,7 @@ module lme_top
       .i_hash_rd_epoch     (hash_rd_epoch),
       .o_replay            (replay),
       .i_idle              (idle),
+      .i_replay_active     (replay_active),
       .i_replay_error      (replay_error),
       .i_replay_error_code (replay_error_code),
       .i_admin_error       (admin_error),
@@ -674,7 +675,7 @@ module lme_top
   logic dispatch_take;
   logic [IN_FLIGHT_W-1:0] in_flight_r;
 
-  assign unused_status = ^{replay_active, free_count};
+  assign unused_status = ^free_count;
   assign idle = seq_idle && dispatch_idle && (in_flight_r == '0) && !replay_valid;
 
   // messages between the front mux and the dispatcher's take, so that IDLE

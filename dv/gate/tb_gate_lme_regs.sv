@@ -43,6 +43,7 @@ module tb_gate_lme_regs;
       .i_hash_rd_epoch     ('0),
       .o_replay            (controls[8]),
       .i_idle              ('0),
+      .i_replay_active     ('0),
       .i_replay_error      ('0),
       .i_replay_error_code ('0),
       .i_admin_error       ('0),

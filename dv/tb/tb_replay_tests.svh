@@ -667,6 +667,7 @@
     if (!value[3] || value[15:8] != 8'(fault_code(fault)))
       fail($sformatf("STATUS %08h after a %s fault, expected REPLAY_ERROR with code %0d", value, name,
                      fault_code(fault)));
+    if (value[2]) fail($sformatf("STATUS %08h: REPLAY_ACTIVE still set after a %s fault", value, name));
     reg_read(REG_IRQ_STATUS, value);
     if (!value[0]) fail($sformatf("IRQ_STATUS %08h after a replay fault", value));
     if (!irq) fail("o_irq low after a replay fault with IRQ_ENABLE bit 0 set");
