@@ -7,6 +7,9 @@ SIM_RUN := poppy sim --threads 1 --stop-after-errors 100 -f {files} --top {top} 
 SIM_ELAB := poppy sim --lint-only -f {files} --top {top}
 SIM_PARAM := -G{name}={value}
 SIM_RANDINIT := --two-state=random:{seed} --two-state-module {module}
+# compiled images kept in the runner's folder, keyed by the sources and parameters, so that the runs of one
+# parameter set compile the engine once
+SIM_CACHE := --cache {folder}
 
 # synthesis lint
 # chip rules refuse undriven and multiply driven nets and loops, --no-latches refuses latches
