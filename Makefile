@@ -25,6 +25,7 @@ export LME_SIM_RUN := $(SIM_RUN)
 export LME_SIM_ELAB := $(SIM_ELAB)
 export LME_SIM_PARAM := $(SIM_PARAM)
 export LME_SIM_RANDINIT := $(SIM_RANDINIT)
+export LME_SIM_CACHE := $(SIM_CACHE)
 
 # checked tops: the shipped builds and the corners of the parameter range once lme_top exists, then every unit top
 CHECK_BUILDS := $(BUILDS) $(CORNERS)

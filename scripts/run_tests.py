@@ -5,8 +5,8 @@ Every list line names a test, its testbench top, a file list, a seed and
 optional tokens (+plusarg, -GPARAM=value, randinit=MODULE, timeout=SECONDS).
 The team simulator is reached only through command templates given on the
 command line or in the environment (LME_SIM_RUN, LME_SIM_ELAB, LME_SIM_PARAM,
-LME_SIM_RANDINIT). The other simulator is Verilator, which compiles once per
-testbench top, file list and parameter set.
+LME_SIM_RANDINIT, LME_SIM_CACHE). The other simulator is Verilator, which
+compiles once per testbench top, file list and parameter set.
 """
 
 import argparse
@@ -202,6 +202,14 @@ class Runner:
         self.compile_locks = {}
         self.compile_results = {}
         self.table_lock = threading.Lock()
+        self.runtime_lock = threading.Lock()
+        # CPU seconds of the Verilator compile that each test made, inside its own figure
+        self.compile_cpu = {}
+        # a compile keeps within the runner's own job count
+        self.jobs = max(1, min(args.jobs, (os.cpu_count() or 2) // 2))
+        self.cache = os.path.join(self.out, ".sim-cache")
+        # the coverage run starts two runners on one folder, so each keeps its run-time objects apart
+        self.runtime = os.path.join(self.out, ".verilator", f"runtime-{os.getpid()}")
 
     def say(self, text):
         with self.print_lock:
@@ -248,18 +256,57 @@ class Runner:
             listing = os.path.join(folder, "files.f")
             with open(listing, "w") as handle:
                 handle.write("\n".join(filelist_words) + "\n")
-            # the compile keeps within the runner's own job count
-            jobs = max(1, min(self.args.jobs, (os.cpu_count() or 2) // 2))
-            command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal",
+            jobs = self.jobs
+            command = ["verilator", "--cc", "--main", "--exe", "--timing", "--assert", "-Wno-fatal",
                        "--x-initial", "unique", "--top-module", test.top, "-f", listing,
                        "-Mdir", folder, "-o", "Vsim", "-j", str(jobs)] + params
             command += shlex.split(self.args.verilator_args)
             compile_log = os.path.join(folder, "compile.log")
+            deadline = time.monotonic() + self.args.compile_timeout
             code, _, cpu = self.execute(command, compile_log, folder, self.args.compile_timeout, "w")
+            if code == 0:
+                code, runtime_cpu = self.verilator_runtime(folder, f"V{test.top}", compile_log, deadline)
+                cpu += runtime_cpu
+            if code == 0:
+                make = ["make", "-C", folder, "-f", f"V{test.top}.mk", "-j", str(jobs)]
+                code, _, make_cpu = self.execute(make, compile_log, folder, max(1, deadline - time.monotonic()))
+                cpu += make_cpu
             binary = os.path.join(folder, "Vsim")
             result = (binary if code == 0 and os.path.exists(binary) else None, compile_log, code)
             self.compile_results[key] = result
             return result + (cpu,)
+
+    def verilator_runtime(self, folder, prefix, compile_log, deadline):
+        """Put Verilator's run-time library objects into a verilated folder; return (exit code, CPU seconds).
+
+        Every compile of one runner takes the same Verilator options, so its
+        run-time objects are the same; each is compiled once and copied into
+        the later folders, newer than their makefile, so that make keeps them.
+        """
+        text = open(os.path.join(folder, f"{prefix}_classes.mk")).read()
+        names = []
+        for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:  \S+ \\\n)*)", text, re.M):
+            names += block.split()[::2]
+        runtime = self.runtime
+        cpu = 0.0
+        with self.runtime_lock:
+            missing = [n for n in names if not os.path.exists(os.path.join(runtime, n + ".o"))]
+            if missing:
+                make = ["make", "-C", folder, "-f", f"{prefix}.mk", "-j", str(self.jobs)] + [n + ".o" for n in missing]
+                code, _, cpu = self.execute(make, compile_log, folder, max(1, deadline - time.monotonic()))
+                if code != 0:
+                    return code, cpu
+                os.makedirs(runtime, exist_ok=True)
+                for name in missing:
+                    for suffix in (".o", ".d"):
+                        if os.path.exists(os.path.join(folder, name + suffix)):
+                            shutil.copyfile(os.path.join(folder, name + suffix), os.path.join(runtime, name + suffix))
+            for name in names:
+                for suffix in (".o", ".d"):
+                    if not os.path.exists(os.path.join(folder, name + suffix)) \
+                            and os.path.exists(os.path.join(runtime, name + suffix)):
+                        shutil.copyfile(os.path.join(runtime, name + suffix), os.path.join(folder, name + suffix))
+        return 0, cpu
 
     def run_one(self, test):
         """Return (status, reason, seconds, CPU seconds); a shared Verilator compile counts once."""
@@ -285,6 +332,8 @@ class Runner:
         compile_cpu = 0.0
         if self.args.sim == "verilator":
             binary, compile_log, code, compile_cpu = self.verilator_binary(test, words, log)
+            with self.table_lock:
+                self.compile_cpu[test.name] = compile_cpu
             if binary is None:
                 with open(log, "a") as handle:
                     handle.write(open(compile_log).read())
@@ -301,6 +350,8 @@ class Runner:
                 command += fill(self.args.sim_param, name=param, value=value)
             for module in test.randinit:
                 command += fill(self.args.sim_randinit, module=module, seed=test.seed)
+            if self.args.sim_cache and test.top == self.args.heavy_top:
+                command += fill(self.args.sim_cache, folder=self.cache)
             command += plusargs
 
         code, seconds, cpu = self.execute(command, log, folder, timeout)
@@ -343,6 +394,8 @@ def main():
     parser.add_argument("--sim-elab", default=os.environ.get("LME_SIM_ELAB", ""))
     parser.add_argument("--sim-param", default=os.environ.get("LME_SIM_PARAM", ""))
     parser.add_argument("--sim-randinit", default=os.environ.get("LME_SIM_RANDINIT", ""))
+    parser.add_argument("--sim-cache", default=os.environ.get("LME_SIM_CACHE", ""),
+                        help="option template that lets runs of the heavy top share their compile")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--heavy-top", default="tb_lme_top",
                         help="testbench top whose runs are memory-heavy (full-size engine)")
@@ -405,7 +458,19 @@ def main():
 
     runner = Runner(args)
     os.makedirs(args.out, exist_ok=True)
+    shutil.rmtree(runner.cache, ignore_errors=True)
     results = {}
+
+    # the first run of each heavy parameter set goes ahead, so that the others find its compile in the cache
+    if args.sim_cache:
+        seen = set()
+        ahead = []
+        for test in tests:
+            key = (test.top, tuple(test.params), tuple(test.randinit))
+            if test.top == args.heavy_top and key not in seen:
+                seen.add(key)
+                ahead.append(test)
+        tests = ahead + [t for t in tests if t not in ahead]
 
     heavy_slots = threading.Semaphore(max(1, args.heavy_jobs))
 
@@ -415,20 +480,24 @@ def main():
                 status, reason, seconds, cpu = runner.run_one(test)
         else:
             status, reason, seconds, cpu = runner.run_one(test)
+        compile_cpu = runner.compile_cpu.get(test.name, 0.0)
         results[test.name] = {"status": status, "reason": reason, "seconds": round(seconds, 2),
-                              "cpu_seconds": round(cpu, 2), "known": known.get(test.name, ""),
-                              "where": test.where}
+                              "cpu_seconds": round(cpu, 2), "compile_cpu_seconds": round(compile_cpu, 2),
+                              "known": known.get(test.name, ""), "where": test.where}
+        shared = f", {compile_cpu:.1f} s of it the compile of its build" if compile_cpu else ""
         log = os.path.relpath(os.path.join(args.out, test.name, "sim.log"), os.getcwd())
         if test.name in known:
             shown = "passes" if status == "pass" else f"{status}: {reason}"
             runner.say(f"KNOWN  {test.name}  {shown}  (known issue: {known[test.name]})")
         elif status == "pass":
-            runner.say(f"PASS   {test.name}  {seconds:.1f} s, {cpu:.1f} s CPU")
+            runner.say(f"PASS   {test.name}  {seconds:.1f} s, {cpu:.1f} s CPU{shared}")
         else:
             runner.say(f"{status.upper():6} {test.name}  {reason}  ({log})")
 
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         list(pool.map(work, tests))
+    shutil.rmtree(runner.cache, ignore_errors=True)
+    shutil.rmtree(runner.runtime, ignore_errors=True)
 
     passed = sum(1 for n, r in results.items() if r["status"] == "pass" and n not in known)
     failed = sum(1 for n, r in results.items() if r["status"] != "pass" and n not in known)
@@ -444,6 +513,10 @@ def main():
     if costliest:
         print(f"CPU time {cpu_total / 60:.1f} min in all; costliest: "
               + ", ".join(f"{n} {results[n]['cpu_seconds']:.0f} s" for n in costliest), flush=True)
+    compiles = [r["compile_cpu_seconds"] for r in results.values() if r["compile_cpu_seconds"]]
+    if compiles:
+        print(f"of which {len(compiles)} Verilator compiles {sum(compiles) / 60:.1f} min, "
+              f"each counted in the first test of its build", flush=True)
     with open(args.json or os.path.join(args.out, "results.json"), "w") as handle:
         json.dump({"results": results, "errors": errors, "cpu_seconds": round(cpu_total, 2)}, handle, indent=1)
     print(f"{passed} passed, {failed} failed", flush=True)
