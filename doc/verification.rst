@@ -960,8 +960,9 @@ uncross within 200 cycles plus two per      the other top_auction_*   ``make tes
 occupied level                              tests
 participant mass cancel of 5,000 orders,    top_mass_alone,           ``make test``
 idle engine, at most 2.00 cycles an order   top_mass_alone_futures
-disconnect walk of 5,000 orders, idle       top_disconnect_alone,     ``make test``
-engine, at most 2.00 cycles an order        top_disconnect_alone_
+disconnect walk of 5,000 orders, idle       top_disconnect_alone      ``make test``
+engine, at most 2.00 cycles an order
+the same, futures build                     top_disconnect_alone_     ``make perf``
                                             futures
 mass cancel beside the throughput mix, at   top_mass_walk             ``make test``
 most 4.00 cycles an order, other messages
@@ -1145,8 +1146,8 @@ Status
 The paragraphs below record each group's runs as they were made while the
 units were merged, so some name failures that were fixed later. On the merged
 design the known issues (``dv/known_issues.list``) hold the missed targets
-of match_prorata_mixed and the four walk-alone tests, and, in ``make perf``,
-top_random_million. After the pro-rata unit's flush
+of match_prorata_mixed and three walk-alone tests, and, in ``make perf``,
+top_disconnect_alone_futures and top_random_million. After the pro-rata unit's flush
 fix, top_replay_fut, _fut_buckets, _fut_large, _fut_auction,
 top_replay_err_fut_check and top_replay_reset_fut pass. With the walker's
 placement taken from the engine, top_random_futures_s1, _s2, _s3, _small,

@@ -111,7 +111,7 @@ unless the row says otherwise.
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; 2.00 on a level where every share is zero (top_prorata_zero_shares), met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep) and of 200 (top_prorata_mixed), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make perf` (4,096 levels: top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_1, _100, top_auction_busy) |
-| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 in both builds (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
+| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.003 in both builds (10,014 cycles), disconnect walk of four participants 2.031 in both builds (10,155 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone, top_mass_alone_futures), `make perf` (top_disconnect_alone_futures) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.10 (top_mass_walk, from the ports); walker 3.40, other messages 5.91 (top_mass_rate); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 96.4% of lines (4,449 of 4,617) and 96.2% of branches (1,349 of 1,402), met; every cover point bin of the test plan reached | `make coverage` |
@@ -156,6 +156,11 @@ are left out of it and run by hand:
     replays (top_replay_large, top_replay_fut_large)
   * the random runs without mass cancels beyond one seed a build (the seven
     lines of `dv/perf.d/random.list`)
+  * the futures replays with walks, near-full level buckets, call phases and
+    a reset in mid-replay (top_replay_walks_fut, top_replay_fut_buckets,
+    top_replay_fut_auction, top_replay_reset_fut)
+  * the futures disconnect walk on an idle engine
+    (top_disconnect_alone_futures, a known issue)
 * `make model`, the protocol models.
 * `make synth` and `make pnr`, full-size synthesis and the reduced-size
   layout with its equivalence checks.
@@ -164,7 +169,8 @@ CI keeps shorter or sibling runs of the same stimulus: the random runs with
 mass cancels at every point but the largest, top_random_nomass_s1 and
 top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
 and of 800 levels at the smallest, the directed tests at the largest points,
-and the replays at the other points.
+the replays at the other points, the equities twins of the futures replays
+with top_replay_fut, and top_disconnect_alone with top_mass_alone_futures.
 
 ## Known issues
 
