@@ -308,6 +308,19 @@ class Runner:
                         shutil.copyfile(os.path.join(runtime, name + suffix), os.path.join(folder, name + suffix))
         return 0, cpu
 
+    def shared_listing(self, words):
+        """Return a file list named by its contents, because the cache tells compiles apart by the list's path."""
+        text = "\n".join(words) + "\n"
+        folder = os.path.join(self.cache, "lists")
+        listing = os.path.join(folder, hashlib.sha1(text.encode()).hexdigest()[:16] + ".f")
+        with self.table_lock:
+            if not os.path.exists(listing):
+                os.makedirs(folder, exist_ok=True)
+                with open(listing + ".tmp", "w") as handle:
+                    handle.write(text)
+                os.replace(listing + ".tmp", listing)
+        return listing
+
     def run_one(self, test):
         """Return (status, reason, seconds, CPU seconds); a shared Verilator compile counts once."""
         folder = os.path.join(self.out, test.name)
@@ -345,12 +358,14 @@ class Runner:
                 command.append("+verilator+rand+reset+2")
             command += plusargs
         else:
-            command = fill(self.args.sim_run, files=listing, top=test.top, seed=test.seed)
+            cached = self.args.sim_cache and test.top == self.args.heavy_top
+            run_listing = self.shared_listing(words) if cached else listing
+            command = fill(self.args.sim_run, files=run_listing, top=test.top, seed=test.seed)
             for param, value in test.params:
                 command += fill(self.args.sim_param, name=param, value=value)
             for module in test.randinit:
                 command += fill(self.args.sim_randinit, module=module, seed=test.seed)
-            if self.args.sim_cache and test.top == self.args.heavy_top:
+            if cached:
                 command += fill(self.args.sim_cache, folder=self.cache)
             command += plusargs
 
