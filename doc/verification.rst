@@ -1158,7 +1158,18 @@ The uncross now clears the flag as continuous fills do, and the test passes.
 The whole suite is run by ``make ci``.
 
 The throughput run was made with one million messages (``make perf``) and
-passed. model_selftest also passes in Verilator.
+passed. Both builds' runs were repeated on the merged design, with the
+auction unit, pro-rata allocation, the state hash and the mass-cancel
+arbitration in place, each alone on one core (``make perf
+TESTS=top_throughput`` and ``TESTS=top_throughput_futures``) beside other
+runs:
+
+===========================  ============  ==========  =================  ============  ================
+test                         messages      cycles      cycles a message   model errors  run, process
+===========================  ============  ==========  =================  ============  ================
+top_throughput               1,000,000     3,001,816   3.002              0             1,084 s, 613 s
+top_throughput_futures       1,000,000     3,011,547   3.012              0             2,198 s, 1,107 s
+===========================  ============  ==========  =================  ============  ================ model_selftest also passes in Verilator.
 
 ``make test-verilator JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200`` was run with
 the model's books keyed by the inverted sign bit, beside a second run of the
@@ -1169,7 +1180,23 @@ top_store_full, top_disconnect, top_reset_mid and the eleven auction tests,
 every directed futures test of ``top_futures.list`` and the eleven futures
 auction tests. top_mass_reuse passed when the runner's equities binary was run
 by hand with the runner's command. The run was stopped before
-top_store_full_futures and top_mass_walk, which were not run in Verilator.
+top_store_full_futures and top_mass_walk. Both were run later on the merged
+design, alone, with ``make test-verilator TESTS='top_store_full_futures
+top_mass_walk' JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200``, and pass:
+
+======================  ===========  =============  ===========================================
+test                    run          process time   result
+======================  ===========  =============  ===========================================
+top_store_full_futures  64 s         486 s, of it   STORE_FULL reached, no model error
+                                     457 s compile
+top_mass_walk           1,983 s      1,075 s, of    walker 3.557 cycles an order, other
+                                     it 395 s       messages 6.131 cycles a message, no model
+                                     compile        error
+======================  ===========  =============  ===========================================
+
+The target took 68 minutes of wall-clock time and 26.1 minutes of processor
+time (``/usr/bin/time``) beside other runs (load average above 80 on 8
+cores). top_mass_walk used 1,983 s of its 3,000 s wall-clock limit there.
 No other disagreement between
 the two simulators was seen on these tests. The same tests were not all run
 again in the simulator after the change to the model, only model_selftest,

@@ -97,17 +97,12 @@ smallest legal set and the largest.
 
 ## Measured results
 
-Figures of the futures build are marked. The equities throughput run was not
-repeated after the auction unit, pro-rata allocation and the state hash were
-merged. The futures throughput run was made before the mass-cancel
-arbitration was merged. After it, the same test line run with
-+messages=20000 (top_throughput_futures of `make perf`) takes 3.137 cycles a
-message, against 3.112 before. The other figures come from the merged design
-unless the row says otherwise.
+Figures of the futures build are marked. The figures come from the merged
+design unless the row says otherwise.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.00 cycles a message (1,000,000 in 3,001,829 cycles), met; futures: 3.01 cycles a message (1,000,000 in 3,009,075 cycles), met | `make perf` (top_throughput, top_throughput_futures) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,816 cycles), met; futures: 3.012 cycles a message (1,000,000 in 3,011,547 cycles), met; no model error in either run | `make perf` (top_throughput, top_throughput_futures) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; 2.00 on a level where every share is zero (top_prorata_zero_shares), met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep) and of 200 (top_prorata_mixed), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make perf` (4,096 levels: top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_1, _100, top_auction_busy) |
@@ -227,8 +222,11 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   above the positive ones. The model now keys its books by the price with the
   sign bit inverted, and both tests pass in Verilator. Of the 94 tests of
   `make test-verilator`, 92 ran and passed (top_mass_reuse from the runner's
-  binary by hand); top_store_full_futures and
-  top_mass_walk were not run in Verilator.
+  binary by hand). The other two, top_store_full_futures and top_mass_walk,
+  were run later on the merged design and pass (`make test-verilator
+  TESTS=...`). top_mass_walk took 1,983 s of its 3,000 s wall-clock limit on
+  a machine shared with other runs, so a busier machine can end it at that
+  limit.
 * auction_small_ties fails in Verilator and passes in the simulator. Its
   closing check asks for a book with volume above 32 bits, and with 95% small
   quantities such a book depends on the random stream, which differs between
