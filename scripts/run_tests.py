@@ -208,6 +208,8 @@ class Runner:
         # a compile keeps within the runner's own job count
         self.jobs = max(1, min(args.jobs, (os.cpu_count() or 2) // 2))
         self.cache = os.path.join(self.out, ".sim-cache")
+        # parameter sets of the heavy top that more than one selected test runs
+        self.shared_builds = set()
         # the coverage run starts two runners on one folder, so each keeps its run-time objects apart
         self.runtime = os.path.join(self.out, ".verilator", f"runtime-{os.getpid()}")
 
@@ -308,6 +310,9 @@ class Runner:
                         shutil.copyfile(os.path.join(runtime, name + suffix), os.path.join(folder, name + suffix))
         return 0, cpu
 
+    def build_key(self, test):
+        return (test.top, tuple(test.params), tuple(test.randinit))
+
     def shared_listing(self, words):
         """Return a file list named by its contents, because the cache tells compiles apart by the list's path."""
         text = "\n".join(words) + "\n"
@@ -358,7 +363,7 @@ class Runner:
                 command.append("+verilator+rand+reset+2")
             command += plusargs
         else:
-            cached = self.args.sim_cache and test.top == self.args.heavy_top
+            cached = self.args.sim_cache and self.build_key(test) in self.shared_builds
             run_listing = self.shared_listing(words) if cached else listing
             command = fill(self.args.sim_run, files=run_listing, top=test.top, seed=test.seed)
             for param, value in test.params:
@@ -476,15 +481,19 @@ def main():
     shutil.rmtree(runner.cache, ignore_errors=True)
     results = {}
 
-    # the first run of each heavy parameter set goes ahead, so that the others find its compile in the cache
+    # the first run of each shared heavy parameter set goes ahead, so that the others find its compile in the cache
     if args.sim_cache:
         seen = set()
         ahead = []
         for test in tests:
-            key = (test.top, tuple(test.params), tuple(test.randinit))
-            if test.top == args.heavy_top and key not in seen:
-                seen.add(key)
-                ahead.append(test)
+            key = runner.build_key(test)
+            if test.top == args.heavy_top:
+                if key in seen:
+                    runner.shared_builds.add(key)
+                else:
+                    seen.add(key)
+                    ahead.append(test)
+        ahead = [t for t in ahead if runner.build_key(t) in runner.shared_builds]
         tests = ahead + [t for t in tests if t not in ahead]
 
     heavy_slots = threading.Semaphore(max(1, args.heavy_jobs))
