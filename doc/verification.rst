@@ -1140,6 +1140,86 @@ The model makes these choices. Each is a question on the specification.
   and a replace leaves an order's place in the chain, so the walker still
   cancels an order replaced after the request.
 
+Processor time of CI
+====================
+
+CI must finish within 120 minutes on a machine of two cores, so ``.ci/run``
+is kept to about 200 minutes of processor time, the user and system time of
+the whole run. The test runner prints each test's processor time and the ten
+costliest tests. A Verilator compile is counted in the first test of its
+build, and the runner prints that share beside the test and the compiles'
+sum at the end.
+
+Most of a short top-level run in the simulator was its compile of the engine
+(17.9 s of processor time for top_smoke at the equities point, against 4.4 s
+with the compile taken from the cache). Runs of ``tb_lme_top`` therefore take
+the simulator's compile cache (``SIM_CACHE``), kept in the runner's output
+folder and emptied at the start and end of every run. The cache tells
+compiles apart by the path of the file list as well as by the sources and
+parameters, so these runs read a file list named by its contents. The first
+test of each parameter set that several tests share runs ahead of the rest,
+so that the others find its compile, and a parameter set of one test runs
+without the cache. The cache held about 3.4 GB in the middle of a whole ``make
+test``. The unit testbenches compile in a fraction of their run and go
+without it.
+
+In the coverage run, where Verilator compiles each build, the compiles were
+most of the processor time. The 638 s of top_ingress_rejects and the 514 s
+of top_store_full in the last CI run, against 63 s and 21 s of simulation,
+are the compiles of the equities build and of the store-full build at 1,024
+orders. A compile also built Verilator's run-time library, about 21 s of
+processor time, which was most of a small unit's compile. The runner now
+builds the run-time objects once a run and copies them into every later
+compile folder. The top-level builds keep most of their cost. Verilator
+inlines the testbench's tasks at every call, 15,362 copies in all
+(``reg_write`` alone 3,124), into one coroutine of 335,000 lines and 22 MB of
+C++, which the C++ compiler takes alone. A Verilator control file cannot keep
+a task out of line (``no_inline`` for tasks is unsupported), so this is left
+to the testbench. Sharing one build between top_store_full and the other
+top-level tests would put them all at 1,024 orders, and the run keeps the
+equities build instead.
+
+Five lines whose twins stay in CI were moved to ``make perf``, with their
+processor time in the last CI run:
+
+==============================  ========  ======================================
+test                            CPU       CI keeps
+==============================  ========  ======================================
+top_replay_walks_fut            226 s     top_replay_walks
+top_replay_reset_fut            136 s     top_replay_reset
+top_replay_fut_auction          136 s     top_replay_auction
+top_replay_fut_buckets          102 s     top_replay_buckets
+top_disconnect_alone_futures    105 s     top_disconnect_alone,
+                                          top_mass_alone_futures
+==============================  ========  ======================================
+
+CI keeps top_replay_fut, top_replay_fut_small and top_replay_err_fut_check,
+so a futures replay stays in every run.
+
+The two changed steps were measured on a machine shared with other runs
+(load average between 50 and 90 on 8 cores), which raises processor time by
+itself. Lint, elab, mutants and formal were not run again, and ``.ci/run``
+was not run:
+
+==================================  ===========  ===========  ====================================
+step                                last CI run  now          measured by
+==================================  ===========  ===========  ====================================
+test                                129.9 min    90.1 min     ``make test JOBS=2 HEAVY_JOBS=2``,
+                                                              328 passed, 0 failed, 1 h 37 min
+coverage                            65.5 min     54.9 min     ``make coverage JOBS=2``, 114
+                                                              passed, 0 failed, 1 h 14 min
+lint, elab, mutants, formal         21.8 min     21.8 min     not run again
+whole ``.ci/run``                   217.2 min    166.8 min    sum of the rows, an estimate
+==================================  ===========  ===========  ====================================
+
+In the coverage run the unit tests fell from 31.6 to 18.5 minutes, with 31
+compiles of 14.9 minutes in all. The top-level tests took 36.1 minutes
+against 33.9, of which the two compiles took 533 s and 494 s, the load
+making up the difference. The line, branch and cover point figures were the
+same as in the last CI run (96.4% of lines, 96.2% of branches, every bin
+hit). The five moved lines passed in ``make perf`` (top_disconnect_alone_futures
+as its known issue, 2.031 cycles an order).
+
 Status
 ======
 

@@ -247,8 +247,15 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   again.
 * CI's processor time: the merged design's .ci/run passed (581 passed, 0
   failed) in 42 minutes on 8 cores and used 217.2 CPU-minutes, above the
-  budget of about 200 for a two-core machine. More long lines must move to
-  `make perf`.
+  budget of about 200 for a two-core machine. The runs of one parameter set
+  of the engine now share the simulator's compile, the coverage run builds
+  Verilator's run-time library once, and five futures twins moved to
+  `make perf` (test plan, Processor time of CI). `make test` then
+  used 90.1 CPU-minutes (129.9 before) and `make coverage` 54.9 (65.5
+  before). With the other steps as before, .ci/run comes to about 167
+  CPU-minutes, an estimate, since it was not run. Each top-level coverage
+  build still costs about 500 s of compile, because Verilator inlines
+  the testbench's tasks at every call.
 * `lme_match_exec` holds 769 lines, above the style's limit of about 600
   lines of logic. It was not split, as the pro-rata and mass-cancel changes
   were made in the core at the same time.
