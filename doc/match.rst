@@ -25,7 +25,12 @@ module                  contents
 ``lme_match``           contexts, arbiter, step pipeline registers, book RAMs, init
                         sweep, output registers
 ``lme_match_issue``     issue stage: the reads of the next step of one context
-``lme_match_exec``      execute stage: the writes, outputs and next state of a step
+``lme_match_exec``      execute stage: the writes, outputs and next state of a step,
+                        with the remove, in-place replace and finish steps
+``lme_match_head``      execute stage of a head step: the crossing test and the
+                        decision of what a message does
+``lme_match_enter``     execute stage of an order coming to rest: the bucket lookup,
+                        a new level or the join at a level's tail
 ``lme_match_walk``      execute stage of a walk step
 ``lme_auction_walk``    auction walk of an uncrossing INSTR_PHASE, with its fill cursors
                         ``lme_auction_fill``, reader ``lme_auction_read`` and price
@@ -220,7 +225,10 @@ In the issue stage the arbiter picks a ready context, and ``lme_match_issue``
 computes that step's reads from the context state alone. The reads go to the
 RAMs in the same cycle, and the read plan is registered. In the next enabled
 cycle, the execute stage (``lme_match_exec``) takes the read data, writes the
-RAMs, drives the outputs and the context's next state. The context can issue
+RAMs, drives the outputs and the context's next state. It takes the head step
+from ``lme_match_head``, a walk step from ``lme_match_walk`` and the entry of a
+resting order from ``lme_match_enter``, which also serves a head step whose
+order rests at once. The context can issue
 again in the cycle after that.
 
 A step issues only when ``i_core_en`` is high, the init sweep has ended and no

@@ -43,7 +43,6 @@ module lme_match_exec
   localparam int LADDER_W = $clog2(LADDER_TICKS);
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
   localparam int WORD_W = $clog2(WORDS);
-  localparam int BUCKET_W = $clog2(NUM_LEVELS / 8);
   localparam int LEVEL_W = $clog2(NUM_LEVELS);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
 
@@ -52,19 +51,32 @@ module lme_match_exec
   core_msg_t m;
   oidx_t self_index;
   oidx_t named_index;
-  logic purge_all;
   logic walker;
-  logic [LADDER_W-1:0] move_ticks;
-  logic [LADDER_W-1:0] moved_base;
-  logic [LADDER_W-1:0] purge_limit;
 
-  // bucket lookup
-  logic bucket_hit;
-  lidx_t hit_index;
-  logic [3:0] hit_count;
-  logic [2:0] used[BUCKET_RAMS];
-  logic [1:0] free_way[BUCKET_RAMS];
-  logic new_ram;
+  // head step
+  ctx_t head_ctx;
+  logic head_enter;
+  logic head_rpt_valid;
+  report_t head_rpt;
+  logic head_md_valid;
+  md_event_t head_md;
+  logic head_done;
+  logic head_gone;
+
+  // entry of a resting order: at the head step, after a walk or a replace, or joining a level
+  logic enter;
+  ctx_t entering;
+  logic entry_hit;
+  lidx_t entry_hit_index;
+  ctx_t entry_ctx;
+  writes_t entry_writes;
+  logic entry_rpt_valid;
+  report_t entry_rpt;
+  logic entry_md_valid;
+  md_event_t entry_md;
+  logic entry_unlink_valid;
+  oidx_t entry_unlink_index;
+  logic entry_done;
 
   // walk step
   ctx_t walk_ctx;
@@ -80,133 +92,65 @@ module lme_match_exec
 
   int rpt_count;
 
-  // crossing test of a new order or a replace at its head step
-  side_e head_side;
-  side_e head_opposite;
-  logic [WORD_W-1:0] head_base_word;
-  logic [LADDER_W-1:0] head_rel;
-  logic [WORDS-1:0] head_summary_rel;
-  word_t head_word;
-  logic head_crosses;
-  logic head_before;
-  logic head_first;
-
-  // entry of a resting order: at the head step or after a walk or a replace
-  logic enter;
-  ctx_t entering;
-  logic entering_top;
-
-  // helpers take whole fields and use the low bits of this build
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, pos_t cidx);
-    return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, cidx[LADDER_W-1:6]});
-  endfunction
-
-  // record of the order being entered
-  function automatic ord_rec_t entry_record(ctx_t from);
-    ord_rec_t record;
-    record = '0;
-    record.live = 1'b1;
-    record.handle = from.handle;
-    record.participant = from.msg.participant;
-    record.instrument = from.msg.instrument;
-    record.side = from.side;
-    record.stp_group = from.stp_group;
-    record.clord_id = from.clord_id;
-    record.price = from.price;
-    record.qty = from.qty;
-    record.leaves = from.rem;
-    record.cidx = from.cidx;
-    return record;
-  endfunction
-
-  function automatic pos_t relative(pos_t cidx, pos_t base_index);
-    logic [LADDER_W-1:0] offset;
-    offset = cidx[LADDER_W-1:0] - base_index[LADDER_W-1:0];
-    return pos_t'(offset);
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
   assign c = i_ctx;
   assign m = i_ctx.msg;
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
   assign named_index = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
+  assign walker = walker_cancel(i_ctx.msg);
 
-  // a walker cancel reports nothing and returns gone when its order has ended
-  assign walker = i_ctx.msg.kind == KIND_GATEWAY && i_ctx.msg.msg_type == MSG_CANCEL
-      && i_ctx.msg.scope == WALK_SCOPE;
+  lme_match_head #(
+      .LADDER_TICKS(LADDER_TICKS)
+  ) u_head (
+      .i_ctx      (i_ctx),
+      .i_hdr_data (i_hdr_data),
+      .i_ord_data (i_ord_data),
+      .i_next_data(i_next_data),
+      .i_prev_data(i_prev_data),
+      .i_bmp_data (i_bmp_data),
+      .o_ctx      (head_ctx),
+      .o_enter    (head_enter),
+      .o_rpt_valid(head_rpt_valid),
+      .o_rpt      (head_rpt),
+      .o_md_valid (head_md_valid),
+      .o_md       (head_md),
+      .o_done     (head_done),
+      .o_gone     (head_gone)
+  );
 
-  // reference move in ticks, whole words, modulo the ladder
-  assign purge_all = i_ctx.msg.ref_shift == {1'b1, {POS_W{1'b0}}};
-  assign move_ticks = LADDER_W'(i_ctx.msg.ref_shift) << 6;
-  assign moved_base = i_hdr_data.base_index[LADDER_W-1:0] + move_ticks;
-  assign purge_limit = i_ctx.msg.ref_shift[POS_W] ? move_ticks : move_ticks - 1'b1;
+  assign enter = (i_ctx.step == STEP_HEAD && head_enter) || i_ctx.step == STEP_INSERT;
+  assign entering = (i_ctx.step == STEP_HEAD) ? head_ctx : i_ctx;
 
-  // opposite orders at or better than the new order's price: summary words before its own
-  // word in walk order, then the bits of its own word
-  assign head_side = (i_ctx.msg.msg_type == MSG_REPLACE) ? i_ord_data.side : i_ctx.msg.side;
-  assign head_opposite = side_e'(~head_side);
-  assign head_base_word = i_hdr_data.base_index[LADDER_W-1:6];
-  assign head_rel = i_ctx.msg.cidx[LADDER_W-1:0] - i_hdr_data.base_index[LADDER_W-1:0];
-  assign head_word = i_hdr_data.summary[head_opposite][widx_t'(i_ctx.msg.cidx[LADDER_W-1:6])]
-      ? i_bmp_data[head_opposite] : '0;
+  lme_match_enter #(
+      .ALLOC_MODE     (ALLOC_MODE),
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_ORDERS     (NUM_ORDERS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS)
+  ) u_enter (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid),
+      .i_enter       (enter),
+      .i_ctx         (i_ctx),
+      .i_entering    (entering),
+      .i_plan        (i_plan),
+      .i_hdr_data    (i_hdr_data),
+      .i_lvl_data    (i_lvl_data),
+      .i_way_data    (i_way_data),
+      .i_bmp_data    (i_bmp_data),
+      .o_hit         (entry_hit),
+      .o_hit_index   (entry_hit_index),
+      .o_ctx         (entry_ctx),
+      .o_writes      (entry_writes),
+      .o_rpt_valid   (entry_rpt_valid),
+      .o_rpt         (entry_rpt),
+      .o_md_valid    (entry_md_valid),
+      .o_md          (entry_md),
+      .o_unlink_valid(entry_unlink_valid),
+      .o_unlink_index(entry_unlink_index),
+      .o_done        (entry_done)
+  );
 
-  always_comb begin
-    logic [WORD_W-1:0] circular;
-    logic [WORD_W-1:0] own_word;
-    logic up;
-    up = head_side == SIDE_BUY;
-    own_word = head_rel[LADDER_W-1:6];
-    head_before = 1'b0;
-    for (int i = 0; i < WORDS; i++) begin
-      circular = WORD_W'(i) + head_base_word;
-      head_summary_rel[i] = i_hdr_data.summary[head_opposite][widx_t'(circular)];
-      if (head_summary_rel[i] && (up ? (WORD_W'(i) < own_word) : (WORD_W'(i) > own_word))) begin
-        head_before = 1'b1;
-      end
-    end
-    head_first   = !head_before && head_word != '0;
-    head_crosses = head_before || (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
-  end
-
-  // bucket lookup: hit, used ways, chosen way
-  always_comb begin
-    bucket_hit = 1'b0;
-    hit_index  = '0;
-    hit_count  = '0;
-    for (int r = 0; r < BUCKET_RAMS; r++) begin
-      used[r] = '0;
-      free_way[r] = '0;
-      for (int w = WAYS - 1; w >= 0; w--) begin
-        if (i_way_data[r][w].valid) begin
-          used[r] = used[r] + 3'd1;
-          if (i_way_data[r][w].key == i_plan.key) begin
-            bucket_hit = 1'b1;
-            hit_count  = hit_count + 4'd1;
-            hit_index  = lidx_t'({1'(r), i_plan.bkt_addr[r][BUCKET_W-1:0], 2'(w)});
-          end
-        end else begin
-          free_way[r] = 2'(w);
-        end
-      end
-    end
-    new_ram = used[1] < used[0];
-  end
-
-  // a new level is the top level of its side when nothing on that side is better
-  if (ALLOC_MODE == ALLOC_PRO_RATA) begin : g_top
-    lme_match_top_order #(
-        .LADDER_TICKS(LADDER_TICKS)
-    ) u_top_order (
-        .i_ctx     (i_ctx),
-        .i_hdr_data(i_hdr_data),
-        .i_bmp_data(i_bmp_data),
-        .o_top     (entering_top)
-    );
-  end else begin : g_no_top
-    assign entering_top = 1'b0;
-  end
 
   lme_match_walk #(
       .ALLOC_MODE     (ALLOC_MODE),
@@ -224,7 +168,7 @@ module lme_match_exec
       .i_next_data   (i_next_data),
       .i_lvl_data    (i_lvl_data),
       .i_bmp_data    (i_bmp_data[1'(~i_ctx.side)]),
-      .i_hit_index   (hit_index),
+      .i_hit_index   (entry_hit_index),
       .i_alloc       (i_alloc),
       .o_ctx         (walk_ctx),
       .o_writes      (walk_writes),
@@ -243,11 +187,7 @@ module lme_match_exec
     lvl_rec_t level;
     qty_t filled;
     qty_t leaves;
-    logic known;
-    logic [WORD_W-1:0] word;
     word_t bits;
-    lidx_t index;
-    oidx_t entry_index;
 
     n = c;
     o_writes = '0;
@@ -260,158 +200,22 @@ module lme_match_exec
     o_fill = 1'b0;
     o_done = 1'b0;
     o_gone = 1'b0;
-    enter = 1'b0;
-    entering = c;
     rpt_count = 0;
     record = '0;
     level = '0;
     filled = '0;
     leaves = '0;
-    known = 1'b0;
-    word = '0;
     bits = '0;
-    index = '0;
-    entry_index = '0;
 
     case (c.step)
-      // header load and request check
       STEP_HEAD: begin
-        n.hdr = i_hdr_data;
-        if (m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW) begin
-          n.side = m.side;
-          n.stp_group = m.stp_group;
-          n.handle = m.handle;
-          n.clord_id = m.clord_id;
-          n.price = m.price;
-          n.cidx = m.cidx;
-          n.rel = relative(m.cidx, i_hdr_data.base_index);
-          n.qty = m.qty;
-          n.rem = m.qty;
-          n.market = m.ord_type == ORD_MARKET;
-          n.tif = m.tif;
-          n.acked = 1'b0;
-          // pre-trade made a market order of a call phase a day order at its protection limit
-          if (n.market && (m.phase == PHASE_PRE_OPEN || m.phase == PHASE_CLOSING)) begin
-            n.price = m.call_price;
-            n.market = 1'b0;
-            n.tif = TIF_DAY;
-          end
-          if (m.phase == PHASE_CONTINUOUS && (n.market || m.tif == TIF_FOK || head_crosses)) begin
-            n = start_walk(n, m.tif == TIF_FOK);
-            // the best opposite word was read with the header, so the scan starts with it
-            if (!n.market && head_first) begin
-              n.scan.pf_valid = 1'b1;
-              n.scan.pf_rw = widx_t'(head_rel[LADDER_W-1:6]);
-              n.scan.pf_bits = head_word;
-            end
-          end else if (m.phase == PHASE_CONTINUOUS && m.tif != TIF_DAY) begin
-            n.step = STEP_FINISH;
-          end else begin
-            enter = 1'b1;
-            entering = n;
-          end
-        end else if (m.kind == KIND_GATEWAY
-            && (m.msg_type == MSG_CANCEL || m.msg_type == MSG_REPLACE)) begin
-          n.orec = i_ord_data;
-          n.crosses = head_crosses;
-          n.oprev = i_prev_data;
-          n.onext = i_next_data;
-          filled = i_ord_data.qty - i_ord_data.leaves;
-          known = i_ord_data.live && i_ord_data.handle == m.handle
-              && i_ord_data.participant == m.participant
-              && i_ord_data.instrument == m.instrument;
-          if (!known && walker) begin
-            o_gone = 1'b1;
-            o_done = 1'b1;
-          end else if (!known || (m.msg_type == MSG_REPLACE && m.qty <= filled)) begin
-            o_rpt_valid[0] = 1'b1;
-            o_rpt[0] = make_report(
-              m,
-              RPT_REJECT,
-              known ? RSN_REPLACE_FILLED : RSN_UNKNOWN_HANDLE,
-              known ? i_ord_data.side : m.side,
-              1'b0,
-              1'b0,
-              1'b0,
-              m.participant,
-              m.clord_id,
-              m.handle,
-              m.price,
-              m.qty,
-              known ? i_ord_data.leaves : '0
-            );
-            rpt_count = 1;
-            o_done = 1'b1;
-          end else if (m.msg_type == MSG_REPLACE && m.price == i_ord_data.price
-              && m.qty < i_ord_data.qty) begin
-            n.step = STEP_INPLACE;
-          end else begin
-            n.step = STEP_REMOVE;
-          end
-        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
-            && m.admin_op == ADMIN_INSTR_PHASE && !c.auctioned
-            && ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
-            || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED))) begin
-          // the auction walk uncrosses first, then the head step runs again for the phase
-          // record and the expiry
-          n.step = STEP_AUCTION;
-          n.auctioned = 1'b1;
-        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
-            && (m.admin_op == ADMIN_INSTR_CANCEL
-            || (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED)
-            || (m.admin_op == ADMIN_INSTR_REF && m.ref_shift != '0))) begin
-          // resting orders leave, the sell side first, then the buy side
-          n.side = SIDE_BUY;
-          n.market = 1'b0;
-          n.acked = 1'b1;
-          n.clear = 1'b1;
-          n.clear_reason = (m.admin_op == ADMIN_INSTR_PHASE) ? RSN_EXPIRY
-              : (m.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_INSTR_CANCEL;
-          n.clear_second = 1'b0;
-          n.new_base = i_hdr_data.base_index;
-          n.rel = pos_t'(LADDER_TICKS - 1);
-          n.reverse = 1'b0;
-          n.second_limit = '0;
-          n.second_reverse = 1'b0;
-          if (m.admin_op == ADMIN_INSTR_REF && !purge_all) begin
-            // a move purges the words that leave the ladder, at the low end for a move up
-            n.new_base = pos_t'(moved_base);
-            n.rel = pos_t'(purge_limit);
-            n.reverse = m.ref_shift[POS_W];
-            n.second_limit = n.rel;
-            n.second_reverse = !m.ref_shift[POS_W];
-          end
-          n = start_walk(n, 1'b0);
-          // the phase record goes ahead of the expiries
-          if (m.admin_op == ADMIN_INSTR_PHASE) begin
-            o_md_valid = 1'b1;
-            o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
-          end
-        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE && m.admin_op == ADMIN_SNAPSHOT)
-            begin
-          // a walk that writes nothing: the bids from low to high, then the asks
-          n.side = SIDE_SELL;
-          n.market = 1'b0;
-          n.acked = 1'b1;
-          n.clear = 1'b1;
-          n.clear_reason = RSN_NONE;
-          n.clear_second = 1'b0;
-          n.new_base = i_hdr_data.base_index;
-          n.rel = pos_t'(LADDER_TICKS - 1);
-          n.reverse = 1'b1;
-          n.second_limit = pos_t'(LADDER_TICKS - 1);
-          n.second_reverse = 1'b0;
-          n = start_walk(n, 1'b1);
-          o_md_valid = 1'b1;
-          o_md = make_md(m, MD_SNAPSHOT_BEGIN, SIDE_BUY, '0, '0, '0, '0, '0);
-        end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
-            && m.admin_op == ADMIN_INSTR_PHASE) begin
-          o_md_valid = 1'b1;
-          o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
-          o_done = 1'b1;
-        end else begin
-          o_done = 1'b1;
-        end
+        n = head_ctx;
+        o_rpt_valid[0] = head_rpt_valid;
+        o_rpt[0] = head_rpt;
+        o_md_valid = head_md_valid;
+        o_md = head_md;
+        o_done = head_done;
+        o_gone = head_gone;
       end
 
       // order leaves its level
@@ -431,7 +235,8 @@ module lme_match_exec
           o_writes.way_data = '0;
           bits = i_bmp_data[c.orec.side] & ~(word_t'(1) << c.orec.cidx[5:0]);
           o_writes.bmp_wr = 1'b1;
-          o_writes.bmp_addr = bitmap_addr(m.instrument, c.orec.side, c.orec.cidx);
+          o_writes.bmp_addr = bitmap_addr(m.instrument, c.orec.side,
+                                          widx_t'(c.orec.cidx[LADDER_W-1:6]), INSTR_IDX_W, WORD_W);
           o_writes.bmp_data = bits;
           if (bits == '0) begin
             n.hdr.summary[c.orec.side][widx_t'(c.orec.cidx[LADDER_W-1:6])] = 1'b0;
@@ -479,7 +284,6 @@ module lme_match_exec
             c.orec.leaves,
             '0
           );
-          rpt_count = walker ? 0 : 1;
           o_unlink_valid[0] = 1'b1;
           o_unlink_index[0] = named_index;
           o_done = 1'b1;
@@ -492,7 +296,7 @@ module lme_match_exec
           n.clord_id = m.clord_id;
           n.price = m.price;
           n.cidx = m.cidx;
-          n.rel = relative(m.cidx, c.hdr.base_index);
+          n.rel = relative_pos(m.cidx, c.hdr.base_index, LADDER_W);
           n.qty = m.qty;
           n.rem = m.qty - filled;
           n.market = 1'b0;
@@ -514,7 +318,6 @@ module lme_match_exec
             m.qty,
             m.qty - filled
           );
-          rpt_count = 1;
           if (m.phase == PHASE_CONTINUOUS && c.crosses) begin
             n = start_walk(n, 1'b0);
           end else begin
@@ -555,47 +358,14 @@ module lme_match_exec
           m.qty,
           leaves
         );
-        rpt_count = 1;
         o_md_valid = 1'b1;
         o_md =
             make_md(m, MD_LEVEL_CHANGE, c.orec.side, level.price, level.qty, level.count, '0, '0);
         o_done = 1'b1;
       end
 
-      // level lookup of a resting order, creating the level on a miss
-      STEP_INSERT: begin
-        enter = 1'b1;
-      end
-
-      // join an existing level at its tail
-      STEP_JOIN: begin
-        record = entry_record(c);
-        record.level = c.ins_idx;
-        level = i_lvl_data;
-        level.tail = self_index;
-        {level.wide, level.qty} = {1'b0, i_lvl_data.qty} + {1'b0, c.rem};
-        level.wide = level.wide || i_lvl_data.wide;
-        level.count = i_lvl_data.count + 1;
-        o_writes.lvl_wr = 1'b1;
-        o_writes.lvl_addr = c.ins_idx;
-        o_writes.lvl_data = level;
-        o_writes.next_wr = 1'b1;
-        o_writes.next_addr = i_lvl_data.tail;
-        o_writes.next_data = self_index;
-        o_writes.prev_wr = 1'b1;
-        o_writes.prev_addr = self_index;
-        o_writes.prev_data = i_lvl_data.tail;
-        o_writes.ord_wr = 1'b1;
-        o_writes.ord_addr = self_index;
-        o_writes.ord_data = record;
-        if (!c.acked) begin
-          o_rpt_valid[0] = 1'b1;
-          o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
-          rpt_count = 1;
-        end
-        o_md_valid = 1'b1;
-        o_md = make_md(m, MD_LEVEL_CHANGE, c.side, level.price, level.qty, level.count, '0, '0);
-        o_done = 1'b1;
+      // entry of a resting order, below
+      STEP_INSERT, STEP_JOIN: begin
       end
 
       // remainder of an IOC or market order, or a market order with no liquidity
@@ -667,69 +437,19 @@ module lme_match_exec
       end
     endcase
 
-    // level lookup of a resting order, creating the level on a miss
-    if (enter) begin
-      record = entry_record(entering);
-      entry_index = oidx_t'(entering.handle[ORDER_W-1:0]);
-      if (bucket_hit) begin
-        n.ins_idx = hit_index;
-        n.step = STEP_JOIN;
-      end else if (used[0] == 3'(WAYS) && used[1] == 3'(WAYS)) begin
-        o_rpt_valid[0] = 1'b1;
-        o_rpt[0] = own_report(
-          entering,
-          entering.acked ? RPT_UNSOLICITED : RPT_REJECT,
-          RSN_LEVELS_FULL,
-          1'b1,
-          entering.acked ? entering.rem : entering.qty,
-          '0
-        );
-        rpt_count = 1;
-        o_unlink_valid[0] = 1'b1;
-        o_unlink_index[0] = entry_index;
-        o_done = 1'b1;
-      end else begin
-        index = lidx_t'({new_ram, i_plan.bkt_addr[new_ram][BUCKET_W-1:0], free_way[new_ram]});
-        record.level = index;
-        o_writes.way_wr = 1'b1;
-        o_writes.way_sel = {new_ram, free_way[new_ram]};
-        o_writes.way_addr = i_plan.bkt_addr[new_ram];
-        o_writes.way_data = '{valid: 1'b1, key: i_plan.key};
-        o_writes.lvl_wr = 1'b1;
-        o_writes.lvl_addr = index;
-        o_writes.lvl_data = '{
-            price: entering.price,
-            qty: entering.rem,
-            count: qty_t'(1),
-            head: entry_index,
-            tail: entry_index,
-            top: entering_top,
-            wide: 1'b0
-        };
-        o_writes.ord_wr = 1'b1;
-        o_writes.ord_addr = entry_index;
-        o_writes.ord_data = record;
-        word = entering.cidx[LADDER_W-1:6];
-        bits = (entering.hdr.summary[entering.side][widx_t'(word)] ? i_bmp_data[entering.side] : '0)
-            | (word_t'(1) << entering.cidx[5:0]);
-        o_writes.bmp_wr = 1'b1;
-        o_writes.bmp_addr = bitmap_addr(m.instrument, entering.side, entering.cidx);
-        o_writes.bmp_data = bits;
-        if (!entering.hdr.summary[entering.side][widx_t'(word)]) begin
-          n.hdr.summary[entering.side][widx_t'(word)] = 1'b1;
-          o_writes.hdr_wr = 1'b1;
-        end
-        if (!entering.acked) begin
-          o_rpt_valid[0] = 1'b1;
-          o_rpt[0] = own_report(entering, RPT_ACK, RSN_NONE, 1'b0, entering.qty, entering.rem);
-          rpt_count = 1;
-        end
-        o_md_valid = 1'b1;
-        o_md = make_md(m, MD_LEVEL_ADD, entering.side, entering.price, entering.rem, qty_t'(1), '0,
-                       '0);
-        o_done = 1'b1;
-      end
+    // entry outputs replace the step's, which are empty where an entry runs
+    if (enter || c.step == STEP_JOIN) begin
+      n = entry_ctx;
+      o_writes = entry_writes;
+      o_rpt_valid[0] = entry_rpt_valid;
+      o_rpt[0] = entry_rpt;
+      o_md_valid = entry_md_valid;
+      o_md = entry_md;
+      o_unlink_valid[0] = entry_unlink_valid;
+      o_unlink_index[0] = entry_unlink_index;
+      o_done = entry_done;
     end
+
 
     for (int i = 0; i < 2; i++) begin
       o_rpt[i].event_index = c.evidx + evidx_t'(i);
@@ -754,16 +474,6 @@ module lme_match_exec
   // assertions
   a_walk_lookup_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_ctx.step == STEP_WALK && i_plan.bkt_rd |-> bucket_hit);
-
-  a_new_level_way_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && (i_ctx.step == STEP_INSERT || i_ctx.step == STEP_HEAD) && !bucket_hit
-      && o_writes.way_wr
-      |-> !i_way_data[o_writes.way_sel[2]][o_writes.way_sel[1:0]].valid);
-
-  a_one_hit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.bkt_rd |-> hit_count <= 1);
+      i_valid && i_ctx.step == STEP_WALK && i_plan.bkt_rd |-> entry_hit);
 
 endmodule

@@ -356,6 +356,11 @@ package lme_match_pkg;
     );
   endfunction
 
+  // a walker cancel reports nothing and returns gone when its order has ended
+  function automatic logic walker_cancel(core_msg_t msg);
+    return msg.kind == KIND_GATEWAY && msg.msg_type == MSG_CANCEL && msg.scope == WALK_SCOPE;
+  endfunction
+
   function automatic ctx_t start_walk(ctx_t from, logic dry);
     ctx_t to;
     to = from;
@@ -404,6 +409,12 @@ package lme_match_pkg;
     pos_t ladder_mask;
     ladder_mask = (pos_t'(1) << ladder_bits) - pos_t'(1);
     return (relative + base_index) & ladder_mask;
+  endfunction
+
+  function automatic pos_t relative_pos(pos_t cidx, pos_t base_index, int unsigned ladder_bits);
+    pos_t ladder_mask;
+    ladder_mask = (pos_t'(1) << ladder_bits) - pos_t'(1);
+    return (cidx - base_index) & ladder_mask;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -31,6 +31,8 @@ rtl/lme_match_prorata.sv
 rtl/lme_ostore.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv
+rtl/lme_match_head.sv
+rtl/lme_match_enter.sv
 rtl/lme_match_exec.sv
 rtl/lme_match_hash.sv
 rtl/lme_match.sv

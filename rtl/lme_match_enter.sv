@@ -1,0 +1,246 @@
+module lme_match_enter
+  import lme_pkg::*;
+  import lme_match_pkg::*;
+#(
+    parameter  int ALLOC_MODE      = ALLOC_PRICE_TIME,
+    parameter  int NUM_INSTRUMENTS = 512,
+    parameter  int NUM_ORDERS      = 65536,
+    parameter  int NUM_LEVELS      = 16384,
+    parameter  int LADDER_TICKS    = 2048,
+    localparam int ORDER_W         = $clog2(NUM_ORDERS)
+) (
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_valid,
+    input  logic                                  i_enter,
+    // records are sized for the largest build and an entry reads only some fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ctx_t                                  i_ctx,
+    input  ctx_t                                  i_entering,
+    input  plan_t                                 i_plan,
+    input  hdr_t                                  i_hdr_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  lvl_rec_t                              i_lvl_data,
+    input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
+    input  word_t     [            1:0]           i_bmp_data,
+    output logic                                  o_hit,
+    output lidx_t                                 o_hit_index,
+    output ctx_t                                  o_ctx,
+    output writes_t                               o_writes,
+    output logic                                  o_rpt_valid,
+    output report_t                               o_rpt,
+    output logic                                  o_md_valid,
+    output md_event_t                             o_md,
+    output logic                                  o_unlink_valid,
+    output oidx_t                                 o_unlink_index,
+    output logic                                  o_done
+);
+
+  localparam int LADDER_W = $clog2(LADDER_TICKS);
+  localparam int WORDS = LADDER_TICKS / WORD_TICKS;
+  localparam int WORD_W = $clog2(WORDS);
+  localparam int BUCKET_W = $clog2(NUM_LEVELS / 8);
+  localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
+
+  ctx_t c;
+  ctx_t n;
+  core_msg_t m;
+  oidx_t self_index;
+
+  // bucket lookup
+  logic bucket_hit;
+  lidx_t hit_index;
+  logic [3:0] hit_count;
+  logic [2:0] used[BUCKET_RAMS];
+  logic [1:0] free_way[BUCKET_RAMS];
+  logic new_ram;
+  logic entering_top;
+
+  // record of the order being entered
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ord_rec_t entry_record(ctx_t from);
+    ord_rec_t record;
+    record = '0;
+    record.live = 1'b1;
+    record.handle = from.handle;
+    record.participant = from.msg.participant;
+    record.instrument = from.msg.instrument;
+    record.side = from.side;
+    record.stp_group = from.stp_group;
+    record.clord_id = from.clord_id;
+    record.price = from.price;
+    record.qty = from.qty;
+    record.leaves = from.rem;
+    record.cidx = from.cidx;
+    return record;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign c = i_entering;
+  assign self_index = oidx_t'(i_entering.handle[ORDER_W-1:0]);
+  assign m = i_ctx.msg;
+
+  // bucket lookup: hit, used ways, chosen way
+  always_comb begin
+    bucket_hit = 1'b0;
+    hit_index  = '0;
+    hit_count  = '0;
+    for (int r = 0; r < BUCKET_RAMS; r++) begin
+      used[r] = '0;
+      free_way[r] = '0;
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        if (i_way_data[r][w].valid) begin
+          used[r] = used[r] + 3'd1;
+          if (i_way_data[r][w].key == i_plan.key) begin
+            bucket_hit = 1'b1;
+            hit_count  = hit_count + 4'd1;
+            hit_index  = lidx_t'({1'(r), i_plan.bkt_addr[r][BUCKET_W-1:0], 2'(w)});
+          end
+        end else begin
+          free_way[r] = 2'(w);
+        end
+      end
+    end
+    new_ram = used[1] < used[0];
+  end
+
+  // a new level is the top level of its side when nothing on that side is better
+  if (ALLOC_MODE == ALLOC_PRO_RATA) begin : g_top
+    lme_match_top_order #(
+        .LADDER_TICKS(LADDER_TICKS)
+    ) u_top_order (
+        .i_ctx     (i_ctx),
+        .i_hdr_data(i_hdr_data),
+        .i_bmp_data(i_bmp_data),
+        .o_top     (entering_top)
+    );
+  end else begin : g_no_top
+    assign entering_top = 1'b0;
+  end
+
+  // join at the tail of a level, or look the level up and create it on a miss
+  always_comb begin
+    ord_rec_t record;
+    lvl_rec_t level;
+    logic [WORD_W-1:0] word;
+    word_t bits;
+    lidx_t index;
+
+    n = c;
+    o_writes = '0;
+    o_rpt_valid = 1'b0;
+    o_rpt = '0;
+    o_md_valid = 1'b0;
+    o_md = '0;
+    o_unlink_valid = 1'b0;
+    o_unlink_index = '0;
+    o_done = 1'b0;
+    record = '0;
+    level = '0;
+    word = '0;
+    bits = '0;
+    index = '0;
+
+    if (c.step == STEP_JOIN) begin
+      record = entry_record(c);
+      record.level = c.ins_idx;
+      level = i_lvl_data;
+      level.tail = self_index;
+      {level.wide, level.qty} = {1'b0, i_lvl_data.qty} + {1'b0, c.rem};
+      level.wide = level.wide || i_lvl_data.wide;
+      level.count = i_lvl_data.count + 1;
+      o_writes.lvl_wr = 1'b1;
+      o_writes.lvl_addr = c.ins_idx;
+      o_writes.lvl_data = level;
+      o_writes.next_wr = 1'b1;
+      o_writes.next_addr = i_lvl_data.tail;
+      o_writes.next_data = self_index;
+      o_writes.prev_wr = 1'b1;
+      o_writes.prev_addr = self_index;
+      o_writes.prev_data = i_lvl_data.tail;
+      o_writes.ord_wr = 1'b1;
+      o_writes.ord_addr = self_index;
+      o_writes.ord_data = record;
+      if (!c.acked) begin
+        o_rpt_valid = 1'b1;
+        o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+      end
+      o_md_valid = 1'b1;
+      o_md = make_md(m, MD_LEVEL_CHANGE, c.side, level.price, level.qty, level.count, '0, '0);
+      o_done = 1'b1;
+    end else begin
+      record = entry_record(c);
+      if (bucket_hit) begin
+        n.ins_idx = hit_index;
+        n.step = STEP_JOIN;
+      end else if (used[0] == 3'(WAYS) && used[1] == 3'(WAYS)) begin
+        o_rpt_valid = 1'b1;
+        o_rpt = own_report(
+          c,
+          c.acked ? RPT_UNSOLICITED : RPT_REJECT,
+          RSN_LEVELS_FULL,
+          1'b1,
+          c.acked ? c.rem : c.qty,
+          '0
+        );
+        o_unlink_valid = 1'b1;
+        o_unlink_index = self_index;
+        o_done = 1'b1;
+      end else begin
+        index = lidx_t'({new_ram, i_plan.bkt_addr[new_ram][BUCKET_W-1:0], free_way[new_ram]});
+        record.level = index;
+        o_writes.way_wr = 1'b1;
+        o_writes.way_sel = {new_ram, free_way[new_ram]};
+        o_writes.way_addr = i_plan.bkt_addr[new_ram];
+        o_writes.way_data = '{valid: 1'b1, key: i_plan.key};
+        o_writes.lvl_wr = 1'b1;
+        o_writes.lvl_addr = index;
+        o_writes.lvl_data = '{
+            price: c.price,
+            qty: c.rem,
+            count: qty_t'(1),
+            head: self_index,
+            tail: self_index,
+            top: entering_top,
+            wide: 1'b0
+        };
+        o_writes.ord_wr = 1'b1;
+        o_writes.ord_addr = self_index;
+        o_writes.ord_data = record;
+        word = c.cidx[LADDER_W-1:6];
+        bits = (c.hdr.summary[c.side][widx_t'(word)] ? i_bmp_data[c.side] : '0)
+            | (word_t'(1) << c.cidx[5:0]);
+        o_writes.bmp_wr = 1'b1;
+        o_writes.bmp_addr = bitmap_addr(m.instrument, c.side, widx_t'(word), INSTR_IDX_W, WORD_W);
+        o_writes.bmp_data = bits;
+        if (!c.hdr.summary[c.side][widx_t'(word)]) begin
+          n.hdr.summary[c.side][widx_t'(word)] = 1'b1;
+          o_writes.hdr_wr = 1'b1;
+        end
+        if (!c.acked) begin
+          o_rpt_valid = 1'b1;
+          o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+        end
+        o_md_valid = 1'b1;
+        o_md = make_md(m, MD_LEVEL_ADD, c.side, c.price, c.rem, qty_t'(1), '0, '0);
+        o_done = 1'b1;
+      end
+    end
+
+    o_ctx = n;
+  end
+
+  assign o_hit = bucket_hit;
+  assign o_hit_index = hit_index;
+
+  // assertions
+  a_new_level_way_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_enter && !bucket_hit && o_writes.way_wr
+      |-> !i_way_data[o_writes.way_sel[2]][o_writes.way_sel[1:0]].valid);
+
+  a_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.bkt_rd |-> hit_count <= 1);
+
+endmodule
