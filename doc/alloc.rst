@@ -90,6 +90,8 @@ level, so the previous order of a later entry is the last earlier order that
 stays. The core writes the next link of ``o_prev`` (or the level's head) and
 the previous link of ``o_next`` (or the level's tail). Every output comes from
 a register of the output queue.
+The matching core keeps the outputs of each unit in one ``lane_entry_t``,
+whose fields take the port names without the ``o_`` prefix.
 
 Passes
 ======

@@ -228,8 +228,11 @@ cycle, the execute stage (``lme_match_exec``) takes the read data, writes the
 RAMs, drives the outputs and the context's next state. It takes the head step
 from ``lme_match_head``, a walk step from ``lme_match_walk`` and the entry of a
 resting order from ``lme_match_enter``, which also serves a head step whose
-order rests at once. The context can issue
-again in the cycle after that.
+order rests at once. The context can issue again in the cycle after that.
+
+The read data of every book RAM reach the execute stage and the auction walk
+as one ``book_rd_t`` record, with the fields ``hdr``, ``ord``, ``next``,
+``prev``, ``lvl``, ``way`` and ``bmp``.
 
 A step issues only when ``i_core_en`` is high, the init sweep has ended and no
 wrapper raises ``o_hold``. While a hold is up, the step already in the execute
@@ -336,7 +339,11 @@ unit is released and flushed when its owner executes the level's last entry
 or its walk ends.
 
 A fill step on the level of its unit takes the unit's next entry at issue. The
-issue stage reads the order record that the entry names, and the entry travels
+head entry of each unit is held as one ``lane_entry_t``, with a field for each
+of the unit's output ports (``valid``, ``rest_valid``, ``index``, ``fill``,
+``leaves``, ``rest_cancel``, ``agg_cancel``, ``agg_rem``, ``prev_valid``,
+``prev``, ``next_valid``, ``next`` and ``level_end``), and the entry that the
+issue takes is copied from it into ``alloc_t``. The issue stage reads the order record that the entry names, and the entry travels
 beside the read plan to the execute stage, which fills or cancels that order,
 unlinks it with the neighbours that the entry gives when it leaves the level,
 and writes the level record when the entry is the level's last. A context

@@ -8,25 +8,24 @@ module lme_auction_walk
     parameter  int NUM_CONTEXTS    = 8,
     localparam int CTX_W           = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1
 ) (
-    input  logic                                      i_clk,
-    input  logic                                      i_rst_n,
-    input  logic                                      i_en,
-    input  logic                                      i_start,
-    input  logic          [      CTX_W-1:0]           i_start_ctx,
-    input  core_msg_t                                 i_start_msg,
-    input  hdr_t                                      i_start_hdr,
-    input  logic                                      i_issued,
-    input  logic                                      i_exec,
-    input  ord_rec_t                                  i_ord_data,
-    input  oidx_t                                     i_next_data,
-    input  lvl_rec_t                                  i_lvl_data,
-    input  way_t          [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
-    input  word_t         [            1:0]           i_bmp_data,
-    output logic                                      o_busy,
-    output logic                                      o_req,
-    output logic          [      CTX_W-1:0]           o_ctx,
-    output plan_t                                     o_plan,
-    output auction_step_t                             o_step
+    input  logic                      i_clk,
+    input  logic                      i_rst_n,
+    input  logic                      i_en,
+    input  logic                      i_start,
+    input  logic          [CTX_W-1:0] i_start_ctx,
+    input  core_msg_t                 i_start_msg,
+    input  hdr_t                      i_start_hdr,
+    input  logic                      i_issued,
+    input  logic                      i_exec,
+    // the header and previous link are not read
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  book_rd_t                  i_rd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      o_busy,
+    output logic                      o_req,
+    output logic          [CTX_W-1:0] o_ctx,
+    output plan_t                     o_plan,
+    output auction_step_t             o_step
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
@@ -99,11 +98,9 @@ module lme_auction_walk
   auction_step_t fill_step;
 
   // read data of the last step
-  word_t [1:0] bmp_r;
-  way_t [BUCKET_RAMS-1:0][WAYS-1:0] way_r;
-  lvl_rec_t lvl_r;
-  ord_rec_t ord_r;
-  oidx_t next_r;
+  /* verilator lint_off UNUSEDSIGNAL */
+  book_rd_t rd_r;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // next step, decided in the prepare cycle
   work_e work_nxt;
@@ -129,9 +126,9 @@ module lme_auction_walk
   assign o_step = step_r;
 
   assign crossed = {best_bid_r[LADDER_W-1:6], first_bit(
-      bmp_r[SIDE_BUY], 1'b0
+      rd_r.bmp[SIDE_BUY], 1'b0
   )} >= {best_ask_r[LADDER_W-1:6], first_bit(
-      bmp_r[SIDE_SELL], 1'b1
+      rd_r.bmp[SIDE_SELL], 1'b1
   )};
 
   // level found by the lookup of the last step
@@ -140,7 +137,7 @@ module lme_auction_walk
     hit_index = '0;
     for (int r = 0; r < BUCKET_RAMS; r++) begin
       for (int w = 0; w < WAYS; w++) begin
-        if (way_r[r][w].valid && way_r[r][w].key == plan_r.key) begin
+        if (rd_r.way[r][w].valid && rd_r.way[r][w].key == plan_r.key) begin
           hit = 1'b1;
           hit_index = lidx_t'({1'(r), plan_r.bkt_addr[r][BUCKET_W-1:0], 2'(w)});
         end
@@ -183,9 +180,9 @@ module lme_auction_walk
       .i_stop      (search_done),
       .i_issued    (i_issued && state_r == ST_SEARCH),
       .i_exec      (i_exec && state_r == ST_SEARCH),
-      .i_way_data  (i_way_data),
-      .i_lvl_data  (i_lvl_data),
-      .i_bmp_data  (i_bmp_data),
+      .i_way_data  (i_rd.way),
+      .i_lvl_data  (i_rd.lvl),
+      .i_bmp_data  (i_rd.bmp),
       .o_req       (reader_req),
       .o_plan      (reader_plan),
       .o_busy      (reader_busy),
@@ -216,12 +213,12 @@ module lme_auction_walk
       .i_hdr       (step_r.hdr),
       .i_pos       (result_r.pos[LADDER_W-1:0]),
       .i_price     (result_r.price),
-      .i_bmp_data  (bmp_r),
+      .i_bmp_data  (rd_r.bmp),
       .i_hit       (hit),
       .i_hit_index (hit_index),
-      .i_lvl_data  (lvl_r),
-      .i_ord_data  (ord_r),
-      .i_next_data (next_r),
+      .i_lvl_data  (rd_r.lvl),
+      .i_ord_data  (rd_r.ord),
+      .i_next_data (rd_r.next),
       .o_request   (fill_request),
       .o_stop      (fill_stop),
       .o_end       (fill_end),
@@ -312,11 +309,7 @@ module lme_auction_walk
   // data of the executed step
   always_ff @(posedge i_clk) begin
     if (i_en && i_exec) begin
-      bmp_r  <= i_bmp_data;
-      way_r  <= i_way_data;
-      lvl_r  <= i_lvl_data;
-      ord_r  <= i_ord_data;
-      next_r <= i_next_data;
+      rd_r <= i_rd;
     end
   end
 
@@ -399,8 +392,8 @@ module lme_auction_walk
         default: begin
           state_r <= ST_PREP;
           if (read_best_r) begin
-            best_bid_r[5:0] <= first_bit(bmp_r[SIDE_BUY], 1'b0);
-            best_ask_r[5:0] <= first_bit(bmp_r[SIDE_SELL], 1'b1);
+            best_bid_r[5:0] <= first_bit(rd_r.bmp[SIDE_BUY], 1'b0);
+            best_ask_r[5:0] <= first_bit(rd_r.bmp[SIDE_SELL], 1'b1);
             search_start_r <= 1'b1;
             search_cross_r <= crossed;
             reader_start_r <= crossed;

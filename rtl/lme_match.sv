@@ -97,6 +97,7 @@ module lme_match
   lvl_rec_t lvl_data;
   way_t [BUCKET_RAMS-1:0][WAYS-1:0] way_data;
   word_t [1:0] bmp_data;
+  book_rd_t book_rd;
 
   // no RAM access while reset is asserted, when the wrappers' buffers are not yet cleared
   logic ram_en;
@@ -270,6 +271,16 @@ module lme_match
   end
 
   // execute
+  assign book_rd = '{
+          hdr: hdr_data,
+          ord: ord_data,
+          next: oidx_t'(next_data),
+          prev: oidx_t'(prev_data),
+          lvl: lvl_data,
+          way: way_data,
+          bmp: bmp_data
+      };
+
   lme_match_exec #(
       .ALLOC_MODE     (ALLOC_MODE),
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
@@ -277,31 +288,25 @@ module lme_match
       .NUM_LEVELS     (NUM_LEVELS),
       .LADDER_TICKS   (LADDER_TICKS)
   ) u_exec (
-      .i_clk                 (i_clk),
-      .i_rst_n               (i_rst_n),
-      .i_valid               (ex_valid_r),
-      .i_ctx                 (ex_ctx),
-      .i_plan                (ex_plan_r),
-      .i_hdr_data            (hdr_data),
-      .i_ord_data            (ord_data),
-      .i_next_data           (oidx_t'(next_data)),
-      .i_prev_data           (oidx_t'(prev_data)),
-      .i_lvl_data            (lvl_data),
-      .i_way_data            (way_data),
-      .i_bmp_data            (bmp_data),
-      .i_alloc               (ex_alloc_r),
-      .i_auction             (auction_step),
-      .o_ctx                 (ex_ctx_nxt),
-      .o_writes              (writes),
-      .o_rpt_valid           (x_rpt_valid),
-      .o_rpt                 (x_rpt),
-      .o_md_valid            (x_md_valid),
-      .o_md                  (x_md),
-      .o_unlink_valid        (x_unlink_valid),
-      .o_unlink_index        (x_unlink_index),
-      .o_fill                (x_fill),
-      .o_done                (x_done),
-      .o_gone                (x_gone)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (ex_valid_r),
+      .i_ctx         (ex_ctx),
+      .i_plan        (ex_plan_r),
+      .i_rd          (book_rd),
+      .i_alloc       (ex_alloc_r),
+      .i_auction     (auction_step),
+      .o_ctx         (ex_ctx_nxt),
+      .o_writes      (writes),
+      .o_rpt_valid   (x_rpt_valid),
+      .o_rpt         (x_rpt),
+      .o_md_valid    (x_md_valid),
+      .o_md          (x_md),
+      .o_unlink_valid(x_unlink_valid),
+      .o_unlink_index(x_unlink_index),
+      .o_fill        (x_fill),
+      .o_done        (x_done),
+      .o_gone        (x_gone)
   );
 
   // state hash updates
@@ -387,25 +392,21 @@ module lme_match
       .LADDER_TICKS   (LADDER_TICKS),
       .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_auction (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_en          (i_core_en),
-      .i_start       (auction_start),
-      .i_start_ctx   (auction_start_ctx),
-      .i_start_msg   (auction_start_state.msg),
-      .i_start_hdr   (auction_start_state.hdr),
-      .i_issued      (issue && auction_first),
-      .i_exec        (ex_valid_r && ex_auction_r),
-      .i_ord_data    (ord_data),
-      .i_next_data   (oidx_t'(next_data)),
-      .i_lvl_data    (lvl_data),
-      .i_way_data    (way_data),
-      .i_bmp_data    (bmp_data),
-      .o_busy        (auction_busy),
-      .o_req         (auction_req),
-      .o_ctx         (auction_ctx),
-      .o_plan        (auction_plan),
-      .o_step        (auction_step)
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_en       (i_core_en),
+      .i_start    (auction_start),
+      .i_start_ctx(auction_start_ctx),
+      .i_start_msg(auction_start_state.msg),
+      .i_start_hdr(auction_start_state.hdr),
+      .i_issued   (issue && auction_first),
+      .i_exec     (ex_valid_r && ex_auction_r),
+      .i_rd       (book_rd),
+      .o_busy     (auction_busy),
+      .o_req      (auction_req),
+      .o_ctx      (auction_ctx),
+      .o_plan     (auction_plan),
+      .o_step     (auction_step)
   );
 
   // init sweep: header, bucket valid bits, order live bits

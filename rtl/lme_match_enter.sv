@@ -9,31 +9,28 @@ module lme_match_enter
     parameter  int LADDER_TICKS    = 2048,
     localparam int ORDER_W         = $clog2(NUM_ORDERS)
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_valid,
-    input  logic                                  i_enter,
+    input  logic      i_clk,
+    input  logic      i_rst_n,
+    input  logic      i_valid,
+    input  logic      i_enter,
     // records are sized for the largest build and an entry reads only some fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_t                                  i_ctx,
-    input  ctx_t                                  i_entering,
-    input  plan_t                                 i_plan,
-    input  hdr_t                                  i_hdr_data,
+    input  ctx_t      i_ctx,
+    input  ctx_t      i_entering,
+    input  plan_t     i_plan,
+    input  book_rd_t  i_rd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  lvl_rec_t                              i_lvl_data,
-    input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
-    input  word_t     [            1:0]           i_bmp_data,
-    output logic                                  o_hit,
-    output lidx_t                                 o_hit_index,
-    output ctx_t                                  o_ctx,
-    output writes_t                               o_writes,
-    output logic                                  o_rpt_valid,
-    output report_t                               o_rpt,
-    output logic                                  o_md_valid,
-    output md_event_t                             o_md,
-    output logic                                  o_unlink_valid,
-    output oidx_t                                 o_unlink_index,
-    output logic                                  o_done
+    output logic      o_hit,
+    output lidx_t     o_hit_index,
+    output ctx_t      o_ctx,
+    output writes_t   o_writes,
+    output logic      o_rpt_valid,
+    output report_t   o_rpt,
+    output logic      o_md_valid,
+    output md_event_t o_md,
+    output logic      o_unlink_valid,
+    output oidx_t     o_unlink_index,
+    output logic      o_done
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
@@ -89,9 +86,9 @@ module lme_match_enter
       used[r] = '0;
       free_way[r] = '0;
       for (int w = WAYS - 1; w >= 0; w--) begin
-        if (i_way_data[r][w].valid) begin
+        if (i_rd.way[r][w].valid) begin
           used[r] = used[r] + 3'd1;
-          if (i_way_data[r][w].key == i_plan.key) begin
+          if (i_rd.way[r][w].key == i_plan.key) begin
             bucket_hit = 1'b1;
             hit_count  = hit_count + 4'd1;
             hit_index  = lidx_t'({1'(r), i_plan.bkt_addr[r][BUCKET_W-1:0], 2'(w)});
@@ -110,8 +107,8 @@ module lme_match_enter
         .LADDER_TICKS(LADDER_TICKS)
     ) u_top_order (
         .i_ctx     (i_ctx),
-        .i_hdr_data(i_hdr_data),
-        .i_bmp_data(i_bmp_data),
+        .i_hdr_data(i_rd.hdr),
+        .i_bmp_data(i_rd.bmp),
         .o_top     (entering_top)
     );
   end else begin : g_no_top
@@ -144,20 +141,20 @@ module lme_match_enter
     if (c.step == STEP_JOIN) begin
       record = entry_record(c);
       record.level = c.ins_idx;
-      level = i_lvl_data;
+      level = i_rd.lvl;
       level.tail = self_index;
-      {level.wide, level.qty} = {1'b0, i_lvl_data.qty} + {1'b0, c.rem};
-      level.wide = level.wide || i_lvl_data.wide;
-      level.count = i_lvl_data.count + 1;
+      {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, c.rem};
+      level.wide = level.wide || i_rd.lvl.wide;
+      level.count = i_rd.lvl.count + 1;
       o_writes.lvl_wr = 1'b1;
       o_writes.lvl_addr = c.ins_idx;
       o_writes.lvl_data = level;
       o_writes.next_wr = 1'b1;
-      o_writes.next_addr = i_lvl_data.tail;
+      o_writes.next_addr = i_rd.lvl.tail;
       o_writes.next_data = self_index;
       o_writes.prev_wr = 1'b1;
       o_writes.prev_addr = self_index;
-      o_writes.prev_data = i_lvl_data.tail;
+      o_writes.prev_data = i_rd.lvl.tail;
       o_writes.ord_wr = 1'b1;
       o_writes.ord_addr = self_index;
       o_writes.ord_data = record;
@@ -208,7 +205,7 @@ module lme_match_enter
         o_writes.ord_addr = self_index;
         o_writes.ord_data = record;
         word = c.cidx[LADDER_W-1:6];
-        bits = (c.hdr.summary[c.side][widx_t'(word)] ? i_bmp_data[c.side] : '0)
+        bits = (c.hdr.summary[c.side][widx_t'(word)] ? i_rd.bmp[c.side] : '0)
             | (word_t'(1) << c.cidx[5:0]);
         o_writes.bmp_wr = 1'b1;
         o_writes.bmp_addr = bitmap_addr(m.instrument, c.side, widx_t'(word), INSTR_IDX_W, WORD_W);
@@ -237,7 +234,7 @@ module lme_match_enter
   a_new_level_way_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_enter && !bucket_hit && o_writes.way_wr
-      |-> !i_way_data[o_writes.way_sel[2]][o_writes.way_sel[1:0]].valid);
+      |-> !i_rd.way[o_writes.way_sel[2]][o_writes.way_sel[1:0]].valid);
 
   a_one_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -9,35 +9,29 @@ module lme_match_exec
     parameter  int LADDER_TICKS    = 2048,
     localparam int ORDER_W         = $clog2(NUM_ORDERS)
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_valid,
+    input  logic                i_clk,
+    input  logic                i_rst_n,
+    input  logic                i_valid,
     // records are sized for the largest build and a step reads only some fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_t                                  i_ctx,
-    input  plan_t                                 i_plan,
+    input  ctx_t                i_ctx,
+    input  plan_t               i_plan,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  hdr_t                                  i_hdr_data,
-    input  ord_rec_t                              i_ord_data,
-    input  oidx_t                                 i_next_data,
-    input  oidx_t                                 i_prev_data,
-    input  lvl_rec_t                              i_lvl_data,
-    input  way_t      [BUCKET_RAMS-1:0][WAYS-1:0] i_way_data,
-    input  word_t     [            1:0]           i_bmp_data,
-    input  alloc_t                                i_alloc,
+    input  book_rd_t            i_rd,
+    input  alloc_t              i_alloc,
     // step of the auction walk, registered in lme_auction_walk
-    input  auction_step_t                         i_auction,
-    output ctx_t                                  o_ctx,
-    output writes_t                               o_writes,
-    output logic      [            1:0]           o_rpt_valid,
-    output report_t   [            1:0]           o_rpt,
-    output logic                                  o_md_valid,
-    output md_event_t                             o_md,
-    output logic      [            1:0]           o_unlink_valid,
-    output oidx_t     [            1:0]           o_unlink_index,
-    output logic                                  o_fill,
-    output logic                                  o_done,
-    output logic                                  o_gone
+    input  auction_step_t       i_auction,
+    output ctx_t                o_ctx,
+    output writes_t             o_writes,
+    output logic          [1:0] o_rpt_valid,
+    output report_t       [1:0] o_rpt,
+    output logic                o_md_valid,
+    output md_event_t           o_md,
+    output logic          [1:0] o_unlink_valid,
+    output oidx_t         [1:0] o_unlink_index,
+    output logic                o_fill,
+    output logic                o_done,
+    output logic                o_gone
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
@@ -102,11 +96,7 @@ module lme_match_exec
       .LADDER_TICKS(LADDER_TICKS)
   ) u_head (
       .i_ctx      (i_ctx),
-      .i_hdr_data (i_hdr_data),
-      .i_ord_data (i_ord_data),
-      .i_next_data(i_next_data),
-      .i_prev_data(i_prev_data),
-      .i_bmp_data (i_bmp_data),
+      .i_rd       (i_rd),
       .o_ctx      (head_ctx),
       .o_enter    (head_enter),
       .o_rpt_valid(head_rpt_valid),
@@ -134,10 +124,7 @@ module lme_match_exec
       .i_ctx         (i_ctx),
       .i_entering    (entering),
       .i_plan        (i_plan),
-      .i_hdr_data    (i_hdr_data),
-      .i_lvl_data    (i_lvl_data),
-      .i_way_data    (i_way_data),
-      .i_bmp_data    (i_bmp_data),
+      .i_rd          (i_rd),
       .o_hit         (entry_hit),
       .o_hit_index   (entry_hit_index),
       .o_ctx         (entry_ctx),
@@ -164,10 +151,10 @@ module lme_match_exec
       .i_valid       (i_valid && i_ctx.step == STEP_WALK),
       .i_ctx         (i_ctx),
       .i_plan        (i_plan),
-      .i_ord_data    (i_ord_data),
-      .i_next_data   (i_next_data),
-      .i_lvl_data    (i_lvl_data),
-      .i_bmp_data    (i_bmp_data[1'(~i_ctx.side)]),
+      .i_ord_data    (i_rd.ord),
+      .i_next_data   (i_rd.next),
+      .i_lvl_data    (i_rd.lvl),
+      .i_bmp_data    (i_rd.bmp[1'(~i_ctx.side)]),
       .i_hit_index   (entry_hit_index),
       .i_alloc       (i_alloc),
       .o_ctx         (walk_ctx),
@@ -220,9 +207,9 @@ module lme_match_exec
 
       // order leaves its level
       STEP_REMOVE: begin
-        level = i_lvl_data;
-        level.count = i_lvl_data.count - 1;
-        level.qty = i_lvl_data.qty - c.orec.leaves;
+        level = i_rd.lvl;
+        level.count = i_rd.lvl.count - 1;
+        level.qty = i_rd.lvl.qty - c.orec.leaves;
         record = c.orec;
         record.live = 1'b0;
         o_writes.ord_wr = 1'b1;
@@ -233,7 +220,7 @@ module lme_match_exec
           o_writes.way_sel = way_select(c.orec.level, LEVEL_W);
           o_writes.way_addr = way_bucket(c.orec.level, LEVEL_W);
           o_writes.way_data = '0;
-          bits = i_bmp_data[c.orec.side] & ~(word_t'(1) << c.orec.cidx[5:0]);
+          bits = i_rd.bmp[c.orec.side] & ~(word_t'(1) << c.orec.cidx[5:0]);
           o_writes.bmp_wr = 1'b1;
           o_writes.bmp_addr = bitmap_addr(m.instrument, c.orec.side,
                                           widx_t'(c.orec.cidx[LADDER_W-1:6]), INSTR_IDX_W, WORD_W);
@@ -243,9 +230,9 @@ module lme_match_exec
             o_writes.hdr_wr = 1'b1;
           end
           o_md_valid = 1'b1;
-          o_md = make_md(m, MD_LEVEL_DELETE, c.orec.side, i_lvl_data.price, '0, '0, '0, '0);
+          o_md = make_md(m, MD_LEVEL_DELETE, c.orec.side, i_rd.lvl.price, '0, '0, '0, '0);
         end else begin
-          if (i_lvl_data.head == named_index) begin
+          if (i_rd.lvl.head == named_index) begin
             level.head = c.onext;
             level.top  = 1'b0;
           end else begin
@@ -253,7 +240,7 @@ module lme_match_exec
             o_writes.next_addr = c.oprev;
             o_writes.next_data = c.onext;
           end
-          if (i_lvl_data.tail == named_index) begin
+          if (i_rd.lvl.tail == named_index) begin
             level.tail = c.oprev;
           end else begin
             o_writes.prev_wr   = 1'b1;
@@ -264,7 +251,7 @@ module lme_match_exec
           o_writes.lvl_addr = c.orec.level;
           o_writes.lvl_data = level;
           o_md_valid = 1'b1;
-          o_md = make_md(m, MD_LEVEL_CHANGE, c.orec.side, i_lvl_data.price, level.qty, level.count,
+          o_md = make_md(m, MD_LEVEL_CHANGE, c.orec.side, i_rd.lvl.price, level.qty, level.count,
                          '0, '0);
         end
         if (m.msg_type == MSG_CANCEL) begin
@@ -330,8 +317,8 @@ module lme_match_exec
       STEP_INPLACE: begin
         filled = c.orec.qty - c.orec.leaves;
         leaves = m.qty - filled;
-        level = i_lvl_data;
-        level.qty = i_lvl_data.qty - c.orec.leaves + leaves;
+        level = i_rd.lvl;
+        level.qty = i_rd.lvl.qty - c.orec.leaves + leaves;
         o_writes.lvl_wr = 1'b1;
         o_writes.lvl_addr = c.orec.level;
         o_writes.lvl_data = level;

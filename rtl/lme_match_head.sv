@@ -6,21 +6,17 @@ module lme_match_head
 ) (
     // records are sized for the largest build and the head step reads only some fields
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_t            i_ctx,
-    input  hdr_t            i_hdr_data,
-    input  ord_rec_t        i_ord_data,
+    input  ctx_t      i_ctx,
+    input  book_rd_t  i_rd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  oidx_t           i_next_data,
-    input  oidx_t           i_prev_data,
-    input  word_t     [1:0] i_bmp_data,
-    output ctx_t            o_ctx,
-    output logic            o_enter,
-    output logic            o_rpt_valid,
-    output report_t         o_rpt,
-    output logic            o_md_valid,
-    output md_event_t       o_md,
-    output logic            o_done,
-    output logic            o_gone
+    output ctx_t      o_ctx,
+    output logic      o_enter,
+    output logic      o_rpt_valid,
+    output report_t   o_rpt,
+    output logic      o_md_valid,
+    output md_event_t o_md,
+    output logic      o_done,
+    output logic      o_gone
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
@@ -54,17 +50,17 @@ module lme_match_head
   // reference move in ticks, whole words, modulo the ladder
   assign purge_all = i_ctx.msg.ref_shift == {1'b1, {POS_W{1'b0}}};
   assign move_ticks = LADDER_W'(i_ctx.msg.ref_shift) << 6;
-  assign moved_base = i_hdr_data.base_index[LADDER_W-1:0] + move_ticks;
+  assign moved_base = i_rd.hdr.base_index[LADDER_W-1:0] + move_ticks;
   assign purge_limit = i_ctx.msg.ref_shift[POS_W] ? move_ticks : move_ticks - 1'b1;
 
   // opposite orders at or better than the new order's price: summary words before its own
   // word in walk order, then the bits of its own word
-  assign head_side = (i_ctx.msg.msg_type == MSG_REPLACE) ? i_ord_data.side : i_ctx.msg.side;
+  assign head_side = (i_ctx.msg.msg_type == MSG_REPLACE) ? i_rd.ord.side : i_ctx.msg.side;
   assign head_opposite = side_e'(~head_side);
-  assign head_base_word = i_hdr_data.base_index[LADDER_W-1:6];
-  assign head_rel = i_ctx.msg.cidx[LADDER_W-1:0] - i_hdr_data.base_index[LADDER_W-1:0];
-  assign head_word = i_hdr_data.summary[head_opposite][widx_t'(i_ctx.msg.cidx[LADDER_W-1:6])]
-      ? i_bmp_data[head_opposite] : '0;
+  assign head_base_word = i_rd.hdr.base_index[LADDER_W-1:6];
+  assign head_rel = i_ctx.msg.cidx[LADDER_W-1:0] - i_rd.hdr.base_index[LADDER_W-1:0];
+  assign head_word = i_rd.hdr.summary[head_opposite][widx_t'(i_ctx.msg.cidx[LADDER_W-1:6])]
+      ? i_rd.bmp[head_opposite] : '0;
 
   always_comb begin
     logic [WORD_W-1:0] circular;
@@ -75,7 +71,7 @@ module lme_match_head
     head_before = 1'b0;
     for (int i = 0; i < WORDS; i++) begin
       circular = WORD_W'(i) + head_base_word;
-      head_summary_rel[i] = i_hdr_data.summary[head_opposite][widx_t'(circular)];
+      head_summary_rel[i] = i_rd.hdr.summary[head_opposite][widx_t'(circular)];
       if (head_summary_rel[i] && (up ? (WORD_W'(i) < own_word) : (WORD_W'(i) > own_word))) begin
         head_before = 1'b1;
       end
@@ -99,7 +95,7 @@ module lme_match_head
     filled = '0;
     known = 1'b0;
 
-    n.hdr = i_hdr_data;
+    n.hdr = i_rd.hdr;
     if (m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW) begin
       n.side = m.side;
       n.stp_group = m.stp_group;
@@ -107,7 +103,7 @@ module lme_match_head
       n.clord_id = m.clord_id;
       n.price = m.price;
       n.cidx = m.cidx;
-      n.rel = relative_pos(m.cidx, i_hdr_data.base_index, LADDER_W);
+      n.rel = relative_pos(m.cidx, i_rd.hdr.base_index, LADDER_W);
       n.qty = m.qty;
       n.rem = m.qty;
       n.market = m.ord_type == ORD_MARKET;
@@ -134,14 +130,14 @@ module lme_match_head
       end
     end else if (m.kind == KIND_GATEWAY
         && (m.msg_type == MSG_CANCEL || m.msg_type == MSG_REPLACE)) begin
-      n.orec = i_ord_data;
+      n.orec = i_rd.ord;
       n.crosses = head_crosses;
-      n.oprev = i_prev_data;
-      n.onext = i_next_data;
-      filled = i_ord_data.qty - i_ord_data.leaves;
-      known = i_ord_data.live && i_ord_data.handle == m.handle
-          && i_ord_data.participant == m.participant
-          && i_ord_data.instrument == m.instrument;
+      n.oprev = i_rd.prev;
+      n.onext = i_rd.next;
+      filled = i_rd.ord.qty - i_rd.ord.leaves;
+      known = i_rd.ord.live && i_rd.ord.handle == m.handle
+          && i_rd.ord.participant == m.participant
+          && i_rd.ord.instrument == m.instrument;
       if (!known && walker) begin
         o_gone = 1'b1;
         o_done = 1'b1;
@@ -151,7 +147,7 @@ module lme_match_head
           m,
           RPT_REJECT,
           known ? RSN_REPLACE_FILLED : RSN_UNKNOWN_HANDLE,
-          known ? i_ord_data.side : m.side,
+          known ? i_rd.ord.side : m.side,
           1'b0,
           1'b0,
           1'b0,
@@ -160,11 +156,11 @@ module lme_match_head
           m.handle,
           m.price,
           m.qty,
-          known ? i_ord_data.leaves : '0
+          known ? i_rd.ord.leaves : '0
         );
         o_done = 1'b1;
-      end else if (m.msg_type == MSG_REPLACE && m.price == i_ord_data.price
-          && m.qty < i_ord_data.qty) begin
+      end else if (m.msg_type == MSG_REPLACE && m.price == i_rd.ord.price
+          && m.qty < i_rd.ord.qty) begin
         n.step = STEP_INPLACE;
       end else begin
         n.step = STEP_REMOVE;
@@ -189,7 +185,7 @@ module lme_match_head
       n.clear_reason = (m.admin_op == ADMIN_INSTR_PHASE) ? RSN_EXPIRY
           : (m.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_INSTR_CANCEL;
       n.clear_second = 1'b0;
-      n.new_base = i_hdr_data.base_index;
+      n.new_base = i_rd.hdr.base_index;
       n.rel = pos_t'(LADDER_TICKS - 1);
       n.reverse = 1'b0;
       n.second_limit = '0;
@@ -216,7 +212,7 @@ module lme_match_head
       n.clear = 1'b1;
       n.clear_reason = RSN_NONE;
       n.clear_second = 1'b0;
-      n.new_base = i_hdr_data.base_index;
+      n.new_base = i_rd.hdr.base_index;
       n.rel = pos_t'(LADDER_TICKS - 1);
       n.reverse = 1'b1;
       n.second_limit = pos_t'(LADDER_TICKS - 1);

@@ -82,6 +82,17 @@ package lme_match_pkg;
     pos_t base_index;
   } hdr_t;
 
+  // read data of one step, from every book RAM
+  typedef struct packed {
+    hdr_t hdr;
+    ord_rec_t ord;
+    oidx_t next;
+    oidx_t prev;
+    lvl_rec_t lvl;
+    way_t [BUCKET_RAMS-1:0][WAYS-1:0] way;
+    word_t [1:0] bmp;
+  } book_rd_t;
+
   typedef enum logic [2:0] {
     STEP_HEAD,
     STEP_WALK,

@@ -73,25 +73,30 @@ module lme_match_prorata
   lidx_t [LANES-1:0] level_nxt;
   logic [LANES-1:0] flush_nxt;
 
+  // allocation entry at the head of a unit's output
+  typedef struct packed {
+    logic valid;
+    logic rest_valid;
+    logic [ORDER_W-1:0] index;
+    qty_t fill;
+    qty_t leaves;
+    logic rest_cancel;
+    logic agg_cancel;
+    qty_t agg_rem;
+    logic prev_valid;
+    logic [ORDER_W-1:0] prev;
+    logic next_valid;
+    logic [ORDER_W-1:0] next;
+    logic level_end;
+  } lane_entry_t;
+
   logic [LANES-1:0] req_valid;
   logic [LANES-1:0] req_ready;
-  logic [LANES-1:0] out_valid;
   logic [LANES-1:0] out_ready;
-  logic [LANES-1:0] out_rest_valid;
-  logic [LANES-1:0][ORDER_W-1:0] out_index;
-  qty_t [LANES-1:0] out_fill;
-  qty_t [LANES-1:0] out_leaves;
-  logic [LANES-1:0] out_rest_cancel;
-  logic [LANES-1:0] out_agg_cancel;
-  logic [LANES-1:0] out_prev_valid;
-  logic [LANES-1:0][ORDER_W-1:0] out_prev;
-  logic [LANES-1:0] out_next_valid;
-  logic [LANES-1:0][ORDER_W-1:0] out_next;
-  logic [LANES-1:0] out_level_end;
   logic [LANES-1:0] lane_hold;
   // the core keeps the aggressor's quantity itself
   /* verilator lint_off UNUSEDSIGNAL */
-  qty_t [LANES-1:0] out_agg_rem;
+  lane_entry_t [LANES-1:0] lane_entry;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // whether a context's current level is taken in part, registered from the step that writes
@@ -276,7 +281,7 @@ module lme_match_prorata
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      entry_ready[l] = out_valid[l] && owned_r[l] && !flush_r[l];
+      entry_ready[l] = lane_entry[l].valid && owned_r[l] && !flush_r[l];
     end
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       o_wait[i] = needs[i] && !ahead[i] && !(at_level[i] && entry_ready[lane_of[i]]);
@@ -295,17 +300,17 @@ module lme_match_prorata
     end
     o_entry = '0;
     o_entry.valid = i_issue && o_use;
-    o_entry.rest_valid = out_rest_valid[lane];
-    o_entry.index = oidx_t'(out_index[lane]);
-    o_entry.fill = out_fill[lane];
-    o_entry.leaves = out_leaves[lane];
-    o_entry.rest_cancel = out_rest_cancel[lane];
-    o_entry.agg_cancel = out_agg_cancel[lane];
-    o_entry.prev_valid = out_prev_valid[lane];
-    o_entry.prev = oidx_t'(out_prev[lane]);
-    o_entry.next_valid = out_next_valid[lane];
-    o_entry.next = oidx_t'(out_next[lane]);
-    o_entry.level_end = out_level_end[lane];
+    o_entry.rest_valid = lane_entry[lane].rest_valid;
+    o_entry.index = oidx_t'(lane_entry[lane].index);
+    o_entry.fill = lane_entry[lane].fill;
+    o_entry.leaves = lane_entry[lane].leaves;
+    o_entry.rest_cancel = lane_entry[lane].rest_cancel;
+    o_entry.agg_cancel = lane_entry[lane].agg_cancel;
+    o_entry.prev_valid = lane_entry[lane].prev_valid;
+    o_entry.prev = oidx_t'(lane_entry[lane].prev);
+    o_entry.next_valid = lane_entry[lane].next_valid;
+    o_entry.next = oidx_t'(lane_entry[lane].next);
+    o_entry.level_end = lane_entry[lane].level_end;
   end
 
   // each unit keeps its own mirror, written with every write of the core
@@ -328,20 +333,20 @@ module lme_match_prorata
         .i_req_valid  (req_valid[l]),
         .o_req_ready  (req_ready[l]),
         .i_req        (pick_req_r),
-        .o_valid      (out_valid[l]),
+        .o_valid      (lane_entry[l].valid),
         .i_ready      (out_ready[l]),
-        .o_rest_valid (out_rest_valid[l]),
-        .o_index      (out_index[l]),
-        .o_fill       (out_fill[l]),
-        .o_leaves     (out_leaves[l]),
-        .o_rest_cancel(out_rest_cancel[l]),
-        .o_agg_cancel (out_agg_cancel[l]),
-        .o_agg_rem    (out_agg_rem[l]),
-        .o_prev_valid (out_prev_valid[l]),
-        .o_prev       (out_prev[l]),
-        .o_next_valid (out_next_valid[l]),
-        .o_next       (out_next[l]),
-        .o_level_end  (out_level_end[l])
+        .o_rest_valid (lane_entry[l].rest_valid),
+        .o_index      (lane_entry[l].index),
+        .o_fill       (lane_entry[l].fill),
+        .o_leaves     (lane_entry[l].leaves),
+        .o_rest_cancel(lane_entry[l].rest_cancel),
+        .o_agg_cancel (lane_entry[l].agg_cancel),
+        .o_agg_rem    (lane_entry[l].agg_rem),
+        .o_prev_valid (lane_entry[l].prev_valid),
+        .o_prev       (lane_entry[l].prev),
+        .o_next_valid (lane_entry[l].next_valid),
+        .o_next       (lane_entry[l].next),
+        .o_level_end  (lane_entry[l].level_end)
     );
   end
 
@@ -354,7 +359,7 @@ module lme_match_prorata
 
   a_no_entry_unowned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      out_valid[0] |-> owned_r[0] || flush_r[0]);
+      lane_entry[0].valid |-> owned_r[0] || flush_r[0]);
 
   // a level taken whole stays so through its fills
   logic whole_step;
