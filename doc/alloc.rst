@@ -276,7 +276,7 @@ twice these figures. No layout of the unit was made.
 A level that needs shares waits for its count pass, the sum pass and the
 divider before its first entry: about 2N + 42 cycles for N orders, less the
 part of the count pass that ran beside the fills ahead. The walk queue holds
-three levels, so that overlap is at most the fills of two levels. A sweep
+four levels, so that overlap is at most the fills of three levels. A sweep
 across levels of 8 orders taken whole and then a level taken in part misses
 two cycles a fill (``match_prorata_mixed``, see the matching core document). The request of an
 aggressor with a self-trade group is sent only when the level is the current

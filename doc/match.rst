@@ -264,7 +264,7 @@ Walk
 ====
 
 An aggressor walks the opposite side from its best price. The walk keeps a
-queue of three crossing levels, each empty, indexed (bucket lookup done) or
+queue of four crossing levels, each empty, indexed (bucket lookup done) or
 loaded (level record read), and a scan of the bitmap with the current word and
 one word read ahead. Each walk step can fill the order at the head of the first
 loaded level, read the level record of the first indexed level, look up the
@@ -465,15 +465,18 @@ beyond the first, largest gap 2). ``match_prorata_mixed`` sweeps four levels
 taken whole and then one taken in part, once where every share of the last
 level is zero and once where every order gets a share. With levels of 40
 orders ahead (``match_prorata_mixed_deep``) both sweeps fill at 2.00 cycles a
-fill beyond the first. With levels of 8 orders ahead they take 2.30 and 3.23,
-with gaps of 23 and 77 cycles where the walk reaches the level taken in part,
-and the test is listed among the known issues. The walk queue holds three
-levels, so the level taken in part is requested only when two levels remain
-ahead of it, 32 cycles of fills in that sweep, while its count pass takes one
-cycle an order and a level that needs shares adds the sum pass and the
-divider. ``match_prorata_two_books`` starts two aggressors back to back on two
-instruments whose levels of 40 orders need shares, and checks that the
-second's fills start before the first's end (they run one cycle apart).
+fill beyond the first. With levels of 8 orders ahead they take 2.07 and 2.97,
+with gaps of 7 and 61 cycles where the walk reaches the level taken in part,
+and the test is listed among the known issues. The walk queue holds four
+levels, so the level taken in part is requested when three levels remain
+ahead of it, 48 cycles of fills in that sweep. Its count pass takes one cycle
+an order, and a level that needs shares adds the sum pass and the divider,
+about 102 cycles for its 30 orders. That is more than the 64 cycles of fills
+of all four levels ahead, so a deeper queue alone cannot bring the second
+sweep to two cycles a fill. ``match_prorata_two_books`` starts two aggressors
+back to back on two instruments whose levels of 40 orders need shares, and
+checks that the second's fills start before the first's end (they run one
+cycle apart).
 
 Every test counts the steps each message takes, by kind of operation, from
 the issues of its context. In ``match_random_1`` (``make test``):

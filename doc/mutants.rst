@@ -63,6 +63,10 @@ level delete at count zero      ``lme_match_exec.sv`` 436-450                M05
 walker cancel of an ended       ``lme_match_exec.sv`` 146-147, 332-334       M058
 order
 state hash update               ``lme_match_hash.sv`` 48-95                  M059
+walk queue of four levels,      ``lme_match_prorata.sv`` 226-230             M075
+pick still queued
+walk queue of four levels,      ``lme_match_walk.sv`` 341-344                M076
+advance past a level
 ==============================  ===========================================  ====
 
 The walker's second row (M064) was drawn from its request decode and its

@@ -12,7 +12,7 @@ package lme_match_pkg;
   localparam int BMP_ADDR_W = 12 + 1 + WIDX_W;
   localparam int WAYS = 4;
   localparam int BUCKET_RAMS = 2;
-  localparam int SLOTS = 3;
+  localparam int SLOTS = 4;
 
   localparam logic [31:0] HASH_MUL_0 = 32'h9E3779B1;
   localparam logic [31:0] HASH_MUL_1 = 32'h85EBCA6B;

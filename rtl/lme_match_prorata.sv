@@ -217,13 +217,17 @@ module lme_match_prorata
   // the pick is a cycle old: its context must still be walking with the level queued, and
   // must not have been given a lane meanwhile
   always_comb begin
+    logic queued;
     pick_live = 1'b0;
+    queued = 1'b0;
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       if (pick_ctx_r == CTX_W'(i)) begin
         pick_live = walking(i_ctx[i]) && !owns[i];
-        pick_live &= (i_ctx[i].q[0].state == SLOT_LOADED && i_ctx[i].q[0].idx == pick_level_r)
-            || (i_ctx[i].q[1].state == SLOT_LOADED && i_ctx[i].q[1].idx == pick_level_r)
-            || (i_ctx[i].q[2].state == SLOT_LOADED && i_ctx[i].q[2].idx == pick_level_r);
+        queued = 1'b0;
+        for (int k = 0; k < SLOTS; k++) begin
+          queued |= i_ctx[i].q[k].state == SLOT_LOADED && i_ctx[i].q[k].idx == pick_level_r;
+        end
+        pick_live &= queued;
       end
     end
     pick_live &= pick_valid_r;

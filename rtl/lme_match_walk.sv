@@ -338,9 +338,10 @@ module lme_match_walk
 
     // advance the queue past a finished level
     if (level_done) begin
-      queue[0] = queue[1];
-      queue[1] = queue[2];
-      queue[2] = '0;
+      for (int k = 0; k < SLOTS - 1; k++) begin
+        queue[k] = queue[k+1];
+      end
+      queue[SLOTS-1] = '0;
     end
     if (queue[0].state == SLOT_LOADED && (level_done || !loaded_before)) begin
       n.order   = queue[0].rec.head;
