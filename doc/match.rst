@@ -25,7 +25,12 @@ module                  contents
 ``lme_match``           contexts, arbiter, step pipeline registers, book RAMs, init
                         sweep, output registers
 ``lme_match_issue``     issue stage: the reads of the next step of one context
-``lme_match_exec``      execute stage: the writes, outputs and next state of a step
+``lme_match_exec``      execute stage: the writes, outputs and next state of a step,
+                        with the remove, in-place replace and finish steps
+``lme_match_head``      execute stage of a head step: the crossing test and the
+                        decision of what a message does
+``lme_match_enter``     execute stage of an order coming to rest: the bucket lookup,
+                        a new level or the join at a level's tail
 ``lme_match_walk``      execute stage of a walk step
 ``lme_auction_walk``    auction walk of an uncrossing INSTR_PHASE, with its fill cursors
                         ``lme_auction_fill``, reader ``lme_auction_read`` and price
@@ -220,8 +225,14 @@ In the issue stage the arbiter picks a ready context, and ``lme_match_issue``
 computes that step's reads from the context state alone. The reads go to the
 RAMs in the same cycle, and the read plan is registered. In the next enabled
 cycle, the execute stage (``lme_match_exec``) takes the read data, writes the
-RAMs, drives the outputs and the context's next state. The context can issue
-again in the cycle after that.
+RAMs, drives the outputs and the context's next state. It takes the head step
+from ``lme_match_head``, a walk step from ``lme_match_walk`` and the entry of a
+resting order from ``lme_match_enter``, which also serves a head step whose
+order rests at once. The context can issue again in the cycle after that.
+
+The read data of every book RAM reach the execute stage and the auction walk
+as one ``book_rd_t`` record, with the fields ``hdr``, ``ord``, ``next``,
+``prev``, ``lvl``, ``way`` and ``bmp``.
 
 A step issues only when ``i_core_en`` is high, the init sweep has ended and no
 wrapper raises ``o_hold``. While a hold is up, the step already in the execute
@@ -253,7 +264,7 @@ Walk
 ====
 
 An aggressor walks the opposite side from its best price. The walk keeps a
-queue of three crossing levels, each empty, indexed (bucket lookup done) or
+queue of four crossing levels, each empty, indexed (bucket lookup done) or
 loaded (level record read), and a scan of the bitmap with the current word and
 one word read ahead. Each walk step can fill the order at the head of the first
 loaded level, read the level record of the first indexed level, look up the
@@ -328,7 +339,11 @@ unit is released and flushed when its owner executes the level's last entry
 or its walk ends.
 
 A fill step on the level of its unit takes the unit's next entry at issue. The
-issue stage reads the order record that the entry names, and the entry travels
+head entry of each unit is held as one ``lane_entry_t``, with a field for each
+of the unit's output ports (``valid``, ``rest_valid``, ``index``, ``fill``,
+``leaves``, ``rest_cancel``, ``agg_cancel``, ``agg_rem``, ``prev_valid``,
+``prev``, ``next_valid``, ``next`` and ``level_end``), and the entry that the
+issue takes is copied from it into ``alloc_t``. The issue stage reads the order record that the entry names, and the entry travels
 beside the read plan to the execute stage, which fills or cancels that order,
 unlinks it with the neighbours that the entry gives when it leaves the level,
 and writes the level record when the entry is the level's last. A context
@@ -450,15 +465,18 @@ beyond the first, largest gap 2). ``match_prorata_mixed`` sweeps four levels
 taken whole and then one taken in part, once where every share of the last
 level is zero and once where every order gets a share. With levels of 40
 orders ahead (``match_prorata_mixed_deep``) both sweeps fill at 2.00 cycles a
-fill beyond the first. With levels of 8 orders ahead they take 2.30 and 3.23,
-with gaps of 23 and 77 cycles where the walk reaches the level taken in part,
-and the test is listed among the known issues. The walk queue holds three
-levels, so the level taken in part is requested only when two levels remain
-ahead of it, 32 cycles of fills in that sweep, while its count pass takes one
-cycle an order and a level that needs shares adds the sum pass and the
-divider. ``match_prorata_two_books`` starts two aggressors back to back on two
-instruments whose levels of 40 orders need shares, and checks that the
-second's fills start before the first's end (they run one cycle apart).
+fill beyond the first. With levels of 8 orders ahead they take 2.07 and 2.97,
+with gaps of 7 and 61 cycles where the walk reaches the level taken in part,
+and the test is listed among the known issues. The walk queue holds four
+levels, so the level taken in part is requested when three levels remain
+ahead of it, 48 cycles of fills in that sweep. Its count pass takes one cycle
+an order, and a level that needs shares adds the sum pass and the divider,
+about 102 cycles for its 30 orders. That is more than the 64 cycles of fills
+of all four levels ahead, so a deeper queue alone cannot bring the second
+sweep to two cycles a fill. ``match_prorata_two_books`` starts two aggressors
+back to back on two instruments whose levels of 40 orders need shares, and
+checks that the second's fills start before the first's end (they run one
+cycle apart).
 
 Every test counts the steps each message takes, by kind of operation, from
 the issues of its context. In ``match_random_1`` (``make test``):

@@ -40,7 +40,10 @@ Rows drawn within one rule
 
 The matching core has a row for each rule below. Each row was drawn with
 ``LINES`` from the lines that carry out the rule, so the line is random among
-them and the fault comes from the fixed list as for any other row.
+them and the fault comes from the fixed list as for any other row. The ranges
+are those of the file when the row was drawn. Since the execute stage was
+split, M055, M056 and M058 sit in ``lme_match_head.sv``, and
+``dv/mutants.tsv`` gives every row's present file and line.
 
 ==============================  ===========================================  ====
 rule                            lines drawn among                            row
@@ -60,6 +63,10 @@ level delete at count zero      ``lme_match_exec.sv`` 436-450                M05
 walker cancel of an ended       ``lme_match_exec.sv`` 146-147, 332-334       M058
 order
 state hash update               ``lme_match_hash.sv`` 48-95                  M059
+walk queue of four levels,      ``lme_match_prorata.sv`` 226-230             M078
+pick still queued
+walk queue of four levels,      ``lme_match_walk.sv`` 341-344                M079
+advance past a level
 ==============================  ===========================================  ====
 
 The walker's second row (M064) was drawn from its request decode and its

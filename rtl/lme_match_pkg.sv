@@ -12,7 +12,7 @@ package lme_match_pkg;
   localparam int BMP_ADDR_W = 12 + 1 + WIDX_W;
   localparam int WAYS = 4;
   localparam int BUCKET_RAMS = 2;
-  localparam int SLOTS = 3;
+  localparam int SLOTS = 4;
 
   localparam logic [31:0] HASH_MUL_0 = 32'h9E3779B1;
   localparam logic [31:0] HASH_MUL_1 = 32'h85EBCA6B;
@@ -81,6 +81,17 @@ package lme_match_pkg;
     summary_t [1:0] summary;
     pos_t base_index;
   } hdr_t;
+
+  // read data of one step, from every book RAM
+  typedef struct packed {
+    hdr_t hdr;
+    ord_rec_t ord;
+    oidx_t next;
+    oidx_t prev;
+    lvl_rec_t lvl;
+    way_t [BUCKET_RAMS-1:0][WAYS-1:0] way;
+    word_t [1:0] bmp;
+  } book_rd_t;
 
   typedef enum logic [2:0] {
     STEP_HEAD,
@@ -356,6 +367,11 @@ package lme_match_pkg;
     );
   endfunction
 
+  // a walker cancel reports nothing and returns gone when its order has ended
+  function automatic logic walker_cancel(core_msg_t msg);
+    return msg.kind == KIND_GATEWAY && msg.msg_type == MSG_CANCEL && msg.scope == WALK_SCOPE;
+  endfunction
+
   function automatic ctx_t start_walk(ctx_t from, logic dry);
     ctx_t to;
     to = from;
@@ -404,6 +420,12 @@ package lme_match_pkg;
     pos_t ladder_mask;
     ladder_mask = (pos_t'(1) << ladder_bits) - pos_t'(1);
     return (relative + base_index) & ladder_mask;
+  endfunction
+
+  function automatic pos_t relative_pos(pos_t cidx, pos_t base_index, int unsigned ladder_bits);
+    pos_t ladder_mask;
+    ladder_mask = (pos_t'(1) << ladder_bits) - pos_t'(1);
+    return (cidx - base_index) & ladder_mask;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
