@@ -33,6 +33,11 @@ module lme_div #(
   logic [DIVISOR_W-1:0] remainder_r[STAGES+1];
   logic [QUOTIENT_W-1:0] work_r[STAGES+1];
 
+  // two quotient bits a stage are chosen by three compares side by side, against the divisor,
+  // twice it and three times it, so that a stage has one carry chain rather than two in a row
+  localparam bit RADIX4 = BITS_PER_STAGE == 2;
+  localparam int TRIAL_W = DIVISOR_W + 2;
+
   // input check: the quotient fits when dividend >> QUOTIENT_W is below the divisor
   logic [PAD_W-1:0] dividend_pad;
   logic [HIGH_W-1:0] dividend_high;
@@ -60,6 +65,20 @@ module lme_div #(
     end
   end
 
+  // three times the divisor, carried beside it
+  if (RADIX4) begin : g_triple
+    logic [TRIAL_W-1:0] triple_r[STAGES+1];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en) begin
+        triple_r[0] <= TRIAL_W'(i_divisor) + (TRIAL_W'(i_divisor) << 1);
+        for (int s = 0; s < STAGES; s++) begin
+          triple_r[s+1] <= triple_r[s];
+        end
+      end
+    end
+  end
+
   // compare-subtract stages
   for (genvar s = 0; s < STAGES; s++) begin : g_stage
     localparam int STEPS = (QUOTIENT_W - s * BITS_PER_STAGE < BITS_PER_STAGE) ?
@@ -68,18 +87,46 @@ module lme_div #(
     logic [ DIVISOR_W-1:0] remainder_nxt;
     logic [QUOTIENT_W-1:0] work_nxt;
 
-    always_comb begin
-      logic [DIVISOR_W:0] trial;
-      remainder_nxt = remainder_r[s];
-      work_nxt = work_r[s];
-      for (int step = 0; step < STEPS; step++) begin
-        trial = {remainder_nxt, work_nxt[QUOTIENT_W-1]};
-        work_nxt = work_nxt << 1;
-        if (trial >= {1'b0, divisor_r[s]}) begin
-          trial = trial - {1'b0, divisor_r[s]};
-          work_nxt[0] = 1'b1;
-        end
+    if (RADIX4 && STEPS == 2) begin : g_radix4
+      logic [TRIAL_W-1:0] trial;
+      logic [  TRIAL_W:0] less_one;
+      logic [  TRIAL_W:0] less_two;
+      logic [  TRIAL_W:0] less_three;
+
+      // the remainder stays below the divisor, so the trial is below four times it
+      assign trial = {remainder_r[s], work_r[s][QUOTIENT_W-1-:2]};
+      assign less_one = {1'b0, trial} - (TRIAL_W + 1)'(divisor_r[s]);
+      assign less_two = {1'b0, trial} - ((TRIAL_W + 1)'(divisor_r[s]) << 1);
+      assign less_three = {1'b0, trial} - (TRIAL_W + 1)'(g_triple.triple_r[s]);
+
+      always_comb begin
+        work_nxt = work_r[s] << 2;
         remainder_nxt = trial[DIVISOR_W-1:0];
+        if (!less_three[TRIAL_W]) begin
+          work_nxt[1:0] = 2'd3;
+          remainder_nxt = less_three[DIVISOR_W-1:0];
+        end else if (!less_two[TRIAL_W]) begin
+          work_nxt[1:0] = 2'd2;
+          remainder_nxt = less_two[DIVISOR_W-1:0];
+        end else if (!less_one[TRIAL_W]) begin
+          work_nxt[1:0] = 2'd1;
+          remainder_nxt = less_one[DIVISOR_W-1:0];
+        end
+      end
+    end else begin : g_radix2
+      always_comb begin
+        logic [DIVISOR_W:0] trial;
+        remainder_nxt = remainder_r[s];
+        work_nxt = work_r[s];
+        for (int step = 0; step < STEPS; step++) begin
+          trial = {remainder_nxt, work_nxt[QUOTIENT_W-1]};
+          work_nxt = work_nxt << 1;
+          if (trial >= {1'b0, divisor_r[s]}) begin
+            trial = trial - {1'b0, divisor_r[s]};
+            work_nxt[0] = 1'b1;
+          end
+          remainder_nxt = trial[DIVISOR_W-1:0];
+        end
       end
     end
 
