@@ -193,9 +193,11 @@ module lme_match
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
       .NUM_ORDERS     (NUM_ORDERS),
       .NUM_LEVELS     (NUM_LEVELS),
-      .LADDER_TICKS   (LADDER_TICKS)
+      .LADDER_TICKS   (LADDER_TICKS),
+      .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_issue (
-      .i_ctx         (grant_ctx),
+      .i_ctx         (ctx_q),
+      .i_grant_index (grant_index),
       .i_auction_plan(auction_plan),
       .o_plan        (issue_plan)
   );
