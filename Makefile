@@ -58,7 +58,7 @@ help:
 	@echo "make lint | elab | test [TESTS=glob GROUPS=list SIM=verilator] | mutants [IDS=...] | ci"
 	@echo "make test-verilator [TESTS=glob]"
 	@echo "make perf [TESTS=glob]"
-	@echo "make model | synth | formal | pnr | coverage | versions | clean"
+	@echo "make model | synth [SYNTH_RUNS='builds, unit tops or lme_match_<build>'] | formal | pnr | coverage | versions | clean"
 
 lint:
 	@$(call check_tops,lint)
@@ -105,9 +105,17 @@ model:
 SYNTH_RUNS := $(if $(wildcard $(equities_FILES)),$(BUILDS),$(SYNTH_TOPS))
 unit_list = { echo rtl/lme_pkg.sv; $(if $(wildcard rtl/$(1)_pkg.sv),echo rtl/$(1)_pkg.sv;) echo rtl/$(1).sv; \
 	echo -y rtl; echo -y rtl/macros; echo +libext+.sv; } > $(2)
+
+# a unit run at a build's sizes is named <unit>_<build>, such as lme_match_futures; the build's
+# parameters that the unit lacks are left out
+UNIT_BUILD_RUNS := $(foreach b,$(BUILDS),lme_match_$(b))
+$(foreach b,$(BUILDS),$(eval lme_match_$(b)_TOP := lme_match)$(eval lme_match_$(b)_PARAMS := $(filter-out -GNUM_GATEWAYS=%,$($(b)_PARAMS))))
+synth_top = $(or $($(1)_TOP),$(1))
+
 synth_cmd = $(if $(filter $(1),$(BUILDS)),$(SYNTH_SCRIPT) lme_top $($(1)_FILES) syn/lme_top.sdc $(BUILD)/synth/$(1) $($(1)_PARAMS),\
-	mkdir -p $(BUILD)/synth/$(1) && $(call unit_list,$(1),$(BUILD)/synth/$(1)/files.f) \
-	&& $(SYNTH_SCRIPT) $(1) $(BUILD)/synth/$(1)/files.f syn/lme_top.sdc $(BUILD)/synth/$(1))
+	mkdir -p $(BUILD)/synth/$(1) && $(call unit_list,$(call synth_top,$(1)),$(BUILD)/synth/$(1)/files.f) \
+	&& $(SYNTH_SCRIPT) $(call synth_top,$(1)) $(BUILD)/synth/$(1)/files.f syn/lme_top.sdc $(BUILD)/synth/$(1) \
+	$(if $(filter $(1),$(UNIT_BUILD_RUNS)),$($(1)_PARAMS)))
 
 synth:
 	@mkdir -p $(BUILD)/synth; pass=0; fail=0; \
