@@ -403,6 +403,21 @@ module lme_pretrade
       .o_part        (part_new)
   );
 
+  // price less the ladder base, with both upper halves worked out beside the lower half and
+  // picked by its borrow; a single 65-bit subtract in this stage was seen to miss the clock
+  localparam int DIFF_LOW_W = PRICE_W / 2;
+  localparam int DIFF_HIGH_W = DIFF_W - DIFF_LOW_W;
+
+  logic [DIFF_LOW_W:0] diff_low;
+  logic [DIFF_HIGH_W-1:0] price_high;
+  logic [DIFF_HIGH_W-1:0] base_high;
+  logic [DIFF_HIGH_W-1:0] diff_high;
+
+  assign diff_low   = {1'b0, m.price[DIFF_LOW_W-1:0]} - {1'b0, instr.ladder_base[DIFF_LOW_W-1:0]};
+  assign price_high = {m.price[PRICE_W-1], m.price[PRICE_W-1:DIFF_LOW_W]};
+  assign base_high  = {instr.ladder_base[PRICE_W-1], instr.ladder_base[PRICE_W-1:DIFF_LOW_W]};
+  assign diff_high  = diff_low[DIFF_LOW_W] ? price_high + ~base_high : price_high - base_high;
+
   // a table written by an admin command passes its new fields down the pipeline
   always_comb begin
     table_check = '0;
@@ -420,7 +435,7 @@ module lme_pretrade
     table_check.band_ticks = instr.band_ticks;
     table_check.ref_pos = instr.ref_pos;
     table_check.base_index = instr.base_index;
-    table_check.diff = diff_t'(m.price) - diff_t'(instr.ladder_base);
+    table_check.diff = {diff_high, diff_low[DIFF_LOW_W-1:0]};
     table_check.phase = write_instr ? instr_new.phase : instr.phase;
     table_check.protect_ticks = write_instr ? instr_new.protect_ticks : instr.protect_ticks;
     table_check.min_alloc = write_instr ? instr_new.min_alloc : instr.min_alloc;
