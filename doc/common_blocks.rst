@@ -263,7 +263,11 @@ lme_div
 A pipelined unsigned restoring divider that accepts one division in every
 enabled cycle. The input stage checks for overflow and registers the
 operands. Each following stage computes ``BITS_PER_STAGE`` quotient bits, each
-by one compare and subtract of ``DIVISOR_W + 1`` bits. The latency is
+by one compare and subtract of ``DIVISOR_W + 1`` bits. With two bits per
+stage the pair is chosen instead by three compares side by side, of the
+remainder with the next two dividend bits against one, two and three times
+the divisor, so that a stage holds one carry chain. Three times the divisor
+is formed at the input and carried down the stages. The latency is
 ``1 + ceil(QUOTIENT_W / BITS_PER_STAGE)`` enabled cycles: a division presented
 in enabled cycle t is seen on the outputs in enabled cycle t plus the latency,
 and the outputs hold while ``i_en`` is low.
