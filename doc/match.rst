@@ -217,7 +217,10 @@ Step pipeline
 =============
 
 In the issue stage the arbiter picks a ready context, and ``lme_match_issue``
-computes that step's reads from the context state alone. The reads go to the
+computes that step's reads from the context state alone. It works out the
+next step's reads of every context at once, each from that context's own
+registers, and the grant selects one plan, so that the bucket hash and the
+bitmap scan run beside the arbiter rather than after it. The reads go to the
 RAMs in the same cycle, and the read plan is registered. In the next enabled
 cycle, the execute stage (``lme_match_exec``) takes the read data, writes the
 RAMs, drives the outputs and the context's next state. The context can issue
