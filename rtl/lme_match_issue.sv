@@ -32,12 +32,6 @@ module lme_match_issue
     return bidx_t'(hash >> (32 - BUCKET_W));
   endfunction
 
-  function automatic bidx_t bucket_of_sum(key_t word_key, logic [5:0] bit_index, logic [31:0] mul);
-    logic [31:0] hash;
-    hash = level_hash(word_key, mul) + 32'(bit_index) * mul;
-    return bidx_t'(hash >> (32 - BUCKET_W));
-  endfunction
-
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side,
                                             logic [WORD_W-1:0] word);
@@ -72,8 +66,6 @@ module lme_match_issue
     logic [LADDER_W-1:0] limit;
     logic [LADDER_W-1:0] cidx;
     key_t key;
-    key_t word_key;
-    bidx_t [BUCKET_RAMS-1:0] walk_bucket;
 
     plan_t plan;
 
@@ -177,13 +169,7 @@ module lme_match_issue
     end
 
     assign cidx = position + {base_word, 6'd0};
-    assign key = {ctx.msg.instrument, opposite, pos_t'(cidx)};
-
-    // walk bucket: the hash is a product modulo 2^32, so the key's word part is hashed beside
-    // the bit scan and the found bit's share is added last
-    assign word_key = {ctx.msg.instrument, opposite, pos_t'({found_word + base_word, 6'd0})};
-    assign walk_bucket[0] = bucket_of_sum(word_key, found_bit, HASH_MUL_0);
-    assign walk_bucket[1] = bucket_of_sum(word_key, found_bit, HASH_MUL_1);
+    assign key  = {ctx.msg.instrument, opposite, pos_t'(cidx)};
 
     always_comb begin
       plan = '0;
@@ -244,7 +230,8 @@ module lme_match_issue
             plan.found_word = scan.sw_bits;
             plan.bkt_rd = 1'b1;
             plan.key = key;
-            plan.bkt_addr = walk_bucket;
+            plan.bkt_addr[0] = bucket_of(key, HASH_MUL_0);
+            plan.bkt_addr[1] = bucket_of(key, HASH_MUL_1);
           end
 
           // prefetch of the next occupied word, or the end of the scan
