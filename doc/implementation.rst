@@ -67,9 +67,11 @@ Synthesis
 ``make synth`` synthesizes the shipped builds (``equities`` and ``futures``)
 at full size once their file lists exist, and otherwise each unit top of
 ``SYNTH_TOPS`` (``syn/pnr.mk``) at its own default sizes. ``SYNTH_RUNS``
-overrides the list. Every register keeps its polarity, so that equivalence
-checks can pair registers. Each run writes into ``build/synth/<build or
-top>/``:
+overrides the list. It also takes ``lme_match_equities`` and
+``lme_match_futures``, which synthesize ``lme_match`` alone with the
+parameters of that build. ``SYNTH_THREADS`` (8 by default) sets the threads
+of a run. Every register keeps its polarity, so that equivalence checks can
+pair registers. Each run writes into ``build/synth/<run>/``:
 
 ================  ============================================================
 file              contents
@@ -166,7 +168,7 @@ the reduced sizes NUM_GATEWAYS 2, NUM_INSTRUMENTS 4, NUM_ORDERS 1024,
 NUM_LEVELS 1024, LADDER_TICKS 512, NUM_PARTICIPANTS 16, NUM_CONTEXTS 4,
 HOLD_DEPTH 16, PENDING_DEPTH 16 and REPORT_DEPTH 16. Many arrays of the top
 do not scale with these sizes, so the reduced equities top still synthesizes
-to 634,105 cells (164,793 registers, 195 macros).
+to 646,587 cells (166,472 registers, 195 macros).
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -218,21 +220,165 @@ Results
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
-synthesis figures at full size were measured before the auction unit and
-pro-rata allocation joined the matching core. The layouts of the units are
-of the present design. The reduced builds were synthesized before the
-mass-cancel arbitration reached the dispatcher and the matching core, and
-were not synthesized again. With the auction unit and before the
-pro-rata changes, ``make synth SYNTH_RUNS=lme_match`` gave +61 ps on the
-layout estimate and -1,362 ps with an ideal clock, on a path from the execute
-stage's context index to the order store's read address.
+layouts of the units are of the present design.
 
 Synthesis
 ~~~~~~~~~
 
-``make synth SYNTH_RUNS=equities`` on the present design, with the auction
-unit, pro-rata allocation and the mass-cancel arbitration, and three threads,
-gave:
+The runs of this part used two threads (``SYNTH_THREADS=2``) on a shared and
+heavily loaded machine, so their run times are far above those of an idle
+one. The peak memory is the largest resident size of the run as measured by
+``/usr/bin/time -v``. The reduced builds are synthesized by the synthesis step
+of ``make pnr``, run alone with the same command (``tools/synth.sh`` on
+``lme_top`` with ``equities_PNR_PARAMS`` or ``futures_PNR_PARAMS``).
+
+At full size, ``lme_match`` alone at the sizes of each build gave, on the
+design before the changes below (before), with the changes and the split
+walk hash that was later taken out (split), and on the final design (final):
+
+==============================  =======  =========  ======  ==========  ==========  ===========  ========  ======
+run                             cells    registers  macros  area (um2)  slack (ps)  ideal clock  time      memory
+==============================  =======  =========  ======  ==========  ==========  ===========  ========  ======
+``lme_match_equities``, before  204,379  43,572     464     1,368,955   105         -1,552       4.1 min   1.3 GB
+``lme_match_equities``, split   227,213  43,572     464     1,371,395   60          -1,555       9.7 min   1.5 GB
+``lme_match_equities``, final   224,920  43,572     464     1,371,220   84          -1,393       4.8 min   1.5 GB
+``lme_match_futures``, split    302,051  62,476     324     1,007,898   77          -409         12.3 min  1.8 GB
+``lme_match_futures``, final    301,808  62,476     324     1,007,757   -49         -395         4.0 min   1.8 GB
+==============================  =======  =========  ======  ==========  ==========  ===========  ========  ======
+
+Each row is ``make synth SYNTH_RUNS=<run>``. The run before the changes was
+``make synth SYNTH_RUNS=lme_match`` on a copy of the tree, which has the
+equities sizes as its defaults. The macros at the equities sizes are 392
+fakeram7_2048x39 and 72 fakeram7_256x32, and at the futures sizes 284
+fakeram7_2048x39, 32 fakeram7_256x32 and 8 fakeram7_64x28.
+
+At the equities sizes the worst path with an ideal clock runs from the
+execute context index through the ready mask, the arbiter and the selected
+plan to the order store's read address, and then through one gate with no
+buffers to 64 macro address pins. Before the changes the logic took
+2,278 ps and the gate 2,300 ps. In the final run they took 2,112 ps and
+2,306 ps. The issue plans leave the arbiter and the select on this path and
+cost some 20,500 cells with eight contexts. The earlier runs of ``make synth
+SYNTH_RUNS=lme_match`` had -1,196 ps on the same kind of path before the
+auction unit and -1,362 ps with it, before the pro-rata and mass-cancel
+changes. The latest path by the layout estimate is a read of a level bucket
+way, from the execute stage's valid flag before the changes and from a
+context register through the walk's hash after them, with 105 ps and 84 ps
+to spare.
+
+At the futures sizes the final run misses the layout estimate by 49 ps, on
+a stage of the pro-rata allocation's divider (``u_alloc.u_div``, one quotient
+bit a stage, a 49-bit compare and subtract), which none of the changes here
+touched. The split run, which differs from it only in the walk hash, met the
+estimate with 77 ps to spare, with its latest path from a context register
+to the pro-rata unit's pick register. The synthesis tool calls such a miss
+(1.6%) within the 3% by which layouts part from its estimate. A stage that
+subtracts once and takes the compare from the borrow gave -48 ps (the same
+target, 298,187 cells, 3.2 minutes) and was not kept. The worst path with an
+ideal clock is in the pro-rata scan (``u_scan.peak_high_r``), in both runs.
+The issue paths are not among the five worst ends there, so each is within
+about 390 ps with an ideal clock.
+
+The whole futures build was not synthesized at full size. The first attempt
+(``make synth SYNTH_RUNS=futures``, on the design before these changes) was
+ended by the kernel's out-of-memory killer after 23 minutes, at 7.5 GB, when
+the machine's memory ran out under the other jobs on it. The second, after
+the changes, had used 2.3 minutes of processor time in its first 12 minutes
+and was stopped, because at that share of a core it could not have ended in
+the time left. The whole equities build was not synthesized again either.
+Its last full-size figures, before these changes, are at the end of this
+part.
+
+The reduced builds, on the final design (with the changes below to the
+pre-trade table stage, the divider and the issue plans), gave:
+
+========  =======  =========  ======  ==========  ==========  ===========  ========  ======
+build     cells    registers  macros  area (um2)  slack (ps)  ideal clock  time      memory
+========  =======  =========  ======  ==========  ==========  ===========  ========  ======
+equities  646,587  166,472    195     148,842     112         -190         22.6 min  3.7 GB
+futures   718,790  183,994    219     168,871     11          -225         32.7 min  4.3 GB
+========  =======  =========  ======  ==========  ==========  ===========  ========  ======
+
+The macros are 104 fakeram7_256x32, 72 fakeram7_64x28, 6 fakeram7_64x256 and
+13 fakeregfile_32x46 in the equities build, and 128 fakeram7_256x32 and the
+same others in the futures build. Both now meet the layout estimate, where
+equities missed by 73 ps and futures by 7 ps. The latest path of the
+equities build by the layout estimate, and its worst with an ideal clock, is
+the issue path of ``lme_match`` from a context register through the walk's
+bit scan and bucket hash to the read register of a level bucket way (-441 ps
+with an ideal clock before the issue plans). In the futures build the latest
+path by the layout estimate runs from an order store bank's read flag to a
+part register of the pro-rata allocation, and the worst with an ideal clock
+is in the pro-rata scan (``u_scan.peak_low_r``), both outside the paths
+changed here. The futures build has grown by 41,499 cells since its last
+synthesis, most of it from the pro-rata and mass-cancel work merged in the
+meantime.
+
+Paths mended
+   Pre-trade table stage. The equities miss was the price difference of the
+   table stage (``check_r[0].diff``, from the stage 0 message register), one
+   65-bit subtract that the synthesis tool built as a ripple chain. The lower
+   32 bits are now subtracted beside both possible upper halves, and the
+   lower half's borrow picks one. ``lme_pretrade`` alone at the reduced sizes
+   (NUM_INSTRUMENTS 4, NUM_PARTICIPANTS 16, LADDER_TICKS 512, by
+   ``tools/synth.sh``) had that path at +88 ps before the change.
+
+   Divider. The futures miss was a stage of the lot-size divider, whose two
+   quotient bits were two compare-and-subtract steps in a row. A stage of two
+   bits now compares against one, two and three times the divisor side by
+   side (the Common blocks document). The latency is unchanged.
+
+   Issue plans. The issue path of ``lme_match`` ran from the execute context
+   index through the ready mask, the arbiter and the context select, then the
+   walk's bit scan and the bucket hash, to a bucket way's read address. The
+   plan of every context is now worked out from that context's own registers
+   and the grant selects one (the Matching core document), so the hash no
+   longer follows the arbiter. The reduced equities build went from -441 ps
+   to -190 ps with an ideal clock, its worst path now starting at a context
+   register instead of the execute context index. The build has 12,482 more
+   cells and 1,679 more registers than at its last synthesis, which came
+   before the mass-cancel arbitration, so the cost of the plans alone was
+   not measured. The new registers are mostly the dividers' copies of three
+   times the divisor.
+
+   Walk hash. The level hash is a product modulo 2^32, so the walk's key can
+   be hashed as its word part, which is known beside the bit scan, plus the
+   found bit times the multiplier, leaving one add after the scan. This
+   second attempt made the reduced equities build slower (+14 ps on the
+   layout estimate and -294 ps with an ideal clock, against +112 ps and
+   -190 ps, 651,935 cells, 12.1 minutes, 3.6 GB), so it was taken out again.
+   The split runs above have it.
+
+No stage was added, so every cycle figure is unchanged. The tests of the
+touched units and the top-level figures were run before the changes and on
+the final design (the runs with the split hash gave the same figures):
+
+=========================================  ===================  ===================
+test (make target)                         before               after
+=========================================  ===================  ===================
+top_latency (``make test``)                41 cycles            41 cycles
+top_latency_futures (``make test``)        41 cycles            41 cycles
+top_fill_sweep (``make test``)             2.00 a fill          2.00 a fill
+top_fill_sweep_futures (``make test``)     2.00 a fill          2.00 a fill
+top_throughput, 20,000 messages            3.010 a message      3.010 a message
+top_throughput_futures, 20,000 messages    3.137 a message      3.137 a message
+pretrade_*, common_div* (``make test``)    8 passed             11 passed
+match_* (``make test``)                    27 passed            27 passed
+=========================================  ===================  ===================
+
+The throughput rows are the test lines of ``make perf`` with
+``+messages=20000``, run from a copy of the list (60,198 and 62,747 cycles in
+both runs). The three new ``common_div`` lines test the two-bit stage at the
+widths of the pre-trade dividers. A divider whose second-bit choice was
+planted wrong, a price difference with the wrong upper half and a walk hash
+with the wrong bit were each run on a copy, and each failed every test run on
+it (``common_div_lot``, ``common_div_q14`` and ``pretrade_random``; the four
+``pretrade`` tests; ``match_directed`` and ``match_random_1``, both on the
+execute stage's assertion that a walk's bucket lookup hits).
+
+Earlier, ``make synth SYNTH_RUNS=equities`` on the design with the auction
+unit, pro-rata allocation and the mass-cancel arbitration, and before the
+changes above, gave, with three threads:
 
 ========  =========  ==========  ======  ============  ==========  ===========
 build     cells      registers   macros  area (um2)    slack (ps)  ideal clock
@@ -381,18 +527,12 @@ reduced equities build took 66 minutes to the end of global placement).
 Shipped builds
 ~~~~~~~~~~~~~~
 
-The equities build at reduced size synthesizes to 634,105 cells (164,793
-registers, area 147,268 um2) and 195 macros (104 fakeram7_256x32, 72
-fakeram7_64x28, 6 fakeram7_64x256, 13 fakeregfile_32x46). Its synthesis
-misses the layout estimate by 73 ps, on a path of ``lme_pretrade`` from the
-first stage's message register to a check register. With an ideal clock the
-worst path (-441 ps) is the issue path of ``lme_match`` from the execute
-context index through the bucket hash to the read register of a level bucket
-way, which is built from flops at this size, the path on which ``lme_match``
-alone missed by 93 ps.
-Synthesis took 21 minutes with three threads. It is the synthesis step of
-``make pnr``, run with the same command ahead of the layout, which then took
-its netlist through ``PNR_KEEP_SYNTH=1``.
+The reduced builds' synthesis figures are those of the Synthesis part above.
+Before its changes, the equities build at reduced size synthesized to 634,105
+cells (164,793 registers, area 147,268 um2) in 21 minutes with three threads,
+and missed the layout estimate by 73 ps. That synthesis is the synthesis step
+of ``make pnr``, run with the same command ahead of the layout, which then
+took its netlist through ``PNR_KEEP_SYNTH=1``.
 
 Its layout (``make pnr PNR_TOPS=equities PNR_KEEP_SYNTH=1 JOBS=3 PNR_JOBS=1``)
 was stopped after global placement, which ended 66 minutes after the flow
@@ -401,40 +541,56 @@ clock-tree figure was measured for ``lme_top``, so the SDC table has none, and
 that run used a provisional one (early 180 ps, late 480 ps) that was not
 committed.
 
-The futures build at reduced size synthesizes, by the same command, to
-677,291 cells (173,583 registers, area 157,247 um2) and 207 macros (116
-fakeram7_256x32, 72 fakeram7_64x28, 6 fakeram7_64x256, 13 fakeregfile_32x46).
-It misses the layout estimate by 7 ps, on a stage of the lot-size divider of
-``lme_pretrade``, and with an ideal clock by 352 ps, on a stage of the
-reference-price divider of the same unit. Synthesis took 10 minutes with
-three threads. It was not laid out.
+The futures build at reduced size was not laid out. Before the changes of the
+Synthesis part it synthesized to 677,291 cells and missed the layout estimate
+by 7 ps.
 
-The netlists of both reduced builds ran the top-level smoke test from
-unknown values with the command of the X check step (run by hand, since no
+The netlists of both reduced builds of the Synthesis part (before the walk's
+split hash) ran the top-level smoke test from unknown values with the command
+of the X check step (``pnr_xcheck`` of the Makefile, run by hand, since no
 layout reached that step). Both passed: 6 journal records, 4 reports and 3
 market data records judged by the model and scoreboard with no error, and no
-control output unknown over the 64 cycles after reset. Each run took under
-two minutes and 1.5 GB.
+control output unknown over the 64 cycles after reset. The two runs took 5.7
+minutes together on the loaded machine, in at most 1.5 GB. The netlists of
+the earlier runs had passed the same check.
 
 Known issues
 ~~~~~~~~~~~~
 
-* ``lme_match`` at full size meets the layout estimate (+42 ps) but misses by
-  1,196 ps with an ideal clock (``make synth SYNTH_RUNS=lme_match``), on the
-  issue path to the order store's read address. This is the second attempt
-  at this clock for that step, and -1,196 ps is its best figure.
+* ``lme_match`` at full size meets the layout estimate at the equities sizes
+  (+84 ps) but misses with an ideal clock by 1,393 ps at
+  the equities sizes (``make synth SYNTH_RUNS=lme_match_equities``), against
+  1,552 ps before the issue plans, on the path from the execute context index
+  to the order store's read address, of which 2,306 ps is one gate driving 64
+  macro address pins with no buffers. The read address has to reach the
+  macros in the issue cycle, so only buffering by the layout, or a stage that
+  costs a cycle of every step, would shorten it. The issue path through the
+  walk's bucket hash has had two attempts here (the plans and the split
+  hash). Its best figure is -190 ps with an ideal clock in the reduced
+  equities build (the synthesis step of ``make pnr``), with the plans and
+  without the split hash, which is the final design.
+* ``lme_match`` at the futures sizes misses the layout estimate by 49 ps
+  (``make synth SYNTH_RUNS=lme_match_futures``), on a stage of the pro-rata
+  allocation's divider, after meeting it by 77 ps in a run that differed
+  only in the walk hash. One attempt at that stage was made (-48 ps). The
+  whole futures build would take that unit, so it may miss at full size too,
+  which was not measured.
 * ``lme_match`` at reduced size was not laid out under the port clock. Its
   last layout failed hold at BC by 6.13 ps (``make pnr``), and its
   equivalence check did not finish.
-* The reduced builds miss the synthesis tool's layout estimate, equities by
-  73 ps and futures by 7 ps, both in ``lme_pretrade``. The equities layout was
-  stopped after global placement, and the futures build was not laid out.
+* The reduced builds now meet the synthesis tool's layout estimate, equities
+  with 112 ps and futures with 11 ps to spare, where they missed by 73 ps and
+  7 ps. The futures margin is small, on a path from the order store into the
+  pro-rata allocation. The equities layout was stopped after global
+  placement, and the futures build was not laid out.
 * The hold slack at BC of the units is small (+2.84 ps in ``lme_seq``)
   against the 10 ps margin that the flow repairs to, because the flow's
   estimated parasitics read faster than the extracted ones.
-* The futures build was not synthesized again at full size. The equities
-  build meets the layout estimate (+64 ps) but misses by 1,772 ps with an
-  ideal clock, in a report egress.
+* Neither shipped build was synthesized whole at full size on the present
+  design. The futures runs ended by running out of the machine's memory and,
+  the second time, for time. The equities build met the layout estimate
+  (+64 ps) and missed by 1,772 ps with an ideal clock, in a report egress,
+  before the changes of the Synthesis part.
 
 Not run
 -------
@@ -444,8 +600,9 @@ Not run
   time, and the futures layout was not started.
 * ``lme_match`` was not laid out again, and its equivalence check did not
   finish.
-* ``make synth`` at full size was not run on the present design for the
-  futures build, for time.
+* ``make synth`` at full size was not run to its end on the present design
+  for either build: the futures runs stopped as described in the Synthesis
+  part, and the equities run was not started, for time.
 * Units other than the five named in the layout tables were synthesized at
   full size only.
 * No DRC or LVS beyond the router's own check was run, since the platform has
