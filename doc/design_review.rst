@@ -30,12 +30,12 @@ First review
      - Instruments share level buckets. Live and replay interleave two instruments differently, so one run rejects for bucket full and the other does not.
      - high
      - The core advances under one enable and replay takes each record at its journaled core cycle. Two-choice hashing over two bucket RAMs.
-     - match_buckets (unit, both buckets full), top_replay_buckets and top_replay_fut_buckets (eight instruments filling 1,024 levels with LEVELS_FULL rejects, the live run replayed from reset and every stream compared byte for byte). top_replay_buckets passes. top_replay_fut_buckets gives identical streams and hashes but fails an assertion of the pro-rata allocation unit in replay (known issues).
+     - match_buckets (unit, both buckets full), top_replay_buckets and top_replay_fut_buckets (eight instruments filling 1,024 levels with LEVELS_FULL rejects, the live run replayed from reset and every stream compared byte for byte). Both pass. top_replay_buckets runs in ``make test`` and top_replay_fut_buckets in ``make perf``.
    * - 3
      - Replay is not byte-identical: sweeps on two instruments interleave differently, and ingress rejects were not journaled.
      - high
      - Core-cycle determinism as in 2. Ingress rejects are sequenced, journaled and reported by the event generator.
-     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal), and the top-level replay tests of ``dv/tests.d/top_replay.list`` (both builds at three points, with ingress rejects, sweeps, mass cancels and link drops on several instruments), which compare every report stream, the market data and the state hash at every checkpoint with the live run. The equities tests pass, and top_replay_err_* check the outputs ahead of a faulty record of each replay error code. Most futures tests fail an assertion of the pro-rata allocation unit in replay, with identical streams (known issues).
+     - replay_roundtrip (journal into the replay reader), dispatch_mixed (dispatcher replay of its own journal), and the top-level replay tests of ``dv/tests.d/top_replay.list`` (both builds at three points, with ingress rejects, sweeps, mass cancels and link drops on several instruments), which compare every report stream, the market data and the state hash at every checkpoint with the live run. The tests of both builds pass, and top_replay_err_* check the outputs ahead of a faulty record of each replay error code.
    * - 4
      - Four-message hold-back FIFOs mark a burst late and let a larger timestamp pass.
      - high
@@ -45,7 +45,7 @@ First review
      - Pro-rata spends a step on every order of a level, zero shares included.
      - high
      - The allocation unit scans the level from a mirror at one order per cycle, and the core steps only on orders that receive quantity.
-     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation), top_prorata_sweep (futures build: 2.00 cycles a fill at the resting orders' egress, 1,000 orders that each get a share), top_prorata_scan (futures build: 1.00 cycle an order from ack to last output, levels of 100 and 1,000 orders where every share is zero, where it was 2.00 before the later decision below). Levels taken whole fill in time order at 2.00 cycles a fill (match_prorata_whole, top_fill_sweep_futures), the futures build runs one million messages at 3.009 cycles a message (top_throughput_futures, ``make perf``), and a sweep of levels of 8 orders taken whole into a level taken in part misses at 2.30 to 3.23 cycles a fill (match_prorata_mixed, a known issue).
+     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation), top_prorata_sweep (futures build: 2.00 cycles a fill at the resting orders' egress, 1,000 orders that each get a share), top_prorata_scan (futures build: 1.00 cycle an order from ack to last output, levels of 100 and 1,000 orders where every share is zero, where it was 2.00 before the later decision below). Levels taken whole fill in time order at 2.00 cycles a fill (match_prorata_whole, top_fill_sweep_futures), the futures build runs one million messages at 3.009 cycles a message (top_throughput_futures, ``make perf``), and a sweep of levels of 8 orders taken whole into a level taken in part misses at 2.07 to 2.97 cycles a fill with the walk queue of four levels (match_prorata_mixed, a known issue).
    * - 6
      - With W = 0, a message that enters at time T is not late, but a larger key from another port was already released.
      - high
@@ -80,7 +80,7 @@ First review
      - The auction walk shares round-robin steps and misses its target.
      - medium
      - The uncrossing context has priority. The price search reads each level of the crossed range once.
-     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). At the top, top_auction_busy and top_auction_busy_futures time the opening uncross of a 300-level book from the take of the phase command to the auction record, against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments, and top_auction_levels_* time the uncross alone. top_auction_busy_futures fails on the other instruments' pro-rata fills, which the model does not allocate yet, after its uncross was timed.
+     - match_auction_time and match_auction_deep (core, the uncross time from the start of the command at the core to the auction record, beside traffic on other instruments). At the top, top_auction_busy and top_auction_busy_futures time the opening uncross of a 300-level book from the take of the phase command to the auction record, against 200 cycles plus two per level, while random traffic with no gaps runs on the other instruments, and top_auction_levels_* time the uncross alone. Both pass.
 
 Second review
 =============
