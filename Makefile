@@ -155,6 +155,8 @@ pnr:
 # every step runs and leaves its own log, so that the summary names each unmet criterion
 # the flow's own make runs alone, because its steps write side files that a parallel make does not wait for
 # a shipped build runs as lme_top from its file list, and its netlist runs the smoke test of the testbench
+# equivalence is proved in two steps, the synthesized netlist against the RTL and the routed netlist
+# against the synthesized one, register by register, since the layout moves no register
 pnr_design = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
 pnr_files = $(if $(filter $(1),$(BUILDS)),$($(1)_FILES),$(2)/files.f)
 pnr_xcheck = $(if $(filter $(1),$(BUILDS)),\
@@ -175,7 +177,8 @@ pnr-%:
 	  SIGNOFF_LIBS="$$( [ $${corner#*:} = SS ] && echo '$(call asap7_libs,SS)' || echo '$(call asap7_libs,FF)' )" \
 	  sta -no_init -exit syn/signoff.tcl > $$d/signoff_$${corner%:*}.log 2>&1; \
 	done; \
-	$(EQUIV_SCRIPT) $$top $$d/synth $$d/flow/results/asap7/$$top/base/6_final.v $$d/equiv; \
+	$(EQUIV_SCRIPT) $$top $$d/synth $$d/synth/$$top.v $$d/equiv/synth; \
+	$(EQUIV_SCRIPT) $$top $$d/synth $$d/flow/results/asap7/$$top/base/6_final.v $$d/equiv/layout $$d/synth/$$top.v; \
 	$(call pnr_xcheck,$*,$$d) > $$d/xcheck.log 2>&1; echo $$? > $$d/xcheck.rc
 
 # the tests of dv/coverage_tests in Verilator, merged line, branch and cover point counts

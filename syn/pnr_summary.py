@@ -103,7 +103,10 @@ def main():
             elif value:
                 problems.append(f"{name} {value}")
             row.append("-" if value is None else str(value))
-        equivalence = first_word(run / "equiv" / "result.txt")
+        # the synthesized netlist against the RTL, then the routed netlist against the synthesized one
+        steps = [first_word(run / "equiv" / step / "result.txt") for step in ("synth", "layout")]
+        failed_steps = [step for step in steps if step != "equivalent"]
+        equivalence = failed_steps[0] if failed_steps else "equivalent"
         if equivalence != "equivalent":
             problems.append(f"equivalence {equivalence or 'unread'}")
         row.append(equivalence or "-")
