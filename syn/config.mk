@@ -33,3 +33,13 @@ export HOLD_SLACK_MARGIN ?= 10
 # with a higher cap on the hold buffers (lme_freelist stopped at 20% with 2,665 ends short)
 export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
+
+# lme_top at reduced size still holds some 634,000 cells, so the placer runs without its
+# timing- and routability-driven passes, and the flow skips the last setup repair pass;
+# none of these changes a constraint or a check, and the repairs after placement,
+# clock-tree synthesis and global routing still run
+ifeq ($(PNR_TOP),lme_top)
+export GPL_TIMING_DRIVEN ?= 0
+export GPL_ROUTABILITY_DRIVEN ?= 0
+export SKIP_LAST_GASP ?= 1
+endif

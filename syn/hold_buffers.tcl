@@ -6,3 +6,9 @@ if {[info commands repair_timing_flow] eq ""} {
     repair_timing_flow {*}$args -max_buffer_percent 80
   }
 }
+
+# the router's own hooks, where tools/ has them, such as the port clock following the tree
+set router_hooks [file join [file dirname [file normalize [info script]]] .. tools pnr_hooks.tcl]
+if {[file exists $router_hooks]} {
+  source $router_hooks
+}
