@@ -4,12 +4,22 @@ set io_max [expr {$clock_period * 0.2}]
 set io_min 20
 
 # clock-tree insertion delay of each laid-out block, slow (WC) and fast (BC) corner
-# the latest clock arrival at a register, as the layout flow reports it after clock-tree synthesis (make pnr PNR_FLOW_GOAL=cts)
+# the latest clock arrival at a register or macro, as the layout flow reports it after clock-tree synthesis (4_1_cts.log of make pnr)
 array set tree_delay {
   lme_regs {WC 109.9 BC 70.6}
   lme_freelist {WC 150.8 BC 88.1}
   lme_journal {WC 286.9 BC 172.4}
   lme_seq {WC 259.2 BC 156.2}
+}
+
+# blocks that synthesis also runs at full size, whose figures are those of the reduced
+# layout: only layout and sign-off take them, and synthesis keeps their ports on core_clk
+array set reduced_tree_delay {
+  lme_match {WC 580.0 BC 349.1}
+  lme_top {WC 728.2 BC 485.2}
+}
+if {[info exists ::env(DESIGN_NAME)] || [info exists ::env(SIGNOFF_TOP)]} {
+  array set tree_delay [array get reduced_tree_delay]
 }
 
 create_clock -name core_clk -period $clock_period [get_ports i_clk]

@@ -16,4 +16,6 @@ read_spef $results/6_final.spef
 # internal times are in seconds
 puts "setup $corner [format %.2f [expr {[sta::worst_slack_cmd max] * 1e12}]]"
 puts "hold $corner [format %.2f [expr {[sta::worst_slack_cmd min] * 1e12}]]"
+puts "tns setup $corner [format %.2f [expr {[sta::total_negative_slack_cmd max] * 1e12}]]"
+puts "tns hold $corner [format %.2f [expr {[sta::total_negative_slack_cmd min] * 1e12}]]"
 report_checks -path_delay min_max -format end -group_path_count 5
