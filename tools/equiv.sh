@@ -74,6 +74,7 @@ $claim
 clock: ['i_clk']
 threads: ${EQUIV_THREADS:-1}
 budget_wall_s: ${EQUIV_BUDGET_S:-1800}
+$([ -n "${EQUIV_RSS_GB:-}" ] && echo "budget_rss_gb: $EQUIV_RSS_GB")
 report_json: 'report.json'
 log_file: 'check.log'
 EOF
