@@ -54,12 +54,25 @@ its ports on ``core_clk``, as the full-size synthesis runs do.
 
 Sign-off timing runs one corner at a time, and there the virtual clock takes
 that corner's figure. The layout flow times both corners in one run, where a
-latency cannot differ by corner, so it takes the smaller figure as the early
-latency (hold) and the larger as the late latency (setup). That is never more
-lenient than either corner. Before the clock tree exists, ``core_clk`` carries
-the larger figure as ideal latency, so that the ports see the same balance
-during placement, and the synthesis tool then takes every clock as given
-instead of estimating a tree.
+latency cannot differ by corner. Before the clock tree exists, ``core_clk``
+carries the larger figure as ideal latency, so that the ports see the same
+balance during placement, and the synthesis tool then takes every clock as
+given instead of estimating a tree. From clock-tree synthesis on, the hooks
+before clock-tree synthesis and global routing (``syn/hold_buffers.tcl``)
+have the router keep the latency of ``io_clk`` on the tree it has built, with
+the soonest arrival at a register at either corner as the early latency and
+the latest arrival as the late one (the router's own command, in
+``tools/``). The figures of the table then only place the block and time
+its sign-off, and a first layout of a block needs only a rough figure. The
+range that the flow repairs to contains both corners' sign-off figures, so
+it is never more lenient than sign-off. It is wider than either corner,
+however, because an early latency taken from the fast corner meets a late
+one taken from the slow corner. The flow therefore pads outputs for hold and
+reads ports worse than sign-off does, and the router warns of it.
+
+Before this, the flow took the smaller table figure early and the larger
+late, from a measuring run with ``PNR_FLOW_GOAL=cts``. That is how the units
+in the layout results below were run.
 
 Synthesis
 ---------
@@ -105,14 +118,17 @@ parallel (``PNR_JOBS``), each in ``build/pnr/<top>/``, through these steps:
 #. static timing of ``6_final.v`` with ``6_final.spef`` in OpenSTA, once with
    the SS libraries (WC) and once with the FF libraries (BC), by
    ``syn/signoff.tcl`` (``signoff_WC.log``, ``signoff_BC.log``),
-#. equivalence of the routed netlist ``6_final.v`` against the RTL
-   (``equiv/``),
+#. equivalence in two steps, the synthesized netlist against the RTL
+   (``equiv/synth/``) and the routed netlist ``6_final.v`` against the
+   synthesized one with every register paired with its own
+   (``equiv/layout/``),
 #. a gate-level run of the synthesized netlist from unknown values, with the
    kit's cell models and their timing left out, through reset, and for a
    shipped build through the top-level smoke test (``xcheck.log``).
 
-``PNR_FLOW_GOAL=cts`` stops the flow after clock-tree synthesis, which is how
-the clock-tree figures of the port clock are measured. ``PNR_KEEP_SYNTH=1``
+``PNR_FLOW_GOAL=cts`` stops the flow after clock-tree synthesis, which
+measures the clock-tree figures of the port clock ahead of a layout. A whole
+layout reports them at the same point (``4_1_cts.log``). ``PNR_KEEP_SYNTH=1``
 lays out the netlist of an earlier synthesis of the same top instead of
 synthesizing again.
 
@@ -132,13 +148,35 @@ variable                   value
 ``HOLD_SLACK_MARGIN``      10
 ``POST_CTS_TCL``           ``syn/cts_latency.tcl``, the insertion delay
 ``PRE_CTS_TCL``,           ``syn/hold_buffers.tcl``, hold buffers up to 80%
-``PRE_GLOBAL_ROUTE_TCL``   of the design instead of the default 20%
+``PRE_GLOBAL_ROUTE_TCL``   of the design instead of the default 20%, and the
+                           port clock kept on the tree
 =========================  ===============================================
 
 The hold margin covers the difference between the flow's estimated
 parasitics and the extracted ones of sign-off. The higher buffer cap is
 needed because the 50 ps hold uncertainty asks for delay on most short
 register-to-register paths, and the flow stops repairing at its default cap.
+
+``lme_top`` alone adds three settings that save run time and leave every
+constraint and check as it is:
+
+==========================  ==  ==============================================
+variable                    =   reason
+==========================  ==  ==============================================
+``GPL_TIMING_DRIVEN``       0   the timing-driven passes took most of the 66
+                                minutes of the last placement of the top,
+                                and the repairs after placement, clock-tree
+                                synthesis and global routing still run
+``GPL_ROUTABILITY_DRIVEN``  0   at 40% utilization the top is not expected to
+                                congest, and the global router still reports
+                                overflow
+``SKIP_LAST_GASP``          1   the last setup pass of each repair, which
+                                goes on after the main passes have ended
+==========================  ==  ==============================================
+
+The equities run was also given the router's own deadline (``tools/``),
+which ends its long steps at that time with a whole design, so that a run
+cut short for time still leaves a design and its figures.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -166,7 +204,7 @@ the reduced sizes NUM_GATEWAYS 2, NUM_INSTRUMENTS 4, NUM_ORDERS 1024,
 NUM_LEVELS 1024, LADDER_TICKS 512, NUM_PARTICIPANTS 16, NUM_CONTEXTS 4,
 HOLD_DEPTH 16, PENDING_DEPTH 16 and REPORT_DEPTH 16. Many arrays of the top
 do not scale with these sizes, so the reduced equities top still synthesizes
-to 634,105 cells (164,793 registers, 195 macros).
+to 637,256 cells (164,926 registers, 195 macros).
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -182,7 +220,8 @@ hold slack ≥ 0      OpenSTA, WC and BC
 route DRC = 0       ``detailedroute__route__drc_errors`` of the route step
 unrouted nets = 0   signal nets of two or more pins without wiring in
                     ``6_final.def``
-equivalence         the checker's exit 0 (a time-out or no answer fails)
+equivalence         the checker's exit 0 in both steps (a time-out or no
+                    answer fails)
 X check             exit 0, ``TEST PASSED``, and every control output known
                     on each of 64 cycles after reset is released
 ==================  ==========================================================
@@ -371,20 +410,80 @@ The equivalence of ``lme_regs`` holds with x of the reference free to take any
 value, because reads past the end of five arrays give x there (SV-276 in the
 synthesis log).
 
-``lme_match`` was not laid out again. Its last layout (246,275 cells, before
-the port clock) routed with no DRC violation, met setup at both corners
-(+365.99 ps at WC) and missed hold at BC by 6.13 ps, and its equivalence check
-did not finish. Under the port clock it needs a measuring run and then the
-layout itself, and at this size that did not fit in the time left (the
-reduced equities build took 66 minutes to the end of global placement).
+Matching core at reduced size
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``lme_match`` was laid out again under the port clock in one run, with the
+port clock on the tree from clock-tree synthesis on, by ``make pnr
+PNR_TOPS=lme_match PNR_KEEP_SYNTH=1 JOBS=2 PNR_JOBS=1``. Its synthesis step
+was run first with the same command and one thread. The make call was
+stopped after sign-off timing, to leave memory for the equities layout, and
+the equivalence and X check steps were then run by hand with the commands of
+the make steps. Synthesis took 18 minutes at 1.3 GB and the flow 53 minutes
+on two cores at 5.4 GB, on a machine shared with other runs.
+
+=================================  ==========================================
+figure                             value
+=================================  ==========================================
+cells, registers (synthesis)       284,752, 71,652
+area (synthesis)                   66,925 um2, 72 fakeram7_256x32
+synthesis slack, ideal clock       -211 ps by the layout estimate, -554 ps
+instances after routing            434,302 standard cells (fill and taps
+                                   apart), 72 macros
+area, utilization after routing    78,540 um2, 48.4%
+hold buffers                       118,933 at clock-tree synthesis, 9,835
+                                   at global routing
+clock tree after synthesis of it   WC 457.7 to 580.0 ps, BC 263.0 to 349.1
+                                   ps (the table takes 580.0 and 349.1)
+port clock at global routing       291.3 ps early, 729.5 ps late
+route DRC, unrouted nets           0, 0
+setup WC, TNS                      -356.11 ps, -3,527.05 ps
+hold WC, TNS                       +25.97 ps, 0
+setup BC, TNS                      +1,278.04 ps, 0
+hold BC, TNS                       +2.07 ps, 0
+equivalence                        layout step equivalent, synthesis step
+                                   below
+X check                            pass
+=================================  ==========================================
+
+Hold now meets at both corners, where the last layout missed by 6.13 ps at
+BC. Setup misses at WC on the event index (``evidx``) of the context
+registers: the worst ends are its bit 11 in each of the four
+``g_ctx[*].ctx_r``, from -310.28 to -356.11 ps, and its bit 13 at -199.25
+ps. At global routing the same end came from the order
+store's read-hold register (``u_ord...rdata_hold_r``) through the fill
+arithmetic of ``lme_match_exec`` (two chains of full adders and a compare)
+and a wide AND tree that drives long wires to the four context registers,
+3,200 ps of data path. After clock-tree synthesis, with placement
+parasitics, that path still met by 92.68 ps. This is the second attempt at
+this layout, and -356.11 ps is its best setup figure. The path needs a
+pipeline stage between the order word and the context update, which the
+layout cannot add.
+
+The direct proof of the routed netlist against the RTL, which did not end
+on the last attempt, asks the checker to match every one of the 71,652
+registers freely through both synthesis and layout at once. The one clock
+is listed, the unit has no clock gate, and the 72 macros are compared at
+their pins in either form, so neither a missing clock nor the macros held it
+back. What held it back was its size against the budget of 1,800 s and one
+thread. A run of the synthesis step alone under the same job, on one thread
+of a loaded machine, held 6.2 GB after 15 minutes with no verdict and was
+stopped. The proof is therefore split in two at the synthesized netlist. The
+layout moves no register, so its step pairs every register with its own and
+proves the logic between them (``equiv/layout``): the routed netlist is
+equivalent to the synthesized one, proved in 7 minutes at 1 GB, with the 72
+macros compared at their pins. The synthesis step (``equiv/synth``) keeps
+the free registers of the direct proof. It was run on two threads with a
+5 GB memory budget and a 3,000 s wall budget, and had not ended when these
+figures were written.
 
 Shipped builds
 ~~~~~~~~~~~~~~
 
-The equities build at reduced size synthesizes to 634,105 cells (164,793
-registers, area 147,268 um2) and 195 macros (104 fakeram7_256x32, 72
-fakeram7_64x28, 6 fakeram7_64x256, 13 fakeregfile_32x46). Its synthesis
-misses the layout estimate by 73 ps, on a path of ``lme_pretrade`` from the
+On the tree of the last layout attempt, the equities build at reduced size
+synthesized to 634,105 cells (164,793 registers, area 147,268 um2) and 195
+macros (104 fakeram7_256x32, 72 fakeram7_64x28, 6 fakeram7_64x256, 13
+fakeregfile_32x46). That synthesis missed the layout estimate by 73 ps, on a path of ``lme_pretrade`` from the
 first stage's message register to a check register. With an ideal clock the
 worst path (-441 ps) is the issue path of ``lme_match`` from the execute
 context index through the bucket hash to the read register of a level bucket
@@ -394,12 +493,69 @@ Synthesis took 21 minutes with three threads. It is the synthesis step of
 ``make pnr``, run with the same command ahead of the layout, which then took
 its netlist through ``PNR_KEEP_SYNTH=1``.
 
-Its layout (``make pnr PNR_TOPS=equities PNR_KEEP_SYNTH=1 JOBS=3 PNR_JOBS=1``)
-was stopped after global placement, which ended 66 minutes after the flow
-started, because it could not be routed and signed off in the time left. No
-clock-tree figure was measured for ``lme_top``, so the SDC table has none, and
-that run used a provisional one (early 180 ps, late 480 ps) that was not
-committed.
+The second layout of the equities build started from a new synthesis of the
+present tree by the synthesis command of ``make pnr`` (three threads, 26
+minutes, 4.1 GB): 637,256 cells, 164,926 registers, area 147,563 um2 and the
+same 195 macros. It misses the layout estimate by 100 ps, on a path from the
+payload register of ``lme_pretrade`` (``u_payload_out.out_data_r``) to the
+first record stage of ``lme_journal``, and by 409.6 ps with an ideal clock,
+from the auction unit's state register to the read register of a level
+bucket way in ``lme_match``.
+
+The layout ran under ``make pnr PNR_TOPS=equities PNR_KEEP_SYNTH=1 JOBS=2
+PNR_JOBS=1`` with the settings of ``lme_top`` above. That call was stopped
+at the start of detailed routing, because the memory of detailed routing
+beside the sign-off of ``lme_match`` would have passed the 12 GB that these
+runs may take. The flow then went on from its global-route result through
+its own stage targets (``do-5_2_route do-5_3_fillcell do-5_route
+do-5_route.sdc do-finish`` of OpenROAD-flow-scripts, with the same
+variables), and sign-off timing, the equivalence step of the layout and the
+X check were run by hand with the commands of the make steps. The GDS merge
+was not run. Each stage and its time on two cores:
+
+=====================  ========  =========  ==================================
+stage                  time      peak       figures at its end
+=====================  ========  =========  ==================================
+floorplan, macros      6 min     3.1 GB     195 macros placed
+placement              8 min     4.0 GB     global placement 78 s
+clock tree             24 min    7.9 GB     250,584 hold buffers, setup
+                                            -20.4 ps, hold -14.0 ps
+global routing         10 min    7.8 GB     15,130 more hold buffers, setup
+                                            +122.1 ps, hold +10.0 ps
+detailed routing       12 min    9.6 GB     0 violations after 6 passes
+final report           5 min     7.6 GB     setup +122.7 ps, hold -9.6 ps
+                                            (one end)
+=====================  ========  =========  ==================================
+
+The slacks of this table are the flow's own, over both corners at once with
+the port clock's wide range, and are not the pass criterion. After routing
+the top holds 964,647 standard cells (fill and taps apart) and 195 macros,
+175,453 um2 in all, at 47.7% utilization. The clock tree after clock-tree
+synthesis reaches the registers and macros from 463.3 to 728.2 ps at WC and
+from 297.0 to 485.2 ps at BC, and the table of ``syn/lme_top.sdc`` takes
+728.2 and 485.2. The latest arrivals are at macro clock pins of the price
+level store.
+
+Sign-off and the other criteria of ``make pnr`` gave:
+
+============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+build         cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
+============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+equities      637256   89.83     47.27    1243.53   2.01     0    0         layout step  pass
+============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+
+The total negative slack is 0 for setup and hold at both corners. Each
+corner's timing took 18 to 19 minutes at 8.5 GB. The worst setup end at WC
+is the ripe flag of ``lme_seq`` (``u_seq.ripe_r``), and the worst hold end
+at BC is a write data pin of the payload ring's fakeregfile_32x46 in
+``lme_pretrade``. The routed netlist is equivalent to the synthesized one,
+register by register with the 195 macros compared at their pins (3 minutes,
+1.6 GB). The synthesized netlist was not proved against the RTL, so the
+equivalence criterion is not met and the build does not pass. The X check
+ran the smoke test on the synthesized netlist and passed: 6 journal
+records, 4 reports and 3 market data records with no model or testbench
+error, and no control output unknown over the 64 cycles after reset (59
+seconds, 1.3 GB).
 
 The futures build at reduced size synthesizes, by the same command, to
 677,291 cells (173,583 registers, area 157,247 um2) and 207 macros (116
@@ -423,13 +579,29 @@ Known issues
   1,196 ps with an ideal clock (``make synth SYNTH_RUNS=lme_match``), on the
   issue path to the order store's read address. This is the second attempt
   at this clock for that step, and -1,196 ps is its best figure.
-* ``lme_match`` at reduced size was not laid out under the port clock. Its
-  last layout failed hold at BC by 6.13 ps (``make pnr``), and its
-  equivalence check did not finish.
+* ``lme_match`` at reduced size misses setup at WC by 356.11 ps after
+  routing (``make pnr``), on the execute stage's path from the order word to
+  the event index of the context registers. This was the second and last
+  attempt at this layout, and -356.11 ps is its best figure. Every other
+  layout criterion but the RTL step of equivalence is met.
+* The equities build at reduced size is routed with no DRC and meets setup
+  and hold at both corners (``make pnr``), but its synthesized netlist was
+  not proved against the RTL, so it does not pass.
 * The reduced builds miss the synthesis tool's layout estimate, equities by
-  73 ps and futures by 7 ps, both in ``lme_pretrade``. The equities layout was
-  stopped after global placement, and the futures build was not laid out.
-* The hold slack at BC of the units is small (+2.84 ps in ``lme_seq``)
+  100 ps in the path from ``lme_pretrade`` to ``lme_journal`` and futures by
+  7 ps in ``lme_pretrade``. The futures build was not laid out.
+* In a two-corner layout run the port clock has one latency, so the flow
+  times an early launch at the fast corner against a late capture at the
+  slow one. It pads outputs for hold and reads ports worse than sign-off does
+  (a range of 291 to 730 ps in ``lme_match``, 337 to 739 ps in the equities
+  build, at global routing).
+* The figures of ``syn/lme_top.sdc`` for ``lme_match`` and ``lme_top`` are
+  those after clock-tree synthesis, with placement parasitics. With
+  global-route parasitics the latest arrival of ``lme_match`` grew from 580
+  to 730 ps at WC. Sign-off times the ports against the table, which lies
+  inside the range the flow repaired to, but not against the routed tree.
+* The hold slack at BC of the units is small (+2.84 ps in ``lme_seq``,
+  +2.07 ps in ``lme_match``)
   against the 10 ps margin that the flow repairs to, because the flow's
   estimated parasitics read faster than the extracted ones.
 * The futures build was not synthesized again at full size. The equities
@@ -439,11 +611,13 @@ Known issues
 Not run
 -------
 
-* Neither shipped build was laid out to the end at reduced size, and neither
-  at full size. The equities layout was stopped after global placement for
-  time, and the futures layout was not started.
-* ``lme_match`` was not laid out again, and its equivalence check did not
-  finish.
+* The futures build was not laid out at reduced size, and neither build at
+  full size, for time.
+* The equivalence of the equities build's synthesized netlist against its
+  RTL was not run, because a proof of 637,256 cells with free registers would
+  not have ended in the time and memory left. Its layout step (routed against
+  synthesized) was run and passed.
+* The GDS merge of the equities layout was not run.
 * ``make synth`` at full size was not run on the present design for the
   futures build, for time.
 * Units other than the five named in the layout tables were synthesized at
