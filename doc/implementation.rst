@@ -170,8 +170,9 @@ variable                    =   reason
 ``GPL_ROUTABILITY_DRIVEN``  0   at 40% utilization the top is not expected to
                                 congest, and the global router still reports
                                 overflow
-``SKIP_LAST_GASP``          1   the last setup pass of each repair, which
-                                goes on after the main passes have ended
+``SKIP_LAST_GASP``          1   leaves out the last setup pass of each
+                                repair, an optional pass that runs after
+                                the main passes have ended
 ==========================  ==  ==============================================
 
 The equities run was also given the router's own deadline (``tools/``),
@@ -465,8 +466,7 @@ on the last attempt, asks the checker to match every one of the 71,652
 registers freely through both synthesis and layout at once. The one clock
 is listed, the unit has no clock gate, and the 72 macros are compared at
 their pins in either form, so neither a missing clock nor the macros held it
-back. What held it back was its size against the budget of 1,800 s and one
-thread. A run of the synthesis step alone under the same job, on one thread
+back. What is left is its size against the budget of 1,800 s. A run of the synthesis step alone under the same job, on one thread
 of a loaded machine, held 6.2 GB after 15 minutes with no verdict and was
 stopped. The proof is therefore split in two at the synthesized netlist. The
 layout moves no register, so its step pairs every register with its own and
@@ -483,15 +483,15 @@ Shipped builds
 On the tree of the last layout attempt, the equities build at reduced size
 synthesized to 634,105 cells (164,793 registers, area 147,268 um2) and 195
 macros (104 fakeram7_256x32, 72 fakeram7_64x28, 6 fakeram7_64x256, 13
-fakeregfile_32x46). That synthesis missed the layout estimate by 73 ps, on a path of ``lme_pretrade`` from the
-first stage's message register to a check register. With an ideal clock the
-worst path (-441 ps) is the issue path of ``lme_match`` from the execute
-context index through the bucket hash to the read register of a level bucket
-way, which is built from flops at this size, the path on which ``lme_match``
-alone missed by 93 ps.
-Synthesis took 21 minutes with three threads. It is the synthesis step of
-``make pnr``, run with the same command ahead of the layout, which then took
-its netlist through ``PNR_KEEP_SYNTH=1``.
+fakeregfile_32x46). That synthesis missed the layout estimate by 73 ps, on a
+path of ``lme_pretrade`` from the first stage's message register to a check
+register. With an ideal clock the worst path (-441 ps) was the issue path
+of ``lme_match`` from the execute context index through the bucket hash to
+the read register of a level bucket way, which is built from flops at this
+size, the path on which ``lme_match`` alone missed by 93 ps. Synthesis took
+21 minutes with three threads. It was the synthesis step of ``make pnr``,
+run with the same command ahead of the layout, which then took its netlist
+through ``PNR_KEEP_SYNTH=1``.
 
 The second layout of the equities build started from a new synthesis of the
 present tree by the synthesis command of ``make pnr`` (three threads, 26
@@ -545,7 +545,7 @@ equities      637256   89.83     47.27    1243.53   2.01     0    0         layo
 ============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
 
 The total negative slack is 0 for setup and hold at both corners. Each
-corner's timing took 18 to 19 minutes at 8.5 GB. The worst setup end at WC
+corner's timing took 18 to 19 minutes at up to 8.5 GB. The worst setup end at WC
 is the ripe flag of ``lme_seq`` (``u_seq.ripe_r``), and the worst hold end
 at BC is a write data pin of the payload ring's fakeregfile_32x46 in
 ``lme_pretrade``. The routed netlist is equivalent to the synthesized one,
