@@ -443,7 +443,7 @@ hold WC, TNS                       +25.97 ps, 0
 setup BC, TNS                      +1,278.04 ps, 0
 hold BC, TNS                       +2.07 ps, 0
 equivalence                        layout step equivalent, synthesis step
-                                   below
+                                   no answer (budget)
 X check                            pass
 =================================  ==========================================
 
@@ -473,9 +473,13 @@ layout moves no register, so its step pairs every register with its own and
 proves the logic between them (``equiv/layout``): the routed netlist is
 equivalent to the synthesized one, proved in 7 minutes at 1 GB, with the 72
 macros compared at their pins. The synthesis step (``equiv/synth``) keeps
-the free registers of the direct proof. It was run on two threads with a
-5 GB memory budget and a 3,000 s wall budget, and had not ended when these
-figures were written.
+the free registers of the direct proof. Run on two threads with a 5 GB
+memory budget and a 3,000 s wall budget, it gave no answer: the wall budget
+ran out after 2,984 s (4,288 s of processor time, 3.7 GB at its peak) with
+34,262 compare points undecided. The equivalence criterion is therefore not
+met. A proof of the RTL step needs hours rather than minutes at this size,
+or a synthesis that keeps the units of ``lme_match`` apart so that each can
+be proved alone, which the flat netlist of the layout does not allow.
 
 Shipped builds
 ~~~~~~~~~~~~~~
@@ -582,8 +586,10 @@ Known issues
 * ``lme_match`` at reduced size misses setup at WC by 356.11 ps after
   routing (``make pnr``), on the execute stage's path from the order word to
   the event index of the context registers. This was the second and last
-  attempt at this layout, and -356.11 ps is its best figure. Every other
-  layout criterion but the RTL step of equivalence is met.
+  attempt at this layout, and -356.11 ps is its best figure. The equivalence
+  of its synthesized netlist against the RTL gave no answer within 3,000 s
+  (34,262 compare points undecided), while the routed netlist is equivalent
+  to the synthesized one. Every other layout criterion is met.
 * The equities build at reduced size is routed with no DRC and meets setup
   and hold at both corners (``make pnr``), but its synthesized netlist was
   not proved against the RTL, so it does not pass.
