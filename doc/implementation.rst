@@ -477,8 +477,7 @@ the free registers of the direct proof. Run on two threads with a 5 GB
 memory budget and a 3,000 s wall budget, it gave no answer: the wall budget
 ran out after 2,984 s (4,288 s of processor time, 3.7 GB at its peak) with
 34,262 compare points undecided. The equivalence criterion is therefore not
-met. A proof of the RTL step needs hours rather than minutes at this size,
-or a synthesis that keeps the units of ``lme_match`` apart so that each can
+met. The RTL step needs a longer budget than this run had, or a synthesis that keeps the units of ``lme_match`` apart so that each can
 be proved alone, which the flat netlist of the layout does not allow.
 
 Shipped builds
