@@ -176,8 +176,12 @@ Replay
 ------
 
 In replay mode a record is taken exactly in the core cycle it carries.
-``o_replay_hold`` is high when no record is at the input and in the cycle of a
-take, because the next record is not known before the cycle after the take.
+``o_replay_hold`` is high in the cycle of a take, because the next record is
+not known before the cycle after the take. It is also high while no record is
+at the input, unless the replay reader reports a record on its way
+(``i_due_valid``) whose core cycle lies beyond the next core cycle. Such a
+record may wait at the allocator or pass through pre-trade while the core
+advances up to its cycle.
 The core therefore never enters a cycle for which a record could still
 arrive, at the price of one stopped cycle after each replayed record. The
 journal room is not asked in replay mode. Because the dispatcher's state
@@ -187,29 +191,60 @@ take condition holds again at the recorded cycle.
 When the journal ends, the hold stays high until replay mode is left, so the
 core finishes the messages it holds only after that.
 
-===============  ===  ===============================================================
-port             dir  meaning
-===============  ===  ===============================================================
-i_valid/msg      in   message from pre-trade, held while ``o_ready`` is low
-o_ready          out  take possible, only with ``i_core_en``
-o_jnl_*          out  journal tap: the taken message and its core cycle
-i_jnl_room       in   journal room, asked in live mode only
-o_start_*        out  message for an idle context, ``lme_match`` always accepts
-i_done_*         in   context finished
-i_done_gone      in   with ``i_done``: the finished message was a walker cancel whose
-                      order had already ended
-o_link_*         out  link of an accepted new order at the take, with its instrument
-o_walk_*         out  walker request at the take, valid/ready, the taken message
-i_cancel_*       in   walker cancel, valid/ready, ``core_msg_t``
-i_walk_end_*     in   end of a walker request, valid/ready, closing report
-o_drop_*         out  handle of a message that never rests
-o_rpt_*          out  report made at the take
-o_home_wr_*      out  home gateway of an accepted PART_CONFIG
-o_replay_hold    out  replay: hold the core
-o_idle           out  every context free, nothing queued or in the route stage, no
-                      walker request open and no walker cancel in flight
-o_init_done      out  instrument records swept
-===============  ===  ===============================================================
+==================  ===  ===========  ====================================================
+port                dir  width        meaning
+==================  ===  ===========  ====================================================
+i_clk               in   1            clock
+i_rst_n             in   1            synchronous reset, active low
+i_core_en           in   1            advance enable of the core domain
+i_core_cycle        in   cycle_t      core cycle, from ``lme_core_ctl``
+i_replay            in   1            replay mode (CTRL.REPLAY)
+i_due_valid         in   1            a replay record is on its way from the replay reader
+i_due_cycle         in   48           core cycle of the oldest record delivered by the
+                                      replay reader and not yet taken
+i_valid             in   1            message from pre-trade, held while ``o_ready`` is low
+o_ready             out  1            take possible, only with ``i_core_en``
+i_msg               in   core_msg_t   the message
+o_jnl_valid         out  1            journal tap: a message was taken
+o_jnl_msg           out  core_msg_t   the taken message
+o_jnl_cycle         out  cycle_t      core cycle of the take
+i_jnl_room          in   1            journal room, asked in live mode only
+o_start_valid       out  1            message for an idle context, ``lme_match`` always
+                                      accepts
+o_start_ctx         out  CTX_W        the context
+o_start_msg         out  core_msg_t   the message
+i_done_valid        in   1            a context has finished its message
+i_done_ctx          in   CTX_W        the context
+i_done_gone         in   1            with ``i_done_valid``: the finished message was a
+                                      walker cancel whose order had already ended
+o_link_valid        out  1            link of an accepted new order at the take
+o_link_part         out  part_t       its participant
+o_link_index        out  ORDER_W      its order index
+o_link_seq          out  seq_t        its sequence number
+o_link_instr        out  instr_t      its instrument
+o_drop_valid        out  1            a message whose handle never rests
+o_drop_index        out  ORDER_W      the handle's index
+o_rpt_valid         out  1            report made at the take
+o_rpt               out  report_t     the report
+o_home_wr_valid     out  1            home gateway write of an accepted PART_CONFIG
+o_home_wr_part      out  part_t       the participant
+o_home_wr_port      out  port_t       the new home gateway, scope bits [7:4]
+o_walk_valid        out  1            walker request at the take
+i_walk_ready        in   1            the walker's request queue has room
+o_walk_msg          out  core_msg_t   the taken message
+i_cancel_valid      in   1            walker cancel
+o_cancel_ready      out  1            walker cancel admitted
+i_cancel_msg        in   core_msg_t   the cancel
+i_walk_end_valid    in   1            end of a walker request
+o_walk_end_ready    out  1            end taken
+i_walk_end_rpt      in   report_t     closing report of the request
+o_replay_hold       out  1            replay: hold the core
+o_checkpoint        out  1            an accepted CHECKPOINT is taken in this cycle
+o_idle              out  1            every context free, nothing queued or in the route
+                                      stage, no walker request open and no walker cancel
+                                      in flight
+o_init_done         out  1            instrument records swept
+==================  ===  ===========  ====================================================
 
 Participant chains
 ==================
@@ -274,6 +309,7 @@ The init sweep clears the participant records two a cycle, in
 ===============  ===  ===============================================================
 port             dir  meaning
 ===============  ===  ===============================================================
+i_core_en        in   advance enable of the core domain
 i_link_*         in   link at the take, with participant, index, sequence number and
                       instrument
 i_walk_*         in   walker request from the dispatcher's take, valid/ready
