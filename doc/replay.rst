@@ -117,11 +117,15 @@ o_valid         out   1             rebuilt message valid, towards the allocator
 i_ready         in    1             allocator ready
 o_msg           out   alloc_msg_t   rebuilt message
 i_core_cycle    in    cycle_t       current core cycle
-i_taken_valid   in    1             the dispatcher took a replayed record; not used
-i_taken_cycle   in    cycle_t       core cycle of that take; not used
+i_taken_valid   in    1             the dispatcher took a replayed record, which removes
+                                    the oldest noted core cycle
+i_taken_cycle   in    cycle_t       core cycle of that take, read only by an assertion
+o_due_valid     out   1             a record delivered and not yet taken
+o_due_cycle     out   48            core cycle of the oldest record delivered and not yet
+                                    taken
 o_error         out   1             a fault stopped the reader
 o_error_code    out   8             fault code (``replay_error_e``), 0 without one
-o_active        out   1             replay mode and no fault
+o_active        out   1             replay mode and no fault, read as STATUS.REPLAY_ACTIVE
 ==============  ====  ============  ====================================================
 
 A record is on ``o_valid`` two cycles after the cycle in which its beat 1 is
