@@ -76,7 +76,8 @@ o_init_done          out     1                 init sweep finished
 
 A message is on ``o_valid`` two cycles after it is taken. ``o_ready`` depends
 combinationally on ``i_ready``. The init sweep writes one leaf word per cycle,
-NUM_ORDERS/64 cycles in all. Frees before ``o_init_done`` are ignored.
+NUM_ORDERS/64 cycles in all. A free must not come before ``o_init_done``
+rises. The logic would ignore it, but an assertion reports it as an error.
 
 The parameter ``WORD_W`` (default 64) sets the word width. Other values serve
 only the formal proof at small sizes.
@@ -213,6 +214,31 @@ leaves with ``call_price`` set. The LADDER, TICK and BAND checks do not apply
 to it.
 
 ``o_reject`` pulses when a gateway message leaves with a reason.
+
+Ports
+-----
+
+=====================  ======  ===========  ==================================================
+port                   dir     width        meaning
+=====================  ======  ===========  ==================================================
+i_clk                  in      1            clock
+i_rst_n                in      1            synchronous reset, active low
+i_valid, o_ready       in/out  1            message handshake
+i_msg                  in      alloc_msg_t  message from the handle allocator
+o_valid, i_ready       out/in  1            message handshake towards the dispatcher
+o_msg                  out     core_msg_t   message with its reason and table fields
+i_tbl_rd_valid         in      1            table read of the register file
+i_tbl_rd_select        in      1            0 for the instrument table, 1 for the participant
+                                            table
+i_tbl_rd_index         in      16           entry to read
+o_tbl_rd_done          out     1            the read data are valid
+o_tbl_rd_data          out     288          the entry in the TBL_DATA layout
+o_reject               out     1            a gateway message leaves with a reason
+o_admin_error          out     1            an admin command with an error leaves
+o_admin_error_reason   out     reason_e     its cause
+o_admin_error_seq      out     seq_t        its sequence number
+o_init_done            out     1            both tables swept
+=====================  ======  ===========  ==================================================
 
 Verification
 ============
