@@ -314,9 +314,9 @@ o_crc       out        64          CRC-64/XZ of the message
 lme_prio_enc
 ------------
 
-``o_index`` is the index of the lowest set bit of ``i_bits``, or of the highest
-when ``MSB_FIRST`` is 1. ``o_found`` is high when any bit is set, and
-``o_index`` is 0 otherwise. ``INDEX_W`` is ``$clog2(WIDTH)``, and at least 1.
+``o_index`` is the index of the lowest set bit of ``i_bits``. ``o_found`` is
+high when any bit is set, and ``o_index`` is 0 otherwise. ``INDEX_W`` is
+``$clog2(WIDTH)``, and at least 1.
 
 lme_rr_arb
 ----------
