@@ -87,6 +87,22 @@ report and a cut can fall in the same cycle, and the second pulse then
 follows in the next cycle. ``o_tx_tvalid`` is never high while the registered
 link state is low, and a report is never resumed after a cut.
 
+=============  ===  ==========  ==================================================
+port           dir  width       meaning
+=============  ===  ==========  ==================================================
+i_clk          in   1           clock
+i_rst_n        in   1           synchronous reset, active low
+i_valid        in   1           report from the event generator, taken in any cycle
+i_rpt          in   report_t    the report
+o_room         out  1           the egress can take a report
+i_link_up      in   1           the gateway's link is up
+o_tx_tvalid    out  1           gateway stream valid
+i_tx_tready    in   1           gateway stream ready
+o_tx_tdata     out  64          beat, byte 0 in bits [7:0]
+o_tx_tlast     out  1           last beat of a report
+o_discard      out  1           one pulse for each discarded report
+=============  ===  ==========  ==================================================
+
 Market-data transmitter
 =======================
 
@@ -105,6 +121,22 @@ in an SRAM FIFO of 256 records behind a four-entry flop FIFO and sent in two or
 three 128-bit beats, with ``o_tlast`` on the last. ``o_room`` is high when the
 flop FIFO can take the event in the stage and the next taken one, and the
 buffer has room for them with a margin of two.
+
+=============  ===  ==========  ==================================================
+port           dir  width       meaning
+=============  ===  ==========  ==================================================
+i_clk          in   1           clock
+i_rst_n        in   1           synchronous reset, active low
+i_core_en      in   1           advance enable of the core domain
+i_valid        in   1           market-data event, taken with ``i_core_en``
+i_md           in   md_event_t  the event
+o_room         out  1           room for the event in the stage and the next one
+o_tvalid       out  1           market-data stream valid
+i_tready       in   1           market-data stream ready
+o_tdata        out  128         beat of a record
+o_tlast        out  1           last beat of a record
+o_init_done    out  1           sequence numbers swept
+=============  ===  ==========  ==================================================
 
 Latency
 =======
