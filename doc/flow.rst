@@ -206,7 +206,7 @@ whose text matches the regular expression, in every file of ``FILES``. The
 line is still drawn at random among those left, and its fault still comes
 from the list above::
 
-   make mutants-draw UNIT=match TEST=match_random_1 COUNT=1 SEED=3 FILES=rtl/lme_match_exec.sv LINES=329-334
+   make mutants-draw UNIT=match TEST=match_random_1 COUNT=1 SEED=3 FILES=rtl/lme_match_head.sv LINES=138-143
 
 ``make mutants`` runs the rows of ``MUTANT_UNITS`` (``IDS=M001,M004`` picks
 rows). Each row's test first runs on the unchanged tree. Then ``rtl/`` is
