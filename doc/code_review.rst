@@ -146,7 +146,7 @@ Ingress, sequencer, allocator, hash and shared blocks
      - BANKS = 2 is named, but the bank select is bit 0 of the index and row_of
        shifts by one, so the value cannot be changed.
      - open
-     - The name documents the split and no build needs another value.
+     - not changed since the review
    * - lme_auction.sv
      - 88, 90, 116
      - The outputs o_done and o_result are themselves the registers, without
@@ -210,7 +210,7 @@ Patterns in several files
        lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348,
        lme_auction_read 146-201
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
-       in about 35 places, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
+       in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
      - not changed since the review
    * - lme_match 37, lme_match_enter 39, lme_match_issue 25, lme_auction_walk
@@ -319,7 +319,7 @@ Single findings
      - free_count (o_free_count of lme_freelist) is read by nothing in the
        design, only by the allocator's testbench.
      - open
-     - The port stays for the testbench.
+     - not changed since the review
    * - lme_match_exec.sv
      - all
      - The module held 685 logic lines, above the limit.
@@ -654,6 +654,6 @@ Unit documents
      - "in the simulator"
    * - Build and verification flow
      - Checks
-     - A merge left a bare heading line and the checks table twice.
+     - A merge left a conflict marker line and the checks table twice.
      - fixed
      - The older copy was dropped.
