@@ -1,6 +1,6 @@
 # Lawsonite-ME
 
-Lawsonite-ME is an exchange matching engine in synthesizable SystemVerilog,
+Lawsonite-ME 1.0 is an exchange matching engine in synthesizable SystemVerilog,
 for 2 to 16 order-entry gateways, up to 4,096 instruments and 256K resting
 orders, targeted at 320 MHz on ASAP7. Normalized 64-byte order messages enter
 on one 64-bit AXI4-Stream per gateway. They are sequenced fairly by timestamp,
@@ -24,7 +24,9 @@ register header. Each unit is described in `doc/`, the test plan is
 [doc/verification.rst](doc/verification.rst), the build flow
 [doc/flow.rst](doc/flow.rst), synthesis and layout
 [doc/implementation.rst](doc/implementation.rst), and the design review table
-[doc/design_review.rst](doc/design_review.rst). The tools behind each step and
+[doc/design_review.rst](doc/design_review.rst). The code review of release
+1.0, with the state of each finding, is
+[doc/code_review.rst](doc/code_review.rst). The tools behind each step and
 their versions are in [tools/README.rst](tools/README.rst).
 
 ## Builds
@@ -73,11 +75,16 @@ smallest legal set and the largest.
   in part goes to one of two allocation units, which scan it from their own
   mirrors of the order store, so two aggressors of different instruments
   allocate at once and the core spends a step only on orders that receive
-  quantity or a self-trade cancel (doc/alloc.rst). It is tested on its own, in
+  quantity or a self-trade cancel (doc/alloc.rst). The walk queue holds four
+  levels, so a level taken in part is requested while the fills of up to
+  three levels ahead of it run. It is tested on its own, in
   the matching core and at the top level on the futures build.
 * Participant chains and the mass-cancel walker: participant mass cancel,
   scope one instrument, and cancel on disconnect, bounded by sequence number.
-  Beside other traffic the dispatcher admits two walker cancels to one
+  A disconnect walk overlaps the home-table scan and the start of each
+  participant with the walk of the one before, so it runs at the rate of a
+  single participant's walk. Beside other traffic the dispatcher admits two
+  walker cancels to one
   message, and an INSTR_CANCEL's walk goes ahead of the core's round robin but
   yields one step after every two, so a walk and the other messages share the
   core and the market data and replay repeats the share.
