@@ -495,65 +495,39 @@ Coverage
 
 Line and branch coverage of ``rtl/`` is measured in Verilator by ``make
 coverage``, on the tests named in ``dv/coverage_tests``. The target is 90% of
-the lines and 90% of the branches. The testbench and the macro models are not
-counted.
+the lines and 90% of the branches, and every bin of the cover points above
+must be hit. The testbench and the macro models are not counted.
 
 Verilator compiles the testbench once for each parameter set, so the run
 takes a subset of the test lists. It holds every unit testbench at its
 default parameters, the parameter sets that elaborate other RTL (the SRAM
-FIFO, the RAM wrappers at macro size, the priority encoder from the top bit
-and the matching core in the pro-rata build), fourteen directed top-level
-tests at the equities point that reach the report types, reasons and admin
-causes, and top_store_full at its reduced order count, which is a compile of
-its own. top_disconnect is the test that reaches TS_REGRESSION, top_marker_ts
-reaches IOC_REMAINDER and top_store_full reaches STORE_FULL. Left out are the
-other parameter sets of the unit testbenches, which run the same RTL at other
-sizes, model_selftest, which has no RTL, the smallest and 16-gateway top-level
-points, top_reset_mid and the long random and measurement runs of the top
-list. The top-level binary alone takes several minutes to compile.
-top_disconnect and top_reset_mid failed in Verilator and passed in the
-simulator until the model's books were keyed with the sign bit inverted (see
-Reference model). In top_disconnect the engine traded a buy at -3 against an
-ask at -3 that the model's book held behind the asks at 23 to 27. top_reset_mid
-passes in Verilator and stays out of the run for its 2,300 random messages.
+FIFO, the RAM wrappers at macro size, the 64-bit priority encoder and the
+matching core in the pro-rata build), fourteen directed top-level tests at
+the equities point that reach the report types, reasons and admin causes,
+and top_store_full at its reduced order count, which is a compile of its own.
+top_disconnect is the test that reaches TS_REGRESSION, top_marker_ts reaches
+IOC_REMAINDER and top_store_full reaches STORE_FULL. Left out are the other
+parameter sets of the unit testbenches, which run the same RTL at other
+sizes, the model self-tests, which have no RTL, the smallest and 16-gateway
+top-level points, top_reset_mid and the long random and measurement runs.
+top_reset_mid passes in Verilator and stays out for its 2,300 random
+messages. auction_small_ties is left out for the reason given under
+Verilator. The top-level binary alone takes several minutes to compile.
 
-With top_disconnect, top_marker_ts and top_store_full in the run, ``make
-coverage JOBS=2 COMPILE_TIMEOUT=7200`` reported 96.4% of lines (4,380 of
-4,543) and 96.0% of branches (1,321 of 1,376), the same figures as before, with
-every cover point bin hit, and 114 passed, 0 failed. On a machine shared with
-other runs (load average about 75 on 8 cores) it took 73 minutes of
-wall-clock time and 58.2 minutes of processor time (3,490 s of user and system
-time from ``/usr/bin/time``). The three added tests cost 10.3 minutes of it,
-measured on their own: 7.5 minutes for the compile of the store-full build
-with the coverage options and its run, and 1.2 and 1.6 minutes for the runs of
-top_disconnect and top_marker_ts. The run without them was not timed on its
-own, and comes to about 48 minutes by difference.
+The last totals known were measured by ``make coverage`` on the tree before
+the walker's overlapped disconnect walk and the split of the matching core's
+execute stage: 96.4% of lines (4,449 of 4,617) and 96.2% of branches (1,349
+of 1,402), with every cover point bin hit and 114 tests passed. They have not
+been measured on the present tree.
 
-Before those tests were added, on the merged design (the auction unit,
-pro-rata allocation and the state hash in place), ``make coverage`` at JOBS=6
-reported 96.4% of lines (4,380 of
-4,543) and 96.0% of branches (1,321 of 1,376), every cover point bin but
-TS_REGRESSION, STORE_FULL and IOC_REMAINDER, which are listed in
-``dv/known_issues.list`` as ``cover.report_reason.*`` and reported without
-being counted, and 111 passed, 0 failed. The lowest files were ``lme_regs``
-(79.5% of lines, 75.0% of branches), ``lme_auction_read`` (93.4%, 87.9%) and
-``lme_auction_walk`` (96.7%, 87.0%), measured before the fill cursors were
-split from the walk into ``lme_auction_fill``. The table below is from the
-earlier run.
-
-``make coverage`` was run at JOBS=3 on this machine while other jobs shared
-it, and took 32 minutes of wall-clock time (40 minutes of processor time).
-The run still held top_disconnect and top_reset_mid, which failed, so the
-step reported 108 checks passed and 3 failed.
-It ran on the design before the auction unit, the uncross and the connected
-state hash were merged, and was not repeated on the merged design, so the
-auction files (``lme_auction``, ``lme_auction_read``, ``lme_auction_walk``)
-and ``lme_match_hash`` have no figure below. auction_random and auction_gaps
-were then added to the run after they passed alone in Verilator with the
-coverage options. auction_small_ties is left out because in Verilator its
-random books give no volume above 32 bits, so its closing traffic check fails,
-while it passes in the simulator. Lines and branches of the run met the
-target:
+The figures per file below are older still. They were measured on the design
+before the auction unit and the connected state hash were merged, before the
+execute stage was split into ``lme_match_exec``, ``lme_match_head`` and
+``lme_match_enter`` and before the walker was rewritten. The auction files
+and ``lme_match_hash``, ``lme_match_head`` and ``lme_match_enter`` therefore
+have no row, and the rows of ``lme_match_exec`` and ``lme_mcancel`` are of
+those files before the changes. top_marker_ts and top_store_full were not
+yet in that run.
 
 ==============================  =======  ============  ========  ============
 module file                     lines    hit           branches  hit
@@ -607,24 +581,20 @@ module file                     lines    hit           branches  hit
 total                           96.9%    3507 of 3620  97.1%     1138 of 1172
 ==============================  =======  ============  ========  ============
 
-Without the counts of the two failing tests the totals and every file's
-figures are the same. What was not reached:
+What that run did not reach:
 
-* Three bins of report_reason: TS_REGRESSION, which only top_disconnect
-  reached in the run, STORE_FULL, which the store-full tests are written to
-  reach (both outside the run), and IOC_REMAINDER, which none of the
-  top-level tests of the run produced. The cover point check fails on them
-  until tests that reach them join the run.
 * In ``lme_crc64``, ``lme_ingress_slot``, ``lme_ram_sp`` and
   ``lme_ram_1r1w`` the lines missed are constant functions, which run during
   elaboration. Verilator folds them and never counts them. They are not
   excluded.
 * ``lme_regs`` (84% of lines, 78% of branches): register accesses that the
-  twelve top-level tests do not make, among them replay mode in CTRL, a
+  directed top-level tests do not make, among them replay mode in CTRL, a
   HOLD_W above its maximum, IRQ_ENABLE, the table readout (TBL_INDEX,
   TBL_SELECT and TBL_DATA) and reads of the rate and argument registers.
 * ``lme_top``: the replay side of the front-end select, because no test of
   the run drives replay at the top level.
+
+``dv/coverage_exclusions`` leaves out one range of lines:
 
 ==============================  ==============================================================
 exclusion                       reason
@@ -666,15 +636,18 @@ keeps every time below 4,096 ns. The unbounded proof needs no invariant
 beyond the design's own logic, because every register that the property reads
 (the merge tree, the settling flags, the due and late flags) is rebuilt from
 the inputs of the last few cycles, and a head register holds while it is
-valid and not taken, so induction closes at a small depth. The same proof at 8 gateways and HOLD_DEPTH 8 closed
-its induction step, but its base case had not reached depth 8 when it was
-stopped after about two minutes, and it is not run.
+valid and not taken, so induction closes at a small depth. At 8 gateways and
+HOLD_DEPTH 8 the induction step closes, but the base case did not reach depth
+8 within about two minutes, so that size is not run.
 
 ``lme_seq_cover`` checks that the property is not vacuous: from reset, at the
 size of the unbounded proof, a held message that is not late leaves the
 merge. It is reached at depth 5 and fails if it is not reached by depth 12.
 
-``make formal`` passed all four on a shared, heavily loaded machine:
+The proofs run one after the other in CI, each under ``FORMAL_TIMEOUT``, and
+one that ends undecided fails. The last times known were measured on a
+shared, heavily loaded machine, on the tree before the sequencer's and the
+handle allocator's assertions were gathered at the ends of their modules:
 
 ==================  ===============  ==============
 check               wall-clock time  process time
@@ -685,8 +658,33 @@ lme_seq_cover       34 s             10 s
 lme_seq_unbounded   121 s            27 s
 ==================  ===============  ==============
 
-The whole target took 735 s and 259 s of processor time. They run one after
-the other in CI, each under ``FORMAL_TIMEOUT``.
+The whole target took 735 s and 259 s of processor time there.
+
+Mutants
+=======
+
+``dv/mutants.tsv`` holds deliberate test bugs: one-line faults that ``make
+mutants`` applies to a copy of ``rtl/`` and runs against the test named in
+the row. The build and verification flow document describes the table, the
+runner and its outcomes. The mutant survivors document describes each row
+whose fault the first runs did not catch and what closes it. A row counts as
+passed when its test fails on the copy, the cycle watchdog included, or when
+its equivalence proof (``formal/eqy/``) passes. A build error, a wall-clock
+time-out, a moved line that cannot be found and an undecided proof count as
+failed. At most two rows may be waived, each with its reason in the table.
+
+The table holds 76 rows. Four are closed by proof (M013, M020, M038 and M064),
+two are waived (M007 and M018) and 70 run against a test, among them M075 to
+M077 on the walker's next-participant stage and home-table scan and M078 and
+M079 on the four-level walk queue. The proof of M064 rests on the rule that
+no order read from a chain carries the number of the mass cancel being
+walked, which the system keeps but the walker's ports do not.
+
+The last full run known is the CI run of the merged design before the
+walker's rewrite, when the table held 71 rows: 65 killed, 4 proved and 2
+waived. M075 to M077 were then killed in a run of their own (``make mutants
+IDS=M075,M076,M077``). No outcome of the present table as a whole has been
+recorded.
 
 Tests
 =====
@@ -1280,7 +1278,9 @@ test                         messages      cycles      cycles a message   model 
 ===========================  ============  ==========  =================  ============  ================
 top_throughput               1,000,000     3,001,816   3.002              0             1,084 s, 613 s
 top_throughput_futures       1,000,000     3,011,547   3.012              0             2,198 s, 1,107 s
-===========================  ============  ==========  =================  ============  ================ model_selftest also passes in Verilator.
+===========================  ============  ==========  =================  ============  ================
+
+model_selftest also passes in Verilator.
 
 ``make test-verilator JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200`` was run with
 the model's books keyed by the inverted sign bit, beside a second run of the
