@@ -455,7 +455,8 @@ mass cancel, and, once the take ack is out, a PART_CONFIG moves its home
 from port 0 to port 1 while the walk runs, with more traffic behind it. The
 live run must send the closing ack to port 1. The journal is then replayed
 with a check fault in the PART_CONFIG record, so the replay sends the ack to
-port 0.
+port 0. Without the step that takes such reports out, the comparison finds
+two differences in this run.
 
 Reset in replay. ``replay_reset`` resets the engine while a replay is a
 quarter to half way through the journal, at a random point of a record.
@@ -968,40 +969,65 @@ range_mixed_b   pro-rata, 2 gateways, 4,096 instruments, 1,024 orders, 65,536 le
 Measured targets
 ================
 
-==========================================  ========================  ====================
-target                                      test                      make target
-==========================================  ========================  ====================
-ack within 64 cycles, W = 0, idle engine    top_latency,              ``make test``
-                                            top_latency_futures
-one message every four cycles               top_throughput,           ``make perf``
-                                            top_throughput_futures
-each fill beyond the first at most two      top_fill_sweep,           ``make test``
-cycles                                      top_fill_sweep_futures,
-                                            top_prorata_sweep,
-                                            top_prorata_zero_shares,
-                                            top_prorata_mixed
-a second aggressor on another instrument    top_prorata_two_books     ``make test``
-allocated without waiting for the first
-uncross within 200 cycles plus two per      top_auction_levels_max,   ``make perf``
-occupied level                              top_auction_levels_max_
-                                            futures
-uncross within 200 cycles plus two per      the other top_auction_*   ``make test``
-occupied level                              tests
-participant mass cancel of 5,000 orders,    top_mass_alone,           ``make test``
-idle engine, at most 2.00 cycles an order   top_mass_alone_futures
-disconnect walk of 5,000 orders, idle       top_disconnect_alone      ``make test``
-engine, at most 2.00 cycles an order
-the same, futures build                     top_disconnect_alone_     ``make perf``
-                                            futures
-mass cancel beside the throughput mix, at   top_mass_walk             ``make test``
-most 4.00 cycles an order, other messages
-at most 8.00 cycles a message
-the same, counted inside the engine         top_mass_rate             ``make perf``
-INSTR_CANCEL of 5,000 orders beside the     top_mass_instr            ``make test``
-mix on other instruments, at most 4.00
-cycles an order, other messages at most
-8.00 cycles a message
-==========================================  ========================  ====================
+Every target below is the requirements' figure, and each test fails above it
+unless the row says that it only prints its figure. The tree column says
+whether a figure was measured on the present tree or on an earlier one, that
+is, before the split of the matching core's execute stage, the four-level
+walk queue and the walker's rewrite came together. An earlier figure has not
+been repeated since. top_mass_rate was measured on the rewritten walker
+before it was merged with the split execute stage and the four-level walk
+queue.
+
+====================================  ================================  =============  ========================================  =======
+target                                test                              make target    measured                                  tree
+====================================  ================================  =============  ========================================  =======
+ack within 64 cycles, W = 0, idle     top_latency, top_latency_futures  ``make test``  41 cycles in both builds, met             present
+engine
+one message every four cycles         top_throughput                    ``make perf``  3.002 cycles a message (3,001,816 cycles  earlier
+                                                                                       for 1,000,000 messages), no model error,
+                                                                                       met
+the same, futures build               top_throughput_futures            ``make perf``  3.012 cycles a message (3,011,547         earlier
+                                                                                       cycles), no model error, met
+each fill beyond the first at most    top_fill_sweep                    ``make test``  2.00 cycles a fill at the resting         earlier
+two cycles                                                                             orders' egress, 6.00 at the aggressor's
+                                                                                       (1,000 fills), printed and not judged
+the same, futures build, levels       top_fill_sweep_futures            ``make test``  2.00, printed and not judged              present
+taken whole
+the same, every order with a share    top_prorata_sweep                 ``make test``  2.00, met                                 earlier
+the same, every share zero            top_prorata_zero_shares           ``make test``  2.00, met                                 earlier
+the same, four levels of 200 orders   top_prorata_mixed                 ``make test``  2.00, met                                 present
+taken whole and one divided
+the same, at the core output          match_sweep                       ``make test``  largest gap 2 cycles, met                 present
+the same, pro-rata levels taken       match_prorata_whole               ``make test``  2.00, met                                 present
+whole, at the core output
+the same, levels of 40 orders taken   match_prorata_mixed_deep          ``make test``  2.00 with every share zero and with       present
+whole, then one divided                                                                every order a share, met
+the same, levels of 8 orders taken    match_prorata_mixed               ``make test``  2.07 (every share zero, largest gap 7)    present
+whole, then one divided                                                                and 2.97 (every order a share, largest
+                                                                                       gap 61), missed, known issue
+a second aggressor on another         top_prorata_two_books             ``make test``  first fill 2,090 cycles after its last    earlier
+instrument allocated without waiting                                                   ingress beat, as the first aggressor's,
+for the first                                                                          met
+uncross within 200 cycles plus two    top_auction_levels_max,           ``make perf``  8,247 cycles for 4,096 levels (limit      earlier
+per occupied level                    top_auction_levels_max_futures                   8,392) in both builds, met
+the same                              the other top_auction_* tests     ``make test``  see Uncross times                         both
+participant mass cancel of 5,000      top_mass_alone,                   ``make test``  2.002 cycles an order (10,011 cycles) in  present
+orders, idle engine, at most 2.00     top_mass_alone_futures                           both builds, missed, known issue
+cycles an order
+disconnect walk of 5,000 orders of    top_disconnect_alone              ``make test``  2.002 cycles an order (10,011 cycles),    present
+four participants, idle engine, at                                                     missed, known issue
+most 2.00 cycles an order
+the same, futures build               top_disconnect_alone_futures      ``make perf``  2.002 cycles an order (10,011 cycles),    present
+                                                                                       missed, known issue
+mass cancel beside the throughput     top_mass_walk                     ``make test``  walker 3.56 cycles an order, other        present
+mix, at most 4.00 cycles an order,                                                     messages 6.08 cycles a message, met
+other messages at most 8.00 cycles a
+message
+the same, counted inside the engine   top_mass_rate                     ``make perf``  walker 3.39, other messages 5.92, met     earlier
+INSTR_CANCEL of 5,000 orders beside   top_mass_instr                    ``make test``  3.27 cycles an order, other messages      present
+the mix on other instruments, the                                                      5.08 cycles a message, met
+same limits
+====================================  ================================  =============  ========================================  =======
 
 The uncross is timed from the take of the INSTR_PHASE command to the first
 beat of its auction record on the market-data port. The take is seen only as
@@ -1115,6 +1141,74 @@ participant cancels it. Without that cap the store fills within the run, and
 most new orders then become STORE_FULL rejects, which cost the engine less
 than an order and flatter the figure.
 
+Uncross times
+-------------
+
+The cycles run from the take of the phase command to the first beat of the
+auction record, measured as described above. The limit is 200 cycles plus
+two per occupied level.
+
+==================================  ======  ==============  ==========================================  =======
+book                                levels  cycles (limit)  test                                        tree
+==================================  ======  ==============  ==========================================  =======
+one bid                             1       18 (202)        top_auction_levels_1, all three points      earlier
+three prices crossed                100     63 (400)        top_auction_levels_100, all three points    earlier
+every level crossed                 100     253 (400)       top_auction_levels_100                      present
+every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities and        earlier
+                                                            futures (``make perf``)
+three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small                earlier
+every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small                earlier
+three prices, traffic beside        283     26 (766)        top_auction_busy                            present
+three prices, traffic beside        280     63 (760)        top_auction_busy_futures                    earlier
+==================================  ======  ==============  ==========================================  =======
+
+Unit measurements
+-----------------
+
+The matching core's testbench times the uncross of random books against the
+same limit:
+
+====================  ======================================================================
+test                  measured
+====================  ======================================================================
+match_auction_deep    118 levels in 274 cycles, at most 58 cycles above two a level (limit
+                      200)
+match_auction_time    at most 52 cycles above two a level (limit 200)
+match_auction_full    960 levels in 1,962 cycles (limit 2,120)
+====================  ======================================================================
+
+The walker's testbench times a participant's walk against a stand-in for the
+matching core that finishes a message in one cycle:
+
+==========================================  ============================================================
+test                                        measured
+==========================================  ============================================================
+walker_rate_alone, walker_rate_alone_gaps   1.9992 and 1.9996 core cycles an order
+walker_rate, walker_rate_gaps               2.613 and 2.644 core cycles an order (limit 3.0 in the test)
+walker_overlap                              mass cancel 7,208 cycles, disconnect of four participants
+                                            7,211 cycles, cancels exactly 2.000 core cycles apart across
+                                            the four participants
+==========================================  ============================================================
+
+Printed figures
+---------------
+
+These pro-rata tests print figures that have no target of their own:
+
+========================  ============================================================================  =======
+test                      printed                                                                       tree
+========================  ============================================================================  =======
+top_prorata_scan          1.00 cycle an order of the scan of a level where every share is zero          earlier
+top_prorata_first_fill    290 cycles from the last ingress beat and 247 from the ack to the first fill  earlier
+                          on a level of 100 orders that needs shares, 47 and 4 on the same level taken
+                          whole
+top_prorata_two_books     both aggressors' resting fills from about 2,090 to 4,150 cycles after their   earlier
+                          last ingress beats; acks of instrument 2 meanwhile 43.3 cycles after the
+                          last ingress beat on average, 45 at most
+top_prorata_three_books   the third aggressor's first fill 6,178 cycles after its last ingress beat,    earlier
+                          as it waits for one of the two allocation units
+========================  ============================================================================  =======
+
 What the model leaves out
 =========================
 
@@ -1169,560 +1263,189 @@ The model makes these choices. Each is a question on the specification.
   and a replace leaves an order's place in the chain, so the walker still
   cancels an order replaced after the request.
 
-Processor time of CI
-====================
+Verilator
+=========
 
-CI must finish within 120 minutes on a machine of two cores, so ``.ci/run``
-is kept to about 200 minutes of processor time, the user and system time of
-the whole run. The test runner prints each test's processor time and the ten
-costliest tests. A Verilator compile is counted in the first test of its
-build, and the runner prints that share beside the test and the compiles'
-sum at the end.
+``make test-verilator`` runs the top-level tests that ``dv/verilator_tests``
+selects in Verilator, outside CI: both model self-tests, every directed test
+of the equities and futures builds at the build's own parameters, the
+store-full tests at their reduced order count, top_mass_reuse and
+top_mass_walk. Random traffic, replay and the smallest, 16-gateway and
+largest points are left to the simulator, because every parameter set is a
+Verilator compile of its own. ``make test SIM=verilator`` runs any list in
+Verilator. Only ``make coverage`` runs Verilator in CI.
 
-Most of a short top-level run in the simulator was its compile of the engine
-(17.9 s of processor time for top_smoke at the equities point, against 4.4 s
-with the compile taken from the cache). Runs of ``tb_lme_top`` therefore take
-the simulator's compile cache (``SIM_CACHE``), kept in the runner's output
-folder and emptied at the start and end of every run. The cache tells
-compiles apart by the path of the file list as well as by the sources and
-parameters, so these runs read a file list named by its contents. The first
-test of each parameter set that several tests share runs ahead of the rest,
-so that the others find its compile, and a parameter set of one test runs
-without the cache. The cache held about 3.4 GB in the middle of a whole ``make
-test``. The unit testbenches compile in a fraction of their run and go
-without it.
+The last runs of the target were made on trees before the walker's rewrite,
+with ``JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200``. Every selected test ran and
+passed, top_mass_reuse from the runner's binary by hand, and
+top_store_full_futures and top_mass_walk in a later run of their own (``make test-verilator TESTS='top_store_full_futures
+top_mass_walk'``). top_mass_walk took 1,983 s of its 3,000 s wall-clock limit
+on a machine shared with other runs, so a busier machine can end it at that
+limit.
 
-In the coverage run, where Verilator compiles each build, the compiles were
-most of the processor time. The 638 s of top_ingress_rejects and the 514 s
-of top_store_full in the last CI run, against 63 s and 21 s of simulation,
-are the compiles of the equities build and of the store-full build at 1,024
-orders. A compile also built Verilator's run-time library, about 21 s of
-processor time, which was most of a small unit's compile. The runner now
-builds the run-time objects once a run and copies them into every later
-compile folder. The top-level builds keep most of their cost. Verilator
-inlines the testbench's tasks at every call, 15,362 copies in all
-(``reg_write`` alone 3,124), into one coroutine of 335,000 lines and 22 MB of
-C++, which the C++ compiler takes alone. A Verilator control file cannot keep
-a task out of line (``no_inline`` for tasks is unsupported), so this is left
-to the testbench. Sharing one build between top_store_full and the other
-top-level tests would put them all at 1,024 orders, and the run keeps the
-equities build instead.
+auction_small_ties fails in Verilator and passes in the simulator. Its
+closing check asks for at least one auction with volume above 32 bits, and
+with 95% of the levels at one to four lots such a book comes from the random
+stream alone, which differs between the two simulators for the same seed.
+It is left out of the coverage run for that reason.
 
-Five lines whose twins stay in CI were moved to ``make perf``, with their
-processor time in the last CI run:
+Testbench memory
+================
 
-==============================  ========  ======================================
-test                            CPU       CI keeps
-==============================  ========  ======================================
-top_replay_walks_fut            226 s     top_replay_walks
-top_replay_reset_fut            136 s     top_replay_reset
-top_replay_fut_auction          136 s     top_replay_auction
-top_replay_fut_buckets          102 s     top_replay_buckets
-top_disconnect_alone_futures    105 s     top_disconnect_alone,
-                                          top_mass_alone_futures
-==============================  ========  ======================================
+The scoreboard drops a report once it has been replayed, the shadow book
+drops an order whose store index is handed to a new order (see Invariants),
+and the report, market-data and journal taps keep their records only in the
+replay tests, which read them. Peak resident memory, from the system's ``time
+-v`` over ``make perf``:
 
-CI keeps top_replay_fut, top_replay_fut_small and top_replay_err_fut_check,
-so a futures replay stays in every run.
+==========================  =============  ===========
+run                         messages       peak
+==========================  =============  ===========
+top_random_long_s1          20,000         802 MB
+top_random_100k             100,000        908 MB
+top_random_million, cut     300,000        1.62 GB
+==========================  =============  ===========
 
-The two changed steps were measured on a machine shared with other runs
-(load average between 50 and 90 on 8 cores), which raises processor time by
-itself. Lint, elab, mutants and formal were not run again, and ``.ci/run``
-was not run:
+The cut run of top_random_million (``+messages=300000``, seed 61) still kept
+every tap record. What grows with the length of a run is the live book,
+because the random traffic has no cap on live orders, and the orders that
+the walk placement puts aside when the engine reuses their index. The rest of
+the growth between 20,000 and 100,000 messages was not traced.
 
-==================================  ===========  ===========  ====================================
-step                                last CI run  now          measured by
-==================================  ===========  ===========  ====================================
-test                                129.9 min    90.1 min     ``make test JOBS=2 HEAVY_JOBS=2``,
-                                                              328 passed, 0 failed, 1 h 37 min
-coverage                            65.5 min     54.9 min     ``make coverage JOBS=2``, 114
-                                                              passed, 0 failed, 1 h 14 min
-lint, elab, mutants, formal         21.8 min     21.8 min     not run again
-whole ``.ci/run``                   217.2 min    166.8 min    sum of the rows, an estimate
-==================================  ===========  ===========  ====================================
+CI and make perf
+================
 
-In the coverage run the unit tests fell from 31.6 to 18.5 minutes, with 31
-compiles of 14.9 minutes in all. The top-level tests took 36.1 minutes
-against 33.9, of which the two compiles took 533 s and 494 s, the load
-making up the difference. The line, branch and cover point figures were the
-same as in the last CI run (96.4% of lines, 96.2% of branches, every bin
-hit). The five moved lines passed in ``make perf`` (top_disconnect_alone_futures
-as its known issue, 2.031 cycles an order).
+CI runs ``make ci`` (``.ci/run``): lint, test, elab, mutants, coverage and
+formal, with one closing count. It must finish within 120 minutes on a
+machine of two cores, so it is kept to about 200 minutes of processor time,
+the user and system time of the whole run. The test runner prints each
+test's processor time and the ten costliest tests. A Verilator compile is
+counted in the first test of its build, and the runner prints that share
+beside the test and the compiles' sum at the end.
 
-Status
-======
+Most of a short top-level run in the simulator is its compile of the engine,
+so runs of ``tb_lme_top`` take the simulator's compile cache (``SIM_CACHE``),
+kept in the runner's output folder and emptied at the start and end of every
+run. The cache tells compiles apart by the path of the file list as well as
+by the sources and parameters, so these runs read a file list named by its
+contents. The first test of each parameter set that several tests share runs
+ahead of the rest, so that the others find its compile, and a parameter set
+of one test runs without the cache. The cache holds about 3.4 GB in the
+middle of a whole ``make test``. The unit testbenches compile in a fraction
+of their run and go without it.
 
-The paragraphs below record each group's runs as they were made while the
-units were merged, so some name failures that were fixed later. On the merged
-design the known issues (``dv/known_issues.list``) hold the missed targets
-of match_prorata_mixed and three walk-alone tests, and, in ``make perf``,
-top_disconnect_alone_futures and top_random_million. After the pro-rata unit's flush
-fix, top_replay_fut, _fut_buckets, _fut_large, _fut_auction,
-top_replay_err_fut_check and top_replay_reset_fut pass. With the walker's
-placement taken from the engine, top_random_futures_s1, _s2, _s3, _small,
-_large and top_reset_mid_futures pass. top_random_phases_futures failed
-because an uncross fill that completed a level's top order left the top flag
-on the next head, so the next aggressor filled that order first and whole.
-The uncross now clears the flag as continuous fills do, and the test passes.
-The whole suite is run by ``make ci``.
+In the coverage run the compiles take most of the processor time. The runner
+builds Verilator's run-time objects once a run and copies them into every
+later compile folder. Each top-level build still costs about 500 s, because
+Verilator inlines the testbench's tasks at every call (15,362 copies, 3,124
+of them of ``reg_write``) into one coroutine of about 22 MB of C++. A
+Verilator control file cannot keep a task out of line (``no_inline`` for
+tasks is unsupported), so this is left to the testbench. Sharing one build
+between top_store_full and the other top-level tests would put them all at
+1,024 orders, and the run keeps the equities build instead.
 
-The throughput run was made with one million messages (``make perf``) and
-passed. Both builds' runs were repeated on the merged design, with the
-auction unit, pro-rata allocation, the state hash and the mass-cancel
-arbitration in place, each alone on one core (``make perf
-TESTS=top_throughput`` and ``TESTS=top_throughput_futures``) beside other
-runs:
+The last figures known were measured on the tree before the walker's merge,
+on a machine shared with other runs (load average between 50 and 90 on 8
+cores), which raises processor time by itself:
 
-===========================  ============  ==========  =================  ============  ================
-test                         messages      cycles      cycles a message   model errors  run, process
-===========================  ============  ==========  =================  ============  ================
-top_throughput               1,000,000     3,001,816   3.002              0             1,084 s, 613 s
-top_throughput_futures       1,000,000     3,011,547   3.012              0             2,198 s, 1,107 s
-===========================  ============  ==========  =================  ============  ================
+==================================  ===========  =====================================================
+step                                CPU          measured by
+==================================  ===========  =====================================================
+test                                90.1 min     ``make test JOBS=2 HEAVY_JOBS=2``, 328 passed, 0 failed
+coverage                            54.9 min     ``make coverage JOBS=2``, 114 passed, 0 failed
+lint, elab, mutants, formal         21.8 min     the CI run of the merged design
+whole ``.ci/run``                   166.8 min    sum of the rows, an estimate
+==================================  ===========  =====================================================
 
-model_selftest also passes in Verilator.
+``.ci/run`` itself has not been run on the present tree.
 
-``make test-verilator JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200`` was run with
-the model's books keyed by the inverted sign bit, beside a second run of the
-same target with ``TESTS`` set to the futures tests of ``top_futures.list``.
-Of the 94 tests that ``dv/verilator_tests`` selects, 91 ran and passed in
-Verilator: both model self-tests, every directed equities test with
-top_store_full, top_disconnect, top_reset_mid and the eleven auction tests,
-every directed futures test of ``top_futures.list`` and the eleven futures
-auction tests. top_mass_reuse passed when the runner's equities binary was run
-by hand with the runner's command. The run was stopped before
-top_store_full_futures and top_mass_walk. Both were run later on the merged
-design, alone, with ``make test-verilator TESTS='top_store_full_futures
-top_mass_walk' JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200``, and pass:
+``make perf`` runs the lists of ``dv/perf.d``, which CI leaves out for their
+length:
 
-======================  ===========  =============  ===========================================
-test                    run          process time   result
-======================  ===========  =============  ===========================================
-top_store_full_futures  64 s         486 s, of it   STORE_FULL reached, no model error
-                                     457 s compile
-top_mass_walk           1,983 s      1,075 s, of    walker 3.557 cycles an order, other
-                                     it 395 s       messages 6.131 cycles a message, no model
-                                     compile        error
-======================  ===========  =============  ===========================================
+=================  ==========================================================================
+list               tests
+=================  ==========================================================================
+``perf.list``      the one-million-message throughput runs (top_throughput,
+                   top_throughput_futures) and top_mass_rate
+``mass.list``      top_random_million, the 20,000-message random runs with mass cancels
+                   (top_random_long_s1 to _s3), top_random_100k, top_mass_chain and
+                   top_disconnect_alone_futures
+``auction.list``   the uncross of every ladder position (top_auction_levels_max,
+                   top_auction_levels_max_futures)
+``large.list``     the random, mid-traffic reset and replay runs at the largest point of
+                   both builds (top_random_large, top_reset_mid_large,
+                   top_reset_mid_futures_large, top_random_futures_large,
+                   top_random_nomass_futures_large, top_replay_large, top_replay_fut_large)
+``random.list``    the random runs without mass cancels beyond one seed a build
+                   (top_random_nomass_s2, _s3, top_random_small_nomass,
+                   top_random_16gw_nomass, top_random_nomass_futures_s2, _s3, _small)
+``replay.list``    the futures replays with walks, near-full level buckets, call phases and
+                   a reset in mid-replay (top_replay_walks_fut, top_replay_fut_buckets,
+                   top_replay_fut_auction, top_replay_reset_fut)
+=================  ==========================================================================
 
-The target took 68 minutes of wall-clock time and 26.1 minutes of processor
-time (``/usr/bin/time``) beside other runs (load average above 80 on 8
-cores). top_mass_walk used 1,983 s of its 3,000 s wall-clock limit there.
-No other disagreement between
-the two simulators was seen on these tests. The same tests were not all run
-again in the simulator after the change to the model, only model_selftest,
-model_prorata, top_disconnect, top_reset_mid, top_store_full, top_marker_ts,
-top_walk_busy, top_admin_book, top_part_cancel, top_auction_rules,
-top_auction_levels_100, top_auction_empty_futures, top_prorata_top_order,
-top_prorata_ioc, top_random_s1, top_random_futures_s1 and top_replay, which
-passed.
+CI keeps a shorter or sibling run of each: the random runs with mass cancels
+at every point but the largest, top_random_nomass_s1 and
+top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
+and of 800 levels at the smallest, the directed tests at the largest points,
+top_mass_chain_small, the replays at the other points, top_replay_fut,
+top_replay_fut_small and top_replay_err_fut_check beside the equities twins
+of the futures replays, and top_disconnect_alone with top_mass_alone_futures
+beside top_disconnect_alone_futures. ``make test-verilator`` (above), ``make
+model`` (the protocol models), ``make synth`` and ``make pnr`` also run
+outside CI.
 
-auction_small_ties fails in Verilator (``make test SIM=verilator``) and passes
-in the simulator. Its closing check asks for at least one auction with volume
-above 32 bits, and with 95% of the levels at one to four lots such a book
-comes from the random stream alone, which differs between the two simulators
-for the same seed. Verilator's run gave 2,008 auctions and none above 32 bits,
-the simulator's one.
+Known issues
+============
 
-``make test GROUPS='top top_mass top_large'`` passed 54 tests on the design as
-merged from the designer's branch (which holds main), with top_mass_walk run
-as a known issue. The unit groups were not run again.
+``dv/known_issues.list`` names each failing test with its reason. A listed
+test is still run and reported, and does not fail CI.
 
-With the walker's placement taken from the engine, top_random_s1, _s2, _s3
-and top_random_small pass and have left the known issues, as do the three
-20,000-message runs (now in ``dv/perf.d/mass.list``), top_mass_reuse and the
-largest equities point (``dv/tests.d/top_large.list``, whose random and reset
-runs are now in ``dv/perf.d/large.list``). Their run times in the
-simulator, on the merged design, two or three at once on a machine shared
-with other runs (load average above 60 on 8 cores):
-
-=========================  ==========  =========================================
-test                       seconds     stimulus
-=========================  ==========  =========================================
-top_random_long_s1         117         20,000 messages, 8 instruments
-top_random_long_s2         132         20,000 messages, 50% crossing, 3% mass
-                                       cancels
-top_random_long_s3         243         20,000 messages, one instrument
-top_mass_reuse             41          each way an order ends, index reuse
-top_mass_walk              115         5,000-order mass cancel beside the mix
-top_smoke_large            92          largest point
-top_random_large           150         largest point, 3,000 messages
-top_reset_mid_large        215         largest point
-=========================  ==========  =========================================
-
-In top_random_long_s1 the model placed 1,940 walker cancels of 149 walks from
-the engine's market data, found 41 eligible orders gone before the walker got
-there, and held 4,006 messages behind walks (at most 40 in one instrument).
-The closing ``cover:`` line of every run gives these counts.
-
-The testbench's memory grew with the length of a run, because the scoreboard
-kept every report for an invariant replay at the end and the shadow book kept
-every order that a walker had ended. Both are now retired (see Invariants).
-Sampled every two seconds, a 20,000-message run of top_random_long_s2's
-traffic stayed between 0.57 and 0.76 GB once initialization had ended (peak
-759 MB). A 200,000-message random run (seed 61) without the bound reached
-2.97 GB after 12 minutes and was still growing when it was stopped, while
-the same run with the bound stayed between 0.65 and 0.98 GB until it was
-stopped after 12 minutes on the loaded machine. In a 40,000-message run the
-reports waiting for the invariant replay stayed below 2,700, as far behind
-the journal as the oldest open walk (about 1,500 sequence numbers), and the
-held messages and open walk entries stayed below 100 and 250. What still
-grows is the book itself, because the random traffic has no cap on live
-orders (8,691 after 40,000 messages), and the orders put aside by the walk
-placement when the engine reuses their index (467 after 40,000 messages),
-which was not looked into further.
-
-top_random_million (``make perf TESTS=top_random_million``) was run with the
-bound in place, under the system's ``time -v``. Its peak
-resident memory in each stretch of 100,000 journal records, sampled every 20
-s, was:
-
-==========================  ========  ========  ========  ========  ========
-journal records (1,000s)    0-100     100-200   200-300   300-400   400-500
-peak resident memory (GB)   1.08      1.30      1.49      1.74      1.88
-journal records (1,000s)    500-600   600-700   700-800   800-900   900-1,000
-peak resident memory (GB)   2.19      2.57      2.63      3.08      3.58
-==========================  ========  ========  ========  ========  ========
-
-The run reached its end after 2 hours and 14 minutes of wall-clock time on
-the loaded machine, with 1,000,048 journal records, 1,639,770 reports and
-1,189,548 market-data records, and a peak of 3.58 GB. No error was reported
-while the traffic ran, but the run failed with 256 model errors at its end,
-all saying that the walks of the last two mass cancels (seq 998,743 and
-999,125) still had eligible orders once the outputs had been quiet for 400
-cycles. The cause was the drain, which ended on those 400 quiet cycles alone.
-With the store full a scope-1 walk steps over the participant's orders of
-other instruments without any output, for longer than that. mass_chain
-reproduces it. With the old drain, top_mass_chain_small (and the default
-point with 3,000 resting orders) ended with "never reached" errors for every
-order of the walk and a closing ack the model could not match, and with the
-drain that waits for the closing ack it passes. The walk sends its first
-level record 1,807 cycles after its take ack at the smallest point (``make
-test``, top_mass_chain_small), and 130,588 cycles after it over a chain of
-65,299 orders at the default point (``make perf``, top_mass_chain).
-
-The million-message line was not run to its end again, because on the
-loaded machine it would not have ended within the session. The same line cut
-to 300,000 messages (``+messages=300000``, seed 61, with the new drain and
-the taps still keeping everything) passed in ``make perf`` after 1 hour 11
-minutes of wall-clock time, with 300,048 journal records, 491,194 reports, 346,595
-market-data records, 2,397 walks whose 98,119 walker cancels were placed from
-the engine's market data, and a peak of 1.62 GB. No new order was refused
-with STORE_FULL in that run, so the store did not fill and its end did not
-repeat the condition of the million-message run. top_mass_chain and
-top_mass_chain_small cover that condition.
-
-About half of the remaining growth came from the report, market-data and
-journal taps of the replay tests, which ran in every test and kept every
-whole report, market-data record and journal record. They now keep them only
-in the replay tests. Peak resident memory, from the system's ``time -v`` over
-``make perf``:
-
-===========================  =============  ===========  ==========
-run                          messages       taps kept    taps off
-===========================  =============  ===========  ==========
-top_random_long_s1           20,000         802 MB       802 MB
-top_random_100k              100,000        1,023 MB     908 MB
-===========================  =============  ===========  ==========
-
-Between 20,000 and 100,000 messages the peak now grows by 106 MB instead of
-221 MB. The rest of that growth was not traced. The live book still grows
-over that stretch, because the random traffic has no cap on live orders and
-no new order was refused with STORE_FULL.
-
-=========================  ===========================================================
-test                       failure, on the design without the mass-cancel arbitration
-=========================  ===========================================================
-top_mass_walk,             the other messages miss (see below): a walker cancel takes
-top_mass_rate              two core steps and sends a two-beat level record, and the
-                           walk uses the core nearly whole
-top_mass_instr             INSTR_CANCEL misses: its steps wait their turn in the core's
-                           round robin with every other context
-top_mass_alone,            2.003 cycles an order, 14 cycles over two a cancel
+=============================  ==============  =============================================================
+test                           make target     reason
+=============================  ==============  =============================================================
+match_prorata_mixed            ``make test``   2.07 and 2.97 cycles a fill (target 2) on a sweep across four
+                                               levels of 8 orders taken whole into a level taken in part. The
+                                               walk queue holds four levels, so the level taken in part is
+                                               requested with three levels ahead of it, 48 cycles of fills
+                                               here, against its count pass of one cycle an order, and with
+                                               shares the sum pass and divider as well (about 102 cycles for
+                                               30 orders).
+top_mass_alone,                ``make test``   2.002 cycles an order (limit 2.00).
 top_mass_alone_futures
-top_disconnect_alone,      2.031 cycles an order
-top_disconnect_alone_
-futures
-=========================  ===========================================================
+top_disconnect_alone           ``make test``   2.002 cycles an order (limit 2.00).
+top_disconnect_alone_futures   ``make perf``   2.002 cycles an order (limit 2.00).
+top_random_million             ``make perf``   not run to its end since the drain was fixed, as it would not
+                                               end within a session on the loaded machine.
+=============================  ==============  =============================================================
 
-==========================================  =================================  ==================
-target                                      measured                           test
-==========================================  =================================  ==================
-uncross within 200 cycles plus two per      8,247 cycles for 4,096 levels      top_auction_levels
-occupied level                              crossed over the whole ladder      _max, equities and
-                                            (limit 8,392), see below           futures
-ack within 64 cycles, W = 0, idle engine    41 cycles                          top_latency
-each fill beyond the first at most two      2.00 cycles a fill at the resting  top_fill_sweep
-cycles                                      ports, 6.00 at the aggressor's
-                                            egress (1,000 fills)
-one message every four cycles               3.00 cycles a message over one     top_throughput
-                                            million messages
-participant mass cancel alone, at most      2.003 cycles an order (10,014      top_mass_alone,
-2.00 cycles an order                        cycles between the acks), missed   _futures
-disconnect walk alone, at most 2.00         2.031 cycles an order (10,155      top_disconnect_
-cycles an order                             cycles), missed                    alone, _futures
-mass cancel beside the mix, at most 4.00    2.398 cycles an order and 21.291   top_mass_walk
-cycles an order and 8.00 a message          cycles a message, missed
-the same, counted inside the engine         2.21 cycles an order and 19.98     top_mass_rate
-                                            cycles a message (an earlier run,  (``make perf``)
-                                            not repeated), missed
-INSTR_CANCEL beside the mix, at most 4.00   7.915 cycles an order and 3.068    top_mass_instr
-cycles an order and 8.00 a message          cycles a message, missed
-==========================================  =================================  ==================
+The walk-alone figure is the second attempt at that target. Every walker
+cancel takes two core steps and a two-beat level record, so the 5,000 cancels
+enter the dispatcher 9,998 cycles apart from first to last. Five cycles go
+from the take to the first cancel (the walk operation's three stages in the
+chain unit, the decision and the cancel queue) and eight from the last cancel
+to its done, in whose cycle the closing ack is taken. The ack cannot leave
+sooner, because its count leaves out cancels whose order was already gone,
+which the core reports only with the done. A disconnect walk overlaps its
+home-table scan and the walk operation of each participant with the walk of
+the one before, so it takes the same cycles.
 
-In top_mass_walk the walk's 4,998 level records (two of the 5,000 orders were
-filled first) left over 11,961 cycles, 2.39 cycles a record, and only 563
-other messages were journaled between the two acks. Every report and record of
-the run matched the model, so the outputs are right and only the rates miss.
-The walk-alone figures are the same in both builds. The level records of a
-lone participant walk are 2.000 cycles apart, so the market data is full, and
-the rest is the latency from the take to the first cancel and from the last
-cancel to the closing ack.
+The last full run of top_random_million failed with 256 model errors at its
+end: the drain took 400 quiet cycles as the end while a scope-1 walk stepped
+silently over a full store's chain. top_mass_chain and top_mass_chain_small
+reproduce that condition and pass with the drain that waits for every closing
+ack. Their walks are silent for 130,588 and 1,807 cycles after the take ack.
+The same random line cut to 300,000 messages passes (300,048 journal records,
+491,194 reports, 346,595 market-data records and 2,397 walks with 98,119
+walker cancels placed, in 1 hour 11 minutes), but its store never filled.
 
-The mass-cancel arbitration of the designer's branch (its commit 5f80128,
-which shares the dispatcher's entry two walker cancels to one message and puts
-an INSTR_CANCEL's steps ahead of the core's round robin) was merged with this
-testbench on a scratch branch, which is not part of this tree, and the rate
-and replay tests were run there. Every report and record matched the model
-in the judged tests:
+Other weaknesses, which no test fails on:
 
-===============================  ============================================  ========
-test                             measured                                      result
-===============================  ============================================  ========
-top_mass_alone, _futures         2.003 cycles an order (10,014 cycles)         missed
-top_disconnect_alone, _futures   2.031 cycles an order (10,155 cycles)         missed
-top_mass_walk                    3.564 cycles an order, 6.104 cycles a         met
-                                 message
-top_mass_rate (``make perf``)    3.40 cycles an order, 5.91 cycles a message   met
-top_mass_instr                   3.274 cycles an order, 5.078 cycles a         met
-                                 message
-top_replay_walks, _fut           every stream and hash equal to the live run   passed
-top_random_long_s2               placement judged, no error                    passed
-===============================  ============================================  ========
-
-top_walk_busy, top_walk_fill, top_walk_unlink, top_random_s1,
-top_random_long_s1, top_random_futures_s1 and top_replay_race also passed on
-that merge, so new orders of a participant during its mass cancel and the
-walker's placement among the messages of an instrument stay as specified.
-
-The walk-alone figures do not move with the arbitration. A walker cancel takes
-two core steps, so 5,000 cancels need 10,000 core cycles, and the first step
-and the closing ack add 14 cycles of latency that the walk cannot hide,
-because the closing ack counts only the cancels that found their order. The
-figure is 2.00 to the two places of the target and above it when compared
-exactly, as the tests compare. The disconnect walk adds the home table scan
-and a few cycles for each participant walked.
-
-A second attempt at the walk-alone figures loads a request in its take cycle,
-reads the first head in the cycle its walk operation returns, overlaps a
-disconnect's home-table scan and the walk operation of each participant with
-the walk of the one before, and lets the dispatcher take the closing ack in
-the cycle of the last done. Every report and record matched the model in the
-judged tests:
-
-===============================  ============================================  ========
-test                             measured                                      result
-===============================  ============================================  ========
-top_mass_alone, _futures         2.002 cycles an order (10,011 cycles)         missed
-top_disconnect_alone, _futures   2.002 cycles an order (10,011 cycles)         missed
-top_mass_walk                    3.561 cycles an order, 6.076 cycles a         met
-                                 message
-top_mass_instr                   3.274 cycles an order, 5.078 cycles a         met
-                                 message
-top_mass_rate (``make perf``)    3.39 cycles an order, 5.92 cycles a message   met
-top_replay_walks, _fut           no replay difference, no model error          passed
-===============================  ============================================  ========
-
-Of the 10,011 cycles, 9,998 separate the first and the last cancel at the
-dispatcher, and the other 13 are the latency at the two ends of the walk, as
-the Limits section of the dispatcher, participant chains and core control
-document counts them. They come from the chain unit's pipeline, the
-dispatcher's route and start stages and the core's two steps for the last
-cancel, and the closing ack's count needs that last done, so the walk alone
-stays above 2.00 when compared exactly. On the same design top_disconnect,
-top_walk_busy, top_walk_unlink, top_walk_fill, top_part_cancel, their futures
-twins, top_mass_reuse, top_random_s1, top_random_futures_s1 and
-top_replay_race pass, and so do the unit tests of the chain unit, the
-dispatcher and the walker.
-
-``make lint`` and ``make elab`` pass at the four range corners.
-
-In the million-message run a port was held off in all but 0.3% of the
-cycles, while the journal carried a beat in 67% and market data in 73%.
-Every report and record of that run matched the model.
-
-The model's uncross was checked by model_selftest against hand-worked opening
-and closing auctions (a unique volume, a market order at its protection limit,
-the distance rule, an empty book and the lower of two equally near prices).
-
-The auction group was run with ``make test GROUPS=top_auction`` on the design
-with pro-rata allocation in the futures build: 29 tests passed and 2 failed,
-top_auction_busy_futures and top_random_phases_futures, at the first
-continuous fill of a level with several orders on another instrument, which
-the futures build allocated pro rata and the model then by time. Before
-pro-rata was built all 31 passed. With the model's pro-rata allocation merged,
-both were run again with ``make test TESTS=...`` and pass. In the
-random lines with ``+phases=1`` the uncrosses numbered 12 and 13 at the
-equities point, 60 at the smallest and 5 at the futures point. In
-top_auction_cancel the first cancel was taken 45 core cycles after the phase
-command, while the price search ran (its auction record came 77 cycles after
-the take).
-
-==================================  ======  ==============  ==========================================
-book                                levels  cycles (limit)  test
-==================================  ======  ==============  ==========================================
-one bid                             1       18 (202)        top_auction_levels_1, all three points
-three prices crossed                100     63 (400)        top_auction_levels_100, all three points
-every level crossed                 100     253 (400)       top_auction_levels_100, all three points
-every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities, futures
-                                                            (``make perf``)
-three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small
-every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small
-three prices, traffic beside        289     60 (778)        top_auction_busy
-three prices, traffic beside        280     63 (760)        top_auction_busy_futures
-==================================  ======  ==============  ==========================================
-
-The cycles run from the take of the phase command to the first beat of the
-auction record, measured as described under Measured targets. The target is
-met in every test. Counter 6 showed the core advancing in every cycle of every
-timed window, top_auction_busy included, so each figure is exact to within the
-sampling delay of the counter read. The directed books took the same number
-of cycles in both builds.
-
-Not run: the futures parameter point outside the auction tests, replay and
-pro-rata. The coverage figures are under Coverage.
-The replay group was run with ``make test GROUPS=top_replay`` on the
-committed design with the state hash connected and the pro-rata allocation
-unit in the futures build. 18 tests passed and 6 failed, all listed in
-``dv/known_issues.list``. The live runs of the judged tests matched the
-model, and every hash they read equalled the model's. Every replay's report
-and market data streams and its hashes equalled its live run's, and the count
-of reports missing from the live run on ports whose link went down equalled
-counter 5. The level bucket tests had 543 (equities) and 566 (futures)
-LEVELS_FULL rejects in the live run. Every replay error code was reported in
-STATUS with IRQ_STATUS and ``o_irq``, and the outputs ahead of each faulty
-record equalled the live run's.
-
-=========================  ==============================================================
-test                       failure
-=========================  ==============================================================
-top_replay_fut, _fut_      in the replay run only, an output or level FIFO of the
-buckets, _fut_large,       pro-rata allocation unit changes its output while it is held
-_fut_auction,              (``a_out_stable`` of ``lme_alloc_prorata``, ``a_output_stable``
-top_replay_err_fut_check,  of ``lme_fifo``), under the core enable of replay; the streams
-top_replay_reset_fut       and hashes still equal the live run's
-=========================  ==============================================================
-
-top_replay_fut_small passes. Before the pro-rata unit was merged, with the
-futures build allocating by time, all 24 tests passed.
-
-A replay test at the largest point took four to six minutes and 1.3 GB on a
-loaded machine, the others one to six minutes.
-
-The design has no uncross yet, so the call phases of the auction tests end
-without an uncross. The futures tests run the pro-rata allocation unit. Not
-run: the auction and pro-rata models (the call phases and the
-futures build are judged by the replay alone), and the coverage target.
-The futures build was run with the pro-rata allocation in place, before the
-auction unit was merged, with ``make test TESTS=...`` over
-``top_futures.list``: model_prorata, the 23 pro-rata cases at the three
-points and the 50 other futures tests, 74 in all. 68 passed and 6 failed, all
-listed in ``dv/known_issues.list``. The million-message run of ``make perf``
-also fails, on its rate. After the auction unit was merged, model_selftest,
-model_prorata, top_prorata_top_order, top_prorata_self_trade,
-top_prorata_wide_small, top_smoke_futures_small, top_auction_busy_futures,
-top_random_phases_futures, top_smoke and top_cancel_fill were run again and
-pass, and top_random_futures_large fails again on the walker race. The
-rest of the futures list was not run again on that tree.
-
-==================================  =======================================================
-test                                failure
-==================================  =======================================================
-top_random_futures_s1, _s2, _s3,    the walker race of top_random_s1 above, so in each run
-top_random_futures_small,           the first mismatch is a level record that the model
-top_reset_mid_futures               expected from a participant mass cancel (seq 1156, 740,
-                                    568, 78 and 718), passed by a later message of the
-                                    instrument
-top_random_futures_large            the same race: participant 22's mass cancel in
-                                    instrument 2 is seq 637, and an order of seq 665 joins
-                                    the level at 7 before the walker reaches that
-                                    participant's order there (traced after the auction
-                                    merge; before main's last pro-rata changes the first
-                                    mismatch was a fill at seq 1382 of an order that
-                                    participant 7's mass cancel of seq 1257 had not yet
-                                    reached)
-top_throughput_futures              5.332 cycles a message over one million messages
-==================================  =======================================================
-
-Their +mass=0 variants pass, and so do top_randinit_futures,
-top_reset_mid_futures_large and top_randinit_futures_large with mass cancels.
-
-========================================  =================================  ======================
-target, futures build                     measured                           test
-========================================  =================================  ======================
-ack within 64 cycles, W = 0, idle engine  41 cycles                          top_latency_futures
-each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_sweep
-cycles, every order with a share          ports (1,000 fills)
-each fill beyond the first at most two    2.00 cycles a fill at the resting  top_fill_sweep_futures
-cycles, levels filled whole               ports (1,000 fills), 2.57 before
-                                          levels taken whole were filled in
-                                          time order
-one message every four cycles             3.009 cycles a message over one    top_throughput_futures
-                                          million messages, 5.332 before     (``make perf``)
-scan of a level where every share is      1.00 cycle an order (no target),   top_prorata_scan
-zero                                      2.00 before
-each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_zero_shares
-cycles, every share zero                  ports (1,000 fills)
-each fill beyond the first at most two    2.00 cycles a fill at the resting  top_prorata_mixed
-cycles, four levels taken whole and one   ports (1,000 fills), 3.01 before
-divided                                   levels taken whole were filled in
-                                          time order
-a second aggressor on another instrument  first fill 2,090 cycles after its  top_prorata_two_books
-allocated without waiting for the first   last ingress beat, as the first
-                                          aggressor's (6,152 before the
-                                          second allocation unit)
-aggressors of three instruments, two of   the third's first fill 2,046       top_prorata_three_books
-them allocated at once                    cycles after the first's last
-first fill on a level of 100 orders that  290 cycles from the last ingress   top_prorata_first_fill
-needs shares (no target)                  beat, 247 from the ack
-========================================  =================================  ======================
-
-The figures above for these five tests were measured on the design in which
-a level taken whole is filled in time order and levels taken in part go to
-one of two allocation units. There top_prorata_mixed fills every level 2.00
-cycles apart with 2 cycles between levels, and top_prorata_first_fill gives
-47 cycles from the last ingress beat and 4 from the ack on the 100-order
-level taken whole. In top_prorata_two_books both aggressors' resting fills
-run from about 2,090 to 4,150 cycles after their last ingress beats, and
-instrument 2 was served meanwhile, with an ack 43.3 cycles after the last
-ingress beat on average and 45 at most. In top_prorata_three_books the third
-aggressor waits for one of the two units, and its first fill comes 6,178
-cycles after its last ingress beat.
-
-On the design before it, the fills within each level of top_prorata_mixed
-were 2.00 cycles apart, but each level taken whole waited about one cycle for
-each of its 200 orders (195 cycles) before its first fill, and the divided
-level 429, for 3.01 cycles a fill. The level taken whole in
-top_prorata_first_fill took 111 cycles from the ack to its first fill. In
-top_prorata_two_books the second aggressor's first fill came 6,152 cycles
-after its last ingress beat, 2,044 after the first aggressor's last fill.
-
-Every report and record of these runs matched the model. The _small runs of
-zero_shares, mixed and first_fill pass, with the fill cost not judged there.
-
-Every report and record of the futures million-message run matched the model.
-A port was held off in all but 0.1% of the cycles, the journal carried a beat
-in 38% of them and market data in 41%. The first 20,000 messages of the same
-traffic take 5.89 cycles a message with ALLOC_MODE 1 and 3.01 with ALLOC_MODE
-0 at the same parameters, so the extra cost lies in the pro-rata path. The
-fill sweep on levels filled whole gave 2.00 cycles a fill before main's last
-pro-rata changes and 2.57 after them, and 2.00 with ALLOC_MODE 0 on the same
-tree. The test prints the figure and does not fail on it, as in the equities
-build.
-
-Not run: replay and the coverage target. The futures tests were
-run in the simulator only. The testbench with the pro-rata files passes
-Verilator's lint at the futures parameters and model_prorata passes in
-Verilator. The top-level futures tests were run in Verilator later, by ``make
-test-verilator`` (see above).
-futures build are judged by the replay alone).
+* A CHECKPOINT taken while a mass cancel is walked holds the cancels made
+  before its take. No output shows that point, so such hashes are judged by
+  replay only.
+* The auction walk serves one instrument at a time, so uncrosses that start
+  together run one after another. No test times several together.
+* ``dv/verilator_tests`` still names top_auction_levels_max, which is now in
+  a list of ``dv/perf.d``. ``make test-verilator`` selects from
+  ``dv/tests.d`` only, so that test no longer runs in Verilator.
