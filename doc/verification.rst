@@ -232,8 +232,11 @@ plays the engine's part by journaling the heads of the model's queues, and
 compares every report and record with values worked out by hand. It also
 feeds records the model must flag (a wrong late flag, a larger key released
 first, a marker stamped with the time input alone, an admin record with a
-timestamp, a sequence gap) and counts the errors. It passes in the simulator
-and in Verilator.
+timestamp, a sequence gap) and counts the errors. It also checks the model's
+uncross against hand-worked opening and closing auctions: a unique volume, a
+market order at its protection limit, the distance rule, an empty book and
+the lower of two equally near prices. It passes in the simulator and in
+Verilator.
 
 Comparison
 ==========
@@ -687,6 +690,53 @@ waived. M075 to M077 were then killed in a run of their own (``make mutants
 IDS=M075,M076,M077``). No outcome of the present table as a whole has been
 recorded.
 
+Test lists
+==========
+
+``make test`` runs the lists of ``dv/tests.d`` and ``make perf`` those of
+``dv/perf.d`` (see CI and make perf). Each line names a test, its testbench,
+file list and seed, and the plusargs and parameters of the run. The build
+and verification flow document gives the pass rule.
+
+======================  ==================================  ======================================================================
+list                    testbench                           checks
+======================  ==================================  ======================================================================
+``front.list``          ``tb_lme_seq``, ``tb_lme_ingress``  the sequencer's latency, bursts, rank rotation, edge cases, W changes
+                                                            and backpressure at 2, 8 and 16 gateways, and ingress at ports 0 and
+                                                            13 with the largest tables
+``alloc.list``          ``tb_lme_freelist``,                the handle allocator full, exhausted, random, in replay, through reset
+                        ``tb_lme_pretrade``                 and from a random start state, and pre-trade checks with their table
+                                                            hazards, backpressure and a wide ladder
+``common.list``         one testbench a block               FIFOs, RAM wrappers, divider, CRC-64, priority encoder, round-robin
+                                                            arbiter and clock gate, at several sizes
+``core.list``           ``tb_lme_pchain``,                  the chain unit against a model, the dispatcher's live run against a
+                        ``tb_lme_dispatch``,                model and the replay of its journal event by event, and the walker
+                        ``tb_lme_walker``                   against a stand-in for the matching core, with its rates, overlap,
+                                                            share, resets and replay
+``match.list``          ``tb_lme_match``                    the matching core's directed cases, level buckets, fill sweeps and
+                                                            random traffic in both allocation modes, the uncross of call books and
+                                                            the instrument mass cancel beside traffic
+``prorata.list``        ``tb_lme_alloc_prorata``            the allocation unit's edge cases, random levels against the
+                                                            testbench's own shares, scan cost and the enable at the clock edge
+``auction.list``        ``tb_lme_auction``                  the price search on random books against the four rules, ties, deep
+                                                            books, enable gaps and its rate
+``hash.list``           ``tb_lme_hash``                     the state hash against a model, with checkpoints and readouts, at the
+                                                            builds' sizes and the largest
+``out.list``            ``tb_lme_out``                      event generator, egress and market data, with link drops, resets and
+                                                            their rates
+``replay.list``         ``tb_lme_replay``                   the replay reader, each error code, drops, resets and round trips with
+                                                            the journal
+``top.list``            ``tb_lme_top``                      model_selftest, the directed, reset, random and measured tests of the
+                                                            equities point, and the smallest and 16-gateway points
+``top_futures.list``    ``tb_lme_top``                      model_prorata and the futures build at its own parameters, the
+                                                            smallest and the largest legal set
+``top_auction.list``    ``tb_lme_top``                      the call auction tests at the equities, smallest and futures points
+``top_mass.list``       ``tb_lme_top``                      index reuse, the mass-cancel and INSTR_CANCEL rates and the full-store
+                                                            chain walk at the smallest point
+``top_replay.list``     ``tb_lme_top``                      the replay tests (see Replay)
+``top_large.list``      ``tb_lme_top``                      the smoke test at the equities build's largest point
+======================  ==================================  ======================================================================
+
 Tests
 =====
 
@@ -764,8 +814,8 @@ admin_errors             each admin error cause (unknown op, instrument and
 random                   random traffic with gaps, backpressure, 3% bad messages and
                          1% participant mass cancels (``+mass=0`` leaves them out,
                          ``+mass=3`` raises them); 3,000 messages in the short lines,
-                         20,000 in top_random_long_s1 to _s3, one million in
-                         top_random_million (``make perf``)
+                         20,000 in top_random_long_s1 to _s3 and one million in
+                         top_random_million (both ``make perf``)
 mass_reuse               orders of one participant ended each way (pre-trade reject,
                          IOC, FOK kill, full fill, cancel, crossing replace,
                          self-trade cancel of both, market order on an empty book),
@@ -936,18 +986,19 @@ The futures build's tests are in ``dv/tests.d/top_futures.list``. At the
 futures point they repeat every directed, reset, random and measured test of
 the equities point, with the store-full test at 1,024 orders as there, and
 add the pro-rata cases. The smallest point repeats the tests the equities
-list runs there, with ten pro-rata cases. The largest legal set simulates
-in CI time (its smoke test took 81 s and its longest test, reset in
-mid-traffic, 284 s), so it is the third point. It runs smoke, first access, two pro-rata cases, reset in
-mid-traffic, random start state and random traffic. The store-full test is
-left out there, because it would send 262,208 orders.
+list runs there, with ten pro-rata cases. The largest legal set is the
+third point. ``make test`` runs smoke, first access, two pro-rata cases and
+random start state there, and ``make perf`` runs reset in mid-traffic and
+random traffic with and without mass cancels. The store-full test is left out
+there, because it would send 262,208 orders.
 
 The auction tests of ``dv/tests.d/top_auction.list`` run at the equities point,
 at the smallest point where they need one instrument, and at the futures point.
 The marginal level of an uncross is cut by time in both builds, so the same
 expected values hold in both.
 
-The largest point runs smoke, random and reset_mid. Its initialization sweep
+At the equities build's largest point ``make test`` runs smoke, and ``make
+perf`` runs random traffic and reset in mid-traffic. Its initialization sweep
 takes 262,208 cycles, which keeps the random run short.
 
 Lint and elaboration (``make lint``, ``make elab``) also check ``lme_top`` at
@@ -1353,7 +1404,7 @@ step                                CPU          measured by
 ==================================  ===========  =====================================================
 test                                90.1 min     ``make test JOBS=2 HEAVY_JOBS=2``, 328 passed, 0 failed
 coverage                            54.9 min     ``make coverage JOBS=2``, 114 passed, 0 failed
-lint, elab, mutants, formal         21.8 min     the CI run of the merged design
+lint, elab, mutants, formal         21.8 min     the last CI run, before the walker's merge
 whole ``.ci/run``                   166.8 min    sum of the rows, an estimate
 ==================================  ===========  =====================================================
 
@@ -1446,6 +1497,6 @@ Other weaknesses, which no test fails on:
   replay only.
 * The auction walk serves one instrument at a time, so uncrosses that start
   together run one after another. No test times several together.
-* ``dv/verilator_tests`` still names top_auction_levels_max, which is now in
-  a list of ``dv/perf.d``. ``make test-verilator`` selects from
-  ``dv/tests.d`` only, so that test no longer runs in Verilator.
+* ``dv/verilator_tests`` names top_auction_levels_max, which is in a list of
+  ``dv/perf.d``. ``make test-verilator`` selects from ``dv/tests.d`` only,
+  so it does not run that test in Verilator.
