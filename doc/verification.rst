@@ -1216,8 +1216,8 @@ three prices, traffic beside        280     63 (760)        top_auction_busy_fut
 Unit measurements
 -----------------
 
-The matching core's testbench times the uncross of random books against the
-same limit:
+These figures were measured on the present tree. The matching core's
+testbench times the uncross of random books against the same limit:
 
 ====================  ======================================================================
 test                  measured
@@ -1254,8 +1254,8 @@ top_prorata_first_fill    290 cycles from the last ingress beat and 247 from the
                           on a level of 100 orders that needs shares, 47 and 4 on the same level taken
                           whole
 top_prorata_two_books     both aggressors' resting fills from about 2,090 to 4,150 cycles after their   earlier
-                          last ingress beats; acks of instrument 2 meanwhile 43.3 cycles after the
-                          last ingress beat on average, 45 at most
+                          last ingress beats, and the acks of instrument 2 meanwhile 43.3 cycles
+                          after the last ingress beat on average and 45 at most
 top_prorata_three_books   the third aggressor's first fill 6,178 cycles after its last ingress beat,    earlier
                           as it waits for one of the two allocation units
 ========================  ============================================================================  =======
@@ -1324,13 +1324,13 @@ store-full tests at their reduced order count, top_mass_reuse and
 top_mass_walk. Random traffic, replay and the smallest, 16-gateway and
 largest points are left to the simulator, because every parameter set is a
 Verilator compile of its own. ``make test SIM=verilator`` runs any list in
-Verilator. Only ``make coverage`` runs Verilator in CI.
+Verilator. In CI, Verilator runs only in lint and in the coverage run.
 
 The last runs of the target were made on trees before the walker's rewrite,
-with ``JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200``. Every selected test ran and
-passed, top_mass_reuse from the runner's binary by hand, and
-top_store_full_futures and top_mass_walk in a later run of their own (``make test-verilator TESTS='top_store_full_futures
-top_mass_walk'``). top_mass_walk took 1,983 s of its 3,000 s wall-clock limit
+with ``JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200``. Every test then selected
+ran and passed, top_mass_reuse from the runner's binary by hand, and
+top_store_full_futures and top_mass_walk in a later run of their own (``make
+test-verilator TESTS='top_store_full_futures top_mass_walk'``). top_mass_walk took 1,983 s of its 3,000 s wall-clock limit
 on a machine shared with other runs, so a busier machine can end it at that
 limit.
 
@@ -1482,10 +1482,11 @@ home-table scan and the walk operation of each participant with the walk of
 the one before, so it takes the same cycles.
 
 The last full run of top_random_million failed with 256 model errors at its
-end: the drain took 400 quiet cycles as the end while a scope-1 walk stepped
-silently over a full store's chain. top_mass_chain and top_mass_chain_small
-reproduce that condition and pass with the drain that waits for every closing
-ack. Their walks are silent for 130,588 and 1,807 cycles after the take ack.
+end, because the drain took 400 quiet cycles as the end while a scope-1 walk
+stepped silently over a full store's chain. top_mass_chain (``make perf``)
+and top_mass_chain_small (``make test``) reproduce that condition and pass
+with the drain that waits for every closing ack. Their walks are silent for
+130,588 and 1,807 cycles after the take ack.
 The same random line cut to 300,000 messages passes (300,048 journal records,
 491,194 reports, 346,595 market-data records and 2,397 walks with 98,119
 walker cancels placed, in 1 hour 11 minutes), but its store never filled.
