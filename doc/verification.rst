@@ -1330,9 +1330,9 @@ The last runs of the target were made on trees before the walker's rewrite,
 with ``JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200``. Every test then selected
 ran and passed, top_mass_reuse from the runner's binary by hand, and
 top_store_full_futures and top_mass_walk in a later run of their own (``make
-test-verilator TESTS='top_store_full_futures top_mass_walk'``). top_mass_walk took 1,983 s of its 3,000 s wall-clock limit
-on a machine shared with other runs, so a busier machine can end it at that
-limit.
+test-verilator TESTS='top_store_full_futures top_mass_walk'``).
+top_mass_walk took 1,983 s of its 3,000 s wall-clock limit on a machine
+shared with other runs, so a busier machine can end it at that limit.
 
 auction_small_ties fails in Verilator and passes in the simulator. Its
 closing check asks for at least one auction with volume above 32 bits, and
