@@ -219,8 +219,9 @@ among them) wait until no instrument is held, and so does every record after
 them. A valid PART_CONFIG runs when its record is journaled. The model keeps
 every setting of a participant with the sequence number that set it, so a
 message held behind a walk sees the enable, self-trade mode and home of its
-own place in sequence, and a disconnect walk sees the homes at its marker. When the engine hands out the index of an order whose end the model
-still holds back, the model keeps that order aside under its handle.
+own place in sequence, and a disconnect walk sees the homes at its marker.
+When the engine hands out the index of an order whose end the model still
+holds back, the model keeps that order aside under its handle.
 
 A test that knows the walker reaches one instrument only after that
 instrument's next message may still set ``walk_late_instrument``, which turns
