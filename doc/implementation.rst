@@ -319,18 +319,37 @@ ideal clock is in the pro-rata scan (``u_scan.peak_high_r``), in both runs.
 The issue paths are not among the five worst ends there, so each is within
 about 390 ps with an ideal clock.
 
-The whole futures build was not synthesized at full size. The first attempt
-(``make synth SYNTH_RUNS=futures``, on the design before these changes) was
-ended by the kernel's out-of-memory killer after 23 minutes, at 7.5 GB, when
-the machine's memory ran out under the other jobs on it. The second, after
-the changes, had used 2.3 minutes of processor time in its first 12 minutes
-and was stopped, because at that share of a core it could not have ended in
-the time left. The whole equities build was not synthesized again either.
-Its last full-size figures, before these changes, are at the end of this
-part.
+Both shipped builds were then synthesized whole at full size on the final
+design, each with three threads, the two side by side on a machine with no
+other synthesis or layout (``make synth SYNTH_RUNS=equities`` and
+``make synth SYNTH_RUNS=futures``). Both meet the layout estimate:
 
-The reduced builds, on the final design (with the changes below to the
-pre-trade table stage, the divider and the issue plans), gave:
+==========  =========  =========  ======  ==========  ==========  ===========  ========  =======
+build       cells      registers  macros  area (um2)  slack (ps)  ideal clock  time      memory
+==========  =========  =========  ======  ==========  ==========  ===========  ========  =======
+equities    1,184,814  303,967    1,199   2,519,404   133         -1,723       11.1 min  7.5 GB
+futures     1,980,021  523,950    1,325   2,099,819   75          -1,891       13.8 min  13.0 GB
+==========  =========  =========  ======  ==========  ==========  ===========  ========  =======
+
+The equities macros are 616 fakeram7_2048x39, 490 fakeram7_256x32, 32
+fakeram7_256x256, 20 fakeram7_128x64, 2 fakeram7_64x256, 26
+fakeregfile_128x64 and 13 fakeregfile_32x46. The futures macros are 396
+fakeram7_2048x39, 812 fakeram7_256x32, 64 fakeram7_256x256, 26
+fakeram7_128x64, 2 fakeram7_64x256, 8 fakeram7_64x28, 4 fakeregfile_128x64
+and 13 fakeregfile_32x46. The latest path by the layout estimate runs in the
+equities build from a context register of ``lme_match`` to the forwarding
+register of a level bucket way, and in the futures build from the read
+register of the order store to the pro-rata unit's part register. With an
+ideal clock both builds miss by more than half the period. These runs did
+not report where that worst path lies. In the runs of ``lme_match`` alone
+above it is the order store's unbuffered read address, which the layout has
+to buffer. An earlier attempt at the futures build, on a machine shared with
+other jobs, was ended by the kernel's out-of-memory killer at 7.5 GB, so the
+futures build needs about 13 GB free.
+
+The reduced builds, with the changes below to the pre-trade table stage, the
+divider and the issue plans, on their branch before the merge of the
+four-level walk queue and the walker's overlapped starts, gave:
 
 ========  =======  =========  ======  ==========  ==========  ===========  ========  ======
 build     cells    registers  macros  area (um2)  slack (ps)  ideal clock  time      memory
@@ -740,8 +759,8 @@ Known issues
   (``make synth SYNTH_RUNS=lme_match_futures``), on a stage of the pro-rata
   allocation's divider, after meeting it by 77 ps in a run that differed
   only in the walk hash. One attempt at that stage was made (-48 ps). The
-  whole futures build would take that unit, so it may miss at full size too,
-  which was not measured.
+  whole futures build, which holds that unit, meets the estimate at full
+  size (+75 ps, ``make synth SYNTH_RUNS=futures``).
 * ``lme_match`` at reduced size misses setup at WC by 356.11 ps after
   routing (``make pnr``), on the execute stage's path from the order word to
   the event index of the context registers. This was the second and last
@@ -772,11 +791,10 @@ Known issues
   +2.07 ps in ``lme_match``)
   against the 10 ps margin that the flow repairs to, because the flow's
   estimated parasitics read faster than the extracted ones.
-* Neither shipped build was synthesized whole at full size on the present
-  design. The futures runs ended by running out of the machine's memory and,
-  the second time, for time. The equities build met the layout estimate
-  (+64 ps) and missed by 1,772 ps with an ideal clock, in a report egress,
-  before the changes of the Synthesis part.
+* Both shipped builds meet the layout estimate at full size on the final
+  design (equities +133 ps, futures +75 ps, ``make synth``), and miss with an
+  ideal clock by 1,723 ps and 1,891 ps. Neither was laid out at full size, so
+  whether the layout's buffering closes that gap was not measured.
 
 Not run
 -------
@@ -788,8 +806,6 @@ Not run
   not have ended in the time and memory left. Its layout step (routed against
   synthesized) was run and passed.
 * The GDS merge of the equities layout was not run.
-* ``make synth`` at full size was not run on the present design for the
-  futures build, for time.
 * Units other than the five named in the layout tables were synthesized at
   full size only.
 * No DRC or LVS beyond the router's own check was run, since the platform has
