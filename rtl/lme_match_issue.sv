@@ -32,6 +32,7 @@ module lme_match_issue
     return bidx_t'(hash >> (32 - BUCKET_W));
   endfunction
 
+  // the instrument is cut to the index bits of the build
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side,
                                             logic [WORD_W-1:0] word);
@@ -44,6 +45,7 @@ module lme_match_issue
   plan_t [NUM_CONTEXTS-1:0] plans;
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx
+    // a plan reads only the fields of the walk and the message it needs
     /* verilator lint_off UNUSEDSIGNAL */
     ctx_t ctx;
     /* verilator lint_on UNUSEDSIGNAL */

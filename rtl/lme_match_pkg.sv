@@ -280,7 +280,7 @@ package lme_match_pkg;
     return index;
   endfunction
 
-  // a report or record takes a few fields of its cause
+  // each function below reads a few fields of the structs it is given
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic report_t make_report(core_msg_t msg, rpt_type_e rpt_type, reason_e reason,
                                           side_e side, logic aggressor, logic kept, logic done,

@@ -35,6 +35,7 @@ module lme_match_prorata
   // two allocation units, each owned by one aggressor for one level
   localparam int LANES = 2;
 
+  // the tests below read a few fields of a context or record each
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic walking(ctx_t from);
     return from.busy && from.step == STEP_WALK && !from.dry && !from.clear;
@@ -176,6 +177,7 @@ module lme_match_prorata
   end
 
   // one candidate a cycle, by round robin, registered
+  // the index is used and the one-hot grant is not
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_CONTEXTS-1:0] cand_grant;
   /* verilator lint_on UNUSEDSIGNAL */

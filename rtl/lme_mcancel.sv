@@ -105,6 +105,7 @@ module lme_mcancel
   logic req_load;
   logic load_ready;
   logic req_valid;
+  // only the queue's valid drives logic, its empty flag only an assertion
   /* verilator lint_off UNUSEDSIGNAL */
   logic [REQ_COUNT_W-1:0] req_count;
   logic req_empty;
@@ -177,6 +178,7 @@ module lme_mcancel
   cancel_t cancel_head;
   logic cancel_push;
   logic cancel_room;
+  // room is the queue's ready, so its count and full flag go unused
   /* verilator lint_off UNUSEDSIGNAL */
   logic [CANCEL_COUNT_W-1:0] cancel_count;
   logic cancel_full;
