@@ -141,7 +141,7 @@ make pnr       # reduced-size layout of the units and both builds, with equivale
 ## What CI does not run
 
 CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
-cores, it is kept to about 200 minutes of processor time, and these checks
+cores, it is kept under about 200 minutes of processor time, and these checks
 are left out of it and run by hand:
 
 * `make perf`, the lists of `dv/perf.d`:
@@ -163,6 +163,9 @@ are left out of it and run by hand:
     top_replay_fut_auction, top_replay_reset_fut)
   * the futures disconnect walk on an idle engine
     (top_disconnect_alone_futures, a known issue)
+  * the 100,000-message random run that measures the testbench's peak
+    memory (top_random_100k), and the scope-one mass cancel over a chain of
+    65,299 orders with the store full (top_mass_chain)
 * `make model`, the protocol models.
 * `make synth` and `make pnr`, full-size synthesis and the reduced-size
   layout with its equivalence checks.
@@ -171,6 +174,7 @@ CI keeps shorter or sibling runs of the same stimulus: the random runs with
 mass cancels at every point but the largest, top_random_nomass_s1 and
 top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
 and of 800 levels at the smallest, the directed tests at the largest points,
+top_mass_chain_small for top_mass_chain,
 the replays at the other points, the equities twins of the futures replays
 with top_replay_fut, and top_disconnect_alone with top_mass_alone_futures.
 
