@@ -17,7 +17,7 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings, 45 are fixed and 53 are
+whose lines are gone has none. Of the 98 findings, 49 are fixed and 49 are
 open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -379,8 +379,8 @@ Single findings
      - 284-431
      - One UNUSEDSIGNAL waiver covers every function of the package, with a
        reason that fits the report functions only.
-     - open
-     - not changed since the review
+     - fixed
+     - the reason now covers every function of the package
    * - lme_match_pkg.sv
      - 6-12
      - OIDX_W 18, LIDX_W 16, BIDX_W 13, WIDX_W 7 and the 12 of BMP_ADDR_W are
@@ -397,14 +397,13 @@ Single findings
    * - lme_match_issue.sv
      - 35, 47
      - UNUSEDSIGNAL waivers without a reason.
-     - open
-     - The waiver of the port has gained its reason (14), and these two have
-       none.
+     - fixed
+     - each waiver gives its reason
    * - lme_match_prorata.sv
      - 38, 179
      - UNUSEDSIGNAL waivers without a reason.
-     - open
-     - The waivers at 15 and 98 give theirs, and these two do not.
+     - fixed
+     - each waiver gives its reason
    * - lme_alloc_prorata.sv
      - 273
      - A 32 x 32 multiply sits in one stage at 320 MHz, while
@@ -437,9 +436,8 @@ Single findings
    * - lme_mcancel.sv
      - 108, 180
      - UNUSEDSIGNAL waivers without a reason.
-     - open
-     - The rewrite kept two such waivers. The waiver of the request port has
-       its reason.
+     - fixed
+     - each waiver gives its reason
    * - lme_mcancel.sv
      - 541
      - The end record of a home write carries rpt_type_e'(8'd0), a value
