@@ -478,7 +478,7 @@ package lme_replay_pkg;
       return 1;
     endfunction
 
-    function void reports_before(int port, ref rpt_bits_t live[$], ref rpt_bits_t replay[$], input longint limit,
+    function void reports_before(int port, input rpt_bits_t live[$], input rpt_bits_t replay[$], input longint limit,
                                  input bit lossy);
       rpt_bits_t want[int][$];
       rpt_bits_t seen[int][$];
@@ -551,7 +551,7 @@ package lme_replay_pkg;
       $display("note: %0d reports of causes before the fault went to a home set after it in the live run", moved);
     endfunction
 
-    function int find_report(ref rpt_bits_t reports[$], input rpt_bits_t want);
+    function int find_report(input rpt_bits_t reports[$], input rpt_bits_t want);
       foreach (reports[k]) if (without_open_count(reports[k]) == want) return k;
       return -1;
     endfunction
