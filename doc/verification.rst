@@ -1356,10 +1356,11 @@ run                         messages       peak
 top_random_long_s1          20,000         802 MB
 top_random_100k             100,000        908 MB
 top_random_million, cut     300,000        1.62 GB
+top_random_million          1,000,000      1.04 GB
 ==========================  =============  ===========
 
 The cut run of top_random_million (``+messages=300000``, seed 61) still kept
-every tap record. What grows with the length of a run is the live book,
+every tap record, and the full run did not. What grows with the length of a run is the live book,
 because the random traffic has no cap on live orders, and the orders that
 the walk placement puts aside when the engine reuses their index. The rest of
 the growth between 20,000 and 100,000 messages was not traced.
@@ -1467,8 +1468,6 @@ top_mass_alone,                ``make test``   2.002 cycles an order (limit 2.00
 top_mass_alone_futures
 top_disconnect_alone           ``make test``   2.002 cycles an order (limit 2.00).
 top_disconnect_alone_futures   ``make perf``   2.002 cycles an order (limit 2.00).
-top_random_million             ``make perf``   not run to its end since the drain was fixed, as it would not
-                                               end within a session on the loaded machine.
 =============================  ==============  =============================================================
 
 The walk-alone figure is the second attempt at that target. Every walker
@@ -1482,15 +1481,17 @@ which the core reports only with the done. A disconnect walk overlaps its
 home-table scan and the walk operation of each participant with the walk of
 the one before, so it takes the same cycles.
 
-The last full run of top_random_million failed with 256 model errors at its
-end, because the drain took 400 quiet cycles as the end while a scope-1 walk
-stepped silently over a full store's chain. top_mass_chain (``make perf``)
-and top_mass_chain_small (``make test``) reproduce that condition and pass
-with the drain that waits for every closing ack. Their walks are silent for
-130,588 and 1,807 cycles after the take ack.
-The same random line cut to 300,000 messages passes (300,048 journal records,
-491,194 reports, 346,595 market-data records and 2,397 walks with 98,119
-walker cancels placed, in 1 hour 11 minutes), but its store never filled.
+top_random_million (``make perf``) runs to its end with the drain that waits
+for every open walk's closing ack: 1,000,048 journal records, 1,641,166
+reports, 1,190,273 market-data records and 7,880 walks with 356,699 walker
+cancels placed, no model or testbench error, in 58 minutes on one core with
+a peak of 1.04 GB. That run was made on the design before the split of the
+execute stage, the four-level walk queue and the timing changes, which its
+line has not been run on. Its log does not show whether the store filled.
+top_mass_chain (``make perf``) and top_mass_chain_small (``make test``) fill
+the store and end with a scope-one walk that is silent for 130,588 and 1,807
+cycles after its take ack, the case on which the drain of 400 quiet cycles
+used to end a run too early.
 
 Other weaknesses, which no test fails on:
 
