@@ -519,85 +519,79 @@ top_reset_mid passes in Verilator and stays out for its 2,300 random
 messages. auction_small_ties is left out for the reason given under
 Verilator. The top-level binary alone takes several minutes to compile.
 
-The last totals known were measured by ``make coverage`` on the tree before
-the walker's overlapped disconnect walk and the split of the matching core's
-execute stage: 96.4% of lines (4,449 of 4,617) and 96.2% of branches (1,349
-of 1,402), with every cover point bin hit and 114 tests passed. They have not
-been measured on the present tree.
-
-The figures per file below are older still. They were measured on the design
-before the auction unit and the connected state hash were merged, before the
-execute stage was split into ``lme_match_exec``, ``lme_match_head`` and
-``lme_match_enter`` and before the walker was rewritten. The auction files
-and ``lme_match_hash``, ``lme_match_head`` and ``lme_match_enter`` therefore
-have no row, and the rows of ``lme_match_exec`` and ``lme_mcancel`` are of
-those files before the changes. top_marker_ts and top_store_full were not
-yet in that run.
+The final ``.ci/run`` measured 97.1% of lines (4,485 of 4,618) and 96.6% of
+branches (1,364 of 1,412), with every cover point bin hit and 114 checks
+passed. Per file:
 
 ==============================  =======  ============  ========  ============
 module file                     lines    hit           branches  hit
 ==============================  =======  ============  ========  ============
 ``lme_alloc_fifo.sv``           100.0%   2 of 2        100.0%    6 of 6
 ``lme_alloc_prorata.sv``        100.0%   37 of 37      100.0%    18 of 18
-``lme_alloc_prorata_emit.sv``   100.0%   92 of 92      100.0%    36 of 36
-``lme_alloc_prorata_scan.sv``   98.9%    182 of 184    95.2%     59 of 62
+``lme_alloc_prorata_emit.sv``   98.9%    91 of 92      100.0%    36 of 36
+``lme_alloc_prorata_scan.sv``   97.5%    158 of 162    94.2%     49 of 52
+``lme_auction.sv``              98.5%    129 of 131    100.0%    42 of 42
+``lme_auction_fill.sv``         95.0%    247 of 260    86.1%     31 of 36
+``lme_auction_read.sv``         92.2%    236 of 256    87.9%     51 of 58
+``lme_auction_walk.sv``         100.0%   132 of 132    96.4%     27 of 28
 ``lme_clock_gate.sv``           100.0%   3 of 3        100.0%    2 of 2
 ``lme_core_ctl.sv``             100.0%   8 of 8        100.0%    4 of 4
 ``lme_crc64.sv``                23.8%    5 of 21       100.0%    2 of 2
-``lme_dispatch.sv``             100.0%   159 of 159    100.0%    54 of 54
+``lme_dispatch.sv``             100.0%   167 of 167    100.0%    58 of 58
 ``lme_dispatch_instr.sv``       100.0%   17 of 17      100.0%    12 of 12
 ``lme_dispatch_ring.sv``        100.0%   33 of 33      100.0%    14 of 14
-``lme_div.sv``                  100.0%   37 of 37      100.0%    12 of 12
+``lme_div.sv``                  100.0%   54 of 54      100.0%    16 of 16
 ``lme_egress.sv``               100.0%   51 of 51      100.0%    12 of 12
-``lme_evgen.sv``                100.0%   50 of 50      100.0%    20 of 20
+``lme_evgen.sv``                100.0%   42 of 42      100.0%    16 of 16
 ``lme_evgen_queue.sv``          100.0%   20 of 20      100.0%    8 of 8
 ``lme_fifo.sv``                 100.0%   43 of 43      100.0%    12 of 12
 ``lme_fifo_sram.sv``            100.0%   26 of 26      100.0%    10 of 10
 ``lme_freelist.sv``             100.0%   109 of 109    100.0%    48 of 48
-``lme_hash.sv``                 100.0%   75 of 75      100.0%    38 of 38
+``lme_hash.sv``                 100.0%   76 of 76      100.0%    42 of 42
 ``lme_ingress.sv``              100.0%   265 of 265    99.1%     109 of 110
 ``lme_ingress_slot.sv``         74.3%    26 of 35      100.0%    4 of 4
 ``lme_journal.sv``              100.0%   69 of 69      100.0%    16 of 16
-``lme_match.sv``                100.0%   70 of 70      100.0%    20 of 20
-``lme_match_exec.sv``           96.8%    451 of 466    100.0%    56 of 56
-``lme_match_issue.sv``          100.0%   149 of 149    97.6%     41 of 42
-``lme_match_prorata.sv``        100.0%   63 of 63      100.0%    8 of 8
+``lme_match.sv``                100.0%   109 of 109    100.0%    30 of 30
+``lme_match_enter.sv``          90.8%    119 of 131    100.0%    12 of 12
+``lme_match_exec.sv``           99.2%    238 of 240    100.0%    30 of 30
+``lme_match_hash.sv``           100.0%   35 of 35      100.0%    8 of 8
+``lme_match_head.sv``           97.9%    140 of 143    95.0%     19 of 20
+``lme_match_issue.sv``          100.0%   156 of 156    100.0%    44 of 44
+``lme_match_prorata.sv``        100.0%   133 of 133    100.0%    18 of 18
 ``lme_match_top_order.sv``      100.0%   12 of 12      100.0%    10 of 10
-``lme_match_walk.sv``           97.4%    228 of 234    97.3%     72 of 74
-``lme_mcancel.sv``              100.0%   144 of 144    100.0%    54 of 54
-``lme_mdtx.sv``                 100.0%   60 of 60      100.0%    22 of 22
+``lme_match_walk.sv``           100.0%   234 of 234    100.0%    74 of 74
+``lme_mcancel.sv``              100.0%   170 of 170    98.7%     77 of 78
+``lme_mdtx.sv``                 100.0%   55 of 55      100.0%    20 of 20
 ``lme_ostore.sv``               100.0%   7 of 7        100.0%    6 of 6
 ``lme_pchain.sv``               98.9%    91 of 92      98.0%     49 of 50
-``lme_pretrade.sv``             100.0%   187 of 187    98.1%     53 of 54
+``lme_pretrade.sv``             100.0%   201 of 201    98.5%     65 of 66
 ``lme_pretrade_payload.sv``     100.0%   13 of 13      100.0%    6 of 6
 ``lme_pretrade_ref.sv``         100.0%   68 of 68      100.0%    26 of 26
-``lme_pretrade_table.sv``       99.0%    101 of 102    100.0%    12 of 12
-``lme_prio_enc.sv``             100.0%   10 of 10      100.0%    6 of 6
-``lme_ram_1r1w.sv``             53.3%    16 of 30      85.7%     12 of 14
-``lme_ram_pdp.sv``              100.0%   98 of 98      100.0%    32 of 32
-``lme_ram_sp.sv``               57.6%    19 of 33      87.5%     14 of 16
-``lme_regs.sv``                 83.8%    165 of 197    78.4%     58 of 74
+``lme_pretrade_table.sv``       99.1%    114 of 115    95.0%     19 of 20
+``lme_prio_enc.sv``             100.0%   5 of 5        100.0%    2 of 2
+``lme_ram_1r1w.sv``             100.0%   16 of 16      100.0%    12 of 12
+``lme_ram_pdp.sv``              100.0%   105 of 105    100.0%    38 of 38
+``lme_ram_sp.sv``               100.0%   19 of 19      100.0%    14 of 14
+``lme_regs.sv``                 79.5%    178 of 224    75.0%     63 of 84
 ``lme_replay.sv``               100.0%   83 of 83      100.0%    28 of 28
 ``lme_rr_arb.sv``               100.0%   14 of 14      100.0%    10 of 10
 ``lme_seq.sv``                  98.3%    58 of 59      95.0%     19 of 20
 ``lme_seq_merge.sv``            94.9%    37 of 39      83.3%     10 of 12
 ``lme_sweep.sv``                100.0%   8 of 8        100.0%    4 of 4
 ``lme_top.sv``                  100.0%   21 of 21      75.0%     6 of 8
-total                           96.9%    3507 of 3620  97.1%     1138 of 1172
 ==============================  =======  ============  ========  ============
 
 What that run did not reach:
 
-* In ``lme_crc64``, ``lme_ingress_slot``, ``lme_ram_sp`` and
-  ``lme_ram_1r1w`` the lines missed are constant functions, which run during
-  elaboration. Verilator folds them and never counts them. They are not
-  excluded.
-* ``lme_regs`` (84% of lines, 78% of branches): register accesses that the
+* In ``lme_crc64`` and ``lme_ingress_slot`` the lines missed are constant
+  functions, which run during elaboration. Verilator folds them and never
+  counts them. They are not excluded.
+* ``lme_regs`` (79.5% of lines, 75.0% of branches): register accesses that the
   directed top-level tests do not make, among them replay mode in CTRL, a
   HOLD_W above its maximum, IRQ_ENABLE, the table readout (TBL_INDEX,
   TBL_SELECT and TBL_DATA) and reads of the rate and argument registers.
-* ``lme_top``: the replay side of the front-end select, because no test of
-  the run drives replay at the top level.
+* ``lme_top`` (75.0% of branches): the replay side of the front-end select,
+  because no test of the run drives replay at the top level.
 
 ``dv/coverage_exclusions`` leaves out one range of lines:
 
@@ -678,18 +672,15 @@ its equivalence proof (``formal/eqy/``) passes. A build error, a wall-clock
 time-out, a moved line that cannot be found and an undecided proof count as
 failed. At most two rows may be waived, each with its reason in the table.
 
-The table holds 76 rows. Four are closed by proof (M013, M020, M038 and M064),
-two are waived (M007 and M018) and 70 run against a test, among them M075 to
+The table holds 75 rows. Four are closed by proof (M013, M020, M038 and M064),
+two are waived (M007 and M018) and 69 run against a test, among them M075 to
 M077 on the walker's next-participant stage and home-table scan and M078 and
 M079 on the four-level walk queue. The proof of M064 rests on the rule that
 no order read from a chain carries the number of the mass cancel being
 walked, which the system keeps but the walker's ports do not.
 
-The last full run known is the CI run of the merged design before the
-walker's rewrite, when the table held 71 rows: 65 killed, 4 proved and 2
-waived. M075 to M077 were then killed in a run of their own (``make mutants
-IDS=M075,M076,M077``). No outcome of the present table as a whole has been
-recorded.
+In the final ``.ci/run`` every one of the 69 was killed and the four proofs
+passed, 73 passed and none failed.
 
 Test lists
 ==========
@@ -1022,31 +1013,27 @@ Measured targets
 ================
 
 Every target below is the requirements' figure, and each test fails above it
-unless the row says that it only prints its figure. The tree column says
-whether a figure was measured on the present tree or on an earlier one, that
-is, before the split of the matching core's execute stage, the four-level
-walk queue and the walker's rewrite came together. An earlier figure has not
-been repeated since. top_mass_rate was measured on the rewritten walker
-before it was merged with the split execute stage and the four-level walk
-queue.
+unless the row says that it only prints its figure. Every figure was measured
+on the final design: those of ``make test`` in its last ``.ci/run``, and those
+of ``make perf`` by runs of the same design.
 
 ====================================  ================================  =============  ========================================  =======
 target                                test                              make target    measured                                  tree
 ====================================  ================================  =============  ========================================  =======
 ack within 64 cycles, W = 0, idle     top_latency, top_latency_futures  ``make test``  41 cycles in both builds, met             present
 engine
-one message every four cycles         top_throughput                    ``make perf``  3.002 cycles a message (3,001,816 cycles  earlier
+one message every four cycles         top_throughput                    ``make perf``  3.002 cycles a message (3,001,797 cycles  present
                                                                                        for 1,000,000 messages), no model error,
                                                                                        met
-the same, futures build               top_throughput_futures            ``make perf``  3.012 cycles a message (3,011,547         earlier
+the same, futures build               top_throughput_futures            ``make perf``  3.011 cycles a message (3,011,032         present
                                                                                        cycles), no model error, met
-each fill beyond the first at most    top_fill_sweep                    ``make test``  2.00 cycles a fill at the resting         earlier
+each fill beyond the first at most    top_fill_sweep                    ``make test``  2.00 cycles a fill at the resting         present
 two cycles                                                                             orders' egress, 6.00 at the aggressor's
                                                                                        (1,000 fills), printed and not judged
 the same, futures build, levels       top_fill_sweep_futures            ``make test``  2.00, printed and not judged              present
 taken whole
-the same, every order with a share    top_prorata_sweep                 ``make test``  2.00, met                                 earlier
-the same, every share zero            top_prorata_zero_shares           ``make test``  2.00, met                                 earlier
+the same, every order with a share    top_prorata_sweep                 ``make test``  2.00, met                                 present
+the same, every share zero            top_prorata_zero_shares           ``make test``  2.00, met                                 present
 the same, four levels of 200 orders   top_prorata_mixed                 ``make test``  2.00, met                                 present
 taken whole and one divided
 the same, at the core output          match_sweep                       ``make test``  largest gap 2 cycles, met                 present
@@ -1057,10 +1044,10 @@ whole, then one divided                                                         
 the same, levels of 8 orders taken    match_prorata_mixed               ``make test``  2.07 (every share zero, largest gap 7)    present
 whole, then one divided                                                                and 2.97 (every order a share, largest
                                                                                        gap 61), missed, known issue
-a second aggressor on another         top_prorata_two_books             ``make test``  first fill 2,090 cycles after its last    earlier
+a second aggressor on another         top_prorata_two_books             ``make test``  first fill 2,090 cycles after its last    present
 instrument allocated without waiting                                                   ingress beat, as the first aggressor's,
 for the first                                                                          met
-uncross within 200 cycles plus two    top_auction_levels_max,           ``make perf``  8,247 cycles for 4,096 levels (limit      earlier
+uncross within 200 cycles plus two    top_auction_levels_max,           ``make perf``  8,247 cycles for 4,096 levels (limit      present
 per occupied level                    top_auction_levels_max_futures                   8,392) in both builds, met
 the same                              the other top_auction_* tests     ``make test``  see Uncross times                         both
 participant mass cancel of 5,000      top_mass_alone,                   ``make test``  2.002 cycles an order (10,011 cycles) in  present
@@ -1075,7 +1062,7 @@ mass cancel beside the throughput     top_mass_walk                     ``make t
 mix, at most 4.00 cycles an order,                                                     messages 6.08 cycles a message, met
 other messages at most 8.00 cycles a
 message
-the same, counted inside the engine   top_mass_rate                     ``make perf``  walker 3.39, other messages 5.92, met     earlier
+the same, counted inside the engine   top_mass_rate                     ``make perf``  walker 3.39, other messages 5.92, met     present
 INSTR_CANCEL of 5,000 orders beside   top_mass_instr                    ``make test``  3.27 cycles an order, other messages      present
 the mix on other instruments, the                                                      5.08 cycles a message, met
 same limits
@@ -1203,15 +1190,15 @@ two per occupied level.
 ==================================  ======  ==============  ==========================================  =======
 book                                levels  cycles (limit)  test                                        tree
 ==================================  ======  ==============  ==========================================  =======
-one bid                             1       18 (202)        top_auction_levels_1, all three points      earlier
-three prices crossed                100     63 (400)        top_auction_levels_100, all three points    earlier
+one bid                             1       18 (202)        top_auction_levels_1, all three points      present
+three prices crossed                100     63 (400)        top_auction_levels_100, all three points    present
 every level crossed                 100     253 (400)       top_auction_levels_100                      present
-every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities and        earlier
+every ladder position, all crossed  4,096   8,247 (8,392)   top_auction_levels_max, equities and        present
                                                             futures (``make perf``)
-three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small                earlier
-every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small                earlier
+three prices crossed                800     1,209 (1,800)   top_auction_levels_max_small                present
+every level crossed                 800     1,655 (1,800)   top_auction_levels_max_small                present
 three prices, traffic beside        283     26 (766)        top_auction_busy                            present
-three prices, traffic beside        280     63 (760)        top_auction_busy_futures                    earlier
+three prices, traffic beside        282     65 (764)        top_auction_busy_futures                    present
 ==================================  ======  ==============  ==========================================  =======
 
 Unit measurements
@@ -1250,14 +1237,14 @@ These pro-rata tests print figures that have no target of their own:
 ========================  ============================================================================  =======
 test                      printed                                                                       tree
 ========================  ============================================================================  =======
-top_prorata_scan          1.00 cycle an order of the scan of a level where every share is zero          earlier
-top_prorata_first_fill    290 cycles from the last ingress beat and 247 from the ack to the first fill  earlier
+top_prorata_scan          1.00 cycle an order of the scan of a level where every share is zero          present
+top_prorata_first_fill    290 cycles from the last ingress beat and 247 from the ack to the first fill  present
                           on a level of 100 orders that needs shares, 47 and 4 on the same level taken
                           whole
-top_prorata_two_books     both aggressors' resting fills from about 2,090 to 4,150 cycles after their   earlier
+top_prorata_two_books     both aggressors' resting fills from about 2,090 to 4,155 cycles after their   present
                           last ingress beats, and the acks of instrument 2 meanwhile 43.3 cycles
                           after the last ingress beat on average and 45 at most
-top_prorata_three_books   the third aggressor's first fill 6,178 cycles after its last ingress beat,    earlier
+top_prorata_three_books   the third aggressor's first fill 6,178 cycles after its last ingress beat,    present
                           as it waits for one of the two allocation units
 ========================  ============================================================================  =======
 
@@ -1397,20 +1384,20 @@ tasks is unsupported), so this is left to the testbench. Sharing one build
 between top_store_full and the other top-level tests would put them all at
 1,024 orders, and the run keeps the equities build instead.
 
-The last figures known were measured on the tree before the walker's merge,
-on a machine shared with other runs (load average between 50 and 90 on 8
-cores), which raises processor time by itself:
+The final ``.ci/run``, on a clean clone with an empty home folder and 8
+cores, passed 585 checks with none failed in 31.5 minutes and used 144.1
+minutes of processor time (8,081.8 s user and 562.7 s system, from the
+system's ``time -v``), so a two-core machine needs about 72 minutes. Its
+steps:
 
 ==================================  ===========  =====================================================
-step                                CPU          measured by
+step                                CPU          checks
 ==================================  ===========  =====================================================
-test                                90.1 min     ``make test JOBS=2 HEAVY_JOBS=2``, 328 passed, 0 failed
-coverage                            54.9 min     ``make coverage JOBS=2``, 114 passed, 0 failed
-lint, elab, mutants, formal         21.8 min     the last CI run, before the walker's merge
-whole ``.ci/run``                   166.8 min    sum of the rows, an estimate
+test                                73.8 min     334 passed, 0 failed, 4 known issues run
+coverage                            46.2 min     114 passed, 0 failed (27.9 min top-level, 18.3 unit)
+lint, elab, mutants, formal         24.1 min     30, 30, 73 and 4 passed, 0 failed
+whole ``.ci/run``                   144.1 min    585 passed, 0 failed
 ==================================  ===========  =====================================================
-
-``.ci/run`` itself has not been run on the present tree.
 
 ``make perf`` runs the lists of ``dv/perf.d``, which CI leaves out for their
 length:
