@@ -644,20 +644,16 @@ size of the unbounded proof, a held message that is not late leaves the
 merge. It is reached at depth 5 and fails if it is not reached by depth 12.
 
 The proofs run one after the other in CI, each under ``FORMAL_TIMEOUT``, and
-one that ends undecided fails. The last times known were measured on a
-shared, heavily loaded machine, on the tree before the sequencer's and the
-handle allocator's assertions were gathered at the ends of their modules:
+one that ends undecided fails. In the final ``.ci/run`` they took:
 
 ==================  ===============  ==============
 check               wall-clock time  process time
 ==================  ===============  ==============
-lme_freelist        323 s            138 s
-lme_seq             257 s            79 s
-lme_seq_cover       34 s             10 s
-lme_seq_unbounded   121 s            27 s
+lme_freelist        99 s             98 s
+lme_seq             56 s             56 s
+lme_seq_cover       10 s             10 s
+lme_seq_unbounded   14 s             18 s
 ==================  ===============  ==============
-
-The whole target took 735 s and 259 s of processor time there.
 
 Mutants
 =======
