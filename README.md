@@ -104,22 +104,24 @@ smallest legal set and the largest.
 
 ## Measured results
 
-Figures of the futures build are marked. The figures come from the merged
-design unless the row says otherwise.
+Figures of the futures build are marked. Every figure comes from the final
+design unless its row says otherwise, and names the make target that
+measured it. The figures of `make test` are those of the final `.ci/run`.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,816 cycles), met; futures: 3.012 cycles a message (1,000,000 in 3,011,547 cycles), met; no model error in either run | `make perf` (top_throughput, top_throughput_futures) |
-| ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds, met | `make test` (top_latency, top_latency_futures) |
-| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep), met; futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), 2.00 at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures) on levels of several orders taken whole, met; 2.00 on a level where every share is zero (top_prorata_zero_shares), met; sweeps across levels taken whole into a level taken in part 2.00 with levels of 40 orders ahead (match_prorata_mixed_deep) and of 200 (top_prorata_mixed), met, and 2.30 (every share zero) and 3.23 (every order a share) with levels of 8 orders ahead (match_prorata_mixed), missed | `make test` |
-| auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels (limit 8,392), 253 for 100 levels (limit 400), 60 for 289 levels beside traffic on seven other instruments (limit 778), both builds, met | `make perf` (4,096 levels: top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_1, _100, top_auction_busy) |
-| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.002 in both builds (10,011 cycles), disconnect walk of four participants 2.002 in both builds (10,011 cycles); missed | `make test` (top_mass_alone, top_disconnect_alone and their futures twins) |
-| participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56, other messages 6.08 (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate); met | `make test`, `make perf` |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.011 (1,000,000 in 3,011,032 cycles), no model error in either run; met | `make perf` (top_throughput, top_throughput_futures) |
+| ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
+| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 40 orders (match_prorata_mixed_deep) and of 200 (top_prorata_mixed) taken whole into a level taken in part; met. Sweeps across levels of 8 orders taken whole into a level taken in part: 2.07 (every share zero) and 2.97 (every order a share) (match_prorata_mixed); missed | `make test` |
+| first fill on a 100-order level that needs shares, reported | 252 cycles from the aggressor's start at the core to its first fill (match_prorata_shares) and 247 from its ack at the top (top_prorata_first_fill); 4 from the ack when the level is taken whole | `make test` (match_prorata_shares, top_prorata_first_fill) |
+| auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels in both builds (limit 8,392), 253 cycles for 100 levels (limit 400), 26 cycles for 283 levels beside traffic on seven other instruments (limit 766) and 65 for 282 levels in the futures build (limit 764); met | `make perf` (top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_100, top_auction_busy) |
+| mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order between its two acks | participant mass cancel 2.002 in both builds (10,011 cycles), disconnect walk of four participants 2.002 in both builds (10,011 cycles); missed | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
+| participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
-| 90% of lines and branches | 96.4% of lines (4,449 of 4,617) and 96.2% of branches (1,349 of 1,402), met; every cover point bin of the test plan reached | `make coverage` |
-| 320 MHz on ASAP7, full size | equities on the present design: 1,163,109 cells, 300,182 registers, 1,199 macros, area 2,515,939 um2, +64 ps on the synthesis tool's layout estimate, -1,772 ps with an ideal clock (a report egress); `lme_match` alone -1,196 ps with an ideal clock (earlier); futures not synthesized again (earlier -1,796 ps); no layout of either build; missed | `make synth SYNTH_RUNS=equities` |
-| top-level test of the netlist | the synthesized netlists of both reduced builds (design before the mass-cancel arbitration) ran the smoke test from unknown values and passed, with every control output known after reset | the X check command of `make pnr`, run by hand on the synthesis step's netlists |
-| routed, no DRC, no negative slack at WC and BC, equivalent | at reduced size under the port clock of the Implementation document: `lme_seq` met (hold +67.86 ps WC, +2.84 ps BC; setup +298.80 ps WC), `lme_journal` (hold +73.31 and +7.33 ps), `lme_regs` (+66.45, +9.67) and `lme_freelist` (+78.21, +9.97) met, each routed with no DRC, equivalent and through the X check; `lme_match` not laid out again (last: hold -6 ps at BC, equivalence not finished); the equities build (634,105 cells) stopped after global placement for time, the futures build not run; missed | `make pnr` |
+| 90% of lines and branches | 97.1% of lines (4,485 of 4,618) and 96.6% of branches (1,364 of 1,412); every cover point bin of the test plan reached; met | `make coverage` |
+| 320 MHz on ASAP7, full size | equities: 1,184,814 cells, 303,967 registers, 1,199 macros, area 2,519,404 um2, +133 ps by the synthesis tool's layout estimate, -1,723 ps with an ideal clock; futures: 1,980,021 cells, 523,950 registers, 1,325 macros, area 2,099,819 um2, +75 ps by the estimate, -1,891 ps with an ideal clock; neither laid out at full size; not shown | `make synth` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | `lme_seq`, `lme_journal`, `lme_regs` and `lme_freelist` passed on the design before this release's clean-ups of those units, which were not laid out again. On the design before the timing changes and the final merges, the equities build (964,647 cells after layout) is routed with no DRC and no unrouted net and meets setup and hold at both corners (WC setup +89.83 ps, hold +47.27 ps; BC setup +1,243.53 ps, hold +2.01 ps), and its routed netlist is equivalent to its synthesized one, but the synthesized netlist was not proved against the RTL. `lme_match` is routed with no DRC and meets hold at both corners but misses setup at WC by 356.11 ps, and the proof of its synthesized netlist against the RTL gave no answer. The futures build was not laid out. Missed | `make pnr` |
+| top-level test of the netlist | the synthesized netlists of both reduced builds (with the timing changes, before the final merges) ran top_smoke from unknown values and passed, with every control output known after reset, and so did the routed netlist of the reduced equities build (before the timing changes) | the X check step of `make pnr` |
 
 ## Running
 
@@ -141,8 +143,10 @@ make pnr       # reduced-size layout of the units and both builds, with equivale
 ## What CI does not run
 
 CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
-cores, it is kept under about 200 minutes of processor time, and these checks
-are left out of it and run by hand:
+cores, it is kept under about 200 minutes of processor time. The final
+`.ci/run` passed 585 checks with none failed and used 144.1 minutes of
+processor time (31.5 minutes on 8 cores). These checks are left out of it
+and run by hand:
 
 * `make perf`, the lists of `dv/perf.d`:
   * the one-million-message throughput runs (top_throughput,
@@ -178,113 +182,120 @@ top_mass_chain_small for top_mass_chain,
 the replays at the other points, the equities twins of the futures replays
 with top_replay_fut, and top_disconnect_alone with top_mass_alone_futures.
 
+## Design review
+
+The two design reviews of the architecture are tabled in
+[doc/design_review.rst](doc/design_review.rst), with the fix of each finding
+and the tests that cover it. Every fix of both tables is in the RTL and the
+specification, and every covering test named there passes, in `make test`
+or `make perf`. Two rows keep a figure that is missed, each after its second
+attempt: the first review's row 5 (a pro-rata sweep of small levels taken
+whole into a level taken in part, match_prorata_mixed) and its row 10 with
+the second review's row 6 (a mass cancel alone on the engine, top_mass_alone
+and top_disconnect_alone). Both are in the known issues below.
+
+The code of this release was read once more, file by file, as for a
+tape-out review. The findings, what was changed and what is still open are
+in [doc/code_review.rst](doc/code_review.rst).
+
 ## Known issues
 
 The failing tests are in `dv/known_issues.list`, each with its reason.
 
-* In the futures build a level taken in part that needs shares waits for the
-  allocation unit's count pass, sum pass and divider, about 2N + 42 cycles for
-  N orders, before its first fill, less what the count pass ran beside the
-  fills of the levels ahead, which are at most two levels because the walk
-  queue holds three. A sweep across levels of 8 orders taken whole into a
-  level taken in part therefore costs 2.30 cycles a fill when every share of
-  that level is zero and 3.23 when every order gets a share
-  (match_prorata_mixed); with levels of 40 orders ahead both take 2.00. An
-  aggressor with a self-trade group requests its level only when it reaches
-  it. Two aggressors allocate at once (top_prorata_two_books), and a third
-  waits for a unit. Each unit keeps a full mirror of the order quantities,
-  groups and links. The first fill on a level of 100 orders that needs shares
-  leaves 247 cycles after the aggressor's ack (top_prorata_first_fill).
-* A mass cancel on an idle engine takes 2.002 cycles an order between its two
-  acks (top_mass_alone, 10,011 cycles for 5,000 orders), against at most
-  2.00. A walker cancel costs two core steps and a two-beat level record, so
-  the cancels enter the dispatcher two cycles apart, and 13 cycles of latency
-  at the two ends come on top: five from the take to the first cancel and
-  eight from the last cancel to its done, in whose cycle the closing ack is
-  taken. The closing ack cannot leave earlier, because its count leaves out
-  the cancels whose order had already gone, which the core reports only with
-  the done. A disconnect walk overlaps its home-table scan and the start of
-  each participant with the walk, and takes the same 10,011 cycles for four
-  participants (top_disconnect_alone). Both builds give the same figures.
-* The one-million-message random run with mass cancels (`make perf`,
-  top_random_million) runs to its end on the bounded testbench (1,000,048
-  journal records, no error while the traffic ran) but then fails with 256
-  model errors, which say that the walks of the last two mass cancels never
-  reached some orders. The likely cause is the testbench's end-of-run drain,
-  which takes 400 quiet cycles as the end, while a walk of one instrument
-  can step silently over a long chain of the participant's other orders.
-  This is not confirmed. The run peaked at 3.58 GB, and the testbench's
-  memory still grows by about 0.23 GB for every 100,000 messages, for a
-  reason not found. It was run before the mass-cancel arbitration was
-  merged.
-* A replay fault's comparison takes the engine's records of a walk still
-  running at the fault from the outputs and checks them for legality, as the
-  walker's place is timing-dependent. A PART_CONFIG sequenced after the fault
-  can in the same way send a report of an earlier cause to a new home gateway
-  in the live run only. The comparison does not allow for that, and no test
-  provokes it.
+* Pro-rata, mixed sweeps. A level taken in part that needs shares waits for
+  the allocation unit's count pass, sum pass and divider, about 2N + 42
+  cycles for N orders, less what the count pass ran beside the fills of the
+  levels ahead. The walk queue holds four levels, so a level taken in part is
+  requested with three levels still ahead of it. A sweep across levels of 8
+  orders taken whole into a level taken in part therefore costs 2.07 cycles a
+  fill beyond the first when every share of that level is zero and 2.97 when
+  every order gets a share (match_prorata_mixed, `make test`), against at most
+  2; with levels of 40 orders ahead both take 2.00. This was the second
+  attempt (a queue of three levels gave 2.30 and 3.23). A deeper queue cannot
+  close the case where every order gets a share, because the fills of four
+  small levels are shorter than the count and sum passes. A faster
+  allocation unit would be needed. An aggressor with a self-trade group
+  requests its level only when it reaches it. Two aggressors allocate at once
+  and a third waits for a unit. Each unit keeps a full mirror of the order
+  quantities, groups and links, so the futures build holds twice the mirror
+  macros.
+* Mass cancel alone. A 5,000-order participant mass cancel on an idle engine
+  takes 2.002 cycles an order between its two acks (10,011 cycles,
+  top_mass_alone, `make test`), against at most 2.00, and a disconnect walk
+  of four participants takes the same (top_disconnect_alone). A walker
+  cancel costs two core steps and a two-beat level record, so the cancels
+  run exactly two cycles apart, and 13 cycles of latency at the two ends come
+  on top: five from the take to the first cancel and eight from the last
+  cancel to its done, in whose cycle the closing ack is taken. The closing
+  ack cannot leave earlier, because its count leaves out the cancels whose
+  order had already gone, which the core reports only with the done. This was
+  the second attempt (2.003 and 2.031 before).
+* The one-million-message random run with mass cancels (top_random_million,
+  `make perf`) runs to its end (1,000,048 journal records, 7,880 walks with
+  356,699 walker cancels placed, no error, 58 minutes, peak 1.04 GB), on the
+  design before the split of the execute stage, the four-level walk queue
+  and the timing changes. It was not run again on the final design.
+* The testbench's memory still grows by about 106 MB between 20,000 and
+  100,000 messages (top_random_100k, `make perf`: 908 MB peak), half of the
+  growth before the replay taps were made to keep records only in the replay
+  tests. The rest was not traced.
+* A replay fault's comparison takes from the outputs the records of a walk
+  still running at the fault, and a report that a PART_CONFIG sequenced after
+  the fault sent to a new home in the live run, and checks them for legality
+  (top_replay_home_move). It cannot check that such a report left after the
+  PART_CONFIG's take, because no output shows the take.
 * A CHECKPOINT taken while a mass cancel is walked holds the cancels made
   before its take. No output shows that point, so such hashes are judged by
   replay only.
 * The auction walk serves one instrument at a time, so uncrosses that start
   together run one after another. No test times several together.
-* Verilator runs the directed top-level tests of both builds through
-  `make test-verilator`, outside CI. top_disconnect and
-  top_reset_mid used to fail there because Verilator orders a signed
-  associative array key as unsigned, which put the model's negative prices
-  above the positive ones. The model now keys its books by the price with the
-  sign bit inverted, and both tests pass in Verilator. Of the 94 tests of
-  `make test-verilator`, 92 ran and passed (top_mass_reuse from the runner's
-  binary by hand). The other two, top_store_full_futures and top_mass_walk,
-  were run later on the merged design and pass (`make test-verilator
-  TESTS=...`). top_mass_walk took 1,983 s of its 3,000 s wall-clock limit on
-  a machine shared with other runs, so a busier machine can end it at that
-  limit.
 * auction_small_ties fails in Verilator and passes in the simulator. Its
   closing check asks for a book with volume above 32 bits, and with 95% small
   quantities such a book depends on the random stream, which differs between
   the two simulators for the same seed. It is left out of the coverage run.
-* Timing: the matching core misses 320 MHz at full size by 1,196 ps with an
-  ideal clock, on the issue path to the order store's read address. This is
-  the second attempt at this clock, after the RAM wrapper's write stage
-  (-2,020 ps before). At reduced size the ports of a laid-out block are now
-  timed against a virtual clock at the block's own clock-tree delay, and
-  `lme_seq`, `lme_journal`, `lme_regs` and `lme_freelist` pass layout with
-  it. `lme_match` was not laid out again (last: hold -6 ps at BC, equivalence
-  not finished). The reduced builds miss the synthesis estimate in
-  `lme_pretrade` (equities by 73 ps at 634,105 cells, futures by 7 ps at
-  677,291 cells). The equities layout was stopped after global placement for
-  time, and the futures build was not laid out. The netlists of both reduced
-  builds pass the top-level smoke test. At full size the equities build meets
-  the synthesis estimate (+64 ps) and the futures build was not synthesized
-  again.
-* CI's processor time: the merged design's .ci/run passed (581 passed, 0
-  failed) in 42 minutes on 8 cores and used 217.2 CPU-minutes, above the
-  budget of about 200 for a two-core machine. The runs of one parameter set
-  of the engine now share the simulator's compile, the coverage run builds
-  Verilator's run-time library once, and five futures twins moved to
-  `make perf` (test plan, Processor time of CI). `make test` then
-  used 90.1 CPU-minutes (129.9 before) and `make coverage` 54.9 (65.5
-  before). With the other steps as before, .ci/run comes to about 167
-  CPU-minutes, an estimate, since it was not run. Each top-level coverage
-  build still costs about 500 s of compile, because Verilator inlines
-  the testbench's tasks at every call.
-* `lme_match_exec` holds 769 lines, above the style's limit of about 600
-  lines of logic. It was not split, as the pro-rata and mass-cancel changes
-  were made in the core at the same time.
-* The pro-rata build carries two allocation units with a full mirror each,
-  96 memory macros at the futures size instead of 48.
-* On the merged design's CI run the mutant table held 71 rows: 65 killed, 4
-  proved equivalent (M013, M020, M038, M064) and 2 waived, with reasons in
-  doc/mutants.rst (`make mutants`). The walker's rewrite for the overlapped
-  disconnect took away the line of M032, and its three new rows M075 to
-  M077 are killed (`make mutants IDS=M075,M076,M077`), while M064 is still
-  proved.
-  On the first CI run of the merged design two rows failed: M028 ended at
-  the runner's wall-clock limit, because the matching core's testbench went
-  on printing an assertion failure every cycle up to its cycle watchdog, and
-  M054's line had moved. A failing simulation now ends at its hundredth
-  error, M054 follows its line, and both are killed (`make mutants`).
-  The proof of M064 rests on the rule that no order read from a chain carries
-  the number of the mass cancel being walked, which the system keeps but the
+  `make test-verilator` runs the directed top-level tests of both builds in
+  Verilator, outside CI; it was last run before the final merges, and
+  top_mass_walk took 1,983 s of its 3,000 s wall-clock limit there on a
+  shared machine, so a busier machine can end it at that limit.
+  `dv/verilator_tests` still names top_auction_levels_max, which moved to
+  `make perf`, so that test no longer runs in Verilator.
+* Timing. Both builds meet the synthesis tool's layout estimate at full size
+  (equities +133 ps, futures +75 ps, `make synth`) but miss by 1,723 ps and
+  1,891 ps with an ideal clock, and neither was laid out at full size. In
+  `lme_match` alone the ideal-clock worst path is the order store's read
+  address, where one gate drives 64 macro address pins without buffers
+  (-1,393 ps at the equities sizes, `make synth SYNTH_RUNS=lme_match_equities`),
+  and at the futures sizes `lme_match` alone misses the estimate by 49 ps on
+  a stage of the pro-rata divider (`make synth SYNTH_RUNS=lme_match_futures`).
+  This is the second attempt at this clock. At reduced size (`make pnr`, on
+  the design before the timing changes and the final merges) `lme_match`
+  misses setup at WC by 356.11 ps after routing, on the execute stage's path
+  from the order word to the event index of the context registers, which met
+  with 92.68 ps to spare after clock-tree synthesis and lost it to the
+  routed wiring. It needs a pipeline stage, and this was the second layout
+  attempt. The reduced equities build is routed and meets timing at both
+  corners, but no proof of a synthesized netlist of this size against the
+  RTL ended in the time and memory of a run: `lme_match`'s gave no answer
+  after 3,000 s with 34,262 compare points open, and the equities build's was
+  not run. The routed netlists are proved equal to the synthesized ones. The
+  futures build was not laid out. The 50 ps hold uncertainty made the flow
+  insert 250,584 hold buffers in the reduced equities build, about a quarter
+  of its cells, and in a run of both corners the port clock has one latency,
+  so the flow pads ports for hold more than sign-off needs.
+* The participant-chain unit meets the layout estimate by only 7 ps alone at
+  the equities sizes since the walker reads a returned head in the cycle it
+  arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
+  by a make target).
+* `lme_top` holds 635 lines of logic, above the style's limit of about 600,
+  most of them the instances of the units and their connections. It was not
+  split.
+* The mutant table (deliberate test bugs, `make mutants`) holds 75 rows. In
+  the final `.ci/run` 69 were killed, 4 are proved equivalent (M013, M020,
+  M038, M064) and 2 are waived with their reasons in the Mutants document:
+  M007 (the sequencer's rank offset, which keeps the order of every rank for
+  up to 16 gateways) and M018 (the transmitter's half select, a permutation
+  of the counter RAM that no port shows). Neither waived row is proved,
+  because the two designs hold different register or RAM contents. The proof
+  of M064 rests on the rule that no order read from a chain carries the
+  number of the mass cancel being walked, which the system keeps but the
   walker's ports do not.
