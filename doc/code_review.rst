@@ -17,7 +17,7 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings, 49 are fixed and 49 are
+whose lines are gone has none. Of the 98 findings of the review, 49 are fixed and 49 are
 open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -655,3 +655,41 @@ Unit documents
      - A merge left a conflict marker line and the checks table twice.
      - fixed
      - The older copy was dropped.
+
+Read at integration
+===================
+
+The changes of this release to ``lme_mcancel``, ``lme_dispatch``,
+``lme_match_walk``, ``lme_pchain`` and ``lme_regs`` were read once more as
+differences against the tree before them. Two findings are open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 35 6 34
+
+   * - file
+     - line
+     - finding
+     - state
+     - note
+   * - lme_mcancel.sv
+     - 261
+     - The home table's pair 0 is read in every cycle that the scan leaves
+       the port alone, also in cycles in which the core does not advance,
+       where every other RAM access of the core domain waits for the enable.
+       No write falls in such a cycle and the address is the same, so the
+       read data are those a gated read would leave, but that rests on the
+       state sequence and not on the enable.
+     - open
+     - Gating the read with ``i_advance`` needs the walker and replay tests
+       run again, which did not fit after the final CI run.
+   * - lme_match_prorata.sv
+     - 78-92
+     - ``lane_entry_t`` repeats the fields of ``out_t`` in
+       ``lme_alloc_prorata`` with a valid bit, and ``o_entry`` copies them
+       field by field once more, because the allocation unit's outputs are
+       separate ports sized by ``ORDER_W``.
+     - open
+     - One entry type in ``lme_alloc_prorata_pkg``, sized for the largest
+       build, would serve the unit's output port, the lane array and the
+       core's entry.
