@@ -41,7 +41,7 @@ elab_sources_of = $(if $(filter $(1),$(CHECK_BUILDS)),-f $(BUILD)/elab/$(1).f $(
 
 lint_cmd = verilator --lint-only -Wall --top-module $(call top_of,$(1)) lint/verilator.vlt $(call sources_of,$(1)) \
 	&& slang --quiet --top $(call top_of,$(1)) -f lint/slang.args $(call sources_of,$(1))
-elab_cmd = $(if $(filter $(1),$(CHECK_BUILDS)),$(call flat_list,$($(1)_FILES),$(BUILD)/elab/$(1).f) && )$(if $(filter lme_clock_gate,$(1)),$(ELAB_LINT_CLOCK_GATE),$(ELAB_LINT)) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
+elab_cmd = $(if $(filter $(1),$(CHECK_BUILDS)),$(call flat_list,$($(1)_FILES),$(BUILD)/elab/$(1).f) && )$(ELAB_LINT) --top $(call top_of,$(1)) $(addprefix --ours ,$(MACRO_MODELS)) $(call elab_sources_of,$(1))
 
 # one PASS or FAIL line a top, then the closing count
 define check_tops

@@ -169,9 +169,9 @@ Ingress, sequencer, allocator, hash and shared blocks
      - lme_clock_gate is instantiated nowhere. The core domain runs on the
        advance enable of lme_core_ctl, and the Makefile keeps a special
        synthesis lint rule for the gate.
-     - open
-     - It is kept as the wrapper for a build that gates the core clock
-       (Common blocks, Clock gate).
+     - fixed
+     - The module, its testbench, its file list entries and its lint rule
+       were removed.
    * - lme_match_hash.sv
      - 35, 113
      - The order image is built from bare bit ranges.
@@ -643,8 +643,7 @@ Unit documents
      - skid buffer, clock gate
      - Both blocks are described as shared, but no unit instantiates either.
      - fixed
-     - The skid buffer is gone, and the clock gate's section says why it
-       stays.
+     - Both blocks and their sections are gone.
    * - Common blocks
      - Verification
      - The document named the simulator by a team name.

@@ -3,10 +3,9 @@ Common blocks
 =============
 
 The common blocks are small parameterized modules that the units share: RAM
-wrappers, FIFOs, a pipelined divider, a CRC-64 network, a
-priority encoder, a round-robin arbiter, an init-sweep counter and the clock
-gate. None of them uses ``lme_pkg``, and only the RAM wrappers import a package
-of their own, ``lme_ram_pkg``. Every block that holds control state has
+wrappers, FIFOs, a pipelined divider, a CRC-64 network, a priority encoder, a
+round-robin arbiter and an init-sweep counter. None of them uses ``lme_pkg``,
+and only the RAM wrappers import a package of their own, ``lme_ram_pkg``. Every block that holds control state has
 ``i_clk`` and a synchronous active-low ``i_rst_n``. RAM contents are never
 reset, and no block relies on initial values. The file list
 ``rtl/lme_common.f`` names every block and every macro model, with paths from
@@ -356,29 +355,6 @@ i_rst_n        in         1           synchronous reset, active low
 i_en           in         1           advance enable
 o_index        out        INDEX_W     entry written in this cycle
 o_done         out        1           the sweep has ended
-=============  =========  ==========  ==========================================
-
-Clock gate
-==========
-
-``lme_clock_gate`` is a latch-based gate. The enable ``i_en | i_test_en`` is
-caught while ``i_clk`` is low, and ``o_gclk`` is ``i_clk`` AND the latched
-enable, so a change of the enable during the high phase never reaches the
-gated clock. The synthesis lint checks the rest of the design with this
-module as a black box, and checks it alone with latches allowed.
-
-No unit instantiates the gate. The core domain advances under the enable of
-``lme_core_ctl`` on every register and RAM, which the architecture allows in
-place of a gated clock. The wrapper is kept so that a build which gates the
-domain's clock puts the latch behind it.
-
-=============  =========  ==========  ==========================================
-port           dir        width       meaning
-=============  =========  ==========  ==========================================
-i_clk          in         1           clock
-i_en           in         1           functional enable
-i_test_en      in         1           test enable, forces the clock on
-o_gclk         out        1           gated clock
 =============  =========  ==========  ==========================================
 
 Verification

@@ -83,9 +83,8 @@ Elaboration
 
 ``make elab`` reads each build or unit top in the synthesis tool with chip
 rules and refuses latches, combinational loops, and undriven or multiply driven
-nets. ``lme_clock_gate`` is a black box in every check except its own, which
-leaves latches allowed because the gate holds the one intended latch. The macro
-models in ``rtl/macros/`` are read as trusted files and not judged.
+nets. The macro models in ``rtl/macros/`` are read as trusted files and not
+judged.
 
 Tests
 -----

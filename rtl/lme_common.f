@@ -8,7 +8,6 @@ rtl/macros/fakeregfile_128x64.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_32x46.sv
 rtl/lme_ram_pkg.sv
-rtl/lme_clock_gate.sv
 rtl/lme_prio_enc.sv
 rtl/lme_sweep.sv
 rtl/lme_rr_arb.sv

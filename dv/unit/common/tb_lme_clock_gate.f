@@ -1,3 +1,0 @@
-+incdir+dv/unit/common
--f rtl/lme_common.f
-dv/unit/common/tb_lme_clock_gate.sv
