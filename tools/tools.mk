@@ -13,9 +13,7 @@ SIM_CACHE := --cache {folder}
 
 # synthesis lint
 # chip rules refuse undriven and multiply driven nets and loops, --no-latches refuses latches
-ELAB_LINT := gatesyn lint --rules chip --no-latches --blackbox lme_clock_gate
-# the clock gate holds the one intended latch, so its own check leaves out --no-latches
-ELAB_LINT_CLOCK_GATE := gatesyn lint --rules chip
+ELAB_LINT := gatesyn lint --rules chip --no-latches
 
 # synthesis
 SYNTH_SCRIPT := tools/synth.sh
