@@ -330,6 +330,11 @@ disconnect marker and PART_CONFIG to the walker at its take. The walker serves
 one request at a time. A request that finds the walker idle and its queue
 empty is loaded in its take cycle, and the others wait in a request queue of
 eight, in take order. A take of such a message waits while the queue is full.
+The dispatcher counts every request from its take until its end is taken, and
+is idle only at a count of zero. The count holds up to WALK_REQ_DEPTH + 1
+requests, the walker's queue and the request it serves. The parameter
+``WALK_REQ_DEPTH`` of ``lme_dispatch`` (8 by default) must equal the depth of
+the walker's request queue (``REQ_DEPTH`` of ``lme_mcancel``, also 8).
 A PART_CONFIG writes the walker's own copy of the home gateway in the cycle
 after it is loaded, so a disconnect walk sees exactly the homes set by the
 PART_CONFIG commands sequenced before its marker. The copy is a table of
@@ -453,11 +458,12 @@ took in which core cycle, and replay repeats every walk.
 Assertions
 ==========
 
-The dispatcher asserts that its input is held while not ready, that a context
-runs one instrument and no instrument runs twice, that starts and dones match
-the context states, that a checkpoint passes only when idle, that an entry is
-always found for a routed message, and that in replay a record due in an
-enabled cycle is taken and none is past. The chain unit asserts the queue
+The dispatcher asserts that its input is held while not ready, that no two
+takes share a core cycle, that a context runs one instrument and no instrument
+runs twice, that starts and dones match the context states, that no start,
+done, walker cancel or walker end meets a checkpoint, that an entry is always
+found for a routed message, and that in replay a record due in an enabled
+cycle is taken and none is past. The chain unit asserts the queue
 bounds, that an unlinked order is in a chain whose count is not zero, that a
 chain of one has head equal to tail, that a middle order's links point
 elsewhere, and that an order is linked once before its unlink and a dropped
@@ -467,9 +473,10 @@ never pushes cancels in two cycles in a row, that a cancel names an order
 sequenced before its request, that a walk operation returns only while one is
 outstanding, that a scanned pair arrives only with no participant found and
 not started, and that its cursor and the waiting head always name linked
-orders. The dispatcher asserts that a walker request finds room, that every
-returned walker cancel and every end was outstanding, and that the closing
-report is never taken while a walker cancel is offered.
+orders. The dispatcher asserts that a walker request never finds more than
+WALK_REQ_DEPTH requests open, that a walker cancel holds while not admitted,
+that every returned walker cancel and every end was outstanding, and that the
+closing report is never taken while a walker cancel is offered.
 
 Verification
 ============

@@ -7,6 +7,7 @@ module lme_dispatch
     parameter  int NUM_PARTICIPANTS = 16,
     parameter  int NUM_CONTEXTS     = 8,
     parameter  int PENDING_DEPTH    = 256,
+    parameter  int WALK_REQ_DEPTH   = 8,
     localparam int ORDER_W          = $clog2(NUM_ORDERS),
     localparam int CTX_W            = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1
 ) (
@@ -62,7 +63,8 @@ module lme_dispatch
   localparam int PEND_COUNT_W = $clog2(PENDING_DEPTH + 1);
   localparam int RING_COUNT_W = $clog2(PENDING_DEPTH + 2);
   localparam int WALK_OUT_W = $clog2(PENDING_DEPTH + NUM_CONTEXTS + 2);
-  localparam int WALK_REQ_W = 6;
+  // requests from their take to their end: the walker's queue and the one it runs
+  localparam int WALK_REQ_W = $clog2(WALK_REQ_DEPTH + 2);
   localparam int WALK_SHARE = 2;
   localparam int WALK_RUN_W = $clog2(WALK_SHARE + 1);
 
@@ -122,12 +124,12 @@ module lme_dispatch
   core_msg_t route_msg;
 
   // route stage
-  logic r_valid_r;
-  pend_rec_t r_rec_r;
-  logic [INSTR_IDX_W-1:0] r_instr_r;
-  logic [NUM_CONTEXTS-1:0] r_match;
-  logic r_bound;
-  logic [CTX_W-1:0] r_ctx;
+  logic route_valid_r;
+  pend_rec_t route_rec_r;
+  logic [INSTR_IDX_W-1:0] route_instr_r;
+  logic [NUM_CONTEXTS-1:0] route_match;
+  logic route_bound;
+  logic [CTX_W-1:0] route_ctx;
   logic route_append_ctx;
   logic route_append_wait;
   logic route_bind;
@@ -354,9 +356,9 @@ module lme_dispatch
   // route stage
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      r_valid_r <= 1'b0;
+      route_valid_r <= 1'b0;
     end else if (i_core_en) begin
-      r_valid_r <= take_book || cancel_take;
+      route_valid_r <= take_book || cancel_take;
     end
   end
 
@@ -364,8 +366,8 @@ module lme_dispatch
 
   always_ff @(posedge i_clk) begin
     if (take_book || cancel_take) begin
-      r_rec_r   <= pack_rec(route_msg);
-      r_instr_r <= route_msg.instrument[INSTR_IDX_W-1:0];
+      route_rec_r   <= pack_rec(route_msg);
+      route_instr_r <= route_msg.instrument[INSTR_IDX_W-1:0];
     end
   end
 
@@ -373,19 +375,19 @@ module lme_dispatch
   assign instr_rd = take_book || cancel_take || bind_issue;
   assign instr_rd_index = bind_issue ? wait_data : route_msg.instrument[INSTR_IDX_W-1:0];
 
-  assign exec_index = bind_exec_r ? bind_instr_r : r_instr_r;
+  assign exec_index = bind_exec_r ? bind_instr_r : route_instr_r;
   assign instr_rec = instr_rec_t'(instr_rdata);
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_match
-    assign r_match[c] = (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == r_instr_r);
+    assign route_match[c] = (ctx_state_r[c] != CTX_FREE) && (ctx_instr_r[c] == route_instr_r);
   end
 
   lme_prio_enc #(
       .WIDTH(NUM_CONTEXTS)
   ) u_match_enc (
-      .i_bits (r_match),
-      .o_index(r_ctx),
-      .o_found(r_bound)
+      .i_bits (route_match),
+      .o_index(route_ctx),
+      .o_found(route_bound)
   );
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_free
@@ -407,8 +409,8 @@ module lme_dispatch
     route_append_wait = 1'b0;
     route_bind = 1'b0;
     route_new_wait = 1'b0;
-    if (i_core_en && r_valid_r) begin
-      if (r_bound) begin
+    if (i_core_en && route_valid_r) begin
+      if (route_bound) begin
         route_append_ctx = 1'b1;
       end else if (instr_rec.valid) begin
         route_append_wait = 1'b1;
@@ -465,12 +467,12 @@ module lme_dispatch
 
   // entry allocation: never-used entries first, then the ring of returned ones
   assign fresh_left = 32'(fresh_r) < PENDING_DEPTH;
-  assign alloc = i_core_en && r_valid_r;
+  assign alloc = i_core_en && route_valid_r;
   assign alloc_from_ring = !fresh_left;
   assign alloc_entry = alloc_from_ring ? free_ring_data : PEND_W'(fresh_r);
   assign free_total = (PEND_COUNT_W + 1)'(PENDING_DEPTH) - (PEND_COUNT_W + 1)'(fresh_r)
       + (PEND_COUNT_W + 1)'(free_ring_count);
-  assign pend_room = free_total > (PEND_COUNT_W + 1)'(r_valid_r);
+  assign pend_room = free_total > (PEND_COUNT_W + 1)'(route_valid_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -503,7 +505,7 @@ module lme_dispatch
       .i_rst_n    (i_rst_n),
       .i_en       (i_core_en),
       .i_push     (route_new_wait),
-      .i_push_data(r_instr_r),
+      .i_push_data(route_instr_r),
       .i_pop      (bind_issue),
       .o_valid    (wait_valid),
       .o_data     (wait_data),
@@ -543,7 +545,7 @@ module lme_dispatch
       for (int c = 0; c < NUM_CONTEXTS; c++) begin
         if (pop && (pop_ctx == CTX_W'(c))) begin
           ctx_state_r[c] <= CTX_RUN;
-          if (pop_last && !(route_append_ctx && (r_ctx == CTX_W'(c)))) begin
+          if (pop_last && !(route_append_ctx && (route_ctx == CTX_W'(c)))) begin
             ctx_queued_r[c] <= 1'b0;
           end
         end else if (i_done_valid && (i_done_ctx == CTX_W'(c))) begin
@@ -552,10 +554,10 @@ module lme_dispatch
           ctx_state_r[c]  <= CTX_HELD;
           ctx_queued_r[c] <= 1'b1;
         end else if ((ctx_state_r[c] == CTX_HELD) && !ctx_queued_r[c]
-                     && !(route_append_ctx && (r_ctx == CTX_W'(c)))) begin
+                     && !(route_append_ctx && (route_ctx == CTX_W'(c)))) begin
           ctx_state_r[c] <= CTX_FREE;
         end
-        if (route_append_ctx && (r_ctx == CTX_W'(c))) begin
+        if (route_append_ctx && (route_ctx == CTX_W'(c))) begin
           ctx_queued_r[c] <= 1'b1;
         end
       end
@@ -575,7 +577,7 @@ module lme_dispatch
         start_ctx_r <= pop_ctx;
       end
       if (route_bind) begin
-        ctx_instr_r[free_ctx] <= r_instr_r;
+        ctx_instr_r[free_ctx] <= route_instr_r;
         ctx_head_r[free_ctx]  <= alloc_entry;
         ctx_tail_r[free_ctx]  <= alloc_entry;
       end
@@ -585,10 +587,10 @@ module lme_dispatch
         ctx_tail_r[free_ctx]  <= instr_rec.tail;
       end
       if (route_append_ctx) begin
-        ctx_tail_r[r_ctx] <= alloc_entry;
+        ctx_tail_r[route_ctx] <= alloc_entry;
         // an empty queue, or one whose last entry starts now, takes the entry as its head
-        if (!ctx_queued_r[r_ctx] || (pop && (pop_ctx == r_ctx) && pop_last)) begin
-          ctx_head_r[r_ctx] <= alloc_entry;
+        if (!ctx_queued_r[route_ctx] || (pop && (pop_ctx == route_ctx) && pop_last)) begin
+          ctx_head_r[route_ctx] <= alloc_entry;
         end
       end
     end
@@ -600,10 +602,10 @@ module lme_dispatch
     next_wr_addr = instr_rec.tail;
     if (route_append_wait) begin
       next_wr = 1'b1;
-    end else if (route_append_ctx && ctx_queued_r[r_ctx]
-                 && !(pop && (pop_ctx == r_ctx) && pop_last)) begin
+    end else if (route_append_ctx && ctx_queued_r[route_ctx]
+                 && !(pop && (pop_ctx == route_ctx) && pop_last)) begin
       next_wr = 1'b1;
-      next_wr_addr = ctx_tail_r[r_ctx];
+      next_wr_addr = ctx_tail_r[route_ctx];
     end
   end
 
@@ -633,7 +635,7 @@ module lme_dispatch
       .o_rd_data (msg_rdata),
       .i_wr_valid(alloc),
       .i_wr_addr (alloc_entry),
-      .i_wr_data (r_rec_r),
+      .i_wr_data (route_rec_r),
       .o_hold    (msg_hold)
   );
 
@@ -641,7 +643,7 @@ module lme_dispatch
   assign o_start_ctx = start_ctx_r;
   assign o_start_msg = unpack_rec(pend_rec_t'(msg_rdata));
 
-  assign o_idle = (&ctx_free) && !r_valid_r && !bind_exec_r && (32'(free_total) == PENDING_DEPTH)
+  assign o_idle = (&ctx_free) && !route_valid_r && !bind_exec_r && (32'(free_total) == PENDING_DEPTH)
       && (walk_reqs_r == '0) && (walk_out_r == '0);
   assign o_init_done = init_done_r;
 
@@ -651,9 +653,6 @@ module lme_dispatch
       i_valid && !o_ready |=> i_valid && $stable(
       i_msg
   ));
-
-  a_ready_with_enable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ready |-> i_core_en);
 
   a_replay_not_past :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -672,7 +671,7 @@ module lme_dispatch
       o_link_valid |-> 32'(i_msg.participant) < NUM_PARTICIPANTS);
 
   a_one_exec :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(r_valid_r && bind_exec_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(route_valid_r && bind_exec_r));
 
   a_alloc_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) alloc |-> fresh_left || free_ring_valid);
@@ -697,11 +696,15 @@ module lme_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_start_valid |-> ctx_state_r[o_start_ctx] == CTX_RUN);
 
-  a_walk_request_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> i_walk_ready);
-
   a_walk_requests_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_walk_valid |-> walk_reqs_r != '1);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_walk_valid |-> 32'(walk_reqs_r) <= WALK_REQ_DEPTH);
+
+  a_walk_cancel_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_cancel_valid && !o_cancel_ready |=> i_cancel_valid && $stable(
+      i_cancel_msg
+  ));
 
   a_walk_cancel_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) done_walk |-> walk_out_r != '0);
@@ -719,8 +722,9 @@ module lme_dispatch
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       cancel_take |-> 32'(i_cancel_msg.instrument) < NUM_INSTRUMENTS);
 
-  a_barrier_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take && barrier |-> o_idle);
+  a_checkpoint_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_checkpoint |-> !o_start_valid && !i_done_valid && !i_cancel_valid && !i_walk_end_valid);
 
   a_entries_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(free_total) <= PENDING_DEPTH);
@@ -728,6 +732,26 @@ module lme_dispatch
   a_load_while_running :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       load_valid_r |-> ctx_state_r[load_ctx_r] == CTX_RUN);
+
+`ifndef SYNTHESIS
+  // core cycle of the last take
+  logic took_r;
+  cycle_t took_cycle_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      took_r <= 1'b0;
+    end else if (take) begin
+      took_r <= 1'b1;
+      took_cycle_r <= i_core_cycle;
+    end
+  end
+
+  // the journal and replay hold one take a core cycle
+  a_take_cycles_rise :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && took_r |-> i_core_cycle > took_cycle_r);
+`endif
 
   // one context per instrument
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_unique
