@@ -226,8 +226,12 @@ module lme_egress
       o_tx_tlast
   ));
 
-  a_quiet_when_down :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !link_r |-> !o_tx_tvalid);
+  // a report cut by a down link is never resumed in its middle
+  a_report_starts_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tx_tvalid && (beat_r != '0) |-> $past(
+      o_tx_tvalid
+  ));
 
   a_no_send_while_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) discarding && link_r |-> !beat_valid_r);

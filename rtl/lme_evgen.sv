@@ -199,11 +199,12 @@ module lme_evgen
   assign unused_part_bits = ^i_home_wr_part[PART_W-1:PART_IDX_W];
 
   // assertions
-  initial begin
-    assert (NUM_PARTICIPANTS >= 4 && (NUM_PARTICIPANTS & (NUM_PARTICIPANTS - 1)) == 0)
-    else $fatal(1, "lme_evgen: NUM_PARTICIPANTS must be a power of two");
-    assert (NUM_GATEWAYS >= 1 && NUM_GATEWAYS <= MAX_GATEWAYS)
-    else $fatal(1, "lme_evgen: NUM_GATEWAYS out of range");
+  if (NUM_PARTICIPANTS < 4 || (NUM_PARTICIPANTS & (NUM_PARTICIPANTS - 1)) != 0) begin : g_bad_parts
+    $error("lme_evgen: NUM_PARTICIPANTS must be a power of two");
+  end
+
+  if (NUM_GATEWAYS < 1 || NUM_GATEWAYS > MAX_GATEWAYS) begin : g_bad_gateways
+    $error("lme_evgen: NUM_GATEWAYS out of range");
   end
 
   a_no_input_before_init :
@@ -213,7 +214,13 @@ module lme_evgen
   a_gateway_in_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_core_en |-> !(|stage_misrouted));
 
-  a_deliver_with_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_gw_valid & ~i_gw_room) == '0);
+  // a report waits at the head of its queue until the egress has room
+  for (genvar g = 0; g < NUM_GATEWAYS; g++) begin : g_held
+    a_report_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        queue_valid[g] && !o_gw_valid[g] |=> queue_valid[g] && $stable(
+        o_gw_rpt[g]
+    ));
+  end
 
 endmodule

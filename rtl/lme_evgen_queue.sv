@@ -25,7 +25,6 @@ module lme_evgen_queue
   logic [COUNT_W-1:0] count_r;
   logic [PUSHES-1:0][POINTER_W-1:0] push_offset;
   logic [PUSH_COUNT_W-1:0] push_count;
-  logic pop;
 
   // pushes are packed in order behind the write pointer
   always_comb begin
@@ -36,9 +35,6 @@ module lme_evgen_queue
     end
   end
 
-  // pushes come from the core domain, pops are free running
-  assign pop = i_pop && (count_r != '0);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_pointer_r <= '0;
@@ -48,8 +44,9 @@ module lme_evgen_queue
       if (i_en) begin
         write_pointer_r <= write_pointer_r + POINTER_W'(push_count);
       end
-      read_pointer_r <= read_pointer_r + POINTER_W'(pop);
-      count_r <= count_r + COUNT_W'(i_en ? push_count : '0) - COUNT_W'(pop);
+      // pushes come from the core domain, pops are free running
+      read_pointer_r <= read_pointer_r + POINTER_W'(i_pop);
+      count_r <= count_r + COUNT_W'(i_en ? push_count : '0) - COUNT_W'(i_pop);
     end
   end
 
@@ -68,14 +65,13 @@ module lme_evgen_queue
   assign o_count = count_r;
 
   // assertions
-  initial begin
-    assert (DEPTH >= 2 && (DEPTH & (DEPTH - 1)) == 0)
-    else $fatal(1, "lme_evgen_queue: DEPTH must be a power of two");
+  if (DEPTH < 2 || (DEPTH & (DEPTH - 1)) != 0) begin : g_bad_depth
+    $error("lme_evgen_queue: DEPTH must be a power of two");
   end
 
   a_no_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_en |-> 32'(count_r) + 32'(push_count) <= DEPTH + 32'(pop));
+      i_en |-> 32'(count_r) + 32'(push_count) <= DEPTH + 32'(i_pop));
 
   a_no_pop_when_empty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid);
