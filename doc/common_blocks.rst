@@ -4,8 +4,9 @@ Common blocks
 
 The common blocks are small parameterized modules that the units share: RAM
 wrappers, FIFOs, a pipelined divider, a CRC-64 network, a priority encoder, a
-round-robin arbiter and an init-sweep counter. None of them uses ``lme_pkg``,
-and only the RAM wrappers import a package of their own, ``lme_ram_pkg``. Every block that holds control state has
+round-robin arbiter and an init-sweep counter. None of them uses ``lme_pkg``.
+The RAM wrappers import a package of their own, ``lme_ram_pkg``, and the CRC
+network imports ``lme_crc64_pkg``. Every block that holds control state has
 ``i_clk`` and a synchronous active-low ``i_rst_n``. RAM contents are never
 reset, and no block relies on initial values. The file list
 ``rtl/lme_common.f`` names every block and every macro model, with paths from
@@ -301,7 +302,10 @@ output, start value and final XOR all ones) of ``i_data``. Byte 0 of the
 message is ``i_data[7:0]`` and ``WIDTH`` must be a multiple of 8. Each output
 bit is the XOR of a constant mask of input bits, with the masks and the
 all-zero result computed at elaboration. The check value of the nine bytes
-"123456789" is 0x995DC9BBDF1939FA.
+"123456789" is 0x995DC9BBDF1939FA. The polynomial, the step of the shift
+register and the constant function ``crc64_of_zero(width)`` are kept in
+``lme_crc64_pkg``, so that a unit which needs the CRC of an all-zero message
+takes it as a constant of its own.
 
 ==========  =========  ==========  ==========================================
 port        dir        width       meaning

@@ -71,12 +71,13 @@ t + 2       the CRC is XORed into the hash read, and the result is written to th
             found to the checkpoint RAM
 ==========  ===============================================================================
 
-Because CRC-64/XZ is affine, crc(a) XOR crc(b) equals crc(a XOR b) XOR
-crc(0). One ``lme_crc64`` over 256 bits therefore serves both images. The
-constant crc(0) is XORed in when both images are valid or neither is, and
+Because CRC-64/XZ is affine, crc(a) XOR crc(b) equals crc(a XOR b) XOR crc(0).
+One ``lme_crc64`` over 256 bits therefore serves both images. The constant
+crc(0), a local parameter computed at elaboration by ``crc64_of_zero`` of
+``lme_crc64_pkg``, is XORed in when both images are valid or neither is, and
 left out when only one is, whose own CRC is then the change. A direct update
-carries its delta through the input register in place of the XOR of the
-images and bypasses the CRC.
+carries its delta through the input register in place of the XOR of the images
+and bypasses the CRC.
 
 An update taken in cycle t is written at the end of cycle t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
 update ahead, and a read of the address being written returns the old data.
@@ -126,11 +127,13 @@ Storage
 
 Each of the three arrays (current hash, its copy and the checkpoint value) is
 split into two ``lme_ram_1r1w`` banks of (NUM_INSTRUMENTS + 1) / 2 words of 64
-bits by the low instrument bit. The split lets the sweep clear two entries a
-cycle, and keeps a bank within the wrapper's 2,048 x 64 limit at 4,096
-instruments. At 512 instruments the six banks are twelve 128 x 64 register
-file macros. The checkpoint RAM is never cleared, because it is read only
-under a set copied flag.
+bits by the low instrument bit. The number of banks is the local parameter
+``BANKS``, which may be set to any power of two from 2, with the bank taken
+from the low instrument bits and the row from the bits above them. The split
+lets the sweep clear an entry of every bank a cycle, and keeps a bank within
+the wrapper's 2,048 x 64 limit at 4,096 instruments. At 512 instruments the six
+banks are twelve 128 x 64 register file macros. The checkpoint RAM is never
+cleared, because it is read only under a set copied flag.
 
 Initialization
 --------------

@@ -1,5 +1,6 @@
 module lme_hash
   import lme_pkg::*;
+  import lme_crc64_pkg::*;
 #(
     parameter  int NUM_INSTRUMENTS = 512,
     localparam int HASH_W          = STATE_HASH_W,
@@ -27,15 +28,27 @@ module lme_hash
 
   localparam int INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam int BANKS = 2;
-  localparam int BANK_DEPTH = (NUM_INSTRUMENTS + 1) / 2;
+  localparam int BANK_W = $clog2(BANKS);
+  localparam int BANK_DEPTH = (NUM_INSTRUMENTS + BANKS - 1) / BANKS;
   localparam int ROW_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
 
   typedef logic [INDEX_W-1:0] index_t;
+  typedef logic [BANK_W-1:0] bank_t;
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [HASH_W-1:0] hash_t;
 
+  // crc of the all-zero image
+  localparam hash_t ZERO_CRC = crc64_of_zero(IMAGE_W);
+
+  // instruments are spread over the banks by their low index bits, and the bits above are the row
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_t bank_of(index_t index);
+    return bank_t'(index);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   function automatic row_t row_of(index_t index);
-    return row_t'({1'b0, index} >> 1);
+    return row_t'({{BANK_W{1'b0}}, index} >> BANK_W);
   endfunction
 
   // init sweep
@@ -52,7 +65,6 @@ module lme_hash
   logic s1_checkpoint_r;
   logic [IMAGE_W-1:0] diff;
   hash_t s1_crc;
-  hash_t zero_crc;
 
   // stage 2: read-modify-write of the current hash
   logic s2_valid_r;
@@ -78,7 +90,7 @@ module lme_hash
   // readout
   index_t rd_index;
   logic rd1_valid_r;
-  logic rd1_bank_r;
+  bank_t rd1_bank_r;
   logic rd1_copied_r;
   logic rd1_ready_r;
   logic [EPOCH_W-1:0] rd1_epoch_r;
@@ -98,7 +110,7 @@ module lme_hash
   hash_t copy_rdata[BANKS];
   hash_t checkpoint_rdata[BANKS];
 
-  // init sweep, both banks a cycle
+  // init sweep, every bank a cycle
   assign sweep_write = i_core_en && !init_done_r;
 
   lme_sweep #(
@@ -146,14 +158,6 @@ module lme_hash
       .o_crc (s1_crc)
   );
 
-  // crc of the all-zero image, a constant
-  lme_crc64 #(
-      .WIDTH(IMAGE_W)
-  ) u_zero_crc (
-      .i_data('0),
-      .o_crc (zero_crc)
-  );
-
   // stage 2
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -169,14 +173,14 @@ module lme_hash
     if (s1_valid_r) begin
       s2_index_r <= s1_index_r;
       // a delta worked out ahead bypasses the crc
-      s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ (s1_pair_r ? zero_crc : '0);
+      s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ (s1_pair_r ? ZERO_CRC : '0);
     end
   end
 
   // the ram read of this update was issued beside the write of the update ahead, and a read
   // of the address being written returns the old data, so that one write is forwarded
   assign s2_forward = last_valid_r && (last_index_r == s2_index_r);
-  assign s2_old = s2_forward ? last_value_r : hash_rdata[s2_index_r[0]];
+  assign s2_old = s2_forward ? last_value_r : hash_rdata[bank_of(s2_index_r)];
   assign s2_new = s2_old ^ s2_delta_r;
   assign s2_write = s2_valid_r;
   assign s2_copy = !copied_r[s2_index_r];
@@ -237,7 +241,7 @@ module lme_hash
 
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
-      rd1_bank_r   <= rd_index[0];
+      rd1_bank_r   <= bank_of(rd_index);
       rd1_copied_r <= copied_r[rd_index];
       rd1_ready_r  <= init_done_r;
       rd1_epoch_r  <= epoch_r;
@@ -266,15 +270,15 @@ module lme_hash
   assign o_rd_epoch = rd_epoch_r;
   assign o_init_done = init_done_r;
 
-  // rams, two banks by the low instrument bit so the sweep clears two entries a cycle
+  // rams, banked by the low instrument bits so that the sweep clears a row of every bank a cycle
   assign hash_wr_row = sweep_write ? sweep_r : row_of(s2_index_r);
   assign hash_wr_data = sweep_write ? '0 : s2_new;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    assign hash_rd[bank] = s1_valid_r && (s1_index_r[0] == 1'(bank));
-    assign hash_wr[bank] = sweep_write || (s2_write && (s2_index_r[0] == 1'(bank)));
-    assign copy_rd[bank] = i_rd_valid && (rd_index[0] == 1'(bank));
-    assign checkpoint_wr[bank] = s2_write && s2_copy && (s2_index_r[0] == 1'(bank));
+    assign hash_rd[bank] = s1_valid_r && (bank_of(s1_index_r) == bank_t'(bank));
+    assign hash_wr[bank] = sweep_write || (s2_write && (bank_of(s2_index_r) == bank_t'(bank)));
+    assign copy_rd[bank] = i_rd_valid && (bank_of(rd_index) == bank_t'(bank));
+    assign checkpoint_wr[bank] = s2_write && s2_copy && (bank_of(s2_index_r) == bank_t'(bank));
 
     // current hash, read by the updates
     lme_ram_1r1w #(
@@ -320,6 +324,10 @@ module lme_hash
   end
 
   // assertions
+  if (BANKS < 2 || (BANKS & (BANKS - 1)) != 0) begin : g_bad_banks
+    $error("lme_hash: BANKS must be a power of two and at least 2");
+  end
+
   a_update_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_core_en && i_upd_valid |-> 32'(i_upd_instr) < NUM_INSTRUMENTS);
