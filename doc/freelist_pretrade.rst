@@ -144,7 +144,8 @@ taken after an admin command therefore reads the new value, even when it
 follows it directly. A register-file table read (``i_tbl_rd_valid``) takes the
 RAM port for one cycle, and no message is taken in that cycle.
 ``o_tbl_rd_done`` rises in the next cycle with the entry in the TBL_DATA
-layout. An index out of range reads as zero.
+layout, the packed struct ``tbl_instr_data_t`` or ``tbl_part_data_t`` of
+``lme_pkg``. An index out of range reads as zero.
 
 A message whose instrument or participant index is out of range reads entry 0.
 Its table fields are then those of entry 0 and carry no meaning.
@@ -155,10 +156,15 @@ INSTR_REF and INSTR_TICK
 These two commands need an exact 64-bit division. Their arguments are worked
 out by ``lme_pretrade_ref`` before the command is taken: the unit reads the
 instrument entry, divides the price difference (INSTR_REF) or the reference
-price (INSTR_TICK) by the tick size in a 65-bit divider, and forms the new
-entry. Nothing behind the command is taken meanwhile, about 38 cycles. The
-command then passes through the pipeline like any other and writes the
-precomputed entry in its table stage.
+price (INSTR_TICK) by the tick size, and forms the new entry. Nothing behind
+the command is taken meanwhile, about 38 cycles. The command then passes
+through the pipeline like any other and writes the precomputed entry in its
+table stage.
+
+Only one such division is in flight, so the divider is a single radix-4 step
+used 33 times over the 65-bit dividend rather than a pipeline of 33 stages.
+Its step has the three side-by-side compares of a stage of ``lme_div``, and
+the division takes as many cycles as the pipeline did.
 
 Admin commands
 --------------

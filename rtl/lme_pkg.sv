@@ -315,6 +315,30 @@ package lme_pkg;
     port_t home;
   } part_entry_t;
 
+  // TBL_DATA words of an instrument entry, word 0 lowest
+  typedef struct packed {
+    qty_t min_alloc;
+    logic [TICKS_W-1:0] protect_ticks;
+    qty_t max_qty;
+    logic [TICKS_W-1:0] band_ticks;
+    price_t ref_price;
+    qty_t lot_size;
+    qty_t tick_size;
+    logic [AXIL_DATA_W-5:0] reserved;
+    phase_e phase;
+    logic enable;
+  } tbl_instr_data_t;
+
+  // TBL_DATA words of a participant entry, word 0 lowest
+  typedef struct packed {
+    logic [TBL_DATA_W-AXIL_DATA_W-1:0] reserved_words;
+    logic [AXIL_DATA_W-9:0] reserved;
+    port_t home;
+    logic spare;
+    stp_mode_e stp_mode;
+    logic enable;
+  } tbl_part_data_t;
+
   // pre-trade to dispatcher
   typedef struct packed {
     kind_e kind;

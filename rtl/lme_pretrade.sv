@@ -1,5 +1,6 @@
 module lme_pretrade
   import lme_pkg::*;
+  import lme_crc64_pkg::*;
 #(
     parameter int NUM_INSTRUMENTS  = 512,
     parameter int NUM_PARTICIPANTS = 256,
@@ -41,6 +42,8 @@ module lme_pretrade
   localparam int LOT_LATENCY = (QTY_W + DIV_STEP - 1) / DIV_STEP + 1;
   localparam int LAST = LOT_LATENCY - 1;
   localparam int PAYLOAD_DEPTH = 32;
+  // crc of the all-zero image
+  localparam state_hash_t ZERO_CRC = crc64_of_zero(IMAGE_W);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
 
@@ -273,6 +276,8 @@ module lme_pretrade
   // register file readout, one cycle after the read
   logic tbl_select_r;
   logic tbl_in_range_r;
+  tbl_instr_data_t tbl_instr_data;
+  tbl_part_data_t tbl_part_data;
 
   always_ff @(posedge i_clk) begin
     if (tbl_rd_go) begin
@@ -282,22 +287,26 @@ module lme_pretrade
   end
 
   always_comb begin
+    tbl_instr_data = '0;
+    tbl_instr_data.enable = instr_rdata.enable;
+    tbl_instr_data.phase = instr_rdata.phase;
+    tbl_instr_data.tick_size = instr_rdata.tick_size;
+    tbl_instr_data.lot_size = instr_rdata.lot_size;
+    tbl_instr_data.ref_price = instr_rdata.ref_price;
+    tbl_instr_data.band_ticks = instr_rdata.band_ticks;
+    tbl_instr_data.max_qty = instr_rdata.max_qty;
+    tbl_instr_data.protect_ticks = instr_rdata.protect_ticks;
+    tbl_instr_data.min_alloc = instr_rdata.min_alloc;
+    tbl_part_data = '0;
+    tbl_part_data.enable = part_rdata.enable;
+    tbl_part_data.stp_mode = part_rdata.stp_mode;
+    tbl_part_data.home = part_rdata.home;
+  end
+
+  always_comb begin
     o_tbl_rd_data = '0;
     if (tbl_in_range_r) begin
-      if (tbl_select_r) begin
-        o_tbl_rd_data[31:0] = {
-          24'd0, part_rdata.home, 1'b0, part_rdata.stp_mode, part_rdata.enable
-        };
-      end else begin
-        o_tbl_rd_data[31:0] = {28'd0, instr_rdata.phase, instr_rdata.enable};
-        o_tbl_rd_data[63:32] = instr_rdata.tick_size;
-        o_tbl_rd_data[95:64] = instr_rdata.lot_size;
-        o_tbl_rd_data[159:96] = instr_rdata.ref_price;
-        o_tbl_rd_data[191:160] = instr_rdata.band_ticks;
-        o_tbl_rd_data[223:192] = instr_rdata.max_qty;
-        o_tbl_rd_data[255:224] = instr_rdata.protect_ticks;
-        o_tbl_rd_data[287:256] = instr_rdata.min_alloc;
-      end
+      o_tbl_rd_data = tbl_select_r ? TBL_DATA_W'(tbl_part_data) : TBL_DATA_W'(tbl_instr_data);
     end
   end
 
@@ -539,7 +548,6 @@ module lme_pretrade
   // state hash delta of the instrument image, crc(old) ^ crc(new)
   image_t image_diff_r;
   state_hash_t image_crc;
-  state_hash_t zero_crc;
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
@@ -554,12 +562,6 @@ module lme_pretrade
       .o_crc (image_crc)
   );
 
-  lme_crc64 #(
-      .WIDTH(IMAGE_W)
-  ) u_zero_crc (
-      .i_data('0),
-      .o_crc (zero_crc)
-  );
   assign call_product = (LADDER_W + QTY_W)'(check_r[0].pos[LADDER_W-1:0])
       * (LADDER_W + QTY_W)'(check_r[0].tick_size);
 
@@ -577,7 +579,7 @@ module lme_pretrade
       check_r[0] <= table_check;
       check_r[1] <= check_r[0];
       check_r[1].out_ladder <= out_ladder;
-      check_r[1].hash_delta <= image_crc ^ zero_crc;
+      check_r[1].hash_delta <= image_crc ^ ZERO_CRC;
       for (int stage = 2; stage <= LAST; stage++) begin
         check_r[stage] <= (stage == POS_LATENCY + 1) ? pos_check : check_r[stage-1];
       end
@@ -688,6 +690,10 @@ module lme_pretrade
   assign o_init_done = init_done_r;
 
   // assertions
+  if ($bits(tbl_instr_data_t) != TBL_DATA_W || $bits(tbl_part_data_t) != TBL_DATA_W) begin : g_bad_tbl
+    $error("lme_pretrade: a TBL_DATA layout is not %0d bits", TBL_DATA_W);
+  end
+
   a_payload_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> payload_valid);
 
@@ -716,6 +722,12 @@ module lme_pretrade
       i_valid && !o_ready |=> i_valid && $stable(
       i_msg
   ));
+
+  // an INSTR_PHASE carries the phase before the change in pos, which no later stage may overwrite
+  a_phase_in_pos :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid && (o_msg.kind == KIND_ADMIN) && (o_msg.admin_op == ADMIN_INSTR_PHASE)
+      |-> (o_msg.pos >> $bits(phase_e)) == '0);
 
   a_tbl_rd_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rd_done |-> !tbl_rd_go);

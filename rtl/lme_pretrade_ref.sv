@@ -21,9 +21,17 @@ module lme_pretrade_ref
 );
 
   localparam int DIVIDEND_W = PRICE_W + 1;
-  localparam int SHIFT_W = LADDER_W - 5;
-  localparam int HALF_WORDS = LADDER_TICKS / (2 * WORD_TICKS);
   localparam int WORD_BITS = $clog2(WORD_TICKS);
+  // a word index of the ladder with its sign
+  localparam int SHIFT_W = LADDER_W - WORD_BITS + 1;
+  localparam int HALF_WORDS = LADDER_TICKS / (2 * WORD_TICKS);
+
+  // divider, two quotient bits a cycle over the dividend padded to whole steps
+  localparam int DIV_STEP = 2;
+  localparam int DIV_STEPS = (DIVIDEND_W + DIV_STEP - 1) / DIV_STEP;
+  localparam int WORK_W = DIV_STEPS * DIV_STEP;
+  localparam int STEP_COUNT_W = $clog2(DIV_STEPS + 1);
+  localparam int TRIAL_W = QTY_W + DIV_STEP;
 
   typedef logic signed [DIVIDEND_W-1:0] wide_t;
 
@@ -57,36 +65,72 @@ module lme_pretrade_ref
     end
   end
 
-  // exact division of the price difference or of the reference price
-  logic div_valid;
-  logic [DIVIDEND_W-1:0] quotient;
-  qty_t remainder;
-  logic overflow;
-  // one division is in flight at a time, so the divider's tag is not needed
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic div_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // exact division of the price difference or of the reference price, one division at a time
+  logic [STEP_COUNT_W-1:0] steps_left_r;
+  logic div_valid_r;
+  logic [WORK_W-1:0] work_r;
+  qty_t remainder_r;
+  qty_t divisor_r;
+  logic [TRIAL_W-1:0] triple_r;
+  logic divisor_zero_r;
 
-  lme_div #(
-      .DIVIDEND_W    (DIVIDEND_W),
-      .DIVISOR_W     (QTY_W),
-      .QUOTIENT_W    (DIVIDEND_W),
-      .BITS_PER_STAGE(2),
-      .TAG_W         (1)
-  ) u_div (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_en       (1'b1),
-      .i_valid    (i_start),
-      .i_dividend (dividend),
-      .i_divisor  (divisor),
-      .i_tag      (1'b0),
-      .o_valid    (div_valid),
-      .o_quotient (quotient),
-      .o_remainder(remainder),
-      .o_overflow (overflow),
-      .o_tag      (div_tag)
-  );
+  logic [TRIAL_W-1:0] trial;
+  logic [TRIAL_W:0] less_one;
+  logic [TRIAL_W:0] less_two;
+  logic [TRIAL_W:0] less_three;
+  logic [WORK_W-1:0] work_nxt;
+  qty_t remainder_nxt;
+
+  logic [DIVIDEND_W-1:0] quotient;
+
+  // the remainder stays below the divisor, so the trial is below four times it
+  assign trial = {remainder_r, work_r[WORK_W-1-:DIV_STEP]};
+  assign less_one = {1'b0, trial} - (TRIAL_W + 1)'(divisor_r);
+  assign less_two = {1'b0, trial} - ((TRIAL_W + 1)'(divisor_r) << 1);
+  assign less_three = {1'b0, trial} - (TRIAL_W + 1)'(triple_r);
+
+  always_comb begin
+    work_nxt = work_r << DIV_STEP;
+    remainder_nxt = trial[QTY_W-1:0];
+    if (!less_three[TRIAL_W]) begin
+      work_nxt[DIV_STEP-1:0] = 2'd3;
+      remainder_nxt = less_three[QTY_W-1:0];
+    end else if (!less_two[TRIAL_W]) begin
+      work_nxt[DIV_STEP-1:0] = 2'd2;
+      remainder_nxt = less_two[QTY_W-1:0];
+    end else if (!less_one[TRIAL_W]) begin
+      work_nxt[DIV_STEP-1:0] = 2'd1;
+      remainder_nxt = less_one[QTY_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      steps_left_r <= '0;
+      div_valid_r  <= 1'b0;
+    end else if (i_start) begin
+      steps_left_r <= STEP_COUNT_W'(DIV_STEPS);
+      div_valid_r  <= 1'b0;
+    end else begin
+      steps_left_r <= (steps_left_r != '0) ? steps_left_r - 1'b1 : '0;
+      div_valid_r  <= steps_left_r == STEP_COUNT_W'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_start) begin
+      work_r <= WORK_W'(dividend);
+      remainder_r <= '0;
+      divisor_r <= divisor;
+      triple_r <= TRIAL_W'(divisor) + (TRIAL_W'(divisor) << 1);
+      divisor_zero_r <= divisor == '0;
+    end else if (steps_left_r != '0) begin
+      work_r <= work_nxt;
+      remainder_r <= remainder_nxt;
+    end
+  end
+
+  assign quotient = work_r[DIVIDEND_W-1:0];
 
   // verdict and word move
   logic verdict_valid_r;
@@ -108,13 +152,14 @@ module lme_pretrade_ref
     if (!i_rst_n) begin
       verdict_valid_r <= 1'b0;
     end else begin
-      verdict_valid_r <= div_valid;
+      verdict_valid_r <= div_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (div_valid) begin
-      exact_r     <= !overflow && remainder == '0;
+    if (div_valid_r) begin
+      // the quotient of the padded dividend always fits, so only a zero divisor overflows
+      exact_r     <= !divisor_zero_r && remainder_r == '0;
       in_ladder_r <= in_ladder;
       shift_r     <= shift_nxt;
       ref_pos_r   <= pos_t'(quotient[WORD_BITS-1:0]) + pos_t'(LADDER_TICKS / 2);
@@ -176,24 +221,37 @@ module lme_pretrade_ref
     end
   end
 
+  // result
+  logic done_r;
+  logic error_r;
+  reason_e error_reason_r;
+  instr_entry_t result_entry_r;
+  logic [POS_W:0] result_shift_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_done <= 1'b0;
+      done_r <= 1'b0;
     end else if (i_clear || i_start) begin
-      o_done <= 1'b0;
+      done_r <= 1'b0;
     end else if (verdict_valid_r) begin
-      o_done <= 1'b1;
+      done_r <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (verdict_valid_r) begin
-      o_error        <= error_nxt;
-      o_error_reason <= reason_nxt;
-      o_entry        <= error_nxt ? entry_r : entry_nxt;
-      o_shift        <= error_nxt ? '0 : shift_out_nxt;
+      error_r        <= error_nxt;
+      error_reason_r <= reason_nxt;
+      result_entry_r <= error_nxt ? entry_r : entry_nxt;
+      result_shift_r <= error_nxt ? '0 : shift_out_nxt;
     end
   end
+
+  assign o_done = done_r;
+  assign o_error = error_r;
+  assign o_error_reason = error_reason_r;
+  assign o_entry = result_entry_r;
+  assign o_shift = result_shift_r;
 
   // assertions
   logic busy_r;
