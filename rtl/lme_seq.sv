@@ -67,7 +67,6 @@ module lme_seq
   logic tree_valid;
   logic [PORT_INDEX_W-1:0] tree_index;
   logic [NUM_GATEWAYS-1:0] late_head;
-  logic [NUM_GATEWAYS-1:0] late_request;
   logic [NUM_GATEWAYS-1:0] late_grant;
   logic [PORT_INDEX_W-1:0] late_index;
   logic late_any;
@@ -193,14 +192,12 @@ module lme_seq
   ) u_late_arb (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
-      .i_req        (late_request),
+      .i_req        (late_head),
       .i_advance    (load && !take_immediate && late_any),
       .o_grant      (late_grant),
       .o_grant_index(late_index)
   );
 
-  // gated by reset so that the arbiter never sees an unknown request before the first clock
-  assign late_request = late_head & {NUM_GATEWAYS{i_rst_n}};
   assign late_any = |late_grant;
   assign held_ready = settled && (late_any || (tree_valid && ripe_r[tree_index]));
   assign held_index = late_any ? late_index : tree_index;
