@@ -104,7 +104,6 @@ module lme_ingress
   logic s2_rate_on;
   reason_e s2_reason;
   logic s2_accept;
-  logic s2_rate_write;
   msg_t s2_out;
 
   // stage three: to the queues
@@ -434,7 +433,6 @@ module lme_ingress
       s2_reason = RSN_RATE;
     end
     s2_accept = s2_valid_r && (s2_kind_r == UNIT_MESSAGE) && (s2_reason == RSN_NONE);
-    s2_rate_write = s2_accept;
     s2_out = s2_msg_r;
     s2_out.reason = s2_reason;
     if (s2_reason != RSN_NONE) begin
@@ -568,7 +566,7 @@ module lme_ingress
     assign bank_read[b] = (s1_rate_read && (order.participant[0] == 1'(b))) || scrub_read;
     assign bank_read_row[b] = s1_rate_read ? ROW_W'(order.participant[PART_IDX_W-1:1]) : scrub_row_r;
     assign scrub_write[b] = scrub_check_r && (bank_data[b].epoch != epoch_r)
-        && !(s2_rate_write && (s2_bank_r == 1'(b)));
+        && !(s2_accept && (s2_bank_r == 1'(b)));
 
     always_comb begin
       bank_write[b] = 1'b0;
@@ -578,7 +576,7 @@ module lme_ingress
         bank_write[b] = 1'b1;
         bank_write_row[b] = init_row_r;
         bank_write_data[b] = '0;
-      end else if (s2_rate_write && (s2_bank_r == 1'(b))) begin
+      end else if (s2_accept && (s2_bank_r == 1'(b))) begin
         bank_write[b] = 1'b1;
         bank_write_row[b] = s2_row_r;
         bank_write_data[b] = '{
