@@ -128,7 +128,7 @@ module lme_regs
 
   // admin command
   logic admin_valid_r;
-  msg_t admin_msg_r;
+  msg_t admin_msg;
   logic home_wr_valid_r;
 
   // counters
@@ -304,17 +304,17 @@ module lme_regs
 
   // admin command out
   always_comb begin
-    admin_msg_r             = '0;
-    admin_msg_r.kind        = KIND_ADMIN;
-    admin_msg_r.reason      = RSN_NONE;
-    admin_msg_r.msg_type    = MSG_NONE;
-    admin_msg_r.admin_op    = admin_op_e'(w_data_r[7:0]);
-    admin_msg_r.instrument  = arg_r[0][15:0];
-    admin_msg_r.participant = arg_r[0][31:16];
-    admin_msg_r.price       = {arg_r[2], arg_r[1]};
-    admin_msg_r.qty         = arg_r[3];
-    admin_msg_r.handle      = arg_r[4];
-    admin_msg_r.scope       = arg_r[5][7:0];
+    admin_msg             = '0;
+    admin_msg.kind        = KIND_ADMIN;
+    admin_msg.reason      = RSN_NONE;
+    admin_msg.msg_type    = MSG_NONE;
+    admin_msg.admin_op    = admin_op_e'(w_data_r[7:0]);
+    admin_msg.instrument  = arg_r[0][15:0];
+    admin_msg.participant = arg_r[0][31:16];
+    admin_msg.price       = {arg_r[2], arg_r[1]};
+    admin_msg.qty         = arg_r[3];
+    admin_msg.handle      = arg_r[4];
+    admin_msg.scope       = arg_r[5][7:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -334,7 +334,7 @@ module lme_regs
   end
 
   assign o_admin_valid   = admin_valid_r;
-  assign o_admin_msg     = admin_msg_r;
+  assign o_admin_msg     = admin_msg;
   assign o_home_wr_valid = home_wr_valid_r;
   assign o_home_wr_part  = arg_r[0][31:16];
   assign o_home_wr_port  = arg_r[5][7:4];
