@@ -735,7 +735,7 @@ module lme_dispatch
 
 `ifndef SYNTHESIS
   // core cycle of the last take
-  logic took_r;
+  logic   took_r;
   cycle_t took_cycle_r;
 
   always_ff @(posedge i_clk) begin

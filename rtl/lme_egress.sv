@@ -228,8 +228,7 @@ module lme_egress
 
   // a report cut by a down link is never resumed in its middle
   a_report_starts_whole :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tx_tvalid && (beat_r != '0) |-> $past(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tx_tvalid && (beat_r != '0) |-> $past(
       o_tx_tvalid
   ));
 

@@ -33,6 +33,8 @@ module lme_pretrade
   localparam int SWEEP_W = $clog2(SWEEP_N + 1);
   localparam int INSTR_ENTRY_W = $bits(instr_entry_t);
   localparam int PART_ENTRY_W = $bits(part_entry_t);
+  localparam int TBL_INSTR_W = $bits(tbl_instr_data_t);
+  localparam int TBL_PART_W = $bits(tbl_part_data_t);
   localparam int DIFF_W = PRICE_W + 1;
 
   // dividers: the lot divider sets the depth, the position divider finishes early
@@ -690,7 +692,7 @@ module lme_pretrade
   assign o_init_done = init_done_r;
 
   // assertions
-  if ($bits(tbl_instr_data_t) != TBL_DATA_W || $bits(tbl_part_data_t) != TBL_DATA_W) begin : g_bad_tbl
+  if (TBL_INSTR_W != TBL_DATA_W || TBL_PART_W != TBL_DATA_W) begin : g_bad_tbl
     $error("lme_pretrade: a TBL_DATA layout is not %0d bits", TBL_DATA_W);
   end
 
@@ -727,7 +729,7 @@ module lme_pretrade
   a_phase_in_pos :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_valid && (o_msg.kind == KIND_ADMIN) && (o_msg.admin_op == ADMIN_INSTR_PHASE)
-      |-> (o_msg.pos >> $bits(phase_e)) == '0);
+      |-> o_msg.pos == pos_t'(phase_e'(o_msg.pos)));
 
   a_tbl_rd_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rd_done |-> !tbl_rd_go);
