@@ -17,7 +17,7 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 49 are fixed and 49 are
+whose lines are gone has none. Of the 98 findings of the review, 65 are fixed and 33 are
 open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -65,10 +65,10 @@ Ingress, sequencer, allocator, hash and shared blocks
      - fixed
      - removed, and the four unread flags are waived with the reason
    * - lme_ingress.sv
-     - 107, 437
+     - 435, 569, 579
      - s2_rate_write is a second name for s2_accept.
-     - open
-     - It names the use at the rate RAM and adds no logic.
+     - fixed
+     - folded into s2_accept, which the rate RAM's write takes directly
    * - lme_seq.sv
      - 6, 11
      - i_hold_w is declared with the bare width [13:0].
@@ -104,12 +104,14 @@ Ingress, sequencer, allocator, hash and shared blocks
      - fixed
      - rephrased
    * - lme_seq.sv
-     - 203
+     - 195
      - late_request is ANDed with i_rst_n so that the arbiter sees no unknown
        request before the first clock. This simulation concern costs one gate
        a port in the netlist.
-     - open
-     - harmless in the netlist
+     - fixed
+     - The gate is gone. The arbiter takes late_head, made of the FIFO's
+       registered valid and late_r, both reset, and its own assertions are
+       disabled during reset.
    * - lme_seq_merge.sv
      - 48, 49
      - unused_final_key, an XOR reduction of 68 bits, is kept only to silence
@@ -142,11 +144,13 @@ Ingress, sequencer, allocator, hash and shared blocks
      - fixed
      - rephrased
    * - lme_hash.sv
-     - 29, 37, 179
+     - 30-53
      - BANKS = 2 is named, but the bank select is bit 0 of the index and row_of
        shifts by one, so the value cannot be changed.
-     - open
-     - not changed since the review
+     - fixed
+     - bank_of and row_of follow BANKS, with an elaboration check that it is a
+       power of two from 2. The hash unit tests passed with BANKS = 4 in an
+       uncommitted working copy.
    * - lme_auction.sv
      - 88, 90, 116
      - The outputs o_done and o_result are themselves the registers, without
@@ -165,7 +169,7 @@ Ingress, sequencer, allocator, hash and shared blocks
      - fixed
      - The module and its testbench were removed.
    * - lme_clock_gate.sv
-     - all
+     -
      - lme_clock_gate is instantiated nowhere. The core domain runs on the
        advance enable of lme_core_ctl, and the Makefile keeps a special
        synthesis lint rule for the gate.
@@ -243,25 +247,25 @@ Patterns in several files
        for a waiver with its reason.
      - open
      - Only the unused core enable of lme_egress is gone, with the port.
-   * - lme_pchain 262, 320, lme_dispatch 632
+   * - lme_pchain 262, 320, lme_dispatch 634
      - Read addresses are muxed to zero when no read is made, a mux on the late
        address path that a RAM with an enable does not need.
      - open
      - The rewritten walker has no such mux. The chain unit and the dispatcher
        keep theirs.
-   * - lme_pretrade 119, 619, lme_pretrade_table 37, lme_match_exec 43-45,
+   * - lme_pretrade 124, 623, lme_pretrade_table 37, lme_match_exec 43-45,
        lme_match_walk 44-46, lme_match_head 26-28, lme_match_enter 42-44
      - One-letter signal names m, p, c and n stand for the message, payload,
        context and next context.
      - open
      - The split copied the names into the two new modules.
-   * - lme_regs 111-136, lme_top 100-118, lme_pretrade 18
+   * - lme_regs 111-136, lme_top 100-118, lme_pretrade 19
      - Register fields have bare widths such as [13:0], [31:0], [15:0] and
        [23:0], where the HOLD_W, RATE_LIMIT and TBL_INDEX widths could be named
        once in lme_pkg.
      - open
      - The replay error code is now replay_error_e, and the others remain.
-   * - lme_regs 340, lme_dispatch 254, lme_mcancel 216, lme_pretrade_table
+   * - lme_regs 340, lme_dispatch 256, lme_mcancel 216, lme_pretrade_table
        211-213
      - The PART_CONFIG scope (home [7:4], mode [2:1], enable [0]) is sliced by
        bare bit numbers in four files, where a packed struct or function in
@@ -278,15 +282,16 @@ Patterns in several files
        102, and the others give none.
      - open
      - not changed since the review
-   * - lme_evgen_queue 71-73, lme_evgen 202-206
+   * - lme_evgen_queue 68-70, lme_evgen 202-208
      - Parameter checks are initial blocks with $fatal, where the other modules
        use a generate-time $error.
-     - open
-     - not changed since the review
-   * - lme_pretrade_ref 181-194, lme_match 561-583
+     - fixed
+     - generate-time $error blocks
+   * - lme_pretrade_ref 250-254, lme_match 561-583
      - Outputs are assigned as registers directly, without an _r register.
      - open
-     - lme_auction is fixed (first table). The other two remain.
+     - lme_auction and lme_pretrade_ref are fixed (done_r, error_r and the
+       result registers, assigned to the ports). lme_match remains.
 
 Single findings
 ===============
@@ -344,8 +349,11 @@ Single findings
        position into cidx). A field reused for another meaning is easy to
        break.
      - open
-     - The reuse is documented (Handle allocator and pre-trade, Table fields
-       on the output).
+     - A field of its own would widen core_msg_t and every pending-buffer
+       entry for one command, and the reading side is in lme_match_head. The
+       reuse is documented (Handle allocator and pre-trade, Table fields on the
+       output), and a_phase_in_pos in lme_pretrade (729) now asserts that no
+       later pre-trade stage writes pos of an INSTR_PHASE.
    * - lme_match.sv
      - 10, 620
      - Parameter NUM_PARTICIPANTS is used only by the size check, so it is
@@ -469,42 +477,55 @@ Single findings
      - open
      - not changed since the review
    * - lme_dispatch.sv
-     - 125-128
+     - 127-136
      - The route-stage names r_valid_r, r_rec_r and r_match carry a
        single-letter prefix beside the _r suffix.
-     - open
-     - not changed since the review
+     - fixed
+     - route_valid_r, route_rec_r, route_instr_r, route_match, route_bound and
+       route_ctx
    * - lme_dispatch.sv
-     - 655, 700, 722
+     - 699-728, 751
      - a_ready_with_enable, a_walk_request_room and a_barrier_idle restate terms
        of take_ok (222-224), so they cannot fail.
-     - open
-     - not changed since the review
+     - fixed
+     - replaced by a_take_cycles_rise (no two takes in one core cycle),
+       a_walk_requests_bound (at most WALK_REQ_DEPTH requests open at a new
+       one), a_walk_cancel_held (a walker cancel holds until admitted) and
+       a_checkpoint_quiet (no start, done, walker cancel or end at a
+       checkpoint). A fault planted in the last two, in an uncommitted working
+       copy, failed dispatch_mixed and dispatch_barrier.
    * - lme_dispatch.sv
-     - 65
+     - 10, 67
      - WALK_REQ_W = 6 is bare, while the walker's request queue holds 8.
-     - open
-     - not changed since the review
+     - fixed
+     - $clog2(WALK_REQ_DEPTH + 2) from a parameter WALK_REQ_DEPTH (8, the
+       walker's REQ_DEPTH), with the bound asserted. lme_pchain instantiates
+       the walker with its default depth, so the two defaults must agree
+       until one constant is passed to both.
    * - lme_egress.sv
      -
      - Port i_core_en is unused.
      - fixed
      - The port was removed.
    * - lme_egress.sv
-     - 207, 229
+     - 230
      - a_quiet_when_down restates o_tx_tvalid = beat_valid_r && link_r.
-     - open
-     - not changed since the review
+     - fixed
+     - replaced by a_report_starts_whole: a beat other than the first only
+       follows a valid cycle, so a report cut by a down link is never resumed.
+       A fault planted in it, in an uncommitted working copy, failed
+       out_link.
    * - lme_evgen.sv
-     - 174, 216
+     - 219
      - a_deliver_with_room restates o_gw_valid = queue_valid && i_gw_room.
-     - open
-     - not changed since the review
+     - fixed
+     - replaced by a_report_held: a report stays at the head of its gateway
+       queue, unchanged, until it is delivered
    * - lme_regs.sv
-     - 131, 306-320
+     - 131, 306-318
      - admin_msg_r is combinational (always_comb) but named as a register.
-     - open
-     - not changed since the review
+     - fixed
+     - renamed admin_msg
    * - lme_replay.sv
      - 218, 226
      - due_rst_n (i_rst_n && i_replay) drives the reset port of a FIFO.
@@ -523,34 +544,41 @@ Single findings
      - fixed
      - All three wrappers take RAM_FLOP_MAX_BITS from lme_ram_pkg (4).
    * - lme_pretrade_ref.sv
-     - 24, 74
+     - 26, 30
      - SHIFT_W = LADDER_W - 5 and BITS_PER_STAGE(2) are bare (the 5 is
        WORD_BITS - 1).
-     - open
-     - not changed since the review
+     - fixed
+     - SHIFT_W = LADDER_W - WORD_BITS + 1 (a word index with its sign), and
+       DIV_STEP for the divider's two quotient bits a cycle
    * - lme_pretrade_ref.sv
-     - 70-76
+     - 68-133
      - A 33-stage pipelined 65-bit divider serves one INSTR_REF or INSTR_TICK
        at a time.
-     - open
-     - an area note, not taken up
+     - fixed
+     - One radix-4 step, the compare of a stage of lme_div, runs 33 times in
+       the same number of cycles, in place of the 34 register stages. A
+       throwaway testbench compared 3,000 random divisions with the / and %
+       operators, and the pretrade tests passed. Area was not measured.
    * - lme_pretrade.sv, lme_hash.sv
-     - pretrade 557-561, hash 149-155
+     - pretrade 48, hash 41
      - A second lme_crc64 instance on a zero input makes the constant crc(0).
        It folds to a constant in synthesis but reads as logic.
-     - open
-     - not changed since the review
+     - fixed
+     - localparam ZERO_CRC = crc64_of_zero(IMAGE_W), a constant function of
+       the new lme_crc64_pkg, which lme_crc64 uses as well
    * - lme_pretrade.sv
-     - 288-299
+     - 291-313
      - The TBL_DATA layout is written as bare bit ranges.
-     - open
-     - not changed since the review
+     - fixed
+     - packed structs tbl_instr_data_t and tbl_part_data_t in lme_pkg, with
+       an elaboration check that each is TBL_DATA_W bits
    * - lme_evgen_queue.sv
-     - 40, 80
+     - 48, 76
      - A pop is guarded by count_r != 0, and an assertion also forbids a pop
        when empty.
-     - open
-     - not changed since the review
+     - fixed
+     - The guard is gone. i_pop moves the queue, and a_no_pop_when_empty
+       stays.
 
 Unit documents
 ==============
