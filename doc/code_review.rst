@@ -18,7 +18,8 @@ removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
 whose lines are gone has none. Of the 98 findings of the review, 65 are fixed and 33 are
-open.
+open. Two findings made later, while fixes were written, stand open in the
+tables of their files (lme_pretrade_ref.sv and Interface).
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -572,6 +573,13 @@ Single findings
      - fixed
      - packed structs tbl_instr_data_t and tbl_part_data_t in lme_pkg, with
        an elaboration check that each is TBL_DATA_W bits
+   * - lme_pretrade_ref.sv
+     - 80-103
+     - The radix-4 step of the REF and TICK divider repeats the three compares
+       of a stage of lme_div.
+     - open
+     - lme_div has no iterative form. A step function in a package shared by
+       both would hold the compare once.
    * - lme_evgen_queue.sv
      - 48, 76
      - A pop is guarded by count_r != 0, and an assertion also forbids a pop
@@ -682,6 +690,14 @@ Unit documents
      - A merge left a conflict marker line and the checks table twice.
      - fixed
      - The older copy was dropped.
+   * - Interface
+     - TBL_DATA
+     - A TBL_INDEX out of range is said to load the fields of entry 0, while
+       lme_pretrade returns zeros, as the Handle allocator and pre-trade
+       document and the pre-trade testbench expect.
+     - open
+     - Found after the review. Which of the two the register map should
+       give is a change to the interface, not made here.
 
 Read at integration
 ===================
