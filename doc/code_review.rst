@@ -695,9 +695,9 @@ Unit documents
      - A TBL_INDEX out of range is said to load the fields of entry 0, while
        lme_pretrade returns zeros, as the Handle allocator and pre-trade
        document and the pre-trade testbench expect.
-     - open
-     - Found after the review. Which of the two the register map should
-       give is a change to the interface, not made here.
+     - fixed
+     - The register map decides. lme_pretrade now returns entry 0 for an
+       index out of range, and its document and testbench expect that.
 
 Read at integration
 ===================

@@ -145,7 +145,8 @@ follows it directly. A register-file table read (``i_tbl_rd_valid``) takes the
 RAM port for one cycle, and no message is taken in that cycle.
 ``o_tbl_rd_done`` rises in the next cycle with the entry in the TBL_DATA
 layout, the packed struct ``tbl_instr_data_t`` or ``tbl_part_data_t`` of
-``lme_pkg``. An index out of range reads as zero.
+``lme_pkg``. An index out of range reads the fields of entry 0, as the
+register map gives.
 
 A message whose instrument or participant index is out of range reads entry 0.
 Its table fields are then those of entry 0 and carry no meaning.

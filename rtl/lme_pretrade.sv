@@ -277,14 +277,12 @@ module lme_pretrade
 
   // register file readout, one cycle after the read
   logic tbl_select_r;
-  logic tbl_in_range_r;
   tbl_instr_data_t tbl_instr_data;
   tbl_part_data_t tbl_part_data;
 
   always_ff @(posedge i_clk) begin
     if (tbl_rd_go) begin
       tbl_select_r <= i_tbl_rd_select;
-      tbl_in_range_r <= 32'(i_tbl_rd_index) < (i_tbl_rd_select ? NUM_PARTICIPANTS : NUM_INSTRUMENTS);
     end
   end
 
@@ -305,12 +303,8 @@ module lme_pretrade
     tbl_part_data.home = part_rdata.home;
   end
 
-  always_comb begin
-    o_tbl_rd_data = '0;
-    if (tbl_in_range_r) begin
-      o_tbl_rd_data = tbl_select_r ? TBL_DATA_W'(tbl_part_data) : TBL_DATA_W'(tbl_instr_data);
-    end
-  end
+  // an index out of range has read entry 0
+  assign o_tbl_rd_data = tbl_select_r ? TBL_DATA_W'(tbl_part_data) : TBL_DATA_W'(tbl_instr_data);
 
   assign o_tbl_rd_done = tbl_rd_busy_r;
 

@@ -622,6 +622,7 @@ module tb_lme_pretrade
         exp   = '0;
         index = int'(tbl_rd_index);
         if (!tbl_rd_valid) fail("table read done without a request");
+        if (index >= (tbl_rd_select ? NUM_PARTICIPANTS : NUM_INSTRUMENTS)) index = 0;
         if (tbl_rd_select && index < NUM_PARTICIPANTS) begin
           exp[31:0] = {
             24'd0, part_m[index].home, 1'b0, part_m[index].stp_mode, part_m[index].enable
