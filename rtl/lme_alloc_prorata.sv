@@ -241,6 +241,7 @@ module lme_alloc_prorata
   ) u_level_fifo (
       .i_clk  (i_clk),
       .i_rst_n(run_rst_n),
+      .i_clear(1'b0),
       .i_valid(level_valid),
       .o_ready(level_ready),
       .i_data (level_in),
@@ -397,6 +398,7 @@ module lme_alloc_prorata
   ) u_out_fifo (
       .i_clk  (i_clk),
       .i_rst_n(run_rst_n),
+      .i_clear(1'b0),
       .i_valid(emit_valid && advance),
       .o_ready(out_ready),
       .i_data (emit_out),

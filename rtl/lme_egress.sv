@@ -110,6 +110,7 @@ module lme_egress
   ) u_front (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(push),
       .o_ready(front_ready),
       .i_data (i_rpt),

@@ -5,6 +5,7 @@ module lme_fifo #(
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
+    input  logic               i_clear,
     input  logic               i_valid,
     output logic               o_ready,
     input  logic [  WIDTH-1:0] i_data,
@@ -87,6 +88,15 @@ module lme_fifo #(
     end
     ring_count_nxt = ring_count_r + RING_COUNT_W'(push_to_ring) - RING_COUNT_W'(ring_to_head);
     count_nxt = count_r + COUNT_W'(push) - COUNT_W'(pop);
+
+    // clear, ahead of any push or pop of the cycle
+    if (i_clear) begin
+      out_valid_nxt = 1'b0;
+      write_pointer_nxt = '0;
+      read_pointer_nxt = '0;
+      ring_count_nxt = '0;
+      count_nxt = '0;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -140,16 +150,20 @@ module lme_fifo #(
 
   a_output_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && !i_ready |=> o_valid && $stable(
+      o_valid && !i_ready && !i_clear |=> o_valid && $stable(
       o_data
   ));
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> o_empty && !o_full && o_count == '0 && ring_empty);
 
 `ifndef SYNTHESIS
   // data order against a shadow queue
   logic [WIDTH-1:0] shadow_q[$];
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_clear) begin
       shadow_q.delete();
     end else begin
       if (pop) begin

@@ -65,6 +65,7 @@ module lme_fifo_sram #(
   ) u_in (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(i_valid),
       .o_ready(o_ready),
       .i_data (i_data),
@@ -135,6 +136,7 @@ module lme_fifo_sram #(
   ) u_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(out_push),
       .o_ready(out_ready),
       .i_data (out_push_data),

@@ -497,6 +497,7 @@ module lme_ingress
   ) u_hold (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(hold_push),
       .o_ready(hold_in_ready),
       .i_data (s3_msg),
@@ -514,6 +515,7 @@ module lme_ingress
   ) u_reject (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(rej_push),
       .o_ready(rej_in_ready),
       .i_data (s3_msg),

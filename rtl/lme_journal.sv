@@ -152,6 +152,7 @@ module lme_journal
   ) u_front (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(stage2_valid_r),
       .o_ready(front_ready),
       .i_data (stage2_record_r),

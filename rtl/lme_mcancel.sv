@@ -236,6 +236,7 @@ module lme_mcancel
   ) u_req_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(req_push && !req_bypass),
       .o_ready(o_req_ready),
       .i_data (req_in),
@@ -503,6 +504,7 @@ module lme_mcancel
   ) u_cancel_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(cancel_push),
       .o_ready(cancel_room),
       .i_data (cancel_in),

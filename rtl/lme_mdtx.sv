@@ -178,6 +178,7 @@ module lme_mdtx
   ) u_front (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(stage_push),
       .o_ready(front_ready),
       .i_data (stage_record),

@@ -206,6 +206,7 @@ module lme_pchain
   ) u_link_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(link_push),
       .o_ready(link_ready),
       .i_data (link_in),

@@ -74,6 +74,7 @@ module lme_pretrade_payload
   ) u_payload_out (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(ring_pending_r),
       .o_ready(out_queue_ready),
       .i_data (ring_rdata),

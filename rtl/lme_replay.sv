@@ -59,7 +59,6 @@ module lme_replay
   replay_error_e error_code_r;
 
   // core cycles of the records delivered and not yet taken, oldest first
-  logic due_rst_n;
   logic due_push;
   logic due_room;
   // the queue's fill level is not needed, because due_room alone holds a record back
@@ -215,7 +214,6 @@ module lme_replay
   // the dispatcher lets the core run up to the cycle of the oldest record on its way, so
   // that work which frees a handle the allocator waits for still gets done; a record is
   // noted when it enters the output register, since the allocator may refuse it there
-  assign due_rst_n = i_rst_n && i_replay;
   assign due_push = rec_move;
 
   lme_fifo #(
@@ -223,7 +221,8 @@ module lme_replay
       .DEPTH(DUE_DEPTH)
   ) u_due (
       .i_clk  (i_clk),
-      .i_rst_n(due_rst_n),
+      .i_rst_n(i_rst_n),
+      .i_clear(!i_replay),
       .i_valid(due_push),
       .o_ready(due_room),
       .i_data (rec_r.core_cycle),

@@ -232,6 +232,7 @@ module lme_seq
   ) u_immediate (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
       .i_valid(immediate_push),
       .o_ready(immediate_room),
       .i_data (source_msg),

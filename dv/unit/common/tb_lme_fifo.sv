@@ -13,6 +13,7 @@ module tb_lme_fifo #(
 
   logic clk = 1'b0;
   logic rst_n;
+  logic clear;
   logic in_valid;
   logic in_ready;
   logic [WIDTH-1:0] in_data;
@@ -51,6 +52,7 @@ module tb_lme_fifo #(
     ) u_dut (
         .i_clk  (clk),
         .i_rst_n(rst_n),
+        .i_clear(clear),
         .i_valid(in_valid),
         .o_ready(in_ready),
         .i_data (in_data),
@@ -67,6 +69,7 @@ module tb_lme_fifo #(
   int errors = 0;
   int pushes = 0;
   int pops = 0;
+  int clears = 0;
   int cycle = 0;
   bit reset_release = 1'b0;
 
@@ -80,7 +83,7 @@ module tb_lme_fifo #(
   endtask
 
   // checks the outputs against the model, then drives the next cycle
-  task automatic step(bit push_want, bit pop_want);
+  task automatic step(bit push_want, bit pop_want, bit clear_want = 1'b0);
     @(negedge clk);
     cycle++;
     if (reset_release) begin
@@ -106,13 +109,17 @@ module tb_lme_fifo #(
     in_valid  = push_want;
     in_data   = WIDTH'($urandom());
     out_ready = pop_want;
+    clear     = !SRAM && clear_want;
     // model update for the edge ahead, from the values the design sees now
     #1;
-    if (in_valid && in_ready) begin
+    if (clear) begin
+      clears++;
+      model.delete();
+    end else if (in_valid && in_ready) begin
       pushes++;
       model.push_back(in_data);
     end
-    if (out_valid && out_ready) begin
+    if (!clear && out_valid && out_ready) begin
       pops++;
       void'(model.pop_front());
     end
@@ -150,6 +157,7 @@ module tb_lme_fifo #(
   initial begin
     int level;
     rst_n = 1'b0;
+    clear = 1'b0;
     in_valid = 1'b0;
     out_ready = 1'b0;
     in_data = '0;
@@ -204,8 +212,16 @@ module tb_lme_fifo #(
     for (int i = 0; i < CYCLES / 4; i++) step($urandom_range(99) < 30, $urandom_range(99) < 80);
     for (int i = 0; i < CAPACITY + 8; i++) step(1'b0, 1'b1);
 
-    $display("%0d pushes, %0d pops, %0d cycles", pushes, pops, cycle);
-    finish_test(pushes > 1000);
+    // clears with pushes and pops in the same cycle (flop fifo only)
+    if (!SRAM) begin
+      for (int i = 0; i < CYCLES / 4; i++) begin
+        step($urandom_range(99) < 70, $urandom_range(99) < 40, $urandom_range(99) < 3);
+      end
+      for (int i = 0; i < CAPACITY + 8; i++) step(1'b0, 1'b1);
+    end
+
+    $display("%0d pushes, %0d pops, %0d clears, %0d cycles", pushes, pops, clears, cycle);
+    finish_test(pushes > 1000 && (SRAM || clears > 10));
   end
 
 endmodule
