@@ -292,6 +292,7 @@ module lme_alloc_prorata
   ) u_div (
       .i_clk      (i_clk),
       .i_rst_n    (run_rst_n),
+      .i_clear    (1'b0),
       .i_en       (advance),
       .i_valid    (product_valid_r && !product_entry_r.bypass),
       .i_dividend (product_r),

@@ -3,10 +3,12 @@ module lme_div #(
     parameter int DIVISOR_W      = 32,
     parameter int QUOTIENT_W     = 32,
     parameter int BITS_PER_STAGE = 1,
+    parameter bit CARRY_SELECT   = 1'b0,
     parameter int TAG_W          = 1
 ) (
     input  logic                  i_clk,
     input  logic                  i_rst_n,
+    input  logic                  i_clear,
     input  logic                  i_en,
     input  logic                  i_valid,
     input  logic [DIVIDEND_W-1:0] i_dividend,
@@ -26,7 +28,7 @@ module lme_div #(
 
   // stage 0 holds the checked operands, stage s+1 the result of step s;
   // work holds the dividend bits still to shift in, then the quotient bits
-  logic valid_r[STAGES+1];
+  logic [STAGES:0] valid_r;
   logic overflow_r[STAGES+1];
   logic [TAG_W-1:0] tag_r[STAGES+1];
   logic [DIVISOR_W-1:0] divisor_r[STAGES+1];
@@ -37,6 +39,10 @@ module lme_div #(
   // twice it and three times it, so that a stage has one carry chain rather than two in a row
   localparam bit RADIX4 = BITS_PER_STAGE == 2;
   localparam int TRIAL_W = DIVISOR_W + 2;
+
+  // halves of a carry-select trial
+  localparam int LOW_W = (DIVISOR_W + 1) / 2;
+  localparam int UPPER_W = DIVISOR_W + 1 - LOW_W;
 
   // input check: the quotient fits when dividend >> QUOTIENT_W is below the divisor
   logic [PAD_W-1:0] dividend_pad;
@@ -49,6 +55,8 @@ module lme_div #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      valid_r[0] <= 1'b0;
+    end else if (i_clear) begin
       valid_r[0] <= 1'b0;
     end else if (i_en) begin
       valid_r[0] <= i_valid;
@@ -113,6 +121,31 @@ module lme_div #(
           remainder_nxt = less_one[DIVISOR_W-1:0];
         end
       end
+    end else if (CARRY_SELECT && STEPS == 1) begin : g_select
+      logic [DIVISOR_W:0] trial;
+      logic [DIVISOR_W:0] divisor;
+      logic [LOW_W:0] lower;
+      logic [UPPER_W:0] upper;
+      logic [UPPER_W:0] upper_borrow;
+      logic borrow;
+
+      // the upper half is subtracted for either borrow of the lower half, so the longest carry
+      // chain of the stage spans half the trial
+      assign trial = {remainder_r[s], work_r[s][QUOTIENT_W-1]};
+      assign divisor = {1'b0, divisor_r[s]};
+      assign lower = {1'b0, trial[LOW_W-1:0]} - {1'b0, divisor[LOW_W-1:0]};
+      assign upper = {1'b0, trial[DIVISOR_W:LOW_W]} - {1'b0, divisor[DIVISOR_W:LOW_W]};
+      assign upper_borrow = {1'b0, trial[DIVISOR_W:LOW_W]} + ~{1'b0, divisor[DIVISOR_W:LOW_W]};
+      assign borrow = lower[LOW_W] ? upper_borrow[UPPER_W] : upper[UPPER_W];
+
+      always_comb begin
+        work_nxt = {work_r[s][QUOTIENT_W-2:0], !borrow};
+        remainder_nxt = trial[DIVISOR_W-1:0];
+        if (!borrow) begin
+          remainder_nxt = lower[LOW_W] ? {upper_borrow[UPPER_W-2:0], lower[LOW_W-1:0]}
+              : {upper[UPPER_W-2:0], lower[LOW_W-1:0]};
+        end
+      end
     end else begin : g_radix2
       always_comb begin
         logic [DIVISOR_W:0] trial;
@@ -132,6 +165,8 @@ module lme_div #(
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
+        valid_r[s+1] <= 1'b0;
+      end else if (i_clear) begin
         valid_r[s+1] <= 1'b0;
       end else if (i_en) begin
         valid_r[s+1] <= valid_r[s];
@@ -162,5 +197,12 @@ module lme_div #(
 
   a_known_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(o_valid));
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> valid_r == '0);
+
+  if (CARRY_SELECT && (BITS_PER_STAGE != 1 || DIVISOR_W < 3 || QUOTIENT_W < 2)) begin : g_bad_select
+    $error("lme_div: a carry-select stage takes one quotient bit and a divisor of three bits or more");
+  end
 
 endmodule

@@ -470,6 +470,7 @@ module lme_pretrade
   ) u_lot_div (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
       .i_en       (advance),
       .i_valid    (s0_valid_r),
       .i_dividend (m.qty),
@@ -503,6 +504,7 @@ module lme_pretrade
   ) u_pos_div (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
       .i_en       (advance),
       .i_valid    (check_valid_r[0]),
       .i_dividend (pos_dividend),

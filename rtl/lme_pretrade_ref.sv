@@ -76,6 +76,7 @@ module lme_pretrade_ref
   ) u_div (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
       .i_en       (1'b1),
       .i_valid    (i_start),
       .i_dividend (dividend),

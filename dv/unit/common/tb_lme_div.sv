@@ -3,6 +3,7 @@ module tb_lme_div #(
     parameter int DIVISOR_W      = 32,
     parameter int QUOTIENT_W     = 32,
     parameter int BITS_PER_STAGE = 1,
+    parameter bit CARRY_SELECT   = 1'b0,
     parameter int TAG_W          = 16,
     parameter int CYCLES         = 20000
 );
@@ -12,6 +13,7 @@ module tb_lme_div #(
 
   logic clk = 1'b0;
   logic rst_n;
+  logic clear;
   logic en;
   logic in_valid;
   logic [DIVIDEND_W-1:0] dividend;
@@ -30,10 +32,12 @@ module tb_lme_div #(
       .DIVISOR_W     (DIVISOR_W),
       .QUOTIENT_W    (QUOTIENT_W),
       .BITS_PER_STAGE(BITS_PER_STAGE),
+      .CARRY_SELECT  (CARRY_SELECT),
       .TAG_W         (TAG_W)
   ) u_dut (
       .i_clk      (clk),
       .i_rst_n    (rst_n),
+      .i_clear    (clear),
       .i_en       (en),
       .i_valid    (in_valid),
       .i_dividend (dividend),
@@ -58,6 +62,7 @@ module tb_lme_div #(
   int errors = 0;
   int results = 0;
   int overflows = 0;
+  int clears = 0;
   int cycle = 0;
   bit reset_release = 1'b0;
 
@@ -117,7 +122,7 @@ module tb_lme_div #(
     end
   endtask
 
-  task automatic step(int enable_percent, int valid_percent, int kind);
+  task automatic step(int enable_percent, int valid_percent, int kind, int clear_percent = 0);
     logic [127:0] a;
     logic [127:0] b;
     @(negedge clk);
@@ -128,7 +133,13 @@ module tb_lme_div #(
       pending.delete();
     end
     if ($isunknown(out_valid)) fail("unknown o_valid");
-    else if (out_valid && en) check_result();
+    else if (out_valid && en && !clear) check_result();
+    if (clear) begin
+      // nothing in flight survives a clear, the division of the clear cycle included
+      pending.delete();
+      clears++;
+    end
+    clear = $urandom_range(99) < clear_percent;
     en = $urandom_range(99) < enable_percent;
     in_valid = $urandom_range(99) < valid_percent;
     b = random_bits(DIVISOR_W);
@@ -149,7 +160,7 @@ module tb_lme_div #(
     in_tag   = TAG_W'($urandom());
     if (en) begin
       enabled_cycles++;
-      if (in_valid) begin
+      if (in_valid && !clear) begin
         pending.push_back('{128'(dividend), 128'(divisor), in_tag, enabled_cycles});
       end
     end
@@ -157,6 +168,7 @@ module tb_lme_div #(
 
   initial begin
     rst_n = 1'b0;
+    clear = 1'b0;
     en = 1'b0;
     in_valid = 1'b0;
     dividend = '0;
@@ -176,10 +188,14 @@ module tb_lme_div #(
     reset_release = 1'b1;
     step(100, 100, 0);
     for (int i = 0; i < CYCLES / 2; i++) step(90, 60, $urandom_range(4));
+
+    // clears among the divisions, with and without the enable
+    for (int i = 0; i < CYCLES / 4; i++) step(80, 80, $urandom_range(4), 2);
     for (int i = 0; i < 4 * LATENCY; i++) step(100, 0, 0);
 
-    $display("%0d results, %0d overflows, latency %0d", results, overflows, LATENCY);
-    finish_test(pending.size() == 0 && results > 1000 && overflows > 10);
+    $display("%0d results, %0d overflows, %0d clears, latency %0d", results, overflows, clears,
+             LATENCY);
+    finish_test(pending.size() == 0 && results > 1000 && overflows > 10 && clears > 10);
   end
 
 endmodule
