@@ -4,7 +4,7 @@ module lme_alloc_prorata
 #(
     parameter  int NUM_ORDERS  = 32768,
     parameter  int OUT_DEPTH   = 8,
-    parameter  int LEVEL_DEPTH = 4,
+    parameter  int LEVEL_DEPTH = 2,
     localparam int ORDER_W     = $clog2(NUM_ORDERS),
     localparam int COUNT_W     = ORDER_W + 1
 ) (
@@ -27,27 +27,16 @@ module lme_alloc_prorata
     output logic                     o_req_ready,
     input  alloc_req_t               i_req,
     // allocation entries in time order
-    output logic                     o_valid,
     input  logic                     i_ready,
-    output logic                     o_rest_valid,
-    output logic       [ORDER_W-1:0] o_index,
-    output qty_t                     o_fill,
-    output qty_t                     o_leaves,
-    output logic                     o_rest_cancel,
-    output logic                     o_agg_cancel,
-    output qty_t                     o_agg_rem,
-    output logic                     o_prev_valid,
-    output logic       [ORDER_W-1:0] o_prev,
-    output logic                     o_next_valid,
-    output logic       [ORDER_W-1:0] o_next,
-    output logic                     o_level_end
+    output alloc_entry_t             o_entry
 );
 
   // level numbers outlast the divider's latency at two cycles a level
   localparam int ID_W = 6;
   localparam int TOTAL_W = QTY_W + ORDER_W;
   localparam int PRODUCT_W = 2 * QTY_W;
-  localparam int SHARE_STAGES = 1;
+  localparam int HALF_W = QTY_W / 2;
+  localparam int HALF_PRODUCT_W = QTY_W + HALF_W;
   localparam int STALL_LEVEL = OUT_DEPTH - 2;
 
   // entry carried beside the multiply and through the divider
@@ -55,7 +44,7 @@ module lme_alloc_prorata
     logic [ID_W-1:0] id;
     logic emit;
     logic bypass;
-    logic [1:0] kind;
+    alloc_kind_e kind;
     logic [ORDER_W-1:0] index;
     qty_t leaves;
     logic [ORDER_W-1:0] next;
@@ -80,46 +69,18 @@ module lme_alloc_prorata
 
   localparam int LEVEL_W = $bits(level_t);
 
-  // allocation entry for the core
-  typedef struct packed {
-    logic rest_valid;
-    logic [ORDER_W-1:0] index;
-    qty_t fill;
-    qty_t leaves;
-    logic rest_cancel;
-    logic agg_cancel;
-    qty_t agg_rem;
-    logic prev_valid;
-    logic [ORDER_W-1:0] prev;
-    logic next_valid;
-    logic [ORDER_W-1:0] next;
-    logic level_end;
-  } out_t;
-
-  localparam int OUT_W = $bits(out_t);
+  // the output queue keeps its own valid and stores the rest of the entry
+  localparam int OUT_W = $bits(alloc_entry_t) - 1;
 
   // the whole share pipeline stops while the output queue is nearly full
   logic stall_r;
   logic advance;
-  logic run_rst_n;
+  logic clear;
   logic scan_req_ready;
 
-  // a flush resets from its enabled cycle through the next enabled cycle, and the disabled
-  // cycles between them hold the reset. The reset must not end at the edge where the
-  // enable falls, or assertions see the flushed outputs change without a reset.
-  logic flush_hold_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      flush_hold_r <= 1'b0;
-    end else if (i_core_en) begin
-      flush_hold_r <= i_flush;
-    end
-  end
-
-  assign run_rst_n = i_rst_n && !(i_core_en && i_flush) && !flush_hold_r;
-
-  assign advance   = i_core_en && !stall_r;
+  // a flush empties every stage at an enabled edge; the mirror is kept
+  assign clear   = i_core_en && i_flush;
+  assign advance = i_core_en && !stall_r;
 
   // mirror
   logic read_valid;
@@ -179,7 +140,8 @@ module lme_alloc_prorata
       .ID_W      (ID_W)
   ) u_scan (
       .i_clk              (i_clk),
-      .i_rst_n            (run_rst_n),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
       .i_en               (advance),
       .i_hold             (o_hold),
       .i_req_valid        (i_req_valid),
@@ -217,10 +179,14 @@ module lme_alloc_prorata
       .i_abort_id         (abort_id_r)
   );
 
-  assign o_req_ready = scan_req_ready && !i_flush && !flush_hold_r;
+  // A request waits until the emitter has finished every earlier level. The entries of a
+  // level that Q' covers skip the divider, and would otherwise overtake those of a level
+  // before it that are still in the divider.
+  logic level_out_valid;
+
+  assign o_req_ready = scan_req_ready && !i_flush && !level_out_valid;
 
   // level queue
-  logic level_out_valid;
   logic level_out_ready;
   logic [LEVEL_W-1:0] level_out_bits;
   level_t level_out;
@@ -240,8 +206,8 @@ module lme_alloc_prorata
       .DEPTH(LEVEL_DEPTH)
   ) u_level_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(run_rst_n),
-      .i_clear(1'b0),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
       .i_valid(level_valid),
       .o_ready(level_ready),
       .i_data (level_in),
@@ -255,14 +221,18 @@ module lme_alloc_prorata
 
   assign level_out = level_t'(level_out_bits);
 
-  // multiply stage
+  // multiply stage, by halves of the order's quantity; the divider's input stage adds them
   logic product_valid_r;
-  logic [PRODUCT_W-1:0] product_r;
+  logic [HALF_PRODUCT_W-1:0] product_low_r;
+  logic [HALF_PRODUCT_W-1:0] product_high_r;
   logic [TOTAL_W-1:0] total_r;
   entry_t product_entry_r;
+  logic [PRODUCT_W-1:0] product;
 
   always_ff @(posedge i_clk) begin
-    if (!run_rst_n) begin
+    if (!i_rst_n) begin
+      product_valid_r <= 1'b0;
+    end else if (clear) begin
       product_valid_r <= 1'b0;
     end else if (advance) begin
       product_valid_r <= entry_valid;
@@ -271,13 +241,17 @@ module lme_alloc_prorata
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      product_r <= PRODUCT_W'(entry_rest_qty) * PRODUCT_W'(entry_in.leaves);
+      product_low_r <= HALF_PRODUCT_W'(entry_rest_qty) * HALF_PRODUCT_W'(entry_in.leaves[HALF_W-1:0]);
+      product_high_r <= HALF_PRODUCT_W'(entry_rest_qty) * HALF_PRODUCT_W'(entry_in.leaves[QTY_W-1:HALF_W]);
       total_r <= entry_total;
       product_entry_r <= entry_in;
     end
   end
 
-  // share divider, floor(Q' x q / T)
+  assign product = PRODUCT_W'(product_low_r) + (PRODUCT_W'(product_high_r) << HALF_W);
+
+  // share divider, floor(Q' x q / T). Its overflow flag is not used, because Q' < T, so the
+  // input check after the sum above is removed by synthesis.
   logic share_valid;
   qty_t share_quotient;
   logic [ENTRY_W-1:0] share_entry_bits;
@@ -287,15 +261,16 @@ module lme_alloc_prorata
       .DIVIDEND_W    (PRODUCT_W),
       .DIVISOR_W     (TOTAL_W),
       .QUOTIENT_W    (QTY_W),
-      .BITS_PER_STAGE(SHARE_STAGES),
+      .BITS_PER_STAGE(1),
+      .CARRY_SELECT  (1'b1),
       .TAG_W         (ENTRY_W)
   ) u_div (
       .i_clk      (i_clk),
-      .i_rst_n    (run_rst_n),
-      .i_clear    (1'b0),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (clear),
       .i_en       (advance),
       .i_valid    (product_valid_r && !product_entry_r.bypass),
-      .i_dividend (product_r),
+      .i_dividend (product),
       .i_divisor  (total_r),
       .i_tag      (product_entry_r),
       .o_valid    (share_valid),
@@ -321,8 +296,7 @@ module lme_alloc_prorata
   assign emit_in = bypass_valid ? product_entry_r : share_entry;
 
   // emitter
-  logic emit_valid;
-  out_t emit_out;
+  alloc_entry_t emit_entry;
   logic abort_valid;
   logic [ID_W-1:0] abort_id;
 
@@ -331,7 +305,8 @@ module lme_alloc_prorata
       .ID_W      (ID_W)
   ) u_emit (
       .i_clk              (i_clk),
-      .i_rst_n            (run_rst_n),
+      .i_rst_n            (i_rst_n),
+      .i_clear            (clear),
       .i_en               (advance),
       .i_valid            (emit_in_valid),
       .i_id               (emit_in.id),
@@ -354,26 +329,16 @@ module lme_alloc_prorata
       .i_level_group_count(level_out.group_count),
       .i_level_min_alloc  (level_out.min_alloc),
       .i_level_agg_cancel (level_out.agg_cancel),
-      .o_valid            (emit_valid),
-      .o_rest_valid       (emit_out.rest_valid),
-      .o_index            (emit_out.index),
-      .o_fill             (emit_out.fill),
-      .o_leaves           (emit_out.leaves),
-      .o_rest_cancel      (emit_out.rest_cancel),
-      .o_agg_cancel       (emit_out.agg_cancel),
-      .o_agg_rem          (emit_out.agg_rem),
-      .o_prev_valid       (emit_out.prev_valid),
-      .o_prev             (emit_out.prev),
-      .o_next_valid       (emit_out.next_valid),
-      .o_next             (emit_out.next),
-      .o_level_end        (emit_out.level_end),
+      .o_entry            (emit_entry),
       .o_abort_valid      (abort_valid),
       .o_abort_id         (abort_id)
   );
 
   // the scan hears of an early end a cycle later and drops what it pushed meanwhile
   always_ff @(posedge i_clk) begin
-    if (!run_rst_n) begin
+    if (!i_rst_n) begin
+      abort_valid_r <= 1'b0;
+    end else if (clear) begin
       abort_valid_r <= 1'b0;
     end else if (advance) begin
       abort_valid_r <= abort_valid;
@@ -391,18 +356,17 @@ module lme_alloc_prorata
   logic out_valid;
   logic [OUT_W-1:0] out_bits;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  out_t out;
 
   lme_fifo #(
       .WIDTH(OUT_W),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (
       .i_clk  (i_clk),
-      .i_rst_n(run_rst_n),
-      .i_clear(1'b0),
-      .i_valid(emit_valid && advance),
+      .i_rst_n(i_rst_n),
+      .i_clear(clear),
+      .i_valid(emit_entry.valid && advance),
       .o_ready(out_ready),
-      .i_data (emit_out),
+      .i_data (emit_entry[OUT_W-1:0]),
       .o_valid(out_valid),
       .i_ready(i_ready && i_core_en),
       .o_data (out_bits),
@@ -411,35 +375,26 @@ module lme_alloc_prorata
       .o_full (out_full)
   );
 
+  assign o_entry = alloc_entry_t'({out_valid, out_bits});
+
   always_ff @(posedge i_clk) begin
-    if (!run_rst_n) begin
+    if (!i_rst_n) begin
+      stall_r <= 1'b0;
+    end else if (clear) begin
       stall_r <= 1'b0;
     end else if (i_core_en) begin
       stall_r <= 32'(out_count) >= STALL_LEVEL;
     end
   end
 
-  assign out = out_t'(out_bits);
-  assign o_valid = out_valid;
-  assign o_rest_valid = out.rest_valid;
-  assign o_index = out.index;
-  assign o_fill = out.fill;
-  assign o_leaves = out.leaves;
-  assign o_rest_cancel = out.rest_cancel;
-  assign o_agg_cancel = out.agg_cancel;
-  assign o_agg_rem = out.agg_rem;
-  assign o_prev_valid = out.prev_valid;
-  assign o_prev = out.prev;
-  assign o_next_valid = out.next_valid;
-  assign o_next = out.next;
-  assign o_level_end = out.level_end;
-
   // levels the emitter has finished, for the check that the scan stops feeding them
   logic [1:0] finished_r;
   logic [1:0][ID_W-1:0] finished_id_r;
 
   always_ff @(posedge i_clk) begin
-    if (!run_rst_n) begin
+    if (!i_rst_n) begin
+      finished_r <= '0;
+    end else if (clear) begin
       finished_r <= '0;
     end else if (advance) begin
       finished_r <= {finished_r[0], level_out_valid && level_out_ready};
@@ -454,21 +409,29 @@ module lme_alloc_prorata
 
   // assertions
   a_finished_level_stops :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       entry_valid && advance && finished_r[1] |-> entry_in.id != finished_id_r[1]);
 
   a_bypass_meets_stale :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
       bypass_valid && share_valid |-> !level_out_valid || share_entry.id != level_out.id);
 
   a_out_room :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n) emit_valid && advance |-> out_ready);
-
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      emit_entry.valid && advance |-> out_ready);
 
   a_out_stable :
-  assert property (@(posedge i_clk) disable iff (!run_rst_n)
-      o_valid && !(i_ready && i_core_en) |=> o_valid && $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_entry.valid && !(i_ready && i_core_en) && !clear |=> o_entry.valid && $stable(
       out_bits
   ));
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      clear |=> !o_entry.valid && !level_out_valid && !product_valid_r && !stall_r);
+
+  if (NUM_ORDERS > 2 ** ALLOC_ORDER_W) begin : g_bad_size
+    $error("lme_alloc_prorata: NUM_ORDERS exceeds the entry's order index");
+  end
 
 endmodule

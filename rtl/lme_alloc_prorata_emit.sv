@@ -1,5 +1,6 @@
 module lme_alloc_prorata_emit
   import lme_pkg::*;
+  import lme_alloc_prorata_pkg::*;
 #(
     parameter  int NUM_ORDERS = 32768,
     parameter  int ID_W       = 3,
@@ -8,12 +9,13 @@ module lme_alloc_prorata_emit
 ) (
     input  logic                    i_clk,
     input  logic                    i_rst_n,
+    input  logic                    i_clear,
     input  logic                    i_en,
     // entry with its share, in scan order
     input  logic                    i_valid,
     input  logic      [   ID_W-1:0] i_id,
     input  logic                    i_emit,
-    input  logic      [        1:0] i_kind,
+    input  alloc_kind_e             i_kind,
     input  logic      [ORDER_W-1:0] i_index,
     input  qty_t                    i_leaves,
     input  logic      [ORDER_W-1:0] i_next,
@@ -33,27 +35,11 @@ module lme_alloc_prorata_emit
     input  qty_t                    i_level_min_alloc,
     input  logic                    i_level_agg_cancel,
     // allocation entry
-    output logic                    o_valid,
-    output logic                    o_rest_valid,
-    output logic      [ORDER_W-1:0] o_index,
-    output qty_t                    o_fill,
-    output qty_t                    o_leaves,
-    output logic                    o_rest_cancel,
-    output logic                    o_agg_cancel,
-    output qty_t                    o_agg_rem,
-    output logic                    o_prev_valid,
-    output logic      [ORDER_W-1:0] o_prev,
-    output logic                    o_next_valid,
-    output logic      [ORDER_W-1:0] o_next,
-    output logic                    o_level_end,
+    output alloc_entry_t            o_entry,
     // level finished, later entries of it are dropped
     output logic                    o_abort_valid,
     output logic      [   ID_W-1:0] o_abort_id
 );
-
-  localparam logic [1:0] KIND_OTHER = 2'd0;
-  localparam logic [1:0] KIND_TOP = 2'd1;
-  localparam logic [1:0] KIND_GROUP = 2'd2;
 
   // level state
   logic started_r;
@@ -74,12 +60,13 @@ module lme_alloc_prorata_emit
   // share after the minimum allocation
   logic take;
   qty_t share;
+  qty_t qty_rem;
+  logic final_entry;
 
   assign take  = i_valid && i_en && i_level_valid && (i_id == i_level_id);
   assign share = (i_level_zero || i_share < i_level_min_alloc) ? '0 : i_share;
 
   always_comb begin
-    qty_t qty_rem;
     qty_t rest;
     logic [COUNT_W-1:0] group_left;
     qty_t fill;
@@ -87,7 +74,6 @@ module lme_alloc_prorata_emit
     qty_t room;
     logic cancel;
     logic agg_cancel;
-    logic final_entry;
 
     started_nxt = started_r;
     share_sum_nxt = share_sum_r;
@@ -107,7 +93,7 @@ module lme_alloc_prorata_emit
     agg_cancel = 1'b0;
     final_entry = 1'b0;
 
-    o_valid = 1'b0;
+    o_entry = '0;
     o_level_ready = 1'b0;
     o_abort_valid = 1'b0;
 
@@ -145,7 +131,7 @@ module lme_alloc_prorata_emit
       qty_rem = qty_rem - fill;
       final_entry = i_last || (qty_rem == '0 && group_left == '0);
 
-      o_valid = fill != '0 || cancel || agg_cancel || final_entry;
+      o_entry.valid = fill != '0 || cancel || agg_cancel || final_entry;
 
       // the previous order that stays in the level
       if (!cancel && fill != i_leaves) begin
@@ -166,13 +152,17 @@ module lme_alloc_prorata_emit
       end
     end
 
-    o_rest_valid = (i_kind == KIND_GROUP) ? cancel : fill != '0;
-    o_fill = fill;
-    o_leaves = cancel ? '0 : i_leaves - fill;
-    o_rest_cancel = cancel;
-    o_agg_cancel = agg_cancel;
-    o_agg_rem = agg_cancel ? '0 : qty_rem;
-    o_level_end = final_entry;
+    o_entry.rest_valid = (i_kind == KIND_GROUP) ? cancel : fill != '0;
+    o_entry.index = ALLOC_ORDER_W'(i_index);
+    o_entry.fill = fill;
+    o_entry.leaves = cancel ? '0 : i_leaves - fill;
+    o_entry.rest_cancel = cancel;
+    o_entry.agg_cancel = agg_cancel;
+    o_entry.prev_valid = prev_valid_r && started_r;
+    o_entry.prev = ALLOC_ORDER_W'(prev_r);
+    o_entry.next_valid = !i_tail;
+    o_entry.next = i_tail ? '0 : ALLOC_ORDER_W'(i_next);
+    o_entry.level_end = final_entry;
   end
 
   always_ff @(posedge i_clk) begin
@@ -180,11 +170,18 @@ module lme_alloc_prorata_emit
       started_r <= 1'b0;
       share_sum_r <= '0;
       prev_valid_r <= 1'b0;
+      group_left_r <= '0;
       prev_r <= '0;
+    end else if (i_clear) begin
+      started_r <= 1'b0;
+      share_sum_r <= '0;
+      prev_valid_r <= 1'b0;
+      group_left_r <= '0;
     end else if (i_en) begin
       started_r <= started_nxt;
       share_sum_r <= share_sum_nxt;
       prev_valid_r <= prev_valid_nxt;
+      group_left_r <= group_left_nxt;
       prev_r <= prev_nxt;
     end
   end
@@ -193,21 +190,15 @@ module lme_alloc_prorata_emit
     if (i_en) begin
       qty_rem_r <= qty_rem_nxt;
       rest_r <= rest_nxt;
-      group_left_r <= group_left_nxt;
     end
   end
 
-  assign o_index = i_index;
-  assign o_prev_valid = prev_valid_r && started_r;
-  assign o_prev = prev_r;
-  assign o_next_valid = !i_tail;
-  assign o_next = i_tail ? '0 : i_next;
   assign o_abort_id = i_level_id;
 
   // assertions
   a_fill_within_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && o_rest_valid |-> o_fill <= i_leaves);
+      o_entry.valid && o_entry.rest_valid |-> o_entry.fill <= i_leaves);
 
   a_share_below_leaves :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -215,11 +206,14 @@ module lme_alloc_prorata_emit
 
   a_rest_given :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_valid && o_level_end && !o_agg_cancel && !i_level_full |-> o_agg_rem == '0);
+      o_entry.valid && final_entry && !o_entry.agg_cancel && !i_level_full |-> qty_rem == '0);
 
   // an entry is of the oldest level in flight, or a dropped one of an earlier level
   a_entry_not_ahead :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_en && i_level_valid |-> ID_W'(i_level_id - i_id) < ID_W'(1 << (ID_W - 1)));
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !started_r);
 
 endmodule

@@ -17,4 +17,28 @@ package lme_alloc_prorata_pkg;
     qty_t min_alloc;
   } alloc_req_t;
 
+  // place of an order in the allocation
+  typedef enum logic [1:0] {
+    KIND_OTHER,
+    KIND_TOP,
+    KIND_GROUP
+  } alloc_kind_e;
+
+  // allocation of one resting order, or the aggressor's self-trade cancel. valid is the top
+  // field, so a queue that keeps its own valid stores the rest.
+  typedef struct packed {
+    logic valid;
+    logic rest_valid;
+    logic [ALLOC_ORDER_W-1:0] index;
+    qty_t fill;
+    qty_t leaves;
+    logic rest_cancel;
+    logic agg_cancel;
+    logic prev_valid;
+    logic [ALLOC_ORDER_W-1:0] prev;
+    logic next_valid;
+    logic [ALLOC_ORDER_W-1:0] next;
+    logic level_end;
+  } alloc_entry_t;
+
 endpackage

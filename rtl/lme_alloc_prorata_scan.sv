@@ -10,6 +10,7 @@ module lme_alloc_prorata_scan
 ) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
+    input  logic                     i_clear,
     input  logic                     i_en,
     input  logic                     i_hold,
     // level request
@@ -39,7 +40,7 @@ module lme_alloc_prorata_scan
     output logic       [   ID_W-1:0] o_entry_id,
     output logic                     o_entry_emit,
     output logic                     o_entry_bypass,
-    output logic       [        1:0] o_entry_kind,
+    output alloc_kind_e              o_entry_kind,
     output logic       [ORDER_W-1:0] o_entry_index,
     output qty_t                     o_entry_leaves,
     output logic       [ORDER_W-1:0] o_entry_next,
@@ -52,9 +53,6 @@ module lme_alloc_prorata_scan
     input  logic       [   ID_W-1:0] i_abort_id
 );
 
-  localparam logic [1:0] KIND_OTHER = 2'd0;
-  localparam logic [1:0] KIND_TOP = 2'd1;
-  localparam logic [1:0] KIND_GROUP = 2'd2;
   localparam int PRODUCT_W = 2 * QTY_W;
   localparam int HALF_W = QTY_W / 2;
 
@@ -142,16 +140,18 @@ module lme_alloc_prorata_scan
   assign agg_cancel = boundary_r && (rest_wide > total_r);
 
   // every share is zero when Q' x q < T for the largest q, so the sum pass is skipped. The
-  // product is made from two half products, one cycle ahead, to keep the multiply short.
-  logic [PRODUCT_W-1:0] peak_product;
+  // product is made from two half products, one cycle ahead, to keep the multiply short, and
+  // the compare is the sign of one three-term sum, so it takes a single carry chain.
+  logic [PRODUCT_W:0] peak_margin;
   logic zero;
 
-  assign peak_product = PRODUCT_W'(peak_low_r) + (PRODUCT_W'(peak_high_r) << HALF_W);
-  assign zero = peak_product < PRODUCT_W'(total_r);
+  assign peak_margin = (PRODUCT_W + 1)'(peak_low_r) + ((PRODUCT_W + 1)'(peak_high_r) << HALF_W)
+      - (PRODUCT_W + 1)'(total_r);
+  assign zero = peak_margin[PRODUCT_W];
 
   // order at the read data
   logic group_match;
-  logic [1:0] kind;
+  alloc_kind_e kind;
   logic at_tail;
   logic at_scope_end;
 
@@ -341,6 +341,15 @@ module lme_alloc_prorata_scan
       id_r <= '0;
       full_r <= 1'b0;
       zero_r <= 1'b0;
+      group_count_r <= '0;
+      boundary_r <= 1'b0;
+      scope_r <= '0;
+      pos_r <= '0;
+    end else if (i_clear) begin
+      state_r <= ST_IDLE;
+      data_r <= 1'b0;
+      resume_r <= 1'b0;
+      id_r <= '0;
     end else if (i_en) begin
       state_r <= state_nxt;
       data_r <= data_nxt;
@@ -348,6 +357,10 @@ module lme_alloc_prorata_scan
       id_r <= id_nxt;
       full_r <= full_nxt;
       zero_r <= zero_nxt;
+      group_count_r <= group_count_nxt;
+      boundary_r <= boundary_nxt;
+      scope_r <= scope_nxt;
+      pos_r <= pos_nxt;
     end
   end
 
@@ -357,15 +370,11 @@ module lme_alloc_prorata_scan
       total_r <= total_nxt;
       top_qty_r <= top_qty_nxt;
       peak_r <= peak_nxt;
-      group_count_r <= group_count_nxt;
-      boundary_r <= boundary_nxt;
-      scope_r <= scope_nxt;
       rest_qty_r <= rest_qty_nxt;
       agg_cancel_r <= agg_cancel_nxt;
       peak_low_r <= (PRODUCT_W - HALF_W)'(rest_qty_r) * (PRODUCT_W - HALF_W)'(peak_r[HALF_W-1:0]);
       peak_high_r <= (PRODUCT_W - HALF_W)'(rest_qty_r) * (PRODUCT_W - HALF_W)'(peak_r[QTY_W-1:HALF_W]);
       resume_addr_r <= resume_addr_nxt;
-      pos_r <= pos_nxt;
     end
   end
 
@@ -405,6 +414,10 @@ module lme_alloc_prorata_scan
   a_request_nonempty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_req_valid && o_req_ready |-> i_req.count != '0 && i_req.qty != '0);
+
+  a_clear_empties :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear |=> state_r == ST_IDLE && !data_r && !resume_r);
 
   a_request_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

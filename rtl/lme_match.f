@@ -1,10 +1,10 @@
+rtl/lme_alloc_prorata_pkg.sv
 rtl/lme_match_pkg.sv
 rtl/lme_auction.sv
 rtl/lme_auction_read.sv
 rtl/lme_auction_fill.sv
 rtl/lme_auction_walk.sv
 rtl/lme_alloc_fifo.sv
-rtl/lme_alloc_prorata_pkg.sv
 rtl/lme_alloc_prorata_scan.sv
 rtl/lme_alloc_prorata_emit.sv
 rtl/lme_alloc_prorata.sv

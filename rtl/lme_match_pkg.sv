@@ -55,20 +55,7 @@ package lme_match_pkg;
   } lvl_rec_t;
 
   // pro-rata allocation of one resting order, or the aggressor's self-trade cancel
-  typedef struct packed {
-    logic  valid;
-    logic  rest_valid;
-    oidx_t index;
-    qty_t  fill;
-    qty_t  leaves;
-    logic  rest_cancel;
-    logic  agg_cancel;
-    logic  prev_valid;
-    oidx_t prev;
-    logic  next_valid;
-    oidx_t next;
-    logic  level_end;
-  } alloc_t;
+  typedef lme_alloc_prorata_pkg::alloc_entry_t alloc_t;
 
   // one way of a level bucket
   typedef struct packed {

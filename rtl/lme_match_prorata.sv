@@ -34,6 +34,7 @@ module lme_match_prorata
 
   // two allocation units, each owned by one aggressor for one level
   localparam int LANES = 2;
+  localparam int LANE_W = LANES > 1 ? $clog2(LANES) : 1;
 
   // the tests below read a few fields of a context or record each
   /* verilator lint_off UNUSEDSIGNAL */
@@ -74,31 +75,11 @@ module lme_match_prorata
   lidx_t [LANES-1:0] level_nxt;
   logic [LANES-1:0] flush_nxt;
 
-  // allocation entry at the head of a unit's output
-  typedef struct packed {
-    logic valid;
-    logic rest_valid;
-    logic [ORDER_W-1:0] index;
-    qty_t fill;
-    qty_t leaves;
-    logic rest_cancel;
-    logic agg_cancel;
-    qty_t agg_rem;
-    logic prev_valid;
-    logic [ORDER_W-1:0] prev;
-    logic next_valid;
-    logic [ORDER_W-1:0] next;
-    logic level_end;
-  } lane_entry_t;
-
   logic [LANES-1:0] req_valid;
   logic [LANES-1:0] req_ready;
   logic [LANES-1:0] out_ready;
   logic [LANES-1:0] lane_hold;
-  // the core keeps the aggressor's quantity itself
-  /* verilator lint_off UNUSEDSIGNAL */
-  lane_entry_t [LANES-1:0] lane_entry;
-  /* verilator lint_on UNUSEDSIGNAL */
+  alloc_entry_t [LANES-1:0] lane_entry;
 
   // whether a context's current level is taken in part, registered from the step that writes
   // the context, so the quantity compare stays off the issue path
@@ -114,7 +95,7 @@ module lme_match_prorata
 
   // lane of each context, and whether its current level is that lane's
   logic [NUM_CONTEXTS-1:0] owns;
-  logic [NUM_CONTEXTS-1:0][$clog2(LANES)-1:0] lane_of;
+  logic [NUM_CONTEXTS-1:0][LANE_W-1:0] lane_of;
   logic [NUM_CONTEXTS-1:0] at_level;
   logic [NUM_CONTEXTS-1:0] needs;
   logic [NUM_CONTEXTS-1:0] ahead;
@@ -127,7 +108,7 @@ module lme_match_prorata
       for (int l = 0; l < LANES; l++) begin
         if (owned_r[l] && owner_r[l] == CTX_W'(i)) begin
           owns[i] = 1'b1;
-          lane_of[i] = 1'(l);
+          lane_of[i] = LANE_W'(l);
           at_level[i] = i_ctx[i].q[0].idx == level_r[l];
         end
       end
@@ -247,7 +228,13 @@ module lme_match_prorata
 
   assign pick_taken = |(req_valid & req_ready);
 
-  // a lane is released when its level ends or its owner's walk does, and is then flushed
+  // A lane is released when its level ends or its owner's walk does, and is then flushed. A
+  // lane that takes the pick in the cycle in which its context leaves the walk is flushed at
+  // once, since no later step of that walk would release it.
+  logic leaving;
+
+  assign leaving = i_ex_valid && (i_ex_done || i_ex_ctx_nxt.step != STEP_WALK);
+
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       logic release_lane;
@@ -256,12 +243,13 @@ module lme_match_prorata
       level_nxt[l] = level_r[l];
       flush_nxt[l] = 1'b0;
       release_lane = owned_r[l] && i_ex_valid && i_ex_ctx == owner_r[l]
-          && (i_ex_done || i_ex_ctx_nxt.step != STEP_WALK || i_ex_level_end);
+          && (leaving || i_ex_level_end);
       if (release_lane) begin
         owned_nxt[l] = 1'b0;
         flush_nxt[l] = 1'b1;
       end else if (req_valid[l] && req_ready[l]) begin
-        owned_nxt[l] = 1'b1;
+        owned_nxt[l] = !(leaving && i_ex_ctx == pick_ctx_r);
+        flush_nxt[l] = leaving && i_ex_ctx == pick_ctx_r;
         owner_nxt[l] = pick_ctx_r;
         level_nxt[l] = pick_level_r;
       end
@@ -299,24 +287,13 @@ module lme_match_prorata
   assign o_needs = needs[i_grant_index];
 
   always_comb begin
-    logic [$clog2(LANES)-1:0] lane;
+    logic [LANE_W-1:0] lane;
     lane = lane_of[i_grant_index];
     for (int l = 0; l < LANES; l++) begin
-      out_ready[l] = i_issue && o_use && lane == 1'(l);
+      out_ready[l] = i_issue && o_use && lane == LANE_W'(l);
     end
-    o_entry = '0;
+    o_entry = lane_entry[lane];
     o_entry.valid = i_issue && o_use;
-    o_entry.rest_valid = lane_entry[lane].rest_valid;
-    o_entry.index = oidx_t'(lane_entry[lane].index);
-    o_entry.fill = lane_entry[lane].fill;
-    o_entry.leaves = lane_entry[lane].leaves;
-    o_entry.rest_cancel = lane_entry[lane].rest_cancel;
-    o_entry.agg_cancel = lane_entry[lane].agg_cancel;
-    o_entry.prev_valid = lane_entry[lane].prev_valid;
-    o_entry.prev = oidx_t'(lane_entry[lane].prev);
-    o_entry.next_valid = lane_entry[lane].next_valid;
-    o_entry.next = oidx_t'(lane_entry[lane].next);
-    o_entry.level_end = lane_entry[lane].level_end;
   end
 
   // each unit keeps its own mirror, written with every write of the core
@@ -339,33 +316,29 @@ module lme_match_prorata
         .i_req_valid  (req_valid[l]),
         .o_req_ready  (req_ready[l]),
         .i_req        (pick_req_r),
-        .o_valid      (lane_entry[l].valid),
         .i_ready      (out_ready[l]),
-        .o_rest_valid (lane_entry[l].rest_valid),
-        .o_index      (lane_entry[l].index),
-        .o_fill       (lane_entry[l].fill),
-        .o_leaves     (lane_entry[l].leaves),
-        .o_rest_cancel(lane_entry[l].rest_cancel),
-        .o_agg_cancel (lane_entry[l].agg_cancel),
-        .o_agg_rem    (lane_entry[l].agg_rem),
-        .o_prev_valid (lane_entry[l].prev_valid),
-        .o_prev       (lane_entry[l].prev),
-        .o_next_valid (lane_entry[l].next_valid),
-        .o_next       (lane_entry[l].next),
-        .o_level_end  (lane_entry[l].level_end)
+        .o_entry      (lane_entry[l])
     );
   end
 
   assign o_hold = |lane_hold;
 
   // assertions
-  a_one_lane_a_context :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(owned_r[0] && owned_r[1] && owner_r[0] == owner_r[1]));
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    for (genvar m = l + 1; m < LANES; m++) begin : g_pair
+      a_one_lane_a_context :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          !(owned_r[l] && owned_r[m] && owner_r[l] == owner_r[m]));
+    end
 
-  a_no_entry_unowned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      lane_entry[0].valid |-> owned_r[0] || flush_r[0]);
+    a_no_entry_unowned :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        lane_entry[l].valid |-> owned_r[l] || flush_r[l]);
+
+    a_owner_walking :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        owned_r[l] |-> walking(i_ctx[owner_r[l]]));
+  end
 
   // a level taken whole stays so through its fills
   logic whole_step;
@@ -391,5 +364,9 @@ module lme_match_prorata
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_taken |-> $onehot(
       req_valid & req_ready
   ));
+
+  if (ALLOC_ORDER_W != OIDX_W || LANES < 1) begin : g_bad_size
+    $error("lme_match_prorata: the entry's order index differs from the core's");
+  end
 
 endmodule

@@ -30,20 +30,8 @@ module tb_lme_alloc_prorata #(
   logic req_valid;
   logic req_ready;
   alloc_req_t req;
-  logic out_valid;
   logic out_ready;
-  logic out_rest_valid;
-  logic [ORDER_W-1:0] out_index;
-  qty_t out_fill;
-  qty_t out_leaves;
-  logic out_rest_cancel;
-  logic out_agg_cancel;
-  qty_t out_agg_rem;
-  logic out_prev_valid;
-  logic [ORDER_W-1:0] out_prev;
-  logic out_next_valid;
-  logic [ORDER_W-1:0] out_next;
-  logic out_level_end;
+  alloc_entry_t out_entry;
 
   lme_alloc_prorata #(
       .NUM_ORDERS(NUM_ORDERS)
@@ -63,20 +51,8 @@ module tb_lme_alloc_prorata #(
       .i_req_valid    (req_valid),
       .o_req_ready    (req_ready),
       .i_req          (req),
-      .o_valid        (out_valid),
       .i_ready        (out_ready),
-      .o_rest_valid   (out_rest_valid),
-      .o_index        (out_index),
-      .o_fill         (out_fill),
-      .o_leaves       (out_leaves),
-      .o_rest_cancel  (out_rest_cancel),
-      .o_agg_cancel   (out_agg_cancel),
-      .o_agg_rem      (out_agg_rem),
-      .o_prev_valid   (out_prev_valid),
-      .o_prev         (out_prev),
-      .o_next_valid   (out_next_valid),
-      .o_next         (out_next),
-      .o_level_end    (out_level_end)
+      .o_entry        (out_entry)
   );
 
   `include "tb_common.svh"
@@ -100,21 +76,6 @@ module tb_lme_alloc_prorata #(
   } expect_t;
 
   expect_t expected[$];
-
-  // entry as taken from the unit
-  typedef struct packed {
-    logic rest_valid;
-    logic [ORDER_W-1:0] index;
-    qty_t fill;
-    qty_t leaves;
-    logic rest_cancel;
-    logic agg_cancel;
-    logic prev_valid;
-    logic [ORDER_W-1:0] prev;
-    logic next_valid;
-    logic [ORDER_W-1:0] next;
-    logic level_end;
-  } seen_t;
 
   // settings of the run
   string test;
@@ -354,30 +315,22 @@ module tb_lme_alloc_prorata #(
           @(negedge clk);
           out_ready = ($urandom_range(1, 100) <= ready_percent);
           @(posedge clk);
-          if (out_valid && out_ready && core_en) begin
+          if (out_entry.valid && out_ready && core_en) begin
             expect_t e;
             int level;
             int p;
-            seen_t o;
-            o = '{
-                out_rest_valid,
-                out_index,
-                out_fill,
-                out_leaves,
-                out_rest_cancel,
-                out_agg_cancel,
-                out_prev_valid,
-                out_prev,
-                out_next_valid,
-                out_next,
-                out_level_end
-            };
+            alloc_entry_t o;
+            o = out_entry;
             e = expected[got];
             level = e.level;
             if (got == 0) first_entry_cycle = cycle;
             last_entry_cycle = cycle;
             entry_cycles.push_back(cycle);
             #1 out_ready = 1'b0;
+            if ((o.index | o.prev | o.next) >> ORDER_W != '0) begin
+              $display("ERROR entry %0d: an order index past %0d bits", got, ORDER_W);
+              errors++;
+            end
             if (o.rest_valid !== e.rest_valid || o.rest_cancel !== e.rest_cancel ||
                 o.agg_cancel !== e.agg_cancel || o.level_end !== e.level_end ||
                 (e.rest_valid && (int'(o.index) != e.index || o.fill != QTY_W'(e.fill)))) begin
@@ -436,7 +389,7 @@ module tb_lme_alloc_prorata #(
     #1 flush = 1'b0;
     repeat (8) begin
       @(posedge clk);
-      if (out_valid) begin
+      if (out_entry.valid) begin
         $display("ERROR an entry after a flush");
         errors++;
       end
