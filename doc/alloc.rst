@@ -27,9 +27,9 @@ Units
 ==============================  ==============================================================
 module                          contents
 ==============================  ==============================================================
-``lme_alloc_prorata_pkg``       request type
+``lme_alloc_prorata_pkg``       request, order kind and allocation entry types
 ``lme_alloc_prorata``           mirror RAMs, multiply stage, share divider, level queue,
-                                output queue, stall
+                                output queue, stall, flush
 ``lme_alloc_prorata_scan``      the request, the count pass, the decision, the reads of
                                 every pass
 ``lme_alloc_prorata_emit``      sum of the shares, fills, self-trade cancels and neighbours of
@@ -56,20 +56,8 @@ o_hold             out  1              a mirror write buffer is filling; the cor
 i_req_valid        in   1              level request
 o_req_ready        out  1              request taken
 i_req              in   alloc_req_t    the level and the aggressor (below)
-o_valid            out  1              allocation entry
 i_ready            in   1              entry taken
-o_rest_valid       out  1              the entry names a resting order
-o_index            out  ORDER_W        the resting order
-o_fill             out  32             quantity filled
-o_leaves           out  32             the order's remaining quantity after the fill, 0 on a cancel
-o_rest_cancel      out  1              the resting order is cancelled (SELF_TRADE)
-o_agg_cancel       out  1              the aggressor's remainder is cancelled (SELF_TRADE) and it stops
-o_agg_rem          out  32             aggressor quantity left after this entry
-o_prev_valid       out  1              the order has an earlier order in the level
-o_prev             out  ORDER_W        that order, after the removals of earlier entries
-o_next_valid       out  1              the order is not the tail
-o_next             out  ORDER_W        the next order
-o_level_end        out  1              last entry of the level
+o_entry            out  alloc_entry_t  allocation entry (below), with its valid bit
 =================  ===  =============  ==============================================================
 
 =============  ======  ==============================================================
@@ -84,14 +72,35 @@ mode           2       aggressor self-trade mode
 min_alloc      32      minimum allocation of the instrument
 =============  ======  ==============================================================
 
+``alloc_entry_t`` is sized for the largest build, as ``alloc_req_t`` is, and a
+unit leaves the order index bits above ``ORDER_W`` at zero. The matching core
+uses the same type for the entry it takes (``alloc_t`` in ``lme_match_pkg``
+names it).
+
+=============  ======  ==============================================================
+field          width   meaning
+=============  ======  ==============================================================
+valid          1       an entry is offered
+rest_valid     1       the entry names a resting order
+index          18      the resting order
+fill           32      quantity filled
+leaves         32      the order's remaining quantity after the fill, 0 on a cancel
+rest_cancel    1       the resting order is cancelled (SELF_TRADE)
+agg_cancel     1       the aggressor's remainder is cancelled (SELF_TRADE) and it stops
+prev_valid     1       the order has an earlier order in the level
+prev           18      that order, after the removals of earlier entries
+next_valid     1       the order is not the tail
+next           18      the next order
+level_end      1       last entry of the level
+=============  ======  ==============================================================
+
 The neighbours let the core unlink an order from the middle of its level
 without reading its links. An order that is filled out or cancelled leaves the
 level, so the previous order of a later entry is the last earlier order that
-stays. The core writes the next link of ``o_prev`` (or the level's head) and
-the previous link of ``o_next`` (or the level's tail). Every output comes from
-a register of the output queue.
-The matching core keeps the outputs of each unit in one ``lane_entry_t``,
-whose fields take the port names without the ``o_`` prefix.
+stays. The core writes the next link of ``prev`` (or the level's head) and
+the previous link of ``next`` (or the level's tail). Every field comes from a
+register of the output queue. The entry carries no remaining quantity of the
+aggressor, which the core keeps itself.
 
 Passes
 ======
@@ -121,7 +130,7 @@ Q' by the largest quantity q_max of the count pass, and the third compares the
 product with T. When Q' x q_max < T, every share is zero, so the emit pass
 follows at once and gives Q' in time order. Otherwise the sum pass runs, and
 the emit pass runs every order through the divider again. The level's
-parameters then wait in a four-entry level queue for the emitter.
+parameters then wait in the level queue for the emitter.
 
 The emit pass ends early, at the entry that leaves the aggressor with nothing
 and no group order still to cancel. The emitter then drops the rest of the
@@ -137,20 +146,30 @@ divider and go from the multiply stage straight to the emitter. A divider
 entry that meets a bypass entry is a dropped entry of an earlier level that
 ended early, and the bypass entry goes first.
 
-The scan takes the next request in the cycle its last pass ends. A request is
-only taken whole: it cannot be withdrawn once ``o_req_ready`` has been seen
-with ``i_req_valid``.
+A request is taken once the scan is idle and the emitter has finished every
+earlier level, so a request that follows an early end is taken a cycle after
+the scan stops. The wait for the emitter keeps the entries of a level that
+skip the divider from overtaking those of an earlier level that are still in
+it. A request is only taken whole: it cannot be withdrawn once
+``o_req_ready`` has been seen with ``i_req_valid``.
 
 Arithmetic
 ==========
 
 The total T is ORDER_W + 32 bits wide (47 bits at 32,768 orders), so a level
-total above 2\ :sup:`32` - 1 is exact. The product Q' x q is 64 bits, made in
-one registered multiply stage. The share floor(Q' x q / T) comes from an
-``lme_div`` instance with a 64-bit dividend, a divisor of T's width, a 32-bit
-quotient and one quotient bit per stage, so it accepts one division per cycle
-and answers 33 cycles later. Q' < T whenever the divider's result is used, so
-the share is below q and the quotient cannot overflow.
+total above 2\ :sup:`32` - 1 is exact. The product Q' x q is 64 bits. The
+multiply stage registers the two 48-bit products of Q' with the lower and
+upper halves of q, and the divider's input stage adds them, so the multiply
+adds no cycle. The share floor(Q' x q / T) comes from an ``lme_div`` instance
+with a 64-bit dividend, a divisor of T's width, a 32-bit quotient, one
+quotient bit per stage and the carry-select stage, so it accepts one division
+per cycle and answers 33 cycles later. Q' < T whenever the divider's result
+is used, so the share is below q and the quotient cannot overflow. The
+divider's overflow flag is left unconnected.
+
+The zero-share check forms Q' x q_max the same way, from half products
+registered a cycle ahead, and takes the sign of the three-term sum
+Q'q_low + Q'q_high x 2\ :sup:`16` - T.
 
 Flow control
 ============
@@ -158,14 +177,16 @@ Flow control
 The scan, the multiply stage, the divider and the emitter advance together
 under one enable. The enable drops when ``i_core_en`` is low and when the
 output queue (eight entries) holds six or more, so an entry already in the
-emitter always finds room. The scan issues no mirror read while ``o_hold`` is
+emitter always finds room. The level queue holds two levels, one more than
+the wait for the emitter lets in. The scan issues no mirror read while ``o_hold`` is
 high. Both mirrors are ``lme_ram_pdp`` wrappers, whose write buffers take the
 core's writes while the scan reads.
 
-The flush resets the scan, the divider, the emitter and both queues from the
-enabled cycle in which ``i_flush`` is high through the next enabled cycle, and
-the reset is held in the disabled cycles between them. The reset therefore
-never ends at an edge where the enable falls.
+A flush is taken at an enabled edge with ``i_flush`` high. It empties the
+scan, the multiply stage, the divider, the emitter and both queues through
+their own clear inputs, at that edge, while the reset tree carries
+``i_rst_n`` alone. No request is taken in the flush cycle, and the unit takes
+one in the next enabled cycle.
 
 Use in the core
 ===============
@@ -185,7 +206,11 @@ One request a cycle is picked by round robin among the contexts that have
 one and own no unit, and registered. In the next cycle the first free unit
 takes it, if its context still holds the level in its queue. A unit is
 released, and flushed, when its owner executes the level's last entry or its
-walk ends. Whether a context's current level is taken in part is registered
+walk ends. A unit that takes a request in the cycle in which its context
+leaves the walk is flushed at once. The number of units is the local
+parameter ``LANES`` of ``lme_match_prorata``, and the lane logic and its
+assertions follow it. Each unit's ``o_entry`` goes to the issue stage as it
+is, with ``valid`` set by the issue that takes it. Whether a context's current level is taken in part is registered
 from the step that writes the context, so the quantity compare stays off the
 issue stage's path.
 

@@ -136,6 +136,8 @@ port           dir        width                   meaning
 =============  =========  ======================  ==================================================
 i_clk          in         1                       clock
 i_rst_n        in         1                       synchronous reset, active low
+i_clear        in         1                       drop every division in flight, at the
+                                                  next edge and whatever ``i_en``
 i_en           in         1                       advance enable; no state changes and no bank is
                                                   accessed while low
 i_rd_valid     in         1                       read request
@@ -195,6 +197,7 @@ port           dir        width                   meaning
 =============  =========  ======================  ==========================================
 i_clk          in         1                       clock
 i_rst_n        in         1                       synchronous reset, active low
+i_clear        in         1                       synchronous clear (``lme_fifo`` only)
 i_valid        in         1                       input valid
 o_ready        out        1                       input ready, registered
 i_data         in         WIDTH                   input data
@@ -214,9 +217,12 @@ the rest in a ring. ``COUNT_W`` is ``$clog2(DEPTH + 1)``. All outputs come from
 registers. ``o_ready`` is low exactly when the FIFO is full, so a push is not
 taken in a full cycle even if a pop happens in it. A push into an empty FIFO is
 seen at the output in the next cycle. With at least two entries the FIFO
-moves one entry per cycle in and out whenever it is not full. The module
-asserts that no push is taken when full, no pop happens when empty, the output
-holds while stalled, and, in simulation, that data leaves in the order it
+moves one entry per cycle in and out whenever it is not full. ``i_clear``
+empties the FIFO at the next edge and drops a push or pop of the same cycle.
+It serves a unit that drops its work without a reset, and is tied low
+elsewhere. The module asserts that no push is taken when full, no pop happens
+when empty, the output holds while stalled, that a clear leaves the FIFO
+empty in the next cycle, and, in simulation, that data leaves in the order it
 arrived.
 
 lme_fifo_sram
@@ -264,7 +270,11 @@ by one compare and subtract of ``DIVISOR_W + 1`` bits. With two bits per
 stage the pair is chosen instead by three compares side by side, of the
 remainder with the next two dividend bits against one, two and three times
 the divisor, so that a stage holds one carry chain. Three times the divisor
-is formed at the input and carried down the stages. The latency is
+is formed at the input and carried down the stages. With ``CARRY_SELECT`` set
+and one bit per stage, the upper half of the trial is subtracted twice, once
+for each borrow of the lower half, and the borrow of the lower half picks the
+result, so the longest carry chain of a stage spans half the trial. The
+pro-rata allocation unit uses this for its 47-bit divisor. The latency is
 ``1 + ceil(QUOTIENT_W / BITS_PER_STAGE)`` enabled cycles: a division presented
 in enabled cycle t is seen on the outputs in enabled cycle t plus the latency,
 and the outputs hold while ``i_en`` is low.
@@ -291,8 +301,10 @@ The quotient fits in ``QUOTIENT_W`` bits exactly when the dividend is below
 ``(dividend >> QUOTIENT_W) < divisor``. ``o_overflow`` is set when this fails
 or the divisor is zero, and the quotient and remainder are then not meaningful.
 Parameters: ``DIVIDEND_W`` (64), ``DIVISOR_W`` (32), ``QUOTIENT_W`` (32),
-``BITS_PER_STAGE`` (1), ``TAG_W`` (1). ``BITS_PER_STAGE`` of 1 or 2 is meant for
-the 320 MHz clock. Its timing has not been measured on the block alone.
+``BITS_PER_STAGE`` (1), ``CARRY_SELECT`` (0), ``TAG_W`` (1). ``BITS_PER_STAGE``
+of 1 or 2 is meant for the 320 MHz clock. Its timing has not been measured on
+the block alone. The testbench checks every result against the ``/`` and
+``%`` operators, with clears drawn among the divisions.
 
 lme_crc64
 ---------

@@ -342,11 +342,9 @@ unit is released and flushed when its owner executes the level's last entry
 or its walk ends.
 
 A fill step on the level of its unit takes the unit's next entry at issue. The
-head entry of each unit is held as one ``lane_entry_t``, with a field for each
-of the unit's output ports (``valid``, ``rest_valid``, ``index``, ``fill``,
-``leaves``, ``rest_cancel``, ``agg_cancel``, ``agg_rem``, ``prev_valid``,
-``prev``, ``next_valid``, ``next`` and ``level_end``), and the entry that the
-issue takes is copied from it into ``alloc_t``. The issue stage reads the order record that the entry names, and the entry travels
+head entry of each unit is its ``o_entry``, of type ``alloc_entry_t``
+(Pro-rata allocation unit), which the core also uses as ``alloc_t``, and the
+issue passes the entry it takes on as it is. The issue stage reads the order record that the entry names, and the entry travels
 beside the read plan to the execute stage, which fills or cancels that order,
 unlinks it with the neighbours that the entry gives when it leaves the level,
 and writes the level record when the entry is the level's last. A context
