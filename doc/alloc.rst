@@ -287,16 +287,26 @@ Limits
 ======
 
 Synthesis of the unit alone at its default size of 32,768 orders
-(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 37,447 cells, 9,737
-registers and 48 memory macros for its quantity and link mirrors, and meets
-the 320 MHz clock on the layout estimate with 1 ps to spare. With an ideal
-clock the worst path is 404 ps short. It runs from the multiply stage's entry
-through the emitter's fill and end-of-level decision to the pop of the level
-queue, as before the zero-share check was added. The check's product is made
-from two half products registered a cycle ahead, because a whole 32 by 32
-multiply in front of the compare was the worst path (349 ps short with an
-ideal clock). The core holds two instances, so the pro-rata build carries
-twice these figures. No layout of the unit was made.
+(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 37,881 cells, 9,260
+registers and 48 memory macros for its quantity and link mirrors, in
+166,829 um2, and meets the 320 MHz clock on the layout estimate with 15 ps to
+spare. The latest paths there run from a mirror read through the scan into
+the half products of the multiply stage, and into the scan's half products of
+Q' x q_max. With an ideal clock, before the synthesis tool's repair, the worst
+path is 276 ps short, into the scan's half product of Q' x q_max (a 32 by 16
+multiply between two registers). The next is 228 ps short, from the
+emitter's sum of the shares through the fill and the end-of-level decision to
+the pop of the level queue. Before the split multiply and the carry-select
+divider the unit had 37,447 cells, 9,737 registers, 1 ps to spare and 404 ps
+short with an ideal clock, on the same target.
+
+In ``lme_match`` at the futures sizes (``make synth
+SYNTH_RUNS=lme_match_futures``) the unit's divider stages are no longer among
+the latest paths, and the run meets the layout estimate with 86 ps to spare.
+Its latest path runs from a mirror read to the multiply stage's lower half
+product. With an ideal clock the worst path, 407 ps short, is the scan's half
+product of Q' x q_max. The core holds two instances, so the pro-rata build
+carries twice the unit's figures. No layout of the unit was made.
 
 A level that needs shares waits for its count pass, the sum pass and the
 divider before its first entry: about 2N + 42 cycles for N orders, less the

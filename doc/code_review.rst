@@ -17,7 +17,7 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 49 are fixed and 49 are
+whose lines are gone has none. Of the 98 findings of the review, 53 are fixed and 45 are
 open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -28,7 +28,7 @@ agreed with the figures printed by ``make test
 TESTS=ingress_basic,seq_latency`` at the review, and were not measured again.
 The port tables of the documents Matching core and Pro-rata allocation unit
 agree with the present ports of ``lme_match`` and ``lme_alloc_prorata``, and
-with the ``book_rd_t`` and ``lane_entry_t`` records.
+with the ``book_rd_t`` record and what was then ``lane_entry_t``.
 
 Ingress, sequencer, allocator, hash and shared blocks
 =====================================================
@@ -225,12 +225,11 @@ Patterns in several files
      - open
      - The copy in lme_match_exec is gone, and the local one of the issue stage
        remains.
-   * - lme_alloc_prorata_scan 55-57, lme_alloc_prorata_emit 54-56,
-       lme_alloc_prorata 58
+   * - lme_alloc_prorata_scan, lme_alloc_prorata_emit, lme_alloc_prorata
      - The entry kind is a logic [1:0] with KIND_OTHER, KIND_TOP and KIND_GROUP
        declared twice as localparams, and not an enum in lme_alloc_prorata_pkg.
-     - open
-     - not changed since the review
+     - fixed
+     - alloc_kind_e in lme_alloc_prorata_pkg
    * - lme_seq 35, lme_egress 25, lme_mdtx 30, lme_journal 23
      - Capacities are written as DEPTH + 4 + 2, which repeats the default stage
        depths of lme_fifo_sram.
@@ -389,11 +388,13 @@ Single findings
      - open
      - not changed since the review
    * - lme_match_pkg.sv, lme_match_prorata.sv
-     - pkg 392-393, prorata 129, 303
+     - pkg 379-380
      - way_select takes idx[1:0] and the pro-rata hook takes 1'(l), so WAYS = 4
        and LANES = 2 cannot change.
      - open
-     - not changed since the review
+     - The LANES half is fixed: the lane logic and its assertions follow LANES
+       through LANE_W. way_select in lme_match_pkg, outside the pro-rata
+       files, still takes idx[1:0].
    * - lme_match_issue.sv
      - 35, 47
      - UNUSEDSIGNAL waivers without a reason.
@@ -405,21 +406,20 @@ Single findings
      - fixed
      - each waiver gives its reason
    * - lme_alloc_prorata.sv
-     - 273
+     - 244-245
      - A 32 x 32 multiply sits in one stage at 320 MHz, while
        lme_alloc_prorata_scan splits its product into halves for timing.
-     - open
-     - not changed. ``lme_match`` synthesized alone at the futures sizes has
-       its worst path in a stage of the allocation's divider, not in this
-       product (Implementation, Results). The whole futures build was not
-       synthesized at full size.
+     - fixed
+     - The stage registers two 32 x 16 products, and the divider's input
+       stage adds them, so no cycle is added.
    * - lme_alloc_prorata.sv
-     - 104, 120
+     -
      - run_rst_n, made of i_rst_n and the flush, drives the reset ports of the
        scan, the emitter and the FIFOs, so a functional clear travels on the
        reset pins.
-     - open
-     - not changed since the review
+     - fixed
+     - The scan, the emitter, lme_fifo and lme_div have a synchronous clear
+       input, and i_rst_n alone drives their reset ports.
    * - lme_alloc_fifo.sv
      - all
      - The module is the price-time fill rule, combinational and without a
@@ -506,10 +506,10 @@ Single findings
      - open
      - not changed since the review
    * - lme_replay.sv
-     - 218, 226
+     -
      - due_rst_n (i_rst_n && i_replay) drives the reset port of a FIFO.
-     - open
-     - not changed since the review
+     - fixed
+     - The FIFO is reset by i_rst_n and cleared while i_replay is low.
    * - lme_ram_sp.sv
      - 150, 168
      - read_r selects the output mux and is control state without a reset,
@@ -661,7 +661,8 @@ Read at integration
 
 The changes of this release to ``lme_mcancel``, ``lme_dispatch``,
 ``lme_match_walk``, ``lme_pchain`` and ``lme_regs`` were read once more as
-differences against the tree before them. Two findings are open.
+differences against the tree before them. Of its two findings one is fixed
+and one is open.
 
 .. list-table::
    :header-rows: 1
@@ -684,12 +685,108 @@ differences against the tree before them. Two findings are open.
      - Gating the read with ``i_advance`` needs the walker and replay tests
        run again, which did not fit after the final CI run.
    * - lme_match_prorata.sv
-     - 78-92
+     -
      - ``lane_entry_t`` repeats the fields of ``out_t`` in
        ``lme_alloc_prorata`` with a valid bit, and ``o_entry`` copies them
        field by field once more, because the allocation unit's outputs are
        separate ports sized by ``ORDER_W``.
+     - fixed
+     - ``alloc_entry_t`` in ``lme_alloc_prorata_pkg``, sized for the largest
+       build, is the unit's output port, the lane array and the core's entry
+       (``alloc_t`` names it).
+
+Pro-rata files read in full
+===========================
+
+``lme_match_prorata``, ``lme_alloc_prorata_scan`` and
+``lme_alloc_prorata_emit`` were read in full, line by line, after the changes
+above, for deadlocks, races, overflow at the largest sizes, control state
+without reset, paths that cannot meet the clock, dense code, dead code and
+comments. ``lme_alloc_prorata`` was read with them. The findings are below.
+Line numbers are those of the present tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 35 6 34
+
+   * - file
+     - line
+     - finding
+     - state
+     - fix or reason
+   * - lme_match_prorata.sv
+     - 234-257
+     - A lane that takes the pick in the cycle in which its context leaves
+       the walk is never released, because no later step of that walk
+       executes, and it stays owned by a context that is not walking.
+     - fixed
+     - Such a lane is flushed at once. a_owner_walking asserts that an owned
+       lane's context is walking.
+   * - lme_match_prorata.sv
+     - 327-342
+     - a_one_lane_a_context and a_no_entry_unowned name lane 0 and the pair
+       of lanes 0 and 1 only.
+     - fixed
+     - Both are generated for every lane and every pair.
+   * - lme_match_prorata.sv
+     - 138-151
+     - The candidate search of each context subtracts the total of each
+       level taken whole and compares the rest with the next level's total,
+       four 32-bit carry chains in a row in front of the pick register.
      - open
-     - One entry type in ``lme_alloc_prorata_pkg``, sized for the largest
-       build, would serve the unit's output port, the lane array and the
-       core's entry.
+     - It meets the layout estimate. In ``lme_match`` at the futures sizes
+       (``make synth SYNTH_RUNS=lme_match_futures``) the latest path into the
+       pick register has 98 ps to spare. A register inside the search would
+       delay every request by a cycle.
+   * - lme_alloc_prorata.sv
+     - 184-187
+     - The scan took a request in the cycle its last pass ended, while that
+       level's entries could still be in the divider. The entries of a next
+       level that skip the divider would then overtake them and be dropped by
+       the emitter, and the unit would wait for them forever. The core
+       flushes a unit between levels and the testbench waits for the last
+       entry, so neither sent such a request.
+     - fixed
+     - A request is taken only once the level queue is empty. The level
+       queue is two deep instead of four.
+   * - lme_alloc_prorata_scan.sv
+     - 336-365
+     - The pass position, the pass scope, the group count and the boundary
+       flag, which end the passes, were not reset. Each is loaded with a
+       request before use.
+     - fixed
+     - reset
+   * - lme_alloc_prorata_scan.sv
+     - 143-150
+     - The zero-share check added the two half products and then compared the
+       sum with T, two carry chains in a row.
+     - fixed
+     - The check is the sign of one three-term sum.
+   * - lme_alloc_prorata_emit.sv
+     - 38
+     - The outputs repeat the fields of the allocation entry one port each,
+       and the unit copies them into its own record.
+     - fixed
+     - o_entry of type alloc_entry_t
+   * - lme_alloc_prorata_emit.sv
+     -
+     - The aggressor's remaining quantity was carried through the output
+       queue (32 bits in each of eight entries) to a port that the core does
+       not read, since it keeps that quantity itself.
+     - fixed
+     - removed. a_rest_given reads the emitter's own remainder.
+   * - lme_alloc_prorata_emit.sv
+     - 173
+     - The count of group orders still to cancel was not reset.
+     - fixed
+     - reset
+   * - lme_alloc_prorata_emit.sv
+     - 87-140
+     - The fill of an order takes five 32-bit carry chains in a row (the
+       share against the minimum, the room, the part of the rest, the fill and
+       the aggressor's remainder) and ends at the level queue's pop.
+     - open
+     - It meets the layout estimate (``make synth
+       SYNTH_RUNS=lme_alloc_prorata``), and with an ideal clock, before the
+       synthesis tool's repair, it is 228 ps short at the level queue. A
+       register inside the emitter would add a cycle to every entry.

@@ -8,27 +8,27 @@ module lme_alloc_prorata
     localparam int ORDER_W     = $clog2(NUM_ORDERS),
     localparam int COUNT_W     = ORDER_W + 1
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
-    input  logic                     i_core_en,
+    input  logic                       i_clk,
+    input  logic                       i_rst_n,
+    input  logic                       i_core_en,
     // drops every request and entry, but not the mirror
-    input  logic                     i_flush,
+    input  logic                       i_flush,
     // mirror of the order records and next links, written with the core's writes
-    input  logic                     i_ord_wr,
-    input  logic       [ORDER_W-1:0] i_ord_index,
-    input  qty_t                     i_ord_leaves,
-    input  stp_group_t               i_ord_group,
-    input  logic                     i_next_wr,
-    input  logic       [ORDER_W-1:0] i_next_index,
-    input  logic       [ORDER_W-1:0] i_next_link,
-    output logic                     o_hold,
+    input  logic                       i_ord_wr,
+    input  logic         [ORDER_W-1:0] i_ord_index,
+    input  qty_t                       i_ord_leaves,
+    input  stp_group_t                 i_ord_group,
+    input  logic                       i_next_wr,
+    input  logic         [ORDER_W-1:0] i_next_index,
+    input  logic         [ORDER_W-1:0] i_next_link,
+    output logic                       o_hold,
     // level request
-    input  logic                     i_req_valid,
-    output logic                     o_req_ready,
-    input  alloc_req_t               i_req,
+    input  logic                       i_req_valid,
+    output logic                       o_req_ready,
+    input  alloc_req_t                 i_req,
     // allocation entries in time order
-    input  logic                     i_ready,
-    output alloc_entry_t             o_entry
+    input  logic                       i_ready,
+    output alloc_entry_t               o_entry
 );
 
   // level numbers outlast the divider's latency at two cycles a level
@@ -36,7 +36,7 @@ module lme_alloc_prorata
   localparam int TOTAL_W = QTY_W + ORDER_W;
   localparam int PRODUCT_W = 2 * QTY_W;
   localparam int HALF_W = QTY_W / 2;
-  localparam int HALF_PRODUCT_W = QTY_W + HALF_W;
+  localparam int PARTIAL_W = QTY_W + HALF_W;
   localparam int STALL_LEVEL = OUT_DEPTH - 2;
 
   // entry carried beside the multiply and through the divider
@@ -223,8 +223,8 @@ module lme_alloc_prorata
 
   // multiply stage, by halves of the order's quantity; the divider's input stage adds them
   logic product_valid_r;
-  logic [HALF_PRODUCT_W-1:0] product_low_r;
-  logic [HALF_PRODUCT_W-1:0] product_high_r;
+  logic [PARTIAL_W-1:0] product_low_r;
+  logic [PARTIAL_W-1:0] product_high_r;
   logic [TOTAL_W-1:0] total_r;
   entry_t product_entry_r;
   logic [PRODUCT_W-1:0] product;
@@ -241,8 +241,8 @@ module lme_alloc_prorata
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      product_low_r <= HALF_PRODUCT_W'(entry_rest_qty) * HALF_PRODUCT_W'(entry_in.leaves[HALF_W-1:0]);
-      product_high_r <= HALF_PRODUCT_W'(entry_rest_qty) * HALF_PRODUCT_W'(entry_in.leaves[QTY_W-1:HALF_W]);
+      product_low_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.leaves[HALF_W-1:0]);
+      product_high_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.leaves[QTY_W-1:HALF_W]);
       total_r <= entry_total;
       product_entry_r <= entry_in;
     end

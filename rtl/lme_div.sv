@@ -202,7 +202,7 @@ module lme_div #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> valid_r == '0);
 
   if (CARRY_SELECT && (BITS_PER_STAGE != 1 || DIVISOR_W < 3 || QUOTIENT_W < 2)) begin : g_bad_select
-    $error("lme_div: a carry-select stage takes one quotient bit and a divisor of three bits or more");
+    $error("lme_div: CARRY_SELECT needs one bit a stage and a divisor of 3 bits or more");
   end
 
 endmodule

@@ -301,23 +301,23 @@ module lme_match_prorata
     lme_alloc_prorata #(
         .NUM_ORDERS(NUM_ORDERS)
     ) u_alloc (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_core_en    (i_core_en),
-        .i_flush      (flush_r[l]),
-        .i_ord_wr     (i_ex_valid && i_writes.ord_wr),
-        .i_ord_index  (i_writes.ord_addr[ORDER_W-1:0]),
-        .i_ord_leaves (i_writes.ord_data.leaves),
-        .i_ord_group  (i_writes.ord_data.stp_group),
-        .i_next_wr    (i_ex_valid && i_writes.next_wr),
-        .i_next_index (i_writes.next_addr[ORDER_W-1:0]),
-        .i_next_link  (i_writes.next_data[ORDER_W-1:0]),
-        .o_hold       (lane_hold[l]),
-        .i_req_valid  (req_valid[l]),
-        .o_req_ready  (req_ready[l]),
-        .i_req        (pick_req_r),
-        .i_ready      (out_ready[l]),
-        .o_entry      (lane_entry[l])
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_core_en   (i_core_en),
+        .i_flush     (flush_r[l]),
+        .i_ord_wr    (i_ex_valid && i_writes.ord_wr),
+        .i_ord_index (i_writes.ord_addr[ORDER_W-1:0]),
+        .i_ord_leaves(i_writes.ord_data.leaves),
+        .i_ord_group (i_writes.ord_data.stp_group),
+        .i_next_wr   (i_ex_valid && i_writes.next_wr),
+        .i_next_index(i_writes.next_addr[ORDER_W-1:0]),
+        .i_next_link (i_writes.next_data[ORDER_W-1:0]),
+        .o_hold      (lane_hold[l]),
+        .i_req_valid (req_valid[l]),
+        .o_req_ready (req_ready[l]),
+        .i_req       (pick_req_r),
+        .i_ready     (out_ready[l]),
+        .o_entry     (lane_entry[l])
     );
   end
 
@@ -336,17 +336,20 @@ module lme_match_prorata
         lane_entry[l].valid |-> owned_r[l] || flush_r[l]);
 
     a_owner_walking :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        owned_r[l] |-> walking(i_ctx[owner_r[l]]));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) owned_r[l] |-> walking(
+        i_ctx[owner_r[l]]
+    ));
   end
 
   // a level taken whole stays so through its fills
   logic whole_step;
   logic whole_after;
 
-  assign whole_step = i_ex_valid && walking(i_ctx[i_ex_ctx])
-      && i_ctx[i_ex_ctx].q[0].state == SLOT_LOADED && !needs[i_ex_ctx] && walking(i_ex_ctx_nxt)
-      && i_ex_ctx_nxt.q[0].idx == i_ctx[i_ex_ctx].q[0].idx;
+  assign whole_step = i_ex_valid && walking(
+      i_ctx[i_ex_ctx]
+  ) && i_ctx[i_ex_ctx].q[0].state == SLOT_LOADED && !needs[i_ex_ctx] && walking(
+      i_ex_ctx_nxt
+  ) && i_ex_ctx_nxt.q[0].idx == i_ctx[i_ex_ctx].q[0].idx;
   assign whole_after = !in_part(i_ex_ctx_nxt.q[0].rec, i_ex_ctx_nxt.rem);
 
   a_taken_whole_stays :
@@ -355,9 +358,11 @@ module lme_match_prorata
   // a context is written only by a start, which leaves it off the walk, or by its own step
   for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_part_check
     a_part_current :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        walking(i_ctx[i]) && i_ctx[i].q[0].state == SLOT_LOADED
-        |-> part_r[i] == in_part(i_ctx[i].q[0].rec, i_ctx[i].rem));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) walking(
+        i_ctx[i]
+    ) && i_ctx[i].q[0].state == SLOT_LOADED |-> part_r[i] == in_part(
+        i_ctx[i].q[0].rec, i_ctx[i].rem
+    ));
   end
 
   a_pick_taken_once :

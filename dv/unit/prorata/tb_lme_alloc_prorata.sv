@@ -36,23 +36,23 @@ module tb_lme_alloc_prorata #(
   lme_alloc_prorata #(
       .NUM_ORDERS(NUM_ORDERS)
   ) u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_core_en      (core_en),
-      .i_flush        (flush),
-      .i_ord_wr       (ord_wr),
-      .i_ord_index    (ord_index),
-      .i_ord_leaves   (ord_leaves),
-      .i_ord_group    (ord_group),
-      .i_next_wr      (next_wr),
-      .i_next_index   (next_index),
-      .i_next_link    (next_link),
-      .o_hold         (hold),
-      .i_req_valid    (req_valid),
-      .o_req_ready    (req_ready),
-      .i_req          (req),
-      .i_ready        (out_ready),
-      .o_entry        (out_entry)
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_core_en   (core_en),
+      .i_flush     (flush),
+      .i_ord_wr    (ord_wr),
+      .i_ord_index (ord_index),
+      .i_ord_leaves(ord_leaves),
+      .i_ord_group (ord_group),
+      .i_next_wr   (next_wr),
+      .i_next_index(next_index),
+      .i_next_link (next_link),
+      .o_hold      (hold),
+      .i_req_valid (req_valid),
+      .o_req_ready (req_ready),
+      .i_req       (req),
+      .i_ready     (out_ready),
+      .o_entry     (out_entry)
   );
 
   `include "tb_common.svh"
@@ -428,8 +428,8 @@ module tb_lme_alloc_prorata #(
     group = ($urandom_range(0, 1) == 1) ? $urandom_range(1, 3) : 0;
     if (book[level].size() == 0 || $urandom_range(0, 3) == 0) begin
       // now and then a level longer than the divider, so an early end stops the scan mid-pass
-      fill_level(level, ($urandom_range(0, 7) == 0) ? $urandom_range(40, 100) : $urandom_range(
-                 1, 24), $urandom_range(0, 3), $urandom_range(1, 3), 20);
+      fill_level(level, ($urandom_range(0, 7) == 0) ? $urandom_range(40, 100) : $urandom_range(1, 24
+                 ), $urandom_range(0, 3), $urandom_range(1, 3), 20);
     end
     level_list.push_back(level);
     total = level_total(level);
@@ -529,7 +529,7 @@ module tb_lme_alloc_prorata #(
     end
     // cancel oldest with a large group order: Q' covers the others, and quantity is left
     fill_level(1, 6, 1, 1, 0);
-    group_m[book[1][1]] = 4;
+    group_m[book[1][1]]  = 4;
     leaves_m[book[1][1]] = 5000;
     write_order(book[1][1]);
     begin
