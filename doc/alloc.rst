@@ -301,11 +301,15 @@ divider the unit had 37,447 cells, 9,737 registers, 1 ps to spare and 404 ps
 short with an ideal clock, on the same target.
 
 In ``lme_match`` at the futures sizes (``make synth
-SYNTH_RUNS=lme_match_futures``) the unit's divider stages are no longer among
-the latest paths, and the run meets the layout estimate with 86 ps to spare.
-Its latest path runs from a mirror read to the multiply stage's lower half
-product. With an ideal clock the worst path, 407 ps short, is the scan's half
-product of Q' x q_max. The core holds two instances, so the pro-rata build
+SYNTH_RUNS=lme_match_futures``) the run meets the layout estimate with 86 ps
+to spare (310,002 cells, 64,186 registers). Its latest path runs from a
+mirror read to the multiply stage's lower half product, and no divider stage
+is among the latest paths. With an ideal clock the worst path, 407 ps short,
+is the scan's half product of Q' x q_max. The same target on the tree before
+these changes gave 67 ps to spare (311,386 cells, 64,523 registers), with its
+latest path outside the unit and no divider stage among the latest paths, and
+616 ps short with an ideal clock, so the miss of 49 ps on a divider stage in
+the Implementation document was not seen again on that tree. The core holds two instances, so the pro-rata build
 carries twice the unit's figures. No layout of the unit was made.
 
 A level that needs shares waits for its count pass, the sum pass and the
