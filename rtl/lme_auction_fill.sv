@@ -54,14 +54,14 @@ module lme_auction_fill
     READ_ORDER
   } read_e;
 
-  // scan of the fill cursor of one side
+  // bitmap scan of the fill cursor of one side
   typedef struct packed {
-    logic loaded;
-    logic started;
+    logic   loaded;
+    logic   started;
     rword_t word;
-    word_t [1:0] bits;
-    word_t [1:0] orig;
-  } scan_t;
+    word_t  remaining;
+    word_t  as_read;
+  } side_scan_t;
 
   // level and order under a fill cursor
   typedef struct packed {
@@ -85,13 +85,13 @@ module lme_auction_fill
   logic both_ended_r;
 
   // index 0 the buy side from the best bid down, 1 the sell side from the best ask up
-  scan_t [1:0] fill_scan_r;
+  side_scan_t [1:0] fill_scan_r;
   cursor_t [1:0] cursor_r;
   vol_t left_r;
 
   read_e read_nxt;
   logic both_ended_nxt;
-  scan_t [1:0] fill_scan_nxt;
+  side_scan_t [1:0] fill_scan_nxt;
   cursor_t [1:0] cursor_nxt;
   vol_t left_nxt;
   logic lookup_side_nxt;
@@ -260,7 +260,7 @@ module lme_auction_fill
         cur = cursor_r[side];
         up = side == SIDE_SELL;
         lookup_side_nxt = side;
-        bits = fill_scan_r[side].bits[side] & bound_mask(fill_scan_r[side].word, i_pos, up);
+        bits = fill_scan_r[side].remaining & bound_mask(fill_scan_r[side].word, i_pos, up);
         if (cur.level_valid) begin
           o_plan.ord_rd = 1'b1;
           o_plan.next_rd = 1'b1;
@@ -277,7 +277,7 @@ module lme_auction_fill
           o_request = 1'b1;
         end else if (fill_scan_r[side].loaded && bits != '0) begin
           bit_index = first_bit(bits, up);
-          fill_scan_nxt[side].bits[side][bit_index] = 1'b0;
+          fill_scan_nxt[side].remaining[bit_index] = 1'b0;
           cursor_nxt[side].pos = {fill_scan_r[side].word, bit_index};
           o_plan.bkt_rd = 1'b1;
           o_plan.key = {
@@ -345,7 +345,7 @@ module lme_auction_fill
       o_step.writes.way_sel = way_select(cur.level_index, LEVEL_W);
       o_step.writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
       o_step.writes.way_data = '0;
-      bits = fill_scan_r[side].orig[side] & beyond_mask(cur.pos[5:0], up);
+      bits = fill_scan_r[side].as_read & beyond_mask(cur.pos[5:0], up);
       circular = circular_word(widx_t'(cur.pos[LADDER_W-1:6]), i_hdr.base_index, WORD_W);
       o_step.writes.bmp_wr = 1'b1;
       o_step.writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
@@ -397,8 +397,8 @@ module lme_auction_fill
         case (read_r)
           READ_WORD: begin
             fill_scan_r[lookup_side_r].loaded <= 1'b1;
-            fill_scan_r[lookup_side_r].bits[lookup_side_r] <= i_bmp_data[lookup_side_r];
-            fill_scan_r[lookup_side_r].orig[lookup_side_r] <= i_bmp_data[lookup_side_r];
+            fill_scan_r[lookup_side_r].remaining <= i_bmp_data[lookup_side_r];
+            fill_scan_r[lookup_side_r].as_read <= i_bmp_data[lookup_side_r];
           end
           READ_LOOKUP: begin
             cursor_r[lookup_side_r].found_valid <= 1'b1;

@@ -38,10 +38,10 @@ module lme_auction_read
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
   // positions a cursor may have open ahead of the price search
   localparam int AHEAD = 6;
-  localparam int COUNT_W = 3;
+  localparam int COUNT_W = $clog2(AHEAD + 1);
   // indexes found and not yet read, bounded by the lookups let out
   localparam int FOUND_DEPTH = 4;
-  localparam int FOUND_W = 3;
+  localparam int FOUND_W = $clog2(FOUND_DEPTH + 1);
 
   typedef logic [LADDER_W-1:0] rel_t;
   typedef logic [WORD_W-1:0] rword_t;
@@ -75,7 +75,6 @@ module lme_auction_read
   window_t [1:0] next_r;
   logic [1:0] asked_r;
   logic [1:0] started_r;
-  logic [1:0] ended_r;
   rword_t [1:0] asked_word_r;
   logic [1:0][COUNT_W-1:0] open_r;
   logic turn_r;
@@ -132,8 +131,9 @@ module lme_auction_read
   logic back_word_cursor_r;
   word_t [1:0] back_bmp_r;
 
-  // positions being put together, and those waiting for the price search
-  auc_level_t [1:0] part_r;
+  // sell quantity of a two-sided position until its buy level is back, and the positions
+  // waiting for the price search
+  qty_t [1:0] part_sell_r;
   auc_level_t [1:0][AHEAD-1:0] ready_r;
   logic [1:0][COUNT_W-1:0] ready_count_r;
 
@@ -158,6 +158,8 @@ module lme_auction_read
   logic take_hashed;
   logic take_found;
   logic prepare;
+  qty_t back_buy_qty;
+  qty_t back_sell_qty;
 
   // bits of a word from the start of the range to its bound, in the walk direction
   function automatic word_t range_mask(rword_t word, rel_t from, rel_t to, logic up);
@@ -216,8 +218,7 @@ module lme_auction_read
           end
         end
       end
-      want_word[c] = busy_r && !stop_r && !next_r[c].valid && !asked_r[c] && !ended_r[c]
-          && next_found[c];
+      want_word[c] = busy_r && !stop_r && !next_r[c].valid && !asked_r[c] && next_found[c];
     end
     word_cursor = !want_word[0];
   end
@@ -256,10 +257,16 @@ module lme_auction_read
     end
   end
 
+  // quantities of the position whose level came back
+  assign back_buy_qty = (back_level_tag_r.side == SIDE_BUY) ? back_qty_r : '0;
+  assign back_sell_qty = (back_level_tag_r.side == SIDE_SELL) ? back_qty_r
+      : back_level_tag_r.both ? part_sell_r[back_level_tag_r.cursor] : '0;
+
   // stage moves; a lookup goes out only while its index is sure to find room
   assign found_valid = found_count_r != '0;
-  assign lookup_room = 32'(found_count_r) + 32'(plan_valid_r && plan_lookup_r)
-      + 32'(flight_r && flight_lookup_r) + 32'(back_r && back_lookup_r) < FOUND_DEPTH;
+  assign lookup_room = {1'b0, found_count_r} + (FOUND_W + 1)'(plan_valid_r && plan_lookup_r)
+      + (FOUND_W + 1)'(flight_r && flight_lookup_r) + (FOUND_W + 1)'(back_r && back_lookup_r)
+      < (FOUND_W + 1)'(FOUND_DEPTH);
   assign prepare = busy_r && !stop_r && (!plan_valid_r || i_issued);
   assign take_hashed = prepare && hashed_valid_r && lookup_room;
   assign take_found = prepare && found_valid;
@@ -281,7 +288,6 @@ module lme_auction_read
       next_r <= '0;
       asked_r <= '0;
       started_r <= '0;
-      ended_r <= '0;
       open_r <= '0;
       ready_count_r <= '0;
       turn_r <= 1'b0;
@@ -298,7 +304,6 @@ module lme_auction_read
         next_r <= '0;
         asked_r <= '0;
         started_r <= '0;
-        ended_r <= '0;
         open_r <= '0;
         ready_count_r <= '0;
         turn_r <= 1'b0;
@@ -317,10 +322,6 @@ module lme_auction_read
               && next_r[c].valid && !(gen_make && !pending_buy_r && gen_cursor == 1'(c))) begin
             current_r[c] <= next_r[c];
             next_r[c].valid <= 1'b0;
-          end
-          if (ended_r[c] == 1'b0 && started_r[c] && !next_found[c] && !asked_r[c]
-              && !next_r[c].valid) begin
-            ended_r[c] <= 1'b1;
           end
         end
 
@@ -491,22 +492,13 @@ module lme_auction_read
           end
           if (back_r && back_level_r && back_level_tag_r.cursor == 1'(c)) begin
             if (back_level_tag_r.side == SIDE_SELL && !back_level_tag_r.item_end) begin
-              part_r[c].sell_qty <= back_qty_r;
+              part_sell_r[c] <= back_qty_r;
             end else begin
               ready_r[c][count] <= '{
                   pos: pos_t'(back_level_tag_r.pos),
                   price: back_price_r,
-                  buy_qty: (back_level_tag_r.side == SIDE_BUY) ? back_qty_r : '0,
-                  sell_qty:
-                  (
-                  back_level_tag_r.side == SIDE_SELL
-                  ) ?
-                  back_qty_r
-                  :
-                  back_level_tag_r.both
-                  ?
-                  part_r[c].sell_qty
-                  : '0,
+                  buy_qty: back_buy_qty,
+                  sell_qty: back_sell_qty,
                   last: back_level_tag_r.last
               };
               count = count + 1'b1;
