@@ -35,7 +35,7 @@ module                  contents
 ``lme_auction_walk``    auction walk of an uncrossing INSTR_PHASE, with its fill cursors
                         ``lme_auction_fill``, reader ``lme_auction_read`` and price
                         search ``lme_auction`` (see the auction unit document)
-``lme_alloc_fifo``      price-time allocation of one fill, self-trade decision
+``lme_price_time_fill`` price-time allocation of one fill, self-trade decision
 ``lme_match_hash``      state hash updates of the execute stage, registered
 ``lme_match_prorata``   pro-rata build: the two allocation units, their owners, level
                         requests, entries for fill steps
@@ -291,7 +291,7 @@ at the first same-group order under cancel newest or cancel both. When the sum
 reaches the order's quantity, the order is acknowledged and the walk starts
 again from the best price. Otherwise it is rejected with FOK_UNFILLABLE.
 
-``lme_alloc_fifo`` gives each fill: the quantity is the smaller of the two
+``lme_price_time_fill`` gives each fill: the quantity is the smaller of the two
 remaining quantities. A same-group resting order is not filled. The aggressor
 is cancelled under cancel newest and cancel both, and the resting order under
 cancel oldest and cancel both.

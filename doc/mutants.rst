@@ -42,8 +42,9 @@ The matching core has a row for each rule below. Each row was drawn with
 ``LINES`` from the lines that carry out the rule, so the line is random among
 them and the fault comes from the fixed list as for any other row. The ranges
 are those of the file when the row was drawn. Since the execute stage was
-split, M055, M056 and M058 sit in ``lme_match_head.sv``, and
-``dv/mutants.tsv`` gives every row's present file and line.
+split, M055, M056 and M058 sit in ``lme_match_head.sv``. The file of M049 is
+now named ``lme_price_time_fill.sv``, and ``dv/mutants.tsv`` gives every row's
+present file and line.
 
 ==============================  ===========================================  ====
 rule                            lines drawn among                            row

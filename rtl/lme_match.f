@@ -3,7 +3,7 @@ rtl/lme_auction.sv
 rtl/lme_auction_read.sv
 rtl/lme_auction_fill.sv
 rtl/lme_auction_walk.sv
-rtl/lme_alloc_fifo.sv
+rtl/lme_price_time_fill.sv
 rtl/lme_alloc_prorata_pkg.sv
 rtl/lme_alloc_prorata_scan.sv
 rtl/lme_alloc_prorata_emit.sv

@@ -72,7 +72,7 @@ module lme_match_walk
   logic agg_end;
   logic rest_end;
 
-  int rpt_count;
+  logic report_slot;
 
   assign c = i_ctx;
   assign m = i_ctx.msg;
@@ -86,10 +86,7 @@ module lme_match_walk
   assign rest = i_ord_data;
   assign self_trade = (i_ctx.stp_group != '0) && (i_ord_data.stp_group == i_ctx.stp_group);
 
-  lme_alloc_fifo u_alloc (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_valid      (i_valid && i_plan.fill && !i_ctx.dry && !prorata),
+  lme_price_time_fill u_alloc (
       .i_agg_rem    (i_ctx.rem),
       .i_rest_leaves(i_ord_data.leaves),
       .i_self_trade (self_trade || i_ctx.clear),
@@ -133,6 +130,7 @@ module lme_match_walk
     logic walk_over;
     logic [WORD_W-1:0] word;
     word_t bits;
+    logic [QTY_W:0] dry_total;
 
     n = c;
     o_writes = '0;
@@ -144,7 +142,7 @@ module lme_match_walk
     o_unlink_index = '0;
     o_fill = 1'b0;
     o_done = 1'b0;
-    rpt_count = 0;
+    report_slot = 1'b0;
     record = '0;
     level = '0;
     queue = c.q;
@@ -156,6 +154,7 @@ module lme_match_walk
     walk_over = 1'b0;
     word = '0;
     bits = '0;
+    dry_total = '0;
 
     n.scan = i_plan.scan;
     if (i_plan.pf_load) begin
@@ -178,7 +177,7 @@ module lme_match_walk
     if (i_plan.found && !c.acked && !c.dry) begin
       o_rpt_valid[0] = 1'b1;
       o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
-      rpt_count = 1;
+      report_slot = 1'b1;
       n.acked = 1'b1;
     end
 
@@ -186,8 +185,11 @@ module lme_match_walk
     level = c.q[0].rec;
     if (loaded_before && c.dry) begin
       // fill-or-kill count, by level or by order under a self-trade group
+      // the sum is held at all ones past 32 bits, above any order's quantity, and a wide level
+      // counts as all ones because its record keeps only the low 32 bits
       if (c.stp_group == '0) begin
-        n.dry_sum  = c.dry_sum + level.qty;
+        dry_total  = {1'b0, c.dry_sum} + {1'b0, level.qty};
+        n.dry_sum  = (dry_total[QTY_W] || level.wide) ? '1 : dry_total[QTY_W-1:0];
         level_done = 1'b1;
         if (c.clear) begin
           o_md_valid = 1'b1;
@@ -198,7 +200,8 @@ module lme_match_walk
         if (self_trade && c.msg.stp_mode != STP_CANCEL_OLDEST) begin
           dry_stop = 1'b1;
         end else if (!self_trade) begin
-          n.dry_sum = c.dry_sum + rest.leaves;
+          dry_total = {1'b0, c.dry_sum} + {1'b0, rest.leaves};
+          n.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
         end
         level_done = c.order == level.tail;
         n.order = i_next_data;
@@ -253,13 +256,12 @@ module lme_match_walk
         );
         o_rpt[1] = rest_report(rest, m, RPT_FILL, RSN_NONE, 1'b0, rest_leaves == '0, level.price,
                                fill_qty, rest_leaves);
-        rpt_count = 2;
       end else begin
         // under cancel both the resting order's cancel comes first
         n.changed = c.changed || rest_cancel;
         if (rest_cancel) begin
-          o_rpt_valid[rpt_count] = 1'b1;
-          o_rpt[rpt_count] = rest_report(
+          o_rpt_valid[report_slot] = 1'b1;
+          o_rpt[report_slot] = rest_report(
             rest,
             m,
             RPT_UNSOLICITED,
@@ -270,12 +272,11 @@ module lme_match_walk
             rest.leaves,
             '0
           );
-          rpt_count = rpt_count + 1;
+          report_slot = 1'b1;
         end
         if (agg_cancel) begin
-          o_rpt_valid[rpt_count] = 1'b1;
-          o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
-          rpt_count = rpt_count + 1;
+          o_rpt_valid[report_slot] = 1'b1;
+          o_rpt[report_slot] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
         end
       end
       record = rest;
@@ -358,7 +359,6 @@ module lme_match_walk
         n.acked = 1'b1;
         o_rpt_valid[0] = 1'b1;
         o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
-        rpt_count = 1;
       end else if (dry_stop || walk_over) begin
         o_rpt_valid[0] = 1'b1;
         o_rpt[0] = own_report(
@@ -369,7 +369,6 @@ module lme_match_walk
           c.qty,
           '0
         );
-        rpt_count = 1;
         o_unlink_valid[0] = 1'b1;
         o_unlink_index[0] = self_index;
         o_done = 1'b1;
@@ -409,5 +408,26 @@ module lme_match_walk
 
   a_walk_reports_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> o_rpt_valid != 2'b10);
+
+  // the ack comes with the first level found, before any level is loaded, so that it never
+  // shares a step with a fill or a self-trade cancel
+  a_ack_without_fill :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.found && !i_ctx.acked && !i_ctx.dry |-> i_ctx.q[0].state != SLOT_LOADED);
+
+  // price-time fill rule
+  a_fill_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && !prorata
+      |-> time_fill_qty <= i_ctx.rem && time_fill_qty <= i_ord_data.leaves);
+
+  a_fill_progress :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && !prorata && time_fill |-> time_agg_end || time_rest_end);
+
+  a_cancel_is_self_trade :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && !prorata
+      |-> (time_agg_cancel || time_rest_cancel) == (self_trade || i_ctx.clear));
 
 endmodule

@@ -1,9 +1,6 @@
-module lme_alloc_fifo
+module lme_price_time_fill
   import lme_pkg::*;
 (
-    input  logic      i_clk,
-    input  logic      i_rst_n,
-    input  logic      i_valid,
     input  qty_t      i_agg_rem,
     input  qty_t      i_rest_leaves,
     input  logic      i_self_trade,
@@ -29,18 +26,5 @@ module lme_alloc_fifo
   assign o_rest_leaves = o_rest_cancel ? '0 : i_rest_leaves - o_fill_qty;
   assign o_agg_end = o_agg_cancel || (o_fill && (o_agg_rem == '0));
   assign o_rest_end = o_rest_cancel || (o_fill && (o_rest_leaves == '0));
-
-  // assertions
-  a_fill_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> o_fill_qty <= i_agg_rem && o_fill_qty <= i_rest_leaves);
-
-  a_fill_progress :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && o_fill |-> o_agg_end || o_rest_end);
-
-  a_cancel_is_self_trade :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid |-> (o_agg_cancel || o_rest_cancel) == i_self_trade);
 
 endmodule
