@@ -60,9 +60,12 @@ words x bits     lme_ram_sp          lme_ram_1r1w
 
 The models under ``rtl/macros/`` are written from the pin names of the
 platform's LEF and Liberty files. All enables and write masks are active high.
-The single-port model drives unknown read data after a write, because the
-macro's read data after a write is not specified. The register file model
-reads before it writes on the same edge.
+The single-port model drives unknown read data after a write and in a cycle
+without access, because the macro's read data is not specified there. The
+register file model reads before it writes on the same edge and holds its read
+data while no read is made, which ``lme_ram_1r1w`` relies on, although the
+platform's model drives it unknown. Every model asserts that an enabled access
+has a known address and write enable.
 
 lme_ram_sp
 ----------

@@ -9,7 +9,7 @@ module fakeram7_128x64 (
 
   logic [63:0] mem[128];
 
-  // read data after a write is not defined by the macro, so it goes unknown here
+  // the macro defines no read data after a write or a cycle without access
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
@@ -18,7 +18,13 @@ module fakeram7_128x64 (
       end else begin
         rd_out <= mem[addr_in];
       end
+    end else begin
+      rd_out <= 'x;
     end
   end
+
+  // assertions
+  a_access_known :
+  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}));
 
 endmodule

@@ -9,7 +9,7 @@ module fakeram7_2048x39 (
 
   logic [38:0] mem[2048];
 
-  // read data after a write is not defined by the macro, so it goes unknown here
+  // the macro defines no read data after a write or a cycle without access
   always_ff @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
@@ -18,7 +18,13 @@ module fakeram7_2048x39 (
       end else begin
         rd_out <= mem[addr_in];
       end
+    end else begin
+      rd_out <= 'x;
     end
   end
+
+  // assertions
+  a_access_known :
+  assert property (@(posedge clk) ce_in |-> !$isunknown({we_in, addr_in}));
 
 endmodule

@@ -12,7 +12,8 @@ module fakeregfile_64x64 (
 
   logic [63:0] mem[64];
 
-  // read before write on the same edge
+  // read before write on the same edge. The read data is held while ren_in is low, because
+  // lme_ram_1r1w passes it on as its own hold, although the platform's model drives it unknown.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
@@ -24,5 +25,12 @@ module fakeregfile_64x64 (
       mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
     end
   end
+
+  // assertions
+  a_read_known :
+  assert property (@(posedge rclk) ren_in |-> !$isunknown(raddr_in));
+
+  a_write_known :
+  assert property (@(posedge wclk) wen_in |-> !$isunknown({waddr_in, wmask_in}));
 
 endmodule
