@@ -11,13 +11,36 @@ the second table, and ``lme_alloc_prorata_emit``, ``lme_auction_fill`` and
 were not reviewed. Logic lines are counted without comments, blank lines and
 the assertion block.
 
+After the review, ``lme_match_walk``, ``lme_auction_walk``, ``lme_auction_fill``,
+``lme_auction_read``, ``lme_auction``, ``lme_price_time_fill`` (named
+``lme_alloc_fifo`` at the review) and the macro models were read in full, line
+by line. The read looked for deadlocks, races, overflow at the largest sizes
+(4,096 instruments, 256K orders, 64K levels, 8,192-tick ladders, 16 contexts),
+unreset control state, logic too deep for 320 MHz, dense code, dead code and
+comments. Its findings are in the tables of their file groups, the macro
+models with the shared blocks. The deepest chains found are at most two carry
+chains with their muxes: in a walk step from the order record read to the
+remaining quantities, the level quantity and the step's writes, in the
+fill-or-kill count from the sum to its compare, in a fill of the auction from
+the cursors' leaves to the order record written, and in the price search from
+the four-input add of 53 bits to the enables of its registers. All of them
+lie in ``lme_match``, whose synthesis at the equities sizes met the layout
+estimate with its latest path elsewhere (Implementation, Results). They were
+not synthesized again after the changes below, nor at the largest sizes.
+The macro models agree with the platform's models of the macros on what the
+wrappers use: one port, or one read and one write port, read data from the
+clock edge of the read, no write mask on the single-port macros, the register
+files' mask tied to all ones, and a register file's read before its write on
+the same edge.
+
 The review was made on an older tree. Since then the execute stage of the
 matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 ``lme_match_enter``, the mass-cancel walker was rewritten and ``lme_skid`` was
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 49 are fixed and 49 are
+whose lines are gone has none. Of the 98 findings of the review, 51 are fixed and 47 are
+open. The later full read added 11 findings, of which 7 are fixed and 4 are
 open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -184,6 +207,32 @@ Ingress, sequencer, allocator, hash and shared blocks
      - A comment is joined with a semicolon.
      - fixed
      - rephrased
+   * - rtl/macros/fakeram7_*.sv
+     - 12-24
+     - The models held their read data in a cycle with ce_in low, where the
+       platform's model drives unknown data. lme_ram_sp does not rely on it,
+       because it copies the data in the cycle after each read, but a wrapper
+       that did rely on it would have passed every test.
+     - fixed
+     - read data unknown in a cycle without access, as after a write
+   * - rtl/macros/\*.sv
+     -
+     - An access with an unknown address or write enable was not flagged. The
+       single-port models skipped the write or read an unknown word, where the
+       platform's model spoils the whole array and prints a warning.
+     - fixed
+     - assertions a_access_known, a_read_known and a_write_known
+   * - rtl/macros/fakeregfile_*.sv
+     - 15-21
+     - The models hold their read data while ren_in is low, where the
+       platform's model drives unknown data. On macros lme_ram_1r1w passes the
+       macro output straight to o_rd_data and promises to hold it until the
+       next read (Common blocks, lme_ram_1r1w), and lme_dispatch relies on
+       that hold. With unknown data while ren_in is low, common_ram_1r1w_macro
+       reads unknown data and dispatch_equities fails a_bind_waiting_record.
+     - open
+     - lme_ram_1r1w has to hold the data itself, as lme_ram_sp does, before
+       the models can drop the hold. The wrapper is outside these files.
    * - dv/mutants.tsv
      -
      - Rows on these files had lost their lines, some to earlier merges. Four
@@ -206,9 +255,9 @@ Patterns in several files
      - state
      - fix or reason
    * - lme_match_pkg 128, 255, 264, lme_match_issue 57, 75, 171, lme_match_exec
-       223-229, lme_match_walk 82, 306, lme_match_top_order 40-60,
-       lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348,
-       lme_auction_read 146-201
+       223-229, lme_match_walk 82, 307-308, lme_match_top_order 40-60,
+       lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348-349,
+       lme_auction_read 146-215
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
@@ -326,11 +375,29 @@ Single findings
      - fixed
      - split into lme_match_exec (419 logic lines), lme_match_head (207) and
        lme_match_enter (209)
-   * - lme_match_exec.sv, lme_match_walk.sv
-     - exec 87, 376, walk 75
+   * - lme_match_exec.sv
+     - 87, 376
      - rpt_count is an int in combinational logic and indexes o_rpt_valid.
      - open
      - not changed since the review
+   * - lme_match_walk.sv
+     - 75
+     - rpt_count is an int in combinational logic and indexes o_rpt_valid. It
+       is also set in four places where nothing reads it afterwards, and the
+       two report slots suffice only because the ack never shares a step with
+       a fill or a self-trade cancel, which nothing checked.
+     - fixed
+     - report_slot, one bit, set only where it is read, and the assertion
+       a_ack_without_fill
+   * - lme_match_walk.sv
+     - 187-205
+     - The fill-or-kill count added level quantities or order leaves in 32
+       bits, so a sum that passed 2\ :sup:`32` - 1 wrapped, and a wide level
+       added only the low 32 bits of its quantity. A fillable order could be
+       rejected with FOK_UNFILLABLE.
+     - fixed
+     - a 33-bit add, the sum held at all ones on a carry or a wide level. No
+       test reaches a sum past 32 bits.
    * - lme_match_enter.sv
      - 50-52
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that
@@ -425,14 +492,74 @@ Single findings
      - The module is the price-time fill rule, combinational and without a
        queue. Its name reads as a FIFO, and i_clk, i_rst_n and i_valid serve
        only the assertions.
-     - open
-     - not renamed
+     - fixed
+     - renamed lme_price_time_fill, without the three ports. Its assertions
+       are in the assertion block of lme_match_walk.
    * - lme_auction_read.sv
      - 41, 44
      - COUNT_W = 3 and FOUND_W = 3 are bare, where $clog2(AHEAD + 1) and
        $clog2(FOUND_DEPTH + 1) would follow the depths.
+     - fixed
+     - both derived from the depths
+   * - lme_auction_read.sv
+     -
+     - ended_r was set when a started cursor found no next word, but the
+       next-word search already gives no word from then on, so the flag
+       changed nothing.
+     - fixed
+     - removed
+   * - lme_auction_read.sv
+     - 267-269
+     - The room test of the found queue added four counts in 32 bits.
+     - fixed
+     - added in FOUND_W + 1 bits
+   * - lme_auction_read.sv
+     - 136, 261-263
+     - part_r held a whole position per cursor of which only the sell
+       quantity was used, and the item's sell quantity was a nested
+       conditional that the formatter spread over eleven lines.
+     - fixed
+     - part_sell_r, and back_buy_qty and back_sell_qty assigned beside the
+       stage moves
+   * - lme_auction_read.sv
+     - 276-514
+     - The control block also loads some twenty data registers that are not
+       reset (key, hash, plan, flight, back and found stages, ready buffers),
+       so their load enables take a term of i_rst_n. The step flags among
+       them (plan_lookup_r, flight_level_r, back_word_r and the like) are
+       read only under their reset valid bits.
      - open
-     - not changed since the review
+     - Every use was read, and none takes a value loaded before its valid
+       bit is set. The reset term is one input of each load enable.
+   * - lme_auction_read.sv
+     - 441, 495-503
+     - The reader hands the price search the 32-bit quantity of the level
+       record and does not look at its wide bit, so a level whose orders add
+       up to more than 2\ :sup:`32` - 1 gives a wrapped quantity, and the
+       uncross a wrong price and volume (Auction unit, Limits).
+     - open
+     - The exact quantity is not kept anywhere. It needs a wider quantity in
+       lvl_rec_t of lme_match_pkg and in the join of lme_match_enter, which
+       are outside these files.
+   * - lme_auction_fill.sv, lme_auction_read.sv
+     - fill 100-131, 146-147, read 188-194
+     - The summaries are turned to relative words by one WORDS-to-1 multiplexer
+       per bit and side, whose area grows with the square of WORDS. At 8,192
+       ticks (128 words) one turn takes about 32,000 two-input multiplexers,
+       and these files make four (two in the start words, one in the fill
+       cursors' next word and one in the reader). A rotation by the base word
+       in seven stages would take about 900.
+     - open
+     - The area is small beside the macros at the shipped sizes (32 words),
+       and the largest sizes were not synthesized. lme_match_issue makes the
+       same turn once per context.
+   * - lme_auction_fill.sv
+     - 58-64
+     - The fill cursors' scan type was named scan_t, hiding the scan_t of
+       lme_match_pkg, and held the bitmap words of both sides for each side,
+       of which only its own side's was used.
+     - fixed
+     - side_scan_t, with one word as read and one word of bits left
    * - lme_mcancel.sv
      - 108, 180
      - UNUSEDSIGNAL waivers without a reason.
