@@ -40,7 +40,7 @@ removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
 whose lines are gone has none. Of the 98 findings of the review, 51 are fixed and 47 are
-open. The later full read added 11 findings, of which 7 are fixed and 4 are
+open. The later full read added 11 findings, of which 8 are fixed and 3 are
 open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -256,8 +256,8 @@ Patterns in several files
      - fix or reason
    * - lme_match_pkg 128, 255, 264, lme_match_issue 57, 75, 171, lme_match_exec
        223-229, lme_match_walk 82, 307-308, lme_match_top_order 40-60,
-       lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348-349,
-       lme_auction_read 146-215
+       lme_auction_walk 128-130, 249-258, 351-396, lme_auction_fill 106-164,
+       350-351, lme_auction_read 146-223
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
@@ -509,12 +509,12 @@ Single findings
      - fixed
      - removed
    * - lme_auction_read.sv
-     - 267-269
+     - 275-277
      - The room test of the found queue added four counts in 32 bits.
      - fixed
      - added in FOUND_W + 1 bits
    * - lme_auction_read.sv
-     - 136, 261-263
+     - 136, 269-271
      - part_r held a whole position per cursor of which only the sell
        quantity was used, and the item's sell quantity was a nested
        conditional that the formatter spread over eleven lines.
@@ -522,7 +522,7 @@ Single findings
      - part_sell_r, and back_buy_qty and back_sell_qty assigned beside the
        stage moves
    * - lme_auction_read.sv
-     - 276-514
+     - 284-522
      - The control block also loads some twenty data registers that are not
        reset (key, hash, plan, flight, back and found stages, ready buffers),
        so their load enables take a term of i_rst_n. The step flags among
@@ -532,7 +532,7 @@ Single findings
      - Every use was read, and none takes a value loaded before its valid
        bit is set. The reset term is one input of each load enable.
    * - lme_auction_read.sv
-     - 441, 495-503
+     - 449, 503-511
      - The reader hands the price search the 32-bit quantity of the level
        record and does not look at its wide bit, so a level whose orders add
        up to more than 2\ :sup:`32` - 1 gives a wrapped quantity, and the
@@ -542,17 +542,16 @@ Single findings
        lvl_rec_t of lme_match_pkg and in the join of lme_match_enter, which
        are outside these files.
    * - lme_auction_fill.sv, lme_auction_read.sv
-     - fill 100-131, 146-147, read 188-194
-     - The summaries are turned to relative words by one WORDS-to-1 multiplexer
-       per bit and side, whose area grows with the square of WORDS. At 8,192
-       ticks (128 words) one turn takes about 32,000 two-input multiplexers,
-       and these files make four (two in the start words, one in the fill
-       cursors' next word and one in the reader). A rotation by the base word
-       in seven stages would take about 900.
-     - open
-     - The area is small beside the macros at the shipped sizes (32 words),
-       and the largest sizes were not synthesized. lme_match_issue makes the
-       same turn once per context.
+     - fill 101-107, 144-148, read 164-170, 196-202
+     - The summaries were turned to relative words by one WORDS-to-1
+       multiplexer per bit and side, whose area grows with the square of
+       WORDS. At 8,192 ticks (128 words) one turn took about 32,000 two-input
+       multiplexers, and these files made four of them (the start words, the
+       fill cursors' next word and the reader). lme_match_issue still makes
+       the same turn once per context.
+     - fixed
+     - relative_summary, one rotation by the base word in WORD_W stages
+       (about 900 two-input multiplexers at 128 words). Not synthesized.
    * - lme_auction_fill.sv
      - 58-64
      - The fill cursors' scan type was named scan_t, hiding the scan_t of

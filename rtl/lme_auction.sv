@@ -99,8 +99,8 @@ module lme_auction
   assign single = low_r.pos == high_r.pos;
   assign decide = state_r == ST_RUN && !met && low_valid_r && high_valid_r;
 
-  // the low head is safe to take when its imbalance is surely positive, otherwise the high head
-  // is surely at or below zero; a last single position is tested exactly
+  // the low head is taken when its imbalance is surely positive, and otherwise the high head,
+  // whose imbalance is then surely at or below zero. A last single position is tested exactly.
   assign test = test_t'(gap_r) + test_t'(low_r.buy_qty) - test_t'(low_r.sell_qty)
       + (single ? test_t'(0) : test_t'(high_r.buy_qty));
   assign take_low = i_en && decide && (test > test_t'(0));

@@ -95,33 +95,33 @@ module lme_auction_fill
   cursor_t [1:0] cursor_nxt;
   vol_t left_nxt;
   logic lookup_side_nxt;
+  logic [1:0][WORDS-1:0] start_relative;
+  logic [1:0][WORDS-1:0] relative;
 
-  // summary bit of a relative word
-  function automatic logic summary_bit(hdr_t hdr, side_e side, rword_t relative);
-    return hdr.summary[side][circular_word(widx_t'(relative), hdr.base_index, WORD_W)];
+  // a summary turned so that bit i is the word i words past the base, one rotation in
+  // WORD_W stages rather than a multiplexer per word
+  function automatic logic [WORDS-1:0] relative_summary(summary_t summary, pos_t base_index);
+    logic [2*WORDS-1:0] doubled;
+    doubled = {summary[WORDS-1:0], summary[WORDS-1:0]};
+    return doubled[base_index[LADDER_W-1:6]+:WORDS];
   endfunction
 
-  // next relative word in the walk direction with a summary bit set on one of the sides
-  function automatic logic next_word(hdr_t hdr, logic [1:0] sides, logic started, rword_t from,
+  // next relative word in the walk direction with its summary bit set
+  function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
                                      logic up, output rword_t found);
     logic any;
-    logic [1:0] side_bits;
     any   = 1'b0;
     found = '0;
     if (up) begin
       for (int i = WORDS - 1; i >= 0; i--) begin
-        side_bits[0] = summary_bit(hdr, SIDE_BUY, rword_t'(i));
-        side_bits[1] = summary_bit(hdr, SIDE_SELL, rword_t'(i));
-        if (|(side_bits & sides) && (!started || rword_t'(i) > from)) begin
+        if (occupied[i] && (!started || rword_t'(i) > from)) begin
           any   = 1'b1;
           found = rword_t'(i);
         end
       end
     end else begin
       for (int i = 0; i < WORDS; i++) begin
-        side_bits[0] = summary_bit(hdr, SIDE_BUY, rword_t'(i));
-        side_bits[1] = summary_bit(hdr, SIDE_SELL, rword_t'(i));
-        if (|(side_bits & sides) && (!started || rword_t'(i) < from)) begin
+        if (occupied[i] && (!started || rword_t'(i) < from)) begin
           any   = 1'b1;
           found = rword_t'(i);
         end
@@ -141,10 +141,18 @@ module lme_auction_fill
     return mask;
   endfunction
 
+  // summaries by relative word, at the start and as the walk keeps them
+  for (genvar s = 0; s < 2; s++) begin : g_relative
+    assign start_relative[s] = relative_summary(i_start_hdr.summary[s], i_start_hdr.base_index);
+    assign relative[s] = relative_summary(i_hdr.summary[s], i_hdr.base_index);
+  end
+
   // words of the best bid and ask at the start
   always_comb begin
-    o_best_valid[SIDE_BUY] = next_word(i_start_hdr, 2'b01, 1'b0, '0, 1'b0, o_best_word[SIDE_BUY]);
-    o_best_valid[SIDE_SELL] = next_word(i_start_hdr, 2'b10, 1'b0, '0, 1'b1, o_best_word[SIDE_SELL]);
+    o_best_valid[SIDE_BUY] =
+        next_word(start_relative[SIDE_BUY], 1'b0, '0, 1'b0, o_best_word[SIDE_BUY]);
+    o_best_valid[SIDE_SELL] =
+        next_word(start_relative[SIDE_SELL], 1'b0, '0, 1'b1, o_best_word[SIDE_SELL]);
   end
 
   // prepare the next fill or stop step from the cursors and the data of the last step
@@ -288,14 +296,8 @@ module lme_auction_fill
           read_nxt = READ_LOOKUP;
           o_request = 1'b1;
         end else begin
-          found = next_word(
-            i_hdr,
-            (side == SIDE_BUY) ? 2'b01 : 2'b10,
-            fill_scan_r[side].started,
-            fill_scan_r[side].word,
-            up,
-            word
-          );
+          found = next_word(relative[side], fill_scan_r[side].started, fill_scan_r[side].word, up,
+                            word);
           fill_scan_nxt[side].word = word;
           fill_scan_nxt[side].started = 1'b1;
           circular = circular_word(widx_t'(word), i_hdr.base_index, WORD_W);

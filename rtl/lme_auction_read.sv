@@ -161,6 +161,14 @@ module lme_auction_read
   qty_t back_buy_qty;
   qty_t back_sell_qty;
 
+  // a summary turned so that bit i is the word i words past the base, one rotation in
+  // WORD_W stages rather than a multiplexer per word
+  function automatic logic [WORDS-1:0] relative_summary(summary_t summary, pos_t base_index);
+    logic [2*WORDS-1:0] doubled;
+    doubled = {summary[WORDS-1:0], summary[WORDS-1:0]};
+    return doubled[base_index[LADDER_W-1:6]+:WORDS];
+  endfunction
+
   // bits of a word from the start of the range to its bound, in the walk direction
   function automatic word_t range_mask(rword_t word, rel_t from, rel_t to, logic up);
     word_t mask;
@@ -187,9 +195,9 @@ module lme_auction_read
 
   // words with a level on either side, counted from the base
   always_comb begin
-    for (int i = 0; i < WORDS; i++) begin
-      occupied[i] = hdr_r.summary[SIDE_BUY][circular_word(widx_t'(i), hdr_r.base_index, WORD_W)] ||
-          hdr_r.summary[SIDE_SELL][circular_word(widx_t'(i), hdr_r.base_index, WORD_W)];
+    occupied = '0;
+    for (int s = 0; s < 2; s++) begin
+      occupied |= relative_summary(hdr_r.summary[s], hdr_r.base_index);
     end
   end
 
@@ -262,7 +270,7 @@ module lme_auction_read
   assign back_sell_qty = (back_level_tag_r.side == SIDE_SELL) ? back_qty_r
       : back_level_tag_r.both ? part_sell_r[back_level_tag_r.cursor] : '0;
 
-  // stage moves; a lookup goes out only while its index is sure to find room
+  // stage moves, with a lookup let out only while its index is sure to find room
   assign found_valid = found_count_r != '0;
   assign lookup_room = {1'b0, found_count_r} + (FOUND_W + 1)'(plan_valid_r && plan_lookup_r)
       + (FOUND_W + 1)'(flight_r && flight_lookup_r) + (FOUND_W + 1)'(back_r && back_lookup_r)

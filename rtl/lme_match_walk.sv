@@ -101,10 +101,10 @@ module lme_match_walk
       .o_rest_end   (time_rest_end)
   );
 
-  // pro-rata: the allocation unit has decided the order and its fill; the aggressor ends
-  // only at the level's last entry, because group orders after its last fill are still
-  // cancelled under cancel oldest. A fill step without an entry is a level of one order,
-  // which the price-time allocation gives the same fill.
+  // pro-rata, where the allocation unit names the order and its fill. The aggressor ends only
+  // at the level's last entry, because group orders after its last fill are still cancelled
+  // under cancel oldest. A fill step without an entry is a level of one order, which the
+  // price-time rule fills the same way.
   assign prorata = (ALLOC_MODE == ALLOC_PRO_RATA) && i_alloc.valid;
   assign rest_index = prorata ? i_alloc.index : i_ctx.order;
   assign alloc_fill = prorata ? i_alloc.rest_valid && !i_alloc.rest_cancel : time_fill;
