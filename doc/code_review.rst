@@ -256,8 +256,8 @@ Patterns in several files
      - fix or reason
    * - lme_match_pkg 128, 255, 264, lme_match_issue 57, 75, 171, lme_match_exec
        223-229, lme_match_walk 82, 307-308, lme_match_top_order 40-60,
-       lme_auction_walk 128-130, 249-258, 351-396, lme_auction_fill 106-164,
-       350-351, lme_auction_read 146-223
+       lme_auction_walk 128-130, 249-258, 351-396, lme_auction_fill 108-167,
+       353-354, lme_auction_read 146-226
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
@@ -509,12 +509,12 @@ Single findings
      - fixed
      - removed
    * - lme_auction_read.sv
-     - 275-277
+     - 278-280
      - The room test of the found queue added four counts in 32 bits.
      - fixed
      - added in FOUND_W + 1 bits
    * - lme_auction_read.sv
-     - 136, 269-271
+     - 136, 272-274
      - part_r held a whole position per cursor of which only the sell
        quantity was used, and the item's sell quantity was a nested
        conditional that the formatter spread over eleven lines.
@@ -522,7 +522,7 @@ Single findings
      - part_sell_r, and back_buy_qty and back_sell_qty assigned beside the
        stage moves
    * - lme_auction_read.sv
-     - 284-522
+     - 287-525
      - The control block also loads some twenty data registers that are not
        reset (key, hash, plan, flight, back and found stages, ready buffers),
        so their load enables take a term of i_rst_n. The step flags among
@@ -532,7 +532,7 @@ Single findings
      - Every use was read, and none takes a value loaded before its valid
        bit is set. The reset term is one input of each load enable.
    * - lme_auction_read.sv
-     - 449, 503-511
+     - 452, 506-514
      - The reader hands the price search the 32-bit quantity of the level
        record and does not look at its wide bit, so a level whose orders add
        up to more than 2\ :sup:`32` - 1 gives a wrapped quantity, and the
@@ -542,7 +542,7 @@ Single findings
        lvl_rec_t of lme_match_pkg and in the join of lme_match_enter, which
        are outside these files.
    * - lme_auction_fill.sv, lme_auction_read.sv
-     - fill 101-107, 144-148, read 164-170, 196-202
+     - fill 101-110, 147-151, read 164-173, 199-205
      - The summaries were turned to relative words by one WORDS-to-1
        multiplexer per bit and side, whose area grows with the square of
        WORDS. At 8,192 ticks (128 words) one turn took about 32,000 two-input

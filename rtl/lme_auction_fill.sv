@@ -99,12 +99,15 @@ module lme_auction_fill
   logic [1:0][WORDS-1:0] relative;
 
   // a summary turned so that bit i is the word i words past the base, one rotation in
-  // WORD_W stages rather than a multiplexer per word
+  // WORD_W stages rather than a multiplexer per word. The arguments are sized for the largest
+  // ladder, and a build reads only its own words.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [WORDS-1:0] relative_summary(summary_t summary, pos_t base_index);
     logic [2*WORDS-1:0] doubled;
     doubled = {summary[WORDS-1:0], summary[WORDS-1:0]};
-    return doubled[base_index[LADDER_W-1:6]+:WORDS];
+    return doubled[(WORD_W+1)'(base_index[LADDER_W-1:6])+:WORDS];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // next relative word in the walk direction with its summary bit set
   function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
