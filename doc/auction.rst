@@ -252,6 +252,10 @@ match_prorata_auction  as match_auction in the pro-rata build, whose allocation
                        unit takes no part in the uncross
 =====================  ==========================================================
 
+``auction_core_ladder_8192``, in the auction group, runs the same testbench on
+the largest ladder (8,192 ticks, 128 words a side) with 16 contexts on eight
+instruments.
+
 The uncross time is counted from the core cycle in which the INSTR_PHASE
 starts at the core to the auction record at the core's output, for the
 directed books, one uncross at a time and without enable gaps. In
