@@ -54,14 +54,14 @@ module lme_auction_fill
     READ_ORDER
   } read_e;
 
-  // scan of the fill cursor of one side
+  // bitmap scan of the fill cursor of one side
   typedef struct packed {
-    logic loaded;
-    logic started;
+    logic   loaded;
+    logic   started;
     rword_t word;
-    word_t [1:0] bits;
-    word_t [1:0] orig;
-  } scan_t;
+    word_t  remaining;
+    word_t  as_read;
+  } side_scan_t;
 
   // level and order under a fill cursor
   typedef struct packed {
@@ -85,43 +85,46 @@ module lme_auction_fill
   logic both_ended_r;
 
   // index 0 the buy side from the best bid down, 1 the sell side from the best ask up
-  scan_t [1:0] fill_scan_r;
+  side_scan_t [1:0] fill_scan_r;
   cursor_t [1:0] cursor_r;
   vol_t left_r;
 
   read_e read_nxt;
   logic both_ended_nxt;
-  scan_t [1:0] fill_scan_nxt;
+  side_scan_t [1:0] fill_scan_nxt;
   cursor_t [1:0] cursor_nxt;
   vol_t left_nxt;
   logic lookup_side_nxt;
+  logic [1:0][WORDS-1:0] start_relative;
+  logic [1:0][WORDS-1:0] relative;
 
-  // summary bit of a relative word
-  function automatic logic summary_bit(hdr_t hdr, side_e side, rword_t relative);
-    return hdr.summary[side][circular_word(widx_t'(relative), hdr.base_index, WORD_W)];
+  // a summary turned so that bit i is the word i words past the base, one rotation in
+  // WORD_W stages rather than a multiplexer per word. The arguments are sized for the largest
+  // ladder, and a build reads only its own words.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [WORDS-1:0] relative_summary(summary_t summary, pos_t base_index);
+    logic [2*WORDS-1:0] doubled;
+    doubled = {summary[WORDS-1:0], summary[WORDS-1:0]};
+    return doubled[(WORD_W+1)'(base_index[LADDER_W-1:6])+:WORDS];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // next relative word in the walk direction with a summary bit set on one of the sides
-  function automatic logic next_word(hdr_t hdr, logic [1:0] sides, logic started, rword_t from,
+  // next relative word in the walk direction with its summary bit set
+  function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
                                      logic up, output rword_t found);
     logic any;
-    logic [1:0] side_bits;
     any   = 1'b0;
     found = '0;
     if (up) begin
       for (int i = WORDS - 1; i >= 0; i--) begin
-        side_bits[0] = summary_bit(hdr, SIDE_BUY, rword_t'(i));
-        side_bits[1] = summary_bit(hdr, SIDE_SELL, rword_t'(i));
-        if (|(side_bits & sides) && (!started || rword_t'(i) > from)) begin
+        if (occupied[i] && (!started || rword_t'(i) > from)) begin
           any   = 1'b1;
           found = rword_t'(i);
         end
       end
     end else begin
       for (int i = 0; i < WORDS; i++) begin
-        side_bits[0] = summary_bit(hdr, SIDE_BUY, rword_t'(i));
-        side_bits[1] = summary_bit(hdr, SIDE_SELL, rword_t'(i));
-        if (|(side_bits & sides) && (!started || rword_t'(i) < from)) begin
+        if (occupied[i] && (!started || rword_t'(i) < from)) begin
           any   = 1'b1;
           found = rword_t'(i);
         end
@@ -141,10 +144,18 @@ module lme_auction_fill
     return mask;
   endfunction
 
+  // summaries by relative word, at the start and as the walk keeps them
+  for (genvar s = 0; s < 2; s++) begin : g_relative
+    assign start_relative[s] = relative_summary(i_start_hdr.summary[s], i_start_hdr.base_index);
+    assign relative[s] = relative_summary(i_hdr.summary[s], i_hdr.base_index);
+  end
+
   // words of the best bid and ask at the start
   always_comb begin
-    o_best_valid[SIDE_BUY] = next_word(i_start_hdr, 2'b01, 1'b0, '0, 1'b0, o_best_word[SIDE_BUY]);
-    o_best_valid[SIDE_SELL] = next_word(i_start_hdr, 2'b10, 1'b0, '0, 1'b1, o_best_word[SIDE_SELL]);
+    o_best_valid[SIDE_BUY] =
+        next_word(start_relative[SIDE_BUY], 1'b0, '0, 1'b0, o_best_word[SIDE_BUY]);
+    o_best_valid[SIDE_SELL] =
+        next_word(start_relative[SIDE_SELL], 1'b0, '0, 1'b1, o_best_word[SIDE_SELL]);
   end
 
   // prepare the next fill or stop step from the cursors and the data of the last step
@@ -260,7 +271,7 @@ module lme_auction_fill
         cur = cursor_r[side];
         up = side == SIDE_SELL;
         lookup_side_nxt = side;
-        bits = fill_scan_r[side].bits[side] & bound_mask(fill_scan_r[side].word, i_pos, up);
+        bits = fill_scan_r[side].remaining & bound_mask(fill_scan_r[side].word, i_pos, up);
         if (cur.level_valid) begin
           o_plan.ord_rd = 1'b1;
           o_plan.next_rd = 1'b1;
@@ -277,7 +288,7 @@ module lme_auction_fill
           o_request = 1'b1;
         end else if (fill_scan_r[side].loaded && bits != '0) begin
           bit_index = first_bit(bits, up);
-          fill_scan_nxt[side].bits[side][bit_index] = 1'b0;
+          fill_scan_nxt[side].remaining[bit_index] = 1'b0;
           cursor_nxt[side].pos = {fill_scan_r[side].word, bit_index};
           o_plan.bkt_rd = 1'b1;
           o_plan.key = {
@@ -288,14 +299,8 @@ module lme_auction_fill
           read_nxt = READ_LOOKUP;
           o_request = 1'b1;
         end else begin
-          found = next_word(
-            i_hdr,
-            (side == SIDE_BUY) ? 2'b01 : 2'b10,
-            fill_scan_r[side].started,
-            fill_scan_r[side].word,
-            up,
-            word
-          );
+          found = next_word(relative[side], fill_scan_r[side].started, fill_scan_r[side].word, up,
+                            word);
           fill_scan_nxt[side].word = word;
           fill_scan_nxt[side].started = 1'b1;
           circular = circular_word(widx_t'(word), i_hdr.base_index, WORD_W);
@@ -345,7 +350,7 @@ module lme_auction_fill
       o_step.writes.way_sel = way_select(cur.level_index, LEVEL_W);
       o_step.writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
       o_step.writes.way_data = '0;
-      bits = fill_scan_r[side].orig[side] & beyond_mask(cur.pos[5:0], up);
+      bits = fill_scan_r[side].as_read & beyond_mask(cur.pos[5:0], up);
       circular = circular_word(widx_t'(cur.pos[LADDER_W-1:6]), i_hdr.base_index, WORD_W);
       o_step.writes.bmp_wr = 1'b1;
       o_step.writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
@@ -397,8 +402,8 @@ module lme_auction_fill
         case (read_r)
           READ_WORD: begin
             fill_scan_r[lookup_side_r].loaded <= 1'b1;
-            fill_scan_r[lookup_side_r].bits[lookup_side_r] <= i_bmp_data[lookup_side_r];
-            fill_scan_r[lookup_side_r].orig[lookup_side_r] <= i_bmp_data[lookup_side_r];
+            fill_scan_r[lookup_side_r].remaining <= i_bmp_data[lookup_side_r];
+            fill_scan_r[lookup_side_r].as_read <= i_bmp_data[lookup_side_r];
           end
           READ_LOOKUP: begin
             cursor_r[lookup_side_r].found_valid <= 1'b1;
