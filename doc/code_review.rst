@@ -511,11 +511,15 @@ Single findings
      - open
      - not changed since the review
    * - lme_ram_sp.sv
-     - 150, 168
+     - 184, 202
      - read_r selects the output mux and is control state without a reset,
        because the wrapper has no reset port.
      - open
-     - not changed since the review
+     - It is loaded in every cycle from i_en and i_we, so it is known from
+       the first read on, and it selects read data only, which has no
+       meaning before the first read. No state change depends on it. A
+       reset port would change the ports of every user for no change in
+       behaviour.
    * - lme_ram_pdp.sv
      -
      - The flop limit 4096 repeats FLOP_MAX_BITS of the other two wrappers as a

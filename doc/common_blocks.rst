@@ -58,6 +58,26 @@ words x bits     lme_ram_sp          lme_ram_1r1w
 90 x 100         2 x 128x64          2 x 128x64
 ===============  ==================  ==================
 
+Address copies
+--------------
+
+A late address that reaches the pins of many macros through one gate is slow
+however the logic before it is built, because the gate drives the load of
+every pin. The tiles of a wrapper are therefore split into groups of at most
+eight (``RAM_GROUP_MACROS``), taken in order along the rows, and each group's
+address, enable and write enable pins are driven by a copy of their own. A
+group is ``ram_sp_groups(width, depth)`` of ``lme_ram_pkg``, which is one for
+flops, and ``ram_pdp_groups(width, depth)`` gives the same for the banks of
+``lme_ram_pdp``. A user that selects a read address late makes one copy of
+its select per group and passes them all, and the wrapper checks that their
+number is one or the group count.
+
+Copies are equal logic, which synthesis would merge again. Each copy is
+declared with the ``dont_touch`` attribute, so that it gets gates of its own
+back to registers or to wires declared with ``keep``. The ``keep`` wires
+mark where the copies begin, so that a copy repeats only the last select and
+not the logic before it.
+
 The models under ``rtl/macros/`` are written from the pin names of the
 platform's LEF and Liberty files. All enables and write masks are active high.
 The single-port model drives unknown read data after a write, because the
@@ -77,14 +97,24 @@ depends on what a macro drives after a write.
 port           dir        width                   meaning
 =============  =========  ======================  ==========================================
 i_clk          in         1                       clock
-i_en           in         1                       access enable; nothing is accessed when low
-i_we           in         1                       write when high, read when low
-i_addr         in         ADDR_W                  word address, below DEPTH
+i_en           in         COPIES                  access enable; nothing is accessed when low
+i_we           in         COPIES                  write when high, read when low
+i_addr         in         COPIES x ADDR_W         word address, below DEPTH
 i_wdata        in         WIDTH                   write data
 o_rdata        out        WIDTH                   read data, from the cycle after the read
 =============  =========  ======================  ==========================================
 
-``ADDR_W`` is ``$clog2(DEPTH)``, and at least 1. The block has no reset.
+``ADDR_W`` is ``$clog2(DEPTH)``, and at least 1. ``COPIES`` is 1 (the
+default) or the group count. With one copy and more than one group, the
+wrapper declares the copies itself from the one port, so that synthesis
+repeats the user's select for each group. With a copy per group, copy ``g``
+drives group ``g``, and copy 0 also sets the output mux. The copies must be
+equal, which the wrapper asserts.
+
+The block has no reset. The flag of the output mux (``read_r``) is loaded in
+every cycle from ``i_en`` and ``i_we``, so it is known from the first read
+on, and it selects read data only, which has no meaning before the first
+read.
 
 lme_ram_1r1w
 ------------
@@ -139,7 +169,7 @@ i_rst_n        in         1                       synchronous reset, active low
 i_en           in         1                       advance enable; no state changes and no bank is
                                                   accessed while low
 i_rd_valid     in         1                       read request
-i_rd_addr      in         ADDR_W                  read address
+i_rd_addr      in         ADDR_COPIES x ADDR_W    read address, one equal copy per group
 o_rd_data      out        WIDTH                   read data, in the enabled cycle after the read
 i_wr_valid     in         1                       write request
 i_wr_addr      in         ADDR_W                  write address
@@ -154,7 +184,17 @@ WIDTH                   32         data width
 DEPTH                   64         words; each bank holds (DEPTH + 1) / 2
 WB_DEPTH                4          write buffer entries that ``o_hold`` counts
 HOLD_MARGIN             2          1 to WB_DEPTH
+ADDR_COPIES             1          1, or ``ram_pdp_groups(WIDTH, DEPTH)``
 ======================  =========  ============================================
+
+A group spans the same tiles of both banks. Each group of each bank has its
+own final select: the read address when the bank is read, else the write
+address, with the enable and write enable to match. The write side of a bank
+comes from registers alone. A bank with buffered entries writes its oldest
+one, and a bank without them writes the staged write when it is for that
+bank. Copy 0 of the read address also drives the bank choice and the
+forwarding compares. With one copy and several groups, the one read address
+drives the select of every group.
 
 The buffer only grows in a cycle with both a read and a write to the same
 bank, by one entry at most. If every read and every write hit the even bank,
@@ -180,8 +220,10 @@ a reset are lost.
 
 The module asserts that a write that needs the buffer always finds an entry
 (no overflow), that no two buffer entries share an address, that the entry
-count matches the valid bits and that no bank is given two accesses in one
-cycle. The absence of stale reads follows from the unique entries and the
+count matches the valid bits, that no bank is given two accesses in one
+cycle, that each bank's write enable is exactly the drain or direct write
+that the buffer logic places, and that the read address copies agree on
+every read. The absence of stale reads follows from the unique entries and the
 forwarding order, and is checked against a reference model in the testbench.
 
 FIFOs
@@ -395,4 +437,5 @@ reset are reset in mid-traffic and accessed in the first cycle after it. The
 ``lme_ram_pdp`` test runs every read and every write on the even bank at one
 of each per cycle for thousands of cycles, with the user seeing ``o_hold``
 ``HOLD_MARGIN - 1`` cycles late, and reads back every written address at the
-end.
+end. ``common_ram_pdp_groups`` runs the same test on 16,384 words of 166 bits,
+three groups of tiles in each bank, with three read address copies.

@@ -5,18 +5,19 @@ module lme_ram_pdp
     parameter  int DEPTH       = 64,
     parameter  int WB_DEPTH    = 4,
     parameter  int HOLD_MARGIN = 2,
+    parameter  int ADDR_COPIES = 1,
     localparam int ADDR_W      = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input  logic              i_clk,
-    input  logic              i_rst_n,
-    input  logic              i_en,
-    input  logic              i_rd_valid,
-    input  logic [ADDR_W-1:0] i_rd_addr,
-    output logic [ WIDTH-1:0] o_rd_data,
-    input  logic              i_wr_valid,
-    input  logic [ADDR_W-1:0] i_wr_addr,
-    input  logic [ WIDTH-1:0] i_wr_data,
-    output logic              o_hold
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_en,
+    input  logic                               i_rd_valid,
+    input  logic [ADDR_COPIES-1:0][ADDR_W-1:0] i_rd_addr,
+    output logic [      WIDTH-1:0]             o_rd_data,
+    input  logic                               i_wr_valid,
+    input  logic [     ADDR_W-1:0]             i_wr_addr,
+    input  logic [      WIDTH-1:0]             i_wr_data,
+    output logic                               o_hold
 );
 
   localparam int BANKS = 2;
@@ -30,6 +31,7 @@ module lme_ram_pdp
   localparam int HOLD_LEVEL = WB_DEPTH - HOLD_MARGIN;
   // the limit of lme_ram_sp, below which a bank is built from flops
   localparam bit FLOP_BANKS = ram_uses_flops(WIDTH, BANK_DEPTH);
+  localparam int GROUPS = ram_pdp_groups(WIDTH, DEPTH);
 
   // write stage
   // a write is registered before it reaches a bank, so that the user's late write
@@ -77,16 +79,40 @@ module lme_ram_pdp
   logic [ENTRIES-1:0] read_hit;
 
   // bank ports
+  logic [BANKS-1:0] bank_write;
   logic [BANKS-1:0] bank_en;
   logic [BANKS-1:0] bank_we;
-  // address and data ports of macro banks only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [BANK_ADDR_W-1:0] bank_addr[BANKS];
-  logic [WIDTH-1:0] bank_wdata[BANKS];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [WIDTH-1:0] bank_rdata[BANKS];
 
-  assign read_bank  = i_rd_addr[0];
+  // read address and request as the groups of tiles take them
+  logic [ADDR_W-1:0] read_addr;
+  logic [GROUPS-1:0][ADDR_W-1:0] group_read_addr;
+  logic group_read_valid;
+
+  assign read_addr = i_rd_addr[0];
+
+  if (GROUPS > 1 && ADDR_COPIES == 1) begin : g_shared_read
+    // the groups' copies of the bank select stop at these wires, rather than each
+    // copying the user's read logic
+    (* keep *) logic [ADDR_W-1:0] addr_kept;
+    (* keep *) logic valid_kept;
+
+    assign addr_kept = i_rd_addr[0];
+    assign valid_kept = i_rd_valid;
+    assign group_read_addr = {GROUPS{addr_kept}};
+    assign group_read_valid = valid_kept;
+  end else if (GROUPS > 1) begin : g_copied_read
+    (* keep *) logic valid_kept;
+
+    assign valid_kept = i_rd_valid;
+    assign group_read_addr = i_rd_addr;
+    assign group_read_valid = valid_kept;
+  end else begin : g_single_read
+    assign group_read_addr = i_rd_addr[0];
+    assign group_read_valid = i_rd_valid;
+  end
+
+  assign read_bank  = read_addr[0];
   assign write_bank = stage_addr_r[0];
   assign bank_read  = i_rd_valid ? (BANKS'(1) << read_bank) : BANKS'(0);
 
@@ -120,7 +146,7 @@ module lme_ram_pdp
   always_comb begin
     for (int i = 0; i < ENTRIES; i++) begin
       write_hit[i] = entry_valid_r[i] && (entry_addr_r[i] == stage_addr_r) && !drain_entries[i];
-      read_hit[i]  = entry_valid_r[i] && (entry_addr_r[i] == i_rd_addr);
+      read_hit[i]  = entry_valid_r[i] && (entry_addr_r[i] == read_addr);
     end
     write_direct = i_en && stage_valid_r && !bank_pending[write_bank]
         && !(i_rd_valid && (read_bank == write_bank));
@@ -149,9 +175,9 @@ module lme_ram_pdp
   always_comb begin
     forward_nxt = 1'b1;
     forward_data_nxt = i_wr_data;
-    if (!(i_wr_valid && (i_wr_addr == i_rd_addr))) begin
+    if (!(i_wr_valid && (i_wr_addr == read_addr))) begin
       forward_data_nxt = stage_data_r;
-      if (!(stage_valid_r && (stage_addr_r == i_rd_addr))) begin
+      if (!(stage_valid_r && (stage_addr_r == read_addr))) begin
         forward_nxt = |read_hit;
         forward_data_nxt = '0;
         for (int i = 0; i < ENTRIES; i++) begin
@@ -209,61 +235,88 @@ module lme_ram_pdp
   end
 
   // bank access
+  // a read takes its bank, and a bank that is not read writes its oldest pending entry, or
+  // else the staged write when it is for that bank, so the write side comes from registers
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
-      bank_en[b] = 1'b0;
-      bank_we[b] = 1'b0;
-      bank_addr[b] = '0;
-      bank_wdata[b] = stage_data_r;
-      if (i_en && bank_read[b]) begin
-        bank_en[b]   = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'({1'b0, i_rd_addr} >> 1);
-      end else if (drain[b]) begin
-        bank_en[b] = 1'b1;
-        bank_we[b] = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'({1'b0, drain_addr[b]} >> 1);
-        bank_wdata[b] = drain_data[b];
-      end else if (write_direct && (write_bank == 1'(b))) begin
-        bank_en[b]   = 1'b1;
-        bank_we[b]   = 1'b1;
-        bank_addr[b] = BANK_ADDR_W'({1'b0, stage_addr_r} >> 1);
-      end
+      bank_write[b] = bank_pending[b] || (stage_valid_r && (write_bank == 1'(b)));
+      bank_en[b] = i_en && (bank_read[b] || bank_write[b]);
+      bank_we[b] = i_en && !bank_read[b] && bank_write[b];
     end
   end
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    logic [BANK_ADDR_W-1:0] write_addr;
+    logic [WIDTH-1:0] write_data;
+
+    assign write_addr = BANK_ADDR_W'({1'b0, bank_pending[b] ? drain_addr[b] : stage_addr_r} >> 1);
+    assign write_data = bank_pending[b] ? drain_data[b] : stage_data_r;
+
     if (FLOP_BANKS) begin : g_flops
       // a bank of flops reads at the read address itself, so that the late read address
-      // skips the bank's address mux; a pending entry means that any write here is a drain
+      // skips the bank's address mux
       logic [WIDTH-1:0] mem_r[BANK_DEPTH];
       logic [WIDTH-1:0] rdata_r;
-      logic [BANK_ADDR_W-1:0] write_addr;
-      logic [WIDTH-1:0] write_data;
-
-      assign write_addr = BANK_ADDR_W'({1'b0, bank_pending[b] ? drain_addr[b] : stage_addr_r} >> 1);
-      assign write_data = bank_pending[b] ? drain_data[b] : stage_data_r;
 
       always_ff @(posedge i_clk) begin
         if (bank_en[b] && bank_we[b]) begin
           mem_r[write_addr] <= write_data;
         end
         if (i_en && bank_read[b]) begin
-          rdata_r <= mem_r[BANK_ADDR_W'({1'b0, i_rd_addr} >> 1)];
+          rdata_r <= mem_r[BANK_ADDR_W'({1'b0, read_addr} >> 1)];
         end
       end
 
       assign bank_rdata[b] = rdata_r;
 
     end else begin : g_macros
+      logic [GROUPS-1:0] group_en;
+      logic [GROUPS-1:0] group_we;
+      logic [GROUPS-1:0][BANK_ADDR_W-1:0] group_addr;
+      // the groups' copies stop at the write side rather than each copying the buffer logic
+      (* keep *) logic write_kept;
+      (* keep *) logic [BANK_ADDR_W-1:0] write_addr_kept;
+
+      assign write_kept = bank_write[b];
+      assign write_addr_kept = write_addr;
+
+      // each group of tiles takes its own copy of the final select
+      for (genvar g = 0; g < GROUPS; g++) begin : g_group
+        logic read;
+        logic [BANK_ADDR_W-1:0] read_word;
+
+        assign read = group_read_valid && (group_read_addr[g][0] == 1'(b));
+        assign read_word = BANK_ADDR_W'({1'b0, group_read_addr[g]} >> 1);
+
+        if (GROUPS > 1) begin : g_apart
+          // the copies are equal, and kept apart so that no gate drives every tile
+          (* dont_touch = "true" *) logic en;
+          (* dont_touch = "true" *) logic we;
+          (* dont_touch = "true" *) logic [BANK_ADDR_W-1:0] addr;
+
+          assign en = i_en && (read || write_kept);
+          assign we = i_en && !read && write_kept;
+          assign addr = read ? read_word : write_addr_kept;
+          assign group_en[g] = en;
+          assign group_we[g] = we;
+          assign group_addr[g] = addr;
+        end else begin : g_whole
+          assign group_en[g] = i_en && (read || write_kept);
+          assign group_we[g] = i_en && !read && write_kept;
+          assign group_addr[g] = read ? read_word : write_addr_kept;
+        end
+      end
+
       lme_ram_sp #(
-          .WIDTH(WIDTH),
-          .DEPTH(BANK_DEPTH)
+          .WIDTH (WIDTH),
+          .DEPTH (BANK_DEPTH),
+          .COPIES(GROUPS)
       ) u_bank (
           .i_clk  (i_clk),
-          .i_en   (bank_en[b]),
-          .i_we   (bank_we[b]),
-          .i_addr (bank_addr[b]),
-          .i_wdata(bank_wdata[b]),
+          .i_en   (group_en),
+          .i_we   (group_we),
+          .i_addr (group_addr),
+          .i_wdata(write_data),
           .o_rdata(bank_rdata[b])
       );
     end
@@ -293,6 +346,23 @@ module lme_ram_pdp
   a_bank_single_access :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(write_direct && drain[write_bank]) && !(write_direct && bank_read[write_bank]));
+
+  // the banks' write enables are exactly the writes that the buffer logic places
+  for (genvar b = 0; b < BANKS; b++) begin : g_write_check
+    a_bank_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        bank_we[b] == (drain[b] || (write_direct && (write_bank == 1'(b)))));
+  end
+
+  for (genvar k = 1; k < ADDR_COPIES; k++) begin : g_copy_check
+    a_copies_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_rd_valid |-> i_rd_addr[k] == i_rd_addr[0]);
+  end
+
+  if (ADDR_COPIES != 1 && ADDR_COPIES != GROUPS) begin : g_bad_copies
+    $error("lme_ram_pdp: ADDR_COPIES must be 1 or %0d", GROUPS);
+  end
 
   if (HOLD_MARGIN < 1 || HOLD_MARGIN > WB_DEPTH) begin : g_bad_margin
     $error("lme_ram_pdp: HOLD_MARGIN must be between 1 and WB_DEPTH");

@@ -7,6 +7,9 @@ package lme_ram_pkg;
   // so that a slightly denser macro does not win at the price of many tiles
   localparam int RAM_TILE_OVERHEAD = 10000;
 
+  // macros behind one copy of a late address, enable or write enable
+  localparam int RAM_GROUP_MACROS = 8;
+
   localparam int RAM_SP_MACROS = 6;
   localparam int RAM_RF_MACROS = 3;
 
@@ -75,6 +78,28 @@ package lme_ram_pkg;
       end
     end
     return best;
+  endfunction
+
+  function automatic int ram_sp_tiles(int width, int depth);
+    int macro;
+    macro = ram_pick_macro(RAM_SINGLE_PORT, width, depth);
+    return ((width + ram_tile_width(RAM_SINGLE_PORT, macro) - 1)
+        / ram_tile_width(RAM_SINGLE_PORT, macro))
+        * ((depth + ram_tile_depth(RAM_SINGLE_PORT, macro) - 1)
+        / ram_tile_depth(RAM_SINGLE_PORT, macro));
+  endfunction
+
+  // groups of at most RAM_GROUP_MACROS tiles, each driven by its own copy of the port
+  function automatic int ram_sp_groups(int width, int depth);
+    if (ram_uses_flops(width, depth)) begin
+      return 1;
+    end
+    return (ram_sp_tiles(width, depth) + RAM_GROUP_MACROS - 1) / RAM_GROUP_MACROS;
+  endfunction
+
+  // a group of lme_ram_pdp spans the same tiles of both banks
+  function automatic int ram_pdp_groups(int width, int depth);
+    return ram_sp_groups(width, (depth + 1) / 2);
   endfunction
 
 endpackage

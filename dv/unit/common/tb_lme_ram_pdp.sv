@@ -3,6 +3,7 @@ module tb_lme_ram_pdp #(
     parameter int DEPTH       = 64,
     parameter int WB_DEPTH    = 4,
     parameter int HOLD_MARGIN = 2,
+    parameter int COPIES      = 1,
     parameter int CYCLES      = 20000
 );
 
@@ -28,13 +29,14 @@ module tb_lme_ram_pdp #(
       .WIDTH      (WIDTH),
       .DEPTH      (DEPTH),
       .WB_DEPTH   (WB_DEPTH),
-      .HOLD_MARGIN(HOLD_MARGIN)
+      .HOLD_MARGIN(HOLD_MARGIN),
+      .ADDR_COPIES(COPIES)
   ) u_dut (
       .i_clk     (clk),
       .i_rst_n   (rst_n),
       .i_en      (en),
       .i_rd_valid(rd_valid),
-      .i_rd_addr (rd_addr),
+      .i_rd_addr ({COPIES{rd_addr}}),
       .o_rd_data (rd_data),
       .i_wr_valid(wr_valid),
       .i_wr_addr (wr_addr),
