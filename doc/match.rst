@@ -237,6 +237,15 @@ The read data of every book RAM reach the execute stage and the auction walk
 as one ``book_rd_t`` record, with the fields ``hdr``, ``ord``, ``next``,
 ``prev``, ``lvl``, ``way`` and ``bmp``.
 
+A RAM that spans more than eight macros takes its read address as one copy
+per group of macros (the Common blocks document, Address copies). The issue
+stage makes each copy from the addresses of the context registers and the
+one-hot grant, and each copy of the order address takes the allocation
+unit's order as the plan does. At the equities sizes the order store takes
+eight copies, the level records three, and the header and the two link RAMs
+two each. At the futures sizes the order store takes four, and the level
+records and the header two each. The other RAMs take one.
+
 A step issues only when ``i_core_en`` is high, the init sweep has ended and no
 wrapper raises ``o_hold``. While a hold is up, the step already in the execute
 stage completes, and the wrappers drain their write buffers because no reads

@@ -47,6 +47,15 @@ module lme_match
       ? ((SWEEP_ORDERS > NUM_INSTRUMENTS) ? SWEEP_ORDERS : NUM_INSTRUMENTS)
       : ((BUCKETS > NUM_INSTRUMENTS) ? BUCKETS : NUM_INSTRUMENTS);
   localparam int SWEEP_W = $clog2(SWEEP_LEN + 1);
+  localparam int BMP_W = INSTR_IDX_W + WORD_W;
+
+  // read address copies of each RAM, one per group of macros
+  localparam int HDR_COPIES = lme_ram_pkg::ram_pdp_groups($bits(hdr_t), HDR_DEPTH);
+  localparam int ORD_COPIES = lme_ram_pkg::ram_pdp_groups($bits(ord_rec_t), NUM_ORDERS / 2);
+  localparam int LINK_COPIES = lme_ram_pkg::ram_pdp_groups(ORDER_W, NUM_ORDERS);
+  localparam int LVL_COPIES = lme_ram_pkg::ram_pdp_groups($bits(lvl_rec_t), NUM_LEVELS);
+  localparam int BKT_COPIES = lme_ram_pkg::ram_pdp_groups($bits(way_t), BUCKETS);
+  localparam int BMP_COPIES = lme_ram_pkg::ram_pdp_groups(WORD_TICKS, BMP_DEPTH);
 
   // contexts
   ctx_t [NUM_CONTEXTS-1:0] ctx_q;
@@ -63,6 +72,13 @@ module lme_match
   // step pipeline
   plan_t issue_plan;
   plan_t plan;
+  logic [HDR_COPIES-1:0][HDR_W-1:0] hdr_rd_addr;
+  logic [ORD_COPIES-1:0][ORDER_W-1:0] issue_ord_addr;
+  logic [ORD_COPIES-1:0][ORDER_W-1:0] ord_rd_addr;
+  logic [LINK_COPIES-1:0][ORDER_W-1:0] link_rd_addr;
+  logic [LVL_COPIES-1:0][LEVEL_W-1:0] lvl_rd_addr;
+  logic [BUCKET_RAMS-1:0][BKT_COPIES-1:0][BUCKET_W-1:0] bkt_rd_addr;
+  logic [1:0][BMP_COPIES-1:0][BMP_W-1:0] bmp_rd_addr;
   logic [NUM_CONTEXTS-1:0] alloc_wait;
   logic alloc_use;
   logic alloc_needs;
@@ -195,12 +211,25 @@ module lme_match
       .NUM_ORDERS     (NUM_ORDERS),
       .NUM_LEVELS     (NUM_LEVELS),
       .LADDER_TICKS   (LADDER_TICKS),
-      .NUM_CONTEXTS   (NUM_CONTEXTS)
+      .NUM_CONTEXTS   (NUM_CONTEXTS),
+      .HDR_COPIES     (HDR_COPIES),
+      .ORD_COPIES     (ORD_COPIES),
+      .LINK_COPIES    (LINK_COPIES),
+      .LVL_COPIES     (LVL_COPIES),
+      .BKT_COPIES     (BKT_COPIES),
+      .BMP_COPIES     (BMP_COPIES)
   ) u_issue (
       .i_ctx         (ctx_q),
       .i_grant_index (grant_index),
+      .i_grant       (grant),
       .i_auction_plan(auction_plan),
-      .o_plan        (issue_plan)
+      .o_plan        (issue_plan),
+      .o_hdr_addr    (hdr_rd_addr),
+      .o_ord_addr    (issue_ord_addr),
+      .o_link_addr   (link_rd_addr),
+      .o_lvl_addr    (lvl_rd_addr),
+      .o_bkt_addr    (bkt_rd_addr),
+      .o_bmp_addr    (bmp_rd_addr)
   );
 
   // pro-rata build: a fill step reads the order that the allocation unit names
@@ -245,6 +274,17 @@ module lme_match
       plan.fill = 1'b0;
       plan.ord_rd = 1'b0;
       plan.next_rd = 1'b0;
+    end
+  end
+
+  // the order store's copies take the allocation unit's order as the plan does
+  for (genvar k = 0; k < ORD_COPIES; k++) begin : g_ord_addr
+    if (ORD_COPIES > 1) begin : g_apart
+      (* dont_touch = "true" *) logic [ORDER_W-1:0] copy;
+      assign copy = alloc_use ? alloc_entry.index[ORDER_W-1:0] : issue_ord_addr[k];
+      assign ord_rd_addr[k] = copy;
+    end else begin : g_one
+      assign ord_rd_addr[k] = alloc_use ? alloc_entry.index[ORDER_W-1:0] : issue_ord_addr[k];
     end
   end
 
@@ -429,14 +469,15 @@ module lme_match
 
   // book header
   lme_ram_pdp #(
-      .WIDTH($bits(hdr_t)),
-      .DEPTH(HDR_DEPTH)
+      .WIDTH      ($bits(hdr_t)),
+      .DEPTH      (HDR_DEPTH),
+      .ADDR_COPIES(HDR_COPIES)
   ) u_hdr (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (ram_en),
       .i_rd_valid(issue && plan.hdr_rd),
-      .i_rd_addr (HDR_W'(grant_ctx.msg.instrument)),
+      .i_rd_addr (hdr_rd_addr),
       .o_rd_data (hdr_data),
       .i_wr_valid((ex_valid_r && writes.hdr_wr) || (sweeping_r && 32'(sweep_r) < NUM_INSTRUMENTS)),
       .i_wr_addr (sweeping_r ? HDR_W'(sweep_r) : HDR_W'(ex_ctx.msg.instrument)),
@@ -446,14 +487,15 @@ module lme_match
 
   // order records
   lme_ostore #(
-      .WIDTH($bits(ord_rec_t)),
-      .DEPTH(NUM_ORDERS)
+      .WIDTH      ($bits(ord_rec_t)),
+      .DEPTH      (NUM_ORDERS),
+      .ADDR_COPIES(ORD_COPIES)
   ) u_ord (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_en         (ram_en),
       .i_rd_valid   (issue && plan.ord_rd),
-      .i_rd_addr    (plan.ord_addr[ORDER_W-1:0]),
+      .i_rd_addr    (ord_rd_addr),
       .o_rd_data    (ord_data),
       .i_wr_valid   (ex_valid_r && writes.ord_wr),
       .i_wr_addr    (writes.ord_addr[ORDER_W-1:0]),
@@ -466,14 +508,15 @@ module lme_match
 
   // level queue links
   lme_ram_pdp #(
-      .WIDTH(ORDER_W),
-      .DEPTH(NUM_ORDERS)
+      .WIDTH      (ORDER_W),
+      .DEPTH      (NUM_ORDERS),
+      .ADDR_COPIES(LINK_COPIES)
   ) u_next (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (ram_en),
       .i_rd_valid(issue && plan.next_rd),
-      .i_rd_addr (plan.link_addr[ORDER_W-1:0]),
+      .i_rd_addr (link_rd_addr),
       .o_rd_data (next_data),
       .i_wr_valid(ex_valid_r && writes.next_wr),
       .i_wr_addr (writes.next_addr[ORDER_W-1:0]),
@@ -482,14 +525,15 @@ module lme_match
   );
 
   lme_ram_pdp #(
-      .WIDTH(ORDER_W),
-      .DEPTH(NUM_ORDERS)
+      .WIDTH      (ORDER_W),
+      .DEPTH      (NUM_ORDERS),
+      .ADDR_COPIES(LINK_COPIES)
   ) u_prev (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (ram_en),
       .i_rd_valid(issue && plan.prev_rd),
-      .i_rd_addr (plan.link_addr[ORDER_W-1:0]),
+      .i_rd_addr (link_rd_addr),
       .o_rd_data (prev_data),
       .i_wr_valid(ex_valid_r && writes.prev_wr),
       .i_wr_addr (writes.prev_addr[ORDER_W-1:0]),
@@ -499,14 +543,15 @@ module lme_match
 
   // level records
   lme_ram_pdp #(
-      .WIDTH($bits(lvl_rec_t)),
-      .DEPTH(NUM_LEVELS)
+      .WIDTH      ($bits(lvl_rec_t)),
+      .DEPTH      (NUM_LEVELS),
+      .ADDR_COPIES(LVL_COPIES)
   ) u_lvl (
       .i_clk     (i_clk),
       .i_rst_n   (i_rst_n),
       .i_en      (ram_en),
       .i_rd_valid(issue && plan.lvl_rd),
-      .i_rd_addr (plan.lvl_addr[LEVEL_W-1:0]),
+      .i_rd_addr (lvl_rd_addr),
       .o_rd_data (lvl_data),
       .i_wr_valid(ex_valid_r && writes.lvl_wr),
       .i_wr_addr (writes.lvl_addr[LEVEL_W-1:0]),
@@ -518,14 +563,15 @@ module lme_match
   for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bucket
     for (genvar w = 0; w < WAYS; w++) begin : g_way
       lme_ram_pdp #(
-          .WIDTH($bits(way_t)),
-          .DEPTH(BUCKETS)
+          .WIDTH      ($bits(way_t)),
+          .DEPTH      (BUCKETS),
+          .ADDR_COPIES(BKT_COPIES)
       ) u_way (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .i_en(ram_en),
           .i_rd_valid(issue && plan.bkt_rd),
-          .i_rd_addr(plan.bkt_addr[r][BUCKET_W-1:0]),
+          .i_rd_addr(bkt_rd_addr[r]),
           .o_rd_data(way_data[r][w]),
           .i_wr_valid((ex_valid_r && writes.way_wr && (writes.way_sel == 3'(r * WAYS + w)))
                       || (sweeping_r && 32'(sweep_r) < BUCKETS)),
@@ -539,14 +585,15 @@ module lme_match
   // bitmap words, one wrapper per side, addressed by instrument and circular word
   for (genvar s = 0; s < 2; s++) begin : g_bmp
     lme_ram_pdp #(
-        .WIDTH(WORD_TICKS),
-        .DEPTH(BMP_DEPTH)
+        .WIDTH      (WORD_TICKS),
+        .DEPTH      (BMP_DEPTH),
+        .ADDR_COPIES(BMP_COPIES)
     ) u_bmp (
         .i_clk(i_clk),
         .i_rst_n(i_rst_n),
         .i_en(ram_en),
         .i_rd_valid(issue && plan.bmp_rd[s]),
-        .i_rd_addr({plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]}),
+        .i_rd_addr(bmp_rd_addr[s]),
         .o_rd_data(bmp_data[s]),
         .i_wr_valid(ex_valid_r && writes.bmp_wr && writes.bmp_addr[WORD_W] == 1'(s)),
         .i_wr_addr({writes.bmp_addr[WORD_W+1+:INSTR_IDX_W], writes.bmp_addr[WORD_W-1:0]}),
@@ -616,6 +663,37 @@ module lme_match
 
   a_issue_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !hold);
+
+  // every copy of a read address is the address of the plan
+  a_header_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && plan.hdr_rd
+      |-> hdr_rd_addr == {HDR_COPIES{HDR_W'(grant_ctx.msg.instrument)}});
+
+  a_order_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && plan.ord_rd
+      |-> ord_rd_addr == {ORD_COPIES{plan.ord_addr[ORDER_W-1:0]}});
+
+  a_link_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && (plan.next_rd || plan.prev_rd)
+      |-> link_rd_addr == {LINK_COPIES{plan.link_addr[ORDER_W-1:0]}});
+
+  a_level_copies_agree :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && plan.lvl_rd
+      |-> lvl_rd_addr == {LVL_COPIES{plan.lvl_addr[LEVEL_W-1:0]}});
+
+  for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bkt_check
+    a_bucket_copies_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && plan.bkt_rd
+        |-> bkt_rd_addr[r] == {BKT_COPIES{plan.bkt_addr[r][BUCKET_W-1:0]}});
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_bmp_check
+    a_bitmap_copies_agree :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && plan.bmp_rd[s]
+        |-> bmp_rd_addr[s] == {BMP_COPIES{
+        plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]
+    }});
+  end
 
   if (NUM_PARTICIPANTS < 1 || LADDER_TICKS < 2 * WORD_TICKS) begin : g_size
     $error("lme_match: unsupported size");

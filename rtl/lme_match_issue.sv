@@ -7,23 +7,42 @@ module lme_match_issue
     parameter  int NUM_LEVELS      = 16384,
     parameter  int LADDER_TICKS    = 2048,
     parameter  int NUM_CONTEXTS    = 8,
+    // read address copies of each RAM, one per group of macros
+    parameter  int HDR_COPIES      = 1,
+    parameter  int ORD_COPIES      = 1,
+    parameter  int LINK_COPIES     = 1,
+    parameter  int LVL_COPIES      = 1,
+    parameter  int BKT_COPIES      = 1,
+    parameter  int BMP_COPIES      = 1,
     localparam int ORDER_W         = $clog2(NUM_ORDERS),
+    localparam int LEVEL_W         = $clog2(NUM_LEVELS),
+    localparam int BUCKET_W        = $clog2(NUM_LEVELS / 8),
+    localparam int INSTR_IDX_W     = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1,
+    localparam int BMP_W           = INSTR_IDX_W + $clog2(LADDER_TICKS / WORD_TICKS),
     localparam int CTX_W           = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1
 ) (
     // the issue reads only the fields that address the step
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_t  [NUM_CONTEXTS-1:0] i_ctx,
+    input  ctx_t  [NUM_CONTEXTS-1:0]                                    i_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [       CTX_W-1:0] i_grant_index,
-    input  plan_t                    i_auction_plan,
-    output plan_t                    o_plan
+    input  logic  [       CTX_W-1:0]                                    i_grant_index,
+    input  logic  [NUM_CONTEXTS-1:0]                                    i_grant,
+    input  plan_t                                                       i_auction_plan,
+    output plan_t                                                       o_plan,
+    output logic  [  HDR_COPIES-1:0][INSTR_IDX_W-1:0]                   o_hdr_addr,
+    output logic  [  ORD_COPIES-1:0][    ORDER_W-1:0]                   o_ord_addr,
+    output logic  [ LINK_COPIES-1:0][    ORDER_W-1:0]                   o_link_addr,
+    output logic  [  LVL_COPIES-1:0][    LEVEL_W-1:0]                   o_lvl_addr,
+    output logic  [ BUCKET_RAMS-1:0][ BKT_COPIES-1:0][BUCKET_W-1:0]     o_bkt_addr,
+    output logic  [           1:0][ BMP_COPIES-1:0][   BMP_W-1:0]       o_bmp_addr
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
   localparam int WORD_W = $clog2(WORDS);
-  localparam int BUCKET_W = $clog2(NUM_LEVELS / 8);
-  localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
+  // widest read address, the width of the copies' select
+  localparam int FIELD_W = (ORDER_W > LEVEL_W) ? ((ORDER_W > BMP_W) ? ORDER_W : BMP_W)
+      : ((LEVEL_W > BMP_W) ? LEVEL_W : BMP_W);
   localparam logic [LADDER_W-1:0] LAST_POS = LADDER_W'(LADDER_TICKS - 1);
 
   function automatic bidx_t bucket_of(key_t k, logic [31:0] mul);
@@ -40,9 +59,31 @@ module lme_match_issue
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the read address of the granted context; the grant is one-hot
+  function automatic logic [FIELD_W-1:0] granted(logic [NUM_CONTEXTS-1:0] grant,
+                                                 logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] fields);
+    logic [FIELD_W-1:0] pick;
+    pick = '0;
+    for (int c = 0; c < NUM_CONTEXTS; c++) begin
+      pick = pick | ({FIELD_W{grant[c]}} & fields[c]);
+    end
+    return pick;
+  endfunction
+
   // one plan per context from its own registers, so that the grant selects a finished plan
   // and the bucket hash stays off the arbiter's path
   plan_t [NUM_CONTEXTS-1:0] plans;
+
+  // read addresses of each context, where the copies of the select begin
+  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] hdr_field;
+  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] ord_field;
+  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] link_field;
+  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] lvl_field;
+  (* keep *) logic [BUCKET_RAMS-1:0][NUM_CONTEXTS-1:0][FIELD_W-1:0] bkt_field;
+  (* keep *) logic [1:0][NUM_CONTEXTS-1:0][FIELD_W-1:0] bmp_field;
+  (* keep *) logic [NUM_CONTEXTS-1:0] grant;
+
+  assign grant = i_grant;
 
   for (genvar c = 0; c < NUM_CONTEXTS; c++) begin : g_ctx
     // a plan reads only the fields of the walk and the message it needs
@@ -289,6 +330,18 @@ module lme_match_issue
     end
 
     assign plans[c] = plan;
+    assign hdr_field[c] = FIELD_W'(ctx.msg.instrument[INSTR_IDX_W-1:0]);
+    assign ord_field[c] = FIELD_W'(plan.ord_addr[ORDER_W-1:0]);
+    assign link_field[c] = FIELD_W'(plan.link_addr[ORDER_W-1:0]);
+    assign lvl_field[c] = FIELD_W'(plan.lvl_addr[LEVEL_W-1:0]);
+    for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bkt
+      assign bkt_field[r][c] = FIELD_W'(plan.bkt_addr[r][BUCKET_W-1:0]);
+    end
+    for (genvar s = 0; s < 2; s++) begin : g_bmp
+      assign bmp_field[s][c] = FIELD_W'({
+        plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]
+      });
+    end
   end
 
   always_comb begin
@@ -296,6 +349,73 @@ module lme_match_issue
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
       if (i_grant_index == CTX_W'(c)) begin
         o_plan = o_plan | plans[c];
+      end
+    end
+  end
+
+  // read address copies
+  // each copy is the select again, kept apart from its equals, so that every group of
+  // macros has its own gates from the context registers and the grant
+  for (genvar k = 0; k < HDR_COPIES; k++) begin : g_hdr_copy
+    if (HDR_COPIES > 1) begin : g_apart
+      (* dont_touch = "true" *) logic [INSTR_IDX_W-1:0] copy;
+      assign copy = INSTR_IDX_W'(granted(grant, hdr_field));
+      assign o_hdr_addr[k] = copy;
+    end else begin : g_one
+      assign o_hdr_addr[k] = INSTR_IDX_W'(granted(grant, hdr_field));
+    end
+  end
+
+  for (genvar k = 0; k < ORD_COPIES; k++) begin : g_ord_copy
+    if (ORD_COPIES > 1) begin : g_apart
+      (* dont_touch = "true" *) logic [ORDER_W-1:0] copy;
+      assign copy = ORDER_W'(granted(grant, ord_field));
+      assign o_ord_addr[k] = copy;
+    end else begin : g_one
+      assign o_ord_addr[k] = ORDER_W'(granted(grant, ord_field));
+    end
+  end
+
+  for (genvar k = 0; k < LINK_COPIES; k++) begin : g_link_copy
+    if (LINK_COPIES > 1) begin : g_apart
+      (* dont_touch = "true" *) logic [ORDER_W-1:0] copy;
+      assign copy = ORDER_W'(granted(grant, link_field));
+      assign o_link_addr[k] = copy;
+    end else begin : g_one
+      assign o_link_addr[k] = ORDER_W'(granted(grant, link_field));
+    end
+  end
+
+  for (genvar k = 0; k < LVL_COPIES; k++) begin : g_lvl_copy
+    if (LVL_COPIES > 1) begin : g_apart
+      (* dont_touch = "true" *) logic [LEVEL_W-1:0] copy;
+      assign copy = LEVEL_W'(granted(grant, lvl_field));
+      assign o_lvl_addr[k] = copy;
+    end else begin : g_one
+      assign o_lvl_addr[k] = LEVEL_W'(granted(grant, lvl_field));
+    end
+  end
+
+  for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bkt
+    for (genvar k = 0; k < BKT_COPIES; k++) begin : g_copy
+      if (BKT_COPIES > 1) begin : g_apart
+        (* dont_touch = "true" *) logic [BUCKET_W-1:0] copy;
+        assign copy = BUCKET_W'(granted(grant, bkt_field[r]));
+        assign o_bkt_addr[r][k] = copy;
+      end else begin : g_one
+        assign o_bkt_addr[r][k] = BUCKET_W'(granted(grant, bkt_field[r]));
+      end
+    end
+  end
+
+  for (genvar s = 0; s < 2; s++) begin : g_bmp
+    for (genvar k = 0; k < BMP_COPIES; k++) begin : g_copy
+      if (BMP_COPIES > 1) begin : g_apart
+        (* dont_touch = "true" *) logic [BMP_W-1:0] copy;
+        assign copy = BMP_W'(granted(grant, bmp_field[s]));
+        assign o_bmp_addr[s][k] = copy;
+      end else begin : g_one
+        assign o_bmp_addr[s][k] = BMP_W'(granted(grant, bmp_field[s]));
       end
     end
   end
