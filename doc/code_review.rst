@@ -511,7 +511,7 @@ Single findings
      - open
      - not changed since the review
    * - lme_ram_sp.sv
-     - 184, 202
+     - 187, 205
      - read_r selects the output mux and is control state without a reset,
        because the wrapper has no reset port.
      - open
@@ -520,6 +520,16 @@ Single findings
        meaning before the first read. No state change depends on it. A
        reset port would change the ports of every user for no change in
        behaviour.
+   * - lme_ram_sp.sv
+     - 72
+     - The unused columns of the last tile are written with constant
+       padding, and synthesis ties every such pin of a design to one net
+       (2,280 macro pins in lme_match at the equities sizes, 2,844 at the
+       futures sizes).
+     - open
+     - A constant net has no timing path, and the layout's repair of tie
+       fan-out gives the pins tie cells near them. Leaving the pins open
+       would let a macro input float.
    * - lme_ram_pdp.sv
      -
      - The flop limit 4096 repeats FLOP_MAX_BITS of the other two wrappers as a

@@ -80,14 +80,16 @@ module lme_ram_pdp
 
   // bank ports
   logic [BANKS-1:0] bank_write;
-  logic [BANKS-1:0] bank_en;
   logic [BANKS-1:0] bank_we;
   logic [WIDTH-1:0] bank_rdata[BANKS];
 
   // read address and request as the groups of tiles take them
   logic [ADDR_W-1:0] read_addr;
+  // read by macro banks only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [GROUPS-1:0][ADDR_W-1:0] group_read_addr;
   logic group_read_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign read_addr = i_rd_addr[0];
 
@@ -240,7 +242,6 @@ module lme_ram_pdp
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       bank_write[b] = bank_pending[b] || (stage_valid_r && (write_bank == 1'(b)));
-      bank_en[b] = i_en && (bank_read[b] || bank_write[b]);
       bank_we[b] = i_en && !bank_read[b] && bank_write[b];
     end
   end
@@ -259,7 +260,7 @@ module lme_ram_pdp
       logic [WIDTH-1:0] rdata_r;
 
       always_ff @(posedge i_clk) begin
-        if (bank_en[b] && bank_we[b]) begin
+        if (bank_we[b]) begin
           mem_r[write_addr] <= write_data;
         end
         if (i_en && bank_read[b]) begin

@@ -52,7 +52,10 @@ module lme_ram_sp
 
   end else begin : g_macros
 
+    // only the row is read where the groups take copies of their own
+    /* verilator lint_off UNUSEDSIGNAL */
     logic [PAD_ADDR_W-1:0] addr_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [ROW_W-1:0] row;
     logic [PAD_WIDTH-1:0] wdata_pad;
     logic [PAD_WIDTH-1:0] row_rdata[ROWS];
