@@ -60,12 +60,12 @@ module lme_match_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   // the read address of the granted context; the grant is one-hot
-  function automatic logic [FIELD_W-1:0] granted(logic [NUM_CONTEXTS-1:0] grant,
+  function automatic logic [FIELD_W-1:0] granted(logic [NUM_CONTEXTS-1:0] select,
                                                  logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] fields);
     logic [FIELD_W-1:0] pick;
     pick = '0;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      pick = pick | ({FIELD_W{grant[c]}} & fields[c]);
+      pick = pick | ({FIELD_W{select[c]}} & fields[c]);
     end
     return pick;
   endfunction
@@ -334,10 +334,10 @@ module lme_match_issue
     assign ord_field[c] = FIELD_W'(plan.ord_addr[ORDER_W-1:0]);
     assign link_field[c] = FIELD_W'(plan.link_addr[ORDER_W-1:0]);
     assign lvl_field[c] = FIELD_W'(plan.lvl_addr[LEVEL_W-1:0]);
-    for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bkt
+    for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bkt_field
       assign bkt_field[r][c] = FIELD_W'(plan.bkt_addr[r][BUCKET_W-1:0]);
     end
-    for (genvar s = 0; s < 2; s++) begin : g_bmp
+    for (genvar s = 0; s < 2; s++) begin : g_bmp_field
       assign bmp_field[s][c] = FIELD_W'({
         plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]
       });
