@@ -47,7 +47,6 @@ module lme_freelist_env
   logic in_ready;
   logic out_valid;
   alloc_msg_t out_msg;
-  logic [ORDER_W:0] free_count;
   logic init_done;
 
   lme_freelist #(
@@ -65,7 +64,6 @@ module lme_freelist_env
       .o_msg       (out_msg),
       .i_free_valid(free_valid),
       .i_free_index(free_index),
-      .o_free_count(free_count),
       .o_init_done (init_done)
   );
 

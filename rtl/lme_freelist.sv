@@ -17,7 +17,6 @@ module lme_freelist
     output alloc_msg_t               o_msg,
     input  logic                     i_free_valid,
     input  logic       [ORDER_W-1:0] i_free_index,
-    output logic       [  ORDER_W:0] o_free_count,
     output logic                     o_init_done
 );
 
@@ -86,8 +85,6 @@ module lme_freelist
   alloc_msg_t s2_msg_r;
   logic s1_en;
   logic s2_en;
-
-  logic [ORDER_W:0] free_count_r;
 
   // lowest word with a free index
   logic [NUM_GROUPS-1:0] group_any;
@@ -354,14 +351,6 @@ module lme_freelist
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      free_count_r <= (ORDER_W + 1)'(NUM_ORDERS);
-    end else begin
-      free_count_r <= free_count_r + (ORDER_W + 1)'(free_go) - (ORDER_W + 1)'(take_index);
-    end
-  end
-
   // output pipeline
   alloc_msg_t msg_nxt;
 
@@ -402,7 +391,6 @@ module lme_freelist
 
   assign o_valid = s2_valid_r;
   assign o_msg = s2_msg_r;
-  assign o_free_count = free_count_r;
   assign o_init_done = init_done_r;
 
   // assertions

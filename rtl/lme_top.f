@@ -9,4 +9,5 @@ rtl/lme_pkg.sv
 -f rtl/lme_hash.f
 rtl/lme_journal.sv
 rtl/lme_regs.sv
+rtl/lme_host.sv
 rtl/lme_top.sv

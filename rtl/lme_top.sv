@@ -65,20 +65,7 @@ module lme_top
 
   localparam int ORDER_W = $clog2(NUM_ORDERS);
   localparam int CTX_W = (NUM_CONTEXTS > 1) ? $clog2(NUM_CONTEXTS) : 1;
-  localparam int NUM_COUNTERS = 8;
-  localparam int COUNT_ADD_W = 5;
   localparam int NUM_ROOMS = 3;
-
-  typedef enum int {
-    CNT_SEQUENCED = 0,
-    CNT_INGRESS_REJECT = 1,
-    CNT_PRETRADE_REJECT = 2,
-    CNT_LATE = 3,
-    CNT_FILL = 4,
-    CNT_DISCARD = 5,
-    CNT_CORE_CYCLE = 6,
-    CNT_ADMIN_ERROR = 7
-  } counter_e;
 
   // initialization
   logic init_done;
@@ -95,8 +82,6 @@ module lme_top
   logic hash_init_done;
 
   // register file
-  axil_req_t axil_request;
-  axil_rsp_t axil_response;
   logic [13:0] hold_w;
   logic [NUM_GATEWAYS-1:0][31:0] rate_window;
   logic [NUM_GATEWAYS-1:0][15:0] rate_limit;
@@ -117,8 +102,6 @@ module lme_top
   state_hash_t hash_rd_value;
   logic [31:0] hash_rd_epoch;
   logic replay;
-  logic idle;
-  logic [NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] count_add;
 
   // ingress to sequencer
   logic [NUM_GATEWAYS-1:0] hold_valid;
@@ -134,7 +117,6 @@ module lme_top
   seq_msg_t seq_msg;
   logic seq_late;
   logic seq_idle;
-  alloc_msg_t seq_alloc_msg;
 
   // replay reader
   logic rpl_tready;
@@ -156,7 +138,6 @@ module lme_top
   alloc_msg_t alloc_msg;
   logic free_valid;
   logic [ORDER_W-1:0] free_index;
-  logic [ORDER_W:0] free_count;
 
   // pre-trade to dispatcher
   logic pretrade_valid;
@@ -229,41 +210,34 @@ module lme_top
       && evgen_init_done && mdtx_init_done && hash_init_done;
   assign ingress_enable = init_done && !replay;
 
-  // register file
-  assign axil_request = '{
-          awvalid: i_axil_awvalid,
-          awaddr: i_axil_awaddr,
-          wvalid: i_axil_wvalid,
-          wdata: i_axil_wdata,
-          wstrb: i_axil_wstrb,
-          bready: i_axil_bready,
-          arvalid: i_axil_arvalid,
-          araddr: i_axil_araddr,
-          rready: i_axil_rready
-      };
-
-  assign o_axil_awready = axil_response.awready;
-  assign o_axil_wready = axil_response.wready;
-  assign o_axil_bvalid = axil_response.bvalid;
-  assign o_axil_bresp = axil_response.bresp;
-  assign o_axil_arready = axil_response.arready;
-  assign o_axil_rvalid = axil_response.rvalid;
-  assign o_axil_rdata = axil_response.rdata;
-  assign o_axil_rresp = axil_response.rresp;
-
-  lme_regs #(
+  // register file, status and counters
+  lme_host #(
       .ALLOC_MODE      (ALLOC_MODE),
       .NUM_GATEWAYS    (NUM_GATEWAYS),
       .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
-      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
-      .NUM_COUNTERS    (NUM_COUNTERS),
-      .COUNT_ADD_W     (COUNT_ADD_W)
-  ) u_regs (
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS)
+  ) u_host (
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_init_done         (init_done),
-      .i_axil              (axil_request),
-      .o_axil              (axil_response),
+      .i_axil_awvalid      (i_axil_awvalid),
+      .o_axil_awready      (o_axil_awready),
+      .i_axil_awaddr       (i_axil_awaddr),
+      .i_axil_wvalid       (i_axil_wvalid),
+      .o_axil_wready       (o_axil_wready),
+      .i_axil_wdata        (i_axil_wdata),
+      .i_axil_wstrb        (i_axil_wstrb),
+      .o_axil_bvalid       (o_axil_bvalid),
+      .i_axil_bready       (i_axil_bready),
+      .o_axil_bresp        (o_axil_bresp),
+      .i_axil_arvalid      (i_axil_arvalid),
+      .o_axil_arready      (o_axil_arready),
+      .i_axil_araddr       (i_axil_araddr),
+      .o_axil_rvalid       (o_axil_rvalid),
+      .i_axil_rready       (i_axil_rready),
+      .o_axil_rdata        (o_axil_rdata),
+      .o_axil_rresp        (o_axil_rresp),
+      .o_irq               (o_irq),
       .o_hold_w            (hold_w),
       .o_rate_window       (rate_window),
       .o_rate_limit        (rate_limit),
@@ -284,15 +258,24 @@ module lme_top
       .i_hash_rd_value     (hash_rd_value),
       .i_hash_rd_epoch     (hash_rd_epoch),
       .o_replay            (replay),
-      .i_idle              (idle),
       .i_replay_active     (replay_active),
       .i_replay_error      (replay_error),
       .i_replay_error_code (replay_error_code),
       .i_admin_error       (admin_error),
       .i_admin_error_reason(admin_error_reason),
       .i_admin_error_seq   (admin_error_seq),
-      .i_count_add         (count_add),
-      .o_irq               (o_irq)
+      .i_core_en           (core_en),
+      .i_seq_take          (seq_valid && seq_ready),
+      .i_seq_reject        (seq_msg.msg.kind == KIND_REJECT),
+      .i_seq_late          (seq_late),
+      .i_seq_idle          (seq_idle),
+      .i_replay_valid      (replay_valid),
+      .i_front_take        (front_valid && front_ready),
+      .i_pretrade_take     (pretrade_valid && pretrade_ready),
+      .i_pretrade_reject   (pretrade_reject),
+      .i_dispatch_idle     (dispatch_idle),
+      .i_fill              (match_fill),
+      .i_discard           (gw_discard)
   );
 
   // ingress ports
@@ -377,13 +360,8 @@ module lme_top
 
   assign o_rpl_tready = rpl_tready && init_done;
 
-  always_comb begin
-    seq_alloc_msg    = '0;
-    seq_alloc_msg.sm = seq_msg;
-  end
-
   assign front_valid  = replay ? replay_valid : seq_valid;
-  assign front_msg    = replay ? replay_msg : seq_alloc_msg;
+  assign front_msg    = replay ? replay_msg : '{sm: seq_msg, default: '0};
   assign seq_ready    = !replay && front_ready;
   assign replay_ready = replay && front_ready;
 
@@ -402,7 +380,6 @@ module lme_top
       .o_msg       (alloc_msg),
       .i_free_valid(free_valid),
       .i_free_index(free_index),
-      .o_free_count(free_count),
       .o_init_done (freelist_init_done)
   );
 
@@ -667,48 +644,7 @@ module lme_top
       .o_init_done(mdtx_init_done)
   );
 
-  // status and counters
-  localparam int IN_FLIGHT_W = 8;
-
-  logic unused_status;
-  logic front_take;
-  logic dispatch_take;
-  logic [IN_FLIGHT_W-1:0] in_flight_r;
-
-  assign unused_status = ^free_count;
-  assign idle = seq_idle && dispatch_idle && (in_flight_r == '0) && !replay_valid;
-
-  // messages between the front mux and the dispatcher's take, so that IDLE
-  // also covers the allocator's and pre-trade's inner pipeline stages
-  assign front_take = front_valid && front_ready;
-  assign dispatch_take = pretrade_valid && pretrade_ready;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      in_flight_r <= '0;
-    end else if (front_take != dispatch_take) begin
-      in_flight_r <= front_take ? in_flight_r + 1'b1 : in_flight_r - 1'b1;
-    end
-  end
-
-  always_comb begin
-    count_add = '0;
-    count_add[CNT_SEQUENCED] = COUNT_ADD_W'(seq_valid && seq_ready);
-    count_add[CNT_INGRESS_REJECT] = COUNT_ADD_W'(seq_valid && seq_ready
-        && seq_msg.msg.kind == KIND_REJECT);
-    count_add[CNT_PRETRADE_REJECT] = COUNT_ADD_W'(pretrade_reject);
-    count_add[CNT_LATE] = COUNT_ADD_W'(seq_late);
-    count_add[CNT_FILL] = COUNT_ADD_W'(match_fill && core_en);
-    count_add[CNT_DISCARD] = COUNT_ADD_W'($countones(gw_discard));
-    count_add[CNT_CORE_CYCLE] = COUNT_ADD_W'(core_en);
-    count_add[CNT_ADMIN_ERROR] = COUNT_ADD_W'(admin_error);
-  end
-
   // assertions
-  a_in_flight_bounded :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(dispatch_take && !front_take && in_flight_r == '0));
-
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !init_done |-> (o_gw_rx_tready == '0) && !o_rpl_tready);

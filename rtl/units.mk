@@ -4,3 +4,4 @@ UNIT_TOPS := lme_clock_gate lme_crc64 lme_div lme_fifo lme_fifo_sram lme_prio_en
 
 # units whose mutant rows run in CI, added once the unit's own tests pass
 MUTANT_UNITS := common ingress seq freelist pretrade replay journal out dispatch pchain regs match walker hash prorata auction
+UNIT_TOPS += lme_host

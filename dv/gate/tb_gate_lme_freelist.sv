@@ -18,7 +18,6 @@ module tb_gate_lme_freelist;
       .o_msg       (),
       .i_free_valid('0),
       .i_free_index('0),
-      .o_free_count(),
       .o_init_done (controls[2])
   );
 

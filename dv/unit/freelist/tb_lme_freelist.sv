@@ -19,7 +19,6 @@ module tb_lme_freelist
   alloc_msg_t out_msg;
   logic free_valid;
   logic [ORDER_W-1:0] free_index;
-  logic [ORDER_W:0] free_count;
   logic init_done;
 
   always #5 clk = !clk;
@@ -38,7 +37,6 @@ module tb_lme_freelist
       .o_msg       (out_msg),
       .i_free_valid(free_valid),
       .i_free_index(free_index),
-      .o_free_count(free_count),
       .o_init_done (init_done)
   );
 
@@ -158,9 +156,6 @@ module tb_lme_freelist
     if (!rst_n) begin
       // nothing
     end else begin
-      if (init_done && 32'(free_count) != model_count) begin
-        fail($sformatf("free count %0d, model %0d", free_count, model_count));
-      end
       if (in_valid && !in_ready) stall_cycles++;
       if (in_valid && in_ready) begin
         alloc_msg_t exp;
@@ -168,8 +163,10 @@ module tb_lme_freelist
         if (!replay && in_msg.sm.msg.kind == KIND_GATEWAY && in_msg.sm.msg.msg_type == MSG_NEW
             && in_msg.sm.msg.reason == RSN_NONE) begin
           int index;
+          // the count kept from the handshakes decides the refusal, the bitmap the index
           index = lowest_free();
-          if (index < 0) begin
+          if ((model_count == 0) != (index < 0)) fail("model count and bitmap disagree");
+          if (model_count == 0) begin
             exp.handle_valid = 1'b0;
             exp.handle = '0;
             refusals++;
