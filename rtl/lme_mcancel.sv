@@ -22,17 +22,18 @@ module lme_mcancel
     output logic                        o_start_valid,
     output logic      [ PART_IDX_W-1:0] o_start_part,
     input  logic                        i_start_issue,
-    input  logic                        i_b_walk,
-    input  logic      [    ORDER_W-1:0] i_b_head,
-    input  logic      [    ORDER_W-1:0] i_b_tail,
-    input  logic                        i_b_empty,
-    input  logic                        i_b_change,
-    input  logic      [ PART_IDX_W-1:0] i_b_part,
-    input  logic      [    ORDER_W-1:0] i_b_tail_nxt,
-    input  logic                        i_b_unlink,
-    input  logic      [    ORDER_W-1:0] i_b_index,
-    input  logic      [    ORDER_W-1:0] i_b_next,
-    input  logic                        i_b_is_tail,
+    // the chain unit's last stage: a returned walk operation, and every link and unlink
+    input  logic                        i_chain_walk,
+    input  logic      [    ORDER_W-1:0] i_chain_head,
+    input  logic      [    ORDER_W-1:0] i_chain_tail,
+    input  logic                        i_chain_empty,
+    input  logic                        i_chain_change,
+    input  logic      [ PART_IDX_W-1:0] i_chain_part,
+    input  logic      [    ORDER_W-1:0] i_chain_new_tail,
+    input  logic                        i_chain_unlink,
+    input  logic      [    ORDER_W-1:0] i_chain_index,
+    input  logic      [    ORDER_W-1:0] i_chain_next,
+    input  logic                        i_chain_is_tail,
     output logic                        o_rd_valid,
     output logic      [    ORDER_W-1:0] o_rd_index,
     input  logic      [    ORDER_W-1:0] i_rd_next,
@@ -44,15 +45,11 @@ module lme_mcancel
     output logic                        o_end_valid,
     input  logic                        i_end_ready,
     output report_t                     o_end_rpt,
-    output logic                        o_cursor_valid,
-    output logic      [    ORDER_W-1:0] o_cursor,
-    output logic                        o_next_valid,
-    output logic      [    ORDER_W-1:0] o_next_head,
     output logic                        o_init_done
 );
 
   localparam int BANK_DEPTH = NUM_PARTICIPANTS / 2;
-  localparam int BANK_W = (BANK_DEPTH > 1) ? $clog2(BANK_DEPTH) : 1;
+  localparam int BANK_W = $clog2(BANK_DEPTH);
   localparam int CANCEL_DEPTH = 4;
 
   typedef enum logic [1:0] {
@@ -131,6 +128,7 @@ module lme_mcancel
   logic scan_data;
   logic scan_last;
   logic scan_read;
+  logic load_disconnect;
   logic load_scan;
   logic scan_left_r;
   logic scan_rd_r;
@@ -210,7 +208,6 @@ module lme_mcancel
     req_in.seq = i_req_msg.seq;
     req_in.late = i_req_msg.late;
     req_in.clord_id = i_req_msg.clord_id;
-    req_in.one_instr = i_req_msg.scope == SCOPE_PART_INSTR;
     if (i_req_msg.kind == KIND_DISCONNECT) begin
       req_in.kind = REQ_DISCONNECT;
     end else if ((i_req_msg.kind == KIND_ADMIN) && (i_req_msg.admin_op == ADMIN_PART_CONFIG)) begin
@@ -218,11 +215,12 @@ module lme_mcancel
       req_in.port = i_req_msg.scope[7:4];
     end else begin
       req_in.kind = REQ_PART;
+      req_in.one_instr = i_req_msg.scope == SCOPE_PART_INSTR;
     end
   end
 
-  // request queue, in take order; home writes queue with the walks so a disconnect sees the
-  // homes of exactly the PART_CONFIG commands sequenced before it
+  // request queue in take order. Home writes queue with the walks, so that a disconnect sees the
+  // homes of exactly the PART_CONFIG commands sequenced before it.
   assign req_push = i_core_en && i_req_valid;
   assign load_ready = i_advance && init_done_r && (state_r == ST_IDLE);
   assign req_pop = load_ready && req_valid;
@@ -248,20 +246,23 @@ module lme_mcancel
   );
 
   // home table
-  // pair 0 is read in every cycle the scan leaves the port alone, so a disconnect compares its
-  // first pair when it is loaded and reads the second at once; no home write falls between that
-  // read and the load, because the table is written only in ST_HOME, which ST_END always follows
+  // pair 0 is read in every enabled cycle that the scan leaves the port alone, so a disconnect
+  // compares its first pair when it is loaded and reads the second at once. A home write is
+  // followed by at least one enabled cycle in ST_END, which reads pair 0 again before any load.
   assign scan_holds = (state_r == ST_WALK) && scan_left_r;
   assign scan_data = i_advance && scan_holds && scan_rd_r;
   assign scan_last = 32'(scan_r) == BANK_DEPTH - 1;
+  // a read follows a pair without a match at once, or waits until both of a pair have started
   assign scan_read = i_advance && scan_holds && (scan_rd_r ? ((scan_match == '0) && !scan_last)
                                                             : (cand_r == '0));
-  assign load_scan = req_load && (req_next.kind == REQ_DISCONNECT) && (load_match == '0)
-      && (BANK_DEPTH > 1);
-  assign home_rd = (scan_read || !scan_holds) ? 2'b11 : 2'b00;
+  assign load_disconnect = req_load && (req_next.kind == REQ_DISCONNECT);
+  assign load_scan = load_disconnect && (load_match == '0);
+  assign home_rd = (scan_read || (i_advance && !scan_holds)) ? 2'b11 : 2'b00;
   always_comb begin
     home_rd_addr = '0;
-    if (load_scan) begin
+    // pair 1 is read at every disconnect load, so that the address does not wait for the compare
+    // of pair 0, and the data count as scanned only when pair 0 held no participant on the port
+    if (load_disconnect) begin
       home_rd_addr = BANK_W'(1);
     end else if (scan_read) begin
       home_rd_addr = scan_rd_r ? scan_r + 1'b1 : scan_r;
@@ -305,40 +306,41 @@ module lme_mcancel
   assign o_start_part = PART_IDX_W'({cand_pair_r, start_pick});
 
   // the next participant's head and tail, kept in step with its chain until the cursor takes them
-  assign slot_head_unlinked = slot_full_r && i_b_unlink && (i_b_index == next_head_r);
-  assign slot_emptied = slot_head_unlinked && i_b_is_tail;
-  assign slot_head = slot_head_unlinked ? i_b_next : next_head_r;
-  assign slot_tail = (i_b_change && (i_b_part == next_part_r)) ? i_b_tail_nxt : next_tail_r;
+  assign slot_head_unlinked = slot_full_r && i_chain_unlink && (i_chain_index == next_head_r);
+  assign slot_emptied = slot_head_unlinked && i_chain_is_tail;
+  assign slot_head = slot_head_unlinked ? i_chain_next : next_head_r;
+  assign slot_tail = (i_chain_change && (i_chain_part == next_part_r)) ? i_chain_new_tail : next_tail_r;
 
   // cursor: it takes the waiting head, or the head of a walk operation that returns while the
   // cursor is free
   assign cursor_open = i_advance && (!walking_r || part_done);
   assign take_slot = cursor_open && slot_full_r && !slot_emptied;
-  assign take_walk = cursor_open && i_b_walk && !i_b_empty;
+  assign take_walk = cursor_open && i_chain_walk && !i_chain_empty;
 
-  // walk step: read the cursor's next link, sequence number and instrument, then decide; a head
-  // that arrives while the cursor is idle is read in its own cycle
-  assign cur_unlinked = walking_r && i_b_unlink && (i_b_index == cur_r);
+  // walk step: read the cursor's next link, sequence number and instrument, then decide. A head
+  // that arrives while the cursor is idle is read in its own cycle.
+  assign cur_unlinked = walking_r && i_chain_unlink && (i_chain_index == cur_r);
   assign read_step = i_advance && walking_r && !rd_r && !cur_unlinked && cancel_room;
-  assign read_head = i_b_walk && !i_b_empty && !walking_r && cancel_room;
+  assign read_head = i_chain_walk && !i_chain_empty && !walking_r && cancel_room;
   assign read_issue = read_step || read_head;
   assign decide = i_advance && walking_r && rd_r && !cur_unlinked;
   assign o_rd_valid = read_issue;
-  // the address is chosen by a register alone, so the enable reaches only the read's valid
-  assign o_rd_index = walking_r ? cur_r : i_b_head;
+  // the select is a register, so the enable reaches only the read's valid, but a returned head
+  // goes from the participant record's read data to this address in one cycle
+  assign o_rd_index = walking_r ? cur_r : i_chain_head;
 
   // an unlink of the order the walker steps to in this cycle gives that order's next instead
-  assign next_unlinked = i_b_unlink && (i_b_index == i_rd_next);
+  assign next_unlinked = i_chain_unlink && (i_chain_index == i_rd_next);
   assign newer = i_rd_seq > act_r.seq;
   assign in_scope = !act_r.one_instr || (i_rd_instr == act_r.instrument[INSTR_IDX_W-1:0]);
-  assign last = (cur_r == tail_r) || (next_unlinked && i_b_is_tail);
-  assign step_to = next_unlinked ? i_b_next : i_rd_next;
+  assign last = (cur_r == tail_r) || (next_unlinked && i_chain_is_tail);
+  assign step_to = next_unlinked ? i_chain_next : i_rd_next;
 
   always_comb begin
     part_done = 1'b0;
     if (i_advance && walking_r) begin
       if (cur_unlinked) begin
-        part_done = i_b_is_tail;
+        part_done = i_chain_is_tail;
       end else if (decide) begin
         part_done = newer || last;
       end
@@ -359,6 +361,7 @@ module lme_mcancel
       state_r <= ST_IDLE;
       scan_left_r <= 1'b0;
       scan_rd_r <= 1'b0;
+      scan_r <= '0;
       cand_r <= '0;
       slot_wait_r <= 1'b0;
       slot_full_r <= 1'b0;
@@ -387,8 +390,9 @@ module lme_mcancel
       // participants to walk: one for a participant request, the homes on the port for a
       // disconnect, whose scan goes on from pair 1
       if (req_load) begin
-        scan_left_r <= (req_next.kind == REQ_DISCONNECT) && (BANK_DEPTH > 1);
+        scan_left_r <= req_next.kind == REQ_DISCONNECT;
         scan_rd_r   <= load_scan;
+        scan_r      <= BANK_W'(1);
         case (req_next.kind)
           REQ_PART: cand_r <= req_next.participant[0] ? 2'b10 : 2'b01;
           REQ_DISCONNECT: cand_r <= load_match;
@@ -400,6 +404,8 @@ module lme_mcancel
           scan_rd_r <= scan_read;
           if (scan_last) begin
             scan_left_r <= 1'b0;
+          end else begin
+            scan_r <= scan_r + 1'b1;
           end
         end else if (scan_read) begin
           scan_rd_r <= 1'b1;
@@ -412,11 +418,11 @@ module lme_mcancel
       // walk operation in flight, then the head and tail it returned
       if (i_start_issue) begin
         slot_wait_r <= 1'b1;
-      end else if (i_b_walk) begin
+      end else if (i_chain_walk) begin
         slot_wait_r <= 1'b0;
       end
-      if (i_b_walk) begin
-        slot_full_r <= !i_b_empty && !cursor_open;
+      if (i_chain_walk) begin
+        slot_full_r <= !i_chain_empty && !cursor_open;
       end else if (take_slot || slot_emptied) begin
         slot_full_r <= 1'b0;
       end
@@ -442,22 +448,16 @@ module lme_mcancel
         act_r <= req_next;
         cand_pair_r <= (req_next.kind == REQ_DISCONNECT) ? '0
             : BANK_W'(req_next.participant[PART_IDX_W-1:0] >> 1);
-        scan_r <= (BANK_DEPTH > 1) ? BANK_W'(1) : '0;
-      end else begin
-        if (scan_data) begin
-          cand_pair_r <= scan_r;
-        end
-        if (scan_data && !scan_last) begin
-          scan_r <= scan_r + 1'b1;
-        end
+      end else if (scan_data) begin
+        cand_pair_r <= scan_r;
       end
 
       if (i_start_issue) begin
         next_part_r <= o_start_part;
       end
-      if (i_b_walk) begin
-        next_head_r <= i_b_head;
-        next_tail_r <= i_b_tail;
+      if (i_chain_walk) begin
+        next_head_r <= i_chain_head;
+        next_tail_r <= i_chain_tail;
       end else if (slot_full_r) begin
         next_head_r <= slot_head;
         next_tail_r <= slot_tail;
@@ -470,14 +470,14 @@ module lme_mcancel
         tail_r <= slot_tail;
       end else if (take_walk) begin
         part_r <= next_part_r;
-        cur_r  <= i_b_head;
-        tail_r <= i_b_tail;
+        cur_r  <= i_chain_head;
+        tail_r <= i_chain_tail;
       end else if (walking_r) begin
-        if (i_b_change && (i_b_part == part_r)) begin
-          tail_r <= i_b_tail_nxt;
+        if (i_chain_change && (i_chain_part == part_r)) begin
+          tail_r <= i_chain_new_tail;
         end
-        if (cur_unlinked && !i_b_is_tail) begin
-          cur_r <= i_b_next;
+        if (cur_unlinked && !i_chain_is_tail) begin
+          cur_r <= i_chain_next;
         end else if (decide && !part_done) begin
           cur_r <= step_to;
         end
@@ -528,11 +528,6 @@ module lme_mcancel
     o_cancel_msg.scope = WALK_SCOPE;
   end
 
-  assign o_cursor_valid = walking_r;
-  assign o_cursor = cur_r;
-  assign o_next_valid = slot_full_r;
-  assign o_next_head = next_head_r;
-
   // end of the request, once every cancel has left
   assign o_end_valid = (state_r == ST_END) && cancel_empty;
 
@@ -540,7 +535,8 @@ module lme_mcancel
     o_end_rpt = '0;
     o_end_rpt.route_by_port = act_r.kind == REQ_DISCONNECT;
     o_end_rpt.port = act_r.port;
-    o_end_rpt.rpt_type = (act_r.kind == REQ_HOME) ? rpt_type_e'(8'd0) : RPT_MASS_ACK;
+    // a home write ends without a report, which the dispatcher tells by the type
+    o_end_rpt.rpt_type = (act_r.kind == REQ_HOME) ? RPT_ACK : RPT_MASS_ACK;
     o_end_rpt.late = act_r.late;
     o_end_rpt.done = 1'b1;
     o_end_rpt.seq = act_r.seq;
@@ -555,8 +551,20 @@ module lme_mcancel
   end
 
   // assertions
+  if (NUM_PARTICIPANTS < 4 || (NUM_PARTICIPANTS & (NUM_PARTICIPANTS - 1)) != 0) begin : g_size_check
+    $error("lme_mcancel: NUM_PARTICIPANTS must be a power of two of at least 4");
+  end
+
   a_request_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> o_req_ready);
+
+  a_request_participant_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_push && (req_in.kind != REQ_DISCONNECT) |-> 32'(req_in.participant) < NUM_PARTICIPANTS);
+
+  a_request_instrument_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      req_push && req_in.one_instr |-> 32'(req_in.instrument) < NUM_INSTRUMENTS);
 
   a_request_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_push |-> init_done_r);
@@ -587,7 +595,7 @@ module lme_mcancel
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start_issue |-> o_start_valid);
 
   a_walk_start_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_b_walk |-> slot_wait_r && !slot_full_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_chain_walk |-> slot_wait_r && !slot_full_r);
 
   a_scan_one_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_data |-> cand_r == '0);
@@ -597,10 +605,32 @@ module lme_mcancel
 
   a_cursor_not_unlinked_twice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      cur_unlinked && !i_b_is_tail |-> i_b_next != cur_r);
+      cur_unlinked && !i_chain_is_tail |-> i_chain_next != cur_r);
 
   a_next_head_not_unlinked_twice :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      slot_head_unlinked && !i_b_is_tail |-> i_b_next != next_head_r);
+      slot_head_unlinked && !i_chain_is_tail |-> i_chain_next != next_head_r);
+
+`ifndef SYNTHESIS
+  // orders in a chain, followed from the chain unit's last stage; a freed order at the cursor or
+  // as the waiting head would let a cancel name a handle that has since been reused
+  logic linked_r[NUM_ORDERS];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      for (int i = 0; i < NUM_ORDERS; i++) begin
+        linked_r[i] <= 1'b0;
+      end
+    end else if (i_chain_change) begin
+      linked_r[i_chain_index] <= !i_chain_unlink;
+    end
+  end
+
+  a_cursor_linked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) walking_r |-> linked_r[cur_r]);
+
+  a_next_head_linked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) slot_full_r |-> linked_r[next_head_r]);
+`endif
 
 endmodule

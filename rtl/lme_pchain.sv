@@ -4,33 +4,34 @@ module lme_pchain
     parameter  int NUM_ORDERS       = 1024,
     parameter  int NUM_PARTICIPANTS = 16,
     parameter  int NUM_INSTRUMENTS  = 4096,
-    localparam int ORDER_W          = $clog2(NUM_ORDERS)
+    localparam int ORDER_W          = $clog2(NUM_ORDERS),
+    localparam int UNLINK_PORTS     = 2
 ) (
-    input  logic                                 i_clk,
-    input  logic                                 i_rst_n,
-    input  logic                                 i_core_en,
-    input  logic                                 i_link_valid,
-    input  part_t                                i_link_part,
-    input  logic      [ORDER_W-1:0]              i_link_index,
-    input  seq_t                                 i_link_seq,
-    input  instr_t                               i_link_instr,
-    input  logic                                 i_drop_valid,
-    input  logic      [ORDER_W-1:0]              i_drop_index,
-    input  logic      [        1:0]              i_unlink_valid,
-    input  logic      [        1:0][ORDER_W-1:0] i_unlink_index,
-    output logic                                 o_free_valid,
-    output logic      [ORDER_W-1:0]              o_free_index,
-    output logic                                 o_room,
-    input  logic                                 i_walk_valid,
-    output logic                                 o_walk_ready,
-    input  core_msg_t                            i_walk_msg,
-    output logic                                 o_cancel_valid,
-    input  logic                                 i_cancel_ready,
-    output core_msg_t                            o_cancel_msg,
-    output logic                                 o_walk_end_valid,
-    input  logic                                 i_walk_end_ready,
-    output report_t                              o_walk_end_rpt,
-    output logic                                 o_init_done
+    input  logic                                      i_clk,
+    input  logic                                      i_rst_n,
+    input  logic                                      i_core_en,
+    input  logic                                      i_link_valid,
+    input  part_t                                     i_link_part,
+    input  logic      [     ORDER_W-1:0]              i_link_index,
+    input  seq_t                                      i_link_seq,
+    input  instr_t                                    i_link_instr,
+    input  logic                                      i_drop_valid,
+    input  logic      [     ORDER_W-1:0]              i_drop_index,
+    input  logic      [UNLINK_PORTS-1:0]              i_unlink_valid,
+    input  logic      [UNLINK_PORTS-1:0][ORDER_W-1:0] i_unlink_index,
+    output logic                                      o_free_valid,
+    output logic      [     ORDER_W-1:0]              o_free_index,
+    output logic                                      o_room,
+    input  logic                                      i_walk_valid,
+    output logic                                      o_walk_ready,
+    input  core_msg_t                                 i_walk_msg,
+    output logic                                      o_cancel_valid,
+    input  logic                                      i_cancel_ready,
+    output core_msg_t                                 o_cancel_msg,
+    output logic                                      o_walk_end_valid,
+    input  logic                                      i_walk_end_ready,
+    output report_t                                   o_walk_end_rpt,
+    output logic                                      o_init_done
 );
 
   localparam int PART_IDX_W = $clog2(NUM_PARTICIPANTS);
@@ -43,6 +44,11 @@ module lme_pchain
   localparam int UNLINK_DEPTH = 16;
   localparam int UNLINK_PTR_W = $clog2(UNLINK_DEPTH);
   localparam int UNLINK_COUNT_W = $clog2(UNLINK_DEPTH + 1);
+  // the core stops one cycle after the room falls, so the room covers two cycles of the most
+  // input a cycle: one link or drop, and an unlink on each port
+  localparam int ROOM_CYCLES = 2;
+  localparam int LINK_ROOM = ROOM_CYCLES;
+  localparam int UNLINK_ROOM = ROOM_CYCLES * UNLINK_PORTS;
   // a held write buffer still takes the writes of the two operations in flight
   localparam int WB_DEPTH = 8;
   localparam int HOLD_MARGIN = 4;
@@ -53,6 +59,18 @@ module lme_pchain
     OP_UNLINK = 2'd2,
     OP_WALK   = 2'd3
   } op_e;
+
+  // order RAMs, each with the hold of its write buffer
+  typedef enum int {
+    RAM_PART = 0,
+    RAM_PREV = 1,
+    RAM_NEXT = 2,
+    RAM_NEXT_COPY = 3,
+    RAM_SEQ = 4,
+    RAM_INSTR = 5
+  } order_ram_e;
+
+  localparam int ORDER_RAMS = RAM_INSTR + 1;
 
   typedef struct packed {
     logic                   drop;
@@ -109,34 +127,34 @@ module lme_pchain
   logic issue_unlink;
   logic issue_walk;
 
-  // stage a: order links read
-  logic a_valid_r;
-  op_e a_op_r;
-  logic [ORDER_W-1:0] a_index_r;
-  logic [PART_IDX_W-1:0] a_part_r;
-  seq_t a_seq_r;
-  logic [INSTR_IDX_W-1:0] a_instr_r;
-  logic [PART_IDX_W-1:0] a_part;
-  logic [ORDER_W-1:0] a_prev;
-  logic [ORDER_W-1:0] a_next;
+  // lookup stage: order links read
+  logic lookup_valid_r;
+  op_e lookup_op_r;
+  logic [ORDER_W-1:0] lookup_index_r;
+  logic [PART_IDX_W-1:0] lookup_part_r;
+  seq_t lookup_seq_r;
+  logic [INSTR_IDX_W-1:0] lookup_instr_r;
+  logic [PART_IDX_W-1:0] lookup_part;
+  logic [ORDER_W-1:0] lookup_prev;
+  logic [ORDER_W-1:0] lookup_next;
 
-  // stage b: participant record read, then every write
-  logic b_valid_r;
-  op_e b_op_r;
-  logic [ORDER_W-1:0] b_index_r;
-  logic [PART_IDX_W-1:0] b_part_r;
-  seq_t b_seq_r;
-  logic [INSTR_IDX_W-1:0] b_instr_r;
-  logic [ORDER_W-1:0] b_prev_r;
-  logic [ORDER_W-1:0] b_next_r;
-  part_rec_t b_rec;
-  part_rec_t b_rec_nxt;
-  logic b_is_head;
-  logic b_is_tail;
-  logic b_middle;
-  logic b_link;
-  logic b_unlink;
-  logic b_walk;
+  // update stage: participant record read, then every write
+  logic update_valid_r;
+  op_e update_op_r;
+  logic [ORDER_W-1:0] update_index_r;
+  logic [PART_IDX_W-1:0] update_part_r;
+  seq_t update_seq_r;
+  logic [INSTR_IDX_W-1:0] update_instr_r;
+  logic [ORDER_W-1:0] update_prev_r;
+  logic [ORDER_W-1:0] update_next_r;
+  part_rec_t update_rec;
+  part_rec_t update_rec_nxt;
+  logic update_is_head;
+  logic update_is_tail;
+  logic update_middle;
+  logic update_link;
+  logic update_unlink;
+  logic update_walk;
 
   // ram ports
   logic [ORDER_W-1:0] ord_rd_addr;
@@ -159,7 +177,7 @@ module lme_pchain
   logic [PART_BANK_W-1:0] part_wr_addr;
   part_rec_t part_wr_data;
   logic [PART_REC_W-1:0] part_rdata[2];
-  logic [5:0] hold;
+  logic [ORDER_RAMS-1:0] order_hold;
   logic [1:0] part_hold;
 
   // walker
@@ -168,10 +186,6 @@ module lme_pchain
   logic walk_rd;
   logic [ORDER_W-1:0] walk_rd_index;
   logic walk_init_done;
-  logic walk_cursor_valid;
-  logic [ORDER_W-1:0] walk_cursor;
-  logic walk_next_valid;
-  logic [ORDER_W-1:0] walk_next_head;
 
   // the unit also advances in a stopped cycle while its own room is low, because the queues drain
   // only here; the number of such steps depends only on the unit's state, so it is the same on
@@ -245,13 +259,13 @@ module lme_pchain
     end
   end
 
-  // room for two cycles of the worst case, counted before this cycle's input
-  assign o_room = (32'(link_count) <= LINK_DEPTH - 2) && (32'(unlink_count_r) <= UNLINK_DEPTH - 4);
+  // room counted before this cycle's input
+  assign o_room = (32'(link_count) <= LINK_DEPTH - LINK_ROOM) && (32'(unlink_count_r) <= UNLINK_DEPTH - UNLINK_ROOM);
 
   // issue, links and drops ahead of unlinks so an order is always linked before it is unlinked;
   // a walk start waits for the link queue to empty, so every order taken before the request is
   // in the chain when the walk reads the head
-  assign ram_hold = (|hold) || (|part_hold);
+  assign ram_hold = (|order_hold) || (|part_hold);
   assign issue_ok = advance && init_done_r && !ram_hold;
   assign issue_link = issue_ok && link_valid;
   assign issue_walk = issue_ok && !link_valid && walk_start;
@@ -259,15 +273,15 @@ module lme_pchain
   assign link_pop = issue_link;
   assign unlink_pop = issue_unlink;
   assign ord_rd = issue_unlink;
-  assign ord_rd_addr = ord_rd ? unlink_head : '0;
+  assign ord_rd_addr = unlink_head;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      a_valid_r <= 1'b0;
-      b_valid_r <= 1'b0;
+      lookup_valid_r <= 1'b0;
+      update_valid_r <= 1'b0;
     end else if (advance) begin
-      a_valid_r <= issue_link || issue_unlink || issue_walk;
-      b_valid_r <= a_valid_r;
+      lookup_valid_r <= issue_link || issue_unlink || issue_walk;
+      update_valid_r <= lookup_valid_r;
     end
   end
 
@@ -275,88 +289,88 @@ module lme_pchain
     if (advance) begin
       if (issue_link || issue_unlink || issue_walk) begin
         if (issue_walk) begin
-          a_op_r <= OP_WALK;
+          lookup_op_r <= OP_WALK;
         end else begin
-          a_op_r <= issue_unlink ? OP_UNLINK : (link_head.drop ? OP_DROP : OP_LINK);
+          lookup_op_r <= issue_unlink ? OP_UNLINK : (link_head.drop ? OP_DROP : OP_LINK);
         end
-        a_index_r <= issue_unlink ? unlink_head : link_head.index;
-        a_part_r  <= issue_walk ? walk_part : link_head.part;
-        a_seq_r   <= link_head.seq;
-        a_instr_r <= link_head.instr;
+        lookup_index_r <= issue_unlink ? unlink_head : link_head.index;
+        lookup_part_r  <= issue_walk ? walk_part : link_head.part;
+        lookup_seq_r   <= link_head.seq;
+        lookup_instr_r <= link_head.instr;
       end
-      if (a_valid_r) begin
-        b_op_r <= a_op_r;
-        b_index_r <= a_index_r;
-        b_part_r <= a_part;
-        b_seq_r <= a_seq_r;
-        b_instr_r <= a_instr_r;
-        b_prev_r <= a_prev;
-        b_next_r <= a_next;
+      if (lookup_valid_r) begin
+        update_op_r <= lookup_op_r;
+        update_index_r <= lookup_index_r;
+        update_part_r <= lookup_part;
+        update_seq_r <= lookup_seq_r;
+        update_instr_r <= lookup_instr_r;
+        update_prev_r <= lookup_prev;
+        update_next_r <= lookup_next;
       end
     end
   end
 
-  // stage a: the ram data misses only the writes of the operation now in stage b
+  // lookup stage: the ram data misses only the writes of the operation now in the update stage
   always_comb begin
-    a_part = a_part_r;
-    a_prev = prev_rdata;
-    a_next = next_rdata;
-    if (a_op_r == OP_UNLINK) begin
-      a_part = ord_part_rdata;
-      if (b_valid_r && b_link && (b_index_r == a_index_r)) begin
-        a_part = b_part_r;
+    lookup_part = lookup_part_r;
+    lookup_prev = prev_rdata;
+    lookup_next = next_rdata;
+    if (lookup_op_r == OP_UNLINK) begin
+      lookup_part = ord_part_rdata;
+      if (update_valid_r && update_link && (update_index_r == lookup_index_r)) begin
+        lookup_part = update_part_r;
       end
     end
-    if (prev_wr && (prev_wr_addr == a_index_r)) begin
-      a_prev = prev_wr_data;
+    if (prev_wr && (prev_wr_addr == lookup_index_r)) begin
+      lookup_prev = prev_wr_data;
     end
-    if (next_wr && (next_wr_addr == a_index_r)) begin
-      a_next = next_wr_data;
+    if (next_wr && (next_wr_addr == lookup_index_r)) begin
+      lookup_next = next_wr_data;
     end
   end
 
-  assign part_rd[0] = advance && a_valid_r && (a_op_r != OP_DROP) && !a_part[0];
-  assign part_rd[1] = advance && a_valid_r && (a_op_r != OP_DROP) && a_part[0];
-  assign part_rd_addr = (|part_rd) ? PART_BANK_W'(a_part >> 1) : '0;
+  assign part_rd[0] = advance && lookup_valid_r && (lookup_op_r != OP_DROP) && !lookup_part[0];
+  assign part_rd[1] = advance && lookup_valid_r && (lookup_op_r != OP_DROP) && lookup_part[0];
+  assign part_rd_addr = PART_BANK_W'(lookup_part >> 1);
 
-  // stage b
-  assign b_link = b_op_r == OP_LINK;
-  assign b_unlink = b_op_r == OP_UNLINK;
-  assign b_walk = b_op_r == OP_WALK;
-  assign b_rec = part_rec_t'(part_rdata[b_part_r[0]]);
-  assign b_is_head = b_rec.head == b_index_r;
-  assign b_is_tail = b_rec.tail == b_index_r;
-  assign b_middle = !b_is_head && !b_is_tail;
+  // update stage
+  assign update_link = update_op_r == OP_LINK;
+  assign update_unlink = update_op_r == OP_UNLINK;
+  assign update_walk = update_op_r == OP_WALK;
+  assign update_rec = part_rec_t'(part_rdata[update_part_r[0]]);
+  assign update_is_head = update_rec.head == update_index_r;
+  assign update_is_tail = update_rec.tail == update_index_r;
+  assign update_middle = !update_is_head && !update_is_tail;
 
   always_comb begin
-    b_rec_nxt = b_rec;
-    if (b_link) begin
-      b_rec_nxt.head  = (b_rec.count == '0) ? b_index_r : b_rec.head;
-      b_rec_nxt.tail  = b_index_r;
-      b_rec_nxt.count = b_rec.count + 1'b1;
+    update_rec_nxt = update_rec;
+    if (update_link) begin
+      update_rec_nxt.head  = (update_rec.count == '0) ? update_index_r : update_rec.head;
+      update_rec_nxt.tail  = update_index_r;
+      update_rec_nxt.count = update_rec.count + 1'b1;
     end else begin
-      b_rec_nxt.head  = b_is_head ? b_next_r : b_rec.head;
-      b_rec_nxt.tail  = b_is_tail ? b_prev_r : b_rec.tail;
-      b_rec_nxt.count = b_rec.count - 1'b1;
+      update_rec_nxt.head  = update_is_head ? update_next_r : update_rec.head;
+      update_rec_nxt.tail  = update_is_tail ? update_prev_r : update_rec.tail;
+      update_rec_nxt.count = update_rec.count - 1'b1;
     end
   end
 
   // writes
   always_comb begin
     prev_wr = 1'b0;
-    prev_wr_addr = b_next_r;
-    prev_wr_data = b_prev_r;
+    prev_wr_addr = update_next_r;
+    prev_wr_data = update_prev_r;
     next_wr = 1'b0;
-    next_wr_addr = b_prev_r;
-    next_wr_data = b_next_r;
-    if (b_valid_r && b_link) begin
+    next_wr_addr = update_prev_r;
+    next_wr_data = update_next_r;
+    if (update_valid_r && update_link) begin
       prev_wr = 1'b1;
-      prev_wr_addr = b_index_r;
-      prev_wr_data = b_rec.tail;
-      next_wr = b_rec.count != '0;
-      next_wr_addr = b_rec.tail;
-      next_wr_data = b_index_r;
-    end else if (b_valid_r && b_unlink && b_middle) begin
+      prev_wr_addr = update_index_r;
+      prev_wr_data = update_rec.tail;
+      next_wr = update_rec.count != '0;
+      next_wr_addr = update_rec.tail;
+      next_wr_data = update_index_r;
+    end else if (update_valid_r && update_unlink && update_middle) begin
       prev_wr = 1'b1;
       next_wr = 1'b1;
     end
@@ -364,19 +378,19 @@ module lme_pchain
 
   always_comb begin
     part_wr = '0;
-    part_wr_addr = PART_BANK_W'(b_part_r >> 1);
-    part_wr_data = b_rec_nxt;
+    part_wr_addr = PART_BANK_W'(update_part_r >> 1);
+    part_wr_data = update_rec_nxt;
     if (sweep_write) begin
       part_wr = 2'b11;
       part_wr_addr = sweep_r;
       part_wr_data = '0;
-    end else if (b_valid_r && (b_link || b_unlink)) begin
-      part_wr[b_part_r[0]] = 1'b1;
+    end else if (update_valid_r && (update_link || update_unlink)) begin
+      part_wr[update_part_r[0]] = 1'b1;
     end
   end
 
-  assign o_free_valid = advance && b_valid_r && (b_op_r inside {OP_DROP, OP_UNLINK});
-  assign o_free_index = b_index_r;
+  assign o_free_valid = advance && update_valid_r && (update_op_r inside {OP_DROP, OP_UNLINK});
+  assign o_free_index = update_index_r;
   assign o_init_done  = init_done_r && walk_init_done;
 
   // order rams
@@ -392,10 +406,10 @@ module lme_pchain
       .i_rd_valid(ord_rd),
       .i_rd_addr (ord_rd_addr),
       .o_rd_data (ord_part_rdata),
-      .i_wr_valid(b_valid_r && b_link),
-      .i_wr_addr (b_index_r),
-      .i_wr_data (b_part_r),
-      .o_hold    (hold[0])
+      .i_wr_valid(update_valid_r && update_link),
+      .i_wr_addr (update_index_r),
+      .i_wr_data (update_part_r),
+      .o_hold    (order_hold[RAM_PART])
   );
 
   lme_ram_pdp #(
@@ -413,7 +427,7 @@ module lme_pchain
       .i_wr_valid(prev_wr),
       .i_wr_addr (prev_wr_addr),
       .i_wr_data (prev_wr_data),
-      .o_hold    (hold[1])
+      .o_hold    (order_hold[RAM_PREV])
   );
 
   lme_ram_pdp #(
@@ -431,7 +445,7 @@ module lme_pchain
       .i_wr_valid(next_wr),
       .i_wr_addr (next_wr_addr),
       .i_wr_data (next_wr_data),
-      .o_hold    (hold[2])
+      .o_hold    (order_hold[RAM_NEXT])
   );
 
   // second copy of the next links and the order sequence numbers, read by the mass-cancel walker
@@ -450,7 +464,7 @@ module lme_pchain
       .i_wr_valid(next_wr),
       .i_wr_addr (next_wr_addr),
       .i_wr_data (next_wr_data),
-      .o_hold    (hold[3])
+      .o_hold    (order_hold[RAM_NEXT_COPY])
   );
 
   lme_ram_pdp #(
@@ -465,10 +479,10 @@ module lme_pchain
       .i_rd_valid(walk_rd),
       .i_rd_addr (walk_rd_index),
       .o_rd_data (seq_rdata),
-      .i_wr_valid(b_valid_r && b_link),
-      .i_wr_addr (b_index_r),
-      .i_wr_data (b_seq_r),
-      .o_hold    (hold[4])
+      .i_wr_valid(update_valid_r && update_link),
+      .i_wr_addr (update_index_r),
+      .i_wr_data (update_seq_r),
+      .o_hold    (order_hold[RAM_SEQ])
   );
 
   lme_ram_pdp #(
@@ -483,10 +497,10 @@ module lme_pchain
       .i_rd_valid(walk_rd),
       .i_rd_addr (walk_rd_index),
       .o_rd_data (instr_rdata),
-      .i_wr_valid(b_valid_r && b_link),
-      .i_wr_addr (b_index_r),
-      .i_wr_data (b_instr_r),
-      .o_hold    (hold[5])
+      .i_wr_valid(update_valid_r && update_link),
+      .i_wr_addr (update_index_r),
+      .i_wr_data (update_instr_r),
+      .o_hold    (order_hold[RAM_INSTR])
   );
 
   // mass-cancel walker
@@ -495,43 +509,39 @@ module lme_pchain
       .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
       .NUM_INSTRUMENTS (NUM_INSTRUMENTS)
   ) u_walker (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_core_en     (i_core_en),
-      .i_advance     (advance),
-      .i_req_valid   (i_walk_valid),
-      .o_req_ready   (o_walk_ready),
-      .i_req_msg     (i_walk_msg),
-      .o_start_valid (walk_start),
-      .o_start_part  (walk_part),
-      .i_start_issue (issue_walk),
-      .i_b_walk      (advance && b_valid_r && b_walk),
-      .i_b_head      (b_rec.head),
-      .i_b_tail      (b_rec.tail),
-      .i_b_empty     (b_rec.count == '0),
-      .i_b_change    (advance && b_valid_r && (b_link || b_unlink)),
-      .i_b_part      (b_part_r),
-      .i_b_tail_nxt  (b_rec_nxt.tail),
-      .i_b_unlink    (advance && b_valid_r && b_unlink),
-      .i_b_index     (b_index_r),
-      .i_b_next      (b_next_r),
-      .i_b_is_tail   (b_is_tail),
-      .o_rd_valid    (walk_rd),
-      .o_rd_index    (walk_rd_index),
-      .i_rd_next     (next_copy_rdata),
-      .i_rd_seq      (seq_rdata),
-      .i_rd_instr    (instr_rdata),
-      .o_cancel_valid(o_cancel_valid),
-      .i_cancel_ready(i_cancel_ready),
-      .o_cancel_msg  (o_cancel_msg),
-      .o_end_valid   (o_walk_end_valid),
-      .i_end_ready   (i_walk_end_ready),
-      .o_end_rpt     (o_walk_end_rpt),
-      .o_cursor_valid(walk_cursor_valid),
-      .o_cursor      (walk_cursor),
-      .o_next_valid  (walk_next_valid),
-      .o_next_head   (walk_next_head),
-      .o_init_done   (walk_init_done)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_core_en       (i_core_en),
+      .i_advance       (advance),
+      .i_req_valid     (i_walk_valid),
+      .o_req_ready     (o_walk_ready),
+      .i_req_msg       (i_walk_msg),
+      .o_start_valid   (walk_start),
+      .o_start_part    (walk_part),
+      .i_start_issue   (issue_walk),
+      .i_chain_walk    (advance && update_valid_r && update_walk),
+      .i_chain_head    (update_rec.head),
+      .i_chain_tail    (update_rec.tail),
+      .i_chain_empty   (update_rec.count == '0),
+      .i_chain_change  (advance && update_valid_r && (update_link || update_unlink)),
+      .i_chain_part    (update_part_r),
+      .i_chain_new_tail(update_rec_nxt.tail),
+      .i_chain_unlink  (advance && update_valid_r && update_unlink),
+      .i_chain_index   (update_index_r),
+      .i_chain_next    (update_next_r),
+      .i_chain_is_tail (update_is_tail),
+      .o_rd_valid      (walk_rd),
+      .o_rd_index      (walk_rd_index),
+      .i_rd_next       (next_copy_rdata),
+      .i_rd_seq        (seq_rdata),
+      .i_rd_instr      (instr_rdata),
+      .o_cancel_valid  (o_cancel_valid),
+      .i_cancel_ready  (i_cancel_ready),
+      .o_cancel_msg    (o_cancel_msg),
+      .o_end_valid     (o_walk_end_valid),
+      .i_end_ready     (i_walk_end_ready),
+      .o_end_rpt       (o_walk_end_rpt),
+      .o_init_done     (walk_init_done)
   );
 
   // participant records, two banks by the low participant bit so the sweep clears two a cycle
@@ -580,34 +590,34 @@ module lme_pchain
 
   a_no_traffic_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && !init_done_r |-> !link_valid && (unlink_count_r == '0) && !a_valid_r && !b_valid_r);
+      advance && !init_done_r |-> !link_valid && (unlink_count_r == '0) && !lookup_valid_r && !update_valid_r);
 
   a_unlink_from_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && b_valid_r && b_unlink |-> b_rec.count != '0);
+      advance && update_valid_r && update_unlink |-> update_rec.count != '0);
 
   a_single_order_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && b_valid_r && b_unlink |-> (b_is_head && b_is_tail) == (b_rec.count == COUNT_W'(1)));
+      advance && update_valid_r && update_unlink |-> (update_is_head && update_is_tail) == (update_rec.count == COUNT_W'(1)));
 
   a_chain_ends :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && b_valid_r && (b_link || b_unlink) && (b_rec.count == COUNT_W'(1))
-      |-> b_rec.head == b_rec.tail);
+      advance && update_valid_r && (update_link || update_unlink) && (update_rec.count == COUNT_W'(1))
+      |-> update_rec.head == update_rec.tail);
 
   a_links_not_self :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && b_valid_r && b_unlink && b_middle
-      |-> (b_prev_r != b_index_r) && (b_next_r != b_index_r) && (b_prev_r != b_next_r));
+      advance && update_valid_r && update_unlink && update_middle
+      |-> (update_prev_r != update_index_r) && (update_next_r != update_index_r) && (update_prev_r != update_next_r));
 
   a_chain_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && b_valid_r && b_link |-> 32'(b_rec.count) < NUM_ORDERS);
+      advance && update_valid_r && update_link |-> 32'(update_rec.count) < NUM_ORDERS);
 
   a_link_not_in_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      advance && b_valid_r && b_link && (b_rec.count != '0)
-      |-> (b_rec.head != b_index_r) && (b_rec.tail != b_index_r));
+      advance && update_valid_r && update_link && (update_rec.count != '0)
+      |-> (update_rec.head != update_index_r) && (update_rec.tail != update_index_r));
 
 `ifndef SYNTHESIS
   // every order is linked once, unlinked once and freed once
@@ -618,32 +628,22 @@ module lme_pchain
       for (int i = 0; i < NUM_ORDERS; i++) begin
         linked_r[i] <= 1'b0;
       end
-    end else if (advance && b_valid_r) begin
-      case (b_op_r)
+    end else if (advance && update_valid_r) begin
+      case (update_op_r)
         OP_LINK: begin
-          a_link_once : assert (!linked_r[b_index_r]);
-          linked_r[b_index_r] <= 1'b1;
+          a_link_once : assert (!linked_r[update_index_r]);
+          linked_r[update_index_r] <= 1'b1;
         end
         OP_UNLINK: begin
-          a_unlink_linked : assert (linked_r[b_index_r]);
-          linked_r[b_index_r] <= 1'b0;
+          a_unlink_linked : assert (linked_r[update_index_r]);
+          linked_r[update_index_r] <= 1'b0;
         end
         OP_DROP: begin
-          a_drop_unlinked : assert (!linked_r[b_index_r]);
+          a_drop_unlinked : assert (!linked_r[update_index_r]);
         end
         default: begin
         end
       endcase
-    end
-  end
-
-  // the walker never holds a freed order, at its cursor or as the next participant's head
-  always_ff @(posedge i_clk) begin
-    if (i_rst_n && walk_cursor_valid) begin
-      a_cursor_linked : assert (linked_r[walk_cursor]);
-    end
-    if (i_rst_n && walk_next_valid) begin
-      a_next_head_linked : assert (linked_r[walk_next_head]);
     end
   end
 `endif

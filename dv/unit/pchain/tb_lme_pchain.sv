@@ -150,15 +150,15 @@ module tb_lme_pchain
   // the record the design reads for a participant must match the model's chain
   task automatic check_record(int part);
     int size = chain[part].size();
-    if (32'(u_dut.b_rec.count) != size) begin
-      fail($sformatf("participant %0d count %0d, model %0d", part, u_dut.b_rec.count, size));
+    if (32'(u_dut.update_rec.count) != size) begin
+      fail($sformatf("participant %0d count %0d, model %0d", part, u_dut.update_rec.count, size));
     end else if (size > 0) begin
-      if (32'(u_dut.b_rec.head) != chain[part][0] || 32'(u_dut.b_rec.tail) != chain[part][size-1]) begin
+      if (32'(u_dut.update_rec.head) != chain[part][0] || 32'(u_dut.update_rec.tail) != chain[part][size-1]) begin
         fail($sformatf(
              "participant %0d head %0d tail %0d, model %0d %0d",
              part,
-             u_dut.b_rec.head,
-             u_dut.b_rec.tail,
+             u_dut.update_rec.head,
+             u_dut.update_rec.tail,
              chain[part][0],
              chain[part][size-1]
              ));
@@ -168,17 +168,17 @@ module tb_lme_pchain
 
   // one operation leaves stage b in a cycle; the model follows it and checks what it read
   task automatic model_operation();
-    int index = int'(u_dut.b_index_r);
+    int index = int'(u_dut.update_index_r);
     int part;
     int at;
-    case (u_dut.b_op_r)
+    case (u_dut.update_op_r)
       OP_LINK, OP_DROP: begin
         if (link_expect.size() == 0 || link_expect[0] != index) begin
           fail($sformatf("link or drop of %0d out of order", index));
           return;
         end
         void'(link_expect.pop_front());
-        if (u_dut.b_op_r == OP_DROP) begin
+        if (u_dut.update_op_r == OP_DROP) begin
           if (state[index] != ORD_DROP_SENT) fail($sformatf("drop of %0d not sent", index));
           state[index] = ORD_ENDED;
           drops++;
@@ -187,7 +187,7 @@ module tb_lme_pchain
           if (state[index] != ORD_LINK_SENT && state[index] != ORD_UNLINK_SENT) begin
             fail($sformatf("link of %0d not sent", index));
           end
-          if (32'(u_dut.b_part_r) != part)
+          if (32'(u_dut.update_part_r) != part)
             fail($sformatf("link of %0d to wrong participant", index));
           check_record(part);
           chain[part].push_back(index);
@@ -208,17 +208,17 @@ module tb_lme_pchain
           fail($sformatf("unlink of %0d before its link", index));
           return;
         end
-        if (32'(u_dut.b_part_r) != part) begin
+        if (32'(u_dut.update_part_r) != part) begin
           fail($sformatf(
-               "unlink of %0d read participant %0d, model %0d", index, u_dut.b_part_r, part));
+               "unlink of %0d read participant %0d, model %0d", index, u_dut.update_part_r, part));
         end
         check_record(part);
-        if (at > 0 && 32'(u_dut.b_prev_r) != chain[part][at-1]) begin
-          fail($sformatf("order %0d prev %0d, model %0d", index, u_dut.b_prev_r, chain[part][at-1]
+        if (at > 0 && 32'(u_dut.update_prev_r) != chain[part][at-1]) begin
+          fail($sformatf("order %0d prev %0d, model %0d", index, u_dut.update_prev_r, chain[part][at-1]
                ));
         end
-        if (at < chain[part].size() - 1 && 32'(u_dut.b_next_r) != chain[part][at+1]) begin
-          fail($sformatf("order %0d next %0d, model %0d", index, u_dut.b_next_r, chain[part][at+1]
+        if (at < chain[part].size() - 1 && 32'(u_dut.update_next_r) != chain[part][at+1]) begin
+          fail($sformatf("order %0d next %0d, model %0d", index, u_dut.update_next_r, chain[part][at+1]
                ));
         end
         chain[part].delete(at);
@@ -243,17 +243,17 @@ module tb_lme_pchain
         if (unlink_valid[k]) unlink_expect.push_back(int'(unlink_index[k]));
       end
     end
-    if (rst_n && u_dut.advance && (|u_dut.hold)) begin
+    if (rst_n && u_dut.advance && (|u_dut.order_hold)) begin
       hold_cycles++;
     end
     if (rst_n && !core_en && room) begin
-      if (free_valid || (u_dut.advance && u_dut.b_valid_r))
+      if (free_valid || (u_dut.advance && u_dut.update_valid_r))
         fail("unit advanced while stopped with room");
     end
     if (rst_n && u_dut.advance) begin
-      if (u_dut.b_valid_r) begin
+      if (u_dut.update_valid_r) begin
         model_operation();
-        if (free_valid != (u_dut.b_op_r != OP_LINK)) fail("free does not follow the operation");
+        if (free_valid != (u_dut.update_op_r != OP_LINK)) fail("free does not follow the operation");
       end else if (free_valid) begin
         fail("free without an operation");
       end
