@@ -612,8 +612,8 @@ module lme_mcancel
       slot_head_unlinked && !i_chain_is_tail |-> i_chain_next != next_head_r);
 
 `ifndef SYNTHESIS
-  // orders in a chain, followed from the chain unit's last stage; a freed order at the cursor or
-  // as the waiting head would let a cancel name a handle that has since been reused
+  // orders in a chain, followed from the chain unit's update stage. A freed order at the cursor
+  // or as the waiting head would let a cancel name a handle that has since been reused.
   logic linked_r[NUM_ORDERS];
 
   always_ff @(posedge i_clk) begin

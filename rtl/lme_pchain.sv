@@ -188,8 +188,8 @@ module lme_pchain
   logic walk_init_done;
 
   // the unit also advances in a stopped cycle while its own room is low, because the queues drain
-  // only here; the number of such steps depends only on the unit's state, so it is the same on
-  // replay, and the core cannot restart before the room is back
+  // only here. The number of such steps depends only on the unit's state, so it is the same on
+  // replay, and the core cannot restart before the room is back.
   assign advance = i_core_en || !o_room;
 
   // init sweep over both participant banks at once
@@ -262,9 +262,9 @@ module lme_pchain
   // room counted before this cycle's input
   assign o_room = (32'(link_count) <= LINK_DEPTH - LINK_ROOM) && (32'(unlink_count_r) <= UNLINK_DEPTH - UNLINK_ROOM);
 
-  // issue, links and drops ahead of unlinks so an order is always linked before it is unlinked;
-  // a walk start waits for the link queue to empty, so every order taken before the request is
-  // in the chain when the walk reads the head
+  // issue. Links and drops go ahead of unlinks, so an order is always linked before it is
+  // unlinked. A walk start waits for the link queue to empty, so every order taken before the
+  // request is in the chain when the walk reads the head.
   assign ram_hold = (|order_hold) || (|part_hold);
   assign issue_ok = advance && init_done_r && !ram_hold;
   assign issue_link = issue_ok && link_valid;
