@@ -76,8 +76,8 @@ module lme_host
 
   localparam int NUM_COUNTERS = 8;
   localparam int COUNT_ADD_W = $clog2(NUM_GATEWAYS + 1);
-  // the allocator and pre-trade hold a few messages each, far below this count's range, and
-  // a_in_flight_no_overflow checks it
+  // the allocator's two stages and pre-trade's pipeline of 18 cycles hold far fewer messages than
+  // this count's range, and a_in_flight_no_overflow checks it
   localparam int IN_FLIGHT_W = 8;
 
   typedef enum int {
