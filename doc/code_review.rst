@@ -17,7 +17,7 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 49 are fixed and 49 are
+whose lines are gone has none. Of the 98 findings of the review, 55 are fixed and 43 are
 open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -237,31 +237,34 @@ Patterns in several files
      - fixed
      - Each capacity is derived from the depths passed to its FIFO.
    * - lme_regs 140, lme_journal 61, lme_replay 74, lme_egress 211, lme_mdtx
-       245, lme_evgen 199, lme_top 678
+       245, lme_evgen 199
      - Unused inputs and flags are XOR-reduced into unused signals to quiet the
        linter (lme_journal reduces the whole i_msg), where the house style asks
        for a waiver with its reason.
      - open
-     - Only the unused core enable of lme_egress is gone, with the port.
-   * - lme_pchain 262, 320, lme_dispatch 632
+     - The unused core enable of lme_egress is gone with the port, and the
+       unused signal of lme_top with the allocator's free count. The others
+       remain.
+   * - lme_dispatch 632
      - Read addresses are muxed to zero when no read is made, a mux on the late
        address path that a RAM with an enable does not need.
      - open
-     - The rewritten walker has no such mux. The chain unit and the dispatcher
-       keep theirs.
+     - The rewritten walker has no such mux, and the chain unit's two are gone
+       (lme_pchain 276, 334). The dispatcher keeps its own.
    * - lme_pretrade 119, 619, lme_pretrade_table 37, lme_match_exec 43-45,
        lme_match_walk 44-46, lme_match_head 26-28, lme_match_enter 42-44
      - One-letter signal names m, p, c and n stand for the message, payload,
        context and next context.
      - open
      - The split copied the names into the two new modules.
-   * - lme_regs 111-136, lme_top 100-118, lme_pretrade 18
+   * - lme_regs 111-136, lme_top 85-103, lme_host 32-53, lme_pretrade 18
      - Register fields have bare widths such as [13:0], [31:0], [15:0] and
        [23:0], where the HOLD_W, RATE_LIMIT and TBL_INDEX widths could be named
        once in lme_pkg.
      - open
      - The replay error code is now replay_error_e, and the others remain.
-   * - lme_regs 340, lme_dispatch 254, lme_mcancel 216, lme_pretrade_table
+       lme_host repeats the widths of lme_regs on its ports.
+   * - lme_regs 340, lme_dispatch 254, lme_mcancel 215, lme_pretrade_table
        211-213
      - The PART_CONFIG scope (home [7:4], mode [2:1], enable [0]) is sliced by
        bare bit numbers in four files, where a packed struct or function in
@@ -304,8 +307,13 @@ Single findings
      - all
      - The module holds 635 logic lines, above the limit of about 600. The
        counters, status and in-flight count could go to a module of their own.
-     - open
-     - not split
+     - fixed
+     - The counter increments, STATUS.IDLE, the in-flight count and the
+       register file with its AXI4-Lite packing moved to lme_host, and the
+       sequencer's message is widened by an assignment pattern. lme_top holds
+       588 logic lines and lme_host 167. Moving the counters and status alone
+       left lme_top at 621, because their instance needs a port line for each
+       signal they read.
    * - lme_top.sv
      -
      - STATUS.REPLAY_ACTIVE read CTRL.REPLAY while the reader's o_active was
@@ -318,8 +326,10 @@ Single findings
      - 159, 405, 678
      - free_count (o_free_count of lme_freelist) is read by nothing in the
        design, only by the allocator's testbench.
-     - open
-     - not changed since the review
+     - fixed
+     - The port is gone. The testbench keeps its own count from the
+       handshakes, and the formal environment and the gate-level reset test
+       lost the port.
    * - lme_match_exec.sv
      - all
      - The module held 685 logic lines, above the limit.
@@ -439,11 +449,12 @@ Single findings
      - fixed
      - each waiver gives its reason
    * - lme_mcancel.sv
-     - 541
+     - 539
      - The end record of a home write carries rpt_type_e'(8'd0), a value
        outside the enum.
-     - open
-     - not changed since the review
+     - fixed
+     - RPT_ACK. The dispatcher reports only an end of type RPT_MASS_ACK, so a
+       home write still ends without a report.
    * - lme_mcancel.sv
      - 64-69
      - state_e was 4 bits wide for 8 states, and ST_END was reached only as
@@ -452,22 +463,31 @@ Single findings
      - The rewritten walker has four states in 2 bits and enters ST_END
        explicitly.
    * - lme_mcancel.sv, lme_pchain.sv
-     - mcancel 47-48, 529-530, pchain 642
+     - mcancel 613-632
      - o_cursor_valid and o_cursor feed only a simulation check in lme_pchain.
-     - open
-     - not changed since the review
+     - fixed
+     - The four outputs (also o_next_valid and o_next_head) are gone.
+       a_cursor_linked and a_next_head_linked are concurrent assertions of the
+       walker on its own simulation copy of the linked orders, built from its
+       i_chain_* inputs, because a freed order at the cursor would let a
+       cancel name a reused handle. The chain unit keeps a copy of the same
+       shape for its own link, unlink and drop checks.
    * - lme_pchain.sv
-     - 113-136
+     - 130-160
      - Stage signals a_valid_r, b_is_head and so on use single-letter stage
        names.
-     - open
-     - not changed since the review
+     - fixed
+     - lookup_* and update_*, and the walker's inputs from the update stage
+       are i_chain_*.
    * - lme_pchain.sv
-     - 162, 249
+     - 46-73, 263
      - hold [5:0] and the room margins LINK_DEPTH - 2 and UNLINK_DEPTH - 4 are
        bare.
-     - open
-     - not changed since the review
+     - fixed
+     - order_hold is indexed by the enum order_ram_e and sized ORDER_RAMS.
+       LINK_ROOM and UNLINK_ROOM are ROOM_CYCLES (2, because the core stops
+       one cycle after the room falls) times the most input a cycle, one link
+       or drop and UNLINK_PORTS unlinks.
    * - lme_dispatch.sv
      - 125-128
      - The route-stage names r_valid_r, r_rec_r and r_match carry a
@@ -661,7 +681,8 @@ Read at integration
 
 The changes of this release to ``lme_mcancel``, ``lme_dispatch``,
 ``lme_match_walk``, ``lme_pchain`` and ``lme_regs`` were read once more as
-differences against the tree before them. Two findings are open.
+differences against the tree before them. One finding is fixed and one is
+open.
 
 .. list-table::
    :header-rows: 1
@@ -673,16 +694,17 @@ differences against the tree before them. Two findings are open.
      - state
      - note
    * - lme_mcancel.sv
-     - 261
+     - 260
      - The home table's pair 0 is read in every cycle that the scan leaves
        the port alone, also in cycles in which the core does not advance,
        where every other RAM access of the core domain waits for the enable.
        No write falls in such a cycle and the address is the same, so the
        read data are those a gated read would leave, but that rests on the
        state sequence and not on the enable.
-     - open
-     - Gating the read with ``i_advance`` needs the walker and replay tests
-       run again, which did not fit after the final CI run.
+     - fixed
+     - The read is gated with ``i_advance``. walker_*, pchain_*, top_mass_*,
+       top_disconnect*, top_walk_*, top_replay*, top_part_cancel and
+       top_home_move pass under ``make test``.
    * - lme_match_prorata.sv
      - 78-92
      - ``lane_entry_t`` repeats the fields of ``out_t`` in
@@ -693,3 +715,94 @@ differences against the tree before them. Two findings are open.
      - One entry type in ``lme_alloc_prorata_pkg``, sized for the largest
        build, would serve the unit's output port, the lane array and the
        core's entry.
+
+Walker read in full
+===================
+
+``lme_mcancel`` was read in full, line by line, after the changes above, for
+deadlocks, races, overflow at the largest sizes, unreset control state,
+paths that cannot meet the clock, dense or cryptic code, dead code and
+comments. Four checks found nothing wrong. ``issued_r`` is a 32-bit quantity
+and counts at most NUM_ORDERS cancels, and the scan pointer stops at the last
+pair. A cancel is decided only after a read that found room in the cancel
+queue, and no other cancel is pushed in between, so a decided cancel always
+has room. A returned walk operation never meets a full next stage
+(``a_walk_start_once``), so the cursor takes either the waiting head or the
+returned one. The unused count and full outputs of the two FIFOs carry waivers
+with their reasons.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 35 6 34
+
+   * - file
+     - line
+     - finding
+     - state
+     - fix or reason
+   * - lme_mcancel.sv
+     - 258-269
+     - The read address of pair 1 at a disconnect load depended on the
+       compare of pair 0's read data, a RAM read to a RAM address in one
+       cycle.
+     - fixed
+     - Pair 1 is read at every disconnect load, and its data count as
+       scanned only when pair 0 held no participant on the port. The ports
+       see the same cycles.
+   * - lme_mcancel.sv
+     - 224-229, 261-269
+     - A request that finds the walker idle is loaded in its take cycle, so
+       the dispatcher's take decision reaches the home table's read address
+       through the bypass.
+     - open
+     - The table is in flops at every legal size (at most 512 entries of 4
+       bits a bank), so the address drives a flop read mux and not a macro.
+       The chain unit with the walker met its clock alone at the equities
+       sizes with the returned head's read as its worst path (known issues
+       of the README). This path was not timed on its own.
+   * - lme_mcancel.sv
+     - 328-330
+     - The comment on o_rd_index said that a register alone chose the
+       address, while a returned head goes from the participant record's read
+       data to the address in one cycle.
+     - fixed
+     - The comment names the path. The path itself is a listed known issue.
+   * - lme_mcancel.sv
+     - 218
+     - The instrument scope was decoded from the scope byte of every request
+       kind, so a disconnect marker rested on ingress leaving its scope zero.
+     - fixed
+     - decoded for participant requests only
+   * - lme_mcancel.sv
+     - 364
+     - The scan pointer scan_r had no reset.
+     - fixed
+     - reset to zero
+   * - lme_mcancel.sv
+     - 445-486
+     - act_r, cand_pair_r, next_part_r, next_head_r, next_tail_r, part_r,
+       cur_r and tail_r have no reset.
+     - open
+     - They are data. Each is loaded before a reset flag (state_r, cand_r,
+       slot_full_r or walking_r) lets it be read.
+   * - lme_mcancel.sv
+     - 554-556
+     - Nothing checked NUM_PARTICIPANTS. With two participants the sweep
+       writes pair 0 in its last cycle, and a load in the next enabled cycle
+       would compare the data read before that write.
+     - fixed
+     - An elaboration check asks for a power of two of at least 4, inside
+       the specification's range of 16 to 1,024.
+   * - lme_mcancel.sv
+     - 560-566
+     - The participant and the instrument of a request are cut to the table
+       widths without a check, so an out-of-range value would alias.
+     - fixed
+     - a_request_participant_range and a_request_instrument_range
+   * - lme_mcancel.sv
+     - 222, 256, 320
+     - Two comments were joined with semicolons, and the scan read's nested
+       condition had no label.
+     - fixed
+     - rephrased, and a label for the scan read
+

@@ -12,7 +12,10 @@ allocator. The mass-cancel walker (``lme_mcancel``, inside the chain unit)
 follows those chains and sends one cancel per order back into the
 dispatcher.
 
-All three are synchronous to ``i_clk`` with a synchronous active-low reset.
+The host unit ``lme_host``, which turns the dispatcher's idle flag and the
+core enable into STATUS.IDLE and the counters, is described here as well.
+
+All four are synchronous to ``i_clk`` with a synchronous active-low reset.
 The dispatcher and the chain unit change state only in a cycle with
 ``i_core_en`` high, with the one exception of the chain unit's drain described
 below.
@@ -36,6 +39,63 @@ i_replay_hold    in   1            replay record not at the dispatcher
 o_core_en        out  1            advance enable, a register
 o_core_cycle     out  64           enabled cycles since reset
 ===============  ===  ===========  ==============================================
+
+Host unit
+=========
+
+``lme_host`` holds the register file ``lme_regs`` behind the AXI4-Lite port
+and computes what its STATUS.IDLE bit and its counters read. The AXI4-Lite
+signals and every register output pass through unchanged, so the host unit
+adds no cycle at the ports.
+
+STATUS.IDLE is high when the sequencer and the dispatcher report idle, no
+replay record is offered to the handle allocator, and no message is on its
+way from the allocator's input to the dispatcher's take. The last is a count
+of 8 bits, up by one for a transfer into the allocator and down by one for a
+take, which covers the inner stages of the allocator and pre-trade. Its
+assertions forbid a take while it is zero and a transfer in while it is full.
+
+Each counter register adds its increment in every cycle:
+
+=====  ===================  ==============================================================
+index  counter              increment
+=====  ===================  ==============================================================
+0      messages sequenced   1 for a transfer out of the sequencer
+1      ingress rejects      1 for such a transfer of a reject
+2      pre-trade rejects    pre-trade's reject flag
+3      late messages        the sequencer's late flag
+4      fills                the matching core's fill flag in an enabled cycle
+5      discards             the number of egress ports that discard a report in the cycle
+6      core cycles          1 in an enabled cycle
+7      admin errors         pre-trade's admin error flag
+=====  ===================  ==============================================================
+
+The increments are ``$clog2(NUM_GATEWAYS + 1)`` bits wide, enough for a
+discard on every gateway in one cycle.
+
+=====================  ===  =====================================================
+port                   dir  meaning
+=====================  ===  =====================================================
+i_axil_*, o_axil_*     i/o  AXI4-Lite port of the block
+o_irq                  out  interrupt
+o_hold_w ... o_replay  out  register outputs of ``lme_regs``, passed through
+i_tbl_rd_*,            in   table and state hash readout, replay and admin error
+i_hash_rd_*,                status, passed to ``lme_regs``
+i_replay_*,
+i_admin_error*
+i_core_en              in   advance enable
+i_seq_take             in   transfer out of the sequencer
+i_seq_reject           in   the sequencer's message is an ingress reject
+i_seq_late             in   late message
+i_seq_idle             in   sequencer idle
+i_replay_valid         in   replay record offered to the allocator
+i_front_take           in   transfer into the allocator
+i_pretrade_take        in   the dispatcher's take
+i_pretrade_reject      in   pre-trade reject
+i_dispatch_idle        in   dispatcher idle
+i_fill                 in   fill of the matching core
+i_discard              in   report discarded, one bit per gateway
+=====================  ===  =====================================================
 
 Dispatcher
 ==========
@@ -260,12 +320,12 @@ Links and drops enter one queue of eight, in take order, and unlinks enter a
 second queue of sixteen that accepts two a cycle. One operation a cycle goes
 through a three-stage pipeline. The issue stage takes a link or drop whenever
 one is queued, and an unlink otherwise, so an order's link always goes ahead
-of its unlink. An unlink reads the order's participant and links, the next
-stage reads the participant record, and the last stage computes and writes
-everything:
+of its unlink. In the issue stage an unlink reads the order's participant and
+links, the lookup stage reads the participant record, and the update stage
+computes and writes everything:
 
 ==========  ===================================================================
-operation   last stage
+operation   update stage
 ==========  ===================================================================
 link        order record and sequence number written, previous link = old tail,
             next link of the old tail = the order, tail = the order, count + 1
@@ -276,13 +336,15 @@ drop        ``o_free`` with the index, no chain access
 ==========  ===================================================================
 
 An operation misses only the writes of the operation one stage ahead, which
-are forwarded into the middle stage. Every other write reaches it through the
+are forwarded into the lookup stage. Every other write reaches it through the
 RAM wrappers, whose read of an address written in the same cycle returns the
 new data. The pipeline stops issuing while any wrapper's write buffer is
 holding.
 
 ``o_room`` is high when the link queue has two free places and the unlink
-queue four, which covers two core cycles at the worst input. The queues drain
+queue four. The core stops one cycle after the room falls, so the room must
+cover two cycles of the most input a cycle, one link or drop and two unlinks
+(``ROOM_CYCLES``, ``LINK_ROOM`` and ``UNLINK_ROOM``). The queues drain
 only through the pipeline, so the unit also advances in a cycle with the
 enable low while its own room is low. The number of such steps depends only on
 the unit's state, and the core cannot restart before the room is back, so the
@@ -339,11 +401,14 @@ participant records.
 
 A participant request walks one chain. A disconnect walks the chain of every
 participant whose home is the marker's port, in participant order. It finds
-them by a scan of the home table, one pair of participants a cycle. Whenever
-the scan is not running, the walker reads pair 0, so a disconnect compares its
-first pair in the cycle it is loaded and reads pair 1 at once. The scan stops
-at a pair with a participant on the port and goes on once both of the pair
-have been started, so it runs ahead of the walk.
+them by a scan of the home table, one pair of participants a cycle. In every
+enabled cycle in which the scan is not running, the walker reads pair 0, so a
+disconnect compares its first pair in the cycle it is loaded. Pair 1 is read
+in that cycle too, and counts as scanned when pair 0 has no participant on the
+port. A home write is always followed by an enabled cycle of the closing
+state, which reads pair 0 again before the next request is loaded. The scan
+stops at a pair with a participant on the port and goes on once both of the
+pair have been started, so it runs ahead of the walk.
 
 Three stages work on the participants of a request at the same time:
 
@@ -359,7 +424,7 @@ cursor          the participant being walked, its current order and its tail
 
 A walk operation is issued only while the link queue is empty and ahead of the
 unlinks, so every order taken before the request is already in the chain. It
-reads the participant's head, tail and count in the chain unit's last stage
+reads the participant's head, tail and count in the chain unit's update stage
 like any other operation. Only one walk operation is in flight, and the next
 is issued once the next stage is free. A participant without orders is dropped
 when its walk operation returns. While the next stage holds a head, an unlink
@@ -384,10 +449,11 @@ otherwise                                            one cancel, the cursor move
 cursor equal to the tail copy                        the participant is done after this entry
 ===================================================  ===============================================
 
-The chain unit's last stage is the only writer of the chains, and its writes
+The chain unit's update stage is the only writer of the chains, and its writes
 reach a walker read of the same cycle through the RAM wrappers. A write of the
-following cycle is not seen by the data the walker holds, so the last stage
-corrects the walker whenever it unlinks an order:
+following cycle is not seen by the data the walker holds, so the update stage
+corrects the walker whenever it unlinks an order (the walker's ``i_chain_*``
+inputs):
 
 * an unlink of the cursor's order moves the cursor to that order's next link
   (the participant is done when the order was the tail), drops the read in
@@ -467,7 +533,8 @@ never pushes cancels in two cycles in a row, that a cancel names an order
 sequenced before its request, that a walk operation returns only while one is
 outstanding, that a scanned pair arrives only with no participant found and
 not started, and that its cursor and the waiting head always name linked
-orders. The dispatcher asserts that a walker request finds room, that every
+orders. For the last, the walker keeps a simulation copy of which orders are
+in a chain, built from its ``i_chain_*`` inputs. The dispatcher asserts that a walker request finds room, that every
 returned walker cancel and every end was outstanding, and that the closing
 report is never taken while a walker cancel is offered.
 

@@ -70,7 +70,6 @@ o_valid, i_ready     out/in  1                 message handshake towards pre-tra
 o_msg                out     alloc_msg_t       message with handle fields
 i_free_valid         in      1                 free of ``i_free_index``, always accepted
 i_free_index         in      ORDER_W           index to free
-o_free_count         out     ORDER_W+1         free indexes
 o_init_done          out     1                 init sweep finished
 ===================  ======  ================  ==============================================
 
@@ -268,3 +267,7 @@ pretrade_backpressure      output ready 30% of cycles, frequent table reads,
                            random start state
 pretrade_wide_ladder       LADDER_TICKS 8,192 and 5 instruments
 =========================  ======================================================
+
+The allocator's testbench keeps its own count of free indexes from the
+messages it sees taken and the frees it sends, and expects a new order to be
+refused exactly when that count is zero.

@@ -21,8 +21,9 @@ M018      market data       half select of the counter word        waiver
 M020      ingress           ``>=`` becomes ``>`` in the marker     proof
                             stamp compare
 M021      ingress           new-order field check cleared          ``ingress_basic``
-M026      chain unit        ``|hold`` becomes ``&hold`` on the     ``pchain_one_bank``
-                            order RAM hold
+M026      chain unit        ``|order_hold`` becomes                ``pchain_one_bank``
+                            ``&order_hold`` on the order RAM
+                            hold
 M038      auction           reset value of the high cursor's end   proof
                             flag becomes one
 M048      matching core     the fill-or-kill count no longer       ``match_directed``

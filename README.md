@@ -91,7 +91,8 @@ smallest legal set and the largest.
 * Event generator, report egress with link-down discard, market data with
   per-instrument sequence numbers, journal output.
 * AXI4-Lite register file with admin commands, table readout, counters and
-  interrupt.
+  interrupt. It sits in the host unit `lme_host` with the sources of
+  STATUS.IDLE and the counters, so that `lme_top` holds 588 lines of logic.
 * State hash per instrument, updated by the core at its own step rate, with
   checkpoints and the HASH_INSTR, HASH_LO, HASH_HI and HASH_EPOCH registers.
 * Replay reader and replay mode: a live run's journal replayed from reset
@@ -286,9 +287,6 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   the equities sizes since the walker reads a returned head in the cycle it
   arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
   by a make target).
-* `lme_top` holds 635 lines of logic, above the style's limit of about 600,
-  most of them the instances of the units and their connections. It was not
-  split.
 * The mutant table (deliberate test bugs, `make mutants`) holds 75 rows. In
   the final `.ci/run` 69 were killed, 4 are proved equivalent (M013, M020,
   M038, M064) and 2 are waived with their reasons in the Mutants document:
