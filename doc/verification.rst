@@ -516,12 +516,13 @@ parameter sets of the unit testbenches, which run the same RTL at other
 sizes, the model self-tests, which have no RTL, the smallest and 16-gateway
 top-level points, top_reset_mid and the long random and measurement runs.
 top_reset_mid passes in Verilator and stays out for its 2,300 random
-messages. auction_small_ties is left out for the reason given under
-Verilator. The top-level binary alone takes several minutes to compile.
+messages. The top-level binary alone takes several minutes to compile.
 
 The final ``.ci/run`` measured 97.1% of lines (4,485 of 4,618) and 96.6% of
 branches (1,364 of 1,412), with every cover point bin hit and 114 checks
-passed. Per file:
+passed. That run left out auction_small_ties, which is back in
+``dv/coverage_tests`` since (see Verilator), and the coverage run has not been
+repeated with it. Per file:
 
 ==============================  =======  ============  ========  ============
 module file                     lines    hit           branches  hit
@@ -1318,11 +1319,16 @@ test-verilator TESTS='top_store_full_futures top_mass_walk'``).
 top_mass_walk took 1,983 s of its 3,000 s wall-clock limit on a machine
 shared with other runs, so a busier machine can end it at that limit.
 
-auction_small_ties fails in Verilator and passes in the simulator. Its
-closing check asks for at least one auction with volume above 32 bits, and
-with 95% of the levels at one to four lots such a book comes from the random
-stream alone, which differs between the two simulators for the same seed.
-It is left out of the coverage run for that reason.
+The auction testbench's closing check asks for auctions with volume above
+32 bits. With 95% of the levels at one to four lots, auction_small_ties used
+to get such a book from the random stream alone, which differs between the two
+simulators for the same seed, so it failed in Verilator. Sixteen books built
+for the check now follow the eight directed ones, each with two to six levels
+near 2\ :sup:`32` - 1 on either side of one position, so the volume at that
+position passes 32 bits whatever the stream gives. The test fails unless all
+sixteen do. auction_small_ties passes with this check in the simulator and in
+Verilator (``make test SIM=verilator TESTS=auction_small_ties``), and it is
+back in the coverage run.
 
 Testbench memory
 ================

@@ -7,6 +7,7 @@ module tb_lme_auction #(
 
   localparam int WATCHDOG = 400 * COUNT * LADDER_TICKS / 64 + 100_000;
   localparam longint unsigned QTY_MAX = 64'hFFFF_FFFF;
+  localparam int WIDE_BOOKS = 16;
 
   // stimulus settings, from plusargs
   int gap_pct = 30;
@@ -101,6 +102,13 @@ module tb_lme_auction #(
     return longint'($urandom_range(1, 1000));
   endfunction
 
+  function automatic void clear_book();
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      buy_qty[p]  = 0;
+      sell_qty[p] = 0;
+    end
+  endfunction
+
   // random book, crossed in most auctions, sometimes with an empty side
   task automatic make_book();
     int buys;
@@ -108,10 +116,7 @@ module tb_lme_auction #(
     int centre;
     int overlap;
     int spread;
-    for (int p = 0; p < LADDER_TICKS; p++) begin
-      buy_qty[p]  = 0;
-      sell_qty[p] = 0;
-    end
+    clear_book();
     tick = longint'($urandom_range(5, 1));
     base = longint'($urandom_range(2000)) - 1000;
     ref_index = $urandom_range(LADDER_TICKS - 1);
@@ -137,10 +142,7 @@ module tb_lme_auction #(
 
   // a few books that reach each rule of the price choice
   task automatic make_directed(int which);
-    for (int p = 0; p < LADDER_TICKS; p++) begin
-      buy_qty[p]  = 0;
-      sell_qty[p] = 0;
-    end
+    clear_book();
     tick = 1;
     base = 100;
     case (which)
@@ -196,6 +198,42 @@ module tb_lme_auction #(
         sell_qty[9] = 1;
       end
     endcase
+  endtask
+
+  // two to six levels near 32 bits on each side of one position, so that the volume at that
+  // position passes 32 bits whatever the random stream gives, with small levels around them
+  task automatic make_wide();
+    int centre;
+    int width;
+    int p;
+    clear_book();
+    tick = longint'($urandom_range(5, 1));
+    base = longint'($urandom_range(2000)) - 1000;
+    width = $urandom_range(12, 6);
+    centre = $urandom_range(LADDER_TICKS - 2 - width, width + 1);
+    ref_index = $urandom_range(LADDER_TICKS - 1);
+    for (int side = 0; side < 2; side++) begin
+      int wanted;
+      wanted = $urandom_range(6, 2);
+      while (wanted > 0) begin
+        p = side == 0 ? centre + $urandom_range(width) : centre - $urandom_range(width);
+        if (side == 0 && buy_qty[p] == 0) begin
+          buy_qty[p] = QTY_MAX - longint'($urandom_range(1000));
+          wanted--;
+        end else if (side == 1 && sell_qty[p] == 0) begin
+          sell_qty[p] = QTY_MAX - longint'($urandom_range(1000));
+          wanted--;
+        end
+      end
+    end
+    repeat ($urandom_range(max_levels)) begin
+      p = centre - width - 1 + $urandom_range(2 * width + 2);
+      if (coin(50)) begin
+        if (buy_qty[p] == 0) buy_qty[p] = longint'($urandom_range(4, 1));
+      end else if (sell_qty[p] == 0) begin
+        sell_qty[p] = longint'($urandom_range(4, 1));
+      end
+    end
   endtask
 
   // the specification's rules over every occupied position
@@ -477,6 +515,14 @@ module tb_lme_auction #(
       make_directed(k);
       run_auction();
     end
+    // the rate run times the search alone and keeps its random books as they were
+    if (!rate) begin
+      for (int k = 0; k < WIDE_BOOKS; k++) begin
+        make_wide();
+        run_auction();
+      end
+      if (wide != WIDE_BOOKS) fail($sformatf("%0d of %0d wide books above 32 bits", wide, WIDE_BOOKS));
+    end
     for (int k = 0; k < COUNT; k++) begin
       make_book();
       run_auction();
@@ -498,7 +544,8 @@ module tb_lme_auction #(
       end
     end
 
-    $display("auctions %0d, crossed %0d, volume above 32 bits %0d", auctions, crossed, wide);
+    $display("auctions %0d, crossed %0d, volume above 32 bits %0d (%0d of them random books)",
+             auctions, crossed, wide, rate ? wide : wide - WIDE_BOOKS);
     $display("decided by: no volume %0d, rule 1 %0d, rule 2 %0d, rule 3 %0d, rule 4 %0d",
              decided_by[0], decided_by[1], decided_by[2], decided_by[3], decided_by[4]);
     if (rate) begin
@@ -509,8 +556,7 @@ module tb_lme_auction #(
     end
     finish_test(
         crossed > COUNT / 2 && decided_by[0] > 0 && decided_by[1] > 0
-                && decided_by[2] > 0 && decided_by[3] > 0 && decided_by[4] > 0
-                && (rate || wide > 0));
+                && decided_by[2] > 0 && decided_by[3] > 0 && decided_by[4] > 0);
   end
 
 endmodule
