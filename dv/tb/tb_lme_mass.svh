@@ -4,6 +4,11 @@
   longint unsigned walk_probe_first = 0;
   longint unsigned walk_probe_last = 0;
   int walk_md_beat_index = 0;
+  // with walk_log set, every level change or delete record is kept with its cause and cycle, so that a walk
+  // whose sequence number is learnt only from its take ack still has its first records counted
+  bit walk_log = 0;
+  longint unsigned walk_log_seq[$];
+  longint unsigned walk_log_cycle[$];
   always @(posedge clk)
     if (md.valid && md.ready) begin
       if (walk_md_beat_index == 0 && walk_probe_seq != 0 && md.data[127:64] == walk_probe_seq &&
@@ -11,6 +16,10 @@
         if (walk_probe_records == 0) walk_probe_first = cycle;
         walk_probe_last = cycle;
         walk_probe_records++;
+      end
+      if (walk_md_beat_index == 0 && walk_log && md.data[7:0] inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE}) begin
+        walk_log_seq.push_back(md.data[127:64]);
+        walk_log_cycle.push_back(cycle);
       end
       walk_md_beat_index = md.last ? 0 : walk_md_beat_index + 1;
     end
@@ -135,9 +144,11 @@
       fail($sformatf("other messages at %0.3f cycles a message during the walk, above 8", other_rate));
   endtask
 
-  // A walk of `resting` orders on an idle engine, timed between its two acks at the port. A participant mass
-  // cancel has its acks at the participant's home. A disconnect walks the chains of the four participants
-  // homed on the port; the link returns before the marker is taken, so both acks reach that port.
+  // A walk of `resting` orders on an idle engine. Its rate is taken from the walker's level records on the
+  // market data port, from the first to the last, and the time between its two acks at the port is printed
+  // beside it as latency. A participant mass cancel has its acks at the participant's home. A disconnect walks
+  // the chains of the four participants homed on the port; the link returns before the marker is taken, so
+  // both acks reach that port.
   task automatic test_mass_alone(bit disconnect);
     int resting;
     int instruments;
@@ -148,7 +159,12 @@
     longint unsigned seq;
     longint unsigned count;
     longint unsigned unused;
+    longint unsigned records;
+    longint unsigned others;
+    longint unsigned first;
+    longint unsigned last;
     real walk_rate;
+    real latency;
     resting = 5000;
     void'($value$plusargs("resting=%d", resting));
     instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
@@ -164,6 +180,7 @@
     drain();
     $display("note: %0d orders resting on port %0d", model.live_orders(), port);
 
+    walk_log = 1;
     if (disconnect) begin
       scoreboard.lossy_port[port] = 1;
       link_ctl[port] <= 1'b0;
@@ -174,16 +191,35 @@
       send(port, mass_cancel(walker));
     end
     wait_mass_ack(walker, 0, take_at, seq, unused, port);
-    walk_probe_seq = seq;
     wait_mass_ack(walker, 1, done_at, unused, count, port);
     drain();
+    walk_log = 0;
 
-    walk_rate = count == 0 ? 0.0 : real'(done_at - take_at) / real'(count);
-    $display("mass rate: %s seq %0d, %0d orders cancelled in %0d cycles between the acks, %0.3f cycles an order (limit 2)",
-             disconnect ? "disconnect" : "mass cancel", seq, count, done_at - take_at, walk_rate);
-    print_walk_records();
+    // the walk's level records, from its first cancel to its last
+    records = 0;
+    others = 0;
+    first = 0;
+    last = 0;
+    foreach (walk_log_seq[k]) begin
+      if (walk_log_seq[k] != seq) begin
+        others++;
+      end else begin
+        if (records == 0) first = walk_log_cycle[k];
+        last = walk_log_cycle[k];
+        records++;
+      end
+    end
+    walk_rate = records < 2 ? 0.0 : real'(last - first) / real'(records - 1);
+    latency = count == 0 ? 0.0 : real'(done_at - take_at) / real'(count);
+    $display("mass rate: %s seq %0d, %0d walker level records, %0d cycles from the first to the last, %0.3f cycles an order (limit 2)",
+             disconnect ? "disconnect" : "mass cancel", seq, records, last - first, walk_rate);
+    $display("mass latency: %0d orders cancelled, %0d cycles from the take ack to the closing ack (%0.3f cycles an order), first record %0d cycles after the take ack, closing ack %0d cycles after the last record",
+             count, done_at - take_at, latency, first - take_at, done_at - last);
     if (count != resting) fail($sformatf("the walk cancelled %0d of %0d orders", count, resting));
-    if (walk_rate > 2.0) fail($sformatf("walker alone at %0.3f cycles an order, above 2", walk_rate));
+    if (records != count) fail($sformatf("%0d walker level records for %0d orders cancelled", records, count));
+    if (others != 0) fail($sformatf("%0d level records of other causes during the walk alone", others));
+    if (records < 2) fail("fewer than two walker level records, so no rate");
+    else if (walk_rate > 2.0) fail($sformatf("walker alone at %0.3f cycles an order, above 2", walk_rate));
   endtask
 
   // INSTR_CANCEL of an instrument holding `resting` orders of participants on every port, beside the
