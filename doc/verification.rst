@@ -1324,7 +1324,12 @@ of the equities and futures builds at the build's own parameters, the
 store-full tests at their reduced order count, top_mass_reuse and
 top_mass_walk. Random traffic, replay and the smallest, 16-gateway and
 largest points are left to the simulator, because every parameter set is a
-Verilator compile of its own. ``make test SIM=verilator`` runs any list in
+Verilator compile of its own. The walk-alone tests, top_mass_instr and the
+pro-rata cases zero_shares, mixed, first_fill, two_books and three_books are
+not selected either. The target selects from ``dv/tests.d`` only, so the
+uncross of every ladder position (top_auction_levels_max, ``make perf``) is
+not run in Verilator, and the list no longer names it. Every name and pattern
+of the list matches a test of ``dv/tests.d``. ``make test SIM=verilator`` runs any list in
 Verilator. In CI, Verilator runs only in lint and in the coverage run.
 
 The last runs of the target were made on trees before the walker's rewrite,
@@ -1501,6 +1506,3 @@ Other weaknesses, which no test fails on:
   replay only.
 * The auction walk serves one instrument at a time, so uncrosses that start
   together run one after another. No test times several together.
-* ``dv/verilator_tests`` names top_auction_levels_max, which is in a list of
-  ``dv/perf.d``. ``make test-verilator`` selects from ``dv/tests.d`` only,
-  so it does not run that test in Verilator.
