@@ -1024,6 +1024,9 @@ one message every four cycles         top_throughput                    ``make p
                                                                                        met
 the same, futures build               top_throughput_futures            ``make perf``  3.011 cycles a message (3,011,032         present
                                                                                        cycles), no model error, met
+each fill beyond the first, in the    top_throughput,                   ``make perf``  not yet measured over one million         present
+throughput mix, at the resting        top_throughput_futures                           messages; printed and not judged (see
+orders' egress                                                                         below)
 each fill beyond the first at most    top_fill_sweep                    ``make test``  2.00 cycles a fill at the resting         present
 two cycles                                                                             orders' egress, 6.00 at the aggressor's
                                                                                        (1,000 fills), printed and not judged
@@ -1142,6 +1145,44 @@ fills go to the other ports in rotation, one every seven fills on each, so
 their reports leave at the pace the core makes them. The mean spacing of
 their last beats bounds the core's fill cost from above. The test prints both
 and does not fail on them.
+
+The throughput runs print the fill cost of the random mix beside the
+throughput, also at the resting orders' egress, and do not fail on it. Every
+resting fill report (a fill without the aggressor flag) is kept with the
+sequence number of its aggressor, its event index, the cycle of its last beat
+and whether its port had been idle for the three cycles before its first
+beat. Three figures are printed, each over the aggressors with two or more
+fills of its kind:
+
+* the span of all of an aggressor's resting fill reports over its fills
+  beyond the first, which the six-beat reports and the queues of the ports
+  stretch;
+* the span between the first and last unqueued reports (those that started
+  on an idle port) over the fills between them, counted by event index,
+  which still holds the steps the core gives other instruments between the
+  aggressor's fills and, in the futures build, the wait for an allocation
+  unit;
+* the same over the spans in which no report or market data record of
+  another cause left, printed once more for the spans whose first and last
+  fill are at one price.
+
+Only the last two come near the core's own cost, and they are estimates: a
+step of another instrument whose output leaves later is not seen, and the
+event generator's latency is taken as fixed. The lines of
+``dv/perf.d/perf.list`` were run with ``+messages=20000`` by the test runner
+on a scratch list (not a make target), with these figures in cycles a fill:
+
+========  =====  ======================  ==============================  ================
+build     all    unqueued                unqueued, alone                 alone, one price
+========  =====  ======================  ==============================  ================
+equities  6.07   3.96                    2.40 (58 fills, largest 5.00)   2.46 (24 fills)
+futures   14.47  14.32 (largest 334.00)  2.23 (138 fills, largest 5.00)  2.23 (115 fills)
+========  =====  ======================  ==============================  ================
+
+The million-message runs have not been made with this measurement. In the
+futures mix one aggressor's unqueued fills were up to 334 cycles a fill
+apart. That fits a level taken in part waiting for the allocation unit's
+passes or for a free unit, but it was not traced.
 
 top_prorata_sweep measures the same spacing on one pro-rata level of 1,000
 orders of 10 lots, made without a top order, against an aggressor of 5,000,

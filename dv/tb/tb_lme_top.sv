@@ -172,6 +172,159 @@ module tb_lme_top #(
       if (md.valid && md.ready) md_beats++;
     end
 
+  // Fill cost of the throughput run, from each aggressor's resting fill reports at their ports. The plain
+  // figure is the span of those reports over the fills beyond the first, which the six-beat reports and the
+  // queues of the ports stretch. The unqueued figure takes only reports that start on a port idle for the
+  // three cycles before, so that they left as the core made them, and divides the span between the first and
+  // last of them by the fills between, counted by event index. The core serves other instruments between an
+  // aggressor's fills, so the isolated figure keeps only the spans in which no report or market data record
+  // of another cause left.
+  typedef struct {
+    longint unsigned event_index;
+    longint unsigned at;
+    longint price;
+    bit unqueued;
+  } fill_seen_t;
+  localparam int FILL_IDLE = 3;
+  bit fill_watch = 0;
+  logic [RPT_BITS-1:0] fill_bits[NG];
+  int fill_beat[NG];
+  int fill_idle[NG];
+  longint unsigned fill_start[NG];
+  bit fill_unqueued[NG];
+  fill_seen_t fill_seen[longint unsigned][$];
+  longint unsigned fill_last[longint unsigned];
+  typedef struct {
+    longint unsigned aggressors;
+    longint unsigned fills;
+    longint unsigned span;
+    real worst;
+  } fill_cost_t;
+  fill_cost_t fill_all = '{0, 0, 0, 0.0};
+  fill_cost_t fill_clean = '{0, 0, 0, 0.0};
+  fill_cost_t fill_alone = '{0, 0, 0, 0.0};
+  fill_cost_t fill_alone_level = '{0, 0, 0, 0.0};
+  longint unsigned output_at[$];
+  longint unsigned output_seq[$];
+  int fill_md_beat = 0;
+
+  function automatic void fill_add(ref fill_cost_t cost, input longint unsigned span, input longint unsigned fills);
+    cost.aggressors++;
+    cost.fills += fills;
+    cost.span += span;
+    if (real'(span) / real'(fills) > cost.worst) cost.worst = real'(span) / real'(fills);
+  endfunction
+
+  function automatic void fill_print(fill_cost_t cost, string what);
+    if (cost.fills == 0) begin
+      fail($sformatf("no fill cost %s: no aggressor had two such fills", what));
+    end else begin
+      $display("throughput: fill cost %0.3f cycles a fill %s, %0d cycles over %0d fills of %0d aggressors, largest for one aggressor %0.2f (target 2, printed and not judged)",
+               real'(cost.span) / real'(cost.fills), what, cost.span, cost.fills, cost.aggressors, cost.worst);
+    end
+  endfunction
+
+  // whether an output of a cause other than `seq` left after `first` and before `last`
+  function automatic bit other_output(longint unsigned seq, longint unsigned first, longint unsigned last);
+    int low;
+    int high;
+    low = 0;
+    high = output_at.size();
+    while (low < high) begin
+      int middle;
+      middle = (low + high) / 2;
+      if (output_at[middle] <= first) low = middle + 1;
+      else high = middle;
+    end
+    for (int n = low; n < output_at.size() && output_at[n] < last; n++)
+      if (output_seq[n] != seq) return 1;
+    return 0;
+  endfunction
+
+  // aggressors whose last resting fill is `age` cycles old or older are added to the totals
+  function automatic void fill_fold(longint unsigned age);
+    longint unsigned ended[$];
+    foreach (fill_last[seq])
+      if (fill_last[seq] + age <= cycle) ended.push_back(seq);
+    foreach (ended[k]) begin
+      fill_seen_t seen[$];
+      longint unsigned first;
+      longint unsigned last;
+      int clean_first;
+      int clean_last;
+      seen = fill_seen[ended[k]];
+      seen.sort(x) with (x.event_index);
+      first = seen[0].at;
+      last = seen[0].at;
+      clean_first = -1;
+      clean_last = -1;
+      foreach (seen[n]) begin
+        if (seen[n].at < first) first = seen[n].at;
+        if (seen[n].at > last) last = seen[n].at;
+        if (seen[n].unqueued) begin
+          if (clean_first < 0) clean_first = n;
+          clean_last = n;
+        end
+      end
+      if (seen.size() > 1) fill_add(fill_all, last - first, seen.size() - 1);
+      if (clean_last > clean_first && seen[clean_last].at >= seen[clean_first].at) begin
+        fill_add(fill_clean, seen[clean_last].at - seen[clean_first].at, clean_last - clean_first);
+        if (!other_output(ended[k], seen[clean_first].at, seen[clean_last].at)) begin
+          fill_add(fill_alone, seen[clean_last].at - seen[clean_first].at, clean_last - clean_first);
+          if (seen[clean_first].price == seen[clean_last].price)
+            fill_add(fill_alone_level, seen[clean_last].at - seen[clean_first].at, clean_last - clean_first);
+        end
+      end
+      fill_seen.delete(ended[k]);
+      fill_last.delete(ended[k]);
+    end
+    while (output_at.size() > 0 && output_at[0] + 2 * age + 1000 < cycle) begin
+      void'(output_at.pop_front());
+      void'(output_seq.pop_front());
+    end
+  endfunction
+
+  always @(posedge clk)
+    if (!sys.rst_n || !fill_watch) begin
+      foreach (fill_beat[p]) begin
+        fill_beat[p] = 0;
+        fill_idle[p] = 0;
+      end
+      fill_md_beat = 0;
+    end else begin
+      foreach (gw_vif[p]) begin
+        if (gw_vif[p].tx_valid && gw_vif[p].tx_ready && gw_vif[p].link_up) begin
+          if (fill_beat[p] == 0) begin
+            fill_start[p] = cycle;
+            fill_unqueued[p] = fill_idle[p] >= FILL_IDLE;
+          end
+          fill_bits[p][64*fill_beat[p]+:64] = gw_vif[p].tx_data;
+          fill_beat[p]++;
+          if (gw_vif[p].tx_last || fill_beat[p] == RPT_BEATS) begin
+            report_wire_t image;
+            image = report_wire_t'(fill_bits[p]);
+            if (image.rpt_type == RPT_FILL && !image.aggressor) begin
+              fill_seen[image.seq].push_back('{event_index: image.event_index, at: cycle,
+                                                price: image.price, unqueued: fill_unqueued[p]});
+              fill_last[image.seq] = cycle;
+            end
+            output_at.push_back(cycle);
+            output_seq.push_back(image.seq);
+            fill_beat[p] = 0;
+          end
+        end
+        fill_idle[p] = gw_vif[p].tx_valid ? 0 : fill_idle[p] + 1;
+      end
+      if (md.valid && md.ready) begin
+        if (fill_md_beat == 0) begin
+          output_at.push_back(cycle);
+          output_seq.push_back(md.data[127:64]);
+        end
+        fill_md_beat = md.last ? 0 : fill_md_beat + 1;
+      end
+      if (cycle % 4096 == 0) fill_fold(20_000);
+    end
+
   // walker window of the mass-cancel rate run: walker cancels, other takes and stopped cycles
   bit walk_watch = 0;
   longint unsigned walk_first = 0;
@@ -885,14 +1038,21 @@ module tb_lme_top #(
     traffic.live_cap = NUM_ORDERS / 4;
     start = cycle;
     measuring = 1;
+    fill_watch = 1;
     wait_sent();
     measuring = 0;
     drain(200);
+    fill_watch = 0;
+    fill_fold(0);
     per_message = real'(jnl_out.last_record_cycle - start) / real'(messages);
     $display("throughput: %0d messages in %0d cycles, %0.3f cycles a message (target 4)", messages,
              jnl_out.last_record_cycle - start, per_message);
     $display("throughput: while sending, %0d cycles, %0d with a port held off, %0d journal beats, %0d md beats",
              busy_cycles, held_off_cycles, journal_beats, md_beats);
+    fill_print(fill_all, "beyond the first at the resting orders' egress");
+    fill_print(fill_clean, "between unqueued resting fill reports");
+    fill_print(fill_alone, "between unqueued resting fill reports with no other cause's output between");
+    fill_print(fill_alone_level, "as above, the first and last at one price");
     if (per_message > 4.0) fail($sformatf("throughput %0.3f cycles a message, above 4", per_message));
   endtask
 
