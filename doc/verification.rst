@@ -1170,17 +1170,18 @@ Only the last two come near the core's own cost, and they are estimates: a
 step of another instrument whose output leaves later is not seen, and the
 event generator's latency is taken as fixed. The lines of
 ``dv/perf.d/perf.list`` were run with ``+messages=20000`` by the test runner
-on a scratch list (not a make target), with these figures in cycles a fill:
+on a scratch list (not a make target), with these figures in cycles a fill
+(throughput 3.009 and 3.156 cycles a message):
 
 ========  =====  ======================  ==============================  ================
 build     all    unqueued                unqueued, alone                 alone, one price
 ========  =====  ======================  ==============================  ================
-equities  6.07   3.96                    2.40 (58 fills, largest 5.00)   2.46 (24 fills)
-futures   14.47  14.32 (largest 334.00)  2.23 (138 fills, largest 5.00)  2.23 (115 fills)
+equities  6.03   4.07 (largest 8.00)     2.29 (58 fills, largest 4.00)   2.35 (26 fills)
+futures   14.54  14.15 (largest 410.00)  2.38 (149 fills, largest 5.00)  2.33 (116 fills)
 ========  =====  ======================  ==============================  ================
 
 The million-message runs have not been made with this measurement. In the
-futures mix one aggressor's unqueued fills were up to 334 cycles a fill
+futures mix one aggressor's unqueued fills were up to 410 cycles a fill
 apart. That fits a level taken in part waiting for the allocation unit's
 passes or for a free unit, but it was not traced.
 

@@ -284,47 +284,6 @@ module tb_lme_top #(
     end
   endfunction
 
-  always @(posedge clk)
-    if (!sys.rst_n || !fill_watch) begin
-      foreach (fill_beat[p]) begin
-        fill_beat[p] = 0;
-        fill_idle[p] = 0;
-      end
-      fill_md_beat = 0;
-    end else begin
-      foreach (gw_vif[p]) begin
-        if (gw_vif[p].tx_valid && gw_vif[p].tx_ready && gw_vif[p].link_up) begin
-          if (fill_beat[p] == 0) begin
-            fill_start[p] = cycle;
-            fill_unqueued[p] = fill_idle[p] >= FILL_IDLE;
-          end
-          fill_bits[p][64*fill_beat[p]+:64] = gw_vif[p].tx_data;
-          fill_beat[p]++;
-          if (gw_vif[p].tx_last || fill_beat[p] == RPT_BEATS) begin
-            report_wire_t image;
-            image = report_wire_t'(fill_bits[p]);
-            if (image.rpt_type == RPT_FILL && !image.aggressor) begin
-              fill_seen[image.seq].push_back('{event_index: image.event_index, at: cycle,
-                                                price: image.price, unqueued: fill_unqueued[p]});
-              fill_last[image.seq] = cycle;
-            end
-            output_at.push_back(cycle);
-            output_seq.push_back(image.seq);
-            fill_beat[p] = 0;
-          end
-        end
-        fill_idle[p] = gw_vif[p].tx_valid ? 0 : fill_idle[p] + 1;
-      end
-      if (md.valid && md.ready) begin
-        if (fill_md_beat == 0) begin
-          output_at.push_back(cycle);
-          output_seq.push_back(md.data[127:64]);
-        end
-        fill_md_beat = md.last ? 0 : fill_md_beat + 1;
-      end
-      if (cycle % 4096 == 0) fill_fold(20_000);
-    end
-
   // walker window of the mass-cancel rate run: walker cancels, other takes and stopped cycles
   bit walk_watch = 0;
   longint unsigned walk_first = 0;
@@ -1647,5 +1606,47 @@ module tb_lme_top #(
     end
     finish();
   end
+
+  // fill-cost watch, placed after every other process so that those keep their random seeds
+  always @(posedge clk)
+    if (!sys.rst_n || !fill_watch) begin
+      foreach (fill_beat[p]) begin
+        fill_beat[p] = 0;
+        fill_idle[p] = 0;
+      end
+      fill_md_beat = 0;
+    end else begin
+      foreach (gw_vif[p]) begin
+        if (gw_vif[p].tx_valid && gw_vif[p].tx_ready && gw_vif[p].link_up) begin
+          if (fill_beat[p] == 0) begin
+            fill_start[p] = cycle;
+            fill_unqueued[p] = fill_idle[p] >= FILL_IDLE;
+          end
+          fill_bits[p][64*fill_beat[p]+:64] = gw_vif[p].tx_data;
+          fill_beat[p]++;
+          if (gw_vif[p].tx_last || fill_beat[p] == RPT_BEATS) begin
+            report_wire_t image;
+            image = report_wire_t'(fill_bits[p]);
+            if (image.rpt_type == RPT_FILL && !image.aggressor) begin
+              fill_seen[image.seq].push_back('{event_index: image.event_index, at: cycle,
+                                                price: image.price, unqueued: fill_unqueued[p]});
+              fill_last[image.seq] = cycle;
+            end
+            output_at.push_back(cycle);
+            output_seq.push_back(image.seq);
+            fill_beat[p] = 0;
+          end
+        end
+        fill_idle[p] = gw_vif[p].tx_valid ? 0 : fill_idle[p] + 1;
+      end
+      if (md.valid && md.ready) begin
+        if (fill_md_beat == 0) begin
+          output_at.push_back(cycle);
+          output_seq.push_back(md.data[127:64]);
+        end
+        fill_md_beat = md.last ? 0 : fill_md_beat + 1;
+      end
+      if (cycle % 4096 == 0) fill_fold(20_000);
+    end
 
 endmodule
