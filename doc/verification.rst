@@ -1160,15 +1160,15 @@ fills of its kind:
 * the span between the first and last unqueued reports (those that started
   on an idle port) over the fills between them, counted by event index,
   which still holds the steps the core gives other instruments between the
-  aggressor's fills and, in the futures build, the wait for an allocation
-  unit;
+  aggressor's fills and, in the futures build, any wait for the allocation of
+  a level taken in part;
 * the same over the spans in which no report or market data record of
   another cause left, printed once more for the spans whose first and last
   fill are at one price.
 
-Only the last two come near the core's own cost, and they are estimates: a
-step of another instrument whose output leaves later is not seen, and the
-event generator's latency is taken as fixed. The lines of
+Only the third comes near the core's own cost, and it is an estimate: a step
+of another instrument whose output leaves later is not seen, and the event
+generator's latency is taken as fixed. The lines of
 ``dv/perf.d/perf.list`` were run with ``+messages=20000`` by the test runner
 on a scratch list (not a make target), with these figures in cycles a fill
 (throughput 3.009 and 3.156 cycles a message):
