@@ -22,8 +22,8 @@ Units
 ======================  ==============================================================
 module                  contents
 ======================  ==============================================================
-``lme_match``           contexts, arbiter, step pipeline registers, book RAMs, init
-                        sweep, output registers
+``lme_match``           contexts, arbiter, step pipeline registers, completion of the
+                        late context fields, book RAMs, init sweep, output registers
 ``lme_match_issue``     issue stage: the reads of the next step of one context
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step,
                         with the remove, in-place replace and finish steps
@@ -233,6 +233,30 @@ from ``lme_match_head``, a walk step from ``lme_match_walk`` and the entry of a
 resting order from ``lme_match_enter``, which also serves a head step whose
 order rests at once. The context can issue again in the cycle after that.
 
+The execute stage writes the fields of the context that the issue reads. The
+other fields that depend on the step's read data are written one cycle later,
+from a completion register (``late_r``, type ``ctx_late_t``), so that the fill
+arithmetic does not reach the context registers in the execute cycle. The next
+execute of the same context comes two cycles later at the earliest, so it
+reads them complete.
+
+==============================  ==========================================================
+late field                      build
+==============================  ==========================================================
+``evidx``, ``acked``,           both
+``dry_sum``, ``traded``,
+``orders``, ``changed``
+``rem``, and ``rel``, ``word``  price-time only, because the pro-rata hook reads the
+and ``rec`` of every walk       remaining quantity and the queued level records of every
+queue slot                      context in every cycle
+==============================  ==========================================================
+
+A start on a context takes priority over the completion of the message that
+ended there. Reports, market data, unlinks, fills and dones still leave the
+execute stage into the output registers, so the completion adds no cycle to
+any output. Their event index is the context's ``evidx`` plus the report's
+place in the step, which is known before the read data arrive.
+
 The read data of every book RAM reach the execute stage and the auction walk
 as one ``book_rd_t`` record, with the fields ``hdr``, ``ord``, ``next``,
 ``prev``, ``lvl``, ``way`` and ``bmp``.
@@ -246,8 +270,8 @@ the same steps.
 Hazards and forwarding
 ======================
 
-A step writes in its execute cycle, and the next step of any context reads in
-that same cycle at the earliest. ``lme_ram_pdp`` forwards a write to a read of
+A step writes the RAMs in its execute cycle, and the next step of any context
+reads in that same cycle at the earliest. ``lme_ram_pdp`` forwards a write to a read of
 the same address in the same cycle, and serves later reads from its write
 buffer or its banks. Every read therefore sees every earlier step's writes.
 

@@ -2,15 +2,14 @@ module lme_match
   import lme_pkg::*;
   import lme_match_pkg::*;
 #(
-    parameter  int ALLOC_MODE       = ALLOC_PRICE_TIME,
-    parameter  int NUM_INSTRUMENTS  = 512,
-    parameter  int NUM_ORDERS       = 65536,
-    parameter  int NUM_LEVELS       = 16384,
-    parameter  int LADDER_TICKS     = 2048,
-    parameter  int NUM_PARTICIPANTS = 256,
-    parameter  int NUM_CONTEXTS     = 8,
-    localparam int ORDER_W          = $clog2(NUM_ORDERS),
-    localparam int CTX_W            = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1
+    parameter  int ALLOC_MODE      = ALLOC_PRICE_TIME,
+    parameter  int NUM_INSTRUMENTS = 512,
+    parameter  int NUM_ORDERS      = 65536,
+    parameter  int NUM_LEVELS      = 16384,
+    parameter  int LADDER_TICKS    = 2048,
+    parameter  int NUM_CONTEXTS    = 8,
+    localparam int ORDER_W         = $clog2(NUM_ORDERS),
+    localparam int CTX_W           = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1
 ) (
     input  logic                               i_clk,
     input  logic                               i_rst_n,
@@ -34,7 +33,7 @@ module lme_match
 );
 
   localparam int LEVEL_W = $clog2(NUM_LEVELS);
-  localparam int BUCKETS = NUM_LEVELS / 8;
+  localparam int BUCKETS = NUM_LEVELS / (BUCKET_RAMS * WAYS);
   localparam int BUCKET_W = $clog2(BUCKETS);
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
   localparam int WORD_W = $clog2(WORDS);
@@ -49,7 +48,7 @@ module lme_match
   localparam int SWEEP_W = $clog2(SWEEP_LEN + 1);
 
   // contexts
-  ctx_t [NUM_CONTEXTS-1:0] ctx_q;
+  ctx_t [NUM_CONTEXTS-1:0] contexts;
   logic [NUM_CONTEXTS-1:0] busy;
   ctx_t grant_ctx;
   ctx_t ex_ctx;
@@ -74,18 +73,25 @@ module lme_match
   plan_t ex_plan_r;
   ctx_t ex_ctx_nxt;
   writes_t writes;
-  logic [1:0] x_rpt_valid;
-  report_t [1:0] x_rpt;
-  logic x_md_valid;
-  md_event_t x_md;
-  logic [1:0] x_unlink_valid;
-  oidx_t [1:0] x_unlink_index;
-  logic x_fill;
-  logic x_done;
-  logic x_gone;
+  logic [1:0] ex_rpt_valid;
+  report_t [1:0] ex_rpt;
+  logic ex_md_valid;
+  md_event_t ex_md;
+  logic [1:0] ex_unlink_valid;
+  oidx_t [1:0] ex_unlink_index;
+  logic ex_fill;
+  logic ex_done;
+  logic ex_gone;
+
+  // completion: the late context fields of the step executed in the cycle before
+  localparam logic LATE_QUEUE = ALLOC_MODE != ALLOC_PRO_RATA;
+  logic late_valid_r;
+  logic [CTX_W-1:0] late_ctx_r;
+  logic late_end_r;
+  ctx_late_t late_r;
 
   // init sweep
-  logic sweeping_r;
+  logic sweeping;
   logic [SWEEP_W-1:0] sweep_r;
   logic init_done_r;
 
@@ -140,9 +146,9 @@ module lme_match
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       auction_mask[i] = auction_req && auction_ctx == CTX_W'(i);
       ready[i] = busy[i] && !(ex_valid_r && (ex_ctx_r == CTX_W'(i))) && !alloc_wait[i]
-          && (ctx_q[i].step != STEP_AUCTION || auction_mask[i]);
-      clear_walk[i] = (ctx_q[i].step == STEP_WALK) && (ctx_q[i].msg.kind == KIND_ADMIN)
-          && (ctx_q[i].msg.admin_op == ADMIN_INSTR_CANCEL);
+          && (contexts[i].step != STEP_AUCTION || auction_mask[i]);
+      clear_walk[i] = (contexts[i].step == STEP_WALK) && (contexts[i].msg.kind == KIND_ADMIN)
+          && (contexts[i].msg.admin_op == ADMIN_INSTR_CANCEL);
     end
     clear_ready = |(ready & clear_walk);
     other_ready = |(ready & ~clear_walk);
@@ -197,7 +203,7 @@ module lme_match
       .LADDER_TICKS   (LADDER_TICKS),
       .NUM_CONTEXTS   (NUM_CONTEXTS)
   ) u_issue (
-      .i_ctx         (ctx_q),
+      .i_ctx         (contexts),
       .i_grant_index (grant_index),
       .i_auction_plan(auction_plan),
       .o_plan        (issue_plan)
@@ -212,7 +218,7 @@ module lme_match
         .i_clk         (i_clk),
         .i_rst_n       (i_rst_n),
         .i_core_en     (i_core_en),
-        .i_ctx         (ctx_q),
+        .i_ctx         (contexts),
         .i_writes      (writes),
         .i_ex_ctx_nxt  (ex_ctx_nxt),
         .i_issue       (issue),
@@ -223,7 +229,7 @@ module lme_match
         .o_entry       (alloc_entry),
         .i_ex_valid    (ex_valid_r),
         .i_ex_ctx      (ex_ctx_r),
-        .i_ex_done     (x_done),
+        .i_ex_done     (ex_done),
         .i_ex_level_end(ex_alloc_r.valid && ex_alloc_r.level_end),
         .o_hold        (alloc_hold)
     );
@@ -300,15 +306,15 @@ module lme_match
       .i_auction     (auction_step),
       .o_ctx         (ex_ctx_nxt),
       .o_writes      (writes),
-      .o_rpt_valid   (x_rpt_valid),
-      .o_rpt         (x_rpt),
-      .o_md_valid    (x_md_valid),
-      .o_md          (x_md),
-      .o_unlink_valid(x_unlink_valid),
-      .o_unlink_index(x_unlink_index),
-      .o_fill        (x_fill),
-      .o_done        (x_done),
-      .o_gone        (x_gone)
+      .o_rpt_valid   (ex_rpt_valid),
+      .o_rpt         (ex_rpt),
+      .o_md_valid    (ex_md_valid),
+      .o_md          (ex_md),
+      .o_unlink_valid(ex_unlink_valid),
+      .o_unlink_index(ex_unlink_index),
+      .o_fill        (ex_fill),
+      .o_done        (ex_done),
+      .o_gone        (ex_gone)
   );
 
   // state hash updates
@@ -336,7 +342,32 @@ module lme_match
     start_ctx.msg = i_start_msg;
   end
 
+  // The late fields of a step are written one cycle after its execute, from late_r, so that
+  // the fill arithmetic does not drive the long wires to every context register. A context
+  // executes at most every second cycle, so its next execute reads them complete, and the
+  // issue and the pro-rata hook do not read them.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_valid_r <= 1'b0;
+      late_ctx_r   <= '0;
+      late_end_r   <= 1'b0;
+    end else if (i_core_en) begin
+      late_valid_r <= ex_valid_r;
+      if (ex_valid_r) begin
+        late_ctx_r <= ex_ctx_r;
+        late_end_r <= !ex_ctx_nxt.busy;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_core_en && ex_valid_r) begin
+      late_r <= late_fields(ex_ctx_nxt);
+    end
+  end
+
   // one register per context, so that synthesis keeps them as flops and reads them through muxes
+  // a start wins over the completion of the message that ended on that context
   for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_ctx
     ctx_t ctx_r;
 
@@ -347,13 +378,15 @@ module lme_match
         if (i_start_valid && i_start_ctx == CTX_W'(i)) begin
           ctx_r <= start_ctx;
         end else if (ex_valid_r && ex_ctx_r == CTX_W'(i)) begin
-          ctx_r <= ex_ctx_nxt;
+          ctx_r <= with_late(ex_ctx_nxt, late_fields(ctx_r), LATE_QUEUE);
+        end else if (late_valid_r && late_ctx_r == CTX_W'(i)) begin
+          ctx_r <= with_late(ctx_r, late_r, LATE_QUEUE);
         end
       end
     end
 
-    assign ctx_q[i] = ctx_r;
-    assign busy[i]  = ctx_r.busy;
+    assign contexts[i] = ctx_r;
+    assign busy[i] = ctx_r.busy;
   end
 
   // context reads
@@ -362,10 +395,10 @@ module lme_match
     ex_ctx = '0;
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       if (grant_index == CTX_W'(i)) begin
-        grant_ctx = grant_ctx | ctx_q[i];
+        grant_ctx = grant_ctx | contexts[i];
       end
       if (ex_ctx_r == CTX_W'(i)) begin
-        ex_ctx = ex_ctx | ctx_q[i];
+        ex_ctx = ex_ctx | contexts[i];
       end
     end
   end
@@ -376,14 +409,14 @@ module lme_match
     auction_start_ctx = '0;
     auction_start_state = '0;
     for (int i = NUM_CONTEXTS - 1; i >= 0; i--) begin
-      if (busy[i] && ctx_q[i].step == STEP_AUCTION) begin
+      if (busy[i] && contexts[i].step == STEP_AUCTION) begin
         auction_start = !auction_busy;
         auction_start_ctx = CTX_W'(i);
       end
     end
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       if (auction_start_ctx == CTX_W'(i)) begin
-        auction_start_state = auction_start_state | ctx_q[i];
+        auction_start_state = auction_start_state | contexts[i];
       end
     end
   end
@@ -423,7 +456,7 @@ module lme_match
       .o_done (init_done_r)
   );
 
-  assign sweeping_r  = !init_done_r;
+  assign sweeping = !init_done_r;
 
   assign o_init_done = init_done_r;
 
@@ -438,9 +471,9 @@ module lme_match
       .i_rd_valid(issue && plan.hdr_rd),
       .i_rd_addr (HDR_W'(grant_ctx.msg.instrument)),
       .o_rd_data (hdr_data),
-      .i_wr_valid((ex_valid_r && writes.hdr_wr) || (sweeping_r && 32'(sweep_r) < NUM_INSTRUMENTS)),
-      .i_wr_addr (sweeping_r ? HDR_W'(sweep_r) : HDR_W'(ex_ctx.msg.instrument)),
-      .i_wr_data (sweeping_r ? hdr_t'('0) : writes.hdr_data),
+      .i_wr_valid((ex_valid_r && writes.hdr_wr) || (sweeping && 32'(sweep_r) < NUM_INSTRUMENTS)),
+      .i_wr_addr (sweeping ? HDR_W'(sweep_r) : HDR_W'(ex_ctx.msg.instrument)),
+      .i_wr_data (sweeping ? hdr_t'('0) : writes.hdr_data),
       .o_hold    (hold_hdr)
   );
 
@@ -458,7 +491,7 @@ module lme_match
       .i_wr_valid   (ex_valid_r && writes.ord_wr),
       .i_wr_addr    (writes.ord_addr[ORDER_W-1:0]),
       .i_wr_data    (writes.ord_data),
-      .i_sweep_valid(sweeping_r && 32'(sweep_r) < SWEEP_ORDERS),
+      .i_sweep_valid(sweeping && 32'(sweep_r) < SWEEP_ORDERS),
       .i_sweep_addr ((ORDER_W - 1)'(sweep_r)),
       .i_sweep_data ('0),
       .o_hold       (hold_ord)
@@ -527,10 +560,10 @@ module lme_match
           .i_rd_valid(issue && plan.bkt_rd),
           .i_rd_addr(plan.bkt_addr[r][BUCKET_W-1:0]),
           .o_rd_data(way_data[r][w]),
-          .i_wr_valid((ex_valid_r && writes.way_wr && (writes.way_sel == 3'(r * WAYS + w)))
-                      || (sweeping_r && 32'(sweep_r) < BUCKETS)),
-          .i_wr_addr(sweeping_r ? BUCKET_W'(sweep_r) : writes.way_addr[BUCKET_W-1:0]),
-          .i_wr_data(sweeping_r ? way_t'('0) : writes.way_data),
+          .i_wr_valid((ex_valid_r && writes.way_wr && (writes.way_sel == WAY_SEL_W'(r * WAYS + w)))
+                      || (sweeping && 32'(sweep_r) < BUCKETS)),
+          .i_wr_addr(sweeping ? BUCKET_W'(sweep_r) : writes.way_addr[BUCKET_W-1:0]),
+          .i_wr_data(sweeping ? way_t'('0) : writes.way_data),
           .o_hold(hold_way[r*WAYS+w])
       );
     end
@@ -569,18 +602,18 @@ module lme_match
       o_md           <= '0;
       o_fill         <= 1'b0;
     end else if (i_core_en) begin
-      o_done_valid   <= ex_valid_r && x_done;
+      o_done_valid   <= ex_valid_r && ex_done;
       o_done_ctx     <= ex_ctx_r;
-      o_done_gone    <= ex_valid_r && x_gone;
-      o_unlink_valid <= ex_valid_r ? x_unlink_valid : 2'b00;
+      o_done_gone    <= ex_valid_r && ex_gone;
+      o_unlink_valid <= ex_valid_r ? ex_unlink_valid : 2'b00;
       for (int i = 0; i < 2; i++) begin
-        o_unlink_index[i] <= x_unlink_index[i][ORDER_W-1:0];
+        o_unlink_index[i] <= ex_unlink_index[i][ORDER_W-1:0];
       end
-      o_rpt_valid <= ex_valid_r ? x_rpt_valid : 2'b00;
-      o_rpt       <= x_rpt;
-      o_md_valid  <= ex_valid_r && x_md_valid;
-      o_md        <= x_md;
-      o_fill      <= ex_valid_r && x_fill;
+      o_rpt_valid <= ex_valid_r ? ex_rpt_valid : 2'b00;
+      o_rpt       <= ex_rpt;
+      o_md_valid  <= ex_valid_r && ex_md_valid;
+      o_md        <= ex_md;
+      o_fill      <= ex_valid_r && ex_fill;
     end
   end
 
@@ -617,8 +650,25 @@ module lme_match
   a_issue_not_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> !hold);
 
-  if (NUM_PARTICIPANTS < 1 || LADDER_TICKS < 2 * WORD_TICKS) begin : g_size
+  a_late_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && ex_valid_r && late_valid_r |-> ex_ctx_r != late_ctx_r);
+
+  a_late_start_ended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_core_en && i_start_valid && late_valid_r && late_ctx_r == i_start_ctx |-> late_end_r);
+
+  a_late_issue_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && ex_valid_r |-> grant_index != ex_ctx_r);
+
+  if (LADDER_TICKS < 2 * WORD_TICKS) begin : g_size
     $error("lme_match: unsupported size");
+  end
+
+  // the issue stage and the auction units size the bucket RAMs as NUM_LEVELS / 8
+  if (BUCKET_RAMS != 2 || BUCKET_RAMS * WAYS != 8) begin : g_buckets
+    $error("lme_match: the bucket RAMs must hold eight ways in two RAMs");
   end
 
 endmodule

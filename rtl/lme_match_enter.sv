@@ -36,7 +36,9 @@ module lme_match_enter
   localparam int LADDER_W = $clog2(LADDER_TICKS);
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
   localparam int WORD_W = $clog2(WORDS);
-  localparam int BUCKET_W = $clog2(NUM_LEVELS / 8);
+  localparam int BUCKET_W = $clog2(NUM_LEVELS / (BUCKET_RAMS * WAYS));
+  localparam int HIT_W = $clog2(BUCKET_RAMS * WAYS + 1);
+  localparam int USED_W = $clog2(WAYS + 1);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
 
   ctx_t c;
@@ -47,10 +49,10 @@ module lme_match_enter
   // bucket lookup
   logic bucket_hit;
   lidx_t hit_index;
-  logic [3:0] hit_count;
-  logic [2:0] used[BUCKET_RAMS];
-  logic [1:0] free_way[BUCKET_RAMS];
-  logic new_ram;
+  logic [HIT_W-1:0] hit_count;
+  logic [USED_W-1:0] used[BUCKET_RAMS];
+  logic [WAY_W-1:0] free_way[BUCKET_RAMS];
+  logic [BUCKET_RAM_W-1:0] new_ram;
   logic entering_top;
 
   // record of the order being entered
@@ -87,18 +89,18 @@ module lme_match_enter
       free_way[r] = '0;
       for (int w = WAYS - 1; w >= 0; w--) begin
         if (i_rd.way[r][w].valid) begin
-          used[r] = used[r] + 3'd1;
+          used[r] = used[r] + USED_W'(1);
           if (i_rd.way[r][w].key == i_plan.key) begin
             bucket_hit = 1'b1;
-            hit_count  = hit_count + 4'd1;
-            hit_index  = lidx_t'({1'(r), i_plan.bkt_addr[r][BUCKET_W-1:0], 2'(w)});
+            hit_count  = hit_count + HIT_W'(1);
+            hit_index  = lidx_t'({BUCKET_RAM_W'(r), i_plan.bkt_addr[r][BUCKET_W-1:0], WAY_W'(w)});
           end
         end else begin
-          free_way[r] = 2'(w);
+          free_way[r] = WAY_W'(w);
         end
       end
     end
-    new_ram = used[1] < used[0];
+    new_ram = BUCKET_RAM_W'(used[1] < used[0]);
   end
 
   // a new level is the top level of its side when nothing on that side is better
@@ -170,7 +172,7 @@ module lme_match_enter
       if (bucket_hit) begin
         n.ins_idx = hit_index;
         n.step = STEP_JOIN;
-      end else if (used[0] == 3'(WAYS) && used[1] == 3'(WAYS)) begin
+      end else if (used[0] == USED_W'(WAYS) && used[1] == USED_W'(WAYS)) begin
         o_rpt_valid = 1'b1;
         o_rpt = own_report(
           c,
@@ -234,10 +236,10 @@ module lme_match_enter
   a_new_level_way_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_enter && !bucket_hit && o_writes.way_wr
-      |-> !i_rd.way[o_writes.way_sel[2]][o_writes.way_sel[1:0]].valid);
+      |-> !i_rd.way[new_ram][free_way[new_ram]].valid);
 
   a_one_hit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.bkt_rd |-> hit_count <= 1);
+      i_valid && i_plan.bkt_rd |-> hit_count <= HIT_W'(1));
 
 endmodule

@@ -84,8 +84,6 @@ module lme_match_exec
   logic walk_fill;
   logic walk_done;
 
-  int rpt_count;
-
   assign c = i_ctx;
   assign m = i_ctx.msg;
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
@@ -175,6 +173,7 @@ module lme_match_exec
     qty_t filled;
     qty_t leaves;
     word_t bits;
+    report_t remainder;
 
     n = c;
     o_writes = '0;
@@ -187,12 +186,12 @@ module lme_match_exec
     o_fill = 1'b0;
     o_done = 1'b0;
     o_gone = 1'b0;
-    rpt_count = 0;
     record = '0;
     level = '0;
     filled = '0;
     leaves = '0;
     bits = '0;
+    remainder = '0;
 
     case (c.step)
       STEP_HEAD: begin
@@ -314,11 +313,13 @@ module lme_match_exec
       end
 
       // quantity decrease that keeps priority
+      // the level loses what the order's total loses, found from the context alone so that
+      // one subtraction follows the level read
       STEP_INPLACE: begin
         filled = c.orec.qty - c.orec.leaves;
         leaves = m.qty - filled;
         level = i_rd.lvl;
-        level.qty = i_rd.lvl.qty - c.orec.leaves + leaves;
+        level.qty = i_rd.lvl.qty - (c.orec.qty - m.qty);
         o_writes.lvl_wr = 1'b1;
         o_writes.lvl_addr = c.orec.level;
         o_writes.lvl_data = level;
@@ -355,7 +356,8 @@ module lme_match_exec
       STEP_INSERT, STEP_JOIN: begin
       end
 
-      // remainder of an IOC or market order, or a market order with no liquidity
+      // end of a clearing walk or snapshot, remainder of an IOC or market order, or a market
+      // order with no liquidity
       STEP_FINISH: begin
         if (c.clear) begin
           if (c.clear_reason == RSN_PURGE) begin
@@ -366,21 +368,16 @@ module lme_match_exec
             o_md_valid = 1'b1;
             o_md = make_md(m, MD_SNAPSHOT_END, SIDE_BUY, '0, '0, '0, '0, '0);
           end
-          o_done = 1'b1;
         end else if (c.market && !c.scan.limit_set) begin
           o_rpt_valid[0] = 1'b1;
           o_rpt[0] = own_report(c, RPT_REJECT, RSN_NO_LIQUIDITY, 1'b1, c.qty, '0);
-          rpt_count = 1;
         end else begin
-          if (!c.acked) begin
-            o_rpt_valid[rpt_count] = 1'b1;
-            o_rpt[rpt_count] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
-            rpt_count = rpt_count + 1;
-          end
-          o_rpt_valid[rpt_count] = 1'b1;
-          o_rpt[rpt_count] = own_report(c, RPT_UNSOLICITED, c.market ? RSN_MARKET_REMAINDER :
-                                        RSN_IOC_REMAINDER, 1'b1, c.rem, '0);
-          rpt_count = rpt_count + 1;
+          // an order not yet acknowledged gets its ack ahead of the cancel
+          remainder = own_report(c, RPT_UNSOLICITED, c.market ? RSN_MARKET_REMAINDER :
+                                 RSN_IOC_REMAINDER, 1'b1, c.rem, '0);
+          o_rpt_valid = c.acked ? 2'b01 : 2'b11;
+          o_rpt[0] = c.acked ? remainder : own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+          o_rpt[1] = remainder;
         end
         if (!c.clear) begin
           o_unlink_valid[0] = 1'b1;

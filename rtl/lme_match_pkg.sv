@@ -2,16 +2,26 @@ package lme_match_pkg;
 
   import lme_pkg::*;
 
-  // record fields are sized for the largest build, a unit uses the low bits
-  localparam int OIDX_W = 18;
-  localparam int LIDX_W = 16;
-  localparam int BIDX_W = 13;
-  localparam int WIDX_W = 7;
+  // largest sizes of the parameter ranges
+  localparam int MAX_INSTRUMENTS = 4096;
+  localparam int MAX_ORDERS = 262144;
+  localparam int MAX_LEVELS = 65536;
   localparam int MAX_WORDS = MAX_LADDER_TICKS / WORD_TICKS;
-  localparam int KEY_W = INSTR_W + 1 + POS_W;
-  localparam int BMP_ADDR_W = 12 + 1 + WIDX_W;
+
+  // level buckets; a level index is {bucket RAM, bucket, way}
   localparam int WAYS = 4;
   localparam int BUCKET_RAMS = 2;
+  localparam int WAY_W = $clog2(WAYS);
+  localparam int BUCKET_RAM_W = $clog2(BUCKET_RAMS);
+  localparam int WAY_SEL_W = BUCKET_RAM_W + WAY_W;
+
+  // record fields are sized for the largest build, a unit uses the low bits
+  localparam int OIDX_W = $clog2(MAX_ORDERS);
+  localparam int LIDX_W = $clog2(MAX_LEVELS);
+  localparam int BIDX_W = $clog2(MAX_LEVELS / (WAYS * BUCKET_RAMS));
+  localparam int WIDX_W = $clog2(MAX_WORDS);
+  localparam int KEY_W = INSTR_W + 1 + POS_W;
+  localparam int BMP_ADDR_W = $clog2(MAX_INSTRUMENTS) + 1 + WIDX_W;
   localparam int SLOTS = 4;
 
   localparam logic [31:0] HASH_MUL_0 = 32'h9E3779B1;
@@ -25,6 +35,7 @@ package lme_match_pkg;
   typedef logic [WORD_TICKS-1:0] word_t;
   typedef logic [MAX_WORDS-1:0] summary_t;
   typedef logic [BMP_ADDR_W-1:0] bmp_addr_t;
+  typedef logic [WAY_SEL_W-1:0] way_sel_t;
 
   // order record
   typedef struct packed {
@@ -180,6 +191,24 @@ package lme_match_pkg;
     logic auctioned;
   } ctx_t;
 
+  // context fields that no issue reads, written in the cycle after the step's execute
+  typedef struct packed {
+    pos_t rel;
+    word_t word;
+    lvl_rec_t rec;
+  } slot_late_t;
+
+  typedef struct packed {
+    logic acked;
+    evidx_t evidx;
+    qty_t dry_sum;
+    qty_t traded;
+    qty_t orders;
+    logic changed;
+    qty_t rem;
+    slot_late_t [SLOTS-1:0] q;
+  } ctx_late_t;
+
   // reads of one step, decided at issue and carried to execute
   typedef struct packed {
     logic hdr_rd;
@@ -223,7 +252,7 @@ package lme_match_pkg;
     lidx_t lvl_addr;
     lvl_rec_t lvl_data;
     logic way_wr;
-    logic [2:0] way_sel;
+    way_sel_t way_sel;
     bidx_t way_addr;
     way_t way_data;
     logic bmp_wr;
@@ -388,15 +417,58 @@ package lme_match_pkg;
     return to;
   endfunction
 
-  // a level index is {bucket RAM, bucket, way}
-  function automatic logic [2:0] way_select(lidx_t idx, int unsigned level_bits);
-    return {idx[level_bits-1], idx[1:0]};
+  function automatic ctx_late_t late_fields(ctx_t from);
+    ctx_late_t late;
+    late.acked = from.acked;
+    late.evidx = from.evidx;
+    late.dry_sum = from.dry_sum;
+    late.traded = from.traded;
+    late.orders = from.orders;
+    late.changed = from.changed;
+    late.rem = from.rem;
+    for (int k = 0; k < SLOTS; k++) begin
+      late.q[k].rel  = from.q[k].rel;
+      late.q[k].word = from.q[k].word;
+      late.q[k].rec  = from.q[k].rec;
+    end
+    return late;
+  endfunction
+
+  // the pro-rata issue reads the remaining quantity and the queued level records, so the
+  // pro-rata build keeps them in the execute stage (queue = 0)
+  function automatic ctx_t with_late(ctx_t to, ctx_late_t late, logic queue);
+    ctx_t merged;
+    merged = to;
+    merged.acked = late.acked;
+    merged.evidx = late.evidx;
+    merged.dry_sum = late.dry_sum;
+    merged.traded = late.traded;
+    merged.orders = late.orders;
+    merged.changed = late.changed;
+    if (queue) begin
+      merged.rem = late.rem;
+      for (int k = 0; k < SLOTS; k++) begin
+        merged.q[k].rel  = late.q[k].rel;
+        merged.q[k].word = late.q[k].word;
+        merged.q[k].rec  = late.q[k].rec;
+      end
+    end
+    return merged;
+  endfunction
+
+  // way wrapper of a level index, numbered bucket RAM x WAYS + way
+  function automatic way_sel_t way_select(lidx_t idx, int unsigned level_bits);
+    lidx_t ram;
+    lidx_t way_mask;
+    ram = idx >> (level_bits - BUCKET_RAM_W);
+    way_mask = (lidx_t'(1) << WAY_W) - lidx_t'(1);
+    return way_sel_t'((ram << WAY_W) | (idx & way_mask));
   endfunction
 
   function automatic bidx_t way_bucket(lidx_t idx, int unsigned level_bits);
     lidx_t bucket_mask;
-    bucket_mask = (lidx_t'(1) << (level_bits - 1)) - lidx_t'(1);
-    return bidx_t'((idx & bucket_mask) >> 2);
+    bucket_mask = (lidx_t'(1) << (level_bits - BUCKET_RAM_W)) - lidx_t'(1);
+    return bidx_t'((idx & bucket_mask) >> WAY_W);
   endfunction
 
   // ladder helpers: a unit passes the widths of its build

@@ -523,7 +523,6 @@ module lme_top
       .NUM_ORDERS      (NUM_ORDERS),
       .NUM_LEVELS      (NUM_LEVELS),
       .LADDER_TICKS    (LADDER_TICKS),
-      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
       .NUM_CONTEXTS    (NUM_CONTEXTS)
   ) u_match (
       .i_clk         (i_clk),

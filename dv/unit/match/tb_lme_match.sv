@@ -61,7 +61,6 @@ module tb_lme_match #(
       .NUM_ORDERS      (NUM_ORDERS),
       .NUM_LEVELS      (NUM_LEVELS),
       .LADDER_TICKS    (LADDER_TICKS),
-      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
       .NUM_CONTEXTS    (NUM_CONTEXTS)
   ) u_dut (
       .i_clk         (clk),
@@ -1480,8 +1479,8 @@ module tb_lme_match #(
     clear_ready = 1'b0;
     other_ready = 1'b0;
     for (int c = 0; c < NUM_CONTEXTS; c++) begin
-      walk[c] = ctx_busy[c] && (u_dut.ctx_q[c].step == lme_match_pkg::STEP_WALK) && (u_dut.ctx_q[c].msg.kind == KIND_ADMIN)
-          && (u_dut.ctx_q[c].msg.admin_op == ADMIN_INSTR_CANCEL);
+      walk[c] = ctx_busy[c] && (u_dut.contexts[c].step == lme_match_pkg::STEP_WALK) && (u_dut.contexts[c].msg.kind == KIND_ADMIN)
+          && (u_dut.contexts[c].msg.admin_op == ADMIN_INSTR_CANCEL);
       if (u_dut.ready[c] && walk[c]) clear_ready = 1'b1;
       if (u_dut.ready[c] && !walk[c]) other_ready = 1'b1;
     end
