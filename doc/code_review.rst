@@ -8,7 +8,10 @@ documents that describe it. Most files were read in full. ``lme_match_walk``,
 read for their first 140 to 220 lines and then searched for the patterns of
 the second table, and ``lme_alloc_prorata_emit``, ``lme_auction_fill`` and
 ``lme_auction_read`` were only searched. The macro models in ``rtl/macros/``
-were not reviewed. Logic lines are counted without comments, blank lines and
+were not reviewed. For release 1.1, ``lme_match_exec``, ``lme_match_head`` and
+``lme_match_enter`` were read again in full, line by line, together with
+``lme_match``, ``lme_match_pkg`` and ``lme_match_hash``, and the findings of
+that reading are in the tables below. Logic lines are counted without comments, blank lines and
 the assertion block.
 
 The review was made on an older tree. Since then the execute stage of the
@@ -17,8 +20,10 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 49 are fixed and 49 are
-open.
+whose lines are gone has none. Of the 98 findings of the review, 55 are fixed and 43 are
+open. Two of the open ones are split into a fixed row and an open row, by file
+(rpt_count, and the fixed WAYS and LANES). The reading for release 1.1 added
+six findings, of which five are fixed and one is open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -205,20 +210,21 @@ Patterns in several files
      - finding
      - state
      - fix or reason
-   * - lme_match_pkg 128, 255, 264, lme_match_issue 57, 75, 171, lme_match_exec
-       223-229, lme_match_walk 82, 306, lme_match_top_order 40-60,
+   * - lme_match_pkg 139, 284, 293, lme_match_issue 57, 75, 171, lme_match_exec
+       225-231, lme_match_walk 82, 306, lme_match_top_order 40-60,
        lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348,
        lme_auction_read 146-201
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
      - not changed since the review
-   * - lme_match 37, lme_match_enter 39, lme_match_issue 25, lme_auction_walk
-       33, lme_auction_read 37
+   * - lme_match_issue 25, lme_auction_walk 33, lme_auction_read 37
      - BUCKETS = NUM_LEVELS / 8 repeats the bucket size (WAYS x BUCKET_RAMS) as
        a bare 8 in five files.
      - open
-     - The split moved the copy of lme_match_exec to lme_match_enter.
+     - lme_match and lme_match_enter derive it from BUCKET_RAMS x WAYS. The
+       issue stage and the auction units keep the 8, and lme_match stops
+       elaboration when BUCKET_RAMS x WAYS is not 8.
    * - lme_match_pkg 403, lme_match_issue 36
      - Functions named bitmap_addr build the same bitmap address in more than
        one place.
@@ -249,8 +255,8 @@ Patterns in several files
      - open
      - The rewritten walker has no such mux. The chain unit and the dispatcher
        keep theirs.
-   * - lme_pretrade 119, 619, lme_pretrade_table 37, lme_match_exec 43-45,
-       lme_match_walk 44-46, lme_match_head 26-28, lme_match_enter 42-44
+   * - lme_pretrade 119, 619, lme_pretrade_table 37, lme_match_exec 44-46,
+       lme_match_walk 44-46, lme_match_head 26-28, lme_match_enter 44-46
      - One-letter signal names m, p, c and n stand for the message, payload,
        context and next context.
      - open
@@ -273,9 +279,9 @@ Patterns in several files
        lme_sweep.
      - fixed
      - Both clear their tables with lme_sweep.
-   * - lme_mdtx 104, 149, lme_evgen 111, lme_match 176
+   * - lme_mdtx 104, 149, lme_evgen 111, lme_match 184
      - i_rst_n is used as logic in RAM enables. lme_match gives the reason at
-       102, and the others give none.
+       110, and the others give none.
      - open
      - not changed since the review
    * - lme_evgen_queue 71-73, lme_evgen 202-206
@@ -283,7 +289,7 @@ Patterns in several files
        use a generate-time $error.
      - open
      - not changed since the review
-   * - lme_pretrade_ref 181-194, lme_match 561-583
+   * - lme_pretrade_ref 181-194, lme_match 610-636
      - Outputs are assigned as registers directly, without an _r register.
      - open
      - lme_auction is fixed (first table). The other two remain.
@@ -326,17 +332,68 @@ Single findings
      - fixed
      - split into lme_match_exec (419 logic lines), lme_match_head (207) and
        lme_match_enter (209)
-   * - lme_match_exec.sv, lme_match_walk.sv
-     - exec 87, 376, walk 75
+   * - lme_match_exec.sv
+     -
+     - rpt_count is an int in combinational logic and indexes o_rpt_valid.
+     - fixed
+     - The finish step sets its two report slots directly.
+   * - lme_match_walk.sv
+     - 75
      - rpt_count is an int in combinational logic and indexes o_rpt_valid.
      - open
      - not changed since the review
    * - lme_match_enter.sv
-     - 50-52
+     - 52-54
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that
        follow WAYS and BUCKET_RAMS.
+     - fixed
+     - HIT_W, USED_W, WAY_W and BUCKET_RAM_W, derived from WAYS and
+       BUCKET_RAMS
+   * - lme_match.sv
+     -
+     - The fill arithmetic of the execute stage drove the event index and the
+       other context fields that follow from the step's read data into every
+       context register in the execute cycle. The reduced-size layout missed
+       setup at WC by 356 ps on the event index.
+     - fixed
+     - The fields that no issue reads are written from a completion register
+       in the next cycle (Matching core, Step pipeline), with assertions on
+       the hazards.
+   * - lme_match.sv
+     -
+     - The execute stage read its context through a select on ex_ctx_r whose
+       decode drove every bit of the context, about 400 ps ahead of the fill
+       arithmetic in synthesis.
+     - fixed
+     - The execute stage works on a copy of the context taken at issue, with
+       a pending completion taken along, and an assertion compares the copy
+       with the context register.
+   * - lme_match_exec.sv
+     - 320
+     - The in-place step took two adders after the level read, to subtract the
+       old remaining quantity and add the new one.
+     - fixed
+     - one subtraction of the decrease of the total, which the context gives
+   * - lme_match_exec.sv
+     - 363
+     - The finish step set o_done twice for a clearing walk, and its comment
+       named only the cases of an order.
+     - fixed
+     - the inner assignment removed and the comment completed
+   * - lme_match_exec.sv
+     - 421
+     - The default arm of the step case cannot be reached, because all eight
+       steps are listed.
      - open
-     - moved from lme_match_exec by the split
+     - Kept, so that a corrupted step ends its message rather than leaving the
+       context busy for ever.
+   * - lme_match_head.sv
+     - 51-54
+     - The head step takes a reference move modulo the ladder and relies on
+       pre-trade to send a move of the whole ladder or more as a full purge,
+       with no check.
+     - fixed
+     - assertion a_ref_move_in_ladder in lme_match_exec
    * - lme_match_head.sv, lme_pretrade_table.sv
      - head 170-171, table 198, 204
      - The phase before an INSTR_PHASE arrives in msg.pos[2:0], because
@@ -347,28 +404,29 @@ Single findings
      - The reuse is documented (Handle allocator and pre-trade, Table fields
        on the output).
    * - lme_match.sv
-     - 10, 620
+     -
      - Parameter NUM_PARTICIPANTS is used only by the size check, so it is
        dead.
-     - open
-     - not changed since the review
+     - fixed
+     - removed, with its connection in lme_top and in the unit testbench and
+       its value in the reduced-size layout parameters
    * - lme_match.sv
-     - 52
+     -
      - ctx_q, a wire view of the context registers, carries a _q suffix outside
        the house style.
-     - open
-     - not changed since the review
+     - fixed
+     - renamed contexts
    * - lme_match.sv
-     - 88, 426
+     -
      - sweeping_r is a wire (!init_done_r) with a register's name.
-     - open
-     - not changed since the review
+     - fixed
+     - renamed sweeping
    * - lme_match.sv
-     - 77-85
+     -
      - x_rpt_valid, x_md and the other execute outputs carry a one-letter
        prefix.
-     - open
-     - not changed since the review
+     - fixed
+     - renamed with the ex_ prefix of the other execute-stage signals
    * - lme_match_pkg.sv
      - 124-178
      - The scan_t fields sw_valid, sw_rw and pf_rw and the ctx_t fields q, rem,
@@ -382,16 +440,24 @@ Single findings
      - fixed
      - the reason now covers every function of the package
    * - lme_match_pkg.sv
-     - 6-12
+     - 5-25
      - OIDX_W 18, LIDX_W 16, BIDX_W 13, WIDX_W 7 and the 12 of BMP_ADDR_W are
        bare numbers for the largest build, not derived from MAX_LADDER_TICKS
        and the largest sizes.
-     - open
-     - not changed since the review
-   * - lme_match_pkg.sv, lme_match_prorata.sv
-     - pkg 392-393, prorata 129, 303
-     - way_select takes idx[1:0] and the pro-rata hook takes 1'(l), so WAYS = 4
-       and LANES = 2 cannot change.
+     - fixed
+     - derived from MAX_INSTRUMENTS, MAX_ORDERS, MAX_LEVELS and MAX_WORDS, the
+       largest sizes of the parameter ranges, and from WAYS and BUCKET_RAMS
+   * - lme_match_pkg.sv
+     - 459-472
+     - way_select takes idx[1:0], so WAYS = 4 cannot change.
+     - fixed
+     - way_select and way_bucket follow WAY_W and BUCKET_RAM_W. Because the
+       issue stage and the auction units still divide NUM_LEVELS by 8 and
+       lme_match_enter compares two bucket RAMs, lme_match stops elaboration
+       unless BUCKET_RAMS is 2 and BUCKET_RAMS x WAYS is 8.
+   * - lme_match_prorata.sv
+     - 129, 303
+     - The pro-rata hook takes 1'(l), so LANES = 2 cannot change.
      - open
      - not changed since the review
    * - lme_match_issue.sv

@@ -251,11 +251,19 @@ and ``rec`` of every walk       remaining quantity and the queued level records 
 queue slot                      context in every cycle
 ==============================  ==========================================================
 
+The execute stage does not read the context registers. At issue, the granted
+context is copied into ``ex_state_r``, together with the completion that is
+still pending for it, and the execute stage works on that copy, so that no
+context select stands ahead of the fill arithmetic. Nothing else writes a
+context between its issue and its execute.
+
 A start on a context takes priority over the completion of the message that
 ended there. Reports, market data, unlinks, fills and dones still leave the
 execute stage into the output registers, so the completion adds no cycle to
 any output. Their event index is the context's ``evidx`` plus the report's
-place in the step, which is known before the read data arrive.
+place in the step, which is known before the read data arrive. The assertions
+``a_late_apart``, ``a_late_start_ended``, ``a_late_issue_apart`` and
+``a_ex_copy`` check these hazards.
 
 The read data of every book RAM reach the execute stage and the auction walk
 as one ``book_rd_t`` record, with the fields ``hdr``, ``ord``, ``next``,

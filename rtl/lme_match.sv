@@ -51,6 +51,8 @@ module lme_match
   ctx_t [NUM_CONTEXTS-1:0] contexts;
   logic [NUM_CONTEXTS-1:0] busy;
   ctx_t grant_ctx;
+  ctx_t issue_state;
+  ctx_t ex_state_r;
   ctx_t ex_ctx;
   ctx_t start_ctx;
   logic [NUM_CONTEXTS-1:0] ready;
@@ -278,6 +280,26 @@ module lme_match
     end
   end
 
+  // The execute stage works on a copy of its context taken at issue, so that no context
+  // select sits ahead of the fill arithmetic. Nothing else writes a context between its
+  // issue and its execute but the completion of its step before, which is taken along.
+  always_comb begin
+    issue_state = grant_ctx;
+    if (late_valid_r && late_ctx_r == grant_index) begin
+      issue_state = with_late(grant_ctx, late_r, LATE_QUEUE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ex_state_r <= '0;
+    end else if (i_core_en && issue) begin
+      ex_state_r <= issue_state;
+    end
+  end
+
+  assign ex_ctx = ex_state_r;
+
   // execute
   assign book_rd = '{
           hdr: hdr_data,
@@ -389,16 +411,12 @@ module lme_match
     assign busy[i] = ctx_r.busy;
   end
 
-  // context reads
+  // context of the granted step
   always_comb begin
     grant_ctx = '0;
-    ex_ctx = '0;
     for (int i = 0; i < NUM_CONTEXTS; i++) begin
       if (grant_index == CTX_W'(i)) begin
         grant_ctx = grant_ctx | contexts[i];
-      end
-      if (ex_ctx_r == CTX_W'(i)) begin
-        ex_ctx = ex_ctx | contexts[i];
       end
     end
   end
@@ -657,6 +675,13 @@ module lme_match
   a_late_start_ended :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_core_en && i_start_valid && late_valid_r && late_ctx_r == i_start_ctx |-> late_end_r);
+
+  // case equality, because a step can carry unknown read data in fields that it never uses
+  for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_ex_copy
+    a_ex_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_core_en && ex_valid_r && ex_ctx_r == CTX_W'(i) |-> ex_state_r === g_ctx[i].ctx_r);
+  end
 
   a_late_issue_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

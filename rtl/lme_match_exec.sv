@@ -39,6 +39,7 @@ module lme_match_exec
   localparam int WORD_W = $clog2(WORDS);
   localparam int LEVEL_W = $clog2(NUM_LEVELS);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
+  localparam logic signed [POS_W:0] MOVE_LIMIT = (POS_W + 1)'(WORDS);
 
   ctx_t c;
   ctx_t n;
@@ -46,6 +47,7 @@ module lme_match_exec
   oidx_t self_index;
   oidx_t named_index;
   logic walker;
+  logic signed [POS_W:0] ref_move;
 
   // head step
   ctx_t head_ctx;
@@ -89,6 +91,7 @@ module lme_match_exec
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
   assign named_index = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
   assign walker = walker_cancel(i_ctx.msg);
+  assign ref_move = $signed(i_ctx.msg.ref_shift);
 
   lme_match_head #(
       .LADDER_TICKS(LADDER_TICKS)
@@ -312,9 +315,8 @@ module lme_match_exec
         end
       end
 
-      // quantity decrease that keeps priority
-      // the level loses what the order's total loses, found from the context alone so that
-      // one subtraction follows the level read
+      // Quantity decrease that keeps priority. The level loses the decrease of the order's
+      // total, found from the context alone, so that one subtraction follows the level read.
       STEP_INPLACE: begin
         filled = c.orec.qty - c.orec.leaves;
         leaves = m.qty - filled;
@@ -456,6 +458,13 @@ module lme_match_exec
   end
 
   // assertions
+  // the head step takes a reference move modulo the ladder, and pre-trade sends a move of the
+  // whole ladder or more as a full purge
+  a_ref_move_in_ladder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_ctx.step == STEP_HEAD && m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_REF
+      && m.ref_shift != {1'b1, {POS_W{1'b0}}} |-> ref_move > -MOVE_LIMIT && ref_move < MOVE_LIMIT);
+
   a_walk_lookup_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_ctx.step == STEP_WALK && i_plan.bkt_rd |-> entry_hit);
