@@ -532,14 +532,51 @@ Limits
 ======
 
 The execute stage is one combinational path from the RAM read data, through
-the allocation and the queue update, to the RAM write data and the context
-registers. The issue stage holds the two hash multiplies and the summary
-rotation. Synthesis of the core alone (``make synth SYNTH_RUNS=lme_match``)
-estimates the 320 MHz clock met with 54 ps to spare once wires and buffers
-are placed. Its path report with an ideal clock is 2,020 ps short, on a path
-from the execute stage's context select through the step's writes and the
-wrappers' hold to the order store's read address, where one unbuffered gate
-driving 64 macro address pins takes 2,312 ps. No layout has been made.
+the allocation and the queue update, to the RAM write data, the output
+registers, the completion register and the context fields that the issue
+reads. The issue stage holds the two hash multiplies and the summary
+rotation.
+
+With the completion stage and the execute copy, the synthesis step of ``make
+pnr PNR_TOPS=lme_match`` (reduced sizes) estimates the clock missed by 256 ps
+once wires and buffers are placed, against 150 ps on the design before them
+and 83 ps with the completion stage alone. All three misses are on the issue
+path, from a context register through the bucket hash to the bucket
+wrappers. The same step, run with added path reports to the context
+registers, gives these slacks with the synthesis tool's wire estimate:
+
+=======================================  ==========  ==========
+context register ends                    before      after
+=======================================  ==========  ==========
+latest end                               206 ps      199 ps
+event index (``evidx``)                  234 ps      above 340 ps
+remaining quantity, queue records,       206 to      above 340 ps
+words and positions                      249 ps      (late fields)
+prefetched scan word (``scan.pf_bits``)  260 ps      199 ps
+=======================================  ==========  ==========
+
+The late fields have left the list of the 400 latest ends. With the
+completion stage alone, without the execute copy, the latest end had 30 ps,
+on paths from the context select of the execute stage, and the completion
+register missed by 140 ps. The latest end is now the scan's prefetched word,
+which the issue reads. By its cells, its path runs from the order store's
+forwarding register through the self-trade group compare and the
+fill-or-kill count of the walk step to the select of the 64-bit word, which
+the walk's restart clears. The latest ends of the execute stage are now the
+report output register (92 ps) and the level wrapper's forwarding data
+(111 ps). Synthesis leaves ripple adders on paths with slack, so these
+figures are rough: the latest path to the report output register, whose fill
+arithmetic did not change, went from 264 ps to 92 ps. No layout has been made
+of this design.
+
+``make synth SYNTH_RUNS=lme_match_equities`` estimates the clock met with
+29 ps to spare, on the level wrapper's write path (83 ps before the changes,
+68 ps with the completion stage alone). Its worst path with an ideal clock,
+-1,658 ps, runs from the auction walk's state through the order store's read
+address to 64 macro address pins. Before the changes it was -1,589 ps, from a
+context register to the same pins. The copy holds 3,080 register bits and
+the completion register about 1,130 in the price-time build. At the equities
+sizes the core has 49,360 registers against 45,628 before.
 
 A cancel takes two steps, and a new order that joins an existing level two.
 The plan's budget of about 1.3 steps per message is not met. The message rate
