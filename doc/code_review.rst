@@ -8,7 +8,10 @@ documents that describe it. Most files were read in full. ``lme_match_walk``,
 read for their first 140 to 220 lines and then searched for the patterns of
 the second table, and ``lme_alloc_prorata_emit``, ``lme_auction_fill`` and
 ``lme_auction_read`` were only searched. The macro models in ``rtl/macros/``
-were not reviewed. Logic lines are counted without comments, blank lines and
+were not reviewed. For release 1.1, ``lme_match_exec``, ``lme_match_head`` and
+``lme_match_enter`` were read again in full, line by line, together with
+``lme_match``, ``lme_match_pkg`` and ``lme_match_hash``, and the findings of
+that reading are in the tables below. Logic lines are counted without comments, blank lines and
 the assertion block.
 
 After the review, ``lme_match_walk``, ``lme_auction_walk``, ``lme_auction_fill``,
@@ -258,20 +261,21 @@ Patterns in several files
      - finding
      - state
      - fix or reason
-   * - lme_match_pkg 128, 255, 264, lme_match_issue 57, 75, 171, lme_match_exec
-       223-229, lme_match_walk 82, 307-308, lme_match_top_order 40-60,
-       lme_auction_walk 128-130, 249-258, 351-396, lme_auction_fill 108-167,
-       353-354, lme_auction_read 146-226
+   * - lme_match_pkg 139, 284, 293, lme_match_issue 57, 75, 171, lme_match_exec
+       225-231, lme_match_walk 82, 306, lme_match_top_order 40-60,
+       lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348,
+       lme_auction_read 146-201
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
      - not changed since the review
-   * - lme_match 37, lme_match_enter 39, lme_match_issue 25, lme_auction_walk
-       33, lme_auction_read 37
+   * - lme_match_issue 25, lme_auction_walk 33, lme_auction_read 37
      - BUCKETS = NUM_LEVELS / 8 repeats the bucket size (WAYS x BUCKET_RAMS) as
        a bare 8 in five files.
      - open
-     - The split moved the copy of lme_match_exec to lme_match_enter.
+     - lme_match and lme_match_enter derive it from BUCKET_RAMS x WAYS. The
+       issue stage and the auction units keep the 8, and lme_match stops
+       elaboration when BUCKET_RAMS x WAYS is not 8.
    * - lme_match_pkg 403, lme_match_issue 36
      - Functions named bitmap_addr build the same bitmap address in more than
        one place.
@@ -328,9 +332,9 @@ Patterns in several files
        lme_sweep.
      - fixed
      - Both clear their tables with lme_sweep.
-   * - lme_mdtx 104, 149, lme_evgen 111, lme_match 176
+   * - lme_mdtx 104, 149, lme_evgen 111, lme_match 184
      - i_rst_n is used as logic in RAM enables. lme_match gives the reason at
-       102, and the others give none.
+       110, and the others give none.
      - open
      - not changed since the review
    * - lme_evgen_queue 68-70, lme_evgen 202-208
@@ -390,10 +394,10 @@ Single findings
      - split into lme_match_exec (419 logic lines), lme_match_head (207) and
        lme_match_enter (209)
    * - lme_match_exec.sv
-     - 87, 376
+     -
      - rpt_count is an int in combinational logic and indexes o_rpt_valid.
-     - open
-     - not changed since the review
+     - fixed
+     - The finish step sets its two report slots directly.
    * - lme_match_walk.sv
      - 75
      - rpt_count is an int in combinational logic and indexes o_rpt_valid. It
@@ -413,11 +417,57 @@ Single findings
      - a 33-bit add, the sum held at all ones on a carry or a wide level. No
        test reaches a sum past 32 bits.
    * - lme_match_enter.sv
-     - 50-52
+     - 52-54
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that
        follow WAYS and BUCKET_RAMS.
+     - fixed
+     - HIT_W, USED_W, WAY_W and BUCKET_RAM_W, derived from WAYS and
+       BUCKET_RAMS
+   * - lme_match.sv
+     -
+     - The fill arithmetic of the execute stage drove the event index and the
+       other context fields that follow from the step's read data into every
+       context register in the execute cycle. The reduced-size layout missed
+       setup at WC by 356 ps on the event index.
+     - fixed
+     - The fields that no issue reads are written from a completion register
+       in the next cycle (Matching core, Step pipeline), with assertions on
+       the hazards.
+   * - lme_match.sv
+     -
+     - The execute stage read its context through a select on ex_ctx_r whose
+       decode drove every bit of the context, about 400 ps ahead of the fill
+       arithmetic in synthesis.
+     - fixed
+     - The execute stage works on a copy of the context taken at issue, with
+       a pending completion taken along, and an assertion compares the copy
+       with the context register.
+   * - lme_match_exec.sv
+     - 320
+     - The in-place step took two adders after the level read, to subtract the
+       old remaining quantity and add the new one.
+     - fixed
+     - one subtraction of the decrease of the total, which the context gives
+   * - lme_match_exec.sv
+     - 363
+     - The finish step set o_done twice for a clearing walk, and its comment
+       named only the cases of an order.
+     - fixed
+     - the inner assignment removed and the comment completed
+   * - lme_match_exec.sv
+     - 421
+     - The default arm of the step case cannot be reached, because all eight
+       steps are listed.
      - open
-     - moved from lme_match_exec by the split
+     - Kept, so that a corrupted step ends its message rather than leaving the
+       context busy for ever.
+   * - lme_match_head.sv
+     - 51-54
+     - The head step takes a reference move modulo the ladder and relies on
+       pre-trade to send a move of the whole ladder or more as a full purge,
+       with no check.
+     - fixed
+     - assertion a_ref_move_in_ladder in lme_match_exec
    * - lme_match_head.sv, lme_pretrade_table.sv
      - head 170-171, table 198, 204
      - The phase before an INSTR_PHASE arrives in msg.pos[2:0], because
@@ -431,28 +481,29 @@ Single findings
        output), and a_phase_in_pos in lme_pretrade (729) now asserts that no
        later pre-trade stage writes pos of an INSTR_PHASE.
    * - lme_match.sv
-     - 10, 620
+     -
      - Parameter NUM_PARTICIPANTS is used only by the size check, so it is
        dead.
-     - open
-     - not changed since the review
+     - fixed
+     - removed, with its connection in lme_top and in the unit testbench and
+       its value in the reduced-size layout parameters
    * - lme_match.sv
-     - 52
+     -
      - ctx_q, a wire view of the context registers, carries a _q suffix outside
        the house style.
-     - open
-     - not changed since the review
+     - fixed
+     - renamed contexts
    * - lme_match.sv
-     - 88, 426
+     -
      - sweeping_r is a wire (!init_done_r) with a register's name.
-     - open
-     - not changed since the review
+     - fixed
+     - renamed sweeping
    * - lme_match.sv
-     - 77-85
+     -
      - x_rpt_valid, x_md and the other execute outputs carry a one-letter
        prefix.
-     - open
-     - not changed since the review
+     - fixed
+     - renamed with the ex_ prefix of the other execute-stage signals
    * - lme_match_pkg.sv
      - 124-178
      - The scan_t fields sw_valid, sw_rw and pf_rw and the ctx_t fields q, rem,
@@ -466,20 +517,26 @@ Single findings
      - fixed
      - the reason now covers every function of the package
    * - lme_match_pkg.sv
-     - 6-12
+     - 5-25
      - OIDX_W 18, LIDX_W 16, BIDX_W 13, WIDX_W 7 and the 12 of BMP_ADDR_W are
        bare numbers for the largest build, not derived from MAX_LADDER_TICKS
        and the largest sizes.
-     - open
-     - not changed since the review
-   * - lme_match_pkg.sv, lme_match_prorata.sv
-     - pkg 379-380
-     - way_select takes idx[1:0] and the pro-rata hook takes 1'(l), so WAYS = 4
-       and LANES = 2 cannot change.
-     - open
-     - The LANES half is fixed: the lane logic and its assertions follow LANES
-       through LANE_W. way_select in lme_match_pkg, outside the pro-rata
-       files, still takes idx[1:0].
+     - fixed
+     - derived from MAX_INSTRUMENTS, MAX_ORDERS, MAX_LEVELS and MAX_WORDS, the
+       largest sizes of the parameter ranges, and from WAYS and BUCKET_RAMS
+   * - lme_match_pkg.sv
+     - 459-472
+     - way_select takes idx[1:0], so WAYS = 4 cannot change.
+     - fixed
+     - way_select and way_bucket follow WAY_W and BUCKET_RAM_W. Because the
+       issue stage and the auction units still divide NUM_LEVELS by 8 and
+       lme_match_enter compares two bucket RAMs, lme_match stops elaboration
+       unless BUCKET_RAMS is 2 and BUCKET_RAMS x WAYS is 8.
+   * - lme_match_prorata.sv
+     - 129, 303
+     - The pro-rata hook takes 1'(l), so LANES = 2 cannot change.
+     - fixed
+     - The lane logic and its assertions follow LANES through LANE_W.
    * - lme_match_issue.sv
      - 35, 47
      - UNUSEDSIGNAL waivers without a reason.

@@ -22,8 +22,8 @@ Units
 ======================  ==============================================================
 module                  contents
 ======================  ==============================================================
-``lme_match``           contexts, arbiter, step pipeline registers, book RAMs, init
-                        sweep, output registers
+``lme_match``           contexts, arbiter, step pipeline registers, completion of the
+                        late context fields, book RAMs, init sweep, output registers
 ``lme_match_issue``     issue stage: the reads of the next step of one context
 ``lme_match_exec``      execute stage: the writes, outputs and next state of a step,
                         with the remove, in-place replace and finish steps
@@ -233,6 +233,38 @@ from ``lme_match_head``, a walk step from ``lme_match_walk`` and the entry of a
 resting order from ``lme_match_enter``, which also serves a head step whose
 order rests at once. The context can issue again in the cycle after that.
 
+The execute stage writes the fields of the context that the issue reads. The
+other fields that depend on the step's read data are written one cycle later,
+from a completion register (``late_r``, type ``ctx_late_t``), so that the fill
+arithmetic does not reach the context registers in the execute cycle. The next
+execute of the same context comes two cycles later at the earliest, so it
+reads them complete.
+
+==============================  ==========================================================
+late field                      build
+==============================  ==========================================================
+``evidx``, ``acked``,           both
+``dry_sum``, ``traded``,
+``orders``, ``changed``
+``rem``, and ``rel``, ``word``  price-time only, because the pro-rata hook reads the
+and ``rec`` of every walk       remaining quantity and the queued level records of every
+queue slot                      context in every cycle
+==============================  ==========================================================
+
+The execute stage does not read the context registers. At issue, the granted
+context is copied into ``ex_state_r``, together with the completion that is
+still pending for it, and the execute stage works on that copy, so that no
+context select stands ahead of the fill arithmetic. Nothing else writes a
+context between its issue and its execute.
+
+A start on a context takes priority over the completion of the message that
+ended there. Reports, market data, unlinks, fills and dones still leave the
+execute stage into the output registers, so the completion adds no cycle to
+any output. Their event index is the context's ``evidx`` plus the report's
+place in the step, which is known before the read data arrive. The assertions
+``a_late_apart``, ``a_late_start_ended``, ``a_late_issue_apart`` and
+``a_ex_copy`` check these hazards.
+
 The read data of every book RAM reach the execute stage and the auction walk
 as one ``book_rd_t`` record, with the fields ``hdr``, ``ord``, ``next``,
 ``prev``, ``lvl``, ``way`` and ``bmp``.
@@ -255,8 +287,8 @@ the same steps.
 Hazards and forwarding
 ======================
 
-A step writes in its execute cycle, and the next step of any context reads in
-that same cycle at the earliest. ``lme_ram_pdp`` forwards a write to a read of
+A step writes the RAMs in its execute cycle, and the next step of any context
+reads in that same cycle at the earliest. ``lme_ram_pdp`` forwards a write to a read of
 the same address in the same cycle, and serves later reads from its write
 buffer or its banks. Every read therefore sees every earlier step's writes.
 
@@ -507,14 +539,51 @@ Limits
 ======
 
 The execute stage is one combinational path from the RAM read data, through
-the allocation and the queue update, to the RAM write data and the context
-registers. The issue stage holds the two hash multiplies and the summary
-rotation. Synthesis of the core alone (``make synth SYNTH_RUNS=lme_match``)
-estimates the 320 MHz clock met with 54 ps to spare once wires and buffers
-are placed. Its path report with an ideal clock is 2,020 ps short, on a path
-from the execute stage's context select through the step's writes and the
-wrappers' hold to the order store's read address, where one unbuffered gate
-driving 64 macro address pins takes 2,312 ps. No layout has been made.
+the allocation and the queue update, to the RAM write data, the output
+registers, the completion register and the context fields that the issue
+reads. The issue stage holds the two hash multiplies and the summary
+rotation.
+
+With the completion stage and the execute copy, the synthesis step of ``make
+pnr PNR_TOPS=lme_match`` (reduced sizes) estimates the clock missed by 256 ps
+once wires and buffers are placed, against 150 ps on the design before them
+and 83 ps with the completion stage alone. All three misses are on the issue
+path, from a context register through the bucket hash to the bucket
+wrappers. The same step, run with added path reports to the context
+registers, gives these slacks with the synthesis tool's wire estimate:
+
+=======================================  ==========  ==========
+context register ends                    before      after
+=======================================  ==========  ==========
+latest end                               206 ps      199 ps
+event index (``evidx``)                  234 ps      above 340 ps
+remaining quantity, queue records,       206 to      above 340 ps
+words and positions                      249 ps      (late fields)
+prefetched scan word (``scan.pf_bits``)  260 ps      199 ps
+=======================================  ==========  ==========
+
+The late fields have left the list of the 400 latest ends. With the
+completion stage alone, without the execute copy, the latest end had 30 ps,
+on paths from the context select of the execute stage, and the completion
+register missed by 140 ps. The latest end is now the scan's prefetched word,
+which the issue reads. By its cells, its path runs from the order store's
+forwarding register through the self-trade group compare and the
+fill-or-kill count of the walk step to the select of the 64-bit word, which
+the walk's restart clears. The latest ends of the execute stage are now the
+report output register (92 ps) and the level wrapper's forwarding data
+(111 ps). Synthesis leaves ripple adders on paths with slack, so these
+figures are rough: the latest path to the report output register, whose fill
+arithmetic did not change, went from 264 ps to 92 ps. No layout has been made
+of this design.
+
+``make synth SYNTH_RUNS=lme_match_equities`` estimates the clock met with
+29 ps to spare, on the level wrapper's write path (83 ps before the changes,
+68 ps with the completion stage alone). Its worst path with an ideal clock,
+-1,658 ps, runs from the auction walk's state through the order store's read
+address to 64 macro address pins. Before the changes it was -1,589 ps, from a
+context register to the same pins. The copy holds 3,080 register bits and
+the completion register about 1,130 in the price-time build. At the equities
+sizes the core has 49,360 registers against 45,628 before.
 
 A cancel takes two steps, and a new order that joins an existing level two.
 The plan's budget of about 1.3 steps per message is not met. The message rate
