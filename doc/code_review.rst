@@ -234,9 +234,30 @@ Ingress, sequencer, allocator, hash and shared blocks
        next read (Common blocks, lme_ram_1r1w), and lme_dispatch relies on
        that hold. With unknown data while ren_in is low, common_ram_1r1w_macro
        reads unknown data and dispatch_equities fails a_bind_waiting_record.
+     - fixed
+     - The models drive unknown read data after a cycle without a read, now
+       that lme_ram_1r1w holds the data itself.
+   * - lme_ram_1r1w.sv
+     - 132-155
+     - On macros the output came straight from the register file tiles
+       through the row mux, so the hold that the wrapper promises was the
+       macro's, which the platform's model does not give.
+     - fixed
+     - read_r and rdata_hold_r, as in lme_ram_sp. The row mux serves the
+       cycle after a read and the held copy every later cycle. This costs
+       WIDTH + 1 flops and a 2:1 mux per bit for each wrapper on macros,
+       1,199 flops at the equities sizes, 708 at the futures sizes and 2,107
+       at the largest, counted from the instances and not synthesized. With
+       the old wrapper and the strict models, common_ram_1r1w_macro,
+       common_ram_1r1w_odd and dispatch_equities fail, and with the new one
+       they pass.
+   * - lme_ram_1r1w.sv
+     - 137
+     - read_r selects the output mux and is control state without a reset,
+       because the wrapper has no reset port.
      - open
-     - lme_ram_1r1w has to hold the data itself, as lme_ram_sp does, before
-       the models can drop the hold. The wrapper is outside these files.
+     - The reason given for read_r of lme_ram_sp holds here too. It is loaded
+       in every cycle from i_rd_en and selects read data only.
    * - dv/mutants.tsv
      -
      - Rows on these files had lost their lines, some to earlier merges. Four

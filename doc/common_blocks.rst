@@ -82,10 +82,9 @@ The models under ``rtl/macros/`` are written from the pin names of the
 platform's LEF and Liberty files. All enables and write masks are active high.
 The single-port model drives unknown read data after a write and in a cycle
 without access, because the macro's read data is not specified there. The
-register file model reads before it writes on the same edge and holds its read
-data while no read is made, which ``lme_ram_1r1w`` relies on, although the
-platform's model drives it unknown. Every model asserts that an enabled access
-has a known address and write enable.
+register file model reads before it writes on the same edge and drives unknown
+read data after a cycle without a read, as the platform's model does. Every
+model asserts that an enabled access has a known address and write enable.
 
 lme_ram_sp
 ----------
@@ -123,8 +122,13 @@ lme_ram_1r1w
 ------------
 
 One read port and one write port, both usable in every cycle. Read data comes
-one cycle after the read and is held until the next read. A read of the
-address that is written in the same cycle returns the old data.
+one cycle after the read and is held until the next read, also through writes.
+A read of the address that is written in the same cycle returns the old data.
+On macros, the output in the cycle after a read is taken from the tile row of
+that read, and it is copied into a hold register in the same cycle, which
+serves every later cycle until the next read. The held data therefore does not
+depend on what a macro drives while it is not read. The hold costs WIDTH + 1
+flops and a 2:1 mux per output bit in each wrapper on macros.
 
 =============  =========  ======================  ==========================================
 port           dir        width                   meaning
@@ -143,6 +147,10 @@ at most 16 tiles are needed (at most 131,072 bits, for example 2,048 x 64).
 A larger array stops elaboration with an error that names the size. A larger
 array with one read and one write per cycle should be built from
 ``lme_ram_pdp``, which keeps the new-data rule instead.
+
+The block has no reset. The flag of the output mux (``read_r``) is loaded in
+every cycle from ``i_rd_en``, as in ``lme_ram_sp``, so it is known from the
+first read on, and it selects read data only.
 
 lme_ram_pdp
 -----------

@@ -58,6 +58,9 @@ module lme_ram_1r1w
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
     logic [ROW_W-1:0] read_row_r;
+    logic read_r;
+    logic [WIDTH-1:0] rdata_hold_r;
+    logic [WIDTH-1:0] rdata_mux;
     logic [PAD_WIDTH-1:0] wdata_pad;
     logic [PAD_WIDTH-1:0] row_rdata[ROWS];
 
@@ -127,22 +130,29 @@ module lme_ram_1r1w
       end
     end
 
-    // output mux
+    // output mux and hold
+    // the macro drives unknown read data in a cycle after no read, so its output is
+    // copied into a hold register in the cycle after each read and served from there
     always_ff @(posedge i_clk) begin
+      read_r <= i_rd_en;
       if (i_rd_en) begin
         read_row_r <= read_row;
+      end
+      if (read_r) begin
+        rdata_hold_r <= rdata_mux;
       end
     end
 
     // row mux, built as a loop so that no read passes the last row
     always_comb begin
-      o_rd_data = '0;
+      rdata_mux = '0;
       for (int r = 0; r < ROWS; r++) begin
         if (32'(read_row_r) == r) begin
-          o_rd_data = row_rdata[r][WIDTH-1:0];
+          rdata_mux = row_rdata[r][WIDTH-1:0];
         end
       end
     end
+    assign o_rd_data = read_r ? rdata_mux : rdata_hold_r;
 
   end
 

@@ -12,11 +12,12 @@ module fakeregfile_128x64 (
 
   logic [63:0] mem[128];
 
-  // read before write on the same edge. The read data is held while ren_in is low, because
-  // lme_ram_1r1w passes it on as its own hold, although the platform's model drives it unknown.
+  // read before write on the same edge, and no read data defined after a cycle without a read
   always_ff @(posedge rclk) begin
     if (ren_in) begin
       rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
     end
   end
 
