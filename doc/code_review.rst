@@ -286,7 +286,15 @@ Patterns in several files
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
-     - not changed since the review
+     - WORD_BITS is in lme_pkg, and lme_match_issue, lme_auction_fill,
+       lme_auction_read and lme_pretrade_ref (which had its own) use it.
+       32 lines remain in lme_match_pkg (scan_t, beyond_mask, first_bit,
+       circular_word), lme_match_exec, lme_match_head, lme_match_enter,
+       lme_match_walk, lme_match_top_order and lme_auction_walk, which
+       were being changed elsewhere at the time. WORD_TICKS is a fixed
+       constant of the design (Interface specification, Parameters and
+       builds) and no build parameter changes it, so the bare numbers cannot
+       disagree with it in any build.
    * - lme_match 37, lme_match_enter 39, lme_match_issue 25, lme_auction_walk
        33, lme_auction_read 37
      - BUCKETS = NUM_LEVELS / 8 repeats the bucket size (WAYS x BUCKET_RAMS) as
@@ -496,6 +504,16 @@ Single findings
      - UNUSEDSIGNAL waivers without a reason.
      - fixed
      - each waiver gives its reason
+   * - lme_match_pkg.sv
+     - 390-404
+     - The argument word_bits of bitmap_addr and circular_word is the width
+       of a word index in the ladder, and reads against WORD_BITS of lme_pkg,
+       the bit index inside a word.
+     - open
+     - Naming only, with no effect on logic. The helpers lie in the part of
+       lme_match_pkg that was being changed elsewhere at the time.
+       relative_summary, added beside them, names its argument
+       word_index_bits.
    * - lme_match_prorata.sv
      - 38, 179
      - UNUSEDSIGNAL waivers without a reason.
@@ -570,17 +588,24 @@ Single findings
      - The exact quantity is not kept anywhere. It needs a wider quantity in
        lvl_rec_t of lme_match_pkg and in the join of lme_match_enter, which
        are outside these files.
-   * - lme_auction_fill.sv, lme_auction_read.sv
-     - fill 101-110, 147-151, read 164-173, 199-205
+   * - lme_auction_fill.sv, lme_auction_read.sv, lme_match_issue.sv
+     - fill 136-142, read 192, issue 152-155
      - The summaries were turned to relative words by one WORDS-to-1
        multiplexer per bit and side, whose area grows with the square of
        WORDS. At 8,192 ticks (128 words) one turn took about 32,000 two-input
        multiplexers, and these files made four of them (the start words, the
-       fill cursors' next word and the reader). lme_match_issue still makes
-       the same turn once per context.
+       fill cursors' next word and the reader). lme_match_issue made the same
+       turn once per context, 16 turns at 16 contexts.
      - fixed
      - relative_summary, one rotation by the base word in WORD_W stages
-       (about 900 two-input multiplexers at 128 words). Not synthesized.
+       (about 900 two-input multiplexers at 128 words), kept once in
+       lme_match_pkg and used by the three files. It was proved equal to
+       the copy of the auction files at 128 to 8,192 ticks, and the issue
+       stage before and after by a SAT miter (lme_match_issue.sv above).
+       One turn at 128 words synthesized on its own gave nearly the same
+       area in both forms, because synthesis shares the old form's
+       multiplexers, so the saving rests on the structure and was not
+       measured in the design.
    * - lme_auction_fill.sv
      - 58-64
      - The fill cursors' scan type was named scan_t, hiding the scan_t of

@@ -98,17 +98,6 @@ module lme_auction_fill
   logic [1:0][WORDS-1:0] start_relative;
   logic [1:0][WORDS-1:0] relative;
 
-  // a summary turned so that bit i is the word i words past the base, one rotation in
-  // WORD_W stages rather than a multiplexer per word. The arguments are sized for the largest
-  // ladder, and a build reads only its own words.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [WORDS-1:0] relative_summary(summary_t summary, pos_t base_index);
-    logic [2*WORDS-1:0] doubled;
-    doubled = {summary[WORDS-1:0], summary[WORDS-1:0]};
-    return doubled[(WORD_W+1)'(base_index[LADDER_W-1:6])+:WORDS];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // next relative word in the walk direction with its summary bit set
   function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
                                      logic up, output rword_t found);
@@ -136,8 +125,8 @@ module lme_auction_fill
   // bits of a word that lie on the walk's side of a bound, the bound included
   function automatic word_t bound_mask(rword_t word, rel_t bound, logic up);
     word_t mask;
-    if (word == bound[LADDER_W-1:6]) begin
-      mask = beyond_mask(bound[5:0], !up) | (word_t'(1) << bound[5:0]);
+    if (word == bound[LADDER_W-1:WORD_BITS]) begin
+      mask = beyond_mask(bound[WORD_BITS-1:0], !up) | (word_t'(1) << bound[WORD_BITS-1:0]);
     end else begin
       mask = '1;
     end
@@ -146,8 +135,10 @@ module lme_auction_fill
 
   // summaries by relative word, at the start and as the walk keeps them
   for (genvar s = 0; s < 2; s++) begin : g_relative
-    assign start_relative[s] = relative_summary(i_start_hdr.summary[s], i_start_hdr.base_index);
-    assign relative[s] = relative_summary(i_hdr.summary[s], i_hdr.base_index);
+    assign start_relative[s] = WORDS'(relative_summary(
+        i_start_hdr.summary[s], i_start_hdr.base_index, WORD_W
+    ));
+    assign relative[s] = WORDS'(relative_summary(i_hdr.summary[s], i_hdr.base_index, WORD_W));
   end
 
   // words of the best bid and ask at the start
@@ -164,7 +155,7 @@ module lme_auction_fill
     widx_t circular;
     logic found;
     logic up;
-    logic [5:0] bit_index;
+    logic [WORD_BITS-1:0] bit_index;
     word_t bits;
     qty_t quantity;
     logic [1:0] ends;
@@ -350,8 +341,8 @@ module lme_auction_fill
       o_step.writes.way_sel = way_select(cur.level_index, LEVEL_W);
       o_step.writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
       o_step.writes.way_data = '0;
-      bits = fill_scan_r[side].as_read & beyond_mask(cur.pos[5:0], up);
-      circular = circular_word(widx_t'(cur.pos[LADDER_W-1:6]), i_hdr.base_index, WORD_W);
+      bits = fill_scan_r[side].as_read & beyond_mask(cur.pos[WORD_BITS-1:0], up);
+      circular = circular_word(widx_t'(cur.pos[LADDER_W-1:WORD_BITS]), i_hdr.base_index, WORD_W);
       o_step.writes.bmp_wr = 1'b1;
       o_step.writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
       o_step.writes.bmp_data = bits;

@@ -143,7 +143,7 @@ module lme_auction_read
   logic gen_ok;
   logic [1:0] may_gen;
   word_t gen_bits;
-  logic [5:0] gen_bit;
+  logic [WORD_BITS-1:0] gen_bit;
   rel_t gen_pos;
   logic [1:0] gen_sides;
   logic gen_make;
@@ -161,26 +161,15 @@ module lme_auction_read
   qty_t back_buy_qty;
   qty_t back_sell_qty;
 
-  // a summary turned so that bit i is the word i words past the base, one rotation in
-  // WORD_W stages rather than a multiplexer per word. The arguments are sized for the largest
-  // ladder, and a build reads only its own words.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic [WORDS-1:0] relative_summary(summary_t summary, pos_t base_index);
-    logic [2*WORDS-1:0] doubled;
-    doubled = {summary[WORDS-1:0], summary[WORDS-1:0]};
-    return doubled[(WORD_W+1)'(base_index[LADDER_W-1:6])+:WORDS];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // bits of a word from the start of the range to its bound, in the walk direction
   function automatic word_t range_mask(rword_t word, rel_t from, rel_t to, logic up);
     word_t mask;
     mask = '1;
-    if (word == from[LADDER_W-1:6]) begin
-      mask = mask & (beyond_mask(from[5:0], up) | (word_t'(1) << from[5:0]));
+    if (word == from[LADDER_W-1:WORD_BITS]) begin
+      mask = mask & (beyond_mask(from[WORD_BITS-1:0], up) | (word_t'(1) << from[WORD_BITS-1:0]));
     end
-    if (word == to[LADDER_W-1:6]) begin
-      mask = mask & (beyond_mask(to[5:0], !up) | (word_t'(1) << to[5:0]));
+    if (word == to[LADDER_W-1:WORD_BITS]) begin
+      mask = mask & (beyond_mask(to[WORD_BITS-1:0], !up) | (word_t'(1) << to[WORD_BITS-1:0]));
     end
     return mask;
   endfunction
@@ -200,7 +189,7 @@ module lme_auction_read
   always_comb begin
     occupied = '0;
     for (int s = 0; s < 2; s++) begin
-      occupied |= relative_summary(hdr_r.summary[s], hdr_r.base_index);
+      occupied |= WORDS'(relative_summary(hdr_r.summary[s], hdr_r.base_index, WORD_W));
     end
   end
 
@@ -211,11 +200,11 @@ module lme_auction_read
       next_word_index[c] = '0;
       if (!started_r[c]) begin
         next_found[c] = 1'b1;
-        next_word_index[c] = start_r[c][LADDER_W-1:6];
+        next_word_index[c] = start_r[c][LADDER_W-1:WORD_BITS];
       end else if (c == 0) begin
         for (int i = WORDS - 1; i >= 0; i--) begin
           if (occupied[i] && rword_t'(i) > asked_word_r[c] &&
-              rword_t'(i) <= bound_r[c][LADDER_W-1:6]) begin
+              rword_t'(i) <= bound_r[c][LADDER_W-1:WORD_BITS]) begin
             next_found[c] = 1'b1;
             next_word_index[c] = rword_t'(i);
           end
@@ -223,7 +212,7 @@ module lme_auction_read
       end else begin
         for (int i = 0; i < WORDS; i++) begin
           if (occupied[i] && rword_t'(i) < asked_word_r[c] &&
-              rword_t'(i) >= bound_r[c][LADDER_W-1:6]) begin
+              rword_t'(i) >= bound_r[c][LADDER_W-1:WORD_BITS]) begin
             next_found[c] = 1'b1;
             next_word_index[c] = rword_t'(i);
           end

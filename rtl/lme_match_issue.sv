@@ -23,18 +23,18 @@ module lme_match_issue
 ) (
     // the issue reads only the fields that address the step
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ctx_t  [NUM_CONTEXTS-1:0]                                    i_ctx,
+    input  ctx_t  [NUM_CONTEXTS-1:0]                                i_ctx,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  [       CTX_W-1:0]                                    i_grant_index,
-    input  logic  [NUM_CONTEXTS-1:0]                                    i_grant,
-    input  plan_t                                                       i_auction_plan,
-    output plan_t                                                       o_plan,
-    output logic  [  HDR_COPIES-1:0][INSTR_IDX_W-1:0]                   o_hdr_addr,
-    output logic  [  ORD_COPIES-1:0][    ORDER_W-1:0]                   o_ord_addr,
-    output logic  [ LINK_COPIES-1:0][    ORDER_W-1:0]                   o_link_addr,
-    output logic  [  LVL_COPIES-1:0][    LEVEL_W-1:0]                   o_lvl_addr,
-    output logic  [ BUCKET_RAMS-1:0][ BKT_COPIES-1:0][BUCKET_W-1:0]     o_bkt_addr,
-    output logic  [           1:0][ BMP_COPIES-1:0][   BMP_W-1:0]       o_bmp_addr
+    input  logic  [       CTX_W-1:0]                                i_grant_index,
+    input  logic  [NUM_CONTEXTS-1:0]                                i_grant,
+    input  plan_t                                                   i_auction_plan,
+    output plan_t                                                   o_plan,
+    output logic  [  HDR_COPIES-1:0][INSTR_IDX_W-1:0]               o_hdr_addr,
+    output logic  [  ORD_COPIES-1:0][    ORDER_W-1:0]               o_ord_addr,
+    output logic  [ LINK_COPIES-1:0][    ORDER_W-1:0]               o_link_addr,
+    output logic  [  LVL_COPIES-1:0][    LEVEL_W-1:0]               o_lvl_addr,
+    output logic  [ BUCKET_RAMS-1:0][ BKT_COPIES-1:0][BUCKET_W-1:0] o_bkt_addr,
+    output logic  [             1:0][ BMP_COPIES-1:0][   BMP_W-1:0] o_bmp_addr
 );
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
@@ -97,7 +97,7 @@ module lme_match_issue
     scan_t scan;
     word_t remaining;
     logic got;
-    logic [5:0] found_bit;
+    logic [WORD_BITS-1:0] found_bit;
     logic [WORD_W-1:0] found_word;
     logic [LADDER_W-1:0] position;
     logic crossing;
@@ -115,16 +115,12 @@ module lme_match_issue
     assign ctx = i_ctx[c];
     assign up = (ctx.side == SIDE_BUY) ^ ctx.reverse;
     assign opposite = side_e'(~ctx.side);
-    assign base_word = ctx.hdr.base_index[LADDER_W-1:6];
+    assign base_word = ctx.hdr.base_index[LADDER_W-1:WORD_BITS];
 
     // opposite summary in walk order
-    always_comb begin
-      logic [WORD_W-1:0] circular;
-      for (int i = 0; i < WORDS; i++) begin
-        circular = WORD_W'(i) + base_word;
-        summary_rel[i] = ctx.hdr.summary[opposite][widx_t'(circular)];
-      end
-    end
+    assign summary_rel = WORDS'(relative_summary(
+        ctx.hdr.summary[opposite], ctx.hdr.base_index, WORD_W
+    ));
 
     // first free slot of the walk queue
     always_comb begin
@@ -211,7 +207,7 @@ module lme_match_issue
       end
     end
 
-    assign cidx = position + {base_word, 6'd0};
+    assign cidx = position + {base_word, WORD_BITS'(0)};
     assign key  = {ctx.msg.instrument, opposite, pos_t'(cidx)};
 
     always_comb begin
@@ -241,7 +237,7 @@ module lme_match_issue
             for (int s = 0; s < 2; s++) begin
               plan.bmp_rd[s] = 1'b1;
               plan.bmp_addr[s] =
-                  bitmap_addr(ctx.msg.instrument, side_e'(s), ctx.msg.cidx[LADDER_W-1:6]);
+                  bitmap_addr(ctx.msg.instrument, side_e'(s), ctx.msg.cidx[LADDER_W-1:WORD_BITS]);
             end
           end
         end
@@ -299,7 +295,7 @@ module lme_match_issue
           plan.bkt_addr[1] = bucket_of(plan.key, HASH_MUL_1);
           plan.bmp_rd[ctx.side] = 1'b1;
           plan.bmp_addr[ctx.side] =
-              bitmap_addr(ctx.msg.instrument, ctx.side, ctx.cidx[LADDER_W-1:6]);
+              bitmap_addr(ctx.msg.instrument, ctx.side, ctx.cidx[LADDER_W-1:WORD_BITS]);
         end
 
         STEP_JOIN: begin
@@ -312,7 +308,7 @@ module lme_match_issue
           plan.lvl_addr = ctx.orec.level;
           plan.bmp_rd[ctx.orec.side] = 1'b1;
           plan.bmp_addr[ctx.orec.side] =
-              bitmap_addr(ctx.msg.instrument, ctx.orec.side, ctx.orec.cidx[LADDER_W-1:6]);
+              bitmap_addr(ctx.msg.instrument, ctx.orec.side, ctx.orec.cidx[LADDER_W-1:WORD_BITS]);
         end
 
         STEP_INPLACE: begin

@@ -415,6 +415,23 @@ package lme_match_pkg;
     return (cidx - base_index) & ladder_mask;
   endfunction
 
+  // a summary turned so that bit i is the word i words past the base, by one rotation in
+  // word_index_bits stages rather than a multiplexer per word. The bits above the build's
+  // words are zero, and the masks wrap to all ones at the widest ladder.
+  function automatic summary_t relative_summary(summary_t summary, pos_t base_index,
+                                                int unsigned word_index_bits);
+    summary_t word_mask;
+    widx_t base_mask;
+    widx_t base_word;
+    logic [2*MAX_WORDS-1:0] doubled;
+    word_mask = (summary_t'(1) << (1 << word_index_bits)) - summary_t'(1);
+    base_mask = (widx_t'(1) << word_index_bits) - widx_t'(1);
+    base_word = widx_t'(base_index >> WORD_BITS) & base_mask;
+    doubled   = {summary_t'(0), summary & word_mask};
+    doubled   = doubled | (doubled << (1 << word_index_bits));
+    return summary_t'(doubled >> base_word) & word_mask;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

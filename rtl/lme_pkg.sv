@@ -51,6 +51,7 @@ package lme_pkg;
 
   // ladder
   localparam int WORD_TICKS = 64;
+  localparam int WORD_BITS = $clog2(WORD_TICKS);
   localparam int MAX_LADDER_TICKS = 8192;
 
   typedef logic [SEQ_W-1:0] seq_t;

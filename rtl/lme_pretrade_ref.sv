@@ -21,7 +21,6 @@ module lme_pretrade_ref
 );
 
   localparam int DIVIDEND_W = PRICE_W + 1;
-  localparam int WORD_BITS = $clog2(WORD_TICKS);
   // a word index of the ladder with its sign
   localparam int SHIFT_W = LADDER_W - WORD_BITS + 1;
   localparam int HALF_WORDS = LADDER_TICKS / (2 * WORD_TICKS);
