@@ -504,6 +504,20 @@ Single findings
      - UNUSEDSIGNAL waivers without a reason.
      - fixed
      - each waiver gives its reason
+   * - lme_match_issue.sv
+     - 378-410
+     - The read address copies were written out six times, one loop for each
+       kind of RAM port (header, order, link, level, bucket and bitmap), each
+       with a dont_touch copy per group of macros. The duplicate checker
+       flagged them.
+     - fixed
+     - One generate loop over the eight address ports, each with the width
+       and copy count of port_shape, and the contexts' fields in one keep
+       array, port_field. The stage with this change, relative_summary and
+       WORD_BITS was proved equal to the stage before them by a SAT miter of
+       the two modules (2 contexts at 8,192 and 512 ticks, 3 contexts at 128
+       ticks, one to three copies of each port). The same miter found a
+       planted difference.
    * - lme_match_pkg.sv
      - 390-404
      - The argument word_bits of bitmap_addr and circular_word is the width

@@ -45,6 +45,15 @@ module lme_match_issue
       : ((LEVEL_W > BMP_W) ? LEVEL_W : BMP_W);
   localparam logic [LADDER_W-1:0] LAST_POS = LADDER_W'(LADDER_TICKS - 1);
 
+  // read address ports
+  localparam int PORT_HDR = 0;
+  localparam int PORT_ORD = 1;
+  localparam int PORT_LINK = 2;
+  localparam int PORT_LVL = 3;
+  localparam int PORT_BKT = 4;
+  localparam int PORT_BMP = PORT_BKT + BUCKET_RAMS;
+  localparam int PORTS = PORT_BMP + 2;
+
   function automatic bidx_t bucket_of(key_t k, logic [31:0] mul);
     logic [31:0] hash;
     hash = level_hash(k, mul);
@@ -58,6 +67,27 @@ module lme_match_issue
     return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, word});
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // width and copy count of a read address port
+  typedef struct packed {
+    int width;
+    int copies;
+  } port_shape_t;
+
+  function automatic port_shape_t port_shape(int port);
+    if (port == PORT_HDR) begin
+      return '{INSTR_IDX_W, HDR_COPIES};
+    end else if (port == PORT_ORD) begin
+      return '{ORDER_W, ORD_COPIES};
+    end else if (port == PORT_LINK) begin
+      return '{ORDER_W, LINK_COPIES};
+    end else if (port == PORT_LVL) begin
+      return '{LEVEL_W, LVL_COPIES};
+    end else if (port < PORT_BMP) begin
+      return '{BUCKET_W, BKT_COPIES};
+    end
+    return '{BMP_W, BMP_COPIES};
+  endfunction
 
   // the read address of the granted context; the grant is one-hot
   function automatic logic [FIELD_W-1:0] granted(logic [NUM_CONTEXTS-1:0] select,
@@ -75,12 +105,7 @@ module lme_match_issue
   plan_t [NUM_CONTEXTS-1:0] plans;
 
   // read addresses of each context, where the copies of the select begin
-  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] hdr_field;
-  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] ord_field;
-  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] link_field;
-  (* keep *) logic [NUM_CONTEXTS-1:0][FIELD_W-1:0] lvl_field;
-  (* keep *) logic [BUCKET_RAMS-1:0][NUM_CONTEXTS-1:0][FIELD_W-1:0] bkt_field;
-  (* keep *) logic [1:0][NUM_CONTEXTS-1:0][FIELD_W-1:0] bmp_field;
+  (* keep *) logic [PORTS-1:0][NUM_CONTEXTS-1:0][FIELD_W-1:0] port_field;
   (* keep *) logic [NUM_CONTEXTS-1:0] grant;
 
   assign grant = i_grant;
@@ -326,15 +351,15 @@ module lme_match_issue
     end
 
     assign plans[c] = plan;
-    assign hdr_field[c] = FIELD_W'(ctx.msg.instrument[INSTR_IDX_W-1:0]);
-    assign ord_field[c] = FIELD_W'(plan.ord_addr[ORDER_W-1:0]);
-    assign link_field[c] = FIELD_W'(plan.link_addr[ORDER_W-1:0]);
-    assign lvl_field[c] = FIELD_W'(plan.lvl_addr[LEVEL_W-1:0]);
+    assign port_field[PORT_HDR][c] = FIELD_W'(ctx.msg.instrument[INSTR_IDX_W-1:0]);
+    assign port_field[PORT_ORD][c] = FIELD_W'(plan.ord_addr[ORDER_W-1:0]);
+    assign port_field[PORT_LINK][c] = FIELD_W'(plan.link_addr[ORDER_W-1:0]);
+    assign port_field[PORT_LVL][c] = FIELD_W'(plan.lvl_addr[LEVEL_W-1:0]);
     for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bkt_field
-      assign bkt_field[r][c] = FIELD_W'(plan.bkt_addr[r][BUCKET_W-1:0]);
+      assign port_field[PORT_BKT+r][c] = FIELD_W'(plan.bkt_addr[r][BUCKET_W-1:0]);
     end
     for (genvar s = 0; s < 2; s++) begin : g_bmp_field
-      assign bmp_field[s][c] = FIELD_W'({
+      assign port_field[PORT_BMP+s][c] = FIELD_W'({
         plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]
       });
     end
@@ -352,66 +377,34 @@ module lme_match_issue
   // read address copies
   // each copy is the select again, kept apart from its equals, so that every group of
   // macros has its own gates from the context registers and the grant
-  for (genvar k = 0; k < HDR_COPIES; k++) begin : g_hdr_copy
-    if (HDR_COPIES > 1) begin : g_apart
-      (* dont_touch = "true" *) logic [INSTR_IDX_W-1:0] copy;
-      assign copy = INSTR_IDX_W'(granted(grant, hdr_field));
-      assign o_hdr_addr[k] = copy;
-    end else begin : g_one
-      assign o_hdr_addr[k] = INSTR_IDX_W'(granted(grant, hdr_field));
-    end
-  end
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    localparam port_shape_t SHAPE = port_shape(p);
+    localparam int WIDTH = SHAPE.width;
+    localparam int COPIES = SHAPE.copies;
 
-  for (genvar k = 0; k < ORD_COPIES; k++) begin : g_ord_copy
-    if (ORD_COPIES > 1) begin : g_apart
-      (* dont_touch = "true" *) logic [ORDER_W-1:0] copy;
-      assign copy = ORDER_W'(granted(grant, ord_field));
-      assign o_ord_addr[k] = copy;
-    end else begin : g_one
-      assign o_ord_addr[k] = ORDER_W'(granted(grant, ord_field));
-    end
-  end
+    for (genvar k = 0; k < COPIES; k++) begin : g_copy
+      logic [WIDTH-1:0] address;
 
-  for (genvar k = 0; k < LINK_COPIES; k++) begin : g_link_copy
-    if (LINK_COPIES > 1) begin : g_apart
-      (* dont_touch = "true" *) logic [ORDER_W-1:0] copy;
-      assign copy = ORDER_W'(granted(grant, link_field));
-      assign o_link_addr[k] = copy;
-    end else begin : g_one
-      assign o_link_addr[k] = ORDER_W'(granted(grant, link_field));
-    end
-  end
-
-  for (genvar k = 0; k < LVL_COPIES; k++) begin : g_lvl_copy
-    if (LVL_COPIES > 1) begin : g_apart
-      (* dont_touch = "true" *) logic [LEVEL_W-1:0] copy;
-      assign copy = LEVEL_W'(granted(grant, lvl_field));
-      assign o_lvl_addr[k] = copy;
-    end else begin : g_one
-      assign o_lvl_addr[k] = LEVEL_W'(granted(grant, lvl_field));
-    end
-  end
-
-  for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bkt
-    for (genvar k = 0; k < BKT_COPIES; k++) begin : g_copy
-      if (BKT_COPIES > 1) begin : g_apart
-        (* dont_touch = "true" *) logic [BUCKET_W-1:0] copy;
-        assign copy = BUCKET_W'(granted(grant, bkt_field[r]));
-        assign o_bkt_addr[r][k] = copy;
+      if (COPIES > 1) begin : g_apart
+        (* dont_touch = "true" *) logic [WIDTH-1:0] copy;
+        assign copy = WIDTH'(granted(grant, port_field[p]));
+        assign address = copy;
       end else begin : g_one
-        assign o_bkt_addr[r][k] = BUCKET_W'(granted(grant, bkt_field[r]));
+        assign address = WIDTH'(granted(grant, port_field[p]));
       end
-    end
-  end
 
-  for (genvar s = 0; s < 2; s++) begin : g_bmp
-    for (genvar k = 0; k < BMP_COPIES; k++) begin : g_copy
-      if (BMP_COPIES > 1) begin : g_apart
-        (* dont_touch = "true" *) logic [BMP_W-1:0] copy;
-        assign copy = BMP_W'(granted(grant, bmp_field[s]));
-        assign o_bmp_addr[s][k] = copy;
-      end else begin : g_one
-        assign o_bmp_addr[s][k] = BMP_W'(granted(grant, bmp_field[s]));
+      if (p == PORT_HDR) begin : g_hdr
+        assign o_hdr_addr[k] = address;
+      end else if (p == PORT_ORD) begin : g_ord
+        assign o_ord_addr[k] = address;
+      end else if (p == PORT_LINK) begin : g_link
+        assign o_link_addr[k] = address;
+      end else if (p == PORT_LVL) begin : g_lvl
+        assign o_lvl_addr[k] = address;
+      end else if (p < PORT_BMP) begin : g_bkt
+        assign o_bkt_addr[p-PORT_BKT][k] = address;
+      end else begin : g_bmp
+        assign o_bmp_addr[p-PORT_BMP][k] = address;
       end
     end
   end
