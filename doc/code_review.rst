@@ -31,7 +31,13 @@ The macro models agree with the platform's models of the macros on what the
 wrappers use: one port, or one read and one write port, read data from the
 clock edge of the read, no write mask on the single-port macros, the register
 files' mask tied to all ones, and a register file's read before its write on
-the same edge.
+the same edge. The register file models also drive unknown read data
+after a cycle without a read, as the platform's model does.
+
+Later still, the RAM wrappers, the macro models and the issue stage of the
+matching core were read in full. Their findings are in the tables of their
+files, with the rows on lme_ram_1r1w, the register file models, the address
+copies of lme_match_issue, relative_summary and WORD_BITS.
 
 The review was made on an older tree. Since then the execute stage of the
 matching core was split into ``lme_match_exec``, ``lme_match_head`` and
