@@ -34,7 +34,13 @@ The macro models agree with the platform's models of the macros on what the
 wrappers use: one port, or one read and one write port, read data from the
 clock edge of the read, no write mask on the single-port macros, the register
 files' mask tied to all ones, and a register file's read before its write on
-the same edge.
+the same edge. The register file models also drive unknown read data
+after a cycle without a read, as the platform's model does.
+
+Later still, the RAM wrappers, the macro models and the issue stage of the
+matching core were read in full. Their findings are in the tables of their
+files, with the rows on lme_ram_1r1w, the register file models, the address
+copies of lme_match_issue, relative_summary and WORD_BITS.
 
 The review was made on an older tree. Since then the execute stage of the
 matching core was split into ``lme_match_exec``, ``lme_match_head`` and
@@ -237,9 +243,30 @@ Ingress, sequencer, allocator, hash and shared blocks
        next read (Common blocks, lme_ram_1r1w), and lme_dispatch relies on
        that hold. With unknown data while ren_in is low, common_ram_1r1w_macro
        reads unknown data and dispatch_equities fails a_bind_waiting_record.
+     - fixed
+     - The models drive unknown read data after a cycle without a read, now
+       that lme_ram_1r1w holds the data itself.
+   * - lme_ram_1r1w.sv
+     - 132-155
+     - On macros the output came straight from the register file tiles
+       through the row mux, so the hold that the wrapper promises was the
+       macro's, which the platform's model does not give.
+     - fixed
+     - read_r and rdata_hold_r, as in lme_ram_sp. The row mux serves the
+       cycle after a read and the held copy every later cycle. This costs
+       WIDTH + 1 flops and a 2:1 mux per bit for each wrapper on macros,
+       1,199 flops at the equities sizes, 708 at the futures sizes and 2,107
+       at the largest, counted from the instances and not synthesized. With
+       the old wrapper and the strict models, common_ram_1r1w_macro,
+       common_ram_1r1w_odd and dispatch_equities fail, and with the new one
+       they pass.
+   * - lme_ram_1r1w.sv
+     - 137
+     - read_r selects the output mux and is control state without a reset,
+       because the wrapper has no reset port.
      - open
-     - lme_ram_1r1w has to hold the data itself, as lme_ram_sp does, before
-       the models can drop the hold. The wrapper is outside these files.
+     - The reason given for read_r of lme_ram_sp holds here too. It is loaded
+       in every cycle from i_rd_en and selects read data only.
    * - dv/mutants.tsv
      -
      - Rows on these files had lost their lines, some to earlier merges. Four
@@ -268,8 +295,17 @@ Patterns in several files
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
      - open
-     - not changed since the review
-   * - lme_match_issue 25, lme_auction_walk 33, lme_auction_read 37
+     - WORD_BITS is in lme_pkg, and lme_match_issue, lme_auction_fill,
+       lme_auction_read and lme_pretrade_ref (which had its own) use it.
+       32 lines remain in lme_match_pkg (scan_t, beyond_mask, first_bit,
+       circular_word), lme_match_exec, lme_match_head, lme_match_enter,
+       lme_match_walk, lme_match_top_order and lme_auction_walk, which
+       were being changed elsewhere at the time. WORD_TICKS is a fixed
+       constant of the design (Interface specification, Parameters and
+       builds) and no build parameter changes it, so the bare numbers cannot
+       disagree with it in any build.
+   * - lme_match 37, lme_match_enter 39, lme_match_issue 25, lme_auction_walk
+       33, lme_auction_read 37
      - BUCKETS = NUM_LEVELS / 8 repeats the bucket size (WAYS x BUCKET_RAMS) as
        a bare 8 in five files.
      - open
@@ -542,6 +578,30 @@ Single findings
      - UNUSEDSIGNAL waivers without a reason.
      - fixed
      - each waiver gives its reason
+   * - lme_match_issue.sv
+     - 378-410
+     - The read address copies were written out six times, one loop for each
+       kind of RAM port (header, order, link, level, bucket and bitmap), each
+       with a dont_touch copy per group of macros. The duplicate checker
+       flagged them.
+     - fixed
+     - One generate loop over the eight address ports, each with the width
+       and copy count of port_shape, and the contexts' fields in one keep
+       array, port_field. The stage with this change, relative_summary and
+       WORD_BITS was proved equal to the stage before them by a SAT miter of
+       the two modules (2 contexts at 8,192 and 512 ticks, 3 contexts at 128
+       ticks, one to three copies of each port). The same miter found a
+       planted difference.
+   * - lme_match_pkg.sv
+     - 390-404
+     - The argument word_bits of bitmap_addr and circular_word is the width
+       of a word index in the ladder, and reads against WORD_BITS of lme_pkg,
+       the bit index inside a word.
+     - open
+     - Naming only, with no effect on logic. The helpers lie in the part of
+       lme_match_pkg that was being changed elsewhere at the time.
+       relative_summary, added beside them, names its argument
+       word_index_bits.
    * - lme_match_prorata.sv
      - 38, 179
      - UNUSEDSIGNAL waivers without a reason.
@@ -616,17 +676,24 @@ Single findings
      - The exact quantity is not kept anywhere. It needs a wider quantity in
        lvl_rec_t of lme_match_pkg and in the join of lme_match_enter, which
        are outside these files.
-   * - lme_auction_fill.sv, lme_auction_read.sv
-     - fill 101-110, 147-151, read 164-173, 199-205
+   * - lme_auction_fill.sv, lme_auction_read.sv, lme_match_issue.sv
+     - fill 136-142, read 192, issue 152-155
      - The summaries were turned to relative words by one WORDS-to-1
        multiplexer per bit and side, whose area grows with the square of
        WORDS. At 8,192 ticks (128 words) one turn took about 32,000 two-input
        multiplexers, and these files made four of them (the start words, the
-       fill cursors' next word and the reader). lme_match_issue still makes
-       the same turn once per context.
+       fill cursors' next word and the reader). lme_match_issue made the same
+       turn once per context, 16 turns at 16 contexts.
      - fixed
      - relative_summary, one rotation by the base word in WORD_W stages
-       (about 900 two-input multiplexers at 128 words). Not synthesized.
+       (about 900 two-input multiplexers at 128 words), kept once in
+       lme_match_pkg and used by the three files. It was proved equal to
+       the copy of the auction files at 128 to 8,192 ticks, and the issue
+       stage before and after by a SAT miter (lme_match_issue.sv above).
+       One turn at 128 words synthesized on its own gave nearly the same
+       area in both forms, because synthesis shares the old form's
+       multiplexers, so the saving rests on the structure and was not
+       measured in the design.
    * - lme_auction_fill.sv
      - 58-64
      - The fill cursors' scan type was named scan_t, hiding the scan_t of
