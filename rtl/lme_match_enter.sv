@@ -69,7 +69,7 @@ module lme_match_enter
     record.clord_id = from.clord_id;
     record.price = from.price;
     record.qty = from.qty;
-    record.leaves = from.rem;
+    record.leaves = from.remaining;
     record.cidx = from.cidx;
     return record;
   endfunction
@@ -142,14 +142,14 @@ module lme_match_enter
 
     if (c.step == STEP_JOIN) begin
       record = entry_record(c);
-      record.level = c.ins_idx;
+      record.level = c.insert_level;
       level = i_rd.lvl;
       level.tail = self_index;
-      {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, c.rem};
+      {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, c.remaining};
       level.wide = level.wide || i_rd.lvl.wide;
       level.count = i_rd.lvl.count + 1;
       o_writes.lvl_wr = 1'b1;
-      o_writes.lvl_addr = c.ins_idx;
+      o_writes.lvl_addr = c.insert_level;
       o_writes.lvl_data = level;
       o_writes.next_wr = 1'b1;
       o_writes.next_addr = i_rd.lvl.tail;
@@ -162,7 +162,7 @@ module lme_match_enter
       o_writes.ord_data = record;
       if (!c.acked) begin
         o_rpt_valid = 1'b1;
-        o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+        o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
       end
       o_md_valid = 1'b1;
       o_md = make_md(m, MD_LEVEL_CHANGE, c.side, level.price, level.qty, level.count, '0, '0);
@@ -170,7 +170,7 @@ module lme_match_enter
     end else begin
       record = entry_record(c);
       if (bucket_hit) begin
-        n.ins_idx = hit_index;
+        n.insert_level = hit_index;
         n.step = STEP_JOIN;
       end else if (used[0] == USED_W'(WAYS) && used[1] == USED_W'(WAYS)) begin
         o_rpt_valid = 1'b1;
@@ -179,7 +179,7 @@ module lme_match_enter
           c.acked ? RPT_UNSOLICITED : RPT_REJECT,
           RSN_LEVELS_FULL,
           1'b1,
-          c.acked ? c.rem : c.qty,
+          c.acked ? c.remaining : c.qty,
           '0
         );
         o_unlink_valid = 1'b1;
@@ -196,7 +196,7 @@ module lme_match_enter
         o_writes.lvl_addr = index;
         o_writes.lvl_data = '{
             price: c.price,
-            qty: c.rem,
+            qty: c.remaining,
             count: qty_t'(1),
             head: self_index,
             tail: self_index,
@@ -218,10 +218,10 @@ module lme_match_enter
         end
         if (!c.acked) begin
           o_rpt_valid = 1'b1;
-          o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+          o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
         end
         o_md_valid = 1'b1;
-        o_md = make_md(m, MD_LEVEL_ADD, c.side, c.price, c.rem, qty_t'(1), '0, '0);
+        o_md = make_md(m, MD_LEVEL_ADD, c.side, c.price, c.remaining, qty_t'(1), '0, '0);
         o_done = 1'b1;
       end
     end

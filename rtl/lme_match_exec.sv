@@ -211,49 +211,49 @@ module lme_match_exec
       STEP_REMOVE: begin
         level = i_rd.lvl;
         level.count = i_rd.lvl.count - 1;
-        level.qty = i_rd.lvl.qty - c.orec.leaves;
-        record = c.orec;
+        level.qty = i_rd.lvl.qty - c.named_record.leaves;
+        record = c.named_record;
         record.live = 1'b0;
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = named_index;
         o_writes.ord_data = record;
         if (level.count == '0) begin
           o_writes.way_wr = 1'b1;
-          o_writes.way_sel = way_select(c.orec.level, LEVEL_W);
-          o_writes.way_addr = way_bucket(c.orec.level, LEVEL_W);
+          o_writes.way_sel = way_select(c.named_record.level, LEVEL_W);
+          o_writes.way_addr = way_bucket(c.named_record.level, LEVEL_W);
           o_writes.way_data = '0;
-          bits = i_rd.bmp[c.orec.side] & ~(word_t'(1) << c.orec.cidx[5:0]);
+          bits = i_rd.bmp[c.named_record.side] & ~(word_t'(1) << c.named_record.cidx[5:0]);
           o_writes.bmp_wr = 1'b1;
-          o_writes.bmp_addr = bitmap_addr(m.instrument, c.orec.side,
-                                          widx_t'(c.orec.cidx[LADDER_W-1:6]), INSTR_IDX_W, WORD_W);
+          o_writes.bmp_addr = bitmap_addr(m.instrument, c.named_record.side,
+                                          widx_t'(c.named_record.cidx[LADDER_W-1:6]), INSTR_IDX_W, WORD_W);
           o_writes.bmp_data = bits;
           if (bits == '0) begin
-            n.hdr.summary[c.orec.side][widx_t'(c.orec.cidx[LADDER_W-1:6])] = 1'b0;
+            n.hdr.summary[c.named_record.side][widx_t'(c.named_record.cidx[LADDER_W-1:6])] = 1'b0;
             o_writes.hdr_wr = 1'b1;
           end
           o_md_valid = 1'b1;
-          o_md = make_md(m, MD_LEVEL_DELETE, c.orec.side, i_rd.lvl.price, '0, '0, '0, '0);
+          o_md = make_md(m, MD_LEVEL_DELETE, c.named_record.side, i_rd.lvl.price, '0, '0, '0, '0);
         end else begin
           if (i_rd.lvl.head == named_index) begin
-            level.head = c.onext;
+            level.head = c.named_next;
             level.top  = 1'b0;
           end else begin
             o_writes.next_wr   = 1'b1;
-            o_writes.next_addr = c.oprev;
-            o_writes.next_data = c.onext;
+            o_writes.next_addr = c.named_prev;
+            o_writes.next_data = c.named_next;
           end
           if (i_rd.lvl.tail == named_index) begin
-            level.tail = c.oprev;
+            level.tail = c.named_prev;
           end else begin
             o_writes.prev_wr   = 1'b1;
-            o_writes.prev_addr = c.onext;
-            o_writes.prev_data = c.oprev;
+            o_writes.prev_addr = c.named_next;
+            o_writes.prev_data = c.named_prev;
           end
           o_writes.lvl_wr = 1'b1;
-          o_writes.lvl_addr = c.orec.level;
+          o_writes.lvl_addr = c.named_record.level;
           o_writes.lvl_data = level;
           o_md_valid = 1'b1;
-          o_md = make_md(m, MD_LEVEL_CHANGE, c.orec.side, i_rd.lvl.price, level.qty, level.count,
+          o_md = make_md(m, MD_LEVEL_CHANGE, c.named_record.side, i_rd.lvl.price, level.qty, level.count,
                          '0, '0);
         end
         if (m.msg_type == MSG_CANCEL) begin
@@ -262,15 +262,15 @@ module lme_match_exec
             m,
             RPT_CANCELED,
             RSN_NONE,
-            c.orec.side,
+            c.named_record.side,
             1'b0,
             1'b0,
             1'b1,
-            c.orec.participant,
-            c.orec.clord_id,
-            c.orec.handle,
-            c.orec.price,
-            c.orec.leaves,
+            c.named_record.participant,
+            c.named_record.clord_id,
+            c.named_record.handle,
+            c.named_record.price,
+            c.named_record.leaves,
             '0
           );
           o_unlink_valid[0] = 1'b1;
@@ -278,16 +278,16 @@ module lme_match_exec
           o_done = 1'b1;
         end else begin
           // the replaced order enters again as an aggressor
-          filled = c.orec.qty - c.orec.leaves;
-          n.side = c.orec.side;
-          n.stp_group = c.orec.stp_group;
-          n.handle = c.orec.handle;
+          filled = c.named_record.qty - c.named_record.leaves;
+          n.side = c.named_record.side;
+          n.stp_group = c.named_record.stp_group;
+          n.handle = c.named_record.handle;
           n.clord_id = m.clord_id;
           n.price = m.price;
           n.cidx = m.cidx;
           n.rel = relative_pos(m.cidx, c.hdr.base_index, LADDER_W);
           n.qty = m.qty;
-          n.rem = m.qty - filled;
+          n.remaining = m.qty - filled;
           n.market = 1'b0;
           n.tif = TIF_DAY;
           n.acked = 1'b1;
@@ -296,13 +296,13 @@ module lme_match_exec
             m,
             RPT_REPLACED,
             RSN_NONE,
-            c.orec.side,
+            c.named_record.side,
             1'b0,
             1'b0,
             1'b0,
-            c.orec.participant,
+            c.named_record.participant,
             m.clord_id,
-            c.orec.handle,
+            c.named_record.handle,
             m.price,
             m.qty,
             m.qty - filled
@@ -318,14 +318,14 @@ module lme_match_exec
       // Quantity decrease that keeps priority. The level loses the decrease of the order's
       // total, found from the context alone, so that one subtraction follows the level read.
       STEP_INPLACE: begin
-        filled = c.orec.qty - c.orec.leaves;
+        filled = c.named_record.qty - c.named_record.leaves;
         leaves = m.qty - filled;
         level = i_rd.lvl;
-        level.qty = i_rd.lvl.qty - (c.orec.qty - m.qty);
+        level.qty = i_rd.lvl.qty - (c.named_record.qty - m.qty);
         o_writes.lvl_wr = 1'b1;
-        o_writes.lvl_addr = c.orec.level;
+        o_writes.lvl_addr = c.named_record.level;
         o_writes.lvl_data = level;
-        record = c.orec;
+        record = c.named_record;
         record.qty = m.qty;
         record.leaves = leaves;
         record.clord_id = m.clord_id;
@@ -337,20 +337,20 @@ module lme_match_exec
           m,
           RPT_REPLACED,
           RSN_NONE,
-          c.orec.side,
+          c.named_record.side,
           1'b0,
           1'b1,
           1'b0,
-          c.orec.participant,
+          c.named_record.participant,
           m.clord_id,
-          c.orec.handle,
-          c.orec.price,
+          c.named_record.handle,
+          c.named_record.price,
           m.qty,
           leaves
         );
         o_md_valid = 1'b1;
         o_md =
-            make_md(m, MD_LEVEL_CHANGE, c.orec.side, level.price, level.qty, level.count, '0, '0);
+            make_md(m, MD_LEVEL_CHANGE, c.named_record.side, level.price, level.qty, level.count, '0, '0);
         o_done = 1'b1;
       end
 
@@ -376,9 +376,9 @@ module lme_match_exec
         end else begin
           // an order not yet acknowledged gets its ack ahead of the cancel
           remainder = own_report(c, RPT_UNSOLICITED, c.market ? RSN_MARKET_REMAINDER :
-                                 RSN_IOC_REMAINDER, 1'b1, c.rem, '0);
+                                 RSN_IOC_REMAINDER, 1'b1, c.remaining, '0);
           o_rpt_valid = c.acked ? 2'b01 : 2'b11;
-          o_rpt[0] = c.acked ? remainder : own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+          o_rpt[0] = c.acked ? remainder : own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
           o_rpt[1] = remainder;
         end
         if (!c.clear) begin

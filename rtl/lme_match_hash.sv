@@ -80,8 +80,8 @@ module lme_match_hash
       upd.old_valid = i_ord_rdata.live;
       upd.old_image = order_image(i_ord_rdata);
     end else if (old_from_ctx) begin
-      upd.old_valid = i_ctx.orec.live;
-      upd.old_image = order_image(i_ctx.orec);
+      upd.old_valid = i_ctx.named_record.live;
+      upd.old_image = order_image(i_ctx.named_record);
     end
     if (instr_upd) begin
       upd.old_valid = 1'b0;
@@ -123,6 +123,6 @@ module lme_match_hash
 
   a_ctx_record_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      order_upd && !i_ord_rd && old_from_ctx |-> i_ctx.orec.live);
+      order_upd && !i_ord_rd && old_from_ctx |-> i_ctx.named_record.live);
 
 endmodule

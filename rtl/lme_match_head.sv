@@ -105,7 +105,7 @@ module lme_match_head
       n.cidx = m.cidx;
       n.rel = relative_pos(m.cidx, i_rd.hdr.base_index, LADDER_W);
       n.qty = m.qty;
-      n.rem = m.qty;
+      n.remaining = m.qty;
       n.market = m.ord_type == ORD_MARKET;
       n.tif = m.tif;
       n.acked = 1'b0;
@@ -119,9 +119,9 @@ module lme_match_head
         n = start_walk(n, m.tif == TIF_FOK);
         // the best opposite word was read with the header, so the scan starts with it
         if (!n.market && head_first) begin
-          n.scan.pf_valid = 1'b1;
-          n.scan.pf_rw = widx_t'(head_rel[LADDER_W-1:6]);
-          n.scan.pf_bits = head_word;
+          n.scan.prefetch_valid = 1'b1;
+          n.scan.prefetch_word = widx_t'(head_rel[LADDER_W-1:6]);
+          n.scan.prefetch_bits = head_word;
         end
       end else if (m.phase == PHASE_CONTINUOUS && m.tif != TIF_DAY) begin
         n.step = STEP_FINISH;
@@ -130,10 +130,10 @@ module lme_match_head
       end
     end else if (m.kind == KIND_GATEWAY
         && (m.msg_type == MSG_CANCEL || m.msg_type == MSG_REPLACE)) begin
-      n.orec = i_rd.ord;
+      n.named_record = i_rd.ord;
       n.crosses = head_crosses;
-      n.oprev = i_rd.prev;
-      n.onext = i_rd.next;
+      n.named_prev = i_rd.prev;
+      n.named_next = i_rd.next;
       filled = i_rd.ord.qty - i_rd.ord.leaves;
       known = i_rd.ord.live && i_rd.ord.handle == m.handle
           && i_rd.ord.participant == m.participant

@@ -152,7 +152,7 @@ module lme_match_issue
       have_empty = 1'b0;
       empty_slot = '0;
       for (int i = SLOTS - 1; i >= 0; i--) begin
-        if (ctx.q[i].state == SLOT_EMPTY) begin
+        if (ctx.walk_queue[i].state == SLOT_EMPTY) begin
           have_empty = 1'b1;
           empty_slot = 2'(i);
         end
@@ -167,22 +167,22 @@ module lme_match_issue
       found_word = '0;
       crossing = 1'b0;
       remaining = '0;
-      if (scan.sw_valid) begin
-        remaining = scan.sw_bits & (scan.cursor_valid ? beyond_mask(scan.cursor, up) : '1);
+      if (scan.current_valid) begin
+        remaining = scan.current_bits & (scan.cursor_valid ? beyond_mask(scan.cursor, up) : '1);
       end
       if (ctx.step == STEP_WALK && !scan.scan_end && have_empty) begin
         if (remaining != '0) begin
           got = 1'b1;
           found_bit = first_bit(remaining, up);
-          found_word = scan.sw_rw[WORD_W-1:0];
-        end else if (scan.pf_valid) begin
+          found_word = scan.current_word[WORD_W-1:0];
+        end else if (scan.prefetch_valid) begin
           got = 1'b1;
-          found_bit = first_bit(scan.pf_bits, up);
-          found_word = scan.pf_rw[WORD_W-1:0];
-          scan.sw_valid = 1'b1;
-          scan.sw_rw = scan.pf_rw;
-          scan.sw_bits = scan.pf_bits;
-          scan.pf_valid = 1'b0;
+          found_bit = first_bit(scan.prefetch_bits, up);
+          found_word = scan.prefetch_word[WORD_W-1:0];
+          scan.current_valid = 1'b1;
+          scan.current_word = scan.prefetch_word;
+          scan.current_bits = scan.prefetch_bits;
+          scan.prefetch_valid = 1'b0;
         end
       end
       position  = {found_word, found_bit};
@@ -217,14 +217,14 @@ module lme_match_issue
       next_word  = '0;
       if (up) begin
         for (int i = WORDS - 1; i >= 0; i--) begin
-          if (summary_rel[i] && (!scan.sw_valid || (WORD_W'(i) > scan.sw_rw[WORD_W-1:0]))) begin
+          if (summary_rel[i] && (!scan.current_valid || (WORD_W'(i) > scan.current_word[WORD_W-1:0]))) begin
             next_found = 1'b1;
             next_word  = WORD_W'(i);
           end
         end
       end else begin
         for (int i = 0; i < WORDS; i++) begin
-          if (summary_rel[i] && (!scan.sw_valid || (WORD_W'(i) < scan.sw_rw[WORD_W-1:0]))) begin
+          if (summary_rel[i] && (!scan.current_valid || (WORD_W'(i) < scan.current_word[WORD_W-1:0]))) begin
             next_found = 1'b1;
             next_word  = WORD_W'(i);
           end
@@ -269,7 +269,7 @@ module lme_match_issue
 
         STEP_WALK: begin
           // resting order at the head of the current level
-          if (ctx.q[0].state == SLOT_LOADED && (!ctx.dry || ctx.stp_group != '0)) begin
+          if (ctx.walk_queue[0].state == SLOT_LOADED && (!ctx.dry || ctx.stp_group != '0)) begin
             plan.fill = 1'b1;
             plan.ord_rd = 1'b1;
             plan.next_rd = 1'b1;
@@ -279,9 +279,9 @@ module lme_match_issue
 
           // level record of the oldest indexed level
           for (int i = SLOTS - 1; i >= 0; i--) begin
-            if (ctx.q[i].state == SLOT_INDEXED) begin
+            if (ctx.walk_queue[i].state == SLOT_INDEXED) begin
               plan.lvl_rd   = 1'b1;
-              plan.lvl_addr = ctx.q[i].idx;
+              plan.lvl_addr = ctx.walk_queue[i].idx;
               plan.lvl_slot = 2'(i);
             end
           end
@@ -291,7 +291,7 @@ module lme_match_issue
             plan.found = 1'b1;
             plan.found_slot = empty_slot;
             plan.found_rel = pos_t'(position);
-            plan.found_word = scan.sw_bits;
+            plan.found_word = scan.current_bits;
             plan.bkt_rd = 1'b1;
             plan.key = key;
             plan.bkt_addr[0] = bucket_of(key, HASH_MUL_0);
@@ -300,13 +300,13 @@ module lme_match_issue
 
           // prefetch of the next occupied word, or the end of the scan
           plan.scan = scan;
-          if (!scan.scan_end && !scan.pf_valid) begin
+          if (!scan.scan_end && !scan.prefetch_valid) begin
             if (next_found) begin
               plan.bmp_rd[opposite] = 1'b1;
               plan.pf_load = 1'b1;
               plan.bmp_addr[opposite] =
                   bitmap_addr(ctx.msg.instrument, opposite, next_word + base_word);
-              plan.scan.pf_rw = widx_t'(next_word);
+              plan.scan.prefetch_word = widx_t'(next_word);
             end else if (!got && remaining == '0) begin
               plan.scan.scan_end = 1'b1;
             end
@@ -325,20 +325,20 @@ module lme_match_issue
 
         STEP_JOIN: begin
           plan.lvl_rd   = 1'b1;
-          plan.lvl_addr = ctx.ins_idx;
+          plan.lvl_addr = ctx.insert_level;
         end
 
         STEP_REMOVE: begin
           plan.lvl_rd = 1'b1;
-          plan.lvl_addr = ctx.orec.level;
-          plan.bmp_rd[ctx.orec.side] = 1'b1;
-          plan.bmp_addr[ctx.orec.side] =
-              bitmap_addr(ctx.msg.instrument, ctx.orec.side, ctx.orec.cidx[LADDER_W-1:WORD_BITS]);
+          plan.lvl_addr = ctx.named_record.level;
+          plan.bmp_rd[ctx.named_record.side] = 1'b1;
+          plan.bmp_addr[ctx.named_record.side] =
+              bitmap_addr(ctx.msg.instrument, ctx.named_record.side, ctx.named_record.cidx[LADDER_W-1:WORD_BITS]);
         end
 
         STEP_INPLACE: begin
           plan.lvl_rd   = 1'b1;
-          plan.lvl_addr = ctx.orec.level;
+          plan.lvl_addr = ctx.named_record.level;
         end
 
         STEP_AUCTION: begin

@@ -119,14 +119,14 @@ package lme_match_pkg;
 
   // bitmap scan of the opposite side, positions relative to the base
   typedef struct packed {
-    logic sw_valid;
-    widx_t sw_rw;
-    word_t sw_bits;
+    logic current_valid;
+    widx_t current_word;
+    word_t current_bits;
     logic cursor_valid;
     logic [5:0] cursor;
-    logic pf_valid;
-    widx_t pf_rw;
-    word_t pf_bits;
+    logic prefetch_valid;
+    widx_t prefetch_word;
+    word_t prefetch_bits;
     logic scan_end;
     logic limit_set;
     pos_t limit_rel;
@@ -146,7 +146,7 @@ package lme_match_pkg;
     pos_t cidx;
     pos_t rel;
     qty_t qty;
-    qty_t rem;
+    qty_t remaining;
     logic market;
     tif_e tif;
     logic acked;
@@ -154,7 +154,7 @@ package lme_match_pkg;
     // walk
     logic dry;
     qty_t dry_sum;
-    slot_t [SLOTS-1:0] q;
+    slot_t [SLOTS-1:0] walk_queue;
     oidx_t order;
     qty_t traded;
     qty_t orders;
@@ -169,11 +169,11 @@ package lme_match_pkg;
     pos_t second_limit;
     pos_t new_base;
     // order named by a cancel or replace
-    ord_rec_t orec;
+    ord_rec_t named_record;
     logic crosses;
-    oidx_t oprev;
-    oidx_t onext;
-    lidx_t ins_idx;
+    oidx_t named_prev;
+    oidx_t named_next;
+    lidx_t insert_level;
     // the uncross of an INSTR_PHASE is done
     logic auctioned;
   } ctx_t;
@@ -192,8 +192,8 @@ package lme_match_pkg;
     qty_t traded;
     qty_t orders;
     logic changed;
-    qty_t rem;
-    slot_late_t [SLOTS-1:0] q;
+    qty_t remaining;
+    slot_late_t [SLOTS-1:0] walk_queue;
   } ctx_late_t;
 
   // reads of one step, decided at issue and carried to execute
@@ -394,7 +394,7 @@ package lme_match_pkg;
     to.step = STEP_WALK;
     to.dry = dry;
     to.dry_sum = '0;
-    to.q = '0;
+    to.walk_queue = '0;
     to.traded = '0;
     to.orders = '0;
     to.changed = 1'b0;
@@ -412,11 +412,11 @@ package lme_match_pkg;
     late.traded = from.traded;
     late.orders = from.orders;
     late.changed = from.changed;
-    late.rem = from.rem;
+    late.remaining = from.remaining;
     for (int k = 0; k < SLOTS; k++) begin
-      late.q[k].rel  = from.q[k].rel;
-      late.q[k].word = from.q[k].word;
-      late.q[k].rec  = from.q[k].rec;
+      late.walk_queue[k].rel  = from.walk_queue[k].rel;
+      late.walk_queue[k].word = from.walk_queue[k].word;
+      late.walk_queue[k].rec  = from.walk_queue[k].rec;
     end
     return late;
   endfunction
@@ -433,11 +433,11 @@ package lme_match_pkg;
     merged.orders = late.orders;
     merged.changed = late.changed;
     if (queue) begin
-      merged.rem = late.rem;
+      merged.remaining = late.remaining;
       for (int k = 0; k < SLOTS; k++) begin
-        merged.q[k].rel  = late.q[k].rel;
-        merged.q[k].word = late.q[k].word;
-        merged.q[k].rec  = late.q[k].rec;
+        merged.walk_queue[k].rel  = late.walk_queue[k].rel;
+        merged.walk_queue[k].word = late.walk_queue[k].word;
+        merged.walk_queue[k].rec  = late.walk_queue[k].rec;
       end
     end
     return merged;

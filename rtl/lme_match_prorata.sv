@@ -58,8 +58,8 @@ module lme_match_prorata
     logic work;
     work = 1'b0;
     for (int k = 0; k < SLOTS; k++) begin
-      work |= from.q[k].state == SLOT_INDEXED;
-      work |= from.q[k].state == SLOT_EMPTY && !from.scan.scan_end;
+      work |= from.walk_queue[k].state == SLOT_INDEXED;
+      work |= from.walk_queue[k].state == SLOT_EMPTY && !from.scan.scan_end;
     end
     return work;
   endfunction
@@ -89,7 +89,7 @@ module lme_match_prorata
     if (!i_rst_n) begin
       part_r <= '0;
     end else if (i_core_en && i_ex_valid) begin
-      part_r[i_ex_ctx] <= in_part(i_ex_ctx_nxt.q[0].rec, i_ex_ctx_nxt.rem);
+      part_r[i_ex_ctx] <= in_part(i_ex_ctx_nxt.walk_queue[0].rec, i_ex_ctx_nxt.remaining);
     end
   end
 
@@ -109,10 +109,10 @@ module lme_match_prorata
         if (owned_r[l] && owner_r[l] == CTX_W'(i)) begin
           owns[i] = 1'b1;
           lane_of[i] = LANE_W'(l);
-          at_level[i] = i_ctx[i].q[0].idx == level_r[l];
+          at_level[i] = i_ctx[i].walk_queue[0].idx == level_r[l];
         end
       end
-      needs[i] = walking(i_ctx[i]) && i_ctx[i].q[0].state == SLOT_LOADED &&
+      needs[i] = walking(i_ctx[i]) && i_ctx[i].walk_queue[0].state == SLOT_LOADED &&
           (at_level[i] || part_r[i]);
       ahead[i] = can_look_ahead(i_ctx[i]);
     end
@@ -133,20 +133,20 @@ module lme_match_prorata
       cand[i] = 1'b0;
       cand_level[i] = '0;
       cand_req[i] = '0;
-      qty = i_ctx[i].rem;
+      qty = i_ctx[i].remaining;
       reach = walking(i_ctx[i]) && !owns[i];
       for (int k = 0; k < SLOTS; k++) begin
-        if (reach && i_ctx[i].q[k].state == SLOT_LOADED && qty != '0) begin
-          if (in_part(i_ctx[i].q[k].rec, qty) && !cand[i]) begin
+        if (reach && i_ctx[i].walk_queue[k].state == SLOT_LOADED && qty != '0) begin
+          if (in_part(i_ctx[i].walk_queue[k].rec, qty) && !cand[i]) begin
             cand[i] = 1'b1;
-            cand_level[i] = i_ctx[i].q[k].idx;
-            cand_req[i].head = ALLOC_ORDER_W'(i_ctx[i].q[k].rec.head);
-            cand_req[i].count = ALLOC_COUNT_W'(i_ctx[i].q[k].rec.count);
-            cand_req[i].top = i_ctx[i].q[k].rec.top;
+            cand_level[i] = i_ctx[i].walk_queue[k].idx;
+            cand_req[i].head = ALLOC_ORDER_W'(i_ctx[i].walk_queue[k].rec.head);
+            cand_req[i].count = ALLOC_COUNT_W'(i_ctx[i].walk_queue[k].rec.count);
+            cand_req[i].top = i_ctx[i].walk_queue[k].rec.top;
             cand_req[i].qty = qty;
           end
-          reach = whole(i_ctx[i].q[k].rec, qty) && i_ctx[i].stp_group == '0;
-          qty   = qty - i_ctx[i].q[k].rec.qty;
+          reach = whole(i_ctx[i].walk_queue[k].rec, qty) && i_ctx[i].stp_group == '0;
+          qty   = qty - i_ctx[i].walk_queue[k].rec.qty;
         end else begin
           reach = 1'b0;
         end
@@ -208,7 +208,7 @@ module lme_match_prorata
         pick_live = walking(i_ctx[i]) && !owns[i];
         queued = 1'b0;
         for (int k = 0; k < SLOTS; k++) begin
-          queued |= i_ctx[i].q[k].state == SLOT_LOADED && i_ctx[i].q[k].idx == pick_level_r;
+          queued |= i_ctx[i].walk_queue[k].state == SLOT_LOADED && i_ctx[i].walk_queue[k].idx == pick_level_r;
         end
         pick_live &= queued;
       end
@@ -347,10 +347,10 @@ module lme_match_prorata
 
   assign whole_step = i_ex_valid && walking(
       i_ctx[i_ex_ctx]
-  ) && i_ctx[i_ex_ctx].q[0].state == SLOT_LOADED && !needs[i_ex_ctx] && walking(
+  ) && i_ctx[i_ex_ctx].walk_queue[0].state == SLOT_LOADED && !needs[i_ex_ctx] && walking(
       i_ex_ctx_nxt
-  ) && i_ex_ctx_nxt.q[0].idx == i_ctx[i_ex_ctx].q[0].idx;
-  assign whole_after = !in_part(i_ex_ctx_nxt.q[0].rec, i_ex_ctx_nxt.rem);
+  ) && i_ex_ctx_nxt.walk_queue[0].idx == i_ctx[i_ex_ctx].walk_queue[0].idx;
+  assign whole_after = !in_part(i_ex_ctx_nxt.walk_queue[0].rec, i_ex_ctx_nxt.remaining);
 
   a_taken_whole_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) whole_step |-> whole_after);
@@ -360,8 +360,8 @@ module lme_match_prorata
     a_part_current :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) walking(
         i_ctx[i]
-    ) && i_ctx[i].q[0].state == SLOT_LOADED |-> part_r[i] == in_part(
-        i_ctx[i].q[0].rec, i_ctx[i].rem
+    ) && i_ctx[i].walk_queue[0].state == SLOT_LOADED |-> part_r[i] == in_part(
+        i_ctx[i].walk_queue[0].rec, i_ctx[i].remaining
     ));
   end
 

@@ -87,7 +87,7 @@ module lme_match_walk
   assign self_trade = (i_ctx.stp_group != '0) && (i_ord_data.stp_group == i_ctx.stp_group);
 
   lme_price_time_fill u_alloc (
-      .i_agg_rem    (i_ctx.rem),
+      .i_agg_rem    (i_ctx.remaining),
       .i_rest_leaves(i_ord_data.leaves),
       .i_self_trade (self_trade || i_ctx.clear),
       .i_stp_mode   (i_ctx.clear ? STP_CANCEL_OLDEST : i_ctx.msg.stp_mode),
@@ -109,7 +109,7 @@ module lme_match_walk
   assign rest_index = prorata ? i_alloc.index : i_ctx.order;
   assign alloc_fill = prorata ? i_alloc.rest_valid && !i_alloc.rest_cancel : time_fill;
   assign fill_qty = prorata ? i_alloc.fill : time_fill_qty;
-  assign agg_rem = prorata ? i_ctx.rem - i_alloc.fill : time_agg_rem;
+  assign agg_rem = prorata ? i_ctx.remaining - i_alloc.fill : time_agg_rem;
   assign rest_leaves = prorata ? i_alloc.leaves : time_rest_leaves;
   assign agg_cancel = prorata ? i_alloc.agg_cancel : time_agg_cancel;
   assign rest_cancel = prorata ? i_alloc.rest_cancel : time_rest_cancel;
@@ -145,7 +145,7 @@ module lme_match_walk
     report_slot = 1'b0;
     record = '0;
     level = '0;
-    queue = c.q;
+    queue = c.walk_queue;
     loaded_before = 1'b0;
     level_done = 1'b0;
     level_empty = 1'b0;
@@ -158,8 +158,8 @@ module lme_match_walk
 
     n.scan = i_plan.scan;
     if (i_plan.pf_load) begin
-      n.scan.pf_valid = 1'b1;
-      n.scan.pf_bits  = i_bmp_data;
+      n.scan.prefetch_valid = 1'b1;
+      n.scan.prefetch_bits  = i_bmp_data;
     end
     if (i_plan.lvl_rd) begin
       queue[i_plan.lvl_slot].rec   = i_lvl_data;
@@ -176,13 +176,13 @@ module lme_match_walk
     end
     if (i_plan.found && !c.acked && !c.dry) begin
       o_rpt_valid[0] = 1'b1;
-      o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+      o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
       report_slot = 1'b1;
       n.acked = 1'b1;
     end
 
-    loaded_before = c.q[0].state == SLOT_LOADED;
-    level = c.q[0].rec;
+    loaded_before = c.walk_queue[0].state == SLOT_LOADED;
+    level = c.walk_queue[0].rec;
     if (loaded_before && c.dry) begin
       // fill-or-kill count, by level or by order under a self-trade group
       // the sum is held at all ones past 32 bits, above any order's quantity, and a wide level
@@ -236,7 +236,7 @@ module lme_match_walk
       if (alloc_fill) begin
         n.traded = c.traded + fill_qty;
         n.orders = c.orders + 1;
-        n.rem = agg_rem;
+        n.remaining = agg_rem;
         o_fill = 1'b1;
         o_rpt_valid = 2'b11;
         o_rpt[0] = make_report(
@@ -276,7 +276,7 @@ module lme_match_walk
         end
         if (agg_cancel) begin
           o_rpt_valid[report_slot] = 1'b1;
-          o_rpt[report_slot] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.rem, '0);
+          o_rpt[report_slot] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.remaining, '0);
         end
       end
       record = rest;
@@ -301,11 +301,11 @@ module lme_match_walk
       if (level_empty) begin
         // the level leaves the book
         o_writes.way_wr = 1'b1;
-        o_writes.way_sel = way_select(c.q[0].idx, LEVEL_W);
-        o_writes.way_addr = way_bucket(c.q[0].idx, LEVEL_W);
+        o_writes.way_sel = way_select(c.walk_queue[0].idx, LEVEL_W);
+        o_writes.way_addr = way_bucket(c.walk_queue[0].idx, LEVEL_W);
         o_writes.way_data = '0;
-        word = c.q[0].rel[LADDER_W-1:6] + base_word;
-        bits = c.q[0].word & beyond_mask(c.q[0].rel[5:0], up);
+        word = c.walk_queue[0].rel[LADDER_W-1:6] + base_word;
+        bits = c.walk_queue[0].word & beyond_mask(c.walk_queue[0].rel[5:0], up);
         o_writes.bmp_wr = 1'b1;
         o_writes.bmp_addr = bmp_addr_t'({m.instrument[INSTR_IDX_W-1:0], opposite, word});
         o_writes.bmp_data = bits;
@@ -315,7 +315,7 @@ module lme_match_walk
         end
       end else if (stop || level_done) begin
         o_writes.lvl_wr   = 1'b1;
-        o_writes.lvl_addr = c.q[0].idx;
+        o_writes.lvl_addr = c.walk_queue[0].idx;
         o_writes.lvl_data = level;
       end
       // a clearing walk gives one level record per order, an aggression one per level
@@ -350,7 +350,7 @@ module lme_match_walk
       n.orders  = '0;
       n.changed = 1'b0;
     end
-    n.q = queue;
+    n.walk_queue = queue;
 
     walk_over = queue[0].state == SLOT_EMPTY && n.scan.scan_end;
     if (c.dry && !c.clear) begin
@@ -358,7 +358,7 @@ module lme_match_walk
         n = start_walk(n, 1'b0);
         n.acked = 1'b1;
         o_rpt_valid[0] = 1'b1;
-        o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.rem);
+        o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
       end else if (dry_stop || walk_over) begin
         o_rpt_valid[0] = 1'b1;
         o_rpt[0] = own_report(
@@ -390,7 +390,7 @@ module lme_match_walk
   // assertions
   a_fill_has_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.fill |-> i_ctx.q[0].state == SLOT_LOADED);
+      i_valid && i_plan.fill |-> i_ctx.walk_queue[0].state == SLOT_LOADED);
 
   a_resting_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -398,8 +398,8 @@ module lme_match_walk
 
   a_empty_level_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.fill && prorata && i_alloc.rest_valid && i_alloc.index == i_ctx.q[0].rec.tail
-      && i_alloc.index == i_ctx.q[0].rec.head && (i_alloc.rest_cancel || i_alloc.leaves == '0)
+      i_valid && i_plan.fill && prorata && i_alloc.rest_valid && i_alloc.index == i_ctx.walk_queue[0].rec.tail
+      && i_alloc.index == i_ctx.walk_queue[0].rec.head && (i_alloc.rest_cancel || i_alloc.leaves == '0)
       |-> i_alloc.level_end);
 
   a_walk_level_owned :
@@ -413,13 +413,13 @@ module lme_match_walk
   // shares a step with a fill or a self-trade cancel
   a_ack_without_fill :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.found && !i_ctx.acked && !i_ctx.dry |-> i_ctx.q[0].state != SLOT_LOADED);
+      i_valid && i_plan.found && !i_ctx.acked && !i_ctx.dry |-> i_ctx.walk_queue[0].state != SLOT_LOADED);
 
   // price-time fill rule
   a_fill_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_plan.fill && !i_ctx.dry && !prorata
-      |-> time_fill_qty <= i_ctx.rem && time_fill_qty <= i_ord_data.leaves);
+      |-> time_fill_qty <= i_ctx.remaining && time_fill_qty <= i_ord_data.leaves);
 
   a_fill_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
