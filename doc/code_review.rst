@@ -294,24 +294,15 @@ Patterns in several files
        lme_auction_read 146-201
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
-     - open
-     - WORD_BITS is in lme_pkg, and lme_match_issue, lme_auction_fill,
-       lme_auction_read and lme_pretrade_ref (which had its own) use it.
-       32 lines remain in lme_match_pkg (scan_t, beyond_mask, first_bit,
-       circular_word), lme_match_exec, lme_match_head, lme_match_enter,
-       lme_match_walk, lme_match_top_order and lme_auction_walk, which
-       were being changed elsewhere at the time. WORD_TICKS is a fixed
-       constant of the design (Interface specification, Parameters and
-       builds) and no build parameter changes it, so the bare numbers cannot
-       disagree with it in any build.
+     - fixed
+     - WORD_BITS in lme_pkg names the bit index of a word in every file of
+       the matching core, the auction unit and pre-trade.
    * - lme_match 37, lme_match_enter 39, lme_match_issue 25, lme_auction_walk
        33, lme_auction_read 37
      - BUCKETS = NUM_LEVELS / 8 repeats the bucket size (WAYS x BUCKET_RAMS) as
        a bare 8 in five files.
-     - open
-     - lme_match and lme_match_enter derive it from BUCKET_RAMS x WAYS. The
-       issue stage and the auction units keep the 8, and lme_match stops
-       elaboration when BUCKET_RAMS x WAYS is not 8.
+     - fixed
+     - NUM_LEVELS / (BUCKET_RAMS * WAYS) in every file
    * - lme_match_pkg 403, lme_match_issue 36
      - Functions named bitmap_addr build the same bitmap address in more than
        one place.
@@ -544,8 +535,9 @@ Single findings
      - 124-178
      - The scan_t fields sw_valid, sw_rw and pf_rw and the ctx_t fields q, rem,
        orec, oprev, onext and ins_idx are abbreviations, not whole words.
-     - open
-     - not changed since the review
+     - fixed
+     - current_valid, current_word, prefetch_word, walk_queue, remaining,
+       named_record, named_prev, named_next and insert_level
    * - lme_match_pkg.sv
      - 284-431
      - One UNUSEDSIGNAL waiver covers every function of the package, with a

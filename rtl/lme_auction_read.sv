@@ -34,7 +34,7 @@ module lme_auction_read
 
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
   localparam int WORD_W = $clog2(WORDS);
-  localparam int BUCKET_W = $clog2(NUM_LEVELS / 8);
+  localparam int BUCKET_W = $clog2(NUM_LEVELS / (BUCKET_RAMS * WAYS));
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
   // positions a cursor may have open ahead of the price search
   localparam int AHEAD = 6;

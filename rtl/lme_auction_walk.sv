@@ -30,7 +30,7 @@ module lme_auction_walk
 
   localparam int LADDER_W = $clog2(LADDER_TICKS);
   localparam int WORD_W = $clog2(LADDER_TICKS / WORD_TICKS);
-  localparam int BUCKET_W = $clog2(NUM_LEVELS / 8);
+  localparam int BUCKET_W = $clog2(NUM_LEVELS / (BUCKET_RAMS * WAYS));
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
 
   typedef logic [LADDER_W-1:0] rel_t;
@@ -125,9 +125,9 @@ module lme_auction_walk
   // it only in that cycle
   assign o_step = step_r;
 
-  assign crossed = {best_bid_r[LADDER_W-1:6], first_bit(
+  assign crossed = {best_bid_r[LADDER_W-1:WORD_BITS], first_bit(
       rd_r.bmp[SIDE_BUY], 1'b0
-  )} >= {best_ask_r[LADDER_W-1:6], first_bit(
+  )} >= {best_ask_r[LADDER_W-1:WORD_BITS], first_bit(
       rd_r.bmp[SIDE_SELL], 1'b1
   )};
 
@@ -246,7 +246,7 @@ module lme_auction_walk
             msg_r.instrument,
             SIDE_BUY,
             circular_word(
-              widx_t'(best_bid_r[LADDER_W-1:6]), step_r.hdr.base_index, WORD_W
+              widx_t'(best_bid_r[LADDER_W-1:WORD_BITS]), step_r.hdr.base_index, WORD_W
             ),
             INSTR_IDX_W,
             WORD_W
@@ -255,7 +255,7 @@ module lme_auction_walk
             msg_r.instrument,
             SIDE_SELL,
             circular_word(
-              widx_t'(best_ask_r[LADDER_W-1:6]), step_r.hdr.base_index, WORD_W
+              widx_t'(best_ask_r[LADDER_W-1:WORD_BITS]), step_r.hdr.base_index, WORD_W
             ),
             INSTR_IDX_W,
             WORD_W
@@ -348,8 +348,8 @@ module lme_auction_walk
             result_r.pos <= i_start_msg.cidx;
             result_r.price <= i_start_msg.call_price;
             ask_bid_valid_r <= {start_valid[SIDE_SELL], start_valid[SIDE_BUY]};
-            best_ask_r <= {start_word[SIDE_SELL], 6'd0};
-            best_bid_r <= {start_word[SIDE_BUY], 6'd0};
+            best_ask_r <= {start_word[SIDE_SELL], WORD_BITS'(0)};
+            best_bid_r <= {start_word[SIDE_BUY], WORD_BITS'(0)};
           end
         end
 
@@ -392,8 +392,8 @@ module lme_auction_walk
         default: begin
           state_r <= ST_PREP;
           if (read_best_r) begin
-            best_bid_r[5:0] <= first_bit(rd_r.bmp[SIDE_BUY], 1'b0);
-            best_ask_r[5:0] <= first_bit(rd_r.bmp[SIDE_SELL], 1'b1);
+            best_bid_r[WORD_BITS-1:0] <= first_bit(rd_r.bmp[SIDE_BUY], 1'b0);
+            best_ask_r[WORD_BITS-1:0] <= first_bit(rd_r.bmp[SIDE_SELL], 1'b1);
             search_start_r <= 1'b1;
             search_cross_r <= crossed;
             reader_start_r <= crossed;

@@ -770,9 +770,9 @@ module lme_match
     $error("lme_match: unsupported size");
   end
 
-  // the issue stage and the auction units size the bucket RAMs as NUM_LEVELS / 8
-  if (BUCKET_RAMS != 2 || BUCKET_RAMS * WAYS != 8) begin : g_buckets
-    $error("lme_match: the bucket RAMs must hold eight ways in two RAMs");
+  // the entry step picks the less loaded of exactly two bucket RAMs
+  if (BUCKET_RAMS != 2) begin : g_buckets
+    $error("lme_match: the level buckets must be two RAMs");
   end
 
 endmodule

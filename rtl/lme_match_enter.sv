@@ -206,9 +206,9 @@ module lme_match_enter
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = self_index;
         o_writes.ord_data = record;
-        word = c.cidx[LADDER_W-1:6];
+        word = c.cidx[LADDER_W-1:WORD_BITS];
         bits = (c.hdr.summary[c.side][widx_t'(word)] ? i_rd.bmp[c.side] : '0)
-            | (word_t'(1) << c.cidx[5:0]);
+            | (word_t'(1) << c.cidx[WORD_BITS-1:0]);
         o_writes.bmp_wr = 1'b1;
         o_writes.bmp_addr = bitmap_addr(m.instrument, c.side, widx_t'(word), INSTR_IDX_W, WORD_W);
         o_writes.bmp_data = bits;

@@ -222,13 +222,13 @@ module lme_match_exec
           o_writes.way_sel = way_select(c.named_record.level, LEVEL_W);
           o_writes.way_addr = way_bucket(c.named_record.level, LEVEL_W);
           o_writes.way_data = '0;
-          bits = i_rd.bmp[c.named_record.side] & ~(word_t'(1) << c.named_record.cidx[5:0]);
+          bits = i_rd.bmp[c.named_record.side] & ~(word_t'(1) << c.named_record.cidx[WORD_BITS-1:0]);
           o_writes.bmp_wr = 1'b1;
           o_writes.bmp_addr = bitmap_addr(m.instrument, c.named_record.side,
-                                          widx_t'(c.named_record.cidx[LADDER_W-1:6]), INSTR_IDX_W, WORD_W);
+                                          widx_t'(c.named_record.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
           o_writes.bmp_data = bits;
           if (bits == '0) begin
-            n.hdr.summary[c.named_record.side][widx_t'(c.named_record.cidx[LADDER_W-1:6])] = 1'b0;
+            n.hdr.summary[c.named_record.side][widx_t'(c.named_record.cidx[LADDER_W-1:WORD_BITS])] = 1'b0;
             o_writes.hdr_wr = 1'b1;
           end
           o_md_valid = 1'b1;

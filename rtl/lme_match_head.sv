@@ -49,7 +49,7 @@ module lme_match_head
 
   // reference move in ticks, whole words, modulo the ladder
   assign purge_all = i_ctx.msg.ref_shift == {1'b1, {POS_W{1'b0}}};
-  assign move_ticks = LADDER_W'(i_ctx.msg.ref_shift) << 6;
+  assign move_ticks = LADDER_W'(i_ctx.msg.ref_shift) << WORD_BITS;
   assign moved_base = i_rd.hdr.base_index[LADDER_W-1:0] + move_ticks;
   assign purge_limit = i_ctx.msg.ref_shift[POS_W] ? move_ticks : move_ticks - 1'b1;
 
@@ -57,9 +57,9 @@ module lme_match_head
   // word in walk order, then the bits of its own word
   assign head_side = (i_ctx.msg.msg_type == MSG_REPLACE) ? i_rd.ord.side : i_ctx.msg.side;
   assign head_opposite = side_e'(~head_side);
-  assign head_base_word = i_rd.hdr.base_index[LADDER_W-1:6];
+  assign head_base_word = i_rd.hdr.base_index[LADDER_W-1:WORD_BITS];
   assign head_rel = i_ctx.msg.cidx[LADDER_W-1:0] - i_rd.hdr.base_index[LADDER_W-1:0];
-  assign head_word = i_rd.hdr.summary[head_opposite][widx_t'(i_ctx.msg.cidx[LADDER_W-1:6])]
+  assign head_word = i_rd.hdr.summary[head_opposite][widx_t'(i_ctx.msg.cidx[LADDER_W-1:WORD_BITS])]
       ? i_rd.bmp[head_opposite] : '0;
 
   always_comb begin
@@ -67,7 +67,7 @@ module lme_match_head
     logic [WORD_W-1:0] own_word;
     logic up;
     up = head_side == SIDE_BUY;
-    own_word = head_rel[LADDER_W-1:6];
+    own_word = head_rel[LADDER_W-1:WORD_BITS];
     head_before = 1'b0;
     for (int i = 0; i < WORDS; i++) begin
       circular = WORD_W'(i) + head_base_word;
@@ -77,7 +77,7 @@ module lme_match_head
       end
     end
     head_first   = !head_before && head_word != '0;
-    head_crosses = head_before || (head_word & ~beyond_mask(head_rel[5:0], up)) != '0;
+    head_crosses = head_before || (head_word & ~beyond_mask(head_rel[WORD_BITS-1:0], up)) != '0;
   end
 
   always_comb begin
@@ -120,7 +120,7 @@ module lme_match_head
         // the best opposite word was read with the header, so the scan starts with it
         if (!n.market && head_first) begin
           n.scan.prefetch_valid = 1'b1;
-          n.scan.prefetch_word = widx_t'(head_rel[LADDER_W-1:6]);
+          n.scan.prefetch_word = widx_t'(head_rel[LADDER_W-1:WORD_BITS]);
           n.scan.prefetch_bits = head_word;
         end
       end else if (m.phase == PHASE_CONTINUOUS && m.tif != TIF_DAY) begin

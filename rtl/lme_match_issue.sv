@@ -16,7 +16,7 @@ module lme_match_issue
     parameter  int BMP_COPIES      = 1,
     localparam int ORDER_W         = $clog2(NUM_ORDERS),
     localparam int LEVEL_W         = $clog2(NUM_LEVELS),
-    localparam int BUCKET_W        = $clog2(NUM_LEVELS / 8),
+    localparam int BUCKET_W        = $clog2(NUM_LEVELS / (BUCKET_RAMS * WAYS)),
     localparam int INSTR_IDX_W     = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1,
     localparam int BMP_W           = INSTR_IDX_W + $clog2(LADDER_TICKS / WORD_TICKS),
     localparam int CTX_W           = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1

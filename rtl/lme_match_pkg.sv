@@ -123,7 +123,7 @@ package lme_match_pkg;
     widx_t current_word;
     word_t current_bits;
     logic cursor_valid;
-    logic [5:0] cursor;
+    logic [WORD_BITS-1:0] cursor;
     logic prefetch_valid;
     widx_t prefetch_word;
     word_t prefetch_bits;
@@ -268,7 +268,7 @@ package lme_match_pkg;
   endfunction
 
   // bits after bit_index in walk order: above it walking up, below it walking down
-  function automatic word_t beyond_mask(logic [5:0] bit_index, logic up);
+  function automatic word_t beyond_mask(logic [WORD_BITS-1:0] bit_index, logic up);
     word_t below;
     word_t at;
     at = word_t'(1) << bit_index;
@@ -277,19 +277,19 @@ package lme_match_pkg;
   endfunction
 
   // first set bit in walk order
-  function automatic logic [5:0] first_bit(word_t bits, logic up);
-    logic [5:0] index;
+  function automatic logic [WORD_BITS-1:0] first_bit(word_t bits, logic up);
+    logic [WORD_BITS-1:0] index;
     index = '0;
     if (up) begin
       for (int i = WORD_TICKS - 1; i >= 0; i--) begin
         if (bits[i]) begin
-          index = 6'(i);
+          index = WORD_BITS'(i);
         end
       end
     end else begin
       for (int i = 0; i < WORD_TICKS; i++) begin
         if (bits[i]) begin
-          index = 6'(i);
+          index = WORD_BITS'(i);
         end
       end
     end
@@ -472,7 +472,7 @@ package lme_match_pkg;
                                           int unsigned word_bits);
     widx_t word_mask;
     word_mask = (widx_t'(1) << word_bits) - widx_t'(1);
-    return (relative + widx_t'(base_index >> 6)) & word_mask;
+    return (relative + widx_t'(base_index >> WORD_BITS)) & word_mask;
   endfunction
 
   function automatic pos_t circular_pos(pos_t relative, pos_t base_index, int unsigned ladder_bits);

@@ -37,13 +37,13 @@ module lme_match_top_order
   assign cidx = (i_ctx.step == STEP_HEAD) ? i_ctx.msg.cidx : i_ctx.cidx;
   assign hdr = (i_ctx.step == STEP_HEAD) ? i_hdr_data : i_ctx.hdr;
   assign summary = hdr.summary[side];
-  assign word = summary[widx_t'(cidx[LADDER_W-1:6])] ? i_bmp_data[side] : '0;
+  assign word = summary[widx_t'(cidx[LADDER_W-1:WORD_BITS])] ? i_bmp_data[side] : '0;
 
   // a buy level is better at a higher offset from the base, a sell level at a lower one
   assign up = side == SIDE_BUY;
   assign rel = cidx[LADDER_W-1:0] - hdr.base_index[LADDER_W-1:0];
-  assign base_word = hdr.base_index[LADDER_W-1:6];
-  assign own_word = rel[LADDER_W-1:6];
+  assign base_word = hdr.base_index[LADDER_W-1:WORD_BITS];
+  assign own_word = rel[LADDER_W-1:WORD_BITS];
 
   always_comb begin
     logic [WORD_W-1:0] circular;
@@ -57,7 +57,7 @@ module lme_match_top_order
     end
   end
 
-  assign bit_better = (word & beyond_mask(rel[5:0], up)) != '0;
+  assign bit_better = (word & beyond_mask(rel[WORD_BITS-1:0], up)) != '0;
   assign o_top = !word_better && !bit_better;
 
 endmodule

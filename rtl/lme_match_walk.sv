@@ -79,7 +79,7 @@ module lme_match_walk
   assign up = (i_ctx.side == SIDE_BUY) ^ i_ctx.reverse;
   assign opposite = side_e'(~i_ctx.side);
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
-  assign base_word = i_ctx.hdr.base_index[LADDER_W-1:6];
+  assign base_word = i_ctx.hdr.base_index[LADDER_W-1:WORD_BITS];
   assign hit_index = i_hit_index;
 
   // price-time allocation, and every order of a clearing walk as a self-trade
@@ -304,8 +304,8 @@ module lme_match_walk
         o_writes.way_sel = way_select(c.walk_queue[0].idx, LEVEL_W);
         o_writes.way_addr = way_bucket(c.walk_queue[0].idx, LEVEL_W);
         o_writes.way_data = '0;
-        word = c.walk_queue[0].rel[LADDER_W-1:6] + base_word;
-        bits = c.walk_queue[0].word & beyond_mask(c.walk_queue[0].rel[5:0], up);
+        word = c.walk_queue[0].rel[LADDER_W-1:WORD_BITS] + base_word;
+        bits = c.walk_queue[0].word & beyond_mask(c.walk_queue[0].rel[WORD_BITS-1:0], up);
         o_writes.bmp_wr = 1'b1;
         o_writes.bmp_addr = bmp_addr_t'({m.instrument[INSTR_IDX_W-1:0], opposite, word});
         o_writes.bmp_data = bits;
