@@ -39,16 +39,24 @@ module lme_egress
   logic front_valid;
   report_t front_rpt;
   logic [FRONT_COUNT_W-1:0] front_count;
+  // the credit works from the counts
+  /* verilator lint_off UNUSEDSIGNAL */
   logic front_empty;
   logic front_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic buffer_ready;
   logic head_valid;
   logic head_ready;
+  // the route fields chose this port before the queue
+  /* verilator lint_off UNUSEDSIGNAL */
   report_t head_rpt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [BUFFER_COUNT_W-1:0] buffer_count;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic buffer_empty;
   logic buffer_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TOTAL_COUNT_W-1:0] total_count;
 
   logic discarding;
@@ -67,7 +75,6 @@ module lme_egress
   logic beat_done;
 
   report_wire_t head_image;
-  logic unused_flags;
 
   // wire image
   always_comb begin
@@ -206,11 +213,8 @@ module lme_egress
   end
 
   assign o_tx_tvalid = beat_valid_r && link_r;
-  assign o_tx_tlast = beat_last;
-  assign o_tx_tdata = wire_r[GW_DATA_W*beat_r+:GW_DATA_W];
-
-  assign unused_flags = ^{front_empty, front_full, buffer_empty, buffer_full, head_rpt.route_by_port,
-      head_rpt.port};
+  assign o_tx_tlast  = beat_last;
+  assign o_tx_tdata  = wire_r[GW_DATA_W*beat_r+:GW_DATA_W];
 
   // assertions
   a_push_fits :

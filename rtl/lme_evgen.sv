@@ -14,7 +14,10 @@ module lme_evgen
     input  logic                         i_md_valid,
     input  md_event_t                    i_md,
     input  logic                         i_home_wr_valid,
+    // the home table is indexed by the low bits, which cover every participant of the build
+    /* verilator lint_off UNUSEDSIGNAL */
     input  part_t                        i_home_wr_part,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  port_t                        i_home_wr_port,
     output logic      [NUM_GATEWAYS-1:0] o_gw_valid,
     output report_t   [NUM_GATEWAYS-1:0] o_gw_rpt,
@@ -59,7 +62,6 @@ module lme_evgen
   logic [NUM_GATEWAYS-1:0][QUEUE_COUNT_W-1:0] queue_count;
   logic [NUM_GATEWAYS-1:0] queue_room;
 
-  logic unused_part_bits;
   logic md_valid_r;
   md_event_t md_r;
 
@@ -196,7 +198,6 @@ module lme_evgen
   assign o_md = md_r;
   assign o_room = (&queue_room) && i_md_room;
   assign o_init_done = init_done;
-  assign unused_part_bits = ^i_home_wr_part[PART_W-1:PART_IDX_W];
 
   // assertions
   if (NUM_PARTICIPANTS < 4 || (NUM_PARTICIPANTS & (NUM_PARTICIPANTS - 1)) != 0) begin : g_bad_parts

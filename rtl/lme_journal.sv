@@ -7,8 +7,11 @@ module lme_journal
     input  logic                       i_rst_n,
     input  logic                       i_replay,
     input  logic                       i_valid,
+    // the record takes only some fields of the message and the low bits of the cycle
+    /* verilator lint_off UNUSEDSIGNAL */
     input  core_msg_t                  i_msg,
     input  cycle_t                     i_cycle,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                       o_room,
     output logic                       o_tvalid,
     input  logic                       i_tready,
@@ -33,7 +36,10 @@ module lme_journal
 
   logic stage1_valid_r;
   jnl_record_t stage1_record_r;
+  // the record keeps the low bits of the crc as its check
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] stage1_crc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic stage2_valid_r;
   jnl_record_t stage2_record_r;
 
@@ -41,25 +47,27 @@ module lme_journal
   logic front_valid;
   jnl_record_t front_record;
   logic [FRONT_COUNT_W-1:0] front_count;
+  // the credit works from the counts
+  /* verilator lint_off UNUSEDSIGNAL */
   logic front_empty;
   logic front_full;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic fifo_ready;
   logic fifo_out_valid;
   logic fifo_out_ready;
   jnl_record_t fifo_out_record;
+  // the room is taken from the front queue alone
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [COUNT_W-1:0] fifo_count;
   logic fifo_empty;
   logic fifo_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic beat_valid_r;
   logic beat_second_r;
   jnl_record_t beat_record_r;
 
-  logic unused_inputs;
-
   assign take = i_valid && !i_replay;
-  assign unused_inputs = ^{i_msg, i_cycle, stage1_crc, fifo_count, fifo_empty, fifo_full,
-      front_empty, front_full};
 
   // saturating release delta
   assign delta_full = $signed(i_msg.release_time - i_msg.timestamp);

@@ -61,24 +61,27 @@ module lme_mdtx
   logic front_valid;
   md_wire_t front_record;
   logic [FRONT_COUNT_W-1:0] front_count;
+  // the credit works from the counts
+  /* verilator lint_off UNUSEDSIGNAL */
   logic front_empty;
   logic front_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic buffer_ready;
   logic head_valid;
   logic head_ready;
   md_wire_t head_record;
   logic [BUFFER_COUNT_W-1:0] buffer_count;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic buffer_empty;
   logic buffer_full;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   logic beat_valid_r;
   logic [BEAT_W-1:0] beat_r;
   logic [BEAT_W-1:0] last_beat_r;
   md_wire_t record_r;
   logic beat_last;
-
-  logic unused_flags;
 
   // counter sweep, two instruments per word
   lme_sweep #(
@@ -242,8 +245,6 @@ module lme_mdtx
   assign o_tlast = beat_valid_r && beat_last;
   assign o_tdata = record_r[MD_DATA_W*beat_r+:MD_DATA_W];
   assign o_init_done = init_done;
-
-  assign unused_flags = ^{front_empty, front_full, buffer_empty, buffer_full};
 
   // assertions
   a_push_fits :

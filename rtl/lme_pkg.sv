@@ -43,6 +43,14 @@ package lme_pkg;
   localparam int AXIL_DATA_W = 32;
   localparam int AXIL_STRB_W = AXIL_DATA_W / 8;
 
+  // register fields
+  localparam int HOLD_W_BITS = 14;
+  localparam int RATE_WINDOW_W = 32;
+  localparam int RATE_LIMIT_W = 16;
+  localparam int TBL_INDEX_W = 16;
+  localparam int HASH_EPOCH_W = 32;
+  localparam int ADMIN_ERROR_SEQ_W = AXIL_DATA_W - REASON_W;
+
   // sequencing constants, in nanoseconds
   localparam longint unsigned SEQ_D_NS = 64;
   localparam longint unsigned HOLD_W_MAX_NS = 10_000;
@@ -140,6 +148,14 @@ package lme_pkg;
     STP_CANCEL_OLDEST = 2'd1,
     STP_CANCEL_BOTH   = 2'd2
   } stp_mode_e;
+
+  // scope byte of PART_CONFIG
+  typedef struct packed {
+    port_t home;
+    logic spare;
+    stp_mode_e stp_mode;
+    logic enable;
+  } part_config_t;
 
   // reason codes
   typedef enum logic [REASON_W-1:0] {

@@ -6,24 +6,24 @@ module lme_pretrade
     parameter int NUM_PARTICIPANTS = 256,
     parameter int LADDER_TICKS     = 2048
 ) (
-    input  logic                        i_clk,
-    input  logic                        i_rst_n,
-    input  logic                        i_valid,
-    output logic                        o_ready,
-    input  alloc_msg_t                  i_msg,
-    output logic                        o_valid,
-    input  logic                        i_ready,
-    output core_msg_t                   o_msg,
-    input  logic                        i_tbl_rd_valid,
-    input  logic                        i_tbl_rd_select,
-    input  logic       [          15:0] i_tbl_rd_index,
-    output logic                        o_tbl_rd_done,
-    output logic       [TBL_DATA_W-1:0] o_tbl_rd_data,
-    output logic                        o_reject,
-    output logic                        o_admin_error,
-    output reason_e                     o_admin_error_reason,
-    output seq_t                        o_admin_error_seq,
-    output logic                        o_init_done
+    input  logic                         i_clk,
+    input  logic                         i_rst_n,
+    input  logic                         i_valid,
+    output logic                         o_ready,
+    input  alloc_msg_t                   i_msg,
+    output logic                         o_valid,
+    input  logic                         i_ready,
+    output core_msg_t                    o_msg,
+    input  logic                         i_tbl_rd_valid,
+    input  logic                         i_tbl_rd_select,
+    input  logic       [TBL_INDEX_W-1:0] i_tbl_rd_index,
+    output logic                         o_tbl_rd_done,
+    output logic       [ TBL_DATA_W-1:0] o_tbl_rd_data,
+    output logic                         o_reject,
+    output logic                         o_admin_error,
+    output reason_e                      o_admin_error_reason,
+    output seq_t                         o_admin_error_seq,
+    output logic                         o_init_done
 );
 
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;

@@ -8,52 +8,58 @@ module lme_regs
     parameter int NUM_COUNTERS     = 8,
     parameter int COUNT_ADD_W      = 5
 ) (
-    input  logic                                              i_clk,
-    input  logic                                              i_rst_n,
-    input  logic                                              i_init_done,
+    input  logic                                                i_clk,
+    input  logic                                                i_rst_n,
+    input  logic                                                i_init_done,
     // axi4-lite
-    input  axil_req_t                                         i_axil,
-    output axil_rsp_t                                         o_axil,
+    // reads and writes are word-aligned, so the low address bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  axil_req_t                                           i_axil,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output axil_rsp_t                                           o_axil,
     // settings
-    output logic          [            13:0]                  o_hold_w,
-    output logic          [NUM_GATEWAYS-1:0][           31:0] o_rate_window,
-    output logic          [NUM_GATEWAYS-1:0][           15:0] o_rate_limit,
-    output logic                                              o_home_wr_valid,
-    output part_t                                             o_home_wr_part,
-    output port_t                                             o_home_wr_port,
+    output logic          [ HOLD_W_BITS-1:0]                    o_hold_w,
+    output logic          [NUM_GATEWAYS-1:0][RATE_WINDOW_W-1:0] o_rate_window,
+    output logic          [NUM_GATEWAYS-1:0][ RATE_LIMIT_W-1:0] o_rate_limit,
+    output logic                                                o_home_wr_valid,
+    output part_t                                               o_home_wr_part,
+    output port_t                                               o_home_wr_port,
     // admin commands
-    output logic                                              o_admin_valid,
-    input  logic                                              i_admin_ready,
-    output msg_t                                              o_admin_msg,
+    output logic                                                o_admin_valid,
+    input  logic                                                i_admin_ready,
+    output msg_t                                                o_admin_msg,
     // table readout
-    output logic                                              o_tbl_rd_valid,
-    output logic                                              o_tbl_rd_select,
-    output logic          [            15:0]                  o_tbl_rd_index,
-    input  logic                                              i_tbl_rd_done,
-    input  logic          [  TBL_DATA_W-1:0]                  i_tbl_rd_data,
+    output logic                                                o_tbl_rd_valid,
+    output logic                                                o_tbl_rd_select,
+    output logic          [ TBL_INDEX_W-1:0]                    o_tbl_rd_index,
+    input  logic                                                i_tbl_rd_done,
+    input  logic          [  TBL_DATA_W-1:0]                    i_tbl_rd_data,
     // state hash readout
-    output logic                                              o_hash_rd_valid,
-    output instr_t                                            o_hash_rd_instr,
-    input  logic                                              i_hash_rd_done,
-    input  state_hash_t                                       i_hash_rd_value,
-    input  logic          [            31:0]                  i_hash_rd_epoch,
+    output logic                                                o_hash_rd_valid,
+    output instr_t                                              o_hash_rd_instr,
+    input  logic                                                i_hash_rd_done,
+    input  state_hash_t                                         i_hash_rd_value,
+    input  logic          [HASH_EPOCH_W-1:0]                    i_hash_rd_epoch,
     // control and status
-    output logic                                              o_replay,
-    input  logic                                              i_idle,
-    input  logic                                              i_replay_active,
-    input  logic                                              i_replay_error,
-    input  replay_error_e                                     i_replay_error_code,
-    input  logic                                              i_admin_error,
-    input  reason_e                                           i_admin_error_reason,
-    input  seq_t                                              i_admin_error_seq,
-    input  logic          [NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] i_count_add,
-    output logic                                              o_irq
+    output logic                                                o_replay,
+    input  logic                                                i_idle,
+    input  logic                                                i_replay_active,
+    input  logic                                                i_replay_error,
+    input  replay_error_e                                       i_replay_error_code,
+    input  logic                                                i_admin_error,
+    input  reason_e                                             i_admin_error_reason,
+    // ADMIN_ERROR keeps the low bits of the sequence number
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  seq_t                                                i_admin_error_seq,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [NUM_COUNTERS-1:0][  COUNT_ADD_W-1:0] i_count_add,
+    output logic                                                o_irq
 );
 
   localparam logic [31:0] ID_VALUE = 32'h4C4D_4531;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
-  localparam logic [13:0] HOLD_W_MAX = 14'(HOLD_W_MAX_NS);
+  localparam logic [HOLD_W_BITS-1:0] HOLD_W_MAX = HOLD_W_BITS'(HOLD_W_MAX_NS);
 
   // register offsets
   localparam logic [AXIL_ADDR_W-1:0] ADDR_ID = 16'h000;
@@ -88,7 +94,10 @@ module lme_regs
   // write channel
   wr_state_e wr_state_r;
   logic aw_held_r;
+  // the low address bits are ignored
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [AXIL_ADDR_W-1:0] aw_addr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic w_held_r;
   logic [AXIL_DATA_W-1:0] w_data_r;
   logic [AXIL_DATA_W/8-1:0] w_strb_r;
@@ -108,36 +117,36 @@ module lme_regs
 
   // registers
   logic replay_r;
-  logic [13:0] hold_w_r;
+  logic [HOLD_W_BITS-1:0] hold_w_r;
   logic [1:0] irq_status_r;
   logic [1:0] irq_enable_r;
-  logic [7:0] admin_error_reason_r;
-  logic [23:0] admin_error_seq_r;
-  logic [NUM_GATEWAYS-1:0][31:0] rate_window_r;
-  logic [NUM_GATEWAYS-1:0][15:0] rate_limit_r;
-  logic [NUM_ARGS-1:0][31:0] arg_r;
-  logic [15:0] tbl_index_r;
+  logic [REASON_W-1:0] admin_error_reason_r;
+  logic [ADMIN_ERROR_SEQ_W-1:0] admin_error_seq_r;
+  logic [NUM_GATEWAYS-1:0][RATE_WINDOW_W-1:0] rate_window_r;
+  logic [NUM_GATEWAYS-1:0][RATE_LIMIT_W-1:0] rate_limit_r;
+  logic [NUM_ARGS-1:0][AXIL_DATA_W-1:0] arg_r;
+  logic [TBL_INDEX_W-1:0] tbl_index_r;
   logic tbl_select_r;
   logic tbl_pending_r;
   logic [TBL_DATA_W-1:0] tbl_data_r;
   logic replay_error_seen_r;
-  logic [15:0] hash_instr_r;
+  instr_t hash_instr_r;
   logic hash_rd_valid_r;
   state_hash_t hash_value_r;
-  logic [31:0] hash_epoch_r;
+  logic [HASH_EPOCH_W-1:0] hash_epoch_r;
 
   // admin command
   logic admin_valid_r;
   msg_t admin_msg;
+  // the home write takes only the home port of the scope
+  /* verilator lint_off UNUSEDSIGNAL */
+  part_config_t part_config;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic home_wr_valid_r;
 
   // counters
   logic [NUM_COUNTERS-1:0][63:0] counter_r;
-  logic [31:0] counter_hi_latch_r;
-
-  logic unused_inputs;
-
-  assign unused_inputs = ^{i_axil.araddr[1:0], i_admin_error_seq, aw_addr_r[1:0]};
+  logic [AXIL_DATA_W-1:0] counter_hi_latch_r;
 
   function automatic logic [31:0] merge_strobes(logic [31:0] old_value, logic [31:0] new_value,
                                                 logic [3:0] strobes);
@@ -271,8 +280,8 @@ module lme_regs
       end
       if (wr_addr == ADDR_HOLD_W) begin
         logic [31:0] merged;
-        merged = merge_strobes({18'b0, hold_w_r}, w_data_r, w_strb_r);
-        hold_w_r <= (merged > 32'(HOLD_W_MAX)) ? HOLD_W_MAX : merged[13:0];
+        merged = merge_strobes(AXIL_DATA_W'(hold_w_r), w_data_r, w_strb_r);
+        hold_w_r <= (merged > AXIL_DATA_W'(HOLD_W_MAX)) ? HOLD_W_MAX : merged[HOLD_W_BITS-1:0];
       end
       if (wr_addr == ADDR_IRQ_ENABLE && w_strb_r[0]) begin
         irq_enable_r <= w_data_r[1:0];
@@ -282,7 +291,8 @@ module lme_regs
           rate_window_r[p] <= merge_strobes(rate_window_r[p], w_data_r, w_strb_r);
         end
         if (wr_addr == ADDR_RATE_BASE + AXIL_ADDR_W'(8 * p + 4)) begin
-          rate_limit_r[p] <= 16'(merge_strobes({16'b0, rate_limit_r[p]}, w_data_r, w_strb_r));
+          rate_limit_r[p] <=
+              RATE_LIMIT_W'(merge_strobes(AXIL_DATA_W'(rate_limit_r[p]), w_data_r, w_strb_r));
         end
       end
       for (int a = 0; a < NUM_ARGS; a++) begin
@@ -291,13 +301,13 @@ module lme_regs
         end
       end
       if (wr_addr == ADDR_TBL_INDEX) begin
-        tbl_index_r <= 16'(merge_strobes({16'b0, tbl_index_r}, w_data_r, w_strb_r));
+        tbl_index_r <= TBL_INDEX_W'(merge_strobes(AXIL_DATA_W'(tbl_index_r), w_data_r, w_strb_r));
       end
       if (wr_addr == ADDR_TBL_SELECT && w_strb_r[0]) begin
         tbl_select_r <= w_data_r[0];
       end
       if (wr_addr == ADDR_HASH_INSTR) begin
-        hash_instr_r <= 16'(merge_strobes({16'b0, hash_instr_r}, w_data_r, w_strb_r));
+        hash_instr_r <= INSTR_W'(merge_strobes(AXIL_DATA_W'(hash_instr_r), w_data_r, w_strb_r));
       end
     end
   end
@@ -316,6 +326,8 @@ module lme_regs
     admin_msg.handle      = arg_r[4];
     admin_msg.scope       = arg_r[5][7:0];
   end
+
+  assign part_config = part_config_t'(admin_msg.scope);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -337,7 +349,7 @@ module lme_regs
   assign o_admin_msg     = admin_msg;
   assign o_home_wr_valid = home_wr_valid_r;
   assign o_home_wr_part  = arg_r[0][31:16];
-  assign o_home_wr_port  = arg_r[5][7:4];
+  assign o_home_wr_port  = part_config.home;
 
   // table readout
   always_ff @(posedge i_clk) begin
@@ -382,7 +394,7 @@ module lme_regs
   end
 
   assign o_hash_rd_valid = hash_rd_valid_r;
-  assign o_hash_rd_instr = instr_t'(hash_instr_r);
+  assign o_hash_rd_instr = hash_instr_r;
 
   // status and interrupt
   always_ff @(posedge i_clk) begin
@@ -402,7 +414,7 @@ module lme_regs
       if (i_admin_error) begin
         irq_status_r[1]      <= 1'b1;
         admin_error_reason_r <= i_admin_error_reason;
-        admin_error_seq_r    <= i_admin_error_seq[23:0];
+        admin_error_seq_r    <= i_admin_error_seq[ADMIN_ERROR_SEQ_W-1:0];
       end
     end
   end
@@ -446,7 +458,7 @@ module lme_regs
         i_init_done
       };
     end else if (rd_addr == ADDR_HOLD_W) begin
-      rd_value = {18'b0, hold_w_r};
+      rd_value = AXIL_DATA_W'(hold_w_r);
     end else if (rd_addr == ADDR_IRQ_STATUS) begin
       rd_value = {30'b0, irq_status_r};
     end else if (rd_addr == ADDR_IRQ_ENABLE) begin
@@ -454,18 +466,18 @@ module lme_regs
     end else if (rd_addr == ADDR_ADMIN_ERROR) begin
       rd_value = {admin_error_seq_r, admin_error_reason_r};
     end else if (is_rate_addr(rd_addr)) begin
-      rd_value = rd_addr[2] ? {16'b0, rate_limit_r[(rd_addr-ADDR_RATE_BASE)>>3]}
+      rd_value = rd_addr[2] ? AXIL_DATA_W'(rate_limit_r[(rd_addr-ADDR_RATE_BASE)>>3])
                             : rate_window_r[(rd_addr-ADDR_RATE_BASE)>>3];
     end else if (is_arg_addr(rd_addr)) begin
       rd_value = arg_r[(rd_addr-ADDR_CMD_ARG0)>>2];
     end else if (rd_addr == ADDR_CMD) begin
       rd_value = '0;
     end else if (rd_addr == ADDR_TBL_INDEX) begin
-      rd_value = {16'b0, tbl_index_r};
+      rd_value = AXIL_DATA_W'(tbl_index_r);
     end else if (rd_addr == ADDR_TBL_SELECT) begin
       rd_value = {31'b0, tbl_select_r};
     end else if (rd_addr == ADDR_HASH_INSTR) begin
-      rd_value = {16'b0, hash_instr_r};
+      rd_value = AXIL_DATA_W'(hash_instr_r);
     end else if (rd_addr == ADDR_HASH_LO) begin
       rd_value = hash_value_r[31:0];
     end else if (rd_addr == ADDR_HASH_HI) begin

@@ -13,7 +13,10 @@ module lme_replay
     output alloc_msg_t                      o_msg,
     input  cycle_t                          i_core_cycle,
     input  logic                            i_taken_valid,
+    // a record holds the low bits of the cycle, which only the assertions compare
+    /* verilator lint_off UNUSEDSIGNAL */
     input  cycle_t                          i_taken_cycle,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                            o_due_valid,
     output logic          [JNL_CYCLE_W-1:0] o_due_cycle,
     output logic                            o_error,
@@ -36,7 +39,10 @@ module lme_replay
 
   logic rec_valid_r;
   jnl_record_t rec_r;
+  // the check is the low bits of the crc
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] rec_crc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic check_bad;
   logic seq_bad;
   logic past_bad;
@@ -67,10 +73,6 @@ module lme_replay
   logic due_empty;
   logic due_full;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  logic unused_inputs;
-
-  assign unused_inputs = ^{i_taken_cycle[CYCLE_W-1:JNL_CYCLE_W], rec_crc[63:JNL_CHECK_W]};
 
   // beat intake
   // the second beat waits for an empty record stage, which keeps tready free of the

@@ -1,9 +1,8 @@
 module lme_seq
   import lme_pkg::*;
 #(
-    parameter  int NUM_GATEWAYS = 8,
-    parameter  int HOLD_DEPTH   = 512,
-    localparam int HOLD_W_BITS  = 14
+    parameter int NUM_GATEWAYS = 8,
+    parameter int HOLD_DEPTH   = 512
 ) (
     input  logic                        i_clk,
     input  logic                        i_rst_n,

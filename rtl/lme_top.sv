@@ -82,9 +82,9 @@ module lme_top
   logic hash_init_done;
 
   // register file
-  logic [13:0] hold_w;
-  logic [NUM_GATEWAYS-1:0][31:0] rate_window;
-  logic [NUM_GATEWAYS-1:0][15:0] rate_limit;
+  logic [HOLD_W_BITS-1:0] hold_w;
+  logic [NUM_GATEWAYS-1:0][RATE_WINDOW_W-1:0] rate_window;
+  logic [NUM_GATEWAYS-1:0][RATE_LIMIT_W-1:0] rate_limit;
   logic home_wr_valid;
   part_t home_wr_part;
   port_t home_wr_port;
@@ -93,14 +93,14 @@ module lme_top
   msg_t admin_msg;
   logic tbl_rd_valid;
   logic tbl_rd_select;
-  logic [15:0] tbl_rd_index;
+  logic [TBL_INDEX_W-1:0] tbl_rd_index;
   logic tbl_rd_done;
   logic [TBL_DATA_W-1:0] tbl_rd_data;
   logic hash_rd_valid;
   instr_t hash_rd_instr;
   logic hash_rd_done;
   state_hash_t hash_rd_value;
-  logic [31:0] hash_rd_epoch;
+  logic [HASH_EPOCH_W-1:0] hash_rd_epoch;
   logic replay;
 
   // ingress to sequencer
