@@ -99,6 +99,10 @@ module lme_dispatch
   logic mass_ack;
   logic disconnect_ack;
   logic home_write;
+  // the home write takes only the home port of the scope
+  /* verilator lint_off UNUSEDSIGNAL */
+  part_config_t part_config;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic replay_due;
   logic due_ahead;
   logic take_ok;
@@ -253,7 +257,8 @@ module lme_dispatch
   // home gateway
   assign o_home_wr_valid = take && home_write;
   assign o_home_wr_part = i_msg.participant;
-  assign o_home_wr_port = i_msg.scope[7:4];
+  assign part_config = part_config_t'(i_msg.scope);
+  assign o_home_wr_port = part_config.home;
 
   // reports at the take: rejects, and the first acknowledgement of a mass cancel or disconnect
   always_comb begin
@@ -631,7 +636,7 @@ module lme_dispatch
       .i_rst_n   (i_rst_n),
       .i_en      (i_core_en),
       .i_rd_valid(pop),
-      .i_rd_addr (pop ? pop_entry : '0),
+      .i_rd_addr (pop_entry),
       .o_rd_data (msg_rdata),
       .i_wr_valid(alloc),
       .i_wr_addr (alloc_entry),

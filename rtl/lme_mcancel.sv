@@ -94,6 +94,10 @@ module lme_mcancel
 
   // request queue, and the request straight from the take while the queue is empty
   req_t req_in;
+  // a home move takes only the home port of the scope
+  /* verilator lint_off UNUSEDSIGNAL */
+  part_config_t part_config;
+  /* verilator lint_on UNUSEDSIGNAL */
   req_t req_head;
   req_t req_next;
   logic req_push;
@@ -200,6 +204,8 @@ module lme_mcancel
   assign o_init_done = init_done_r;
 
   // request decode
+  assign part_config = part_config_t'(i_req_msg.scope);
+
   always_comb begin
     req_in = '0;
     req_in.participant = i_req_msg.participant;
@@ -212,7 +218,7 @@ module lme_mcancel
       req_in.kind = REQ_DISCONNECT;
     end else if ((i_req_msg.kind == KIND_ADMIN) && (i_req_msg.admin_op == ADMIN_PART_CONFIG)) begin
       req_in.kind = REQ_HOME;
-      req_in.port = i_req_msg.scope[7:4];
+      req_in.port = part_config.home;
     end else begin
       req_in.kind = REQ_PART;
       req_in.one_instr = i_req_msg.scope == SCOPE_PART_INSTR;

@@ -121,12 +121,12 @@ module lme_pretrade
   // the checks read only some fields of the message
   /* verilator lint_off UNUSEDSIGNAL */
   alloc_msg_t s0_msg_r;
-  msg_t m;
+  msg_t s0_message;
   msg_t head;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign m = s0_msg_r.sm.msg;
-  assign s0_admin = s0_valid_r && m.kind == KIND_ADMIN;
+  assign s0_message = s0_msg_r.sm.msg;
+  assign s0_admin   = s0_valid_r && s0_message.kind == KIND_ADMIN;
 
   // head message decode
   logic head_ref;
@@ -203,8 +203,8 @@ module lme_pretrade
   assign head_instr_addr = head_instr_in_range ? INSTR_IDX_W'(head.instrument) : '0;
   assign head_part_addr = (32'(head.participant) < NUM_PARTICIPANTS)
       ? PART_IDX_W'(head.participant) : '0;
-  assign s0_instr_addr = (32'(m.instrument) < NUM_INSTRUMENTS) ? INSTR_IDX_W'(m.instrument) : '0;
-  assign s0_part_addr = (32'(m.participant) < NUM_PARTICIPANTS) ? PART_IDX_W'(m.participant) : '0;
+  assign s0_instr_addr = (32'(s0_message.instrument) < NUM_INSTRUMENTS) ? INSTR_IDX_W'(s0_message.instrument) : '0;
+  assign s0_part_addr = (32'(s0_message.participant) < NUM_PARTICIPANTS) ? PART_IDX_W'(s0_message.participant) : '0;
   assign tbl_instr_addr = (32'(i_tbl_rd_index) < NUM_INSTRUMENTS)
       ? INSTR_IDX_W'(i_tbl_rd_index) : '0;
   assign tbl_part_addr = (32'(i_tbl_rd_index) < NUM_PARTICIPANTS)
@@ -384,7 +384,7 @@ module lme_pretrade
       .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
       .LADDER_TICKS    (LADDER_TICKS)
   ) u_table (
-      .i_msg         (m),
+      .i_msg         (s0_message),
       .i_handle_valid(s0_msg_r.handle_valid),
       .i_instr       (instr),
       .i_part        (part),
@@ -418,10 +418,10 @@ module lme_pretrade
   logic [DIFF_HIGH_W-1:0] base_high;
   logic [DIFF_HIGH_W-1:0] diff_high;
 
-  assign diff_low   = {1'b0, m.price[DIFF_LOW_W-1:0]} - {1'b0, instr.ladder_base[DIFF_LOW_W-1:0]};
-  assign price_high = {m.price[PRICE_W-1], m.price[PRICE_W-1:DIFF_LOW_W]};
-  assign base_high  = {instr.ladder_base[PRICE_W-1], instr.ladder_base[PRICE_W-1:DIFF_LOW_W]};
-  assign diff_high  = diff_low[DIFF_LOW_W] ? price_high + ~base_high : price_high - base_high;
+  assign diff_low   = {1'b0, s0_message.price[DIFF_LOW_W-1:0]} - {1'b0, instr.ladder_base[DIFF_LOW_W-1:0]};
+  assign price_high = {s0_message.price[PRICE_W-1], s0_message.price[PRICE_W-1:DIFF_LOW_W]};
+  assign base_high = {instr.ladder_base[PRICE_W-1], instr.ladder_base[PRICE_W-1:DIFF_LOW_W]};
+  assign diff_high = diff_low[DIFF_LOW_W] ? price_high + ~base_high : price_high - base_high;
 
   // a table written by an admin command passes its new fields down the pipeline
   always_comb begin
@@ -450,8 +450,8 @@ module lme_pretrade
   end
 
   // change of the instrument's state hash image, whose crc is taken in the next stage
-  assign image_before = instr_image(instr, m.instrument);
-  assign image_after  = instr_image(instr_new, m.instrument);
+  assign image_before = instr_image(instr, s0_message.instrument);
+  assign image_after  = instr_image(instr_new, s0_message.instrument);
   assign image_diff   = write_instr ? image_before ^ image_after : '0;
 
   // outputs left unread
@@ -478,7 +478,7 @@ module lme_pretrade
       .i_clear    (1'b0),
       .i_en       (advance),
       .i_valid    (s0_valid_r),
-      .i_dividend (m.qty),
+      .i_dividend (s0_message.qty),
       .i_divisor  (instr.lot_size),
       .i_tag      (1'b0),
       .o_valid    (lot_valid),
@@ -616,7 +616,7 @@ module lme_pretrade
   // the early fields of the last stage are dead by then
   /* verilator lint_off UNUSEDSIGNAL */
   check_t last;
-  msg_t p;
+  msg_t payload_message;
   /* verilator lint_on UNUSEDSIGNAL */
   reason_e reason;
   logic lot_bad;
@@ -642,30 +642,30 @@ module lme_pretrade
     end
   end
 
-  assign p = payload.sm.msg;
+  assign payload_message = payload.sm.msg;
 
   always_comb begin
     o_msg = '0;
-    o_msg.kind = p.kind;
+    o_msg.kind = payload_message.kind;
     o_msg.reason = reason;
     o_msg.seq = payload.sm.seq;
     o_msg.late = payload.sm.late;
-    o_msg.port = p.port;
-    o_msg.msg_type = p.msg_type;
-    o_msg.side = p.side;
-    o_msg.ord_type = p.ord_type;
-    o_msg.tif = p.tif;
-    o_msg.participant = p.participant;
-    o_msg.instrument = p.instrument;
-    o_msg.clord_id = p.clord_id;
-    o_msg.price = p.price;
-    o_msg.qty = p.qty;
+    o_msg.port = payload_message.port;
+    o_msg.msg_type = payload_message.msg_type;
+    o_msg.side = payload_message.side;
+    o_msg.ord_type = payload_message.ord_type;
+    o_msg.tif = payload_message.tif;
+    o_msg.participant = payload_message.participant;
+    o_msg.instrument = payload_message.instrument;
+    o_msg.clord_id = payload_message.clord_id;
+    o_msg.price = payload_message.price;
+    o_msg.qty = payload_message.qty;
     o_msg.handle_valid = payload.handle_valid;
-    o_msg.handle = payload.handle_valid ? payload.handle : p.handle;
-    o_msg.stp_group = p.stp_group;
-    o_msg.scope = p.scope;
-    o_msg.admin_op = p.admin_op;
-    o_msg.timestamp = p.timestamp;
+    o_msg.handle = payload.handle_valid ? payload.handle : payload_message.handle;
+    o_msg.stp_group = payload_message.stp_group;
+    o_msg.scope = payload_message.scope;
+    o_msg.admin_op = payload_message.admin_op;
+    o_msg.timestamp = payload_message.timestamp;
     o_msg.release_time = payload.sm.release_time;
     o_msg.replay_cycle = payload.replay_cycle;
     o_msg.phase = last.phase;

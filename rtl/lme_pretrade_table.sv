@@ -32,9 +32,10 @@ module lme_pretrade_table
   localparam int LADDER_W = $clog2(LADDER_TICKS);
   localparam logic [LADDER_W-1:0] LAST_POS = LADDER_W'(LADDER_TICKS - 1);
 
-  // the checks read only some fields of the message
+  // the checks read only some fields of the message and its scope
   /* verilator lint_off UNUSEDSIGNAL */
-  msg_t m;
+  msg_t message;
+  part_config_t part_config;
   /* verilator lint_on UNUSEDSIGNAL */
   instr_entry_t instr;
   part_entry_t part;
@@ -55,23 +56,24 @@ module lme_pretrade_table
   logic [LADDER_W-1:0] limit_pos;
   logic [LADDER_W-1:0] limit_cidx;
 
-  assign m = i_msg;
+  assign message = i_msg;
+  assign part_config = part_config_t'(message.scope);
   assign instr = i_instr;
   assign part = i_part;
-  assign instr_in_range = 32'(m.instrument) < NUM_INSTRUMENTS;
-  assign part_in_range = 32'(m.participant) < NUM_PARTICIPANTS;
-  assign gateway = m.kind == KIND_GATEWAY && m.reason == RSN_NONE;
-  assign is_new = gateway && m.msg_type == MSG_NEW;
-  assign is_replace = gateway && m.msg_type == MSG_REPLACE;
-  assign is_cancel = gateway && m.msg_type == MSG_CANCEL;
-  assign limit_day = m.ord_type == ORD_LIMIT && m.tif == TIF_DAY;
+  assign instr_in_range = 32'(message.instrument) < NUM_INSTRUMENTS;
+  assign part_in_range = 32'(message.participant) < NUM_PARTICIPANTS;
+  assign gateway = message.kind == KIND_GATEWAY && message.reason == RSN_NONE;
+  assign is_new = gateway && message.msg_type == MSG_NEW;
+  assign is_replace = gateway && message.msg_type == MSG_REPLACE;
+  assign is_cancel = gateway && message.msg_type == MSG_CANCEL;
+  assign limit_day = message.ord_type == ORD_LIMIT && message.tif == TIF_DAY;
   assign call_phase = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CLOSING;
-  assign max_qty_bad = instr.max_qty != '0 && m.qty > instr.max_qty;
+  assign max_qty_bad = instr.max_qty != '0 && message.qty > instr.max_qty;
 
   // protection limit around the reference position, clipped to the ladder
   always_comb begin
     limit_sum = (TICKS_W + 1)'(instr.ref_pos[LADDER_W-1:0]) + (TICKS_W + 1)'(instr.protect_ticks);
-    if (m.side == SIDE_BUY) begin
+    if (message.side == SIDE_BUY) begin
       limit_pos = (limit_sum > (TICKS_W + 1)'(LAST_POS)) ? LAST_POS : LADDER_W'(limit_sum);
     end else begin
       limit_pos = (instr.protect_ticks > TICKS_W'(instr.ref_pos[LADDER_W-1:0])) ? '0
@@ -83,7 +85,7 @@ module lme_pretrade_table
   // phase table
   always_comb begin
     phase_ok = 1'b1;
-    if ((is_new && (limit_day || m.ord_type == ORD_MARKET)) || is_replace) begin
+    if ((is_new && (limit_day || message.ord_type == ORD_MARKET)) || is_replace) begin
       phase_ok = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CONTINUOUS
           || instr.phase == PHASE_CLOSING;
     end else if (is_new) begin
@@ -97,33 +99,33 @@ module lme_pretrade_table
   always_comb begin
     case (instr.phase)
       PHASE_CLOSED:
-      transition_ok = m.scope == 8'(PHASE_PRE_OPEN) || m.scope == 8'(PHASE_CONTINUOUS);
+      transition_ok = message.scope == 8'(PHASE_PRE_OPEN) || message.scope == 8'(PHASE_CONTINUOUS);
       PHASE_PRE_OPEN:
-      transition_ok = m.scope == 8'(PHASE_CONTINUOUS) || m.scope == 8'(PHASE_CLOSED);
+      transition_ok = message.scope == 8'(PHASE_CONTINUOUS) || message.scope == 8'(PHASE_CLOSED);
       PHASE_CONTINUOUS:
-      transition_ok = m.scope == 8'(PHASE_HALTED) || m.scope == 8'(PHASE_CLOSING)
-          || m.scope == 8'(PHASE_CLOSED);
+      transition_ok = message.scope == 8'(PHASE_HALTED) || message.scope == 8'(PHASE_CLOSING)
+          || message.scope == 8'(PHASE_CLOSED);
       PHASE_HALTED:
-      transition_ok = m.scope == 8'(PHASE_CONTINUOUS) || m.scope == 8'(PHASE_PRE_OPEN)
-          || m.scope == 8'(PHASE_CLOSED);
-      PHASE_CLOSING: transition_ok = m.scope == 8'(PHASE_CLOSED);
+      transition_ok = message.scope == 8'(PHASE_CONTINUOUS) || message.scope == 8'(PHASE_PRE_OPEN)
+          || message.scope == 8'(PHASE_CLOSED);
+      PHASE_CLOSING: transition_ok = message.scope == 8'(PHASE_CLOSED);
       default: transition_ok = 1'b0;
     endcase
   end
 
   always_comb begin
-    case (m.admin_op)
+    case (message.admin_op)
       ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_LIMITS, ADMIN_INSTR_PROTECT,
           ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE, ADMIN_INSTR_CANCEL, ADMIN_SNAPSHOT:
       needs_instr = 1'b1;
-      ADMIN_PART_CANCEL: needs_instr = m.scope == 8'(SCOPE_PART_INSTR);
+      ADMIN_PART_CANCEL: needs_instr = message.scope == 8'(SCOPE_PART_INSTR);
       default: needs_instr = 1'b0;
     endcase
-    needs_part = m.admin_op == ADMIN_PART_CONFIG || m.admin_op == ADMIN_PART_CANCEL;
+    needs_part = message.admin_op == ADMIN_PART_CONFIG || message.admin_op == ADMIN_PART_CANCEL;
   end
 
   always_comb begin
-    o_early_reason = m.reason;
+    o_early_reason = message.reason;
     o_admin_error = 1'b0;
     o_admin_reason = RSN_NONE;
     o_ref_shift = '0;
@@ -145,19 +147,19 @@ module lme_pretrade_table
       o_early_reason = RSN_MAX_QTY;
     end
     o_order_check = is_new || is_replace;
-    o_limit_check = (is_new || is_replace) && m.ord_type == ORD_LIMIT;
+    o_limit_check = (is_new || is_replace) && message.ord_type == ORD_LIMIT;
     o_store_check = is_new && !i_handle_valid;
 
     // a market order in a call phase rests at its protection limit
-    o_call_market = is_new && m.ord_type == ORD_MARKET && call_phase;
+    o_call_market = is_new && message.ord_type == ORD_MARKET && call_phase;
     if (o_call_market) begin
       o_pos  = pos_t'(limit_pos);
       o_cidx = pos_t'(limit_cidx);
     end
 
     // admin commands
-    if (m.kind == KIND_ADMIN) begin
-      if (m.admin_op == ADMIN_NONE || m.admin_op > ADMIN_CHECKPOINT) begin
+    if (message.kind == KIND_ADMIN) begin
+      if (message.admin_op == ADMIN_NONE || message.admin_op > ADMIN_CHECKPOINT) begin
         o_admin_error  = 1'b1;
         o_admin_reason = RSN_FIELD;
       end else if (needs_instr && !instr_in_range) begin
@@ -167,13 +169,13 @@ module lme_pretrade_table
         o_admin_error  = 1'b1;
         o_admin_reason = RSN_PARTICIPANT;
       end else begin
-        case (m.admin_op)
+        case (message.admin_op)
           ADMIN_INSTR_REF, ADMIN_INSTR_TICK: begin
             o_admin_error = i_ref_error;
             o_admin_reason = i_ref_reason;
             o_instr = i_ref_entry;
             o_write_instr = !i_ref_error;
-            if (m.admin_op == ADMIN_INSTR_REF && !i_ref_error) begin
+            if (message.admin_op == ADMIN_INSTR_REF && !i_ref_error) begin
               // the core gets the word move and the base index before it
               o_ref_shift = i_ref_shift;
               o_pos = i_ref_entry.ref_pos;
@@ -181,18 +183,18 @@ module lme_pretrade_table
             end
           end
           ADMIN_INSTR_LIMITS: begin
-            o_instr.max_qty = m.qty;
-            o_instr.band_ticks = m.handle;
+            o_instr.max_qty = message.qty;
+            o_instr.band_ticks = message.handle;
             o_write_instr = 1'b1;
           end
           ADMIN_INSTR_PROTECT: begin
-            o_instr.protect_ticks = m.qty;
-            o_instr.min_alloc = m.handle;
+            o_instr.protect_ticks = message.qty;
+            o_instr.min_alloc = message.handle;
             o_write_instr = 1'b1;
           end
           ADMIN_INSTR_PHASE: begin
             if (transition_ok) begin
-              o_instr.phase = phase_e'(m.scope[2:0]);
+              o_instr.phase = phase_e'(message.scope[2:0]);
               o_write_instr = 1'b1;
               // the uncross chooses between prices by their distance to the reference
               o_cidx = instr.ref_pos;
@@ -204,13 +206,13 @@ module lme_pretrade_table
             o_pos = pos_t'(instr.phase);
           end
           ADMIN_INSTR_ENABLE: begin
-            o_instr.enable = m.scope[0];
+            o_instr.enable = message.scope[0];
             o_write_instr  = 1'b1;
           end
           ADMIN_PART_CONFIG: begin
-            o_part.enable = m.scope[0];
-            o_part.stp_mode = stp_mode_e'(m.scope[2:1]);
-            o_part.home = m.scope[7:4];
+            o_part.enable = part_config.enable;
+            o_part.stp_mode = part_config.stp_mode;
+            o_part.home = part_config.home;
             o_write_part = 1'b1;
           end
           default: ;
@@ -225,7 +227,7 @@ module lme_pretrade_table
 
   // assertions
   always_comb begin
-    if (m.kind != KIND_ADMIN) begin
+    if (message.kind != KIND_ADMIN) begin
       a_orders_write_nothing : assert (!o_write_instr && !o_write_part && !o_admin_error);
     end
   end
