@@ -16,6 +16,7 @@ rtl/lme_ram_sp.sv
 rtl/lme_ram_pdp.sv
 rtl/lme_ram_1r1w.sv
 rtl/lme_fifo_sram.sv
+rtl/lme_div_pkg.sv
 rtl/lme_div.sv
 rtl/lme_crc64_pkg.sv
 rtl/lme_crc64.sv

@@ -1,4 +1,6 @@
-module lme_div #(
+module lme_div
+  import lme_div_pkg::*;
+#(
     parameter int DIVIDEND_W     = 64,
     parameter int DIVISOR_W      = 32,
     parameter int QUOTIENT_W     = 32,
@@ -35,8 +37,7 @@ module lme_div #(
   logic [DIVISOR_W-1:0] remainder_r[STAGES+1];
   logic [QUOTIENT_W-1:0] work_r[STAGES+1];
 
-  // two quotient bits a stage are chosen by three compares side by side, against the divisor,
-  // twice it and three times it, so that a stage has one carry chain rather than two in a row
+  // two quotient bits a stage, by the radix-4 step of lme_div_pkg
   localparam bit RADIX4 = BITS_PER_STAGE == 2;
   localparam int TRIAL_W = DIVISOR_W + 2;
 
@@ -97,30 +98,21 @@ module lme_div #(
 
     if (RADIX4 && STEPS == 2) begin : g_radix4
       logic [TRIAL_W-1:0] trial;
-      logic [  TRIAL_W:0] less_one;
-      logic [  TRIAL_W:0] less_two;
-      logic [  TRIAL_W:0] less_three;
+      // a divisor narrower than the step's leaves its upper remainder bits zero
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic [1:0] step_digit;
+      logic [DIV_STEP_MAX_W-1:0] step_remainder;
+      /* verilator lint_on UNUSEDSIGNAL */
 
       // the remainder stays below the divisor, so the trial is below four times it
       assign trial = {remainder_r[s], work_r[s][QUOTIENT_W-1-:2]};
-      assign less_one = {1'b0, trial} - (TRIAL_W + 1)'(divisor_r[s]);
-      assign less_two = {1'b0, trial} - ((TRIAL_W + 1)'(divisor_r[s]) << 1);
-      assign less_three = {1'b0, trial} - (TRIAL_W + 1)'(g_triple.triple_r[s]);
-
-      always_comb begin
-        work_nxt = work_r[s] << 2;
-        remainder_nxt = trial[DIVISOR_W-1:0];
-        if (!less_three[TRIAL_W]) begin
-          work_nxt[1:0] = 2'd3;
-          remainder_nxt = less_three[DIVISOR_W-1:0];
-        end else if (!less_two[TRIAL_W]) begin
-          work_nxt[1:0] = 2'd2;
-          remainder_nxt = less_two[DIVISOR_W-1:0];
-        end else if (!less_one[TRIAL_W]) begin
-          work_nxt[1:0] = 2'd1;
-          remainder_nxt = less_one[DIVISOR_W-1:0];
-        end
-      end
+      assign {step_digit, step_remainder} = div_radix4_step(
+          DIV_TRIAL_MAX_W'(trial),
+          DIV_STEP_MAX_W'(divisor_r[s]),
+          DIV_TRIAL_MAX_W'(g_triple.triple_r[s])
+      );
+      assign work_nxt = (work_r[s] << 2) | QUOTIENT_W'(step_digit);
+      assign remainder_nxt = step_remainder[DIVISOR_W-1:0];
     end else if (CARRY_SELECT && STEPS == 1) begin : g_select
       logic [DIVISOR_W:0] trial;
       logic [DIVISOR_W:0] divisor;
@@ -200,6 +192,10 @@ module lme_div #(
 
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> valid_r == '0);
+
+  if (RADIX4 && DIVISOR_W > DIV_STEP_MAX_W) begin : g_bad_radix4
+    $error("lme_div: a radix-4 stage takes a divisor of at most %0d bits", DIV_STEP_MAX_W);
+  end
 
   if (CARRY_SELECT && (BITS_PER_STAGE != 1 || DIVISOR_W < 3 || QUOTIENT_W < 2)) begin : g_bad_select
     $error("lme_div: CARRY_SELECT needs one bit a stage and a divisor of 3 bits or more");

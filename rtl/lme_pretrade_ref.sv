@@ -1,5 +1,6 @@
 module lme_pretrade_ref
   import lme_pkg::*;
+  import lme_div_pkg::*;
 #(
     parameter  int LADDER_TICKS = 2048,
     localparam int LADDER_W     = $clog2(LADDER_TICKS)
@@ -74,9 +75,11 @@ module lme_pretrade_ref
   logic divisor_zero_r;
 
   logic [TRIAL_W-1:0] trial;
-  logic [TRIAL_W:0] less_one;
-  logic [TRIAL_W:0] less_two;
-  logic [TRIAL_W:0] less_three;
+  // the divisor is narrower than the step's, so the upper remainder bits stay zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DIV_STEP-1:0] step_digit;
+  logic [DIV_STEP_MAX_W-1:0] step_remainder;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [WORK_W-1:0] work_nxt;
   qty_t remainder_nxt;
 
@@ -84,24 +87,11 @@ module lme_pretrade_ref
 
   // the remainder stays below the divisor, so the trial is below four times it
   assign trial = {remainder_r, work_r[WORK_W-1-:DIV_STEP]};
-  assign less_one = {1'b0, trial} - (TRIAL_W + 1)'(divisor_r);
-  assign less_two = {1'b0, trial} - ((TRIAL_W + 1)'(divisor_r) << 1);
-  assign less_three = {1'b0, trial} - (TRIAL_W + 1)'(triple_r);
-
-  always_comb begin
-    work_nxt = work_r << DIV_STEP;
-    remainder_nxt = trial[QTY_W-1:0];
-    if (!less_three[TRIAL_W]) begin
-      work_nxt[DIV_STEP-1:0] = 2'd3;
-      remainder_nxt = less_three[QTY_W-1:0];
-    end else if (!less_two[TRIAL_W]) begin
-      work_nxt[DIV_STEP-1:0] = 2'd2;
-      remainder_nxt = less_two[QTY_W-1:0];
-    end else if (!less_one[TRIAL_W]) begin
-      work_nxt[DIV_STEP-1:0] = 2'd1;
-      remainder_nxt = less_one[QTY_W-1:0];
-    end
-  end
+  assign {step_digit, step_remainder} = div_radix4_step(
+      DIV_TRIAL_MAX_W'(trial), DIV_STEP_MAX_W'(divisor_r), DIV_TRIAL_MAX_W'(triple_r)
+  );
+  assign work_nxt = (work_r << DIV_STEP) | WORK_W'(step_digit);
+  assign remainder_nxt = step_remainder[QTY_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
