@@ -48,9 +48,9 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 65 are fixed and 33 are
-open. Two findings made later, while fixes were written, stand open in the
-tables of their files (lme_pretrade_ref.sv and Interface).
+whose lines are gone has none. Of the 98 findings of the review, 70 are fixed and 28 are
+open. Of two findings made later, while fixes were written, the one on
+lme_pretrade_ref.sv is fixed and the one on Interface stands open.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -324,36 +324,44 @@ Patterns in several files
      - Unused inputs and flags are XOR-reduced into unused signals to quiet the
        linter (lme_journal reduces the whole i_msg), where the house style asks
        for a waiver with its reason.
-     - open
-     - The unused core enable of lme_egress is gone with the port, and the
-       unused signal of lme_top with the allocator's free count. The others
-       remain.
+     - fixed
+     - Each unused input, flag or bit is now a Verilator waiver around its
+       declaration with its reason, and every XOR-reduced unused signal is
+       gone. lme_journal waives i_msg and i_cycle, whose records take only
+       some fields and the low cycle bits.
    * - lme_dispatch 632
      - Read addresses are muxed to zero when no read is made, a mux on the late
        address path that a RAM with an enable does not need.
-     - open
-     - The rewritten walker has no such mux, and the chain unit's two are gone
-       (lme_pchain 276, 334). The dispatcher keeps its own.
+     - fixed
+     - The message store takes pop_entry directly. lme_ram_pdp uses the read
+       address only under i_rd_valid (bank select, forwarding, flop and macro
+       reads), and has no address range assertion of its own. The same
+       pop_entry reads u_next, whose lme_ram_1r1w asserts the range on every
+       enabled read.
    * - lme_pretrade 119, 619, lme_pretrade_table 37, lme_match_exec 43-45,
        lme_match_walk 44-46, lme_match_head 26-28, lme_match_enter 42-44
      - One-letter signal names m, p, c and n stand for the message, payload,
        context and next context.
      - open
-     - The split copied the names into the two new modules.
+     - m and p of lme_pretrade are s0_message and payload_message, and m of
+       lme_pretrade_table is message. The c and n of the matching core files
+       remain, where the split copied them into the two new modules.
    * - lme_regs 111-136, lme_top 85-103, lme_host 32-53, lme_pretrade 18
      - Register fields have bare widths such as [13:0], [31:0], [15:0] and
        [23:0], where the HOLD_W, RATE_LIMIT and TBL_INDEX widths could be named
        once in lme_pkg.
-     - open
-     - The replay error code is now replay_error_e, and the others remain.
-       lme_host repeats the widths of lme_regs on its ports.
+     - fixed
+     - HOLD_W_BITS, RATE_WINDOW_W, RATE_LIMIT_W, TBL_INDEX_W, HASH_EPOCH_W and
+       ADMIN_ERROR_SEQ_W in lme_pkg, used by lme_regs, lme_host, lme_top,
+       lme_seq, lme_ingress and lme_pretrade. The instrument and admin error
+       fields of lme_regs take INSTR_W and REASON_W.
    * - lme_regs 340, lme_dispatch 254, lme_mcancel 215, lme_pretrade_table
        211-213
      - The PART_CONFIG scope (home [7:4], mode [2:1], enable [0]) is sliced by
        bare bit numbers in four files, where a packed struct or function in
        lme_pkg would hold it once.
-     - open
-     - not changed since the review
+     - fixed
+     - part_config_t in lme_pkg, cast from the scope byte in all four
    * - lme_mdtx 84, lme_evgen 76
      - Both keep their own init-sweep counters, where every other unit uses
        lme_sweep.
@@ -362,8 +370,12 @@ Patterns in several files
    * - lme_mdtx 104, 149, lme_evgen 111, lme_match 184
      - i_rst_n is used as logic in RAM enables. lme_match gives the reason at
        110, and the others give none.
-     - open
-     - not changed since the review
+     - fixed
+     - The reason does not hold for lme_mdtx and lme_evgen, whose tables are
+       lme_ram_1r1w instances without a write buffer and are cleared by the
+       sweep after reset, so the reset term is gone from their read and write
+       enables (also the reset branch of table_wr_bank in lme_evgen).
+       lme_match keeps its term and reason.
    * - lme_evgen_queue 68-70, lme_evgen 202-208
      - Parameter checks are initial blocks with $fatal, where the other modules
        use a generate-time $error.
@@ -852,9 +864,11 @@ Single findings
      - 80-103
      - The radix-4 step of the REF and TICK divider repeats the three compares
        of a stage of lme_div.
-     - open
-     - lme_div has no iterative form. A step function in a package shared by
-       both would hold the compare once.
+     - fixed
+     - div_radix4_step in the new lme_div_pkg, called by both. It works on a
+       64-bit divisor, zero-extended, which leaves the compares and the low
+       remainder bits unchanged, and lme_div checks the width at elaboration.
+       Neither was synthesized after the change.
    * - lme_evgen_queue.sv
      - 48, 76
      - A pop is guarded by count_r != 0, and an assertion also forbids a pop

@@ -322,8 +322,11 @@ operands. Each following stage computes ``BITS_PER_STAGE`` quotient bits, each
 by one compare and subtract of ``DIVISOR_W + 1`` bits. With two bits per
 stage the pair is chosen instead by three compares side by side, of the
 remainder with the next two dividend bits against one, two and three times
-the divisor, so that a stage holds one carry chain. Three times the divisor
-is formed at the input and carried down the stages. With ``CARRY_SELECT`` set
+the divisor, so that a stage holds one carry chain. This step is the function
+``div_radix4_step`` of ``lme_div_pkg``, which also serves the REF and TICK
+divider of pre-trade. It takes a divisor of up to 64 bits, zero-extended, and
+``lme_div`` refuses a wider radix-4 divisor at elaboration. Three times the
+divisor is formed at the input and carried down the stages. With ``CARRY_SELECT`` set
 and one bit per stage, the upper half of the trial is subtracted twice, once
 for each borrow of the lower half, and the borrow of the lower half picks the
 result, so the longest carry chain of a stage spans half the trial. The

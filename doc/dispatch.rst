@@ -130,8 +130,8 @@ accepted new, cancel, replace           to a context (new: ``o_link`` with its h
                                         index and sequence number)
 accepted INSTR_REF, INSTR_PHASE,        to a context
 INSTR_CANCEL, SNAPSHOT
-accepted PART_CONFIG                    ``o_home_wr``, port from scope bits [7:4], and
-                                        ``o_walk`` request
+accepted PART_CONFIG                    ``o_home_wr``, port from the home field of
+                                        ``part_config_t``, and ``o_walk`` request
 accepted CHECKPOINT                     taken only while the dispatcher is idle
 accepted mass cancel, PART_CANCEL       mass cancel acknowledgement to the home gateway,
                                         ``o_walk`` request
@@ -288,7 +288,7 @@ o_rpt_valid         out  1            report made at the take
 o_rpt               out  report_t     the report
 o_home_wr_valid     out  1            home gateway write of an accepted PART_CONFIG
 o_home_wr_part      out  part_t       the participant
-o_home_wr_port      out  port_t       the new home gateway, scope bits [7:4]
+o_home_wr_port      out  port_t       the new home gateway, home field of the scope
 o_walk_valid        out  1            walker request at the take
 i_walk_ready        in   1            the walker's request queue has room
 o_walk_msg          out  core_msg_t   the taken message

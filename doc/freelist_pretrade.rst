@@ -163,8 +163,9 @@ table stage.
 
 Only one such division is in flight, so the divider is a single radix-4 step
 used 33 times over the 65-bit dividend rather than a pipeline of 33 stages.
-Its step has the three side-by-side compares of a stage of ``lme_div``, and
-the division takes as many cycles as the pipeline did.
+Its step is ``div_radix4_step`` of ``lme_div_pkg``, the function that the
+two-bit stages of ``lme_div`` call, and the division takes as many cycles as
+the pipeline did.
 
 Admin commands
 --------------
@@ -236,7 +237,7 @@ o_msg                  out     core_msg_t   message with its reason and table fi
 i_tbl_rd_valid         in      1            table read of the register file
 i_tbl_rd_select        in      1            0 for the instrument table, 1 for the participant
                                             table
-i_tbl_rd_index         in      16           entry to read
+i_tbl_rd_index         in      TBL_INDEX_W  entry to read
 o_tbl_rd_done          out     1            the read data are valid
 o_tbl_rd_data          out     288          the entry in the TBL_DATA layout
 o_reject               out     1            a gateway message leaves with a reason
