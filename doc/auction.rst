@@ -210,7 +210,10 @@ specification alone: B(p) and S(p) at every occupied position of the whole
 book, then the four rules in order. The testbench counts which rule decided
 each auction and fails unless every rule and the no-volume case were reached.
 Eight directed books reach each rule, a book that does not cross, a one-sided
-book and an empty book. A reset falls in the middle of some auctions.
+book and an empty book. Sixteen books with two to six levels near
+2\ :sup:`32` - 1 on each side of one position follow them in every test but
+auction_rate, so every run meets volumes wider than 32 bits whatever the
+random stream gives. A reset falls in the middle of some auctions.
 
 ===================  ==========================================================
 test                 content

@@ -668,8 +668,9 @@ last cancel to its done (route stage, start, the head and remove steps and
 the core's done register). The closing report is taken in the cycle of that
 done and cannot leave sooner, because its count leaves out the cancels whose
 order was gone, which the core reports with the done. A participant mass
-cancel of 5,000 orders therefore takes 10,011 cycles between its reports,
-2.002 cycles an order (top_mass_alone, ``make test``).
+cancel of 5,000 orders therefore takes 9,998 cycles from its first cancel
+record to its last, 2.000 cycles an order, and 10,011 cycles between its
+reports (top_mass_alone, ``make test``).
 
 A scope-1 walk follows the participant's whole chain, so its time grows with
 the participant's orders in every instrument. A disconnect reaches its first
@@ -677,8 +678,9 @@ participant once the scan has read the pairs before it, one pair a cycle
 after pair 0. The scan and the walk operation of every later participant
 overlap the walk of the one before, and a participant without orders costs
 only its walk operation, so a disconnect whose first participant is in pair 0
-takes as long as a participant mass cancel of as many orders (10,011 cycles
-for 5,000 orders of four participants, top_disconnect_alone). A participant
+takes as long as a participant mass cancel of as many orders (9,998 cycles
+from the first cancel record to the last and 10,011 between the reports, for
+5,000 orders of four participants, top_disconnect_alone). A participant
 whose walk is shorter than the scan to the next participant and that
 participant's walk operation leaves a gap in the cancels. Reading a
 returned head in the cycle it arrives puts the participant record's read

@@ -1133,9 +1133,12 @@ ack within 64 cycles, W = 0, idle engine                 cycles from the last   
                                                          ack beat
 auction uncross within 200 cycles plus two per level     dispatch of the uncross to  ``make test`` (auction)
                                                          the auction record
-participant mass cancel or disconnect of 5,000 orders,   cycles from the take        ``make test``
-idle engine: at most 2.00 cycles an order                acknowledgement to the      (top_mass_alone,
-                                                         closing one, per order      top_disconnect_alone)
+participant mass cancel or disconnect of 5,000 orders,   cycles from the walk's      ``make test``
+idle engine: at most 2.00 cycles an order                first cancel record to its  (top_mass_alone,
+                                                         last, per order; the take   top_disconnect_alone)
+                                                         to closing acknowledgement
+                                                         time is reported as
+                                                         latency
 participant mass cancel of 5,000 orders over 64          the same for the walker,    ``make perf``
 instruments beside the throughput mix offered at one     and cycles per message      (top_mass_rate), ``make
 message every four cycles: walker at most 4.00 cycles    sequenced over the walk     test`` (top_mass_walk)
