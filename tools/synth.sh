@@ -22,6 +22,12 @@ done
 
 mkdir -p "$out/ref"
 rm -f "$out/$top.v" "$out/report.txt" "$out/summary.txt" "$out/ref/$top.ref.v"
+
+# what the unit proofs need to write each kept unit's own reference
+keep=$(echo ${SYNTH_KEEP:-})
+echo "$filelist" > "$out/filelist.txt"
+printf '%s\n' "$@" > "$out/params.txt"
+echo "$keep" > "$out/keep.txt"
 set +e
 gatesyn "$here/synth.tcl" "$top" "$out" "$sdc" "$platform" "$@" -f "$filelist" > "$out/synth.log" 2>&1
 status=$?
@@ -62,6 +68,7 @@ fi
 {
   echo "top $top"
   echo "params ${*:-default}"
+  echo "kept ${keep:-none}"
   echo "cells $cells"
   echo "registers $registers"
   echo "area_um2 $area"

@@ -51,6 +51,12 @@ read_lef -library [concat $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef \
 set read_options [list -top $top]
 foreach param $params { lappend read_options -parameter $param }
 foreach dir $dirs { lappend read_options -library_dir $dir }
+# kept units stay modules with the ports of their text, each built in place with the
+# times of the whole design, so that each can be proved alone against its own RTL
+set keep {}
+if {[info exists ::env(SYNTH_KEEP)]} { set keep [string trim $::env(SYNTH_KEEP)] }
+if {$keep ne ""} { set_keep_hierarchy -in_place {*}$keep }
+
 read_rtl {*}$read_options $files
 set_reset_inputs i_rst_n
 set_design_rules -same_polarity

@@ -27,6 +27,8 @@ PNR_EXE := laypnr
 # equivalence of a netlist against the reference written at synthesis
 EQUIV_EXE := eqcheck
 EQUIV_SCRIPT := tools/equiv.sh
+# one proof a kept unit of a hierarchical netlist, and the top above them
+EQUIV_UNITS_SCRIPT := tools/equiv_units.py
 
 # gate-level run from unknown values, with the cell models' timing left out
 GATE_SIM := poppy sim -nospecify --timescale 1ns/1ps
