@@ -31,7 +31,8 @@ export POST_CTS_TCL = $(SYN_DIR)/cts_latency.tcl
 # little faster than the extracted ones of sign-off (lme_regs missed by 0.32 ps at BC without it)
 export HOLD_SLACK_MARGIN ?= 10
 # with a higher cap on the hold buffers (lme_freelist stopped at 20% with 2,665 ends short)
-export PRE_CTS_TCL = $(SYN_DIR)/hold_buffers.tcl
+# before clock-tree synthesis the constraints are read again as for a propagated clock
+export PRE_CTS_TCL = $(SYN_DIR)/cts_constraints.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(SYN_DIR)/hold_buffers.tcl
 
 # lme_top at reduced size still holds some 634,000 cells, so the placer runs without its

@@ -52,8 +52,13 @@ if {[info exists tree_delay($top)]} {
   set port_clock io_clk
 }
 
+# while the clock is ideal, the hold uncertainty also covers the skew of the tree still to be built.
+# from clock-tree synthesis on the clock is propagated and its skew is timed, so the hold uncertainty
+# then covers only jitter and variation (the layout's hook before clock-tree synthesis and sign-off
+# read this file with clock_propagated set)
+set clock_propagated [expr {[info exists ::clock_propagated] && $::clock_propagated}]
 set_clock_uncertainty -setup 50 [all_clocks]
-set_clock_uncertainty -hold 50 [all_clocks]
+set_clock_uncertainty -hold [expr {$clock_propagated ? 20 : 50}] [all_clocks]
 
 # every port but the clock, the reset included
 set inputs [lsearch -inline -all -not -exact [all_inputs] [get_ports i_clk]]

@@ -9,6 +9,7 @@ define_corners $corner
 foreach lib $::env(SIGNOFF_LIBS) { read_liberty $lib }
 read_verilog $results/6_final.v
 link_design $top
+set ::clock_propagated 1
 read_sdc $::env(SIGNOFF_SDC)
 set_propagated_clock [all_clocks]
 read_spef $results/6_final.spef
