@@ -164,8 +164,9 @@ pnr:
 # every step runs and leaves its own log, so that the summary names each unmet criterion
 # the flow's own make runs alone, because its steps write side files that a parallel make does not wait for
 # a shipped build runs as lme_top from its file list, and its netlist runs the smoke test of the testbench
-# equivalence is proved in two steps, the synthesized netlist against the RTL and the routed netlist
-# against the synthesized one, register by register, since the layout moves no register
+# equivalence is proved in two steps, the synthesized netlist against the RTL, one kept unit at a time
+# with the units below it as black boxes, and the routed netlist against the synthesized one, register
+# by register, since the layout moves no register
 pnr_design = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
 pnr_files = $(if $(filter $(1),$(BUILDS)),$($(1)_FILES),$(2)/files.f)
 pnr_xcheck = $(if $(filter $(1),$(BUILDS)),\
@@ -177,7 +178,8 @@ pnr-%:
 	@d=$(BUILD)/pnr/$*; top=$(call pnr_design,$*); \
 	$(if $(PNR_KEEP_SYNTH),mkdir -p $$d && find $$d -mindepth 1 -maxdepth 1 ! -name synth -exec rm -rf {} +,rm -rf $$d); mkdir -p $$d/flow; \
 	$(if $(filter $*,$(BUILDS)),,$(call unit_list,$*,$$d/files.f);) \
-	$(if $(PNR_KEEP_SYNTH),[ -s $$d/synth/$$top.v ] ||) $(SYNTH_SCRIPT) $$top $(call pnr_files,$*,$$d) syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS) || echo "FAIL   synth $*"; \
+	$(if $(PNR_KEEP_SYNTH),[ -s $$d/synth/$$top.v ] ||) SYNTH_KEEP='$($*_PNR_KEEP)' \
+	  $(SYNTH_SCRIPT) $$top $(call pnr_files,$*,$$d) syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS) || echo "FAIL   synth $*"; \
 	( cd $$d/flow && MAKEFLAGS= make -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	    PNR_TOP=$$top PNR_NETLIST=$(abspath $(BUILD))/pnr/$*/synth/$$top.v WORK_HOME=$(abspath $(BUILD))/pnr/$*/flow \
 	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_GOAL) ) > $$d/flow.log 2>&1 || echo "FAIL   layout $*  ($$d/flow.log)"; \
@@ -186,7 +188,7 @@ pnr-%:
 	  SIGNOFF_LIBS="$$( [ $${corner#*:} = SS ] && echo '$(call asap7_libs,SS)' || echo '$(call asap7_libs,FF)' )" \
 	  sta -no_init -exit syn/signoff.tcl > $$d/signoff_$${corner%:*}.log 2>&1; \
 	done; \
-	$(EQUIV_SCRIPT) $$top $$d/synth $$d/synth/$$top.v $$d/equiv/synth; \
+	$(EQUIV_UNITS_SCRIPT) $$top $$d/synth $$d/synth/$$top.v $$d/equiv/synth; \
 	$(EQUIV_SCRIPT) $$top $$d/synth $$d/flow/results/asap7/$$top/base/6_final.v $$d/equiv/layout $$d/synth/$$top.v; \
 	$(call pnr_xcheck,$*,$$d) > $$d/xcheck.log 2>&1; echo $$? > $$d/xcheck.rc
 

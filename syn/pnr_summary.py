@@ -50,6 +50,37 @@ def first_word(path):
     return path.read_text().split()[0] if path.exists() and path.read_text().split() else None
 
 
+def unit_verdicts(run):
+    """One row a proved unit of the synthesized netlist, or None where the table is missing or unread."""
+    table = run / "equiv" / "synth" / "units.txt"
+    if not table.exists():
+        return None
+    rows = []
+    for line in table.read_text(errors="replace").splitlines():
+        fields = line.split()
+        if not fields:
+            continue
+        if len(fields) < 4 or not fields[3].isdigit():
+            return None
+        rows.append((fields[0], fields[1], fields[2], int(fields[3])))
+    return rows or None
+
+
+def synth_equivalence(run):
+    """The verdict of the synthesis step, which holds only where every unit of it is equivalent."""
+    rows = unit_verdicts(run)
+    result = first_word(run / "equiv" / "synth" / "result.txt")
+    if rows is None or result is None:
+        return "unread", rows or []
+    count = re.search(r"units=(\d+)", (run / "equiv" / "synth" / "result.txt").read_text())
+    if not count or int(count.group(1)) > len(rows):
+        return "units missing", rows
+    undecided = [row for row in rows if row[2] != "equivalent"]
+    if undecided:
+        return undecided[0][2], rows
+    return result, rows
+
+
 def x_check(run):
     log = run / "xcheck.log"
     status = first_word(run / "xcheck.rc")
@@ -70,6 +101,7 @@ def main():
         head += [f"setup {corner}", f"hold {corner}"]
     head += ["route DRC", "unrouted", "equivalence", "X check", "result"]
     rows = []
+    units = {}
     failed = 0
     for top in tops:
         run = root / top
@@ -103,12 +135,17 @@ def main():
             elif value:
                 problems.append(f"{name} {value}")
             row.append("-" if value is None else str(value))
-        # the synthesized netlist against the RTL, then the routed netlist against the synthesized one
-        steps = [first_word(run / "equiv" / step / "result.txt") for step in ("synth", "layout")]
+        # the synthesized netlist against the RTL unit by unit, then the routed netlist against the
+        # synthesized one
+        synth_step, units[top] = synth_equivalence(run)
+        steps = [synth_step, first_word(run / "equiv" / "layout" / "result.txt")]
         failed_steps = [step for step in steps if step != "equivalent"]
         equivalence = failed_steps[0] if failed_steps else "equivalent"
         if equivalence != "equivalent":
             problems.append(f"equivalence {equivalence or 'unread'}")
+            bad = [unit for unit in units[top] if unit[2] != "equivalent"]
+            if bad:
+                problems.append(f"{len(bad)} of {len(units[top])} units not equivalent")
         row.append(equivalence or "-")
         xcheck = x_check(run)
         if xcheck is not True:
@@ -128,6 +165,15 @@ def main():
     for row in rows:
         print("  ".join(str(c).ljust(w) for c, w in zip(row, widths)))
     print("(slacks in ps from the routed netlist and its parasitics)")
+    for top in tops:
+        print()
+        if not units.get(top):
+            print(f"units of {top}: none read")
+            continue
+        print(f"units of {top} (synthesized netlist against the RTL):")
+        width = max(len(unit[0]) for unit in units[top])
+        for cell, rtl, verdict, seconds in units[top]:
+            print(f"  {cell.ljust(width)}  {rtl:<20}  {verdict:<12}  {seconds} s")
     print()
     print(f"{len(tops) - failed} passed, {failed} failed")
     return 1 if failed else 0
