@@ -59,12 +59,21 @@ if {$keep ne ""} { set_keep_hierarchy -in_place {*}$keep }
 
 read_rtl {*}$read_options $files
 set_reset_inputs i_rst_n
-set_design_rules -same_polarity
+# a unit's reference keeps every macro of its text, so with kept units the netlist keeps unread
+# ones too (lme_pretrade at reduced size lost a payload ring macro, which left its proof without an answer)
+set rules [list -same_polarity]
+if {$keep ne ""} { lappend rules -keep_macros }
+set_design_rules {*}$rules
 set_thread_count [expr {[info exists ::env(SYNTH_THREADS)] ? $::env(SYNTH_THREADS) : 8}]
 read_sdc $sdc
 
 file delete -force $out/stages
-synthesize -stages $out/stages
+# kept units are proved without hints, because the stages are of the whole design, so their
+# synthesis leaves out the rewrites that are hardest to prove (lme_pretrade at reduced size was
+# proved in 2 minutes this way, and had no answer after 9 minutes without it)
+set build_options [list -stages $out/stages]
+if {$keep ne ""} { lappend build_options -provable }
+synthesize {*}$build_options
 write_netlist $out/$top.v
 write_reference -findings $out/ref/$top.ref.found $out/ref/$top.ref.v
 
