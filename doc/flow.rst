@@ -257,10 +257,13 @@ slow-corner libraries and the memory macros' libraries and LEFs, under
 ``syn/lme_top.sdc`` (3125 ps, the libraries' unit), into ``build/synth/``. It
 fails when the netlist or a report section is missing or the clock is not
 met. ``make pnr`` lays out the units and both builds of ``syn/pnr.mk`` at
-reduced sizes, checks each routed netlist for equivalence with its RTL, and
-runs the top-level smoke test on the netlist of each build. ``PNR_TOPS``
-chooses the tops and ``PNR_FLOW_GOAL=cts`` stops the layout after the clock
-tree, whose insertion delay it reports. Both need
+reduced sizes, with the units of ``<top>_PNR_KEEP`` kept apart by synthesis.
+It proves each synthesized netlist against its RTL one kept unit at a time,
+and each routed netlist against the synthesized one, and runs the top-level
+smoke test on the netlist of each build. ``PNR_TOPS`` chooses the tops,
+``EQUIV_JOBS`` and ``EQUIV_UNIT_BUDGET_S`` set the unit proofs run at once
+and the wall budget of each, and ``PNR_FLOW_GOAL=cts`` stops the layout
+after the clock tree, whose insertion delay it reports. Both need
 ``FLOW_HOME`` to point at OpenROAD-flow-scripts. The Implementation document
 describes both.
 

@@ -20,7 +20,9 @@ constraint                  value
 ==========================  ==============================================
 clock period                3125 on ``i_clk``
 setup uncertainty           50
-hold uncertainty            50
+hold uncertainty            50 while the clock is ideal (synthesis,
+                            floorplan, placement), 20 from clock-tree
+                            synthesis on and at sign-off
 input delay, maximum        625 (a fifth of the period), every input but
                             ``i_clk``, the reset included
 input delay, minimum        20, the same inputs
@@ -30,9 +32,19 @@ input driver                ``BUFx2_ASAP7_75t_R``
 output load                 2 fF
 ==========================  ==============================================
 
-There are no timing exceptions. Hold is checked with the same uncertainty as
-setup, and hold violations are repaired by the layout flow at its default
-margin.
+There are no timing exceptions. While the clock is ideal the hold
+uncertainty also stands for the skew of a clock tree that is not yet built.
+From clock-tree synthesis on the clock is propagated and its skew is timed,
+so the hold uncertainty covers only jitter and variation and is 20 ps, as the
+Release 1.1 closure decisions of the architecture allow. The setup
+uncertainty stays 50 ps throughout. The constraints take the smaller figure
+when they are read with the Tcl variable ``clock_propagated`` set. The
+layout's hook before clock-tree synthesis (``syn/cts_constraints.tcl``)
+reads them again in that way, and sign-off (``syn/signoff.tcl``) sets the
+variable before it reads them. The steps after clock-tree synthesis read the
+flow's own copy of the constraints, written at the end of each step, which
+keeps the figure. Hold violations are repaired by the layout flow to the
+margin of ``syn/config.mk``.
 
 Port clock
 ~~~~~~~~~~
@@ -99,6 +111,9 @@ file              contents
 ``synth.log``     log
 ================  ============================================================
 
+``filelist.txt``, ``params.txt`` and ``keep.txt`` hold the sources,
+parameters and kept units of the run, which the unit proofs read.
+
 A run fails when the netlist or a report section is missing, when a value
 cannot be parsed, or when the slack by the layout estimate (wires, clock tree
 and port buffers) is negative. The slack with an ideal clock and wires by
@@ -106,6 +121,46 @@ fan-out alone is recorded but not judged, because the synthesis tool trades
 spare time for area against the layout estimate. Arrays over 4096 bits must
 reach a macro through a RAM wrapper, and synthesis refuses a larger array
 built from registers.
+
+Kept units
+~~~~~~~~~~
+
+A netlist too large for one equivalence run is proved unit by unit, so the
+synthesis step of ``make pnr`` keeps the units of ``<top>_PNR_KEEP``
+(``syn/pnr.mk``) as modules. A kept unit keeps the ports of its RTL, and
+nothing is optimized across them, but each instance is built where it
+stands, with the timing of the whole design. Instances that come out
+differently are written as variants of the module. Every other module is
+flattened into the kept unit or top above it.
+
+==================  ===================================================
+top                 kept units
+==================  ===================================================
+``lme_freelist``    ``lme_ram_1r1w``, so that a small top runs the
+                    hierarchical path of the flow
+``lme_match``       ``lme_match_issue``, ``lme_match_exec``,
+                    ``lme_match_hash``, ``lme_auction_walk``,
+                    ``lme_auction``, ``lme_alloc_fifo``, ``lme_ostore``,
+                    ``lme_ram_pdp``
+``equities``        every unit of the block diagram (``lme_regs``,
+                    ``lme_ingress``, ``lme_seq``, ``lme_replay``,
+                    ``lme_freelist``, ``lme_pretrade``, ``lme_core_ctl``,
+                    ``lme_dispatch``, ``lme_journal``, ``lme_match``,
+                    ``lme_hash``, ``lme_pchain``, ``lme_mcancel``,
+                    ``lme_evgen``, ``lme_egress``, ``lme_mdtx``) and
+                    those of ``lme_match``
+``futures``         as ``equities``, and ``lme_match_prorata`` and
+                    ``lme_alloc_prorata``
+==================  ===================================================
+
+The RAM wrapper ``lme_ram_pdp`` is kept wherever it appears, because at the
+reduced sizes many of its arrays are built from flops and make most of the
+registers of ``lme_match``. A unit that the design does not contain stops
+synthesis, so the pro-rata units are named in the futures build alone. The
+other unit tops are synthesized flat. With kept units, synthesis also keeps
+a macro that nothing reads, as the reference of its unit does, and leaves
+out the rewrites that are hardest to prove, because the unit proofs run
+without the hints that a flat proof takes from the synthesis stages.
 
 Layout
 ------
@@ -120,9 +175,9 @@ parallel (``PNR_JOBS``), each in ``build/pnr/<top>/``, through these steps:
 #. static timing of ``6_final.v`` with ``6_final.spef`` in OpenSTA, once with
    the SS libraries (WC) and once with the FF libraries (BC), by
    ``syn/signoff.tcl`` (``signoff_WC.log``, ``signoff_BC.log``),
-#. equivalence in two steps, the synthesized netlist against the RTL
-   (``equiv/synth/``) and the routed netlist ``6_final.v`` against the
-   synthesized one with every register paired with its own
+#. equivalence in two steps, the synthesized netlist against the RTL unit
+   by unit (``equiv/synth/``, below) and the routed netlist ``6_final.v``
+   against the synthesized one with every register paired with its own
    (``equiv/layout/``),
 #. a gate-level run of the synthesized netlist from unknown values, with the
    kit's cell models and their timing left out, through reset, and for a
@@ -133,6 +188,26 @@ measures the clock-tree figures of the port clock ahead of a layout. A whole
 layout reports them at the same point (``4_1_cts.log``). ``PNR_KEEP_SYNTH=1``
 lays out the netlist of an earlier synthesis of the same top instead of
 synthesizing again.
+
+Equivalence
+~~~~~~~~~~~
+
+The synthesis step of the equivalence proves each kept unit of the
+synthesized netlist against a reference written from its own RTL module
+with the parameters of its instance, and then the top above the units. In
+each proof the kept units below the one proved are black boxes on both
+sides, paired by instance name, and the macros are compared at their pins.
+The registers are free, as in the direct proof of a flat netlist, and a
+flat netlist is one unit, proved with the stages of its synthesis as hints.
+A module of the netlist that no proof reaches fails the step. Each proof
+has its own wall budget (``EQUIV_UNIT_BUDGET_S``, 1800 s by default), and
+``EQUIV_JOBS`` proofs run at once (one by default). The verdict of each
+unit, with its time, is written to ``equiv/synth/units.txt``.
+
+The layout step proves the flat routed netlist against the synthesized
+netlist, hierarchy included, with every register paired with its own. The
+router flattens the kept units into names of the form ``u_unit/name``, which
+the checker pairs with the hierarchical names of the synthesized netlist.
 
 The layout settings in ``syn/config.mk`` are:
 
@@ -149,15 +224,20 @@ variable                   value
 ``PLACE_DENSITY``          0.60
 ``HOLD_SLACK_MARGIN``      10
 ``POST_CTS_TCL``           ``syn/cts_latency.tcl``, the insertion delay
-``PRE_CTS_TCL``,           ``syn/hold_buffers.tcl``, hold buffers up to 80%
-``PRE_GLOBAL_ROUTE_TCL``   of the design instead of the default 20%, and the
+``PRE_CTS_TCL``            ``syn/cts_constraints.tcl``, the constraints
+                           read again as for a propagated clock, then
+                           ``syn/hold_buffers.tcl``
+``PRE_GLOBAL_ROUTE_TCL``   ``syn/hold_buffers.tcl``, hold buffers up to 80%
+                           of the design instead of the default 20%, and the
                            port clock kept on the tree
 =========================  ===============================================
 
 The hold margin covers the difference between the flow's estimated
-parasitics and the extracted ones of sign-off. The higher buffer cap is
-needed because the 50 ps hold uncertainty asks for delay on most short
-register-to-register paths, and the flow stops repairing at its default cap.
+parasitics and the extracted ones of sign-off. The higher buffer cap was
+needed while the hold uncertainty after clock-tree synthesis was 50 ps, which
+asked for delay on most short register-to-register paths, and the flow
+stopped repairing at its default cap. It is kept at 20 ps, where it costs
+nothing unless the repair needs it.
 
 ``lme_top`` alone adds three settings that save run time and leave every
 constraint and check as it is:
@@ -180,6 +260,41 @@ variable                    =   reason
 The equities run was also given the router's own deadline (``tools/``),
 which ends its long steps at that time with a whole design, so that a run
 cut short for time still leaves a design and its figures.
+
+Runs of the large tops
+~~~~~~~~~~~~~~~~~~~~~~
+
+The machine that runs the layouts is shared, so the large tops run one or
+two at a time, within about 12 GB. Each command below is given
+``SYNTH_THREADS=3``, and each layout also ``JOBS=2 PNR_JOBS=1 EQUIV_JOBS=2``
+(two cores for the flow, two unit proofs at once). The steps of one top run
+one after another, the two sign-off corners too, so its peak is that of one
+step:
+
+==================================================  =============  ===============================
+command                                             peak           expected time
+==================================================  =============  ===============================
+``make pnr PNR_TOPS=equities``                      9.6 GB         3 to 3.5 h: synthesis 5 to 25
+                                                    (detailed      min, flow 65 min, sign-off
+                                                    routing)       2 x 19 min, unit proofs 35 min
+``make pnr PNR_TOPS=futures``                       10 to 11 GB    somewhat longer than equities
+                                                    (estimated)    (12% more cells)
+``make pnr PNR_TOPS=lme_match``                     5.4 GB (flow)  1.5 to 2 h: flow 53 min, unit
+                                                                   proofs 35 min
+``make synth SYNTH_RUNS=equities``                  7.5 GB         11 min
+``make synth SYNTH_RUNS=futures``                   13.0 GB        14 min
+``make synth SYNTH_RUNS=lme_match_equities``, then  1.8 GB         5 to 13 min each
+``lme_match_futures``
+==================================================  =============  ===============================
+
+The equities layout can run beside the two ``lme_match`` syntheses (11.4 GB
+at most), and the ``lme_match`` layout beside nothing larger than those.
+The futures layout and the full-size equities synthesis each run alone. The
+full-size futures synthesis needs 13 GB, above the 12 GB of these runs, so
+it runs with the machine otherwise idle. The times are those of the earlier
+runs named in the results below, on a loaded machine, with unit proofs
+bounded by the slowest unit and its 1,800 s budget. The futures layout has
+not been run, so its figures are estimated from the cell counts.
 
 Reduced sizes
 ~~~~~~~~~~~~~
@@ -223,14 +338,16 @@ hold slack ≥ 0      OpenSTA, WC and BC
 route DRC = 0       ``detailedroute__route__drc_errors`` of the route step
 unrouted nets = 0   signal nets of two or more pins without wiring in
                     ``6_final.def``
-equivalence         the checker's exit 0 in both steps (a time-out or no
-                    answer fails)
+equivalence         the checker's exit 0 for every kept unit and the top
+                    above them, and for the layout step (a time-out, no
+                    answer or a missing unit fails)
 X check             exit 0, ``TEST PASSED``, and every control output known
                     on each of 64 cycles after reset is released
 ==================  ==========================================================
 
-``make pnr`` prints one line a top, a table of these figures, and the
-closing count, and writes them to ``build/pnr/summary.txt``.
+``make pnr`` prints one line a top, a table of these figures, the verdict
+and time of every unit proof of each top, and the closing count, and writes
+them to ``build/pnr/summary.txt``.
 
 Reset check
 ~~~~~~~~~~~
@@ -740,6 +857,93 @@ control output unknown over the 64 cycles after reset. The two runs took 5.7
 minutes together on the loaded machine, in at most 1.5 GB. The netlists of
 the earlier runs had passed the same check.
 
+Kept-unit runs
+~~~~~~~~~~~~~~
+
+The method of the kept units was tried on the present tree with the
+synthesis step of ``make pnr`` run alone (``tools/synth.sh`` with the kept
+units of ``syn/pnr.mk`` and three threads), against a flat run of the same
+top and sizes made the same way with no unit kept. The first kept run of
+each top was made before the synthesis took ``-keep_macros`` and
+``-provable`` with kept units (``tools/README.rst``); the final one has
+both. Times are wall-clock on the shared machine:
+
+=====================  =======  =========  ======  ==========  ==========  ===========  ========  ======
+run                    cells    registers  macros  area (um2)  slack (ps)  ideal clock  time      memory
+=====================  =======  =========  ======  ==========  ==========  ===========  ========  ======
+lme_match, flat        300,265  72,679     72      68,477      -150        -426         2.7 min   1.6 GB
+lme_match, kept first  309,480  74,514     72      69,624      9           -234         1.2 min   2.2 GB
+lme_match, kept        309,399  74,514     72      69,714      10          -423         2.6 min   2.1 GB
+futures, flat          731,457  186,546    219     169,274     31          -314         8.4 min   4.1 GB
+futures, kept first    760,718  188,980    219     172,200     104         -345         11.4 min  5.3 GB
+futures, kept          767,937  188,986    220     173,039     56          -313         3.2 min   4.8 GB
+=====================  =======  =========  ======  ==========  ==========  ===========  ========  ======
+
+The kept borders cost 3 to 5% of cells and some 2,000 registers that are no
+longer shared across units, and no time: every kept run meets the layout
+estimate, and the ideal-clock slack of the final runs is that of the flat
+ones within 3 ps. The flat ``lme_match`` misses the estimate by 150 ps on
+the issue path from a context register to a level bucket way's read
+register, where the kept run meets it. The extra macro of the final futures
+run is the unread fakeregfile_32x46 of the payload ring in ``lme_pretrade``,
+which the flat netlist leaves out.
+
+The unit proofs ran on the final netlists, three at a time with a budget
+of 1,800 s each (``tools/equiv_units.py``, the synthesis step of the
+equivalence of ``make pnr``):
+
+=========  =====  ==========  =========  =========  ======  =================================
+top        units  equivalent  no answer  wall time  memory  slowest units (s)
+=========  =====  ==========  =========  =========  ======  =================================
+lme_match  24     23          1          31 min     1.4 GB  ``lme_match_issue`` 1,790 (budget),
+                                                            ``lme_auction_walk`` 133,
+                                                            ``lme_match_exec`` 30
+futures    58     57          1          33 min     1.2 GB  ``lme_match_issue`` 1,790 (budget),
+                                                            ``lme_replay`` 479,
+                                                            ``lme_auction_walk`` 154,
+                                                            ``lme_pretrade`` 79
+=========  =====  ==========  =========  =========  ======  =================================
+
+The memory is the largest of one proof. Every unit of the block diagram, the
+top above them, every RAM wrapper and every unit of ``lme_match`` but one is
+equivalent to its RTL, each proved in its own run. ``lme_match_issue`` had
+no answer within its budget in both netlists, with 14 compare points of its
+plan output (``o_plan`` bits 320 to 333) undecided. It had no answer either
+in the first kept run of ``lme_match``, synthesized without ``-provable``
+(15 points undecided after 1,800 s). The equivalence criterion is therefore
+still not met for ``lme_match`` and the futures build, but the undecided part
+is now one unit of 12,301 cells instead of the whole netlist. The unit
+computes the bucket hash, a 32-bit product, in each of three cases of every
+context and selects among them afterwards. A product is the usual reason for
+a proof without hints to stall, but which logic holds the open points was
+not confirmed. Such a proof with three threads and 3,600 s was started and
+had not ended when this was written.
+
+The flat-path and kept-path flow was run end to end on two small tops with
+the 20 ps hold uncertainty after clock-tree synthesis (``make pnr
+PNR_TOPS=lme_freelist JOBS=2 PNR_JOBS=1`` and ``make pnr PNR_TOPS=lme_regs
+JOBS=1 PNR_JOBS=1``). Both pass every criterion, and the summary reads every
+step:
+
+============  =====  ========  =======  ========  =======  ===  ========  ===========  =======  =================
+unit          cells  setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check  hold buffers
+============  =====  ========  =======  ========  =======  ===  ========  ===========  =======  =================
+lme_regs      5838   252.49    55.55    1376.21   14.27    0    0         equivalent   pass     1,720 and 40
+lme_freelist  9551   1193.30   54.54    1588.55   13.76    0    0         equivalent   pass     2,618 and 20
+============  =====  ========  =======  ========  =======  ===  ========  ===========  =======  =================
+
+The hold buffers are those inserted after clock-tree synthesis and after
+global routing. Under the 50 ps figure the same units took 2,681 and 54
+(``lme_regs``) and 7,492 and 63 (``lme_freelist``), so the hold repair at
+clock-tree synthesis now adds 64% and 35% of the buffers it added before. The BC hold
+slack at sign-off grew from 9.67 and 9.97 ps to 14.27 and 13.76 ps, because
+sign-off now times hold with 20 ps too. ``lme_freelist`` keeps its RAM
+wrapper (two units, each equivalent in under 10 s), and its layout step
+proved the flat routed netlist against the hierarchical synthesized one in
+one run, register by register. ``lme_regs`` is synthesized flat and proved
+as one unit with the stages as hints. The X check of the kept ``lme_match``
+netlist, run by hand with the command of the make step, passed.
+
 Known issues
 ~~~~~~~~~~~~
 
@@ -765,12 +969,22 @@ Known issues
   routing (``make pnr``), on the execute stage's path from the order word to
   the event index of the context registers. This was the second and last
   attempt at this layout, and -356.11 ps is its best figure. The equivalence
-  of its synthesized netlist against the RTL gave no answer within 3,000 s
-  (34,262 compare points undecided), while the routed netlist is equivalent
-  to the synthesized one. Every other layout criterion is met.
+  of its flat synthesized netlist against the RTL gave no answer within
+  3,000 s (34,262 compare points undecided), while the routed netlist is
+  equivalent to the synthesized one. Every other layout criterion is met.
+  That layout was not run again with the kept units.
+* The unit-by-unit proof of the kept netlists of ``lme_match`` and the
+  futures build at reduced size (the synthesis step of the equivalence of
+  ``make pnr``, run alone) leaves ``lme_match_issue`` without an answer
+  within its 1,800 s budget, 14 compare points of its plan output undecided,
+  while every other unit is equivalent. The equivalence criterion is not met
+  for those tops until that unit is proved. Keeping the bucket hash of the
+  issue stage in a module of its own would let synthesis keep it apart and
+  the product be proved alone; that is a change of the RTL.
 * The equities build at reduced size is routed with no DRC and meets setup
-  and hold at both corners (``make pnr``), but its synthesized netlist was
-  not proved against the RTL, so it does not pass.
+  and hold at both corners (``make pnr``), but its flat synthesized netlist
+  was not proved against the RTL, so it does not pass. It was not laid out
+  again with its units kept.
 * The reduced builds now meet the synthesis tool's layout estimate on the
   present tree, equities with 112 ps and futures with 11 ps to spare, where
   they missed by 73 ps and 7 ps. The futures margin is small, on a path from
@@ -801,10 +1015,14 @@ Not run
 
 * The futures build was not laid out at reduced size, and neither build at
   full size, for time.
-* The equivalence of the equities build's synthesized netlist against its
-  RTL was not run, because a proof of 637,256 cells with free registers would
-  not have ended in the time and memory left. Its layout step (routed against
-  synthesized) was run and passed.
+* The equivalence of the equities layout's flat synthesized netlist against
+  its RTL was not run, because a proof of 637,256 cells with free registers
+  would not have ended in the time and memory left. Its layout step (routed
+  against synthesized) was run and passed. The kept-unit synthesis and unit
+  proofs were run on ``lme_match`` and the futures build, and none of the
+  large tops was laid out from a kept-unit netlist.
+* No layout has yet run with the 20 ps hold uncertainty but those of
+  ``lme_regs`` and ``lme_freelist``.
 * The GDS merge of the equities layout was not run.
 * Units other than the five named in the layout tables were synthesized at
   full size only.
