@@ -864,9 +864,9 @@ The method of the kept units was tried on the present tree with the
 synthesis step of ``make pnr`` run alone (``tools/synth.sh`` with the kept
 units of ``syn/pnr.mk`` and three threads), against a flat run of the same
 top and sizes made the same way with no unit kept. The first kept run of
-each top was made before the synthesis took ``-keep_macros`` and
-``-provable`` with kept units (``tools/README.rst``); the final one has
-both. Times are wall-clock on the shared machine:
+each top was made before synthesis, with kept units, kept unread macros and
+left out the rewrites that are hardest to prove (``tools/README.rst``), and
+the final one with both. Times are wall-clock on the shared machine:
 
 =====================  =======  =========  ======  ==========  ==========  ===========  ========  ======
 run                    cells    registers  macros  area (um2)  slack (ps)  ideal clock  time      memory
@@ -877,6 +877,7 @@ lme_match, kept        309,399  74,514     72      69,714      10          -423 
 futures, flat          731,457  186,546    219     169,274     31          -314         8.4 min   4.1 GB
 futures, kept first    760,718  188,980    219     172,200     104         -345         11.4 min  5.3 GB
 futures, kept          767,937  188,986    220     173,039     56          -313         3.2 min   4.8 GB
+equities, kept         686,560  171,060    196     152,661     27          -254         3.4 min   4.3 GB
 =====================  =======  =========  ======  ==========  ==========  ===========  ========  ======
 
 The kept borders cost 3 to 5% of cells and some 2,000 registers that are no
@@ -886,7 +887,9 @@ ones within 3 ps. The flat ``lme_match`` misses the estimate by 150 ps on
 the issue path from a context register to a level bucket way's read
 register, where the kept run meets it. The extra macro of the final futures
 run is the unread fakeregfile_32x46 of the payload ring in ``lme_pretrade``,
-which the flat netlist leaves out.
+which the flat netlist leaves out. The equities build was synthesized with
+its units kept only, after the two tops above, so it has no flat run on the
+same tree to compare with.
 
 The unit proofs ran on the final netlists, three at a time with a budget
 of 1,800 s each (``tools/equiv_units.py``, the synthesis step of the
@@ -908,16 +911,17 @@ The memory is the largest of one proof. Every unit of the block diagram, the
 top above them, every RAM wrapper and every unit of ``lme_match`` but one is
 equivalent to its RTL, each proved in its own run. ``lme_match_issue`` had
 no answer within its budget in both netlists, with 14 compare points of its
-plan output (``o_plan`` bits 320 to 333) undecided. It had no answer either
-in the first kept run of ``lme_match``, synthesized without ``-provable``
-(15 points undecided after 1,800 s). The equivalence criterion is therefore
-still not met for ``lme_match`` and the futures build, but the undecided part
-is now one unit of 12,301 cells instead of the whole netlist. The unit
-computes the bucket hash, a 32-bit product, in each of three cases of every
-context and selects among them afterwards. A product is the usual reason for
-a proof without hints to stall, but which logic holds the open points was
-not confirmed. Such a proof with three threads and 3,600 s was started and
-had not ended when this was written.
+plan output undecided (``o_plan`` bits 320 to 333, which are the 13 bits of
+the first bucket address and the lowest bit of the second). It had no
+answer either in the first kept run of ``lme_match``, whose synthesis still
+made the rewrites that are hardest to prove (15 points undecided after
+1,800 s). The equivalence criterion is therefore still not met for
+``lme_match`` and the futures build, but the undecided part is now one unit
+of 12,301 cells instead of the whole netlist. The unit computes the bucket
+hash, the upper bits of a 32-bit product by a constant, in each of three
+cases of every context and selects among them afterwards, and the open
+points are outputs of that hash. Such a proof with three threads and
+3,600 s was started and had not ended when this was written.
 
 The flat-path and kept-path flow was run end to end on two small tops with
 the 20 ps hold uncertainty after clock-tree synthesis (``make pnr
@@ -976,8 +980,8 @@ Known issues
 * The unit-by-unit proof of the kept netlists of ``lme_match`` and the
   futures build at reduced size (the synthesis step of the equivalence of
   ``make pnr``, run alone) leaves ``lme_match_issue`` without an answer
-  within its 1,800 s budget, 14 compare points of its plan output undecided,
-  while every other unit is equivalent. The equivalence criterion is not met
+  within its 1,800 s budget, with 14 bits of the bucket addresses of its
+  plan output undecided, while every other unit is equivalent. The equivalence criterion is not met
   for those tops until that unit is proved. Keeping the bucket hash of the
   issue stage in a module of its own would let synthesis keep it apart and
   the product be proved alone; that is a change of the RTL.
