@@ -276,7 +276,7 @@ command                                             peak           expected time
 ==================================================  =============  ===============================
 ``make pnr PNR_TOPS=equities``                      9.6 GB         3 to 3.5 h: synthesis 5 to 25
                                                     (detailed      min, flow 65 min, sign-off
-                                                    routing)       2 x 19 min, unit proofs 35 min
+                                                    routing)       2 x 19 min, unit proofs 40 min
 ``make pnr PNR_TOPS=futures``                       10 to 11 GB    somewhat longer than equities
                                                     (estimated)    (12% more cells)
 ``make pnr PNR_TOPS=lme_match``                     5.4 GB (flow)  1.5 to 2 h: flow 53 min, unit
@@ -891,9 +891,9 @@ which the flat netlist leaves out. The equities build was synthesized with
 its units kept only, after the two tops above, so it has no flat run on the
 same tree to compare with.
 
-The unit proofs ran on the final netlists, three at a time with a budget
-of 1,800 s each (``tools/equiv_units.py``, the synthesis step of the
-equivalence of ``make pnr``):
+The unit proofs ran on the final netlists, three at a time (two for
+equities) with a budget of 1,800 s each (``tools/equiv_units.py``, the
+synthesis step of the equivalence of ``make pnr``):
 
 =========  =====  ==========  =========  =========  ======  =================================
 top        units  equivalent  no answer  wall time  memory  slowest units (s)
@@ -905,23 +905,29 @@ futures    58     57          1          33 min     1.2 GB  ``lme_match_issue`` 
                                                             ``lme_replay`` 479,
                                                             ``lme_auction_walk`` 154,
                                                             ``lme_pretrade`` 79
+equities   51     50          1          39 min     1.3 GB  ``lme_match_issue`` 1,790 (budget),
+                                                            ``lme_replay`` 534,
+                                                            ``lme_auction_walk`` 195,
+                                                            ``lme_pretrade`` 49
 =========  =====  ==========  =========  =========  ======  =================================
 
 The memory is the largest of one proof. Every unit of the block diagram, the
 top above them, every RAM wrapper and every unit of ``lme_match`` but one is
 equivalent to its RTL, each proved in its own run. ``lme_match_issue`` had
-no answer within its budget in both netlists, with 14 compare points of its
-plan output undecided (``o_plan`` bits 320 to 333, which are the 13 bits of
+no answer within its budget in all three netlists, with 14 compare points
+of its plan output undecided (``o_plan`` bits 320 to 333, which are the 13 bits of
 the first bucket address and the lowest bit of the second). It had no
 answer either in the first kept run of ``lme_match``, whose synthesis still
 made the rewrites that are hardest to prove (15 points undecided after
 1,800 s). The equivalence criterion is therefore still not met for
-``lme_match`` and the futures build, but the undecided part is now one unit
-of 12,301 cells instead of the whole netlist. The unit computes the bucket
-hash, the upper bits of a 32-bit product by a constant, in each of three
+``lme_match`` and either build, but the undecided part is now one unit of
+12,301 cells (in ``lme_match``) instead of the whole netlist. The unit
+computes the bucket hash, the upper bits of a 32-bit product by a constant, in each of three
 cases of every context and selects among them afterwards, and the open
-points are outputs of that hash. Such a proof with three threads and
-3,600 s was started and had not ended when this was written.
+points are outputs of that hash. The same proof of the ``lme_match`` unit
+with three threads and a budget of 3,600 s (60 minutes, 145 minutes of
+processor time, 2.5 GB) left the same 14 points undecided, so a larger
+budget alone is unlikely to close it.
 
 The flat-path and kept-path flow was run end to end on two small tops with
 the 20 ps hold uncertainty after clock-tree synthesis (``make pnr
@@ -977,8 +983,8 @@ Known issues
   3,000 s (34,262 compare points undecided), while the routed netlist is
   equivalent to the synthesized one. Every other layout criterion is met.
   That layout was not run again with the kept units.
-* The unit-by-unit proof of the kept netlists of ``lme_match`` and the
-  futures build at reduced size (the synthesis step of the equivalence of
+* The unit-by-unit proof of the kept netlists of ``lme_match`` and both
+  builds at reduced size (the synthesis step of the equivalence of
   ``make pnr``, run alone) leaves ``lme_match_issue`` without an answer
   within its 1,800 s budget, with 14 bits of the bucket addresses of its
   plan output undecided, while every other unit is equivalent. The equivalence criterion is not met
@@ -1023,8 +1029,8 @@ Not run
   its RTL was not run, because a proof of 637,256 cells with free registers
   would not have ended in the time and memory left. Its layout step (routed
   against synthesized) was run and passed. The kept-unit synthesis and unit
-  proofs were run on ``lme_match`` and the futures build, and none of the
-  large tops was laid out from a kept-unit netlist.
+  proofs were run on ``lme_match`` and both builds, and none of the large
+  tops was laid out from a kept-unit netlist.
 * No layout has yet run with the 20 ps hold uncertainty but those of
   ``lme_regs`` and ``lme_freelist``.
 * The GDS merge of the equities layout was not run.
