@@ -140,7 +140,7 @@ top                 kept units
                     hierarchical path of the flow
 ``lme_match``       ``lme_match_issue``, ``lme_match_exec``,
                     ``lme_match_hash``, ``lme_auction_walk``,
-                    ``lme_auction``, ``lme_alloc_fifo``, ``lme_ostore``,
+                    ``lme_auction``, ``lme_price_time_fill``, ``lme_ostore``,
                     ``lme_ram_pdp``
 ``equities``        every unit of the block diagram (``lme_regs``,
                     ``lme_ingress``, ``lme_seq``, ``lme_replay``,
