@@ -41,9 +41,9 @@ module lme_match_enter
   localparam int USED_W = $clog2(WAYS + 1);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
 
-  ctx_t c;
-  ctx_t n;
-  core_msg_t m;
+  ctx_t current;
+  ctx_t next_context;
+  core_msg_t message;
   oidx_t self_index;
 
   // bucket lookup
@@ -75,9 +75,9 @@ module lme_match_enter
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign c = i_entering;
+  assign current = i_entering;
   assign self_index = oidx_t'(i_entering.handle[ORDER_W-1:0]);
-  assign m = i_ctx.msg;
+  assign message = i_ctx.msg;
 
   // bucket lookup: hit, used ways, chosen way
   always_comb begin
@@ -125,7 +125,7 @@ module lme_match_enter
     word_t bits;
     lidx_t index;
 
-    n = c;
+    next_context = current;
     o_writes = '0;
     o_rpt_valid = 1'b0;
     o_rpt = '0;
@@ -140,16 +140,16 @@ module lme_match_enter
     bits = '0;
     index = '0;
 
-    if (c.step == STEP_JOIN) begin
-      record = entry_record(c);
-      record.level = c.insert_level;
+    if (current.step == STEP_JOIN) begin
+      record = entry_record(current);
+      record.level = current.insert_level;
       level = i_rd.lvl;
       level.tail = self_index;
-      {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, c.remaining};
+      {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, current.remaining};
       level.wide = level.wide || i_rd.lvl.wide;
       level.count = i_rd.lvl.count + 1;
       o_writes.lvl_wr = 1'b1;
-      o_writes.lvl_addr = c.insert_level;
+      o_writes.lvl_addr = current.insert_level;
       o_writes.lvl_data = level;
       o_writes.next_wr = 1'b1;
       o_writes.next_addr = i_rd.lvl.tail;
@@ -160,26 +160,26 @@ module lme_match_enter
       o_writes.ord_wr = 1'b1;
       o_writes.ord_addr = self_index;
       o_writes.ord_data = record;
-      if (!c.acked) begin
+      if (!current.acked) begin
         o_rpt_valid = 1'b1;
-        o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
+        o_rpt = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
       end
       o_md_valid = 1'b1;
-      o_md = make_md(m, MD_LEVEL_CHANGE, c.side, level.price, level.qty, level.count, '0, '0);
+      o_md = make_md(message, MD_LEVEL_CHANGE, current.side, level.price, level.qty, level.count, '0, '0);
       o_done = 1'b1;
     end else begin
-      record = entry_record(c);
+      record = entry_record(current);
       if (bucket_hit) begin
-        n.insert_level = hit_index;
-        n.step = STEP_JOIN;
+        next_context.insert_level = hit_index;
+        next_context.step = STEP_JOIN;
       end else if (used[0] == USED_W'(WAYS) && used[1] == USED_W'(WAYS)) begin
         o_rpt_valid = 1'b1;
         o_rpt = own_report(
-          c,
-          c.acked ? RPT_UNSOLICITED : RPT_REJECT,
+          current,
+          current.acked ? RPT_UNSOLICITED : RPT_REJECT,
           RSN_LEVELS_FULL,
           1'b1,
-          c.acked ? c.remaining : c.qty,
+          current.acked ? current.remaining : current.qty,
           '0
         );
         o_unlink_valid = 1'b1;
@@ -195,8 +195,8 @@ module lme_match_enter
         o_writes.lvl_wr = 1'b1;
         o_writes.lvl_addr = index;
         o_writes.lvl_data = '{
-            price: c.price,
-            qty: c.remaining,
+            price: current.price,
+            qty: current.remaining,
             count: qty_t'(1),
             head: self_index,
             tail: self_index,
@@ -206,27 +206,27 @@ module lme_match_enter
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = self_index;
         o_writes.ord_data = record;
-        word = c.cidx[LADDER_W-1:WORD_BITS];
-        bits = (c.hdr.summary[c.side][widx_t'(word)] ? i_rd.bmp[c.side] : '0)
-            | (word_t'(1) << c.cidx[WORD_BITS-1:0]);
+        word = current.cidx[LADDER_W-1:WORD_BITS];
+        bits = (current.hdr.summary[current.side][widx_t'(word)] ? i_rd.bmp[current.side] : '0)
+            | (word_t'(1) << current.cidx[WORD_BITS-1:0]);
         o_writes.bmp_wr = 1'b1;
-        o_writes.bmp_addr = bitmap_addr(m.instrument, c.side, widx_t'(word), INSTR_IDX_W, WORD_W);
+        o_writes.bmp_addr = bitmap_addr(message.instrument, current.side, widx_t'(word), INSTR_IDX_W, WORD_W);
         o_writes.bmp_data = bits;
-        if (!c.hdr.summary[c.side][widx_t'(word)]) begin
-          n.hdr.summary[c.side][widx_t'(word)] = 1'b1;
+        if (!current.hdr.summary[current.side][widx_t'(word)]) begin
+          next_context.hdr.summary[current.side][widx_t'(word)] = 1'b1;
           o_writes.hdr_wr = 1'b1;
         end
-        if (!c.acked) begin
+        if (!current.acked) begin
           o_rpt_valid = 1'b1;
-          o_rpt = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
+          o_rpt = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
         end
         o_md_valid = 1'b1;
-        o_md = make_md(m, MD_LEVEL_ADD, c.side, c.price, c.remaining, qty_t'(1), '0, '0);
+        o_md = make_md(message, MD_LEVEL_ADD, current.side, current.price, current.remaining, qty_t'(1), '0, '0);
         o_done = 1'b1;
       end
     end
 
-    o_ctx = n;
+    o_ctx = next_context;
   end
 
   assign o_hit = bucket_hit;

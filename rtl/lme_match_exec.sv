@@ -41,9 +41,9 @@ module lme_match_exec
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam logic signed [POS_W:0] MOVE_LIMIT = (POS_W + 1)'(WORDS);
 
-  ctx_t c;
-  ctx_t n;
-  core_msg_t m;
+  ctx_t current;
+  ctx_t next_context;
+  core_msg_t message;
   oidx_t self_index;
   oidx_t named_index;
   logic walker;
@@ -86,8 +86,8 @@ module lme_match_exec
   logic walk_fill;
   logic walk_done;
 
-  assign c = i_ctx;
-  assign m = i_ctx.msg;
+  assign current = i_ctx;
+  assign message = i_ctx.msg;
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
   assign named_index = oidx_t'(i_ctx.msg.handle[ORDER_W-1:0]);
   assign walker = walker_cancel(i_ctx.msg);
@@ -178,7 +178,7 @@ module lme_match_exec
     word_t bits;
     report_t remainder;
 
-    n = c;
+    next_context = current;
     o_writes = '0;
     o_rpt_valid = '0;
     o_rpt = '0;
@@ -196,9 +196,9 @@ module lme_match_exec
     bits = '0;
     remainder = '0;
 
-    case (c.step)
+    case (current.step)
       STEP_HEAD: begin
-        n = head_ctx;
+        next_context = head_ctx;
         o_rpt_valid[0] = head_rpt_valid;
         o_rpt[0] = head_rpt;
         o_md_valid = head_md_valid;
@@ -211,66 +211,68 @@ module lme_match_exec
       STEP_REMOVE: begin
         level = i_rd.lvl;
         level.count = i_rd.lvl.count - 1;
-        level.qty = i_rd.lvl.qty - c.named_record.leaves;
-        record = c.named_record;
+        level.qty = i_rd.lvl.qty - current.named_record.leaves;
+        record = current.named_record;
         record.live = 1'b0;
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = named_index;
         o_writes.ord_data = record;
         if (level.count == '0) begin
           o_writes.way_wr = 1'b1;
-          o_writes.way_sel = way_select(c.named_record.level, LEVEL_W);
-          o_writes.way_addr = way_bucket(c.named_record.level, LEVEL_W);
+          o_writes.way_sel = way_select(current.named_record.level, LEVEL_W);
+          o_writes.way_addr = way_bucket(current.named_record.level, LEVEL_W);
           o_writes.way_data = '0;
-          bits = i_rd.bmp[c.named_record.side] & ~(word_t'(1) << c.named_record.cidx[WORD_BITS-1:0]);
+          bits = i_rd.bmp[current.named_record.side] & ~(word_t'(1) << current.named_record.cidx[WORD_BITS-1:0]);
           o_writes.bmp_wr = 1'b1;
-          o_writes.bmp_addr = bitmap_addr(m.instrument, c.named_record.side,
-                                          widx_t'(c.named_record.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
+          o_writes.bmp_addr = bitmap_addr(message.instrument, current.named_record.side,
+                                          widx_t'(current.named_record.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W,
+                                          WORD_W);
           o_writes.bmp_data = bits;
           if (bits == '0) begin
-            n.hdr.summary[c.named_record.side][widx_t'(c.named_record.cidx[LADDER_W-1:WORD_BITS])] = 1'b0;
+            next_context.hdr.summary[current.named_record.side][
+                widx_t'(current.named_record.cidx[LADDER_W-1:WORD_BITS])] = 1'b0;
             o_writes.hdr_wr = 1'b1;
           end
           o_md_valid = 1'b1;
-          o_md = make_md(m, MD_LEVEL_DELETE, c.named_record.side, i_rd.lvl.price, '0, '0, '0, '0);
+          o_md = make_md(message, MD_LEVEL_DELETE, current.named_record.side, i_rd.lvl.price, '0, '0, '0, '0);
         end else begin
           if (i_rd.lvl.head == named_index) begin
-            level.head = c.named_next;
+            level.head = current.named_next;
             level.top  = 1'b0;
           end else begin
             o_writes.next_wr   = 1'b1;
-            o_writes.next_addr = c.named_prev;
-            o_writes.next_data = c.named_next;
+            o_writes.next_addr = current.named_prev;
+            o_writes.next_data = current.named_next;
           end
           if (i_rd.lvl.tail == named_index) begin
-            level.tail = c.named_prev;
+            level.tail = current.named_prev;
           end else begin
             o_writes.prev_wr   = 1'b1;
-            o_writes.prev_addr = c.named_next;
-            o_writes.prev_data = c.named_prev;
+            o_writes.prev_addr = current.named_next;
+            o_writes.prev_data = current.named_prev;
           end
           o_writes.lvl_wr = 1'b1;
-          o_writes.lvl_addr = c.named_record.level;
+          o_writes.lvl_addr = current.named_record.level;
           o_writes.lvl_data = level;
           o_md_valid = 1'b1;
-          o_md = make_md(m, MD_LEVEL_CHANGE, c.named_record.side, i_rd.lvl.price, level.qty, level.count,
+          o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, i_rd.lvl.price, level.qty, level.count,
                          '0, '0);
         end
-        if (m.msg_type == MSG_CANCEL) begin
+        if (message.msg_type == MSG_CANCEL) begin
           o_rpt_valid[0] = !walker;
           o_rpt[0] = make_report(
-            m,
+            message,
             RPT_CANCELED,
             RSN_NONE,
-            c.named_record.side,
+            current.named_record.side,
             1'b0,
             1'b0,
             1'b1,
-            c.named_record.participant,
-            c.named_record.clord_id,
-            c.named_record.handle,
-            c.named_record.price,
-            c.named_record.leaves,
+            current.named_record.participant,
+            current.named_record.clord_id,
+            current.named_record.handle,
+            current.named_record.price,
+            current.named_record.leaves,
             '0
           );
           o_unlink_valid[0] = 1'b1;
@@ -278,39 +280,39 @@ module lme_match_exec
           o_done = 1'b1;
         end else begin
           // the replaced order enters again as an aggressor
-          filled = c.named_record.qty - c.named_record.leaves;
-          n.side = c.named_record.side;
-          n.stp_group = c.named_record.stp_group;
-          n.handle = c.named_record.handle;
-          n.clord_id = m.clord_id;
-          n.price = m.price;
-          n.cidx = m.cidx;
-          n.rel = relative_pos(m.cidx, c.hdr.base_index, LADDER_W);
-          n.qty = m.qty;
-          n.remaining = m.qty - filled;
-          n.market = 1'b0;
-          n.tif = TIF_DAY;
-          n.acked = 1'b1;
+          filled = current.named_record.qty - current.named_record.leaves;
+          next_context.side = current.named_record.side;
+          next_context.stp_group = current.named_record.stp_group;
+          next_context.handle = current.named_record.handle;
+          next_context.clord_id = message.clord_id;
+          next_context.price = message.price;
+          next_context.cidx = message.cidx;
+          next_context.rel = relative_pos(message.cidx, current.hdr.base_index, LADDER_W);
+          next_context.qty = message.qty;
+          next_context.remaining = message.qty - filled;
+          next_context.market = 1'b0;
+          next_context.tif = TIF_DAY;
+          next_context.acked = 1'b1;
           o_rpt_valid[0] = 1'b1;
           o_rpt[0] = make_report(
-            m,
+            message,
             RPT_REPLACED,
             RSN_NONE,
-            c.named_record.side,
+            current.named_record.side,
             1'b0,
             1'b0,
             1'b0,
-            c.named_record.participant,
-            m.clord_id,
-            c.named_record.handle,
-            m.price,
-            m.qty,
-            m.qty - filled
+            current.named_record.participant,
+            message.clord_id,
+            current.named_record.handle,
+            message.price,
+            message.qty,
+            message.qty - filled
           );
-          if (m.phase == PHASE_CONTINUOUS && c.crosses) begin
-            n = start_walk(n, 1'b0);
+          if (message.phase == PHASE_CONTINUOUS && current.crosses) begin
+            next_context = start_walk(next_context, 1'b0);
           end else begin
-            n.step = STEP_INSERT;
+            next_context.step = STEP_INSERT;
           end
         end
       end
@@ -318,39 +320,39 @@ module lme_match_exec
       // Quantity decrease that keeps priority. The level loses the decrease of the order's
       // total, found from the context alone, so that one subtraction follows the level read.
       STEP_INPLACE: begin
-        filled = c.named_record.qty - c.named_record.leaves;
-        leaves = m.qty - filled;
+        filled = current.named_record.qty - current.named_record.leaves;
+        leaves = message.qty - filled;
         level = i_rd.lvl;
-        level.qty = i_rd.lvl.qty - (c.named_record.qty - m.qty);
+        level.qty = i_rd.lvl.qty - (current.named_record.qty - message.qty);
         o_writes.lvl_wr = 1'b1;
-        o_writes.lvl_addr = c.named_record.level;
+        o_writes.lvl_addr = current.named_record.level;
         o_writes.lvl_data = level;
-        record = c.named_record;
-        record.qty = m.qty;
+        record = current.named_record;
+        record.qty = message.qty;
         record.leaves = leaves;
-        record.clord_id = m.clord_id;
+        record.clord_id = message.clord_id;
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = named_index;
         o_writes.ord_data = record;
         o_rpt_valid[0] = 1'b1;
         o_rpt[0] = make_report(
-          m,
+          message,
           RPT_REPLACED,
           RSN_NONE,
-          c.named_record.side,
+          current.named_record.side,
           1'b0,
           1'b1,
           1'b0,
-          c.named_record.participant,
-          m.clord_id,
-          c.named_record.handle,
-          c.named_record.price,
-          m.qty,
+          current.named_record.participant,
+          message.clord_id,
+          current.named_record.handle,
+          current.named_record.price,
+          message.qty,
           leaves
         );
         o_md_valid = 1'b1;
         o_md =
-            make_md(m, MD_LEVEL_CHANGE, c.named_record.side, level.price, level.qty, level.count, '0, '0);
+            make_md(message, MD_LEVEL_CHANGE, current.named_record.side, level.price, level.qty, level.count, '0, '0);
         o_done = 1'b1;
       end
 
@@ -361,27 +363,28 @@ module lme_match_exec
       // end of a clearing walk or snapshot, remainder of an IOC or market order, or a market
       // order with no liquidity
       STEP_FINISH: begin
-        if (c.clear) begin
-          if (c.clear_reason == RSN_PURGE) begin
-            n.hdr.base_index = c.new_base;
+        if (current.clear) begin
+          if (current.clear_reason == RSN_PURGE) begin
+            next_context.hdr.base_index = current.new_base;
             o_writes.hdr_wr  = 1'b1;
           end
-          if (c.dry) begin
+          if (current.dry) begin
             o_md_valid = 1'b1;
-            o_md = make_md(m, MD_SNAPSHOT_END, SIDE_BUY, '0, '0, '0, '0, '0);
+            o_md = make_md(message, MD_SNAPSHOT_END, SIDE_BUY, '0, '0, '0, '0, '0);
           end
-        end else if (c.market && !c.scan.limit_set) begin
+        end else if (current.market && !current.scan.limit_set) begin
           o_rpt_valid[0] = 1'b1;
-          o_rpt[0] = own_report(c, RPT_REJECT, RSN_NO_LIQUIDITY, 1'b1, c.qty, '0);
+          o_rpt[0] = own_report(current, RPT_REJECT, RSN_NO_LIQUIDITY, 1'b1, current.qty, '0);
         end else begin
           // an order not yet acknowledged gets its ack ahead of the cancel
-          remainder = own_report(c, RPT_UNSOLICITED, c.market ? RSN_MARKET_REMAINDER :
-                                 RSN_IOC_REMAINDER, 1'b1, c.remaining, '0);
-          o_rpt_valid = c.acked ? 2'b01 : 2'b11;
-          o_rpt[0] = c.acked ? remainder : own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
+          remainder = own_report(current, RPT_UNSOLICITED, current.market ? RSN_MARKET_REMAINDER :
+                                 RSN_IOC_REMAINDER, 1'b1, current.remaining, '0);
+          o_rpt_valid = current.acked ? 2'b01 : 2'b11;
+          o_rpt[0] = current.acked ? remainder
+              : own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
           o_rpt[1] = remainder;
         end
-        if (!c.clear) begin
+        if (!current.clear) begin
           o_unlink_valid[0] = 1'b1;
           o_unlink_index[0] = self_index;
         end
@@ -390,7 +393,7 @@ module lme_match_exec
 
       // a step of the auction walk
       STEP_AUCTION: begin
-        n.hdr = i_auction.hdr;
+        next_context.hdr = i_auction.hdr;
         o_writes = i_auction.writes;
         o_rpt_valid = i_auction.rpt_valid;
         o_rpt = i_auction.rpt;
@@ -400,13 +403,13 @@ module lme_match_exec
         o_unlink_index = i_auction.unlink_index;
         o_fill = i_auction.fill;
         if (i_auction.back) begin
-          n.step = STEP_HEAD;
+          next_context.step = STEP_HEAD;
         end
       end
 
       // one step of the walk across crossing levels
       STEP_WALK: begin
-        n = walk_ctx;
+        next_context = walk_ctx;
         o_writes = walk_writes;
         o_rpt_valid = walk_rpt_valid;
         o_rpt = walk_rpt;
@@ -424,8 +427,8 @@ module lme_match_exec
     endcase
 
     // entry outputs replace the step's, which are empty where an entry runs
-    if (enter || c.step == STEP_JOIN) begin
-      n = entry_ctx;
+    if (enter || current.step == STEP_JOIN) begin
+      next_context = entry_ctx;
       o_writes = entry_writes;
       o_rpt_valid[0] = entry_rpt_valid;
       o_rpt[0] = entry_rpt;
@@ -438,11 +441,11 @@ module lme_match_exec
 
 
     for (int i = 0; i < 2; i++) begin
-      o_rpt[i].event_index = c.evidx + evidx_t'(i);
+      o_rpt[i].event_index = current.evidx + evidx_t'(i);
     end
-    n.evidx = c.evidx + evidx_t'($countones(o_rpt_valid));
+    next_context.evidx = current.evidx + evidx_t'($countones(o_rpt_valid));
     if (o_done) begin
-      n.busy = 1'b0;
+      next_context.busy = 1'b0;
     end
     if (!i_valid) begin
       o_writes = '0;
@@ -453,8 +456,8 @@ module lme_match_exec
       o_done = 1'b0;
       o_gone = 1'b0;
     end
-    o_writes.hdr_data = n.hdr;
-    o_ctx = n;
+    o_writes.hdr_data = next_context.hdr;
+    o_ctx = next_context;
   end
 
   // assertions
@@ -462,8 +465,8 @@ module lme_match_exec
   // whole ladder or more as a full purge
   a_ref_move_in_ladder :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_ctx.step == STEP_HEAD && m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_REF
-      && m.ref_shift != {1'b1, {POS_W{1'b0}}} |-> ref_move > -MOVE_LIMIT && ref_move < MOVE_LIMIT);
+      i_valid && i_ctx.step == STEP_HEAD && message.kind == KIND_ADMIN && message.admin_op == ADMIN_INSTR_REF
+      && message.ref_shift != {1'b1, {POS_W{1'b0}}} |-> ref_move > -MOVE_LIMIT && ref_move < MOVE_LIMIT);
 
   a_walk_lookup_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -23,9 +23,9 @@ module lme_match_head
   localparam int WORDS = LADDER_TICKS / WORD_TICKS;
   localparam int WORD_W = $clog2(WORDS);
 
-  ctx_t c;
-  ctx_t n;
-  core_msg_t m;
+  ctx_t current;
+  ctx_t next_context;
+  core_msg_t message;
   logic purge_all;
   logic walker;
   logic [LADDER_W-1:0] move_ticks;
@@ -43,8 +43,8 @@ module lme_match_head
   logic head_before;
   logic head_first;
 
-  assign c = i_ctx;
-  assign m = i_ctx.msg;
+  assign current = i_ctx;
+  assign message = i_ctx.msg;
   assign walker = walker_cancel(i_ctx.msg);
 
   // reference move in ticks, whole words, modulo the ladder
@@ -84,7 +84,7 @@ module lme_match_head
     qty_t filled;
     logic known;
 
-    n = c;
+    next_context = current;
     o_enter = 1'b0;
     o_rpt_valid = 1'b0;
     o_rpt = '0;
@@ -95,141 +95,141 @@ module lme_match_head
     filled = '0;
     known = 1'b0;
 
-    n.hdr = i_rd.hdr;
-    if (m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW) begin
-      n.side = m.side;
-      n.stp_group = m.stp_group;
-      n.handle = m.handle;
-      n.clord_id = m.clord_id;
-      n.price = m.price;
-      n.cidx = m.cidx;
-      n.rel = relative_pos(m.cidx, i_rd.hdr.base_index, LADDER_W);
-      n.qty = m.qty;
-      n.remaining = m.qty;
-      n.market = m.ord_type == ORD_MARKET;
-      n.tif = m.tif;
-      n.acked = 1'b0;
+    next_context.hdr = i_rd.hdr;
+    if (message.kind == KIND_GATEWAY && message.msg_type == MSG_NEW) begin
+      next_context.side = message.side;
+      next_context.stp_group = message.stp_group;
+      next_context.handle = message.handle;
+      next_context.clord_id = message.clord_id;
+      next_context.price = message.price;
+      next_context.cidx = message.cidx;
+      next_context.rel = relative_pos(message.cidx, i_rd.hdr.base_index, LADDER_W);
+      next_context.qty = message.qty;
+      next_context.remaining = message.qty;
+      next_context.market = message.ord_type == ORD_MARKET;
+      next_context.tif = message.tif;
+      next_context.acked = 1'b0;
       // pre-trade made a market order of a call phase a day order at its protection limit
-      if (n.market && (m.phase == PHASE_PRE_OPEN || m.phase == PHASE_CLOSING)) begin
-        n.price = m.call_price;
-        n.market = 1'b0;
-        n.tif = TIF_DAY;
+      if (next_context.market && (message.phase == PHASE_PRE_OPEN || message.phase == PHASE_CLOSING)) begin
+        next_context.price = message.call_price;
+        next_context.market = 1'b0;
+        next_context.tif = TIF_DAY;
       end
-      if (m.phase == PHASE_CONTINUOUS && (n.market || m.tif == TIF_FOK || head_crosses)) begin
-        n = start_walk(n, m.tif == TIF_FOK);
+      if (message.phase == PHASE_CONTINUOUS && (next_context.market || message.tif == TIF_FOK || head_crosses)) begin
+        next_context = start_walk(next_context, message.tif == TIF_FOK);
         // the best opposite word was read with the header, so the scan starts with it
-        if (!n.market && head_first) begin
-          n.scan.prefetch_valid = 1'b1;
-          n.scan.prefetch_word = widx_t'(head_rel[LADDER_W-1:WORD_BITS]);
-          n.scan.prefetch_bits = head_word;
+        if (!next_context.market && head_first) begin
+          next_context.scan.prefetch_valid = 1'b1;
+          next_context.scan.prefetch_word = widx_t'(head_rel[LADDER_W-1:WORD_BITS]);
+          next_context.scan.prefetch_bits = head_word;
         end
-      end else if (m.phase == PHASE_CONTINUOUS && m.tif != TIF_DAY) begin
-        n.step = STEP_FINISH;
+      end else if (message.phase == PHASE_CONTINUOUS && message.tif != TIF_DAY) begin
+        next_context.step = STEP_FINISH;
       end else begin
         o_enter = 1'b1;
       end
-    end else if (m.kind == KIND_GATEWAY
-        && (m.msg_type == MSG_CANCEL || m.msg_type == MSG_REPLACE)) begin
-      n.named_record = i_rd.ord;
-      n.crosses = head_crosses;
-      n.named_prev = i_rd.prev;
-      n.named_next = i_rd.next;
+    end else if (message.kind == KIND_GATEWAY
+        && (message.msg_type == MSG_CANCEL || message.msg_type == MSG_REPLACE)) begin
+      next_context.named_record = i_rd.ord;
+      next_context.crosses = head_crosses;
+      next_context.named_prev = i_rd.prev;
+      next_context.named_next = i_rd.next;
       filled = i_rd.ord.qty - i_rd.ord.leaves;
-      known = i_rd.ord.live && i_rd.ord.handle == m.handle
-          && i_rd.ord.participant == m.participant
-          && i_rd.ord.instrument == m.instrument;
+      known = i_rd.ord.live && i_rd.ord.handle == message.handle
+          && i_rd.ord.participant == message.participant
+          && i_rd.ord.instrument == message.instrument;
       if (!known && walker) begin
         o_gone = 1'b1;
         o_done = 1'b1;
-      end else if (!known || (m.msg_type == MSG_REPLACE && m.qty <= filled)) begin
+      end else if (!known || (message.msg_type == MSG_REPLACE && message.qty <= filled)) begin
         o_rpt_valid = 1'b1;
         o_rpt = make_report(
-          m,
+          message,
           RPT_REJECT,
           known ? RSN_REPLACE_FILLED : RSN_UNKNOWN_HANDLE,
-          known ? i_rd.ord.side : m.side,
+          known ? i_rd.ord.side : message.side,
           1'b0,
           1'b0,
           1'b0,
-          m.participant,
-          m.clord_id,
-          m.handle,
-          m.price,
-          m.qty,
+          message.participant,
+          message.clord_id,
+          message.handle,
+          message.price,
+          message.qty,
           known ? i_rd.ord.leaves : '0
         );
         o_done = 1'b1;
-      end else if (m.msg_type == MSG_REPLACE && m.price == i_rd.ord.price
-          && m.qty < i_rd.ord.qty) begin
-        n.step = STEP_INPLACE;
+      end else if (message.msg_type == MSG_REPLACE && message.price == i_rd.ord.price
+          && message.qty < i_rd.ord.qty) begin
+        next_context.step = STEP_INPLACE;
       end else begin
-        n.step = STEP_REMOVE;
+        next_context.step = STEP_REMOVE;
       end
-    end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
-        && m.admin_op == ADMIN_INSTR_PHASE && !c.auctioned
-        && ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
-        || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED))) begin
+    end else if (message.kind == KIND_ADMIN && message.reason == RSN_NONE
+        && message.admin_op == ADMIN_INSTR_PHASE && !current.auctioned
+        && ((message.pos[2:0] == PHASE_PRE_OPEN && message.phase == PHASE_CONTINUOUS)
+        || (message.pos[2:0] == PHASE_CLOSING && message.phase == PHASE_CLOSED))) begin
       // the auction walk uncrosses first, then the head step runs again for the phase
       // record and the expiry
-      n.step = STEP_AUCTION;
-      n.auctioned = 1'b1;
-    end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
-        && (m.admin_op == ADMIN_INSTR_CANCEL
-        || (m.admin_op == ADMIN_INSTR_PHASE && m.phase == PHASE_CLOSED)
-        || (m.admin_op == ADMIN_INSTR_REF && m.ref_shift != '0))) begin
+      next_context.step = STEP_AUCTION;
+      next_context.auctioned = 1'b1;
+    end else if (message.kind == KIND_ADMIN && message.reason == RSN_NONE
+        && (message.admin_op == ADMIN_INSTR_CANCEL
+        || (message.admin_op == ADMIN_INSTR_PHASE && message.phase == PHASE_CLOSED)
+        || (message.admin_op == ADMIN_INSTR_REF && message.ref_shift != '0))) begin
       // resting orders leave, the sell side first, then the buy side
-      n.side = SIDE_BUY;
-      n.market = 1'b0;
-      n.acked = 1'b1;
-      n.clear = 1'b1;
-      n.clear_reason = (m.admin_op == ADMIN_INSTR_PHASE) ? RSN_EXPIRY
-          : (m.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_INSTR_CANCEL;
-      n.clear_second = 1'b0;
-      n.new_base = i_rd.hdr.base_index;
-      n.rel = pos_t'(LADDER_TICKS - 1);
-      n.reverse = 1'b0;
-      n.second_limit = '0;
-      n.second_reverse = 1'b0;
-      if (m.admin_op == ADMIN_INSTR_REF && !purge_all) begin
+      next_context.side = SIDE_BUY;
+      next_context.market = 1'b0;
+      next_context.acked = 1'b1;
+      next_context.clear = 1'b1;
+      next_context.clear_reason = (message.admin_op == ADMIN_INSTR_PHASE) ? RSN_EXPIRY
+          : (message.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_INSTR_CANCEL;
+      next_context.clear_second = 1'b0;
+      next_context.new_base = i_rd.hdr.base_index;
+      next_context.rel = pos_t'(LADDER_TICKS - 1);
+      next_context.reverse = 1'b0;
+      next_context.second_limit = '0;
+      next_context.second_reverse = 1'b0;
+      if (message.admin_op == ADMIN_INSTR_REF && !purge_all) begin
         // a move purges the words that leave the ladder, at the low end for a move up
-        n.new_base = pos_t'(moved_base);
-        n.rel = pos_t'(purge_limit);
-        n.reverse = m.ref_shift[POS_W];
-        n.second_limit = n.rel;
-        n.second_reverse = !m.ref_shift[POS_W];
+        next_context.new_base = pos_t'(moved_base);
+        next_context.rel = pos_t'(purge_limit);
+        next_context.reverse = message.ref_shift[POS_W];
+        next_context.second_limit = next_context.rel;
+        next_context.second_reverse = !message.ref_shift[POS_W];
       end
-      n = start_walk(n, 1'b0);
+      next_context = start_walk(next_context, 1'b0);
       // the phase record goes ahead of the expiries
-      if (m.admin_op == ADMIN_INSTR_PHASE) begin
+      if (message.admin_op == ADMIN_INSTR_PHASE) begin
         o_md_valid = 1'b1;
-        o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
+        o_md = make_md(message, MD_PHASE, SIDE_BUY, '0, qty_t'(message.phase), '0, '0, '0);
       end
-    end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE && m.admin_op == ADMIN_SNAPSHOT) begin
+    end else if (message.kind == KIND_ADMIN && message.reason == RSN_NONE && message.admin_op == ADMIN_SNAPSHOT) begin
       // a walk that writes nothing: the bids from low to high, then the asks
-      n.side = SIDE_SELL;
-      n.market = 1'b0;
-      n.acked = 1'b1;
-      n.clear = 1'b1;
-      n.clear_reason = RSN_NONE;
-      n.clear_second = 1'b0;
-      n.new_base = i_rd.hdr.base_index;
-      n.rel = pos_t'(LADDER_TICKS - 1);
-      n.reverse = 1'b1;
-      n.second_limit = pos_t'(LADDER_TICKS - 1);
-      n.second_reverse = 1'b0;
-      n = start_walk(n, 1'b1);
+      next_context.side = SIDE_SELL;
+      next_context.market = 1'b0;
+      next_context.acked = 1'b1;
+      next_context.clear = 1'b1;
+      next_context.clear_reason = RSN_NONE;
+      next_context.clear_second = 1'b0;
+      next_context.new_base = i_rd.hdr.base_index;
+      next_context.rel = pos_t'(LADDER_TICKS - 1);
+      next_context.reverse = 1'b1;
+      next_context.second_limit = pos_t'(LADDER_TICKS - 1);
+      next_context.second_reverse = 1'b0;
+      next_context = start_walk(next_context, 1'b1);
       o_md_valid = 1'b1;
-      o_md = make_md(m, MD_SNAPSHOT_BEGIN, SIDE_BUY, '0, '0, '0, '0, '0);
-    end else if (m.kind == KIND_ADMIN && m.reason == RSN_NONE
-        && m.admin_op == ADMIN_INSTR_PHASE) begin
+      o_md = make_md(message, MD_SNAPSHOT_BEGIN, SIDE_BUY, '0, '0, '0, '0, '0);
+    end else if (message.kind == KIND_ADMIN && message.reason == RSN_NONE
+        && message.admin_op == ADMIN_INSTR_PHASE) begin
       o_md_valid = 1'b1;
-      o_md = make_md(m, MD_PHASE, SIDE_BUY, '0, qty_t'(m.phase), '0, '0, '0);
+      o_md = make_md(message, MD_PHASE, SIDE_BUY, '0, qty_t'(message.phase), '0, '0, '0);
       o_done = 1'b1;
     end else begin
       o_done = 1'b1;
     end
 
-    o_ctx = n;
+    o_ctx = next_context;
   end
 
 endmodule

@@ -41,9 +41,9 @@ module lme_match_walk
   localparam int LEVEL_W = $clog2(NUM_LEVELS);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
 
-  ctx_t c;
-  ctx_t n;
-  core_msg_t m;
+  ctx_t current;
+  ctx_t next_context;
+  core_msg_t message;
   logic up;
   side_e opposite;
   oidx_t self_index;
@@ -74,8 +74,8 @@ module lme_match_walk
 
   logic report_slot;
 
-  assign c = i_ctx;
-  assign m = i_ctx.msg;
+  assign current = i_ctx;
+  assign message = i_ctx.msg;
   assign up = (i_ctx.side == SIDE_BUY) ^ i_ctx.reverse;
   assign opposite = side_e'(~i_ctx.side);
   assign self_index = oidx_t'(i_ctx.handle[ORDER_W-1:0]);
@@ -132,7 +132,7 @@ module lme_match_walk
     word_t bits;
     logic [QTY_W:0] dry_total;
 
-    n = c;
+    next_context = current;
     o_writes = '0;
     o_rpt_valid = '0;
     o_rpt = '0;
@@ -145,7 +145,7 @@ module lme_match_walk
     report_slot = 1'b0;
     record = '0;
     level = '0;
-    queue = c.walk_queue;
+    queue = current.walk_queue;
     loaded_before = 1'b0;
     level_done = 1'b0;
     level_empty = 1'b0;
@@ -156,10 +156,10 @@ module lme_match_walk
     bits = '0;
     dry_total = '0;
 
-    n.scan = i_plan.scan;
+    next_context.scan = i_plan.scan;
     if (i_plan.pf_load) begin
-      n.scan.prefetch_valid = 1'b1;
-      n.scan.prefetch_bits  = i_bmp_data;
+      next_context.scan.prefetch_valid = 1'b1;
+      next_context.scan.prefetch_bits  = i_bmp_data;
     end
     if (i_plan.lvl_rd) begin
       queue[i_plan.lvl_slot].rec   = i_lvl_data;
@@ -174,37 +174,37 @@ module lme_match_walk
           rec: '0
       };
     end
-    if (i_plan.found && !c.acked && !c.dry) begin
+    if (i_plan.found && !current.acked && !current.dry) begin
       o_rpt_valid[0] = 1'b1;
-      o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
+      o_rpt[0] = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
       report_slot = 1'b1;
-      n.acked = 1'b1;
+      next_context.acked = 1'b1;
     end
 
-    loaded_before = c.walk_queue[0].state == SLOT_LOADED;
-    level = c.walk_queue[0].rec;
-    if (loaded_before && c.dry) begin
+    loaded_before = current.walk_queue[0].state == SLOT_LOADED;
+    level = current.walk_queue[0].rec;
+    if (loaded_before && current.dry) begin
       // fill-or-kill count, by level or by order under a self-trade group
       // the sum is held at all ones past 32 bits, above any order's quantity, and a wide level
       // counts as all ones because its record keeps only the low 32 bits
-      if (c.stp_group == '0) begin
-        dry_total  = {1'b0, c.dry_sum} + {1'b0, level.qty};
-        n.dry_sum  = (dry_total[QTY_W] || level.wide) ? '1 : dry_total[QTY_W-1:0];
-        level_done = 1'b1;
-        if (c.clear) begin
+      if (current.stp_group == '0) begin
+        dry_total            = {1'b0, current.dry_sum} + {1'b0, level.qty};
+        next_context.dry_sum = (dry_total[QTY_W] || level.wide) ? '1 : dry_total[QTY_W-1:0];
+        level_done           = 1'b1;
+        if (current.clear) begin
           o_md_valid = 1'b1;
-          o_md = make_md(m, MD_SNAPSHOT_LEVEL, opposite, level.price, level.qty, level.count, '0,
+          o_md = make_md(message, MD_SNAPSHOT_LEVEL, opposite, level.price, level.qty, level.count, '0,
                          '0);
         end
       end else begin
-        if (self_trade && c.msg.stp_mode != STP_CANCEL_OLDEST) begin
+        if (self_trade && current.msg.stp_mode != STP_CANCEL_OLDEST) begin
           dry_stop = 1'b1;
         end else if (!self_trade) begin
-          dry_total = {1'b0, c.dry_sum} + {1'b0, rest.leaves};
-          n.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
+          dry_total = {1'b0, current.dry_sum} + {1'b0, rest.leaves};
+          next_context.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
         end
-        level_done = c.order == level.tail;
-        n.order = i_next_data;
+        level_done = current.order == level.tail;
+        next_context.order = i_next_data;
       end
     end else if (loaded_before && i_plan.fill) begin
       // fill or self-trade cancel against the oldest order, or the order the allocation names
@@ -234,38 +234,38 @@ module lme_match_walk
         end
       end
       if (alloc_fill) begin
-        n.traded = c.traded + fill_qty;
-        n.orders = c.orders + 1;
-        n.remaining = agg_rem;
+        next_context.traded = current.traded + fill_qty;
+        next_context.orders = current.orders + 1;
+        next_context.remaining = agg_rem;
         o_fill = 1'b1;
         o_rpt_valid = 2'b11;
         o_rpt[0] = make_report(
-          m,
+          message,
           RPT_FILL,
           RSN_NONE,
-          c.side,
+          current.side,
           1'b1,
           1'b0,
           agg_rem == '0,
-          m.participant,
-          c.clord_id,
-          c.handle,
+          message.participant,
+          current.clord_id,
+          current.handle,
           level.price,
           fill_qty,
           agg_rem
         );
-        o_rpt[1] = rest_report(rest, m, RPT_FILL, RSN_NONE, 1'b0, rest_leaves == '0, level.price,
+        o_rpt[1] = rest_report(rest, message, RPT_FILL, RSN_NONE, 1'b0, rest_leaves == '0, level.price,
                                fill_qty, rest_leaves);
       end else begin
         // under cancel both the resting order's cancel comes first
-        n.changed = c.changed || rest_cancel;
+        next_context.changed = current.changed || rest_cancel;
         if (rest_cancel) begin
           o_rpt_valid[report_slot] = 1'b1;
           o_rpt[report_slot] = rest_report(
             rest,
-            m,
+            message,
             RPT_UNSOLICITED,
-            c.clear ? c.clear_reason : RSN_SELF_TRADE,
+            current.clear ? current.clear_reason : RSN_SELF_TRADE,
             1'b0,
             1'b1,
             rest.price,
@@ -276,7 +276,7 @@ module lme_match_walk
         end
         if (agg_cancel) begin
           o_rpt_valid[report_slot] = 1'b1;
-          o_rpt[report_slot] = own_report(c, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, c.remaining, '0);
+          o_rpt[report_slot] = own_report(current, RPT_UNSOLICITED, RSN_SELF_TRADE, 1'b1, current.remaining, '0);
         end
       end
       record = rest;
@@ -293,7 +293,7 @@ module lme_match_walk
         o_unlink_valid[1] = 1'b1;
         o_unlink_index[1] = self_index;
       end
-      n.order = rest_end ? i_next_data : c.order;
+      next_context.order = rest_end ? i_next_data : current.order;
       queue[0].rec = level;
       stop = agg_end;
       level_empty = level.count == '0;
@@ -301,31 +301,32 @@ module lme_match_walk
       if (level_empty) begin
         // the level leaves the book
         o_writes.way_wr = 1'b1;
-        o_writes.way_sel = way_select(c.walk_queue[0].idx, LEVEL_W);
-        o_writes.way_addr = way_bucket(c.walk_queue[0].idx, LEVEL_W);
+        o_writes.way_sel = way_select(current.walk_queue[0].idx, LEVEL_W);
+        o_writes.way_addr = way_bucket(current.walk_queue[0].idx, LEVEL_W);
         o_writes.way_data = '0;
-        word = c.walk_queue[0].rel[LADDER_W-1:WORD_BITS] + base_word;
-        bits = c.walk_queue[0].word & beyond_mask(c.walk_queue[0].rel[WORD_BITS-1:0], up);
+        word = current.walk_queue[0].rel[LADDER_W-1:WORD_BITS] + base_word;
+        bits = current.walk_queue[0].word & beyond_mask(current.walk_queue[0].rel[WORD_BITS-1:0], up);
         o_writes.bmp_wr = 1'b1;
-        o_writes.bmp_addr = bmp_addr_t'({m.instrument[INSTR_IDX_W-1:0], opposite, word});
+        o_writes.bmp_addr = bmp_addr_t'({message.instrument[INSTR_IDX_W-1:0], opposite, word});
         o_writes.bmp_data = bits;
         if (bits == '0) begin
-          n.hdr.summary[opposite][widx_t'(word)] = 1'b0;
+          next_context.hdr.summary[opposite][widx_t'(word)] = 1'b0;
           o_writes.hdr_wr = 1'b1;
         end
       end else if (stop || level_done) begin
         o_writes.lvl_wr   = 1'b1;
-        o_writes.lvl_addr = c.walk_queue[0].idx;
+        o_writes.lvl_addr = current.walk_queue[0].idx;
         o_writes.lvl_data = level;
       end
       // a clearing walk gives one level record per order, an aggression one per level
-      if ((level_done || stop) && n.traded != '0) begin
+      if ((level_done || stop) && next_context.traded != '0) begin
         o_md_valid = 1'b1;
-        o_md = make_md(m, MD_TRADE, c.side, level.price, n.traded, n.orders, level.qty, level.count);
-      end else if (c.clear || ((level_done || stop) && n.changed)) begin
+        o_md = make_md(message, MD_TRADE, current.side, level.price, next_context.traded, next_context.orders,
+                       level.qty, level.count);
+      end else if (current.clear || ((level_done || stop) && next_context.changed)) begin
         o_md_valid = 1'b1;
         o_md = make_md(
-          m,
+          message,
           level_empty ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
           opposite,
           level.price,
@@ -345,28 +346,28 @@ module lme_match_walk
       queue[SLOTS-1] = '0;
     end
     if (queue[0].state == SLOT_LOADED && (level_done || !loaded_before)) begin
-      n.order   = queue[0].rec.head;
-      n.traded  = '0;
-      n.orders  = '0;
-      n.changed = 1'b0;
+      next_context.order   = queue[0].rec.head;
+      next_context.traded  = '0;
+      next_context.orders  = '0;
+      next_context.changed = 1'b0;
     end
-    n.walk_queue = queue;
+    next_context.walk_queue = queue;
 
-    walk_over = queue[0].state == SLOT_EMPTY && n.scan.scan_end;
-    if (c.dry && !c.clear) begin
-      if (n.dry_sum >= c.qty) begin
-        n = start_walk(n, 1'b0);
-        n.acked = 1'b1;
+    walk_over = queue[0].state == SLOT_EMPTY && next_context.scan.scan_end;
+    if (current.dry && !current.clear) begin
+      if (next_context.dry_sum >= current.qty) begin
+        next_context = start_walk(next_context, 1'b0);
+        next_context.acked = 1'b1;
         o_rpt_valid[0] = 1'b1;
-        o_rpt[0] = own_report(c, RPT_ACK, RSN_NONE, 1'b0, c.qty, c.remaining);
+        o_rpt[0] = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
       end else if (dry_stop || walk_over) begin
         o_rpt_valid[0] = 1'b1;
         o_rpt[0] = own_report(
-          c,
+          current,
           RPT_REJECT,
-          (c.market && !n.scan.limit_set) ? RSN_NO_LIQUIDITY : RSN_FOK_UNFILLABLE,
+          (current.market && !next_context.scan.limit_set) ? RSN_NO_LIQUIDITY : RSN_FOK_UNFILLABLE,
           1'b1,
-          c.qty,
+          current.qty,
           '0
         );
         o_unlink_valid[0] = 1'b1;
@@ -375,16 +376,16 @@ module lme_match_walk
       end
     end else if (stop) begin
       o_done = 1'b1;
-    end else if (walk_over && c.clear && !c.clear_second) begin
-      n.side = side_e'(~c.side);
-      n.rel = c.second_limit;
-      n.reverse = c.second_reverse;
-      n = start_walk(n, c.dry);
-      n.clear_second = 1'b1;
+    end else if (walk_over && current.clear && !current.clear_second) begin
+      next_context.side = side_e'(~current.side);
+      next_context.rel = current.second_limit;
+      next_context.reverse = current.second_reverse;
+      next_context = start_walk(next_context, current.dry);
+      next_context.clear_second = 1'b1;
     end else if (walk_over) begin
-      n.step = (c.tif == TIF_DAY && !c.market && !c.clear) ? STEP_INSERT : STEP_FINISH;
+      next_context.step = (current.tif == TIF_DAY && !current.market && !current.clear) ? STEP_INSERT : STEP_FINISH;
     end
-    o_ctx = n;
+    o_ctx = next_context;
   end
 
   // assertions
