@@ -654,33 +654,55 @@ module lme_match
   end
 
   // outputs, registered
+  logic done_valid_r;
+  logic [CTX_W-1:0] done_ctx_r;
+  logic done_gone_r;
+  logic [1:0] unlink_valid_r;
+  logic [1:0][ORDER_W-1:0] unlink_index_r;
+  logic [1:0] rpt_valid_r;
+  report_t [1:0] rpt_r;
+  logic md_valid_r;
+  md_event_t md_r;
+  logic fill_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_done_valid   <= 1'b0;
-      o_done_ctx     <= '0;
-      o_done_gone    <= 1'b0;
-      o_unlink_valid <= '0;
-      o_unlink_index <= '0;
-      o_rpt_valid    <= '0;
-      o_rpt          <= '0;
-      o_md_valid     <= 1'b0;
-      o_md           <= '0;
-      o_fill         <= 1'b0;
+      done_valid_r   <= 1'b0;
+      done_ctx_r     <= '0;
+      done_gone_r    <= 1'b0;
+      unlink_valid_r <= '0;
+      unlink_index_r <= '0;
+      rpt_valid_r    <= '0;
+      rpt_r          <= '0;
+      md_valid_r     <= 1'b0;
+      md_r           <= '0;
+      fill_r         <= 1'b0;
     end else if (i_core_en) begin
-      o_done_valid   <= ex_valid_r && ex_done;
-      o_done_ctx     <= ex_ctx_r;
-      o_done_gone    <= ex_valid_r && ex_gone;
-      o_unlink_valid <= ex_valid_r ? ex_unlink_valid : 2'b00;
+      done_valid_r   <= ex_valid_r && ex_done;
+      done_ctx_r     <= ex_ctx_r;
+      done_gone_r    <= ex_valid_r && ex_gone;
+      unlink_valid_r <= ex_valid_r ? ex_unlink_valid : 2'b00;
       for (int i = 0; i < 2; i++) begin
-        o_unlink_index[i] <= ex_unlink_index[i][ORDER_W-1:0];
+        unlink_index_r[i] <= ex_unlink_index[i][ORDER_W-1:0];
       end
-      o_rpt_valid <= ex_valid_r ? ex_rpt_valid : 2'b00;
-      o_rpt       <= ex_rpt;
-      o_md_valid  <= ex_valid_r && ex_md_valid;
-      o_md        <= ex_md;
-      o_fill      <= ex_valid_r && ex_fill;
+      rpt_valid_r <= ex_valid_r ? ex_rpt_valid : 2'b00;
+      rpt_r       <= ex_rpt;
+      md_valid_r  <= ex_valid_r && ex_md_valid;
+      md_r        <= ex_md;
+      fill_r      <= ex_valid_r && ex_fill;
     end
   end
+
+  assign o_done_valid   = done_valid_r;
+  assign o_done_ctx     = done_ctx_r;
+  assign o_done_gone    = done_gone_r;
+  assign o_unlink_valid = unlink_valid_r;
+  assign o_unlink_index = unlink_index_r;
+  assign o_rpt_valid    = rpt_valid_r;
+  assign o_rpt          = rpt_r;
+  assign o_md_valid     = md_valid_r;
+  assign o_md           = md_r;
+  assign o_fill         = fill_r;
 
   // assertions
   a_start_idle :
