@@ -60,14 +60,6 @@ module lme_match_issue
     return bidx_t'(hash >> (32 - BUCKET_W));
   endfunction
 
-  // the instrument is cut to the index bits of the build
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side,
-                                            logic [WORD_W-1:0] word);
-    return bmp_addr_t'({instrument[INSTR_IDX_W-1:0], side, word});
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // width and copy count of a read address port
   typedef struct packed {
     int width;
@@ -130,6 +122,7 @@ module lme_match_issue
     logic [1:0] empty_slot;
     logic next_found;
     logic [WORD_W-1:0] next_word;
+    logic [WORD_W-1:0] next_circular;
     logic [LADDER_W:0] limit_sum;
     logic [LADDER_W-1:0] limit;
     logic [LADDER_W-1:0] cidx;
@@ -232,6 +225,7 @@ module lme_match_issue
       end
     end
 
+    assign next_circular = next_word + base_word;
     assign cidx = position + {base_word, WORD_BITS'(0)};
     assign key  = {ctx.msg.instrument, opposite, pos_t'(cidx)};
 
@@ -262,7 +256,8 @@ module lme_match_issue
             for (int s = 0; s < 2; s++) begin
               plan.bmp_rd[s] = 1'b1;
               plan.bmp_addr[s] =
-                  bitmap_addr(ctx.msg.instrument, side_e'(s), ctx.msg.cidx[LADDER_W-1:WORD_BITS]);
+                  bitmap_addr(ctx.msg.instrument, side_e'(s), widx_t'(ctx.msg.cidx[LADDER_W-1:WORD_BITS]),
+                              INSTR_IDX_W, WORD_W);
             end
           end
         end
@@ -305,7 +300,7 @@ module lme_match_issue
               plan.bmp_rd[opposite] = 1'b1;
               plan.pf_load = 1'b1;
               plan.bmp_addr[opposite] =
-                  bitmap_addr(ctx.msg.instrument, opposite, next_word + base_word);
+                  bitmap_addr(ctx.msg.instrument, opposite, widx_t'(next_circular), INSTR_IDX_W, WORD_W);
               plan.scan.prefetch_word = widx_t'(next_word);
             end else if (!got && remaining == '0) begin
               plan.scan.scan_end = 1'b1;
@@ -320,7 +315,7 @@ module lme_match_issue
           plan.bkt_addr[1] = bucket_of(plan.key, HASH_MUL_1);
           plan.bmp_rd[ctx.side] = 1'b1;
           plan.bmp_addr[ctx.side] =
-              bitmap_addr(ctx.msg.instrument, ctx.side, ctx.cidx[LADDER_W-1:WORD_BITS]);
+              bitmap_addr(ctx.msg.instrument, ctx.side, widx_t'(ctx.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
         end
 
         STEP_JOIN: begin
@@ -333,7 +328,8 @@ module lme_match_issue
           plan.lvl_addr = ctx.named_record.level;
           plan.bmp_rd[ctx.named_record.side] = 1'b1;
           plan.bmp_addr[ctx.named_record.side] =
-              bitmap_addr(ctx.msg.instrument, ctx.named_record.side, ctx.named_record.cidx[LADDER_W-1:WORD_BITS]);
+              bitmap_addr(ctx.msg.instrument, ctx.named_record.side,
+                          widx_t'(ctx.named_record.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
         end
 
         STEP_INPLACE: begin
