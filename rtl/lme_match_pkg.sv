@@ -460,18 +460,18 @@ package lme_match_pkg;
 
   // ladder helpers: a unit passes the widths of its build
   function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, widx_t circular,
-                                            int unsigned instr_bits, int unsigned word_bits);
+                                            int unsigned instr_bits, int unsigned word_index_bits);
     bmp_addr_t instrument_mask;
     instrument_mask = (bmp_addr_t'(1) << instr_bits) - bmp_addr_t'(1);
-    return ((bmp_addr_t'(instrument) & instrument_mask) << (word_bits + 1))
-        | (bmp_addr_t'(side) << word_bits) | bmp_addr_t'(circular);
+    return ((bmp_addr_t'(instrument) & instrument_mask) << (word_index_bits + 1))
+        | (bmp_addr_t'(side) << word_index_bits) | bmp_addr_t'(circular);
   endfunction
 
   // the masks wrap to all ones at the widest ladder
   function automatic widx_t circular_word(widx_t relative, pos_t base_index,
-                                          int unsigned word_bits);
+                                          int unsigned word_index_bits);
     widx_t word_mask;
-    word_mask = (widx_t'(1) << word_bits) - widx_t'(1);
+    word_mask = (widx_t'(1) << word_index_bits) - widx_t'(1);
     return (relative + widx_t'(base_index >> WORD_BITS)) & word_mask;
   endfunction
 
