@@ -48,7 +48,7 @@ matching core was split into ``lme_match_exec``, ``lme_match_head`` and
 removed. The new and rewritten files were not reviewed again. Each finding
 below was looked up in the present tree, by searching for its text and reading
 the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 65 are fixed and 33 are
+whose lines are gone has none. Of the 98 findings of the review, 67 are fixed and 31 are
 open. Two findings made later, while fixes were written, stand open in the
 tables of their files (lme_pretrade_ref.sv and Interface).
 
@@ -306,9 +306,10 @@ Patterns in several files
    * - lme_match_pkg 403, lme_match_issue 36
      - Functions named bitmap_addr build the same bitmap address in more than
        one place.
-     - open
-     - The copy in lme_match_exec is gone, and the local one of the issue stage
-       remains.
+     - fixed
+     - Only lme_match_pkg keeps one. The issue stage calls it with its widths,
+       and a SAT miter of the stage before and after (2 contexts, ladders of
+       512 and 8,192 ticks) proved them equal.
    * - lme_alloc_prorata_scan, lme_alloc_prorata_emit, lme_alloc_prorata
      - The entry kind is a logic [1:0] with KIND_OTHER, KIND_TOP and KIND_GROUP
        declared twice as localparams, and not an enum in lme_alloc_prorata_pkg.
@@ -339,7 +340,11 @@ Patterns in several files
      - One-letter signal names m, p, c and n stand for the message, payload,
        context and next context.
      - open
-     - The split copied the names into the two new modules.
+     - The four steps of the matching core name them current, next_context
+       and message (context is a keyword of SystemVerilog), and a SAT miter
+       of lme_match_exec with its steps before and after (ladders of 512 and
+       8,192 ticks, and the pro-rata build at 512) proved them equal. The
+       names of lme_pretrade and lme_pretrade_table remain.
    * - lme_regs 111-136, lme_top 85-103, lme_host 32-53, lme_pretrade 18
      - Register fields have bare widths such as [13:0], [31:0], [15:0] and
        [23:0], where the HOLD_W, RATE_LIMIT and TBL_INDEX widths could be named
@@ -369,11 +374,12 @@ Patterns in several files
        use a generate-time $error.
      - fixed
      - generate-time $error blocks
-   * - lme_pretrade_ref 250-254, lme_match 561-583
+   * - lme_pretrade_ref 250-254, lme_match 656-706
      - Outputs are assigned as registers directly, without an _r register.
-     - open
-     - lme_auction and lme_pretrade_ref are fixed (done_r, error_r and the
-       result registers, assigned to the ports). lme_match remains.
+     - fixed
+     - lme_auction, lme_pretrade_ref and lme_match hold their results in _r
+       registers (done_r and error_r, done_valid_r to fill_r in lme_match),
+       assigned to the ports.
 
 Single findings
 ===============
@@ -589,11 +595,8 @@ Single findings
      - The argument word_bits of bitmap_addr and circular_word is the width
        of a word index in the ladder, and reads against WORD_BITS of lme_pkg,
        the bit index inside a word.
-     - open
-     - Naming only, with no effect on logic. The helpers lie in the part of
-       lme_match_pkg that was being changed elsewhere at the time.
-       relative_summary, added beside them, names its argument
-       word_index_bits.
+     - fixed
+     - The argument is named word_index_bits in both, as in relative_summary.
    * - lme_match_prorata.sv
      - 38, 179
      - UNUSEDSIGNAL waivers without a reason.
