@@ -306,9 +306,10 @@ Patterns in several files
    * - lme_match_pkg 403, lme_match_issue 36
      - Functions named bitmap_addr build the same bitmap address in more than
        one place.
-     - open
-     - The copy in lme_match_exec is gone, and the local one of the issue stage
-       remains.
+     - fixed
+     - Only lme_match_pkg keeps one. The issue stage calls it with its widths,
+       and a SAT miter of the stage before and after (2 contexts, ladders of
+       512 and 8,192 ticks) proved them equal.
    * - lme_alloc_prorata_scan, lme_alloc_prorata_emit, lme_alloc_prorata
      - The entry kind is a logic [1:0] with KIND_OTHER, KIND_TOP and KIND_GROUP
        declared twice as localparams, and not an enum in lme_alloc_prorata_pkg.
@@ -342,10 +343,11 @@ Patterns in several files
        lme_match_walk 44-46, lme_match_head 26-28, lme_match_enter 42-44
      - One-letter signal names m, p, c and n stand for the message, payload,
        context and next context.
-     - open
+     - fixed
      - m and p of lme_pretrade are s0_message and payload_message, and m of
-       lme_pretrade_table is message. The c and n of the matching core files
-       remain, where the split copied them into the two new modules.
+       lme_pretrade_table is message. The four steps of the matching core name
+       c, n and m current, next_context and message (context is a keyword of
+       SystemVerilog).
    * - lme_regs 111-136, lme_top 85-103, lme_host 32-53, lme_pretrade 18
      - Register fields have bare widths such as [13:0], [31:0], [15:0] and
        [23:0], where the HOLD_W, RATE_LIMIT and TBL_INDEX widths could be named
@@ -381,11 +383,12 @@ Patterns in several files
        use a generate-time $error.
      - fixed
      - generate-time $error blocks
-   * - lme_pretrade_ref 250-254, lme_match 561-583
+   * - lme_pretrade_ref 250-254, lme_match 656-706
      - Outputs are assigned as registers directly, without an _r register.
-     - open
-     - lme_auction and lme_pretrade_ref are fixed (done_r, error_r and the
-       result registers, assigned to the ports). lme_match remains.
+     - fixed
+     - lme_auction, lme_pretrade_ref and lme_match hold their results in _r
+       registers (done_r and error_r, done_valid_r to fill_r in lme_match),
+       assigned to the ports.
 
 Single findings
 ===============
@@ -601,11 +604,8 @@ Single findings
      - The argument word_bits of bitmap_addr and circular_word is the width
        of a word index in the ladder, and reads against WORD_BITS of lme_pkg,
        the bit index inside a word.
-     - open
-     - Naming only, with no effect on logic. The helpers lie in the part of
-       lme_match_pkg that was being changed elsewhere at the time.
-       relative_summary, added beside them, names its argument
-       word_index_bits.
+     - fixed
+     - The argument is named word_index_bits in both, as in relative_summary.
    * - lme_match_prorata.sv
      - 38, 179
      - UNUSEDSIGNAL waivers without a reason.
