@@ -1,6 +1,6 @@
-===========================================
+============================================
 Pro-rata allocation unit (lme_alloc_prorata)
-===========================================
+============================================
 
 The pro-rata allocation unit divides an aggressor's quantity among the orders
 of one price level in the pro-rata build. The core sends it only a level that

@@ -1,56 +1,55 @@
-===========================
-Code review for release 1.0
-===========================
+===========
+Code review
+===========
 
 Every file of ``rtl/`` was read once for release 1.0, together with the unit
 documents that describe it. Most files were read in full. ``lme_match_walk``,
 ``lme_match_prorata``, ``lme_alloc_prorata_scan`` and ``lme_auction_walk`` were
 read for their first 140 to 220 lines and then searched for the patterns of
-the second table, and ``lme_alloc_prorata_emit``, ``lme_auction_fill`` and
-``lme_auction_read`` were only searched. The macro models in ``rtl/macros/``
-were not reviewed. For release 1.1, ``lme_match_exec``, ``lme_match_head`` and
-``lme_match_enter`` were read again in full, line by line, together with
-``lme_match``, ``lme_match_pkg`` and ``lme_match_hash``, and the findings of
-that reading are in the tables below. Logic lines are counted without comments, blank lines and
-the assertion block.
+the second table, ``lme_alloc_prorata_emit``, ``lme_auction_fill`` and
+``lme_auction_read`` were only searched, and the macro models were not read.
+Logic lines are counted without comments, blank lines and the assertion block.
 
-After the review, ``lme_match_walk``, ``lme_auction_walk``, ``lme_auction_fill``,
-``lme_auction_read``, ``lme_auction``, ``lme_price_time_fill`` (named
-``lme_alloc_fifo`` at the review) and the macro models were read in full, line
-by line. The read looked for deadlocks, races, overflow at the largest sizes
-(4,096 instruments, 256K orders, 64K levels, 8,192-tick ladders, 16 contexts),
-unreset control state, logic too deep for 320 MHz, dense code, dead code and
-comments. Its findings are in the tables of their file groups, the macro
-models with the shared blocks. The deepest chains found are at most two carry
-chains with their muxes: in a walk step from the order record read to the
-remaining quantities, the level quantity and the step's writes, in the
-fill-or-kill count from the sum to its compare, in a fill of the auction from
-the cursors' leaves to the order record written, and in the price search from
-the four-input add of 53 bits to the enables of its registers. All of them
-lie in ``lme_match``, whose synthesis at the equities sizes met the layout
-estimate with its latest path elsewhere (Implementation, Results). They were
-not synthesized again after the changes below, nor at the largest sizes.
-The macro models agree with the platform's models of the macros on what the
-wrappers use: one port, or one read and one write port, read data from the
-clock edge of the read, no write mask on the single-port macros, the register
-files' mask tied to all ones, and a register file's read before its write on
-the same edge. The register file models also drive unknown read data
-after a cycle without a read, as the platform's model does.
+For release 1.1 every file that this review had not read in full was read in
+full, line by line, for deadlocks, races, overflow at the largest sizes
+(4,096 instruments, 256K orders, 64K levels, 8,192-tick ladders, 16
+contexts), unreset control state, logic too deep for 320 MHz, dense code,
+dead code and comments:
 
-Later still, the RAM wrappers, the macro models and the issue stage of the
-matching core were read in full. Their findings are in the tables of their
-files, with the rows on lme_ram_1r1w, the register file models, the address
-copies of lme_match_issue, relative_summary and WORD_BITS.
+* ``lme_match_walk``, ``lme_auction_walk``, ``lme_auction_fill``,
+  ``lme_auction_read``, ``lme_auction``, ``lme_price_time_fill`` (named
+  ``lme_alloc_fifo`` at the review) and the macro models in ``rtl/macros/``,
+* ``lme_match_prorata``, ``lme_alloc_prorata_scan``,
+  ``lme_alloc_prorata_emit`` and ``lme_alloc_prorata``,
+* the execute stage as split after the review (``lme_match_exec``,
+  ``lme_match_head``, ``lme_match_enter``), with ``lme_match``,
+  ``lme_match_pkg`` and ``lme_match_hash``,
+* the rewritten mass-cancel walker ``lme_mcancel``,
+* the RAM wrappers (``lme_ram_sp``, ``lme_ram_pdp``, ``lme_ram_1r1w``,
+  ``lme_ostore``) and the issue stage ``lme_match_issue``,
+* the files added for release 1.1, ``lme_host``, ``lme_crc64_pkg`` and
+  ``lme_div_pkg``.
 
-The review was made on an older tree. Since then the execute stage of the
-matching core was split into ``lme_match_exec``, ``lme_match_head`` and
-``lme_match_enter``, the mass-cancel walker was rewritten and ``lme_skid`` was
-removed. The new and rewritten files were not reviewed again. Each finding
-below was looked up in the present tree, by searching for its text and reading
-the lines, and its state is given there. Line numbers are those of the present tree, and a finding
-whose lines are gone has none. Of the 98 findings of the review, 70 are fixed and 28 are
-open. Of two findings made later, while fixes were written, the one on
-lme_pretrade_ref.sv is fixed and the one on Interface stands open.
+In the walk, the auction files and the fill rule the deepest chains found are
+at most two carry chains with their muxes: in a walk step from the order
+record read to the remaining quantities, the level quantity and the step's
+writes, in the fill-or-kill count from the sum to its compare, in a fill of
+the auction from the cursors' leaves to the order record written, and in the
+price search from the four-input add of 53 bits to the enables of its
+registers. All of them lie in ``lme_match``, whose timing is given in the
+Implementation document. The macro models agree with the platform's models of
+the macros on what the wrappers use: one port, or one read and one write
+port, read data from the clock edge of the read, no write mask on the
+single-port macros, the register files' mask tied to all ones, and a register
+file's read before its write on the same edge. Both kinds of model drive
+unknown read data after a cycle without a read, as the platform's models do.
+
+The findings of these readings stand in the tables of their file groups,
+below the findings of the review, and the sections further down record what
+each reading found nothing wrong with. Line numbers are those of the present
+tree, and a finding whose lines are gone has none. The tables hold 145
+findings, the 98 of the review and those of the later readings. Of them 134
+are fixed and 11 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -545,7 +544,7 @@ Single findings
      - x_rpt_valid, x_md and the other execute outputs carry a one-letter
        prefix.
      - fixed
-     - renamed with the ex_ prefix of the other execute-stage signals
+     - renamed with the ``ex_`` prefix of the other execute-stage signals
    * - lme_match_pkg.sv
      - 124-178
      - The scan_t fields sw_valid, sw_rw and pf_rw and the ctx_t fields q, rem,
@@ -1029,7 +1028,7 @@ open.
        (``alloc_t`` names it).
 
 Pro-rata files read in full
-====================
+===========================
 .. list-table::
    :header-rows: 1
    :widths: 16 9 35 6 34

@@ -1140,8 +1140,9 @@ idle engine: at most 2.00 cycles an order                first cancel record to 
                                                          time is reported as
                                                          latency
 participant mass cancel of 5,000 orders over 64          the same for the walker,    ``make perf``
-instruments beside the throughput mix offered at one     and cycles per message      (top_mass_rate), ``make
-message every four cycles: walker at most 4.00 cycles    sequenced over the walk     test`` (top_mass_walk)
+instruments beside the throughput mix offered at one     and cycles per message      (top_mass_rate),
+message every four cycles: walker at most 4.00 cycles    sequenced over the walk     ``make test``
+                                                                                     (top_mass_walk)
 an order, other messages at most 8.00 cycles a message
 the same for INSTR_CANCEL beside traffic on other        the command's take to its   ``make test``
 instruments                                              last record, per order,     (top_mass_instr)

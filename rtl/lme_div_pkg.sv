@@ -1,7 +1,7 @@
 package lme_div_pkg;
 
-  // widest divisor of a radix-4 step; a narrower divisor is zero-extended, which leaves the
-  // compares and the low remainder bits unchanged
+  // widest divisor of a radix-4 step. A narrower divisor is zero-extended, which leaves the
+  // compares and the low remainder bits unchanged.
   localparam int DIV_STEP_MAX_W = 64;
   localparam int DIV_TRIAL_MAX_W = DIV_STEP_MAX_W + 2;
 
