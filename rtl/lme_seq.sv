@@ -35,6 +35,19 @@ module lme_seq
   localparam int QUEUE_OUT_DEPTH = 2;
   localparam int QUEUE_COUNT_W = $clog2(HOLD_DEPTH + QUEUE_IN_DEPTH + QUEUE_OUT_DEPTH + 1);
 
+  // the time input arrives late in the cycle, so the release compare is made in two halves side
+  // by side instead of one carry chain over all the bits
+  localparam int TIME_LOW_W = TIME_W / 2;
+
+  function automatic logic time_reached(logic [TIME_W-1:0] time_now, logic [DUE_W-1:0] due);
+    logic [DUE_W-TIME_LOW_W-1:0] now_high;
+    logic [DUE_W-TIME_LOW_W-1:0] due_high;
+    now_high = {1'b0, time_now[TIME_W-1:TIME_LOW_W]};
+    due_high = due[DUE_W-1:TIME_LOW_W];
+    return (now_high > due_high)
+        || ((now_high == due_high) && (time_now[TIME_LOW_W-1:0] >= due[TIME_LOW_W-1:0]));
+  endfunction
+
   // a held message with its release time, fixed when it enters its queue
   typedef struct packed {
     msg_t msg;
@@ -152,7 +165,7 @@ module lme_seq
         ripe_r[p] <= 1'b0;
         late_r[p] <= 1'b0;
       end else begin
-        ripe_r[p] <= head_valid[p] && ({1'b0, i_time} >= head[p].due);
+        ripe_r[p] <= head_valid[p] && time_reached(i_time, head[p].due);
         late_r[p] <= head_valid[p] && (({1'b0, head[p].msg.arrival} + DUE_W'(SEQ_D_NS)) > head[p].due);
       end
     end
