@@ -94,7 +94,9 @@ module lme_evgen
 
   always_comb begin
     table_wr_bank = '0;
-    if (!init_done) begin
+    if (!i_rst_n) begin
+      table_wr_bank = '0;
+    end else if (!init_done) begin
       table_wr_bank = 2'b11;
     end else if (home_write) begin
       table_wr_bank[i_home_wr_part[0]] = 1'b1;
@@ -108,7 +110,7 @@ module lme_evgen
           .DEPTH(BANK_DEPTH)
       ) u_home (
           .i_clk    (i_clk),
-          .i_rd_en  (i_core_en && in_valid[k]),
+          .i_rd_en  (i_rst_n && i_core_en && in_valid[k]),
           .i_rd_addr(in_part[k][PART_IDX_W-1:1]),
           .o_rd_data(table_rd_data[k][b]),
           .i_wr_en  (table_wr_bank[b]),

@@ -104,7 +104,7 @@ module lme_mdtx
       .DEPTH(WORDS)
   ) u_counter (
       .i_clk    (i_clk),
-      .i_rd_en  (i_core_en && i_valid),
+      .i_rd_en  (i_rst_n && i_core_en && i_valid),
       .i_rd_addr(in_word),
       .o_rd_data(counter_rd_data),
       .i_wr_en  (counter_wr_en),
@@ -149,7 +149,7 @@ module lme_mdtx
   end
 
   assign stage_push = i_core_en && stage_valid_r;
-  assign counter_wr_en = !init_done || stage_push;
+  assign counter_wr_en = i_rst_n && (!init_done || stage_push);
   assign counter_wr_address = init_done ? stage_word_r : init_address;
   assign counter_wr_data = init_done ? updated_word : '0;
 
