@@ -372,11 +372,11 @@ Patterns in several files
      - i_rst_n is used as logic in RAM enables. lme_match gives the reason at
        110, and the others give none.
      - fixed
-     - The reason does not hold for lme_mdtx and lme_evgen, whose tables are
-       lme_ram_1r1w instances without a write buffer and are cleared by the
-       sweep after reset, so the reset term is gone from their read and write
-       enables (also the reset branch of table_wr_bank in lme_evgen).
-       lme_match keeps its term and reason.
+     - lme_mdtx and lme_evgen give theirs: the sweep address is not yet reset
+       in the first cycle of reset and can lie past the end of the table, which
+       the wrapper's range assertion catches. A change that dropped the term
+       failed out_reset and out_randinit_evgen in Verilator from random
+       initial values, so the term stays.
    * - lme_evgen_queue 68-70, lme_evgen 202-208
      - Parameter checks are initial blocks with $fatal, where the other modules
        use a generate-time $error.

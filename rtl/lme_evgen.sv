@@ -92,6 +92,8 @@ module lme_evgen
   assign table_wr_address = init_done ? i_home_wr_part[PART_IDX_W-1:1] : init_address;
   assign table_wr_data = init_done ? i_home_wr_port : '0;
 
+  // no table access while reset is asserted, because the sweep address is not yet reset in the
+  // first cycle of reset and can lie past the end of the table
   always_comb begin
     table_wr_bank = '0;
     if (!i_rst_n) begin

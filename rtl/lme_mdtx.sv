@@ -149,6 +149,8 @@ module lme_mdtx
   end
 
   assign stage_push = i_core_en && stage_valid_r;
+  // no counter access while reset is asserted, because the sweep address is not yet reset in the
+  // first cycle of reset and can lie past the end of the table
   assign counter_wr_en = i_rst_n && (!init_done || stage_push);
   assign counter_wr_address = init_done ? stage_word_r : init_address;
   assign counter_wr_data = init_done ? updated_word : '0;
