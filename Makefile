@@ -163,16 +163,16 @@ pnr:
 
 # every step runs and leaves its own log, so that the summary names each unmet criterion
 # the flow's own make runs alone, because its steps write side files that a parallel make does not wait for
-# a shipped build runs as lme_top from its file list, and its netlist runs the smoke test of the testbench
+# a shipped build runs as lme_top from its file list, and its routed netlist runs the smoke test of the testbench
 # equivalence is proved in two steps, the synthesized netlist against the RTL, one kept unit at a time
 # with the units below it as black boxes, and the routed netlist against the synthesized one, register
 # by register, since the layout moves no register
 pnr_design = $(if $(filter $(1),$(BUILDS)),lme_top,$(1))
 pnr_files = $(if $(filter $(1),$(BUILDS)),$($(1)_FILES),$(2)/files.f)
 pnr_xcheck = $(if $(filter $(1),$(BUILDS)),\
-	$(GATE_SIM) +define+LME_GATE rtl/lme_pkg.sv -f dv/tb/tb_files.f $(2)/synth/lme_top.v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) \
+	$(GATE_SIM) +define+LME_GATE rtl/lme_pkg.sv -f dv/tb/tb_files.f $(2)/flow/results/asap7/lme_top/base/6_final.v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) \
 	  --top tb_lme_top --seed 1 $($(1)_PNR_PARAMS) +test=smoke,\
-	$(GATE_SIM) -I dv/gate $(2)/synth/$(1).v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) dv/gate/tb_gate_$(1).sv --top tb_gate_$(1))
+	$(GATE_SIM) -I dv/gate $(2)/flow/results/asap7/$(1)/base/6_final.v $(ASAP7_CELL_MODELS) $(MACRO_MODELS) dv/gate/tb_gate_$(1).sv --top tb_gate_$(1))
 
 pnr-%:
 	@d=$(BUILD)/pnr/$*; top=$(call pnr_design,$*); \

@@ -179,9 +179,9 @@ parallel (``PNR_JOBS``), each in ``build/pnr/<top>/``, through these steps:
    by unit (``equiv/synth/``, below) and the routed netlist ``6_final.v``
    against the synthesized one with every register paired with its own
    (``equiv/layout/``),
-#. a gate-level run of the synthesized netlist from unknown values, with the
-   kit's cell models and their timing left out, through reset, and for a
-   shipped build through the top-level smoke test (``xcheck.log``).
+#. a gate-level run of the routed netlist ``6_final.v`` from unknown values,
+   with the kit's cell models and their timing left out, through reset, and
+   for a shipped build through the top-level smoke test (``xcheck.log``).
 
 ``PNR_FLOW_GOAL=cts`` stops the flow after clock-tree synthesis, which
 measures the clock-tree figures of the port clock ahead of a layout. A whole
