@@ -1022,11 +1022,12 @@ engine
 one message every four cycles         top_throughput                    ``make perf``  3.002 cycles a message (3,001,797 cycles  present
                                                                                        for 1,000,000 messages), no model error,
                                                                                        met
-the same, futures build               top_throughput_futures            ``make perf``  3.011 cycles a message (3,011,032         present
+the same, futures build               top_throughput_futures            ``make perf``  3.010 cycles a message (3,009,539         present
                                                                                        cycles), no model error, met
-each fill beyond the first, in the    top_throughput,                   ``make perf``  not yet measured over one million         present
-throughput mix, at the resting        top_throughput_futures                           messages; printed and not judged (see
-orders' egress                                                                         below)
+each fill beyond the first, in the    top_throughput,                   ``make perf``  alone: 2.31 (equities, 4,077 fills) and   present
+throughput mix, at the resting        top_throughput_futures                           2.33 (futures, 2,988 fills) cycles a
+orders' egress                                                                         fill; all reports 5.61 and 11.14;
+                                                                                       printed and not judged (see below)
 each fill beyond the first at most    top_fill_sweep                    ``make test``  2.00 cycles a fill at the resting         present
 two cycles                                                                             orders' egress, 6.00 at the aggressor's
                                                                                        (1,000 fills), printed and not judged
@@ -1180,9 +1181,20 @@ equities  6.03   4.07 (largest 8.00)     2.29 (58 fills, largest 4.00)   2.35 (2
 futures   14.54  14.15 (largest 410.00)  2.38 (149 fills, largest 5.00)  2.33 (116 fills)
 ========  =====  ======================  ==============================  ================
 
-The million-message runs have not been made with this measurement. In the
-futures mix one aggressor's unqueued fills were up to 410 cycles a fill
-apart. That fits a level taken in part waiting for the allocation unit's
+The million-message runs (``make perf``, top_throughput and
+top_throughput_futures, on the tree before the last renames and the
+sequencer's split compare) gave, in cycles a fill:
+
+========  =====  =========================  ================================  ==================
+build     all    unqueued                   unqueued, alone                   alone, one price
+========  =====  =========================  ================================  ==================
+equities  5.61   3.37 (30,301 fills)        2.31 (4,077 fills, largest 6.00)  2.24 (2,077 fills)
+futures   11.14  10.25 (167,616 fills,      2.33 (2,988 fills, largest 6.00)  2.30 (2,391 fills)
+                 largest 415.00)
+========  =====  =========================  ================================  ==================
+
+In the futures mix one aggressor's unqueued fills were up to 415 cycles a
+fill apart. That fits a level taken in part waiting for the allocation unit's
 passes or for a free unit, but it was not traced.
 
 top_prorata_sweep measures the same spacing on one pro-rata level of 1,000
@@ -1530,12 +1542,12 @@ its count leaves out cancels whose order was already gone, which the core
 reports only with the done.
 
 top_random_million (``make perf``) runs to its end with the drain that waits
-for every open walk's closing ack: 1,000,048 journal records, 1,641,166
-reports, 1,190,273 market-data records and 7,880 walks with 356,699 walker
-cancels placed, no model or testbench error, in 58 minutes on one core with
-a peak of 1.04 GB. That run was made on the design before the split of the
-execute stage, the four-level walk queue and the timing changes, which its
-line has not been run on. Its log does not show whether the store filled.
+for every open walk's closing ack: 1,000,048 journal records, 1,641,009
+reports, 1,191,580 market-data records and 7,917 walks with 357,784 walker
+cancels placed, no model or testbench error, in 25 minutes on one core. That
+run was made on the tree with the completion stage, the address copies and
+the pro-rata changes, before the last renames and the sequencer's split
+compare, which change no cycle by reasoning and were not run on it. Its log does not show whether the store filled.
 top_mass_chain (``make perf``) and top_mass_chain_small (``make test``) fill
 the store and end with a scope-one walk that is silent for 130,588 and 1,807
 cycles after its take ack, the case on which the drain of 400 quiet cycles
