@@ -676,9 +676,10 @@ Single findings
        up to more than 2\ :sup:`32` - 1 gives a wrapped quantity, and the
        uncross a wrong price and volume (Auction unit, Limits).
      - open
-     - The exact quantity is not kept anywhere. It needs a wider quantity in
-       lvl_rec_t of lme_match_pkg and in the join of lme_match_enter, which
-       are outside these files.
+     - A level's quantity is limited to 2\ :sup:`32` - 1 lots by the level
+       record (Auction unit, Limits), and the limit is a listed known issue.
+       Lifting it needs a wider quantity in the level record, a change of the
+       book's RAMs that was not made.
    * - lme_auction_fill.sv, lme_auction_read.sv, lme_match_issue.sv
      - fill 136-142, read 192, issue 152-155
      - The summaries were turned to relative words by one WORDS-to-1
@@ -1060,8 +1061,9 @@ Pro-rata files read in full
      - open
      - It meets the layout estimate. In ``lme_match`` at the futures sizes
        (``make synth SYNTH_RUNS=lme_match_futures``) the latest path into the
-       pick register has 98 ps to spare. A register inside the search would
-       delay every request by a cycle.
+       pick register has 98 ps to spare, and the futures build at reduced
+       size meets setup at WC after routing (Implementation, Release 1.1). A
+       register inside the search would delay every request by a cycle.
    * - lme_alloc_prorata.sv
      - 184-187
      - The scan took a request in the cycle its last pass ended, while that
@@ -1112,8 +1114,10 @@ Pro-rata files read in full
      - open
      - It meets the layout estimate (``make synth
        SYNTH_RUNS=lme_alloc_prorata``), and with an ideal clock, before the
-       synthesis tool's repair, it is 228 ps short at the level queue. A
-       register inside the emitter would add a cycle to every entry.
+       synthesis tool's repair, it is 228 ps short at the level queue. The
+       futures build at reduced size meets setup at WC after routing
+       (Implementation, Release 1.1). A register inside the emitter would add
+       a cycle to every entry.
 
 Walker read in full
 ===================
@@ -1158,7 +1162,8 @@ with their reasons.
        bits a bank), so the address drives a flop read mux and not a macro.
        The chain unit with the walker met its clock alone at the equities
        sizes with the returned head's read as its worst path (known issues
-       of the README). This path was not timed on its own.
+       of the README). Both reduced builds, which hold it, meet setup at WC
+       after routing (Implementation, Release 1.1).
    * - lme_mcancel.sv
      - 328-330
      - The comment on o_rd_index said that a register alone chose the

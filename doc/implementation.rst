@@ -379,6 +379,85 @@ picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
 layouts of the units are of the present design.
 
+Release 1.1
+~~~~~~~~~~~
+
+Release 1.1 closed the timing in the RTL. The matching core completes the
+context fields that its next issue does not read (event index, acked and
+the walk's counters, and in the price-time build the remaining quantity and
+the walk queue's records) one cycle after the execute stage, and the
+execute stage works on a copy of its context taken at issue (the Matching
+core document). Every RAM wrapper drives each group of at most eight macros
+from its own copy of the final address select, and the issue stage makes
+one copy of its read address select per group (the Common blocks document).
+The pro-rata unit splits its share multiply over two stages and uses a
+carry-select divider stage. The sequencer compares the time input with a
+head's release time in two halves side by side. No cycle figure changed
+(ack latency 41 cycles, fills two cycles apart, the throughput, uncross and
+walk figures of the README).
+
+The layouts ran with the units kept in synthesis, the 20 ps hold
+uncertainty from clock-tree synthesis on and the pass criteria above. The
+first round (lme_match, equities and futures) ran on the tree with the
+completion stage, the address copies and the pro-rata changes, before the
+renames of the review, the sequencer's split compare and the last
+clean-ups. The second equities layout ran on the tree with the split
+compare, which differs from the final tree in the reset term of two table
+enables (lme_evgen and lme_mdtx, taken out and put back) and in names. The
+sign-off steps, the unit proofs and the X check of these runs were started by
+hand with the commands of the make steps, in parallel, and the X check ran
+on the routed netlist, as the Makefile now does.
+
+==================  =======  ========  =======  ========  =======  ===  ========  ==========================  =======
+top (make pnr)      cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence                 X check
+==================  =======  ========  =======  ========  =======  ===  ========  ==========================  =======
+``lme_match``       326,668  +365.90   +50.08   +1588.35  +11.29   0    0         @MEQ@                       pass
+equities, first     687,561  -5.01     +45.78   +1202.74  +6.21    0    0         50 of 51 units, the issue   pass
+                                                                                  unit no answer; routed
+                                                                                  equal to synthesized
+futures, first      762,657  +83.40    +39.85   +1237.71  +4.61    0    0         @FEQ@                       pass
+equities, second    690,597  +41.58    +22.72   +1205.62  +6.72    0    0         @E2EQ@                      pass
+``lme_seq``         32,049   +326.65   +52.27   +1398.00  +11.59   0    0         equivalent                  pass
+==================  =======  ========  =======  ========  =======  ===  ========  ==========================  =======
+
+Cells are those of synthesis with the units kept. The total negative slack
+of every passing corner is 0. The first equities layout missed setup at WC
+by 5.01 ps on the sequencer's release compare (``u_seq.ripe_r[1]``), from
+the time input's 625 ps budget through a 65-bit ripple compare of 2,390 ps;
+the second, with the compare split in two halves, meets it, its worst setup
+end now in the ingress lead check (``s1_ahead_limit_r``). ``lme_match``
+alone, which missed setup at WC by 356.11 ps in the last layout of release
+1.0, now meets it with 365.90 ps to spare, its worst end an output register
+of the reports. The flow inserted 24,019 and 6,307 hold buffers in the first
+equities layout (at clock-tree synthesis and global routing), against
+250,584 and 15,130 with the 50 ps hold uncertainty. The flows took 30, 31
+and 24 minutes (equities, futures, lme_match) on three or two cores with a
+peak of 8.5 to 9.2 GB.
+
+The unit proofs of the issue stage leave 14 bits of its plan output, the
+bucket addresses made by the level hash (a product by a constant modulo
+2\ :sup:`32`), undecided within 1,800 s in every netlist. An open-tool
+proof of the same unit by Yosys and ABC (a miter of the RTL and the unit's
+netlist with the cell functions of the Liberty files, decided by ``&cec``)
+gave no answer in 1,775 s on the equities and futures netlists, and found a
+planted fault in 0.2 s. The equivalence criterion is therefore not met by
+any of these tops.
+
+``make synth SYNTH_RUNS=lme_match_equities`` and ``lme_match_futures`` on
+the final RTL gave 245,670 cells (464 macros) with +66 ps by the layout
+estimate and -309 ps with an ideal clock, and 321,891 cells (324 macros)
+with +65 ps and -385 ps. Before the address copies the equities run was
+-1,589 ps with an ideal clock, 2,287 ps of it one gate driving 64 macro
+address pins. Full-size synthesis of the whole builds was not run again:
+a first attempt at the equities build ended when the disk filled, and the
+futures build needs 13 GB, which the layouts and CI left no room for.
+
+Earlier results
+~~~~~~~~~~~~~~~
+
+The results below were measured on the trees named in them, before release
+1.1.
+
 Synthesis
 ~~~~~~~~~
 
@@ -957,84 +1036,46 @@ netlist, run by hand with the command of the make step, passed.
 Known issues
 ~~~~~~~~~~~~
 
-* ``lme_match`` at full size meets the layout estimate at the equities sizes
-  (+84 ps) but misses with an ideal clock by 1,393 ps at
-  the equities sizes (``make synth SYNTH_RUNS=lme_match_equities``), against
-  1,552 ps before the issue plans, on the path from the execute context index
-  to the order store's read address, of which 2,306 ps is one gate driving 64
-  macro address pins with no buffers. The read address has to reach the
-  macros in the issue cycle, so only buffering by the layout, or a stage that
-  costs a cycle of every step, would shorten it. The issue path through the
-  walk's bucket hash has had two attempts here (the plans and the split
-  hash). Its best figure is -190 ps with an ideal clock in the reduced
-  equities build (the synthesis step of ``make pnr``), with the plans and
-  without the split hash, which is the final design.
-* ``lme_match`` at the futures sizes misses the layout estimate by 49 ps
-  (``make synth SYNTH_RUNS=lme_match_futures``), on a stage of the pro-rata
-  allocation's divider, after meeting it by 77 ps in a run that differed
-  only in the walk hash. One attempt at that stage was made (-48 ps). The
-  whole futures build, which holds that unit, meets the estimate at full
-  size (+75 ps, ``make synth SYNTH_RUNS=futures``).
-* ``lme_match`` at reduced size misses setup at WC by 356.11 ps after
-  routing (``make pnr``), on the execute stage's path from the order word to
-  the event index of the context registers. This was the second and last
-  attempt at this layout, and -356.11 ps is its best figure. The equivalence
-  of its flat synthesized netlist against the RTL gave no answer within
-  3,000 s (34,262 compare points undecided), while the routed netlist is
-  equivalent to the synthesized one. Every other layout criterion is met.
-  That layout was not run again with the kept units.
-* The unit-by-unit proof of the kept netlists of ``lme_match`` and both
-  builds at reduced size (the synthesis step of the equivalence of
-  ``make pnr``, run alone) leaves ``lme_match_issue`` without an answer
-  within its 1,800 s budget, with 14 bits of the bucket addresses of its
-  plan output undecided, while every other unit is equivalent. The equivalence criterion is not met
-  for those tops until that unit is proved. Keeping the bucket hash of the
-  issue stage in a module of its own would let synthesis keep it apart and
-  the product be proved alone; that is a change of the RTL.
-* The equities build at reduced size is routed with no DRC and meets setup
-  and hold at both corners (``make pnr``), but its flat synthesized netlist
-  was not proved against the RTL, so it does not pass. It was not laid out
-  again with its units kept.
-* The reduced builds now meet the synthesis tool's layout estimate on the
-  present tree, equities with 112 ps and futures with 11 ps to spare, where
-  they missed by 73 ps and 7 ps. The futures margin is small, on a path from
-  the order store into the pro-rata allocation. The equities layout above
-  started from a synthesis of the tree before those changes (-100 ps), and
-  the futures build was not laid out.
+* The equivalence criterion of ``make pnr`` is not met by ``lme_match`` or
+  either build. Every kept unit is proved equal to its RTL but the issue
+  stage, ``lme_match_issue``, whose proof leaves 14 bits of the bucket
+  addresses undecided within 1,800 s (and within 3,600 s on three threads),
+  and an open-tool proof of that unit gave no answer either (Release 1.1
+  above). Keeping the bucket hash of the issue stage in a module of its own
+  would let synthesis keep it apart, so that the issue stage is proved with
+  the hash as a box and the product alone. That is a change of the RTL and a
+  new layout, which were not made.
+* The layouts of release 1.1 ran on trees before the final one: the first
+  round before the renames of the review and the sequencer's split compare,
+  the second equities layout before the reset term of two table enables was
+  put back. The futures build was not laid out with the split compare. Its
+  first layout met setup at WC with 87.81 ps to spare on the same compare.
+* The whole builds were not synthesized again at full size in release 1.1
+  (Release 1.1 above), so the ideal-clock worst paths of the whole builds
+  after the address copies are not known. ``lme_match`` alone meets the
+  estimate at both builds' sizes with -309 ps and -385 ps with an ideal
+  clock, and neither build was laid out at full size.
 * In a two-corner layout run the port clock has one latency, so the flow
   times an early launch at the fast corner against a late capture at the
-  slow one. It pads outputs for hold and reads ports worse than sign-off does
-  (a range of 291 to 730 ps in ``lme_match``, 337 to 739 ps in the equities
-  build, at global routing).
+  slow one. It pads outputs for hold and reads ports worse than sign-off
+  does.
 * The figures of ``syn/lme_top.sdc`` for ``lme_match`` and ``lme_top`` are
-  those after clock-tree synthesis, with placement parasitics. With
-  global-route parasitics the latest arrival of ``lme_match`` grew from 580
-  to 730 ps at WC. Sign-off times the ports against the table, which lies
-  inside the range the flow repaired to, but not against the routed tree.
-* The hold slack at BC of the units is small (+2.84 ps in ``lme_seq``,
-  +2.07 ps in ``lme_match``)
-  against the 10 ps margin that the flow repairs to, because the flow's
-  estimated parasitics read faster than the extracted ones.
-* Both shipped builds meet the layout estimate at full size on the final
-  design (equities +133 ps, futures +75 ps, ``make synth``), and miss with an
-  ideal clock by 1,723 ps and 1,891 ps. Neither was laid out at full size, so
-  whether the layout's buffering closes that gap was not measured.
+  those after clock-tree synthesis, with placement parasitics. Sign-off
+  times the ports against the table, which lies inside the range the flow
+  repaired to, but not against the routed tree.
+* The hold slack at BC is small in the builds (+6.21 ps and +4.61 ps in the
+  first round, +6.72 ps in the second equities layout) against the 10 ps
+  margin that the flow repairs to, because the flow's estimated parasitics
+  read faster than the extracted ones.
 
 Not run
 -------
 
-* The futures build was not laid out at reduced size, and neither build at
-  full size, for time.
-* The equivalence of the equities layout's flat synthesized netlist against
-  its RTL was not run, because a proof of 637,256 cells with free registers
-  would not have ended in the time and memory left. Its layout step (routed
-  against synthesized) was run and passed. The kept-unit synthesis and unit
-  proofs were run on ``lme_match`` and both builds, and none of the large
-  tops was laid out from a kept-unit netlist.
-* No layout has yet run with the 20 ps hold uncertainty but those of
-  ``lme_regs`` and ``lme_freelist``.
-* The GDS merge of the equities layout was not run.
-* Units other than the five named in the layout tables were synthesized at
-  full size only.
+* The futures build with the sequencer's split compare, and a layout of the
+  final tree of either build.
+* Full-size synthesis of the whole builds in release 1.1, and any layout at
+  full size.
+* The GDS merge of the second equities layout, which ended when the disk
+  filled. The first round's merges ran.
 * No DRC or LVS beyond the router's own check was run, since the platform has
   no sign-off deck.

@@ -518,68 +518,66 @@ top-level points, top_reset_mid and the long random and measurement runs.
 top_reset_mid passes in Verilator and stays out for its 2,300 random
 messages. The top-level binary alone takes several minutes to compile.
 
-The final ``.ci/run`` measured 97.1% of lines (4,485 of 4,618) and 96.6% of
-branches (1,364 of 1,412), with every cover point bin hit and 114 checks
-passed. That run left out auction_small_ties, which is back in
-``dv/coverage_tests`` since (see Verilator), and the coverage run has not been
-repeated with it. Per file:
+The final ``.ci/run`` of release 1.1 measured 97.1% of lines (4,520 of
+4,653) and 96.4% of branches (1,378 of 1,430), with every cover point bin hit
+and 114 checks passed, auction_small_ties among them. Per file:
 
 ==============================  =======  ============  ========  ============
 module file                     lines    hit           branches  hit
 ==============================  =======  ============  ========  ============
-``lme_alloc_fifo.sv``           100.0%   2 of 2        100.0%    6 of 6
-``lme_alloc_prorata.sv``        100.0%   37 of 37      100.0%    18 of 18
-``lme_alloc_prorata_emit.sv``   98.9%    91 of 92      100.0%    36 of 36
-``lme_alloc_prorata_scan.sv``   97.5%    158 of 162    94.2%     49 of 52
-``lme_auction.sv``              98.5%    129 of 131    100.0%    42 of 42
-``lme_auction_fill.sv``         95.0%    247 of 260    86.1%     31 of 36
-``lme_auction_read.sv``         92.2%    236 of 256    87.9%     51 of 58
+``lme_alloc_prorata.sv``        100.0%   41 of 41      100.0%    16 of 16
+``lme_alloc_prorata_emit.sv``   99.0%    98 of 99      100.0%    34 of 34
+``lme_alloc_prorata_scan.sv``   97.7%    167 of 171    94.2%     49 of 52
+``lme_auction.sv``              100.0%   131 of 131    100.0%    42 of 42
+``lme_auction_fill.sv``         94.8%    237 of 250    86.1%     31 of 36
+``lme_auction_read.sv``         92.1%    233 of 253    87.1%     54 of 62
 ``lme_auction_walk.sv``         100.0%   132 of 132    96.4%     27 of 28
-``lme_clock_gate.sv``           100.0%   3 of 3        100.0%    2 of 2
 ``lme_core_ctl.sv``             100.0%   8 of 8        100.0%    4 of 4
-``lme_crc64.sv``                23.8%    5 of 21       100.0%    2 of 2
+``lme_crc64.sv``                45.5%    5 of 11       100.0%    2 of 2
 ``lme_dispatch.sv``             100.0%   167 of 167    100.0%    58 of 58
 ``lme_dispatch_instr.sv``       100.0%   17 of 17      100.0%    12 of 12
 ``lme_dispatch_ring.sv``        100.0%   33 of 33      100.0%    14 of 14
-``lme_div.sv``                  100.0%   54 of 54      100.0%    16 of 16
+``lme_div.sv``                  100.0%   53 of 53      100.0%    20 of 20
 ``lme_egress.sv``               100.0%   51 of 51      100.0%    12 of 12
 ``lme_evgen.sv``                100.0%   42 of 42      100.0%    16 of 16
 ``lme_evgen_queue.sv``          100.0%   20 of 20      100.0%    8 of 8
-``lme_fifo.sv``                 100.0%   43 of 43      100.0%    12 of 12
+``lme_fifo.sv``                 100.0%   49 of 49      100.0%    14 of 14
 ``lme_fifo_sram.sv``            100.0%   26 of 26      100.0%    10 of 10
-``lme_freelist.sv``             100.0%   109 of 109    100.0%    48 of 48
-``lme_hash.sv``                 100.0%   76 of 76      100.0%    42 of 42
-``lme_ingress.sv``              100.0%   265 of 265    99.1%     109 of 110
+``lme_freelist.sv``             100.0%   104 of 104    100.0%    46 of 46
+``lme_hash.sv``                 100.0%   78 of 78      100.0%    42 of 42
+``lme_host.sv``                 100.0%   15 of 15      100.0%    4 of 4
+``lme_ingress.sv``              100.0%   264 of 264    99.1%     109 of 110
 ``lme_ingress_slot.sv``         74.3%    26 of 35      100.0%    4 of 4
 ``lme_journal.sv``              100.0%   69 of 69      100.0%    16 of 16
-``lme_match.sv``                100.0%   109 of 109    100.0%    30 of 30
+``lme_match.sv``                100.0%   132 of 132    100.0%    40 of 40
 ``lme_match_enter.sv``          90.8%    119 of 131    100.0%    12 of 12
-``lme_match_exec.sv``           99.2%    238 of 240    100.0%    30 of 30
+``lme_match_exec.sv``           99.2%    237 of 239    100.0%    32 of 32
 ``lme_match_hash.sv``           100.0%   35 of 35      100.0%    8 of 8
 ``lme_match_head.sv``           97.9%    140 of 143    95.0%     19 of 20
-``lme_match_issue.sv``          100.0%   156 of 156    100.0%    44 of 44
-``lme_match_prorata.sv``        100.0%   133 of 133    100.0%    18 of 18
+``lme_match_issue.sv``          92.9%    157 of 169    95.7%     44 of 46
+``lme_match_prorata.sv``        100.0%   123 of 123    100.0%    18 of 18
 ``lme_match_top_order.sv``      100.0%   12 of 12      100.0%    10 of 10
-``lme_match_walk.sv``           100.0%   234 of 234    100.0%    74 of 74
-``lme_mcancel.sv``              100.0%   170 of 170    98.7%     77 of 78
+``lme_match_walk.sv``           100.0%   235 of 235    97.4%     76 of 78
+``lme_mcancel.sv``              100.0%   170 of 170    100.0%    72 of 72
 ``lme_mdtx.sv``                 100.0%   55 of 55      100.0%    20 of 20
 ``lme_ostore.sv``               100.0%   7 of 7        100.0%    6 of 6
-``lme_pchain.sv``               98.9%    91 of 92      98.0%     49 of 50
-``lme_pretrade.sv``             100.0%   201 of 201    98.5%     65 of 66
+``lme_pchain.sv``               98.9%    89 of 90      97.8%     45 of 46
+``lme_pretrade.sv``             100.0%   201 of 201    98.4%     63 of 64
 ``lme_pretrade_payload.sv``     100.0%   13 of 13      100.0%    6 of 6
-``lme_pretrade_ref.sv``         100.0%   68 of 68      100.0%    26 of 26
+``lme_pretrade_ref.sv``         100.0%   88 of 88      100.0%    30 of 30
 ``lme_pretrade_table.sv``       99.1%    114 of 115    95.0%     19 of 20
+``lme_price_time_fill.sv``      100.0%   2 of 2        100.0%    6 of 6
 ``lme_prio_enc.sv``             100.0%   5 of 5        100.0%    2 of 2
-``lme_ram_1r1w.sv``             100.0%   16 of 16      100.0%    12 of 12
-``lme_ram_pdp.sv``              100.0%   105 of 105    100.0%    38 of 38
+``lme_ram_1r1w.sv``             100.0%   20 of 20      100.0%    16 of 16
+``lme_ram_pdp.sv``              100.0%   93 of 93      100.0%    40 of 40
 ``lme_ram_sp.sv``               100.0%   19 of 19      100.0%    14 of 14
-``lme_regs.sv``                 79.5%    178 of 224    75.0%     63 of 84
+``lme_regs.sv``                 79.6%    179 of 225    75.0%     63 of 84
 ``lme_replay.sv``               100.0%   83 of 83      100.0%    28 of 28
 ``lme_rr_arb.sv``               100.0%   14 of 14      100.0%    10 of 10
-``lme_seq.sv``                  98.3%    58 of 59      95.0%     19 of 20
+``lme_seq.sv``                  98.5%    65 of 66      95.0%     19 of 20
 ``lme_seq_merge.sv``            94.9%    37 of 39      83.3%     10 of 12
 ``lme_sweep.sv``                100.0%   8 of 8        100.0%    4 of 4
-``lme_top.sv``                  100.0%   21 of 21      75.0%     6 of 8
+``lme_top.sv``                  100.0%   2 of 2        50.0%     2 of 4
 ==============================  =======  ============  ========  ============
 
 What that run did not reach:
@@ -1461,20 +1459,24 @@ tasks is unsupported), so this is left to the testbench. Sharing one build
 between top_store_full and the other top-level tests would put them all at
 1,024 orders, and the run keeps the equities build instead.
 
-The final ``.ci/run``, on a clean clone with an empty home folder and 8
-cores, passed 585 checks with none failed in 31.5 minutes and used 144.1
-minutes of processor time (8,081.8 s user and 562.7 s system, from the
-system's ``time -v``), so a two-core machine needs about 72 minutes. Its
-steps:
+The final ``.ci/run`` of release 1.1, on a clean clone with an empty home
+folder, ran with ``JOBS=4 HEAVY_JOBS=2`` on 8 cores beside the layouts. It
+passed 591 checks with none failed in 26.0 minutes and used 85.2 minutes of
+processor time (78.4 min user and 6.7 min system, from the shell's
+``time``), so a two-core machine needs about 43 minutes. The processor time
+of each step was not recorded in that run. Its steps:
 
-==================================  ===========  =====================================================
-step                                CPU          checks
-==================================  ===========  =====================================================
-test                                73.8 min     334 passed, 0 failed, 4 known issues run
-coverage                            46.2 min     114 passed, 0 failed (27.9 min top-level, 18.3 unit)
-lint, elab, mutants, formal         24.1 min     30, 30, 73 and 4 passed, 0 failed
-whole ``.ci/run``                   144.1 min    585 passed, 0 failed
-==================================  ===========  =====================================================
+==================================  =====================================================
+step                                checks
+==================================  =====================================================
+lint                                30 passed, 0 failed
+test                                340 passed, 0 failed, 1 known issue run
+elab                                30 passed, 0 failed
+mutants                             73 passed, 0 failed (69 killed, 4 proved, 2 waived)
+coverage                            114 passed, 0 failed
+formal                              4 passed, 0 failed
+whole ``.ci/run``                   591 passed, 0 failed
+==================================  =====================================================
 
 ``make perf`` runs the lists of ``dv/perf.d``, which CI leaves out for their
 length:

@@ -114,7 +114,7 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run; met | `make perf` (top_throughput, top_throughput_futures) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run, on the tree before the last renames and the sequencer's split compare; met | `make perf` (top_throughput, top_throughput_futures) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 40 orders (match_prorata_mixed_deep) and of 200 (top_prorata_mixed) taken whole into a level taken in part; met. Sweeps across levels of 8 orders taken whole into a level taken in part: 2.07 (every share zero) and 2.97 (every order a share) (match_prorata_mixed); missed | `make test` |
 | the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.33 (2,988 fills); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 11.14 | `make perf` (top_throughput, top_throughput_futures) |
@@ -123,10 +123,10 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order from the walk's first cancel to its last | participant mass cancel and disconnect walk of four participants: 2.000 cycles an order (9,998 cycles from the first level record to the 5,000th) in both builds; met. The 10,011 cycles between the request's ack and its closing ack are reported as latency | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
-| 90% of lines and branches | 97.1% of lines (4,485 of 4,618) and 96.6% of branches (1,364 of 1,412); every cover point bin of the test plan reached; met | `make coverage` |
-| 320 MHz on ASAP7, full size | equities: 1,184,814 cells, 303,967 registers, 1,199 macros, area 2,519,404 um2, +133 ps by the synthesis tool's layout estimate, -1,723 ps with an ideal clock; futures: 1,980,021 cells, 523,950 registers, 1,325 macros, area 2,099,819 um2, +75 ps by the estimate, -1,891 ps with an ideal clock; neither laid out at full size; not shown | `make synth` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | `lme_seq`, `lme_journal`, `lme_regs` and `lme_freelist` passed on the design before this release's clean-ups of those units, which were not laid out again. On the design before the timing changes and the final merges, the equities build (964,647 cells after layout) is routed with no DRC and no unrouted net and meets setup and hold at both corners (WC setup +89.83 ps, hold +47.27 ps; BC setup +1,243.53 ps, hold +2.01 ps), and its routed netlist is equivalent to its synthesized one, but the synthesized netlist was not proved against the RTL. `lme_match` is routed with no DRC and meets hold at both corners but misses setup at WC by 356.11 ps, and the proof of its synthesized netlist against the RTL gave no answer. The futures build was not laid out. Missed | `make pnr` |
-| top-level test of the netlist | the synthesized netlists of both reduced builds (with the timing changes, before the final merges) ran top_smoke from unknown values and passed, with every control output known after reset, and so did the routed netlist of the reduced equities build (before the timing changes) | the X check step of `make pnr` |
+| 90% of lines and branches | 97.1% of lines (4,520 of 4,653) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
+| 320 MHz on ASAP7, full size | `lme_match` alone: equities sizes 245,670 cells, 464 macros, +66 ps by the synthesis tool's layout estimate, -309 ps with an ideal clock; futures sizes 321,891 cells, 324 macros, +65 ps and -385 ps. The whole builds were not synthesized again at full size (the last figures, of release 1.0: equities +133 ps and -1,723 ps, futures +75 ps and -1,891 ps); not shown | `make synth SYNTH_RUNS=lme_match_equities`, `lme_match_futures` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | every layout routed with no DRC and no unrouted net. `lme_match`: WC setup +365.90 ps, hold +50.08 ps, BC setup +1,588.35 ps, hold +11.29 ps. Futures build: WC +83.40 / +39.85 ps, BC +1,237.71 / +4.61 ps. Equities build, first layout: WC setup -5.01 ps on the sequencer's release compare; second layout with that compare split: WC setup +41.58 ps, hold +22.72 ps, BC setup +1,205.62 ps, hold +6.72 ps. Equivalence: every kept unit of the three tops proved equal to its RTL but the issue stage `lme_match_issue` (no answer), and each routed netlist equal to its synthesized one; not met. All three ran on the tree before the last renames and clean-ups (the Implementation document) | `make pnr` |
+| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (equities, first and second layout, and futures) | the X check step of `make pnr` |
 
 ## Running
 
@@ -149,13 +149,15 @@ make pnr       # reduced-size layout of the units and both builds, with equivale
 
 CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
 cores, it is kept under about 200 minutes of processor time. The final
-`.ci/run` passed 585 checks with none failed and used 144.1 minutes of
-processor time (31.5 minutes on 8 cores). These checks are left out of it
-and run by hand:
+`.ci/run` of release 1.1 passed 591 checks with none failed and used 85.2
+minutes of processor time (26.0 minutes on 8 cores, beside the layouts).
+These checks are left out of it and run by hand:
 
 * `make perf`, the lists of `dv/perf.d`:
   * the one-million-message throughput runs (top_throughput,
-    top_throughput_futures) and random run (top_random_million)
+    top_throughput_futures) and random run (top_random_million, last run to
+    its end with 1,000,048 journal records, 1,641,009 reports, 7,917 walks
+    and no error, in 25 minutes, on the tree before the last renames)
   * the mass-cancel rate run counted inside the engine (top_mass_rate)
   * the 20,000-message random runs with mass cancels (top_random_long_s1 to
     _s3)
@@ -171,7 +173,7 @@ and run by hand:
     a reset in mid-replay (top_replay_walks_fut, top_replay_fut_buckets,
     top_replay_fut_auction, top_replay_reset_fut)
   * the futures disconnect walk on an idle engine
-    (top_disconnect_alone_futures, a known issue)
+    (top_disconnect_alone_futures)
   * the 100,000-message random run that measures the testbench's peak
     memory (top_random_100k), and the scope-one mass cancel over a chain of
     65,299 orders with the store full (top_mass_chain)
@@ -193,15 +195,15 @@ The two design reviews of the architecture are tabled in
 [doc/design_review.rst](doc/design_review.rst), with the fix of each finding
 and the tests that cover it. Every fix of both tables is in the RTL and the
 specification, and every covering test named there passes, in `make test`
-or `make perf`. Two rows keep a figure that is missed, each after its second
-attempt: the first review's row 5 (a pro-rata sweep of small levels taken
-whole into a level taken in part, match_prorata_mixed) and its row 10 with
-the second review's row 6 (a mass cancel alone on the engine, top_mass_alone
-and top_disconnect_alone). Both are in the known issues below.
+or `make perf`. One row keeps a figure that is missed after its second
+attempt, the first review's row 5 (a pro-rata sweep of small levels taken
+whole into a level taken in part, match_prorata_mixed), in the known issues
+below.
 
-The code of this release was read once more, file by file, as for a
-tape-out review. The findings, what was changed and what is still open are
-in [doc/code_review.rst](doc/code_review.rst).
+The code of release 1.0 was read file by file as for a tape-out review, and
+for release 1.1 every file that the review had not read in full was read in
+full, line by line. The findings, what was changed and the 11 kept open with
+their reasons are in [doc/code_review.rst](doc/code_review.rst).
 
 ## Known issues
 
@@ -238,6 +240,11 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   replay only.
 * The auction walk serves one instrument at a time, so uncrosses that start
   together run one after another. No test times several together.
+* The auction reader hands the price search the 32-bit quantity of a level
+  record, so a level whose orders add up to more than 2^32 - 1 lots gives a
+  wrapped quantity, and its uncross a wrong price and volume (Auction unit,
+  Limits). The exact total is not kept: it needs a wider quantity in the
+  level record. No test reaches it.
 * `make test-verilator`, the directed top-level tests of both builds in
   Verilator outside CI, was not run on this tree. Only top_smoke was run
   there (passed), because the machine was taken by the layouts. The last
@@ -249,10 +256,11 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   and so does the futures build (WC setup +83.40 ps). The equities build
   missed setup at WC by 5.01 ps on the sequencer's release compare, from the
   time input through a 65-bit carry chain to `u_seq.ripe_r`. The compare is
-  now made in two halves side by side; `lme_seq` laid out alone with it
+  now made in two halves side by side. `lme_seq` laid out alone with it
   meets every criterion with +326.65 ps at WC, and the equities build laid
-  out again with it @EQ2@. Every layout is routed with no DRC and no
-  unrouted net.
+  out again with it meets setup and hold at both corners (WC setup
+  +41.58 ps). Every layout is routed with no DRC and no unrouted net. The
+  futures build was not laid out again with the split compare.
 * Equivalence (`make pnr`). Synthesis keeps the units, and every unit of
   `lme_match` and of both builds is proved equal to its RTL except the issue
   stage, `lme_match_issue`, whose proof leaves 14 bits of the bucket
@@ -266,13 +274,18 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
 * Full-size synthesis (`make synth`). `lme_match` alone meets the layout
   estimate at both builds' sizes (+66 ps and +65 ps) with its worst
   ideal-clock paths at -309 ps and -385 ps, where the order store's read
-  address was -1,589 ps before its address copies. @FULL@
+  address was -1,589 ps before its address copies. The whole builds were
+  not synthesized again at full size: a first attempt at the equities build
+  ended when the disk filled, and the futures build needs 13 GB, which the
+  layouts and CI left no room for. Their last figures, of release 1.0, met
+  the estimate and missed with an ideal clock by 1,723 ps and 1,891 ps, and
+  neither build was laid out at full size.
 * The participant-chain unit meets the layout estimate by only 7 ps alone at
   the equities sizes since the walker reads a returned head in the cycle it
   arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
   by a make target).
 * The mutant table (deliberate test bugs, `make mutants`) holds 75 rows. In
-  the final `.ci/run` 69 were killed, 4 are proved equivalent (M013, M020,
+  the final `.ci/run` of release 1.1 69 were killed, 4 are proved equivalent (M013, M020,
   M038, M064) and 2 are waived with their reasons in the Mutants document:
   M007 (the sequencer's rank offset, which keeps the order of every rank for
   up to 16 gateways) and M018 (the transmitter's half select, a permutation
