@@ -411,20 +411,28 @@ on the routed netlist, as the Makefile now does.
 ==================  =======  ========  =======  ========  =======  ===  ========  ==========================  =======
 top (make pnr)      cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence                 X check
 ==================  =======  ========  =======  ========  =======  ===  ========  ==========================  =======
-``lme_match``       326,668  +365.90   +50.08   +1588.35  +11.29   0    0         @MEQ@                       pass
+``lme_match``       326,668  +365.90   +50.08   +1588.35  +11.29   0    0         23 of 24 units, the issue   pass
+                                                                                  unit no answer; routed
+                                                                                  equal to synthesized
 equities, first     687,561  -5.01     +45.78   +1202.74  +6.21    0    0         50 of 51 units, the issue   pass
                                                                                   unit no answer; routed
                                                                                   equal to synthesized
-futures, first      762,657  +83.40    +39.85   +1237.71  +4.61    0    0         @FEQ@                       pass
-equities, second    690,597  +41.58    +22.72   +1205.62  +6.72    0    0         @E2EQ@                      pass
+futures, first      762,657  +83.40    +39.85   +1237.71  +4.61    0    0         47 units proved, the issue  pass
+                                                                                  unit and one allocation
+                                                                                  unit no answer, the rest
+                                                                                  unfinished; routed equal
+                                                                                  to synthesized
+equities, second    690,597  +41.58    +22.72   +1205.62  +6.72    0    0         50 of 51 units, the issue   pass
+                                                                                  unit no answer; routed
+                                                                                  equal to synthesized
 ``lme_seq``         32,049   +326.65   +52.27   +1398.00  +11.59   0    0         equivalent                  pass
 ==================  =======  ========  =======  ========  =======  ===  ========  ==========================  =======
 
 Cells are those of synthesis with the units kept. The total negative slack
 of every passing corner is 0. The first equities layout missed setup at WC
 by 5.01 ps on the sequencer's release compare (``u_seq.ripe_r[1]``), from
-the time input's 625 ps budget through a 65-bit ripple compare of 2,390 ps;
-the second, with the compare split in two halves, meets it, its worst setup
+the time input's 625 ps budget through a 65-bit ripple compare of 2,390 ps.
+The second, with the compare split in two halves, meets it, its worst setup
 end now in the ingress lead check (``s1_ahead_limit_r``). ``lme_match``
 alone, which missed setup at WC by 356.11 ps in the last layout of release
 1.0, now meets it with 365.90 ps to spare, its worst end an output register
@@ -440,8 +448,12 @@ bucket addresses made by the level hash (a product by a constant modulo
 proof of the same unit by Yosys and ABC (a miter of the RTL and the unit's
 netlist with the cell functions of the Liberty files, decided by ``&cec``)
 gave no answer in 1,775 s on the equities and futures netlists, and found a
-planted fault in 0.2 s. The equivalence criterion is therefore not met by
-any of these tops.
+planted fault in 0.2 s. In the futures build the proof of one of the two
+pro-rata allocation units, whose share multiply is now two half products,
+also gave no answer within 1,800 s, where the unit was proved before that
+change, and the proofs of the other allocation unit and a few more units had
+not ended when these figures were written. The equivalence criterion is
+therefore not met by any of these tops.
 
 ``make synth SYNTH_RUNS=lme_match_equities`` and ``lme_match_futures`` on
 the final RTL gave 245,670 cells (464 macros) with +66 ps by the layout

@@ -125,7 +125,7 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 97.1% of lines (4,520 of 4,653) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
 | 320 MHz on ASAP7, full size | `lme_match` alone: equities sizes 245,670 cells, 464 macros, +66 ps by the synthesis tool's layout estimate, -309 ps with an ideal clock; futures sizes 321,891 cells, 324 macros, +65 ps and -385 ps. The whole builds were not synthesized again at full size (the last figures, of release 1.0: equities +133 ps and -1,723 ps, futures +75 ps and -1,891 ps); not shown | `make synth SYNTH_RUNS=lme_match_equities`, `lme_match_futures` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | every layout routed with no DRC and no unrouted net. `lme_match`: WC setup +365.90 ps, hold +50.08 ps, BC setup +1,588.35 ps, hold +11.29 ps. Futures build: WC +83.40 / +39.85 ps, BC +1,237.71 / +4.61 ps. Equities build, first layout: WC setup -5.01 ps on the sequencer's release compare; second layout with that compare split: WC setup +41.58 ps, hold +22.72 ps, BC setup +1,205.62 ps, hold +6.72 ps. Equivalence: every kept unit of the three tops proved equal to its RTL but the issue stage `lme_match_issue` (no answer), and each routed netlist equal to its synthesized one; not met. All three ran on the tree before the last renames and clean-ups (the Implementation document) | `make pnr` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | every layout routed with no DRC and no unrouted net. `lme_match`: WC setup +365.90 ps, hold +50.08 ps, BC setup +1,588.35 ps, hold +11.29 ps. Futures build: WC +83.40 / +39.85 ps, BC +1,237.71 / +4.61 ps. Equities build, first layout: WC setup -5.01 ps on the sequencer's release compare; second layout with that compare split: WC setup +41.58 ps, hold +22.72 ps, BC setup +1,205.62 ps, hold +6.72 ps. Equivalence: every kept unit of `lme_match` and of the equities build proved equal to its RTL but the issue stage `lme_match_issue` (no answer), in the futures build also one of the two pro-rata allocation units, and each routed netlist equal to its synthesized one; not met. The first round ran on the tree before the last renames and the split compare, the second equities layout before the last clean-ups (the Implementation document, Release 1.1) | `make pnr` |
 | top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (equities, first and second layout, and futures) | the X check step of `make pnr` |
 
 ## Running
@@ -267,7 +267,9 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   addresses undecided (the level hash, a product by a constant) within
   1,800 s and again within 3,600 s. An open-tool proof of the same unit
   (Yosys and ABC's `&cec`) gave no answer in 1,775 s either. The
-  equivalence criterion is therefore not met for these three tops. The
+  equivalence criterion is therefore not met for these three tops. In the
+  futures build one of the two pro-rata allocation units, whose share
+  multiply is now two half products, gave no answer either. The
   routed netlists are proved equal to the synthesized ones. Keeping the
   bucket hash in a module of its own, so that synthesis keeps it apart and
   its product is proved alone, is a change of the RTL that was not made.
