@@ -27,9 +27,8 @@ register header. Each unit is described in `doc/`, the test plan is
 [doc/verification.rst](doc/verification.rst), the build flow
 [doc/flow.rst](doc/flow.rst), synthesis and layout
 [doc/implementation.rst](doc/implementation.rst), and the design review table
-[doc/design_review.rst](doc/design_review.rst). The code review of release
-1.0, with the state of each finding, is
-[doc/code_review.rst](doc/code_review.rst). The tools behind each step and
+[doc/design_review.rst](doc/design_review.rst). The code review, with the
+state of each finding, is [doc/code_review.rst](doc/code_review.rst). The tools behind each step and
 their versions are in [tools/README.rst](tools/README.rst).
 
 ## Builds
