@@ -11,6 +11,7 @@ rtl/lme_alloc_prorata.sv
 rtl/lme_match_top_order.sv
 rtl/lme_match_prorata.sv
 rtl/lme_ostore.sv
+rtl/lme_match_bucket_hash.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv
 rtl/lme_match_head.sv

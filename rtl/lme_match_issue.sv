@@ -54,12 +54,6 @@ module lme_match_issue
   localparam int PORT_BMP = PORT_BKT + BUCKET_RAMS;
   localparam int PORTS = PORT_BMP + 2;
 
-  function automatic bidx_t bucket_of(key_t k, logic [31:0] mul);
-    logic [31:0] hash;
-    hash = level_hash(k, mul);
-    return bidx_t'(hash >> (32 - BUCKET_W));
-  endfunction
-
   // width and copy count of a read address port
   typedef struct packed {
     int width;
@@ -127,6 +121,9 @@ module lme_match_issue
     logic [LADDER_W-1:0] limit;
     logic [LADDER_W-1:0] cidx;
     key_t key;
+    // the key whose buckets the step reads, and their addresses from the hash unit
+    key_t hash_key;
+    bidx_t [BUCKET_RAMS-1:0] hashed;
 
     plan_t plan;
 
@@ -229,6 +226,25 @@ module lme_match_issue
     assign cidx = position + {base_word, WORD_BITS'(0)};
     assign key  = {ctx.msg.instrument, opposite, pos_t'(cidx)};
 
+    // the head step looks up the new order's own level, the walk the next crossing level, and the
+    // insert step the level that the order joins
+    always_comb begin
+      if (ctx.step == STEP_HEAD) begin
+        hash_key = {ctx.msg.instrument, ctx.msg.side, ctx.msg.cidx};
+      end else if (ctx.step == STEP_WALK) begin
+        hash_key = key;
+      end else begin
+        hash_key = {ctx.msg.instrument, ctx.side, ctx.cidx};
+      end
+    end
+
+    lme_match_bucket_hash #(
+        .BUCKET_W(BUCKET_W)
+    ) u_bucket_hash (
+        .i_key   (hash_key),
+        .o_bucket(hashed)
+    );
+
     always_comb begin
       plan = '0;
       plan.scan = ctx.scan;
@@ -246,9 +262,8 @@ module lme_match_issue
             // level lookup at the order's own price, so that an order that does not cross
             // rests without a walk
             plan.bkt_rd = 1'b1;
-            plan.key = {ctx.msg.instrument, ctx.msg.side, ctx.msg.cidx};
-            plan.bkt_addr[0] = bucket_of(plan.key, HASH_MUL_0);
-            plan.bkt_addr[1] = bucket_of(plan.key, HASH_MUL_1);
+            plan.key = hash_key;
+            plan.bkt_addr = hashed;
           end
           // both sides' words at the new price, for the crossing test of a new order or replace
           if (ctx.msg.kind == KIND_GATEWAY
@@ -288,9 +303,8 @@ module lme_match_issue
             plan.found_rel = pos_t'(position);
             plan.found_word = scan.current_bits;
             plan.bkt_rd = 1'b1;
-            plan.key = key;
-            plan.bkt_addr[0] = bucket_of(key, HASH_MUL_0);
-            plan.bkt_addr[1] = bucket_of(key, HASH_MUL_1);
+            plan.key = hash_key;
+            plan.bkt_addr = hashed;
           end
 
           // prefetch of the next occupied word, or the end of the scan
@@ -310,9 +324,8 @@ module lme_match_issue
 
         STEP_INSERT: begin
           plan.bkt_rd = 1'b1;
-          plan.key = {ctx.msg.instrument, ctx.side, ctx.cidx};
-          plan.bkt_addr[0] = bucket_of(plan.key, HASH_MUL_0);
-          plan.bkt_addr[1] = bucket_of(plan.key, HASH_MUL_1);
+          plan.key = hash_key;
+          plan.bkt_addr = hashed;
           plan.bmp_rd[ctx.side] = 1'b1;
           plan.bmp_addr[ctx.side] =
               bitmap_addr(ctx.msg.instrument, ctx.side, widx_t'(ctx.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
