@@ -138,10 +138,10 @@ top                 kept units
 ==================  ===================================================
 ``lme_freelist``    ``lme_ram_1r1w``, so that a small top runs the
                     hierarchical path of the flow
-``lme_match``       ``lme_match_issue``, ``lme_match_exec``,
-                    ``lme_match_hash``, ``lme_auction_walk``,
-                    ``lme_auction``, ``lme_price_time_fill``, ``lme_ostore``,
-                    ``lme_ram_pdp``
+``lme_match``       ``lme_match_issue``, ``lme_match_bucket_hash``,
+                    ``lme_match_exec``, ``lme_match_hash``,
+                    ``lme_auction_walk``, ``lme_auction``,
+                    ``lme_price_time_fill``, ``lme_ostore``, ``lme_ram_pdp``
 ``equities``        every unit of the block diagram (``lme_regs``,
                     ``lme_ingress``, ``lme_seq``, ``lme_replay``,
                     ``lme_freelist``, ``lme_pretrade``, ``lme_core_ctl``,
@@ -149,15 +149,22 @@ top                 kept units
                     ``lme_hash``, ``lme_pchain``, ``lme_mcancel``,
                     ``lme_evgen``, ``lme_egress``, ``lme_mdtx``) and
                     those of ``lme_match``
-``futures``         as ``equities``, and ``lme_match_prorata`` and
-                    ``lme_alloc_prorata``
+``futures``         as ``equities``, and ``lme_match_prorata``,
+                    ``lme_alloc_prorata``, ``lme_alloc_prorata_scan`` and
+                    ``lme_div``
 ==================  ===================================================
 
 The RAM wrapper ``lme_ram_pdp`` is kept wherever it appears, because at the
 reduced sizes many of its arrays are built from flops and make most of the
 registers of ``lme_match``. A unit that the design does not contain stops
 synthesis, so the pro-rata units are named in the futures build alone. The
-other unit tops are synthesized flat. With kept units, synthesis also keeps
+bucket hash of the issue stage, the pro-rata scan and the dividers are kept
+so that each product and each divider stage is proved alone between the
+ports of its unit. Without them the proofs of the issue stage and of one
+allocation unit gave no answer (Release 1.1 below). With them, the issue
+stage and the allocation unit, each synthesized alone at the reduced sizes
+with its new units kept, were proved in under 10 s a unit. The other unit
+tops are synthesized flat. With kept units, synthesis also keeps
 a macro that nothing reads, as the reference of its unit does, and leaves
 out the rewrites that are hardest to prove, because the unit proofs run
 without the hints that a flat proof takes from the synthesis stages.

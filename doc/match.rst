@@ -25,6 +25,7 @@ module                    contents
 ``lme_match``             contexts, arbiter, step pipeline registers, completion of the
                           late context fields, book RAMs, init sweep, output registers
 ``lme_match_issue``       issue stage: the reads of the next step of one context
+``lme_match_bucket_hash`` the two bucket addresses of a level key, one per context
 ``lme_match_exec``        execute stage: the writes, outputs and next state of a step,
                           with the remove, in-place replace and finish steps
 ``lme_match_head``        execute stage of a head step: the crossing test and the
@@ -225,7 +226,10 @@ In the issue stage the arbiter picks a ready context, and ``lme_match_issue``
 computes that step's reads from the context state alone. It works out the
 next step's reads of every context at once, each from that context's own
 registers, and the grant selects one plan, so that the bucket hash and the
-bitmap scan run beside the arbiter rather than after it. The reads go to the
+bitmap scan run beside the arbiter rather than after it. Each context selects
+the key its step looks up (the new order's own level at the head step, the
+next crossing level in a walk, the level an order joins at the insert step)
+and hashes it in its own ``lme_match_bucket_hash``. The reads go to the
 RAMs in the same cycle, and the read plan is registered. In the next enabled
 cycle, the execute stage (``lme_match_exec``) takes the read data, writes the
 RAMs, drives the outputs and the context's next state. It takes the head step
@@ -541,8 +545,8 @@ Limits
 The execute stage is one combinational path from the RAM read data, through
 the allocation and the queue update, to the RAM write data, the output
 registers, the completion register and the context fields that the issue
-reads. The issue stage holds the two hash multiplies and the summary
-rotation.
+reads. The issue stage holds the two hash multiplies of each context (in
+its bucket hash units) and the summary rotation.
 
 With the completion stage and the execute copy, the synthesis step of ``make
 pnr PNR_TOPS=lme_match`` (reduced sizes) estimates the clock missed by 256 ps
