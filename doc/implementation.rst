@@ -229,7 +229,7 @@ variable                   value
 ``GDS_ALLOW_EMPTY``        ``fake.*``
 ``CORE_UTILIZATION``       40
 ``PLACE_DENSITY``          0.60
-``HOLD_SLACK_MARGIN``      10
+``HOLD_SLACK_MARGIN``      20
 ``POST_CTS_TCL``           ``syn/cts_latency.tcl``, the insertion delay
 ``PRE_CTS_TCL``            ``syn/cts_constraints.tcl``, the constraints
                            read again as for a propagated clock, then

@@ -28,8 +28,9 @@ export PLACE_DENSITY ?= 0.60
 export POST_CTS_TCL = $(SYN_DIR)/cts_latency.tcl
 
 # hold is repaired to a margin, because the flow's estimated parasitics read a
-# little faster than the extracted ones of sign-off (lme_regs missed by 0.32 ps at BC without it)
-export HOLD_SLACK_MARGIN ?= 10
+# little faster than the extracted ones of sign-off (lme_regs missed by 0.32 ps at BC without it,
+# and the futures build by 1.06 ps at BC with 10 ps)
+export HOLD_SLACK_MARGIN ?= 20
 # with a higher cap on the hold buffers (lme_freelist stopped at 20% with 2,665 ends short)
 # before clock-tree synthesis the constraints are read again as for a propagated clock
 export PRE_CTS_TCL = $(SYN_DIR)/cts_constraints.tcl
