@@ -403,8 +403,67 @@ head's release time in two halves side by side. No cycle figure changed
 (ack latency 41 cycles, fills two cycles apart, the throughput, uncross and
 walk figures of the README).
 
-The layouts ran with the units kept in synthesis, the 20 ps hold
-uncertainty from clock-tree synthesis on and the pass criteria above. The
+Final layouts
+^^^^^^^^^^^^^
+
+The final tree keeps the bucket hash of the issue stage in a unit of its
+own and keeps the pro-rata scan and the dividers in the futures build's
+synthesis (Kept units above). ``make pnr PNR_TOPS=equities``, ``futures``
+and ``lme_match`` ran on it, one top a run, the three beside each other on
+three or four cores each:
+
+==================  =======  ========  =======  ========  =======  ===  ========  ===========  =======  ============
+top (make pnr)      cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check  hold margin
+==================  =======  ========  =======  ========  =======  ===  ========  ===========  =======  ============
+equities            685,311  +183.26   +42.36   +1259.96  +6.17    0    0         55 of 55     pass     10 ps
+futures, first      754,989  +262.47   +19.82   +1287.24  -1.06    0    0         68 of 68     pass     10 ps
+futures, second     754,989  +184.87   +43.40   +1285.14  +2.47    0    0         68 of 68     pass     20 ps
+``lme_match``       322,107  +290.28   +50.58   +1492.79  +12.13   0    0         28 of 28     pass     10 ps
+==================  =======  ========  =======  ========  =======  ===  ========  ===========  =======  ============
+
+The equivalence column counts the kept units proved equal to their RTL, the
+top above them included, and every routed netlist was proved equal to its
+synthesized one. The first futures layout missed hold at BC by 1.06 ps on
+three ends (an execute copy bit of ``lme_match`` and two checkpoint read
+registers of ``lme_hash``, -1.71 ps in all), with the flow's hold margin at
+10 ps. The margin was raised to 20 ps (``syn/config.mk``), and the second
+layout, made from the same synthesized netlist (``PNR_KEEP_SYNTH=1``),
+meets every criterion. The equities and ``lme_match`` layouts ran with the
+10 ps margin and were not run again with 20 ps. The unit proofs of the
+second futures layout are those of the first, because the netlist is the
+same file, and its sign-off, routed-netlist proof and X check were started
+by hand with the commands of the make step, side by side. The slowest unit
+proofs were ``lme_replay`` (743 s and 610 s) and the bucket hash units (399
+to 613 s each), every one within the 1,800 s budget. The flow inserted
+23,322 and 8,385 hold buffers in the equities build and 47,203 and 6,831 in
+the second futures layout (at clock-tree synthesis and global routing). The
+flows took 27 to 30 minutes each with a peak of about 8 GB.
+
+Full-size synthesis of both builds on the final tree (``make synth
+SYNTH_RUNS=equities`` and ``futures``) meets the layout estimate:
+
+=========  =========  ======  ========  ===========  =========================================================
+build      cells      macros  estimate  ideal clock  worst ideal-clock path
+=========  =========  ======  ========  ===========  =========================================================
+equities   1,186,242  1,199   +79 ps    -336.80 ps   a context register through the bitmap scan, the bucket
+                                                     hash's carry chains and the read address select to a
+                                                     bucket way's address register
+futures    1,998,486  1,325   +58 ps    -226.70 ps   a context register to the pro-rata unit's request pick
+                                                     register, then (-222.32 ps) the same bucket hash path
+=========  =========  ======  ========  ===========  =========================================================
+
+Both worst paths are in the issue stage, which the layout estimate times
+with buffers and sizing and meets. With release 1.0's RTL the ideal-clock
+figures were -1,723 ps and -1,891 ps, on the order store's read address
+that one gate drove to 64 macro pins.
+
+Earlier rounds
+^^^^^^^^^^^^^^
+
+
+The earlier layouts ran with the units kept in synthesis, the 20 ps hold
+uncertainty from clock-tree synthesis on and the pass criteria above, but
+with the bucket hash inside the issue stage. The
 first round (lme_match, equities and futures) ran on the tree with the
 completion stage, the address copies and the pro-rata changes, before the
 renames of the review, the sequencer's split compare and the last
@@ -458,18 +517,16 @@ gave no answer in 1,775 s on the equities and futures netlists, and found a
 planted fault in 0.2 s. In the futures build the proof of one of the two
 pro-rata allocation units, whose share multiply is now two half products,
 also gave no answer within 1,800 s, where the unit was proved before that
-change, and the proofs of the other allocation unit and a few more units had
-not ended when these figures were written. The equivalence criterion is
-therefore not met by any of these tops.
+change. These earlier tops therefore did not meet the equivalence
+criterion, which the final layouts above meet.
 
 ``make synth SYNTH_RUNS=lme_match_equities`` and ``lme_match_futures`` on
 the final RTL gave 245,670 cells (464 macros) with +66 ps by the layout
 estimate and -309 ps with an ideal clock, and 321,891 cells (324 macros)
 with +65 ps and -385 ps. Before the address copies the equities run was
 -1,589 ps with an ideal clock, 2,287 ps of it one gate driving 64 macro
-address pins. Full-size synthesis of the whole builds was not run again:
-a first attempt at the equities build ended when the disk filled, and the
-futures build needs 13 GB, which the layouts and CI left no room for.
+address pins. The whole builds at full size are given under Final
+layouts above.
 
 Earlier results
 ~~~~~~~~~~~~~~~
@@ -989,7 +1046,8 @@ which the flat netlist leaves out. The equities build was synthesized with
 its units kept only, after the two tops above, so it has no flat run on the
 same tree to compare with.
 
-The unit proofs ran on the final netlists, three at a time (two for
+The unit proofs of the earlier rounds, with the bucket hash still inside the
+issue stage, ran three at a time (two for
 equities) with a budget of 1,800 s each (``tools/equiv_units.py``, the
 synthesis step of the equivalence of ``make pnr``):
 
@@ -1017,9 +1075,9 @@ of its plan output undecided (``o_plan`` bits 320 to 333, which are the 13 bits 
 the first bucket address and the lowest bit of the second). It had no
 answer either in the first kept run of ``lme_match``, whose synthesis still
 made the rewrites that are hardest to prove (15 points undecided after
-1,800 s). The equivalence criterion is therefore still not met for
-``lme_match`` and either build, but the undecided part is now one unit of
-12,301 cells (in ``lme_match``) instead of the whole netlist. The unit
+1,800 s). The undecided part was one unit of 12,301 cells (in
+``lme_match``) instead of the whole netlist, and the final tree keeps the
+hash in a unit of its own, whose proofs end within the budget. The unit
 computes the bucket hash, the upper bits of a 32-bit product by a constant, in each of three
 cases of every context and selects among them afterwards, and the open
 points are outputs of that hash. The same proof of the ``lme_match`` unit
@@ -1055,25 +1113,13 @@ netlist, run by hand with the command of the make step, passed.
 Known issues
 ~~~~~~~~~~~~
 
-* The equivalence criterion of ``make pnr`` is not met by ``lme_match`` or
-  either build. Every kept unit is proved equal to its RTL but the issue
-  stage, ``lme_match_issue``, whose proof leaves 14 bits of the bucket
-  addresses undecided within 1,800 s (and within 3,600 s on three threads),
-  and an open-tool proof of that unit gave no answer either (Release 1.1
-  above). Keeping the bucket hash of the issue stage in a module of its own
-  would let synthesis keep it apart, so that the issue stage is proved with
-  the hash as a box and the product alone. That is a change of the RTL and a
-  new layout, which were not made.
-* The layouts of release 1.1 ran on trees before the final one: the first
-  round before the renames of the review and the sequencer's split compare,
-  the second equities layout before the reset term of two table enables was
-  put back. The futures build was not laid out with the split compare. Its
-  first layout met setup at WC with 87.81 ps to spare on the same compare.
-* The whole builds were not synthesized again at full size in release 1.1
-  (Release 1.1 above), so the ideal-clock worst paths of the whole builds
-  after the address copies are not known. ``lme_match`` alone meets the
-  estimate at both builds' sizes with -309 ps and -385 ps with an ideal
-  clock, and neither build was laid out at full size.
+* The equities and ``lme_match`` layouts of the final tree ran with the
+  flow's hold margin at 10 ps. The margin is now 20 ps, after the first
+  futures layout missed hold at BC by 1.06 ps with 10 ps, and only the
+  second futures layout ran with it.
+* Neither build was laid out at full size. Full-size synthesis meets the
+  layout estimate, with -336.80 ps and -226.70 ps on ideal clocks in the
+  issue stage (Final layouts above).
 * In a two-corner layout run the port clock has one latency, so the flow
   times an early launch at the fast corner against a late capture at the
   slow one. It pads outputs for hold and reads ports worse than sign-off
@@ -1082,19 +1128,16 @@ Known issues
   those after clock-tree synthesis, with placement parasitics. Sign-off
   times the ports against the table, which lies inside the range the flow
   repaired to, but not against the routed tree.
-* The hold slack at BC is small in the builds (+6.21 ps and +4.61 ps in the
-  first round, +6.72 ps in the second equities layout) against the 10 ps
-  margin that the flow repairs to, because the flow's estimated parasitics
-  read faster than the extracted ones.
+* The hold slack at BC is small in the builds (+6.17 ps in the final
+  equities layout with a 10 ps repair margin, +2.47 ps in the second futures
+  layout with 20 ps), because the flow's estimated parasitics read faster
+  than the extracted ones of sign-off by more than the margin.
 
 Not run
 -------
 
-* The futures build with the sequencer's split compare, and a layout of the
-  final tree of either build.
-* Full-size synthesis of the whole builds in release 1.1, and any layout at
-  full size.
-* The GDS merge of the second equities layout, which ended when the disk
-  filled. The first round's merges ran.
+* Any layout at full size.
+* The GDS merge of the second equities layout of the earlier rounds, which
+  ended when the disk filled. The merges of the final layouts ran.
 * No DRC or LVS beyond the router's own check was run, since the platform has
   no sign-off deck.

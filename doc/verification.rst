@@ -1180,8 +1180,8 @@ futures   14.54  14.15 (largest 410.00)  2.38 (149 fills, largest 5.00)  2.33 (1
 ========  =====  ======================  ==============================  ================
 
 The million-message runs (``make perf``, top_throughput and
-top_throughput_futures, on the tree before the last renames and the
-sequencer's split compare) gave, in cycles a fill:
+top_throughput_futures, on the final tree of release 1.1, with the same
+figures as on the tree before the last renames) gave, in cycles a fill:
 
 ========  =====  =========================  ================================  ==================
 build     all    unqueued                   unqueued, alone                   alone, one price
@@ -1384,13 +1384,12 @@ not run in Verilator, and the list no longer names it. Every name and pattern
 of the list matches a test of ``dv/tests.d``. ``make test SIM=verilator`` runs any list in
 Verilator. In CI, Verilator runs only in lint and in the coverage run.
 
-The last runs of the target were made on trees before the walker's rewrite,
-with ``JOBS=1 HEAVY_JOBS=1 COMPILE_TIMEOUT=7200``. Every test then selected
-ran and passed, top_mass_reuse from the runner's binary by hand, and
-top_store_full_futures and top_mass_walk in a later run of their own (``make
-test-verilator TESTS='top_store_full_futures top_mass_walk'``).
-top_mass_walk took 1,983 s of its 3,000 s wall-clock limit on a machine
-shared with other runs, so a busier machine can end it at that limit.
+On the final tree of release 1.1, ``make test-verilator JOBS=2
+HEAVY_JOBS=1`` ran every selected test, 92 in all, and every one passed, in 82.4
+minutes of processor time beside the layouts on a shared machine
+(top_mass_walk 404 s). Earlier runs, on trees before the
+walker's rewrite, had top_mass_walk take 1,983 s of its 3,000 s wall-clock
+limit, so a busier machine can end it at that limit.
 
 The auction testbench's closing check asks for auctions with volume above
 32 bits. With 95% of the levels at one to four lots, auction_small_ties used
@@ -1546,10 +1545,9 @@ reports only with the done.
 top_random_million (``make perf``) runs to its end with the drain that waits
 for every open walk's closing ack: 1,000,048 journal records, 1,641,009
 reports, 1,191,580 market-data records and 7,917 walks with 357,784 walker
-cancels placed, no model or testbench error, in 25 minutes on one core. That
-run was made on the tree with the completion stage, the address copies and
-the pro-rata changes, before the last renames and the sequencer's split
-compare, which change no cycle by reasoning and were not run on it. Its log does not show whether the store filled.
+cancels placed, no model or testbench error, in 32 minutes on one core of a
+shared machine, on the final tree of release 1.1 (the same counts as on the
+tree before the last renames). Its log does not show whether the store filled.
 top_mass_chain (``make perf``) and top_mass_chain_small (``make test``) fill
 the store and end with a scope-one walk that is silent for 130,588 and 1,807
 cycles after its take ack, the case on which the drain of 400 quiet cycles

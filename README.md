@@ -113,7 +113,7 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run, on the tree before the last renames and the sequencer's split compare; met | `make perf` (top_throughput, top_throughput_futures) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run; met | `make perf` (top_throughput, top_throughput_futures) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 40 orders (match_prorata_mixed_deep) and of 200 (top_prorata_mixed) taken whole into a level taken in part; met. Sweeps across levels of 8 orders taken whole into a level taken in part: 2.07 (every share zero) and 2.97 (every order a share) (match_prorata_mixed); missed | `make test` |
 | the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.33 (2,988 fills); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 11.14 | `make perf` (top_throughput, top_throughput_futures) |
@@ -123,9 +123,9 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 97.1% of lines (4,520 of 4,653) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
-| 320 MHz on ASAP7, full size | `lme_match` alone: equities sizes 245,670 cells, 464 macros, +66 ps by the synthesis tool's layout estimate, -309 ps with an ideal clock; futures sizes 321,891 cells, 324 macros, +65 ps and -385 ps. The whole builds were not synthesized again at full size (the last figures, of release 1.0: equities +133 ps and -1,723 ps, futures +75 ps and -1,891 ps); not shown | `make synth SYNTH_RUNS=lme_match_equities`, `lme_match_futures` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | every layout routed with no DRC and no unrouted net. `lme_match`: WC setup +365.90 ps, hold +50.08 ps, BC setup +1,588.35 ps, hold +11.29 ps. Futures build: WC +83.40 / +39.85 ps, BC +1,237.71 / +4.61 ps. Equities build, first layout: WC setup -5.01 ps on the sequencer's release compare; second layout with that compare split: WC setup +41.58 ps, hold +22.72 ps, BC setup +1,205.62 ps, hold +6.72 ps. Equivalence: every kept unit of `lme_match` and of the equities build proved equal to its RTL but the issue stage `lme_match_issue` (no answer), in the futures build also one of the two pro-rata allocation units, and each routed netlist equal to its synthesized one; not met. The first round ran on the tree before the last renames and the split compare, the second equities layout before the last clean-ups (the Implementation document, Release 1.1) | `make pnr` |
-| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (equities, first and second layout, and futures) | the X check step of `make pnr` |
+| 320 MHz on ASAP7, full size | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on the final tree, every layout routed with no DRC and no unrouted net, every kept unit proved equal to its RTL and every routed netlist equal to its synthesized one. Equities build: WC setup +183.26 ps, hold +42.36 ps, BC setup +1,259.96 ps, hold +6.17 ps. `lme_match`: WC +290.28 / +50.58 ps, BC +1,492.79 / +12.13 ps. Futures build, second layout (hold margin of the flow raised from 10 to 20 ps after the first missed BC hold by 1.06 ps): WC +184.87 / +43.40 ps, BC +1,285.14 / +2.47 ps; met | `make pnr` |
+| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (final tree, both builds) | the X check step of `make pnr` |
 
 ## Running
 
@@ -154,9 +154,9 @@ These checks are left out of it and run by hand:
 
 * `make perf`, the lists of `dv/perf.d`:
   * the one-million-message throughput runs (top_throughput,
-    top_throughput_futures) and random run (top_random_million, last run to
-    its end with 1,000,048 journal records, 1,641,009 reports, 7,917 walks
-    and no error, in 25 minutes, on the tree before the last renames)
+    top_throughput_futures) and random run (top_random_million, run to its
+    end on the final tree with 1,000,048 journal records, 1,641,009
+    reports, 7,917 walks and no error, in 32 minutes)
   * the mass-cancel rate run counted inside the engine (top_mass_rate)
   * the 20,000-message random runs with mass cancels (top_random_long_s1 to
     _s3)
@@ -244,43 +244,15 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   wrapped quantity, and its uncross a wrong price and volume (Auction unit,
   Limits). The exact total is not kept: it needs a wider quantity in the
   level record. No test reaches it.
-* `make test-verilator`, the directed top-level tests of both builds in
-  Verilator outside CI, was not run on this tree. Only top_smoke was run
-  there (passed), because the machine was taken by the layouts. The last
-  full run was before the merges of release 1.0, where top_mass_walk took
-  1,983 s of its 3,000 s wall-clock limit on a shared machine.
-* Timing at reduced size (`make pnr`). Three layouts ran on the tree before
-  the last renames and clean-ups: `lme_match` alone meets setup and hold at
-  both corners (WC +365.90 ps where the last attempt missed by 356.11 ps),
-  and so does the futures build (WC setup +83.40 ps). The equities build
-  missed setup at WC by 5.01 ps on the sequencer's release compare, from the
-  time input through a 65-bit carry chain to `u_seq.ripe_r`. The compare is
-  now made in two halves side by side. `lme_seq` laid out alone with it
-  meets every criterion with +326.65 ps at WC, and the equities build laid
-  out again with it meets setup and hold at both corners (WC setup
-  +41.58 ps). Every layout is routed with no DRC and no unrouted net. The
-  futures build was not laid out again with the split compare.
-* Equivalence (`make pnr`). Synthesis keeps the units, and every unit of
-  `lme_match` and of both builds is proved equal to its RTL except the issue
-  stage, `lme_match_issue`, whose proof leaves 14 bits of the bucket
-  addresses undecided (the level hash, a product by a constant) within
-  1,800 s and again within 3,600 s. An open-tool proof of the same unit
-  (Yosys and ABC's `&cec`) gave no answer in 1,775 s either. The
-  equivalence criterion is therefore not met for these three tops. In the
-  futures build one of the two pro-rata allocation units, whose share
-  multiply is now two half products, gave no answer either. The
-  routed netlists are proved equal to the synthesized ones. Keeping the
-  bucket hash in a module of its own, so that synthesis keeps it apart and
-  its product is proved alone, is a change of the RTL that was not made.
-* Full-size synthesis (`make synth`). `lme_match` alone meets the layout
-  estimate at both builds' sizes (+66 ps and +65 ps) with its worst
-  ideal-clock paths at -309 ps and -385 ps, where the order store's read
-  address was -1,589 ps before its address copies. The whole builds were
-  not synthesized again at full size: a first attempt at the equities build
-  ended when the disk filled, and the futures build needs 13 GB, which the
-  layouts and CI left no room for. Their last figures, of release 1.0, met
-  the estimate and missed with an ideal clock by 1,723 ps and 1,891 ps, and
-  neither build was laid out at full size.
+* The equities and `lme_match` layouts of the final tree ran with the
+  flow's hold repair margin at 10 ps. It is now 20 ps, because the first
+  futures layout missed hold at BC by 1.06 ps on three ends with 10 ps, and
+  only the second futures layout ran with 20 ps. The hold slack at BC is
+  small in both builds (+6.17 ps and +2.47 ps), because the flow's estimated
+  parasitics read faster than the extracted ones of sign-off.
+* Neither build was laid out at full size. Full-size synthesis meets the
+  layout estimate, with its worst ideal-clock paths in the issue stage
+  (-336.80 ps and -226.70 ps).
 * The participant-chain unit meets the layout estimate by only 7 ps alone at
   the equities sizes since the walker reads a returned head in the cycle it
   arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
