@@ -19,33 +19,33 @@ the section on the pro-rata build.
 Units
 =====
 
-========================  ==============================================================
-module                    contents
-========================  ==============================================================
-``lme_match``             contexts, arbiter, step pipeline registers, completion of the
-                          late context fields, book RAMs, init sweep, output registers
-``lme_match_issue``       issue stage: the reads of the next step of one context
-``lme_match_bucket_hash`` the two bucket addresses of a level key, one per context
-``lme_match_exec``        execute stage: the writes, outputs and next state of a step,
-                          with the remove, in-place replace and finish steps
-``lme_match_head``        execute stage of a head step: the crossing test and the
-                          decision of what a message does
-``lme_match_enter``       execute stage of an order coming to rest: the bucket lookup,
-                          a new level or the join at a level's tail
-``lme_match_walk``        execute stage of a walk step
-``lme_auction_walk``      auction walk of an uncrossing INSTR_PHASE, with its fill cursors
-                          ``lme_auction_fill``, reader ``lme_auction_read`` and price
-                          search ``lme_auction`` (see the auction unit document)
-``lme_price_time_fill``   price-time allocation of one fill, self-trade decision
-``lme_match_hash``        state hash updates of the execute stage, registered
-``lme_match_prorata``     pro-rata build: the two allocation units, their owners, level
-                          requests, entries for fill steps
-``lme_match_top_order``   pro-rata build: whether a new level is the best of its side
-``lme_alloc_prorata``     pro-rata allocation unit, request type in
-                          ``lme_alloc_prorata_pkg`` (see its own document)
-``lme_ostore``            order record store, two wrappers split by the top index bit
-``lme_match_pkg``         record, context and step types of the core
-========================  ==============================================================
+==========================  ==============================================================
+module                      contents
+==========================  ==============================================================
+``lme_match``               contexts, arbiter, step pipeline registers, completion of the
+                            late context fields, book RAMs, init sweep, output registers
+``lme_match_issue``         issue stage: the reads of the next step of one context
+``lme_match_bucket_hash``   the two bucket addresses of a level key, one per context
+``lme_match_exec``          execute stage: the writes, outputs and next state of a step,
+                            with the remove, in-place replace and finish steps
+``lme_match_head``          execute stage of a head step: the crossing test and the
+                            decision of what a message does
+``lme_match_enter``         execute stage of an order coming to rest: the bucket lookup,
+                            a new level or the join at a level's tail
+``lme_match_walk``          execute stage of a walk step
+``lme_auction_walk``        auction walk of an uncrossing INSTR_PHASE, with its fill cursors
+                            ``lme_auction_fill``, reader ``lme_auction_read`` and price
+                            search ``lme_auction`` (see the auction unit document)
+``lme_price_time_fill``     price-time allocation of one fill, self-trade decision
+``lme_match_hash``          state hash updates of the execute stage, registered
+``lme_match_prorata``       pro-rata build: the two allocation units, their owners, level
+                            requests, entries for fill steps
+``lme_match_top_order``     pro-rata build: whether a new level is the best of its side
+``lme_alloc_prorata``       pro-rata allocation unit, request type in
+                            ``lme_alloc_prorata_pkg`` (see its own document)
+``lme_ostore``              order record store, two wrappers split by the top index bit
+``lme_match_pkg``           record, context and step types of the core
+==========================  ==============================================================
 
 Ports
 =====
