@@ -80,11 +80,11 @@ o_md_tlast           out    1                   last beat of a record
 o_jnl_tvalid         out    1                   journal stream, valid
 i_jnl_tready         in     1                   ready
 o_jnl_tdata          out    256                 data, record bits [255:0] in beat 0
-o_jnl_tlast          out    1                   second beat of a record
+o_jnl_tlast          out    1                   last beat of a record
 i_rpl_tvalid         in     1                   replay stream, valid
 o_rpl_tready         out    1                   ready
 i_rpl_tdata          in     256                 data, same layout as the journal
-i_rpl_tlast          in     1                   second beat of a record
+i_rpl_tlast          in     1                   last beat of a record
 i_axil_awvalid       in     1                   AXI4-Lite write address
 o_axil_awready       out    1
 i_axil_awaddr        in     16                  byte address, bits [1:0] ignored
@@ -162,7 +162,8 @@ bytes    bits   field               values
 28-31    32     handle              exchange order handle (cancel, replace)
 32-33    16     stp_group           self-trade group, 0 for none
 34       8      scope               mass cancel: 0 participant, 1 participant in instrument
-35-39    40     reserved            zero
+35       8      reserved            zero
+36-39    32     display             display quantity D, 0 for a plain order
 40-47    64     timestamp           gateway ingress time in nanoseconds
 48-63    128    reserved            zero
 =======  =====  ==================  ============================================================
@@ -170,19 +171,27 @@ bytes    bits   field               values
 The fields each type uses. A field marked 0 must be zero. A field marked any
 is not checked and not used.
 
-============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====
-type          side  ord_type  tif   participant  instrument  price  qty     handle     stp
-============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====
-new           0-1   0-1       0-2   checked      checked     used   >0      0          any
-cancel        0     0         0     checked      checked     0      0       used       0
-replace       0     0         0     checked      checked     used   >0      used       0
-mass cancel   0     0         0     checked      scope 1     0      0       0          0
-============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
+type          side  ord_type  tif   participant  instrument  price  qty     handle     stp    display
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
+new           0-1   0-1       0-2   checked      checked     used   >0      0          any    0 to qty-1
+cancel        0     0         0     checked      checked     0      0       used       0      0
+replace       0     0         0     checked      checked     used   >0      used       0      0 to qty-1
+mass cancel   0     0         0     checked      scope 1     0      0       0          0      0
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
 
 ``clord_id`` and ``timestamp`` are used by every type. The scope byte must be
 zero except in a mass cancel, where it is 0 or 1. The instrument of a mass
 cancel with scope 0 must be zero. A new market order must have price zero and
 tif IOC or FOK.
+
+A display quantity D of zero makes a plain order. A nonzero D makes an
+iceberg (see Iceberg orders), and it is allowed only on a new limit day order
+and on a replace, and only below qty. A nonzero D on a market, IOC or FOK
+order, on a cancel or on a mass cancel, or a nonzero D at or above qty, is
+outside the table. Because the order a replace names always rests as a limit
+day order, a replace with a nonzero D below its qty can make any resting order
+an iceberg, and a replace with D = 0 makes it a plain order.
 
 Ingress
 =======
@@ -202,7 +211,7 @@ A complete message is checked in this order, and the first failing check gives
 the reason:
 
 1. FIELD: a field outside the values of the order message table, including
-   nonzero reserved bytes.
+   nonzero reserved bytes and a display quantity that the type does not allow.
 2. PARTICIPANT: participant not below NUM_PARTICIPANTS.
 3. INSTRUMENT: instrument not below NUM_INSTRUMENTS, for a type that uses it.
 4. QUANTITY: zero quantity on a new order or a replace.
@@ -334,7 +343,8 @@ Checks on a new order or a replace, in this order:
 2. PART_DISABLED: the participant is disabled (new only).
 3. PHASE: the phase table below refuses the message.
 4. MAX_QTY: the maximum quantity is nonzero and qty is above it.
-5. LOT: qty is not a multiple of the lot size.
+5. LOT: qty, or a nonzero display quantity, is not a multiple of the lot
+   size.
 6. LADDER: for a limit order, price - ladder_base is negative or not below
    T * LADDER_TICKS.
 7. TICK: for a limit order, price - ladder_base is not a multiple of T.
@@ -410,7 +420,9 @@ or above the best ask, a sell when its limit is at or below the best bid. The
 aggressor fills against the best opposite level first, and within a level
 against the oldest order first. Every fill is at the resting order's price, for
 min(aggressor remaining, resting remaining). A resting order that reaches zero
-leaves the book, and a level with no order leaves the book.
+leaves the book, and a level with no order leaves the book. A level that holds
+an iceberg is taken in the two passes of Iceberg orders, which give exactly
+these fills when every order of the level is plain.
 
 After the walk, the aggressor's remainder, if any:
 
@@ -424,13 +436,29 @@ FOK                    never has a remainder (see below)
 =====================  ===================================================
 
 FOK. Before any fill, the core computes the quantity the order can fill within
-its limit, in match order. Without a self-trade group, it is the sum of the
-crossing levels' aggregate quantities. With a group, same-group resting orders
-are skipped when the participant's mode is cancel oldest, and the count stops
-at the first same-group order when the mode is cancel newest or cancel both.
-If that quantity is below the order's, the order is rejected with
-FOK_UNFILLABLE and nothing changes. Otherwise it is acknowledged and filled
-completely.
+its limit, in match order. Every quantity in the count is a total remaining
+quantity, hidden quantity included, except where stated. Without a self-trade
+group, the count is the sum of the crossing levels' total aggregates. With a
+group, it depends on the participant's mode:
+
+=================  ===========================================================
+mode               quantity counted
+=================  ===========================================================
+cancel oldest      every crossing resting order outside the group, whole.
+                   Same-group orders are skipped.
+cancel newest,     every crossing resting order met before the first
+cancel both        same-group order in match order (best price first, then
+                   time order), whole, except at the level that holds that
+                   order, where only the shown quantity of the orders ahead
+                   of it counts. The count stops at that order.
+=================  ===========================================================
+
+The shown quantity is counted at that level because an iceberg ahead of the
+same-group order refreshes behind it, and the aggressor stops at the
+same-group order before any hidden quantity trades. For a plain order the
+shown quantity is the whole remaining quantity. If the count is below the
+order's quantity, the order is rejected with FOK_UNFILLABLE and nothing
+changes. Otherwise it is acknowledged and filled completely.
 
 Market orders. The limit of a market order is the best opposite price at the
 time the core processes it, plus (buy) or minus (sell) the instrument's
@@ -461,14 +489,19 @@ UNKNOWN_HANDLE. Because an instrument's messages are processed in order, a
 cancel sequenced after an aggressor that fills its order sees the order as
 it is after that aggressor.
 
-Replace. A replace gives a new total quantity Q and a new price for a resting
-order. It keeps the order's side, time in force and self-trade group. Q at or
-below the quantity already filled is rejected with REPLACE_FILLED. When the
-price is unchanged and Q is below the current total quantity, the order keeps
-its place and its remaining quantity becomes Q - filled. Otherwise the order
-leaves its level and enters again at the tail of the level of its new price
-with remaining quantity Q - filled, and in continuous trading it first
-aggresses like a new order. The handle does not change. After a replace the
+Replace. A replace gives a new total quantity Q, a new price and a new display
+quantity D for a resting order. It keeps the order's side, time in force and
+self-trade group. Q at or below the quantity already filled is rejected with
+REPLACE_FILLED. When the price is unchanged, Q is below the current total
+quantity and D equals the order's display quantity, the order keeps its place:
+its remaining quantity becomes Q - filled and its shown quantity min(shown,
+Q - filled). Otherwise the order leaves its level and enters again at the tail
+of the level of its new price with remaining quantity Q - filled and display
+quantity D, and in continuous trading it first aggresses like a new order.
+Every replace that changes D, from or to 0 included, therefore loses the
+order's place, as does every replace of an iceberg that raises its quantity or
+moves its price. An order that enters again rests with shown quantity min(D,
+remaining) when D is nonzero. The handle does not change. After a replace the
 order's client order ID is the replace message's.
 
 Call phases. In PRE_OPEN and CLOSING, orders rest without matching, so the book
@@ -483,9 +516,9 @@ uncross.
 
 Uncross. The opening uncross runs when INSTR_PHASE moves an instrument from
 PRE_OPEN to CONTINUOUS, the closing uncross when it moves from CLOSING to
-CLOSED. For a price p, let B(p) be the total remaining quantity of the resting
-buy orders with price at or above p, and S(p) that of the sell orders at or
-below p. The executable volume is V(p) = min(B(p), S(p)) and the imbalance is
+CLOSED. For a price p, let B(p) be the total remaining quantity, hidden
+quantity included, of the resting buy orders with price at or above p, and
+S(p) that of the sell orders at or below p. The executable volume is V(p) = min(B(p), S(p)) and the imbalance is
 B(p) - S(p). The candidates are the prices of the occupied levels of both
 sides. The auction price is the candidate that, in this order:
 
@@ -501,13 +534,30 @@ side 0 and the reference price as its price.
 
 Otherwise every buy order priced at or above the auction price P and every
 sell order at or below it is executable, and exactly V(P) trades on each side.
+A side whose executable quantity, B(P) or S(P), equals V(P) is full, and every
+executable order of a full side is filled completely, hidden quantity
+included. When both sides are full, every executable order of the book is
+filled completely. Otherwise the side with the larger executable quantity is
+cut at its last executable level, the level of that side with the worst price
+at or better than P. This is the level at P when the side has one, and else a
+better-priced level. Every order of the cut side at a better price than its
+last executable level is filled completely, and the quantity left for that
+level, which can be zero, is taken there by the shown pass and then the hidden
+pass of Iceberg orders. An order that is filled completely is never
+refreshed, so only orders of the cut level refresh.
+
 Both sides are taken in price-time order: buys from the highest price and
-sells from the lowest, oldest first within a level. Two cursors pair the next
-buy with the next sell, and each fill is min(buy remaining, sell remaining) at
-price P. The side with the larger executable quantity is cut in time order at
-its last level, in both builds, so the marginal level is never allocated pro
-rata. Orders that are not filled completely keep resting with their remaining
-quantity and their place.
+sells from the lowest, oldest first within a level, and at the cut level in
+the order of its two passes. Two cursors pair the next buy with the next sell,
+and each fill is at price P for the smaller of the two orders' available
+quantities. An order's available quantity is its remaining quantity, except in
+the shown pass of the cut level, where it is its shown quantity. An order
+stays under its cursor, possibly for several fills, until its available
+quantity is used. The cut level is taken in time order in both builds, so the
+marginal level is never allocated pro rata. Orders that are not filled
+completely keep resting with their remaining quantity and their place, except
+that the icebergs refreshed at the cut level rest at its tail in the order of
+their refreshes.
 
 The uncross publishes, in order: the auction record (price P, volume V(P),
 imbalance the absolute imbalance at P, word_c the imbalance side, 0 when buys are
@@ -531,36 +581,51 @@ build.
 The top order of a level is the order that created the level while its price
 was better than the best price of its side, or while that side was empty. A
 top order is always the head of its level. It stays the top order while it
-rests there, also after a replace that keeps its place. Once it leaves, the
-level has no top order until the level is deleted and created again.
+rests there, also after a replace that keeps its place. Once it leaves or
+refreshes, the level has no top order until the level is deleted and created
+again. A fill that leaves the top order with shown quantity keeps it the top
+order.
 
-When the aggressor reaches a level with remaining quantity Q, the eligible
-orders of the level are found first (see self-trade prevention below). The top
-order, if it is eligible, is filled min(Q, q) first, where q is its remaining
-quantity. Let Q' be what is left of Q and T the total remaining quantity of
-the other eligible orders. If Q' >= T, every other eligible order is filled
-completely. Otherwise each other eligible order gets the share floor(Q' x q /
-T), a share below the instrument's minimum allocation is set to zero, and the
-rest of Q', Q' minus the sum of the shares, is given in time order, each order
-taking up to its remaining quantity less its share. An order's fill is its
-share plus what it took of the rest. T and the product Q' x q are exact, so a
-level total above 2\ :sup:`32` - 1 is allocated correctly. Each order gets at
-most one fill per level per aggressor. The fills are reported in time order,
+Only the shown pass of a level can be divided pro rata. When the aggressor
+reaches a level with remaining quantity Q, the level's shown aggregate S at
+that moment, same-group orders included, decides:
+
+* Q >= S: the shown pass is taken whole. It runs in time order exactly as in
+  the price-time build, and the hidden pass follows in time order.
+* Q < S: the shown pass is divided as below, and it uses up Q, so the
+  aggressor reaches no further level, with the one exception under cancel
+  oldest given below.
+
+A level of plain orders has S equal to its total, so these rules are the
+pro-rata rules of a level without icebergs. Every quantity of the division is
+a shown quantity. The eligible orders of the level are found first (see
+self-trade prevention below). The top order, if it is eligible, is filled
+min(Q, q) first, where q is its shown quantity. Let Q' be what is left of Q
+and T the sum of the shown quantities of the other eligible orders. If Q' >=
+T, every other eligible order is filled its shown quantity. Otherwise each
+other eligible order gets the share floor(Q' x q / T), a share below the
+instrument's minimum allocation is set to zero, and the rest of Q', Q' minus
+the sum of the shares, is given in time order, each order taking up to its
+shown quantity less its share. An order's fill is its share plus what it took
+of the rest. T and the product Q' x q are exact, so a shown aggregate above
+2\ :sup:`32` - 1 is allocated correctly. Each order gets at most one fill in
+a divided shown pass. An iceberg whose fill uses its whole shown quantity with
+hidden quantity left refreshes as in any shown pass, and the orders that
+refresh move to the tail in time order. The fills are reported in time order,
 and an order whose fill is zero gets no report.
 
-A level is taken whole when Q is at or above the total remaining quantity of
-all its orders, same-group orders included. Every eligible order of such a
-level is then filled completely, and the rules above and below give exactly
-the fills, cancels and report order of the price-time build: the orders are
-filled or cancelled in time order, and self-trade prevention acts as in the
-price-time build. The engine fills such a level as the price-time build does,
-with no shares computed. Only a level that is not taken whole is divided pro
-rata, and it is the last level the aggressor reaches, with one exception.
-Under cancel oldest the orders of the aggressor's group can bring a level's
-total above Q while Q' still covers T. Every eligible order of that level is
-then filled completely, its group orders are cancelled, and the aggressor goes
-on to the next level with what is left. A level total above 2\ :sup:`32` - 1
-is never taken whole, because Q has 32 bits.
+When the shown pass is taken whole, every eligible order of the level is
+filled its shown quantity, and the rules above and below give exactly the
+fills, refreshes, cancels and report order of the price-time build: the
+orders are filled or cancelled in time order, and self-trade prevention acts
+as in the price-time build. The engine fills such a pass, and every hidden
+pass, as the price-time build does, with no shares computed. Under cancel
+oldest the orders of the aggressor's group can bring S above Q while Q' still
+covers T. Every eligible order of that level is then filled its shown
+quantity, its group orders are cancelled, the hidden pass follows, and the
+aggressor goes on to the next level with what is left. A level whose shown
+aggregate is above 2\ :sup:`32` - 1 is never taken whole, because Q has 32
+bits.
 
 Self-trade prevention in a pro-rata level applies when the aggressor has a
 nonzero self-trade group and the level holds an order of that group:
@@ -638,6 +703,102 @@ one report per order to the order's home gateway, which sends one report every
 six cycles, so its rate is also bound by how its orders spread over the
 gateways.
 
+Iceberg orders
+==============
+
+An iceberg is a resting limit day order with a nonzero display quantity D
+below its total quantity. Only part of its remaining quantity, the shown
+quantity, is in the book's published state and in the shown pass of an
+aggressor. The rest is hidden. When trading uses up the shown quantity, the
+order refreshes: it shows up to D again and goes to the back of its level. An
+order with D = 0 is a plain order, whose shown quantity is always its whole
+remaining quantity, and every rule of this section then reduces to the rules
+of Matching.
+
+Records. The core, the allocation unit, the auction unit and the state hash
+share these fields of the order and level records:
+
+=======  ===========  ==========================================================
+record   field        meaning
+=======  ===========  ==========================================================
+order    qty          total quantity: the new order's, or Q after a replace
+order    leaves       total remaining quantity, shown and hidden
+order    display      D, 0 for a plain order
+order    shown        shown quantity
+level    total        sum of the leaves of the level's orders
+level    shown        sum of the shown quantities of the level's orders
+level    count        number of orders at the level, icebergs included
+=======  ===========  ==========================================================
+
+After every step of the core, every resting order and every level of the book
+meet these invariants:
+
+* 0 < shown <= leaves, so every resting order shows quantity and every level
+  has a nonzero shown aggregate.
+* shown = leaves when display is 0, and shown <= display otherwise.
+* The level's total and shown are the sums of its orders' leaves and shown
+  quantities, so the level's shown is at most its total.
+* The hidden quantity of an order is leaves - shown.
+
+An iceberg that comes to rest, as a new order, as the remainder of an
+aggressor or after a replace that loses its place, takes shown = min(D,
+leaves). As an aggressor an iceberg trades its whole remaining quantity, and D
+takes effect only when it rests.
+
+Two passes at a level. When an aggressor with remaining quantity A reaches a
+level, let E be the order that is the level's tail at that moment. The level
+is taken in at most two passes.
+
+1. Shown pass. The orders from the head to E are met in time order. Each is
+   filled min(A, shown), and its leaves, its shown quantity and A go down by
+   the fill. An order whose leaves reach zero leaves the book. An order whose
+   shown quantity reaches zero with leaves left refreshes in the step of that
+   fill: its shown quantity becomes min(D, leaves), and it moves to the tail of
+   the level with a new time priority, that of the refresh. An order that is
+   the tail when it refreshes, such as an order alone at its level, stays
+   where it is. The pass ends when E has been met or A is zero. A refreshed
+   order is behind E, so the shown pass does not meet it again.
+2. Hidden pass. If A is not zero when the shown pass ends, every order met in
+   it has left the book or refreshed, so the level holds only the orders that
+   refreshed in this pass, in the order of their refreshes. The hidden pass
+   meets each of them once, in that order, and fills it min(A, leaves), with
+   no refresh and no move. Its shown quantity becomes min(shown, leaves after
+   the fill), so the fill takes hidden quantity first. The pass ends when A is
+   zero, or when the level is empty, and the aggressor then goes on to the
+   next crossing level.
+
+A resting order therefore gets at most two fills from one aggressor at one
+level, one in each pass, and only orders filled in the shown pass are filled
+in the hidden pass. When A reaches zero in the shown pass, the orders not yet
+met keep their places, the last order met keeps its place unless it refreshed,
+and the orders refreshed in the pass follow at the tail in the order of their
+refreshes. When A reaches zero in the hidden pass, the level holds the
+refreshed orders that were not filled completely, in the order of their
+refreshes.
+
+Every fill of either pass is at the level's price and is reported as any fill
+is. A refresh sends no report and no market data record of its own. It is done
+in the step of the fill that causes it, so fills in either pass keep the fill
+rate of Targets.
+
+Limits and self-trade prevention. Both passes run only at levels within the
+aggressor's limit, which for a market order is its protection limit, so
+hidden quantity never trades outside it. A market order finds liquidity when
+the opposite side holds an order, and every resting order shows quantity, so
+NO_LIQUIDITY is decided as for plain orders. In the shown pass a same-group
+resting order is met in time order and the mode of Matching applies, and a
+resting order cancelled by it is cancelled with its whole remaining quantity.
+The hidden pass meets only orders that were filled in the shown pass, so it
+never meets a same-group order.
+
+The pro-rata build divides a shown pass in the cases given in Matching, and
+takes the hidden pass in time order. The FOK count, the uncross and the
+replace rules for icebergs are given in Matching too.
+
+Every cancel ends an iceberg with its whole remaining quantity, shown and
+hidden: a cancel message, a participant mass cancel, a disconnect, an
+instrument mass cancel, an expiry, a purge and a self-trade cancel.
+
 Execution reports
 =================
 
@@ -701,6 +862,11 @@ Field rules:
   replaced report whose order keeps its place.
 * A fill's ``leaves`` is the order's remaining quantity after the fill, and
   its done flag is set when that is zero.
+* For an iceberg, qty and leaves carry total quantities, shown and hidden, as
+  for a plain order: an ack or replaced report carries the order's total
+  quantity and its remaining quantity, a fill its fill quantity and the
+  remaining quantity after it, and a cancelled or unsolicited cancel report
+  the whole remaining quantity. No report carries D or the shown quantity.
 * A reject carries the allocated handle when the journal shows one, otherwise
   the message's handle, and leaves 0, except REPLACE_FILLED, whose leaves is
   the order's remaining quantity. Its done flag is set for a new order only.
@@ -762,13 +928,23 @@ The volume and the imbalance of an auction can exceed 32 bits, because they
 add up whole sides of the book. The auction record carries bits [63:32] of the
 volume in word_e and bits [63:32] of the imbalance in word_f.
 
+The level quantity of every level add, change, delete, snapshot level and
+trade record is the level's shown aggregate, so hidden quantity is never
+published, and the order count counts every order of the level. A trade
+record's traded quantity is the sum of the aggressor's fills at the level in
+both passes, and its orders filled counts each resting order once, also one
+filled in both passes. The auction record's volume and imbalance are those of
+Matching, on total quantities.
+
 One trade record is sent per aggressor and level, when the aggressor leaves the
 level or stops. It carries the level's state after the aggressor, including
 self-trade cancels at that level. When the aggressor leaves a level where it
 filled nothing but cancelled resting orders, a level change or delete record
 is sent instead. A level that an order joins or leaves outside an aggression
 gets one level add, change or delete record per order, also in a purge, an
-expiry or a mass cancel.
+expiry or a mass cancel. A replace that keeps the order's place sends a level
+change record, except when the level's shown aggregate is unchanged (an
+iceberg whose hidden quantity alone went down), when it sends none.
 
 Every accepted INSTR_PHASE command publishes one phase record for its
 instrument (word_a the new phase). It comes after the records of an uncross
@@ -782,8 +958,10 @@ snapshot end. Begin and end carry zero words and price.
 Journal and replay
 ==================
 
-Every sequenced message becomes one 512-bit journal record, two beats of 256
-bits, when the dispatcher takes it. Bits [255:0] are beat 0.
+Every sequenced message becomes one journal record when the dispatcher takes
+it. A record is two beats of 256 bits (512 bits), or three beats (768 bits)
+when its display bit is set. Bits [255:0] are beat 0, and bits [767:512] are
+the third beat.
 
 ==========  ====  ===============  ====================================================
 bits        bits  field            meaning
@@ -796,7 +974,8 @@ bits        bits  field            meaning
 11:10       2     tif
 12          1     late
 13          1     handle_valid     a handle was allocated (new order)
-15:14       2     zero
+14          1     display          the record has a third beat, which carries D
+15          1     zero
 19:16       4     port
 23:20       4     zero
 31:24       8     reason           ingress reject reason, else 0
@@ -813,14 +992,23 @@ bits        bits  field            meaning
 479:464     16    stp_group
 487:480     8     scope
 495:488     8     admin_op
-511:496     16    check            low 16 bits of CRC-64/XZ of bits [495:0], byte 0
-                                   first
+511:496     16    check            low 16 bits of CRC-64/XZ of bits [495:0], then
+                                   of bits [767:512] when the display bit is set,
+                                   byte 0 first
+543:512     32    display_qty      D, third beat only
+767:544     224   zero             third beat only
 ==========  ====  ===============  ====================================================
 
 Admin records carry the command's arguments in participant, instrument, price,
 qty, handle and scope, as in the register map, with port 0, clord_id 0 and a
 timestamp of 0. Fields narrower in the journal than in the message (msg_type,
 side, ord_type, tif) carry the low bits of an ingress reject's raw field.
+
+The display bit is set exactly when the record is a gateway message (kind 0)
+of type new or replace with a nonzero D, including one that pre-trade will
+reject, so that replay repeats the LOT check. Every other record has two
+beats and no D. An ingress reject keeps no D, as it keeps no other reserved
+byte. A three-beat record takes three cycles of the journal stream.
 
 Determinism. Everything from the dispatcher to the output buffers is the core
 domain. It advances under one enable. The enable drops when an output buffer
@@ -848,7 +1036,8 @@ with an error status, STATUS[15:8] giving the code:
 ====  ===========  ==============================================================
 code  name         fault
 ====  ===========  ==============================================================
-1     framing      ``tlast`` on the first beat of a record, or missing on the second
+1     framing      ``tlast`` on the first beat of a record, or on the second when its
+                   display bit is set, or missing on its last beat
 2     check        check field wrong
 3     gap          sequence number not the previous one plus 1
 4     past         core cycle not above the previous record's, or already below
@@ -869,10 +1058,12 @@ State hash
 ==========
 
 The state hash of an instrument is the XOR of the CRC-64/XZ of
-each of the following 32-byte images: the order image of every resting order
+each of the following images: the order image of every resting order
 of the instrument, the instrument's image, and the instrument's image at
-reset. The last term makes every hash zero after reset. An image is taken as
-32 bytes with byte 0 in bits [7:0], as the journal's check field is.
+reset. The last term makes every hash zero after reset. The instrument image
+and the image at reset are 32 bytes. The order image is 32 bytes for a plain
+order and 40 bytes for an iceberg. An image is taken with byte 0 in bits
+[7:0], as the journal's check field is.
 
 Order image:
 
@@ -886,10 +1077,15 @@ bits      bits  field        meaning
 127:64    64    price        the order's price
 191:128   64    clord_id     client order ID, the replace's after a replace
 223:192   32    qty          total quantity: the new order's, or Q after a replace
-255:224   32    leaves       remaining quantity
+255:224   32    leaves       total remaining quantity, shown and hidden
+287:256   32    display      D, iceberg only
+319:288   32    shown        shown quantity, iceberg only
 ========  ====  ===========  ===========================================================
 
-The quantity filled is qty minus leaves. The image does not hold the order's
+The image of a plain order ends at bit 255, and the CRC is taken over those 32
+bytes alone, so a plain order's term is independent of the iceberg fields.
+The image of an iceberg is the same 32 bytes followed by display and shown,
+and the CRC is taken over all 40 bytes. The quantity filled is qty minus leaves. The image does not hold the order's
 place in its level, so two books that differ only in time priority within a
 level have the same hash.
 
@@ -922,9 +1118,11 @@ stream.
 Updates. The core presents one update for every order that comes to rest
 (old image invalid), every resting order that leaves the book (new image
 invalid), every change of a resting order's image (a fill that leaves a
-remainder, a replace), and every change of the instrument image (INSTR_REF,
+remainder, a refresh, a replace), and every change of the instrument image (INSTR_REF,
 INSTR_TICK, INSTR_PHASE, INSTR_ENABLE). A replace that loses its place may be
-presented as one change, because the place is not in the image. An admin
+presented as one change, because the place is not in the image. A fill that
+refreshes an iceberg is one change, to the image after the refresh, and a
+hidden-pass fill that changes leaves and shown is one change. An admin
 command that is an admin error changes no image.
 
 Checkpoint. A CHECKPOINT command starts a new epoch when the dispatcher takes
@@ -1058,7 +1256,7 @@ Reason codes
 code   name                raised by     meaning
 =====  ==================  ============  ==========================================================
 1      LENGTH              ingress       tlast not on the eighth beat
-2      FIELD               ingress       field out of range or reserved bits set
+2      FIELD               ingress       field out of range, reserved bits set or display not allowed
 3      PARTICIPANT         ingress       participant out of range
 4      INSTRUMENT          ingress       instrument out of range
 5      QUANTITY            ingress       zero quantity
@@ -1070,7 +1268,7 @@ code   name                raised by     meaning
 17     PART_DISABLED       pre-trade     participant disabled
 18     PHASE               pre-trade     message not allowed in the phase
 19     MAX_QTY             pre-trade     above the maximum order quantity
-20     LOT                 pre-trade     not a multiple of the lot size
+20     LOT                 pre-trade     quantity or display not a multiple of the lot size
 21     TICK                pre-trade     price not on a tick
 22     LADDER              pre-trade     price outside the ladder
 23     BAND                pre-trade     price outside the band
