@@ -174,9 +174,9 @@ is not checked and not used.
 ============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
 type          side  ord_type  tif   participant  instrument  price  qty     handle     stp    display
 ============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
-new           0-1   0-1       0-2   checked      checked     used   >0      0          any    0 to qty-1
+new           0-1   0-1       0-2   checked      checked     used   >0      0          any    0 or <qty
 cancel        0     0         0     checked      checked     0      0       used       0      0
-replace       0     0         0     checked      checked     used   >0      used       0      0 to qty-1
+replace       0     0         0     checked      checked     used   >0      used       0      0 or <qty
 mass cancel   0     0         0     checked      scope 1     0      0       0          0      0
 ============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
 
@@ -450,7 +450,9 @@ cancel newest,     every crossing resting order met before the first
 cancel both        same-group order in match order (best price first, then
                    time order), whole, except at the level that holds that
                    order, where only the shown quantity of the orders ahead
-                   of it counts. The count stops at that order.
+                   of it counts. The count stops at that order. Without a
+                   crossing same-group order, every crossing order counts
+                   whole.
 =================  ===========================================================
 
 The shown quantity is counted at that level because an iceberg ahead of the
@@ -499,9 +501,7 @@ Q - filled). Otherwise the order leaves its level and enters again at the tail
 of the level of its new price with remaining quantity Q - filled and display
 quantity D, and in continuous trading it first aggresses like a new order.
 Every replace that changes D, from or to 0 included, therefore loses the
-order's place, as does every replace of an iceberg that raises its quantity or
-moves its price. An order that enters again rests with shown quantity min(D,
-remaining) when D is nonzero. The handle does not change. After a replace the
+order's place. The handle does not change. After a replace the
 order's client order ID is the replace message's.
 
 Call phases. In PRE_OPEN and CLOSING, orders rest without matching, so the book
@@ -518,8 +518,8 @@ Uncross. The opening uncross runs when INSTR_PHASE moves an instrument from
 PRE_OPEN to CONTINUOUS, the closing uncross when it moves from CLOSING to
 CLOSED. For a price p, let B(p) be the total remaining quantity, hidden
 quantity included, of the resting buy orders with price at or above p, and
-S(p) that of the sell orders at or below p. The executable volume is V(p) = min(B(p), S(p)) and the imbalance is
-B(p) - S(p). The candidates are the prices of the occupied levels of both
+S(p) that of the sell orders at or below p. The executable volume is V(p) =
+min(B(p), S(p)) and the imbalance is B(p) - S(p). The candidates are the prices of the occupied levels of both
 sides. The auction price is the candidate that, in this order:
 
 1. maximizes V(p),
@@ -592,9 +592,9 @@ that moment, same-group orders included, decides:
 
 * Q >= S: the shown pass is taken whole. It runs in time order exactly as in
   the price-time build, and the hidden pass follows in time order.
-* Q < S: the shown pass is divided as below, and it uses up Q, so the
-  aggressor reaches no further level, with the one exception under cancel
-  oldest given below.
+* Q < S: the shown pass is divided as below. No hidden pass follows and the
+  aggressor reaches no further level, except in the case under cancel oldest
+  given below.
 
 A level of plain orders has S equal to its total, so these rules are the
 pro-rata rules of a level without icebergs. Every quantity of the division is
@@ -609,10 +609,11 @@ the sum of the shares, is given in time order, each order taking up to its
 shown quantity less its share. An order's fill is its share plus what it took
 of the rest. T and the product Q' x q are exact, so a shown aggregate above
 2\ :sup:`32` - 1 is allocated correctly. Each order gets at most one fill in
-a divided shown pass. An iceberg whose fill uses its whole shown quantity with
-hidden quantity left refreshes as in any shown pass, and the orders that
-refresh move to the tail in time order. The fills are reported in time order,
-and an order whose fill is zero gets no report.
+a divided shown pass. Time order in a divided pass is the order of the level
+when the aggressor reached it. An iceberg whose fill uses its whole shown
+quantity with hidden quantity left refreshes as in any shown pass, and the
+orders that refresh move to the tail in that order. The fills are reported in
+time order, and an order whose fill is zero gets no report.
 
 When the shown pass is taken whole, every eligible order of the level is
 filled its shown quantity, and the rules above and below give exactly the
