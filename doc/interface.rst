@@ -710,11 +710,10 @@ Iceberg orders
 An iceberg is a resting limit day order with a nonzero display quantity D
 below its total quantity. Only part of its remaining quantity, the shown
 quantity, is in the book's published state and in the shown pass of an
-aggressor. The rest is hidden. When trading uses up the shown quantity, the
-order refreshes: it shows up to D again and goes to the back of its level. An
-order with D = 0 is a plain order, whose shown quantity is always its whole
-remaining quantity, and every rule of this section then reduces to the rules
-of Matching.
+aggressor. The rest is hidden, and it is shown again, D at a time, when
+trading uses up the shown quantity. An order with D = 0 is a plain order,
+whose shown quantity is always its whole remaining quantity, and every rule of
+this section then reduces to the rules of Matching.
 
 Records. The core, the allocation unit, the auction unit and the state hash
 share these fields of the order and level records:
@@ -757,8 +756,9 @@ is taken in at most two passes.
    fill: its shown quantity becomes min(D, leaves), and it moves to the tail of
    the level with a new time priority, that of the refresh. An order that is
    the tail when it refreshes, such as an order alone at its level, stays
-   where it is. The pass ends when E has been met or A is zero. A refreshed
-   order is behind E, so the shown pass does not meet it again.
+   where it is. The pass ends when E has been met, when A is zero or when
+   self-trade prevention stops the aggressor. A refreshed order is behind E,
+   so the shown pass does not meet it again.
 2. Hidden pass. If A is not zero when the shown pass ends, every order met in
    it has left the book or refreshed, so the level holds only the orders that
    refreshed in this pass, in the order of their refreshes. The hidden pass
