@@ -333,6 +333,15 @@ module lme_ingress
       if (order.ord_type == 8'(ORD_MARKET) && (order.price != '0 || order.tif == 8'(TIF_DAY))) begin
         field_bad = 1'b1;
       end
+      if (order.display != '0 && (order.ord_type != 8'(ORD_LIMIT) || order.tif != 8'(TIF_DAY))) begin
+        field_bad = 1'b1;
+      end
+    end
+    if ((is_new || is_replace) && order.display != '0 && order.display >= order.qty) begin
+      field_bad = 1'b1;
+    end
+    if ((is_cancel || is_mass) && order.display != '0) begin
+      field_bad = 1'b1;
     end
     if (is_cancel && !(plain && order.price == '0 && order.qty == '0 && order.stp_group == '0)) begin
       field_bad = 1'b1;
@@ -393,6 +402,7 @@ module lme_ingress
       s1_msg.clord_id = order.clord_id;
       s1_msg.price = order.price;
       s1_msg.qty = order.qty;
+      s1_msg.display = order.display;
       s1_msg.handle = order.handle;
       s1_msg.stp_group = order.stp_group;
       s1_msg.scope = order.scope;

@@ -660,6 +660,7 @@ module lme_pretrade
     o_msg.clord_id = payload_message.clord_id;
     o_msg.price = payload_message.price;
     o_msg.qty = payload_message.qty;
+    o_msg.display = payload_message.display;
     o_msg.handle_valid = payload.handle_valid;
     o_msg.handle = payload.handle_valid ? payload.handle : payload_message.handle;
     o_msg.stp_group = payload_message.stp_group;
