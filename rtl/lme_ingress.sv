@@ -447,6 +447,7 @@ module lme_ingress
     s2_out.reason = s2_reason;
     if (s2_reason != RSN_NONE) begin
       s2_out.kind = KIND_REJECT;
+      s2_out.display = '0;
     end
   end
 

@@ -458,6 +458,8 @@ module lme_pretrade
   /* verilator lint_off UNUSEDSIGNAL */
   qty_t lot_quotient;
   logic lot_tag;
+  qty_t display_quotient;
+  logic display_valid;
   logic pos_tag;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -486,6 +488,33 @@ module lme_pretrade
       .o_remainder(lot_remainder),
       .o_overflow (lot_overflow),
       .o_tag      (lot_tag)
+  );
+
+  // display quantity divider, beside the lot divider and just as deep
+  qty_t display_remainder;
+  logic display_overflow;
+  logic display_nonzero;
+
+  lme_div #(
+      .DIVIDEND_W    (QTY_W),
+      .DIVISOR_W     (QTY_W),
+      .QUOTIENT_W    (QTY_W),
+      .BITS_PER_STAGE(DIV_STEP),
+      .TAG_W         (1)
+  ) u_display_div (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (1'b0),
+      .i_en       (advance),
+      .i_valid    (s0_valid_r),
+      .i_dividend (s0_message.display),
+      .i_divisor  (instr.lot_size),
+      .i_tag      (s0_message.display != '0),
+      .o_valid    (display_valid),
+      .o_quotient (display_quotient),
+      .o_remainder(display_remainder),
+      .o_overflow (display_overflow),
+      .o_tag      (display_nonzero)
   );
 
   // ladder window, then the position divider
@@ -622,7 +651,8 @@ module lme_pretrade
   logic lot_bad;
 
   assign last = check_r[LAST];
-  assign lot_bad = last.order_check && (lot_overflow || lot_remainder != '0);
+  assign lot_bad = last.order_check && (lot_overflow || lot_remainder != '0
+      || (display_nonzero && (display_overflow || display_remainder != '0)));
 
   always_comb begin
     if (last.early_reason != RSN_NONE) begin
@@ -698,6 +728,13 @@ module lme_pretrade
 
   a_lot_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> lot_valid);
+
+  a_display_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lot_valid == display_valid);
+
+  a_display_tag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_valid |-> display_nonzero == (payload_message.display != '0));
 
   a_pos_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) check_valid_r[POS_LATENCY] == pos_valid);

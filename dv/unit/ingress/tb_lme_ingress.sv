@@ -73,6 +73,8 @@ module tb_lme_ingress
   msg_t hold_q[$];
   msg_t rej_q[$];
   int reason_seen[int];
+  int display_accepted = 0;
+  int display_rejected = 0;
   int errors = 0;
   longint unsigned cycle = 0;
   time_ns_t time_base;
@@ -136,14 +138,18 @@ module tb_lme_ingress
       8'd1: begin
         bad |= w.side > 1 || w.ord_type > 1 || w.tif > 2 || w.handle != 0 || w.scope != 0;
         bad |= w.ord_type == 1 && (w.price != 0 || w.tif == 0);
+        bad |= w.display != 0 && (w.ord_type != 0 || w.tif != 0 || w.display >= w.qty);
       end
       8'd2:
       bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.price != 0 || w.qty != 0
-          || w.stp_group != 0 || w.scope != 0;
-      8'd3: bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.stp_group != 0 || w.scope != 0;
+          || w.stp_group != 0 || w.scope != 0 || w.display != 0;
+      8'd3: begin
+        bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.stp_group != 0 || w.scope != 0;
+        bad |= w.display != 0 && w.display >= w.qty;
+      end
       8'd4: begin
         bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.price != 0 || w.qty != 0
-            || w.handle != 0 || w.stp_group != 0 || w.scope > 1;
+            || w.handle != 0 || w.stp_group != 0 || w.scope > 1 || w.display != 0;
         bad |= w.scope == 0 && w.instrument != 0;
       end
       default: ;
@@ -175,6 +181,7 @@ module tb_lme_ingress
     m.clord_id = w.clord_id;
     m.price = w.price;
     m.qty = w.qty;
+    m.display = w.display;
     m.handle = w.handle;
     m.stp_group = w.stp_group;
     m.scope = w.scope;
@@ -197,6 +204,7 @@ module tb_lme_ingress
       m.kind   = KIND_REJECT;
       m.reason = RSN_LENGTH;
       m.slot   = '0;
+      m.display = '0;
       rej_q.push_back(m);
       reason_seen[int'(RSN_LENGTH)]++;
       return;
@@ -207,6 +215,8 @@ module tb_lme_ingress
     end
     reason = check(w, arrival);
     reason_seen[int'(reason)]++;
+    if (w.display != 0 && reason == RSN_NONE) display_accepted++;
+    if (w.display != 0 && reason == RSN_FIELD) display_rejected++;
     if (reason == RSN_NONE) begin
       model_last_ts = w.timestamp;
       model_count[w.participant]++;
@@ -214,6 +224,7 @@ module tb_lme_ingress
     end else begin
       m.kind   = KIND_REJECT;
       m.reason = reason;
+      m.display = '0;
       rej_q.push_back(m);
     end
   endtask
@@ -407,6 +418,64 @@ module tb_lme_ingress
     end
     send(good_order(2));
 
+    // display quantity: an iceberg, then each field error it can make
+    w = good_order(2);
+    w.qty = 100;
+    w.display = 10;
+    send(w);
+    w.display = 99;
+    send(w);
+    w.display = 100;
+    send(w);
+    w.display = 101;
+    send(w);
+    w.display = 10;
+    w.tif = 8'd1;
+    send(w);
+    w.tif = 8'd2;
+    send(w);
+    w.ord_type = 8'd1;
+    w.tif = 8'd1;
+    w.price = 0;
+    send(w);
+    w = good_order(2);
+    w.qty = 0;
+    w.display = 1;
+    send(w);
+    w = good_order(2);
+    w.msg_type = 8'd3;
+    w.side = 8'd0;
+    w.stp_group = 0;
+    w.handle = 32'h66;
+    w.qty = 50;
+    w.display = 5;
+    send(w);
+    w.display = 50;
+    send(w);
+    w = good_order(2);
+    w.reserved_mid = 8'h01;
+    send(w);
+    w = good_order(2);
+    w.msg_type = 8'd2;
+    w.side = 8'd0;
+    w.qty = 0;
+    w.price = 0;
+    w.stp_group = 0;
+    w.handle = 32'h56;
+    w.display = 1;
+    send(w);
+    w = good_order(2);
+    w.msg_type = 8'd4;
+    w.side = 8'd0;
+    w.handle = 0;
+    w.qty = 0;
+    w.price = 0;
+    w.stp_group = 0;
+    w.scope = 8'd0;
+    w.instrument = 0;
+    w.display = 1;
+    send(w);
+
     w = good_order(2);
     w.msg_type = 8'd2;
     w.side = 8'd0;
@@ -497,6 +566,7 @@ module tb_lme_ingress
         0: w.msg_type = 8'($urandom_range(6));
         1: w.qty = 0;
         2: w.timestamp = w.timestamp - 2000;
+        4: w.display = qty_t'($urandom_range(1100));
         3: send(w, $urandom_range(12, 1), $urandom_range(12, 1));
         default: ;
       endcase
@@ -678,6 +748,9 @@ module tb_lme_ingress
     $display("ingress: %0d held, %0d markers, %0d marker stamps from stage 2", hold_seen,
              markers_seen, stamp_from_stage_two);
     $display("ingress: last beat to hold valid at most %0d cycles", latency_max);
+    $display("ingress: display quantity accepted %0d, rejected for FIELD %0d", display_accepted,
+             display_rejected);
+    if (display_accepted == 0 || display_rejected == 0) fail("display quantity checks not reached");
     if (latency_max > 4) fail("last beat to hold valid above 4 cycles");
     if (errors == 0 && hold_seen > 50) begin
       $display("TEST PASSED");

@@ -80,6 +80,8 @@ module tb_lme_pretrade
   int tbl_reads = 0;
   int max_latency = 0;
   int back_to_back = 0;
+  int display_lot = 0;
+  int display_kept = 0;
   seq_t next_seq = 1;
   int valid_percent = 90;
   int ready_percent = 90;
@@ -166,6 +168,7 @@ module tb_lme_pretrade
     e.msg.clord_id = m.clord_id;
     e.msg.price = m.price;
     e.msg.qty = m.qty;
+    e.msg.display = m.display;
     e.msg.handle_valid = a.handle_valid;
     e.msg.handle = a.handle_valid ? a.handle : m.handle;
     e.msg.stp_group = m.stp_group;
@@ -215,6 +218,7 @@ module tb_lme_pretrade
       else if (!phase_ok) r = RSN_PHASE;
       else if ((is_new || is_replace) && ie.max_qty != 0 && m.qty > ie.max_qty) r = RSN_MAX_QTY;
       else if ((is_new || is_replace) && m.qty % ie.lot_size != 0) r = RSN_LOT;
+      else if ((is_new || is_replace) && m.display % ie.lot_size != 0) r = RSN_LOT;
       else if (limit && !in_ladder) r = RSN_LADDER;
       else if (limit && diff % tick != 0) r = RSN_TICK;
       else if (limit && ie.band_ticks != 0
@@ -243,6 +247,8 @@ module tb_lme_pretrade
         call_markets++;
       end
       reason_phase[r][ie.phase]++;
+      if (m.display != 0 && r == RSN_LOT && m.qty % ie.lot_size == 0) display_lot++;
+      if (m.display != 0 && r == RSN_NONE) display_kept++;
     end else if (m.kind == KIND_ADMIN) begin
       bit err;
       reason_e why;
@@ -458,6 +464,12 @@ module tb_lme_pretrade
       if ($urandom_range(9) == 0) a.sm.msg.qty = a.sm.msg.qty + qty_t'($urandom_range(3, 1));
       if ($urandom_range(19) == 0 && ie.max_qty != 0) a.sm.msg.qty = ie.max_qty + 1;
       if (a.sm.msg.ord_type == ORD_LIMIT) a.sm.msg.price = pick_price(instrument);
+      // display quantity: whole lots below the quantity, sometimes off a lot
+      if (a.sm.msg.ord_type == ORD_LIMIT && a.sm.msg.tif == TIF_DAY && lots > 1
+          && $urandom_range(3) == 0) begin
+        a.sm.msg.display = qty_t'(longint'($urandom_range(lots - 1, 1)) * longint'(ie.lot_size));
+        if ($urandom_range(4) == 0) a.sm.msg.display = a.sm.msg.display + qty_t'($urandom_range(3, 1));
+      end
     end
     return a;
   endfunction
@@ -473,6 +485,7 @@ module tb_lme_pretrade
       a.sm.msg.participant = part_t'($urandom());
       a.sm.msg.price = {$urandom(), $urandom()};
       a.sm.msg.qty = $urandom();
+      a.sm.msg.display = $urandom();
     end else begin
       a.sm.msg.kind = KIND_DISCONNECT;
     end
@@ -854,6 +867,11 @@ module tb_lme_pretrade
       $display("not covered: admin then order for the same instrument back to back");
       missing++;
     end
+    if (display_lot == 0 || display_kept == 0) begin
+      $display("not covered: display quantity off a lot (%0d) and passed (%0d)", display_lot,
+               display_kept);
+      missing++;
+    end
     return missing;
   endfunction
 
@@ -907,6 +925,7 @@ module tb_lme_pretrade
         "%s: %0d delivered, %0d rejects, %0d table reads, %0d back-to-back, latency %0d, %0d cycles",
         scenario, delivered, rejects_seen, tbl_reads, back_to_back, max_latency, cycle);
     $display("market orders in a call phase: %0d", call_markets);
+    $display("display quantity off a lot %0d, passed %0d", display_lot, display_kept);
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d reject pulses, expected %0d", rejects_seen, rejects_expected));
     if (missing != 0) fail($sformatf("%0d coverage bins missing", missing));
