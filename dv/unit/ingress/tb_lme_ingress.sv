@@ -349,6 +349,27 @@ module tb_lme_ingress
     return w;
   endfunction
 
+  function automatic order_wire_t good_cancel(int participant);
+    order_wire_t w;
+    w = good_order(participant);
+    w.msg_type = 8'd2;
+    w.side = 8'd0;
+    w.qty = 0;
+    w.price = 0;
+    w.stp_group = 0;
+    return w;
+  endfunction
+
+  function automatic order_wire_t good_mass_cancel(int participant);
+    order_wire_t w;
+    w = good_cancel(participant);
+    w.msg_type = 8'd4;
+    w.handle = 0;
+    w.scope = 8'd0;
+    w.instrument = 0;
+    return w;
+  endfunction
+
   task automatic send(order_wire_t w, int beats = MSG_BEATS, int last_at = MSG_BEATS);
     logic [MSG_BITS-1:0] image;
     beat_t b;
@@ -455,46 +476,20 @@ module tb_lme_ingress
     w = good_order(2);
     w.reserved_mid = 8'h01;
     send(w);
-    w = good_order(2);
-    w.msg_type = 8'd2;
-    w.side = 8'd0;
-    w.qty = 0;
-    w.price = 0;
-    w.stp_group = 0;
+    w = good_cancel(2);
     w.handle = 32'h56;
     w.display = 1;
     send(w);
-    w = good_order(2);
-    w.msg_type = 8'd4;
-    w.side = 8'd0;
-    w.handle = 0;
-    w.qty = 0;
-    w.price = 0;
-    w.stp_group = 0;
-    w.scope = 8'd0;
-    w.instrument = 0;
+    w = good_mass_cancel(2);
     w.display = 1;
     send(w);
 
-    w = good_order(2);
-    w.msg_type = 8'd2;
-    w.side = 8'd0;
-    w.qty = 0;
-    w.price = 0;
-    w.stp_group = 0;
+    w = good_cancel(2);
     w.handle = 32'h55;
     send(w);
     w.side = 8'd1;
     send(w);
-    w = good_order(2);
-    w.msg_type = 8'd4;
-    w.side = 8'd0;
-    w.handle = 0;
-    w.qty = 0;
-    w.price = 0;
-    w.stp_group = 0;
-    w.scope = 8'd0;
-    w.instrument = 0;
+    w = good_mass_cancel(2);
     send(w);
     w.instrument = 3;
     send(w);
