@@ -25,6 +25,7 @@ package lme_pkg;
   localparam int TICKS_W = 32;
   localparam int STATE_HASH_W = 64;
   localparam int IMAGE_W = 256;
+  localparam int ORD_IMAGE_W = IMAGE_W + 2 * QTY_W;
   localparam int MAX_GATEWAYS = 16;
 
   // streams
@@ -78,6 +79,7 @@ package lme_pkg;
   typedef logic [EVIDX_W-1:0] evidx_t;
   typedef logic [STATE_HASH_W-1:0] state_hash_t;
   typedef logic [IMAGE_W-1:0] image_t;
+  typedef logic [ORD_IMAGE_W-1:0] ord_image_t;
 
   // order message fields
   typedef enum logic [7:0] {
@@ -395,13 +397,14 @@ package lme_pkg;
     price_t call_price;
   } core_msg_t;
 
-  // state hash update from the core: two images, or a delta worked out ahead for the instrument
+  // state hash update from the core: two order images, or a delta worked out ahead for the
+  // instrument; an order image with a zero display field is a plain order's and ends at bit 255
   typedef struct packed {
     instr_t instrument;
     logic old_valid;
-    image_t old_image;
+    ord_image_t old_image;
     logic new_valid;
-    image_t new_image;
+    ord_image_t new_image;
     logic direct;
     state_hash_t delta;
   } hash_upd_t;
@@ -443,9 +446,11 @@ package lme_pkg;
     qty_t qty_f;
   } md_event_t;
 
-  // journal record, 512 bits, beat 0 in bits [255:0]
+  // journal record, 512 bits, beat 0 in bits [255:0], and a third beat when the display bit is set
   localparam int JNL_CYCLE_W = 48;
   localparam int JNL_CHECK_W = 16;
+  localparam int JNL_MAX_BEATS = 3;
+  localparam int JNL_MAX_BITS = JNL_DATA_W * JNL_MAX_BEATS;
 
   typedef struct packed {
     logic [JNL_CHECK_W-1:0] check;
@@ -465,7 +470,8 @@ package lme_pkg;
     logic [7:0] reason;
     logic [3:0] reserved_b;
     logic [3:0] port;
-    logic [1:0] reserved_a;
+    logic reserved_a;
+    logic display;
     logic handle_valid;
     logic late;
     logic [1:0] tif;
@@ -474,6 +480,11 @@ package lme_pkg;
     logic [3:0] msg_type;
     logic [3:0] kind;
   } jnl_record_t;
+
+  typedef struct packed {
+    logic [JNL_DATA_W-QTY_W-1:0] reserved;
+    qty_t display_qty;
+  } jnl_extra_t;
 
   // execution report wire image, 48 bytes, byte 0 in bits [7:0]
   typedef struct packed {
