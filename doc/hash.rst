@@ -29,9 +29,9 @@ i_core_en          in   1         advance enable of the core domain
 i_upd_valid        in   1         an update, taken in a cycle with ``i_core_en``
 i_upd_instr        in   16        its instrument, below NUM_INSTRUMENTS
 i_upd_old_valid    in   1         the old image is valid (0 for an order that comes to rest)
-i_upd_old_image    in   256       old image
+i_upd_old_image    in   320       old order image, 40 bytes, or 32 when its display field is 0
 i_upd_new_valid    in   1         the new image is valid (0 for an order that leaves)
-i_upd_new_image    in   256       new image
+i_upd_new_image    in   320       new order image, the same
 i_upd_direct       in   1         the update is the delta below, and the images are ignored
 i_upd_delta        in   64        delta worked out ahead, XORed into the hash as it is
 i_checkpoint       in   1         start a new epoch, taken in a cycle with ``i_core_en``
@@ -72,12 +72,21 @@ t + 2       the CRC is XORed into the hash read, and the result is written to th
 ==========  ===============================================================================
 
 Because CRC-64/XZ is affine, crc(a) XOR crc(b) equals crc(a XOR b) XOR crc(0).
-One ``lme_crc64`` over 256 bits therefore serves both images. The constant
-crc(0), a local parameter computed at elaboration by ``crc64_of_zero`` of
-``lme_crc64_pkg``, is XORed in when both images are valid or neither is, and
-left out when only one is, whose own CRC is then the change. A direct update
-carries its delta through the input register in place of the XOR of the images
-and bypasses the CRC.
+The CRC of an image is the CRC of zeros of its length, XORed with a part that
+is linear in the data. Zero bytes ahead of the data add nothing to the linear
+part. A plain order's 32-byte image is therefore placed behind 8 zero bytes,
+where its linear part is the same as alone, and an iceberg's 40-byte image is
+taken as it is. One ``lme_crc64`` over 320 bits then serves both images of
+any update. An image is an iceberg's when its display field (bits [287:256])
+is nonzero, and the bits above 255 of a plain order's image are ignored.
+
+The constant term is worked out in cycle t beside the XOR. It removes the
+40-byte crc(0) that the CRC of the XOR carries, and adds the crc(0) of each
+valid image's own length, 32 or 40 bytes. Both constants are local parameters
+computed at elaboration by ``crc64_of_zero`` of ``lme_crc64_pkg``. With two
+plain images the terms cancel to the 32-byte crc(0), as the affine rule needs.
+A direct update carries its delta through the input register in place of the
+XOR of the images and bypasses the CRC.
 
 An update taken in cycle t is written at the end of cycle t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
 update ahead, and a read of the address being written returns the old data.
@@ -145,7 +154,8 @@ the epoch counter and the pipeline.
 Synthesis of the unit alone at 512 instruments (``make synth
 SYNTH_RUNS=lme_hash``) gave 8,733 cells and an area of 4,563 um\ :sup:`2` with
 the twelve macros, and met the 3,125 ps clock with 1,320 ps to spare by the
-synthesis tool's layout estimate.
+synthesis tool's layout estimate. That was before the images grew to 320 bits
+for icebergs, and the unit has not been synthesized since.
 
 Connection
 ----------
@@ -221,7 +231,13 @@ hash_largest       4,096 instruments, random start state
 =================  ================================================================
 
 Half of the instrument image changes are presented as direct updates, with
-random images beside them, and a test passes only when some were.
+random images beside them, and a test passes only when some were. Half of the
+order images are icebergs', and a quarter are plain orders' with random bits
+in the shown field, which the unit must ignore. Half of the quantity changes
+also change the display and shown fields, so that an order turns from plain to
+iceberg or back. The model takes a 40-byte CRC of an iceberg's image and a
+32-byte one of a plain order's, and a test with updates passes only when some
+updates held an iceberg image and some changed an order's kind.
 
 In the core, ``tb_lme_match`` sums the updates of ``o_hash_upd`` per
 instrument with its own CRC and, at every point where the core is idle,
@@ -232,8 +248,9 @@ testbench. A copy of the design whose in-place steps present no
 old image failed match_random_1 and match_directed, and a copy whose
 pre-trade sends a zero delta failed top_hash_regs.
 
-``make test GROUPS=hash`` passes all 11 tests in the simulator, and
-``make test GROUPS=hash SIM=verilator`` passes all 11. ``make lint`` and
+With the iceberg images, ``make test TESTS='hash_*'`` passes all 11 tests in
+the simulator. They passed in Verilator too (``SIM=verilator``) before the
+images grew, and have not been run there since. ``make lint`` and
 ``make elab`` pass on ``lme_hash``. Before the stages drained without the
 enable, ten faults were applied by hand to copies of the RTL: no forwarding, copied flags not cleared by a checkpoint, the
 copied flag ignored at the readout, the crc(0) term dropped, one bank left out

@@ -12,9 +12,9 @@ module lme_hash
     input  logic                 i_upd_valid,
     input  instr_t               i_upd_instr,
     input  logic                 i_upd_old_valid,
-    input  logic   [IMAGE_W-1:0] i_upd_old_image,
+    input  ord_image_t           i_upd_old_image,
     input  logic                 i_upd_new_valid,
-    input  logic   [IMAGE_W-1:0] i_upd_new_image,
+    input  ord_image_t           i_upd_new_image,
     input  logic                 i_upd_direct,
     input  logic   [ HASH_W-1:0] i_upd_delta,
     input  logic                 i_checkpoint,
@@ -37,8 +37,10 @@ module lme_hash
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [HASH_W-1:0] hash_t;
 
-  // crc of the all-zero image
-  localparam hash_t ZERO_CRC = crc64_of_zero(IMAGE_W);
+  // crcs of the all-zero images, 32 bytes for a plain order and 40 for an iceberg
+  localparam hash_t PLAIN_ZERO_CRC = crc64_of_zero(IMAGE_W);
+  localparam hash_t ICEBERG_ZERO_CRC = crc64_of_zero(ORD_IMAGE_W);
+  localparam int ICEBERG_W = ORD_IMAGE_W - IMAGE_W;
 
   // instruments are spread over the banks by their low index bits, and the bits above are the row
   /* verilator lint_off UNUSEDSIGNAL */
@@ -59,11 +61,12 @@ module lme_hash
   // stage 1: difference of the two images
   logic s1_valid_r;
   index_t s1_index_r;
-  logic [IMAGE_W-1:0] s1_diff_r;
-  logic s1_pair_r;
+  ord_image_t s1_diff_r;
+  hash_t s1_zero_r;
   logic s1_direct_r;
   logic s1_checkpoint_r;
-  logic [IMAGE_W-1:0] diff;
+  ord_image_t diff;
+  hash_t zero_terms;
   hash_t s1_crc;
 
   // stage 2: read-modify-write of the current hash
@@ -125,9 +128,26 @@ module lme_hash
   );
 
   // stage 1
-  // crc(a) ^ crc(b) equals crc(a ^ b) ^ crc(0), so one crc of the difference serves both images.
-  // The constant is left out when only one image is valid, whose own crc is the change.
-  assign diff = (i_upd_old_valid ? i_upd_old_image : '0) ^ (i_upd_new_valid ? i_upd_new_image : '0);
+  // A crc is its all-zero constant plus a part linear in the data, and leading zero bytes add
+  // nothing to that part. A plain image therefore goes in behind 8 zero bytes, which leaves
+  // its crc the 32-byte one, and one 40-byte crc of the difference serves both images. The
+  // zero terms take out the 40-byte constant and put in each valid image's own.
+  function automatic ord_image_t placed(ord_image_t image);
+    if (image[IMAGE_W+:QTY_W] == '0) begin
+      return {image[IMAGE_W-1:0], ICEBERG_W'(0)};
+    end
+    return image;
+  endfunction
+
+  function automatic hash_t zero_of(qty_t display);
+    return (display == '0) ? PLAIN_ZERO_CRC : ICEBERG_ZERO_CRC;
+  endfunction
+
+  assign diff = (i_upd_old_valid ? placed(i_upd_old_image) : '0)
+      ^ (i_upd_new_valid ? placed(i_upd_new_image) : '0);
+  assign zero_terms = ICEBERG_ZERO_CRC
+      ^ (i_upd_old_valid ? zero_of(i_upd_old_image[IMAGE_W+:QTY_W]) : '0)
+      ^ (i_upd_new_valid ? zero_of(i_upd_new_image[IMAGE_W+:QTY_W]) : '0);
 
   // updates and checkpoints enter only with the enable, and the stages behind drain in every
   // cycle, so a checkpoint shows two cycles after its take even while the core is stopped, as
@@ -145,14 +165,14 @@ module lme_hash
   always_ff @(posedge i_clk) begin
     if (i_core_en && i_upd_valid) begin
       s1_index_r  <= index_t'(i_upd_instr);
-      s1_diff_r   <= i_upd_direct ? IMAGE_W'(i_upd_delta) : diff;
-      s1_pair_r   <= i_upd_old_valid == i_upd_new_valid;
+      s1_diff_r   <= i_upd_direct ? ORD_IMAGE_W'(i_upd_delta) : diff;
+      s1_zero_r   <= zero_terms;
       s1_direct_r <= i_upd_direct;
     end
   end
 
   lme_crc64 #(
-      .WIDTH(IMAGE_W)
+      .WIDTH(ORD_IMAGE_W)
   ) u_crc (
       .i_data(s1_diff_r),
       .o_crc (s1_crc)
@@ -173,7 +193,7 @@ module lme_hash
     if (s1_valid_r) begin
       s2_index_r <= s1_index_r;
       // a delta worked out ahead bypasses the crc
-      s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ (s1_pair_r ? ZERO_CRC : '0);
+      s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ s1_zero_r;
     end
   end
 

@@ -44,7 +44,7 @@ module lme_match_hash
 
   // the place, level and instrument of an order are not in its image
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic image_t order_image(ord_rec_t record);
+  function automatic ord_image_t order_image(ord_rec_t record);
     order_image_t image;
     image.leaves = record.leaves;
     image.qty = record.qty;
@@ -54,7 +54,7 @@ module lme_match_hash
     image.side = record.side;
     image.participant = record.participant[IMAGE_PART_W-1:0];
     image.handle = record.handle;
-    return image_t'(image);
+    return ORD_IMAGE_W'(image);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -1,7 +1,7 @@
 // bit-serial crc-64/xz of the low bits of data, byte 0 in bits [7:0], each byte least
 // significant bit first
 
-function automatic logic [63:0] crc64_serial(logic [255:0] data, int bits);
+function automatic logic [63:0] crc64_serial(logic [1023:0] data, int bits);
   logic [63:0] state;
   logic feedback;
   state = '1;

@@ -43,9 +43,9 @@ module tb_lme_hash
   logic upd_valid;
   instr_t upd_instr;
   logic upd_old_valid;
-  image_t upd_old_image;
+  ord_image_t upd_old_image;
   logic upd_new_valid;
-  image_t upd_new_image;
+  ord_image_t upd_new_image;
   logic upd_direct;
   hash_t upd_delta;
   logic checkpoint;
@@ -85,7 +85,7 @@ module tb_lme_hash
   hash_t cur[NUM_INSTRUMENTS];
   hash_t snap[NUM_INSTRUMENTS];
   int unsigned epoch;
-  image_t book[NUM_INSTRUMENTS][$];
+  ord_image_t book[NUM_INSTRUMENTS][$];
   image_t instr_image[NUM_INSTRUMENTS];
   image_t reset_image[NUM_INSTRUMENTS];
   event_t pipe[2];
@@ -106,6 +106,8 @@ module tb_lme_hash
   int reads_stopped = 0;
   int first_reads = 0;
   int resets_done = 0;
+  int iceberg_updates = 0;
+  int kind_changes = 0;
   longint last_update_cycle[NUM_INSTRUMENTS];
   longint enabled_count = 0;
 
@@ -120,7 +122,7 @@ module tb_lme_hash
 
   `include "tb_crc64.svh"
 
-  function automatic hash_t crc64(image_t data, int bits);
+  function automatic hash_t crc64(ord_image_t data, int bits);
     return crc64_serial(data, bits);
   endfunction
 
@@ -132,10 +134,32 @@ module tb_lme_hash
     return image_t'(random_wide());
   endfunction
 
+  // an iceberg's image is 40 bytes, a plain order's the low 32, whatever the bits above hold
+  function automatic bit is_iceberg(ord_image_t image);
+    return image[IMAGE_W+:QTY_W] != '0;
+  endfunction
+
+  function automatic hash_t order_crc(ord_image_t image);
+    return is_iceberg(image) ? crc64(image, ORD_IMAGE_W) : crc64(image[IMAGE_W-1:0], IMAGE_W);
+  endfunction
+
+  // display and shown fields: a plain order's, with or without stray shown bits, or an iceberg's
+  function automatic logic [ORD_IMAGE_W-IMAGE_W-1:0] random_display();
+    case ($urandom_range(3))
+      0: return '0;
+      1: return {$urandom(), 32'h0};
+      default: return {$urandom(), $urandom() | 32'h1};
+    endcase
+  endfunction
+
+  function automatic ord_image_t random_order_image();
+    return {random_display(), random_image()};
+  endfunction
+
   function automatic hash_t recompute(int instr);
     hash_t value;
     value = crc64(instr_image[instr], IMAGE_W) ^ crc64(reset_image[instr], IMAGE_W);
-    for (int k = 0; k < book[instr].size(); k++) value ^= crc64(book[instr][k], IMAGE_W);
+    for (int k = 0; k < book[instr].size(); k++) value ^= order_crc(book[instr][k]);
     return value;
   endfunction
 
@@ -169,8 +193,8 @@ module tb_lme_hash
     upd_instr = instr_t'(instr);
     upd_old_valid = 1'b0;
     upd_new_valid = 1'b0;
-    upd_old_image = random_image();
-    upd_new_image = random_image();
+    upd_old_image = random_order_image();
+    upd_new_image = random_order_image();
     op = $urandom_range(99);
     if (op < instr_pct) begin
       upd_old_valid = 1'b1;
@@ -185,8 +209,8 @@ module tb_lme_hash
         upd_delta = crc64(upd_old_image, IMAGE_W) ^ crc64(upd_new_image, IMAGE_W);
         upd_old_valid = 1'($urandom());
         upd_new_valid = 1'($urandom());
-        upd_old_image = random_image();
-        upd_new_image = random_image();
+        upd_old_image = random_order_image();
+        upd_new_image = random_order_image();
         direct_updates++;
       end
     end else if (op < instr_pct + 1) begin
@@ -204,13 +228,18 @@ module tb_lme_hash
         upd_new_valid = 1'b1;
         upd_new_image = book[instr][k];
         upd_new_image[255:224] = upd_new_image[255:224] ^ ($urandom() | 32'h1);
+        // a refresh or a replace that changes the display quantity
+        if (coin(50)) upd_new_image[ORD_IMAGE_W-1:IMAGE_W] = random_display();
         book[instr][k] = upd_new_image;
+        if (is_iceberg(upd_old_image) != is_iceberg(upd_new_image)) kind_changes++;
       end
     end
     presented.valid = 1'b1;
     presented.instr = instr;
-    presented.delta = (upd_old_valid ? crc64(upd_old_image, IMAGE_W) : '0) ^
-        (upd_new_valid ? crc64(upd_new_image, IMAGE_W) : '0);
+    presented.delta = (upd_old_valid ? order_crc(upd_old_image) : '0) ^
+        (upd_new_valid ? order_crc(upd_new_image) : '0);
+    if ((upd_old_valid && is_iceberg(upd_old_image)) || (upd_new_valid && is_iceberg(upd_new_image)))
+      iceberg_updates++;
     if (upd_direct) presented.delta = upd_delta;
   endtask
 
@@ -244,8 +273,8 @@ module tb_lme_hash
       upd_instr = instr_t'($urandom());
       upd_old_valid = 1'($urandom());
       upd_new_valid = 1'($urandom());
-      upd_old_image = random_image();
-      upd_new_image = random_image();
+      upd_old_image = random_order_image();
+      upd_new_image = random_order_image();
       upd_direct = 1'($urandom());
       upd_delta = {$urandom(), $urandom()};
       checkpoint = 1'($urandom());
@@ -448,10 +477,13 @@ module tb_lme_hash
     $display("checkpoints %0d, reads %0d, behind the live value %0d, while stopped %0d",
              checkpoints, reads_done, reads_behind, reads_stopped);
     $display("first reads after init %0d, resets %0d", first_reads, resets_done);
+    $display("updates with an iceberg image %0d, plain to iceberg or back %0d", iceberg_updates,
+             kind_changes);
     enough = updates > CYCLES / 10 && back_to_back > 0 && one_apart > 0 && reads_done > 0;
     enough = enough && (checkpoint_pct == 0 || reads_behind > 0);
     enough = enough && (instr_pct == 0 || direct_updates > 0);
     enough = enough && (gap_pct == 0 || reads_stopped > 0) && resets_done == resets;
+    enough = enough && (upd_pct == 0 || (iceberg_updates > 0 && kind_changes > 0));
     finish_test(enough);
   end
 
