@@ -3,28 +3,48 @@ Replay reader
 =============
 
 The replay reader (``lme_replay``) turns the 256-bit replay stream back into
-sequenced messages while CTRL.REPLAY is set. It assembles each 512-bit journal
-record from two beats, checks its framing, check field, sequence number and
-core cycle, and hands the rebuilt message to the handle allocator in place of
+sequenced messages while CTRL.REPLAY is set. It assembles each journal record
+from its two beats, or three when the record's display bit is set, checks its
+framing, check field, sequence number and core cycle, and hands the rebuilt message to the handle allocator in place of
 the sequencer. It is the inverse of the journal tap and reads the record layout
 of the specification's journal table.
 
 Operation
 =========
 
-Beat 0 of a record is held in a register. When beat 1 arrives the whole record
-is loaded into the record stage, where the check field, the sequence number and
-the core cycle are compared in one cycle. A record that passes is rebuilt into
-an ``alloc_msg_t`` and loaded into the output register, which holds it until
-the allocator takes it.
+Beat 0 of a record is held in a register, and so is beat 1 when the display
+bit (bit 14 of beat 0) announces a third beat. When the last beat arrives the
+whole record is loaded into the record stage, with the third beat beside it or
+zero for a two-beat record. There the check field, the sequence number and the
+core cycle are compared in one cycle. A record that passes is rebuilt into an
+``alloc_msg_t`` and loaded into the output register, which holds it until the
+allocator takes it.
 
-Beat 1 is taken only while the record stage is empty. This keeps
-``o_rpl_tready`` independent of ``i_ready`` and still reads one record every
-two cycles, the line rate of the stream.
+Every beat after beat 0 is taken only while the record stage is empty. This
+keeps ``o_rpl_tready`` independent of ``i_ready`` and still reads one beat a
+cycle, the line rate of the stream: a two-beat record every two cycles and a
+three-beat record every three.
+
+The check is computed twice, over bits [495:0] and over those bits followed by
+the third beat, and the display bit picks one. Both CRCs sit in the record
+stage's cycle.
 
 The first record after CTRL.REPLAY rises, or after reset, sets the expected
 sequence number and core cycle. Every later record must carry the previous
 sequence number plus one and a core cycle above the previous record's.
+
+Journal tap
+-----------
+
+The journal tap (``lme_journal``), whose stream the reader reads, sets the
+display bit for a gateway new order or replace with a nonzero display
+quantity, takes the check over the third beat too, and sends that beat after
+the other two. Its front queue and its SRAM buffer stay 512 bits wide, so the
+buffer keeps its two 64 x 256 macros. A record with the display bit is a
+gateway new order or replace, whose kind, reason, scope, admin_op and
+reserved_b fields are all zero, so it carries D in those 32 bits through the
+queues, and the beat register restores the record and D. An assertion checks
+that those fields are zero when the tap takes such a record.
 
 Records on their way
 --------------------
@@ -51,6 +71,8 @@ field                         value
 ``sm.msg.port``, message      record fields of the same name; msg_type is
 fields, ``admin_op``,         zero-extended to 8 bits
 ``timestamp``
+``sm.msg.display``            display_qty of the third beat when the display
+                              bit is set, else 0
 ``sm.msg.handle``             record handle when ``handle_valid`` is 0 (the
                               handle of a cancel or replace), else 0
 ``sm.msg.arrival``, ``slot``  0, because the record does not carry them
@@ -78,9 +100,11 @@ discarded.
 ====  =======  ===================  ===========================================================
 code  name     ``lme_pkg`` value    fault
 ====  =======  ===================  ===========================================================
-1     framing  ``RPL_ERR_FRAMING``  ``tlast`` on beat 0, or no ``tlast`` on beat 1
-2     check    ``RPL_ERR_CHECK``    low 16 bits of the CRC-64/XZ of bits [495:0] differ from
-                                    the check field
+1     framing  ``RPL_ERR_FRAMING``  ``tlast`` on beat 0, or on beat 1 of a record whose
+                                    display bit is set, or no ``tlast`` on the last beat
+2     check    ``RPL_ERR_CHECK``    low 16 bits of the CRC-64/XZ of bits [495:0], and of
+                                    the third beat after them when there is one, differ
+                                    from the check field
 3     gap      ``RPL_ERR_GAP``      seq is not the previous record's seq plus one
 4     past     ``RPL_ERR_PAST``     core_cycle is below ``i_core_cycle``, or not above the
                                     previous record's core_cycle, when the record moves to
@@ -112,7 +136,8 @@ i_replay        in    1             CTRL.REPLAY; beats are taken only while it i
 i_rpl_tvalid    in    1             replay stream valid
 o_rpl_tready    out   1             replay stream ready
 i_rpl_tdata     in    256           beat, record bits [255:0] first
-i_rpl_tlast     in    1             set on beat 1 of every record
+i_rpl_tlast     in    1             set on the last beat of every record, beat 1 or
+                                    beat 2
 o_valid         out   1             rebuilt message valid, towards the allocator
 i_ready         in    1             allocator ready
 o_msg           out   alloc_msg_t   rebuilt message
@@ -128,8 +153,8 @@ o_error_code    out   8             fault code (``replay_error_e``), 0 without o
 o_active        out   1             replay mode and no fault, read as STATUS.REPLAY_ACTIVE
 ==============  ====  ============  ====================================================
 
-A record is on ``o_valid`` two cycles after the cycle in which its beat 1 is
-taken. ``o_valid`` is gated by ``i_replay``, so a record left in the output
+A record is on ``o_valid`` two cycles after the cycle in which its last beat
+is taken. ``o_valid`` is gated by ``i_replay``, so a record left in the output
 register is withdrawn when CTRL.REPLAY is cleared, and the allocator never sees
 it in live mode. ``o_rpl_tready`` depends only on registers and ``i_replay``.
 The reader has no init sweep and takes a beat in the first cycle after reset.
@@ -161,10 +186,12 @@ tests are in ``dv/tests.d/replay.list`` and run with
 test                        what it runs
 ==========================  ==============================================================
 replay_random               long streams, CTRL.REPLAY dropped between some of them
-replay_rate                 500 records without gaps or backpressure, one every two cycles
+replay_rate                 500 records without gaps or backpressure, one beat a cycle
 replay_err_frame_first      ``tlast`` on beat 0 of a random record of a stream
-replay_err_frame_last       missing ``tlast`` on beat 1
-replay_err_check            one flipped bit anywhere in the record
+replay_err_frame_last       missing ``tlast`` on the last beat
+replay_err_frame_second     ``tlast`` on beat 1 of a three-beat record
+replay_err_check            one flipped bit anywhere in the checked bits, the display
+                            bit excepted
 replay_err_gap              a skipped or repeated sequence number
 replay_err_past_order       a core cycle at or below the previous record's
 replay_err_past_core        a core cycle below ``i_core_cycle``, on the first record or
@@ -181,6 +208,12 @@ replay_roundtrip            the journal tap fed with random messages at most one
 replay_roundtrip_long       the same for 20,000 messages, journal tap from a random state
 replay_roundtrip_burst      the same with one message per cycle
 ==========================  ==============================================================
+
+About one gateway new order or replace in three carries a display quantity and
+so has three beats, and every test but the fault and drop runs must rebuild at
+least one of them. In the round trips the journal tap is given random display
+quantities on every kind, and only a gateway new order or replace may keep its
+own.
 
 Each fault test checks the code, that every good record ahead of the fault
 came out, that nothing came out after it, and that clearing CTRL.REPLAY clears

@@ -20,6 +20,7 @@ module lme_journal
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
+  localparam int LONG_CHECKED_W = CHECKED_W + JNL_DATA_W;
   // the sram buffer holds its ring and its input and output stages
   localparam int BUFFER_IN_DEPTH = 4;
   localparam int BUFFER_OUT_DEPTH = 2;
@@ -29,6 +30,37 @@ module lme_journal
   localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
   localparam int IN_FLIGHT = 2;
 
+  // a record and the display quantity of its third beat, which is built at the output
+  typedef struct packed {
+    qty_t display_qty;
+    jnl_record_t record;
+  } entry_t;
+
+  // A record with a display quantity is a gateway new order or replace, whose kind, reason,
+  // scope, admin_op and reserved_b fields are all zero. It carries D in those 32 bits through
+  // the queues, so that the buffer stays 512 bits wide and takes two macros.
+  function automatic jnl_record_t fold(jnl_record_t record, qty_t display_qty);
+    jnl_record_t folded;
+    folded = record;
+    if (record.display) begin
+      {folded.reserved_b, folded.kind, folded.reason, folded.scope, folded.admin_op} = display_qty;
+    end
+    return folded;
+  endfunction
+
+  function automatic entry_t unfold(jnl_record_t folded);
+    entry_t entry;
+    entry.record = folded;
+    entry.display_qty = '0;
+    if (folded.display) begin
+      entry.display_qty = {folded.reserved_b, folded.kind, folded.reason, folded.scope,
+                           folded.admin_op};
+      {entry.record.reserved_b, entry.record.kind, entry.record.reason, entry.record.scope,
+       entry.record.admin_op} = '0;
+    end
+    return entry;
+  endfunction
+
   logic take;
   jnl_record_t record_nxt;
   logic signed [TIME_W-1:0] delta_full;
@@ -36,9 +68,12 @@ module lme_journal
 
   logic stage1_valid_r;
   jnl_record_t stage1_record_r;
+  qty_t stage1_display_r;
+  jnl_extra_t stage1_extra;
   // the record keeps the low bits of the crc as its check
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [63:0] stage1_crc;
+  logic [63:0] stage1_short_crc;
+  logic [63:0] stage1_long_crc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic stage2_valid_r;
   jnl_record_t stage2_record_r;
@@ -64,8 +99,10 @@ module lme_journal
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic beat_valid_r;
-  logic beat_second_r;
-  jnl_record_t beat_record_r;
+  logic [1:0] beat_index_r;
+  logic beat_last;
+  entry_t beat_entry_r;
+  jnl_extra_t beat_extra;
 
   assign take = i_valid && !i_replay;
 
@@ -91,6 +128,8 @@ module lme_journal
     record_nxt.tif           = i_msg.tif;
     record_nxt.late          = i_msg.late;
     record_nxt.handle_valid  = i_msg.handle_valid;
+    record_nxt.display       = i_msg.kind == KIND_GATEWAY && i_msg.display != '0
+        && (i_msg.msg_type == MSG_NEW || i_msg.msg_type == MSG_REPLACE);
     record_nxt.port          = i_msg.port;
     record_nxt.reason        = (i_msg.kind == KIND_REJECT) ? i_msg.reason : RSN_NONE;
     record_nxt.participant   = i_msg.participant;
@@ -121,18 +160,29 @@ module lme_journal
   // equivalence check match synthesis, where those bits become constants
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage1_record_r <= '0;
+      stage1_record_r  <= '0;
+      stage1_display_r <= '0;
     end else if (take) begin
-      stage1_record_r <= record_nxt;
+      stage1_record_r  <= record_nxt;
+      stage1_display_r <= record_nxt.display ? i_msg.display : '0;
     end
   end
 
-  // stage 2: check field
+  // stage 2: check field, over the third beat too when the record has one
+  assign stage1_extra = '{reserved: '0, display_qty: stage1_display_r};
+
   lme_crc64 #(
       .WIDTH(CHECKED_W)
   ) u_crc (
       .i_data(stage1_record_r[CHECKED_W-1:0]),
-      .o_crc (stage1_crc)
+      .o_crc (stage1_short_crc)
+  );
+
+  lme_crc64 #(
+      .WIDTH(LONG_CHECKED_W)
+  ) u_long_crc (
+      .i_data({stage1_extra, stage1_record_r[CHECKED_W-1:0]}),
+      .o_crc (stage1_long_crc)
   );
 
   always_ff @(posedge i_clk) begin
@@ -147,8 +197,9 @@ module lme_journal
     if (!i_rst_n) begin
       stage2_record_r <= '0;
     end else if (stage1_valid_r) begin
-      stage2_record_r       <= stage1_record_r;
-      stage2_record_r.check <= stage1_crc[JNL_CHECK_W-1:0];
+      stage2_record_r       <= fold(stage1_record_r, stage1_display_r);
+      stage2_record_r.check <= stage1_record_r.display
+          ? stage1_long_crc[JNL_CHECK_W-1:0] : stage1_short_crc[JNL_CHECK_W-1:0];
     end
   end
 
@@ -197,33 +248,42 @@ module lme_journal
       < 32'(FRONT_DEPTH - IN_FLIGHT);
 
   // beat serializer
-  assign fifo_out_ready = !beat_valid_r || (beat_second_r && i_tready);
+  assign beat_last = beat_index_r == 2'd2 || (beat_index_r == 2'd1 && !beat_entry_r.record.display);
+  assign fifo_out_ready = !beat_valid_r || (beat_last && i_tready);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_valid_r  <= 1'b0;
-      beat_second_r <= 1'b0;
+      beat_valid_r <= 1'b0;
+      beat_index_r <= '0;
     end else if (fifo_out_valid && fifo_out_ready) begin
-      beat_valid_r  <= 1'b1;
-      beat_second_r <= 1'b0;
+      beat_valid_r <= 1'b1;
+      beat_index_r <= '0;
     end else if (beat_valid_r && i_tready) begin
-      beat_valid_r  <= !beat_second_r;
-      beat_second_r <= !beat_second_r;
+      beat_valid_r <= !beat_last;
+      beat_index_r <= beat_last ? '0 : beat_index_r + 2'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_record_r <= '0;
+      beat_entry_r <= '0;
     end else if (fifo_out_valid && fifo_out_ready) begin
-      beat_record_r <= fifo_out_record;
+      beat_entry_r <= unfold(fifo_out_record);
     end
+  end
+
+  assign beat_extra = '{reserved: '0, display_qty: beat_entry_r.display_qty};
+
+  always_comb begin
+    case (beat_index_r)
+      2'd0: o_tdata = beat_entry_r.record[JNL_DATA_W-1:0];
+      2'd1: o_tdata = beat_entry_r.record[JNL_BITS-1:JNL_DATA_W];
+      default: o_tdata = beat_extra;
+    endcase
   end
 
   assign o_tvalid = beat_valid_r;
-  assign o_tlast = beat_second_r;
-  assign o_tdata  = beat_second_r ? beat_record_r[JNL_BITS-1:JNL_DATA_W]
-                                  : beat_record_r[JNL_DATA_W-1:0];
+  assign o_tlast  = beat_last;
 
   // assertions
   a_no_overflow :
@@ -231,6 +291,15 @@ module lme_journal
 
   a_take_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> o_room);
+
+  a_display_fields_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      take && record_nxt.display |-> {record_nxt.reserved_b, record_nxt.kind, record_nxt.reason,
+                                      record_nxt.scope, record_nxt.admin_op} == '0);
+
+  a_third_beat_displays :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tvalid && beat_index_r == 2'd2 |-> beat_entry_r.record.display);
 
   a_stream_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

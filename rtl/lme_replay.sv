@@ -25,6 +25,7 @@ module lme_replay
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
+  localparam int LONG_CHECKED_W = CHECKED_W + JNL_DATA_W;
   localparam int DUE_DEPTH = 32;
   localparam int DUE_COUNT_W = $clog2(DUE_DEPTH + 1);
 
@@ -34,15 +35,22 @@ module lme_replay
   logic frame_fault;
   logic frame_fault_r;
 
-  logic first_valid_r;
+  logic [1:0] beat_index_r;
+  logic first_display;
+  logic last_beat;
   logic [JNL_DATA_W-1:0] first_data_r;
+  logic [JNL_DATA_W-1:0] second_data_r;
+  jnl_record_t record_in;
 
   logic rec_valid_r;
   jnl_record_t rec_r;
+  jnl_extra_t rec_extra_r;
   // the check is the low bits of the crc
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [63:0] rec_crc;
+  logic [63:0] rec_short_crc;
+  logic [63:0] rec_long_crc;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic [JNL_CHECK_W-1:0] rec_check;
   logic check_bad;
   logic seq_bad;
   logic past_bad;
@@ -75,25 +83,30 @@ module lme_replay
   /* verilator lint_on UNUSEDSIGNAL */
 
   // beat intake
-  // the second beat waits for an empty record stage, which keeps tready free of the
-  // output handshake and still takes one record every two cycles
+  // every beat after the first waits for an empty record stage, which keeps tready free of
+  // the output handshake and still takes one two-beat record every two cycles
   assign input_open = i_replay && !error_r && !frame_fault_r;
-  assign o_rpl_tready = input_open && !(first_valid_r && rec_valid_r);
+  assign o_rpl_tready = input_open && !(beat_index_r != '0 && rec_valid_r);
   assign beat_take = i_rpl_tvalid && o_rpl_tready;
-  assign record_done = beat_take && first_valid_r && i_rpl_tlast;
-  assign frame_fault = beat_take && (first_valid_r ? !i_rpl_tlast : i_rpl_tlast);
+  assign first_display = record_in.display;
+  assign last_beat = beat_index_r == 2'd2 || (beat_index_r == 2'd1 && !first_display);
+  assign record_done = beat_take && last_beat && i_rpl_tlast;
+  assign frame_fault = beat_take && (last_beat ? !i_rpl_tlast : i_rpl_tlast);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_replay) begin
-      first_valid_r <= 1'b0;
+      beat_index_r <= '0;
     end else if (beat_take) begin
-      first_valid_r <= !first_valid_r && !i_rpl_tlast;
+      beat_index_r <= (last_beat || i_rpl_tlast) ? '0 : beat_index_r + 2'd1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (beat_take && !first_valid_r) begin
+    if (beat_take && beat_index_r == 2'd0) begin
       first_data_r <= i_rpl_tdata;
+    end
+    if (beat_take && beat_index_r == 2'd1) begin
+      second_data_r <= i_rpl_tdata;
     end
   end
 
@@ -108,21 +121,33 @@ module lme_replay
     end
   end
 
+  assign record_in = (beat_index_r == 2'd2) ? {second_data_r, first_data_r}
+                                            : {i_rpl_tdata, first_data_r};
+
   always_ff @(posedge i_clk) begin
     if (record_done) begin
-      rec_r <= {i_rpl_tdata, first_data_r};
+      rec_r <= record_in;
+      rec_extra_r <= (beat_index_r == 2'd2) ? jnl_extra_t'(i_rpl_tdata) : '0;
     end
   end
 
-  // record checks
+  // record checks, over the third beat too when the record has one
   lme_crc64 #(
       .WIDTH(CHECKED_W)
   ) u_crc (
       .i_data(rec_r[CHECKED_W-1:0]),
-      .o_crc (rec_crc)
+      .o_crc (rec_short_crc)
   );
 
-  assign check_bad = rec_crc[JNL_CHECK_W-1:0] != rec_r.check;
+  lme_crc64 #(
+      .WIDTH(LONG_CHECKED_W)
+  ) u_long_crc (
+      .i_data({rec_extra_r, rec_r[CHECKED_W-1:0]}),
+      .o_crc (rec_long_crc)
+  );
+
+  assign rec_check = rec_r.display ? rec_long_crc[JNL_CHECK_W-1:0] : rec_short_crc[JNL_CHECK_W-1:0];
+  assign check_bad = rec_check != rec_r.check;
   assign seq_bad = started_r && rec_r.seq != next_seq_r;
 
   // a record at or below its predecessor's cycle cannot be taken at its cycle either
@@ -182,6 +207,7 @@ module lme_replay
     msg_nxt.sm.msg.clord_id = rec_r.clord_id;
     msg_nxt.sm.msg.price = rec_r.price;
     msg_nxt.sm.msg.qty = rec_r.qty;
+    msg_nxt.sm.msg.display = rec_r.display ? rec_extra_r.display_qty : '0;
     msg_nxt.sm.msg.handle = rec_r.handle_valid ? '0 : rec_r.handle;
     msg_nxt.sm.msg.stp_group = rec_r.stp_group;
     msg_nxt.sm.msg.scope = rec_r.scope;

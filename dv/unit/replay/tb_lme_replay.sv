@@ -15,7 +15,8 @@ module tb_lme_replay
     FAULT_CHECK,
     FAULT_GAP,
     FAULT_PAST_ORDER,
-    FAULT_PAST_CORE
+    FAULT_PAST_CORE,
+    FAULT_FRAME_SECOND
   } fault_e;
 
   // journal record fields, as laid out in the record table
@@ -42,6 +43,8 @@ module tb_lme_replay
     logic [15:0] stp_group;
     logic [7:0]  scope;
     logic [7:0]  admin_op;
+    logic        display;
+    logic [31:0] display_qty;
   } fields_t;
 
   typedef struct {
@@ -130,7 +133,8 @@ module tb_lme_replay
   // core cycles of the records delivered and not yet taken, as the dispatcher would take them
   logic [JNL_CYCLE_W-1:0] due_q[$];
   int beats_taken = 0;
-  int fault_count[6];
+  int fault_count[7];
+  int three_beat = 0;
   string scenario;
 
   // stream driver and output knobs
@@ -176,7 +180,7 @@ module tb_lme_replay
   endtask
 
   // reference check field: bit-serial CRC-64/XZ, data bit 0 first
-  function automatic logic [63:0] crc64_xz(logic [511:0] data, int bits);
+  function automatic logic [63:0] crc64_xz(logic [767:0] data, int bits);
     logic [63:0] state;
     logic feedback;
     state = '1;
@@ -188,8 +192,17 @@ module tb_lme_replay
     return ~state;
   endfunction
 
-  function automatic logic [511:0] pack_record(fields_t f);
-    logic [511:0] r;
+  // the check covers bits [495:0], then the third beat when there is one
+  function automatic logic [767:0] checked_bits(logic [767:0] r);
+    return {r[767:512], r[495:0]};
+  endfunction
+
+  function automatic int checked_width(logic [767:0] r);
+    return r[14] ? 752 : 496;
+  endfunction
+
+  function automatic logic [767:0] pack_record(fields_t f);
+    logic [767:0] r;
     r          = '0;
     r[3:0]     = f.kind;
     r[7:4]     = f.msg_type;
@@ -198,6 +211,7 @@ module tb_lme_replay
     r[11:10]   = f.tif;
     r[12]      = f.late;
     r[13]      = f.handle_valid;
+    r[14]      = f.display;
     r[19:16]   = f.port;
     r[31:24]   = f.reason;
     r[47:32]   = f.participant;
@@ -213,7 +227,8 @@ module tb_lme_replay
     r[479:464] = f.stp_group;
     r[487:480] = f.scope;
     r[495:488] = f.admin_op;
-    r[511:496] = crc64_xz(r, 496) & 64'hFFFF;
+    if (f.display) r[543:512] = f.display_qty;
+    r[511:496] = 16'(crc64_xz(checked_bits(r), checked_width(r)));
     return r;
   endfunction
 
@@ -248,6 +263,9 @@ module tb_lme_replay
     f.stp_group = 16'($urandom());
     f.scope = 8'($urandom());
     f.admin_op = f.kind == 4'(KIND_ADMIN) ? 8'($urandom_range(11)) : 8'd0;
+    f.display = f.kind == 4'(KIND_GATEWAY) && f.msg_type inside {4'(MSG_NEW), 4'(MSG_REPLACE)}
+        && $urandom_range(2) == 0;
+    f.display_qty = f.display ? ($urandom() | 32'h1) : '0;
     return f;
   endfunction
 
@@ -266,6 +284,7 @@ module tb_lme_replay
     m.sm.msg.clord_id    = f.clord_id;
     m.sm.msg.price       = f.price;
     m.sm.msg.qty         = f.qty;
+    m.sm.msg.display     = f.display ? f.display_qty : '0;
     m.sm.msg.handle      = f.handle_valid ? '0 : f.handle;
     m.sm.msg.stp_group   = f.stp_group;
     m.sm.msg.scope       = f.scope;
@@ -303,6 +322,9 @@ module tb_lme_replay
     m.sm.msg.price       = c.price;
     m.sm.msg.qty         = c.qty;
     m.sm.msg.handle      = c.handle_valid ? '0 : c.handle;
+    if (c.kind == KIND_GATEWAY && c.msg_type inside {MSG_NEW, MSG_REPLACE}) begin
+      m.sm.msg.display = c.display;
+    end
     m.sm.msg.stp_group   = c.stp_group;
     m.sm.msg.scope       = c.scope;
     m.sm.msg.admin_op    = c.admin_op;
@@ -324,6 +346,12 @@ module tb_lme_replay
     c.kind = kind_e'($urandom_range(3));
     c.msg_type = msg_type_e'($urandom_range(4));
     c.tif = tif_e'($urandom_range(2));
+    if ($urandom_range(1)) c.display = '0;
+    // ingress lets a display quantity through only on a new order or replace with a zero scope
+    if (c.kind == KIND_GATEWAY && c.msg_type inside {MSG_NEW, MSG_REPLACE} && c.display != '0) begin
+      c.scope = '0;
+      c.admin_op = ADMIN_NONE;
+    end
     c.seq = seq;
     c.timestamp = random64();
     case ($urandom_range(
@@ -339,7 +367,7 @@ module tb_lme_replay
 
   function automatic string describe(alloc_msg_t m);
     return $sformatf(
-        "kind %0d rsn %0d port %0d type %0d side %0d ord %0d tif %0d part %h instr %h clord %h px %h qty %h mh %h stp %h scope %h op %0d ts %h seq %h late %0d rel %h hv %0d h %h cyc %h",
+        "kind %0d rsn %0d port %0d type %0d side %0d ord %0d tif %0d part %h instr %h clord %h px %h qty %h disp %h mh %h stp %h scope %h op %0d ts %h seq %h late %0d rel %h hv %0d h %h cyc %h",
         m.sm.msg.kind,
         m.sm.msg.reason,
         m.sm.msg.port,
@@ -352,6 +380,7 @@ module tb_lme_replay
         m.sm.msg.clord_id,
         m.sm.msg.price,
         m.sm.msg.qty,
+        m.sm.msg.display,
         m.sm.msg.handle,
         m.sm.msg.stp_group,
         m.sm.msg.scope,
@@ -384,6 +413,7 @@ module tb_lme_replay
         jnl_seq++;
       end
       if (out_valid && out_ready) begin
+        if (out_msg.sm.msg.display != '0) three_beat++;
         if (expected_q.size() == 0) begin
           fail($sformatf("unexpected output: %s", describe(out_msg)));
         end else begin
@@ -476,10 +506,22 @@ module tb_lme_replay
     jump_armed = 1'b0;
   endtask
 
-  task automatic queue_record(logic [511:0] r, bit first_last = 1'b0, bit second_last = 1'b1);
+  // a three-beat record carries its tlast on the third beat, and second_last then marks the
+  // second beat
+  task automatic queue_record(logic [767:0] r, bit first_last = 1'b0, bit last = 1'b1,
+                              bit second_last = 1'b0);
     beat_q.push_back('{data: r[255:0], last: first_last});
-    beat_q.push_back('{data: r[511:256], last: second_last});
+    if (r[14]) begin
+      beat_q.push_back('{data: r[511:256], last: second_last});
+      beat_q.push_back('{data: r[767:512], last: last});
+    end else begin
+      beat_q.push_back('{data: r[511:256], last: last});
+    end
   endtask
+
+  function automatic int beats_of(fields_t f);
+    return f.display ? 3 : 2;
+  endfunction
 
   // records of one stream: consecutive seq from a random start, rising core cycles
   task automatic make_stream(int count, output fields_t f[$]);
@@ -531,12 +573,17 @@ module tb_lme_replay
     core_percent  = $urandom_range(90);
   endtask
 
+  // beats of the records queued after the first, the span of their outputs at full rate
+  int span_beats = 0;
+
   task automatic queue_good(int count);
     fields_t f[$];
     make_stream(count, f);
+    span_beats = 0;
     foreach (f[i]) begin
       queue_record(pack_record(f[i]));
       expected_q.push_back(expect_from_fields(f[i]));
+      if (i > 0) span_beats += beats_of(f[i]);
     end
   endtask
 
@@ -549,7 +596,7 @@ module tb_lme_replay
 
   task automatic run_fault(fault_e fault);
     fields_t f[$];
-    logic [511:0] r;
+    logic [767:0] r;
     int count;
     int k;
     int waited;
@@ -579,25 +626,33 @@ module tb_lme_replay
           jump_armed = 1'b1;
         end
       end
+      FAULT_FRAME_SECOND: begin
+        f[k].kind = 4'(KIND_GATEWAY);
+        f[k].msg_type = 4'(MSG_NEW);
+        f[k].display = 1'b1;
+        f[k].display_qty = $urandom() | 32'h1;
+      end
       default: ;
     endcase
 
     foreach (f[i]) begin
       r = pack_record(f[i]);
+      // any checked bit but the display bit, which would make a framing fault instead
       if (i == k && fault == FAULT_CHECK) begin
         do begin
-          bit_index = $urandom_range(511);
-          r[bit_index] = !r[bit_index];
+          bit_index = $urandom_range(r[14] ? 767 : 511);
+          if (bit_index != 14) r[bit_index] = !r[bit_index];
         end while (r[511:496] == 16'(crc64_xz(
-            r, 496
+            checked_bits(r), checked_width(r)
         )));
       end
-      queue_record(r, i == k && fault == FAULT_FRAME_FIRST, !(i == k && fault == FAULT_FRAME_LAST));
+      queue_record(r, i == k && fault == FAULT_FRAME_FIRST, !(i == k && fault == FAULT_FRAME_LAST),
+                   i == k && fault == FAULT_FRAME_SECOND);
       if (i < k) expected_q.push_back(expect_from_fields(f[i]));
     end
 
     case (fault)
-      FAULT_FRAME_FIRST, FAULT_FRAME_LAST: want = RPL_ERR_FRAMING;
+      FAULT_FRAME_FIRST, FAULT_FRAME_LAST, FAULT_FRAME_SECOND: want = RPL_ERR_FRAMING;
       FAULT_CHECK: want = RPL_ERR_CHECK;
       FAULT_GAP: want = RPL_ERR_GAP;
       default: want = RPL_ERR_PAST;
@@ -666,15 +721,16 @@ module tb_lme_replay
     first_out_cycle = -1;
     queue_good(count);
     wait_drained(4 * count + 20);
-    if (last_out_cycle - first_out_cycle != 2 * (count - 1)) begin
+    if (last_out_cycle - first_out_cycle != span_beats) begin
       fail($sformatf(
            "%0d records took %0d cycles, want %0d",
            count,
            last_out_cycle - first_out_cycle,
-           2 * (count - 1)
+           span_beats
            ));
     end else begin
-      $display("rate: %0d records in %0d cycles", count, last_out_cycle - first_out_cycle + 2);
+      $display("rate: %0d records of %0d beats after the first in %0d cycles", count, span_beats,
+               last_out_cycle - first_out_cycle + 2);
     end
   endtask
 
@@ -788,7 +844,8 @@ module tb_lme_replay
     $display("%s: %0d records taken from the due list", scenario, dues_taken);
     $display("%s: %0d records delivered, %0d beats taken, faults %p", scenario, delivered,
              beats_taken, fault_count);
-    finish_test(delivered > 0);
+    $display("%s: %0d records with a display quantity", scenario, three_beat);
+    finish_test(delivered > 0 && (three_beat > 0 || scenario inside {"errors", "drop"}));
   end
 
 endmodule
