@@ -70,6 +70,7 @@ module lme_match_enter
     record.price = from.price;
     record.qty = from.qty;
     record.leaves = from.remaining;
+    record.shown = from.remaining;
     record.cidx = from.cidx;
     return record;
   endfunction
@@ -146,6 +147,7 @@ module lme_match_enter
       level = i_rd.lvl;
       level.tail = self_index;
       {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, current.remaining};
+      level.shown = i_rd.lvl.shown + current.remaining;
       level.wide = level.wide || i_rd.lvl.wide;
       level.count = i_rd.lvl.count + 1;
       o_writes.lvl_wr = 1'b1;
@@ -197,6 +199,7 @@ module lme_match_enter
         o_writes.lvl_data = '{
             price: current.price,
             qty: current.remaining,
+            shown: current.remaining,
             count: qty_t'(1),
             head: self_index,
             tail: self_index,

@@ -37,7 +37,8 @@ package lme_match_pkg;
   typedef logic [BMP_ADDR_W-1:0] bmp_addr_t;
   typedef logic [WAY_SEL_W-1:0] way_sel_t;
 
-  // order record
+  // order record; leaves is the total remaining quantity and shown the part of it on display,
+  // all of it for a plain order (display 0)
   typedef struct packed {
     logic live;
     handle_t handle;
@@ -49,15 +50,20 @@ package lme_match_pkg;
     price_t price;
     qty_t qty;
     qty_t leaves;
+    qty_t shown;
+    qty_t display;
     lidx_t level;
     pos_t cidx;
   } ord_rec_t;
 
-  // level record; top is set while the head is the level's top order (pro-rata build), and
-  // wide once the level's total has passed 32 bits, until the level is deleted
+  // level record; qty sums the orders' total remaining quantities and shown their shown
+  // quantities. top is set while the head is the level's top order (pro-rata build), and wide
+  // once the total has passed 32 bits, until the level is deleted. The shown sum is never above
+  // the total, so wide covers it too.
   typedef struct packed {
     price_t price;
     qty_t   qty;
+    qty_t   shown;
     qty_t   count;
     oidx_t  head;
     oidx_t  tail;
