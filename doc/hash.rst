@@ -177,6 +177,11 @@ INSTR_TICK, INSTR_PHASE,   that uncrosses runs its head step again after the auc
 INSTR_ENABLE               and only the first counts
 =========================  ==================================================================
 
+``lme_match_hash`` builds each order image from the order record, with the
+record's display and shown quantities above bit 255. A refresh or a hidden
+pass fill is one record write, so it is one update from the image before to
+the image after.
+
 A step writes the order RAM at most once and the head step of an admin
 command writes no order record, so one update a cycle is enough and the core
 never waits for the unit. Every step of the auction walk that writes an order

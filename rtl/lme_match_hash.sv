@@ -22,8 +22,11 @@ module lme_match_hash
 
   localparam int IMAGE_PART_W = 15;
 
-  // order image of the state hash, from bit 255 down
+  // order image of the state hash, from bit 319 down; the hash unit takes a plain order's
+  // image to bit 255 only
   typedef struct packed {
+    qty_t shown;
+    qty_t display;
     qty_t leaves;
     qty_t qty;
     clord_t clord_id;
@@ -46,6 +49,8 @@ module lme_match_hash
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ord_image_t order_image(ord_rec_t record);
     order_image_t image;
+    image.shown = record.shown;
+    image.display = record.display;
     image.leaves = record.leaves;
     image.qty = record.qty;
     image.clord_id = record.clord_id;
@@ -54,7 +59,7 @@ module lme_match_hash
     image.side = record.side;
     image.participant = record.participant[IMAGE_PART_W-1:0];
     image.handle = record.handle;
-    return ORD_IMAGE_W'(image);
+    return ord_image_t'(image);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -110,8 +115,8 @@ module lme_match_hash
   assign o_upd = upd_r;
 
   // assertions
-  if ($bits(order_image_t) != IMAGE_W) begin : g_image_size
-    $error("lme_match_hash: the order image is not %0d bits", IMAGE_W);
+  if ($bits(order_image_t) != ORD_IMAGE_W) begin : g_image_size
+    $error("lme_match_hash: the order image is not %0d bits", ORD_IMAGE_W);
   end
 
   a_one_update :
