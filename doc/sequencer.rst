@@ -93,6 +93,13 @@ other port, and which is written by ``i_home_wr_*`` for participants below
 NUM_PARTICIPANTS. TS_AHEAD compares against i_time + TS_AHEAD_MAX_NS taken in
 the cycle of the last beat, in 65-bit arithmetic.
 
+The display quantity (bytes 36 to 39) is part of the FIELD check. A nonzero D
+is a FIELD reject on a cancel or a mass cancel, on a new market, IOC or FOK
+order, and on a new order or replace whose quantity is at or below it. A zero
+quantity with a zero D is left to the QUANTITY check. D is carried in
+``msg_t.display`` of an accepted message, and stage 2 clears it in a reject,
+which the journal records without D.
+
 The rate window test A >= S + RATE_WINDOW compares the arrival time with a
 register that holds S + RATE_WINDOW from the previous cycle. It is applied to
 every complete 8-beat message, accepted or not, but not to LENGTH rejects or
@@ -202,6 +209,10 @@ Hold-back queues
 Each port has an ``lme_fifo_sram`` of HOLD_DEPTH entries (plus its 4-entry input
 and 2-entry output stages). An entry is the message with its due time
 timestamp + i_hold_w (65 bits), fixed in the cycle the message is taken. The
+entry leaves out the message's reason and admin_op, which are zero for an
+accepted message and a marker and are set again at the head. The entry is then
+497 bits, within the two 256-bit columns of the RAM's macros, where the whole
+message and its due time (513 bits) would take three. The
 head of each queue is the output register of the FIFO, so the head keys are in
 flops.
 
@@ -290,4 +301,5 @@ a_message_spacing           complete messages reach the rate counters at least t
 a_marker_stamp_order        a marker enters stage 1 with no message left to accept, and its
                             timestamp is at least its arrival and the last accepted timestamp
 a_slot_range                every slot is below NUM_GATEWAYS
+a_held_fields_zero          a message entering a hold-back queue has a zero reason and admin_op
 ==========================  =====================================================================

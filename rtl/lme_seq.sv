@@ -54,8 +54,87 @@ module lme_seq
     logic [DUE_W-1:0] due;
   } held_t;
 
+  // A queue entry leaves out the reason and admin_op of a held message, which are zero for
+  // a gateway message and a marker alike. That keeps an entry within two 256-bit macro
+  // columns, where the whole message would take three.
+  typedef struct packed {
+    kind_e kind;
+    port_t port;
+    msg_type_e msg_type;
+    side_e side;
+    ord_type_e ord_type;
+    tif_e tif;
+    part_t participant;
+    instr_t instrument;
+    clord_t clord_id;
+    price_t price;
+    qty_t qty;
+    qty_t display;
+    handle_t handle;
+    stp_group_t stp_group;
+    logic [7:0] scope;
+    time_ns_t timestamp;
+    time_ns_t arrival;
+    port_t slot;
+    logic [DUE_W-1:0] due;
+  } entry_t;
+
+  // the reason and admin_op are dropped, and the assertions check them
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic entry_t to_entry(held_t held);
+    entry_t entry;
+    entry.kind = held.msg.kind;
+    entry.port = held.msg.port;
+    entry.msg_type = held.msg.msg_type;
+    entry.side = held.msg.side;
+    entry.ord_type = held.msg.ord_type;
+    entry.tif = held.msg.tif;
+    entry.participant = held.msg.participant;
+    entry.instrument = held.msg.instrument;
+    entry.clord_id = held.msg.clord_id;
+    entry.price = held.msg.price;
+    entry.qty = held.msg.qty;
+    entry.display = held.msg.display;
+    entry.handle = held.msg.handle;
+    entry.stp_group = held.msg.stp_group;
+    entry.scope = held.msg.scope;
+    entry.timestamp = held.msg.timestamp;
+    entry.arrival = held.msg.arrival;
+    entry.slot = held.msg.slot;
+    entry.due = held.due;
+    return entry;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic held_t from_entry(entry_t entry);
+    held_t held;
+    held.msg.kind = entry.kind;
+    held.msg.reason = RSN_NONE;
+    held.msg.port = entry.port;
+    held.msg.msg_type = entry.msg_type;
+    held.msg.side = entry.side;
+    held.msg.ord_type = entry.ord_type;
+    held.msg.tif = entry.tif;
+    held.msg.participant = entry.participant;
+    held.msg.instrument = entry.instrument;
+    held.msg.clord_id = entry.clord_id;
+    held.msg.price = entry.price;
+    held.msg.qty = entry.qty;
+    held.msg.display = entry.display;
+    held.msg.handle = entry.handle;
+    held.msg.stp_group = entry.stp_group;
+    held.msg.scope = entry.scope;
+    held.msg.admin_op = ADMIN_NONE;
+    held.msg.timestamp = entry.timestamp;
+    held.msg.arrival = entry.arrival;
+    held.msg.slot = entry.slot;
+    held.due = entry.due;
+    return held;
+  endfunction
+
   // hold-back queues
   held_t [NUM_GATEWAYS-1:0] push_entry;
+  entry_t [NUM_GATEWAYS-1:0] head_entry;
   held_t [NUM_GATEWAYS-1:0] head;
   logic [NUM_GATEWAYS-1:0] head_valid;
   logic [NUM_GATEWAYS-1:0] pop;
@@ -130,7 +209,7 @@ module lme_seq
     end
 
     lme_fifo_sram #(
-        .WIDTH    ($bits(held_t)),
+        .WIDTH    ($bits(entry_t)),
         .DEPTH    (HOLD_DEPTH),
         .IN_DEPTH (QUEUE_IN_DEPTH),
         .OUT_DEPTH(QUEUE_OUT_DEPTH)
@@ -139,15 +218,16 @@ module lme_seq
         .i_rst_n(i_rst_n),
         .i_valid(i_hold_valid[p]),
         .o_ready(o_hold_ready[p]),
-        .i_data (push_entry[p]),
+        .i_data (to_entry(push_entry[p])),
         .o_valid(head_valid[p]),
         .i_ready(pop[p]),
-        .o_data (head[p]),
+        .o_data (head_entry[p]),
         .o_count(queue_count[p]),
         .o_empty(queue_empty[p]),
         .o_full (queue_full[p])
     );
 
+    assign head[p] = from_entry(head_entry[p]);
     assign queue_busy[p] = queue_count[p] != '0;
     assign head_key[p] = {head[p].msg.timestamp, rank_of(port_t'(p), head[p].msg.slot)};
     assign late_head[p] = head_valid[p] && late_r[p];
@@ -369,6 +449,11 @@ module lme_seq
 
     a_queue_flags :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) queue_full[p] |-> !queue_empty[p]);
+
+    a_held_fields_zero :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hold_valid[p] && o_hold_ready[p]
+        |-> i_hold_msg[p].reason == RSN_NONE && i_hold_msg[p].admin_op == ADMIN_NONE);
   end
 `endif
 

@@ -112,6 +112,20 @@ module tb_lme_seq
     msg.timestamp = ts;
     msg.arrival = arrival;
     msg.slot = slot_of(ts);
+    // every field the queue stores, the display quantity among them, must come out unchanged
+    if (msg.kind == KIND_GATEWAY) begin
+      msg.msg_type = msg_type_e'($urandom_range(4, 1));
+      msg.side = side_e'($urandom_range(1));
+      msg.ord_type = ord_type_e'($urandom_range(1));
+      msg.tif = tif_e'($urandom_range(2));
+      msg.instrument = instr_t'($urandom());
+      msg.price = price_t'({$urandom(), $urandom()});
+      msg.qty = qty_t'($urandom());
+      msg.display = ($urandom_range(1) == 0) ? '0 : qty_t'($urandom());
+      msg.handle = handle_t'($urandom());
+      msg.stp_group = stp_group_t'($urandom());
+      msg.scope = 8'($urandom_range(1));
+    end
     return msg;
   endfunction
 
