@@ -47,8 +47,8 @@ unknown read data after a cycle without a read, as the platform's models do.
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 145
-findings, the 98 of the review and those of the later readings. Of them 134
+tree, and a finding whose lines are gone has none. The tables hold 146
+findings, the 98 of the review and those of the later readings. Of them 135
 are fixed and 11 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
@@ -987,6 +987,12 @@ Unit documents
      - fixed
      - The register map decides. lme_pretrade now returns entry 0 for an
        index out of range, and its document and testbench expect that.
+   * - Dispatcher
+     - storage
+     - The message store is given as 527 bits an entry, while ``pend_rec_t``
+       held 591 bits.
+     - fixed
+     - 623 bits, with the display quantity of icebergs
 
 Read at integration
 ===================

@@ -201,7 +201,7 @@ wrappers, so the dispatcher stops taking only when every entry is in use.
 =====================  ============================  =======================================
 storage                size                          wrapper
 =====================  ============================  =======================================
-message store          PENDING_DEPTH x 527 bits      ``lme_ram_pdp``
+message store          PENDING_DEPTH x 623 bits      ``lme_ram_pdp``
 next links             PENDING_DEPTH x log2 depth    ``lme_ram_1r1w``
 instrument records     NUM_INSTRUMENTS x (1 + 2      ``lme_dispatch_instr``, two
                        entry indexes)                ``lme_ram_1r1w`` banks by the low
@@ -221,8 +221,8 @@ distinct waiting instruments, and neither can number more than
 which ``lme_fifo_sram`` with its single-port RAM cannot, and a push into an
 empty ring is at the head in the next cycle, as in ``lme_fifo``.
 
-The message store keeps the message without ``timestamp``, ``release_time``
-and ``replay_cycle``, which only the journal uses, so those fields are zero
+The message store keeps the message, with its display quantity, without
+``timestamp``, ``release_time`` and ``replay_cycle``, which only the journal uses, so those fields are zero
 on ``o_start``. The stored record and its packing are in ``lme_dispatch_pkg``. Entries never used since reset are handed out from a counter,
 so the returned-entry ring needs no clearing. The init sweep clears the
 instrument records two a cycle and takes ``(NUM_INSTRUMENTS + 1) / 2``
@@ -554,7 +554,8 @@ into the dispatcher, with random gaps at the source, random journal room and
 random enable gaps through ``lme_core_ctl``. It plays ``lme_match`` with
 completion times drawn per message in core cycles. Every take is checked
 against the tables above, every start against the oldest queued message of
-its instrument, and no instrument may run in two contexts or be bound beyond
+its instrument, whose every field is compared (a quarter of the messages carry
+a display quantity), and no instrument may run in two contexts or be bound beyond
 NUM_CONTEXTS. A newly bound instrument must not start while an older waiting
 one stays unbound for more than 2 NUM_CONTEXTS + 8 cycles, and a take of a
 message with book work may not be refused for more than six cycles while

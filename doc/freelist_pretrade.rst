@@ -112,15 +112,20 @@ cycle       step
 ==========  ===================================================================
 0           take; read the instrument and participant entries
 1           table stage: disabled, phase and maximum quantity checks; admin
-            commands and their table write; lot divider started
+            commands and their table write; lot and display dividers started
 2           ladder window (price - ladder_base against T << LADDER_W); position
             divider started
 2 + P       position divider result: TICK, BAND, position and circular index
-18          lot divider result: LOT; the reason is chosen and the message leaves
+18          lot and display divider results: LOT; the reason is chosen and the
+            message leaves
 ==========  ===================================================================
 
-P is the position divider's latency, ceil(LADDER_W/2) + 1. Both dividers are
-``lme_div`` with two quotient bits per stage. The message itself waits in a
+P is the position divider's latency, ceil(LADDER_W/2) + 1. The three dividers
+are ``lme_div`` with two quotient bits per stage. The display divider divides
+the display quantity by the lot size beside the lot divider, with the same
+depth, so the LOT check of D adds no cycle. It carries a tag that is set when
+D is nonzero, and only then can its overflow or remainder give LOT, so a plain
+order is judged by its quantity alone. The message itself waits in a
 32-entry RAM ring while its checks run. The checks and admin commands of the
 table stage are in ``lme_pretrade_table``, and the ring with its output queue
 is ``lme_pretrade_payload``.
@@ -267,7 +272,7 @@ freelist_reset             reset in mid-traffic, allocation in the first cycle
 freelist_randinit          random traffic from a random start state
 pretrade_random            every reason in every phase where it can occur,
                            every transition, admin errors, reference moves,
-                           table reads
+                           table reads, display quantities on and off a lot
 pretrade_hazard            input always valid and output always ready: admin
                            command then order for the same instrument, latency
                            exactly 18
@@ -275,6 +280,11 @@ pretrade_backpressure      output ready 30% of cycles, frequent table reads,
                            random start state
 pretrade_wide_ladder       LADDER_TICKS 8,192 and 5 instruments
 =========================  ======================================================
+
+One in four new limit day orders and replaces of more than one lot carries a
+display quantity of whole lots below its quantity, and one in five of those is
+moved off a lot. Every pre-trade test fails unless some display quantity gave
+LOT with a quantity on a lot and some passed.
 
 The allocator's testbench keeps its own count of free indexes from the
 messages it sees taken and the frees it sends, and expects a new order to be

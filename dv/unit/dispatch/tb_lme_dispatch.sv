@@ -272,6 +272,7 @@ module tb_lme_dispatch
     m.clord_id = {$urandom(), $urandom()};
     m.price = {$urandom(), $urandom()};
     m.qty = $urandom_range(1, 1000);
+    m.display = ($urandom_range(3) == 0) ? qty_t'($urandom_range(1, 999)) : '0;
     m.stp_group = stp_group_t'($urandom_range(3));
     m.timestamp = {$urandom(), $urandom()};
     m.release_time = m.timestamp + $urandom_range(10000);
