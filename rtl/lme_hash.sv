@@ -6,24 +6,24 @@ module lme_hash
     localparam int HASH_W          = STATE_HASH_W,
     localparam int EPOCH_W         = 32
 ) (
-    input  logic                 i_clk,
-    input  logic                 i_rst_n,
-    input  logic                 i_core_en,
-    input  logic                 i_upd_valid,
-    input  instr_t               i_upd_instr,
-    input  logic                 i_upd_old_valid,
-    input  ord_image_t           i_upd_old_image,
-    input  logic                 i_upd_new_valid,
-    input  ord_image_t           i_upd_new_image,
-    input  logic                 i_upd_direct,
-    input  logic   [ HASH_W-1:0] i_upd_delta,
-    input  logic                 i_checkpoint,
-    input  logic                 i_rd_valid,
-    input  instr_t               i_rd_instr,
-    output logic                 o_rd_done,
-    output logic   [ HASH_W-1:0] o_rd_value,
-    output logic   [EPOCH_W-1:0] o_rd_epoch,
-    output logic                 o_init_done
+    input  logic                     i_clk,
+    input  logic                     i_rst_n,
+    input  logic                     i_core_en,
+    input  logic                     i_upd_valid,
+    input  instr_t                   i_upd_instr,
+    input  logic                     i_upd_old_valid,
+    input  ord_image_t               i_upd_old_image,
+    input  logic                     i_upd_new_valid,
+    input  ord_image_t               i_upd_new_image,
+    input  logic                     i_upd_direct,
+    input  logic       [ HASH_W-1:0] i_upd_delta,
+    input  logic                     i_checkpoint,
+    input  logic                     i_rd_valid,
+    input  instr_t                   i_rd_instr,
+    output logic                     o_rd_done,
+    output logic       [ HASH_W-1:0] o_rd_value,
+    output logic       [EPOCH_W-1:0] o_rd_epoch,
+    output logic                     o_init_done
 );
 
   localparam int INDEX_W = (NUM_INSTRUMENTS > 1) ? $clog2(NUM_INSTRUMENTS) : 1;
@@ -65,7 +65,11 @@ module lme_hash
   hash_t s1_zero_r;
   logic s1_direct_r;
   logic s1_checkpoint_r;
+  ord_image_t old_placed;
+  ord_image_t new_placed;
   ord_image_t diff;
+  hash_t old_zero;
+  hash_t new_zero;
   hash_t zero_terms;
   hash_t s1_crc;
 
@@ -143,11 +147,12 @@ module lme_hash
     return (display == '0) ? PLAIN_ZERO_CRC : ICEBERG_ZERO_CRC;
   endfunction
 
-  assign diff = (i_upd_old_valid ? placed(i_upd_old_image) : '0)
-      ^ (i_upd_new_valid ? placed(i_upd_new_image) : '0);
-  assign zero_terms = ICEBERG_ZERO_CRC
-      ^ (i_upd_old_valid ? zero_of(i_upd_old_image[IMAGE_W+:QTY_W]) : '0)
-      ^ (i_upd_new_valid ? zero_of(i_upd_new_image[IMAGE_W+:QTY_W]) : '0);
+  assign old_placed = i_upd_old_valid ? placed(i_upd_old_image) : '0;
+  assign new_placed = i_upd_new_valid ? placed(i_upd_new_image) : '0;
+  assign old_zero = i_upd_old_valid ? zero_of(i_upd_old_image[IMAGE_W+:QTY_W]) : '0;
+  assign new_zero = i_upd_new_valid ? zero_of(i_upd_new_image[IMAGE_W+:QTY_W]) : '0;
+  assign diff = old_placed ^ new_placed;
+  assign zero_terms = ICEBERG_ZERO_CRC ^ old_zero ^ new_zero;
 
   // updates and checkpoints enter only with the enable, and the stages behind drain in every
   // cycle, so a checkpoint shows two cycles after its take even while the core is stopped, as

@@ -53,8 +53,9 @@ module lme_journal
     entry.record = folded;
     entry.display_qty = '0;
     if (folded.display) begin
-      entry.display_qty = {folded.reserved_b, folded.kind, folded.reason, folded.scope,
-                           folded.admin_op};
+      entry.display_qty = {
+        folded.reserved_b, folded.kind, folded.reason, folded.scope, folded.admin_op
+      };
       {entry.record.reserved_b, entry.record.kind, entry.record.reason, entry.record.scope,
        entry.record.admin_op} = '0;
     end
@@ -62,6 +63,7 @@ module lme_journal
   endfunction
 
   logic take;
+  logic display;
   jnl_record_t record_nxt;
   logic signed [TIME_W-1:0] delta_full;
   logic signed [31:0] delta_sat;
@@ -70,6 +72,7 @@ module lme_journal
   jnl_record_t stage1_record_r;
   qty_t stage1_display_r;
   jnl_extra_t stage1_extra;
+  logic [JNL_CHECK_W-1:0] stage1_check;
   // the record keeps the low bits of the crc as its check
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] stage1_short_crc;
@@ -119,6 +122,9 @@ module lme_journal
   end
 
   // record image
+  assign display = i_msg.kind == KIND_GATEWAY && i_msg.display != '0
+      && (i_msg.msg_type == MSG_NEW || i_msg.msg_type == MSG_REPLACE);
+
   always_comb begin
     record_nxt               = '0;
     record_nxt.kind          = i_msg.kind;
@@ -128,8 +134,7 @@ module lme_journal
     record_nxt.tif           = i_msg.tif;
     record_nxt.late          = i_msg.late;
     record_nxt.handle_valid  = i_msg.handle_valid;
-    record_nxt.display       = i_msg.kind == KIND_GATEWAY && i_msg.display != '0
-        && (i_msg.msg_type == MSG_NEW || i_msg.msg_type == MSG_REPLACE);
+    record_nxt.display       = display;
     record_nxt.port          = i_msg.port;
     record_nxt.reason        = (i_msg.kind == KIND_REJECT) ? i_msg.reason : RSN_NONE;
     record_nxt.participant   = i_msg.participant;
@@ -170,6 +175,8 @@ module lme_journal
 
   // stage 2: check field, over the third beat too when the record has one
   assign stage1_extra = '{reserved: '0, display_qty: stage1_display_r};
+  assign stage1_check = stage1_record_r.display ? stage1_long_crc[JNL_CHECK_W-1:0]
+                                                : stage1_short_crc[JNL_CHECK_W-1:0];
 
   lme_crc64 #(
       .WIDTH(CHECKED_W)
@@ -198,8 +205,7 @@ module lme_journal
       stage2_record_r <= '0;
     end else if (stage1_valid_r) begin
       stage2_record_r       <= fold(stage1_record_r, stage1_display_r);
-      stage2_record_r.check <= stage1_record_r.display
-          ? stage1_long_crc[JNL_CHECK_W-1:0] : stage1_short_crc[JNL_CHECK_W-1:0];
+      stage2_record_r.check <= stage1_check;
     end
   end
 
@@ -248,7 +254,8 @@ module lme_journal
       < 32'(FRONT_DEPTH - IN_FLIGHT);
 
   // beat serializer
-  assign beat_last = beat_index_r == 2'd2 || (beat_index_r == 2'd1 && !beat_entry_r.record.display);
+  assign beat_last = (beat_index_r == 2'd2)
+      || (beat_index_r == 2'd1 && !beat_entry_r.record.display);
   assign fifo_out_ready = !beat_valid_r || (beat_last && i_tready);
 
   always_ff @(posedge i_clk) begin

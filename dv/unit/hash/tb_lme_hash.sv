@@ -145,7 +145,9 @@ module tb_lme_hash
 
   // display and shown fields: a plain order's, with or without stray shown bits, or an iceberg's
   function automatic logic [ORD_IMAGE_W-IMAGE_W-1:0] random_display();
-    case ($urandom_range(3))
+    int pick;
+    pick = $urandom_range(3);
+    case (pick)
       0: return '0;
       1: return {$urandom(), 32'h0};
       default: return {$urandom(), $urandom() | 32'h1};
@@ -187,6 +189,8 @@ module tb_lme_hash
     int instr;
     int k;
     int op;
+    bit old_iceberg;
+    bit new_iceberg;
     instr = pick_instr();
     last_instr = instr;
     upd_valid = 1'b1;
@@ -238,8 +242,9 @@ module tb_lme_hash
     presented.instr = instr;
     presented.delta = (upd_old_valid ? order_crc(upd_old_image) : '0) ^
         (upd_new_valid ? order_crc(upd_new_image) : '0);
-    if ((upd_old_valid && is_iceberg(upd_old_image)) || (upd_new_valid && is_iceberg(upd_new_image)))
-      iceberg_updates++;
+    old_iceberg = upd_old_valid && is_iceberg(upd_old_image);
+    new_iceberg = upd_new_valid && is_iceberg(upd_new_image);
+    if (old_iceberg || new_iceberg) iceberg_updates++;
     if (upd_direct) presented.delta = upd_delta;
   endtask
 
