@@ -46,6 +46,13 @@ reserved_b fields are all zero, so it carries D in those 32 bits through the
 queues, and the beat register restores the record and D. An assertion checks
 that those fields are zero when the tap takes such a record.
 
+Synthesized alone (``make synth SYNTH_RUNS='lme_journal lme_replay'``), the
+journal tap with the third beat has 33,010 cells, 8,205 um\ :sup:`2` and 44 ps of
+slack by the synthesis tool's layout estimate, and the reader 15,038 cells,
+2,328 um\ :sup:`2` and 13 ps. The second CRC of each and the registers of the
+third beat account for most of the growth over the figures of the
+Implementation document.
+
 Records on their way
 --------------------
 

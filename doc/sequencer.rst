@@ -212,7 +212,10 @@ timestamp + i_hold_w (65 bits), fixed in the cycle the message is taken. The
 entry leaves out the message's reason and admin_op, which are zero for an
 accepted message and a marker and are set again at the head. The entry is then
 497 bits, within the two 256-bit columns of the RAM's macros, where the whole
-message and its due time (513 bits) would take three. The
+message and its due time (513 bits) would take three. Synthesized alone with
+the display quantity (``make synth SYNTH_RUNS=lme_seq``), the sequencer keeps
+its 32 macros and has 118,557 cells and 115 ps of slack by the synthesis
+tool's layout estimate. The
 head of each queue is the output register of the FIFO, so the head keys are in
 flops.
 
