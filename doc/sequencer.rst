@@ -98,7 +98,11 @@ is a FIELD reject on a cancel or a mass cancel, on a new market, IOC or FOK
 order, and on a new order or replace whose quantity is at or below it. A zero
 quantity with a zero D is left to the QUANTITY check. D is carried in
 ``msg_t.display`` of an accepted message, and stage 2 clears it in a reject,
-which the journal records without D.
+which the journal records without D. Synthesized alone with these checks
+(``make synth SYNTH_RUNS=lme_ingress``), the unit has 43,032 cells and 0 ps of
+slack by the synthesis tool's layout estimate. That path runs from
+``i_rate_window`` through the window-end adder, which the checks do not touch,
+and the checks' own path into the stage 2 reason has 139 ps.
 
 The rate window test A >= S + RATE_WINDOW compares the arrival time with a
 register that holds S + RATE_WINDOW from the previous cycle. It is applied to
