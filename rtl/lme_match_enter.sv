@@ -70,7 +70,8 @@ module lme_match_enter
     record.price = from.price;
     record.qty = from.qty;
     record.leaves = from.remaining;
-    record.shown = from.remaining;
+    record.shown = shown_at_rest(from.msg.display, from.remaining);
+    record.display = from.msg.display;
     record.cidx = from.cidx;
     return record;
   endfunction
@@ -147,7 +148,7 @@ module lme_match_enter
       level = i_rd.lvl;
       level.tail = self_index;
       {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, current.remaining};
-      level.shown = i_rd.lvl.shown + current.remaining;
+      level.shown = i_rd.lvl.shown + record.shown;
       level.wide = level.wide || i_rd.lvl.wide;
       level.count = i_rd.lvl.count + 1;
       o_writes.lvl_wr = 1'b1;
@@ -167,7 +168,7 @@ module lme_match_enter
         o_rpt = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
       end
       o_md_valid = 1'b1;
-      o_md = make_md(message, MD_LEVEL_CHANGE, current.side, level.price, level.qty, level.count, '0, '0);
+      o_md = make_md(message, MD_LEVEL_CHANGE, current.side, level.price, level.shown, level.count, '0, '0);
       o_done = 1'b1;
     end else begin
       record = entry_record(current);
@@ -199,7 +200,7 @@ module lme_match_enter
         o_writes.lvl_data = '{
             price: current.price,
             qty: current.remaining,
-            shown: current.remaining,
+            shown: record.shown,
             count: qty_t'(1),
             head: self_index,
             tail: self_index,
@@ -224,7 +225,7 @@ module lme_match_enter
           o_rpt = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
         end
         o_md_valid = 1'b1;
-        o_md = make_md(message, MD_LEVEL_ADD, current.side, current.price, current.remaining, qty_t'(1), '0, '0);
+        o_md = make_md(message, MD_LEVEL_ADD, current.side, current.price, record.shown, qty_t'(1), '0, '0);
         o_done = 1'b1;
       end
     end

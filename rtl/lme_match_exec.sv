@@ -175,6 +175,7 @@ module lme_match_exec
     lvl_rec_t level;
     qty_t filled;
     qty_t leaves;
+    qty_t shown;
     word_t bits;
     report_t remainder;
 
@@ -193,6 +194,7 @@ module lme_match_exec
     level = '0;
     filled = '0;
     leaves = '0;
+    shown = '0;
     bits = '0;
     remainder = '0;
 
@@ -212,6 +214,7 @@ module lme_match_exec
         level = i_rd.lvl;
         level.count = i_rd.lvl.count - 1;
         level.qty = i_rd.lvl.qty - current.named_record.leaves;
+        level.shown = i_rd.lvl.shown - current.named_record.shown;
         record = current.named_record;
         record.live = 1'b0;
         o_writes.ord_wr = 1'b1;
@@ -255,8 +258,8 @@ module lme_match_exec
           o_writes.lvl_addr = current.named_record.level;
           o_writes.lvl_data = level;
           o_md_valid = 1'b1;
-          o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, i_rd.lvl.price, level.qty, level.count,
-                         '0, '0);
+          o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, i_rd.lvl.price, level.shown,
+                         level.count, '0, '0);
         end
         if (message.msg_type == MSG_CANCEL) begin
           o_rpt_valid[0] = !walker;
@@ -317,19 +320,23 @@ module lme_match_exec
         end
       end
 
-      // Quantity decrease that keeps priority. The level loses the decrease of the order's
-      // total, found from the context alone, so that one subtraction follows the level read.
+      // Quantity decrease that keeps priority. The level loses the decreases of the order's
+      // total and shown quantities, found from the context alone, so that one subtraction each
+      // follows the level read.
       STEP_INPLACE: begin
         filled = current.named_record.qty - current.named_record.leaves;
         leaves = message.qty - filled;
+        shown = (current.named_record.shown < leaves) ? current.named_record.shown : leaves;
         level = i_rd.lvl;
         level.qty = i_rd.lvl.qty - (current.named_record.qty - message.qty);
+        level.shown = i_rd.lvl.shown - (current.named_record.shown - shown);
         o_writes.lvl_wr = 1'b1;
         o_writes.lvl_addr = current.named_record.level;
         o_writes.lvl_data = level;
         record = current.named_record;
         record.qty = message.qty;
         record.leaves = leaves;
+        record.shown = shown;
         record.clord_id = message.clord_id;
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = named_index;
@@ -350,9 +357,10 @@ module lme_match_exec
           message.qty,
           leaves
         );
-        o_md_valid = 1'b1;
-        o_md =
-            make_md(message, MD_LEVEL_CHANGE, current.named_record.side, level.price, level.qty, level.count, '0, '0);
+        // an iceberg that lost hidden quantity alone publishes nothing
+        o_md_valid = shown != current.named_record.shown;
+        o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, level.price, level.shown, level.count,
+                       '0, '0);
         o_done = 1'b1;
       end
 

@@ -160,7 +160,7 @@ module lme_match_head
         );
         o_done = 1'b1;
       end else if (message.msg_type == MSG_REPLACE && message.price == i_rd.ord.price
-          && message.qty < i_rd.ord.qty) begin
+          && message.qty < i_rd.ord.qty && message.display == i_rd.ord.display) begin
         next_context.step = STEP_INPLACE;
       end else begin
         next_context.step = STEP_REMOVE;

@@ -160,8 +160,12 @@ package lme_match_pkg;
     // walk
     logic dry;
     qty_t dry_sum;
+    qty_t dry_hidden;
     slot_t [SLOTS-1:0] walk_queue;
     oidx_t order;
+    // two passes at the current level: its tail on arrival ends the shown pass
+    oidx_t last;
+    logic hidden;
     qty_t traded;
     qty_t orders;
     logic changed;
@@ -195,6 +199,9 @@ package lme_match_pkg;
     logic acked;
     evidx_t evidx;
     qty_t dry_sum;
+    qty_t dry_hidden;
+    oidx_t last;
+    logic hidden;
     qty_t traded;
     qty_t orders;
     logic changed;
@@ -389,6 +396,11 @@ package lme_match_pkg;
     );
   endfunction
 
+  // shown quantity of an order coming to rest: min(D, remaining), or all of it for a plain order
+  function automatic qty_t shown_at_rest(qty_t display, qty_t remaining);
+    return (display != '0 && display < remaining) ? display : remaining;
+  endfunction
+
   // a walker cancel reports nothing and returns gone when its order has ended
   function automatic logic walker_cancel(core_msg_t msg);
     return msg.kind == KIND_GATEWAY && msg.msg_type == MSG_CANCEL && msg.scope == WALK_SCOPE;
@@ -400,6 +412,8 @@ package lme_match_pkg;
     to.step = STEP_WALK;
     to.dry = dry;
     to.dry_sum = '0;
+    to.dry_hidden = '0;
+    to.hidden = 1'b0;
     to.walk_queue = '0;
     to.traded = '0;
     to.orders = '0;
@@ -415,6 +429,9 @@ package lme_match_pkg;
     late.acked = from.acked;
     late.evidx = from.evidx;
     late.dry_sum = from.dry_sum;
+    late.dry_hidden = from.dry_hidden;
+    late.last = from.last;
+    late.hidden = from.hidden;
     late.traded = from.traded;
     late.orders = from.orders;
     late.changed = from.changed;
@@ -435,6 +452,9 @@ package lme_match_pkg;
     merged.acked = late.acked;
     merged.evidx = late.evidx;
     merged.dry_sum = late.dry_sum;
+    merged.dry_hidden = late.dry_hidden;
+    merged.last = late.last;
+    merged.hidden = late.hidden;
     merged.traded = late.traded;
     merged.orders = late.orders;
     merged.changed = late.changed;

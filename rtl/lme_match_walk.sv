@@ -59,6 +59,9 @@ module lme_match_walk
   qty_t time_fill_qty;
   qty_t time_agg_rem;
   qty_t time_rest_leaves;
+  qty_t time_rest_shown;
+  qty_t time_level_shown;
+  logic time_refresh;
   logic time_agg_cancel;
   logic time_rest_cancel;
   logic time_agg_end;
@@ -71,6 +74,11 @@ module lme_match_walk
   logic rest_cancel;
   logic agg_end;
   logic rest_end;
+  qty_t rest_shown;
+  qty_t level_shown;
+  logic refresh;
+  logic moved;
+  logic pass_end;
 
   logic report_slot;
 
@@ -87,18 +95,25 @@ module lme_match_walk
   assign self_trade = (i_ctx.stp_group != '0) && (i_ord_data.stp_group == i_ctx.stp_group);
 
   lme_price_time_fill u_alloc (
-      .i_agg_rem    (i_ctx.remaining),
-      .i_rest_leaves(i_ord_data.leaves),
-      .i_self_trade (self_trade || i_ctx.clear),
-      .i_stp_mode   (i_ctx.clear ? STP_CANCEL_OLDEST : i_ctx.msg.stp_mode),
-      .o_fill       (time_fill),
-      .o_fill_qty   (time_fill_qty),
-      .o_agg_rem    (time_agg_rem),
-      .o_rest_leaves(time_rest_leaves),
-      .o_agg_cancel (time_agg_cancel),
-      .o_rest_cancel(time_rest_cancel),
-      .o_agg_end    (time_agg_end),
-      .o_rest_end   (time_rest_end)
+      .i_agg_rem     (i_ctx.remaining),
+      .i_rest_leaves (i_ord_data.leaves),
+      .i_rest_shown  (i_ord_data.shown),
+      .i_rest_display(i_ord_data.display),
+      .i_level_shown (i_ctx.walk_queue[0].rec.shown),
+      .i_hidden      (i_ctx.hidden),
+      .i_self_trade  (self_trade || i_ctx.clear),
+      .i_stp_mode    (i_ctx.clear ? STP_CANCEL_OLDEST : i_ctx.msg.stp_mode),
+      .o_fill        (time_fill),
+      .o_fill_qty    (time_fill_qty),
+      .o_agg_rem     (time_agg_rem),
+      .o_rest_leaves (time_rest_leaves),
+      .o_rest_shown  (time_rest_shown),
+      .o_level_shown (time_level_shown),
+      .o_refresh     (time_refresh),
+      .o_agg_cancel  (time_agg_cancel),
+      .o_rest_cancel (time_rest_cancel),
+      .o_agg_end     (time_agg_end),
+      .o_rest_end    (time_rest_end)
   );
 
   // pro-rata, where the allocation unit names the order and its fill. The aggressor ends only
@@ -118,6 +133,20 @@ module lme_match_walk
   assign rest_end = prorata ? i_alloc.rest_valid && (i_alloc.rest_cancel || i_alloc.leaves == '0)
       : time_rest_end;
 
+  // An allocation entry fills at most the shown quantity, so the order and the level lose the
+  // fill from their shown quantities.
+  assign rest_shown = prorata ? (i_alloc.rest_cancel ? '0 : rest.shown - i_alloc.fill)
+      : time_rest_shown;
+  assign level_shown = prorata
+      ? i_ctx.walk_queue[0].rec.shown - (i_alloc.rest_cancel ? rest.shown : i_alloc.fill)
+      : time_level_shown;
+
+  // A refreshed order moves behind the level's tail, unless it is the tail. The shown pass is
+  // always at the head, so its next order and the old tail are all the move needs.
+  assign refresh = !prorata && time_refresh;
+  assign moved = refresh && (i_ctx.order != i_ctx.walk_queue[0].rec.tail);
+  assign pass_end = !i_ctx.hidden && (i_ctx.order == i_ctx.last);
+
   always_comb begin
     ord_rec_t record;
     lvl_rec_t level;
@@ -131,6 +160,7 @@ module lme_match_walk
     logic [WORD_W-1:0] word;
     word_t bits;
     logic [QTY_W:0] dry_total;
+    logic [QTY_W:0] hidden_total;
 
     next_context = current;
     o_writes = '0;
@@ -155,6 +185,7 @@ module lme_match_walk
     word = '0;
     bits = '0;
     dry_total = '0;
+    hidden_total = '0;
 
     next_context.scan = i_plan.scan;
     if (i_plan.pf_load) begin
@@ -193,28 +224,53 @@ module lme_match_walk
         level_done           = 1'b1;
         if (current.clear) begin
           o_md_valid = 1'b1;
-          o_md = make_md(message, MD_SNAPSHOT_LEVEL, opposite, level.price, level.qty, level.count, '0,
-                         '0);
+          o_md = make_md(message, MD_SNAPSHOT_LEVEL, opposite, level.price, level.shown, level.count,
+                         '0, '0);
         end
       end else begin
+        // Until the level's last order, the count takes the shown quantities and keeps the
+        // hidden ones apart, because a same-group order further on stops the walk before any
+        // hidden quantity of the level trades.
+        level_done = current.order == level.tail;
         if (self_trade && current.msg.stp_mode != STP_CANCEL_OLDEST) begin
           dry_stop = 1'b1;
-        end else if (!self_trade) begin
-          dry_total = {1'b0, current.dry_sum} + {1'b0, rest.leaves};
+        end else if (level_done) begin
+          dry_total = {1'b0, current.dry_sum} + {1'b0, current.dry_hidden}
+              + (self_trade ? '0 : {1'b0, rest.leaves});
           next_context.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
+          next_context.dry_hidden = '0;
+        end else if (!self_trade) begin
+          dry_total = {1'b0, current.dry_sum} + {1'b0, rest.shown};
+          next_context.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
+          hidden_total = {1'b0, current.dry_hidden} + {1'b0, rest.leaves - rest.shown};
+          next_context.dry_hidden = hidden_total[QTY_W] ? '1 : hidden_total[QTY_W-1:0];
         end
-        level_done = current.order == level.tail;
         next_context.order = i_next_data;
       end
     end else if (loaded_before && i_plan.fill) begin
       // fill or self-trade cancel against the oldest order, or the order the allocation names
       level.qty = level.qty - (rest_cancel ? rest.leaves : fill_qty);
+      level.shown = level_shown;
       if (rest_end) begin
         level.count = level.count - 1;
       end
       if (rest_end && !prorata) begin
         level.head = i_next_data;
         level.top  = 1'b0;
+      end
+      // refresh: the order goes behind the old tail, in the step of its fill
+      if (refresh) begin
+        level.top = 1'b0;
+      end
+      if (moved) begin
+        level.head = i_next_data;
+        level.tail = rest_index;
+        o_writes.next_wr = 1'b1;
+        o_writes.next_addr = current.walk_queue[0].rec.tail;
+        o_writes.next_data = rest_index;
+        o_writes.prev_wr = 1'b1;
+        o_writes.prev_addr = rest_index;
+        o_writes.prev_data = current.walk_queue[0].rec.tail;
       end
       if (rest_end && prorata) begin
         if (!i_alloc.prev_valid) begin
@@ -235,7 +291,8 @@ module lme_match_walk
       end
       if (alloc_fill) begin
         next_context.traded = current.traded + fill_qty;
-        next_context.orders = current.orders + 1;
+        // an order filled in both passes counts once
+        next_context.orders = current.orders + (current.hidden ? '0 : qty_t'(1));
         next_context.remaining = agg_rem;
         o_fill = 1'b1;
         o_rpt_valid = 2'b11;
@@ -281,6 +338,7 @@ module lme_match_walk
       end
       record = rest;
       record.leaves = rest_leaves;
+      record.shown = rest_shown;
       record.live = !rest_end;
       o_writes.ord_wr = !prorata || i_alloc.rest_valid;
       o_writes.ord_addr = rest_index;
@@ -293,11 +351,15 @@ module lme_match_walk
         o_unlink_valid[1] = 1'b1;
         o_unlink_index[1] = self_index;
       end
-      next_context.order = rest_end ? i_next_data : current.order;
+      next_context.order = (rest_end || moved) ? i_next_data : current.order;
       queue[0].rec = level;
       stop = agg_end;
       level_empty = level.count == '0;
       level_done = prorata ? i_alloc.level_end : level_empty;
+      // past the level's tail on arrival, only refreshed orders are left for the hidden pass
+      if (pass_end && !prorata && !stop && !level_empty) begin
+        next_context.hidden = 1'b1;
+      end
       if (level_empty) begin
         // the level leaves the book
         o_writes.way_wr = 1'b1;
@@ -322,7 +384,7 @@ module lme_match_walk
       if ((level_done || stop) && next_context.traded != '0) begin
         o_md_valid = 1'b1;
         o_md = make_md(message, MD_TRADE, current.side, level.price, next_context.traded, next_context.orders,
-                       level.qty, level.count);
+                       level.shown, level.count);
       end else if (current.clear || ((level_done || stop) && next_context.changed)) begin
         o_md_valid = 1'b1;
         o_md = make_md(
@@ -330,7 +392,7 @@ module lme_match_walk
           level_empty ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
           opposite,
           level.price,
-          level.qty,
+          level.shown,
           level.count,
           '0,
           '0
@@ -347,6 +409,8 @@ module lme_match_walk
     end
     if (queue[0].state == SLOT_LOADED && (level_done || !loaded_before)) begin
       next_context.order   = queue[0].rec.head;
+      next_context.last    = queue[0].rec.tail;
+      next_context.hidden  = 1'b0;
       next_context.traded  = '0;
       next_context.orders  = '0;
       next_context.changed = 1'b0;
@@ -424,7 +488,27 @@ module lme_match_walk
 
   a_fill_progress :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_valid && i_plan.fill && !i_ctx.dry && !prorata && time_fill |-> time_agg_end || time_rest_end);
+      i_valid && i_plan.fill && !i_ctx.dry && !prorata && time_fill
+      |-> time_agg_end || time_rest_end || time_refresh);
+
+  // the shown pass takes no more than the shown quantity, and a resting order keeps showing some
+  a_fill_within_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && !prorata && !i_ctx.hidden |-> time_fill_qty <= i_ord_data.shown);
+
+  a_rest_shows :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && !rest_end && o_writes.ord_wr
+      |-> rest_shown != '0 && rest_shown <= rest_leaves);
+
+  // both passes fill at the head, and the hidden pass meets only orders that refreshed
+  a_fill_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && !prorata |-> i_ctx.order == i_ctx.walk_queue[0].rec.head);
+
+  a_hidden_pass_no_refresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && i_ctx.hidden |-> !time_refresh && !self_trade);
 
   a_cancel_is_self_trade :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -3,28 +3,131 @@ module lme_price_time_fill
 (
     input  qty_t      i_agg_rem,
     input  qty_t      i_rest_leaves,
+    input  qty_t      i_rest_shown,
+    input  qty_t      i_rest_display,
+    input  qty_t      i_level_shown,
+    input  logic      i_hidden,
     input  logic      i_self_trade,
     input  stp_mode_e i_stp_mode,
     output logic      o_fill,
     output qty_t      o_fill_qty,
     output qty_t      o_agg_rem,
     output qty_t      o_rest_leaves,
+    output qty_t      o_rest_shown,
+    output qty_t      o_level_shown,
+    output logic      o_refresh,
     output logic      o_agg_cancel,
     output logic      o_rest_cancel,
     output logic      o_agg_end,
     output logic      o_rest_end
 );
 
+  logic short_shown;
+  logic short_leaves;
+  logic short;
+  logic agg_out;
+  logic display_below;
+  logic shown_kept;
+  logic rest_out;
+  logic [QTY_W:0] display_sum;
+  logic [QTY_W:0] kept_sum;
+
   // self-trade prevention
   assign o_agg_cancel = i_self_trade && (i_stp_mode != STP_CANCEL_OLDEST);
   assign o_rest_cancel = i_self_trade && (i_stp_mode != STP_CANCEL_NEWEST);
-
-  // price-time: the oldest order takes all it can
   assign o_fill = !i_self_trade;
-  assign o_fill_qty = !o_fill ? '0 : (i_agg_rem < i_rest_leaves) ? i_agg_rem : i_rest_leaves;
-  assign o_agg_rem = i_agg_rem - o_fill_qty;
-  assign o_rest_leaves = o_rest_cancel ? '0 : i_rest_leaves - o_fill_qty;
-  assign o_agg_end = o_agg_cancel || (o_fill && (o_agg_rem == '0));
-  assign o_rest_end = o_rest_cancel || (o_fill && (o_rest_leaves == '0));
+
+  // The compares all start from the read data and the context, side by side, and each result
+  // below is a select among sums formed beside them, so that the refresh adds no adder in
+  // series to the fill path.
+  assign short_shown = i_agg_rem < i_rest_shown;
+  assign short_leaves = i_agg_rem < i_rest_leaves;
+  assign short = i_hidden ? short_leaves : short_shown;
+  assign agg_out = i_hidden ? (i_agg_rem <= i_rest_leaves) : (i_agg_rem <= i_rest_shown);
+  assign display_sum = {1'b0, i_rest_display} + {1'b0, i_rest_shown};
+  assign display_below = display_sum < {1'b0, i_rest_leaves};
+  assign kept_sum = {1'b0, i_rest_shown} + {1'b0, i_agg_rem};
+  assign shown_kept = kept_sum <= {1'b0, i_rest_leaves};
+
+  // the shown pass takes up to the shown quantity, the hidden pass up to the whole remainder
+  always_comb begin
+    if (!o_fill) begin
+      o_fill_qty = '0;
+    end else if (short) begin
+      o_fill_qty = i_agg_rem;
+    end else if (i_hidden) begin
+      o_fill_qty = i_rest_leaves;
+    end else begin
+      o_fill_qty = i_rest_shown;
+    end
+  end
+
+  always_comb begin
+    if (!o_fill) begin
+      o_agg_rem = i_agg_rem;
+    end else if (short) begin
+      o_agg_rem = '0;
+    end else if (i_hidden) begin
+      o_agg_rem = i_agg_rem - i_rest_leaves;
+    end else begin
+      o_agg_rem = i_agg_rem - i_rest_shown;
+    end
+  end
+
+  // refresh: the shown quantity used up with hidden quantity left
+  assign o_refresh = o_fill && !i_hidden && !short_shown && (i_rest_leaves != i_rest_shown);
+
+  // resting order after the fill; a hidden-pass fill takes hidden quantity first
+  always_comb begin
+    if (o_rest_cancel) begin
+      o_rest_leaves = '0;
+      o_rest_shown  = '0;
+    end else if (!o_fill) begin
+      o_rest_leaves = i_rest_leaves;
+      o_rest_shown  = i_rest_shown;
+    end else if (short) begin
+      o_rest_leaves = i_rest_leaves - i_agg_rem;
+      if (!i_hidden) begin
+        o_rest_shown = i_rest_shown - i_agg_rem;
+      end else if (shown_kept) begin
+        o_rest_shown = i_rest_shown;
+      end else begin
+        o_rest_shown = i_rest_leaves - i_agg_rem;
+      end
+    end else if (i_hidden) begin
+      o_rest_leaves = '0;
+      o_rest_shown  = '0;
+    end else begin
+      o_rest_leaves = i_rest_leaves - i_rest_shown;
+      o_rest_shown  = display_below ? i_rest_display : i_rest_leaves - i_rest_shown;
+    end
+  end
+
+  // the level's shown sum after the step, each case from the sum read with the level
+  always_comb begin
+    if (o_rest_cancel) begin
+      o_level_shown = i_level_shown - i_rest_shown;
+    end else if (!o_fill) begin
+      o_level_shown = i_level_shown;
+    end else if (short) begin
+      if (!i_hidden) begin
+        o_level_shown = i_level_shown - i_agg_rem;
+      end else if (shown_kept) begin
+        o_level_shown = i_level_shown;
+      end else begin
+        o_level_shown = i_level_shown - i_rest_shown + i_rest_leaves - i_agg_rem;
+      end
+    end else if (i_hidden) begin
+      o_level_shown = i_level_shown - i_rest_shown;
+    end else if (display_below) begin
+      o_level_shown = i_level_shown - i_rest_shown + i_rest_display;
+    end else begin
+      o_level_shown = i_level_shown + i_rest_leaves - (i_rest_shown << 1);
+    end
+  end
+
+  assign rest_out = i_hidden ? !short_leaves : !short_shown && (i_rest_leaves == i_rest_shown);
+  assign o_agg_end = o_agg_cancel || (o_fill && agg_out);
+  assign o_rest_end = o_rest_cancel || (o_fill && rest_out);
 
 endmodule
