@@ -26,6 +26,7 @@ module tb_lme_match #(
     int pos;
     qty_t qty;
     qty_t rem;
+    qty_t disp;
     bit market;
     tif_e tif;
     bit acked;
@@ -95,6 +96,8 @@ module tb_lme_match #(
   price_t o_price[NUM_ORDERS];
   qty_t o_qty[NUM_ORDERS];
   qty_t o_leaves[NUM_ORDERS];
+  qty_t o_disp[NUM_ORDERS];
+  qty_t o_shown[NUM_ORDERS];
   int o_pos[NUM_ORDERS];
   int book[NUM_INSTRUMENTS][2][LADDER_TICKS][$];
   bit top_level[NUM_INSTRUMENTS][2][LADDER_TICKS];
@@ -193,6 +196,10 @@ module tb_lme_match #(
   int live_count;
   int reason_seen[256];
   int hold_cycles;
+  int iceberg_pct;
+  int refreshes;
+  int refresh_moves;
+  int hidden_fills;
   int last_agg_fill[NUM_INSTRUMENTS];
   int first_agg_fill[NUM_INSTRUMENTS];
   int shared_levels;
@@ -272,12 +279,17 @@ module tb_lme_match #(
     return (cidx - base_index[instrument] + LADDER_TICKS) % LADDER_TICKS;
   endfunction
 
-  function automatic qty_t level_qty(int instrument, int side, int pos);
+  // what market data publishes
+  function automatic qty_t level_shown(int instrument, int side, int pos);
     qty_t total = 0;
     for (int k = 0; k < book[instrument][side][pos].size(); k++) begin
-      total += o_leaves[book[instrument][side][pos][k]];
+      total += o_shown[book[instrument][side][pos][k]];
     end
     return total;
+  endfunction
+
+  function automatic qty_t shown_at_rest(qty_t display, qty_t remaining);
+    return (display != 0 && display < remaining) ? display : remaining;
   endfunction
 
   function automatic int best_pos(int instrument, int side);
@@ -357,16 +369,23 @@ module tb_lme_match #(
     longint total = 0;
     for (int k = 0; k < LADDER_TICKS; k++) begin
       int p = (a.side == SIDE_BUY) ? k : LADDER_TICKS - 1 - k;
+      longint level_total = 0;
+      longint shown_ahead = 0;
       if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
       for (int j = 0; j < book[i][opp][cidx_of(i, p)].size(); j++) begin
         int r = book[i][opp][cidx_of(i, p)][j];
         if (a.stp != 0 && o_stp[r] == a.stp) begin
-          if (m.stp_mode != STP_CANCEL_OLDEST)
+          // only the shown quantity ahead of the own-group order trades before it
+          if (m.stp_mode != STP_CANCEL_OLDEST) begin
+            total += shown_ahead;
             return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
+          end
         end else begin
-          total += o_leaves[r];
+          level_total += o_leaves[r];
+          shown_ahead += o_shown[r];
         end
       end
+      total += level_total;
     end
     return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
   endfunction
@@ -387,10 +406,10 @@ module tb_lme_match #(
         end_order(a.idx);
         return;
       end
-      push_md(m, MD_LEVEL_ADD, a.side, a.price, a.rem, 1, 0, 0);
+      push_md(m, MD_LEVEL_ADD, a.side, a.price, shown_at_rest(a.disp, a.rem), 1, 0, 0);
     end else begin
-      push_md(m, MD_LEVEL_CHANGE, a.side, a.price, level_qty(i, s, p) + a.rem,
-              book[i][s][p].size() + 1, 0, 0);
+      push_md(m, MD_LEVEL_CHANGE, a.side, a.price, level_shown(i, s, p) + shown_at_rest(
+              a.disp, a.rem), book[i][s][p].size() + 1, 0, 0);
     end
     if (!a.acked) begin
       push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
@@ -406,6 +425,8 @@ module tb_lme_match #(
     o_price[a.idx] = a.price;
     o_qty[a.idx] = a.qty;
     o_leaves[a.idx] = a.rem;
+    o_disp[a.idx] = a.disp;
+    o_shown[a.idx] = shown_at_rest(a.disp, a.rem);
     o_pos[a.idx] = a.cidx;
     book[i][s][p].push_back(a.idx);
     live_count++;
@@ -479,6 +500,7 @@ module tb_lme_match #(
         if (fill_qty != 0) begin
           a.rem -= qty_t'(fill_qty);
           o_leaves[r] -= qty_t'(fill_qty);
+          o_shown[r] -= qty_t'(fill_qty);
           traded += qty_t'(fill_qty);
           orders++;
           fills_model++;
@@ -557,6 +579,8 @@ module tb_lme_match #(
         qty_t traded;
         int orders;
         bit changed;
+        int last;
+        bit hidden;
         p = best_pos(i, opp);
         if (p < 0) break;
         if ((a.side == SIDE_BUY && p > limit) || (a.side == SIDE_SELL && p < limit)) break;
@@ -574,10 +598,18 @@ module tb_lme_match #(
         if (ALLOC_MODE == ALLOC_PRO_RATA) begin
           prorata_level(m, a, c, level_price, traded, orders, changed, stop);
         end
+        // the shown pass up to the tail on arrival, then the hidden pass over the refreshed
+        last = book[i][opp][c][$];
+        hidden = 0;
         while (ALLOC_MODE != ALLOC_PRO_RATA && book[i][opp][c].size() != 0 && a.rem > 0 && !stop)
             begin
           int r = book[i][opp][c][0];
+          bit at_last = !hidden && r == last;
           if (a.stp != 0 && o_stp[r] == a.stp) begin
+            if (hidden) begin
+              $display("ERROR model: the hidden pass met a same-group order");
+              errors++;
+            end
             // under cancel both the resting order's cancel is reported first
             if (m.stp_mode != STP_CANCEL_NEWEST) begin
               push_rpt(m, RPT_UNSOLICITED, RSN_SELF_TRADE, o_side[r], 0, 0, 1, o_part[r],
@@ -594,11 +626,18 @@ module tb_lme_match #(
             end
             if (stop) end_order(a.idx);
           end else begin
-            qty_t q = (a.rem < o_leaves[r]) ? a.rem : o_leaves[r];
+            qty_t avail = hidden ? o_leaves[r] : o_shown[r];
+            qty_t q = (a.rem < avail) ? a.rem : avail;
             a.rem -= q;
             o_leaves[r] -= q;
+            if (hidden) begin
+              o_shown[r] = (o_shown[r] < o_leaves[r]) ? o_shown[r] : o_leaves[r];
+              hidden_fills++;
+            end else begin
+              o_shown[r] -= q;
+              orders++;
+            end
             traded += q;
-            orders++;
             fills_model++;
             push_rpt(m, RPT_FILL, RSN_NONE, a.side, 1, 0, a.rem == 0, m.participant, a.clord,
                      a.handle, level_price, q, a.rem);
@@ -607,19 +646,30 @@ module tb_lme_match #(
             if (o_leaves[r] == 0) begin
               remove_from_level(r);
               end_order(r);
+            end else if (o_shown[r] == 0) begin
+              // refresh, behind the tail unless it is the tail
+              o_shown[r] = shown_at_rest(o_disp[r], o_leaves[r]);
+              top_level[i][opp][c] = 1'b0;
+              refreshes++;
+              if (book[i][opp][c][$] != r) begin
+                void'(book[i][opp][c].pop_front());
+                book[i][opp][c].push_back(r);
+                refresh_moves++;
+              end
             end
             if (a.rem == 0) end_order(a.idx);
           end
+          if (at_last) hidden = 1;
         end
         if (book[i][opp][c].size() == 0) begin
           level_delete(i, opp, c);
           if (traded != 0) push_md(m, MD_TRADE, a.side, level_price, traded, orders, 0, 0);
           else if (changed) push_md(m, MD_LEVEL_DELETE, side_e'(opp), level_price, 0, 0, 0, 0);
         end else if (traded != 0) begin
-          push_md(m, MD_TRADE, a.side, level_price, traded, orders, level_qty(i, opp, c),
+          push_md(m, MD_TRADE, a.side, level_price, traded, orders, level_shown(i, opp, c),
                   book[i][opp][c].size());
         end else if (changed) begin
-          push_md(m, MD_LEVEL_CHANGE, side_e'(opp), level_price, level_qty(i, opp, c),
+          push_md(m, MD_LEVEL_CHANGE, side_e'(opp), level_price, level_shown(i, opp, c),
                   book[i][opp][c].size(), 0, 0);
         end
       end
@@ -652,7 +702,7 @@ module tb_lme_match #(
       level_delete(i, s, p);
       push_md(m, MD_LEVEL_DELETE, side_e'(s), o_price[idx], 0, 0, 0, 0);
     end else begin
-      push_md(m, MD_LEVEL_CHANGE, side_e'(s), o_price[idx], level_qty(i, s, p),
+      push_md(m, MD_LEVEL_CHANGE, side_e'(s), o_price[idx], level_shown(i, s, p),
               book[i][s][p].size(), 0, 0);
     end
   endfunction
@@ -679,7 +729,7 @@ module tb_lme_match #(
           end_order(r);
           count++;
           if (book[i][s][c].size() != 0) begin
-            push_md(m, MD_LEVEL_CHANGE, side_e'(s), level_price, level_qty(i, s, c),
+            push_md(m, MD_LEVEL_CHANGE, side_e'(s), level_price, level_shown(i, s, c),
                     book[i][s][c].size(), 0, 0);
           end
         end
@@ -801,6 +851,8 @@ module tb_lme_match #(
       int order[2];
       o_leaves[buy] -= q;
       o_leaves[sell] -= q;
+      if (o_shown[buy] > o_leaves[buy]) o_shown[buy] = o_leaves[buy];
+      if (o_shown[sell] > o_leaves[sell]) o_shown[sell] = o_leaves[sell];
       v -= q;
       fills_model++;
       push_rpt(m, RPT_FILL, RSN_NONE, SIDE_BUY, 0, 0, o_leaves[buy] == 0, o_part[buy],
@@ -828,7 +880,7 @@ module tb_lme_match #(
         end
         if (v == 0 && last_pos[sd] >= 0) begin
           push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][p][0]],
-                  level_qty(i, sd, p), book[i][sd][p].size(), 0, 0);
+                  level_shown(i, sd, p), book[i][sd][p].size(), 0, 0);
         end
       end
     end
@@ -855,7 +907,7 @@ module tb_lme_match #(
           int c = cidx_of(i, p);
           if (book[i][sd][c].size() != 0) begin
             push_md(m, MD_SNAPSHOT_LEVEL, side_e'(sd), o_price[book[i][sd][c][0]],
-                    level_qty(i, sd, c), book[i][sd][c].size(), 0, 0);
+                    level_shown(i, sd, c), book[i][sd][c].size(), 0, 0);
           end
         end
       end
@@ -904,6 +956,7 @@ module tb_lme_match #(
       a.cidx = m.cidx;
       a.qty = m.qty;
       a.rem = m.qty;
+      a.disp = m.display;
       a.market = m.ord_type == ORD_MARKET;
       a.tif = m.tif;
       a.acked = 0;
@@ -940,16 +993,21 @@ module tb_lme_match #(
                  m.handle, m.price, m.qty, o_leaves[idx]);
         return;
       end
-      if (m.price == o_price[idx] && m.qty < o_qty[idx]) begin
+      if (m.price == o_price[idx] && m.qty < o_qty[idx] && m.display == o_disp[idx]) begin
+        qty_t shown_before = o_shown[idx];
         model_kind = 6;
         o_leaves[idx] = m.qty - filled;
+        if (o_shown[idx] > o_leaves[idx]) o_shown[idx] = o_leaves[idx];
         o_qty[idx] = m.qty;
         o_clord[idx] = m.clord_id;
         push_rpt(m, RPT_REPLACED, RSN_NONE, o_side[idx], 0, 1, 0, o_part[idx], m.clord_id,
                  o_handle[idx], o_price[idx], m.qty, o_leaves[idx]);
-        push_md(m, MD_LEVEL_CHANGE, o_side[idx], o_price[idx], level_qty(
-                o_instr[idx], o_side[idx], o_pos[idx]),
-                book[o_instr[idx]][o_side[idx]][o_pos[idx]].size(), 0, 0);
+        // a cut of hidden quantity alone publishes nothing
+        if (o_shown[idx] != shown_before) begin
+          push_md(m, MD_LEVEL_CHANGE, o_side[idx], o_price[idx], level_shown(
+                  o_instr[idx], o_side[idx], o_pos[idx]),
+                  book[o_instr[idx]][o_side[idx]][o_pos[idx]].size(), 0, 0);
+        end
         return;
       end
       model_remove(m, idx);
@@ -964,6 +1022,7 @@ module tb_lme_match #(
       a.cidx = m.cidx;
       a.qty = m.qty;
       a.rem = m.qty - filled;
+      a.disp = m.display;
       a.market = 0;
       a.tif = TIF_DAY;
       a.acked = 1;
@@ -1000,6 +1059,13 @@ module tb_lme_match #(
     return m;
   endfunction
 
+  function automatic core_msg_t make_iceberg(int instrument, int part, side_e side, int pos,
+                                             int qty, int display, int stp = 0);
+    core_msg_t m = make_new(instrument, part, side, pos, qty, TIF_DAY, ORD_LIMIT, stp);
+    m.display = qty_t'(display);
+    return m;
+  endfunction
+
   function automatic core_msg_t make_cancel(int instrument, int part, handle_t handle);
     core_msg_t m = '0;
     m.kind = KIND_GATEWAY;
@@ -1033,6 +1099,13 @@ module tb_lme_match #(
     m.qty = qty_t'(qty);
     m.pos = pos_t'(pos);
     m.cidx = pos_t'(cidx_of(instrument, pos));
+    return m;
+  endfunction
+
+  function automatic core_msg_t make_replace_display(int instrument, int part, handle_t handle,
+                                                     int pos, int qty, int display);
+    core_msg_t m = make_replace(instrument, part, handle, pos, qty);
+    m.display = qty_t'(display);
     return m;
   endfunction
 
@@ -1210,6 +1283,14 @@ module tb_lme_match #(
         end
         if (qty < 1) qty = 1;
         m = make_replace(instrument, o_part[idx], o_handle[idx], pos, qty);
+        // keep, change or clear the display quantity, always below the new quantity
+        if (iceberg_pct > 0 && ALLOC_MODE != ALLOC_PRO_RATA && !auction_traffic) begin
+          case ($urandom_range(0, 2))
+            0: m.display = (o_disp[idx] < m.qty) ? o_disp[idx] : 0;
+            1: m.display = (m.qty > 1) ? qty_t'($urandom_range(1, m.qty - 1)) : 0;
+            default: m.display = 0;
+          endcase
+        end
       end
     end else begin
       case ($urandom_range(0, 2))
@@ -1217,6 +1298,12 @@ module tb_lme_match #(
         1: m = make_replace(instrument, part, handle_t'($urandom_range(0, NUM_ORDERS - 1)), MID, 5);
         default: m = make_walker_cancel(instrument, part, handle_t'($urandom));
       endcase
+    end
+    // icebergs draw only when asked for, so that the other runs keep their streams
+    if (iceberg_pct > 0 && ALLOC_MODE != ALLOC_PRO_RATA && !auction_traffic
+        && m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW && m.tif == TIF_DAY
+        && m.ord_type == ORD_LIMIT && m.qty > 1 && $urandom_range(0, 99) < iceberg_pct) begin
+      m.display = qty_t'($urandom_range(1, (m.qty - 1 < 6) ? m.qty - 1 : 6));
     end
     if (ALLOC_MODE == ALLOC_PRO_RATA && $urandom_range(0, 2) == 0) begin
       m.min_alloc = qty_t'($urandom_range(1, 4));
@@ -1683,6 +1770,106 @@ module tb_lme_match #(
     $display("buckets_full: target still full %0d", buckets_full(1, SIDE_BUY, target));
   endtask
 
+  // icebergs: both passes, a refresh that ends the aggressor, a partial hidden pass
+  task automatic case_iceberg_passes();
+    send_only(make_iceberg(0, 1, SIDE_SELL, 300, 10, 3));
+    send_only(make_new(0, 2, SIDE_SELL, 300, 4));
+    send_only(make_iceberg(0, 3, SIDE_SELL, 300, 9, 2));
+    send_only(make_new(0, 4, SIDE_SELL, 301, 5));
+    send_only(make_new(0, 5, SIDE_BUY, 301, 30, TIF_IOC));
+    send_only(make_iceberg(0, 1, SIDE_SELL, 310, 12, 4));
+    send_only(make_new(0, 2, SIDE_SELL, 310, 3));
+    send_only(make_new(0, 5, SIDE_BUY, 310, 4, TIF_IOC));
+    send_only(make_new(0, 5, SIDE_BUY, 310, 3, TIF_IOC));
+    send_only(make_new(0, 5, SIDE_BUY, 310, 6, TIF_IOC));
+    send_only(make_new(0, 6, SIDE_BUY, 312, 3));
+    // a lone iceberg of 1,000,000 with D = 1 against a buy of 1,000,000: two fills
+    send_only(make_iceberg(1, 1, SIDE_SELL, 320, 1000000, 1));
+    send_only(make_new(1, 2, SIDE_BUY, 320, 1000000));
+    // an iceberg that crosses trades its whole quantity and rests with min(D, remaining)
+    send_only(make_new(1, 3, SIDE_SELL, 330, 5));
+    send_only(make_iceberg(1, 4, SIDE_BUY, 330, 20, 3));
+    send_only(make_new(1, 5, SIDE_SELL, 329, 4));
+    wait_idle();
+  endtask
+
+  // FOK exactly shown plus hidden, and the own-group rule of design review row L2
+  task automatic case_iceberg_fok();
+    core_msg_t own;
+    send_only(make_iceberg(2, 1, SIDE_SELL, 330, 20, 5));
+    send_only(make_new(2, 2, SIDE_SELL, 331, 3));
+    send_only(make_iceberg(2, 3, SIDE_SELL, 331, 12, 4));
+    send_only(make_new(2, 4, SIDE_BUY, 331, 36, TIF_FOK));
+    send_only(make_new(2, 4, SIDE_BUY, 331, 35, TIF_FOK));
+    send_only(make_iceberg(2, 1, SIDE_SELL, 340, 10, 2));
+    send(make_new(2, 6, SIDE_SELL, 340, 5, TIF_DAY, ORD_LIMIT, 9), own);
+    send_only(make_new(2, 7, SIDE_BUY, 340, 6, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
+    send_only(make_new(2, 7, SIDE_BUY, 340, 6, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_BOTH));
+    send_only(make_new(2, 7, SIDE_BUY, 340, 3, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_BOTH));
+    send_only(make_new(2, 7, SIDE_BUY, 340, 2, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
+    send_only(make_new(2, 7, SIDE_BUY, 340, 9, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_OLDEST));
+    send_only(make_new(2, 7, SIDE_BUY, 340, 8, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_OLDEST));
+    // hidden quantity at a level before the own-group order counts whole
+    send_only(make_iceberg(2, 1, SIDE_SELL, 350, 10, 2));
+    send(make_new(2, 6, SIDE_SELL, 351, 5, TIF_DAY, ORD_LIMIT, 9), own);
+    send_only(make_new(2, 7, SIDE_BUY, 351, 11, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
+    send_only(make_new(2, 7, SIDE_BUY, 351, 10, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
+    send_only(make_cancel(2, 6, own.handle));
+    wait_idle();
+  endtask
+
+  // replaces that keep and lose priority, and a replace that crosses
+  task automatic case_iceberg_replace();
+    core_msg_t x;
+    send(make_iceberg(3, 1, SIDE_BUY, 200, 20, 8), x);
+    send_only(make_new(3, 2, SIDE_BUY, 200, 5));
+    send_only(make_new(3, 3, SIDE_SELL, 200, 8, TIF_IOC));
+    send_only(make_new(3, 3, SIDE_SELL, 200, 7, TIF_IOC));
+    send_only(make_replace_display(3, 1, x.handle, 200, 18, 8));
+    send_only(make_replace_display(3, 1, x.handle, 200, 14, 8));
+    send_only(make_new(3, 4, SIDE_BUY, 200, 3));
+    send_only(make_replace_display(3, 1, x.handle, 200, 13, 2));
+    send_only(make_new(3, 3, SIDE_SELL, 200, 4, TIF_IOC));
+    send_only(make_replace_display(3, 1, x.handle, 200, 12, 0));
+    send_only(make_replace_display(3, 1, x.handle, 200, 30, 4));
+    send_only(make_replace_display(3, 1, x.handle, 200, 10, 4));
+    send_only(make_new(3, 5, SIDE_SELL, 205, 6));
+    send_only(make_replace_display(3, 1, x.handle, 205, 40, 4));
+    send_only(make_new(3, 3, SIDE_SELL, 205, 6, TIF_IOC));
+    wait_idle();
+  endtask
+
+  // cancels of every kind take the whole remaining quantity, and market data the shown sums
+  task automatic case_iceberg_cancels();
+    core_msg_t a, b;
+    send(make_iceberg(1, 1, SIDE_BUY, 150, 30, 5), a);
+    send(make_iceberg(1, 2, SIDE_BUY, 150, 20, 3), b);
+    send_only(make_iceberg(1, 3, SIDE_SELL, 400, 25, 5));
+    send_only(make_new(1, 4, SIDE_SELL, 400, 7));
+    send_only(make_admin(1, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
+    send_only(make_cancel(1, 1, a.handle));
+    send_only(make_walker_cancel(1, 2, b.handle));
+    send_only(make_admin(1, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    for (int k = 0; k < 4; k++) begin
+      send_only(make_iceberg(1, 1 + k, SIDE_BUY, 140 + k % 2, 15 + k, 2 + k));
+      send_only(make_iceberg(1, 1 + k, SIDE_SELL, 420 - k % 2, 12 + k, 3));
+    end
+    send_only(make_ref(1, -1000));
+    for (int k = 0; k < 4; k++) begin
+      send_only(make_iceberg(1, 1 + k, SIDE_BUY, MID - 70 + k, 15 + k, 2 + k));
+      send_only(make_iceberg(1, 1 + k, SIDE_SELL, MID + 70 - k, 12 + k, 3));
+    end
+    send_only(make_ref(1, 1));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    // self-trade: the resting iceberg cancelled whole, or left whole
+    send_only(make_iceberg(1, 1, SIDE_SELL, 300, 20, 4, 5));
+    send_only(make_new(1, 2, SIDE_SELL, 300, 3));
+    send_only(make_new(1, 3, SIDE_BUY, 300, 2, TIF_IOC, ORD_LIMIT, 5, STP_CANCEL_NEWEST));
+    send_only(make_new(1, 3, SIDE_BUY, 300, 6, TIF_IOC, ORD_LIMIT, 5, STP_CANCEL_OLDEST));
+    wait_idle();
+  endtask
+
   // fill spacing of the next aggressor, with the enable always up
   task automatic start_fill_measure();
     measure_fills = 1'b1;
@@ -1693,6 +1880,40 @@ module tb_lme_match #(
     max_fill_gap = 0;
     fill_gaps = 0;
     en_percent = 100;
+  endtask
+
+  // a level of icebergs swept through both passes, then plain levels, then a lone iceberg of
+  // 1,000,000 with D = 1: fills two cycles apart through every refresh
+  task automatic case_iceberg_sweep(int icebergs, side_e side);
+    int level = (side == SIDE_BUY) ? 40 : LADDER_TICKS - 40;
+    int step = (side == SIDE_BUY) ? 1 : -1;
+    for (int k = 0; k < icebergs; k++) begin
+      send_only(make_iceberg(2, 1 + k % 4, side_e'(!side), level, 20, 4));
+    end
+    for (int k = 1; k <= 4; k++) send_only(make_new(2, 5, side_e'(!side), level + k * step, 3));
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(2, 9, side, level + 4 * step, 20 * icebergs + 12 + 5, TIF_IOC));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("iceberg sweep: %0d icebergs and 4 levels: %0d fills, largest gap %0d cycles, aggressor %0d",
+             icebergs, fill_gaps + 1, max_fill_gap, max_agg_gap);
+    if (fill_gaps + 1 != 2 * icebergs + 4 || max_fill_gap > 2 || max_agg_gap > 2) begin
+      $display("ERROR iceberg sweep: %0d fills, a fill beyond the first took %0d cycles",
+               fill_gaps + 1, max_fill_gap);
+      errors++;
+    end
+    send_only(make_iceberg(3, 1, side_e'(!side), level, 1000000, 1));
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(3, 2, side, level, 1000000));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("lone iceberg: %0d fills, largest gap %0d cycles", fill_gaps + 1, max_fill_gap);
+    if (fill_gaps + 1 != 2 || max_fill_gap > 2) begin
+      $display("ERROR lone iceberg of D = 1: %0d fills, gap %0d cycles", fill_gaps + 1, max_fill_gap);
+      errors++;
+    end
   endtask
 
   // resting single-order levels, then one aggressor across all of them
@@ -2055,6 +2276,10 @@ module tb_lme_match #(
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
     if (!$value$plusargs("count=%d", count)) count = 3000;
+    if (!$value$plusargs("iceberg=%d", iceberg_pct)) iceberg_pct = 0;
+    refreshes = 0;
+    refresh_moves = 0;
+    hidden_fills = 0;
     core_en = 1'b1;
     start_valid = 1'b0;
     start_ctx = '0;
@@ -2076,6 +2301,16 @@ module tb_lme_match #(
         case_admin();
       end
       "buckets": case_buckets_full();
+      "iceberg": begin
+        case_iceberg_passes();
+        case_iceberg_fok();
+        case_iceberg_replace();
+        case_iceberg_cancels();
+      end
+      "iceberg_sweep": begin
+        case_iceberg_sweep(8, SIDE_BUY);
+        case_iceberg_sweep(5, SIDE_SELL);
+      end
       "sweep": begin
         case_sweep(200, 1, SIDE_BUY);
         case_sweep(6, 64, SIDE_BUY);
@@ -2177,6 +2412,13 @@ module tb_lme_match #(
     end
     if (ALLOC_MODE == ALLOC_PRO_RATA) begin
       $display("pro-rata: %0d levels of several orders divided by shares", shared_levels);
+    end
+    $display("icebergs: %0d refreshes, %0d of them moved to the tail, %0d hidden-pass fills",
+             refreshes, refresh_moves, hidden_fills);
+    if ((iceberg_pct > 0 || name == "iceberg") && (refresh_moves == 0 || hidden_fills == 0
+        || refreshes == refresh_moves)) begin
+      $display("ERROR icebergs: no refresh with a move, in place, or no hidden-pass fill");
+      errors++;
     end
     for (int k = 0; k < KINDS; k++) begin
       if (kind_count[k] != 0) begin
