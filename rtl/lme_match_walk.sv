@@ -160,7 +160,7 @@ module lme_match_walk
     logic [WORD_W-1:0] word;
     word_t bits;
     logic [QTY_W:0] dry_total;
-    logic [QTY_W:0] hidden_total;
+    logic [QTY_W:0] whole_total;
 
     next_context = current;
     o_writes = '0;
@@ -185,7 +185,7 @@ module lme_match_walk
     word = '0;
     bits = '0;
     dry_total = '0;
-    hidden_total = '0;
+    whole_total = '0;
 
     next_context.scan = i_plan.scan;
     if (i_plan.pf_load) begin
@@ -228,22 +228,21 @@ module lme_match_walk
                          '0, '0);
         end
       end else begin
-        // Until the level's last order, the count takes the shown quantities and keeps the
-        // hidden ones apart, because a same-group order further on stops the walk before any
-        // hidden quantity of the level trades.
+        // Within a level dry_sum adds the shown quantities and dry_whole the totals, because a
+        // same-group order further on stops the walk before any hidden quantity of the level
+        // trades. At the level's last order the totals count.
         level_done = current.order == level.tail;
         if (self_trade && current.msg.stp_mode != STP_CANCEL_OLDEST) begin
           dry_stop = 1'b1;
         end else if (level_done) begin
-          dry_total = {1'b0, current.dry_sum} + {1'b0, current.dry_hidden}
-              + (self_trade ? '0 : {1'b0, rest.leaves});
+          dry_total = {1'b0, current.dry_whole} + (self_trade ? '0 : {1'b0, rest.leaves});
           next_context.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
-          next_context.dry_hidden = '0;
+          next_context.dry_whole = next_context.dry_sum;
         end else if (!self_trade) begin
           dry_total = {1'b0, current.dry_sum} + {1'b0, rest.shown};
           next_context.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
-          hidden_total = {1'b0, current.dry_hidden} + {1'b0, rest.leaves - rest.shown};
-          next_context.dry_hidden = hidden_total[QTY_W] ? '1 : hidden_total[QTY_W-1:0];
+          whole_total = {1'b0, current.dry_whole} + {1'b0, rest.leaves};
+          next_context.dry_whole = whole_total[QTY_W] ? '1 : whole_total[QTY_W-1:0];
         end
         next_context.order = i_next_data;
       end

@@ -29,6 +29,7 @@ module lme_price_time_fill
   logic display_below;
   logic shown_kept;
   logic rest_out;
+  qty_t shown_drop;
   logic [QTY_W:0] display_sum;
   logic [QTY_W:0] kept_sum;
 
@@ -38,8 +39,8 @@ module lme_price_time_fill
   assign o_fill = !i_self_trade;
 
   // The compares all start from the read data and the context, side by side, and each result
-  // below is a select among sums formed beside them, so that the refresh adds no adder in
-  // series to the fill path.
+  // below is a select among differences formed beside them. The level's shown sum then takes
+  // one subtraction, as its total does.
   assign short_shown = i_agg_rem < i_rest_shown;
   assign short_leaves = i_agg_rem < i_rest_leaves;
   assign short = i_hidden ? short_leaves : short_shown;
@@ -103,28 +104,30 @@ module lme_price_time_fill
     end
   end
 
-  // the level's shown sum after the step, each case from the sum read with the level
+  // what the level's shown sum loses
   always_comb begin
     if (o_rest_cancel) begin
-      o_level_shown = i_level_shown - i_rest_shown;
+      shown_drop = i_rest_shown;
     end else if (!o_fill) begin
-      o_level_shown = i_level_shown;
+      shown_drop = '0;
     end else if (short) begin
       if (!i_hidden) begin
-        o_level_shown = i_level_shown - i_agg_rem;
+        shown_drop = i_agg_rem;
       end else if (shown_kept) begin
-        o_level_shown = i_level_shown;
+        shown_drop = '0;
       end else begin
-        o_level_shown = i_level_shown - i_rest_shown + i_rest_leaves - i_agg_rem;
+        shown_drop = i_rest_shown + i_agg_rem - i_rest_leaves;
       end
     end else if (i_hidden) begin
-      o_level_shown = i_level_shown - i_rest_shown;
+      shown_drop = i_rest_shown;
     end else if (display_below) begin
-      o_level_shown = i_level_shown - i_rest_shown + i_rest_display;
+      shown_drop = i_rest_shown - i_rest_display;
     end else begin
-      o_level_shown = i_level_shown + i_rest_leaves - (i_rest_shown << 1);
+      shown_drop = (i_rest_shown << 1) - i_rest_leaves;
     end
   end
+
+  assign o_level_shown = i_level_shown - shown_drop;
 
   assign rest_out = i_hidden ? !short_leaves : !short_shown && (i_rest_leaves == i_rest_shown);
   assign o_agg_end = o_agg_cancel || (o_fill && agg_out);
