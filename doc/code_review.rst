@@ -457,6 +457,25 @@ Single findings
      - fixed
      - a 33-bit add, the sum held at all ones on a carry or a wide level. No
        test reaches a sum past 32 bits.
+   * - lme_match_walk.sv
+     - 136-141
+     - An allocation entry of a divided shown pass lowers the order's shown
+       quantity and the level's shown sum by its fill, but an iceberg whose
+       fill uses all its shown quantity with hidden quantity left is not
+       refreshed. Its refresh moves an order from the middle of the level to
+       the tail, which takes two writes to each link RAM in one step.
+     - open
+     - The refresh of a divided pass belongs to the allocation path.
+       a_rest_shows fails on an order left with nothing shown.
+   * - lme_auction_fill.sv
+     - 219-224
+     - An uncross fill lowers the order's remaining quantity and the level's
+       total but neither shown field, so a plain order partly filled at the
+       auction price is left with a shown quantity above its remaining
+       quantity, and its level publishes a stale shown sum.
+     - open
+     - The auction unit's iceberg change keeps both shown fields. Until then
+       the uncross tests fail in the matching core testbench and at the top.
    * - lme_match_enter.sv
      - 52-54
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that

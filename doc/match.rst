@@ -93,17 +93,32 @@ bitmap          NUM_INSTRUMENTS x       64 bits, one per tick, by circular index
                 wrappers
 bucket ways     NUM_LEVELS/8, eight     valid bit and 30-bit level key; two bucket RAMs of
                 wrappers                four ways, one wrapper per way
-level           NUM_LEVELS              price, quantity, order count, head and tail order,
-                                        top bit (pro-rata build)
+level           NUM_LEVELS              price, total and shown quantities, order count, head
+                                        and tail order, top bit (pro-rata build), wide bit
 order           NUM_ORDERS              live bit, handle, participant, instrument, side,
                                         self-trade group, client order ID, price, quantity,
-                                        remaining quantity, level index, circular index
+                                        remaining and shown quantities, display quantity,
+                                        level index, circular index
 next link       NUM_ORDERS              next order of the level, towards the tail
 previous link   NUM_ORDERS              previous order of the level, towards the head
 ==============  ======================  ==========================================================
 
 Record fields are sized for the largest build (``lme_match_pkg``) and each build
-uses the low bits. A level index is {bucket RAM, bucket, way}, so the bucket and
+uses the low bits. The iceberg fields of the two records:
+
+==========  =========  ===========================================================
+record      field      contents
+==========  =========  ===========================================================
+order       leaves     total remaining quantity, shown and hidden
+order       shown      shown quantity, equal to ``leaves`` for a plain order
+order       display    display quantity D, 0 for a plain order
+level       qty        total of the orders' ``leaves``
+level       shown      total of the orders' ``shown``, the quantity market data
+                       publishes
+==========  =========  ===========================================================
+
+The wide bit is set when the total carries out of 32 bits. The shown sum is
+never above the total, so the bit covers both sums. A level index is {bucket RAM, bucket, way}, so the bucket and
 way of a level follow from its index and a level is removed by one way write,
 with no read of the bucket.
 
@@ -187,7 +202,8 @@ join               level record. Puts the order at the tail (level, next link of
                    previous link, order record).
 remove             level record and bitmap word of the named order. Unlinks it from its level,
                    deleting the level when it was the last order.
-in place           level record. Lowers the order's quantity without moving it.
+in place           level record. Lowers the order's quantity without moving it, and its shown
+                   quantity to min(shown, remaining).
 finish             nothing. Sends the last reports of an order that does not rest, or of a
                    clearing walk.
 auction            what the auction walk asks for. Passes on the writes and outputs that the
@@ -203,7 +219,8 @@ new IOC order that does not cross   head, finish
 other new order                     head, walk until the walk ends, then insert and
                                     join for a resting remainder, or finish
 cancel, walker cancel               head, remove
-replace, lower quantity same price  head, in place
+replace, lower quantity, same       head, in place
+price and display quantity
 replace that does not cross         head, remove, insert, join if the level exists
 other replace                       head, remove, then walk as a new order
 INSTR_PHASE from PRE_OPEN to        head, auction steps, then head again and as below
@@ -326,19 +343,93 @@ protection in ticks, clipped to the ladder. A market order that finds no
 opposite order is rejected with NO_LIQUIDITY.
 
 A fill-or-kill order first makes a dry walk that writes nothing. Without a
-self-trade group it adds the level quantities, one level per step. With a group
+self-trade group it adds the level totals, one level per step. With a group
 it reads order by order, skips same-group orders under cancel oldest, and stops
-at the first same-group order under cancel newest or cancel both. When the sum
-reaches the order's quantity, the order is acknowledged and the walk starts
-again from the best price. Otherwise it is rejected with FOK_UNFILLABLE.
+at the first same-group order under cancel newest or cancel both. Within a
+level it keeps two sums, ``dry_sum`` with the shown quantities of the orders
+read and ``dry_whole`` with their totals, and at the level's tail both become
+the totals. A stop at a same-group order therefore counts only the shown
+quantity ahead of it at its level. When ``dry_sum`` reaches the order's
+quantity, the order is acknowledged and the walk starts again from the best
+price. Otherwise it is rejected with FOK_UNFILLABLE.
 
-``lme_price_time_fill`` gives each fill: the quantity is the smaller of the two
-remaining quantities. A same-group resting order is not filled. The aggressor
-is cancelled under cancel newest and cancel both, and the resting order under
-cancel oldest and cancel both.
+``lme_price_time_fill`` gives each fill: the quantity is the smaller of the
+aggressor's remaining quantity and the resting order's shown quantity, or its
+total remaining quantity in the hidden pass. A same-group resting order is not
+filled. The aggressor is cancelled under cancel newest and cancel both, and the
+resting order, with its whole remaining quantity, under cancel oldest and
+cancel both. The unit also gives the order's remaining and shown quantities
+after the step, the loss of the level's shown sum and whether the order
+refreshes.
 
 When the walk ends with a remainder, a day limit order rests through the insert
 step. An IOC or market remainder is cancelled in the finish step.
+
+Two passes
+==========
+
+When a level becomes the first loaded level of the walk queue, the walk takes
+its head as the current order and keeps the level's tail at that moment in
+``last``. Each fill step then works on the head of the level.
+
+In the shown pass an order is filled up to its shown quantity. When a fill
+leaves an iceberg's shown quantity at zero with quantity left, the order
+refreshes in the same step: its shown quantity becomes min(D, remaining), the
+top bit is cleared, and unless it is the level's tail it moves there. The move
+writes the level record's head (its next order) and tail (itself), the next
+link of the old tail and the order's own previous link, so the step still
+makes one write to each of the order, level, next-link and previous-link RAMs.
+The next link of the new tail and the previous link of the new head are left
+stale, because neither is read. The walk goes on with the order's next link,
+as after a fill that ends the order.
+
+The step that meets ``last`` without ending the aggressor or emptying the
+level sets ``hidden``. The level then holds only the orders that refreshed in
+the shown pass, in the order of their refreshes, and the hidden pass fills
+each of them up to its total remaining quantity, with no refresh and no move.
+A hidden-pass fill takes hidden quantity first, so the order's shown quantity
+becomes min(shown, remaining). The level is done when it is empty, as with
+plain orders, so the queue and the trade record work as before. The trade
+record counts an order filled in both passes once: a hidden-pass fill does not
+add to ``orders``.
+
+Each new fill and refresh path is one walk step, issued every second cycle:
+
+==================================  =====  ==========================================
+step                                fills  writes
+==================================  =====  ==========================================
+shown-pass fill with a refresh      1      order; next and previous link when the
+and a move                                 order moves; level when the aggressor
+                                           stops
+refresh of the level's tail         1      order; level when the aggressor stops
+hidden-pass fill                    1      order; level, way and bitmap as for a
+                                           plain fill
+==================================  =====  ==========================================
+
+A lone iceberg of 1,000,000 with D = 1 against a buy of 1,000,000 is taken in
+two fill steps: a fill of 1 with a refresh in place, then a hidden-pass fill
+of 999,999.
+
+The walk's context fields for the two passes, all written through the
+completion register:
+
+==============  ======  ==========================================================
+field           width   contents
+==============  ======  ==========================================================
+``last``        18      the current level's tail when the walk reached it
+``hidden``      1       the walk is in the hidden pass of the current level
+``dry_whole``   32      FOK count with a group: the totals of the orders read,
+                        where ``dry_sum`` has their shown quantities
+==============  ======  ==========================================================
+
+An order that comes to rest, new, after a walk or after a replace that loses
+its place, takes shown = min(D, remaining), or its remaining quantity when D
+is 0, and its level gains that in the shown sum.
+
+In the pro-rata build a level taken whole is filled by these steps. An
+allocation entry of a level taken in part lowers the order's shown quantity
+and the level's shown sum by the fill. The refresh of an order filled by an
+entry belongs to the allocation path.
 
 A clearing walk (expiry on INSTR_PHASE to CLOSED, INSTR_CANCEL and the purge of
 INSTR_REF) is a walk in which every resting order is treated as a same-group
@@ -447,8 +538,11 @@ unsolicited cancel with LEVELS_FULL, because it has already been acknowledged,
 even when self-trade prevention left it unfilled. An order that was not
 acknowledged is rejected.
 
-Market data records are level add, change and delete for a level that an order
-joins or leaves outside a walk, one trade record per aggressor and level (or a
+Every level quantity in market data is the level's shown sum, and a cancel of
+any kind removes an order's whole remaining quantity. An in-place replace
+sends no level change when the order's shown quantity stays the same, because
+only its hidden quantity went down. Market data records are level add, change
+and delete for a level that an order joins or leaves outside a walk, one trade record per aggressor and level (or a
 level change or delete when only self-trade cancels happened there), a level
 change or delete per order removed by a clearing walk, and a phase record at
 the head step of every INSTR_PHASE, ahead of any expiry. A snapshot sends its
@@ -487,6 +581,27 @@ with its own count. With no enable gaps the walk took 605 steps and yielded
 301 to other contexts while it was ready, in 1,766 cycles. The auction tests
 begin with an opening call whose orders do not cross, so that every run has
 an uncross without fills.
+
+The testbench's model keeps each order's display and shown quantities and
+takes a level in the two passes. ``match_iceberg`` runs directed cases: a
+level of icebergs and a plain order swept through both passes, an aggressor
+that ends on a refresh and one that ends in the hidden pass, a lone iceberg of
+1,000,000 with D = 1 against a buy of 1,000,000, an iceberg that crosses and
+rests, FOK orders one short of and exactly equal to shown plus hidden across
+two levels, the case of design review row L2 under cancel newest, cancel both
+and cancel oldest, replaces that keep priority with and without a change of
+the shown quantity, replaces that change D, clear it or raise the quantity, a
+replace that crosses, and a cancel, walker cancel, snapshot, instrument mass
+cancel, full purge, purge by a move, expiry and self-trade cancels of
+icebergs. It fails unless some refresh moved an order, some refreshed in
+place and some hidden-pass fill happened. ``match_iceberg_sweep`` sweeps a
+buy across a level of 8 icebergs (20 each, D = 4) and four plain levels, a
+sell across 5 icebergs and four levels, and a buy of 1,000,000 against a lone
+iceberg with D = 1. The sweeps make 20 and 14 fills and the lone iceberg 2,
+each two cycles after the one before (``make test``). ``match_iceberg_random_1``
+and ``_2`` add icebergs to 30 and 50 percent of the random day limit orders
+and random display quantities to the replaces. The pro-rata and auction
+tests draw no icebergs.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
@@ -602,6 +717,11 @@ entry. The request pick of ``lme_match_prorata`` compares the remaining
 quantity with the totals of up to three queued levels for every context, and
 its result is registered before a unit takes it. The core has not been
 synthesized with these changes.
+
+The iceberg change adds to the fill step's compares and selects, and the core
+has not been synthesized with it. The level's shown sum is found as one
+subtraction from the sum after the compares, as its total is, and the FOK
+count with a group keeps two-term sums.
 
 Context registers hold the whole message and three level records, about 2,750
 bits per context, kept in flops (21,992 bits for eight contexts, as counted by
