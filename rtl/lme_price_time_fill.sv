@@ -75,10 +75,10 @@ module lme_price_time_fill
     end
   end
 
-  // refresh: the shown quantity used up with hidden quantity left
+  // refresh when the shown quantity is used up and hidden quantity is left
   assign o_refresh = o_fill && !i_hidden && !short_shown && (i_rest_leaves != i_rest_shown);
 
-  // resting order after the fill; a hidden-pass fill takes hidden quantity first
+  // resting order after the step, where a hidden-pass fill takes hidden quantity first
   always_comb begin
     if (o_rest_cancel) begin
       o_rest_leaves = '0;

@@ -205,6 +205,27 @@ module tb_lme_match #(
   int shared_levels;
   int max_agg_gap;
 
+  // iceberg cases of the test plan, sampled by the model, which matches the core exactly
+  typedef enum int {
+    ICE_REFRESH_MOVE,
+    ICE_REFRESH_IN_PLACE,
+    ICE_HIDDEN_FILL,
+    ICE_FOK_SHOWN_AHEAD,
+    ICE_KEEP_NO_MD
+  } ice_event_e;
+
+  covergroup iceberg_cover with function sample (ice_event_e kind);
+    iceberg_event: coverpoint kind {
+      bins refresh_move = {ICE_REFRESH_MOVE};
+      bins refresh_in_place = {ICE_REFRESH_IN_PLACE};
+      bins hidden_fill = {ICE_HIDDEN_FILL};
+      bins fok_shown_ahead = {ICE_FOK_SHOWN_AHEAD};
+      bins keep_no_md = {ICE_KEEP_NO_MD};
+    }
+  endgroup
+
+  iceberg_cover icebergs_seen = new();
+
   // level hash
   function automatic int bucket_of(int instrument, int side, int cidx, logic [31:0] mul);
     logic [29:0] key;
@@ -377,6 +398,7 @@ module tb_lme_match #(
         if (a.stp != 0 && o_stp[r] == a.stp) begin
           // only the shown quantity ahead of the own-group order trades before it
           if (m.stp_mode != STP_CANCEL_OLDEST) begin
+            if (level_total != shown_ahead) icebergs_seen.sample(ICE_FOK_SHOWN_AHEAD);
             total += shown_ahead;
             return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
           end
@@ -633,6 +655,7 @@ module tb_lme_match #(
             if (hidden) begin
               o_shown[r] = (o_shown[r] < o_leaves[r]) ? o_shown[r] : o_leaves[r];
               hidden_fills++;
+              icebergs_seen.sample(ICE_HIDDEN_FILL);
             end else begin
               o_shown[r] -= q;
               orders++;
@@ -655,6 +678,9 @@ module tb_lme_match #(
                 void'(book[i][opp][c].pop_front());
                 book[i][opp][c].push_back(r);
                 refresh_moves++;
+                icebergs_seen.sample(ICE_REFRESH_MOVE);
+              end else begin
+                icebergs_seen.sample(ICE_REFRESH_IN_PLACE);
               end
             end
             if (a.rem == 0) end_order(a.idx);
@@ -1007,6 +1033,8 @@ module tb_lme_match #(
           push_md(m, MD_LEVEL_CHANGE, o_side[idx], o_price[idx], level_shown(
                   o_instr[idx], o_side[idx], o_pos[idx]),
                   book[o_instr[idx]][o_side[idx]][o_pos[idx]].size(), 0, 0);
+        end else begin
+          icebergs_seen.sample(ICE_KEEP_NO_MD);
         end
         return;
       end
