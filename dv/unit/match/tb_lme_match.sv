@@ -1139,13 +1139,15 @@ module tb_lme_match #(
 
   `include "tb_crc64.svh"
 
-  function automatic state_hash_t crc64(image_t data);
-    return crc64_serial(data, IMAGE_W);
+  // an iceberg's image has its display and shown quantities after the 32 bytes of a plain
+  // order's, and the CRC runs over all 40 bytes
+  function automatic state_hash_t crc64(ord_image_t data);
+    return crc64_serial(data, (data[IMAGE_W+:QTY_W] != '0) ? ORD_IMAGE_W : IMAGE_W);
   endfunction
 
-  function automatic image_t model_order_image(int idx);
-    return {o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx], o_stp[idx], o_side[idx],
-            o_part[idx][14:0], o_handle[idx]};
+  function automatic ord_image_t model_order_image(int idx);
+    return {o_shown[idx], o_disp[idx], o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx],
+            o_stp[idx], o_side[idx], o_part[idx][14:0], o_handle[idx]};
   endfunction
 
   // the hash of every instrument from the model's resting orders
