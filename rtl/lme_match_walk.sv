@@ -500,6 +500,12 @@ module lme_match_walk
       i_valid && i_plan.fill && !i_ctx.dry && !rest_end && o_writes.ord_wr
       |-> rest_shown != '0 && rest_shown <= rest_leaves);
 
+  // an order that the walk ends is written with nothing left
+  a_ended_order_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && rest_end && o_writes.ord_wr
+      |-> o_writes.ord_data.leaves == '0 && o_writes.ord_data.shown == '0);
+
   // both passes fill at the head, and the hidden pass meets only orders that refreshed
   a_fill_at_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

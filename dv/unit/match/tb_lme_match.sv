@@ -1845,6 +1845,15 @@ module tb_lme_match #(
     send_only(make_new(2, 7, SIDE_BUY, 351, 11, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
     send_only(make_new(2, 7, SIDE_BUY, 351, 10, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
     send_only(make_cancel(2, 6, own.handle));
+    // counts past 32 bits, held at all ones, with and without a group
+    send_only(make_iceberg(2, 1, SIDE_SELL, 360, 32'd3_000_000_000, 32'd1_000_000_000));
+    send_only(make_new(2, 2, SIDE_SELL, 360, 32'd3_000_000_000));
+    send_only(make_new(2, 7, SIDE_BUY, 360, 32'd4_000_000_000, TIF_FOK, ORD_LIMIT, 9,
+                       STP_CANCEL_NEWEST));
+    send_only(make_iceberg(2, 1, SIDE_SELL, 361, 32'd3_000_000_000, 32'd1_000_000_000));
+    send_only(make_new(2, 2, SIDE_SELL, 361, 32'd3_000_000_000));
+    send_only(make_new(2, 7, SIDE_BUY, 361, 32'd4_000_000_000, TIF_FOK));
+    send_only(make_new(2, 7, SIDE_BUY, 361, 32'd4_000_000_000, TIF_IOC));
     wait_idle();
   endtask
 
