@@ -455,8 +455,8 @@ Single findings
        added only the low 32 bits of its quantity. A fillable order could be
        rejected with FOK_UNFILLABLE.
      - fixed
-     - a 33-bit add, the sum held at all ones on a carry or a wide level. No
-       test reaches a sum past 32 bits.
+     - a 33-bit add, the sum held at all ones on a carry or a wide level.
+       match_iceberg counts sums past 32 bits with and without a group.
    * - lme_match_walk.sv
      - 136-141
      - An allocation entry of a divided shown pass lowers the order's shown

@@ -589,7 +589,7 @@ that ends on a refresh and one that ends in the hidden pass, a lone iceberg of
 1,000,000 with D = 1 against a buy of 1,000,000, an iceberg that crosses and
 rests, FOK orders one short of and exactly equal to shown plus hidden across
 two levels, the case of design review row L2 under cancel newest, cancel both
-and cancel oldest, replaces that keep priority with and without a change of
+and cancel oldest, FOK counts past 32 bits with and without a group, replaces that keep priority with and without a change of
 the shown quantity, replaces that change D, clear it or raise the quantity, a
 replace that crosses, and a cancel, walker cancel, snapshot, instrument mass
 cancel, full purge, purge by a move, expiry and self-trade cancels of
