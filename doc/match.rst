@@ -118,9 +118,9 @@ level       shown      total of the orders' ``shown``, the quantity market data
 ==========  =========  ===========================================================
 
 The wide bit is set when the total carries out of 32 bits. The shown sum is
-never above the total, so the bit covers both sums. A level index is {bucket RAM, bucket, way}, so the bucket and
-way of a level follow from its index and a level is removed by one way write,
-with no read of the bucket.
+never above the total, so the bit covers both sums. A level index is {bucket
+RAM, bucket, way}, so the bucket and way of a level follow from its index and a
+level is removed by one way write, with no read of the bucket.
 
 The next link of a level's tail and the previous link of its head are never
 read, so they are not written. The level record and the order records need no
@@ -539,15 +539,15 @@ even when self-trade prevention left it unfilled. An order that was not
 acknowledged is rejected.
 
 Every level quantity in market data is the level's shown sum, and a cancel of
-any kind removes an order's whole remaining quantity. An in-place replace
-sends no level change when the order's shown quantity stays the same, because
-only its hidden quantity went down. Market data records are level add, change
-and delete for a level that an order joins or leaves outside a walk, one trade record per aggressor and level (or a
-level change or delete when only self-trade cancels happened there), a level
-change or delete per order removed by a clearing walk, and a phase record at
-the head step of every INSTR_PHASE, ahead of any expiry. A snapshot sends its
-begin record at the head step, a level record per walk step and its end
-record at the finish step.
+any kind removes an order's whole remaining quantity. An in-place replace sends
+no level change when the order's shown quantity stays the same, because only
+its hidden quantity went down. Market data records are level add, change and
+delete for a level that an order joins or leaves outside a walk, one trade
+record per aggressor and level (or a level change or delete when only
+self-trade cancels happened there), a level change or delete per order removed
+by a clearing walk, and a phase record at the head step of every INSTR_PHASE,
+ahead of any expiry. A snapshot sends its begin record at the head step, a
+level record per walk step and its end record at the finish step.
 
 Admin messages
 ==============
@@ -582,26 +582,26 @@ with its own count. With no enable gaps the walk took 605 steps and yielded
 begin with an opening call whose orders do not cross, so that every run has
 an uncross without fills.
 
-The testbench's model keeps each order's display and shown quantities and
-takes a level in the two passes. ``match_iceberg`` runs directed cases: a
-level of icebergs and a plain order swept through both passes, an aggressor
-that ends on a refresh and one that ends in the hidden pass, a lone iceberg of
-1,000,000 with D = 1 against a buy of 1,000,000, an iceberg that crosses and
-rests, FOK orders one short of and exactly equal to shown plus hidden across
-two levels, the case of design review row L2 under cancel newest, cancel both
-and cancel oldest, FOK counts past 32 bits with and without a group, replaces that keep priority with and without a change of
-the shown quantity, replaces that change D, clear it or raise the quantity, a
-replace that crosses, and a cancel, walker cancel, snapshot, instrument mass
-cancel, full purge, purge by a move, expiry and self-trade cancels of
-icebergs. It fails unless some refresh moved an order, some refreshed in
-place and some hidden-pass fill happened. ``match_iceberg_sweep`` sweeps a
-buy across a level of 8 icebergs (20 each, D = 4) and four plain levels, a
-sell across 5 icebergs and four levels, and a buy of 1,000,000 against a lone
-iceberg with D = 1. The sweeps make 20 and 14 fills and the lone iceberg 2,
-each two cycles after the one before (``make test``). ``match_iceberg_random_1``
-and ``_2`` add icebergs to 30 and 50 percent of the random day limit orders
-and random display quantities to the replaces. The pro-rata and auction
-tests draw no icebergs.
+The testbench's model keeps each order's display and shown quantities and takes
+a level in the two passes. ``match_iceberg`` runs directed cases: a level of
+icebergs and a plain order swept through both passes, an aggressor that ends on
+a refresh and one that ends in the hidden pass, a lone iceberg of 1,000,000
+with D = 1 against a buy of 1,000,000, an iceberg that crosses and rests, FOK
+orders one short of and exactly equal to shown plus hidden across two levels,
+the case of design review row L2 under cancel newest, cancel both and cancel
+oldest, FOK counts past 32 bits with and without a group, replaces that keep
+priority with and without a change of the shown quantity, replaces that change
+D, clear it or raise the quantity, a replace that crosses, and a cancel, walker
+cancel, snapshot, instrument mass cancel, full purge, purge by a move, expiry
+and self-trade cancels of icebergs. It fails unless some refresh moved an
+order, some refreshed in place and some hidden-pass fill happened.
+``match_iceberg_sweep`` sweeps a buy across a level of 8 icebergs (20 each, D =
+4) and four plain levels, a sell across 5 icebergs and four levels, and a buy
+of 1,000,000 against a lone iceberg with D = 1. The sweeps make 20 and 14 fills
+and the lone iceberg 2, each two cycles after the one before (``make test``).
+``match_iceberg_random_1`` and ``_2`` add icebergs to 30 and 50 percent of the
+random day limit orders and random display quantities to the replaces. The
+pro-rata and auction tests draw no icebergs.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
