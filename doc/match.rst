@@ -725,9 +725,9 @@ its result is registered before a unit takes it. The core has not been
 synthesized with these changes.
 
 The iceberg change adds to the fill step's compares and selects, and the core
-has not been synthesized with it. The level's shown sum is found as one
-subtraction from the sum after the compares, as its total is, and the FOK
-count with a group keeps two-term sums.
+has not been synthesized with it. Each case of the level's shown sum is a sum
+formed beside the compares, kept apart in synthesis, and the compares select
+one. The FOK count with a group keeps two-term sums.
 
 Context registers hold the whole message and three level records, about 2,750
 bits per context, kept in flops (21,992 bits for eight contexts, as counted by

@@ -29,7 +29,13 @@ module lme_price_time_fill
   logic display_below;
   logic shown_kept;
   logic rest_out;
-  qty_t shown_drop;
+  // Each candidate sum is kept apart. Shared behind the selects, one subtraction would follow
+  // the compares and put the level's shown sum two adders after the read data.
+  (* keep *) qty_t level_less_agg;
+  (* keep *) qty_t level_less_shown;
+  (* keep *) qty_t level_refreshed;
+  (* keep *) qty_t level_refreshed_rest;
+  (* keep *) qty_t level_hidden_cut;
   logic [QTY_W:0] display_sum;
   logic [QTY_W:0] kept_sum;
 
@@ -38,9 +44,7 @@ module lme_price_time_fill
   assign o_rest_cancel = i_self_trade && (i_stp_mode != STP_CANCEL_NEWEST);
   assign o_fill = !i_self_trade;
 
-  // The compares all start from the read data and the context, side by side, and each result
-  // below is a select among differences formed beside them. The level's shown sum then takes
-  // one subtraction, as its total does.
+  // the compares start from the read data and the context side by side
   assign short_shown = i_agg_rem < i_rest_shown;
   assign short_leaves = i_agg_rem < i_rest_leaves;
   assign short = i_hidden ? short_leaves : short_shown;
@@ -104,30 +108,34 @@ module lme_price_time_fill
     end
   end
 
-  // what the level's shown sum loses
+  // the level's shown sum after the step, one candidate per case
+  assign level_less_agg = i_level_shown - i_agg_rem;
+  assign level_less_shown = i_level_shown - i_rest_shown;
+  assign level_refreshed = i_level_shown - i_rest_shown + i_rest_display;
+  assign level_refreshed_rest = i_level_shown + i_rest_leaves - (i_rest_shown << 1);
+  assign level_hidden_cut = i_level_shown - i_rest_shown + i_rest_leaves - i_agg_rem;
+
   always_comb begin
     if (o_rest_cancel) begin
-      shown_drop = i_rest_shown;
+      o_level_shown = level_less_shown;
     end else if (!o_fill) begin
-      shown_drop = '0;
+      o_level_shown = i_level_shown;
     end else if (short) begin
       if (!i_hidden) begin
-        shown_drop = i_agg_rem;
+        o_level_shown = level_less_agg;
       end else if (shown_kept) begin
-        shown_drop = '0;
+        o_level_shown = i_level_shown;
       end else begin
-        shown_drop = i_rest_shown + i_agg_rem - i_rest_leaves;
+        o_level_shown = level_hidden_cut;
       end
     end else if (i_hidden) begin
-      shown_drop = i_rest_shown;
+      o_level_shown = level_less_shown;
     end else if (display_below) begin
-      shown_drop = i_rest_shown - i_rest_display;
+      o_level_shown = level_refreshed;
     end else begin
-      shown_drop = (i_rest_shown << 1) - i_rest_leaves;
+      o_level_shown = level_refreshed_rest;
     end
   end
-
-  assign o_level_shown = i_level_shown - shown_drop;
 
   assign rest_out = i_hidden ? !short_leaves : !short_shown && (i_rest_leaves == i_rest_shown);
   assign o_agg_end = o_agg_cancel || (o_fill && agg_out);
