@@ -261,11 +261,13 @@ reads them complete.
 late field                      build
 ==============================  ==========================================================
 ``evidx``, ``acked``,           both
-``dry_sum``, ``traded``,
-``orders``, ``changed``
-``rem``, and ``rel``, ``word``  price-time only, because the pro-rata hook reads the
-and ``rec`` of every walk       remaining quantity and the queued level records of every
-queue slot                      context in every cycle
+``dry_sum``, ``dry_whole``,
+``traded``, ``orders``,
+``changed``, ``last``,
+``hidden``
+``remaining``, and ``rel``,     price-time only, because the pro-rata hook reads the
+``word`` and ``rec`` of every   remaining quantity and the queued level records of every
+walk queue slot                 context in every cycle
 ==============================  ==========================================================
 
 The execute stage does not read the context registers. At issue, the granted
