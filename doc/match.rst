@@ -293,9 +293,12 @@ per group of macros (the Common blocks document, Address copies). The issue
 stage makes each copy from the addresses of the context registers and the
 one-hot grant, and each copy of the order address takes the allocation
 unit's order as the plan does. At the equities sizes the order store takes
-eight copies, the level records three, and the header and the two link RAMs
-two each. At the futures sizes the order store takes four, and the level
-records and the header two each. The other RAMs take one.
+ten copies, the level records three, and the header and the two link RAMs
+two each. At the futures sizes the order store takes five, and the level
+records and the header two each. The other RAMs take one. The iceberg fields
+widened the order record from 303 to 367 bits and the level record from 166
+to 198, which took the order store from eight copies to ten at the equities
+sizes and from four to five at the futures sizes.
 
 A step issues only when ``i_core_en`` is high, the init sweep has ended and no
 wrapper raises ``o_hold``. While a hold is up, the step already in the execute
@@ -707,6 +710,9 @@ address to 64 macro address pins. Before the changes it was -1,589 ps, from a
 context register to the same pins. The copy holds 3,080 register bits and
 the completion register about 1,130 in the price-time build. At the equities
 sizes the core has 49,360 registers against 45,628 before.
+These figures are from before the iceberg fields, which take a context from
+3,080 to 3,355 bits and the completion record from 1,134 to 1,313 bits (the
+widths of ``ctx_t`` and ``ctx_late_t``).
 
 A cancel takes two steps, and a new order that joins an existing level two.
 The plan's budget of about 1.3 steps per message is not met. The message rate
