@@ -94,19 +94,34 @@ bitmap          NUM_INSTRUMENTS x       64 bits, one per tick, by circular index
                 wrappers
 bucket ways     NUM_LEVELS/8, eight     valid bit and 30-bit level key; two bucket RAMs of
                 wrappers                four ways, one wrapper per way
-level           NUM_LEVELS              price, quantity, order count, head and tail order,
-                                        top bit (pro-rata build)
+level           NUM_LEVELS              price, total and shown quantities, order count, head
+                                        and tail order, top bit (pro-rata build), wide bit
 order           NUM_ORDERS              live bit, handle, participant, instrument, side,
                                         self-trade group, client order ID, price, quantity,
-                                        remaining quantity, level index, circular index
+                                        remaining and shown quantities, display quantity,
+                                        level index, circular index
 next link       NUM_ORDERS              next order of the level, towards the tail
 previous link   NUM_ORDERS              previous order of the level, towards the head
 ==============  ======================  ==========================================================
 
 Record fields are sized for the largest build (``lme_match_pkg``) and each build
-uses the low bits. A level index is {bucket RAM, bucket, way}, so the bucket and
-way of a level follow from its index and a level is removed by one way write,
-with no read of the bucket.
+uses the low bits. The iceberg fields of the two records:
+
+==========  =========  ===========================================================
+record      field      contents
+==========  =========  ===========================================================
+order       leaves     total remaining quantity, shown and hidden
+order       shown      shown quantity, equal to ``leaves`` for a plain order
+order       display    display quantity D, 0 for a plain order
+level       qty        total of the orders' ``leaves``
+level       shown      total of the orders' ``shown``, the quantity market data
+                       publishes
+==========  =========  ===========================================================
+
+The wide bit is set when the total carries out of 32 bits. The shown sum is
+never above the total, so the bit covers both sums. A level index is {bucket
+RAM, bucket, way}, so the bucket and way of a level follow from its index and a
+level is removed by one way write, with no read of the bucket.
 
 The next link of a level's tail and the previous link of its head are never
 read, so they are not written. The level record and the order records need no
@@ -188,7 +203,8 @@ join               level record. Puts the order at the tail (level, next link of
                    previous link, order record).
 remove             level record and bitmap word of the named order. Unlinks it from its level,
                    deleting the level when it was the last order.
-in place           level record. Lowers the order's quantity without moving it.
+in place           level record. Lowers the order's quantity without moving it, and its shown
+                   quantity to min(shown, remaining).
 finish             nothing. Sends the last reports of an order that does not rest, or of a
                    clearing walk.
 auction            what the auction walk asks for. Passes on the writes and outputs that the
@@ -204,7 +220,8 @@ new IOC order that does not cross   head, finish
 other new order                     head, walk until the walk ends, then insert and
                                     join for a resting remainder, or finish
 cancel, walker cancel               head, remove
-replace, lower quantity same price  head, in place
+replace, lower quantity, same       head, in place
+price and display quantity
 replace that does not cross         head, remove, insert, join if the level exists
 other replace                       head, remove, then walk as a new order
 INSTR_PHASE from PRE_OPEN to        head, auction steps, then head again and as below
@@ -248,11 +265,13 @@ reads them complete.
 late field                      build
 ==============================  ==========================================================
 ``evidx``, ``acked``,           both
-``dry_sum``, ``traded``,
-``orders``, ``changed``
-``rem``, and ``rel``, ``word``  price-time only, because the pro-rata hook reads the
-and ``rec`` of every walk       remaining quantity and the queued level records of every
-queue slot                      context in every cycle
+``dry_sum``, ``dry_whole``,
+``traded``, ``orders``,
+``changed``, ``last``,
+``hidden``
+``remaining``, and ``rel``,     price-time only, because the pro-rata hook reads the
+``word`` and ``rec`` of every   remaining quantity and the queued level records of every
+walk queue slot                 context in every cycle
 ==============================  ==========================================================
 
 The execute stage does not read the context registers. At issue, the granted
@@ -278,9 +297,12 @@ per group of macros (the Common blocks document, Address copies). The issue
 stage makes each copy from the addresses of the context registers and the
 one-hot grant, and each copy of the order address takes the allocation
 unit's order as the plan does. At the equities sizes the order store takes
-eight copies, the level records three, and the header and the two link RAMs
-two each. At the futures sizes the order store takes four, and the level
-records and the header two each. The other RAMs take one.
+ten copies, the level records three, and the header and the two link RAMs
+two each. At the futures sizes the order store takes five, and the level
+records and the header two each. The other RAMs take one. The iceberg fields
+widened the order record from 303 to 367 bits and the level record from 166
+to 198, which took the order store from eight copies to ten at the equities
+sizes and from four to five at the futures sizes.
 
 A step issues only when ``i_core_en`` is high, the init sweep has ended and no
 wrapper raises ``o_hold``. While a hold is up, the step already in the execute
@@ -330,19 +352,93 @@ protection in ticks, clipped to the ladder. A market order that finds no
 opposite order is rejected with NO_LIQUIDITY.
 
 A fill-or-kill order first makes a dry walk that writes nothing. Without a
-self-trade group it adds the level quantities, one level per step. With a group
+self-trade group it adds the level totals, one level per step. With a group
 it reads order by order, skips same-group orders under cancel oldest, and stops
-at the first same-group order under cancel newest or cancel both. When the sum
-reaches the order's quantity, the order is acknowledged and the walk starts
-again from the best price. Otherwise it is rejected with FOK_UNFILLABLE.
+at the first same-group order under cancel newest or cancel both. Within a
+level it keeps two sums, ``dry_sum`` with the shown quantities of the orders
+read and ``dry_whole`` with their totals, and at the level's tail both become
+the totals. A stop at a same-group order therefore counts only the shown
+quantity ahead of it at its level. When ``dry_sum`` reaches the order's
+quantity, the order is acknowledged and the walk starts again from the best
+price. Otherwise it is rejected with FOK_UNFILLABLE.
 
-``lme_price_time_fill`` gives each fill: the quantity is the smaller of the two
-remaining quantities. A same-group resting order is not filled. The aggressor
-is cancelled under cancel newest and cancel both, and the resting order under
-cancel oldest and cancel both.
+``lme_price_time_fill`` gives each fill: the quantity is the smaller of the
+aggressor's remaining quantity and the resting order's shown quantity, or its
+total remaining quantity in the hidden pass. A same-group resting order is not
+filled. The aggressor is cancelled under cancel newest and cancel both, and the
+resting order, with its whole remaining quantity, under cancel oldest and
+cancel both. The unit also gives the order's remaining and shown quantities
+after the step, the loss of the level's shown sum and whether the order
+refreshes.
 
 When the walk ends with a remainder, a day limit order rests through the insert
 step. An IOC or market remainder is cancelled in the finish step.
+
+Two passes
+==========
+
+When a level becomes the first loaded level of the walk queue, the walk takes
+its head as the current order and keeps the level's tail at that moment in
+``last``. Each fill step then works on the head of the level.
+
+In the shown pass an order is filled up to its shown quantity. When a fill
+leaves an iceberg's shown quantity at zero with quantity left, the order
+refreshes in the same step: its shown quantity becomes min(D, remaining), the
+top bit is cleared, and unless it is the level's tail it moves there. The move
+writes the level record's head (its next order) and tail (itself), the next
+link of the old tail and the order's own previous link, so the step still
+makes one write to each of the order, level, next-link and previous-link RAMs.
+The next link of the new tail and the previous link of the new head are left
+stale, because neither is read. The walk goes on with the order's next link,
+as after a fill that ends the order.
+
+The step that meets ``last`` without ending the aggressor or emptying the
+level sets ``hidden``. The level then holds only the orders that refreshed in
+the shown pass, in the order of their refreshes, and the hidden pass fills
+each of them up to its total remaining quantity, with no refresh and no move.
+A hidden-pass fill takes hidden quantity first, so the order's shown quantity
+becomes min(shown, remaining). The level is done when it is empty, as with
+plain orders, so the queue and the trade record work as before. The trade
+record counts an order filled in both passes once: a hidden-pass fill does not
+add to ``orders``.
+
+Each new fill and refresh path is one walk step, issued every second cycle:
+
+==================================  =====  ==========================================
+step                                fills  writes
+==================================  =====  ==========================================
+shown-pass fill with a refresh      1      order; next and previous link when the
+and a move                                 order moves; level when the aggressor
+                                           stops
+refresh of the level's tail         1      order; level when the aggressor stops
+hidden-pass fill                    1      order; level, way and bitmap as for a
+                                           plain fill
+==================================  =====  ==========================================
+
+A lone iceberg of 1,000,000 with D = 1 against a buy of 1,000,000 is taken in
+two fill steps: a fill of 1 with a refresh in place, then a hidden-pass fill
+of 999,999.
+
+The walk's context fields for the two passes, all written through the
+completion register:
+
+==============  ======  ==========================================================
+field           width   contents
+==============  ======  ==========================================================
+``last``        18      the current level's tail when the walk reached it
+``hidden``      1       the walk is in the hidden pass of the current level
+``dry_whole``   32      FOK count with a group: the totals of the orders read,
+                        where ``dry_sum`` has their shown quantities
+==============  ======  ==========================================================
+
+An order that comes to rest, new, after a walk or after a replace that loses
+its place, takes shown = min(D, remaining), or its remaining quantity when D
+is 0, and its level gains that in the shown sum.
+
+In the pro-rata build a level taken whole is filled by these steps. An
+allocation entry of a level taken in part lowers the order's shown quantity
+and the level's shown sum by the fill. The refresh of an order filled by an
+entry belongs to the allocation path.
 
 A clearing walk (expiry on INSTR_PHASE to CLOSED, INSTR_CANCEL and the purge of
 INSTR_REF) is a walk in which every resting order is treated as a same-group
@@ -451,13 +547,16 @@ unsolicited cancel with LEVELS_FULL, because it has already been acknowledged,
 even when self-trade prevention left it unfilled. An order that was not
 acknowledged is rejected.
 
-Market data records are level add, change and delete for a level that an order
-joins or leaves outside a walk, one trade record per aggressor and level (or a
-level change or delete when only self-trade cancels happened there), a level
-change or delete per order removed by a clearing walk, and a phase record at
-the head step of every INSTR_PHASE, ahead of any expiry. A snapshot sends its
-begin record at the head step, a level record per walk step and its end
-record at the finish step.
+Every level quantity in market data is the level's shown sum, and a cancel of
+any kind removes an order's whole remaining quantity. An in-place replace sends
+no level change when the order's shown quantity stays the same, because only
+its hidden quantity went down. Market data records are level add, change and
+delete for a level that an order joins or leaves outside a walk, one trade
+record per aggressor and level (or a level change or delete when only
+self-trade cancels happened there), a level change or delete per order removed
+by a clearing walk, and a phase record at the head step of every INSTR_PHASE,
+ahead of any expiry. A snapshot sends its begin record at the head step, a
+level record per walk step and its end record at the finish step.
 
 Admin messages
 ==============
@@ -492,6 +591,27 @@ with its own count. With no enable gaps the walk took 605 steps and yielded
 begin with an opening call whose orders do not cross, so that every run has
 an uncross without fills.
 
+The testbench's model keeps each order's display and shown quantities and takes
+a level in the two passes. ``match_iceberg`` runs directed cases: a level of
+icebergs and a plain order swept through both passes, an aggressor that ends on
+a refresh and one that ends in the hidden pass, a lone iceberg of 1,000,000
+with D = 1 against a buy of 1,000,000, an iceberg that crosses and rests, FOK
+orders one short of and exactly equal to shown plus hidden across two levels,
+the case of design review row L2 under cancel newest, cancel both and cancel
+oldest, FOK counts past 32 bits with and without a group, replaces that keep
+priority with and without a change of the shown quantity, replaces that change
+D, clear it or raise the quantity, a replace that crosses, and a cancel, walker
+cancel, snapshot, instrument mass cancel, full purge, purge by a move, expiry
+and self-trade cancels of icebergs. It fails unless some refresh moved an
+order, some refreshed in place and some hidden-pass fill happened.
+``match_iceberg_sweep`` sweeps a buy across a level of 8 icebergs (20 each, D =
+4) and four plain levels, a sell across 5 icebergs and four levels, and a buy
+of 1,000,000 against a lone iceberg with D = 1. The sweeps make 20 and 14 fills
+and the lone iceberg 2, each two cycles after the one before (``make test``).
+``match_iceberg_random_1`` and ``_2`` add icebergs to 30 and 50 percent of the
+random day limit orders and random display quantities to the replaces. The
+pro-rata and auction tests draw no icebergs.
+
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
 including the top order, the minimum allocation and the three self-trade
@@ -525,19 +645,25 @@ checks that the second's fills start before the first's end (they run one
 cycle apart).
 
 Every test counts the steps each message takes, by kind of operation, from
-the issues of its context. In ``match_random_1`` (``make test``):
+the issues of its context. In ``match_random_1`` and, with icebergs in 30
+percent of the day limit orders, ``match_iceberg_random_1`` (``make test``):
 
-=================================  =============  ==========
-operation                          mean steps     most steps
-=================================  =============  ==========
-new order, new level               1.00           1
-new order, existing level          2.00           2
-new order that crosses             6.19           15
-new order that does not rest       3.32           9
-cancel                             2.00           2
-walker cancel                      1.84           2
-replace                            2.77           8
-=================================  =============  ==========
+=================================  ==============  ==============
+operation                          match_random_1  with icebergs
+                                   mean (most)     mean (most)
+=================================  ==============  ==============
+new order, new level               1.00 (1)        1.00 (1)
+new order, existing level          2.00 (2)        2.00 (2)
+new order that crosses             6.19 (16)       6.51 (21)
+new order that does not rest       3.18 (6)        3.05 (7)
+cancel                             2.00 (2)        2.00 (2)
+walker cancel                      1.84 (2)        1.84 (2)
+replace                            2.73 (8)        3.04 (9)
+=================================  ==============  ==============
+
+The two runs draw different messages, so their columns are not a comparison
+of the same traffic. The first column is the same with and without the
+iceberg change, because a run without icebergs draws the same messages.
 
 Limits
 ======
@@ -588,6 +714,9 @@ address to 64 macro address pins. Before the changes it was -1,589 ps, from a
 context register to the same pins. The copy holds 3,080 register bits and
 the completion register about 1,130 in the price-time build. At the equities
 sizes the core has 49,360 registers against 45,628 before.
+These figures are from before the iceberg fields, which take a context from
+3,080 to 3,355 bits and the completion record from 1,134 to 1,313 bits (the
+widths of ``ctx_t`` and ``ctx_late_t``).
 
 A cancel takes two steps, and a new order that joins an existing level two.
 The plan's budget of about 1.3 steps per message is not met. The message rate
@@ -606,6 +735,11 @@ entry. The request pick of ``lme_match_prorata`` compares the remaining
 quantity with the totals of up to three queued levels for every context, and
 its result is registered before a unit takes it. The core has not been
 synthesized with these changes.
+
+The iceberg change adds to the fill step's compares and selects, and the core
+has not been synthesized with it. Each case of the level's shown sum is a sum
+formed beside the compares, kept apart in synthesis, and the compares select
+one. The FOK count with a group keeps two-term sums.
 
 Context registers hold the whole message and three level records, about 2,750
 bits per context, kept in flops (21,992 bits for eight contexts, as counted by
