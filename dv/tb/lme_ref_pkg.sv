@@ -72,14 +72,18 @@ package lme_ref_pkg;
     return bits;
   endfunction
 
+  // display quantity of new and replace, bytes 36-39
+  localparam int DISPLAY_BYTE = 36;
+
   // order message image
   function automatic msg_bits_t order_image(logic [7:0] msg_type, logic [7:0] side, logic [7:0] ord_type,
                                             logic [7:0] tif, logic [15:0] participant,
                                             logic [15:0] instrument, logic [63:0] clord_id,
                                             logic [63:0] price, logic [31:0] qty, logic [31:0] handle,
                                             logic [15:0] stp_group, logic [7:0] scope,
-                                            logic [63:0] timestamp);
+                                            logic [63:0] timestamp, logic [31:0] display = '0);
     order_wire_t image;
+    msg_bits_t bits;
     image = '0;
     image.msg_type = msg_type;
     image.side = side;
@@ -94,7 +98,9 @@ package lme_ref_pkg;
     image.stp_group = stp_group;
     image.scope = scope;
     image.timestamp = timestamp;
-    return msg_bits_t'(image);
+    bits = msg_bits_t'(image);
+    bits[8*DISPLAY_BYTE+:QTY_W] = display;
+    return bits;
   endfunction
 
   class ref_msg;
@@ -113,6 +119,7 @@ package lme_ref_pkg;
     logic [63:0] clord_id;
     logic [63:0] price;
     logic [31:0] qty;
+    logic [31:0] display;
     logic [31:0] handle;
     longint unsigned timestamp;
     longint unsigned arrival;
@@ -139,6 +146,7 @@ package lme_ref_pkg;
       clord_id = 0;
       price = 0;
       qty = 0;
+      display = 0;
       handle = 0;
       timestamp = 0;
       arrival = 0;
@@ -162,6 +170,7 @@ package lme_ref_pkg;
       clord_id = image.clord_id;
       price = image.price;
       qty = image.qty;
+      display = bits[8*DISPLAY_BYTE+:QTY_W];
       handle = image.handle;
       stp_group = image.stp_group;
       scope = image.scope;
