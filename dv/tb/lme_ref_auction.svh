@@ -84,6 +84,12 @@
       longint unsigned left;
       ref_level bid;
       ref_level ask;
+      ref_level bid_marginal;
+      ref_level ask_marginal;
+      bit bid_hidden;
+      bit ask_hidden;
+      ref_order bid_tail;
+      ref_order ask_tail;
 
       in = instr[instrument];
       u = new();
@@ -169,51 +175,111 @@
       uncrosses.push_back(u);
       auction_record(instrument, u.price, u.volume, u.imbalance, u.imbalance_side);
 
+      // The side whose crossing quantity equals the volume is filled whole, and so is every level of the other
+      // side that the volume covers. Only that side's last level, where its cursor stops, takes the two passes.
+      bid_marginal = null;
+      ask_marginal = null;
+      if (buy_above[best] != best_volume) bid_marginal = cut_level(in, SIDE_BUY, bid_prices, u.price, best_volume);
+      if (sell_below[best] != best_volume) ask_marginal = cut_level(in, SIDE_SELL, ask_prices, u.price, best_volume);
+
       // two cursors in price-time order, buys from the top and sells from the bottom
       bid_next = 0;
       ask_next = 0;
       bid = in.bids[book_key(bid_prices[0])];
       ask = in.asks[book_key(ask_prices[0])];
+      bid_hidden = 0;
+      ask_hidden = 0;
+      bid_tail = bid == bid_marginal ? bid.orders[bid.orders.size()-1] : null;
+      ask_tail = ask == ask_marginal ? ask.orders[ask.orders.size()-1] : null;
       left = best_volume;
       while (left > 0) begin
         ref_order buy;
         ref_order sell;
+        bit buy_shown;
+        bit sell_shown;
+        longint unsigned buy_can;
+        longint unsigned sell_can;
         longint unsigned q;
         buy = bid.orders[0];
         sell = ask.orders[0];
-        q = buy.remaining < sell.remaining ? buy.remaining : sell.remaining;
-        buy.remaining -= q;
-        buy.filled += q;
-        sell.remaining -= q;
-        sell.filled += q;
-        bid.qty -= q;
-        ask.qty -= q;
+        buy_shown = bid == bid_marginal && !bid_hidden;
+        sell_shown = ask == ask_marginal && !ask_hidden;
+        buy_can = buy_shown ? buy.visible() : buy.remaining;
+        sell_can = sell_shown ? sell.visible() : sell.remaining;
+        q = buy_can < sell_can ? buy_can : sell_can;
+        uncross_take(bid, buy, q, buy_shown);
+        uncross_take(ask, sell, q, sell_shown);
         left -= q;
         u.fills++;
         counter[4]++;
         order_report(buy, RPT_FILL, RSN_NONE, 0, 0, buy.remaining == 0, u.price, q, buy.remaining);
         order_report(sell, RPT_FILL, RSN_NONE, 0, 0, sell.remaining == 0, u.price, q, sell.remaining);
-        if (buy.remaining == 0) begin
-          void'(bid.orders.pop_front());
-          end_order(buy);
-        end
-        if (sell.remaining == 0) begin
-          void'(ask.orders.pop_front());
-          end_order(sell);
-        end
+        if (uncross_settle(bid, buy, buy_shown, bid_tail)) bid_hidden = 1;
+        if (uncross_settle(ask, sell, sell_shown, ask_tail)) ask_hidden = 1;
 
         // the buy side's record goes first when both cursors move at one fill
         if (bid.orders.size() == 0 || left == 0) begin
           leave_level(instrument, bid);
           bid_next++;
-          if (left > 0) bid = in.bids[book_key(bid_prices[bid_next])];
+          if (left > 0) begin
+            bid = in.bids[book_key(bid_prices[bid_next])];
+            if (bid == bid_marginal) bid_tail = bid.orders[bid.orders.size()-1];
+          end
         end
         if (ask.orders.size() == 0 || left == 0) begin
           leave_level(instrument, ask);
           ask_next++;
-          if (left > 0) ask = in.asks[book_key(ask_prices[ask_next])];
+          if (left > 0) begin
+            ask = in.asks[book_key(ask_prices[ask_next])];
+            if (ask == ask_marginal) ask_tail = ask.orders[ask.orders.size()-1];
+          end
         end
       end
+    endfunction
+
+    // the cut side's last executable level, its worst price at or better than the auction price; the levels
+    // ahead of it are filled completely, so they hold at most the volume
+    function ref_level cut_level(ref_instr in, int side, longint prices[$], longint price, longint unsigned volume);
+      ref_level last;
+      longint unsigned ahead;
+      last = null;
+      ahead = 0;
+      foreach (prices[j]) begin
+        if (side == SIDE_BUY ? prices[j] < price : prices[j] > price) break;
+        if (last != null) ahead += last.qty;
+        last = side == SIDE_BUY ? in.bids[book_key(prices[j])] : in.asks[book_key(prices[j])];
+      end
+      if (ahead > volume)
+        ref_log::error($sformatf("model: uncross at %0d leaves %0d on side %0d ahead of its cut level, above the volume %0d",
+                                 price, ahead, side, volume));
+      return last;
+    endfunction
+
+    // one side of an uncross fill: up to the shown quantity in a shown pass, else from the whole remainder
+    function void uncross_take(ref_level level, ref_order o, longint unsigned q, bit shown_pass);
+      level_leave(level, o);
+      o.remaining -= q;
+      o.filled += q;
+      if (o.iceberg()) begin
+        if (shown_pass) o.shown -= q;
+        if (o.shown > o.remaining) o.shown = o.remaining;
+      end
+      level_join(level, o);
+    endfunction
+
+    // after an uncross fill: an ended order leaves, and an iceberg of the shown pass that ran out refreshes;
+    // 1 when that was the tail at arrival, which ends the shown pass
+    function bit uncross_settle(ref_level level, ref_order o, bit shown_pass, ref_order tail);
+      if (o.remaining == 0) begin
+        void'(level.orders.pop_front());
+        end_order(o);
+        return shown_pass && o == tail;
+      end
+      if (shown_pass && o.visible() == 0) begin
+        refresh(level, o);
+        return o == tail;
+      end
+      return 0;
     endfunction
 
     function void note_phase(int instrument, longint unsigned seq, int to);

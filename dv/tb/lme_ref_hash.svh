@@ -14,6 +14,16 @@
       return ~crc;
     endfunction
 
+    // a plain order's term is the CRC of its 32 bytes; an iceberg's adds D and the shown quantity, 40 bytes
+    function logic [63:0] order_crc(ref_order o);
+      logic [319:0] image;
+      logic [63:0] crc;
+      image = {32'(o.shown), 32'(o.display), order_hash_image(o)};
+      crc = '1;
+      for (int b = 0; b < (o.iceberg() ? 40 : 32); b++) crc = crc64_xz_step(crc, image[8*b+:8]);
+      return ~crc;
+    endfunction
+
     function logic [255:0] order_hash_image(ref_order o);
       logic [255:0] image;
       image = '0;
@@ -63,7 +73,7 @@
         int instrument;
         instrument = orders[index].instrument;
         if (!hashes.exists(instrument)) hashes[instrument] = '0;
-        hashes[instrument] ^= image_crc(order_hash_image(orders[index]));
+        hashes[instrument] ^= order_crc(orders[index]);
       end
       for (int i = 0; i < num_instruments; i++) begin
         logic [255:0] now;

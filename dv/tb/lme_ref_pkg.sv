@@ -5,7 +5,12 @@ package lme_ref_pkg;
   typedef logic [MSG_BITS-1:0] msg_bits_t;
   typedef logic [RPT_BITS-1:0] rpt_bits_t;
   typedef logic [MD_BITS-1:0] md_bits_t;
-  typedef logic [JNL_BITS-1:0] jnl_bits_t;
+  // the first two beats of a journal record, and the third that a record with a display quantity has
+  typedef logic [$bits(jnl_record_t)-1:0] jnl_bits_t;
+  typedef logic [JNL_DATA_W-1:0] jnl_beat_t;
+
+  // bit 14 of a journal record: a third beat follows with D in its bits [31:0]
+  localparam int JNL_DISPLAY_BIT = 14;
 
   // report stream classes besides the per-instrument ones
   localparam int CLASS_TAKE = 65536;
@@ -51,13 +56,6 @@ package lme_ref_pkg;
     return crc;
   endfunction
 
-  function automatic logic [63:0] crc64_xz_record(logic [495:0] bits);
-    logic [63:0] crc;
-    crc = '1;
-    for (int b = 0; b < 62; b++) crc = crc64_xz_step(crc, bits[8*b+:8]);
-    return ~crc;
-  endfunction
-
   function automatic logic [63:0] crc64_xz_string(string text);
     logic [63:0] crc;
     crc = '1;
@@ -65,9 +63,19 @@ package lme_ref_pkg;
     return ~crc;
   endfunction
 
-  function automatic jnl_bits_t journal_seal(jnl_bits_t bits);
+  // the check covers the third beat too when the display bit is set
+  function automatic logic [63:0] crc64_xz_journal(jnl_bits_t bits, jnl_beat_t third);
     logic [63:0] crc;
-    crc = crc64_xz_record(bits[495:0]);
+    crc = '1;
+    for (int b = 0; b < 62; b++) crc = crc64_xz_step(crc, bits[8*b+:8]);
+    if (bits[JNL_DISPLAY_BIT])
+      for (int b = 0; b < JNL_DATA_W / 8; b++) crc = crc64_xz_step(crc, third[8*b+:8]);
+    return ~crc;
+  endfunction
+
+  function automatic jnl_bits_t journal_seal(jnl_bits_t bits, jnl_beat_t third = '0);
+    logic [63:0] crc;
+    crc = crc64_xz_journal(bits, third);
     bits[511:496] = crc[15:0];
     return bits;
   endfunction
@@ -195,11 +203,28 @@ package lme_ref_pkg;
     longint unsigned total;
     longint unsigned filled;
     longint unsigned remaining;
+    // display quantity D, 0 for a plain order, and an iceberg's shown quantity
+    longint unsigned display;
+    longint unsigned shown;
     logic [63:0] clord_id;
     logic [15:0] stp_group;
     longint unsigned time_priority;
     // sequence number of the new order, its place in the participant's chain
     longint unsigned entry_seq;
+
+    function bit iceberg();
+      return display != 0;
+    endfunction
+
+    // the quantity the book shows: all of a plain order, the shown part of an iceberg
+    function longint unsigned visible();
+      return display == 0 ? remaining : shown;
+    endfunction
+
+    // shown quantity on entry and at a refresh
+    function void show();
+      shown = display < remaining ? display : remaining;
+    endfunction
   endclass
 
   class ref_level;
@@ -208,7 +233,9 @@ package lme_ref_pkg;
     int cidx;
     int ram;
     int bucket;
+    // total and shown aggregates; market data publishes the shown one
     longint unsigned qty;
+    longint unsigned shown;
     ref_order orders[$];
     // pro-rata top order, by the time priority of the order that created the level
     bit has_top;
@@ -357,6 +384,9 @@ package lme_ref_pkg;
     ref_md out_md[$];
 
     longint unsigned counter[8];
+    // iceberg events, for the cover lines
+    longint unsigned refreshes;
+    longint unsigned hidden_fills;
     logic [31:0] admin_error_reg;
     bit irq_admin;
     int journaled;
@@ -445,6 +475,8 @@ package lme_ref_pkg;
       home_move_part.delete();
       home_move_port.delete();
       foreach (counter[i]) counter[i] = 0;
+      refreshes = 0;
+      hidden_fills = 0;
       admin_error_reg = 0;
       irq_admin = 0;
       journaled = 0;
@@ -529,24 +561,26 @@ package lme_ref_pkg;
     function reason_e field_check(ref_msg m, msg_bits_t bits);
       order_wire_t image;
       image = order_wire_t'(bits);
-      if (image.reserved_mid != 0 || image.reserved_hi != 0) return RSN_FIELD;
+      if (bits[8*(DISPLAY_BYTE-1)+:8] != 0 || image.reserved_hi != 0) return RSN_FIELD;
       case (m.msg_type)
         MSG_NEW: begin
           if (m.side > 1 || m.ord_type > 1 || m.tif > 2 || m.handle != 0 || m.scope != 0) return RSN_FIELD;
           if (m.ord_type == ORD_MARKET && (m.price != 0 || m.tif == TIF_DAY)) return RSN_FIELD;
+          // D only on a day limit order, and below its quantity
+          if (m.display != 0 && (m.ord_type != ORD_LIMIT || m.tif != TIF_DAY || m.display >= m.qty)) return RSN_FIELD;
         end
         MSG_CANCEL: begin
           if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.price != 0 || m.qty != 0 ||
-              m.stp_group != 0 || m.scope != 0)
+              m.stp_group != 0 || m.scope != 0 || m.display != 0)
             return RSN_FIELD;
         end
         MSG_REPLACE: begin
-          if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.stp_group != 0 || m.scope != 0)
-            return RSN_FIELD;
+          if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.stp_group != 0 || m.scope != 0) return RSN_FIELD;
+          if (m.display != 0 && m.display >= m.qty) return RSN_FIELD;
         end
         MSG_MASS_CANCEL: begin
           if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.price != 0 || m.qty != 0 ||
-              m.handle != 0 || m.stp_group != 0 || m.scope > 1)
+              m.handle != 0 || m.stp_group != 0 || m.scope > 1 || m.display != 0)
             return RSN_FIELD;
           if (m.scope == 0 && m.instrument != 0) return RSN_FIELD;
         end
@@ -656,17 +690,32 @@ package lme_ref_pkg;
       return e;
     endfunction
 
+    // a gateway new or replace with a nonzero D, pre-trade rejects included, has the third beat
+    function bit journals_display(ref_msg m);
+      return m.kind == KIND_GATEWAY && m.msg_type inside {MSG_NEW, MSG_REPLACE} && m.display != 0;
+    endfunction
+
+    function jnl_beat_t display_beat(ref_msg m);
+      jnl_beat_t third;
+      third = '0;
+      if (journals_display(m)) third[QTY_W-1:0] = m.display;
+      return third;
+    endfunction
+
     // journal record as the engine would write it, for the model's own tests
     function jnl_bits_t build_record(ref_msg m, longint unsigned seq, bit late, bit handle_valid,
                                      logic [31:0] handle, longint release_delta, longint unsigned cycle);
       jnl_record_t e;
+      jnl_bits_t bits;
       e = expected_record(m, seq);
       e.late = late;
       e.handle_valid = handle_valid;
       if (handle_valid) e.handle = handle;
       e.release_delta = 32'(release_delta);
       e.core_cycle = 48'(cycle);
-      return journal_seal(jnl_bits_t'(e));
+      bits = jnl_bits_t'(e);
+      bits[JNL_DISPLAY_BIT] = journals_display(m);
+      return journal_seal(bits, display_beat(m));
     endfunction
 
     function void compare_record(jnl_record_t r, jnl_record_t e, ref_msg m);
@@ -690,7 +739,6 @@ package lme_ref_pkg;
       if (r.stp_group != e.stp_group || r.scope != e.scope || r.admin_op != e.admin_op)
         ref_log::error($sformatf("%s: stp/scope/op %0d/%0d/%0d, expected %0d/%0d/%0d", where,
                                  r.stp_group, r.scope, r.admin_op, e.stp_group, e.scope, e.admin_op));
-      if (r.reserved_a != 0 || r.reserved_b != 0) ref_log::error($sformatf("%s: reserved bits set", where));
     endfunction
 
     function ref_msg pop_expected(jnl_record_t r);
@@ -768,7 +816,7 @@ package lme_ref_pkg;
       last_key_rank = rank;
     endfunction
 
-    function void journal(jnl_bits_t bits);
+    function void journal(jnl_bits_t bits, jnl_beat_t third = '0);
       jnl_record_t r;
       jnl_record_t e;
       ref_msg m;
@@ -778,7 +826,7 @@ package lme_ref_pkg;
 
       r = jnl_record_t'(bits);
       journaled++;
-      crc = crc64_xz_record(bits[495:0]);
+      crc = crc64_xz_journal(bits, third);
       if (r.check != crc[15:0])
         ref_log::error($sformatf("journal seq %0d: check %04h, expected %04h", r.seq, r.check, crc[15:0]));
       if (r.seq != next_seq) ref_log::error($sformatf("journal seq %0d, expected %0d", r.seq, next_seq));
@@ -800,6 +848,10 @@ package lme_ref_pkg;
       end
       e = expected_record(m, r.seq);
       compare_record(r, e, m);
+      if (bits[15] != 0 || bits[23:20] != 0) ref_log::error($sformatf("journal seq %0d: reserved bits set", r.seq));
+      if (bits[JNL_DISPLAY_BIT] != journals_display(m) || third != display_beat(m))
+        ref_log::error($sformatf("journal seq %0d: display bit %0d and D %0d, expected %0d and %0d", r.seq,
+                                 bits[JNL_DISPLAY_BIT], third[QTY_W-1:0], journals_display(m), m.display));
       if (m.kind == KIND_DISCONNECT) begin
         ref_log::note($sformatf("marker of port %0d stamped %0d, link seen low at %0d, last accepted stamp %0d",
                                 m.port, r.timestamp, m.arrival, m.ts_floor));
@@ -930,7 +982,19 @@ package lme_ref_pkg;
       md_type_e t;
       if (level.orders.size() == 0) t = MD_LEVEL_DELETE;
       else t = MD_LEVEL_CHANGE;
-      md(instrument, t, level.side, level.price, level.qty, level.orders.size(), 0, 0);
+      md(instrument, t, level.side, level.price, level.shown, level.orders.size(), 0, 0);
+    endfunction
+
+    // an order's quantities enter or leave its level's aggregates; a change of a resting order is a leave,
+    // the change, then a join
+    function void level_join(ref_level level, ref_order o);
+      level.qty += o.remaining;
+      level.shown += o.visible();
+    endfunction
+
+    function void level_leave(ref_level level, ref_order o);
+      level.qty -= o.remaining;
+      level.shown -= o.visible();
     endfunction
 
     // ---------------------------------------------------------------- levels
@@ -974,6 +1038,7 @@ package lme_ref_pkg;
       level.price = price;
       level.side = side;
       level.qty = 0;
+      level.shown = 0;
       level.cidx = (in.base_index + position_of(in, price)) % ladder_ticks;
       b0 = bucket_of(0, instrument, side, level.cidx);
       b1 = bucket_of(1, instrument, side, level.cidx);
@@ -1019,7 +1084,7 @@ package lme_ref_pkg;
           level.orders.delete(i);
           break;
         end
-      level.qty -= o.remaining;
+      level_leave(level, o);
       if (record) level_record(o.instrument, level);
       if (level.orders.size() == 0) drop_level(o.instrument, level);
     endfunction
@@ -1040,9 +1105,10 @@ package lme_ref_pkg;
         level.has_top = 1;
         level.top_priority = o.time_priority;
       end
+      if (o.iceberg()) o.show();
       level.orders.push_back(o);
-      level.qty += o.remaining;
-      md(o.instrument, added ? MD_LEVEL_ADD : MD_LEVEL_CHANGE, o.side, level.price, level.qty,
+      level_join(level, o);
+      md(o.instrument, added ? MD_LEVEL_ADD : MD_LEVEL_CHANGE, o.side, level.price, level.shown,
          level.orders.size(), 0, 0);
       return 1;
     endfunction
@@ -1129,7 +1195,7 @@ package lme_ref_pkg;
       if (!phase_allows(m, in.phase)) return RSN_PHASE;
       if (m.msg_type == MSG_CANCEL) return RSN_NONE;
       if (in.max_qty != 0 && m.qty > in.max_qty) return RSN_MAX_QTY;
-      if (longint'(m.qty) % longint'(in.lot) != 0) return RSN_LOT;
+      if (longint'(m.qty) % longint'(in.lot) != 0 || longint'(m.display) % longint'(in.lot) != 0) return RSN_LOT;
       if (limit) begin
         offset = 128'(signed'(m.price)) - 128'(in.ladder_base);
         span = 128'(in.tick) * 128'(ladder_ticks);
@@ -1188,6 +1254,7 @@ package lme_ref_pkg;
       o.total = m.qty;
       o.filled = 0;
       o.remaining = m.qty;
+      o.display = m.display;
       o.clord_id = m.clord_id;
       o.stp_group = m.stp_group;
       o.time_priority = cause_seq;
@@ -1214,6 +1281,9 @@ package lme_ref_pkg;
       return o.side == SIDE_BUY ? price <= limit : price >= limit;
     endfunction
 
+    // Totals of the crossing levels. With a self-trade group under cancel newest or cancel both, the level of
+    // the first group order adds only the shown quantity of the orders ahead of it, because the icebergs among
+    // them refresh behind it; under cancel oldest the group's orders are left out.
     function longint unsigned fok_quantity(ref_order o, longint limit);
       ref_instr in;
       book_key_t key;
@@ -1227,14 +1297,20 @@ package lme_ref_pkg;
       else found = in.bids.last(key) != 0;
       while (found && crosses(o, limit, book_price(key))) begin
         ref_level level;
+        longint unsigned total;
+        longint unsigned ahead;
         level = o.side == SIDE_BUY ? in.asks[key] : in.bids[key];
+        total = 0;
+        ahead = 0;
         foreach (level.orders[i]) begin
           if (o.stp_group != 0 && level.orders[i].stp_group == o.stp_group) begin
             if (mode == STP_CANCEL_OLDEST) continue;
-            return sum;
+            return sum + ahead;
           end
-          sum += level.orders[i].remaining;
+          total += level.orders[i].remaining;
+          ahead += level.orders[i].visible();
         end
+        sum += total;
         if (o.side == SIDE_BUY) found = in.asks.next(key) != 0;
         else found = in.bids.prev(key) != 0;
       end
@@ -1273,11 +1349,56 @@ package lme_ref_pkg;
       end_order(r);
     endfunction
 
-    // one level in time order: fills, and self-trade prevention at each order of the aggressor's group
-    function void walk_time_order(ref_order o, ref_level level, int mode, inout longint unsigned traded,
-                                  inout int filled_orders, inout int cancelled, inout bit stopped,
-                                  inout bit cancel_self, inout int fills);
-      while (level.orders.size() > 0 && o.remaining > 0 && !stopped) begin
+    // One fill of the aggressor against a resting order. A fill of the hidden pass takes hidden quantity
+    // first, and its order was counted among the orders filled in the shown pass.
+    function void fill_resting(ref_order o, ref_order r, ref_level level, longint unsigned q, bit hidden,
+                               inout longint unsigned traded, inout int filled_orders, inout int fills);
+      level_leave(level, r);
+      o.remaining -= q;
+      o.filled += q;
+      r.remaining -= q;
+      r.filled += q;
+      if (r.iceberg()) begin
+        if (!hidden) r.shown -= q;
+        if (r.shown > r.remaining) r.shown = r.remaining;
+      end
+      level_join(level, r);
+      traded += q;
+      if (!hidden) filled_orders++;
+      fills++;
+      counter[4]++;
+      order_report(o, RPT_FILL, RSN_NONE, 1, 0, o.remaining == 0, level.price, q, o.remaining);
+      order_report(r, RPT_FILL, RSN_NONE, 0, 0, r.remaining == 0, level.price, q, r.remaining);
+    endfunction
+
+    // An iceberg whose shown quantity ran out with hidden quantity left shows min(D, remaining) again, takes
+    // the time of the refresh and goes to the tail of its level, where an order alone stays. A top order that
+    // refreshes is no longer the top order.
+    function void refresh(ref_level level, ref_order r);
+      level_leave(level, r);
+      r.show();
+      r.time_priority = cause_seq;
+      level_join(level, r);
+      if (level.orders.size() > 0 && level.orders[0] == r) level.has_top = 0;
+      foreach (level.orders[i])
+        if (level.orders[i] == r) begin
+          level.orders.delete(i);
+          break;
+        end
+      level.orders.push_back(r);
+      refreshes++;
+    endfunction
+
+    // the shown pass: orders in time order, each up to its shown quantity, with refresh, and self-trade
+    // prevention at each order of the aggressor's group; it ends at the level's tail at arrival
+    function void shown_pass(ref_order o, ref_level level, int mode, inout longint unsigned traded,
+                             inout int filled_orders, inout int cancelled, inout bit stopped, inout bit cancel_self,
+                             inout int fills, output bit reached_tail);
+      ref_order tail;
+      reached_tail = 0;
+      if (level.orders.size() == 0) return;
+      tail = level.orders[level.orders.size()-1];
+      while (!reached_tail && level.orders.size() > 0 && o.remaining > 0 && !stopped) begin
         ref_order r;
         longint unsigned q;
         r = level.orders[0];
@@ -1287,9 +1408,10 @@ package lme_ref_pkg;
             cancel_self = 1;
           end else begin
             void'(level.orders.pop_front());
-            level.qty -= r.remaining;
+            level_leave(level, r);
             cancel_resting(r, RSN_SELF_TRADE);
             cancelled++;
+            reached_tail = r == tail;
             if (mode == STP_CANCEL_BOTH) begin
               stopped = 1;
               cancel_self = 1;
@@ -1297,23 +1419,50 @@ package lme_ref_pkg;
           end
           continue;
         end
-        q = o.remaining < r.remaining ? o.remaining : r.remaining;
-        o.remaining -= q;
-        o.filled += q;
-        r.remaining -= q;
-        r.filled += q;
-        level.qty -= q;
-        traded += q;
-        filled_orders++;
-        fills++;
-        counter[4]++;
-        order_report(o, RPT_FILL, RSN_NONE, 1, 0, o.remaining == 0, level.price, q, o.remaining);
-        order_report(r, RPT_FILL, RSN_NONE, 0, 0, r.remaining == 0, level.price, q, r.remaining);
+        reached_tail = r == tail;
+        q = o.remaining < r.visible() ? o.remaining : r.visible();
+        fill_resting(o, r, level, q, 0, traded, filled_orders, fills);
         if (r.remaining == 0) begin
           void'(level.orders.pop_front());
           end_order(r);
+        end else if (r.visible() == 0) begin
+          refresh(level, r);
         end
       end
+    endfunction
+
+    // the hidden pass: the level holds only icebergs refreshed by this aggressor, each filled once with
+    // min(aggressor remaining, its remaining), in time order and with no move
+    function void hidden_pass(ref_order o, ref_level level, inout longint unsigned traded, inout int filled_orders,
+                              inout int fills);
+      int k;
+      k = 0;
+      while (o.remaining > 0 && k < level.orders.size()) begin
+        ref_order r;
+        longint unsigned q;
+        r = level.orders[k];
+        if (!r.iceberg() || r.time_priority != cause_seq)
+          ref_log::error($sformatf("model: hidden pass of seq %0d meets order %0h, which did not refresh", cause_seq,
+                                   r.handle));
+        q = o.remaining < r.remaining ? o.remaining : r.remaining;
+        fill_resting(o, r, level, q, 1, traded, filled_orders, fills);
+        hidden_fills++;
+        if (r.remaining == 0) begin
+          level.orders.delete(k);
+          end_order(r);
+        end else begin
+          k++;
+        end
+      end
+    endfunction
+
+    // one level in time order: the shown pass, then the hidden pass when the shown pass reached its end
+    function void walk_time_order(ref_order o, ref_level level, int mode, inout longint unsigned traded,
+                                  inout int filled_orders, inout int cancelled, inout bit stopped,
+                                  inout bit cancel_self, inout int fills);
+      bit reached_tail;
+      shown_pass(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills, reached_tail);
+      if (reached_tail && !stopped) hidden_pass(o, level, traded, filled_orders, fills);
     endfunction
 
     // continuous trading: walk the opposite side, then the remainder
@@ -1378,7 +1527,7 @@ package lme_ref_pkg;
           ref_prorata::walk_level(this, o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
         else walk_time_order(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
         if (traded > 0)
-          md(o.instrument, MD_TRADE, o.side, level.price, traded, filled_orders, level.qty, level.orders.size());
+          md(o.instrument, MD_TRADE, o.side, level.price, traded, filled_orders, level.shown, level.orders.size());
         else if (cancelled > 0) level_record(o.instrument, level);
         if (level.orders.size() == 0) drop_level(o.instrument, level);
         if (cancel_self) begin
@@ -1431,7 +1580,6 @@ package lme_ref_pkg;
       ref_instr in;
       ref_level level;
       longint unsigned q;
-      longint unsigned previous;
       o = lookup(m);
       if (o == null) begin
         core_reject(m, RSN_UNKNOWN_HANDLE, m.handle);
@@ -1446,20 +1594,27 @@ package lme_ref_pkg;
       end
       in = instr[o.instrument];
       o.clord_id = m.clord_id;
-      if (longint'(m.price) == o.price && q < o.total) begin
+      // the same price, a lower total and the same D keep the place
+      // the same price, a lower total and the same D keep the place, and a level whose shown aggregate stays
+      // as it was gets no record
+      if (longint'(m.price) == o.price && q < o.total && longint'(m.display) == o.display) begin
+        longint unsigned shown_before;
         level = find_level(in, o.side, o.price);
-        previous = o.remaining;
+        shown_before = level.shown;
+        level_leave(level, o);
         o.total = q;
         o.remaining = q - o.filled;
-        level.qty = level.qty - previous + o.remaining;
+        if (o.shown > o.remaining) o.shown = o.remaining;
+        level_join(level, o);
         order_report(o, RPT_REPLACED, RSN_NONE, 0, 1, 0, o.price, o.total, o.remaining);
-        level_record(o.instrument, level);
+        if (level.shown != shown_before) level_record(o.instrument, level);
         return;
       end
       unlink(o, 1);
       o.price = m.price;
       o.total = q;
       o.remaining = q - o.filled;
+      o.display = m.display;
       o.time_priority = cause_seq;
       order_report(o, RPT_REPLACED, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
       if (in.phase == PHASE_CONTINUOUS) begin
@@ -1700,9 +1855,9 @@ package lme_ref_pkg;
         ADMIN_SNAPSHOT: begin
           md(m.instrument, MD_SNAPSHOT_BEGIN, 0, 0, 0, 0, 0, 0);
           foreach (in.bids[key])
-            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, book_price(key), in.bids[key].qty, in.bids[key].orders.size(), 0, 0);
+            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, book_price(key), in.bids[key].shown, in.bids[key].orders.size(), 0, 0);
           foreach (in.asks[key])
-            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, book_price(key), in.asks[key].qty, in.asks[key].orders.size(), 0, 0);
+            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, book_price(key), in.asks[key].shown, in.asks[key].orders.size(), 0, 0);
           md(m.instrument, MD_SNAPSHOT_END, 0, 0, 0, 0, 0, 0);
         end
         ADMIN_CHECKPOINT: take_checkpoint();
@@ -1722,23 +1877,33 @@ package lme_ref_pkg;
       return orders.size() + walks.displaced.size();
     endfunction
 
-    // internal consistency: level totals, counts and an uncrossed continuous book
+    // internal consistency: both aggregates of every level, each order's shown quantity and an uncrossed
+    // continuous book
+    function void check_level(int instrument, ref_level level);
+      longint unsigned sum;
+      longint unsigned shown;
+      sum = 0;
+      shown = 0;
+      foreach (level.orders[k]) begin
+        ref_order o;
+        o = level.orders[k];
+        sum += o.remaining;
+        shown += o.visible();
+        if (o.remaining == 0 || (o.iceberg() && (o.shown == 0 || o.shown > o.display || o.shown > o.remaining)))
+          ref_log::error($sformatf("model: order %0h rests with %0d left, %0d shown, D %0d", o.handle, o.remaining,
+                                   o.shown, o.display));
+      end
+      if (sum != level.qty || shown != level.shown)
+        ref_log::error($sformatf("model: level %0d side %0d of %0d sums %0d and %0d shown, holds %0d and %0d",
+                                 level.price, level.side, instrument, sum, shown, level.qty, level.shown));
+    endfunction
+
     function void self_check();
       for (int i = 0; i < num_instruments; i++) begin
         ref_instr in;
         in = instr[i];
-        foreach (in.bids[key]) begin
-          longint unsigned sum;
-          sum = 0;
-          foreach (in.bids[key].orders[k]) sum += in.bids[key].orders[k].remaining;
-          if (sum != in.bids[key].qty) ref_log::error($sformatf("model: bid level %0d of %0d sums %0d, holds %0d", book_price(key), i, sum, in.bids[key].qty));
-        end
-        foreach (in.asks[key]) begin
-          longint unsigned sum;
-          sum = 0;
-          foreach (in.asks[key].orders[k]) sum += in.asks[key].orders[k].remaining;
-          if (sum != in.asks[key].qty) ref_log::error($sformatf("model: ask level %0d of %0d sums %0d, holds %0d", book_price(key), i, sum, in.asks[key].qty));
-        end
+        foreach (in.bids[key]) check_level(i, in.bids[key]);
+        foreach (in.asks[key]) check_level(i, in.asks[key]);
         if (in.phase == PHASE_CONTINUOUS && book_crossed(in))
           ref_log::error($sformatf("model: instrument %0d crossed in continuous trading", i));
       end

@@ -58,22 +58,22 @@
       left = quantity;
       start = 0;
       if (top && orders.size() > 0 && eligible[0]) begin
-        fill[0] = left < orders[0].remaining ? left : orders[0].remaining;
+        fill[0] = left < orders[0].visible() ? left : orders[0].visible();
         left -= fill[0];
         start = 1;
       end
 
       // shares of the others, then the rest in time order
       total = 0;
-      for (int i = start; i < orders.size(); i++) if (eligible[i]) total += 128'(orders[i].remaining);
+      for (int i = start; i < orders.size(); i++) if (eligible[i]) total += 128'(orders[i].visible());
       if (128'(left) >= total) begin
-        for (int i = start; i < orders.size(); i++) if (eligible[i]) fill[i] = orders[i].remaining;
+        for (int i = start; i < orders.size(); i++) if (eligible[i]) fill[i] = orders[i].visible();
         left -= longint'(total);
       end else begin
         given = 0;
         for (int i = start; i < orders.size(); i++) begin
           if (!eligible[i]) continue;
-          share = (128'(left) * 128'(orders[i].remaining)) / total;
+          share = (128'(left) * 128'(orders[i].visible())) / total;
           if (share < 128'(min_alloc)) share = 0;
           fill[i] = longint'(share);
           given += share;
@@ -82,7 +82,7 @@
         for (int i = start; i < orders.size() && rest > 0; i++) begin
           longint unsigned take;
           if (!eligible[i]) continue;
-          take = orders[i].remaining - fill[i];
+          take = orders[i].visible() - fill[i];
           if (take > rest) take = rest;
           fill[i] += take;
           rest -= take;
@@ -97,22 +97,27 @@
       end
     endfunction
 
-    // Q at or above the remaining quantity of every order of the level, same-group orders included
+    // Q at or above the shown quantity of every order of the level, same-group orders included
     static function bit taken_whole(ref_order o, ref_level level);
       logic [127:0] total;
       total = 0;
-      foreach (level.orders[i]) total += 128'(level.orders[i].remaining);
+      foreach (level.orders[i]) total += 128'(level.orders[i].visible());
       return 128'(o.remaining) >= total;
     endfunction
 
-    // the level's reports in time order, as the price-time walk gives them per order
+    // The level's reports in time order, as the price-time walk gives them per order. A level whose shown
+    // aggregate the aggressor covers takes the shown pass whole, in time order, and then the hidden pass; any
+    // other level divides its shown pass, and icebergs that the division empties refresh to the tail in time
+    // order.
     static function void walk_level(lme_model model, ref_order o, ref_level level, int mode,
                                     inout longint unsigned traded, inout int filled_orders, inout int cancelled,
                                     inout bit stopped, inout bit cancel_self, inout int fills);
       ref_order orders[$];
+      ref_order moved[$];
       longint unsigned fill[$];
       bit cancel[$];
       bit stop;
+      bit reached_tail;
 
       // a level taken whole fills as in the price-time build, with no shares
       if (taken_whole(o, level)) begin
@@ -122,9 +127,9 @@
         foreach (orders[i]) filled_before.push_back(orders[i].filled);
         allocate(orders, has_top(level), o.remaining, o.stp_group, mode, model.instr[o.instrument].min_alloc, fill,
                  cancel, stop);
-        model.walk_time_order(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
+        model.shown_pass(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills, reached_tail);
 
-        // the allocation rules must give the same fills, cancels and stop
+        // the allocation rules must give the same fills of the shown pass, cancels and stop
         foreach (orders[i])
           if (orders[i].filled - filled_before[i] != fill[i] ||
               (orders[i].remaining == 0 && orders[i].filled == filled_before[i]) != cancel[i])
@@ -135,6 +140,7 @@
         if (stopped != stop)
           ref_log::error($sformatf("model: a level taken whole stops the aggressor %0h: %0d, the allocation: %0d",
                                    o.handle, stopped, stop));
+        if (reached_tail && !stopped) model.hidden_pass(o, level, traded, filled_orders, fills);
         return;
       end
 
@@ -148,32 +154,36 @@
         longint unsigned q;
         r = orders[i];
         if (cancel[i]) begin
-          level.qty -= r.remaining;
+          model.level_leave(level, r);
           model.cancel_resting(r, RSN_SELF_TRADE);
           cancelled++;
           continue;
         end
         q = fill[i];
-        if (q > 0) begin
-          o.remaining -= q;
-          o.filled += q;
-          r.remaining -= q;
-          r.filled += q;
-          level.qty -= q;
-          traded += q;
-          filled_orders++;
-          fills++;
-          model.counter[4]++;
-          model.order_report(o, RPT_FILL, RSN_NONE, 1, 0, o.remaining == 0, level.price, q, o.remaining);
-          model.order_report(r, RPT_FILL, RSN_NONE, 0, 0, r.remaining == 0, level.price, q, r.remaining);
+        if (q > 0) model.fill_resting(o, r, level, q, 0, traded, filled_orders, fills);
+        if (r.remaining == 0) begin
+          model.end_order(r);
+        end else if (r.visible() == 0) begin
+          model.level_leave(level, r);
+          r.show();
+          r.time_priority = model.cause_seq;
+          model.level_join(level, r);
+          if (i == 0) level.has_top = 0;
+          model.refreshes++;
+          moved.push_back(r);
+        end else begin
+          level.orders.push_back(r);
         end
-        if (r.remaining == 0) model.end_order(r);
-        else level.orders.push_back(r);
       end
+      foreach (moved[i]) level.orders.push_back(moved[i]);
       if (stop) begin
         stopped = 1;
         cancel_self = 1;
       end
+
+      // under cancel oldest the eligible orders can be filled whole below a shown aggregate that the group's
+      // orders raise, and the aggressor then meets the refreshed icebergs in the hidden pass
+      if (!stopped && o.remaining > 0 && moved.size() > 0) model.hidden_pass(o, level, traded, filled_orders, fills);
     endfunction
   endclass
 

@@ -8,6 +8,8 @@
   class walk_level_save;
     ref_level level;
     longint unsigned qty;
+    longint unsigned shown;
+    bit has_top;
     ref_order orders[$];
   endclass
 
@@ -17,6 +19,8 @@
     longint unsigned total;
     longint unsigned filled;
     longint unsigned remaining;
+    longint unsigned display;
+    longint unsigned shown;
     logic [63:0] clord_id;
     longint unsigned time_priority;
   endclass
@@ -34,6 +38,8 @@
     // bucket ways in use, by ram * 2^20 + bucket, for the buckets the trial can touch
     int buckets[int];
     longint unsigned counter[8];
+    longint unsigned refreshes;
+    longint unsigned hidden_fills;
     ref_order displaced[logic [31:0]];
     int reports;
     int records;
@@ -354,7 +360,7 @@
       level = model.find_level(model.instr[e.order.instrument], e.order.side, e.order.price);
       if (level == null) return 0;
       count = level.orders.size() - 1;
-      qty = level.qty - e.order.remaining;
+      qty = level.shown - e.order.visible();
       return seen.image.md_type == (count == 0 ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE) &&
           seen.image.side == 8'(e.order.side) && seen.image.price == e.order.price &&
           seen.image.word_a == 32'(qty) && seen.image.word_b == 32'(count);
@@ -443,6 +449,8 @@
       l = new();
       l.level = level;
       l.qty = level.qty;
+      l.shown = level.shown;
+      l.has_top = level.has_top;
       l.orders = level.orders;
       snap.levels.push_back(l);
       foreach (level.orders[k]) begin
@@ -453,6 +461,8 @@
         o.total = o.order.total;
         o.filled = o.order.filled;
         o.remaining = o.order.remaining;
+        o.display = o.order.display;
+        o.shown = o.order.shown;
         o.clord_id = o.order.clord_id;
         o.time_priority = o.order.time_priority;
         snap.orders.push_back(o);
@@ -491,6 +501,8 @@
         end
       end
       snap.counter = model.counter;
+      snap.refreshes = model.refreshes;
+      snap.hidden_fills = model.hidden_fills;
       snap.displaced = displaced;
       snap.reports = model.out_reports.size();
       snap.records = model.out_md.size();
@@ -505,6 +517,8 @@
       in.asks = snap.asks;
       foreach (snap.levels[k]) begin
         snap.levels[k].level.qty = snap.levels[k].qty;
+        snap.levels[k].level.shown = snap.levels[k].shown;
+        snap.levels[k].level.has_top = snap.levels[k].has_top;
         snap.levels[k].level.orders = snap.levels[k].orders;
       end
       foreach (snap.orders[k]) begin
@@ -514,6 +528,8 @@
         o.order.total = o.total;
         o.order.filled = o.filled;
         o.order.remaining = o.remaining;
+        o.order.display = o.display;
+        o.order.shown = o.shown;
         o.order.clord_id = o.clord_id;
         o.order.time_priority = o.time_priority;
       end
@@ -522,6 +538,8 @@
         else if (model.orders.exists(index)) model.orders.delete(index);
       foreach (snap.buckets[key]) model.bucket_used[key >> 20][key & 20'hFFFFF] = snap.buckets[key];
       model.counter = snap.counter;
+      model.refreshes = snap.refreshes;
+      model.hidden_fills = snap.hidden_fills;
       displaced = snap.displaced;
       while (model.out_reports.size() > snap.reports) void'(model.out_reports.pop_back());
       while (model.out_md.size() > snap.records) void'(model.out_md.pop_back());

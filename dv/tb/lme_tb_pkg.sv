@@ -26,6 +26,9 @@ package lme_tb_pkg;
   // cycles the engine may take to see a link drop, 16 ns rounded up
   localparam int LINK_DROP_CYCLES = 6;
 
+  // beats of a journal record without its display beat
+  localparam int JNL_RECORD_BEATS = $bits(jnl_bits_t) / JNL_DATA_W;
+
   class gw_item;
     msg_bits_t bits;
     int beats;
@@ -1034,7 +1037,7 @@ package lme_tb_pkg;
         0: bits[7:0] = 8'($urandom_range(5, 255));
         1: bits[15:8] = 8'd2;
         2: bits[31:24] = 8'd3;
-        3: bits[8*36+:8] = 8'h01;
+        3: bits[8*35+:8] = 8'h01;
         4: bits[8*4+:16] = 16'hFFFF;
         5: bits[8*6+:16] = 16'hFFFF;
         default: bits[8*24+:32] = 0;
@@ -1208,6 +1211,7 @@ package lme_tb_pkg;
     lme_scoreboard scoreboard;
     int ready_percent;
     jnl_bits_t bits;
+    jnl_beat_t third;
     int beat;
     longint unsigned records;
     longint unsigned last_record_cycle;
@@ -1232,13 +1236,17 @@ package lme_tb_pkg;
       forever begin
         @(posedge vif.clk);
         if (sys.rst_n && vif.valid && vif.ready) begin
-          bits[JNL_DATA_W*beat+:JNL_DATA_W] = vif.data;
-          if (vif.last != (beat == JNL_BEATS - 1))
+          int beats;
+          if (beat < JNL_RECORD_BEATS) bits[JNL_DATA_W*beat+:JNL_DATA_W] = vif.data;
+          else third = vif.data;
+          beats = bits[JNL_DISPLAY_BIT] ? JNL_RECORD_BEATS + 1 : JNL_RECORD_BEATS;
+          if (vif.last != (beat == beats - 1))
             ref_log::error($sformatf("journal: tlast %0d on beat %0d", vif.last, beat));
           beat++;
-          if (beat == JNL_BEATS) begin
+          if (beat == beats) begin
+            if (!bits[JNL_DISPLAY_BIT]) third = '0;
             if (!scoreboard.muted) begin
-              model.journal(bits);
+              model.journal(bits, third);
               scoreboard.collect();
             end
             records++;
