@@ -10,6 +10,10 @@
       longint unsigned imbalance;
       int imbalance_side;
       int fills;
+      // the cut side's last executable level, which alone takes the two passes
+      bit has_cut;
+      int cut_side;
+      longint cut_price;
     endclass
 
     // every uncross in sequence order, for the tests that time or inspect them
@@ -181,6 +185,9 @@
       ask_marginal = null;
       if (buy_above[best] != best_volume) bid_marginal = cut_level(in, SIDE_BUY, bid_prices, u.price, best_volume);
       if (sell_below[best] != best_volume) ask_marginal = cut_level(in, SIDE_SELL, ask_prices, u.price, best_volume);
+      u.has_cut = bid_marginal != null || ask_marginal != null;
+      u.cut_side = bid_marginal != null ? SIDE_BUY : SIDE_SELL;
+      u.cut_price = bid_marginal != null ? bid_marginal.price : ask_marginal != null ? ask_marginal.price : 0;
 
       // two cursors in price-time order, buys from the top and sells from the bottom
       bid_next = 0;
@@ -277,6 +284,7 @@
       end
       if (shown_pass && o.visible() == 0) begin
         refresh(level, o);
+        uncross_refreshes++;
         return o == tail;
       end
       return 0;

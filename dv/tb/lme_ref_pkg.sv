@@ -386,7 +386,11 @@ package lme_ref_pkg;
     longint unsigned counter[8];
     // iceberg events, for the cover lines
     longint unsigned refreshes;
+    longint unsigned uncross_refreshes;
     longint unsigned hidden_fills;
+    longint unsigned fok_shown_counts;
+    // D of every iceberg ack and replaced report, by handle and cause, until the invariant replay takes it
+    longint unsigned display_at[logic [95:0]];
     logic [31:0] admin_error_reg;
     bit irq_admin;
     int journaled;
@@ -476,7 +480,10 @@ package lme_ref_pkg;
       home_move_port.delete();
       foreach (counter[i]) counter[i] = 0;
       refreshes = 0;
+      uncross_refreshes = 0;
       hidden_fills = 0;
+      fok_shown_counts = 0;
+      display_at.delete();
       admin_error_reg = 0;
       irq_admin = 0;
       journaled = 0;
@@ -948,6 +955,7 @@ package lme_ref_pkg;
 
     function void order_report(ref_order o, rpt_type_e rpt_type, reason_e reason, bit aggressor, bit kept,
                                bit done, longint price, longint unsigned qty, longint unsigned leaves);
+      if (o.iceberg() && rpt_type inside {RPT_ACK, RPT_REPLACED}) display_at[{o.handle, cause_seq}] = o.display;
       report(home_of(o.participant), o.instrument, rpt_type, reason, o.side, aggressor, kept, done,
              16'(o.participant), 16'(o.instrument), o.clord_id, o.handle, price, qty, leaves, int'(o.participant));
     endfunction
@@ -1305,6 +1313,7 @@ package lme_ref_pkg;
         foreach (level.orders[i]) begin
           if (o.stp_group != 0 && level.orders[i].stp_group == o.stp_group) begin
             if (mode == STP_CANCEL_OLDEST) continue;
+            if (total != ahead) fok_shown_counts++;
             return sum + ahead;
           end
           total += level.orders[i].remaining;
@@ -1726,6 +1735,15 @@ package lme_ref_pkg;
       longint bid, ask;
       if (!best_price(in, SIDE_BUY, bid) || !best_price(in, SIDE_SELL, ask)) return 0;
       return bid >= ask;
+    endfunction
+
+    // D of an order as its ack or replaced report of cause `seq` left it, 0 for a plain order
+    function longint unsigned take_display(logic [31:0] handle, longint unsigned seq);
+      longint unsigned display;
+      if (!display_at.exists({handle, seq})) return 0;
+      display = display_at[{handle, seq}];
+      display_at.delete({handle, seq});
+      return display;
     endfunction
 
     function void admin_error(longint unsigned seq, reason_e cause);

@@ -604,6 +604,11 @@ package lme_tb_pkg;
       text = "cover: reasons";
       foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
       $display("%s", text);
+      if (model.refreshes > 0 || model.hidden_fills > 0 || model.fok_shown_counts > 0)
+        $display({"cover: icebergs: %0d refreshes (%0d at an uncross), %0d hidden-pass fills, %0d FOK counts of ",
+                  "shown quantity at the own group's level, %0d refreshes seen by the invariant replay"},
+                 model.refreshes, model.uncross_refreshes, model.hidden_fills, model.fok_shown_counts,
+                 invariants == null ? 0 : invariants.refreshes);
     endfunction
 
     function void final_check();
@@ -633,8 +638,14 @@ package lme_tb_pkg;
       longint unsigned total;
       longint unsigned filled;
       longint unsigned cancelled;
-      longint unsigned rest_seq;
+      // time priority as (sequence number, event index): the ack or replace, or the fill that refreshed it
+      logic [127:0] rest_time;
       longint unsigned first_seq;
+      // an iceberg's D and shown quantity, the shown one worked out at its first resting fill
+      longint unsigned display;
+      longint unsigned shown;
+      bit shown_known;
+      longint unsigned refreshed_in;
       int participant;
       // a walker may have cancelled it, which sends no report
       bit doubt;
@@ -647,6 +658,7 @@ package lme_tb_pkg;
     logic [31:0] index_mask;
     bit call_phase[int];
     int violations;
+    longint unsigned refreshes;
     // time priority within a level holds in the price-time build only
     bit time_priority;
     // accepted phase changes in sequence order, from the journal
@@ -687,6 +699,7 @@ package lme_tb_pkg;
       cause = 0;
       cause_instrument = -1;
       next_phase = 0;
+      refreshes = 0;
     endfunction
 
     function void add(ref_report x);
@@ -760,9 +773,47 @@ package lme_tb_pkg;
         flag($sformatf("instrument %0d crossed: bid %0d ask %0d", instrument, bid, ask));
     endfunction
 
+    // The shown quantity of a resting iceberg after one of its fills. A fill of the hidden pass comes after a
+    // refresh of the same cause and takes hidden quantity first. Any other fill takes shown quantity, and one
+    // that uses it up with quantity left is a refresh, from which the order's time counts. At an uncross only
+    // the cut level takes the passes, and every other order there is filled whole.
+    function void iceberg_fill(shadow_order o, report_wire_t r, bit uncross);
+      longint unsigned leaves_before;
+      leaves_before = longint'(r.leaves) + longint'(r.qty);
+      if (!o.shown_known) begin
+        o.shown = o.display < leaves_before ? o.display : leaves_before;
+        o.shown_known = 1;
+      end
+      if (o.refreshed_in == r.seq || (uncross && !at_cut_level(o, r.seq))) begin
+        if (o.shown > r.leaves) o.shown = r.leaves;
+        return;
+      end
+      if (r.qty > o.shown) begin
+        flag($sformatf("seq %0d: iceberg %0h filled %0d in a shown pass with %0d shown", r.seq, r.handle, r.qty,
+                       o.shown));
+        o.shown = r.qty;
+      end
+      o.shown -= r.qty;
+      if (o.shown == 0 && r.leaves > 0) begin
+        o.shown = o.display < r.leaves ? o.display : r.leaves;
+        o.rest_time = {r.seq, 32'(r.event_index), 32'd0};
+        o.refreshed_in = r.seq;
+        refreshes++;
+      end
+    endfunction
+
+    function bit at_cut_level(shadow_order o, longint unsigned seq);
+      foreach (model.uncrosses[k])
+        if (model.uncrosses[k].seq == seq)
+          return model.uncrosses[k].has_cut && model.uncrosses[k].cut_side == o.side &&
+              model.uncrosses[k].cut_price == o.price;
+      return 0;
+    endfunction
+
     function void step(ref_report x);
       report_wire_t r;
       shadow_order o;
+      bit uncross;
       r = x.image;
       replayed++;
       if (r.seq != cause) begin
@@ -797,8 +848,11 @@ package lme_tb_pkg;
           o.total = r.qty;
           o.filled = 0;
           o.cancelled = 0;
-          o.rest_seq = r.seq;
+          o.rest_time = {r.seq, 64'd0};
           o.first_seq = r.seq;
+          o.display = model.take_display(r.handle, r.seq);
+          o.shown_known = 0;
+          o.refreshed_in = 0;
           o.participant = r.participant;
           o.doubt = 0;
           o.live = 1;
@@ -806,7 +860,13 @@ package lme_tb_pkg;
           cause_instrument = r.instrument;
         end
         RPT_REPLACED: if (o != null) begin
-          if (!(r.priority_kept && longint'(r.price) == o.price)) o.rest_seq = r.seq;
+          if (!(r.priority_kept && longint'(r.price) == o.price)) begin
+            o.rest_time = {r.seq, 64'd0};
+            o.shown_known = 0;
+          end else if (o.shown > r.leaves) begin
+            o.shown = r.leaves;
+          end
+          o.display = model.take_display(r.handle, r.seq);
           o.price = r.price;
           o.total = r.qty;
           cause_instrument = r.instrument;
@@ -818,15 +878,17 @@ package lme_tb_pkg;
               shadow_order other;
               other = orders[h];
               if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
-                  other.rest_seq >= r.seq)
+                  other.rest_time >= {r.seq, 32'(r.event_index), 32'd0})
                 continue;
-              if ((o.side == SIDE_BUY && (other.price > o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))) ||
-                  (o.side == SIDE_SELL && (other.price < o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))))
+              if ((o.side == SIDE_BUY && (other.price > o.price || (time_priority && other.price == o.price && other.rest_time < o.rest_time))) ||
+                  (o.side == SIDE_SELL && (other.price < o.price || (time_priority && other.price == o.price && other.rest_time < o.rest_time))))
                 flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
                                $signed(r.price), h, other.price));
             end
             // an uncross pairs two resting orders at one price within both limits, the buy's fill first
+            uncross = 0;
             if (pending_auction != null) begin
+              uncross = 1;
               if (!pairs(pending_auction, r) || r.side != SIDE_SELL)
                 flag($sformatf("seq %0d: uncross fill of %0h not paired with a buy fill", r.seq, r.handle));
               if (longint'(r.price) < o.price)
@@ -837,11 +899,13 @@ package lme_tb_pkg;
             end else if (r.side == SIDE_BUY) begin
               if (longint'(r.price) > o.price)
                 flag($sformatf("seq %0d: buy %0h filled at %0d above its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+              uncross = 1;
               pending_auction = x;
             end else begin
               flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
             end
             pending_aggressor = null;
+            if (o.display != 0) iceberg_fill(o, r, uncross);
           end else begin
             if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
                               (o.side == SIDE_SELL && longint'(r.price) < o.price)))
