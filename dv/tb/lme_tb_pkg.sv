@@ -1022,6 +1022,10 @@ package lme_tb_pkg;
     int live_cap;
     int ts_jitter;
     int tick;
+    // share of new orders that are icebergs or the large aggressors that reach their hidden quantity; at 0 the
+    // traffic draws exactly the random values it drew before icebergs
+    int iceberg_percent;
+    int lot[];
     longint mid[];
     longint unsigned clord;
     longint unsigned made;
@@ -1043,6 +1047,9 @@ package lme_tb_pkg;
       live_cap = 0;
       ts_jitter = 40;
       tick = 1;
+      iceberg_percent = 0;
+      lot = new[instruments];
+      foreach (lot[i]) lot[i] = 1;
       mid = new[instruments];
       foreach (mid[i]) mid[i] = 0;
       clord = 1;
@@ -1109,6 +1116,83 @@ package lme_tb_pkg;
       return bits;
     endfunction
 
+    // a price on the instrument's side of the mid, or one that crosses it
+    function longint price_near(int instrument, int side, bit crossing);
+      if (crossing)
+        return side == SIDE_BUY ? mid[instrument] + tick * $urandom_range(3) : mid[instrument] - tick * $urandom_range(3);
+      return side == SIDE_BUY ? mid[instrument] - tick * $urandom_range(1, 12) : mid[instrument] + tick * $urandom_range(1, 12);
+    endfunction
+
+    // An iceberg that mostly rests, with D of a few lots so that its fills refresh it, or a large plain
+    // aggressor (day, IOC or FOK) that sweeps shown and hidden quantity. One in eight breaks a D rule: D at or
+    // above the quantity, D on an IOC, FOK or market order, or D off the lot.
+    function gw_item iceberg_order(int participant, int instrument, int side);
+      int unit;
+      int lots;
+      longint unsigned qty;
+      longint unsigned display;
+      longint price;
+      int tif;
+      int ord_type;
+      unit = lot[instrument];
+      ord_type = ORD_LIMIT;
+      tif = TIF_DAY;
+      case ($urandom_range(15))
+        0, 1, 2, 3: begin
+          lots = $urandom_range(20, 120);
+          qty = unit * lots;
+          display = 0;
+          tif = $urandom_range(2);
+          price = price_near(instrument, side, 1);
+          if (tif == TIF_FOK && $urandom_range(1) == 0) price += side == SIDE_BUY ? tick * 8 : -tick * 8;
+        end
+        4: begin
+          qty = unit * $urandom_range(2, 40);
+          display = $urandom_range(0, 1) == 0 ? qty : qty + unit * $urandom_range(1, 4);
+          price = price_near(instrument, side, 0);
+        end
+        5: begin
+          qty = unit * $urandom_range(2, 40);
+          display = unit * $urandom_range(1, 2);
+          tif = $urandom_range(1, 2);
+          ord_type = $urandom_range(3) == 0 ? ORD_MARKET : ORD_LIMIT;
+          price = ord_type == ORD_MARKET ? 0 : price_near(instrument, side, 1);
+          if (ord_type == ORD_MARKET) tif = TIF_IOC;
+        end
+        6: begin
+          qty = unit * $urandom_range(4, 40);
+          display = unit > 1 ? unit * $urandom_range(1, 2) + 1 : unit * $urandom_range(1, 3);
+          price = price_near(instrument, side, $urandom_range(3) == 0);
+        end
+        default: begin
+          lots = $urandom_range(2, 60);
+          qty = unit * lots;
+          display = unit * $urandom_range(1, lots - 1 < 8 ? lots - 1 : 8);
+          price = price_near(instrument, side, $urandom_range(4) == 0);
+        end
+      endcase
+      return item_of(order_image(MSG_NEW, 8'(side), 8'(ord_type), 8'(tif), 16'(participant), 16'(instrument), clord,
+                                 price, 32'(qty), 0, 16'($urandom_range(3) == 0 ? $urandom_range(1, 2) : 0), 0, 0,
+                                 32'(display)), 1, -$urandom_range(ts_jitter));
+    endfunction
+
+    // a replace that keeps D, gives a new one or clears it; D at or above the new quantity is a FIELD reject
+    function gw_item iceberg_replace(int participant, ref_order o, longint price);
+      longint unsigned qty;
+      longint unsigned display;
+      int unit;
+      unit = lot[o.instrument];
+      qty = o.total - unit * $urandom_range(2) + unit * $urandom_range(3);
+      case ($urandom_range(9))
+        0, 1: display = 0;
+        2, 3: display = unit * $urandom_range(1, 6);
+        default: display = o.display;
+      endcase
+      if ($urandom_range(3) != 0) price = o.price;
+      return item_of(order_image(MSG_REPLACE, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, price, 32'(qty),
+                                 o.handle, 0, 0, 0, 32'(display)), 1, -$urandom_range(ts_jitter));
+    endfunction
+
     virtual function gw_item next(int port);
       int participant;
       int instrument;
@@ -1139,6 +1223,7 @@ package lme_tb_pkg;
             return item_of(order_image(MSG_CANCEL, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, 0, 0, o.handle,
                                    0, 0, 0), 1, -$urandom_range(ts_jitter));
           price = o.price + tick * ($urandom_range(4) - 2);
+          if (iceberg_percent > 0) return iceberg_replace(participant, o, price);
           return item_of(order_image(MSG_REPLACE, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, price,
                                  32'(o.total - $urandom_range(1) + $urandom_range(2)), o.handle, 0, 0, 0), 1,
                      -$urandom_range(ts_jitter));
@@ -1149,6 +1234,9 @@ package lme_tb_pkg;
                    -$urandom_range(ts_jitter));
       side = $urandom_range(1);
       qty = $urandom_range(1, 20);
+      if (iceberg_percent > 0 && $urandom_range(99) < iceberg_percent)
+        return iceberg_order(participant, instrument, side);
+      qty *= lot[instrument];
       if ($urandom_range(99) < market_percent)
         return item_of(order_image(MSG_NEW, 8'(side), ORD_MARKET, TIF_IOC, 16'(participant), 16'(instrument), clord, 0,
                                32'(qty), 0, 0, 0, 0), 1, -$urandom_range(ts_jitter));

@@ -849,15 +849,27 @@ module tb_lme_top #(
   task automatic test_random();
     longint unsigned messages;
     int instruments;
+    int iceberg_percent;
     messages = 2000;
     instruments = NUM_INSTRUMENTS >= 8 ? 8 : NUM_INSTRUMENTS;
     void'($value$plusargs("messages=%d", messages));
     void'($value$plusargs("instruments=%d", instruments));
     setup(instruments, NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG);
     set_hold_w(1000);
+    iceberg_percent = 0;
+    void'($value$plusargs("iceberg_pct=%d", iceberg_percent));
+    // with icebergs the last instrument trades in lots of 2, so that a display quantity can be off the lot
+    if (iceberg_percent > 0 && instruments > 1) begin
+      admin(ADMIN_INSTR_PHASE, instruments - 1, 0, 0, 0, 0, PHASE_CLOSED);
+      admin(ADMIN_INSTR_TICK, instruments - 1, 0, 0, 1, 2, 0);
+      admin(ADMIN_INSTR_PHASE, instruments - 1, 0, 0, 0, 0, PHASE_CONTINUOUS);
+      repeat (20) @(posedge clk);
+    end
     run_random(messages, instruments, 20, 70);
     traffic.bad_percent = 3;
     void'($value$plusargs("bad=%d", traffic.bad_percent));
+    traffic.iceberg_percent = iceberg_percent;
+    if (iceberg_percent > 0 && instruments > 1) traffic.lot[instruments - 1] = 2;
     if ($test$plusargs("phases")) walk_phases(instruments);
     wait_sent();
   endtask
