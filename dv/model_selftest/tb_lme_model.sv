@@ -58,7 +58,7 @@ module tb_lme_model;
     handle = allocates ? make_handle(ORDER_W, next_index, 32'(seq)) : 0;
     if (allocates) next_index++;
     cycle += 5;
-    model.journal(model.build_record(m, seq, late, allocates, handle, delta, cycle));
+    model.journal(model.build_record(m, seq, late, allocates, handle, delta, cycle), model.display_beat(m));
     seq++;
   endfunction
 
@@ -165,6 +165,8 @@ module tb_lme_model;
     if (model.admin_error_reg != {cause_seq[23:0], 8'(cause)})
       fail($sformatf("%s: ADMIN_ERROR %08h, expected %08h", where, model.admin_error_reg, {cause_seq[23:0], 8'(cause)}));
   endfunction
+
+`include "tb_lme_model_iceberg.svh"
 
   initial begin
     longint unsigned s;
@@ -873,6 +875,7 @@ module tb_lme_model;
     end
 
 `include "tb_lme_model_auction.svh"
+    iceberg_cases();
     model.self_check();
     checks++;
     if (ref_log::errors != provoked) fail($sformatf("%0d model errors, %0d provoked", ref_log::errors, provoked));
