@@ -128,7 +128,8 @@ each self-trade cancel, followed by the trade record of the level and the
 aggressor's self-trade cancel when it stops.
 
 A level is taken whole when the aggressor's remaining quantity is at or
-above the total of all its orders, same-group orders included. The model then
+above the shown aggregate of all its orders, same-group orders included, which
+is their total when every order is plain (see Icebergs). The model then
 walks it with the price-time loop itself, with no shares, and divides only a
 level taken in part. The specification says the allocation rules give the
 same fills, cancels and report order on such a level, so the model also runs
@@ -239,6 +240,92 @@ market order at its protection limit, the distance rule, an empty book and
 the lower of two equally near prices. It passes in the simulator and in
 Verilator.
 
+Icebergs
+--------
+
+Every order of the model holds its display quantity D and, for an iceberg, its
+shown quantity. Every level holds its total and its shown aggregate, and level,
+trade and snapshot records carry the shown one. An order's quantities leave
+the level's aggregates before any change and join them again after it. The
+self-check of every level compares both aggregates with the sums of its orders
+and requires 0 < shown <= min(D, leaves) of every resting iceberg.
+
+At a level the model notes the tail at arrival and runs the shown pass: the
+orders in time order, each filled up to its shown quantity, with self-trade
+prevention at each order of the aggressor's group. An iceberg left with no
+shown quantity and quantity left refreshes in the same fill. It shows min(D,
+leaves), takes the cause's sequence number as its time priority and goes to
+the tail. Once the pass has met the tail at arrival with quantity left, the
+hidden pass fills the orders that are left, each once for min(aggressor
+remaining, leaves), and cuts each shown quantity to the leaves. Every order the
+hidden pass meets must have refreshed in that shown pass, and the model flags
+any other. A trade record counts each resting order once.
+
+In the pro-rata build a level whose shown aggregate the aggressor covers is
+walked by these two passes, and the allocation rules, run on shown
+quantities, must give the same fills in the shown pass. Any other level is
+divided on shown quantities. Icebergs that the division empties refresh to
+the tail in the order the level had at arrival, and a top order that
+refreshes loses its top. A hidden pass follows a divided pass only under cancel
+oldest, when the group's orders raise the shown aggregate above an aggressor
+that covers the other orders.
+
+The FOK count adds the totals of the crossing levels. Under cancel newest and
+cancel both, the level of the first order of the aggressor's group adds only
+the shown quantity of the orders ahead of that order. The uncross finds its
+price and volume on totals. A side whose executable quantity equals the volume
+is filled whole, and so is every level of the other side ahead of that side's
+last executable level, the cut level. Only the cut level takes the two
+passes, and the model flags a cut level whose better levels hold more than
+the volume. The cursors pair each order's available quantity, which is its
+shown quantity in the shown pass of the cut level and its remaining quantity
+elsewhere. A replace keeps its place only at the same price with a lower total
+and the same D. It then cuts the shown quantity to the new leaves and sends a
+level record only when the shown aggregate changes.
+
+Ingress rejects with FIELD a D that the message type does not allow, and
+pre-trade rejects with LOT a D off the lot. The journal record of a gateway
+new or replace with a nonzero D must have the display bit and a third beat
+with D, and its check field must cover that beat. The journal sink takes a
+third beat whenever the display bit is set. The state hash takes the order
+image of an iceberg as 40 bytes, with D and the shown quantity after the 32
+bytes of a plain order.
+
+When any occur, a ``cover: icebergs`` line prints the refreshes (and those at
+an uncross), the hidden-pass fills, the FOK counts cut at the group's level
+and the refreshes that the invariant replay found.
+
+model_selftest runs the iceberg cases on a new model each, through ingress and
+the journal, and compares every report and market-data record with a trace
+worked out by hand from the interface specification:
+
+* a sweep that refreshes two icebergs, fills the plain tail at arrival and
+  ends in the hidden pass, then a buy that finds the level in refresh order and
+  a cancel that takes shown and hidden quantity;
+* a lone iceberg of 1,000,000 with D = 1 against a buy of 1,000,000, in
+  exactly two fills;
+* FOK over two levels of icebergs, refused one above shown plus hidden and
+  filled exactly at it;
+* the case of design review row L2 (an iceberg of 10 shown 2 ahead of an
+  order of the FOK's group) under cancel newest, cancel both and cancel
+  oldest, with an IOC that meets the group's order after the refresh;
+* in the pro-rata build, a shown pass taken whole with three refreshes and the
+  hidden pass, then a divided pass that gives the old top order no top, and a
+  divided pass that empties an iceberg's shown quantity and moves it behind a
+  plain order;
+* an opening uncross whose price is 10 on totals and 12 on shown quantities,
+  the buys full and the sells cut at 10 with two refreshes and a hidden fill,
+  and a snapshot of the shown aggregate after it;
+* replaces that keep the place (without and with a level record), that change
+  D, raise the total or clear D, a replace with D at its quantity, each D
+  reject of a new order and a cancel, and D on and off a lot of 2;
+* the order image of a plain order and of an iceberg, laid out field by field
+  from the specification's table;
+* a journal record whose display beat lost D, which the model must flag twice.
+
+Planted in a copy of the model, a FOK count of totals at the group's level
+fails 5 of these checks and a walk with no hidden pass fails 11.
+
 Comparison
 ==========
 
@@ -304,6 +391,20 @@ from the model:
 * no instrument is crossed after a cause while it is outside PRE_OPEN and
   CLOSING, as the phase commands in the journal set them, so every uncross
   must leave an uncrossed book.
+
+An iceberg's place moves at each refresh, which sends no report, so the replay
+follows each iceberg's shown quantity. No report carries D, so D is taken from
+the model, as its ack or replaced report of that cause left it. The shown
+quantity at the first resting fill is min(D, leaves before the fill). A fill
+after a refresh of the same cause is the hidden pass and takes hidden quantity
+first. Any other fill takes shown quantity, a fill above it is an error, and a
+fill that uses it up with quantity left is a refresh. From then on the order's
+time for the ranking check is (seq, event_index) of that fill rather than its
+resting sequence number, and an order that rested or refreshed at or after a
+fill's own (seq, event_index) is not ranked against it. At an uncross only the
+orders at the cut level the model found take the passes, and every other
+order is filled whole. Each order's quantity must still equal its fills, its
+cancels and its leaves, with hidden quantity in all three.
 
 A walker cancel sends no report, so the replay cannot tell when it ends an
 order. From a participant's mass cancel ack on, that participant's older
@@ -802,7 +903,12 @@ random                   random traffic with gaps, backpressure, 3% bad messages
                          1% participant mass cancels (``+mass=0`` leaves them out,
                          ``+mass=3`` raises them); 3,000 messages in the short lines,
                          20,000 in top_random_long_s1 to _s3 and one million in
-                         top_random_million (both ``make perf``)
+                         top_random_million (both ``make perf``). ``+iceberg_pct=N``
+                         (0 by default) makes N% of new orders icebergs of a few lots
+                         shown or large day, IOC and FOK aggressors, with one in eight
+                         breaking a D rule, and makes replaces keep, change or clear D;
+                         the last instrument then trades in lots of 2. At 0 the
+                         traffic draws exactly the random values it drew before
 mass_reuse               orders of one participant ended each way (pre-trade reject,
                          IOC, FOK kill, full fill, cancel, crossing replace,
                          self-trade cancel of both, market order on an empty book),
