@@ -326,6 +326,21 @@ worked out by hand from the interface specification:
 Planted in a copy of the model, a FOK count of totals at the group's level
 fails 5 of these checks and a walk with no hidden pass fails 11.
 
+``model_random`` and ``model_random_futures`` run the model alone on 20,000
+messages of the random traffic with 30% icebergs (``+iceberg_pct``), 3% bad
+messages and 1% participant mass cancels, over four instruments (the last in
+lots of 2) and sixteen participants in all three self-trade modes, with a
+call phase and an opening uncross on one instrument every 2,500 messages
+(``+phases``). The testbench plays the engine's part, and the model's own
+reports go through the invariant replay. The run fails on any model error or
+invariant violation, or when nothing refreshes. It checks the model against
+the invariants, which are written apart from it, and against its own level
+checks, and it needs no design. The refreshes that the replay finds must
+equal the model's own, and in every seed run so far they have. Planted in a
+copy of the model, a refresh that does not move the order to the tail and a
+hidden pass that takes shown quantity first are each flagged by the replay
+in the first 5,000 messages.
+
 Comparison
 ==========
 
