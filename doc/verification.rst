@@ -310,12 +310,17 @@ worked out by hand from the interface specification:
   order of the FOK's group) under cancel newest, cancel both and cancel
   oldest, with an IOC that meets the group's order after the refresh;
 * in the pro-rata build, a shown pass taken whole with three refreshes and the
-  hidden pass, then a divided pass that gives the old top order no top, and a
+  hidden pass, then a divided pass that gives the old top order no top, a
   divided pass that empties an iceberg's shown quantity and moves it behind a
-  plain order;
+  plain order, and under cancel oldest a divided pass that fills the other
+  orders whole around the group's cancel and is followed by the hidden pass;
 * an opening uncross whose price is 10 on totals and 12 on shown quantities,
   the buys full and the sells cut at 10 with two refreshes and a hidden fill,
   and a snapshot of the shown aggregate after it;
+* an opening uncross of icebergs of equal D on both sides of one price, both
+  sides full, in one fill and no refresh, and a closing uncross that
+  refreshes a lone iceberg at the cut level before its expiry cancels the
+  whole rest;
 * replaces that keep the place (without and with a level record), that change
   D, raise the total or clear D, a replace with D at its quantity, each D
   reject of a new order and a cancel, and D on and off a lot of 2;
@@ -339,7 +344,7 @@ checks, and it needs no design. The refreshes that the replay finds must
 equal the model's own, and in every seed run so far they have. Planted in a
 copy of the model, a refresh that does not move the order to the tail and a
 hidden pass that takes shown quantity first are each flagged by the replay
-in the first 5,000 messages.
+in the first 5,000 messages. Both run in the simulator and in Verilator.
 
 Comparison
 ==========

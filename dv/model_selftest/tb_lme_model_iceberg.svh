@@ -261,6 +261,24 @@
     enter(1, new_order(1, 0, SIDE_BUY, 10, 6, 0, 6));
     expect_trace("pro-rata divided after the refresh", "6 ack 6/6, 6 afill 5/1, 3 fill 5/0, 6 afill 1/0, 2 fill 1/17 / trade 10 6 2 1/1");
 
+    // pro-rata under cancel oldest: the group's order raises the shown aggregate above the buy, which covers the
+    // others' shown quantity, so the divided pass fills them whole and the hidden pass follows
+    start_model(ALLOC_PRO_RATA, STP_CANCEL_OLDEST, PHASE_CONTINUOUS);
+    enter(0, new_order(0, 0, SIDE_SELL, 10, 4, 0, 1));
+    expect_trace("pro-rata oldest 1", "1 ack 4/4 / add s10 4/1");
+    enter(0, new_order(0, 0, SIDE_SELL, 10, 20, 4, 2));
+    expect_trace("pro-rata oldest 2", "2 ack 20/20 / chg s10 8/2");
+    enter(2, new_order(2, 0, SIDE_SELL, 10, 10, 0, 3, TIF_DAY, 7));
+    expect_trace("pro-rata oldest 3", "3 ack 10/10 / chg s10 18/3");
+    enter(0, new_order(0, 0, SIDE_SELL, 10, 2, 0, 4));
+    expect_trace("pro-rata oldest 4", "4 ack 2/2 / chg s10 20/4");
+    enter(0, cancel_order(0, 0, 1, 5));
+    expect_trace("pro-rata oldest, top order cancelled", "1 cancel 4/0 / chg s10 16/3");
+    enter(1, new_order(1, 0, SIDE_BUY, 10, 8, 0, 6, TIF_DAY, 7));
+    expect_trace("pro-rata divided pass under cancel oldest, then the hidden pass",
+                 {"6 ack 8/8, 6 afill 4/4, 2 fill 4/16, 3 unsol37 10/0, 6 afill 2/2, 4 fill 2/0, 6 afill 2/0, ",
+                  "2 fill 2/14 / trade 10 8 2 4/1"});
+
     // an opening uncross whose price the hidden quantity decides: on shown quantities alone it would be 12
     start_model(ALLOC_PRICE_TIME, STP_CANCEL_NEWEST, PHASE_PRE_OPEN);
     enter(0, new_order(0, 0, SIDE_BUY, 12, 10, 0, 1));
@@ -281,6 +299,29 @@
     expect_image("refreshed at the uncross", 5, 1, SIDE_SELL, 10, 10, 8, 2, 2);
     admin(ADMIN_SNAPSHOT, 0, 0, 0, 0, 0, 0);
     expect_trace("snapshot of shown quantity", " / begin, snap s10 2/1, end");
+
+    // icebergs of equal D on both sides of one price, both sides full: one fill each, no refresh
+    start_model(ALLOC_PRICE_TIME, STP_CANCEL_NEWEST, PHASE_PRE_OPEN);
+    enter(0, new_order(0, 0, SIDE_BUY, 10, 20, 5, 1));
+    expect_trace("equal icebergs 1", "1 ack 20/20 / add b10 5/1");
+    enter(1, new_order(1, 0, SIDE_SELL, 10, 20, 5, 2));
+    expect_trace("equal icebergs 2", "2 ack 20/20 / add s10 5/1");
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    expect_trace("both sides full", "1 fill 20/0, 2 fill 20/0 / auction 10 20 0 0, del b10 0/0, del s10 0/0, phase 2");
+    expect_count("refreshes with both sides full", model.refreshes, 0);
+
+    // a closing uncross that refreshes a lone iceberg at the cut level, then its expiry with the whole rest
+    start_model(ALLOC_PRICE_TIME, STP_CANCEL_NEWEST, PHASE_CONTINUOUS);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSING);
+    expect_trace("closing", " / phase 4");
+    enter(1, new_order(1, 0, SIDE_SELL, 10, 20, 5, 1));
+    expect_trace("closing book 1", "1 ack 20/20 / add s10 5/1");
+    enter(0, new_order(0, 0, SIDE_BUY, 10, 8, 0, 2));
+    expect_trace("closing book 2", "2 ack 8/8 / add b10 8/1");
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+    expect_trace("closing uncross and expiry",
+                 {"2 fill 5/3, 1 fill 5/15, 2 fill 3/0, 1 fill 3/12, 1 unsol53 12/0 / auction 10 8 12 1, del b10 0/0, ",
+                  "chg s10 5/1, phase 0, del s10 0/0"});
 
     // replace keeping and losing priority, and the display quantity's rejects
     start_model(ALLOC_PRICE_TIME, STP_CANCEL_NEWEST, PHASE_CONTINUOUS);
