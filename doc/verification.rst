@@ -292,8 +292,9 @@ image of an iceberg as 40 bytes, with D and the shown quantity after the 32
 bytes of a plain order.
 
 When any occur, a ``cover: icebergs`` line prints the refreshes (and those at
-an uncross), the hidden-pass fills, the FOK counts cut at the group's level
-and the refreshes that the invariant replay found.
+an uncross), the hidden-pass fills and the FOK counts cut at the group's
+level, and after the last replayed report a cover line prints the refreshes
+that the invariant replay found.
 
 model_selftest runs the iceberg cases on a new model each, through ingress and
 the journal, and compares every report and market-data record with a trace

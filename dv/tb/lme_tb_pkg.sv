@@ -606,9 +606,8 @@ package lme_tb_pkg;
       $display("%s", text);
       if (model.refreshes > 0 || model.hidden_fills > 0 || model.fok_shown_counts > 0)
         $display("%s", $sformatf({"cover: icebergs: %0d refreshes (%0d at an uncross), %0d hidden-pass fills, %0d FOK counts of ",
-                  "shown quantity at the own group's level, %0d refreshes seen by the invariant replay"},
-                 model.refreshes, model.uncross_refreshes, model.hidden_fills, model.fok_shown_counts,
-                 invariants == null ? 0 : invariants.refreshes));
+                                  "shown quantity at the own group's level"},
+                                 model.refreshes, model.uncross_refreshes, model.hidden_fills, model.fok_shown_counts));
     endfunction
 
     function void final_check();

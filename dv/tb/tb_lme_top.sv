@@ -583,6 +583,7 @@ module tb_lme_top #(
       $display("note: invariant replay of %0d reports, %0d of them left for the end", invariants.arrivals,
                invariants.waiting.size());
       invariants.close();
+      if (invariants.refreshes > 0) $display("cover: the invariant replay found %0d refreshes", invariants.refreshes);
     end
     $display("summary: %0d journal records, %0d reports, %0d md records, %0d model errors, %0d testbench errors",
              jnl_out.records, scoreboard.reports_seen, scoreboard.md_seen, ref_log::errors, failures);
