@@ -1601,6 +1601,7 @@ module tb_lme_top #(
         "mass_instr": test_mass_instr();
         "mass_reuse": test_mass_reuse();
         "mass_chain": test_mass_chain();
+        "iceberg": test_iceberg();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1648,5 +1649,7 @@ module tb_lme_top #(
       end
       if (cycle % 4096 == 0) fill_fold(20_000);
     end
+
+`include "tb_lme_iceberg_tests.svh"
 
 endmodule
