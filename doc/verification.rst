@@ -722,6 +722,8 @@ list                    testbench                           checks
                                                             chain walk at the smallest point
 ``top_replay.list``     ``tb_lme_top``                      the replay tests (see Replay)
 ``top_large.list``      ``tb_lme_top``                      the smoke test at the equities build's largest point
+``top_iceberg.list``    ``tb_lme_top``                      the iceberg cases at the equities, smallest and sixteen-gateway points
+                                                            and at the three futures points
 ======================  ==================================  ======================================================================
 
 Tests
@@ -917,6 +919,86 @@ books            levels of 1,000 orders of 10 on instruments 0 and 1 (and 2
                  sends orders of the next instrument one at a time, at W = 0
 ===============  ===============================================================
 
+The iceberg tests run as ``+test=iceberg +case=NAME``, each at the equities,
+smallest and sixteen-gateway points and at the three futures points. Every
+report and record is compared with the model, and each case also checks the
+fills, cancels, prices and cycle figures worked out by hand from the interface
+specification, each failing with ``$error``. Every resting order of a case
+carries a client order ID of its own, so that a check names the order that must
+fill in each pass and the quantity of each fill.
+
+=========  ======================================================================
+case       stimulus and checks
+=========  ======================================================================
+sweep      500 sell orders over two prices, every fifth plain and the rest
+           icebergs of 50 shown 5, rotated over the ports other than the
+           aggressor's, and a buy of all but 20 of them. Each level must give
+           its shown pass in time order and then its hidden pass of 45 to each
+           iceberg, the last iceberg must keep 20 with a trade record of 5 in
+           one order, and the fill cost at the resting orders' egress must be
+           at most two cycles a fill beyond the first. The price-time build
+           first takes six icebergs of 20 shown 4 with a buy of 10, which
+           stops in the shown pass after two refreshes, and then with a buy
+           of 30, which meets the refreshed orders behind the others and ends
+           in the hidden pass
+lone       row L1: a sell iceberg of 1,000,000 shown 1 against a buy of
+           1,000,000 must give exactly two fills, of 1 and 999,999, and the
+           same with a plain sell one fill. Beside each, 40 orders of
+           instrument 1 are sent back to back at W = 0 once the buy is in.
+           Every ack must come within 64 cycles of its last ingress beat, and
+           the slowest beside the iceberg no later than the slowest beside the
+           plain sell
+fok        a FOK of 29 against 29 of shown and hidden quantity over three
+           levels, filled in eight fills in the order of both passes, one of 30
+           refused and one of 28 filled one short at the last level. Row L2
+           under cancel newest and cancel both, with iceberg A (10 shown 2)
+           ahead of S (5) of the FOK's group: 6 refused, 2 filled by A, 1
+           refused with S at the head, and with a second level of 10 shown 2
+           ahead of them, 11 refused and 10 filled in both passes. Under cancel
+           oldest, 11 refused on A's total and 6 filled 2 and 4 around S's
+           cancel. Every FOK must end filled exactly or refused with no fill
+prorata    the futures build only: a shown pass of 20 divided over 8 icebergs
+           shown 5 (5 and 3 by the rest in time order, 2 to each other, the
+           first refreshing), then 100 taken whole in time order with the
+           refreshed order last and the hidden pass after it; row L3 (8
+           icebergs of 50 shown 5 and a buy of 60: eight fills of 5 and one of
+           20); a top order that refreshes in a divided pass and loses its top;
+           and a sweep of 500 icebergs through both passes with its fill cost,
+           as in sweep
+auction    row L4: an opening whose price is 9 on shown quantities and 11 on
+           totals, with the buy iceberg of the full side filled whole and the
+           sell iceberg of the cut level filled 5 and 45. Then icebergs of
+           equal display on both sides of one price, the sell side full and
+           the two buy icebergs taken in both passes. A sell after each
+           uncross meets the icebergs left in their new order. The model's
+           auction price, volume and imbalance must equal the figures worked
+           out by hand
+replace    replaces that keep priority (same price and display, a lower total,
+           then one below the shown quantity) and that lose it (a higher
+           total, a new display, to a plain order and from a plain order),
+           each followed by a buy that shows the order of the level; FIELD for
+           a display on a market, IOC, FOK, cancel and mass cancel message and
+           for one at or above qty on a new order and a replace; LOT for a
+           display off a lot of 10 on a new order and a replace. In the futures
+           build the buy is divided wherever the level shows more than it, and
+           the test works out those shares
+cancels    a cancel message after fills in both passes; self-trade cancels of
+           an iceberg under each mode, under cancel oldest between the other
+           iceberg's two fills; INSTR_CANCEL, participant mass cancel, expiry
+           and purge of four icebergs, one of them filled in both passes, each
+           cancel with the whole remaining quantity; last, a disconnect of the
+           port of three icebergs, after which an IOC finds none of them
+=========  ======================================================================
+
+At the smallest points the resting fill reports of the sweeps share one port,
+six beats each, so the fill cost there is printed with a note and not judged,
+as in the pro-rata sweeps. There is no second instrument at the smallest points
+either, so lone checks only the fills there.
+
+The throughput runs keep the requirements' mix. In top_throughput,
+top_throughput_futures, top_mass_rate, top_mass_walk and top_mass_instr the
+testbench fails the run if any message it sends carries a display quantity.
+
 Each auction test checks the auction price, volume and imbalance that the model
 works out against figures worked out by hand in the test, and the scoreboard
 compares every report and record of the engine with the model.
@@ -935,7 +1017,7 @@ cancel sequenced against an order already being        top_cancel_fill, top_pror
 filled
 replace that crosses the book                          top_replace_cross
 FOK exactly equal to the quantity across several       top_fok_exact, top_fok_exact_futures,
-levels                                                 top_prorata_fok
+levels                                                 top_prorata_fok, top_iceberg_fok and its twins
 order store full while a slot frees in the same        top_store_full, top_store_full_small
 cycle
 all 16 ports carrying the same timestamp               top_same_ts_16gw

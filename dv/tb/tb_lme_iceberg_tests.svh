@@ -1,6 +1,3 @@
-  // display quantity of a new or replace message, bytes 36 to 39
-  localparam int DISPLAY_BYTE = 36;
-
   function automatic msg_bits_t with_display(msg_bits_t bits, longint unsigned display);
     bits[8*DISPLAY_BYTE+:32] = 32'(display);
     return bits;
