@@ -990,6 +990,26 @@ cancels    a cancel message after fills in both passes; self-trade cancels of
            port of three icebergs, after which an IOC finds none of them
 =========  ======================================================================
 
+Two more cases run whole tests with icebergs in the random mix, at
+``+iceberg_pct=20``, where a fifth of the new orders come from the model's
+iceberg stimulus: icebergs with a display of a few lots, large aggressors that
+reach hidden quantity, and the display rules broken one time in eight. The
+last traded instrument has a lot of 2, so that some display quantities fail
+the LOT check.
+
+=========  ======================================================================
+case       stimulus and checks
+=========  ======================================================================
+random     the random test with the iceberg stimulus, judged by the model, and
+           failed when no message carried a display quantity
+replay     a live run that opens with a sweep of twelve icebergs through both
+           passes, then rounds of random traffic with icebergs, reference
+           moves and checkpoints, replayed from reset as in Replay: every
+           report stream, the market data and the state hash of every
+           checkpoint must be identical to the live run's, and the model
+           judges the live run
+=========  ======================================================================
+
 At the smallest points the resting fill reports of the sweeps share one port,
 six beats each, so the fill cost there is printed with a note and not judged,
 as in the pro-rata sweeps. There is no second instrument at the smallest points
@@ -1583,6 +1603,8 @@ list               tests
 ``replay.list``    the futures replays with walks, near-full level buckets, call phases and
                    a reset in mid-replay (top_replay_walks_fut, top_replay_fut_buckets,
                    top_replay_fut_auction, top_replay_reset_fut)
+``iceberg.list``   the random and replay runs with icebergs at the futures build's largest
+                   point (top_iceberg_random_futures_large, top_iceberg_replay_futures_large)
 =================  ==========================================================================
 
 CI keeps a shorter or sibling run of each: the random runs with mass cancels
@@ -1591,8 +1613,9 @@ top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
 and of 800 levels at the smallest, the directed tests at the largest points,
 top_mass_chain_small, the replays at the other points, top_replay_fut,
 top_replay_fut_small and top_replay_err_fut_check beside the equities twins
-of the futures replays, and top_disconnect_alone with top_mass_alone_futures
-beside top_disconnect_alone_futures. ``make test-verilator`` (above), ``make
+of the futures replays, top_disconnect_alone with top_mass_alone_futures
+beside top_disconnect_alone_futures, and the iceberg random and replay runs at
+the other five points. ``make test-verilator`` (above), ``make
 model`` (the protocol models), ``make synth`` and ``make pnr`` also run
 outside CI.
 

@@ -917,11 +917,24 @@
     ice_check(reports_for('hA510, RPT_FILL).size() == 0, "after the disconnect: a disconnected iceberg filled");
   endtask
 
+  // ---------------------------------------------------------------- random traffic and replay with icebergs
+
+  // the random test with the model's iceberg option, which must put display quantities on the ports
+  task automatic iceberg_random();
+    test_random();
+    $display("note: %0d messages with a display quantity sent", display_sent);
+    ice_check(display_sent != 0, "random traffic with icebergs sent no display quantity");
+  endtask
+
   // ---------------------------------------------------------------- cases
 
   task automatic test_iceberg();
     string name;
     if (!$value$plusargs("case=%s", name)) name = "sweep";
+    if (name == "random") begin
+      iceberg_random();
+      return;
+    end
     setup(NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS, 4);
     set_hold_w(200);
     ice_watch_start();
@@ -943,20 +956,19 @@
 
   // The throughput runs keep the requirements' mix, so none of their messages may carry a display quantity.
   // This block stays last in the module, so that the processes above keep their random seeds.
-  int mix_beat[NG];
-  longint unsigned mix_displays = 0;
+  int display_beat[NG];
+  longint unsigned display_sent = 0;
   always @(posedge clk)
     if (!sys.rst_n) begin
-      foreach (mix_beat[p]) mix_beat[p] = 0;
+      foreach (display_beat[p]) display_beat[p] = 0;
     end else begin
       foreach (gw_vif[p])
         if (gw_vif[p].rx_valid && gw_vif[p].rx_ready) begin
-          if (mix_beat[p] == DISPLAY_BYTE / 8 && gw_vif[p].rx_data[8*(DISPLAY_BYTE%8)+:32] != 0 &&
-              test_name inside {"throughput", "mass_rate", "mass_walk", "mass_instr"}) begin
-            mix_displays++;
-            if (mix_displays == 1)
+          if (display_beat[p] == DISPLAY_BYTE / 8 && gw_vif[p].rx_data[8*(DISPLAY_BYTE%8)+:32] != 0) begin
+            display_sent++;
+            if (test_name inside {"throughput", "mass_rate", "mass_walk", "mass_instr"})
               ice_check(0, $sformatf("%s: port %0d sent a display quantity in the throughput mix", test_name, p));
           end
-          mix_beat[p] = gw_vif[p].rx_last ? 0 : mix_beat[p] + 1;
+          display_beat[p] = gw_vif[p].rx_last ? 0 : display_beat[p] + 1;
         end
     end
