@@ -604,6 +604,11 @@ package lme_tb_pkg;
       text = "cover: reasons";
       foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
       $display("%s", text);
+      if (model.refreshes > 0 || model.hidden_fills > 0 || model.fok_shown_counts > 0)
+        $display({"cover: icebergs: %0d refreshes (%0d at an uncross), %0d hidden-pass fills, %0d FOK counts of ",
+                  "shown quantity at the own group's level, %0d refreshes seen by the invariant replay"},
+                 model.refreshes, model.uncross_refreshes, model.hidden_fills, model.fok_shown_counts,
+                 invariants == null ? 0 : invariants.refreshes);
     endfunction
 
     function void final_check();
@@ -633,8 +638,14 @@ package lme_tb_pkg;
       longint unsigned total;
       longint unsigned filled;
       longint unsigned cancelled;
-      longint unsigned rest_seq;
+      // time priority as (sequence number, event index): the ack or replace, or the fill that refreshed it
+      logic [127:0] rest_time;
       longint unsigned first_seq;
+      // an iceberg's D and shown quantity, the shown one worked out at its first resting fill
+      longint unsigned display;
+      longint unsigned shown;
+      bit shown_known;
+      longint unsigned refreshed_in;
       int participant;
       // a walker may have cancelled it, which sends no report
       bit doubt;
@@ -647,6 +658,7 @@ package lme_tb_pkg;
     logic [31:0] index_mask;
     bit call_phase[int];
     int violations;
+    longint unsigned refreshes;
     // time priority within a level holds in the price-time build only
     bit time_priority;
     // accepted phase changes in sequence order, from the journal
@@ -687,6 +699,7 @@ package lme_tb_pkg;
       cause = 0;
       cause_instrument = -1;
       next_phase = 0;
+      refreshes = 0;
     endfunction
 
     function void add(ref_report x);
@@ -760,9 +773,47 @@ package lme_tb_pkg;
         flag($sformatf("instrument %0d crossed: bid %0d ask %0d", instrument, bid, ask));
     endfunction
 
+    // The shown quantity of a resting iceberg after one of its fills. A fill of the hidden pass comes after a
+    // refresh of the same cause and takes hidden quantity first. Any other fill takes shown quantity, and one
+    // that uses it up with quantity left is a refresh, from which the order's time counts. At an uncross only
+    // the cut level takes the passes, and every other order there is filled whole.
+    function void iceberg_fill(shadow_order o, report_wire_t r, bit uncross);
+      longint unsigned leaves_before;
+      leaves_before = longint'(r.leaves) + longint'(r.qty);
+      if (!o.shown_known) begin
+        o.shown = o.display < leaves_before ? o.display : leaves_before;
+        o.shown_known = 1;
+      end
+      if (o.refreshed_in == r.seq || (uncross && !at_cut_level(o, r.seq))) begin
+        if (o.shown > r.leaves) o.shown = r.leaves;
+        return;
+      end
+      if (r.qty > o.shown) begin
+        flag($sformatf("seq %0d: iceberg %0h filled %0d in a shown pass with %0d shown", r.seq, r.handle, r.qty,
+                       o.shown));
+        o.shown = r.qty;
+      end
+      o.shown -= r.qty;
+      if (o.shown == 0 && r.leaves > 0) begin
+        o.shown = o.display < r.leaves ? o.display : r.leaves;
+        o.rest_time = {r.seq, 32'(r.event_index), 32'd0};
+        o.refreshed_in = r.seq;
+        refreshes++;
+      end
+    endfunction
+
+    function bit at_cut_level(shadow_order o, longint unsigned seq);
+      foreach (model.uncrosses[k])
+        if (model.uncrosses[k].seq == seq)
+          return model.uncrosses[k].has_cut && model.uncrosses[k].cut_side == o.side &&
+              model.uncrosses[k].cut_price == o.price;
+      return 0;
+    endfunction
+
     function void step(ref_report x);
       report_wire_t r;
       shadow_order o;
+      bit uncross;
       r = x.image;
       replayed++;
       if (r.seq != cause) begin
@@ -797,8 +848,11 @@ package lme_tb_pkg;
           o.total = r.qty;
           o.filled = 0;
           o.cancelled = 0;
-          o.rest_seq = r.seq;
+          o.rest_time = {r.seq, 64'd0};
           o.first_seq = r.seq;
+          o.display = model.take_display(r.handle, r.seq);
+          o.shown_known = 0;
+          o.refreshed_in = 0;
           o.participant = r.participant;
           o.doubt = 0;
           o.live = 1;
@@ -806,7 +860,13 @@ package lme_tb_pkg;
           cause_instrument = r.instrument;
         end
         RPT_REPLACED: if (o != null) begin
-          if (!(r.priority_kept && longint'(r.price) == o.price)) o.rest_seq = r.seq;
+          if (!(r.priority_kept && longint'(r.price) == o.price)) begin
+            o.rest_time = {r.seq, 64'd0};
+            o.shown_known = 0;
+          end else if (o.shown > r.leaves) begin
+            o.shown = r.leaves;
+          end
+          o.display = model.take_display(r.handle, r.seq);
           o.price = r.price;
           o.total = r.qty;
           cause_instrument = r.instrument;
@@ -818,15 +878,17 @@ package lme_tb_pkg;
               shadow_order other;
               other = orders[h];
               if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
-                  other.rest_seq >= r.seq)
+                  other.rest_time >= {r.seq, 32'(r.event_index), 32'd0})
                 continue;
-              if ((o.side == SIDE_BUY && (other.price > o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))) ||
-                  (o.side == SIDE_SELL && (other.price < o.price || (time_priority && other.price == o.price && other.rest_seq < o.rest_seq))))
+              if ((o.side == SIDE_BUY && (other.price > o.price || (time_priority && other.price == o.price && other.rest_time < o.rest_time))) ||
+                  (o.side == SIDE_SELL && (other.price < o.price || (time_priority && other.price == o.price && other.rest_time < o.rest_time))))
                 flag($sformatf("seq %0d: order %0h filled at %0d ahead of order %0h at %0d", r.seq, r.handle,
                                $signed(r.price), h, other.price));
             end
             // an uncross pairs two resting orders at one price within both limits, the buy's fill first
+            uncross = 0;
             if (pending_auction != null) begin
+              uncross = 1;
               if (!pairs(pending_auction, r) || r.side != SIDE_SELL)
                 flag($sformatf("seq %0d: uncross fill of %0h not paired with a buy fill", r.seq, r.handle));
               if (longint'(r.price) < o.price)
@@ -837,11 +899,13 @@ package lme_tb_pkg;
             end else if (r.side == SIDE_BUY) begin
               if (longint'(r.price) > o.price)
                 flag($sformatf("seq %0d: buy %0h filled at %0d above its limit %0d", r.seq, r.handle, $signed(r.price), o.price));
+              uncross = 1;
               pending_auction = x;
             end else begin
               flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
             end
             pending_aggressor = null;
+            if (o.display != 0) iceberg_fill(o, r, uncross);
           end else begin
             if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
                               (o.side == SIDE_SELL && longint'(r.price) < o.price)))
@@ -958,6 +1022,10 @@ package lme_tb_pkg;
     int live_cap;
     int ts_jitter;
     int tick;
+    // share of new orders that are icebergs or the large aggressors that reach their hidden quantity; at 0 the
+    // traffic draws exactly the random values it drew before icebergs
+    int iceberg_percent;
+    int lot[];
     longint mid[];
     longint unsigned clord;
     longint unsigned made;
@@ -979,6 +1047,9 @@ package lme_tb_pkg;
       live_cap = 0;
       ts_jitter = 40;
       tick = 1;
+      iceberg_percent = 0;
+      lot = new[instruments];
+      foreach (lot[i]) lot[i] = 1;
       mid = new[instruments];
       foreach (mid[i]) mid[i] = 0;
       clord = 1;
@@ -1045,6 +1116,83 @@ package lme_tb_pkg;
       return bits;
     endfunction
 
+    // a price on the instrument's side of the mid, or one that crosses it
+    function longint price_near(int instrument, int side, bit crossing);
+      if (crossing)
+        return side == SIDE_BUY ? mid[instrument] + tick * $urandom_range(3) : mid[instrument] - tick * $urandom_range(3);
+      return side == SIDE_BUY ? mid[instrument] - tick * $urandom_range(1, 12) : mid[instrument] + tick * $urandom_range(1, 12);
+    endfunction
+
+    // An iceberg that mostly rests, with D of a few lots so that its fills refresh it, or a large plain
+    // aggressor (day, IOC or FOK) that sweeps shown and hidden quantity. One in eight breaks a D rule: D at or
+    // above the quantity, D on an IOC, FOK or market order, or D off the lot.
+    function gw_item iceberg_order(int participant, int instrument, int side);
+      int unit;
+      int lots;
+      longint unsigned qty;
+      longint unsigned display;
+      longint price;
+      int tif;
+      int ord_type;
+      unit = lot[instrument];
+      ord_type = ORD_LIMIT;
+      tif = TIF_DAY;
+      case ($urandom_range(15))
+        0, 1, 2, 3: begin
+          lots = $urandom_range(20, 120);
+          qty = unit * lots;
+          display = 0;
+          tif = $urandom_range(2);
+          price = price_near(instrument, side, 1);
+          if (tif == TIF_FOK && $urandom_range(1) == 0) price += side == SIDE_BUY ? tick * 8 : -tick * 8;
+        end
+        4: begin
+          qty = unit * $urandom_range(2, 40);
+          display = $urandom_range(0, 1) == 0 ? qty : qty + unit * $urandom_range(1, 4);
+          price = price_near(instrument, side, 0);
+        end
+        5: begin
+          qty = unit * $urandom_range(2, 40);
+          display = unit * $urandom_range(1, 2);
+          tif = $urandom_range(1, 2);
+          ord_type = $urandom_range(3) == 0 ? ORD_MARKET : ORD_LIMIT;
+          price = ord_type == ORD_MARKET ? 0 : price_near(instrument, side, 1);
+          if (ord_type == ORD_MARKET) tif = TIF_IOC;
+        end
+        6: begin
+          qty = unit * $urandom_range(4, 40);
+          display = unit > 1 ? unit * $urandom_range(1, 2) + 1 : unit * $urandom_range(1, 3);
+          price = price_near(instrument, side, $urandom_range(3) == 0);
+        end
+        default: begin
+          lots = $urandom_range(2, 60);
+          qty = unit * lots;
+          display = unit * $urandom_range(1, lots - 1 < 8 ? lots - 1 : 8);
+          price = price_near(instrument, side, $urandom_range(4) == 0);
+        end
+      endcase
+      return item_of(order_image(MSG_NEW, 8'(side), 8'(ord_type), 8'(tif), 16'(participant), 16'(instrument), clord,
+                                 price, 32'(qty), 0, 16'($urandom_range(3) == 0 ? $urandom_range(1, 2) : 0), 0, 0,
+                                 32'(display)), 1, -$urandom_range(ts_jitter));
+    endfunction
+
+    // a replace that keeps D, gives a new one or clears it; D at or above the new quantity is a FIELD reject
+    function gw_item iceberg_replace(int participant, ref_order o, longint price);
+      longint unsigned qty;
+      longint unsigned display;
+      int unit;
+      unit = lot[o.instrument];
+      qty = o.total - unit * $urandom_range(2) + unit * $urandom_range(3);
+      case ($urandom_range(9))
+        0, 1: display = 0;
+        2, 3: display = unit * $urandom_range(1, 6);
+        default: display = o.display;
+      endcase
+      if ($urandom_range(3) != 0) price = o.price;
+      return item_of(order_image(MSG_REPLACE, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, price, 32'(qty),
+                                 o.handle, 0, 0, 0, 32'(display)), 1, -$urandom_range(ts_jitter));
+    endfunction
+
     virtual function gw_item next(int port);
       int participant;
       int instrument;
@@ -1075,6 +1223,7 @@ package lme_tb_pkg;
             return item_of(order_image(MSG_CANCEL, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, 0, 0, o.handle,
                                    0, 0, 0), 1, -$urandom_range(ts_jitter));
           price = o.price + tick * ($urandom_range(4) - 2);
+          if (iceberg_percent > 0) return iceberg_replace(participant, o, price);
           return item_of(order_image(MSG_REPLACE, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, price,
                                  32'(o.total - $urandom_range(1) + $urandom_range(2)), o.handle, 0, 0, 0), 1,
                      -$urandom_range(ts_jitter));
@@ -1085,6 +1234,9 @@ package lme_tb_pkg;
                    -$urandom_range(ts_jitter));
       side = $urandom_range(1);
       qty = $urandom_range(1, 20);
+      if (iceberg_percent > 0 && $urandom_range(99) < iceberg_percent)
+        return iceberg_order(participant, instrument, side);
+      qty *= lot[instrument];
       if ($urandom_range(99) < market_percent)
         return item_of(order_image(MSG_NEW, 8'(side), ORD_MARKET, TIF_IOC, 16'(participant), 16'(instrument), clord, 0,
                                32'(qty), 0, 0, 0, 0), 1, -$urandom_range(ts_jitter));
