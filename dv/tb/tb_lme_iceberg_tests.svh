@@ -926,6 +926,71 @@
     ice_check(display_sent != 0, "random traffic with icebergs sent no display quantity");
   endtask
 
+  // A live run of random traffic with icebergs in rounds, the last instrument with a lot of 2 so that some
+  // display quantities fail pre-trade, and its journal replayed from reset. A sweep of icebergs through both
+  // passes opens the run.
+  task automatic iceberg_replay();
+    int percent;
+    int per_round;
+    int last;
+    longint mids[];
+    percent = 20;
+    void'($value$plusargs("iceberg_pct=%d", percent));
+    replay_options();
+    replay_live_start(1);
+    if (ALLOC_MODE == ALLOC_PRO_RATA)
+      for (int i = 0; i < replay_instruments; i++) admin(ADMIN_INSTR_PROTECT, i, 0, 0, 5, 2);
+    last = replay_instruments - 1;
+    if (last > 0) begin
+      admin(ADMIN_INSTR_PHASE, last, 0, 0, 0, 0, PHASE_CLOSED);
+      admin(ADMIN_INSTR_TICK, last, 0, 0, 1, 2, 0);
+      admin(ADMIN_INSTR_PHASE, last, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    end
+    set_hold_w(1000);
+    live_checkpoint();
+
+    for (int k = 0; k < 12; k++) send(k % NG, iceberg(SIDE_SELL, k % NG, 0, 30 + k % 3, 20 + k, 3 + k % 4));
+    replay_drain();
+    live_checkpoint();
+    send(1 % NG, new_order(SIDE_BUY, 1 % NG, 0, 31, 250));
+    replay_drain();
+    live_checkpoint();
+
+    per_round = int'(replay_messages / replay_rounds);
+    mids = new[replay_instruments];
+    foreach (mids[i]) mids[i] = 0;
+    for (int round = 0; round < replay_rounds; round++) begin
+      run_random(per_round, replay_instruments, 20, 70);
+      traffic.mid = mids;
+      traffic.bad_percent = 3;
+      traffic.mass_percent = 0;
+      traffic.iceberg_percent = percent;
+      if (last > 0) traffic.lot[last] = 2;
+      repeat (per_round / 4) @(posedge clk);
+      live_checkpoint();
+      wait_sent();
+      replay_drain();
+      if (round % 2 == 1) live_ref_move(0);
+      live_checkpoint();
+      mids = traffic.mid;
+    end
+    replay_drain();
+    live_checkpoint();
+    admin(ADMIN_INSTR_LIMITS, 0, 0, 0, 0, 0);
+    replay_drain();
+    $display("note: %0d messages with a display quantity sent in the live run", display_sent);
+    ice_check(display_sent != 0, "the live run sent no display quantity");
+    replay_live_end();
+
+    replay_begin(25, 2);
+    replay_feed();
+    wait_idle_outputs(2000);
+    replay_end();
+    wait_idle_outputs(500);
+    replay_compare_all();
+    replay_finish();
+  endtask
+
   // ---------------------------------------------------------------- cases
 
   task automatic test_iceberg();
@@ -933,6 +998,10 @@
     if (!$value$plusargs("case=%s", name)) name = "sweep";
     if (name == "random") begin
       iceberg_random();
+      return;
+    end
+    if (name == "replay") begin
+      iceberg_replay();
       return;
     end
     setup(NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS, 4);
