@@ -1274,6 +1274,15 @@ the same, counted inside the engine   top_mass_rate                     ``make p
 INSTR_CANCEL of 5,000 orders beside   top_mass_instr                    ``make test``  3.27 cycles an order, other messages      present
 the mix on other instruments, the                                                      5.08 cycles a message, met
 same limits
+each fill beyond the first at most    top_iceberg_sweep,                ``make test``  not measured on a tree with the iceberg   not run
+two cycles, levels of icebergs        top_iceberg_sweep_16gw,                          RTL
+through both passes                   top_iceberg_sweep_futures
+the same, pro-rata, shown pass taken  top_iceberg_prorata_futures,      ``make test``  not measured on a tree with the iceberg   not run
+whole, then the hidden pass           and its largest twin                             RTL
+ack within 64 cycles on another       top_iceberg_lone and its twins    ``make test``  not measured on a tree with the iceberg   not run
+instrument beside a lone iceberg                                                       RTL
+shown 1 (row L1), and no later than
+beside a plain order
 ====================================  ================================  =============  ========================================  =======
 
 The uncross is timed from the take of the INSTR_PHASE command to the first

@@ -405,8 +405,10 @@
     end
     $display("%s: instrument 1 ack latency at most %0d cycles over %0d orders, %0d of them entered before the last fill",
              label, worst, orders, during);
-    admin(ADMIN_INSTR_CANCEL, 1);
-    drain(200);
+    if (orders > 0) begin
+      admin(ADMIN_INSTR_CANCEL, 1);
+      drain(200);
+    end
   endtask
 
   task automatic iceberg_lone();
