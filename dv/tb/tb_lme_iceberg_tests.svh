@@ -16,35 +16,35 @@
     return with_display(bits, display);
   endfunction
 
-  function automatic void ice_check(bit condition, string text);
+  function automatic void iceberg_check(bit condition, string text);
     if (!condition) begin
       failures++;
       $error("%s", text);
     end
   endfunction
 
-  // ---------------------------------------------------------------- outputs seen at the ports
+  // outputs seen at the ports
 
   typedef struct {
     longint unsigned first;
     longint unsigned last;
     int port;
     report_wire_t image;
-  } ice_report_t;
+  } iceberg_report_t;
 
   typedef struct {
     longint unsigned at;
     md_wire_t image;
-  } ice_md_t;
+  } iceberg_md_t;
 
-  typedef ice_report_t ice_report_q[$];
+  typedef iceberg_report_t iceberg_report_q[$];
 
-  ice_report_t ice_reports[$];
-  ice_md_t ice_md[$];
-  longint unsigned ice_ingress_end[NG][$];
-  bit ice_watching = 0;
+  iceberg_report_t iceberg_reports[$];
+  iceberg_md_t iceberg_md[$];
+  longint unsigned iceberg_ingress_end[NG][$];
+  bit iceberg_watching = 0;
 
-  task automatic ice_watch_run();
+  task automatic iceberg_watch_run();
     rpt_bits_t bits[NG];
     md_bits_t md_bits;
     int beat[NG];
@@ -52,17 +52,17 @@
     longint unsigned start[NG];
     foreach (beat[p]) beat[p] = 0;
     md_beat = 0;
-    while (ice_watching) begin
+    while (iceberg_watching) begin
       @(posedge clk);
       foreach (gw_vif[p]) begin
-        if (gw_vif[p].rx_valid && gw_vif[p].rx_ready && gw_vif[p].rx_last) ice_ingress_end[p].push_back(cycle);
+        if (gw_vif[p].rx_valid && gw_vif[p].rx_ready && gw_vif[p].rx_last) iceberg_ingress_end[p].push_back(cycle);
         if (!gw_vif[p].link_up) beat[p] = 0;
         else if (gw_vif[p].tx_valid && gw_vif[p].tx_ready) begin
           if (beat[p] == 0) start[p] = cycle;
           bits[p][64*beat[p]+:64] = gw_vif[p].tx_data;
           beat[p]++;
           if (gw_vif[p].tx_last || beat[p] == RPT_BEATS) begin
-            ice_reports.push_back('{start[p], cycle, p, report_wire_t'(bits[p])});
+            iceberg_reports.push_back('{start[p], cycle, p, report_wire_t'(bits[p])});
             beat[p] = 0;
           end
         end
@@ -72,126 +72,116 @@
         md_bits[MD_DATA_W*md_beat+:MD_DATA_W] = md.data;
         md_beat++;
         if (md.last) begin
-          ice_md.push_back('{cycle, md_wire_t'(md_bits)});
+          iceberg_md.push_back('{cycle, md_wire_t'(md_bits)});
           md_beat = 0;
         end
       end
     end
   endtask
 
-  task automatic ice_watch_start();
-    ice_reports.delete();
-    ice_md.delete();
-    foreach (ice_ingress_end[p]) ice_ingress_end[p].delete();
-    ice_watching = 1;
+  task automatic iceberg_watch_start();
+    iceberg_reports.delete();
+    iceberg_md.delete();
+    foreach (iceberg_ingress_end[p]) iceberg_ingress_end[p].delete();
+    iceberg_watching = 1;
     fork
-      ice_watch_run();
+      iceberg_watch_run();
     join_none
     @(posedge clk);
   endtask
 
-  task automatic ice_watch_stop();
+  task automatic iceberg_watch_stop();
     settle();
-    ice_watching = 0;
+    iceberg_watching = 0;
     @(posedge clk);
   endtask
 
   // sequence number of the order with this client ID, from its ack, replaced report or reject
   function automatic longint unsigned cause_of(longint clord);
-    foreach (ice_reports[i])
-      if (ice_reports[i].image.clord_id == 64'(clord) &&
-          ice_reports[i].image.rpt_type inside {RPT_ACK, RPT_REPLACED, RPT_REJECT})
-        return ice_reports[i].image.seq;
+    foreach (iceberg_reports[i])
+      if (iceberg_reports[i].image.clord_id == 64'(clord) &&
+          iceberg_reports[i].image.rpt_type inside {RPT_ACK, RPT_REPLACED, RPT_REJECT})
+        return iceberg_reports[i].image.seq;
     return 0;
   endfunction
 
-  // the reports of one cause of a type, in event order; resting fills only when `resting` is set
-  function automatic ice_report_q reports_of(longint unsigned seq, int rpt_type, bit resting = 0);
-    ice_report_q found;
-    foreach (ice_reports[i])
-      if (ice_reports[i].image.seq == seq && ice_reports[i].image.rpt_type == rpt_type &&
-          (!resting || !ice_reports[i].image.aggressor))
-        found.push_back(ice_reports[i]);
+  // the reports of one cause and type in event order, or only its resting fills
+  function automatic iceberg_report_q reports_of(longint unsigned seq, int rpt_type, bit resting = 0);
+    iceberg_report_q found;
+    foreach (iceberg_reports[i])
+      if (iceberg_reports[i].image.seq == seq && iceberg_reports[i].image.rpt_type == rpt_type &&
+          (!resting || !iceberg_reports[i].image.aggressor))
+        found.push_back(iceberg_reports[i]);
     found.sort(x) with (x.image.event_index);
     return found;
   endfunction
 
-  function automatic ice_report_q reports_for(longint clord, int rpt_type);
-    ice_report_q found;
-    foreach (ice_reports[i])
-      if (ice_reports[i].image.clord_id == 64'(clord) && ice_reports[i].image.rpt_type == rpt_type)
-        found.push_back(ice_reports[i]);
+  function automatic iceberg_report_q reports_for(longint clord, int rpt_type);
+    iceberg_report_q found;
+    foreach (iceberg_reports[i])
+      if (iceberg_reports[i].image.clord_id == 64'(clord) && iceberg_reports[i].image.rpt_type == rpt_type)
+        found.push_back(iceberg_reports[i]);
     return found;
   endfunction
 
   // the resting fills of an aggressor, by client ID and quantity, against the list worked out by hand
   function automatic void expect_fills(string label, longint aggressor, longint clords[$], longint unsigned qtys[$]);
-    ice_report_q fills;
-    ice_report_q own;
+    iceberg_report_q fills;
+    iceberg_report_q own;
     longint unsigned seq;
     longint unsigned sum;
     string seen;
     seq = cause_of(aggressor);
     if (seq == 0) begin
-      ice_check(0, $sformatf("%s: no ack of the aggressor %0h", label, aggressor));
+      iceberg_check(0, $sformatf("%s: no ack of the aggressor %0h", label, aggressor));
       return;
     end
     fills = reports_of(seq, RPT_FILL, 1);
     seen = "";
     foreach (fills[k]) seen = {seen, $sformatf(" %0h:%0d", fills[k].image.clord_id, fills[k].image.qty)};
     $display("%s: %0d resting fills:%s", label, fills.size(), seen);
-    ice_check(fills.size() == clords.size(),
+    iceberg_check(fills.size() == clords.size(),
               $sformatf("%s: %0d resting fills, worked out %0d", label, fills.size(), clords.size()));
     foreach (fills[k])
       if (k < clords.size())
-        ice_check(fills[k].image.clord_id == 64'(clords[k]) && fills[k].image.qty == 32'(qtys[k]),
+        iceberg_check(fills[k].image.clord_id == 64'(clords[k]) && fills[k].image.qty == 32'(qtys[k]),
                   $sformatf("%s: fill %0d went to %0h for %0d, worked out %0h for %0d", label, k,
                             fills[k].image.clord_id, fills[k].image.qty, clords[k], qtys[k]));
     own.delete();
-    foreach (ice_reports[i])
-      if (ice_reports[i].image.seq == seq && ice_reports[i].image.rpt_type == RPT_FILL &&
-          ice_reports[i].image.aggressor)
-        own.push_back(ice_reports[i]);
+    foreach (iceberg_reports[i])
+      if (iceberg_reports[i].image.seq == seq && iceberg_reports[i].image.rpt_type == RPT_FILL &&
+          iceberg_reports[i].image.aggressor)
+        own.push_back(iceberg_reports[i]);
     sum = 0;
     foreach (qtys[k]) sum += qtys[k];
-    ice_check(own.size() == clords.size(),
+    iceberg_check(own.size() == clords.size(),
               $sformatf("%s: %0d aggressor fills, worked out %0d", label, own.size(), clords.size()));
     foreach (own[k]) sum -= own[k].image.qty;
-    ice_check(sum == 0, $sformatf("%s: the aggressor's fills do not add up to the resting fills", label));
+    iceberg_check(sum == 0, $sformatf("%s: the aggressor's fills do not add up to the resting fills", label));
   endfunction
 
   function automatic void expect_reject(string label, longint clord, int reason);
-    ice_report_q found;
+    iceberg_report_q found;
     found = reports_for(clord, RPT_REJECT);
-    ice_check(found.size() == 1 && found[0].image.reason == 8'(reason),
+    iceberg_check(found.size() == 1 && found[0].image.reason == 8'(reason),
               $sformatf("%s: %0d rejects of %0h, reason %0d, expected one with reason %0d", label, found.size(), clord,
                         found.size() == 0 ? 0 : found[0].image.reason, reason));
   endfunction
 
   // an unsolicited cancel of the whole remaining quantity
   function automatic void expect_cancel(string label, longint clord, int reason, longint unsigned qty);
-    ice_report_q found;
+    iceberg_report_q found;
     found = reports_for(clord, RPT_UNSOLICITED);
-    ice_check(found.size() == 1 && found[0].image.reason == 8'(reason) && found[0].image.qty == 32'(qty) &&
+    iceberg_check(found.size() == 1 && found[0].image.reason == 8'(reason) && found[0].image.qty == 32'(qty) &&
               found[0].image.leaves == 0,
               $sformatf("%s: %0d unsolicited cancels of %0h, reason %0d qty %0d, expected one with reason %0d qty %0d",
                         label, found.size(), clord, found.size() == 0 ? 0 : found[0].image.reason,
                         found.size() == 0 ? 0 : found[0].image.qty, reason, qty));
   endfunction
 
-  // fills per resting order, for a cancel or expiry of a partly filled iceberg
-  function automatic longint unsigned filled_of(longint clord);
-    ice_report_q fills;
-    longint unsigned sum;
-    fills = reports_for(clord, RPT_FILL);
-    sum = 0;
-    foreach (fills[k]) sum += fills[k].image.qty;
-    return sum;
-  endfunction
-
   // spacing of an aggressor's resting fill reports at the ports other than its own, as the sweeps measure it
   function automatic void fill_cost(string label, longint aggressor, int aggressor_port);
-    ice_report_q fills;
+    iceberg_report_q fills;
     longint unsigned seq;
     longint unsigned at[$];
     longint unsigned widest;
@@ -200,7 +190,7 @@
     fills = reports_of(seq, RPT_FILL, 1);
     foreach (fills[k]) if (fills[k].port != aggressor_port) at.push_back(fills[k].last);
     if (at.size() < 2) begin
-      ice_check(0, $sformatf("%s: %0d resting fill reports", label, at.size()));
+      iceberg_check(0, $sformatf("%s: %0d resting fill reports", label, at.size()));
       return;
     end
     at.sort();
@@ -212,29 +202,29 @@
     if ((NG - 1) * 2 < RPT_BEATS)
       $display("note: %s: fill cost not judged, as the %0d resting ports carry one report every %0.2f cycles at most",
                label, NG - 1, real'(RPT_BEATS) / (NG - 1));
-    else ice_check(spacing <= 2.0, $sformatf("%s: fill cost %0.2f cycles a fill, above 2", label, spacing));
+    else iceberg_check(spacing <= 2.0, $sformatf("%s: fill cost %0.2f cycles a fill, above 2", label, spacing));
   endfunction
 
 
   // a FOK ends filled exactly or rejected with nothing changed
   function automatic void expect_fok_whole(string label, longint clord, longint unsigned qty);
-    ice_report_q rejects;
-    ice_report_q fills;
+    iceberg_report_q rejects;
+    iceberg_report_q fills;
     longint unsigned sum;
     rejects = reports_for(clord, RPT_REJECT);
     fills.delete();
-    foreach (ice_reports[i])
-      if (ice_reports[i].image.clord_id == 64'(clord) && ice_reports[i].image.rpt_type == RPT_FILL)
-        fills.push_back(ice_reports[i]);
+    foreach (iceberg_reports[i])
+      if (iceberg_reports[i].image.clord_id == 64'(clord) && iceberg_reports[i].image.rpt_type == RPT_FILL)
+        fills.push_back(iceberg_reports[i]);
     sum = 0;
     foreach (fills[k]) sum += fills[k].image.qty;
     if (rejects.size() == 1) begin
-      ice_check(rejects[0].image.reason == RSN_FOK_UNFILLABLE && fills.size() == 0,
+      iceberg_check(rejects[0].image.reason == RSN_FOK_UNFILLABLE && fills.size() == 0,
                 $sformatf("%s: FOK rejected with reason %0d after %0d fills", label, rejects[0].image.reason,
                           fills.size()));
       $display("%s: FOK of %0d rejected", label, qty);
     end else begin
-      ice_check(rejects.size() == 0 && sum == qty,
+      iceberg_check(rejects.size() == 0 && sum == qty,
                 $sformatf("%s: FOK of %0d filled %0d with %0d rejects", label, qty, sum, rejects.size()));
       $display("%s: FOK of %0d filled in %0d fills", label, qty, fills.size());
     end
@@ -242,33 +232,33 @@
 
   // the closing mass cancel ack of a participant, with the orders it counted
   function automatic void expect_mass_done(string label, int participant, longint unsigned qty);
-    ice_report_q found;
-    foreach (ice_reports[i])
-      if (ice_reports[i].image.rpt_type == RPT_MASS_ACK && ice_reports[i].image.participant == 16'(participant) &&
-          ice_reports[i].image.done)
-        found.push_back(ice_reports[i]);
-    ice_check(found.size() == 1 && found[0].image.qty == 32'(qty),
+    iceberg_report_q found;
+    foreach (iceberg_reports[i])
+      if (iceberg_reports[i].image.rpt_type == RPT_MASS_ACK && iceberg_reports[i].image.participant == 16'(participant) &&
+          iceberg_reports[i].image.done)
+        found.push_back(iceberg_reports[i]);
+    iceberg_check(found.size() == 1 && found[0].image.qty == 32'(qty),
               $sformatf("%s: %0d closing acks, qty %0d, expected one with qty %0d", label, found.size(),
                         found.size() == 0 ? 0 : found[0].image.qty, qty));
   endfunction
 
-  // the last trade record of a cause at a price: level qty and order count after the aggressor
+  // level qty and order count after the aggressor, from its last trade record at a price
   function automatic void expect_trade(string label, longint aggressor, longint price, longint unsigned level_qty,
                                        int orders);
     longint unsigned seq;
     int found;
     seq = cause_of(aggressor);
     found = -1;
-    foreach (ice_md[i])
-      if (ice_md[i].image.md_type == MD_TRADE && ice_md[i].image.seq == seq && ice_md[i].image.price == 64'(price))
+    foreach (iceberg_md[i])
+      if (iceberg_md[i].image.md_type == MD_TRADE && iceberg_md[i].image.seq == seq && iceberg_md[i].image.price == 64'(price))
         found = i;
     if (found < 0) begin
-      ice_check(0, $sformatf("%s: no trade record at %0d", label, price));
+      iceberg_check(0, $sformatf("%s: no trade record at %0d", label, price));
       return;
     end
-    ice_check(ice_md[found].image.word_c == 32'(level_qty) && ice_md[found].image.word_d == 32'(orders),
+    iceberg_check(iceberg_md[found].image.word_c == 32'(level_qty) && iceberg_md[found].image.word_d == 32'(orders),
               $sformatf("%s: trade record at %0d leaves %0d in %0d orders, worked out %0d in %0d", label, price,
-                        ice_md[found].image.word_c, ice_md[found].image.word_d, level_qty, orders));
+                        iceberg_md[found].image.word_c, iceberg_md[found].image.word_d, level_qty, orders));
   endfunction
 
   function automatic msg_bits_t buy_id(int participant, longint price, int qty, longint clord, int tif = TIF_DAY,
@@ -276,7 +266,7 @@
     return new_order(SIDE_BUY, participant, 0, price, qty, tif, stp, clord);
   endfunction
 
-  // ---------------------------------------------------------------- refresh in mid-sweep and the hidden pass
+  // refresh in mid-sweep and the hidden pass
 
   // Six icebergs of 20 shown 4. An aggressor of 10 stops in the shown pass after two refreshes, and one of 30
   // starts at the order left part filled, meets the refreshed orders behind the rest and ends in the hidden pass.
@@ -310,7 +300,7 @@
     longint unsigned total;
     longint clords[$];
     longint unsigned qtys[$];
-    ice_report_q last_fills;
+    iceberg_report_q last_fills;
     count = 500;
     levels = 2;
     void'($value$plusargs("orders=%d", count));
@@ -351,13 +341,13 @@
     expect_fills("iceberg sweep", 'hB1000, clords, qtys);
     fill_cost("iceberg sweep", 'hB1000, aggressor_port);
     last_fills = reports_for('hB0000 + last_iceberg, RPT_FILL);
-    ice_check(last_fills.size() == 2 && last_fills[1].image.leaves == 20 && !last_fills[1].image.done,
+    iceberg_check(last_fills.size() == 2 && last_fills[1].image.leaves == 20 && !last_fills[1].image.done,
               "iceberg sweep: the last iceberg does not keep 20 after its hidden fill");
     expect_trade("iceberg sweep, last level", 'hB1000, 20 + levels - 1, 5, 1);
     clear_book(0);
   endtask
 
-  // ---------------------------------------------------------------- a lone iceberg shown 1 (row L1)
+  // a lone iceberg shown 1 (row L1)
 
   // A sell of 1,000,000 against a buy of 1,000,000 while instrument 1 takes `orders` orders back to back from its
   // own port, at W = 0. Returns the largest ack latency of instrument 1, from the last ingress beat to the first
@@ -369,15 +359,15 @@
     int taken;
     longint unsigned fill_end;
     int during;
-    ice_report_q fills;
+    iceberg_report_q fills;
     traffic_port = 2 % NG;
     worst = 0;
     send(0, iceberg(SIDE_SELL, maker(0), 0, 10, 1_000_000, display, 0, base));
     settle();
-    first = ice_ingress_end[traffic_port].size();
-    taken = ice_ingress_end[1 % NG].size();
+    first = iceberg_ingress_end[traffic_port].size();
+    taken = iceberg_ingress_end[1 % NG].size();
     send(1 % NG, buy_id(taker(0), 10, 1_000_000, base + 1));
-    while (ice_ingress_end[1 % NG].size() == taken) @(posedge clk);
+    while (iceberg_ingress_end[1 % NG].size() == taken) @(posedge clk);
     for (int k = 0; k < orders; k++)
       send(traffic_port, new_order(SIDE_BUY, traffic_port, 1, -10 - k, 1, TIF_DAY, 0, base + 16 + k));
     settle();
@@ -386,22 +376,22 @@
     else expect_fills({label, ", iceberg shown 1"}, base + 1, '{base, base}, '{1, 999_999});
     fills = reports_for(base, RPT_FILL);
     fill_end = fills.size() == 0 ? 0 : fills[$].last;
-    ice_check(fills.size() != 0 && fills[$].image.done, $sformatf("%s: the resting order did not end", label));
+    iceberg_check(fills.size() != 0 && fills[$].image.done, $sformatf("%s: the resting order did not end", label));
 
     // one instrument-1 order on its port at a time, so the k-th last beat is the k-th order's
     during = 0;
     for (int k = 0; k < orders; k++) begin
-      ice_report_q acks;
+      iceberg_report_q acks;
       longint unsigned latency;
       acks = reports_for(base + 16 + k, RPT_ACK);
-      if (acks.size() != 1 || first + k >= ice_ingress_end[traffic_port].size()) begin
-        ice_check(0, $sformatf("%s: order %0d of instrument 1 has %0d acks", label, k, acks.size()));
+      if (acks.size() != 1 || first + k >= iceberg_ingress_end[traffic_port].size()) begin
+        iceberg_check(0, $sformatf("%s: order %0d of instrument 1 has %0d acks", label, k, acks.size()));
         continue;
       end
-      latency = acks[0].first - ice_ingress_end[traffic_port][first+k];
+      latency = acks[0].first - iceberg_ingress_end[traffic_port][first+k];
       if (latency > worst) worst = latency;
-      if (ice_ingress_end[traffic_port][first+k] <= fill_end) during++;
-      ice_check(latency <= 64, $sformatf("%s: ack latency %0d cycles of instrument 1, above 64", label, latency));
+      if (iceberg_ingress_end[traffic_port][first+k] <= fill_end) during++;
+      iceberg_check(latency <= 64, $sformatf("%s: ack latency %0d cycles of instrument 1, above 64", label, latency));
     end
     $display("%s: instrument 1 ack latency at most %0d cycles over %0d orders, %0d of them entered before the last fill",
              label, worst, orders, during);
@@ -428,13 +418,13 @@
     if (orders > 0) begin
       $display("lone iceberg: instrument 1 ack latency at most %0d cycles beside the iceberg and %0d beside the plain sell",
                iceberg_worst, plain_worst);
-      ice_check(iceberg_worst <= plain_worst,
+      iceberg_check(iceberg_worst <= plain_worst,
                 $sformatf("lone iceberg: instrument 1 ack latency %0d cycles, %0d beside a plain sell", iceberg_worst,
                           plain_worst));
     end
   endtask
 
-  // ---------------------------------------------------------------- FOK on shown plus hidden, and row L2
+  // FOK on shown plus hidden, and row L2
 
   // 29 over three levels: A (10 shown 2) and P (3) at 20, B (7 shown 3) and C (5 shown 1) at 21, D (4) at 22
   task automatic fok_book(longint base);
@@ -457,7 +447,7 @@
     send(1 % NG, buy_id(taker(k), price, qty, clord, TIF_FOK, stp));
   endfunction
 
-  // row L2 under cancel newest (k = 0) or cancel both (k = 1): only A's shown quantity counts ahead of S
+  // row L2 under cancel newest (k = 0) or cancel both (k = 1), where only A's shown quantity counts ahead of S
   task automatic fok_group(string label, int k, longint base);
     int quantity[5] = '{6, 2, 1, 11, 10};
     group_book(base);
@@ -475,7 +465,7 @@
     expect_reject({label, ", 1 with S at the head"}, base + 18, RSN_FOK_UNFILLABLE);
     expect_reject({label, ", 11 over two levels"}, base + 19, RSN_FOK_UNFILLABLE);
     expect_fills({label, ", 10 over two levels"}, base + 20, '{base + 2, base + 2}, '{2, 8});
-    ice_check(reports_for(base + 1, RPT_FILL).size() == 0 && reports_for(base + 1, RPT_UNSOLICITED).size() == 0,
+    iceberg_check(reports_for(base + 1, RPT_FILL).size() == 0 && reports_for(base + 1, RPT_UNSOLICITED).size() == 0,
               {label, ": S of the aggressor's group was touched"});
     foreach (quantity[n]) expect_fok_whole(label, base + 16 + n, quantity[n]);
     clear_book(0);
@@ -521,7 +511,7 @@
     clear_book(0);
   endtask
 
-  // ---------------------------------------------------------------- pro-rata passes (row L3)
+  // pro-rata passes (row L3)
 
   // `count` sell icebergs of `total` shown `display` at `price`, behind a better guard order that is then
   // cancelled, so that the level has no top order
@@ -542,7 +532,7 @@
     longint clords[$];
     longint unsigned qtys[$];
     if (ALLOC_MODE != ALLOC_PRO_RATA) begin
-      ice_check(0, "the pro-rata iceberg case needs the pro-rata build");
+      iceberg_check(0, "the pro-rata iceberg case needs the pro-rata build");
       return;
     end
 
@@ -615,24 +605,24 @@
     fill_cost("pro-rata iceberg sweep", 'hE4F0, 1 % NG);
   endtask
 
-  // ---------------------------------------------------------------- opening uncross (row L4)
+  // opening uncross (row L4)
 
   // fills of one order at the uncross, in order
   function automatic void expect_uncross(string label, longint clord, longint unsigned qtys[$], longint unsigned leaves);
-    ice_report_q fills;
+    iceberg_report_q fills;
     string seen;
     fills = reports_for(clord, RPT_FILL);
     seen = "";
     foreach (fills[k]) seen = {seen, $sformatf(" %0d", fills[k].image.qty)};
-    ice_check(fills.size() == qtys.size(), $sformatf("%s: %0h has %0d fills (%s ), worked out %0d", label, clord,
+    iceberg_check(fills.size() == qtys.size(), $sformatf("%s: %0h has %0d fills (%s ), worked out %0d", label, clord,
                                                      fills.size(), seen, qtys.size()));
     foreach (fills[k])
       if (k < qtys.size())
-        ice_check(fills[k].image.qty == 32'(qtys[k]) && fills[k].image.price == 64'(model.uncrosses[$].price),
+        iceberg_check(fills[k].image.qty == 32'(qtys[k]) && fills[k].image.price == 64'(model.uncrosses[$].price),
                   $sformatf("%s: fill %0d of %0h is %0d at %0d, worked out %0d at the auction price", label, k, clord,
                             fills[k].image.qty, $signed(fills[k].image.price), qtys[k]));
     if (fills.size() > 0)
-      ice_check(fills[$].image.leaves == 32'(leaves),
+      iceberg_check(fills[$].image.leaves == 32'(leaves),
                 $sformatf("%s: %0h keeps %0d, worked out %0d", label, clord, fills[$].image.leaves, leaves));
   endfunction
 
@@ -655,7 +645,7 @@
     expect_uncross("uncross, hidden quantity sets the price", 'hF101, '{50, 5, 45}, 0);
     expect_uncross("uncross, hidden quantity sets the price", 'hF102, '{50}, 0);
     expect_uncross("uncross, hidden quantity sets the price", 'hF103, '{5, 45}, 50);
-    ice_check(reports_for('hF100, RPT_FILL).size() == 0, "uncross: the buy at 10 filled");
+    iceberg_check(reports_for('hF100, RPT_FILL).size() == 0, "uncross: the buy at 10 filled");
 
     // the cut iceberg keeps 50 shown 5, so a buy of 20 takes it in both passes
     send(1 % NG, buy_id(taker(0), 11, 20, 'hF110));
@@ -687,12 +677,12 @@
     clear_book(0);
   endtask
 
-  // ---------------------------------------------------------------- replace and the display checks
+  // replace and the display checks
 
   function automatic void expect_replaced(string label, longint clord, bit kept, longint unsigned leaves);
-    ice_report_q found;
+    iceberg_report_q found;
     found = reports_for(clord, RPT_REPLACED);
-    ice_check(found.size() == 1 && found[0].image.priority_kept == kept && found[0].image.leaves == 32'(leaves),
+    iceberg_check(found.size() == 1 && found[0].image.priority_kept == kept && found[0].image.leaves == 32'(leaves),
               $sformatf("%s: %0d replaced reports, priority kept %0d, leaves %0d, expected kept %0d, leaves %0d", label,
                         found.size(), found.size() == 0 ? 0 : found[0].image.priority_kept,
                         found.size() == 0 ? 0 : found[0].image.leaves, kept, leaves));
@@ -724,7 +714,7 @@
     bit divided;
     divided = ALLOC_MODE == ALLOC_PRO_RATA;
 
-    // kept: same price and display, lower total; then lower than the shown quantity
+    // kept at the same price and display with a lower total, then below the shown quantity
     replace_round("replace keeping priority", 'hE000, 50, 10, 30, 10, 1, '{2, 1}, '{10, 5});
     handle_by_clord('hE002, handle);
     send(0, replace_display(maker(0), 0, handle, 10, 14, 10, 'hE004));
@@ -734,7 +724,7 @@
     settle();
     expect_fills("replace below the shown quantity", 'hE005, '{'hE001, 'hE004}, '{5, 4});
 
-    // lost: a higher total, a lower total with a new display, display to 0 and from 0
+    // lost on a higher total, a new display, a display of 0 and a display from 0
     replace_round("replace raising the total", 'hE010, 50, 10, 60, 10, 0, '{1, 2}, divided ? '{8, 7} : '{10, 5});
     clear_book(0);
     replace_round("replace changing the display", 'hE020, 50, 10, 40, 5, 0, '{1, 2}, '{10, 5});
@@ -775,7 +765,7 @@
     expect_reject("replace with display equal to qty", 'hE106, RSN_FIELD);
     expect_reject("display on a cancel", 'hE107, RSN_FIELD);
     expect_reject("display on a mass cancel", 'hE108, RSN_FIELD);
-    ice_check(reports_for('hE105, RPT_ACK).size() == 1 && reports_for('hE105, RPT_CANCELED).size() == 0,
+    iceberg_check(reports_for('hE105, RPT_ACK).size() == 1 && reports_for('hE105, RPT_CANCELED).size() == 0,
               "the iceberg named by the rejected replace and cancel changed");
     clear_book(0);
 
@@ -804,7 +794,7 @@
     drain(100);
   endtask
 
-  // ---------------------------------------------------------------- cancels of every kind
+  // cancels of every kind
 
   // A (20 shown 5) of no group ahead of S (30 shown 5) of group 7, and a buy of 12 of group 7
   task automatic self_trade_round(string label, int k, longint base);
@@ -817,7 +807,7 @@
       0: begin
         expect_fills(label, base + 2, '{base}, '{5});
         expect_cancel(label, base + 2, RSN_SELF_TRADE, 7);
-        ice_check(reports_for(base + 1, RPT_UNSOLICITED).size() == 0, {label, ": S was cancelled"});
+        iceberg_check(reports_for(base + 1, RPT_UNSOLICITED).size() == 0, {label, ": S was cancelled"});
       end
       1: begin
         expect_fills(label, base + 2, '{base}, '{5});
@@ -848,9 +838,9 @@
     send(0, cancel_order(maker(0), 0, handle));
     settle();
     begin
-      ice_report_q found;
+      iceberg_report_q found;
       found = reports_for('hA000, RPT_CANCELED);
-      ice_check(found.size() == 1 && found[0].image.qty == 35,
+      iceberg_check(found.size() == 1 && found[0].image.qty == 35,
                 $sformatf("cancel message: %0d cancelled reports, qty %0d, expected one of 35", found.size(),
                           found.size() == 0 ? 0 : found[0].image.qty));
     end
@@ -916,16 +906,16 @@
     send(0, new_order(SIDE_SELL, maker(0), 0, -32, 5, TIF_IOC, 0, 'hA510));
     settle();
     expect_cancel("after the disconnect", 'hA510, RSN_IOC_REMAINDER, 5);
-    ice_check(reports_for('hA510, RPT_FILL).size() == 0, "after the disconnect: a disconnected iceberg filled");
+    iceberg_check(reports_for('hA510, RPT_FILL).size() == 0, "after the disconnect: a disconnected iceberg filled");
   endtask
 
-  // ---------------------------------------------------------------- random traffic and replay with icebergs
+  // random traffic and replay with icebergs
 
   // the random test with the model's iceberg option, which must put display quantities on the ports
   task automatic iceberg_random();
     test_random();
     $display("note: %0d messages with a display quantity sent", display_sent);
-    ice_check(display_sent != 0, "random traffic with icebergs sent no display quantity");
+    iceberg_check(display_sent != 0, "random traffic with icebergs sent no display quantity");
   endtask
 
   // A live run of random traffic with icebergs in rounds, the last instrument with a lot of 2 so that some
@@ -981,7 +971,7 @@
     admin(ADMIN_INSTR_LIMITS, 0, 0, 0, 0, 0);
     replay_drain();
     $display("note: %0d messages with a display quantity sent in the live run", display_sent);
-    ice_check(display_sent != 0, "the live run sent no display quantity");
+    iceberg_check(display_sent != 0, "the live run sent no display quantity");
     replay_live_end();
 
     replay_begin(25, 2);
@@ -993,7 +983,7 @@
     replay_finish();
   endtask
 
-  // ---------------------------------------------------------------- cases
+  // cases
 
   task automatic test_iceberg();
     string name;
@@ -1008,7 +998,7 @@
     end
     setup(NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS, 4);
     set_hold_w(200);
-    ice_watch_start();
+    iceberg_watch_start();
     case (name)
       "sweep": begin
         if (ALLOC_MODE == ALLOC_PRICE_TIME) iceberg_refresh_order();
@@ -1022,7 +1012,7 @@
       "cancels": iceberg_cancels();
       default: fail($sformatf("unknown iceberg case %s", name));
     endcase
-    ice_watch_stop();
+    iceberg_watch_stop();
   endtask
 
   // The throughput runs keep the requirements' mix, so none of their messages may carry a display quantity.
@@ -1038,7 +1028,7 @@
           if (display_beat[p] == DISPLAY_BYTE / 8 && gw_vif[p].rx_data[8*(DISPLAY_BYTE%8)+:32] != 0) begin
             display_sent++;
             if (test_name inside {"throughput", "mass_rate", "mass_walk", "mass_instr"})
-              ice_check(0, $sformatf("%s: port %0d sent a display quantity in the throughput mix", test_name, p));
+              iceberg_check(0, $sformatf("%s: port %0d sent a display quantity in the throughput mix", test_name, p));
           end
           display_beat[p] = gw_vif[p].rx_last ? 0 : display_beat[p] + 1;
         end
