@@ -1052,8 +1052,8 @@ lone       row L1: a sell iceberg of 1,000,000 shown 1 against a buy of
            same with a plain sell one fill. Beside each, 40 orders of
            instrument 1 are sent back to back at W = 0 once the buy is in.
            Every ack must come within 64 cycles of its last ingress beat, and
-           the slowest beside the iceberg no later than the slowest beside the
-           plain sell
+           the slowest beside the iceberg at most 2 cycles after the slowest
+           beside the plain sell, the cost of the iceberg's one more fill
 fok        a FOK of 29 against 29 of shown and hidden quantity over three
            levels, filled in eight fills in the order of both passes, one of 30
            refused and one of 28 filled one short at the last level. Row L2
@@ -1281,8 +1281,9 @@ the same, pro-rata, shown pass taken  top_iceberg_prorata_futures,      ``make t
 whole, then the hidden pass           and its largest twin                             RTL
 ack within 64 cycles on another       top_iceberg_lone and its twins    ``make test``  not measured on a tree with the iceberg   not run
 instrument beside a lone iceberg                                                       RTL
-shown 1 (row L1), and no later than
-beside a plain order
+shown 1 (row L1), and at most 2
+cycles later than beside a plain
+order
 ====================================  ================================  =============  ========================================  =======
 
 The uncross is timed from the take of the INSTR_PHASE command to the first

@@ -401,6 +401,8 @@
     end
   endtask
 
+  // The iceberg makes one fill more than the plain sell, which may hold an ack of instrument 1 for one step of
+  // the core and its two reports, so its slowest ack may come up to 2 cycles after the plain sell's.
   task automatic iceberg_lone();
     int orders;
     longint unsigned plain_worst;
@@ -418,9 +420,9 @@
     if (orders > 0) begin
       $display("lone iceberg: instrument 1 ack latency at most %0d cycles beside the iceberg and %0d beside the plain sell",
                iceberg_worst, plain_worst);
-      iceberg_check(iceberg_worst <= plain_worst,
-                $sformatf("lone iceberg: instrument 1 ack latency %0d cycles, %0d beside a plain sell", iceberg_worst,
-                          plain_worst));
+      iceberg_check(iceberg_worst <= plain_worst + 2,
+                    $sformatf("lone iceberg: instrument 1 ack latency %0d cycles, %0d beside a plain sell",
+                              iceberg_worst, plain_worst));
     end
   endtask
 
