@@ -310,12 +310,17 @@ worked out by hand from the interface specification:
   order of the FOK's group) under cancel newest, cancel both and cancel
   oldest, with an IOC that meets the group's order after the refresh;
 * in the pro-rata build, a shown pass taken whole with three refreshes and the
-  hidden pass, then a divided pass that gives the old top order no top, and a
+  hidden pass, then a divided pass that gives the old top order no top, a
   divided pass that empties an iceberg's shown quantity and moves it behind a
-  plain order;
+  plain order, and under cancel oldest a divided pass that fills the other
+  orders whole around the group's cancel and is followed by the hidden pass;
 * an opening uncross whose price is 10 on totals and 12 on shown quantities,
   the buys full and the sells cut at 10 with two refreshes and a hidden fill,
   and a snapshot of the shown aggregate after it;
+* an opening uncross of icebergs of equal D on both sides of one price, both
+  sides full, in one fill and no refresh, and a closing uncross that
+  refreshes a lone iceberg at the cut level before its expiry cancels the
+  whole rest;
 * replaces that keep the place (without and with a level record), that change
   D, raise the total or clear D, a replace with D at its quantity, each D
   reject of a new order and a cancel, and D on and off a lot of 2;
@@ -325,6 +330,21 @@ worked out by hand from the interface specification:
 
 Planted in a copy of the model, a FOK count of totals at the group's level
 fails 5 of these checks and a walk with no hidden pass fails 11.
+
+``model_random`` and ``model_random_futures`` run the model alone on 20,000
+messages of the random traffic with 30% icebergs (``+iceberg_pct``), 3% bad
+messages and 1% participant mass cancels, over four instruments (the last in
+lots of 2) and sixteen participants in all three self-trade modes, with a
+call phase and an opening uncross on one instrument every 2,500 messages
+(``+phases``). The testbench plays the engine's part, and the model's own
+reports go through the invariant replay. The run fails on any model error or
+invariant violation, or when nothing refreshes. It checks the model against
+the invariants, which are written apart from it, and against its own level
+checks, and it needs no design. The refreshes that the replay finds must
+equal the model's own, and in every seed run so far they have. Planted in a
+copy of the model, a refresh that does not move the order to the tail and a
+hidden pass that takes shown quantity first are each flagged by the replay
+in the first 5,000 messages. Both run in the simulator and in Verilator.
 
 Comparison
 ==========
