@@ -1058,10 +1058,11 @@ case       stimulus and checks
 =========  ======================================================================
 sweep      500 sell orders over two prices, every fifth plain and the rest
            icebergs of 50 shown 5, rotated over the ports other than the
-           aggressor's, and a buy of all but 20 of them. Each level must give
-           its shown pass in time order and then its hidden pass of 45 to each
-           iceberg, the last iceberg must keep 20 with a trade record of 5 in
-           one order, and the fill cost at the resting orders' egress must be
+           aggressor's, and a buy of all but 20 of them. Their time order is
+           the sequence order of their acks, which the merge of the ports
+           decides. Each level must give its shown pass in time order and then
+           its hidden pass of 45 to each iceberg, the last iceberg must keep
+           20 with a trade record of 5 in one order, and the fill cost at the resting orders' egress must be
            at most two cycles a fill beyond the first. The price-time build
            first takes six icebergs of 20 shown 4 with a buy of 10, which
            stops in the shown pass after two refreshes, and then with a buy

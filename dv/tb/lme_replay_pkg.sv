@@ -119,7 +119,10 @@ package lme_replay_pkg;
     bit keep;
     RECORD_T records[$];
     int lengths[$];
+    // the beat after MAX_BEATS of each record, zero when it has none (a journal record's display beat)
+    logic [WIDTH-1:0] extra[$];
     RECORD_T bits;
+    logic [WIDTH-1:0] extra_beat;
     int beat;
     bit idle_expected;
     longint unsigned beats_while_idle;
@@ -135,6 +138,7 @@ package lme_replay_pkg;
     function void clear();
       records.delete();
       lengths.delete();
+      extra.delete();
       beat = 0;
       beats_while_idle = 0;
     endfunction
@@ -148,13 +152,18 @@ package lme_replay_pkg;
         end
         if (idle_expected && vif.valid) beats_while_idle++;
         if (vif.valid && vif.ready) begin
-          if (beat == 0) bits = '0;
+          if (beat == 0) begin
+            bits = '0;
+            extra_beat = '0;
+          end
           if (beat < MAX_BEATS) bits[WIDTH*beat+:WIDTH] = vif.data;
+          else if (beat == MAX_BEATS) extra_beat = vif.data;
           beat++;
           if (vif.last) begin
             if (keep) begin
               records.push_back(bits);
               lengths.push_back(beat);
+              extra.push_back(extra_beat);
             end
             beat = 0;
           end
@@ -171,6 +180,8 @@ package lme_replay_pkg;
     virtual lme_stream_if #(JNL_DATA_W) vif;
     virtual lme_sys_if sys;
     jnl_bits_t records[$];
+    // the display beat of each record, sent as a third beat when the record's display bit is set
+    jnl_beat_t display_beats[$];
     int next;
     bit active;
     int gap_percent;
@@ -322,7 +333,11 @@ package lme_replay_pkg;
         offer(bits[JNL_DATA_W-1:0], first_last, limit, taken);
         if (taken && fault_sent) accepted_after_fault++;
         if (taken && !first_last) begin
-          offer(bits[JNL_BITS-1:JNL_DATA_W], second_last, limit, taken);
+          offer(bits[JNL_BITS-1:JNL_DATA_W], second_last && !bits[JNL_DISPLAY_BIT], limit, taken);
+          if (taken && fault_sent) accepted_after_fault++;
+        end
+        if (taken && !first_last && bits[JNL_DISPLAY_BIT]) begin
+          offer(next < display_beats.size() ? display_beats[next] : '0, second_last, limit, taken);
           if (taken && fault_sent) accepted_after_fault++;
         end
         idle_pins();

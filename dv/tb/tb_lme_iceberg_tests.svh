@@ -179,6 +179,17 @@
                         found.size() == 0 ? 0 : found[0].image.qty, reason, qty));
   endfunction
 
+  // the orders given by client ID in time priority, the sequence order of their acks, which the merge of the
+  // ports decides
+  function automatic void by_sequence(ref longint clords[$]);
+    longint unsigned seq_of[longint];
+    foreach (clords[k]) begin
+      seq_of[clords[k]] = cause_of(clords[k]);
+      iceberg_check(seq_of[clords[k]] != 0, $sformatf("no ack of %0h", clords[k]));
+    end
+    clords.sort(x) with (seq_of[x]);
+  endfunction
+
   // spacing of an aggressor's resting fill reports at the ports other than its own, as the sweeps measure it
   function automatic void fill_cost(string label, longint aggressor, int aggressor_port);
     iceberg_report_q fills;
@@ -316,7 +327,6 @@
       end else begin
         send(port, iceberg(SIDE_SELL, port, 0, 20 + k * levels / count, 50, 5, 0, 'hB0000 + k));
         total += 50;
-        last_iceberg = k;
       end
       port = (port + 1) % NG;
     end
@@ -324,17 +334,22 @@
 
     // shown pass of each level in time order, then its hidden pass
     for (int level = 0; level < levels; level++) begin
+      longint members[$];
       for (int k = 0; k < count; k++)
-        if (k * levels / count == level) begin
-          clords.push_back('hB0000 + k);
-          qtys.push_back(5);
-        end
-      for (int k = 0; k < count; k++)
-        if (k * levels / count == level && k % 5 != 4) begin
-          clords.push_back('hB0000 + k);
-          qtys.push_back(k == last_iceberg ? 25 : 45);
+        if (k * levels / count == level) members.push_back('hB0000 + k);
+      by_sequence(members);
+      foreach (members[n]) begin
+        clords.push_back(members[n]);
+        qtys.push_back(5);
+      end
+      foreach (members[n])
+        if ((members[n] - 'hB0000) % 5 != 4) begin
+          clords.push_back(members[n]);
+          qtys.push_back(45);
+          last_iceberg = int'(members[n] - 'hB0000);
         end
     end
+    qtys[$] = 25;
 
     send(aggressor_port, buy_id(aggressor_port, 20 + levels - 1, int'(total - 20), 'hB1000));
     settle();
@@ -596,11 +611,16 @@
       send(0, cancel_order(maker(0), 0, guard));
       settle();
     end
-    for (int pass = 0; pass < 2; pass++)
-      for (int k = 0; k < count; k++) begin
-        clords.push_back('hE5000 + k);
-        qtys.push_back(pass == 0 ? 5 : 45);
-      end
+    begin
+      longint members[$];
+      for (int k = 0; k < count; k++) members.push_back('hE5000 + k);
+      by_sequence(members);
+      for (int pass = 0; pass < 2; pass++)
+        foreach (members[n]) begin
+          clords.push_back(members[n]);
+          qtys.push_back(pass == 0 ? 5 : 45);
+        end
+    end
     send(1 % NG, buy_id(1 % NG, 70, 50 * count, 'hE4F0));
     settle();
     expect_fills("pro-rata iceberg sweep", 'hE4F0, clords, qtys);
@@ -975,6 +995,7 @@
     $display("note: %0d messages with a display quantity sent in the live run", display_sent);
     iceberg_check(display_sent != 0, "the live run sent no display quantity");
     replay_live_end();
+    replayer.display_beats = journal_tap_out.extra;
 
     replay_begin(25, 2);
     replay_feed();
