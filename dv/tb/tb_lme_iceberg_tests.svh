@@ -387,8 +387,8 @@
       send(traffic_port, new_order(SIDE_BUY, traffic_port, 1, -10 - k, 1, TIF_DAY, 0, base + 16 + k));
     settle();
 
-    if (display == 0) expect_fills({label, ", plain sell"}, base + 1, '{base}, '{1_000_000});
-    else expect_fills({label, ", iceberg shown 1"}, base + 1, '{base, base}, '{1, 999_999});
+    if (display == 0) expect_fills(label, base + 1, '{base}, '{1_000_000});
+    else expect_fills(label, base + 1, '{base, base}, '{1, 999_999});
     fills = reports_for(base, RPT_FILL);
     fill_end = fills.size() == 0 ? 0 : fills[$].last;
     iceberg_check(fills.size() != 0 && fills[$].image.done, $sformatf("%s: the resting order did not end", label));
@@ -430,8 +430,8 @@
     end
     set_hold_w(0);
     foreach (reports[p]) reports[p].ready_percent = 100;
-    lone_round("lone sell", 0, 'hC000, orders, plain_worst);
-    lone_round("lone iceberg", 1, 'hC100, orders, iceberg_worst);
+    lone_round("lone plain sell", 0, 'hC000, orders, plain_worst);
+    lone_round("lone iceberg shown 1", 1, 'hC100, orders, iceberg_worst);
     if (orders > 0) begin
       $display("lone iceberg: instrument 1 ack latency at most %0d cycles beside the iceberg and %0d beside the plain sell",
                iceberg_worst, plain_worst);
@@ -553,6 +553,40 @@
       return;
     end
 
+    // fill cost of a sweep through both passes, icebergs rotated over the ports other than the aggressor's
+    count = 500;
+    void'($value$plusargs("orders=%d", count));
+    send(0, new_order(SIDE_SELL, maker(0), 0, 69, 1, TIF_DAY, 0, 'hE4FF));
+    settle();
+    port = 0;
+    for (int k = 0; k < count; k++) begin
+      if (port == 1 % NG) port = (port + 1) % NG;
+      send(port, iceberg(SIDE_SELL, port, 0, 70, 50, 5, 0, 'hE5000 + k));
+      port = (port + 1) % NG;
+    end
+    settle();
+    begin
+      logic [31:0] guard;
+      handle_by_clord('hE4FF, guard);
+      send(0, cancel_order(maker(0), 0, guard));
+      settle();
+    end
+    begin
+      longint members[$];
+      for (int k = 0; k < count; k++) members.push_back('hE5000 + k);
+      by_sequence(members);
+      for (int pass = 0; pass < 2; pass++)
+        foreach (members[n]) begin
+          clords.push_back(members[n]);
+          qtys.push_back(pass == 0 ? 5 : 45);
+        end
+    end
+    send(1 % NG, buy_id(1 % NG, 70, 50 * count, 'hE4F0));
+    settle();
+    expect_fills("pro-rata iceberg sweep", 'hE4F0, clords, qtys);
+    fill_cost("pro-rata iceberg sweep", 'hE4F0, 1 % NG);
+    clear_book(0);
+
     // divided: 20 against a shown aggregate of 40 gives shares of 2 and a rest of 4 in time order, which fills
     // the first order's shown 5, so that it refreshes
     icebergs_without_top(50, 8, 50, 5, 'hE100);
@@ -593,38 +627,6 @@
     expect_fills("pro-rata, after the top order's refresh", 'hE3F1, '{'hE301, 'hE302, 'hE300}, '{3, 3, 2});
     clear_book(0);
 
-    // fill cost of a sweep through both passes, icebergs rotated over the ports other than the aggressor's
-    count = 500;
-    void'($value$plusargs("orders=%d", count));
-    send(0, new_order(SIDE_SELL, maker(0), 0, 69, 1, TIF_DAY, 0, 'hE4FF));
-    settle();
-    port = 0;
-    for (int k = 0; k < count; k++) begin
-      if (port == 1 % NG) port = (port + 1) % NG;
-      send(port, iceberg(SIDE_SELL, port, 0, 70, 50, 5, 0, 'hE5000 + k));
-      port = (port + 1) % NG;
-    end
-    settle();
-    begin
-      logic [31:0] guard;
-      handle_by_clord('hE4FF, guard);
-      send(0, cancel_order(maker(0), 0, guard));
-      settle();
-    end
-    begin
-      longint members[$];
-      for (int k = 0; k < count; k++) members.push_back('hE5000 + k);
-      by_sequence(members);
-      for (int pass = 0; pass < 2; pass++)
-        foreach (members[n]) begin
-          clords.push_back(members[n]);
-          qtys.push_back(pass == 0 ? 5 : 45);
-        end
-    end
-    send(1 % NG, buy_id(1 % NG, 70, 50 * count, 'hE4F0));
-    settle();
-    expect_fills("pro-rata iceberg sweep", 'hE4F0, clords, qtys);
-    fill_cost("pro-rata iceberg sweep", 'hE4F0, 1 % NG);
   endtask
 
   // opening uncross (row L4)
