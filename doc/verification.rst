@@ -1239,7 +1239,9 @@ Measured targets
 Every target below is the requirements' figure, and each test fails above it
 unless the row says that it only prints its figure. Every figure was measured
 on the final design: those of ``make test`` in its last ``.ci/run``, and those
-of ``make perf`` by runs of the same design.
+of ``make perf`` by runs of the same design. The rows marked trial were
+measured by ``make test`` on a trial merge of the iceberg branches before
+their integration, and not on the final design.
 
 ====================================  ================================  =============  ========================================  =======
 target                                test                              make target    measured                                  tree
@@ -1295,14 +1297,16 @@ the same, counted inside the engine   top_mass_rate                     ``make p
 INSTR_CANCEL of 5,000 orders beside   top_mass_instr                    ``make test``  3.27 cycles an order, other messages      present
 the mix on other instruments, the                                                      5.08 cycles a message, met
 same limits
-each fill beyond the first at most    top_iceberg_sweep,                ``make test``  not measured on a tree with the iceberg   not run
-two cycles, levels of icebergs        top_iceberg_sweep_16gw,                          RTL
-through both passes                   top_iceberg_sweep_futures
-the same, pro-rata, shown pass taken  top_iceberg_prorata_futures,      ``make test``  not measured on a tree with the iceberg   not run
-whole, then the hidden pass           and its largest twin                             RTL
-ack within 64 cycles on another       top_iceberg_lone and its twins    ``make test``  not measured on a tree with the iceberg   not run
-instrument beside a lone iceberg                                                       RTL
-shown 1 (row L1), and at most 2
+each fill beyond the first at most    top_iceberg_sweep,                ``make test``  2.00 cycles a fill (1,798 cycles over     trial
+two cycles, levels of icebergs        top_iceberg_sweep_16gw,                          900 fills) at the equities, sixteen,
+through both passes                   top_iceberg_sweep_futures and                    futures and largest futures points, met
+                                      its largest twin
+the same, pro-rata, shown pass taken  top_iceberg_prorata_futures       ``make test``  2.00 (1,998 cycles over 1,000 fills),     trial
+whole, then the hidden pass                                                            met; the case itself fails on its
+                                                                                       divided passes
+ack within 64 cycles on another       top_iceberg_lone and its twins    ``make test``  41 cycles beside the iceberg and beside   trial
+instrument beside a lone iceberg                                                       the plain sell at the equities, sixteen,
+shown 1 (row L1), and at most 2                                                        futures and largest futures points, met
 cycles later than beside a plain
 order
 ====================================  ================================  =============  ========================================  =======
