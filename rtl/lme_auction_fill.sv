@@ -63,7 +63,9 @@ module lme_auction_fill
     word_t  as_read;
   } side_scan_t;
 
-  // level and order under a fill cursor
+  // level and order under a fill cursor. A level whose total is above the volume still to
+  // trade is taken in two passes: shown quantities up to its tail at arrival, then hidden ones.
+  // chunk is what the order gives in the current pass.
   typedef struct packed {
     logic level_valid;
     logic level_changed;
@@ -71,18 +73,24 @@ module lme_auction_fill
     lidx_t level_index;
     lvl_rec_t level;
     rel_t pos;
+    logic passes;
+    logic hidden_pass;
+    oidx_t arrival_tail;
     logic order_valid;
     logic order_changed;
     oidx_t order_index;
     ord_rec_t order;
     oidx_t order_next;
+    qty_t chunk;
+    logic refreshes;
+    qty_t refresh_shown;
     logic found_valid;
     lidx_t found_index;
   } cursor_t;
 
   read_e read_r;
   logic lookup_side_r;
-  logic both_ended_r;
+  logic both_left_r;
 
   // index 0 the buy side from the best bid down, 1 the sell side from the best ask up
   side_scan_t [1:0] fill_scan_r;
@@ -90,13 +98,18 @@ module lme_auction_fill
   vol_t left_r;
 
   read_e read_nxt;
-  logic both_ended_nxt;
+  logic both_left_nxt;
+  logic [1:0] refresh;
   side_scan_t [1:0] fill_scan_nxt;
   cursor_t [1:0] cursor_nxt;
   vol_t left_nxt;
   logic lookup_side_nxt;
   logic [1:0][WORDS-1:0] start_relative;
   logic [1:0][WORDS-1:0] relative;
+
+  // an order read for a cursor: its pass and what a refresh would show
+  logic take_shown_pass;
+  qty_t hidden_left;
 
   // next relative word in the walk direction with its summary bit set
   function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
@@ -141,6 +154,9 @@ module lme_auction_fill
     assign relative[s] = WORDS'(relative_summary(i_hdr.summary[s], i_hdr.base_index, WORD_W));
   end
 
+  assign take_shown_pass = cursor_r[lookup_side_r].passes && !cursor_r[lookup_side_r].hidden_pass;
+  assign hidden_left = i_ord_data.leaves - i_ord_data.shown;
+
   // words of the best bid and ask at the start
   always_comb begin
     o_best_valid[SIDE_BUY] =
@@ -159,6 +175,10 @@ module lme_auction_fill
     word_t bits;
     qty_t quantity;
     logic [1:0] ends;
+    logic [1:0] chunk_end;
+    logic [1:0] leave;
+    logic shown_pass;
+    qty_t shown_kept;
     side_e side;
     cursor_t cur;
     logic delete_level;
@@ -175,7 +195,7 @@ module lme_auction_fill
     cursor_nxt = cursor_r;
     left_nxt = left_r;
     lookup_side_nxt = lookup_side_r;
-    both_ended_nxt = both_ended_r;
+    both_left_nxt = both_left_r;
     word = '0;
     circular = '0;
     found = 1'b0;
@@ -184,6 +204,11 @@ module lme_auction_fill
     bits = '0;
     quantity = '0;
     ends = '0;
+    chunk_end = '0;
+    leave = '0;
+    refresh = '0;
+    shown_pass = 1'b0;
+    shown_kept = '0;
     side = SIDE_BUY;
     cur = '0;
     delete_level = 1'b0;
@@ -196,15 +221,15 @@ module lme_auction_fill
 
     // one fill of the two cursors, or the reads and writes around it
     if (i_fill) begin
-      if (both_ended_r) begin
-        // both orders ended in the last fill: the sell order's record is written here, and
-        // its unlink goes with the write so that its handle cannot come back before it
+      if (both_left_r) begin
+        // both orders left the cursors in the last fill: the sell order's record is written
+        // here, and an unlink goes with the write so that its handle cannot come back before it
         o_step.writes.ord_wr = 1'b1;
         o_step.writes.ord_addr = cursor_r[SIDE_SELL].order_index;
         o_step.writes.ord_data = cursor_r[SIDE_SELL].order;
-        o_step.unlink_valid[SIDE_SELL] = 1'b1;
+        o_step.unlink_valid[SIDE_SELL] = !cursor_r[SIDE_SELL].order.live;
         o_step.unlink_index[SIDE_SELL] = cursor_r[SIDE_SELL].order_index;
-        both_ended_nxt = 1'b0;
+        both_left_nxt = 1'b0;
         o_request = 1'b1;
       end else if (left_r == '0) begin
         o_stop = 1'b1;
@@ -212,17 +237,43 @@ module lme_auction_fill
         delete_level = 1'b1;
         side = side_e'(!cursor_r[SIDE_BUY].level_delete);
       end else if (cursor_r[SIDE_BUY].order_valid && cursor_r[SIDE_SELL].order_valid) begin
-        // the fill at the auction price, the buy order's report first
-        quantity = (cursor_r[SIDE_BUY].order.leaves < cursor_r[SIDE_SELL].order.leaves)
-            ? cursor_r[SIDE_BUY].order.leaves : cursor_r[SIDE_SELL].order.leaves;
+        // the fill at the auction price, the buy order's report first. The smaller chunk is
+        // the fill, and each difference is formed beside the compare rather than after it.
+        chunk_end[SIDE_BUY] = !(cursor_r[SIDE_SELL].chunk < cursor_r[SIDE_BUY].chunk);
+        chunk_end[SIDE_SELL] = !(cursor_r[SIDE_BUY].chunk < cursor_r[SIDE_SELL].chunk);
+        quantity = chunk_end[SIDE_BUY] ? cursor_r[SIDE_BUY].chunk : cursor_r[SIDE_SELL].chunk;
+        left_nxt = chunk_end[SIDE_BUY] ? left_r - vol_t'(cursor_r[SIDE_BUY].chunk)
+            : left_r - vol_t'(cursor_r[SIDE_SELL].chunk);
         o_step.fill = 1'b1;
-        left_nxt = left_r - vol_t'(quantity);
         for (int s = 0; s < 2; s++) begin
           cur = cursor_r[s];
-          cur.order.leaves = cursor_r[s].order.leaves - quantity;
+          shown_pass = cursor_r[s].passes && !cursor_r[s].hidden_pass;
+          ends[s] = chunk_end[s] && !cursor_r[s].refreshes;
+          refresh[s] = chunk_end[s] && cursor_r[s].refreshes;
+          leave[s] = chunk_end[s];
+          if (chunk_end[s]) begin
+            cur.chunk = '0;
+            cur.order.leaves = cursor_r[s].order.leaves - cursor_r[s].chunk;
+            cur.level.qty = cursor_r[s].level.qty - cursor_r[s].chunk;
+          end else begin
+            cur.chunk = cursor_r[s].chunk - cursor_r[1-s].chunk;
+            cur.order.leaves = cursor_r[s].order.leaves - cursor_r[1-s].chunk;
+            cur.level.qty = cursor_r[s].level.qty - cursor_r[1-s].chunk;
+          end
           cur.order_changed = 1'b1;
-          cur.level.qty = cursor_r[s].level.qty - quantity;
           cur.level_changed = 1'b1;
+
+          // the shown sum: a shown pass fills shown quantity and adds a refresh's, a whole or
+          // hidden fill takes an order's shown quantity only when the order ends
+          if (shown_pass) begin
+            cur.order.shown = cur.chunk;
+            cur.level.shown = chunk_end[s]
+                ? cursor_r[s].level.shown - cursor_r[s].chunk + cursor_r[s].refresh_shown
+                : cursor_r[s].level.shown - cursor_r[1-s].chunk;
+          end else if (ends[s]) begin
+            cur.level.shown = cursor_r[s].level.shown - cursor_r[s].order.shown;
+          end
+
           o_step.rpt_valid[s] = 1'b1;
           o_step.rpt[s] = rest_report(
             cursor_r[s].order,
@@ -230,14 +281,14 @@ module lme_auction_fill
             RPT_FILL,
             RSN_NONE,
             1'b0,
-            cur.order.leaves == '0,
+            ends[s],
             i_price,
             quantity,
             cur.order.leaves
           );
-          if (cur.order.leaves == '0) begin
-            ends[s] = 1'b1;
+          if (ends[s]) begin
             cur.order.live = 1'b0;
+            cur.order.shown = '0;
             cur.order_valid = 1'b0;
             cur.level.count = cursor_r[s].level.count - 1;
             cur.level.head = cursor_r[s].order_next;
@@ -246,15 +297,39 @@ module lme_auction_fill
             o_step.unlink_valid[s] = 1'b1;
             o_step.unlink_index[s] = cursor_r[s].order_index;
           end
+
+          // refresh: new shown quantity, and the order moves behind the tail unless it is alone
+          if (refresh[s]) begin
+            cur.order.shown = cursor_r[s].refresh_shown;
+            cur.order_valid = 1'b0;
+            cur.level.top   = 1'b0;
+            if (cursor_r[s].level.count != qty_t'(1)) begin
+              cur.level.head = cursor_r[s].order_next;
+              cur.level.tail = cursor_r[s].order_index;
+              o_step.writes.next_wr = 1'b1;
+              o_step.writes.next_addr = cursor_r[s].level.tail;
+              o_step.writes.next_data = cursor_r[s].order_index;
+              o_step.writes.prev_wr = 1'b1;
+              o_step.writes.prev_addr = cursor_r[s].order_index;
+              o_step.writes.prev_data = cursor_r[s].level.tail;
+            end
+          end
+
+          // the shown pass ends with the tail the level had when the cursor reached it
+          if (shown_pass && chunk_end[s]
+              && cursor_r[s].order_index == cursor_r[s].arrival_tail) begin
+            cur.hidden_pass = 1'b1;
+          end
           cursor_nxt[s] = cur;
         end
+
         // one order record a step, the buy order's first
-        side = ends[SIDE_BUY] ? SIDE_BUY : SIDE_SELL;
-        o_step.writes.ord_wr = |ends;
+        side = leave[SIDE_BUY] ? SIDE_BUY : SIDE_SELL;
+        o_step.writes.ord_wr = |leave;
         o_step.writes.ord_addr = cursor_r[side].order_index;
         o_step.writes.ord_data = cursor_nxt[side].order;
-        both_ended_nxt = &ends;
-        o_step.unlink_valid[SIDE_SELL] = ends[SIDE_SELL] && !ends[SIDE_BUY];
+        both_left_nxt = &leave;
+        o_step.unlink_valid[SIDE_SELL] = ends[SIDE_SELL] && !leave[SIDE_BUY];
         o_request = 1'b1;
       end else begin
         // a cursor without an order reads the next one, from its level or a new level
@@ -317,8 +392,12 @@ module lme_auction_fill
       end else if (cur.level_delete) begin
         delete_level = 1'b1;
       end else begin
+        // a hidden fill can leave an order with less than its shown quantity
         if (cur.order_valid && cur.order_changed) begin
-          o_step.writes.ord_wr   = 1'b1;
+          shown_kept = (cur.order.leaves < cur.order.shown) ? cur.order.leaves : cur.order.shown;
+          cur.level.shown = cur.level.shown - cur.order.shown + shown_kept;
+          cur.order.shown = shown_kept;
+          o_step.writes.ord_wr = 1'b1;
           o_step.writes.ord_addr = cur.order_index;
           o_step.writes.ord_data = cur.order;
         end
@@ -326,7 +405,7 @@ module lme_auction_fill
         o_step.writes.lvl_addr = cur.level_index;
         o_step.writes.lvl_data = cur.level;
         o_step.md_valid = 1'b1;
-        o_step.md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.qty,
+        o_step.md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.shown,
                             cur.level.count, '0, '0);
         cursor_nxt[side].level_changed = 1'b0;
         o_request = 1'b1;
@@ -368,13 +447,13 @@ module lme_auction_fill
     if (!i_rst_n) begin
       read_r <= READ_NONE;
       lookup_side_r <= 1'b0;
-      both_ended_r <= '0;
+      both_left_r <= '0;
       fill_scan_r <= '0;
       cursor_r <= '0;
       left_r <= '0;
     end else if (i_en) begin
       if (i_start) begin
-        both_ended_r <= 1'b0;
+        both_left_r <= 1'b0;
         fill_scan_r <= '0;
         cursor_r <= '0;
       end
@@ -385,7 +464,7 @@ module lme_auction_fill
         cursor_r <= cursor_nxt;
         left_r <= left_nxt;
         lookup_side_r <= lookup_side_nxt;
-        both_ended_r <= both_ended_nxt;
+        both_left_r <= both_left_nxt;
       end
 
       // the data of the executed step is taken in
@@ -405,12 +484,20 @@ module lme_auction_fill
             cursor_r[lookup_side_r].level_valid <= 1'b1;
             cursor_r[lookup_side_r].level_changed <= 1'b0;
             cursor_r[lookup_side_r].level <= i_lvl_data;
+            cursor_r[lookup_side_r].passes <= vol_t'(i_lvl_data.qty) > left_r;
+            cursor_r[lookup_side_r].hidden_pass <= 1'b0;
+            cursor_r[lookup_side_r].arrival_tail <= i_lvl_data.tail;
           end
           READ_ORDER: begin
             cursor_r[lookup_side_r].order_valid <= 1'b1;
             cursor_r[lookup_side_r].order_changed <= 1'b0;
             cursor_r[lookup_side_r].order <= i_ord_data;
             cursor_r[lookup_side_r].order_next <= i_next_data;
+            cursor_r[lookup_side_r].chunk <= take_shown_pass ? i_ord_data.shown : i_ord_data.leaves;
+            cursor_r[lookup_side_r].refreshes <=
+                take_shown_pass && i_ord_data.leaves != i_ord_data.shown;
+            cursor_r[lookup_side_r].refresh_shown <= (hidden_left < i_ord_data.display)
+                ? hidden_left : i_ord_data.display;
           end
           default: begin
           end
@@ -429,6 +516,18 @@ module lme_auction_fill
 
   a_lookup_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take && read_r == READ_LOOKUP |-> i_hit);
+
+  a_plain_shown_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take && read_r == READ_ORDER && i_ord_data.display == '0 |-> i_ord_data.shown == i_ord_data.leaves);
+
+  a_one_refresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_prepare |-> !(&refresh));
+
+  a_whole_levels_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_prepare && i_stop |-> !(cursor_r[SIDE_BUY].order_valid && !cursor_r[SIDE_BUY].passes)
+      && !(cursor_r[SIDE_SELL].order_valid && !cursor_r[SIDE_SELL].passes));
 
   a_fill_orders_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
