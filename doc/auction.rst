@@ -60,29 +60,68 @@ search             the reader's steps, until the price search has its result
 record             one step sends the auction record
 fill               per side: bitmap word, lookup, level record and order record reads
                    as a cursor needs them; one step per fill; one step per level that
-                   the fills empty; one more step when both orders of a fill end
+                   the fills empty; one more step when both orders of a fill leave
+                   their cursors
 stop               one step per side that stops in a level it changed
 end                one step hands the context back
 =================  =================================================================
 
 The buy cursor walks the buy levels from the best bid down to the auction
 price and the sell cursor the sell levels from the best ask up to it, each in
-time order within a level, until V(P) has traded. A fill takes min(buy
-remaining, sell remaining) at the auction price and sends the buy order's fill
-report, then the sell order's, both without the aggressor flag. An order that
-ends is written with its live bit clear and unlinked, so its handle returns to
-the allocator. The level it leaves gets its next order as head and one order
-less. A level left without orders is deleted by one step: the way is cleared,
-the bitmap word is written as the copy read with every bit up to the level
-cleared, the summary bit is cleared when the word becomes zero, and a level
-delete record is sent. A level where a cursor stops is written back with its
-quantity, count and head, with the partly filled order's record, and a level
-change record is sent. Every level record and report carries the sequence
-number of the INSTR_PHASE command, and the reports take event indexes from 0
-in the order they are sent. A step that writes an order record also reads that
-record, so the record before the write is at hand in the same step. When both orders of a fill end, the
-sell order is unlinked with the step that writes its record, so its handle
-cannot come back before the write.
+time order within a level, until V(P) has traded. Each cursor holds the
+available quantity of its order, called its chunk, which is the order's
+remaining quantity except in the shown pass of the cut level, where it is the
+shown quantity. A fill takes the smaller chunk at the auction price and sends
+the buy order's fill report, then the sell order's, both without the aggressor
+flag. The new remaining quantities, chunks and level totals are formed from
+both chunks beside the compare that picks the smaller one, so no subtraction
+waits for the compare.
+
+A cursor that reads a level record compares the level's total with the volume
+still to trade, which is exactly what its side has left to fill, because every
+fill takes the same quantity from both sides. A level of a full side, and a
+level of the cut side ahead of its cut level, has a total at or below that
+volume and is filled whole, with no refresh. The cut level is the one level
+whose total is above it, and the cursor takes it in the two passes of the
+Interface specification (Iceberg orders). The test needs neither the surplus
+side nor the auction price, so it also finds a cut level priced better than
+the auction price, which the specification allows when the cut side has no
+level at the price.
+
+At the cut level the cursor keeps the level's tail at arrival. An order whose
+shown quantity runs out with hidden quantity left refreshes in the step of its
+fill. Its record is written with shown quantity min(D, leaves), worked out when
+the order was read, and unless it is the level's only order it moves behind
+the tail, by a write of the old tail's next link and of its own previous link.
+The cursor keeps the level's head, tail, total and shown aggregate and writes
+the level record only where it stops, so a refresh writes the order, next-link
+and previous-link RAMs once each. Only the cut side's cursor refreshes, so a
+step refreshes at most one order. The shown pass ends with the order that was
+the tail at arrival, and the cursor then reads the level's head again for the
+hidden pass, in which the chunk is the remaining quantity.
+
+An order leaves its cursor when its chunk is used, because it ends or because
+it refreshes. One order record is written a step, the buy order's first, so a
+fill after which both orders leave takes one more step for the sell order's
+record. An order that ends is written with its live bit clear and unlinked, so
+its handle returns to the allocator, and its unlink goes with the step that
+writes its record, so the handle cannot come back before the write. The level
+it leaves gets its next order as head and one order less. A level left without
+orders is deleted by one step: the way is cleared, the bitmap word is written
+as the copy read with every bit up to the level cleared, the summary bit is
+cleared when the word becomes zero, and a level delete record is sent. A level
+where a cursor stops is written back with its total, shown aggregate, count,
+head and tail, with the partly filled order's record, and a level change record
+with the shown aggregate and the count is sent. The partly filled order's shown
+quantity becomes min(shown, leaves) there, because a hidden fill takes hidden
+quantity first. Every level record and report carries the sequence number of
+the INSTR_PHASE command, and the reports take event indexes from 0 in the order
+they are sent. A step that writes an order record also reads that record, so
+the record before the write is at hand in the same step.
+
+For a book of plain orders every chunk is the remaining quantity and no order
+refreshes, so the steps, fills and records are those of a book without the
+iceberg fields.
 
 Without a cross, or with an empty side, the search is started without feeds
 and returns the reference price with zero volume. The auction record is sent
@@ -123,7 +162,9 @@ crossed book always has a price with volume above zero. With the reader's
 steps, the unit therefore makes one pass over the levels of the crossed range.
 
 Let c(1) < ... < c(n) be the occupied positions of the crossed range, with
-buy quantity b and sell quantity s at each (either may be zero). B is
+buy quantity b and sell quantity s at each (either may be zero). The reader
+gives the level records' totals, so b and s count hidden quantity and the
+price, volume and imbalance are those of total quantities. B is
 nonincreasing and S nondecreasing along them, so the imbalance I = B - S is
 nonincreasing. Let k be the first position with I <= 0. Below k the volume
 is S and grows towards k, from k on it is B and falls. The largest volume is
@@ -230,6 +271,50 @@ one level every two cycles between them, a position with both sides costing
 two levels. The longest search, a book of 758 occupied levels, took 1,524
 cycles from ``i_start`` to ``o_done``.
 
+``dv/unit/auction/tb_lme_auction_walk.sv`` tests the walk with its reader,
+price search and fill cursors against a model of the book RAMs. The testbench
+writes each book into the model's order, link, level, bucket and bitmap RAMs
+with the core's hashing and layout, leaves stale bits in words whose summary
+bit is clear and stale links at every head and tail, and gives the data of any
+other address at random. It issues each step the walk asks for after a random
+delay, executes it in the next enabled cycle with the data of its reads, and
+applies its writes. Its model uncrosses from the specification: the four rules
+on total quantities, then the two cursors with the cut level in its two
+passes. Every fill report, market data record and unlink is compared in order,
+and after the walk the testbench checks the whole book in the RAMs: every level
+left with its total, shown aggregate, count, head and tail, its orders by their
+links with their remaining and shown quantities, and every deleted level gone
+from the buckets, the bitmap and the summary.
+
+Seven directed books come first. Two have icebergs on both sides whose hidden
+quantity moves the auction price, a full side with an iceberg filled whole and
+the other side's level at the price taken through both passes, once with buys
+and once with sells in surplus. The others are a book with no imbalance whose
+icebergs of equal display are all filled whole, a refresh in the fill that
+ends the other side's order, an iceberg alone at the cut level, a cut level
+priced better than the auction price, and a book of plain orders. Random books
+of up to 6 levels of 1 to 5 orders a side follow, 40% of them icebergs, with
+quantities from 1 to 6, up to 300 or near 2\ :sup:`30`. The covergroup
+``auction_cut`` counts a refresh that moves an order and one that leaves it in
+place, a hidden fill, an iceberg filled whole, a cut level beyond the price, a
+price that shown quantities alone would have put elsewhere, and a refresh in a
+fill that ends both chunks, and the testbench fails unless each was reached.
+The run of plain orders fails unless it crossed books and met a cut level
+priced better than the auction price.
+
+========================  ==========================================================
+test                      content
+========================  ==========================================================
+auction_walk_iceberg      2,000 random books, random start state
+auction_walk_gaps         600 books of up to 14 levels of 9 orders, 70% icebergs,
+                          enable gaps in 50% and issue delays in 70% of cycles
+auction_walk_ladder_2048  400 books on a 2,048-tick ladder with 16 instruments
+auction_walk_plain        1,000 books of plain orders only, without the directed
+                          books
+========================  ==========================================================
+
+``auction_walk_iceberg`` and ``auction_walk_plain`` are also coverage tests.
+
 The uncross in the core is tested by ``tb_lme_match`` (``make test
 GROUPS=match``), whose book model uncrosses from the specification: B(p) and
 S(p) over every occupied position, the four rules, then the two cursors over
@@ -297,9 +382,20 @@ the walk read the order records it writes, had its ideal-clock worst path
 (-1,360 ps) starting at the reader's request instead. The shipped builds were
 not synthesized again.
 
-Level records hold a 32-bit quantity, so a level whose orders add up to more
-than 2\ :sup:`32` - 1 would hand the search a wrapped quantity. The unit
-testbench keeps each level within 32 bits.
+``make synth SYNTH_RUNS=lme_auction_walk`` synthesizes the walk with its reader,
+search and fill cursors alone. Before the cut level's two passes it gave 38,207
+cells and +3 ps on the layout estimate, with the worst ideal-clock path
+(-130 ps) from a cursor's quantities through the fill's compare to the volume
+left to trade. With them it gives 41,211 cells and +13 ps, and the worst
+ideal-clock path (-157 ps) lies in the price search, from a cursor's head to
+its sum of buys, which the change does not touch. The fill's subtractions now
+run beside the compare, which took the fill's paths off the top of the
+ideal-clock list.
+
+Level records hold a 32-bit total, so a level whose orders add up to more
+than 2\ :sup:`32` - 1 would hand the search a wrapped quantity, and its fill
+cursor would compare a wrapped total with the volume left when it looks for the
+cut level. The unit testbenches keep each level within 32 bits.
 
 The mutant table holds six rows of the price search (M038 to M043, test
 ``auction_random``) and four of the fill cursors and the reader (M044 to M047,
