@@ -47,9 +47,9 @@ unknown read data after a cycle without a read, as the platform's models do.
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 145
+tree, and a finding whose lines are gone has none. The tables hold 146
 findings, the 98 of the review and those of the later readings. Of them 134
-are fixed and 11 are open, each with the reason it is kept.
+are fixed and 12 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -289,7 +289,7 @@ Patterns in several files
      - fix or reason
    * - lme_match_pkg 139, 284, 293, lme_match_issue 57, 75, 171, lme_match_exec
        225-231, lme_match_walk 82, 306, lme_match_top_order 40-60,
-       lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348,
+       lme_auction_walk 128-130, 351-396, lme_auction_fill 141-174, 423-424,
        lme_auction_read 146-201
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
@@ -678,6 +678,15 @@ Single findings
      - open
      - A level's quantity is limited to 2\ :sup:`32` - 1 lots by the level
        record (Auction unit, Limits), and the limit is a listed known issue.
+   * - lme_auction_fill.sv
+     - 487
+     - A fill cursor finds the cut level by comparing the level record's
+       32-bit total with the volume left to trade, so a level whose total has
+       wrapped is taken as filled whole. The cursor then stops inside it with
+       a partly filled order, which the assertion a_whole_levels_end reports.
+     - open
+     - The same limit of the level record as the reader's wrapped quantity
+       above, a listed known issue, which no test reaches.
        Lifting it needs a wider quantity in the level record, a change of the
        book's RAMs that was not made.
    * - lme_auction_fill.sv, lme_auction_read.sv, lme_match_issue.sv
