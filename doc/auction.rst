@@ -307,7 +307,8 @@ test                      content
 ========================  ==========================================================
 auction_walk_iceberg      2,000 random books, random start state
 auction_walk_gaps         600 books of up to 14 levels of 9 orders, 70% icebergs,
-                          enable gaps in 50% and issue delays in 70% of cycles
+                          enable gaps in 50% and issue delays in 70% of cycles,
+                          a reset in mid-walk in 10% of the books
 auction_walk_ladder_2048  400 books on a 2,048-tick ladder with 16 instruments
 auction_walk_plain        1,000 books of plain orders only, without the directed
                           books

@@ -28,6 +28,7 @@ module tb_lme_auction_walk #(
   int max_orders = 5;
   int small_pct = 30;
   int directed_books = 1;
+  int reset_pct = 0;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -117,6 +118,7 @@ module tb_lme_auction_walk #(
   int hidden_priced = 0;
   int both_refresh_side = 0;
   int marginal_beyond = 0;
+  int resets_done = 0;
   bit back_seen;
   hdr_t back_hdr;
 
@@ -784,6 +786,22 @@ module tb_lme_auction_walk #(
       @(posedge clk);
     end while (!core_en);
     #1 start = 1'b0;
+
+    // a reset in mid-walk leaves a book half uncrossed, so the next book is written afresh
+    if (coin(reset_pct)) begin
+      int delay = $urandom_range(200, 1);
+      for (int c = 0; c < delay && !back_seen; c++) @(negedge clk);
+      if (!back_seen) begin
+        rst_n = 1'b0;
+        repeat (3) @(negedge clk);
+        if (busy || req) fail("the walk is busy in reset");
+        rst_n = 1'b1;
+        resets_done++;
+        exp_rpt.delete();
+        exp_md.delete();
+        return;
+      end
+    end
     while (!back_seen) @(negedge clk);
     auctions++;
     check_book();
@@ -913,6 +931,7 @@ module tb_lme_auction_walk #(
     void'($value$plusargs("max_orders=%d", max_orders));
     void'($value$plusargs("small_pct=%d", small_pct));
     void'($value$plusargs("directed=%d", directed_books));
+    void'($value$plusargs("reset_pct=%d", reset_pct));
     rst_n = 1'b0;
     start = 1'b0;
     start_ctx = '0;
@@ -934,10 +953,14 @@ module tb_lme_auction_walk #(
 
     $display("%0d auctions, %0d crossed, %0d fills; %0d refreshes, %0d moved to the tail, %0d hidden-pass orders, %0d icebergs filled whole",
              auctions, crossed, fills, refreshes, moves, hidden_fills, whole_icebergs);
+    if (reset_pct != 0) $display("%0d resets in mid-walk", resets_done);
     $display("%0d prices decided by hidden quantity, %0d fills ending both chunks with a refresh, %0d levels taken in two passes beyond the price",
              hidden_priced, both_refresh_side, marginal_beyond);
     // books of plain orders only must still cross and fill; every other run must reach each
     // case of the iceberg rules
+    if (reset_pct != 0 && resets_done == 0) begin
+      fail("no reset fell in a walk");
+    end
     if (iceberg_pct == 0 && directed_books == 0) begin
       finish_test(crossed > 0 && fills > 0 && marginal_beyond > 0);
     end else begin
