@@ -370,10 +370,9 @@ module tb_lme_auction_walk #(
   endfunction
 
   // the uncross from the specification: the price rules on total quantities, then the fills.
-  // An order priced better than the auction price, and every order of the side whose crossing
-  // quantity equals the volume, is filled whole. The one level that the volume ends inside is
-  // taken by the two passes: shown quantities in time order to the tail it had when reached,
-  // each refresh moving its order behind the tail, then the refreshed orders in time order.
+  // A full side is filled whole. The other side is cut at its last executable level, which
+  // takes the two passes: shown quantities in time order to the tail it had when reached, each
+  // refresh moving its order behind the tail, then the refreshed orders in time order.
   function automatic void model_uncross();
     longint unsigned buys[LADDER_TICKS];
     longint unsigned sells[LADDER_TICKS];
@@ -395,6 +394,8 @@ module tb_lme_auction_walk #(
     int arrival_tail[2];
     int order[2];
     longint unsigned chunk[2];
+    // a side whose executable quantity is above the volume is cut at its last executable level
+    int cut_level[2];
 
     for (int p = 0; p < LADDER_TICKS; p++) begin
       buys[p] = level_total(SIDE_BUY, p);
@@ -431,6 +432,17 @@ module tb_lme_auction_walk #(
       for (int q = chosen; q < LADDER_TICKS; q++) b += buys[q];
       for (int q = 0; q <= chosen; q++) s += sells[q];
       e.qty_c = (s > b) ? 1 : 0;
+      cut_level = '{-1, -1};
+      if (b > best_volume) begin
+        for (int q = chosen; q < LADDER_TICKS && cut_level[SIDE_BUY] < 0; q++) begin
+          if (buys[q] != 0) cut_level[SIDE_BUY] = q;
+        end
+      end
+      if (s > best_volume) begin
+        for (int q = chosen; q >= 0 && cut_level[SIDE_SELL] < 0; q--) begin
+          if (sells[q] != 0) cut_level[SIDE_SELL] = q;
+        end
+      end
     end
     e.price = price;
     e.qty_a = best_volume[31:0];
@@ -451,7 +463,7 @@ module tb_lme_auction_walk #(
         if (order[s] >= 0) continue;
         if (at_level[s] < 0) begin
           at_level[s] = levels[s].pop_front();
-          passes[s] = level_total(s, at_level[s]) > left;
+          passes[s] = at_level[s] == cut_level[s];
           hidden[s] = 1'b0;
           arrival_tail[s] = book[s][at_level[s]][$];
           if (passes[s] && (s == SIDE_BUY ? at_level[s] > chosen : at_level[s] < chosen)) begin
