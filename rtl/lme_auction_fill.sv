@@ -496,8 +496,7 @@ module lme_auction_fill
             cursor_r[lookup_side_r].chunk <= take_shown_pass ? i_ord_data.shown : i_ord_data.leaves;
             cursor_r[lookup_side_r].refreshes <=
                 take_shown_pass && i_ord_data.leaves != i_ord_data.shown;
-            cursor_r[lookup_side_r].refresh_shown <= (hidden_left < i_ord_data.display)
-                ? hidden_left : i_ord_data.display;
+            cursor_r[lookup_side_r].refresh_shown <= shown_at_rest(i_ord_data.display, hidden_left);
           end
           default: begin
           end
