@@ -705,8 +705,9 @@ list                    testbench                           checks
                                                             the instrument mass cancel beside traffic
 ``prorata.list``        ``tb_lme_alloc_prorata``            the allocation unit's edge cases, random levels against the
                                                             testbench's own shares, scan cost and the enable at the clock edge
-``auction.list``        ``tb_lme_auction``                  the price search on random books against the four rules, ties, deep
-                                                            books, enable gaps and its rate
+``auction.list``        ``tb_lme_auction``,                 the price search on random books against the four rules, ties, deep
+                        ``tb_lme_auction_walk``             books, enable gaps and its rate, and the auction walk against a model
+                                                            of the book RAMs on iceberg books, with enable gaps and resets
 ``hash.list``           ``tb_lme_hash``                     the state hash against a model, with checkpoints and readouts, at the
                                                             builds' sizes and the largest
 ``out.list``            ``tb_lme_out``                      event generator, egress and market data, with link drops, resets and
