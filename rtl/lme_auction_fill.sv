@@ -96,6 +96,10 @@ module lme_auction_fill
   side_scan_t [1:0] fill_scan_r;
   cursor_t [1:0] cursor_r;
   vol_t left_r;
+  // a fill's quantity comes off the volume left in the cycle after its prepare, which is
+  // never a prepare, so that the compare of the chunks does not feed a 50-bit subtraction
+  logic traded_valid_r;
+  qty_t traded_r;
 
   read_e read_nxt;
   logic both_left_nxt;
@@ -103,6 +107,7 @@ module lme_auction_fill
   side_scan_t [1:0] fill_scan_nxt;
   cursor_t [1:0] cursor_nxt;
   vol_t left_nxt;
+  qty_t quantity;
   logic lookup_side_nxt;
   logic [1:0][WORDS-1:0] start_relative;
   logic [1:0][WORDS-1:0] relative;
@@ -110,6 +115,17 @@ module lme_auction_fill
   // an order read for a cursor: its pass and what a refresh would show
   logic take_shown_pass;
   qty_t hidden_left;
+  qty_t take_chunk;
+  qty_t other_chunk;
+
+  // which chunk the next fill uses up, compared when the last order before it is read, so that
+  // the fill's prepare starts from a register rather than a 32-bit compare. Every fill follows
+  // an order read, because a fill leaves at least one cursor without its order.
+  logic [1:0] chunk_end_r;
+
+  // each cursor's order and level as a stop writes them back, formed before the side is chosen
+  qty_t [1:0] stop_shown;
+  qty_t [1:0] stop_level_shown;
 
   // next relative word in the walk direction with its summary bit set
   function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
@@ -156,6 +172,15 @@ module lme_auction_fill
 
   assign take_shown_pass = cursor_r[lookup_side_r].passes && !cursor_r[lookup_side_r].hidden_pass;
   assign hidden_left = i_ord_data.leaves - i_ord_data.shown;
+  assign take_chunk = take_shown_pass ? i_ord_data.shown : i_ord_data.leaves;
+  assign other_chunk = cursor_r[!lookup_side_r].chunk;
+
+  // a hidden fill can leave an order with less than its shown quantity
+  for (genvar s = 0; s < 2; s++) begin : g_stop
+    assign stop_shown[s] = (cursor_r[s].order.leaves < cursor_r[s].order.shown)
+        ? cursor_r[s].order.leaves : cursor_r[s].order.shown;
+    assign stop_level_shown[s] = cursor_r[s].level.shown - cursor_r[s].order.shown + stop_shown[s];
+  end
 
   // words of the best bid and ask at the start
   always_comb begin
@@ -173,13 +198,12 @@ module lme_auction_fill
     logic up;
     logic [WORD_BITS-1:0] bit_index;
     word_t bits;
-    qty_t quantity;
     logic [1:0] ends;
     logic [1:0] chunk_end;
     logic [1:0] leave;
     logic shown_pass;
-    qty_t shown_kept;
     side_e side;
+    side_e delete_side;
     cursor_t cur;
     logic delete_level;
     logic [1:0] stopping;
@@ -208,8 +232,8 @@ module lme_auction_fill
     leave = '0;
     refresh = '0;
     shown_pass = 1'b0;
-    shown_kept = '0;
     side = SIDE_BUY;
+    delete_side = SIDE_BUY;
     cur = '0;
     delete_level = 1'b0;
     stopping = '0;
@@ -235,15 +259,12 @@ module lme_auction_fill
         o_stop = 1'b1;
       end else if (cursor_r[SIDE_BUY].level_delete || cursor_r[SIDE_SELL].level_delete) begin
         delete_level = 1'b1;
-        side = side_e'(!cursor_r[SIDE_BUY].level_delete);
+        delete_side  = side_e'(!cursor_r[SIDE_BUY].level_delete);
       end else if (cursor_r[SIDE_BUY].order_valid && cursor_r[SIDE_SELL].order_valid) begin
         // the fill at the auction price, the buy order's report first. The smaller chunk is
         // the fill, and each difference is formed beside the compare rather than after it.
-        chunk_end[SIDE_BUY] = !(cursor_r[SIDE_SELL].chunk < cursor_r[SIDE_BUY].chunk);
-        chunk_end[SIDE_SELL] = !(cursor_r[SIDE_BUY].chunk < cursor_r[SIDE_SELL].chunk);
+        chunk_end = chunk_end_r;
         quantity = chunk_end[SIDE_BUY] ? cursor_r[SIDE_BUY].chunk : cursor_r[SIDE_SELL].chunk;
-        left_nxt = chunk_end[SIDE_BUY] ? left_r - vol_t'(cursor_r[SIDE_BUY].chunk)
-            : left_r - vol_t'(cursor_r[SIDE_SELL].chunk);
         o_step.fill = 1'b1;
         for (int s = 0; s < 2; s++) begin
           cur = cursor_r[s];
@@ -391,12 +412,11 @@ module lme_auction_fill
         o_end = 1'b1;
       end else if (cur.level_delete) begin
         delete_level = 1'b1;
+        delete_side  = side;
       end else begin
-        // a hidden fill can leave an order with less than its shown quantity
         if (cur.order_valid && cur.order_changed) begin
-          shown_kept = (cur.order.leaves < cur.order.shown) ? cur.order.leaves : cur.order.shown;
-          cur.level.shown = cur.level.shown - cur.order.shown + shown_kept;
-          cur.order.shown = shown_kept;
+          cur.level.shown = stop_level_shown[side];
+          cur.order.shown = stop_shown[side];
           o_step.writes.ord_wr = 1'b1;
           o_step.writes.ord_addr = cur.order_index;
           o_step.writes.ord_data = cur.order;
@@ -412,27 +432,29 @@ module lme_auction_fill
       end
     end
 
-    // a level that lost its last order leaves the book, the buy side's first
+    // a level that lost its last order leaves the book, the buy side's first. Its side has a
+    // variable of its own, so that the fill's compare does not reach the summary bits.
     if (delete_level) begin
-      cur = cursor_r[side];
-      up = side == SIDE_SELL;
+      cur = cursor_r[delete_side];
+      up = delete_side == SIDE_SELL;
       o_step.writes.way_wr = 1'b1;
       o_step.writes.way_sel = way_select(cur.level_index, LEVEL_W);
       o_step.writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
       o_step.writes.way_data = '0;
-      bits = fill_scan_r[side].as_read & beyond_mask(cur.pos[WORD_BITS-1:0], up);
+      bits = fill_scan_r[delete_side].as_read & beyond_mask(cur.pos[WORD_BITS-1:0], up);
       circular = circular_word(widx_t'(cur.pos[LADDER_W-1:WORD_BITS]), i_hdr.base_index, WORD_W);
       o_step.writes.bmp_wr = 1'b1;
-      o_step.writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
+      o_step.writes.bmp_addr =
+          bitmap_addr(i_msg.instrument, delete_side, circular, INSTR_IDX_W, WORD_W);
       o_step.writes.bmp_data = bits;
       if (bits == '0) begin
-        o_step.hdr.summary[side][circular] = 1'b0;
+        o_step.hdr.summary[delete_side][circular] = 1'b0;
         o_step.writes.hdr_wr = 1'b1;
       end
       o_step.md_valid = 1'b1;
-      o_step.md = make_md(i_msg, MD_LEVEL_DELETE, side, cur.level.price, '0, '0, '0, '0);
-      cursor_nxt[side].level_delete = 1'b0;
-      cursor_nxt[side].level_valid = 1'b0;
+      o_step.md = make_md(i_msg, MD_LEVEL_DELETE, delete_side, cur.level.price, '0, '0, '0, '0);
+      cursor_nxt[delete_side].level_delete = 1'b0;
+      cursor_nxt[delete_side].level_valid = 1'b0;
       o_request = 1'b1;
     end
 
@@ -451,6 +473,9 @@ module lme_auction_fill
       fill_scan_r <= '0;
       cursor_r <= '0;
       left_r <= '0;
+      chunk_end_r <= '0;
+      traded_valid_r <= 1'b0;
+      traded_r <= '0;
     end else if (i_en) begin
       if (i_start) begin
         both_left_r <= 1'b0;
@@ -465,6 +490,11 @@ module lme_auction_fill
         left_r <= left_nxt;
         lookup_side_r <= lookup_side_nxt;
         both_left_r <= both_left_nxt;
+        traded_valid_r <= o_step.fill;
+        traded_r <= quantity;
+      end else if (traded_valid_r) begin
+        left_r <= left_r - vol_t'(traded_r);
+        traded_valid_r <= 1'b0;
       end
 
       // the data of the executed step is taken in
@@ -493,7 +523,9 @@ module lme_auction_fill
             cursor_r[lookup_side_r].order_changed <= 1'b0;
             cursor_r[lookup_side_r].order <= i_ord_data;
             cursor_r[lookup_side_r].order_next <= i_next_data;
-            cursor_r[lookup_side_r].chunk <= take_shown_pass ? i_ord_data.shown : i_ord_data.leaves;
+            cursor_r[lookup_side_r].chunk <= take_chunk;
+            chunk_end_r[lookup_side_r] <= !(other_chunk < take_chunk);
+            chunk_end_r[!lookup_side_r] <= !(take_chunk < other_chunk);
             cursor_r[lookup_side_r].refreshes <=
                 take_shown_pass && i_ord_data.leaves != i_ord_data.shown;
             cursor_r[lookup_side_r].refresh_shown <= shown_at_rest(i_ord_data.display, hidden_left);
@@ -509,6 +541,15 @@ module lme_auction_fill
   a_start_or_prepare :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_start && (i_prepare || i_take)) && !(i_prepare && i_take));
+
+  a_chunk_end_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_prepare && o_step.fill |->
+      chunk_end_r[SIDE_BUY] == !(cursor_r[SIDE_SELL].chunk < cursor_r[SIDE_BUY].chunk)
+      && chunk_end_r[SIDE_SELL] == !(cursor_r[SIDE_BUY].chunk < cursor_r[SIDE_SELL].chunk));
+
+  a_left_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_prepare |-> !traded_valid_r);
 
   a_fill_or_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fill && i_stop));
