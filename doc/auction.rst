@@ -73,9 +73,12 @@ available quantity of its order, called its chunk, which is the order's
 remaining quantity except in the shown pass of the cut level, where it is the
 shown quantity. A fill takes the smaller chunk at the auction price and sends
 the buy order's fill report, then the sell order's, both without the aggressor
-flag. The new remaining quantities, chunks and level totals are formed from
-both chunks beside the compare that picks the smaller one, so no subtraction
-waits for the compare.
+flag. Which chunk the fill uses up is compared when an order is read and kept
+in a register, because a fill always leaves a cursor without its order, so
+the last step before a fill reads one. The fill's quantity comes off the volume
+left to trade in the cycle after the fill is prepared, which is never a
+prepare cycle. The 32-bit compare and the 50-bit subtraction therefore lie in
+cycles of their own.
 
 A cursor that reads a level record compares the level's total with the volume
 still to trade, which is exactly what its side has left to fill, because every
@@ -387,11 +390,10 @@ not synthesized again.
 search and fill cursors alone. Before the cut level's two passes it gave 38,207
 cells and +3 ps on the layout estimate, with the worst ideal-clock path
 (-130 ps) from a cursor's quantities through the fill's compare to the volume
-left to trade. With them it gives 41,211 cells and +13 ps, and the worst
-ideal-clock path (-157 ps) lies in the price search, from a cursor's head to
-its sum of buys, which the change does not touch. The fill's subtractions now
-run beside the compare, which took the fill's paths off the top of the
-ideal-clock list.
+left to trade. With them it gives 41,199 cells and +3 ps, and the five worst
+ideal-clock paths (-178 ps) lie in the price search, which the change does not
+touch, so the fill's paths are not among them. Between runs of unchanged
+search logic its worst ideal-clock path moved between -113 ps and -178 ps.
 
 Level records hold a 32-bit total, so a level whose orders add up to more
 than 2\ :sup:`32` - 1 would hand the search a wrapped quantity, and its fill
