@@ -47,9 +47,9 @@ unknown read data after a cycle without a read, as the platform's models do.
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 146
-findings, the 98 of the review and those of the later readings. Of them 134
-are fixed and 12 are open, each with the reason it is kept.
+tree, and a finding whose lines are gone has none. The tables hold 149
+findings, the 98 of the review and those of the later readings. Of them 136
+are fixed and 13 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -457,6 +457,26 @@ Single findings
      - fixed
      - a 33-bit add, the sum held at all ones on a carry or a wide level. No
        test reaches a sum past 32 bits.
+   * - lme_match_walk.sv
+     - 136-141
+     - An allocation entry of a divided shown pass lowers the order's shown
+       quantity and the level's shown sum by its fill, but an iceberg whose
+       fill uses all its shown quantity with hidden quantity left is not
+       refreshed. Its refresh moves an order from the middle of the level to
+       the tail, which takes two writes to each link RAM in one step.
+     - open
+     - The refresh of a divided pass belongs to the allocation path.
+       a_rest_shows fails on an order left with nothing shown.
+   * - lme_auction_fill.sv
+     - 178-183, 287-296
+     - An uncross fill lowered the order's remaining quantity and the level's
+       total but neither shown field, so a plain order partly filled at the
+       auction price was left with a shown quantity above its remaining
+       quantity, and its level published a stale shown sum.
+     - fixed
+     - Each fill keeps the order's shown quantity and the level's shown sum,
+       a stop leaves the partly filled order min(shown, leaves) on show, and
+       the level change record carries the shown sum.
    * - lme_match_enter.sv
      - 52-54
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that
@@ -678,8 +698,10 @@ Single findings
      - open
      - A level's quantity is limited to 2\ :sup:`32` - 1 lots by the level
        record (Auction unit, Limits), and the limit is a listed known issue.
+       Lifting it needs a wider quantity in the level record, a change of the
+       book's RAMs that was not made.
    * - lme_auction_fill.sv
-     - 487
+     - 517
      - A fill cursor finds the cut level by comparing the level record's
        32-bit total with the volume left to trade, so a level whose total has
        wrapped is taken as filled whole. The cursor then stops inside it with
@@ -687,8 +709,6 @@ Single findings
      - open
      - The same limit of the level record as the reader's wrapped quantity
        above, a listed known issue, which no test reaches.
-       Lifting it needs a wider quantity in the level record, a change of the
-       book's RAMs that was not made.
    * - lme_auction_fill.sv, lme_auction_read.sv, lme_match_issue.sv
      - fill 136-142, read 192, issue 152-155
      - The summaries were turned to relative words by one WORDS-to-1
@@ -996,6 +1016,12 @@ Unit documents
      - fixed
      - The register map decides. lme_pretrade now returns entry 0 for an
        index out of range, and its document and testbench expect that.
+   * - Dispatcher
+     - storage
+     - The message store is given as 527 bits an entry, while ``pend_rec_t``
+       held 591 bits.
+     - fixed
+     - 623 bits, with the display quantity of icebergs
 
 Read at integration
 ===================
