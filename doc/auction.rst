@@ -289,13 +289,14 @@ left with its total, shown aggregate, count, head and tail, its orders by their
 links with their remaining and shown quantities, and every deleted level gone
 from the buckets, the bitmap and the summary.
 
-Seven directed books come first. Two have icebergs on both sides whose hidden
+Eight directed books come first. Two have icebergs on both sides whose hidden
 quantity moves the auction price, a full side with an iceberg filled whole and
 the other side's level at the price taken through both passes, once with buys
 and once with sells in surplus. The others are a book with no imbalance whose
 icebergs of equal display are all filled whole, a refresh in the fill that
 ends the other side's order, an iceberg alone at the cut level, a cut level
-priced better than the auction price, and a book of plain orders. Random books
+priced better than the auction price, a hidden fill that leaves an order less
+than its refreshed shown quantity, and a book of plain orders. Random books
 of up to 6 levels of 1 to 5 orders a side follow, 40% of them icebergs, with
 quantities from 1 to 6, up to 300 or near 2\ :sup:`30`. The covergroup
 ``auction_cut`` counts a refresh that moves an order and one that leaves it in

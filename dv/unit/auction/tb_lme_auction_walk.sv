@@ -883,6 +883,12 @@ module tb_lme_auction_walk #(
         add_iceberg(SIDE_BUY, 101, 6, 3);
         ref_index = 90;
       end
+      // a hidden fill that leaves less than the refreshed shown quantity
+      6: begin
+        add_plain(SIDE_SELL, 100, 8);
+        add_iceberg(SIDE_BUY, 100, 10, 6);
+        ref_index = 100;
+      end
       // the same book of plain orders gives today's fills
       default: begin
         add_plain(SIDE_SELL, 100, 30);
@@ -959,7 +965,7 @@ module tb_lme_auction_walk #(
     #1 rst_n = 1'b1;
 
     if (directed_books != 0) begin
-      for (int d = 0; d <= 6; d++) directed(d);
+      for (int d = 0; d <= 7; d++) directed(d);
     end
     for (int n = 0; n < COUNT; n++) random_book();
 
