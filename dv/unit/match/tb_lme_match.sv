@@ -784,11 +784,14 @@ module tb_lme_match #(
     int chosen;
     int ref_index;
     int distance;
-    int buy_list[$];
-    int sell_list[$];
-    int bi;
-    int si;
-    int last_pos[2];
+    int levels[2][$];
+    int cut[2];
+    int at_level[2];
+    bit passes[2];
+    bit hidden[2];
+    int arrival_tail[2];
+    int order[2];
+    qty_t chunk[2];
     price_t price;
     md_event_t e;
 
@@ -856,57 +859,94 @@ module tb_lme_match #(
     exp_md[i].push_back(e);
     auctions_crossed++;
 
-    // executable orders in price-time order
+    // the side whose executable quantity is above the volume is cut at its last executable
+    // level, which takes the shown and hidden passes; every other executable order fills whole
+    cut = '{-1, -1};
+    if (b > best_volume) begin
+      for (int p = chosen; p < LADDER_TICKS && cut[SIDE_BUY] < 0; p++) begin
+        if (buys[p] != 0) cut[SIDE_BUY] = p;
+      end
+    end
+    if (s > best_volume) begin
+      for (int p = chosen; p >= 0 && cut[SIDE_SELL] < 0; p--) begin
+        if (sells[p] != 0) cut[SIDE_SELL] = p;
+      end
+    end
     for (int p = LADDER_TICKS - 1; p >= chosen; p--) begin
-      for (int k = 0; k < book[i][SIDE_BUY][cidx_of(i, p)].size(); k++)
-        buy_list.push_back(book[i][SIDE_BUY][cidx_of(i, p)][k]);
+      if (buys[p] != 0) levels[SIDE_BUY].push_back(p);
     end
     for (int p = 0; p <= chosen; p++) begin
-      for (int k = 0; k < book[i][SIDE_SELL][cidx_of(i, p)].size(); k++)
-        sell_list.push_back(book[i][SIDE_SELL][cidx_of(i, p)][k]);
+      if (sells[p] != 0) levels[SIDE_SELL].push_back(p);
     end
 
-    bi = 0;
-    si = 0;
+    at_level = '{-1, -1};
+    order = '{-1, -1};
     v = best_volume;
-    last_pos = '{-1, -1};
     while (v > 0) begin
-      int buy = buy_list[bi];
-      int sell = sell_list[si];
-      qty_t q = (o_leaves[buy] < o_leaves[sell]) ? o_leaves[buy] : o_leaves[sell];
-      int order[2];
-      o_leaves[buy] -= q;
-      o_leaves[sell] -= q;
-      if (o_shown[buy] > o_leaves[buy]) o_shown[buy] = o_leaves[buy];
-      if (o_shown[sell] > o_leaves[sell]) o_shown[sell] = o_leaves[sell];
+      qty_t q;
+      bit [1:0] chunk_end;
+      // each cursor's order and its available quantity
+      for (int sd = 0; sd < 2; sd++) begin
+        int c;
+        if (order[sd] >= 0) continue;
+        if (at_level[sd] < 0) begin
+          at_level[sd] = levels[sd].pop_front();
+          c = cidx_of(i, at_level[sd]);
+          passes[sd] = at_level[sd] == cut[sd];
+          hidden[sd] = 1'b0;
+          arrival_tail[sd] = book[i][sd][c][book[i][sd][c].size()-1];
+        end
+        c = cidx_of(i, at_level[sd]);
+        order[sd] = book[i][sd][c][0];
+        chunk[sd] = (passes[sd] && !hidden[sd]) ? o_shown[order[sd]] : o_leaves[order[sd]];
+        if (passes[sd] && hidden[sd]) hidden_fills++;
+      end
+
+      q = (chunk[SIDE_BUY] < chunk[SIDE_SELL]) ? chunk[SIDE_BUY] : chunk[SIDE_SELL];
       v -= q;
       fills_model++;
-      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_BUY, 0, 0, o_leaves[buy] == 0, o_part[buy],
-               o_clord[buy], o_handle[buy], price, q, o_leaves[buy]);
-      push_rpt(m, RPT_FILL, RSN_NONE, SIDE_SELL, 0, 0, o_leaves[sell] == 0, o_part[sell],
-               o_clord[sell], o_handle[sell], price, q, o_leaves[sell]);
-      // a level left empty is deleted, the buy side's first; after the last fill each side
-      // sends the record of the level it leaves or stops in, the buy side's first
-      order = '{buy, sell};
+      for (int sd = 0; sd < 2; sd++) begin
+        int r = order[sd];
+        chunk[sd] -= q;
+        chunk_end[sd] = chunk[sd] == 0;
+        o_leaves[r] -= q;
+        if (passes[sd] && !hidden[sd]) o_shown[r] -= q;
+        else if (o_shown[r] > o_leaves[r]) o_shown[r] = o_leaves[r];
+        push_rpt(m, RPT_FILL, RSN_NONE, side_e'(sd), 0, 0, o_leaves[r] == 0, o_part[r],
+                 o_clord[r], o_handle[r], price, q, o_leaves[r]);
+      end
+
+      // an order whose available quantity is used ends or refreshes; a level left empty is
+      // deleted, the buy side's first, and after the last fill each side sends the record of
+      // the level it stops in
       for (int sd = 0; sd < 2; sd++) begin
         int r = order[sd];
         int p = o_pos[r];
         price_t level_price = o_price[r];
-        last_pos[sd] = p;
-        if (o_leaves[r] == 0) begin
-          remove_from_level(r);
-          end_order(r);
-          if (sd == SIDE_BUY) bi++;
-          else si++;
-          if (book[i][sd][p].size() == 0) begin
-            level_delete(i, sd, p);
-            push_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0, 0, 0);
-            last_pos[sd] = -1;
+        if (chunk_end[sd]) begin
+          if (o_leaves[r] == 0) begin
+            remove_from_level(r);
+            end_order(r);
+          end else begin
+            refreshes++;
+            o_shown[r] = shown_at_rest(o_disp[r], o_leaves[r]);
+            top_level[i][sd][p] = 1'b0;
+            if (book[i][sd][p].size() > 1) begin
+              refresh_moves++;
+              void'(book[i][sd][p].pop_front());
+              book[i][sd][p].push_back(r);
+            end
           end
+          if (passes[sd] && !hidden[sd] && r == arrival_tail[sd]) hidden[sd] = 1'b1;
+          order[sd] = -1;
         end
-        if (v == 0 && last_pos[sd] >= 0) begin
-          push_md(m, MD_LEVEL_CHANGE, side_e'(sd), o_price[book[i][sd][p][0]],
-                  level_shown(i, sd, p), book[i][sd][p].size(), 0, 0);
+        if (book[i][sd][p].size() == 0) begin
+          level_delete(i, sd, p);
+          push_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0, 0, 0);
+          at_level[sd] = -1;
+        end else if (v == 0) begin
+          push_md(m, MD_LEVEL_CHANGE, side_e'(sd), level_price, level_shown(i, sd, p),
+                  book[i][sd][p].size(), 0, 0);
         end
       end
     end
@@ -2250,9 +2290,18 @@ module tb_lme_match #(
         side_e side = side_e'($urandom_range(0, 1));
         int pos = (side == SIDE_BUY) ? MID - spread + overlap + $urandom_range(0, spread)
             : MID + spread - overlap - $urandom_range(0, spread);
-        send(make_new(instrument, $urandom_range(0, 7), side, pos,
-                      ($urandom_range(0, 1) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 60)),
-             a);
+        begin
+          int qty = ($urandom_range(0, 1) == 0) ? $urandom_range(1, 4) : $urandom_range(1, 60);
+          // icebergs in the call books only when asked for, so that the other runs keep their
+          // streams
+          if (iceberg_pct > 0 && ALLOC_MODE != ALLOC_PRO_RATA && qty > 1
+              && $urandom_range(0, 99) < iceberg_pct) begin
+            send(make_iceberg(instrument, $urandom_range(0, 7), side, pos, qty,
+                              $urandom_range(1, (qty - 1 < 6) ? qty - 1 : 6)), a);
+          end else begin
+            send(make_new(instrument, $urandom_range(0, 7), side, pos, qty), a);
+          end
+        end
         // cancels and market orders in the call phase, and traffic on another instrument
         if ($urandom_range(0, 5) == 0) send_only(make_cancel(instrument, a.participant, a.handle));
         if ($urandom_range(0, 7) == 0) begin
