@@ -322,9 +322,11 @@ auction_walk_plain        1,000 books of plain orders only, without the directed
 
 The uncross in the core is tested by ``tb_lme_match`` (``make test
 GROUPS=match``), whose book model uncrosses from the specification: B(p) and
-S(p) over every occupied position, the four rules, then the two cursors over
-the executable orders in price-time order. Every report, record, unlink and
-fill of the uncross is compared with it. The model also gives the INSTR_PHASE
+S(p) over every occupied position on total quantities, the four rules, then
+the two cursors over the executable orders in price-time order, with the cut
+side's last executable level in its shown and hidden passes. Every report,
+record, unlink and fill of the uncross is compared with it, and the state hash
+with the book. The model also gives the INSTR_PHASE
 command the phase before it and a random reference position, as pre-trade
 does.
 
@@ -347,7 +349,11 @@ match_prorata_auction  as match_auction in the pro-rata build, whose allocation
 
 ``auction_core_ladder_8192``, in the auction group, runs the same testbench on
 the largest ladder (8,192 ticks, 128 words a side) with 16 contexts on eight
-instruments.
+instruments. ``auction_core_iceberg`` and ``auction_core_iceberg_deep``, also in
+the auction group, run ``match_auction`` and ``match_auction_deep`` with 40%
+and 50% of the call books' orders entered as icebergs of display 1 to 6. They
+gave 44 and 55 refreshes, 18 and 27 of them moved to the tail, and 33 and 40
+hidden-pass fills (``make test TESTS=auction_core_*``).
 
 The uncross time is counted from the core cycle in which the INSTR_PHASE
 starts at the core to the auction record at the core's output, for the
