@@ -289,7 +289,7 @@ Patterns in several files
      - fix or reason
    * - lme_match_pkg 139, 284, 293, lme_match_issue 57, 75, 171, lme_match_exec
        225-231, lme_match_walk 82, 306, lme_match_top_order 40-60,
-       lme_auction_walk 128-130, 351-396, lme_auction_fill 141-174, 423-424,
+       lme_auction_walk 128-130, 351-396, lme_auction_fill 157-199, 444-445,
        lme_auction_read 146-201
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
