@@ -47,9 +47,9 @@ unknown read data after a cycle without a read, as the platform's models do.
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 146
-findings, the 98 of the review and those of the later readings. Of them 135
-are fixed and 11 are open, each with the reason it is kept.
+tree, and a finding whose lines are gone has none. The tables hold 149
+findings, the 98 of the review and those of the later readings. Of them 136
+are fixed and 13 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -289,7 +289,7 @@ Patterns in several files
      - fix or reason
    * - lme_match_pkg 139, 284, 293, lme_match_issue 57, 75, 171, lme_match_exec
        225-231, lme_match_walk 82, 306, lme_match_top_order 40-60,
-       lme_auction_walk 128-130, 351-396, lme_auction_fill 136-156, 348,
+       lme_auction_walk 128-130, 351-396, lme_auction_fill 157-199, 444-445,
        lme_auction_read 146-201
      - The bit index inside a 64-tick word is written as the bare 6 and [5:0]
        in about 35 lines, where a WORD_BITS = $clog2(WORD_TICKS) would name it.
@@ -468,14 +468,15 @@ Single findings
      - The refresh of a divided pass belongs to the allocation path.
        a_rest_shows fails on an order left with nothing shown.
    * - lme_auction_fill.sv
-     - 219-224
-     - An uncross fill lowers the order's remaining quantity and the level's
+     - 178-183, 287-296
+     - An uncross fill lowered the order's remaining quantity and the level's
        total but neither shown field, so a plain order partly filled at the
-       auction price is left with a shown quantity above its remaining
-       quantity, and its level publishes a stale shown sum.
-     - open
-     - The auction unit's iceberg change keeps both shown fields. Until then
-       the uncross tests fail in the matching core testbench and at the top.
+       auction price was left with a shown quantity above its remaining
+       quantity, and its level published a stale shown sum.
+     - fixed
+     - Each fill keeps the order's shown quantity and the level's shown sum,
+       a stop leaves the partly filled order min(shown, leaves) on show, and
+       the level change record carries the shown sum.
    * - lme_match_enter.sv
      - 52-54
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that
@@ -699,6 +700,15 @@ Single findings
        record (Auction unit, Limits), and the limit is a listed known issue.
        Lifting it needs a wider quantity in the level record, a change of the
        book's RAMs that was not made.
+   * - lme_auction_fill.sv
+     - 517
+     - A fill cursor finds the cut level by comparing the level record's
+       32-bit total with the volume left to trade, so a level whose total has
+       wrapped is taken as filled whole. The cursor then stops inside it with
+       a partly filled order, which the assertion a_whole_levels_end reports.
+     - open
+     - The same limit of the level record as the reader's wrapped quantity
+       above, a listed known issue, which no test reaches.
    * - lme_auction_fill.sv, lme_auction_read.sv, lme_match_issue.sv
      - fill 136-142, read 192, issue 152-155
      - The summaries were turned to relative words by one WORDS-to-1

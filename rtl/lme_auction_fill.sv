@@ -63,7 +63,9 @@ module lme_auction_fill
     word_t  as_read;
   } side_scan_t;
 
-  // level and order under a fill cursor
+  // level and order under a fill cursor. A level whose total is above the volume still to
+  // trade is taken in two passes: shown quantities up to its tail at arrival, then hidden ones.
+  // chunk is what the order gives in the current pass.
   typedef struct packed {
     logic level_valid;
     logic level_changed;
@@ -71,32 +73,59 @@ module lme_auction_fill
     lidx_t level_index;
     lvl_rec_t level;
     rel_t pos;
+    logic passes;
+    logic hidden_pass;
+    oidx_t arrival_tail;
     logic order_valid;
     logic order_changed;
     oidx_t order_index;
     ord_rec_t order;
     oidx_t order_next;
+    qty_t chunk;
+    logic refreshes;
+    qty_t refresh_shown;
     logic found_valid;
     lidx_t found_index;
   } cursor_t;
 
   read_e read_r;
   logic lookup_side_r;
-  logic both_ended_r;
+  logic both_left_r;
 
   // index 0 the buy side from the best bid down, 1 the sell side from the best ask up
   side_scan_t [1:0] fill_scan_r;
   cursor_t [1:0] cursor_r;
   vol_t left_r;
+  // a fill's quantity comes off the volume left in the cycle after its prepare, which is
+  // never a prepare, so that the compare of the chunks does not feed a 50-bit subtraction
+  logic traded_valid_r;
+  qty_t traded_r;
 
   read_e read_nxt;
-  logic both_ended_nxt;
+  logic both_left_nxt;
+  logic [1:0] refresh;
   side_scan_t [1:0] fill_scan_nxt;
   cursor_t [1:0] cursor_nxt;
   vol_t left_nxt;
+  qty_t quantity;
   logic lookup_side_nxt;
   logic [1:0][WORDS-1:0] start_relative;
   logic [1:0][WORDS-1:0] relative;
+
+  // an order read for a cursor: its pass and what a refresh would show
+  logic take_shown_pass;
+  qty_t hidden_left;
+  qty_t take_chunk;
+  qty_t other_chunk;
+
+  // which chunk the next fill uses up, compared when the last order before it is read, so that
+  // the fill's prepare starts from a register rather than a 32-bit compare. Every fill follows
+  // an order read, because a fill leaves at least one cursor without its order.
+  logic [1:0] chunk_end_r;
+
+  // each cursor's order and level as a stop writes them back, formed before the side is chosen
+  qty_t [1:0] stop_shown;
+  qty_t [1:0] stop_level_shown;
 
   // next relative word in the walk direction with its summary bit set
   function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
@@ -141,6 +170,18 @@ module lme_auction_fill
     assign relative[s] = WORDS'(relative_summary(i_hdr.summary[s], i_hdr.base_index, WORD_W));
   end
 
+  assign take_shown_pass = cursor_r[lookup_side_r].passes && !cursor_r[lookup_side_r].hidden_pass;
+  assign hidden_left = i_ord_data.leaves - i_ord_data.shown;
+  assign take_chunk = take_shown_pass ? i_ord_data.shown : i_ord_data.leaves;
+  assign other_chunk = cursor_r[!lookup_side_r].chunk;
+
+  // a hidden fill can leave an order with less than its shown quantity
+  for (genvar s = 0; s < 2; s++) begin : g_stop
+    assign stop_shown[s] = (cursor_r[s].order.leaves < cursor_r[s].order.shown)
+        ? cursor_r[s].order.leaves : cursor_r[s].order.shown;
+    assign stop_level_shown[s] = cursor_r[s].level.shown - cursor_r[s].order.shown + stop_shown[s];
+  end
+
   // words of the best bid and ask at the start
   always_comb begin
     o_best_valid[SIDE_BUY] =
@@ -157,9 +198,12 @@ module lme_auction_fill
     logic up;
     logic [WORD_BITS-1:0] bit_index;
     word_t bits;
-    qty_t quantity;
     logic [1:0] ends;
+    logic [1:0] chunk_end;
+    logic [1:0] leave;
+    logic shown_pass;
     side_e side;
+    side_e delete_side;
     cursor_t cur;
     logic delete_level;
     logic [1:0] stopping;
@@ -175,7 +219,7 @@ module lme_auction_fill
     cursor_nxt = cursor_r;
     left_nxt = left_r;
     lookup_side_nxt = lookup_side_r;
-    both_ended_nxt = both_ended_r;
+    both_left_nxt = both_left_r;
     word = '0;
     circular = '0;
     found = 1'b0;
@@ -184,7 +228,12 @@ module lme_auction_fill
     bits = '0;
     quantity = '0;
     ends = '0;
+    chunk_end = '0;
+    leave = '0;
+    refresh = '0;
+    shown_pass = 1'b0;
     side = SIDE_BUY;
+    delete_side = SIDE_BUY;
     cur = '0;
     delete_level = 1'b0;
     stopping = '0;
@@ -196,33 +245,56 @@ module lme_auction_fill
 
     // one fill of the two cursors, or the reads and writes around it
     if (i_fill) begin
-      if (both_ended_r) begin
-        // both orders ended in the last fill: the sell order's record is written here, and
-        // its unlink goes with the write so that its handle cannot come back before it
+      if (both_left_r) begin
+        // both orders left the cursors in the last fill: the sell order's record is written
+        // here, and an unlink goes with the write so that its handle cannot come back before it
         o_step.writes.ord_wr = 1'b1;
         o_step.writes.ord_addr = cursor_r[SIDE_SELL].order_index;
         o_step.writes.ord_data = cursor_r[SIDE_SELL].order;
-        o_step.unlink_valid[SIDE_SELL] = 1'b1;
+        o_step.unlink_valid[SIDE_SELL] = !cursor_r[SIDE_SELL].order.live;
         o_step.unlink_index[SIDE_SELL] = cursor_r[SIDE_SELL].order_index;
-        both_ended_nxt = 1'b0;
+        both_left_nxt = 1'b0;
         o_request = 1'b1;
       end else if (left_r == '0) begin
         o_stop = 1'b1;
       end else if (cursor_r[SIDE_BUY].level_delete || cursor_r[SIDE_SELL].level_delete) begin
         delete_level = 1'b1;
-        side = side_e'(!cursor_r[SIDE_BUY].level_delete);
+        delete_side  = side_e'(!cursor_r[SIDE_BUY].level_delete);
       end else if (cursor_r[SIDE_BUY].order_valid && cursor_r[SIDE_SELL].order_valid) begin
-        // the fill at the auction price, the buy order's report first
-        quantity = (cursor_r[SIDE_BUY].order.leaves < cursor_r[SIDE_SELL].order.leaves)
-            ? cursor_r[SIDE_BUY].order.leaves : cursor_r[SIDE_SELL].order.leaves;
+        // the fill at the auction price, the buy order's report first; the smaller chunk is the
+        // fill, as compared when the last order was read
+        chunk_end = chunk_end_r;
+        quantity = chunk_end[SIDE_BUY] ? cursor_r[SIDE_BUY].chunk : cursor_r[SIDE_SELL].chunk;
         o_step.fill = 1'b1;
-        left_nxt = left_r - vol_t'(quantity);
         for (int s = 0; s < 2; s++) begin
           cur = cursor_r[s];
-          cur.order.leaves = cursor_r[s].order.leaves - quantity;
+          shown_pass = cursor_r[s].passes && !cursor_r[s].hidden_pass;
+          ends[s] = chunk_end[s] && !cursor_r[s].refreshes;
+          refresh[s] = chunk_end[s] && cursor_r[s].refreshes;
+          leave[s] = chunk_end[s];
+          if (chunk_end[s]) begin
+            cur.chunk = '0;
+            cur.order.leaves = cursor_r[s].order.leaves - cursor_r[s].chunk;
+            cur.level.qty = cursor_r[s].level.qty - cursor_r[s].chunk;
+          end else begin
+            cur.chunk = cursor_r[s].chunk - cursor_r[1-s].chunk;
+            cur.order.leaves = cursor_r[s].order.leaves - cursor_r[1-s].chunk;
+            cur.level.qty = cursor_r[s].level.qty - cursor_r[1-s].chunk;
+          end
           cur.order_changed = 1'b1;
-          cur.level.qty = cursor_r[s].level.qty - quantity;
           cur.level_changed = 1'b1;
+
+          // the shown sum: a shown pass fills shown quantity and adds a refresh's, a whole or
+          // hidden fill takes an order's shown quantity only when the order ends
+          if (shown_pass) begin
+            cur.order.shown = cur.chunk;
+            cur.level.shown = chunk_end[s]
+                ? cursor_r[s].level.shown - cursor_r[s].chunk + cursor_r[s].refresh_shown
+                : cursor_r[s].level.shown - cursor_r[1-s].chunk;
+          end else if (ends[s]) begin
+            cur.level.shown = cursor_r[s].level.shown - cursor_r[s].order.shown;
+          end
+
           o_step.rpt_valid[s] = 1'b1;
           o_step.rpt[s] = rest_report(
             cursor_r[s].order,
@@ -230,14 +302,14 @@ module lme_auction_fill
             RPT_FILL,
             RSN_NONE,
             1'b0,
-            cur.order.leaves == '0,
+            ends[s],
             i_price,
             quantity,
             cur.order.leaves
           );
-          if (cur.order.leaves == '0) begin
-            ends[s] = 1'b1;
+          if (ends[s]) begin
             cur.order.live = 1'b0;
+            cur.order.shown = '0;
             cur.order_valid = 1'b0;
             cur.level.count = cursor_r[s].level.count - 1;
             cur.level.head = cursor_r[s].order_next;
@@ -246,15 +318,39 @@ module lme_auction_fill
             o_step.unlink_valid[s] = 1'b1;
             o_step.unlink_index[s] = cursor_r[s].order_index;
           end
+
+          // refresh: new shown quantity, and the order moves behind the tail unless it is alone
+          if (refresh[s]) begin
+            cur.order.shown = cursor_r[s].refresh_shown;
+            cur.order_valid = 1'b0;
+            cur.level.top   = 1'b0;
+            if (cursor_r[s].level.count != qty_t'(1)) begin
+              cur.level.head = cursor_r[s].order_next;
+              cur.level.tail = cursor_r[s].order_index;
+              o_step.writes.next_wr = 1'b1;
+              o_step.writes.next_addr = cursor_r[s].level.tail;
+              o_step.writes.next_data = cursor_r[s].order_index;
+              o_step.writes.prev_wr = 1'b1;
+              o_step.writes.prev_addr = cursor_r[s].order_index;
+              o_step.writes.prev_data = cursor_r[s].level.tail;
+            end
+          end
+
+          // the shown pass ends with the tail the level had when the cursor reached it
+          if (shown_pass && chunk_end[s]
+              && cursor_r[s].order_index == cursor_r[s].arrival_tail) begin
+            cur.hidden_pass = 1'b1;
+          end
           cursor_nxt[s] = cur;
         end
+
         // one order record a step, the buy order's first
-        side = ends[SIDE_BUY] ? SIDE_BUY : SIDE_SELL;
-        o_step.writes.ord_wr = |ends;
+        side = leave[SIDE_BUY] ? SIDE_BUY : SIDE_SELL;
+        o_step.writes.ord_wr = |leave;
         o_step.writes.ord_addr = cursor_r[side].order_index;
         o_step.writes.ord_data = cursor_nxt[side].order;
-        both_ended_nxt = &ends;
-        o_step.unlink_valid[SIDE_SELL] = ends[SIDE_SELL] && !ends[SIDE_BUY];
+        both_left_nxt = &leave;
+        o_step.unlink_valid[SIDE_SELL] = ends[SIDE_SELL] && !leave[SIDE_BUY];
         o_request = 1'b1;
       end else begin
         // a cursor without an order reads the next one, from its level or a new level
@@ -316,9 +412,12 @@ module lme_auction_fill
         o_end = 1'b1;
       end else if (cur.level_delete) begin
         delete_level = 1'b1;
+        delete_side  = side;
       end else begin
         if (cur.order_valid && cur.order_changed) begin
-          o_step.writes.ord_wr   = 1'b1;
+          cur.level.shown = stop_level_shown[side];
+          cur.order.shown = stop_shown[side];
+          o_step.writes.ord_wr = 1'b1;
           o_step.writes.ord_addr = cur.order_index;
           o_step.writes.ord_data = cur.order;
         end
@@ -326,34 +425,36 @@ module lme_auction_fill
         o_step.writes.lvl_addr = cur.level_index;
         o_step.writes.lvl_data = cur.level;
         o_step.md_valid = 1'b1;
-        o_step.md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.qty,
+        o_step.md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.shown,
                             cur.level.count, '0, '0);
         cursor_nxt[side].level_changed = 1'b0;
         o_request = 1'b1;
       end
     end
 
-    // a level that lost its last order leaves the book, the buy side's first
+    // a level that lost its last order leaves the book, the buy side's first. Its side has a
+    // variable of its own, so that the fill's compare does not reach the summary bits.
     if (delete_level) begin
-      cur = cursor_r[side];
-      up = side == SIDE_SELL;
+      cur = cursor_r[delete_side];
+      up = delete_side == SIDE_SELL;
       o_step.writes.way_wr = 1'b1;
       o_step.writes.way_sel = way_select(cur.level_index, LEVEL_W);
       o_step.writes.way_addr = way_bucket(cur.level_index, LEVEL_W);
       o_step.writes.way_data = '0;
-      bits = fill_scan_r[side].as_read & beyond_mask(cur.pos[WORD_BITS-1:0], up);
+      bits = fill_scan_r[delete_side].as_read & beyond_mask(cur.pos[WORD_BITS-1:0], up);
       circular = circular_word(widx_t'(cur.pos[LADDER_W-1:WORD_BITS]), i_hdr.base_index, WORD_W);
       o_step.writes.bmp_wr = 1'b1;
-      o_step.writes.bmp_addr = bitmap_addr(i_msg.instrument, side, circular, INSTR_IDX_W, WORD_W);
+      o_step.writes.bmp_addr =
+          bitmap_addr(i_msg.instrument, delete_side, circular, INSTR_IDX_W, WORD_W);
       o_step.writes.bmp_data = bits;
       if (bits == '0) begin
-        o_step.hdr.summary[side][circular] = 1'b0;
+        o_step.hdr.summary[delete_side][circular] = 1'b0;
         o_step.writes.hdr_wr = 1'b1;
       end
       o_step.md_valid = 1'b1;
-      o_step.md = make_md(i_msg, MD_LEVEL_DELETE, side, cur.level.price, '0, '0, '0, '0);
-      cursor_nxt[side].level_delete = 1'b0;
-      cursor_nxt[side].level_valid = 1'b0;
+      o_step.md = make_md(i_msg, MD_LEVEL_DELETE, delete_side, cur.level.price, '0, '0, '0, '0);
+      cursor_nxt[delete_side].level_delete = 1'b0;
+      cursor_nxt[delete_side].level_valid = 1'b0;
       o_request = 1'b1;
     end
 
@@ -368,13 +469,16 @@ module lme_auction_fill
     if (!i_rst_n) begin
       read_r <= READ_NONE;
       lookup_side_r <= 1'b0;
-      both_ended_r <= '0;
+      both_left_r <= '0;
       fill_scan_r <= '0;
       cursor_r <= '0;
       left_r <= '0;
+      chunk_end_r <= '0;
+      traded_valid_r <= 1'b0;
+      traded_r <= '0;
     end else if (i_en) begin
       if (i_start) begin
-        both_ended_r <= 1'b0;
+        both_left_r <= 1'b0;
         fill_scan_r <= '0;
         cursor_r <= '0;
       end
@@ -385,7 +489,12 @@ module lme_auction_fill
         cursor_r <= cursor_nxt;
         left_r <= left_nxt;
         lookup_side_r <= lookup_side_nxt;
-        both_ended_r <= both_ended_nxt;
+        both_left_r <= both_left_nxt;
+        traded_valid_r <= o_step.fill;
+        traded_r <= quantity;
+      end else if (traded_valid_r) begin
+        left_r <= left_r - vol_t'(traded_r);
+        traded_valid_r <= 1'b0;
       end
 
       // the data of the executed step is taken in
@@ -405,12 +514,21 @@ module lme_auction_fill
             cursor_r[lookup_side_r].level_valid <= 1'b1;
             cursor_r[lookup_side_r].level_changed <= 1'b0;
             cursor_r[lookup_side_r].level <= i_lvl_data;
+            cursor_r[lookup_side_r].passes <= vol_t'(i_lvl_data.qty) > left_r;
+            cursor_r[lookup_side_r].hidden_pass <= 1'b0;
+            cursor_r[lookup_side_r].arrival_tail <= i_lvl_data.tail;
           end
           READ_ORDER: begin
             cursor_r[lookup_side_r].order_valid <= 1'b1;
             cursor_r[lookup_side_r].order_changed <= 1'b0;
             cursor_r[lookup_side_r].order <= i_ord_data;
             cursor_r[lookup_side_r].order_next <= i_next_data;
+            cursor_r[lookup_side_r].chunk <= take_chunk;
+            chunk_end_r[lookup_side_r] <= !(other_chunk < take_chunk);
+            chunk_end_r[!lookup_side_r] <= !(take_chunk < other_chunk);
+            cursor_r[lookup_side_r].refreshes <=
+                take_shown_pass && i_ord_data.leaves != i_ord_data.shown;
+            cursor_r[lookup_side_r].refresh_shown <= shown_at_rest(i_ord_data.display, hidden_left);
           end
           default: begin
           end
@@ -424,11 +542,32 @@ module lme_auction_fill
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(i_start && (i_prepare || i_take)) && !(i_prepare && i_take));
 
+  a_chunk_end_current :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_prepare && o_step.fill |->
+      chunk_end_r[SIDE_BUY] == !(cursor_r[SIDE_SELL].chunk < cursor_r[SIDE_BUY].chunk)
+      && chunk_end_r[SIDE_SELL] == !(cursor_r[SIDE_BUY].chunk < cursor_r[SIDE_SELL].chunk));
+
+  a_left_settled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_prepare |-> !traded_valid_r);
+
   a_fill_or_stop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_fill && i_stop));
 
   a_lookup_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take && read_r == READ_LOOKUP |-> i_hit);
+
+  a_plain_shown_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_take && read_r == READ_ORDER && i_ord_data.display == '0 |-> i_ord_data.shown == i_ord_data.leaves);
+
+  a_one_refresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_en && i_prepare |-> !(&refresh));
+
+  a_whole_levels_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_en && i_prepare && i_stop |-> !(cursor_r[SIDE_BUY].order_valid && !cursor_r[SIDE_BUY].passes)
+      && !(cursor_r[SIDE_SELL].order_valid && !cursor_r[SIDE_SELL].passes));
 
   a_fill_orders_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
