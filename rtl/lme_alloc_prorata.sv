@@ -16,7 +16,8 @@ module lme_alloc_prorata
     // mirror of the order records and next links, written with the core's writes
     input  logic                       i_ord_wr,
     input  logic         [ORDER_W-1:0] i_ord_index,
-    input  qty_t                       i_ord_leaves,
+    input  qty_t                       i_ord_shown,
+    input  logic                       i_ord_hidden,
     input  stp_group_t                 i_ord_group,
     input  logic                       i_next_wr,
     input  logic         [ORDER_W-1:0] i_next_index,
@@ -46,7 +47,8 @@ module lme_alloc_prorata
     logic bypass;
     alloc_kind_e kind;
     logic [ORDER_W-1:0] index;
-    qty_t leaves;
+    qty_t shown;
+    logic hidden;
     logic [ORDER_W-1:0] next;
     logic tail;
     logic last;
@@ -82,16 +84,18 @@ module lme_alloc_prorata
   assign clear   = i_core_en && i_flush;
   assign advance = i_core_en && !stall_r;
 
-  // mirror
+  // mirror, shown quantity, group and hidden flag of each order
+  localparam int QTY_MIRROR_W = QTY_W + STP_GROUP_W + 1;
+
   logic read_valid;
   logic [ORDER_W-1:0] read_addr;
-  logic [QTY_W+STP_GROUP_W-1:0] qty_rd_data;
+  logic [QTY_MIRROR_W-1:0] qty_rd_data;
   logic [ORDER_W-1:0] link_rd_data;
   logic qty_hold;
   logic link_hold;
 
   lme_ram_pdp #(
-      .WIDTH(QTY_W + STP_GROUP_W),
+      .WIDTH(QTY_MIRROR_W),
       .DEPTH(NUM_ORDERS)
   ) u_qty_mirror (
       .i_clk     (i_clk),
@@ -102,7 +106,7 @@ module lme_alloc_prorata
       .o_rd_data (qty_rd_data),
       .i_wr_valid(i_ord_wr),
       .i_wr_addr (i_ord_index),
-      .i_wr_data ({i_ord_group, i_ord_leaves}),
+      .i_wr_data ({i_ord_hidden, i_ord_group, i_ord_shown}),
       .o_hold    (qty_hold)
   );
 
@@ -149,8 +153,9 @@ module lme_alloc_prorata
       .i_req              (i_req),
       .o_rd_valid         (read_valid),
       .o_rd_addr          (read_addr),
-      .i_rd_leaves        (qty_rd_data[QTY_W-1:0]),
+      .i_rd_shown         (qty_rd_data[QTY_W-1:0]),
       .i_rd_group         (qty_rd_data[QTY_W+:STP_GROUP_W]),
+      .i_rd_hidden        (qty_rd_data[QTY_MIRROR_W-1]),
       .i_rd_next          (link_rd_data),
       .o_level_valid      (level_valid),
       .i_level_ready      (level_ready),
@@ -169,7 +174,8 @@ module lme_alloc_prorata
       .o_entry_bypass     (entry_in.bypass),
       .o_entry_kind       (entry_in.kind),
       .o_entry_index      (entry_in.index),
-      .o_entry_leaves     (entry_in.leaves),
+      .o_entry_shown      (entry_in.shown),
+      .o_entry_hidden     (entry_in.hidden),
       .o_entry_next       (entry_in.next),
       .o_entry_tail       (entry_in.tail),
       .o_entry_last       (entry_in.last),
@@ -241,8 +247,8 @@ module lme_alloc_prorata
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      product_low_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.leaves[HALF_W-1:0]);
-      product_high_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.leaves[QTY_W-1:HALF_W]);
+      product_low_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.shown[HALF_W-1:0]);
+      product_high_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.shown[QTY_W-1:HALF_W]);
       total_r <= entry_total;
       product_entry_r <= entry_in;
     end
@@ -313,7 +319,8 @@ module lme_alloc_prorata
       .i_emit             (emit_in.emit),
       .i_kind             (emit_in.kind),
       .i_index            (emit_in.index),
-      .i_leaves           (emit_in.leaves),
+      .i_shown            (emit_in.shown),
+      .i_hidden           (emit_in.hidden),
       .i_next             (emit_in.next),
       .i_tail             (emit_in.tail),
       .i_last             (emit_in.last),

@@ -17,7 +17,8 @@ module lme_alloc_prorata_emit
     input  logic                       i_emit,
     input  alloc_kind_e                i_kind,
     input  logic         [ORDER_W-1:0] i_index,
-    input  qty_t                       i_leaves,
+    input  qty_t                       i_shown,
+    input  logic                       i_hidden,
     input  logic         [ORDER_W-1:0] i_next,
     input  logic                       i_tail,
     input  logic                       i_last,
@@ -49,6 +50,8 @@ module lme_alloc_prorata_emit
   logic [COUNT_W-1:0] group_left_r;
   logic prev_valid_r;
   logic [ORDER_W-1:0] prev_r;
+  logic moved_r;
+  logic [ORDER_W-1:0] moved_first_r;
   logic started_nxt;
   qty_t share_sum_nxt;
   qty_t qty_rem_nxt;
@@ -56,12 +59,15 @@ module lme_alloc_prorata_emit
   logic [COUNT_W-1:0] group_left_nxt;
   logic prev_valid_nxt;
   logic [ORDER_W-1:0] prev_nxt;
+  logic moved_nxt;
+  logic [ORDER_W-1:0] moved_first_nxt;
 
   // share after the minimum allocation
   logic take;
   qty_t share;
   qty_t qty_rem;
   logic final_entry;
+  logic refresh;
 
   assign take  = i_valid && i_en && i_level_valid && (i_id == i_level_id);
   assign share = (i_level_zero || i_share < i_level_min_alloc) ? '0 : i_share;
@@ -82,16 +88,19 @@ module lme_alloc_prorata_emit
     group_left_nxt = group_left_r;
     prev_valid_nxt = prev_valid_r;
     prev_nxt = prev_r;
+    moved_nxt = moved_r;
+    moved_first_nxt = moved_first_r;
 
     qty_rem = started_r ? qty_rem_r : i_level_qty;
     rest = started_r ? rest_r : i_level_rest_qty - share_sum_r;
     group_left = started_r ? group_left_r : i_level_group_count;
     fill = '0;
     extra = '0;
-    room = i_leaves - share;
+    room = i_shown - share;
     cancel = 1'b0;
     agg_cancel = 1'b0;
     final_entry = 1'b0;
+    refresh = 1'b0;
 
     o_entry = '0;
     o_level_ready = 1'b0;
@@ -105,11 +114,11 @@ module lme_alloc_prorata_emit
     end else if (take) begin
       case (i_kind)
         KIND_TOP: begin
-          fill = (qty_rem < i_leaves) ? qty_rem : i_leaves;
+          fill = (qty_rem < i_shown) ? qty_rem : i_shown;
         end
         KIND_OTHER: begin
           if (i_level_full) begin
-            fill = i_leaves;
+            fill = i_shown;
           end else begin
             extra = (rest < room) ? rest : room;
             fill  = share + extra;
@@ -133,10 +142,17 @@ module lme_alloc_prorata_emit
 
       o_entry.valid = fill != '0 || cancel || agg_cancel || final_entry;
 
-      // the previous order that stays in the level
-      if (!cancel && fill != i_leaves) begin
+      // the previous order that stays in its place. An order whose shown quantity is filled
+      // out with hidden quantity behind it refreshes and moves behind the level's tail at
+      // arrival, so the first such order becomes that tail's next.
+      refresh = !cancel && fill == i_shown && i_hidden;
+      if (!cancel && fill != i_shown) begin
         prev_valid_nxt = 1'b1;
         prev_nxt = i_index;
+      end
+      if (refresh && !(started_r && moved_r)) begin
+        moved_nxt = 1'b1;
+        moved_first_nxt = i_index;
       end
       started_nxt = 1'b1;
       qty_rem_nxt = qty_rem;
@@ -149,19 +165,21 @@ module lme_alloc_prorata_emit
         started_nxt = 1'b0;
         share_sum_nxt = '0;
         prev_valid_nxt = 1'b0;
+        moved_nxt = 1'b0;
       end
     end
 
     o_entry.rest_valid = (i_kind == KIND_GROUP) ? cancel : fill != '0;
     o_entry.index = ALLOC_ORDER_W'(i_index);
     o_entry.fill = fill;
-    o_entry.leaves = cancel ? '0 : i_leaves - fill;
+    o_entry.leaves = cancel ? '0 : i_shown - fill;
     o_entry.rest_cancel = cancel;
     o_entry.agg_cancel = agg_cancel;
     o_entry.prev_valid = prev_valid_r && started_r;
     o_entry.prev = ALLOC_ORDER_W'(prev_r);
-    o_entry.next_valid = !i_tail;
-    o_entry.next = i_tail ? '0 : ALLOC_ORDER_W'(i_next);
+    o_entry.next_valid = !i_tail || (started_r && moved_r);
+    o_entry.next = !i_tail ? ALLOC_ORDER_W'(i_next)
+        : (started_r && moved_r) ? ALLOC_ORDER_W'(moved_first_r) : '0;
     o_entry.level_end = final_entry;
   end
 
@@ -172,17 +190,20 @@ module lme_alloc_prorata_emit
       prev_valid_r <= 1'b0;
       group_left_r <= '0;
       prev_r <= '0;
+      moved_r <= 1'b0;
     end else if (i_clear) begin
       started_r <= 1'b0;
       share_sum_r <= '0;
       prev_valid_r <= 1'b0;
       group_left_r <= '0;
+      moved_r <= 1'b0;
     end else if (i_en) begin
       started_r <= started_nxt;
       share_sum_r <= share_sum_nxt;
       prev_valid_r <= prev_valid_nxt;
       group_left_r <= group_left_nxt;
       prev_r <= prev_nxt;
+      moved_r <= moved_nxt;
     end
   end
 
@@ -190,6 +211,7 @@ module lme_alloc_prorata_emit
     if (i_en) begin
       qty_rem_r <= qty_rem_nxt;
       rest_r <= rest_nxt;
+      moved_first_r <= moved_first_nxt;
     end
   end
 
@@ -198,11 +220,11 @@ module lme_alloc_prorata_emit
   // assertions
   a_fill_within_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_entry.valid && o_entry.rest_valid |-> o_entry.fill <= i_leaves);
+      o_entry.valid && o_entry.rest_valid |-> o_entry.fill <= i_shown);
 
-  a_share_below_leaves :
+  a_share_below_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && i_kind == KIND_OTHER && !i_level_full && !i_level_zero |-> i_share < i_leaves);
+      take && i_kind == KIND_OTHER && !i_level_full && !i_level_zero |-> i_share < i_shown);
 
   a_rest_given :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -213,7 +235,12 @@ module lme_alloc_prorata_emit
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_en && i_level_valid |-> ID_W'(i_level_id - i_id) < ID_W'(1 << (ID_W - 1)));
 
+  // every order ahead of a refresh has left its place, so a refresh is of the level's head
+  a_refresh_at_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_entry.valid && refresh |-> !o_entry.prev_valid);
+
   a_clear_empties :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !started_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !started_r && !moved_r);
 
 endmodule

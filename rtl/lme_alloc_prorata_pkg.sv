@@ -25,7 +25,8 @@ package lme_alloc_prorata_pkg;
   } alloc_kind_e;
 
   // allocation of one resting order, or the aggressor's self-trade cancel. valid is the top
-  // field, so a queue that keeps its own valid stores the rest.
+  // field, so a queue that keeps its own valid stores the rest. leaves is the shown quantity
+  // left after the fill.
   typedef struct packed {
     logic valid;
     logic rest_valid;

@@ -20,8 +20,9 @@ module lme_alloc_prorata_scan
     // mirror read, data in the next enabled cycle
     output logic                      o_rd_valid,
     output logic        [ORDER_W-1:0] o_rd_addr,
-    input  qty_t                      i_rd_leaves,
+    input  qty_t                      i_rd_shown,
     input  stp_group_t                i_rd_group,
+    input  logic                      i_rd_hidden,
     input  logic        [ORDER_W-1:0] i_rd_next,
     // level parameters for the emitter
     output logic                      o_level_valid,
@@ -42,7 +43,8 @@ module lme_alloc_prorata_scan
     output logic                      o_entry_bypass,
     output alloc_kind_e               o_entry_kind,
     output logic        [ORDER_W-1:0] o_entry_index,
-    output qty_t                      o_entry_leaves,
+    output qty_t                      o_entry_shown,
+    output logic                      o_entry_hidden,
     output logic        [ORDER_W-1:0] o_entry_next,
     output logic                      o_entry_tail,
     output logic                      o_entry_last,
@@ -216,11 +218,11 @@ module lme_alloc_prorata_scan
               more = 1'b0;
             end
           end else if (kind == KIND_TOP) begin
-            top_qty_nxt = i_rd_leaves;
+            top_qty_nxt = i_rd_shown;
           end else begin
-            total_nxt = total_r + TOTAL_W'(i_rd_leaves);
-            if (i_rd_leaves > peak_r) begin
-              peak_nxt = i_rd_leaves;
+            total_nxt = total_r + TOTAL_W'(i_rd_shown);
+            if (i_rd_shown > peak_r) begin
+              peak_nxt = i_rd_shown;
             end
           end
           if (!more) begin
@@ -393,7 +395,8 @@ module lme_alloc_prorata_scan
   // pipeline entry; the check moves id_r on, so the passes after it carry id_r - 1
   assign o_entry_id = (state_r == ST_SINGLE) ? id_r : id_r - ID_W'(1);
   assign o_entry_index = resume_addr_r;
-  assign o_entry_leaves = i_rd_leaves;
+  assign o_entry_shown = i_rd_shown;
+  assign o_entry_hidden = i_rd_hidden;
   assign o_entry_next = i_rd_next;
   assign o_entry_tail = at_tail;
   assign o_entry_last = at_scope_end;

@@ -21,7 +21,8 @@ module tb_lme_alloc_prorata #(
   // core side of the unit
   logic ord_wr;
   logic [ORDER_W-1:0] ord_index;
-  qty_t ord_leaves;
+  qty_t ord_shown;
+  logic ord_hidden;
   stp_group_t ord_group;
   logic next_wr;
   logic [ORDER_W-1:0] next_index;
@@ -42,7 +43,8 @@ module tb_lme_alloc_prorata #(
       .i_flush     (flush),
       .i_ord_wr    (ord_wr),
       .i_ord_index (ord_index),
-      .i_ord_leaves(ord_leaves),
+      .i_ord_shown (ord_shown),
+      .i_ord_hidden(ord_hidden),
       .i_ord_group (ord_group),
       .i_next_wr   (next_wr),
       .i_next_index(next_index),
@@ -57,9 +59,13 @@ module tb_lme_alloc_prorata #(
 
   `include "tb_common.svh"
 
-  // book model: each level is a queue of order indexes, oldest first
-  int unsigned leaves_m[NUM_ORDERS];
+  // book model: each level is a queue of order indexes, oldest first. The unit divides the
+  // shown quantities; an iceberg (display above 0) refreshes from its total.
+  int unsigned shown_m[NUM_ORDERS];
+  int unsigned total_m[NUM_ORDERS];
+  int unsigned display_m[NUM_ORDERS];
   int unsigned group_m[NUM_ORDERS];
+  bit moved_m[NUM_ORDERS];
   int book[LEVELS][$];
   bit top_m[LEVELS];
   int free_list[$];
@@ -81,6 +87,7 @@ module tb_lme_alloc_prorata #(
   string test;
   int aggressions;
   int flush_percent;
+  int iceberg_percent;
   int flushes = 0;
   int cut;
   bit cutting;
@@ -93,6 +100,8 @@ module tb_lme_alloc_prorata #(
   int agg_cancels_seen = 0;
   int zero_share_levels = 0;
   int wide_levels = 0;
+  int refreshes_seen = 0;
+  int moved_tails_seen = 0;
 
   // measured in the cost tests
   int request_cycle;
@@ -133,11 +142,11 @@ module tb_lme_alloc_prorata #(
     for (int i = 0; i < count; i++) eligible.push_back(i < boundary && !in_group[i]);
     top_eligible = top_m[level] && eligible[0];
     top_fill = 0;
-    if (top_eligible) top_fill = (qty < leaves_m[book[level][0]]) ? qty : leaves_m[book[level][0]];
+    if (top_eligible) top_fill = (qty < shown_m[book[level][0]]) ? qty : shown_m[book[level][0]];
     rest_qty = qty - top_fill;
     total = 0;
     for (int i = 0; i < count; i++) begin
-      if (eligible[i] && !(i == 0 && top_eligible)) total += leaves_m[book[level][i]];
+      if (eligible[i] && !(i == 0 && top_eligible)) total += shown_m[book[level][i]];
     end
     if (total > 64'hFFFF_FFFF) wide_levels++;
     share_sum   = 0;
@@ -146,7 +155,7 @@ module tb_lme_alloc_prorata #(
       longint unsigned s;
       s = 0;
       if (eligible[i] && !(i == 0 && top_eligible) && rest_qty < total) begin
-        s = (rest_qty * longint'(leaves_m[book[level][i]])) / total;
+        s = (rest_qty * longint'(shown_m[book[level][i]])) / total;
         if (s != 0) zero_shares = 1'b0;
         if (s < min_alloc) s = 0;
       end
@@ -168,10 +177,10 @@ module tb_lme_alloc_prorata #(
         if (i == 0 && top_eligible) begin
           fill = top_fill;
         end else if (rest_qty >= total) begin
-          fill = leaves_m[book[level][i]];
+          fill = shown_m[book[level][i]];
         end else begin
           longint unsigned extra;
-          extra = leaves_m[book[level][i]] - share[i];
+          extra = shown_m[book[level][i]] - share[i];
           if (extra > rest) extra = rest;
           rest -= extra;
           fill = share[i] + extra;
@@ -209,7 +218,8 @@ module tb_lme_alloc_prorata #(
     @(negedge clk);
     ord_wr = 1'b1;
     ord_index = ORDER_W'(index);
-    ord_leaves = leaves_m[index];
+    ord_shown = shown_m[index];
+    ord_hidden = total_m[index] > shown_m[index];
     ord_group = stp_group_t'(group_m[index]);
     do @(posedge clk); while (!core_en);
     #1 ord_wr = 1'b0;
@@ -225,9 +235,15 @@ module tb_lme_alloc_prorata #(
   endtask
 
   task automatic add_order(int level, int unsigned qty, int unsigned group);
+    add_iceberg(level, qty, 0, group);
+  endtask
+
+  task automatic add_iceberg(int level, int unsigned qty, int unsigned display, int unsigned group);
     int index;
     index = free_list.pop_front();
-    leaves_m[index] = qty;
+    total_m[index] = qty;
+    display_m[index] = display;
+    shown_m[index] = (display != 0 && display < qty) ? display : qty;
     group_m[index] = group;
     write_order(index);
     if (book[level].size() != 0) write_link(book[level][$], index);
@@ -249,26 +265,49 @@ module tb_lme_alloc_prorata #(
     endcase
   endfunction
 
-  task automatic fill_level(int level, int orders, int kind, int unsigned group, int group_percent);
+  // one order in iceberg_percent is an iceberg showing a part of its quantity
+  task automatic fill_level(int level, int orders, int kind, int unsigned group, int group_percent,
+                            int iceberg_percent = 0);
     clear_level(level);
     for (int i = 0; i < orders; i++) begin
-      add_order(level, random_qty(kind), ($urandom_range(1, 100) <= group_percent) ? group : 0);
+      int unsigned qty;
+      int unsigned display;
+      qty = random_qty(kind);
+      display = 0;
+      if (qty > 1 && $urandom_range(1, 100) <= iceberg_percent) begin
+        display = $urandom_range(1, qty - 1);
+        if ($urandom_range(0, 1) == 1) display = (display + 9) / 10;
+      end
+      add_iceberg(level, qty, display, ($urandom_range(1, 100) <= group_percent) ? group : 0);
     end
   endtask
 
-  // apply one entry to the book as the core would
-  task automatic apply_entry(int level, int position, bit removed, qty_t leaves);
+  // apply one entry to the book as the core would. An order whose shown quantity is filled out
+  // with quantity left refreshes to min(display, total) and moves to the tail, unless it is
+  // alone, and a head that leaves or refreshes clears the top bit.
+  task automatic apply_entry(int level, int position, bit cancel, longint unsigned fill);
     int index;
     index = book[level][position];
-    if (removed) begin
+    if (cancel || fill == total_m[index]) begin
       if (position == 0) top_m[level] = 1'b0;
       book[level].delete(position);
       free_list.push_back(index);
       if (position != 0 && position < book[level].size()) begin
         write_link(book[level][position-1], book[level][position]);
       end
+    end else if (fill == shown_m[index]) begin
+      if (position == 0) top_m[level] = 1'b0;
+      total_m[index] -= fill;
+      shown_m[index] = (display_m[index] < total_m[index]) ? display_m[index] : total_m[index];
+      write_order(index);
+      if (book[level].size() > 1) begin
+        book[level].delete(position);
+        write_link(book[level][$], index);
+        book[level].push_back(index);
+      end
     end else begin
-      leaves_m[index] = leaves;
+      total_m[index] -= fill;
+      shown_m[index] -= fill;
       write_order(index);
     end
   endtask
@@ -281,6 +320,7 @@ module tb_lme_alloc_prorata #(
     int got;
     int done_levels;
     expected.delete();
+    moved_m = '{default: 0};
     left = qty;
     foreach (level_list[k]) left = allocate_level(level_list[k], left, group, mode, min_alloc);
     // now and then the aggressor is cut short and the unit flushed, as the core does when a
@@ -319,6 +359,7 @@ module tb_lme_alloc_prorata #(
             expect_t e;
             int level;
             int p;
+            bit refresh;
             alloc_entry_t o;
             o = out_entry;
             e = expected[got];
@@ -359,12 +400,18 @@ module tb_lme_alloc_prorata #(
                   $display("ERROR order %0d: next %0b %0d", e.index, o.next_valid, o.next);
                   errors++;
                 end
-                if (!e.rest_cancel && o.leaves != leaves_m[e.index] - QTY_W'(e.fill)) begin
-                  $display("ERROR order %0d: leaves %0d", e.index, o.leaves);
+                if (!e.rest_cancel && o.leaves != shown_m[e.index] - QTY_W'(e.fill)) begin
+                  $display("ERROR order %0d: shown quantity left %0d", e.index, o.leaves);
                   errors++;
                 end
-                apply_entry(level, p, o.rest_cancel || o.leaves == 0, o.leaves);
-                position[level] = (o.rest_cancel || o.leaves == 0) ? p : p + 1;
+                // an iceberg whose shown quantity is filled out refreshes and moves to the tail
+                refresh = !e.rest_cancel && e.fill == shown_m[e.index]
+                    && total_m[e.index] > shown_m[e.index];
+                if (refresh) refreshes_seen++;
+                if (o.next_valid && moved_m[o.next]) moved_tails_seen++;
+                if (refresh) moved_m[e.index] = 1'b1;
+                apply_entry(level, p, o.rest_cancel, e.fill);
+                position[level] = (p < book[level].size() && book[level][p] == e.index) ? p + 1 : p;
               end
             end
             if (e.rest_cancel) cancels_seen++;
@@ -414,7 +461,7 @@ module tb_lme_alloc_prorata #(
   function automatic longint unsigned level_total(int level);
     longint unsigned total;
     total = 0;
-    for (int i = 0; i < book[level].size(); i++) total += leaves_m[book[level][i]];
+    for (int i = 0; i < book[level].size(); i++) total += shown_m[book[level][i]];
     return total;
   endfunction
 
@@ -429,7 +476,7 @@ module tb_lme_alloc_prorata #(
     if (book[level].size() == 0 || $urandom_range(0, 3) == 0) begin
       // now and then a level longer than the divider, so an early end stops the scan mid-pass
       fill_level(level, ($urandom_range(0, 7) == 0) ? $urandom_range(40, 100) : $urandom_range(1, 24
-                 ), $urandom_range(0, 3), $urandom_range(1, 3), 20);
+                 ), $urandom_range(0, 3), $urandom_range(1, 3), 20, iceberg_percent);
     end
     level_list.push_back(level);
     total = level_total(level);
@@ -529,12 +576,105 @@ module tb_lme_alloc_prorata #(
     end
     // cancel oldest with a large group order: Q' covers the others, and quantity is left
     fill_level(1, 6, 1, 1, 0);
-    group_m[book[1][1]]  = 4;
-    leaves_m[book[1][1]] = 5000;
+    group_m[book[1][1]] = 4;
+    shown_m[book[1][1]] = 5000;
     write_order(book[1][1]);
     begin
       int level_list[$] = '{1};
       aggress(level_list, level_total(1) - 10, 4, STP_CANCEL_OLDEST, 0);
+    end
+  endtask
+
+  // one level of listed orders, each a quantity and a display (0 for a plain order)
+  task automatic iceberg_level(int unsigned quantities[$], int unsigned displays[$],
+                               longint unsigned qty, bit top);
+    int level_list[$] = '{0};
+    clear_level(0);
+    foreach (quantities[i]) add_iceberg(0, quantities[i], displays[i], 0);
+    top_m[0] = top;
+    aggress(level_list, qty, 0, STP_CANCEL_NEWEST, 0);
+  endtask
+
+  task automatic check_top(bit expected_top);
+    if (top_m[0] !== expected_top) begin
+      $display("ERROR top bit %0b after the aggression, expected %0b", top_m[0], expected_top);
+      errors++;
+    end
+  endtask
+
+  task automatic iceberg_cases();
+    int level_list[$] = '{0};
+    int unsigned eight_totals[$] = '{50, 50, 50, 50, 50, 50, 50, 50};
+    int unsigned eight_displays[$] = '{5, 5, 5, 5, 5, 5, 5, 5};
+    // 8 icebergs of shown 5 and total 50: a buy of 37 is divided into shares of 4, and the
+    // rest of 5 fills out the first five, which refresh and move to the tail in time order
+    iceberg_level(eight_totals, eight_displays, 37, 1'b0);
+    if (refreshes_seen != 5 || total_m[book[0][3]] != 45 || shown_m[book[0][3]] != 5
+        || total_m[book[0][2]] != 46 || shown_m[book[0][2]] != 1) begin
+      $display("ERROR %0d refreshes, expected the first five orders refreshed at the tail",
+               refreshes_seen);
+      errors++;
+    end
+    // the same level again, now of shown 1 and the moved order's 5
+    aggress(level_list, 11, 0, STP_CANCEL_NEWEST, 0);
+    aggress(level_list, 3, 0, STP_CANCEL_NEWEST, 0);
+    // the top order refreshes and loses its top bit; the next aggression sees no top order
+    iceberg_level(eight_totals, eight_displays, 20, 1'b1);
+    check_top(1'b0);
+    aggress(level_list, 20, 0, STP_CANCEL_NEWEST, 0);
+    // a top order taken in part keeps the bit
+    iceberg_level(eight_totals, eight_displays, 3, 1'b1);
+    check_top(1'b1);
+    // the tail at arrival after a refresh: its next is the order that moved
+    iceberg_level('{50, 3, 10}, '{5, 0, 0}, 17, 1'b0);
+    iceberg_level('{50, 30, 10}, '{5, 3, 0}, 17, 1'b0);
+    // the unit's whole pass over shown quantities, as for a level past 32 bits: all eight
+    // refresh, and the tail at arrival moves behind the first
+    iceberg_level(eight_totals, eight_displays, 60, 1'b0);
+    iceberg_level(eight_totals, eight_displays, 500, 1'b1);
+    check_top(1'b0);
+    // cancel oldest: the group order at the tail leaves after a refresh, and an iceberg left
+    // alone refreshes in place
+    clear_level(0);
+    add_iceberg(0, 50, 5, 0);
+    add_iceberg(0, 3, 0, 0);
+    add_iceberg(0, 10, 0, 6);
+    top_m[0] = 1'b0;
+    aggress(level_list, 15, 6, STP_CANCEL_OLDEST, 0);
+    clear_level(0);
+    add_iceberg(0, 10, 0, 6);
+    add_iceberg(0, 50, 5, 0);
+    top_m[0] = 1'b1;
+    aggress(level_list, 8, 6, STP_CANCEL_OLDEST, 0);
+    if (book[0].size() != 1 || shown_m[book[0][0]] != 5 || total_m[book[0][0]] != 45) begin
+      $display("ERROR the iceberg left alone did not refresh in place");
+      errors++;
+    end
+    // cancel both with an iceberg ahead of the group order
+    clear_level(0);
+    add_iceberg(0, 50, 5, 0);
+    add_iceberg(0, 4, 0, 0);
+    add_iceberg(0, 10, 0, 6);
+    add_iceberg(0, 7, 0, 0);
+    top_m[0] = 1'b1;
+    aggress(level_list, 12, 6, STP_CANCEL_BOTH, 0);
+    // random levels with icebergs, each against a quantity below its shown total
+    for (int i = 0; i < 200; i++) begin
+      longint unsigned shown;
+      longint unsigned min_alloc;
+      fill_level(0, $urandom_range(2, 30), $urandom_range(0, 1), 1, 0, 60);
+      top_m[0] = $urandom_range(0, 1);
+      shown = level_total(0);
+      min_alloc = ($urandom_range(0, 2) == 0) ? 0 : $urandom_range(1, 5);
+      aggress(level_list, $urandom_range(1, shown - 1), 0, STP_CANCEL_NEWEST, min_alloc);
+      if (book[0].size() != 0) begin
+        aggress(level_list, $urandom_range(1, level_total(0)), 0, STP_CANCEL_NEWEST, 0);
+      end
+    end
+    if (moved_tails_seen == 0 || refreshes_seen < 20) begin
+      $display("ERROR too few refreshes (%0d) or moved tails (%0d)", refreshes_seen,
+               moved_tails_seen);
+      errors++;
     end
   endtask
 
@@ -581,6 +721,7 @@ module tb_lme_alloc_prorata #(
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
     if (!$value$plusargs("flush=%d", flush_percent)) flush_percent = 0;
+    if (!$value$plusargs("iceberg=%d", iceberg_percent)) iceberg_percent = 0;
     en_at_edge = $test$plusargs("en_edge");
     flush = 1'b0;
     for (int i = 0; i < NUM_ORDERS; i++) free_list.push_back(i);
@@ -600,7 +741,8 @@ module tb_lme_alloc_prorata #(
       errors++;
     end
     case (test)
-      "edges": edge_cases();
+      "edges":   edge_cases();
+      "iceberg": iceberg_cases();
       "cost": begin
         en_percent = 100;
         ready_percent = 100;
@@ -612,9 +754,9 @@ module tb_lme_alloc_prorata #(
     endcase
     repeat (10) @(posedge clk);
     $display(
-        "%0d entries, %0d levels, %0d resting cancels, %0d aggressor cancels, %0d levels with every share zero, %0d levels past 32 bits, %0d flushes",
+        "%0d entries, %0d levels, %0d resting cancels, %0d aggressor cancels, %0d levels with every share zero, %0d levels past 32 bits, %0d flushes, %0d refreshes, %0d tails followed by a moved order",
         entries_seen, levels_seen, cancels_seen, agg_cancels_seen, zero_share_levels, wide_levels,
-        flushes);
+        flushes, refreshes_seen, moved_tails_seen);
     finish_test(levels_seen > 0);
   end
 
