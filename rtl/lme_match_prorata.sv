@@ -42,12 +42,19 @@ module lme_match_prorata
     return from.busy && from.step == STEP_WALK && !from.dry && !from.clear;
   endfunction
 
-  // a level is taken whole when Q covers its total; a wide total is never covered
+  // The shown pass of a level is taken whole when Q covers the level's shown aggregate, and the
+  // aggressor passes the level, both passes, when Q covers its total. A wide level's shown
+  // aggregate may have passed 32 bits, so it is never taken whole; the unit then finds from
+  // its exact sums whether Q covers it.
   function automatic logic whole(lvl_rec_t level, qty_t qty);
+    return !level.wide && qty >= level.shown;
+  endfunction
+
+  function automatic logic passed(lvl_rec_t level, qty_t qty);
     return !level.wide && qty >= level.qty;
   endfunction
 
-  // the level taken in part needs shares unless it holds one order, which the core fills itself
+  // a divided shown pass needs shares unless the level holds one order, which the core fills
   function automatic logic in_part(lvl_rec_t level, qty_t qty);
     return level.count != qty_t'(1) && !whole(level, qty);
   endfunction
@@ -81,15 +88,27 @@ module lme_match_prorata
   logic [LANES-1:0] lane_hold;
   alloc_entry_t [LANES-1:0] lane_entry;
 
-  // whether a context's current level is taken in part, registered from the step that writes
-  // the context, so the quantity compare stays off the issue path
+  // Whether a context's current level is taken in part, decided by the step that makes it the
+  // current level and registered, so the quantity compare stays off the issue path. It is
+  // kept through the level's fills, because refreshes raise the shown aggregate again, and
+  // cleared by the last entry, after which the core takes a hidden pass itself.
   logic [NUM_CONTEXTS-1:0] part_r;
+  logic arrival;
+  logic ex_loaded;
+
+  assign ex_loaded = i_ctx[i_ex_ctx].walk_queue[0].state == SLOT_LOADED;
+  assign arrival = i_ex_ctx_nxt.walk_queue[0].state == SLOT_LOADED
+      && (!ex_loaded || i_ex_ctx_nxt.walk_queue[0].idx != i_ctx[i_ex_ctx].walk_queue[0].idx);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       part_r <= '0;
     end else if (i_core_en && i_ex_valid) begin
-      part_r[i_ex_ctx] <= in_part(i_ex_ctx_nxt.walk_queue[0].rec, i_ex_ctx_nxt.remaining);
+      if (arrival) begin
+        part_r[i_ex_ctx] <= in_part(i_ex_ctx_nxt.walk_queue[0].rec, i_ex_ctx_nxt.remaining);
+      end else if (i_ex_level_end) begin
+        part_r[i_ex_ctx] <= 1'b0;
+      end
     end
   end
 
@@ -119,9 +138,10 @@ module lme_match_prorata
   end
 
   // The level taken in part is requested as soon as it is loaded, so its scan runs beside
-  // the fills of the levels ahead of it. Without a self-trade group the levels ahead are
-  // taken whole and their fills leave rem less their totals for it; with a group, cancels
-  // make that unknown, so such an aggressor asks only when the level is its current one.
+  // the fills of the levels ahead of it. Without a self-trade group the aggressor passes the
+  // levels ahead whole, both passes, and their fills leave rem less their totals for it; with
+  // a group, cancels make that unknown, so such an aggressor asks only when the level is its
+  // current one.
   logic [NUM_CONTEXTS-1:0] cand;
   lidx_t [NUM_CONTEXTS-1:0] cand_level;
   alloc_req_t [NUM_CONTEXTS-1:0] cand_req;
@@ -136,8 +156,10 @@ module lme_match_prorata
       qty = i_ctx[i].remaining;
       reach = walking(i_ctx[i]) && !owns[i];
       for (int k = 0; k < SLOTS; k++) begin
+        logic divided;
+        divided = (k == 0) ? part_r[i] : in_part(i_ctx[i].walk_queue[k].rec, qty);
         if (reach && i_ctx[i].walk_queue[k].state == SLOT_LOADED && qty != '0) begin
-          if (in_part(i_ctx[i].walk_queue[k].rec, qty) && !cand[i]) begin
+          if (divided && !cand[i]) begin
             cand[i] = 1'b1;
             cand_level[i] = i_ctx[i].walk_queue[k].idx;
             cand_req[i].head = ALLOC_ORDER_W'(i_ctx[i].walk_queue[k].rec.head);
@@ -145,7 +167,7 @@ module lme_match_prorata
             cand_req[i].top = i_ctx[i].walk_queue[k].rec.top;
             cand_req[i].qty = qty;
           end
-          reach = whole(i_ctx[i].walk_queue[k].rec, qty) && i_ctx[i].stp_group == '0;
+          reach = passed(i_ctx[i].walk_queue[k].rec, qty) && i_ctx[i].stp_group == '0;
           qty   = qty - i_ctx[i].walk_queue[k].rec.qty;
         end else begin
           reach = 1'b0;
@@ -307,8 +329,8 @@ module lme_match_prorata
         .i_flush     (flush_r[l]),
         .i_ord_wr    (i_ex_valid && i_writes.ord_wr),
         .i_ord_index (i_writes.ord_addr[ORDER_W-1:0]),
-        .i_ord_shown (i_writes.ord_data.leaves),
-        .i_ord_hidden(1'b0),
+        .i_ord_shown (i_writes.ord_data.shown),
+        .i_ord_hidden(i_writes.ord_data.leaves != i_writes.ord_data.shown),
         .i_ord_group (i_writes.ord_data.stp_group),
         .i_next_wr   (i_ex_valid && i_writes.next_wr),
         .i_next_index(i_writes.next_addr[ORDER_W-1:0]),
@@ -342,28 +364,14 @@ module lme_match_prorata
     ));
   end
 
-  // a level taken whole stays so through its fills
-  logic whole_step;
-  logic whole_after;
-
-  assign whole_step = i_ex_valid && walking(
-      i_ctx[i_ex_ctx]
-  ) && i_ctx[i_ex_ctx].walk_queue[0].state == SLOT_LOADED && !needs[i_ex_ctx] && walking(
-      i_ex_ctx_nxt
-  ) && i_ex_ctx_nxt.walk_queue[0].idx == i_ctx[i_ex_ctx].walk_queue[0].idx;
-  assign whole_after = !in_part(i_ex_ctx_nxt.walk_queue[0].rec, i_ex_ctx_nxt.remaining);
-
-  a_taken_whole_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) whole_step |-> whole_after);
-
-  // a context is written only by a start, which leaves it off the walk, or by its own step
+  // A unit is given a level ahead from the quantity that the levels before it leave, and
+  // the level is divided again from the remaining quantity when it becomes the current one.
+  // The two decisions agree, so a level taken whole never meets a unit.
   for (genvar i = 0; i < NUM_CONTEXTS; i++) begin : g_part_check
-    a_part_current :
+    a_unit_level_divided :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) walking(
         i_ctx[i]
-    ) && i_ctx[i].walk_queue[0].state == SLOT_LOADED |-> part_r[i] == in_part(
-        i_ctx[i].walk_queue[0].rec, i_ctx[i].remaining
-    ));
+    ) && i_ctx[i].walk_queue[0].state == SLOT_LOADED && at_level[i] |-> part_r[i]);
   end
 
   a_pick_taken_once :
