@@ -3,20 +3,23 @@ Pro-rata allocation unit (lme_alloc_prorata)
 ============================================
 
 The pro-rata allocation unit divides an aggressor's quantity among the orders
-of one price level in the pro-rata build. The core sends it only a level that
-the aggressor takes in part and that holds more than one order. A level taken
-whole, and a level of one order, is filled by the core in time order as in the
-price-time build (see the matching core document). The core hands the unit
-the level (head order, order count, top-order bit) and the aggressor's
-quantity, self-trade group and mode, and the unit returns one allocation entry
-for every resting order that receives quantity or a self-trade cancel, in the
-time order of the level. Orders whose fill is zero produce no entry, so the
+of one price level in the pro-rata build, on their shown quantities. The core
+sends it only a level whose shown pass is divided, because the aggressor's
+quantity is below the level's shown aggregate, and that holds more than one
+order. A shown pass taken whole, every hidden pass and a level of one order
+are filled by the core in time order as in the price-time build (see the
+matching core document). The core hands the unit the level (head order, order
+count, top-order bit) and the aggressor's quantity, self-trade group and mode,
+and the unit returns one allocation entry for every resting order that
+receives quantity or a self-trade cancel, in the time order of the level at
+the aggressor's arrival. Orders whose fill is zero produce no entry, so the
 core spends no step on them.
 
-The unit keeps its own mirror of the order store: the remaining quantity and
-self-trade group of every order, and its next link. The mirror is written with
-the core's own order-record and next-link writes, so it always holds what the
-core has written. It is read by the unit alone, at one order per cycle.
+The unit keeps its own mirror of the order store: the shown quantity and
+self-trade group of every order, a flag that the order has hidden quantity
+(remaining above shown), and its next link. The mirror is written with the
+core's own order-record and next-link writes, so it always holds what the core
+has written. It is read by the unit alone, at one order per cycle.
 
 The core holds two instances, so two aggressors of different instruments are
 allocated at once, each with its own mirror.
@@ -47,7 +50,8 @@ i_flush            in   1              drop the request, every pass and every en
                                        kept
 i_ord_wr           in   1              order-record write of the core
 i_ord_index        in   ORDER_W        its index
-i_ord_leaves       in   32             the record's remaining quantity
+i_ord_shown        in   32             the record's shown quantity
+i_ord_hidden       in   1              the record's remaining quantity is above its shown quantity
 i_ord_group        in   16             the record's self-trade group
 i_next_wr          in   1              next-link write of the core
 i_next_index       in   ORDER_W        the order whose link is written
@@ -66,7 +70,8 @@ field          width   meaning
 head           18      head order of the level (the low ORDER_W bits are used)
 count          19      orders in the level, at least 1
 top            1       the head is the level's top order
-qty            32      aggressor quantity Q at the level, not 0
+qty            32      aggressor quantity Q at the level, not 0, below the shown
+                       aggregate unless the level is wide
 group          16      aggressor self-trade group, 0 for none
 mode           2       aggressor self-trade mode
 min_alloc      32      minimum allocation of the instrument
@@ -83,14 +88,14 @@ field          width   meaning
 valid          1       an entry is offered
 rest_valid     1       the entry names a resting order
 index          18      the resting order
-fill           32      quantity filled
-leaves         32      the order's remaining quantity after the fill, 0 on a cancel
+fill           32      quantity filled, at most the order's shown quantity
+leaves         32      the order's shown quantity after the fill, 0 on a cancel
 rest_cancel    1       the resting order is cancelled (SELF_TRADE)
 agg_cancel     1       the aggressor's remainder is cancelled (SELF_TRADE) and it stops
 prev_valid     1       the order has an earlier order in the level
 prev           18      that order, after the removals of earlier entries
 next_valid     1       the order is not the tail
-next           18      the next order
+next           18      the next order (below)
 level_end      1       last entry of the level
 =============  ======  ==============================================================
 
@@ -100,19 +105,33 @@ level, so the previous order of a later entry is the last earlier order that
 stays. The core writes the next link of ``prev`` (or the level's head) and
 the previous link of ``next`` (or the level's tail). Every field comes from a
 register of the output queue. The entry carries no remaining quantity of the
-aggressor, which the core keeps itself.
+aggressor, which the core keeps itself, and no total of the resting order,
+which the core reads from the order record.
+
+A fill that uses the whole shown quantity of an order with the hidden flag set
+is a refresh: the core gives the order min(D, remaining) as its new shown
+quantity and moves it behind the level's tail. Every order met before it has
+then left its place, so a refreshing order is always the head and its entry
+has no ``prev``. The orders that refresh follow the tail at arrival in the
+order of their refreshes, so the entry of that tail names the first of them
+as ``next`` when there is one. The unit keeps that order for the level in the
+emitter. When the tail at arrival refreshes with no earlier refresh, its entry
+has no ``next``, and the order stays where it is, alone at the level.
 
 Passes
 ======
 
 Each pass starts at the head and follows the next links, reading the mirror at
 one order per cycle. A read returns in the next cycle and its next link is the
-following read address.
+following read address. Every pass ends at the tail at arrival, from the
+order count of the request, so the orders that refresh behind it while the
+emit pass runs are never read again. Every quantity q below is a shown
+quantity.
 
 ================  =============================================================================
 pass              what it does
 ================  =============================================================================
-count             Adds the remaining quantities of the eligible orders other than the top order
+count             Adds the shown quantities of the eligible orders other than the top order
                   (T), keeps the largest of them, takes the top order's quantity, counts the
                   orders of the aggressor's group under cancel oldest, and under cancel newest
                   or cancel both stops at the first order of the group.
@@ -121,7 +140,8 @@ sum               Runs every eligible order through the divider and adds the sha
                   is zero.
 emit              Gives each order its fill: the top order min(Q, q), every other order its
                   share plus its part of the rest, taken in time order. Emits an entry for
-                  every nonzero fill and every self-trade cancel.
+                  every nonzero fill and every self-trade cancel, and notes the first
+                  refresh of the level.
 ================  =============================================================================
 
 After the count pass the unit takes three decision cycles. The first forms
@@ -156,8 +176,8 @@ it. A request is only taken whole: it cannot be withdrawn once
 Arithmetic
 ==========
 
-The total T is ORDER_W + 32 bits wide (47 bits at 32,768 orders), so a level
-total above 2\ :sup:`32` - 1 is exact. The product Q' x q is 64 bits. The
+The total T is ORDER_W + 32 bits wide (47 bits at 32,768 orders), so a shown
+aggregate above 2\ :sup:`32` - 1 is exact. The product Q' x q is 64 bits. The
 multiply stage registers the two 48-bit products of Q' with the lower and
 upper halves of q, and the divider's input stage adds them, so the multiply
 adds no cycle. The share floor(Q' x q / T) comes from an ``lme_div`` instance
@@ -193,14 +213,16 @@ Use in the core
 
 ``lme_match_prorata`` holds the two units and gives each to one aggressor for
 one level. A walk's levels reach its queue of three slots loaded (level record
-read) ahead of its fills. The level that the aggressor takes in part is the
-first loaded level whose total exceeds what the levels ahead of it leave of
-the aggressor's quantity. An aggressor without a self-trade group takes every
-level ahead of that one whole, so the quantity for the request is its
-remaining quantity less their totals, and the request is sent as soon as the
-level is loaded. The scan then runs beside the core's fills of the levels
-ahead. With a group, self-trade cancels make that quantity unknown until the
-level is the current one, and the request waits for that.
+read) ahead of its fills. The level whose shown pass is divided is the first
+loaded level whose shown aggregate exceeds what the levels ahead of it leave
+of the aggressor's quantity. An aggressor without a self-trade group passes a
+level ahead of it only when its quantity covers that level's total, in both
+passes, so the quantity for the request is its remaining quantity less those
+totals, and the request is sent as soon as the level is loaded. A level ahead
+whose total the quantity does not cover ends the aggressor in its hidden pass,
+and no level after it is requested. The scan then runs beside the core's
+fills of the levels ahead. With a group, self-trade cancels make that quantity
+unknown until the level is the current one, and the request waits for that.
 
 One request a cycle is picked by round robin among the contexts that have
 one and own no unit, and registered. In the next cycle the first free unit
@@ -210,17 +232,37 @@ walk ends. A unit that takes a request in the cycle in which its context
 leaves the walk is flushed at once. The number of units is the local
 parameter ``LANES`` of ``lme_match_prorata``, and the lane logic and its
 assertions follow it. Each unit's ``o_entry`` goes to the issue stage as it
-is, with ``valid`` set by the issue that takes it. Whether a context's current level is taken in part is registered
-from the step that writes the context, so the quantity compare stays off the
-issue stage's path.
+is, with ``valid`` set by the issue that takes it.
 
-A level record carries a wide bit beside its 32-bit quantity. A join that
-carries out of the quantity sets it, and it stays set until the level is
-deleted. A wide level is never treated as taken whole, so its shares are
+Whether the current level's shown pass is divided is decided by the step that
+makes it the current level, from the level record and the remaining quantity
+at that moment, and registered per context, so the quantity compare stays off
+the issue stage's path. The decision is kept through the level's fills,
+because a refresh raises the shown aggregate again, and is cleared by the
+level's last entry. The unit's decision, made ahead from the quantity that the
+levels before it leave, agrees with it (assertion ``a_unit_level_divided``).
+
+A divided shown pass normally ends the aggressor at the level. Under cancel
+oldest, the orders of the aggressor's group can bring the shown aggregate
+above Q while Q' still covers T, and for a wide level Q can cover the exact
+shown aggregate. In both cases the unit gives every eligible order its shown
+quantity in time order, which are the fills of a shown pass taken whole, and
+the aggressor keeps quantity after the last entry. If the level then still
+holds orders, they are the icebergs that refreshed, and the core takes the
+hidden pass over them itself before the next level. Releasing the unit at the
+last entry keeps the two fills of such an order on separate paths. The core
+also clears the level's top-order bit when the top order refreshes, as when it
+leaves.
+
+A level record carries a wide bit beside its 32-bit total. A join that
+carries out of the total sets it, and it stays set until the level is deleted.
+The shown aggregate is at most the total, so it is exact while the bit is
+clear. A wide level is never treated as taken whole, so its shares are
 computed from the exact T of the count pass. A level that once passed 32 bits
-and fell back below them is therefore still sent to the unit, which gives the
-same fills as the price-time path when Q covers it. The market data keep the
-32-bit quantity.
+and fell back below them, or whose shown aggregate never did, is therefore
+still sent to the unit, which gives the same fills as a shown pass taken whole
+when Q covers the shown quantities. The market data keep the 32-bit shown
+aggregate.
 
 Latency and cost
 ================
@@ -255,27 +297,45 @@ and applies every entry it takes to its book and to the mirror, so later
 requests see the fills of earlier ones. It computes the expected entries of
 every level itself from the rules of the pro-rata build, in 64-bit arithmetic,
 and checks every field of every entry, the neighbours against its own linked
-list included. It draws random enable and ready gaps. The tests are listed in
+list included. Its book holds icebergs as well: it refreshes an order whose
+shown quantity an entry uses up, moves it to the tail with the link write the
+core would make, and clears the top bit when the head refreshes, so the
+neighbours it checks are those of the book after the refreshes. It draws
+random enable and ready gaps. The tests are listed in
 ``dv/tests.d/prorata.list``.
 
-===================  ==================================================================
-test                 contents
-===================  ==================================================================
-prorata_edges        every share zero, every share below the minimum, Q equal to T and
-                     one below it, a single order, totals past 32 bits, each self-trade
-                     mode with the group at the head, inside the level and absent, an
-                     aggressor that ends inside the level followed at once by the next
-                     request, and a group order under cancel oldest that leaves
-                     quantity after the level
-prorata_random_1..3  random levels of 1 to 24 orders, one in eight of 40 to 100 so that
-                     an early end stops the scan within a pass, quantities from 1 to near
-                     2\ :sup:`32`, random groups, modes and minimum allocations; one at
-                     4,096 orders and one from a random initial state
-prorata_cost         the latency and cost figures above
-prorata_en_edge      as ``prorata_random_2``, with the enable changed at the rising edge
-                     as the core controller's register drives it, and a flush after
-                     two aggressors in five
-===================  ==================================================================
+======================  ==================================================================
+test                    contents
+======================  ==================================================================
+prorata_edges           every share zero, every share below the minimum, Q equal to T and
+                        one below it, a single order, totals past 32 bits, each self-trade
+                        mode with the group at the head, inside the level and absent, an
+                        aggressor that ends inside the level followed at once by the next
+                        request, and a group order under cancel oldest that leaves
+                        quantity after the level
+prorata_random_1..3     random levels of 1 to 24 orders, one in eight of 40 to 100 so that
+                        an early end stops the scan within a pass, quantities from 1 to near
+                        2\ :sup:`32`, random groups, modes and minimum allocations; one at
+                        4,096 orders and one from a random initial state
+prorata_cost            the latency and cost figures above
+prorata_en_edge         as ``prorata_random_2``, with the enable changed at the rising edge
+                        as the core controller's register drives it, and a flush after
+                        two aggressors in five
+prorata_iceberg         8 icebergs of shown 5 and total 50 divided by a buy of 37 (five
+                        refresh to the tail) and again by 11 and 3; the top order
+                        refreshing, after which the next request carries no top bit as
+                        the core clears it, and a top order filled in part; the tail at
+                        arrival after refreshes, whose next is the
+                        first order moved; the same 8 icebergs against 60 and against 500,
+                        where the unit gives every order its shown quantity and all eight
+                        refresh; under cancel oldest a group order at the tail cancelled
+                        after a refresh and an iceberg left alone refreshing in place;
+                        cancel both behind an iceberg; 200 random levels of up to 30
+                        orders, 60% icebergs, each against a quantity below its shown
+                        aggregate and then against a random one
+prorata_iceberg_random  random levels as above with 40% of their orders icebergs, with
+                        enable and ready gaps and a flush after one aggressor in ten
+======================  ==================================================================
 
 In ``prorata_random_2`` and ``prorata_random_3`` one aggressor in seven or ten
 is cut short after a random number of entries and the unit is flushed. No
@@ -285,6 +345,15 @@ request is taken in the first enabled cycle after reset.
 
 Limits
 ======
+
+The figures of this section were measured before the iceberg changes, which
+have not been synthesized. Those changes widen the quantity mirror's word from
+48 to 49 bits, which by the wrappers' macro choice keeps the same macros, add
+a register of the first refreshed order and a refresh decision beside the
+existing previous-order decision in the emitter, and put a 32-bit equality
+compare of the core's write data (remaining against shown) ahead of the
+mirror's write stage register in ``lme_match_prorata``. None of them is on
+the multiply or divider paths.
 
 Synthesis of the unit alone at its default size of 32,768 orders
 (``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 37,881 cells, 9,260
@@ -325,4 +394,4 @@ Each unit serves one level at a time. A third aggressor that reaches a level
 taken in part waits until a unit is released.
 
 Both units keep a full mirror, so the pro-rata build carries two copies of the
-order quantities, groups and next links.
+shown quantities, groups, hidden flags and next links.
