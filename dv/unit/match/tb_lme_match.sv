@@ -203,6 +203,8 @@ module tb_lme_match #(
   int last_agg_fill[NUM_INSTRUMENTS];
   int first_agg_fill[NUM_INSTRUMENTS];
   int shared_levels;
+  int divided_refreshes;
+  int divided_hidden;
   int max_agg_gap;
 
   // level hash
@@ -432,7 +434,10 @@ module tb_lme_match #(
     live_count++;
   endfunction
 
-  // pro-rata allocation of one level: top order, shares, the rest in time order
+  // pro-rata allocation of the shown pass of one level: top order, shares, the rest in time
+  // order, all on shown quantities. An iceberg whose shown quantity is used up refreshes behind
+  // the tail. With Q at or above the shown aggregate every eligible order gets its shown
+  // quantity, which is the shown pass taken whole.
   function automatic void prorata_level(core_msg_t m, inout agg_t a, input int c,
                                         input price_t level_price, inout qty_t traded,
                                         inout int orders, inout bit changed, inout bit stop);
@@ -450,7 +455,12 @@ module tb_lme_match #(
     longint unsigned total;
     longint unsigned share_sum;
     longint unsigned rest;
+    longint unsigned shown_sum;
+    bit divided;
     ids = book[i][opp][c];
+    shown_sum = 0;
+    foreach (ids[k]) shown_sum += o_shown[ids[k]];
+    divided  = a.rem < shown_sum;
     boundary = ids.size();
     foreach (ids[k]) in_group.push_back(a.stp != 0 && o_stp[ids[k]] == a.stp);
     if (a.stp != 0 && m.stp_mode != STP_CANCEL_OLDEST) begin
@@ -460,15 +470,15 @@ module tb_lme_match #(
     top = top_level[i][opp][c] && eligible[0];
     qty = a.rem;
     top_fill = 0;
-    if (top) top_fill = (qty < o_leaves[ids[0]]) ? qty : o_leaves[ids[0]];
+    if (top) top_fill = (qty < o_shown[ids[0]]) ? qty : o_shown[ids[0]];
     rest_qty = qty - top_fill;
     total = 0;
-    foreach (ids[k]) if (eligible[k] && !(k == 0 && top)) total += o_leaves[ids[k]];
+    foreach (ids[k]) if (eligible[k] && !(k == 0 && top)) total += o_shown[ids[k]];
     share_sum = 0;
     foreach (ids[k]) begin
       longint unsigned portion = 0;
       if (eligible[k] && !(k == 0 && top) && rest_qty < total) begin
-        portion = (rest_qty * longint'(o_leaves[ids[k]])) / total;
+        portion = (rest_qty * longint'(o_shown[ids[k]])) / total;
         if (portion < m.min_alloc) portion = 0;
       end
       share.push_back(portion);
@@ -490,9 +500,9 @@ module tb_lme_match #(
         if (k == 0 && top) begin
           fill_qty = top_fill;
         end else if (rest_qty >= total) begin
-          fill_qty = o_leaves[r];
+          fill_qty = o_shown[r];
         end else begin
-          longint unsigned extra = o_leaves[r] - share[k];
+          longint unsigned extra = o_shown[r] - share[k];
           if (extra > rest) extra = rest;
           rest -= extra;
           fill_qty = share[k] + extra;
@@ -511,6 +521,21 @@ module tb_lme_match #(
           if (o_leaves[r] == 0) begin
             remove_from_level(r);
             end_order(r);
+          end else if (o_shown[r] == 0) begin
+            o_shown[r] = shown_at_rest(o_disp[r], o_leaves[r]);
+            top_level[i][opp][c] = 1'b0;
+            refreshes++;
+            if (divided) divided_refreshes++;
+            if (book[i][opp][c][$] != r) begin
+              foreach (book[i][opp][c][j]) begin
+                if (book[i][opp][c][j] == r) begin
+                  book[i][opp][c].delete(j);
+                  break;
+                end
+              end
+              book[i][opp][c].push_back(r);
+              refresh_moves++;
+            end
           end
         end
       end
@@ -532,6 +557,8 @@ module tb_lme_match #(
       end_order(a.idx);
     end else if (a.rem == 0) begin
       end_order(a.idx);
+    end else if (divided && book[i][opp][c].size() != 0) begin
+      divided_hidden++;
     end
   endfunction
 
@@ -598,11 +625,11 @@ module tb_lme_match #(
         if (ALLOC_MODE == ALLOC_PRO_RATA) begin
           prorata_level(m, a, c, level_price, traded, orders, changed, stop);
         end
-        // the shown pass up to the tail on arrival, then the hidden pass over the refreshed
-        last = book[i][opp][c][$];
-        hidden = 0;
-        while (ALLOC_MODE != ALLOC_PRO_RATA && book[i][opp][c].size() != 0 && a.rem > 0 && !stop)
-            begin
+        // the shown pass up to the tail on arrival, then the hidden pass over the refreshed;
+        // in the pro-rata build the shown pass is the allocation above
+        last   = book[i][opp][c][$];
+        hidden = ALLOC_MODE == ALLOC_PRO_RATA;
+        while (book[i][opp][c].size() != 0 && a.rem > 0 && !stop) begin
           int r = book[i][opp][c][0];
           bit at_last = !hidden && r == last;
           if (a.stp != 0 && o_stp[r] == a.stp) begin
@@ -1284,7 +1311,7 @@ module tb_lme_match #(
         if (qty < 1) qty = 1;
         m = make_replace(instrument, o_part[idx], o_handle[idx], pos, qty);
         // keep, change or clear the display quantity, always below the new quantity
-        if (iceberg_pct > 0 && ALLOC_MODE != ALLOC_PRO_RATA && !auction_traffic) begin
+        if (iceberg_pct > 0 && !auction_traffic) begin
           case ($urandom_range(0, 2))
             0: m.display = (o_disp[idx] < m.qty) ? o_disp[idx] : 0;
             1: m.display = (m.qty > 1) ? qty_t'($urandom_range(1, m.qty - 1)) : 0;
@@ -1300,7 +1327,7 @@ module tb_lme_match #(
       endcase
     end
     // icebergs draw only when asked for, so that the other runs keep their streams
-    if (iceberg_pct > 0 && ALLOC_MODE != ALLOC_PRO_RATA && !auction_traffic
+    if (iceberg_pct > 0 && !auction_traffic
         && m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW && m.tif == TIF_DAY
         && m.ord_type == ORD_LIMIT && m.qty > 1 && $urandom_range(0, 99) < iceberg_pct) begin
       m.display = qty_t'($urandom_range(1, (m.qty - 1 < 6) ? m.qty - 1 : 6));
@@ -1882,6 +1909,73 @@ module tb_lme_match #(
     en_percent = 100;
   endtask
 
+  // one aggressor of the pro-rata iceberg cases, with its fills counted and spaced
+  task automatic prorata_iceberg_sweep(string label, int instrument, side_e side, int pos, int qty,
+                                       int expected, bit spaced, int stp = 0,
+                                       stp_mode_e mode = STP_CANCEL_NEWEST);
+    wait_idle();
+    start_fill_measure();
+    send_only(make_new(instrument, 9, side, pos, qty, TIF_IOC, ORD_LIMIT, stp, mode));
+    wait_idle();
+    measure_fills = 1'b0;
+    $display("pro-rata iceberg, %s: %0d fills over %0d cycles, largest gap %0d", label,
+             fill_gaps + 1, fill_span, max_fill_gap);
+    if (expected > 0 && fill_gaps + 1 != expected) begin
+      $display("ERROR pro-rata iceberg, %s: %0d fills, expected %0d", label, fill_gaps + 1,
+               expected);
+      errors++;
+    end
+    if (spaced && fill_span > 2 * fill_gaps) begin
+      $display("ERROR pro-rata iceberg, %s: %.2f cycles a fill beyond the first, target 2", label,
+               real'(fill_span) / fill_gaps);
+      errors++;
+    end
+  endtask
+
+  // the pro-rata build with icebergs, the model deciding every fill
+  task automatic case_prorata_iceberg();
+    // 8 icebergs of shown 5 and total 50, the first the level's top order: a buy of 37 is
+    // divided, the top order and four more refresh to the tail, and the top bit goes
+    for (int k = 0; k < 8; k++) send_only(make_iceberg(0, 1 + k % 4, SIDE_SELL, 200, 50, 5));
+    prorata_iceberg_sweep("divided, top order refreshed", 0, SIDE_BUY, 200, 37, 8, 1'b0);
+    prorata_iceberg_sweep("divided again, no top order", 0, SIDE_BUY, 200, 11, 0, 1'b0);
+    prorata_iceberg_sweep("divided again", 0, SIDE_BUY, 200, 3, 0, 1'b0);
+    // the same level against 60: the shown pass taken whole, then one hidden-pass fill
+    for (int k = 0; k < 8; k++) send_only(make_iceberg(1, 1 + k % 4, SIDE_SELL, 200, 50, 5));
+    prorata_iceberg_sweep("shown pass whole and hidden pass, 60", 1, SIDE_BUY, 200, 60, 9, 1'b1);
+    // and against more than its total: both passes empty it
+    for (int k = 0; k < 8; k++) send_only(make_iceberg(2, 1 + k % 4, SIDE_SELL, 200, 50, 5));
+    prorata_iceberg_sweep("both passes, 500", 2, SIDE_BUY, 200, 500, 16, 1'b1);
+    // the top order refreshes in a shown pass taken whole; the next level divided has no top
+    send_only(make_iceberg(3, 1, SIDE_SELL, 200, 100, 5));
+    send_only(make_new(3, 2, SIDE_SELL, 200, 20));
+    send_only(make_new(3, 3, SIDE_SELL, 200, 20));
+    prorata_iceberg_sweep("whole with the top order refreshed", 3, SIDE_BUY, 200, 50, 4, 1'b1);
+    send_only(make_new(3, 2, SIDE_SELL, 200, 30));
+    send_only(make_new(3, 3, SIDE_SELL, 200, 30));
+    prorata_iceberg_sweep("divided after the top order refreshed", 3, SIDE_BUY, 200, 40, 3, 1'b0);
+    // cancel oldest: the group order is cancelled, the iceberg refreshes behind the tail at
+    // arrival, which is filled out and hands the head to it, and the hidden pass follows
+    send_only(make_new(0, 1, SIDE_BUY, 100, 30, TIF_DAY, ORD_LIMIT, 7));
+    send_only(make_iceberg(0, 2, SIDE_BUY, 100, 50, 5));
+    send_only(make_new(0, 3, SIDE_BUY, 100, 3));
+    prorata_iceberg_sweep("cancel oldest, then the hidden pass", 0, SIDE_SELL, 100, 20, 3, 1'b0, 7,
+                          STP_CANCEL_OLDEST);
+    // a level of icebergs passed whole in both passes, then a level divided, requested ahead
+    for (int k = 0; k < 4; k++) send_only(make_iceberg(1, 1 + k, SIDE_SELL, 190, 20, 5));
+    for (int k = 0; k < 10; k++) send_only(make_new(1, 1 + k % 4, SIDE_SELL, 191, 10));
+    prorata_iceberg_sweep("two levels, the second divided", 1, SIDE_BUY, 191, 150, 18, 1'b0);
+    // a level whose hidden pass ends the aggressor before the next
+    for (int k = 0; k < 4; k++) send_only(make_iceberg(2, 1 + k, SIDE_SELL, 190, 20, 5));
+    for (int k = 0; k < 10; k++) send_only(make_new(2, 1 + k % 4, SIDE_SELL, 191, 10));
+    prorata_iceberg_sweep("ends in the hidden pass", 2, SIDE_BUY, 191, 50, 6, 1'b1);
+    if (divided_refreshes == 0 || divided_hidden == 0 || refresh_moves == 0 || hidden_fills == 0)
+        begin
+      $display("ERROR pro-rata icebergs: a divided refresh, a hidden pass after a divided pass, a move or a hidden fill is missing");
+      errors++;
+    end
+  endtask
+
   // a level of icebergs swept through both passes, then plain levels, then a lone iceberg of
   // 1,000,000 with D = 1: fills two cycles apart through every refresh
   task automatic case_iceberg_sweep(int icebergs, side_e side);
@@ -2311,6 +2405,7 @@ module tb_lme_match #(
         case_iceberg_sweep(8, SIDE_BUY);
         case_iceberg_sweep(5, SIDE_SELL);
       end
+      "prorata_iceberg": case_prorata_iceberg();
       "sweep": begin
         case_sweep(200, 1, SIDE_BUY);
         case_sweep(6, 64, SIDE_BUY);
@@ -2411,7 +2506,8 @@ module tb_lme_match #(
       errors++;
     end
     if (ALLOC_MODE == ALLOC_PRO_RATA) begin
-      $display("pro-rata: %0d levels of several orders divided by shares", shared_levels);
+      $display("pro-rata: %0d levels of several orders divided by shares, %0d refreshes in divided passes, %0d hidden passes after one",
+               shared_levels, divided_refreshes, divided_hidden);
     end
     $display("icebergs: %0d refreshes, %0d of them moved to the tail, %0d hidden-pass fills",
              refreshes, refresh_moves, hidden_fills);
