@@ -288,6 +288,18 @@ cycle (``match_prorata_shares``, ``make test``). At the top level the first
 fill report leaves 247 cycles after the aggressor's ack, against 4 on the same
 level taken whole (``top_prorata_first_fill``, ``make test``).
 
+With icebergs, a shown pass taken whole and the hidden pass after it are the
+core's own fills, one every two cycles. On a level of 8 icebergs of shown 5
+and total 50, a buy of 60 makes 9 fills over 16 cycles and a buy of 500 makes
+16 fills over 30 cycles, 2.00 cycles a fill beyond the first in both, and a
+divided shown pass of the same level fills at 2.00 once its first entry is
+out (``match_prorata_iceberg``, ``make test``). The same test sweeps a level
+of four icebergs passed in both passes into a divided level of 10 orders: 18
+fills over 83 cycles, with a gap of 51 cycles where the divided level starts.
+That gap is printed and not judged, because it is the limit that
+``match_prorata_mixed`` judges and the known issues list: the divided level's
+count pass, sum pass and divider take longer than the fills ahead of it.
+
 Verification
 ============
 
@@ -336,6 +348,30 @@ prorata_iceberg         8 icebergs of shown 5 and total 50 divided by a buy of 3
 prorata_iceberg_random  random levels as above with 40% of their orders icebergs, with
                         enable and ready gaps and a flush after one aggressor in ten
 ======================  ==================================================================
+
+The matching core's testbench ``tb_lme_match`` runs the pro-rata build with
+icebergs as well. Its model divides a shown pass on shown quantities when the
+aggressor's quantity is below the level's shown aggregate, takes it whole in
+time order otherwise, refreshes icebergs behind the tail, clears the top bit
+on a refresh and follows a pass that leaves quantity with the hidden pass, and
+it checks every report, market data record and unlink of the core.
+
+Its pro-rata iceberg tests are in ``dv/tests.d/match.list``:
+
+==============================  ============================================================
+test                            contents
+==============================  ============================================================
+match_prorata_iceberg           the cases and figures above, the top order refreshed in a
+                                divided pass, and in a shown pass taken whole followed by a
+                                divided pass with no top order, and cancel oldest leaving
+                                quantity after a divided pass, which the hidden pass takes
+match_prorata_iceberg_cases     the price-time build's directed iceberg cases in this build
+match_prorata_iceberg_sweep     the price-time build's iceberg sweep and lone iceberg of
+                                1,000,000 with D = 1 (two fills, two cycles apart)
+match_prorata_iceberg_random_1  random traffic with 30% of new orders icebergs, 60 levels
+                                divided by shares
+match_prorata_iceberg_random_2  the same with 50% and eight contexts, 36 levels divided
+==============================  ============================================================
 
 In ``prorata_random_2`` and ``prorata_random_3`` one aggressor in seven or ten
 is cut short after a random number of entries and the unit is flushed. No
