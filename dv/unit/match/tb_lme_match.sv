@@ -527,7 +527,7 @@ module tb_lme_match #(
             refreshes++;
             if (divided) divided_refreshes++;
             if (book[i][opp][c][$] != r) begin
-              foreach (book[i][opp][c][j]) begin
+              for (int j = 0; j < book[i][opp][c].size(); j++) begin
                 if (book[i][opp][c][j] == r) begin
                   book[i][opp][c].delete(j);
                   break;
