@@ -1166,13 +1166,15 @@ module tb_lme_match #(
 
   `include "tb_crc64.svh"
 
-  function automatic state_hash_t crc64(image_t data);
-    return crc64_serial(data, IMAGE_W);
+  // an iceberg's image has its display and shown quantities after the 32 bytes of a plain
+  // order's, and the CRC runs over all 40 bytes
+  function automatic state_hash_t crc64(ord_image_t data);
+    return crc64_serial(data, (data[IMAGE_W+:QTY_W] != '0) ? ORD_IMAGE_W : IMAGE_W);
   endfunction
 
-  function automatic image_t model_order_image(int idx);
-    return {o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx], o_stp[idx], o_side[idx],
-            o_part[idx][14:0], o_handle[idx]};
+  function automatic ord_image_t model_order_image(int idx);
+    return {o_shown[idx], o_disp[idx], o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx],
+            o_stp[idx], o_side[idx], o_part[idx][14:0], o_handle[idx]};
   endfunction
 
   // the hash of every instrument from the model's resting orders
@@ -1870,6 +1872,15 @@ module tb_lme_match #(
     send_only(make_new(2, 7, SIDE_BUY, 351, 11, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
     send_only(make_new(2, 7, SIDE_BUY, 351, 10, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
     send_only(make_cancel(2, 6, own.handle));
+    // counts past 32 bits, held at all ones, with and without a group
+    send_only(make_iceberg(2, 1, SIDE_SELL, 360, 32'd3_000_000_000, 32'd1_000_000_000));
+    send_only(make_new(2, 2, SIDE_SELL, 360, 32'd3_000_000_000));
+    send_only(make_new(2, 7, SIDE_BUY, 360, 32'd4_000_000_000, TIF_FOK, ORD_LIMIT, 9,
+                       STP_CANCEL_NEWEST));
+    send_only(make_iceberg(2, 1, SIDE_SELL, 361, 32'd3_000_000_000, 32'd1_000_000_000));
+    send_only(make_new(2, 2, SIDE_SELL, 361, 32'd3_000_000_000));
+    send_only(make_new(2, 7, SIDE_BUY, 361, 32'd4_000_000_000, TIF_FOK));
+    send_only(make_new(2, 7, SIDE_BUY, 361, 32'd4_000_000_000, TIF_IOC));
     wait_idle();
   endtask
 
