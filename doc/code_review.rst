@@ -48,8 +48,8 @@ The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
 tree, and a finding whose lines are gone has none. The tables hold 146
-findings, the 98 of the review and those of the later readings. Of them 135
-are fixed and 11 are open, each with the reason it is kept.
+findings, the 98 of the review and those of the later readings. Of them 136
+are fixed and 10 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -458,15 +458,19 @@ Single findings
      - a 33-bit add, the sum held at all ones on a carry or a wide level.
        match_iceberg counts sums past 32 bits with and without a group.
    * - lme_match_walk.sv
-     - 136-141
+     - 138-184
      - An allocation entry of a divided shown pass lowers the order's shown
        quantity and the level's shown sum by its fill, but an iceberg whose
        fill uses all its shown quantity with hidden quantity left is not
        refreshed. Its refresh moves an order from the middle of the level to
        the tail, which takes two writes to each link RAM in one step.
-     - open
-     - The refresh of a divided pass belongs to the allocation path.
-       a_rest_shows fails on an order left with nothing shown.
+     - fixed
+     - The walk refreshes such an order in the step of its entry. Every
+       order met before it in the divided pass has left its place, so it is
+       the level's head and its move takes one write to each link RAM, as in
+       the shown pass (assertion a_refresh_at_head of
+       lme_alloc_prorata_emit). The entry names its next order, which for
+       the level's tail at arrival is the first order refreshed behind it.
    * - lme_auction_fill.sv
      - 219-224
      - An uncross fill lowers the order's remaining quantity and the level's

@@ -431,10 +431,17 @@ An order that comes to rest, new, after a walk or after a replace that loses
 its place, takes shown = min(D, remaining), or its remaining quantity when D
 is 0, and its level gains that in the shown sum.
 
-In the pro-rata build a level taken whole is filled by these steps. An
-allocation entry of a level taken in part lowers the order's shown quantity
-and the level's shown sum by the fill. The refresh of an order filled by an
-entry belongs to the allocation path.
+In the pro-rata build a shown pass taken whole, and every hidden pass, is
+filled by these steps. An allocation entry of a divided shown pass lowers the
+order's remaining and shown quantities and the level's sums by the fill. When
+the entry uses up the shown quantity of an order with hidden quantity, the
+order refreshes in the same step as above. Every order met before it in the
+divided pass has then left its place, so it is the level's head, and it moves
+behind the tail to the entry's next order, with the same writes as a refresh
+of the shown pass. An entry without a next order is of an order alone at its
+level, which stays. When the level's last entry leaves the aggressor with
+quantity and the level still holds orders, they are refreshed icebergs, and
+the walk takes the hidden pass over them from the head before the next level.
 
 A clearing walk (expiry on INSTR_PHASE to CLOSED, INSTR_CANCEL and the purge of
 INSTR_REF) is a walk in which every resting order is treated as a same-group
@@ -459,19 +466,21 @@ level created again starts with the value found at its creation.
 A level record also carries a wide bit, set by a join whose quantity carries
 out of the record's 32 bits and kept until the level is deleted.
 
-A level is taken whole when the aggressor's remaining quantity is at or above
-the level's quantity and the wide bit is clear. Such a level, and any level of
-one order, is filled by the core as in the price-time build, one order a step
-in time order, because the pro-rata rules give the same fills, cancels and
-reports there. Only a level of several orders that the aggressor takes in part
-goes to one of the two allocation units (``lme_alloc_prorata``) of
-``lme_match_prorata``. A level taken whole stays so through its fills, because
-every step lowers the aggressor's quantity at least as much as the level's.
+The shown pass of a level is taken whole when the aggressor's remaining
+quantity is at or above the level's shown sum and the wide bit is clear. Such
+a pass, the hidden pass after it and any level of one order are filled by the
+core as in the price-time build, one order a step in time order, because the
+pro-rata rules give the same fills, cancels and reports there. Only a level
+of several orders whose shown pass is divided goes to one of the two
+allocation units (``lme_alloc_prorata``) of ``lme_match_prorata``. The
+decision is made when the level becomes the current one and kept through its
+fills, because a refresh raises the shown sum again.
 
 A context is given a unit for one level. Without a self-trade group, the
-levels ahead of the level taken in part are taken whole, so its quantity is
-the remaining quantity less their totals, and the request is sent as soon as
-the level is loaded in the walk queue. The unit then scans it while the core
+aggressor passes a level ahead of the divided one only when its quantity
+covers that level's total, so the divided level's quantity is the remaining
+quantity less those totals, and the request is sent as soon as the level is
+loaded in the walk queue. The unit then scans it while the core
 fills the levels ahead. With a group, the request waits until the level is
 the current one. One request a cycle is picked by round robin and registered,
 and the first free unit takes it if its context still holds the level. The
@@ -606,7 +615,8 @@ of 1,000,000 against a lone iceberg with D = 1. The sweeps make 20 and 14 fills
 and the lone iceberg 2, each two cycles after the one before (``make test``).
 ``match_iceberg_random_1`` and ``_2`` add icebergs to 30 and 50 percent of the
 random day limit orders and random display quantities to the replaces. The
-pro-rata and auction tests draw no icebergs.
+auction tests draw no icebergs. The pro-rata build's iceberg tests are given in
+the Pro-rata allocation unit document.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,

@@ -77,7 +77,17 @@ module lme_match_walk
   qty_t rest_shown;
   qty_t level_shown;
   logic refresh;
+  logic alloc_refresh;
+  logic [QTY_W:0] alloc_display_sum;
+  logic alloc_display_below;
+  qty_t alloc_shown;
+  qty_t alloc_level_shown;
+  (* keep *) qty_t alloc_level_less_fill;
+  (* keep *) qty_t alloc_level_less_shown;
+  (* keep *) qty_t alloc_level_refreshed;
+  (* keep *) qty_t alloc_level_refreshed_rest;
   logic moved;
+  oidx_t moved_next;
   logic pass_end;
 
   logic report_slot;
@@ -125,26 +135,53 @@ module lme_match_walk
   assign alloc_fill = prorata ? i_alloc.rest_valid && !i_alloc.rest_cancel : time_fill;
   assign fill_qty = prorata ? i_alloc.fill : time_fill_qty;
   assign agg_rem = prorata ? i_ctx.remaining - i_alloc.fill : time_agg_rem;
-  assign rest_leaves = prorata ? i_alloc.leaves : time_rest_leaves;
+  assign rest_leaves = prorata ? (i_alloc.rest_cancel ? '0 : rest.leaves - i_alloc.fill)
+      : time_rest_leaves;
   assign agg_cancel = prorata ? i_alloc.agg_cancel : time_agg_cancel;
   assign rest_cancel = prorata ? i_alloc.rest_cancel : time_rest_cancel;
   assign agg_end = prorata ? i_alloc.agg_cancel || (agg_rem == '0 && i_alloc.level_end)
       : time_agg_end;
-  assign rest_end = prorata ? i_alloc.rest_valid && (i_alloc.rest_cancel || i_alloc.leaves == '0)
-      : time_rest_end;
+  assign rest_end = prorata
+      ? i_alloc.rest_valid && (i_alloc.rest_cancel || rest.leaves == i_alloc.fill) : time_rest_end;
 
-  // An allocation entry fills at most the shown quantity, so the order and the level lose the
-  // fill from their shown quantities.
-  assign rest_shown = prorata ? (i_alloc.rest_cancel ? '0 : rest.shown - i_alloc.fill)
-      : time_rest_shown;
-  assign level_shown = prorata
-      ? i_ctx.walk_queue[0].rec.shown - (i_alloc.rest_cancel ? rest.shown : i_alloc.fill)
-      : time_level_shown;
+  // An entry that uses up the shown quantity of an order with hidden quantity refreshes it.
+  // The order's new shown quantity and the level's shown sum are formed for each case beside
+  // the compares, as in the price-time fill, so no subtraction follows the selects.
+  assign alloc_refresh = prorata && alloc_fill && i_alloc.leaves == '0 && rest.leaves != rest.shown;
+  assign alloc_display_sum = {1'b0, rest.display} + {1'b0, i_alloc.fill};
+  assign alloc_display_below = alloc_display_sum < {1'b0, rest.leaves};
+  assign alloc_level_less_fill = i_ctx.walk_queue[0].rec.shown - i_alloc.fill;
+  assign alloc_level_less_shown = i_ctx.walk_queue[0].rec.shown - rest.shown;
+  assign alloc_level_refreshed = i_ctx.walk_queue[0].rec.shown - i_alloc.fill + rest.display;
+  assign alloc_level_refreshed_rest = i_ctx.walk_queue[0].rec.shown + rest.leaves
+      - (i_alloc.fill << 1);
+
+  always_comb begin
+    if (i_alloc.rest_cancel) begin
+      alloc_shown = '0;
+      alloc_level_shown = alloc_level_less_shown;
+    end else if (!alloc_refresh) begin
+      alloc_shown = i_alloc.leaves;
+      alloc_level_shown = alloc_level_less_fill;
+    end else if (alloc_display_below) begin
+      alloc_shown = rest.display;
+      alloc_level_shown = alloc_level_refreshed;
+    end else begin
+      alloc_shown = rest.leaves - i_alloc.fill;
+      alloc_level_shown = alloc_level_refreshed_rest;
+    end
+  end
+
+  assign rest_shown = prorata ? alloc_shown : time_rest_shown;
+  assign level_shown = prorata ? alloc_level_shown : time_level_shown;
 
   // A refreshed order moves behind the level's tail, unless it is the tail. The shown pass is
   // always at the head, so its next order and the old tail are all the move needs.
-  assign refresh = !prorata && time_refresh;
-  assign moved = refresh && (i_ctx.order != i_ctx.walk_queue[0].rec.tail);
+  // An entry's order that refreshes is the level's head, and the entry names its next order.
+  assign refresh = prorata ? alloc_refresh : time_refresh;
+  assign moved = prorata ? alloc_refresh && i_alloc.next_valid
+      : refresh && (i_ctx.order != i_ctx.walk_queue[0].rec.tail);
+  assign moved_next = prorata ? i_alloc.next : i_next_data;
   assign pass_end = !i_ctx.hidden && (i_ctx.order == i_ctx.last);
 
   always_comb begin
@@ -262,7 +299,7 @@ module lme_match_walk
         level.top = 1'b0;
       end
       if (moved) begin
-        level.head = i_next_data;
+        level.head = moved_next;
         level.tail = rest_index;
         o_writes.next_wr = 1'b1;
         o_writes.next_addr = current.walk_queue[0].rec.tail;
@@ -355,6 +392,13 @@ module lme_match_walk
       stop = agg_end;
       level_empty = level.count == '0;
       level_done = prorata ? i_alloc.level_end : level_empty;
+      // a divided level that leaves the aggressor with quantity holds only refreshed orders,
+      // and the hidden pass takes them before the next level
+      if (prorata && i_alloc.level_end && !stop && !level_empty) begin
+        level_done = 1'b0;
+        next_context.hidden = 1'b1;
+        next_context.order = level.head;
+      end
       // past the level's tail on arrival, only refreshed orders are left for the hidden pass
       if (pass_end && !prorata && !stop && !level_empty) begin
         next_context.hidden = 1'b1;
@@ -463,7 +507,7 @@ module lme_match_walk
   a_empty_level_left :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_plan.fill && prorata && i_alloc.rest_valid && i_alloc.index == i_ctx.walk_queue[0].rec.tail
-      && i_alloc.index == i_ctx.walk_queue[0].rec.head && (i_alloc.rest_cancel || i_alloc.leaves == '0)
+      && i_alloc.index == i_ctx.walk_queue[0].rec.head && rest_end
       |-> i_alloc.level_end);
 
   a_walk_level_owned :
