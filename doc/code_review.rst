@@ -458,15 +458,19 @@ Single findings
      - a 33-bit add, the sum held at all ones on a carry or a wide level.
        match_iceberg counts sums past 32 bits with and without a group.
    * - lme_match_walk.sv
-     - 136-141
+     - 138-184
      - An allocation entry of a divided shown pass lowers the order's shown
        quantity and the level's shown sum by its fill, but an iceberg whose
        fill uses all its shown quantity with hidden quantity left is not
        refreshed. Its refresh moves an order from the middle of the level to
        the tail, which takes two writes to each link RAM in one step.
-     - open
-     - The refresh of a divided pass belongs to the allocation path.
-       a_rest_shows fails on an order left with nothing shown.
+     - fixed
+     - The walk refreshes such an order in the step of its entry. Every
+       order met before it in the divided pass has left its place, so it is
+       the level's head and its move takes one write to each link RAM, as in
+       the shown pass (assertion a_refresh_at_head of
+       lme_alloc_prorata_emit). The entry names its next order, which for
+       the level's tail at arrival is the first order refreshed behind it.
    * - lme_auction_fill.sv
      - 178-183, 287-296
      - An uncross fill lowered the order's remaining quantity and the level's
