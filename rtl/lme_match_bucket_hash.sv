@@ -13,8 +13,10 @@ module lme_match_bucket_hash
 
   localparam logic [31:0] MULTIPLIERS[2] = '{HASH_MUL_0, HASH_MUL_1};
 
-  for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_ram
-    assign o_bucket[r] = bidx_t'(level_hash(i_key, MULTIPLIERS[r]) >> (32 - BUCKET_W));
+  always_comb begin
+    for (int r = 0; r < BUCKET_RAMS; r++) begin
+      o_bucket[r] = bidx_t'(level_hash(i_key, MULTIPLIERS[r]) >> (32 - BUCKET_W));
+    end
   end
 
   if (BUCKET_RAMS != 2) begin : g_bad_rams
