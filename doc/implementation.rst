@@ -437,7 +437,10 @@ proofs were ``lme_replay`` (743 s and 610 s) and the bucket hash units (399
 to 613 s each), every one within the 1,800 s budget. The flow inserted
 23,322 and 8,385 hold buffers in the equities build and 47,203 and 6,831 in
 the second futures layout (at clock-tree synthesis and global routing). The
-flows took 27 to 30 minutes each with a peak of about 8 GB.
+flows took 27 to 30 minutes each with a peak of about 8 GB. After these
+layouts the bucket hash unit was rewritten from one continuous assignment a
+RAM to one combinational block, so that line coverage counts it. The
+function is the same, and the tree with that change was not laid out again.
 
 Full-size synthesis of both builds on the final tree (``make synth
 SYNTH_RUNS=equities`` and ``futures``) meets the layout estimate:

@@ -518,8 +518,8 @@ top-level points, top_reset_mid and the long random and measurement runs.
 top_reset_mid passes in Verilator and stays out for its 2,300 random
 messages. The top-level binary alone takes several minutes to compile.
 
-The final ``.ci/run`` of release 1.1 measured 97.1% of lines (4,520 of
-4,653) and 96.4% of branches (1,378 of 1,430), with every cover point bin hit
+The final ``.ci/run`` of release 1.1 measured 97.1% of lines (4,523 of
+4,656) and 96.4% of branches (1,378 of 1,430), with every cover point bin hit
 and 114 checks passed, auction_small_ties among them. Per file:
 
 ==============================  =======  ============  ========  ============
@@ -550,6 +550,7 @@ module file                     lines    hit           branches  hit
 ``lme_ingress_slot.sv``         74.3%    26 of 35      100.0%    4 of 4
 ``lme_journal.sv``              100.0%   69 of 69      100.0%    16 of 16
 ``lme_match.sv``                100.0%   132 of 132    100.0%    40 of 40
+``lme_match_bucket_hash.sv``    100.0%   3 of 3        100.0%    0 of 0
 ``lme_match_enter.sv``          90.8%    119 of 131    100.0%    12 of 12
 ``lme_match_exec.sv``           99.2%    237 of 239    100.0%    32 of 32
 ``lme_match_hash.sv``           100.0%   35 of 35      100.0%    8 of 8
@@ -1459,10 +1460,10 @@ between top_store_full and the other top-level tests would put them all at
 1,024 orders, and the run keeps the equities build instead.
 
 The final ``.ci/run`` of release 1.1, on a clean clone with an empty home
-folder, ran with ``JOBS=4 HEAVY_JOBS=2`` on 8 cores beside the layouts. It
-passed 591 checks with none failed in 26.0 minutes and used 85.2 minutes of
-processor time (78.4 min user and 6.7 min system, from the shell's
-``time``), so a two-core machine needs about 43 minutes. The processor time
+folder, ran with ``JOBS=4 HEAVY_JOBS=2`` on 8 cores beside other test runs.
+It passed 591 checks with none failed in 34.5 minutes and used 128.1 minutes
+of processor time (117.7 min user and 10.4 min system, from the shell's
+``time``), so a two-core machine needs about 64 minutes. The processor time
 of each step was not recorded in that run. Its steps:
 
 ==================================  =====================================================

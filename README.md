@@ -122,7 +122,7 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order from the walk's first cancel to its last | participant mass cancel and disconnect walk of four participants: 2.000 cycles an order (9,998 cycles from the first level record to the 5,000th) in both builds; met. The 10,011 cycles between the request's ack and its closing ack are reported as latency | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
-| 90% of lines and branches | 97.1% of lines (4,520 of 4,653) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
+| 90% of lines and branches | 97.1% of lines (4,523 of 4,656) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
 | 320 MHz on ASAP7, full size | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
 | layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on the final tree, every layout routed with no DRC and no unrouted net, every kept unit proved equal to its RTL and every routed netlist equal to its synthesized one. Equities build: WC setup +183.26 ps, hold +42.36 ps, BC setup +1,259.96 ps, hold +6.17 ps. `lme_match`: WC +290.28 / +50.58 ps, BC +1,492.79 / +12.13 ps. Futures build, second layout (hold margin of the flow raised from 10 to 20 ps after the first missed BC hold by 1.06 ps): WC +184.87 / +43.40 ps, BC +1,285.14 / +2.47 ps; met | `make pnr` |
 | top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (final tree, both builds) | the X check step of `make pnr` |
@@ -148,8 +148,8 @@ make pnr       # reduced-size layout of the units and both builds, with equivale
 
 CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
 cores, it is kept under about 200 minutes of processor time. The final
-`.ci/run` of release 1.1 passed 591 checks with none failed and used 85.2
-minutes of processor time (26.0 minutes on 8 cores, beside the layouts).
+`.ci/run` of release 1.1 passed 591 checks with none failed and used 128.1
+minutes of processor time (34.5 minutes on 8 cores, beside other runs).
 These checks are left out of it and run by hand:
 
 * `make perf`, the lists of `dv/perf.d`:
