@@ -456,13 +456,11 @@ futures    1,998,486  1,325   +58 ps    -226.70 ps   a context register to the p
 =========  =========  ======  ========  ===========  =========================================================
 
 Both worst paths are in the issue stage, which the layout estimate times
-with buffers and sizing and meets. With release 1.0's RTL the ideal-clock
-figures were -1,723 ps and -1,891 ps, on the order store's read address
-that one gate drove to 64 macro pins.
+with buffers and sizing and meets. With release 1.0's RTL the whole builds
+were -1,723 ps and -1,891 ps with an ideal clock.
 
 Earlier rounds
 ^^^^^^^^^^^^^^
-
 
 The earlier layouts ran with the units kept in synthesis, the 20 ps hold
 uncertainty from clock-tree synthesis on and the pass criteria above, but

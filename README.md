@@ -124,8 +124,8 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | 90% of lines and branches | 97.1% of lines (4,523 of 4,656) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
 | 320 MHz on ASAP7, full size | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on the final tree, every layout routed with no DRC and no unrouted net, every kept unit proved equal to its RTL and every routed netlist equal to its synthesized one. Equities build: WC setup +183.26 ps, hold +42.36 ps, BC setup +1,259.96 ps, hold +6.17 ps. `lme_match`: WC +290.28 / +50.58 ps, BC +1,492.79 / +12.13 ps. Futures build, second layout (hold margin of the flow raised from 10 to 20 ps after the first missed BC hold by 1.06 ps): WC +184.87 / +43.40 ps, BC +1,285.14 / +2.47 ps; met | `make pnr` |
-| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (final tree, both builds) | the X check step of `make pnr` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on the final RTL but for the bucket hash unit's later rewrite for coverage (same function, not laid out again), every layout routed with no DRC and no unrouted net, every kept unit proved equal to its RTL and every routed netlist equal to its synthesized one. Equities build: WC setup +183.26 ps, hold +42.36 ps, BC setup +1,259.96 ps, hold +6.17 ps. `lme_match`: WC +290.28 / +50.58 ps, BC +1,492.79 / +12.13 ps. Futures build, second layout (hold margin of the flow raised from 10 to 20 ps after the first missed BC hold by 1.06 ps): WC +184.87 / +43.40 ps, BC +1,285.14 / +2.47 ps; met | `make pnr` |
+| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (both builds, the layouts above) | the X check step of `make pnr` |
 
 ## Running
 
