@@ -3,8 +3,9 @@ Design review
 =============
 
 The plan was reviewed before design work by reviewers who had only the
-requirements and the plan. A second review of the plan followed. Each finding
-below is a concrete case worked through the plan. The tables give the fix that
+requirements and the plan. A second review of the plan followed, and a third,
+by one reviewer with the same documents, covered the later work of iceberg and
+stop orders. Each finding below is a concrete case worked through the plan. The tables give the fix that
 went into the architecture and the specification, and the test or run that
 covers it. A row whose test does not exist yet says so, and the README lists
 it among the known issues.
@@ -124,3 +125,43 @@ Second review
      - high
      - A participant mass cancel sends no per-order report, only an ack at the take and one at the end. Level records stay one per order, two 128-bit beats each, so a walk alone fills the market-data stream at its rate of one cancel every two cycles. Beside other traffic the engine shares its steps and beats by a fixed arbitration in core-domain state: the dispatcher admits two walker cancels and then one message while both wait, and the walk of an INSTR_CANCEL goes ahead of the core's round robin but yields one step after every two while another context is ready. The core and the market-data stream carry the admitted work in order, so neither a walk nor the other messages wait for the other to finish, and replay repeats the arbitration.
      - The report part by top_part_cancel. The arbitration by walker_share, walker_rate and walker_rate_gaps (unit, every cycle of the dispatcher's share checked at its ports), walker_replay (the share repeated core cycle for core cycle), match_clear and match_clear_gaps (core, every step of the INSTR_CANCEL share checked). The rates by top_mass_walk and top_mass_rate (walker 3.56 and 3.39 cycles an order, other messages 6.08 and 5.92 cycles a message, targets 4.00 and 8.00) and top_mass_instr (INSTR_CANCEL 3.27 cycles an order, other messages 5.08). The walk alone by top_mass_alone and top_disconnect_alone in both builds, both at 2.000 cycles an order from the first cancel record to the last, with 10,011 cycles between the acks reported as latency. Replay of walks beside traffic by top_replay_walks and top_replay_walks_fut.
+
+Review of the later work
+========================
+
+Only iceberg orders are built. The findings of this review on stop orders are
+left out of the table until stop orders are built. In "covered by", the six
+points of a top-level test are the equities build at its own parameters, at
+the smallest point (``_small``) and with 16 gateways (``_16gw``), and the
+futures build at its own parameters, the smallest legal set (``_futures_small``)
+and the largest (``_futures_large``), all in ``dv/tests.d/top_iceberg.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix as built
+     - covered by
+   * - L1
+     - A sell iceberg of 1,000,000 shown 1 rests alone at its level. A buy of 1,000,000 refreshes it after every fill, so one aggressor makes a million fills and reports, fills the pending and egress buffers and stalls every instrument.
+     - high
+     - An aggressor takes a level in at most two passes. The shown pass meets the orders in time order up to the order that was the level's tail when the aggressor arrived, each filled up to its shown quantity. An iceberg whose shown quantity runs out with hidden quantity left refreshes in the step of that fill, with one write to each of the order, level, next-link and previous-link RAMs, and moves behind the tail unless it is the tail. The hidden pass then fills each refreshed iceberg once, in refresh order, with the smaller of the aggressor's remaining quantity and its own, with no refresh and no move. A resting order gets at most two fills from one aggressor at one level, so the lone iceberg makes two fills (1 and 999,999).
+     - top_iceberg_lone at the six points: the two fills and the end of the resting order, beside a plain sell of 1,000,000 that fills once. At the four points with a second instrument and a third port, 40 orders of another instrument, sent back to back from a third port behind the buy, are each acked within 64 cycles and at most two cycles later than beside the plain sell (41 cycles beside both in top_iceberg_lone). At the two smallest points only the fills are checked. The level of icebergs swept through both passes by top_iceberg_sweep at the six points, with every fill of the sweep checked against a list worked out from the sequence order and the fill cost at the resting orders' egress judged at the four points with enough ports (2.00 cycles a fill beyond the first in top_iceberg_sweep). In the core, match_iceberg_sweep and match_prorata_iceberg_sweep (both builds: two fills per iceberg through refreshes and the lone iceberg's two fills, every fill at most two cycles after the one before). model_selftest checks the reference model's two fills against a trace worked out by hand.
+   * - L2
+     - A FOK buy of 6 under cancel newest meets iceberg A (shown 2, total 10) and then S (5) of its own group at one level. Counting A's total ahead of S, the check passes, the walk fills 2, A refreshes behind S, S cancels the aggressor and the FOK is filled in part.
+     - high
+     - The FOK count adds the totals of the crossing levels. Under cancel newest and cancel both, at the level that holds the first order of the aggressor's group, it adds only the shown quantity of the orders ahead of that order and stops there. Under cancel oldest the orders of the group are skipped and every other order counts whole.
+     - top_iceberg_fok at the six points: FOKs equal to shown plus hidden over three levels and one below it filled, one above it rejected with nothing changed. The case of the row under cancel newest and cancel both: the FOK of 6 rejected, one of 2 filled from A's shown quantity, then one of 1 rejected with S at the head, and of two FOKs across a better level, 11 rejected and 10 filled, with S never touched. Under cancel oldest a FOK of 11 is rejected on A's total and one of 6 fills A in both passes with S cancelled between them. In the core, match_iceberg and match_prorata_iceberg_cases run the same rule against the testbench's model, with counts past 32 bits with and without a group. model_selftest checks the model's case under each mode.
+   * - L3
+     - In the pro-rata build, 8 icebergs of shown 5 and total 50 rest at a level and a buy of 60 arrives. Taken in rounds, the divided second round is known only after the first round's refreshes, so the scan and the divider sit between two fills of one aggressor.
+     - high
+     - Both builds take a level in the same two passes. Whether the shown pass is divided is decided from the level record when the aggressor reaches the level: a quantity at or above the level's shown aggregate takes the shown pass whole in time order and the hidden pass follows in time order, with no shares computed, and a smaller quantity divides the shown pass on shown quantities and ends the aggressor there, except under cancel oldest when the group's own orders raise the shown aggregate. The allocation unit's mirror holds shown quantities, and icebergs that a divided pass empties refresh to the tail in the level's order at arrival.
+     - top_iceberg_prorata_futures and top_iceberg_prorata_futures_large: a level of 500 icebergs taken whole and then in its hidden pass, every fill checked and the fill cost judged at two cycles a fill beyond the first, the case of the row (eight shown fills of 5 and one hidden fill of 20), a shown pass divided with a refresh and then taken whole, and a top order that refreshes in a divided pass. top_iceberg_prorata_futures_small runs the same with 200 icebergs and does not judge the fill cost, which its one resting port cannot carry. In the core, match_prorata_iceberg (the case of the row in 9 fills at two cycles a fill, divided passes with refreshes, cancel oldest followed by the hidden pass) and match_prorata_iceberg_random_1 and _2, and in the allocation unit prorata_iceberg and prorata_iceberg_random.
+   * - L4
+     - At an opening uncross, icebergs of equal display quantity rest on both sides. One fill empties both shown quantities, so one step needs two next-link, two previous-link and two level writes.
+     - medium
+     - The auction price and volume are found on total quantities. A side whose executable quantity equals the volume is full, and every executable order on it is filled whole, hidden quantity included, with no refresh. The other side is cut at its last executable level, its worst-priced level at or better than the auction price. That is the level at the auction price when the side has one, and otherwise a level priced better. Its better levels are filled whole, and only the cut level takes the two passes, so one step refreshes at most one order. This differs from the architecture's wording, which fills whole every order priced better than the auction price and gives the two passes only to the other side's level at the auction price. That cannot hold when the side in surplus has no level at the auction price. For example, with a sell of 5 at 100, buy icebergs of 10 shown 2 and then 6 shown 3 at 101, and the reference price below 100, both candidates give a volume of 5 and an imbalance of 11, so the auction price is 100. The buys are in surplus and have no level at 100, and filling them whole would take 16 against a volume of 5. The specification cuts the buys at 101 instead, where the shown pass fills 2 and 3 and both icebergs refresh, to rest with 8 and 3 in refresh order (the Interface specification, Matching, the uncross rules).
+     - top_iceberg_auction at the six points: an uncross whose price the hidden quantity decides, with the full buy side's iceberg filled whole and the sells cut at the auction price in both passes, then the case of the row at one price, with the sells full and the two buy icebergs cut in both passes and resting in refresh order, which a later sell checks. No top-level test reaches a cut level priced better than the auction price. The auction walk tests reach it. auction_walk_iceberg, auction_walk_gaps and auction_walk_ladder_2048, whose directed books include the example above, and auction_walk_plain, on plain orders only, check every fill, record and book write against a model of the uncross rules, and each fails unless a cut level beyond the price was met. In the core, auction_core_iceberg and auction_core_iceberg_deep uncross books with icebergs against the testbench's model. model_selftest checks the model's uncross priced by hidden quantity, the equal icebergs on both full sides and a closing uncross that refreshes at the cut level.
