@@ -382,19 +382,27 @@ request is taken in the first enabled cycle after reset.
 Limits
 ======
 
-The figures of this section were measured before the iceberg changes, which
-have not been synthesized. Those changes widen the quantity mirror's word from
-48 to 49 bits, which by the wrappers' macro choice keeps the same macros, add
-a register of the first refreshed order and a refresh decision beside the
-existing previous-order decision in the emitter, and put a 32-bit equality
-compare of the core's write data (remaining against shown) ahead of the
-mirror's write stage register in ``lme_match_prorata``. None of them is on
-the multiply or divider paths.
+The iceberg changes widen the quantity mirror's word from 48 to 49 bits,
+which by the wrappers' macro choice keeps the same macros, add a register of
+the first refreshed order and a refresh decision beside the existing
+previous-order decision in the emitter, and put a 32-bit equality compare of
+the core's write data (remaining against shown) ahead of the mirror's write
+stage register in ``lme_match_prorata``. None of them is on the multiply or
+divider paths. With them, synthesis of the unit alone at its default size of
+32,768 orders (``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 38,167
+cells, 9,319 registers and the same 48 macros in 166,861 um2, and meets the
+320 MHz clock on the layout estimate with 5 ps to spare, on a path of the
+scan into its peak register (``u_scan.peak_low_r``). With an ideal clock the
+worst path is 275 ps short, from the emitter's sum of the shares to its
+remaining quantity register. At the futures sizes, ``make synth
+SYNTH_RUNS=lme_match_futures`` gives 343,631 cells with icebergs, +81 ps by
+the layout estimate and -481.82 ps with an ideal clock. The rest of this
+section was measured before the iceberg changes.
 
 Synthesis of the unit alone at its default size of 32,768 orders
-(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 37,881 cells, 9,260
+(``make synth SYNTH_RUNS=lme_alloc_prorata``) gave 37,881 cells, 9,260
 registers and 48 memory macros for its quantity and link mirrors, in
-166,829 um2, and meets the 320 MHz clock on the layout estimate with 15 ps to
+166,829 um2, and met the 320 MHz clock on the layout estimate with 15 ps to
 spare. The latest paths there run from a mirror read through the scan into
 the half products of the multiply stage, and into the scan's half products of
 Q' x q_max. With an ideal clock, before the synthesis tool's repair, the worst

@@ -619,7 +619,9 @@ of 1,000,000 against a lone iceberg with D = 1. The sweeps make 20 and 14 fills
 and the lone iceberg 2, each two cycles after the one before (``make test``).
 ``match_iceberg_random_1`` and ``_2`` add icebergs to 30 and 50 percent of the
 random day limit orders and random display quantities to the replaces. The
-auction tests draw no icebergs. The pro-rata build's iceberg tests are given in
+auction tests draw icebergs only in ``auction_core_iceberg`` and
+``auction_core_iceberg_deep``, into the call books of the price-time build
+(the Auction unit document). The pro-rata build's iceberg tests are given in
 the Pro-rata allocation unit document.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
@@ -743,13 +745,17 @@ select, from the registered entry or the price-time allocation, to the execute
 stage's fill path, and the issue stage selects the order address from the
 entry. The request pick of ``lme_match_prorata`` compares the remaining
 quantity with the totals of up to three queued levels for every context, and
-its result is registered before a unit takes it. The core has not been
-synthesized with these changes.
+its result is registered before a unit takes it. The runs of
+``lme_match_futures`` in the Implementation document include these changes.
 
-The iceberg change adds to the fill step's compares and selects, and the core
-has not been synthesized with it. Each case of the level's shown sum is a sum
-formed beside the compares, kept apart in synthesis, and the compares select
-one. The FOK count with a group keeps two-term sums.
+The iceberg change adds to the fill step's compares and selects. Each case of
+the level's shown sum is a sum formed beside the compares, kept apart in
+synthesis, and the compares select one. The FOK count with a group keeps
+two-term sums. With icebergs, ``make synth SYNTH_RUNS=lme_match_equities``
+gives 265,262 cells, +46 ps by the layout estimate and -291.78 ps with an
+ideal clock, and ``lme_match_futures`` 343,631 cells, +81 ps and -481.82 ps.
+Release 1.1 gave 245,670 cells, +66 ps and -309 ps, and 321,891 cells, +65 ps
+and -385 ps, on the same targets (the Implementation document).
 
 Context registers hold the whole message and three level records, about 2,750
 bits per context, kept in flops (21,992 bits for eight contexts, as counted by
