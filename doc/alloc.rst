@@ -394,7 +394,9 @@ cells, 9,319 registers and the same 48 macros in 166,861 um2, and meets the
 320 MHz clock on the layout estimate with 5 ps to spare, on a path of the
 scan into its peak register (``u_scan.peak_low_r``). With an ideal clock the
 worst path is 275 ps short, from the emitter's sum of the shares to its
-remaining quantity register. At the futures sizes, ``make synth
+remaining quantity register. On a copy of the tree of release 1.1 the same
+target gives 37,739 cells, 2 ps to spare and 291 ps short with an ideal
+clock. At the futures sizes, ``make synth
 SYNTH_RUNS=lme_match_futures`` gives 343,631 cells with icebergs, +81 ps by
 the layout estimate and -481.82 ps with an ideal clock. The rest of this
 section was measured before the iceberg changes.

@@ -329,7 +329,8 @@ the reduced sizes NUM_GATEWAYS 2, NUM_INSTRUMENTS 4, NUM_ORDERS 1024,
 NUM_LEVELS 1024, LADDER_TICKS 512, NUM_PARTICIPANTS 16, NUM_CONTEXTS 4,
 HOLD_DEPTH 16, PENDING_DEPTH 16 and REPORT_DEPTH 16. Many arrays of the top
 do not scale with these sizes, so the reduced equities top still synthesizes
-to 646,587 cells (166,472 registers, 195 macros) on the present tree.
+to 646,587 cells (166,472 registers, 195 macros) on the tree of release 1.1,
+before iceberg orders.
 
 Pass criteria
 ~~~~~~~~~~~~~
@@ -383,8 +384,48 @@ Results
 
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
-the changes described in this section and were not measured again. The
-layouts of the units are of the present design.
+the changes described in this section and were not measured again. Every
+figure after Iceberg orders, the layouts included, was measured on the tree
+of release 1.1 or earlier, before iceberg orders.
+
+Iceberg orders
+~~~~~~~~~~~~~~
+
+Iceberg orders change ingress (the display checks), pre-trade (the display
+divider), the sequencer (the display quantity in the hold-back entry), the
+journal tap and the replay reader (the third beat), the state hash (the order
+image of an iceberg) and the matching core with its allocation and auction
+units. Each changed unit was synthesized alone at its default sizes, and
+``lme_match`` at the sizes of each build, by ``make synth
+SYNTH_RUNS=<run>`` on the present tree. Every unit but ``lme_match`` was
+also run by the same target on a copy of the tree of release 1.1:
+
+======================  =======  =========  ======  ==========  ===========  ==========================
+run                     cells    registers  macros  slack (ps)  ideal clock  release 1.1: cells, slack,
+                                                                             ideal clock
+======================  =======  =========  ======  ==========  ===========  ==========================
+``lme_ingress``         43,032   11,952     0       0           -345.90      41,749, 13, -309.68
+``lme_pretrade``        58,447   13,870     36      70          -138.64      52,466, 63, -136.04
+``lme_seq``             118,557  30,930     32      115         29.92        108,773, 27, -213.99
+``lme_journal``         33,010   9,304      2       44          71.57        33,067, 28, 107.68
+``lme_replay``          15,038   3,498      0       13          -11.91       11,499, 10, 9.75
+``lme_hash``            11,030   1,566      12      1,534       1,340.00     9,974, 1,550, 1,287.69
+``lme_alloc_prorata``   38,167   9,319      48      5           -274.84      37,739, 2, -290.58
+``lme_auction_walk``    41,199   9,743      0       3           -178.13      38,207, 3, -130.31
+``lme_match_equities``  265,262  -          -       46          -291.78      245,670, 66, -309
+``lme_match_futures``   343,631  -          -       81          -481.82      321,891, 65, -385
+======================  =======  =========  ======  ==========  ===========  ==========================
+
+Every run meets the layout estimate. The registers and macros of the two
+``lme_match`` runs were not recorded, and their release 1.1 figures are those
+of Earlier rounds below. The latest path of ``lme_ingress`` by the layout
+estimate runs from ``i_rate_window`` through the window-end adder, as in
+release 1.1, where it had 13 ps. The display checks do not touch that path,
+so the loss comes from a different netlist rather than a longer path. The
+pre-trade macro added is the register file that the payload ring needs for
+the display quantity. The journal tap keeps its cell count with the third
+beat, and the replay reader grows by 3,539 cells. These runs made no
+layout.
 
 Release 1.1
 ~~~~~~~~~~~
@@ -406,7 +447,8 @@ walk figures of the README).
 Final layouts
 ^^^^^^^^^^^^^
 
-The final tree keeps the bucket hash of the issue stage in a unit of its
+The final tree of release 1.1, before iceberg orders, keeps the bucket hash
+of the issue stage in a unit of its
 own and keeps the pro-rata scan and the dividers in the futures build's
 synthesis (Kept units above). ``make pnr PNR_TOPS=equities``, ``futures``
 and ``lme_match`` ran on it, one top a run, the three beside each other on
@@ -522,7 +564,7 @@ change. These earlier tops therefore did not meet the equivalence
 criterion, which the final layouts above meet.
 
 ``make synth SYNTH_RUNS=lme_match_equities`` and ``lme_match_futures`` on
-the final RTL gave 245,670 cells (464 macros) with +66 ps by the layout
+the final RTL of release 1.1 gave 245,670 cells (464 macros) with +66 ps by the layout
 estimate and -309 ps with an ideal clock, and 321,891 cells (324 macros)
 with +65 ps and -385 ps. Before the address copies the equities run was
 -1,589 ps with an ideal clock, 2,287 ps of it one gate driving 64 macro
@@ -753,7 +795,8 @@ which was one gate driving 64 macro address pins.
 The unit tops were synthesized alone at their default (full) sizes with
 ``make synth SYNTH_RUNS=<unit>``. The rows of ``lme_seq`` and ``lme_match``
 were measured again after the changes below. The other rows are earlier
-figures.
+figures. The units that iceberg orders changed are given again, on the
+present tree and on that of release 1.1, under Iceberg orders above.
 
 ==============  =======  ========  ======  ==========  ===========  ======
 unit            cells    area um2  macros  slack (ps)  ideal clock  result
@@ -1138,6 +1181,9 @@ Not run
 -------
 
 * Any layout at full size.
+* Full-size synthesis of the shipped builds with iceberg orders (``make
+  synth SYNTH_RUNS='equities futures'``). The full-size figures above are of
+  release 1.1.
 * The GDS merge of the second equities layout of the earlier rounds, which
   ended when the disk filled. The merges of the final layouts ran.
 * No DRC or LVS beyond the router's own check was run, since the platform has
