@@ -127,8 +127,10 @@ depth, so the LOT check of D adds no cycle. It carries a tag that is set when
 D is nonzero, and only then can its overflow or remainder give LOT, so a plain
 order is judged by its quantity alone. Synthesized alone with it (``make synth
 SYNTH_RUNS=lme_pretrade``), pre-trade has 58,447 cells, 36 macros and 70 ps of
-slack by the synthesis tool's layout estimate. The payload ring, which holds
-the display quantity too, takes one register file macro more. The message itself waits in a
+slack by the synthesis tool's layout estimate, against 52,466 cells, 35
+macros and 63 ps on a copy of the tree of release 1.1. The payload ring,
+which holds the display quantity too, takes the one register file macro
+more. The message itself waits in a
 32-entry RAM ring while its checks run. The checks and admin commands of the
 table stage are in ``lme_pretrade_table``, and the ring with its output queue
 is ``lme_pretrade_payload``.

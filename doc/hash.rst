@@ -152,11 +152,11 @@ enabled cycle, and then raises ``o_init_done``. Reset clears the copied flags,
 the epoch counter and the pipeline.
 
 Synthesis of the unit alone at 512 instruments (``make synth
-SYNTH_RUNS=lme_hash``) gave 8,733 cells and an area of 4,563 um\ :sup:`2` with
-the twelve macros, and met the 3,125 ps clock with 1,320 ps to spare by the
-synthesis tool's layout estimate. With the 320-bit images of icebergs the same
-run gave 11,030 cells, 4,930 um\ :sup:`2` with the twelve macros and 1,534 ps
-of slack.
+SYNTH_RUNS=lme_hash``) with the 320-bit images of icebergs gives 11,030 cells
+and an area of 4,930 um\ :sup:`2` with the twelve macros, and meets the
+3,125 ps clock with 1,534 ps to spare by the synthesis tool's layout
+estimate. On a copy of the tree of release 1.1, before those images, the same
+run gives 9,974 cells, 4,752 um\ :sup:`2` and 1,550 ps.
 
 Connection
 ----------

@@ -49,9 +49,10 @@ that those fields are zero when the tap takes such a record.
 Synthesized alone (``make synth SYNTH_RUNS='lme_journal lme_replay'``), the
 journal tap with the third beat has 33,010 cells, 8,205 um\ :sup:`2` and 44 ps of
 slack by the synthesis tool's layout estimate, and the reader 15,038 cells,
-2,328 um\ :sup:`2` and 13 ps. The second CRC of each and the registers of the
-third beat account for most of the growth over the figures of the
-Implementation document.
+2,328 um\ :sup:`2` and 13 ps. On a copy of the tree of release 1.1, before
+the third beat, the same runs give 33,067 cells and 28 ps for the journal tap
+and 11,499 cells and 10 ps for the reader, so the reader grows by 3,539 cells
+and the journal tap keeps its size.
 
 Records on their way
 --------------------

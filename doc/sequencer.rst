@@ -100,7 +100,8 @@ quantity with a zero D is left to the QUANTITY check. D is carried in
 ``msg_t.display`` of an accepted message, and stage 2 clears it in a reject,
 which the journal records without D. Synthesized alone with these checks
 (``make synth SYNTH_RUNS=lme_ingress``), the unit has 43,032 cells and 0 ps of
-slack by the synthesis tool's layout estimate. That path runs from
+slack by the synthesis tool's layout estimate, against 41,749 cells and 13 ps
+on the same path on a copy of the tree of release 1.1. That path runs from
 ``i_rate_window`` through the window-end adder, which the checks do not touch,
 and the checks' own path into the stage 2 reason has 139 ps.
 
@@ -219,7 +220,8 @@ accepted message and a marker and are set again at the head. The entry is then
 message and its due time (513 bits) would take three. Synthesized alone with
 the display quantity (``make synth SYNTH_RUNS=lme_seq``), the sequencer keeps
 its 32 macros and has 118,557 cells and 115 ps of slack by the synthesis
-tool's layout estimate. The
+tool's layout estimate, against 108,773 cells and 27 ps on a copy of the tree
+of release 1.1. The
 head of each queue is the output register of the FIFO, so the head keys are in
 flops.
 
