@@ -8,8 +8,8 @@ journaled, checked against the instrument and participant tables and matched
 per instrument in sequence order. Execution reports leave per gateway, market
 data on a 128-bit stream and every sequenced input on a 256-bit journal.
 This tree is release 1.0 with the timing and code-review work of release
-1.1. Iceberg and stop orders, the first of the requirements' later work, are
-not built yet.
+1.1, and iceberg orders with hidden refresh from the requirements' later
+work. Stop orders are not built yet.
 
 ```
                                                                             +------------------- core domain (one advance enable) -------------------+
@@ -64,6 +64,23 @@ smallest legal set and the largest.
   IOC, FOK, market orders with protection, self-trade prevention, reference
   move with purge, expiry at close, instrument mass cancel, phase records and
   snapshots.
+* Iceberg orders: a display quantity D in bytes 36-39 of a new or replace
+  message, 0 for a plain order, with its FIELD check at ingress and its LOT
+  check in pre-trade. An iceberg shows at most D of its remaining quantity,
+  and the book, market data and snapshots publish only shown quantities. An
+  aggressor takes a level in a shown pass up to the level's tail at its
+  arrival, refreshing each iceberg that runs out of shown quantity to the
+  tail in the step of its fill, and then a hidden pass that fills each
+  refreshed iceberg once. The pro-rata build divides only a shown pass,
+  decided from the level's shown aggregate at arrival. FOK counts totals,
+  and under cancel newest and cancel both only the shown quantity ahead of
+  the first own-group order at its level. The uncross prices and fills on
+  totals with the cut level in the two passes, and a replace keeps priority
+  only with a lower total at the same price and the same D. The journal
+  carries D in a third beat of the record, so replay repeats icebergs, and
+  the state hash takes D and the shown quantity in the order image. Tested
+  on its own in the units and in the core, and at the top by the tests of
+  `dv/tests.d/top_iceberg.list` in both builds at three points each.
 * Opening and closing call auctions: the uncross at INSTR_PHASE, with the
   price search in one pass over the crossed range, the auction record, fills
   at the auction price in price-time order and the level records, and market
@@ -107,9 +124,16 @@ smallest legal set and the largest.
 
 ## Measured results
 
-Figures of the futures build are marked. Every figure comes from the final
-design unless its row says otherwise, and names the make target that
-measured it. The figures of `make test` are those of the final `.ci/run`.
+Figures of the futures build are marked. Every figure names the make target
+that measured it. The two rows of iceberg orders were measured on the present
+tree. The other rows were measured on the final design of release 1.1, before
+iceberg orders, and their figures of `make test` are those of its final
+`.ci/run`. On the present tree `make test` passed 409 tests with none
+failed, and its one known issue is match_prorata_mixed, as in release 1.1.
+The two smallest points have two gateways and one instrument. There the
+iceberg sweeps print their fill cost without judging it, because one port
+cannot carry a report every two cycles, and the lone iceberg case checks only
+its fills.
 
 | target of the requirements | measured | make target |
 |---|---|---|
@@ -122,6 +146,8 @@ measured it. The figures of `make test` are those of the final `.ci/run`.
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order from the walk's first cancel to its last | participant mass cancel and disconnect walk of four participants: 2.000 cycles an order (9,998 cycles from the first level record to the 5,000th) in both builds; met. The 10,011 cycles between the request's ack and its closing ack are reported as latency | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
+| each fill beyond the first at most two cycles, with icebergs | a sweep of 500 orders, four in five icebergs of 50 shown 5, through refreshes and the hidden pass (900 fills): 2.00 cycles a fill beyond the first at the equities, 16-gateway, futures and largest futures points; the pro-rata build's sweep of a level of 500 icebergs taken whole and then in its hidden pass (1,000 fills): 2.00 at the futures and largest futures points; met | `make test` (top_iceberg_sweep\*, top_iceberg_prorata\*) |
+| ack within 64 cycles of the last ingress beat, W = 0, for another instrument's orders while a buy of 1,000,000 takes a lone iceberg of 1,000,000 with D = 1 (design review row L1) | two fills (1 and 999,999); 40 orders of another instrument acked in at most 41 cycles, the same as beside a plain sell, at the equities, 16-gateway, futures and largest futures points; met | `make test` (top_iceberg_lone\*) |
 | 90% of lines and branches | 97.1% of lines (4,523 of 4,656) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
 | 320 MHz on ASAP7, full size | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
 | layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on the final RTL but for the bucket hash unit's later rewrite for coverage (same function, not laid out again), every layout routed with no DRC and no unrouted net, every kept unit proved equal to its RTL and every routed netlist equal to its synthesized one. Equities build: WC setup +183.26 ps, hold +42.36 ps, BC setup +1,259.96 ps, hold +6.17 ps. `lme_match`: WC +290.28 / +50.58 ps, BC +1,492.79 / +12.13 ps. Futures build, second layout (hold margin of the flow raised from 10 to 20 ps after the first missed BC hold by 1.06 ps): WC +184.87 / +43.40 ps, BC +1,285.14 / +2.47 ps; met | `make pnr` |
@@ -171,6 +197,9 @@ These checks are left out of it and run by hand:
   * the futures replays with walks, near-full level buckets, call phases and
     a reset in mid-replay (top_replay_walks_fut, top_replay_fut_buckets,
     top_replay_fut_auction, top_replay_reset_fut)
+  * the random run with icebergs and the replay of a live run with icebergs
+    at the largest futures point (top_iceberg_random_futures_large,
+    top_iceberg_replay_futures_large, `dv/perf.d/iceberg.list`)
   * the futures disconnect walk on an idle engine
     (top_disconnect_alone_futures)
   * the 100,000-message random run that measures the testbench's peak
@@ -185,19 +214,23 @@ mass cancels at every point but the largest, top_random_nomass_s1 and
 top_random_nomass_futures_s1, the uncross of 1 and 100 levels at every point
 and of 800 levels at the smallest, the directed tests at the largest points,
 top_mass_chain_small for top_mass_chain,
-the replays at the other points, the equities twins of the futures replays
+the replays at the other points, the random and replay runs with icebergs at
+the other five points, the equities twins of the futures replays
 with top_replay_fut, and top_disconnect_alone with top_mass_alone_futures.
 
 ## Design review
 
-The two design reviews of the architecture are tabled in
-[doc/design_review.rst](doc/design_review.rst), with the fix of each finding
-and the tests that cover it. Every fix of both tables is in the RTL and the
-specification, and every covering test named there passes, in `make test`
-or `make perf`. One row keeps a figure that is missed after its second
-attempt, the first review's row 5 (a pro-rata sweep of small levels taken
-whole into a level taken in part, match_prorata_mixed), in the known issues
-below.
+The two design reviews of the architecture and the review of the later
+work are tabled in [doc/design_review.rst](doc/design_review.rst), with the
+fix of each finding and the tests that cover it. Every fix of the three
+tables is in the RTL and the specification, and every covering test named
+there passes, in `make test` or `make perf`. One row keeps a figure that is
+missed after its second attempt, the first review's row 5 (a pro-rata sweep
+of small levels taken whole into a level taken in part,
+match_prorata_mixed), in the known issues below. Row L4 of the later work is
+built as the specification states it, which differs from the architecture's
+wording (below). The review's findings on stop orders are not tabled, since
+stop orders are not built.
 
 The code of release 1.0 was read file by file as for a tape-out review, and
 for release 1.1 every file that the review had not read in full was read in
@@ -225,6 +258,23 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   and a third waits for a unit. Each unit keeps a full mirror of the order
   quantities, groups and links, so the futures build holds twice the mirror
   macros.
+* Iceberg orders, auction cut. The specification cuts the side in surplus
+  at its last executable level, the level at the auction price when that side
+  has one and else its worst level priced better than the auction price, and
+  fills its better levels whole. The architecture's fix for row L4 of the
+  later work fills whole every order priced better than the auction price,
+  which cannot hold when the side in surplus has no level at the auction
+  price. The design follows the specification. A cut level priced better
+  than the auction price is reached by the auction walk tests but by no
+  top-level test.
+* Iceberg orders, pro-rata refresh. A refresh in a divided shown pass must
+  be of the level's head, so that its move takes one write to each link RAM.
+  The allocation unit's assertion of it (`a_refresh_at_head`) is checked in
+  simulation only, with no proof.
+* Iceberg orders, journal. A new or replace message with a display quantity
+  is journaled with a third beat, so icebergs take more of the journal
+  stream than plain orders. No figure of the journal's bandwidth with
+  icebergs is given here.
 * The testbench's memory still grows by about 106 MB between 20,000 and
   100,000 messages (top_random_100k, `make perf`: 908 MB peak), half of the
   growth before the replay taps were made to keep records only in the replay
