@@ -5,10 +5,11 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second review of the plan followed, and a third,
 by one reviewer with the same documents, covered the later work of iceberg and
-stop orders. Each finding below is a concrete case worked through the plan. The tables give the fix that
-went into the architecture and the specification, and the test or run that
-covers it. A row whose test does not exist yet says so, and the README lists
-it among the known issues.
+stop orders. Each finding below is a concrete case worked through the plan.
+The tables give the fix that went into the architecture and the
+specification, or for the later work the fix as built, and the test or run
+that covers it. A row whose test does not exist yet says so, and the README
+lists it among the known issues.
 
 First review
 ============
@@ -163,5 +164,5 @@ and the largest (``_futures_large``), all in ``dv/tests.d/top_iceberg.list``.
    * - L4
      - At an opening uncross, icebergs of equal display quantity rest on both sides. One fill empties both shown quantities, so one step needs two next-link, two previous-link and two level writes.
      - medium
-     - The auction price and volume are found on total quantities. A side whose executable quantity equals the volume is full, and every executable order on it is filled whole, hidden quantity included, with no refresh. The other side is cut at its last executable level, its worst-priced level at or better than the auction price. That is the level at the auction price when the side has one, and otherwise a level priced better. Its better levels are filled whole, and only the cut level takes the two passes, so one step refreshes at most one order. This differs from the architecture's wording, which fills whole every order priced better than the auction price and gives the two passes only to the other side's level at the auction price. That cannot hold when the side in surplus has no level at the auction price. For example, with a sell of 5 at 100, buy icebergs of 10 shown 2 and then 6 shown 3 at 101, and the reference price below 100, both candidates give a volume of 5 and an imbalance of 11, so the auction price is 100. The buys are in surplus and have no level at 100, and filling them whole would take 16 against a volume of 5. The specification cuts the buys at 101 instead, where the shown pass fills 2 and 3 and both icebergs refresh, to rest with 8 and 3 in refresh order (the Interface specification, Matching, the uncross rules).
+     - The auction price and volume are found on total quantities. A side whose executable quantity equals the volume is full, and every executable order on it is filled whole, hidden quantity included, with no refresh. When only one side is full, the other, the side in surplus, is cut at its last executable level, its worst-priced level at or better than the auction price. That is the level at the auction price when the side has one, and otherwise its worst level priced better than the auction price. Its better levels are filled whole, and only the cut level takes the two passes, so one step refreshes at most one order. This differs from the architecture's wording, which fills whole every order priced better than the auction price and gives the two passes only to the other side's level at the auction price. That cannot hold when the side in surplus has no level at the auction price. For example, with a sell of 5 at 100, buy icebergs of 10 shown 2 and then 6 shown 3 at 101, and the reference price below 100, both candidates give a volume of 5 and an imbalance of 11, so the auction price is 100. The buys are in surplus and have no level at 100, and filling them whole would take 16 against a volume of 5. The specification cuts the buys at 101 instead, where the shown pass fills 2 and 3 and both icebergs refresh, to rest with 8 and 3 in refresh order (the Interface specification, Matching, Uncross).
      - top_iceberg_auction at the six points: an uncross whose price the hidden quantity decides, with the full buy side's iceberg filled whole and the sells cut at the auction price in both passes, then the case of the row at one price, with the sells full and the two buy icebergs cut in both passes and resting in refresh order, which a later sell checks. No top-level test reaches a cut level priced better than the auction price. The auction walk tests reach it. auction_walk_iceberg, auction_walk_gaps and auction_walk_ladder_2048, whose directed books include the example above, and auction_walk_plain, on plain orders only, check every fill, record and book write against a model of the uncross rules, and each fails unless a cut level beyond the price was met. In the core, auction_core_iceberg and auction_core_iceberg_deep uncross books with icebergs against the testbench's model. model_selftest checks the model's uncross priced by hidden quantity, the equal icebergs on both full sides and a closing uncross that refreshes at the cut level.
