@@ -307,8 +307,10 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   the equities sizes since the walker reads a returned head in the cycle it
   arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
   by a make target).
-* The mutant table (deliberate test bugs, `make mutants`) holds 75 rows. In
-  the final `.ci/run` of release 1.1 69 were killed, 4 are proved equivalent (M013, M020,
+* The mutant table (deliberate test bugs, `make mutants`) holds the 75 rows
+  of release 1.1 and, from M080 on, rows drawn on the lines of iceberg
+  orders, whose results this README does not give. Of the 75, in the final
+  `.ci/run` of release 1.1, 69 were killed, 4 are proved equivalent (M013, M020,
   M038, M064) and 2 are waived with their reasons in the Mutants document:
   M007 (the sequencer's rank offset, which keeps the order of every rank for
   up to 16 gateways) and M018 (the transmitter's half select, a permutation
