@@ -393,7 +393,7 @@ Iceberg orders
 
 Iceberg orders change ingress (the display checks), pre-trade (the display
 divider), the sequencer (the display quantity in the hold-back entry), the
-journal tap and the replay reader (the third beat), the state hash (the order
+dispatcher (the display quantity in its message store), the journal tap and the replay reader (the third beat), the state hash (the order
 image of an iceberg) and the matching core with its allocation and auction
 units. Each changed unit was synthesized alone at its default sizes, and
 ``lme_match`` at the sizes of each build, by ``make synth
@@ -407,6 +407,7 @@ run                     cells    registers  macros  slack (ps)  ideal clock  rel
 ``lme_ingress``         43,032   11,952     0       0           -345.90      41,749, 13, -309.68
 ``lme_pretrade``        58,447   13,870     36      70          -138.64      52,466, 63, -136.04
 ``lme_seq``             118,557  30,930     32      115         29.92        108,773, 27, -213.99
+``lme_dispatch``        57,018   13,468     20      26          55.61        55,800, 122, 193.50
 ``lme_journal``         33,010   9,304      2       44          71.57        33,067, 28, 107.68
 ``lme_replay``          15,038   3,498      0       13          -11.91       11,499, 10, 9.75
 ``lme_hash``            11,030   1,566      12      1,534       1,340.00     9,974, 1,550, 1,287.69
@@ -417,15 +418,17 @@ run                     cells    registers  macros  slack (ps)  ideal clock  rel
 ======================  =======  =========  ======  ==========  ===========  ==========================
 
 Every run meets the layout estimate. The registers and macros of the two
-``lme_match`` runs were not recorded, and their release 1.1 figures are those
-of Earlier rounds below. The latest path of ``lme_ingress`` by the layout
-estimate runs from ``i_rate_window`` through the window-end adder, as in
-release 1.1, where it had 13 ps. The display checks do not touch that path,
-so the loss comes from a different netlist rather than a longer path. The
-pre-trade macro added is the register file that the payload ring needs for
-the display quantity. The journal tap keeps its cell count with the third
-beat, and the replay reader grows by 3,539 cells. These runs made no
-layout.
+``lme_match`` runs were not recorded, and their release 1.1 figures are
+those of Earlier rounds below. The latest path of ``lme_ingress`` by the
+layout estimate runs from ``i_rate_window`` through the window-end adder, as
+in release 1.1, where it had 13 ps. The display checks do not touch that
+path, so the loss comes from a different netlist rather than a longer path.
+The pre-trade macro added is the register file that the payload ring needs
+for the display quantity. The dispatcher's latest path by the layout
+estimate runs from ``i_core_en`` to the report output ``o_rpt``, where
+release 1.1 had it from ``i_done_ctx`` to the same output with 122 ps. The
+journal tap keeps its cell count with the third beat, and the replay reader
+grows by 3,539 cells. These runs made no layout.
 
 Release 1.1
 ~~~~~~~~~~~
