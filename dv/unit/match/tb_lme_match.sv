@@ -1921,6 +1921,11 @@ module tb_lme_match #(
     send_only(make_new(2, 2, SIDE_SELL, 361, 32'd3_000_000_000));
     send_only(make_new(2, 7, SIDE_BUY, 361, 32'd4_000_000_000, TIF_FOK));
     send_only(make_new(2, 7, SIDE_BUY, 361, 32'd4_000_000_000, TIF_IOC));
+    // a group's count over a level of two other orders, one short of the totals, then exact
+    send_only(make_iceberg(2, 1, SIDE_BUY, 250, 10, 2));
+    send_only(make_new(2, 2, SIDE_BUY, 250, 3));
+    send_only(make_new(2, 7, SIDE_SELL, 250, 14, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
+    send_only(make_new(2, 7, SIDE_SELL, 250, 13, TIF_FOK, ORD_LIMIT, 9, STP_CANCEL_NEWEST));
     wait_idle();
   endtask
 
