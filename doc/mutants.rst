@@ -9,9 +9,9 @@ catch, and what closes each of them. Every one of them is closed by a new test
 case, by an equivalence proof that ``make mutants`` runs again each time, or by
 one of the two waivers that the table allows.
 
-========  ================  =====================================  ======================
+========  ================  =====================================  ================================
 row       unit              fault                                  closed by
-========  ================  =====================================  ======================
+========  ================  =====================================  ================================
 M007      sequencer         rank of a port, ``{1'b0, port}``       waiver
                             becomes ``{1'b1, port}``
 M013      pre-trade check   ``<`` becomes ``<=`` on the            proof
@@ -34,7 +34,11 @@ M052      matching core     a sell market order's protection       ``match_direc
                             the top position
 M064      walker            ``>`` becomes ``>=`` in the walk's     proof
                             sequence bound
-========  ================  =====================================  ======================
+M095      matching core     ``+`` becomes ``-`` in the total of a  ``match_iceberg``
+                            group's fill-or-kill count
+M102      matching core     the clear of a level's top order flag  ``match_prorata_iceberg_cases``
+                            on a refresh inverted
+========  ================  =====================================  ================================
 
 Rows drawn within one rule
 --------------------------
@@ -79,6 +83,45 @@ the whole file. M065 was drawn on the event generator's own sweep counter, and i
 line followed that counter into ``lme_sweep``, which the event generator now
 instantiates.
 
+Rows drawn on the iceberg lines
+-------------------------------
+
+The rows M087 to M102 were drawn on the lines that iceberg orders added or
+changed, which are the added lines of the feature's difference from the main
+branch. Each file was drawn on its own, with ``LINES`` set to its added lines
+and ``SEED=12``, and with the unit name that the table already gives the file.
+The test named at the draw is the unit test of that unit that sends icebergs.
+The first draws gave six control rows in fourteen, so one more row each was
+drawn, with the same seed, in the allocation unit's emit stage and in the walk
+step with ``MATCH='^\s*(end\s+else\s+if|else\s+if|if)\b|\bcase\b|state'``,
+which keeps the condition lines among the added lines. Eight of the sixteen
+rows are in control logic. The hand-chosen rows M080 to M086 on the fill unit,
+the walk and the in-place step came before these draws.
+
+=============================  ================  =======
+file                           rows              control
+=============================  ================  =======
+``lme_ingress.sv``             M087              0
+``lme_pretrade.sv``            M088              0
+``lme_journal.sv``             M089              1
+``lme_replay.sv``              M090              1
+``lme_hash.sv``                M091              0
+``lme_price_time_fill.sv``     M092, M093        1
+``lme_match_walk.sv``          M094, M095, M102  2
+``lme_match_exec.sv``          M096              0
+``lme_alloc_prorata_emit.sv``  M097, M101        1
+``lme_match_prorata.sv``       M098              1
+``lme_auction_fill.sv``        M099, M100        1
+=============================  ================  =======
+
+``lme_seq.sv`` and ``lme_match_hash.sv`` have no row. Their added lines are
+the fields of the sequencer's queue entry and of the order image, with the
+functions that copy a message or a record into them field by field, and no
+operator of the fixed list applies to a plain copy, so both draws found no
+line. The sequencer's new lines are checked by ``seq_random``, which sends
+random display quantities through the queues, and the order image by the state
+hash compares of ``match_iceberg``.
+
 New tests
 ---------
 
@@ -122,6 +165,28 @@ the bottom, past the top and past the whole ladder, and one without
 protection, which stops at the best level. With the fault the first sell
 market order is not filled and the test fails. The row now names
 ``match_directed``.
+
+M095 subtracts a resting order's total quantity in place of adding it, in
+the count of a fill-or-kill order with a self-trade group, at an order before
+the last of its level. The sum then wraps and is held at all ones, so the
+order is taken as fillable when the level's tail is reached. Every level that
+the iceberg cases counted under a group held one order, or its count stopped
+at an order of the group, and the row survived ``match_iceberg``. The FOK
+cases of that test now also place an iceberg of 10 shown 2 and a plain order
+of 3 at one buy price, then send two FOK sells under group 9 and cancel
+newest, of 14 and of 13. The first must be rejected as unfillable and the
+second filled. With the fault the sell of 14 goes live, and the test fails.
+``match_iceberg_random_1`` and ``match_iceberg_random_2`` also fail with the
+fault.
+
+M102 inverts the condition that clears a level's top order flag when an order
+refreshes, so a refresh keeps the flag and every other fill step clears it.
+Only the pro-rata allocation reads the flag, and the row survived
+``match_iceberg``, which runs the price-time build. The same iceberg cases in
+the pro-rata build, ``match_prorata_iceberg_cases``, fail with the fault: at
+price 310 the top iceberg refreshes and moves behind the plain order of 3,
+and the next buy of 3 is then divided, where the fault fills the plain order
+whole as a top order. The row now names that test.
 
 Proofs
 ------
