@@ -166,18 +166,18 @@ protection, which stops at the best level. With the fault the first sell
 market order is not filled and the test fails. The row now names
 ``match_directed``.
 
-M095 subtracts a resting order's total quantity in place of adding it, in
-the count of a fill-or-kill order with a self-trade group, at an order before
-the last of its level. The sum then wraps and is held at all ones, so the
-order is taken as fillable when the level's tail is reached. Every level that
-the iceberg cases counted under a group held one order, or its count stopped
-at an order of the group, and the row survived ``match_iceberg``. The FOK
-cases of that test now also place an iceberg of 10 shown 2 and a plain order
-of 3 at one buy price, then send two FOK sells under group 9 and cancel
-newest, of 14 and of 13. The first must be rejected as unfillable and the
-second filled. With the fault the sell of 14 goes live, and the test fails.
-``match_iceberg_random_1`` and ``match_iceberg_random_2`` also fail with the
-fault.
+M095 subtracts a resting order's total quantity in place of adding it, in the
+count of a fill-or-kill order with a self-trade group, at an order before the
+last of its level. When the total is above the sum so far, the difference
+wraps and the sum is held at all ones, so the order is taken as fillable when
+the level's tail is reached. Every FOK order of the iceberg cases that counted
+past the first order of a level under a group could be filled in any case, and
+the row survived ``match_iceberg``. The FOK cases of that test now also place
+an iceberg of 10 shown 2 and a plain order of 3 at one buy price, then send
+two FOK sells under group 9 and cancel newest, of 14 and of 13. The first must
+be rejected as unfillable and the second filled. With the fault the sell of 14
+goes live, and the test fails. ``match_iceberg_random_1`` and
+``match_iceberg_random_2`` also fail with the fault.
 
 M102 inverts the condition that clears a level's top order flag when an order
 refreshes, so a refresh keeps the flag and every other fill step clears it.
