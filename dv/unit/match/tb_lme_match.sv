@@ -1976,6 +1976,19 @@ module tb_lme_match #(
     wait_idle();
   endtask
 
+  // a level whose total has passed 32 bits while its shown aggregate has not: a shown pass
+  // covered by the aggressor, one divided, and the hidden pass after each
+  task automatic case_iceberg_wide();
+    send_only(make_iceberg(0, 1, SIDE_SELL, 200, 32'd3_000_000_000, 5));
+    send_only(make_iceberg(0, 2, SIDE_SELL, 200, 32'd3_000_000_000, 5));
+    send_only(make_new(0, 3, SIDE_BUY, 200, 30, TIF_IOC));
+    send_only(make_new(0, 3, SIDE_BUY, 200, 7, TIF_IOC));
+    send_only(make_new(0, 3, SIDE_BUY, 200, 12, TIF_IOC));
+    send_only(make_iceberg(0, 4, SIDE_SELL, 201, 20, 4));
+    send_only(make_new(0, 3, SIDE_BUY, 201, 32'd3_000_000_000, TIF_IOC));
+    wait_idle();
+  endtask
+
   // fill spacing of the next aggressor, with the enable always up
   task automatic start_fill_measure();
     measure_fills = 1'b1;
@@ -2494,6 +2507,7 @@ module tb_lme_match #(
         case_iceberg_sweep(5, SIDE_SELL);
       end
       "prorata_iceberg": case_prorata_iceberg();
+      "iceberg_wide": case_iceberg_wide();
       "sweep": begin
         case_sweep(200, 1, SIDE_BUY);
         case_sweep(6, 64, SIDE_BUY);
