@@ -261,8 +261,8 @@ module lme_auction_fill
         delete_level = 1'b1;
         delete_side  = side_e'(!cursor_r[SIDE_BUY].level_delete);
       end else if (cursor_r[SIDE_BUY].order_valid && cursor_r[SIDE_SELL].order_valid) begin
-        // the fill at the auction price, the buy order's report first; the smaller chunk is the
-        // fill, as compared when the last order was read
+        // the fill at the auction price, the buy order's report first. The smaller chunk is the
+        // fill, as compared when the last order was read.
         chunk_end = chunk_end_r;
         quantity = chunk_end[SIDE_BUY] ? cursor_r[SIDE_BUY].chunk : cursor_r[SIDE_SELL].chunk;
         o_step.fill = 1'b1;

@@ -22,8 +22,8 @@ module lme_match_hash
 
   localparam int IMAGE_PART_W = 15;
 
-  // order image of the state hash, from bit 319 down; the hash unit takes a plain order's
-  // image to bit 255 only
+  // order image of the state hash, from bit 319 down. The hash unit takes a plain order's
+  // image only to bit 255.
   typedef struct packed {
     qty_t shown;
     qty_t display;

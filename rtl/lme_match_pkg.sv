@@ -37,8 +37,8 @@ package lme_match_pkg;
   typedef logic [BMP_ADDR_W-1:0] bmp_addr_t;
   typedef logic [WAY_SEL_W-1:0] way_sel_t;
 
-  // order record; leaves is the total remaining quantity and shown the part of it on display,
-  // all of it for a plain order (display 0)
+  // order record, where leaves is the total remaining quantity and shown the part on display
+  // (all of it for a plain order, whose display is 0)
   typedef struct packed {
     logic live;
     handle_t handle;
@@ -56,7 +56,7 @@ package lme_match_pkg;
     pos_t cidx;
   } ord_rec_t;
 
-  // level record; qty sums the orders' total remaining quantities and shown their shown
+  // level record, where qty sums the orders' total remaining quantities and shown their shown
   // quantities. top is set while the head is the level's top order (pro-rata build), and wide
   // once the total has passed 32 bits, until the level is deleted. The shown sum is never above
   // the total, so wide covers it too.

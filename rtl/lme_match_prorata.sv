@@ -44,7 +44,7 @@ module lme_match_prorata
 
   // The shown pass of a level is taken whole when Q covers the level's shown aggregate, and the
   // aggressor passes the level, both passes, when Q covers its total. A wide level's shown
-  // aggregate may have passed 32 bits, so it is never taken whole; the unit then finds from
+  // aggregate may have passed 32 bits, so it is never taken whole, and the unit finds from
   // its exact sums whether Q covers it.
   function automatic logic whole(lvl_rec_t level, qty_t qty);
     return !level.wide && qty >= level.shown;
@@ -139,7 +139,7 @@ module lme_match_prorata
 
   // The level taken in part is requested as soon as it is loaded, so its scan runs beside
   // the fills of the levels ahead of it. Without a self-trade group the aggressor passes the
-  // levels ahead whole, both passes, and their fills leave rem less their totals for it; with
+  // levels ahead whole, both passes, and their fills leave rem less their totals for it. With
   // a group, cancels make that unknown, so such an aggressor asks only when the level is its
   // current one.
   logic [NUM_CONTEXTS-1:0] cand;

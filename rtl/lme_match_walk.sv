@@ -285,7 +285,7 @@ module lme_match_walk
       end
     end else if (loaded_before && i_plan.fill) begin
       // fill or self-trade cancel against the oldest order, or the order the allocation names
-      level.qty = level.qty - (rest_cancel ? rest.leaves : fill_qty);
+      level.qty   = level.qty - (rest_cancel ? rest.leaves : fill_qty);
       level.shown = level_shown;
       if (rest_end) begin
         level.count = level.count - 1;

@@ -398,7 +398,7 @@ package lme_pkg;
   } core_msg_t;
 
   // state hash update from the core: two order images, or a delta worked out ahead for the
-  // instrument; an order image with a zero display field is a plain order's and ends at bit 255
+  // instrument. An order image with a zero display field is a plain order's and ends at bit 255.
   typedef struct packed {
     instr_t instrument;
     logic old_valid;
