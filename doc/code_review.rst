@@ -44,12 +44,24 @@ single-port macros, the register files' mask tied to all ones, and a register
 file's read before its write on the same edge. Both kinds of model drive
 unknown read data after a cycle without a read, as the platform's models do.
 
+For iceberg orders every line that the feature added to or changed in
+``rtl/`` (21 files, about 980 lines added) was read within its whole module,
+against the Interface's section Iceberg orders and the parts of Matching,
+Journal and replay and State hash that it changes, the house style and the
+unit documents. The reading looked for rules implemented differently, level
+aggregates not kept on some path, shown or total quantities wrong after a
+refresh, replace, cancel, purge or self-trade cancel, widths that overflow at
+the specification's limits, hazards between a refresh's RAM writes and the
+next step, unreset control state, changes to plain orders and logic too deep
+for 320 MHz. What it found nothing wrong with is listed in the section
+Iceberg orders read in full.
+
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 149
-findings, the 98 of the review and those of the later readings. Of them 136
-are fixed and 13 are open, each with the reason it is kept.
+tree, and a finding whose lines are gone has none. The tables hold 166
+findings, the 98 of the review and those of the later readings. Of them 144
+are fixed and 22 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -182,6 +194,26 @@ Ingress, sequencer, allocator, hash and shared blocks
      - bank_of and row_of follow BANKS, with an elaboration check that it is a
        power of two from 2. The hash unit tests passed with BANKS = 4 in an
        uncommitted working copy.
+   * - lme_hash.sv
+     - 140, 152-153
+     - The display field of an order image is sliced by its offset,
+       image[IMAGE_W+:QTY_W], in three places, where a packed type of the
+       40-byte image would name it.
+     - open
+     - Style only. The field's place is fixed by the order image of the
+       Interface (State hash). Naming it changes the type of the hash unit's
+       update port and of hash_upd_t, so it waits for the next change of those
+       files, after the layouts of both reduced builds that run on this RTL.
+   * - lme_pkg.sv
+     - 400-401
+     - The comment on hash_upd_t joins two facts with a semicolon.
+     - fixed
+     - rephrased, a comment change only
+   * - lme_match_hash.sv
+     - 25-26
+     - The comment on the order image joins two facts with a semicolon.
+     - fixed
+     - rephrased, a comment change only
    * - lme_auction.sv
      - 88, 90, 116
      - The outputs o_done and o_result are themselves the registers, without
@@ -449,7 +481,7 @@ Single findings
      - report_slot, one bit, set only where it is read, and the assertion
        a_ack_without_fill
    * - lme_match_walk.sv
-     - 187-205
+     - 255-285
      - The fill-or-kill count added level quantities or order leaves in 32
        bits, so a sum that passed 2\ :sup:`32` - 1 wrapped, and a wide level
        added only the low 32 bits of its quantity. A fillable order could be
@@ -481,6 +513,117 @@ Single findings
      - Each fill keeps the order's shown quantity and the level's shown sum,
        a stop leaves the partly filled order min(shown, leaves) on show, and
        the level change record carries the shown sum.
+   * - lme_match_pkg.sv
+     - 40-41, 59
+     - The comments on the order and level records join their facts with
+       semicolons.
+     - fixed
+     - rephrased, a comment change only
+   * - lme_auction_fill.sv
+     - 264-265
+     - The comment on the uncross fill joins two facts with a semicolon.
+     - fixed
+     - rephrased, a comment change only
+   * - lme_match_prorata.sv
+     - 47, 142
+     - Two comments on the pro-rata decision join their facts with semicolons.
+     - fixed
+     - rephrased, a comment change only
+   * - lme_match_walk.sv
+     - 288
+     - The new level.shown assignment left its neighbour out of Verible's
+       alignment.
+     - fixed
+     - aligned, a format change only
+   * - lme_price_time_fill.sv
+     - 140-142
+     - The three assignments of the end flags are not aligned as Verible
+       formats them.
+     - open
+     - Whitespace only. The table of deliberate test bugs matches line 140 by
+       its exact text (M093), so the alignment goes in together with an update
+       of that row.
+   * - lme_alloc_prorata_pkg.sv, lme_alloc_prorata_emit.sv, lme_match_walk.sv
+     - pkg 35, emit 175, walk 150, 164
+     - The entry field leaves now holds the order's shown quantity after the
+       fill, and the walk tests it for zero to find a refresh, so its name no
+       longer says what it holds.
+     - open
+     - The package comment gives the meaning. A rename changes no function but
+       touches four files, and waits for their next change, after the layouts
+       of both reduced builds that run on this RTL.
+   * - lme_journal.sv, lme_replay.sv
+     - journal 105, 257-287, replay 38, 92-130
+     - The beat index is a bare [1:0] compared with 2'd1 and 2'd2, where
+       JNL_MAX_BEATS of lme_pkg could give its width and the third beat a name.
+     - open
+     - Style only, with the same reason as the entry field above.
+   * - lme_replay.sv
+     - 124-131, 210
+     - The reader takes D from any record whose display bit is set, whatever
+       its kind and type, and does not check that bits [767:544] of the third
+       beat are zero.
+     - open
+     - The record is covered by its check field, and the journal sets the bit
+       only on a gateway new order or replace (a_display_fields_free). The
+       Interface gives no fault code for either case, as it gives none for the
+       zero fields of the first two beats, which the reader does not check
+       either.
+   * - lme_replay.sv
+     -
+     - No assertion covers the three-beat intake: nothing checks that
+       beat_index_r never reaches 3, or that a third beat follows only a record
+       whose display bit is set, as a_third_beat_displays does at the journal's
+       output.
+     - open
+     - A missing or early tlast is a framing fault, and the top_iceberg_replay
+       tests compare every stream and hash of a replay with its live run. The
+       assertions go in with the next change of the file, after the layouts of
+       both reduced builds that run on this RTL.
+   * - lme_pretrade.sv
+     - all
+     - The display divider took the module from 581 to 609 logic lines, past
+       the split limit of about 600.
+     - open
+     - The lot and display dividers with their checks could move into a module
+       of their own. The split changes the netlist's hierarchy that the layouts
+       in progress use, so it waits for the next change of the file.
+   * - lme_match_prorata.sv
+     - 97-112
+     - part_r takes in_part of the execute stage's next context, so the level's
+       new shown sum, two carry chains after the order record read, reaches
+       part_r through one more compare and the arrival select. Only a level
+       that has just become the current one is used, and its record then comes
+       from the walk queue or the level read, so the long path carries no value
+       that is used.
+     - open
+     - The path is as deep as the one before icebergs, which compared the
+       level's new total and met setup at WC in the futures build at reduced
+       size (Implementation, Release 1.1). Both reduced builds are being laid
+       out on this RTL. If the futures build misses setup on it, in_part can
+       take the record that moves into slot 0 instead.
+   * - lme_match_walk.sv
+     - 138-150
+     - In the pro-rata build the end of a resting order and its refresh now
+       come from the order record read (rest.leaves == i_alloc.fill,
+       rest.leaves != rest.shown), where the end came from the entry alone,
+       because the entry carries the shown quantity. Both drive the level's
+       head, the unlinks and the context's next order.
+     - open
+     - Both are equality compares with no carry chain, shallower than the
+       price-time fill's magnitude compares on the same read data, which
+       already feed those registers. The layouts of both reduced builds that
+       run on this RTL measure the path.
+   * - lme_match_prorata.sv
+     - 44-48
+     - No test reached a level whose total had passed 32 bits while it held
+       icebergs. Such a level is never taken whole, so the pro-rata build sends
+       a shown pass that the aggressor covers to an allocation unit, which must
+       then fill it as a pass taken whole ahead of the core's hidden pass.
+     - fixed
+     - match_iceberg_wide and match_prorata_iceberg_wide (two icebergs of
+       3,000,000,000 with D = 5 at one level, a shown pass covered, one divided
+       and the hidden pass after each) pass against the testbench's model.
    * - lme_match_enter.sv
      - 52-54
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that
@@ -1026,14 +1169,25 @@ Unit documents
        held 591 bits.
      - fixed
      - 623 bits, with the display quantity of icebergs
+   * - Pro-rata allocation unit
+     - opening
+     - The first paragraph says the core sends the unit only a level whose
+       aggressor quantity is below its shown aggregate. A wide level is sent
+       also when the quantity covers its shown aggregate, as the request
+       table's qty row says, and the unit then fills every eligible order its
+       shown quantity.
+     - open
+     - The document belongs to the revision of the unit documents for this
+       feature, which is not part of this review, and the finding is passed to
+       it. The request table and the Matching core document give the wide case
+       correctly.
 
 Read at integration
 ===================
 
 The changes of this release to ``lme_mcancel``, ``lme_dispatch``,
 ``lme_match_walk``, ``lme_pchain`` and ``lme_regs`` were read once more as
-differences against the tree before them. One finding is fixed and one is
-open.
+differences against the tree before them. Both findings are fixed.
 
 .. list-table::
    :header-rows: 1
@@ -1249,3 +1403,82 @@ with their reasons.
      - fixed
      - rephrased, and a label for the scan read
 
+
+Iceberg orders read in full
+===========================
+
+The lines of the feature were read as described at the top, and their
+findings stand in the tables of their file groups. These checks found nothing
+wrong.
+
+* Both level aggregates are kept on every path that writes a level record:
+  the insert and join of ``lme_match_enter``, the removal of a cancel, a
+  walker cancel or a replace that loses its place, the replace that keeps its
+  place, the fills, refreshes and self-trade cancels of the walk and of the
+  allocation entries, the clearing walks of expiry, instrument mass cancel
+  and purge, and the fills and the stop of the uncross.
+* The candidates of ``lme_price_time_fill`` give the rules of Iceberg orders
+  in each case: a shown-pass fill short of the shown quantity, a fill that
+  uses it up and refreshes to min(D, remaining), and a hidden-pass fill that
+  leaves min(shown, remaining) on show. With D = 0 the shown quantity equals
+  the remaining quantity, no refresh is taken and the results are those of
+  the fill rule before icebergs. The sums of D are 33 bits wide, and the
+  doubled shown quantity of the level candidates is taken modulo
+  2\ :sup:`32`, as every 32-bit level sum is.
+* A refresh that moves an order writes the level record, the next link of the
+  old tail and the order's own previous link, one write to each RAM, in the
+  walk, in an allocation entry and in the uncross. A refresh and an unlink
+  never fall in one step, and at most one side of an uncross refreshes in a
+  fill (``a_one_refresh``). The next step reads the links through the
+  forwarding of ``lme_ram_pdp``. The next link of the new tail and the
+  previous link of the new head are left stale, and no unlink reads them,
+  because the level's head and tail decide every unlink.
+* In a divided shown pass the orders filled up to their shown quantity form a
+  prefix of the eligible orders in time order, because the top order is
+  filled first and the rest of Q' is given in time order, and the group
+  orders ahead of them have been cancelled or end the eligible orders. A
+  refresh there is therefore of the level's head, as ``a_refresh_at_head``
+  asserts. The emitter's refresh and the walk's agree while each mirror holds
+  the shown quantity and hidden flag of the order store, which every order
+  write of the core, the uncross's included, updates.
+* The fill-or-kill count with a group gives the table of Matching in each
+  mode: shown quantities ahead of a same-group order at its level, totals at
+  every level before it, and totals of the orders outside the group under
+  cancel oldest, held at all ones past 32 bits.
+* The pro-rata decision taken when a level becomes the current one agrees
+  with the request sent while the level was ahead, because a level is
+  requested ahead only past levels whose total the aggressor covers, which
+  it then takes in both passes.
+* In the uncross only the last executable level of the cut side can hold
+  more than the volume left when its cursor reaches it. The price rule's
+  preference for the smaller imbalance keeps the levels of that side better
+  than it at or below V(P), and a full side never holds more than the volume
+  left. The volume left is settled before any level read (``a_left_settled``).
+* Every new control register is reset: the beat indices of the journal and
+  the replay reader, the journal's display register, the emitter's moved
+  flag, the uncross's chunk flags and pending trade, ``part_r``, and the
+  context fields ``last``, ``hidden`` and ``dry_whole`` with the contexts.
+  ``second_data_r``, ``rec_extra_r`` and ``moved_first_r`` are data, loaded
+  before they are read.
+* A plain order keeps its two-beat journal record, its 32-byte hash image,
+  the replace rule and the fill rule. ``part_r`` is now kept through a level
+  instead of being taken again at every step, and for a level of plain
+  orders the two differ only after a lane is granted, when ``at_level``
+  alone keeps the context on its unit.
+* The deepest new chains read are two carry chains ahead of a select: the sum
+  of D and the shown quantity with its compare in the fill rule, ahead of the
+  shown candidates and the level record written, and the hidden quantity with
+  its compare to D in an uncross order read, ahead of the cursor register.
+  The crcs of the state hash grew from 256 to 320 bits of input and the
+  journal's and the replay reader's check gained one of 752 bits, a level
+  more of exclusive-or each. None of these was measured here.
+
+After the comment and format changes ``make lint`` and ``make elab`` passed,
+and ``make test`` passed the unit groups match, auction, prorata and hash (69
+tests, with match_iceberg_wide and match_prorata_iceberg_wide, and
+match_prorata_mixed run as its listed known issue), front, replay and alloc
+(41 tests), and the 17 tests of ``TESTS='top_iceberg_*_small'``. Sixteen more
+runs of the core's random test with icebergs (seeds 101 to 108 in both builds,
+30% to 90% icebergs, 5,000 messages each) passed as a probe outside the test
+lists. No other top-level test, mutant row, synthesis or layout was run for
+this reading.
