@@ -365,10 +365,10 @@
   // a lone iceberg shown 1 (row L1)
 
   // A sell of 1,000,000 against a buy of 1,000,000 while instrument 1 takes `orders` orders back to back from its
-  // own port, at W = 0. Returns the largest ack latency of instrument 1, from the last ingress beat to the first
-  // beat of the ack.
+  // own port, at W = 0. Gives the ack latency of each instrument-1 order, from its last ingress beat to the first
+  // beat of its ack, and the largest of them.
   task automatic lone_round(string label, longint unsigned display, longint base, int orders,
-                            output longint unsigned worst);
+                            output longint unsigned worst, output longint unsigned latencies[$]);
     int traffic_port;
     int first;
     int taken;
@@ -377,6 +377,7 @@
     iceberg_report_q fills;
     traffic_port = 2 % NG;
     worst = 0;
+    latencies.delete();
     send(0, iceberg(SIDE_SELL, maker(0), 0, 10, 1_000_000, display, 0, base));
     settle();
     first = iceberg_ingress_end[traffic_port].size();
@@ -401,9 +402,11 @@
       acks = reports_for(base + 16 + k, RPT_ACK);
       if (acks.size() != 1 || first + k >= iceberg_ingress_end[traffic_port].size()) begin
         iceberg_check(0, $sformatf("%s: order %0d of instrument 1 has %0d acks", label, k, acks.size()));
+        latencies.push_back(0);
         continue;
       end
       latency = acks[0].first - iceberg_ingress_end[traffic_port][first+k];
+      latencies.push_back(latency);
       if (latency > worst) worst = latency;
       if (iceberg_ingress_end[traffic_port][first+k] <= fill_end) during++;
       iceberg_check(latency <= 64, $sformatf("%s: ack latency %0d cycles of instrument 1, above 64", label, latency));
@@ -416,12 +419,17 @@
     end
   endtask
 
-  // The iceberg makes one fill more than the plain sell, which may hold an ack of instrument 1 for one step of
-  // the core and its two reports, so its slowest ack may come up to 2 cycles after the plain sell's.
+  // Other instruments' acks must be unchanged by the iceberg's extra fill, so both the slowest ack and every
+  // single ack beside the iceberg sweep may come no later than beside the plain sell.
   task automatic iceberg_lone();
     int orders;
+    int later;
+    int earlier;
     longint unsigned plain_worst;
     longint unsigned iceberg_worst;
+    longint unsigned plain_latency[$];
+    longint unsigned iceberg_latency[$];
+    string seen;
     orders = 40;
     void'($value$plusargs("orders=%d", orders));
     if (NUM_INSTRUMENTS < 2 || NG < 3) begin
@@ -430,14 +438,28 @@
     end
     set_hold_w(0);
     foreach (reports[p]) reports[p].ready_percent = 100;
-    lone_round("lone plain sell", 0, 'hC000, orders, plain_worst);
-    lone_round("lone iceberg shown 1", 1, 'hC100, orders, iceberg_worst);
+    lone_round("lone plain sell", 0, 'hC000, orders, plain_worst, plain_latency);
+    lone_round("lone iceberg shown 1", 1, 'hC100, orders, iceberg_worst, iceberg_latency);
     if (orders > 0) begin
       $display("lone iceberg: instrument 1 ack latency at most %0d cycles beside the iceberg and %0d beside the plain sell",
                iceberg_worst, plain_worst);
-      iceberg_check(iceberg_worst <= plain_worst + 2,
-                    $sformatf("lone iceberg: instrument 1 ack latency %0d cycles, %0d beside a plain sell",
+      iceberg_check(iceberg_worst <= plain_worst,
+                    $sformatf("lone iceberg: instrument 1 ack latency at most %0d cycles, %0d beside a plain sell",
                               iceberg_worst, plain_worst));
+      later = 0;
+      earlier = 0;
+      seen = "";
+      foreach (iceberg_latency[k]) begin
+        if (iceberg_latency[k] < plain_latency[k]) earlier++;
+        if (iceberg_latency[k] > plain_latency[k]) begin
+          later++;
+          seen = {seen, $sformatf(" %0d:%0d/%0d", k, iceberg_latency[k], plain_latency[k])};
+        end
+      end
+      $display("lone iceberg: of %0d instrument 1 acks, %0d later and %0d earlier beside the iceberg than beside the plain sell%s",
+               orders, later, earlier, later == 0 ? "" : {" (order:iceberg/plain)", seen});
+      iceberg_check(later == 0, $sformatf("lone iceberg: %0d instrument 1 acks later beside the iceberg than beside a plain sell",
+                                          later));
     end
   endtask
 
