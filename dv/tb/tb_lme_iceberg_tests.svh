@@ -723,6 +723,177 @@
     clear_book(0);
   endtask
 
+  // uncross time with icebergs
+
+  // One side of the book for the uncross, at auction price 0 whichever side is cut, so that prices and sides of
+  // the buy-cut book are mirrored for the sell-cut book. The rest of the book rotates over participants and ports.
+  function automatic void uncross_rest(int side_cut, bit cut_side, longint price, longint unsigned qty,
+                                       longint unsigned display, int n, longint clord = 0);
+    int participant;
+    int side;
+    participant = n % (4 * NG);
+    side = (cut_side ? side_cut : 1 - side_cut);
+    if (side_cut == SIDE_SELL) price = -price;
+    if (display == 0) send(participant % NG, new_order(side, participant, 0, price, int'(qty), TIF_DAY, 0, clord));
+    else send(participant % NG, iceberg(side, participant, 0, price, qty, display, 0, clord));
+  endfunction
+
+  // An opening book of `levels` occupied levels, half on each side, crossed about price 0, with icebergs at
+  // every third level unless `plain` is set. The cut side holds `count` orders of `total` shown `display` at 0,
+  // sent in time order from one port, and the levels better than 0, filled whole. The full side's levels at and
+  // better than 0 hold exactly the volume, which leaves `cut_qty` for the cut level. Both sides' worse levels do
+  // not trade.
+  task automatic uncross_round(string label, int side_cut, int levels, int count, longint unsigned total,
+                               longint unsigned display, longint unsigned cut_qty, bit plain, longint base);
+    int better;
+    int worse;
+    int n;
+    int shown_filled;
+    longint unsigned ahead;
+    longint unsigned full;
+    longint unsigned last_qty;
+    longint unsigned left;
+    longint unsigned refreshes;
+    longint unsigned worked[$];
+    lme_model::ref_uncross u;
+    iceberg_report_q last_fills;
+    iceberg_md_t auction_md;
+    iceberg_md_t phase_md;
+    better = levels / 4;
+    worse = levels / 2 - better - 1;
+    n = 0;
+    ahead = 0;
+    full = 0;
+
+    // cut side: better levels, the cut level, then the worse levels
+    for (int k = 0; k < better; k++) begin
+      longint unsigned qty;
+      qty = k % 3 == 0 ? 12 : 1 + k % 3;
+      uncross_rest(side_cut, 1, better - k, qty, k % 3 == 0 && !plain ? 3 : 0, n++);
+      ahead += qty;
+    end
+    for (int k = 0; k < count; k++)
+      if (display == 0)
+        send(side_cut == SIDE_BUY ? 1 % NG : 0, new_order(side_cut, side_cut == SIDE_BUY ? taker(0) : maker(0), 0, 0,
+                                                        int'(total), TIF_DAY, 0, base + k));
+      else
+        send(side_cut == SIDE_BUY ? 1 % NG : 0, iceberg(side_cut, side_cut == SIDE_BUY ? taker(0) : maker(0), 0, 0,
+                                                      total, display, 0, base + k));
+    for (int k = 0; k < worse; k++)
+      uncross_rest(side_cut, 1, -1 - k, k % 3 == 0 ? 20 : 1 + k % 4, k % 3 == 0 && !plain ? 2 : 0, n++);
+
+    // full side: better levels, the level at 0 that makes up the volume, then the worse levels
+    for (int k = 0; k < better; k++) begin
+      longint unsigned qty;
+      qty = k % 3 == 1 ? 9 : 1 + k % 4;
+      uncross_rest(side_cut, 0, -1 - k, qty, k % 3 == 1 && !plain ? 2 : 0, n++);
+      full += qty;
+    end
+    if (ahead + cut_qty <= full || cut_qty >= count * total) begin
+      iceberg_check(0, $sformatf("%s: no room for the full side's level at 0", label));
+      return;
+    end
+    last_qty = ahead + cut_qty - full;
+    uncross_rest(side_cut, 0, 0, last_qty, last_qty > 3 && !plain ? 3 : 0, n++, base + 'hFF);
+    for (int k = 0; k < worse; k++)
+      uncross_rest(side_cut, 0, 1 + k, k % 3 == 2 ? 20 : 1 + k % 3, k % 3 == 2 && !plain ? 5 : 0, n++);
+    settle();
+    $display("%s: %0d bid and %0d ask levels, %0d orders of %0d shown %0d at the cut level, %0d left for it", label,
+             model.instr[0].bids.num(), model.instr[0].asks.num(), count, total, display == 0 ? total : display,
+             cut_qty);
+
+    // the cut level's fills worked out: the shown pass in time order, then the hidden pass in refresh order
+    left = cut_qty;
+    shown_filled = 0;
+    for (int k = 0; k < count; k++) begin
+      longint unsigned shown;
+      shown = display == 0 ? total : display;
+      worked.push_back(left < shown ? left : shown);
+      left -= worked[k];
+      if (display != 0 && worked[k] == display) shown_filled++;
+    end
+    for (int k = 0; k < count && display != 0; k++) begin
+      longint unsigned hidden;
+      hidden = left < total - worked[k] ? left : total - worked[k];
+      worked[k] += hidden;
+      left -= hidden;
+    end
+
+    refreshes = model.uncross_refreshes;
+    uncross_timed(0, PHASE_CONTINUOUS);
+    settle();
+    expect_auction(0, ahead + cut_qty, count * total - cut_qty, side_cut == SIDE_BUY ? 0 : 1);
+    u = model.uncrosses[$];
+    iceberg_check(u.levels == levels, $sformatf("%s: %0d occupied levels at the uncross, built %0d", label, u.levels,
+                                                levels));
+    iceberg_check(u.has_cut && u.cut_side == side_cut && u.cut_price == 0,
+                  $sformatf("%s: the model cut side %0d at %0d", label, u.cut_side, u.cut_price));
+    iceberg_check(model.uncross_refreshes - refreshes == shown_filled,
+                  $sformatf("%s: %0d refreshes at the uncross, worked out %0d", label,
+                            model.uncross_refreshes - refreshes, shown_filled));
+    for (int k = 0; k < count; k++) begin
+      iceberg_report_q fills;
+      longint unsigned filled;
+      fills = reports_for(base + k, RPT_FILL);
+      filled = 0;
+      foreach (fills[f]) filled += fills[f].image.qty;
+      iceberg_check(filled == worked[k] && (worked[k] == 0 ? fills.size() == 0 :
+                                            fills.size() > 0 && fills[$].image.leaves == 32'(total - worked[k])),
+                    $sformatf("%s: cut order %0d filled %0d in %0d fills, worked out %0d", label, k, filled,
+                              fills.size(), worked[k]));
+    end
+    last_fills = reports_for(base + 'hFF, RPT_FILL);
+    iceberg_check(last_fills.size() > 0 && last_fills[$].image.done,
+                  $sformatf("%s: the full side's order at 0 was not filled whole", label));
+
+    // the fills leave after the auction record, so the end of the uncross is printed beside the timed figure
+    auction_md.at = 0;
+    phase_md.at = 0;
+    foreach (iceberg_md[i])
+      if (iceberg_md[i].image.seq == u.seq) begin
+        if (iceberg_md[i].image.md_type == MD_AUCTION) auction_md = iceberg_md[i];
+        if (iceberg_md[i].image.md_type == MD_PHASE) phase_md = iceberg_md[i];
+      end
+    iceberg_check(auction_md.at != 0 && phase_md.at > auction_md.at,
+                  $sformatf("%s: no auction record or phase record after it", label));
+    $display("%s: %0d fills, %0d refreshes, the phase record's last beat %0d cycles after the auction record's", label,
+             u.fills, model.uncross_refreshes - refreshes, phase_md.at - auction_md.at);
+    clear_book(0);
+  endtask
+
+  // The uncross target on books with icebergs, the buys cut and then the sells, each cut level taking every
+  // shown quantity, then 10 icebergs whole and half of the next in its hidden pass. The same book of plain
+  // orders with the buys cut is timed last, for comparison.
+  task automatic iceberg_uncross();
+    int levels;
+    int count;
+    longint unsigned total;
+    longint unsigned display[2];
+    longint unsigned cut_qty[2];
+    levels = 100;
+    count = 32;
+    total = 100;
+    display = '{4, 1};
+    void'($value$plusargs("levels=%d", levels));
+    void'($value$plusargs("cut=%d", count));
+    levels -= levels % 2;
+    if (levels < 2 || count < 12 || levels / 4 >= LADDER_TICKS / 2 || levels + count > NUM_ORDERS / 2) begin
+      iceberg_check(0, $sformatf("iceberg uncross: %0d levels and %0d icebergs do not fit this point", levels, count));
+      return;
+    end
+    foreach (display[r]) cut_qty[r] = count * display[r] + 10 * (total - display[r]) + (total - display[r]) / 2;
+    for (int round = 0; round < 3; round++) begin
+      admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+      admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_PRE_OPEN);
+      drain(100);
+      case (round)
+        0: uncross_round("uncross, buys cut", SIDE_BUY, levels, count, total, display[0], cut_qty[0], 0, 'h7_0000);
+        1: uncross_round("uncross, sells cut", SIDE_SELL, levels, count, total, display[1], cut_qty[1], 0, 'h7_1000);
+        default: uncross_round("uncross, plain book", SIDE_BUY, levels, count, total, 0, cut_qty[0], 1, 'h7_2000);
+      endcase
+    end
+  endtask
+
   // replace and the display checks
 
   function automatic void expect_replaced(string label, longint clord, bit kept, longint unsigned leaves);
@@ -1055,6 +1226,7 @@
       "fok": iceberg_fok();
       "prorata": iceberg_prorata();
       "auction": iceberg_auction();
+      "uncross": iceberg_uncross();
       "replace": iceberg_replace();
       "cancels": iceberg_cancels();
       default: fail($sformatf("unknown iceberg case %s", name));
