@@ -413,6 +413,8 @@
     end
     $display("%s: instrument 1 ack latency at most %0d cycles over %0d orders, %0d of them entered before the last fill",
              label, worst, orders, during);
+    iceberg_check(orders == 0 || during > 0,
+                  $sformatf("%s: no order of instrument 1 entered before the last fill, so none was timed beside it", label));
     if (orders > 0) begin
       admin(ADMIN_INSTR_CANCEL, 1);
       drain(200);
