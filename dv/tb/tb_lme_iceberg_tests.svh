@@ -1203,6 +1203,167 @@
     replay_finish();
   endtask
 
+  // journal bandwidth with icebergs
+
+  // The throughput mix with every new day limit order and every replace made an iceberg. Quantities are
+  // `scale` times the mix's, so that even an order of one lot can show less than its total, and D is a whole
+  // number of lots no more than a fifth of qty, so that the icebergs refresh. With `plain` set the quantities
+  // are scaled alike and no D is given, which is the baseline of the same mix.
+  class iceberg_mix extends lme_traffic;
+    int scale;
+    bit plain;
+    longint unsigned icebergs;
+
+    function new(lme_model model, int num_gateways, int instruments, int participants_per_port, int scale);
+      super.new(model, num_gateways, instruments, participants_per_port);
+      this.scale = scale;
+      plain = 0;
+      icebergs = 0;
+    endfunction
+
+    virtual function gw_item next(int port);
+      gw_item item;
+      order_wire_t image;
+      longint unsigned qty;
+      int lots;
+      item = super.next(port);
+      image = order_wire_t'(item.bits);
+      if (image.msg_type == MSG_NEW) begin
+        qty = image.qty * scale;
+        item.bits[8*24+:32] = 32'(qty);
+      end else if (image.msg_type == MSG_REPLACE) begin
+        qty = image.qty;
+      end else begin
+        return item;
+      end
+      if (plain || (image.msg_type == MSG_NEW && (image.ord_type != ORD_LIMIT || image.tif != TIF_DAY)) ||
+          qty < 2 * lot[image.instrument])
+        return item;
+      lots = int'(qty / lot[image.instrument]);
+      item.bits[8*DISPLAY_BYTE+:32] = 32'(lot[image.instrument] * $urandom_range(1, lots / 5 > 1 ? lots / 5 : 1));
+      icebergs++;
+      return item;
+    endfunction
+  endclass
+
+  // journal beats, records of gateway messages and ingress rejects, and records with the display bit
+  longint unsigned mix_beats;
+  longint unsigned mix_records;
+  longint unsigned mix_port_records;
+  longint unsigned mix_display_records;
+  longint unsigned mix_held_saturated;
+  bit mix_counting = 0;
+
+  task automatic mix_count_run();
+    int beat;
+    bit display;
+    bit from_port;
+    int streak;
+    beat = 0;
+    display = 0;
+    from_port = 0;
+    streak = 0;
+    while (mix_counting) begin
+      @(posedge clk);
+
+      // a port held off while the journal has carried a beat in each of the last 8 cycles
+      if (measuring && (rx_tvalid & ~rx_tready & link_up) != '0 && streak >= 8) mix_held_saturated++;
+      streak = jnl.valid && jnl.ready ? streak + 1 : 0;
+      if (jnl.valid && jnl.ready) begin
+        mix_beats++;
+        if (beat == 0) begin
+          display = jnl.data[JNL_DISPLAY_BIT];
+          from_port = jnl.data[3:0] inside {4'd0, 4'd1};
+        end
+        beat++;
+        if (jnl.last) begin
+          mix_records++;
+          if (display) mix_display_records++;
+          if (from_port) mix_port_records++;
+          beat = 0;
+        end
+      end
+    end
+  endtask
+
+  // The throughput run on the iceberg mix, measured as the throughput test measures it. The requirements' target
+  // is for their own mix, so the figure is printed and the run is judged only by the model and by the count of
+  // journal records and beats.
+  task automatic iceberg_throughput();
+    longint unsigned messages;
+    longint unsigned start;
+    longint unsigned displays_before;
+    longint unsigned sent_before;
+    longint unsigned sent;
+    int instruments;
+    int scale;
+    real per_message;
+    iceberg_mix mix;
+    messages = 100_000;
+    scale = 10;
+    void'($value$plusargs("messages=%d", messages));
+    void'($value$plusargs("scale=%d", scale));
+    instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
+    if ($test$plusargs("skip_invariants")) invariants.enabled = 0;
+    setup(instruments, 4);
+    set_hold_w(500);
+    drain(100);
+    run_random(messages, instruments, 0, 100);
+    mix = new(model, NG, instruments, NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG, scale);
+    void'($value$plusargs("cross=%d", mix.cross_percent));
+    mix.cancel_percent = 20;
+    mix.replace_percent = 10;
+    mix.mass_percent = 0;
+    mix.live_cap = NUM_ORDERS / 4;
+    mix.plain = $test$plusargs("plain");
+    traffic = mix;
+    foreach (drivers[p]) drivers[p].source = mix;
+
+    displays_before = display_sent;
+    sent_before = 0;
+    foreach (drivers[p]) sent_before += drivers[p].sent;
+    mix_beats = 0;
+    mix_records = 0;
+    mix_port_records = 0;
+    mix_display_records = 0;
+    mix_held_saturated = 0;
+    mix_counting = 1;
+    fork
+      mix_count_run();
+    join_none
+    start = cycle;
+    measuring = 1;
+    wait_sent();
+    measuring = 0;
+    drain(200);
+    mix_counting = 0;
+    @(posedge clk);
+
+    per_message = real'(jnl_out.last_record_cycle - start) / real'(messages);
+    sent = 0;
+    foreach (drivers[p]) sent += drivers[p].sent;
+    sent -= sent_before;
+    $display("iceberg throughput%s: %0d messages in %0d cycles, %0.3f cycles a message, %0d of them icebergs (%0.1f%%), printed and not judged",
+             mix.plain ? ", plain baseline" : "", messages, jnl_out.last_record_cycle - start, per_message, mix.icebergs,
+             100.0 * real'(mix.icebergs) / real'(messages));
+    $display("iceberg throughput: while sending, %0d cycles, %0d with a port held off, %0d journal beats (%0.3f a cycle), %0d md beats",
+             busy_cycles, held_off_cycles, journal_beats, real'(journal_beats) / real'(busy_cycles), md_beats);
+    $display("iceberg throughput: %0d journal records, %0d with a display beat, %0d beats, %0d cycles with a port held off and the journal busy for the 8 cycles before",
+             mix_records, mix_display_records, mix_beats, mix_held_saturated);
+
+    // every message sent is journaled once, and every display quantity sent costs exactly one third beat
+    iceberg_check(sent == messages, $sformatf("iceberg throughput: %0d messages sent, %0d planned", sent, messages));
+    iceberg_check(mix_port_records == sent,
+                  $sformatf("iceberg throughput: %0d journal records of the ports for %0d messages", mix_port_records,
+                            sent));
+    iceberg_check(mix_display_records == display_sent - displays_before && mix_display_records == mix.icebergs,
+                  $sformatf("iceberg throughput: %0d records with a display beat, %0d display quantities sent, %0d icebergs made",
+                            mix_display_records, display_sent - displays_before, mix.icebergs));
+    iceberg_check(mix_beats == JNL_RECORD_BEATS * mix_records + mix_display_records,
+                  $sformatf("iceberg throughput: %0d journal beats for %0d records, %0d of them with a display beat",
+                            mix_beats, mix_records, mix_display_records));
+  endtask
+
   // cases
 
   task automatic test_iceberg();
@@ -1214,6 +1375,10 @@
     end
     if (name == "replay") begin
       iceberg_replay();
+      return;
+    end
+    if (name == "throughput") begin
+      iceberg_throughput();
       return;
     end
     setup(NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS, 4);
