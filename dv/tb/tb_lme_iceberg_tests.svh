@@ -365,10 +365,10 @@
   // a lone iceberg shown 1 (row L1)
 
   // A sell of 1,000,000 against a buy of 1,000,000 while instrument 1 takes `orders` orders back to back from its
-  // own port, at W = 0. Returns the largest ack latency of instrument 1, from the last ingress beat to the first
-  // beat of the ack.
+  // own port, at W = 0. Gives the ack latency of each instrument-1 order, from its last ingress beat to the first
+  // beat of its ack, and the largest of them.
   task automatic lone_round(string label, longint unsigned display, longint base, int orders,
-                            output longint unsigned worst);
+                            output longint unsigned worst, output longint unsigned latencies[$]);
     int traffic_port;
     int first;
     int taken;
@@ -377,6 +377,7 @@
     iceberg_report_q fills;
     traffic_port = 2 % NG;
     worst = 0;
+    latencies.delete();
     send(0, iceberg(SIDE_SELL, maker(0), 0, 10, 1_000_000, display, 0, base));
     settle();
     first = iceberg_ingress_end[traffic_port].size();
@@ -401,27 +402,36 @@
       acks = reports_for(base + 16 + k, RPT_ACK);
       if (acks.size() != 1 || first + k >= iceberg_ingress_end[traffic_port].size()) begin
         iceberg_check(0, $sformatf("%s: order %0d of instrument 1 has %0d acks", label, k, acks.size()));
+        latencies.push_back(0);
         continue;
       end
       latency = acks[0].first - iceberg_ingress_end[traffic_port][first+k];
+      latencies.push_back(latency);
       if (latency > worst) worst = latency;
       if (iceberg_ingress_end[traffic_port][first+k] <= fill_end) during++;
       iceberg_check(latency <= 64, $sformatf("%s: ack latency %0d cycles of instrument 1, above 64", label, latency));
     end
     $display("%s: instrument 1 ack latency at most %0d cycles over %0d orders, %0d of them entered before the last fill",
              label, worst, orders, during);
+    iceberg_check(orders == 0 || during > 0,
+                  $sformatf("%s: no order of instrument 1 entered before the last fill, so none was timed beside it", label));
     if (orders > 0) begin
       admin(ADMIN_INSTR_CANCEL, 1);
       drain(200);
     end
   endtask
 
-  // The iceberg makes one fill more than the plain sell, which may hold an ack of instrument 1 for one step of
-  // the core and its two reports, so its slowest ack may come up to 2 cycles after the plain sell's.
+  // Other instruments' acks must be unchanged by the iceberg's extra fill, so both the slowest ack and every
+  // single ack beside the iceberg sweep may come no later than beside the plain sell.
   task automatic iceberg_lone();
     int orders;
+    int later;
+    int earlier;
     longint unsigned plain_worst;
     longint unsigned iceberg_worst;
+    longint unsigned plain_latency[$];
+    longint unsigned iceberg_latency[$];
+    string seen;
     orders = 40;
     void'($value$plusargs("orders=%d", orders));
     if (NUM_INSTRUMENTS < 2 || NG < 3) begin
@@ -430,14 +440,28 @@
     end
     set_hold_w(0);
     foreach (reports[p]) reports[p].ready_percent = 100;
-    lone_round("lone plain sell", 0, 'hC000, orders, plain_worst);
-    lone_round("lone iceberg shown 1", 1, 'hC100, orders, iceberg_worst);
+    lone_round("lone plain sell", 0, 'hC000, orders, plain_worst, plain_latency);
+    lone_round("lone iceberg shown 1", 1, 'hC100, orders, iceberg_worst, iceberg_latency);
     if (orders > 0) begin
       $display("lone iceberg: instrument 1 ack latency at most %0d cycles beside the iceberg and %0d beside the plain sell",
                iceberg_worst, plain_worst);
-      iceberg_check(iceberg_worst <= plain_worst + 2,
-                    $sformatf("lone iceberg: instrument 1 ack latency %0d cycles, %0d beside a plain sell",
+      iceberg_check(iceberg_worst <= plain_worst,
+                    $sformatf("lone iceberg: instrument 1 ack latency at most %0d cycles, %0d beside a plain sell",
                               iceberg_worst, plain_worst));
+      later = 0;
+      earlier = 0;
+      seen = "";
+      foreach (iceberg_latency[k]) begin
+        if (iceberg_latency[k] < plain_latency[k]) earlier++;
+        if (iceberg_latency[k] > plain_latency[k]) begin
+          later++;
+          seen = {seen, $sformatf(" %0d:%0d/%0d", k, iceberg_latency[k], plain_latency[k])};
+        end
+      end
+      $display("lone iceberg: of %0d instrument 1 acks, %0d later and %0d earlier beside the iceberg than beside the plain sell%s",
+               orders, later, earlier, later == 0 ? "" : {" (order:iceberg/plain)", seen});
+      iceberg_check(later == 0, $sformatf("lone iceberg: %0d instrument 1 acks later beside the iceberg than beside a plain sell",
+                                          later));
     end
   endtask
 
@@ -699,6 +723,177 @@
     settle();
     expect_fills("after the second uncross", 'hF130, '{'hF120, 'hF121, 'hF120}, '{5, 5, 20});
     clear_book(0);
+  endtask
+
+  // uncross time with icebergs
+
+  // One side of the book for the uncross, at auction price 0 whichever side is cut, so that prices and sides of
+  // the buy-cut book are mirrored for the sell-cut book. The rest of the book rotates over participants and ports.
+  function automatic void uncross_rest(int side_cut, bit cut_side, longint price, longint unsigned qty,
+                                       longint unsigned display, int n, longint clord = 0);
+    int participant;
+    int side;
+    participant = n % (4 * NG);
+    side = (cut_side ? side_cut : 1 - side_cut);
+    if (side_cut == SIDE_SELL) price = -price;
+    if (display == 0) send(participant % NG, new_order(side, participant, 0, price, int'(qty), TIF_DAY, 0, clord));
+    else send(participant % NG, iceberg(side, participant, 0, price, qty, display, 0, clord));
+  endfunction
+
+  // An opening book of `levels` occupied levels, half on each side, crossed about price 0, with icebergs at
+  // every third level unless `plain` is set. The cut side holds `count` orders of `total` shown `display` at 0,
+  // sent in time order from one port, and the levels better than 0, filled whole. The full side's levels at and
+  // better than 0 hold exactly the volume, which leaves `cut_qty` for the cut level. Both sides' worse levels do
+  // not trade.
+  task automatic uncross_round(string label, int side_cut, int levels, int count, longint unsigned total,
+                               longint unsigned display, longint unsigned cut_qty, bit plain, longint base);
+    int better;
+    int worse;
+    int n;
+    int shown_filled;
+    longint unsigned ahead;
+    longint unsigned full;
+    longint unsigned last_qty;
+    longint unsigned left;
+    longint unsigned refreshes;
+    longint unsigned worked[$];
+    lme_model::ref_uncross u;
+    iceberg_report_q last_fills;
+    iceberg_md_t auction_md;
+    iceberg_md_t phase_md;
+    better = levels / 4;
+    worse = levels / 2 - better - 1;
+    n = 0;
+    ahead = 0;
+    full = 0;
+
+    // cut side: better levels, the cut level, then the worse levels
+    for (int k = 0; k < better; k++) begin
+      longint unsigned qty;
+      qty = k % 3 == 0 ? 12 : 1 + k % 3;
+      uncross_rest(side_cut, 1, better - k, qty, k % 3 == 0 && !plain ? 3 : 0, n++);
+      ahead += qty;
+    end
+    for (int k = 0; k < count; k++)
+      if (display == 0)
+        send(side_cut == SIDE_BUY ? 1 % NG : 0, new_order(side_cut, side_cut == SIDE_BUY ? taker(0) : maker(0), 0, 0,
+                                                        int'(total), TIF_DAY, 0, base + k));
+      else
+        send(side_cut == SIDE_BUY ? 1 % NG : 0, iceberg(side_cut, side_cut == SIDE_BUY ? taker(0) : maker(0), 0, 0,
+                                                      total, display, 0, base + k));
+    for (int k = 0; k < worse; k++)
+      uncross_rest(side_cut, 1, -1 - k, k % 3 == 0 ? 20 : 1 + k % 4, k % 3 == 0 && !plain ? 2 : 0, n++);
+
+    // full side: better levels, the level at 0 that makes up the volume, then the worse levels
+    for (int k = 0; k < better; k++) begin
+      longint unsigned qty;
+      qty = k % 3 == 1 ? 9 : 1 + k % 4;
+      uncross_rest(side_cut, 0, -1 - k, qty, k % 3 == 1 && !plain ? 2 : 0, n++);
+      full += qty;
+    end
+    if (ahead + cut_qty <= full || cut_qty >= count * total) begin
+      iceberg_check(0, $sformatf("%s: no room for the full side's level at 0", label));
+      return;
+    end
+    last_qty = ahead + cut_qty - full;
+    uncross_rest(side_cut, 0, 0, last_qty, last_qty > 3 && !plain ? 3 : 0, n++, base + 'hFF);
+    for (int k = 0; k < worse; k++)
+      uncross_rest(side_cut, 0, 1 + k, k % 3 == 2 ? 20 : 1 + k % 3, k % 3 == 2 && !plain ? 5 : 0, n++);
+    settle();
+    $display("%s: %0d bid and %0d ask levels, %0d orders of %0d shown %0d at the cut level, %0d left for it", label,
+             model.instr[0].bids.num(), model.instr[0].asks.num(), count, total, display == 0 ? total : display,
+             cut_qty);
+
+    // the cut level's fills worked out: the shown pass in time order, then the hidden pass in refresh order
+    left = cut_qty;
+    shown_filled = 0;
+    for (int k = 0; k < count; k++) begin
+      longint unsigned shown;
+      shown = display == 0 ? total : display;
+      worked.push_back(left < shown ? left : shown);
+      left -= worked[k];
+      if (display != 0 && worked[k] == display) shown_filled++;
+    end
+    for (int k = 0; k < count && display != 0; k++) begin
+      longint unsigned hidden;
+      hidden = left < total - worked[k] ? left : total - worked[k];
+      worked[k] += hidden;
+      left -= hidden;
+    end
+
+    refreshes = model.uncross_refreshes;
+    uncross_timed(0, PHASE_CONTINUOUS);
+    settle();
+    expect_auction(0, ahead + cut_qty, count * total - cut_qty, side_cut == SIDE_BUY ? 0 : 1);
+    u = model.uncrosses[$];
+    iceberg_check(u.levels == levels, $sformatf("%s: %0d occupied levels at the uncross, built %0d", label, u.levels,
+                                                levels));
+    iceberg_check(u.has_cut && u.cut_side == side_cut && u.cut_price == 0,
+                  $sformatf("%s: the model cut side %0d at %0d", label, u.cut_side, u.cut_price));
+    iceberg_check(model.uncross_refreshes - refreshes == shown_filled,
+                  $sformatf("%s: %0d refreshes at the uncross, worked out %0d", label,
+                            model.uncross_refreshes - refreshes, shown_filled));
+    for (int k = 0; k < count; k++) begin
+      iceberg_report_q fills;
+      longint unsigned filled;
+      fills = reports_for(base + k, RPT_FILL);
+      filled = 0;
+      foreach (fills[f]) filled += fills[f].image.qty;
+      iceberg_check(filled == worked[k] && (worked[k] == 0 ? fills.size() == 0 :
+                                            fills.size() > 0 && fills[$].image.leaves == 32'(total - worked[k])),
+                    $sformatf("%s: cut order %0d filled %0d in %0d fills, worked out %0d", label, k, filled,
+                              fills.size(), worked[k]));
+    end
+    last_fills = reports_for(base + 'hFF, RPT_FILL);
+    iceberg_check(last_fills.size() > 0 && last_fills[$].image.done,
+                  $sformatf("%s: the full side's order at 0 was not filled whole", label));
+
+    // the fills leave after the auction record, so the end of the uncross is printed beside the timed figure
+    auction_md.at = 0;
+    phase_md.at = 0;
+    foreach (iceberg_md[i])
+      if (iceberg_md[i].image.seq == u.seq) begin
+        if (iceberg_md[i].image.md_type == MD_AUCTION) auction_md = iceberg_md[i];
+        if (iceberg_md[i].image.md_type == MD_PHASE) phase_md = iceberg_md[i];
+      end
+    iceberg_check(auction_md.at != 0 && phase_md.at > auction_md.at,
+                  $sformatf("%s: no auction record or phase record after it", label));
+    $display("%s: %0d fills, %0d refreshes, the phase record's last beat %0d cycles after the auction record's", label,
+             u.fills, model.uncross_refreshes - refreshes, phase_md.at - auction_md.at);
+    clear_book(0);
+  endtask
+
+  // The uncross target on books with icebergs, the buys cut and then the sells, each cut level taking every
+  // shown quantity, then 10 icebergs whole and half of the next in its hidden pass. The same book of plain
+  // orders with the buys cut is timed last, for comparison.
+  task automatic iceberg_uncross();
+    int levels;
+    int count;
+    longint unsigned total;
+    longint unsigned display[2];
+    longint unsigned cut_qty[2];
+    levels = 100;
+    count = 32;
+    total = 100;
+    display = '{4, 1};
+    void'($value$plusargs("levels=%d", levels));
+    void'($value$plusargs("cut=%d", count));
+    levels -= levels % 2;
+    if (levels < 2 || count < 12 || levels / 4 >= LADDER_TICKS / 2 || levels + count > NUM_ORDERS / 2) begin
+      iceberg_check(0, $sformatf("iceberg uncross: %0d levels and %0d icebergs do not fit this point", levels, count));
+      return;
+    end
+    foreach (display[r]) cut_qty[r] = count * display[r] + 10 * (total - display[r]) + (total - display[r]) / 2;
+    for (int round = 0; round < 3; round++) begin
+      admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+      admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_PRE_OPEN);
+      drain(100);
+      case (round)
+        0: uncross_round("uncross, buys cut", SIDE_BUY, levels, count, total, display[0], cut_qty[0], 0, 'h7_0000);
+        1: uncross_round("uncross, sells cut", SIDE_SELL, levels, count, total, display[1], cut_qty[1], 0, 'h7_1000);
+        default: uncross_round("uncross, plain book", SIDE_BUY, levels, count, total, 0, cut_qty[0], 1, 'h7_2000);
+      endcase
+    end
   endtask
 
   // replace and the display checks
@@ -1008,6 +1203,167 @@
     replay_finish();
   endtask
 
+  // journal bandwidth with icebergs
+
+  // The throughput mix with every new day limit order and every replace made an iceberg. Quantities are
+  // `scale` times the mix's, so that even an order of one lot can show less than its total, and D is a whole
+  // number of lots no more than a fifth of qty, so that the icebergs refresh. With `plain` set the quantities
+  // are scaled alike and no D is given, which is the baseline of the same mix.
+  class iceberg_mix extends lme_traffic;
+    int scale;
+    bit plain;
+    longint unsigned icebergs;
+
+    function new(lme_model model, int num_gateways, int instruments, int participants_per_port, int scale);
+      super.new(model, num_gateways, instruments, participants_per_port);
+      this.scale = scale;
+      plain = 0;
+      icebergs = 0;
+    endfunction
+
+    virtual function gw_item next(int port);
+      gw_item item;
+      order_wire_t image;
+      longint unsigned qty;
+      int lots;
+      item = super.next(port);
+      image = order_wire_t'(item.bits);
+      if (image.msg_type == MSG_NEW) begin
+        qty = image.qty * scale;
+        item.bits[8*24+:32] = 32'(qty);
+      end else if (image.msg_type == MSG_REPLACE) begin
+        qty = image.qty;
+      end else begin
+        return item;
+      end
+      if (plain || (image.msg_type == MSG_NEW && (image.ord_type != ORD_LIMIT || image.tif != TIF_DAY)) ||
+          qty < 2 * lot[image.instrument])
+        return item;
+      lots = int'(qty / lot[image.instrument]);
+      item.bits[8*DISPLAY_BYTE+:32] = 32'(lot[image.instrument] * $urandom_range(1, lots / 5 > 1 ? lots / 5 : 1));
+      icebergs++;
+      return item;
+    endfunction
+  endclass
+
+  // journal beats, records of gateway messages and ingress rejects, and records with the display bit
+  longint unsigned mix_beats;
+  longint unsigned mix_records;
+  longint unsigned mix_port_records;
+  longint unsigned mix_display_records;
+  longint unsigned mix_held_saturated;
+  bit mix_counting = 0;
+
+  task automatic mix_count_run();
+    int beat;
+    bit display;
+    bit from_port;
+    int streak;
+    beat = 0;
+    display = 0;
+    from_port = 0;
+    streak = 0;
+    while (mix_counting) begin
+      @(posedge clk);
+
+      // a port held off while the journal has carried a beat in each of the last 8 cycles
+      if (measuring && (rx_tvalid & ~rx_tready & link_up) != '0 && streak >= 8) mix_held_saturated++;
+      streak = jnl.valid && jnl.ready ? streak + 1 : 0;
+      if (jnl.valid && jnl.ready) begin
+        mix_beats++;
+        if (beat == 0) begin
+          display = jnl.data[JNL_DISPLAY_BIT];
+          from_port = jnl.data[3:0] inside {4'd0, 4'd1};
+        end
+        beat++;
+        if (jnl.last) begin
+          mix_records++;
+          if (display) mix_display_records++;
+          if (from_port) mix_port_records++;
+          beat = 0;
+        end
+      end
+    end
+  endtask
+
+  // The throughput run on the iceberg mix, measured as the throughput test measures it. The requirements' target
+  // is for their own mix, so the figure is printed and the run is judged only by the model and by the count of
+  // journal records and beats.
+  task automatic iceberg_throughput();
+    longint unsigned messages;
+    longint unsigned start;
+    longint unsigned displays_before;
+    longint unsigned sent_before;
+    longint unsigned sent;
+    int instruments;
+    int scale;
+    real per_message;
+    iceberg_mix mix;
+    messages = 100_000;
+    scale = 10;
+    void'($value$plusargs("messages=%d", messages));
+    void'($value$plusargs("scale=%d", scale));
+    instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
+    if ($test$plusargs("skip_invariants")) invariants.enabled = 0;
+    setup(instruments, 4);
+    set_hold_w(500);
+    drain(100);
+    run_random(messages, instruments, 0, 100);
+    mix = new(model, NG, instruments, NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG, scale);
+    void'($value$plusargs("cross=%d", mix.cross_percent));
+    mix.cancel_percent = 20;
+    mix.replace_percent = 10;
+    mix.mass_percent = 0;
+    mix.live_cap = NUM_ORDERS / 4;
+    mix.plain = $test$plusargs("plain");
+    traffic = mix;
+    foreach (drivers[p]) drivers[p].source = mix;
+
+    displays_before = display_sent;
+    sent_before = 0;
+    foreach (drivers[p]) sent_before += drivers[p].sent;
+    mix_beats = 0;
+    mix_records = 0;
+    mix_port_records = 0;
+    mix_display_records = 0;
+    mix_held_saturated = 0;
+    mix_counting = 1;
+    fork
+      mix_count_run();
+    join_none
+    start = cycle;
+    measuring = 1;
+    wait_sent();
+    measuring = 0;
+    drain(200);
+    mix_counting = 0;
+    @(posedge clk);
+
+    per_message = real'(jnl_out.last_record_cycle - start) / real'(messages);
+    sent = 0;
+    foreach (drivers[p]) sent += drivers[p].sent;
+    sent -= sent_before;
+    $display("iceberg throughput%s: %0d messages in %0d cycles, %0.3f cycles a message, %0d of them icebergs (%0.1f%%), printed and not judged",
+             mix.plain ? ", plain baseline" : "", messages, jnl_out.last_record_cycle - start, per_message, mix.icebergs,
+             100.0 * real'(mix.icebergs) / real'(messages));
+    $display("iceberg throughput: while sending, %0d cycles, %0d with a port held off, %0d journal beats (%0.3f a cycle), %0d md beats",
+             busy_cycles, held_off_cycles, journal_beats, real'(journal_beats) / real'(busy_cycles), md_beats);
+    $display("iceberg throughput: %0d journal records, %0d with a display beat, %0d beats, %0d cycles with a port held off and the journal busy for the 8 cycles before",
+             mix_records, mix_display_records, mix_beats, mix_held_saturated);
+
+    // every message sent is journaled once, and every display quantity sent costs exactly one third beat
+    iceberg_check(sent == messages, $sformatf("iceberg throughput: %0d messages sent, %0d planned", sent, messages));
+    iceberg_check(mix_port_records == sent,
+                  $sformatf("iceberg throughput: %0d journal records of the ports for %0d messages", mix_port_records,
+                            sent));
+    iceberg_check(mix_display_records == display_sent - displays_before && mix_display_records == mix.icebergs,
+                  $sformatf("iceberg throughput: %0d records with a display beat, %0d display quantities sent, %0d icebergs made",
+                            mix_display_records, display_sent - displays_before, mix.icebergs));
+    iceberg_check(mix_beats == JNL_RECORD_BEATS * mix_records + mix_display_records,
+                  $sformatf("iceberg throughput: %0d journal beats for %0d records, %0d of them with a display beat",
+                            mix_beats, mix_records, mix_display_records));
+  endtask
+
   // cases
 
   task automatic test_iceberg();
@@ -1019,6 +1375,10 @@
     end
     if (name == "replay") begin
       iceberg_replay();
+      return;
+    end
+    if (name == "throughput") begin
+      iceberg_throughput();
       return;
     end
     setup(NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS, 4);
@@ -1033,6 +1393,7 @@
       "fok": iceberg_fok();
       "prorata": iceberg_prorata();
       "auction": iceberg_auction();
+      "uncross": iceberg_uncross();
       "replace": iceberg_replace();
       "cancels": iceberg_cancels();
       default: fail($sformatf("unknown iceberg case %s", name));
