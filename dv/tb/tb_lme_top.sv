@@ -1615,6 +1615,7 @@ module tb_lme_top #(
         "mass_reuse": test_mass_reuse();
         "mass_chain": test_mass_chain();
         "iceberg": test_iceberg();
+        "iceberg_edge": test_iceberg_edge();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1664,5 +1665,6 @@ module tb_lme_top #(
     end
 
 `include "tb_lme_iceberg_tests.svh"
+`include "tb_lme_iceberg_edge.svh"
 
 endmodule
