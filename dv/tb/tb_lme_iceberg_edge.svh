@@ -726,6 +726,59 @@
     clear_book(0);
   endtask
 
+  // quantities past 32 bits
+
+  // Under cancel newest the FOK count at the level of the group's order is the shown quantity ahead of it,
+  // here 4,500,000,000, and without a group it is the level's total. In the pro-rata build a shown aggregate
+  // past 32 bits must still divide the pass.
+  task automatic edge_wide();
+    logic [31:0] handle;
+    bit divided;
+    divided = ALLOC_MODE == ALLOC_PRO_RATA;
+
+    for (int k = 0; k < 3; k++)
+      send(0, iceberg(SIDE_SELL, maker(k), 0, 30, 2_500_000_000, 1_500_000_000, 0, 'h7A00 + k));
+    send(0, sell_id(maker(3), 30, 1, 'h7A03, TIF_DAY, 7));
+    settle();
+    send(1 % NG, buy_id(taker(0), 30, int'(32'd4_200_000_000), 'h7A04, TIF_FOK, 7));
+    settle();
+    expect_fok_whole("FOK on shown quantity past 32 bits", 'h7A04, 4_200_000_000);
+    if (divided)
+      expect_fills("FOK on shown quantity past 32 bits", 'h7A04, '{'h7A00, 'h7A01, 'h7A02},
+                   '{1_500_000_000, 1_350_000_000, 1_350_000_000});
+    else
+      expect_fills("FOK on shown quantity past 32 bits", 'h7A04, '{'h7A00, 'h7A01, 'h7A02},
+                   '{1_500_000_000, 1_500_000_000, 1_200_000_000});
+    clear_book(0);
+
+    send(0, iceberg(SIDE_SELL, maker(0), 0, 30, 3_000_000_000, 2_000_000_000, 0, 'h7A10));
+    send(0, iceberg(SIDE_SELL, maker(1), 0, 30, 3_000_000_000, 2_000_000_000, 0, 'h7A11));
+    settle();
+    send(1 % NG, buy_id(taker(0), 30, int'(32'hFFFF_FFFF), 'h7A12, TIF_FOK));
+    settle();
+    expect_fok_whole("FOK on a level total past 32 bits", 'h7A12, 32'hFFFF_FFFF);
+    expect_fills("FOK on a level total past 32 bits", 'h7A12, '{'h7A10, 'h7A11, 'h7A10},
+                 '{2_000_000_000, 2_000_000_000, 294_967_295});
+    clear_book(0);
+
+    // three icebergs showing 1,500,000,000 each at a level with no top order, and a buy of 1,000,000,000
+    send(0, sell_id(maker(3), 39, 1, 'h7A2F));
+    settle();
+    for (int k = 0; k < 3; k++)
+      send(0, iceberg(SIDE_SELL, maker(k), 0, 40, 2_500_000_000, 1_500_000_000, 0, 'h7A20 + k));
+    settle();
+    handle_by_clord('h7A2F, handle);
+    send(0, cancel_order(maker(3), 0, handle));
+    settle();
+    send(1 % NG, buy_id(taker(0), 40, 1_000_000_000, 'h7A24));
+    settle();
+    if (divided)
+      expect_fills("shown aggregate past 32 bits", 'h7A24, '{'h7A20, 'h7A21, 'h7A22},
+                   '{333_333_334, 333_333_333, 333_333_333});
+    else expect_fills("shown aggregate past 32 bits", 'h7A24, '{'h7A20}, '{1_000_000_000});
+    clear_book(0);
+  endtask
+
   task automatic test_iceberg_edge();
     string name;
     if (!$value$plusargs("case=%s", name)) name = "aggressor";
@@ -743,6 +796,7 @@
       "snapshot": edge_snapshot();
       "close": edge_close();
       "prorata": edge_prorata();
+      "wide": edge_wide();
       default: fail($sformatf("unknown iceberg edge case %s", name));
     endcase
     iceberg_watch_stop();
