@@ -779,6 +779,129 @@
     clear_book(0);
   endtask
 
+  // back-to-back messages
+
+  task automatic edge_burst();
+    int instruments;
+    logic [31:0] first;
+    logic [31:0] second;
+    bit divided;
+    divided = ALLOC_MODE == ALLOC_PRO_RATA;
+    instruments = NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS;
+
+    // the book of the order case on every instrument, then its three buys sent back to back and interleaved
+    // over the instruments, so that their walks run in parallel contexts
+    for (int i = 0; i < instruments; i++) begin
+      longint base;
+      base = 'h7B000 + 'h100 * i;
+      send(0, with_display(new_order(SIDE_SELL, maker(0), i, 30, 20, TIF_DAY, 0, base), 4));
+      send(0, with_display(new_order(SIDE_SELL, maker(1), i, 30, 20, TIF_DAY, 0, base + 1), 4));
+      send(0, new_order(SIDE_SELL, maker(2), i, 30, 6, TIF_DAY, 0, base + 2));
+      send(0, with_display(new_order(SIDE_SELL, maker(3), i, 30, 20, TIF_DAY, 0, base + 3), 4));
+    end
+    settle();
+    for (int round = 0; round < 3; round++)
+      for (int i = 0; i < instruments; i++) begin
+        int qty[3] = '{30, 14, 100};
+        send(1 % NG, new_order(SIDE_BUY, taker(0), i, 30, qty[round], TIF_DAY, 0, 'h7B000 + 'h100 * i + 4 + round));
+      end
+    settle();
+    for (int i = 0; i < instruments; i++) begin
+      longint base;
+      string label;
+      base = 'h7B000 + 'h100 * i;
+      label = $sformatf("instrument %0d, burst", i);
+      expect_fills(label, base + 4, '{base, base + 1, base + 2, base + 3, base}, '{4, 4, 6, 4, 12});
+      expect_fills(label, base + 5, '{base, base + 1, base + 3, base + 1}, '{4, 4, 4, 2});
+      expect_fills(label, base + 6, '{base + 1, base + 3, base + 1, base + 3}, '{4, 4, 6, 8});
+    end
+
+    // the divided pass of the order case on every instrument at once, so that in the pro-rata build more
+    // levels are divided at a time than there are allocation units
+    for (int i = 0; i < instruments; i++) begin
+      longint base;
+      base = 'h7B080 + 'h100 * i;
+      for (int k = 0; k < 3; k++)
+        send(0, with_display(new_order(SIDE_SELL, maker(k), i, 40, 12, TIF_DAY, 0, base + k), 3));
+    end
+    settle();
+    for (int round = 0; round < 2; round++)
+      for (int i = 0; i < instruments; i++)
+        send(1 % NG, new_order(SIDE_BUY, taker(0), i, 40, round == 0 ? 5 : 9, TIF_DAY, 0, 'h7B080 + 'h100 * i + 4 + round));
+    settle();
+    for (int i = 0; i < instruments; i++) begin
+      longint base;
+      string label;
+      base = 'h7B080 + 'h100 * i;
+      label = $sformatf("instrument %0d, divided burst", i);
+      if (divided) begin
+        expect_fills(label, base + 4, '{base, base + 1, base + 2}, '{3, 1, 1});
+        expect_fills(label, base + 5, '{base + 1, base + 2, base, base + 1}, '{2, 2, 3, 2});
+      end else begin
+        expect_fills(label, base + 4, '{base, base + 1}, '{3, 2});
+        expect_fills(label, base + 5, '{base + 1, base + 2, base, base + 1}, '{1, 3, 3, 2});
+      end
+    end
+    for (int i = 0; i < instruments; i++) clear_book(i);
+
+    // Every message from one port, so that their order is fixed: a buy refreshes S0, a replace cuts S0 in
+    // place at once, the next buy refreshes both and fills S1 in the hidden pass, and S1 is cancelled at once.
+    send(1 % NG, iceberg(SIDE_SELL, taker(1), 0, 30, 20, 5, 0, 'h7BF00));
+    send(1 % NG, iceberg(SIDE_SELL, taker(2), 0, 30, 20, 5, 0, 'h7BF01));
+    settle();
+    handle_by_clord('h7BF00, first);
+    handle_by_clord('h7BF01, second);
+    send(1 % NG, buy_id(taker(0), 30, 7, 'h7BF02));
+    send(1 % NG, replace_display(taker(1), 0, first, 30, 12, 5, 'h7BF03));
+    send(1 % NG, buy_id(taker(0), 30, 10, 'h7BF04));
+    send(1 % NG, cancel_order(taker(2), 0, second));
+    send(1 % NG, buy_id(taker(0), 30, 5, 'h7BF05));
+    settle();
+    expect_fills("one port, first buy", 'h7BF02, '{'h7BF00, 'h7BF01}, '{5, 2});
+    expect_replaced("one port, replace after a refresh", 'h7BF03, 1, 7);
+    expect_fills("one port, second buy", 'h7BF04, '{'h7BF01, 'h7BF03, 'h7BF01}, '{3, 5, 2});
+    begin
+      iceberg_report_q found;
+      found = reports_for('h7BF01, RPT_CANCELED);
+      iceberg_check(found.size() == 1 && found[0].image.qty == 13,
+                    $sformatf("one port, cancel after a hidden fill: %0d cancelled reports, qty %0d, expected one of 13",
+                              found.size(), found.size() == 0 ? 0 : found[0].image.qty));
+    end
+    expect_fills("one port, third buy", 'h7BF05, '{'h7BF03}, '{2});
+    expect_level("one port, the rest of the third buy", 'h7BF05, MD_LEVEL_ADD, SIDE_BUY, 30, 3, 1);
+    clear_book(0);
+  endtask
+
+  // a participant mass cancel of icebergs that aggressors on another port are sweeping at the same time
+
+  task automatic edge_walk();
+    int count;
+    int ended;
+    iceberg_report_q acks;
+    count = 24;
+    for (int k = 0; k < count; k++) send(0, iceberg(SIDE_SELL, maker(0), 0, 20 + k % 3, 30, 4, 0, 'h7C00 + k));
+    settle();
+    send(0, mass_cancel(maker(0)));
+    for (int k = 0; k < 6; k++) send(1 % NG, buy_id(taker(0), 22, 25, 'h7C80 + k));
+    settle();
+    ended = 0;
+    for (int k = 0; k < count; k++) begin
+      iceberg_report_q fills;
+      fills = reports_for('h7C00 + k, RPT_FILL);
+      if (fills.size() > 0 && fills[$].image.done) ended++;
+    end
+    foreach (iceberg_reports[i])
+      if (iceberg_reports[i].image.rpt_type == RPT_MASS_ACK && iceberg_reports[i].image.done) acks.push_back(iceberg_reports[i]);
+    iceberg_check(acks.size() == 1, $sformatf("mass cancel during sweeps: %0d closing acks", acks.size()));
+    if (acks.size() == 1)
+      iceberg_check(acks[0].image.qty + ended == count,
+                    $sformatf("mass cancel during sweeps: %0d cancelled by the walker and %0d filled out, of %0d",
+                              acks[0].image.qty, ended, count));
+    $display("mass cancel during sweeps: %0d icebergs cancelled by the walker, %0d filled out", acks.size() == 1 ?
+             acks[0].image.qty : 0, ended);
+    clear_book(0);
+  endtask
+
   task automatic test_iceberg_edge();
     string name;
     if (!$value$plusargs("case=%s", name)) name = "aggressor";
@@ -797,6 +920,8 @@
       "close": edge_close();
       "prorata": edge_prorata();
       "wide": edge_wide();
+      "burst": edge_burst();
+      "walk": edge_walk();
       default: fail($sformatf("unknown iceberg edge case %s", name));
     endcase
     iceberg_watch_stop();
