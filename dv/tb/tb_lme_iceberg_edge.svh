@@ -477,6 +477,32 @@
     expect_fills("self-trade, cancel oldest, a level of the group", 'h7642, '{'h7641}, '{6});
     expect_level("self-trade, cancel oldest, a level of the group", 'h7642, MD_LEVEL_ADD, SIDE_BUY, 29, 4, 1);
 
+    clear_book(0);
+
+    // aggressors filled out by X, which is ahead of the group's order, stop with no self-trade cancel, the
+    // second at X's refresh
+    stp_book('h7650);
+    send(1 % NG, buy_id(taker(0), 31, 3, 'h7654, TIF_DAY, 7));
+    send(1 % NG, buy_id(taker(1), 31, 1, 'h7655, TIF_DAY, 7));
+    settle();
+    expect_fills("cancel newest, filled ahead of the group", 'h7654, '{'h7650}, '{3});
+    expect_fills("cancel both, filled ahead of the group", 'h7655, '{'h7650}, '{1});
+    expect_trade("cancel both, filled ahead of the group", 'h7655, 30, 58, 3);
+    iceberg_check(reports_for('h7654, RPT_UNSOLICITED).size() == 0 && reports_for('h7655, RPT_UNSOLICITED).size() == 0 &&
+                  reports_for('h7651, RPT_UNSOLICITED).size() == 0,
+                  "filled ahead of the group: a self-trade cancel");
+    clear_book(0);
+
+    // Under cancel oldest a buy of 3 is filled out by X. The price-time walk stops there and leaves G, and the
+    // pro-rata build cancels every order of the group in the level, G after the last fill included.
+    stp_book('h7660);
+    send(1 % NG, buy_id(taker(2), 31, 3, 'h7664, TIF_DAY, 7));
+    settle();
+    expect_fills("cancel oldest, filled out ahead of the group", 'h7664, '{'h7660}, '{3});
+    if (ALLOC_MODE == ALLOC_PRO_RATA) expect_cancel("cancel oldest, the group after the last fill", 'h7661,
+                                                    RSN_SELF_TRADE, 100);
+    else iceberg_check(reports_for('h7661, RPT_UNSOLICITED).size() == 0, "cancel oldest: G cancelled after the last fill");
+
     foreach (modes[k]) set_mode(taker(k), STP_CANCEL_NEWEST);
     clear_book(0);
   endtask
