@@ -657,6 +657,51 @@
     drain(100);
   endtask
 
+  // opening uncross cut at a level better than the price, and expiry from the call phase
+
+  task automatic edge_open();
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_PRE_OPEN);
+    drain(100);
+
+    // A buy iceberg of 60 shown 10 at 12 against sells of 20 at 10 and 20 at 11. V is 40 at 11 and 12 with
+    // imbalance 20, and 11 is nearer the reference. The sells are full, and the buys are cut at 12, the only
+    // buy level at or above the price, where the iceberg fills 10 shown, refreshes in place and fills 30 hidden.
+    send(1 % NG, iceberg(SIDE_BUY, taker(0), 0, 12, 60, 10, 0, 'h7D00));
+    send(0, sell_id(maker(0), 10, 20, 'h7D01));
+    send(0, sell_id(maker(1), 11, 20, 'h7D02));
+    settle();
+    uncross_timed(0, PHASE_CONTINUOUS);
+    settle();
+    expect_auction(11, 40, 20, 0);
+    expect_uncross("opening uncross cut above the price", 'h7D00, '{10, 10, 20}, 20);
+    expect_uncross("opening uncross cut above the price", 'h7D01, '{10, 10}, 0);
+    expect_uncross("opening uncross cut above the price", 'h7D02, '{20}, 0);
+
+    // the iceberg rests 20 shown 10, so a sell of 25 takes both passes and rests 5
+    send(0, sell_id(maker(0), 12, 25, 'h7D03));
+    settle();
+    expect_fills("after the opening uncross", 'h7D03, '{'h7D00, 'h7D00}, '{10, 10});
+    expect_level("after the opening uncross, the rest of the sell", 'h7D03, MD_LEVEL_ADD, SIDE_SELL, 12, 5, 1);
+
+    // icebergs that rest in the call phase expire whole when it closes without an uncross
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+    settle();
+    expect_cancel("expiry from continuous trading", 'h7D03, RSN_EXPIRY, 5);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_PRE_OPEN);
+    drain(100);
+    send(0, iceberg(SIDE_SELL, maker(1), 0, 15, 40, 8, 0, 'h7D10));
+    send(1 % NG, iceberg(SIDE_BUY, taker(1), 0, 16, 30, 6, 0, 'h7D11));
+    settle();
+    expect_level("iceberg resting crossed in the call phase", 'h7D11, MD_LEVEL_ADD, SIDE_BUY, 16, 6, 1);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CLOSED);
+    settle();
+    expect_cancel("expiry from the call phase", 'h7D10, RSN_EXPIRY, 40);
+    expect_cancel("expiry from the call phase", 'h7D11, RSN_EXPIRY, 30);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    drain(100);
+  endtask
+
   // pro-rata: the top order an iceberg that refreshes in a divided pass
 
   task automatic edge_prorata();
@@ -944,6 +989,7 @@
       "stp": edge_stp();
       "snapshot": edge_snapshot();
       "close": edge_close();
+      "open": edge_open();
       "prorata": edge_prorata();
       "wide": edge_wide();
       "burst": edge_burst();
