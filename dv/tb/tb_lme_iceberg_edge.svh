@@ -339,6 +339,19 @@
     settle();
     expect_fills("after the replace to another price", 'h7433, '{'h7430, 'h7432, 'h7432}, '{5, 4, 3});
     clear_book(0);
+
+    // a lone iceberg that loses its place at its own price leaves its level and enters it again
+    send(0, iceberg(SIDE_SELL, maker(0), 0, 15, 20, 5, 0, 'h7440));
+    settle();
+    handle_by_clord('h7440, handle);
+    send(0, replace_display(maker(0), 0, handle, 15, 25, 5, 'h7441));
+    settle();
+    expect_replaced("lone iceberg raised in place", 'h7441, 0, 25);
+    expect_level("lone iceberg raised in place", 'h7441, MD_LEVEL_ADD, SIDE_SELL, 15, 5, 1);
+    send(1 % NG, buy_id(taker(0), 15, 8, 'h7442));
+    settle();
+    expect_fills("lone iceberg raised in place", 'h7442, '{'h7441, 'h7441}, '{5, 3});
+    clear_book(0);
   endtask
 
   // IOC and market aggressors across levels
@@ -503,6 +516,18 @@
                                                     RSN_SELF_TRADE, 100);
     else iceberg_check(reports_for('h7661, RPT_UNSOLICITED).size() == 0, "cancel oldest: G cancelled after the last fill");
 
+    clear_book(0);
+
+    // an iceberg aggressor of the group under cancel oldest cancels G, fills X and rests 26 shown 5
+    send(0, sell_id(maker(0), 30, 10, 'h7670, TIF_DAY, 7));
+    send(0, sell_id(maker(1), 30, 4, 'h7671));
+    settle();
+    send(1 % NG, iceberg(SIDE_BUY, taker(2), 0, 30, 30, 5, 7, 'h7672));
+    settle();
+    expect_cancel("iceberg aggressor, cancel oldest", 'h7670, RSN_SELF_TRADE, 10);
+    expect_fills("iceberg aggressor, cancel oldest", 'h7672, '{'h7671}, '{4});
+    expect_level("iceberg aggressor, cancel oldest, the rest", 'h7672, MD_LEVEL_ADD, SIDE_BUY, 30, 5, 1);
+
     foreach (modes[k]) set_mode(taker(k), STP_CANCEL_NEWEST);
     clear_book(0);
   endtask
@@ -592,6 +617,25 @@
     order_term('h7703, taker(0), SIDE_BUY, 15, 30, 30, 3, 3, worked);
     order_term('h7704, taker(1), SIDE_BUY, 15, 4, 4, 0, 4, worked);
     hash_check("hash after refreshes and hidden fills", 2, worked);
+
+    // a replace to a plain order takes the 32-byte image, and a plain order replaced to an iceberg the 40-byte one
+    begin
+      logic [31:0] handle;
+      handle_by_clord('h7702, handle);
+      send(0, replace_display(maker(2), 0, handle, 21, 30, 0, 'h7707));
+      handle_by_clord('h7704, handle);
+      send(1 % NG, replace_display(taker(1), 0, handle, 15, 10, 3, 'h7708));
+      settle();
+    end
+    expect_replaced("iceberg replaced to a plain order", 'h7707, 0, 17);
+    expect_replaced("plain order replaced to an iceberg", 'h7708, 0, 10);
+    expect_level("iceberg replaced to a plain order", 'h7707, MD_LEVEL_ADD, SIDE_SELL, 21, 17, 1);
+    expect_level("plain order replaced to an iceberg", 'h7708, MD_LEVEL_CHANGE, SIDE_BUY, 15, 6, 2);
+    worked = instrument_term;
+    order_term('h7707, maker(2), SIDE_SELL, 21, 30, 17, 0, 17, worked);
+    order_term('h7703, taker(0), SIDE_BUY, 15, 30, 30, 3, 3, worked);
+    order_term('h7708, taker(1), SIDE_BUY, 15, 10, 10, 3, 3, worked);
+    hash_check("hash after replaces that change the display", 3, worked);
     clear_book(0);
   endtask
 
