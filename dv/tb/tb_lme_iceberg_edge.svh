@@ -987,6 +987,68 @@
     clear_book(0);
   endtask
 
+  // Shown quantities changed by a hidden fill and by a replace, each met at once by a divided pass on every
+  // instrument, so that in the pro-rata build the allocation units read the changed shown quantities from
+  // their mirrors. Every message comes from one port, so that their order is fixed.
+  task automatic edge_mirror();
+    int instruments;
+    bit divided;
+    logic [31:0] guard[4];
+    logic [31:0] second[4];
+    divided = ALLOC_MODE == ALLOC_PRO_RATA;
+    instruments = NUM_INSTRUMENTS >= 4 ? 4 : NUM_INSTRUMENTS;
+
+    // B0 (30 shown 6), P (12) and B1 (30 shown 6) at 50 behind a guard at 49 that is then cancelled
+    for (int i = 0; i < instruments; i++) begin
+      longint base;
+      base = 'h7E000 + 'h100 * i;
+      send(1 % NG, new_order(SIDE_SELL, taker(3), i, 49, 1, TIF_DAY, 0, base + 'hFF));
+      send(1 % NG, with_display(new_order(SIDE_SELL, taker(1), i, 50, 30, TIF_DAY, 0, base), 6));
+      send(1 % NG, new_order(SIDE_SELL, taker(2), i, 50, 12, TIF_DAY, 0, base + 1));
+      send(1 % NG, with_display(new_order(SIDE_SELL, taker(2), i, 50, 30, TIF_DAY, 0, base + 2), 6));
+    end
+    settle();
+    for (int i = 0; i < instruments; i++) begin
+      handle_by_clord('h7E000 + 'h100 * i + 'hFF, guard[i]);
+      handle_by_clord('h7E000 + 'h100 * i + 2, second[i]);
+      send(1 % NG, cancel_order(taker(3), i, guard[i]));
+    end
+    settle();
+
+    // A buy of 44 takes the shown pass whole and B0 for 20 in the hidden pass, which leaves it 4 shown 4. A
+    // buy of 5 then divides 4 and 6, or fills B0 out and B1 1 in the price-time build.
+    for (int i = 0; i < instruments; i++)
+      send(1 % NG, new_order(SIDE_BUY, taker(0), i, 50, 44, TIF_DAY, 0, 'h7E000 + 'h100 * i + 4));
+    for (int i = 0; i < instruments; i++)
+      send(1 % NG, new_order(SIDE_BUY, taker(0), i, 50, 5, TIF_DAY, 0, 'h7E000 + 'h100 * i + 5));
+
+    // B1 cut in place to leave 1, so that it shows 1, then a buy of 2
+    for (int i = 0; i < instruments; i++)
+      send(1 % NG, replace_display(taker(2), i, second[i], 50, divided ? 10 : 8, 6, 'h7E000 + 'h100 * i + 6));
+    for (int i = 0; i < instruments; i++)
+      send(1 % NG, new_order(SIDE_BUY, taker(0), i, 50, 2, TIF_DAY, 0, 'h7E000 + 'h100 * i + 7));
+    settle();
+
+    for (int i = 0; i < instruments; i++) begin
+      longint base;
+      string label;
+      base = 'h7E000 + 'h100 * i;
+      label = $sformatf("instrument %0d, mirrors", i);
+      expect_fills({label, ", shown pass whole and the hidden pass"}, base + 4, '{base, base + 1, base + 2, base},
+                   '{6, 12, 6, 20});
+      if (divided) begin
+        expect_fills({label, ", divided after a hidden fill"}, base + 5, '{base, base + 2}, '{2, 3});
+        expect_replaced({label, ", replace in place"}, base + 6, 1, 1);
+        expect_fills({label, ", divided after a replace"}, base + 7, '{base}, '{2});
+      end else begin
+        expect_fills({label, ", after a hidden fill"}, base + 5, '{base, base + 2}, '{4, 1});
+        expect_replaced({label, ", replace in place"}, base + 6, 1, 1);
+        expect_fills({label, ", after a replace"}, base + 7, '{base + 6}, '{1});
+      end
+    end
+    for (int i = 0; i < instruments; i++) clear_book(i);
+  endtask
+
   // a participant mass cancel of icebergs that aggressors on another port are sweeping at the same time
 
   task automatic edge_walk();
@@ -1037,6 +1099,7 @@
       "prorata": edge_prorata();
       "wide": edge_wide();
       "burst": edge_burst();
+      "mirror": edge_mirror();
       "walk": edge_walk();
       default: fail($sformatf("unknown iceberg edge case %s", name));
     endcase
