@@ -746,7 +746,7 @@
     drain(100);
   endtask
 
-  // pro-rata: the top order an iceberg that refreshes in a divided pass
+  // pro-rata passes over icebergs, with and without a top order
 
   task automatic edge_prorata();
     logic [31:0] handle;
@@ -931,8 +931,8 @@
       expect_fills(label, base + 6, '{base + 1, base + 3, base + 1, base + 3}, '{4, 4, 6, 8});
     end
 
-    // the divided pass of the order case on every instrument at once, so that in the pro-rata build more
-    // levels are divided at a time than there are allocation units
+    // the divided pass of the order case on every instrument at once, so that at the points with four
+    // instruments the pro-rata build has more levels to divide than allocation units
     for (int i = 0; i < instruments; i++) begin
       longint base;
       base = 'h7B080 + 'h100 * i;
