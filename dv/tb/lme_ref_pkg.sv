@@ -1218,6 +1218,18 @@ package lme_ref_pkg;
       return RSN_NONE;
     endfunction
 
+    // whether pre-trade rejects a gateway message, judged with the tables as they stand
+    function bit pretrade_rejects(ref_msg m, jnl_record_t r);
+      longint unsigned seq;
+      bit rejected;
+      if (m.kind != KIND_GATEWAY || m.msg_type == MSG_MASS_CANCEL) return 0;
+      seq = cause_seq;
+      cause_seq = r.seq;
+      rejected = pretrade(m, r.handle_valid) != RSN_NONE;
+      cause_seq = seq;
+      return rejected;
+    endfunction
+
     function void gateway(ref_msg m, bit handle_valid, logic [31:0] handle);
       reason_e reason;
       if (m.msg_type == MSG_MASS_CANCEL) begin

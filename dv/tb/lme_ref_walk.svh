@@ -248,6 +248,10 @@
       int instrument;
       instrument = local_instrument(m);
       if (instrument < 0 || !held(instrument)) return 1;
+      // A message that pre-trade rejects never reaches the core, so its reject leaves in sequence order on the
+      // take stream and must not wait for the walk. A held command of the instrument can still change the
+      // tables, so the message waits behind one.
+      if (!admin_held(instrument) && model.pretrade_rejects(m, r)) return 1;
       item = new();
       item.m = m;
       item.r = r;
@@ -255,6 +259,13 @@
       held_messages++;
       if (queue[instrument].size() > max_held) max_held = queue[instrument].size();
       progress(instrument);
+      return 0;
+    endfunction
+
+    function bit admin_held(int instrument);
+      if (!queue.exists(instrument)) return 0;
+      foreach (queue[instrument][k])
+        if (queue[instrument][k].m != null && queue[instrument][k].m.kind == KIND_ADMIN) return 1;
       return 0;
     endfunction
 
