@@ -587,15 +587,20 @@
       ref_report first[$];
       ref_report after[$];
       ref_md next;
+      int depth;
       item = queue[instrument][0];
       if (item.walk != null || item.m.kind != KIND_GATEWAY || item.m.msg_type == MSG_MASS_CANCEL) return 1;
       trial(instrument, item, k, 0, records_first, first);
       if (records_first > 0) return 1;
       trial(instrument, item, k, 1, records_after, after);
-      if (records_after > 0) begin
-        next = view.peek(instrument, 1);
+      // Later records of the same walk say nothing about the message, because it can follow several walker
+      // cancels. The first record of another cause decides.
+      depth = 1;
+      while (records_after > 0) begin
+        next = view.peek(instrument, depth++);
         if (next == null) return settle ? 2 : 0;
-        return next.image.seq == item.r.seq ? 1 : 2;
+        if (next.image.seq == item.r.seq) return 1;
+        if (next.image.seq != pending[instrument][k].walk.seq) return 2;
       end
       foreach (first[n]) begin
         ref_report seen;
