@@ -248,6 +248,10 @@
       int instrument;
       instrument = local_instrument(m);
       if (instrument < 0 || !held(instrument)) return 1;
+      // A message that pre-trade rejects never reaches the core, so its reject leaves in sequence order on the
+      // take stream and must not wait for the walk. A held command of the instrument can still change the
+      // tables, so the message waits behind one.
+      if (!admin_held(instrument) && model.pretrade_rejects(m, r)) return 1;
       item = new();
       item.m = m;
       item.r = r;
@@ -255,6 +259,13 @@
       held_messages++;
       if (queue[instrument].size() > max_held) max_held = queue[instrument].size();
       progress(instrument);
+      return 0;
+    endfunction
+
+    function bit admin_held(int instrument);
+      if (!queue.exists(instrument)) return 0;
+      foreach (queue[instrument][k])
+        if (queue[instrument][k].m != null && queue[instrument][k].m.kind == KIND_ADMIN) return 1;
       return 0;
     endfunction
 
@@ -576,15 +587,20 @@
       ref_report first[$];
       ref_report after[$];
       ref_md next;
+      int depth;
       item = queue[instrument][0];
       if (item.walk != null || item.m.kind != KIND_GATEWAY || item.m.msg_type == MSG_MASS_CANCEL) return 1;
       trial(instrument, item, k, 0, records_first, first);
       if (records_first > 0) return 1;
       trial(instrument, item, k, 1, records_after, after);
-      if (records_after > 0) begin
-        next = view.peek(instrument, 1);
+      // Later records of the same walk say nothing about the message, because it can follow several walker
+      // cancels. The first record of another cause decides.
+      depth = 1;
+      while (records_after > 0) begin
+        next = view.peek(instrument, depth++);
         if (next == null) return settle ? 2 : 0;
-        return next.image.seq == item.r.seq ? 1 : 2;
+        if (next.image.seq == item.r.seq) return 1;
+        if (next.image.seq != pending[instrument][k].walk.seq) return 2;
       end
       foreach (first[n]) begin
         ref_report seen;
