@@ -615,7 +615,27 @@ report_reason    reasons 1 to 9, 16 to 24, 33 to 37, 48, 49 and 52   every repor
 home_moved       a report matched at a home set after its cause      each such match
 admin_cause      FIELD, PARTICIPANT, INSTRUMENT, PHASE and TICK      every ADMIN_ERROR read
                                                                      of top_admin_errors
+iceberg_event    refresh_move, refresh_in_place, hidden_fill,        each such event of the
+                 fok_shown_ahead and keep_no_md                      core's unit testbench
+auction_cut      refresh_moved, refresh_alone, hidden_fill,          each such event of the
+                 whole_iceberg, beyond_price, hidden_price and       auction walk's unit
+                 refresh_other_ends                                  testbench
 ===============  ==================================================  =======================
+
+The iceberg points are sampled by the models of the two unit testbenches,
+which the core and the walk match exactly, so only the unit tests reach them.
+In the core, an iceberg refreshes to the tail behind other orders
+(refresh_move) or alone at its level (refresh_in_place), the hidden pass fills
+an iceberg (hidden_fill), a FOK counts only the shown quantity ahead of its
+group's first order at that level (fok_shown_ahead), and a replace that keeps
+its place cuts hidden quantity alone and publishes no level record
+(keep_no_md). In the uncross, the cut level refreshes an iceberg behind
+others (refresh_moved) or alone (refresh_alone), its hidden pass fills an
+iceberg (hidden_fill), a level ahead of the cut level fills an iceberg with
+hidden quantity whole (whole_iceberg), the cut level lies beyond the auction
+price (beyond_price), the price on totals differs from the price on shown
+quantities (hidden_price), and one fill ends the turn of both cursors' orders
+while at least one of them refreshes (refresh_other_ends).
 
 Coverage
 ========
@@ -639,6 +659,26 @@ sizes, the model self-tests, which have no RTL, the smallest and 16-gateway
 top-level points, top_reset_mid and the long random and measurement runs.
 top_reset_mid passes in Verilator and stays out for its 2,300 random
 messages. The top-level binary alone takes several minutes to compile.
+
+Icebergs are reached by the unit tests of the blocks they touch. The run holds
+the core's iceberg tests in both allocation modes (match_iceberg,
+match_iceberg_sweep, match_iceberg_random_1, match_prorata_iceberg,
+match_prorata_iceberg_cases, match_prorata_iceberg_sweep and
+match_prorata_iceberg_random_1), the core's uncross with icebergs
+(auction_core_iceberg), the allocation unit's (prorata_iceberg and
+prorata_iceberg_random), the auction walk's (auction_walk_iceberg,
+auction_walk_plain and auction_walk_gaps, the last a compile of its own for
+its enable gaps and resets) and the replay reader's framing fault on the
+second beat of a three-beat record (replay_err_frame_second). The display
+field's checks, the journal's third beat and the iceberg image of the hash
+are reached by the unit tests that were in the run already (ingress_basic,
+the pre-trade tests, replay_roundtrip and the hash tests).
+
+The top-level iceberg tests are not in the run. The coverage script gives its
+top-level runner only ``top.list``, so a top-level test from another list runs
+in the unit runner, which then compiles the equities build into the same
+folder as the top-level runner at the same time. A first attempt with six of
+them in the list did that, and was stopped.
 
 The final ``.ci/run`` of release 1.1 measured 97.1% of lines (4,523 of
 4,656) and 96.4% of branches (1,378 of 1,430), with every cover point bin hit
@@ -714,6 +754,71 @@ What that run did not reach:
   TBL_SELECT and TBL_DATA) and reads of the rate and argument registers.
 * ``lme_top`` (75.0% of branches): the replay side of the front-end select,
   because no test of the run drives replay at the top level.
+
+On the iceberg feature's tree the whole ``make coverage JOBS=2`` has not been
+completed, so there is no figure for all of ``rtl/`` on that tree and no check
+of the 90% target there. It was stopped twice: once for the shared compile
+folder described above, and once after 40 minutes on a machine shared with
+layouts and equivalence checks, with the top-level build still compiling.
+
+The blocks that the feature touches were measured instead from the unit tests
+alone: the 37 unit tests that the second attempt had finished (the auction,
+common, allocator and pre-trade tests, five chain tests, two dispatch tests,
+auction_core_iceberg and the auction walk's three) and two runs of the test
+runner with ``--sim verilator`` and the coverage options of ``make coverage``. One ran the
+core's seven iceberg tests of the list and auction_core_iceberg again, and the
+other 20 tests of the sequencer, ingress, hash, allocation unit and replay
+lists (all six sequencer tests of the list, ingress_basic, hash_random,
+hash_random_s2, prorata_edges, prorata_cost, prorata_iceberg,
+prorata_iceberg_random, replay_random, replay_roundtrip,
+replay_roundtrip_burst and the four framing and check faults). Every one of
+these 65 runs passed. The counts were merged with ``verilator_coverage`` and
+tallied with the exclusions and the rules of the coverage script. Over the 17
+module files that the feature changed, they give 99.1% of lines (2,504 of
+2,528) and 98.7% of branches (673 of 682):
+
+==============================  =======  ============  ========  ============
+module file                     lines    hit           branches  hit
+==============================  =======  ============  ========  ============
+``lme_alloc_prorata.sv``        100.0%   41 of 41      100.0%    16 of 16
+``lme_alloc_prorata_emit.sv``   99.1%    111 of 112    100.0%    38 of 38
+``lme_alloc_prorata_scan.sv``   97.7%    167 of 171    96.2%     50 of 52
+``lme_auction_fill.sv``         100.0%   314 of 314    100.0%    52 of 52
+``lme_hash.sv``                 98.9%    87 of 88      98.1%     53 of 54
+``lme_ingress.sv``              100.0%   272 of 272    98.3%     114 of 116
+``lme_journal.sv``              100.0%   93 of 93      100.0%    24 of 24
+``lme_match_enter.sv``          91.1%    123 of 135    100.0%    12 of 12
+``lme_match_exec.sv``           99.2%    243 of 245    100.0%    34 of 34
+``lme_match_hash.sv``           100.0%   37 of 37      100.0%    8 of 8
+``lme_match_head.sv``           100.0%   143 of 143    100.0%    20 of 20
+``lme_match_prorata.sv``        100.0%   130 of 130    100.0%    22 of 22
+``lme_match_walk.sv``           98.9%    280 of 283    98.0%     100 of 102
+``lme_pretrade.sv``             100.0%   202 of 202    98.4%     63 of 64
+``lme_price_time_fill.sv``      100.0%   60 of 60      100.0%    8 of 8
+``lme_replay.sv``               100.0%   90 of 90      100.0%    40 of 40
+``lme_seq.sv``                  99.1%    111 of 112    95.0%     19 of 20
+==============================  =======  ============  ========  ============
+
+Top-level tests and the rest of the unit tests can add hits to these counts,
+and also points of parameter sets that these runs did not elaborate. Every bin of ``iceberg_event`` and ``auction_cut`` was hit in these
+runs (refresh_move 70, refresh_in_place 173, hidden_fill 351,
+fok_shown_ahead 9 and keep_no_md 60 in the core, and refresh_moved 3,840,
+refresh_alone 121, hidden_fill 1,993, whole_iceberg 11,810, beyond_price 395,
+hidden_price 764 and refresh_other_ends 69 in the walk).
+
+Of the lines that the feature added, two places stay unhit:
+
+* ``lme_match_walk`` (lines 169 to 171): the refresh in a divided pass of the
+  pro-rata build when the order's quantity left after the fill is at most its
+  D, so it shows that rest instead of D. This is a test gap. No unit test of
+  the core or of the allocation unit refreshes an iceberg whose hidden
+  remainder is below D in a divided pass.
+* ``lme_hash`` (line 141 and its branch): the plain image's path of the
+  function that places an image for its CRC. The path runs, because every
+  hash test checks plain images, whose hash depends on it. Verilator
+  5.052 does not count a branch that ends in an early ``return`` inside a
+  function. A module of a few lines, whose function returns early on even
+  inputs, gave a count of 0 for that branch while its results showed it taken.
 
 ``dv/coverage_exclusions`` leaves out one range of lines:
 
@@ -1617,25 +1722,62 @@ Verilator
 =========
 
 ``make test-verilator`` runs the top-level tests that ``dv/verilator_tests``
-selects in Verilator, outside CI: both model self-tests, every directed test
-of the equities and futures builds at the build's own parameters, the
+selects in Verilator, outside CI: the four model self-tests, every directed
+test of the equities and futures builds at the build's own parameters, the
 store-full tests at their reduced order count, top_mass_reuse and
-top_mass_walk. Random traffic, replay and the smallest, 16-gateway and
+top_mass_walk. The directed iceberg cases are among them, six at the equities
+point and seven at the futures point (top_iceberg_prorata_futures with the
+pro-rata passes). Random traffic, replay and the smallest, 16-gateway and
 largest points are left to the simulator, because every parameter set is a
 Verilator compile of its own. The walk-alone tests, top_mass_instr and the
 pro-rata cases zero_shares, mixed, first_fill, two_books and three_books are
 not selected either. The target selects from ``dv/tests.d`` only, so the
 uncross of every ladder position (top_auction_levels_max, ``make perf``) is
-not run in Verilator, and the list no longer names it. Every name and pattern
-of the list matches a test of ``dv/tests.d``. ``make test SIM=verilator`` runs any list in
-Verilator. In CI, Verilator runs only in lint and in the coverage run.
+not run in Verilator, and the list no longer names it. ``make test
+SIM=verilator`` runs any list in Verilator. In CI, Verilator runs only in lint
+and in the coverage run.
 
-On the final tree of release 1.1, ``make test-verilator JOBS=2
-HEAVY_JOBS=1`` ran every selected test, 92 in all, and every one passed, in 82.4
-minutes of processor time beside the layouts on a shared machine
-(top_mass_walk 404 s). Earlier runs, on trees before the
+Every name and pattern of the list matches a test of ``dv/tests.d``, except
+the three patterns for the directed edge cases of icebergs,
+``top_iceberg_edge_*_futures``, ``top_iceberg_edge_*[!lwe]`` and
+``top_iceberg_edge_*[!g]e``, which are written for the list of those cases
+(``top_iceberg_edge.list``) before it is in this tree. They take the lines at
+the equities and futures builds' own points and leave out names ending in
+``_small``, ``_16gw`` and ``_large``. An equities edge case whose own name
+ends in l, w or ge is left out with them, so such a case must be named in the
+list by hand. Against a draft of that list with 58 lines, the patterns took
+the 29 lines at the two builds' own points and none of the other 29.
+
+On the iceberg feature's tree, the thirteen directed iceberg entries ran on
+their own (``make test-verilator TESTS=<their names> JOBS=2 HEAVY_JOBS=2``)
+and all passed, with 32.5 minutes of processor time, 19.1 of them the two
+compiles. A whole ``make test-verilator`` was started twice on that tree, on a
+machine shared with layouts and equivalence checks, and finished neither
+time. The first was stopped when its two top-level compiles were about to run
+past the 900 s compile limit. The second, with
+``COMPILE_TIMEOUT=3600``, lost the futures build to that limit, so every
+futures test of it was a build error. It was stopped after five passes
+(model_selftest, model_random, top_smoke, top_ingress_rejects and
+top_pretrade_rejects) and its first build error (top_auction_rules_futures).
+The list selects 107 tests on this tree, and the whole list has not been run
+on it. The last whole run was on
+the final tree of release 1.1, with ``make test-verilator JOBS=2
+HEAVY_JOBS=1``, where all 92 tests of the list then passed in 82.4 minutes of
+processor time (top_mass_walk 404 s). Earlier runs, on trees before the
 walker's rewrite, had top_mass_walk take 1,983 s of its 3,000 s wall-clock
 limit, so a busier machine can end it at that limit.
+
+The thirteen directed iceberg tests print the same result lines in Verilator
+and in the simulator (``make test-verilator`` and ``make test`` with the same
+names, the logs compared from the initialization note to the verdict): fills,
+fill costs, ack latencies, cover counts and summaries. Two things differ, and
+both follow the random gaps of the gateway driver, whose stream is not the same
+in the two simulators. The disconnect marker of top_iceberg_cancels and
+top_iceberg_cancels_futures is stamped 31 ns apart. In the sweep of
+top_iceberg_prorata_futures, whose icebergs are sent over several ports, the
+fifteen orders of one level arrive in another order, so they are filled in
+another time order in both passes, with the same quantities. The model judged
+each run against its own journal, and both passed.
 
 The auction testbench's closing check asks for auctions with volume above
 32 bits. With 95% of the levels at one to four lots, auction_small_ties used
