@@ -765,11 +765,11 @@ The blocks that the feature touches were measured instead from the unit tests
 alone: the 37 unit tests that the second attempt had finished (the auction,
 common, allocator and pre-trade tests, five chain tests, two dispatch tests,
 auction_core_iceberg and the auction walk's three) and two runs of the test
-runner with ``--sim verilator`` and the coverage options of ``make coverage``. One ran the
-core's seven iceberg tests of the list and auction_core_iceberg again, and the
-other 20 tests of the sequencer, ingress, hash, allocation unit and replay
-lists (all six sequencer tests of the list, ingress_basic, hash_random,
-hash_random_s2, prorata_edges, prorata_cost, prorata_iceberg,
+runner with ``--sim verilator`` and the coverage options of ``make coverage``.
+One ran the core's seven iceberg tests of the list and auction_core_iceberg
+again, and the other 20 tests of the sequencer, ingress, hash, allocation unit
+and replay lists (all six sequencer tests of the list, ingress_basic,
+hash_random, hash_random_s2, prorata_edges, prorata_cost, prorata_iceberg,
 prorata_iceberg_random, replay_random, replay_roundtrip,
 replay_roundtrip_burst and the four framing and check faults). Every one of
 these 65 runs passed. The counts were merged with ``verilator_coverage`` and
@@ -800,11 +800,12 @@ module file                     lines    hit           branches  hit
 ==============================  =======  ============  ========  ============
 
 Top-level tests and the rest of the unit tests can add hits to these counts,
-and also points of parameter sets that these runs did not elaborate. Every bin of ``iceberg_event`` and ``auction_cut`` was hit in these
-runs (refresh_move 70, refresh_in_place 173, hidden_fill 351,
-fok_shown_ahead 9 and keep_no_md 60 in the core, and refresh_moved 3,840,
-refresh_alone 121, hidden_fill 1,993, whole_iceberg 11,810, beyond_price 395,
-hidden_price 764 and refresh_other_ends 69 in the walk).
+and also points of parameter sets that these runs did not elaborate. Every bin
+of ``iceberg_event`` and ``auction_cut`` was hit in these runs (refresh_move
+70, refresh_in_place 173, hidden_fill 351, fok_shown_ahead 9 and keep_no_md 60
+in the core, and refresh_moved 3,840, refresh_alone 121, hidden_fill 1,993,
+whole_iceberg 11,810, beyond_price 395, hidden_price 764 and
+refresh_other_ends 69 in the walk).
 
 Of the lines that the feature added, two places stay unhit:
 
@@ -1752,20 +1753,19 @@ On the iceberg feature's tree, the thirteen directed iceberg entries ran on
 their own (``make test-verilator TESTS=<their names> JOBS=2 HEAVY_JOBS=2``)
 and all passed, with 32.5 minutes of processor time, 19.1 of them the two
 compiles. A whole ``make test-verilator`` was started twice on that tree, on a
-machine shared with layouts and equivalence checks, and finished neither
-time. The first was stopped when its two top-level compiles were about to run
-past the 900 s compile limit. The second, with
-``COMPILE_TIMEOUT=3600``, lost the futures build to that limit, so every
-futures test of it was a build error. It was stopped after five passes
-(model_selftest, model_random, top_smoke, top_ingress_rejects and
-top_pretrade_rejects) and its first build error (top_auction_rules_futures).
-The list selects 107 tests on this tree, and the whole list has not been run
-on it. The last whole run was on
-the final tree of release 1.1, with ``make test-verilator JOBS=2
-HEAVY_JOBS=1``, where all 92 tests of the list then passed in 82.4 minutes of
-processor time (top_mass_walk 404 s). Earlier runs, on trees before the
-walker's rewrite, had top_mass_walk take 1,983 s of its 3,000 s wall-clock
-limit, so a busier machine can end it at that limit.
+machine shared with layouts and equivalence checks, and finished neither time.
+The first was stopped when its two top-level compiles were about to run past
+the 900 s compile limit. The second, with ``COMPILE_TIMEOUT=3600``, lost the
+futures build to that limit, so every futures test of it was a build error. It
+was stopped after five passes (model_selftest, model_random, top_smoke,
+top_ingress_rejects and top_pretrade_rejects) and its first build error
+(top_auction_rules_futures). The list selects 107 tests on this tree, and the
+whole list has not been run on it. The last whole run was on the final tree of
+release 1.1, with ``make test-verilator JOBS=2 HEAVY_JOBS=1``, where all 92
+tests of the list then passed in 82.4 minutes of processor time (top_mass_walk
+404 s). Earlier runs, on trees before the walker's rewrite, had top_mass_walk
+take 1,983 s of its 3,000 s wall-clock limit, so a busier machine can end it
+at that limit.
 
 The thirteen directed iceberg tests print the same result lines in Verilator
 and in the simulator (``make test-verilator`` and ``make test`` with the same
