@@ -157,15 +157,14 @@ def main():
     tests = ",".join(read_tests(args.tests))
     top_jobs = max(1, (args.jobs + 1) // 2)
     runs = []
-    for groups, jobs in (("top", top_jobs), ("", max(1, args.jobs - top_jobs))):
+    # every top-level list goes to one runner, so that no two runners compile a build in one folder
+    lists = sorted(os.path.basename(p)[:-5] for p in glob.glob("dv/tests.d/*.list"))
+    top_groups = [name for name in lists if name.startswith("top")]
+    unit_groups = [name for name in lists if not name.startswith("top")]
+    for groups, jobs in ((top_groups, top_jobs), (unit_groups, max(1, args.jobs - top_jobs))):
         command = [sys.executable, "scripts/run_tests.py", "--sim", "verilator", "-j", str(jobs),
                    "--out", os.path.join(out, "tests"), "--tests", tests, "--verilator-args", VERILATOR_ARGS,
-                   "--compile-timeout", str(args.compile_timeout)]
-        if groups:
-            command += ["--groups", groups]
-        else:
-            command += ["--groups", ",".join(sorted(os.path.basename(p)[:-5] for p in glob.glob("dv/tests.d/*.list")
-                                                    if not p.endswith("/top.list")))]
+                   "--compile-timeout", str(args.compile_timeout), "--groups", ",".join(groups)]
         runs.append(subprocess.Popen(command, stdout=subprocess.PIPE, text=True))
     for run in runs:
         text = run.communicate()[0]
