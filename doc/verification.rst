@@ -914,47 +914,50 @@ Test lists
 file list and seed, and the plusargs and parameters of the run. The build
 and verification flow document gives the pass rule.
 
-======================  ==================================  ======================================================================
-list                    testbench                           checks
-======================  ==================================  ======================================================================
-``front.list``          ``tb_lme_seq``, ``tb_lme_ingress``  the sequencer's latency, bursts, rank rotation, edge cases, W changes
-                                                            and backpressure at 2, 8 and 16 gateways, and ingress at ports 0 and
-                                                            13 with the largest tables
-``alloc.list``          ``tb_lme_freelist``,                the handle allocator full, exhausted, random, in replay, through reset
-                        ``tb_lme_pretrade``                 and from a random start state, and pre-trade checks with their table
-                                                            hazards, backpressure and a wide ladder
-``common.list``         one testbench a block               FIFOs, RAM wrappers, divider, CRC-64, priority encoder, round-robin
-                                                            arbiter and clock gate, at several sizes
-``core.list``           ``tb_lme_pchain``,                  the chain unit against a model, the dispatcher's live run against a
-                        ``tb_lme_dispatch``,                model and the replay of its journal event by event, and the walker
-                        ``tb_lme_walker``                   against a stand-in for the matching core, with its rates, overlap,
-                                                            share, resets and replay
-``match.list``          ``tb_lme_match``                    the matching core's directed cases, level buckets, fill sweeps and
-                                                            random traffic in both allocation modes, the uncross of call books and
-                                                            the instrument mass cancel beside traffic
-``prorata.list``        ``tb_lme_alloc_prorata``            the allocation unit's edge cases, random levels against the
-                                                            testbench's own shares, scan cost and the enable at the clock edge
-``auction.list``        ``tb_lme_auction``,                 the price search on random books against the four rules, ties, deep
-                        ``tb_lme_auction_walk``             books, enable gaps and its rate, and the auction walk against a model
-                                                            of the book RAMs on iceberg books, with enable gaps and resets
-``hash.list``           ``tb_lme_hash``                     the state hash against a model, with checkpoints and readouts, at the
-                                                            builds' sizes and the largest
-``out.list``            ``tb_lme_out``                      event generator, egress and market data, with link drops, resets and
-                                                            their rates
-``replay.list``         ``tb_lme_replay``                   the replay reader, each error code, drops, resets and round trips with
-                                                            the journal
-``top.list``            ``tb_lme_top``                      model_selftest, the directed, reset, random and measured tests of the
-                                                            equities point, and the smallest and 16-gateway points
-``top_futures.list``    ``tb_lme_top``                      model_prorata and the futures build at its own parameters, the
-                                                            smallest and the largest legal set
-``top_auction.list``    ``tb_lme_top``                      the call auction tests at the equities, smallest and futures points
-``top_mass.list``       ``tb_lme_top``                      index reuse, the mass-cancel and INSTR_CANCEL rates and the full-store
-                                                            chain walk at the smallest point
-``top_replay.list``     ``tb_lme_top``                      the replay tests (see Replay)
-``top_large.list``      ``tb_lme_top``                      the smoke test at the equities build's largest point
-``top_iceberg.list``    ``tb_lme_top``                      the iceberg cases at the equities, smallest and sixteen-gateway points
-                                                            and at the three futures points
-======================  ==================================  ======================================================================
+============================  ==================================  ======================================================================
+list                          testbench                           checks
+============================  ==================================  ======================================================================
+``front.list``                ``tb_lme_seq``, ``tb_lme_ingress``  the sequencer's latency, bursts, rank rotation, edge cases, W changes
+                                                                  and backpressure at 2, 8 and 16 gateways, and ingress at ports 0 and
+                                                                  13 with the largest tables
+``alloc.list``                ``tb_lme_freelist``,                the handle allocator full, exhausted, random, in replay, through reset
+                              ``tb_lme_pretrade``                 and from a random start state, and pre-trade checks with their table
+                                                                  hazards, backpressure and a wide ladder
+``common.list``               one testbench a block               FIFOs, RAM wrappers, divider, CRC-64, priority encoder, round-robin
+                                                                  arbiter and clock gate, at several sizes
+``core.list``                 ``tb_lme_pchain``,                  the chain unit against a model, the dispatcher's live run against a
+                              ``tb_lme_dispatch``,                model and the replay of its journal event by event, and the walker
+                              ``tb_lme_walker``                   against a stand-in for the matching core, with its rates, overlap,
+                                                                  share, resets and replay
+``match.list``                ``tb_lme_match``                    the matching core's directed cases, level buckets, fill sweeps and
+                                                                  random traffic in both allocation modes, the uncross of call books and
+                                                                  the instrument mass cancel beside traffic
+``prorata.list``              ``tb_lme_alloc_prorata``            the allocation unit's edge cases, random levels against the
+                                                                  testbench's own shares, scan cost and the enable at the clock edge
+``auction.list``              ``tb_lme_auction``,                 the price search on random books against the four rules, ties, deep
+                              ``tb_lme_auction_walk``             books, enable gaps and its rate, and the auction walk against a model
+                                                                  of the book RAMs on iceberg books, with enable gaps and resets
+``hash.list``                 ``tb_lme_hash``                     the state hash against a model, with checkpoints and readouts, at the
+                                                                  builds' sizes and the largest
+``out.list``                  ``tb_lme_out``                      event generator, egress and market data, with link drops, resets and
+                                                                  their rates
+``replay.list``               ``tb_lme_replay``                   the replay reader, each error code, drops, resets and round trips with
+                                                                  the journal
+``top.list``                  ``tb_lme_top``                      model_selftest, the directed, reset, random and measured tests of the
+                                                                  equities point, and the smallest and 16-gateway points
+``top_futures.list``          ``tb_lme_top``                      model_prorata and the futures build at its own parameters, the
+                                                                  smallest and the largest legal set
+``top_auction.list``          ``tb_lme_top``                      the call auction tests at the equities, smallest and futures points
+``top_mass.list``             ``tb_lme_top``                      index reuse, the mass-cancel and INSTR_CANCEL rates and the full-store
+                                                                  chain walk at the smallest point
+``top_replay.list``           ``tb_lme_top``                      the replay tests (see Replay)
+``top_large.list``            ``tb_lme_top``                      the smoke test at the equities build's largest point
+``top_iceberg.list``          ``tb_lme_top``                      the iceberg cases at the equities, smallest and sixteen-gateway points
+                                                                  and at the three futures points
+``top_iceberg_edge.list``     ``tb_lme_top``                      the iceberg corner cases at the default and smallest points of
+                                                                  both builds
+``top_iceberg_seeds.list``    ``tb_lme_top``                      the random iceberg case at chosen seeds and mixes
+============================  ==================================  ======================================================================
 
 Tests
 =====
@@ -1182,8 +1185,19 @@ lone       row L1: a sell iceberg of 1,000,000 shown 1 against a buy of
            same with a plain sell one fill. Beside each, 40 orders of
            instrument 1 are sent back to back at W = 0 once the buy is in.
            Every ack must come within 64 cycles of its last ingress beat, and
-           the slowest beside the iceberg at most 2 cycles after the slowest
-           beside the plain sell, the cost of the iceberg's one more fill
+           beside the iceberg each ack, the k-th against the k-th, and the
+           slowest must come no later than beside the plain sell. At least one
+           order of instrument 1 must enter before the last fill, or the
+           comparison measures nothing. At the two smallest points, with one
+           instrument, only the fills are checked
+uncross    an opening book of 300 levels (100 at the smallest points), half on
+           each side and crossed, with icebergs at every third level of both
+           sides and 32 icebergs of total 100 at the cut level, D = 4 with the
+           buys cut and D = 1 with the sells cut, then the same book plain.
+           The uncross is timed from the take of the phase command to the
+           auction record against 200 cycles plus two per occupied level, and
+           the auction price, volume, imbalance side, refresh count and each
+           cut order's fill and rest are worked out by hand
 fok        a FOK of 29 against 29 of shown and hidden quantity over three
            levels, filled in eight fills in the order of both passes, one of 30
            refused and one of 28 filled one short at the last level. Row L2
@@ -1226,6 +1240,16 @@ cancels    a cancel message after fills in both passes; self-trade cancels of
            port of three icebergs, after which an IOC finds none of them
 =========  ======================================================================
 
+Two cases of ``make perf`` measure the journal's share with icebergs.
+``throughput`` runs the throughput test's mix with quantities ten times larger
+and every day limit order and replace given a display quantity of whole lots,
+at most a fifth of its quantity, and ``+plain`` runs the same mix with no
+display quantity. Each prints its cycles a message and checks that every
+message reaches the journal, that the records with the display bit are the
+icebergs sent and that the journal beats are two a record plus one a display
+record. The mix differs from the requirements' mix, so the figure is not
+judged against its target.
+
 Two more cases run whole tests with icebergs in the random mix, at
 ``+iceberg_pct=20``, where a fifth of the new orders come from the model's
 iceberg stimulus: icebergs with a display of a few lots, large aggressors that
@@ -1250,6 +1274,72 @@ At the smallest points the resting fill reports of the sweeps share one port,
 six beats each, so the fill cost there is printed with a note and not judged,
 as in the pro-rata sweeps. There is no second instrument at the smallest points
 either, so lone checks only the fills there.
+
+The corner cases of icebergs run as ``+test=iceberg_edge +case=NAME`` at the
+equities and futures points and at the smallest point of each build
+(``top_iceberg_edge.list``, prorata at the futures points alone). They reuse
+the scoreboard and the checks of the iceberg cases, and add checks of level
+records, of a trade record's quantity and order count, of snapshot levels and
+of a state hash worked out by hand from the order image.
+
+=========  ======================================================================
+case       stimulus and checks
+=========  ======================================================================
+aggressor  an iceberg buy that fills a plain sell and both passes of a lone
+           iceberg, then rests with shown min(D, remaining), publishing only the
+           shown quantity; its later refresh in place and hidden pass; an
+           iceberg with D above what is left rests fully shown
+alone      a lone iceberg refreshed in place and filled again, by exactly the
+           shown quantity, by part of it, by a refresh and the whole hidden
+           rest, and by a refresh below D
+order      three icebergs refreshed in one sweep, the hidden pass in refresh
+           order and later aggressors meeting them in that order; an aggressor
+           stopped in the shown pass (divided in the pro-rata build)
+exact      aggressors that end exactly at a refresh, with an order filled out in
+           the hidden pass, and at the tail's refresh
+replace    a replace below the shown quantity left (shown becomes min(shown,
+           new remaining), place kept), REPLACE_FILLED on an iceberg, a replace
+           to a crossing price, to another price with a new D, and a lone
+           iceberg raised at its own price
+ioc        IOC across the hidden passes of two levels, market FOK at and one
+           above the quantity within protection, market IOC with
+           MARKET_REMAINDER, an IOC sell that ends in a hidden pass
+stp        an own-group iceberg between two icebergs under cancel newest, both
+           and oldest (divided in the pro-rata build), FOK under cancel oldest,
+           a level of the group's iceberg alone, and an iceberg aggressor of the
+           group
+snapshot   level records and snapshot levels with shown aggregates, and the
+           state hash at three checkpoints against the model and the image
+           worked out by hand, after refreshes, hidden fills and replaces
+           between plain and iceberg
+close      a closing uncross with two icebergs at the cut level, a replace in
+           the call phase and the expiry of every iceberg with its whole rest;
+           a second closing uncross that leaves nothing for the cut level
+open       an opening uncross whose cut side has no level at the auction price,
+           so the cut level is priced better than it, and expiry from
+           continuous trading and from the call phase
+wide       FOK counts past 32 bits of shown quantity ahead of the group's order
+           and of a level total, and a divided shown aggregate past 32 bits
+burst      aggressors back to back and interleaved over four instruments, and
+           on one port an aggressor, a replace in place right after a refresh,
+           a hidden pass and a cancel
+mirror     a hidden fill and a replace in place that lower shown quantity, each
+           followed at once by a divided pass on every instrument
+walk       a participant mass cancel of 24 icebergs while six sweeps run from
+           another port, placed by the walk ledger
+prorata    divided passes with a top iceberg that refreshes, the minimum
+           allocation, a shown pass taken whole at exactly S, a top iceberg cut
+           in place that stays top, and two refreshes in one divided pass
+=========  ======================================================================
+
+``top_iceberg_seeds.list`` keeps the random case at seeds and mixes that
+pushed hardest in a campaign of 745 random and replay runs with icebergs
+(display quantities at 20, 60 and 90% of new orders, crossing shares up to
+100%, mass cancels, call phases and a second instrument on a lot of 2): 60%
+icebergs over two instruments, 60% at the smallest futures point and 90%
+through the call phases at the smallest equities point, and three seeds that
+once failed on the testbench (closing expiries in the futures build, a
+priority-kept replace and a self-trade cancel placed against a walk).
 
 The throughput runs keep the requirements' mix. In top_throughput,
 top_throughput_futures, top_mass_rate, top_mass_walk and top_mass_instr the
@@ -1348,77 +1438,85 @@ Measured targets
 Every target below is the requirements' figure, and each test fails above it
 unless the row says that it only prints its figure. Every figure was measured
 on the final design: those of ``make test`` in its last ``.ci/run``, and those
-of ``make perf`` by runs of the same design. The rows marked trial were
-measured by ``make test`` on a trial merge of the iceberg branches before
-their integration, and not on the final design.
+of ``make perf`` by runs of the same design. The rows of icebergs were
+measured on the iceberg tree by ``make test`` and ``make perf`` runs of the
+tests named, before its last ``.ci/run``.
 
-====================================  ================================  =============  ========================================  =======
-target                                test                              make target    measured                                  tree
-====================================  ================================  =============  ========================================  =======
-ack within 64 cycles, W = 0, idle     top_latency, top_latency_futures  ``make test``  41 cycles in both builds, met             present
+====================================  ==================================  =============  ========================================  =======
+target                                test                                make target    measured                                  tree
+====================================  ==================================  =============  ========================================  =======
+ack within 64 cycles, W = 0, idle     top_latency, top_latency_futures    ``make test``  41 cycles in both builds, met             present
 engine
-one message every four cycles         top_throughput                    ``make perf``  3.002 cycles a message (3,001,797 cycles  present
-                                                                                       for 1,000,000 messages), no model error,
-                                                                                       met
-the same, futures build               top_throughput_futures            ``make perf``  3.010 cycles a message (3,009,539         present
-                                                                                       cycles), no model error, met
-each fill beyond the first, in the    top_throughput,                   ``make perf``  alone: 2.31 (equities, 4,077 fills) and   present
-throughput mix, at the resting        top_throughput_futures                           2.33 (futures, 2,988 fills) cycles a
-orders' egress                                                                         fill; all reports 5.61 and 11.14;
-                                                                                       printed and not judged (see below)
-each fill beyond the first at most    top_fill_sweep                    ``make test``  2.00 cycles a fill at the resting         present
-two cycles                                                                             orders' egress, 6.00 at the aggressor's
-                                                                                       (1,000 fills), printed and not judged
-the same, futures build, levels       top_fill_sweep_futures            ``make test``  2.00, printed and not judged              present
+one message every four cycles         top_throughput                      ``make perf``  3.002 cycles a message (3,001,797 cycles  present
+                                                                                         for 1,000,000 messages), no model error,
+                                                                                         met
+the same, futures build               top_throughput_futures              ``make perf``  3.010 cycles a message (3,009,539         present
+                                                                                         cycles), no model error, met
+each fill beyond the first, in the    top_throughput,                     ``make perf``  alone: 2.31 (equities, 4,077 fills) and   present
+throughput mix, at the resting        top_throughput_futures                             2.33 (futures, 2,988 fills) cycles a
+orders' egress                                                                           fill; all reports 5.61 and 11.14;
+                                                                                         printed and not judged (see below)
+each fill beyond the first at most    top_fill_sweep                      ``make test``  2.00 cycles a fill at the resting         present
+two cycles                                                                               orders' egress, 6.00 at the aggressor's
+                                                                                         (1,000 fills), printed and not judged
+the same, futures build, levels       top_fill_sweep_futures              ``make test``  2.00, printed and not judged              present
 taken whole
-the same, every order with a share    top_prorata_sweep                 ``make test``  2.00, met                                 present
-the same, every share zero            top_prorata_zero_shares           ``make test``  2.00, met                                 present
-the same, four levels of 200 orders   top_prorata_mixed                 ``make test``  2.00, met                                 present
+the same, every order with a share    top_prorata_sweep                   ``make test``  2.00, met                                 present
+the same, every share zero            top_prorata_zero_shares             ``make test``  2.00, met                                 present
+the same, four levels of 200 orders   top_prorata_mixed                   ``make test``  2.00, met                                 present
 taken whole and one divided
-the same, at the core output          match_sweep                       ``make test``  largest gap 2 cycles, met                 present
-the same, pro-rata levels taken       match_prorata_whole               ``make test``  2.00, met                                 present
+the same, at the core output          match_sweep                         ``make test``  largest gap 2 cycles, met                 present
+the same, pro-rata levels taken       match_prorata_whole                 ``make test``  2.00, met                                 present
 whole, at the core output
-the same, levels of 40 orders taken   match_prorata_mixed_deep          ``make test``  2.00 with every share zero and with       present
-whole, then one divided                                                                every order a share, met
-the same, levels of 8 orders taken    match_prorata_mixed               ``make test``  2.07 (every share zero, largest gap 7)    present
-whole, then one divided                                                                and 2.97 (every order a share, largest
-                                                                                       gap 61), missed, known issue
-a second aggressor on another         top_prorata_two_books             ``make test``  first fill 2,090 cycles after its last    present
-instrument allocated without waiting                                                   ingress beat, as the first aggressor's,
-for the first                                                                          met
-uncross within 200 cycles plus two    top_auction_levels_max,           ``make perf``  8,247 cycles for 4,096 levels (limit      present
-per occupied level                    top_auction_levels_max_futures                   8,392) in both builds, met
-the same                              the other top_auction_* tests     ``make test``  see Uncross times                         both
-participant mass cancel of 5,000      top_mass_alone,                   ``make test``  2.000 cycles an order (9,998 cycles from  present
-orders, idle engine, at most 2.00     top_mass_alone_futures                           the first walker record to the 5,000th)
-cycles an order                                                                        in both builds, met; latency 10,011
-                                                                                       cycles between the acks, reported
-disconnect walk of 5,000 orders of    top_disconnect_alone              ``make test``  2.000 cycles an order (9,998 cycles),     present
-four participants, idle engine, at                                                     met; latency 10,011 cycles, reported
+the same, levels of 40 orders taken   match_prorata_mixed_deep            ``make test``  2.00 with every share zero and with       present
+whole, then one divided                                                                  every order a share, met
+the same, levels of 8 orders taken    match_prorata_mixed                 ``make test``  2.07 (every share zero, largest gap 7)    present
+whole, then one divided                                                                  and 2.97 (every order a share, largest
+                                                                                         gap 61), missed, known issue
+a second aggressor on another         top_prorata_two_books               ``make test``  first fill 2,090 cycles after its last    present
+instrument allocated without waiting                                                     ingress beat, as the first aggressor's,
+for the first                                                                            met
+uncross within 200 cycles plus two    top_auction_levels_max,             ``make perf``  8,247 cycles for 4,096 levels (limit      present
+per occupied level                    top_auction_levels_max_futures                     8,392) in both builds, met
+the same                              the other top_auction_* tests       ``make test``  see Uncross times                         both
+participant mass cancel of 5,000      top_mass_alone,                     ``make test``  2.000 cycles an order (9,998 cycles from  present
+orders, idle engine, at most 2.00     top_mass_alone_futures                             the first walker record to the 5,000th)
+cycles an order                                                                          in both builds, met; latency 10,011
+                                                                                         cycles between the acks, reported
+disconnect walk of 5,000 orders of    top_disconnect_alone                ``make test``  2.000 cycles an order (9,998 cycles),     present
+four participants, idle engine, at                                                       met; latency 10,011 cycles, reported
 most 2.00 cycles an order
-the same, futures build               top_disconnect_alone_futures      ``make perf``  2.000 cycles an order (9,998 cycles),     present
-                                                                                       met; latency 10,011 cycles, reported
-mass cancel beside the throughput     top_mass_walk                     ``make test``  walker 3.56 cycles an order, other        present
-mix, at most 4.00 cycles an order,                                                     messages 6.08 cycles a message, met
+the same, futures build               top_disconnect_alone_futures        ``make perf``  2.000 cycles an order (9,998 cycles),     present
+                                                                                         met; latency 10,011 cycles, reported
+mass cancel beside the throughput     top_mass_walk                       ``make test``  walker 3.56 cycles an order, other        present
+mix, at most 4.00 cycles an order,                                                       messages 6.08 cycles a message, met
 other messages at most 8.00 cycles a
 message
-the same, counted inside the engine   top_mass_rate                     ``make perf``  walker 3.39, other messages 5.92, met     present
-INSTR_CANCEL of 5,000 orders beside   top_mass_instr                    ``make test``  3.27 cycles an order, other messages      present
-the mix on other instruments, the                                                      5.08 cycles a message, met
+the same, counted inside the engine   top_mass_rate                       ``make perf``  walker 3.39, other messages 5.92, met     present
+INSTR_CANCEL of 5,000 orders beside   top_mass_instr                      ``make test``  3.27 cycles an order, other messages      present
+the mix on other instruments, the                                                        5.08 cycles a message, met
 same limits
-each fill beyond the first at most    top_iceberg_sweep,                ``make test``  2.00 cycles a fill (1,798 cycles over     trial
-two cycles, levels of icebergs        top_iceberg_sweep_16gw,                          900 fills) at the equities, sixteen,
-through both passes                   top_iceberg_sweep_futures and                    futures and largest futures points, met
+each fill beyond the first at most    top_iceberg_sweep,                  ``make test``  2.00 cycles a fill (1,798 cycles over     present
+two cycles, levels of icebergs        top_iceberg_sweep_16gw,                            900 fills) at the equities, sixteen,
+through both passes                   top_iceberg_sweep_futures and                      futures and largest futures points, met
                                       its largest twin
-the same, pro-rata, shown pass taken  top_iceberg_prorata_futures       ``make test``  2.00 (1,998 cycles over 1,000 fills),     trial
-whole, then the hidden pass                                                            met; the case itself fails on its
-                                                                                       divided passes
-ack within 64 cycles on another       top_iceberg_lone and its twins    ``make test``  41 cycles beside the iceberg and beside   trial
-instrument beside a lone iceberg                                                       the plain sell at the equities, sixteen,
-shown 1 (row L1), and at most 2                                                        futures and largest futures points, met
-cycles later than beside a plain
-order
-====================================  ================================  =============  ========================================  =======
+the same, pro-rata, shown pass taken  top_iceberg_prorata_futures and     ``make test``  2.00 (1,998 cycles over 1,000 fills) at   present
+whole, then the hidden pass           its largest twin                                   the futures and largest futures
+                                                                                         points, met
+ack within 64 cycles on another       top_iceberg_lone and its twins      ``make test``  41 cycles beside the iceberg and beside   present
+instrument beside a lone iceberg                                                         the plain sell, each of 40 acks the
+shown 1 (row L1), and no later than                                                      same, at the equities, sixteen, futures
+beside a plain order                                                                     and largest futures points, met
+auction uncross within 200 cycles     top_iceberg_uncross and its         ``make test``  671 cycles for 300 levels (limit 800)     present
+plus two per occupied level, with     twins                                              at the equities, sixteen and futures
+32 icebergs at the cut level                                                             points, 263 and 267 for 100 levels
+                                                                                         (limit 400) at the smallest, met
+the same, 4,096 levels                top_iceberg_uncross_futures_large   ``make perf``  8,263 cycles (limit 8,392), met           present
+one message every four cycles, mix    top_iceberg_throughput,             ``make perf``  3.122 and 3.129 cycles a message over     present
+with every day limit order an         top_iceberg_throughput_futures                     100,000 messages, against 3.004 and
+iceberg (printed, not judged)                                                            3.432 for the same mix with no display
+                                                                                         quantity
+====================================  ==================================  =============  ========================================  =======
 
 The uncross is timed from the take of the INSTR_PHASE command to the first
 beat of its auction record on the market-data port. The take is seen only as
