@@ -213,7 +213,9 @@ module tb_lme_match #(
     ICE_REFRESH_IN_PLACE,
     ICE_HIDDEN_FILL,
     ICE_FOK_SHOWN_AHEAD,
-    ICE_KEEP_NO_MD
+    ICE_KEEP_NO_MD,
+    ICE_SHOWN_FILL,
+    ICE_DIVIDED_SHOWN
   } ice_event_e;
 
   covergroup iceberg_cover with function sample (ice_event_e kind);
@@ -223,6 +225,8 @@ module tb_lme_match #(
       bins hidden_fill = {ICE_HIDDEN_FILL};
       bins fok_shown_ahead = {ICE_FOK_SHOWN_AHEAD};
       bins keep_no_md = {ICE_KEEP_NO_MD};
+      bins shown_fill = {ICE_SHOWN_FILL};
+      bins divided_shown = {ICE_DIVIDED_SHOWN};
     }
   endgroup
 
@@ -508,6 +512,11 @@ module tb_lme_match #(
     end
     rest = rest_qty - share_sum;
     if (rest_qty < total && ids.size() > 1) shared_levels++;
+    if (divided) begin
+      bit iceberg_met = 1'b0;
+      foreach (ids[k]) iceberg_met |= eligible[k] && o_disp[ids[k]] != 0;
+      if (iceberg_met) icebergs_seen.sample(ICE_DIVIDED_SHOWN);
+    end
     foreach (ids[k]) begin
       int r = ids[k];
       longint unsigned fill_qty = 0;
@@ -530,6 +539,7 @@ module tb_lme_match #(
           fill_qty = share[k] + extra;
         end
         if (fill_qty != 0) begin
+          if (o_disp[r] != 0) icebergs_seen.sample(ICE_SHOWN_FILL);
           a.rem -= qty_t'(fill_qty);
           o_leaves[r] -= qty_t'(fill_qty);
           o_shown[r] -= qty_t'(fill_qty);
@@ -684,6 +694,7 @@ module tb_lme_match #(
               hidden_fills++;
               icebergs_seen.sample(ICE_HIDDEN_FILL);
             end else begin
+              if (o_disp[r] != 0) icebergs_seen.sample(ICE_SHOWN_FILL);
               o_shown[r] -= q;
               orders++;
             end
