@@ -2040,8 +2040,28 @@ module tb_lme_match #(
     end
   endtask
 
+  // an iceberg's place and quantities after a sweep, and its level's shown aggregate
+  task automatic check_iceberg_rest(string label, handle_t handle, qty_t leaves, qty_t shown,
+                                    qty_t level);
+    int   idx = int'(handle[ORDER_W-1:0]);
+    int   i = o_instr[idx];
+    int   s = o_side[idx];
+    int   c = o_pos[idx];
+    bit   at_tail = book[i][s][c].size() != 0 && book[i][s][c][$] == idx;
+    qty_t level_now = level_shown(i, s, c);
+    if (!o_live[idx] || o_leaves[idx] != leaves || o_shown[idx] != shown || !at_tail
+        || level_now != level) begin
+      $display(
+          "ERROR pro-rata iceberg, %s: leaves %0d shown %0d tail %0b level %0d, expected %0d, %0d, 1, %0d",
+          label, o_leaves[idx], o_shown[idx], at_tail, level_now, leaves, shown, level);
+      errors++;
+    end
+  endtask
+
   // the pro-rata build with icebergs, the model deciding every fill
   task automatic case_prorata_iceberg();
+    core_msg_t short_top;
+    core_msg_t short_share;
     // 8 icebergs of shown 5 and total 50, the first the level's top order: a buy of 37 is
     // divided, the top order and four more refresh to the tail, and the top bit goes
     for (int k = 0; k < 8; k++) send_only(make_iceberg(0, 1 + k % 4, SIDE_SELL, 200, 50, 5));
@@ -2077,6 +2097,22 @@ module tb_lme_match #(
     for (int k = 0; k < 4; k++) send_only(make_iceberg(2, 1 + k, SIDE_SELL, 190, 20, 5));
     for (int k = 0; k < 10; k++) send_only(make_new(2, 1 + k % 4, SIDE_SELL, 191, 10));
     prorata_iceberg_sweep("ends in the hidden pass", 2, SIDE_BUY, 191, 50, 6, 1'b1);
+    // divided passes that use up an iceberg's shown quantity with less than D hidden: it
+    // refreshes to the rest and moves to the tail. The top order (6, D = 4) and a plain 10
+    // against 8 fill 4 and 4, leaving 2 shown of 2 behind the plain 6.
+    send(make_iceberg(3, 1, SIDE_BUY, 150, 6, 4), short_top);
+    send_only(make_new(3, 2, SIDE_BUY, 150, 10));
+    prorata_iceberg_sweep("divided, top order refreshed to its rest", 3, SIDE_SELL, 150, 8, 2,
+                          1'b0);
+    check_iceberg_rest("top order refreshed to its rest", short_top.handle, 2, 2, 8);
+    // a plain 10 as top order, the iceberg (5, D = 3) and a plain 10 against 21: the top
+    // order takes 10, and 11 over shown 3 and 10 gives shares 2 and 8 and the remaining 1 to
+    // the iceberg, which refreshes to 2 shown of 2 behind the plain 2
+    send_only(make_new(3, 3, SIDE_BUY, 160, 10));
+    send(make_iceberg(3, 4, SIDE_BUY, 160, 5, 3), short_share);
+    send_only(make_new(3, 5, SIDE_BUY, 160, 10));
+    prorata_iceberg_sweep("divided, share refreshed to its rest", 3, SIDE_SELL, 160, 21, 3, 1'b0);
+    check_iceberg_rest("share refreshed to its rest", short_share.handle, 2, 2, 4);
     if (divided_refreshes == 0 || divided_hidden == 0 || refresh_moves == 0 || hidden_fills == 0)
         begin
       $display("ERROR pro-rata icebergs: a divided refresh, a hidden pass after a divided pass, a move or a hidden fill is missing");
