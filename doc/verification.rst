@@ -616,7 +616,8 @@ home_moved       a report matched at a home set after its cause      each such m
 admin_cause      FIELD, PARTICIPANT, INSTRUMENT, PHASE and TICK      every ADMIN_ERROR read
                                                                      of top_admin_errors
 iceberg_event    refresh_move, refresh_in_place, hidden_fill,        each such event of the
-                 fok_shown_ahead and keep_no_md                      core's unit testbench
+                 fok_shown_ahead, keep_no_md, shown_fill and         core's unit testbench
+                 divided_shown
 auction_cut      refresh_moved, refresh_alone, hidden_fill,          each such event of the
                  whole_iceberg, beyond_price, hidden_price and       auction walk's unit
                  refresh_other_ends                                  testbench
@@ -624,9 +625,10 @@ auction_cut      refresh_moved, refresh_alone, hidden_fill,          each such e
 
 The iceberg points are sampled by the models of the two unit testbenches,
 which the core and the walk match exactly, so only the unit tests reach them.
-In the core, an iceberg refreshes to the tail behind other orders
-(refresh_move) or alone at its level (refresh_in_place), the hidden pass fills
-an iceberg (hidden_fill), a FOK counts only the shown quantity ahead of its
+In the core, the shown pass fills an iceberg (shown_fill), a divided shown pass
+of the pro-rata build meets an iceberg (divided_shown), an iceberg refreshes to
+the tail behind other orders (refresh_move) or alone at its level
+(refresh_in_place), the hidden pass fills an iceberg (hidden_fill), a FOK counts only the shown quantity ahead of its
 group's first order at that level (fok_shown_ahead), and a replace that keeps
 its place cuts hidden quantity alone and publishes no level record
 (keep_no_md). In the uncross, the cut level refreshes an iceberg behind
