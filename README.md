@@ -234,8 +234,9 @@ stop orders are not built.
 
 The code of release 1.0 was read file by file as for a tape-out review, and
 for release 1.1 every file that the review had not read in full was read in
-full, line by line. The findings, what was changed and the 11 kept open with
-their reasons are in [doc/code_review.rst](doc/code_review.rst).
+full, line by line. The RTL that iceberg orders changed was read in the same
+way. The tables hold 166 findings, of which 144 are fixed and 22 are kept
+open with their reasons, in [doc/code_review.rst](doc/code_review.rst).
 
 ## Known issues
 
@@ -265,16 +266,36 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   later work fills whole every order priced better than the auction price,
   which cannot hold when the side in surplus has no level at the auction
   price. The design follows the specification. A cut level priced better
-  than the auction price is reached by the auction walk tests but by no
-  top-level test.
+  than the auction price is reached by the auction walk tests and at the top
+  by top_iceberg_edge_open and its twins.
 * Iceberg orders, pro-rata refresh. A refresh in a divided shown pass must
   be of the level's head, so that its move takes one write to each link RAM.
   The allocation unit's assertion of it (`a_refresh_at_head`) is checked in
   simulation only, with no proof.
 * Iceberg orders, journal. A new or replace message with a display quantity
-  is journaled with a third beat, so icebergs take more of the journal
-  stream than plain orders. No figure of the journal's bandwidth with
-  icebergs is given here.
+  is journaled with a third beat. With every day limit order and replace of
+  the throughput mix an iceberg (quantities ten times the mix's, so that
+  each can show less than its total), the engine takes 3.122 cycles a
+  message in the equities build and 3.129 in the futures build, against
+  3.004 and 3.432 for the same mix with no display quantity
+  (top_iceberg_throughput\*, `make perf`, 100,000 messages each). The
+  journal then carries 0.88 beats a cycle, and the ports are held off in
+  bursts after runs of journal beats. The ports are held off in almost every
+  cycle in both runs, because the mix is offered at the ports' full rate, so
+  the testbench cannot tell the journal's share of it. Why the futures build
+  is faster with icebergs than without was not traced.
+* Iceberg orders, random stimulus. The random traffic uses the cancel-newest
+  self-trade mode alone and fixed shares of replaces and self-trade groups,
+  so cancel oldest and cancel both with icebergs are reached by directed
+  tests only (top_iceberg_cancels, top_iceberg_fok, top_iceberg_edge_stp and
+  their twins). A campaign of 745 random and replay runs with icebergs found
+  no fault of the engine (`dv/tests.d/top_iceberg_seeds.list` keeps its
+  hardest mixes).
+* Iceberg orders, cover points. The iceberg cover points are sampled by the
+  models of the core's and the auction walk's unit testbenches, so no
+  top-level run reaches them. The pro-rata build's refreshes inside a divided
+  pass are counted by the shown-pass and divided-pass bins but not by the
+  refresh bins, which only the price-time tests reach.
 * The testbench's memory still grows by about 106 MB between 20,000 and
   100,000 messages (top_random_100k, `make perf`: 908 MB peak), half of the
   growth before the replay taps were made to keep records only in the replay
@@ -308,8 +329,12 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
   by a make target).
 * The mutant table (deliberate test bugs, `make mutants`) holds the 75 rows
-  of release 1.1 and, from M080 on, rows drawn on the lines of iceberg
-  orders, whose results this README does not give. Of the 75, in the final
+  of release 1.1 and 23 of iceberg orders: M080 to M086, chosen by hand on
+  the core's lines, and M087 to M102, drawn by the script on the lines that
+  iceberg orders added in eleven files (seed 12). The script could draw no
+  row on the new lines of the sequencer and of the core's hash image
+  builder, which are struct fields and field copies that none of its faults
+  applies to. Of the 75, in the final
   `.ci/run` of release 1.1, 69 were killed, 4 are proved equivalent (M013, M020,
   M038, M064) and 2 are waived with their reasons in the Mutants document:
   M007 (the sequencer's rank offset, which keeps the order of every rank for
