@@ -293,27 +293,58 @@ package lme_tb_pkg;
 
     // take what the model produced for the records seen so far
     function void collect();
-      while (model.out_reports.size() > 0) begin
+      while (model.out_reports.size() > 0) collect_reports();
+      while (model.out_md.size() > 0) collect_md();
+      while (model.home_move_part.size() > 0)
+        move_home(model.home_move_part.pop_front(), model.home_move_port.pop_front());
+    endfunction
+
+    // A report of an unordered cause can match any report of its cause on its port, so every report of the
+    // cause is queued before the first match. Otherwise a seen report taken ahead of the model's order would
+    // be judged before its own expected report is in the list.
+    function void collect_reports();
+      longint unsigned cause;
+      longint keys[$];
+      bit touched[longint];
+      cause = model.out_reports[0].cause;
+      while (model.out_reports.size() > 0 && model.out_reports[0].cause == cause) begin
         ref_report x;
         longint key;
         x = model.out_reports.pop_front();
         key = key_of(x.port, x.stream);
         expected[key].push_back(x);
-        match(key);
+        if (!touched.exists(key)) begin
+          touched[key] = 1;
+          keys.push_back(key);
+        end
         // the report may already have been seen at a home set after its cause
         for (int p = 0; p < num_gateways; p++)
-          if (x.alt_ports[p] && observed.exists(key_of(p, x.stream))) match(key_of(p, x.stream));
+          if (x.alt_ports[p] && !touched.exists(key_of(p, x.stream))) begin
+            touched[key_of(p, x.stream)] = 1;
+            keys.push_back(key_of(p, x.stream));
+          end
       end
-      while (model.out_md.size() > 0) begin
+      foreach (keys[k]) if (observed.exists(keys[k])) match(keys[k]);
+    endfunction
+
+    // market data in the same way, one cause at a time
+    function void collect_md();
+      longint unsigned cause;
+      int instruments[$];
+      bit touched[int];
+      cause = model.out_md[0].image.seq;
+      while (model.out_md.size() > 0 && model.out_md[0].image.seq == cause) begin
         ref_md x;
         int instrument;
         x = model.out_md.pop_front();
         instrument = int'(x.image.instrument);
         md_expected[instrument].push_back(x);
-        match_md(instrument);
+        if (!touched.exists(instrument)) begin
+          touched[instrument] = 1;
+          instruments.push_back(instrument);
+        end
       end
-      while (model.home_move_part.size() > 0)
-        move_home(model.home_move_part.pop_front(), model.home_move_port.pop_front());
+      foreach (instruments[k]) match_md(instruments[k]);
     endfunction
 
     // a PART_CONFIG taken: every report of the participant not yet seen may also go to the new home
