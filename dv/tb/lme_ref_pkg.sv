@@ -306,8 +306,8 @@ package lme_ref_pkg;
   endclass
 
   typedef class lme_model;
-`include "lme_ref_walk.svh"
   `include "lme_ref_prorata.svh"
+`include "lme_ref_walk.svh"
 
   class lme_model;
     int num_gateways;

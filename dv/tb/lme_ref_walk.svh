@@ -40,6 +40,10 @@
     longint unsigned counter[8];
     longint unsigned refreshes;
     longint unsigned hidden_fills;
+    longint unsigned fok_shown_counts;
+    int whole_levels;
+    int divided_levels;
+    longint unsigned display_at[logic [95:0]];
     ref_order displaced[logic [31:0]];
     int reports;
     int records;
@@ -95,6 +99,8 @@
     int max_held;
     // walker cancels placed against a held message by its reports
     longint unsigned trial_placed;
+    // held messages that a walker cancel does not change, run ahead of it because a later one was placed there
+    longint unsigned passed_over;
     bit trace;
 
     function new(lme_model model);
@@ -116,6 +122,7 @@
       held_messages = 0;
       max_held = 0;
       trial_placed = 0;
+      passed_over = 0;
     endfunction
 
     function bit judged();
@@ -148,8 +155,9 @@
 
     function string summary();
       return $sformatf({"cover: %0d walks, %0d walker cancels placed, %0d orders found gone, %0d messages held ",
-                        "(at most %0d in one instrument), %0d placed by their reports"},
-                       walks_started, walker_cancels, skipped_gone, held_messages, max_held, trial_placed);
+                        "(at most %0d in one instrument), %0d placed by their reports, %0d run ahead unchanged"},
+                       walks_started, walker_cancels, skipped_gone, held_messages, max_held, trial_placed,
+                       passed_over);
     endfunction
 
     // order identity
@@ -485,11 +493,9 @@
       snap.buckets[(ram << 20) + bucket] = model.bucket_used[ram][bucket];
     endfunction
 
-    function walk_snapshot save(int instrument, walk_item item);
+    function walk_snapshot save(int instrument, int last);
       walk_snapshot snap;
       ref_instr in;
-      longint price;
-      longint position;
       snap = new();
       in = model.instr[instrument];
       snap.instrument = instrument;
@@ -498,22 +504,31 @@
       snap.asks = in.asks;
       foreach (in.bids[price]) keep_level(snap, in.bids[price]);
       foreach (in.asks[price]) keep_level(snap, in.asks[price]);
-      keep_index(snap, int'(item.r.handle & ((32'd1 << model.order_w) - 1)));
       foreach (snap.levels[k]) keep_bucket(snap, snap.levels[k].level.ram, snap.levels[k].level.bucket);
 
-      // the only level a trial can add is at the held message's own price
-      position = (longint'(item.m.price) - in.ladder_base) / longint'(in.tick);
-      if (position >= 0 && position < model.ladder_ticks) begin
-        int cidx;
-        cidx = int'((longint'(in.base_index) + position) % model.ladder_ticks);
-        for (int side = 0; side < 2; side++) begin
-          keep_bucket(snap, 0, model.bucket_of(0, instrument, side, cidx));
-          keep_bucket(snap, 1, model.bucket_of(1, instrument, side, cidx));
+      // the only levels a trial can add are at the held messages' own prices
+      for (int n = 0; n <= last; n++) begin
+        walk_item item;
+        longint position;
+        item = queue[instrument][n];
+        keep_index(snap, int'(item.r.handle & ((32'd1 << model.order_w) - 1)));
+        position = (longint'(item.m.price) - in.ladder_base) / longint'(in.tick);
+        if (position >= 0 && position < model.ladder_ticks) begin
+          int cidx;
+          cidx = int'((longint'(in.base_index) + position) % model.ladder_ticks);
+          for (int side = 0; side < 2; side++) begin
+            keep_bucket(snap, 0, model.bucket_of(0, instrument, side, cidx));
+            keep_bucket(snap, 1, model.bucket_of(1, instrument, side, cidx));
+          end
         end
       end
       snap.counter = model.counter;
       snap.refreshes = model.refreshes;
       snap.hidden_fills = model.hidden_fills;
+      snap.fok_shown_counts = model.fok_shown_counts;
+      snap.whole_levels = ref_prorata::whole_levels;
+      snap.divided_levels = ref_prorata::divided_levels;
+      snap.display_at = model.display_at;
       snap.displaced = displaced;
       snap.reports = model.out_reports.size();
       snap.records = model.out_md.size();
@@ -551,36 +566,46 @@
       model.counter = snap.counter;
       model.refreshes = snap.refreshes;
       model.hidden_fills = snap.hidden_fills;
+      model.fok_shown_counts = snap.fok_shown_counts;
+      ref_prorata::whole_levels = snap.whole_levels;
+      ref_prorata::divided_levels = snap.divided_levels;
+      model.display_at = snap.display_at;
       displaced = snap.displaced;
       while (model.out_reports.size() > snap.reports) void'(model.out_reports.pop_back());
       while (model.out_md.size() > snap.records) void'(model.out_md.pop_back());
     endfunction
 
-    // runs the held message on trial, after the walker cancel at `k` when `walk_first`, and gives its outputs
-    function void trial(int instrument, walk_item item, int k, bit walk_first, output int records,
+    // Runs the held messages up to `last` on trial, the earlier ones ahead of the walker cancel at `k`, and
+    // gives the outputs of the last one. It goes after the cancel when `walk_first`.
+    function void trial(int instrument, int last, int k, bit walk_first, output int records,
                         output ref_report reports[$]);
       walk_snapshot snap;
       walk_entry e;
       int first;
-      snap = save(instrument, item);
+      int report_first;
+      snap = save(instrument, last);
       e = pending[instrument][k];
-      if (walk_first) begin
+      for (int n = 0; n < last; n++) model.execute(queue[instrument][n].m, queue[instrument][n].r);
+      if (walk_first && live(e.order)) begin
         model.unlink(e.order, 1);
         model.end_order(e.order);
       end
       first = model.out_md.size();
+      report_first = model.out_reports.size();
       reports.delete();
-      model.execute(item.m, item.r);
+      model.execute(queue[instrument][last].m, queue[instrument][last].r);
       records = model.out_md.size() - first;
-      for (int n = snap.reports; n < model.out_reports.size(); n++) reports.push_back(model.out_reports[n]);
+      for (int n = report_first; n < model.out_reports.size(); n++) reports.push_back(model.out_reports[n]);
       restore(snap);
     endfunction
 
-    // The walker's record is the next one seen, so the walker went ahead of every held message that would
-    // have published first. A message that publishes nothing when it goes first is placed by what follows:
-    // its own records after the walker's, or its reports. Returns 0 to wait, 1 for the walker first, 2 for
-    // the message first.
-    function int order_against(int instrument, int k, bit settle);
+    // Where the held message at `n` falls against the walker cancel at `k`, with the held messages ahead of
+    // it run first: 0 while the engine has not shown it, 1 after the cancel, 2 ahead of it, 3 when its
+    // outputs are the same on either side. The walker's record is the next one seen, so a message that
+    // publishes a record when it goes first must follow the cancel. Otherwise its own records after the
+    // walker's, or the first of its reports that differs between the two orders, place it, and `by_report`
+    // tells which.
+    function int side_of(int instrument, int n, int k, bit settle, output bit by_report);
       walk_item item;
       int records_first;
       int records_after;
@@ -588,11 +613,12 @@
       ref_report after[$];
       ref_md next;
       int depth;
-      item = queue[instrument][0];
+      item = queue[instrument][n];
+      by_report = 0;
       if (item.walk != null || item.m.kind != KIND_GATEWAY || item.m.msg_type == MSG_MASS_CANCEL) return 1;
-      trial(instrument, item, k, 0, records_first, first);
+      trial(instrument, n, k, 0, records_first, first);
       if (records_first > 0) return 1;
-      trial(instrument, item, k, 1, records_after, after);
+      trial(instrument, n, k, 1, records_after, after);
       // Later records of the same walk say nothing about the message, because it can follow several walker
       // cancels. The first record of another cause decides.
       depth = 1;
@@ -602,14 +628,38 @@
         if (next.image.seq == item.r.seq) return 1;
         if (next.image.seq != pending[instrument][k].walk.seq) return 2;
       end
-      foreach (first[n]) begin
+      for (int m = 0; m < first.size() || m < after.size(); m++) begin
+        ref_report want;
         ref_report seen;
-        if (n >= after.size()) break;
-        if (first[n].image == after[n].image) continue;
-        seen = view.peek_report(first[n].port, first[n].stream, first[n].cause, int'(first[n].image.event_index));
+        if (m < first.size() && m < after.size() && first[m].image == after[m].image) continue;
+        // a report that only one order gives is looked for as it is
+        want = m < first.size() ? first[m] : after[m];
+        seen = view.peek_report(want.port, want.stream, want.cause, int'(want.image.event_index));
         if (seen == null) return settle ? 1 : 0;
-        trial_placed++;
-        return seen.image == first[n].image ? 2 : 1;
+        by_report = 1;
+        if (m < first.size() && seen.image == first[m].image) return 2;
+        if (m < after.size() && seen.image == after[m].image) return 1;
+        ref_log::error($sformatf("held seq %0d fits neither side of walk seq %0d in instrument %0d (%s)",
+                                 item.r.seq, pending[instrument][k].walk.seq, instrument, seen.describe()));
+        return 1;
+      end
+      return 3;
+    endfunction
+
+    // The walker cancel falls between two held messages. A message whose outputs the cancel does not change
+    // can sit on either side, so the search goes on past it to the first message that is placed. One placed
+    // ahead of the cancel runs, and so does every message before it. Otherwise the cancel goes first and the
+    // messages it does not change stay held, because a later cancel of the walk can still change them.
+    // Returns 0 to wait, 1 for the walker first, 2 for the first held message first.
+    function int order_against(int instrument, int k, bit settle);
+      for (int n = 0; n < queue[instrument].size(); n++) begin
+        int side;
+        bit by_report;
+        side = side_of(instrument, n, k, settle, by_report);
+        if (side == 3) continue;
+        if (side == 2 && n > 0) passed_over++;
+        if (by_report && (side == 1 || n == 0)) trial_placed++;
+        return side;
       end
       return 1;
     endfunction
