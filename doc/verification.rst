@@ -210,11 +210,18 @@ seen and the outputs have then been quiet for 400 cycles. A disconnect walk,
 and a walk whose home link has gone down, are left to the quiet time alone,
 because their closing ack can be discarded.
 
-A held message that publishes no market data when it runs ahead of the walker
-cancel (a replace rejected with REPLACE_FILLED, a FOK that cannot fill, an IOC
-stopped by self-trade prevention) is run on trial both ways on a copy of the
-instrument's book. Its own records after the walker's, or its first report
-that differs between the two orders, place it. Messages of other instruments
+When a walker cancel is seen, the held messages of its instrument are run on
+trial both ways in sequence order, each after the held messages ahead of it,
+on a copy of the instrument's book. A message that publishes market data when
+it runs ahead of the cancel must come after it. Any other message (a replace
+rejected with REPLACE_FILLED, a FOK that cannot fill, an IOC stopped by
+self-trade prevention, a replace that lowers only hidden quantity) is placed
+by its own records after the walker's, or by its first report that differs
+between the two orders. A message whose outputs the cancel does not change
+leaves the decision to the next one. If a later message is placed ahead of
+the cancel, the messages before it run first. Otherwise the cancel goes first
+and they stay held for the walk's next cancel. A report that fits neither
+order is an error. Messages of other instruments
 run at once. Admin commands that reach across instruments (admin errors
 among them) wait until no instrument is held, and so does every record after
 them. A valid PART_CONFIG runs when its record is journaled. The model keeps
