@@ -1793,8 +1793,11 @@ What the model leaves out
 * Bucket ways while an instrument is held. The model takes and frees level
   bucket ways in the order it runs messages, so a LEVELS_FULL decision near
   full buckets may differ from the engine's while a walk holds an instrument.
-* The trial runs assume that a message which publishes no market data changed
-  no resting order.
+* The trial runs assume that a held message whose outputs a walker cancel
+  does not change also leaves the book as it would on the other side of the
+  cancel. When the search reaches the end of the held messages with none
+  changed, the cancel goes first, so a message journaled later that the
+  engine ran before that cancel would be misjudged.
 
 Where the specification is silent
 =================================
