@@ -19,10 +19,12 @@ futures_PNR_PARAMS := -GALLOC_MODE=1 $(PNR_REDUCED)
 
 # units kept as modules by synthesis, so that a netlist too large for one equivalence run is proved
 # unit by unit: every unit of the block diagram, and in the matching core its stages, book store,
-# allocation and auction units and RAM wrappers, whose flops make most of its cells at these sizes
+# allocation and auction units and RAM wrappers, whose flops make most of its cells at these sizes.
+# The record check units (lme_crc64) are kept as well. Where synthesis merged the two checks of the journal
+# or of the replay unit into one network of exclusive ors, that unit's proof gave no answer in its budget.
 MATCH_UNITS := lme_match_issue lme_match_bucket_hash lme_match_exec lme_match_hash lme_auction_walk lme_auction lme_price_time_fill lme_ostore lme_ram_pdp
 TOP_UNITS := lme_regs lme_ingress lme_seq lme_replay lme_freelist lme_pretrade lme_core_ctl lme_dispatch lme_journal \
-	lme_match lme_hash lme_pchain lme_mcancel lme_evgen lme_egress lme_mdtx
+	lme_match lme_hash lme_pchain lme_mcancel lme_evgen lme_egress lme_mdtx lme_crc64
 # a name that the design lacks stops synthesis, so the pro-rata units are named in that build alone
 PRORATA_UNITS := lme_match_prorata lme_alloc_prorata lme_alloc_prorata_scan lme_div
 lme_match_PNR_KEEP := $(MATCH_UNITS)
