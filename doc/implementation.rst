@@ -147,8 +147,9 @@ top                 kept units
                     ``lme_freelist``, ``lme_pretrade``, ``lme_core_ctl``,
                     ``lme_dispatch``, ``lme_journal``, ``lme_match``,
                     ``lme_hash``, ``lme_pchain``, ``lme_mcancel``,
-                    ``lme_evgen``, ``lme_egress``, ``lme_mdtx``) and
-                    those of ``lme_match``
+                    ``lme_evgen``, ``lme_egress``, ``lme_mdtx``), the
+                    record check ``lme_crc64`` and those of
+                    ``lme_match``
 ``futures``         as ``equities``, and ``lme_match_prorata``,
                     ``lme_alloc_prorata``, ``lme_alloc_prorata_scan`` and
                     ``lme_div``
@@ -163,7 +164,16 @@ so that each product and each divider stage is proved alone between the
 ports of its unit. Without them the proofs of the issue stage and of one
 allocation unit gave no answer (Release 1.1 below). With them, the issue
 stage and the allocation unit, each synthesized alone at the reduced sizes
-with its new units kept, were proved in under 10 s a unit. The other unit
+with its new units kept, were proved in under 10 s a unit. The record check
+``lme_crc64`` is kept for the same reason. With iceberg orders the journal
+tap and the replay reader each hold a check over two beats and one over
+three, and synthesis merged the two into one network of exclusive ors that
+the proofs of ``lme_replay`` in both builds and of ``lme_journal`` in the
+futures build left undecided in 1,792 s (Layouts with iceberg orders below).
+With the check units kept, ``lme_replay`` and ``lme_journal`` synthesized
+alone at their default sizes were proved in 8 s and 12 s, and their check
+units in 5 to 14 s (the synthesis and unit proof scripts of the make step run
+by hand, not a make target). The other unit
 tops are synthesized flat. With kept units, synthesis also keeps
 a macro that nothing reads, as the reference of its unit does, and leaves
 out the rewrites that are hardest to prove, because the unit proofs run
