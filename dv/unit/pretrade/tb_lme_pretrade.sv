@@ -497,7 +497,9 @@ module tb_lme_pretrade
     int pick;
     int bad_instr;
     ie = instr_m[instrument];
-    bad_instr = ($urandom_range(19) == 0) ? NUM_INSTRUMENTS + $urandom_range(100) : instrument;
+    // an instrument past the table, a quarter of them the first index past it
+    bad_instr = ($urandom_range(19) == 0)
+        ? NUM_INSTRUMENTS + (($urandom_range(3) == 0) ? 0 : $urandom_range(100, 1)) : instrument;
     pick = $urandom_range(99);
     if (pick < 25) begin
       return admin_msg(ADMIN_INSTR_PHASE, bad_instr, 0, 0, 0, 0, 8'($urandom_range(6)));
