@@ -440,6 +440,45 @@ release 1.1 had it from ``i_done_ctx`` to the same output with 122 ps. The
 journal tap keeps its cell count with the third beat, and the replay reader
 grows by 3,539 cells. These runs made no layout.
 
+Layouts with iceberg orders
+^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make pnr PNR_TOPS=equities`` and ``futures`` ran twice on the tree with
+iceberg orders, one top a run and the two beside each other on three cores
+each, with the flow's hold margin at 20 ps. The RTL of both attempts is that
+of the final tree but for comments. The first attempt kept the units of
+release 1.1. The second also kept the record check ``lme_crc64`` (Kept units
+above), with a new synthesis:
+
+==================  =======  ========  =======  ========  =======  ===  ========  ============  =======
+top (make pnr)      cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence   X check
+==================  =======  ========  =======  ========  =======  ===  ========  ============  =======
+equities, first     726,326  +114.73   +50.66   +1228.33  +0.59    0    0         54 of 55      pass
+futures, first      807,899  +171.00   +36.03   +1272.11  +10.22   0    0         67 of 69      pass
+equities, second    762,448  -23.03    +47.10   +1233.84  +3.37    0    0         61 of 61      pass
+futures, second     837,471  +111.23   +30.12   +1233.61  +1.19    0    0         75 of 75      pass
+==================  =======  ========  =======  ========  =======  ===  ========  ============  =======
+
+The second futures layout meets every criterion. In the first attempt the
+timing of both builds was met, every routed netlist was proved equal to its
+synthesized one, and the proofs of ``lme_replay`` (both builds) and of
+``lme_journal`` (futures) gave no answer in the 1,800 s budget. The equities
+proof of ``lme_replay`` was run again alone on a quieter machine and again
+gave no answer in 1,792 s. With the record checks kept, every unit of the
+second attempt was proved, the slowest being the bucket hash units (up to
+360 s). The second equities layout misses setup at WC on one end, the count
+register of the journal's record buffer (``u_journal/u_buffer.ram_count_r[6]``,
+-23.03 ps, TNS -23.03 ps), which the flow's own timing at its finish had met
+with +115.81 ps. Keeping the checks apart costs 36,122 cells in the
+equities build and 29,572 in the futures build, because synthesis no longer
+shares the two checks' exclusive ors, and the layout estimate of the
+synthesized netlists fell from +113 ps to +27 ps and from +88 ps to +10 ps.
+The latest path of the first attempt in both builds was the ingress
+timestamp window (``s1_ahead_limit_r``). The flows inserted 38,847 to
+55,688 hold buffers at clock-tree synthesis and 6,101 to 9,724 at global
+routing. These were the two attempts at the layouts of this tree, so the
+equities miss stands in the README's known issues with both figures.
+
 Release 1.1
 ~~~~~~~~~~~
 
