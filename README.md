@@ -125,11 +125,14 @@ smallest legal set and the largest.
 ## Measured results
 
 Figures of the futures build are marked. Every figure names the make target
-that measured it. The two rows of iceberg orders were measured on the present
-tree. The other rows were measured on the final design of release 1.1, before
-iceberg orders, and their figures of `make test` are those of its final
-`.ci/run`. On the present tree `make test` passed 409 tests with none
-failed, and its one known issue is match_prorata_mixed, as in release 1.1.
+that measured it. The rows of iceberg orders, the throughput rows and the
+layout row were measured on the present tree. The other rows were measured on
+the final design of release 1.1, before iceberg orders, and their figures of
+`make test` are those of its final `.ci/run`. On the present tree `make perf`
+passed its 30 runs of release 1.1, with the same throughput, fill cost and
+million-message figures, and the random and replay runs with icebergs at the
+largest futures point. The iceberg uncross and journal runs added to
+`dv/perf.d` after it were run on their own and passed.
 The two smallest points have two gateways and one instrument. There the
 iceberg sweeps print their fill cost without judging it, because one port
 cannot carry a report every two cycles, and the lone iceberg case checks only
@@ -137,7 +140,7 @@ its fills.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run; met | `make perf` (top_throughput, top_throughput_futures) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run, the same on the trees of release 1.1 and with icebergs; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 40 orders (match_prorata_mixed_deep) and of 200 (top_prorata_mixed) taken whole into a level taken in part; met. Sweeps across levels of 8 orders taken whole into a level taken in part: 2.07 (every share zero) and 2.97 (every order a share) (match_prorata_mixed); missed | `make test` |
 | the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.33 (2,988 fills); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 11.14 | `make perf` (top_throughput, top_throughput_futures) |
@@ -147,11 +150,12 @@ its fills.
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
 | INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
 | each fill beyond the first at most two cycles, with icebergs | a sweep of 500 orders, four in five icebergs of 50 shown 5, through refreshes and the hidden pass (900 fills): 2.00 cycles a fill beyond the first at the equities, 16-gateway, futures and largest futures points; the pro-rata build's sweep of a level of 500 icebergs taken whole and then in its hidden pass (1,000 fills): 2.00 at the futures and largest futures points; met | `make test` (top_iceberg_sweep\*, top_iceberg_prorata\*) |
-| ack within 64 cycles of the last ingress beat, W = 0, for another instrument's orders while a buy of 1,000,000 takes a lone iceberg of 1,000,000 with D = 1 (design review row L1) | two fills (1 and 999,999); 40 orders of another instrument acked in at most 41 cycles, the same as beside a plain sell, at the equities, 16-gateway, futures and largest futures points; met | `make test` (top_iceberg_lone\*) |
+| ack within 64 cycles of the last ingress beat, W = 0, for another instrument's orders while a buy of 1,000,000 takes a lone iceberg of 1,000,000 with D = 1 (design review row L1) | two fills (1 and 999,999); 40 orders of another instrument acked in at most 41 cycles, each no later than beside a plain sell, at the equities, 16-gateway, futures and largest futures points; met | `make test` (top_iceberg_lone\*) |
+| auction uncross within 200 cycles plus two per occupied level, with icebergs | a book with 32 icebergs at the cut level and icebergs at every third level: 671 cycles for 300 levels (limit 800) at the equities, 16-gateway and futures points, 263 and 267 for 100 levels (limit 400), 8,263 for 4,096 levels (limit 8,392); met | `make test` (top_iceberg_uncross\*), `make perf` (top_iceberg_uncross_futures_large) |
 | 90% of lines and branches | 97.1% of lines (4,523 of 4,656) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
-| 320 MHz on ASAP7, full size | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on the final RTL but for the bucket hash unit's later rewrite for coverage (same function, not laid out again), every layout routed with no DRC and no unrouted net, every kept unit proved equal to its RTL and every routed netlist equal to its synthesized one. Equities build: WC setup +183.26 ps, hold +42.36 ps, BC setup +1,259.96 ps, hold +6.17 ps. `lme_match`: WC +290.28 / +50.58 ps, BC +1,492.79 / +12.13 ps. Futures build, second layout (hold margin of the flow raised from 10 to 20 ps after the first missed BC hold by 1.06 ps): WC +184.87 / +43.40 ps, BC +1,285.14 / +2.47 ps; met | `make pnr` |
-| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (both builds, the layouts above) | the X check step of `make pnr` |
+| 320 MHz on ASAP7, full size (release 1.1) | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | with iceberg orders, two attempts a build (the Implementation document, Layouts with iceberg orders). Futures build, second attempt: WC setup +111.23 ps, hold +30.12 ps, BC +1,233.61 / +1.19 ps, no DRC, no unrouted net, 75 of 75 kept units proved equal to their RTL and the routed netlist equal to the synthesized one; met. Equities build: the first attempt met timing (WC +114.73 / +50.66 ps, BC +1,228.33 / +0.59 ps) but the proof of `lme_replay` gave no answer in its 1,800 s budget; the second, with the record checks kept apart for the proofs, proved 61 of 61 units but misses WC setup by 23.03 ps on one end (hold +47.10, BC +1,233.84 / +3.37 ps); missed. Release 1.1's layouts met every criterion in both builds and `lme_match` | `make pnr` |
+| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (both builds, all four layouts above) | the X check step of `make pnr` |
 
 ## Running
 
@@ -315,15 +319,29 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   wrapped quantity, and its uncross a wrong price and volume (Auction unit,
   Limits). The exact total is not kept: it needs a wider quantity in the
   level record. No test reaches it.
-* The equities and `lme_match` layouts of the final tree ran with the
-  flow's hold repair margin at 10 ps. It is now 20 ps, because the first
-  futures layout missed hold at BC by 1.06 ps on three ends with 10 ps, and
-  only the second futures layout ran with 20 ps. The hold slack at BC is
-  small in both builds (+6.17 ps and +2.47 ps), because the flow's estimated
-  parasitics read faster than the extracted ones of sign-off.
-* Neither build was laid out at full size. Full-size synthesis meets the
-  layout estimate, with its worst ideal-clock paths in the issue stage
-  (-336.80 ps and -226.70 ps).
+* Layout of the equities build with iceberg orders, missed after two
+  attempts (`make pnr`). The first met timing at both corners, with every
+  routed netlist equal to its synthesized one, but the unit proof of
+  `lme_replay` gave no answer within its 1,800 s budget, in the run and run
+  again alone, and in the futures build that of `lme_journal` too. Synthesis
+  had merged the two record checks of each unit (over two beats and over
+  three) into one network of exclusive ors. The second attempt keeps the
+  record check `lme_crc64` as a unit, and every unit was then proved, but it
+  costs 36,122 cells in the equities build, and its layout misses WC setup by
+  23.03 ps on one end, the count register of the journal's record buffer
+  (`u_journal/u_buffer.ram_count_r[6]`), which the flow's own timing had met
+  with +115.81 ps. The futures build's second layout meets every criterion.
+  Not tried: a check over three beats computed from the check over two, so
+  that synthesis has no two networks to merge, or a third layout. The
+  `lme_match` layout was not run again with icebergs.
+* The hold slack at BC is small in every layout (+0.59 ps to +10.22 ps with
+  icebergs), because the flow's estimated parasitics read faster than the
+  extracted ones of sign-off. The flow's hold repair margin is 20 ps.
+* Neither build was laid out at full size. Full-size synthesis of release
+  1.1 meets the layout estimate, with its worst ideal-clock paths in the
+  issue stage (-336.80 ps and -226.70 ps). Full-size synthesis with iceberg
+  orders was not run. `lme_match` alone with icebergs at both builds' sizes
+  meets it (+46 ps and +81 ps, `make synth`).
 * The participant-chain unit meets the layout estimate by only 7 ps alone at
   the equities sizes since the walker reads a returned head in the cycle it
   arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
