@@ -683,11 +683,12 @@ field's checks, the journal's third beat and the iceberg image of the hash
 are reached by the unit tests that were in the run already (ingress_basic,
 the pre-trade tests, replay_roundtrip and the hash tests).
 
-The top-level iceberg tests are not in the run. The coverage script gives its
-top-level runner only ``top.list``, so a top-level test from another list runs
-in the unit runner, which then compiles the equities build into the same
-folder as the top-level runner at the same time. A first attempt with six of
-them in the list did that, and was stopped.
+The coverage script gives every top-level list to its top-level runner, so
+that no two runners compile a build into one folder, and the run holds the
+six directed iceberg tests of the equities build (top_iceberg_sweep,
+top_iceberg_lone, top_iceberg_fok, top_iceberg_replace, top_iceberg_cancels
+and top_iceberg_auction), for the display quantity's path through ingress,
+pre-trade, the sequencer, the journal and the hash.
 
 The final ``.ci/run`` of release 1.1 measured 97.1% of lines (4,523 of
 4,656) and 96.4% of branches (1,378 of 1,430), with every cover point bin hit
