@@ -852,12 +852,12 @@
     divided = ALLOC_MODE == ALLOC_PRO_RATA;
 
     for (int k = 0; k < 3; k++)
-      send(0, iceberg(SIDE_SELL, maker(k), 0, 30, 2_500_000_000, 1_500_000_000, 0, 'h7A00 + k));
+      send(0, iceberg(SIDE_SELL, maker(k), 0, 30, 64'd2_500_000_000, 1_500_000_000, 0, 'h7A00 + k));
     send(0, sell_id(maker(3), 30, 1, 'h7A03, TIF_DAY, 7));
     settle();
     send(1 % NG, buy_id(taker(0), 30, int'(32'd4_200_000_000), 'h7A04, TIF_FOK, 7));
     settle();
-    expect_fok_whole("FOK on shown quantity past 32 bits", 'h7A04, 4_200_000_000);
+    expect_fok_whole("FOK on shown quantity past 32 bits", 'h7A04, 64'd4_200_000_000);
     if (divided)
       expect_fills("FOK on shown quantity past 32 bits", 'h7A04, '{'h7A00, 'h7A01, 'h7A02},
                    '{1_500_000_000, 1_350_000_000, 1_350_000_000});
@@ -866,8 +866,8 @@
                    '{1_500_000_000, 1_500_000_000, 1_200_000_000});
     clear_book(0);
 
-    send(0, iceberg(SIDE_SELL, maker(0), 0, 30, 3_000_000_000, 2_000_000_000, 0, 'h7A10));
-    send(0, iceberg(SIDE_SELL, maker(1), 0, 30, 3_000_000_000, 2_000_000_000, 0, 'h7A11));
+    send(0, iceberg(SIDE_SELL, maker(0), 0, 30, 64'd3_000_000_000, 2_000_000_000, 0, 'h7A10));
+    send(0, iceberg(SIDE_SELL, maker(1), 0, 30, 64'd3_000_000_000, 2_000_000_000, 0, 'h7A11));
     settle();
     send(1 % NG, buy_id(taker(0), 30, int'(32'hFFFF_FFFF), 'h7A12, TIF_FOK));
     settle();
@@ -880,7 +880,7 @@
     send(0, sell_id(maker(3), 39, 1, 'h7A2F));
     settle();
     for (int k = 0; k < 3; k++)
-      send(0, iceberg(SIDE_SELL, maker(k), 0, 40, 2_500_000_000, 1_500_000_000, 0, 'h7A20 + k));
+      send(0, iceberg(SIDE_SELL, maker(k), 0, 40, 64'd2_500_000_000, 1_500_000_000, 0, 'h7A20 + k));
     settle();
     handle_by_clord('h7A2F, handle);
     send(0, cancel_order(maker(3), 0, handle));
