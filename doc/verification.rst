@@ -690,20 +690,20 @@ top_iceberg_lone, top_iceberg_fok, top_iceberg_replace, top_iceberg_cancels
 and top_iceberg_auction), for the display quantity's path through ingress,
 pre-trade, the sequencer, the journal and the hash.
 
-The final ``.ci/run`` of release 1.1 measured 97.1% of lines (4,523 of
-4,656) and 96.4% of branches (1,378 of 1,430), with every cover point bin hit
-and 114 checks passed, auction_small_ties among them. Per file:
+The last ``.ci/run``, on the tree with iceberg orders, measured 98.0% of
+lines (4,856 of 4,954) and 97.6% of branches (1,484 of 1,520), with every
+bin of the six cover points hit and 136 checks passed. Per file:
 
 ==============================  =======  ============  ========  ============
 module file                     lines    hit           branches  hit
 ==============================  =======  ============  ========  ============
 ``lme_alloc_prorata.sv``        100.0%   41 of 41      100.0%    16 of 16
-``lme_alloc_prorata_emit.sv``   99.0%    98 of 99      100.0%    34 of 34
-``lme_alloc_prorata_scan.sv``   97.7%    167 of 171    94.2%     49 of 52
+``lme_alloc_prorata_emit.sv``   99.1%    111 of 112    100.0%    38 of 38
+``lme_alloc_prorata_scan.sv``   97.7%    167 of 171    96.2%     50 of 52
 ``lme_auction.sv``              100.0%   131 of 131    100.0%    42 of 42
-``lme_auction_fill.sv``         94.8%    237 of 250    86.1%     31 of 36
-``lme_auction_read.sv``         92.1%    233 of 253    87.1%     54 of 62
-``lme_auction_walk.sv``         100.0%   132 of 132    96.4%     27 of 28
+``lme_auction_fill.sv``         100.0%   314 of 314    100.0%    52 of 52
+``lme_auction_read.sv``         100.0%   253 of 253    100.0%    62 of 62
+``lme_auction_walk.sv``         100.0%   132 of 132    100.0%    28 of 28
 ``lme_core_ctl.sv``             100.0%   8 of 8        100.0%    4 of 4
 ``lme_crc64.sv``                45.5%    5 of 11       100.0%    2 of 2
 ``lme_dispatch.sv``             100.0%   167 of 167    100.0%    58 of 58
@@ -716,38 +716,38 @@ module file                     lines    hit           branches  hit
 ``lme_fifo.sv``                 100.0%   49 of 49      100.0%    14 of 14
 ``lme_fifo_sram.sv``            100.0%   26 of 26      100.0%    10 of 10
 ``lme_freelist.sv``             100.0%   104 of 104    100.0%    46 of 46
-``lme_hash.sv``                 100.0%   78 of 78      100.0%    42 of 42
+``lme_hash.sv``                 98.9%    87 of 88      98.1%     53 of 54
 ``lme_host.sv``                 100.0%   15 of 15      100.0%    4 of 4
-``lme_ingress.sv``              100.0%   264 of 264    99.1%     109 of 110
+``lme_ingress.sv``              100.0%   272 of 272    99.1%     115 of 116
 ``lme_ingress_slot.sv``         74.3%    26 of 35      100.0%    4 of 4
-``lme_journal.sv``              100.0%   69 of 69      100.0%    16 of 16
+``lme_journal.sv``              100.0%   93 of 93      100.0%    24 of 24
 ``lme_match.sv``                100.0%   132 of 132    100.0%    40 of 40
 ``lme_match_bucket_hash.sv``    100.0%   3 of 3        100.0%    0 of 0
-``lme_match_enter.sv``          90.8%    119 of 131    100.0%    12 of 12
-``lme_match_exec.sv``           99.2%    237 of 239    100.0%    32 of 32
-``lme_match_hash.sv``           100.0%   35 of 35      100.0%    8 of 8
-``lme_match_head.sv``           97.9%    140 of 143    95.0%     19 of 20
+``lme_match_enter.sv``          91.1%    123 of 135    100.0%    12 of 12
+``lme_match_exec.sv``           99.2%    243 of 245    100.0%    34 of 34
+``lme_match_hash.sv``           100.0%   37 of 37      100.0%    8 of 8
+``lme_match_head.sv``           100.0%   143 of 143    100.0%    20 of 20
 ``lme_match_issue.sv``          92.9%    157 of 169    95.7%     44 of 46
-``lme_match_prorata.sv``        100.0%   123 of 123    100.0%    18 of 18
+``lme_match_prorata.sv``        100.0%   130 of 130    100.0%    22 of 22
 ``lme_match_top_order.sv``      100.0%   12 of 12      100.0%    10 of 10
-``lme_match_walk.sv``           100.0%   235 of 235    97.4%     76 of 78
+``lme_match_walk.sv``           100.0%   283 of 283    99.0%     101 of 102
 ``lme_mcancel.sv``              100.0%   170 of 170    100.0%    72 of 72
 ``lme_mdtx.sv``                 100.0%   55 of 55      100.0%    20 of 20
 ``lme_ostore.sv``               100.0%   7 of 7        100.0%    6 of 6
 ``lme_pchain.sv``               98.9%    89 of 90      97.8%     45 of 46
-``lme_pretrade.sv``             100.0%   201 of 201    98.4%     63 of 64
+``lme_pretrade.sv``             100.0%   202 of 202    98.4%     63 of 64
 ``lme_pretrade_payload.sv``     100.0%   13 of 13      100.0%    6 of 6
 ``lme_pretrade_ref.sv``         100.0%   88 of 88      100.0%    30 of 30
 ``lme_pretrade_table.sv``       99.1%    114 of 115    95.0%     19 of 20
-``lme_price_time_fill.sv``      100.0%   2 of 2        100.0%    6 of 6
+``lme_price_time_fill.sv``      100.0%   60 of 60      100.0%    8 of 8
 ``lme_prio_enc.sv``             100.0%   5 of 5        100.0%    2 of 2
 ``lme_ram_1r1w.sv``             100.0%   20 of 20      100.0%    16 of 16
 ``lme_ram_pdp.sv``              100.0%   93 of 93      100.0%    40 of 40
 ``lme_ram_sp.sv``               100.0%   19 of 19      100.0%    14 of 14
 ``lme_regs.sv``                 79.6%    179 of 225    75.0%     63 of 84
-``lme_replay.sv``               100.0%   83 of 83      100.0%    28 of 28
+``lme_replay.sv``               100.0%   90 of 90      100.0%    40 of 40
 ``lme_rr_arb.sv``               100.0%   14 of 14      100.0%    10 of 10
-``lme_seq.sv``                  98.5%    65 of 66      95.0%     19 of 20
+``lme_seq.sv``                  99.1%    111 of 112    95.0%     19 of 20
 ``lme_seq_merge.sv``            94.9%    37 of 39      83.3%     10 of 12
 ``lme_sweep.sv``                100.0%   8 of 8        100.0%    4 of 4
 ``lme_top.sv``                  100.0%   2 of 2        50.0%     2 of 4
@@ -758,78 +758,22 @@ What that run did not reach:
 * In ``lme_crc64`` and ``lme_ingress_slot`` the lines missed are constant
   functions, which run during elaboration. Verilator folds them and never
   counts them. They are not excluded.
-* ``lme_regs`` (79.5% of lines, 75.0% of branches): register accesses that the
+* ``lme_regs`` (79.6% of lines, 75.0% of branches): register accesses that the
   directed top-level tests do not make, among them replay mode in CTRL, a
   HOLD_W above its maximum, IRQ_ENABLE, the table readout (TBL_INDEX,
   TBL_SELECT and TBL_DATA) and reads of the rate and argument registers.
 * ``lme_top`` (75.0% of branches): the replay side of the front-end select,
   because no test of the run drives replay at the top level.
 
-On the iceberg feature's tree the whole ``make coverage JOBS=2`` has not been
-completed, so there is no figure for all of ``rtl/`` on that tree and no check
-of the 90% target there. It was stopped twice: once for the shared compile
-folder described above, and once after 40 minutes on a machine shared with
-layouts and equivalence checks, with the top-level build still compiling.
-
-The blocks that the feature touches were measured instead from the unit tests
-alone: the 37 unit tests that the second attempt had finished (the auction,
-common, allocator and pre-trade tests, five chain tests, two dispatch tests,
-auction_core_iceberg and the auction walk's three) and two runs of the test
-runner with ``--sim verilator`` and the coverage options of ``make coverage``.
-One ran the core's seven iceberg tests of the list and auction_core_iceberg
-again, and the other 20 tests of the sequencer, ingress, hash, allocation unit
-and replay lists (all six sequencer tests of the list, ingress_basic,
-hash_random, hash_random_s2, prorata_edges, prorata_cost, prorata_iceberg,
-prorata_iceberg_random, replay_random, replay_roundtrip,
-replay_roundtrip_burst and the four framing and check faults). Every one of
-these 65 runs passed. The counts were merged with ``verilator_coverage`` and
-tallied with the exclusions and the rules of the coverage script. Over the 17
-module files that the feature changed, they give 99.1% of lines (2,504 of
-2,528) and 98.7% of branches (673 of 682):
-
-==============================  =======  ============  ========  ============
-module file                     lines    hit           branches  hit
-==============================  =======  ============  ========  ============
-``lme_alloc_prorata.sv``        100.0%   41 of 41      100.0%    16 of 16
-``lme_alloc_prorata_emit.sv``   99.1%    111 of 112    100.0%    38 of 38
-``lme_alloc_prorata_scan.sv``   97.7%    167 of 171    96.2%     50 of 52
-``lme_auction_fill.sv``         100.0%   314 of 314    100.0%    52 of 52
-``lme_hash.sv``                 98.9%    87 of 88      98.1%     53 of 54
-``lme_ingress.sv``              100.0%   272 of 272    98.3%     114 of 116
-``lme_journal.sv``              100.0%   93 of 93      100.0%    24 of 24
-``lme_match_enter.sv``          91.1%    123 of 135    100.0%    12 of 12
-``lme_match_exec.sv``           99.2%    243 of 245    100.0%    34 of 34
-``lme_match_hash.sv``           100.0%   37 of 37      100.0%    8 of 8
-``lme_match_head.sv``           100.0%   143 of 143    100.0%    20 of 20
-``lme_match_prorata.sv``        100.0%   130 of 130    100.0%    22 of 22
-``lme_match_walk.sv``           98.9%    280 of 283    98.0%     100 of 102
-``lme_pretrade.sv``             100.0%   202 of 202    98.4%     63 of 64
-``lme_price_time_fill.sv``      100.0%   60 of 60      100.0%    8 of 8
-``lme_replay.sv``               100.0%   90 of 90      100.0%    40 of 40
-``lme_seq.sv``                  99.1%    111 of 112    95.0%     19 of 20
-==============================  =======  ============  ========  ============
-
-Top-level tests and the rest of the unit tests can add hits to these counts,
-and also points of parameter sets that these runs did not elaborate. Every bin
-of ``iceberg_event`` and ``auction_cut`` was hit in these runs (refresh_move
-70, refresh_in_place 173, hidden_fill 351, fok_shown_ahead 9 and keep_no_md 60
-in the core, and refresh_moved 3,840, refresh_alone 121, hidden_fill 1,993,
-whole_iceberg 11,810, beyond_price 395, hidden_price 764 and
-refresh_other_ends 69 in the walk).
-
-Of the lines that the feature added, two places stay unhit:
-
-* ``lme_match_walk`` (lines 169 to 171): the refresh in a divided pass of the
-  pro-rata build when the order's quantity left after the fill is at most its
-  D, so it shows that rest instead of D. This is a test gap. No unit test of
-  the core or of the allocation unit refreshes an iceberg whose hidden
-  remainder is below D in a divided pass.
-* ``lme_hash`` (line 141 and its branch): the plain image's path of the
-  function that places an image for its CRC. The path runs, because every
-  hash test checks plain images, whose hash depends on it. Verilator
-  5.052 does not count a branch that ends in an early ``return`` inside a
-  function. A module of a few lines, whose function returns early on even
-  inputs, gave a count of 0 for that branch while its results showed it taken.
+Of the lines that iceberg orders added, one line and its branch stay unhit in
+that run. In ``lme_hash`` (line 141, the branch at line 140) the plain image's path of the function that places
+an image for its CRC runs in every hash test, whose plain images depend on it,
+but Verilator 5.052 does not count a branch that ends in an early ``return``
+inside a function. A module of a few lines, whose function returns early on
+even inputs, gave a count of 0 for that branch while its results showed it
+taken. The refresh to less than D in a divided pass of the pro-rata build
+(``lme_match_walk``, lines 169 to 171) is reached by a case of
+match_prorata_iceberg.
 
 ``dv/coverage_exclusions`` leaves out one range of lines:
 

@@ -152,7 +152,7 @@ its fills.
 | each fill beyond the first at most two cycles, with icebergs | a sweep of 500 orders, four in five icebergs of 50 shown 5, through refreshes and the hidden pass (900 fills): 2.00 cycles a fill beyond the first at the equities, 16-gateway, futures and largest futures points; the pro-rata build's sweep of a level of 500 icebergs taken whole and then in its hidden pass (1,000 fills): 2.00 at the futures and largest futures points; met | `make test` (top_iceberg_sweep\*, top_iceberg_prorata\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, for another instrument's orders while a buy of 1,000,000 takes a lone iceberg of 1,000,000 with D = 1 (design review row L1) | two fills (1 and 999,999); 40 orders of another instrument acked in at most 41 cycles, each no later than beside a plain sell, at the equities, 16-gateway, futures and largest futures points; met | `make test` (top_iceberg_lone\*) |
 | auction uncross within 200 cycles plus two per occupied level, with icebergs | a book with 32 icebergs at the cut level and icebergs at every third level: 671 cycles for 300 levels (limit 800) at the equities, 16-gateway and futures points, 263 and 267 for 100 levels (limit 400), 8,263 for 4,096 levels (limit 8,392); met | `make test` (top_iceberg_uncross\*), `make perf` (top_iceberg_uncross_futures_large) |
-| 90% of lines and branches | 97.1% of lines (4,523 of 4,656) and 96.4% of branches (1,378 of 1,430); every cover point bin of the test plan reached; met | `make coverage` |
+| 90% of lines and branches | with iceberg orders, 98.0% of lines (4,856 of 4,954) and 97.6% of branches (1,484 of 1,520); every cover point bin of the test plan reached, the iceberg and auction cut bins included; met | `make coverage` (last `.ci/run`) |
 | 320 MHz on ASAP7, full size (release 1.1) | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
 | layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | with iceberg orders, two attempts a build (the Implementation document, Layouts with iceberg orders). Futures build, second attempt: WC setup +111.23 ps, hold +30.12 ps, BC +1,233.61 / +1.19 ps, no DRC, no unrouted net, 75 of 75 kept units proved equal to their RTL and the routed netlist equal to the synthesized one; met. Equities build: the first attempt met timing (WC +114.73 / +50.66 ps, BC +1,228.33 / +0.59 ps) but the proof of `lme_replay` gave no answer in its 1,800 s budget; the second, with the record checks kept apart for the proofs, proved 61 of 61 units but misses WC setup by 23.03 ps on one end (hold +47.10, BC +1,233.84 / +3.37 ps); missed. Release 1.1's layouts met every criterion in both builds and `lme_match` | `make pnr` |
 | top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (both builds, all four layouts above) | the X check step of `make pnr` |
@@ -177,9 +177,14 @@ make pnr       # reduced-size layout of the units and both builds, with equivale
 ## What CI does not run
 
 CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
-cores, it is kept under about 200 minutes of processor time. The final
-`.ci/run` of release 1.1 passed 591 checks with none failed and used 128.1
-minutes of processor time (34.5 minutes on 8 cores, beside other runs).
+cores, it is kept under about 200 minutes of processor time. The last
+`.ci/run`, on the tree with iceberg orders, passed 776 checks with none
+failed (lint 30, test 480 with match_prorata_mixed run as its known issue,
+elab 30, mutants 96, coverage 136, formal 4) and used 172.0 minutes of
+processor time (52.3 minutes with five jobs on 8 cores, beside other runs).
+After that run only documents changed, and the literals of one testbench
+case (top_iceberg_edge_wide), which were sized for Verilator and pass in the
+simulator (`make test TESTS='top_iceberg_edge_wide*'`).
 These checks are left out of it and run by hand:
 
 * `make perf`, the lists of `dv/perf.d`:
@@ -352,8 +357,12 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   iceberg orders added in eleven files (seed 12). The script could draw no
   row on the new lines of the sequencer and of the core's hash image
   builder, which are struct fields and field copies that none of its faults
-  applies to. Of the 75, in the final
-  `.ci/run` of release 1.1, 69 were killed, 4 are proved equivalent (M013, M020,
+  applies to. In the last `.ci/run` the 23 rows of iceberg orders were
+  killed. M014, a row of release 1.1, survived a first run on this tree,
+  because the pre-trade test's random stream had changed with icebergs and
+  no longer reached the instrument table's bound; the test now sends a
+  quarter of its out-of-range instruments to the first index past the
+  table, and kills it. Of the 75, 69 were killed, 4 are proved equivalent (M013, M020,
   M038, M064) and 2 are waived with their reasons in the Mutants document:
   M007 (the sequencer's rank offset, which keeps the order of every rank for
   up to 16 gateways) and M018 (the transmitter's half select, a permutation
