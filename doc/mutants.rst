@@ -16,6 +16,8 @@ M007      sequencer         rank of a port, ``{1'b0, port}``       waiver
                             becomes ``{1'b1, port}``
 M013      pre-trade check   ``<`` becomes ``<=`` on the            proof
                             participant table address
+M014      pre-trade check   ``<`` becomes ``<=`` on the            ``pretrade_wide_ladder``
+                            instrument range of the head message
 M018      market data       half select of the counter word        waiver
                             inverted
 M020      ingress           ``>=`` becomes ``>`` in the marker     proof
@@ -165,6 +167,15 @@ the bottom, past the top and past the whole ladder, and one without
 protection, which stops at the best level. With the fault the first sell
 market order is not filled and the test fails. The row now names
 ``match_directed``.
+
+M014 lets an admin command name the first instrument past the table, which
+then reads a table row that does not exist. ``pretrade_wide_ladder`` used to
+send such a command from its random stream alone, and the row was killed.
+The pre-trade testbench's display quantities changed that stream, and the
+row survived a first run of the tree with iceberg orders. An admin command
+that goes past the table now names the first index past it one time in
+four, so every run reaches the bound, and the row is killed again (the RAM
+wrapper's address assertion fires).
 
 M095 subtracts a resting order's total quantity in place of adding it, in the
 count of a fill-or-kill order with a self-trade group, at an order before the
