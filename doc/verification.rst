@@ -1793,34 +1793,28 @@ not run in Verilator, and the list no longer names it. ``make test
 SIM=verilator`` runs any list in Verilator. In CI, Verilator runs only in lint
 and in the coverage run.
 
-Every name and pattern of the list matches a test of ``dv/tests.d``, except
-the three patterns for the directed edge cases of icebergs,
-``top_iceberg_edge_*_futures``, ``top_iceberg_edge_*[!lwe]`` and
-``top_iceberg_edge_*[!g]e``, which are written for the list of those cases
-(``top_iceberg_edge.list``) before it is in this tree. They take the lines at
-the equities and futures builds' own points and leave out names ending in
+The three patterns ``top_iceberg_edge_*_futures``, ``top_iceberg_edge_*[!lwe]``
+and ``top_iceberg_edge_*[!g]e`` take the corner cases of icebergs at the
+equities and futures builds' own points and leave out names ending in
 ``_small``, ``_16gw`` and ``_large``. An equities edge case whose own name
-ends in l, w or ge is left out with them, so such a case must be named in the
-list by hand. Against a draft of that list with 58 lines, the patterns took
-the 29 lines at the two builds' own points and none of the other 29.
+ends in l, w or ge would be left out with them, so such a case must be named
+in the list by hand. Every name and pattern of the list matches a test of
+``dv/tests.d``.
 
-On the iceberg feature's tree, the thirteen directed iceberg entries ran on
-their own (``make test-verilator TESTS=<their names> JOBS=2 HEAVY_JOBS=2``)
-and all passed, with 32.5 minutes of processor time, 19.1 of them the two
-compiles. A whole ``make test-verilator`` was started twice on that tree, on a
-machine shared with layouts and equivalence checks, and finished neither time.
-The first was stopped when its two top-level compiles were about to run past
-the 900 s compile limit. The second, with ``COMPILE_TIMEOUT=3600``, lost the
-futures build to that limit, so every futures test of it was a build error. It
-was stopped after five passes (model_selftest, model_random, top_smoke,
-top_ingress_rejects and top_pretrade_rejects) and its first build error
-(top_auction_rules_futures). The list selects 107 tests on this tree, and the
-whole list has not been run on it. The last whole run was on the final tree of
-release 1.1, with ``make test-verilator JOBS=2 HEAVY_JOBS=1``, where all 92
-tests of the list then passed in 82.4 minutes of processor time (top_mass_walk
-404 s). Earlier runs, on trees before the walker's rewrite, had top_mass_walk
-take 1,983 s of its 3,000 s wall-clock limit, so a busier machine can end it
-at that limit.
+On the tree with iceberg orders, before the scoreboard's match by whole
+cause, the walk ledger's change and the core testbench's new cover bins, the
+list selects 136 tests, and ``make test-verilator
+JOBS=3 HEAVY_JOBS=2 COMPILE_TIMEOUT=3600`` passed 134 and failed 2, with
+168.7 minutes of processor time, 58.1 of them its seven compiles
+(top_store_full_futures 912 s, top_mass_walk 440 s). The compile limit was
+raised from 900 s because the machine was shared with layouts, proofs and a
+CI run. The two failures were top_iceberg_edge_wide and its futures twin,
+whose quantities past 31 bits were unsized literals that Verilator takes as
+negative 32-bit numbers, so the expected FOK quantity was wrong while the
+engine's fills were right. The literals are now sized, and the two tests were
+run again in Verilator (below) and in the simulator. The last whole run
+before icebergs, on the final tree of release 1.1, passed all 92 tests of the
+list then in 82.4 minutes of processor time.
 
 The thirteen directed iceberg tests print the same result lines in Verilator
 and in the simulator (``make test-verilator`` and ``make test`` with the same
