@@ -80,7 +80,9 @@ smallest legal set and the largest.
   carries D in a third beat of the record, so replay repeats icebergs, and
   the state hash takes D and the shown quantity in the order image. Tested
   on its own in the units and in the core, and at the top by the tests of
-  `dv/tests.d/top_iceberg.list` in both builds at three points each.
+  `dv/tests.d/top_iceberg.list` in both builds at three points each, the
+  corner cases of `top_iceberg_edge.list` and the random mixes of
+  `top_iceberg_seeds.list`.
 * Opening and closing call auctions: the uncross at INSTR_PHASE, with the
   price search in one pass over the crossed range, the auction record, fills
   at the auction price in price-time order and the level records, and market
