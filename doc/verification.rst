@@ -1811,8 +1811,10 @@ raised from 900 s because the machine was shared with layouts, proofs and a
 CI run. The two failures were top_iceberg_edge_wide and its futures twin,
 whose quantities past 31 bits were unsized literals that Verilator takes as
 negative 32-bit numbers, so the expected FOK quantity was wrong while the
-engine's fills were right. The literals are now sized, and the two tests were
-run again in Verilator (below) and in the simulator. The last whole run
+engine's fills were right. The literals are now sized, and the two tests then
+passed in Verilator (``make test-verilator
+TESTS=top_iceberg_edge_wide,top_iceberg_edge_wide_futures``) and in the
+simulator. The last whole run
 before icebergs, on the final tree of release 1.1, passed all 92 tests of the
 list then in 82.4 minutes of processor time.
 
