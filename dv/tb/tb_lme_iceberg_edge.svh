@@ -534,13 +534,6 @@
 
   // snapshots, level records and the state hash
 
-  function automatic logic [63:0] iceberg_image_crc(logic [319:0] image, int bytes);
-    logic [63:0] state;
-    state = '1;
-    for (int i = 0; i < 8 * bytes; i++) state = (state >> 1) ^ ((state[0] ^ image[i]) ? 64'hC96C_5795_D787_0F42 : 64'h0);
-    return ~state;
-  endfunction
-
   // the order's term of the state hash from its fields as worked out here
   task automatic order_term(longint clord, int participant, int side, longint price, longint unsigned qty,
                             longint unsigned leaves, longint unsigned display, longint unsigned shown,
@@ -550,7 +543,7 @@
     handle_by_clord(clord, handle);
     image = {32'(shown), 32'(display), 32'(leaves), 32'(qty), 64'(clord), 64'(price), 16'd0, 1'(side),
              15'(participant), handle};
-    hash ^= iceberg_image_crc(image, display == 0 ? 32 : 40);
+    hash ^= image_crc(image, display == 0 ? 32 : 40);
   endtask
 
   task automatic hash_check(string label, int epoch, logic [63:0] worked);

@@ -1069,10 +1069,11 @@ module tb_lme_top #(
   endtask
 
   // state hash at checkpoints, against images worked out here
-  function automatic logic [63:0] image_crc(logic [255:0] image);
+  // an order or instrument image of 32 bytes, or an iceberg's of 40
+  function automatic logic [63:0] image_crc(logic [319:0] image, int bytes = 32);
     logic [63:0] state;
     state = '1;
-    for (int i = 0; i < 256; i++) state = (state >> 1) ^ ((state[0] ^ image[i]) ? 64'hC96C_5795_D787_0F42 : 64'h0);
+    for (int i = 0; i < 8 * bytes; i++) state = (state >> 1) ^ ((state[0] ^ image[i]) ? 64'hC96C_5795_D787_0F42 : 64'h0);
     return ~state;
   endfunction
 
