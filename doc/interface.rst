@@ -152,7 +152,7 @@ bytes    bits   field               values
 =======  =====  ==================  ============================================================
 0        8      msg_type            1 new, 2 cancel, 3 replace, 4 mass cancel
 1        8      side                0 buy, 1 sell
-2        8      ord_type            0 limit, 1 market
+2        8      ord_type            0 limit, 1 market, 2 stop, 3 stop limit
 3        8      tif                 0 day, 1 IOC, 2 FOK
 4-5      16     participant         0 to NUM_PARTICIPANTS-1
 6-7      16     instrument          0 to NUM_INSTRUMENTS-1
@@ -165,33 +165,44 @@ bytes    bits   field               values
 35       8      reserved            zero
 36-39    32     display             display quantity D, 0 for a plain order
 40-47    64     timestamp           gateway ingress time in nanoseconds
-48-63    128    reserved            zero
+48-55    64     trigger             stop trigger price, signed, in price units
+56-63    64     reserved            zero
 =======  =====  ==================  ============================================================
 
 The fields each type uses. A field marked 0 must be zero. A field marked any
 is not checked and not used.
 
-============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
-type          side  ord_type  tif   participant  instrument  price  qty     handle     stp    display
-============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
-new           0-1   0-1       0-2   checked      checked     used   >0      0          any    0 or <qty
-cancel        0     0         0     checked      checked     0      0       used       0      0
-replace       0     0         0     checked      checked     used   >0      used       0      0 or <qty
-mass cancel   0     0         0     checked      scope 1     0      0       0          0      0
-============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========  =======
+type          side  ord_type  tif   participant  instrument  price  qty     handle     stp    display    trigger
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========  =======
+new           0-1   0-3       0-2   checked      checked     used   >0      0          any    0 or <qty  stops
+cancel        0     0         0     checked      checked     0      0       used       0      0          0
+replace       0     0, 2, 3   0     checked      checked     used   >0      used       0      0 or <qty  stops
+mass cancel   0     0         0     checked      scope 1     0      0       0          0      0          0
+============  ====  ========  ====  ===========  ==========  =====  ======  =========  =====  =========  =======
 
 ``clord_id`` and ``timestamp`` are used by every type. The scope byte must be
 zero except in a mass cancel, where it is 0 or 1. The instrument of a mass
 cancel with scope 0 must be zero. A new market order must have price zero and
 tif IOC or FOK.
 
+The trigger is used only by the stop types, a stop (ord_type 2) and a stop
+limit (ord_type 3), and must be zero with ord_type 0 or 1. Any trigger value is
+allowed on a stop type, zero included. A stop type must have tif day and
+display zero, and a stop must also have price zero. A stop limit carries its
+limit price in the price field. A replace carries the type of the order it
+names, 0 for a limit order, 2 for a stop and 3 for a stop limit, and is checked
+as that type, with its new trigger for a stop type. ord_type 1 on a replace is
+outside the table.
+
 A display quantity D of zero makes a plain order. A nonzero D makes an
 iceberg (see Iceberg orders), and it is allowed only on a new limit day order
 and on a replace, and only below qty. A nonzero D on a market, IOC or FOK
 order, on a cancel or on a mass cancel, or a nonzero D at or above qty, is
-outside the table. Because the order a replace names always rests as a limit
-day order, a replace with a nonzero D below its qty can make any resting order
-an iceberg, and a replace with D = 0 makes it a plain order.
+outside the table. A replace of type 0 names a resting limit day order, so a
+replace with a nonzero D below its qty can make any resting limit order an
+iceberg, and a replace with D = 0 makes it a plain order. A stop type never
+has a display quantity.
 
 Ingress
 =======
@@ -249,7 +260,7 @@ like a message of that port. A fall of ``i_gw_link_up`` while an earlier
 marker of the port still waits to be queued adds no marker.
 
 A LENGTH reject has slot 0. An ingress reject keeps only the low bits of its
-raw side, ord_type and tif fields (1, 1 and 2 bits).
+raw side, ord_type and tif fields (1, 2 and 2 bits).
 
 Sequencing
 ==========
@@ -345,11 +356,14 @@ Checks on a new order or a replace, in this order:
 4. MAX_QTY: the maximum quantity is nonzero and qty is above it.
 5. LOT: qty, or a nonzero display quantity, is not a multiple of the lot
    size.
-6. LADDER: for a limit order, price - ladder_base is negative or not below
-   T * LADDER_TICKS.
-7. TICK: for a limit order, price - ladder_base is not a multiple of T.
-8. BAND: for a limit order, the band is nonzero and the position differs
-   from the reference position by more than the band.
+6. LADDER: for a limit order or a stop limit, price - ladder_base is
+   negative or not below T * LADDER_TICKS, or for a stop or a stop limit the
+   same holds for trigger - ladder_base.
+7. TICK: for a limit order or a stop limit, price - ladder_base is not a
+   multiple of T, or for a stop or a stop limit trigger - ladder_base is not.
+8. BAND: for a limit order or a stop limit, the band is nonzero and the
+   position of the price differs from the reference position by more than
+   the band. The trigger has no band check.
 9. STORE_FULL: a new order that found no free handle.
 
 A cancel is checked for PHASE only. A mass cancel is not checked.
@@ -362,6 +376,7 @@ message             CLOSED     PRE_OPEN    CONTINUOUS   HALTED    CLOSING
 new limit day       PHASE      rests       matches      PHASE     rests
 new IOC or FOK      PHASE      PHASE       matches      PHASE     PHASE
 new market          PHASE      rests       matches      PHASE     rests
+new stop type       PHASE      rests       rests        PHASE     rests
 cancel              PHASE      accepted    accepted     accepted  accepted
 replace             PHASE      rests       matches      PHASE     rests
 mass cancel         accepted   accepted    accepted     accepted  accepted
@@ -386,7 +401,9 @@ HALTED          CLOSED          every resting order expires
 CLOSING         CLOSED          closing uncross, then every resting order expires
 ==============  ==============  ============================================================
 
-Because every order is a day order, a CLOSED instrument has an empty book.
+Because every order is a day order, a CLOSED instrument has an empty book and
+an empty stop book. A stop type rests in the stop book (see Stop orders) in
+every phase that accepts it, and a replace of a stop type never matches.
 
 Reference price. INSTR_REF with price R requires R - ladder_base to be a
 multiple of T, or it is an admin error. Let d = (R - ladder_base) / T.
@@ -502,7 +519,10 @@ of the level of its new price with remaining quantity Q - filled and display
 quantity D, and in continuous trading it first aggresses like a new order.
 Every replace that changes D, from or to 0 included, therefore loses the
 order's place. The handle does not change. After a replace the
-order's client order ID is the replace message's.
+order's client order ID is the replace message's. A replace whose ord_type
+differs from the type of the order it names is rejected with FIELD and the
+order is unchanged. This check comes right after the handle check. The replace
+of a stop type is given in Stop orders.
 
 Call phases. In PRE_OPEN and CLOSING, orders rest without matching, so the book
 can be crossed. A new limit day order or a replace rests at its price. A new
@@ -800,6 +820,124 @@ Every cancel ends an iceberg with its whole remaining quantity, shown and
 hidden: a cancel message, a participant mass cancel, a disconnect, an
 instrument mass cancel, an expiry, a purge and a self-trade cancel.
 
+Stop orders
+===========
+
+A stop (ord_type 2) or a stop limit (ord_type 3) rests in its instrument's
+stop book until the market reaches its trigger price. It is then triggered
+and runs as an order of its own: a stop as a market order, IOC, and a stop
+limit as a limit day order at its limit price. Nothing publishes the stop
+book, so market data never shows a stop before it is triggered.
+
+Last price. Every instrument keeps a last price. It is 0 after reset and is
+set:
+
+* to the reference price by every accepted INSTR_REF, INSTR_TICK and
+  INSTR_ENABLE (enable or disable),
+* to the price of every fill in continuous trading, so after an aggressor it
+  is the price of its last fill,
+* to the auction price by an uncross whose volume is above zero. An uncross
+  without volume leaves it unchanged.
+
+Prices are compared by their ladder positions. A position p of the ladder is
+below position q when p < q.
+
+Entry. A buy stop whose trigger is at or below the last price, or a sell stop
+whose trigger is at or above it, is rejected with STOP_PRICE, in every phase.
+Any other stop type that passes pre-trade is acknowledged (price the limit
+price, 0 for a stop, qty and leaves the order quantity) and joins the tail of
+the level of its trigger in the stop book of its side. The stop book has the
+same levels as the book, in the same level pool, and a stop that cannot get a
+level record is rejected with LEVELS_FULL. Stops at one trigger keep time
+order. The order keeps the protection in ticks and the self-trade mode that
+pre-trade attached to its message, and the self-trade group of its message.
+
+Trigger. A buy stop is triggered when its trigger is at or below the last
+price, a sell stop when its trigger is at or above it. The core checks at the
+end of every operation of the instrument in continuous trading that changed
+the last price or made the phase continuous:
+
+* a new order or a replace that filled,
+* a triggered order,
+* INSTR_REF and INSTR_ENABLE,
+* INSTR_PHASE to CONTINUOUS, after its uncross and its phase record.
+
+Stops never trigger in a call phase, while halted or while closed. When stops
+are triggered, one of them runs at a time, chosen in this order:
+
+1. buy stops before sell stops, when both sides have triggered stops,
+2. within a side, the best trigger first (the lowest buy trigger, the highest
+   sell trigger),
+3. within a trigger, time order.
+
+The check is made again after each triggered order, which can change the last
+price and trigger further stops. This cascade runs to its end before the next
+message of the instrument. Every report and market data record of the cascade
+carries the sequence number and the late flag of the message that started it,
+and the event index goes on counting from that message's last report.
+
+A triggered stop leaves the stop book and its owner gets a TRIGGERED report.
+It then runs with its handle, client order ID, side, self-trade group and
+quantity, and without an ack:
+
+==============  ==============================================================
+type            runs as
+==============  ==============================================================
+stop            market order, IOC. Its limit is the best opposite price at
+                that moment plus (buy) or minus (sell) its protection in
+                ticks, clipped to the ladder. Without an opposite order it is
+                cancelled with NO_LIQUIDITY, and a remainder is cancelled with
+                MARKET_REMAINDER.
+stop limit      limit day order at its limit price. It aggresses, and its
+                remainder rests at the tail of its level as a limit order. A
+                remainder without a level record is cancelled with
+                LEVELS_FULL.
+==============  ==============================================================
+
+These cancels are unsolicited cancels, because the order was acknowledged at
+entry. A stop limit whose limit price lies outside the ladder when it is
+triggered, because the reference price moved while it rested, is cancelled
+with PURGE right after its TRIGGERED report. A triggered stop limit that rests
+is a limit order from then on, named by a replace of type 0.
+
+Cancel. A cancel of a stop type removes it from the stop book and reports it
+as any cancel does (price the limit price, 0 for a stop).
+
+Replace. A replace of a stop type names it with its own type (row L5 of the
+design review), and is checked in this order after the handle check:
+
+1. FIELD when the types differ (see Matching),
+2. STOP_PRICE when the new trigger is already reached, as at entry.
+
+On either reject the order is unchanged. An accepted replace keeps the order's
+place in the stop book when the trigger and the limit price are unchanged and
+the new quantity is below the order's quantity, and the replaced report has
+the priority-kept flag. Otherwise the order moves to the tail of the level of
+its new trigger, and a move that finds no level record gets the replaced
+report and then an unsolicited cancel with LEVELS_FULL. A replace of a stop
+type never matches and never triggers, in any phase. It sets the order's
+quantity, price, trigger and client order ID, and the protection and
+self-trade mode attached to the replace. A stop type has nothing filled, so
+REPLACE_FILLED never applies.
+
+Mass cancels, expiry and purge. Stops are linked into their participant's
+chain when the dispatcher takes them, so participant mass cancels and
+disconnects cancel them as they cancel resting orders. Expiry (every move to
+CLOSED) and INSTR_CANCEL clear the book and then the stop book: the sell
+stops from the lowest trigger, then the buy stops from the highest trigger,
+time order within a trigger, each with an unsolicited cancel (EXPIRY,
+INSTR_CANCEL). An INSTR_REF that moves the ladder purges, after the book's
+orders, the sell stops and then the buy stops whose trigger position leaves
+the ladder, each side walked as the book's side is. A full purge purges every
+stop. Purged stops get unsolicited cancels with PURGE. The last price then
+becomes the new reference price, and in continuous trading the trigger check
+follows.
+
+Auctions and snapshots leave the stop book alone: an uncross never counts or
+fills a stop, and a snapshot holds no stop. Every stop type that ends gives
+the chain unit one unlink, and a stop limit that is triggered and rests keeps
+its handle and its chain place.
+
 Execution reports
 =================
 
@@ -823,7 +961,7 @@ drop.
 bytes    bits  field          meaning
 =======  ====  =============  ======================================================
 0        8     rpt_type       1 ack, 2 reject, 3 fill, 4 cancelled, 5 unsolicited
-                              cancel, 6 replaced, 7 mass cancel ack
+                              cancel, 6 replaced, 7 mass cancel ack, 8 triggered
 1        8     reason         reason code, 0 when none
 2        8     side           side of the order
 3        8     flags          bit 0 late, bit 1 aggressor, bit 2 priority kept,
@@ -854,6 +992,9 @@ mass cancel, disconnect           mass cancel ack at the take and at the end
 self-trade cancel                 unsolicited cancel for each order cancelled, at the
                                   point of the walk where it happens
 uncross (INSTR_PHASE)             per fill: buy order's fill, sell order's fill
+triggered stop type               triggered, then the reports of a new order that
+                                  crosses, without its ack, all after the reports
+                                  of the operation that triggered it
 ================================  ==================================================
 
 Field rules:
@@ -887,6 +1028,9 @@ Field rules:
   per cancelled order and no ack.
 * A REPLACE_FILLED reject carries the side of the order it names.
 * A disconnect marker does not change the port's last accepted timestamp.
+* A triggered report carries the trigger price as price, the order quantity
+  as qty and the remaining quantity as leaves, with reason 0 and done 0. It
+  goes to the home gateway of the stop's participant.
 
 Market data
 ===========
@@ -961,7 +1105,7 @@ Journal and replay
 
 Every sequenced message becomes one journal record when the dispatcher takes
 it. A record is two beats of 256 bits (512 bits), or three beats (768 bits)
-when its display bit is set. Bits [255:0] are beat 0, and bits [767:512] are
+when its extended bit is set. Bits [255:0] are beat 0, and bits [767:512] are
 the third beat.
 
 ==========  ====  ===============  ====================================================
@@ -971,12 +1115,13 @@ bits        bits  field            meaning
                                    3 disconnect marker
 7:4         4     msg_type
 8           1     side
-9           1     ord_type
+9           1     ord_type         bit 0
 11:10       2     tif
 12          1     late
 13          1     handle_valid     a handle was allocated (new order)
-14          1     display          the record has a third beat, which carries D
-15          1     zero
+14          1     extended         the record has a third beat, which carries D and
+                                   the trigger
+15          1     ord_type         bit 1
 19:16       4     port
 23:20       4     zero
 31:24       8     reason           ingress reject reason, else 0
@@ -994,10 +1139,11 @@ bits        bits  field            meaning
 487:480     8     scope
 495:488     8     admin_op
 511:496     16    check            low 16 bits of CRC-64/XZ of bits [495:0], then
-                                   of bits [767:512] when the display bit is set,
+                                   of bits [767:512] when the extended bit is set,
                                    byte 0 first
 543:512     32    display_qty      D, third beat only
-767:544     224   zero             third beat only
+607:544     64    trigger          trigger, third beat only
+767:608     160   zero             third beat only
 ==========  ====  ===============  ====================================================
 
 Admin records carry the command's arguments in participant, instrument, price,
@@ -1005,11 +1151,12 @@ qty, handle and scope, as in the register map, with port 0, clord_id 0 and a
 timestamp of 0. Fields narrower in the journal than in the message (msg_type,
 side, ord_type, tif) carry the low bits of an ingress reject's raw field.
 
-The display bit is set exactly when the record is a gateway message (kind 0)
-of type new or replace with a nonzero D, including one that pre-trade will
-reject, so that replay repeats the LOT check. Every other record has two
-beats and no D. An ingress reject keeps no D, as it keeps no other reserved
-byte. A three-beat record takes three cycles of the journal stream.
+The extended bit is set exactly when the record is a gateway message (kind 0)
+of type new or replace with a nonzero D or with ord_type 2 or 3, including one
+that pre-trade will reject, so that replay repeats the LOT, LADDER and TICK
+checks. Every other record has two beats, no D and no trigger. An ingress
+reject keeps neither, as it keeps no other reserved byte. A three-beat record
+takes three cycles of the journal stream.
 
 Determinism. Everything from the dispatcher to the output buffers is the core
 domain. It advances under one enable. The enable drops when an output buffer
@@ -1038,7 +1185,7 @@ with an error status, STATUS[15:8] giving the code:
 code  name         fault
 ====  ===========  ==============================================================
 1     framing      ``tlast`` on the first beat of a record, or on the second when its
-                   display bit is set, or missing on its last beat
+                   extended bit is set, or missing on its last beat
 2     check        check field wrong
 3     gap          sequence number not the previous one plus 1
 4     past         core cycle not above the previous record's, or already below
@@ -1062,8 +1209,8 @@ The state hash of an instrument is the XOR of the CRC-64/XZ of
 each of the following images: the order image of every resting order
 of the instrument, the instrument's image, and the instrument's image at
 reset. The last term makes every hash zero after reset. The instrument image
-and the image at reset are 32 bytes. The order image is 32 bytes for a plain
-order and 40 bytes for an iceberg. An image is taken with byte 0 in bits
+and the image at reset are 40 bytes. The order image is 32 bytes for a plain
+order, 40 bytes for an iceberg and 48 bytes for a stop type in the stop book. An image is taken with byte 0 in bits
 [7:0], as the journal's check field is.
 
 Order image:
@@ -1082,6 +1229,20 @@ bits      bits  field        meaning
 287:256   32    display      D, iceberg only
 319:288   32    shown        shown quantity, iceberg only
 ========  ====  ===========  ===========================================================
+
+The image of a stop type in the stop book is 48 bytes. Its bits 255:0 are as
+above, with the limit price as price (0 for a stop) and leaves equal to qty.
+
+========  ====  ===========  ===========================================================
+bits      bits  field        meaning
+========  ====  ===========  ===========================================================
+263:256   8     ord_type     2 stop, 3 stop limit
+319:264   56    zero
+383:320   64    trigger      the trigger price
+========  ====  ===========  ===========================================================
+
+A triggered stop leaves the stop book, and a stop limit that then rests
+enters the book with the image of a plain limit order.
 
 The image of a plain order ends at bit 255, and the CRC is taken over those 32
 bytes alone, so a plain order's term is independent of the iceberg fields.
@@ -1107,11 +1268,12 @@ bits      bits  field            meaning
 191:128   64    ladder_base      price of ladder position 0
 223:192   32    tick_size
 255:224   32    lot_size
+319:256   64    last_price       the last price (see Stop orders)
 ========  ====  ===============  =====================================================
 
 The image at reset holds the defaults of the instrument table: disabled,
 CLOSED, base index 0, reference position LADDER_TICKS/2, reference price 0,
-ladder base -(LADDER_TICKS/2), tick size 1 and lot size 1. The band, maximum
+ladder base -(LADDER_TICKS/2), tick size 1, lot size 1 and last price 0. The band, maximum
 quantity, protection and minimum allocation are left out for room. They act
 through the pre-trade checks and the walk, whose results appear in the report
 stream.
@@ -1120,7 +1282,7 @@ Updates. The core presents one update for every order that comes to rest
 (old image invalid), every resting order that leaves the book (new image
 invalid), every change of a resting order's image (a fill that leaves a
 remainder, a refresh, a replace), and every change of the instrument image (INSTR_REF,
-INSTR_TICK, INSTR_PHASE, INSTR_ENABLE). A replace that loses its place may be
+INSTR_TICK, INSTR_PHASE, INSTR_ENABLE, and every change of the last price). A replace that loses its place may be
 presented as one change, because the place is not in the image. A fill that
 refreshes an iceberg is one change, to the image after the refresh, and a
 hidden-pass fill that changes leaves and shown is one change. An admin
@@ -1257,7 +1419,8 @@ Reason codes
 code   name                raised by     meaning
 =====  ==================  ============  ==========================================================
 1      LENGTH              ingress       tlast not on the eighth beat
-2      FIELD               ingress       field out of range, reserved bits set or display not allowed
+2      FIELD               ingress,      field out of range, reserved bits set or display not
+                           core          allowed; replace type not the named order's (core)
 3      PARTICIPANT         ingress       participant out of range
 4      INSTRUMENT          ingress       instrument out of range
 5      QUANTITY            ingress       zero quantity
@@ -1281,6 +1444,7 @@ code   name                raised by     meaning
 35     NO_LIQUIDITY        core          market order with no opposite order
 36     FOK_UNFILLABLE      core          FOK not fully fillable
 37     SELF_TRADE          core          self-trade prevention cancel
+38     STOP_PRICE          core          stop trigger already reached by the last price
 48     IOC_REMAINDER       core          IOC remainder cancelled
 49     MARKET_REMAINDER    core          market order remainder cancelled
 50     MASS_CANCEL         core          (reserved for mass cancel reports)
@@ -1314,6 +1478,9 @@ new order during a mass cancel of its participant      never cancelled by that m
 PART_CONFIG against reports in flight                  a report uses the home held when the core produces it
 HOLD_W write against held messages                     a held message keeps the W of its arrival
 reset against any transfer                             lost; no port is ready until init ends
+stop triggered against the instrument's next message   the cascade ends first; the message sees its result
+cancel or replace of a stop that a cascade triggers    sequenced after the cause, so it finds the order ended or
+                                                       resting as a limit order (type 0)
 =====================================================  ==========================================================
 
 Targets and how they are measured
@@ -1413,10 +1580,15 @@ Admin commands reuse core_msg_t fields on their way to the core. For
 INSTR_PHASE, pos[2:0] carries the phase before the command and phase the new
 one. For INSTR_REF, ref_shift is the number of words the base moves (the most
 negative value means a full purge), cidx is the base index before the move and
-pos the new reference position. For INSTR_REF, INSTR_TICK, INSTR_PHASE and
-INSTR_ENABLE, hash_delta is the CRC-64/XZ of the instrument image before the
-command XOR that of the image after it, worked out by pre-trade from its
-table. These four commands go to the core, which passes hash_delta to the
+pos the new reference position. For INSTR_ENABLE, price is the reference
+price, pos the reference position and cidx the base index. For INSTR_TICK,
+price is the reference price and pos LADDER_TICKS/2. For a stop type, trigger,
+trigger_pos and trigger_cidx carry the trigger and its position and circular
+index, and pos and cidx are zero for a stop. For INSTR_REF, INSTR_TICK,
+INSTR_PHASE and INSTR_ENABLE, hash_delta is the CRC-64/XZ of the instrument
+image before the command XOR that of the image after it, worked out by
+pre-trade from its table with the last price zero in both images. The core
+adds the change of the last price. These four commands go to the core, which passes hash_delta to the
 state hash at their head step.
 
 Latency budget, W = 0 and an idle engine, from the last ingress beat to the
@@ -1434,8 +1606,9 @@ event generator to first egress beat           6
 total                                          48
 =============================================  ======
 
-Level hash. A level is found by two-choice hashing of its key k = {instrument
-(16 bits), side (1 bit), circular index (13 bits)}, a 30-bit value. With B =
+Level hash. A level is found by two-choice hashing of its key k = {book (1
+bit, 1 for the stop book), instrument (16 bits), side (1 bit), circular index
+(13 bits)}, a 31-bit value. The levels of both books share the buckets. With B =
 log2(NUM_LEVELS / 8), the two candidate buckets are the top B bits of the low
 32 bits of k * 0x9E3779B1 (bucket RAM 0) and of k * 0x85EBCA6B (bucket RAM 1).
 Each bucket has four ways. A new level goes to the candidate bucket with fewer

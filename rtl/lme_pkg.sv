@@ -25,7 +25,9 @@ package lme_pkg;
   localparam int TICKS_W = 32;
   localparam int STATE_HASH_W = 64;
   localparam int IMAGE_W = 256;
-  localparam int ORD_IMAGE_W = IMAGE_W + 2 * QTY_W;
+  localparam int ICEBERG_IMAGE_W = IMAGE_W + 2 * QTY_W;
+  localparam int ORD_IMAGE_W = IMAGE_W + 2 * PRICE_W;
+  localparam int INSTR_IMAGE_W = IMAGE_W + PRICE_W;
   localparam int MAX_GATEWAYS = 16;
 
   // streams
@@ -95,9 +97,11 @@ package lme_pkg;
     SIDE_SELL = 1'b1
   } side_e;
 
-  typedef enum logic [0:0] {
-    ORD_LIMIT  = 1'b0,
-    ORD_MARKET = 1'b1
+  typedef enum logic [1:0] {
+    ORD_LIMIT      = 2'd0,
+    ORD_MARKET     = 2'd1,
+    ORD_STOP       = 2'd2,
+    ORD_STOP_LIMIT = 2'd3
   } ord_type_e;
 
   typedef enum logic [1:0] {
@@ -187,6 +191,7 @@ package lme_pkg;
     RSN_NO_LIQUIDITY     = 8'd35,
     RSN_FOK_UNFILLABLE   = 8'd36,
     RSN_SELF_TRADE       = 8'd37,
+    RSN_STOP_PRICE       = 8'd38,
     RSN_IOC_REMAINDER    = 8'd48,
     RSN_MARKET_REMAINDER = 8'd49,
     RSN_MASS_CANCEL      = 8'd50,
@@ -237,7 +242,8 @@ package lme_pkg;
     RPT_CANCELED    = 8'd4,
     RPT_UNSOLICITED = 8'd5,
     RPT_REPLACED    = 8'd6,
-    RPT_MASS_ACK    = 8'd7
+    RPT_MASS_ACK    = 8'd7,
+    RPT_TRIGGERED   = 8'd8
   } rpt_type_e;
 
   // market data record types
@@ -255,7 +261,8 @@ package lme_pkg;
 
   // wire image of the 64-byte order message, byte 0 in bits [7:0]
   typedef struct packed {
-    logic [127:0] reserved_hi;
+    logic [63:0] reserved_hi;
+    price_t trigger;
     time_ns_t timestamp;
     qty_t display;
     logic [7:0] reserved_mid;
@@ -286,6 +293,7 @@ package lme_pkg;
     instr_t instrument;
     clord_t clord_id;
     price_t price;
+    price_t trigger;
     qty_t qty;
     qty_t display;
     handle_t handle;
@@ -375,6 +383,7 @@ package lme_pkg;
     instr_t instrument;
     clord_t clord_id;
     price_t price;
+    price_t trigger;
     qty_t qty;
     qty_t display;
     logic handle_valid;
@@ -388,6 +397,8 @@ package lme_pkg;
     phase_e phase;
     pos_t pos;
     pos_t cidx;
+    pos_t trigger_pos;
+    pos_t trigger_cidx;
     logic [TICKS_W-1:0] protect_ticks;
     qty_t min_alloc;
     stp_mode_e stp_mode;
@@ -398,15 +409,19 @@ package lme_pkg;
   } core_msg_t;
 
   // state hash update from the core: two order images, or a delta worked out ahead for the
-  // instrument. An order image with a zero display field is a plain order's and ends at bit 255.
+  // instrument, and a change of the last price. An order image is 48 bytes when its stop flag is
+  // set, else 40 bytes with a nonzero display field and 32 bytes (ending at bit 255) without.
   typedef struct packed {
     instr_t instrument;
     logic old_valid;
+    logic old_stop;
     ord_image_t old_image;
     logic new_valid;
+    logic new_stop;
     ord_image_t new_image;
     logic direct;
     state_hash_t delta;
+    price_t last_change;
   } hash_upd_t;
 
   // execution report, before the egress packs it into 48 bytes
@@ -446,7 +461,7 @@ package lme_pkg;
     qty_t qty_f;
   } md_event_t;
 
-  // journal record, 512 bits, beat 0 in bits [255:0], and a third beat when the display bit is set
+  // journal record, 512 bits, beat 0 in bits [255:0], and a third beat when the extended bit is set
   localparam int JNL_CYCLE_W = 48;
   localparam int JNL_CHECK_W = 16;
   localparam int JNL_MAX_BEATS = 3;
@@ -470,19 +485,20 @@ package lme_pkg;
     logic [7:0] reason;
     logic [3:0] reserved_b;
     logic [3:0] port;
-    logic reserved_a;
-    logic display;
+    logic ord_type_hi;
+    logic extended;
     logic handle_valid;
     logic late;
     logic [1:0] tif;
-    logic ord_type;
+    logic ord_type_lo;
     logic side;
     logic [3:0] msg_type;
     logic [3:0] kind;
   } jnl_record_t;
 
   typedef struct packed {
-    logic [JNL_DATA_W-QTY_W-1:0] reserved;
+    logic [JNL_DATA_W-QTY_W-PRICE_W-1:0] reserved;
+    price_t trigger;
     qty_t display_qty;
   } jnl_extra_t;
 
