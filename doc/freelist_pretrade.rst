@@ -112,12 +112,15 @@ cycle       step
 ==========  ===================================================================
 0           take; read the instrument and participant entries
 1           table stage: disabled, phase and maximum quantity checks; admin
-            commands and their table write; lot and display dividers started
-2           ladder window (price - ladder_base against T << LADDER_W); position
-            divider started
-2 + P       position divider result: TICK, BAND, position and circular index
-18          lot and display divider results: LOT; the reason is chosen and the
-            message leaves
+            commands and their table write; trigger - ladder_base; lot and
+            display dividers started
+2           ladder windows of the price and of the trigger (difference against
+            T << LADDER_W); position divider started
+2 + P       position divider result: TICK and BAND of the price, position and
+            circular index
+18          lot and display divider results: LOT, TICK of the trigger, trigger
+            position and circular index; the reason is chosen and the message
+            leaves
 ==========  ===================================================================
 
 P is the position divider's latency, ceil(LADDER_W/2) + 1. The three dividers
@@ -125,20 +128,58 @@ are ``lme_div`` with two quotient bits per stage. The display divider divides
 the display quantity by the lot size beside the lot divider, with the same
 depth, so the LOT check of D adds no cycle. It carries a tag that is set when
 D is nonzero, and only then can its overflow or remainder give LOT, so a plain
-order is judged by its quantity alone. Synthesized alone with it (``make synth
-SYNTH_RUNS=lme_pretrade``), pre-trade has 58,447 cells, 36 macros and 70 ps of
-slack by the synthesis tool's layout estimate, against 52,466 cells, 35
-macros and 63 ps on a copy of the tree of release 1.1. The payload ring,
-which holds the display quantity too, takes the one register file macro
-more. The message itself waits in a
-32-entry RAM ring while its checks run. The checks and admin commands of the
-table stage are in ``lme_pretrade_table``, and the ring with its output queue
-is ``lme_pretrade_payload``.
+order is judged by its quantity alone. The price's position has the position
+divider, and a stop limit uses it for its limit price. The lot divider, the
+display divider and the trigger's ladder window are in
+``lme_pretrade_divide``.
+
+A stop type has D = 0, so the display divider is free for it and divides the
+trigger's difference from the ladder base by the tick size instead, with a
+second tag bit that marks the result as the trigger's. The dividend is the low
+QTY_W + LADDER_W bits of the difference, worked out in the table stage. A
+trigger outside the ladder divides those bits as they are, and its result is
+dropped, because LADDER comes before TICK. The trigger costs no stage, so a
+message still leaves 18 cycles after it is taken.
+
+The divider's overflow check on its dividend follows the trigger's difference
+in the table stage. With the two-way split of the price's difference, that path
+had 12 ps of slack, so the trigger's difference is subtracted in four 17-bit
+segments, each worked out for either borrow and picked by the borrow of the
+segment below. Synthesized alone (``make synth SYNTH_RUNS=lme_pretrade``),
+pre-trade has 63,540 cells, 36 macros and 64 ps of slack by the synthesis
+tool's layout estimate, against 58,447 cells, 36 macros and 70 ps on a copy of
+the tree before stop orders. The worst path ends in ``lme_pretrade_ref`` in
+both, and the trigger's path is not among the reported worst paths.
+
+The message itself waits in a 32-entry RAM ring while its checks run
+(``lme_pretrade_payload``). A ring entry leaves out the ingress reason, which
+the checks carry, the arrival time and the slot, none of which pre-trade passes
+on, and it holds one handle, the allocated one when ``handle_valid`` is set.
+It is 631 bits with the trigger, 14 tiles of the 32 x 46 register file as
+before, where the whole message (739 bits) would need 17 and the wrapper allows
+at most 16. The checks and admin commands of the table stage are in
+``lme_pretrade_table``.
 
 The reason is the first failing check in the order of the specification:
 INSTR_DISABLED, PART_DISABLED, PHASE, MAX_QTY, LOT, LADDER, TICK, BAND,
 STORE_FULL. An ingress reject keeps its reason. A disconnect marker and a mass
 cancel are not checked, and a cancel is checked for PHASE only.
+
+A new order or replace is checked as the type it carries:
+
+==============  ============================  ==================
+ord_type        LADDER and TICK               BAND
+==============  ============================  ==================
+0 limit         price                         price
+1 market        none                          none
+2 stop          trigger                       none
+3 stop limit    price and trigger             price
+==============  ============================  ==================
+
+LADDER is given when either value is outside the ladder, and then TICK when
+either is off a tick. A new stop type passes the phase check in PRE_OPEN,
+CONTINUOUS and CLOSING, as a new limit day order does, and a replace keeps its
+row of the phase table whatever its type.
 
 Tables
 ------
@@ -205,13 +246,23 @@ Table fields on the output
 field           value
 ==============  ================================================================
 phase           the instrument's phase after the message
-pos             limit new or replace: position (floor of the division, 0 outside
-                the ladder); new market order in PRE_OPEN or CLOSING: position of
-                its protection limit; INSTR_REF: new reference position;
+price           accepted INSTR_ENABLE and INSTR_TICK: the instrument's reference
+                price; otherwise the message's price
+trigger         the message's trigger
+pos             new or replace of a limit order or stop limit: position of the
+                price (floor of the division, 0 outside the ladder); new market
+                order in PRE_OPEN or CLOSING: position of its protection limit;
+                INSTR_REF: new reference position; accepted INSTR_ENABLE: the
+                reference position; accepted INSTR_TICK: LADDER_TICKS/2;
                 INSTR_PHASE: the phase before the command; otherwise 0
-cidx            limit new or replace, call-phase market order: (base_index + pos)
-                mod LADDER_TICKS; INSTR_REF: base_index before the move; accepted
-                INSTR_PHASE: the reference position; otherwise 0
+cidx            new or replace of a limit order or stop limit, call-phase market
+                order: (base_index + pos) mod LADDER_TICKS; INSTR_REF:
+                base_index before the move; accepted INSTR_ENABLE: base_index;
+                accepted INSTR_PHASE: the reference position; otherwise 0
+trigger_pos     new or replace of a stop type with its trigger in the ladder:
+                position of the trigger (floor of the division); otherwise 0
+trigger_cidx    as trigger_pos: (base_index + trigger_pos) mod LADDER_TICKS;
+                otherwise 0
 call_price      new market order in PRE_OPEN or CLOSING: the price of its protection
                 limit; otherwise the instrument's reference price after the message
 protect_ticks   the instrument's protection after the message
@@ -219,6 +270,9 @@ min_alloc       the instrument's minimum allocation after the message
 stp_mode, home  the participant's entry after the message
 ref_shift       INSTR_REF: words moved, signed, or the most negative value for a
                 full purge; otherwise 0
+hash_delta      INSTR_REF, INSTR_TICK, INSTR_PHASE and INSTR_ENABLE without an
+                error: CRC-64/XZ of the 40-byte instrument image before XOR that
+                after, bits 319:256 (the last price) zero in both; otherwise 0
 handle          the allocated handle when ``handle_valid``, else the message's
 ==============  ================================================================
 
@@ -284,12 +338,28 @@ pretrade_hazard            input always valid and output always ready: admin
 pretrade_backpressure      output ready 30% of cycles, frequent table reads,
                            random start state
 pretrade_wide_ladder       LADDER_TICKS 8,192 and 5 instruments
+pretrade_stops             as pretrade_random with 60% of new orders and
+                           replaces of a stop type
+pretrade_stops_hazard      as pretrade_hazard with 60% stop types and
+                           LADDER_TICKS 8,192
 =========================  ======================================================
 
 One in four new limit day orders and replaces of more than one lot carries a
 display quantity of whole lots below its quantity, and one in five of those is
 moved off a lot. Every pre-trade test fails unless some display quantity gave
 LOT with a quantity on a lot and some passed.
+
+In every pre-trade test 15% of new orders and replaces are of a stop type
+(``+stop_percent`` sets the share), with a trigger drawn as a limit price is:
+near the reference position, sometimes off a tick and sometimes outside the
+ladder. Ingress rejects that pass through carry a random ord_type and trigger.
+Every test fails unless each of these was seen: LADDER and TICK given once by a
+stop limit's price and once by a trigger, BAND, MAX_QTY, LOT, INSTR_DISABLED and
+PART_DISABLED on a stop type, a stop and a stop limit passing in each of
+PRE_OPEN, CONTINUOUS and CLOSING, a stop type refused in CLOSED and in HALTED,
+a passing replace of each of the types 0, 2 and 3, a passing trigger further
+from the reference position than the band, a trigger whose circular index
+wraps, and an INSTR_ENABLE or INSTR_TICK with its price and position.
 
 The allocator's testbench keeps its own count of free indexes from the
 messages it sees taken and the frees it sends, and expects a new order to be

@@ -98,12 +98,22 @@ is a FIELD reject on a cancel or a mass cancel, on a new market, IOC or FOK
 order, and on a new order or replace whose quantity is at or below it. A zero
 quantity with a zero D is left to the QUANTITY check. D is carried in
 ``msg_t.display`` of an accepted message, and stage 2 clears it in a reject,
-which the journal records without D. Synthesized alone with these checks
-(``make synth SYNTH_RUNS=lme_ingress``), the unit has 43,032 cells and 0 ps of
-slack by the synthesis tool's layout estimate, against 41,749 cells and 13 ps
-on the same path on a copy of the tree of release 1.1. That path runs from
-``i_rate_window`` through the window-end adder, which the checks do not touch,
-and the checks' own path into the stage 2 reason has 139 ps.
+which the journal records without D.
+
+The trigger (bytes 48 to 55) is checked in the same FIELD term. It must be zero
+unless ord_type is 2 (stop) or 3 (stop limit). A stop type must have tif day
+and D = 0, and a stop must also have price 0. A new order takes ord_type 0 to 3.
+A replace takes ord_type 0, 2 or 3, the type of the order it names, and is
+checked as that type, while a cancel and a mass cancel take ord_type 0 only.
+The trigger is carried in ``msg_t.trigger`` and cleared in a reject, as D is,
+and ``msg_t.ord_type`` keeps the low two bits of the raw byte, so a reject of
+ord_type 6 carries 2.
+
+Synthesized alone with these checks (``make synth SYNTH_RUNS=lme_ingress``),
+the unit has 45,177 cells and 3 ps of slack by the synthesis tool's layout
+estimate, against 43,032 cells and 0 ps on the same path on a copy of the tree
+before stop orders. That path runs from ``i_rate_window`` through the
+window-end adder, which the checks do not touch.
 
 The rate window test A >= S + RATE_WINDOW compares the arrival time with a
 register that holds S + RATE_WINDOW from the previous cycle. It is applied to
@@ -212,18 +222,38 @@ Hold-back queues
 ----------------
 
 Each port has an ``lme_fifo_sram`` of HOLD_DEPTH entries (plus its 4-entry input
-and 2-entry output stages). An entry is the message with its due time
-timestamp + i_hold_w (65 bits), fixed in the cycle the message is taken. The
-entry leaves out the message's reason and admin_op, which are zero for an
-accepted message and a marker and are set again at the head. The entry is then
-497 bits, within the two 256-bit columns of the RAM's macros, where the whole
-message and its due time (513 bits) would take three. Synthesized alone with
-the display quantity (``make synth SYNTH_RUNS=lme_seq``), the sequencer keeps
-its 32 macros and has 118,557 cells and 115 ps of slack by the synthesis
-tool's layout estimate, against 108,773 cells and 27 ps on a copy of the tree
-of release 1.1. The
-head of each queue is the output register of the FIFO, so the head keys are in
-flops.
+and 2-entry output stages). An entry holds the message without its reason and
+admin_op, which are zero for an accepted message and a marker, and without its
+port, which is the queue's own. These are set again at the head. In place of
+the due time timestamp + i_hold_w (65 bits) the entry keeps the 14-bit i_hold_w
+of the cycle the message was taken, and the due time is added behind the head
+(see Merge). The entry is then 507 bits, within the two 256-bit columns of the
+RAM's macros, so a queue of 512 entries stays at four 256 x 256 macros, 32 in
+the equities build and 64 in the futures build. The trigger and the second
+ord_type bit add 65 bits to the entry, and with the due time kept it would be
+562 bits. The macro choice of ``lme_ram_pkg`` then takes 36 tiles of
+256 x 32 a queue, 288 macros in the equities build and 576 in the futures build.
+
+==============================  ====  ===================================
+entry field                     bits  source
+==============================  ====  ===================================
+kind, msg_type                  12    message
+side, ord_type, tif             5     message
+participant, instrument         32    message
+clord_id, price, trigger        192   message
+qty, display, handle            96    message
+stp_group, scope                24    message
+timestamp, arrival              128   message
+slot                            4     message
+hold_w                          14    i_hold_w in the cycle of the push
+==============================  ====  ===================================
+
+Synthesized alone (``make synth SYNTH_RUNS=lme_seq``), the sequencer keeps its
+32 macros and has 118,025 cells and 110 ps of slack by the synthesis tool's
+layout estimate, against 118,557 cells and 115 ps on a copy of the tree before
+stop orders. The adder of the due time has left the path from ``i_hold_w``
+into the queues, which was the worst path there. The head of each queue is the
+output register of the FIFO, so the head keys are in flops.
 
 Merge
 -----
@@ -235,12 +265,14 @@ describes the heads of two cycles before. A release is allowed only while the
 merge is settled, which means that no head changed in the current or the
 previous cycle and no queue holds entries without a valid head. A head that
 arrives, or that follows a release, therefore holds every release until the
-tree has seen it. Each head also has two registered flags, taken one cycle
-after the head: due (i_time >= due), which can only delay a release, and late
-(arrival + SEQ_D_NS > due). The late flag is computed from the head rather than
-at the push, so that the compare stays off the path from the input ports. A
-head is settled for two cycles before it can be released, so its late flag is
-always current when it is used.
+tree has seen it. The due time timestamp + hold_w of each head is registered one
+cycle after the head, and two flags are registered from it one cycle later: due
+(i_time >= due) and late (arrival + SEQ_D_NS > due). Both flags are held low in
+a cycle in which the head is new, so the due time of the head before it is never
+used. They are computed from the head rather than at the push, so that the
+adder and the compares stay off the path from the input ports. A head is
+settled for two cycles before it can be released, so both flags describe it
+when they are used, and the extra register adds no cycle to a release.
 
 Release rules, evaluated in the cycle the output register is loaded:
 
@@ -311,4 +343,7 @@ a_marker_stamp_order        a marker enters stage 1 with no message left to acce
                             timestamp is at least its arrival and the last accepted timestamp
 a_slot_range                every slot is below NUM_GATEWAYS
 a_held_fields_zero          a message entering a hold-back queue has a zero reason and admin_op
+a_held_port                 a message entering a hold-back queue carries that queue's port
+a_trigger_on_stops          an accepted message has a zero trigger unless it is a stop type
+g_entry_width               elaboration error when a queue entry is wider than 512 bits
 ==========================  =====================================================================

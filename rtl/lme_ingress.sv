@@ -310,14 +310,19 @@ module lme_ingress
     logic is_cancel;
     logic is_replace;
     logic is_mass;
+    logic stop_type;
     logic plain;
+    logic replace_plain;
     logic field_bad;
     logic uses_instrument;
     is_new = order.msg_type == 8'(MSG_NEW);
     is_cancel = order.msg_type == 8'(MSG_CANCEL);
     is_replace = order.msg_type == 8'(MSG_REPLACE);
     is_mass = order.msg_type == 8'(MSG_MASS_CANCEL);
+    stop_type = order.ord_type == 8'(ORD_STOP) || order.ord_type == 8'(ORD_STOP_LIMIT);
     plain = (order.side == '0) && (order.ord_type == '0) && (order.tif == '0) && (order.scope == '0);
+    replace_plain = (order.side == '0) && (order.ord_type == '0 || stop_type) && (order.tif == '0)
+        && (order.scope == '0);
     field_bad = 1'b0;
     if (!(is_new || is_cancel || is_replace || is_mass)) begin
       field_bad = 1'b1;
@@ -326,8 +331,8 @@ module lme_ingress
       field_bad = 1'b1;
     end
     if (is_new) begin
-      if (order.side > 8'd1 || order.ord_type > 8'd1 || order.tif > 8'(TIF_FOK) || order.handle != '0
-          || order.scope != '0) begin
+      if (order.side > 8'd1 || order.ord_type > 8'(ORD_STOP_LIMIT) || order.tif > 8'(TIF_FOK)
+          || order.handle != '0 || order.scope != '0) begin
         field_bad = 1'b1;
       end
       if (order.ord_type == 8'(ORD_MARKET) && (order.price != '0 || order.tif == 8'(TIF_DAY))) begin
@@ -337,6 +342,18 @@ module lme_ingress
         field_bad = 1'b1;
       end
     end
+
+    // trigger and the stop types
+    if (!stop_type && order.trigger != '0) begin
+      field_bad = 1'b1;
+    end
+    if (stop_type && (order.tif != 8'(TIF_DAY) || order.display != '0)) begin
+      field_bad = 1'b1;
+    end
+    if (order.ord_type == 8'(ORD_STOP) && order.price != '0) begin
+      field_bad = 1'b1;
+    end
+
     if ((is_new || is_replace) && order.display != '0 && order.display >= order.qty) begin
       field_bad = 1'b1;
     end
@@ -346,7 +363,7 @@ module lme_ingress
     if (is_cancel && !(plain && order.price == '0 && order.qty == '0 && order.stp_group == '0)) begin
       field_bad = 1'b1;
     end
-    if (is_replace && !(plain && order.stp_group == '0)) begin
+    if (is_replace && !(replace_plain && order.stp_group == '0)) begin
       field_bad = 1'b1;
     end
     if (is_mass) begin
@@ -395,12 +412,13 @@ module lme_ingress
       s1_msg.kind = KIND_GATEWAY;
       s1_msg.msg_type = msg_type_e'(order.msg_type);
       s1_msg.side = side_e'(order.side[0]);
-      s1_msg.ord_type = ord_type_e'(order.ord_type[0]);
+      s1_msg.ord_type = ord_type_e'(order.ord_type[1:0]);
       s1_msg.tif = tif_e'(order.tif[1:0]);
       s1_msg.participant = order.participant;
       s1_msg.instrument = order.instrument;
       s1_msg.clord_id = order.clord_id;
       s1_msg.price = order.price;
+      s1_msg.trigger = order.trigger;
       s1_msg.qty = order.qty;
       s1_msg.display = order.display;
       s1_msg.handle = order.handle;
@@ -448,6 +466,7 @@ module lme_ingress
     if (s2_reason != RSN_NONE) begin
       s2_out.kind = KIND_REJECT;
       s2_out.display = '0;
+      s2_out.trigger = '0;
     end
   end
 
@@ -659,6 +678,10 @@ module lme_ingress
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_push |-> 32'(s3_msg.slot) < NUM_GATEWAYS);
+
+  a_trigger_on_stops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      hold_push && s3_msg.kind == KIND_GATEWAY |-> s3_msg.ord_type[1] || s3_msg.trigger == '0);
 
   a_hold_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -37,15 +37,15 @@ module lme_pretrade
   localparam int TBL_PART_W = $bits(tbl_part_data_t);
   localparam int DIFF_W = PRICE_W + 1;
 
-  // dividers: the lot divider sets the depth, the position divider finishes early
+  // dividers: the lot and display dividers set the depth, the position divider finishes early
   localparam int DIV_STEP = 2;
   localparam int POS_DIVIDEND_W = QTY_W + LADDER_W;
   localparam int POS_LATENCY = (LADDER_W + DIV_STEP - 1) / DIV_STEP + 1;
   localparam int LOT_LATENCY = (QTY_W + DIV_STEP - 1) / DIV_STEP + 1;
   localparam int LAST = LOT_LATENCY - 1;
   localparam int PAYLOAD_DEPTH = 32;
-  // crc of the all-zero image
-  localparam state_hash_t ZERO_CRC = crc64_of_zero(IMAGE_W);
+  // crc of the all-zero image, whose last price pre-trade always leaves zero
+  localparam state_hash_t ZERO_CRC = crc64_of_zero(INSTR_IMAGE_W);
 
   typedef logic signed [DIFF_W-1:0] diff_t;
 
@@ -56,9 +56,12 @@ module lme_pretrade
     reason_e admin_reason;
     logic order_check;
     logic limit_check;
+    logic trigger_check;
     logic store_check;
+    logic price_ref;
     diff_t diff;
     logic out_ladder;
+    logic trigger_out_ladder;
     logic tick_bad;
     logic band_bad;
     qty_t tick_size;
@@ -369,7 +372,9 @@ module lme_pretrade
   reason_e table_admin_reason;
   logic table_order_check;
   logic table_limit_check;
+  logic table_trigger_check;
   logic table_store_check;
+  logic table_price_ref;
   logic [POS_W:0] table_ref_shift;
   pos_t table_pos;
   pos_t table_cidx;
@@ -384,28 +389,30 @@ module lme_pretrade
       .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
       .LADDER_TICKS    (LADDER_TICKS)
   ) u_table (
-      .i_msg         (s0_message),
-      .i_handle_valid(s0_msg_r.handle_valid),
-      .i_instr       (instr),
-      .i_part        (part),
-      .i_ref_error   (s0_ref_error_r),
-      .i_ref_reason  (s0_ref_reason_r),
-      .i_ref_entry   (s0_ref_entry_r),
-      .i_ref_shift   (s0_ref_shift_r),
-      .o_early_reason(table_early_reason),
-      .o_admin_error (table_admin_error),
-      .o_admin_reason(table_admin_reason),
-      .o_order_check (table_order_check),
-      .o_limit_check (table_limit_check),
-      .o_store_check (table_store_check),
-      .o_ref_shift   (table_ref_shift),
-      .o_pos         (table_pos),
-      .o_cidx        (table_cidx),
-      .o_call_market (table_call_market),
-      .o_write_instr (write_instr),
-      .o_instr       (instr_new),
-      .o_write_part  (write_part),
-      .o_part        (part_new)
+      .i_msg          (s0_message),
+      .i_handle_valid (s0_msg_r.handle_valid),
+      .i_instr        (instr),
+      .i_part         (part),
+      .i_ref_error    (s0_ref_error_r),
+      .i_ref_reason   (s0_ref_reason_r),
+      .i_ref_entry    (s0_ref_entry_r),
+      .i_ref_shift    (s0_ref_shift_r),
+      .o_early_reason (table_early_reason),
+      .o_admin_error  (table_admin_error),
+      .o_admin_reason (table_admin_reason),
+      .o_order_check  (table_order_check),
+      .o_limit_check  (table_limit_check),
+      .o_trigger_check(table_trigger_check),
+      .o_store_check  (table_store_check),
+      .o_price_ref    (table_price_ref),
+      .o_ref_shift    (table_ref_shift),
+      .o_pos          (table_pos),
+      .o_cidx         (table_cidx),
+      .o_call_market  (table_call_market),
+      .o_write_instr  (write_instr),
+      .o_instr        (instr_new),
+      .o_write_part   (write_part),
+      .o_part         (part_new)
   );
 
   // price less the ladder base, with both upper halves worked out beside the lower half and
@@ -431,7 +438,9 @@ module lme_pretrade
     table_check.admin_reason = table_admin_reason;
     table_check.order_check = table_order_check;
     table_check.limit_check = table_limit_check;
+    table_check.trigger_check = table_trigger_check;
     table_check.store_check = table_store_check;
+    table_check.price_ref = table_price_ref;
     table_check.ref_shift = table_ref_shift;
     table_check.pos = table_pos;
     table_check.cidx = table_cidx;
@@ -454,70 +463,46 @@ module lme_pretrade
   assign image_after  = instr_image(instr_new, s0_message.instrument);
   assign image_diff   = write_instr ? image_before ^ image_after : '0;
 
-  // outputs left unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  qty_t lot_quotient;
-  logic lot_tag;
-  qty_t display_quotient;
-  logic display_valid;
-  logic pos_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // lot divider, started from the table stage
-  logic lot_valid;
-  qty_t lot_remainder;
-  logic lot_overflow;
-
-  lme_div #(
-      .DIVIDEND_W    (QTY_W),
-      .DIVISOR_W     (QTY_W),
-      .QUOTIENT_W    (QTY_W),
-      .BITS_PER_STAGE(DIV_STEP),
-      .TAG_W         (1)
-  ) u_lot_div (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (1'b0),
-      .i_en       (advance),
-      .i_valid    (s0_valid_r),
-      .i_dividend (s0_message.qty),
-      .i_divisor  (instr.lot_size),
-      .i_tag      (1'b0),
-      .o_valid    (lot_valid),
-      .o_quotient (lot_quotient),
-      .o_remainder(lot_remainder),
-      .o_overflow (lot_overflow),
-      .o_tag      (lot_tag)
-  );
-
-  // display quantity divider, beside the lot divider and just as deep
-  qty_t display_remainder;
-  logic display_overflow;
+  // lot and display dividers, the display divider taking a stop's trigger
+  logic divide_valid;
+  logic divide_lot_bad;
   logic display_nonzero;
+  logic trigger_out_ladder;
+  logic trigger_inexact;
+  pos_t trigger_pos;
+  pos_t trigger_cidx;
 
-  lme_div #(
-      .DIVIDEND_W    (QTY_W),
-      .DIVISOR_W     (QTY_W),
-      .QUOTIENT_W    (QTY_W),
-      .BITS_PER_STAGE(DIV_STEP),
-      .TAG_W         (1)
-  ) u_display_div (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_clear    (1'b0),
-      .i_en       (advance),
-      .i_valid    (s0_valid_r),
-      .i_dividend (s0_message.display),
-      .i_divisor  (instr.lot_size),
-      .i_tag      (s0_message.display != '0),
-      .o_valid    (display_valid),
-      .o_quotient (display_quotient),
-      .o_remainder(display_remainder),
-      .o_overflow (display_overflow),
-      .o_tag      (display_nonzero)
+  lme_pretrade_divide #(
+      .LADDER_TICKS(LADDER_TICKS)
+  ) u_divide (
+      .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
+      .i_advance           (advance),
+      .i_valid             (s0_valid_r),
+      .i_qty               (s0_message.qty),
+      .i_display           (s0_message.display),
+      .i_trigger_check     (table_trigger_check),
+      .i_trigger           (s0_message.trigger),
+      .i_lot_size          (instr.lot_size),
+      .i_tick_size         (instr.tick_size),
+      .i_ladder_base       (instr.ladder_base),
+      .i_stage_tick_size   (check_r[0].tick_size),
+      .o_trigger_out_ladder(trigger_out_ladder),
+      .i_last_base_index   (check_r[LAST].base_index[LADDER_W-1:0]),
+      .i_last_out_ladder   (check_r[LAST].trigger_out_ladder),
+      .o_valid             (divide_valid),
+      .o_lot_bad           (divide_lot_bad),
+      .o_display_nonzero   (display_nonzero),
+      .o_trigger_inexact   (trigger_inexact),
+      .o_trigger_pos       (trigger_pos),
+      .o_trigger_cidx      (trigger_cidx)
   );
 
   // ladder window, then the position divider
+  // the position divider carries no tag
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic pos_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic out_ladder;
   logic [POS_DIVIDEND_W-1:0] pos_dividend;
   logic pos_valid;
@@ -572,7 +557,7 @@ module lme_pretrade
     end
   end
 
-  // state hash delta of the instrument image, crc(old) ^ crc(new)
+  // state hash delta of the instrument image, crc(old) ^ crc(new), over the 40-byte image
   image_t image_diff_r;
   state_hash_t image_crc;
 
@@ -583,9 +568,9 @@ module lme_pretrade
   end
 
   lme_crc64 #(
-      .WIDTH(IMAGE_W)
+      .WIDTH(INSTR_IMAGE_W)
   ) u_image_crc (
-      .i_data(image_diff_r),
+      .i_data(INSTR_IMAGE_W'(image_diff_r)),
       .o_crc (image_crc)
   );
 
@@ -606,6 +591,7 @@ module lme_pretrade
       check_r[0] <= table_check;
       check_r[1] <= check_r[0];
       check_r[1].out_ladder <= out_ladder;
+      check_r[1].trigger_out_ladder <= trigger_out_ladder;
       check_r[1].hash_delta <= image_crc ^ ZERO_CRC;
       for (int stage = 2; stage <= LAST; stage++) begin
         check_r[stage] <= (stage == POS_LATENCY + 1) ? pos_check : check_r[stage-1];
@@ -649,19 +635,21 @@ module lme_pretrade
   /* verilator lint_on UNUSEDSIGNAL */
   reason_e reason;
   logic lot_bad;
+  logic trigger_tick_bad;
 
   assign last = check_r[LAST];
-  assign lot_bad = last.order_check && (lot_overflow || lot_remainder != '0
-      || (display_nonzero && (display_overflow || display_remainder != '0)));
+  assign lot_bad = last.order_check && divide_lot_bad;
+  assign trigger_tick_bad = last.trigger_check && trigger_inexact;
 
   always_comb begin
     if (last.early_reason != RSN_NONE) begin
       reason = last.early_reason;
     end else if (lot_bad) begin
       reason = RSN_LOT;
-    end else if (last.limit_check && last.out_ladder) begin
+    end else if ((last.limit_check && last.out_ladder)
+        || (last.trigger_check && last.trigger_out_ladder)) begin
       reason = RSN_LADDER;
-    end else if (last.tick_bad) begin
+    end else if (last.tick_bad || trigger_tick_bad) begin
       reason = RSN_TICK;
     end else if (last.band_bad) begin
       reason = RSN_BAND;
@@ -688,7 +676,8 @@ module lme_pretrade
     o_msg.participant = payload_message.participant;
     o_msg.instrument = payload_message.instrument;
     o_msg.clord_id = payload_message.clord_id;
-    o_msg.price = payload_message.price;
+    o_msg.price = last.price_ref ? last.call_price : payload_message.price;
+    o_msg.trigger = payload_message.trigger;
     o_msg.qty = payload_message.qty;
     o_msg.display = payload_message.display;
     o_msg.handle_valid = payload.handle_valid;
@@ -702,6 +691,8 @@ module lme_pretrade
     o_msg.phase = last.phase;
     o_msg.pos = last.pos;
     o_msg.cidx = last.cidx;
+    o_msg.trigger_pos = trigger_pos;
+    o_msg.trigger_cidx = trigger_cidx;
     o_msg.protect_ticks = last.protect_ticks;
     o_msg.min_alloc = last.min_alloc;
     o_msg.stp_mode = last.stp_mode;
@@ -727,10 +718,7 @@ module lme_pretrade
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> payload_valid);
 
   a_lot_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> lot_valid);
-
-  a_display_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) lot_valid == display_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> divide_valid);
 
   a_display_tag :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

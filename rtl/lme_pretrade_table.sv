@@ -18,7 +18,9 @@ module lme_pretrade_table
     output reason_e                o_admin_reason,
     output logic                   o_order_check,
     output logic                   o_limit_check,
+    output logic                   o_trigger_check,
     output logic                   o_store_check,
+    output logic                   o_price_ref,
     output logic         [POS_W:0] o_ref_shift,
     output pos_t                   o_pos,
     output pos_t                   o_cidx,
@@ -46,6 +48,7 @@ module lme_pretrade_table
   logic is_replace;
   logic is_cancel;
   logic limit_day;
+  logic stop_type;
   logic phase_ok;
   logic max_qty_bad;
   logic needs_instr;
@@ -67,6 +70,7 @@ module lme_pretrade_table
   assign is_replace = gateway && message.msg_type == MSG_REPLACE;
   assign is_cancel = gateway && message.msg_type == MSG_CANCEL;
   assign limit_day = message.ord_type == ORD_LIMIT && message.tif == TIF_DAY;
+  assign stop_type = message.ord_type == ORD_STOP || message.ord_type == ORD_STOP_LIMIT;
   assign call_phase = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CLOSING;
   assign max_qty_bad = instr.max_qty != '0 && message.qty > instr.max_qty;
 
@@ -85,7 +89,7 @@ module lme_pretrade_table
   // phase table
   always_comb begin
     phase_ok = 1'b1;
-    if ((is_new && (limit_day || message.ord_type == ORD_MARKET)) || is_replace) begin
+    if ((is_new && (limit_day || message.ord_type == ORD_MARKET || stop_type)) || is_replace) begin
       phase_ok = instr.phase == PHASE_PRE_OPEN || instr.phase == PHASE_CONTINUOUS
           || instr.phase == PHASE_CLOSING;
     end else if (is_new) begin
@@ -129,6 +133,7 @@ module lme_pretrade_table
     o_admin_error = 1'b0;
     o_admin_reason = RSN_NONE;
     o_ref_shift = '0;
+    o_price_ref = 1'b0;
     o_pos = '0;
     o_cidx = '0;
     o_instr = instr;
@@ -147,7 +152,9 @@ module lme_pretrade_table
       o_early_reason = RSN_MAX_QTY;
     end
     o_order_check = is_new || is_replace;
-    o_limit_check = (is_new || is_replace) && message.ord_type == ORD_LIMIT;
+    o_limit_check = (is_new || is_replace)
+        && (message.ord_type == ORD_LIMIT || message.ord_type == ORD_STOP_LIMIT);
+    o_trigger_check = (is_new || is_replace) && stop_type;
     o_store_check = is_new && !i_handle_valid;
 
     // a market order in a call phase rests at its protection limit
@@ -181,6 +188,10 @@ module lme_pretrade_table
               o_pos = i_ref_entry.ref_pos;
               o_cidx = instr.base_index;
             end
+            if (message.admin_op == ADMIN_INSTR_TICK && !i_ref_error) begin
+              o_price_ref = 1'b1;
+              o_pos = i_ref_entry.ref_pos;
+            end
           end
           ADMIN_INSTR_LIMITS: begin
             o_instr.max_qty = message.qty;
@@ -207,7 +218,11 @@ module lme_pretrade_table
           end
           ADMIN_INSTR_ENABLE: begin
             o_instr.enable = message.scope[0];
-            o_write_instr  = 1'b1;
+            o_write_instr = 1'b1;
+            // the core sets the last price to the reference price
+            o_price_ref = 1'b1;
+            o_pos = instr.ref_pos;
+            o_cidx = instr.base_index;
           end
           ADMIN_PART_CONFIG: begin
             o_part.enable = part_config.enable;
@@ -218,10 +233,11 @@ module lme_pretrade_table
           default: ;
         endcase
       end
-      o_early_reason = o_admin_error ? RSN_ADMIN : RSN_NONE;
-      o_order_check  = 1'b0;
-      o_limit_check  = 1'b0;
-      o_store_check  = 1'b0;
+      o_early_reason  = o_admin_error ? RSN_ADMIN : RSN_NONE;
+      o_order_check   = 1'b0;
+      o_limit_check   = 1'b0;
+      o_trigger_check = 1'b0;
+      o_store_check   = 1'b0;
     end
   end
 

@@ -48,18 +48,13 @@ module lme_seq
         || ((now_high == due_high) && (time_now[TIME_LOW_W-1:0] >= due[TIME_LOW_W-1:0]));
   endfunction
 
-  // a held message with its release time, fixed when it enters its queue
-  typedef struct packed {
-    msg_t msg;
-    logic [DUE_W-1:0] due;
-  } held_t;
-
-  // A queue entry leaves out the reason and admin_op of a held message, which are zero for
-  // a gateway message and a marker alike. That keeps an entry within two 256-bit macro
-  // columns, where the whole message would take three.
+  // A queue entry leaves out the reason and admin_op of a held message, which are zero for a
+  // gateway message and a marker alike, and its port, which is the queue's own. It keeps the
+  // window W of its push in place of the 65-bit due time, which is added again behind the head.
+  // That keeps an entry within two 256-bit macro columns, where the whole message would take
+  // three.
   typedef struct packed {
     kind_e kind;
-    port_t port;
     msg_type_e msg_type;
     side_e side;
     ord_type_e ord_type;
@@ -68,6 +63,7 @@ module lme_seq
     instr_t instrument;
     clord_t clord_id;
     price_t price;
+    price_t trigger;
     qty_t qty;
     qty_t display;
     handle_t handle;
@@ -76,66 +72,69 @@ module lme_seq
     time_ns_t timestamp;
     time_ns_t arrival;
     port_t slot;
-    logic [DUE_W-1:0] due;
+    logic [HOLD_W_BITS-1:0] hold_w;
   } entry_t;
 
-  // the reason and admin_op are dropped, and the assertions check them
+  // the reason, admin_op and port are dropped, and the assertions check them
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic entry_t to_entry(held_t held);
+  function automatic entry_t to_entry(msg_t msg, logic [HOLD_W_BITS-1:0] hold_w);
     entry_t entry;
-    entry.kind = held.msg.kind;
-    entry.port = held.msg.port;
-    entry.msg_type = held.msg.msg_type;
-    entry.side = held.msg.side;
-    entry.ord_type = held.msg.ord_type;
-    entry.tif = held.msg.tif;
-    entry.participant = held.msg.participant;
-    entry.instrument = held.msg.instrument;
-    entry.clord_id = held.msg.clord_id;
-    entry.price = held.msg.price;
-    entry.qty = held.msg.qty;
-    entry.display = held.msg.display;
-    entry.handle = held.msg.handle;
-    entry.stp_group = held.msg.stp_group;
-    entry.scope = held.msg.scope;
-    entry.timestamp = held.msg.timestamp;
-    entry.arrival = held.msg.arrival;
-    entry.slot = held.msg.slot;
-    entry.due = held.due;
+    entry.kind = msg.kind;
+    entry.msg_type = msg.msg_type;
+    entry.side = msg.side;
+    entry.ord_type = msg.ord_type;
+    entry.tif = msg.tif;
+    entry.participant = msg.participant;
+    entry.instrument = msg.instrument;
+    entry.clord_id = msg.clord_id;
+    entry.price = msg.price;
+    entry.trigger = msg.trigger;
+    entry.qty = msg.qty;
+    entry.display = msg.display;
+    entry.handle = msg.handle;
+    entry.stp_group = msg.stp_group;
+    entry.scope = msg.scope;
+    entry.timestamp = msg.timestamp;
+    entry.arrival = msg.arrival;
+    entry.slot = msg.slot;
+    entry.hold_w = hold_w;
     return entry;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  function automatic held_t from_entry(entry_t entry);
-    held_t held;
-    held.msg.kind = entry.kind;
-    held.msg.reason = RSN_NONE;
-    held.msg.port = entry.port;
-    held.msg.msg_type = entry.msg_type;
-    held.msg.side = entry.side;
-    held.msg.ord_type = entry.ord_type;
-    held.msg.tif = entry.tif;
-    held.msg.participant = entry.participant;
-    held.msg.instrument = entry.instrument;
-    held.msg.clord_id = entry.clord_id;
-    held.msg.price = entry.price;
-    held.msg.qty = entry.qty;
-    held.msg.display = entry.display;
-    held.msg.handle = entry.handle;
-    held.msg.stp_group = entry.stp_group;
-    held.msg.scope = entry.scope;
-    held.msg.admin_op = ADMIN_NONE;
-    held.msg.timestamp = entry.timestamp;
-    held.msg.arrival = entry.arrival;
-    held.msg.slot = entry.slot;
-    held.due = entry.due;
-    return held;
+  // the window is read beside the message, by the due time
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic msg_t from_entry(entry_t entry, port_t port);
+    msg_t msg;
+    msg.kind = entry.kind;
+    msg.reason = RSN_NONE;
+    msg.port = port;
+    msg.msg_type = entry.msg_type;
+    msg.side = entry.side;
+    msg.ord_type = entry.ord_type;
+    msg.tif = entry.tif;
+    msg.participant = entry.participant;
+    msg.instrument = entry.instrument;
+    msg.clord_id = entry.clord_id;
+    msg.price = entry.price;
+    msg.trigger = entry.trigger;
+    msg.qty = entry.qty;
+    msg.display = entry.display;
+    msg.handle = entry.handle;
+    msg.stp_group = entry.stp_group;
+    msg.scope = entry.scope;
+    msg.admin_op = ADMIN_NONE;
+    msg.timestamp = entry.timestamp;
+    msg.arrival = entry.arrival;
+    msg.slot = entry.slot;
+    return msg;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // hold-back queues
-  held_t [NUM_GATEWAYS-1:0] push_entry;
   entry_t [NUM_GATEWAYS-1:0] head_entry;
-  held_t [NUM_GATEWAYS-1:0] head;
+  msg_t [NUM_GATEWAYS-1:0] head;
+  logic [NUM_GATEWAYS-1:0][DUE_W-1:0] due_r;
   logic [NUM_GATEWAYS-1:0] head_valid;
   logic [NUM_GATEWAYS-1:0] pop;
   logic [NUM_GATEWAYS-1:0][QUEUE_COUNT_W-1:0] queue_count;
@@ -163,7 +162,7 @@ module lme_seq
   logic late_any;
   logic held_ready;
   logic [PORT_INDEX_W-1:0] held_index;
-  held_t held_pick;
+  msg_t held_pick;
   logic held_late;
 
   // immediate queue
@@ -203,11 +202,6 @@ module lme_seq
 
   // per port queue
   for (genvar p = 0; p < NUM_GATEWAYS; p++) begin : g_port
-    always_comb begin
-      push_entry[p].msg = i_hold_msg[p];
-      push_entry[p].due = {1'b0, i_hold_msg[p].timestamp} + DUE_W'(i_hold_w);
-    end
-
     lme_fifo_sram #(
         .WIDTH    ($bits(entry_t)),
         .DEPTH    (HOLD_DEPTH),
@@ -218,7 +212,7 @@ module lme_seq
         .i_rst_n(i_rst_n),
         .i_valid(i_hold_valid[p]),
         .o_ready(o_hold_ready[p]),
-        .i_data (to_entry(push_entry[p])),
+        .i_data (to_entry(i_hold_msg[p], i_hold_w)),
         .o_valid(head_valid[p]),
         .i_ready(pop[p]),
         .o_data (head_entry[p]),
@@ -227,9 +221,9 @@ module lme_seq
         .o_full (queue_full[p])
     );
 
-    assign head[p] = from_entry(head_entry[p]);
+    assign head[p] = from_entry(head_entry[p], port_t'(p));
     assign queue_busy[p] = queue_count[p] != '0;
-    assign head_key[p] = {head[p].msg.timestamp, rank_of(port_t'(p), head[p].msg.slot)};
+    assign head_key[p] = {head[p].timestamp, rank_of(port_t'(p), head[p].slot)};
     assign late_head[p] = head_valid[p] && late_r[p];
 
     // the tree output is two cycles old, so a head that changed in either of
@@ -237,16 +231,23 @@ module lme_seq
     assign head_new[p] = (head_valid[p] != head_valid_prev_r[p]) || pop_prev_r[p];
     assign port_settled[p] = !head_new[p] && !head_new_prev_r[p] && !(queue_busy[p] && !head_valid[p]);
 
-    // ripe and late one cycle after the head, which only delays a release
-    // late is worked out here rather than at the push, to keep the compare off the input
-    // path. A head is settled for two cycles before it is released, so late_r is current then.
+    // due time one cycle after the head, ripe and late one cycle after that
+    // Both flags are worked out here rather than at the push, to keep the adder and the compares
+    // off the input path. They are held low while the head is new, so that the due time of the
+    // head before it is never used, and a head is settled for two cycles before it is released,
+    // so both describe it by then.
+    always_ff @(posedge i_clk) begin
+      due_r[p] <= {1'b0, head[p].timestamp} + DUE_W'(head_entry[p].hold_w);
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         ripe_r[p] <= 1'b0;
         late_r[p] <= 1'b0;
       end else begin
-        ripe_r[p] <= head_valid[p] && time_reached(i_time, head[p].due);
-        late_r[p] <= head_valid[p] && (({1'b0, head[p].msg.arrival} + DUE_W'(SEQ_D_NS)) > head[p].due);
+        ripe_r[p] <= head_valid[p] && !head_new[p] && time_reached(i_time, due_r[p]);
+        late_r[p] <= head_valid[p] && !head_new[p]
+            && (({1'b0, head[p].arrival} + DUE_W'(SEQ_D_NS)) > due_r[p]);
       end
     end
   end
@@ -371,7 +372,7 @@ module lme_seq
 
   always_ff @(posedge i_clk) begin
     if (load) begin
-      out_msg_r.msg <= take_immediate ? immediate_msg : held_pick.msg;
+      out_msg_r.msg <= take_immediate ? immediate_msg : held_pick;
       out_msg_r.late <= !take_immediate && held_late;
       out_msg_r.seq <= seq_r;
       out_msg_r.release_time <= i_time;
@@ -388,8 +389,11 @@ module lme_seq
   // with the smallest key of every head, once due, and while no queue holds a key
   // the tree has not seen
   logic [NUM_GATEWAYS-1:0] key_not_above;
+  logic [DUE_W-1:0] held_due;
   logic merge_release;
   logic merge_order_ok;
+
+  assign held_due = {1'b0, held_pick.timestamp} + DUE_W'(head_entry[held_index].hold_w);
 
   always_comb begin
     for (int p = 0; p < NUM_GATEWAYS; p++) begin
@@ -399,7 +403,11 @@ module lme_seq
 
   assign merge_release = load && !take_immediate;
   assign merge_order_ok = !merge_release || (head_valid[held_index] && (held_late
-      || ((&key_not_above) && !(|(queue_busy & ~head_valid)) && ({1'b0, i_time} >= held_pick.due))));
+      || ((&key_not_above) && !(|(queue_busy & ~head_valid)) && ({1'b0, i_time} >= held_due))));
+
+  if ($bits(entry_t) > 2 * 256) begin : g_entry_width
+    $error("lme_seq: a queue entry of %0d bits takes a third macro column", $bits(entry_t));
+  end
 
 `ifdef FORMAL
   always_ff @(posedge i_clk) begin
@@ -454,6 +462,10 @@ module lme_seq
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_hold_valid[p] && o_hold_ready[p]
         |-> i_hold_msg[p].reason == RSN_NONE && i_hold_msg[p].admin_op == ADMIN_NONE);
+
+    a_held_port :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_hold_valid[p] && o_hold_ready[p] |-> i_hold_msg[p].port == port_t'(p));
   end
 `endif
 

@@ -133,23 +133,36 @@ module tb_lme_ingress
   function automatic reason_e check(order_wire_t w, time_ns_t arrival);
     bit bad;
     bit uses_instrument;
+    bit stop;
+    stop = w.ord_type == 2 || w.ord_type == 3;
     bad = !(w.msg_type inside {[8'd1 : 8'd4]}) || w.reserved_mid != 0 || w.reserved_hi != 0;
     case (w.msg_type)
       8'd1: begin
-        bad |= w.side > 1 || w.ord_type > 1 || w.tif > 2 || w.handle != 0 || w.scope != 0;
+        bad |= w.side > 1 || w.ord_type > 3 || w.tif > 2 || w.handle != 0 || w.scope != 0;
         bad |= w.ord_type == 1 && (w.price != 0 || w.tif == 0);
         bad |= w.display != 0 && (w.ord_type != 0 || w.tif != 0 || w.display >= w.qty);
+        bad |= !stop && w.trigger != 0;
+        bad |= stop && (w.tif != 0 || w.display != 0);
+        bad |= w.ord_type == 2 && w.price != 0;
       end
       8'd2:
       bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.price != 0 || w.qty != 0
-          || w.stp_group != 0 || w.scope != 0 || w.display != 0;
+          || w.stp_group != 0 || w.scope != 0 || w.display != 0 || w.trigger != 0;
       8'd3: begin
-        bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.stp_group != 0 || w.scope != 0;
+        bad |= w.side != 0 || !(w.ord_type inside {0, 2, 3}) || w.tif != 0 || w.stp_group != 0
+            || w.scope != 0;
         bad |= w.display != 0 && w.display >= w.qty;
+        case (w.ord_type)
+          0: bad |= w.trigger != 0;
+          2: bad |= w.price != 0 || w.display != 0;
+          3: bad |= w.display != 0;
+          default: ;
+        endcase
       end
       8'd4: begin
         bad |= w.side != 0 || w.ord_type != 0 || w.tif != 0 || w.price != 0 || w.qty != 0
-            || w.handle != 0 || w.stp_group != 0 || w.scope > 1 || w.display != 0;
+            || w.handle != 0 || w.stp_group != 0 || w.scope > 1 || w.display != 0
+            || w.trigger != 0;
         bad |= w.scope == 0 && w.instrument != 0;
       end
       default: ;
@@ -174,12 +187,13 @@ module tb_lme_ingress
     m.port = port_t'(PORT);
     m.msg_type = msg_type_e'(w.msg_type);
     m.side = side_e'(w.side[0]);
-    m.ord_type = ord_type_e'(w.ord_type[0]);
+    m.ord_type = ord_type_e'(w.ord_type[1:0]);
     m.tif = tif_e'(w.tif[1:0]);
     m.participant = w.participant;
     m.instrument = w.instrument;
     m.clord_id = w.clord_id;
     m.price = w.price;
+    m.trigger = w.trigger;
     m.qty = w.qty;
     m.display = w.display;
     m.handle = w.handle;
@@ -205,6 +219,7 @@ module tb_lme_ingress
       m.reason = RSN_LENGTH;
       m.slot   = '0;
       m.display = '0;
+      m.trigger = '0;
       rej_q.push_back(m);
       reason_seen[int'(RSN_LENGTH)]++;
       return;
@@ -225,6 +240,7 @@ module tb_lme_ingress
       m.kind   = KIND_REJECT;
       m.reason = reason;
       m.display = '0;
+      m.trigger = '0;
       rej_q.push_back(m);
     end
   endtask
@@ -411,7 +427,7 @@ module tb_lme_ingress
     w.msg_type = 8'd9;
     send(w);
     w = good_order(2);
-    w.reserved_hi[77] = 1'b1;
+    w.reserved_hi[13] = 1'b1;
     send(w);
     w = good_order(2);
     w.ord_type = 8'd1;
@@ -430,7 +446,7 @@ module tb_lme_ingress
       w = good_order(2);
       case (field)
         0: w.side = 8'd2;
-        1: w.ord_type = 8'd2;
+        1: w.ord_type = 8'd4;
         2: w.tif = 8'd3;
         3: w.handle = 1;
         default: w.scope = 8'd1;
@@ -519,6 +535,182 @@ module tb_lme_ingress
     settle();
   endtask
 
+  // every field rule of the stop types and the trigger, each case with its written-out verdict
+  int stop_cases = 0;
+  int stop_accepted = 0;
+
+  task automatic send_stop_case(order_wire_t w, bit field);
+    reason_e reason;
+    reason = check(w, time_of(cycle));
+    if ((reason == RSN_FIELD) != field) begin
+      fail($sformatf("stop case %0d: model gives reason %0d, the rule %s", stop_cases, reason,
+                     field ? "FIELD" : "a pass"));
+    end
+    if (!field) stop_accepted++;
+    stop_cases++;
+    send(w);
+  endtask
+
+  function automatic order_wire_t stop_order(int participant, int ord_type);
+    order_wire_t w;
+    w = good_order(participant);
+    w.ord_type = 8'(ord_type);
+    w.trigger = price_t'({$urandom(), $urandom()});
+    if (ord_type == 2) w.price = 0;
+    return w;
+  endfunction
+
+  function automatic order_wire_t stop_replace(int participant, int ord_type);
+    order_wire_t w;
+    w = stop_order(participant, ord_type);
+    w.msg_type = 8'd3;
+    w.side = 8'd0;
+    w.stp_group = 0;
+    w.handle = 32'h77;
+    if (ord_type == 0) w.trigger = 0;
+    return w;
+  endfunction
+
+  task automatic stop_fields();
+    order_wire_t w;
+    for (int p = 0; p < NUM_PARTICIPANTS; p++) home_write(p, PORT);
+    while (home_q.size() > 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+
+    // new limit and market orders take no trigger
+    w = good_order(2);
+    w.trigger = 1;
+    send_stop_case(w, 1'b1);
+    w.trigger = -1;
+    send_stop_case(w, 1'b1);
+    w = good_order(2);
+    w.ord_type = 8'd1;
+    w.tif = 8'd1;
+    w.price = 0;
+    send_stop_case(w, 1'b0);
+    w.trigger = 64'h8000_0000_0000_0000;
+    send_stop_case(w, 1'b1);
+
+    // new stop: day, price 0, display 0, any trigger
+    w = stop_order(2, 2);
+    send_stop_case(w, 1'b0);
+    w.trigger = 0;
+    send_stop_case(w, 1'b0);
+    w.trigger = -price_t'(12345);
+    send_stop_case(w, 1'b0);
+    w.tif = 8'd1;
+    send_stop_case(w, 1'b1);
+    w.tif = 8'd2;
+    send_stop_case(w, 1'b1);
+    w = stop_order(2, 2);
+    w.price = 7;
+    send_stop_case(w, 1'b1);
+    w = stop_order(2, 2);
+    w.qty = 100;
+    w.display = 1;
+    send_stop_case(w, 1'b1);
+    w = stop_order(2, 2);
+    w.reserved_hi[63] = 1'b1;
+    send_stop_case(w, 1'b1);
+    w = stop_order(2, 2);
+    w.qty = 0;
+    send_stop_case(w, 1'b0);
+
+    // new stop limit: day, display 0, price and trigger used
+    w = stop_order(2, 3);
+    send_stop_case(w, 1'b0);
+    w.price = 0;
+    w.trigger = 0;
+    send_stop_case(w, 1'b0);
+    w = stop_order(2, 3);
+    w.tif = 8'd1;
+    send_stop_case(w, 1'b1);
+    w.tif = 8'd2;
+    send_stop_case(w, 1'b1);
+    w = stop_order(2, 3);
+    w.qty = 100;
+    w.display = 5;
+    send_stop_case(w, 1'b1);
+    w = stop_order(2, 3);
+    w.side = 8'd1;
+    send_stop_case(w, 1'b0);
+    w.side = 8'd2;
+    send_stop_case(w, 1'b1);
+
+    // ord_type past the stop limit, and the low two bits it keeps in the reject
+    for (int t = 4; t < 8; t++) begin
+      w = stop_order(2, 3);
+      w.ord_type = 8'(t);
+      send_stop_case(w, 1'b1);
+    end
+    w = stop_order(2, 2);
+    w.ord_type = 8'h86;
+    send_stop_case(w, 1'b1);
+
+    // cancel and mass cancel: ord_type 0 and trigger 0
+    w = good_cancel(2);
+    w.handle = 32'h58;
+    w.trigger = 9;
+    send_stop_case(w, 1'b1);
+    w.trigger = 0;
+    w.ord_type = 8'd2;
+    send_stop_case(w, 1'b1);
+    w.ord_type = 8'd3;
+    send_stop_case(w, 1'b1);
+    w = good_mass_cancel(2);
+    w.trigger = 9;
+    send_stop_case(w, 1'b1);
+    w.trigger = 0;
+    w.ord_type = 8'd3;
+    send_stop_case(w, 1'b1);
+
+    // replace of a limit order: trigger 0
+    w = stop_replace(2, 0);
+    send_stop_case(w, 1'b0);
+    w.trigger = 3;
+    send_stop_case(w, 1'b1);
+    w = stop_replace(2, 0);
+    w.ord_type = 8'd1;
+    w.price = 0;
+    send_stop_case(w, 1'b1);
+    w.ord_type = 8'd4;
+    send_stop_case(w, 1'b1);
+
+    // replace of a stop: price 0, display 0, trigger used
+    w = stop_replace(2, 2);
+    send_stop_case(w, 1'b0);
+    w.trigger = 0;
+    send_stop_case(w, 1'b0);
+    w = stop_replace(2, 2);
+    w.price = 1;
+    send_stop_case(w, 1'b1);
+    w = stop_replace(2, 2);
+    w.qty = 100;
+    w.display = 10;
+    send_stop_case(w, 1'b1);
+    w = stop_replace(2, 2);
+    w.tif = 8'd1;
+    send_stop_case(w, 1'b1);
+    w = stop_replace(2, 2);
+    w.side = 8'd1;
+    send_stop_case(w, 1'b1);
+
+    // replace of a stop limit: display 0, price and trigger used
+    w = stop_replace(2, 3);
+    send_stop_case(w, 1'b0);
+    w = stop_replace(2, 3);
+    w.qty = 100;
+    w.display = 10;
+    send_stop_case(w, 1'b1);
+    w = stop_replace(2, 3);
+    w.tif = 8'd2;
+    send_stop_case(w, 1'b1);
+    w = stop_replace(2, 3);
+    w.stp_group = 1;
+    send_stop_case(w, 1'b1);
+    settle();
+  endtask
+
   // a short run, a long run and a clean message after each
   task automatic length_runs();
     send(good_order(3), 3, 3);
@@ -563,6 +755,13 @@ module tb_lme_ingress
         2: w.timestamp = w.timestamp - 2000;
         4: w.display = qty_t'($urandom_range(1100));
         3: send(w, $urandom_range(12, 1), $urandom_range(12, 1));
+        5: begin
+          w.ord_type = 8'($urandom_range(3, 2));
+          w.trigger = price_t'({$urandom(), $urandom()});
+          if (w.ord_type == 8'd2 && $urandom_range(3) != 0) w.price = 0;
+          if ($urandom_range(3) == 0) w.msg_type = 8'($urandom_range(4, 1));
+        end
+        6: w.trigger = price_t'($urandom_range(1));
         default: ;
       endcase
       send(w);
@@ -720,6 +919,8 @@ module tb_lme_ingress
 
     $display("phase reasons %0d", cycle);
     every_reason();
+    $display("phase stop fields %0d", cycle);
+    stop_fields();
     $display("phase length %0d", cycle);
     length_runs();
     $display("phase rate %0d", cycle);
@@ -746,6 +947,8 @@ module tb_lme_ingress
     $display("ingress: display quantity accepted %0d, rejected for FIELD %0d", display_accepted,
              display_rejected);
     if (display_accepted == 0 || display_rejected == 0) fail("display quantity checks not reached");
+    $display("ingress: %0d stop field cases, %0d of them passing", stop_cases, stop_accepted);
+    if (stop_cases == 0 || stop_accepted == 0) fail("stop field cases not run");
     if (latency_max > 4) fail("last beat to hold valid above 4 cycles");
     if (errors == 0 && hold_seen > 50) begin
       $display("TEST PASSED");

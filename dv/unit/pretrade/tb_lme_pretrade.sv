@@ -82,6 +82,15 @@ module tb_lme_pretrade
   int back_to_back = 0;
   int display_lot = 0;
   int display_kept = 0;
+  int stop_percent = 15;
+  // stop types: reasons by trigger or limit, passes by phase and type, replaces by type
+  int stop_reason[256][2];
+  int stop_passed[NUM_PHASES][2];
+  int stop_replaced[3];
+  int stop_phase_reject[NUM_PHASES];
+  int trigger_beyond_band = 0;
+  int trigger_wrapped = 0;
+  int admin_price_ref = 0;
   seq_t next_seq = 1;
   int valid_percent = 90;
   int ready_percent = 90;
@@ -101,10 +110,11 @@ module tb_lme_pretrade
   `include "tb_common.svh"
   `include "tb_crc64.svh"
 
-  // state hash image of an instrument, from the specification's table
-  function automatic logic [255:0] hash_image(instr_entry_t entry, int instrument);
-    return {entry.lot_size, entry.tick_size, entry.ladder_base, entry.ref_price, 3'b0, entry.ref_pos,
-            3'b0, entry.base_index, 16'(instrument), 12'b0, entry.phase, entry.enable};
+  // state hash image of an instrument, from the specification's table, 40 bytes with a last
+  // price that pre-trade leaves zero
+  function automatic logic [319:0] hash_image(instr_entry_t entry, int instrument);
+    return {64'b0, entry.lot_size, entry.tick_size, entry.ladder_base, entry.ref_price, 3'b0,
+            entry.ref_pos, 3'b0, entry.base_index, 16'(instrument), 12'b0, entry.phase, entry.enable};
   endfunction
 
   task automatic model_reset();
@@ -167,6 +177,7 @@ module tb_lme_pretrade
     e.msg.instrument = m.instrument;
     e.msg.clord_id = m.clord_id;
     e.msg.price = m.price;
+    e.msg.trigger = m.trigger;
     e.msg.qty = m.qty;
     e.msg.display = m.display;
     e.msg.handle_valid = a.handle_valid;
@@ -189,16 +200,21 @@ module tb_lme_pretrade
       bit is_replace;
       bit phase_ok;
       bit limit;
+      bit stop;
       logic signed [PRICE_W:0] diff;
+      logic signed [PRICE_W:0] trigger_diff;
       logic signed [PRICE_W:0] span;
       logic signed [PRICE_W:0] tick;
       bit in_ladder;
+      bit trigger_in_ladder;
       longint pos;
+      longint trigger_pos;
+      longint band_distance;
       reason_e r;
       is_new = m.msg_type == MSG_NEW;
       is_replace = m.msg_type == MSG_REPLACE;
       phase_ok = 1'b1;
-      if ((is_new && ((m.ord_type == ORD_LIMIT && m.tif == TIF_DAY) || m.ord_type == ORD_MARKET))
+      if ((is_new && ((m.ord_type == ORD_LIMIT && m.tif == TIF_DAY) || m.ord_type != ORD_LIMIT))
           || is_replace) begin
         phase_ok = ie.phase inside {PHASE_PRE_OPEN, PHASE_CONTINUOUS, PHASE_CLOSING};
       end else if (is_new) begin
@@ -206,12 +222,18 @@ module tb_lme_pretrade
       end else if (m.msg_type == MSG_CANCEL) begin
         phase_ok = ie.phase != PHASE_CLOSED;
       end
-      limit = (is_new || is_replace) && m.ord_type == ORD_LIMIT;
+      // the limit price of a limit order or stop limit, the trigger of a stop or stop limit
+      limit = (is_new || is_replace) && m.ord_type inside {ORD_LIMIT, ORD_STOP_LIMIT};
+      stop = (is_new || is_replace) && m.ord_type inside {ORD_STOP, ORD_STOP_LIMIT};
       diff = (PRICE_W + 1)'(m.price) - (PRICE_W + 1)'(ie.ladder_base);
+      trigger_diff = (PRICE_W + 1)'(m.trigger) - (PRICE_W + 1)'(ie.ladder_base);
       tick = ie.tick_size;
       span = tick * LADDER_TICKS;
       in_ladder = diff >= 0 && diff < span;
+      trigger_in_ladder = trigger_diff >= 0 && trigger_diff < span;
       pos = in_ladder ? longint'(diff / tick) : 0;
+      trigger_pos = trigger_in_ladder ? longint'(trigger_diff / tick) : 0;
+      band_distance = (pos > ie.ref_pos) ? pos - ie.ref_pos : ie.ref_pos - pos;
       r = RSN_NONE;
       if (is_new && !ie.enable) r = RSN_INSTR_DISABLED;
       else if (is_new && !pe.enable) r = RSN_PART_DISABLED;
@@ -219,16 +241,38 @@ module tb_lme_pretrade
       else if ((is_new || is_replace) && ie.max_qty != 0 && m.qty > ie.max_qty) r = RSN_MAX_QTY;
       else if ((is_new || is_replace) && m.qty % ie.lot_size != 0) r = RSN_LOT;
       else if ((is_new || is_replace) && m.display % ie.lot_size != 0) r = RSN_LOT;
-      else if (limit && !in_ladder) r = RSN_LADDER;
-      else if (limit && diff % tick != 0) r = RSN_TICK;
-      else if (limit && ie.band_ticks != 0
-               && ((pos > ie.ref_pos) ? pos - ie.ref_pos : ie.ref_pos - pos) > ie.band_ticks)
-        r = RSN_BAND;
+      else if ((limit && !in_ladder) || (stop && !trigger_in_ladder)) r = RSN_LADDER;
+      else if ((limit && diff % tick != 0) || (stop && trigger_diff % tick != 0)) r = RSN_TICK;
+      else if (limit && ie.band_ticks != 0 && band_distance > ie.band_ticks) r = RSN_BAND;
       else if (is_new && !a.handle_valid) r = RSN_STORE_FULL;
       e.msg.reason = r;
       if (limit) begin
         e.msg.pos  = pos_t'(pos);
         e.msg.cidx = pos_t'((longint'(ie.base_index) + pos) % LADDER_TICKS);
+      end
+      if (stop && trigger_in_ladder) begin
+        e.msg.trigger_pos  = pos_t'(trigger_pos);
+        e.msg.trigger_cidx = pos_t'((longint'(ie.base_index) + trigger_pos) % LADDER_TICKS);
+        if (longint'(ie.base_index) + trigger_pos >= LADDER_TICKS) trigger_wrapped++;
+      end
+      if (stop) begin
+        // which check a stop type failed on: 0 the limit price, 1 the trigger
+        if (r inside {RSN_LADDER, RSN_TICK}) begin
+          stop_reason[r][(limit && (!in_ladder || diff % tick != 0)) ? 0 : 1]++;
+        end else begin
+          stop_reason[r][0]++;
+        end
+        if (r == RSN_PHASE) stop_phase_reject[ie.phase]++;
+        if (r == RSN_NONE) begin
+          longint trigger_distance;
+          stop_passed[ie.phase][m.ord_type == ORD_STOP_LIMIT]++;
+          if (is_replace) stop_replaced[m.ord_type - 1]++;
+          trigger_distance = (trigger_pos > ie.ref_pos) ? trigger_pos - ie.ref_pos
+              : ie.ref_pos - trigger_pos;
+          if (ie.band_ticks != 0 && trigger_distance > ie.band_ticks) trigger_beyond_band++;
+        end
+      end else if (is_replace && r == RSN_NONE) begin
+        stop_replaced[0]++;
       end
       // a market order in a call phase rests at its protection limit
       if (is_new && m.ord_type == ORD_MARKET && ie.phase inside {PHASE_PRE_OPEN, PHASE_CLOSING})
@@ -317,6 +361,9 @@ module tb_lme_pretrade
               ni.lot_size = m.handle;
               ni.ladder_base = ie.ref_price - price_t'(longint'(m.qty) * (LADDER_TICKS / 2));
               ni.ref_pos = pos_t'(LADDER_TICKS / 2);
+              e.msg.price = ie.ref_price;
+              e.msg.pos = pos_t'(LADDER_TICKS / 2);
+              admin_price_ref++;
             end
           end
           ADMIN_INSTR_LIMITS: begin
@@ -338,7 +385,14 @@ module tb_lme_pretrade
             e.msg.pos = pos_t'(ie.phase);
             e.msg.cidx = ie.ref_pos;
           end
-          ADMIN_INSTR_ENABLE: ni.enable = m.scope[0];
+          ADMIN_INSTR_ENABLE: begin
+            // the reference price and its position, for the core's last price
+            ni.enable = m.scope[0];
+            e.msg.price = ie.ref_price;
+            e.msg.pos = ie.ref_pos;
+            e.msg.cidx = ie.base_index;
+            admin_price_ref++;
+          end
           ADMIN_PART_CONFIG: begin
             np.enable = m.scope[0];
             np.stp_mode = stp_mode_e'(m.scope[2:1]);
@@ -348,6 +402,7 @@ module tb_lme_pretrade
         endcase
       end
       if (err) begin
+        e.msg.price = m.price;
         e.msg.ref_shift = '0;
         e.msg.pos = (m.admin_op == ADMIN_INSTR_PHASE && why == RSN_PHASE) ? pos_t'(ie.phase) : '0;
         e.msg.cidx = '0;
@@ -360,7 +415,7 @@ module tb_lme_pretrade
       if (err) admin_reason_seen[why]++;
       if (!err && instr_ok) instr_m[ii] = ni;
       if (!err && instr_ok) begin
-        e.msg.hash_delta = crc64_serial(hash_image(ie, ii), 256) ^ crc64_serial(hash_image(ni, ii), 256);
+        e.msg.hash_delta = crc64_serial(hash_image(ie, ii), 320) ^ crc64_serial(hash_image(ni, ii), 320);
         if (e.msg.hash_delta != 0) hash_deltas++;
       end
       if (!err && part_ok && m.admin_op == ADMIN_PART_CONFIG) part_m[pi] = np;
@@ -457,13 +512,27 @@ module tb_lme_pretrade
       a.sm.msg.msg_type = MSG_MASS_CANCEL;
       a.sm.msg.scope = 8'($urandom_range(1));
     end
+    // stop types on a new order or a replace, day and without a display quantity
+    if (a.sm.msg.msg_type inside {MSG_NEW, MSG_REPLACE}) begin
+      if ($urandom_range(99) < stop_percent) begin
+        a.sm.msg.ord_type = ord_type_e'($urandom_range(3, 2));
+        a.sm.msg.tif = TIF_DAY;
+      end else if (a.sm.msg.msg_type == MSG_REPLACE) begin
+        a.sm.msg.ord_type = ORD_LIMIT;
+      end
+    end
     if (a.sm.msg.msg_type inside {MSG_NEW, MSG_REPLACE}) begin
       longint lots;
       lots = $urandom_range(20, 1);
       a.sm.msg.qty = qty_t'(lots * longint'(ie.lot_size));
       if ($urandom_range(9) == 0) a.sm.msg.qty = a.sm.msg.qty + qty_t'($urandom_range(3, 1));
       if ($urandom_range(19) == 0 && ie.max_qty != 0) a.sm.msg.qty = ie.max_qty + 1;
-      if (a.sm.msg.ord_type == ORD_LIMIT) a.sm.msg.price = pick_price(instrument);
+      if (a.sm.msg.ord_type inside {ORD_LIMIT, ORD_STOP_LIMIT}) begin
+        a.sm.msg.price = pick_price(instrument);
+      end
+      if (a.sm.msg.ord_type inside {ORD_STOP, ORD_STOP_LIMIT}) begin
+        a.sm.msg.trigger = pick_price(instrument);
+      end
       // display quantity: whole lots below the quantity, sometimes off a lot
       if (a.sm.msg.ord_type == ORD_LIMIT && a.sm.msg.tif == TIF_DAY && lots > 1
           && $urandom_range(3) == 0) begin
@@ -486,6 +555,8 @@ module tb_lme_pretrade
       a.sm.msg.price = {$urandom(), $urandom()};
       a.sm.msg.qty = $urandom();
       a.sm.msg.display = $urandom();
+      a.sm.msg.ord_type = ord_type_e'($urandom_range(3));
+      a.sm.msg.trigger = {$urandom(), $urandom()};
     end else begin
       a.sm.msg.kind = KIND_DISCONNECT;
     end
@@ -690,20 +761,27 @@ module tb_lme_pretrade
                            out_msg.hash_delta, e.msg.hash_delta));
           end else if (out_msg !== e.msg) begin
             fail($sformatf(
-                 "seq %0d kind %0d op %0d type %0d: reason %0d phase %0d pos %0d cidx %0d shift %h, expected %0d %0d %0d %0d %h",
+                 "seq %0d kind %0d op %0d type %0d/%0d: reason %0d phase %0d pos %0d cidx %0d trigger pos %0d cidx %0d price %0d shift %h, expected %0d %0d %0d %0d %0d %0d %0d %h",
                  out_msg.seq,
                  e.msg.kind,
                  e.msg.admin_op,
                  e.msg.msg_type,
+                 e.msg.ord_type,
                  out_msg.reason,
                  out_msg.phase,
                  out_msg.pos,
                  out_msg.cidx,
+                 out_msg.trigger_pos,
+                 out_msg.trigger_cidx,
+                 out_msg.price,
                  out_msg.ref_shift,
                  e.msg.reason,
                  e.msg.phase,
                  e.msg.pos,
                  e.msg.cidx,
+                 e.msg.trigger_pos,
+                 e.msg.trigger_cidx,
+                 e.msg.price,
                  e.msg.ref_shift
                  ));
           end
@@ -869,6 +947,45 @@ module tb_lme_pretrade
       $display("not covered: admin then order for the same instrument back to back");
       missing++;
     end
+    foreach (stop_reason[r]) begin
+      if (r inside {RSN_LADDER, RSN_TICK}) begin
+        for (int by = 0; by < 2; by++) begin
+          if (stop_reason[r][by] == 0) begin
+            $display("not covered: stop type reason %0d by its %s", r, by ? "trigger" : "limit");
+            missing++;
+          end
+        end
+      end
+      if (r inside {RSN_BAND, RSN_MAX_QTY, RSN_LOT, RSN_INSTR_DISABLED, RSN_PART_DISABLED}
+          && stop_reason[r][0] == 0) begin
+        $display("not covered: stop type reason %0d", r);
+        missing++;
+      end
+    end
+    for (int ph = 0; ph < NUM_PHASES; ph++) begin
+      for (int t = 0; t < 2; t++) begin
+        if (ph inside {PHASE_PRE_OPEN, PHASE_CONTINUOUS, PHASE_CLOSING} && stop_passed[ph][t] == 0)
+            begin
+          $display("not covered: %s passed in phase %0d", t ? "stop limit" : "stop", ph);
+          missing++;
+        end
+      end
+      if (ph inside {PHASE_CLOSED, PHASE_HALTED} && stop_phase_reject[ph] == 0) begin
+        $display("not covered: stop type refused in phase %0d", ph);
+        missing++;
+      end
+    end
+    foreach (stop_replaced[t]) begin
+      if (stop_replaced[t] == 0) begin
+        $display("not covered: replace of type %0d passed", (t == 0) ? 0 : t + 1);
+        missing++;
+      end
+    end
+    if (trigger_beyond_band == 0 || trigger_wrapped == 0 || admin_price_ref == 0) begin
+      $display("not covered: trigger beyond the band (%0d), trigger index past the wrap (%0d), admin price and position (%0d)",
+               trigger_beyond_band, trigger_wrapped, admin_price_ref);
+      missing++;
+    end
     if (display_lot == 0 || display_kept == 0) begin
       $display("not covered: display quantity off a lot (%0d) and passed (%0d)", display_lot,
                display_kept);
@@ -889,6 +1006,7 @@ module tb_lme_pretrade
     tbl_rd_select = 1'b0;
     tbl_rd_index = '0;
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    void'($value$plusargs("stop_percent=%d", stop_percent));
     model_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -928,6 +1046,11 @@ module tb_lme_pretrade
         scenario, delivered, rejects_seen, tbl_reads, back_to_back, max_latency, cycle);
     $display("market orders in a call phase: %0d", call_markets);
     $display("display quantity off a lot %0d, passed %0d", display_lot, display_kept);
+    $display("stop types passed: %0d stops, %0d stop limits; triggers beyond the band %0d, wrapped %0d",
+             stop_passed[PHASE_CONTINUOUS][0] + stop_passed[PHASE_PRE_OPEN][0]
+             + stop_passed[PHASE_CLOSING][0], stop_passed[PHASE_CONTINUOUS][1]
+             + stop_passed[PHASE_PRE_OPEN][1] + stop_passed[PHASE_CLOSING][1],
+             trigger_beyond_band, trigger_wrapped);
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d reject pulses, expected %0d", rejects_seen, rejects_expected));
     if (missing != 0) fail($sformatf("%0d coverage bins missing", missing));

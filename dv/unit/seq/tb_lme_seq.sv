@@ -116,10 +116,11 @@ module tb_lme_seq
     if (msg.kind == KIND_GATEWAY) begin
       msg.msg_type = msg_type_e'($urandom_range(4, 1));
       msg.side = side_e'($urandom_range(1));
-      msg.ord_type = ord_type_e'($urandom_range(1));
+      msg.ord_type = ord_type_e'($urandom_range(3));
       msg.tif = tif_e'($urandom_range(2));
       msg.instrument = instr_t'($urandom());
       msg.price = price_t'({$urandom(), $urandom()});
+      msg.trigger = price_t'({$urandom(), $urandom()});
       msg.qty = qty_t'($urandom());
       msg.display = ($urandom_range(1) == 0) ? '0 : qty_t'($urandom());
       msg.handle = handle_t'($urandom());
@@ -138,6 +139,8 @@ module tb_lme_seq
     msg.port = port_t'(source % G);
     msg.clord_id = id_counter;
     msg.timestamp = time_of(cycle);
+    // a reject keeps two bits of its ord_type, and the queue must carry both
+    if (source != G) msg.ord_type = ord_type_e'($urandom_range(3));
     return msg;
   endfunction
 
