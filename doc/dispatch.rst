@@ -166,6 +166,13 @@ A message's handle field holds the allocated handle when ``handle_valid`` is
 set, so a rejected new order that was given a handle reports that handle and
 frees it through ``o_drop``.
 
+Every accepted new order with a handle is linked, whatever its type and time
+in force. A stop or a stop limit is therefore in its participant's chain from
+its take, so a participant mass cancel or a disconnect reaches it while it
+rests in the stop book. An order that ends without resting, such as an IOC,
+a market order or a stop rejected with STOP_PRICE, is unlinked by the
+matching core as any order that ends.
+
 Contexts and the pending buffer
 -------------------------------
 
@@ -201,7 +208,7 @@ wrappers, so the dispatcher stops taking only when every entry is in use.
 =====================  ============================  =======================================
 storage                size                          wrapper
 =====================  ============================  =======================================
-message store          PENDING_DEPTH x 623 bits      ``lme_ram_pdp``
+message store          PENDING_DEPTH x 637 bits      ``lme_ram_pdp``
 next links             PENDING_DEPTH x log2 depth    ``lme_ram_1r1w``
 instrument records     NUM_INSTRUMENTS x (1 + 2      ``lme_dispatch_instr``, two
                        entry indexes)                ``lme_ram_1r1w`` banks by the low
@@ -221,10 +228,21 @@ distinct waiting instruments, and neither can number more than
 which ``lme_fifo_sram`` with its single-port RAM cannot, and a push into an
 empty ring is at the head in the next cycle, as in ``lme_fifo``.
 
-The message store keeps the message, with its display quantity, without
-``timestamp``, ``release_time`` and ``replay_cycle``, which only the journal uses, so those fields are zero
-on ``o_start``. The stored record and its packing are in ``lme_dispatch_pkg``. Entries never used since reset are handed out from a counter,
-so the returned-entry ring needs no clearing. The init sweep clears the
+The message store keeps the message, with its display quantity and trigger
+fields, without ``timestamp``, ``release_time`` and ``replay_cycle``, which
+only the journal uses, so those fields are zero on ``o_start``. An order's
+``trigger`` and ``trigger_pos`` share 78 bits with an admin command's
+``hash_delta`` and ``ref_shift``, because no message uses both pairs. On
+``o_start`` an admin command's trigger and trigger position are zero, and so
+are a gateway message's hash delta and reference shift. Without the shared
+bits an entry would be 714 bits wide. With them it is 637 bits, so at the
+shipped depth of 256 each bank of the store stays at ten columns of 128 x 64
+macros, 20 macros in all, as before stop orders. Synthesized alone (``make
+synth SYNTH_RUNS=lme_dispatch``), the dispatcher has 58,026 cells, 13,608
+registers and those 20 macros, and meets the clock with 88 ps to spare by the
+synthesis tool's layout estimate. The stored record and its packing are in
+``lme_dispatch_pkg``. Entries never used since reset are handed out from a
+counter, so the returned-entry ring needs no clearing. The init sweep clears the
 instrument records two a cycle and takes ``(NUM_INSTRUMENTS + 1) / 2``
 enabled cycles.
 
@@ -554,11 +572,15 @@ into the dispatcher, with random gaps at the source, random journal room and
 random enable gaps through ``lme_core_ctl``. It plays ``lme_match`` with
 completion times drawn per message in core cycles. Every take is checked
 against the tables above, every start against the oldest queued message of
-its instrument, whose every field is compared (a quarter of the messages carry
-a display quantity), and no instrument may run in two contexts or be bound beyond
-NUM_CONTEXTS. A newly bound instrument must not start while an older waiting
-one stays unbound for more than 2 NUM_CONTEXTS + 8 cycles, and a take of a
-message with book work may not be refused for more than six cycles while
+its instrument, whose every field is compared, and no instrument may run in
+two contexts or be bound beyond NUM_CONTEXTS. Half of the messages are of a
+stop type, with a random trigger and trigger position and no display
+quantity, and a quarter of the others carry a display quantity. The expected
+start drops the shared pair that the kind does not use. A run of 1,000
+messages or more must link at least one stop type and start at least one with
+a nonzero trigger. A newly bound instrument must not start while an older
+waiting one stays unbound for more than 2 NUM_CONTEXTS + 8 cycles, and a take
+of a message with book work may not be refused for more than six cycles while
 fewer than PENDING_DEPTH - 1 messages are held. After the live run the unit is
 reset and the journal is replayed, and the sequence of takes, links, drops,
 reports, home writes, starts and dones must repeat core cycle for core cycle.
@@ -636,7 +658,9 @@ walker_replay           the live run's takes, dones and unlinks again from reset
                         other enable gaps, every event compared by core cycle
 ======================  ============================================================
 
-All run with ``make test GROUPS=core`` and with ``SIM=verilator``.
+All run with ``make test GROUPS=core`` and with ``SIM=verilator``. A copy
+of the dispatcher's package that rebuilt a wrong trigger failed
+``dispatch_mixed``.
 
 With a stand-in core that finishes each message in one cycle, the walks of
 ``walker_rate_alone`` and ``walker_rate_alone_gaps`` take 1.999 and 2.000

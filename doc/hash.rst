@@ -3,9 +3,11 @@ State hash (lme_hash)
 =======================
 
 The state hash unit keeps one 64-bit hash per instrument that sums up the
-instrument's book and its own state. The matching core presents every change
-of a resting order or of an instrument as an old and a new image. The unit
-takes the CRC-64/XZ of both and XORs them into the instrument's hash. A
+instrument's book, its stop book and its own state. The matching core presents
+every change of a resting order or a resting stop as an old and a new image,
+and every change of an instrument as a delta and a change of its last price.
+The unit takes the CRC-64/XZ of both images and XORs them into the
+instrument's hash. A
 checkpoint starts a new epoch, and the value of every hash at the checkpoint
 stays readable through the register file while processing continues. The unit
 is in the core domain, so a replay of a journal from reset gives the same
@@ -29,11 +31,15 @@ i_core_en          in   1         advance enable of the core domain
 i_upd_valid        in   1         an update, taken in a cycle with ``i_core_en``
 i_upd_instr        in   16        its instrument, below NUM_INSTRUMENTS
 i_upd_old_valid    in   1         the old image is valid (0 for an order that comes to rest)
-i_upd_old_image    in   320       old order image, 40 bytes, or 32 when its display field is 0
+i_upd_old_stop     in   1         the old image is a stop type's in the stop book, 48 bytes
+i_upd_old_image    in   384       old order image: 48 bytes for a stop type, else 40 bytes,
+                                  or 32 when its display field is 0
 i_upd_new_valid    in   1         the new image is valid (0 for an order that leaves)
-i_upd_new_image    in   320       new order image, the same
+i_upd_new_stop     in   1         the new image is a stop type's
+i_upd_new_image    in   384       new order image, the same
 i_upd_direct       in   1         the update is the delta below, and the images are ignored
 i_upd_delta        in   64        delta worked out ahead, XORed into the hash as it is
+i_upd_last_change  in   64        old last price XOR new last price, 0 when unchanged
 i_checkpoint       in   1         start a new epoch, taken in a cycle with ``i_core_en``
 i_rd_valid         in   1         read request, taken in any cycle
 i_rd_instr         in   16        instrument to read; out of range reads instrument 0
@@ -46,9 +52,13 @@ o_init_done        out  1         the initialization sweep has ended
 The one parameter is NUM_INSTRUMENTS (1 to 4,096, default 512). At most one
 update and one checkpoint are taken a cycle. A direct update carries the
 change of the hash itself, crc(old) XOR crc(new), for an image that its sender
-has already reduced. An update in the same cycle as a
-checkpoint counts in the epoch that the checkpoint ends. An update with
-neither image valid changes nothing. Updates and checkpoints must not be
+has already reduced. Pre-trade takes that delta over the 40-byte instrument
+images with the last-price bytes zero in both. The change of the last price
+is added by the unit from ``i_upd_last_change``, with or without images or a
+delta beside it, so a fill that moves the last price is one update. An update
+in the same cycle as a checkpoint counts in the epoch that the checkpoint
+ends. An update with neither image valid and no last-price change changes
+nothing. Updates and checkpoints must not be
 presented before ``o_init_done``. Every output is registered.
 
 Design
@@ -74,19 +84,29 @@ t + 2       the CRC is XORed into the hash read, and the result is written to th
 Because CRC-64/XZ is affine, crc(a) XOR crc(b) equals crc(a XOR b) XOR crc(0).
 The CRC of an image is the CRC of zeros of its length, XORed with a part that
 is linear in the data. Zero bytes ahead of the data add nothing to the linear
-part. A plain order's 32-byte image is therefore placed behind 8 zero bytes,
-where its linear part is the same as alone, and an iceberg's 40-byte image is
-taken as it is. One ``lme_crc64`` over 320 bits then serves both images of
-any update. An image is an iceberg's when its display field (bits [287:256])
-is nonzero, and the bits above 255 of a plain order's image are ignored.
+part. A plain order's 32-byte image is therefore placed behind 16 zero bytes
+and an iceberg's 40-byte image behind 8, where each linear part is the same as
+alone, and a stop type's 48-byte image is taken as it is. One ``lme_crc64``
+over 384 bits then serves both images of any update. A stop flag selects the
+48-byte length. Without it, an image is an iceberg's when its display field
+(bits [287:256]) is nonzero. The bits above 255 of a plain order's image and
+above 319 of an iceberg's are ignored.
+
+The change of the last price needs no CRC of its own. Its term is crc(before)
+XOR crc(after) of the 40-byte instrument image, which is the linear part of a
+40-byte image holding only the change in its last 8 bytes. Those are the last
+8 bytes of the 384-bit input too, where the linear part of a bit depends only
+on the number of bits behind it, so the change is XORed into bits [383:320]
+of the image XOR and its term comes out of the same CRC.
 
 The constant term is worked out in cycle t beside the XOR. It removes the
-40-byte crc(0) that the CRC of the XOR carries, and adds the crc(0) of each
-valid image's own length, 32 or 40 bytes. Both constants are local parameters
-computed at elaboration by ``crc64_of_zero`` of ``lme_crc64_pkg``. With two
-plain images the terms cancel to the 32-byte crc(0), as the affine rule needs.
-A direct update carries its delta through the input register in place of the
-XOR of the images and bypasses the CRC.
+48-byte crc(0) that the CRC of the XOR carries, and adds the crc(0) of each
+valid image's own length, 32, 40 or 48 bytes. The constants are local
+parameters computed at elaboration by ``crc64_of_zero`` of
+``lme_crc64_pkg``. With two plain images the terms cancel to the 32-byte
+crc(0), as the affine rule needs. A direct update takes no image into the XOR,
+keeps only the last-price change there, and carries its delta in the
+constant term, so it passes the CRC like any update.
 
 An update taken in cycle t is written at the end of cycle t + 2. The read in cycle t + 1 happens in the same cycle as the write of the
 update ahead, and a read of the address being written returns the old data.
@@ -152,11 +172,13 @@ enabled cycle, and then raises ``o_init_done``. Reset clears the copied flags,
 the epoch counter and the pipeline.
 
 Synthesis of the unit alone at 512 instruments (``make synth
-SYNTH_RUNS=lme_hash``) with the 320-bit images of icebergs gives 11,030 cells
-and an area of 4,930 um\ :sup:`2` with the twelve macros, and meets the
-3,125 ps clock with 1,534 ps to spare by the synthesis tool's layout
-estimate. On a copy of the tree of release 1.1, before those images, the same
-run gives 9,974 cells, 4,752 um\ :sup:`2` and 1,550 ps.
+SYNTH_RUNS=lme_hash``) with the 384-bit images of stop types and the
+last-price change gives 12,367 cells and an area of 5,154 um\ :sup:`2` with
+the twelve macros, and meets the 3,125 ps clock with 1,412 ps to spare by the
+synthesis tool's layout estimate. With the 320-bit images of icebergs the same
+run gave 11,030 cells, 4,930 um\ :sup:`2` and 1,534 ps, and on a copy of the
+tree of release 1.1, before those images, 9,974 cells, 4,752 um\ :sup:`2` and
+1,550 ps.
 
 Connection
 ----------
@@ -176,12 +198,14 @@ order record write         the record written is the new image, valid when its l
 head step of INSTR_REF,    a direct update with the message's ``hash_delta``; an INSTR_PHASE
 INSTR_TICK, INSTR_PHASE,   that uncrosses runs its head step again after the auction walk,
 INSTR_ENABLE               and only the first counts
+change of the last price   ``last_change`` of the update of the same step
 =========================  ==================================================================
 
 ``lme_match_hash`` builds each order image from the order record, with the
-record's display and shown quantities above bit 255. A refresh or a hidden
-pass fill is one record write, so it is one update from the image before to
-the image after.
+record's display and shown quantities above bit 255, or for a stop type in
+the stop book its type and trigger, with the stop flag set. A refresh or a
+hidden pass fill is one record write, so it is one update from the image
+before to the image after.
 
 A step writes the order RAM at most once and the head step of an admin
 command writes no order record, so one update a cycle is enough and the core
@@ -208,7 +232,8 @@ Verification
 instrument image changes on books kept in the testbench, with back-to-back
 updates of one instrument, random enable gaps with random values on the
 update inputs while the enable is low, checkpoints in mid-traffic and read
-requests in any cycle, some beyond NUM_INSTRUMENTS. Its model holds the
+requests in any cycle, some beyond NUM_INSTRUMENTS. Instrument images are 40
+bytes and start with a last price of 0. Its model holds the
 current and checkpoint hash of every instrument, computed with a bit-serial
 CRC-64/XZ that is checked against the published check value, and commits each
 update two cycles after the enabled cycle that takes it. Every answer is compared with
@@ -234,16 +259,31 @@ hash_odd           37 instruments, random start state
 hash_equities      512 instruments, random start state
 hash_futures       128 instruments
 hash_largest       4,096 instruments, random start state
+hash_last_price    three instruments, instrument changes in 40% of updates, so that
+                   last-price moves follow each other on one instrument
 =================  ================================================================
 
-Half of the instrument image changes are presented as direct updates, with
-random images beside them, and a test passes only when some were. Half of the
-order images are icebergs', and a quarter are plain orders' with random bits
-in the shown field, which the unit must ignore. Half of the quantity changes
-also change the display and shown fields, so that an order turns from plain to
-iceberg or back. The model takes a 40-byte CRC of an iceberg's image and a
-32-byte one of a plain order's, and a test with updates passes only when some
-updates held an iceberg image and some changed an order's kind.
+Of the instrument changes, 70% are presented as direct updates, with random
+images and stop flags beside them, and half of those move the last price as
+well. The rest move only the last price. The direct delta is formed as
+pre-trade forms it, over both images with the last price zeroed, but the
+model's expected change of the hash is the CRC of the full 40-byte image
+before XOR that of the image after, each taken bit by bit, so the unit's
+last-price term is checked against the definition and not against its own
+shortcut. A sixth of the order updates move the last price in the same
+update, as a fill does.
+
+A third of the order images are stop types' (ord_type 2 or 3 in bits
+[263:256] and a trigger in [383:320], price 0 for a stop), a third icebergs',
+and the rest plain orders', some with random bits above bit 255, which the
+unit must ignore. A change of a stop type changes its quantity and sometimes
+its trigger, or turns it into a plain order, as a triggered stop limit that
+rests does. Half of the changes of other orders also change the display and
+shown fields, so that an order turns from plain to iceberg or back. The model
+takes a 48-byte CRC of a stop type's image, a 40-byte CRC of an iceberg's and
+a 32-byte one of a plain order's. A test with updates passes only when some
+updates held an iceberg image, some held a stop image, some changed each
+kind, and some moved the last price beside order images and beside a delta.
 
 In the core, ``tb_lme_match`` sums the updates of ``o_hash_upd`` per
 instrument with its own CRC and, at every point where the core is idle,
@@ -254,9 +294,12 @@ testbench. A copy of the design whose in-place steps present no
 old image failed match_random_1 and match_directed, and a copy whose
 pre-trade sends a zero delta failed top_hash_regs.
 
-With the iceberg images, ``make test TESTS='hash_*'`` passes all 11 tests in
-the simulator. They passed in Verilator too (``SIM=verilator``) before the
-images grew, and have not been run there since. ``make lint`` and
+With the stop images and the last price, ``make test TESTS='hash_*'`` passes
+all 12 tests in the simulator, and in Verilator too (``SIM=verilator``).
+Three faults were applied by hand to copies of the unit and each failed
+``hash_random``: the last-price change XORed in at bits [319:256], the stop
+flag ignored, and the last-price change taken only beside a delta. They are
+not rows of the mutant table. ``make lint`` and
 ``make elab`` pass on ``lme_hash``. Before the stages drained without the
 enable, ten faults were applied by hand to copies of the RTL: no forwarding, copied flags not cleared by a checkpoint, the
 copied flag ignored at the readout, the crc(0) term dropped, one bank left out

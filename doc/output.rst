@@ -155,8 +155,13 @@ to the transmitter, with an enable register fed by their rooms and random
 holds, as the core controller does. It checks every report and record byte by
 byte against images built from the byte tables of the specification, the
 order per gateway, ``md_seq`` per instrument, and that every report is either
-sent or counted as discarded. In every taken cycle of ``out_worst`` it gives
-three reports, mostly to one gateway, and a market-data event, so the room is
+sent or counted as discarded. Report fields are random, the report type
+included, and one report in eight that is routed by participant is a
+TRIGGERED report (rpt_type 8). No unit looks at the report type, so a
+TRIGGERED report reaches its participant's home gateway like any other, and
+every test but ``out_rate`` must deliver at least one. In every taken cycle
+of ``out_worst`` it gives three reports, mostly to one gateway, and a
+market-data event, so the room is
 checked by the units' overflow assertions. ``out_link`` drops links at random
 in mid-traffic, ``out_reset`` resets in mid-traffic and takes a full cycle of
 input in the first cycle after the sweep, and ``out_rate`` checks the latency

@@ -4,7 +4,7 @@ Replay reader
 
 The replay reader (``lme_replay``) turns the 256-bit replay stream back into
 sequenced messages while CTRL.REPLAY is set. It assembles each journal record
-from its two beats, or three when the record's display bit is set, checks its
+from its two beats, or three when the record's extended bit is set, checks its
 framing, check field, sequence number and core cycle, and hands the rebuilt message to the handle allocator in place of
 the sequencer. It is the inverse of the journal tap and reads the record layout
 of the specification's journal table.
@@ -12,7 +12,7 @@ of the specification's journal table.
 Operation
 =========
 
-Beat 0 of a record is held in a register, and so is beat 1 when the display
+Beat 0 of a record is held in a register, and so is beat 1 when the extended
 bit (bit 14 of beat 0) announces a third beat. When the last beat arrives the
 whole record is loaded into the record stage, with the third beat beside it or
 zero for a two-beat record. There the check field, the sequence number and the
@@ -25,9 +25,14 @@ keeps ``o_rpl_tready`` independent of ``i_ready`` and still reads one beat a
 cycle, the line rate of the stream: a two-beat record every two cycles and a
 three-beat record every three.
 
-The check is computed twice, over bits [495:0] and over those bits followed by
-the third beat, and the display bit picks one. Both CRCs sit in the record
-stage's cycle.
+The check over three beats is formed from the check over two, so the reader
+holds one CRC network over bits [495:0]. Appending 256 bits to a message moves
+its CRC-64/XZ through 256 zero steps of the register, a constant 64 x 64 map
+(``lme_crc64_zeros``), and XORs in the CRC of the appended bits alone. The
+start value and final XOR of all ones cancel through that map. The long check
+is therefore the short CRC moved over 256 bits, XOR the CRC of the third beat.
+Only the low 16 bits of each are used. The extended bit picks the long or the
+short check. Both sit in the record stage's cycle.
 
 The first record after CTRL.REPLAY rises, or after reset, sets the expected
 sequence number and core cycle. Every later record must carry the previous
@@ -37,22 +42,35 @@ Journal tap
 -----------
 
 The journal tap (``lme_journal``), whose stream the reader reads, sets the
-display bit for a gateway new order or replace with a nonzero display
-quantity, takes the check over the third beat too, and sends that beat after
-the other two. Its front queue and its SRAM buffer stay 512 bits wide, so the
-buffer keeps its two 64 x 256 macros. A record with the display bit is a
-gateway new order or replace, whose kind, reason, scope, admin_op and
-reserved_b fields are all zero, so it carries D in those 32 bits through the
-queues, and the beat register restores the record and D. An assertion checks
-that those fields are zero when the tap takes such a record.
+extended bit for a gateway new order or replace with a nonzero display
+quantity or with ord_type 2 or 3, whatever pre-trade decides about it. It
+writes ord_type bit 0 to bit 9 and bit 1 to bit 15, takes the check over the
+third beat too, formed from the two-beat check as in the reader, and sends
+that beat, with D and the trigger, after the other two. Its third beat has 160
+constant zero bits, which synthesis removes from the third beat's CRC.
 
-Synthesized alone (``make synth SYNTH_RUNS='lme_journal lme_replay'``), the
-journal tap with the third beat has 33,010 cells, 8,205 um\ :sup:`2` and 44 ps of
-slack by the synthesis tool's layout estimate, and the reader 15,038 cells,
-2,328 um\ :sup:`2` and 13 ps. On a copy of the tree of release 1.1, before
-the third beat, the same runs give 33,067 cells and 28 ps for the journal tap
-and 11,499 cells and 10 ps for the reader, so the reader grows by 3,539 cells
-and the journal tap keeps its size.
+D and the trigger of a record (96 bits, zero when the extended bit is clear)
+travel beside the record in a front queue and an ``lme_fifo_sram`` of their
+own. Each sees the same handshakes as the record's queue or buffer, so the
+pairs move in step. The record's buffer stays 512 bits wide on its two
+64 x 256 macros, and the second buffer takes four 64 x 28 macros. One buffer
+of 608 bits would have needed 22 of the narrow macros, by the wrapper's choice
+of the smallest area, and one front queue of 608 bits would hold a flop
+array over synthesis's limit of 4,096 bits. An assertion checks that each pair
+agrees on ready, valid and count.
+
+Synthesized alone (``make synth SYNTH_RUNS='lme_journal lme_replay'``) with
+stop orders, the journal tap has 42,063 cells, 10,974 registers,
+9,875 um\ :sup:`2` with its six macros and 48 ps of slack by the synthesis
+tool's layout estimate, and the reader 18,382 cells, 3,563 registers,
+2,827 um\ :sup:`2` and 78 ps. With iceberg orders alone the same runs gave
+33,010 cells, 9,304 registers and 44 ps for the journal tap and 15,038 cells,
+3,498 registers and 13 ps for the reader. Most of the journal tap's growth is
+the queues that carry D and the trigger, with 1,670 more registers and their
+multiplexers. The reader's release time adds its 32-bit delta to the low half
+of the timestamp and selects the high half from the carry and the sign. With
+a plain 64-bit adder, and the trigger added, the reader missed the clock by
+3 ps in the same run.
 
 Records on their way
 --------------------
@@ -79,8 +97,11 @@ field                         value
 ``sm.msg.port``, message      record fields of the same name; msg_type is
 fields, ``admin_op``,         zero-extended to 8 bits
 ``timestamp``
-``sm.msg.display``            display_qty of the third beat when the display
+``sm.msg.ord_type``           record bits 15 and 9
+``sm.msg.display``            display_qty of the third beat when the extended
                               bit is set, else 0
+``sm.msg.trigger``            trigger of the third beat when the extended bit
+                              is set, else 0
 ``sm.msg.handle``             record handle when ``handle_valid`` is 0 (the
                               handle of a cancel or replace), else 0
 ``sm.msg.arrival``, ``slot``  0, because the record does not carry them
@@ -109,7 +130,7 @@ discarded.
 code  name     ``lme_pkg`` value    fault
 ====  =======  ===================  ===========================================================
 1     framing  ``RPL_ERR_FRAMING``  ``tlast`` on beat 0, or on beat 1 of a record whose
-                                    display bit is set, or no ``tlast`` on the last beat
+                                    extended bit is set, or no ``tlast`` on the last beat
 2     check    ``RPL_ERR_CHECK``    low 16 bits of the CRC-64/XZ of bits [495:0], and of
                                     the third beat after them when there is one, differ
                                     from the check field
@@ -197,8 +218,9 @@ replay_random               long streams, CTRL.REPLAY dropped between some of th
 replay_rate                 500 records without gaps or backpressure, one beat a cycle
 replay_err_frame_first      ``tlast`` on beat 0 of a random record of a stream
 replay_err_frame_last       missing ``tlast`` on the last beat
-replay_err_frame_second     ``tlast`` on beat 1 of a three-beat record
-replay_err_check            one flipped bit anywhere in the checked bits, the display
+replay_err_frame_second     ``tlast`` on beat 1 of a three-beat record, an iceberg's or a
+                            stop type's
+replay_err_check            one flipped bit anywhere in the checked bits, the extended
                             bit excepted
 replay_err_gap              a skipped or repeated sequence number
 replay_err_past_order       a core cycle at or below the previous record's
@@ -217,12 +239,25 @@ replay_roundtrip_long       the same for 20,000 messages, journal tap from a ran
 replay_roundtrip_burst      the same with one message per cycle
 ==========================  ==============================================================
 
-About one gateway new order or replace in three carries a display quantity and
-so has three beats, and every test but the fault and drop runs must rebuild at
-least one of them. In the round trips the journal tap is given random display
-quantities on every kind, and only a gateway new order or replace may keep its
-own.
+Half of the gateway new orders and replaces are of a stop type, with a
+random trigger that is zero one time in five, and one in three of the others
+carries a display quantity, so both have three beats. Every test but the fault
+and drop runs must rebuild at least one iceberg record and one stop type
+record. In the round trips the journal tap is given random display quantities,
+triggers and order types on every kind, and only a gateway new order or
+replace may keep its D and trigger, and only when it is extended. Each record
+on the journal stream is also compared bit by bit with the record that the
+testbench builds from the record table, check field and ``tlast`` included,
+and a round trip passes only when every record was compared and some were of a
+stop type and some icebergs.
 
 Each fault test checks the code, that every good record ahead of the fault
 came out, that nothing came out after it, and that clearing CTRL.REPLAY clears
 the fault.
+
+With stop orders all 16 tests pass in the simulator and in Verilator
+(``SIM=verilator``). Four faults were applied by hand to copies of the RTL: the
+journal tap's long check without the move over 256 bits, its extended bit
+left clear for a stop limit, and the reader's trigger not rebuilt each failed
+``replay_roundtrip``, and the reader's long check without the move failed
+``replay_random``. They are not rows of the mutant table.

@@ -20,3 +20,4 @@ rtl/lme_div_pkg.sv
 rtl/lme_div.sv
 rtl/lme_crc64_pkg.sv
 rtl/lme_crc64.sv
+rtl/lme_crc64_zeros.sv

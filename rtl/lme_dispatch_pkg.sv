@@ -2,6 +2,25 @@ package lme_dispatch_pkg;
 
   import lme_pkg::*;
 
+  // An order's trigger and trigger position share their bits with an admin command's hash delta
+  // and reference shift, because no message uses both pairs. That keeps the entry within ten
+  // 64-bit macro columns.
+  typedef struct packed {
+    price_t trigger;
+    logic   spare;
+    pos_t   trigger_pos;
+  } order_part_t;
+
+  typedef struct packed {
+    state_hash_t    hash_delta;
+    logic [POS_W:0] ref_shift;
+  } admin_part_t;
+
+  typedef union packed {
+    order_part_t order;
+    admin_part_t admin;
+  } shared_part_t;
+
   // pending buffer entry: the message less the fields only the journal uses
   typedef struct packed {
     kind_e              kind;
@@ -27,12 +46,12 @@ package lme_dispatch_pkg;
     phase_e             phase;
     pos_t               pos;
     pos_t               cidx;
+    pos_t               trigger_cidx;
     logic [TICKS_W-1:0] protect_ticks;
     qty_t               min_alloc;
     stp_mode_e          stp_mode;
     port_t              home;
-    logic [POS_W:0]     ref_shift;
-    state_hash_t        hash_delta;
+    shared_part_t       shared;
     price_t             call_price;
   } pend_rec_t;
 
@@ -63,12 +82,16 @@ package lme_dispatch_pkg;
     rec.phase = msg.phase;
     rec.pos = msg.pos;
     rec.cidx = msg.cidx;
+    rec.trigger_cidx = msg.trigger_cidx;
     rec.protect_ticks = msg.protect_ticks;
     rec.min_alloc = msg.min_alloc;
     rec.stp_mode = msg.stp_mode;
     rec.home = msg.home;
-    rec.ref_shift = msg.ref_shift;
-    rec.hash_delta = msg.hash_delta;
+    if (msg.kind == KIND_ADMIN) begin
+      rec.shared.admin = '{hash_delta: msg.hash_delta, ref_shift: msg.ref_shift};
+    end else begin
+      rec.shared.order = '{trigger: msg.trigger, spare: 1'b0, trigger_pos: msg.trigger_pos};
+    end
     rec.call_price = msg.call_price;
     return rec;
   endfunction
@@ -100,12 +123,18 @@ package lme_dispatch_pkg;
     msg.phase = rec.phase;
     msg.pos = rec.pos;
     msg.cidx = rec.cidx;
+    msg.trigger_cidx = rec.trigger_cidx;
     msg.protect_ticks = rec.protect_ticks;
     msg.min_alloc = rec.min_alloc;
     msg.stp_mode = rec.stp_mode;
     msg.home = rec.home;
-    msg.ref_shift = rec.ref_shift;
-    msg.hash_delta = rec.hash_delta;
+    if (rec.kind == KIND_ADMIN) begin
+      msg.hash_delta = rec.shared.admin.hash_delta;
+      msg.ref_shift  = rec.shared.admin.ref_shift;
+    end else begin
+      msg.trigger     = rec.shared.order.trigger;
+      msg.trigger_pos = rec.shared.order.trigger_pos;
+    end
     msg.call_price = rec.call_price;
     return msg;
   endfunction

@@ -12,11 +12,14 @@ module lme_hash
     input  logic                     i_upd_valid,
     input  instr_t                   i_upd_instr,
     input  logic                     i_upd_old_valid,
+    input  logic                     i_upd_old_stop,
     input  ord_image_t               i_upd_old_image,
     input  logic                     i_upd_new_valid,
+    input  logic                     i_upd_new_stop,
     input  ord_image_t               i_upd_new_image,
     input  logic                     i_upd_direct,
     input  logic       [ HASH_W-1:0] i_upd_delta,
+    input  price_t                   i_upd_last_change,
     input  logic                     i_checkpoint,
     input  logic                     i_rd_valid,
     input  instr_t                   i_rd_instr,
@@ -37,10 +40,15 @@ module lme_hash
   typedef logic [ROW_W-1:0] row_t;
   typedef logic [HASH_W-1:0] hash_t;
 
-  // crcs of the all-zero images, 32 bytes for a plain order and 40 for an iceberg
+  // crcs of the all-zero images: 32 bytes for a plain order, 40 for an iceberg, 48 for a stop
   localparam hash_t PLAIN_ZERO_CRC = crc64_of_zero(IMAGE_W);
-  localparam hash_t ICEBERG_ZERO_CRC = crc64_of_zero(ORD_IMAGE_W);
-  localparam int ICEBERG_W = ORD_IMAGE_W - IMAGE_W;
+  localparam hash_t ICEBERG_ZERO_CRC = crc64_of_zero(ICEBERG_IMAGE_W);
+  localparam hash_t STOP_ZERO_CRC = crc64_of_zero(ORD_IMAGE_W);
+  localparam int PLAIN_PAD_W = ORD_IMAGE_W - IMAGE_W;
+  localparam int ICEBERG_PAD_W = ORD_IMAGE_W - ICEBERG_IMAGE_W;
+  // the last price sits in the top bytes of the 40-byte instrument image, which are the top
+  // bytes of the 48-byte crc input too
+  localparam int LAST_PRICE_LSB = ORD_IMAGE_W - PRICE_W;
 
   // instruments are spread over the banks by their low index bits, and the bits above are the row
   /* verilator lint_off UNUSEDSIGNAL */
@@ -63,10 +71,10 @@ module lme_hash
   index_t s1_index_r;
   ord_image_t s1_diff_r;
   hash_t s1_zero_r;
-  logic s1_direct_r;
   logic s1_checkpoint_r;
   ord_image_t old_placed;
   ord_image_t new_placed;
+  ord_image_t last_placed;
   ord_image_t diff;
   hash_t old_zero;
   hash_t new_zero;
@@ -133,26 +141,48 @@ module lme_hash
 
   // stage 1
   // A crc is its all-zero constant plus a part linear in the data, and leading zero bytes add
-  // nothing to that part. A plain image therefore goes in behind 8 zero bytes, which leaves
-  // its crc the 32-byte one, and one 40-byte crc of the difference serves both images. The
-  // zero terms take out the 40-byte constant and put in each valid image's own.
-  function automatic ord_image_t placed(ord_image_t image);
-    if (image[IMAGE_W+:QTY_W] == '0) begin
-      return {image[IMAGE_W-1:0], ICEBERG_W'(0)};
+  // nothing to that part. A shorter image therefore goes in behind zero bytes up to 48, which
+  // leaves its crc its own length's, and one 48-byte crc of the difference serves every image.
+  // The zero terms take out the 48-byte constant and put in each valid image's own.
+  // The change of the last price needs no network of its own. Its term is that of a 40-byte
+  // image holding only the change in its top 8 bytes, which are also the top 8 bytes of the
+  // 48-byte input, so it is xored into the difference there.
+  function automatic ord_image_t placed(logic stop, ord_image_t image);
+    if (stop) begin
+      return image;
     end
-    return image;
+    if (image[IMAGE_W+:QTY_W] != '0) begin
+      return {image[ICEBERG_IMAGE_W-1:0], ICEBERG_PAD_W'(0)};
+    end
+    return {image[IMAGE_W-1:0], PLAIN_PAD_W'(0)};
   endfunction
 
-  function automatic hash_t zero_of(qty_t display);
+  function automatic hash_t zero_of(logic stop, qty_t display);
+    if (stop) begin
+      return STOP_ZERO_CRC;
+    end
     return (display == '0) ? PLAIN_ZERO_CRC : ICEBERG_ZERO_CRC;
   endfunction
 
-  assign old_placed = i_upd_old_valid ? placed(i_upd_old_image) : '0;
-  assign new_placed = i_upd_new_valid ? placed(i_upd_new_image) : '0;
-  assign old_zero = i_upd_old_valid ? zero_of(i_upd_old_image[IMAGE_W+:QTY_W]) : '0;
-  assign new_zero = i_upd_new_valid ? zero_of(i_upd_new_image[IMAGE_W+:QTY_W]) : '0;
-  assign diff = old_placed ^ new_placed;
-  assign zero_terms = ICEBERG_ZERO_CRC ^ old_zero ^ new_zero;
+  // a delta worked out ahead stands in for the images
+  always_comb begin
+    old_placed = '0;
+    old_zero   = '0;
+    new_placed = '0;
+    new_zero   = '0;
+    if (i_upd_old_valid && !i_upd_direct) begin
+      old_placed = placed(i_upd_old_stop, i_upd_old_image);
+      old_zero   = zero_of(i_upd_old_stop, i_upd_old_image[IMAGE_W+:QTY_W]);
+    end
+    if (i_upd_new_valid && !i_upd_direct) begin
+      new_placed = placed(i_upd_new_stop, i_upd_new_image);
+      new_zero   = zero_of(i_upd_new_stop, i_upd_new_image[IMAGE_W+:QTY_W]);
+    end
+  end
+
+  assign last_placed = {i_upd_last_change, LAST_PRICE_LSB'(0)};
+  assign diff = old_placed ^ new_placed ^ last_placed;
+  assign zero_terms = STOP_ZERO_CRC ^ old_zero ^ new_zero ^ (i_upd_direct ? i_upd_delta : '0);
 
   // updates and checkpoints enter only with the enable, and the stages behind drain in every
   // cycle, so a checkpoint shows two cycles after its take even while the core is stopped, as
@@ -169,10 +199,9 @@ module lme_hash
 
   always_ff @(posedge i_clk) begin
     if (i_core_en && i_upd_valid) begin
-      s1_index_r  <= index_t'(i_upd_instr);
-      s1_diff_r   <= i_upd_direct ? ORD_IMAGE_W'(i_upd_delta) : diff;
-      s1_zero_r   <= zero_terms;
-      s1_direct_r <= i_upd_direct;
+      s1_index_r <= index_t'(i_upd_instr);
+      s1_diff_r  <= diff;
+      s1_zero_r  <= zero_terms;
     end
   end
 
@@ -197,8 +226,7 @@ module lme_hash
   always_ff @(posedge i_clk) begin
     if (s1_valid_r) begin
       s2_index_r <= s1_index_r;
-      // a delta worked out ahead bypasses the crc
-      s2_delta_r <= s1_direct_r ? s1_diff_r[HASH_W-1:0] : s1_crc ^ s1_zero_r;
+      s2_delta_r <= s1_crc ^ s1_zero_r;
     end
   end
 

@@ -20,7 +20,6 @@ module lme_journal
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
-  localparam int LONG_CHECKED_W = CHECKED_W + JNL_DATA_W;
   // the sram buffer holds its ring and its input and output stages
   localparam int BUFFER_IN_DEPTH = 4;
   localparam int BUFFER_OUT_DEPTH = 2;
@@ -30,60 +29,40 @@ module lme_journal
   localparam int FRONT_COUNT_W = $clog2(FRONT_DEPTH + 1);
   localparam int IN_FLIGHT = 2;
 
-  // a record and the display quantity of its third beat, which is built at the output
+  // D and the trigger of a record's third beat, kept beside the record until the output
   typedef struct packed {
-    qty_t display_qty;
-    jnl_record_t record;
-  } entry_t;
+    price_t trigger;
+    qty_t   display_qty;
+  } extension_t;
 
-  // A record with a display quantity is a gateway new order or replace, whose kind, reason,
-  // scope, admin_op and reserved_b fields are all zero. It carries D in those 32 bits through
-  // the queues, so that the buffer stays 512 bits wide and takes two macros.
-  function automatic jnl_record_t fold(jnl_record_t record, qty_t display_qty);
-    jnl_record_t folded;
-    folded = record;
-    if (record.display) begin
-      {folded.reserved_b, folded.kind, folded.reason, folded.scope, folded.admin_op} = display_qty;
-    end
-    return folded;
-  endfunction
-
-  function automatic entry_t unfold(jnl_record_t folded);
-    entry_t entry;
-    entry.record = folded;
-    entry.display_qty = '0;
-    if (folded.display) begin
-      entry.display_qty = {
-        folded.reserved_b, folded.kind, folded.reason, folded.scope, folded.admin_op
-      };
-      {entry.record.reserved_b, entry.record.kind, entry.record.reason, entry.record.scope,
-       entry.record.admin_op} = '0;
-    end
-    return entry;
-  endfunction
+  localparam int EXTENSION_W = $bits(extension_t);
 
   logic take;
-  logic display;
+  logic extended;
   jnl_record_t record_nxt;
   logic signed [TIME_W-1:0] delta_full;
   logic signed [31:0] delta_sat;
 
   logic stage1_valid_r;
   jnl_record_t stage1_record_r;
-  qty_t stage1_display_r;
+  extension_t stage1_extension_r;
   jnl_extra_t stage1_extra;
   logic [JNL_CHECK_W-1:0] stage1_check;
   // the record keeps the low bits of the crc as its check
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] stage1_short_crc;
+  logic [63:0] stage1_short_moved;
+  logic [63:0] stage1_extra_crc;
   logic [63:0] stage1_long_crc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic stage2_valid_r;
   jnl_record_t stage2_record_r;
+  extension_t stage2_extension_r;
 
   logic front_ready;
   logic front_valid;
   jnl_record_t front_record;
+  extension_t front_extension;
   logic [FRONT_COUNT_W-1:0] front_count;
   // the credit works from the counts
   /* verilator lint_off UNUSEDSIGNAL */
@@ -94,17 +73,30 @@ module lme_journal
   logic fifo_out_valid;
   logic fifo_out_ready;
   jnl_record_t fifo_out_record;
-  // the room is taken from the front queue alone
+  extension_t extension_out;
+  // the extension queues run in step with the record's, and their handshakes only feed the
+  // assertions; the room is taken from the front queue alone
   /* verilator lint_off UNUSEDSIGNAL */
+  logic front_extension_ready;
+  logic front_extension_valid;
+  logic [FRONT_COUNT_W-1:0] front_extension_count;
+  logic front_extension_empty;
+  logic front_extension_full;
+  logic extension_ready;
+  logic extension_out_valid;
   logic [COUNT_W-1:0] fifo_count;
   logic fifo_empty;
   logic fifo_full;
+  logic [COUNT_W-1:0] extension_count;
+  logic extension_empty;
+  logic extension_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic beat_valid_r;
   logic [1:0] beat_index_r;
   logic beat_last;
-  entry_t beat_entry_r;
+  jnl_record_t beat_record_r;
+  extension_t beat_extension_r;
   jnl_extra_t beat_extra;
 
   assign take = i_valid && !i_replay;
@@ -122,19 +114,21 @@ module lme_journal
   end
 
   // record image
-  assign display = i_msg.kind == KIND_GATEWAY && i_msg.display != '0
-      && (i_msg.msg_type == MSG_NEW || i_msg.msg_type == MSG_REPLACE);
+  assign extended = i_msg.kind == KIND_GATEWAY
+      && (i_msg.msg_type == MSG_NEW || i_msg.msg_type == MSG_REPLACE)
+      && (i_msg.display != '0 || i_msg.ord_type == ORD_STOP || i_msg.ord_type == ORD_STOP_LIMIT);
 
   always_comb begin
     record_nxt               = '0;
     record_nxt.kind          = i_msg.kind;
     record_nxt.msg_type      = i_msg.msg_type[3:0];
     record_nxt.side          = i_msg.side;
-    record_nxt.ord_type      = i_msg.ord_type;
+    record_nxt.ord_type_lo   = i_msg.ord_type[0];
+    record_nxt.ord_type_hi   = i_msg.ord_type[1];
     record_nxt.tif           = i_msg.tif;
     record_nxt.late          = i_msg.late;
     record_nxt.handle_valid  = i_msg.handle_valid;
-    record_nxt.display       = display;
+    record_nxt.extended      = extended;
     record_nxt.port          = i_msg.port;
     record_nxt.reason        = (i_msg.kind == KIND_REJECT) ? i_msg.reason : RSN_NONE;
     record_nxt.participant   = i_msg.participant;
@@ -165,18 +159,23 @@ module lme_journal
   // equivalence check match synthesis, where those bits become constants
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage1_record_r  <= '0;
-      stage1_display_r <= '0;
+      stage1_record_r    <= '0;
+      stage1_extension_r <= '0;
     end else if (take) begin
-      stage1_record_r  <= record_nxt;
-      stage1_display_r <= record_nxt.display ? i_msg.display : '0;
+      stage1_record_r <= record_nxt;
+      stage1_extension_r <= extended ? '{trigger: i_msg.trigger, display_qty: i_msg.display} : '0;
     end
   end
 
   // stage 2: check field, over the third beat too when the record has one
-  assign stage1_extra = '{reserved: '0, display_qty: stage1_display_r};
-  assign stage1_check = stage1_record_r.display ? stage1_long_crc[JNL_CHECK_W-1:0]
-                                                : stage1_short_crc[JNL_CHECK_W-1:0];
+  // The crc of three beats is that of the first two moved over 256 zero bits, xor that of the
+  // third beat alone, so the long check reuses the short one's network instead of a second
+  // network over all 752 bits.
+  assign stage1_extra = '{
+          reserved: '0,
+          trigger: stage1_extension_r.trigger,
+          display_qty: stage1_extension_r.display_qty
+      };
 
   lme_crc64 #(
       .WIDTH(CHECKED_W)
@@ -185,12 +184,23 @@ module lme_journal
       .o_crc (stage1_short_crc)
   );
 
-  lme_crc64 #(
-      .WIDTH(LONG_CHECKED_W)
-  ) u_long_crc (
-      .i_data({stage1_extra, stage1_record_r[CHECKED_W-1:0]}),
-      .o_crc (stage1_long_crc)
+  lme_crc64_zeros #(
+      .ZEROS(JNL_DATA_W)
+  ) u_crc_move (
+      .i_crc(stage1_short_crc),
+      .o_crc(stage1_short_moved)
   );
+
+  lme_crc64 #(
+      .WIDTH(JNL_DATA_W)
+  ) u_extra_crc (
+      .i_data(stage1_extra),
+      .o_crc (stage1_extra_crc)
+  );
+
+  assign stage1_long_crc = stage1_short_moved ^ stage1_extra_crc;
+  assign stage1_check = stage1_record_r.extended ? stage1_long_crc[JNL_CHECK_W-1:0]
+                                                 : stage1_short_crc[JNL_CHECK_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -202,15 +212,20 @@ module lme_journal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      stage2_record_r <= '0;
+      stage2_record_r    <= '0;
+      stage2_extension_r <= '0;
     end else if (stage1_valid_r) begin
-      stage2_record_r       <= fold(stage1_record_r, stage1_display_r);
+      stage2_record_r       <= stage1_record_r;
       stage2_record_r.check <= stage1_check;
+      stage2_extension_r    <= stage1_extension_r;
     end
   end
 
   // the front stage takes one record a cycle, because the buffer's ram turns
   // between writes and output reads and so takes one every two cycles
+  // D and the trigger take a queue and a buffer of their own beside the record's, so that the
+  // record's buffer stays two 64 x 256 macros wide; each pair sees the same handshakes and
+  // moves in step
   lme_fifo #(
       .WIDTH(JNL_BITS),
       .DEPTH(FRONT_DEPTH)
@@ -227,6 +242,24 @@ module lme_journal
       .o_count(front_count),
       .o_empty(front_empty),
       .o_full (front_full)
+  );
+
+  lme_fifo #(
+      .WIDTH(EXTENSION_W),
+      .DEPTH(FRONT_DEPTH)
+  ) u_front_extension (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_clear(1'b0),
+      .i_valid(stage2_valid_r),
+      .o_ready(front_extension_ready),
+      .i_data (stage2_extension_r),
+      .o_valid(front_extension_valid),
+      .i_ready(fifo_ready),
+      .o_data (front_extension),
+      .o_count(front_extension_count),
+      .o_empty(front_extension_empty),
+      .o_full (front_extension_full)
   );
 
   // record buffer
@@ -249,13 +282,31 @@ module lme_journal
       .o_full (fifo_full)
   );
 
+  lme_fifo_sram #(
+      .WIDTH    (EXTENSION_W),
+      .DEPTH    (DEPTH),
+      .IN_DEPTH (BUFFER_IN_DEPTH),
+      .OUT_DEPTH(BUFFER_OUT_DEPTH)
+  ) u_extension_buffer (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(front_valid),
+      .o_ready(extension_ready),
+      .i_data (front_extension),
+      .o_valid(extension_out_valid),
+      .i_ready(fifo_out_ready),
+      .o_data (extension_out),
+      .o_count(extension_count),
+      .o_empty(extension_empty),
+      .o_full (extension_full)
+  );
+
   // the two stages ahead of the front hold records already taken
   assign o_room = (32'(front_count) + 32'(stage1_valid_r) + 32'(stage2_valid_r))
       < 32'(FRONT_DEPTH - IN_FLIGHT);
 
   // beat serializer
-  assign beat_last = (beat_index_r == 2'd2)
-      || (beat_index_r == 2'd1 && !beat_entry_r.record.display);
+  assign beat_last = (beat_index_r == 2'd2) || (beat_index_r == 2'd1 && !beat_record_r.extended);
   assign fifo_out_ready = !beat_valid_r || (beat_last && i_tready);
 
   always_ff @(posedge i_clk) begin
@@ -273,18 +324,24 @@ module lme_journal
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      beat_entry_r <= '0;
+      beat_record_r    <= '0;
+      beat_extension_r <= '0;
     end else if (fifo_out_valid && fifo_out_ready) begin
-      beat_entry_r <= unfold(fifo_out_record);
+      beat_record_r    <= fifo_out_record;
+      beat_extension_r <= extension_out;
     end
   end
 
-  assign beat_extra = '{reserved: '0, display_qty: beat_entry_r.display_qty};
+  assign beat_extra = '{
+          reserved: '0,
+          trigger: beat_extension_r.trigger,
+          display_qty: beat_extension_r.display_qty
+      };
 
   always_comb begin
     case (beat_index_r)
-      2'd0: o_tdata = beat_entry_r.record[JNL_DATA_W-1:0];
-      2'd1: o_tdata = beat_entry_r.record[JNL_BITS-1:JNL_DATA_W];
+      2'd0: o_tdata = beat_record_r[JNL_DATA_W-1:0];
+      2'd1: o_tdata = beat_record_r[JNL_BITS-1:JNL_DATA_W];
       default: o_tdata = beat_extra;
     endcase
   end
@@ -299,14 +356,19 @@ module lme_journal
   a_take_with_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> o_room);
 
-  a_display_fields_free :
+  a_buffers_in_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && record_nxt.display |-> {record_nxt.reserved_b, record_nxt.kind, record_nxt.reason,
-                                      record_nxt.scope, record_nxt.admin_op} == '0);
+      front_extension_ready == front_ready && front_extension_valid == front_valid
+      && front_extension_count == front_count && extension_ready == fifo_ready
+      && extension_out_valid == fifo_out_valid && extension_count == fifo_count);
 
-  a_third_beat_displays :
+  a_third_beat_extended :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_tvalid && beat_index_r == 2'd2 |-> beat_entry_r.record.display);
+      o_tvalid && beat_index_r == 2'd2 |-> beat_record_r.extended);
+
+  a_extension_only_extended :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      stage1_valid_r && !stage1_record_r.extended |-> stage1_extension_r == '0);
 
   a_stream_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

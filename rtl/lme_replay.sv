@@ -25,7 +25,7 @@ module lme_replay
 );
 
   localparam int CHECKED_W = JNL_BITS - JNL_CHECK_W;
-  localparam int LONG_CHECKED_W = CHECKED_W + JNL_DATA_W;
+  localparam int RELEASE_LOW_W = 32;
   localparam int DUE_DEPTH = 32;
   localparam int DUE_COUNT_W = $clog2(DUE_DEPTH + 1);
 
@@ -36,7 +36,7 @@ module lme_replay
   logic frame_fault_r;
 
   logic [1:0] beat_index_r;
-  logic first_display;
+  logic first_extended;
   logic last_beat;
   logic [JNL_DATA_W-1:0] first_data_r;
   logic [JNL_DATA_W-1:0] second_data_r;
@@ -48,6 +48,8 @@ module lme_replay
   // the check is the low bits of the crc
   /* verilator lint_off UNUSEDSIGNAL */
   logic [63:0] rec_short_crc;
+  logic [63:0] rec_short_moved;
+  logic [63:0] rec_extra_crc;
   logic [63:0] rec_long_crc;
   /* verilator lint_on UNUSEDSIGNAL */
   logic [JNL_CHECK_W-1:0] rec_check;
@@ -65,6 +67,8 @@ module lme_replay
 
   logic out_free;
   logic out_valid_r;
+  logic [RELEASE_LOW_W:0] release_low;
+  logic [TIME_W-RELEASE_LOW_W-1:0] release_high;
   time_ns_t release_time;
   alloc_msg_t msg_nxt;
   alloc_msg_t out_msg_r;
@@ -88,8 +92,8 @@ module lme_replay
   assign input_open = i_replay && !error_r && !frame_fault_r;
   assign o_rpl_tready = input_open && !(beat_index_r != '0 && rec_valid_r);
   assign beat_take = i_rpl_tvalid && o_rpl_tready;
-  assign first_display = record_in.display;
-  assign last_beat = beat_index_r == 2'd2 || (beat_index_r == 2'd1 && !first_display);
+  assign first_extended = record_in.extended;
+  assign last_beat = beat_index_r == 2'd2 || (beat_index_r == 2'd1 && !first_extended);
   assign record_done = beat_take && last_beat && i_rpl_tlast;
   assign frame_fault = beat_take && (last_beat ? !i_rpl_tlast : i_rpl_tlast);
 
@@ -132,6 +136,8 @@ module lme_replay
   end
 
   // record checks, over the third beat too when the record has one
+  // as in the journal tap, the three-beat crc is the two-beat one moved over the third beat's
+  // zero bits, xor the third beat's own crc
   lme_crc64 #(
       .WIDTH(CHECKED_W)
   ) u_crc (
@@ -139,14 +145,23 @@ module lme_replay
       .o_crc (rec_short_crc)
   );
 
-  lme_crc64 #(
-      .WIDTH(LONG_CHECKED_W)
-  ) u_long_crc (
-      .i_data({rec_extra_r, rec_r[CHECKED_W-1:0]}),
-      .o_crc (rec_long_crc)
+  lme_crc64_zeros #(
+      .ZEROS(JNL_DATA_W)
+  ) u_crc_move (
+      .i_crc(rec_short_crc),
+      .o_crc(rec_short_moved)
   );
 
-  assign rec_check = rec_r.display ? rec_long_crc[JNL_CHECK_W-1:0] : rec_short_crc[JNL_CHECK_W-1:0];
+  lme_crc64 #(
+      .WIDTH(JNL_DATA_W)
+  ) u_extra_crc (
+      .i_data(rec_extra_r),
+      .o_crc (rec_extra_crc)
+  );
+
+  assign rec_long_crc = rec_short_moved ^ rec_extra_crc;
+  assign rec_check = rec_r.extended ? rec_long_crc[JNL_CHECK_W-1:0]
+                                    : rec_short_crc[JNL_CHECK_W-1:0];
   assign check_bad = rec_check != rec_r.check;
   assign seq_bad = started_r && rec_r.seq != next_seq_r;
 
@@ -190,8 +205,21 @@ module lme_replay
   end
 
   // message rebuild
-  assign release_time = rec_r.timestamp
-      + {{(TIME_W - 32) {rec_r.release_delta[31]}}, rec_r.release_delta};
+  // The release time adds the 32-bit delta to the low half and picks the high half, one up,
+  // one down or unchanged, from its carry and the delta's sign. A plain 64-bit adder here
+  // was the reader's longest path.
+  assign release_low = {1'b0, rec_r.timestamp[RELEASE_LOW_W-1:0]} + {1'b0, rec_r.release_delta};
+
+  always_comb begin
+    release_high = rec_r.timestamp[TIME_W-1:RELEASE_LOW_W];
+    if (release_low[RELEASE_LOW_W] && !rec_r.release_delta[RELEASE_LOW_W-1]) begin
+      release_high = rec_r.timestamp[TIME_W-1:RELEASE_LOW_W] + 1'b1;
+    end else if (!release_low[RELEASE_LOW_W] && rec_r.release_delta[RELEASE_LOW_W-1]) begin
+      release_high = rec_r.timestamp[TIME_W-1:RELEASE_LOW_W] - 1'b1;
+    end
+  end
+
+  assign release_time = {release_high, release_low[RELEASE_LOW_W-1:0]};
 
   always_comb begin
     msg_nxt = '0;
@@ -200,14 +228,15 @@ module lme_replay
     msg_nxt.sm.msg.port = rec_r.port;
     msg_nxt.sm.msg.msg_type = msg_type_e'({4'b0, rec_r.msg_type});
     msg_nxt.sm.msg.side = side_e'(rec_r.side);
-    msg_nxt.sm.msg.ord_type = ord_type_e'(rec_r.ord_type);
+    msg_nxt.sm.msg.ord_type = ord_type_e'({rec_r.ord_type_hi, rec_r.ord_type_lo});
     msg_nxt.sm.msg.tif = tif_e'(rec_r.tif);
     msg_nxt.sm.msg.participant = rec_r.participant;
     msg_nxt.sm.msg.instrument = rec_r.instrument;
     msg_nxt.sm.msg.clord_id = rec_r.clord_id;
     msg_nxt.sm.msg.price = rec_r.price;
+    msg_nxt.sm.msg.trigger = rec_r.extended ? rec_extra_r.trigger : '0;
     msg_nxt.sm.msg.qty = rec_r.qty;
-    msg_nxt.sm.msg.display = rec_r.display ? rec_extra_r.display_qty : '0;
+    msg_nxt.sm.msg.display = rec_r.extended ? rec_extra_r.display_qty : '0;
     msg_nxt.sm.msg.handle = rec_r.handle_valid ? '0 : rec_r.handle;
     msg_nxt.sm.msg.stp_group = rec_r.stp_group;
     msg_nxt.sm.msg.scope = rec_r.scope;

@@ -527,24 +527,27 @@ module lme_top
   lme_hash #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
   ) u_hash (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_core_en      (core_en),
-      .i_upd_valid    (hash_upd_valid),
-      .i_upd_instr    (hash_upd.instrument),
-      .i_upd_old_valid(hash_upd.old_valid),
-      .i_upd_old_image(hash_upd.old_image),
-      .i_upd_new_valid(hash_upd.new_valid),
-      .i_upd_new_image(hash_upd.new_image),
-      .i_upd_direct   (hash_upd.direct),
-      .i_upd_delta    (hash_upd.delta),
-      .i_checkpoint   (checkpoint),
-      .i_rd_valid     (hash_rd_valid),
-      .i_rd_instr     (hash_rd_instr),
-      .o_rd_done      (hash_rd_done),
-      .o_rd_value     (hash_rd_value),
-      .o_rd_epoch     (hash_rd_epoch),
-      .o_init_done    (hash_init_done)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_core_en        (core_en),
+      .i_upd_valid      (hash_upd_valid),
+      .i_upd_instr      (hash_upd.instrument),
+      .i_upd_old_valid  (hash_upd.old_valid),
+      .i_upd_old_stop   (hash_upd.old_stop),
+      .i_upd_old_image  (hash_upd.old_image),
+      .i_upd_new_valid  (hash_upd.new_valid),
+      .i_upd_new_stop   (hash_upd.new_stop),
+      .i_upd_new_image  (hash_upd.new_image),
+      .i_upd_direct     (hash_upd.direct),
+      .i_upd_delta      (hash_upd.delta),
+      .i_upd_last_change(hash_upd.last_change),
+      .i_checkpoint     (checkpoint),
+      .i_rd_valid       (hash_rd_valid),
+      .i_rd_instr       (hash_rd_instr),
+      .o_rd_done        (hash_rd_done),
+      .o_rd_value       (hash_rd_value),
+      .o_rd_epoch       (hash_rd_epoch),
+      .o_init_done      (hash_init_done)
   );
 
   // participant chains

@@ -176,6 +176,8 @@ module tb_lme_dispatch
   int link_count = 0;
   int drop_count = 0;
   int barriers = 0;
+  int stop_links = 0;
+  int stop_starts = 0;
   int last_ctx_instr[NUM_CONTEXTS];
   longint min_latency = -1;
 
@@ -205,6 +207,11 @@ module tb_lme_dispatch
     return m.reason == RSN_NONE && m.kind == KIND_ADMIN && m.admin_op == ADMIN_PART_CONFIG;
   endfunction
 
+  function automatic bit is_stop_type(core_msg_t m);
+    return m.ord_type inside {ORD_STOP, ORD_STOP_LIMIT};
+  endfunction
+
+  // every accepted new order with a handle, a stop type as much as a limit order
   function automatic bit is_link(core_msg_t m);
     return m.reason == RSN_NONE && m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW
         && m.handle_valid;
@@ -242,12 +249,20 @@ module tb_lme_dispatch
     return 1'b0;
   endfunction
 
-  // the fields a context receives; the journal-only times stay behind
+  // the fields a context receives; the journal-only times stay behind, and so do the hash
+  // delta and reference shift of an order and the trigger and its position of an admin command
   function automatic core_msg_t start_view(core_msg_t m);
     core_msg_t v = m;
     v.timestamp = '0;
     v.release_time = '0;
     v.replay_cycle = '0;
+    if (m.kind == KIND_ADMIN) begin
+      v.trigger = '0;
+      v.trigger_pos = '0;
+    end else begin
+      v.hash_delta = '0;
+      v.ref_shift = '0;
+    end
     return v;
   endfunction
 
@@ -261,7 +276,7 @@ module tb_lme_dispatch
     m.late = 1'($urandom_range(7) == 0);
     m.port = port_t'($urandom());
     m.side = side_e'($urandom_range(1));
-    m.ord_type = ord_type_e'($urandom_range(1));
+    m.ord_type = ord_type_e'($urandom_range(3));
     m.tif = tif_e'($urandom_range(2));
     m.participant = part_t'($urandom_range(NUM_PARTICIPANTS - 1));
     if ($urandom_range(99) < hot_pct) begin
@@ -273,6 +288,13 @@ module tb_lme_dispatch
     m.price = {$urandom(), $urandom()};
     m.qty = $urandom_range(1, 1000);
     m.display = ($urandom_range(3) == 0) ? qty_t'($urandom_range(1, 999)) : '0;
+    // a stop type carries its trigger and its ladder place, and no display quantity
+    if (is_stop_type(m)) begin
+      m.display = '0;
+      m.trigger = {$urandom(), $urandom()};
+      m.trigger_pos = pos_t'($urandom());
+      m.trigger_cidx = pos_t'($urandom());
+    end
     m.stp_group = stp_group_t'($urandom_range(3));
     m.timestamp = {$urandom(), $urandom()};
     m.release_time = m.timestamp + $urandom_range(10000);
@@ -284,6 +306,8 @@ module tb_lme_dispatch
     m.stp_mode = stp_mode_e'($urandom_range(2));
     m.home = port_t'($urandom());
     m.ref_shift = (POS_W + 1)'($urandom());
+    m.hash_delta = {$urandom(), $urandom()};
+    m.call_price = {$urandom(), $urandom()};
     pick = $urandom_range(99);
     if (pick < barrier_pct) begin
       m.kind = KIND_ADMIN;
@@ -393,6 +417,7 @@ module tb_lme_dispatch
     if (drop_valid && 32'(drop_index) != 32'(m.handle[ORDER_W-1:0])) fail("drop index");
     if (link_valid) begin
       link_count++;
+      if (is_stop_type(m)) stop_links++;
       events.push_back($sformatf("%0d link %0d %0d %0d", core_cycle, link_part, link_index, link_seq
                        ));
     end
@@ -463,6 +488,7 @@ module tb_lme_dispatch
     end
     p = pend[instr].pop_front();
     outstanding--;
+    if (p.msg.kind == KIND_GATEWAY && is_stop_type(p.msg) && p.msg.trigger != '0) stop_starts++;
     if (start_msg !== start_view(p.msg)) begin
       fail($sformatf("start of %0d, expected %0d of instrument %0d", start_msg.seq, p.msg.seq, instr
            ));
@@ -657,6 +683,10 @@ module tb_lme_dispatch
     $display("live: %0d contexts reused for another instrument, %0d waiting instruments bound",
              ctx_reused, binds_waiting);
     $display("live: take to start at least %0d core cycles", min_latency);
+    $display("live: %0d stop types linked, %0d started with their trigger", stop_links, stop_starts);
+    if (book_pct > 0 && msgs >= 1000 && (stop_links == 0 || stop_starts == 0)) begin
+      fail("no stop type linked, or none carried its trigger through the buffer");
+    end
     if (min_latency != 3) fail("take to start is not three core cycles on an idle context");
     if (journal.size() != msgs) fail($sformatf("%0d of %0d messages taken", journal.size(), msgs));
     if (max_busy < NUM_CONTEXTS && instr_used > NUM_CONTEXTS) fail("never every context busy");

@@ -12,6 +12,13 @@ module tb_lme_hash
   localparam int INIT_BOUND = NUM_INSTRUMENTS / 2 + 64;
 
   typedef logic [HASH_W-1:0] hash_t;
+  typedef logic [INSTR_IMAGE_W-1:0] instr_image_t;
+
+  // a resting order's image and whether it is a stop type in the stop book
+  typedef struct {
+    ord_image_t image;
+    bit stop;
+  } order_t;
 
   typedef struct {
     bit valid;
@@ -43,11 +50,14 @@ module tb_lme_hash
   logic upd_valid;
   instr_t upd_instr;
   logic upd_old_valid;
+  logic upd_old_stop;
   ord_image_t upd_old_image;
   logic upd_new_valid;
+  logic upd_new_stop;
   ord_image_t upd_new_image;
   logic upd_direct;
   hash_t upd_delta;
+  price_t upd_last_change;
   logic checkpoint;
   logic rd_valid;
   instr_t rd_instr;
@@ -61,33 +71,36 @@ module tb_lme_hash
   lme_hash #(
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS)
   ) u_dut (
-      .i_clk          (clk),
-      .i_rst_n        (rst_n),
-      .i_core_en      (core_en),
-      .i_upd_valid    (upd_valid),
-      .i_upd_instr    (upd_instr),
-      .i_upd_old_valid(upd_old_valid),
-      .i_upd_old_image(upd_old_image),
-      .i_upd_new_valid(upd_new_valid),
-      .i_upd_new_image(upd_new_image),
-      .i_upd_direct   (upd_direct),
-      .i_upd_delta    (upd_delta),
-      .i_checkpoint   (checkpoint),
-      .i_rd_valid     (rd_valid),
-      .i_rd_instr     (rd_instr),
-      .o_rd_done      (rd_done),
-      .o_rd_value     (rd_value),
-      .o_rd_epoch     (rd_epoch),
-      .o_init_done    (init_done)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_core_en        (core_en),
+      .i_upd_valid      (upd_valid),
+      .i_upd_instr      (upd_instr),
+      .i_upd_old_valid  (upd_old_valid),
+      .i_upd_old_stop   (upd_old_stop),
+      .i_upd_old_image  (upd_old_image),
+      .i_upd_new_valid  (upd_new_valid),
+      .i_upd_new_stop   (upd_new_stop),
+      .i_upd_new_image  (upd_new_image),
+      .i_upd_direct     (upd_direct),
+      .i_upd_delta      (upd_delta),
+      .i_upd_last_change(upd_last_change),
+      .i_checkpoint     (checkpoint),
+      .i_rd_valid       (rd_valid),
+      .i_rd_instr       (rd_instr),
+      .o_rd_done        (rd_done),
+      .o_rd_value       (rd_value),
+      .o_rd_epoch       (rd_epoch),
+      .o_init_done      (init_done)
   );
 
   // model
   hash_t cur[NUM_INSTRUMENTS];
   hash_t snap[NUM_INSTRUMENTS];
   int unsigned epoch;
-  ord_image_t book[NUM_INSTRUMENTS][$];
-  image_t instr_image[NUM_INSTRUMENTS];
-  image_t reset_image[NUM_INSTRUMENTS];
+  order_t book[NUM_INSTRUMENTS][$];
+  instr_image_t instr_image[NUM_INSTRUMENTS];
+  instr_image_t reset_image[NUM_INSTRUMENTS];
   event_t pipe[2];
   event_t presented;
   read_t reads[$];
@@ -107,7 +120,12 @@ module tb_lme_hash
   int first_reads = 0;
   int resets_done = 0;
   int iceberg_updates = 0;
+  int stop_updates = 0;
   int kind_changes = 0;
+  int stop_kind_changes = 0;
+  int last_changes = 0;
+  int last_beside_orders = 0;
+  int last_beside_delta = 0;
   longint last_update_cycle[NUM_INSTRUMENTS];
   longint enabled_count = 0;
 
@@ -122,7 +140,7 @@ module tb_lme_hash
 
   `include "tb_crc64.svh"
 
-  function automatic hash_t crc64(ord_image_t data, int bits);
+  function automatic hash_t crc64(logic [1023:0] data, int bits);
     return crc64_serial(data, bits);
   endfunction
 
@@ -134,33 +152,66 @@ module tb_lme_hash
     return image_t'(random_wide());
   endfunction
 
-  // an iceberg's image is 40 bytes, a plain order's the low 32, whatever the bits above hold
-  function automatic bit is_iceberg(ord_image_t image);
-    return image[IMAGE_W+:QTY_W] != '0;
+  // the last price is the top 8 bytes of the 40-byte instrument image
+  function automatic price_t last_price_of(instr_image_t image);
+    return image[IMAGE_W+:PRICE_W];
   endfunction
 
-  function automatic hash_t order_crc(ord_image_t image);
-    return is_iceberg(image) ? crc64(image, ORD_IMAGE_W) : crc64(image[IMAGE_W-1:0], IMAGE_W);
+  // a stop type's image is 48 bytes, an iceberg's 40 and a plain order's the low 32, whatever
+  // the bits above hold
+  function automatic bit is_iceberg(order_t order);
+    return !order.stop && order.image[IMAGE_W+:QTY_W] != '0;
   endfunction
 
-  // display and shown fields: a plain order's, with or without stray shown bits, or an iceberg's
-  function automatic logic [ORD_IMAGE_W-IMAGE_W-1:0] random_display();
+  function automatic hash_t order_crc(order_t order);
+    if (order.stop) return crc64(order.image, ORD_IMAGE_W);
+    return is_iceberg(order) ? crc64(order.image, ICEBERG_IMAGE_W) : crc64(order.image, IMAGE_W);
+  endfunction
+
+  // bits above 255: a plain order's, with or without stray bits, an iceberg's, or a stop type's
+  // ord_type and trigger
+  function automatic order_t random_order();
+    order_t order;
     int pick;
-    pick = $urandom_range(3);
+    order.image = ord_image_t'(random_wide());
+    order.stop = 1'b0;
+    pick = $urandom_range(5);
     case (pick)
-      0: return '0;
-      1: return {$urandom(), 32'h0};
-      default: return {$urandom(), $urandom() | 32'h1};
+      0: order.image[ORD_IMAGE_W-1:IMAGE_W] = '0;
+      1: order.image[IMAGE_W+:QTY_W] = '0;
+      2, 3: order.image[IMAGE_W+:QTY_W] = order.image[IMAGE_W+:QTY_W] | 32'h1;
+      default: begin
+        order.stop = 1'b1;
+        order.image[IMAGE_W+:64] = {56'h0, 8'($urandom_range(3, 2))};
+        // a stop rests with no price
+        if (order.image[IMAGE_W+:8] == 8'(ORD_STOP)) order.image[64+:PRICE_W] = '0;
+      end
     endcase
+    return order;
   endfunction
 
-  function automatic ord_image_t random_order_image();
-    return {random_display(), random_image()};
+  // the same order after a fill, refresh or replace; a stop type may also trigger and rest
+  function automatic order_t changed_order(order_t order);
+    order_t changed;
+    changed = order;
+    changed.image[255:224] = changed.image[255:224] ^ ($urandom() | 32'h1);
+    if (order.stop) begin
+      if (coin(30)) begin
+        changed.image[IMAGE_W+64+:PRICE_W] = {$urandom(), $urandom()};
+      end else if (coin(30)) begin
+        changed.stop = 1'b0;
+        changed.image[ORD_IMAGE_W-1:IMAGE_W] = '0;
+      end
+    end else if (coin(50)) begin
+      changed.image[ORD_IMAGE_W-1:IMAGE_W] = random_order().image[ORD_IMAGE_W-1:IMAGE_W];
+      changed.image[IMAGE_W+:QTY_W] = 32'($urandom_range(1)) * ($urandom() | 32'h1);
+    end
+    return changed;
   endfunction
 
   function automatic hash_t recompute(int instr);
     hash_t value;
-    value = crc64(instr_image[instr], IMAGE_W) ^ crc64(reset_image[instr], IMAGE_W);
+    value = crc64(instr_image[instr], INSTR_IMAGE_W) ^ crc64(reset_image[instr], INSTR_IMAGE_W);
     for (int k = 0; k < book[instr].size(); k++) value ^= order_crc(book[instr][k]);
     return value;
   endfunction
@@ -184,68 +235,104 @@ module tb_lme_hash
     return $urandom_range(instr_used - 1);
   endfunction
 
-  // one insert, removal, quantity change or instrument change on the model book
+  // a move of the last price, presented as the xor of the old and new price
+  function automatic price_t move_last(int instr);
+    price_t next;
+    price_t change;
+    next = coin(10) ? '0 : {$urandom(), $urandom()};
+    change = last_price_of(instr_image[instr]) ^ next;
+    instr_image[instr][IMAGE_W+:PRICE_W] = next;
+    return change;
+  endfunction
+
+  // one insert, removal or change on the model book, or an instrument change, each with or
+  // without a move of the last price beside it
   task automatic make_update();
     int instr;
     int k;
     int op;
-    bit old_iceberg;
-    bit new_iceberg;
+    order_t old_order;
+    order_t new_order;
+    instr_image_t start;
+    instr_image_t held;
+    instr_image_t moved;
     instr = pick_instr();
     last_instr = instr;
+    start = instr_image[instr];
+    held = start;
     upd_valid = 1'b1;
     upd_instr = instr_t'(instr);
     upd_old_valid = 1'b0;
     upd_new_valid = 1'b0;
-    upd_old_image = random_order_image();
-    upd_new_image = random_order_image();
+    old_order = random_order();
+    new_order = random_order();
     op = $urandom_range(99);
     if (op < instr_pct) begin
-      upd_old_valid = 1'b1;
-      upd_new_valid = 1'b1;
-      upd_old_image = instr_image[instr];
-      upd_new_image = instr_image[instr];
-      upd_new_image[64*$urandom_range(3)+:64] = {$urandom(), $urandom()};
-      instr_image[instr] = upd_new_image;
-      // half of them as a delta worked out ahead, with random images beside it
-      if (coin(50)) begin
+      // pre-trade's delta over both 40-byte images with the last price zeroed in each
+      if (coin(70)) begin
+        moved = instr_image[instr];
+        moved[64*$urandom_range(3)+:64] = {$urandom(), $urandom()};
+        instr_image[instr] = moved;
+        held[IMAGE_W+:PRICE_W] = '0;
+        moved[IMAGE_W+:PRICE_W] = '0;
         upd_direct = 1'b1;
-        upd_delta = crc64(upd_old_image, IMAGE_W) ^ crc64(upd_new_image, IMAGE_W);
+        upd_delta = crc64(held, INSTR_IMAGE_W) ^ crc64(moved, INSTR_IMAGE_W);
+        // images beside a delta are not read
+        old_order.stop = 1'($urandom());
+        new_order.stop = 1'($urandom());
         upd_old_valid = 1'($urandom());
         upd_new_valid = 1'($urandom());
-        upd_old_image = random_order_image();
-        upd_new_image = random_order_image();
         direct_updates++;
+        if (coin(50)) begin
+          upd_last_change = move_last(instr);
+          last_beside_delta++;
+        end
+      end else begin
+        upd_last_change = move_last(instr);
       end
     end else if (op < instr_pct + 1) begin
       // an update with neither image changes nothing
-    end else if (book[instr].size() == 0 || (book[instr].size() < MAX_RESTING && coin(45))) begin
-      upd_new_valid = 1'b1;
-      book[instr].push_back(upd_new_image);
     end else begin
-      k = $urandom_range(book[instr].size() - 1);
-      upd_old_valid = 1'b1;
-      upd_old_image = book[instr][k];
-      if (coin(50)) begin
-        book[instr].delete(k);
-      end else begin
+      if (book[instr].size() == 0 || (book[instr].size() < MAX_RESTING && coin(45))) begin
         upd_new_valid = 1'b1;
-        upd_new_image = book[instr][k];
-        upd_new_image[255:224] = upd_new_image[255:224] ^ ($urandom() | 32'h1);
-        // a refresh or a replace that changes the display quantity
-        if (coin(50)) upd_new_image[ORD_IMAGE_W-1:IMAGE_W] = random_display();
-        book[instr][k] = upd_new_image;
-        if (is_iceberg(upd_old_image) != is_iceberg(upd_new_image)) kind_changes++;
+        book[instr].push_back(new_order);
+      end else begin
+        k = $urandom_range(book[instr].size() - 1);
+        upd_old_valid = 1'b1;
+        old_order = book[instr][k];
+        if (coin(50)) begin
+          book[instr].delete(k);
+        end else begin
+          upd_new_valid = 1'b1;
+          new_order = changed_order(old_order);
+          book[instr][k] = new_order;
+          if (is_iceberg(old_order) != is_iceberg(new_order)) kind_changes++;
+          if (old_order.stop != new_order.stop) stop_kind_changes++;
+        end
+      end
+      // a fill moves the last price in the same update
+      if (coin(15)) begin
+        upd_last_change = move_last(instr);
+        last_beside_orders++;
       end
     end
+    upd_old_image = old_order.image;
+    upd_old_stop = old_order.stop;
+    upd_new_image = new_order.image;
+    upd_new_stop = new_order.stop;
+    if (upd_last_change != '0) last_changes++;
     presented.valid = 1'b1;
     presented.instr = instr;
-    presented.delta = (upd_old_valid ? order_crc(upd_old_image) : '0) ^
-        (upd_new_valid ? order_crc(upd_new_image) : '0);
-    old_iceberg = upd_old_valid && is_iceberg(upd_old_image);
-    new_iceberg = upd_new_valid && is_iceberg(upd_new_image);
-    if (old_iceberg || new_iceberg) iceberg_updates++;
-    if (upd_direct) presented.delta = upd_delta;
+    // the instrument's term from its full 40-byte images, whatever parts the unit was given
+    presented.delta = crc64(start, INSTR_IMAGE_W) ^ crc64(instr_image[instr], INSTR_IMAGE_W);
+    if (!upd_direct) begin
+      presented.delta ^= (upd_old_valid ? order_crc(old_order) : '0) ^
+          (upd_new_valid ? order_crc(new_order) : '0);
+    end
+    if ((upd_old_valid && is_iceberg(old_order)) || (upd_new_valid && is_iceberg(new_order))) begin
+      iceberg_updates++;
+    end
+    if ((upd_old_valid && old_order.stop) || (upd_new_valid && new_order.stop)) stop_updates++;
   endtask
 
   task automatic drive_idle();
@@ -253,11 +340,14 @@ module tb_lme_hash
     upd_valid = 1'b0;
     upd_instr = '0;
     upd_old_valid = 1'b0;
+    upd_old_stop = 1'b0;
     upd_old_image = '0;
     upd_new_valid = 1'b0;
+    upd_new_stop = 1'b0;
     upd_new_image = '0;
     upd_direct = 1'b0;
     upd_delta = '0;
+    upd_last_change = '0;
     checkpoint = 1'b0;
     rd_valid = 1'b0;
     rd_instr = '0;
@@ -278,10 +368,13 @@ module tb_lme_hash
       upd_instr = instr_t'($urandom());
       upd_old_valid = 1'($urandom());
       upd_new_valid = 1'($urandom());
-      upd_old_image = random_order_image();
-      upd_new_image = random_order_image();
+      upd_old_stop = 1'($urandom());
+      upd_new_stop = 1'($urandom());
+      upd_old_image = random_order().image;
+      upd_new_image = random_order().image;
       upd_direct = 1'($urandom());
       upd_delta = {$urandom(), $urandom()};
+      upd_last_change = {$urandom(), $urandom()};
       checkpoint = 1'($urandom());
     end else if (traffic && init_done) begin
       if (first_after_init || coin(upd_pct)) begin
@@ -459,7 +552,8 @@ module tb_lme_hash
       fail("bit-serial crc misses the check value");
     end
 
-    for (int i = 0; i < NUM_INSTRUMENTS; i++) reset_image[i] = random_image();
+    // the image at reset has last price 0
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) reset_image[i] = {PRICE_W'(0), random_image()};
     model_reset();
     drive_idle();
     rst_n = 1'b0;
@@ -484,11 +578,17 @@ module tb_lme_hash
     $display("first reads after init %0d, resets %0d", first_reads, resets_done);
     $display("updates with an iceberg image %0d, plain to iceberg or back %0d", iceberg_updates,
              kind_changes);
+    $display("updates with a stop image %0d, stop to plain %0d", stop_updates, stop_kind_changes);
+    $display("last price moves %0d, beside order images %0d, beside a delta %0d", last_changes,
+             last_beside_orders, last_beside_delta);
     enough = updates > CYCLES / 10 && back_to_back > 0 && one_apart > 0 && reads_done > 0;
     enough = enough && (checkpoint_pct == 0 || reads_behind > 0);
     enough = enough && (instr_pct == 0 || direct_updates > 0);
     enough = enough && (gap_pct == 0 || reads_stopped > 0) && resets_done == resets;
     enough = enough && (upd_pct == 0 || (iceberg_updates > 0 && kind_changes > 0));
+    enough = enough && (upd_pct == 0 || (stop_updates > 0 && stop_kind_changes > 0
+        && last_beside_orders > 0));
+    enough = enough && (instr_pct == 0 || (last_changes > 0 && last_beside_delta > 0));
     finish_test(enough);
   end
 

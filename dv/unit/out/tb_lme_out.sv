@@ -226,6 +226,10 @@ module tb_lme_out
     if ($urandom_range(99) < hot_percent) begin
       r.route_by_port = 1'b1;
       r.port = '0;
+    end else if ($urandom_range(7) == 0) begin
+      // a TRIGGERED report goes to its owner's home gateway like any other
+      r.rpt_type = RPT_TRIGGERED;
+      r.route_by_port = 1'b0;
     end
     return r;
   endfunction
@@ -369,6 +373,8 @@ module tb_lme_out
     end
   end
 
+  int triggered_delivered = 0;
+
   task automatic match_report(int g, logic [8*RPT_BYTES-1:0] image);
     while (expected_rpt_q[g].size() > 0 && expected_rpt_q[g][0] != image) begin
       void'(expected_rpt_q[g].pop_front());
@@ -379,6 +385,7 @@ module tb_lme_out
     end else begin
       void'(expected_rpt_q[g].pop_front());
       delivered[g]++;
+      if (image[7:0] == 8'(RPT_TRIGGERED)) triggered_delivered++;
     end
   endtask
 
@@ -590,7 +597,8 @@ module tb_lme_out
     drain_and_check(scenario == "link");
     if (scenario == "link" && link_downs == 0) fail("no link went down");
     $display("%0d cycles, %0d resets, %0d link drops", cycle, resets, link_downs);
-    finish_test(md_delivered > 0);
+    $display("%0d TRIGGERED reports delivered", triggered_delivered);
+    finish_test(md_delivered > 0 && (scenario == "rate" || triggered_delivered > 0));
   end
 
 endmodule

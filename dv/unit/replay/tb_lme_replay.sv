@@ -24,7 +24,7 @@ module tb_lme_replay
     logic [3:0]  kind;
     logic [3:0]  msg_type;
     logic        side;
-    logic        ord_type;
+    logic [1:0]  ord_type;
     logic [1:0]  tif;
     logic        late;
     logic        handle_valid;
@@ -43,8 +43,9 @@ module tb_lme_replay
     logic [15:0] stp_group;
     logic [7:0]  scope;
     logic [7:0]  admin_op;
-    logic        display;
+    logic        extended;
     logic [31:0] display_qty;
+    logic [63:0] trigger;
   } fields_t;
 
   typedef struct {
@@ -134,7 +135,15 @@ module tb_lme_replay
   logic [JNL_CYCLE_W-1:0] due_q[$];
   int beats_taken = 0;
   int fault_count[7];
-  int three_beat = 0;
+  int stop_three_beat = 0;
+  int iceberg_three_beat = 0;
+  int jnl_records_checked = 0;
+  int jnl_stop_records = 0;
+  int jnl_iceberg_records = 0;
+  // journal records expected on the stream in the round trips, and the beats of the one arriving
+  logic [767:0] jnl_expected_q[$];
+  logic [767:0] jnl_assembly;
+  int jnl_beat = 0;
   string scenario;
 
   // stream driver and output knobs
@@ -207,11 +216,12 @@ module tb_lme_replay
     r[3:0]     = f.kind;
     r[7:4]     = f.msg_type;
     r[8]       = f.side;
-    r[9]       = f.ord_type;
+    r[9]       = f.ord_type[0];
     r[11:10]   = f.tif;
     r[12]      = f.late;
     r[13]      = f.handle_valid;
-    r[14]      = f.display;
+    r[14]      = f.extended;
+    r[15]      = f.ord_type[1];
     r[19:16]   = f.port;
     r[31:24]   = f.reason;
     r[47:32]   = f.participant;
@@ -227,7 +237,10 @@ module tb_lme_replay
     r[479:464] = f.stp_group;
     r[487:480] = f.scope;
     r[495:488] = f.admin_op;
-    if (f.display) r[543:512] = f.display_qty;
+    if (f.extended) begin
+      r[543:512] = f.display_qty;
+      r[607:544] = f.trigger;
+    end
     r[511:496] = 16'(crc64_xz(checked_bits(r), checked_width(r)));
     return r;
   endfunction
@@ -241,7 +254,7 @@ module tb_lme_replay
     f.kind = 4'($urandom_range(3));
     f.msg_type = 4'($urandom_range(4));
     f.side = 1'($urandom());
-    f.ord_type = 1'($urandom());
+    f.ord_type = 2'($urandom());
     f.tif = 2'($urandom_range(2));
     f.late = 1'($urandom());
     f.handle_valid = f.kind == 4'(KIND_GATEWAY) && f.msg_type == 4'(MSG_NEW) &&
@@ -263,9 +276,20 @@ module tb_lme_replay
     f.stp_group = 16'($urandom());
     f.scope = 8'($urandom());
     f.admin_op = f.kind == 4'(KIND_ADMIN) ? 8'($urandom_range(11)) : 8'd0;
-    f.display = f.kind == 4'(KIND_GATEWAY) && f.msg_type inside {4'(MSG_NEW), 4'(MSG_REPLACE)}
-        && $urandom_range(2) == 0;
-    f.display_qty = f.display ? ($urandom() | 32'h1) : '0;
+    // a gateway new order or replace has a third beat with D, or with the trigger of a stop
+    // type, which may be zero
+    f.extended = 1'b0;
+    f.display_qty = '0;
+    f.trigger = '0;
+    if (f.kind == 4'(KIND_GATEWAY) && f.msg_type inside {4'(MSG_NEW), 4'(MSG_REPLACE)}) begin
+      if (f.ord_type[1]) begin
+        f.extended = 1'b1;
+        f.trigger = $urandom_range(4) == 0 ? '0 : random64();
+      end else if ($urandom_range(2) == 0) begin
+        f.extended = 1'b1;
+        f.display_qty = $urandom() | 32'h1;
+      end
+    end
     return f;
   endfunction
 
@@ -283,8 +307,9 @@ module tb_lme_replay
     m.sm.msg.instrument  = f.instrument;
     m.sm.msg.clord_id    = f.clord_id;
     m.sm.msg.price       = f.price;
+    m.sm.msg.trigger     = f.extended ? f.trigger : '0;
     m.sm.msg.qty         = f.qty;
-    m.sm.msg.display     = f.display ? f.display_qty : '0;
+    m.sm.msg.display     = f.extended ? f.display_qty : '0;
     m.sm.msg.handle      = f.handle_valid ? '0 : f.handle;
     m.sm.msg.stp_group   = f.stp_group;
     m.sm.msg.scope       = f.scope;
@@ -297,6 +322,47 @@ module tb_lme_replay
     m.handle             = f.handle_valid ? f.handle : '0;
     m.replay_cycle       = 64'(f.core_cycle);
     return m;
+  endfunction
+
+  // the extended bit of the record table
+  function automatic bit journal_extended(core_msg_t c);
+    return c.kind == KIND_GATEWAY && c.msg_type inside {MSG_NEW, MSG_REPLACE}
+        && (c.display != '0 || c.ord_type inside {ORD_STOP, ORD_STOP_LIMIT});
+  endfunction
+
+  // the journal record of a core message taken at a core cycle, from the record table
+  function automatic logic [767:0] journal_record(core_msg_t c, cycle_t taken);
+    fields_t f;
+    longint delta;
+    delta = longint'(c.release_time - c.timestamp);
+    f.kind = c.kind;
+    f.msg_type = c.msg_type[3:0];
+    f.side = c.side;
+    f.ord_type = c.ord_type;
+    f.tif = c.tif;
+    f.late = c.late;
+    f.handle_valid = c.handle_valid;
+    f.port = c.port;
+    f.reason = c.kind == KIND_REJECT ? c.reason : 8'd0;
+    f.participant = c.participant;
+    f.instrument = c.instrument;
+    f.seq = c.seq;
+    f.timestamp = c.timestamp;
+    f.price = c.price;
+    f.clord_id = c.clord_id;
+    f.qty = c.qty;
+    f.handle = c.handle;
+    if (delta > 64'sh7FFF_FFFF) f.release_delta = 32'h7FFF_FFFF;
+    else if (delta < -64'sh8000_0000) f.release_delta = 32'h8000_0000;
+    else f.release_delta = delta[31:0];
+    f.core_cycle = taken[JNL_CYCLE_W-1:0];
+    f.stp_group = c.stp_group;
+    f.scope = c.scope;
+    f.admin_op = c.admin_op;
+    f.extended = journal_extended(c);
+    f.display_qty = f.extended ? c.display : '0;
+    f.trigger = f.extended ? c.trigger : '0;
+    return pack_record(f);
   endfunction
 
   // the rebuilt message for a core message that went through the journal
@@ -322,8 +388,9 @@ module tb_lme_replay
     m.sm.msg.price       = c.price;
     m.sm.msg.qty         = c.qty;
     m.sm.msg.handle      = c.handle_valid ? '0 : c.handle;
-    if (c.kind == KIND_GATEWAY && c.msg_type inside {MSG_NEW, MSG_REPLACE}) begin
+    if (journal_extended(c)) begin
       m.sm.msg.display = c.display;
+      m.sm.msg.trigger = c.trigger;
     end
     m.sm.msg.stp_group   = c.stp_group;
     m.sm.msg.scope       = c.scope;
@@ -347,11 +414,7 @@ module tb_lme_replay
     c.msg_type = msg_type_e'($urandom_range(4));
     c.tif = tif_e'($urandom_range(2));
     if ($urandom_range(1)) c.display = '0;
-    // ingress lets a display quantity through only on a new order or replace with a zero scope
-    if (c.kind == KIND_GATEWAY && c.msg_type inside {MSG_NEW, MSG_REPLACE} && c.display != '0) begin
-      c.scope = '0;
-      c.admin_op = ADMIN_NONE;
-    end
+    if ($urandom_range(1)) c.trigger = '0;
     c.seq = seq;
     c.timestamp = random64();
     case ($urandom_range(
@@ -367,7 +430,7 @@ module tb_lme_replay
 
   function automatic string describe(alloc_msg_t m);
     return $sformatf(
-        "kind %0d rsn %0d port %0d type %0d side %0d ord %0d tif %0d part %h instr %h clord %h px %h qty %h disp %h mh %h stp %h scope %h op %0d ts %h seq %h late %0d rel %h hv %0d h %h cyc %h",
+        "kind %0d rsn %0d port %0d type %0d side %0d ord %0d tif %0d part %h instr %h clord %h px %h trig %h qty %h disp %h mh %h stp %h scope %h op %0d ts %h seq %h late %0d rel %h hv %0d h %h cyc %h",
         m.sm.msg.kind,
         m.sm.msg.reason,
         m.sm.msg.port,
@@ -379,6 +442,7 @@ module tb_lme_replay
         m.sm.msg.instrument,
         m.sm.msg.clord_id,
         m.sm.msg.price,
+        m.sm.msg.trigger,
         m.sm.msg.qty,
         m.sm.msg.display,
         m.sm.msg.handle,
@@ -406,14 +470,43 @@ module tb_lme_replay
         beats_taken++;
         if (first_accept_cycle < 0) first_accept_cycle = cycle;
       end
+      // the journal stream against the record table, beat by beat
+      if (roundtrip && jnl_tvalid && rpl_tready) begin
+        jnl_assembly[256*jnl_beat+:256] = jnl_tdata;
+        if (jnl_beat == 0) jnl_assembly[767:256] = '0;
+        if (jnl_expected_q.size() == 0) begin
+          fail("journal beat without a record taken");
+        end else if (jnl_tlast != (jnl_beat == (jnl_expected_q[0][14] ? 2 : 1))) begin
+          fail($sformatf("journal tlast %0d on beat %0d", jnl_tlast, jnl_beat));
+        end
+        jnl_beat++;
+        if (jnl_tlast || jnl_beat == 3) begin
+          if (jnl_expected_q.size() != 0) begin
+            if (jnl_assembly !== jnl_expected_q[0]) begin
+              fail($sformatf("journal record\n  got  %h\n  want %h", jnl_assembly,
+                             jnl_expected_q[0]));
+            end
+            if (jnl_expected_q[0][14] && jnl_expected_q[0][15]) jnl_stop_records++;
+            if (jnl_expected_q[0][14] && !jnl_expected_q[0][15]) jnl_iceberg_records++;
+            jnl_records_checked++;
+            void'(jnl_expected_q.pop_front());
+          end
+          jnl_beat = 0;
+        end
+      end
       if (roundtrip && jnl_valid) begin
+        jnl_expected_q.push_back(journal_record(jnl_msg, jnl_cycle));
         expected_q.push_back(expect_from_core(jnl_msg, jnl_cycle));
         jnl_sent++;
         jnl_take_cycle = cycle;
         jnl_seq++;
       end
       if (out_valid && out_ready) begin
-        if (out_msg.sm.msg.display != '0) three_beat++;
+        if (out_msg.sm.msg.display != '0) iceberg_three_beat++;
+        if (out_msg.sm.msg.kind == KIND_GATEWAY && out_msg.sm.msg.msg_type inside {MSG_NEW, MSG_REPLACE}
+            && out_msg.sm.msg.ord_type inside {ORD_STOP, ORD_STOP_LIMIT}) begin
+          stop_three_beat++;
+        end
         if (expected_q.size() == 0) begin
           fail($sformatf("unexpected output: %s", describe(out_msg)));
         end else begin
@@ -520,7 +613,7 @@ module tb_lme_replay
   endtask
 
   function automatic int beats_of(fields_t f);
-    return f.display ? 3 : 2;
+    return f.extended ? 3 : 2;
   endfunction
 
   // records of one stream: consecutive seq from a random start, rising core cycles
@@ -628,16 +721,25 @@ module tb_lme_replay
       end
       FAULT_FRAME_SECOND: begin
         f[k].kind = 4'(KIND_GATEWAY);
-        f[k].msg_type = 4'(MSG_NEW);
-        f[k].display = 1'b1;
-        f[k].display_qty = $urandom() | 32'h1;
+        f[k].msg_type = $urandom_range(1) ? 4'(MSG_NEW) : 4'(MSG_REPLACE);
+        f[k].extended = 1'b1;
+        // an iceberg's third beat or a stop type's
+        if ($urandom_range(1)) begin
+          f[k].ord_type = 2'($urandom_range(3, 2));
+          f[k].display_qty = '0;
+          f[k].trigger = random64();
+        end else begin
+          f[k].ord_type = 2'(ORD_LIMIT);
+          f[k].display_qty = $urandom() | 32'h1;
+          f[k].trigger = '0;
+        end
       end
       default: ;
     endcase
 
     foreach (f[i]) begin
       r = pack_record(f[i]);
-      // any checked bit but the display bit, which would make a framing fault instead
+      // any checked bit but the extended bit, which would make a framing fault instead
       if (i == k && fault == FAULT_CHECK) begin
         do begin
           bit_index = $urandom_range(r[14] ? 767 : 511);
@@ -844,8 +946,16 @@ module tb_lme_replay
     $display("%s: %0d records taken from the due list", scenario, dues_taken);
     $display("%s: %0d records delivered, %0d beats taken, faults %p", scenario, delivered,
              beats_taken, fault_count);
-    $display("%s: %0d records with a display quantity", scenario, three_beat);
-    finish_test(delivered > 0 && (three_beat > 0 || scenario inside {"errors", "drop"}));
+    $display("%s: %0d records with a display quantity, %0d stop types", scenario,
+             iceberg_three_beat, stop_three_beat);
+    if (roundtrip) begin
+      $display("%s: %0d journal records checked, %0d of a stop type and %0d icebergs", scenario,
+               jnl_records_checked, jnl_stop_records, jnl_iceberg_records);
+    end
+    finish_test(delivered > 0 && ((iceberg_three_beat > 0 && stop_three_beat > 0)
+        || scenario inside {"errors", "drop"})
+        && (!roundtrip || (jnl_records_checked == jnl_total && jnl_stop_records > 0
+        && jnl_iceberg_records > 0)));
   end
 
 endmodule
