@@ -24,7 +24,7 @@ futures_PNR_PARAMS := -GALLOC_MODE=1 $(PNR_REDUCED)
 # or of the replay unit into one network of exclusive ors, that unit's proof gave no answer in its budget.
 MATCH_UNITS := lme_match_issue lme_match_bucket_hash lme_match_exec lme_match_hash lme_auction_walk lme_auction lme_price_time_fill lme_ostore lme_ram_pdp
 TOP_UNITS := lme_regs lme_ingress lme_seq lme_replay lme_freelist lme_pretrade lme_core_ctl lme_dispatch lme_journal \
-	lme_match lme_hash lme_pchain lme_mcancel lme_evgen lme_egress lme_mdtx lme_crc64
+	lme_match lme_hash lme_pchain lme_mcancel lme_evgen lme_egress lme_mdtx lme_crc64 lme_crc64_zeros
 # a name that the design lacks stops synthesis, so the pro-rata units are named in that build alone
 PRORATA_UNITS := lme_match_prorata lme_alloc_prorata lme_alloc_prorata_scan lme_div
 lme_match_PNR_KEEP := $(MATCH_UNITS)
