@@ -382,6 +382,25 @@ i_data      in         WIDTH       message, byte 0 in bits [7:0]
 o_crc       out        64          CRC-64/XZ of the message
 ==========  =========  ==========  ==========================================
 
+lme_crc64_zeros
+---------------
+
+The CRC of a message that goes on for ``ZEROS`` more zero bits, as a constant
+64 by 64 map of the CRC register. Because the register steps over zero bits
+linearly and the start value and final XOR are all ones, the CRC-64/XZ of a
+message A followed by a tail B is this map applied to the CRC of A, XOR the
+CRC of B alone. The journal and the replay reader form the check of a
+three-beat record this way from the check of its first two beats, so that each
+unit has one check network. ``ZEROS`` (256) must be a multiple of 8.
+
+==========  =========  ==========  ==========================================
+port        dir        width       meaning
+==========  =========  ==========  ==========================================
+i_crc       in         64          CRC-64/XZ of the message
+o_crc       out        64          what the CRC becomes after ``ZEROS`` zero
+                                   bits, without the tail's own CRC
+==========  =========  ==========  ==========================================
+
 lme_prio_enc
 ------------
 
