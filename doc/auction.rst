@@ -57,7 +57,8 @@ work               steps
 best               one step reads the bitmap word of the best bid and of the best ask,
                    found from the header's summaries
 search             the reader's steps, until the price search has its result
-record             one step sends the auction record
+record             one step sends the auction record, and with volume above zero
+                   writes the last price into the header
 fill               per side: bitmap word, lookup, level record and order record reads
                    as a cursor needs them; one step per fill; one step per level that
                    the fills empty; one more step when both orders of a fill leave
@@ -129,6 +130,16 @@ iceberg fields.
 Without a cross, or with an empty side, the search is started without feeds
 and returns the reference price with zero volume. The auction record is sent
 with it, and nothing else changes.
+
+An uncross with volume above zero sets the instrument's last price to the
+auction price in the step of the auction record. The header that the walk
+holds takes the price and its circular index (the result's position plus the
+base index) and is written back in that step, so the fill steps and the
+context that gets the header back carry it. The core's state hash update of
+that step has the change of the last price. An uncross without volume leaves
+the last price as it was. The walk counts and fills only the book: the stop
+ladders of the header and the bitmap are never read, and keys and bitmap
+addresses of the walk have the book bit 0.
 
 Reader
 ======

@@ -14,7 +14,9 @@ gated by ``i_core_en``, through the RAM wrappers' enables.
 
 The price-time build is described first. The pro-rata build (ALLOC_MODE 1)
 differs only in how a walk divides a level among its orders, as described in
-the section on the pro-rata build.
+the section on the pro-rata build. Stop and stop-limit orders rest in a second
+book of each instrument, the stop book, and are described in their own
+section.
 
 Units
 =====
@@ -33,6 +35,8 @@ module                      contents
 ``lme_match_enter``         execute stage of an order coming to rest: the bucket lookup,
                             a new level or the join at a level's tail
 ``lme_match_walk``          execute stage of a walk step
+``lme_match_stop``          execute stage of the lookup, level, trigger and seek steps of
+                            stop orders
 ``lme_auction_walk``        auction walk of an uncrossing INSTR_PHASE, with its fill cursors
                             ``lme_auction_fill``, reader ``lme_auction_read`` and price
                             search ``lme_auction`` (see the auction unit document)
@@ -87,19 +91,22 @@ Every large RAM is an ``lme_ram_pdp`` wrapper, or a pair of them.
 ==============  ======================  ==========================================================
 RAM             depth                   word
 ==============  ======================  ==========================================================
-header          NUM_INSTRUMENTS         summary word per side (one bit per bitmap word, by
-                                        circular word index) and base index
-bitmap          NUM_INSTRUMENTS x       64 bits, one per tick, by circular index; one wrapper
-                LADDER_TICKS/64, two    per side, so a step can read a word of each side
-                wrappers
-bucket ways     NUM_LEVELS/8, eight     valid bit and 30-bit level key; two bucket RAMs of
+header          NUM_INSTRUMENTS         summary word per side of the book and of the stop book
+                                        (one bit per bitmap word, by circular word index),
+                                        base index, best trigger of each stop side, last
+                                        price and its circular index
+bitmap          2 x NUM_INSTRUMENTS x   64 bits, one per tick, by instrument, book and
+                LADDER_TICKS/64, two    circular index; one wrapper per side, so a step can
+                wrappers                read a word of each side
+bucket ways     NUM_LEVELS/8, eight     valid bit and 31-bit level key; two bucket RAMs of
                 wrappers                four ways, one wrapper per way
 level           NUM_LEVELS              price, total and shown quantities, order count, head
                                         and tail order, top bit (pro-rata build), wide bit
-order           NUM_ORDERS              live bit, handle, participant, instrument, side,
-                                        self-trade group, client order ID, price, quantity,
-                                        remaining and shown quantities, display quantity,
-                                        level index, circular index
+order           NUM_ORDERS              order type, trigger, limit offset, protection,
+                                        self-trade mode, live bit, handle, participant,
+                                        instrument, side, self-trade group, client order ID,
+                                        price, quantity, remaining and shown quantities,
+                                        display quantity, level index, circular index
 next link       NUM_ORDERS              next order of the level, towards the tail
 previous link   NUM_ORDERS              previous order of the level, towards the head
 ==============  ======================  ==========================================================
@@ -118,6 +125,31 @@ level       shown      total of the orders' ``shown``, the quantity market data
                        publishes
 ==========  =========  ===========================================================
 
+The stop fields of the order record and the header:
+
+==========  ================  ===========================================================
+record      field             contents
+==========  ================  ===========================================================
+order       ord_type          0 for an order of the book, 2 stop, 3 stop limit
+order       trigger           trigger price of a stop type, 0 otherwise
+order       limit_offset      stop limit: limit position minus trigger position in
+                              ticks, both taken from the base at entry (signed, 14 bits)
+order       protect           protection in ticks from the stop's message, clipped to
+                              LADDER_TICKS
+order       stp_mode          self-trade mode from the stop's message
+header      stop_summary      summary word of each side's stop ladder
+header      best_valid,       lowest buy trigger and highest sell trigger, as circular
+            best_trigger      indexes, valid while the side holds stops
+header      last_price,       last price of the instrument and its circular index
+            last_cidx
+==========  ================  ===========================================================
+
+While a stop type rests, its ``cidx`` is the circular index of its trigger and
+``level`` its stop level. Its ``price`` is the limit price, 0 for a stop. The
+stop fields widen the order record from 367 to 463 bits and the header from
+269 to 630 bits, which takes the order store from ten read address copies to
+twelve at the equities sizes and from five to six at the futures sizes.
+
 The wide bit is set when the total carries out of 32 bits. The shown sum is
 never above the total, so the bit covers both sums. A level index is {bucket
 RAM, bucket, way}, so the bucket and way of a level follow from its index and a
@@ -135,12 +167,16 @@ Initialization
 After reset the core writes zero to every header, every bucket way and every
 order record, and then raises ``o_init_done``. The order store writes both of
 its halves in each cycle, so the sweep takes max(NUM_ORDERS/2, NUM_LEVELS/8,
-NUM_INSTRUMENTS) enabled cycles. No step issues before the sweep ends.
+NUM_INSTRUMENTS) enabled cycles. No step issues before the sweep ends. A zero
+header has empty stop ladders and last price 0.
 
 Level hash
 ==========
 
-A level key is {instrument (16 bits), side, circular index (13 bits)}. With
+A level key is {book, instrument (16 bits), side, circular index (13 bits)},
+31 bits, with the book bit (1 for the stop book) in bit 30. The keys of the
+book have book bit 0, so their hashes and buckets are those of a 30-bit key.
+With
 B = log2(NUM_LEVELS/8), the candidate bucket in bucket RAM 0 is the top B bits
 of the low 32 bits of key x 0x9E3779B1, and in bucket RAM 1 of key x
 0x85EBCA6B. A lookup reads both candidate buckets, all eight ways, in one step.
@@ -163,19 +199,22 @@ or the most negative value for a full purge. The core purges the orders whose
 offset is below 64s (s > 0) or at or above LADDER_TICKS + 64s (s < 0), or every
 order for a full purge, and then writes the new base index, base + 64s modulo
 LADDER_TICKS (unchanged for a full purge). Resting orders keep their circular
-index, so the bitmap and the level keys do not move.
+index, so the bitmap and the level keys do not move. The stop ladders use the
+same offsets, and a purge also takes the stops whose trigger leaves the
+ladder.
 
 Contexts and steps
 ==================
 
 A context holds the message, the instrument's header, the order being entered
 (side, self-trade group, handle, price, quantity and remaining quantity), the
-walk state and the record of an order named by a cancel or replace. It is
-ready when it is busy and its previous step has left the pipeline, so one
-context issues at most every second cycle. A context in the auction step is
-ready only while the auction walk asks for a step, and it then issues ahead of
-the round robin. A flag in the context marks an INSTR_PHASE that has been
-uncrossed, so its head step runs a second time without starting the walk.
+walk state, the record of an order named by a cancel or replace and the state
+of the stop steps. It is ready when it is busy and its previous step has left
+the pipeline, so one context issues at most every second cycle. A context in
+the auction step is ready only while the auction walk asks for a step, and it
+then issues ahead of the round robin. A flag in the context marks an
+INSTR_PHASE that has been uncrossed, so its head step runs a second time
+without starting the walk.
 
 The walk steps of an INSTR_CANCEL also go ahead of the round robin, after the
 auction, but they share the steps with the other contexts. A count of such
@@ -193,7 +232,8 @@ head               header; for a cancel or replace also the order record and bot
                    a new order or a replace the bitmap word of each side at the new price,
                    and for a new order both buckets of its own level. Checks the handle and
                    whether the order crosses. A new order that does not cross is entered
-                   here: it creates its level on a miss, or goes on to join on a hit.
+                   here: it creates its level on a miss, or goes on to join on a hit. A new
+                   stop reads its level and words in the stop book, at its trigger.
 walk               order record and next link of the current resting order, level record of
                    the next indexed level, both buckets of the next crossing position, and a
                    bitmap word ahead. Fills or cancels one resting order.
@@ -209,6 +249,13 @@ finish             nothing. Sends the last reports of an order that does not res
                    clearing walk.
 auction            what the auction walk asks for. Passes on the writes and outputs that the
                    walk holds in registers for the step.
+lookup             both buckets of the level of a side's best trigger. Keeps the level index.
+level              that level record. Takes its head, the oldest stop at the trigger.
+trigger            order record and next link of that stop, the level record again and the
+                   stop bitmap word. Removes the stop, sends its TRIGGERED report and sets
+                   the context up to run it as a new order.
+seek               the stop bitmap word of the best occupied word of one stop ladder, found
+                   from its summary word. Writes that side's best trigger.
 =================  =============================================================================
 
 ==================================  ====================================================
@@ -227,10 +274,21 @@ other replace                       head, remove, then walk as a new order
 INSTR_PHASE from PRE_OPEN to        head, auction steps, then head again and as below
 CONTINUOUS or CLOSING to CLOSED
 INSTR_CANCEL, INSTR_PHASE to        head, walk of the sell side, walk of the buy side,
-CLOSED, INSTR_REF with a move       finish
+CLOSED, INSTR_REF with a move       walk of the sell stops and of the buy stops where
+                                    the stop book holds any, finish, and after a purge
+                                    one seek per stop side left with stops
 SNAPSHOT                            head, walk of the buy side, walk of the sell side,
                                     finish
 other admin messages                head
+new stop or stop limit              head, and join if the level exists
+cancel or walker cancel of a stop   head, remove, and a seek when the stop's level was
+                                    its side's best trigger and left its word empty
+replace of a stop, same trigger     head, in place
+and limit, lower quantity
+other replace of a stop             head, remove, seek as for a cancel, insert, join if
+                                    the level exists
+a stop triggered at the end of a    lookup, level, trigger, a seek when the trigger's
+message                             word empties, then the steps of a new order
 ==================================  ====================================================
 
 A cancel needs two steps because the level record is addressed by the order
@@ -505,6 +563,184 @@ mirror write buffers join the hold of the core's own RAMs.
 Fill-or-kill counts and clearing walks are the same as in the price-time
 build.
 
+Stop orders
+===========
+
+A stop (ord_type 2) or a stop limit (ord_type 3) rests in its instrument's
+stop book, two more ladders per instrument (buy stops and sell stops) in the
+same level pool, bucket RAMs and bitmap RAMs as the book. A stop level is a
+level record like any other, found by a key with the book bit set, and its
+stops queue in time order. An instrument's stop words follow its book's
+words in each bitmap wrapper, and its stop summary words are in the header.
+The header also keeps the best trigger of each side, the lowest buy trigger
+and the highest sell trigger, so that the trigger check needs no read. No
+step on the stop book sends market data.
+
+Last price
+----------
+
+Every position is compared as an offset from the base, as on the book. The
+last price is set in these steps, each of which writes the header:
+
+================================  ==============  ===========================================
+event                             step            value
+================================  ==============  ===========================================
+INSTR_REF, INSTR_TICK, accepted   head            the message's price, at its position
+INSTR_ENABLE                                      ``pos`` in the base after the command
+fill in continuous trading        walk            the level's price and position, in every
+                                                  step that fills
+uncross with volume above zero    auction record  the auction price and position
+================================  ==============  ===========================================
+
+Every step that changes the last price presents the change in its state hash
+update (``last_change``), together with the order images of that step.
+
+Entry, cancel and replace
+-------------------------
+
+The start of a new stop sets the context's side and position to the stop's
+side and trigger and its book bit, so the head step reads the stop level's
+buckets and the stop book's words at the trigger, in the place of those of the
+order's price. A buy stop whose trigger is at or below the last price, or a
+sell stop whose trigger is at or above it, is rejected there with STOP_PRICE
+and unlinked, in every phase. Any other stop is acknowledged and entered like
+an order that rests: a new level at the head step, or a join in a second step.
+The record takes the stop's type, trigger, protection (clipped to the ladder)
+and self-trade mode, and for a stop limit the offset of its limit from its
+trigger. A new stop level that lies below the best buy trigger, or above the
+best sell trigger, becomes the best.
+
+The head step of a replace checks, after the handle, that the message's
+``ord_type`` is the named order's type (FIELD), then for a stop type that the
+new trigger is not already reached (STOP_PRICE), then the filled quantity.
+A stop type keeps its place, in the in-place step, when the trigger and the
+limit price are unchanged and the quantity goes down. Otherwise it is removed
+and inserted at its new trigger, in the steps of a replace that does not
+cross, and it never walks. The protection and self-trade mode of the replace
+are written into the record in both cases.
+
+A remove step on a stop level clears the bit and summary bit of the stop
+book. When the level removed was its side's best trigger, the next best is the
+next set bit of the same word in order (up for buy stops, down for sell
+stops), read in the step. When the word has emptied and other words hold
+stops, a seek step follows and reads the best occupied word.
+
+Trigger
+-------
+
+A buy stop is triggered when its trigger's offset is at or below the last
+price's, a sell stop when it is at or above it. The core checks in the execute
+cycle of every step that would end a message in continuous trading (the
+message's ``phase``), from the header that the step leaves. When a side's best
+trigger has been reached, the context goes on to the lookup step instead of
+ending, with the buy side first, so a message that triggers nothing takes no
+more steps. The
+check is made at the end of every message, which covers the cases of the
+Interface specification, because no stop is left triggered in continuous
+trading between messages. In a walk step the check selects one of two results
+worked out from the context alone, one with the last price before the step and
+one with the price of the step's level, by whether the step filled.
+
+The triggered stop is found in three steps: the lookup of its level in the
+buckets, the level record for its head, and the trigger step, which reads the
+stop's record and next link, the level record again and the bitmap word. The
+trigger step removes the stop from its level as a remove step does, clears
+its live bit and sends the TRIGGERED report (the trigger price, the order
+quantity and the remaining quantity). It then writes a new message into the
+context, a gateway new order with the stop's handle, participant, client order
+ID, side, self-trade group, remaining quantity, protection and self-trade mode,
+and goes to the head step:
+
+==============  ==================================================================
+type            runs as
+==============  ==================================================================
+stop            market order, IOC, position 0. The walk takes its limit from the
+                best opposite position at its first step plus (buy) or minus
+                (sell) the protection. Without an opposite order the finish
+                step sends an unsolicited cancel with NO_LIQUIDITY.
+stop limit      day limit order at its limit price, at the circular index of the
+                trigger plus the limit offset. It crosses or rests as a new order.
+==============  ==================================================================
+
+A context flag marks the order as triggered, so the head step keeps it
+acknowledged and the walk, the entry and the finish step send unsolicited
+cancels where a new order would be rejected. The sequence number, late flag,
+port and instrument of the context's message are kept, so every report of the
+cascade carries those of the message that started it, and the event index
+goes on counting. When the trigger offset plus the limit offset of a stop
+limit lies outside the ladder, the trigger step sends an unsolicited cancel
+with PURGE after the TRIGGERED report, with the stop's unlink, and the message
+ends there, with the check again. Every message that ends after a triggered order
+checks again, so the cascade runs to its end before the dispatcher starts the
+instrument's next message.
+
+Clearing walks
+--------------
+
+Expiry, INSTR_CANCEL and the purge of INSTR_REF walk the stop book after the
+book: the sell stops from the lowest trigger, then the buy stops from the
+highest, with the first and second passes' limits of the book's walk, each
+stop given an unsolicited cancel and an unlink and no market data. A pass
+whose stop ladder is empty is left out, so a book without stops takes the
+steps it took before. The finish step clears the best triggers. After a purge
+it is followed by one seek step for each side that still holds stops, in the
+new base, and the message then ends with the trigger check. The snapshot and
+the auction walk read only the book.
+
+Steps and figures
+-----------------
+
+Step counts per message kind from ``match_stop_random_1`` (``make test``),
+random traffic with stops in 20 percent of the new orders:
+
+=====================================  ====================
+operation                              mean (most)
+=====================================  ====================
+new stop, new level or reject          1.00 (1)
+new stop, existing level               2.00 (2)
+cancel or walker cancel of a stop      2.05 (3)
+replace of a stop                      2.52 (4)
+message that triggers stops            16.09 (43)
+=====================================  ====================
+
+In ``match_stop_steps`` (``make test``) a buy across two levels, a sell filled
+at one level, a market buy, INSTR_ENABLE, INSTR_REF without a move, a halt and
+the move from halted to continuous take the same steps with stops resting but
+not triggered as without stops. A triggered stop takes three steps of its own
+(lookup, level and trigger) ahead of the steps of its order.
+
+The stop steps carry these assertions:
+
+=========================  ==============================================================
+assertion                  checks
+=========================  ==============================================================
+``a_trigger_continuous``   a lookup, level or trigger step runs only in continuous
+                           trading (``lme_match_exec`` and ``lme_match_stop``)
+``a_trigger_best``         the check goes to the best trigger of its side, whose
+                           summary bit is set
+``a_best_at_end``          at the end of a message a side's best trigger is valid
+                           exactly when its stop ladder holds stops, and its summary
+                           bit is set
+``a_best_in_summary``,     the trigger step takes the best trigger, which is live, a
+``a_triggered_is_stop``    stop type, of that side and at that position
+``a_lookup_hits``,         the lookup finds the level, the level holds stops and the
+``a_level_holds_stops``,   seek finds a word
+``a_seek_finds``
+``a_stop_book_cleared``,   a walk reaches the stop book only to clear it, and never fills
+``a_stop_never_fills``     a stop
+=========================  ==============================================================
+
+Not done
+--------
+
+The triggered order of a stop runs with the minimum allocation that pre-trade
+attached to the message that started the cascade, the instrument's value at
+that message, because the order record does not keep one. The last price is
+kept for stops only. The
+volatility range, quotes and implied matching of the later work, which also
+use it, are not built. The step cost of a trigger and the synthesis figures
+are given under Limits. No layout has been made with stops.
+
 Walker cancels
 ==============
 
@@ -522,6 +758,9 @@ cancelled by self-trade prevention, expired or purged, and an aggressor that
 is filled, cancelled by self-trade prevention, rejected (LEVELS_FULL,
 FOK_UNFILLABLE, NO_LIQUIDITY) or has its IOC or market remainder cancelled. A
 replace keeps the order's handle and gives no unlink unless the order ends.
+A stop gives its unlink when it is rejected with STOP_PRICE or LEVELS_FULL,
+cancelled, expired or purged, or when its triggered order ends. A stop limit
+that is triggered and rests keeps its handle.
 
 Reports and market data
 =======================
@@ -540,11 +779,17 @@ fill                       fill price, fill quantity, leaves after the fill, don
 reject of a new order      order price and quantity, leaves 0, done
 reject of a cancel or      the message's participant, handle, client order ID, price
 replace                    and quantity; done 0; REPLACE_FILLED carries the order's
-                           side and remaining quantity; none for a walker cancel
+                           side and remaining quantity; none for a walker cancel;
+                           FIELD and STOP_PRICE carry the message's side and leaves 0
 cancelled                  the order's client order ID and price, qty the quantity
                            cancelled, done
 replaced                   the message's client order ID, new price, qty the new total,
                            leaves the new remaining quantity; priority kept when in place
+triggered                  the stop's client order ID and handle, price the trigger
+                           price, qty the order quantity, leaves the remaining quantity,
+                           done 0
+reject of a new stop       STOP_PRICE as for any reject of a new order: the limit price
+                           (0 for a stop) and quantity, leaves 0, done
 unsolicited cancel         qty the quantity cancelled, done; under cancel both the
                            resting order's report comes first; one per order expired
                            (EXPIRY), purged (PURGE) or cancelled by INSTR_CANCEL
@@ -572,7 +817,9 @@ Admin messages
 
 Admin messages without book work end at the head step without a book change
 and without output, apart from the state hash update of INSTR_REF, INSTR_TICK,
-INSTR_PHASE and INSTR_ENABLE (see the state hash unit).
+INSTR_PHASE and INSTR_ENABLE (see the state hash unit). INSTR_REF, INSTR_TICK
+and an accepted INSTR_ENABLE write the last price into the header at their
+head step, and in continuous trading the trigger check follows.
 
 Verification
 ============
@@ -623,6 +870,21 @@ auction tests draw icebergs only in ``auction_core_iceberg`` and
 ``auction_core_iceberg_deep``, into the call books of the price-time build
 (the Auction unit document). The pro-rata build's iceberg tests are given in
 the Pro-rata allocation unit document.
+
+The model also keeps each instrument's stop book and last price. ``match_stop``
+(and ``match_prorata_stop`` in the pro-rata build) runs directed stop cases:
+entry and STOP_PRICE, triggers of both sides, stops and stop limits run as
+orders, cascades, NO_LIQUIDITY, a stop limit whose limit has left the ladder,
+the FIELD and STOP_PRICE checks of a replace, replaces that keep or lose their
+place, cancels, expiry, instrument mass cancel and purges with stops. It
+counts cover points for each of these. ``match_stop_steps`` counts the steps
+of operations with stops resting and not triggered against the same
+operations without stops, and of a trigger. ``match_stop_prorata`` triggers
+stops whose orders meet levels taken in part, ``match_stop_buckets`` fills
+the buckets with stop levels, and ``match_stop_random_1``, ``_2`` and
+``match_prorata_stop_random`` add stops to 20, 40 and 30 percent of the random
+new orders. The first column of the table below is the same with and without
+the stop change.
 
 The same testbench runs the pro-rata build with ``-GALLOC_MODE=1``. Its
 model then allocates each level from the rules of the pro-rata build,
@@ -756,6 +1018,44 @@ gives 265,262 cells, +46 ps by the layout estimate and -291.78 ps with an
 ideal clock, and ``lme_match_futures`` 343,631 cells, +81 ps and -481.82 ps.
 Release 1.1 gave 245,670 cells, +66 ps and -309 ps, and 321,891 cells, +65 ps
 and -385 ps, on the same targets (the Implementation document).
+
+A triggered stop takes three steps of its own (lookup, level and trigger)
+and a seek when its word empties, where the architecture's budget allows a
+remove step. The level of the best trigger is not kept in the header, so it is
+found by a lookup, and its head by the level record, before the stop's record
+can be read. Keeping the level index and head of each side's best trigger in
+the header would save two steps a trigger, at the cost of a lookup and a level
+read whenever the best trigger moves to another level.
+
+The stop change adds to the execute stage the header write of every fill step
+(the last price, from the walk queue's level in the context) and the trigger
+check at the end of a message. The check of a walk step selects between two
+results formed from the context alone, by whether the step filled, and the
+selection then gates the done, busy and step of the context, so the fill
+path gains a select and a gate after its done. The issue stage selects the
+summary that the walk and the seek scan among the book's and the stop book's
+of either side, a 128-bit select ahead of the rotation. The head step's
+bucket key is now the insert step's, from the context's side and position,
+which the start sets, so the key select has one input less. A context holds
+3,928 bits, against 3,355 before, mostly for the wider header, and the
+completion record is unchanged at 1,313 bits.
+
+With stops, ``make synth SYNTH_RUNS=lme_match_equities`` gives 326,764 cells,
+67,896 registers and 630 macros, +76 ps by the layout estimate and -371.03 ps
+with an ideal clock, and ``lme_match_futures`` 394,074 cells, 83,330
+registers and 428 macros, +58 ps and -410.43 ps. The equities run's latest
+path by the layout estimate runs from the order store's read data to the level
+wrapper's forwarding data, the fill path of a walk step. A first version of
+the change, in which the walk step's outputs went through the same step
+select as the new steps' outputs, gave +2 ps there. The execute stage now
+takes the walk step's outputs after every other step's, in one select. The
+worst equities path with an ideal clock is still on the issue path, from a
+context register (``reverse``) through the walk's bit scan and the bucket hash
+to a bucket wrapper, and the futures run's worst are the pro-rata lanes' as
+before. The ideal-clock figures moved by up to 80 ps between runs of nearly
+the same design (-289.95 ps for equities with the bitmap address in another
+bit order), so they rank paths rather than measure the change. No layout has
+been made of this design with stops.
 
 Context registers hold the whole message and three level records, about 2,750
 bits per context, kept in flops (21,992 bits for eight contexts, as counted by

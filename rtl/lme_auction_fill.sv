@@ -11,7 +11,10 @@ module lme_auction_fill
     input  logic                                     i_clk,
     input  logic                                     i_rst_n,
     input  logic                                     i_en,
+    // the auction reads only the order book's summaries
+    /* verilator lint_off UNUSEDSIGNAL */
     input  hdr_t                                     i_start_hdr,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic          [         1:0]             o_best_valid,
     output logic          [         1:0][WORD_W-1:0] o_best_word,
     input  logic                                     i_start,
@@ -379,6 +382,7 @@ module lme_auction_fill
           cursor_nxt[side].pos = {fill_scan_r[side].word, bit_index};
           o_plan.bkt_rd = 1'b1;
           o_plan.key = {
+            1'b0,
             i_msg.instrument,
             side,
             circular_pos(pos_t'({fill_scan_r[side].word, bit_index}), i_hdr.base_index, LADDER_W)

@@ -66,7 +66,10 @@ module lme_auction_read
   logic busy_r;
   logic stop_r;
   instr_t instrument_r;
+  // the order book's summaries and base
+  /* verilator lint_off UNUSEDSIGNAL */
   hdr_t hdr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
   rel_t [1:0] start_r;
   rel_t [1:0] bound_r;
 
@@ -331,6 +334,7 @@ module lme_auction_read
           if (pending_buy_r) begin
             key_tag_r <= pending_tag_r;
             key_r <= {
+              1'b0,
               instrument_r,
               SIDE_BUY,
               circular_pos(pos_t'(pending_tag_r.pos), hdr_r.base_index, LADDER_W)
@@ -350,6 +354,7 @@ module lme_auction_read
                 last: gen_pos == bound_r[gen_cursor]
             };
             key_r <= {
+              1'b0,
               instrument_r,
               gen_sides[SIDE_SELL] ? SIDE_SELL : SIDE_BUY,
               circular_pos(pos_t'(gen_pos), hdr_r.base_index, LADDER_W)

@@ -280,6 +280,12 @@ module lme_auction_walk
         );
         step_nxt.md.qty_e = qty_t'(result_r.volume >> 32);
         step_nxt.md.qty_f = qty_t'(result_r.imbalance >> 32);
+        // an uncross that trades sets the last price to the auction price
+        if (result_r.volume != '0) begin
+          step_nxt.hdr.last_price = result_r.price;
+          step_nxt.hdr.last_cidx = circular_pos(result_r.pos, step_r.hdr.base_index, LADDER_W);
+          step_nxt.writes.hdr_wr = 1'b1;
+        end
         work_nxt = (result_r.volume == '0) ? WORK_END : WORK_FILL;
         request_nxt = 1'b1;
       end

@@ -14,6 +14,7 @@ rtl/lme_ostore.sv
 rtl/lme_match_bucket_hash.sv
 rtl/lme_match_issue.sv
 rtl/lme_match_walk.sv
+rtl/lme_match_stop.sv
 rtl/lme_match_head.sv
 rtl/lme_match_enter.sv
 rtl/lme_match_exec.sv

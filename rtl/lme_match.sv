@@ -39,14 +39,15 @@ module lme_match
   localparam int WORD_W = $clog2(WORDS);
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam int HDR_DEPTH = NUM_INSTRUMENTS > 1 ? NUM_INSTRUMENTS : 2;
-  localparam int BMP_DEPTH = HDR_DEPTH * WORDS;
+  // both books' ladders of each side, an instrument's stop words after its book's
+  localparam int BMP_DEPTH = 2 * HDR_DEPTH * WORDS;
   localparam int HDR_W = INSTR_IDX_W;
   localparam int SWEEP_ORDERS = NUM_ORDERS / 2;
   localparam int SWEEP_LEN = (SWEEP_ORDERS > BUCKETS)
       ? ((SWEEP_ORDERS > NUM_INSTRUMENTS) ? SWEEP_ORDERS : NUM_INSTRUMENTS)
       : ((BUCKETS > NUM_INSTRUMENTS) ? BUCKETS : NUM_INSTRUMENTS);
   localparam int SWEEP_W = $clog2(SWEEP_LEN + 1);
-  localparam int BMP_W = INSTR_IDX_W + WORD_W;
+  localparam int BMP_W = 1 + INSTR_IDX_W + WORD_W;
 
   // read address copies of each RAM, one per group of macros
   localparam int HDR_COPIES = lme_ram_pkg::ram_pdp_groups($bits(hdr_t), HDR_DEPTH);
@@ -98,6 +99,7 @@ module lme_match
   logic [1:0] ex_unlink_valid;
   oidx_t [1:0] ex_unlink_index;
   logic ex_fill;
+  price_t ex_last_change;
   logic ex_done;
   logic ex_gone;
 
@@ -375,6 +377,7 @@ module lme_match
       .o_unlink_valid(ex_unlink_valid),
       .o_unlink_index(ex_unlink_index),
       .o_fill        (ex_fill),
+      .o_last_change (ex_last_change),
       .o_done        (ex_done),
       .o_gone        (ex_gone)
   );
@@ -392,16 +395,23 @@ module lme_match
       .i_ord_rd_addr(ex_plan_r.ord_addr),
       .i_ord_wr     (writes.ord_wr),
       .i_ord_wr_addr(writes.ord_addr),
+      .i_last_change(ex_last_change),
       .o_upd_valid  (o_hash_valid),
       .o_upd        (o_hash_upd)
   );
 
   // context state
+  // the head step looks up the level at the context's side and position: a new stop's trigger
+  // in the stop book, or the message's price
   always_comb begin
     start_ctx = '0;
     start_ctx.busy = 1'b1;
     start_ctx.step = STEP_HEAD;
     start_ctx.msg = i_start_msg;
+    start_ctx.side = i_start_msg.side;
+    start_ctx.stop_book = i_start_msg.kind == KIND_GATEWAY && i_start_msg.msg_type == MSG_NEW
+        && is_stop(i_start_msg.ord_type);
+    start_ctx.cidx = start_ctx.stop_book ? i_start_msg.trigger_cidx : i_start_msg.cidx;
   end
 
   // The late fields of a step are written one cycle after its execute, from late_r, so that
@@ -647,7 +657,9 @@ module lme_match
         .i_rd_addr(bmp_rd_addr[s]),
         .o_rd_data(bmp_data[s]),
         .i_wr_valid(ex_valid_r && writes.bmp_wr && writes.bmp_addr[WORD_W] == 1'(s)),
-        .i_wr_addr({writes.bmp_addr[WORD_W+1+:INSTR_IDX_W], writes.bmp_addr[WORD_W-1:0]}),
+        .i_wr_addr({
+          writes.bmp_addr[WORD_W+1+:INSTR_IDX_W], writes.bmp_addr[BMP_BOOK], writes.bmp_addr[WORD_W-1:0]
+        }),
         .i_wr_data(writes.bmp_data),
         .o_hold(hold_bmp[s])
     );
@@ -764,7 +776,7 @@ module lme_match
     a_bitmap_copies_agree :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) issue && plan.bmp_rd[s]
         |-> bmp_rd_addr[s] == {BMP_COPIES{
-        plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]
+        plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][BMP_BOOK], plan.bmp_addr[s][WORD_W-1:0]
     }});
   end
 

@@ -54,6 +54,7 @@ module lme_match_enter
   logic [WAY_W-1:0] free_way[BUCKET_RAMS];
   logic [BUCKET_RAM_W-1:0] new_ram;
   logic entering_top;
+  summary_t own_summary;
 
   // record of the order being entered
   /* verilator lint_off UNUSEDSIGNAL */
@@ -73,6 +74,19 @@ module lme_match_enter
     record.shown = shown_at_rest(from.msg.display, from.remaining);
     record.display = from.msg.display;
     record.cidx = from.cidx;
+    // a stop keeps its type, trigger, the limit's offset from the trigger and what its run needs
+    if (from.stop_book) begin
+      record.ord_type = from.msg.ord_type;
+      record.trigger = from.msg.trigger;
+      if (from.msg.ord_type == ORD_STOP_LIMIT) begin
+        record.limit_offset =
+            offset_t'(relative_pos(from.msg.cidx, from.hdr.base_index, LADDER_W))
+            - offset_t'(relative_pos(from.msg.trigger_cidx, from.hdr.base_index, LADDER_W));
+      end
+      record.protect = (from.msg.protect_ticks > TICKS_W'(LADDER_TICKS)) ? ticks_t'(LADDER_TICKS)
+          : ticks_t'(from.msg.protect_ticks);
+      record.stp_mode = from.msg.stp_mode;
+    end
     return record;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -80,6 +94,8 @@ module lme_match_enter
   assign current = i_entering;
   assign self_index = oidx_t'(i_entering.handle[ORDER_W-1:0]);
   assign message = i_ctx.msg;
+  assign own_summary = i_entering.stop_book ? i_entering.hdr.stop_summary[i_entering.side]
+      : i_entering.hdr.summary[i_entering.side];
 
   // bucket lookup: hit, used ways, chosen way
   always_comb begin
@@ -167,7 +183,8 @@ module lme_match_enter
         o_rpt_valid = 1'b1;
         o_rpt = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
       end
-      o_md_valid = 1'b1;
+      // nothing publishes the stop book
+      o_md_valid = !current.stop_book;
       o_md = make_md(message, MD_LEVEL_CHANGE, current.side, level.price, level.shown, level.count, '0, '0);
       o_done = 1'b1;
     end else begin
@@ -204,19 +221,24 @@ module lme_match_enter
             count: qty_t'(1),
             head: self_index,
             tail: self_index,
-            top: entering_top,
+            top: entering_top && !current.stop_book,
             wide: 1'b0
         };
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = self_index;
         o_writes.ord_data = record;
         word = current.cidx[LADDER_W-1:WORD_BITS];
-        bits = (current.hdr.summary[current.side][widx_t'(word)] ? i_rd.bmp[current.side] : '0)
+        bits = (own_summary[widx_t'(word)] ? i_rd.bmp[current.side] : '0)
             | (word_t'(1) << current.cidx[WORD_BITS-1:0]);
         o_writes.bmp_wr = 1'b1;
-        o_writes.bmp_addr = bitmap_addr(message.instrument, current.side, widx_t'(word), INSTR_IDX_W, WORD_W);
+        o_writes.bmp_addr = book_bitmap_addr(current.stop_book, message.instrument, current.side, widx_t'(word),
+                                             INSTR_IDX_W, WORD_W);
         o_writes.bmp_data = bits;
-        if (!current.hdr.summary[current.side][widx_t'(word)]) begin
+        if (current.stop_book) begin
+          next_context.hdr = stop_level_added(current.hdr, current.side, current.cidx, LADDER_W);
+          next_context.hdr.stop_summary[current.side][widx_t'(word)] = 1'b1;
+          o_writes.hdr_wr = 1'b1;
+        end else if (!current.hdr.summary[current.side][widx_t'(word)]) begin
           next_context.hdr.summary[current.side][widx_t'(word)] = 1'b1;
           o_writes.hdr_wr = 1'b1;
         end
@@ -224,7 +246,7 @@ module lme_match_enter
           o_rpt_valid = 1'b1;
           o_rpt = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
         end
-        o_md_valid = 1'b1;
+        o_md_valid = !current.stop_book;
         o_md = make_md(message, MD_LEVEL_ADD, current.side, current.price, record.shown, qty_t'(1), '0, '0);
         o_done = 1'b1;
       end

@@ -30,6 +30,7 @@ module lme_match_exec
     output logic          [1:0] o_unlink_valid,
     output oidx_t         [1:0] o_unlink_index,
     output logic                o_fill,
+    output price_t              o_last_change,
     output logic                o_done,
     output logic                o_gone
 );
@@ -56,6 +57,8 @@ module lme_match_exec
   report_t head_rpt;
   logic head_md_valid;
   md_event_t head_md;
+  logic head_hdr_wr;
+  logic head_unlink_valid;
   logic head_done;
   logic head_gone;
 
@@ -84,7 +87,30 @@ module lme_match_exec
   logic [1:0] walk_unlink_valid;
   oidx_t [1:0] walk_unlink_index;
   logic walk_fill;
+  logic walk_last_fill;
   logic walk_done;
+
+  // trigger, stop and seek steps
+  ctx_t stop_ctx;
+  writes_t stop_writes;
+  logic [1:0] stop_rpt_valid;
+  report_t [1:0] stop_rpt;
+  logic stop_unlink_valid;
+  oidx_t stop_unlink_index;
+  logic stop_done;
+
+  // a stop leaving its level, on a cancel or a replace
+  logic named_stop;
+  stop_left_t named_left;
+
+  // the stops that the last price has reached when the message would end. A walk step takes
+  // one of two results worked out from the context, with and without its fill's price.
+  logic [1:0] walk_keep_sides;
+  logic [1:0] walk_fill_sides;
+  logic [1:0] other_sides;
+  logic [1:0] triggered;
+  logic trigger_next;
+  price_t old_last;
 
   assign current = i_ctx;
   assign message = i_ctx.msg;
@@ -96,16 +122,18 @@ module lme_match_exec
   lme_match_head #(
       .LADDER_TICKS(LADDER_TICKS)
   ) u_head (
-      .i_ctx      (i_ctx),
-      .i_rd       (i_rd),
-      .o_ctx      (head_ctx),
-      .o_enter    (head_enter),
-      .o_rpt_valid(head_rpt_valid),
-      .o_rpt      (head_rpt),
-      .o_md_valid (head_md_valid),
-      .o_md       (head_md),
-      .o_done     (head_done),
-      .o_gone     (head_gone)
+      .i_ctx         (i_ctx),
+      .i_rd          (i_rd),
+      .o_ctx         (head_ctx),
+      .o_enter       (head_enter),
+      .o_rpt_valid   (head_rpt_valid),
+      .o_rpt         (head_rpt),
+      .o_md_valid    (head_md_valid),
+      .o_md          (head_md),
+      .o_hdr_wr      (head_hdr_wr),
+      .o_unlink_valid(head_unlink_valid),
+      .o_done        (head_done),
+      .o_gone        (head_gone)
   );
 
   assign enter = (i_ctx.step == STEP_HEAD && head_enter) || i_ctx.step == STEP_INSERT;
@@ -167,7 +195,44 @@ module lme_match_exec
       .o_unlink_valid(walk_unlink_valid),
       .o_unlink_index(walk_unlink_index),
       .o_fill        (walk_fill),
+      .o_last_fill   (walk_last_fill),
       .o_done        (walk_done)
+  );
+
+  lme_match_stop #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS)
+  ) u_stop (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_valid),
+      .i_ctx         (i_ctx),
+      .i_plan        (i_plan),
+      .i_rd          (i_rd),
+      .i_hit         (entry_hit),
+      .i_hit_index   (entry_hit_index),
+      .o_ctx         (stop_ctx),
+      .o_writes      (stop_writes),
+      .o_rpt_valid   (stop_rpt_valid),
+      .o_rpt         (stop_rpt),
+      .o_unlink_valid(stop_unlink_valid),
+      .o_unlink_index(stop_unlink_index),
+      .o_done        (stop_done)
+  );
+
+  assign named_stop = is_stop(i_ctx.named_record.ord_type);
+  assign named_left = stop_level_left(
+      i_ctx.hdr,
+      i_ctx.named_record.side,
+      i_ctx.named_record.cidx,
+      i_rd.bmp[i_ctx.named_record.side] & ~(word_t'(1) << i_ctx.named_record.cidx[WORD_BITS-1:0]),
+      LADDER_W
+  );
+
+  assign walk_keep_sides = triggered_sides(i_ctx.hdr, i_ctx.hdr.last_cidx, LADDER_W);
+  assign walk_fill_sides = triggered_sides(
+      i_ctx.hdr, circular_pos(i_ctx.walk_queue[0].rel, i_ctx.hdr.base_index, LADDER_W), LADDER_W
   );
 
   always_comb begin
@@ -201,10 +266,13 @@ module lme_match_exec
     case (current.step)
       STEP_HEAD: begin
         next_context = head_ctx;
+        o_writes.hdr_wr = head_hdr_wr;
         o_rpt_valid[0] = head_rpt_valid;
         o_rpt[0] = head_rpt;
         o_md_valid = head_md_valid;
         o_md = head_md;
+        o_unlink_valid[0] = head_unlink_valid;
+        o_unlink_index[0] = named_index;
         o_done = head_done;
         o_gone = head_gone;
       end
@@ -227,16 +295,20 @@ module lme_match_exec
           o_writes.way_data = '0;
           bits = i_rd.bmp[current.named_record.side] & ~(word_t'(1) << current.named_record.cidx[WORD_BITS-1:0]);
           o_writes.bmp_wr = 1'b1;
-          o_writes.bmp_addr = bitmap_addr(message.instrument, current.named_record.side,
-                                          widx_t'(current.named_record.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W,
-                                          WORD_W);
+          o_writes.bmp_addr = book_bitmap_addr(named_stop, message.instrument, current.named_record.side,
+                                               widx_t'(current.named_record.cidx[LADDER_W-1:WORD_BITS]),
+                                               INSTR_IDX_W, WORD_W);
           o_writes.bmp_data = bits;
-          if (bits == '0) begin
+          if (named_stop) begin
+            // the best trigger moves on when its level goes
+            next_context.hdr = named_left.hdr;
+            o_writes.hdr_wr = 1'b1;
+          end else if (bits == '0) begin
             next_context.hdr.summary[current.named_record.side][
                 widx_t'(current.named_record.cidx[LADDER_W-1:WORD_BITS])] = 1'b0;
             o_writes.hdr_wr = 1'b1;
           end
-          o_md_valid = 1'b1;
+          o_md_valid = !named_stop;
           o_md = make_md(message, MD_LEVEL_DELETE, current.named_record.side, i_rd.lvl.price, '0, '0, '0, '0);
         end else begin
           if (i_rd.lvl.head == named_index) begin
@@ -257,10 +329,12 @@ module lme_match_exec
           o_writes.lvl_wr = 1'b1;
           o_writes.lvl_addr = current.named_record.level;
           o_writes.lvl_data = level;
-          o_md_valid = 1'b1;
+          o_md_valid = !named_stop;
           o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, i_rd.lvl.price, level.shown,
                          level.count, '0, '0);
         end
+        next_context.seek_side = current.named_record.side;
+        next_context.seek_more = 1'b0;
         if (message.msg_type == MSG_CANCEL) begin
           o_rpt_valid[0] = !walker;
           o_rpt[0] = make_report(
@@ -280,7 +354,12 @@ module lme_match_exec
           );
           o_unlink_valid[0] = 1'b1;
           o_unlink_index[0] = named_index;
-          o_done = 1'b1;
+          if (named_stop && level.count == '0 && named_left.seek) begin
+            next_context.step = STEP_SEEK;
+            next_context.resume_end = 1'b1;
+          end else begin
+            o_done = 1'b1;
+          end
         end else begin
           // the replaced order enters again as an aggressor
           filled = current.named_record.qty - current.named_record.leaves;
@@ -312,7 +391,15 @@ module lme_match_exec
             message.qty,
             message.qty - filled
           );
-          if (message.phase == PHASE_CONTINUOUS && current.crosses) begin
+          if (named_stop) begin
+            // a stop moves to the tail of its new trigger's level and never trades
+            next_context.cidx = message.trigger_cidx;
+            next_context.rel = relative_pos(message.trigger_cidx, current.hdr.base_index, LADDER_W);
+            next_context.stop_book = 1'b1;
+            next_context.resume = STEP_INSERT;
+            next_context.resume_end = 1'b0;
+            next_context.step = (level.count == '0 && named_left.seek) ? STEP_SEEK : STEP_INSERT;
+          end else if (message.phase == PHASE_CONTINUOUS && current.crosses) begin
             next_context = start_walk(next_context, 1'b0);
           end else begin
             next_context.step = STEP_INSERT;
@@ -338,6 +425,11 @@ module lme_match_exec
         record.leaves = leaves;
         record.shown = shown;
         record.clord_id = message.clord_id;
+        if (is_stop(current.named_record.ord_type)) begin
+          record.protect = (message.protect_ticks > TICKS_W'(LADDER_TICKS)) ? ticks_t'(LADDER_TICKS)
+              : ticks_t'(message.protect_ticks);
+          record.stp_mode = message.stp_mode;
+        end
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = named_index;
         o_writes.ord_data = record;
@@ -358,7 +450,7 @@ module lme_match_exec
           leaves
         );
         // an iceberg that lost hidden quantity alone publishes nothing
-        o_md_valid = shown != current.named_record.shown;
+        o_md_valid = shown != current.named_record.shown && !is_stop(current.named_record.ord_type);
         o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, level.price, level.shown, level.count,
                        '0, '0);
         o_done = 1'b1;
@@ -379,10 +471,21 @@ module lme_match_exec
           if (current.dry) begin
             o_md_valid = 1'b1;
             o_md = make_md(message, MD_SNAPSHOT_END, SIDE_BUY, '0, '0, '0, '0, '0);
+          end else if (current.hdr.best_valid != '0 || current.hdr.stop_summary != '0) begin
+            // the stops that a purge leaves give the best triggers in the new base
+            next_context.hdr.best_valid = '0;
+            o_writes.hdr_wr = 1'b1;
+            next_context.resume_end = 1'b1;
+            next_context.seek_side = (current.hdr.stop_summary[SIDE_BUY] != '0) ? SIDE_BUY : SIDE_SELL;
+            next_context.seek_more = current.hdr.stop_summary[SIDE_BUY] != '0
+                && current.hdr.stop_summary[SIDE_SELL] != '0;
           end
         end else if (current.market && !current.scan.limit_set) begin
+          // a triggered stop was acknowledged, so its cancel is unsolicited
           o_rpt_valid[0] = 1'b1;
-          o_rpt[0] = own_report(current, RPT_REJECT, RSN_NO_LIQUIDITY, 1'b1, current.qty, '0);
+          o_rpt[0] = current.triggered
+              ? own_report(current, RPT_UNSOLICITED, RSN_NO_LIQUIDITY, 1'b1, current.remaining, '0)
+              : own_report(current, RPT_REJECT, RSN_NO_LIQUIDITY, 1'b1, current.qty, '0);
         end else begin
           // an order not yet acknowledged gets its ack ahead of the cancel
           remainder = own_report(current, RPT_UNSOLICITED, current.market ? RSN_MARKET_REMAINDER :
@@ -396,7 +499,11 @@ module lme_match_exec
           o_unlink_valid[0] = 1'b1;
           o_unlink_index[0] = self_index;
         end
-        o_done = 1'b1;
+        if (current.clear && !current.dry && current.hdr.stop_summary != '0) begin
+          next_context.step = STEP_SEEK;
+        end else begin
+          o_done = 1'b1;
+        end
       end
 
       // a step of the auction walk
@@ -415,18 +522,18 @@ module lme_match_exec
         end
       end
 
-      // one step of the walk across crossing levels
+      // one step of the walk across crossing levels, below
       STEP_WALK: begin
-        next_context = walk_ctx;
-        o_writes = walk_writes;
-        o_rpt_valid = walk_rpt_valid;
-        o_rpt = walk_rpt;
-        o_md_valid = walk_md_valid;
-        o_md = walk_md;
-        o_unlink_valid = walk_unlink_valid;
-        o_unlink_index = walk_unlink_index;
-        o_fill = walk_fill;
-        o_done = walk_done;
+      end
+
+      STEP_LOOKUP, STEP_LEVEL, STEP_TRIGGER, STEP_SEEK: begin
+        next_context = stop_ctx;
+        o_writes = stop_writes;
+        o_rpt_valid = stop_rpt_valid;
+        o_rpt = stop_rpt;
+        o_unlink_valid[0] = stop_unlink_valid;
+        o_unlink_index[0] = stop_unlink_index;
+        o_done = stop_done;
       end
 
       default: begin
@@ -447,6 +554,37 @@ module lme_match_exec
       o_done = entry_done;
     end
 
+    // The walk step's outputs pass one select after the others are chosen, because they end
+    // the fill path.
+    if (current.step == STEP_WALK) begin
+      next_context = walk_ctx;
+      o_writes = walk_writes;
+      o_rpt_valid = walk_rpt_valid;
+      o_rpt = walk_rpt;
+      o_md_valid = walk_md_valid;
+      o_md = walk_md;
+      o_unlink_valid = walk_unlink_valid;
+      o_unlink_index = walk_unlink_index;
+      o_fill = walk_fill;
+      o_done = walk_done;
+    end
+
+    // In continuous trading a message that ends with a stop triggered goes on with the stop,
+    // buy side first, in the same context and with the same sequence number.
+    other_sides = triggered_sides(next_context.hdr, next_context.hdr.last_cidx, LADDER_W);
+    if (current.step == STEP_WALK) begin
+      triggered = walk_last_fill ? walk_fill_sides : walk_keep_sides;
+    end else begin
+      triggered = other_sides;
+    end
+    trigger_next = message.phase == PHASE_CONTINUOUS && !o_gone && (triggered != '0);
+    if (o_done && trigger_next) begin
+      o_done = 1'b0;
+      next_context.step = STEP_LOOKUP;
+      next_context.stop_book = 1'b1;
+      next_context.side = triggered[SIDE_BUY] ? SIDE_BUY : SIDE_SELL;
+      next_context.cidx = next_context.hdr.best_trigger[triggered[SIDE_BUY] ? SIDE_BUY : SIDE_SELL];
+    end
 
     for (int i = 0; i < 2; i++) begin
       o_rpt[i].event_index = current.evidx + evidx_t'(i);
@@ -468,6 +606,10 @@ module lme_match_exec
     o_ctx = next_context;
   end
 
+  // change of the last price for the state hash, against the header the step started from
+  assign old_last = (i_ctx.step == STEP_HEAD) ? i_rd.hdr.last_price : i_ctx.hdr.last_price;
+  assign o_last_change = (i_valid && o_writes.hdr_wr) ? (o_writes.hdr_data.last_price ^ old_last) : '0;
+
   // assertions
   // the head step takes a reference move modulo the ladder, and pre-trade sends a move of the
   // whole ladder or more as a full purge
@@ -475,6 +617,27 @@ module lme_match_exec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_ctx.step == STEP_HEAD && message.kind == KIND_ADMIN && message.admin_op == ADMIN_INSTR_REF
       && message.ref_shift != {1'b1, {POS_W{1'b0}}} |-> ref_move > -MOVE_LIMIT && ref_move < MOVE_LIMIT);
+
+  // stops trigger only in continuous trading, and only the best trigger's level
+  a_trigger_continuous :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && o_ctx.busy && o_ctx.step == STEP_LOOKUP |-> message.phase == PHASE_CONTINUOUS);
+
+  a_trigger_best :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && o_ctx.busy && o_ctx.step == STEP_LOOKUP
+      |-> o_ctx.hdr.best_valid[o_ctx.side] && o_ctx.cidx == o_ctx.hdr.best_trigger[o_ctx.side]
+      && o_ctx.hdr.stop_summary[o_ctx.side][widx_t'(o_ctx.cidx[LADDER_W-1:WORD_BITS])]);
+
+  // between messages the best trigger of a side is valid exactly when its stop ladder holds
+  // stops, and its word is marked in the summary
+  for (genvar s = 0; s < 2; s++) begin : g_best_check
+    a_best_at_end :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_valid && o_done |-> (o_ctx.hdr.stop_summary[s] != '0) == o_ctx.hdr.best_valid[s]
+        && (!o_ctx.hdr.best_valid[s]
+        || o_ctx.hdr.stop_summary[s][widx_t'(o_ctx.hdr.best_trigger[s][LADDER_W-1:WORD_BITS])]));
+  end
 
   a_walk_lookup_hits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

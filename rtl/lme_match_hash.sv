@@ -16,15 +16,18 @@ module lme_match_hash
     input  oidx_t     i_ord_rd_addr,
     input  logic      i_ord_wr,
     input  oidx_t     i_ord_wr_addr,
+    input  price_t    i_last_change,
     output logic      o_upd_valid,
     output hash_upd_t o_upd
 );
 
   localparam int IMAGE_PART_W = 15;
+  localparam int STOP_PAD_W = 2 * QTY_W - 8;
 
-  // order image of the state hash, from bit 319 down. The hash unit takes a plain order's
-  // image only to bit 255.
+  // order image of the state hash, from bit 383 down. The hash unit takes a plain order's
+  // image only to bit 255 and an iceberg's to bit 319.
   typedef struct packed {
+    price_t trigger;
     qty_t shown;
     qty_t display;
     qty_t leaves;
@@ -39,6 +42,7 @@ module lme_match_hash
 
   logic order_upd;
   logic instr_upd;
+  logic last_upd;
   logic old_from_read;
   logic old_from_ctx;
   hash_upd_t upd;
@@ -49,6 +53,7 @@ module lme_match_hash
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic ord_image_t order_image(ord_rec_t record);
     order_image_t image;
+    image.trigger = '0;
     image.shown = record.shown;
     image.display = record.display;
     image.leaves = record.leaves;
@@ -59,6 +64,11 @@ module lme_match_hash
     image.side = record.side;
     image.participant = record.participant[IMAGE_PART_W-1:0];
     image.handle = record.handle;
+    // a stop's image holds its type and trigger above the plain order's fields
+    if (is_stop(record.ord_type)) begin
+      image.trigger = record.trigger;
+      {image.shown, image.display} = {STOP_PAD_W'(0), 8'(record.ord_type)};
+    end
     return ord_image_t'(image);
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -72,6 +82,8 @@ module lme_match_hash
       && (i_ctx.msg.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE,
                                      ADMIN_INSTR_ENABLE});
 
+  assign last_upd = i_valid && i_last_change != '0;
+
   // the record before the write: read in this step, or held from the head step
   assign old_from_read = i_ord_rd;
   assign old_from_ctx = i_ctx.step == STEP_REMOVE || i_ctx.step == STEP_INPLACE;
@@ -79,21 +91,27 @@ module lme_match_hash
   always_comb begin
     upd = '0;
     upd.instrument = i_ctx.msg.instrument;
-    upd.new_valid = i_ord_wdata.live;
+    upd.new_valid = order_upd && i_ord_wdata.live;
+    upd.new_stop = upd.new_valid && is_stop(i_ord_wdata.ord_type);
     upd.new_image = order_image(i_ord_wdata);
-    if (old_from_read) begin
+    if (order_upd && old_from_read) begin
       upd.old_valid = i_ord_rdata.live;
+      upd.old_stop = i_ord_rdata.live && is_stop(i_ord_rdata.ord_type);
       upd.old_image = order_image(i_ord_rdata);
-    end else if (old_from_ctx) begin
+    end else if (order_upd && old_from_ctx) begin
       upd.old_valid = i_ctx.named_record.live;
+      upd.old_stop = i_ctx.named_record.live && is_stop(i_ctx.named_record.ord_type);
       upd.old_image = order_image(i_ctx.named_record);
     end
     if (instr_upd) begin
       upd.old_valid = 1'b0;
+      upd.old_stop = 1'b0;
       upd.new_valid = 1'b0;
+      upd.new_stop = 1'b0;
       upd.direct = 1'b1;
       upd.delta = i_ctx.msg.hash_delta;
     end
+    upd.last_change = i_last_change;
   end
 
   // registered ahead of the hash unit, off the execute stage's path
@@ -101,12 +119,12 @@ module lme_match_hash
     if (!i_rst_n) begin
       upd_valid_r <= 1'b0;
     end else if (i_core_en) begin
-      upd_valid_r <= order_upd || instr_upd;
+      upd_valid_r <= order_upd || instr_upd || last_upd;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_core_en && (order_upd || instr_upd)) begin
+    if (i_core_en && (order_upd || instr_upd || last_upd)) begin
       upd_r <= upd;
     end
   end

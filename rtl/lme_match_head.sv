@@ -15,6 +15,8 @@ module lme_match_head
     output report_t   o_rpt,
     output logic      o_md_valid,
     output md_event_t o_md,
+    output logic      o_hdr_wr,
+    output logic      o_unlink_valid,
     output logic      o_done,
     output logic      o_gone
 );
@@ -42,6 +44,12 @@ module lme_match_head
   logic head_crosses;
   logic head_before;
   logic head_first;
+
+  // stops: a new stop's trigger, or a replace's new trigger, already reached by the last price
+  logic new_stop;
+  logic stop_price;
+  logic replace_stop_price;
+  logic type_differs;
 
   assign current = i_ctx;
   assign message = i_ctx.msg;
@@ -80,9 +88,18 @@ module lme_match_head
     head_crosses = head_before || (head_word & ~beyond_mask(head_rel[WORD_BITS-1:0], up)) != '0;
   end
 
+  assign new_stop = i_ctx.msg.kind == KIND_GATEWAY && i_ctx.msg.msg_type == MSG_NEW
+      && is_stop(i_ctx.msg.ord_type);
+  assign stop_price = stop_reached(i_rd.hdr, i_ctx.msg.side, i_ctx.msg.trigger_cidx,
+                                   i_rd.hdr.last_cidx, LADDER_W);
+  assign replace_stop_price = is_stop(i_rd.ord.ord_type)
+      && stop_reached(i_rd.hdr, i_rd.ord.side, i_ctx.msg.trigger_cidx, i_rd.hdr.last_cidx, LADDER_W);
+  assign type_differs = i_ctx.msg.msg_type == MSG_REPLACE && i_ctx.msg.ord_type != i_rd.ord.ord_type;
+
   always_comb begin
     qty_t filled;
     logic known;
+    reason_e replace_reason;
 
     next_context = current;
     o_enter = 1'b0;
@@ -90,10 +107,13 @@ module lme_match_head
     o_rpt = '0;
     o_md_valid = 1'b0;
     o_md = '0;
+    o_hdr_wr = 1'b0;
+    o_unlink_valid = 1'b0;
     o_done = 1'b0;
     o_gone = 1'b0;
     filled = '0;
     known = 1'b0;
+    replace_reason = RSN_NONE;
 
     next_context.hdr = i_rd.hdr;
     if (message.kind == KIND_GATEWAY && message.msg_type == MSG_NEW) begin
@@ -108,14 +128,30 @@ module lme_match_head
       next_context.remaining = message.qty;
       next_context.market = message.ord_type == ORD_MARKET;
       next_context.tif = message.tif;
-      next_context.acked = 1'b0;
+      // a triggered stop was acknowledged as a stop
+      next_context.acked = current.triggered;
       // pre-trade made a market order of a call phase a day order at its protection limit
       if (next_context.market && (message.phase == PHASE_PRE_OPEN || message.phase == PHASE_CLOSING)) begin
         next_context.price = message.call_price;
         next_context.market = 1'b0;
         next_context.tif = TIF_DAY;
       end
-      if (message.phase == PHASE_CONTINUOUS && (next_context.market || message.tif == TIF_FOK || head_crosses)) begin
+      if (new_stop) begin
+        // a stop rests at its trigger in the stop book, in any phase, unless already reached
+        next_context.cidx = message.trigger_cidx;
+        next_context.rel = relative_pos(message.trigger_cidx, i_rd.hdr.base_index, LADDER_W);
+        next_context.market = 1'b0;
+        next_context.tif = TIF_DAY;
+        if (stop_price) begin
+          o_rpt_valid = 1'b1;
+          o_rpt = own_report(next_context, RPT_REJECT, RSN_STOP_PRICE, 1'b1, message.qty, '0);
+          o_unlink_valid = 1'b1;
+          o_done = 1'b1;
+        end else begin
+          o_enter = 1'b1;
+        end
+      end else if (message.phase == PHASE_CONTINUOUS
+          && (next_context.market || message.tif == TIF_FOK || head_crosses)) begin
         next_context = start_walk(next_context, message.tif == TIF_FOK);
         // the best opposite word was read with the header, so the scan starts with it
         if (!next_context.market && head_first) begin
@@ -138,16 +174,27 @@ module lme_match_head
       known = i_rd.ord.live && i_rd.ord.handle == message.handle
           && i_rd.ord.participant == message.participant
           && i_rd.ord.instrument == message.instrument;
+      // a replace is checked as the type of the order it names, and its new trigger against the
+      // last price, before the filled quantity
+      if (!known) begin
+        replace_reason = RSN_UNKNOWN_HANDLE;
+      end else if (type_differs) begin
+        replace_reason = RSN_FIELD;
+      end else if (message.msg_type == MSG_REPLACE && replace_stop_price) begin
+        replace_reason = RSN_STOP_PRICE;
+      end else if (message.msg_type == MSG_REPLACE && message.qty <= filled) begin
+        replace_reason = RSN_REPLACE_FILLED;
+      end
       if (!known && walker) begin
         o_gone = 1'b1;
         o_done = 1'b1;
-      end else if (!known || (message.msg_type == MSG_REPLACE && message.qty <= filled)) begin
+      end else if (replace_reason != RSN_NONE) begin
         o_rpt_valid = 1'b1;
         o_rpt = make_report(
           message,
           RPT_REJECT,
-          known ? RSN_REPLACE_FILLED : RSN_UNKNOWN_HANDLE,
-          known ? i_rd.ord.side : message.side,
+          replace_reason,
+          (replace_reason == RSN_REPLACE_FILLED) ? i_rd.ord.side : message.side,
           1'b0,
           1'b0,
           1'b0,
@@ -156,11 +203,12 @@ module lme_match_head
           message.handle,
           message.price,
           message.qty,
-          known ? i_rd.ord.leaves : '0
+          (replace_reason == RSN_REPLACE_FILLED) ? i_rd.ord.leaves : '0
         );
         o_done = 1'b1;
       end else if (message.msg_type == MSG_REPLACE && message.price == i_rd.ord.price
-          && message.qty < i_rd.ord.qty && message.display == i_rd.ord.display) begin
+          && message.qty < i_rd.ord.qty && message.display == i_rd.ord.display
+          && (!is_stop(i_rd.ord.ord_type) || message.trigger_cidx == i_rd.ord.cidx)) begin
         next_context.step = STEP_INPLACE;
       end else begin
         next_context.step = STEP_REMOVE;
@@ -185,6 +233,8 @@ module lme_match_head
       next_context.clear_reason = (message.admin_op == ADMIN_INSTR_PHASE) ? RSN_EXPIRY
           : (message.admin_op == ADMIN_INSTR_REF) ? RSN_PURGE : RSN_INSTR_CANCEL;
       next_context.clear_second = 1'b0;
+      next_context.clear_stops = 1'b0;
+      next_context.stop_book = 1'b0;
       next_context.new_base = i_rd.hdr.base_index;
       next_context.rel = pos_t'(LADDER_TICKS - 1);
       next_context.reverse = 1'b0;
@@ -198,6 +248,8 @@ module lme_match_head
         next_context.second_limit = next_context.rel;
         next_context.second_reverse = !message.ref_shift[POS_W];
       end
+      next_context.first_limit = next_context.rel;
+      next_context.first_reverse = next_context.reverse;
       next_context = start_walk(next_context, 1'b0);
       // the phase record goes ahead of the expiries
       if (message.admin_op == ADMIN_INSTR_PHASE) begin
@@ -212,6 +264,8 @@ module lme_match_head
       next_context.clear = 1'b1;
       next_context.clear_reason = RSN_NONE;
       next_context.clear_second = 1'b0;
+      next_context.clear_stops = 1'b0;
+      next_context.stop_book = 1'b0;
       next_context.new_base = i_rd.hdr.base_index;
       next_context.rel = pos_t'(LADDER_TICKS - 1);
       next_context.reverse = 1'b1;
@@ -227,6 +281,18 @@ module lme_match_head
       o_done = 1'b1;
     end else begin
       o_done = 1'b1;
+    end
+
+    // the last price becomes the reference price, at its position in the new base
+    if (message.kind == KIND_ADMIN && message.reason == RSN_NONE && !current.auctioned
+        && (message.admin_op == ADMIN_INSTR_REF || message.admin_op == ADMIN_INSTR_TICK
+        || message.admin_op == ADMIN_INSTR_ENABLE)) begin
+      next_context.hdr.last_price = message.price;
+      next_context.hdr.last_cidx =
+          (message.admin_op == ADMIN_INSTR_REF && !purge_all)
+          ? circular_pos(message.pos, pos_t'(moved_base), LADDER_W)
+          : circular_pos(message.pos, i_rd.hdr.base_index, LADDER_W);
+      o_hdr_wr = 1'b1;
     end
 
     o_ctx = next_context;

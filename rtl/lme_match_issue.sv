@@ -18,7 +18,7 @@ module lme_match_issue
     localparam int LEVEL_W         = $clog2(NUM_LEVELS),
     localparam int BUCKET_W        = $clog2(NUM_LEVELS / (BUCKET_RAMS * WAYS)),
     localparam int INSTR_IDX_W     = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1,
-    localparam int BMP_W           = INSTR_IDX_W + $clog2(LADDER_TICKS / WORD_TICKS),
+    localparam int BMP_W           = 1 + INSTR_IDX_W + $clog2(LADDER_TICKS / WORD_TICKS),
     localparam int CTX_W           = NUM_CONTEXTS > 1 ? $clog2(NUM_CONTEXTS) : 1
 ) (
     // the issue reads only the fields that address the step
@@ -104,6 +104,10 @@ module lme_match_issue
     logic up;
     side_e opposite;
     logic [WORD_W-1:0] base_word;
+    // the ladder whose summary the walk or the seek scans
+    logic seeking;
+    side_e scan_side;
+    logic scan_up;
     logic [WORDS-1:0] summary_rel;
     scan_t scan;
     word_t remaining;
@@ -132,9 +136,14 @@ module lme_match_issue
     assign opposite = side_e'(~ctx.side);
     assign base_word = ctx.hdr.base_index[LADDER_W-1:WORD_BITS];
 
-    // opposite summary in walk order
+    // opposite summary in walk order, or the seek's stop ladder in order from its best end
+    assign seeking = ctx.step == STEP_SEEK;
+    assign scan_side = seeking ? ctx.seek_side : opposite;
+    assign scan_up = seeking ? (ctx.seek_side == SIDE_BUY) : up;
     assign summary_rel = WORDS'(relative_summary(
-        ctx.hdr.summary[opposite], ctx.hdr.base_index, WORD_W
+        (ctx.stop_book || seeking) ? ctx.hdr.stop_summary[scan_side] : ctx.hdr.summary[scan_side],
+        ctx.hdr.base_index,
+        WORD_W
     ));
 
     // first free slot of the walk queue
@@ -205,16 +214,16 @@ module lme_match_issue
     always_comb begin
       next_found = 1'b0;
       next_word  = '0;
-      if (up) begin
+      if (scan_up) begin
         for (int i = WORDS - 1; i >= 0; i--) begin
-          if (summary_rel[i] && (!scan.current_valid || (WORD_W'(i) > scan.current_word[WORD_W-1:0]))) begin
+          if (summary_rel[i] && (!scan.current_valid || seeking || (WORD_W'(i) > scan.current_word[WORD_W-1:0]))) begin
             next_found = 1'b1;
             next_word  = WORD_W'(i);
           end
         end
       end else begin
         for (int i = 0; i < WORDS; i++) begin
-          if (summary_rel[i] && (!scan.current_valid || (WORD_W'(i) < scan.current_word[WORD_W-1:0]))) begin
+          if (summary_rel[i] && (!scan.current_valid || seeking || (WORD_W'(i) < scan.current_word[WORD_W-1:0]))) begin
             next_found = 1'b1;
             next_word  = WORD_W'(i);
           end
@@ -224,17 +233,16 @@ module lme_match_issue
 
     assign next_circular = next_word + base_word;
     assign cidx = position + {base_word, WORD_BITS'(0)};
-    assign key  = {ctx.msg.instrument, opposite, pos_t'(cidx)};
+    assign key  = {ctx.stop_book, ctx.msg.instrument, opposite, pos_t'(cidx)};
 
-    // the head step looks up the new order's own level, the walk the next crossing level, and the
-    // insert step the level that the order joins
+    // The walk looks up the next crossing level. The head step looks up the new order's own
+    // level, the insert step the level that the order joins and the lookup step the best trigger's
+    // level, all from the context's side and position, which the start sets for the head step.
     always_comb begin
-      if (ctx.step == STEP_HEAD) begin
-        hash_key = {ctx.msg.instrument, ctx.msg.side, ctx.msg.cidx};
-      end else if (ctx.step == STEP_WALK) begin
+      if (ctx.step == STEP_WALK) begin
         hash_key = key;
       end else begin
-        hash_key = {ctx.msg.instrument, ctx.side, ctx.cidx};
+        hash_key = {ctx.stop_book, ctx.msg.instrument, ctx.side, ctx.cidx};
       end
     end
 
@@ -265,14 +273,15 @@ module lme_match_issue
             plan.key = hash_key;
             plan.bkt_addr = hashed;
           end
-          // both sides' words at the new price, for the crossing test of a new order or replace
+          // both sides' words at the new price, for the crossing test of a new order or replace,
+          // or at a new stop's trigger in the stop book
           if (ctx.msg.kind == KIND_GATEWAY
               && (ctx.msg.msg_type == MSG_NEW || ctx.msg.msg_type == MSG_REPLACE)) begin
             for (int s = 0; s < 2; s++) begin
               plan.bmp_rd[s] = 1'b1;
               plan.bmp_addr[s] =
-                  bitmap_addr(ctx.msg.instrument, side_e'(s), widx_t'(ctx.msg.cidx[LADDER_W-1:WORD_BITS]),
-                              INSTR_IDX_W, WORD_W);
+                  book_bitmap_addr(ctx.stop_book, ctx.msg.instrument, side_e'(s),
+                                   widx_t'(ctx.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
             end
           end
         end
@@ -314,7 +323,8 @@ module lme_match_issue
               plan.bmp_rd[opposite] = 1'b1;
               plan.pf_load = 1'b1;
               plan.bmp_addr[opposite] =
-                  bitmap_addr(ctx.msg.instrument, opposite, widx_t'(next_circular), INSTR_IDX_W, WORD_W);
+                  book_bitmap_addr(ctx.stop_book, ctx.msg.instrument, opposite, widx_t'(next_circular),
+                                   INSTR_IDX_W, WORD_W);
               plan.scan.prefetch_word = widx_t'(next_word);
             end else if (!got && remaining == '0) begin
               plan.scan.scan_end = 1'b1;
@@ -328,7 +338,8 @@ module lme_match_issue
           plan.bkt_addr = hashed;
           plan.bmp_rd[ctx.side] = 1'b1;
           plan.bmp_addr[ctx.side] =
-              bitmap_addr(ctx.msg.instrument, ctx.side, widx_t'(ctx.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
+              book_bitmap_addr(ctx.stop_book, ctx.msg.instrument, ctx.side,
+                               widx_t'(ctx.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
         end
 
         STEP_JOIN: begin
@@ -341,8 +352,9 @@ module lme_match_issue
           plan.lvl_addr = ctx.named_record.level;
           plan.bmp_rd[ctx.named_record.side] = 1'b1;
           plan.bmp_addr[ctx.named_record.side] =
-              bitmap_addr(ctx.msg.instrument, ctx.named_record.side,
-                          widx_t'(ctx.named_record.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
+              book_bitmap_addr(is_stop(ctx.named_record.ord_type), ctx.msg.instrument,
+                               ctx.named_record.side,
+                               widx_t'(ctx.named_record.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
         end
 
         STEP_INPLACE: begin
@@ -352,6 +364,44 @@ module lme_match_issue
 
         STEP_AUCTION: begin
           plan = i_auction_plan;
+        end
+
+        // level of the best trigger
+        STEP_LOOKUP: begin
+          plan.bkt_rd = 1'b1;
+          plan.key = hash_key;
+          plan.bkt_addr = hashed;
+        end
+
+        STEP_LEVEL: begin
+          plan.lvl_rd   = 1'b1;
+          plan.lvl_addr = ctx.insert_level;
+        end
+
+        // the oldest stop of the level, with the level and its word for the removal
+        STEP_TRIGGER: begin
+          plan.ord_rd = 1'b1;
+          plan.next_rd = 1'b1;
+          plan.ord_addr = ctx.order;
+          plan.link_addr = ctx.order;
+          plan.lvl_rd = 1'b1;
+          plan.lvl_addr = ctx.insert_level;
+          plan.bmp_rd[ctx.side] = 1'b1;
+          plan.bmp_addr[ctx.side] =
+              book_bitmap_addr(1'b1, ctx.msg.instrument, ctx.side,
+                               widx_t'(ctx.cidx[LADDER_W-1:WORD_BITS]), INSTR_IDX_W, WORD_W);
+        end
+
+        // the best occupied word of a stop ladder
+        STEP_SEEK: begin
+          plan.found_rel = pos_t'({next_word, WORD_BITS'(0)});
+          plan.found = next_found;
+          if (next_found) begin
+            plan.bmp_rd[ctx.seek_side] = 1'b1;
+            plan.bmp_addr[ctx.seek_side] =
+                book_bitmap_addr(1'b1, ctx.msg.instrument, ctx.seek_side, widx_t'(next_circular),
+                                 INSTR_IDX_W, WORD_W);
+          end
         end
 
         default: begin
@@ -369,7 +419,7 @@ module lme_match_issue
     end
     for (genvar s = 0; s < 2; s++) begin : g_bmp_field
       assign port_field[PORT_BMP+s][c] = FIELD_W'({
-        plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][WORD_W-1:0]
+        plan.bmp_addr[s][WORD_W+1+:INSTR_IDX_W], plan.bmp_addr[s][BMP_BOOK], plan.bmp_addr[s][WORD_W-1:0]
       });
     end
   end

@@ -20,8 +20,12 @@ package lme_match_pkg;
   localparam int LIDX_W = $clog2(MAX_LEVELS);
   localparam int BIDX_W = $clog2(MAX_LEVELS / (WAYS * BUCKET_RAMS));
   localparam int WIDX_W = $clog2(MAX_WORDS);
-  localparam int KEY_W = INSTR_W + 1 + POS_W;
-  localparam int BMP_ADDR_W = $clog2(MAX_INSTRUMENTS) + 1 + WIDX_W;
+  // a level key holds the book bit (1 for the stop book) above the instrument, and a bitmap
+  // address above its instrument
+  localparam int KEY_W = 1 + INSTR_W + 1 + POS_W;
+  localparam int BMP_ADDR_W = 1 + $clog2(MAX_INSTRUMENTS) + 1 + WIDX_W;
+  localparam int BMP_BOOK = BMP_ADDR_W - 1;
+  localparam int OFFSET_W = POS_W + 1;
   localparam int SLOTS = 4;
 
   localparam logic [31:0] HASH_MUL_0 = 32'h9E3779B1;
@@ -36,10 +40,19 @@ package lme_match_pkg;
   typedef logic [MAX_WORDS-1:0] summary_t;
   typedef logic [BMP_ADDR_W-1:0] bmp_addr_t;
   typedef logic [WAY_SEL_W-1:0] way_sel_t;
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic [OFFSET_W-1:0] ticks_t;
 
   // order record, where leaves is the total remaining quantity and shown the part on display
-  // (all of it for a plain order, whose display is 0)
+  // (all of it for a plain order, whose display is 0). A resting stop keeps its trigger's
+  // circular index in cidx, its limit as an offset in ticks from the trigger, and what its run
+  // needs when it triggers.
   typedef struct packed {
+    ord_type_e ord_type;
+    price_t trigger;
+    offset_t limit_offset;
+    ticks_t protect;
+    stp_mode_e stp_mode;
     logic live;
     handle_t handle;
     part_t participant;
@@ -80,10 +93,16 @@ package lme_match_pkg;
     key_t key;
   } way_t;
 
-  // book header, summary indexed by side and circular word
+  // book header, summaries indexed by side and circular word. The best trigger of each stop
+  // ladder is a circular index: the lowest buy trigger and the highest sell trigger.
   typedef struct packed {
     summary_t [1:0] summary;
     pos_t base_index;
+    summary_t [1:0] stop_summary;
+    logic [1:0] best_valid;
+    pos_t [1:0] best_trigger;
+    price_t last_price;
+    pos_t last_cidx;
   } hdr_t;
 
   // read data of one step, from every book RAM
@@ -97,7 +116,7 @@ package lme_match_pkg;
     word_t [1:0] bmp;
   } book_rd_t;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     STEP_HEAD,
     STEP_WALK,
     STEP_INSERT,
@@ -105,7 +124,11 @@ package lme_match_pkg;
     STEP_REMOVE,
     STEP_INPLACE,
     STEP_FINISH,
-    STEP_AUCTION
+    STEP_AUCTION,
+    STEP_LOOKUP,
+    STEP_LEVEL,
+    STEP_TRIGGER,
+    STEP_SEEK
   } step_e;
 
   typedef enum logic [1:0] {
@@ -186,6 +209,19 @@ package lme_match_pkg;
     lidx_t insert_level;
     // the uncross of an INSTR_PHASE is done
     logic auctioned;
+    // stop book: the entry, walk or lookup works on the stop ladders, and the order running
+    // is a triggered stop
+    logic stop_book;
+    logic triggered;
+    // stop passes of a clearing walk, from the first pass's limit
+    logic clear_stops;
+    pos_t first_limit;
+    logic first_reverse;
+    // best trigger search, then the step to go on with or the end of the message
+    side_e seek_side;
+    logic seek_more;
+    step_e resume;
+    logic resume_end;
   } ctx_t;
 
   // context fields that no issue reads, written in the cycle after the step's execute
@@ -485,12 +521,20 @@ package lme_match_pkg;
   endfunction
 
   // ladder helpers: a unit passes the widths of its build
-  function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, widx_t circular,
-                                            int unsigned instr_bits, int unsigned word_index_bits);
+  function automatic bmp_addr_t book_bitmap_addr(logic book, instr_t instrument, side_e side,
+                                                 widx_t circular, int unsigned instr_bits,
+                                                 int unsigned word_index_bits);
     bmp_addr_t instrument_mask;
     instrument_mask = (bmp_addr_t'(1) << instr_bits) - bmp_addr_t'(1);
-    return ((bmp_addr_t'(instrument) & instrument_mask) << (word_index_bits + 1))
+    return (bmp_addr_t'(book) << BMP_BOOK)
+        | ((bmp_addr_t'(instrument) & instrument_mask) << (word_index_bits + 1))
         | (bmp_addr_t'(side) << word_index_bits) | bmp_addr_t'(circular);
+  endfunction
+
+  // an address in the order book's ladders
+  function automatic bmp_addr_t bitmap_addr(instr_t instrument, side_e side, widx_t circular,
+                                            int unsigned instr_bits, int unsigned word_index_bits);
+    return book_bitmap_addr(1'b0, instrument, side, circular, instr_bits, word_index_bits);
   endfunction
 
   // the masks wrap to all ones at the widest ladder
@@ -528,6 +572,78 @@ package lme_match_pkg;
     doubled   = {summary_t'(0), summary & word_mask};
     doubled   = doubled | (doubled << (1 << word_index_bits));
     return summary_t'(doubled >> base_word) & word_mask;
+  endfunction
+
+  // stop ladders
+  function automatic logic is_stop(ord_type_e ord_type);
+    return ord_type == ORD_STOP || ord_type == ORD_STOP_LIMIT;
+  endfunction
+
+  // a buy trigger at or below the last price, or a sell trigger at or above it, as offsets
+  function automatic logic stop_reached(hdr_t hdr, side_e side, pos_t trigger, pos_t last,
+                                        int unsigned ladder_bits);
+    pos_t trigger_rel;
+    pos_t last_rel;
+    trigger_rel = relative_pos(trigger, hdr.base_index, ladder_bits);
+    last_rel = relative_pos(last, hdr.base_index, ladder_bits);
+    return (side == SIDE_BUY) ? (trigger_rel <= last_rel) : (trigger_rel >= last_rel);
+  endfunction
+
+  // sides whose best trigger the last price has reached, indexed by side
+  function automatic logic [1:0] triggered_sides(hdr_t hdr, pos_t last, int unsigned ladder_bits);
+    logic [1:0] sides;
+    for (int s = 0; s < 2; s++) begin
+      sides[s] = hdr.best_valid[s] && stop_reached(hdr, side_e'(s), hdr.best_trigger[s], last,
+                                                   ladder_bits);
+    end
+    return sides;
+  endfunction
+
+  // a new stop level becomes the best trigger of its side when it is lower (buy) or higher (sell)
+  function automatic hdr_t stop_level_added(hdr_t hdr, side_e side, pos_t cidx,
+                                            int unsigned ladder_bits);
+    hdr_t to;
+    pos_t rel;
+    pos_t best_rel;
+    to = hdr;
+    rel = relative_pos(cidx, hdr.base_index, ladder_bits);
+    best_rel = relative_pos(hdr.best_trigger[side], hdr.base_index, ladder_bits);
+    if (!hdr.best_valid[side] || ((side == SIDE_BUY) ? (rel < best_rel) : (rel > best_rel))) begin
+      to.best_valid[side]   = 1'b1;
+      to.best_trigger[side] = cidx;
+    end
+    return to;
+  endfunction
+
+  // header after a stop level has left its word, whose remaining bits are given. When it was
+  // the best trigger, the next one is in the same word or, found by a seek step, in another.
+  typedef struct packed {
+    hdr_t hdr;
+    logic seek;
+  } stop_left_t;
+
+  function automatic stop_left_t stop_level_left(hdr_t hdr, side_e side, pos_t cidx, word_t bits,
+                                                 int unsigned ladder_bits);
+    stop_left_t left;
+    widx_t word;
+    pos_t ladder_mask;
+    ladder_mask = (pos_t'(1) << ladder_bits) - pos_t'(1);
+    word = widx_t'((cidx & ladder_mask) >> WORD_BITS);
+    left.hdr = hdr;
+    left.seek = 1'b0;
+    if (bits == '0) begin
+      left.hdr.stop_summary[side][word] = 1'b0;
+    end
+    if (hdr.best_valid[side] && hdr.best_trigger[side] == cidx) begin
+      if (bits != '0) begin
+        left.hdr.best_trigger[side] = (cidx & ~pos_t'(WORD_TICKS - 1))
+            | pos_t'(first_bit(bits, side == SIDE_BUY));
+      end else begin
+        left.hdr.best_valid[side] = 1'b0;
+        left.seek = left.hdr.stop_summary[side] != '0;
+      end
+    end
+    return left;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

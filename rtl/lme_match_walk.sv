@@ -32,6 +32,7 @@ module lme_match_walk
     output logic      [1:0] o_unlink_valid,
     output oidx_t     [1:0] o_unlink_index,
     output logic            o_fill,
+    output logic            o_last_fill,
     output logic            o_done
 );
 
@@ -91,6 +92,9 @@ module lme_match_walk
   logic pass_end;
 
   logic report_slot;
+
+  // stop passes of a clearing walk
+  logic stops_ahead;
 
   assign current = i_ctx;
   assign message = i_ctx.msg;
@@ -208,8 +212,10 @@ module lme_match_walk
     o_unlink_valid = '0;
     o_unlink_index = '0;
     o_fill = 1'b0;
+    o_last_fill = 1'b0;
     o_done = 1'b0;
     report_slot = 1'b0;
+    stops_ahead = 1'b0;
     record = '0;
     level = '0;
     queue = current.walk_queue;
@@ -326,6 +332,11 @@ module lme_match_walk
         end
       end
       if (alloc_fill) begin
+        // the last price follows every fill
+        o_last_fill = 1'b1;
+        next_context.hdr.last_price = current.walk_queue[0].rec.price;
+        next_context.hdr.last_cidx = circular_pos(current.walk_queue[0].rel, current.hdr.base_index, LADDER_W);
+        o_writes.hdr_wr = 1'b1;
         next_context.traded = current.traded + fill_qty;
         // an order filled in both passes counts once
         next_context.orders = current.orders + (current.hidden ? '0 : qty_t'(1));
@@ -412,9 +423,13 @@ module lme_match_walk
         word = current.walk_queue[0].rel[LADDER_W-1:WORD_BITS] + base_word;
         bits = current.walk_queue[0].word & beyond_mask(current.walk_queue[0].rel[WORD_BITS-1:0], up);
         o_writes.bmp_wr = 1'b1;
-        o_writes.bmp_addr = bmp_addr_t'({message.instrument[INSTR_IDX_W-1:0], opposite, word});
+        o_writes.bmp_addr = book_bitmap_addr(current.stop_book, message.instrument, opposite, widx_t'(word),
+                                             INSTR_IDX_W, WORD_W);
         o_writes.bmp_data = bits;
-        if (bits == '0) begin
+        if (bits == '0 && current.stop_book) begin
+          next_context.hdr.stop_summary[opposite][widx_t'(word)] = 1'b0;
+          o_writes.hdr_wr = 1'b1;
+        end else if (bits == '0) begin
           next_context.hdr.summary[opposite][widx_t'(word)] = 1'b0;
           o_writes.hdr_wr = 1'b1;
         end
@@ -428,7 +443,7 @@ module lme_match_walk
         o_md_valid = 1'b1;
         o_md = make_md(message, MD_TRADE, current.side, level.price, next_context.traded, next_context.orders,
                        level.shown, level.count);
-      end else if (current.clear || ((level_done || stop) && next_context.changed)) begin
+      end else if (!current.stop_book && (current.clear || ((level_done || stop) && next_context.changed))) begin
         o_md_valid = 1'b1;
         o_md = make_md(
           message,
@@ -461,6 +476,8 @@ module lme_match_walk
     next_context.walk_queue = queue;
 
     walk_over = queue[0].state == SLOT_EMPTY && next_context.scan.scan_end;
+    stops_ahead = current.clear && !current.dry && !current.clear_stops
+        && (next_context.hdr.stop_summary != '0);
     if (current.dry && !current.clear) begin
       if (next_context.dry_sum >= current.qty) begin
         next_context = start_walk(next_context, 1'b0);
@@ -483,12 +500,31 @@ module lme_match_walk
       end
     end else if (stop) begin
       o_done = 1'b1;
-    end else if (walk_over && current.clear && !current.clear_second) begin
+    end else if (walk_over && current.clear && !current.clear_second
+        && !(current.clear_stops && next_context.hdr.stop_summary[SIDE_BUY] == '0)) begin
       next_context.side = side_e'(~current.side);
       next_context.rel = current.second_limit;
       next_context.reverse = current.second_reverse;
       next_context = start_walk(next_context, current.dry);
       next_context.clear_second = 1'b1;
+    end else if (walk_over && stops_ahead) begin
+      // after the book, the sell stops and then the buy stops, each pass only when that
+      // ladder holds stops
+      next_context.clear_stops = 1'b1;
+      next_context.stop_book = 1'b1;
+      if (next_context.hdr.stop_summary[SIDE_SELL] != '0) begin
+        next_context.side = SIDE_BUY;
+        next_context.rel = current.first_limit;
+        next_context.reverse = current.first_reverse;
+        next_context = start_walk(next_context, 1'b0);
+        next_context.clear_second = 1'b0;
+      end else begin
+        next_context.side = SIDE_SELL;
+        next_context.rel = current.second_limit;
+        next_context.reverse = current.second_reverse;
+        next_context = start_walk(next_context, 1'b0);
+        next_context.clear_second = 1'b1;
+      end
     end else if (walk_over) begin
       next_context.step = (current.tif == TIF_DAY && !current.market && !current.clear) ? STEP_INSERT : STEP_FINISH;
     end
@@ -558,6 +594,15 @@ module lme_match_walk
   a_hidden_pass_no_refresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_valid && i_plan.fill && !i_ctx.dry && i_ctx.hidden |-> !time_refresh && !self_trade);
+
+  // a stop is never filled while it rests: only clearing walks go through the stop book
+  a_stop_book_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_ctx.stop_book |-> i_ctx.clear && !i_ctx.dry);
+
+  a_stop_never_fills :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_valid && i_plan.fill && !i_ctx.dry && is_stop(i_ord_data.ord_type) |-> !alloc_fill && !o_fill);
 
   a_cancel_is_self_trade :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

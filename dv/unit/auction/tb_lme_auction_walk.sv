@@ -271,7 +271,7 @@ module tb_lme_auction_walk #(
       for (int b = 0; b < BUCKETS; b++) begin
         for (int w = 0; w < WAYS; w++) begin
           // levels of other instruments stay, so a lookup must match the whole key
-          if (way_mem[r][b][w].key[KEY_W-1-:INSTR_W] == instr_t'(instrument) || coin(30)) begin
+          if (way_mem[r][b][w].key[KEY_W-2-:INSTR_W] == instr_t'(instrument) || coin(30)) begin
             way_mem[r][b][w].valid = 1'b0;
           end
         end
