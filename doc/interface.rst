@@ -895,7 +895,9 @@ stop limit      limit day order at its limit price. It aggresses, and its
 ==============  ==============================================================
 
 These cancels are unsolicited cancels, because the order was acknowledged at
-entry. A stop limit whose limit price lies outside the ladder when it is
+entry. In the pro-rata build a triggered order is allocated with the
+instrument's minimum allocation as pre-trade attached it to the message that
+started the cascade. A stop limit whose limit price lies outside the ladder when it is
 triggered, because the reference price moved while it rested, is cancelled
 with PURGE right after its TRIGGERED report. A triggered stop limit that rests
 is a limit order from then on, named by a replace of type 0.
