@@ -65,6 +65,7 @@
       RPT_CANCELED: kind = "cancel";
       RPT_UNSOLICITED: kind = $sformatf("unsol%0d", x.image.reason);
       RPT_REPLACED: kind = x.image.priority_kept ? "kept" : "moved";
+      RPT_TRIGGERED: kind = "trig";
       default: kind = $sformatf("type%0d", x.image.rpt_type);
     endcase
     return $sformatf("%0d %s %0d/%0d", x.image.clord_id, kind, x.image.qty, x.image.leaves);

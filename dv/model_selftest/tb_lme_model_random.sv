@@ -112,6 +112,17 @@ module tb_lme_model_random;
         admin(ADMIN_INSTR_PHASE, (n / 2500) % NI, 0, 0, 0, 0, PHASE_PRE_OPEN);
       end
       if (phases && n % 2500 == 1200) admin(ADMIN_INSTR_PHASE, (n / 2500) % NI, 0, 0, 0, 0, PHASE_CONTINUOUS);
+      // With stops the reference of one instrument goes to 200, back to 0, to -150 and back, each move three
+      // words of 64 ticks. The stops placed near 200 are purged at -150, and each move triggers those that
+      // the new last price reaches.
+      if (traffic.stop_percent > 0 && n % 600 == 400)
+        case ((n / 600) % 5)
+          0: admin(ADMIN_INSTR_REF, (n / 3000) % NI, 0, 200, 0, 0, 0);
+          1: admin(ADMIN_INSTR_REF, (n / 3000) % NI, 0, 0, 0, 0, 0);
+          2: admin(ADMIN_INSTR_REF, (n / 3000) % NI, 0, -150, 0, 0, 0);
+          3: admin(ADMIN_INSTR_REF, (n / 3000) % NI, 0, 0, 0, 0, 0);
+          default: ;
+        endcase
       send(port, traffic.next(port));
       if (n % 1000 == 999) model.self_check();
     end
@@ -123,12 +134,21 @@ module tb_lme_model_random;
              messages, model.counter[4], model.refreshes, invariants.refreshes, model.hidden_fills,
              model.fok_shown_counts, model.orders.size(), resting_icebergs));
     if (phases) $display("cover: %0d uncrosses, %0d refreshes at an uncross", model.uncrosses.size(), model.uncross_refreshes);
+    if (traffic.stop_percent > 0)
+      $display("%s", $sformatf({"cover: stops: %0d triggered (%0d seen by the invariant replay), longest cascade %0d, ",
+                                "%0d purged, %0d STOP_PRICE rejects"},
+                               model.stops_triggered, invariants.triggers, model.longest_cascade, model.stop_purges,
+                               model.stop_price_rejects));
     if (alloc_mode == ALLOC_PRO_RATA)
       $display("cover: %0d levels taken whole, %0d divided", ref_prorata::whole_levels, ref_prorata::divided_levels);
     $display("model random run: %0d model errors, %0d invariant violations", ref_log::errors, invariants.violations);
     if (invariants.refreshes != model.refreshes)
       ref_log::error($sformatf("the invariant replay found %0d refreshes, the model made %0d", invariants.refreshes,
                                model.refreshes));
+    if (invariants.triggers != model.stops_triggered)
+      ref_log::error($sformatf("the invariant replay found %0d triggered stops, the model released %0d",
+                               invariants.triggers, model.stops_triggered));
+    if (traffic.stop_percent > 0 && model.stops_triggered == 0) ref_log::error("no stop triggered");
     if (ref_log::errors == 0 && model.refreshes > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;

@@ -173,6 +173,7 @@
         return;
       end
       u.price = candidate[best];
+      in.last_price = u.price;
       u.volume = best_volume;
       u.imbalance = best_gap;
       u.imbalance_side = sell_below[best] > buy_above[best] ? 1 : 0;

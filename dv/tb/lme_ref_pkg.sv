@@ -9,8 +9,9 @@ package lme_ref_pkg;
   typedef logic [$bits(jnl_record_t)-1:0] jnl_bits_t;
   typedef logic [JNL_DATA_W-1:0] jnl_beat_t;
 
-  // bit 14 of a journal record: a third beat follows with D in its bits [31:0]
-  localparam int JNL_DISPLAY_BIT = 14;
+  // bit 14 of a journal record: a third beat follows with D in its bits [31:0] and the trigger in [95:32]
+  localparam int JNL_EXTENDED_BIT = 14;
+  localparam int JNL_DISPLAY_BIT = JNL_EXTENDED_BIT;
 
   // report stream classes besides the per-instrument ones
   localparam int CLASS_TAKE = 65536;
@@ -20,6 +21,11 @@ package lme_ref_pkg;
   localparam int STORE_SLACK = 96;
 
   localparam longint unsigned JNL_DELTA_MAX = 64'h7FFF_FFFF;
+
+  // how an aggressor came to the walk
+  localparam int ENTRY_NEW = 0;
+  localparam int ENTRY_REPLACE = 1;
+  localparam int ENTRY_TRIGGERED = 2;
 
   // a book is keyed by the price with its sign bit flipped, because Verilator orders a signed key as unsigned
   typedef longint unsigned book_key_t;
@@ -89,7 +95,8 @@ package lme_ref_pkg;
                                             logic [15:0] instrument, logic [63:0] clord_id,
                                             logic [63:0] price, logic [31:0] qty, logic [31:0] handle,
                                             logic [15:0] stp_group, logic [7:0] scope,
-                                            logic [63:0] timestamp, logic [31:0] display = '0);
+                                            logic [63:0] timestamp, logic [31:0] display = '0,
+                                            logic [63:0] trigger = '0);
     order_wire_t image;
     msg_bits_t bits;
     image = '0;
@@ -106,9 +113,26 @@ package lme_ref_pkg;
     image.stp_group = stp_group;
     image.scope = scope;
     image.timestamp = timestamp;
+    image.trigger = trigger;
     bits = msg_bits_t'(image);
     bits[8*DISPLAY_BYTE+:QTY_W] = display;
     return bits;
+  endfunction
+
+  // a new stop (price 0) or stop limit, day, for the driver to stamp
+  function automatic msg_bits_t stop_image(logic [7:0] side, logic [7:0] ord_type, logic [15:0] participant,
+                                           logic [15:0] instrument, logic [63:0] clord_id, logic [63:0] price,
+                                           logic [63:0] trigger, logic [31:0] qty, logic [15:0] stp_group = '0);
+    return order_image(MSG_NEW, side, ord_type, TIF_DAY, participant, instrument, clord_id, price, qty, 0, stp_group, 0,
+                       0, 0, trigger);
+  endfunction
+
+  function automatic msg_bits_t stop_replace_image(logic [7:0] ord_type, logic [15:0] participant,
+                                                   logic [15:0] instrument, logic [63:0] clord_id,
+                                                   logic [63:0] price, logic [63:0] trigger, logic [31:0] qty,
+                                                   logic [31:0] handle);
+    return order_image(MSG_REPLACE, 0, ord_type, 0, participant, instrument, clord_id, price, qty, handle, 0, 0, 0, 0,
+                       trigger);
   endfunction
 
   class ref_msg;
@@ -126,6 +150,7 @@ package lme_ref_pkg;
     logic [15:0] stp_group;
     logic [63:0] clord_id;
     logic [63:0] price;
+    logic [63:0] trigger;
     logic [31:0] qty;
     logic [31:0] display;
     logic [31:0] handle;
@@ -153,6 +178,7 @@ package lme_ref_pkg;
       stp_group = 0;
       clord_id = 0;
       price = 0;
+      trigger = 0;
       qty = 0;
       display = 0;
       handle = 0;
@@ -177,6 +203,7 @@ package lme_ref_pkg;
       instrument = image.instrument;
       clord_id = image.clord_id;
       price = image.price;
+      trigger = image.trigger;
       qty = image.qty;
       display = bits[8*DISPLAY_BYTE+:QTY_W];
       handle = image.handle;
@@ -211,6 +238,18 @@ package lme_ref_pkg;
     longint unsigned time_priority;
     // sequence number of the new order, its place in the participant's chain
     longint unsigned entry_seq;
+    // a stop type (2 or 3) until it triggers, its trigger, and whether it rests in the stop book
+    int stop_type;
+    longint trigger;
+    bit in_stop;
+    // protection and self-trade mode that pre-trade attached to the new order or its last replace
+    longint unsigned protect;
+    int mode;
+
+    // the type a replace of the order must carry
+    function int book_type();
+      return stop_type;
+    endfunction
 
     function bit iceberg();
       return display != 0;
@@ -230,6 +269,8 @@ package lme_ref_pkg;
   class ref_level;
     longint price;
     int side;
+    // 1 for a level of the stop book, whose price is a trigger
+    int book;
     int cidx;
     int ram;
     int bucket;
@@ -257,6 +298,10 @@ package lme_ref_pkg;
     longint unsigned min_alloc;
     ref_level bids[book_key_t];
     ref_level asks[book_key_t];
+    // stop book, by trigger
+    ref_level buy_stops[book_key_t];
+    ref_level sell_stops[book_key_t];
+    longint last_price;
     longint unsigned md_seq;
   endclass
 
@@ -279,6 +324,8 @@ package lme_ref_pkg;
     int stream;
     bit unordered;
     bit lossy;
+    // a core reject on the take stream, which leaves later than the take rejects around it
+    bit floating;
     longint unsigned cause;
     report_wire_t image;
 
@@ -376,6 +423,8 @@ package lme_ref_pkg;
     bit cause_unordered;
     bit cause_lossy;
     bit cause_walk;
+    // aggressors of the cause so far: 0 for the message, then one more per triggered stop
+    int cause_turn;
 
     // expected outputs, taken by the scoreboard
     ref_report out_reports[$];
@@ -391,6 +440,13 @@ package lme_ref_pkg;
     longint unsigned fok_shown_counts;
     // D of every iceberg ack and replaced report, by handle and cause, until the invariant replay takes it
     longint unsigned display_at[logic [95:0]];
+    // stop type of every ack and replaced report of an order in the stop book, kept the same way
+    int stop_at[logic [95:0]];
+    // stop events, for the cover lines
+    longint unsigned stops_triggered;
+    longint unsigned longest_cascade;
+    longint unsigned stop_purges;
+    longint unsigned stop_price_rejects;
     logic [31:0] admin_error_reg;
     bit irq_admin;
     int journaled;
@@ -460,6 +516,7 @@ package lme_ref_pkg;
         instr[i].max_qty = 0;
         instr[i].protect = 0;
         instr[i].min_alloc = 0;
+        instr[i].last_price = 0;
         instr[i].md_seq = 0;
       end
       for (int i = 0; i < num_participants; i++) begin
@@ -484,6 +541,11 @@ package lme_ref_pkg;
       hidden_fills = 0;
       fok_shown_counts = 0;
       display_at.delete();
+      stop_at.delete();
+      stops_triggered = 0;
+      longest_cascade = 0;
+      stop_purges = 0;
+      stop_price_rejects = 0;
       admin_error_reg = 0;
       irq_admin = 0;
       journaled = 0;
@@ -571,23 +633,32 @@ package lme_ref_pkg;
       if (bits[8*(DISPLAY_BYTE-1)+:8] != 0 || image.reserved_hi != 0) return RSN_FIELD;
       case (m.msg_type)
         MSG_NEW: begin
-          if (m.side > 1 || m.ord_type > 1 || m.tif > 2 || m.handle != 0 || m.scope != 0) return RSN_FIELD;
+          if (m.side > 1 || m.ord_type > 3 || m.tif > 2 || m.handle != 0 || m.scope != 0) return RSN_FIELD;
           if (m.ord_type == ORD_MARKET && (m.price != 0 || m.tif == TIF_DAY)) return RSN_FIELD;
+          if (m.ord_type < 2 && m.trigger != 0) return RSN_FIELD;
+          // a stop type is a day order without D, and a stop carries no price
+          if (m.ord_type >= 2 && m.tif != TIF_DAY) return RSN_FIELD;
+          if (m.ord_type == ORD_STOP && m.price != 0) return RSN_FIELD;
           // D only on a day limit order, and below its quantity
           if (m.display != 0 && (m.ord_type != ORD_LIMIT || m.tif != TIF_DAY || m.display >= m.qty)) return RSN_FIELD;
         end
         MSG_CANCEL: begin
           if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.price != 0 || m.qty != 0 ||
-              m.stp_group != 0 || m.scope != 0 || m.display != 0)
+              m.stp_group != 0 || m.scope != 0 || m.display != 0 || m.trigger != 0)
             return RSN_FIELD;
         end
         MSG_REPLACE: begin
-          if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.stp_group != 0 || m.scope != 0) return RSN_FIELD;
-          if (m.display != 0 && m.display >= m.qty) return RSN_FIELD;
+          // the type of the order it names: 0 limit, 2 stop, 3 stop limit
+          if (m.side != 0 || m.ord_type == ORD_MARKET || m.ord_type > 3 || m.tif != 0 || m.stp_group != 0 ||
+              m.scope != 0)
+            return RSN_FIELD;
+          if (m.ord_type == ORD_LIMIT && m.trigger != 0) return RSN_FIELD;
+          if (m.ord_type == ORD_STOP && m.price != 0) return RSN_FIELD;
+          if (m.display != 0 && (m.ord_type != ORD_LIMIT || m.display >= m.qty)) return RSN_FIELD;
         end
         MSG_MASS_CANCEL: begin
           if (m.side != 0 || m.ord_type != 0 || m.tif != 0 || m.price != 0 || m.qty != 0 ||
-              m.handle != 0 || m.stp_group != 0 || m.scope > 1 || m.display != 0)
+              m.handle != 0 || m.stp_group != 0 || m.scope > 1 || m.display != 0 || m.trigger != 0)
             return RSN_FIELD;
           if (m.scope == 0 && m.instrument != 0) return RSN_FIELD;
         end
@@ -679,7 +750,8 @@ package lme_ref_pkg;
       e.kind = m.kind;
       e.msg_type = m.msg_type[3:0];
       e.side = m.side[0];
-      e.ord_type = m.ord_type[0];
+      e.ord_type_lo = m.ord_type[0];
+      e.ord_type_hi = m.ord_type[1];
       e.tif = m.tif[1:0];
       e.port = 4'(m.port);
       e.reason = m.kind == KIND_REJECT ? m.reason : 8'd0;
@@ -697,16 +769,20 @@ package lme_ref_pkg;
       return e;
     endfunction
 
-    // a gateway new or replace with a nonzero D, pre-trade rejects included, has the third beat
-    function bit journals_display(ref_msg m);
-      return m.kind == KIND_GATEWAY && m.msg_type inside {MSG_NEW, MSG_REPLACE} && m.display != 0;
+    // a gateway new or replace with a nonzero D or of a stop type, pre-trade rejects included, has the third beat
+    function bit journals_extended(ref_msg m);
+      return m.kind == KIND_GATEWAY && m.msg_type inside {MSG_NEW, MSG_REPLACE} &&
+          (m.display != 0 || m.ord_type inside {ORD_STOP, ORD_STOP_LIMIT});
     endfunction
 
     function jnl_beat_t display_beat(ref_msg m);
-      jnl_beat_t third;
+      jnl_extra_t third;
       third = '0;
-      if (journals_display(m)) third[QTY_W-1:0] = m.display;
-      return third;
+      if (journals_extended(m)) begin
+        third.display_qty = m.display;
+        third.trigger = m.trigger;
+      end
+      return jnl_beat_t'(third);
     endfunction
 
     // journal record as the engine would write it, for the model's own tests
@@ -721,7 +797,7 @@ package lme_ref_pkg;
       e.release_delta = 32'(release_delta);
       e.core_cycle = 48'(cycle);
       bits = jnl_bits_t'(e);
-      bits[JNL_DISPLAY_BIT] = journals_display(m);
+      bits[JNL_EXTENDED_BIT] = journals_extended(m);
       return journal_seal(bits, display_beat(m));
     endfunction
 
@@ -730,9 +806,10 @@ package lme_ref_pkg;
       where = $sformatf("journal seq %0d (%s)", r.seq, m.describe());
       if (r.kind != e.kind) ref_log::error($sformatf("%s: kind %0d, expected %0d", where, r.kind, e.kind));
       if (r.msg_type != e.msg_type) ref_log::error($sformatf("%s: msg_type %0d, expected %0d", where, r.msg_type, e.msg_type));
-      if (r.side != e.side || r.ord_type != e.ord_type || r.tif != e.tif)
+      if (r.side != e.side || {r.ord_type_hi, r.ord_type_lo} != {e.ord_type_hi, e.ord_type_lo} || r.tif != e.tif)
         ref_log::error($sformatf("%s: side/ord_type/tif %0d/%0d/%0d, expected %0d/%0d/%0d", where,
-                                 r.side, r.ord_type, r.tif, e.side, e.ord_type, e.tif));
+                                 r.side, {r.ord_type_hi, r.ord_type_lo}, r.tif, e.side, {e.ord_type_hi, e.ord_type_lo},
+                                 e.tif));
       if (r.port != e.port) ref_log::error($sformatf("%s: port %0d, expected %0d", where, r.port, e.port));
       if (r.reason != e.reason) ref_log::error($sformatf("%s: reason %0d, expected %0d", where, r.reason, e.reason));
       if (r.participant != e.participant || r.instrument != e.instrument)
@@ -855,10 +932,11 @@ package lme_ref_pkg;
       end
       e = expected_record(m, r.seq);
       compare_record(r, e, m);
-      if (bits[15] != 0 || bits[23:20] != 0) ref_log::error($sformatf("journal seq %0d: reserved bits set", r.seq));
-      if (bits[JNL_DISPLAY_BIT] != journals_display(m) || third != display_beat(m))
-        ref_log::error($sformatf("journal seq %0d: display bit %0d and D %0d, expected %0d and %0d", r.seq,
-                                 bits[JNL_DISPLAY_BIT], third[QTY_W-1:0], journals_display(m), m.display));
+      if (bits[23:20] != 0) ref_log::error($sformatf("journal seq %0d: reserved bits set", r.seq));
+      if (bits[JNL_EXTENDED_BIT] != journals_extended(m) || third != display_beat(m))
+        ref_log::error($sformatf("journal seq %0d: extended bit %0d, D %0d and trigger %0d, expected %0d, %0d and %0d",
+                                 r.seq, bits[JNL_EXTENDED_BIT], third[QTY_W-1:0], $signed(third[QTY_W+:PRICE_W]),
+                                 journals_extended(m), m.display, $signed(m.trigger)));
       if (m.kind == KIND_DISCONNECT) begin
         ref_log::note($sformatf("marker of port %0d stamped %0d, link seen low at %0d, last accepted stamp %0d",
                                 m.port, r.timestamp, m.arrival, m.ts_floor));
@@ -877,7 +955,7 @@ package lme_ref_pkg;
         index = int'(r.handle & ((32'd1 << order_w) - 1));
         if (r.handle != make_handle(order_w, r.handle, r.seq[31:0]))
           ref_log::error($sformatf("journal seq %0d: handle %0h does not carry the sequence number", r.seq, r.handle));
-        if (orders.exists(index) && !walks.displace(orders[index]))
+        if (orders.exists(index) && !walks.displace(orders[index], r.seq))
           ref_log::error($sformatf("journal seq %0d: handle index %0d handed out while live", r.seq, index));
       end else if (orders.size() < num_orders - STORE_SLACK) begin
         ref_log::error($sformatf("journal seq %0d: no handle with %0d of %0d orders live", r.seq, orders.size(), num_orders));
@@ -956,6 +1034,7 @@ package lme_ref_pkg;
     function void order_report(ref_order o, rpt_type_e rpt_type, reason_e reason, bit aggressor, bit kept,
                                bit done, longint price, longint unsigned qty, longint unsigned leaves);
       if (o.iceberg() && rpt_type inside {RPT_ACK, RPT_REPLACED}) display_at[{o.handle, cause_seq}] = o.display;
+      if (o.stop_type != 0 && rpt_type inside {RPT_ACK, RPT_REPLACED}) stop_at[{o.handle, cause_seq}] = o.stop_type;
       report(home_of(o.participant), o.instrument, rpt_type, reason, o.side, aggressor, kept, done,
              16'(o.participant), 16'(o.instrument), o.clord_id, o.handle, price, qty, leaves, int'(o.participant));
     endfunction
@@ -1007,10 +1086,11 @@ package lme_ref_pkg;
 
     // ---------------------------------------------------------------- levels
 
-    function int bucket_of(int ram, int instrument, int side, int cidx);
+    // level key {book, instrument, side, circular index}, the book bit set for the stop book
+    function int bucket_of(int ram, int instrument, int side, int cidx, int book = 0);
       logic [63:0] key;
       logic [63:0] product;
-      key = (64'(instrument & 16'hFFFF) << 14) | (64'(side) << 13) | 64'(cidx & 13'h1FFF);
+      key = (64'(book & 1) << 30) | (64'(instrument & 16'hFFFF) << 14) | (64'(side) << 13) | 64'(cidx & 13'h1FFF);
       product = key * (ram == 0 ? 64'h9E37_79B1 : 64'h85EB_CA6B);
       return int'(product[31:0] >> (32 - bucket_bits));
     endfunction
@@ -1024,20 +1104,29 @@ package lme_ref_pkg;
       return in.asks.exists(book_key(price)) ? in.asks[book_key(price)] : null;
     endfunction
 
+    function ref_level find_stop_level(ref_instr in, int side, longint trigger);
+      if (side == SIDE_BUY) return in.buy_stops.exists(book_key(trigger)) ? in.buy_stops[book_key(trigger)] : null;
+      return in.sell_stops.exists(book_key(trigger)) ? in.sell_stops[book_key(trigger)] : null;
+    endfunction
+
+    function ref_level find_any_level(ref_instr in, int side, longint price, int book);
+      return book != 0 ? find_stop_level(in, side, price) : find_level(in, side, price);
+    endfunction
+
     // a level that does not exist yet needs a way in one of its two buckets
-    function bit level_room(int instrument, int side, longint price);
+    function bit level_room(int instrument, int side, longint price, int book = 0);
       ref_instr in;
       int cidx;
       int b0, b1;
       in = instr[instrument];
-      if (find_level(in, side, price) != null) return 1;
+      if (find_any_level(in, side, price, book) != null) return 1;
       cidx = (in.base_index + position_of(in, price)) % ladder_ticks;
-      b0 = bucket_of(0, instrument, side, cidx);
-      b1 = bucket_of(1, instrument, side, cidx);
+      b0 = bucket_of(0, instrument, side, cidx, book);
+      b1 = bucket_of(1, instrument, side, cidx, book);
       return bucket_used[0][b0] < 4 || bucket_used[1][b1] < 4;
     endfunction
 
-    function ref_level make_level(int instrument, int side, longint price);
+    function ref_level make_level(int instrument, int side, longint price, int book = 0);
       ref_instr in;
       ref_level level;
       int b0, b1;
@@ -1045,11 +1134,12 @@ package lme_ref_pkg;
       level = new();
       level.price = price;
       level.side = side;
+      level.book = book;
       level.qty = 0;
       level.shown = 0;
       level.cidx = (in.base_index + position_of(in, price)) % ladder_ticks;
-      b0 = bucket_of(0, instrument, side, level.cidx);
-      b1 = bucket_of(1, instrument, side, level.cidx);
+      b0 = bucket_of(0, instrument, side, level.cidx, book);
+      b1 = bucket_of(1, instrument, side, level.cidx, book);
       if (bucket_used[0][b0] >= 4 && bucket_used[1][b1] >= 4) return null;
       if (bucket_used[0][b0] <= bucket_used[1][b1]) begin
         level.ram = 0;
@@ -1059,7 +1149,9 @@ package lme_ref_pkg;
         level.bucket = b1;
       end
       bucket_used[level.ram][level.bucket]++;
-      if (side == SIDE_BUY) in.bids[book_key(price)] = level;
+      if (book != 0 && side == SIDE_BUY) in.buy_stops[book_key(price)] = level;
+      else if (book != 0) in.sell_stops[book_key(price)] = level;
+      else if (side == SIDE_BUY) in.bids[book_key(price)] = level;
       else in.asks[book_key(price)] = level;
       return level;
     endfunction
@@ -1068,7 +1160,9 @@ package lme_ref_pkg;
       ref_instr in;
       in = instr[instrument];
       bucket_used[level.ram][level.bucket]--;
-      if (level.side == SIDE_BUY) in.bids.delete(book_key(level.price));
+      if (level.book != 0 && level.side == SIDE_BUY) in.buy_stops.delete(book_key(level.price));
+      else if (level.book != 0) in.sell_stops.delete(book_key(level.price));
+      else if (level.side == SIDE_BUY) in.bids.delete(book_key(level.price));
       else in.asks.delete(book_key(level.price));
     endfunction
 
@@ -1077,10 +1171,14 @@ package lme_ref_pkg;
       else void'(walks.end_displaced(o));
     endfunction
 
-    // take an order out of its level, with one level record
+    // take an order out of its level, with one level record; a stop leaves the stop book without one
     function void unlink(ref_order o, bit record);
       ref_instr in;
       ref_level level;
+      if (o.in_stop) begin
+        stop_unlink(o);
+        return;
+      end
       in = instr[o.instrument];
       level = find_level(in, o.side, o.price);
       if (level == null) begin
@@ -1121,6 +1219,135 @@ package lme_ref_pkg;
       return 1;
     endfunction
 
+    // ---------------------------------------------------------------- stop book
+
+    function void stop_unlink(ref_order o);
+      ref_level level;
+      level = find_stop_level(instr[o.instrument], o.side, o.trigger);
+      o.in_stop = 0;
+      if (level == null) begin
+        ref_log::error($sformatf("model: stop %0h has no stop level", o.handle));
+        return;
+      end
+      foreach (level.orders[i])
+        if (level.orders[i] == o) begin
+          level.orders.delete(i);
+          break;
+        end
+      level.qty -= o.remaining;
+      if (level.orders.size() == 0) drop_level(o.instrument, level);
+    endfunction
+
+    // tail of the level of its trigger; 0 when no level record could be had
+    function bit rest_stop(ref_order o);
+      ref_level level;
+      level = find_stop_level(instr[o.instrument], o.side, o.trigger);
+      if (level == null) level = make_level(o.instrument, o.side, o.trigger, 1);
+      if (level == null) return 0;
+      level.orders.push_back(o);
+      level.qty += o.remaining;
+      o.in_stop = 1;
+      return 1;
+    endfunction
+
+    // a buy stop is reached at or below the last price, a sell stop at or above it
+    function bit stop_reached(ref_instr in, int side, longint trigger);
+      return side == SIDE_BUY ? trigger <= in.last_price : trigger >= in.last_price;
+    endfunction
+
+    // the next stop to release: buy stops first, the lowest buy or highest sell trigger, then time
+    function ref_order next_triggered(ref_instr in);
+      book_key_t key;
+      if (in.phase != PHASE_CONTINUOUS) return null;
+      if (in.buy_stops.first(key) != 0 && stop_reached(in, SIDE_BUY, book_price(key)))
+        return in.buy_stops[key].orders[0];
+      if (in.sell_stops.last(key) != 0 && stop_reached(in, SIDE_SELL, book_price(key)))
+        return in.sell_stops[key].orders[0];
+      return null;
+    endfunction
+
+    // the cascade runs to its end in the context of the message that started it
+    function void trigger_check(int instrument);
+      ref_instr in;
+      ref_order o;
+      longint unsigned released;
+      in = instr[instrument];
+      released = 0;
+      for (o = next_triggered(in); o != null; o = next_triggered(in)) begin
+        release_stop(o);
+        released++;
+      end
+      if (released > longest_cascade) longest_cascade = released;
+    endfunction
+
+    function bit on_ladder(ref_instr in, longint price);
+      logic signed [127:0] offset;
+      offset = 128'(price) - 128'(in.ladder_base);
+      return offset >= 0 && offset < 128'(in.tick) * 128'(ladder_ticks);
+    endfunction
+
+    // A triggered stop runs as a market IOC order and a stop limit as a day limit order, with no ack. A stop
+    // limit whose limit left the ladder in a reference move is cancelled at once.
+    function void release_stop(ref_order o);
+      int stop_type;
+      stop_unlink(o);
+      stops_triggered++;
+      cause_turn++;
+      order_report(o, RPT_TRIGGERED, RSN_NONE, 0, 0, 0, o.trigger, o.total, o.remaining);
+      stop_type = o.stop_type;
+      o.stop_type = 0;
+      o.ord_type = stop_type == ORD_STOP ? ORD_MARKET : ORD_LIMIT;
+      o.tif = stop_type == ORD_STOP ? TIF_IOC : TIF_DAY;
+      o.time_priority = now_priority();
+      if (stop_type == ORD_STOP_LIMIT && !on_ladder(instr[o.instrument], o.price)) begin
+        stop_purges++;
+        cancel_resting(o, RSN_PURGE);
+        return;
+      end
+      void'(aggress(null, o, ENTRY_TRIGGERED));
+    endfunction
+
+    // stops of one side in release order, or in expiry order (sell from the lowest trigger, buy from the
+    // highest) when `expiry`
+    function void stop_side(ref_instr in, int side, bit expiry, ref ref_order found[$]);
+      book_key_t key;
+      bit ascending;
+      bit more;
+      ascending = expiry ? side == SIDE_SELL : side == SIDE_BUY;
+      if (side == SIDE_BUY) more = ascending ? in.buy_stops.first(key) != 0 : in.buy_stops.last(key) != 0;
+      else more = ascending ? in.sell_stops.first(key) != 0 : in.sell_stops.last(key) != 0;
+      while (more) begin
+        ref_level level;
+        level = side == SIDE_BUY ? in.buy_stops[key] : in.sell_stops[key];
+        foreach (level.orders[k]) found.push_back(level.orders[k]);
+        if (side == SIDE_BUY) more = ascending ? in.buy_stops.next(key) != 0 : in.buy_stops.prev(key) != 0;
+        else more = ascending ? in.sell_stops.next(key) != 0 : in.sell_stops.prev(key) != 0;
+      end
+    endfunction
+
+    // sell stops, then buy stops, each walked as expiry walks it
+    function void collect_stops(int instrument, ref ref_order found[$]);
+      stop_side(instr[instrument], SIDE_SELL, 1, found);
+      stop_side(instr[instrument], SIDE_BUY, 1, found);
+    endfunction
+
+    function void stop_book(int instrument, int side, ref ref_order found[$]);
+      found.delete();
+      stop_side(instr[instrument], side, 0, found);
+    endfunction
+
+    function int stop_count(int instrument);
+      int n;
+      n = 0;
+      foreach (instr[instrument].buy_stops[key]) n += instr[instrument].buy_stops[key].orders.size();
+      foreach (instr[instrument].sell_stops[key]) n += instr[instrument].sell_stops[key].orders.size();
+      return n;
+    endfunction
+
+    function longint last_price(int instrument);
+      return instr[instrument].last_price;
+    endfunction
+
     function bit best_price(ref_instr in, int side, output longint price);
       book_key_t key;
       bit found;
@@ -1132,7 +1359,14 @@ package lme_ref_pkg;
 
     // ---------------------------------------------------------------- execution
 
+    // Time priority of an order that rests or refreshes now. The stops of a cascade run under the sequence number
+    // of the message that started it, so each aggressor of the cause takes a turn of its own.
+    function longint unsigned now_priority();
+      return (cause_seq << 16) | longint'(cause_turn);
+    endfunction
+
     function void execute(ref_msg m, jnl_record_t r);
+      cause_turn = 0;
       cause_seq = r.seq;
       cause_late = r.late;
       cause_events = 0;
@@ -1185,31 +1419,45 @@ package lme_ref_pkg;
       endcase
     endfunction
 
+    function logic signed [127:0] ladder_offset(ref_instr in, logic [63:0] price);
+      return 128'(signed'(price)) - 128'(in.ladder_base);
+    endfunction
+
+    function bit off_ladder(ref_instr in, logic [63:0] price);
+      logic signed [127:0] offset;
+      offset = ladder_offset(in, price);
+      return offset < 0 || offset >= 128'(in.tick) * 128'(ladder_ticks);
+    endfunction
+
+    function bit off_tick(ref_instr in, logic [63:0] price);
+      return ladder_offset(in, price) % 128'(in.tick) != 0;
+    endfunction
+
+    // LADDER and TICK take the limit price of a limit order or stop limit and the trigger of a stop type; BAND
+    // takes the limit price alone
     function reason_e pretrade(ref_msg m, bit handle_valid);
       ref_instr in;
       ref_part pa;
       bit is_new;
       bit limit;
-      logic signed [127:0] offset;
-      logic signed [127:0] span;
+      bit stop;
       longint position;
       longint distance;
       in = instr[m.instrument];
       pa = part_at(m.participant, cause_seq);
       is_new = m.msg_type == MSG_NEW;
-      limit = !is_new || m.ord_type == ORD_LIMIT;
+      limit = m.ord_type == ORD_LIMIT || m.ord_type == ORD_STOP_LIMIT;
+      stop = m.ord_type == ORD_STOP || m.ord_type == ORD_STOP_LIMIT;
       if (is_new && !in.enable) return RSN_INSTR_DISABLED;
       if (is_new && !pa.enable) return RSN_PART_DISABLED;
       if (!phase_allows(m, in.phase)) return RSN_PHASE;
       if (m.msg_type == MSG_CANCEL) return RSN_NONE;
       if (in.max_qty != 0 && m.qty > in.max_qty) return RSN_MAX_QTY;
       if (longint'(m.qty) % longint'(in.lot) != 0 || longint'(m.display) % longint'(in.lot) != 0) return RSN_LOT;
+      if ((limit && off_ladder(in, m.price)) || (stop && off_ladder(in, m.trigger))) return RSN_LADDER;
+      if ((limit && off_tick(in, m.price)) || (stop && off_tick(in, m.trigger))) return RSN_TICK;
       if (limit) begin
-        offset = 128'(signed'(m.price)) - 128'(in.ladder_base);
-        span = 128'(in.tick) * 128'(ladder_ticks);
-        if (offset < 0 || offset >= span) return RSN_LADDER;
-        if (offset % 128'(in.tick) != 0) return RSN_TICK;
-        position = longint'(offset / 128'(in.tick));
+        position = longint'(ladder_offset(in, m.price) / 128'(in.tick));
         distance = position - in.ref_pos;
         if (distance < 0) distance = -distance;
         if (in.band != 0 && distance > longint'(in.band)) return RSN_BAND;
@@ -1258,6 +1506,14 @@ package lme_ref_pkg;
              int'(m.participant));
     endfunction
 
+    // core reject of a replace that names an order of another type; the reason is below the core's codes, so
+    // the report is looked for on the take stream
+    function void core_field_reject(ref_msg m);
+      report(home_of(m.participant), CLASS_TAKE, RPT_REJECT, RSN_FIELD, m.side[0], 0, 0, 0, m.participant,
+             m.instrument, m.clord_id, m.handle, m.price, m.qty, 0, int'(m.participant));
+      out_reports[out_reports.size()-1].floating = 1;
+    endfunction
+
     function void new_order(ref_msg m, logic [31:0] handle);
       ref_order o;
       ref_instr in;
@@ -1268,7 +1524,12 @@ package lme_ref_pkg;
       o.participant = m.participant;
       o.instrument = m.instrument;
       o.side = m.side[0];
-      o.ord_type = m.ord_type[0];
+      o.ord_type = m.ord_type == ORD_MARKET ? ORD_MARKET : ORD_LIMIT;
+      o.stop_type = m.ord_type >= ORD_STOP ? int'(m.ord_type) : 0;
+      o.trigger = m.trigger;
+      o.in_stop = 0;
+      o.protect = in.protect;
+      o.mode = part_at(m.participant, cause_seq).mode;
       o.tif = m.tif[1:0];
       o.price = m.price;
       o.total = m.qty;
@@ -1277,10 +1538,14 @@ package lme_ref_pkg;
       o.display = m.display;
       o.clord_id = m.clord_id;
       o.stp_group = m.stp_group;
-      o.time_priority = cause_seq;
+      o.time_priority = now_priority();
       o.entry_seq = cause_seq;
+      if (o.stop_type != 0) begin
+        new_stop(m, o);
+        return;
+      end
       if (in.phase == PHASE_CONTINUOUS) begin
-        aggress(m, o, 0);
+        if (aggress(m, o, ENTRY_NEW)) trigger_check(o.instrument);
         return;
       end
       if (o.ord_type == ORD_MARKET) begin
@@ -1295,6 +1560,22 @@ package lme_ref_pkg;
       walks.put(o);
       order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
       void'(rest(o));
+    endfunction
+
+    // a stop whose trigger is already reached is refused in every phase, else it rests in the stop book
+    function void new_stop(ref_msg m, ref_order o);
+      if (stop_reached(instr[o.instrument], o.side, o.trigger)) begin
+        stop_price_rejects++;
+        core_reject(m, RSN_STOP_PRICE, o.handle);
+        return;
+      end
+      if (!level_room(o.instrument, o.side, o.trigger, 1)) begin
+        core_reject(m, RSN_LEVELS_FULL, o.handle);
+        return;
+      end
+      walks.put(o);
+      order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
+      void'(rest_stop(o));
     endfunction
 
     function bit crosses(ref_order o, longint limit, longint price);
@@ -1398,7 +1679,7 @@ package lme_ref_pkg;
     function void refresh(ref_level level, ref_order r);
       level_leave(level, r);
       r.show();
-      r.time_priority = cause_seq;
+      r.time_priority = now_priority();
       level_join(level, r);
       if (level.orders.size() > 0 && level.orders[0] == r) level.has_top = 0;
       foreach (level.orders[i])
@@ -1462,7 +1743,7 @@ package lme_ref_pkg;
         ref_order r;
         longint unsigned q;
         r = level.orders[k];
-        if (!r.iceberg() || r.time_priority != cause_seq)
+        if (!r.iceberg() || r.time_priority != now_priority())
           ref_log::error($sformatf("model: hidden pass of seq %0d meets order %0h, which did not refresh", cause_seq,
                                    r.handle));
         q = o.remaining < r.remaining ? o.remaining : r.remaining;
@@ -1486,31 +1767,37 @@ package lme_ref_pkg;
       if (reached_tail && !stopped) hidden_pass(o, level, traded, filled_orders, fills);
     endfunction
 
-    // continuous trading: walk the opposite side, then the remainder
-    function void aggress(ref_msg m, ref_order o, bit is_replace);
+    // Continuous trading: walk the opposite side, then the remainder. Every fill sets the last price, and the
+    // result is 1 when the walk filled. A triggered stop uses the protection and mode kept with it.
+    function bit aggress(ref_msg m, ref_order o, int entry);
       ref_instr in;
       longint limit;
       longint best;
       longint top;
+      longint unsigned protect;
       int opposite;
       int mode;
       bit stopped;
+      bit filled;
       int fills;
       in = instr[o.instrument];
       opposite = o.side == SIDE_BUY ? SIDE_SELL : SIDE_BUY;
-      mode = part_at(o.participant, cause_seq).mode;
+      mode = entry == ENTRY_TRIGGERED ? o.mode : part_at(o.participant, cause_seq).mode;
+      protect = entry == ENTRY_TRIGGERED ? o.protect : in.protect;
+      filled = 0;
 
       if (o.ord_type == ORD_MARKET) begin
         if (!best_price(in, opposite, best)) begin
-          core_reject(m, RSN_NO_LIQUIDITY, o.handle);
-          return;
+          if (entry == ENTRY_TRIGGERED) cancel_resting(o, RSN_NO_LIQUIDITY);
+          else core_reject(m, RSN_NO_LIQUIDITY, o.handle);
+          return 0;
         end
         if (o.side == SIDE_BUY) begin
           top = in.ladder_base + longint'(ladder_ticks - 1) * longint'(in.tick);
-          limit = best + longint'(in.protect) * longint'(in.tick);
+          limit = best + longint'(protect) * longint'(in.tick);
           if (limit > top) limit = top;
         end else begin
-          limit = best - longint'(in.protect) * longint'(in.tick);
+          limit = best - longint'(protect) * longint'(in.tick);
           if (limit < in.ladder_base) limit = in.ladder_base;
         end
       end else begin
@@ -1519,17 +1806,17 @@ package lme_ref_pkg;
 
       if (o.tif == TIF_FOK && fok_quantity(o, limit) < o.remaining) begin
         core_reject(m, RSN_FOK_UNFILLABLE, o.handle);
-        return;
+        return 0;
       end
 
-      if (!is_replace && o.ord_type == ORD_LIMIT && o.tif == TIF_DAY && !would_fill(o, limit) &&
+      if (entry == ENTRY_NEW && o.ord_type == ORD_LIMIT && o.tif == TIF_DAY && !would_fill(o, limit) &&
           !level_room(o.instrument, o.side, o.price)) begin
         core_reject(m, RSN_LEVELS_FULL, o.handle);
-        return;
+        return 0;
       end
 
       walks.put(o);
-      if (!is_replace) order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
+      if (entry == ENTRY_NEW) order_report(o, RPT_ACK, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
 
       stopped = 0;
       fills = 0;
@@ -1547,9 +1834,13 @@ package lme_ref_pkg;
         if (alloc_mode == ALLOC_PRO_RATA)
           ref_prorata::walk_level(this, o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
         else walk_time_order(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
-        if (traded > 0)
+        if (traded > 0) begin
           md(o.instrument, MD_TRADE, o.side, level.price, traded, filled_orders, level.shown, level.orders.size());
-        else if (cancelled > 0) level_record(o.instrument, level);
+          in.last_price = level.price;
+          filled = 1;
+        end else if (cancelled > 0) begin
+          level_record(o.instrument, level);
+        end
         if (level.orders.size() == 0) drop_level(o.instrument, level);
         if (cancel_self) begin
           order_report(o, RPT_UNSOLICITED, RSN_SELF_TRADE, 0, 0, 1, o.price, o.remaining, 0);
@@ -1559,18 +1850,19 @@ package lme_ref_pkg;
 
       if (o.remaining == 0) begin
         end_order(o);
-        return;
+        return filled;
       end
       if (o.ord_type == ORD_MARKET || o.tif != TIF_DAY) begin
         order_report(o, RPT_UNSOLICITED, o.ord_type == ORD_MARKET ? RSN_MARKET_REMAINDER : RSN_IOC_REMAINDER,
                      0, 0, 1, o.price, o.remaining, 0);
         end_order(o);
-        return;
+        return filled;
       end
       if (!rest(o)) begin
         order_report(o, RPT_UNSOLICITED, RSN_LEVELS_FULL, 0, 0, 1, o.price, o.remaining, 0);
         end_order(o);
       end
+      return filled;
     endfunction
 
     function ref_order lookup(ref_msg m);
@@ -1606,6 +1898,10 @@ package lme_ref_pkg;
         core_reject(m, RSN_UNKNOWN_HANDLE, m.handle);
         return;
       end
+      if (int'(m.ord_type) != o.book_type()) begin
+        core_field_reject(m);
+        return;
+      end
       q = m.qty;
       // the order is known, so the reject carries its side
       if (q <= o.filled) begin
@@ -1613,9 +1909,12 @@ package lme_ref_pkg;
                m.participant, m.instrument, m.clord_id, m.handle, m.price, m.qty, o.remaining, int'(m.participant));
         return;
       end
+      if (o.in_stop) begin
+        replace_stop(m, o);
+        return;
+      end
       in = instr[o.instrument];
       o.clord_id = m.clord_id;
-      // the same price, a lower total and the same D keep the place
       // the same price, a lower total and the same D keep the place, and a level whose shown aggregate stays
       // as it was gets no record
       if (longint'(m.price) == o.price && q < o.total && longint'(m.display) == o.display) begin
@@ -1636,10 +1935,10 @@ package lme_ref_pkg;
       o.total = q;
       o.remaining = q - o.filled;
       o.display = m.display;
-      o.time_priority = cause_seq;
+      o.time_priority = now_priority();
       order_report(o, RPT_REPLACED, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
       if (in.phase == PHASE_CONTINUOUS) begin
-        aggress(m, o, 1);
+        if (aggress(m, o, ENTRY_REPLACE)) trigger_check(o.instrument);
         return;
       end
       if (!rest(o)) begin
@@ -1648,10 +1947,48 @@ package lme_ref_pkg;
       end
     endfunction
 
+    // A replace of a stop never trades and never triggers. It keeps its place when the trigger and the limit
+    // stay and the quantity goes down, else it goes to the tail of its new trigger.
+    function void replace_stop(ref_msg m, ref_order o);
+      ref_instr in;
+      ref_level level;
+      longint unsigned q;
+      in = instr[o.instrument];
+      q = m.qty;
+      if (stop_reached(in, o.side, longint'(m.trigger))) begin
+        stop_price_rejects++;
+        core_reject(m, RSN_STOP_PRICE, m.handle);
+        return;
+      end
+      o.clord_id = m.clord_id;
+      o.protect = in.protect;
+      o.mode = part_at(m.participant, cause_seq).mode;
+      if (longint'(m.trigger) == o.trigger && longint'(m.price) == o.price && q < o.total) begin
+        level = find_stop_level(in, o.side, o.trigger);
+        level.qty -= o.remaining;
+        o.total = q;
+        o.remaining = q - o.filled;
+        level.qty += o.remaining;
+        order_report(o, RPT_REPLACED, RSN_NONE, 0, 1, 0, o.price, o.total, o.remaining);
+        return;
+      end
+      stop_unlink(o);
+      o.price = m.price;
+      o.trigger = m.trigger;
+      o.total = q;
+      o.remaining = q - o.filled;
+      o.time_priority = now_priority();
+      order_report(o, RPT_REPLACED, RSN_NONE, 0, 0, 0, o.price, o.total, o.remaining);
+      if (!rest_stop(o)) begin
+        order_report(o, RPT_UNSOLICITED, RSN_LEVELS_FULL, 0, 0, 1, o.price, o.remaining, 0);
+        end_order(o);
+      end
+    endfunction
+
     // resting orders of a participant, or of the participants homed on `home` as of sequence number `at` (the
-    // cause's when 0), in book order
+    // cause's when 0), in book order, and then the stop book when `stops`
     function void collect(int participant, int instrument, int home, ref ref_order found[$],
-                          input longint unsigned at = 0);
+                          input longint unsigned at = 0, input bit stops = 0);
       if (at == 0) at = cause_seq;
       for (int i = 0; i < num_instruments; i++) begin
         ref_instr in;
@@ -1661,6 +1998,7 @@ package lme_ref_pkg;
           foreach (in.bids[key].orders[k]) found.push_back(in.bids[key].orders[k]);
         foreach (in.asks[key])
           foreach (in.asks[key].orders[k]) found.push_back(in.asks[key].orders[k]);
+        if (stops) collect_stops(i, found);
       end
       for (int k = found.size() - 1; k >= 0; k--) begin
         if (participant >= 0 && found[k].participant != participant) found.delete(k);
@@ -1691,7 +2029,7 @@ package lme_ref_pkg;
         walks.start(m, home, cause_seq, cause_late, 0);
         return;
       end
-      collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found);
+      collect(m.participant, m.scope == SCOPE_PART_INSTR ? int'(m.instrument) : -1, -1, found, 0, 1);
       if (walk_late_instrument >= 0 && !walk_waiting) begin
         walk_deferred.delete();
         for (int k = found.size() - 1; k >= 0; k--)
@@ -1725,7 +2063,7 @@ package lme_ref_pkg;
         walks.start(null, port, cause_seq, cause_late, 1);
         return;
       end
-      collect(-1, -1, port, found);
+      collect(-1, -1, port, found, 0, 1);
       count = sweep(1, RSN_DISCONNECT, found);
       report(port, CLASS_MASS, RPT_MASS_ACK, RSN_NONE, 0, 0, 0, 1, 0, 0, 0, 0, 0, count, 0);
     endfunction
@@ -1756,6 +2094,15 @@ package lme_ref_pkg;
       display = display_at[{handle, seq}];
       display_at.delete({handle, seq});
       return display;
+    endfunction
+
+    // stop type of an order as its ack or replaced report of cause `seq` left it, 0 outside the stop book
+    function int take_stop(logic [31:0] handle, longint unsigned seq);
+      int stop_type;
+      if (!stop_at.exists({handle, seq})) return 0;
+      stop_type = stop_at[{handle, seq}];
+      stop_at.delete({handle, seq});
+      return stop_type;
     endfunction
 
     function void admin_error(longint unsigned seq, reason_e cause);
@@ -1805,25 +2152,33 @@ package lme_ref_pkg;
           cause_unordered = 1;
           in.ref_price = r_price;
           old_base = in.ladder_base;
+          // the book's purge, then the stops whose trigger leaves the ladder, sell side first
           if (offset >= 0 && d < ladder_ticks) begin
             s = (d / WORD_TICKS) - ladder_ticks / (2 * WORD_TICKS);
             collect(-1, m.instrument, -1, found);
+            collect_stops(m.instrument, found);
             for (int k = found.size() - 1; k >= 0; k--) begin
               longint position;
-              position = (found[k].price - old_base) / longint'(in.tick);
+              position = ((found[k].in_stop ? found[k].trigger : found[k].price) - old_base) / longint'(in.tick);
               if (!((s > 0 && position < WORD_TICKS * s) || (s < 0 && position >= ladder_ticks + WORD_TICKS * s)))
                 found.delete(k);
             end
+            stop_purges += purged_stops(found);
             void'(sweep(0, RSN_PURGE, found));
             in.ladder_base = old_base + WORD_TICKS * s * longint'(in.tick);
             in.base_index = int'(((longint'(in.base_index) + WORD_TICKS * s) % ladder_ticks + ladder_ticks) % ladder_ticks);
             in.ref_pos = int'(d - WORD_TICKS * s);
           end else begin
             collect(-1, m.instrument, -1, found);
+            collect_stops(m.instrument, found);
+            stop_purges += purged_stops(found);
             void'(sweep(0, RSN_PURGE, found));
             in.ladder_base = r_price - longint'(ladder_ticks / 2) * longint'(in.tick);
             in.ref_pos = ladder_ticks / 2;
           end
+          in.last_price = r_price;
+          cause_unordered = 0;
+          trigger_check(m.instrument);
         end
         ADMIN_INSTR_TICK: begin
           if (in.phase != PHASE_CLOSED) begin
@@ -1838,6 +2193,7 @@ package lme_ref_pkg;
           in.lot = m.handle;
           in.ladder_base = in.ref_price - longint'(ladder_ticks / 2) * longint'(in.tick);
           in.ref_pos = ladder_ticks / 2;
+          in.last_price = in.ref_price;
         end
         ADMIN_INSTR_LIMITS: begin
           in.max_qty = m.qty;
@@ -1854,16 +2210,23 @@ package lme_ref_pkg;
           end
           if (uncross_step(in.phase, m.scope)) uncross(m.instrument, r);
           note_phase(m.instrument, r.seq, m.scope);
-          // the phase record follows the uncross and leads the expiries, which come in any order
+          // the phase record follows the uncross and leads the expiries, which come in any order, or the
+          // trigger check
           in.phase = m.scope;
           md(m.instrument, MD_PHASE, 0, 0, m.scope, 0, 0, 0);
-          cause_unordered = 1;
           if (m.scope == PHASE_CLOSED) begin
+            cause_unordered = 1;
             collect(-1, m.instrument, -1, found);
+            collect_stops(m.instrument, found);
             void'(sweep(0, RSN_EXPIRY, found));
           end
+          trigger_check(m.instrument);
         end
-        ADMIN_INSTR_ENABLE: in.enable = m.scope[0];
+        ADMIN_INSTR_ENABLE: begin
+          in.enable = m.scope[0];
+          in.last_price = in.ref_price;
+          trigger_check(m.instrument);
+        end
         ADMIN_PART_CONFIG: begin
           // reports still in flight for the participant may go to the new home from the take on
           if (part[m.participant].home != int'(m.scope[7:4])) begin
@@ -1879,6 +2242,7 @@ package lme_ref_pkg;
         ADMIN_INSTR_CANCEL: begin
           cause_unordered = 1;
           collect(-1, m.instrument, -1, found);
+          collect_stops(m.instrument, found);
           void'(sweep(0, RSN_INSTR_CANCEL, found));
         end
         ADMIN_PART_CANCEL: mass_cancel(m);
@@ -1893,6 +2257,13 @@ package lme_ref_pkg;
         ADMIN_CHECKPOINT: take_checkpoint();
         default: ;
       endcase
+    endfunction
+
+    function int purged_stops(ref ref_order found[$]);
+      int n;
+      n = 0;
+      foreach (found[k]) if (found[k].in_stop) n++;
+      return n;
     endfunction
 
     // ---------------------------------------------------------------- book views
@@ -1936,7 +2307,28 @@ package lme_ref_pkg;
         foreach (in.asks[key]) check_level(i, in.asks[key]);
         if (in.phase == PHASE_CONTINUOUS && book_crossed(in))
           ref_log::error($sformatf("model: instrument %0d crossed in continuous trading", i));
+        foreach (in.buy_stops[key]) check_stop_level(i, in.buy_stops[key]);
+        foreach (in.sell_stops[key]) check_stop_level(i, in.sell_stops[key]);
+        if (next_triggered(in) != null)
+          ref_log::error($sformatf("model: instrument %0d holds stop %0h triggered by the last price %0d", i,
+                                   next_triggered(in).handle, in.last_price));
       end
+    endfunction
+
+    function void check_stop_level(int instrument, ref_level level);
+      longint unsigned sum;
+      sum = 0;
+      foreach (level.orders[k]) begin
+        ref_order o;
+        o = level.orders[k];
+        sum += o.remaining;
+        if (!o.in_stop || o.stop_type == 0 || o.trigger != level.price || o.side != level.side || o.filled != 0)
+          ref_log::error($sformatf("model: stop %0h of instrument %0d sits at trigger %0d with trigger %0d, type %0d",
+                                   o.handle, instrument, level.price, o.trigger, o.stop_type));
+      end
+      if (sum != level.qty || level.orders.size() == 0)
+        ref_log::error($sformatf("model: stop level %0d side %0d of %0d sums %0d, holds %0d", level.price, level.side,
+                                 instrument, sum, level.qty));
     endfunction
 `include "lme_ref_auction.svh"
 

@@ -166,7 +166,7 @@
         end else if (r.visible() == 0) begin
           model.level_leave(level, r);
           r.show();
-          r.time_priority = model.cause_seq;
+          r.time_priority = model.now_priority();
           model.level_join(level, r);
           if (i == 0) level.has_top = 0;
           model.refreshes++;

@@ -23,6 +23,13 @@
     longint unsigned shown;
     logic [63:0] clord_id;
     longint unsigned time_priority;
+    int ord_type;
+    int tif;
+    int stop_type;
+    longint trigger;
+    bit in_stop;
+    longint unsigned protect;
+    int mode;
   endclass
 
   // one instrument's book and the model's shared counts, kept while a message runs on trial
@@ -31,12 +38,19 @@
     longint unsigned md_seq;
     ref_level bids[book_key_t];
     ref_level asks[book_key_t];
+    ref_level buy_stops[book_key_t];
+    ref_level sell_stops[book_key_t];
+    // the instrument's table fields and last price, which a held admin command can change
+    ref_instr fields;
     walk_level_save levels[$];
     walk_order_save orders[$];
     bit present[int];
     ref_order occupant[int];
-    // bucket ways in use, by ram * 2^20 + bucket, for the buckets the trial can touch
+    // bucket ways in use, by ram * 2^20 + bucket, for the buckets the trial can touch, or all of them when a
+    // triggered stop limit can rest anywhere
     int buckets[int];
+    bit all_buckets;
+    int bucket_copy[2][];
     longint unsigned counter[8];
     longint unsigned refreshes;
     longint unsigned hidden_fills;
@@ -44,6 +58,12 @@
     int whole_levels;
     int divided_levels;
     longint unsigned display_at[logic [95:0]];
+    int stop_at[logic [95:0]];
+    longint unsigned stop_counts[4];
+    int uncross_count;
+    int phase_count;
+    logic [31:0] admin_error_reg;
+    bit irq_admin;
     ref_order displaced[logic [31:0]];
     int reports;
     int records;
@@ -90,8 +110,10 @@
     walk_item held_global[$];
     // walks started and not yet closed, by the request's sequence number
     walk_run open_walks[longint unsigned];
-    // orders put aside when the engine hands out their index again before the model has ended them
+    // orders put aside when the engine hands out their index again before the model has ended them, and the
+    // sequence number of the take that reused the index
     ref_order displaced[logic [31:0]];
+    longint unsigned freed_before[logic [31:0]];
     longint unsigned walks_started;
     longint unsigned walker_cancels;
     longint unsigned skipped_gone;
@@ -101,6 +123,10 @@
     longint unsigned trial_placed;
     // held messages that a walker cancel does not change, run ahead of it because a later one was placed there
     longint unsigned passed_over;
+    // walker cancels of stops, which have no market data
+    longint unsigned stop_cancels;
+    // the market data of the last trial that kept it
+    ref_md trial_records[$];
     bit trace;
 
     function new(lme_model model);
@@ -116,6 +142,7 @@
       held_global.delete();
       open_walks.delete();
       displaced.delete();
+      freed_before.delete();
       walks_started = 0;
       walker_cancels = 0;
       skipped_gone = 0;
@@ -123,6 +150,7 @@
       max_held = 0;
       trial_placed = 0;
       passed_over = 0;
+      stop_cancels = 0;
     endfunction
 
     function bit judged();
@@ -154,10 +182,11 @@
     endfunction
 
     function string summary();
-      return $sformatf({"cover: %0d walks, %0d walker cancels placed, %0d orders found gone, %0d messages held ",
-                        "(at most %0d in one instrument), %0d placed by their reports, %0d run ahead unchanged"},
-                       walks_started, walker_cancels, skipped_gone, held_messages, max_held, trial_placed,
-                       passed_over);
+      return $sformatf({"cover: %0d walks, %0d walker cancels placed (%0d of stops), %0d orders found gone, ",
+                        "%0d messages held (at most %0d in one instrument), %0d placed by their reports, ",
+                        "%0d run ahead unchanged"},
+                       walks_started, walker_cancels, stop_cancels, skipped_gone, held_messages, max_held,
+                       trial_placed, passed_over);
     endfunction
 
     // order identity
@@ -167,10 +196,11 @@
       return displaced.exists(o.handle) && displaced[o.handle] == o;
     endfunction
 
-    // the engine reused the index of an order whose end the model still holds back
-    function bit displace(ref_order o);
+    // the engine reused the index of an order whose end the model still holds back, at the take of `seq`
+    function bit displace(ref_order o, longint unsigned seq);
       if (!judged() || !held(o.instrument)) return 0;
       displaced[o.handle] = o;
+      freed_before[o.handle] = seq;
       model.orders.delete(o.index);
       if (trace) $display("trace: order %0h put aside, its index handed out again", o.handle);
       return 1;
@@ -198,6 +228,7 @@
     function bit end_displaced(ref_order o);
       if (!displaced.exists(o.handle) || displaced[o.handle] != o) return 0;
       displaced.delete(o.handle);
+      freed_before.delete(o.handle);
       return 1;
     endfunction
 
@@ -326,8 +357,8 @@
     // the walk's eligible orders of one instrument, in chain order, as they stand at its place in sequence
     function void take(walk_run w, int instrument);
       ref_order found[$];
-      if (w.is_disconnect) model.collect(-1, instrument, w.port, found, w.seq);
-      else model.collect(int'(w.participant), instrument, -1, found, w.seq);
+      if (w.is_disconnect) model.collect(-1, instrument, w.port, found, w.seq, 1);
+      else model.collect(int'(w.participant), instrument, -1, found, w.seq, 1);
       found.sort(o) with (o.entry_seq);
       foreach (found[k]) begin
         walk_entry e;
@@ -335,8 +366,9 @@
         e.order = found[k];
         e.walk = w;
         pending[instrument].push_back(e);
-        if (trace) $display("trace: walk seq %0d takes order %0h of instrument %0d side %0d price %0d leaves %0d",
-                            w.seq, e.order.handle, instrument, e.order.side, e.order.price, e.order.remaining);
+        if (trace) $display("trace: walk seq %0d takes %s %0h of instrument %0d side %0d price %0d leaves %0d",
+                            w.seq, e.order.in_stop ? "stop" : "order", e.order.handle, instrument, e.order.side,
+                            e.order.price, e.order.remaining);
         w.open++;
       end
       w.markers_left--;
@@ -376,6 +408,7 @@
       ref_level level;
       int count;
       longint unsigned qty;
+      if (e.order.in_stop) return 0;
       level = model.find_level(model.instr[e.order.instrument], e.order.side, e.order.price);
       if (level == null) return 0;
       count = level.orders.size() - 1;
@@ -401,12 +434,15 @@
       foreach (pending[instrument][k]) begin
         walk_entry e;
         e = pending[instrument][k];
+        // an older walk's stop may still be placed against the held messages
+        if (e.walk.seq < w.seq && e.order.in_stop) continue;
         if (e.walk.seq < w.seq) begin
           ref_log::error($sformatf("walk seq %0d cancels in instrument %0d before walk seq %0d has reached order %0h",
                                    w.seq, instrument, e.walk.seq, e.order.handle));
           return -1;
         end
-        if (e.walk != w) continue;
+        // the walker's cancel of a stop publishes nothing, so the chain order is kept among book orders here
+        if (e.walk != w || e.order.in_stop) continue;
         if (!first_of.exists(e.order.participant)) begin
           first_of[e.order.participant] = k;
           if (chosen < 0 && record_of(e, seen)) chosen = k;
@@ -484,6 +520,13 @@
         o.shown = o.order.shown;
         o.clord_id = o.order.clord_id;
         o.time_priority = o.order.time_priority;
+        o.ord_type = o.order.ord_type;
+        o.tif = o.order.tif;
+        o.stop_type = o.order.stop_type;
+        o.trigger = o.order.trigger;
+        o.in_stop = o.order.in_stop;
+        o.protect = o.order.protect;
+        o.mode = o.order.mode;
         snap.orders.push_back(o);
         keep_index(snap, o.order.index);
       end
@@ -502,9 +545,22 @@
       snap.md_seq = in.md_seq;
       snap.bids = in.bids;
       snap.asks = in.asks;
+      snap.buy_stops = in.buy_stops;
+      snap.sell_stops = in.sell_stops;
+      snap.fields = new in;
       foreach (in.bids[price]) keep_level(snap, in.bids[price]);
       foreach (in.asks[price]) keep_level(snap, in.asks[price]);
+      foreach (in.buy_stops[price]) keep_level(snap, in.buy_stops[price]);
+      foreach (in.sell_stops[price]) keep_level(snap, in.sell_stops[price]);
       foreach (snap.levels[k]) keep_bucket(snap, snap.levels[k].level.ram, snap.levels[k].level.bucket);
+      snap.all_buckets = in.buy_stops.num() + in.sell_stops.num() > 0;
+      for (int n = 0; n <= last; n++)
+        if (queue[instrument][n].m != null && queue[instrument][n].m.ord_type inside {ORD_STOP, ORD_STOP_LIMIT})
+          snap.all_buckets = 1;
+      if (snap.all_buckets) begin
+        snap.bucket_copy[0] = model.bucket_used[0];
+        snap.bucket_copy[1] = model.bucket_used[1];
+      end
 
       // the only levels a trial can add are at the held messages' own prices
       for (int n = 0; n <= last; n++) begin
@@ -529,10 +585,33 @@
       snap.whole_levels = ref_prorata::whole_levels;
       snap.divided_levels = ref_prorata::divided_levels;
       snap.display_at = model.display_at;
+      snap.stop_at = model.stop_at;
+      snap.stop_counts = '{model.stops_triggered, model.longest_cascade, model.stop_purges, model.stop_price_rejects};
+      snap.uncross_count = model.uncrosses.size();
+      snap.phase_count = model.phase_seq.size();
+      snap.admin_error_reg = model.admin_error_reg;
+      snap.irq_admin = model.irq_admin;
       snap.displaced = displaced;
       snap.reports = model.out_reports.size();
       snap.records = model.out_md.size();
       return snap;
+    endfunction
+
+    // the scalar fields of an instrument as they were; its book arrays are restored on their own
+    function void restore_fields(ref_instr in, ref_instr saved);
+      in.enable = saved.enable;
+      in.phase = saved.phase;
+      in.tick = saved.tick;
+      in.lot = saved.lot;
+      in.ref_price = saved.ref_price;
+      in.ladder_base = saved.ladder_base;
+      in.base_index = saved.base_index;
+      in.ref_pos = saved.ref_pos;
+      in.band = saved.band;
+      in.max_qty = saved.max_qty;
+      in.protect = saved.protect;
+      in.min_alloc = saved.min_alloc;
+      in.last_price = saved.last_price;
     endfunction
 
     function void restore(walk_snapshot snap);
@@ -541,6 +620,9 @@
       in.md_seq = snap.md_seq;
       in.bids = snap.bids;
       in.asks = snap.asks;
+      in.buy_stops = snap.buy_stops;
+      in.sell_stops = snap.sell_stops;
+      restore_fields(in, snap.fields);
       foreach (snap.levels[k]) begin
         snap.levels[k].level.qty = snap.levels[k].qty;
         snap.levels[k].level.shown = snap.levels[k].shown;
@@ -558,11 +640,23 @@
         o.order.shown = o.shown;
         o.order.clord_id = o.clord_id;
         o.order.time_priority = o.time_priority;
+        o.order.ord_type = o.ord_type;
+        o.order.tif = o.tif;
+        o.order.stop_type = o.stop_type;
+        o.order.trigger = o.trigger;
+        o.order.in_stop = o.in_stop;
+        o.order.protect = o.protect;
+        o.order.mode = o.mode;
       end
       foreach (snap.present[index])
         if (snap.present[index]) model.orders[index] = snap.occupant[index];
         else if (model.orders.exists(index)) model.orders.delete(index);
-      foreach (snap.buckets[key]) model.bucket_used[key >> 20][key & 20'hFFFFF] = snap.buckets[key];
+      if (snap.all_buckets) begin
+        model.bucket_used[0] = snap.bucket_copy[0];
+        model.bucket_used[1] = snap.bucket_copy[1];
+      end else begin
+        foreach (snap.buckets[key]) model.bucket_used[key >> 20][key & 20'hFFFFF] = snap.buckets[key];
+      end
       model.counter = snap.counter;
       model.refreshes = snap.refreshes;
       model.hidden_fills = snap.hidden_fills;
@@ -570,6 +664,19 @@
       ref_prorata::whole_levels = snap.whole_levels;
       ref_prorata::divided_levels = snap.divided_levels;
       model.display_at = snap.display_at;
+      model.stop_at = snap.stop_at;
+      model.stops_triggered = snap.stop_counts[0];
+      model.longest_cascade = snap.stop_counts[1];
+      model.stop_purges = snap.stop_counts[2];
+      model.stop_price_rejects = snap.stop_counts[3];
+      while (model.uncrosses.size() > snap.uncross_count) void'(model.uncrosses.pop_back());
+      while (model.phase_seq.size() > snap.phase_count) begin
+        void'(model.phase_seq.pop_back());
+        void'(model.phase_instrument.pop_back());
+        void'(model.phase_to.pop_back());
+      end
+      model.admin_error_reg = snap.admin_error_reg;
+      model.irq_admin = snap.irq_admin;
       displaced = snap.displaced;
       while (model.out_reports.size() > snap.reports) void'(model.out_reports.pop_back());
       while (model.out_md.size() > snap.records) void'(model.out_md.pop_back());
@@ -578,24 +685,21 @@
     // Runs the held messages up to `last` on trial, the earlier ones ahead of the walker cancel at `k`, and
     // gives the outputs of the last one. It goes after the cancel when `walk_first`.
     function void trial(int instrument, int last, int k, bit walk_first, output int records,
-                        output ref_report reports[$]);
+                        output ref_report reports[$], input bit keep_records = 0);
       walk_snapshot snap;
-      walk_entry e;
       int first;
       int report_first;
       snap = save(instrument, last);
-      e = pending[instrument][k];
       for (int n = 0; n < last; n++) model.execute(queue[instrument][n].m, queue[instrument][n].r);
-      if (walk_first && live(e.order)) begin
-        model.unlink(e.order, 1);
-        model.end_order(e.order);
-      end
+      if (walk_first) cancel_through(instrument, k);
       first = model.out_md.size();
       report_first = model.out_reports.size();
       reports.delete();
       model.execute(queue[instrument][last].m, queue[instrument][last].r);
       records = model.out_md.size() - first;
       for (int n = report_first; n < model.out_reports.size(); n++) reports.push_back(model.out_reports[n]);
+      trial_records.delete();
+      if (keep_records) for (int n = first; n < model.out_md.size(); n++) trial_records.push_back(model.out_md[n]);
       restore(snap);
     endfunction
 
@@ -646,6 +750,181 @@
       return 3;
     endfunction
 
+    // stops
+
+    // A stop of the stop book with only stops ahead of it among the entries of its walk and participant here.
+    // The walker may have passed them all at any point from now on, and its cancels publish nothing.
+    function bit floating(int instrument, int k);
+      walk_entry e;
+      e = pending[instrument][k];
+      if (!e.order.in_stop) return 0;
+      for (int j = 0; j < k; j++) begin
+        walk_entry earlier;
+        earlier = pending[instrument][j];
+        if (earlier.walk.seq < e.walk.seq) return 0;
+        if (earlier.walk == e.walk && earlier.order.participant == e.order.participant && !earlier.order.in_stop)
+          return 0;
+      end
+      return 1;
+    endfunction
+
+    // the walker cancels of the entry at `k` and of the stops of its chain ahead of it, on trial
+    function void cancel_through(int instrument, int k);
+      walk_entry e;
+      e = pending[instrument][k];
+      for (int j = 0; j < k; j++) begin
+        walk_entry earlier;
+        earlier = pending[instrument][j];
+        if (earlier.walk == e.walk && earlier.order.participant == e.order.participant && earlier.order.in_stop &&
+            live(earlier.order)) begin
+          model.unlink(earlier.order, 1);
+          model.end_order(earlier.order);
+        end
+      end
+      if (live(e.order)) begin
+        model.unlink(e.order, 1);
+        model.end_order(e.order);
+      end
+    endfunction
+
+    // Where the walker cancel of the stop at `k` falls against the first held message: 0 while the engine has
+    // not shown it, 1 ahead of the message, 2 after it or when the message's outputs are the same either way.
+    // An index the engine handed out again before the message's take ended the stop before it. Otherwise the
+    // message runs on trial twice, with the stops of the chain up to `k` resting and cancelled, and the first
+    // report that differs and that the engine has sent decides, or else the first market-data record that
+    // differs, since the instrument's records come in order. A walk of its own, or a mass cancel, is not
+    // changed by the stop.
+    function int stop_against(int instrument, int k, bit settle);
+      walk_item item;
+      int records;
+      ref_report first[$];
+      ref_report after[$];
+      ref_md first_records[$];
+      ref_md after_records[$];
+      logic [31:0] handle;
+      item = queue[instrument][0];
+      if (item.walk != null || item.m.msg_type == MSG_MASS_CANCEL && item.m.kind == KIND_GATEWAY ||
+          item.m.kind == KIND_ADMIN && item.m.admin_op == ADMIN_PART_CANCEL)
+        return 2;
+      handle = pending[instrument][k].order.handle;
+      if (freed_before.exists(handle) && freed_before[handle] < item.r.seq) return 1;
+      trial(instrument, 0, k, 0, records, first, 1);
+      first_records = trial_records;
+      trial(instrument, 0, k, 1, records, after, 1);
+      after_records = trial_records;
+      for (int m = 0; m < first.size() || m < after.size(); m++) begin
+        if (m < first.size() && m < after.size() && first[m].image == after[m].image) continue;
+        // each run's report is looked for where it would stand, and the first one the engine has sent decides
+        for (int side = 0; side < 2; side++) begin
+          ref_report want;
+          ref_report seen;
+          if (side == 0 ? m >= first.size() : m >= after.size()) continue;
+          want = side == 0 ? first[m] : after[m];
+          seen = view.peek_report(want.port, want.stream, want.cause, int'(want.image.event_index));
+          if (seen == null || seen.image != want.image) continue;
+          trial_placed++;
+          return side == 0 ? 2 : 1;
+        end
+      end
+      for (int p = 0; p < first_records.size() || p < after_records.size(); p++) begin
+        ref_md seen;
+        if (p < first_records.size() && p < after_records.size() &&
+            first_records[p].image == after_records[p].image)
+          continue;
+        seen = message_record(instrument, p);
+        if (seen == null) return settle ? 1 : 0;
+        trial_placed++;
+        if (p < first_records.size() && md_equal(seen, first_records[p])) return 2;
+        if (p < after_records.size() && md_equal(seen, after_records[p])) return 1;
+        if (seen.image.seq != item.r.seq && first_records.size() == p) return 2;
+        if (seen.image.seq != item.r.seq && after_records.size() == p) return 1;
+        ref_log::error($sformatf("held seq %0d fits neither side of the walk seq %0d cancel of stop %0h (%s)",
+                                 item.r.seq, pending[instrument][k].walk.seq, handle, seen.describe()));
+        return 1;
+      end
+      if (first.size() != after.size()) return settle ? 1 : 0;
+      foreach (first[m]) if (first[m].image != after[m].image) return settle ? 1 : 0;
+      return 2;
+    endfunction
+
+    // the record at `depth` among the instrument's records seen, walker records left out
+    function ref_md message_record(int instrument, int depth);
+      ref_md seen;
+      for (int d = 0; ; d++) begin
+        seen = view.peek(instrument, d);
+        if (seen == null) return null;
+        if (walk_of(instrument, seen) != null) continue;
+        if (depth-- == 0) return seen;
+      end
+    endfunction
+
+    function bit md_equal(ref_md a, ref_md b);
+      md_wire_t x;
+      md_wire_t y;
+      x = a.image;
+      y = b.image;
+      x.md_seq = 0;
+      y.md_seq = 0;
+      return x == y;
+    endfunction
+
+    // 0 to wait, 1 when a stop was cancelled, 2 when every floating stop stays past the first held message
+    function int place_stops(int instrument, bit settle);
+      for (int k = 0; k < pending[instrument].size(); k++) begin
+        int side;
+        if (!floating(instrument, k)) continue;
+        side = stop_against(instrument, k, settle);
+        if (side == 0) return 0;
+        if (side == 1) begin
+          stop_cancels++;
+          apply(instrument, apply_ahead(instrument, k));
+          return 1;
+        end
+      end
+      return 2;
+    endfunction
+
+    // the walker passed the stops of the participant's chain ahead of the order at `k`; returns the new index
+    function int apply_ahead(int instrument, int k);
+      walk_entry e;
+      e = pending[instrument][k];
+      for (int j = k - 1; j >= 0; j--) begin
+        walk_entry earlier;
+        earlier = pending[instrument][j];
+        if (earlier.walk == e.walk && earlier.order.participant == e.order.participant && earlier.order.in_stop) begin
+          stop_cancels++;
+          apply(instrument, j);
+          k--;
+        end
+      end
+      return k;
+    endfunction
+
+    // A walk starts only once the walks before it have ended, so their stops here were passed silently. When
+    // two walks hold one stop, the older walk cancelled it and the younger one finds it gone.
+    function void pass_earlier_stops(int instrument, walk_run w);
+      int k;
+      k = 0;
+      while (k < pending[instrument].size()) begin
+        walk_entry e;
+        e = pending[instrument][k];
+        if (!live(e.order)) begin
+          drop_gone(instrument);
+          k = 0;
+        end else if ((w == null || e.walk.seq < w.seq) && e.order.in_stop) begin
+          stop_cancels++;
+          apply(instrument, k);
+        end else begin
+          k++;
+        end
+      end
+    endfunction
+
+    function bit book_pending(int instrument);
+      foreach (pending[instrument][k]) if (!pending[instrument][k].order.in_stop) return 1;
+      return 0;
+    endfunction
+
     // The walker cancel falls between two held messages. A message whose outputs the cancel does not change
     // can sit on either side, so the search goes on past it to the first message that is placed. One placed
     // ahead of the cancel runs, and so does every message before it. Otherwise the cancel goes first and the
@@ -672,6 +951,17 @@
       if (!pending.exists(instrument)) pending[instrument] = {};
       while (guard++ < 1_000_000) begin
         drop_gone(instrument);
+        if (pending[instrument].size() > 0 && queue[instrument].size() > 0) begin
+          int verdict;
+          verdict = place_stops(instrument, settle);
+          if (verdict == 0) break;
+          if (verdict == 1) continue;
+          // only stops are left, and the next message is not affected by them
+          if (!book_pending(instrument)) begin
+            run_item(instrument, queue[instrument].pop_front());
+            continue;
+          end
+        end
         if (pending[instrument].size() > 0) begin
           ref_md seen;
           walk_run w;
@@ -681,6 +971,7 @@
             int k;
             int order;
             bit skipped;
+            walk_entry e;
             k = chosen_entry(instrument, w, seen, skipped);
             if (k < 0) begin
               abandon(instrument);
@@ -692,13 +983,21 @@
               if (skipped)
                 ref_log::error($sformatf("walk seq %0d cancels order %0h out of chain order in instrument %0d (%s)",
                                          w.seq, pending[instrument][k].order.handle, instrument, seen.describe()));
-              apply(instrument, k);
+              // the entry's index moves when the older walks' stops ahead of it leave
+              e = pending[instrument][k];
+              pass_earlier_stops(instrument, w);
+              drop_gone(instrument);
+              k = -1;
+              foreach (pending[instrument][j]) if (pending[instrument][j] == e) k = j;
+              if (k >= 0) apply(instrument, apply_ahead(instrument, k));
               continue;
             end
           end else begin
             if (seen == null && !settle) break;
             if (queue[instrument].size() == 0) begin
               if (!settle) break;
+              // the engine is quiet, so the walker has passed every stop that nothing after it has shown
+              pass_earlier_stops(instrument, null);
               foreach (pending[instrument][k])
                 ref_log::error($sformatf("walk seq %0d never reached order %0h of instrument %0d",
                                          pending[instrument][k].walk.seq, pending[instrument][k].order.handle,

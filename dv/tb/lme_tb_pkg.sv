@@ -218,6 +218,7 @@ package lme_tb_pkg;
         bins unsolicited = {RPT_UNSOLICITED};
         bins replaced = {RPT_REPLACED};
         bins mass_ack = {RPT_MASS_ACK};
+        bins triggered = {RPT_TRIGGERED};
       }
       report_reason: coverpoint reason {
         bins length = {RSN_LENGTH};
@@ -243,6 +244,7 @@ package lme_tb_pkg;
         bins no_liquidity = {RSN_NO_LIQUIDITY};
         bins fok_unfillable = {RSN_FOK_UNFILLABLE};
         bins self_trade = {RSN_SELF_TRADE};
+        bins stop_price = {RSN_STOP_PRICE};
         bins ioc_remainder = {RSN_IOC_REMAINDER};
         bins market_remainder = {RSN_MARKET_REMAINDER};
         bins purge = {RSN_PURGE};
@@ -436,7 +438,20 @@ package lme_tb_pkg;
       return a == b;
     endfunction
 
+    // A core reject on the take stream can leave after take rejects of later messages, so it matches at any
+    // place, and any report may pass the core rejects ahead of it.
+    function int floating_match(longint key, ref_report seen);
+      bit passed_only_floating;
+      passed_only_floating = 1;
+      foreach (expected[key][i]) begin
+        if (expected[key][i].image == seen.image && (expected[key][i].floating || passed_only_floating)) return i;
+        if (!expected[key][i].floating) passed_only_floating = 0;
+      end
+      return -1;
+    endfunction
+
     function void match(longint key);
+      ref_report later[$];
       while (observed.exists(key) && observed[key].size() > 0) begin
         ref_report seen;
         ref_report want;
@@ -460,12 +475,13 @@ package lme_tb_pkg;
               found = i;
               break;
             end
-          // an ack whose cause the model has not yet run comes later: its journal record or its walk is
-          // still to come, and one that never matches is left for the final check
+          // An ack whose cause the model has not yet run comes later: its journal record or its walk is
+          // still to come, and one that never matches is left for the final check. The acks behind it are
+          // matched meanwhile, because a walk can wait on the acks of a later request.
           if (found < 0) begin
             if (match_moved(seen)) continue;
-            observed[key].push_front(seen);
-            break;
+            later.push_back(seen);
+            continue;
           end
         end else if (want.unordered) begin
           foreach (expected[key][i])
@@ -474,6 +490,7 @@ package lme_tb_pkg;
               break;
             end
         end
+        if (found < 0) found = floating_match(key, seen);
         if (found < 0 && lossy_port[seen.port]) begin
           foreach (expected[key][i])
             if (expected[key][i].image == seen.image ||
@@ -496,6 +513,7 @@ package lme_tb_pkg;
           expected[key].delete(found);
         end
       end
+      for (int i = later.size() - 1; i >= 0; i--) observed[key].push_front(later[i]);
     endfunction
 
     function void observe_md(md_bits_t bits, int beats);
@@ -635,6 +653,10 @@ package lme_tb_pkg;
       text = "cover: reasons";
       foreach (reason_hits[r]) text = {text, $sformatf(" %0d:%0d", r, reason_hits[r])};
       $display("%s", text);
+      if (model.stops_triggered > 0 || model.stop_price_rejects > 0)
+        $display("%s", $sformatf("cover: stops: %0d triggered, longest cascade %0d, %0d purged, %0d STOP_PRICE rejects",
+                                 model.stops_triggered, model.longest_cascade, model.stop_purges,
+                                 model.stop_price_rejects));
       if (model.refreshes > 0 || model.hidden_fills > 0 || model.fok_shown_counts > 0)
         $display("%s", $sformatf({"cover: icebergs: %0d refreshes (%0d at an uncross), %0d hidden-pass fills, %0d FOK counts of ",
                                   "shown quantity at the own group's level"},
@@ -676,10 +698,14 @@ package lme_tb_pkg;
       longint unsigned shown;
       bit shown_known;
       longint unsigned refreshed_in;
+      // the aggressor of that cause, because the stops of a cascade aggress under the seq of the first message
+      logic [31:0] refreshed_by;
       int participant;
       // a walker may have cancelled it, which sends no report
       bit doubt;
       bit live;
+      // in the stop book: neither filled nor in the book until its TRIGGERED report
+      bit stop;
     endclass
 
     shadow_order orders[logic [31:0]];
@@ -689,6 +715,7 @@ package lme_tb_pkg;
     bit call_phase[int];
     int violations;
     longint unsigned refreshes;
+    longint unsigned triggers;
     // time priority within a level holds in the price-time build only
     bit time_priority;
     // accepted phase changes in sequence order, from the journal
@@ -730,6 +757,7 @@ package lme_tb_pkg;
       cause_instrument = -1;
       next_phase = 0;
       refreshes = 0;
+      triggers = 0;
     endfunction
 
     function void add(ref_report x);
@@ -789,7 +817,7 @@ package lme_tb_pkg;
       foreach (orders[h]) begin
         shadow_order o;
         o = orders[h];
-        if (!o.live || o.doubt || o.instrument != instrument || o.market) continue;
+        if (!o.live || o.doubt || o.stop || o.instrument != instrument || o.market) continue;
         if (o.side == SIDE_BUY && (!have_bid || o.price > bid)) begin
           bid = o.price;
           have_bid = 1;
@@ -807,14 +835,14 @@ package lme_tb_pkg;
     // refresh of the same cause and takes hidden quantity first. Any other fill takes shown quantity, and one
     // that uses it up with quantity left is a refresh, from which the order's time counts. At an uncross only
     // the cut level takes the passes, and every other order there is filled whole.
-    function void iceberg_fill(shadow_order o, report_wire_t r, bit uncross);
+    function void iceberg_fill(shadow_order o, report_wire_t r, bit uncross, logic [31:0] aggressor);
       longint unsigned leaves_before;
       leaves_before = longint'(r.leaves) + longint'(r.qty);
       if (!o.shown_known) begin
         o.shown = o.display < leaves_before ? o.display : leaves_before;
         o.shown_known = 1;
       end
-      if (o.refreshed_in == r.seq || (uncross && !at_cut_level(o, r.seq))) begin
+      if ((o.refreshed_in == r.seq && o.refreshed_by == aggressor) || (uncross && !at_cut_level(o, r.seq))) begin
         if (o.shown > r.leaves) o.shown = r.leaves;
         return;
       end
@@ -828,6 +856,7 @@ package lme_tb_pkg;
         o.shown = o.display < r.leaves ? o.display : r.leaves;
         o.rest_time = {r.seq, 32'(r.event_index), 32'd0};
         o.refreshed_in = r.seq;
+        o.refreshed_by = aggressor;
         refreshes++;
       end
     endfunction
@@ -844,6 +873,7 @@ package lme_tb_pkg;
       report_wire_t r;
       shadow_order o;
       bit uncross;
+      logic [31:0] aggressor;
       r = x.image;
       replayed++;
       if (r.seq != cause) begin
@@ -883,13 +913,28 @@ package lme_tb_pkg;
           o.display = model.take_display(r.handle, r.seq);
           o.shown_known = 0;
           o.refreshed_in = 0;
+          o.refreshed_by = 0;
           o.participant = r.participant;
           o.doubt = 0;
           o.live = 1;
+          o.stop = model.take_stop(r.handle, r.seq) != 0;
           orders[r.handle] = o;
           cause_instrument = r.instrument;
         end
+        // the stop leaves the stop book and runs as an aggressor from here, with nothing filled or cancelled
+        RPT_TRIGGERED: if (o != null) begin
+          if (!o.stop) flag($sformatf("seq %0d: order %0h triggered outside the stop book", r.seq, r.handle));
+          if (r.done || r.aggressor || r.leaves != o.total - o.filled - o.cancelled || r.qty != o.total)
+            flag($sformatf("seq %0d: TRIGGERED of %0h with qty %0d leaves %0d done %0d, quantity %0d filled %0d",
+                           r.seq, r.handle, r.qty, r.leaves, r.done, o.total, o.filled));
+          o.stop = 0;
+          o.rest_time = {r.seq, 32'(r.event_index), 32'd0};
+          triggers++;
+          cause_instrument = r.instrument;
+        end
         RPT_REPLACED: if (o != null) begin
+          if (o.stop != (model.take_stop(r.handle, r.seq) != 0))
+            flag($sformatf("seq %0d: replace of %0h moves it between the book and the stop book", r.seq, r.handle));
           if (!(r.priority_kept && longint'(r.price) == o.price)) begin
             o.rest_time = {r.seq, 64'd0};
             o.shown_known = 0;
@@ -902,12 +947,14 @@ package lme_tb_pkg;
           cause_instrument = r.instrument;
         end
         RPT_FILL: if (o != null) begin
+          if (o.stop) flag($sformatf("seq %0d: stop %0h filled in the stop book", r.seq, r.handle));
           if (!r.aggressor) begin
             // nothing on the resting side may stand ahead of the order that fills
             foreach (orders[h]) begin
               shadow_order other;
               other = orders[h];
-              if (other == o || !other.live || other.doubt || other.instrument != o.instrument || other.side != o.side ||
+              if (other == o || !other.live || other.doubt || other.stop || other.instrument != o.instrument ||
+                  other.side != o.side ||
                   other.rest_time >= {r.seq, 32'(r.event_index), 32'd0})
                 continue;
               if ((o.side == SIDE_BUY && (other.price > o.price || (time_priority && other.price == o.price && other.rest_time < o.rest_time))) ||
@@ -917,6 +964,7 @@ package lme_tb_pkg;
             end
             // an uncross pairs two resting orders at one price within both limits, the buy's fill first
             uncross = 0;
+            aggressor = pending_aggressor != null ? pending_aggressor.image.handle : '0;
             if (pending_auction != null) begin
               uncross = 1;
               if (!pairs(pending_auction, r) || r.side != SIDE_SELL)
@@ -935,7 +983,7 @@ package lme_tb_pkg;
               flag($sformatf("seq %0d: resting fill of %0h not paired with an aggressor fill", r.seq, r.handle));
             end
             pending_aggressor = null;
-            if (o.display != 0) iceberg_fill(o, r, uncross);
+            if (o.display != 0) iceberg_fill(o, r, uncross, uncross ? 32'd0 : aggressor);
           end else begin
             if (!o.market && ((o.side == SIDE_BUY && longint'(r.price) > o.price) ||
                               (o.side == SIDE_SELL && longint'(r.price) < o.price)))
@@ -958,7 +1006,7 @@ package lme_tb_pkg;
             orders[h].doubt = 1;
         default: ;
       endcase
-      if (o != null && r.rpt_type inside {RPT_FILL, RPT_CANCELED, RPT_UNSOLICITED, RPT_REPLACED}) begin
+      if (o != null && r.rpt_type inside {RPT_FILL, RPT_CANCELED, RPT_UNSOLICITED, RPT_REPLACED, RPT_TRIGGERED}) begin
         if (o.filled + o.cancelled > o.total)
           flag($sformatf("order %0h: filled %0d plus cancelled %0d above quantity %0d", r.handle, o.filled,
                          o.cancelled, o.total));
@@ -1055,6 +1103,9 @@ package lme_tb_pkg;
     // share of new orders that are icebergs or the large aggressors that reach their hidden quantity; at 0 the
     // traffic draws exactly the random values it drew before icebergs
     int iceberg_percent;
+    // share of new orders that are stops or stop limits (+stop_pct); at 0 the traffic draws exactly what it drew
+    // before stops
+    int stop_percent;
     int lot[];
     longint mid[];
     longint unsigned clord;
@@ -1078,6 +1129,8 @@ package lme_tb_pkg;
       ts_jitter = 40;
       tick = 1;
       iceberg_percent = 0;
+      stop_percent = 0;
+      void'($value$plusargs("stop_pct=%d", stop_percent));
       lot = new[instruments];
       foreach (lot[i]) lot[i] = 1;
       mid = new[instruments];
@@ -1223,6 +1276,68 @@ package lme_tb_pkg;
                                  o.handle, 0, 0, 0, 32'(display)), 1, -$urandom_range(ts_jitter));
     endfunction
 
+    // A trigger a few ticks beyond the model's last price on the side where it rests: above for a buy stop,
+    // below for a sell stop. With `reached` it is at or past the last price, so the core refuses it.
+    function longint trigger_near(int instrument, int side, bit reached);
+      longint last;
+      last = model.last_price(instrument);
+      if (reached)
+        return side == SIDE_BUY ? last - tick * $urandom_range(2) : last + tick * $urandom_range(2);
+      return side == SIDE_BUY ? last + tick * $urandom_range(1, 6) : last - tick * $urandom_range(1, 6);
+    endfunction
+
+    // a stop limit's limit: at the trigger or up to three ticks past it, so that it mostly fills when it triggers
+    function longint stop_limit_near(int side, longint trigger);
+      return side == SIDE_BUY ? trigger + tick * $urandom_range(3) : trigger - tick * $urandom_range(3);
+    endfunction
+
+    // a directed stop for a test, through a driver's queue: stop_item(...) then drivers[port].pending
+    function gw_item stop_item(int participant, int instrument, int side, int ord_type, bit reached = 0,
+                               int qty = 0, int stp = 0);
+      longint trigger;
+      longint price;
+      trigger = trigger_near(instrument, side, reached);
+      price = ord_type == ORD_STOP_LIMIT ? stop_limit_near(side, trigger) : 0;
+      if (qty == 0) qty = $urandom_range(1, 20) * lot[instrument];
+      clord++;
+      return item_of(stop_image(8'(side), 8'(ord_type), 16'(participant), 16'(instrument), clord, price, trigger,
+                                32'(qty), 16'(stp)), 1, -$urandom_range(ts_jitter));
+    endfunction
+
+    // One in eight is already reached (STOP_PRICE). Among the rest the self-trade groups are those of the
+    // limit traffic.
+    function gw_item stop_order(int participant, int instrument, int side);
+      int ord_type;
+      ord_type = $urandom_range(1) == 0 ? ORD_STOP : ORD_STOP_LIMIT;
+      return stop_item(participant, instrument, side, ord_type, $urandom_range(7) == 0, 0,
+                       $urandom_range(3) == 0 ? $urandom_range(1, 2) : 0);
+    endfunction
+
+    // A replace of a stop with its own type: the trigger moves by up to two ticks or stays, the quantity goes
+    // down, stays or goes up. One in twelve carries another type, which the core refuses with FIELD.
+    function gw_item stop_replace(int participant, ref_order o);
+      longint trigger;
+      longint price;
+      int ord_type;
+      int qty;
+      ord_type = o.stop_type;
+      trigger = $urandom_range(2) == 0 ? o.trigger : o.trigger + tick * ($urandom_range(4) - 2);
+      price = o.price;
+      if (ord_type == ORD_STOP_LIMIT && $urandom_range(3) == 0) price = o.price + tick * ($urandom_range(2) - 1);
+      qty = int'(o.total) + lot[o.instrument] * ($urandom_range(2) - 1);
+      if (qty <= 0) qty = lot[o.instrument];
+      if ($urandom_range(11) == 0) begin
+        ord_type = ord_type == ORD_STOP ? ($urandom_range(1) == 0 ? ORD_LIMIT : ORD_STOP_LIMIT) : ORD_STOP;
+        if (ord_type == ORD_STOP) price = 0;
+        if (ord_type == ORD_LIMIT) begin
+          price = trigger;
+          trigger = 0;
+        end
+      end
+      return item_of(stop_replace_image(8'(ord_type), 16'(participant), 16'(o.instrument), clord, price, trigger,
+                                        32'(qty), o.handle), 1, -$urandom_range(ts_jitter));
+    endfunction
+
     virtual function gw_item next(int port);
       int participant;
       int instrument;
@@ -1238,6 +1353,17 @@ package lme_tb_pkg;
       if (live_cap > 0 && made % 4096 == 0) prune_targeted();
       roll = $urandom_range(99);
       if (roll < bad_percent) begin
+        // a trigger on a limit order, or a stop that is not a day order, both FIELD
+        if (stop_percent > 0 && $urandom_range(7) == 0) begin
+          msg_bits_t bits;
+          if ($urandom_range(1) == 0)
+            bits = order_image(MSG_NEW, SIDE_BUY, ORD_LIMIT, TIF_DAY, 16'(participant), 16'(instrument), clord, 0, 10,
+                               0, 0, 0, 0, 0, 64'd5);
+          else
+            bits = order_image(MSG_NEW, SIDE_SELL, ORD_STOP, TIF_IOC, 16'(participant), 16'(instrument), clord, 0, 10,
+                               0, 0, 0, 0, 0, -64'sd5);
+          return item_of(bits, 1, -$urandom_range(ts_jitter));
+        end
         if ($urandom_range(3) == 0)
           return item_of(bad_message(port, participant, instrument), 1, -$urandom_range(ts_jitter), MSG_BEATS,
                      $urandom_range(1, 7));
@@ -1252,6 +1378,12 @@ package lme_tb_pkg;
           if (roll < cancel_percent)
             return item_of(order_image(MSG_CANCEL, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, 0, 0, o.handle,
                                    0, 0, 0), 1, -$urandom_range(ts_jitter));
+          if (o.stop_type != 0) return stop_replace(participant, o);
+          // a replace of a limit order that names it as a stop, refused by the core
+          if (stop_percent > 0 && $urandom_range(19) == 0)
+            return item_of(stop_replace_image(ORD_STOP, 16'(participant), 16'(o.instrument), clord, 0,
+                                              model.last_price(o.instrument) + tick * 4, 32'(o.total), o.handle), 1,
+                           -$urandom_range(ts_jitter));
           price = o.price + tick * ($urandom_range(4) - 2);
           if (iceberg_percent > 0) return iceberg_replace(participant, o, price);
           return item_of(order_image(MSG_REPLACE, 0, 0, 0, 16'(participant), 16'(o.instrument), clord, price,
@@ -1264,6 +1396,7 @@ package lme_tb_pkg;
                    -$urandom_range(ts_jitter));
       side = $urandom_range(1);
       qty = $urandom_range(1, 20);
+      if (stop_percent > 0 && $urandom_range(99) < stop_percent) return stop_order(participant, instrument, side);
       if (iceberg_percent > 0 && $urandom_range(99) < iceberg_percent)
         return iceberg_order(participant, instrument, side);
       qty *= lot[instrument];
