@@ -30,6 +30,7 @@ module tb_lme_match #(
     bit market;
     tif_e tif;
     bit acked;
+    bit triggered;
     int cidx;
     int idx;
   } agg_t;
@@ -102,7 +103,24 @@ module tb_lme_match #(
   int book[NUM_INSTRUMENTS][2][LADDER_TICKS][$];
   bit top_level[NUM_INSTRUMENTS][2][LADDER_TICKS];
   bit way_valid[2][BUCKETS][4];
-  logic [29:0] way_key[2][BUCKETS][4];
+  logic [30:0] way_key[2][BUCKETS][4];
+
+  // stop book: a stop keeps its limit's circular index in o_pos and sits at o_trigger_cidx
+  ord_type_e o_type[NUM_ORDERS];
+  bit o_stop[NUM_ORDERS];
+  price_t o_trigger[NUM_ORDERS];
+  int o_trigger_cidx[NUM_ORDERS];
+  logic [TICKS_W-1:0] o_protect[NUM_ORDERS];
+  stp_mode_e o_mode[NUM_ORDERS];
+  int stop_book[NUM_INSTRUMENTS][2][LADDER_TICKS][$];
+  price_t last_price[NUM_INSTRUMENTS];
+  int last_cidx[NUM_INSTRUMENTS];
+  bit op_filled;
+  bit trace;
+  int stop_pct;
+  int triggered_count;
+  int cascade_max;
+  int stops_entered;
   phase_e phase[NUM_INSTRUMENTS];
   int base_index[NUM_INSTRUMENTS];
   longint ladder_base[NUM_INSTRUMENTS];
@@ -118,7 +136,7 @@ module tb_lme_match #(
   bit ctx_gone[NUM_CONTEXTS];
 
   // steps per message, by kind of operation
-  localparam int KINDS = 9;
+  localparam int KINDS = 14;
   localparam string KIND_NAME[KINDS] = '{
       "new order, new level",
       "new order, existing level",
@@ -128,7 +146,12 @@ module tb_lme_match #(
       "walker cancel",
       "replace",
       "admin",
-      "reject of a cancel or replace"
+      "reject of a cancel or replace",
+      "new stop, new level or reject",
+      "new stop, existing level",
+      "operation that triggers stops",
+      "cancel or walker cancel of a stop",
+      "replace of a stop"
   };
   int model_kind;
   int ctx_kind[NUM_CONTEXTS];
@@ -147,6 +170,8 @@ module tb_lme_match #(
   int walker_gone;
   int snapshot_levels;
   int ctx_instr[NUM_CONTEXTS];
+  seq_t ctx_seq[NUM_CONTEXTS];
+  int steps_of_seq[seq_t];
   bit instr_busy[NUM_INSTRUMENTS];
   bit index_used[NUM_ORDERS];
   bit even_only;
@@ -232,25 +257,69 @@ module tb_lme_match #(
 
   iceberg_cover icebergs_seen = new();
 
-  // level hash
-  function automatic int bucket_of(int instrument, int side, int cidx, logic [31:0] mul);
-    logic [29:0] key;
+  // stop cases, sampled by the model where it queues the outputs they lead to
+  typedef enum int {
+    STOP_BUY_TRIGGER,
+    STOP_SELL_TRIGGER,
+    STOP_PLAIN_RUN,
+    STOP_LIMIT_RUN,
+    STOP_CASCADE,
+    STOP_BOTH_SIDES,
+    STOP_NO_LIQUIDITY,
+    STOP_OFF_LADDER,
+    STOP_PRICE_ENTRY,
+    STOP_PRICE_REPLACE,
+    STOP_TYPE_MISMATCH,
+    STOP_KEEP,
+    STOP_LOSE,
+    STOP_EVENTS
+  } stop_event_e;
+
+  covergroup stop_cover with function sample (stop_event_e kind);
+    stop_event: coverpoint kind {
+      bins buy_trigger = {STOP_BUY_TRIGGER};
+      bins sell_trigger = {STOP_SELL_TRIGGER};
+      bins stop = {STOP_PLAIN_RUN};
+      bins stop_limit = {STOP_LIMIT_RUN};
+      bins cascade = {STOP_CASCADE};
+      bins both_sides = {STOP_BOTH_SIDES};
+      bins no_liquidity = {STOP_NO_LIQUIDITY};
+      bins limit_off_ladder = {STOP_OFF_LADDER};
+      bins stop_price_entry = {STOP_PRICE_ENTRY};
+      bins stop_price_replace = {STOP_PRICE_REPLACE};
+      bins type_mismatch = {STOP_TYPE_MISMATCH};
+      bins keep_priority = {STOP_KEEP};
+      bins lose_priority = {STOP_LOSE};
+    }
+  endgroup
+
+  stop_cover stops_seen = new();
+  int stop_hits[STOP_EVENTS];
+
+  // the testbench keeps its own count, because the coverage query is not available everywhere
+  function automatic void stop_event(stop_event_e kind);
+    stop_hits[kind]++;
+    stops_seen.sample(kind);
+  endfunction
+
+  // level hash, the stop book's keys with bit 30 set
+  function automatic logic [30:0] key_of(int instrument, int side, int cidx, bit stop_level = 0);
+    return {1'(stop_level), 16'(instrument), 1'(side), 13'(cidx)};
+  endfunction
+
+  function automatic int bucket_of(int instrument, int side, int cidx, logic [31:0] mul,
+                                   bit stop_level = 0);
     logic [31:0] product;
-    key = {16'(instrument), 1'(side), 13'(cidx)};
-    product = 32'(key) * mul;
+    product = 32'(key_of(instrument, side, cidx, stop_level)) * mul;
     return int'(product >> (32 - BUCKET_W));
   endfunction
 
-  function automatic logic [29:0] key_of(int instrument, int side, int cidx);
-    return {16'(instrument), 1'(side), 13'(cidx)};
-  endfunction
-
-  function automatic bit level_create(int instrument, int side, int cidx);
+  function automatic bit level_create(int instrument, int side, int cidx, bit stop_level = 0);
     int b[2];
     int used[2];
     int r;
-    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1);
-    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B);
+    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1, stop_level);
+    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B, stop_level);
     for (int i = 0; i < 2; i++) begin
       used[i] = 0;
       for (int w = 0; w < 4; w++) used[i] += way_valid[i][b[i]][w];
@@ -260,38 +329,40 @@ module tb_lme_match #(
     for (int w = 0; w < 4; w++) begin
       if (!way_valid[r][b[r]][w]) begin
         way_valid[r][b[r]][w] = 1'b1;
-        way_key[r][b[r]][w]   = key_of(instrument, side, cidx);
+        way_key[r][b[r]][w]   = key_of(instrument, side, cidx, stop_level);
         return 1'b1;
       end
     end
     return 1'b0;
   endfunction
 
-  function automatic void level_delete(int instrument, int side, int cidx);
+  function automatic void level_delete(int instrument, int side, int cidx, bit stop_level = 0);
     int b[2];
     int hits;
-    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1);
-    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B);
+    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1, stop_level);
+    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B, stop_level);
     hits = 0;
     for (int i = 0; i < 2; i++) begin
       for (int w = 0; w < 4; w++) begin
-        if (way_valid[i][b[i]][w] && way_key[i][b[i]][w] == key_of(instrument, side, cidx)) begin
+        if (way_valid[i][b[i]][w]
+            && way_key[i][b[i]][w] == key_of(instrument, side, cidx, stop_level)) begin
           way_valid[i][b[i]][w] = 1'b0;
           hits++;
         end
       end
     end
     if (hits != 1) begin
-      $display("ERROR model level %0d/%0d/%0d found %0d times", instrument, side, cidx, hits);
+      $display("ERROR model level %0d/%0d/%0d/%0d found %0d times", stop_level, instrument, side,
+               cidx, hits);
       errors++;
     end
   endfunction
 
-  function automatic bit buckets_full(int instrument, int side, int cidx);
+  function automatic bit buckets_full(int instrument, int side, int cidx, bit stop_level = 0);
     int b[2];
     int used;
-    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1);
-    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B);
+    b[0] = bucket_of(instrument, side, cidx, 32'h9E3779B1, stop_level);
+    b[1] = bucket_of(instrument, side, cidx, 32'h85EBCA6B, stop_level);
     used = 0;
     for (int i = 0; i < 2; i++) for (int w = 0; w < 4; w++) used += way_valid[i][b[i]][w];
     return used == 8;
@@ -456,6 +527,9 @@ module tb_lme_match #(
     o_disp[a.idx] = a.disp;
     o_shown[a.idx] = shown_at_rest(a.disp, a.rem);
     o_pos[a.idx] = a.cidx;
+    o_type[a.idx] = ORD_LIMIT;
+    o_stop[a.idx] = 1'b0;
+    o_trigger[a.idx] = '0;
     book[i][s][p].push_back(a.idx);
     live_count++;
   endfunction
@@ -604,8 +678,9 @@ module tb_lme_match #(
     if (m.phase == PHASE_CONTINUOUS) begin
       best = best_pos(i, opp);
       if (a.market && best < 0) begin
-        push_rpt(m, RPT_REJECT, RSN_NO_LIQUIDITY, a.side, 0, 0, 1, m.participant, a.clord, a.handle,
-                 a.price, a.qty, 0);
+        push_rpt(m, a.acked ? RPT_UNSOLICITED : RPT_REJECT, RSN_NO_LIQUIDITY, a.side, 0, 0, 1,
+                 m.participant, a.clord, a.handle, a.price, a.acked ? a.rem : a.qty, 0);
+        if (a.triggered) stop_event(STOP_NO_LIQUIDITY);
         end_order(a.idx);
         return;
       end
@@ -724,6 +799,11 @@ module tb_lme_match #(
             if (a.rem == 0) end_order(a.idx);
           end
           if (at_last) hidden = 1;
+        end
+        if (traded != 0) begin
+          last_price[i] = level_price;
+          last_cidx[i] = c;
+          op_filled = 1'b1;
         end
         if (book[i][opp][c].size() == 0) begin
           level_delete(i, opp, c);
@@ -896,6 +976,8 @@ module tb_lme_match #(
     e.qty_f = best_imbalance[63:32];
     exp_md[i].push_back(e);
     auctions_crossed++;
+    last_price[i] = price;
+    last_cidx[i]  = cidx_of(i, chosen);
 
     // the side whose executable quantity is above the volume is cut at its last executable
     // level, which takes the shown and hidden passes; every other executable order fills whole
@@ -990,19 +1072,235 @@ module tb_lme_match #(
     end
   endfunction
 
+  // stop book
+  function automatic bit stop_reached(int instrument, side_e side, int trigger_cidx);
+    int trigger_rel = rel_of(instrument, trigger_cidx);
+    int last_rel = rel_of(instrument, last_cidx[instrument]);
+    return (side == SIDE_BUY) ? trigger_rel <= last_rel : trigger_rel >= last_rel;
+  endfunction
+
+  function automatic void stop_remove(int idx);
+    int i = o_instr[idx];
+    int s = o_side[idx];
+    int c = o_trigger_cidx[idx];
+    for (int k = 0; k < stop_book[i][s][c].size(); k++) begin
+      if (stop_book[i][s][c][k] == idx) begin
+        stop_book[i][s][c].delete(k);
+        break;
+      end
+    end
+    if (stop_book[i][s][c].size() == 0) level_delete(i, s, c, 1'b1);
+    o_live[idx] = 1'b0;
+    o_stop[idx] = 1'b0;
+    live_count--;
+  endfunction
+
+  // a stop joins the tail of its trigger's level, if it can get a level record
+  function automatic bit stop_join(int instrument, int side, int trigger_cidx, int idx);
+    if (stop_book[instrument][side][trigger_cidx].size() == 0) begin
+      if (!level_create(instrument, side, trigger_cidx, 1'b1)) return 1'b0;
+    end
+    stop_book[instrument][side][trigger_cidx].push_back(idx);
+    o_live[idx] = 1'b1;
+    o_stop[idx] = 1'b1;
+    live_count++;
+    return 1'b1;
+  endfunction
+
+  function automatic void model_stop_new(core_msg_t m, int idx);
+    int i = m.instrument;
+    model_kind = 9;
+    if (stop_reached(i, m.side, m.trigger_cidx)) begin
+      push_rpt(m, RPT_REJECT, RSN_STOP_PRICE, m.side, 0, 0, 1, m.participant, m.clord_id, m.handle,
+               m.price, m.qty, 0);
+      stop_event(STOP_PRICE_ENTRY);
+      end_order(idx);
+      return;
+    end
+    if (stop_book[i][m.side][m.trigger_cidx].size() != 0) model_kind = 10;
+    if (!stop_join(i, m.side, m.trigger_cidx, idx)) begin
+      push_rpt(m, RPT_REJECT, RSN_LEVELS_FULL, m.side, 0, 0, 1, m.participant, m.clord_id,
+               m.handle, m.price, m.qty, 0);
+      end_order(idx);
+      return;
+    end
+    push_rpt(m, RPT_ACK, RSN_NONE, m.side, 0, 0, 0, m.participant, m.clord_id, m.handle, m.price,
+             m.qty, m.qty);
+    o_handle[idx] = m.handle;
+    o_part[idx] = m.participant;
+    o_instr[idx] = m.instrument;
+    o_side[idx] = m.side;
+    o_stp[idx] = m.stp_group;
+    o_clord[idx] = m.clord_id;
+    o_price[idx] = m.price;
+    o_qty[idx] = m.qty;
+    o_leaves[idx] = m.qty;
+    o_disp[idx] = '0;
+    o_shown[idx] = '0;
+    o_pos[idx] = m.cidx;
+    o_type[idx] = m.ord_type;
+    o_trigger[idx] = m.trigger;
+    o_trigger_cidx[idx] = m.trigger_cidx;
+    o_protect[idx] = m.protect_ticks;
+    o_mode[idx] = m.stp_mode;
+    stops_entered++;
+  endfunction
+
+  // checks in the order of the handle check: type, trigger reached, then keep or move
+  function automatic void model_stop_replace(core_msg_t m, int idx);
+    int i = m.instrument;
+    bit keep;
+    model_kind = 13;
+    if (stop_reached(i, o_side[idx], m.trigger_cidx)) begin
+      push_rpt(m, RPT_REJECT, RSN_STOP_PRICE, m.side, 0, 0, 0, m.participant, m.clord_id, m.handle,
+               m.price, m.qty, 0);
+      stop_event(STOP_PRICE_REPLACE);
+      return;
+    end
+    keep = m.trigger == o_trigger[idx] && m.price == o_price[idx] && m.qty < o_qty[idx];
+    o_clord[idx] = m.clord_id;
+    o_protect[idx] = m.protect_ticks;
+    o_mode[idx] = m.stp_mode;
+    o_qty[idx] = m.qty;
+    o_leaves[idx] = m.qty;
+    if (keep) begin
+      push_rpt(m, RPT_REPLACED, RSN_NONE, o_side[idx], 0, 1, 0, o_part[idx], m.clord_id,
+               o_handle[idx], o_price[idx], m.qty, m.qty);
+      stop_event(STOP_KEEP);
+      return;
+    end
+    stop_remove(idx);
+    push_rpt(m, RPT_REPLACED, RSN_NONE, o_side[idx], 0, 0, 0, o_part[idx], m.clord_id,
+             o_handle[idx], m.price, m.qty, m.qty);
+    stop_event(STOP_LOSE);
+    o_price[idx] = m.price;
+    o_pos[idx] = m.cidx;
+    o_trigger[idx] = m.trigger;
+    o_trigger_cidx[idx] = m.trigger_cidx;
+    if (!stop_join(i, o_side[idx], m.trigger_cidx, idx)) begin
+      push_rpt(m, RPT_UNSOLICITED, RSN_LEVELS_FULL, o_side[idx], 0, 0, 1, o_part[idx], m.clord_id,
+               o_handle[idx], m.price, m.qty, 0);
+      end_order(idx);
+    end
+  endfunction
+
+  // a triggered stop leaves the stop book, is reported and runs as a new order of its own
+  function automatic void model_trigger(core_msg_t m, int idx);
+    int i = m.instrument;
+    core_msg_t t = m;
+    agg_t a;
+    longint limit_rel;
+    stop_remove(idx);
+    push_rpt(m, RPT_TRIGGERED, RSN_NONE, o_side[idx], 0, 0, 0, o_part[idx], o_clord[idx],
+             o_handle[idx], o_trigger[idx], o_qty[idx], o_leaves[idx]);
+    triggered_count++;
+    stop_event(o_side[idx] == SIDE_BUY ? STOP_BUY_TRIGGER : STOP_SELL_TRIGGER);
+    stop_event(o_type[idx] == ORD_STOP ? STOP_PLAIN_RUN : STOP_LIMIT_RUN);
+    t.participant = o_part[idx];
+    t.side = o_side[idx];
+    t.stp_group = o_stp[idx];
+    t.stp_mode = o_mode[idx];
+    t.protect_ticks = o_protect[idx];
+    t.phase = PHASE_CONTINUOUS;
+    a.side = o_side[idx];
+    a.stp = o_stp[idx];
+    a.handle = o_handle[idx];
+    a.clord = o_clord[idx];
+    a.price = o_price[idx];
+    a.qty = o_qty[idx];
+    a.rem = o_leaves[idx];
+    a.disp = '0;
+    a.market = o_type[idx] == ORD_STOP;
+    a.tif = a.market ? TIF_IOC : TIF_DAY;
+    a.acked = 1'b1;
+    a.triggered = 1'b1;
+    a.idx = idx;
+    a.pos = 0;
+    a.cidx = 0;
+    if (!a.market) begin
+      // the limit's place follows from the trigger's, which is still on the ladder
+      limit_rel = longint'(o_price[idx]) - ladder_base[i];
+      if (limit_rel < 0 || limit_rel >= LADDER_TICKS) begin
+        push_rpt(m, RPT_UNSOLICITED, RSN_PURGE, a.side, 0, 0, 1, t.participant, a.clord, a.handle,
+                 a.price, a.rem, 0);
+        stop_event(STOP_OFF_LADDER);
+        end_order(idx);
+        return;
+      end
+      a.cidx = o_pos[idx];
+      a.pos = rel_of(i, o_pos[idx]);
+    end
+    model_enter(t, a);
+  endfunction
+
+  // release of triggered stops, one at a time: buy side first, best trigger, then time
+  function automatic void model_triggers(core_msg_t m);
+    int i = m.instrument;
+    int depth = 0;
+    bit side_run[2] = '{1'b0, 1'b0};
+    forever begin
+      int idx = -1;
+      int last_rel = rel_of(i, last_cidx[i]);
+      for (int p = 0; p <= last_rel && idx < 0; p++) begin
+        int c = cidx_of(i, p);
+        if (stop_book[i][SIDE_BUY][c].size() != 0) idx = stop_book[i][SIDE_BUY][c][0];
+      end
+      for (int p = LADDER_TICKS - 1; p >= last_rel && idx < 0; p--) begin
+        int c = cidx_of(i, p);
+        if (stop_book[i][SIDE_SELL][c].size() != 0) idx = stop_book[i][SIDE_SELL][c][0];
+      end
+      if (idx < 0) break;
+      depth++;
+      side_run[o_side[idx]] = 1'b1;
+      model_trigger(m, idx);
+    end
+    if (depth > 0) begin
+      model_kind = 11;
+      if (depth >= 2) stop_event(STOP_CASCADE);
+      if (side_run[0] && side_run[1]) stop_event(STOP_BOTH_SIDES);
+      if (depth > cascade_max) cascade_max = depth;
+    end
+  endfunction
+
+  // unsolicited cancels of the stops whose triggers are in [low, high], the sell side first
+  function automatic void model_clear_stops(core_msg_t m, reason_e reason, int low, int high,
+                                            bit sell_up, bit buy_up);
+    int i = m.instrument;
+    for (int side_step = 0; side_step < 2; side_step++) begin
+      int s = (side_step == 0) ? SIDE_SELL : SIDE_BUY;
+      bit up = (side_step == 0) ? sell_up : buy_up;
+      for (int k = 0; k < LADDER_TICKS; k++) begin
+        int p = up ? k : LADDER_TICKS - 1 - k;
+        int c = cidx_of(i, p);
+        if (p < low || p > high) continue;
+        while (stop_book[i][s][c].size() != 0) begin
+          int r = stop_book[i][s][c][0];
+          push_rpt(m, RPT_UNSOLICITED, reason, o_side[r], 0, 0, 1, o_part[r], o_clord[r],
+                   o_handle[r], o_price[r], o_leaves[r], 0);
+          stop_remove(r);
+          end_order(r);
+        end
+      end
+    end
+  endfunction
+
   function automatic void model_admin(core_msg_t m);
     int i = m.instrument;
     int count;
     int shift;
     if (m.admin_op == ADMIN_INSTR_CANCEL) begin
       count = model_clear(m, RSN_INSTR_CANCEL, 0, LADDER_TICKS - 1, 1, 0);
+      model_clear_stops(m, RSN_INSTR_CANCEL, 0, LADDER_TICKS - 1, 1, 0);
     end else if (m.admin_op == ADMIN_INSTR_PHASE) begin
       if ((m.pos[2:0] == PHASE_PRE_OPEN && m.phase == PHASE_CONTINUOUS)
           || (m.pos[2:0] == PHASE_CLOSING && m.phase == PHASE_CLOSED)) begin
         model_uncross(m);
       end
       push_md(m, MD_PHASE, SIDE_BUY, 0, qty_t'(m.phase), 0, 0, 0);
-      if (m.phase == PHASE_CLOSED) count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
+      if (m.phase == PHASE_CLOSED) begin
+        count = model_clear(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
+        model_clear_stops(m, RSN_EXPIRY, 0, LADDER_TICKS - 1, 1, 0);
+      end
     end else if (m.admin_op == ADMIN_SNAPSHOT) begin
       push_md(m, MD_SNAPSHOT_BEGIN, SIDE_BUY, 0, 0, 0, 0, 0);
       for (int s = 0; s < 2; s++) begin
@@ -1019,23 +1317,34 @@ module tb_lme_match #(
     end else if (m.admin_op == ADMIN_INSTR_REF) begin
       if (m.ref_shift == {1'b1, {POS_W{1'b0}}}) begin
         count = model_clear(m, RSN_PURGE, 0, LADDER_TICKS - 1, 1, 0);
+        model_clear_stops(m, RSN_PURGE, 0, LADDER_TICKS - 1, 1, 0);
         ladder_base[i] += 1000;
       end else if (m.ref_shift != 0) begin
         shift = int'($signed(m.ref_shift)) * WORD_TICKS;
-        if (shift > 0) count = model_clear(m, RSN_PURGE, 0, shift - 1, 1, 1);
-        else count = model_clear(m, RSN_PURGE, LADDER_TICKS + shift, LADDER_TICKS - 1, 0, 0);
+        if (shift > 0) begin
+          count = model_clear(m, RSN_PURGE, 0, shift - 1, 1, 1);
+          model_clear_stops(m, RSN_PURGE, 0, shift - 1, 1, 1);
+        end else begin
+          count = model_clear(m, RSN_PURGE, LADDER_TICKS + shift, LADDER_TICKS - 1, 0, 0);
+          model_clear_stops(m, RSN_PURGE, LADDER_TICKS + shift, LADDER_TICKS - 1, 0, 0);
+        end
         base_index[i] = (base_index[i] + shift + LADDER_TICKS) % LADDER_TICKS;
         ladder_base[i] += shift;
       end
+      last_price[i] = m.price;
+      last_cidx[i]  = cidx_of(i, int'(m.pos));
+    end else if (m.admin_op == ADMIN_INSTR_ENABLE) begin
+      last_price[i] = m.price;
+      last_cidx[i]  = (int'(m.cidx) + int'(m.pos)) % LADDER_TICKS;
+    end else if (m.admin_op == ADMIN_INSTR_TICK) begin
+      last_price[i] = m.price;
+      last_cidx[i]  = cidx_of(i, int'(m.pos));
     end
   endfunction
 
-  function automatic void model_process(core_msg_t m);
+  function automatic void model_operation(core_msg_t m);
     int   idx = int'(m.handle[ORDER_W-1:0]);
     agg_t a;
-    event_count = 0;
-    model_gone = 1'b0;
-    model_kind = 8;
     if (m.kind == KIND_ADMIN) begin
       model_kind = 7;
       model_admin(m);
@@ -1048,9 +1357,17 @@ module tb_lme_match #(
         walker_gone++;
         return;
       end
-      model_remove(m, idx);
+      if (o_stop[idx]) begin
+        model_kind = 12;
+        stop_remove(idx);
+      end else begin
+        model_remove(m, idx);
+      end
       end_order(idx);
+    end else if (m.msg_type == MSG_NEW && m.ord_type inside {ORD_STOP, ORD_STOP_LIMIT}) begin
+      model_stop_new(m, idx);
     end else if (m.msg_type == MSG_NEW) begin
+      a.triggered = 1'b0;
       a.side = m.side;
       a.stp = m.stp_group;
       a.handle = m.handle;
@@ -1080,7 +1397,12 @@ module tb_lme_match #(
         return;
       end
       model_kind = 4;
-      model_remove(m, idx);
+      if (o_stop[idx]) begin
+        model_kind = 12;
+        stop_remove(idx);
+      end else begin
+        model_remove(m, idx);
+      end
       push_rpt(m, RPT_CANCELED, RSN_NONE, o_side[idx], 0, 0, 1, o_part[idx], o_clord[idx],
                o_handle[idx], o_price[idx], o_leaves[idx], 0);
       end_order(idx);
@@ -1089,6 +1411,16 @@ module tb_lme_match #(
       if (!order_known(m, idx)) begin
         push_rpt(m, RPT_REJECT, RSN_UNKNOWN_HANDLE, m.side, 0, 0, 0, m.participant, m.clord_id,
                  m.handle, m.price, m.qty, 0);
+        return;
+      end
+      if (m.ord_type != o_type[idx]) begin
+        push_rpt(m, RPT_REJECT, RSN_FIELD, m.side, 0, 0, 0, m.participant, m.clord_id, m.handle,
+                 m.price, m.qty, 0);
+        stop_event(STOP_TYPE_MISMATCH);
+        return;
+      end
+      if (o_stop[idx]) begin
+        model_stop_replace(m, idx);
         return;
       end
       filled = o_qty[idx] - o_leaves[idx];
@@ -1119,6 +1451,7 @@ module tb_lme_match #(
       model_remove(m, idx);
       push_rpt(m, RPT_REPLACED, RSN_NONE, o_side[idx], 0, 0, 0, o_part[idx], m.clord_id,
                o_handle[idx], m.price, m.qty, m.qty - filled);
+      a.triggered = 1'b0;
       a.side = o_side[idx];
       a.stp = o_stp[idx];
       a.handle = o_handle[idx];
@@ -1136,6 +1469,19 @@ module tb_lme_match #(
       model_enter(m, a);
       model_kind = 6;
     end
+  endfunction
+
+  // the operation, then the trigger check where it changed the last price or opened the book
+  function automatic void model_process(core_msg_t m);
+    bit check;
+    event_count = 0;
+    model_gone = 1'b0;
+    model_kind = 8;
+    op_filled = 1'b0;
+    model_operation(m);
+    check = (m.kind == KIND_GATEWAY && op_filled) || (m.kind == KIND_ADMIN
+        && m.admin_op inside {ADMIN_INSTR_REF, ADMIN_INSTR_ENABLE, ADMIN_INSTR_PHASE});
+    if (check && m.phase == PHASE_CONTINUOUS) model_triggers(m);
   endfunction
 
   // messages
@@ -1162,6 +1508,24 @@ module tb_lme_match #(
     m.stp_mode = mode;
     m.late = $urandom_range(0, 7) == 0;
     m.port = port_t'($urandom_range(0, 15));
+    return m;
+  endfunction
+
+  // a stop, or a stop limit when a limit position is given
+  function automatic core_msg_t make_stop(int instrument, int part, side_e side, int trigger_pos,
+                                          int qty, int limit_pos = -1, int stp = 0,
+                                          stp_mode_e mode = STP_CANCEL_NEWEST, int protect = 0);
+    core_msg_t m = make_new(instrument, part, side, 0, qty, TIF_DAY, ORD_MARKET, stp, mode,
+                            protect);
+    m.ord_type = (limit_pos < 0) ? ORD_STOP : ORD_STOP_LIMIT;
+    if (limit_pos >= 0) begin
+      m.price = price_t'(ladder_base[instrument] + limit_pos);
+      m.pos = pos_t'(limit_pos);
+      m.cidx = pos_t'(cidx_of(instrument, limit_pos));
+    end
+    m.trigger = price_t'(ladder_base[instrument] + trigger_pos);
+    m.trigger_pos = pos_t'(trigger_pos);
+    m.trigger_cidx = pos_t'(cidx_of(instrument, trigger_pos));
     return m;
   endfunction
 
@@ -1208,6 +1572,30 @@ module tb_lme_match #(
     return m;
   endfunction
 
+  function automatic core_msg_t make_replace_stop(int instrument, int part, handle_t handle,
+                                                  ord_type_e ord_type, int trigger_pos, int qty,
+                                                  int limit_pos = -1, int protect = 0,
+                                                  stp_mode_e mode = STP_CANCEL_NEWEST);
+    core_msg_t m = make_replace(instrument, part, handle, 0, qty);
+    m.ord_type = ord_type;
+    m.price = '0;
+    m.pos = '0;
+    m.cidx = '0;
+    if (limit_pos >= 0) begin
+      m.price = price_t'(ladder_base[instrument] + limit_pos);
+      m.pos = pos_t'(limit_pos);
+      m.cidx = pos_t'(cidx_of(instrument, limit_pos));
+    end
+    if (ord_type != ORD_LIMIT) begin
+      m.trigger = price_t'(ladder_base[instrument] + trigger_pos);
+      m.trigger_pos = pos_t'(trigger_pos);
+      m.trigger_cidx = pos_t'(cidx_of(instrument, trigger_pos));
+    end
+    m.protect_ticks = 32'(protect);
+    m.stp_mode = mode;
+    return m;
+  endfunction
+
   function automatic core_msg_t make_replace_display(int instrument, int part, handle_t handle,
                                                      int pos, int qty, int display);
     core_msg_t m = make_replace(instrument, part, handle, pos, qty);
@@ -1218,22 +1606,36 @@ module tb_lme_match #(
   `include "tb_crc64.svh"
 
   // an iceberg's image has its display and shown quantities after the 32 bytes of a plain
-  // order's, and the CRC runs over all 40 bytes
-  function automatic state_hash_t crc64(ord_image_t data);
-    return crc64_serial(data, (data[IMAGE_W+:QTY_W] != '0) ? ORD_IMAGE_W : IMAGE_W);
+  // order's, and the CRC runs over all 40 bytes; a stop's has its type and trigger, 48 bytes
+  function automatic state_hash_t crc64(ord_image_t data, bit stop = 1'b0);
+    if (stop) return crc64_serial(data, ORD_IMAGE_W);
+    return crc64_serial(data, (data[IMAGE_W+:QTY_W] != '0) ? ICEBERG_IMAGE_W : IMAGE_W);
   endfunction
 
   function automatic ord_image_t model_order_image(int idx);
-    return {o_shown[idx], o_disp[idx], o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx],
-            o_stp[idx], o_side[idx], o_part[idx][14:0], o_handle[idx]};
+    logic [IMAGE_W-1:0] plain;
+    plain = {o_leaves[idx], o_qty[idx], o_clord[idx], o_price[idx], o_stp[idx], o_side[idx],
+             o_part[idx][14:0], o_handle[idx]};
+    if (o_stop[idx]) return {o_trigger[idx], 56'b0, 8'(o_type[idx]), plain};
+    return {o_shown[idx], o_disp[idx], plain};
+  endfunction
+
+  // the last price's share of the instrument image: CRC-64/XZ is affine, so a change of the
+  // last-price bytes alone moves the CRC of the 40-byte image by this term
+  function automatic state_hash_t last_price_term(price_t change);
+    if (change == '0) return '0;
+    return crc64_serial({change, {IMAGE_W{1'b0}}}, INSTR_IMAGE_W)
+        ^ crc64_serial('0, INSTR_IMAGE_W);
   endfunction
 
   // the hash of every instrument from the model's resting orders
   function automatic void check_hash();
     state_hash_t expected[NUM_INSTRUMENTS];
-    for (int i = 0; i < NUM_INSTRUMENTS; i++) expected[i] = instr_hash[i];
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
+      expected[i] = instr_hash[i] ^ last_price_term(last_price[i]);
+    end
     for (int k = 0; k < NUM_ORDERS; k++) begin
-      if (o_live[k]) expected[o_instr[k]] ^= crc64(model_order_image(k));
+      if (o_live[k]) expected[o_instr[k]] ^= crc64(model_order_image(k), o_stop[k]);
     end
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
       hash_checks++;
@@ -1255,13 +1657,22 @@ module tb_lme_match #(
     m.phase = new_phase;
     // taken from the client order ID, so that the random stream of the other tests stays
     m.hash_delta = {m.clord_id[31:0], m.clord_id[63:32]};
+    // reference position; the driver adds the prices and the base index at the start
+    if (op inside {ADMIN_INSTR_REF, ADMIN_INSTR_ENABLE, ADMIN_INSTR_TICK}) m.pos = pos_t'(MID);
+    return m;
+  endfunction
+
+  function automatic core_msg_t make_enable(int instrument, int pos);
+    core_msg_t m = make_admin(instrument, ADMIN_INSTR_ENABLE, PHASE_CONTINUOUS);
+    m.pos = pos_t'(pos);
     return m;
   endfunction
 
   // a shift of -1000 stands for a full purge
-  function automatic core_msg_t make_ref(int instrument, int words);
+  function automatic core_msg_t make_ref(int instrument, int words, int pos = MID);
     core_msg_t m = make_admin(instrument, ADMIN_INSTR_REF, PHASE_CONTINUOUS);
     m.ref_shift = (words == -1000) ? {1'b1, {POS_W{1'b0}}} : (POS_W + 1)'(words);
+    m.pos = pos_t'(pos);
     return m;
   endfunction
 
@@ -1290,7 +1701,14 @@ module tb_lme_match #(
     end
     if ($urandom_range(0, 199) == 0)
       return make_admin(instrument, ADMIN_INSTR_CANCEL, PHASE_CLOSED);
-    if (auction_traffic && $urandom_range(0, 79) == 0) begin
+    if (stop_pct > 0) begin
+      if (phase[instrument] == PHASE_HALTED) return random_halted_msg(instrument);
+      if ($urandom_range(0, 99) == 0) return make_enable(instrument, MID + $urandom_range(0, 20) - 10);
+      if (phase[instrument] == PHASE_CONTINUOUS && $urandom_range(0, 199) == 0)
+        return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_HALTED);
+    end
+    if ((auction_traffic && $urandom_range(0, 79) == 0)
+        || (stop_pct > 0 && $urandom_range(0, 249) == 0)) begin
       case (phase[instrument])
         PHASE_PRE_OPEN: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
         PHASE_CONTINUOUS: return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CLOSING);
@@ -1384,12 +1802,16 @@ module tb_lme_match #(
       end else begin
         int pos = rel_of(instrument, o_pos[idx]);
         int qty = o_qty[idx] - $urandom_range(0, 3);
+        if (o_stop[idx]) return random_stop_replace(idx);
         if ($urandom_range(0, 1) == 0) begin
           pos = (o_side[idx] == SIDE_BUY) ? pos + $urandom_range(0, 6) - 2 :
               pos - $urandom_range(0, 6) + 2;
           qty = $urandom_range(1, 25);
         end
         if (qty < 1) qty = 1;
+        // pre-trade refuses a price off the ladder, which a reference move can bring near
+        if (pos < 0) pos = 0;
+        if (pos > LADDER_TICKS - 1) pos = LADDER_TICKS - 1;
         m = make_replace(instrument, o_part[idx], o_handle[idx], pos, qty);
         // keep, change or clear the display quantity, always below the new quantity
         if (iceberg_pct > 0 && !auction_traffic) begin
@@ -1413,10 +1835,86 @@ module tb_lme_match #(
         && m.ord_type == ORD_LIMIT && m.qty > 1 && $urandom_range(0, 99) < iceberg_pct) begin
       m.display = qty_t'($urandom_range(1, (m.qty - 1 < 6) ? m.qty - 1 : 6));
     end
+    // stops draw only when asked for too
+    if (stop_pct > 0 && m.kind == KIND_GATEWAY && m.msg_type == MSG_NEW
+        && $urandom_range(0, 99) < stop_pct) begin
+      m = random_stop(instrument, m);
+    end else if (stop_pct > 0 && m.kind == KIND_GATEWAY && m.msg_type == MSG_REPLACE
+        && $urandom_range(0, 29) == 0) begin
+      m.ord_type = ord_type_e'($urandom_range(2, 3));
+    end
     if (ALLOC_MODE == ALLOC_PRO_RATA && $urandom_range(0, 2) == 0) begin
       m.min_alloc = qty_t'($urandom_range(1, 4));
     end
     return m;
+  endfunction
+
+  // a stop near the last price, now and then one already reached
+  function automatic core_msg_t random_stop(int instrument, core_msg_t base);
+    side_e side = side_e'($urandom_range(0, 1));
+    int last_rel = rel_of(instrument, last_cidx[instrument]);
+    int distance = ($urandom_range(0, 9) == 0) ? -$urandom_range(0, 3) : $urandom_range(1, 8);
+    int trigger_pos = (side == SIDE_BUY) ? last_rel + distance : last_rel - distance;
+    int limit_pos = -1;
+    core_msg_t m;
+    if (trigger_pos < 0) trigger_pos = 0;
+    if (trigger_pos > LADDER_TICKS - 1) trigger_pos = LADDER_TICKS - 1;
+    if ($urandom_range(0, 1) == 0) begin
+      limit_pos = (side == SIDE_BUY) ? trigger_pos + $urandom_range(0, 6) - 2
+          : trigger_pos - $urandom_range(0, 6) + 2;
+      // now and then a limit far behind the trigger, which a reference move can leave
+      if ($urandom_range(0, 19) == 0) begin
+        limit_pos = (side == SIDE_BUY) ? trigger_pos - $urandom_range(150, 220)
+            : trigger_pos + $urandom_range(150, 220);
+      end
+      if (limit_pos < 0) limit_pos = 0;
+      if (limit_pos > LADDER_TICKS - 1) limit_pos = LADDER_TICKS - 1;
+    end
+    m = make_stop(instrument, base.participant, side, trigger_pos, $urandom_range(1, 20),
+                  limit_pos, base.stp_group, base.stp_mode, $urandom_range(0, 6));
+    return m;
+  endfunction
+
+  // keep the trigger and limit with a lower quantity, or move one of them, or change the quantity
+  function automatic core_msg_t random_stop_replace(int idx);
+    int instrument = o_instr[idx];
+    int trigger_pos = rel_of(instrument, o_trigger_cidx[idx]);
+    int limit_pos = (o_type[idx] == ORD_STOP_LIMIT) ? rel_of(instrument, o_pos[idx]) : -1;
+    int qty = o_qty[idx] - $urandom_range(1, 3);
+    ord_type_e ord_type = o_type[idx];
+    case ($urandom_range(0, 3))
+      0: trigger_pos += $urandom_range(0, 6) - 3;
+      1: if (limit_pos >= 0) limit_pos += $urandom_range(0, 4) - 2;
+      2: qty = $urandom_range(1, 25);
+      default: ;
+    endcase
+    if (qty < 1) qty = 1;
+    if (trigger_pos < 0) trigger_pos = 0;
+    if (trigger_pos > LADDER_TICKS - 1) trigger_pos = LADDER_TICKS - 1;
+    if (o_type[idx] == ORD_STOP_LIMIT && limit_pos < 0) limit_pos = 0;
+    if (limit_pos > LADDER_TICKS - 1) limit_pos = LADDER_TICKS - 1;
+    if ($urandom_range(0, 19) == 0) begin
+      ord_type = (ord_type == ORD_STOP) ? ORD_STOP_LIMIT : ORD_LIMIT;
+      if (ord_type == ORD_STOP_LIMIT && limit_pos < 0) limit_pos = trigger_pos;
+    end
+    return make_replace_stop(instrument, o_part[idx], o_handle[idx], ord_type, trigger_pos, qty,
+                             (ord_type == ORD_STOP_LIMIT) ? limit_pos : -1, $urandom_range(0, 6),
+                             stp_mode_e'($urandom_range(0, 2)));
+  endfunction
+
+  // a halted instrument takes cancels and admin commands only
+  function automatic core_msg_t random_halted_msg(int instrument);
+    int live[$];
+    int idx;
+    if ($urandom_range(0, 5) == 0) return make_admin(instrument, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
+    if ($urandom_range(0, 7) == 0) return make_enable(instrument, MID + $urandom_range(0, 20) - 10);
+    for (int i = 0; i < NUM_ORDERS; i++) begin
+      if (o_live[i] && o_instr[i] == instrument) live.push_back(i);
+    end
+    if (live.size() == 0) return make_cancel(instrument, 1, handle_t'($urandom));
+    idx = live[$urandom_range(0, live.size() - 1)];
+    if ($urandom_range(0, 1) == 0) return make_walker_cancel(instrument, o_part[idx], o_handle[idx]);
+    return make_cancel(instrument, o_part[idx], o_handle[idx]);
   endfunction
 
   // start a message on an idle context
@@ -1442,6 +1940,19 @@ module tb_lme_match #(
     end else begin
       m.phase = phase[m.instrument];
     end
+    // reference price and base index of the admin commands that set the last price
+    if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_ENABLE) begin
+      m.cidx  = pos_t'(base_index[m.instrument]);
+      m.price = price_t'(ladder_base[m.instrument] + longint'(m.pos));
+    end else if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_TICK) begin
+      m.pos   = pos_t'(MID);
+      m.price = price_t'(ladder_base[m.instrument] + MID);
+    end else if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_REF) begin
+      longint moved = (m.ref_shift == {1'b1, {POS_W{1'b0}}}) ? 1000
+          : longint'($signed(m.ref_shift)) * WORD_TICKS;
+      m.cidx  = pos_t'(base_index[m.instrument]);
+      m.price = price_t'(ladder_base[m.instrument] + moved + longint'(m.pos));
+    end
     if (m.msg_type == MSG_NEW) begin
       idx = allocate_index();
       if (idx < 0) return 1'b0;
@@ -1452,12 +1963,18 @@ module tb_lme_match #(
         ADMIN_INSTR_TICK, ADMIN_INSTR_PHASE, ADMIN_INSTR_ENABLE})) begin
       instr_hash[m.instrument] ^= m.hash_delta;
     end
+    if (trace) begin
+      $display("trace cycle %0d seq %0d instr %0d kind %0d type %0d admin %0d ord %0d side %0d part %0d h %h pos %0d trigger %0d qty %0d phase %0d",
+               cycle, m.seq, m.instrument, m.kind, m.msg_type, m.admin_op, m.ord_type, m.side,
+               m.participant, m.handle, m.pos, m.trigger_pos, m.qty, m.phase);
+    end
     model_process(m);
     ctx_busy[ctx] = 1'b1;
     ctx_gone[ctx] = model_gone;
     ctx_kind[ctx] = model_kind;
     ctx_steps[ctx] = 0;
     ctx_instr[ctx] = m.instrument;
+    ctx_seq[ctx] = m.seq;
     instr_busy[m.instrument] = 1'b1;
     start_valid = 1'b1;
     start_ctx = CTX_W'(ctx);
@@ -1523,8 +2040,8 @@ module tb_lme_match #(
         end
       end
       if (exp_md[md.instrument].size() == 0) begin
-        $display("ERROR cycle %0d unexpected md type %0d instr %0d seq %0d", cycle, md.md_type,
-                 md.instrument, md.seq);
+        $display("ERROR cycle %0d unexpected md type %0d instr %0d seq %0d side %0d px %0d a %0d b %0d",
+                 cycle, md.md_type, md.instrument, md.seq, md.side, md.price, md.qty_a, md.qty_b);
         errors++;
       end else begin
         md_event_t e = exp_md[md.instrument].pop_front();
@@ -1557,9 +2074,10 @@ module tb_lme_match #(
       if (u.direct) begin
         dut_hash[u.instrument] ^= u.delta;
       end else begin
-        if (u.old_valid) dut_hash[u.instrument] ^= crc64(u.old_image);
-        if (u.new_valid) dut_hash[u.instrument] ^= crc64(u.new_image);
+        if (u.old_valid) dut_hash[u.instrument] ^= crc64(u.old_image, u.old_stop);
+        if (u.new_valid) dut_hash[u.instrument] ^= crc64(u.new_image, u.new_stop);
       end
+      dut_hash[u.instrument] ^= last_price_term(u.last_change);
     end
     if (fill) begin
       fills_dut++;
@@ -1588,6 +2106,7 @@ module tb_lme_match #(
       if (ctx_steps[done_ctx] > kind_max[ctx_kind[done_ctx]]) begin
         kind_max[ctx_kind[done_ctx]] = ctx_steps[done_ctx];
       end
+      steps_of_seq[ctx_seq[done_ctx]] = ctx_steps[done_ctx];
       ctx_busy[done_ctx] = 1'b0;
       instr_busy[ctx_instr[done_ctx]] = 1'b0;
     end else if (done_gone) begin
@@ -1601,12 +2120,18 @@ module tb_lme_match #(
   function automatic void model_reset();
     for (int i = 0; i < NUM_ORDERS; i++) begin
       o_live[i] = 1'b0;
+      o_stop[i] = 1'b0;
       index_used[i] = 1'b0;
     end
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
       for (int sd = 0; sd < 2; sd++) begin
-        for (int c = 0; c < LADDER_TICKS; c++) book[i][sd][c].delete();
+        for (int c = 0; c < LADDER_TICKS; c++) begin
+          book[i][sd][c].delete();
+          stop_book[i][sd][c].delete();
+        end
       end
+      last_price[i] = '0;
+      last_cidx[i] = 0;
       base_index[i]  = 0;
       ladder_base[i] = 0;
       instr_busy[i]  = 1'b0;
@@ -2486,6 +3011,464 @@ module tb_lme_match #(
     auction_measure = 1'b0;
   endtask
 
+  // the model's state of one order after a case, against what the case was written for
+  task automatic expect_order(string label, core_msg_t started, bit live, bit in_stop_book);
+    int idx = int'(started.handle[ORDER_W-1:0]);
+    bit now_live = o_live[idx] && o_handle[idx] == started.handle;
+    if (now_live != live || (live && o_stop[idx] != in_stop_book)) begin
+      $display("ERROR stop case, %s: live %0b in the stop book %0b, written for %0b and %0b",
+               label, now_live, o_stop[idx], live, in_stop_book);
+      errors++;
+    end
+  endtask
+
+  // fills trigger a buy stop, a sell stop limit that rests, a buy stop limit that fills and
+  // rests, and a sell stop that finds no bid
+  task automatic case_stop_fills();
+    core_msg_t buy_stop, buy_limit, sell_limit, sell_stop;
+    send_only(make_enable(0, MID));
+    send_only(make_new(0, 1, SIDE_SELL, MID + 4, 5));
+    send_only(make_new(0, 1, SIDE_SELL, MID + 6, 5));
+    send_only(make_new(0, 2, SIDE_BUY, MID - 6, 5));
+    send_only(make_new(0, 2, SIDE_BUY, MID - 10, 5));
+    send(make_stop(0, 3, SIDE_BUY, MID + 2, 3, -1, 0, STP_CANCEL_NEWEST, 2), buy_stop);
+    send(make_stop(0, 4, SIDE_BUY, MID + 5, 4, MID + 7), buy_limit);
+    send(make_stop(0, 5, SIDE_SELL, MID - 4, 7, MID - 7), sell_limit);
+    send(make_stop(0, 6, SIDE_SELL, MID - 9, 2), sell_stop);
+    send_only(make_new(0, 7, SIDE_BUY, MID + 4, 2, TIF_IOC));
+    wait_idle();
+    expect_order("buy stop after a buy fill", buy_stop, 0, 0);
+    expect_order("buy stop limit after a buy fill", buy_limit, 1, 1);
+    send_only(make_new(0, 7, SIDE_SELL, MID - 6, 2, TIF_IOC));
+    wait_idle();
+    expect_order("sell stop limit rests", sell_limit, 1, 0);
+    send_only(make_new(0, 7, SIDE_BUY, MID + 6, 6, TIF_IOC));
+    wait_idle();
+    expect_order("buy stop limit rests after a fill", buy_limit, 1, 0);
+    send_only(make_new(0, 7, SIDE_SELL, MID - 10, 7, TIF_IOC));
+    wait_idle();
+    expect_order("sell stop without a bid", sell_stop, 0, 0);
+  endtask
+
+  // a cascade of three buy stops, then sell stops at one trigger in time order behind a
+  // better trigger entered first
+  task automatic case_stop_cascade();
+    core_msg_t chain[3];
+    core_msg_t better;
+    core_msg_t same[3];
+    send_only(make_enable(1, MID));
+    for (int k = 0; k < 4; k++) send_only(make_new(1, 1 + k, SIDE_SELL, MID + 2 + 2 * k, 2));
+    for (int k = 0; k < 3; k++) send(make_stop(1, 5 + k, SIDE_BUY, MID + 1 + 2 * k, 2), chain[k]);
+    send_only(make_new(1, 8, SIDE_BUY, MID + 2, 2, TIF_IOC));
+    wait_idle();
+    for (int k = 0; k < 3; k++) expect_order("cascade of three", chain[k], 0, 0);
+    send_only(make_new(1, 1, SIDE_BUY, MID, 1));
+    send_only(make_new(1, 2, SIDE_BUY, MID - 2, 5));
+    send(make_stop(1, 3, SIDE_SELL, MID - 1, 1), better);
+    for (int k = 0; k < 3; k++) send(make_stop(1, 4 + k, SIDE_SELL, MID, 1), same[k]);
+    send_only(make_new(1, 8, SIDE_SELL, MID, 1, TIF_IOC));
+    wait_idle();
+    expect_order("better trigger entered first", better, 0, 0);
+    for (int k = 0; k < 3; k++) expect_order("time order at one trigger", same[k], 0, 0);
+  endtask
+
+  // stops of a call book triggered on both sides after the opening uncross, then after a
+  // halt, then by INSTR_ENABLE
+  task automatic case_stop_call();
+    core_msg_t buy_stop, buy_limit, sell_stop, sell_limit, halted_stop;
+    core_msg_t open;
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send_only(make_enable(2, MID));
+    send(make_stop(2, 1, SIDE_BUY, MID + 2, 3), buy_stop);
+    send(make_stop(2, 2, SIDE_BUY, MID + 3, 2, MID + 6), buy_limit);
+    send_only(make_enable(2, MID + 6));
+    send(make_stop(2, 3, SIDE_SELL, MID + 4, 2), sell_stop);
+    send(make_stop(2, 4, SIDE_SELL, MID + 5, 1, MID - 1), sell_limit);
+    send_only(make_new(2, 5, SIDE_BUY, MID + 3, 4));
+    send_only(make_new(2, 6, SIDE_SELL, MID + 3, 4));
+    open = make_admin(2, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
+    open.cidx = pos_t'(MID + 3);
+    send_only(open);
+    wait_idle();
+    expect_order("call book, buy stop", buy_stop, 0, 0);
+    expect_order("call book, buy stop limit", buy_limit, 1, 0);
+    expect_order("call book, sell stop limit", sell_limit, 0, 0);
+    expect_order("call book, sell stop not reached", sell_stop, 1, 1);
+    send(make_stop(2, 7, SIDE_BUY, MID + 10, 2), halted_stop);
+    send_only(make_new(2, 8, SIDE_SELL, MID + 12, 3));
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_HALTED));
+    send_only(make_enable(2, MID + 11));
+    wait_idle();
+    expect_order("halted, last price past the trigger", halted_stop, 1, 1);
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    wait_idle();
+    expect_order("halted to continuous", halted_stop, 0, 0);
+    send_only(make_enable(2, MID + 2));
+    wait_idle();
+    expect_order("INSTR_ENABLE", sell_stop, 0, 0);
+  endtask
+
+  // STOP_PRICE at entry and on replace, replaces that keep and lose priority, both type
+  // mismatches of design review row L5, then the triggers in the resulting order
+  task automatic case_stop_replace();
+    core_msg_t first, second, limit_first, limit_second, plain, rested;
+    core_msg_t protected_stop, own_group_stop;
+    send_only(make_enable(3, MID));
+    send_only(make_stop(3, 1, SIDE_BUY, MID, 3));
+    send_only(make_stop(3, 1, SIDE_BUY, MID - 5, 3));
+    send_only(make_stop(3, 1, SIDE_SELL, MID, 3));
+    send_only(make_stop(3, 1, SIDE_SELL, MID + 4, 3, MID + 2));
+    send(make_stop(3, 2, SIDE_BUY, MID + 4, 5), first);
+    send(make_stop(3, 3, SIDE_BUY, MID + 4, 5), second);
+    send(make_stop(3, 4, SIDE_SELL, MID - 4, 6, MID - 6), limit_first);
+    send(make_stop(3, 5, SIDE_SELL, MID - 4, 6, MID - 6), limit_second);
+    send(make_new(3, 6, SIDE_BUY, MID - 30, 4), plain);
+    send_only(make_replace_stop(3, 2, first.handle, ORD_STOP, MID - 1, 4));
+    send_only(make_replace_stop(3, 4, limit_first.handle, ORD_STOP_LIMIT, MID + 1, 4, MID - 6));
+    send_only(make_replace_stop(3, 2, first.handle, ORD_STOP, MID + 4, 4, -1, 3));
+    send_only(make_replace_stop(3, 4, limit_first.handle, ORD_STOP_LIMIT, MID - 4, 5, MID - 6));
+    send_only(make_replace_stop(3, 5, limit_second.handle, ORD_LIMIT, 0, 3, MID - 6));
+    send_only(make_replace_stop(3, 6, plain.handle, ORD_STOP_LIMIT, MID + 9, 3, MID - 30));
+    send_only(make_replace_stop(3, 3, second.handle, ORD_STOP_LIMIT, MID + 4, 3, MID + 4));
+    send_only(make_replace_stop(3, 2, first.handle, ORD_STOP, MID + 4, 7));
+    send_only(make_replace_stop(3, 4, limit_first.handle, ORD_STOP_LIMIT, MID - 4, 4, MID - 5));
+    send_only(make_new(3, 7, SIDE_SELL, MID + 4, 3));
+    send_only(make_new(3, 7, SIDE_SELL, MID + 6, 20));
+    send_only(make_new(3, 8, SIDE_BUY, MID - 4, 3));
+    send_only(make_new(3, 8, SIDE_BUY, MID - 6, 20));
+    send_only(make_new(3, 9, SIDE_BUY, MID + 4, 1, TIF_IOC));
+    wait_idle();
+    expect_order("lost priority, triggered second", first, 0, 0);
+    send_only(make_new(3, 9, SIDE_SELL, MID - 4, 1, TIF_IOC));
+    wait_idle();
+    expect_order("kept priority after the mismatch", limit_second, 0, 0);
+    expect_order("stop limit rests after losing priority", limit_first, 1, 0);
+    rested = limit_first;
+    send_only(make_replace_stop(3, 4, rested.handle, ORD_STOP_LIMIT, MID - 4, 3, MID - 5));
+    send_only(make_replace(3, 4, rested.handle, MID - 5, 3));
+    send_only(make_cancel(3, 4, rested.handle));
+    send_only(make_cancel(3, 6, plain.handle));
+    // the protection and the self-trade mode of the last replace are the ones the run uses
+    send_only(make_new(3, 9, SIDE_BUY, MID + 6, 13, TIF_IOC));
+    send(make_stop(3, 10, SIDE_BUY, MID + 8, 6), protected_stop);
+    send_only(make_replace_stop(3, 10, protected_stop.handle, ORD_STOP, MID + 8, 5, -1, 2));
+    send_only(make_new(3, 11, SIDE_SELL, MID + 8, 1));
+    for (int k = 9; k <= 11; k++) send_only(make_new(3, 11, SIDE_SELL, MID + k, 2));
+    send_only(make_new(3, 9, SIDE_BUY, MID + 8, 1, TIF_IOC));
+    wait_idle();
+    expect_order("protection of the replace", protected_stop, 0, 0);
+    send_only(make_new(3, 12, SIDE_SELL, MID + 13, 3, TIF_DAY, ORD_LIMIT, 7));
+    send_only(make_new(3, 11, SIDE_SELL, MID + 14, 5));
+    send(make_stop(3, 12, SIDE_BUY, MID + 13, 3, -1, 7, STP_CANCEL_NEWEST), own_group_stop);
+    send_only(make_replace_stop(3, 12, own_group_stop.handle, ORD_STOP, MID + 13, 2, -1, 2,
+                                STP_CANCEL_OLDEST));
+    send_only(make_enable(3, MID + 13));
+    wait_idle();
+    expect_order("self-trade mode of the replace", own_group_stop, 0, 0);
+  endtask
+
+  // a stop limit whose limit leaves the ladder, purges by moves up and down and a full purge
+  task automatic case_stop_ladder();
+    core_msg_t off_ladder, up_purged, down_purged, stays;
+    send_only(make_ref(1, -1000));
+    send_only(make_new(1, 1, SIDE_BUY, 30, 2));
+    send_only(make_new(1, 2, SIDE_SELL, 40, 2));
+    send_only(make_new(1, 3, SIDE_SELL, 250, 2));
+    send(make_stop(1, 4, SIDE_SELL, 20, 2), up_purged);
+    send_only(make_stop(1, 5, SIDE_SELL, 40, 3, 38));
+    send_only(make_stop(1, 5, SIDE_SELL, 20, 1, 18));
+    send(make_stop(1, 6, SIDE_BUY, 300, 3, 40), off_ladder);
+    send(make_stop(1, 7, SIDE_BUY, 460, 2), stays);
+    send_only(make_ref(1, 1));
+    wait_idle();
+    expect_order("trigger below the new ladder", up_purged, 0, 0);
+    expect_order("limit below the new ladder", off_ladder, 0, 0);
+    expect_order("trigger kept by the move", stays, 1, 1);
+    send(make_stop(1, 8, SIDE_BUY, 470, 2), down_purged);
+    send_only(make_stop(1, 8, SIDE_BUY, 450, 2, 500));
+    send_only(make_new(1, 9, SIDE_SELL, 480, 2));
+    send_only(make_ref(1, -1));
+    wait_idle();
+    expect_order("trigger above the new ladder", down_purged, 0, 0);
+    send_only(make_stop(1, 1, SIDE_SELL, 100, 2));
+    send_only(make_stop(1, 2, SIDE_SELL, 100, 2, 90));
+    send_only(make_stop(1, 3, SIDE_SELL, 120, 1));
+    send_only(make_stop(1, 4, SIDE_BUY, 300, 2));
+    send_only(make_stop(1, 5, SIDE_BUY, 400, 2, 410));
+    send_only(make_new(1, 6, SIDE_SELL, 320, 2));
+    send_only(make_new(1, 7, SIDE_BUY, 200, 2));
+    send_only(make_ref(1, -1000));
+    wait_idle();
+    expect_order("full purge", stays, 0, 0);
+  endtask
+
+  // cancels and walker cancels of stops, a snapshot beside them, INSTR_CANCEL and expiry
+  task automatic case_stop_cancels();
+    core_msg_t stop_a, stop_b, stop_c;
+    send_only(make_enable(0, MID));
+    send(make_stop(0, 1, SIDE_BUY, MID + 20, 3), stop_a);
+    send(make_stop(0, 2, SIDE_BUY, MID + 21, 4, MID + 25), stop_b);
+    send(make_stop(0, 3, SIDE_SELL, MID - 20, 5), stop_c);
+    send_only(make_cancel(0, 1, stop_a.handle));
+    send_only(make_cancel(0, 2, stop_b.handle));
+    send_only(make_cancel(0, 1, stop_a.handle));
+    send_only(make_walker_cancel(0, 3, stop_c.handle));
+    send_only(make_walker_cancel(0, 3, stop_c.handle));
+    for (int k = 0; k < 3; k++) begin
+      send_only(make_stop(0, 1 + k, SIDE_BUY, MID + 30 + 2 * (k % 2), 1 + k));
+      send_only(make_stop(0, 4 + k, SIDE_SELL, MID - 30 - 2 * (k % 2), 1 + k, MID - 40));
+      send_only(make_new(0, 7, SIDE_BUY, MID - 50 + k, 2));
+      send_only(make_new(0, 8, SIDE_SELL, MID + 50 - k, 2));
+    end
+    send_only(make_admin(0, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
+    send_only(make_admin(0, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    for (int k = 0; k < 3; k++) begin
+      send_only(make_stop(0, 1 + k, SIDE_SELL, MID - 30 + 2 * (k % 2), 1 + k));
+      send_only(make_stop(0, 4 + k, SIDE_BUY, MID + 30 - 2 * (k % 2), 1 + k, MID + 40));
+      send_only(make_new(0, 7, SIDE_BUY, MID - 50 + k, 2));
+    end
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    send_only(make_enable(0, MID));
+    wait_idle();
+  endtask
+
+  // protection clipped at both ends of the ladder, a buy stop whose fill triggers a sell
+  // stop, and a reference price set in a call phase that triggers after an empty uncross
+  task automatic case_stop_edges();
+    core_msg_t clipped_buy, clipped_sell, buy_first, sell_next, reached, call_stop;
+    send_only(make_new(0, 1, SIDE_SELL, LADDER_TICKS - 3, 2));
+    send_only(make_new(0, 1, SIDE_SELL, LADDER_TICKS - 1, 2));
+    send_only(make_new(0, 2, SIDE_SELL, MID + 1, 1));
+    send(make_stop(0, 3, SIDE_BUY, MID + 1, 10, -1, 0, STP_CANCEL_NEWEST, LADDER_TICKS + 5),
+         clipped_buy);
+    send_only(make_new(0, 4, SIDE_BUY, MID + 1, 1, TIF_IOC));
+    wait_idle();
+    expect_order("buy protection clipped", clipped_buy, 0, 0);
+    send_only(make_new(0, 1, SIDE_BUY, 2, 2));
+    send_only(make_new(0, 1, SIDE_BUY, 0, 2));
+    send_only(make_new(0, 2, SIDE_BUY, LADDER_TICKS - 2, 1));
+    send(make_stop(0, 3, SIDE_SELL, LADDER_TICKS - 2, 10, -1, 0, STP_CANCEL_NEWEST, -1),
+         clipped_sell);
+    send_only(make_new(0, 4, SIDE_SELL, LADDER_TICKS - 2, 1, TIF_IOC));
+    wait_idle();
+    expect_order("sell protection clipped", clipped_sell, 0, 0);
+
+    send_only(make_admin(2, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    send_only(make_enable(2, MID + 8));
+    send(make_stop(2, 1, SIDE_SELL, MID + 3, 1), sell_next);
+    send_only(make_enable(2, MID + 4));
+    send(make_stop(2, 2, SIDE_BUY, MID + 5, 1), buy_first);
+    send_only(make_new(2, 3, SIDE_SELL, MID + 3, 1));
+    send_only(make_new(2, 4, SIDE_BUY, MID + 1, 1));
+    send_only(make_enable(2, MID + 5));
+    wait_idle();
+    expect_order("buy stop that falls", buy_first, 0, 0);
+    expect_order("sell stop after it", sell_next, 0, 0);
+
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    send_only(make_enable(2, MID));
+    send(make_stop(2, 5, SIDE_BUY, MID - 1, 1), reached);
+    send(make_stop(2, 6, SIDE_BUY, MID + 70, 3), call_stop);
+    send_only(make_stop(2, 7, SIDE_SELL, MID - 70, 1));
+    send_only(make_ref(2, 0, MID + 75));
+    wait_idle();
+    expect_order("STOP_PRICE in a call phase", reached, 0, 0);
+    expect_order("reference price in a call phase", call_stop, 1, 1);
+    send_only(make_admin(2, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    wait_idle();
+    expect_order("after an uncross without volume", call_stop, 0, 0);
+  endtask
+
+  function automatic int steps_of(core_msg_t started);
+    if (!steps_of_seq.exists(started.seq)) return -1;
+    return steps_of_seq[started.seq];
+  endfunction
+
+  // one message on two instruments with the same book, one of them with stops that it does
+  // not reach: both must take the same steps
+  task automatic compare_steps(string label, core_msg_t plain_msg, core_msg_t stops_msg);
+    core_msg_t plain, with_stops;
+    send(plain_msg, plain);
+    wait_idle();
+    send(stops_msg, with_stops);
+    wait_idle();
+    $display("stop steps, %s: %0d steps without stops, %0d with stops not triggered", label,
+             steps_of(plain), steps_of(with_stops));
+    if (steps_of(plain) < 0 || steps_of(plain) != steps_of(with_stops)) begin
+      $display("ERROR stop steps, %s: a check that triggers nothing took another step count",
+               label);
+      errors++;
+    end
+  endtask
+
+  // steps of a triggering operation against the operation alone and the triggered order alone
+  task automatic trigger_steps(string label, int instrument, int twin, core_msg_t stop_msg,
+                               core_msg_t trigger_msg, core_msg_t alone_msg);
+    core_msg_t with_trigger, without, alone, resting;
+    send(stop_msg, resting);
+    wait_idle();
+    send(trigger_msg, with_trigger);
+    wait_idle();
+    trigger_msg.instrument = instr_t'(twin);
+    send(trigger_msg, without);
+    wait_idle();
+    send(alone_msg, alone);
+    wait_idle();
+    expect_order({label, " triggered"}, resting, alone.ord_type == ORD_LIMIT, 1'b0);
+    $display("stop steps, %s: %0d with the trigger, %0d without, %0d for the same order alone, %0d for the trigger itself",
+             label, steps_of(with_trigger), steps_of(without), steps_of(alone),
+             steps_of(with_trigger) - steps_of(without) - steps_of(alone));
+  endtask
+
+  task automatic case_stop_steps();
+    int pairs[2] = '{0, 1};
+    en_percent = 100;
+    foreach (pairs[k]) begin
+      int i = pairs[k];
+      send_only(make_enable(i, MID));
+      for (int p = 2; p <= 4; p++) send_only(make_new(i, 1, SIDE_SELL, MID + p, 3));
+      send_only(make_new(i, 2, SIDE_BUY, MID - 2, 3));
+      send_only(make_new(i, 2, SIDE_BUY, MID - 3, 3));
+    end
+    send_only(make_stop(1, 3, SIDE_BUY, MID + 40, 2));
+    send_only(make_stop(1, 3, SIDE_BUY, MID + 41, 2, MID + 41));
+    send_only(make_stop(1, 4, SIDE_SELL, MID - 40, 2));
+    wait_idle();
+    compare_steps("buy across two levels", make_new(0, 5, SIDE_BUY, MID + 3, 5, TIF_IOC),
+                  make_new(1, 5, SIDE_BUY, MID + 3, 5, TIF_IOC));
+    compare_steps("sell filled at one level", make_new(0, 5, SIDE_SELL, MID - 2, 1, TIF_IOC),
+                  make_new(1, 5, SIDE_SELL, MID - 2, 1, TIF_IOC));
+    compare_steps("market buy", make_new(0, 5, SIDE_BUY, 0, 2, TIF_IOC, ORD_MARKET),
+                  make_new(1, 5, SIDE_BUY, 0, 2, TIF_IOC, ORD_MARKET));
+    compare_steps("INSTR_ENABLE", make_enable(0, MID + 1), make_enable(1, MID + 1));
+    compare_steps("INSTR_REF without a move", make_ref(0, 0), make_ref(1, 0));
+    compare_steps("halt", make_admin(0, ADMIN_INSTR_PHASE, PHASE_HALTED),
+                  make_admin(1, ADMIN_INSTR_PHASE, PHASE_HALTED));
+    compare_steps("halted to continuous", make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS),
+                  make_admin(1, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    compare_steps("halt again", make_admin(0, ADMIN_INSTR_PHASE, PHASE_HALTED),
+                  make_admin(1, ADMIN_INSTR_PHASE, PHASE_HALTED));
+    compare_steps("halted to pre-open", make_admin(0, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN),
+                  make_admin(1, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    foreach (pairs[k]) send_only(make_new(pairs[k], 5, SIDE_BUY, MID + 3, 4));
+    begin
+      core_msg_t open_plain = make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
+      core_msg_t open_stops = make_admin(1, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS);
+      open_plain.cidx = pos_t'(MID + 3);
+      open_stops.cidx = pos_t'(MID + 3);
+      compare_steps("opening uncross", open_plain, open_stops);
+    end
+    foreach (pairs[k]) begin
+      int i = 2 + pairs[k];
+      send_only(make_enable(i, MID));
+      send_only(make_new(i, 1, SIDE_SELL, MID + 2, 3));
+      send_only(make_new(i, 1, SIDE_SELL, MID + 4, 3));
+      send_only(make_new(i, 1, SIDE_SELL, MID + 5, 3));
+    end
+    wait_idle();
+    trigger_steps("stop", 2, 3, make_stop(2, 6, SIDE_BUY, MID + 1, 4, -1, 0, STP_CANCEL_NEWEST, 3),
+                  make_new(2, 5, SIDE_BUY, MID + 2, 1, TIF_IOC),
+                  make_new(3, 6, SIDE_BUY, 0, 4, TIF_IOC, ORD_MARKET, 0, STP_CANCEL_NEWEST, 3));
+    trigger_steps("stop limit", 2, 3, make_stop(2, 7, SIDE_BUY, MID + 5, 4, MID + 5),
+                  make_new(2, 5, SIDE_BUY, MID + 5, 2, TIF_IOC),
+                  make_new(3, 7, SIDE_BUY, MID + 5, 4));
+  endtask
+
+  // the pro-rata build: triggered stops divide levels taken in part
+  task automatic case_stop_prorata();
+    send_only(make_enable(0, MID));
+    send_only(make_new(0, 1, SIDE_SELL, MID + 2, 10));
+    send_only(make_new(0, 2, SIDE_SELL, MID + 2, 20));
+    send_only(make_new(0, 3, SIDE_SELL, MID + 2, 30));
+    for (int k = 0; k < 4; k++) send_only(make_new(0, 4 + k, SIDE_SELL, MID + 3, 5));
+    send_only(make_stop(0, 8, SIDE_BUY, MID + 1, 25, -1, 0, STP_CANCEL_NEWEST, 1));
+    send_only(make_stop(0, 9, SIDE_BUY, MID + 1, 12, MID + 2));
+    send_only(make_stop(0, 10, SIDE_BUY, MID + 2, 9, MID + 3));
+    send_only(make_new(0, 11, SIDE_BUY, MID + 2, 6, TIF_IOC));
+    send_only(make_enable(1, MID));
+    send_only(make_new(1, 1, SIDE_BUY, MID - 2, 7));
+    send_only(make_new(1, 2, SIDE_BUY, MID - 2, 13));
+    send_only(make_new(1, 3, SIDE_BUY, MID - 2, 8, TIF_DAY, ORD_LIMIT, 5));
+    send_only(make_new(1, 4, SIDE_BUY, MID - 3, 30));
+    send_only(make_stop(1, 5, SIDE_SELL, MID - 1, 11, -1, 5, STP_CANCEL_OLDEST, 1));
+    send_only(make_stop(1, 6, SIDE_SELL, MID - 1, 9, MID - 3));
+    send_only(make_stop(1, 7, SIDE_SELL, MID - 3, 20));
+    send_only(make_new(1, 8, SIDE_SELL, MID - 2, 4, TIF_IOC));
+    wait_idle();
+  endtask
+
+  // levels of both books are placed until a stop level and a book level of instrument 1 find
+  // both candidate buckets full: a new stop there, a replace that moves a stop there and a
+  // triggered stop limit whose limit is there get LEVELS_FULL
+  task automatic case_stop_buckets();
+    int entry_target = -1;
+    int limit_target = -1;
+    int trigger_pos = -1;
+    int placed = 0;
+    core_msg_t keeper, limit_stop;
+    for (int i = 0; i < NUM_INSTRUMENTS; i++) send_only(make_enable(i, MID));
+    send(make_stop(1, 1, SIDE_BUY, MID + 150, 2), keeper);
+    for (int k = 0; k < 8 * LADDER_TICKS && (entry_target < 0 || limit_target < 0); k++) begin
+      int instrument = $urandom_range(0, NUM_INSTRUMENTS - 1);
+      int side = $urandom_range(0, 1);
+      bit stop_level = $urandom_range(0, 1);
+      int pos;
+      if (stop_level) begin
+        pos = (side == SIDE_BUY) ? $urandom_range(MID + 1, MID + 140) : $urandom_range(1, MID - 1);
+      end else begin
+        pos = (side == SIDE_BUY) ? $urandom_range(1, MID - 110) :
+            $urandom_range(MID + 200, LADDER_TICKS - 2);
+      end
+      if (stop_level && stop_book[instrument][side][cidx_of(instrument, pos)].size() != 0) continue;
+      if (!stop_level && book[instrument][side][cidx_of(instrument, pos)].size() != 0) continue;
+      if (buckets_full(instrument, side, cidx_of(instrument, pos), stop_level)) continue;
+      if (stop_level) send_only(make_stop(instrument, 2, side_e'(side), pos, 1));
+      else send_only(make_new(instrument, 2, side_e'(side), pos, 1));
+      placed++;
+      for (int p = MID + 1; p <= MID + 140 && entry_target < 0; p++) begin
+        int c = cidx_of(1, p);
+        if (stop_book[1][SIDE_BUY][c].size() == 0 && buckets_full(1, SIDE_BUY, c, 1'b1)) begin
+          entry_target = p;
+        end
+      end
+      for (int p = MID - 100; p < MID && limit_target < 0; p++) begin
+        int c = cidx_of(1, p);
+        if (book[1][SIDE_BUY][c].size() == 0 && buckets_full(1, SIDE_BUY, c)) limit_target = p;
+      end
+    end
+    for (int p = MID + 1; p <= MID + 140 && trigger_pos < 0; p++) begin
+      int c = cidx_of(1, p);
+      if (stop_book[1][SIDE_BUY][c].size() == 0 && book[1][SIDE_SELL][c].size() == 0
+          && !buckets_full(1, SIDE_BUY, c, 1'b1) && !buckets_full(1, SIDE_SELL, c)) begin
+        trigger_pos = p;
+      end
+    end
+    $display("stop buckets: %0d levels placed, full stop level %0d, full book level %0d, trigger %0d",
+             placed, entry_target, limit_target, trigger_pos);
+    if (entry_target < 0 || limit_target < 0 || trigger_pos < 0) begin
+      $display("ERROR stop buckets: no full candidate pair for a stop level and a book level");
+      errors++;
+      return;
+    end
+    send_only(make_stop(1, 3, SIDE_BUY, entry_target, 2));
+    send_only(make_replace_stop(1, 1, keeper.handle, ORD_STOP, entry_target, 2));
+    wait_idle();
+    expect_order("replace into a full stop level", keeper, 0, 0);
+    send(make_stop(1, 4, SIDE_BUY, trigger_pos, 3, limit_target), limit_stop);
+    send_only(make_new(1, 5, SIDE_SELL, trigger_pos, 1));
+    send_only(make_new(1, 6, SIDE_BUY, trigger_pos, 1, TIF_IOC));
+    wait_idle();
+    expect_order("triggered stop limit without a level record", limit_stop, 0, 0);
+    if (reason_seen[RSN_LEVELS_FULL] < 3) begin
+      $display("ERROR stop buckets: %0d LEVELS_FULL reports, expected 3",
+               reason_seen[RSN_LEVELS_FULL]);
+      errors++;
+    end
+  endtask
+
   initial begin
     string name;
     int count;
@@ -2517,6 +3500,8 @@ module tb_lme_match #(
     for (int i = 0; i < NUM_INSTRUMENTS; i++) begin
       dut_hash[i] = '0;
       instr_hash[i] = '0;
+      last_price[i] = '0;
+      last_cidx[i] = 0;
     end
     snapshot_levels = 0;
     for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
@@ -2524,6 +3509,11 @@ module tb_lme_match #(
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
     if (!$value$plusargs("count=%d", count)) count = 3000;
     if (!$value$plusargs("iceberg=%d", iceberg_pct)) iceberg_pct = 0;
+    if (!$value$plusargs("stop=%d", stop_pct)) stop_pct = 0;
+    trace = $test$plusargs("trace");
+    triggered_count = 0;
+    cascade_max = 0;
+    stops_entered = 0;
     refreshes = 0;
     refresh_moves = 0;
     hidden_fills = 0;
@@ -2598,6 +3588,26 @@ module tb_lme_match #(
         case_mixed_sweep(4, orders, 30, 10, 1, 4 * orders + 30, SIDE_SELL, "every order a share");
       end
       "reset": case_reset();
+      "stop": begin
+        case_stop_fills();
+        case_stop_cascade();
+        case_stop_call();
+        case_stop_replace();
+        case_stop_ladder();
+        case_stop_cancels();
+        case_stop_edges();
+        for (int k = 0; k < STOP_EVENTS; k++) begin
+          stop_event_e kind;
+          kind = stop_event_e'(k);
+          if (stop_hits[k] == 0) begin
+            $display("ERROR stop cover bin %s never hit", kind.name());
+            errors++;
+          end
+        end
+      end
+      "stop_steps": case_stop_steps();
+      "stop_prorata": case_stop_prorata();
+      "stop_buckets": case_stop_buckets();
       "clear": begin
         case_clear(count);
         $display("cover: a clearing walk yielded %0d steps to other contexts", clear_yields);
@@ -2608,6 +3618,8 @@ module tb_lme_match #(
       end
       "random": begin
         phase[NUM_INSTRUMENTS-1] = PHASE_PRE_OPEN;
+        // a last price in the middle of the ladder, so that random stops sit near the book
+        if (stop_pct > 0) for (int i = 0; i < NUM_INSTRUMENTS; i++) send_only(make_enable(i, MID));
         random_left = count;
         wait_idle();
       end
@@ -2665,6 +3677,22 @@ module tb_lme_match #(
     end
     $display("icebergs: %0d refreshes, %0d of them moved to the tail, %0d hidden-pass fills",
              refreshes, refresh_moves, hidden_fills);
+    if (stops_entered > 0) begin
+      $display("stops: %0d entered, %0d triggered, longest cascade %0d, stop_price %0d, purge %0d",
+               stops_entered, triggered_count, cascade_max, reason_seen[RSN_STOP_PRICE],
+               reason_seen[RSN_PURGE]);
+      $write("stop cover:");
+      for (int k = 0; k < STOP_EVENTS; k++) begin
+        stop_event_e kind;
+        kind = stop_event_e'(k);
+        $write(" %s %0d", kind.name(), stop_hits[k]);
+      end
+      $write("\n");
+    end
+    if (stop_pct > 0 && (triggered_count == 0 || cascade_max < 2)) begin
+      $display("ERROR random stops: no trigger or no cascade");
+      errors++;
+    end
     if ((iceberg_pct > 0 || name == "iceberg") && (refresh_moves == 0 || hidden_fills == 0
         || refreshes == refresh_moves)) begin
       $display("ERROR icebergs: no refresh with a move, in place, or no hidden-pass fill");
