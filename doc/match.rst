@@ -939,6 +939,190 @@ The two runs draw different messages, so their columns are not a comparison
 of the same traffic. The first column is the same with and without the
 iceberg change, because a run without icebergs draws the same messages.
 
+Stop orders in the core testbench
+---------------------------------
+
+The book model of ``tb_lme_match`` keeps a stop book per instrument and side,
+with the stops of each trigger in time order, and the instrument's last price
+with its circular index. The last price is set by INSTR_REF, INSTR_TICK and
+INSTR_ENABLE, by the last fill of every operation in continuous trading, and
+by an uncross whose volume is above zero. The driver fills the admin fields
+as pre-trade does: INSTR_ENABLE carries the reference price, the reference
+position and the base index, INSTR_TICK the reference price and
+LADDER_TICKS/2, and INSTR_REF the new reference price, the new reference
+position and the base index before the move. A stop type carries its
+trigger, trigger position and circular index. Every test of the testbench
+now sends these fields, and every test without stops leaves the trigger
+fields zero.
+
+At the end of each operation that may trigger (a new order or replace that
+filled, INSTR_REF, INSTR_ENABLE and INSTR_PHASE to CONTINUOUS, each in
+continuous trading) the model releases one triggered stop at a time, the
+buy side first, the best trigger first and then in time order, and checks
+again after each one. A released stop gets its TRIGGERED report and runs
+through the model's own new-order path with its handle, client order ID,
+self-trade group, protection and self-trade mode, and without an ack, so
+the walk, the pro-rata allocation, NO_LIQUIDITY, MARKET_REMAINDER,
+LEVELS_FULL and a resting remainder come from the same code as for any new
+order. A stop limit whose limit price lies outside the ladder is cancelled
+with PURGE after its TRIGGERED report. The cascade keeps the starting
+message's sequence number, late flag and port, and its event index. Cancels,
+walker cancels, replaces, INSTR_CANCEL, expiry and purges of stops follow the
+Stop orders section of the interface specification, and the level hash keys
+of stop levels carry the book bit.
+
+The state hash check adds the 48-byte image of every resting stop, decided by
+``old_stop`` and ``new_stop``, and the share of the last price in the
+40-byte instrument image. Each update's ``last_change`` is added as the CRC
+term of an image that holds only that change (the CRC of that image XOR the
+CRC of the all-zero image), so the sum of the updates must equal the model's
+last price at every check.
+
+Stop tests
+~~~~~~~~~~
+
+==============================  ==============================================================
+test                            contents
+==============================  ==============================================================
+``match_stop``                  directed cases: a buy stop, a buy stop limit, a sell stop limit
+                                and a sell stop triggered by fills, a cascade of three, time
+                                order at one trigger behind a better trigger, buy stops before
+                                sell stops, a buy stop whose fill triggers a sell stop,
+                                STOP_PRICE at entry (also in a call phase) and on replace,
+                                replaces that keep and lose priority, both type mismatches of
+                                design review row L5, the protection and self-trade mode of a
+                                replace, protection clipped at both ends of the ladder,
+                                NO_LIQUIDITY, MARKET_REMAINDER, a limit off the ladder after a
+                                move, purges by moves up and down, a full purge, cancels,
+                                walker cancels, a snapshot, INSTR_CANCEL, expiry, stops of a
+                                call book triggered after the opening uncross, after an uncross
+                                without volume and after HALTED to CONTINUOUS; fails unless
+                                every stop cover bin was hit
+``match_prorata_stop``          the same cases in the pro-rata build
+``match_stop_prorata``          pro-rata build: triggered stops and stop limits that divide
+                                levels taken in part, with a self-trade group under cancel
+                                oldest
+``match_stop_buckets``          LEVELS_FULL of a new stop, of a replace that moves a stop and
+                                of a triggered stop limit that comes to rest
+``match_stop_steps``            step counts of operations with and without stops, and of
+                                triggered stops
+``match_stop_random_1``, _2     random traffic with stops in 20 and 40 percent of the new
+                                orders and enable gaps of 25 and 40 percent
+``match_stop_random_3``         60 percent stops on two instruments and two contexts
+``match_prorata_stop_random``   30 percent stops in the pro-rata build
+``match_stop_iceberg_random``   30 percent stops beside icebergs in 30 percent of the day
+                                limit orders
+``match_stop_random_wide``      30 percent stops with a ladder of 2,048 ticks and six
+                                instruments
+==============================  ==============================================================
+
+The random stops sit within eight ticks of the last price, and one in ten
+has a trigger already reached. Half are stop limits, with the limit near the
+trigger or, one in twenty, 150 to 220 ticks behind it. Replaces of stops
+keep, move or change them, and one in twenty carries the wrong type, as does
+one replace of a limit order in thirty. The random traffic also sends
+INSTR_ENABLE, halts, call phases and their uncrosses. A random run fails
+unless some stop triggered and some operation released two or more.
+
+=============================  ========  ========  ========  =======  =======  =====
+figure (``make test``)         random_1  random_2  random_3  prorata  iceberg  wide
+=============================  ========  ========  ========  =======  =======  =====
+stops entered                  395       823       995       608      641      637
+stops triggered                57        169       177       108      161      147
+operations that triggered      36        76        51        61       91       85
+longest cascade                6         7         15        7        7        10
+STOP_PRICE reports             71        103       137       71       63       70
+=============================  ========  ========  ========  =======  =======  =====
+
+The columns are ``match_stop_random_1`` to ``_3``, ``match_prorata_stop_random``,
+``match_stop_iceberg_random`` and ``match_stop_random_wide``. Besides the
+listed seeds, further seeds were run outside the list: 30 each of the
+configurations of random_1, random_2, random_3 and prorata, and 12 each of 80
+percent stops, icebergs with stops in the pro-rata build, three instruments
+on three contexts, and a ladder of 2,048 ticks on five instruments. All of
+them pass. Such a run found one fault of the testbench's own stimulus, a
+replace whose price a reference move had brought off the ladder, which
+pre-trade would refuse; the random replaces are now kept on the ladder.
+The cover point ``stop_event`` has the bins buy trigger, sell trigger, stop,
+stop limit, cascade (two or more released by one operation), both sides, no
+liquidity, limit off the ladder, STOP_PRICE at entry, STOP_PRICE on replace,
+type mismatch, keep priority and lose priority. The model samples them where
+it queues the outputs of each case, and keeps its own count for the check of
+``match_stop``. The random runs do not reach the limit off the ladder, and
+reach both sides in at most two operations a run.
+
+Stop steps
+~~~~~~~~~~
+
+``match_stop_steps`` sends the same message to two instruments with the same
+book, one of them also holding stops that the message does not reach. Every
+pair must take the same number of steps, and does:
+
+==================================  ===============  =============
+operation                           without stops    with stops
+==================================  ===============  =============
+IOC buy across two levels           5                5
+IOC sell filled at one level        4                4
+market buy                          6                6
+INSTR_ENABLE                        1                1
+INSTR_REF without a move            1                1
+INSTR_PHASE to HALTED               1                1
+INSTR_PHASE HALTED to CONTINUOUS    1                1
+INSTR_PHASE HALTED to PRE_OPEN      1                1
+opening uncross                     5                5
+==================================  ===============  =============
+
+A triggered stop is measured against the operation alone and the same order
+sent alone on a twin instrument:
+
+===========  ============  =========  ===========  ==============
+stop type    with trigger  without    order alone  the trigger
+===========  ============  =========  ===========  ==============
+stop         13            4          6            3
+stop limit   13            5          5            3
+===========  ============  =========  ===========  ==============
+
+The architecture's budget for a triggered stop is a remove step and then the
+steps of a new order. The core takes three steps beyond those, where the
+budget allows one (its lookup, level and trigger steps), so the budget is
+not met. These counts are printed and not judged.
+
+Deliberate test bugs, planted one at a time in a copy of the model outside
+the repository, each made ``match_stop`` fail: sell stops released before buy
+stops, the newest stop of a trigger first, the worst buy trigger first,
+protection and self-trade mode kept from the entry instead of the replace, no
+last price at an uncross, no check after INSTR_ENABLE, a kept place on a
+changed limit price, buy stops cleared before sell stops, a check while
+halted, STOP_PRICE only past the last price, and an ack for a triggered stop.
+
+Stop findings
+~~~~~~~~~~~~~
+
+=====  ======================================================  ==========================
+case   fault                                                   state
+=====  ======================================================  ==========================
+1      A clearing walk (INSTR_CANCEL, expiry, purge) sent a    fixed, every stop test
+       level delete record for every stop level it emptied,    passes
+       with the price of the level's first stop, where stops
+       have no market data.
+2      With NUM_INSTRUMENTS not a power of two (3, 5 and 6     fixed,
+       were run), stops of the upper instruments gave          ``match_stop_random_wide``
+       TRIGGERED reports for stops that were not reached,      and runs with 3, 5, 6 and
+       the core's trigger lookup assertions failed, and at     7 instruments pass
+       LADDER_TICKS 2,048 the bitmap wrappers' address range
+       assertions failed. 1, 2, 4 and 8 instruments passed.
+=====  ======================================================  ==========================
+
+The specification gives a triggered order in the pro-rata build the minimum
+allocation of the message that started the cascade. The model takes it so,
+and the core agrees on every run. The random stimulus draws a
+minimum allocation per message, so the choice shows: a copy of the model
+that took the stop's own message's value disagreed with the core on three
+seeds of ``match_prorata_stop_random``. It does not say either which
+port a TRIGGERED report carries in its port field. The model gives it the
+port of the message that started the cascade, as for the reports of resting
+orders, and the core agrees.
+
 Limits
 ======
 
