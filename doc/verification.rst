@@ -911,6 +911,8 @@ list                          testbench                           checks
 ``top_iceberg_edge.list``     ``tb_lme_top``                      the iceberg corner cases at the default and smallest points of
                                                                   both builds
 ``top_iceberg_seeds.list``    ``tb_lme_top``                      the random iceberg case at chosen seeds and mixes
+``top_stop.list``             ``tb_lme_top``                      the stop cases at the equities, smallest and sixteen-gateway points and
+                                                                  at the three futures points (all in one run at the largest)
 ============================  ==================================  ======================================================================
 
 Tests
@@ -1297,7 +1299,191 @@ priority-kept replace and a self-trade cancel placed against a walk).
 
 The throughput runs keep the requirements' mix. In top_throughput,
 top_throughput_futures, top_mass_rate, top_mass_walk and top_mass_instr the
-testbench fails the run if any message it sends carries a display quantity.
+testbench fails the run if any message it sends carries a display quantity or
+is a stop or stop limit.
+
+Stop orders
+-----------
+
+The stop tests run as ``+test=stop +case=NAME`` at the equities, smallest and
+sixteen-gateway points and at the three futures points (``top_stop.list``).
+At the largest futures point ``+case=all`` runs every directed case but levels
+in one simulation, hash first and cancels last, because there the
+initialization sweep costs more than a case.
+The scoreboard compares every report and record with the model, and each case
+also checks, from the outputs at the ports, the releases, fills and cancels
+worked out by hand from the interface specification, each failing with
+``$error``. A release is checked by the triggered reports of the stops it
+names: exactly one each, all under the cause of the message that started it,
+after that message's own reports, in the worked-out order, each with its
+trigger as price, its whole quantity as qty and leaves, reason 0 and done
+clear. The fills of a triggered stop must follow its triggered report under
+the same cause. Stops come from participants of port 1 unless a case spreads
+them over the ports, and a trade between two participants of port 0 sets the
+last price where a case needs it. Every level of the book holds one order, so
+the fills are the same in both builds. A case starts each round from an empty
+book and stop book with the last price at 0 (INSTR_CANCEL, then INSTR_REF to
+0).
+
+=========  ======================================================================
+case       stimulus and checks
+=========  ======================================================================
+trigger    a buy stop of 15 triggered by a fill at its trigger, entered at a
+           protection of 2 ticks that is then set to 0, must take 10 at 5 and
+           5 at 6 with the protection of its entry; a buy stop limit of 15 with
+           limit 5 takes 10 and rests 5, which a later sell fills; the mirror
+           images on the sell side; a stop beyond the last fill is not released;
+           a buy stop of a self-trade group entered under cancel oldest, its
+           participant then set to cancel newest, must cancel the group's
+           resting order and go on, as the mode of its entry says
+cascade    buy stops at 3, 1, 2, 2 and 7 from six ports against one-lot asks
+           from 3 to 8, released by a buy at 3 in the order 1, 2, 2 (time
+           order of their acks), 3 and then 7, which the fill at 7 triggers,
+           each filled one tick above the last; a stop at 9 stays. Then sell
+           stops at 6, 7 and 5 released as 7, 6, 5 by a sell at 6
+order      two stops a port (eight at least) at one trigger on each side, sent
+           over every port, released in the sequence order of their acks
+entry      STOP_PRICE for a buy stop at and below the last price and a sell stop
+           at and above it, for both stop types; replaces of each to a reached
+           trigger refused with STOP_PRICE, after which each is released as
+           entered; STOP_PRICE against the last fill after the price moved;
+           FIELD for a stop type with tif IOC, a price on a stop, a display
+           quantity, a trigger on a limit, market or cancel message, ord_type 1
+           on a replace, a price or display on a stop-type replace; LADDER for
+           a trigger or a stop limit's limit off the ladder; BAND for a stop
+           limit's limit and none for a trigger beyond the band; TICK for a
+           trigger and for a limit off a tick of 2
+call       a stop refused while halted; in PRE_OPEN a buy stop accepted, one at
+           the last price refused, an INSTR_REF to 8 that triggers nothing, and
+           sell stops at 6 and 5 (one at 8 refused); the opening uncross trades
+           4 at 5, and the phase step to CONTINUOUS then releases the buy at 3
+           first, whose fill at 6 leaves only the sell at 6 triggered, whose
+           fill at 3 releases the sell at 5
+liquidity  a buy and a sell stop released against an empty side (NO_LIQUIDITY
+           for the whole quantity), a buy stop of 10 that fills 6 within its
+           protection (MARKET_REMAINDER 4), a sell stop whose limit two ticks
+           below the foot of the ladder is clipped to it, and a buy and a sell
+           stop limit whose limit an INSTR_REF of 130 or -130 moved off the
+           ladder, each released by the move's trigger check and cancelled
+           with PURGE, with a buy stop released behind the first into
+           NO_LIQUIDITY
+replace    a lower quantity at the same trigger keeps priority and a higher one
+           loses it, for stops and stop limits, and a new limit price loses it
+           even with a lower quantity; a new trigger moves the order, which is
+           not released at its old trigger; the sell side keeps priority too.
+           Row L5: a limit-type replace with D = 10 naming a stop limit, a
+           stop-limit-type replace naming a limit order, and a stop-type replace
+           naming a stop limit or a limit order and a limit-type replace naming
+           a stop, each refused with FIELD, after which all three orders trade
+           exactly as entered. A released stop limit that rests is refused a
+           stop-limit-type replace and takes a limit-type one with priority
+           kept
+cancels    cancel messages of a stop and a stop limit of each side (cancelled
+           reports with the limit price, 0 for a stop); a participant's mass
+           cancel message with four stop types and a resting order, and
+           PART_CANCEL of another participant with two stop types, written
+           right after it, which must count 5 and 2; INSTR_CANCEL and expiry at
+           close (with a stop entered in CLOSING) of a book with two levels a
+           side and eight stop types, cancelled in the order of the
+           specification; INSTR_REF 130 purging a resting order and a sell stop
+           near the foot of the ladder and leaving the other stops, then a
+           full purge with the sell stops ahead of the buy stops; a link drop
+           of port 1 with three stop types of its participants resting, none
+           released by later trades at their triggers
+levels     the smallest points only, where the store can fill the level
+           buckets: one order a level over the ladder and both stop ladders
+           but for reserved keys, about seven eighths of the ways, in an order
+           whose bucket placement the test works out from the level hash of
+           the interface specification. A buy stop whose two candidate buckets
+           are then full is refused with LEVELS_FULL, a sell stop replaced to
+           such a trigger gets its replaced report and an unsolicited
+           LEVELS_FULL, and a buy stop limit released by an INSTR_REF is
+           cancelled with LEVELS_FULL when its rest meets a full pair. The case
+           fails when the point leaves no such key
+hash       the state hash of instrument 0 at three checkpoints, against the
+           model and against the images worked out here: a buy stop and a sell
+           stop limit of group 2 resting (48-byte images, instrument image with
+           last price 0), after a trade at 2 (last price 2), and after a
+           replace of the stop and a stop limit released at 3 that rests at 1
+           with the 32-byte image of a plain order
+=========  ======================================================================
+
+Two more cases run whole tests with stops in the random mix. ``+stop_pct=N``
+gives the share of new orders that the traffic makes stop types, 0 by default,
+and ``+gap=N`` and ``+ready=N`` set the random test's share of idle cycles at
+the ports and of ready cycles at the outputs, 20 and 70 by default.
+
+=========  ======================================================================
+case       stimulus and checks
+=========  ======================================================================
+random     the random test at ``+stop_pct=20 +iceberg_pct=20``, judged by the
+           model, failed when no stop type was sent or none was triggered. It
+           prints its cycles a message, which the gaps of 20% and the ready of
+           70% set, so the figure is not judged
+replay     a live run that opens with a cascade of six buy stops on instrument
+           0, then rounds of random traffic with stops (20%) and icebergs
+           (10%), each round in a call phase whose end releases stops (an
+           opening, then a closing with its expiry), with reference moves and
+           checkpoints, replayed from reset as in Replay. Every report stream,
+           the market data and the hashes of every checkpoint must be identical
+           to the live run's, the model judges the live run, and the live run
+           must hold a cascade (a cause with two triggered reports or more).
+           The invariant replay is off, as in the replay tests with call phases
+=========  ======================================================================
+
+``make perf`` runs the random and replay cases at the largest futures point, a
+replay of 20,000 messages in eight rounds at the futures point, a random run of
+20,000 messages at the equities point, and the same mix with no gaps and every
+output ready at the equities and futures points for its cycles a message
+(``stop.list``).
+
+On the tree with stop orders, ``make test TESTS='top_stop_*'`` passed all 58
+tests of ``top_stop.list`` in 7.4 minutes of processor time. The directed
+tests took 0.3 to 1.2 minutes of processor time a point (top_stop_all_futures_large
+0.8), and the random and replay tests 0.2 to 0.9. An earlier tree failed 33 of
+the tests then listed on two faults, both since mended. The engine published a
+LEVEL_DELETE for each stop-book level that INSTR_CANCEL, expiry or a purge
+cleared, and the model's walk ledger could not place a walk that cancels only
+stops, which have no market data. The checks worked out by hand held in both.
+
+``make perf TESTS='top_stop_*'`` passed five of the six runs of ``stop.list``
+in 7.4 minutes of processor time. top_stop_replay_long_futures fails on the
+model alone, with three errors and no difference between the replay and the
+live run. The core's FIELD reject of a replace of the wrong type leaves with
+its instrument's reports, so later ingress rejects on the same port left
+first, and the model expects the three in sequence order. Earlier runs of the
+same list also found the model taking the new head of a pro-rata level for its
+top order after the top order had left, and the same reject order in
+top_stop_random_long, both gone from the last run.
+
+The random runs give these figures, printed and not judged, because the mix is
+not the requirements' mix:
+
+==============================  ========  =============  ==========  ==========  =========
+test                            messages  gaps, ready    cycles a    stop types  triggered
+                                          (%)            message     sent
+==============================  ========  =============  ==========  ==========  =========
+top_stop_random                 3,000     20, 70         3.034       511         143
+top_stop_random_small           2,000     20, 70         9.277       343         129
+top_stop_random_16gw            3,000     20, 70         2.999       572         181
+top_stop_random_futures         3,000     20, 70         3.014       524         186
+top_stop_random_futures_small   2,000     20, 70         12.793      332         114
+top_stop_random_futures_large   3,000     20, 70         3.024       559         219
+top_stop_random_long            20,000    20, 70         3.076       3,338       1,408
+top_stop_random_rate            20,000    0, 100         3.036       3,361       1,230
+top_stop_random_rate_futures    20,000    0, 100         3.818       3,585       1,478
+==============================  ========  =============  ==========  ==========  =========
+
+The first five come from ``make test`` and the rest from ``make perf``. At the
+smallest points all the traffic is on one instrument from two ports. The
+longest cascades were 24 releases (top_stop_random_rate) and 37
+(top_stop_random_rate_futures).
+
+The nine directed cases at the equities point also passed in Verilator
+(``make test-verilator`` with their names, 25.8 minutes of processor time,
+20.4 of them the compile). The other points and the random and replay cases
+were not run in Verilator, and neither was the levels case, written after
+that run.
 
 Each auction test checks the auction price, volume and imbalance that the model
 works out against figures worked out by hand in the test, and the scoreboard
@@ -1941,6 +2127,10 @@ list               tests
                    top_replay_fut_auction, top_replay_reset_fut)
 ``iceberg.list``   the random and replay runs with icebergs at the futures build's largest
                    point (top_iceberg_random_futures_large, top_iceberg_replay_futures_large)
+``stop.list``      the random and replay runs with stops at the futures build's largest point
+                   (top_stop_random_futures_large, top_stop_replay_futures_large), a long
+                   replay (top_stop_replay_long_futures) and a long random run
+                   (top_stop_random_long)
 =================  ==========================================================================
 
 CI keeps a shorter or sibling run of each: the random runs with mass cancels
@@ -1950,8 +2140,8 @@ and of 800 levels at the smallest, the directed tests at the largest points,
 top_mass_chain_small, the replays at the other points, top_replay_fut,
 top_replay_fut_small and top_replay_err_fut_check beside the equities twins
 of the futures replays, top_disconnect_alone with top_mass_alone_futures
-beside top_disconnect_alone_futures, and the iceberg random and replay runs at
-the other five points. ``make test-verilator`` (above), ``make
+beside top_disconnect_alone_futures, and the iceberg and stop random and
+replay runs at the other five points. ``make test-verilator`` (above), ``make
 model`` (the protocol models), ``make synth`` and ``make pnr`` also run
 outside CI.
 

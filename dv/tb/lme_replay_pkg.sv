@@ -119,7 +119,8 @@ package lme_replay_pkg;
     bit keep;
     RECORD_T records[$];
     int lengths[$];
-    // the beat after MAX_BEATS of each record, zero when it has none (a journal record's display beat)
+    // the beat after MAX_BEATS of each record, zero when it has none (the third beat of an extended journal
+    // record, with its display quantity and trigger)
     logic [WIDTH-1:0] extra[$];
     RECORD_T bits;
     logic [WIDTH-1:0] extra_beat;
@@ -180,7 +181,7 @@ package lme_replay_pkg;
     virtual lme_stream_if #(JNL_DATA_W) vif;
     virtual lme_sys_if sys;
     jnl_bits_t records[$];
-    // the display beat of each record, sent as a third beat when the record's display bit is set
+    // the third beat of each record, sent when the record's extended bit is set
     jnl_beat_t display_beats[$];
     int next;
     bit active;

@@ -564,7 +564,8 @@
   task automatic edge_snapshot();
     logic [63:0] instrument_term;
     logic [63:0] worked;
-    instrument_term = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS)) ^ image_crc(instrument_image(0, 0, PHASE_CLOSED));
+    instrument_term = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS), 40) ^
+        image_crc(instrument_image(0, 0, PHASE_CLOSED), 40);
 
     send(0, iceberg(SIDE_SELL, maker(0), 0, 20, 50, 5, 0, 'h7700));
     send(0, sell_id(maker(1), 20, 7, 'h7701));
@@ -605,6 +606,10 @@
     admin(ADMIN_SNAPSHOT, 0);
     settle();
     expect_snapshot("snapshot after refreshes and hidden fills", '{SIDE_BUY, SIDE_SELL}, '{15, 21}, '{7, 8}, '{2, 1});
+
+    // the buy of 60 last filled at 21, which is now the last price
+    instrument_term = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS, 21), 40) ^
+        image_crc(instrument_image(0, 0, PHASE_CLOSED), 40);
     worked = instrument_term;
     order_term('h7702, maker(2), SIDE_SELL, 21, 40, 27, 8, 8, worked);
     order_term('h7703, taker(0), SIDE_BUY, 15, 30, 30, 3, 3, worked);

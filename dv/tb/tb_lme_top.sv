@@ -847,10 +847,16 @@ module tb_lme_top #(
     jnl_out.ready_percent = ready + (100 - ready) / 2;
   endtask
 
+  // the first cycle of the random traffic and its gap and ready shares, for the figure of a run with stops
+  longint unsigned random_start = 0;
+  int random_gap = 20;
+  int random_ready = 70;
+
   task automatic test_random();
     longint unsigned messages;
     int instruments;
     int iceberg_percent;
+    int stop_percent;
     messages = 2000;
     instruments = NUM_INSTRUMENTS >= 8 ? 8 : NUM_INSTRUMENTS;
     void'($value$plusargs("messages=%d", messages));
@@ -866,10 +872,16 @@ module tb_lme_top #(
       admin(ADMIN_INSTR_PHASE, instruments - 1, 0, 0, 0, 0, PHASE_CONTINUOUS);
       repeat (20) @(posedge clk);
     end
-    run_random(messages, instruments, 20, 70);
+    stop_percent = 0;
+    void'($value$plusargs("stop_pct=%d", stop_percent));
+    void'($value$plusargs("gap=%d", random_gap));
+    void'($value$plusargs("ready=%d", random_ready));
+    random_start = cycle;
+    run_random(messages, instruments, random_gap, random_ready);
     traffic.bad_percent = 3;
     void'($value$plusargs("bad=%d", traffic.bad_percent));
     traffic.iceberg_percent = iceberg_percent;
+    traffic.stop_percent = stop_percent;
     if (iceberg_percent > 0 && instruments > 1) traffic.lot[instruments - 1] = 2;
     if ($test$plusargs("phases")) walk_phases(instruments);
     wait_sent();
@@ -1069,16 +1081,16 @@ module tb_lme_top #(
   endtask
 
   // state hash at checkpoints, against images worked out here
-  // an order or instrument image of 32 bytes, or an iceberg's of 40
-  function automatic logic [63:0] image_crc(logic [319:0] image, int bytes = 32);
+  // a plain order's image of 32 bytes, an iceberg's or an instrument's of 40, or a stop type's of 48
+  function automatic logic [63:0] image_crc(logic [383:0] image, int bytes = 32);
     logic [63:0] state;
     state = '1;
     for (int i = 0; i < 8 * bytes; i++) state = (state >> 1) ^ ((state[0] ^ image[i]) ? 64'hC96C_5795_D787_0F42 : 64'h0);
     return ~state;
   endfunction
 
-  function automatic logic [255:0] instrument_image(int instrument, bit enable, int phase);
-    logic [255:0] image;
+  function automatic logic [319:0] instrument_image(int instrument, bit enable, int phase, longint last = 0);
+    logic [319:0] image;
     image = '0;
     image[0] = enable;
     image[3:1] = 3'(phase);
@@ -1087,6 +1099,7 @@ module tb_lme_top #(
     image[191:128] = -64'(LADDER_TICKS / 2);
     image[223:192] = 32'd1;
     image[255:224] = 32'd1;
+    image[319:256] = 64'(last);
     return image;
   endfunction
 
@@ -1117,7 +1130,8 @@ module tb_lme_top #(
       if (word != 0) fail($sformatf("hash register %0d reads %08h before any load", r, word));
     end
     setup(1, 1);
-    expected = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS)) ^ image_crc(instrument_image(0, 0, PHASE_CLOSED));
+    expected = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS), 40) ^
+        image_crc(instrument_image(0, 0, PHASE_CLOSED), 40);
     read_hash(0, 1, value);
     if (value != expected) fail($sformatf("hash of the enabled instrument %016h, expected %016h", value, expected));
     send(0, new_order(SIDE_SELL, 0, 0, 40, 7, TIF_DAY, 3, 'h4a11));
@@ -1132,8 +1146,8 @@ module tb_lme_top #(
     send(0, new_order(SIDE_BUY, 0, 0, 40, 3, TIF_DAY, 0, 'h4a12));
     drain();
     order[255:224] = 32'd4;
-    expected = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS)) ^ image_crc(instrument_image(0, 0, PHASE_CLOSED))
-        ^ image_crc(order);
+    expected = image_crc(instrument_image(0, 1, PHASE_CONTINUOUS, 40), 40) ^
+        image_crc(instrument_image(0, 0, PHASE_CLOSED), 40) ^ image_crc(order);
     read_hash(0, 3, value);
     if (value != expected) fail($sformatf("hash after a partial fill %016h, expected %016h", value, expected));
     $display("note: state hash %016h at epoch 3", value);
@@ -1617,6 +1631,7 @@ module tb_lme_top #(
         "mass_chain": test_mass_chain();
         "iceberg": test_iceberg();
         "iceberg_edge": test_iceberg_edge();
+        "stop": test_stop();
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1667,5 +1682,6 @@ module tb_lme_top #(
 
 `include "tb_lme_iceberg_tests.svh"
 `include "tb_lme_iceberg_edge.svh"
+`include "tb_lme_stop_tests.svh"
 
 endmodule

@@ -451,6 +451,7 @@
     live_md = md_tap_out.records;
     live_md_lengths = md_tap_out.lengths;
     live_journal = journal_tap_out.records;
+    replayer.display_beats = journal_tap_out.extra;
     $display("note: live run of %0d journal records, %0d md records, %0d checkpoints, ended at cycle %0d",
              live_journal.size(), live_md.size(), live_epochs, cycle);
   endtask
