@@ -130,12 +130,12 @@ Second review
 Review of the later work
 ========================
 
-Only iceberg orders are built. The findings of this review on stop orders are
-left out of the table until stop orders are built. In "covered by", the six
+Iceberg orders and stop orders are built. In "covered by", the six
 points of a top-level test are the equities build at its own parameters, at
 the smallest point (``_small``) and with 16 gateways (``_16gw``), and the
 futures build at its own parameters, the smallest legal set (``_futures_small``)
-and the largest (``_futures_large``), all in ``dv/tests.d/top_iceberg.list``.
+and the largest (``_futures_large``), in ``dv/tests.d/top_iceberg.list`` and
+``dv/tests.d/top_stop.list``.
 
 .. list-table::
    :header-rows: 1
@@ -166,3 +166,13 @@ and the largest (``_futures_large``), all in ``dv/tests.d/top_iceberg.list``.
      - medium
      - The auction price and volume are found on total quantities. A side whose executable quantity equals the volume is full, and every executable order on it is filled whole, hidden quantity included, with no refresh. When only one side is full, the other, the side in surplus, is cut at its last executable level, its worst-priced level at or better than the auction price. That is the level at the auction price when the side has one, and otherwise its worst level priced better than the auction price. Its better levels are filled whole, and only the cut level takes the two passes, so one step refreshes at most one order. This differs from the architecture's wording, which fills whole every order priced better than the auction price and gives the two passes only to the other side's level at the auction price. That cannot hold when the side in surplus has no level at the auction price. For example, with a sell of 5 at 100, buy icebergs of 10 shown 2 and then 6 shown 3 at 101, and the reference price below 100, both candidates give a volume of 5 and an imbalance of 11, so the auction price is 100. The buys are in surplus and have no level at 100, and filling them whole would take 16 against a volume of 5. The specification cuts the buys at 101 instead, where the shown pass fills 2 and 3 and both icebergs refresh, to rest with 8 and 3 in refresh order (the Interface specification, Matching, Uncross).
      - top_iceberg_auction at the six points: an uncross whose price the hidden quantity decides, with the full buy side's iceberg filled whole and the sells cut at the auction price in both passes, then the case of the row at one price, with the sells full and the two buy icebergs cut in both passes and resting in refresh order, which a later sell checks. No top-level test reaches a cut level priced better than the auction price. The auction walk tests reach it. auction_walk_iceberg, auction_walk_gaps and auction_walk_ladder_2048, whose directed books include the example above, and auction_walk_plain, on plain orders only, check every fill, record and book write against a model of the uncross rules, and each fails unless a cut level beyond the price was met. In the core, auction_core_iceberg and auction_core_iceberg_deep uncross books with icebergs against the testbench's model. model_selftest checks the model's uncross priced by hidden quantity, the equal icebergs on both full sides and a closing uncross that refreshes at the cut level.
+   * - L5
+     - A replace with ord_type limit and D = 10 names a resting stop limit. Ingress and pre-trade check it as a limit, and the core keeps the stop type with an unchecked trigger of 0. The reverse turns a limit order into a limit at price 0.
+     - medium
+     - A replace carries the type of the order it names (0 limit, 2 stop, 3 stop limit) and is checked at ingress and in pre-trade as that type, with its new trigger for a stop type. The core compares the type with the order record's right after the handle check and rejects a mismatch with FIELD, leaving the order unchanged (the Interface specification, Matching, Replace, and Stop orders, Replace).
+     - top_stop_replace at five points and the replace case of top_stop_all_futures_large at the largest: a limit-type replace with D = 10 naming a stop limit, a stop-limit-type replace naming a limit order, a stop-type replace naming a stop limit or a limit order and a limit-type replace naming a stop, each refused with FIELD, after which every order trades exactly as entered. In the core, match_stop and match_prorata_stop send both mismatches of the row. At ingress and in pre-trade, ingress_basic and pretrade_stops check a replace as the type it carries.
+   * - also seen
+     - The dispatcher links only resting-capable limit orders into participant chains, so a resting stop would escape participant mass cancel and disconnect, and its index would be freed at the take while the order still rests.
+     - high
+     - The dispatcher links every new order that has a handle at its take, whatever its type, so every stop and stop limit is in its participant's chain and the walker of a participant mass cancel or a disconnect reaches it as it reaches a resting order. Its index is freed only after the chain unit's unlink (the Interface specification, Stop orders, Mass cancels, expiry and purge). The dispatcher already linked every new order so, because of the first review's row 1, and needed no change.
+     - top_stop_cancels at five points and the cancels case of top_stop_all_futures_large at the largest: a participant's mass cancel message with four stop types and a resting order, PART_CANCEL of another participant with two stop types, which must count 5 and 2, and a link drop of port 1 with three stop types of its participants resting, none of which is released by later trades at its trigger. dispatch_mixed checks that stop types are linked at the take.
