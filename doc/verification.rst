@@ -369,6 +369,13 @@ mass            mass cancel acknowledgements, in any order
 instrument i    every other report of instrument i, in sequence order
 ==============  =============================================================
 
+The core's FIELD reject of a replace of the wrong type is in the take class
+but leaves when the core runs the replace, so it may be matched at any place
+among its gateway's take rejects, and it must follow every earlier report of
+its instrument at that gateway except walker cancels. A take reject that
+arrives before the model has run its cause waits for it while only such
+rejects are ahead of it, or while it may be one itself.
+
 Within one cause whose order among orders is not specified (purge, expiry,
 mass cancel, instrument cancel), reports and records are matched in any order
 and event_index is left out of the match. The reports and records of an

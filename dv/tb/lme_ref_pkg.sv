@@ -326,6 +326,10 @@ package lme_ref_pkg;
     bit lossy;
     // a core reject on the take stream, which leaves later than the take rejects around it
     bit floating;
+    // the reports of its instrument and port that the model gave before it, for a floating reject
+    ref_report ahead[$];
+    // a walker cancel, whose place among the instrument's messages the engine's timing decides
+    bit walk;
     longint unsigned cause;
     report_wire_t image;
 
@@ -1004,6 +1008,7 @@ package lme_ref_pkg;
       x.stream = stream;
       x.unordered = cause_unordered || stream == CLASS_MASS;
       x.lossy = cause_lossy;
+      x.walk = cause_walk || walks.open_walks.exists(cause_seq);
       x.cause = cause_seq;
       x.image = '0;
       x.image.rpt_type = rpt_type;

@@ -314,6 +314,8 @@ package lme_tb_pkg;
         longint key;
         x = model.out_reports.pop_front();
         key = key_of(x.port, x.stream);
+        if (x.floating && expected.exists(key_of(x.port, int'(x.image.instrument))))
+          x.ahead = expected[key_of(x.port, int'(x.image.instrument))];
         expected[key].push_back(x);
         if (!touched.exists(key)) begin
           touched[key] = 1;
@@ -406,12 +408,18 @@ package lme_tb_pkg;
       return 0;
     endfunction
 
-    // every report of a cause below this sequence number has been seen, as far as the model knows
-    function longint unsigned settled_seq();
+    // the model has run every cause below this sequence number
+    function longint unsigned run_seq();
       longint unsigned low;
       low = model.next_seq;
       if (model.walk_waiting && model.walk_seq < low) low = model.walk_seq;
-      low = model.walks.oldest_open(low);
+      return model.walks.oldest_open(low);
+    endfunction
+
+    // every report of a cause below this sequence number has been seen, as far as the model knows
+    function longint unsigned settled_seq();
+      longint unsigned low;
+      low = run_seq();
       foreach (expected[key])
         if (!lossy_port[key / 1_000_000])
           foreach (expected[key][i]) if (expected[key][i].cause < low) low = expected[key][i].cause;
@@ -448,6 +456,36 @@ package lme_tb_pkg;
         if (!expected[key][i].floating) passed_only_floating = 0;
       end
       return -1;
+    endfunction
+
+    // the model has not yet run the cause, or has run it and its reports are not yet taken
+    function bit cause_pending(longint unsigned cause);
+      if (cause >= run_seq()) return 1;
+      foreach (model.out_reports[i]) if (model.out_reports[i].cause == cause) return 1;
+      return 0;
+    endfunction
+
+    function bit only_floating(longint key);
+      foreach (expected[key][i]) if (!expected[key][i].floating) return 0;
+      return 1;
+    endfunction
+
+    // A floating reject still leaves after every report that the model gave before it for its instrument and
+    // port. Walker cancels and reports that may go to another home are left out, because their order against
+    // the reject is not fixed.
+    function void check_after_instrument(ref_report reject);
+      longint key;
+      key = key_of(reject.port, int'(reject.image.instrument));
+      if (lossy_port[reject.port] || !expected.exists(key)) return;
+      foreach (reject.ahead[k]) begin
+        if (reject.ahead[k].walk || reject.ahead[k].alt_ports != 0) continue;
+        foreach (expected[key][i])
+          if (expected[key][i] == reject.ahead[k]) begin
+            ref_log::error($sformatf("core reject ahead of a report of its instrument\n  seen     %s\n  before   %s",
+                                     reject.describe(), reject.ahead[k].describe()));
+            return;
+          end
+      end
     endfunction
 
     function void match(longint key);
@@ -491,6 +529,13 @@ package lme_tb_pkg;
             end
         end
         if (found < 0) found = floating_match(key, seen);
+        // A take reject can reach its port before the model has its journal record. It waits for its cause while
+        // only floating rejects are ahead of it, or while it may be a floating reject itself.
+        if (found < 0 && seen.stream == CLASS_TAKE && cause_pending(seen.cause) &&
+            (only_floating(key) || seen.image.reason == RSN_FIELD)) begin
+          observed[key].push_front(seen);
+          break;
+        end
         if (found < 0 && lossy_port[seen.port]) begin
           foreach (expected[key][i])
             if (expected[key][i].image == seen.image ||
@@ -510,6 +555,7 @@ package lme_tb_pkg;
                                    seen.describe(), want.describe()));
           void'(expected[key].pop_front());
         end else begin
+          if (expected[key][found].floating) check_after_instrument(expected[key][found]);
           expected[key].delete(found);
         end
       end
