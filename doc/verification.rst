@@ -1453,15 +1453,16 @@ LEVEL_DELETE for each stop-book level that INSTR_CANCEL, expiry or a purge
 cleared, and the model's walk ledger could not place a walk that cancels only
 stops, which have no market data. The checks worked out by hand held in both.
 
-``make perf TESTS='top_stop_*'`` passed five of the six runs of ``stop.list``
-in 7.4 minutes of processor time. top_stop_replay_long_futures fails on the
-model alone, with three errors and no difference between the replay and the
-live run. The core's FIELD reject of a replace of the wrong type leaves with
-its instrument's reports, so later ingress rejects on the same port left
-first, and the model expects the three in sequence order. Earlier runs of the
-same list also found the model taking the new head of a pro-rata level for its
-top order after the top order had left, and the same reject order in
-top_stop_random_long, both gone from the last run.
+``make perf TESTS='top_stop_*'`` passed the six runs of ``stop.list`` in 8.1
+minutes of processor time, on the tree whose scoreboard lets a take reject
+wait for its journal record (Comparison). Before that change
+top_stop_replay_long_futures failed on the model alone, with three errors and
+no difference between the replay and the live run: an ingress reject reached
+its port before its journal record reached the model, at a moment when the
+only report expected on that port's take stream was a floating FIELD reject of
+the core, and was judged against it. Earlier runs of the same list also found
+the model taking the new head of a pro-rata level for its top order after the
+top order had left, since mended.
 
 The random runs give these figures, printed and not judged, because the mix is
 not the requirements' mix:
