@@ -3403,6 +3403,25 @@ module tb_lme_match #(
   // levels of both books are placed until a stop level and a book level of instrument 1 find
   // both candidate buckets full: a new stop there, a replace that moves a stop there and a
   // triggered stop limit whose limit is there get LEVELS_FULL
+  // a sell stop in every word of the ladder, so that the sell stop summary is full when the book
+  // closes and again when the instrument is cancelled
+  task automatic case_stop_every_word();
+    send_only(make_enable(0, MID));
+    send_only(make_new(0, 1, SIDE_SELL, LADDER_TICKS - 2, 1));
+    send_only(make_new(0, 2, SIDE_BUY, LADDER_TICKS - 2, 1));
+    for (int k = 0; k < LADDER_TICKS / 64; k++) begin
+      send_only(make_stop(0, 3, SIDE_SELL, 64 * k + 1, 1));
+    end
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    wait_idle();
+    send_only(make_admin(0, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    for (int k = 0; k < LADDER_TICKS / 64; k++) begin
+      send_only(make_stop(0, 3, SIDE_SELL, 64 * k + 2, 1));
+    end
+    send_only(make_admin(0, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    wait_idle();
+  endtask
+
   task automatic case_stop_buckets();
     int entry_target = -1;
     int limit_target = -1;
@@ -3608,6 +3627,7 @@ module tb_lme_match #(
       "stop_steps": case_stop_steps();
       "stop_prorata": case_stop_prorata();
       "stop_buckets": case_stop_buckets();
+      "stop_every_word": case_stop_every_word();
       "clear": begin
         case_clear(count);
         $display("cover: a clearing walk yielded %0d steps to other contexts", clear_yields);
