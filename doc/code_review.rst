@@ -56,12 +56,18 @@ next step, unreset control state, changes to plain orders and logic too deep
 for 320 MHz. What it found nothing wrong with is listed in the section
 Iceberg orders read in full.
 
+Stop and stop-limit orders were read in the same way, against the
+Interface's and the Matching core's sections Stop orders. Their findings,
+what was read and what it found nothing wrong with stand in the section Stop
+orders read in full, and the open rows of the file groups on the files they
+changed give the present lines.
+
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 166
+tree, and a finding whose lines are gone has none. The tables hold 179
 findings, the 98 of the review and those of the later readings. Of them 144
-are fixed and 22 are open, each with the reason it is kept.
+are fixed and 35 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
 (540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
@@ -195,15 +201,16 @@ Ingress, sequencer, allocator, hash and shared blocks
        power of two from 2. The hash unit tests passed with BANKS = 4 in an
        uncommitted working copy.
    * - lme_hash.sv
-     - 140, 152-153
+     - 154, 175, 179
      - The display field of an order image is sliced by its offset,
        image[IMAGE_W+:QTY_W], in three places, where a packed type of the
        40-byte image would name it.
      - open
      - Style only. The field's place is fixed by the order image of the
        Interface (State hash). Naming it changes the type of the hash unit's
-       update port and of hash_upd_t, so it waits for the next change of those
-       files, after the layouts of both reduced builds that run on this RTL.
+       update port and of hash_upd_t. Stop orders changed both and kept the
+       slices, so the change now waits for the layouts and the final CI run on
+       the frozen RTL.
    * - lme_pkg.sv
      - 400-401
      - The comment on hash_upd_t joins two facts with a semicolon.
@@ -544,7 +551,7 @@ Single findings
        its exact text (M093), so the alignment goes in together with an update
        of that row.
    * - lme_alloc_prorata_pkg.sv, lme_alloc_prorata_emit.sv, lme_match_walk.sv
-     - pkg 35, emit 175, walk 150, 164
+     - pkg 35, emit 175, walk 154, 168
      - The entry field leaves now holds the order's shown quantity after the
        fill, and the walk tests it for zero to find a refresh, so its name no
        longer says what it holds.
@@ -553,19 +560,21 @@ Single findings
        touches four files, and waits for their next change, after the layouts
        of both reduced builds that run on this RTL.
    * - lme_journal.sv, lme_replay.sv
-     - journal 105, 257-287, replay 38, 92-130
+     - journal 96, 309-344, replay 38, 93-134
      - The beat index is a bare [1:0] compared with 2'd1 and 2'd2, where
        JNL_MAX_BEATS of lme_pkg could give its width and the third beat a name.
      - open
-     - Style only, with the same reason as the entry field above.
+     - Style only, with the same reason as the entry field above. Stop orders
+       changed both files and kept the bare index.
    * - lme_replay.sv
-     - 124-131, 210
-     - The reader takes D from any record whose display bit is set, whatever
-       its kind and type, and does not check that bits [767:544] of the third
-       beat are zero.
+     - 128-134, 237-239
+     - The reader takes D and the trigger from any record whose extended bit
+       is set, whatever its kind and type, and does not check that bits
+       [767:608] of the third beat are zero.
      - open
      - The record is covered by its check field, and the journal sets the bit
-       only on a gateway new order or replace (a_display_fields_free). The
+       only on a gateway new order or replace (lme_journal, 117-119, and
+       a_extension_only_extended for the third beat's fields). The
        Interface gives no fault code for either case, as it gives none for the
        zero fields of the first two beats, which the reader does not check
        either.
@@ -573,21 +582,26 @@ Single findings
      -
      - No assertion covers the three-beat intake: nothing checks that
        beat_index_r never reaches 3, or that a third beat follows only a record
-       whose display bit is set, as a_third_beat_displays does at the journal's
-       output.
+       whose extended bit is set, as a_third_beat_extended does at the
+       journal's output.
      - open
      - A missing or early tlast is a framing fault, and the top_iceberg_replay
-       tests compare every stream and hash of a replay with its live run. The
-       assertions go in with the next change of the file, after the layouts of
-       both reduced builds that run on this RTL.
+       tests compare every stream and hash of a replay with its live run. Stop
+       orders changed the file without adding the assertions, so they now
+       wait for the layouts and the final CI run on the frozen RTL.
    * - lme_pretrade.sv
      - all
      - The display divider took the module from 581 to 609 logic lines, past
        the split limit of about 600.
      - open
      - The lot and display dividers with their checks could move into a module
-       of their own. The split changes the netlist's hierarchy that the layouts
-       in progress use, so it waits for the next change of the file.
+       of their own. Stop orders made that split (lme_pretrade_divide), and
+       the trigger checks, the trigger's ports and the admin price took the
+       lines back. Counted as above and also without lint pragmas, the module
+       has 603 logic lines against 608 before stop orders, still at the limit.
+       The position divider with its ladder window could follow the other two
+       at the next change, after the layouts and the final CI run on the
+       frozen RTL.
    * - lme_match_prorata.sv
      - 97-112
      - part_r takes in_part of the execute stage's next context, so the level's
@@ -603,7 +617,7 @@ Single findings
        out on this RTL. If the futures build misses setup on it, in_part can
        take the record that moves into slot 0 instead.
    * - lme_match_walk.sv
-     - 138-150
+     - 142-154
      - In the pro-rata build the end of a resting order and its refresh now
        come from the order record read (rest.leaves == i_alloc.fill,
        rest.leaves != rest.shown), where the end came from the entry alone,
@@ -663,9 +677,10 @@ Single findings
      - fixed
      - the inner assignment removed and the comment completed
    * - lme_match_exec.sv
-     - 421
-     - The default arm of the step case cannot be reached, because all eight
-       steps are listed.
+     - 539
+     - The default arm of the step case cannot be reached by a legal step,
+       because all twelve steps are listed. Only a corrupted step reaches it
+       through the four unused codes of the 4-bit step_e.
      - open
      - Kept, so that a corrupted step ends its message rather than leaving the
        context busy for ever.
@@ -677,7 +692,7 @@ Single findings
      - fixed
      - assertion a_ref_move_in_ladder in lme_match_exec
    * - lme_match_head.sv, lme_pretrade_table.sv
-     - head 170-171, table 198, 204
+     - head 218-219, table 211, 217
      - The phase before an INSTR_PHASE arrives in msg.pos[2:0], because
        pre-trade writes the phase into the pos field (and the reference
        position into cidx). A field reused for another meaning is easy to
@@ -686,7 +701,7 @@ Single findings
      - A field of its own would widen core_msg_t and every pending-buffer
        entry for one command, and the reading side is in lme_match_head. The
        reuse is documented (Handle allocator and pre-trade, Table fields on the
-       output), and a_phase_in_pos in lme_pretrade (729) now asserts that no
+       output), and a_phase_in_pos in lme_pretrade (751) now asserts that no
        later pre-trade stage writes pos of an INSTR_PHASE.
    * - lme_match.sv
      -
@@ -1482,3 +1497,240 @@ runs of the core's random test with icebergs (seeds 101 to 108 in both builds,
 30% to 90% icebergs, 5,000 messages each) passed as a probe outside the test
 lists. No other top-level test, mutant row, synthesis or layout was run for
 this reading.
+
+
+Stop orders read in full
+========================
+
+Every line that stop and stop-limit orders added to or changed in ``rtl/``
+(28 files, about 1,660 lines added) was read within its surroundings, against
+the Interface's section Stop orders, the Matching core's section Stop orders
+and the house style. ``lme_match_stop``, ``lme_pretrade_divide`` and
+``lme_crc64_zeros`` were read in full. In the other files the changed hunks
+were read with the code around them, and the rest of those modules was not
+read again. The reading worked concrete cases through the code and looked for
+rules implemented differently, hazards between the steps of a cascade, unreset
+control state, widths at the specification's limits, new depth on the
+execute stage's fill path and on the issue path, dead or repeated logic and
+missing assertions. No fault that changes behaviour against the
+specification, corrupts data or hangs was found. Nothing was simulated,
+synthesized or laid out for this reading. The timing figures quoted below
+are those of the Matching core document (Limits).
+
+The open findings of the earlier tables on files that the change touched were
+checked again. None was closed by it. The split of ``lme_pretrade`` left it
+at the limit, and the journal's and the replay reader's bare beat index, the
+reader's unchecked third beat, its missing three-beat assertions and the hash
+unit's sliced display field are unchanged. Their rows above give the present
+lines and state.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 35 6 34
+
+   * - file
+     - line
+     - finding
+     - state
+     - fix or reason
+   * - lme_match_exec.sv
+     - 574-586
+     - For every step other than a walk step the trigger check is formed from
+       the header that the step leaves, two subtractions of the base and a
+       compare per side, behind the head step's header read or the entry's new
+       best trigger (itself a subtraction and a compare), and it then gates
+       the done, the busy bit and the step. A new stop level can never be
+       triggered at that point, because the head step rejects a trigger that
+       the last price has reached.
+     - open
+     - The check could be formed from the header read and the step's new last
+       price alone, as the walk step's is formed from the context. The
+       synthesis runs with stops meet the layout estimate (+76 ps equities,
+       +58 ps futures) with their latest path elsewhere, so the change waits
+       for the layouts to show it.
+   * - lme_match_head.sv
+     - 91-97, 141-152
+     - The STOP_PRICE compare of a new stop and of a replace is taken from the
+       header read data, two subtractions and a compare, and selects o_enter
+       and o_done, which steer the execute stage's choice of the entry path.
+     - open
+     - Same reason as the row above. The compare could use the last price's
+       position relative to the base, kept in the header, and save one
+       subtraction.
+   * - lme_match_exec.sv, lme_match_hash.sv
+     - exec 609-611, hash 85, 118-130
+     - o_last_change is zero unless the step writes the header, and a walk
+       step's header write follows its fill decision, so the 64-bit compare
+       of last_upd and the load enable of upd_r now sit behind the fill path,
+       although the comment on upd_r says it is off that path.
+     - open
+     - The change could be registered in every valid cycle and tested for zero
+       in the hash unit's first stage. The path is not among the latest of the
+       synthesis runs with stops, and the update reaches the hash unit in the
+       same cycle either way.
+   * - lme_match_enter.sv, lme_match_exec.sv
+     - enter 86-87, exec 429-430
+     - The clip of the protection to LADDER_TICKS is written out twice, at the
+       entry of a stop and in the in-place replace.
+     - open
+     - One function in lme_match_pkg would serve both. Style only, for the next
+       change of the files after the layouts and the final CI run.
+   * - lme_match_stop.sv, lme_match_exec.sv
+     - stop 131-161, exec 224-230, 290-310
+     - The removal of a stop level (the bucket way, the bitmap word cleared
+       below the bit, stop_level_left and the level's count and head) is
+       written once in the trigger step and again in the remove step.
+     - open
+     - Both copies were read against each other and agree. A shared function
+       would keep them so. Style only, with the same reason as the row above.
+   * - lme_match_exec.sv
+     - 584-585
+     - The side of the next trigger is selected twice, once for side and again
+       inside the index of best_trigger, where next_context.side could be
+       used.
+     - open
+     - Style only, no change in the logic. Waits with the rows above.
+   * - lme_pretrade_divide.sv, lme_pretrade.sv
+     - divide 30, pretrade 41-45
+     - DIV_STEP is a local copy in the new module, while lme_pretrade sizes
+       LOT_LATENCY, LAST and its check pipeline from its own copy. A change of
+       one alone would misalign the dividers' results with check_r[LAST],
+       which only a_lot_aligned would show in simulation.
+     - open
+     - DIV_STEP should be a parameter of lme_pretrade_divide set by its parent,
+       or the module should give its latency. Both copies are 2 now. Waits
+       for the layouts and the final CI run on the frozen RTL.
+   * - lme_pretrade_divide.sv
+     - 7-28
+     - The module takes stage 1's tick size and the base index and window
+       flag of the last stage from its parent's pipeline, and gives the
+       window flag back into it, so its stage alignment is kept in
+       lme_pretrade. An output stands between the inputs of the port list.
+     - open
+     - The module could carry its own copies of the three fields through its
+       stages, at the cost of their registers. Style, with the reason of the
+       row above.
+   * - lme_pretrade_divide.sv
+     - 34-36
+     - The comment gives a slack of 12 ps without the run that measured it.
+     - open
+     - The figure belongs in the Implementation document with its make target.
+       A comment change, after the layouts and the final CI run.
+   * - lme_pretrade.sv, lme_dispatch_pkg.sv
+     - pretrade 694, dispatch 8-12, 93, 136
+     - trigger_pos is formed by the divider, carried through pre-trade's
+       output and stored in every pending-buffer entry (with a spare bit),
+       and no unit of the core reads it. lme_match_stop only clears it.
+     - open
+     - The field shares its bits with ref_shift in the pending buffer's union,
+       so dropping it saves no RAM, and synthesis removes the unread registers.
+       The Interface lists it on the core message, so it goes with the next
+       interface change.
+   * - lme_journal.sv
+     - 244-302, 359-363
+     - D and the trigger take a queue and an SRAM buffer of their own, moved
+       by the record pair's handshakes, with their own ready, valid and counts
+       unread. The two pairs agree only while lme_fifo and lme_fifo_sram behave
+       the same at 96 and 512 bits, and a_buffers_in_step checks that in
+       simulation alone. The buffer adds a 64 by 96 RAM.
+     - open
+     - Both FIFO types were written to the same handshake rules, and every
+       simulation of the journal checks a_buffers_in_step. A single buffer
+       would need a third macro column for every record, which the change
+       avoided. Kept, and listed for the next change of the journal.
+   * - lme_match_hash.sv
+     - 67-71
+     - A stop's image places its type by assigning a concatenation to the
+       shown and display fields, where a packed type of the 48-byte stop image
+       would name ord_type and the zero bytes.
+     - open
+     - The place follows the stop image of the Interface (State hash) and
+       agrees with it. Style only, with the sliced field of lme_hash above.
+   * - lme_hash.sv
+     - 167-185
+     - A direct update now goes through the image CRC with its images masked
+       by !i_upd_direct, and no assertion states that a direct update carries
+       no image, or that old_stop and new_stop imply old_valid and new_valid.
+     - open
+     - lme_match_hash clears both images on a direct update and sets the stop
+       flags only with the valid bits, so the masks are never needed. The
+       assertions go in with the next change of the file.
+
+These checks found nothing wrong.
+
+* Entry. A new stop is placed at its trigger with the book bit set from the
+  start of its message, its head step reads the stop words and the bucket at
+  the trigger, and a trigger at or below the last price (buy) or at or above
+  it (sell) is rejected with STOP_PRICE in every phase, with its unlink. A new
+  stop level lower (buy) or higher (sell) than the best trigger becomes the
+  best, and the record keeps the type, trigger, signed limit offset, clipped
+  protection and self-trade mode. No market data leaves the entry, the
+  remove, the in-place replace or the walk of a stop level.
+* Trigger. The check goes to the buy side first and to the best trigger of
+  the side, and the lookup, level and trigger steps take the oldest stop of
+  that level. The trigger step clears the live bit, removes the stop as a
+  remove step does, moves the best trigger to the next bit of the word in
+  order or seeks another word, and sends TRIGGERED with the trigger price,
+  the order quantity and the remaining quantity. The run message is a
+  gateway new order with the stop's handle, participant, client order ID,
+  side, self-trade group, remaining quantity, protection and self-trade mode,
+  a market IOC order for a stop and a day limit order at the trigger's
+  position plus the offset for a stop limit. Its sequence number, late flag,
+  port, instrument and minimum allocation are those of the message that
+  started the cascade, and the event index goes on counting. The signed
+  offset and the limit's position relative to the base are one and two bits
+  wider than a position, enough for every ladder, and a limit outside the
+  ladder gives PURGE after TRIGGERED, the unlink, and the check again.
+* Cascade. The triggered flag keeps the run acknowledged, so NO_LIQUIDITY and
+  a LEVELS_FULL remainder are unsolicited cancels and no ack is sent. Every
+  message that ends in continuous trading checks again, a walker cancel that
+  finds its order gone does not, and a cascade ends because every trigger
+  removes a stop.
+* Cancel and replace. A replace is checked for the handle, then FIELD when
+  its type differs from the record's, then STOP_PRICE for a stop type, then
+  REPLACE_FILLED, and FIELD and STOP_PRICE carry the message's side and
+  leaves 0. A stop keeps its place when the trigger's circular index and the
+  price are unchanged and the quantity goes down. Otherwise it is removed,
+  sought when its removal emptied the best word, and inserted at the new
+  trigger, and it never walks. A triggered stop limit that rests has type 0
+  in its record, so only a replace of type 0 names it.
+* Clearing walks. After the book's passes the sell stops are walked with the
+  first pass's limit and direction and the buy stops with the second pass's,
+  each pass only when its ladder holds stops. The finish step clears both best
+  triggers and, after a purge, seeks each side that still holds stops in the
+  new base before the check. A snapshot and an uncross never reach the stop
+  book, and their keys carry the book bit 0.
+* Last price. INSTR_REF sets it at its position in the moved base, or in the
+  old base for a full purge, INSTR_TICK and an accepted INSTR_ENABLE at the
+  reference position that pre-trade attaches, every filling walk step at the
+  price and position of the walk queue's first level, and an uncross with
+  volume at the auction price. The base moves only in whole words, so the
+  word of a trigger and the bit order inside it match the order of ladder
+  positions. The header sweep at reset clears the stop summaries, the best
+  triggers and the last price.
+* State hash. A stop's 48-byte image and a plain order's or an iceberg's
+  shorter one share the one CRC behind leading zero bytes, the last price's
+  change enters at bits 383:320, the top bytes of both the 48-byte input and
+  the 40-byte instrument image, and pre-trade's instrument delta is now over
+  40 bytes with the last price left zero. The trigger step removes the stop's
+  image, and a stop limit that rests enters with a plain image.
+* Journal and replay. The extended bit is set exactly for a gateway new
+  order or replace with a nonzero D or a stop type, and the three-beat check
+  is the two-beat CRC moved over 256 zero bits, XOR the CRC of the third beat.
+  With the start value and final XOR of CRC-64/XZ both all ones, this equals
+  the CRC of all 752 bits, and the replay unit testbench forms its expected
+  checks by a direct CRC (read, not run). The replay reader's split release
+  time adds the carry of the low half and the delta's sign to the high half,
+  which gives the 64-bit sum.
+* Ingress, sequencer and pre-trade. Ingress rejects a trigger on types 0 and
+  1, a stop type without tif day or with a display quantity, a stop with a
+  price, and a replace of type 1, as the Interface's field table asks. The
+  sequencer keeps the window of each push beside the entry and forms the due
+  time one cycle behind the head, and its ripe and late flags are held low
+  while the head is new, so they never use an earlier head's due time.
+  Pre-trade gives LADDER and then TICK for the price or the trigger in the
+  Interface's order, after LOT, and takes the trigger's position from the
+  display divider, whose quotient is below LADDER_TICKS for every trigger in
+  the ladder.
+* Every new control register is reset. ``trigger_diff_r`` and the
+  sequencer's ``due_r`` are data, used only behind a reset valid flag.
