@@ -246,8 +246,7 @@ Table fields on the output
 field           value
 ==============  ================================================================
 phase           the instrument's phase after the message
-price           accepted INSTR_ENABLE and INSTR_TICK: the instrument's reference
-                price; otherwise the message's price
+price           the message's price, which the journal keeps
 trigger         the message's trigger
 pos             new or replace of a limit order or stop limit: position of the
                 price (floor of the division, 0 outside the ladder); new market

@@ -1582,9 +1582,11 @@ Admin commands reuse core_msg_t fields on their way to the core. For
 INSTR_PHASE, pos[2:0] carries the phase before the command and phase the new
 one. For INSTR_REF, ref_shift is the number of words the base moves (the most
 negative value means a full purge), cidx is the base index before the move and
-pos the new reference position. For INSTR_ENABLE, price is the reference
-price, pos the reference position and cidx the base index. For INSTR_TICK,
-price is the reference price and pos LADDER_TICKS/2. For a stop type, trigger,
+pos the new reference position. For every admin command, call_price is
+the reference price after the command, and the core takes the last price of
+INSTR_REF, INSTR_TICK and INSTR_ENABLE from it, because price is journaled as
+the command's argument. For INSTR_ENABLE, pos is the reference position and
+cidx the base index. For INSTR_TICK, pos is LADDER_TICKS/2. For a stop type, trigger,
 trigger_pos and trigger_cidx carry the trigger and its position and circular
 index, and pos and cidx are zero for a stop. For INSTR_REF, INSTR_TICK,
 INSTR_PHASE and INSTR_ENABLE, hash_delta is the CRC-64/XZ of the instrument

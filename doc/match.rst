@@ -585,8 +585,9 @@ last price is set in these steps, each of which writes the header:
 ================================  ==============  ===========================================
 event                             step            value
 ================================  ==============  ===========================================
-INSTR_REF, INSTR_TICK, accepted   head            the message's price, at its position
-INSTR_ENABLE                                      ``pos`` in the base after the command
+INSTR_REF, INSTR_TICK, accepted   head            the message's ``call_price``, at its
+INSTR_ENABLE                                      position ``pos`` in the base after the
+                                                  command
 fill in continuous trading        walk            the level's price and position, in every
                                                   step that fills
 uncross with volume above zero    auction record  the auction price and position
@@ -947,10 +948,10 @@ with the stops of each trigger in time order, and the instrument's last price
 with its circular index. The last price is set by INSTR_REF, INSTR_TICK and
 INSTR_ENABLE, by the last fill of every operation in continuous trading, and
 by an uncross whose volume is above zero. The driver fills the admin fields
-as pre-trade does: INSTR_ENABLE carries the reference price, the reference
-position and the base index, INSTR_TICK the reference price and
-LADDER_TICKS/2, and INSTR_REF the new reference price, the new reference
-position and the base index before the move. A stop type carries its
+as pre-trade does: each of the three carries the reference price after it in
+``call_price``, INSTR_ENABLE the reference position and the base index,
+INSTR_TICK LADDER_TICKS/2, and INSTR_REF the new reference price also in
+``price``, the new reference position and the base index before the move. A stop type carries its
 trigger, trigger position and circular index. Every test of the testbench
 now sends these fields, and every test without stops leaves the trigger
 fields zero.

@@ -287,7 +287,7 @@ module lme_match_head
     if (message.kind == KIND_ADMIN && message.reason == RSN_NONE && !current.auctioned
         && (message.admin_op == ADMIN_INSTR_REF || message.admin_op == ADMIN_INSTR_TICK
         || message.admin_op == ADMIN_INSTR_ENABLE)) begin
-      next_context.hdr.last_price = message.price;
+      next_context.hdr.last_price = message.call_price;
       next_context.hdr.last_cidx =
           (message.admin_op == ADMIN_INSTR_REF && !purge_all)
           ? circular_pos(message.pos, pos_t'(moved_base), LADDER_W)

@@ -58,7 +58,6 @@ module lme_pretrade
     logic limit_check;
     logic trigger_check;
     logic store_check;
-    logic price_ref;
     diff_t diff;
     logic out_ladder;
     logic trigger_out_ladder;
@@ -374,7 +373,6 @@ module lme_pretrade
   logic table_limit_check;
   logic table_trigger_check;
   logic table_store_check;
-  logic table_price_ref;
   logic [POS_W:0] table_ref_shift;
   pos_t table_pos;
   pos_t table_cidx;
@@ -404,7 +402,6 @@ module lme_pretrade
       .o_limit_check  (table_limit_check),
       .o_trigger_check(table_trigger_check),
       .o_store_check  (table_store_check),
-      .o_price_ref    (table_price_ref),
       .o_ref_shift    (table_ref_shift),
       .o_pos          (table_pos),
       .o_cidx         (table_cidx),
@@ -440,7 +437,6 @@ module lme_pretrade
     table_check.limit_check = table_limit_check;
     table_check.trigger_check = table_trigger_check;
     table_check.store_check = table_store_check;
-    table_check.price_ref = table_price_ref;
     table_check.ref_shift = table_ref_shift;
     table_check.pos = table_pos;
     table_check.cidx = table_cidx;
@@ -676,7 +672,7 @@ module lme_pretrade
     o_msg.participant = payload_message.participant;
     o_msg.instrument = payload_message.instrument;
     o_msg.clord_id = payload_message.clord_id;
-    o_msg.price = last.price_ref ? last.call_price : payload_message.price;
+    o_msg.price = payload_message.price;
     o_msg.trigger = payload_message.trigger;
     o_msg.qty = payload_message.qty;
     o_msg.display = payload_message.display;

@@ -20,7 +20,6 @@ module lme_pretrade_table
     output logic                   o_limit_check,
     output logic                   o_trigger_check,
     output logic                   o_store_check,
-    output logic                   o_price_ref,
     output logic         [POS_W:0] o_ref_shift,
     output pos_t                   o_pos,
     output pos_t                   o_cidx,
@@ -133,7 +132,6 @@ module lme_pretrade_table
     o_admin_error = 1'b0;
     o_admin_reason = RSN_NONE;
     o_ref_shift = '0;
-    o_price_ref = 1'b0;
     o_pos = '0;
     o_cidx = '0;
     o_instr = instr;
@@ -189,7 +187,6 @@ module lme_pretrade_table
               o_cidx = instr.base_index;
             end
             if (message.admin_op == ADMIN_INSTR_TICK && !i_ref_error) begin
-              o_price_ref = 1'b1;
               o_pos = i_ref_entry.ref_pos;
             end
           end
@@ -219,8 +216,7 @@ module lme_pretrade_table
           ADMIN_INSTR_ENABLE: begin
             o_instr.enable = message.scope[0];
             o_write_instr = 1'b1;
-            // the core sets the last price to the reference price
-            o_price_ref = 1'b1;
+            // the core sets the last price to the reference price, from call_price
             o_pos = instr.ref_pos;
             o_cidx = instr.base_index;
           end

@@ -1331,13 +1331,13 @@ module tb_lme_match #(
         base_index[i] = (base_index[i] + shift + LADDER_TICKS) % LADDER_TICKS;
         ladder_base[i] += shift;
       end
-      last_price[i] = m.price;
+      last_price[i] = m.call_price;
       last_cidx[i]  = cidx_of(i, int'(m.pos));
     end else if (m.admin_op == ADMIN_INSTR_ENABLE) begin
-      last_price[i] = m.price;
+      last_price[i] = m.call_price;
       last_cidx[i]  = (int'(m.cidx) + int'(m.pos)) % LADDER_TICKS;
     end else if (m.admin_op == ADMIN_INSTR_TICK) begin
-      last_price[i] = m.price;
+      last_price[i] = m.call_price;
       last_cidx[i]  = cidx_of(i, int'(m.pos));
     end
   endfunction
@@ -1943,15 +1943,16 @@ module tb_lme_match #(
     // reference price and base index of the admin commands that set the last price
     if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_ENABLE) begin
       m.cidx  = pos_t'(base_index[m.instrument]);
-      m.price = price_t'(ladder_base[m.instrument] + longint'(m.pos));
+      m.call_price = price_t'(ladder_base[m.instrument] + longint'(m.pos));
     end else if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_TICK) begin
       m.pos   = pos_t'(MID);
-      m.price = price_t'(ladder_base[m.instrument] + MID);
+      m.call_price = price_t'(ladder_base[m.instrument] + MID);
     end else if (m.kind == KIND_ADMIN && m.admin_op == ADMIN_INSTR_REF) begin
       longint moved = (m.ref_shift == {1'b1, {POS_W{1'b0}}}) ? 1000
           : longint'($signed(m.ref_shift)) * WORD_TICKS;
       m.cidx  = pos_t'(base_index[m.instrument]);
       m.price = price_t'(ladder_base[m.instrument] + moved + longint'(m.pos));
+      m.call_price = m.price;
     end
     if (m.msg_type == MSG_NEW) begin
       idx = allocate_index();

@@ -361,7 +361,6 @@ module tb_lme_pretrade
               ni.lot_size = m.handle;
               ni.ladder_base = ie.ref_price - price_t'(longint'(m.qty) * (LADDER_TICKS / 2));
               ni.ref_pos = pos_t'(LADDER_TICKS / 2);
-              e.msg.price = ie.ref_price;
               e.msg.pos = pos_t'(LADDER_TICKS / 2);
               admin_price_ref++;
             end
@@ -386,9 +385,8 @@ module tb_lme_pretrade
             e.msg.cidx = ie.ref_pos;
           end
           ADMIN_INSTR_ENABLE: begin
-            // the reference price and its position, for the core's last price
+            // the reference position for the core's last price, whose price is call_price
             ni.enable = m.scope[0];
-            e.msg.price = ie.ref_price;
             e.msg.pos = ie.ref_pos;
             e.msg.cidx = ie.base_index;
             admin_price_ref++;
