@@ -40,6 +40,12 @@ M095      matching core     ``+`` becomes ``-`` in the total of a  ``match_icebe
                             group's fill-or-kill count
 M102      matching core     the clear of a level's top order flag  ``match_prorata_iceberg_cases``
                             on a refresh inverted
+M113      matching core     the end of a triggered stop limit      ``top_stop_liquidity``
+                            purged off the ladder cleared
+M116      journal           reset value of the third beat's        proof
+                            register becomes all ones
+M121      matching core     ``!= '0`` becomes ``!= '1`` on the     ``match_stop_every_word``
+                            sell stop summary of a clearing walk
 ========  ================  =====================================  ================================
 
 Rows drawn within one rule
@@ -124,6 +130,57 @@ line. The sequencer's new lines are checked by ``seq_random``, which sends
 random display quantities through the queues, and the order image by the state
 hash compares of ``match_iceberg``.
 
+Rows drawn on the stop lines
+----------------------------
+
+The rows M103 to M121 were drawn on the lines that stop and stop-limit orders
+added, which are the added lines of the feature's difference from the commit
+that specified it. Every draw used ``SEED=14`` and ``COUNT=1``. The units
+ahead of the core and the journal, hash and dispatcher record were drawn file
+by file on all their added lines. ``lme_pretrade_divide.sv`` is new, but the
+lot and display dividers moved into it unchanged, so its draw kept only the
+lines whose text was not already in ``lme_pretrade.sv``. ``lme_dispatch.sv``
+has no added line. In the matching core each rule below was drawn on its own
+with ``LINES``, as for the rows drawn within one rule. The first seven core
+draws gave one control row, so one more row each was drawn for the entry, the
+trigger step and the clearing walks with the ``MATCH`` expression of the
+iceberg draws, which keeps the condition lines. M111 drops the ``!`` of an
+``if`` condition and M121 changes the constant of one, so the class of both
+was corrected by hand to control. Five of the ten core rows and thirteen of
+the nineteen rows were in control logic. M104 has since left the table,
+because its line (the reference price selected into a message's price) was
+rewritten when that price moved to ``call_price``, so twelve of the eighteen
+rows that remain are in control logic.
+
+=============================  ========================================  ==========  ====================  =======
+rule or file                   lines drawn among                         rows        test                  control
+=============================  ========================================  ==========  ====================  =======
+ingress                        ``lme_ingress.sv``, added lines           M103        ``ingress_basic``     1
+pre-trade                      ``lme_pretrade.sv``, added lines          M104        ``pretrade_stops``    1
+pre-trade table                ``lme_pretrade_table.sv``, added lines    M105        ``pretrade_stops``    0
+pre-trade dividers             ``lme_pretrade_divide.sv``, new lines     M106        ``pretrade_stops``    1
+pre-trade payload              ``lme_pretrade_payload.sv``, added lines  M107        ``pretrade_stops``    1
+sequencer                      ``lme_seq.sv``, added lines               M108        ``seq_random``        1
+stop entry                     ``lme_match_enter.sv``, added lines       M109, M119  ``match_stop``        1
+STOP_PRICE of a new stop       ``lme_match_head.sv`` 91-94, 145-149      M110        ``match_stop``        0
+replace checks                 ``lme_match_head.sv`` 95-97, 179-186,     M111        ``match_stop``        1
+                               196, 210-211
+trigger check and order        ``lme_match_exec.sv`` 233-235, 574-586    M112        ``match_stop``        1
+trigger and seek steps         ``lme_match_stop.sv`` 118-181, 199-213    M113, M120  ``match_stop``        1
+run of a triggered order       ``lme_match_stop.sv`` 56-61, 66-96,       M114        ``match_stop``        0
+                               182-196
+stop passes of clearing walks  ``lme_match_walk.sv`` 429-431, 479-480,   M115, M121  ``match_stop``        1
+                               504-526
+journal                        ``lme_journal.sv``, added lines           M116        ``replay_roundtrip``  1
+state hash                     ``lme_hash.sv``, added lines              M117        ``hash_random``       1
+dispatcher record              ``lme_dispatch_pkg.sv``, added lines      M118        ``dispatch_mixed``    1
+=============================  ========================================  ==========  ====================  =======
+
+The test is the one named at the draw, and M104 is the row that left the
+table. M113 now names ``top_stop_liquidity``,
+M121 names ``match_stop_every_word`` and M116 is closed by a proof, as
+described below.
+
 New tests
 ---------
 
@@ -199,6 +256,33 @@ price 310 the top iceberg refreshes and moves behind the plain order of 3,
 and the next buy of 3 is then divided, where the fault fills the plain order
 whole as a top order. The row now names that test.
 
+M113 clears the end of the trigger step for a stop limit whose limit has left
+the ladder, when no seek of the best trigger follows. The context then stays
+in the trigger step on an order that is no longer live. In ``match_stop`` such
+a stop limit is always released while another buy stop waits in a further
+word of the stop ladder, so its removal is always followed by a seek and the
+changed line never runs. Every ``match_stop`` and ``match_prorata_stop`` test
+passes with the fault. The last round of ``top_stop_liquidity`` releases a
+lone sell stop limit whose limit a reference move of three words put off the
+ladder. With the fault the trigger step's assertion that its order is a live
+stop fails, and the row now names that test.
+
+M121 compares the sell stop summary with all ones instead of zero when a
+clearing walk chooses its first stop pass. The summary has a bit for
+every word of the largest ladder the design takes (8192 ticks, 128 words).
+At a smaller ladder the summary is never all ones, so the sell stop pass is
+always taken, which only adds an empty pass when the instrument has buy stops
+and no sell stops, and the outputs are the same. At 8192 ticks with a sell stop
+in every word the pass is skipped and the sell stops are never cancelled. No
+test filled the sell stop ladder that far, and the row survived every
+``match_stop``, ``match_prorata_stop`` and ``top_stop`` test of the
+simulator's lists. The new test ``match_stop_every_word`` runs the core
+testbench at a ladder of 8192 ticks. A trade near the top of the ladder sets
+the last price, a sell stop of 1 is entered in each of the 128 words and the
+instrument is closed, and the same is done again with an instrument cancel.
+With the fault the sell stops are not expired, and the state hash check fails.
+The row now names that test.
+
 Proofs
 ------
 
@@ -273,6 +357,26 @@ SAT at depth one proves it. Without the rule the same proof fails on the
 partition of the request register, which shows that the rule is what the
 proof rests on. It took 105 s of wall-clock time and 42 s of processor time
 under ``make mutants IDS=M064``.
+
+M116 sets the reset value of ``beat_extension_r`` in the journal to all ones.
+The register holds the display quantity and trigger of the record being sent,
+and reaches ``o_tdata`` only on a record's third beat. The serializer loads it
+with every record it takes, and the beat index leaves zero only after such a
+load, so the reset value is never sent. The row survives
+``replay_roundtrip``. As for M038, both designs are simulated for one clock
+with ``i_rst_n`` low and start from the state this leaves. The register, the
+beat valid and index registers and the last-beat flag are left unmatched. The
+partitions of the output data, valid and last flag and of the buffer's ready
+are merged, because eqy always matches ports and the ready of a black box, and
+cut there the beat index could leave zero without a load. The FIFOs and CRC
+blocks are black boxes. The merged partition is proved by PDR, whose
+invariant is that the two registers are equal unless the serializer is idle
+at beat zero. It took 379 s under ``make mutants IDS=M116``. The same proof
+without the merge failed on the output data partition, and with a gate that
+loads the register inverted, which is visible, it failed on the merged
+partition. Without the reset simulation it also passes, because the gold
+registers then start undefined and the outputs are compared only once the
+gold design has been reset.
 
 Waivers
 -------
