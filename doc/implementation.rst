@@ -148,8 +148,8 @@ top                 kept units
                     ``lme_dispatch``, ``lme_journal``, ``lme_match``,
                     ``lme_hash``, ``lme_pchain``, ``lme_mcancel``,
                     ``lme_evgen``, ``lme_egress``, ``lme_mdtx``), the
-                    record check ``lme_crc64`` and those of
-                    ``lme_match``
+                    record check ``lme_crc64``, its check extension
+                    ``lme_crc64_zeros`` and those of ``lme_match``
 ``futures``         as ``equities``, and ``lme_match_prorata``,
                     ``lme_alloc_prorata``, ``lme_alloc_prorata_scan`` and
                     ``lme_div``
@@ -173,7 +173,10 @@ futures build left undecided in 1,792 s (Layouts with iceberg orders below).
 With the check units kept, ``lme_replay`` and ``lme_journal`` synthesized
 alone at their default sizes were proved in 8 s and 12 s, and their check
 units in 5 to 14 s (the synthesis and unit proof scripts of the make step run
-by hand, not a make target). The other unit
+by hand, not a make target). With stop orders both units form the check of a
+three-beat record from the check of its first two beats through the check
+extension ``lme_crc64_zeros`` (the Common blocks document), so each holds one
+check network, and the extension is kept as well. The other unit
 tops are synthesized flat. With kept units, synthesis also keeps
 a macro that nothing reads, as the reference of its unit does, and leaves
 out the rewrites that are hardest to prove, because the unit proofs run
@@ -394,9 +397,11 @@ Results
 
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
-the changes described in this section and were not measured again. Every
-figure after Iceberg orders, the layouts included, was measured on the tree
-of release 1.1 or earlier, before iceberg orders.
+the changes described in this section and were not measured again. The
+figures of Iceberg orders were measured on the tree with iceberg orders and
+those of Stop orders on the tree with stop orders. Every figure after Stop
+orders, the layouts included, was measured on the tree of release 1.1 or
+earlier, before iceberg orders.
 
 Iceberg orders
 ~~~~~~~~~~~~~~
@@ -478,6 +483,173 @@ timestamp window (``s1_ahead_limit_r``). The flows inserted 38,847 to
 55,688 hold buffers at clock-tree synthesis and 6,101 to 9,724 at global
 routing. These were the two attempts at the layouts of this tree, so the
 equities miss stands in the README's known issues with both figures.
+
+Stop orders
+~~~~~~~~~~~
+
+Stop orders change ingress, the sequencer and pre-trade (the trigger checks,
+the trigger and the two-bit type in the hold-back entry, and the display
+divider, which now also takes the trigger and is a module of its own), the
+dispatcher, the journal tap and the replay reader (the trigger in the third
+beat), the state hash (the 48-byte image of a stop and the last-price term),
+the auction walk (the last price at an uncross) and most of the matching core
+(the stop ladders in the level pool, the best triggers and the last price in
+the header, and the lookup, level, trigger and seek steps). The journal tap and
+the replay reader hold one check network each (Kept units above).
+
+``make synth SYNTH_RUNS=lme_match_equities`` and ``lme_match_futures`` on the
+tree with stop orders gave the figures below. The iceberg figures are those of
+the same target run again on a copy of the tree with iceberg orders, which
+repeated the cells and slacks of Iceberg orders above to the last digit:
+
+======================  =======  =========  ======  ==========  ==========  ===========  =================================
+run                     cells    registers  macros  area (um2)  slack (ps)  ideal clock  iceberg: cells, registers,
+                                                                                         macros, slack, ideal clock
+======================  =======  =========  ======  ==========  ==========  ===========  =================================
+``lme_match_equities``  326,764  67,896     630     1,963,267   76          -371.03      265,262, 54,173, 536, 46, -291.78
+``lme_match_futures``   394,074  83,330     428     1,278,148   58          -410.43      343,631, 71,650, 360, 81, -481.82
+======================  =======  =========  ======  ==========  ==========  ===========  =================================
+
+Both runs meet the layout estimate. At the equities sizes the macros are 560
+fakeram7_2048x39 (464 before), 6 fakeram7_256x256 and 64 fakeram7_256x32 (72
+before). At the futures sizes they are 360 fakeram7_2048x39 (320 before), 32
+fakeram7_256x32 and 36 fakeram7_64x28 (8 before). The growth comes from the
+order record, which is 463 bits wide where it was 367, and from the bitmaps,
+which are twice as deep.
+
+The latest path by the layout estimate at the equities sizes runs from the
+order store's read register to the shown sum in the write data of the level
+store (+75.54 ps). The iceberg tree had the same path, ending at the level
+quantity, with 46 ps, and a run of the same target on an earlier state of the
+core had it at +2 ps. The worst path with an ideal clock runs from a context's
+clearing-walk direction through the bit scan, the bucket hash and the read
+address select to an entry register of a level bucket way. This issue path was
+also the iceberg tree's worst. At the futures sizes both the latest and the
+worst path lie in the pro-rata lanes (the share product register at +57.96 ps
+and the scan's peak register at -410.43 ps), which stop orders leave as they
+were.
+
+Layouts with stop orders
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make pnr PNR_TOPS='equities futures lme_match' JOBS=6 SYNTH_THREADS=2
+EQUIV_JOBS=2`` ran on the tree with stop orders, the three tops beside each
+other on two cores each, with the flow's hold margin at 20 ps. This first
+attempt meets every criterion in all three tops:
+
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+top (make pnr)  cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+equities        831,822  +223.95   +37.41   +1302.12  +6.18    0    0         63 of 63     pass
+futures         905,509  +119.71   +43.29   +1261.51  +8.67    0    0         77 of 77     pass
+``lme_match``   402,342  +269.65   +51.10   +1553.32  +12.73   0    0         28 of 28     pass
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+
+The total negative slack is 0 for setup and hold at both corners. The
+equivalence column counts the kept units proved equal to their RTL, the top
+above them included, and every routed netlist was proved equal to its
+synthesized one. The slowest unit proofs were the bucket hash units (1,345 s
+in equities, 1,108 s in futures and 375 s in ``lme_match``), within the budget
+of 1,800 s on a machine shared with other runs, where the layouts with iceberg
+orders had taken up to 360 s. The X check ran the smoke test on each routed
+netlist of a build (6 journal records, 4 reports and 3 market data records with
+no model or testbench error) and the reset check on that of ``lme_match``. The
+table is that of ``syn/pnr_summary.py`` over the three folders, the summary
+step of ``make pnr``, run again once the equities layout had been completed.
+
+The equities flow was stopped twice before its end, neither time by the
+design.
+The kernel's out-of-memory killer stopped its clock-tree step (8.2 GB) beside
+another job's compile of 12 GB, and the layout ran again from the same
+synthesized netlist under ``make pnr PNR_TOPS=equities PNR_KEEP_SYNTH=1
+JOBS=2 EQUIV_JOBS=2``. That run filled the disk at the fill step, after
+detailed routing had ended with no violation. The flow then went on from its
+detailed-route result through its own stage targets (``do-5_3_fillcell
+do-5_route do-5_route.sdc do-finish`` of OpenROAD-flow-scripts, with the
+variables of the make step). Sign-off timing of the equities layout was run by
+hand with the commands of the make step, the BC corner twice, because the
+out-of-memory killer also stopped its first run. The unit proofs, the layout
+step's proof and the X check of the equities build are those of the second
+make call, which reached them after the flow had been completed. The GDS merge
+of the equities layout was not run.
+
+The synthesis step of ``make pnr`` gave 831,822 cells (198,712 registers,
+184,640 um2, 150 macros) for equities and 905,509 cells (215,495 registers,
+203,935 um2, 174 macros) for futures, against 762,448 and 837,471 cells in the
+second layouts with iceberg orders. The layout estimate is +49 ps and +3 ps,
+and the ideal clock -234.14 ps and -446.32 ps. The latest path by the estimate
+runs in equities from the order store's read register to the shown sum of the
+level store's write data, as in ``lme_match`` alone, and in futures through
+the pro-rata scan to its peak register. ``lme_match`` at the reduced sizes has
+98,286 registers and 20 macros, with +5 ps by the estimate on the level
+quantity and -380.73 ps with an ideal clock, from the message quantity in the
+execute stage's copy of a context to the shown sum of a joining order.
+
+============================  ===============  ===============  ===============
+figure                        equities         futures          ``lme_match``
+============================  ===============  ===============  ===============
+flow time, peak (two cores)   21 min, 10.4 GB  26 min, 11.2 GB  12 min, 5.4 GB
+hold buffers (CTS, GRT)       36,902, 10,752   48,605, 16,079   31,890, 12,401
+clock tree at WC (ps)         559.4 to 718.6   649.0 to 748.5   519.7 to 560.6
+clock tree at BC (ps)         364.7 to 470.7   391.5 to 468.7   317.1 to 357.6
+standard cells after routing  942,527          1,040,033        468,280
+utilization                   42.7%            42.8%            43.3%
+============================  ===============  ===============  ===============
+
+The flow time is the sum of the flow's stages, and for equities that of the
+runs that completed them. The standard cells leave out fill and taps. The
+clock tree is the soonest and latest arrival at a register or macro after
+clock-tree synthesis. Sign-off times the ports against the figures of
+``syn/lme_top.sdc`` (728.2 and 485.2 ps for ``lme_top``, 580.0 and 349.1 ps
+for ``lme_match``). The latest arrival of the futures tree at WC lies 20.3 ps
+past its figure and that of ``lme_match`` at BC 8.5 ps past its own, while the
+flow kept the port clock on the tree it built. The table was not changed.
+
+The latest WC setup end of both builds is the ingress timestamp window
+(``s1_ahead_limit_r``), as in the first layouts with iceberg orders. The count
+register of the journal's record buffer, where the second equities layout
+with iceberg orders missed WC setup by 23.03 ps, is not among the five latest
+setup ends that sign-off lists at WC. The smallest hold slack of each build is at BC, on a context
+register of the matching core in equities (+6.18 ps) and on a write data pin
+of the payload ring's fakeregfile_32x46 in ``lme_pretrade`` in futures
+(+8.67 ps).
+
+Full-size synthesis of both builds (``make synth SYNTH_RUNS=equities`` and
+``make synth SYNTH_RUNS=futures``, four threads, one after the other) meets the
+layout estimate. It ran on the tree with the one change made after the
+layouts had started, which takes the core's last price of INSTR_REF,
+INSTR_TICK and INSTR_ENABLE from the call price field and leaves the admin
+command's own price to the journal (``lme_match_head``, ``lme_pretrade`` and
+``lme_pretrade_table``). Every layout, the reduced synthesis included, and the
+``lme_match`` runs above ran on the tree before that change. On the changed
+tree the same ``lme_match`` runs gave 324,721 cells with +57 ps by the
+estimate and -410.46 ps with an ideal clock at the equities sizes, and 397,942
+cells with +59 ps and -598.16 ps at the futures sizes. The futures figure with
+an ideal clock is a path from the level quantity of a context's walk queue to
+the pro-rata unit's pick request register, which the layout estimate meets.
+
+=========  =========  =========  ======  ============  ========  ===========  ==========  ========
+build      cells      registers  macros  area (um2)    estimate  ideal clock  time        memory
+=========  =========  =========  ======  ============  ========  ===========  ==========  ========
+equities   1,344,134  337,558    1,370   3,120,070     +89 ps    -383.38 ps   6.2 min     8.8 GB
+futures    2,172,723  562,868    1,434   2,383,154     +124 ps   -364.84 ps   4.9 min     14.0 GB
+=========  =========  =========  ======  ============  ========  ===========  ==========  ========
+
+Release 1.1 gave 1,186,242 cells and 1,199 macros (+79 ps, -336.80 ps) for
+equities and 1,998,486 cells and 1,325 macros (+58 ps, -226.70 ps) for futures
+(Final layouts below). The equities macros are 784 fakeram7_2048x39, 482
+fakeram7_256x32, 38 fakeram7_256x256, 20 fakeram7_128x64, 26
+fakeregfile_128x64, 14 fakeregfile_32x46, 4 fakeram7_64x28 and 2
+fakeram7_64x256. The futures macros are 812 fakeram7_256x32, 472
+fakeram7_2048x39, 64 fakeram7_256x256, 40 fakeram7_64x28, 26 fakeram7_128x64,
+14 fakeregfile_32x46, 4 fakeregfile_128x64 and 2 fakeram7_64x256. The latest
+path by the estimate runs in equities from the order store's read register to
+a report register of the core (+88.88 ps), and in futures from the quantity
+mirror of a pro-rata lane to its share product register. With an ideal clock
+the worst path of equities is the issue path from a context's clearing-walk
+direction to an entry register of a level bucket way, and that of futures runs
+from the level quantity of a context's walk queue to the pro-rata unit's level
+pick register.
 
 Release 1.1
 ~~~~~~~~~~~
@@ -1213,9 +1385,10 @@ Known issues
   flow's hold margin at 10 ps. The margin is now 20 ps, after the first
   futures layout missed hold at BC by 1.06 ps with 10 ps, and only the
   second futures layout ran with it.
-* Neither build was laid out at full size. Full-size synthesis meets the
-  layout estimate, with -336.80 ps and -226.70 ps on ideal clocks in the
-  issue stage (Final layouts above).
+* Neither build was laid out at full size. Full-size synthesis with stop
+  orders meets the layout estimate, with -383.38 ps (equities, the issue
+  stage) and -364.84 ps (futures, the pro-rata level pick) on ideal clocks
+  (Stop orders above).
 * In a two-corner layout run the port clock has one latency, so the flow
   times an early launch at the fast corner against a late capture at the
   slow one. It pads outputs for hold and reads ports worse than sign-off
@@ -1223,19 +1396,31 @@ Known issues
 * The figures of ``syn/lme_top.sdc`` for ``lme_match`` and ``lme_top`` are
   those after clock-tree synthesis, with placement parasitics. Sign-off
   times the ports against the table, which lies inside the range the flow
-  repaired to, but not against the routed tree.
+  repaired to, but not against the routed tree. With stop orders the latest
+  arrival of the futures tree at WC (748.5 ps) and of ``lme_match`` at BC
+  (357.6 ps) lie past the table's figures, by 20.3 and 8.5 ps.
 * The hold slack at BC is small in the builds (+6.17 ps in the final
   equities layout with a 10 ps repair margin, +2.47 ps in the second futures
   layout with 20 ps), because the flow's estimated parasitics read faster
-  than the extracted ones of sign-off by more than the margin.
+  than the extracted ones of sign-off by more than the margin. With stop
+  orders and the 20 ps margin it is +6.18 ps in equities and +8.67 ps in
+  futures.
+* The proofs of the bucket hash units took up to 1,345 s of their 1,800 s
+  budget in the equities layout with stop orders, on a machine shared with
+  other runs, where they took up to 360 s with iceberg orders.
 
 Not run
 -------
 
 * Any layout at full size.
 * Full-size synthesis of the shipped builds with iceberg orders (``make
-  synth SYNTH_RUNS='equities futures'``). The full-size figures above are of
-  release 1.1.
+  synth SYNTH_RUNS='equities futures'``). The full-size figures under Stop
+  orders are of the tree with stop orders, and the others of release 1.1.
+* Layouts of the tree with stop orders after its one later change (the last
+  price of three admin commands from the call price field, Full-size synthesis
+  under Stop orders).
+* The GDS merge of the equities layout with stop orders, which ran past a full
+  disk by the flow's stage targets without it.
 * The GDS merge of the second equities layout of the earlier rounds, which
   ended when the disk filled. The merges of the final layouts ran.
 * No DRC or LVS beyond the router's own check was run, since the platform has
