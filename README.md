@@ -8,8 +8,8 @@ journaled, checked against the instrument and participant tables and matched
 per instrument in sequence order. Execution reports leave per gateway, market
 data on a 128-bit stream and every sequenced input on a 256-bit journal.
 This tree is release 1.0 with the timing and code-review work of release
-1.1, and iceberg orders with hidden refresh from the requirements' later
-work. Stop orders are not built yet.
+1.1, and from the requirements' later work iceberg orders with hidden
+refresh and stop and stop-limit orders with triggering.
 
 ```
                                                                             +------------------- core domain (one advance enable) -------------------+
@@ -83,6 +83,29 @@ smallest legal set and the largest.
   `dv/tests.d/top_iceberg.list` in both builds at three points each, the
   corner cases of `top_iceberg_edge.list` and the random mixes of
   `top_iceberg_seeds.list`.
+* Stop and stop-limit orders: ord_type 2 and 3 with a trigger price in bytes
+  48-55, its FIELD checks at ingress and its LADDER and TICK checks in
+  pre-trade, and a replace checked as the type of the order it names, with
+  FIELD from the core on a mismatch (design review row L5). Each instrument
+  keeps a last price, set by INSTR_REF, INSTR_TICK and INSTR_ENABLE, by every
+  fill in continuous trading and by an uncross with volume. A stop whose
+  trigger the last price has already reached is rejected with STOP_PRICE.
+  Otherwise it rests in the instrument's stop book, two more ladders in the
+  level pool, bucket RAMs and bitmap RAMs with a book bit in the level key,
+  which nothing publishes. At the end of an operation in continuous trading
+  that moved the last price or made the phase continuous, the core checks
+  the best triggers held in the header at no step. A triggered stop leaves
+  the stop book with a TRIGGERED report and runs in the same context, a stop
+  as a market IOC order with protection from the best opposite price and a
+  stop limit as a limit day order, buy stops first, best trigger first, then
+  time, until the cascade ends and before the instrument's next message.
+  Cancels, replaces that keep or lose priority, participant and instrument
+  mass cancels, disconnects, expiry and the purge of a reference move reach
+  stops, the journal carries the trigger in its third beat, and the state
+  hash takes 48-byte stop images and the last price in the instrument image.
+  Tested in the units, in the core's testbench (`dv/tests.d/match.list`,
+  match_stop and its siblings in both builds) and at the top by the tests of
+  `dv/tests.d/top_stop.list` in both builds at three points each.
 * Opening and closing call auctions: the uncross at INSTR_PHASE, with the
   price search in one pass over the crossed range, the auction record, fills
   at the auction price in price-time order and the level records, and market
@@ -127,14 +150,14 @@ smallest legal set and the largest.
 ## Measured results
 
 Figures of the futures build are marked. Every figure names the make target
-that measured it. The rows of iceberg orders, the throughput rows and the
-layout row were measured on the present tree. The other rows were measured on
-the final design of release 1.1, before iceberg orders, and their figures of
-`make test` are those of its final `.ci/run`. On the present tree `make perf`
-passed its 30 runs of release 1.1, with the same throughput, fill cost and
-million-message figures, and the random and replay runs with icebergs at the
-largest futures point. The iceberg uncross and journal runs added to
-`dv/perf.d` after it were run on their own and passed.
+that measured it. The rows of stop orders and the throughput rows were
+measured on the tree with stop orders, the iceberg rows on the tree with
+iceberg orders before stops, and the other rows on the final design of
+release 1.1, and `make test` checks every judged figure again in each
+`.ci/run`. On the tree with stop orders, `make perf` ran the two
+one-million-message throughput runs, with the same cycles a message and
+fill costs as before stops, and the six runs of `dv/perf.d/stop.list`, which
+passed. The other runs of `make perf` were not run again on it.
 The two smallest points have two gateways and one instrument. There the
 iceberg sweeps print their fill cost without judging it, because one port
 cannot carry a report every two cycles, and the lone iceberg case checks only
@@ -142,7 +165,7 @@ its fills.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run, the same on the trees of release 1.1 and with icebergs; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run, the same on the trees of release 1.1, with icebergs and with stops; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 40 orders (match_prorata_mixed_deep) and of 200 (top_prorata_mixed) taken whole into a level taken in part; met. Sweeps across levels of 8 orders taken whole into a level taken in part: 2.07 (every share zero) and 2.97 (every order a share) (match_prorata_mixed); missed | `make test` |
 | the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.33 (2,988 fills); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 11.14 | `make perf` (top_throughput, top_throughput_futures) |
@@ -154,10 +177,12 @@ its fills.
 | each fill beyond the first at most two cycles, with icebergs | a sweep of 500 orders, four in five icebergs of 50 shown 5, through refreshes and the hidden pass (900 fills): 2.00 cycles a fill beyond the first at the equities, 16-gateway, futures and largest futures points; the pro-rata build's sweep of a level of 500 icebergs taken whole and then in its hidden pass (1,000 fills): 2.00 at the futures and largest futures points; met | `make test` (top_iceberg_sweep\*, top_iceberg_prorata\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, for another instrument's orders while a buy of 1,000,000 takes a lone iceberg of 1,000,000 with D = 1 (design review row L1) | two fills (1 and 999,999); 40 orders of another instrument acked in at most 41 cycles, each no later than beside a plain sell, at the equities, 16-gateway, futures and largest futures points; met | `make test` (top_iceberg_lone\*) |
 | auction uncross within 200 cycles plus two per occupied level, with icebergs | a book with 32 icebergs at the cut level and icebergs at every third level: 671 cycles for 300 levels (limit 800) at the equities, 16-gateway and futures points, 263 and 267 for 100 levels (limit 400), 8,263 for 4,096 levels (limit 8,392); met | `make test` (top_iceberg_uncross\*), `make perf` (top_iceberg_uncross_futures_large) |
-| 90% of lines and branches | with iceberg orders, 98.0% of lines (4,856 of 4,954) and 97.6% of branches (1,484 of 1,520); every cover point bin of the test plan reached, the iceberg and auction cut bins included; met | `make coverage` (last `.ci/run`) |
-| 320 MHz on ASAP7, full size (release 1.1) | equities build 1,186,242 cells, 1,199 macros, +79 ps by the synthesis tool's layout estimate, -336.80 ps with an ideal clock; futures build 1,998,486 cells, 1,325 macros, +58 ps and -226.70 ps; both worst ideal-clock paths in the matching core's issue stage (the Implementation document, Release 1.1). Met by the layout estimate; no layout at full size | `make synth` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | with iceberg orders, two attempts a build (the Implementation document, Layouts with iceberg orders). Futures build, second attempt: WC setup +111.23 ps, hold +30.12 ps, BC +1,233.61 / +1.19 ps, no DRC, no unrouted net, 75 of 75 kept units proved equal to their RTL and the routed netlist equal to the synthesized one; met. Equities build: the first attempt met timing (WC +114.73 / +50.66 ps, BC +1,228.33 / +0.59 ps) but the proof of `lme_replay` gave no answer in its 1,800 s budget; the second, with the record checks kept apart for the proofs, proved 61 of 61 units but misses WC setup by 23.03 ps on one end (hold +47.10, BC +1,233.84 / +3.37 ps); missed. Release 1.1's layouts met every criterion in both builds and `lme_match` | `make pnr` |
-| top-level test of the netlist | the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset (both builds, all four layouts above) | the X check step of `make pnr` |
+| stop orders: a triggered stop's steps, printed and not judged against the architecture's budget of one remove step | 3 steps of its own (lookup, level record, trigger) before the steps of the order it becomes, and a fourth when its bitmap word empties; 13 steps for an operation that triggers a stop, against 4 for the operation alone and 6 for the stop's market order alone; an operation that triggers nothing takes the same steps as without stops (judged exactly for nine operations); missed against the budget | `make test` (match_stop_steps) |
+| the random mix with stops (20% of new orders) and icebergs (20%), no gaps and every output ready, printed and not judged | equities 3.036 cycles a message (20,000 in 60,726 cycles), futures 3.818 (20,000 in 76,363 cycles), no model error | `make perf` (top_stop_random_rate, top_stop_random_rate_futures) |
+| 90% of lines and branches | with stop orders, the unit tests of the coverage list alone (its top-level compile was stopped by the machine's memory beside the layouts): 98.8% of lines (5,003 of 5,063) and 98.7% of branches (1,484 of 1,504), the 13 bins of the stop cover point reached, 569 of the 580 new stop lines and 141 of the 148 new stop branches; the top-level part, and the cover points that only it reaches, not measured on this tree. With iceberg orders, the whole list: 98.0% of lines and 97.6% of branches, every cover point bin reached | `make coverage` |
+| 320 MHz on ASAP7, full size | with stop orders: equities build 1,344,134 cells, +89 ps by the synthesis tool's layout estimate, -383.38 ps with an ideal clock (the issue stage); futures build 2,172,723 cells, +124 ps and -364.84 ps (the pro-rata level pick) (the Implementation document, Stop orders). Release 1.1: 1,186,242 cells, +79 ps, -336.80 ps and 1,998,486 cells, +58 ps, -226.70 ps. Met by the layout estimate; no layout at full size | `make synth` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | with stop orders, first attempt, every criterion met (the Implementation document, Layouts with stop orders): equities WC setup +223.95 ps, hold +37.41 ps, BC +1,302.12 / +6.18 ps, 63 of 63 kept units proved equal to their RTL; futures WC +119.71 / +43.29 ps, BC +1,261.51 / +8.67 ps, 77 of 77; `lme_match` WC +269.65 / +51.10 ps, BC +1,553.32 / +12.73 ps, 28 of 28; no DRC, no unrouted net and the routed netlist equal to the synthesized one in all three; met. They ran on the tree at the freeze of the RTL, before its one later change (the last price of three admin commands taken from the call price field), which was synthesized but not laid out. With iceberg orders the equities build had missed WC setup by 23.03 ps after two attempts | `make pnr` |
+| top-level test of the netlist | the routed netlists of both reduced builds with stop orders ran top_smoke from unknown values and passed, with every control output known after reset, and the routed `lme_match` passed its own gate test | the X check step of `make pnr` |
 
 ## Running
 
@@ -180,13 +205,15 @@ make pnr       # reduced-size layout of the units and both builds, with equivale
 
 CI runs `make ci` (`.ci/run`). So that it finishes on a machine of two
 cores, it is kept under about 200 minutes of processor time. The last
-`.ci/run`, on the tree with iceberg orders, passed 776 checks with none
-failed (lint 30, test 480 with match_prorata_mixed run as its known issue,
-elab 30, mutants 96, coverage 136, formal 4) and used 172.0 minutes of
-processor time (52.3 minutes with five jobs on 8 cores, beside other runs).
-After that run only documents changed, and the literals of one testbench
-case (top_iceberg_edge_wide), which were sized for Verilator and pass in the
-simulator (`make test TESTS='top_iceberg_edge_wide*'`).
+`.ci/run` here, on a clean clone of the tree with stop orders before its last
+mutant-table and document commits, passed lint (31), test (556, with
+match_prorata_mixed run as its known issue) and elab (31). Its mutant step
+gave 106 passed and 8 failed: eight rows of earlier releases whose lines the
+stop changes had moved were found gone, and after they were pointed at their
+lines all eight were killed (`make mutants IDS=...`). Its coverage and
+formal steps had not ended when this tree landed, so their results on the
+tree with stop orders are those of the runs named in Measured results.
+The stop tests add about 7.4 minutes of processor time to the test step.
 These checks are left out of it and run by hand:
 
 * `make perf`, the lists of `dv/perf.d`:
@@ -211,6 +238,10 @@ These checks are left out of it and run by hand:
   * the random run with icebergs and the replay of a live run with icebergs
     at the largest futures point (top_iceberg_random_futures_large,
     top_iceberg_replay_futures_large, `dv/perf.d/iceberg.list`)
+  * the random and replay runs with stops at the largest futures point, a
+    long replay with stops at the futures point, a long random run at the
+    equities point and the random mix with stops and icebergs without gaps
+    for its cycles a message (`dv/perf.d/stop.list`)
   * the futures disconnect walk on an idle engine
     (top_disconnect_alone_futures)
   * the 100,000-message random run that measures the testbench's peak
@@ -240,8 +271,10 @@ missed after its second attempt, the first review's row 5 (a pro-rata sweep
 of small levels taken whole into a level taken in part,
 match_prorata_mixed), in the known issues below. Row L4 of the later work is
 built as the specification states it, which differs from the architecture's
-wording (below). The review's findings on stop orders are not tabled, since
-stop orders are not built.
+wording (below). Row L5 of the later work and its finding on participant
+chains are tabled with the stop tests that cover them (top_stop_replace and
+top_stop_cancels at five points, top_stop_all_futures_large at the largest,
+and match_stop).
 
 The code of release 1.0 was read file by file as for a tape-out review, and
 for release 1.1 every file that the review had not read in full was read in
@@ -307,6 +340,27 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   top-level run reaches them. The pro-rata build's refreshes inside a divided
   pass are counted by the shown-pass and divided-pass bins but not by the
   refresh bins, which only the price-time tests reach.
+* Stop orders, trigger steps. A triggered stop takes three steps of its own
+  (lookup of its level, the level record, the trigger step that removes it
+  and sends its TRIGGERED report), and a fourth when its bitmap word
+  empties, before the steps of the order it becomes. The architecture's
+  budget is one remove step. match_stop_steps (`make test`) prints 13 steps
+  for an operation that triggers a stop, against 4 for the operation alone
+  and 6 for the stop's market order sent alone. An operation that triggers nothing
+  takes no extra step, which the same test judges exactly for nine
+  operations. Keeping the level index and head of each side's best trigger in
+  the header would save two steps per trigger, at the cost of a lookup
+  whenever the best trigger moves. Not tried.
+* Stop orders, random stimulus. The random runs of the core's testbench do
+  not reach a stop limit whose limit left the ladder, and reach both sides
+  triggered at once in at most two operations a run. Directed tests reach
+  both (match_stop, top_stop_liquidity, top_stop_cascade).
+* Stop orders, walk ledger. A walker cancel of a stop publishes nothing, so
+  the scoreboard places it among its instrument's messages from later
+  evidence (the reuse of the stop's index, trial runs of the next held
+  message, a later walker record) and, when nothing decides, at the end of
+  the run ahead of the next message. If the deciding report was discarded on
+  a down link, that last choice can be wrong.
 * The testbench's memory still grows by about 106 MB between 20,000 and
   100,000 messages (top_random_100k, `make perf`: 908 MB peak), half of the
   growth before the replay taps were made to keep records only in the replay
@@ -326,35 +380,50 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   wrapped quantity, and its uncross a wrong price and volume (Auction unit,
   Limits). The exact total is not kept: it needs a wider quantity in the
   level record. No test reaches it.
-* Layout of the equities build with iceberg orders, missed after two
-  attempts (`make pnr`). The first met timing at both corners, with every
-  routed netlist equal to its synthesized one, but the unit proof of
-  `lme_replay` gave no answer within its 1,800 s budget, in the run and run
-  again alone, and in the futures build that of `lme_journal` too. Synthesis
-  had merged the two record checks of each unit (over two beats and over
-  three) into one network of exclusive ors. The second attempt keeps the
-  record check `lme_crc64` as a unit, and every unit was then proved, but it
-  costs 36,122 cells in the equities build, and its layout misses WC setup by
-  23.03 ps on one end, the count register of the journal's record buffer
-  (`u_journal/u_buffer.ram_count_r[6]`), which the flow's own timing had met
-  with +115.81 ps. The futures build's second layout meets every criterion.
-  Not tried: a check over three beats computed from the check over two, so
-  that synthesis has no two networks to merge, or a third layout. The
-  `lme_match` layout was not run again with icebergs.
-* The hold slack at BC is small in every layout (+0.59 ps to +10.22 ps with
-  icebergs), because the flow's estimated parasitics read faster than the
+* Layouts with stop orders (`make pnr`). They ran on the tree at the freeze
+  of the RTL, and the one later change (pre-trade leaves an admin command's
+  price as written and the core takes the last price of INSTR_REF,
+  INSTR_TICK and INSTR_ENABLE from the call price field) was synthesized
+  (`make synth`) but not laid out. The equities layout was stopped twice by
+  the machine (memory at clock-tree synthesis, a full disk at the fill step)
+  and finished from its routed result by the flow's own stage targets and
+  the make step's sign-off commands, and its GDS merge was not run. The unit
+  proofs of the bucket hash units took up to 1,345 s of their 1,800 s budget
+  on the shared machine. The latest clock arrival of the futures tree at WC
+  (748.5 ps) and of `lme_match` at BC (357.6 ps) lie past the figures of the
+  constraints' table by 20.3 and 8.5 ps. The journal's record check is now
+  one check network per unit (the three-beat check formed from the two-beat
+  one), which closed the equities miss of 23.03 ps that the layouts with
+  iceberg orders had.
+* The hold slack at BC is small in every layout (+6.18 ps to +12.73 ps with
+  stop orders, +0.59 ps to +10.22 ps with icebergs), because the flow's estimated parasitics read faster than the
   extracted ones of sign-off. The flow's hold repair margin is 20 ps.
-* Neither build was laid out at full size. Full-size synthesis of release
-  1.1 meets the layout estimate, with its worst ideal-clock paths in the
-  issue stage (-336.80 ps and -226.70 ps). Full-size synthesis with iceberg
-  orders was not run. `lme_match` alone with icebergs at both builds' sizes
-  meets it (+46 ps and +81 ps, `make synth`).
+* Neither build was laid out at full size. Full-size synthesis with stop
+  orders meets the layout estimate (+89 ps and +124 ps), with its worst
+  ideal-clock paths in the issue stage (equities, -383.38 ps) and the
+  pro-rata level pick (futures, -364.84 ps). `lme_match` alone at the
+  futures sizes gives -598.16 ps with an ideal clock on the final tree, from
+  a context's queued level quantity to the pro-rata pick's request register,
+  though its estimate is met (+59 ps).
 * The participant-chain unit meets the layout estimate by only 7 ps alone at
   the equities sizes since the walker reads a returned head in the cycle it
   arrives, a RAM read to a RAM address in one cycle (synthesized by hand, not
   by a make target).
-* The mutant table (deliberate test bugs, `make mutants`) holds the 75 rows
-  of release 1.1 and 23 of iceberg orders: M080 to M086, chosen by hand on
+* The mutant table (deliberate test bugs, `make mutants`) holds 18 rows of
+  stop orders, M103 and M105 to M121, drawn by the script (seed 14) on the
+  lines that stop orders added, file by file ahead of the core and rule by
+  rule in it, 12 of them in control logic (the Mutants document, Rows drawn
+  on the stop lines). M104 left the table when the line it was drawn on was
+  rewritten. Their first runs killed 15; M113 is killed by
+  top_stop_liquidity, M121 by match_stop_every_word, a core test added for
+  it, and M116 (the journal's third-beat register at reset) is proved
+  equivalent. Rows of earlier releases whose lines the stop changes moved or
+  rewrote were pointed at the lines that now hold their logic (M021, M029,
+  M050, M053, M057 to M059, M084, M087 to M091 and M099). The last `.ci/run`
+  found eight of them (M029, M050, M053, M057, M058, M059, M084, M099) not
+  yet pointed, as gone, and all eight were killed when run again after
+  (`make mutants IDS=...`).
+* The table also holds the 75 rows of release 1.1 and 23 of iceberg orders: M080 to M086, chosen by hand on
   the core's lines, and M087 to M102, drawn by the script on the lines that
   iceberg orders added in eleven files (seed 12). The script could draw no
   row on the new lines of the sequencer and of the core's hash image
