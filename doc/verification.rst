@@ -623,8 +623,8 @@ counts (``dv/coverage_points``):
 ===============  ==================================================  =======================
 coverpoint       bins                                                sampled
 ===============  ==================================================  =======================
-report_type      the seven report types                              every report taken
-report_reason    reasons 1 to 9, 16 to 24, 33 to 37, 48, 49 and 52   every report taken
+report_type      the eight report types                              every report taken
+report_reason    reasons 1 to 9, 16 to 24, 33 to 38, 48, 49 and 52   every report taken
                  to 54
 home_moved       a report matched at a home set after its cause      each such match
 admin_cause      FIELD, PARTICIPANT, INSTRUMENT, PHASE and TICK      every ADMIN_ERROR read
@@ -635,6 +635,10 @@ iceberg_event    refresh_move, refresh_in_place, hidden_fill,        each such e
 auction_cut      refresh_moved, refresh_alone, hidden_fill,          each such event of the
                  whole_iceberg, beyond_price, hidden_price and       auction walk's unit
                  refresh_other_ends                                  testbench
+stop_event       buy and sell trigger, stop, stop limit, cascade,    each such case of the
+                 both sides, no liquidity, limit off the ladder,     core's unit testbench
+                 STOP_PRICE at entry and on replace, type mismatch,  (the Matching core
+                 keep and lose priority                              document)
 ===============  ==================================================  =======================
 
 The iceberg points are sampled by the models of the two unit testbenches,
