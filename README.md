@@ -210,9 +210,16 @@ mutant-table and document commits, passed lint (31), test (556, with
 match_prorata_mixed run as its known issue) and elab (31). Its mutant step
 gave 106 passed and 8 failed: eight rows of earlier releases whose lines the
 stop changes had moved were found gone, and after they were pointed at their
-lines all eight were killed (`make mutants IDS=...`). Its coverage and
-formal steps had not ended when this tree landed, so their results on the
-tree with stop orders are those of the runs named in Measured results.
+lines all eight were killed (`make mutants IDS=...`). Its coverage step
+failed 31 checks: the top-level Verilator compile of the testbench passed
+the runner's compile limit of 900 s (COMPILE_TIMEOUT), alone on the machine,
+so the 23 top-level tests of the list were build errors, four units
+(lme_host, lme_journal, lme_regs, lme_top) had no coverage data and four
+cover points (report_type, report_reason, home_moved, admin_cause) none.
+The unit part passed 113 tests with 98.8% of lines (4,999 of 5,059) and
+98.7% of branches (1,482 of 1,502), and the stop, iceberg and auction cut
+cover points hit every bin. Formal passed 4 of 4. The run closed with 846
+passed and 39 failed, and used 98 minutes of processor time in 50 minutes.
 The stop tests add about 7.4 minutes of processor time to the test step.
 These checks are left out of it and run by hand:
 
@@ -340,6 +347,15 @@ The failing tests are in `dv/known_issues.list`, each with its reason.
   top-level run reaches them. The pro-rata build's refreshes inside a divided
   pass are counted by the shown-pass and divided-pass bins but not by the
   refresh bins, which only the price-time tests reach.
+* Coverage step, top-level compile. With the stop test cases in the top
+  testbench, Verilator's compile of `tb_lme_top` for coverage takes longer
+  than the runner's compile limit of 900 s, so `make coverage` (and CI)
+  fails its 23 top-level tests and the checks that only they feed. The limit
+  was left as it is. Verilator inlines the testbench's tasks at every call,
+  and the stop cases add many calls; keeping the cases' shared steps in fewer
+  call sites, or a testbench of their own, would shorten the compile. Not
+  done. The unit part of the coverage list passes (98.8% of lines, 98.7% of
+  branches).
 * Stop orders, trigger steps. A triggered stop takes three steps of its own
   (lookup of its level, the level record, the trigger step that removes it
   and sends its TRIGGERED report), and a fourth when its bitmap word
