@@ -1084,21 +1084,21 @@
     set_hold_w(200);
     iceberg_watch_start();
     case (name)
-      "aggressor": edge_aggressor();
-      "alone": edge_alone();
-      "order": edge_order();
-      "exact": edge_exact();
-      "replace": edge_replace();
-      "ioc": edge_ioc();
-      "stp": edge_stp();
-      "snapshot": edge_snapshot();
-      "close": edge_close();
-      "open": edge_open();
-      "prorata": edge_prorata();
-      "wide": edge_wide();
-      "burst": edge_burst();
-      "mirror": edge_mirror();
-      "walk": edge_walk();
+      "aggressor": `LME_TEST_PROCESS(edge_aggressor())
+      "alone": `LME_TEST_PROCESS(edge_alone())
+      "order": `LME_TEST_PROCESS(edge_order())
+      "exact": `LME_TEST_PROCESS(edge_exact())
+      "replace": `LME_TEST_PROCESS(edge_replace())
+      "ioc": `LME_TEST_PROCESS(edge_ioc())
+      "stp": `LME_TEST_PROCESS(edge_stp())
+      "snapshot": `LME_TEST_PROCESS(edge_snapshot())
+      "close": `LME_TEST_PROCESS(edge_close())
+      "open": `LME_TEST_PROCESS(edge_open())
+      "prorata": `LME_TEST_PROCESS(edge_prorata())
+      "wide": `LME_TEST_PROCESS(edge_wide())
+      "burst": `LME_TEST_PROCESS(edge_burst())
+      "mirror": `LME_TEST_PROCESS(edge_mirror())
+      "walk": `LME_TEST_PROCESS(edge_walk())
       default: fail($sformatf("unknown iceberg edge case %s", name));
     endcase
     iceberg_watch_stop();

@@ -1389,13 +1389,13 @@
         if (ALLOC_MODE == ALLOC_PRICE_TIME) iceberg_refresh_order();
         iceberg_sweep();
       end
-      "lone": iceberg_lone();
-      "fok": iceberg_fok();
-      "prorata": iceberg_prorata();
-      "auction": iceberg_auction();
-      "uncross": iceberg_uncross();
-      "replace": iceberg_replace();
-      "cancels": iceberg_cancels();
+      "lone": `LME_TEST_PROCESS(iceberg_lone())
+      "fok": `LME_TEST_PROCESS(iceberg_fok())
+      "prorata": `LME_TEST_PROCESS(iceberg_prorata())
+      "auction": `LME_TEST_PROCESS(iceberg_auction())
+      "uncross": `LME_TEST_PROCESS(iceberg_uncross())
+      "replace": `LME_TEST_PROCESS(iceberg_replace())
+      "cancels": `LME_TEST_PROCESS(iceberg_cancels())
       default: fail($sformatf("unknown iceberg case %s", name));
     endcase
     iceberg_watch_stop();

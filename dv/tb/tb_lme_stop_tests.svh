@@ -1315,16 +1315,16 @@
 
   task automatic stop_case(string name);
     case (name)
-      "trigger": stop_trigger();
-      "cascade": stop_cascade();
-      "order": stop_order_time();
-      "entry": stop_entry();
-      "call": stop_call();
-      "liquidity": stop_liquidity();
-      "replace": stop_replaces();
-      "cancels": stop_cancels();
-      "hash": stop_hash();
-      "levels": stop_levels();
+      "trigger": `LME_TEST_PROCESS(stop_trigger())
+      "cascade": `LME_TEST_PROCESS(stop_cascade())
+      "order": `LME_TEST_PROCESS(stop_order_time())
+      "entry": `LME_TEST_PROCESS(stop_entry())
+      "call": `LME_TEST_PROCESS(stop_call())
+      "liquidity": `LME_TEST_PROCESS(stop_liquidity())
+      "replace": `LME_TEST_PROCESS(stop_replaces())
+      "cancels": `LME_TEST_PROCESS(stop_cancels())
+      "hash": `LME_TEST_PROCESS(stop_hash())
+      "levels": `LME_TEST_PROCESS(stop_levels())
       default: fail($sformatf("unknown stop case %s", name));
     endcase
   endtask

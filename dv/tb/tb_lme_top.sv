@@ -1,3 +1,16 @@
+// A task is inlined at every call in Verilator, and with every test in the initial process that process
+// becomes one function of over a million lines, which the C++ compiler takes too long over. There each
+// test and case runs in a process of its own, a function of its own. Elsewhere it is a plain call, so
+// that the scheduling, and with it the random stimulus, stays as it was.
+`ifdef VERILATOR
+`define LME_TEST_PROCESS(call) \
+  fork \
+    call; \
+  join
+`else
+`define LME_TEST_PROCESS(call) call;
+`endif
+
 module tb_lme_top #(
     parameter int ALLOC_MODE = 0,
     parameter int NUM_GATEWAYS = 8,
@@ -1581,57 +1594,57 @@ module tb_lme_top #(
       repeat (4) @(posedge clk);
       reset_dut();
       case (test_name)
-        "smoke": test_smoke();
-        "ingress_rejects": test_ingress_rejects();
-        "pretrade_rejects": test_pretrade_rejects();
-        "cancel_fill": test_cancel_fill();
-        "replace_cross": test_replace_cross();
-        "fok_exact": test_fok_exact();
-        "prorata": test_prorata();
-        "store_full": test_store_full();
-        "same_ts": test_same_ts();
-        "ref_purge": test_ref_purge();
-        "random": test_random();
-        "reset_mid": test_reset_mid();
-        "latency": test_latency();
-        "fill_sweep": test_fill_sweep();
-        "throughput": test_throughput();
-        "mass_rate": test_mass_rate();
-        "hash_regs": test_hash_regs();
-        "disconnect": test_disconnect();
-        "marker_ts": test_marker_ts();
-        "reset_handle": test_reset_handle();
-        "walk_busy": test_walk_busy();
-        "walk_unlink": test_walk_unlink();
-        "walk_fill": test_walk_fill();
-        "home_move": test_home_move();
-        "link_cut": test_link_cut();
-        "late_order": test_late_order();
-        "admin_book": test_admin_book();
-        "part_cancel": test_part_cancel();
-        "admin_errors": test_admin_errors();
-        "auction_rules": test_auction_rules();
-        "auction_one_side": test_auction_one_side();
-        "auction_market": test_auction_market();
-        "auction_levels": test_auction_levels();
-        "auction_cancel": test_auction_cancel();
-        "auction_busy": test_auction_busy();
-        "auction_close": test_auction_close();
-        "auction_empty": test_auction_empty();
-        "auction_reset": test_auction_reset();
-        "replay": test_replay();
-        "replay_fault": test_replay_fault();
-        "replay_home_move": test_replay_home_move();
-        "replay_reset": test_replay_reset();
-        "mass_walk": test_mass_walk();
-        "mass_alone": test_mass_alone(0);
-        "disconnect_alone": test_mass_alone(1);
-        "mass_instr": test_mass_instr();
-        "mass_reuse": test_mass_reuse();
-        "mass_chain": test_mass_chain();
-        "iceberg": test_iceberg();
-        "iceberg_edge": test_iceberg_edge();
-        "stop": test_stop();
+        "smoke": `LME_TEST_PROCESS(test_smoke())
+        "ingress_rejects": `LME_TEST_PROCESS(test_ingress_rejects())
+        "pretrade_rejects": `LME_TEST_PROCESS(test_pretrade_rejects())
+        "cancel_fill": `LME_TEST_PROCESS(test_cancel_fill())
+        "replace_cross": `LME_TEST_PROCESS(test_replace_cross())
+        "fok_exact": `LME_TEST_PROCESS(test_fok_exact())
+        "prorata": `LME_TEST_PROCESS(test_prorata())
+        "store_full": `LME_TEST_PROCESS(test_store_full())
+        "same_ts": `LME_TEST_PROCESS(test_same_ts())
+        "ref_purge": `LME_TEST_PROCESS(test_ref_purge())
+        "random": `LME_TEST_PROCESS(test_random())
+        "reset_mid": `LME_TEST_PROCESS(test_reset_mid())
+        "latency": `LME_TEST_PROCESS(test_latency())
+        "fill_sweep": `LME_TEST_PROCESS(test_fill_sweep())
+        "throughput": `LME_TEST_PROCESS(test_throughput())
+        "mass_rate": `LME_TEST_PROCESS(test_mass_rate())
+        "hash_regs": `LME_TEST_PROCESS(test_hash_regs())
+        "disconnect": `LME_TEST_PROCESS(test_disconnect())
+        "marker_ts": `LME_TEST_PROCESS(test_marker_ts())
+        "reset_handle": `LME_TEST_PROCESS(test_reset_handle())
+        "walk_busy": `LME_TEST_PROCESS(test_walk_busy())
+        "walk_unlink": `LME_TEST_PROCESS(test_walk_unlink())
+        "walk_fill": `LME_TEST_PROCESS(test_walk_fill())
+        "home_move": `LME_TEST_PROCESS(test_home_move())
+        "link_cut": `LME_TEST_PROCESS(test_link_cut())
+        "late_order": `LME_TEST_PROCESS(test_late_order())
+        "admin_book": `LME_TEST_PROCESS(test_admin_book())
+        "part_cancel": `LME_TEST_PROCESS(test_part_cancel())
+        "admin_errors": `LME_TEST_PROCESS(test_admin_errors())
+        "auction_rules": `LME_TEST_PROCESS(test_auction_rules())
+        "auction_one_side": `LME_TEST_PROCESS(test_auction_one_side())
+        "auction_market": `LME_TEST_PROCESS(test_auction_market())
+        "auction_levels": `LME_TEST_PROCESS(test_auction_levels())
+        "auction_cancel": `LME_TEST_PROCESS(test_auction_cancel())
+        "auction_busy": `LME_TEST_PROCESS(test_auction_busy())
+        "auction_close": `LME_TEST_PROCESS(test_auction_close())
+        "auction_empty": `LME_TEST_PROCESS(test_auction_empty())
+        "auction_reset": `LME_TEST_PROCESS(test_auction_reset())
+        "replay": `LME_TEST_PROCESS(test_replay())
+        "replay_fault": `LME_TEST_PROCESS(test_replay_fault())
+        "replay_home_move": `LME_TEST_PROCESS(test_replay_home_move())
+        "replay_reset": `LME_TEST_PROCESS(test_replay_reset())
+        "mass_walk": `LME_TEST_PROCESS(test_mass_walk())
+        "mass_alone": `LME_TEST_PROCESS(test_mass_alone(0))
+        "disconnect_alone": `LME_TEST_PROCESS(test_mass_alone(1))
+        "mass_instr": `LME_TEST_PROCESS(test_mass_instr())
+        "mass_reuse": `LME_TEST_PROCESS(test_mass_reuse())
+        "mass_chain": `LME_TEST_PROCESS(test_mass_chain())
+        "iceberg": `LME_TEST_PROCESS(test_iceberg())
+        "iceberg_edge": `LME_TEST_PROCESS(test_iceberg_edge())
+        "stop": `LME_TEST_PROCESS(test_stop())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
