@@ -432,6 +432,11 @@ Messages of one instrument are processed strictly in sequence order. Messages
 of different instruments are processed concurrently, so the interleaving of
 their outputs is decided by the core's cycle timing. It is the same on replay.
 
+A level's total and its shown aggregate are exact. A level can hold up to
+NUM_ORDERS orders of 2\ :sup:`32` - 1 lots, and every rule below works on the
+exact sums, the FOK count, the pro-rata total and the auction's volumes
+included.
+
 Continuous trading, price-time build. A buy order crosses when its limit is at
 or above the best ask, a sell when its limit is at or below the best bid. The
 aggressor fills against the best opposite level first, and within a level
@@ -1053,35 +1058,49 @@ bytes    bits  field          meaning
 16-23    64    price          level price or trade price
 24-27    32    word_a         see below
 28-31    32    word_b
-32-35    32    word_c         third beat, trade and auction only
+32-35    32    word_c         third beat
 36-39    32    word_d
-40-43    32    word_e         auction only, else zero
-44-47    32    word_f         auction only, else zero
+40-43    32    word_e
+44-47    32    word_f
 =======  ====  =============  =================================================
 
-============================  =============  ==============  ================  ===============
-record                        word_a         word_b          word_c            word_d
-============================  =============  ==============  ================  ===============
-level add, change, delete     level qty      order count     (none)            (none)
-trade                         traded qty     orders filled   level qty after   order count
-                                                                               after
-auction                       volume bits    imbalance bits  imbalance side    0
-                              [31:0]         [31:0]
-phase                         new phase      0               (none)            (none)
-snapshot level                level qty      order count     (none)            (none)
-============================  =============  ==============  ================  ===============
+Level change, trade, auction and snapshot level records have three beats.
+Level add, level delete, phase, snapshot begin and snapshot end records have
+two. A word that the table below leaves empty is zero.
 
-The volume and the imbalance of an auction can exceed 32 bits, because they
-add up whole sides of the book. The auction record carries bits [63:32] of the
-volume in word_e and bits [63:32] of the imbalance in word_f.
+=================  ===============  ==============  ================  ===============  ================
+record             word_a           word_b          word_c            word_d           word_e
+=================  ===============  ==============  ================  ===============  ================
+level add          level qty        order count     (none)            (none)           (none)
+level change       level qty        order count     level qty
+                   bits [31:0]                      bits [63:32]
+level delete       0                0               (none)            (none)           (none)
+trade              traded qty       orders filled   level qty after   order count      level qty after
+                                                    bits [31:0]       after            bits [63:32]
+auction            volume bits      imbalance bits  imbalance side                     volume bits
+                   [31:0]           [31:0]                                             [63:32]
+phase              new phase                        (none)            (none)           (none)
+snapshot level     level qty        order count     level qty
+                   bits [31:0]                      bits [63:32]
+=================  ===============  ==============  ================  ===============  ================
 
-The level quantity of every level add, change, delete, snapshot level and
-trade record is the level's shown aggregate, so hidden quantity is never
-published, and the order count counts every order of the level. A trade
-record's traded quantity is the sum of the aggressor's fills at the level in
-both passes, and its orders filled counts each resting order once, also one
-filled in both passes. The auction record's volume and imbalance are those of
-Matching, on total quantities.
+The auction record carries bits [63:32] of the imbalance in word_f. A level
+quantity is exact. It sums up to NUM_ORDERS orders of 2\ :sup:`32` - 1 lots,
+so it can pass 32 bits, and the records that can carry such a level give it in
+two words, bits [31:0] where the 32-bit field always was and bits [63:32] in a
+word of the third beat. A level add carries the quantity of the one order that
+opened the level and a level delete carries none, so they keep two beats. The
+volume and the imbalance of an auction can pass 32 bits in the same way,
+because they add up whole sides of the book. Bits above bit 49 of every 64-bit
+quantity are zero.
+
+The level quantity of every level add, change, snapshot level and trade record
+is the level's shown aggregate, so hidden quantity is never published, and the
+order count counts every order of the level. A trade record's traded quantity
+is the sum of the aggressor's fills at the level in both passes, and its orders
+filled counts each resting order once, also one filled in both passes. The
+auction record's volume and imbalance are those of Matching, on total
+quantities.
 
 One trade record is sent per aggressor and level, when the aggressor leaves the
 level or stops. It carries the level's state after the aggressor, including

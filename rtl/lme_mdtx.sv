@@ -169,8 +169,6 @@ module lme_mdtx
     if (md_beats(stage_md_r.md_type) == MD_MAX_BEATS) begin
       stage_record.word_c = stage_md_r.qty_c;
       stage_record.word_d = stage_md_r.qty_d;
-    end
-    if (stage_md_r.md_type == MD_AUCTION) begin
       stage_record.word_e = stage_md_r.qty_e;
       stage_record.word_f = stage_md_r.qty_f;
     end

@@ -539,21 +539,25 @@ package lme_pkg;
     logic [7:0] md_type;
   } md_wire_t;
 
+  // a level add carries one order's quantity and a delete none, so neither needs the third beat
   function automatic int unsigned md_beats(md_type_e md_type);
-    return (md_type == MD_TRADE || md_type == MD_AUCTION) ? 3 : 2;
+    return (md_type == MD_TRADE || md_type == MD_AUCTION || md_type == MD_LEVEL_CHANGE
+            || md_type == MD_SNAPSHOT_LEVEL) ? 3 : 2;
   endfunction
 
-  // call auction: a volume sums the remaining quantities of one side, up to 262,144 orders
-  localparam int VOL_W = QTY_W + 18;
+  // level totals and auction volumes sum up to 262,144 orders of 2^32 - 1 lots
+  localparam int LEVEL_QTY_W = QTY_W + 18;
+  localparam int VOL_W = LEVEL_QTY_W;
 
+  typedef logic [LEVEL_QTY_W-1:0] level_qty_t;
   typedef logic [VOL_W-1:0] vol_t;
 
   // one occupied position of the crossed range, both sides' level quantities
   typedef struct packed {
     pos_t pos;
     price_t price;
-    qty_t buy_qty;
-    qty_t sell_qty;
+    level_qty_t buy_qty;
+    level_qty_t sell_qty;
     logic last;
   } auc_level_t;
 

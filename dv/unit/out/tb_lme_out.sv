@@ -190,7 +190,7 @@ module tb_lme_out
   endfunction
 
   function automatic int beats_of(int md_type);
-    return (md_type == 4 || md_type == 5) ? 3 : 2;
+    return (md_type == 2 || md_type == 4 || md_type == 5 || md_type == 8) ? 3 : 2;
   endfunction
 
   function automatic logic [8*MD_BYTES-1:0] md_image(md_event_t e, int md_seq);
@@ -207,8 +207,6 @@ module tb_lme_out
     if (beats_of(int'(e.md_type)) == 3) begin
       b[8*32+:32] = e.qty_c;
       b[8*36+:32] = e.qty_d;
-    end
-    if (e.md_type == MD_AUCTION) begin
       b[8*40+:32] = e.qty_e;
       b[8*44+:32] = e.qty_f;
     end
