@@ -101,7 +101,7 @@ bitmap          2 x NUM_INSTRUMENTS x   64 bits, one per tick, by instrument, bo
 bucket ways     NUM_LEVELS/8, eight     valid bit and 31-bit level key; two bucket RAMs of
                 wrappers                four ways, one wrapper per way
 level           NUM_LEVELS              price, total and shown quantities, order count, head
-                                        and tail order, top bit (pro-rata build), wide bit
+                                        and tail order, top bit (pro-rata build)
 order           NUM_ORDERS              order type, trigger, limit offset, protection,
                                         self-trade mode, live bit, handle, participant,
                                         instrument, side, self-trade group, client order ID,
@@ -120,9 +120,9 @@ record      field      contents
 order       leaves     total remaining quantity, shown and hidden
 order       shown      shown quantity, equal to ``leaves`` for a plain order
 order       display    display quantity D, 0 for a plain order
-level       qty        total of the orders' ``leaves``
+level       qty        total of the orders' ``leaves``, LEVEL_QTY_W (50) bits
 level       shown      total of the orders' ``shown``, the quantity market data
-                       publishes
+                       publishes, LEVEL_QTY_W bits
 ==========  =========  ===========================================================
 
 The stop fields of the order record and the header:
@@ -150,8 +150,14 @@ stop fields widen the order record from 367 to 463 bits and the header from
 269 to 630 bits, which takes the order store from ten read address copies to
 twelve at the equities sizes and from five to six at the futures sizes.
 
-The wide bit is set when the total carries out of 32 bits. The shown sum is
-never above the total, so the bit covers both sums. A level index is {bucket
+Both level sums are exact. A level can hold NUM_ORDERS orders of 2\ :sup:`32` - 1
+lots, which needs 50 bits at the largest build. The sums are updated by the
+functions ``level_plus``, ``level_less`` and ``level_offset`` of
+``lme_match_pkg``, which add the low 32 bits as a 32-bit quantity is added and
+take the high 18 bits from candidates formed from the level alone (the level
+plus one, minus one or minus two), chosen by the carry out of the low word. A
+level update therefore costs one select more than the 32-bit add it had when
+the record held 32-bit sums. A level index is {bucket
 RAM, bucket, way}, so the bucket and way of a level follow from its index and a
 level is removed by one way write, with no read of the bucket.
 
@@ -360,7 +366,9 @@ two each. At the futures sizes the order store takes five, and the level
 records and the header two each. The other RAMs take one. The iceberg fields
 widened the order record from 303 to 367 bits and the level record from 166
 to 198, which took the order store from eight copies to ten at the equities
-sizes and from four to five at the futures sizes.
+sizes and from four to five at the futures sizes. The exact level sums widen
+the level record from 198 to 233 bits, which still fits six macros of 39 bits
+a bank, so the level store keeps its macros and its three and two copies.
 
 A step issues only when ``i_core_en`` is high, the init sweep has ended and no
 wrapper raises ``o_hold``. While a hold is up, the step already in the execute
@@ -416,9 +424,10 @@ at the first same-group order under cancel newest or cancel both. Within a
 level it keeps two sums, ``dry_sum`` with the shown quantities of the orders
 read and ``dry_whole`` with their totals, and at the level's tail both become
 the totals. A stop at a same-group order therefore counts only the shown
-quantity ahead of it at its level. When ``dry_sum`` reaches the order's
-quantity, the order is acknowledged and the walk starts again from the best
-price. Otherwise it is rejected with FOK_UNFILLABLE.
+quantity ahead of it at its level. Both sums are LEVEL_QTY_W bits wide and
+exact, because a whole side of the book fits that width. When ``dry_sum``
+reaches the order's quantity, the order is acknowledged and the walk starts
+again from the best price. Otherwise it is rejected with FOK_UNFILLABLE.
 
 ``lme_price_time_fill`` gives each fill: the quantity is the smaller of the
 aggressor's remaining quantity and the resting order's shown quantity, or its
@@ -525,11 +534,9 @@ side, which they already read. The bit is cleared whenever the head of the
 level leaves it, by a fill, a cancel or a replace that loses its place, and a
 level created again starts with the value found at its creation.
 
-A level record also carries a wide bit, set by a join whose quantity carries
-out of the record's 32 bits and kept until the level is deleted.
-
 The shown pass of a level is taken whole when the aggressor's remaining
-quantity is at or above the level's shown sum and the wide bit is clear. Such
+quantity is at or above the level's shown sum, compared on the exact sum, so a
+level whose shown sum has passed 32 bits is never taken whole. Such
 a pass, the hidden pass after it and any level of one order are filled by the
 core as in the price-time build, one order a step in time order, because the
 pro-rata rules give the same fills, cancels and reports there. Only a level
@@ -803,7 +810,24 @@ even when self-trade prevention left it unfilled. An order that was not
 acknowledged is rejected.
 
 Every level quantity in market data is the level's shown sum, and a cancel of
-any kind removes an order's whole remaining quantity. An in-place replace sends
+any kind removes an order's whole remaining quantity. Level records are made
+by ``make_level_md`` and trade records by ``make_trade_md`` of
+``lme_match_pkg``, which the auction unit uses too:
+
+=================  ==============  ==============  ================  ===========  ================
+record             word_a          word_b          word_c            word_d       word_e
+=================  ==============  ==============  ================  ===========  ================
+level add          shown [31:0]    order count 1   shown [49:32]
+level change,      shown [31:0]    order count     shown [49:32]
+snapshot level
+level delete       0               0               0
+trade              traded          orders filled   shown after       count after  shown after
+                                                   [31:0]                         [49:32]
+=================  ==============  ==============  ================  ===========  ================
+
+Every other word, and word_f of every record, is zero. A level add carries one
+order's shown quantity, so its word_c is zero too, and it is sent with two
+beats like a level delete. An in-place replace sends
 no level change when the order's shown quantity stays the same, because only
 its hidden quantity went down. Market data records are level add, change and
 delete for a level that an order joins or leaves outside a walk, one trade
@@ -871,6 +895,19 @@ auction tests draw icebergs only in ``auction_core_iceberg`` and
 ``auction_core_iceberg_deep``, into the call books of the price-time build
 (the Auction unit document). The pro-rata build's iceberg tests are given in
 the Pro-rata allocation unit document.
+
+``match_level_wide`` and ``match_prorata_level_wide`` build levels whose total
+and shown aggregate pass 32 bits, from plain orders of two to four billion lots
+and an iceberg, and take them through joins, snapshots of both sides, an IOC
+that fills part of a level, a cancel, a replace in place, FOK orders of
+2\ :sup:`32` - 1 counted across such levels without a group and with a group
+under cancel newest (rejected) and cancel oldest, an instrument mass cancel and
+an expiry. The model keeps exact level sums and compares every word of every
+record, and each test fails unless it has seen level change, snapshot level
+and trade records whose level quantity passes 32 bits.
+``match_level_wide_auction`` and ``match_prorata_level_wide_auction`` uncross
+call books of such levels and fail unless an auction record carries volume
+bits above bit 31.
 
 The model also keeps each instrument's stop book and last price. ``match_stop``
 (and ``match_prorata_stop`` in the pro-rata build) runs directed stop cases:
@@ -1241,6 +1278,27 @@ before. The ideal-clock figures moved by up to 80 ps between runs of nearly
 the same design (-289.95 ps for equities with the bitmap address in another
 bit order), so they rank paths rather than measure the change. No layout has
 been made of this design with stops.
+
+The exact level sums add 35 bits to the level record and 176 to a context,
+which now holds 4,104 bits. ``make synth SYNTH_RUNS=lme_match_equities`` gives
+338,604 cells, 70,705 registers and 630 macros, +13 ps by the layout estimate
+and -455.66 ps with an ideal clock. The design before the change, synthesized
+again for the comparison, gave 324,721 cells, 67,896 registers, +57 ps and
+-410.46 ps. The latest path by the estimate is still the fill step's, from the
+order store's read data to the report output register, whose arithmetic did
+not change. The level wrapper's forwarding data, where the high bits of the
+level total follow the borrow of the low word through one select, has +41 ps
+(+77 ps before). ``lme_match_futures`` gives 409,782 cells, +66 ps and
+-364.97 ps (397,942 cells, +59 ps and -598.16 ps before), with its latest path
+from the order store's read data through the walk's level update to the
+pro-rata unit's record of the level taken in part. The futures run used the
+allocation unit of the design before the change. The synthesis step of ``make
+pnr PNR_TOPS=lme_match`` (reduced sizes), run by itself with the same
+arguments, gives +29 ps against +8 ps before. Its latest path is now in the
+auction unit, and the level wrapper's paths, the latest before, are no longer
+among the four latest. The paths into the third word of the market data
+register, which carries the high bits of a level quantity, have +60 ps. No
+layout has been made of this design.
 
 Context registers hold the whole message and three level records, about 2,750
 bits per context, kept in flops (21,992 bits for eight contexts, as counted by

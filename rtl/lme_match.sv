@@ -800,6 +800,11 @@ module lme_match
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && ex_valid_r |-> grant_index != ex_ctx_r);
 
+  // every writer of a level keeps its shown sum within its total and the record's count
+  a_level_sums_ordered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ex_valid_r && writes.lvl_wr |-> writes.lvl_data.shown <= writes.lvl_data.qty && writes.lvl_data.count != '0);
+
   if (LADDER_TICKS < 2 * WORD_TICKS) begin : g_size
     $error("lme_match: unsupported size");
   end

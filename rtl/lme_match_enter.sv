@@ -163,9 +163,8 @@ module lme_match_enter
       record.level = current.insert_level;
       level = i_rd.lvl;
       level.tail = self_index;
-      {level.wide, level.qty} = {1'b0, i_rd.lvl.qty} + {1'b0, current.remaining};
-      level.shown = i_rd.lvl.shown + record.shown;
-      level.wide = level.wide || i_rd.lvl.wide;
+      level.qty = level_plus(i_rd.lvl.qty, current.remaining);
+      level.shown = level_plus(i_rd.lvl.shown, record.shown);
       level.count = i_rd.lvl.count + 1;
       o_writes.lvl_wr = 1'b1;
       o_writes.lvl_addr = current.insert_level;
@@ -185,7 +184,7 @@ module lme_match_enter
       end
       // nothing publishes the stop book
       o_md_valid = !current.stop_book;
-      o_md = make_md(message, MD_LEVEL_CHANGE, current.side, level.price, level.shown, level.count, '0, '0);
+      o_md = make_level_md(message, MD_LEVEL_CHANGE, current.side, level.price, level.shown, level.count);
       o_done = 1'b1;
     end else begin
       record = entry_record(current);
@@ -216,13 +215,12 @@ module lme_match_enter
         o_writes.lvl_addr = index;
         o_writes.lvl_data = '{
             price: current.price,
-            qty: current.remaining,
-            shown: record.shown,
+            qty: level_qty_t'(current.remaining),
+            shown: level_qty_t'(record.shown),
             count: qty_t'(1),
             head: self_index,
             tail: self_index,
-            top: entering_top && !current.stop_book,
-            wide: 1'b0
+            top: entering_top && !current.stop_book
         };
         o_writes.ord_wr = 1'b1;
         o_writes.ord_addr = self_index;
@@ -247,7 +245,8 @@ module lme_match_enter
           o_rpt = own_report(current, RPT_ACK, RSN_NONE, 1'b0, current.qty, current.remaining);
         end
         o_md_valid = !current.stop_book;
-        o_md = make_md(message, MD_LEVEL_ADD, current.side, current.price, record.shown, qty_t'(1), '0, '0);
+        o_md = make_level_md(message, MD_LEVEL_ADD, current.side, current.price, level_qty_t'(record.shown),
+                             qty_t'(1));
         o_done = 1'b1;
       end
     end

@@ -281,8 +281,8 @@ module lme_match_exec
       STEP_REMOVE: begin
         level = i_rd.lvl;
         level.count = i_rd.lvl.count - 1;
-        level.qty = i_rd.lvl.qty - current.named_record.leaves;
-        level.shown = i_rd.lvl.shown - current.named_record.shown;
+        level.qty = level_less(i_rd.lvl.qty, current.named_record.leaves);
+        level.shown = level_less(i_rd.lvl.shown, current.named_record.shown);
         record = current.named_record;
         record.live = 1'b0;
         o_writes.ord_wr = 1'b1;
@@ -309,7 +309,7 @@ module lme_match_exec
             o_writes.hdr_wr = 1'b1;
           end
           o_md_valid = !named_stop;
-          o_md = make_md(message, MD_LEVEL_DELETE, current.named_record.side, i_rd.lvl.price, '0, '0, '0, '0);
+          o_md = make_level_md(message, MD_LEVEL_DELETE, current.named_record.side, i_rd.lvl.price, '0, '0);
         end else begin
           if (i_rd.lvl.head == named_index) begin
             level.head = current.named_next;
@@ -330,8 +330,8 @@ module lme_match_exec
           o_writes.lvl_addr = current.named_record.level;
           o_writes.lvl_data = level;
           o_md_valid = !named_stop;
-          o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, i_rd.lvl.price, level.shown,
-                         level.count, '0, '0);
+          o_md = make_level_md(message, MD_LEVEL_CHANGE, current.named_record.side, i_rd.lvl.price,
+                               level.shown, level.count);
         end
         next_context.seek_side = current.named_record.side;
         next_context.seek_more = 1'b0;
@@ -415,8 +415,8 @@ module lme_match_exec
         leaves = message.qty - filled;
         shown = (current.named_record.shown < leaves) ? current.named_record.shown : leaves;
         level = i_rd.lvl;
-        level.qty = i_rd.lvl.qty - (current.named_record.qty - message.qty);
-        level.shown = i_rd.lvl.shown - (current.named_record.shown - shown);
+        level.qty = level_less(i_rd.lvl.qty, current.named_record.qty - message.qty);
+        level.shown = level_less(i_rd.lvl.shown, current.named_record.shown - shown);
         o_writes.lvl_wr = 1'b1;
         o_writes.lvl_addr = current.named_record.level;
         o_writes.lvl_data = level;
@@ -451,8 +451,8 @@ module lme_match_exec
         );
         // an iceberg that lost hidden quantity alone publishes nothing
         o_md_valid = shown != current.named_record.shown && !is_stop(current.named_record.ord_type);
-        o_md = make_md(message, MD_LEVEL_CHANGE, current.named_record.side, level.price, level.shown, level.count,
-                       '0, '0);
+        o_md = make_level_md(message, MD_LEVEL_CHANGE, current.named_record.side, level.price, level.shown,
+                             level.count);
         o_done = 1'b1;
       end
 

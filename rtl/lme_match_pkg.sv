@@ -70,18 +70,15 @@ package lme_match_pkg;
   } ord_rec_t;
 
   // level record, where qty sums the orders' total remaining quantities and shown their shown
-  // quantities. top is set while the head is the level's top order (pro-rata build), and wide
-  // once the total has passed 32 bits, until the level is deleted. The shown sum is never above
-  // the total, so wide covers it too.
+  // quantities, both exact. top is set while the head is the level's top order (pro-rata build).
   typedef struct packed {
-    price_t price;
-    qty_t   qty;
-    qty_t   shown;
-    qty_t   count;
-    oidx_t  head;
-    oidx_t  tail;
-    logic   top;
-    logic   wide;
+    price_t     price;
+    level_qty_t qty;
+    level_qty_t shown;
+    qty_t       count;
+    oidx_t      head;
+    oidx_t      tail;
+    logic       top;
   } lvl_rec_t;
 
   // pro-rata allocation of one resting order, or the aggressor's self-trade cancel
@@ -182,8 +179,8 @@ package lme_match_pkg;
     evidx_t evidx;
     // walk
     logic dry;
-    qty_t dry_sum;
-    qty_t dry_whole;
+    level_qty_t dry_sum;
+    level_qty_t dry_whole;
     slot_t [SLOTS-1:0] walk_queue;
     oidx_t order;
     // two passes at the current level: its tail on arrival ends the shown pass
@@ -234,8 +231,8 @@ package lme_match_pkg;
   typedef struct packed {
     logic acked;
     evidx_t evidx;
-    qty_t dry_sum;
-    qty_t dry_whole;
+    level_qty_t dry_sum;
+    level_qty_t dry_whole;
     oidx_t last;
     logic hidden;
     qty_t traded;
@@ -389,6 +386,95 @@ package lme_match_pkg;
     md.qty_e = '0;
     md.qty_f = '0;
     return md;
+  endfunction
+
+  // level records: bits [63:32] of the level quantity go in word_c of the third beat
+  function automatic md_event_t make_level_md(core_msg_t msg, md_type_e md_type, side_e side,
+                                              price_t price, level_qty_t qty, qty_t count);
+    md_event_t md;
+    md = '0;
+    md.md_type = md_type;
+    md.side = side;
+    md.instrument = msg.instrument;
+    md.seq = msg.seq;
+    md.price = price;
+    md.qty_a = qty[QTY_W-1:0];
+    md.qty_b = count;
+    md.qty_c = qty_t'(qty[LEVEL_QTY_W-1:QTY_W]);
+    return md;
+  endfunction
+
+  // trade record, the level after the aggressor in words c, d and e
+  function automatic md_event_t make_trade_md(core_msg_t msg, side_e side, price_t price,
+                                              qty_t traded, qty_t orders, level_qty_t after,
+                                              qty_t count_after);
+    md_event_t md;
+    md = '0;
+    md.md_type = MD_TRADE;
+    md.side = side;
+    md.instrument = msg.instrument;
+    md.seq = msg.seq;
+    md.price = price;
+    md.qty_a = traded;
+    md.qty_b = orders;
+    md.qty_c = after[QTY_W-1:0];
+    md.qty_d = count_after;
+    md.qty_e = qty_t'(after[LEVEL_QTY_W-1:QTY_W]);
+    return md;
+  endfunction
+
+  // Level sums. The low word is added as a 32-bit quantity would be, and the high bits are
+  // chosen among candidates formed from the level alone, so that a level update stays one
+  // select behind the 32-bit add on the order read.
+  localparam int LEVEL_HIGH_W = LEVEL_QTY_W - QTY_W;
+
+  typedef logic [LEVEL_HIGH_W-1:0] level_high_t;
+  // a signed change of a level in two's complement, magnitude below 2^33
+  typedef logic [QTY_W+1:0] level_delta_t;
+
+  function automatic level_qty_t level_plus(level_qty_t level, qty_t amount);
+    logic [QTY_W:0] low;
+    level_high_t high;
+    low  = {1'b0, level[QTY_W-1:0]} + {1'b0, amount};
+    high = level[LEVEL_QTY_W-1:QTY_W];
+    return {low[QTY_W] ? high + level_high_t'(1) : high, low[QTY_W-1:0]};
+  endfunction
+
+  function automatic level_qty_t level_less(level_qty_t level, qty_t amount);
+    logic [QTY_W:0] low;
+    level_high_t high;
+    low  = {1'b0, level[QTY_W-1:0]} - {1'b0, amount};
+    high = level[LEVEL_QTY_W-1:QTY_W];
+    return {low[QTY_W] ? high - level_high_t'(1) : high, low[QTY_W-1:0]};
+  endfunction
+
+  // the two bits above the low word carry -2 to +1 into the high bits
+  function automatic level_qty_t level_offset(level_qty_t level, level_delta_t delta);
+    level_delta_t low;
+    level_high_t  high;
+    level_high_t  high_next;
+    low  = {2'b00, level[QTY_W-1:0]} + delta;
+    high = level[LEVEL_QTY_W-1:QTY_W];
+    case (low[QTY_W+1:QTY_W])
+      2'b01:   high_next = high + level_high_t'(1);
+      2'b10:   high_next = high - level_high_t'(2);
+      2'b11:   high_next = high - level_high_t'(1);
+      default: high_next = high;
+    endcase
+    return {high_next, low[QTY_W-1:0]};
+  endfunction
+
+  function automatic level_delta_t level_delta(qty_t plus, qty_t minus);
+    return {2'b00, plus} - {2'b00, minus};
+  endfunction
+
+  // sum of two level quantities, for the fill-or-kill count
+  function automatic level_qty_t level_sum(level_qty_t first, level_qty_t second);
+    logic [QTY_W:0] low;
+    level_high_t high;
+    low  = {1'b0, first[QTY_W-1:0]} + {1'b0, second[QTY_W-1:0]};
+    high = first[LEVEL_QTY_W-1:QTY_W] + second[LEVEL_QTY_W-1:QTY_W];
+    return {low[QTY_W] ? high + level_high_t'(1) : high, low[QTY_W-1:0]};
   endfunction
 
   // report on the order being entered

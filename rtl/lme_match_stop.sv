@@ -131,8 +131,8 @@ module lme_match_stop
       STEP_TRIGGER: begin
         level = i_rd.lvl;
         level.count = i_rd.lvl.count - 1;
-        level.qty = i_rd.lvl.qty - stop.leaves;
-        level.shown = i_rd.lvl.shown - stop.shown;
+        level.qty = level_less(i_rd.lvl.qty, stop.leaves);
+        level.shown = level_less(i_rd.lvl.shown, stop.shown);
         level.head = i_rd.next;
         record = stop;
         record.live = 1'b0;

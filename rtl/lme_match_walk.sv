@@ -61,7 +61,7 @@ module lme_match_walk
   qty_t time_agg_rem;
   qty_t time_rest_leaves;
   qty_t time_rest_shown;
-  qty_t time_level_shown;
+  level_qty_t time_level_shown;
   logic time_refresh;
   logic time_agg_cancel;
   logic time_rest_cancel;
@@ -76,17 +76,17 @@ module lme_match_walk
   logic agg_end;
   logic rest_end;
   qty_t rest_shown;
-  qty_t level_shown;
+  level_qty_t level_shown;
   logic refresh;
   logic alloc_refresh;
   logic [QTY_W:0] alloc_display_sum;
   logic alloc_display_below;
   qty_t alloc_shown;
-  qty_t alloc_level_shown;
-  (* keep *) qty_t alloc_level_less_fill;
-  (* keep *) qty_t alloc_level_less_shown;
-  (* keep *) qty_t alloc_level_refreshed;
-  (* keep *) qty_t alloc_level_refreshed_rest;
+  level_qty_t alloc_level_shown;
+  (* keep *) level_qty_t alloc_level_less_fill;
+  (* keep *) level_qty_t alloc_level_less_shown;
+  (* keep *) level_qty_t alloc_level_refreshed;
+  (* keep *) level_qty_t alloc_level_refreshed_rest;
   logic moved;
   oidx_t moved_next;
   logic pass_end;
@@ -154,11 +154,12 @@ module lme_match_walk
   assign alloc_refresh = prorata && alloc_fill && i_alloc.leaves == '0 && rest.leaves != rest.shown;
   assign alloc_display_sum = {1'b0, rest.display} + {1'b0, i_alloc.fill};
   assign alloc_display_below = alloc_display_sum < {1'b0, rest.leaves};
-  assign alloc_level_less_fill = i_ctx.walk_queue[0].rec.shown - i_alloc.fill;
-  assign alloc_level_less_shown = i_ctx.walk_queue[0].rec.shown - rest.shown;
-  assign alloc_level_refreshed = i_ctx.walk_queue[0].rec.shown - i_alloc.fill + rest.display;
-  assign alloc_level_refreshed_rest = i_ctx.walk_queue[0].rec.shown + rest.leaves
-      - (i_alloc.fill << 1);
+  assign alloc_level_less_fill = level_less(i_ctx.walk_queue[0].rec.shown, i_alloc.fill);
+  assign alloc_level_less_shown = level_less(i_ctx.walk_queue[0].rec.shown, rest.shown);
+  assign alloc_level_refreshed = level_offset(i_ctx.walk_queue[0].rec.shown, level_delta(rest.display, i_alloc.fill));
+  assign alloc_level_refreshed_rest = level_offset(
+      i_ctx.walk_queue[0].rec.shown, {2'b00, rest.leaves} - {1'b0, i_alloc.fill, 1'b0}
+  );
 
   always_comb begin
     if (i_alloc.rest_cancel) begin
@@ -200,8 +201,6 @@ module lme_match_walk
     logic walk_over;
     logic [WORD_W-1:0] word;
     word_t bits;
-    logic [QTY_W:0] dry_total;
-    logic [QTY_W:0] whole_total;
 
     next_context = current;
     o_writes = '0;
@@ -227,8 +226,6 @@ module lme_match_walk
     walk_over = 1'b0;
     word = '0;
     bits = '0;
-    dry_total = '0;
-    whole_total = '0;
 
     next_context.scan = i_plan.scan;
     if (i_plan.pf_load) begin
@@ -259,16 +256,12 @@ module lme_match_walk
     level = current.walk_queue[0].rec;
     if (loaded_before && current.dry) begin
       // fill-or-kill count, by level or by order under a self-trade group
-      // the sum is held at all ones past 32 bits, above any order's quantity, and a wide level
-      // counts as all ones because its record keeps only the low 32 bits
       if (current.stp_group == '0) begin
-        dry_total            = {1'b0, current.dry_sum} + {1'b0, level.qty};
-        next_context.dry_sum = (dry_total[QTY_W] || level.wide) ? '1 : dry_total[QTY_W-1:0];
-        level_done           = 1'b1;
+        next_context.dry_sum = level_sum(current.dry_sum, level.qty);
+        level_done = 1'b1;
         if (current.clear) begin
           o_md_valid = 1'b1;
-          o_md = make_md(message, MD_SNAPSHOT_LEVEL, opposite, level.price, level.shown, level.count,
-                         '0, '0);
+          o_md = make_level_md(message, MD_SNAPSHOT_LEVEL, opposite, level.price, level.shown, level.count);
         end
       end else begin
         // Within a level dry_sum adds the shown quantities and dry_whole the totals, because a
@@ -278,20 +271,17 @@ module lme_match_walk
         if (self_trade && current.msg.stp_mode != STP_CANCEL_OLDEST) begin
           dry_stop = 1'b1;
         end else if (level_done) begin
-          dry_total = {1'b0, current.dry_whole} + (self_trade ? '0 : {1'b0, rest.leaves});
-          next_context.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
+          next_context.dry_sum   = level_plus(current.dry_whole, self_trade ? '0 : rest.leaves);
           next_context.dry_whole = next_context.dry_sum;
         end else if (!self_trade) begin
-          dry_total = {1'b0, current.dry_sum} + {1'b0, rest.shown};
-          next_context.dry_sum = dry_total[QTY_W] ? '1 : dry_total[QTY_W-1:0];
-          whole_total = {1'b0, current.dry_whole} + {1'b0, rest.leaves};
-          next_context.dry_whole = whole_total[QTY_W] ? '1 : whole_total[QTY_W-1:0];
+          next_context.dry_sum   = level_plus(current.dry_sum, rest.shown);
+          next_context.dry_whole = level_plus(current.dry_whole, rest.leaves);
         end
         next_context.order = i_next_data;
       end
     end else if (loaded_before && i_plan.fill) begin
       // fill or self-trade cancel against the oldest order, or the order the allocation names
-      level.qty   = level.qty - (rest_cancel ? rest.leaves : fill_qty);
+      level.qty   = level_less(level.qty, rest_cancel ? rest.leaves : fill_qty);
       level.shown = level_shown;
       if (rest_end) begin
         level.count = level.count - 1;
@@ -441,19 +431,17 @@ module lme_match_walk
       // a clearing walk gives one level record per order, an aggression one per level
       if ((level_done || stop) && next_context.traded != '0) begin
         o_md_valid = 1'b1;
-        o_md = make_md(message, MD_TRADE, current.side, level.price, next_context.traded, next_context.orders,
-                       level.shown, level.count);
+        o_md = make_trade_md(message, current.side, level.price, next_context.traded, next_context.orders,
+                             level.shown, level.count);
       end else if (!current.stop_book && (current.clear || ((level_done || stop) && next_context.changed))) begin
         o_md_valid = 1'b1;
-        o_md = make_md(
+        o_md = make_level_md(
           message,
           level_empty ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE,
           opposite,
           level.price,
           level.shown,
-          level.count,
-          '0,
-          '0
+          level.count
         );
       end
     end
@@ -479,7 +467,7 @@ module lme_match_walk
     stops_ahead = current.clear && !current.dry && !current.clear_stops
         && (next_context.hdr.stop_summary != '0);
     if (current.dry && !current.clear) begin
-      if (next_context.dry_sum >= current.qty) begin
+      if (next_context.dry_sum >= level_qty_t'(current.qty)) begin
         next_context = start_walk(next_context, 1'b0);
         next_context.acked = 1'b1;
         o_rpt_valid[0] = 1'b1;

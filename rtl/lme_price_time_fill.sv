@@ -1,25 +1,26 @@
 module lme_price_time_fill
   import lme_pkg::*;
+  import lme_match_pkg::*;
 (
-    input  qty_t      i_agg_rem,
-    input  qty_t      i_rest_leaves,
-    input  qty_t      i_rest_shown,
-    input  qty_t      i_rest_display,
-    input  qty_t      i_level_shown,
-    input  logic      i_hidden,
-    input  logic      i_self_trade,
-    input  stp_mode_e i_stp_mode,
-    output logic      o_fill,
-    output qty_t      o_fill_qty,
-    output qty_t      o_agg_rem,
-    output qty_t      o_rest_leaves,
-    output qty_t      o_rest_shown,
-    output qty_t      o_level_shown,
-    output logic      o_refresh,
-    output logic      o_agg_cancel,
-    output logic      o_rest_cancel,
-    output logic      o_agg_end,
-    output logic      o_rest_end
+    input  qty_t       i_agg_rem,
+    input  qty_t       i_rest_leaves,
+    input  qty_t       i_rest_shown,
+    input  qty_t       i_rest_display,
+    input  level_qty_t i_level_shown,
+    input  logic       i_hidden,
+    input  logic       i_self_trade,
+    input  stp_mode_e  i_stp_mode,
+    output logic       o_fill,
+    output qty_t       o_fill_qty,
+    output qty_t       o_agg_rem,
+    output qty_t       o_rest_leaves,
+    output qty_t       o_rest_shown,
+    output level_qty_t o_level_shown,
+    output logic       o_refresh,
+    output logic       o_agg_cancel,
+    output logic       o_rest_cancel,
+    output logic       o_agg_end,
+    output logic       o_rest_end
 );
 
   logic short_shown;
@@ -31,11 +32,14 @@ module lme_price_time_fill
   logic rest_out;
   // Each candidate sum is kept apart. Shared behind the selects, one subtraction would follow
   // the compares and put the level's shown sum two adders after the read data.
-  (* keep *) qty_t level_less_agg;
-  (* keep *) qty_t level_less_shown;
-  (* keep *) qty_t level_refreshed;
-  (* keep *) qty_t level_refreshed_rest;
-  (* keep *) qty_t level_hidden_cut;
+  (* keep *) level_qty_t level_less_agg;
+  (* keep *) level_qty_t level_less_shown;
+  (* keep *) level_qty_t level_refreshed;
+  (* keep *) level_qty_t level_refreshed_rest;
+  (* keep *) level_qty_t level_hidden_cut;
+  level_delta_t refreshed_delta;
+  level_delta_t refreshed_rest_delta;
+  level_delta_t hidden_cut_delta;
   logic [QTY_W:0] display_sum;
   logic [QTY_W:0] kept_sum;
 
@@ -108,12 +112,16 @@ module lme_price_time_fill
     end
   end
 
-  // the level's shown sum after the step, one candidate per case
-  assign level_less_agg = i_level_shown - i_agg_rem;
-  assign level_less_shown = i_level_shown - i_rest_shown;
-  assign level_refreshed = i_level_shown - i_rest_shown + i_rest_display;
-  assign level_refreshed_rest = i_level_shown + i_rest_leaves - (i_rest_shown << 1);
-  assign level_hidden_cut = i_level_shown - i_rest_shown + i_rest_leaves - i_agg_rem;
+  // the level's shown sum after the step, one candidate per case, with the changes of the
+  // refresh and hidden-pass cases formed from the order alone
+  assign refreshed_delta = level_delta(i_rest_display, i_rest_shown);
+  assign refreshed_rest_delta = {2'b00, i_rest_leaves} - {1'b0, i_rest_shown, 1'b0};
+  assign hidden_cut_delta = level_delta(i_rest_leaves, i_rest_shown) - level_delta_t'(i_agg_rem);
+  assign level_less_agg = level_less(i_level_shown, i_agg_rem);
+  assign level_less_shown = level_less(i_level_shown, i_rest_shown);
+  assign level_refreshed = level_offset(i_level_shown, refreshed_delta);
+  assign level_refreshed_rest = level_offset(i_level_shown, refreshed_rest_delta);
+  assign level_hidden_cut = level_offset(i_level_shown, hidden_cut_delta);
 
   always_comb begin
     if (o_rest_cancel) begin

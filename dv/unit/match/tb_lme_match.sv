@@ -169,6 +169,8 @@ module tb_lme_match #(
   int hash_checks;
   int walker_gone;
   int snapshot_levels;
+  // records whose level quantity or volume passed 32 bits, by md type
+  int wide_md[16];
   int ctx_instr[NUM_CONTEXTS];
   seq_t ctx_seq[NUM_CONTEXTS];
   int steps_of_seq[seq_t];
@@ -378,10 +380,10 @@ module tb_lme_match #(
   endfunction
 
   // what market data publishes
-  function automatic qty_t level_shown(int instrument, int side, int pos);
-    qty_t total = 0;
+  function automatic level_qty_t level_shown(int instrument, int side, int pos);
+    level_qty_t total = 0;
     for (int k = 0; k < book[instrument][side][pos].size(); k++) begin
-      total += o_shown[book[instrument][side][pos][k]];
+      total += level_qty_t'(o_shown[book[instrument][side][pos][k]]);
     end
     return total;
   endfunction
@@ -441,6 +443,18 @@ module tb_lme_match #(
     exp_md[m.instrument].push_back(e);
   endfunction
 
+  // a level quantity in words a and c, bits [63:32] in the third beat
+  function automatic void push_level_md(core_msg_t m, md_type_e t, side_e side, price_t price,
+                                        level_qty_t qty, qty_t count);
+    push_md(m, t, side, price, qty[31:0], count, qty_t'(qty >> 32), 0);
+  endfunction
+
+  function automatic void push_trade_md(core_msg_t m, side_e side, price_t price, qty_t traded,
+                                        qty_t orders, level_qty_t after, qty_t count_after);
+    push_md(m, MD_TRADE, side, price, traded, orders, after[31:0], count_after);
+    exp_md[m.instrument][$].qty_e = qty_t'(after >> 32);
+  endfunction
+
   function automatic void end_order(int idx);
     exp_unlink[idx]++;
   endfunction
@@ -461,7 +475,7 @@ module tb_lme_match #(
   endfunction
 
   // quantity a fill-or-kill order can fill
-  function automatic qty_t fok_available(core_msg_t m, agg_t a, int limit);
+  function automatic longint fok_available(core_msg_t m, agg_t a, int limit);
     int opp = 1 - a.side;
     int i = m.instrument;
     longint total = 0;
@@ -477,7 +491,7 @@ module tb_lme_match #(
           if (m.stp_mode != STP_CANCEL_OLDEST) begin
             if (level_total != shown_ahead) icebergs_seen.sample(ICE_FOK_SHOWN_AHEAD);
             total += shown_ahead;
-            return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
+            return total;
           end
         end else begin
           level_total += o_leaves[r];
@@ -486,7 +500,7 @@ module tb_lme_match #(
       end
       total += level_total;
     end
-    return qty_t'(total > 64'hFFFF_FFFF ? 64'hFFFF_FFFF : total);
+    return total;
   endfunction
 
   function automatic void model_rest(core_msg_t m, agg_t a);
@@ -505,10 +519,10 @@ module tb_lme_match #(
         end_order(a.idx);
         return;
       end
-      push_md(m, MD_LEVEL_ADD, a.side, a.price, shown_at_rest(a.disp, a.rem), 1, 0, 0);
+      push_level_md(m, MD_LEVEL_ADD, a.side, a.price, shown_at_rest(a.disp, a.rem), 1);
     end else begin
-      push_md(m, MD_LEVEL_CHANGE, a.side, a.price, level_shown(i, s, p) + shown_at_rest(
-              a.disp, a.rem), book[i][s][p].size() + 1, 0, 0);
+      push_level_md(m, MD_LEVEL_CHANGE, a.side, a.price, level_shown(i, s, p) + level_qty_t'(
+                    shown_at_rest(a.disp, a.rem)), book[i][s][p].size() + 1);
     end
     if (!a.acked) begin
       push_rpt(m, RPT_ACK, RSN_NONE, a.side, 0, 0, 0, m.participant, a.clord, a.handle, a.price,
@@ -807,14 +821,14 @@ module tb_lme_match #(
         end
         if (book[i][opp][c].size() == 0) begin
           level_delete(i, opp, c);
-          if (traded != 0) push_md(m, MD_TRADE, a.side, level_price, traded, orders, 0, 0);
-          else if (changed) push_md(m, MD_LEVEL_DELETE, side_e'(opp), level_price, 0, 0, 0, 0);
+          if (traded != 0) push_trade_md(m, a.side, level_price, traded, orders, 0, 0);
+          else if (changed) push_level_md(m, MD_LEVEL_DELETE, side_e'(opp), level_price, 0, 0);
         end else if (traded != 0) begin
-          push_md(m, MD_TRADE, a.side, level_price, traded, orders, level_shown(i, opp, c),
-                  book[i][opp][c].size());
+          push_trade_md(m, a.side, level_price, traded, orders, level_shown(i, opp, c),
+                        book[i][opp][c].size());
         end else if (changed) begin
-          push_md(m, MD_LEVEL_CHANGE, side_e'(opp), level_price, level_shown(i, opp, c),
-                  book[i][opp][c].size(), 0, 0);
+          push_level_md(m, MD_LEVEL_CHANGE, side_e'(opp), level_price, level_shown(i, opp, c),
+                        book[i][opp][c].size());
         end
       end
       if (stop || a.rem == 0) return;
@@ -844,10 +858,10 @@ module tb_lme_match #(
     remove_from_level(idx);
     if (book[i][s][p].size() == 0) begin
       level_delete(i, s, p);
-      push_md(m, MD_LEVEL_DELETE, side_e'(s), o_price[idx], 0, 0, 0, 0);
+      push_level_md(m, MD_LEVEL_DELETE, side_e'(s), o_price[idx], 0, 0);
     end else begin
-      push_md(m, MD_LEVEL_CHANGE, side_e'(s), o_price[idx], level_shown(i, s, p),
-              book[i][s][p].size(), 0, 0);
+      push_level_md(m, MD_LEVEL_CHANGE, side_e'(s), o_price[idx], level_shown(i, s, p),
+                    book[i][s][p].size());
     end
   endfunction
 
@@ -873,12 +887,12 @@ module tb_lme_match #(
           end_order(r);
           count++;
           if (book[i][s][c].size() != 0) begin
-            push_md(m, MD_LEVEL_CHANGE, side_e'(s), level_price, level_shown(i, s, c),
-                    book[i][s][c].size(), 0, 0);
+            push_level_md(m, MD_LEVEL_CHANGE, side_e'(s), level_price, level_shown(i, s, c),
+                          book[i][s][c].size());
           end
         end
         level_delete(i, s, c);
-        push_md(m, MD_LEVEL_DELETE, side_e'(s), level_price, 0, 0, 0, 0);
+        push_level_md(m, MD_LEVEL_DELETE, side_e'(s), level_price, 0, 0);
       end
     end
     return count;
@@ -1062,11 +1076,11 @@ module tb_lme_match #(
         end
         if (book[i][sd][p].size() == 0) begin
           level_delete(i, sd, p);
-          push_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0, 0, 0);
+          push_level_md(m, MD_LEVEL_DELETE, side_e'(sd), level_price, 0, 0);
           at_level[sd] = -1;
         end else if (v == 0) begin
-          push_md(m, MD_LEVEL_CHANGE, side_e'(sd), level_price, level_shown(i, sd, p),
-                  book[i][sd][p].size(), 0, 0);
+          push_level_md(m, MD_LEVEL_CHANGE, side_e'(sd), level_price, level_shown(i, sd, p),
+                        book[i][sd][p].size());
         end
       end
     end
@@ -1308,8 +1322,8 @@ module tb_lme_match #(
         for (int p = 0; p < LADDER_TICKS; p++) begin
           int c = cidx_of(i, p);
           if (book[i][sd][c].size() != 0) begin
-            push_md(m, MD_SNAPSHOT_LEVEL, side_e'(sd), o_price[book[i][sd][c][0]],
-                    level_shown(i, sd, c), book[i][sd][c].size(), 0, 0);
+            push_level_md(m, MD_SNAPSHOT_LEVEL, side_e'(sd), o_price[book[i][sd][c][0]],
+                          level_shown(i, sd, c), book[i][sd][c].size());
           end
         end
       end
@@ -1440,9 +1454,9 @@ module tb_lme_match #(
                  o_handle[idx], o_price[idx], m.qty, o_leaves[idx]);
         // a cut of hidden quantity alone publishes nothing
         if (o_shown[idx] != shown_before) begin
-          push_md(m, MD_LEVEL_CHANGE, o_side[idx], o_price[idx], level_shown(
-                  o_instr[idx], o_side[idx], o_pos[idx]),
-                  book[o_instr[idx]][o_side[idx]][o_pos[idx]].size(), 0, 0);
+          push_level_md(m, MD_LEVEL_CHANGE, o_side[idx], o_price[idx], level_shown(
+                        o_instr[idx], o_side[idx], o_pos[idx]),
+                        book[o_instr[idx]][o_side[idx]][o_pos[idx]].size());
         end else begin
           icebergs_seen.sample(ICE_KEEP_NO_MD);
         end
@@ -2027,6 +2041,10 @@ module tb_lme_match #(
     if (md_valid) begin
       md_checked++;
       if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
+      if ((md.md_type == MD_TRADE || md.md_type == MD_AUCTION) ? md.qty_e != 0 : md.qty_c != 0
+          && md.md_type inside {MD_LEVEL_CHANGE, MD_SNAPSHOT_LEVEL}) begin
+        wide_md[md.md_type]++;
+      end
       // one uncross at a time, in the directed part: others wait for the auction walk
       if (md.md_type == MD_AUCTION && auction_measure) begin
         int spent = cycle - auction_start_cycle[md.instrument];
@@ -2048,10 +2066,10 @@ module tb_lme_match #(
         md_event_t e = exp_md[md.instrument].pop_front();
         if (md != e) begin
           $display("ERROR cycle %0d md mismatch instr %0d seq %0d", cycle, md.instrument, md.seq);
-          $display("  got  type %0d side %0d px %0d a %0d b %0d c %0d d %0d", md.md_type, md.side,
-                   md.price, md.qty_a, md.qty_b, md.qty_c, md.qty_d);
-          $display("  want type %0d side %0d px %0d a %0d b %0d c %0d d %0d", e.md_type, e.side,
-                   e.price, e.qty_a, e.qty_b, e.qty_c, e.qty_d);
+          $display("  got  type %0d side %0d px %0d a %0d b %0d c %0d d %0d e %0d f %0d", md.md_type,
+                   md.side, md.price, md.qty_a, md.qty_b, md.qty_c, md.qty_d, md.qty_e, md.qty_f);
+          $display("  want type %0d side %0d px %0d a %0d b %0d c %0d d %0d e %0d f %0d", e.md_type,
+                   e.side, e.price, e.qty_a, e.qty_b, e.qty_c, e.qty_d, e.qty_e, e.qty_f);
           errors++;
         end
       end
@@ -2531,6 +2549,72 @@ module tb_lme_match #(
     wait_idle();
   endtask
 
+  // levels whose total and shown aggregate pass 32 bits: joins, a snapshot, partial fills, a
+  // cancel, a replace in place, FOK orders counted across them, with and without a self-trade
+  // group, then an instrument mass cancel through them
+  task automatic case_level_wide();
+    core_msg_t first;
+    core_msg_t second;
+    core_msg_t third;
+    send(make_new(0, 1, SIDE_SELL, 200, 32'd4_000_000_000), first);
+    send(make_new(0, 2, SIDE_SELL, 200, 32'd4_000_000_000), second);
+    send(make_new(0, 3, SIDE_SELL, 200, 32'd3_000_000_000), third);
+    send_only(make_new(0, 4, SIDE_SELL, 201, 32'd2_000_000_000));
+    send_only(make_iceberg(0, 5, SIDE_SELL, 200, 32'd4_000_000_000, 7));
+    send_only(make_new(1, 1, SIDE_BUY, 100, 32'd3_000_000_000));
+    send_only(make_new(1, 2, SIDE_BUY, 100, 32'd3_000_000_000));
+    send_only(make_new(1, 3, SIDE_BUY, 99, 32'd4_294_967_295));
+    send_only(make_admin(0, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
+    send_only(make_admin(1, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
+    send_only(make_new(0, 6, SIDE_BUY, 200, 1000, TIF_IOC));
+    send_only(make_cancel(0, 3, third.handle));
+    send_only(make_replace(0, 2, second.handle, 200, 32'd3_500_000_000));
+    send_only(make_new(0, 7, SIDE_SELL, 200, 32'd3_000_000_000));
+    send_only(make_new(0, 6, SIDE_BUY, 201, 32'hFFFF_FFFF, TIF_FOK));
+    send_only(make_new(0, 6, SIDE_BUY, 201, 32'hFFFF_FFFF, TIF_FOK));
+    send_only(make_new(1, 4, SIDE_SELL, 99, 32'hFFFF_FFFF, TIF_FOK));
+    send_only(make_new(1, 4, SIDE_SELL, 100, 20, TIF_IOC));
+    // a same-group order ahead of most of a wide level
+    send_only(make_new(2, 1, SIDE_SELL, 300, 32'd3_000_000_000));
+    send_only(make_new(2, 2, SIDE_SELL, 300, 32'd2_000_000_000, TIF_DAY, ORD_LIMIT, 9));
+    send_only(make_new(2, 3, SIDE_SELL, 300, 32'd4_000_000_000));
+    send_only(make_new(2, 4, SIDE_BUY, 300, 32'd4_000_000_000, TIF_FOK, ORD_LIMIT, 9,
+                       STP_CANCEL_NEWEST));
+    send_only(make_new(2, 4, SIDE_BUY, 300, 32'hFFFF_FFFF, TIF_FOK, ORD_LIMIT, 9,
+                       STP_CANCEL_OLDEST));
+    send_only(make_admin(0, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
+    send_only(make_admin(0, ADMIN_INSTR_CANCEL, PHASE_CONTINUOUS));
+    send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    wait_idle();
+    $display("records past 32 bits: %0d level changes, %0d snapshot levels, %0d trades",
+             wide_md[MD_LEVEL_CHANGE], wide_md[MD_SNAPSHOT_LEVEL], wide_md[MD_TRADE]);
+    foreach (wide_md[k]) begin
+      if (k inside {MD_LEVEL_CHANGE, MD_SNAPSHOT_LEVEL, MD_TRADE} && wide_md[k] == 0) begin
+        $display("ERROR no md record of type %0d with a level past 32 bits", k);
+        errors++;
+      end
+    end
+  endtask
+
+  // an uncross of call books whose levels and volume pass 32 bits
+  task automatic case_level_wide_auction();
+    send_only(make_admin(3, ADMIN_INSTR_PHASE, PHASE_CLOSED));
+    send_only(make_admin(3, ADMIN_INSTR_PHASE, PHASE_PRE_OPEN));
+    for (int k = 0; k < 3; k++) begin
+      send_only(make_new(3, 1 + k, SIDE_BUY, MID + 4, 32'd4_000_000_000));
+      send_only(make_new(3, 4 + k, SIDE_SELL, MID - 2 + k, 32'd3_500_000_000));
+    end
+    send_only(make_new(3, 7, SIDE_SELL, MID + 4, 32'd4_100_000_000));
+    send_only(make_new(3, 8, SIDE_BUY, MID - 3, 32'd4_200_000_000));
+    send_only(make_admin(3, ADMIN_INSTR_PHASE, PHASE_CONTINUOUS));
+    send_only(make_admin(3, ADMIN_SNAPSHOT, PHASE_CONTINUOUS));
+    wait_idle();
+    if (wide_md[MD_AUCTION] == 0) begin
+      $display("ERROR no auction record with a volume past 32 bits");
+      errors++;
+    end
+  endtask
+
   // fill spacing of the next aggressor, with the enable always up
   task automatic start_fill_measure();
     measure_fills = 1'b1;
@@ -2574,7 +2658,7 @@ module tb_lme_match #(
     int   s = o_side[idx];
     int   c = o_pos[idx];
     bit   at_tail = book[i][s][c].size() != 0 && book[i][s][c][$] == idx;
-    qty_t level_now = level_shown(i, s, c);
+    level_qty_t level_now = level_shown(i, s, c);
     if (!o_live[idx] || o_leaves[idx] != leaves || o_shown[idx] != shown || !at_tail
         || level_now != level) begin
       $display(
@@ -3524,6 +3608,7 @@ module tb_lme_match #(
       last_cidx[i] = 0;
     end
     snapshot_levels = 0;
+    wide_md = '{default: 0};
     for (int i = 0; i < NUM_INSTRUMENTS; i++) phase[i] = PHASE_CONTINUOUS;
     if (!$value$plusargs("test=%s", name)) name = "random";
     if (!$value$plusargs("en=%d", en_percent)) en_percent = 100;
@@ -3570,6 +3655,8 @@ module tb_lme_match #(
       end
       "prorata_iceberg": case_prorata_iceberg();
       "iceberg_wide": case_iceberg_wide();
+      "level_wide": case_level_wide();
+      "level_wide_auction": case_level_wide_auction();
       "sweep": begin
         case_sweep(200, 1, SIDE_BUY);
         case_sweep(6, 64, SIDE_BUY);
