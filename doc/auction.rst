@@ -83,14 +83,15 @@ cycles of their own.
 
 A cursor that reads a level record compares the level's total with the volume
 still to trade, which is exactly what its side has left to fill, because every
-fill takes the same quantity from both sides. A level of a full side, and a
-level of the cut side ahead of its cut level, has a total at or below that
-volume and is filled whole, with no refresh. The cut level is the one level
-whose total is above it, and the cursor takes it in the two passes of the
-Interface specification (Iceberg orders). The test needs neither the surplus
-side nor the auction price, so it also finds a cut level priced better than
-the auction price, which the specification allows when the cut side has no
-level at the price.
+fill takes the same quantity from both sides. Both are 50-bit values, the
+total as the level record holds it, so a level above 2\ :sup:`32` - 1 is
+compared at its full size. A level of a full side, and a level of the cut side
+ahead of its cut level, has a total at or below that volume and is filled
+whole, with no refresh. The cut level is the one level whose total is above
+it, and the cursor takes it in the two passes of the Interface specification
+(Iceberg orders). The test needs neither the surplus side nor the auction
+price, so it also finds a cut level priced better than the auction price,
+which the specification allows when the cut side has no level at the price.
 
 At the cut level the cursor keeps the level's tail at arrival. An order whose
 shown quantity runs out with hidden quantity left refreshes in the step of its
@@ -122,6 +123,12 @@ quantity first. Every level record and report carries the sequence number of
 the INSTR_PHASE command, and the reports take event indexes from 0 in the order
 they are sent. A step that writes an order record also reads that record, so
 the record before the write is at hand in the same step.
+
+The cursor keeps the level's total and shown aggregate at their full 50 bits
+and takes each fill off both, so a level above 2\ :sup:`32` - 1 is written
+back and published exactly. The level change record carries bits [31:0] of
+the shown aggregate in word_a and the bits above them in word_c. A level
+delete record has zero in every word.
 
 For a book of plain orders every chunk is the remaining quantity and no order
 refreshes, so the steps, fills and records are those of a book without the
@@ -177,7 +184,8 @@ steps, the unit therefore makes one pass over the levels of the crossed range.
 
 Let c(1) < ... < c(n) be the occupied positions of the crossed range, with
 buy quantity b and sell quantity s at each (either may be zero). The reader
-gives the level records' totals, so b and s count hidden quantity and the
+gives the level records' totals at their full 50 bits (``level_qty_t`` in
+``auc_level_t``), so b and s are exact and count hidden quantity, and the
 price, volume and imbalance are those of total quantities. B is
 nonincreasing and S nondecreasing along them, so the imbalance I = B - S is
 nonincreasing. Let k be the first position with I <= 0. Below k the volume
@@ -217,12 +225,18 @@ position and price of its protection limit (``pos``, ``cidx`` and
 ``call_price``), and the head step enters it as a day limit order at that
 price. From then on it is an ordinary resting order, also in the uncross.
 
-Volumes are VOL_W = 50 bits (``lme_pkg``), enough for 262,144 orders of
-2\ :sup:`32` - 1 each, so no sum of the largest book wraps.
+Level quantities are LEVEL_QTY_W = 50 bits and volumes VOL_W = 50 bits
+(``lme_pkg``), enough for 262,144 orders of 2\ :sup:`32` - 1 each, so no
+level, no sum of the largest book and no imbalance wraps. D is held in
+VOL_W + 1 bits, because it can take either sign. The decision adds D and
+three level quantities and needs VOL_W + 3 bits for the range of the four
+terms. The imbalances of the two runs (D plus the last low buy quantity, and
+the last high sell quantity less D) are at most one side's total, so they fit
+VOL_W bits.
 
 Each cursor of the search has a head register, and a feed transfers into an
-empty head. A decision needs both heads and takes one cycle: one three-input
-add of D and the two heads' quantities, and its sign. D, S_low and B_high are
+empty head. A decision needs both heads and takes one cycle: one four-input
+add of D and three of the heads' quantities, and its sign. D, S_low and B_high are
 updated with one add each, in parallel with the decision. A head refills in
 the cycle after it is taken, so the search takes at most one position every
 second cycle. After the meeting it spends two cycles on the imbalances and the
@@ -258,14 +272,27 @@ Verification
 ``dv/unit/auction/tb_lme_auction.sv`` tests the price search alone. It builds
 random books of buy and sell quantities over the ladder, some crossed and some
 not, some with an empty side, with quantities from 1 to 4 (to make ties), up
-to 1,000, or near 2\ :sup:`32` - 1 (to make volumes wider than 32 bits). It
-feeds the two cursors as the reader would, with random gaps and enable gaps,
-holding each item until it is taken. The expected result is computed from the
-specification alone: B(p) and S(p) at every occupied position of the whole
-book, then the four rules in order. The testbench counts which rule decided
-each auction and fails unless every rule and the no-volume case were reached.
-Eight directed books reach each rule, a book that does not cross, a one-sided
-book and an empty book. Sixteen books with two to six levels near
+to 1,000, near 2\ :sup:`32` - 1, or above 2\ :sup:`32` - 1 up to
+2\ :sup:`44` (5% of the draws, plusarg ``wide_pct``). Draws at one position
+add up, so many levels pass 32 bits. A book is cut back to at most 262,144
+times 2\ :sup:`32` - 1 lots on both sides together, the largest book the
+specification allows. The testbench feeds the two cursors as the reader
+would, with random gaps and enable gaps, holding each item until it is taken.
+The expected result is computed from the specification alone: B(p) and S(p)
+at every occupied position of the whole book, then the four rules in order.
+The testbench counts which rule decided each auction and fails unless every
+rule and the no-volume case were reached. It also works out the price with
+every level cut to its low 32 bits, counts the books in which a level above
+2\ :sup:`32` - 1 decides the price, and fails unless there was one and an
+imbalance passed 32 bits.
+
+Thirteen directed books come first. Eight reach each rule, a book that does
+not cross, a one-sided book and an empty book. Two have a buy level and a sell
+level above 2\ :sup:`32` - 1 that decide the price, and fail if the levels
+cut to 32 bits give the same price. One has a volume and an imbalance above
+32 bits from levels above 32 bits, and two hold the largest book, once nearly
+all of it on the buy side (an imbalance of 50 bits) and once split evenly (a
+volume of 49 bits). Sixteen books with two to six levels near
 2\ :sup:`32` - 1 on each side of one position follow them in every test but
 auction_rate, so every run meets volumes wider than 32 bits whatever the
 random stream gives. A reset falls in the middle of some auctions.
@@ -278,12 +305,13 @@ auction_small_ties   small quantities and few levels, so most prices tie
 auction_deep         2,048-tick ladder, up to 600 levels a side
 auction_gaps         feed gaps in 70 % and enable gaps in 60 % of cycles
 auction_rate         feeds at one level every two cycles, search time checked
+auction_wide         40% of the draws above 2\ :sup:`32` - 1
 ===================  ==========================================================
 
 They run with ``make test GROUPS=auction``. In ``auction_rate`` the feeds give
 one level every two cycles between them, a position with both sides costing
-two levels. The longest search, a book of 758 occupied levels, took 1,524
-cycles from ``i_start`` to ``o_done``.
+two levels. The largest book, 761 occupied levels, took 1,352 cycles from
+``i_start`` to ``o_done`` (``make test TESTS=auction_rate``).
 
 ``dv/unit/auction/tb_lme_auction_walk.sv`` tests the walk with its reader,
 price search and fill cursors against a model of the book RAMs. The testbench
@@ -300,22 +328,34 @@ left with its total, shown aggregate, count, head and tail, its orders by their
 links with their remaining and shown quantities, and every deleted level gone
 from the buckets, the bitmap and the summary.
 
-Eight directed books come first. Two have icebergs on both sides whose hidden
-quantity moves the auction price, a full side with an iceberg filled whole and
-the other side's level at the price taken through both passes, once with buys
-and once with sells in surplus. The others are a book with no imbalance whose
-icebergs of equal display are all filled whole, a refresh in the fill that
-ends the other side's order, an iceberg alone at the cut level, a cut level
-priced better than the auction price, a hidden fill that leaves an order less
-than its refreshed shown quantity, and a book of plain orders. Random books
-of up to 6 levels of 1 to 5 orders a side follow, 40% of them icebergs, with
-quantities from 1 to 6, up to 300 or near 2\ :sup:`30`. The covergroup
-``auction_cut`` counts a refresh that moves an order and one that leaves it in
-place, a hidden fill, an iceberg filled whole, a cut level beyond the price, a
-price that shown quantities alone would have put elsewhere, and a refresh in a
-fill that ends both chunks, and the testbench fails unless each was reached.
-The run of plain orders fails unless it crossed books and met a cut level
-priced better than the auction price.
+Thirteen directed books come first. Two have icebergs on both sides whose
+hidden quantity moves the auction price, a full side with an iceberg filled
+whole and the other side's level at the price taken through both passes, once
+with buys and once with sells in surplus. The others are a book with no
+imbalance whose icebergs of equal display are all filled whole, a refresh in
+the fill that ends the other side's order, an iceberg alone at the cut level,
+a cut level priced better than the auction price, a hidden fill that leaves an
+order less than its refreshed shown quantity, and a book of plain orders. The
+last five hold levels above 2\ :sup:`32` - 1: a buy level and a sell level
+that decide the price, a buy and a sell cut level whose low 32 bits are at or
+below the volume left, so that only the full total sends the cursor into the
+two passes, and a book whose volume and imbalance pass 32 bits. The first two
+fail if their levels cut to 32 bits give the same price, and the others fail
+if the low 32 bits of a cut level above 2\ :sup:`32` - 1 pass the volume left.
+Random books of up to 6 levels of 1 to 5 orders a side follow, 40% of them
+icebergs, with quantities from 1 to 6, up to 300 or near 2\ :sup:`32` - 1 (8%
+of the draws, plusarg ``wide_pct``), so a level of two or more such orders
+passes 32 bits. The covergroup ``auction_cut`` counts a refresh that moves an
+order and one that leaves it in place, a hidden fill, an iceberg filled whole,
+a cut level beyond the price, a price that shown quantities alone would have
+put elsewhere, a refresh in a fill that ends both chunks, a price that the
+levels' low 32 bits alone would have put elsewhere (``wide_price``), a cut
+level above 2\ :sup:`32` - 1 whose low 32 bits are at or below the volume left
+(``wide_level``), and a volume and an imbalance both above 32 bits
+(``wide_volume``). The testbench fails unless each was reached. The run of
+plain orders fails unless it crossed books, met a cut level priced better than
+the auction price, a price decided by a level above 32 bits and a wide cut
+level.
 
 ========================  ==========================================================
 test                      content
@@ -327,6 +367,8 @@ auction_walk_gaps         600 books of up to 14 levels of 9 orders, 70% icebergs
 auction_walk_ladder_2048  400 books on a 2,048-tick ladder with 16 instruments
 auction_walk_plain        1,000 books of plain orders only, without the directed
                           books
+auction_walk_wide         800 books of up to 6 orders a level, 45% of the draws
+                          near 2\ :sup:`32` - 1
 ========================  ==========================================================
 
 ``auction_walk_iceberg`` and ``auction_walk_plain`` are also coverage tests.
@@ -408,20 +450,30 @@ not synthesized again.
 search and fill cursors alone. Before the cut level's two passes it gave 38,207
 cells and +3 ps on the layout estimate, with the worst ideal-clock path
 (-130 ps) from a cursor's quantities through the fill's compare to the volume
-left to trade. With them it gives 41,199 cells and +3 ps, and the five worst
-ideal-clock paths (-178 ps) lie in the price search, which the change does not
-touch, so the fill's paths are not among them. Between runs of unchanged
+left to trade. With them it gave 41,199 cells and +3 ps, and the five worst
+ideal-clock paths (-178 ps) lay in the price search, which the change did not
+touch, so the fill's paths were not among them. Between runs of unchanged
 search logic its worst ideal-clock path moved between -113 ps and -178 ps.
 
-Level records hold a 32-bit total, so a level whose orders add up to more
-than 2\ :sup:`32` - 1 would hand the search a wrapped quantity, and its fill
-cursor would compare a wrapped total with the volume left when it looks for the
-cut level. The unit testbenches keep each level within 32 bits.
+With exact level quantities it gives 47,633 cells and +16 ps on the layout
+estimate. The price search's level terms are 50 bits where they were 32: the
+decision's four-term add (53 bits), the adds of S_low and B_high (50 bits), of
+D (51 bits) and of the two imbalances (51 bits), and the zero tests of the
+same-run check. The fill cursors compare a 50-bit level total with the volume
+left, and take fills off the 50-bit total and shown aggregate with the level
+sums of the matching core (``level_less`` and ``level_offset``), which add
+the low 32 bits and choose the high bits among candidates formed from the
+level alone, so a fill's level update stays one select behind a 32-bit add.
+The worst path on the estimate (+16 ps) and the five worst ideal-clock paths
+(-93 ps) start at D in the price search and pass through the decision. A run with plain 50-bit subtractions in the fill cursors instead put
+its worst path (+10 ps) from the fill's chunk register through the cut
+level's shown aggregate.
 
 The mutant table holds six rows of the price search (M038 to M043, test
-``auction_random``) and four of the fill cursors and the reader (M044 to M047,
-test ``match_auction``). All but M038 were killed. M038 sets the reset value of the
-high cursor's end flag to one. The flag is cleared in every enabled cycle in
-which the search is idle, so it is always zero when a search starts, and the
-fault cannot be seen at the ports. It survives its test and is proved
-equivalent from reset, as the mutant survivors document describes.
+``auction_random``), four of the fill cursors and the reader (M044 to M047,
+test ``match_auction``) and two of the fill cursors' refresh (M099 and M100,
+test ``auction_walk_iceberg``). All but M038 were killed. M038 sets the reset
+value of the high cursor's end flag to one. The flag is cleared in every
+enabled cycle in which the search is idle, so it is always zero when a search
+starts, and the fault cannot be seen at the ports. It survives its test and is
+proved equivalent from reset, as the mutant survivors document describes.

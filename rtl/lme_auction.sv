@@ -56,7 +56,7 @@ module lme_auction
   logic low_end_r;
   pos_t low_pos_r;
   vol_t sells_r;
-  qty_t low_buy_r;
+  level_qty_t low_buy_r;
   pick_t low_pick_r;
 
   // high cursor: buys at or above its position, last sell quantity
@@ -64,7 +64,7 @@ module lme_auction
   logic high_end_r;
   pos_t high_pos_r;
   vol_t buys_r;
-  qty_t high_sell_r;
+  level_qty_t high_sell_r;
   pick_t high_pick_r;
 
   // buys_r - sells_r

@@ -128,7 +128,7 @@ module lme_auction_fill
 
   // each cursor's order and level as a stop writes them back, formed before the side is chosen
   qty_t [1:0] stop_shown;
-  qty_t [1:0] stop_level_shown;
+  level_qty_t [1:0] stop_level_shown;
 
   // next relative word in the walk direction with its summary bit set
   function automatic logic next_word(logic [WORDS-1:0] occupied, logic started, rword_t from,
@@ -178,11 +178,15 @@ module lme_auction_fill
   assign take_chunk = take_shown_pass ? i_ord_data.shown : i_ord_data.leaves;
   assign other_chunk = cursor_r[!lookup_side_r].chunk;
 
-  // a hidden fill can leave an order with less than its shown quantity
+  // a hidden fill can leave an order with less than its shown quantity. The level's shown sum
+  // takes the offset in parallel with the compare, so that the compare only selects.
   for (genvar s = 0; s < 2; s++) begin : g_stop
     assign stop_shown[s] = (cursor_r[s].order.leaves < cursor_r[s].order.shown)
         ? cursor_r[s].order.leaves : cursor_r[s].order.shown;
-    assign stop_level_shown[s] = cursor_r[s].level.shown - cursor_r[s].order.shown + stop_shown[s];
+    assign stop_level_shown[s] = (cursor_r[s].order.leaves < cursor_r[s].order.shown)
+        ? level_offset(
+        cursor_r[s].level.shown, level_delta(cursor_r[s].order.leaves, cursor_r[s].order.shown)
+    ) : cursor_r[s].level.shown;
   end
 
   // words of the best bid and ask at the start
@@ -278,11 +282,11 @@ module lme_auction_fill
           if (chunk_end[s]) begin
             cur.chunk = '0;
             cur.order.leaves = cursor_r[s].order.leaves - cursor_r[s].chunk;
-            cur.level.qty = cursor_r[s].level.qty - cursor_r[s].chunk;
+            cur.level.qty = level_less(cursor_r[s].level.qty, cursor_r[s].chunk);
           end else begin
             cur.chunk = cursor_r[s].chunk - cursor_r[1-s].chunk;
             cur.order.leaves = cursor_r[s].order.leaves - cursor_r[1-s].chunk;
-            cur.level.qty = cursor_r[s].level.qty - cursor_r[1-s].chunk;
+            cur.level.qty = level_less(cursor_r[s].level.qty, cursor_r[1-s].chunk);
           end
           cur.order_changed = 1'b1;
           cur.level_changed = 1'b1;
@@ -291,11 +295,14 @@ module lme_auction_fill
           // hidden fill takes an order's shown quantity only when the order ends
           if (shown_pass) begin
             cur.order.shown = cur.chunk;
-            cur.level.shown = chunk_end[s]
-                ? cursor_r[s].level.shown - cursor_r[s].chunk + cursor_r[s].refresh_shown
-                : cursor_r[s].level.shown - cursor_r[1-s].chunk;
+            if (chunk_end[s]) begin
+              cur.level.shown = level_offset(cursor_r[s].level.shown, level_delta(
+                                             cursor_r[s].refresh_shown, cursor_r[s].chunk));
+            end else begin
+              cur.level.shown = level_less(cursor_r[s].level.shown, cursor_r[1-s].chunk);
+            end
           end else if (ends[s]) begin
-            cur.level.shown = cursor_r[s].level.shown - cursor_r[s].order.shown;
+            cur.level.shown = level_less(cursor_r[s].level.shown, cursor_r[s].order.shown);
           end
 
           o_step.rpt_valid[s] = 1'b1;
@@ -429,8 +436,8 @@ module lme_auction_fill
         o_step.writes.lvl_addr = cur.level_index;
         o_step.writes.lvl_data = cur.level;
         o_step.md_valid = 1'b1;
-        o_step.md = make_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.shown,
-                            cur.level.count, '0, '0);
+        o_step.md = make_level_md(i_msg, MD_LEVEL_CHANGE, side, cur.level.price, cur.level.shown,
+                                  cur.level.count);
         cursor_nxt[side].level_changed = 1'b0;
         o_request = 1'b1;
       end

@@ -128,7 +128,7 @@ module lme_auction_read
   way_t [BUCKET_RAMS-1:0][WAYS-1:0] back_way_r;
   logic back_level_r;
   level_tag_t back_level_tag_r;
-  qty_t back_qty_r;
+  level_qty_t back_qty_r;
   price_t back_price_r;
   logic back_word_r;
   logic back_word_cursor_r;
@@ -136,7 +136,7 @@ module lme_auction_read
 
   // sell quantity of a two-sided position until its buy level is back, and the positions
   // waiting for the price search
-  qty_t [1:0] part_sell_r;
+  level_qty_t [1:0] part_sell_r;
   auc_level_t [1:0][AHEAD-1:0] ready_r;
   logic [1:0][COUNT_W-1:0] ready_count_r;
 
@@ -161,8 +161,8 @@ module lme_auction_read
   logic take_hashed;
   logic take_found;
   logic prepare;
-  qty_t back_buy_qty;
-  qty_t back_sell_qty;
+  level_qty_t back_buy_qty;
+  level_qty_t back_sell_qty;
 
   // bits of a word from the start of the range to its bound, in the walk direction
   function automatic word_t range_mask(rword_t word, rel_t from, rel_t to, logic up);

@@ -7,7 +7,10 @@ module tb_lme_auction #(
 
   localparam int WATCHDOG = 400 * COUNT * LADDER_TICKS / 64 + 100_000;
   localparam longint unsigned QTY_MAX = 64'hFFFF_FFFF;
+  // every order of the largest build at the largest quantity, both sides together
+  localparam longint unsigned BOOK_MAX = 64'd262144 * QTY_MAX;
   localparam int WIDE_BOOKS = 16;
+  localparam int DIRECTED = 13;
 
   // stimulus settings, from plusargs
   int gap_pct = 30;
@@ -17,6 +20,7 @@ module tb_lme_auction #(
   int max_levels = 40;
   int rate = 0;
   int resets = 1;
+  int wide_pct = 5;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -70,6 +74,10 @@ module tb_lme_auction #(
   int auctions = 0;
   int crossed = 0;
   int wide = 0;
+  int wide_levels = 0;
+  int wide_decided = 0;
+  int wide_imbalance = 0;
+  bit wide_must_decide;
   int decided_by[5];
   int worst_margin = 1 << 30;
   int largest_levels = 0;
@@ -96,6 +104,9 @@ module tb_lme_auction #(
     if (coin(small_pct)) begin
       return longint'($urandom_range(4, 1));
     end
+    if (coin(wide_pct)) begin
+      return QTY_MAX + 1 + ({$urandom, $urandom} & ((64'd1 << $urandom_range(44, 33)) - 1));
+    end
     if (coin(10)) begin
       return QTY_MAX - longint'($urandom_range(3));
     end
@@ -107,6 +118,7 @@ module tb_lme_auction #(
       buy_qty[p]  = 0;
       sell_qty[p] = 0;
     end
+    wide_must_decide = 1'b0;
   endfunction
 
   // random book, crossed in most auctions, sometimes with an empty side
@@ -145,6 +157,7 @@ module tb_lme_auction #(
     clear_book();
     tick = 1;
     base = 100;
+    wide_must_decide = which == 8 || which == 9;
     case (which)
       // one price gives the largest volume
       0: begin
@@ -186,6 +199,41 @@ module tb_lme_auction #(
       // empty book
       6: begin
         ref_index = LADDER_TICKS - 1;
+      end
+      // a buy level above 32 bits decides the price: cut to 32 bits it would be one lot, and the
+      // price would fall to the lowest sell
+      8: begin
+        buy_qty[30] = QTY_MAX + 2;
+        sell_qty[5] = 3;
+        sell_qty[25] = 64'h8000_0000;
+        ref_index = 0;
+      end
+      // the mirror: a sell level above 32 bits
+      9: begin
+        sell_qty[5] = QTY_MAX + 2;
+        buy_qty[30] = 3;
+        buy_qty[10] = 64'h8000_0000;
+        ref_index = 40;
+      end
+      // volume and imbalance above 32 bits, each from levels above 32 bits
+      10: begin
+        buy_qty[20] = 3 * (64'd1 << 40) + 7;
+        sell_qty[10] = (64'd1 << 40) + 5;
+        sell_qty[12] = 64'd1 << 36;
+        ref_index = 11;
+      end
+      // the largest book with nearly all of it on the buy side: the imbalance uses every bit
+      11: begin
+        buy_qty[40] = BOOK_MAX - 5;
+        sell_qty[30] = 5;
+        ref_index = 35;
+      end
+      // the largest book split evenly: the volume uses every bit but one
+      12: begin
+        buy_qty[40] = BOOK_MAX / 2;
+        sell_qty[30] = BOOK_MAX / 2 - 1;
+        sell_qty[41] = 1;
+        ref_index = 45;
       end
       // a run of equal volumes across several positions
       default: begin
@@ -236,8 +284,12 @@ module tb_lme_auction #(
     end
   endtask
 
-  // the specification's rules over every occupied position
-  task automatic reference(output auc_result_t expect_result, output int rule);
+  // the specification's rules over every occupied position. With wrap set, each level is cut to
+  // its low 32 bits, as a 32-bit level record would hold it.
+  task automatic reference(output auc_result_t expect_result, output int rule,
+                           input bit wrap = 1'b0);
+    longint unsigned buys[LADDER_TICKS];
+    longint unsigned sells[LADDER_TICKS];
     longint unsigned below[LADDER_TICKS + 1];
     longint unsigned above[LADDER_TICKS + 1];
     longint unsigned best_volume;
@@ -254,14 +306,19 @@ module tb_lme_auction #(
     int d;
     int chosen;
 
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      buys[p]  = wrap ? buy_qty[p] & QTY_MAX : buy_qty[p];
+      sells[p] = wrap ? sell_qty[p] & QTY_MAX : sell_qty[p];
+    end
+
     // S(p) and B(p) from running sums
     below[0] = 0;
-    for (int p = 0; p < LADDER_TICKS; p++) below[p+1] = below[p] + sell_qty[p];
+    for (int p = 0; p < LADDER_TICKS; p++) below[p+1] = below[p] + sells[p];
     above[LADDER_TICKS] = 0;
-    for (int p = LADDER_TICKS - 1; p >= 0; p--) above[p] = above[p+1] + buy_qty[p];
+    for (int p = LADDER_TICKS - 1; p >= 0; p--) above[p] = above[p+1] + buys[p];
 
     for (int p = 0; p < LADDER_TICKS; p++) begin
-      if (buy_qty[p] != 0 || sell_qty[p] != 0) candidates.push_back(p);
+      if (buys[p] != 0 || sells[p] != 0) candidates.push_back(p);
     end
 
     best_volume = 0;
@@ -341,8 +398,8 @@ module tb_lme_auction #(
       if (buy_qty[p] != 0 || sell_qty[p] != 0) begin
         item.pos = pos_t'(p);
         item.price = price_of(p);
-        item.buy_qty = qty_t'(buy_qty[p]);
-        item.sell_qty = qty_t'(sell_qty[p]);
+        item.buy_qty = level_qty_t'(buy_qty[p]);
+        item.sell_qty = level_qty_t'(sell_qty[p]);
         item.last = p == best_bid;
         low_items.push_back(item);
         item.last = p == best_ask;
@@ -365,12 +422,34 @@ module tb_lme_auction #(
     return (item.buy_qty != '0) + (item.sell_qty != '0);
   endfunction
 
-  // level quantities are 32 bits, so the book is kept within them
-  function automatic void clip_book();
-    for (int p = 0; p < LADDER_TICKS; p++) begin
-      if (buy_qty[p] > QTY_MAX) buy_qty[p] = QTY_MAX;
-      if (sell_qty[p] > QTY_MAX) sell_qty[p] = QTY_MAX;
+  // a book never holds more than the largest build's orders at their largest quantity, so levels
+  // are cut back from the top position down until it fits
+  function automatic void cap_book();
+    longint unsigned total;
+    longint unsigned over;
+    total = 0;
+    for (int p = 0; p < LADDER_TICKS; p++) total += buy_qty[p] + sell_qty[p];
+    for (int p = LADDER_TICKS - 1; p >= 0 && total > BOOK_MAX; p--) begin
+      over = total - BOOK_MAX;
+      if (buy_qty[p] > 1) begin
+        if (over > buy_qty[p] - 1) over = buy_qty[p] - 1;
+        buy_qty[p] -= over;
+        total -= over;
+      end
+      over = total - BOOK_MAX;
+      if (total > BOOK_MAX && sell_qty[p] > 1) begin
+        if (over > sell_qty[p] - 1) over = sell_qty[p] - 1;
+        sell_qty[p] -= over;
+        total -= over;
+      end
     end
+  endfunction
+
+  function automatic bit has_wide_level();
+    for (int p = 0; p < LADDER_TICKS; p++) begin
+      if (buy_qty[p] > QTY_MAX || sell_qty[p] > QTY_MAX) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   // transfers, seen at the rising edge
@@ -400,9 +479,19 @@ module tb_lme_auction #(
     int wait_cycles;
     bit turn;
 
-    clip_book();
+    cap_book();
     crosses = build_streams();
     reference(expect_result, rule);
+    if (has_wide_level()) begin
+      auc_result_t wrapped;
+      int wrapped_rule;
+      wide_levels++;
+      reference(wrapped, wrapped_rule, 1'b1);
+      if (wrapped.pos != expect_result.pos) wide_decided++;
+      if (wrapped.pos == expect_result.pos && wide_must_decide) begin
+        fail($sformatf("auction %0d: levels cut to 32 bits give the same price", auctions));
+      end
+    end
     levels = level_count();
 
     @(negedge clk);
@@ -477,6 +566,7 @@ module tb_lme_auction #(
     auctions++;
     if (crosses) crossed++;
     if (expect_result.volume > vol_t'(QTY_MAX)) wide++;
+    if (expect_result.imbalance > vol_t'(QTY_MAX)) wide_imbalance++;
     if (rate) begin
       if (200 + 2 * levels - enabled < worst_margin) worst_margin = 200 + 2 * levels - enabled;
       if (levels > largest_levels) begin
@@ -496,6 +586,7 @@ module tb_lme_auction #(
     void'($value$plusargs("max_levels=%d", max_levels));
     void'($value$plusargs("rate=%d", rate));
     void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("wide_pct=%d", wide_pct));
     if (rate) en_pct = 100;
 
     rst_n = 1'b0;
@@ -511,7 +602,7 @@ module tb_lme_auction #(
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    for (int k = 0; k < 8; k++) begin
+    for (int k = 0; k < DIRECTED; k++) begin
       make_directed(k);
       run_auction();
     end
@@ -521,7 +612,9 @@ module tb_lme_auction #(
         make_wide();
         run_auction();
       end
-      if (wide != WIDE_BOOKS) fail($sformatf("%0d of %0d wide books above 32 bits", wide, WIDE_BOOKS));
+      if (wide != WIDE_BOOKS + 2) begin
+        fail($sformatf("%0d of %0d wide and directed books above 32 bits", wide, WIDE_BOOKS + 2));
+      end
     end
     for (int k = 0; k < COUNT; k++) begin
       make_book();
@@ -545,7 +638,10 @@ module tb_lme_auction #(
     end
 
     $display("auctions %0d, crossed %0d, volume above 32 bits %0d (%0d of them random books)",
-             auctions, crossed, wide, rate ? wide : wide - WIDE_BOOKS);
+             auctions, crossed, wide, rate ? wide : wide - WIDE_BOOKS - 2);
+    $display(
+        "books with a level above 32 bits %0d, price decided by such a level %0d, imbalance above 32 bits %0d",
+        wide_levels, wide_decided, wide_imbalance);
     $display("decided by: no volume %0d, rule 1 %0d, rule 2 %0d, rule 3 %0d, rule 4 %0d",
              decided_by[0], decided_by[1], decided_by[2], decided_by[3], decided_by[4]);
     if (rate) begin
@@ -556,7 +652,8 @@ module tb_lme_auction #(
     end
     finish_test(
         crossed > COUNT / 2 && decided_by[0] > 0 && decided_by[1] > 0
-                && decided_by[2] > 0 && decided_by[3] > 0 && decided_by[4] > 0);
+                && decided_by[2] > 0 && decided_by[3] > 0 && decided_by[4] > 0
+                && wide_decided > 0 && wide_imbalance > 0);
   end
 
 endmodule

@@ -19,6 +19,8 @@ module tb_lme_auction_walk #(
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam int ORDER_SPACE = 4096;
   localparam int WATCHDOG = 20_000 * COUNT + 100_000;
+  localparam longint unsigned QTY_MAX = 64'hFFFF_FFFF;
+  localparam int DIRECTED = 13;
 
   // stimulus settings, from plusargs
   int en_pct = 85;
@@ -29,6 +31,7 @@ module tb_lme_auction_walk #(
   int small_pct = 30;
   int directed_books = 1;
   int reset_pct = 0;
+  int wide_pct = 8;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -119,6 +122,12 @@ module tb_lme_auction_walk #(
   int both_refresh_side = 0;
   int marginal_beyond = 0;
   int resets_done = 0;
+  int wide_priced = 0;
+  int wide_cuts = 0;
+  int wide_volumes = 0;
+  // directed books that must reach a case of levels above 32 bits
+  bit wide_must_price;
+  bit wide_must_cut;
   bit back_seen;
   hdr_t back_hdr;
 
@@ -132,7 +141,10 @@ module tb_lme_auction_walk #(
     CUT_WHOLE_ICEBERG,
     CUT_BEYOND_PRICE,
     CUT_HIDDEN_PRICE,
-    CUT_REFRESH_OTHER_ENDS
+    CUT_REFRESH_OTHER_ENDS,
+    CUT_WIDE_PRICE,
+    CUT_WIDE_LEVEL,
+    CUT_WIDE_VOLUME
   } cut_case_e;
 
   covergroup auction_cut_cover with function sample (cut_case_e which);
@@ -144,6 +156,9 @@ module tb_lme_auction_walk #(
       bins beyond_price = {CUT_BEYOND_PRICE};
       bins hidden_price = {CUT_HIDDEN_PRICE};
       bins refresh_other_ends = {CUT_REFRESH_OTHER_ENDS};
+      bins wide_price = {CUT_WIDE_PRICE};
+      bins wide_level = {CUT_WIDE_LEVEL};
+      bins wide_volume = {CUT_WIDE_VOLUME};
     }
   endgroup
 
@@ -232,6 +247,7 @@ module tb_lme_auction_walk #(
     m_shown[idx] = qty_t'(shown);
     m_display[idx] = qty_t'(display);
     m_qty[idx] = qty_t'(total + longint'($urandom_range(3)) * (display == 0 ? 1 : display));
+    if (m_qty[idx] < m_leaves[idx]) m_qty[idx] = m_leaves[idx];
     m_handle[idx] = make_handle(12, handle_t'(idx), handle_t'($urandom));
     m_part[idx] = part_t'($urandom_range(200));
     m_clord[idx] = {$urandom, $urandom};
@@ -303,13 +319,12 @@ module tb_lme_auction_walk #(
         if (!place_level(s, p, index)) return 1'b0;
         lvl_mem[index] = '{
             price: price_of(p),
-            qty: qty_t'(level_total(s, p)),
-            shown: qty_t'(level_shown(s, p)),
+            qty: level_qty_t'(level_total(s, p)),
+            shown: level_qty_t'(level_shown(s, p)),
             count: qty_t'(n),
             head: oidx_t'(book[s][p][0]),
             tail: oidx_t'(book[s][p][n-1]),
-            top: 1'($urandom),
-            wide: 1'b0
+            top: 1'($urandom)
         };
         for (int k = 0; k < n; k++) begin
           int idx = book[s][p][k];
@@ -357,15 +372,18 @@ module tb_lme_auction_walk #(
     exp_rpt.push_back(r);
   endfunction
 
-  function automatic void expect_md(md_type_e md_type, int side, price_t price, qty_t a, qty_t b);
+  // a level change carries bits [63:32] of the level quantity in word_c, a level delete no words
+  function automatic void expect_md(md_type_e md_type, int side, price_t price,
+                                    longint unsigned quantity, qty_t count);
     md_event_t e = '0;
     e.md_type = md_type;
     e.side = side_e'(side);
     e.instrument = instr_t'(instrument);
     e.seq = msg.seq;
     e.price = price;
-    e.qty_a = a;
-    e.qty_b = b;
+    e.qty_a = quantity[31:0];
+    e.qty_b = count;
+    e.qty_c = quantity[63:32];
     exp_md.push_back(e);
   endfunction
 
@@ -378,6 +396,9 @@ module tb_lme_auction_walk #(
     longint unsigned sells[LADDER_TICKS];
     longint unsigned shown_buys[LADDER_TICKS];
     longint unsigned shown_sells[LADDER_TICKS];
+    longint unsigned wrapped_buys[LADDER_TICKS];
+    longint unsigned wrapped_sells[LADDER_TICKS];
+    bit wide_book;
     longint unsigned best_volume;
     longint unsigned best_imbalance;
     longint unsigned left;
@@ -402,8 +423,28 @@ module tb_lme_auction_walk #(
       sells[p] = level_total(SIDE_SELL, p);
       shown_buys[p] = level_shown(SIDE_BUY, p);
       shown_sells[p] = level_shown(SIDE_SELL, p);
+      wrapped_buys[p] = buys[p] & QTY_MAX;
+      wrapped_sells[p] = sells[p] & QTY_MAX;
     end
+    wide_book = 1'b0;
+    for (int p = 0; p < LADDER_TICKS; p++) wide_book |= buys[p] > QTY_MAX || sells[p] > QTY_MAX;
     chosen = choose_price(buys, sells, best_volume, best_imbalance);
+
+    // a level above 32 bits decides the price when its low 32 bits alone would give another
+    if (wide_book && chosen >= 0) begin
+      longint unsigned v;
+      longint unsigned i;
+      if (choose_price(wrapped_buys, wrapped_sells, v, i) != chosen) begin
+        wide_priced++;
+        cut_seen.sample(CUT_WIDE_PRICE);
+      end else if (wide_must_price) begin
+        fail("levels cut to 32 bits give the same price");
+      end
+      if (best_volume > QTY_MAX && best_imbalance > QTY_MAX) begin
+        wide_volumes++;
+        cut_seen.sample(CUT_WIDE_VOLUME);
+      end
+    end
     begin
       longint unsigned v;
       longint unsigned i;
@@ -466,6 +507,15 @@ module tb_lme_auction_walk #(
           passes[s] = at_level[s] == cut_level[s];
           hidden[s] = 1'b0;
           arrival_tail[s] = book[s][at_level[s]][$];
+          // a cut level above 32 bits whose low 32 bits alone would not pass the volume left
+          if (passes[s] && level_total(s, at_level[s]) > QTY_MAX) begin
+            if ((level_total(s, at_level[s]) & QTY_MAX) <= left) begin
+              wide_cuts++;
+              cut_seen.sample(CUT_WIDE_LEVEL);
+            end else if (wide_must_cut) begin
+              fail("the cut level's low 32 bits pass the volume left");
+            end
+          end
           if (passes[s] && (s == SIDE_BUY ? at_level[s] > chosen : at_level[s] < chosen)) begin
             marginal_beyond++;
             cut_seen.sample(CUT_BEYOND_PRICE);
@@ -534,8 +584,7 @@ module tb_lme_auction_walk #(
           if (order[s] >= 0 && m_leaves[order[s]] < m_shown[order[s]]) begin
             m_shown[order[s]] = m_leaves[order[s]];
           end
-          expect_md(MD_LEVEL_CHANGE, s, price_of(p), qty_t'(level_shown(s, p)),
-                    qty_t'(book[s][p].size()));
+          expect_md(MD_LEVEL_CHANGE, s, price_of(p), level_shown(s, p), qty_t'(book[s][p].size()));
         end
       end
     end
@@ -598,7 +647,8 @@ module tb_lme_auction_walk #(
         begin
           lvl_rec_t level = lvl_mem[index];
           int idx;
-          if (level.qty != qty_t'(level_total(s, p)) || level.shown != qty_t'(level_shown(s, p))
+          if (level.qty != level_qty_t'(level_total(s, p))
+              || level.shown != level_qty_t'(level_shown(s, p))
               || level.count != qty_t'(n) || level.price != price_of(p)
               || level.head != oidx_t'(book[s][p][0]) || level.tail != oidx_t'(book[s][p][n-1]))
           begin
@@ -824,6 +874,8 @@ module tb_lme_auction_walk #(
     base_index = WORD_TICKS * $urandom_range(WORDS - 1);
     price_base = longint'($urandom_range(5000));
     tick = longint'($urandom_range(5, 1));
+    wide_must_price = 1'b0;
+    wide_must_cut = 1'b0;
     clear_book();
   endfunction
 
@@ -889,6 +941,58 @@ module tb_lme_auction_walk #(
         add_iceberg(SIDE_BUY, 100, 10, 6);
         ref_index = 100;
       end
+      // a buy level above 32 bits decides the price: its low 32 bits alone would put the price
+      // at the lowest sell. The level is left above 32 bits.
+      8: begin
+        add_plain(SIDE_BUY, 130, QTY_MAX);
+        add_iceberg(SIDE_BUY, 130, QTY_MAX, 9);
+        add_plain(SIDE_BUY, 130, 3);
+        add_plain(SIDE_SELL, 105, 3);
+        add_plain(SIDE_SELL, 125, 64'h8000_0000);
+        ref_index = 100;
+        wide_must_price = 1'b1;
+      end
+      // the mirror: a sell level above 32 bits
+      9: begin
+        add_iceberg(SIDE_SELL, 105, QTY_MAX, 12);
+        add_plain(SIDE_SELL, 105, QTY_MAX);
+        add_plain(SIDE_SELL, 105, 3);
+        add_plain(SIDE_BUY, 130, 3);
+        add_plain(SIDE_BUY, 110, 64'h8000_0000);
+        ref_index = 150;
+        wide_must_price = 1'b1;
+      end
+      // a buy cut level above 32 bits whose low 32 bits are below the volume left, taken in its
+      // two passes against a full sell side that is itself above 32 bits
+      10: begin
+        add_plain(SIDE_SELL, 200, QTY_MAX);
+        add_iceberg(SIDE_SELL, 200, 20, 3);
+        add_iceberg(SIDE_BUY, 200, QTY_MAX, 7);
+        add_plain(SIDE_BUY, 200, QTY_MAX);
+        add_iceberg(SIDE_BUY, 200, 10, 4);
+        ref_index = 200;
+        wide_must_cut = 1'b1;
+      end
+      // the mirror: a sell cut level above 32 bits
+      11: begin
+        add_plain(SIDE_BUY, 200, QTY_MAX);
+        add_iceberg(SIDE_BUY, 200, 20, 3);
+        add_iceberg(SIDE_SELL, 200, QTY_MAX, 7);
+        add_plain(SIDE_SELL, 200, QTY_MAX);
+        add_iceberg(SIDE_SELL, 200, 10, 4);
+        ref_index = 200;
+        wide_must_cut = 1'b1;
+      end
+      // volume and imbalance above 32 bits from levels above 32 bits, with a full sell side and
+      // a buy cut level above 32 bits
+      12: begin
+        repeat (5) add_plain(SIDE_BUY, 300, QTY_MAX);
+        repeat (2) add_plain(SIDE_BUY, 302, QTY_MAX);
+        repeat (3) add_plain(SIDE_SELL, 298, QTY_MAX);
+        add_iceberg(SIDE_SELL, 299, QTY_MAX, 9);
+        ref_index = 305;
+        wide_must_cut = 1'b1;
+      end
       // the same book of plain orders gives today's fills
       default: begin
         add_plain(SIDE_SELL, 100, 30);
@@ -905,7 +1009,7 @@ module tb_lme_auction_walk #(
 
   function automatic longint unsigned random_qty();
     if (coin(small_pct)) return longint'($urandom_range(6, 1));
-    if (coin(3)) return 64'h3FFF_FFFF - longint'($urandom_range(1000));
+    if (coin(wide_pct)) return QTY_MAX - longint'($urandom_range(1000));
     return longint'($urandom_range(300, 1));
   endfunction
 
@@ -926,8 +1030,6 @@ module tb_lme_auction_walk #(
         if (book[s][p].size() != 0) continue;
         for (int k = 0; k < orders; k++) begin
           longint unsigned total = random_qty();
-          if (total > 64'h3FFF_FFFF / longint'(max_orders)) total = total / longint'(max_orders);
-          if (total == 0) total = 1;
           if (coin(iceberg_pct) && total > 1) begin
             longint unsigned display = longint'($urandom_range(int'(total - 1 > 20 ? 20 : total - 1), 1));
             add_iceberg(s, p, total, display, longint'($urandom_range(int'(display), 1)));
@@ -950,6 +1052,7 @@ module tb_lme_auction_walk #(
     void'($value$plusargs("small_pct=%d", small_pct));
     void'($value$plusargs("directed=%d", directed_books));
     void'($value$plusargs("reset_pct=%d", reset_pct));
+    void'($value$plusargs("wide_pct=%d", wide_pct));
     rst_n = 1'b0;
     start = 1'b0;
     start_ctx = '0;
@@ -965,7 +1068,7 @@ module tb_lme_auction_walk #(
     #1 rst_n = 1'b1;
 
     if (directed_books != 0) begin
-      for (int d = 0; d <= 7; d++) directed(d);
+      for (int d = 0; d < DIRECTED; d++) directed(d);
     end
     for (int n = 0; n < COUNT; n++) random_book();
 
@@ -974,16 +1077,20 @@ module tb_lme_auction_walk #(
     if (reset_pct != 0) $display("%0d resets in mid-walk", resets_done);
     $display("%0d prices decided by hidden quantity, %0d fills ending both chunks with a refresh, %0d levels taken in two passes beyond the price",
              hidden_priced, both_refresh_side, marginal_beyond);
+    $display("%0d prices decided by a level above 32 bits, %0d cut levels above 32 bits whose low 32 bits would not pass, %0d volumes and imbalances above 32 bits",
+             wide_priced, wide_cuts, wide_volumes);
     // books of plain orders only must still cross and fill; every other run must reach each
-    // case of the iceberg rules
+    // case of the iceberg rules and of levels above 32 bits
     if (reset_pct != 0 && resets_done == 0) begin
       fail("no reset fell in a walk");
     end
     if (iceberg_pct == 0 && directed_books == 0) begin
-      finish_test(crossed > 0 && fills > 0 && marginal_beyond > 0);
+      finish_test(crossed > 0 && fills > 0 && marginal_beyond > 0 && wide_priced > 0
+                  && wide_cuts > 0);
     end else begin
       finish_test(refreshes > 0 && moves > 0 && hidden_fills > 0 && whole_icebergs > 0
-                  && hidden_priced > 0 && both_refresh_side > 0 && marginal_beyond > 0);
+                  && hidden_priced > 0 && both_refresh_side > 0 && marginal_beyond > 0
+                  && wide_priced > 0 && wide_cuts > 0 && wide_volumes > 0);
     end
   end
 
