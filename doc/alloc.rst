@@ -9,8 +9,8 @@ quantity is below the level's shown aggregate, and that holds more than one
 order. A shown pass taken whole, every hidden pass and a level of one order
 are filled by the core in time order as in the price-time build (see the
 matching core document). The core hands the unit the level (head order, order
-count, top-order bit) and the aggressor's quantity, self-trade group and mode,
-and the unit returns one allocation entry for every resting order that
+count, top-order bit and exact shown aggregate) and the aggressor's quantity,
+self-trade group and mode, and the unit returns one allocation entry for every resting order that
 receives quantity or a self-trade cancel, in the time order of the level at
 the aggressor's arrival. Orders whose fill is zero produce no entry, so the
 core spends no step on them.
@@ -31,8 +31,8 @@ Units
 module                          contents
 ==============================  ==============================================================
 ``lme_alloc_prorata_pkg``       request, order kind and allocation entry types
-``lme_alloc_prorata``           mirror RAMs, multiply stage, share divider, level queue,
-                                output queue, stall, flush
+``lme_alloc_prorata``           mirror RAMs, multiply stage, the two share dividers, level
+                                queue, output queue, stall, flush
 ``lme_alloc_prorata_scan``      the request, the count pass, the decision, the reads of
                                 every pass
 ``lme_alloc_prorata_emit``      sum of the shares, fills, self-trade cancels and neighbours of
@@ -70,8 +70,8 @@ field          width   meaning
 head           18      head order of the level (the low ORDER_W bits are used)
 count          19      orders in the level, at least 1
 top            1       the head is the level's top order
-qty            32      aggressor quantity Q at the level, not 0, below the shown
-                       aggregate unless the level is wide
+shown          50      the level's shown aggregate S, exact
+qty            32      aggressor quantity Q at the level, not 0, below S
 group          16      aggressor self-trade group, 0 for none
 mode           2       aggressor self-trade mode
 min_alloc      32      minimum allocation of the instrument
@@ -131,31 +131,52 @@ quantity.
 ================  =============================================================================
 pass              what it does
 ================  =============================================================================
-count             Adds the shown quantities of the eligible orders other than the top order
-                  (T), keeps the largest of them, takes the top order's quantity, counts the
-                  orders of the aggressor's group under cancel oldest, and under cancel newest
-                  or cancel both stops at the first order of the group.
-sum               Runs every eligible order through the divider and adds the shares after the
-                  minimum allocation. It is skipped when Q' is at least T and when every share
-                  is zero.
+count             Only for an aggressor with a self-trade group. Adds the shown quantities of
+                  the eligible orders other than the top order (T), keeps the largest of them,
+                  takes the top order's quantity, counts the orders of the aggressor's group
+                  under cancel oldest, and under cancel newest or cancel both stops at the
+                  first order of the group.
+sum               Runs every eligible order other than the top order through a divider and
+                  adds the shares after the minimum allocation. It is skipped when Q' is at
+                  least T and when every share is zero.
 emit              Gives each order its fill: the top order min(Q, q), every other order its
                   share plus its part of the rest, taken in time order. Emits an entry for
                   every nonzero fill and every self-trade cancel, and notes the first
                   refresh of the level.
 ================  =============================================================================
 
-After the count pass the unit takes three decision cycles. The first forms
-Q' = Q - min(Q, q_top) and decides whether Q' covers T. The second multiplies
-Q' by the largest quantity q_max of the count pass, and the third compares the
+An aggressor without a self-trade group makes every order eligible, so T is
+the shown aggregate S of the request less the head's shown quantity when the
+head is the top order. Such a level has no count pass. Its sum pass starts at
+the head as soon as the request is taken, and the decision runs beside it.
+The head's read gives Q' = Q - min(Q, q_top) and T, and bounds the largest
+quantity of the other orders by T less one lot for each of them but one. Two
+cycles later the unit pushes the level's parameters to the level queue and
+decides. When Q' covers T, or when Q' times the bound is below T so that every
+share is zero, the sum pass is dropped and an emit pass starts at the head.
+The divider entries of the dropped pass are then stale. The bound catches a
+level of one-lot orders and an aggressor that the top order fills. For other
+levels whose shares are all zero, the sum pass runs and gives zero shares.
+
+With a group, the count pass comes first, and three decision cycles follow.
+The first forms Q' and decides whether Q' covers T. The second multiplies Q'
+by the largest quantity q_max of the count pass, and the third compares the
 product with T. When Q' x q_max < T, every share is zero, so the emit pass
-follows at once and gives Q' in time order. Otherwise the sum pass runs, and
-the emit pass runs every order through the divider again. The level's
-parameters then wait in the level queue for the emitter.
+follows at once and gives Q' in time order. Otherwise the sum pass runs. In
+both cases the level's parameters then wait in the level queue for the
+emitter.
+
+The emit pass after a sum pass reads the head in the cycle in which the sum
+pass's last read returns, and runs every order through the divider again,
+right behind the sum pass, so the emitter has every share of the sum before it takes the first
+emit entry. A sum pass does not send the top order into the pipeline, since
+the top order takes no share.
 
 The emit pass ends early, at the entry that leaves the aggressor with nothing
 and no group order still to cancel. The emitter then drops the rest of the
 level's entries still in the pipeline, and the scan stops feeding that level
-one cycle later. Every entry and level carries a 6-bit level number for this.
+one cycle later. Every entry and level carries a 6-bit level number for this,
+which the scan moves on when it takes a request.
 
 A level of one order needs no count pass. Its order takes min(Q, q), which is
 also its share plus the rest, or its group's action, so the scan reads it once
@@ -163,38 +184,51 @@ and pushes the level's parameters with the entry.
 
 Entries of a level that Q' covers, or whose shares are all zero, bypass the
 divider and go from the multiply stage straight to the emitter. A divider
-entry that meets a bypass entry is a dropped entry of an earlier level that
-ended early, and the bypass entry goes first.
+entry that meets a bypass entry is stale and the bypass entry goes first. It
+is either a dropped entry of an earlier level that ended early, or an entry of
+a sum pass that the decision of a level without a group dropped.
 
 A request is taken once the scan is idle and the emitter has finished every
 earlier level, so a request that follows an early end is taken a cycle after
 the scan stops. The wait for the emitter keeps the entries of a level that
 skip the divider from overtaking those of an earlier level that are still in
-it. A request is only taken whole: it cannot be withdrawn once
-``o_req_ready`` has been seen with ``i_req_valid``.
+it, and it keeps the level queue empty when a request is taken, so the level
+of an aggressor without a group is always pushed at once. A request is only
+taken whole: it cannot be withdrawn once ``o_req_ready`` has been seen with
+``i_req_valid``.
 
 Arithmetic
 ==========
 
-The total T is ORDER_W + 32 bits wide (47 bits at 32,768 orders), so a shown
-aggregate above 2\ :sup:`32` - 1 is exact. The product Q' x q is 64 bits. The
-multiply stage registers the two 48-bit products of Q' with the lower and
-upper halves of q, and the divider's input stage adds them, so the multiply
-adds no cycle. The share floor(Q' x q / T) comes from an ``lme_div`` instance
-with a 64-bit dividend, a divisor of T's width, a 32-bit quotient, one
-quotient bit per stage and the carry-select stage, so it accepts one division
-per cycle and answers 33 cycles later. Q' < T whenever the divider's result
-is used, so the share is below q and the quotient cannot overflow. The
-divider's overflow flag is left unconnected.
+The total T is ORDER_W + 32 bits wide (47 bits at 32,768 orders), so it holds
+the shown quantities of every order of the build exactly. From the request it
+is the low bits of the 50-bit S, whose upper bits are then zero (assertion
+``a_shown_fits``). The product Q' x q is 64 bits. The multiply stage registers
+the two 48-bit products of Q' with the lower and upper halves of q, and the
+divider's input stage adds them, so the multiply adds no cycle.
 
-The zero-share check forms Q' x q_max the same way, from half products
-registered a cycle ahead, and takes the sign of the three-term sum
-Q'q_low + Q'q_high x 2\ :sup:`16` - T.
+The share floor(Q' x q / T) comes from one of two ``lme_div`` instances, both
+with a divisor of T's width and two quotient bits per stage, each stage
+comparing the partial remainder with T, 2T and 3T side by side. The share is
+below Q', so a level whose Q' is below 2\ :sup:`16` uses the narrow divider,
+with a 48-bit dividend and a 16-bit quotient, which answers 9 cycles after
+its input. Every other level uses the wide divider, with a 64-bit dividend and
+a 32-bit quotient, which answers after 17 cycles. Both accept one division per
+cycle. All entries of a level go through the same divider, because Q' is fixed
+for the level. An entry of the wide divider that meets one of the narrow
+divider is a stale entry of an earlier level, since the next level is only
+taken once the emitter has finished, and the narrow entry goes first. Q' < T
+whenever a divider's result is used, so the share is below q and the quotient
+cannot overflow. The dividers' overflow flags are left unconnected.
+
+The zero-share check forms Q' x q_max (or Q' times the bound) the same way,
+from half products registered a cycle ahead, and takes the sign of the
+three-term sum Q'q_low + Q'q_high x 2\ :sup:`16` - T.
 
 Flow control
 ============
 
-The scan, the multiply stage, the divider and the emitter advance together
+The scan, the multiply stage, the dividers and the emitter advance together
 under one enable. The enable drops when ``i_core_en`` is low and when the
 output queue (eight entries) holds six or more, so an entry already in the
 emitter always finds room. The level queue holds two levels, one more than
@@ -203,7 +237,7 @@ high. Both mirrors are ``lme_ram_pdp`` wrappers, whose write buffers take the
 core's writes while the scan reads.
 
 A flush is taken at an enabled edge with ``i_flush`` high. It empties the
-scan, the multiply stage, the divider, the emitter and both queues through
+scan, the multiply stage, the dividers, the emitter and both queues through
 their own clear inputs, at that edge, while the reset tree carries
 ``i_rst_n`` alone. No request is taken in the flush cycle, and the unit takes
 one in the next enabled cycle.
@@ -215,8 +249,10 @@ Use in the core
 one level. A walk's levels reach its queue of three slots loaded (level record
 read) ahead of its fills. The level whose shown pass is divided is the first
 loaded level whose shown aggregate exceeds what the levels ahead of it leave
-of the aggressor's quantity. An aggressor without a self-trade group passes a
-level ahead of it only when its quantity covers that level's total, in both
+of the aggressor's quantity. The compares of the quantity with a level's
+shown aggregate and total are exact, on the 50-bit sums of the level record,
+and the request carries the record's shown aggregate. An aggressor without a
+self-trade group passes a level ahead of it only when its quantity covers that level's total, in both
 passes, so the quantity for the request is its remaining quantity less those
 totals, and the request is sent as soon as the level is loaded. A level ahead
 whose total the quantity does not cover ends the aggressor in its hidden pass,
@@ -244,8 +280,7 @@ levels before it leave, agrees with it (assertion ``a_unit_level_divided``).
 
 A divided shown pass normally ends the aggressor at the level. Under cancel
 oldest, the orders of the aggressor's group can bring the shown aggregate
-above Q while Q' still covers T, and for a wide level Q can cover the exact
-shown aggregate. In both cases the unit gives every eligible order its shown
+above Q while Q' still covers T. The unit then gives every eligible order its shown
 quantity in time order, which are the fills of a shown pass taken whole, and
 the aggressor keeps quantity after the last entry. If the level then still
 holds orders, they are the icebergs that refreshed, and the core takes the
@@ -254,39 +289,58 @@ last entry keeps the two fills of such an order on separate paths. The core
 also clears the level's top-order bit when the top order refreshes, as when it
 leaves.
 
-A level record carries a wide bit beside its 32-bit total. A join that
-carries out of the total sets it, and it stays set until the level is deleted.
-The shown aggregate is at most the total, so it is exact while the bit is
-clear. A wide level is never treated as taken whole, so its shares are
-computed from the exact T of the count pass. A level that once passed 32 bits
-and fell back below them, or whose shown aggregate never did, is therefore
-still sent to the unit, which gives the same fills as a shown pass taken whole
-when Q covers the shown quantities. The market data keep the 32-bit shown
-aggregate.
+The level record's total and shown aggregate are exact (50 bits), so a level
+is taken whole exactly when Q covers S, whatever its size. A level whose shown
+aggregate is above 2\ :sup:`32` - 1 is always divided, because Q has 32 bits.
+The count pass of an aggressor with a group, and the request's S for one
+without, give the unit the same exact T.
 
 Latency and cost
 ================
 
-Measured by ``prorata_cost`` (``make test``) on a level of 200 orders with the
-enable always high:
+The figures below were measured with ``make test`` on the tree before the
+exact totals, the skipped count pass and the faster dividers, and on the tree
+with them. ``prorata_cost`` runs a level of 200 orders with the enable always
+high and no self-trade group. The sparse level has orders of 1 to 1,000 lots
+against 20, so every share is zero but the bound from T does not show it.
 
-======================================  ==================================================
-case                                    cycles
-======================================  ==================================================
-request to first entry, shares needed   442 (count 200, sum 200, decision and pipeline 42)
-request to last entry, Q' covers T      406 (count and emit, no sum pass, no divider)
-entries of one level, once started      one per cycle
-level where every share is zero         1.04 per order, request to last entry
-======================================  ==================================================
+====================================================  ===========  ===========
+case                                                  before       after
+====================================================  ===========  ===========
+``prorata_cost``, request to first entry, shares      442          221
+``prorata_cost``, request to last entry, shares       641          420
+``prorata_cost``, request to last entry, Q' covers T  406          207
+``prorata_cost``, sparse level, cycles an order       1.04         1.06
+``match_prorata_shares``, first fill, 100 orders      252          123
+``match_prorata_shares``, first fill, 60 orders       172          83
+``match_prorata_mixed``, every share zero             2.07 (7)     2.00 (2)
+``match_prorata_mixed``, every order a share          2.97 (61)    2.00 (2)
+``match_prorata_mixed_deep``, every share zero        2.00 (2)     2.00 (2)
+``match_prorata_mixed_deep``, every order a share     2.00 (2)     2.00 (2)
+====================================================  ===========  ===========
 
-The core takes one entry every two cycles. On a level that needs shares, the
-count pass and the sum pass cost one cycle an order each before the first
-entry, less what the count pass overlapped with the fills of the levels ahead.
-An aggressor that meets such a level of 100 orders first has its first fill
-252 cycles after its start at the core, whose head step issues in the next
-cycle (``match_prorata_shares``, ``make test``). At the top level the first
-fill report leaves 247 cycles after the aggressor's ack, against 4 on the same
-level taken whole (``top_prorata_first_fill``, ``make test``).
+The first fill of ``match_prorata_shares`` is counted from the aggressor's
+start at the core, whose head step issues in the next cycle. The figures of
+``match_prorata_mixed`` are cycles a fill beyond the first, with the largest
+gap in parentheses, over four levels of 8 orders (40 in the deep test) taken
+whole and then a level taken in part, of 40 one-lot orders against 39 lots or
+30 orders of 10 lots against 299. The target is 2 cycles a fill. Entries of a
+level come out at one a cycle once started, and the core takes one every two
+cycles.
+
+On a level of N orders that needs shares and whose aggressor has no group,
+the first entry comes about N + 21 cycles after the request on the wide
+divider (``prorata_cost``), and 8 cycles sooner on the narrow one, whose
+latency is 9 cycles against 17. The core sees that less what the sum pass
+overlapped with the fills of the levels ahead. With a
+group the count pass comes first, which adds N and the three decision cycles.
+The sparse level costs a few cycles more than before, because its sum pass
+must end before the emit pass, where the count pass's own zero check used to
+skip the sum pass. At the top level (``top_prorata_first_fill`` and
+``top_prorata_first_fill_small``, ``make test``), the first fill report of a
+level of 100 orders that needs shares leaves 118 cycles after the aggressor's
+ack in both builds, against 4 on the same level taken whole. Before these
+changes the reduced build gave 247.
 
 With icebergs, a shown pass taken whole and the hidden pass after it are the
 core's own fills, one every two cycles. On a level of 8 icebergs of shown 5
@@ -295,10 +349,10 @@ and total 50, a buy of 60 makes 9 fills over 16 cycles and a buy of 500 makes
 divided shown pass of the same level fills at 2.00 once its first entry is
 out (``match_prorata_iceberg``, ``make test``). The same test sweeps a level
 of four icebergs passed in both passes into a divided level of 10 orders: 18
-fills over 83 cycles, with a gap of 51 cycles where the divided level starts.
-That gap is printed and not judged, because it is the limit that
-``match_prorata_mixed`` judges and the known issues list: the divided level's
-count pass, sum pass and divider take longer than the fills ahead of it.
+fills over 44 cycles, with a gap of 12 cycles where the divided level starts
+(83 cycles and a gap of 51 before). That gap is printed and not judged,
+because the level ahead holds only four orders, whose fills are shorter than
+the divided level's sum pass and divider.
 
 Verification
 ============
@@ -313,13 +367,20 @@ list included. Its book holds icebergs as well: it refreshes an order whose
 shown quantity an entry uses up, moves it to the tail with the link write the
 core would make, and clears the top bit when the head refreshes, so the
 neighbours it checks are those of the book after the refreshes. It draws
-random enable and ready gaps. The tests are listed in
+random enable and ready gaps. Every request carries the shown aggregate of its
+level in the book. The testbench counts the divided levels without a group,
+those among them whose shares the bound from T shows zero and those with Q'
+below 2\ :sup:`16`, and ``prorata_edges`` fails unless it has seen two levels
+zero by the bound and levels on both dividers. The tests are listed in
 ``dv/tests.d/prorata.list``.
 
 ======================  ==================================================================
 test                    contents
 ======================  ==================================================================
-prorata_edges           every share zero, every share below the minimum, Q equal to T and
+prorata_edges           every share zero, by the bound from T (one-lot orders, an aggressor
+                        within the top order) and not, Q' x q equal to T for the largest
+                        order and one below, with and without a group, Q' at 2\ :sup:`16`
+                        and above, every share below the minimum, Q equal to T and
                         one below it, a single order, totals past 32 bits, each self-trade
                         mode with the group at the head, inside the level and absent, an
                         aggressor that ends inside the level followed at once by the next
@@ -382,59 +443,36 @@ request is taken in the first enabled cycle after reset.
 Limits
 ======
 
-The iceberg changes widen the quantity mirror's word from 48 to 49 bits,
-which by the wrappers' macro choice keeps the same macros, add a register of
-the first refreshed order and a refresh decision beside the existing
-previous-order decision in the emitter, and put a 32-bit equality compare of
-the core's write data (remaining against shown) ahead of the mirror's write
-stage register in ``lme_match_prorata``. None of them is on the multiply or
-divider paths. With them, synthesis of the unit alone at its default size of
-32,768 orders (``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 38,167
-cells, 9,319 registers and the same 48 macros in 166,861 um2, and meets the
-320 MHz clock on the layout estimate with 5 ps to spare, on a path of the
-scan into its peak register (``u_scan.peak_low_r``). With an ideal clock the
-worst path is 275 ps short, from the emitter's sum of the shares to its
-remaining quantity register. On a copy of the tree of release 1.1 the same
-target gives 37,739 cells, 2 ps to spare and 291 ps short with an ideal
-clock. At the futures sizes, ``make synth
-SYNTH_RUNS=lme_match_futures`` gives 343,631 cells with icebergs, +81 ps by
-the layout estimate and -481.82 ps with an ideal clock. The rest of this
-section was measured before the iceberg changes.
-
 Synthesis of the unit alone at its default size of 32,768 orders
-(``make synth SYNTH_RUNS=lme_alloc_prorata``) gave 37,881 cells, 9,260
+(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 35,418 cells, 7,280
 registers and 48 memory macros for its quantity and link mirrors, in
-166,829 um2, and met the 320 MHz clock on the layout estimate with 15 ps to
-spare. The latest paths there run from a mirror read through the scan into
-the half products of the multiply stage, and into the scan's half products of
-Q' x q_max. With an ideal clock, before the synthesis tool's repair, the worst
-path is 276 ps short, into the scan's half product of Q' x q_max (a 32 by 16
-multiply between two registers). The next is 228 ps short, from the
-emitter's sum of the shares through the fill and the end-of-level decision to
-the pop of the level queue. Before the split multiply and the carry-select
-divider the unit had 37,447 cells, 9,737 registers, 1 ps to spare and 404 ps
-short with an ideal clock, on the same target.
+166,391 um2, and meets the 320 MHz clock on the layout estimate with 76 ps to
+spare. With an ideal clock, before the synthesis tool's repair, the worst
+path is 264 ps short, from the scan's peak register into its half product of
+Q' x q_max (a 32 by 16 multiply between two registers). The worst radix-4
+stage is 216 ps short on the same terms, into a partial remainder of the wide
+divider, and the narrow divider's stages are no worse. The same target on the
+tree before these changes gave 38,167 cells, 9,319 registers, 166,861 um2,
+5 ps to spare and 275 ps short with an ideal clock, on the emitter's sum of
+the shares. A radix-4 stage on the 47-bit T was judged by that run: its three
+compares with T, 2T and 3T are side by side, each one carry chain of 49 bits,
+and the stage ends in a three-way select of the remainder, which keeps it
+below the multiply paths that already met the clock. The radix-4 dividers
+carry fewer pipeline registers than the 33 stages of the radix-2 divider,
+which is where the registers went.
 
-In ``lme_match`` at the futures sizes (``make synth
-SYNTH_RUNS=lme_match_futures``) the run meets the layout estimate with 86 ps
-to spare (310,002 cells, 64,186 registers). Its latest path runs from a
-mirror read to the multiply stage's lower half product, and no divider stage
-is among the latest paths. With an ideal clock the worst path, 407 ps short,
-is the scan's half product of Q' x q_max. The same target on the tree before
-these changes gave 67 ps to spare (311,386 cells, 64,523 registers), with its
-latest path outside the unit and no divider stage among the latest paths, and
-616 ps short with an ideal clock, so the miss of 49 ps on a divider stage in
-the Implementation document was not seen again on that tree. The core holds two instances, so the pro-rata build
-carries twice the unit's figures. No layout of the unit was made.
+``lme_match`` at the futures sizes (``make synth
+SYNTH_RUNS=lme_match_futures``) was not run with these changes. Before them it
+gave 343,631 cells, +81 ps by the layout estimate and -481.82 ps with an
+ideal clock, with no divider stage among the latest paths. The core holds two
+instances, so the pro-rata build carries twice the unit's figures. No layout
+of the unit was made.
 
-A level that needs shares waits for its count pass, the sum pass and the
-divider before its first entry: about 2N + 42 cycles for N orders, less the
-part of the count pass that ran beside the fills ahead. The walk queue holds
-four levels, so that overlap is at most the fills of three levels. A sweep
-across levels of 8 orders taken whole and then a level taken in part misses
-two cycles a fill (``match_prorata_mixed``, see the matching core document). The request of an
-aggressor with a self-trade group is sent only when the level is the current
-one, so its count pass overlaps nothing of its own.
+The walk queue holds four levels, so a level taken in part is requested once
+three levels remain ahead of it, and its sum pass and divider overlap at most
+their fills. The request of an aggressor with a self-trade group is sent only
+when the level is the current one, so its count pass and sum pass overlap
+nothing of its own.
 
 Each unit serves one level at a time. A third aggressor that reaches a level
 taken in part waits until a unit is released.

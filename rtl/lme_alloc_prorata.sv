@@ -45,6 +45,8 @@ module lme_alloc_prorata
     logic [ID_W-1:0] id;
     logic emit;
     logic bypass;
+    logic narrow;
+    logic zero;
     alloc_kind_e kind;
     logic [ORDER_W-1:0] index;
     qty_t shown;
@@ -62,7 +64,6 @@ module lme_alloc_prorata
     qty_t qty;
     qty_t rest_qty;
     logic full;
-    logic zero;
     stp_mode_e mode;
     logic [COUNT_W-1:0] group_count;
     qty_t min_alloc;
@@ -163,7 +164,6 @@ module lme_alloc_prorata
       .o_level_qty        (level_in.qty),
       .o_level_rest_qty   (level_in.rest_qty),
       .o_level_full       (level_in.full),
-      .o_level_zero       (level_in.zero),
       .o_level_mode       (level_in.mode),
       .o_level_group_count(level_in.group_count),
       .o_level_min_alloc  (level_in.min_alloc),
@@ -172,6 +172,8 @@ module lme_alloc_prorata
       .o_entry_id         (entry_in.id),
       .o_entry_emit       (entry_in.emit),
       .o_entry_bypass     (entry_in.bypass),
+      .o_entry_narrow     (entry_in.narrow),
+      .o_entry_zero       (entry_in.zero),
       .o_entry_kind       (entry_in.kind),
       .o_entry_index      (entry_in.index),
       .o_entry_shown      (entry_in.shown),
@@ -203,6 +205,8 @@ module lme_alloc_prorata
   logic level_full;
   logic [TOTAL_W-1:0] share_remainder;
   logic share_overflow;
+  logic [TOTAL_W-1:0] narrow_remainder;
+  logic narrow_overflow;
   logic out_empty;
   logic out_full;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -256,8 +260,10 @@ module lme_alloc_prorata
 
   assign product = PRODUCT_W'(product_low_r) + (PRODUCT_W'(product_high_r) << HALF_W);
 
-  // share divider, floor(Q' x q / T). Its overflow flag is not used, because Q' < T, so the
-  // input check after the sum above is removed by synthesis.
+  // Share dividers, floor(Q' x q / T), two quotient bits a stage. The share is below Q', so a
+  // level whose Q' is below 2^16 takes the narrow divider of 16 quotient bits, which answers
+  // in 9 cycles rather than 17. The overflow flags are not used, because Q' < T, so the
+  // input checks after the sum above are removed by synthesis.
   logic share_valid;
   qty_t share_quotient;
   logic [ENTRY_W-1:0] share_entry_bits;
@@ -267,15 +273,15 @@ module lme_alloc_prorata
       .DIVIDEND_W    (PRODUCT_W),
       .DIVISOR_W     (TOTAL_W),
       .QUOTIENT_W    (QTY_W),
-      .BITS_PER_STAGE(1),
-      .CARRY_SELECT  (1'b1),
+      .BITS_PER_STAGE(2),
+      .CARRY_SELECT  (1'b0),
       .TAG_W         (ENTRY_W)
   ) u_div (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (clear),
       .i_en       (advance),
-      .i_valid    (product_valid_r && !product_entry_r.bypass),
+      .i_valid    (product_valid_r && !product_entry_r.bypass && !product_entry_r.narrow),
       .i_dividend (product),
       .i_divisor  (total_r),
       .i_tag      (product_entry_r),
@@ -286,20 +292,53 @@ module lme_alloc_prorata
       .o_tag      (share_entry_bits)
   );
 
-  // a bypass entry leaves the multiply stage straight for the emitter. Only a level that
-  // used the divider and ended early can leave entries there behind a later level, so a
-  // divider entry that meets a bypass entry is stale and is dropped.
+  logic narrow_valid;
+  logic [HALF_W-1:0] narrow_quotient;
+  logic [ENTRY_W-1:0] narrow_entry_bits;
+  entry_t narrow_entry;
+
+  lme_div #(
+      .DIVIDEND_W    (PARTIAL_W),
+      .DIVISOR_W     (TOTAL_W),
+      .QUOTIENT_W    (HALF_W),
+      .BITS_PER_STAGE(2),
+      .CARRY_SELECT  (1'b0),
+      .TAG_W         (ENTRY_W)
+  ) u_div_narrow (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_clear    (clear),
+      .i_en       (advance),
+      .i_valid    (product_valid_r && !product_entry_r.bypass && product_entry_r.narrow),
+      .i_dividend (product[PARTIAL_W-1:0]),
+      .i_divisor  (total_r),
+      .i_tag      (product_entry_r),
+      .o_valid    (narrow_valid),
+      .o_quotient (narrow_quotient),
+      .o_remainder(narrow_remainder),
+      .o_overflow (narrow_overflow),
+      .o_tag      (narrow_entry_bits)
+  );
+
+  // A bypass entry leaves the multiply stage straight for the emitter. A divider entry that
+  // meets one is stale and is dropped: it is either of an earlier level that ended early, or
+  // of the sum pass of a level that Q' then proved to cover or whose every share proved
+  // zero. Likewise an entry of the wide divider that meets a narrow one is of an earlier
+  // level and is dropped.
   logic   bypass_valid;
   logic   emit_in_valid;
-  // the emitter has no use for the bypass flag
+  qty_t   emit_in_share;
+  // the emitter has no use for the bypass and narrow flags
   /* verilator lint_off UNUSEDSIGNAL */
   entry_t emit_in;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign share_entry = entry_t'(share_entry_bits);
+  assign narrow_entry = entry_t'(narrow_entry_bits);
   assign bypass_valid = product_valid_r && product_entry_r.bypass;
-  assign emit_in_valid = bypass_valid || share_valid;
-  assign emit_in = bypass_valid ? product_entry_r : share_entry;
+  assign emit_in_valid = bypass_valid || narrow_valid || share_valid;
+  assign emit_in = bypass_valid ? product_entry_r : narrow_valid ? narrow_entry : share_entry;
+  assign emit_in_share = narrow_valid ? QTY_W'(narrow_quotient) : share_quotient;
 
   // emitter
   alloc_entry_t emit_entry;
@@ -317,6 +356,7 @@ module lme_alloc_prorata
       .i_valid            (emit_in_valid),
       .i_id               (emit_in.id),
       .i_emit             (emit_in.emit),
+      .i_zero             (emit_in.zero),
       .i_kind             (emit_in.kind),
       .i_index            (emit_in.index),
       .i_shown            (emit_in.shown),
@@ -324,14 +364,13 @@ module lme_alloc_prorata
       .i_next             (emit_in.next),
       .i_tail             (emit_in.tail),
       .i_last             (emit_in.last),
-      .i_share            (share_quotient),
+      .i_share            (emit_in_share),
       .i_level_valid      (level_out_valid),
       .o_level_ready      (level_out_ready),
       .i_level_id         (level_out.id),
       .i_level_qty        (level_out.qty),
       .i_level_rest_qty   (level_out.rest_qty),
       .i_level_full       (level_out.full),
-      .i_level_zero       (level_out.zero),
       .i_level_mode       (level_out.mode),
       .i_level_group_count(level_out.group_count),
       .i_level_min_alloc  (level_out.min_alloc),
@@ -421,7 +460,17 @@ module lme_alloc_prorata
 
   a_bypass_meets_stale :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bypass_valid && share_valid |-> !level_out_valid || share_entry.id != level_out.id);
+      bypass_valid && share_valid |-> !level_out_valid || share_entry.id != level_out.id
+      || (!share_entry.emit && (share_quotient == '0 || level_out.full)));
+
+  a_bypass_meets_stale_narrow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass_valid && narrow_valid |-> !level_out_valid || narrow_entry.id != level_out.id
+      || (!narrow_entry.emit && (narrow_quotient == '0 || level_out.full)));
+
+  a_wide_meets_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      narrow_valid && share_valid |-> !level_out_valid || share_entry.id != level_out.id);
 
   a_out_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -15,6 +15,7 @@ module lme_alloc_prorata_emit
     input  logic                       i_valid,
     input  logic         [   ID_W-1:0] i_id,
     input  logic                       i_emit,
+    input  logic                       i_zero,
     input  alloc_kind_e                i_kind,
     input  logic         [ORDER_W-1:0] i_index,
     input  qty_t                       i_shown,
@@ -30,7 +31,6 @@ module lme_alloc_prorata_emit
     input  qty_t                       i_level_qty,
     input  qty_t                       i_level_rest_qty,
     input  logic                       i_level_full,
-    input  logic                       i_level_zero,
     input  stp_mode_e                  i_level_mode,
     input  logic         [COUNT_W-1:0] i_level_group_count,
     input  qty_t                       i_level_min_alloc,
@@ -70,7 +70,7 @@ module lme_alloc_prorata_emit
   logic refresh;
 
   assign take  = i_valid && i_en && i_level_valid && (i_id == i_level_id);
-  assign share = (i_level_zero || i_share < i_level_min_alloc) ? '0 : i_share;
+  assign share = (i_zero || i_share < i_level_min_alloc) ? '0 : i_share;
 
   always_comb begin
     qty_t rest;
@@ -224,7 +224,7 @@ module lme_alloc_prorata_emit
 
   a_share_below_shown :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      take && i_kind == KIND_OTHER && !i_level_full && !i_level_zero |-> i_share < i_shown);
+      take && i_kind == KIND_OTHER && !i_level_full && !i_zero |-> i_share < i_shown);
 
   a_rest_given :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,11 +6,12 @@ package lme_alloc_prorata_pkg;
   localparam int ALLOC_ORDER_W = 18;
   localparam int ALLOC_COUNT_W = ALLOC_ORDER_W + 1;
 
-  // one level to divide among its orders
+  // one level to divide among its orders, with its exact shown aggregate
   typedef struct packed {
     logic [ALLOC_ORDER_W-1:0] head;
     logic [ALLOC_COUNT_W-1:0] count;
     logic top;
+    level_qty_t shown;
     qty_t qty;
     stp_group_t group;
     stp_mode_e mode;

@@ -31,7 +31,6 @@ module lme_alloc_prorata_scan
     output qty_t                      o_level_qty,
     output qty_t                      o_level_rest_qty,
     output logic                      o_level_full,
-    output logic                      o_level_zero,
     output stp_mode_e                 o_level_mode,
     output logic        [COUNT_W-1:0] o_level_group_count,
     output qty_t                      o_level_min_alloc,
@@ -41,6 +40,8 @@ module lme_alloc_prorata_scan
     output logic        [   ID_W-1:0] o_entry_id,
     output logic                      o_entry_emit,
     output logic                      o_entry_bypass,
+    output logic                      o_entry_zero,
+    output logic                      o_entry_narrow,
     output alloc_kind_e               o_entry_kind,
     output logic        [ORDER_W-1:0] o_entry_index,
     output qty_t                      o_entry_shown,
@@ -93,6 +94,22 @@ module lme_alloc_prorata_scan
   logic [COUNT_W-1:0] group_count_nxt;
   logic boundary_nxt;
   logic [COUNT_W-1:0] scope_nxt;
+
+  // Without a self-trade group every order but the top one is eligible, so T is the level's
+  // shown aggregate less the head's shown quantity when the head is the top order. Such a
+  // known level skips the count pass: its sum pass starts at once, and the decision runs
+  // beside it from the head's read, with the largest quantity bounded from T.
+  typedef enum logic [1:0] {
+    PHASE_HEAD,
+    PHASE_BOUND,
+    PHASE_PRODUCT,
+    PHASE_DONE
+  } phase_e;
+
+  logic known_r;
+  phase_e phase_r;
+  logic known_nxt;
+  phase_e phase_nxt;
 
   // level decision
   qty_t rest_qty_r;
@@ -162,11 +179,33 @@ module lme_alloc_prorata_scan
   assign at_tail = pos_r == count - COUNT_W'(1);
   assign at_scope_end = pos_r == scope_r - COUNT_W'(1);
 
+  // the head's read of a known level gives Q', T and the bound
+  qty_t head_top;
+  qty_t head_fill;
+  logic [TOTAL_W-1:0] peak_bound;
+  logic [COUNT_W-1:0] others;
+
+  assign head_top = (kind == KIND_TOP) ? i_rd_shown : '0;
+  assign head_fill = (req_r.qty < head_top) ? req_r.qty : head_top;
+
+  // each order but the largest holds at least one lot, which bounds the largest from T
+  assign others = count - COUNT_W'(1) - COUNT_W'(req_r.top);
+  assign peak_bound = total_r - TOTAL_W'(head_top) - TOTAL_W'(others);
+
+  // Q' below 2^16 bounds every share to 16 bits
+  logic narrow;
+  assign narrow = rest_qty_r[QTY_W-1:HALF_W] == '0;
+
   logic aborted;
-  assign aborted = i_abort_valid && i_abort_id == id_r - ID_W'(1) && state_r == ST_EMIT;
+  assign aborted = i_abort_valid && i_abort_id == id_r && state_r == ST_EMIT;
+
+  // the decision of a known level, once the bound's products are registered
+  logic deciding;
+  assign deciding = known_r && phase_r == PHASE_PRODUCT && i_level_ready;
 
   always_comb begin
     logic start;
+    logic restart;
     logic accept;
     logic more;
     logic issue;
@@ -180,6 +219,8 @@ module lme_alloc_prorata_scan
     group_count_nxt = group_count_r;
     boundary_nxt = boundary_r;
     scope_nxt = scope_r;
+    known_nxt = known_r;
+    phase_nxt = phase_r;
     rest_qty_nxt = rest_qty_r;
     full_nxt = full_r;
     zero_nxt = zero_r;
@@ -196,6 +237,7 @@ module lme_alloc_prorata_scan
     o_entry_emit = state_r == ST_EMIT || state_r == ST_SINGLE;
     o_entry_kind = kind;
     start = 1'b0;
+    restart = 1'b0;
     accept = 1'b0;
     more = 1'b0;
     issue = 1'b0;
@@ -244,23 +286,34 @@ module lme_alloc_prorata_scan
         state_nxt = ST_CHECK;
       end
 
+      // a known level whose sum pass ends before its decision waits here
       ST_CHECK: begin
-        o_level_valid = 1'b1;
-        if (i_level_ready) begin
-          id_nxt = id_r + ID_W'(1);
-          zero_nxt = !full_r && zero;
-          start = 1'b1;
-          state_nxt = (full_r || zero) ? ST_EMIT : ST_SUM;
+        if (!known_r) begin
+          o_level_valid = 1'b1;
+          if (i_level_ready) begin
+            zero_nxt = !full_r && zero;
+            start = 1'b1;
+            state_nxt = (full_r || zero) ? ST_EMIT : ST_SUM;
+          end
         end
       end
 
+      // the top order takes no share, so a sum pass does not send it on
       ST_SUM, ST_EMIT: begin
         if (data_r) begin
           data_nxt = 1'b0;
-          o_entry_valid = 1'b1;
+          o_entry_valid = state_r == ST_EMIT || kind != KIND_TOP;
           more = !at_scope_end && !aborted;
-          if (!more && state_r == ST_SUM) begin
-            start = 1'b1;
+          if (known_r && state_r == ST_SUM && phase_r == PHASE_HEAD) begin
+            rest_qty_nxt = req_r.qty - head_fill;
+            total_nxt = total_r - TOTAL_W'(head_top);
+            peak_nxt = (peak_bound[TOTAL_W-1:QTY_W] != '0) ? '1 : peak_bound[QTY_W-1:0];
+            phase_nxt = PHASE_BOUND;
+          end
+          if (!more && state_r == ST_SUM && known_r && phase_r != PHASE_DONE && !deciding) begin
+            state_nxt = ST_CHECK;
+          end else if (!more && state_r == ST_SUM) begin
+            restart   = 1'b1;
             state_nxt = ST_EMIT;
           end else if (!more) begin
             state_nxt = ST_IDLE;
@@ -277,7 +330,6 @@ module lme_alloc_prorata_scan
           o_level_valid = 1'b1;
           if (i_level_ready) begin
             data_nxt = 1'b0;
-            id_nxt = id_r + ID_W'(1);
             o_entry_valid = 1'b1;
             o_entry_kind = group_match ? KIND_GROUP : KIND_TOP;
             state_nxt = ST_IDLE;
@@ -290,28 +342,55 @@ module lme_alloc_prorata_scan
       end
     endcase
 
+    // A known level is pushed once its bound is checked. A level that Q' covers, or whose
+    // shares the bound shows zero, drops the sum pass for an emit pass from the head.
+    if (known_r && phase_r == PHASE_BOUND) begin
+      full_nxt  = TOTAL_W'(rest_qty_r) >= total_r;
+      phase_nxt = PHASE_PRODUCT;
+    end
+    if (known_r && phase_r == PHASE_PRODUCT) begin
+      o_level_valid = 1'b1;
+    end
+    if (deciding) begin
+      zero_nxt  = !full_r && zero;
+      phase_nxt = PHASE_DONE;
+      if (full_r || zero || state_r == ST_CHECK) begin
+        start = 1'b1;
+        restart = 1'b0;
+        state_nxt = ST_EMIT;
+      end
+    end
+
     // a new level is taken as soon as the scan is free, also in the cycle its last pass ends
     if (state_nxt == ST_IDLE) begin
       o_req_ready = i_en;
       if (i_req_valid) begin
         accept = 1'b1;
         req_nxt = i_req;
-        total_nxt = '0;
+        id_nxt = id_r + ID_W'(1);
+        known_nxt = i_req.group == '0;
+        phase_nxt = PHASE_HEAD;
+        rest_qty_nxt = i_req.qty;
+        full_nxt = 1'b0;
+        zero_nxt = 1'b0;
+        agg_cancel_nxt = 1'b0;
+        total_nxt = (i_req.group == '0) ? TOTAL_W'(i_req.shown) : '0;
         top_qty_nxt = '0;
         peak_nxt = '0;
         group_count_nxt = '0;
         boundary_nxt = 1'b0;
         scope_nxt = count_in;
-        state_nxt = (count_in == COUNT_W'(1)) ? ST_SINGLE : ST_COUNT;
+        state_nxt = (count_in == COUNT_W'(1)) ? ST_SINGLE : (i_req.group == '0) ? ST_SUM : ST_COUNT;
         resume_nxt = 1'b1;
         resume_addr_nxt = head_in;
         pos_nxt = '0;
       end
     end
 
-    // next read: the head at a pass start, else the link just read; a pass
-    // start reads the head in the next cycle, off the decision path
-    if (start) begin
+    // next read: the head at a pass start, else the link just read. A pass start after a
+    // decision reads the head in the next cycle, off the decision path, and one at the end of
+    // a sum pass reads it at once.
+    if (start || restart) begin
       resume_nxt = 1'b1;
       resume_addr_nxt = head;
       pos_nxt = '0;
@@ -343,6 +422,8 @@ module lme_alloc_prorata_scan
       id_r <= '0;
       full_r <= 1'b0;
       zero_r <= 1'b0;
+      known_r <= 1'b0;
+      phase_r <= PHASE_DONE;
       group_count_r <= '0;
       boundary_r <= 1'b0;
       scope_r <= '0;
@@ -352,6 +433,7 @@ module lme_alloc_prorata_scan
       data_r <= 1'b0;
       resume_r <= 1'b0;
       id_r <= '0;
+      phase_r <= PHASE_DONE;
     end else if (i_en) begin
       state_r <= state_nxt;
       data_r <= data_nxt;
@@ -359,6 +441,8 @@ module lme_alloc_prorata_scan
       id_r <= id_nxt;
       full_r <= full_nxt;
       zero_r <= zero_nxt;
+      known_r <= known_nxt;
+      phase_r <= phase_nxt;
       group_count_r <= group_count_nxt;
       boundary_r <= boundary_nxt;
       scope_r <= scope_nxt;
@@ -385,15 +469,14 @@ module lme_alloc_prorata_scan
   assign o_level_qty = req_r.qty;
   assign o_level_rest_qty = rest_qty_r;
   assign o_level_full = full_r || state_r == ST_SINGLE;
-  assign o_level_zero = zero && !full_r;
   assign o_level_mode = (req_r.group == '0) ? STP_CANCEL_OLDEST : req_r.mode;
   assign o_level_group_count = (state_r == ST_SINGLE)
       ? COUNT_W'(group_match && req_r.mode == STP_CANCEL_OLDEST) : group_count_r;
   assign o_level_min_alloc = req_r.min_alloc;
   assign o_level_agg_cancel = agg_cancel_r || state_r == ST_SINGLE;
 
-  // pipeline entry; the check moves id_r on, so the passes after it carry id_r - 1
-  assign o_entry_id = (state_r == ST_SINGLE) ? id_r : id_r - ID_W'(1);
+  // pipeline entry; a request moves id_r on, so every pass carries it
+  assign o_entry_id = id_r;
   assign o_entry_index = resume_addr_r;
   assign o_entry_shown = i_rd_shown;
   assign o_entry_hidden = i_rd_hidden;
@@ -403,6 +486,8 @@ module lme_alloc_prorata_scan
 
   // entries of a level that Q' covers or where every share is zero skip the divider
   assign o_entry_bypass = (state_r == ST_EMIT && (full_r || zero_r)) || state_r == ST_SINGLE;
+  assign o_entry_zero = state_r == ST_EMIT && zero_r;
+  assign o_entry_narrow = narrow;
   assign o_entry_rest_qty = rest_qty_r;
   assign o_entry_total = total_r;
 
@@ -421,6 +506,20 @@ module lme_alloc_prorata_scan
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_clear |=> state_r == ST_IDLE && !data_r && !resume_r);
+
+  // a known level's aggregate fits T's width, as NUM_ORDERS orders of 32 bits do
+  a_shown_fits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_req_valid && o_req_ready |-> level_qty_t'(TOTAL_W'(i_req.shown)) == i_req.shown);
+
+  // the level queue is empty when a request is taken, so a known level is pushed at once
+  a_known_pushed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      known_r && phase_r == PHASE_PRODUCT && i_en |-> i_level_ready);
+
+  a_known_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      known_r && phase_r == PHASE_BOUND |-> total_r > TOTAL_W'(others));
 
   a_request_fits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -43,15 +43,13 @@ module lme_match_prorata
   endfunction
 
   // The shown pass of a level is taken whole when Q covers the level's shown aggregate, and the
-  // aggressor passes the level, both passes, when Q covers its total. A wide level's shown
-  // aggregate may have passed 32 bits, so it is never taken whole, and the unit finds from
-  // its exact sums whether Q covers it.
+  // aggressor passes the level, both passes, when Q covers its total. Both sums are exact.
   function automatic logic whole(lvl_rec_t level, qty_t qty);
-    return !level.wide && qty >= level.shown;
+    return level_qty_t'(qty) >= level.shown;
   endfunction
 
   function automatic logic passed(lvl_rec_t level, qty_t qty);
-    return !level.wide && qty >= level.qty;
+    return level_qty_t'(qty) >= level.qty;
   endfunction
 
   // a divided shown pass needs shares unless the level holds one order, which the core fills
@@ -165,10 +163,12 @@ module lme_match_prorata
             cand_req[i].head = ALLOC_ORDER_W'(i_ctx[i].walk_queue[k].rec.head);
             cand_req[i].count = ALLOC_COUNT_W'(i_ctx[i].walk_queue[k].rec.count);
             cand_req[i].top = i_ctx[i].walk_queue[k].rec.top;
+            cand_req[i].shown = i_ctx[i].walk_queue[k].rec.shown;
             cand_req[i].qty = qty;
           end
+          // the level is passed only when qty covers its total, so the difference fits
           reach = passed(i_ctx[i].walk_queue[k].rec, qty) && i_ctx[i].stp_group == '0;
-          qty   = qty - i_ctx[i].walk_queue[k].rec.qty;
+          qty   = qty - qty_t'(i_ctx[i].walk_queue[k].rec.qty);
         end else begin
           reach = 1'b0;
         end

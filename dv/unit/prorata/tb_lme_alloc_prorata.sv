@@ -100,6 +100,9 @@ module tb_lme_alloc_prorata #(
   int agg_cancels_seen = 0;
   int zero_share_levels = 0;
   int wide_levels = 0;
+  int known_levels = 0;
+  int bound_zero_levels = 0;
+  int narrow_levels = 0;
   int refreshes_seen = 0;
   int moved_tails_seen = 0;
 
@@ -149,6 +152,17 @@ module tb_lme_alloc_prorata #(
       if (eligible[i] && !(i == 0 && top_eligible)) total += shown_m[book[level][i]];
     end
     if (total > 64'hFFFF_FFFF) wide_levels++;
+    // Without a group the unit takes T from the request and bounds the largest quantity by
+    // T less one lot for each other order; a level where that bound already makes every
+    // share zero skips its sum pass. Q' below 2^16 takes the narrow divider.
+    if (group == 0 && count > 1 && rest_qty < total) begin
+      longint unsigned bound;
+      known_levels++;
+      bound = total - (count - 1 - top_m[level]);
+      if (bound > 64'hFFFF_FFFF) bound = 64'hFFFF_FFFF;
+      if (rest_qty * bound < total) bound_zero_levels++;
+      if (rest_qty < 64'h1_0000) narrow_levels++;
+    end
     share_sum   = 0;
     zero_shares = 1'b1;
     for (int i = 0; i < count; i++) begin
@@ -339,6 +353,7 @@ module tb_lme_alloc_prorata #(
           req.head = ALLOC_ORDER_W'(book[level_list[k]][0]);
           req.count = ALLOC_COUNT_W'(book[level_list[k]].size());
           req.top = top_m[level_list[k]];
+          req.shown = level_qty_t'(level_total(level_list[k]));
           req.qty = QTY_W'(qty);
           req.group = stp_group_t'(group);
           req.mode = mode;
@@ -519,22 +534,37 @@ module tb_lme_alloc_prorata #(
     aggress(level_list, level_total(0) - short, 0, STP_CANCEL_NEWEST, min_alloc);
   endtask
 
-  // one level of the given quantities, no top order
-  task automatic listed_level(int unsigned quantities[$], longint unsigned qty);
+  // one level of the given quantities, no top order, and an aggressor whose group, if any, is
+  // not in the level
+  task automatic listed_level(int unsigned quantities[$], longint unsigned qty,
+                              int unsigned group = 0);
     int level_list[$] = '{0};
     clear_level(0);
     foreach (quantities[i]) add_order(0, quantities[i], 0);
     top_m[0] = 1'b0;
-    aggress(level_list, qty, 0, STP_CANCEL_NEWEST, 0);
+    aggress(level_list, qty, group, STP_CANCEL_NEWEST, 0);
   endtask
 
   task automatic edge_cases();
     // every share zero
     directed_level(16, 1, 5, 0, 0, STP_CANCEL_NEWEST, 0, 1'b0);
+    // every share zero by the bound from T: one-lot orders, and an aggressor within the top
+    // order
+    listed_level('{1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1, 1}, 11);
+    directed_level(10, 1, 1, 0, 0, STP_CANCEL_NEWEST, 0, 1'b1);
+    // Q' from 2^16 up takes the wide divider
+    directed_level(24, 2, 64'h1_0000, 0, 0, STP_CANCEL_NEWEST, 0, 1'b0);
+    directed_level(24, 2, 64'h1_0001, 0, 0, STP_CANCEL_NEWEST, 0, 1'b1);
     // Q' x q equal to T for the largest order, whose share is then one, and one below
     listed_level('{5, 5}, 2);
     listed_level('{3, 7, 10}, 2);
     listed_level('{4, 9, 7}, 1);
+    listed_level('{5, 5}, 2, 7);
+    listed_level('{3, 7, 10}, 2, 7);
+    listed_level('{4, 9, 7}, 1, 7);
+    // the same with the bound from T exact: T less one lot for each other order
+    listed_level('{1, 1, 1, 3}, 2);
+    listed_level('{1, 1, 1, 3}, 1);
     // every share below the minimum
     directed_level(12, 3, 200, 0, 0, STP_CANCEL_NEWEST, 1000, 1'b0);
     directed_level(12, 3, 3000, 0, 0, STP_CANCEL_NEWEST, 100000, 1'b1);
@@ -628,8 +658,9 @@ module tb_lme_alloc_prorata #(
     // the tail at arrival after a refresh: its next is the order that moved
     iceberg_level('{50, 3, 10}, '{5, 0, 0}, 17, 1'b0);
     iceberg_level('{50, 30, 10}, '{5, 3, 0}, 17, 1'b0);
-    // the unit's whole pass over shown quantities, as for a level past 32 bits: all eight
-    // refresh, and the tail at arrival moves behind the first
+    // Q at or above the shown aggregate, as cancel oldest can leave: the unit gives every
+    // order its shown quantity, all eight refresh, and the tail at arrival moves behind the
+    // first
     iceberg_level(eight_totals, eight_displays, 60, 1'b0);
     iceberg_level(eight_totals, eight_displays, 500, 1'b1);
     check_top(1'b0);
@@ -753,6 +784,15 @@ module tb_lme_alloc_prorata #(
       end
     endcase
     repeat (10) @(posedge clk);
+    if (test == "edges" && (bound_zero_levels < 2 || narrow_levels == 0 ||
+                            narrow_levels == known_levels)) begin
+      $display("ERROR edges: %0d levels zero by the bound, %0d of %0d known levels narrow",
+               bound_zero_levels, narrow_levels, known_levels);
+      errors++;
+    end
+    $display(
+        "%0d levels without a group divided, %0d of them with every share zero by the bound from T, %0d below 2^16",
+        known_levels, bound_zero_levels, narrow_levels);
     $display(
         "%0d entries, %0d levels, %0d resting cancels, %0d aggressor cancels, %0d levels with every share zero, %0d levels past 32 bits, %0d flushes, %0d refreshes, %0d tails followed by a moved order",
         entries_seen, levels_seen, cancels_seen, agg_cancels_seen, zero_share_levels, wide_levels,
