@@ -1,4 +1,5 @@
 rtl/lme_freelist.sv
+rtl/lme_pretrade_access.sv
 rtl/lme_pretrade_ref.sv
 rtl/lme_pretrade_table.sv
 rtl/lme_pretrade_payload.sv

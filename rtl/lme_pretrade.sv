@@ -29,12 +29,6 @@ module lme_pretrade
   localparam int INSTR_IDX_W = NUM_INSTRUMENTS > 1 ? $clog2(NUM_INSTRUMENTS) : 1;
   localparam int PART_IDX_W = $clog2(NUM_PARTICIPANTS);
   localparam int LADDER_W = $clog2(LADDER_TICKS);
-  localparam int SWEEP_N = NUM_INSTRUMENTS > NUM_PARTICIPANTS ? NUM_INSTRUMENTS : NUM_PARTICIPANTS;
-  localparam int SWEEP_W = $clog2(SWEEP_N + 1);
-  localparam int INSTR_ENTRY_W = $bits(instr_entry_t);
-  localparam int PART_ENTRY_W = $bits(part_entry_t);
-  localparam int TBL_INSTR_W = $bits(tbl_instr_data_t);
-  localparam int TBL_PART_W = $bits(tbl_part_data_t);
   localparam int DIFF_W = PRICE_W + 1;
 
   // dividers: the lot and display dividers set the depth, the position divider finishes early
@@ -80,36 +74,6 @@ module lme_pretrade
     price_t call_price;
   } check_t;
 
-  // default table entries
-  instr_entry_t instr_default;
-  part_entry_t  part_default;
-
-  always_comb begin
-    instr_default = '0;
-    instr_default.phase = PHASE_CLOSED;
-    instr_default.tick_size = qty_t'(1);
-    instr_default.lot_size = qty_t'(1);
-    instr_default.ladder_base = -price_t'(LADDER_TICKS) >>> 1;
-    instr_default.ref_pos = pos_t'(LADDER_TICKS / 2);
-    part_default = '0;
-    part_default.stp_mode = STP_CANCEL_NEWEST;
-  end
-
-  // init sweep
-  logic init_done_r;
-  logic [SWEEP_W-1:0] sweep_r;
-
-  lme_sweep #(
-      .LENGTH (SWEEP_N),
-      .INDEX_W(SWEEP_W)
-  ) u_sweep (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (1'b1),
-      .o_index(sweep_r),
-      .o_done (init_done_r)
-  );
-
   // pipeline advance, shared by every stage and both dividers
   logic advance;
   logic [LAST:0] check_valid_r;
@@ -151,8 +115,11 @@ module lme_pretrade
   logic take;
   logic ports_free;
   logic ref_busy_r;
+  logic init_done;
+  logic head_read;
+  logic admin_write;
 
-  assign ports_free = init_done_r && !(s0_valid_r && (!advance || s0_admin));
+  assign ports_free = init_done && !(s0_valid_r && (!advance || s0_admin));
   assign tbl_rd_go = ports_free && i_tbl_rd_valid && !tbl_rd_busy_r;
   assign ref_read_go = ports_free && !tbl_rd_go && i_valid && head_ref && head_instr_in_range
       && !s0_valid_r && !ref_read_r && !ref_busy_r && !ref_done;
@@ -165,6 +132,8 @@ module lme_pretrade
   end
 
   assign take = i_valid && o_ready;
+  assign head_read = ref_read_go || take;
+  assign admin_write = s0_admin && advance;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -183,130 +152,45 @@ module lme_pretrade
   end
 
   // tables
-  logic instr_en;
-  logic instr_we;
-  logic [INSTR_IDX_W-1:0] instr_addr;
-  instr_entry_t instr_wdata;
   instr_entry_t instr_rdata;
-  logic part_en;
-  logic part_we;
-  logic [PART_IDX_W-1:0] part_addr;
-  part_entry_t part_wdata;
   part_entry_t part_rdata;
-
   logic [INSTR_IDX_W-1:0] head_instr_addr;
   logic [PART_IDX_W-1:0] head_part_addr;
-  logic [INSTR_IDX_W-1:0] s0_instr_addr;
-  logic [PART_IDX_W-1:0] s0_part_addr;
-  logic [INSTR_IDX_W-1:0] tbl_instr_addr;
-  logic [PART_IDX_W-1:0] tbl_part_addr;
-
-  // out-of-range indexes read entry 0, whose data is then ignored
-  assign head_instr_addr = head_instr_in_range ? INSTR_IDX_W'(head.instrument) : '0;
-  assign head_part_addr = (32'(head.participant) < NUM_PARTICIPANTS)
-      ? PART_IDX_W'(head.participant) : '0;
-  assign s0_instr_addr = (32'(s0_message.instrument) < NUM_INSTRUMENTS) ? INSTR_IDX_W'(s0_message.instrument) : '0;
-  assign s0_part_addr = (32'(s0_message.participant) < NUM_PARTICIPANTS) ? PART_IDX_W'(s0_message.participant) : '0;
-  assign tbl_instr_addr = (32'(i_tbl_rd_index) < NUM_INSTRUMENTS)
-      ? INSTR_IDX_W'(i_tbl_rd_index) : '0;
-  assign tbl_part_addr = (32'(i_tbl_rd_index) < NUM_PARTICIPANTS)
-      ? PART_IDX_W'(i_tbl_rd_index) : '0;
-
   logic write_instr;
   logic write_part;
   instr_entry_t instr_new;
   part_entry_t part_new;
 
-  always_comb begin
-    instr_en = 1'b0;
-    instr_we = 1'b0;
-    instr_addr = head_instr_addr;
-    instr_wdata = instr_new;
-    part_en = 1'b0;
-    part_we = 1'b0;
-    part_addr = head_part_addr;
-    part_wdata = part_new;
-    if (!init_done_r) begin
-      instr_en = 32'(sweep_r) < NUM_INSTRUMENTS;
-      instr_we = 1'b1;
-      instr_addr = INSTR_IDX_W'(sweep_r);
-      instr_wdata = instr_default;
-      part_en = 32'(sweep_r) < NUM_PARTICIPANTS;
-      part_we = 1'b1;
-      part_addr = PART_IDX_W'(sweep_r);
-      part_wdata = part_default;
-    end else if (s0_admin && advance) begin
-      instr_en = write_instr;
-      instr_we = 1'b1;
-      instr_addr = s0_instr_addr;
-      part_en = write_part;
-      part_we = 1'b1;
-      part_addr = s0_part_addr;
-    end else if (tbl_rd_go) begin
-      instr_en = 1'b1;
-      instr_addr = tbl_instr_addr;
-      part_en = 1'b1;
-      part_addr = tbl_part_addr;
-    end else if (ref_read_go || take) begin
-      instr_en = 1'b1;
-      part_en  = 1'b1;
-    end
-  end
+  // out-of-range indexes read entry 0, whose data is then ignored
+  assign head_instr_addr = head_instr_in_range ? INSTR_IDX_W'(head.instrument) : '0;
+  assign head_part_addr = (32'(head.participant) < NUM_PARTICIPANTS)
+      ? PART_IDX_W'(head.participant) : '0;
 
-  lme_ram_sp #(
-      .WIDTH(INSTR_ENTRY_W),
-      .DEPTH(NUM_INSTRUMENTS)
-  ) u_instr_table (
-      .i_clk  (i_clk),
-      .i_en   (instr_en),
-      .i_we   (instr_we),
-      .i_addr (instr_addr),
-      .i_wdata(instr_wdata),
-      .o_rdata(instr_rdata)
+  lme_pretrade_access #(
+      .NUM_INSTRUMENTS (NUM_INSTRUMENTS),
+      .NUM_PARTICIPANTS(NUM_PARTICIPANTS),
+      .LADDER_TICKS    (LADDER_TICKS)
+  ) u_access (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .o_init_done        (init_done),
+      .i_head_read        (head_read),
+      .i_head_instr_addr  (head_instr_addr),
+      .i_head_part_addr   (head_part_addr),
+      .i_admin_write      (admin_write),
+      .i_admin_instrument (s0_message.instrument),
+      .i_admin_participant(s0_message.participant),
+      .i_write_instr      (write_instr),
+      .i_instr_new        (instr_new),
+      .i_write_part       (write_part),
+      .i_part_new         (part_new),
+      .i_tbl_rd_go        (tbl_rd_go),
+      .i_tbl_rd_select    (i_tbl_rd_select),
+      .i_tbl_rd_index     (i_tbl_rd_index),
+      .o_tbl_rd_data      (o_tbl_rd_data),
+      .o_instr            (instr_rdata),
+      .o_part             (part_rdata)
   );
-
-  lme_ram_sp #(
-      .WIDTH(PART_ENTRY_W),
-      .DEPTH(NUM_PARTICIPANTS)
-  ) u_part_table (
-      .i_clk  (i_clk),
-      .i_en   (part_en),
-      .i_we   (part_we),
-      .i_addr (part_addr),
-      .i_wdata(part_wdata),
-      .o_rdata(part_rdata)
-  );
-
-  // register file readout, one cycle after the read
-  logic tbl_select_r;
-  tbl_instr_data_t tbl_instr_data;
-  tbl_part_data_t tbl_part_data;
-
-  always_ff @(posedge i_clk) begin
-    if (tbl_rd_go) begin
-      tbl_select_r <= i_tbl_rd_select;
-    end
-  end
-
-  always_comb begin
-    tbl_instr_data = '0;
-    tbl_instr_data.enable = instr_rdata.enable;
-    tbl_instr_data.phase = instr_rdata.phase;
-    tbl_instr_data.tick_size = instr_rdata.tick_size;
-    tbl_instr_data.lot_size = instr_rdata.lot_size;
-    tbl_instr_data.ref_price = instr_rdata.ref_price;
-    tbl_instr_data.band_ticks = instr_rdata.band_ticks;
-    tbl_instr_data.max_qty = instr_rdata.max_qty;
-    tbl_instr_data.protect_ticks = instr_rdata.protect_ticks;
-    tbl_instr_data.min_alloc = instr_rdata.min_alloc;
-    tbl_part_data = '0;
-    tbl_part_data.enable = part_rdata.enable;
-    tbl_part_data.stp_mode = part_rdata.stp_mode;
-    tbl_part_data.home = part_rdata.home;
-  end
-
-  // an index out of range has read entry 0
-  assign o_tbl_rd_data = tbl_select_r ? TBL_DATA_W'(tbl_part_data) : TBL_DATA_W'(tbl_instr_data);
 
   assign o_tbl_rd_done = tbl_rd_busy_r;
 
@@ -703,13 +587,9 @@ module lme_pretrade
   assign o_admin_error = o_valid && i_ready && last.admin_error;
   assign o_admin_error_reason = last.admin_reason;
   assign o_admin_error_seq = payload.sm.seq;
-  assign o_init_done = init_done_r;
+  assign o_init_done = init_done;
 
   // assertions
-  if (TBL_INSTR_W != TBL_DATA_W || TBL_PART_W != TBL_DATA_W) begin : g_bad_tbl
-    $error("lme_pretrade: a TBL_DATA layout is not %0d bits", TBL_DATA_W);
-  end
-
   a_payload_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> payload_valid);
 
@@ -725,11 +605,11 @@ module lme_pretrade
 
   a_one_port_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {tbl_rd_go, ref_read_go, take, s0_admin && advance}
+      {tbl_rd_go, ref_read_go, take, admin_write}
   ));
 
   a_take_after_init :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> init_done_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> init_done);
 
   a_out_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
