@@ -1050,7 +1050,8 @@ bytes    bits  field          meaning
 =======  ====  =============  =================================================
 0        8     md_type        1 level add, 2 level change, 3 level delete,
                               4 trade, 5 auction, 6 phase, 7 snapshot begin,
-                              8 snapshot level, 9 snapshot end
+                              8 snapshot level, 9 snapshot end, 10 level
+                              change (wide), 11 snapshot level (wide)
 1        8     side           level side, or the aggressor's side in a trade
 2-3      16    instrument
 4-7      32    md_seq         per instrument, from 1, no gap
@@ -1064,35 +1065,41 @@ bytes    bits  field          meaning
 44-47    32    word_f
 =======  ====  =============  =================================================
 
-Level change, trade, auction and snapshot level records have three beats.
-Level add, level delete, phase, snapshot begin and snapshot end records have
-two. A word that the table below leaves empty is zero.
+Trade, auction, wide level change and wide snapshot level records have three
+beats. The others have two. A word that the table below leaves empty is zero.
 
-=================  ===============  ==============  ================  ===============  ================
-record             word_a           word_b          word_c            word_d           word_e
-=================  ===============  ==============  ================  ===============  ================
-level add          level qty        order count     (none)            (none)           (none)
-level change       level qty        order count     level qty
-                   bits [31:0]                      bits [63:32]
-level delete       0                0               (none)            (none)           (none)
-trade              traded qty       orders filled   level qty after   order count      level qty after
-                                                    bits [31:0]       after            bits [63:32]
-auction            volume bits      imbalance bits  imbalance side                     volume bits
-                   [31:0]           [31:0]                                             [63:32]
-phase              new phase                        (none)            (none)           (none)
-snapshot level     level qty        order count     level qty
-                   bits [31:0]                      bits [63:32]
-=================  ===============  ==============  ================  ===============  ================
+======================  ===============  ==============  ================  ===============  ================
+record                  word_a           word_b          word_c            word_d           word_e
+======================  ===============  ==============  ================  ===============  ================
+level add               level qty        order count     (none)            (none)           (none)
+level change            level qty        order count     (none)            (none)           (none)
+level change (wide)     level qty        order count     level qty
+                        bits [31:0]                      bits [63:32]
+level delete            0                0               (none)            (none)           (none)
+trade                   traded qty       orders filled   level qty after   order count      level qty after
+                                                         bits [31:0]       after            bits [63:32]
+auction                 volume bits      imbalance bits  imbalance side                     volume bits
+                        [31:0]           [31:0]                                             [63:32]
+phase                   new phase                        (none)            (none)           (none)
+snapshot level          level qty        order count     (none)            (none)           (none)
+snapshot level (wide)   level qty        order count     level qty
+                        bits [31:0]                      bits [63:32]
+======================  ===============  ==============  ================  ===============  ================
 
 The auction record carries bits [63:32] of the imbalance in word_f. A level
 quantity is exact. It sums up to NUM_ORDERS orders of 2\ :sup:`32` - 1 lots,
-so it can pass 32 bits, and the records that can carry such a level give it in
-two words, bits [31:0] where the 32-bit field always was and bits [63:32] in a
-word of the third beat. A level add carries the quantity of the one order that
-opened the level and a level delete carries none, so they keep two beats. The
-volume and the imbalance of an auction can pass 32 bits in the same way,
-because they add up whole sides of the book. Bits above bit 49 of every 64-bit
-quantity are zero.
+so it can pass 32 bits. A level change or snapshot level whose level quantity
+is above 2\ :sup:`32` - 1 is sent in its wide form, with bits [31:0] in word_a
+and bits [63:32] in word_c of a third beat, and in its short form of two beats
+otherwise. The short form keeps a mass cancel's level records at two beats, so
+that they can leave at one order every two cycles. A level add carries the
+quantity of the one order that opened the level and a level delete carries
+none, so they have no wide form. A trade record always carries the level
+quantity after the aggressor in two words. The volume and the imbalance of an
+auction can pass 32 bits in the same way, because they add up whole sides of
+the book. Bits above bit 49 of every 64-bit quantity are zero. A wide record is
+otherwise the record it stands for, and every rule below that names a level
+change or a snapshot level applies to both forms.
 
 The level quantity of every level add, change, snapshot level and trade record
 is the level's shown aggregate, so hidden quantity is never published, and the

@@ -388,12 +388,19 @@ package lme_match_pkg;
     return md;
   endfunction
 
-  // level records: bits [63:32] of the level quantity go in word_c of the third beat
+  // Level records. A level change or snapshot level whose quantity has passed 32 bits takes its
+  // wide form, which carries bits [63:32] in word_c of a third beat. The short form stays two
+  // beats, because a walk's level changes fill the market-data stream at one order every two
+  // cycles.
   function automatic md_event_t make_level_md(core_msg_t msg, md_type_e md_type, side_e side,
                                               price_t price, level_qty_t qty, qty_t count);
     md_event_t md;
+    logic wide;
+    wide = qty[LEVEL_QTY_W-1:QTY_W] != '0;
     md = '0;
     md.md_type = md_type;
+    if (wide && md_type == MD_LEVEL_CHANGE) md.md_type = MD_LEVEL_CHANGE_WIDE;
+    if (wide && md_type == MD_SNAPSHOT_LEVEL) md.md_type = MD_SNAPSHOT_LEVEL_WIDE;
     md.side = side;
     md.instrument = msg.instrument;
     md.seq = msg.seq;

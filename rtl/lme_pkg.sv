@@ -256,7 +256,9 @@ package lme_pkg;
     MD_PHASE          = 8'd6,
     MD_SNAPSHOT_BEGIN = 8'd7,
     MD_SNAPSHOT_LEVEL = 8'd8,
-    MD_SNAPSHOT_END   = 8'd9
+    MD_SNAPSHOT_END   = 8'd9,
+    MD_LEVEL_CHANGE_WIDE   = 8'd10,
+    MD_SNAPSHOT_LEVEL_WIDE = 8'd11
   } md_type_e;
 
   // wire image of the 64-byte order message, byte 0 in bits [7:0]
@@ -539,10 +541,10 @@ package lme_pkg;
     logic [7:0] md_type;
   } md_wire_t;
 
-  // a level add carries one order's quantity and a delete none, so neither needs the third beat
+  // the wide forms of a level change and a snapshot level carry the level quantity's high word
   function automatic int unsigned md_beats(md_type_e md_type);
-    return (md_type == MD_TRADE || md_type == MD_AUCTION || md_type == MD_LEVEL_CHANGE
-            || md_type == MD_SNAPSHOT_LEVEL) ? 3 : 2;
+    return (md_type == MD_TRADE || md_type == MD_AUCTION || md_type == MD_LEVEL_CHANGE_WIDE
+            || md_type == MD_SNAPSHOT_LEVEL_WIDE) ? 3 : 2;
   endfunction
 
   // level totals and auction volumes sum up to 262,144 orders of 2^32 - 1 lots

@@ -377,6 +377,7 @@ module tb_lme_auction_walk #(
                                     longint unsigned quantity, qty_t count);
     md_event_t e = '0;
     e.md_type = md_type;
+    if (quantity[63:32] != 0 && md_type == MD_LEVEL_CHANGE) e.md_type = MD_LEVEL_CHANGE_WIDE;
     e.side = side_e'(side);
     e.instrument = instr_t'(instrument);
     e.seq = msg.seq;

@@ -446,7 +446,10 @@ module tb_lme_match #(
   // a level quantity in words a and c, bits [63:32] in the third beat
   function automatic void push_level_md(core_msg_t m, md_type_e t, side_e side, price_t price,
                                         level_qty_t qty, qty_t count);
-    push_md(m, t, side, price, qty[31:0], count, qty_t'(qty >> 32), 0);
+    md_type_e form = t;
+    if (qty >> 32 != 0 && t == MD_LEVEL_CHANGE) form = MD_LEVEL_CHANGE_WIDE;
+    if (qty >> 32 != 0 && t == MD_SNAPSHOT_LEVEL) form = MD_SNAPSHOT_LEVEL_WIDE;
+    push_md(m, form, side, price, qty[31:0], count, qty_t'(qty >> 32), 0);
   endfunction
 
   function automatic void push_trade_md(core_msg_t m, side_e side, price_t price, qty_t traded,
@@ -2040,9 +2043,9 @@ module tb_lme_match #(
     end
     if (md_valid) begin
       md_checked++;
-      if (md.md_type == MD_SNAPSHOT_LEVEL) snapshot_levels++;
-      if ((md.md_type == MD_TRADE || md.md_type == MD_AUCTION) ? md.qty_e != 0 : md.qty_c != 0
-          && md.md_type inside {MD_LEVEL_CHANGE, MD_SNAPSHOT_LEVEL}) begin
+      if (md.md_type inside {MD_SNAPSHOT_LEVEL, MD_SNAPSHOT_LEVEL_WIDE}) snapshot_levels++;
+      if ((md.md_type == MD_TRADE || md.md_type == MD_AUCTION) ? md.qty_e != 0
+          : md.md_type inside {MD_LEVEL_CHANGE_WIDE, MD_SNAPSHOT_LEVEL_WIDE}) begin
         wide_md[md.md_type]++;
       end
       // one uncross at a time, in the directed part: others wait for the auction walk
@@ -2587,9 +2590,9 @@ module tb_lme_match #(
     send_only(make_admin(1, ADMIN_INSTR_PHASE, PHASE_CLOSED));
     wait_idle();
     $display("records past 32 bits: %0d level changes, %0d snapshot levels, %0d trades",
-             wide_md[MD_LEVEL_CHANGE], wide_md[MD_SNAPSHOT_LEVEL], wide_md[MD_TRADE]);
+             wide_md[MD_LEVEL_CHANGE_WIDE], wide_md[MD_SNAPSHOT_LEVEL_WIDE], wide_md[MD_TRADE]);
     foreach (wide_md[k]) begin
-      if (k inside {MD_LEVEL_CHANGE, MD_SNAPSHOT_LEVEL, MD_TRADE} && wide_md[k] == 0) begin
+      if (k inside {MD_LEVEL_CHANGE_WIDE, MD_SNAPSHOT_LEVEL_WIDE, MD_TRADE} && wide_md[k] == 0) begin
         $display("ERROR no md record of type %0d with a level past 32 bits", k);
         errors++;
       end

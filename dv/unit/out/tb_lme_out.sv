@@ -190,7 +190,7 @@ module tb_lme_out
   endfunction
 
   function automatic int beats_of(int md_type);
-    return (md_type == 2 || md_type == 4 || md_type == 5 || md_type == 8) ? 3 : 2;
+    return (md_type == 4 || md_type == 5 || md_type == 10 || md_type == 11) ? 3 : 2;
   endfunction
 
   function automatic logic [8*MD_BYTES-1:0] md_image(md_event_t e, int md_seq);
@@ -237,7 +237,7 @@ module tb_lme_out
     logic [1023:0] bits;
     bits = random_wide();
     e = md_event_t'(bits[$bits(md_event_t)-1:0]);
-    e.md_type = md_type_e'($urandom_range(9, 1));
+    e.md_type = md_type_e'($urandom_range(11, 1));
     e.instrument = instr_t'($urandom_range(NUM_INSTRUMENTS - 1));
     return e;
   endfunction
