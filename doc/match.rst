@@ -25,7 +25,8 @@ Units
 module                      contents
 ==========================  ==============================================================
 ``lme_match``               contexts, arbiter, step pipeline registers, completion of the
-                            late context fields, book RAMs, init sweep, output registers
+                            late context fields, output registers
+``lme_match_book``          book RAM wrappers with their write selects, init sweep
 ``lme_match_issue``         issue stage: the reads of the next step of one context
 ``lme_match_bucket_hash``   the two bucket addresses of a level key, one per context
 ``lme_match_exec``          execute stage: the writes, outputs and next state of a step,
@@ -86,7 +87,11 @@ instrument on at most one context, in sequence order.
 Book RAMs
 =========
 
-Every large RAM is an ``lme_ram_pdp`` wrapper, or a pair of them.
+Every large RAM is an ``lme_ram_pdp`` wrapper, or a pair of them. The wrappers
+and the init sweep are placed in ``lme_match_book``, which takes the read
+enables and address copies of the step at issue and the writes of the step in
+execute, and returns the read data as one ``book_rd_t`` with the OR of the
+wrappers' holds.
 
 ==============  ======================  ==========================================================
 RAM             depth                   word

@@ -19,4 +19,5 @@ rtl/lme_match_head.sv
 rtl/lme_match_enter.sv
 rtl/lme_match_exec.sv
 rtl/lme_match_hash.sv
+rtl/lme_match_book.sv
 rtl/lme_match.sv

@@ -42,11 +42,6 @@ module lme_match
   // both books' ladders of each side, an instrument's stop words after its book's
   localparam int BMP_DEPTH = 2 * HDR_DEPTH * WORDS;
   localparam int HDR_W = INSTR_IDX_W;
-  localparam int SWEEP_ORDERS = NUM_ORDERS / 2;
-  localparam int SWEEP_LEN = (SWEEP_ORDERS > BUCKETS)
-      ? ((SWEEP_ORDERS > NUM_INSTRUMENTS) ? SWEEP_ORDERS : NUM_INSTRUMENTS)
-      : ((BUCKETS > NUM_INSTRUMENTS) ? BUCKETS : NUM_INSTRUMENTS);
-  localparam int SWEEP_W = $clog2(SWEEP_LEN + 1);
   localparam int BMP_W = 1 + INSTR_IDX_W + WORD_W;
 
   // read address copies of each RAM, one per group of macros
@@ -110,23 +105,10 @@ module lme_match
   logic late_end_r;
   ctx_late_t late_r;
 
-  // init sweep
-  logic sweeping;
-  logic [SWEEP_W-1:0] sweep_r;
-  logic init_done_r;
-
-  // read data
-  hdr_t hdr_data;
-  ord_rec_t ord_data;
-  logic [ORDER_W-1:0] next_data;
-  logic [ORDER_W-1:0] prev_data;
-  lvl_rec_t lvl_data;
-  way_t [BUCKET_RAMS-1:0][WAYS-1:0] way_data;
-  word_t [1:0] bmp_data;
+  // book RAMs and init sweep
   book_rd_t book_rd;
-
-  // no RAM access while reset is asserted, when the wrappers' buffers are not yet cleared
-  logic ram_en;
+  logic book_hold;
+  logic init_done;
 
   // auction walk, one instrument at a time, ahead of the round robin
   logic auction_busy;
@@ -150,15 +132,6 @@ module lme_match
   logic ex_auction_r;
   plan_t auction_plan;
   auction_step_t auction_step;
-
-  // holds of the wrappers
-  logic hold_hdr;
-  logic hold_ord;
-  logic hold_next;
-  logic hold_prev;
-  logic hold_lvl;
-  logic [BUCKET_RAMS*WAYS-1:0] hold_way;
-  logic [1:0] hold_bmp;
 
   // issue: one step per cycle, round robin over ready contexts
   // a context in the auction walk issues only when the walk asks
@@ -199,11 +172,8 @@ module lme_match
     end
   end
 
-  assign ram_en = i_core_en && i_rst_n;
-
-  assign hold = hold_hdr || hold_ord || hold_next || hold_prev || hold_lvl || (|hold_way)
-      || (|hold_bmp) || alloc_hold;
-  assign issue = i_core_en && init_done_r && !hold && (|ready);
+  assign hold  = book_hold || alloc_hold;
+  assign issue = i_core_en && init_done && !hold && (|ready);
 
   lme_rr_arb #(
       .N(NUM_CONTEXTS)
@@ -343,16 +313,6 @@ module lme_match
   assign ex_ctx = ex_state_r;
 
   // execute
-  assign book_rd = '{
-          hdr: hdr_data,
-          ord: ord_data,
-          next: oidx_t'(next_data),
-          prev: oidx_t'(prev_data),
-          lvl: lvl_data,
-          way: way_data,
-          bmp: bmp_data
-      };
-
   lme_match_exec #(
       .ALLOC_MODE     (ALLOC_MODE),
       .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
@@ -389,7 +349,7 @@ module lme_match
       .i_core_en    (i_core_en),
       .i_valid      (ex_valid_r),
       .i_ctx        (ex_ctx),
-      .i_ord_rdata  (ord_data),
+      .i_ord_rdata  (book_rd.ord),
       .i_ord_wdata  (writes.ord_data),
       .i_ord_rd     (ex_plan_r.ord_rd),
       .i_ord_rd_addr(ex_plan_r.ord_addr),
@@ -512,158 +472,39 @@ module lme_match
       .o_step     (auction_step)
   );
 
-  // init sweep: header, bucket valid bits, order live bits
-  lme_sweep #(
-      .LENGTH (SWEEP_LEN),
-      .INDEX_W(SWEEP_W)
-  ) u_sweep (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_en   (i_core_en),
-      .o_index(sweep_r),
-      .o_done (init_done_r)
+  // book RAMs and init sweep
+  lme_match_book #(
+      .NUM_INSTRUMENTS(NUM_INSTRUMENTS),
+      .NUM_ORDERS     (NUM_ORDERS),
+      .NUM_LEVELS     (NUM_LEVELS),
+      .LADDER_TICKS   (LADDER_TICKS),
+      .HDR_COPIES     (HDR_COPIES),
+      .ORD_COPIES     (ORD_COPIES),
+      .LINK_COPIES    (LINK_COPIES),
+      .LVL_COPIES     (LVL_COPIES),
+      .BKT_COPIES     (BKT_COPIES),
+      .BMP_COPIES     (BMP_COPIES)
+  ) u_book (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_core_en      (i_core_en),
+      .i_rd_valid     (issue),
+      .i_plan         (plan),
+      .i_hdr_addr     (hdr_rd_addr),
+      .i_ord_addr     (ord_rd_addr),
+      .i_link_addr    (link_rd_addr),
+      .i_lvl_addr     (lvl_rd_addr),
+      .i_bkt_addr     (bkt_rd_addr),
+      .i_bmp_addr     (bmp_rd_addr),
+      .o_rd           (book_rd),
+      .i_wr_valid     (ex_valid_r),
+      .i_writes       (writes),
+      .i_wr_instrument(ex_ctx.msg.instrument),
+      .o_hold         (book_hold),
+      .o_init_done    (init_done)
   );
 
-  assign sweeping = !init_done_r;
-
-  assign o_init_done = init_done_r;
-
-  // book header
-  lme_ram_pdp #(
-      .WIDTH      ($bits(hdr_t)),
-      .DEPTH      (HDR_DEPTH),
-      .ADDR_COPIES(HDR_COPIES)
-  ) u_hdr (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (ram_en),
-      .i_rd_valid(issue && plan.hdr_rd),
-      .i_rd_addr (hdr_rd_addr),
-      .o_rd_data (hdr_data),
-      .i_wr_valid((ex_valid_r && writes.hdr_wr) || (sweeping && 32'(sweep_r) < NUM_INSTRUMENTS)),
-      .i_wr_addr (sweeping ? HDR_W'(sweep_r) : HDR_W'(ex_ctx.msg.instrument)),
-      .i_wr_data (sweeping ? hdr_t'('0) : writes.hdr_data),
-      .o_hold    (hold_hdr)
-  );
-
-  // order records
-  lme_ostore #(
-      .WIDTH      ($bits(ord_rec_t)),
-      .DEPTH      (NUM_ORDERS),
-      .ADDR_COPIES(ORD_COPIES)
-  ) u_ord (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_en         (ram_en),
-      .i_rd_valid   (issue && plan.ord_rd),
-      .i_rd_addr    (ord_rd_addr),
-      .o_rd_data    (ord_data),
-      .i_wr_valid   (ex_valid_r && writes.ord_wr),
-      .i_wr_addr    (writes.ord_addr[ORDER_W-1:0]),
-      .i_wr_data    (writes.ord_data),
-      .i_sweep_valid(sweeping && 32'(sweep_r) < SWEEP_ORDERS),
-      .i_sweep_addr ((ORDER_W - 1)'(sweep_r)),
-      .i_sweep_data ('0),
-      .o_hold       (hold_ord)
-  );
-
-  // level queue links
-  lme_ram_pdp #(
-      .WIDTH      (ORDER_W),
-      .DEPTH      (NUM_ORDERS),
-      .ADDR_COPIES(LINK_COPIES)
-  ) u_next (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (ram_en),
-      .i_rd_valid(issue && plan.next_rd),
-      .i_rd_addr (link_rd_addr),
-      .o_rd_data (next_data),
-      .i_wr_valid(ex_valid_r && writes.next_wr),
-      .i_wr_addr (writes.next_addr[ORDER_W-1:0]),
-      .i_wr_data (writes.next_data[ORDER_W-1:0]),
-      .o_hold    (hold_next)
-  );
-
-  lme_ram_pdp #(
-      .WIDTH      (ORDER_W),
-      .DEPTH      (NUM_ORDERS),
-      .ADDR_COPIES(LINK_COPIES)
-  ) u_prev (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (ram_en),
-      .i_rd_valid(issue && plan.prev_rd),
-      .i_rd_addr (link_rd_addr),
-      .o_rd_data (prev_data),
-      .i_wr_valid(ex_valid_r && writes.prev_wr),
-      .i_wr_addr (writes.prev_addr[ORDER_W-1:0]),
-      .i_wr_data (writes.prev_data[ORDER_W-1:0]),
-      .o_hold    (hold_prev)
-  );
-
-  // level records
-  lme_ram_pdp #(
-      .WIDTH      ($bits(lvl_rec_t)),
-      .DEPTH      (NUM_LEVELS),
-      .ADDR_COPIES(LVL_COPIES)
-  ) u_lvl (
-      .i_clk     (i_clk),
-      .i_rst_n   (i_rst_n),
-      .i_en      (ram_en),
-      .i_rd_valid(issue && plan.lvl_rd),
-      .i_rd_addr (lvl_rd_addr),
-      .o_rd_data (lvl_data),
-      .i_wr_valid(ex_valid_r && writes.lvl_wr),
-      .i_wr_addr (writes.lvl_addr[LEVEL_W-1:0]),
-      .i_wr_data (writes.lvl_data),
-      .o_hold    (hold_lvl)
-  );
-
-  // level buckets, one wrapper per way so a way is written without a read
-  for (genvar r = 0; r < BUCKET_RAMS; r++) begin : g_bucket
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
-      lme_ram_pdp #(
-          .WIDTH      ($bits(way_t)),
-          .DEPTH      (BUCKETS),
-          .ADDR_COPIES(BKT_COPIES)
-      ) u_way (
-          .i_clk(i_clk),
-          .i_rst_n(i_rst_n),
-          .i_en(ram_en),
-          .i_rd_valid(issue && plan.bkt_rd),
-          .i_rd_addr(bkt_rd_addr[r]),
-          .o_rd_data(way_data[r][w]),
-          .i_wr_valid((ex_valid_r && writes.way_wr && (writes.way_sel == WAY_SEL_W'(r * WAYS + w)))
-                      || (sweeping && 32'(sweep_r) < BUCKETS)),
-          .i_wr_addr(sweeping ? BUCKET_W'(sweep_r) : writes.way_addr[BUCKET_W-1:0]),
-          .i_wr_data(sweeping ? way_t'('0) : writes.way_data),
-          .o_hold(hold_way[r*WAYS+w])
-      );
-    end
-  end
-
-  // bitmap words, one wrapper per side, addressed by instrument and circular word
-  for (genvar s = 0; s < 2; s++) begin : g_bmp
-    lme_ram_pdp #(
-        .WIDTH      (WORD_TICKS),
-        .DEPTH      (BMP_DEPTH),
-        .ADDR_COPIES(BMP_COPIES)
-    ) u_bmp (
-        .i_clk(i_clk),
-        .i_rst_n(i_rst_n),
-        .i_en(ram_en),
-        .i_rd_valid(issue && plan.bmp_rd[s]),
-        .i_rd_addr(bmp_rd_addr[s]),
-        .o_rd_data(bmp_data[s]),
-        .i_wr_valid(ex_valid_r && writes.bmp_wr && writes.bmp_addr[WORD_W] == 1'(s)),
-        .i_wr_addr({
-          writes.bmp_addr[WORD_W+1+:INSTR_IDX_W], writes.bmp_addr[BMP_BOOK], writes.bmp_addr[WORD_W-1:0]
-        }),
-        .i_wr_data(writes.bmp_data),
-        .o_hold(hold_bmp[s])
-    );
-  end
+  assign o_init_done = init_done;
 
   // outputs, registered
   logic done_valid_r;
@@ -723,7 +564,7 @@ module lme_match
 
   a_start_after_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_core_en && i_start_valid |-> init_done_r);
+      i_core_en && i_start_valid |-> init_done);
 
   a_issue_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> ready[grant_index]
@@ -799,11 +640,6 @@ module lme_match
   a_late_issue_apart :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       issue && ex_valid_r |-> grant_index != ex_ctx_r);
-
-  // every writer of a level keeps its shown sum within its total and the record's count
-  a_level_sums_ordered :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ex_valid_r && writes.lvl_wr |-> writes.lvl_data.shown <= writes.lvl_data.qty && writes.lvl_data.count != '0);
 
   if (LADDER_TICKS < 2 * WORD_TICKS) begin : g_size
     $error("lme_match: unsupported size");
