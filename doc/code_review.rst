@@ -66,18 +66,22 @@ The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
 tree, and a finding whose lines are gone has none. The tables hold 179
-findings, the 98 of the review and those of the later readings. Of them 144
-are fixed and 35 are open, each with the reason it is kept.
+findings, the 98 of the review and those of the later readings. Of them 145
+are fixed and 34 are open, each with the reason it is kept.
 
-Four checks found nothing wrong. ``lme_ingress`` stays below the split limit
-(540 logic lines in the present tree). ``lme_ingress_slot``, ``lme_rr_arb``,
-``lme_crc64``, ``lme_sweep``, ``lme_core_ctl`` and ``lme_ostore`` gave no
-finding. The latencies of the Ingress and sequencer document (4 and 5 cycles)
-agreed with the figures printed by ``make test
-TESTS=ingress_basic,seq_latency`` at the review, and were not measured again.
+Four checks found nothing wrong. ``lme_ingress`` and ``lme_dispatch`` stay
+below the split limit (567 and 543 logic lines in the present tree).
+``lme_ingress_slot``, ``lme_rr_arb``, ``lme_crc64``, ``lme_sweep``,
+``lme_core_ctl`` and ``lme_ostore`` gave no finding. The latencies of the
+Ingress and sequencer document (4 and 5 cycles) agreed with the figures
+printed by ``make test TESTS=ingress_basic,seq_latency`` at the review, and
+were not measured again.
 The port tables of the documents Matching core and Pro-rata allocation unit
 agree with the present ports of ``lme_match`` and ``lme_alloc_prorata``, and
 with the ``book_rd_t`` record and what was then ``lane_entry_t``.
+
+Counted in the same way, ``lme_match`` holds 625 logic lines in the present
+tree, above the split limit. It stands in the Known issues document.
 
 Ingress, sequencer, allocator, hash and shared blocks
 =====================================================
@@ -447,10 +451,10 @@ Single findings
      - fixed
      - The counter increments, STATUS.IDLE, the in-flight count and the
        register file with its AXI4-Lite packing moved to lme_host, and the
-       sequencer's message is widened by an assignment pattern. lme_top holds
-       588 logic lines and lme_host 167. Moving the counters and status alone
-       left lme_top at 621, because their instance needs a port line for each
-       signal they read.
+       sequencer's message is widened by an assignment pattern. lme_top held
+       588 logic lines and lme_host 167 (590 and 167 in the present tree).
+       Moving the counters and status alone left lme_top at 621, because their
+       instance needs a port line for each signal they read.
    * - lme_top.sv
      -
      - STATUS.REPLAY_ACTIVE read CTRL.REPLAY while the reader's o_active was
@@ -472,7 +476,7 @@ Single findings
      - The module held 685 logic lines, above the limit.
      - fixed
      - split into lme_match_exec (419 logic lines), lme_match_head (207) and
-       lme_match_enter (209)
+       lme_match_enter (209), which hold 545, 265 and 235 in the present tree
    * - lme_match_exec.sv
      -
      - rpt_count is an int in combinational logic and indexes o_rpt_valid.
@@ -593,15 +597,16 @@ Single findings
      - all
      - The display divider took the module from 581 to 609 logic lines, past
        the split limit of about 600.
-     - open
-     - The lot and display dividers with their checks could move into a module
-       of their own. Stop orders made that split (lme_pretrade_divide), and
-       the trigger checks, the trigger's ports and the admin price took the
-       lines back. Counted as above and also without lint pragmas, the module
-       has 603 logic lines against 608 before stop orders, still at the limit.
-       The position divider with its ladder window could follow the other two
-       at the next change, after the layouts and the final CI run on the
-       frozen RTL.
+     - fixed
+     - Stop orders moved the lot and display dividers with their checks into
+       lme_pretrade_divide, and the trigger checks, the trigger's ports and the
+       admin price took the lines back, to 603 and then 599. The table access
+       (both tables with their port select, the init sweep and the register
+       file readout) then moved into lme_pretrade_access, with the same
+       registers and cycles. Counted as above, lme_pretrade holds 499 logic
+       lines and its parts 214 (lme_pretrade_table), 204 (lme_pretrade_ref),
+       160 (lme_pretrade_access), 159 (lme_pretrade_payload) and 133
+       (lme_pretrade_divide).
    * - lme_match_prorata.sv
      - 97-112
      - part_r takes in_part of the execute stage's next context, so the level's
@@ -701,7 +706,7 @@ Single findings
      - A field of its own would widen core_msg_t and every pending-buffer
        entry for one command, and the reading side is in lme_match_head. The
        reuse is documented (Handle allocator and pre-trade, Table fields on the
-       output), and a_phase_in_pos in lme_pretrade (751) now asserts that no
+       output), and a_phase_in_pos in lme_pretrade (627) now asserts that no
        later pre-trade stage writes pos of an INSTR_PHASE.
    * - lme_match.sv
      -
@@ -1591,7 +1596,7 @@ lines and state.
      - open
      - Style only, no change in the logic. Waits with the rows above.
    * - lme_pretrade_divide.sv, lme_pretrade.sv
-     - divide 30, pretrade 41-45
+     - divide 30, pretrade 35-39
      - DIV_STEP is a local copy in the new module, while lme_pretrade sizes
        LOT_LATENCY, LAST and its check pipeline from its own copy. A change of
        one alone would misalign the dividers' results with check_r[LAST],
@@ -1617,7 +1622,7 @@ lines and state.
      - The figure belongs in the Implementation document with its make target.
        A comment change, after the layouts and the final CI run.
    * - lme_pretrade.sv, lme_dispatch_pkg.sv
-     - pretrade 694, dispatch 8-12, 93, 136
+     - pretrade 574, dispatch 8-12, 93, 136
      - trigger_pos is formed by the divider, carried through pre-trade's
        output and stored in every pending-buffer entry (with a spare bit),
        and no unit of the core reads it. lme_match_stop only clears it.

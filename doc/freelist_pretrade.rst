@@ -146,10 +146,15 @@ in the table stage. With the two-way split of the price's difference, that path
 had 12 ps of slack, so the trigger's difference is subtracted in four 17-bit
 segments, each worked out for either borrow and picked by the borrow of the
 segment below. Synthesized alone (``make synth SYNTH_RUNS=lme_pretrade``),
-pre-trade has 63,540 cells, 36 macros and 64 ps of slack by the synthesis
-tool's layout estimate, against 58,447 cells, 36 macros and 70 ps on a copy of
-the tree before stop orders. The worst path ends in ``lme_pretrade_ref`` in
-both, and the trigger's path is not among the reported worst paths.
+pre-trade had 63,540 cells, 36 macros and 64 ps of slack by the synthesis
+tool's layout estimate with stop orders, against 58,447 cells, 36 macros and
+70 ps on a copy of the tree before stop orders. The worst path ends in
+``lme_pretrade_ref`` in both, and the trigger's path is not among the
+reported worst paths. On the present tree the same run gives 63,425 cells,
+36 macros and 65 ps, against 63,507 cells, 36 macros and 12 ps just before the
+table access moved into ``lme_pretrade_access``, with the worst path in
+``lme_pretrade_ref`` again. The split adds and removes no register, so the
+difference comes from synthesis.
 
 The message itself waits in a 32-entry RAM ring while its checks run
 (``lme_pretrade_payload``). A ring entry leaves out the ingress reason, which
@@ -186,7 +191,9 @@ Tables
 
 Both tables are single-port RAMs (``lme_ram_sp``). The init sweep writes the
 defaults of the specification to every entry in max(NUM_INSTRUMENTS,
-NUM_PARTICIPANTS) cycles.
+NUM_PARTICIPANTS) cycles. The tables, the select of their one port, the init
+sweep and the register file readout are in ``lme_pretrade_access``, and
+``lme_pretrade`` decides which user takes the port in each cycle.
 
 Table hazards are resolved by stalling. An admin command writes its entry in
 the cycle after it is taken, and nothing is taken in that cycle. A message

@@ -804,22 +804,27 @@ proof drives one unit with free inputs at a small size and checks one
 property, which the unit also asserts as concurrent SVA at the end of its
 module, so the unit tests run the same check in the simulator.
 
-==================  =====================================  ====================  ==================  ===================
-proof               property                               size                  result              assertion and tests
-==================  =====================================  ====================  ==================  ===================
-lme_seq             a message that is not late leaves the  2 gateways,           bounded, depth 24   ``a_merge_order``,
-                    merge from a head, with the smallest   HOLD_DEPTH 2, times   (smtbmc with        seq_* tests
-                    key of every head, once due, and       below 4,096 ns        bitwuzla)
-                    while no queue holds a key the
-                    compare tree has not seen
-lme_seq_unbounded   the same                               4 gateways,           unbounded           ``a_merge_order``,
-                                                           HOLD_DEPTH 4, full    (k-induction,       seq_* tests
-                                                           64-bit times          depth 8, smtbmc
-                                                                                 with bitwuzla)
-lme_freelist        no handle is delivered while it is     32 orders in 4-bit    unbounded           ``a_handle_unique``,
-                    out, that is delivered and not freed   words                 (abc pdr)           freelist_* tests
-                    since
-==================  =====================================  ====================  ==================  ===================
+======================  =====================================  ====================  ==================  ===================
+proof                   property                               size                  result              assertion and tests
+======================  =====================================  ====================  ==================  ===================
+lme_seq                 a message that is not late leaves the  2 gateways,           bounded, depth 24   ``a_merge_order``,
+                        merge from a head, with the smallest   HOLD_DEPTH 2, times   (smtbmc with        seq_* tests
+                        key of every head, once due, and       below 4,096 ns        bitwuzla)
+                        while no queue holds a key the
+                        compare tree has not seen
+lme_seq_unbounded       the same                               4 gateways,           unbounded           ``a_merge_order``,
+                                                               HOLD_DEPTH 4, full    (k-induction,       seq_* tests
+                                                               64-bit times          depth 8, smtbmc
+                                                                                     with bitwuzla)
+lme_freelist            no handle is delivered while it is     32 orders in 4-bit    unbounded           ``a_handle_unique``,
+                        out, that is delivered and not freed   words                 (abc pdr)           freelist_* tests
+                        since
+lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown       bounded, depth 30   ``a_refresh_at_head``,
+                        quantity of an order with hidden       quantities, groups    (abc bmc3)          prorata_iceberg
+                        quantity left, and so refreshes it,    and minimum                               tests
+                        names no previous order, at the        allocations below 8,
+                        unit's output and at the emitter       Q below 16
+======================  =====================================  ====================  ==================  ===================
 
 Both sequencer proofs read the same wrapper (``formal/lme_seq_env.sv``). Its
 assumptions are the interface's rules: reset in the first cycle, a time input
@@ -861,15 +866,42 @@ its equivalence proof (``formal/eqy/``) passes. A build error, a wall-clock
 time-out, a moved line that cannot be found and an undecided proof count as
 failed. At most two rows may be waived, each with its reason in the table.
 
-The table holds 75 rows. Four are closed by proof (M013, M020, M038 and M064),
-two are waived (M007 and M018) and 69 run against a test, among them M075 to
-M077 on the walker's next-participant stage and home-table scan and M078 and
-M079 on the four-level walk queue. The proof of M064 rests on the rule that
-no order read from a chain carries the number of the mass cancel being
-walked, which the system keeps but the walker's ports do not.
+The table holds 116 rows, the 75 of release 1.1, 23 of iceberg orders and 18
+of stop orders. Five are closed by proof (M013, M020, M038, M064 and M116),
+two are waived (M007 and M018) and 109 run against a test. Among the rows of
+release 1.1, M075 to M077 lie on the walker's next-participant stage and
+home-table scan and M078 and M079 on the four-level walk queue. The proof of
+M064 rests on the rule that no order read from a chain carries the number of
+the mass cancel being walked, which the system keeps but the walker's ports
+do not. Neither waived row is proved, because the two designs hold different
+register or RAM contents.
 
-In the final ``.ci/run`` every one of the 69 was killed and the four proofs
-passed, 73 passed and none failed.
+Of the iceberg rows, M080 to M086 were chosen by hand on the core's lines and
+M087 to M102 drawn by the script on the lines that iceberg orders added in
+eleven files (seed 12). The script could draw no row on the new lines of the
+sequencer and of the core's hash image builder, which are struct fields and
+field copies that none of its faults applies to. M014, a row of release 1.1,
+survived a first run of the tree with icebergs, because the pre-trade test's
+random stream no longer reached the instrument table's bound. The test now
+sends a quarter of its out-of-range instruments to the first index past the
+table, and kills it.
+
+The stop rows, M103 and M105 to M121, were drawn by the script (seed 14) on
+the lines that stop orders added, file by file ahead of the core and rule by
+rule in it, and 12 of them are in control logic. M104 left the table when the
+line it was drawn on was rewritten. Their first runs killed 15. M113 is
+killed by top_stop_liquidity, M121 by match_stop_every_word, a core test added
+for it, and M116 (the journal's third-beat register at reset) is proved
+equivalent. Rows of earlier releases whose lines the stop changes moved or
+rewrote were pointed at the lines that now hold their logic (M021, M029, M050,
+M053, M057 to M059, M084, M087 to M091 and M099). The split of the table
+access out of ``lme_pretrade`` moved M012 into ``lme_pretrade_access.sv`` and
+the lines of M013 and M014, with their text unchanged.
+
+In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
+four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on the
+tree with stop orders, the 23 iceberg rows were killed, and eight rows of
+earlier releases were found gone (CI and make perf).
 
 Test lists
 ==========
@@ -2114,6 +2146,37 @@ formal                              4 passed, 0 failed
 whole ``.ci/run``                   591 passed, 0 failed
 ==================================  =====================================================
 
+The last ``.ci/run``, on a clean clone of the tree with stop orders before its
+last commits to the mutant table and the documents, closed with 846 checks
+passed and 39 failed, and used 98 minutes of processor time in 50 minutes.
+The stop tests add about 7.4 minutes of processor time to the test step. Its
+steps:
+
+==================================  =====================================================
+step                                checks
+==================================  =====================================================
+lint                                31 passed, 0 failed
+test                                556 passed, 0 failed, 1 known issue run
+elab                                31 passed, 0 failed
+mutants                             106 passed, 8 failed
+coverage                            118 passed, 31 failed
+formal                              4 passed, 0 failed
+whole ``.ci/run``                   846 passed, 39 failed
+==================================  =====================================================
+
+The eight mutant rows that failed (M029, M050, M053, M057, M058, M059, M084
+and M099) were found gone, because the stop changes had moved their lines.
+After they were pointed at their lines, all eight were killed (``make mutants
+IDS=...``). In the coverage step the top-level Verilator compile of the
+testbench passed the runner's compile limit of 900 s (COMPILE_TIMEOUT), alone
+on the machine, so the 23 top-level tests of the list were build errors, four
+units (``lme_host``, ``lme_journal``, ``lme_regs``, ``lme_top``) had no coverage
+data and four cover points (report_type, report_reason, home_moved,
+admin_cause) none. The unit part passed 113 tests with 98.8% of lines (4,999
+of 5,059) and 98.7% of branches (1,482 of 1,502), and the stop, iceberg and
+auction cut cover points hit every bin. Both failures are listed in the Known
+issues document.
+
 ``make perf`` runs the lists of ``dv/perf.d``, which CI leaves out for their
 length:
 
@@ -2123,8 +2186,9 @@ list               tests
 ``perf.list``      the one-million-message throughput runs (top_throughput,
                    top_throughput_futures) and top_mass_rate
 ``mass.list``      top_random_million, the 20,000-message random runs with mass cancels
-                   (top_random_long_s1 to _s3), top_random_100k, top_mass_chain and
-                   top_disconnect_alone_futures
+                   (top_random_long_s1 to _s3), top_random_100k, top_mass_chain (a
+                   scope-one mass cancel over a chain of 65,299 orders with the store
+                   full) and top_disconnect_alone_futures
 ``auction.list``   the uncross of every ladder position (top_auction_levels_max,
                    top_auction_levels_max_futures)
 ``large.list``     the random, mid-traffic reset and replay runs at the largest point of
@@ -2141,8 +2205,10 @@ list               tests
                    point (top_iceberg_random_futures_large, top_iceberg_replay_futures_large)
 ``stop.list``      the random and replay runs with stops at the futures build's largest point
                    (top_stop_random_futures_large, top_stop_replay_futures_large), a long
-                   replay (top_stop_replay_long_futures) and a long random run
-                   (top_stop_random_long)
+                   replay (top_stop_replay_long_futures), a long random run
+                   (top_stop_random_long) and the random mix with stops and icebergs
+                   without gaps, for its cycles a message (top_stop_random_rate,
+                   top_stop_random_rate_futures)
 =================  ==========================================================================
 
 CI keeps a shorter or sibling run of each: the random runs with mass cancels
@@ -2161,19 +2227,10 @@ Known issues
 ============
 
 ``dv/known_issues.list`` names each failing test with its reason. A listed
-test is still run and reported, and does not fail CI.
-
-=============================  ==============  =============================================================
-test                           make target     reason
-=============================  ==============  =============================================================
-match_prorata_mixed            ``make test``   2.07 and 2.97 cycles a fill (target 2) on a sweep across four
-                                               levels of 8 orders taken whole into a level taken in part. The
-                                               walk queue holds four levels, so the level taken in part is
-                                               requested with three levels ahead of it, 48 cycles of fills
-                                               here, against its count pass of one cycle an order, and with
-                                               shares the sum pass and divider as well (about 102 cycles for
-                                               30 orders).
-=============================  ==============  =============================================================
+test is still run and reported, and does not fail CI. Its one test,
+match_prorata_mixed, and every other known issue of the design and its
+verification are listed, one line and a reason each, in the Known issues
+document.
 
 The walk-alone tests (top_mass_alone, top_mass_alone_futures,
 top_disconnect_alone and top_disconnect_alone_futures) left the known issues
@@ -2196,11 +2253,3 @@ top_mass_chain (``make perf``) and top_mass_chain_small (``make test``) fill
 the store and end with a scope-one walk that is silent for 130,588 and 1,807
 cycles after its take ack, the case on which the drain of 400 quiet cycles
 used to end a run too early.
-
-Other weaknesses, which no test fails on:
-
-* A CHECKPOINT taken while a mass cancel is walked holds the cancels made
-  before its take. No output shows that point, so such hashes are judged by
-  replay only.
-* The auction walk serves one instrument at a time, so uncrosses that start
-  together run one after another. No test times several together.
