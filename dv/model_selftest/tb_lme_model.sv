@@ -168,6 +168,7 @@ module tb_lme_model;
 
 `include "tb_lme_model_iceberg.svh"
 `include "tb_lme_model_stops.svh"
+`include "tb_lme_model_wide.svh"
 
   initial begin
     longint unsigned s;
@@ -879,6 +880,7 @@ module tb_lme_model;
     iceberg_cases();
     model.self_check();
     stop_cases();
+    wide_cases();
     checks++;
     if (ref_log::errors != provoked) fail($sformatf("%0d model errors, %0d provoked", ref_log::errors, provoked));
     $display("model self-test: %0d checks, %0d failures", checks, failures);

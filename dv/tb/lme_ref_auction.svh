@@ -55,12 +55,10 @@
       return a > b ? longint'(a - b) : longint'(b - a);
     endfunction
 
-    // volume and imbalance can pass 32 bits, so their high words go in bytes 40 to 47
+    // volume and imbalance can pass 32 bits, so their high words go in words e and f
     function void auction_record(int instrument, longint price, longint unsigned volume,
                                  longint unsigned imbalance, int side);
-      md(instrument, MD_AUCTION, 0, price, volume, imbalance, side, 0);
-      out_md[out_md.size()-1].image.word_e = volume[63:32];
-      out_md[out_md.size()-1].image.word_f = imbalance[63:32];
+      md(instrument, MD_AUCTION, 0, price, volume[31:0], imbalance[31:0], side, 0, volume[63:32], imbalance[63:32]);
     endfunction
 
     // the cursor of one side leaves its level or stops in it: one level record

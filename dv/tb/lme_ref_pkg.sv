@@ -27,6 +27,11 @@ package lme_ref_pkg;
   localparam int ENTRY_REPLACE = 1;
   localparam int ENTRY_TRIGGERED = 2;
 
+  // beats of a market-data record by type, kept apart from the package's copy so that each checks the other
+  function automatic int record_beats(logic [7:0] md_type);
+    return md_type inside {MD_TRADE, MD_AUCTION, MD_LEVEL_CHANGE_WIDE, MD_SNAPSHOT_LEVEL_WIDE} ? 3 : 2;
+  endfunction
+
   // a book is keyed by the price with its sign bit flipped, because Verilator orders a signed key as unsigned
   typedef longint unsigned book_key_t;
 
@@ -350,9 +355,10 @@ package lme_ref_pkg;
     md_wire_t image;
 
     function string describe();
-      return $sformatf("md type %0d side %0d instr %0d md_seq %0d seq %0d price %0d a %0d b %0d c %0d d %0d",
+      return $sformatf("md type %0d side %0d instr %0d md_seq %0d seq %0d price %0d a %0d b %0d c %0d d %0d e %0d f %0d",
                        image.md_type, image.side, image.instrument, image.md_seq, image.seq,
-                       $signed(image.price), image.word_a, image.word_b, image.word_c, image.word_d);
+                       $signed(image.price), image.word_a, image.word_b, image.word_c, image.word_d, image.word_e,
+                       image.word_f);
     endfunction
   endclass
 
@@ -1044,16 +1050,24 @@ package lme_ref_pkg;
              16'(o.participant), 16'(o.instrument), o.clord_id, o.handle, price, qty, leaves, int'(o.participant));
     endfunction
 
-    function void md(int instrument, md_type_e md_type, int side, longint price, longint unsigned a,
-                     longint unsigned b, longint unsigned c, longint unsigned d);
+    // One record. Words c to f go out only in the third beat of the types that have one, and every word a
+    // record's type leaves empty stays zero.
+    function void md(int instrument, md_type_e md_type, int side, longint price, longint unsigned a = 0,
+                     longint unsigned b = 0, longint unsigned c = 0, longint unsigned d = 0,
+                     longint unsigned e = 0, longint unsigned f = 0);
       ref_md x;
       ref_instr in;
+      longint unsigned words[6];
       in = instr[instrument];
       in.md_seq++;
       x = new();
-      x.beats = md_beats(md_type);
+      x.beats = record_beats(md_type);
       x.unordered = cause_unordered;
       x.walk = cause_walk;
+      words = '{a, b, c, d, e, f};
+      foreach (words[k])
+        if (words[k] > 64'hFFFF_FFFF)
+          ref_log::error($sformatf("model: md type %0d word %0d is %0d, past 32 bits", md_type, k, words[k]));
       x.image = '0;
       x.image.md_type = md_type;
       x.image.side = 8'(side);
@@ -1066,15 +1080,36 @@ package lme_ref_pkg;
       if (x.beats == 3) begin
         x.image.word_c = 32'(c);
         x.image.word_d = 32'(d);
+        x.image.word_e = 32'(e);
+        x.image.word_f = 32'(f);
       end
       out_md.push_back(x);
     endfunction
 
+    // A level change or snapshot level past 32 bits takes its wide form, with the high word in word c. A level
+    // add carries one order's quantity and a delete nothing.
+    function void level_md(int instrument, md_type_e md_type, int side, longint price, longint unsigned qty,
+                           longint unsigned count);
+      case (md_type)
+        MD_LEVEL_DELETE: md(instrument, md_type, side, price);
+        MD_LEVEL_ADD: md(instrument, md_type, side, price, qty, count);
+        default: begin
+          if (qty > 64'hFFFF_FFFF)
+            md_type = md_type == MD_SNAPSHOT_LEVEL ? MD_SNAPSHOT_LEVEL_WIDE : MD_LEVEL_CHANGE_WIDE;
+          md(instrument, md_type, side, price, qty[31:0], count, qty[63:32]);
+        end
+      endcase
+    endfunction
+
+    // the level after the aggressor in words c, d and e
+    function void trade_md(int instrument, int side, longint price, longint unsigned traded,
+                           longint unsigned orders, longint unsigned after, longint unsigned count_after);
+      md(instrument, MD_TRADE, side, price, traded, orders, after[31:0], count_after, after[63:32]);
+    endfunction
+
     function void level_record(int instrument, ref_level level);
-      md_type_e t;
-      if (level.orders.size() == 0) t = MD_LEVEL_DELETE;
-      else t = MD_LEVEL_CHANGE;
-      md(instrument, t, level.side, level.price, level.shown, level.orders.size(), 0, 0);
+      level_md(instrument, level.orders.size() == 0 ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE, level.side, level.price,
+               level.shown, level.orders.size());
     endfunction
 
     // an order's quantities enter or leave its level's aggregates; a change of a resting order is a leave,
@@ -1219,8 +1254,8 @@ package lme_ref_pkg;
       if (o.iceberg()) o.show();
       level.orders.push_back(o);
       level_join(level, o);
-      md(o.instrument, added ? MD_LEVEL_ADD : MD_LEVEL_CHANGE, o.side, level.price, level.shown,
-         level.orders.size(), 0, 0);
+      level_md(o.instrument, added ? MD_LEVEL_ADD : MD_LEVEL_CHANGE, o.side, level.price, level.shown,
+               level.orders.size());
       return 1;
     endfunction
 
@@ -1840,7 +1875,7 @@ package lme_ref_pkg;
           ref_prorata::walk_level(this, o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
         else walk_time_order(o, level, mode, traded, filled_orders, cancelled, stopped, cancel_self, fills);
         if (traded > 0) begin
-          md(o.instrument, MD_TRADE, o.side, level.price, traded, filled_orders, level.shown, level.orders.size());
+          trade_md(o.instrument, o.side, level.price, traded, filled_orders, level.shown, level.orders.size());
           in.last_price = level.price;
           filled = 1;
         end else if (cancelled > 0) begin
@@ -2218,7 +2253,7 @@ package lme_ref_pkg;
           // the phase record follows the uncross and leads the expiries, which come in any order, or the
           // trigger check
           in.phase = m.scope;
-          md(m.instrument, MD_PHASE, 0, 0, m.scope, 0, 0, 0);
+          md(m.instrument, MD_PHASE, 0, 0, m.scope);
           if (m.scope == PHASE_CLOSED) begin
             cause_unordered = 1;
             collect(-1, m.instrument, -1, found);
@@ -2252,12 +2287,14 @@ package lme_ref_pkg;
         end
         ADMIN_PART_CANCEL: mass_cancel(m);
         ADMIN_SNAPSHOT: begin
-          md(m.instrument, MD_SNAPSHOT_BEGIN, 0, 0, 0, 0, 0, 0);
+          md(m.instrument, MD_SNAPSHOT_BEGIN, 0, 0);
           foreach (in.bids[key])
-            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, book_price(key), in.bids[key].shown, in.bids[key].orders.size(), 0, 0);
+            level_md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_BUY, book_price(key), in.bids[key].shown,
+                     in.bids[key].orders.size());
           foreach (in.asks[key])
-            md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, book_price(key), in.asks[key].shown, in.asks[key].orders.size(), 0, 0);
-          md(m.instrument, MD_SNAPSHOT_END, 0, 0, 0, 0, 0, 0);
+            level_md(m.instrument, MD_SNAPSHOT_LEVEL, SIDE_SELL, book_price(key), in.asks[key].shown,
+                     in.asks[key].orders.size());
+          md(m.instrument, MD_SNAPSHOT_END, 0, 0);
         end
         ADMIN_CHECKPOINT: take_checkpoint();
         default: ;

@@ -413,13 +413,14 @@
       if (level == null) return 0;
       count = level.orders.size() - 1;
       qty = level.shown - e.order.visible();
-      return seen.image.md_type == (count == 0 ? MD_LEVEL_DELETE : MD_LEVEL_CHANGE) &&
+      return seen.image.md_type == (count == 0 ? MD_LEVEL_DELETE : qty > 64'hFFFF_FFFF ? MD_LEVEL_CHANGE_WIDE :
+                                    MD_LEVEL_CHANGE) &&
           seen.image.side == 8'(e.order.side) && seen.image.price == e.order.price &&
-          seen.image.word_a == 32'(qty) && seen.image.word_b == 32'(count);
+          seen.image.word_a == qty[31:0] && seen.image.word_b == 32'(count) && seen.image.word_c == qty[63:32];
     endfunction
 
     function walk_run walk_of(int instrument, ref_md seen);
-      if (!(seen.image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE})) return null;
+      if (!(seen.image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_CHANGE_WIDE, MD_LEVEL_DELETE})) return null;
       foreach (pending[instrument][k])
         if (pending[instrument][k].walk.seq == seen.image.seq) return pending[instrument][k].walk;
       return null;

@@ -57,6 +57,15 @@ package lme_replay_pkg;
     return x.describe();
   endfunction
 
+  // the level quantity a level record gives, or a trade leaves, with the high word of a wide form or a trade
+  function automatic longint unsigned level_qty_of(md_wire_t image);
+    case (image.md_type)
+      MD_LEVEL_CHANGE_WIDE, MD_SNAPSHOT_LEVEL_WIDE: return {image.word_c, image.word_a};
+      MD_TRADE: return {image.word_e, image.word_c};
+      default: return 64'(image.word_a);
+    endcase
+  endfunction
+
   // every whole report of one gateway, as it left the port, kept once a replay test sets `keep`
   class report_tap;
     virtual lme_gw_if vif;
@@ -664,7 +673,7 @@ package lme_replay_pkg;
 
     // whether `image` is a level record that walk `w` may send in `instrument`
     function bit walk_may_touch(fault_walk w, int instrument, md_wire_t image);
-      if (!(image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE})) return 0;
+      if (!(image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_CHANGE_WIDE, MD_LEVEL_DELETE})) return 0;
       if (w.instrument >= 0 && w.instrument != instrument) return 0;
       foreach (w.participants[p])
         if (first_order.exists(p * 65536 + instrument) && first_order[p * 65536 + instrument] < w.seq) return 1;
@@ -690,9 +699,10 @@ package lme_replay_pkg;
             error($sformatf("%s instrument %0d: md_seq %0d follows %0d", run, instrument, image.md_seq,
                             previous.md_seq));
         end
-        if (run == "replay" && walks.exists(image.seq) && image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE} &&
+        if (run == "replay" && walks.exists(image.seq) &&
+            image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_CHANGE_WIDE, MD_LEVEL_DELETE} &&
             count[side].exists(image.price) &&
-            !take_order(walks[image.seq], instrument, image, qty[side][image.price] - image.word_a))
+            !take_order(walks[image.seq], instrument, image, qty[side][image.price] - level_qty_of(image)))
           error($sformatf("replay instrument %0d: walker record cancels no resting order of its walk: %s",
                           instrument, md_text(records[i])));
         if (i >= from && longint'(image.seq) < limit) begin
@@ -708,26 +718,27 @@ package lme_replay_pkg;
             last_walk = w.index;
             if (!count[side].exists(image.price) ||
                 (image.md_type == MD_LEVEL_DELETE ? count[side][image.price] != 1 || image.word_a != 0 ||
-                 image.word_b != 0 : image.word_b != count[side][image.price] - 1 || image.word_a == 0 ||
-                 image.word_a >= qty[side][image.price]))
+                 image.word_b != 0 : image.word_b != count[side][image.price] - 1 || level_qty_of(image) == 0 ||
+                 level_qty_of(image) >= qty[side][image.price]))
               error($sformatf("%s instrument %0d: walker record takes no one order off a level: %s", run,
                               instrument, md_text(records[i])));
           end
         end
 
         // the level as the record leaves it
-        if (image.md_type == MD_TRADE) begin
-          side = 1 - side;
-          image.word_a = image.word_c;
-          image.word_b = image.word_d;
-        end
-        if (image.md_type inside {MD_LEVEL_ADD, MD_LEVEL_CHANGE, MD_LEVEL_DELETE, MD_TRADE}) begin
+        if (image.md_type inside {MD_LEVEL_ADD, MD_LEVEL_CHANGE, MD_LEVEL_CHANGE_WIDE, MD_LEVEL_DELETE, MD_TRADE}) begin
+          longint unsigned after;
+          after = level_qty_of(image);
+          if (image.md_type == MD_TRADE) begin
+            side = 1 - side;
+            image.word_b = image.word_d;
+          end
           if (image.md_type == MD_LEVEL_DELETE || image.word_b == 0) begin
             count[side].delete(image.price);
             qty[side].delete(image.price);
           end else begin
             count[side][image.price] = int'(image.word_b);
-            qty[side][image.price] = image.word_a;
+            qty[side][image.price] = after;
           end
         end
       end
@@ -776,7 +787,7 @@ package lme_replay_pkg;
       $display("note: %0d walks before the fault, %0d of them open at it", walks.num(), walks.num() - first_open);
       foreach (replay[i]) begin
         image = md_wire_t'(replay[i]);
-        if (walks.exists(image.seq) && image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_DELETE})
+        if (walks.exists(image.seq) && image.md_type inside {MD_LEVEL_CHANGE, MD_LEVEL_CHANGE_WIDE, MD_LEVEL_DELETE})
           walks[image.seq].replay_cancels++;
       end
 

@@ -182,6 +182,7 @@ package lme_tb_pkg;
   endclass
 
   typedef class lme_invariants;
+  typedef class iceberg_watch;
 
   class lme_scoreboard;
     lme_model model;
@@ -569,10 +570,11 @@ package lme_tb_pkg;
       x = new();
       x.image = md_wire_t'(bits);
       x.beats = beats;
-      if (beats != md_beats(md_type_e'(x.image.md_type)))
-        ref_log::error($sformatf("md record of type %0d has %0d beats", x.image.md_type, beats));
-      if (beats == 3 && x.image.md_type != MD_AUCTION && (x.image.word_e != 0 || x.image.word_f != 0))
-        ref_log::error("md record bytes 40-47 not zero");
+      if (beats != record_beats(x.image.md_type) || beats != md_beats(md_type_e'(x.image.md_type)))
+        ref_log::error($sformatf("md record of type %0d has %0d beats, the layout gives %0d", x.image.md_type, beats,
+                                 record_beats(x.image.md_type)));
+      if (md_layout_fault(x.image) != "")
+        ref_log::error($sformatf("md record layout: %s: %s", md_layout_fault(x.image), x.describe()));
       if (trace) $display("trace: %s seen", x.describe());
       md_seen++;
       instrument = int'(x.image.instrument);
@@ -587,6 +589,36 @@ package lme_tb_pkg;
         model.walks.progress(instrument);
         collect();
       end
+    endfunction
+
+    // The words a record's type leaves empty must be zero, and so must the bits of a 64-bit quantity above
+    // the level quantity's width. A wide form stands exactly for a level quantity past 32 bits.
+    function string md_layout_fault(md_wire_t image);
+      logic [31:0] high_bits;
+      high_bits = ~32'((64'd1 << (LEVEL_QTY_W - 32)) - 1);
+      case (image.md_type)
+        MD_LEVEL_ADD, MD_LEVEL_CHANGE, MD_SNAPSHOT_LEVEL: ;
+        MD_LEVEL_CHANGE_WIDE, MD_SNAPSHOT_LEVEL_WIDE: begin
+          if (image.word_d != 0 || image.word_e != 0 || image.word_f != 0) return "words d, e and f not zero";
+          if (image.word_c == 0) return "wide form of a level quantity within 32 bits";
+          if ((image.word_c & high_bits) != 0) return "level quantity past its width";
+        end
+        MD_LEVEL_DELETE: if (image.word_a != 0 || image.word_b != 0) return "words a and b not zero";
+        MD_TRADE: begin
+          if (image.word_f != 0) return "word f not zero";
+          if ((image.word_e & high_bits) != 0) return "level quantity after past its width";
+        end
+        MD_AUCTION: begin
+          if (image.word_d != 0) return "word d not zero";
+          if (image.word_c > 1) return "imbalance side neither 0 nor 1";
+          if (((image.word_e | image.word_f) & high_bits) != 0) return "volume or imbalance past its width";
+        end
+        MD_PHASE: if (image.word_b != 0) return "word b not zero";
+        MD_SNAPSHOT_BEGIN, MD_SNAPSHOT_END:
+          if (image.price != 0 || image.word_a != 0 || image.word_b != 0) return "price and words not zero";
+        default: return "unknown type";
+      endcase
+      return "";
     endfunction
 
     function bit md_same(md_wire_t a, md_wire_t b);
@@ -778,6 +810,8 @@ package lme_tb_pkg;
     longint unsigned cause;
     int cause_instrument;
     int next_phase;
+    // the top's iceberg cover points, handed each report before it is applied
+    iceberg_watch watch;
 
     function new(lme_model model, int num_orders);
       this.model = model;
@@ -785,6 +819,7 @@ package lme_tb_pkg;
       violations = 0;
       time_priority = 1;
       enabled = 1;
+      watch = null;
       reset();
     endfunction
 
@@ -940,6 +975,7 @@ package lme_tb_pkg;
                        pending_auction.image.handle));
         pending_auction = null;
       end
+      if (watch != null) watch.step(this, x, o);
       case (r.rpt_type)
         RPT_ACK: begin
           // the order that held this index has ended, though a walker may have ended it without a report
@@ -1070,6 +1106,258 @@ package lme_tb_pkg;
     endfunction
   endclass
 
+  typedef enum int {
+    TOP_REFRESH_MOVE,
+    TOP_REFRESH_IN_PLACE,
+    TOP_HIDDEN_FILL,
+    TOP_FOK_SHOWN_AHEAD,
+    TOP_KEEP_NO_MD,
+    TOP_SHOWN_FILL,
+    TOP_DIVIDED_SHOWN
+  } top_ice_event_e;
+
+  // The iceberg cases of the core's unit testbench, seen at the top from the reports as the invariant replay
+  // takes them in cause order, with D, the self-trade group and the time in force from the journal. The
+  // scoreboard matches the same reports and market data with the model, so a case counts only in a run that
+  // passes.
+  class iceberg_watch;
+    lme_model model;
+    bit prorata;
+    stp_group_t group_of[logic [31:0]];
+    bit fok_of[logic [31:0]];
+    // causes that sent market data, until the replay passes them
+    bit md_causes[longint unsigned];
+    longint unsigned last_seq;
+    longint unsigned hits[7];
+    longint unsigned divided_refreshes;
+    longint unsigned unknown_tails;
+    longint unsigned open_counts;
+    // resting icebergs cancelled with hidden quantity by self-trade prevention, by the aggressor's mode
+    longint unsigned hidden_stp_cancels[3];
+    // the level the current aggressor is taking, and whether its shown pass there is divided
+    logic [159:0] level_key;
+    bit level_divided;
+    // the order of the cause that aggresses, for the mode of its participant
+    logic [31:0] cause_handle;
+    int cause_participant;
+
+    covergroup event_cover with function sample (int kind);
+      top_iceberg_event: coverpoint kind {
+        bins refresh_move = {TOP_REFRESH_MOVE};
+        bins refresh_in_place = {TOP_REFRESH_IN_PLACE};
+        bins hidden_fill = {TOP_HIDDEN_FILL};
+        bins fok_shown_ahead = {TOP_FOK_SHOWN_AHEAD};
+        bins keep_no_md = {TOP_KEEP_NO_MD};
+        bins shown_fill = {TOP_SHOWN_FILL};
+        bins divided_shown = {TOP_DIVIDED_SHOWN};
+      }
+    endgroup
+
+    function new(lme_model model, bit prorata);
+      this.model = model;
+      this.prorata = prorata;
+      event_cover = new();
+      foreach (hits[k]) hits[k] = 0;
+      foreach (hidden_stp_cancels[k]) hidden_stp_cancels[k] = 0;
+      divided_refreshes = 0;
+      unknown_tails = 0;
+      open_counts = 0;
+      clear();
+    endfunction
+
+    function void clear();
+      group_of.delete();
+      fok_of.delete();
+      md_causes.delete();
+      last_seq = 0;
+      level_key = '0;
+      level_divided = 0;
+      cause_handle = '0;
+      cause_participant = -1;
+    endfunction
+
+    function void hit(top_ice_event_e kind);
+      hits[int'(kind)]++;
+      event_cover.sample(int'(kind));
+    endfunction
+
+    // every journal record; sequence numbers start again after a reset
+    function void journal(jnl_record_t r);
+      if (r.seq <= last_seq) clear();
+      last_seq = r.seq;
+      if (r.kind == 4'd0 && r.msg_type == 4'(MSG_NEW) && r.handle_valid) begin
+        group_of[r.handle] = r.stp_group;
+        fok_of[r.handle] = r.tif == TIF_FOK && {r.ord_type_hi, r.ord_type_lo} == 2'(ORD_LIMIT);
+      end
+    endfunction
+
+    function void md(md_wire_t image);
+      md_causes[image.seq] = 1;
+    endfunction
+
+    function longint unsigned leaves_of(lme_invariants::shadow_order o);
+      return o.total - o.filled - o.cancelled;
+    endfunction
+
+    // an iceberg shows min(D, leaves) until its first fill tells the replay more
+    function longint unsigned shown_of(lme_invariants::shadow_order o);
+      longint unsigned leaves;
+      leaves = leaves_of(o);
+      if (o.display == 0) return leaves;
+      if (o.shown_known) return o.shown;
+      return o.display < leaves ? o.display : leaves;
+    endfunction
+
+    function bit at_level(lme_invariants::shadow_order a, lme_invariants::shadow_order b);
+      return a.live && !a.stop && a.instrument == b.instrument && a.side == b.side && a.price == b.price;
+    endfunction
+
+    // A fill of a resting order in continuous trading, before the replay applies it. The first fill of an
+    // aggressor at a level finds the shown aggregate S there, which the pro-rata build divides when the
+    // aggressor's quantity is below it.
+    function void resting_fill(lme_invariants inv, report_wire_t r, lme_invariants::shadow_order o);
+      ref_report aggressor;
+      logic [159:0] key;
+      bit hidden;
+      longint unsigned shown;
+      aggressor = inv.pending_aggressor;
+      if (aggressor == null || !aggressor.image.aggressor || !inv.pairs(aggressor, r)) return;
+      key = {r.seq, aggressor.image.handle, r.price};
+      if (key != level_key) begin
+        longint unsigned level_shown;
+        level_shown = 0;
+        foreach (inv.orders[h]) if (!inv.orders[h].doubt && at_level(inv.orders[h], o)) level_shown += shown_of(inv.orders[h]);
+        level_key = key;
+        level_divided = prorata && longint'(aggressor.image.leaves) + longint'(aggressor.image.qty) < level_shown;
+      end
+      if (o.display == 0) return;
+      if (level_divided) hit(TOP_DIVIDED_SHOWN);
+      hidden = o.refreshed_in == r.seq && o.refreshed_by == aggressor.image.handle;
+      if (hidden) begin
+        hit(TOP_HIDDEN_FILL);
+        return;
+      end
+      hit(TOP_SHOWN_FILL);
+      shown = shown_of(o);
+      if (r.qty < shown || r.leaves == 0) return;
+      if (level_divided) divided_refreshes++;
+      // the order stays when it is its level's tail; an order the walker may have ended leaves this open
+      begin
+        bit behind;
+        bit doubtful;
+        behind = 0;
+        doubtful = 0;
+        foreach (inv.orders[h])
+          if (inv.orders[h] != o && at_level(inv.orders[h], o) && inv.orders[h].rest_time > o.rest_time) begin
+            if (inv.orders[h].doubt) doubtful = 1;
+            else behind = 1;
+          end
+        if (behind) hit(TOP_REFRESH_MOVE);
+        else if (doubtful) unknown_tails++;
+        else hit(TOP_REFRESH_IN_PLACE);
+      end
+    endfunction
+
+    // A FOK of a self-trade group under cancel newest or cancel both counts only the shown quantity ahead of
+    // the group's first order at that level. The case is met when hidden quantity stands ahead of it there.
+    function void fok_count(lme_invariants inv, report_wire_t r);
+      logic [31:0] crossing[logic [191:0]];
+      stp_group_t group;
+      longint unsigned leaves_ahead;
+      longint unsigned shown_ahead;
+      longint price;
+      bit first;
+      ref_part setting;
+      if (!fok_of.exists(r.handle) || !fok_of[r.handle] || !group_of.exists(r.handle)) return;
+      group = group_of[r.handle];
+      if (group == 0 || int'(r.participant) >= model.num_participants) return;
+      setting = model.part_at(int'(r.participant), r.seq);
+      if (setting.mode == STP_CANCEL_OLDEST) return;
+      // keyed in match order: best price first, then time
+      foreach (inv.orders[h]) begin
+        lme_invariants::shadow_order x;
+        logic [63:0] rank;
+        x = inv.orders[h];
+        if (!x.live || x.stop || x.instrument != int'(r.instrument) || x.side == int'(r.side)) continue;
+        if (r.side == SIDE_BUY ? x.price > longint'(r.price) : x.price < longint'(r.price)) continue;
+        rank = {~x.price[63], x.price[62:0]};
+        if (r.side == SIDE_SELL) rank = ~rank;
+        crossing[{rank, x.rest_time}] = h;
+      end
+      first = 1;
+      foreach (crossing[key]) begin
+        lme_invariants::shadow_order x;
+        x = inv.orders[crossing[key]];
+        // an order the walker may have ended, met before the count is decided, leaves the case open
+        if (x.doubt || !group_of.exists(crossing[key])) begin
+          open_counts++;
+          return;
+        end
+        if (first || x.price != price) begin
+          price = x.price;
+          leaves_ahead = 0;
+          shown_ahead = 0;
+          first = 0;
+        end
+        if (group_of[crossing[key]] == group) begin
+          if (leaves_ahead != shown_ahead) hit(TOP_FOK_SHOWN_AHEAD);
+          return;
+        end
+        leaves_ahead += leaves_of(x);
+        shown_ahead += shown_of(x);
+      end
+    endfunction
+
+    // Each report as the invariant replay takes it, before the replay applies it, with the replay's order of
+    // that handle or null.
+    function void step(lme_invariants inv, ref_report x, lme_invariants::shadow_order o);
+      report_wire_t r;
+      r = x.image;
+      if (r.rpt_type inside {RPT_ACK, RPT_REPLACED, RPT_TRIGGERED} ||
+          (r.rpt_type == RPT_REJECT && r.reason == RSN_FOK_UNFILLABLE)) begin
+        cause_handle = r.handle;
+        cause_participant = int'(r.participant);
+      end
+      case (r.rpt_type)
+        RPT_ACK: fok_count(inv, r);
+        RPT_REJECT: if (r.reason == RSN_FOK_UNFILLABLE) fok_count(inv, r);
+        RPT_FILL: if (o != null && !r.aggressor && !o.stop) resting_fill(inv, r, o);
+        RPT_UNSOLICITED:
+        if (o != null && r.reason == RSN_SELF_TRADE && r.handle != cause_handle && o.display != 0 &&
+            r.qty > shown_of(o) && cause_participant >= 0 && cause_participant < model.num_participants) begin
+          ref_part setting;
+          setting = model.part_at(cause_participant, r.seq);
+          hidden_stp_cancels[setting.mode]++;
+        end
+        RPT_REPLACED:
+        // a replace that keeps the place cuts hidden quantity alone when the shown quantity fits the new leaves
+        if (o != null && r.priority_kept && o.display != 0 && !o.stop && shown_of(o) <= longint'(r.leaves) &&
+            !md_causes.exists(r.seq))
+          hit(TOP_KEEP_NO_MD);
+        default: ;
+      endcase
+      if (r.done && r.handle != 0) begin
+        group_of.delete(r.handle);
+        fok_of.delete(r.handle);
+      end
+      begin
+        longint unsigned seq;
+        while (md_causes.first(seq) != 0 && seq < r.seq) md_causes.delete(seq);
+      end
+    endfunction
+
+    function void print();
+      $display("cover: top_iceberg_event refresh_move %0d, refresh_in_place %0d, hidden_fill %0d, fok_shown_ahead %0d, keep_no_md %0d, shown_fill %0d, divided_shown %0d",
+               hits[TOP_REFRESH_MOVE], hits[TOP_REFRESH_IN_PLACE], hits[TOP_HIDDEN_FILL], hits[TOP_FOK_SHOWN_AHEAD],
+               hits[TOP_KEEP_NO_MD], hits[TOP_SHOWN_FILL], hits[TOP_DIVIDED_SHOWN]);
+      $display("cover: top_iceberg_event %0d refreshes in a divided pass; left open by orders a walker may have ended: %0d refreshes, %0d FOK counts",
+               divided_refreshes, unknown_tails, open_counts);
+      $display("cover: resting icebergs cancelled with hidden quantity by self-trade prevention: %0d under cancel newest, %0d under cancel oldest, %0d under cancel both",
+               hidden_stp_cancels[STP_CANCEL_NEWEST], hidden_stp_cancels[STP_CANCEL_OLDEST],
+               hidden_stp_cancels[STP_CANCEL_BOTH]);
+    endfunction
+  endclass
+
   class axil_driver;
     virtual lme_axil_if vif;
 
@@ -1152,6 +1440,9 @@ package lme_tb_pkg;
     // share of new orders that are stops or stop limits (+stop_pct); at 0 the traffic draws exactly what it drew
     // before stops
     int stop_percent;
+    // share of new limit orders and icebergs in self-trade group 1 or 2 (+stp_group_pct); at 0 a quarter of
+    // them, drawn as before
+    int group_percent;
     int lot[];
     longint mid[];
     longint unsigned clord;
@@ -1177,6 +1468,8 @@ package lme_tb_pkg;
       iceberg_percent = 0;
       stop_percent = 0;
       void'($value$plusargs("stop_pct=%d", stop_percent));
+      group_percent = 0;
+      void'($value$plusargs("stp_group_pct=%d", group_percent));
       lot = new[instruments];
       foreach (lot[i]) lot[i] = 1;
       mid = new[instruments];
@@ -1190,6 +1483,11 @@ package lme_tb_pkg;
       gw_item item;
       item = new(bits, stamp, ts_offset, beats, last_at);
       return item;
+    endfunction
+
+    function int group_draw();
+      if (group_percent > 0) return $urandom_range(99) < group_percent ? $urandom_range(1, 2) : 0;
+      return $urandom_range(3) == 0 ? $urandom_range(1, 2) : 0;
     endfunction
 
     function int participant_of(int port);
@@ -1301,7 +1599,7 @@ package lme_tb_pkg;
         end
       endcase
       return item_of(order_image(MSG_NEW, 8'(side), 8'(ord_type), 8'(tif), 16'(participant), 16'(instrument), clord,
-                                 price, 32'(qty), 0, 16'($urandom_range(3) == 0 ? $urandom_range(1, 2) : 0), 0, 0,
+                                 price, 32'(qty), 0, 16'(group_draw()), 0, 0,
                                  32'(display)), 1, -$urandom_range(ts_jitter));
     endfunction
 
@@ -1455,7 +1753,7 @@ package lme_tb_pkg;
         price = side == SIDE_BUY ? mid[instrument] - tick * $urandom_range(1, 12) : mid[instrument] + tick * $urandom_range(1, 12);
       return item_of(order_image(MSG_NEW, 8'(side), ORD_LIMIT, 8'($urandom_range(99) < ioc_percent ? $urandom_range(1, 2) : 0),
                              16'(participant), 16'(instrument), clord, price, 32'(qty), 0,
-                             16'($urandom_range(3) == 0 ? $urandom_range(1, 2) : 0), 0, 0), 1,
+                             16'(group_draw()), 0, 0), 1,
                  -$urandom_range(ts_jitter));
     endfunction
   endclass

@@ -10,11 +10,13 @@
                        0);
   endfunction
 
-  // the last record of a type at a side and price sent for the order's message, with its level qty and count
+  // The last record of a type at a side and price sent for the order's message, with its level qty and count.
+  // A level change past 32 bits is looked for in its wide form, whose word c holds the high word.
   function automatic void expect_level(string label, longint clord, int md_type, int side, longint price,
                                        longint unsigned level_qty, int orders);
     longint unsigned seq;
     int found;
+    if (md_type == MD_LEVEL_CHANGE && level_qty > 64'hFFFF_FFFF) md_type = MD_LEVEL_CHANGE_WIDE;
     seq = cause_of(clord);
     found = -1;
     foreach (iceberg_md[i])
@@ -25,10 +27,11 @@
       iceberg_check(0, $sformatf("%s: no record of type %0d at %0d for %0h", label, md_type, price, clord));
       return;
     end
-    iceberg_check(iceberg_md[found].image.word_a == 32'(level_qty) && iceberg_md[found].image.word_b == 32'(orders),
-                  $sformatf("%s: record of type %0d at %0d shows %0d in %0d orders, worked out %0d in %0d", label,
-                            md_type, price, iceberg_md[found].image.word_a, iceberg_md[found].image.word_b,
-                            level_qty, orders));
+    iceberg_check(iceberg_md[found].image.word_a == level_qty[31:0] && iceberg_md[found].image.word_b == 32'(orders) &&
+                  iceberg_md[found].image.word_c == (md_type == MD_LEVEL_CHANGE_WIDE ? level_qty[63:32] : 32'd0),
+                  $sformatf("%s: record of type %0d at %0d shows %0d (high word %0d) in %0d orders, worked out %0d in %0d",
+                            label, md_type, price, iceberg_md[found].image.word_a, iceberg_md[found].image.word_c,
+                            iceberg_md[found].image.word_b, level_qty, orders));
   endfunction
 
   // traded quantity and orders filled of the aggressor's trade record at a price
@@ -46,7 +49,8 @@
       iceberg_check(0, $sformatf("%s: no trade record at %0d", label, price));
       return;
     end
-    iceberg_check(iceberg_md[found].image.word_a == 32'(traded) && iceberg_md[found].image.word_b == 32'(orders),
+    iceberg_check(iceberg_md[found].image.word_a == 32'(traded) && traded <= 64'hFFFF_FFFF &&
+                  iceberg_md[found].image.word_b == 32'(orders),
                   $sformatf("%s: trade record at %0d trades %0d over %0d orders, worked out %0d over %0d", label,
                             price, iceberg_md[found].image.word_a, iceberg_md[found].image.word_b, traded, orders));
   endfunction
@@ -68,9 +72,11 @@
       image = iceberg_md[i].image;
       if (image.seq != iceberg_md[begin_at].image.seq) continue;
       if (image.md_type == MD_SNAPSHOT_END) break;
-      if (image.md_type != MD_SNAPSHOT_LEVEL) continue;
+      if (!(image.md_type inside {MD_SNAPSHOT_LEVEL, MD_SNAPSHOT_LEVEL_WIDE})) continue;
       if (n < prices.size())
-        iceberg_check(image.side == 8'(sides[n]) && image.price == 64'(prices[n]) && image.word_a == 32'(qtys[n]) &&
+        iceberg_check(image.side == 8'(sides[n]) && image.price == 64'(prices[n]) &&
+                      {image.md_type == MD_SNAPSHOT_LEVEL_WIDE ? image.word_c : 32'd0, image.word_a} == qtys[n] &&
+                      (image.md_type == MD_SNAPSHOT_LEVEL_WIDE) == (qtys[n] > 64'hFFFF_FFFF) &&
                       image.word_b == 32'(counts[n]),
                       $sformatf("%s: snapshot level %0d is side %0d at %0d with %0d in %0d orders, worked out side %0d at %0d with %0d in %0d",
                                 label, n, image.side, $signed(image.price), image.word_a, image.word_b, sides[n],

@@ -267,9 +267,11 @@
       iceberg_check(0, $sformatf("%s: no trade record at %0d", label, price));
       return;
     end
-    iceberg_check(iceberg_md[found].image.word_c == 32'(level_qty) && iceberg_md[found].image.word_d == 32'(orders),
+    iceberg_check({iceberg_md[found].image.word_e, iceberg_md[found].image.word_c} == level_qty &&
+                  iceberg_md[found].image.word_d == 32'(orders),
               $sformatf("%s: trade record at %0d leaves %0d in %0d orders, worked out %0d in %0d", label, price,
-                        iceberg_md[found].image.word_c, iceberg_md[found].image.word_d, level_qty, orders));
+                        {iceberg_md[found].image.word_e, iceberg_md[found].image.word_c},
+                        iceberg_md[found].image.word_d, level_qty, orders));
   endfunction
 
   function automatic msg_bits_t buy_id(int participant, longint price, int qty, longint clord, int tif = TIF_DAY,

@@ -157,6 +157,10 @@ module tb_lme_top #(
   journal_sink jnl_out;
   axil_driver host;
   lme_traffic traffic;
+  iceberg_watch ice_watch;
+  bit draw_modes = 0;
+  int modes_drawn[3] = '{0, 0, 0};
+  int mode_changes = 0;
 
   virtual lme_gw_if gw_vif[NG];
   for (genvar g = 0; g < NG; g++) begin : g_vif
@@ -585,6 +589,10 @@ module tb_lme_top #(
     check_counters();
     scoreboard.final_check();
     scoreboard.print_cover();
+    if (draw_modes)
+      $display("cover: self-trade modes set: %0d cancel newest, %0d cancel oldest, %0d cancel both, %0d changes during the traffic",
+               modes_drawn[STP_CANCEL_NEWEST], modes_drawn[STP_CANCEL_OLDEST], modes_drawn[STP_CANCEL_BOTH],
+               mode_changes);
     model.self_check();
     lossy = 0;
     foreach (scoreboard.lossy_port[p]) lossy |= scoreboard.lossy_port[p];
@@ -597,6 +605,7 @@ module tb_lme_top #(
                invariants.waiting.size());
       invariants.close();
       if (invariants.refreshes > 0) $display("cover: the invariant replay found %0d refreshes", invariants.refreshes);
+      if (ice_watch != null) ice_watch.print();
     end
     $display("summary: %0d journal records, %0d reports, %0d md records, %0d model errors, %0d testbench errors",
              jnl_out.records, scoreboard.reports_seen, scoreboard.md_seen, ref_log::errors, failures);
@@ -860,6 +869,33 @@ module tb_lme_top #(
     jnl_out.ready_percent = ready + (100 - ready) / 2;
   endtask
 
+  // self-trade modes drawn per participant (+stp_modes), at set-up and again while orders rest
+  task automatic write_mode(int participant, int mode);
+    admin(ADMIN_PART_CONFIG, 0, participant, 0, 0, 0, ((participant % NG) << 4) | (mode << 1) | 1);
+    modes_drawn[mode]++;
+  endtask
+
+  task automatic draw_modes_all(int participants_per_port);
+    for (int k = 0; k < participants_per_port; k++)
+      for (int p = 0; p < NG; p++)
+        if (p + NG * k < NUM_PARTICIPANTS) write_mode(p + NG * k, $urandom_range(2));
+    repeat (20) @(posedge clk);
+  endtask
+
+  // A participant's mode changes every 40 to 120 cycles until the traffic has been sent. The home stays
+  // where the set-up put it, so no report moves.
+  task automatic change_modes(int participants_per_port);
+    bit busy;
+    do begin
+      repeat ($urandom_range(40, 120)) @(posedge clk);
+      write_mode(($urandom_range(NG - 1) + NG * $urandom_range(participants_per_port - 1)) % NUM_PARTICIPANTS,
+               $urandom_range(2));
+      mode_changes++;
+      busy = 0;
+      foreach (drivers[p]) if (!drivers[p].idle()) busy = 1;
+    end while (busy);
+  endtask
+
   // the first cycle of the random traffic and its gap and ready shares, for the figure of a run with stops
   longint unsigned random_start = 0;
   int random_gap = 20;
@@ -889,6 +925,8 @@ module tb_lme_top #(
     void'($value$plusargs("stop_pct=%d", stop_percent));
     void'($value$plusargs("gap=%d", random_gap));
     void'($value$plusargs("ready=%d", random_ready));
+    draw_modes = $test$plusargs("stp_modes");
+    if (draw_modes) draw_modes_all(NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG);
     random_start = cycle;
     run_random(messages, instruments, random_gap, random_ready);
     traffic.bad_percent = 3;
@@ -897,6 +935,7 @@ module tb_lme_top #(
     traffic.stop_percent = stop_percent;
     if (iceberg_percent > 0 && instruments > 1) traffic.lot[instruments - 1] = 2;
     if ($test$plusargs("phases")) walk_phases(instruments);
+    if (draw_modes) change_modes(NUM_PARTICIPANTS / NG > 4 ? 4 : NUM_PARTICIPANTS / NG);
     wait_sent();
   endtask
 
@@ -1645,6 +1684,7 @@ module tb_lme_top #(
         "iceberg": `LME_TEST_PROCESS(test_iceberg())
         "iceberg_edge": `LME_TEST_PROCESS(test_iceberg_edge())
         "stop": `LME_TEST_PROCESS(test_stop())
+        "wide": `LME_TEST_PROCESS(test_wide())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1693,8 +1733,30 @@ module tb_lme_top #(
       if (cycle % 4096 == 0) fill_fold(20_000);
     end
 
+  // The iceberg cover points from the journal, the market data and the invariant replay. This comes last,
+  // so that the processes above keep their random seeds.
+  longint unsigned watch_records = 0;
+  initial begin
+    #2;
+    ice_watch = new(model, ALLOC_MODE == ALLOC_PRO_RATA);
+    invariants.watch = ice_watch;
+  end
+  longint unsigned watch_md = 0;
+  always @(negedge clk)
+    if (ice_watch != null) begin
+      if (jnl_out.records != watch_records) begin
+        watch_records = jnl_out.records;
+        ice_watch.journal(jnl_record_t'(jnl_out.bits));
+      end
+      if (scoreboard.md_seen != watch_md) begin
+        watch_md = scoreboard.md_seen;
+        ice_watch.md(md_wire_t'(md_out.bits));
+      end
+    end
+
 `include "tb_lme_iceberg_tests.svh"
 `include "tb_lme_iceberg_edge.svh"
 `include "tb_lme_stop_tests.svh"
+`include "tb_lme_wide_tests.svh"
 
 endmodule
