@@ -123,10 +123,14 @@ Passes
 
 Each pass starts at the head and follows the next links, reading the mirror at
 one order per cycle. A read returns in the next cycle and its next link is the
-following read address. Every pass ends at the tail at arrival, from the
-order count of the request, so the orders that refresh behind it while the
-emit pass runs are never read again. Every quantity q below is a shown
-quantity.
+following read address. The mirror's data arrive late in the cycle, so the
+scan registers them before any sum or product: the entry it sends on goes
+through an entry register ahead of the multiply, the count pass adds a
+quantity to its sums a cycle after the read, and the head's read of a level
+without a group only registers the top order's quantity. Every pass ends at
+the tail at arrival, from the order count of the request, so the orders that
+refresh behind it while the emit pass runs are never read again. Every
+quantity q below is a shown quantity.
 
 ================  =============================================================================
 pass              what it does
@@ -148,23 +152,24 @@ emit              Gives each order its fill: the top order min(Q, q), every othe
 An aggressor without a self-trade group makes every order eligible, so T is
 the shown aggregate S of the request less the head's shown quantity when the
 head is the top order. Such a level has no count pass. Its sum pass starts at
-the head as soon as the request is taken, and the decision runs beside it.
-The head's read gives Q' = Q - min(Q, q_top) and T, and bounds the largest
-quantity of the other orders by T less one lot for each of them but one. Two
-cycles later the unit pushes the level's parameters to the level queue and
-decides. When Q' covers T, or when Q' times the bound is below T so that every
-share is zero, the sum pass is dropped and an emit pass starts at the head.
-The divider entries of the dropped pass are then stale. The bound catches a
-level of one-lot orders and an aggressor that the top order fills. For other
-levels whose shares are all zero, the sum pass runs and gives zero shares.
+the head as soon as the request is taken, and the decision runs beside it. The
+cycle after the head's read forms Q' = Q - min(Q, q_top) and T, and bounds the
+largest quantity of the other orders by T less one lot for each of them but
+one. Two cycles later the unit pushes the level's parameters to the level
+queue and decides. When Q' covers T, or when Q' times the bound is below T so
+that every share is zero, the sum pass is dropped and an emit pass starts at
+the head. The divider entries of the dropped pass are then stale. The bound
+catches a level of one-lot orders and an aggressor that the top order fills.
+For other levels whose shares are all zero, the sum pass runs and gives zero
+shares.
 
-With a group, the count pass comes first, and three decision cycles follow.
-The first forms Q' and decides whether Q' covers T. The second multiplies Q'
-by the largest quantity q_max of the count pass, and the third compares the
-product with T. When Q' x q_max < T, every share is zero, so the emit pass
-follows at once and gives Q' in time order. Otherwise the sum pass runs. In
-both cases the level's parameters then wait in the level queue for the
-emitter.
+With a group, the count pass comes first, and three decision cycles follow
+once its last quantity is added. The first forms Q' and decides whether Q'
+covers T. The second multiplies Q' by the largest quantity q_max of the count
+pass, and the third compares the product with T. When Q' x q_max < T, every
+share is zero, so the emit pass follows at once and gives Q' in time order.
+Otherwise the sum pass runs. In both cases the level's parameters then wait in
+the level queue for the emitter.
 
 The emit pass after a sum pass reads the head in the cycle in which the sum
 pass's last read returns, and runs every order through the divider again,
@@ -193,7 +198,8 @@ earlier level, so a request that follows an early end is taken a cycle after
 the scan stops. The wait for the emitter keeps the entries of a level that
 skip the divider from overtaking those of an earlier level that are still in
 it, and it keeps the level queue empty when a request is taken, so the level
-of an aggressor without a group is always pushed at once. A request is only
+of an aggressor without a group is always pushed at once. A request taken
+while the scan is idle has its head read in the same cycle. A request is only
 taken whole: it cannot be withdrawn once ``o_req_ready`` has been seen with
 ``i_req_valid``.
 
@@ -203,9 +209,13 @@ Arithmetic
 The total T is ORDER_W + 32 bits wide (47 bits at 32,768 orders), so it holds
 the shown quantities of every order of the build exactly. From the request it
 is the low bits of the 50-bit S, whose upper bits are then zero (assertion
-``a_shown_fits``). The product Q' x q is 64 bits. The multiply stage registers
-the two 48-bit products of Q' with the lower and upper halves of q, and the
-divider's input stage adds them, so the multiply adds no cycle.
+``a_shown_fits``). The product Q' x q is 64 bits. The multiply stage takes q
+from the entry register and Q' and T from the scan's registers, and registers
+the two 48-bit products of Q' with the lower and upper halves of q. The
+divider's input stage adds them. Q' and T are read at the multiply rather than
+kept in the entry register because a level without a group sets them in the
+cycle after the head's read, in which the next order's entry leaves the scan.
+The narrow flag (Q' below 2\ :sup:`16`) is formed there as well.
 
 The share floor(Q' x q / T) comes from one of two ``lme_div`` instances, both
 with a divisor of T's width and two quotient bits per stage, each stage
@@ -299,25 +309,32 @@ Latency and cost
 ================
 
 The figures below were measured with ``make test`` on the tree before the
-exact totals, the skipped count pass and the faster dividers, and on the tree
-with them. ``prorata_cost`` runs a level of 200 orders with the enable always
-high and no self-trade group. The sparse level has orders of 1 to 1,000 lots
-against 20, so every share is zero but the bound from T does not show it.
+exact totals, the skipped count pass and the faster dividers (before), on the
+tree with them (after), and with the entry register and the registered head
+and count data added to them (now). ``prorata_cost`` runs a level of 200
+orders with the enable always high and no self-trade group. The sparse level
+has orders of 1 to 1,000 lots against 20, so every share is zero but the bound
+from T does not show it.
 
-====================================================  ===========  ===========
-case                                                  before       after
-====================================================  ===========  ===========
-``prorata_cost``, request to first entry, shares      442          221
-``prorata_cost``, request to last entry, shares       641          420
-``prorata_cost``, request to last entry, Q' covers T  406          207
-``prorata_cost``, sparse level, cycles an order       1.04         1.06
-``match_prorata_shares``, first fill, 100 orders      252          123
-``match_prorata_shares``, first fill, 60 orders       172          83
-``match_prorata_mixed``, every share zero             2.07 (7)     2.00 (2)
-``match_prorata_mixed``, every order a share          2.97 (61)    2.00 (2)
-``match_prorata_mixed_deep``, every share zero        2.00 (2)     2.00 (2)
-``match_prorata_mixed_deep``, every order a share     2.00 (2)     2.00 (2)
-====================================================  ===========  ===========
+====================================================  ===========  ===========  ===========
+case                                                  before       after        now
+====================================================  ===========  ===========  ===========
+``prorata_cost``, request to first entry, shares      442          221          221
+``prorata_cost``, request to last entry, shares       641          420          420
+``prorata_cost``, request to last entry, Q' covers T  406          207          208
+``prorata_cost``, sparse level, cycles an order       1.04         1.06         1.06
+``match_prorata_shares``, first fill, 100 orders      252          123          123
+``match_prorata_shares``, first fill, 60 orders       172          83           83
+``match_prorata_mixed``, every share zero             2.07 (7)     2.00 (2)     2.00 (2)
+``match_prorata_mixed``, every order a share          2.97 (61)    2.00 (2)     2.00 (2)
+``match_prorata_mixed_deep``, every share zero        2.00 (2)     2.00 (2)     2.00 (2)
+``match_prorata_mixed_deep``, every order a share     2.00 (2)     2.00 (2)     2.00 (2)
+====================================================  ===========  ===========  ===========
+
+The entry register adds a cycle to every entry, and the head read in the
+cycle that takes a request gives it back when the scan was idle. A level that
+Q' covers, without a group, also waits a cycle more for its decision, because
+Q' and T are formed a cycle after the head's read.
 
 The first fill of ``match_prorata_shares`` is counted from the aggressor's
 start at the core, whose head step issues in the next cycle. The figures of
@@ -340,7 +357,8 @@ skip the sum pass. At the top level (``top_prorata_first_fill`` and
 ``top_prorata_first_fill_small``, ``make test``), the first fill report of a
 level of 100 orders that needs shares leaves 118 cycles after the aggressor's
 ack in both builds, against 4 on the same level taken whole. Before these
-changes the reduced build gave 247.
+changes the reduced build gave 247. With the entry register the reduced build
+gives 118 again, and ``top_prorata_first_fill`` was not run with it.
 
 With icebergs, a shown pass taken whole and the hidden pass after it are the
 core's own fills, one every two cycles. On a level of 8 icebergs of shown 5
@@ -444,29 +462,46 @@ Limits
 ======
 
 Synthesis of the unit alone at its default size of 32,768 orders
-(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 35,418 cells, 7,280
+(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 35,078 cells, 7,359
 registers and 48 memory macros for its quantity and link mirrors, in
-166,391 um2, and meets the 320 MHz clock on the layout estimate with 76 ps to
+166,367 um2, and meets the 320 MHz clock on the layout estimate with 75 ps to
 spare. With an ideal clock, before the synthesis tool's repair, the worst
-path is 264 ps short, from the scan's peak register into its half product of
-Q' x q_max (a 32 by 16 multiply between two registers). The worst radix-4
-stage is 216 ps short on the same terms, into a partial remainder of the wide
-divider, and the narrow divider's stages are no worse. The same target on the
-tree before these changes gave 38,167 cells, 9,319 registers, 166,861 um2,
-5 ps to spare and 275 ps short with an ideal clock, on the emitter's sum of
-the shares. A radix-4 stage on the 47-bit T was judged by that run: its three
-compares with T, 2T and 3T are side by side, each one carry chain of 49 bits,
-and the stage ends in a three-way select of the remainder, which keeps it
-below the multiply paths that already met the clock. The radix-4 dividers
-carry fewer pipeline registers than the 33 stages of the radix-2 divider,
-which is where the registers went.
+path is 350 ps short. The latest paths are the half product of Q' x q_max (a
+32 by 16 multiply between two registers) and the radix-4 stages of both
+dividers, all within 4 ps of each other. No path from a mirror read is among
+them.
+
+The mirror's macros deliver their data late in the cycle, which matters most
+in a full build. Without the entry register, the reduced futures build of
+``make pnr`` missed the clock by 345 ps on the layout estimate of its
+synthesis, on a path from the quantity mirror's read through the scan into
+the half product of Q' x q. The read data now reach a register through at
+most a select, with two exceptions: the compare of the order's self-trade
+group with the aggressor's, which sets the order's kind and can stop the
+count pass, and the next link, which is the following read address. ``make
+pnr`` was not run again with the entry register.
+
+The tree before the entry register gave 35,418 cells, 7,280 registers,
+166,391 um2 and 76 ps to spare, and 264 ps short with an ideal clock, from
+the scan's peak register. The tree before the radix-4 dividers gave 38,167
+cells, 9,319 registers, 166,861 um2, 5 ps to spare and 275 ps short with an
+ideal clock, on the emitter's sum of the shares. A radix-4 stage on the
+47-bit T was judged by that run: its three compares with T, 2T and 3T are
+side by side, each one carry chain of 49 bits, and the stage ends in a
+three-way select of the remainder, which keeps it below the multiply paths
+that already met the clock. The radix-4 dividers carry fewer pipeline
+registers than the 33 stages of the radix-2 divider, which is where the
+registers went.
 
 ``lme_match`` at the futures sizes (``make synth
-SYNTH_RUNS=lme_match_futures``) was not run with these changes. Before them it
-gave 343,631 cells, +81 ps by the layout estimate and -481.82 ps with an
-ideal clock, with no divider stage among the latest paths. The core holds two
-instances, so the pro-rata build carries twice the unit's figures. No layout
-of the unit was made.
+SYNTH_RUNS=lme_match_futures``) gives 405,269 cells and 428 macros, meets the
+clock with 25 ps to spare on the layout estimate and is 479 ps short with an
+ideal clock. Its latest path runs from the order store's read into the lane
+logic of ``lme_match_prorata``, and no path of the allocation unit is among
+the latest. Before the skipped count pass and the radix-4 dividers it gave
+343,631 cells, +81 ps and -481.82 ps. The core holds two instances, so the
+pro-rata build carries twice the unit's figures. No layout of the unit was
+made.
 
 The walk queue holds four levels, so a level taken in part is requested once
 three levels remain ahead of it, and its sum pass and divider overlap at most

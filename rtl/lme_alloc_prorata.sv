@@ -130,6 +130,7 @@ module lme_alloc_prorata
   assign o_hold = qty_hold || link_hold;
 
   // level scan
+  logic level_out_valid;
   logic level_valid;
   logic level_ready;
   level_t level_in;
@@ -149,7 +150,7 @@ module lme_alloc_prorata
       .i_clear            (clear),
       .i_en               (advance),
       .i_hold             (o_hold),
-      .i_req_valid        (i_req_valid),
+      .i_req_valid        (i_req_valid && !level_out_valid),
       .o_req_ready        (scan_req_ready),
       .i_req              (i_req),
       .o_rd_valid         (read_valid),
@@ -172,7 +173,6 @@ module lme_alloc_prorata
       .o_entry_id         (entry_in.id),
       .o_entry_emit       (entry_in.emit),
       .o_entry_bypass     (entry_in.bypass),
-      .o_entry_narrow     (entry_in.narrow),
       .o_entry_zero       (entry_in.zero),
       .o_entry_kind       (entry_in.kind),
       .o_entry_index      (entry_in.index),
@@ -190,8 +190,6 @@ module lme_alloc_prorata
   // A request waits until the emitter has finished every earlier level. The entries of a
   // level that Q' covers skip the divider, and would otherwise overtake those of a level
   // before it that are still in the divider.
-  logic level_out_valid;
-
   assign o_req_ready = scan_req_ready && !i_flush && !level_out_valid;
 
   // level queue
@@ -231,6 +229,32 @@ module lme_alloc_prorata
 
   assign level_out = level_t'(level_out_bits);
 
+  // The scan's entry is registered ahead of the multiply, so the mirror's read data reach a
+  // register through no more than the scan's selects. Q', T and the narrow flag are taken
+  // from the scan's own registers a cycle later, where the multiply uses them, because the
+  // head's read of a known level sets Q' and T in the cycle after it.
+  logic   entry_valid_r;
+  entry_t entry_r;
+
+  // set at the multiply
+  assign entry_in.narrow = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_valid_r <= 1'b0;
+    end else if (clear) begin
+      entry_valid_r <= 1'b0;
+    end else if (advance) begin
+      entry_valid_r <= entry_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (advance) begin
+      entry_r <= entry_in;
+    end
+  end
+
   // multiply stage, by halves of the order's quantity; the divider's input stage adds them
   logic product_valid_r;
   logic [PARTIAL_W-1:0] product_low_r;
@@ -245,16 +269,17 @@ module lme_alloc_prorata
     end else if (clear) begin
       product_valid_r <= 1'b0;
     end else if (advance) begin
-      product_valid_r <= entry_valid;
+      product_valid_r <= entry_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (advance) begin
-      product_low_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.shown[HALF_W-1:0]);
-      product_high_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_in.shown[QTY_W-1:HALF_W]);
+      product_low_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_r.shown[HALF_W-1:0]);
+      product_high_r <= PARTIAL_W'(entry_rest_qty) * PARTIAL_W'(entry_r.shown[QTY_W-1:HALF_W]);
       total_r <= entry_total;
-      product_entry_r <= entry_in;
+      product_entry_r <= entry_r;
+      product_entry_r.narrow <= entry_rest_qty[QTY_W-1:HALF_W] == '0;
     end
   end
 
@@ -484,7 +509,8 @@ module lme_alloc_prorata
 
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      clear |=> !o_entry.valid && !level_out_valid && !product_valid_r && !stall_r);
+      clear |=> !o_entry.valid && !level_out_valid && !entry_valid_r && !product_valid_r
+      && !stall_r);
 
   if (NUM_ORDERS > 2 ** ALLOC_ORDER_W) begin : g_bad_size
     $error("lme_alloc_prorata: NUM_ORDERS exceeds the entry's order index");

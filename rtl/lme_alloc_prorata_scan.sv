@@ -41,7 +41,6 @@ module lme_alloc_prorata_scan
     output logic                      o_entry_emit,
     output logic                      o_entry_bypass,
     output logic                      o_entry_zero,
-    output logic                      o_entry_narrow,
     output alloc_kind_e               o_entry_kind,
     output logic        [ORDER_W-1:0] o_entry_index,
     output qty_t                      o_entry_shown,
@@ -95,12 +94,19 @@ module lme_alloc_prorata_scan
   logic boundary_nxt;
   logic [COUNT_W-1:0] scope_nxt;
 
+  // The count pass adds each quantity a cycle after its read, so that the mirror's read data
+  // reach a register through no more than a select.
+  logic add_valid_r;
+  qty_t add_shown_r;
+  logic add_valid;
+
   // Without a self-trade group every order but the top one is eligible, so T is the level's
   // shown aggregate less the head's shown quantity when the head is the top order. Such a
   // known level skips the count pass: its sum pass starts at once, and the decision runs
   // beside it from the head's read, with the largest quantity bounded from T.
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PHASE_HEAD,
+    PHASE_REST,
     PHASE_BOUND,
     PHASE_PRODUCT,
     PHASE_DONE
@@ -179,22 +185,14 @@ module lme_alloc_prorata_scan
   assign at_tail = pos_r == count - COUNT_W'(1);
   assign at_scope_end = pos_r == scope_r - COUNT_W'(1);
 
-  // the head's read of a known level gives Q', T and the bound
-  qty_t head_top;
-  qty_t head_fill;
+  // The head's read of a known level gives the top order's quantity, which is registered
+  // before Q', T and the bound are formed from it, to keep the arithmetic off the read data.
   logic [TOTAL_W-1:0] peak_bound;
   logic [COUNT_W-1:0] others;
 
-  assign head_top = (kind == KIND_TOP) ? i_rd_shown : '0;
-  assign head_fill = (req_r.qty < head_top) ? req_r.qty : head_top;
-
   // each order but the largest holds at least one lot, which bounds the largest from T
   assign others = count - COUNT_W'(1) - COUNT_W'(req_r.top);
-  assign peak_bound = total_r - TOTAL_W'(head_top) - TOTAL_W'(others);
-
-  // Q' below 2^16 bounds every share to 16 bits
-  logic narrow;
-  assign narrow = rest_qty_r[QTY_W-1:HALF_W] == '0;
+  assign peak_bound = total_r - TOTAL_W'(top_qty_r) - TOTAL_W'(others);
 
   logic aborted;
   assign aborted = i_abort_valid && i_abort_id == id_r && state_r == ST_EMIT;
@@ -231,6 +229,14 @@ module lme_alloc_prorata_scan
     resume_addr_nxt = resume_addr_r;
     pos_nxt = pos_r;
 
+    add_valid = 1'b0;
+    if (add_valid_r) begin
+      total_nxt = total_r + TOTAL_W'(add_shown_r);
+      if (add_shown_r > peak_r) begin
+        peak_nxt = add_shown_r;
+      end
+    end
+
     o_req_ready = 1'b0;
     o_level_valid = 1'b0;
     o_entry_valid = 1'b0;
@@ -262,10 +268,7 @@ module lme_alloc_prorata_scan
           end else if (kind == KIND_TOP) begin
             top_qty_nxt = i_rd_shown;
           end else begin
-            total_nxt = total_r + TOTAL_W'(i_rd_shown);
-            if (i_rd_shown > peak_r) begin
-              peak_nxt = i_rd_shown;
-            end
+            add_valid = 1'b1;
           end
           if (!more) begin
             state_nxt = ST_DECIDE;
@@ -273,13 +276,16 @@ module lme_alloc_prorata_scan
         end
       end
 
-      // Q' against T; a level Q' covers goes straight to the emit pass
+      // Q' against T, once the last quantity is added; a level Q' covers goes straight to the
+      // emit pass
       ST_DECIDE: begin
-        rest_qty_nxt = rest_qty;
-        full_nxt = full;
-        zero_nxt = 1'b0;
-        agg_cancel_nxt = agg_cancel;
-        state_nxt = full ? ST_CHECK : ST_PEAK;
+        if (!add_valid_r) begin
+          rest_qty_nxt = rest_qty;
+          full_nxt = full;
+          zero_nxt = 1'b0;
+          agg_cancel_nxt = agg_cancel;
+          state_nxt = full ? ST_CHECK : ST_PEAK;
+        end
       end
 
       ST_PEAK: begin
@@ -305,10 +311,8 @@ module lme_alloc_prorata_scan
           o_entry_valid = state_r == ST_EMIT || kind != KIND_TOP;
           more = !at_scope_end && !aborted;
           if (known_r && state_r == ST_SUM && phase_r == PHASE_HEAD) begin
-            rest_qty_nxt = req_r.qty - head_fill;
-            total_nxt = total_r - TOTAL_W'(head_top);
-            peak_nxt = (peak_bound[TOTAL_W-1:QTY_W] != '0) ? '1 : peak_bound[QTY_W-1:0];
-            phase_nxt = PHASE_BOUND;
+            top_qty_nxt = req_r.top ? i_rd_shown : '0;
+            phase_nxt   = PHASE_REST;
           end
           if (!more && state_r == ST_SUM && known_r && phase_r != PHASE_DONE && !deciding) begin
             state_nxt = ST_CHECK;
@@ -344,6 +348,12 @@ module lme_alloc_prorata_scan
 
     // A known level is pushed once its bound is checked. A level that Q' covers, or whose
     // shares the bound shows zero, drops the sum pass for an emit pass from the head.
+    if (known_r && phase_r == PHASE_REST) begin
+      rest_qty_nxt = rest_qty;
+      total_nxt = total_r - TOTAL_W'(top_qty_r);
+      peak_nxt = (peak_bound[TOTAL_W-1:QTY_W] != '0) ? '1 : peak_bound[QTY_W-1:0];
+      phase_nxt = PHASE_BOUND;
+    end
     if (known_r && phase_r == PHASE_BOUND) begin
       full_nxt  = TOTAL_W'(rest_qty_r) >= total_r;
       phase_nxt = PHASE_PRODUCT;
@@ -387,9 +397,10 @@ module lme_alloc_prorata_scan
       end
     end
 
-    // next read: the head at a pass start, else the link just read. A pass start after a
+    // Next read: the head at a pass start, else the link just read. A pass start after a
     // decision reads the head in the next cycle, off the decision path, and one at the end of
-    // a sum pass reads it at once.
+    // a sum pass reads it at once. A request taken while the scan is idle reads its head in
+    // the same cycle, to save a cycle of the level's latency.
     if (start || restart) begin
       resume_nxt = 1'b1;
       resume_addr_nxt = head;
@@ -399,7 +410,7 @@ module lme_alloc_prorata_scan
       resume_addr_nxt = i_rd_next;
       pos_nxt = pos_r + COUNT_W'(1);
     end
-    if (resume_nxt && !start && !accept && !i_hold) begin
+    if (resume_nxt && !start && (!accept || state_r == ST_IDLE) && !i_hold) begin
       issue = 1'b1;
       issue_addr = resume_addr_nxt;
       resume_nxt = 1'b0;
@@ -419,6 +430,7 @@ module lme_alloc_prorata_scan
       state_r <= ST_IDLE;
       data_r <= 1'b0;
       resume_r <= 1'b0;
+      add_valid_r <= 1'b0;
       id_r <= '0;
       full_r <= 1'b0;
       zero_r <= 1'b0;
@@ -432,12 +444,14 @@ module lme_alloc_prorata_scan
       state_r <= ST_IDLE;
       data_r <= 1'b0;
       resume_r <= 1'b0;
+      add_valid_r <= 1'b0;
       id_r <= '0;
       phase_r <= PHASE_DONE;
     end else if (i_en) begin
       state_r <= state_nxt;
       data_r <= data_nxt;
       resume_r <= resume_nxt;
+      add_valid_r <= add_valid;
       id_r <= id_nxt;
       full_r <= full_nxt;
       zero_r <= zero_nxt;
@@ -458,6 +472,7 @@ module lme_alloc_prorata_scan
       peak_r <= peak_nxt;
       rest_qty_r <= rest_qty_nxt;
       agg_cancel_r <= agg_cancel_nxt;
+      add_shown_r <= i_rd_shown;
       peak_low_r <= (PRODUCT_W - HALF_W)'(rest_qty_r) * (PRODUCT_W - HALF_W)'(peak_r[HALF_W-1:0]);
       peak_high_r <= (PRODUCT_W - HALF_W)'(rest_qty_r) * (PRODUCT_W - HALF_W)'(peak_r[QTY_W-1:HALF_W]);
       resume_addr_r <= resume_addr_nxt;
@@ -487,7 +502,6 @@ module lme_alloc_prorata_scan
   // entries of a level that Q' covers or where every share is zero skip the divider
   assign o_entry_bypass = (state_r == ST_EMIT && (full_r || zero_r)) || state_r == ST_SINGLE;
   assign o_entry_zero = state_r == ST_EMIT && zero_r;
-  assign o_entry_narrow = narrow;
   assign o_entry_rest_qty = rest_qty_r;
   assign o_entry_total = total_r;
 
@@ -505,7 +519,7 @@ module lme_alloc_prorata_scan
 
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_clear |=> state_r == ST_IDLE && !data_r && !resume_r);
+      i_clear |=> state_r == ST_IDLE && !data_r && !resume_r && !add_valid_r);
 
   // a known level's aggregate fits T's width, as NUM_ORDERS orders of 32 bits do
   a_shown_fits :
