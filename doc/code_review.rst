@@ -65,9 +65,9 @@ changed give the present lines.
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 179
-findings, the 98 of the review and those of the later readings. Of them 145
-are fixed and 34 are open, each with the reason it is kept.
+tree, and a finding whose lines are gone has none. The tables hold 180
+findings, the 98 of the review and those of the later readings. Of them 149
+are fixed and 31 are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` and ``lme_dispatch`` stay
 below the split limit (567 and 543 logic lines in the present tree).
@@ -80,8 +80,9 @@ The port tables of the documents Matching core and Pro-rata allocation unit
 agree with the present ports of ``lme_match`` and ``lme_alloc_prorata``, and
 with the ``book_rd_t`` record and what was then ``lane_entry_t``.
 
-Counted in the same way, ``lme_match`` holds 625 logic lines in the present
-tree, above the split limit. It stands in the Known issues document.
+Counted in the same way, ``lme_match`` holds 488 logic lines and
+``lme_match_book`` 219 in the present tree, below the split limit since the
+book RAMs left ``lme_match`` (625 logic lines before).
 
 Ingress, sequencer, allocator, hash and shared blocks
 =====================================================
@@ -477,6 +478,15 @@ Single findings
      - fixed
      - split into lme_match_exec (419 logic lines), lme_match_head (207) and
        lme_match_enter (209), which hold 545, 265 and 235 in the present tree
+   * - lme_match.sv
+     - all
+     - The module held 625 logic lines, above the limit of about 600.
+     - fixed
+     - The book RAM wrappers (header, order store, links, level records,
+       bucket ways and bitmap words) with their write selects, the
+       initialization sweep and the assertion a_level_sums_ordered moved
+       unchanged into lme_match_book. lme_match holds 488 logic lines and
+       lme_match_book 219.
    * - lme_match_exec.sv
      -
      - rpt_count is an int in combinational logic and indexes o_rpt_valid.
@@ -492,14 +502,18 @@ Single findings
      - report_slot, one bit, set only where it is read, and the assertion
        a_ack_without_fill
    * - lme_match_walk.sv
-     - 255-285
+     - 257-280
      - The fill-or-kill count added level quantities or order leaves in 32
        bits, so a sum that passed 2\ :sup:`32` - 1 wrapped, and a wide level
        added only the low 32 bits of its quantity. A fillable order could be
        rejected with FOK_UNFILLABLE.
      - fixed
-     - a 33-bit add, the sum held at all ones on a carry or a wide level.
-       match_iceberg counts sums past 32 bits with and without a group.
+     - First a 33-bit add held at all ones on a carry or a wide level. The
+       count is now exact. ``dry_sum`` and ``dry_whole`` are LEVEL_QTY_W (50)
+       bits and add the level record's exact total, or each order's shown
+       quantity and leaves, and a whole side of the book fits that width.
+       match_iceberg, match_level_wide and top_wide_fok count sums past 32
+       bits with and without a group.
    * - lme_match_walk.sv
      - 138-184
      - An allocation entry of a divided shown pass lowers the order's shown
@@ -643,6 +657,8 @@ Single findings
      - match_iceberg_wide and match_prorata_iceberg_wide (two icebergs of
        3,000,000,000 with D = 5 at one level, a shown pass covered, one divided
        and the hidden pass after each) pass against the testbench's model.
+       With exact level totals such a level is now taken whole exactly when
+       the aggressor covers its shown aggregate, as any other level.
    * - lme_match_enter.sv
      - 52-54
      - hit_count [3:0], used [2:0] and free_way [1:0] are bare widths that
@@ -857,25 +873,28 @@ Single findings
      - Every use was read, and none takes a value loaded before its valid
        bit is set. The reset term is one input of each load enable.
    * - lme_auction_read.sv
-     - 452, 506-514
+     - 446, 500-507
      - The reader hands the price search the 32-bit quantity of the level
        record and does not look at its wide bit, so a level whose orders add
        up to more than 2\ :sup:`32` - 1 gives a wrapped quantity, and the
        uncross a wrong price and volume (Auction unit, Limits).
-     - open
-     - A level's quantity is limited to 2\ :sup:`32` - 1 lots by the level
-       record (Auction unit, Limits), and the limit is a listed known issue.
-       Lifting it needs a wider quantity in the level record, a change of the
-       book's RAMs that was not made.
+     - fixed
+     - The level record now holds the exact 50-bit total, and the reader
+       passes it as level_qty_t through its back, part and ready stages to
+       the price search, whose auc_level_t quantities have the same width.
+       auction_wide, auction_walk_wide and match_level_wide_auction decide
+       prices and volumes on levels past 32 bits.
    * - lme_auction_fill.sv
-     - 517
+     - 528
      - A fill cursor finds the cut level by comparing the level record's
        32-bit total with the volume left to trade, so a level whose total has
        wrapped is taken as filled whole. The cursor then stops inside it with
        a partly filled order, which the assertion a_whole_levels_end reports.
-     - open
-     - The same limit of the level record as the reader's wrapped quantity
-       above, a listed known issue, which no test reaches.
+     - fixed
+     - The cut test compares the exact 50-bit total with the volume left, and
+       the level's total and shown aggregate are updated with level_less,
+       level_offset and level_delta of lme_match_pkg. auction_walk_wide
+       reaches the bin wide_level of auction_cut.
    * - lme_auction_fill.sv, lme_auction_read.sv, lme_match_issue.sv
      - fill 136-142, read 192, issue 152-155
      - The summaries were turned to relative words by one WORDS-to-1
@@ -1196,11 +1215,11 @@ Unit documents
        also when the quantity covers its shown aggregate, as the request
        table's qty row says, and the unit then fills every eligible order its
        shown quantity.
-     - open
-     - The document belongs to the revision of the unit documents for this
-       feature, which is not part of this review, and the finding is passed to
-       it. The request table and the Matching core document give the wide case
-       correctly.
+     - fixed
+     - The level record's shown aggregate is now exact, so a level is taken
+       whole exactly when the aggressor covers it, and a level above
+       2\ :sup:`32` - 1 is always divided, because the aggressor's quantity
+       has 32 bits. The first paragraph is right as it stands.
 
 Read at integration
 ===================
@@ -1374,8 +1393,8 @@ with their reasons.
      - The table is in flops at every legal size (at most 512 entries of 4
        bits a bank), so the address drives a flop read mux and not a macro.
        The chain unit with the walker met its clock alone at the equities
-       sizes with the returned head's read as its worst path (known issues
-       of the README). Both reduced builds, which hold it, meet setup at WC
+       sizes with the returned head's read as its worst path (Known issues,
+       Implementation). Both reduced builds, which hold it, meet setup at WC
        after routing (Implementation, Release 1.1).
    * - lme_mcancel.sv
      - 328-330

@@ -8,8 +8,8 @@ by one reviewer with the same documents, covered the later work of iceberg and
 stop orders. Each finding below is a concrete case worked through the plan.
 The tables give the fix that went into the architecture and the
 specification, or for the later work the fix as built, and the test or run
-that covers it. A row whose test does not exist yet says so, and the README
-lists it among the known issues.
+that covers it. A row whose test does not exist yet says so, and the Known
+issues document lists it.
 
 First review
 ============

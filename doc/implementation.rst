@@ -482,7 +482,7 @@ The latest path of the first attempt in both builds was the ingress
 timestamp window (``s1_ahead_limit_r``). The flows inserted 38,847 to
 55,688 hold buffers at clock-tree synthesis and 6,101 to 9,724 at global
 routing. These were the two attempts at the layouts of this tree, so the
-equities miss stands in the README's known issues with both figures.
+equities miss stands in the Known issues document with both figures.
 
 Stop orders
 ~~~~~~~~~~~
@@ -1381,33 +1381,8 @@ netlist, run by hand with the command of the make step, passed.
 Known issues
 ~~~~~~~~~~~~
 
-* The equities and ``lme_match`` layouts of the final tree ran with the
-  flow's hold margin at 10 ps. The margin is now 20 ps, after the first
-  futures layout missed hold at BC by 1.06 ps with 10 ps, and only the
-  second futures layout ran with it.
-* Neither build was laid out at full size. Full-size synthesis with stop
-  orders meets the layout estimate, with -383.38 ps (equities, the issue
-  stage) and -364.84 ps (futures, the pro-rata level pick) on ideal clocks
-  (Stop orders above).
-* In a two-corner layout run the port clock has one latency, so the flow
-  times an early launch at the fast corner against a late capture at the
-  slow one. It pads outputs for hold and reads ports worse than sign-off
-  does.
-* The figures of ``syn/lme_top.sdc`` for ``lme_match`` and ``lme_top`` are
-  those after clock-tree synthesis, with placement parasitics. Sign-off
-  times the ports against the table, which lies inside the range the flow
-  repaired to, but not against the routed tree. With stop orders the latest
-  arrival of the futures tree at WC (748.5 ps) and of ``lme_match`` at BC
-  (357.6 ps) lie past the table's figures, by 20.3 and 8.5 ps.
-* The hold slack at BC is small in the builds (+6.17 ps in the final
-  equities layout with a 10 ps repair margin, +2.47 ps in the second futures
-  layout with 20 ps), because the flow's estimated parasitics read faster
-  than the extracted ones of sign-off by more than the margin. With stop
-  orders and the 20 ps margin it is +6.18 ps in equities and +8.67 ps in
-  futures.
-* The proofs of the bucket hash units took up to 1,345 s of their 1,800 s
-  budget in the equities layout with stop orders, on a machine shared with
-  other runs, where they took up to 360 s with iceberg orders.
+The misses and limits of the implementation, with their figures and reasons,
+are listed in the Known issues document, section Implementation.
 
 Not run
 -------

@@ -122,6 +122,10 @@ file                           rows              control
 ``lme_auction_fill.sv``        M099, M100        1
 =============================  ================  =======
 
+The files are those of the draw. M088 has since moved with the display
+divider into ``lme_pretrade_divide.sv``, and ``dv/mutants.tsv`` gives every
+row's present file and line.
+
 ``lme_seq.sv`` and ``lme_match_hash.sv`` have no row. Their added lines are
 the fields of the sequencer's queue entry and of the order image, with the
 functions that copy a message or a record into them field by field, and no

@@ -236,6 +236,13 @@ instrument's next message may still set ``walk_late_instrument``, which turns
 the placement off and runs the walk at its place in sequence order, with the
 walk's orders in that instrument cancelled after that message.
 
+A walker cancel of a stop publishes nothing, so the scoreboard places it among
+its instrument's messages from later evidence: the reuse of the stop's index,
+trial runs of the next held message and a later walker record. When nothing
+decides, the cancel goes at the end of the run, ahead of the next message.
+That choice can be wrong when the deciding report was discarded on a down
+link, which the Known issues document lists.
+
 The model has its own test, ``model_selftest``, which needs no design. It
 plays the engine's part by journaling the heads of the model's queues, and
 compares every report and record with values worked out by hand. It also
@@ -334,7 +341,14 @@ worked out by hand from the interface specification:
   reject of a new order and a cancel, and D on and off a lot of 2;
 * the order image of a plain order and of an iceberg, laid out field by field
   from the specification's table;
-* a journal record whose display beat lost D, which the model must flag twice.
+* a journal record whose display beat lost D, which the model must flag twice;
+* a level of 2\ :sup:`32` - 1 that grows to 2\ :sup:`33` - 2 and
+  2\ :sup:`33` in the wide form, a snapshot, a trade that leaves
+  2\ :sup:`33` - 3, and cancels back to the short form and a delete, with
+  every word and the beat count of each record;
+* the uncross of the top-level wide case, with its volume and imbalance past
+  32 bits in words a, b, e and f;
+* a pro-rata level whose shares need products past 2\ :sup:`63`.
 
 Planted in a copy of the model, a FOK count of totals at the group's level
 fails 5 of these checks and a walk with no hidden pass fails 11.
@@ -596,7 +610,8 @@ from port 0 to port 1 while the walk runs, with more traffic behind it. The
 live run must send the closing ack to port 1. The journal is then replayed
 with a check fault in the PART_CONFIG record, so the replay sends the ack to
 port 0. Without the step that takes such reports out, the comparison finds
-two differences in this run.
+two differences in this run. Such a report is checked for legality only, and
+not for leaving after the PART_CONFIG's take, because no output shows the take.
 
 Reset in replay. ``replay_reset`` resets the engine while a replay is a
 quarter to half way through the journal, at a random point of a record.
@@ -620,30 +635,34 @@ report. Every admin error cause is read from ADMIN_ERROR by top_admin_errors.
 The same points are covergroups of the testbench, which the coverage run
 counts (``dv/coverage_points``):
 
-===============  ==================================================  =======================
-coverpoint       bins                                                sampled
-===============  ==================================================  =======================
-report_type      the eight report types                              every report taken
-report_reason    reasons 1 to 9, 16 to 24, 33 to 38, 48, 49 and 52   every report taken
-                 to 54
-home_moved       a report matched at a home set after its cause      each such match
-admin_cause      FIELD, PARTICIPANT, INSTRUMENT, PHASE and TICK      every ADMIN_ERROR read
-                                                                     of top_admin_errors
-iceberg_event    refresh_move, refresh_in_place, hidden_fill,        each such event of the
-                 fok_shown_ahead, keep_no_md, shown_fill and         core's unit testbench
-                 divided_shown
-auction_cut      refresh_moved, refresh_alone, hidden_fill,          each such event of the
-                 whole_iceberg, beyond_price, hidden_price and       auction walk's unit
-                 refresh_other_ends                                  testbench
-stop_event       buy and sell trigger, stop, stop limit, cascade,    each such case of the
-                 both sides, no liquidity, limit off the ladder,     core's unit testbench
-                 STOP_PRICE at entry and on replace, type mismatch,  (the Matching core
-                 keep and lose priority                              document)
-===============  ==================================================  =======================
+=================  ==================================================  =======================
+coverpoint         bins                                                sampled
+=================  ==================================================  =======================
+report_type        the eight report types                              every report taken
+report_reason      reasons 1 to 9, 16 to 24, 33 to 38, 48, 49 and 52   every report taken
+                   to 54
+home_moved         a report matched at a home set after its cause      each such match
+admin_cause        FIELD, PARTICIPANT, INSTRUMENT, PHASE and TICK      every ADMIN_ERROR read
+                                                                       of top_admin_errors
+iceberg_event      refresh_move, refresh_in_place, hidden_fill,        each such event of the
+                   fok_shown_ahead, keep_no_md, shown_fill and         core's unit testbench
+                   divided_shown
+top_iceberg_event  the bins of iceberg_event                           each such event of a
+                                                                       top-level run, from its
+                                                                       reports
+auction_cut        refresh_moved, refresh_alone, hidden_fill,          each such event of the
+                   whole_iceberg, beyond_price, hidden_price,          auction walk's unit
+                   refresh_other_ends, wide_price, wide_level and      testbench
+                   wide_volume
+stop_event         buy and sell trigger, stop, stop limit, cascade,    each such case of the
+                   both sides, no liquidity, limit off the ladder,     core's unit testbench
+                   STOP_PRICE at entry and on replace, type mismatch,  (the Matching core
+                   keep and lose priority                              document)
+=================  ==================================================  =======================
 
-The iceberg points are sampled by the models of the two unit testbenches,
-which the core and the walk match exactly, so only the unit tests reach them.
-In the core, the shown pass fills an iceberg (shown_fill), a divided shown pass
+The iceberg points iceberg_event and auction_cut are sampled by the models of
+the two unit testbenches, which the core and the walk match exactly. In the
+core, the shown pass fills an iceberg (shown_fill), a divided shown pass
 of the pro-rata build meets an iceberg (divided_shown), an iceberg refreshes to
 the tail behind other orders (refresh_move) or alone at its level
 (refresh_in_place), the hidden pass fills an iceberg (hidden_fill), a FOK counts only the shown quantity ahead of its
@@ -655,7 +674,27 @@ iceberg (hidden_fill), a level ahead of the cut level fills an iceberg with
 hidden quantity whole (whole_iceberg), the cut level lies beyond the auction
 price (beyond_price), the price on totals differs from the price on shown
 quantities (hidden_price), and one fill ends the turn of both cursors' orders
-while at least one of them refreshes (refresh_other_ends).
+while at least one of them refreshes (refresh_other_ends). Three bins of the
+uncross concern levels above 2\ :sup:`32` - 1: a price that the levels' low 32
+bits alone would have put elsewhere (wide_price), a cut level above
+2\ :sup:`32` - 1 whose low 32 bits are at or below the volume left
+(wide_level), and a volume and an imbalance both above 32 bits (wide_volume).
+auction_walk_iceberg reaches all three through its directed books.
+
+top_iceberg_event counts the cases of iceberg_event in a top-level run. It is
+sampled from the reports as the invariant replay takes them in cause order,
+with D, the self-trade group and the time in force of each order from the
+journal, and the market data of each cause from the market-data port. The
+scoreboard matches the same reports and records with the model, so a case
+counts only in a run that passes. A refresh in a divided pass of the pro-rata
+build counts as refresh_move or refresh_in_place. A refresh or FOK count at a
+level where the walker may have ended an order is left undecided and counted
+apart. The run prints the bins, the refreshes in a divided pass and the
+undecided cases, and with them the resting icebergs that self-trade
+prevention cancelled with hidden quantity, by the aggressor's mode.
+top_iceberg_fok and top_iceberg_replace reach every bin but divided_shown,
+which exists only in the pro-rata build, and their futures twins reach all
+seven (``make test``, the counts printed at the end of each test).
 
 Coverage
 ========
@@ -699,7 +738,9 @@ that no two runners compile a build into one folder, and the run holds the
 six directed iceberg tests of the equities build (top_iceberg_sweep,
 top_iceberg_lone, top_iceberg_fok, top_iceberg_replace, top_iceberg_cancels
 and top_iceberg_auction), for the display quantity's path through ingress,
-pre-trade, the sequencer, the journal and the hash.
+pre-trade, the sequencer, the journal and the hash. top_iceberg_fok_futures
+and top_iceberg_replace_futures, one compile of the futures point, add the
+bin divided_shown of top_iceberg_event and its refreshes in a divided pass.
 
 The last ``.ci/run``, on the tree with iceberg orders, measured 98.0% of
 lines (4,856 of 4,954) and 97.6% of branches (1,484 of 1,520), with every
@@ -799,7 +840,7 @@ from ``// assertions`` to       the assertion section at the end of every module
 Formal proofs
 =============
 
-``make formal`` runs three proofs and one cover check in SymbiYosys. Each
+``make formal`` runs four proofs and one cover check in SymbiYosys. Each
 proof drives one unit with free inputs at a small size and checks one
 property, which the unit also asserts as concurrent SVA at the end of its
 module, so the unit tests run the same check in the simulator.
@@ -819,7 +860,7 @@ lme_seq_unbounded       the same                               4 gateways,      
 lme_freelist            no handle is delivered while it is     32 orders in 4-bit    unbounded           ``a_handle_unique``,
                         out, that is delivered and not freed   words                 (abc pdr)           freelist_* tests
                         since
-lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown       bounded, depth 30   ``a_refresh_at_head``,
+lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown       bounded, depth 28   ``a_refresh_at_head``,
                         quantity of an order with hidden       quantities, groups    (abc bmc3)          prorata_iceberg
                         quantity left, and so refreshes it,    and minimum                               tests
                         names no previous order, at the        allocations below 8,
@@ -840,6 +881,30 @@ HOLD_DEPTH 8 the induction step closes, but the base case did not reach depth
 ``lme_seq_cover`` checks that the property is not vacuous: from reset, at the
 size of the unbounded proof, a held message that is not late leaves the
 merge. It is reached at depth 5 and fails if it is not reached by depth 12.
+
+The pro-rata proof (``formal/lme_alloc_prorata_head_env.sv``) drives the
+allocation unit at 2 orders as the matching core does: reset in the first
+cycle, one request between flushes, a request that names a chain of written
+orders with nonzero shown quantities and carries their exact shown
+aggregate, no mirror write to an order of the level before its entry is
+taken (the tail's next link excepted), and none while the mirror holds. The
+enable and the core's ready are held high, because nothing moves while the
+enable is low and the output queue's stall stops the scan, the dividers and
+the emitter together. The mirrors are the RAM wrappers as they are. Both
+dividers are replaced by a model (``formal/lme_alloc_prorata_head_div.sv``)
+with the valid and tag pipeline of ``lme_div`` and a free quotient, which is
+kept below the entry's shown quantity q where Q' < T and q <= T, and at 0
+where Q' = 0, as the real floor(Q' x q / T) is. The multiplies are left free,
+because they only decide whether every share is zero.
+
+The pro-rata proof is bounded. At full speed the last entry of a divided
+pass reaches the emitter at step 21 for a level without a self-trade group
+and at step 24 for one with a group (a cover run by hand, not part of ``make
+formal``), so depth 30 leaves six cycles for mirror holds. abc pdr did not
+close at 2 orders within five minutes, and at 4 orders the bounded run
+reached depth 16 in about a minute, so levels of three or more orders are
+not covered. A copy of the emitter that does not take the extra quantity out
+of the rest fails the proof.
 
 The proofs run one after the other in CI, each under ``FORMAL_TIMEOUT``, and
 one that ends undecided fails. In the final ``.ci/run`` they took:
@@ -896,7 +961,12 @@ equivalent. Rows of earlier releases whose lines the stop changes moved or
 rewrote were pointed at the lines that now hold their logic (M021, M029, M050,
 M053, M057 to M059, M084, M087 to M091 and M099). The split of the table
 access out of ``lme_pretrade`` moved M012 into ``lme_pretrade_access.sv`` and
-the lines of M013 and M014, with their text unchanged.
+the lines of M013 and M014, with their text unchanged. The split of the book
+RAMs out of ``lme_match`` moved the lines of M068 and M069, which stay in
+``lme_match.sv``, and ``lme_match_book.sv`` has no row. The pro-rata unit's
+skipped count pass and radix-4 dividers moved the lines of M035, M072, M073,
+M074 and M098, with their text unchanged, and M074 is killed by two edge
+cases added to ``prorata_edges`` for it.
 
 In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
 four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on the
@@ -921,19 +991,21 @@ list                          testbench                           checks
                               ``tb_lme_pretrade``                 and from a random start state, and pre-trade checks with their table
                                                                   hazards, backpressure and a wide ladder
 ``common.list``               one testbench a block               FIFOs, RAM wrappers, divider, CRC-64, priority encoder, round-robin
-                                                                  arbiter and clock gate, at several sizes
+                                                                  arbiter and clock gate, at several sizes, the divider also at the
+                                                                  pro-rata unit's two shapes and with a 50-bit divisor
 ``core.list``                 ``tb_lme_pchain``,                  the chain unit against a model, the dispatcher's live run against a
                               ``tb_lme_dispatch``,                model and the replay of its journal event by event, and the walker
                               ``tb_lme_walker``                   against a stand-in for the matching core, with its rates, overlap,
                                                                   share, resets and replay
 ``match.list``                ``tb_lme_match``                    the matching core's directed cases, level buckets, fill sweeps and
-                                                                  random traffic in both allocation modes, the uncross of call books and
-                                                                  the instrument mass cancel beside traffic
+                                                                  random traffic in both allocation modes, levels past 32 bits, the
+                                                                  uncross of call books and the instrument mass cancel beside traffic
 ``prorata.list``              ``tb_lme_alloc_prorata``            the allocation unit's edge cases, random levels against the
                                                                   testbench's own shares, scan cost and the enable at the clock edge
 ``auction.list``              ``tb_lme_auction``,                 the price search on random books against the four rules, ties, deep
                               ``tb_lme_auction_walk``             books, enable gaps and its rate, and the auction walk against a model
-                                                                  of the book RAMs on iceberg books, with enable gaps and resets
+                                                                  of the book RAMs on iceberg books, with enable gaps and resets, both
+                                                                  also on books whose levels pass 32 bits
 ``hash.list``                 ``tb_lme_hash``                     the state hash against a model, with checkpoints and readouts, at the
                                                                   builds' sizes and the largest
 ``out.list``                  ``tb_lme_out``                      event generator, egress and market data, with link drops, resets and
@@ -941,9 +1013,11 @@ list                          testbench                           checks
 ``replay.list``               ``tb_lme_replay``                   the replay reader, each error code, drops, resets and round trips with
                                                                   the journal
 ``top.list``                  ``tb_lme_top``                      model_selftest, the directed, reset, random and measured tests of the
-                                                                  equities point, and the smallest and 16-gateway points
+                                                                  equities point, the random test over all self-trade modes, and the
+                                                                  smallest and 16-gateway points
 ``top_futures.list``          ``tb_lme_top``                      model_prorata and the futures build at its own parameters, the
-                                                                  smallest and the largest legal set
+                                                                  smallest and the largest legal set, and the random test over all
+                                                                  self-trade modes
 ``top_auction.list``          ``tb_lme_top``                      the call auction tests at the equities, smallest and futures points
 ``top_mass.list``             ``tb_lme_top``                      index reuse, the mass-cancel and INSTR_CANCEL rates and the full-store
                                                                   chain walk at the smallest point
@@ -956,6 +1030,9 @@ list                          testbench                           checks
 ``top_iceberg_seeds.list``    ``tb_lme_top``                      the random iceberg case at chosen seeds and mixes
 ``top_stop.list``             ``tb_lme_top``                      the stop cases at the equities, smallest and sixteen-gateway points and
                                                                   at the three futures points (all in one run at the largest)
+``top_wide.list``             ``tb_lme_top``                      the cases of levels past 32 bits at the equities, smallest and futures
+                                                                  points, and the pro-rata case and the replay at the smallest futures
+                                                                  point (see Levels past 32 bits)
 ============================  ==================================  ======================================================================
 
 Tests
@@ -1041,7 +1118,16 @@ random                   random traffic with gaps, backpressure, 3% bad messages
                          shown or large day, IOC and FOK aggressors, with one in eight
                          breaking a D rule, and makes replaces keep, change or clear D;
                          the last instrument then trades in lots of 2. At 0 the
-                         traffic draws exactly the random values it drew before
+                         traffic draws exactly the random values it drew before.
+                         ``+stp_modes`` draws every participant's self-trade mode
+                         at set-up and redraws one participant's mode every 40 to
+                         120 cycles until the traffic is sent, its home unchanged.
+                         ``+stp_group_pct=N`` puts N% of new limit orders and
+                         icebergs in self-trade group 1 or 2 (a quarter at 0, the
+                         default). top_random_modes and top_random_modes_futures
+                         run 3,000 messages with both, at ``+iceberg_pct=20`` and
+                         ``+stp_group_pct=50``, so that every mode meets hidden
+                         quantity of its group
 mass_reuse               orders of one participant ended each way (pre-trade reject,
                          IOC, FOK kill, full fill, cancel, crossing replace,
                          self-trade cancel of both, market order on an empty book),
@@ -1247,7 +1333,15 @@ display quantity. Each prints its cycles a message and checks that every
 message reaches the journal, that the records with the display bit are the
 icebergs sent and that the journal beats are two a record plus one a display
 record. The mix differs from the requirements' mix, so the figure is not
-judged against its target.
+judged against its target. Over 100,000 messages (top_iceberg_throughput and
+top_iceberg_throughput_futures) they gave 3.122 and 3.129 cycles a message,
+against 3.004 and 3.432 for the same mix with no display quantity (their
+``_plain`` twins). The
+journal then carries 0.88 beats a cycle, and the ports are held off in bursts
+after runs of journal beats. Because the mix is offered at the ports' full
+rate, the ports are held off in almost every cycle of both runs, and the
+testbench cannot tell the journal's share. Why the futures build is faster
+with icebergs than without was not traced.
 
 Two more cases run whole tests with icebergs in the random mix, at
 ``+iceberg_pct=20``, where a fifth of the new orders come from the model's
@@ -1344,6 +1438,79 @@ The throughput runs keep the requirements' mix. In top_throughput,
 top_throughput_futures, top_mass_rate, top_mass_walk and top_mass_instr the
 testbench fails the run if any message it sends carries a display quantity or
 is a stop or stop limit.
+
+Levels past 32 bits
+-------------------
+
+The cases of levels past 32 bits run as ``+test=wide +case=NAME``, in the
+thirteen tests of ``top_wide.list``. The uncross, records and fok cases run at
+the equities, smallest and futures points (top_wide_fok, top_wide_fok_small and
+top_wide_fok_futures, for example), and the prorata case at the futures point
+and the smallest futures point. The replay runs at the two smallest points
+alone (top_wide_replay_small and top_wide_replay_futures_small), to keep its
+two initializations short. Orders of up to 2\ :sup:`32` - 1 lots make levels
+whose totals pass 32 bits. The model keeps exact level sums and sends the wide
+level change and snapshot level exactly when a level passes 2\ :sup:`32` - 1.
+The scoreboard compares every report and record with the model, checks the
+beats of every record against its own table and against the package's beat
+count, and requires a nonzero high word in a wide form. Each case also checks
+the fills and the records worked out by hand, in the layout of the interface
+specification (Market data).
+
+=========  ======================================================================
+case       stimulus and checks
+=========  ======================================================================
+uncross    buys of 3,000,000,000 and 2\ :sup:`32` - 1 at 20 and
+           2\ :sup:`32` - 1 at 21 against sells of 2,000,000,000 and
+           2\ :sup:`32` - 1 at 20 and 2,000,000,000 at 21. B(20) =
+           11,589,934,590 and S(20) = 6,294,967,295 give the most volume, where
+           levels cut to 32 bits would pick 21. The sells fill whole and the buys
+           are cut at 20, where the first buy takes the 2,000,000,000 left, and a
+           sell of 1 then trades against the buys left there
+records    a level of 2\ :sup:`32` - 1 that grows to 2\ :sup:`33` - 2 and
+           2\ :sup:`33`, a snapshot, trades that leave 2\ :sup:`33` - 3 and then
+           exactly 2\ :sup:`32`, a join, a replace that keeps its place and
+           cancels down to a level delete, two icebergs of 2\ :sup:`32` - 1 shown
+           1,000,000 that publish only their shown aggregate, and an
+           INSTR_CANCEL of a level of 2\ :sup:`33` - 2, each level add, change,
+           trade, delete and snapshot record checked word by word
+fok        a FOK of 2\ :sup:`32` - 1 filled against a level of exactly
+           2\ :sup:`32`, which counted on 32 bits would count nothing. Under
+           cancel oldest and then cancel newest, FOK orders of the group one lot
+           above and exactly at a count of 2\ :sup:`32` - 2, across levels of
+           8,294,967,294 and 12,589,934,590, are refused and filled whole
+prorata    the futures build only: a level of T = 7,000,000,000 without a top
+           order divided for Q = 1,000,000,000 (shares 428,571,428, 428,571,428
+           and 142,857,142, and the rest of 2 in time order), a top order of 1
+           ahead of two orders of 2\ :sup:`32` - 1, whose shares need a product
+           past 2\ :sup:`63`, and icebergs of 2\ :sup:`32` - 1 shown 1,000,000
+           and 3,000,000, divided on their shown quantities and then taken whole
+           through both passes
+replay     the records case, a checkpoint, the uncross case and a second
+           checkpoint, replayed from reset. Every report stream, the market data
+           and the hashes must equal the live run's
+=========  ======================================================================
+
+The unit testbenches reach the same sizes in each block:
+
+==================================  ==============================================================
+test                                stimulus
+==================================  ==============================================================
+match_level_wide,                   levels whose total and shown aggregate pass 32 bits, built
+match_prorata_level_wide            from plain orders of two to four billion lots and an iceberg,
+                                    through joins, snapshots, fills, a cancel, a replace in place,
+                                    FOK counts with and without a group, an instrument mass
+                                    cancel and an expiry, in both builds
+match_level_wide_auction,           the uncross of call books of such levels, failed unless an
+match_prorata_level_wide_auction    auction record carries volume above bit 31
+auction_wide                        the price search with 40% of the draws above 2\ :sup:`32` - 1
+auction_walk_wide                   the auction walk on 800 books of up to 6 orders a level, 45% of
+                                    the draws near 2\ :sup:`32` - 1
+common_div_share,                   the divider at the pro-rata unit's two shapes, two quotient
+common_div_share_half               bits a stage (64 by 47 bits to 32, and 48 by 47 bits to 16)
+common_div_share_large              the same with a 50-bit divisor, the width of an exact level
+                                    total
+==================================  ==============================================================
 
 Stop orders
 -----------
@@ -1654,9 +1821,12 @@ the same, pro-rata levels taken       match_prorata_whole                 ``make
 whole, at the core output
 the same, levels of 40 orders taken   match_prorata_mixed_deep            ``make test``  2.00 with every share zero and with       present
 whole, then one divided                                                                  every order a share, met
-the same, levels of 8 orders taken    match_prorata_mixed                 ``make test``  2.07 (every share zero, largest gap 7)    present
-whole, then one divided                                                                  and 2.97 (every order a share, largest
-                                                                                         gap 61), missed, known issue
+the same, levels of 8 orders taken    match_prorata_mixed                 ``make test``  2.00 with every share zero (71 fills      present
+whole, then one divided                                                                  over 140 cycles) and with every order a
+                                                                                         share (62 fills over 122 cycles),
+                                                                                         largest gap 2, met (2.07 and 2.97 on
+                                                                                         the tree before the skipped count pass
+                                                                                         and the radix-4 dividers)
 a second aggressor on another         top_prorata_two_books               ``make test``  first fill 2,090 cycles after its last    present
 instrument allocated without waiting                                                     ingress beat, as the first aggressor's,
 for the first                                                                            met
@@ -2119,13 +2289,18 @@ of their run and go without it.
 
 In the coverage run the compiles take most of the processor time. The runner
 builds Verilator's run-time objects once a run and copies them into every
-later compile folder. Each top-level build still costs about 500 s, because
-Verilator inlines the testbench's tasks at every call (15,362 copies, 3,124
-of them of ``reg_write``) into one coroutine of about 22 MB of C++. A
-Verilator control file cannot keep a task out of line (``no_inline`` for
-tasks is unsupported), so this is left to the testbench. Sharing one build
-between top_store_full and the other top-level tests would put them all at
-1,024 orders, and the run keeps the equities build instead.
+later compile folder. Verilator inlines the testbench's tasks at every call
+(15,362 copies, 3,124 of them of ``reg_write``), and a Verilator control file
+cannot keep a task out of line (``no_inline`` for tasks is unsupported). The
+top testbench keeps its compile within the limit by running each test and case
+in a process of its own under Verilator, so that each becomes a C++ function
+of its own instead of part of one coroutine for the whole initial process. In
+the other simulator each test stays a plain call, so its scheduling and random
+stimulus are unchanged. The coverage compile of ``tb_lme_top`` then took 305 s
+of processor time, 87 s of wall-clock time and 1.9 GB at eight compile jobs,
+measured by hand with the coverage options and not by a ``make coverage`` run.
+Sharing one build between top_store_full and the other top-level tests would
+put them all at 1,024 orders, and the run keeps the equities build instead.
 
 The final ``.ci/run`` of release 1.1, on a clean clone with an empty home
 folder, ran with ``JOBS=4 HEAVY_JOBS=2`` on 8 cores beside other test runs.
@@ -2174,8 +2349,8 @@ units (``lme_host``, ``lme_journal``, ``lme_regs``, ``lme_top``) had no coverage
 data and four cover points (report_type, report_reason, home_moved,
 admin_cause) none. The unit part passed 113 tests with 98.8% of lines (4,999
 of 5,059) and 98.7% of branches (1,482 of 1,502), and the stop, iceberg and
-auction cut cover points hit every bin. Both failures are listed in the Known
-issues document.
+auction cut cover points hit every bin. The compile is now kept within the
+limit as described above, and ``make coverage`` has not been run since.
 
 ``make perf`` runs the lists of ``dv/perf.d``, which CI leaves out for their
 length:
@@ -2227,10 +2402,11 @@ Known issues
 ============
 
 ``dv/known_issues.list`` names each failing test with its reason. A listed
-test is still run and reported, and does not fail CI. Its one test,
-match_prorata_mixed, and every other known issue of the design and its
-verification are listed, one line and a reason each, in the Known issues
-document.
+test is still run and reported, and does not fail CI. The list is empty on
+the present tree, since match_prorata_mixed passes (2.00 cycles a fill beyond
+the first in both of its sweeps, ``make test``). Every known issue of the
+design and its verification is listed, one line and a reason each, in the
+Known issues document.
 
 The walk-alone tests (top_mass_alone, top_mass_alone_futures,
 top_disconnect_alone and top_disconnect_alone_futures) left the known issues
