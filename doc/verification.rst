@@ -860,7 +860,7 @@ lme_seq_unbounded       the same                               4 gateways,      
 lme_freelist            no handle is delivered while it is     32 orders in 4-bit    unbounded           ``a_handle_unique``,
                         out, that is delivered and not freed   words                 (abc pdr)           freelist_* tests
                         since
-lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown       bounded, depth 28   ``a_refresh_at_head``,
+lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown       bounded, depth 26   ``a_refresh_at_head``,
                         quantity of an order with hidden       quantities, groups    (abc bmc3)          prorata_iceberg
                         quantity left, and so refreshes it,    and minimum                               tests
                         names no previous order, at the        allocations below 8,
@@ -900,7 +900,10 @@ because they only decide whether every share is zero.
 The pro-rata proof is bounded. At full speed the last entry of a divided
 pass reaches the emitter at step 21 for a level without a self-trade group
 and at step 24 for one with a group (a cover run by hand, not part of ``make
-formal``), so depth 30 leaves six cycles for mirror holds. abc pdr did not
+formal``), and the output one cycle later, so depth 26 covers a divided pass
+of either kind at full speed, and one slowed by mirror holds only where it
+still fits. Depth 28 took 162 to 208 s of process time, more than the proof
+may take in CI, against 122 s at depth 26. abc pdr did not
 close at 2 orders within five minutes, and at 4 orders the bounded run
 reached depth 16 in about a minute, so levels of three or more orders are
 not covered. A copy of the emitter that does not take the extra quantity out
