@@ -65,9 +65,10 @@ changed give the present lines.
 The findings of these readings stand in the tables of their file groups,
 below the findings of the review, and the sections further down record what
 each reading found nothing wrong with. Line numbers are those of the present
-tree, and a finding whose lines are gone has none. The tables hold 180
-findings, the 98 of the review and those of the later readings. Of them 149
-are fixed and 31 are open, each with the reason it is kept.
+tree, and a finding whose lines are gone has none. The tables hold 184
+findings, the 98 of the review and those of the later readings, four of them
+in the section Exact level totals read in full. Of them 149 are fixed and 35
+are open, each with the reason it is kept.
 
 Four checks found nothing wrong. ``lme_ingress`` and ``lme_dispatch`` stay
 below the split limit (567 and 543 logic lines in the present tree).
@@ -1758,3 +1759,71 @@ These checks found nothing wrong.
   the ladder.
 * Every new control register is reset. ``trigger_diff_r`` and the
   sequencer's ``due_r`` are data, used only behind a reset valid flag.
+
+Exact level totals read in full
+===============================
+
+The changes for exact level totals were read as differences against the tree
+with stop orders, each within its module: ``lme_pkg``, ``lme_match_pkg`` (the
+level record, the level sum functions and the two record makers),
+``lme_match_enter``, ``lme_match_exec``, ``lme_match_walk``,
+``lme_match_stop``, ``lme_price_time_fill``, ``lme_auction_read``,
+``lme_auction``, ``lme_auction_fill``, ``lme_match_prorata``,
+``lme_alloc_prorata`` and ``lme_alloc_prorata_scan``. The splits of
+``lme_pretrade`` and ``lme_match`` were read as moves of whole blocks, not line
+by line. The reading worked the carry and borrow cases of ``level_plus``,
+``level_less`` and ``level_offset`` through, including the refresh of a divided
+pass, whose change of leaves minus twice the fill reaches -(2\ :sup:`33` - 2)
+and is the one user of the offset's -2 case. It checked that every write of a
+level record goes through these functions or opens a level of one order, that
+every level record of market data is made by ``make_level_md`` or
+``make_trade_md``, that the wide forms are chosen from the updated quantity
+alone, and that the fill-or-kill count compares the exact sum with the order's
+quantity. Nothing was found that changes behaviour against the specification.
+Nothing was simulated or synthesized for this reading, and the figures of the
+units' documents were not measured again. The sections above describe the
+tree of their own reading, so the 32-bit level sums and the count held at all
+ones in Iceberg orders read in full are those of that tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 40 8 26
+
+   * - file
+     - lines
+     - finding
+     - state
+     - fix or reason
+   * - lme_div.sv
+     - 
+     - No instance in the product takes the carry-select option any more,
+       since the allocation unit's dividers moved to two quotient bits a stage.
+     - open
+     - The option stays as a library choice of the common block, run by
+       common_div_select and common_div_select_odd.
+   * - lme_pretrade_access.sv, lme_match_book.sv
+     - 
+     - The two splits were not proved equal to the modules they came from.
+       The equivalence runs of both did not finish.
+     - open
+     - The same tests pass before and after each split with the same seeds,
+       the match tests with identical logs and cycle counts, and the split
+       pre-trade holds the same registers by name and width. The layouts of
+       both reduced builds ran on the split tree and prove its units against
+       their RTL.
+   * - lme_alloc_prorata_scan.sv
+     - 
+     - Two paths from the mirror's read data still carry more than a select
+       before a register: the self-trade group compare that sets an order's
+       kind, and the next link, which is the following read address.
+     - open
+     - Registering the next link would halve the scan's read rate. Both met
+       the clock in the synthesis figures of the Pro-rata allocation unit
+       document.
+   * - dv/tb/tb_lme_mass.svh
+     - 
+     - The mass tests count walker records of md_type 2 and 3 only, so a walk
+       over a level past 32 bits would be counted short.
+     - open
+     - Their books stay below 32 bits. The scoreboard checks every record of
+       those runs against the model.

@@ -47,7 +47,7 @@ First review
      - Pro-rata spends a step on every order of a level, zero shares included.
      - high
      - The allocation unit scans the level from a mirror at one order per cycle, and the core steps only on orders that receive quantity.
-     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation), top_prorata_sweep (futures build: 2.00 cycles a fill at the resting orders' egress, 1,000 orders that each get a share), top_prorata_scan (futures build: 1.00 cycle an order from ack to last output, levels of 100 and 1,000 orders where every share is zero, where it was 2.00 before the later decision below). Levels taken whole fill in time order at 2.00 cycles a fill (match_prorata_whole, top_fill_sweep_futures), the futures build runs one million messages at 3.009 cycles a message (top_throughput_futures, ``make perf``), and a sweep of levels of 8 orders taken whole into a level taken in part misses at 2.07 to 2.97 cycles a fill with the walk queue of four levels (match_prorata_mixed, a known issue).
+     - match_prorata_shares (core, pro-rata build: one step and two cycles per fill on a level where every order gets a share), prorata_cost (unit: 2.20 cycles of scan per order and one entry on a level of 200 orders where all shares are zero), match_prorata_random_1 to 3 (core against its model's pro-rata allocation), top_prorata_sweep (futures build: 2.00 cycles a fill at the resting orders' egress, 1,000 orders that each get a share), top_prorata_scan (futures build: 1.00 cycle an order from ack to last output, levels of 100 and 1,000 orders where every share is zero, where it was 2.00 before the later decision below). Levels taken whole fill in time order at 2.00 cycles a fill (match_prorata_whole, top_fill_sweep_futures), the futures build runs one million messages at 3.009 cycles a message (top_throughput_futures, ``make perf``), and a sweep of levels of 8 orders taken whole into a level taken in part fills at 2.00 cycles a fill in both of its cases since the allocation unit skips the count pass without a self-trade group (match_prorata_mixed, and row R6 of the review after iceberg orders).
    * - 6
      - With W = 0, a message that enters at time T is not late, but a larger key from another port was already released.
      - high
@@ -176,3 +176,107 @@ and the largest (``_futures_large``), in ``dv/tests.d/top_iceberg.list`` and
      - high
      - The dispatcher links every new order that has a handle at its take, whatever its type, so every stop and stop limit is in its participant's chain and the walker of a participant mass cancel or a disconnect reaches it as it reaches a resting order. Its index is freed only after the chain unit's unlink (the Interface specification, Stop orders, Mass cancels, expiry and purge). The dispatcher already linked every new order so, because of the first review's row 1, and needed no change.
      - top_stop_cancels at five points and the cancels case of top_stop_all_futures_large at the largest: a participant's mass cancel message with four stop types and a resting order, PART_CANCEL of another participant with two stop types, which must count 5 and 2, and a link drop of port 1 with three stop types of its participants resting, none of which is released by later trades at its trigger. dispatch_mixed checks that stop types are linked at the take.
+
+Review after iceberg orders
+===========================
+
+A review of the tree with iceberg orders read the README and its known issues,
+the constraints, the layout configuration, the coverage list, the proofs, the
+walk, the journal's record path, the auction documents and the open findings
+of the code review. Its findings that concern the design and its verification
+are below, with the fix as built on the tree with stop orders.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix as built
+     - covered by
+   * - R1
+     - Two buy orders of 2\ :sup:`32` - 1 lots rest at one price. The level
+       record keeps a 32-bit total with a wide bit, so the auction's price
+       search sums a wrapped quantity and the uncross picks a wrong price and
+       volume, and every level record of market data publishes the low 32 bits.
+     - high
+     - A level record keeps its total and shown aggregate in 50 bits, enough
+       for NUM_ORDERS orders of 2\ :sup:`32` - 1 at the largest point, and the
+       wide bit is gone. A level update adds the low 32 bits and picks the high
+       bits from candidates formed from the level alone, so it stays one select
+       behind the 32-bit add. The fill-or-kill count, the pro-rata total and
+       its whole-pass test, the auction reader, the price search and the fill
+       cursors use the exact sums. A level change or snapshot level past 32 bits
+       is sent in a wide form of three beats with the high word in word_c, and a
+       trade record carries the level quantity after it in two words (the
+       Interface specification, Market data).
+     - top_wide_uncross, top_wide_records, top_wide_fok and their
+       ``_small`` and ``_futures`` points, top_wide_prorata_futures and
+       ``_futures_small``, top_wide_replay_small and
+       top_wide_replay_futures_small (``dv/tests.d/top_wide.list``): an uncross
+       priced by levels past 32 bits on both sides, which a 32-bit sum would
+       price one tick away, every record of a wide level and a snapshot of it,
+       fill-or-kill orders equal to an exact count and one lot above it under
+       each mode, divided and whole pro-rata levels past 32 bits, and a replay
+       of such a run. In the units, match_level_wide, match_prorata_level_wide,
+       their ``_auction`` twins, auction_wide and auction_walk_wide, with the
+       cover bins wide_price, wide_level and wide_volume.
+   * - R2
+     - A participant mass cancel walks 5,000 orders of one participant, each
+       leaving orders at its level. With a level change record of three beats
+       the market-data stream carries one order every three cycles, against
+       the requirement of one every two.
+     - high
+     - Found while building R1, by top_mass_alone at 2.936 cycles an order. A
+       level change and a snapshot level keep two beats while the level
+       quantity fits 32 bits, and only their wide forms take the third beat.
+     - top_mass_alone, top_disconnect_alone, top_mass_alone_futures,
+       top_mass_walk and top_mass_instr, at their rate limits.
+   * - R3
+     - Random stimulus uses the cancel-newest self-trade mode alone, so cancel
+       oldest and cancel both with hidden quantity are reached only by directed
+       tests.
+     - medium
+     - The random test draws each participant's mode through PART_CONFIG
+       before the traffic and changes one every 40 to 120 cycles while orders
+       rest, with icebergs and shared self-trade groups (``+stp_modes``,
+       ``+stp_group_pct``). The measuring runs keep their stimulus.
+     - top_random_modes and top_random_modes_futures in ``make test``, each
+       with icebergs cancelled with hidden quantity under cancel oldest and
+       cancel both.
+   * - R4
+     - The iceberg cover points are sampled only in unit testbenches.
+     - medium
+     - The top testbench samples the same seven cases (top_iceberg_event) from
+       the reports as the invariant replay takes them, the pro-rata build's
+       refreshes in a divided pass included, and the coverage run reports them.
+     - top_iceberg_fok, top_iceberg_replace and their ``_futures`` twins in the
+       coverage list.
+   * - R5
+     - The pro-rata unit's rule that a refresh in a divided pass is at the
+       level's head is checked in simulation only.
+     - medium
+     - A SymbiYosys proof drives the allocation unit at two orders under the
+       core's protocol and asserts, as immediate assertions at its output and
+       in its emitter, that an entry which refreshes an order has no previous
+       order. It is bounded at depth 26, which holds a divided pass of either
+       kind at full speed (the Test plan, Formal proofs). Levels of three or
+       more orders are not covered, and the unbounded engine did not close.
+     - lme_alloc_prorata_head in ``make formal``, which fails on a copy of the
+       emitter that leaves the extra quantity in the rest. The assertion
+       a_refresh_at_head checks every level in simulation.
+   * - R6
+     - A pro-rata sweep into a level taken in part costs 2.07 and 2.97 cycles a
+       fill, against 2, because the level waits for its count pass, its sum pass
+       and a divider of 33 cycles.
+     - medium
+     - Without a self-trade group the count pass is skipped, T and the top
+       order following from the level record and the head's record, and the
+       shares are divided two quotient bits a stage, in 17 cycles, or in 9 when
+       Q' is below 2\ :sup:`16`. Keeping a short level's shares from the sum pass
+       was not built, because the emit pass already runs about two cycles behind
+       it and the target was met.
+     - match_prorata_mixed at 2.00 and 2.00 cycles a fill (largest gap 2), and
+       match_prorata_shares, prorata_cost and top_prorata_first_fill with the
+       figures of the Pro-rata allocation unit document.

@@ -88,7 +88,7 @@ Verification
    * - issue
      - reason
    * - The rule that a refresh in a divided shown pass is of the level's head
-       is proved for levels of two orders only, to depth 30
+       is proved for levels of two orders only, to depth 26
        (lme_alloc_prorata_head, ``make formal``).
      - The unbounded engine did not close at two orders within five minutes,
        and at four orders the bounded run reached depth 16 in about a minute.

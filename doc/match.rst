@@ -948,15 +948,11 @@ beyond the first, largest gap 2). ``match_prorata_mixed`` sweeps four levels
 taken whole and then one taken in part, once where every share of the last
 level is zero and once where every order gets a share. With levels of 40
 orders ahead (``match_prorata_mixed_deep``) both sweeps fill at 2.00 cycles a
-fill beyond the first. With levels of 8 orders ahead they take 2.07 and 2.97,
-with gaps of 7 and 61 cycles where the walk reaches the level taken in part,
-and the test is listed among the known issues. The walk queue holds four
-levels, so the level taken in part is requested when three levels remain
-ahead of it, 48 cycles of fills in that sweep. Its count pass takes one cycle
-an order, and a level that needs shares adds the sum pass and the divider,
-about 102 cycles for its 30 orders. That is more than the 64 cycles of fills
-of all four levels ahead, so a deeper queue alone cannot bring the second
-sweep to two cycles a fill. ``match_prorata_two_books`` starts two aggressors
+fill beyond the first, and with levels of 8 orders ahead they do too (2.00
+and 2.00, largest gap 2). The level taken in part is requested when three
+levels remain ahead of it, and without a self-trade group the allocation unit
+skips its count pass and divides in 17 or 9 cycles, so its entries arrive
+before the walk reaches it (Pro-rata allocation unit). ``match_prorata_two_books`` starts two aggressors
 back to back on two instruments whose levels of 40 orders need shares, and
 checks that the second's fills start before the first's end (they run one
 cycle apart).
