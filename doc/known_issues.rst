@@ -64,13 +64,6 @@ Function
 
    * - issue
      - reason
-   * - Levels whose orders add up to more than 2\ :sup:`32` - 1 lots have
-       not yet passed a whole top-level test run.
-     - The core, the auction unit and the pro-rata unit keep exact 50-bit
-       totals and pass their unit tests (match_level_wide, auction_wide,
-       auction_walk_wide and their twins). The top-level tests of
-       ``dv/tests.d/top_wide.list`` have not been through a whole ``make
-       test``.
    * - The uncross cuts the side in surplus as the specification states, not
        as the architecture's fix for row L4 of the later design review.
      - That fix fills whole every order priced better than the auction price,

@@ -9,7 +9,8 @@ per instrument in sequence order. Execution reports leave per gateway, market
 data on a 128-bit stream and every sequenced input on a 256-bit journal.
 This tree is release 1.0 with the timing and code-review work of release
 1.1, and from the requirements' later work iceberg orders with hidden
-refresh and stop and stop-limit orders with triggering.
+refresh, stop and stop-limit orders with triggering, and exact level totals
+past 32 bits.
 
 ```
                                                                             +------------------- core domain (one advance enable) -------------------+
@@ -46,6 +47,9 @@ Two parameter sets of one top, `lme_top` (`rtl/builds.mk`):
   instrument mass cancel.
 * Price-time allocation in the equities build, and pro-rata allocation in the
   futures build with a top order, minimum allocation and two allocation units.
+* Exact level totals and shown aggregates, up to NUM_ORDERS orders of
+  2^32 - 1 lots at one price, with a wide form of the level records in market
+  data past 32 bits.
 * Iceberg orders with hidden refresh.
 * Stop and stop-limit orders, triggered by the last price in cascades.
 * Opening and closing call auctions.
@@ -90,9 +94,9 @@ its fills.
 |---|---|---|
 | one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run, the same on the trees of release 1.1, with icebergs and with stops; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
-| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 40 orders (match_prorata_mixed_deep) and of 200 (top_prorata_mixed) taken whole into a level taken in part; met. Sweeps across levels of 8 orders taken whole into a level taken in part: 2.07 (every share zero) and 2.97 (every order a share) (match_prorata_mixed); missed | `make test` |
+| each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 8 (match_prorata_mixed, 2.00 when every share is zero and 2.00 when every order gets one, largest gap 2), 40 (match_prorata_mixed_deep) and 200 orders (top_prorata_mixed) taken whole into a level taken in part; met | `make test` |
 | the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.33 (2,988 fills); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 11.14 | `make perf` (top_throughput, top_throughput_futures) |
-| first fill on a 100-order level that needs shares, reported | 252 cycles from the aggressor's start at the core to its first fill (match_prorata_shares) and 247 from its ack at the top (top_prorata_first_fill); 4 from the ack when the level is taken whole | `make test` (match_prorata_shares, top_prorata_first_fill) |
+| first fill on a 100-order level that needs shares, reported | 123 cycles from the aggressor's start at the core to its first fill (match_prorata_shares, 252 before the count pass was skipped) and 118 from its ack at the top in the futures build and its smallest point (top_prorata_first_fill and top_prorata_first_fill_small, 247 before); 4 from the ack when the level is taken whole | `make test` (match_prorata_shares, top_prorata_first_fill, top_prorata_first_fill_small) |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels in both builds (limit 8,392), 253 cycles for 100 levels (limit 400), 26 cycles for 283 levels beside traffic on seven other instruments (limit 766) and 65 for 282 levels in the futures build (limit 764); met | `make perf` (top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_100, top_auction_busy) |
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order from the walk's first cancel to its last | participant mass cancel and disconnect walk of four participants: 2.000 cycles an order (9,998 cycles from the first level record to the 5,000th) in both builds; met. The 10,011 cycles between the request's ack and its closing ack are reported as latency | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
