@@ -74,8 +74,8 @@ module lme_journal
   logic fifo_out_ready;
   jnl_record_t fifo_out_record;
   extension_t extension_out;
-  // the extension queues run in step with the record's, and their handshakes only feed the
-  // assertions; the room is taken from the front queue alone
+  // the extension queues run in step with the record's, and only the assertions read their
+  // handshakes; the room is taken from the front queue alone
   /* verilator lint_off UNUSEDSIGNAL */
   logic front_extension_ready;
   logic front_extension_valid;

@@ -237,17 +237,19 @@ module lme_match_book
     );
   end
 
-  assign o_rd = '{
-          hdr: hdr_data,
-          ord: ord_data,
-          next: oidx_t'(next_data),
-          prev: oidx_t'(prev_data),
-          lvl: lvl_data,
-          way: way_data,
-          bmp: bmp_data
-      };
-
-  assign o_hold = hold_hdr || hold_ord || hold_next || hold_prev || hold_lvl || (|hold_way) || (|hold_bmp);
+  // read data and hold of the step
+  always_comb begin
+    o_rd = '{
+        hdr: hdr_data,
+        ord: ord_data,
+        next: oidx_t'(next_data),
+        prev: oidx_t'(prev_data),
+        lvl: lvl_data,
+        way: way_data,
+        bmp: bmp_data
+    };
+    o_hold = hold_hdr || hold_ord || hold_next || hold_prev || hold_lvl || (|hold_way) || (|hold_bmp);
+  end
 
   assign o_init_done = init_done_r;
 
