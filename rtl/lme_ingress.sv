@@ -83,7 +83,6 @@ module lme_ingress
   unit_e s1_kind_r;
   logic [BEAT_W:0] s1_beats_r;
   time_ns_t s1_arrival_r;
-  logic [WIDE_W-1:0] s1_ahead_limit_r;
   order_wire_t order;
   msg_t s1_msg;
   reason_e s1_reason;
@@ -291,7 +290,6 @@ module lme_ingress
       s1_kind_r <= unit_kind;
       s1_beats_r <= unit_beats;
       s1_arrival_r <= (unit_kind == UNIT_MARKER) ? marker_time_r : i_time;
-      s1_ahead_limit_r <= {1'b0, i_time} + WIDE_W'(TS_AHEAD_MAX_NS);
     end
   end
 
@@ -394,7 +392,7 @@ module lme_ingress
       s1_reason = RSN_HOME_GATEWAY;
     end else if (order.timestamp < last_ts_r) begin
       s1_reason = RSN_TS_REGRESSION;
-    end else if ({1'b0, order.timestamp} > s1_ahead_limit_r) begin
+    end else if ({1'b0, order.timestamp} > {1'b0, s1_arrival_r} + WIDE_W'(TS_AHEAD_MAX_NS)) begin
       s1_reason = RSN_TS_AHEAD;
     end
   end
