@@ -742,9 +742,12 @@ pre-trade, the sequencer, the journal and the hash. top_iceberg_fok_futures
 and top_iceberg_replace_futures, one compile of the futures point, add the
 bin divided_shown of top_iceberg_event and its refreshes in a divided pass.
 
-The last ``.ci/run``, on the tree with iceberg orders, measured 98.0% of
-lines (4,856 of 4,954) and 97.6% of branches (1,484 of 1,520), with every
-bin of the six cover points hit and 136 checks passed. Per file:
+The last ``.ci/run``, on the tree with exact level totals, measured 98.0% of
+lines (5,329 of 5,435) and 97.5% of branches (1,593 of 1,634), with every bin
+of the eight cover points hit and 149 checks passed (CI and make perf). The
+table below is that of the tree with iceberg orders, 98.0% of lines (4,856 of
+4,954) and 97.6% of branches (1,484 of 1,520), and was not written again. Per
+file:
 
 ==============================  =======  ============  ========  ============
 module file                     lines    hit           branches  hit
@@ -973,8 +976,9 @@ cases added to ``prorata_edges`` for it.
 
 In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
 four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on the
-tree with stop orders, the 23 iceberg rows were killed, and eight rows of
-earlier releases were found gone (CI and make perf).
+tree with exact level totals, 109 rows were killed and 5 proved,
+114 passed and none failed, and 2 rows kept their waivers (CI and make
+perf).
 
 Test lists
 ==========
@@ -2324,36 +2328,33 @@ formal                              4 passed, 0 failed
 whole ``.ci/run``                   591 passed, 0 failed
 ==================================  =====================================================
 
-The last ``.ci/run``, on a clean clone of the tree with stop orders before its
-last commits to the mutant table and the documents, closed with 846 checks
-passed and 39 failed, and used 98 minutes of processor time in 50 minutes.
-The stop tests add about 7.4 minutes of processor time to the test step. Its
-steps:
+The last ``.ci/run``, on a clean clone of the tree with exact level totals at
+its last RTL change, passed every check, in 45.7 minutes with 185 minutes of
+processor time. It ran beside a layout on the same machine, which lengthens
+both figures (its test step took 87.6 minutes of processor time there, against
+66.8 minutes for the same ``make test`` run alone on an earlier state of the
+tree). Its steps:
 
 ==================================  =====================================================
 step                                checks
 ==================================  =====================================================
 lint                                31 passed, 0 failed
-test                                556 passed, 0 failed, 1 known issue run
+test                                581 passed, 0 failed
 elab                                31 passed, 0 failed
-mutants                             106 passed, 8 failed
-coverage                            118 passed, 31 failed
-formal                              4 passed, 0 failed
-whole ``.ci/run``                   846 passed, 39 failed
+mutants                             114 passed, 0 failed
+coverage                            149 passed, 0 failed
+formal                              5 passed, 0 failed
+whole ``.ci/run``                   911 passed, 0 failed
 ==================================  =====================================================
 
-The eight mutant rows that failed (M029, M050, M053, M057, M058, M059, M084
-and M099) were found gone, because the stop changes had moved their lines.
-After they were pointed at their lines, all eight were killed (``make mutants
-IDS=...``). In the coverage step the top-level Verilator compile of the
-testbench passed the runner's compile limit of 900 s (COMPILE_TIMEOUT), alone
-on the machine, so the 23 top-level tests of the list were build errors, four
-units (``lme_host``, ``lme_journal``, ``lme_regs``, ``lme_top``) had no coverage
-data and four cover points (report_type, report_reason, home_moved,
-admin_cause) none. The unit part passed 113 tests with 98.8% of lines (4,999
-of 5,059) and 98.7% of branches (1,482 of 1,502), and the stop, iceberg and
-auction cut cover points hit every bin. The compile is now kept within the
-limit as described above, and ``make coverage`` has not been run since.
+The coverage step measured 98.0% of lines (5,329 of 5,435) and 97.5% of
+branches (1,593 of 1,634), with every bin of the eight cover points hit. The
+run before it, on the tree with stop orders, had closed with 846 passed and 39
+failed: eight mutant rows whose lines the stop changes had moved, and the
+top-level Verilator compile of the coverage step past the runner's compile
+limit of 900 s, which made its 23 top-level tests build errors. Both are
+mended (the rows point at their lines, and each test runs in a process of its
+own under Verilator).
 
 ``make perf`` runs the lists of ``dv/perf.d``, which CI leaves out for their
 length:
