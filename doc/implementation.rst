@@ -398,10 +398,79 @@ Results
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
-figures of Iceberg orders were measured on the tree with iceberg orders and
-those of Stop orders on the tree with stop orders. Every figure after Stop
-orders, the layouts included, was measured on the tree of release 1.1 or
-earlier, before iceberg orders.
+figures of Exact level totals were measured on the tree with exact level
+totals, those of Iceberg orders on the tree with iceberg orders and those of
+Stop orders on the tree with stop orders. Every figure after Stop orders, the
+layouts included, was measured on the tree of release 1.1 or earlier, before
+iceberg orders.
+
+Exact level totals
+~~~~~~~~~~~~~~~~~~
+
+Exact level totals widen the level record by 35 bits (the total and the shown
+aggregate to 50 bits each, the wide bit gone), which still fits six 39-bit
+macros a bank, so the level store keeps its macros. They add a select on the
+high bits behind each 32-bit level add, widen the auction's reader, price
+search and fill cursors to 50 bits, and change the pro-rata allocation unit
+(the count pass skipped without a self-trade group, two radix-4 dividers and a
+register stage on the mirror reads). ``lme_pretrade`` and ``lme_match`` were
+split, with the same registers.
+
+Full-size synthesis (``make synth SYNTH_RUNS=equities`` and ``futures``) meets
+the layout estimate, with less margin than with stop orders:
+
+=========  =========  =========  ======  ============  ========  ===========
+build      cells      registers  macros  area (um2)    estimate  ideal clock
+=========  =========  =========  ======  ============  ========  ===========
+equities   1,401,212  346,690    1,370   3,125,180     +15 ps    -309.37 ps
+futures    2,191,915  561,620    1,434   2,384,760     +8 ps     -357.33 ps
+=========  =========  =========  ======  ============  ========  ===========
+
+The latest path by the estimate runs in equities from the order store's read
+register to a report register of the core, as with stop orders (+89 ps
+then), and in futures through a radix-4 stage of the 16-bit share divider of
+an allocation lane. Both ran on the tree before the ingress change below,
+which they do not contain. The synthesis of ``lme_match`` alone at the
+equities sizes gave 338,604 cells, +13 ps and -455.66 ps, and at the futures
+sizes 405,269 cells, +25 ps and -479.1 ps (``make synth
+SYNTH_RUNS='lme_match_equities lme_match_futures'``, the first on the tree
+before the pro-rata register stage).
+
+Layouts with exact level totals
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``make pnr`` ran on this tree with the settings of the stop-order layouts
+(hold margin 20 ps), ``equities`` and ``lme_match`` beside each other and
+``futures`` in a second call:
+
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+top (make pnr)  cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+equities        836,423  +166.43   +45.00   +1321.64  +5.45    0    0         running      running
+futures         911,334  +188.04   +45.34   +1280.68  +4.46    0    0         73 of 73     pass
+``lme_match``   413,432  +258.84   +40.10   +1443.18  +17.09   0    0         28 of 28     pass
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+
+The futures row is the second attempt. In the first, the reduced synthesis
+missed the clock by 345 ps by the estimate, on the path from the allocation
+unit's mirror read through the scan into the share product, and the flow was
+stopped; the register stage on the mirror reads mended it. The synthesis of
+the second attempt still missed the estimate by 36 ps, on the auction price
+search's imbalance sum (50 bits now), and its layout met every criterion.
+The equities row is the second attempt. The first (835,182 cells) missed
+setup at WC by 23.06 ps, with hold +29.06 ps, BC +1192.65 ps and +1.48 ps,
+no DRC and 63 of 63 units proved, on the ingress's ahead limit
+(``s1_ahead_limit_r``): a 65-bit add of the time input, whose path the hold
+repair had lengthened with buffers, as in the first iceberg attempt. The
+ahead check now compares the timestamp with the registered arrival time plus
+the allowed lead in the first stage, so no adder follows the time input. In
+the second attempt the unit proofs, the layout's proof and the X check were
+still running when this was written.
+``lme_match`` met every criterion in the first attempt. The futures and
+``lme_match`` layouts ran before the last two changes of the RTL, a
+combinational block for the outputs of ``lme_match_book`` (for line coverage)
+and the ingress change, and ``lme_match`` also before the pro-rata register
+stage, which it does not contain. The GDS merge was not run.
 
 Iceberg orders
 ~~~~~~~~~~~~~~

@@ -20,6 +20,14 @@ Performance
 
    * - issue
      - reason
+   * - In the futures build's one-million-message run, the fill cost over an
+       aggressor's fill reports with no other cause's output between is 2.40
+       cycles a fill over 2,156 fills, against 2.33 over 2,988 before the
+       pro-rata count pass was skipped (top_throughput_futures, ``make perf``,
+       printed and not judged).
+     - The spans that qualify changed with the faster allocation. Over all
+       resting fill reports the cost fell from 11.14 to 6.99, and the run takes
+       3.004 cycles a message against 3.010.
    * - The count pass of a pro-rata aggressor with a self-trade group overlaps
        none of the fills ahead of its level.
      - Its request goes to an allocation unit only when the level is the
@@ -126,29 +134,28 @@ Implementation
 
    * - issue
      - reason
-   * - Neither build was laid out at full size.
-     - Layouts run at reduced sizes. Full-size synthesis with stop orders
-       meets the layout estimate (+89 ps and +124 ps) and misses an ideal
-       clock by 383.38 ps (equities) and 364.84 ps (futures) (``make synth``,
-       Implementation, Stop orders).
+   * - Neither build was laid out at full size, and full-size synthesis with
+       exact level totals meets the layout estimate by 15 ps (equities) and
+       8 ps (futures) only (``make synth``).
+     - Layouts run at reduced sizes. The margins were +89 ps and +124 ps with
+       stop orders; an ideal clock is missed by 309.37 ps and 357.33 ps
+       (Implementation, Exact level totals).
    * - Full-size synthesis of the tree with iceberg orders was not run
        (``make synth SYNTH_RUNS='equities futures'``).
      - The full-size figures are those of the tree with stop orders and of
        release 1.1.
-   * - The layouts with stop orders (``make pnr``) ran before the RTL's one
-       later change.
-     - The change (the last price of three admin commands from the call price
-       field) was synthesized (``make synth``) but not laid out.
-   * - The split of the table access out of ``lme_pretrade`` into
-       ``lme_pretrade_access`` was not laid out or proved equivalent.
-     - The equivalence run of the two versions gave no answer. Synthesis of
-       pre-trade alone (``make synth SYNTH_RUNS=lme_pretrade``, Handle allocator
-       and pre-trade, 63,425 cells) and the pre-trade unit tests with top_smoke,
-       top_pretrade_rejects and top_stop_entry (``make test``) ran on it.
-   * - The split of the book RAMs out of ``lme_match`` into
-       ``lme_match_book`` was not synthesized, laid out or proved equivalent.
-     - The split moves logic without change. The core's unit tests, M068 and
-       M069 (``make mutants``) and five top-level tests ran on it.
+   * - The futures and ``lme_match`` layouts with exact level totals ran
+       before the RTL's last two changes.
+     - The changes (a combinational block for the outputs of
+       ``lme_match_book``, and the ingress's ahead check on the registered
+       arrival time) were made for coverage and for the equities layout
+       (Implementation, Layouts with exact level totals).
+   * - The splits of ``lme_pretrade`` (into ``lme_pretrade_access``) and of
+       ``lme_match`` (into ``lme_match_book``) were not proved equivalent to
+       the modules they came from.
+     - The equivalence runs of both gave no answer. Every test passes on the
+       split tree with the same seeds, and the layouts prove the split units
+       against their RTL (``make pnr``).
    * - The equities layout with stop orders has no GDS merge.
      - The machine stopped it twice (memory, then a full disk), and it was
        finished from its routed result without the merge.
@@ -172,10 +179,21 @@ Implementation
        the second proved 61 of 61 and missed on the journal buffer's count
        register. These were the two attempts, and the layouts with stop orders
        meet setup in both builds (Implementation).
+   * - The second equities layout with exact level totals has no finished
+       unit proofs, layout proof or X check (``make pnr``).
+     - They were still running when this list was written. Its timing (WC
+       +166.43 ps and +45.00 ps, BC +1321.64 ps and +5.45 ps), DRC and routing
+       meet, and the first attempt proved 63 of 63 units and missed setup by
+       23.06 ps.
+   * - The reduced futures synthesis with exact level totals misses the layout
+       estimate by 36 ps (``make pnr``, synthesis step).
+     - The latest path is the auction price search's 50-bit imbalance sum. The
+       layout of the same netlist meets setup at WC by 188.04 ps.
    * - The hold slack at BC is small in every layout.
      - The flow's estimated parasitics read faster than the extracted ones of
-       sign-off by more than the repair margin, now 20 ps. It is +6.18 to
-       +12.73 ps with stop orders and +0.59 to +10.22 ps with icebergs.
+       sign-off by more than the repair margin, now 20 ps. It is +4.46 to +17.09 ps
+       with exact level totals, +6.18 to +12.73 ps with stop orders and +0.59
+       to +10.22 ps with icebergs.
    * - The equities and ``lme_match`` layouts of the final tree of release 1.1
        ran with a hold repair margin of 10 ps.
      - The margin was raised to 20 ps after the first futures layout missed

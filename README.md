@@ -77,14 +77,14 @@ tabled in [Design review](doc/design_review.rst) and
 ## Measured results
 
 Figures of the futures build are marked. Every figure names the make target
-that measured it. The rows of stop orders and the throughput rows were
-measured on the tree with stop orders, the iceberg rows on the tree with
-iceberg orders before stops, and the other rows on the final design of
-release 1.1, and `make test` checks every judged figure again in each
-`.ci/run`. On the tree with stop orders, `make perf` ran the two
-one-million-message throughput runs, with the same cycles a message and
-fill costs as before stops, and the six runs of `dv/perf.d/stop.list`, which
-passed. The other runs of `make perf` were not run again on it.
+that measured it. The throughput rows, the pro-rata fill and first-fill rows
+and the synthesis, layout and coverage rows were measured on the tree with
+exact level totals, the rows of stop orders on the tree with stop orders, the
+iceberg rows on the tree with iceberg orders before stops, and the other rows
+on the final design of release 1.1, and `make test` checks every judged
+figure again in each `.ci/run`. On the tree with exact level totals, `make
+perf` ran the two one-million-message throughput runs only. The other runs
+of `make perf` were not run again on it.
 The two smallest points have two gateways and one instrument. There the
 iceberg sweeps print their fill cost without judging it, because one port
 cannot carry a report every two cycles, and the lone iceberg case checks only
@@ -92,10 +92,10 @@ its fills.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities: 3.002 cycles a message (1,000,000 in 3,001,797 cycles), futures: 3.010 (1,000,000 in 3,009,539 cycles), no model error in either run, the same on the trees of release 1.1, with icebergs and with stops; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | with exact level totals: equities 3.002 cycles a message (1,000,000 in 3,001,797 cycles, as on the trees of release 1.1, with icebergs and with stops), futures 3.004 (1,000,000 in 3,003,572 cycles, 3.010 before the pro-rata count pass was skipped), no model error in either run; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 8 (match_prorata_mixed, 2.00 when every share is zero and 2.00 when every order gets one, largest gap 2), 40 (match_prorata_mixed_deep) and 200 orders (top_prorata_mixed) taken whole into a level taken in part; met | `make test` |
-| the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.33 (2,988 fills); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 11.14 | `make perf` (top_throughput, top_throughput_futures) |
+| the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.40 (2,156 fills, 2.33 over 2,988 fills before the pro-rata count pass was skipped); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 6.99 (11.14 before) | `make perf` (top_throughput, top_throughput_futures) |
 | first fill on a 100-order level that needs shares, reported | 123 cycles from the aggressor's start at the core to its first fill (match_prorata_shares, 252 before the count pass was skipped) and 118 from its ack at the top in the futures build and its smallest point (top_prorata_first_fill and top_prorata_first_fill_small, 247 before); 4 from the ack when the level is taken whole | `make test` (match_prorata_shares, top_prorata_first_fill, top_prorata_first_fill_small) |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels in both builds (limit 8,392), 253 cycles for 100 levels (limit 400), 26 cycles for 283 levels beside traffic on seven other instruments (limit 766) and 65 for 282 levels in the futures build (limit 764); met | `make perf` (top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_100, top_auction_busy) |
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order from the walk's first cancel to its last | participant mass cancel and disconnect walk of four participants: 2.000 cycles an order (9,998 cycles from the first level record to the 5,000th) in both builds; met. The 10,011 cycles between the request's ack and its closing ack are reported as latency | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
@@ -106,9 +106,9 @@ its fills.
 | auction uncross within 200 cycles plus two per occupied level, with icebergs | a book with 32 icebergs at the cut level and icebergs at every third level: 671 cycles for 300 levels (limit 800) at the equities, 16-gateway and futures points, 263 and 267 for 100 levels (limit 400), 8,263 for 4,096 levels (limit 8,392); met | `make test` (top_iceberg_uncross\*), `make perf` (top_iceberg_uncross_futures_large) |
 | stop orders: a triggered stop's steps, printed and not judged against the architecture's budget of one remove step | 3 steps of its own (lookup, level record, trigger) before the steps of the order it becomes, and a fourth when its bitmap word empties; 13 steps for an operation that triggers a stop, against 4 for the operation alone and 6 for the stop's market order alone; an operation that triggers nothing takes the same steps as without stops (judged exactly for nine operations); missed against the budget | `make test` (match_stop_steps) |
 | the random mix with stops (20% of new orders) and icebergs (20%), no gaps and every output ready, printed and not judged | equities 3.036 cycles a message (20,000 in 60,726 cycles), futures 3.818 (20,000 in 76,363 cycles), no model error | `make perf` (top_stop_random_rate, top_stop_random_rate_futures) |
-| 90% of lines and branches | with stop orders, the unit tests of the coverage list alone (its top-level compile was stopped by the machine's memory beside the layouts): 98.8% of lines (5,003 of 5,063) and 98.7% of branches (1,484 of 1,504), the 13 bins of the stop cover point reached, 569 of the 580 new stop lines and 141 of the 148 new stop branches; the top-level part, and the cover points that only it reaches, not measured on this tree. With iceberg orders, the whole list: 98.0% of lines and 97.6% of branches, every cover point bin reached | `make coverage` |
-| 320 MHz on ASAP7, full size | with stop orders: equities build 1,344,134 cells, +89 ps by the synthesis tool's layout estimate, -383.38 ps with an ideal clock (the issue stage); futures build 2,172,723 cells, +124 ps and -364.84 ps (the pro-rata level pick) (the Implementation document, Stop orders). Release 1.1: 1,186,242 cells, +79 ps, -336.80 ps and 1,998,486 cells, +58 ps, -226.70 ps. Met by the layout estimate; no layout at full size | `make synth` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | with stop orders, first attempt, every criterion met (the Implementation document, Layouts with stop orders): equities WC setup +223.95 ps, hold +37.41 ps, BC +1,302.12 / +6.18 ps, 63 of 63 kept units proved equal to their RTL; futures WC +119.71 / +43.29 ps, BC +1,261.51 / +8.67 ps, 77 of 77; `lme_match` WC +269.65 / +51.10 ps, BC +1,553.32 / +12.73 ps, 28 of 28; no DRC, no unrouted net and the routed netlist equal to the synthesized one in all three; met. They ran on the tree at the freeze of the RTL, before its one later change (the last price of three admin commands taken from the call price field), which was synthesized but not laid out. With iceberg orders the equities build had missed WC setup by 23.03 ps after two attempts | `make pnr` |
+| 90% of lines and branches | with exact level totals, the whole coverage list (unit tests and the top-level tests of both builds): 98.0% of lines (5,329 of 5,435) and 97.5% of branches (1,593 of 1,634), in the last `.ci/run`, every bin of the eight cover points of the test plan reached, top_iceberg_event at the top included; met | `make coverage` |
+| 320 MHz on ASAP7, full size | with exact level totals: equities build 1,401,212 cells, +15 ps by the synthesis tool's layout estimate, -309.37 ps with an ideal clock (latest path from the order store's read to the report register); futures build 2,191,915 cells, +8 ps and -357.33 ps (a radix-4 stage of the allocation unit's 16-bit divider). With stop orders: 1,344,134 cells, +89 ps, -383.38 ps and 2,172,723 cells, +124 ps, -364.84 ps. Met by the layout estimate, with less margin than with stop orders; no layout at full size | `make synth` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | with exact level totals (the Implementation document, Layouts with exact level totals): futures WC setup +188.04 ps, hold +45.34 ps, BC +1,280.68 / +4.46 ps, 73 of 73 kept units proved equal to their RTL, met in the second attempt (its synthesis had missed by 345 ps by the estimate in the first, and by 36 ps in the second, in the auction's price search); `lme_match` WC +258.84 / +40.10 ps, BC +1,443.18 / +17.09 ps, 28 of 28, met in the first attempt; no DRC, no unrouted net and the routed netlist equal to the synthesized one in both. Equities: the first attempt missed WC setup by 23.06 ps on the ingress's ahead limit, an adder on the path from the time input (hold +29.06 ps, BC +1,192.65 / +1.48 ps, 63 of 63 units, no DRC). With the ahead check moved onto the registered arrival time, the second attempt gives WC +166.43 / +45.00 ps and BC +1,321.64 / +5.45 ps with no DRC and no unrouted net; its unit proofs, layout proof and X check had not finished when this was written, so it is not yet met by every criterion | `make pnr` |
 | top-level test of the netlist | the routed netlists of both reduced builds with stop orders ran top_smoke from unknown values and passed, with every control output known after reset, and the routed `lme_match` passed its own gate test | the X check step of `make pnr` |
 
 ## Running
