@@ -446,7 +446,7 @@ Layouts with exact level totals
 ==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
 top (make pnr)  cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
 ==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
-equities        836,423  +166.43   +45.00   +1321.64  +5.45    0    0         running      running
+equities        836,423  +166.43   +45.00   +1321.64  +5.45    0    0         63 of 63     pass
 futures         911,334  +188.04   +45.34   +1280.68  +4.46    0    0         73 of 73     pass
 ``lme_match``   413,432  +258.84   +40.10   +1443.18  +17.09   0    0         28 of 28     pass
 ==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
@@ -463,9 +463,8 @@ no DRC and 63 of 63 units proved, on the ingress's ahead limit
 (``s1_ahead_limit_r``): a 65-bit add of the time input, whose path the hold
 repair had lengthened with buffers, as in the first iceberg attempt. The
 ahead check now compares the timestamp with the registered arrival time plus
-the allowed lead in the first stage, so no adder follows the time input. In
-the second attempt the unit proofs, the layout's proof and the X check were
-still running when this was written.
+the allowed lead in the first stage, so no adder follows the time input, and
+the second attempt, on the last RTL, meets every criterion.
 ``lme_match`` met every criterion in the first attempt. The futures and
 ``lme_match`` layouts ran before the last two changes of the RTL, a
 combinational block for the outputs of ``lme_match_book`` (for line coverage)

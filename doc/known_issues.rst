@@ -179,12 +179,6 @@ Implementation
        the second proved 61 of 61 and missed on the journal buffer's count
        register. These were the two attempts, and the layouts with stop orders
        meet setup in both builds (Implementation).
-   * - The second equities layout with exact level totals has no finished
-       unit proofs, layout proof or X check (``make pnr``).
-     - They were still running when this list was written. Its timing (WC
-       +166.43 ps and +45.00 ps, BC +1321.64 ps and +5.45 ps), DRC and routing
-       meet, and the first attempt proved 63 of 63 units and missed setup by
-       23.06 ps.
    * - The reduced futures synthesis with exact level totals misses the layout
        estimate by 36 ps (``make pnr``, synthesis step).
      - The latest path is the auction price search's 50-bit imbalance sum. The
