@@ -397,17 +397,10 @@ package lme_match_pkg;
     md_event_t md;
     logic wide;
     wide = qty[LEVEL_QTY_W-1:QTY_W] != '0;
-    md = '0;
-    md.md_type = md_type;
+    md = make_md(msg, md_type, side, price, qty[QTY_W-1:0], count,
+                 qty_t'(qty[LEVEL_QTY_W-1:QTY_W]), '0);
     if (wide && md_type == MD_LEVEL_CHANGE) md.md_type = MD_LEVEL_CHANGE_WIDE;
     if (wide && md_type == MD_SNAPSHOT_LEVEL) md.md_type = MD_SNAPSHOT_LEVEL_WIDE;
-    md.side = side;
-    md.instrument = msg.instrument;
-    md.seq = msg.seq;
-    md.price = price;
-    md.qty_a = qty[QTY_W-1:0];
-    md.qty_b = count;
-    md.qty_c = qty_t'(qty[LEVEL_QTY_W-1:QTY_W]);
     return md;
   endfunction
 
@@ -416,16 +409,7 @@ package lme_match_pkg;
                                               qty_t traded, qty_t orders, level_qty_t after,
                                               qty_t count_after);
     md_event_t md;
-    md = '0;
-    md.md_type = MD_TRADE;
-    md.side = side;
-    md.instrument = msg.instrument;
-    md.seq = msg.seq;
-    md.price = price;
-    md.qty_a = traded;
-    md.qty_b = orders;
-    md.qty_c = after[QTY_W-1:0];
-    md.qty_d = count_after;
+    md = make_md(msg, MD_TRADE, side, price, traded, orders, after[QTY_W-1:0], count_after);
     md.qty_e = qty_t'(after[LEVEL_QTY_W-1:QTY_W]);
     return md;
   endfunction
@@ -439,12 +423,17 @@ package lme_match_pkg;
   // a signed change of a level in two's complement, magnitude below 2^33
   typedef logic [QTY_W+1:0] level_delta_t;
 
-  function automatic level_qty_t level_plus(level_qty_t level, qty_t amount);
+  // sum of two level quantities, also of a level and one quantity
+  function automatic level_qty_t level_sum(level_qty_t first, level_qty_t second);
     logic [QTY_W:0] low;
     level_high_t high;
-    low  = {1'b0, level[QTY_W-1:0]} + {1'b0, amount};
-    high = level[LEVEL_QTY_W-1:QTY_W];
+    low  = {1'b0, first[QTY_W-1:0]} + {1'b0, second[QTY_W-1:0]};
+    high = first[LEVEL_QTY_W-1:QTY_W] + second[LEVEL_QTY_W-1:QTY_W];
     return {low[QTY_W] ? high + level_high_t'(1) : high, low[QTY_W-1:0]};
+  endfunction
+
+  function automatic level_qty_t level_plus(level_qty_t level, qty_t amount);
+    return level_sum(level, level_qty_t'(amount));
   endfunction
 
   function automatic level_qty_t level_less(level_qty_t level, qty_t amount);
@@ -475,14 +464,6 @@ package lme_match_pkg;
     return {2'b00, plus} - {2'b00, minus};
   endfunction
 
-  // sum of two level quantities, for the fill-or-kill count
-  function automatic level_qty_t level_sum(level_qty_t first, level_qty_t second);
-    logic [QTY_W:0] low;
-    level_high_t high;
-    low  = {1'b0, first[QTY_W-1:0]} + {1'b0, second[QTY_W-1:0]};
-    high = first[LEVEL_QTY_W-1:QTY_W] + second[LEVEL_QTY_W-1:QTY_W];
-    return {low[QTY_W] ? high + level_high_t'(1) : high, low[QTY_W-1:0]};
-  endfunction
 
   // report on the order being entered
   function automatic report_t own_report(ctx_t from, rpt_type_e rpt_type, reason_e reason,
