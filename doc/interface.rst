@@ -44,6 +44,7 @@ Fixed constants of the design (``lme_pkg``):
 name                   value         meaning
 =====================  ============  ==========================================================
 SEQ_D_NS               64            arrival-to-compare allowance D of the late rule
+SEQ_W_FALL_CYCLES      8             cycles for which the release window holds after a fall
 HOLD_W_MAX_NS          10,000        largest hold-back window W
 ROTATE_NS              1,000         rank rotation period
 TS_AHEAD_MAX_NS        1,000,000     largest lead of a timestamp over the time input
@@ -255,7 +256,9 @@ received message. It puts a disconnect marker into its own hold-back queue,
 behind the messages already queued. Its arrival time is ``i_time`` when the
 port registers the drop, at most 16 ns after the first cycle the link is low.
 Its timestamp is the larger of that arrival time and the port's last accepted
-timestamp, so timestamps never decrease within a port's queue. The marker is sequenced
+timestamp, and it becomes the port's last accepted timestamp, so a later
+message with a smaller timestamp is rejected for TS_REGRESSION and timestamps
+never decrease within a port's queue. The marker is sequenced
 like a message of that port. A fall of ``i_gw_link_up`` while an earlier
 marker of the port still waits to be queued adds no marker.
 
@@ -275,10 +278,21 @@ key (timestamp, rank), where
 * slot = floor(timestamp / ROTATE_NS) mod NUM_GATEWAYS
 * rank = (port - slot) mod NUM_GATEWAYS
 
-and a release time timestamp + W, where W is the HOLD_W register when the
-message enters its hold-back queue, at most four cycles after its arrival. The message is late if arrival + SEQ_D_NS > timestamp + W.
+and a window W, the late window W_L when the message enters its hold-back
+queue, at most four cycles after its arrival. The message is late if arrival +
+SEQ_D_NS > timestamp + W.
 
-* A message that is not late is released when ``i_time`` >= timestamp + W and
+The sequencer applies HOLD_W through two windows, both 0 after reset. The late
+window W_L takes the value of HOLD_W at once when HOLD_W is not above it.
+Otherwise W_L grows in each cycle by the advance of ``i_time`` over the
+previous cycle until it reaches HOLD_W, so a raise takes effect no faster than
+time passes. The release window W_R equals W_L, except that when W_L falls, W_R
+keeps its value until W_L has not fallen for SEQ_W_FALL_CYCLES cycles. The
+release horizon H is the largest value of ``i_time`` - W_R since reset, and 0
+while that is negative. H never decreases, and it stands still while a raise
+takes effect.
+
+* A message that is not late is released when its timestamp is at most H and
   its key is the smallest key among the heads of all non-empty hold-back
   queues.
 * A late message is released as soon as it is at the head of its port's queue,
@@ -295,7 +309,9 @@ message enters its hold-back queue, at most four cycles after its arrival. The m
   visible, so a message that is not late is never passed by a larger key.
 
 As a consequence, every message that is not late is released in (timestamp,
-rank) order. A late message carries no ordering guarantee against other ports.
+rank) order, across every HOLD_W write, while ``i_time`` advances by at most
+8 ns a cycle (SEQ_D_NS over the 8 cycles from an arrival until its key is
+visible). A late message carries no ordering guarantee against other ports.
 
 Immediate queue. Ingress rejects and admin commands need no hold-back. They
 enter the immediate queue in the order they reach it. When both the immediate
@@ -1034,7 +1050,6 @@ Field rules:
   instrument and client order ID 0. INSTR_CANCEL sends one unsolicited cancel
   per cancelled order and no ack.
 * A REPLACE_FILLED reject carries the side of the order it names.
-* A disconnect marker does not change the port's last accepted timestamp.
 * A triggered report carries the trigger price as price, the order quantity
   as qty and the remaining quantity as leaves, with reason 0 and done 0. It
   goes to the home gateway of the stop's participant.
@@ -1227,7 +1242,12 @@ on is delivered until CTRL.REPLAY is cleared. Clearing it discards what the
 replay reader holds, also a record at its output that the handle allocator is
 still refusing. Records that the allocator has already taken are then taken
 by the dispatcher as in live operation, without waiting for their core cycle,
-and journaled. Replaying a journal from reset gives byte-identical
+and journaled. Live sequencing then continues with the number after the
+sequence number of the last record that the allocator took, or where it stood
+if it took none, so the live journal follows the replayed records without a
+gap. An admin command written to CMD while CTRL.REPLAY is set waits in the
+sequencer and is sequenced with that number once CTRL.REPLAY is cleared.
+Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
 State hash
@@ -1387,6 +1407,12 @@ offset   name            type  fields
 0x200    COUNTER_LO/HI   RO    counter c at 0x200 + 8c (low word) and 0x204 + 8c (high word);
                                reading the low word latches the high word
 =======  ==============  ====  ================================================================
+
+STATUS.IDLE is clear from the cycle in which a message's last beat is accepted
+at an ingress port, a link drop is registered or a CMD write is taken, until
+the dispatcher has taken the message, reject, marker or admin command that it
+makes, and while the dispatcher holds a message or a record waits at the
+replay input.
 
 Admin commands. A write to CMD queues one admin command in the sequencer's
 immediate queue. While the command cannot be queued, STATUS.CMD_BUSY is set

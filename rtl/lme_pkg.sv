@@ -60,6 +60,9 @@ package lme_pkg;
   localparam longint unsigned ROTATE_NS = 1_000;
   localparam longint unsigned TS_AHEAD_MAX_NS = 1_000_000;
 
+  // cycles for which the release window keeps its value after the late window falls
+  localparam int SEQ_W_FALL_CYCLES = 8;
+
   // ladder
   localparam int WORD_TICKS = 64;
   localparam int WORD_BITS = $clog2(WORD_TICKS);
