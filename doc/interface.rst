@@ -64,7 +64,8 @@ port                 dir    width               meaning
 ===================  =====  ==================  ================================================
 i_clk                in     1                   clock, 320 MHz target
 i_rst_n              in     1                   synchronous reset, active low
-i_time               in     64                  time input in nanoseconds (PTP), never decreases
+i_time               in     64                  time input in nanoseconds (PTP), never decreases,
+                                                step limit in Sequencing
 i_gw_rx_tvalid       in     NUM_GATEWAYS        gateway order stream, valid
 o_gw_rx_tready       out    NUM_GATEWAYS        ready
 i_gw_rx_tdata        in     NUM_GATEWAYS x 64   data, message byte 8b+k in bits [8k+7:8k] of beat b
@@ -253,8 +254,9 @@ journaled like any other.
 
 When ``i_gw_link_up`` falls, the port stops accepting beats and drops a partly
 received message. It puts a disconnect marker into its own hold-back queue,
-behind the messages already queued. Its arrival time is ``i_time`` when the
-port registers the drop, at most 16 ns after the first cycle the link is low.
+behind every message whose last beat was accepted before the link fell. Its
+arrival time is ``i_time`` when the port registers the drop, at most 16 ns
+after the first cycle the link is low.
 Its timestamp is the larger of that arrival time and the port's last accepted
 timestamp, and it becomes the port's last accepted timestamp, so a later
 message with a smaller timestamp is rejected for TS_REGRESSION and timestamps
@@ -319,9 +321,9 @@ queue and the merge have a message ready, the two alternate. The order between
 an immediate message and a held message is therefore decided by cycle timing,
 and the reference model takes it from the journal.
 
-Rate. The sequencer releases at most one message every two cycles. A hold-back
-queue holds HOLD_DEPTH messages. A port whose queue is full holds ``tready``
-low.
+Rate. The sequencer releases at most one message every two cycles. A port
+holds ``tready`` low once HOLD_DEPTH + 10 of its messages and markers wait
+for release (its hold-back queue and the stages ahead of it).
 
 Handles and the order store
 ===========================
@@ -434,7 +436,11 @@ multiple of T, or it is an admin error. Let d = (R - ladder_base) / T.
   becomes R - (LADDER_TICKS/2)*T, base_index is unchanged and the reference
   position is LADDER_TICKS/2.
 
-A purged order gets an unsolicited cancel with reason PURGE.
+A purged order gets an unsolicited cancel with reason PURGE. A move of s words
+purges each side from the end that leaves the ladder, the sells and then the
+buys, from the lowest price up for s > 0 and from the highest price down for
+s < 0, in time order within a level. A full purge takes the orders in the
+order of an expiry (Stop orders, Mass cancels, expiry and purge).
 
 INSTR_TICK sets tick and lot size. It is an admin error unless the phase is
 CLOSED, both values are nonzero and the reference price is a multiple of the
@@ -946,15 +952,17 @@ REPLACE_FILLED never applies.
 Mass cancels, expiry and purge. Stops are linked into their participant's
 chain when the dispatcher takes them, so participant mass cancels and
 disconnects cancel them as they cancel resting orders. Expiry (every move to
-CLOSED) and INSTR_CANCEL clear the book and then the stop book: the sell
-stops from the lowest trigger, then the buy stops from the highest trigger,
-time order within a trigger, each with an unsolicited cancel (EXPIRY,
-INSTR_CANCEL). An INSTR_REF that moves the ladder purges, after the book's
-orders, the sell stops and then the buy stops whose trigger position leaves
-the ladder, each side walked as the book's side is. A full purge purges every
-stop. Purged stops get unsolicited cancels with PURGE. The last price then
-becomes the new reference price, and in continuous trading the trigger check
-follows.
+CLOSED), INSTR_CANCEL and a full purge cancel the sell orders of the book from
+the lowest price up and then the buy orders from the highest price down, in
+time order within a level. Expiry and INSTR_CANCEL then clear the stop book:
+the sell stops from the lowest trigger, then the buy stops from the highest
+trigger, time order within a trigger, each with an unsolicited cancel
+(EXPIRY, INSTR_CANCEL). An INSTR_REF that moves the ladder purges, after the
+book's orders, the sell stops and then the buy stops whose trigger position
+leaves the ladder, each side walked as the book's side is. A full purge
+purges every stop. Purged stops get unsolicited cancels with PURGE. The last
+price then becomes the new reference price, and in continuous trading the
+trigger check follows.
 
 Auctions and snapshots leave the stop book alone: an uncross never counts or
 fills a stop, and a snapshot holds no stop. Every stop type that ends gives
@@ -973,12 +981,14 @@ processed after that take. The choice depends only on core cycles, so replay
 repeats it. A reject of an ingress reject goes to the port the message arrived
 on.
 
-While a gateway's link is down, its reports, including those already buffered,
-are discarded and counted. A report whose first beat has left when the link
-drops is cut: ``tvalid`` falls without ``tlast``, and the report is counted as
-discarded. When the link returns, reports buffered before the drop are
-discarded first, so the gateway never receives a report from before the
-drop.
+A report beat can still leave in the first cycle that ``i_gw_link_up`` is
+low, and a report whose last beat leaves then counts as delivered. From the
+next cycle until the link returns, the gateway's reports, including those
+already buffered, are discarded and counted. A report whose first beat has
+left and whose last has not is then cut: ``tvalid`` falls without ``tlast``,
+and the report is counted as discarded. When the link returns, reports
+buffered before the drop are discarded first, so the gateway never receives
+a report from before the drop.
 
 =======  ====  =============  ======================================================
 bytes    bits  field          meaning
@@ -999,6 +1009,12 @@ bytes    bits  field          meaning
 40-43    32    qty            order quantity; fill quantity; cancelled quantity
 44-47    32    leaves         remaining quantity after the event
 =======  ====  =============  ======================================================
+
+An ingress or pre-trade reject is reported when the dispatcher takes the
+message, so it can reach a gateway ahead of the reports of earlier messages of
+its instrument (for example ahead of the expiry cancels of an INSTR_PHASE
+sequenced before it, or ahead of the ack of the order that a rejected replace
+names).
 
 The reports of one cause, in order:
 
@@ -1041,14 +1057,16 @@ Field rules:
   quantity (as qty), with leaves 0.
 * An IOC that fills nothing is acknowledged and then cancelled with
   IOC_REMAINDER.
+* The ack of a market order in continuous trading and its remainder's cancel
+  carry price 0.
 * With cancel both, the resting order's cancel is reported before the
   aggressor's.
 * A replace whose re-entry finds no level gets its replaced report and then an
   unsolicited cancel with LEVELS_FULL.
-* Mass cancel and PART_CANCEL acks go to the participant's home gateway. The
-  two acks of a disconnect go to the marker's port with participant,
-  instrument and client order ID 0. INSTR_CANCEL sends one unsolicited cancel
-  per cancelled order and no ack.
+* Mass cancel acks carry reason 0. Mass cancel and PART_CANCEL acks go to the
+  participant's home gateway. The two acks of a disconnect go to the marker's
+  port with participant, instrument and client order ID 0. INSTR_CANCEL sends
+  one unsolicited cancel per cancelled order and no ack.
 * A REPLACE_FILLED reject carries the side of the order it names.
 * A triggered report carries the trigger price as price, the order quantity
   as qty and the remaining quantity as leaves, with reason 0 and done 0. It
@@ -1067,7 +1085,8 @@ bytes    bits  field          meaning
                               4 trade, 5 auction, 6 phase, 7 snapshot begin,
                               8 snapshot level, 9 snapshot end, 10 level
                               change (wide), 11 snapshot level (wide)
-1        8     side           level side, or the aggressor's side in a trade
+1        8     side           level side, or the aggressor's side in a trade,
+                              0 in auction, phase, snapshot begin and end
 2-3      16    instrument
 4-7      32    md_seq         per instrument, from 1, no gap
 8-15     64    seq            sequence number of the cause
@@ -1176,7 +1195,8 @@ bits        bits  field            meaning
 319:256     64    clord_id
 351:320     32    qty
 383:352     32    handle           allocated handle of a new order, else the message's
-415:384     32    release_delta    release time minus timestamp, signed, saturating
+415:384     32    release_delta    time input at release minus timestamp, signed,
+                                   saturating
 463:416     48    core_cycle       core cycle of the take
 479:464     16    stp_group
 487:480     8     scope
@@ -1246,7 +1266,9 @@ and journaled. Live sequencing then continues with the number after the
 sequence number of the last record that the allocator took, or where it stood
 if it took none, so the live journal follows the replayed records without a
 gap. An admin command written to CMD while CTRL.REPLAY is set waits in the
-sequencer and is sequenced with that number once CTRL.REPLAY is cleared.
+sequencer and is sequenced with that number once CTRL.REPLAY is cleared. Such
+commands fill the immediate queue as in live operation, and once it is full
+CMD_BUSY is set and the write response is held.
 Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
@@ -1371,9 +1393,11 @@ read 0 until the first HASH_INSTR write after reset.
 Register map
 ============
 
-All registers are 32 bits. Writes to read-only registers are ignored. An access
-to an unmapped address gets SLVERR. Byte strobes are honoured on RW registers;
-a write to CMD is taken whatever its strobes.
+All registers are 32 bits. Bits outside a register's fields read as 0, except
+bits [31:8] of CMD_ARG5, which read back as written and are not used. Writes
+to read-only registers are ignored. An access to an unmapped address gets
+SLVERR. Byte strobes are honoured on RW registers, and a write to CMD is taken
+whatever its strobes.
 
 =======  ==============  ====  ================================================================
 offset   name            type  fields
@@ -1383,8 +1407,8 @@ offset   name            type  fields
 0x008    CTRL            RW    [0] REPLAY
 0x00C    STATUS          RO    [0] INIT_DONE, [1] IDLE, [2] REPLAY_ACTIVE, [3] REPLAY_ERROR,
                                [15:8] replay error code, [16] CMD_BUSY
-0x010    HOLD_W          RW    [13:0] W in ns; a write whose 32-bit value is above 10,000
-                               stores 10,000
+0x010    HOLD_W          RW    [13:0] W in ns; a write whose value, after its byte strobes,
+                               is above 10,000 stores 10,000
 0x014    IRQ_STATUS      W1C   [0] replay error, [1] admin error
 0x018    IRQ_ENABLE      RW    same bits
 0x01C    ADMIN_ERROR     RO    [7:0] cause of the last admin error, [31:8] low bits of its seq
@@ -1458,9 +1482,9 @@ index  counts
 =====  =======================================================
 0      messages sequenced
 1      ingress rejects
-2      pre-trade rejects
+2      pre-trade rejects, STORE_FULL included
 3      late messages
-4      fills
+4      fill events, one for each pair of fill reports
 5      reports discarded on a down link
 6      core cycles
 7      admin errors
@@ -1501,8 +1525,8 @@ code   name                raised by     meaning
 38     STOP_PRICE          core          stop trigger already reached by the last price
 48     IOC_REMAINDER       core          IOC remainder cancelled
 49     MARKET_REMAINDER    core          market order remainder cancelled
-50     MASS_CANCEL         core          (reserved for mass cancel reports)
-51     DISCONNECT          core          (reserved for disconnect reports)
+50     MASS_CANCEL         none          never sent
+51     DISCONNECT          none          never sent
 52     PURGE               core          order outside the ladder after a reference move
 53     EXPIRY              core          day order expired at close
 54     INSTR_CANCEL        core          order cancelled by an instrument mass cancel

@@ -2173,8 +2173,6 @@ The model makes these choices. Each is a question on the specification.
   volume 0 at the reference price, as a book with one side does.
 * A market order entered in a call phase gets no band check, as the band
   applies to limit orders. The auction tests keep the band at 0.
-* The auction record's side byte is 0, and each uncross fill (a buy and a sell
-  report) counts once in counter 4.
 * The occupied levels of the uncross target are those of both sides when the
   command is taken.
 * A participant's chain is in the order of its new orders' sequence numbers,

@@ -61,6 +61,7 @@
 #define LME_ADMIN_ERROR_CAUSE(v)      ((v) & 0xFFu)
 #define LME_ADMIN_ERROR_SEQ_LOW(v)    ((v) >> 8)
 
+/* a HOLD_W write whose value after its byte strobes is above this stores this */
 #define LME_HOLD_W_MAX_NS             10000u
 
 /* admin command codes, written to CMD after CMD_ARG0..5 */
@@ -115,9 +116,9 @@
 /* counters */
 #define LME_CNT_SEQUENCED             0u
 #define LME_CNT_INGRESS_REJECT        1u
-#define LME_CNT_PRETRADE_REJECT       2u
+#define LME_CNT_PRETRADE_REJECT       2u  /* STORE_FULL included */
 #define LME_CNT_LATE                  3u
-#define LME_CNT_FILL                  4u
+#define LME_CNT_FILL                  4u  /* fill events, one for each pair of fill reports */
 #define LME_CNT_DISCARD               5u
 #define LME_CNT_CORE_CYCLE            6u
 #define LME_CNT_ADMIN_ERROR           7u
