@@ -6,8 +6,13 @@ The design is implemented on ASAP7 with one clock, ``core_clk`` on
 RVT standard-cell libraries and the Liberty and LEF views of the fakeram and
 fakeregfile macros that the RAM wrappers instantiate. Layout runs the stock
 OpenROAD-flow-scripts from the synthesized netlist, under the team's router,
-and is timed at the slow (WC) and fast (BC) corners. Which tool runs each step,
-and its version, is listed in ``tools/README.rst``.
+and is timed at the slow (WC) and fast (BC) corners. The memory macros have
+one view each, characterized at the typical corner (tt, 0.7 V, 25 C), which
+synthesis, the WC and BC library lists of ``syn/config.mk`` and both runs of
+sign-off read alike, so every path from or to a macro pin is timed with
+typical macro delays and checks at both corners, and its setup at WC and its
+hold at BC are not known from the figures of this document. Which tool runs
+each step, and its version, is listed in ``tools/README.rst``.
 
 Constraints
 -----------
@@ -236,7 +241,9 @@ variable                   value
 =========================  ===============================================
 ``CORNER``, ``CORNERS``    WC, then WC BC
 ``WC_LIB_FILES``           the platform's WC NLDM files and the macros'
-``BC_LIB_FILES``           the platform's BC NLDM files and the macros'
+                           typical views
+``BC_LIB_FILES``           the platform's BC NLDM files and the same
+                           typical macro views
 ``ADDITIONAL_LEFS/LIBS``   every fakeram7 and fakeregfile view
 ``MACRO_PLACE_HALO``       2 2
 ``GDS_ALLOW_EMPTY``        ``fake.*``
@@ -366,9 +373,10 @@ X check             exit 0, ``TEST PASSED``, and every control output known
                     on each of 64 cycles after reset is released
 ==================  ==========================================================
 
-``make pnr`` prints one line a top, a table of these figures, the verdict
-and time of every unit proof of each top, and the closing count, and writes
-them to ``build/pnr/summary.txt``.
+At a macro pin the two slack criteria are judged with the macros' typical
+timing. ``make pnr`` prints one line a top, a table of these figures, the
+verdict and time of every unit proof of each top, and the closing count, and
+writes them to ``build/pnr/summary.txt``.
 
 Reset check
 ~~~~~~~~~~~
@@ -429,7 +437,9 @@ futures    2,191,915  561,620    1,434   2,384,760     +8 ps     -357.33 ps
 The latest path by the estimate runs in equities from the order store's read
 register to a report register of the core, as with stop orders (+89 ps
 then), and in futures through a radix-4 stage of the 16-bit share divider of
-an allocation lane. Both ran on the tree before the ingress change below,
+an allocation lane. The equities path starts at a macro pin, which synthesis
+times with the macro's typical view, so its slack at the slow corner is not
+known. Both ran on the tree before the ingress change below,
 which they do not contain. The synthesis of ``lme_match`` alone at the
 equities sizes gave 338,604 cells, +13 ps and -455.66 ps, and at the futures
 sizes 405,269 cells, +25 ps and -479.1 ps (``make synth
@@ -451,15 +461,16 @@ futures         911,334  +188.04   +45.34   +1280.68  +4.46    0    0         73
 ``lme_match``   413,432  +258.84   +40.10   +1443.18  +17.09   0    0         28 of 28     pass
 ==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
 
-The futures row is the second attempt. In the first, the reduced synthesis
-missed the clock by 345 ps by the estimate, on the path from the allocation
-unit's mirror read through the scan into the share product, and the flow was
-stopped; the register stage on the mirror reads mended it. The synthesis of
-the second attempt still missed the estimate by 36 ps, on the auction price
-search's imbalance sum (50 bits now), and its layout met every criterion.
-The equities row is the second attempt. The first (835,182 cells) missed
-setup at WC by 23.06 ps, with hold +29.06 ps, BC +1192.65 ps and +1.48 ps,
-no DRC and 63 of 63 units proved, on the ingress's ahead limit
+The macro pins of this table are timed with their typical views at WC and BC
+alike. The futures row is the second attempt. In the first, the reduced
+synthesis missed the clock by 345 ps by the estimate, on the path from the
+allocation unit's mirror read through the scan into the share product, and
+the flow was stopped; the register stage on the mirror reads mended it. The
+synthesis of the second attempt still missed the estimate by 36 ps, on the
+auction price search's imbalance sum (50 bits now), and its layout met every
+criterion. The equities row is the second attempt. The first (835,182
+cells) missed setup at WC by 23.06 ps, with hold +29.06 ps, BC +1192.65 ps
+and +1.48 ps, no DRC and 63 of 63 units proved, on the ingress's ahead limit
 (``s1_ahead_limit_r``): a 65-bit add of the time input, whose path the hold
 repair had lengthened with buffers, as in the first iceberg attempt. The
 ahead check now compares the timestamp with the registered arrival time plus
@@ -532,8 +543,9 @@ equities, second    762,448  -23.03    +47.10   +1233.84  +3.37    0    0       
 futures, second     837,471  +111.23   +30.12   +1233.61  +1.19    0    0         75 of 75      pass
 ==================  =======  ========  =======  ========  =======  ===  ========  ============  =======
 
-The second futures layout meets every criterion. In the first attempt the
-timing of both builds was met, every routed netlist was proved equal to its
+The macro pins of this table are timed with their typical views at WC and BC
+alike. The second futures layout meets every criterion. In the first attempt
+the timing of both builds was met, every routed netlist was proved equal to its
 synthesized one, and the proofs of ``lme_replay`` (both builds) and of
 ``lme_journal`` (futures) gave no answer in the 1,800 s budget. The equities
 proof of ``lme_replay`` was run again alone on a quieter machine and again
@@ -613,7 +625,8 @@ futures         905,509  +119.71   +43.29   +1261.51  +8.67    0    0         77
 ``lme_match``   402,342  +269.65   +51.10   +1553.32  +12.73   0    0         28 of 28     pass
 ==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
 
-The total negative slack is 0 for setup and hold at both corners. The
+The macro pins of this table are timed with their typical views at WC and BC
+alike. The total negative slack is 0 for setup and hold at both corners. The
 equivalence column counts the kept units proved equal to their RTL, the top
 above them included, and every routed netlist was proved equal to its
 synthesized one. The slowest unit proofs were the bucket hash units (1,345 s
@@ -680,7 +693,7 @@ with iceberg orders missed WC setup by 23.03 ps, is not among the five latest
 setup ends that sign-off lists at WC. The smallest hold slack of each build is at BC, on a context
 register of the matching core in equities (+6.18 ps) and on a write data pin
 of the payload ring's fakeregfile_32x46 in ``lme_pretrade`` in futures
-(+8.67 ps).
+(+8.67 ps), a macro pin whose hold at BC is therefore not known.
 
 Full-size synthesis of both builds (``make synth SYNTH_RUNS=equities`` and
 ``make synth SYNTH_RUNS=futures``, four threads, one after the other) meets the
@@ -755,9 +768,10 @@ futures, second     754,989  +184.87   +43.40   +1285.14  +2.47    0    0       
 ``lme_match``       322,107  +290.28   +50.58   +1492.79  +12.13   0    0         28 of 28     pass     10 ps
 ==================  =======  ========  =======  ========  =======  ===  ========  ===========  =======  ============
 
-The equivalence column counts the kept units proved equal to their RTL, the
-top above them included, and every routed netlist was proved equal to its
-synthesized one. The first futures layout missed hold at BC by 1.06 ps on
+The macro pins of this table are timed with their typical views at WC and BC
+alike. The equivalence column counts the kept units proved equal to their
+RTL, the top above them included, and every routed netlist was proved equal
+to its synthesized one. The first futures layout missed hold at BC by 1.06 ps on
 three ends (an execute copy bit of ``lme_match`` and two checkpoint read
 registers of ``lme_hash``, -1.71 ps in all), with the flow's hold margin at
 10 ps. The margin was raised to 20 ps (``syn/config.mk``), and the second
@@ -829,7 +843,8 @@ equities, second    690,597  +41.58    +22.72   +1205.62  +6.72    0    0       
 ``lme_seq``         32,049   +326.65   +52.27   +1398.00  +11.59   0    0         equivalent                  pass
 ==================  =======  ========  =======  ========  =======  ===  ========  ==========================  =======
 
-Cells are those of synthesis with the units kept. The total negative slack
+Cells are those of synthesis with the units kept, and the macro pins are
+timed with their typical views at WC and BC alike. The total negative slack
 of every passing corner is 0. The first equities layout missed setup at WC
 by 5.01 ps on the sequencer's release compare (``u_seq.ripe_r[1]``), from
 the time input's 625 ps budget through a 65-bit ripple compare of 2,390 ps.
@@ -1160,7 +1175,8 @@ lme_journal   33067  236.52    73.31    1342.51   7.33     0      0         equi
 lme_seq       32465  298.80    67.86    1335.33   2.84     0      0         equivalent   pass
 ============  =====  ========  =======  ========  =======  =====  ========  ===========  =======
 
-Cells are those of synthesis, before layout adds buffers, taps and fillers.
+Cells are those of synthesis, before layout adds buffers, taps and fillers,
+and the macro pins are timed with their typical views at WC and BC alike.
 The measuring runs were synthesized under the constraints without a figure,
 and the final runs under those with one, so the netlists and trees differ a
 little. The figure was below the final tree of ``lme_regs`` by 37 ps at WC and
@@ -1220,8 +1236,9 @@ equivalence                        layout step equivalent, synthesis step
 X check                            pass
 =================================  ==========================================
 
-Hold now meets at both corners, where the last layout missed by 6.13 ps at
-BC. Setup misses at WC on the event index (``evidx``) of the context
+The macro pins of this table are timed with their typical views at WC and BC
+alike. Hold now meets at both corners, where the last layout missed by
+6.13 ps at BC. Setup misses at WC on the event index (``evidx``) of the context
 registers: the worst ends are its bit 11 in each of the four
 ``g_ctx[*].ctx_r``, from -310.28 to -356.11 ps, and its bit 13 at -199.25
 ps. At global routing the same end came from the order
@@ -1322,14 +1339,16 @@ build         cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equi
 equities      637256   89.83     47.27    1243.53   2.01     0    0         layout step  pass
 ============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
 
-The total negative slack is 0 for setup and hold at both corners. Each
-corner's timing took 18 to 19 minutes at up to 8.5 GB. The worst setup end at WC
-is the ripe flag of ``lme_seq`` (``u_seq.ripe_r``), and the worst hold end
+The macro pins of this table are timed with their typical views at WC and BC
+alike. The total negative slack is 0 for setup and hold at both corners. Each
+corner's timing took 18 to 19 minutes at up to 8.5 GB. The worst setup end at
+WC is the ripe flag of ``lme_seq`` (``u_seq.ripe_r``), and the worst hold end
 at BC is a write data pin of the payload ring's fakeregfile_32x46 in
-``lme_pretrade``. The routed netlist is equivalent to the synthesized one,
-register by register with the 195 macros compared at their pins (3 minutes,
-1.6 GB). The synthesized netlist was not proved against the RTL, so the
-equivalence criterion is not met and the build does not pass. The X check
+``lme_pretrade``, a macro pin whose hold at BC is therefore not known. The
+routed netlist is equivalent to the synthesized one, register by register
+with the 195 macros compared at their pins (3 minutes, 1.6 GB). The
+synthesized netlist was not proved against the RTL, so the equivalence
+criterion is not met and the build does not pass. The X check
 ran the smoke test on the synthesized netlist and passed: 6 journal
 records, 4 reports and 3 market data records with no model or testbench
 error, and no control output unknown over the 64 cycles after reset (59
@@ -1434,8 +1453,9 @@ lme_regs      5838   252.49    55.55    1376.21   14.27    0    0         equiva
 lme_freelist  9551   1193.30   54.54    1588.55   13.76    0    0         equivalent   pass     2,618 and 20
 ============  =====  ========  =======  ========  =======  ===  ========  ===========  =======  =================
 
-The hold buffers are those inserted after clock-tree synthesis and after
-global routing. Under the 50 ps figure the same units took 2,681 and 54
+The macro pins of this table are timed with their typical views at WC and BC
+alike. The hold buffers are those inserted after clock-tree synthesis and
+after global routing. Under the 50 ps figure the same units took 2,681 and 54
 (``lme_regs``) and 7,492 and 63 (``lme_freelist``), so the hold repair at
 clock-tree synthesis now adds 64% and 35% of the buffers it added before. The BC hold
 slack at sign-off grew from 9.67 and 9.97 ps to 14.27 and 13.76 ps, because

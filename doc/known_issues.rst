@@ -183,6 +183,15 @@ Implementation
        estimate by 36 ps (``make pnr``, synthesis step).
      - The latest path is the auction price search's 50-bit imbalance sum. The
        layout of the same netlist meets setup at WC by 188.04 ps.
+   * - The memory macros are timed at their typical corner at both WC and BC,
+       so setup at WC and hold at BC on paths from or to a macro pin are not
+       known from the figures of ``make synth`` and ``make pnr``.
+     - Every fakeram7 and fakeregfile view of the platform is characterized
+       at tt, 0.7 V and 25 C only, and synthesis, the WC and BC library lists
+       of the layout and both sign-off runs read that one view. The latest
+       full-size path of the equities build starts at the order store's read
+       (+15 ps by the layout estimate), and the BC hold slacks at macro pins
+       are a few picoseconds (Implementation).
    * - The hold slack at BC is small in every layout.
      - The flow's estimated parasitics read faster than the extracted ones of
        sign-off by more than the repair margin, now 20 ps. It is +4.46 to +17.09 ps
