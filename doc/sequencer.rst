@@ -167,12 +167,14 @@ Disconnect
 The first cycle with ``i_link_up`` low after a high cycle drops the partial
 message and records i_time as the marker's arrival time. In the next cycle the
 marker's timestamp is set to the larger of the arrival time and the port's last
-accepted timestamp, and the same value starts the slot pipeline. A message whose
-last beat was taken before the fall is by then either in stage 2, where its
-timestamp is used if it is accepted in that cycle, or already counted in the last
-accepted timestamp. Timestamps therefore never decrease within the port's
-hold-back queue, and the marker's slot is computed from its timestamp, not from
-its arrival time.
+accepted timestamp, and the same value starts the slot pipeline and is written
+to the last accepted timestamp. A message whose last beat was taken before the
+fall is by then either in stage 2, where its timestamp is used if it is accepted
+in that cycle, or already counted in the last accepted timestamp. A message
+that arrives after the marker and is stamped below the marker's timestamp is
+rejected for TS_REGRESSION. Timestamps therefore never decrease within the
+port's hold-back queue, and the marker's slot is computed from its timestamp,
+not from its arrival time.
 
 The marker enters the pipeline three cycles after the fall, or later if the
 hold-back output has no room, so it follows every message already accepted and
@@ -340,7 +342,9 @@ a_ready_rules               ``o_rx_tready`` only with the link up, enabled and i
 a_epoch_reach               fewer than 127 windows start during one scrub pass
 a_message_spacing           complete messages reach the rate counters at least two cycles apart
 a_marker_stamp_order        a marker enters stage 1 with no message left to accept, and its
-                            timestamp is at least its arrival and the last accepted timestamp
+                            timestamp is at least its arrival and equals the last accepted
+                            timestamp
+a_last_ts_rises             the last accepted timestamp never falls outside a reset
 a_slot_range                every slot is below NUM_GATEWAYS
 a_held_fields_zero          a message entering a hold-back queue has a zero reason and admin_op
 a_held_port                 a message entering a hold-back queue carries that queue's port

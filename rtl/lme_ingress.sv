@@ -238,9 +238,10 @@ module lme_ingress
     end
   end
 
-  // marker timestamp, taken one cycle after the fall while the last message that can
-  // still be accepted is in stage 2, with both candidates compared ahead of the accept
-  // so that the rate check stays off the compare path
+  // marker timestamp, which also becomes the last accepted timestamp, taken one cycle
+  // after the fall while the last message that can still be accepted is in stage 2, with
+  // both candidates compared ahead of the accept so that the rate check stays off the
+  // compare path
   assign marker_stamp_load = marker_pending_r && (marker_wait_r == 2'(MARKER_WAIT));
 
   always_comb begin
@@ -476,7 +477,9 @@ module lme_ingress
       window_end_r <= '0;
       pass_advances_r <= '0;
     end else begin
-      if (s2_accept) begin
+      if (marker_stamp_load) begin
+        last_ts_r <= marker_stamp_nxt;
+      end else if (s2_accept) begin
         last_ts_r <= s2_msg_r.timestamp;
       end
       if (s2_valid_r && s2_kind_r == UNIT_MESSAGE && s2_window_new_r) begin
@@ -671,8 +674,11 @@ module lme_ingress
 
   a_marker_stamp_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && s1_kind_r == UNIT_MARKER |-> !s2_accept && marker_stamp_r >= last_ts_r
+      s1_valid_r && s1_kind_r == UNIT_MARKER |-> !s2_accept && marker_stamp_r == last_ts_r
       && marker_stamp_r >= s1_arrival_r);
+
+  a_last_ts_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> last_ts_r >= $past(last_ts_r));
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_push |-> 32'(s3_msg.slot) < NUM_GATEWAYS);

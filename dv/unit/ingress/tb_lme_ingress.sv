@@ -93,6 +93,7 @@ module tb_lme_ingress
   int hold_seen = 0;
   int markers_seen = 0;
   msg_t marker_out;
+  msg_t reject_out;
   int stamp_from_stage_two = 0;
 
   function automatic time_ns_t time_of(longint unsigned at_cycle);
@@ -259,6 +260,7 @@ module tb_lme_ingress
         marker.arrival = now;
         marker.slot = slot_of(marker.timestamp);
         hold_q.push_back(marker);
+        model_last_ts = marker.timestamp;
         model_index = 0;
         model_overflow = 1'b0;
       end
@@ -308,6 +310,7 @@ module tb_lme_ingress
                ));
         end
         if (rej_q.size() != 0) void'(rej_q.pop_front());
+        reject_out = rej_msg;
       end
       if (rx_ready && (!link_up || !enable || !init_done)) begin
         fail("tready high with the link down, disabled or before init");
@@ -868,6 +871,81 @@ module tb_lme_ingress
     end
   endtask
 
+  // drop the link for a number of cycles and wait for the marker
+  task automatic link_drop(int down);
+    int markers_before;
+    markers_before = markers_seen;
+    link_up <= 1'b0;
+    repeat (down) @(posedge clk);
+    link_up <= 1'b1;
+    settle();
+    if (markers_seen != markers_before + 1) fail("no marker after the drop");
+  endtask
+
+  // send one message of participant 9 with the given timestamp and check the output it makes
+  task automatic send_stamped(time_ns_t timestamp, reason_e reason, string what);
+    order_wire_t w;
+    int held_before;
+    w = good_order(9);
+    w.timestamp = timestamp;
+    held_before = hold_seen;
+    send(w);
+    settle();
+    if (reason == RSN_NONE && hold_seen != held_before + 1) begin
+      fail($sformatf("%s: ts %0d not accepted", what, w.timestamp));
+    end
+    if (reason != RSN_NONE
+        && (hold_seen != held_before || reject_out.clord_id != w.clord_id
+        || reject_out.reason != reason)) begin
+      fail($sformatf(
+           "%s: ts %0d gave reason %0d, expected %0d",
+           what,
+           w.timestamp,
+           (hold_seen != held_before) ? RSN_NONE : reject_out.reason,
+           reason
+           ));
+    end
+  endtask
+
+  // a marker stamped with its drop time becomes the last accepted timestamp, so a message
+  // stamped between the previous message and the marker is a TS_REGRESSION reject, for one
+  // drop and for two drops in a row
+  task automatic marker_regression_run();
+    time_ns_t first_ts;
+    time_ns_t marker_ts;
+    int markers_before;
+    home_write(9, PORT);
+    while (home_q.size() > 0) @(posedge clk);
+    while (time_of(cycle) <= model_last_ts + 2 * ROTATE_NS) @(posedge clk);
+
+    first_ts = time_of(cycle) - 20;
+    send_stamped(first_ts, RSN_NONE, "first message");
+    repeat (100) @(posedge clk);
+    link_drop(20);
+    repeat (10) @(posedge clk);
+    marker_ts = marker_out.timestamp;
+    if (marker_ts <= first_ts + 1) fail($sformatf("marker ts %0d does not test", marker_ts));
+    send_stamped(first_ts + 1, RSN_TS_REGRESSION, "below the marker");
+    send_stamped(marker_ts - 1, RSN_TS_REGRESSION, "just below the marker");
+    send_stamped(marker_ts, RSN_NONE, "at the marker");
+
+    // back-to-back drops, the second after the first marker has been queued
+    first_ts = marker_ts;
+    markers_before = markers_seen;
+    link_up <= 1'b0;
+    repeat (20) @(posedge clk);
+    link_up <= 1'b1;
+    repeat (2) @(posedge clk);
+    link_drop(3);
+    if (markers_seen != markers_before + 2 || marker_out.timestamp <= first_ts + 1) begin
+      fail($sformatf("second marker ts %0d after %0d", marker_out.timestamp, first_ts));
+    end
+    marker_ts = marker_out.timestamp;
+    send_stamped(first_ts + 1, RSN_TS_REGRESSION, "below both markers");
+    send_stamped(marker_ts - 1, RSN_TS_REGRESSION, "between the markers");
+    send_stamped(marker_ts + 1, RSN_NONE, "above the second marker");
+  endtask
+
   // reset in mid-message, the first beat waits for init and is taken at once
   task automatic reset_run();
     order_wire_t w;
@@ -933,6 +1011,8 @@ module tb_lme_ingress
     reset_run();
     $display("phase marker stamp %0d", cycle);
     marker_stamp_run();
+    $display("phase marker regression %0d", cycle);
+    marker_regression_run();
 
     if (hold_q.size() != 0 || rej_q.size() != 0) begin
       fail($sformatf("%0d held and %0d rejects never came out", hold_q.size(), rej_q.size()));
