@@ -12,8 +12,9 @@ allocator. The mass-cancel walker (``lme_mcancel``, inside the chain unit)
 follows those chains and sends one cancel per order back into the
 dispatcher.
 
-The host unit ``lme_host``, which turns the dispatcher's idle flag and the
-core enable into STATUS.IDLE and the counters, is described here as well.
+The host unit ``lme_host``, which turns the idle flags of the ingress ports,
+the sequencer and the dispatcher and the core enable into STATUS.IDLE and the
+counters, is described here as well.
 
 All four are synchronous to ``i_clk`` with a synchronous active-low reset.
 The dispatcher and the chain unit change state only in a cycle with
@@ -48,12 +49,25 @@ and computes what its STATUS.IDLE bit and its counters read. The AXI4-Lite
 signals and every register output pass through unchanged, so the host unit
 adds no cycle at the ports.
 
-STATUS.IDLE is high when the sequencer and the dispatcher report idle, no
-replay record is offered to the handle allocator, and no message is on its
-way from the allocator's input to the dispatcher's take. The last is a count
-of 8 bits, up by one for a transfer into the allocator and down by one for a
-take, which covers the inner stages of the allocator and pre-trade. Its
-assertions forbid a take while it is zero and a transfer in while it is full.
+STATUS.IDLE is high when no ingress port is busy, the sequencer and the
+dispatcher report idle, no replay record is offered to the handle allocator,
+no message is on its way from the allocator's input to the dispatcher's take,
+and no CMD write is being taken. The allocator-to-take term is a count of 8
+bits, up by one for a transfer into the allocator and down by one for a take,
+which covers the inner stages of the allocator and pre-trade. Its assertions
+forbid a take while it is zero and a transfer in while it is full.
+
+A STATUS read takes IDLE in the cycle in which its address is accepted, and a
+CTRL write that sets REPLAY checks it in the cycle after both of its
+handshakes. IDLE is combinational in the events that clear it, so a read or a
+CTRL write in the cycle of the event already finds it clear:
+
+* an ingress port's busy flag rises in the cycle that takes a last beat or
+  registers a link fall;
+* ``lme_regs`` clears IDLE in the cycle that completes the address and data
+  handshakes of a CMD write and in the next cycle, in which the write is
+  carried out. From then on ``o_admin_valid`` is high, which the sequencer's
+  idle flag covers.
 
 Each counter register adds its increment in every cycle:
 
@@ -88,6 +102,7 @@ i_seq_take             in   transfer out of the sequencer
 i_seq_reject           in   the sequencer's message is an ingress reject
 i_seq_late             in   late message
 i_seq_idle             in   sequencer idle
+i_ingress_busy         in   busy flag of each ingress port
 i_replay_valid         in   replay record offered to the allocator
 i_front_take           in   transfer into the allocator
 i_pretrade_take        in   the dispatcher's take

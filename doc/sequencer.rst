@@ -37,6 +37,7 @@ o_hold_msg       out  msg_t  the message with its slot
 o_rej_valid      out  1      ingress reject for the immediate queue
 i_rej_ready      in   1      immediate queue ready
 o_rej_msg        out  msg_t  the reject, kind REJECT with its reason
+o_busy           out  1      a unit is on its way through the port, for STATUS.IDLE
 o_init_done      out  1      the rate counter sweep has ended
 ===============  ===  =====  =============================================================
 
@@ -73,6 +74,15 @@ The output queues are ``lme_fifo`` instances with a registered head, so
 
 ``o_rx_tready`` is low until the rate counter sweep ends, while ``i_enable`` or
 ``i_link_up`` is low, and while a disconnect marker waits.
+
+``o_busy`` is high from the cycle that takes a ``tlast`` beat or registers a
+link fall until the unit has left its output queue, the cycle of that transfer
+included. It is also high while a disconnect marker waits to enter the
+pipeline. The first cycle is formed combinationally from ``i_rx_tvalid``,
+``i_rx_tlast`` and ``i_link_up``, and the rest from the stage valid bits, the
+two queue counts and the marker flag. In the cycle in which the sequencer
+takes a unit, ``o_busy`` still counts it, so the port and the sequencer's idle
+flag never both miss it.
 
 Length errors
 -------------
@@ -345,6 +355,7 @@ a_marker_stamp_order        a marker enters stage 1 with no message left to acce
                             timestamp is at least its arrival and equals the last accepted
                             timestamp
 a_last_ts_rises             the last accepted timestamp never falls outside a reset
+a_busy_output               ``o_busy`` is high while either output queue offers a unit
 a_slot_range                every slot is below NUM_GATEWAYS
 a_held_fields_zero          a message entering a hold-back queue has a zero reason and admin_op
 a_held_port                 a message entering a hold-back queue carries that queue's port

@@ -65,6 +65,7 @@ module lme_host
     input  logic                                                 i_seq_reject,
     input  logic                                                 i_seq_late,
     input  logic                                                 i_seq_idle,
+    input  logic          [ NUM_GATEWAYS-1:0]                    i_ingress_busy,
     input  logic                                                 i_replay_valid,
     input  logic                                                 i_front_take,
     input  logic                                                 i_pretrade_take,
@@ -107,7 +108,10 @@ module lme_host
     end
   end
 
-  assign idle = i_seq_idle && i_dispatch_idle && (in_flight_r == '0) && !i_replay_valid;
+  // the ingress busy flags rise in the cycle of a last beat or a link fall, so a STATUS read or a
+  // CTRL write in that same cycle already finds IDLE clear
+  assign idle = !(|i_ingress_busy) && i_seq_idle && i_dispatch_idle && (in_flight_r == '0)
+      && !i_replay_valid;
 
   // counter increments
   always_comb begin

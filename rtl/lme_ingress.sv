@@ -26,6 +26,7 @@ module lme_ingress
     output logic                         o_rej_valid,
     input  logic                         i_rej_ready,
     output msg_t                         o_rej_msg,
+    output logic                         o_busy,
     output logic                         o_init_done
 );
 
@@ -213,6 +214,10 @@ module lme_ingress
   // taken in between
   assign link_fall = link_r && !i_link_up && init_done_r;
   assign marker_go = marker_pending_r && (marker_wait_r == '0) && hold_room;
+
+  // busy from the last beat or the fall until the unit has left its output queue
+  assign o_busy = unit_done || link_fall || marker_pending_r || (in_flight != '0)
+      || (hold_count != '0) || (rej_count != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -679,6 +684,9 @@ module lme_ingress
 
   a_last_ts_rises :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> last_ts_r >= $past(last_ts_r));
+
+  a_busy_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_valid || o_rej_valid |-> o_busy);
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_push |-> 32'(s3_msg.slot) < NUM_GATEWAYS);

@@ -105,6 +105,11 @@ module lme_regs
   logic [AXIL_ADDR_W-1:0] wr_addr;
   logic wr_decode_ok;
   logic [1:0] bresp_r;
+  logic aw_take;
+  logic w_take;
+  logic [AXIL_ADDR_W-1:0] take_addr;
+  logic cmd_taken;
+  logic idle;
 
   // read channel
   logic rvalid_r;
@@ -208,6 +213,15 @@ module lme_regs
   assign wr_fire = (wr_state_r == WR_IDLE) && aw_held_r && w_held_r;
   assign wr_addr = {aw_addr_r[AXIL_ADDR_W-1:2], 2'b00};
 
+  // a CMD write clears IDLE from the cycle that completes its address and data handshakes,
+  // and through the fire cycle, until the sequencer's idle flag sees the command
+  assign aw_take = i_axil.awvalid && o_axil.awready;
+  assign w_take = i_axil.wvalid && o_axil.wready;
+  assign take_addr = aw_take ? {i_axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} : wr_addr;
+  assign cmd_taken = (aw_take || w_take) && (aw_take || aw_held_r) && (w_take || w_held_r)
+      && (take_addr == ADDR_CMD);
+  assign idle = i_idle && !cmd_taken && !(wr_fire && wr_addr == ADDR_CMD);
+
   assign wr_decode_ok = (wr_addr == ADDR_ID) || (wr_addr == ADDR_BUILD) || (wr_addr == ADDR_CTRL)
       || (wr_addr == ADDR_STATUS) || (wr_addr == ADDR_HOLD_W) || (wr_addr == ADDR_IRQ_STATUS)
       || (wr_addr == ADDR_IRQ_ENABLE) || (wr_addr == ADDR_ADMIN_ERROR) || (wr_addr == ADDR_CMD)
@@ -275,7 +289,7 @@ module lme_regs
       hash_instr_r  <= '0;
     end else if (wr_fire) begin
       // only setting REPLAY waits for IDLE; clearing it is how a stopped replay is left
-      if (wr_addr == ADDR_CTRL && w_strb_r[0] && (i_idle || !w_data_r[0])) begin
+      if (wr_addr == ADDR_CTRL && w_strb_r[0] && (idle || !w_data_r[0])) begin
         replay_r <= w_data_r[0];
       end
       if (wr_addr == ADDR_HOLD_W) begin
@@ -454,7 +468,7 @@ module lme_regs
         4'b0,
         i_replay_error,
         i_replay_active,
-        i_idle,
+        idle,
         i_init_done
       };
     end else if (rd_addr == ADDR_HOLD_W) begin

@@ -71,6 +71,7 @@ module lme_top
   logic init_done;
   logic ingress_enable;
   logic [NUM_GATEWAYS-1:0] ingress_init_done;
+  logic [NUM_GATEWAYS-1:0] ingress_busy;
   logic seq_init_done;
   logic freelist_init_done;
   logic pretrade_init_done;
@@ -269,6 +270,7 @@ module lme_top
       .i_seq_reject        (seq_msg.msg.kind == KIND_REJECT),
       .i_seq_late          (seq_late),
       .i_seq_idle          (seq_idle),
+      .i_ingress_busy      (ingress_busy),
       .i_replay_valid      (replay_valid),
       .i_front_take        (front_valid && front_ready),
       .i_pretrade_take     (pretrade_valid && pretrade_ready),
@@ -306,6 +308,7 @@ module lme_top
         .o_rej_valid    (rej_valid[p]),
         .i_rej_ready    (rej_ready[p]),
         .o_rej_msg      (rej_msg[p]),
+        .o_busy         (ingress_busy[p]),
         .o_init_done    (ingress_init_done[p])
     );
   end

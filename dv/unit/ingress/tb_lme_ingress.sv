@@ -29,6 +29,7 @@ module tb_lme_ingress
   logic rej_valid;
   logic rej_ready;
   msg_t rej_msg;
+  logic busy;
   logic init_done;
 
   always #5 clk = !clk;
@@ -59,6 +60,7 @@ module tb_lme_ingress
       .o_rej_valid    (rej_valid),
       .i_rej_ready    (rej_ready),
       .o_rej_msg      (rej_msg),
+      .o_busy         (busy),
       .o_init_done    (init_done)
   );
 
@@ -95,6 +97,8 @@ module tb_lme_ingress
   msg_t marker_out;
   msg_t reject_out;
   int stamp_from_stage_two = 0;
+  int busy_cycles = 0;
+  int busy_marker_cycles = 0;
 
   function automatic time_ns_t time_of(longint unsigned at_cycle);
     return time_base + time_ns_t'((at_cycle * 25) / 8);
@@ -251,6 +255,28 @@ module tb_lme_ingress
     cycle <= cycle + 1;
     now   <= time_of(cycle + 1);
     if (rst_n) begin
+      // busy from a last beat or a link fall until the model has seen the unit leave
+      begin
+        bit beat_last;
+        bit fall;
+        bit expected;
+        beat_last = rx_valid && rx_ready && rx_last;
+        fall = init_done && link_prev && !link_up;
+        expected = beat_last || fall || hold_q.size() > 0 || rej_q.size() > 0;
+        if (busy !== expected) begin
+          fail($sformatf(
+               "busy %b, expected %b (last beat %0d, fall %0d, %0d held and %0d rejects to come)",
+               busy,
+               expected,
+               beat_last,
+               fall,
+               hold_q.size(),
+               rej_q.size()
+               ));
+        end
+        if (busy) busy_cycles++;
+        if (busy && (fall || u_dut.marker_pending_r)) busy_marker_cycles++;
+      end
       if (init_done && link_prev && !link_up) begin
         msg_t marker;
         marker = '0;
@@ -1024,6 +1050,9 @@ module tb_lme_ingress
     $display("ingress: %0d held, %0d markers, %0d marker stamps from stage 2", hold_seen,
              markers_seen, stamp_from_stage_two);
     $display("ingress: last beat to hold valid at most %0d cycles", latency_max);
+    $display("ingress: busy in %0d cycles, %0d of them for a pending marker", busy_cycles,
+             busy_marker_cycles);
+    if (busy_cycles == 0 || busy_marker_cycles == 0) fail("busy output not exercised");
     $display("ingress: display quantity accepted %0d, rejected for FIELD %0d", display_accepted,
              display_rejected);
     if (display_accepted == 0 || display_rejected == 0) fail("display quantity checks not reached");
