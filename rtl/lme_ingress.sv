@@ -26,6 +26,7 @@ module lme_ingress
     output logic                         o_rej_valid,
     input  logic                         i_rej_ready,
     output msg_t                         o_rej_msg,
+    output logic                         o_busy,
     output logic                         o_init_done
 );
 
@@ -214,6 +215,10 @@ module lme_ingress
   assign link_fall = link_r && !i_link_up && init_done_r;
   assign marker_go = marker_pending_r && (marker_wait_r == '0) && hold_room;
 
+  // busy from the last beat or the fall until the unit has left its output queue
+  assign o_busy = unit_done || link_fall || marker_pending_r || (in_flight != '0)
+      || (hold_count != '0) || (rej_count != '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       link_r <= 1'b0;
@@ -238,9 +243,10 @@ module lme_ingress
     end
   end
 
-  // marker timestamp, taken one cycle after the fall while the last message that can
-  // still be accepted is in stage 2, with both candidates compared ahead of the accept
-  // so that the rate check stays off the compare path
+  // marker timestamp, which also becomes the last accepted timestamp, taken one cycle
+  // after the fall while the last message that can still be accepted is in stage 2, with
+  // both candidates compared ahead of the accept so that the rate check stays off the
+  // compare path
   assign marker_stamp_load = marker_pending_r && (marker_wait_r == 2'(MARKER_WAIT));
 
   always_comb begin
@@ -476,7 +482,9 @@ module lme_ingress
       window_end_r <= '0;
       pass_advances_r <= '0;
     end else begin
-      if (s2_accept) begin
+      if (marker_stamp_load) begin
+        last_ts_r <= marker_stamp_nxt;
+      end else if (s2_accept) begin
         last_ts_r <= s2_msg_r.timestamp;
       end
       if (s2_valid_r && s2_kind_r == UNIT_MESSAGE && s2_window_new_r) begin
@@ -671,8 +679,14 @@ module lme_ingress
 
   a_marker_stamp_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      s1_valid_r && s1_kind_r == UNIT_MARKER |-> !s2_accept && marker_stamp_r >= last_ts_r
+      s1_valid_r && s1_kind_r == UNIT_MARKER |-> !s2_accept && marker_stamp_r == last_ts_r
       && marker_stamp_r >= s1_arrival_r);
+
+  a_last_ts_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> last_ts_r >= $past(last_ts_r));
+
+  a_busy_output :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hold_valid || o_rej_valid |-> o_busy);
 
   a_slot_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) hold_push |-> 32'(s3_msg.slot) < NUM_GATEWAYS);
