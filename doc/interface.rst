@@ -288,11 +288,11 @@ The sequencer applies HOLD_W through two windows, both 0 after reset. The late
 window W_L takes the value of HOLD_W at once when HOLD_W is not above it.
 Otherwise W_L grows in each cycle by the advance of ``i_time`` over the
 previous cycle until it reaches HOLD_W, so a raise takes effect no faster than
-time passes. The release window W_R equals W_L, except that when W_L falls, W_R
-keeps its value until W_L has not fallen for SEQ_W_FALL_CYCLES cycles. The
-release horizon H is the largest value of ``i_time`` - W_R since reset, and 0
-while that is negative. H never decreases, and it stands still while a raise
-takes effect.
+time passes. The release window W_R is the largest W_L of the current cycle and
+the SEQ_W_FALL_CYCLES cycles before it, so it is never below W_L and follows a
+fall of W_L SEQ_W_FALL_CYCLES cycles late. The release horizon H is the
+largest value of ``i_time`` - W_R since reset, and 0 while that is negative. H
+never decreases.
 
 * A message that is not late is released when its timestamp is at most H and
   its key is the smallest key among the heads of all non-empty hold-back
@@ -1435,8 +1435,8 @@ offset   name            type  fields
 STATUS.IDLE is clear from the cycle in which a message's last beat is accepted
 at an ingress port, a link drop is registered or a CMD write is taken, until
 the dispatcher has taken the message, reject, marker or admin command that it
-makes, and while the dispatcher holds a message or a record waits at the
-replay input.
+makes, and while the dispatcher holds a message or the replay reader has a
+record ready for the handle allocator.
 
 Admin commands. A write to CMD queues one admin command in the sequencer's
 immediate queue. While the command cannot be queued, STATUS.CMD_BUSY is set
@@ -1554,7 +1554,8 @@ walker cancel against a fill of the same order         in sequence order within 
                                                        order already gone is dropped and not counted
 new order during a mass cancel of its participant      never cancelled by that mass cancel
 PART_CONFIG against reports in flight                  a report uses the home held when the core produces it
-HOLD_W write against held messages                     a held message keeps the W of its arrival
+HOLD_W write against held messages                     a held message keeps the late flag set at its push, and
+                                                       its release follows H (Sequencing)
 reset against any transfer                             lost; no port is ready until init ends
 stop triggered against the instrument's next message   the cascade ends first; the message sees its result
 cancel or replace of a stop that a cascade triggers    sequenced after the cause, so it finds the order ended or
