@@ -288,9 +288,11 @@ The sequencer applies HOLD_W through two windows, both 0 after reset. The late
 window W_L takes the value of HOLD_W at once when HOLD_W is not above it.
 Otherwise W_L grows in each cycle by the advance of ``i_time`` over the
 previous cycle until it reaches HOLD_W, so a raise takes effect no faster than
-time passes. The release window W_R is the largest W_L of the current cycle and
-the SEQ_W_FALL_CYCLES cycles before it, so it is never below W_L and follows a
-fall of W_L SEQ_W_FALL_CYCLES cycles late. The release horizon H is the
+time passes. The release window W_R follows W_L, except that for
+SEQ_W_FALL_CYCLES cycles after each fall of W_L it keeps its value while W_L
+is below it. So W_R is never below W_L, and it follows a fall of W_L
+SEQ_W_FALL_CYCLES cycles late, or later when W_L falls again in between. The
+release horizon H is the
 largest value of ``i_time`` - W_R since reset, and 0 while that is negative. H
 never decreases.
 
