@@ -144,6 +144,36 @@
       fail($sformatf("other messages at %0.3f cycles a message during the walk, above 8", other_rate));
   endtask
 
+  // The rate of walk `seq` on an idle engine from its logged level records, from the first to the last, judged
+  // against the limit of a walk alone. The first and last record's cycles are returned for the latency.
+  function automatic void judge_logged_walk(string name, longint unsigned seq, longint unsigned count, int resting,
+                                            output longint unsigned first, output longint unsigned last);
+    longint unsigned records;
+    longint unsigned others;
+    real walk_rate;
+    records = 0;
+    others = 0;
+    first = 0;
+    last = 0;
+    foreach (walk_log_seq[k]) begin
+      if (walk_log_seq[k] != seq) begin
+        others++;
+      end else begin
+        if (records == 0) first = walk_log_cycle[k];
+        last = walk_log_cycle[k];
+        records++;
+      end
+    end
+    walk_rate = records < 2 ? 0.0 : real'(last - first) / real'(records - 1);
+    $display("mass rate: %s seq %0d, %0d walker level records, %0d cycles from the first to the last, %0.3f cycles an order (limit 2)",
+             name, seq, records, last - first, walk_rate);
+    if (count != resting) fail($sformatf("the walk cancelled %0d of %0d orders", count, resting));
+    if (records != count) fail($sformatf("%0d walker level records for %0d orders cancelled", records, count));
+    if (others != 0) fail($sformatf("%0d level records of other causes during the walk alone", others));
+    if (records < 2) fail("fewer than two walker level records, so no rate");
+    else if (walk_rate > 2.0) fail($sformatf("%s alone at %0.3f cycles an order, above 2", name, walk_rate));
+  endfunction
+
   // A walk of `resting` orders on an idle engine. Its rate is taken from the walker's level records on the
   // market data port, from the first to the last, and the time between its two acks at the port is printed
   // beside it as latency. A participant mass cancel has its acks at the participant's home. A disconnect walks
@@ -159,11 +189,8 @@
     longint unsigned seq;
     longint unsigned count;
     longint unsigned unused;
-    longint unsigned records;
-    longint unsigned others;
     longint unsigned first;
     longint unsigned last;
-    real walk_rate;
     real latency;
     resting = 5000;
     void'($value$plusargs("resting=%d", resting));
@@ -195,39 +222,22 @@
     drain();
     walk_log = 0;
 
-    // the walk's level records, from its first cancel to its last
-    records = 0;
-    others = 0;
-    first = 0;
-    last = 0;
-    foreach (walk_log_seq[k]) begin
-      if (walk_log_seq[k] != seq) begin
-        others++;
-      end else begin
-        if (records == 0) first = walk_log_cycle[k];
-        last = walk_log_cycle[k];
-        records++;
-      end
-    end
-    walk_rate = records < 2 ? 0.0 : real'(last - first) / real'(records - 1);
+    judge_logged_walk(disconnect ? "disconnect" : "mass cancel", seq, count, resting, first, last);
     latency = count == 0 ? 0.0 : real'(done_at - take_at) / real'(count);
-    $display("mass rate: %s seq %0d, %0d walker level records, %0d cycles from the first to the last, %0.3f cycles an order (limit 2)",
-             disconnect ? "disconnect" : "mass cancel", seq, records, last - first, walk_rate);
     $display("mass latency: %0d orders cancelled, %0d cycles from the take ack to the closing ack (%0.3f cycles an order), first record %0d cycles after the take ack, closing ack %0d cycles after the last record",
              count, done_at - take_at, latency, first - take_at, done_at - last);
-    if (count != resting) fail($sformatf("the walk cancelled %0d of %0d orders", count, resting));
-    if (records != count) fail($sformatf("%0d walker level records for %0d orders cancelled", records, count));
-    if (others != 0) fail($sformatf("%0d level records of other causes during the walk alone", others));
-    if (records < 2) fail("fewer than two walker level records, so no rate");
-    else if (walk_rate > 2.0) fail($sformatf("walker alone at %0.3f cycles an order, above 2", walk_rate));
   endtask
 
   // INSTR_CANCEL of an instrument holding `resting` orders of participants on every port, beside the
-  // throughput mix on the other instruments; timed from its journal record to its last level record
+  // throughput mix on the other instruments, timed from its journal record to its last level record. With
+  // +one_gateway=1 the orders all belong to one participant homed on port 1, whose report stream carries every
+  // unsolicited cancel. With +idle=1 there is no mix, and the rate is judged as a participant walk alone.
   task automatic test_mass_instr();
     int resting;
     int instruments;
     int target;
+    int one_gateway;
+    int idle;
     longint unsigned messages;
     longint unsigned warmup;
     longint unsigned take_at;
@@ -237,31 +247,46 @@
     longint unsigned count;
     longint unsigned last_report;
     int next;
+    longint unsigned first;
+    longint unsigned last;
     real walk_rate;
     real other_rate;
     resting = 5000;
     messages = 16000;
+    one_gateway = 0;
+    idle = 0;
     void'($value$plusargs("resting=%d", resting));
     void'($value$plusargs("messages=%d", messages));
+    void'($value$plusargs("one_gateway=%d", one_gateway));
+    void'($value$plusargs("idle=%d", idle));
     instruments = 64 <= NUM_INSTRUMENTS ? 64 : NUM_INSTRUMENTS;
     target = instruments - 1;
     scoreboard.keep_reports = 1;
     setup(instruments, 4);
     for (int p = 0; p < NG; p++) admin(ADMIN_PART_CONFIG, 0, 4 * NG + p, 0, 0, 0, (p << 4) | 1);
     set_hold_w(500);
-    for (int k = 0; k < resting; k++) send(k % NG, far_order(4 * NG + k % NG, target, k));
+    for (int k = 0; k < resting; k++) begin
+      int port;
+      port = one_gateway ? 1 % NG : k % NG;
+      send(port, far_order(4 * NG + port, target, k));
+    end
     wait_sent();
     drain();
-    $display("note: %0d orders resting on instrument %0d", model.live_orders(), target);
+    $display("note: %0d orders resting on instrument %0d, %s", model.live_orders(), target,
+             one_gateway ? $sformatf("all of participant %0d on port %0d", 4 * NG + 1 % NG, 1 % NG) :
+                           "spread over every port");
 
     // the mix runs on every instrument below the target
-    run_random(messages, target, 0, 100);
-    traffic.cancel_percent = 20;
-    traffic.replace_percent = 10;
-    traffic.mass_percent = 0;
-    traffic.live_cap = NUM_ORDERS / 4;
-    warmup = jnl_out.records + messages / 4;
-    while (jnl_out.records < warmup) @(posedge clk);
+    if (!idle) begin
+      run_random(messages, target, 0, 100);
+      traffic.cancel_percent = 20;
+      traffic.replace_percent = 10;
+      traffic.mass_percent = 0;
+      traffic.live_cap = NUM_ORDERS / 4;
+      warmup = jnl_out.records + messages / 4;
+      while (jnl_out.records < warmup) @(posedge clk);
+    end
+    walk_log = idle;
     jnl_probe_op = ADMIN_INSTR_CANCEL;
     admin(ADMIN_INSTR_CANCEL, target);
     while (jnl_probe_at == 0) @(posedge clk);
@@ -286,7 +311,7 @@
       end
       if (walk_probe_records == resting && records_at_done == 0) begin
         records_at_done = jnl_out.records;
-        if (drivers[0].source_left == 0) fail("the mix ran out before the cancel ended, so the rates are not beside it");
+        if (!idle && drivers[0].source_left == 0) fail("the mix ran out before the cancel ended, so the rates are not beside it");
       end
       @(posedge clk);
     end
@@ -294,6 +319,19 @@
     if (records_at_done == 0) records_at_done = jnl_out.records;
     wait_sent();
     drain();
+    walk_log = 0;
+    $display("mass rate: %0d cancel reports, the last %0d cycles after the journal record", count,
+             last_report - take_at);
+    if (count != resting || walk_probe_records != resting)
+      fail($sformatf("INSTR_CANCEL sent %0d cancel reports and %0d level records for %0d orders", count,
+                     walk_probe_records, resting));
+
+    if (idle) begin
+      judge_logged_walk("INSTR_CANCEL", jnl_probe_seq, count, resting, first, last);
+      $display("mass latency: %0d cycles from the journal record to the last level record (%0.3f cycles an order), first record %0d cycles after the journal record",
+               last - take_at, count == 0 ? 0.0 : real'(last - take_at) / real'(count), first - take_at);
+      return;
+    end
 
     walk_rate = walk_probe_records == 0 ? 0.0 : real'(done_at - take_at) / real'(walk_probe_records);
     other_rate = records_at_done == records_at_take ? 0.0 :
@@ -301,13 +339,8 @@
     $display("mass rate: INSTR_CANCEL seq %0d, %0d level records in %0d cycles from its journal record to its last level record, %0.3f cycles an order (limit 4)",
              jnl_probe_seq, walk_probe_records, done_at - take_at, walk_rate);
     print_walk_records();
-    $display("mass rate: %0d cancel reports, the last %0d cycles after the journal record", count,
-             last_report - take_at);
     $display("mass rate: %0d other messages sequenced meanwhile, %0.3f cycles a message (limit 8)",
              records_at_done - records_at_take, other_rate);
-    if (count != resting || walk_probe_records != resting)
-      fail($sformatf("INSTR_CANCEL sent %0d cancel reports and %0d level records for %0d orders", count,
-                     walk_probe_records, resting));
     if (walk_rate > 4.0) fail($sformatf("INSTR_CANCEL at %0.3f cycles an order beside the mix, above 4", walk_rate));
     if (other_rate > 8.0 || other_rate == 0.0)
       fail($sformatf("other messages at %0.3f cycles a message during INSTR_CANCEL, above 8", other_rate));
