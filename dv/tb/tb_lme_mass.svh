@@ -150,16 +150,24 @@
                                             output longint unsigned first, output longint unsigned last);
     longint unsigned records;
     longint unsigned others;
+    longint unsigned gap;
+    longint unsigned gap_record;
     real walk_rate;
     records = 0;
     others = 0;
     first = 0;
     last = 0;
+    gap = 0;
+    gap_record = 0;
     foreach (walk_log_seq[k]) begin
       if (walk_log_seq[k] != seq) begin
         others++;
       end else begin
         if (records == 0) first = walk_log_cycle[k];
+        else if (walk_log_cycle[k] - last > gap) begin
+          gap = walk_log_cycle[k] - last;
+          gap_record = records;
+        end
         last = walk_log_cycle[k];
         records++;
       end
@@ -167,6 +175,7 @@
     walk_rate = records < 2 ? 0.0 : real'(last - first) / real'(records - 1);
     $display("mass rate: %s seq %0d, %0d walker level records, %0d cycles from the first to the last, %0.3f cycles an order (limit 2)",
              name, seq, records, last - first, walk_rate);
+    $display("mass rate: largest gap %0d cycles, ahead of record %0d", gap, gap_record);
     if (count != resting) fail($sformatf("the walk cancelled %0d of %0d orders", count, resting));
     if (records != count) fail($sformatf("%0d walker level records for %0d orders cancelled", records, count));
     if (others != 0) fail($sformatf("%0d level records of other causes during the walk alone", others));
