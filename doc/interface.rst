@@ -749,9 +749,12 @@ seen on the outputs and is not fixed further.
 
 With nothing else to do, the walker issues one cancel every two core cycles,
 and the core completes one in the same time. An instrument mass cancel sends
-one report per order to the order's home gateway, which sends one report every
-six cycles, so its rate is also bound by how its orders spread over the
-gateways.
+each order's unsolicited cancel to the order's home gateway, which sends one
+six-beat report every six cycles, and the walk waits while that gateway's
+report buffer is full. With all its orders homed on one gateway it cancels one
+order every six cycles once that buffer has filled, and 5,000 such orders take
+4.76 cycles an order on an idle engine in both builds (top_mass_instr_one_idle,
+``make test``).
 
 Iceberg orders
 ==============

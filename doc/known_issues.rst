@@ -59,6 +59,24 @@ Performance
      - Each such message is journaled with a third beat, so the journal
        carries 0.88 beats a cycle. Why the futures build is faster with
        icebergs was not traced (test plan, Icebergs).
+   * - An INSTR_CANCEL whose orders all belong to one gateway misses the
+       mass-cancel rate. 5,000 orders take 4.763 cycles an order on an idle
+       engine in both builds (limit 2.00), and beside the throughput mix 5.414
+       (equities) and 5.157 (futures) cycles an order, with the other
+       messages at 9.685 and 9.803 cycles a message (limits 4.00 and 8.00)
+       (top_mass_instr_one_idle, ``make test``; top_mass_instr_one_idle_futures,
+       top_mass_instr_one, top_mass_instr_one_futures, ``make perf``).
+     - Each cancelled order sends a six-beat unsolicited cancel to its home
+       gateway, which carries one report every six cycles, and the walk waits
+       once that gateway's report buffer is full. Beside the mix the gateway
+       also carries the mix's own reports, and the stalled core holds the
+       other messages back. The design was not changed for it.
+   * - An INSTR_CANCEL of 5,000 orders spread over every gateway takes 2.001
+       cycles an order on an idle engine in both builds (10,004 cycles, limit
+       2.00) (top_mass_instr_idle, top_mass_instr_idle_futures, ``make perf``).
+     - The walk leaves 8 cycles, not 2, between the last level record of one
+       side of the book and the first of the other. The participant walk
+       alone takes 9,998 cycles (top_mass_alone).
    * - Uncrosses that start together run one after another.
      - The auction walk serves one instrument at a time. No test times several
        uncrosses together.

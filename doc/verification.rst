@@ -1857,6 +1857,16 @@ the same, counted inside the engine   top_mass_rate                       ``make
 INSTR_CANCEL of 5,000 orders beside   top_mass_instr                      ``make test``  3.27 cycles an order, other messages      present
 the mix on other instruments, the                                                        5.08 cycles a message, met
 same limits
+the same, orders of one gateway       top_mass_instr_one                  ``make perf``  5.414 cycles an order, other messages     present
+                                                                                         9.685 cycles a message, missed
+the same, futures build               top_mass_instr_one_futures          ``make perf``  5.157 and 9.803, missed                   present
+INSTR_CANCEL of 5,000 orders on an    top_mass_instr_one_idle             ``make test``  4.763 cycles an order, missed             present
+idle engine, orders of one gateway,
+at most 2.00 cycles an order
+the same, futures build               top_mass_instr_one_idle_futures     ``make perf``  4.763, missed                             present
+the same, orders spread over every    top_mass_instr_idle                 ``make perf``  2.001 (10,004 cycles), missed             present
+gateway
+the same, futures build               top_mass_instr_idle_futures         ``make perf``  2.001 (10,004 cycles), missed             present
 each fill beyond the first at most    top_iceberg_sweep,                  ``make test``  2.00 cycles a fill (1,798 cycles over     present
 two cycles, levels of icebergs        top_iceberg_sweep_16gw,                            900 fills) at the equities, sixteen,
 through both passes                   top_iceberg_sweep_futures and                      futures and largest futures points, met

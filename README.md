@@ -100,7 +100,7 @@ its fills.
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels in both builds (limit 8,392), 253 cycles for 100 levels (limit 400), 26 cycles for 283 levels beside traffic on seven other instruments (limit 766) and 65 for 282 levels in the futures build (limit 764); met | `make perf` (top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_100, top_auction_busy) |
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order from the walk's first cancel to its last | participant mass cancel and disconnect walk of four participants: 2.000 cycles an order (9,998 cycles from the first level record to the 5,000th) in both builds; met. The 10,011 cycles between the request's ack and its closing ack are reported as latency | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
 | participant mass cancel of 5,000 orders over 64 instruments beside the throughput mix: walker at most 4.00 cycles an order, other messages at most 8.00 cycles a message | walker 3.56 cycles an order, other messages 6.08 cycles a message (top_mass_walk, from the ports); walker 3.39, other messages 5.92 (top_mass_rate, inside the engine); met | `make test`, `make perf` |
-| INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits | 3.27 cycles an order, other messages 5.08 cycles a message; met | `make test` (top_mass_instr) |
+| INSTR_CANCEL of 5,000 orders beside the mix on other instruments, the same limits, and alone at most 2.00 cycles an order | orders spread over every gateway: 3.27 cycles an order, other messages 5.08 cycles a message, met; alone 2.001, missed by one gap of 8 cycles where the walk turns to the other side of the book. Orders all of one gateway, whose report stream carries one cancel every six cycles: beside the mix 5.414 and 9.685 (futures 5.157 and 9.803), alone 4.763 in both builds; missed (Known issues) | `make test` (top_mass_instr, top_mass_instr_one_idle), `make perf` (top_mass_instr_one\*, top_mass_instr_idle\*) |
 | each fill beyond the first at most two cycles, with icebergs | a sweep of 500 orders, four in five icebergs of 50 shown 5, through refreshes and the hidden pass (900 fills): 2.00 cycles a fill beyond the first at the equities, 16-gateway, futures and largest futures points; the pro-rata build's sweep of a level of 500 icebergs taken whole and then in its hidden pass (1,000 fills): 2.00 at the futures and largest futures points; met | `make test` (top_iceberg_sweep\*, top_iceberg_prorata\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, for another instrument's orders while a buy of 1,000,000 takes a lone iceberg of 1,000,000 with D = 1 (design review row L1) | two fills (1 and 999,999); 40 orders of another instrument acked in at most 41 cycles, each no later than beside a plain sell, at the equities, 16-gateway, futures and largest futures points; met | `make test` (top_iceberg_lone\*) |
 | auction uncross within 200 cycles plus two per occupied level, with icebergs | a book with 32 icebergs at the cut level and icebergs at every third level: 671 cycles for 300 levels (limit 800) at the equities, 16-gateway and futures points, 263 and 267 for 100 levels (limit 400), 8,263 for 4,096 levels (limit 8,392); met | `make test` (top_iceberg_uncross\*), `make perf` (top_iceberg_uncross_futures_large) |
