@@ -1242,10 +1242,12 @@ the tables. Given the same records at the same core cycles, the core makes the
 same steps and writes the same bytes to every output stream.
 
 Replay. CTRL.REPLAY may be set only while STATUS.IDLE is set, and it can be
-cleared at any time. In replay the
-ingress ports hold ``tready`` low, the journal output is idle, and records from
-the replay input pass through the handle allocator and pre-trade to the
-dispatcher, which takes each at its recorded core cycle. The allocator claims
+cleared at any time. A write that sets it while IDLE is clear is ignored. The
+journal record, reports and market data of a message that the dispatcher took
+before CTRL.REPLAY was set can still leave after it is set. In replay the
+ingress ports hold ``tready`` low, the journal output carries no new record,
+and records from the replay input pass through the handle allocator and
+pre-trade to the dispatcher, which takes each at its recorded core cycle. The allocator claims
 the journaled handle and waits while that index is still in use. Replay stops
 with an error status, STATUS[15:8] giving the code:
 
