@@ -8,6 +8,9 @@ module lme_seq
     input  logic                        i_rst_n,
     input  time_ns_t                    i_time,
     input  logic     [ HOLD_W_BITS-1:0] i_hold_w,
+    input  logic                        i_replay,
+    input  logic                        i_rpl_take,
+    input  seq_t                        i_rpl_seq,
     input  logic     [NUM_GATEWAYS-1:0] i_hold_valid,
     output logic     [NUM_GATEWAYS-1:0] o_hold_ready,
     input  msg_t     [NUM_GATEWAYS-1:0] i_hold_msg,
@@ -27,7 +30,8 @@ module lme_seq
 
   localparam int PORT_INDEX_W = (NUM_GATEWAYS > 1) ? $clog2(NUM_GATEWAYS) : 1;
   localparam int KEY_W = TIME_W + PORT_W;
-  localparam int DUE_W = TIME_W + 1;
+  localparam int LIMIT_W = TIME_W + 1;
+  localparam int FALL_COUNT_W = $clog2(SEQ_W_FALL_CYCLES + 1);
   localparam int IMMEDIATE_DEPTH = 4;
   localparam int SOURCES = NUM_GATEWAYS + 1;
   localparam int SOURCE_INDEX_W = $clog2(SOURCES);
@@ -35,24 +39,23 @@ module lme_seq
   localparam int QUEUE_OUT_DEPTH = 2;
   localparam int QUEUE_COUNT_W = $clog2(HOLD_DEPTH + QUEUE_IN_DEPTH + QUEUE_OUT_DEPTH + 1);
 
-  // the time input arrives late in the cycle, so the release compare is made in two halves side
-  // by side instead of one carry chain over all the bits
+  // The time input arrives late in the cycle, so it is registered before any arithmetic, and
+  // the wide compares on times are made in two halves side by side instead of one carry chain
+  // over all the bits.
   localparam int TIME_LOW_W = TIME_W / 2;
 
-  function automatic logic time_reached(logic [TIME_W-1:0] time_now, logic [DUE_W-1:0] due);
-    logic [DUE_W-TIME_LOW_W-1:0] now_high;
-    logic [DUE_W-TIME_LOW_W-1:0] due_high;
-    now_high = {1'b0, time_now[TIME_W-1:TIME_LOW_W]};
-    due_high = due[DUE_W-1:TIME_LOW_W];
-    return (now_high > due_high)
-        || ((now_high == due_high) && (time_now[TIME_LOW_W-1:0] >= due[TIME_LOW_W-1:0]));
+  // time_a is at most time_b
+  function automatic logic time_not_above(time_ns_t time_a, time_ns_t time_b);
+    return (time_a[TIME_W-1:TIME_LOW_W] < time_b[TIME_W-1:TIME_LOW_W])
+        || ((time_a[TIME_W-1:TIME_LOW_W] == time_b[TIME_W-1:TIME_LOW_W])
+            && (time_a[TIME_LOW_W-1:0] <= time_b[TIME_LOW_W-1:0]));
   endfunction
 
   // A queue entry leaves out the reason and admin_op of a held message, which are zero for a
   // gateway message and a marker alike, and its port, which is the queue's own. It keeps the
-  // window W of its push in place of the 65-bit due time, which is added again behind the head.
-  // That keeps an entry within two 256-bit macro columns, where the whole message would take
-  // three.
+  // window W of its push, the late window W_L of that cycle, from which the late rule's bound
+  // timestamp + W (65 bits) is added again behind the head. That keeps an entry within two
+  // 256-bit macro columns, where the whole message would take three.
   typedef struct packed {
     kind_e kind;
     msg_type_e msg_type;
@@ -72,12 +75,12 @@ module lme_seq
     time_ns_t timestamp;
     time_ns_t arrival;
     port_t slot;
-    logic [HOLD_W_BITS-1:0] hold_w;
+    logic [HOLD_W_BITS-1:0] w;
   } entry_t;
 
   // the reason, admin_op and port are dropped, and the assertions check them
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic entry_t to_entry(msg_t msg, logic [HOLD_W_BITS-1:0] hold_w);
+  function automatic entry_t to_entry(msg_t msg, logic [HOLD_W_BITS-1:0] w);
     entry_t entry;
     entry.kind = msg.kind;
     entry.msg_type = msg.msg_type;
@@ -97,12 +100,12 @@ module lme_seq
     entry.timestamp = msg.timestamp;
     entry.arrival = msg.arrival;
     entry.slot = msg.slot;
-    entry.hold_w = hold_w;
+    entry.w = w;
     return entry;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // the window is read beside the message, by the due time
+  // the window is read beside the message, by the late rule
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic msg_t from_entry(entry_t entry, port_t port);
     msg_t msg;
@@ -134,7 +137,7 @@ module lme_seq
   // hold-back queues
   entry_t [NUM_GATEWAYS-1:0] head_entry;
   msg_t [NUM_GATEWAYS-1:0] head;
-  logic [NUM_GATEWAYS-1:0][DUE_W-1:0] due_r;
+  logic [NUM_GATEWAYS-1:0][LIMIT_W-1:0] late_limit_r;
   logic [NUM_GATEWAYS-1:0] head_valid;
   logic [NUM_GATEWAYS-1:0] pop;
   logic [NUM_GATEWAYS-1:0][QUEUE_COUNT_W-1:0] queue_count;
@@ -152,6 +155,23 @@ module lme_seq
   logic settled;
   logic [NUM_GATEWAYS-1:0] ripe_r;
   logic [NUM_GATEWAYS-1:0] late_r;
+
+  // windows and release horizon
+  time_ns_t time_r;
+  time_ns_t time_prev_r;
+  logic [TIME_W:0] time_step;
+  logic [HOLD_W_BITS-1:0] advance;
+  logic [HOLD_W_BITS-1:0] wl_r;
+  logic [HOLD_W_BITS-1:0] wl_room;
+  logic [HOLD_W_BITS-1:0] wl_nxt;
+  logic wl_fall;
+  logic [FALL_COUNT_W-1:0] fall_count_r;
+  logic [FALL_COUNT_W-1:0] fall_count_nxt;
+  logic [HOLD_W_BITS-1:0] wr_r;
+  logic [HOLD_W_BITS-1:0] wr_nxt;
+  logic [TIME_W:0] reach;
+  time_ns_t reach_floor;
+  time_ns_t horizon_r;
 
   // merge
   logic tree_valid;
@@ -188,7 +208,6 @@ module lme_seq
   logic out_valid_r;
   seq_msg_t out_msg_r;
   logic late_pulse_r;
-  logic idle_r;
   logic init_done_r;
 
   function automatic port_t rank_of(port_t port, port_t slot);
@@ -212,7 +231,7 @@ module lme_seq
         .i_rst_n(i_rst_n),
         .i_valid(i_hold_valid[p]),
         .o_ready(o_hold_ready[p]),
-        .i_data (to_entry(i_hold_msg[p], i_hold_w)),
+        .i_data (to_entry(i_hold_msg[p], wl_r)),
         .o_valid(head_valid[p]),
         .i_ready(pop[p]),
         .o_data (head_entry[p]),
@@ -231,13 +250,14 @@ module lme_seq
     assign head_new[p] = (head_valid[p] != head_valid_prev_r[p]) || pop_prev_r[p];
     assign port_settled[p] = !head_new[p] && !head_new_prev_r[p] && !(queue_busy[p] && !head_valid[p]);
 
-    // due time one cycle after the head, ripe and late one cycle after that
-    // Both flags are worked out here rather than at the push, to keep the adder and the compares
-    // off the input path. They are held low while the head is new, so that the due time of the
+    // late limit timestamp + W one cycle after the head, the late flag one cycle after that, and
+    // the ripe flag (timestamp at most the release horizon) one cycle after the head
+    // The flags are worked out here rather than at the push, to keep the adder and the compares
+    // off the input path. They are held low while the head is new, so that the late limit of the
     // head before it is never used, and a head is settled for two cycles before it is released,
     // so both describe it by then.
     always_ff @(posedge i_clk) begin
-      due_r[p] <= {1'b0, head[p].timestamp} + DUE_W'(head_entry[p].hold_w);
+      late_limit_r[p] <= {1'b0, head[p].timestamp} + LIMIT_W'(head_entry[p].w);
     end
 
     always_ff @(posedge i_clk) begin
@@ -245,9 +265,9 @@ module lme_seq
         ripe_r[p] <= 1'b0;
         late_r[p] <= 1'b0;
       end else begin
-        ripe_r[p] <= head_valid[p] && !head_new[p] && time_reached(i_time, due_r[p]);
+        ripe_r[p] <= head_valid[p] && !head_new[p] && time_not_above(head[p].timestamp, horizon_r);
         late_r[p] <= head_valid[p] && !head_new[p]
-            && (({1'b0, head[p].arrival} + DUE_W'(SEQ_D_NS)) > due_r[p]);
+            && (({1'b0, head[p].arrival} + LIMIT_W'(SEQ_D_NS)) > late_limit_r[p]);
       end
     end
   end
@@ -263,6 +283,55 @@ module lme_seq
       head_valid_prev_r <= head_valid;
       pop_prev_r <= pop;
       head_new_prev_r <= head_new;
+    end
+  end
+
+  // Windows. time_r is i_time of the previous cycle and time_prev_r that of the cycle before.
+  // The late window W_L grows by the advance time_r - time_prev_r, which is the step that
+  // time_prev_r takes into the next cycle, and the horizon is built from time_prev_r - W_R, so
+  // the horizon stands still while a raise takes effect. W_L follows a HOLD_W that is not
+  // above it in the next cycle, and the release window W_R keeps its value (or W_L's, if that
+  // grows past it) for SEQ_W_FALL_CYCLES cycles after each fall of W_L.
+  assign time_step = {1'b0, time_r} - {1'b0, time_prev_r};
+
+  always_comb begin
+    if (!init_done_r || time_step[TIME_W]) begin
+      advance = '0;
+    end else if (time_step[TIME_W-1:HOLD_W_BITS] != '0) begin
+      advance = '1;
+    end else begin
+      advance = time_step[HOLD_W_BITS-1:0];
+    end
+  end
+
+  assign wl_room = i_hold_w - wl_r;
+  assign wl_fall = i_hold_w < wl_r;
+  assign wl_nxt = ((i_hold_w <= wl_r) || (advance >= wl_room)) ? i_hold_w : wl_r + advance;
+  assign fall_count_nxt = wl_fall ? FALL_COUNT_W'(SEQ_W_FALL_CYCLES)
+      : (fall_count_r != '0) ? fall_count_r - 1'b1 : '0;
+  assign wr_nxt = ((fall_count_nxt != '0) && (wr_r > wl_nxt)) ? wr_r : wl_nxt;
+
+  assign reach = {1'b0, time_prev_r} - LIMIT_W'(wr_r);
+  assign reach_floor = reach[TIME_W] ? '0 : reach[TIME_W-1:0];
+
+  always_ff @(posedge i_clk) begin
+    time_r <= i_time;
+    time_prev_r <= time_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wl_r <= '0;
+      wr_r <= '0;
+      fall_count_r <= '0;
+      horizon_r <= '0;
+    end else begin
+      wl_r <= wl_nxt;
+      wr_r <= wr_nxt;
+      fall_count_r <= fall_count_nxt;
+      if (!time_not_above(reach_floor, horizon_r)) begin
+        horizon_r <= reach_floor;
+      end
     end
   end
 
@@ -335,8 +404,10 @@ module lme_seq
   );
 
   // release into an empty output register only, so transfers are at least two
-  // cycles apart, and the two sources go in turn when both wait
-  assign out_open = !out_valid_r;
+  // cycles apart, and the two sources go in turn when both wait; nothing is released while
+  // CTRL.REPLAY is set, so that an admin command that waits takes the number after the last
+  // replayed record
+  assign out_open = !out_valid_r && !i_replay;
   assign take_immediate = immediate_valid && (!held_ready || !last_immediate_r);
   assign load = out_open && (immediate_valid || held_ready);
   assign immediate_pop = load && take_immediate;
@@ -354,18 +425,21 @@ module lme_seq
       last_immediate_r <= 1'b0;
       seq_r <= seq_t'(1);
       late_pulse_r <= 1'b0;
-      idle_r <= 1'b0;
       init_done_r <= 1'b0;
     end else begin
       if (load) begin
         out_valid_r <= 1'b1;
         last_immediate_r <= take_immediate;
-        seq_r <= seq_r + seq_t'(1);
       end else if (i_ready) begin
         out_valid_r <= 1'b0;
       end
+      // live numbers follow each replayed record that the allocator takes
+      if (i_rpl_take) begin
+        seq_r <= i_rpl_seq + seq_t'(1);
+      end else if (load) begin
+        seq_r <= seq_r + seq_t'(1);
+      end
       late_pulse_r <= load && !take_immediate && held_late;
-      idle_r <= !(|queue_busy) && immediate_empty && !out_valid_r && !load;
       init_done_r <= 1'b1;
     end
   end
@@ -382,18 +456,17 @@ module lme_seq
   assign o_valid = out_valid_r;
   assign o_msg = out_msg_r;
   assign o_late = late_pulse_r;
-  assign o_idle = idle_r;
+  // nothing in a queue, the output register or at an input, in the same cycle
+  assign o_idle = !(|queue_busy) && immediate_empty && !out_valid_r && !(|i_hold_valid)
+      && !(|i_rej_valid) && !i_admin_valid;
   assign o_init_done = init_done_r;
 
   // merge order: a held message leaves from a head, and one that is not late only
-  // with the smallest key of every head, once due, and while no queue holds a key
-  // the tree has not seen
+  // with the smallest key of every head, with a timestamp at most the release horizon,
+  // and while no queue holds a key the tree has not seen
   logic [NUM_GATEWAYS-1:0] key_not_above;
-  logic [DUE_W-1:0] held_due;
   logic merge_release;
   logic merge_order_ok;
-
-  assign held_due = {1'b0, held_pick.timestamp} + DUE_W'(head_entry[held_index].hold_w);
 
   always_comb begin
     for (int p = 0; p < NUM_GATEWAYS; p++) begin
@@ -403,7 +476,8 @@ module lme_seq
 
   assign merge_release = load && !take_immediate;
   assign merge_order_ok = !merge_release || (head_valid[held_index] && (held_late
-      || ((&key_not_above) && !(|(queue_busy & ~head_valid)) && ({1'b0, i_time} >= held_due))));
+      || ((&key_not_above) && !(|(queue_busy & ~head_valid))
+          && (held_pick.timestamp <= horizon_r))));
 
   if ($bits(entry_t) > 2 * 256) begin : g_entry_width
     $error("lme_seq: a queue entry of %0d bits takes a third macro column", $bits(entry_t));
@@ -440,6 +514,25 @@ module lme_seq
 
   a_seq_gap_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) load |=> o_msg.seq + seq_t'(1) == seq_r);
+
+  a_seq_replay_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_rpl_take |=> seq_r == $past(i_rpl_seq) + seq_t'(1));
+
+  a_no_load_in_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_replay |-> !load);
+
+  a_replay_take_in_replay :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rpl_take |-> i_replay);
+
+  a_release_window_covers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_r >= wl_r);
+
+  a_horizon_rises :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> horizon_r >= $past(horizon_r));
+
+  a_late_window_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 1'b1 |=> wl_r <= $past(i_hold_w));
 
   a_immediate_one_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

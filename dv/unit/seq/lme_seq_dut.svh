@@ -3,6 +3,9 @@
   logic rst_n;
   time_ns_t now;
   logic [13:0] hold_w;
+  logic replay;
+  logic rpl_take;
+  seq_t rpl_seq;
   logic [NUM_GATEWAYS-1:0] hold_valid;
   logic [NUM_GATEWAYS-1:0] hold_ready;
   msg_t [NUM_GATEWAYS-1:0] hold_msg;
@@ -27,6 +30,9 @@
       .i_rst_n      (rst_n),
       .i_time       (now),
       .i_hold_w     (hold_w),
+      .i_replay     (replay),
+      .i_rpl_take   (rpl_take),
+      .i_rpl_seq    (rpl_seq),
       .i_hold_valid (hold_valid),
       .o_hold_ready (hold_ready),
       .i_hold_msg   (hold_msg),

@@ -17,7 +17,6 @@ module tb_lme_seq
   // expected entries
   typedef struct {
     msg_t msg;
-    logic [64:0] due;
     bit late;
     bit delayed;
     int w;
@@ -26,7 +25,32 @@ module tb_lme_seq
 
   held_t held_q[G][$];
   msg_t immediate_q[$];
-  logic [67:0] top_key[int];
+  bit have_top_key;
+  logic [67:0] top_key;
+
+  // Model of the windows of doc/interface.rst (Sequencing). The sequencer registers its inputs
+  // before the windows, so they see i_time two cycles late and HOLD_W one cycle late: W_L takes
+  // the advance of the time two cycles back, and the horizon is that time less W_R.
+  int unsigned model_wl;
+  int unsigned model_wr;
+  int unsigned model_fall;
+  time_ns_t model_h;
+  time_ns_t model_h_prev;
+  time_ns_t model_time_one;
+  time_ns_t model_time_two;
+  bit model_started;
+
+  // directed messages, per port: a timestamp, or the lead of the timestamp over the arrival
+  typedef struct {
+    bit relative;
+    longint value;
+  } inject_t;
+
+  inject_t inject_q[G][$];
+  int admin_inject = 0;
+  longint unsigned admin_id;
+  longint unsigned released_ids[$];
+  longint unsigned release_cycle[longint unsigned];
 
   // scenario
   string test_name;
@@ -56,6 +80,7 @@ module tb_lme_seq
   bit rotate_round = 1'b0;
   bit last_transfer = 1'b0;
   bit last_stall = 1'b0;
+  bit last_replay = 1'b0;
   seq_msg_t last_msg;
   seq_t last_seen_seq;
   bit seen_any = 1'b0;
@@ -91,6 +116,24 @@ module tb_lme_seq
     $display("TEST FAILED: watchdog after %0d cycles", WATCHDOG);
     $fatal(1);
   end
+
+  // a directed message, stamped as asked
+  function automatic msg_t make_directed(int port, longint unsigned at_cycle, inject_t stamp);
+    msg_t msg;
+    msg = '0;
+    msg.kind = KIND_GATEWAY;
+    msg.port = port_t'(port);
+    msg.msg_type = MSG_NEW;
+    msg.clord_id = id_counter;
+    msg.arrival = time_of(at_cycle - 4);
+    msg.timestamp = stamp.relative ? time_ns_t'(longint'(msg.arrival) + stamp.value)
+        : time_ns_t'(stamp.value);
+    if (msg.timestamp < last_ts[port]) begin
+      msg.timestamp = last_ts[port];
+    end
+    msg.slot = slot_of(msg.timestamp);
+    return msg;
+  endfunction
 
   function automatic msg_t make_held(int port, longint unsigned at_cycle);
     msg_t msg;
@@ -151,7 +194,7 @@ module tb_lme_seq
       wait_cycles[p] = 0;
     end
     immediate_q.delete();
-    top_key.delete();
+    have_top_key = 1'b0;
     next_seq = 1;
     seen_any = 1'b0;
     last_transfer = 1'b0;
@@ -195,33 +238,28 @@ module tb_lme_seq
              expect_held.w
              ));
       end
+      released_ids.push_back(msg.clord_id);
       if (rel.late) begin
         released_late++;
       end else begin
-        if ({1'b0, rel.release_time} < expect_held.due) begin
-          fail($sformatf(
-               "id %0d released at %0d before %0d", msg.clord_id, rel.release_time, expect_held.due
-               ));
-        end
-        // a larger key released earlier is allowed only from a smaller window
+        // no larger key released earlier, whatever the windows were, unless this message waited
+        // at a full queue
         key = key_of(msg);
         if (!expect_held.delayed) begin
-          foreach (top_key[w]) begin
-            if (w >= expect_held.w && top_key[w] > key) begin
-              fail($sformatf(
-                   "id %0d key %h released after key %h (w %0d, own w %0d)",
-                   msg.clord_id,
-                   key,
-                   top_key[w],
-                   w,
-                   expect_held.w
-                   ));
-            end
+          if (have_top_key && top_key > key) begin
+            fail($sformatf(
+                 "id %0d key %h released after key %h (own w %0d)",
+                 msg.clord_id,
+                 key,
+                 top_key,
+                 expect_held.w
+                 ));
           end
           ordered_checks++;
         end
-        if (!top_key.exists(expect_held.w) || top_key[expect_held.w] < key) begin
-          top_key[expect_held.w] = key;
+        if (!have_top_key || top_key < key) begin
+          top_key = key;
+          have_top_key = 1'b1;
         end
       end
     end else begin
@@ -237,19 +275,86 @@ module tb_lme_seq
   endtask
 
   // one clock: sample what crossed at this edge, then drive the next cycle
+  // the windows of the next cycle
+  task automatic model_windows();
+    int unsigned advance;
+    int unsigned wl_next;
+    int unsigned reach_w;
+    time_ns_t reach;
+    model_h_prev = model_h;
+    if (!rst_n) begin
+      model_wl = 0;
+      model_wr = 0;
+      model_fall = 0;
+      model_h = '0;
+      model_started = 1'b0;
+    end else begin
+      advance = 0;
+      if (model_started && model_time_one > model_time_two) begin
+        advance = (model_time_one - model_time_two > 16383) ? 16383
+            : int'(model_time_one - model_time_two);
+      end
+      // W_L follows HOLD_W down at once, and up by the advance of the time
+      if (int'(hold_w) <= model_wl || model_wl + advance >= int'(hold_w)) begin
+        wl_next = hold_w;
+      end else begin
+        wl_next = model_wl + advance;
+      end
+      // W_R keeps its value, or W_L's if larger, until W_L has not fallen for 8 cycles
+      if (int'(hold_w) < model_wl) begin
+        model_fall = SEQ_W_FALL_CYCLES;
+      end else if (model_fall > 0) begin
+        model_fall--;
+      end
+      reach_w = model_wr;
+      model_wr = (model_fall > 0 && model_wr > wl_next) ? model_wr : wl_next;
+      model_wl = wl_next;
+      // H: the largest time less W_R, never below 0
+      reach = (model_time_two >= time_ns_t'(reach_w)) ? model_time_two - time_ns_t'(reach_w) : '0;
+      if (reach > model_h) begin
+        model_h = reach;
+      end
+      model_started = 1'b1;
+    end
+    model_time_two = model_time_one;
+    model_time_one = now;
+  endtask
+
+  // idle covers every message inside the sequencer and at its inputs, in the same cycle
+  function automatic bit expect_idle();
+    if ((|hold_valid) || (|rej_valid) || admin_valid || immediate_q.size() != 0) begin
+      return 1'b0;
+    end
+    for (int p = 0; p < G; p++) begin
+      if (held_q[p].size() != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     now   <= time_of(cycle + 1);
     if (rst_n) begin
+      if (idle != expect_idle()) begin
+        fail($sformatf("idle %0d, expected %0d", idle, expect_idle()));
+      end
+      if (last_replay && out_valid && !last_stall) begin
+        fail("output loaded while replay is set");
+      end
+      if (rpl_take) begin
+        next_seq = rpl_seq + 1;
+      end
       // inputs
       for (int p = 0; p < G; p++) begin
         if (hold_valid[p] && hold_ready[p]) begin
           held_t entry;
           entry.msg = hold_msg[p];
-          entry.due = {1'b0, hold_msg[p].timestamp} + 65'(hold_w);
-          entry.late = ({1'b0, hold_msg[p].arrival} + 65'(SEQ_D_NS)) > entry.due;
+          entry.w = int'(model_wl);
+          entry.late = ({1'b0, hold_msg[p].arrival} + 65'(SEQ_D_NS))
+              > ({1'b0, hold_msg[p].timestamp} + 65'(model_wl));
           entry.delayed = cycle != present_cycle[p];
-          entry.w = int'(hold_w);
           entry.taken = cycle;
           held_q[p].push_back(entry);
           last_ts[p] = hold_msg[p].timestamp;
@@ -271,6 +376,18 @@ module tb_lme_seq
           fail($sformatf("release time %0d, expected %0d", out_msg.release_time, time_of(cycle - 1)
                ));
         end
+        // a held message that is not late leaves once its timestamp is at most the horizon of
+        // the loading cycle
+        if ((out_msg.msg.kind == KIND_GATEWAY || out_msg.msg.kind == KIND_DISCONNECT)
+            && !out_msg.late && out_msg.msg.timestamp > model_h_prev) begin
+          fail($sformatf(
+               "id %0d stamped %0d released with the horizon at %0d",
+               out_msg.msg.clord_id,
+               out_msg.msg.timestamp,
+               model_h_prev
+               ));
+        end
+        release_cycle[out_msg.msg.clord_id] = cycle - 1;
         // cycles from the transfer into the queue to the first cycle of o_valid
         if (out_msg.msg.kind == KIND_GATEWAY && held_q[out_msg.msg.port].size() > 0
             && held_q[out_msg.msg.port][0].msg.clord_id == out_msg.msg.clord_id) begin
@@ -303,6 +420,8 @@ module tb_lme_seq
       last_stall = out_valid && !out_ready;
       last_msg = out_msg;
     end
+    last_replay = replay;
+    model_windows();
 
     // drive
     out_ready <= ($urandom_range(99) < ready_percent);
@@ -311,8 +430,14 @@ module tb_lme_seq
         // held until taken
       end else begin
         bit start;
+        bit injected;
         start = 1'b0;
-        if (gen_enable && generated < messages) begin
+        injected = inject_q[p].size() > 0;
+        if (injected) begin
+          hold_msg[p] <= make_directed(p, cycle + 1, inject_q[p].pop_front());
+          present_cycle[p] <= cycle + 1;
+          id_counter++;
+        end else if (gen_enable && generated < messages) begin
           if (test_name == "rotate") begin
             start = rotate_round;
           end else if (test_name == "latency") begin
@@ -328,7 +453,7 @@ module tb_lme_seq
           generated++;
           wait_cycles[p] = period + ((test_name == "burst") ? 0 : int'($urandom_range(period)));
         end
-        hold_valid[p] <= start;
+        hold_valid[p] <= start || injected;
       end
       wait_cycles[p]--;
       if (!(rej_valid[p] && !rej_ready[p] && rst_n)) begin
@@ -349,14 +474,203 @@ module tb_lme_seq
     end
     if (!(admin_valid && !admin_ready && rst_n)) begin
       bit want;
-      want = gen_enable && ($urandom_range(999) < reject_percent / 2);
+      want = (admin_inject > 0) || (gen_enable && ($urandom_range(999) < reject_percent / 2));
       if (want) begin
         admin_msg <= make_immediate(G);
+        admin_id = id_counter;
         id_counter++;
+        if (admin_inject > 0) admin_inject--;
       end
       admin_valid <= want;
     end
   end
+
+  // ---------------------------------------------------------------- directed cases
+
+  // one directed message; returns its id once it is presented
+  task automatic send(int port, bit relative, longint value, output longint unsigned id);
+    inject_q[port].push_back('{relative: relative, value: value});
+    do begin
+      @(posedge clk);
+      #1;
+    end while (inject_q[port].size() != 0);
+    id = hold_msg[port].clord_id;
+  endtask
+
+  // until the windows have reached HOLD_W
+  task automatic settle();
+    do begin
+      @(posedge clk);
+      #1;
+    end while (model_wl != hold_w || model_wr != hold_w);
+    run_cycles(4);
+  endtask
+
+  task automatic wait_time(time_ns_t at);
+    while (now < at) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
+  task automatic wait_released(longint unsigned id, int limit);
+    int guard;
+    guard = 0;
+    while (!release_cycle.exists(id) && guard < limit) begin
+      @(posedge clk);
+      #1;
+      guard++;
+    end
+    if (!release_cycle.exists(id)) begin
+      fail($sformatf("id %0d not released within %0d cycles", id, limit));
+    end
+  endtask
+
+  function automatic int order_of(longint unsigned id);
+    foreach (released_ids[i]) begin
+      if (released_ids[i] == id) return i;
+    end
+    return -1;
+  endfunction
+
+  // HOLD_W raised while a message waits, then a message with an earlier timestamp from another
+  // port: raised before the waiting message is due, the earlier one must leave first; raised
+  // after its release, the earlier one is late
+  task automatic test_raise();
+    longint unsigned id_early;
+    longint unsigned id_later;
+    time_ns_t start;
+    for (int round = 0; round < 2; round++) begin
+      hold_w <= 14'd100;
+      settle();
+      send(1, 1'b1, 300, id_later);
+      start = hold_msg[1].arrival;
+      if (round == 0) begin
+        wait_time(start + 200);
+      end else begin
+        wait_released(id_later, 400);
+        wait_time(start + 420);
+      end
+      hold_w <= 14'd5000;
+      wait_time(start + 537 + 13);
+      send(0, 1'b0, longint'(start + 250), id_early);
+      $display("raise round %0d: stamps %0d and %0d, arrival %0d, W_L %0d at the raise to 5000", round,
+               start + 250, start + 300, hold_msg[0].arrival, model_wl);
+      wait_released(id_early, 3000);
+      wait_released(id_later, 3000);
+      if (round == 0 && order_of(id_early) > order_of(id_later)) begin
+        fail($sformatf("round 0: id %0d stamped %0d left after id %0d stamped %0d", id_early,
+                       start + 250, id_later, start + 300));
+      end
+      drain();
+    end
+  endtask
+
+  // HOLD_W falls while messages wait and others are on their way: W_R holds for
+  // SEQ_W_FALL_CYCLES cycles, then every waiting message leaves in key order
+  task automatic test_fall();
+    longint unsigned id;
+    longint unsigned ids[$];
+    longint unsigned fall_cycle;
+    hold_w <= 14'd5000;
+    settle();
+    for (int round = 0; round < 3; round++) begin
+      for (int p = 0; p < G; p++) begin
+        inject_q[p].push_back('{relative: 1'b1, value: -longint'($urandom_range(40))});
+      end
+      run_cycles(12);
+    end
+    run_cycles(20);
+    // in flight: presented from two cycles before to three after the write, some of them late
+    // with the small window
+    for (int step = 0; step < 6; step++) begin
+      if (step == 2) begin
+        hold_w <= 14'd100;
+        fall_cycle = cycle;
+      end
+      inject_q[step % G].push_back('{relative: 1'b1, value: (step % 2 == 0) ? -20 : -50});
+      @(posedge clk);
+      #1;
+    end
+    run_cycles(400);
+    foreach (held_q[p]) begin
+      if (held_q[p].size() != 0) begin
+        fail($sformatf("port %0d holds %0d messages 400 cycles after the fall", p, held_q[p].size()));
+      end
+    end
+    foreach (release_cycle[i]) begin
+      if (release_cycle[i] >= fall_cycle && release_cycle[i] < fall_cycle + SEQ_W_FALL_CYCLES) begin
+        fail($sformatf("id %0d released %0d cycles after the fall", i, release_cycle[i] - fall_cycle));
+      end
+    end
+    ids = released_ids;
+    $display("fall: %0d messages released, the first %0d cycles after the write", ids.size(),
+             (ids.size() > 0) ? release_cycle[ids[0]] - fall_cycle : 0);
+    drain();
+  endtask
+
+  // live numbers after a replay: each record that the allocator takes sets the next number, and
+  // nothing is loaded while replay is set
+  task automatic replay_round(int records, seq_t first, seq_t expected);
+    longint unsigned id;
+    replay <= 1'b1;
+    run_cycles(3);
+    admin_inject = 1;
+    run_cycles(2);
+    id = admin_id;
+    for (int r = 0; r < records; r++) begin
+      rpl_seq  <= first + seq_t'(r);
+      rpl_take <= 1'b1;
+      @(posedge clk);
+      rpl_take <= 1'b0;
+      run_cycles(2);
+    end
+    run_cycles(20);
+    if (out_valid) begin
+      fail("output valid while replay is set");
+    end
+    if (idle) begin
+      fail("idle while an admin command waits in replay");
+    end
+    // the last take may come in the cycle before replay is cleared
+    if (records > 0) begin
+      rpl_seq  <= first + seq_t'(records - 1);
+      rpl_take <= 1'b1;
+    end
+    @(posedge clk);
+    rpl_take <= 1'b0;
+    replay <= 1'b0;
+    while (!(out_valid && out_ready)) begin
+      @(posedge clk);
+      #1;
+    end
+    if (out_msg.msg.clord_id != id || out_msg.seq != expected) begin
+      fail($sformatf("after replay: id %0d seq %0d, expected id %0d seq %0d", out_msg.msg.clord_id,
+                     out_msg.seq, id, expected));
+    end
+    run_cycles(4);
+  endtask
+
+  task automatic test_seqload();
+    longint unsigned id;
+    send(0, 1'b1, 0, id);
+    drain();
+    // from reset, 27 records replayed
+    do_reset(3);
+    run_cycles(3);
+    replay_round(27, seq_t'(1), seq_t'(28));
+    send(1, 1'b1, 0, id);
+    drain();
+    // a replay that stops at an error after three records
+    replay_round(3, seq_t'(30), seq_t'(33));
+    // a replay that takes nothing
+    replay_round(0, seq_t'(0), seq_t'(34));
+    send(2, 1'b1, 0, id);
+    drain();
+    if (next_seq != seq_t'(36)) begin
+      fail($sformatf("next number %0d after the replays, expected 36", next_seq));
+    end
+  endtask
 
   task automatic set_profile(string name);
     test_name = name;
@@ -378,6 +692,10 @@ module tb_lme_seq
         hold_w = 14'd2000;
         delay_low = 20;
         delay_high = 20;
+      end
+      "raise", "fall", "seqload": begin
+        messages = 0;
+        hold_w = 14'd100;
       end
       "latency": begin
         messages = 100;
@@ -453,6 +771,9 @@ module tb_lme_seq
     end
     time_base = {$urandom(), $urandom()} >> $urandom_range(40, 2);
     rst_n = 1'b0;
+    replay = 1'b0;
+    rpl_take = 1'b0;
+    rpl_seq = '0;
     hold_valid = '0;
     rej_valid = '0;
     admin_valid = 1'b0;
@@ -481,6 +802,12 @@ module tb_lme_seq
       do_reset($urandom_range(4, 2));
       generated = 0;
     end
+
+    // the windows start at 0 after reset and reach HOLD_W as time passes
+    settle();
+    if (name == "raise") test_raise();
+    if (name == "fall") test_fall();
+    if (name == "seqload") test_seqload();
 
     gen_enable = 1'b1;
     reset_at   = cycle;
@@ -521,7 +848,8 @@ module tb_lme_seq
     if (name == "latency" && (latency_min > 8 || latency_max > 8)) begin
       fail("queue to release above 8 cycles on an idle engine");
     end
-    if (errors == 0 && released > messages / 2 && (ordered_checks > 0 || name == "latency")) begin
+    if (errors == 0 && released > messages / 2 && released > 0
+        && (ordered_checks > 0 || name == "latency")) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED: %0d errors", errors);
