@@ -192,7 +192,10 @@ port           dir  width                 meaning
 i_clk          in   1                     clock
 i_rst_n        in   1                     synchronous reset, active low
 i_time         in   64                    time in ns
-i_hold_w       in   14                    HOLD_W in ns, fixed for each message at its push
+i_hold_w       in   14                    HOLD_W in ns, through the windows (see Windows)
+i_replay       in   1                     CTRL.REPLAY: no load into the output register
+i_rpl_take     in   1                     the allocator takes a replayed record
+i_rpl_seq      in   64                    that record's sequence number
 i_hold_valid   in   NUM_GATEWAYS          per port, a message for its hold-back queue
 o_hold_ready   out  NUM_GATEWAYS          per port, the hold-back queue has room
 i_hold_msg     in   NUM_GATEWAYS x msg_t  the messages
@@ -206,8 +209,8 @@ o_valid        out  1                     sequenced message, from a register
 i_ready        in   1                     the allocator takes it
 o_msg          out  seq_msg_t             message, sequence number, late flag and release time
 o_late         out  1                     one-cycle pulse in the first cycle of a late message
-o_idle         out  1                     no queue holds a message and the output is empty,
-                                          one cycle behind
+o_idle         out  1                     nothing in a queue, in the output register or at
+                                          an input, in the same cycle (see Idle)
 o_init_done    out  1                     high from the first cycle after reset
 =============  ===  ====================  ====================================================
 
@@ -225,9 +228,9 @@ Each port has an ``lme_fifo_sram`` of HOLD_DEPTH entries (plus its 4-entry input
 and 2-entry output stages). An entry holds the message without its reason and
 admin_op, which are zero for an accepted message and a marker, and without its
 port, which is the queue's own. These are set again at the head. In place of
-the due time timestamp + i_hold_w (65 bits) the entry keeps the 14-bit i_hold_w
-of the cycle the message was taken, and the due time is added behind the head
-(see Merge). The entry is then 507 bits, within the two 256-bit columns of the
+the late rule's limit timestamp + W (65 bits) the entry keeps the 14-bit window
+W of the message, the late window W_L of the cycle the message was taken, and
+the limit is added behind the head (see Merge). The entry is then 507 bits, within the two 256-bit columns of the
 RAM's macros, so a queue of 512 entries stays at four 256 x 256 macros, 32 in
 the equities build and 64 in the futures build. The trigger and the second
 ord_type bit add 65 bits to the entry, and with the due time kept it would be
@@ -245,15 +248,17 @@ qty, display, handle            96    message
 stp_group, scope                24    message
 timestamp, arrival              128   message
 slot                            4     message
-hold_w                          14    i_hold_w in the cycle of the push
+w                               14    W_L in the cycle of the push
 ==============================  ====  ===================================
 
 Synthesized alone (``make synth SYNTH_RUNS=lme_seq``), the sequencer keeps its
 32 macros and has 118,025 cells and 110 ps of slack by the synthesis tool's
 layout estimate, against 118,557 cells and 115 ps on a copy of the tree before
 stop orders. The adder of the due time has left the path from ``i_hold_w``
-into the queues, which was the worst path there. The head of each queue is the
-output register of the FIFO, so the head keys are in flops.
+into the queues, which was the worst path there. These figures predate the
+windows, which add about 230 flops, a 64-bit subtract and a split 64-bit compare
+between registers. The head of each queue is the output register of the FIFO,
+so the head keys are in flops.
 
 Merge
 -----
@@ -265,20 +270,22 @@ describes the heads of two cycles before. A release is allowed only while the
 merge is settled, which means that no head changed in the current or the
 previous cycle and no queue holds entries without a valid head. A head that
 arrives, or that follows a release, therefore holds every release until the
-tree has seen it. The due time timestamp + hold_w of each head is registered one
-cycle after the head, and two flags are registered from it one cycle later: due
-(i_time >= due) and late (arrival + SEQ_D_NS > due). Both flags are held low in
-a cycle in which the head is new, so the due time of the head before it is never
-used. They are computed from the head rather than at the push, so that the
-adder and the compares stay off the path from the input ports. A head is
-settled for two cycles before it can be released, so both flags describe it
+tree has seen it. The late limit timestamp + w of each head is registered one
+cycle after the head and the late flag (arrival + SEQ_D_NS > limit) one cycle
+later. The ripe flag (timestamp at most the release horizon H, see Windows) is
+registered one cycle after the head, from the horizon register. Both flags are
+held low in a cycle in which the head is new, so the limit of the head before
+it is never used. They are computed from the head rather than at the push, so
+that the adder and the compares stay off the path from the input ports. A head
+is settled for two cycles before it can be released, so both flags describe it
 when they are used, and the extra register adds no cycle to a release.
 
 Release rules, evaluated in the cycle the output register is loaded:
 
+* Nothing is loaded while ``i_replay`` is set.
 * A late head is released first, in round-robin order among ports with a late
   head.
-* Otherwise the tree winner is released if it is due.
+* Otherwise the tree winner is released if it is ripe.
 * Held and immediate messages alternate when both are ready.
 * A message is loaded only into an empty output register, so releases are at
   least two cycles apart and ``o_valid`` never rises in the cycle after a
@@ -287,6 +294,59 @@ Release rules, evaluated in the cycle the output register is loaded:
 The sequence number (64 bits, 1 after reset) and ``release_time`` (i_time in the
 loading cycle) are written with the message. ``o_late`` pulses in the first
 cycle of ``o_valid`` for a late message.
+
+Windows
+-------
+
+The sequencer keeps the windows of the interface's Sequencing rules in
+registers: the late window W_L and the release window W_R (14 bits each), a
+fall counter (4 bits) and the release horizon H (64 bits), all 0 after reset.
+``i_time`` arrives late in the cycle, so it is only registered: ``time_r`` holds
+it from the cycle before and ``time_prev_r`` from the cycle before that, and
+every window step works on these registers.
+
+* The advance is ``time_r - time_prev_r``, 0 in the first cycle after reset and
+  if the time went back, and saturated at 16,383.
+* W_L becomes HOLD_W when HOLD_W is not above it or when W_L plus the advance
+  reaches HOLD_W, and W_L plus the advance otherwise.
+* A fall of W_L (HOLD_W below W_L) loads the counter with SEQ_W_FALL_CYCLES,
+  and the counter then counts down to 0. While it is not 0, W_R keeps its
+  value, or takes W_L's if W_L grows past it, so W_R is never below W_L.
+  Otherwise W_R equals W_L.
+* H becomes ``time_prev_r`` - W_R when that is larger, and is 0 while it is
+  negative, so H never decreases. The compare runs in two 32-bit halves.
+
+The advance that W_L takes is the step that ``time_prev_r`` takes into the next
+cycle, so ``time_prev_r`` - W_L, and with it H, stands still while a raise
+takes effect. The windows thus see ``i_time`` two cycles late and HOLD_W one
+cycle late. A message takes W_L of the cycle of its push, and a head becomes
+ripe in the cycle after H reaches its timestamp.
+
+Sequence numbers and replay
+---------------------------
+
+The sequence number advances with each load. Each replayed record that the
+handle allocator takes (``i_rpl_take``, from ``replay_valid && replay_ready`` in
+``lme_top``) loads it with the record's sequence number plus 1. Nothing is
+loaded while ``i_replay`` (CTRL.REPLAY) is set, so an admin command written to
+CMD in replay waits in the immediate queue. The first load after CTRL.REPLAY is
+cleared therefore takes the number after the last record that the allocator
+took, or the number where it stood if the allocator took none. A record that
+the replay reader still holds when replay ends, or one stopped by a replay
+error, was never taken and changes nothing. A take needs ``i_replay`` and a load
+needs its absence, so the two never meet.
+
+Idle
+----
+
+``o_idle`` is combinational and has no lag. It is high exactly when no
+hold-back queue holds an entry (their counts include the input and output
+stages), the immediate queue is empty, the output register is empty, and none
+of ``i_hold_valid``, ``i_rej_valid`` and ``i_admin_valid`` is high. A message is
+therefore covered from the cycle it is offered at a sequencer input until the
+allocator takes it from the output register. ``lme_host`` covers it from that
+take on. The sequencer does not cover a message that is still in an ingress
+unit's pipeline or in its output queue without being offered.
 
 Immediate queue
 ---------------
@@ -308,21 +368,37 @@ hold-back transfer to ``o_valid``, idle, W = 0         5         ``make test TES
 Ordering
 --------
 
-A message that is not late has arrival + SEQ_D_NS <= timestamp + W. It is taken
-into its queue at most 4 cycles after arrival and holds every release from the
-next cycle, so it is visible within 8 cycles (25 ns) when its queue has room.
-Until then i_time is below timestamp + W, so a message from another port with
-the same W can only be released before it with a smaller timestamp. The
-guarantee does not cover a message that waited at a full hold-back queue, nor
-one whose W exceeds the W of a message released before it.
+A message that is not late has arrival + SEQ_D_NS <= timestamp + W, where W is
+W_L in the cycle of its push. When its queue has room it is pushed 4 cycles
+after its arrival, and from the next cycle its queue holds every release until
+the tree has seen its key. Only a release decided in or before the cycle of the
+push can pass it. Such a release uses a horizon of at most ``time_prev_r`` -
+W_L of the push cycle, since W_R is never below W_L, W_L grows by no more than
+``time_prev_r`` advances, and a fall only lowers it. That bound is the arrival
+time, plus the advance of ``i_time`` over the two cycles after the arrival,
+minus W. The message is therefore never passed by a larger key while ``i_time``
+advances by less than SEQ_D_NS over two cycles, that is by at most 31 ns a
+cycle, across every HOLD_W write. At 32 ns a cycle, a message pushed while a
+raise takes effect, with the latest timestamp that is not late, can follow a
+message of the same timestamp and a larger rank. The hold of W_R after a fall
+is not needed by this argument, because a message blocks from its push on. It
+follows the interface's rule, and it delays releases for at most
+SEQ_W_FALL_CYCLES cycles after a fall. The guarantee does not cover a message
+that waited at a full hold-back queue.
 
 The concurrent assertion ``a_merge_order`` checks in every simulation that a
 released held message comes from a valid head and, when it is not late, has the
-smallest key of all heads, is due, and leaves while no queue has an entry
-without a head. ``formal/lme_seq.sby`` proves the same expression by bounded
-model checking to depth 24 with 2 ports, HOLD_DEPTH 2 and times limited to
-12 bits, and ``formal/lme_seq_unbounded.sby`` proves it at every depth by
-k-induction with 4 ports, HOLD_DEPTH 4 and full-width times.
+smallest key of all heads, has a timestamp at most H, and leaves while no queue
+has an entry without a head. ``formal/lme_seq.sby`` proves the same expression,
+together with the window rules of ``a_release_window_covers``,
+``a_horizon_rises`` and ``a_late_window_bound``, by bounded model checking to
+depth 24 with 2 ports, HOLD_DEPTH 2 and times limited to 12 bits.
+``formal/lme_seq_unbounded.sby`` proves them at every depth by k-induction with
+4 ports, HOLD_DEPTH 4 and full-width times. In both proofs HOLD_W,
+``i_replay``, ``i_rpl_take`` and ``i_rpl_seq`` are free in every cycle. The
+environment assumes only a reset in the first cycle, a time that never
+decreases, slots below NUM_GATEWAYS and, in the bounded proof, the narrow
+times.
 
 Assertions
 ==========
@@ -334,6 +410,12 @@ a_merge_order               merge order, as above
 a_held_from_head            a held release reads a valid head while the merge is settled
 a_spacing                   no two loads in consecutive cycles
 a_seq_gap_free              each load takes the next sequence number
+a_seq_replay_take           a replayed record's take sets the next number to its own plus 1
+a_no_load_in_replay         nothing is loaded while ``i_replay`` is set
+a_replay_take_in_replay     a replayed record is taken only while ``i_replay`` is set
+a_release_window_covers     W_R is never below W_L
+a_horizon_rises             the release horizon never decreases
+a_late_window_bound         W_L is never above the HOLD_W of the cycle before, after a fall too
 a_output_stable             ``o_msg`` is held while ``o_valid`` waits for ``i_ready``
 a_hold_room, a_reject_room  the ingress credit never overfills an output queue
 a_ready_rules               ``o_rx_tready`` only with the link up, enabled and initialized
