@@ -22,6 +22,22 @@ package lme_ref_pkg;
 
   localparam longint unsigned JNL_DELTA_MAX = 64'h7FFF_FFFF;
 
+  // The engine's HOLD_W write lands a few cycles before the testbench sees its response, and its windows
+  // follow a cycle or two later, so the late window is judged over this many cycles either side of the entry
+  // and the release horizon over as many nanoseconds either side of the release.
+  localparam int WINDOW_SLACK_CYCLES = 6;
+  localparam longint unsigned HORIZON_SLACK_NS = 24;
+  // a message enters its hold-back queue up to four cycles after its arrival, a marker up to 16 ns later still
+  localparam int ENTRY_CYCLES = 4;
+  localparam int MARKER_ENTRY_CYCLES = 10;
+
+  // release window from `start` on, with the release horizon reached before it
+  typedef struct {
+    longint unsigned start;
+    longint unsigned w;
+    longint unsigned floor;
+  } horizon_step_t;
+
   // how an aggressor came to the walk
   localparam int ENTRY_NEW = 0;
   localparam int ENTRY_REPLACE = 1;
@@ -165,8 +181,13 @@ package lme_ref_pkg;
     longint unsigned ts_slack;
     longint unsigned ts_floor;
     longint unsigned w_first;
-    longint unsigned w_last;
+    // smallest and largest late window around the entry, and the window step that closes that range
+    longint unsigned w_low;
+    longint unsigned w_high;
+    longint unsigned entry_until;
     longint unsigned arrival_cycle;
+    // journaled as accepted where the model expected a TS_REGRESSION reject
+    bit forced_accept;
 
     function new();
       kind = KIND_GATEWAY;
@@ -193,8 +214,11 @@ package lme_ref_pkg;
       ts_slack = 0;
       ts_floor = 0;
       w_first = 0;
-      w_last = 0;
+      w_low = 0;
+      w_high = 0;
+      entry_until = 0;
       arrival_cycle = 0;
+      forced_accept = 0;
     endfunction
 
     function void from_image(msg_bits_t bits);
@@ -391,6 +415,21 @@ package lme_ref_pkg;
     longint unsigned hold_w;
     longint unsigned hold_w_cycle;
     longint unsigned now_cycle;
+    // upper end of the stamp of a marker that is the port's last accepted stamp, until the journal shows it
+    longint unsigned stamp_high[MAX_GATEWAYS];
+    ref_msg last_marker[MAX_GATEWAYS];
+
+    // sequencer windows, stepped once a cycle from the time input; without steps HOLD_W applies at once
+    bit timed;
+    longint unsigned time_now;
+    longint unsigned steps;
+    longint unsigned w_late;
+    longint unsigned w_release;
+    int since_fall;
+    longint unsigned horizon;
+    longint unsigned w_recent[$];
+    ref_msg entering[$];
+    horizon_step_t horizon_log[$];
 
     // sequencer expectations
     ref_msg held[MAX_GATEWAYS][$];
@@ -493,6 +532,8 @@ package lme_ref_pkg;
         rx_discard[p] = 0;
         rx_down[p] = 0;
         last_ts[p] = 0;
+        stamp_high[p] = 0;
+        last_marker[p] = null;
         rate_start[p] = 0;
         rate_window[p] = 0;
         rate_limit[p] = 0;
@@ -504,6 +545,7 @@ package lme_ref_pkg;
       admin.delete();
       hold_w = 0;
       hold_w_cycle = 0;
+      windows_reset();
       next_seq = 1;
       last_core_cycle = 0;
       have_key = 0;
@@ -573,11 +615,95 @@ package lme_ref_pkg;
     function void set_hold_w(longint unsigned value, longint unsigned cycle);
       hold_w = value > HOLD_W_MAX_NS ? HOLD_W_MAX_NS : value;
       hold_w_cycle = cycle;
+      if (timed) return;
+
+      w_late = hold_w;
+      w_release = hold_w;
       // a message takes W up to four cycles after its arrival, so a recent one may see either value
       for (int p = 0; p < MAX_GATEWAYS; p++)
         for (int i = 0; i < held[p].size(); i++)
-          if (held[p][i].kind == KIND_GATEWAY && held[p][i].arrival_cycle + 6 >= cycle)
-            held[p][i].w_last = hold_w;
+          if (held[p][i].kind == KIND_GATEWAY && held[p][i].arrival_cycle + 6 >= cycle) widen(held[p][i], hold_w);
+    endfunction
+
+    // ---------------------------------------------------------------- sequencer windows
+
+    function void windows_reset();
+      w_late = 0;
+      w_release = 0;
+      since_fall = SEQ_W_FALL_CYCLES;
+      horizon = 0;
+      w_recent.delete();
+      entering.delete();
+      horizon_log.delete();
+      horizon_log.push_back('{start: 0, w: 0, floor: 0});
+    endfunction
+
+    function void widen(ref_msg m, longint unsigned w);
+      if (w < m.w_low) m.w_low = w;
+      if (w > m.w_high) m.w_high = w;
+    endfunction
+
+    // the late window a message can take: every value of W_L from a few cycles before its arrival on
+    function void enter_window(ref_msg m, int entry_cycles);
+      m.w_first = w_late;
+      m.w_low = w_late;
+      m.w_high = w_late;
+      if (!timed) return;
+      foreach (w_recent[i]) widen(m, w_recent[i]);
+      m.entry_until = steps + entry_cycles + WINDOW_SLACK_CYCLES;
+      entering.push_back(m);
+    endfunction
+
+    // One cycle of the sequencer's windows. W_L follows a fall of HOLD_W at once and a raise by the advance
+    // of the time input; W_R holds through SEQ_W_FALL_CYCLES after a fall; H is the largest time - W_R.
+    function void time_step(longint unsigned time_ns);
+      longint unsigned advance;
+      longint unsigned previous;
+      longint unsigned reach;
+      advance = timed && time_ns > time_now ? time_ns - time_now : 0;
+      timed = 1;
+      time_now = time_ns;
+      steps++;
+
+      previous = w_late;
+      if (hold_w <= w_late) w_late = hold_w;
+      else w_late = w_late + advance < hold_w ? w_late + advance : hold_w;
+
+      if (w_late < previous) since_fall = 0;
+      else if (since_fall < SEQ_W_FALL_CYCLES) since_fall++;
+      if (since_fall >= SEQ_W_FALL_CYCLES && w_release != w_late) begin
+        w_release = w_late;
+        horizon_log.push_back('{start: time_ns, w: w_release, floor: horizon});
+      end
+      reach = time_ns > w_release ? time_ns - w_release : 0;
+      if (reach > horizon) horizon = reach;
+
+      w_recent.push_back(w_late);
+      if (w_recent.size() > WINDOW_SLACK_CYCLES + 1) void'(w_recent.pop_front());
+      for (int i = entering.size() - 1; i >= 0; i--)
+        if (entering[i].entry_until < steps) entering.delete(i);
+        else widen(entering[i], w_late);
+    endfunction
+
+    // the largest release horizon the engine can have reached by time t, for a shift of its windows by up to
+    // HORIZON_SLACK_NS either way
+    function longint unsigned horizon_at(longint unsigned t);
+      longint low;
+      longint from;
+      longint value;
+      longint best;
+      low = longint'(t) - longint'(HORIZON_SLACK_NS);
+      best = 0;
+      for (int i = horizon_log.size() - 1; i >= 0; i--) begin
+        if (horizon_log[i].start > t + HORIZON_SLACK_NS) continue;
+        from = longint'(horizon_log[i].start) > low ? longint'(horizon_log[i].start) : low;
+        value = longint'(horizon_log[i].floor) + longint'(t) - from;
+        if (value > best) best = value;
+        value = longint'(t) - longint'(horizon_log[i].w);
+        if (value > best) best = value;
+        if (longint'(horizon_log[i].start) <= low) break;
+      end
+      return longint unsigned'(best);
     endfunction
 
     function void link_change(int port, bit up, longint unsigned time_ns);
@@ -595,9 +721,13 @@ package lme_ref_pkg;
         m.ts_floor = last_ts[port];
         m.timestamp = time_ns > last_ts[port] ? time_ns : last_ts[port];
         m.ts_slack = m.arrival_last > m.timestamp ? m.arrival_last - m.timestamp : 0;
-        m.w_first = hold_w;
-        m.w_last = hold_w;
+        enter_window(m, MARKER_ENTRY_CYCLES);
         held[port].push_back(m);
+
+        // the marker's stamp becomes the port's last accepted one
+        last_ts[port] = m.timestamp;
+        stamp_high[port] = m.timestamp + m.ts_slack;
+        last_marker[port] = m;
       end else if (up) begin
         rx_down[port] = 0;
       end
@@ -702,6 +832,9 @@ package lme_ref_pkg;
         reason = RSN_QUANTITY;
       if (reason == RSN_NONE && home_copy[m.participant] != port) reason = RSN_HOME_GATEWAY;
       if (reason == RSN_NONE && m.timestamp < last_ts[port]) reason = RSN_TS_REGRESSION;
+      if (reason == RSN_NONE && m.timestamp < stamp_high[port])
+        ref_log::error($sformatf("ingress port %0d: stamp %0d lies among the stamps %0d to %0d that the marker ahead of it may have, so its TS_REGRESSION check is undecided",
+                                 port, m.timestamp, last_ts[port], stamp_high[port]));
       if (reason == RSN_NONE && m.timestamp > time_ns + TS_AHEAD_MAX_NS) reason = RSN_TS_AHEAD;
       if (reason == RSN_NONE && rate_window[port] != 0 && rate_limit[port] != 0 &&
           rate_count[port*num_participants+m.participant] >= rate_limit[port])
@@ -714,11 +847,12 @@ package lme_ref_pkg;
         return;
       end
       last_ts[port] = m.timestamp;
+      stamp_high[port] = m.timestamp;
+      last_marker[port] = null;
       rate_count[port*num_participants+m.participant]++;
       m.kind = KIND_GATEWAY;
-      m.w_first = hold_w;
-      m.w_last = hold_w;
       m.arrival_cycle = now_cycle;
+      enter_window(m, ENTRY_CYCLES);
       held[port].push_back(m);
     endfunction
 
@@ -840,7 +974,7 @@ package lme_ref_pkg;
       port = int'(r.port);
       case (r.kind)
         KIND_GATEWAY, KIND_DISCONNECT: begin
-          if (held[port].size() == 0) return null;
+          if (held[port].size() == 0) return accepted_regression(r);
           return held[port].pop_front();
         end
         KIND_REJECT: begin
@@ -853,6 +987,24 @@ package lme_ref_pkg;
         end
         default: return null;
       endcase
+    endfunction
+
+    // A gateway record where the model expected a TS_REGRESSION reject of the same message: flagged, then
+    // taken as accepted so that its order and the book still follow the engine.
+    function ref_msg accepted_regression(jnl_record_t r);
+      ref_msg m;
+      int port;
+      port = int'(r.port);
+      if (r.kind != KIND_GATEWAY || rejected[port].size() == 0) return null;
+      m = rejected[port][0];
+      if (m.reason != RSN_TS_REGRESSION || m.clord_id != r.clord_id) return null;
+      void'(rejected[port].pop_front());
+      ref_log::error($sformatf("journal seq %0d: port %0d message stamped %0d accepted, expected a TS_REGRESSION reject below the last accepted stamp",
+                               r.seq, port, r.timestamp));
+      m.kind = KIND_GATEWAY;
+      m.reason = RSN_NONE;
+      m.forced_accept = 1;
+      return m;
     endfunction
 
     // of two late heads, the port that goes first: round-robin from the port after the last late one taken
@@ -868,7 +1020,6 @@ package lme_ref_pkg;
     endfunction
 
     function void sequencing_checks(jnl_record_t r, ref_msg m);
-      bit late_ok;
       longint unsigned ts;
       longint unsigned delta;
       longint unsigned arrival_first;
@@ -878,27 +1029,32 @@ package lme_ref_pkg;
       where = $sformatf("journal seq %0d (%s)", r.seq, m.describe());
       ts = r.timestamp;
 
-      // a marker stamped above its last accepted stamp carries its own arrival time
+      // a marker stamped above its last accepted stamp carries its own arrival time, and one stamped with that
+      // stamp arrived no later than it
       arrival_first = m.arrival;
-      arrival_last = m.arrival_last > ts ? ts : m.arrival_last;
+      arrival_last = m.arrival_last;
+      if (m.kind == KIND_DISCONNECT && arrival_last > ts) arrival_last = ts;
       if (m.kind == KIND_DISCONNECT && ts > m.ts_floor) begin
         arrival_first = ts;
         arrival_last = ts;
       end
-      late_ok = 0;
-      if (r.late == late_rule(arrival_first, ts, m.w_first) || r.late == late_rule(arrival_first, ts, m.w_last) ||
-          r.late == late_rule(arrival_last, ts, m.w_first) || r.late == late_rule(arrival_last, ts, m.w_last))
-        late_ok = 1;
-      if (!late_ok)
-        ref_log::error($sformatf("%s: late %0d, expected %0d (arrival %0d, W %0d)", where, r.late,
-                                 late_rule(arrival_first, ts, m.w_first), arrival_first, m.w_first));
+      // late with the smallest window it can have had, not late with the largest
+      if (!m.forced_accept) begin
+        if (r.late ? !late_rule(arrival_last, ts, m.w_low) : late_rule(arrival_first, ts, m.w_high))
+          ref_log::error($sformatf("%s: late %0d, expected %0d (arrival %0d, W_L %0d to %0d)", where, r.late,
+                                   !r.late, r.late ? arrival_last : arrival_first, m.w_low, m.w_high));
+      end
       if (r.late) return;
 
-      // released no earlier than timestamp + W
+      // released with its stamp at most the release horizon
       delta = longint'($signed(r.release_delta));
-      if ($signed(r.release_delta) < 0 ||
-          (delta < m.w_first && delta < m.w_last && delta != JNL_DELTA_MAX))
-        ref_log::error($sformatf("%s: release_delta %0d below W %0d", where, $signed(r.release_delta), m.w_first));
+      if ($signed(r.release_delta) < 0)
+        ref_log::error($sformatf("%s: release_delta %0d", where, $signed(r.release_delta)));
+      else if (delta != JNL_DELTA_MAX && !timed && delta < m.w_low)
+        ref_log::error($sformatf("%s: release_delta %0d below W %0d", where, $signed(r.release_delta), m.w_low));
+      else if (delta != JNL_DELTA_MAX && timed && ts > horizon_at(ts + delta))
+        ref_log::error($sformatf("%s: released at %0d, stamp above the release horizon %0d", where, ts + delta,
+                                 horizon_at(ts + delta)));
 
       // every message that is not late leaves in (timestamp, rank) order, disconnect markers included
       rank = rank_of(ts, m.port);
@@ -951,6 +1107,10 @@ package lme_ref_pkg;
         ref_log::note($sformatf("marker of port %0d stamped %0d, link seen low at %0d, last accepted stamp %0d",
                                 m.port, r.timestamp, m.arrival, m.ts_floor));
         m.timestamp = r.timestamp;
+        if (last_marker[m.port] == m) begin
+          last_ts[m.port] = r.timestamp;
+          stamp_high[m.port] = r.timestamp;
+        end
       end
 
       if (m.kind == KIND_GATEWAY || m.kind == KIND_DISCONNECT) sequencing_checks(r, m);

@@ -1894,6 +1894,8 @@ package lme_tb_pkg;
       vif.ready <= 1'b0;
       forever begin
         @(posedge vif.clk);
+        // the sequencer's windows follow HOLD_W and the time input cycle by cycle
+        model.time_step(sys.time_ns);
         if (sys.rst_n && vif.valid && vif.ready) begin
           int beats;
           if (beat < JNL_RECORD_BEATS) bits[JNL_DATA_W*beat+:JNL_DATA_W] = vif.data;
