@@ -773,21 +773,23 @@ module tb_lme_model;
     model.out_reports.delete();
     model.out_md.delete();
 
-    // a disconnect marker leaves the port's last accepted timestamp as it was
+    // a disconnect marker's stamp becomes the port's last accepted timestamp
     begin
       longint unsigned ts_before;
       now_ns += 10_000;
       ts_before = model.last_ts[0];
       model.link_change(0, 0, now_ns);
       checks++;
-      if (model.last_ts[0] != ts_before) fail("marker changed the last accepted timestamp");
+      if (ts_before >= now_ns - 5000 || model.last_ts[0] != now_ns)
+        fail($sformatf("marker stamped %0d left the last accepted timestamp at %0d", now_ns, model.last_ts[0]));
       journal_from(KIND_DISCONNECT, 0);
       model.link_change(0, 1, now_ns);
       send(0, order(MSG_CANCEL, 0, 0, 0, 1, 0, 'h1E1, 0, 0, 32'h1, 0, 0, now_ns - 5000));
       checks++;
-      if (model.rejected[0].size() != 0 || model.held[0].size() != 1)
-        fail("a message stamped below the marker but above the last accepted stamp was not accepted");
-      journal_from(KIND_GATEWAY, 0);
+      if (model.rejected[0].size() != 1 || model.held[0].size() != 0 ||
+          model.rejected[0][0].reason != RSN_TS_REGRESSION)
+        fail("a message stamped below the marker but above the earlier last accepted stamp was not a TS_REGRESSION reject");
+      journal_from(KIND_REJECT, 0);
       model.out_reports.delete();
       model.out_md.delete();
     end
