@@ -1685,6 +1685,10 @@ module tb_lme_top #(
         "iceberg_edge": `LME_TEST_PROCESS(test_iceberg_edge())
         "stop": `LME_TEST_PROCESS(test_stop())
         "wide": `LME_TEST_PROCESS(test_wide())
+        "marker_stamp": `LME_TEST_PROCESS(test_marker_stamp())
+        "hold_raise": `LME_TEST_PROCESS(test_hold_raise())
+        "hold_fall": `LME_TEST_PROCESS(test_hold_fall())
+        "hold_bounce": `LME_TEST_PROCESS(test_hold_bounce())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1758,5 +1762,6 @@ module tb_lme_top #(
 `include "tb_lme_iceberg_edge.svh"
 `include "tb_lme_stop_tests.svh"
 `include "tb_lme_wide_tests.svh"
+`include "tb_lme_sequencing_tests.svh"
 
 endmodule
