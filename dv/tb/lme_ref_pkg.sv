@@ -976,6 +976,42 @@ package lme_ref_pkg;
       if (walks.route(m, r)) execute(m, r);
     endfunction
 
+    // A record that the handle allocator took in replay runs as it did when journaled, and live sequencing
+    // continues with the number after the last such record.
+    function void replay_taken(jnl_bits_t bits, jnl_beat_t third = '0);
+      jnl_record_t r;
+      jnl_extra_t extra;
+      ref_msg m;
+      r = jnl_record_t'(bits);
+      extra = jnl_extra_t'(third);
+      if (r.seq != next_seq) ref_log::error($sformatf("replayed seq %0d, expected %0d", r.seq, next_seq));
+      next_seq = r.seq + 1;
+      last_core_cycle = r.core_cycle;
+      m = new();
+      m.kind = kind_e'(r.kind);
+      m.reason = reason_e'(r.reason);
+      m.port = int'(r.port);
+      m.msg_type = 8'(r.msg_type);
+      m.side = 8'(r.side);
+      m.ord_type = 8'({r.ord_type_hi, r.ord_type_lo});
+      m.tif = 8'(r.tif);
+      m.scope = r.scope;
+      m.admin_op = r.admin_op;
+      m.participant = r.participant;
+      m.instrument = r.instrument;
+      m.stp_group = r.stp_group;
+      m.clord_id = r.clord_id;
+      m.price = r.price;
+      m.qty = r.qty;
+      m.handle = r.handle;
+      m.timestamp = r.timestamp;
+      if (bits[JNL_EXTENDED_BIT]) begin
+        m.display = extra.display_qty;
+        m.trigger = extra.trigger;
+      end
+      if (walks.route(m, r)) execute(m, r);
+    endfunction
+
     // ---------------------------------------------------------------- outputs
 
     // A PART_CONFIG takes effect at its place in sequence, and the model runs it when its record is journaled.

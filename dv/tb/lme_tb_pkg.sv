@@ -294,6 +294,12 @@ package lme_tb_pkg;
       return int'(image.instrument);
     endfunction
 
+    // a record taken in replay, which the model runs and after which live sequencing continues
+    function void replay_taken(jnl_bits_t bits, jnl_beat_t third = '0);
+      model.replay_taken(bits, third);
+      collect();
+    endfunction
+
     // take what the model produced for the records seen so far
     function void collect();
       while (model.out_reports.size() > 0) collect_reports();
