@@ -1675,6 +1675,7 @@ module tb_lme_top #(
         "replay_fault": `LME_TEST_PROCESS(test_replay_fault())
         "replay_home_move": `LME_TEST_PROCESS(test_replay_home_move())
         "replay_reset": `LME_TEST_PROCESS(test_replay_reset())
+        "replay_seq": `LME_TEST_PROCESS(test_replay_seq())
         "mass_walk": `LME_TEST_PROCESS(test_mass_walk())
         "mass_alone": `LME_TEST_PROCESS(test_mass_alone(0))
         "disconnect_alone": `LME_TEST_PROCESS(test_mass_alone(1))

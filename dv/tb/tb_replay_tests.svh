@@ -872,3 +872,204 @@
     replay_compare_all();
     replay_finish();
   endtask
+
+  // live sequencing after a replay
+
+  localparam int SEQ_ORDERS = 20;
+  localparam longint SEQ_REFERENCE = 5000;
+
+  // four participants, instrument 0 continuous at reference 5,000 and twenty bids of participant 1 below it
+  task automatic seq_live();
+    foreach (report_taps[p]) report_taps[p].keep = 1;
+    md_tap_out.keep = 1;
+    journal_tap_out.keep = 1;
+    foreach (report_taps[p]) report_taps[p].clear();
+    md_tap_out.clear();
+    journal_tap_out.clear();
+
+    // the replay's first record must reach the dispatcher before the core cycle it was taken at
+    repeat (100) @(posedge clk);
+    for (int p = 0; p < 4; p++) admin(ADMIN_PART_CONFIG, 0, p, 0, 0, 0, ((p % NG) << 4) | 1);
+    admin(ADMIN_INSTR_REF, 0, 0, SEQ_REFERENCE);
+    admin(ADMIN_INSTR_ENABLE, 0, 0, 0, 0, 0, 1);
+    admin(ADMIN_INSTR_PHASE, 0, 0, 0, 0, 0, PHASE_CONTINUOUS);
+    repeat (20) @(posedge clk);
+    for (int k = 0; k < SEQ_ORDERS; k++) send(1, new_order(SIDE_BUY, 1, 0, SEQ_REFERENCE - 1 - k, 10));
+    drain();
+    live_journal = journal_tap_out.records;
+    replayer.display_beats = journal_tap_out.extra;
+    if (live_journal.size() != SEQ_ORDERS + 7)
+      fail($sformatf("live run journaled %0d records, expected %0d", live_journal.size(), SEQ_ORDERS + 7));
+    foreach (live_journal[i]) begin
+      jnl_record_t r;
+      r = jnl_record_t'(live_journal[i]);
+      if (r.seq != 64'(i + 1)) fail($sformatf("live record %0d has seq %0d", i, r.seq));
+    end
+  endtask
+
+  // Reset, CTRL.REPLAY while STATUS.IDLE, and `records` fed with a check fault in record `fault_index` when it
+  // is not negative. The model runs every record the allocator takes, the ones ahead of the fault. With
+  // `command` a PART_CONFIG of participant 1 is written to CMD just after CTRL.REPLAY is set.
+  task automatic seq_replay(jnl_bits_t records[$], jnl_beat_t thirds[$], int fault_index, bit command);
+    logic [31:0] status;
+    int taken;
+    int limit;
+    longint unsigned moved;
+    longint unsigned beats;
+    bit written;
+    reset_dut();
+    foreach (report_taps[p]) report_taps[p].clear();
+    md_tap_out.clear();
+    journal_tap_out.clear();
+    reg_read(REG_STATUS, status);
+    if (!status[1]) fail($sformatf("STATUS %08h: IDLE low before replay", status));
+    journal_tap_out.idle_expected = 1;
+    reg_write(REG_CTRL, 32'h1);
+    replay_mode = 1;
+
+    // a command written in replay waits in the sequencer, so its write response must still come
+    if (command) begin
+      written = 0;
+      fork
+        begin
+          admin(ADMIN_PART_CONFIG, 0, 1, 0, 0, 0, (1 << 4) | 1);
+          written = 1;
+        end
+      join_none
+      repeat (300) @(posedge clk);
+      if (!written) begin
+        fail("CMD write not answered 300 cycles after it was issued with CTRL.REPLAY set");
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+
+    limit = fault_index >= 0 ? fault_index : records.size();
+    replayer.gap_percent = 0;
+    replayer.stall_percent = 0;
+    replayer.pause_after.delete();
+    replayer.fault = fault_index >= 0 ? FAULT_CHECK : FAULT_NONE;
+    replayer.fault_index = fault_index;
+    replayer.start(records);
+    replayer.display_beats = thirds;
+    taken = 0;
+    beats = 0;
+    moved = cycle;
+    while (!replayer.done() && !(fault_index >= 0 && replayer.fault_sent) && cycle - moved < 20_000) begin
+      @(posedge clk);
+      while (taken < replayer.next && taken < limit) begin
+        scoreboard.replay_taken(records[taken], thirds[taken]);
+        taken++;
+      end
+      if (replayer.beats != beats) begin
+        beats = replayer.beats;
+        moved = cycle;
+      end
+    end
+    while (taken < replayer.next && taken < limit) begin
+      scoreboard.replay_taken(records[taken], thirds[taken]);
+      taken++;
+    end
+    if (taken != limit) begin
+      reg_read(REG_STATUS, status);
+      fail($sformatf("replay input took %0d of the %0d records ahead of the end or the fault, STATUS %08h", taken,
+                     limit, status));
+    end
+
+    // the records ahead of the fault are delivered and their reports leave before CTRL.REPLAY is cleared
+    moved = cycle;
+    while (scoreboard.outstanding() != 0 && cycle - moved < 20_000) @(posedge clk);
+    repeat (500) @(posedge clk);
+    replayer.active = 0;
+    reg_read(REG_STATUS, status);
+    if (fault_index >= 0) begin
+      if (!status[3] || status[15:8] != 8'(RPL_ERR_CHECK))
+        fail($sformatf("STATUS %08h after a check fault in record %0d", status, fault_index));
+    end else if (status[3] || !status[2]) fail($sformatf("STATUS %08h after the whole journal was fed", status));
+    reg_write(REG_CTRL, 32'h0);
+    replay_mode = 0;
+    journal_tap_out.idle_expected = 0;
+    if (journal_tap_out.beats_while_idle != 0)
+      fail($sformatf("journal valid in %0d cycles of replay", journal_tap_out.beats_while_idle));
+    $display("note: replay of %0d records took %0d, the live journal continues at seq %0d", records.size(), taken,
+             model.next_seq);
+  endtask
+
+  // the live records after a replay of `taken` records: PART_CONFIG then the mass cancel, numbered on from it
+  task automatic seq_check_live(int taken);
+    jnl_record_t r;
+    bit closed;
+    if (journal_tap_out.records.size() != 2) begin
+      fail($sformatf("%0d live records after the replay, expected 2", journal_tap_out.records.size()));
+      return;
+    end
+    r = jnl_record_t'(journal_tap_out.records[0]);
+    $display("note: first live record after the replay: kind %0d op %0d seq %0d", r.kind, r.admin_op, r.seq);
+    if (r.seq != 64'(taken + 1) || r.kind != KIND_ADMIN || r.admin_op != ADMIN_PART_CONFIG)
+      fail($sformatf("first live record kind %0d op %0d seq %0d, expected PART_CONFIG with seq %0d", r.kind,
+                     r.admin_op, r.seq, taken + 1));
+    r = jnl_record_t'(journal_tap_out.records[1]);
+    if (r.seq != 64'(taken + 2) || r.kind != KIND_GATEWAY || r.msg_type != 4'(MSG_MASS_CANCEL))
+      fail($sformatf("second live record kind %0d type %0d seq %0d, expected the mass cancel with seq %0d", r.kind,
+                     r.msg_type, r.seq, taken + 2));
+    closed = 0;
+    foreach (report_taps[1].reports[i]) begin
+      report_wire_t a;
+      a = report_wire_t'(report_taps[1].reports[i]);
+      if (a.rpt_type == RPT_MASS_ACK && a.done && a.participant == 16'd1) begin
+        closed = 1;
+        $display("note: mass cancel seq %0d closed with qty %0d", a.seq, a.qty);
+        if (a.qty != 32'(taken - 7 < 0 ? 0 : taken - 7))
+          fail($sformatf("mass cancel closed with qty %0d, %0d orders rested", a.qty, taken - 7));
+      end
+    end
+    if (!closed) fail("no closing ack of the mass cancel on gateway 1");
+  endtask
+
+  task automatic seq_finish();
+    drain();
+    scoreboard.final_check();
+    model.self_check();
+    $display("summary: %0d model errors, %0d testbench errors", ref_log::errors, failures);
+    if (ref_log::errors == 0 && failures == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  endtask
+
+  // +fault=N puts a check fault in record N (from 0), +command=1 writes the PART_CONFIG in replay
+  task automatic test_replay_seq();
+    int fault_index;
+    int taken;
+    bit command;
+    jnl_bits_t whole[$];
+    jnl_beat_t whole_thirds[$];
+    jnl_beat_t live_thirds[$];
+    fault_index = -1;
+    command = 0;
+    void'($value$plusargs("fault=%d", fault_index));
+    void'($value$plusargs("command=%d", command));
+    seq_live();
+    live_thirds = journal_tap_out.extra;
+    taken = fault_index >= 0 ? fault_index : live_journal.size();
+    seq_replay(live_journal, live_thirds, fault_index, command);
+
+    // live traffic after the replay
+    if (!command) admin(ADMIN_PART_CONFIG, 0, 1, 0, 0, 0, (1 << 4) | 1);
+    repeat (20) @(posedge clk);
+    send(1, mass_cancel(1));
+    drain();
+    seq_check_live(taken);
+
+    // the replayed records and the live ones after them make one journal, which replays without a fault
+    for (int i = 0; i < taken; i++) begin
+      whole.push_back(live_journal[i]);
+      whole_thirds.push_back(live_thirds[i]);
+    end
+    foreach (journal_tap_out.records[i]) begin
+      whole.push_back(journal_tap_out.records[i]);
+      whole_thirds.push_back(journal_tap_out.extra[i]);
+    end
+    $display("note: replaying the whole journal of %0d records", whole.size());
+    seq_replay(whole, whole_thirds, -1, 0);
+    seq_finish();
+  endtask
