@@ -1686,6 +1686,7 @@ module tb_lme_top #(
         "iceberg_edge": `LME_TEST_PROCESS(test_iceberg_edge())
         "stop": `LME_TEST_PROCESS(test_stop())
         "wide": `LME_TEST_PROCESS(test_wide())
+        "idle_status": `LME_TEST_PROCESS(test_idle_status())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1759,5 +1760,6 @@ module tb_lme_top #(
 `include "tb_lme_iceberg_edge.svh"
 `include "tb_lme_stop_tests.svh"
 `include "tb_lme_wide_tests.svh"
+`include "tb_lme_idle_tests.svh"
 
 endmodule
