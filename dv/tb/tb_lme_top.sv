@@ -1675,6 +1675,7 @@ module tb_lme_top #(
         "replay_fault": `LME_TEST_PROCESS(test_replay_fault())
         "replay_home_move": `LME_TEST_PROCESS(test_replay_home_move())
         "replay_reset": `LME_TEST_PROCESS(test_replay_reset())
+        "replay_seq": `LME_TEST_PROCESS(test_replay_seq())
         "mass_walk": `LME_TEST_PROCESS(test_mass_walk())
         "mass_alone": `LME_TEST_PROCESS(test_mass_alone(0))
         "disconnect_alone": `LME_TEST_PROCESS(test_mass_alone(1))
@@ -1689,6 +1690,7 @@ module tb_lme_top #(
         "hold_raise": `LME_TEST_PROCESS(test_hold_raise())
         "hold_fall": `LME_TEST_PROCESS(test_hold_fall())
         "hold_bounce": `LME_TEST_PROCESS(test_hold_bounce())
+        "idle_status": `LME_TEST_PROCESS(test_idle_status())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1763,5 +1765,6 @@ module tb_lme_top #(
 `include "tb_lme_stop_tests.svh"
 `include "tb_lme_wide_tests.svh"
 `include "tb_lme_sequencing_tests.svh"
+`include "tb_lme_idle_tests.svh"
 
 endmodule
