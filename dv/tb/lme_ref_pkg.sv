@@ -655,7 +655,8 @@ package lme_ref_pkg;
     endfunction
 
     // One cycle of the sequencer's windows. W_L follows a fall of HOLD_W at once and a raise by the advance
-    // of the time input; W_R holds through SEQ_W_FALL_CYCLES after a fall; H is the largest time - W_R.
+    // of the time input; W_R holds through SEQ_W_FALL_CYCLES after a fall unless W_L grows past it; H is the
+    // largest time - W_R.
     function void time_step(longint unsigned time_ns);
       longint unsigned advance;
       longint unsigned previous;
@@ -671,7 +672,7 @@ package lme_ref_pkg;
 
       if (w_late < previous) since_fall = 0;
       else if (since_fall < SEQ_W_FALL_CYCLES) since_fall++;
-      if (since_fall >= SEQ_W_FALL_CYCLES && w_release != w_late) begin
+      if ((since_fall >= SEQ_W_FALL_CYCLES || w_late > w_release) && w_release != w_late) begin
         w_release = w_late;
         horizon_log.push_back('{start: time_ns, w: w_release, floor: horizon});
       end
