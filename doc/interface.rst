@@ -313,9 +313,10 @@ never decreases.
   visible, so a message that is not late is never passed by a larger key.
 
 As a consequence, every message that is not late is released in (timestamp,
-rank) order, across every HOLD_W write, while ``i_time`` advances by at most
-8 ns a cycle (SEQ_D_NS over the 8 cycles from an arrival until its key is
-visible). A late message carries no ordering guarantee against other ports.
+rank) order, across every HOLD_W write, while ``i_time`` advances by less
+than SEQ_D_NS over any two cycles, that is by at most 31 ns a cycle. A message
+blocks every release from the cycle after its push, and the releases decided
+until then use a horizon formed from ``i_time`` of two cycles before. A late message carries no ordering guarantee against other ports.
 
 Immediate queue. Ingress rejects and admin commands need no hold-back. They
 enter the immediate queue in the order they reach it. When both the immediate
