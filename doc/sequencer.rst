@@ -389,10 +389,9 @@ W_L of the push cycle, since W_R is never below W_L, W_L grows by no more than
 ``time_prev_r`` advances, and a fall only lowers it. That bound is the arrival
 time, plus the advance of ``i_time`` over the two cycles after the arrival,
 minus W. The message is therefore never passed by a larger key while ``i_time``
-advances by less than SEQ_D_NS over two cycles, that is by at most 31 ns a
-cycle, across every HOLD_W write. At 32 ns a cycle, a message pushed while a
-raise takes effect, with the latest timestamp that is not late, can follow a
-message of the same timestamp and a larger rank. The hold of W_R after a fall
+advances by less than SEQ_D_NS over two cycles, the step limit of the
+interface specification (Sequencing), across every HOLD_W write. The hold of
+W_R after a fall
 is not needed by this argument, because a message blocks from its push on. It
 follows the interface's rule, and it delays releases for at most
 SEQ_W_FALL_CYCLES cycles after a fall. The guarantee does not cover a message
