@@ -152,9 +152,14 @@ Sequencer:
    A late head is released first, lowest port first, without waiting for time.
    Otherwise the head with the smallest (timestamp, rank) is released once the
    time input is at or past its timestamp plus W. The immediate queue is not
-   held by unloaded head keys.
+   held by unloaded head keys. W is constant in the model, where the release
+   horizon H of the interface specification is the time input minus W.
 #. A disconnect marker is stamped with the larger of the time input and the
-   port's last accepted timestamp.
+   port's last accepted timestamp, and its stamp becomes the port's last
+   accepted timestamp, so a message sent after the link returns and stamped
+   below it is rejected for TS_REGRESSION. The message model has no
+   reconnection and cannot reach that second part. The testbench's reference
+   model applies it, and top_seq_marker_stamp and ingress_basic test it.
 #. Ingress rejects a timestamp that is ahead of the time input by more than a
    stated bound, with its own reason code, and leaves the port's last accepted
    timestamp unchanged.

@@ -25,7 +25,8 @@ component                   job
                             than six cycles into a link-down period
 ``md_sink``                 takes market data records with random ``tready``
 ``journal_sink``            the journal host: takes records with random ``tready`` and feeds
-                            each to the model
+                            each to the model, and steps the model's sequencer windows with
+                            the time input of every cycle
 ``axil_driver``             register reads and writes, admin commands
 ``lme_traffic``             random orders built with ``$urandom`` at the moment of sending
 ``lme_model``               the reference model (``lme_ref_pkg``)
@@ -61,7 +62,22 @@ A link drop queues a disconnect marker behind the port's messages. Its
 arrival time lies between the time input of the first cycle the link is seen
 low and 16 ns later, and its timestamp must be the larger of that arrival
 time and the port's last accepted timestamp. When the journal shows a stamp
-above the last accepted one, that stamp is taken as the arrival time.
+above the last accepted one, that stamp is taken as the arrival time. The
+marker's timestamp becomes the port's last accepted timestamp, so a later
+message stamped below it is expected as a TS_REGRESSION reject. Until the
+marker's record is journaled the model knows its stamp only to within those
+16 ns, and it flags a message stamped inside that range, whose check it
+cannot decide, so the tests stamp clear of it. A gateway record that the
+model expected as a TS_REGRESSION reject is flagged and then taken as
+accepted, so that key order and the book still follow the engine.
+
+The model steps the sequencer's windows once a cycle, from the HOLD_W writes
+and the time input of that cycle, as the specification defines them: the late
+window W_L, the release window W_R and the release horizon H. A HOLD_W write
+reaches the engine a few cycles before the testbench sees its response, and
+the engine's windows follow a cycle or two later, so the model judges a
+record against the range of values that the windows took around the moments
+that decide it.
 
 The interleaving of the immediate queue with the merge, and the handle values,
 depend on cycle timing, so the model takes the sequence order and the handles
@@ -70,12 +86,19 @@ from the journal and checks them against the rules:
 * every record matches the head of its port's hold-back queue, the head of its
   port's reject queue, or the head of the admin queue, field by field;
 * sequence numbers start at 1 and have no gap and no duplicate;
-* the late flag equals arrival + SEQ_D_NS > timestamp + W, with W the value in
-  force at arrival (a W written within six cycles of the arrival may give
-  either value, and a marker's arrival may lie anywhere in its 16 ns);
-* a message that is not late, disconnect markers included, has release_delta
-  >= W and a key (timestamp, rank) no smaller than that of the previous such
-  message;
+* a record flagged late must be late (arrival + SEQ_D_NS > timestamp + W)
+  with the smallest W_L of the cycles from 6 before its arrival to 10 after
+  it, and a record not flagged late must not be late with the largest, so
+  the check is exact while W_L is steady (for a marker the range runs to 16
+  cycles after the link is seen low, and its arrival may lie anywhere in its
+  16 ns);
+* a message that is not late, disconnect markers included, has its timestamp
+  at most H at its release time (timestamp + release_delta), and a key
+  (timestamp, rank) no smaller than that of the previous such message. The
+  horizon check is exact while W_R is steady, and within 24 ns of a change of
+  W_R it takes the largest H that the change, moved by up to 24 ns either
+  way, would give. A saturated release_delta passes and a negative one is
+  flagged;
 * an admin record has port 0, clord_id 0 and timestamp 0;
 * a new order's handle carries the low sequence bits above its index, and the
   index is not held by a live order;
@@ -86,7 +109,13 @@ from the journal and checks them against the rules:
 
 The model also keeps the port of the last late record, from which a test
 works out which of two late heads must leave first under the round-robin
-rule.
+rule. The model self-test steps no time input, and there HOLD_W applies at
+once and a record that is not late must have a release_delta of at least W.
+
+In the replay_seq tests (Sequencing and STATUS.IDLE) every record that the
+handle allocator takes in replay is handed to the model, which runs it as it
+ran when journaled. Its sequence number must follow the one before, and live
+sequencing continues with the number after the last such record.
 
 The record is then executed in sequence order: pre-trade checks against the
 tables as left by earlier records, then the book. The book models price-time
@@ -248,7 +277,9 @@ plays the engine's part by journaling the heads of the model's queues, and
 compares every report and record with values worked out by hand. It also
 feeds records the model must flag (a wrong late flag, a larger key released
 first, a marker stamped with the time input alone, an admin record with a
-timestamp, a sequence gap) and counts the errors. It also checks the model's
+timestamp, a sequence gap) and counts the errors. A message sent after a link
+drop and stamped below the marker but above the port's earlier last accepted
+stamp must be a TS_REGRESSION reject. It also checks the model's
 uncross against hand-worked opening and closing auctions: a unique volume, a
 market order at its protection limit, the distance rule, an empty book and
 the lower of two equally near prices. It passes in the simulator and in
@@ -712,10 +743,15 @@ matching core in the pro-rata build), fourteen directed top-level tests at
 the equities point that reach the report types, reasons and admin causes,
 and top_store_full at its reduced order count, which is a compile of its own.
 top_disconnect is the test that reaches TS_REGRESSION, top_marker_ts reaches
-IOC_REMAINDER and top_store_full reaches STORE_FULL. Left out are the other
-parameter sets of the unit testbenches, which run the same RTL at other
-sizes, the model self-tests, which have no RTL, the smallest and 16-gateway
-top-level points, top_reset_mid and the long random and measurement runs.
+IOC_REMAINDER and top_store_full reaches STORE_FULL. The run also holds
+seq_raise, seq_fall, seq_seqload and seq_fall_two (the fall at 2 gateways, a
+compile of its own) for the sequencer's windows and live numbers after a
+replay, and top_seq_hold_bounce and top_idle at the equities point for the
+windows at the top and the terms of STATUS.IDLE in the register file and the
+host. Left out are the other parameter sets of the unit testbenches, which
+run the same RTL at other sizes, the model self-tests, which have no RTL, the
+smallest and 16-gateway top-level points, top_reset_mid and the long random
+and measurement runs.
 top_reset_mid passes in Verilator and stays out for its 2,300 random
 messages. The top-level binary alone takes several minutes to compile.
 
@@ -741,6 +777,9 @@ and top_iceberg_auction), for the display quantity's path through ingress,
 pre-trade, the sequencer, the journal and the hash. top_iceberg_fok_futures
 and top_iceberg_replace_futures, one compile of the futures point, add the
 bin divided_shown of top_iceberg_event and its refreshes in a divided pass.
+
+The six rows of the sequencer's windows and STATUS.IDLE were added after the
+runs below, and no coverage run has been made with them.
 
 The last ``.ci/run``, on the tree with exact level totals, measured 98.0% of
 lines (5,329 of 5,435) and 97.5% of branches (1,593 of 1,634), with every bin
@@ -852,12 +891,15 @@ module, so the unit tests run the same check in the simulator.
 proof                   property                               size                  result              assertion and tests
 ======================  =====================================  ====================  ==================  ===================
 lme_seq                 a message that is not late leaves the  2 gateways,           bounded, depth 24   ``a_merge_order``,
-                        merge from a head, with the smallest   HOLD_DEPTH 2, times   (smtbmc with        seq_* tests
-                        key of every head, once due, and       below 4,096 ns        bitwuzla)
-                        while no queue holds a key the
-                        compare tree has not seen
-lme_seq_unbounded       the same                               4 gateways,           unbounded           ``a_merge_order``,
-                                                               HOLD_DEPTH 4, full    (k-induction,       seq_* tests
+                        merge from a head, with the smallest   HOLD_DEPTH 2, times   (smtbmc with        ``a_release_window_covers``,
+                        key of every head and its timestamp    below 4,096 ns        bitwuzla)           ``a_horizon_rises``,
+                        at most H, while no queue holds a key                                            ``a_late_window_bound``,
+                        the compare tree has not seen. W_R is                                            seq_* tests
+                        never below W_L, H never falls, and
+                        W_L is never above the HOLD_W of the
+                        cycle before
+lme_seq_unbounded       the same                               4 gateways,           unbounded           the same
+                                                               HOLD_DEPTH 4, full    (k-induction,
                                                                64-bit times          depth 8, smtbmc
                                                                                      with bitwuzla)
 lme_freelist            no handle is delivered while it is     32 orders in 4-bit    unbounded           ``a_handle_unique``,
@@ -872,9 +914,10 @@ lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown  
 
 Both sequencer proofs read the same wrapper (``formal/lme_seq_env.sv``). Its
 assumptions are the interface's rules: reset in the first cycle, a time input
-that never decreases, and slots below NUM_GATEWAYS. The bounded proof also
-keeps every time below 4,096 ns. The unbounded proof needs no invariant
-beyond the design's own logic, because every register that the property reads
+that never decreases, and slots below NUM_GATEWAYS. HOLD_W, CTRL.REPLAY and
+the replay takes are free in every cycle. The bounded proof also keeps every
+time below 4,096 ns. The unbounded proof needs no invariant beyond the
+design's own logic, because every register that the merge order reads
 (the merge tree, the settling flags, the due and late flags) is rebuilt from
 the inputs of the last few cycles, and a head register holds while it is
 valid and not taken, so induction closes at a small depth. At 8 gateways and
@@ -913,7 +956,8 @@ not covered. A copy of the emitter that does not take the extra quantity out
 of the rest fails the proof.
 
 The proofs run one after the other in CI, each under ``FORMAL_TIMEOUT``, and
-one that ends undecided fails. In the final ``.ci/run`` they took:
+one that ends undecided fails. In the final ``.ci/run``, before the sequencer
+proofs checked the windows, they took:
 
 ==================  ===============  ==============
 check               wall-clock time  process time
@@ -991,9 +1035,10 @@ and verification flow document gives the pass rule.
 ============================  ==================================  ======================================================================
 list                          testbench                           checks
 ============================  ==================================  ======================================================================
-``front.list``                ``tb_lme_seq``, ``tb_lme_ingress``  the sequencer's latency, bursts, rank rotation, edge cases, W changes
+``front.list``                ``tb_lme_seq``, ``tb_lme_ingress``  the sequencer's latency, bursts, rank rotation, edge cases, W changes,
+                                                                  the windows after a raise and a fall, live numbers after a replay
                                                                   and backpressure at 2, 8 and 16 gateways, and ingress at ports 0 and
-                                                                  13 with the largest tables
+                                                                  13 with the largest tables, a marker's stamp and the busy output
 ``alloc.list``                ``tb_lme_freelist``,                the handle allocator full, exhausted, random, in replay, through reset
                               ``tb_lme_pretrade``                 and from a random start state, and pre-trade checks with their table
                                                                   hazards, backpressure and a wide ladder
@@ -1026,9 +1071,15 @@ list                          testbench                           checks
                                                                   smallest and the largest legal set, and the random test over all
                                                                   self-trade modes
 ``top_auction.list``          ``tb_lme_top``                      the call auction tests at the equities, smallest and futures points
-``top_mass.list``             ``tb_lme_top``                      index reuse, the mass-cancel and INSTR_CANCEL rates and the full-store
+``top_mass.list``             ``tb_lme_top``                      index reuse, the mass-cancel and INSTR_CANCEL rates (the latter also
+                                                                  with the orders of one gateway on an idle engine) and the full-store
                                                                   chain walk at the smallest point
-``top_replay.list``           ``tb_lme_top``                      the replay tests (see Replay)
+``top_replay.list``           ``tb_lme_top``                      the replay tests (see Replay) and live numbering after a replay (see
+                                                                  Sequencing and STATUS.IDLE)
+``top_sequencing.list``       ``tb_lme_top``                      a marker's stamp and HOLD_W raises and falls under traffic, at the
+                                                                  equities, futures and both smallest points
+``top_idle.list``             ``tb_lme_top``                      STATUS.IDLE after a message, a link drop and a CMD write, at the
+                                                                  equities, smallest and futures points
 ``top_large.list``            ``tb_lme_top``                      the smoke test at the equities build's largest point
 ``top_iceberg.list``          ``tb_lme_top``                      the iceberg cases at the equities, smallest and sixteen-gateway points
                                                                   and at the three futures points
@@ -1063,9 +1114,9 @@ store_full               the store filled past NUM_ORDERS, then frees and
 same_ts                  every port with the same timestamp, eight rounds
 ref_purge                reference moves that purge the low and high ends, then a
                          move off the ladder
-disconnect               a link drop with resting orders of its participants, then a
-                         message on that port stamped below the marker and above the
-                         last accepted stamp, which must be accepted
+disconnect               a link drop with resting orders of its participants, then,
+                         once the link is back, an order on that port and one
+                         stamped 300 ns before the drop, a TS_REGRESSION reject
 first_access             a register read and a gateway beat from the first cycle
                          after reset
 reset_mid                reset in mid-traffic, then traffic again
@@ -1073,6 +1124,8 @@ marker_ts                a message stamped 3,000 ns ahead of the time input, the
                          link drop: the marker must carry that stamp and leave after
                          the message, with messages of other ports stamped below and
                          above it, four rounds
+marker_stamp             a message stamped below a marker's stamp after the link
+                         returns (see Sequencing and STATUS.IDLE)
 reset_handle             four resting orders, reset, then cancels and a replace with
                          the old handles (UNKNOWN_HANDLE), then a new order that takes
                          index 0 again and is filled and cancelled normally
@@ -1100,6 +1153,13 @@ late_order               two ports send a late message each with their last beat
                          one cycle; the first port at or after the one following the
                          last late port taken must be journaled first, eight pairs of
                          ports
+hold_raise               a HOLD_W raise under traffic (see Sequencing and
+                         STATUS.IDLE)
+hold_fall                HOLD_W falls under traffic on every port
+hold_bounce              HOLD_W raised and lowered again within a few cycles under
+                         traffic on every port
+idle_status              STATUS.IDLE read 0 to 3 cycles after a message's last beat,
+                         a link drop and a CMD write
 admin_book               snapshots of a book with shared levels, CHECKPOINT, market
                          orders under protection (IOC and FOK), INSTR_CANCEL, then
                          HALTED, PRE_OPEN with orders resting uncrossed, CLOSED and
@@ -1198,6 +1258,8 @@ replay_fault             a replay stopped by one faulty record
 replay_home_move         a replay stopped by a fault in a PART_CONFIG that moved a
                          participant's home while its mass cancel walked (see Replay)
 replay_reset             reset in mid-replay, then the whole journal again
+replay_seq               live numbering after a replay, after a replay stopped by a
+                         fault, and with a CMD written in replay
 =======================  ===========================================================
 
 The pro-rata tests run as ``+test=prorata +case=NAME``. Resting orders come
@@ -1734,6 +1796,100 @@ from the ports. The test sends cancels and new orders close together many
 times while the store is full, so the two meet in some cycles, and the model
 checks that no live index is handed out twice.
 
+Sequencing and STATUS.IDLE
+--------------------------
+
+The sequencing tests of ``top_sequencing.list`` run at the equities, futures,
+smallest and futures-smallest points, top_idle at the equities, smallest and
+futures points (``top_idle.list``), and top_replay_seq with its ``_small``
+and ``_fut`` twins (``top_replay.list``). Every report and record is compared
+with the model, whose windows judge the late flags and releases (see
+Reference model), and each case adds the checks named in the table.
+
+=================  ==============================================================
+case               stimulus and checks
+=================  ==============================================================
+marker_stamp       W = 5,000. Port 0 sends an order, its link drops about 312 ns
+                   later for 20 cycles, and once it is back port 0 sends an
+                   order stamped 1 ns above the first, below the marker's stamp,
+                   and another port sends one stamped 50 ns above the first,
+                   two rounds. The model expects the order below the marker as
+                   a TS_REGRESSION reject and the marker in key order
+hold_raise         W = 100. Another port sends an order stamped T + 300, HOLD_W
+                   is written to 5,000 at T + 410, and at T + 512 port 0 sends
+                   an order stamped T + 250. W_L has then grown only by the time
+                   passed since the write, so that order must be journaled late.
+                   HOLD_W goes back to 100 between the two rounds
+hold_fall          after W = 5,000 has settled, every port sends ten orders,
+                   stamped from 400 ns more than the new value behind the time
+                   input to 900 ns ahead, from 30 cycles before a fall of HOLD_W
+                   to 100 (first round) and to 0 (second round). Each round
+                   must give both late and not-late records
+hold_bounce        the same burst around a raise followed within a few cycles by
+                   a fall: from 100 to 5,000 and then to 300, which W_L keeps
+                   growing to, from 1,000 to 5,000 and then to 200, and from
+                   500 to 10,000 and then to 0, the last two below W_L while it
+                   grows
+idle_status        W = 0 and every output ready. STATUS is read so that its read
+                   address is accepted d = 0 to 3 cycles after a message's last
+                   beat is accepted on port 1, after port 0 registers a link
+                   drop (the cycle found from the marker's stamp) and after a
+                   CMD write of INSTR_LIMITS is taken. IDLE must read 0. A read
+                   that finds it set fails, and the host then acts on it: it
+                   sets CTRL.REPLAY for 500 cycles, in which no journal record,
+                   report or market data may be valid. IDLE must read 1 again
+                   within 5,000 cycles and on the drained engine
+replay_seq         a live run of seven admin commands and twenty resting bids of
+                   participant 1 (27 records), replayed from reset with
+                   CTRL.REPLAY set while IDLE reads 1 and no gaps on the replay
+                   input. The model runs every record the allocator takes, and
+                   the scoreboard matches their reports. Then
+                   a PART_CONFIG and participant 1's mass cancel must be
+                   journaled with the two numbers after the last record taken,
+                   the mass cancel must close with the count of the bids
+                   replayed, and the replayed and live records together must
+                   replay from reset again without a fault. ``+fault=14`` puts a
+                   check fault in record 15, so 14 records are taken and STATUS
+                   must show the check error. ``+command=1`` writes the
+                   PART_CONFIG to CMD right after CTRL.REPLAY is set, and its
+                   write response must come within 300 cycles
+=================  ==============================================================
+
+Each of these tests failed on the fault it targets on the tree before the
+ingress, sequencer and register file followed the present rules of the
+interface specification, except top_seq_hold_fall and its twins, which pass
+on both trees.
+
+The sequencer's unit testbench has four cases for the same rules
+(``front.list``):
+
+=================  ==============================================================
+test               stimulus and checks
+=================  ==============================================================
+seq_raise          W = 100. A message of port 1 stamped 300 ns ahead, HOLD_W
+                   raised to 5,000 before it is due (first round) or after its
+                   release (second round), and then a message of port 0 stamped
+                   50 ns earlier. In the first round the earlier one must leave
+                   first
+seq_fall           W = 5,000 with messages waiting on every port, then HOLD_W
+                   written to 100 while six more messages are presented from two
+                   cycles before the write to three after it. Nothing may leave
+                   in the SEQ_W_FALL_CYCLES cycles after the fall, every held
+                   message must leave within 400 cycles, and the testbench's
+                   model checks the order. seq_fall_two runs it at 2 gateways
+seq_seqload        each record the allocator takes in replay sets the next live
+                   number: 27 records from reset, a replay that stops after
+                   three, and one that takes none. In each an admin command
+                   presented in replay must wait (no output, idle clear) and
+                   leave with the next number once replay is cleared, the last
+                   take falling in the cycle before
+=================  ==============================================================
+
+ingress_basic checks the port's busy output against the testbench's model in
+every cycle. After one link drop, and after two drops in a row, it sends
+messages stamped below the last marker's stamp, which must be TS_REGRESSION
+rejects, and one at or just above it, which must be accepted.
+
 Parameter points
 ================
 
@@ -1956,7 +2112,10 @@ cycles after the take, so the span is short of the specified one by that
 delay. The test also counts the 5,000 unsolicited cancels and prints when
 the last one arrived. The resting orders
 belong to participants of every port, because each gateway sends one report
-every six cycles.
+every six cycles. With ``+one_gateway=1`` they all belong to one participant
+homed on port 1, whose report stream then carries every unsolicited cancel,
+and with ``+idle=1`` the mix is left out and the walk is judged as a
+participant walk alone is, from its first level record to its last.
 
 The fill cost is specified at the core output, which the ports do not show.
 The sweep prints two figures. At the aggressor's egress every fill costs a
@@ -2138,7 +2297,13 @@ What the model leaves out
 =========================
 
 * Replay. A replay run is compared with its own live run, and the model
-  judges only the live run, and only where it is exact (see Replay).
+  judges only the live run, and only where it is exact (see Replay). The
+  replay_seq tests are the exception: there the model runs the records taken
+  in replay and judges the live run after them.
+* The cycle of a HOLD_W write. The testbench sees the write response a few
+  cycles after the engine takes the value, so a late flag is judged against
+  a range of W_L and a release within 24 ns of a change of W_R against the
+  largest horizon the change allows (see Reference model).
 * LEVELS_FULL across instruments processed at once: the model frees and takes
   bucket ways in sequence order, which matches the engine only while the
   buckets are not near full.
@@ -2166,7 +2331,6 @@ Where the specification is silent
 
 The model makes these choices. Each is a question on the specification.
 
-* release_delta is checked only against W (at least W, or saturated).
 * An admin command that fails more than one check gives the first cause in
   this order: FIELD, PARTICIPANT, INSTRUMENT, then PHASE before TICK for an
   INSTR_TICK.
@@ -2375,7 +2539,11 @@ list               tests
 ``mass.list``      top_random_million, the 20,000-message random runs with mass cancels
                    (top_random_long_s1 to _s3), top_random_100k, top_mass_chain (a
                    scope-one mass cancel over a chain of 65,299 orders with the store
-                   full) and top_disconnect_alone_futures
+                   full), top_disconnect_alone_futures, and the INSTR_CANCEL runs with
+                   the orders of one gateway beside the mix (top_mass_instr_one and its
+                   futures twin), on an idle engine (top_mass_instr_one_idle_futures)
+                   and with the orders spread over every gateway on an idle engine
+                   (top_mass_instr_idle and its futures twin)
 ``auction.list``   the uncross of every ladder position (top_auction_levels_max,
                    top_auction_levels_max_futures)
 ``large.list``     the random, mid-traffic reset and replay runs at the largest point of
@@ -2405,7 +2573,8 @@ and of 800 levels at the smallest, the directed tests at the largest points,
 top_mass_chain_small, the replays at the other points, top_replay_fut,
 top_replay_fut_small and top_replay_err_fut_check beside the equities twins
 of the futures replays, top_disconnect_alone with top_mass_alone_futures
-beside top_disconnect_alone_futures, and the iceberg and stop random and
+beside top_disconnect_alone_futures, top_mass_instr_one_idle beside the
+INSTR_CANCEL runs of ``mass.list``, and the iceberg and stop random and
 replay runs at the other five points. ``make test-verilator`` (above), ``make
 model`` (the protocol models), ``make synth`` and ``make pnr`` also run
 outside CI.
@@ -2414,8 +2583,11 @@ Known issues
 ============
 
 ``dv/known_issues.list`` names each failing test with its reason. A listed
-test is still run and reported, and does not fail CI. The list is empty on
-the present tree, since match_prorata_mixed passes (2.00 cycles a fill beyond
+test is still run and reported, and does not fail CI. On the present tree it
+holds the six INSTR_CANCEL runs whose rates miss their targets (see Measured
+targets): top_mass_instr_one_idle in ``make test`` and its futures twin,
+top_mass_instr_one, top_mass_instr_idle and their futures twins in ``make
+perf``. match_prorata_mixed, listed before, passes (2.00 cycles a fill beyond
 the first in both of its sweeps, ``make test``). Every known issue of the
 design and its verification is listed, one line and a reason each, in the
 Known issues document.
