@@ -280,3 +280,81 @@ are below, with the fix as built on the tree with stop orders.
      - match_prorata_mixed at 2.00 and 2.00 cycles a fill (largest gap 2), and
        match_prorata_shares, prorata_cost and top_prorata_first_fill with the
        figures of the Pro-rata allocation unit document.
+
+Review of the sequencing windows
+================================
+
+A review of the interface specification's rules for the sequencing windows,
+live numbering after a replay and STATUS.IDLE was given only the requirements
+and the specification. Its findings are below, with the fix as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix as built
+     - covered by
+   * - W1
+     - The first wording let W_R keep its value through the hold after a fall
+       while W_L grew above it again. With HOLD_W falling every 7 cycles and
+       raised in between, a message that is not late (timestamp 1,999,130 on
+       port 0, arriving when W_L was 1,068) was released after a larger key,
+       of the same timestamp and a larger rank, that the lower W_R had let
+       out.
+     - order
+     - W_R follows W_L up during the hold, so it is never below W_L (the
+       Interface specification, Sequencing). The assertion
+       a_release_window_covers checks this in every simulation, and the
+       sequencer proofs (formal/lme_seq.sby and formal/lme_seq_unbounded.sby)
+       hold it in their property with HOLD_W free in every cycle.
+     - top_seq_hold_bounce at its four points, and seq_fall.
+   * - W2
+     - The row of the HOLD_W write in Requests that meet said that a held
+       message keeps the W of its arrival. Under the windows only its late
+       flag is fixed, at its push, and its release follows H.
+     - documentation
+     - The row now says so (the Interface specification, Requests that meet).
+     - top_seq_hold_fall at its four points.
+   * - W3
+     - The ordering guarantee was first bounded at 8 ns a cycle, SEQ_D_NS
+       over the 8 cycles to visibility. A message blocks every release from
+       the cycle after its push, 4 cycles after its arrival, and the releases
+       decided until then use a horizon formed from ``i_time`` of two cycles
+       before. The bound is therefore an advance below SEQ_D_NS over two
+       cycles, at most 31 ns a cycle.
+     - documentation
+     - The Interface specification, Sequencing, states the bound of two
+       cycles.
+     - The sequencer proofs and seq_raise.
+   * - W4
+     - STATUS.IDLE against replay records on their way to the dispatcher. The
+       handle allocator refuses the last record until a fill frees its index,
+       and the host clears CTRL.REPLAY on seeing IDLE, which discards the
+       refused record. This does not occur, because IDLE stays clear while the
+       replay reader has a record ready for the allocator, but the wording
+       ("a record waits at the replay input") did not say so.
+     - documentation
+     - The STATUS.IDLE paragraph now names a record ready for the handle
+       allocator (the Interface specification, Register map).
+     - None at the top. No test holds the allocator on the last record of a
+       replay while the host polls IDLE.
+   * - W5
+     - IDLE counts the replay input, so a record offered there while
+       CTRL.REPLAY is clear could keep IDLE low for ever. It cannot, because
+       the replay reader takes no record while CTRL.REPLAY is clear.
+     - documentation
+     - No change.
+     - None.
+   * - W6
+     - More than four CMD writes while CTRL.REPLAY is set fill the immediate
+       queue, and the fifth write's response is held until CTRL.REPLAY is
+       cleared. A host with one write outstanding can then never write the
+       CTRL that clears it, and only a reset recovers.
+     - hang
+     - None in this change. The specification states the held response (the
+       Interface specification, Journal and replay), and the case is a known
+       issue: the host must not write more than four commands during replay.
+     - None.
