@@ -1222,7 +1222,7 @@ module tb_lme_top #(
     repeat (100) @(posedge clk);
     send(down, new_order(SIDE_BUY, down, 0, -3, 5));
     send(0, new_order(SIDE_SELL, 0, 0, -3, 2));
-    // stamped below the marker and above the last accepted stamp: accepted, as the marker moves no stamp
+    // stamped below the marker, which is now the last accepted stamp: a TS_REGRESSION reject
     send_at(down, new_order(SIDE_BUY, down, 0, -4, 1, TIF_DAY, 0, 'h7601), drop_ns - 300);
   endtask
 
