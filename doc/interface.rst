@@ -1275,8 +1275,10 @@ sequence number of the last record that the allocator took, or where it stood
 if it took none, so the live journal follows the replayed records without a
 gap. An admin command written to CMD while CTRL.REPLAY is set waits in the
 sequencer and is sequenced with that number once CTRL.REPLAY is cleared. Such
-commands fill the immediate queue as in live operation, and once it is full
-CMD_BUSY is set and the write response is held.
+commands fill the immediate queue, which holds four, and once it is full
+CMD_BUSY is set and the write response is held until CTRL.REPLAY is cleared.
+A host that waits for each write response must therefore write at most four
+commands during replay, or it can no longer write CTRL.
 Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
