@@ -1827,3 +1827,56 @@ ones in Iceberg orders read in full are those of that tree.
      - open
      - Their books stay below 32 bits. The scoreboard checks every record of
        those runs against the model.
+
+Sequencing and idle mends read in full
+======================================
+
+The mends of the disconnect marker's timestamp, the late and release windows,
+the live number after a replay and STATUS.IDLE were read as differences
+against the tree with exact level totals, each within its module:
+``lme_seq``, ``lme_ingress``, ``lme_host``, ``lme_regs`` and the wiring in
+``lme_top``. The reading worked the window registers through a raise, a fall,
+a fall during the hold and a raise during it, checked that no adder or compare
+follows ``i_time`` before a register, that the live number is loaded only on a
+take by the handle allocator and that nothing is loaded into the sequencer's
+output while CTRL.REPLAY is set, and followed each term of IDLE from the cycle
+of a last beat, a link fall and a CMD write to the dispatcher's take. Nothing
+was found that changes behaviour against the specification. Nothing was
+simulated or synthesized for this reading beyond the tests named in the test
+plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 40 8 26
+
+   * - file
+     - lines
+     - finding
+     - state
+     - fix or reason
+   * - lme_ingress.sv, lme_host.sv, lme_regs.sv
+     - 
+     - The first cycle of STATUS.IDLE is formed combinationally from the
+       gateway inputs and from the AXI4-Lite write handshakes, through the
+       host into the read data and CTRL.REPLAY registers of the register
+       file.
+     - open
+     - The specification clears IDLE from the cycle of the last beat and of
+       the CMD write. The register file's own layout times ``i_idle`` as an
+       input at 20% of the period, which no longer describes this path, and
+       the layouts of the shipped builds time it through.
+   * - lme_seq.sv
+     - 
+     - The hold of W_R after a fall is not needed for ordering, because a
+       message blocks every release from the cycle after its push, where its
+       W_L is already the lower value.
+     - open
+     - The specification states the hold, and it delays releases by at most
+       SEQ_W_FALL_CYCLES cycles after a fall.
+   * - lme_seq.sv
+     - 
+     - A step of ``i_time`` of 2\ :sup:`14` ns or more in one cycle is taken
+       as 16,383 ns, so W_L reaches HOLD_W at once.
+     - open
+     - Such a step is far past the step limit of the specification, under
+       which the ordering holds.
