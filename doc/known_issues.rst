@@ -21,13 +21,13 @@ Performance
    * - issue
      - reason
    * - In the futures build's one-million-message run, the fill cost over an
-       aggressor's fill reports with no other cause's output between is 2.40
-       cycles a fill over 2,156 fills, against 2.33 over 2,988 before the
+       aggressor's fill reports with no other cause's output between is 2.38
+       cycles a fill over 2,142 fills, against 2.33 over 2,988 before the
        pro-rata count pass was skipped (top_throughput_futures, ``make perf``,
        printed and not judged).
      - The spans that qualify changed with the faster allocation. Over all
        resting fill reports the cost fell from 11.14 to 6.99, and the run takes
-       3.004 cycles a message against 3.010.
+       3.003 cycles a message against 3.010.
    * - The count pass of a pro-rata aggressor with a self-trade group overlaps
        none of the fills ahead of its level.
      - Its request goes to an allocation unit only when the level is the

@@ -77,14 +77,15 @@ tabled in [Design review](doc/design_review.rst) and
 ## Measured results
 
 Figures of the futures build are marked. Every figure names the make target
-that measured it. The throughput rows, the pro-rata fill and first-fill rows
-and the synthesis, layout and coverage rows were measured on the tree with
-exact level totals, the rows of stop orders on the tree with stop orders, the
-iceberg rows on the tree with iceberg orders before stops, and the other rows
-on the final design of release 1.1, and `make test` checks every judged
-figure again in each `.ci/run`. On the tree with exact level totals, `make
-perf` ran the two one-million-message throughput runs only. The other runs
-of `make perf` were not run again on it.
+that measured it. The throughput rows, the INSTR_CANCEL row and the
+synthesis, layout and coverage rows were measured on this tree, with the
+sequencing and idle mends, the pro-rata fill and first-fill rows on the tree
+with exact level totals, the rows of stop orders on the tree with stop orders,
+the iceberg rows on the tree with iceberg orders before stops, and the other
+rows on the final design of release 1.1, and `make test` checks every judged
+figure again in each `.ci/run`. On this tree `make perf` ran the two
+one-million-message throughput runs and the INSTR_CANCEL runs only. The other
+runs of `make perf` were not run again on it.
 The two smallest points have two gateways and one instrument. There the
 iceberg sweeps print their fill cost without judging it, because one port
 cannot carry a report every two cycles, and the lone iceberg case checks only
@@ -92,10 +93,10 @@ its fills.
 
 | target of the requirements | measured | make target |
 |---|---|---|
-| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | with exact level totals: equities 3.002 cycles a message (1,000,000 in 3,001,797 cycles, as on the trees of release 1.1, with icebergs and with stops), futures 3.004 (1,000,000 in 3,003,572 cycles, 3.010 before the pro-rata count pass was skipped), no model error in either run; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
+| one sequenced message every four cycles, one million messages, 64 instruments, 30% crossing | equities 3.002 cycles a message (1,000,000 in 3,001,796 cycles), futures 3.003 (1,000,000 in 3,003,439 cycles), no model error in either run; met. With every day limit order and replace of a mix of ten times the quantities an iceberg: 3.122 and 3.129 (100,000 messages, on the tree with iceberg orders), printed and not judged | `make perf` (top_throughput, top_throughput_futures, top_iceberg_throughput\*) |
 | ack within 64 cycles of the last ingress beat, W = 0, idle engine | 41 cycles in both builds; met | `make test` (top_latency, top_latency_futures) |
 | each fill beyond the first at most two cycles | equities: 2 cycles at the core output (match_sweep) and 2.00 at the resting orders' egress (top_fill_sweep); futures: 2.00 on a pro-rata level where every order gets a share (top_prorata_sweep), on levels of several orders taken whole at the core output (match_prorata_whole) and at the resting orders' egress (top_fill_sweep_futures), on a level where every share is zero (top_prorata_zero_shares), and on sweeps across levels of 8 (match_prorata_mixed, 2.00 when every share is zero and 2.00 when every order gets one, largest gap 2), 40 (match_prorata_mixed_deep) and 200 orders (top_prorata_mixed) taken whole into a level taken in part; met | `make test` |
-| the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,077 fills), futures 2.40 (2,156 fills, 2.33 over 2,988 fills before the pro-rata count pass was skipped); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 6.99 (11.14 before) | `make perf` (top_throughput, top_throughput_futures) |
+| the same, over the one-million-message mix, printed and not judged | at the resting orders' egress, over the spans of an aggressor's fill reports with no output of another cause between: equities 2.31 cycles a fill beyond the first (4,095 fills), futures 2.38 (2,142 fills); over all resting fill reports, which the six-beat reports and the port queues stretch: 5.61 and 6.99 | `make perf` (top_throughput, top_throughput_futures) |
 | first fill on a 100-order level that needs shares, reported | 123 cycles from the aggressor's start at the core to its first fill (match_prorata_shares, 252 before the count pass was skipped) and 118 from its ack at the top in the futures build and its smallest point (top_prorata_first_fill and top_prorata_first_fill_small, 247 before); 4 from the ack when the level is taken whole | `make test` (match_prorata_shares, top_prorata_first_fill, top_prorata_first_fill_small) |
 | auction uncross within 200 cycles plus two per occupied level | 8,247 cycles for 4,096 levels in both builds (limit 8,392), 253 cycles for 100 levels (limit 400), 26 cycles for 283 levels beside traffic on seven other instruments (limit 766) and 65 for 282 levels in the futures build (limit 764); met | `make perf` (top_auction_levels_max, top_auction_levels_max_futures), `make test` (top_auction_levels_100, top_auction_busy) |
 | mass cancel of 5,000 orders on an idle engine, at most 2.00 cycles an order from the walk's first cancel to its last | participant mass cancel and disconnect walk of four participants: 2.000 cycles an order (9,998 cycles from the first level record to the 5,000th) in both builds; met. The 10,011 cycles between the request's ack and its closing ack are reported as latency | `make test` (top_mass_alone, top_mass_alone_futures, top_disconnect_alone), `make perf` (top_disconnect_alone_futures) |
