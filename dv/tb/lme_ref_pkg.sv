@@ -704,7 +704,7 @@ package lme_ref_pkg;
         if (value > best) best = value;
         if (longint'(horizon_log[i].start) <= low) break;
       end
-      return longint unsigned'(best);
+      return $unsigned(best);
     endfunction
 
     function void link_change(int port, bit up, longint unsigned time_ns);

@@ -46,7 +46,9 @@
     bit r_done;
     int aw_edge;
     int w_edge;
+    virtual lme_gw_if order_vif;
 
+    order_vif = gw_vif[IDLE_ORDER_PORT];
     bits = new_order(SIDE_BUY, 1, 0, -10 - $urandom_range(20), 5);
     bits[40*8+:64] = sys.time_ns - 20;
     beat = kind == IDLE_MESSAGE ? 0 : MSG_BEATS;
@@ -71,12 +73,12 @@
     axil.araddr <= REG_STATUS;
     for (int edge_index = 0; edge_index < 400; edge_index++) begin
       if (beat < MSG_BEATS) begin
-        gw_vif[IDLE_ORDER_PORT].rx_valid <= 1'b1;
-        gw_vif[IDLE_ORDER_PORT].rx_data <= bits[64*beat+:64];
-        gw_vif[IDLE_ORDER_PORT].rx_last <= beat == MSG_BEATS - 1;
+        order_vif.rx_valid <= 1'b1;
+        order_vif.rx_data <= bits[64*beat+:64];
+        order_vif.rx_last <= beat == MSG_BEATS - 1;
       end else begin
-        gw_vif[IDLE_ORDER_PORT].rx_valid <= 1'b0;
-        gw_vif[IDLE_ORDER_PORT].rx_last <= 1'b0;
+        order_vif.rx_valid <= 1'b0;
+        order_vif.rx_last <= 1'b0;
       end
       axil.awvalid <= !aw_done;
       axil.wvalid <= !w_done;
@@ -84,7 +86,7 @@
 
       @(posedge clk);
       idle_edge_at[sys.time_ns] = edge_index;
-      if (beat < MSG_BEATS && gw_vif[IDLE_ORDER_PORT].rx_valid && gw_vif[IDLE_ORDER_PORT].rx_ready) begin
+      if (beat < MSG_BEATS && order_vif.rx_valid && order_vif.rx_ready) begin
         beat++;
         if (beat == MSG_BEATS) event_edge = edge_index;
       end
@@ -113,8 +115,8 @@
       if (r_done && b_done && beat == MSG_BEATS && edge_index >= read_at) break;
     end
     host.idle_pins();
-    gw_vif[IDLE_ORDER_PORT].rx_valid <= 1'b0;
-    gw_vif[IDLE_ORDER_PORT].rx_last <= 1'b0;
+    order_vif.rx_valid <= 1'b0;
+    order_vif.rx_last <= 1'b0;
     if (!r_done || !b_done || beat != MSG_BEATS)
       fail($sformatf("%s case did not complete: read %0d, write response %0d, %0d beats", idle_event_name(kind),
                      r_done, b_done, beat));
