@@ -406,11 +406,68 @@ Results
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
-figures of Exact level totals were measured on the tree with exact level
-totals, those of Iceberg orders on the tree with iceberg orders and those of
+figures of Sequencing and idle mends were measured on this tree, those of
+Exact level totals on the tree with exact level totals, those of Iceberg orders on the tree with iceberg orders and those of
 Stop orders on the tree with stop orders. Every figure after Stop orders, the
 layouts included, was measured on the tree of release 1.1 or earlier, before
 iceberg orders.
+
+Sequencing and idle mends
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The mends of the disconnect marker's timestamp, the late and release windows,
+the live number after a replay and STATUS.IDLE change ``lme_ingress``,
+``lme_seq``, ``lme_host``, ``lme_regs`` and ``lme_top``. The sequencer gains
+two registers of the time input, the two windows, the fall count and the
+64-bit release horizon, and the first cycle of IDLE is formed from the
+gateway inputs and the register file's write handshakes. ``lme_match`` is
+unchanged, so its synthesized netlist is the one of the tree with exact level
+totals, cell for cell.
+
+``make pnr`` ran on this tree, ``lme_match`` first, then ``equities``,
+``lme_seq`` and ``lme_regs`` beside it, then ``futures``:
+
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+top (make pnr)  cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+equities        836,015  +186.85   +34.40   +1265.75  +10.19   0    0         63 of 63     pass
+futures         918,250  +242.12   +37.98   +1262.27  +7.33    0    0         73 of 73     pass
+``lme_match``   413,432  +258.84   +40.10   +1443.18  +17.09   0    0         27 of 28     pass
+``lme_seq``     36,929   +293.82   +64.66   +1419.89  +15.35   0    0         1 of 1       pass
+``lme_regs``    6,016    +296.94   +68.91   +1409.72  +22.13   0    0         1 of 1       pass
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+
+Every top met every criterion in its first attempt except ``lme_match``,
+whose proof of ``lme_auction_walk`` gave no answer in 1,794 s of its 1,800 s
+budget while the machine also ran the other layouts and the tests, so
+``make pnr`` failed it. The same proof job, run again alone with the same
+budget, proved the unit equivalent in about 780 s, and the same unit of both
+shipped builds was proved inside ``make pnr`` (1,078 s and 292 s). The
+routed ``lme_match`` netlist is equal to its synthesized one in the layout
+step. As above, the WC and BC figures time the memory macros with their
+typical views. The reduced futures synthesis missed the layout estimate by
+258 ps (ideal clock -412.16 ps) on the path from the allocation unit's
+share sum through the first emit step's rest, fill and remaining quantity
+(``u_emit.share_sum_r`` to ``u_emit.qty_rem_r``), which is not new RTL, and
+the layout's repair met it (+216.13 ps after global routing). The reduced
+equities synthesis met the estimate by 72 ps.
+
+Full-size synthesis (``make synth SYNTH_RUNS=equities`` and ``futures``, four
+threads):
+
+=========  =========  =========  ======  ============  ========  ===========
+build      cells      registers  macros  area (um2)    estimate  ideal clock
+=========  =========  =========  ======  ============  ========  ===========
+equities   1,410,941  346,393    1,370   3,125,886     +2 ps     -245.06 ps
+futures    2,177,871  560,803    1,434   2,383,961     -98 ps    -396.51 ps
+=========  =========  =========  ======  ============  ========  ===========
+
+The latest path by the estimate runs in equities through the auction price
+search (``u_search.high_r`` to ``u_search.gap_r``), and in futures through a
+radix-4 stage of the 16-bit share divider of an allocation lane, as with
+exact level totals. Neither path is in the changed units. A second futures run
+with three threads was stopped by the machine's memory limit while the
+coverage compiles ran beside it, and was not repeated.
 
 Exact level totals
 ~~~~~~~~~~~~~~~~~~

@@ -158,22 +158,27 @@ Implementation
 
    * - issue
      - reason
-   * - Neither build was laid out at full size, and full-size synthesis with
-       exact level totals meets the layout estimate by 15 ps (equities) and
-       8 ps (futures) only (``make synth``).
-     - Layouts run at reduced sizes. The margins were +89 ps and +124 ps with
-       stop orders; an ideal clock is missed by 309.37 ps and 357.33 ps
-       (Implementation, Exact level totals).
+   * - Full-size synthesis of the futures build misses the layout estimate
+       by 98 ps (ideal clock -396.51 ps), and that of the equities build meets
+       it by 2 ps only (``make synth``). Neither build was laid out at full
+       size.
+     - The futures path is a radix-4 stage of the allocation unit's 16-bit
+       share divider, and the equities path the auction price search, neither
+       changed by the sequencing and idle mends. The same RTL gave +8 ps and
+       +15 ps on the tree with exact level totals, and +124 ps and +89 ps
+       with stop orders. Only one futures run finished, because a second was
+       stopped by the machine's memory limit (Implementation, Sequencing and
+       idle mends). Layouts run at reduced sizes.
    * - Full-size synthesis of the tree with iceberg orders was not run
        (``make synth SYNTH_RUNS='equities futures'``).
      - The full-size figures are those of the tree with stop orders and of
        release 1.1.
-   * - The futures and ``lme_match`` layouts with exact level totals ran
-       before the RTL's last two changes.
-     - The changes (a combinational block for the outputs of
-       ``lme_match_book``, and the ingress's ahead check on the registered
-       arrival time) were made for coverage and for the equities layout
-       (Implementation, Layouts with exact level totals).
+   * - ``make pnr`` fails ``lme_match`` on this tree: its proof of
+       ``lme_auction_walk`` gave no answer in 1,794 s of its 1,800 s budget.
+     - The machine also ran the other layouts and the tests then. The same
+       proof job run again alone, with the same budget, proved the unit in
+       about 780 s, and the unit of both shipped builds was proved inside
+       ``make pnr``. Every other criterion of ``lme_match`` is met.
    * - The splits of ``lme_pretrade`` (into ``lme_pretrade_access``) and of
        ``lme_match`` (into ``lme_match_book``) were not proved equivalent to
        the modules they came from.
@@ -203,10 +208,12 @@ Implementation
        the second proved 61 of 61 and missed on the journal buffer's count
        register. These were the two attempts, and the layouts with stop orders
        meet setup in both builds (Implementation).
-   * - The reduced futures synthesis with exact level totals misses the layout
-       estimate by 36 ps (``make pnr``, synthesis step).
-     - The latest path is the auction price search's 50-bit imbalance sum. The
-       layout of the same netlist meets setup at WC by 188.04 ps.
+   * - The reduced futures synthesis misses the layout estimate by 258 ps
+       (``make pnr``, synthesis step).
+     - The latest path runs from the allocation unit's share sum through the
+       first emit step's rest, fill and remaining quantity. The layout of the
+       same netlist meets setup at WC by 242.12 ps. With exact level totals
+       the miss was 36 ps, on another path, from the same kind of run.
    * - The memory macros are timed at their typical corner at both WC and BC,
        so setup at WC and hold at BC on paths from or to a macro pin are not
        known from the figures of ``make synth`` and ``make pnr``.
@@ -216,10 +223,15 @@ Implementation
        full-size path of the equities build starts at the order store's read
        (+15 ps by the layout estimate), and the BC hold slacks at macro pins
        are a few picoseconds (Implementation).
+   * - Hold at WC in the shipped builds fell to +34.40 ps (equities) and
+       +37.98 ps (futures), from +45.00 and +45.34 with exact level totals
+       (``make pnr``).
+     - The layouts of this tree meet every criterion. The fall was not
+       traced.
    * - The hold slack at BC is small in every layout.
      - The flow's estimated parasitics read faster than the extracted ones of
-       sign-off by more than the repair margin, now 20 ps. It is +4.46 to +17.09 ps
-       with exact level totals, +6.18 to +12.73 ps with stop orders and +0.59
+       sign-off by more than the repair margin, now 20 ps. It is +7.33 to
+       +22.13 ps on this tree, +4.46 to +17.09 ps with exact level totals, +6.18 to +12.73 ps with stop orders and +0.59
        to +10.22 ps with icebergs.
    * - The equities and ``lme_match`` layouts of the final tree of release 1.1
        ran with a hold repair margin of 10 ps.

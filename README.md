@@ -108,9 +108,9 @@ its fills.
 | stop orders: a triggered stop's steps, printed and not judged against the architecture's budget of one remove step | 3 steps of its own (lookup, level record, trigger) before the steps of the order it becomes, and a fourth when its bitmap word empties; 13 steps for an operation that triggers a stop, against 4 for the operation alone and 6 for the stop's market order alone; an operation that triggers nothing takes the same steps as without stops (judged exactly for nine operations); missed against the budget | `make test` (match_stop_steps) |
 | the random mix with stops (20% of new orders) and icebergs (20%), no gaps and every output ready, printed and not judged | equities 3.036 cycles a message (20,000 in 60,726 cycles), futures 3.818 (20,000 in 76,363 cycles), no model error | `make perf` (top_stop_random_rate, top_stop_random_rate_futures) |
 | 90% of lines and branches | with exact level totals, the whole coverage list (unit tests and the top-level tests of both builds): 98.0% of lines (5,329 of 5,435) and 97.5% of branches (1,593 of 1,634), in the last `.ci/run`, every bin of the eight cover points of the test plan reached, top_iceberg_event at the top included; met | `make coverage` |
-| 320 MHz on ASAP7, full size | with exact level totals: equities build 1,401,212 cells, +15 ps by the synthesis tool's layout estimate, -309.37 ps with an ideal clock (latest path from the order store's read to the report register); futures build 2,191,915 cells, +8 ps and -357.33 ps (a radix-4 stage of the allocation unit's 16-bit divider). With stop orders: 1,344,134 cells, +89 ps, -383.38 ps and 2,172,723 cells, +124 ps, -364.84 ps. Met by the layout estimate, with less margin than with stop orders; no layout at full size. Synthesis times the memory macros with their typical views, so the equities figure, whose latest path starts at a macro pin, is not known at the slow corner | `make synth` |
-| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | with exact level totals (the Implementation document, Layouts with exact level totals): futures WC setup +188.04 ps, hold +45.34 ps, BC +1,280.68 / +4.46 ps, 73 of 73 kept units proved equal to their RTL, met in the second attempt (its synthesis had missed by 345 ps by the estimate in the first, and by 36 ps in the second, in the auction's price search); `lme_match` WC +258.84 / +40.10 ps, BC +1,443.18 / +17.09 ps, 28 of 28, met in the first attempt; no DRC, no unrouted net and the routed netlist equal to the synthesized one in both. Equities: the first attempt missed WC setup by 23.06 ps on the ingress's ahead limit, an adder on the path from the time input (hold +29.06 ps, BC +1,192.65 / +1.48 ps, 63 of 63 units, no DRC). With the ahead check moved onto the registered arrival time, the second attempt meets every criterion: WC +166.43 / +45.00 ps, BC +1,321.64 / +5.45 ps, 63 of 63 units, no DRC, no unrouted net and the routed netlist equal to the synthesized one. All three tops met; the equities layout is the only one on the last RTL. The memory macros are timed at their typical corner at both WC and BC, so paths from or to a macro pin are timed with typical macro delays and checks at both corners, and setup at WC and hold at BC on those paths are not known from these figures (Known issues) | `make pnr` |
-| top-level test of the netlist | the routed netlists of both reduced builds with exact level totals ran top_smoke from unknown values and passed, with every control output known after reset, and the routed `lme_match` passed its own gate test | the X check step of `make pnr` |
+| 320 MHz on ASAP7, full size | equities build 1,410,941 cells, +2 ps by the synthesis tool's layout estimate, -245.06 ps with an ideal clock (latest path in the auction price search); futures build 2,177,871 cells, missed by 98 ps by the estimate, -396.51 ps (a radix-4 stage of the allocation unit's 16-bit divider), one run, a second stopped by the machine's memory limit. With exact level totals: +15 ps and +8 ps. No layout at full size. Synthesis times the memory macros with their typical views, so a path that starts at a macro pin is not known at the slow corner; equities met by the estimate, futures missed (Known issues) | `make synth` |
+| layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on this tree (the Implementation document, Sequencing and idle mends), each in its first attempt: equities WC setup +186.85 ps, hold +34.40 ps, BC +1,265.75 / +10.19 ps, 63 of 63 kept units proved equal to their RTL; futures WC +242.12 / +37.98 ps, BC +1,262.27 / +7.33 ps, 73 of 73 (its synthesis had missed the estimate by 258 ps, which the layout's repair met); `lme_match` WC +258.84 / +40.10 ps, BC +1,443.18 / +17.09 ps, 27 of 28, failed by `make pnr` because the proof of `lme_auction_walk` gave no answer in its 1,800 s budget on the loaded machine (the same job alone then proved it in about 780 s); `lme_seq` and `lme_regs` met every criterion. No DRC, no unrouted net and the routed netlist equal to the synthesized one in all five. The memory macros are timed at their typical corner at both WC and BC, so paths from or to a macro pin are timed with typical macro delays and checks at both corners, and setup at WC and hold at BC on those paths are not known from these figures (Known issues) | `make pnr` |
+| top-level test of the netlist | the routed netlists of both reduced builds on this tree ran top_smoke from unknown values and passed, with every control output known after reset, and the routed `lme_match`, `lme_seq` and `lme_regs` passed their own gate tests | the X check step of `make pnr` |
 
 ## Running
 
