@@ -2500,8 +2500,25 @@ formal                              4 passed, 0 failed
 whole ``.ci/run``                   591 passed, 0 failed
 ==================================  =====================================================
 
-The last ``.ci/run``, on a clean clone of the tree with exact level totals at
-its last RTL change, passed every check, in 45.7 minutes with 185 minutes of
+The last ``.ci/run``, on a clean clone of the tree with the sequencing and
+idle mends, ran with ``JOBS=4 HEAVY_JOBS=2`` on 8 cores beside the layouts and
+synthesis runs of that tree, in 71.4 minutes with 246.9 minutes of processor
+time (229.9 user and 17.1 system), which the other runs on the machine
+lengthen. It closed with 916 passed and 36 failed. Lint (31), test (613, the
+listed INSTR_CANCEL miss run as its known issue), elab (31), mutants (114) and
+formal (5) passed. The coverage step failed: Verilator refused two testbench
+constructs that the simulator of ``make test`` takes (a cast to a two-word
+type in the model, and nonblocking writes through an element of an array of
+interface handles inside a loop), so the 28 top-level coverage runs did not
+build and four top-level cover points had no data. Both were mended, and
+``make coverage`` then ran alone on the tree: 154 passed and 1 failed, with
+98.0% of lines (5,354 of 5,462), 97.5% of branches (1,611 of 1,652) and every
+bin of the eight cover points hit. The failure is top_idle under Verilator,
+now a listed known issue. Neither ``.ci/run`` nor ``make coverage`` was run
+again after that listing.
+
+The ``.ci/run`` before it, on a clean clone of the tree with exact level
+totals at its last RTL change, passed every check, in 45.7 minutes with 185 minutes of
 processor time. It ran beside a layout on the same machine, which lengthens
 both figures (its test step took 87.6 minutes of processor time there, against
 66.8 minutes for the same ``make test`` run alone on an earlier state of the
