@@ -289,7 +289,7 @@ module lme_seq
   // Windows. time_r is i_time of the previous cycle and time_prev_r that of the cycle before.
   // The late window W_L grows by the advance time_r - time_prev_r, which is the step that
   // time_prev_r takes into the next cycle, and the horizon is built from time_prev_r - W_R, so
-  // the horizon stands still while a raise takes effect. W_L follows a HOLD_W that is not
+  // the horizon stands still while a raise lifts W_R. W_L follows a HOLD_W that is not
   // above it in the next cycle, and the release window W_R keeps its value (or W_L's, if that
   // grows past it) for SEQ_W_FALL_CYCLES cycles after each fall of W_L.
   assign time_step = {1'b0, time_r} - {1'b0, time_prev_r};
