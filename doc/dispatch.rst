@@ -67,7 +67,8 @@ CTRL write in the cycle of the event already finds it clear:
 * ``lme_regs`` clears IDLE in the cycle that completes the address and data
   handshakes of a CMD write and in the next cycle, in which the write is
   carried out. From then on ``o_admin_valid`` is high, which the sequencer's
-  idle flag covers.
+  idle flag covers, unless the command was refused in replay and never
+  raises it.
 
 Each counter register adds its increment in every cycle:
 

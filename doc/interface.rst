@@ -96,7 +96,7 @@ i_axil_wdata         in     32
 i_axil_wstrb         in     4                   byte strobes, see register map
 o_axil_bvalid        out    1                   AXI4-Lite write response
 i_axil_bready        in     1
-o_axil_bresp         out    2                   OKAY, or SLVERR for an unmapped address
+o_axil_bresp         out    2                   OKAY, or SLVERR for an unmapped address or a refused command
 i_axil_arvalid       in     1                   AXI4-Lite read address
 o_axil_arready       out    1
 i_axil_araddr        in     16
@@ -1273,12 +1273,12 @@ by the dispatcher as in live operation, without waiting for their core cycle,
 and journaled. Live sequencing then continues with the number after the
 sequence number of the last record that the allocator took, or where it stood
 if it took none, so the live journal follows the replayed records without a
-gap. An admin command written to CMD while CTRL.REPLAY is set waits in the
-sequencer and is sequenced with that number once CTRL.REPLAY is cleared. Such
-commands fill the immediate queue, which holds four, and once it is full
-CMD_BUSY is set and the write response is held until CTRL.REPLAY is cleared.
-A host that waits for each write response must therefore write at most four
-commands during replay, or it can no longer write CTRL.
+gap. A CMD write while CTRL.REPLAY is set is answered OKAY once its command is
+in the sequencer's immediate queue, which holds four, and the queued commands
+are sequenced in order with the numbers after that one once CTRL.REPLAY is
+cleared. A CMD write that finds the queue full is answered SLVERR at once, and
+its command is dropped. Nothing else enters the queue during replay, so the
+first four CMD writes of a replay are queued and every later one is refused.
 Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
@@ -1450,8 +1450,9 @@ record ready for the handle allocator.
 
 Admin commands. A write to CMD queues one admin command in the sequencer's
 immediate queue. While the command cannot be queued, STATUS.CMD_BUSY is set
-and the write response is held. The command's effect happens at its place in
-sequence order.
+and the write response is held, except during replay, when a command that
+finds the queue full is refused (Journal and replay). The command's effect
+happens at its place in sequence order.
 
 ==============  ====  ==============================================================
 op              code  arguments
@@ -1620,6 +1621,7 @@ lme_ingress[p]         lme_seq                 hold_valid/ready, hold_msg  msg_t
 lme_ingress[p]         lme_seq                 rej_valid/ready, rej_msg    msg_t, ingress reject with reason
 lme_regs               lme_seq                 admin_valid/ready,          msg_t, kind ADMIN
                                                admin_msg
+lme_seq                lme_regs                admin_room                  the immediate queue has room
 lme_regs               lme_ingress[p]          home_wr_valid, part, port;  ingress home copy, rate settings
                                                rate_window, rate_limit
 lme_regs               lme_seq                 hold_w                      W in ns

@@ -216,6 +216,8 @@ o_rej_ready    out  NUM_GATEWAYS          per port, the reject is taken
 i_rej_msg      in   NUM_GATEWAYS x msg_t  the rejects
 i_admin_valid  in   1                     admin command from the register file
 o_admin_ready  out  1                     the command is taken
+o_admin_room   out  1                     the immediate queue has room, for the register
+                                          file's refusal of a command during replay
 i_admin_msg    in   msg_t                 the command
 o_valid        out  1                     sequenced message, from a register
 i_ready        in   1                     the allocator takes it

@@ -38,6 +38,7 @@ module lme_host
     // admin commands
     output logic                                                 o_admin_valid,
     input  logic                                                 i_admin_ready,
+    input  logic                                                 i_admin_room,
     output msg_t                                                 o_admin_msg,
     // table readout
     output logic                                                 o_tbl_rd_valid,
@@ -169,6 +170,7 @@ module lme_host
       .o_home_wr_port      (o_home_wr_port),
       .o_admin_valid       (o_admin_valid),
       .i_admin_ready       (i_admin_ready),
+      .i_admin_room        (i_admin_room),
       .o_admin_msg         (o_admin_msg),
       .o_tbl_rd_valid      (o_tbl_rd_valid),
       .o_tbl_rd_select     (o_tbl_rd_select),

@@ -27,6 +27,7 @@ module lme_regs
     // admin commands
     output logic                                                o_admin_valid,
     input  logic                                                i_admin_ready,
+    input  logic                                                i_admin_room,
     output msg_t                                                o_admin_msg,
     // table readout
     output logic                                                o_tbl_rd_valid,
@@ -109,6 +110,7 @@ module lme_regs
   logic w_take;
   logic [AXIL_ADDR_W-1:0] take_addr;
   logic cmd_taken;
+  logic cmd_refused;
   logic idle;
 
   // read channel
@@ -222,6 +224,10 @@ module lme_regs
       && (take_addr == ADDR_CMD);
   assign idle = i_idle && !cmd_taken && !(wr_fire && wr_addr == ADDR_CMD);
 
+  // nothing leaves the immediate queue during replay, so a command that finds it full is
+  // refused at once, and the bus stays free for the CTRL write that ends the replay
+  assign cmd_refused = replay_r && !i_admin_room;
+
   assign wr_decode_ok = (wr_addr == ADDR_ID) || (wr_addr == ADDR_BUILD) || (wr_addr == ADDR_CTRL)
       || (wr_addr == ADDR_STATUS) || (wr_addr == ADDR_HOLD_W) || (wr_addr == ADDR_IRQ_STATUS)
       || (wr_addr == ADDR_IRQ_ENABLE) || (wr_addr == ADDR_ADMIN_ERROR) || (wr_addr == ADDR_CMD)
@@ -247,8 +253,9 @@ module lme_regs
       case (wr_state_r)
         WR_IDLE: begin
           if (wr_fire) begin
-            bresp_r <= wr_decode_ok ? RESP_OKAY : RESP_SLVERR;
-            wr_state_r <= (wr_addr == ADDR_CMD) ? WR_CMD
+            bresp_r <= (wr_decode_ok && !(wr_addr == ADDR_CMD && cmd_refused)) ? RESP_OKAY
+                : RESP_SLVERR;
+            wr_state_r <= (wr_addr == ADDR_CMD && !cmd_refused) ? WR_CMD
                 : (wr_addr == ADDR_HASH_INSTR) ? WR_HASH : WR_RESP;
           end
         end
@@ -349,7 +356,7 @@ module lme_regs
       home_wr_valid_r <= 1'b0;
     end else begin
       home_wr_valid_r <= 1'b0;
-      if (wr_fire && wr_addr == ADDR_CMD) begin
+      if (wr_fire && wr_addr == ADDR_CMD && !cmd_refused) begin
         admin_valid_r <= 1'b1;
         home_wr_valid_r <= (w_data_r[7:0] == 8'(ADMIN_PART_CONFIG))
             && (32'(arg_r[0][31:16]) < 32'(NUM_PARTICIPANTS));
@@ -557,6 +564,10 @@ module lme_regs
   a_hash_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hash_rd_valid |-> wr_state_r == WR_HASH ##2 i_hash_rd_done);
+
+  a_replay_command_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_state_r == WR_CMD && replay_r |-> i_admin_ready);
 
   a_no_ready_before_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

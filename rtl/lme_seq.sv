@@ -19,6 +19,7 @@ module lme_seq
     input  msg_t     [NUM_GATEWAYS-1:0] i_rej_msg,
     input  logic                        i_admin_valid,
     output logic                        o_admin_ready,
+    output logic                        o_admin_room,
     input  msg_t                        i_admin_msg,
     output logic                        o_valid,
     input  logic                        i_ready,
@@ -384,6 +385,7 @@ module lme_seq
   assign immediate_push = (|source_valid) && immediate_room;
   assign o_rej_ready = source_grant[NUM_GATEWAYS-1:0] & {NUM_GATEWAYS{immediate_room}};
   assign o_admin_ready = source_grant[NUM_GATEWAYS] && immediate_room;
+  assign o_admin_room = immediate_room;
 
   lme_fifo #(
       .WIDTH($bits(msg_t)),

@@ -91,6 +91,7 @@ module lme_top
   port_t home_wr_port;
   logic admin_valid;
   logic admin_ready;
+  logic admin_room;
   msg_t admin_msg;
   logic tbl_rd_valid;
   logic tbl_rd_select;
@@ -247,6 +248,7 @@ module lme_top
       .o_home_wr_port      (home_wr_port),
       .o_admin_valid       (admin_valid),
       .i_admin_ready       (admin_ready),
+      .i_admin_room        (admin_room),
       .o_admin_msg         (admin_msg),
       .o_tbl_rd_valid      (tbl_rd_valid),
       .o_tbl_rd_select     (tbl_rd_select),
@@ -333,6 +335,7 @@ module lme_top
       .i_rej_msg    (rej_msg),
       .i_admin_valid(admin_valid),
       .o_admin_ready(admin_ready),
+      .o_admin_room (admin_room),
       .i_admin_msg  (admin_msg),
       .o_valid      (seq_valid),
       .i_ready      (seq_ready),

@@ -30,6 +30,7 @@ module tb_gate_lme_regs;
       .o_home_wr_port      (),
       .o_admin_valid       (controls[6]),
       .i_admin_ready       ('0),
+      .i_admin_room        ('0),
       .o_admin_msg         (),
       .o_tbl_rd_valid      (controls[7]),
       .o_tbl_rd_select     (),

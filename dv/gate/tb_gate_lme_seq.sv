@@ -1,7 +1,7 @@
 module tb_gate_lme_seq;
 
   // two gateways, as laid out
-  localparam int CONTROLS = 9;
+  localparam int CONTROLS = 10;
 
   `include "gate_reset.svh"
 
@@ -12,6 +12,9 @@ module tb_gate_lme_seq;
       .i_rst_n      (rst_n),
       .i_time       ('0),
       .i_hold_w     ('0),
+      .i_replay     ('0),
+      .i_rpl_take   ('0),
+      .i_rpl_seq    ('0),
       .i_hold_valid ('0),
       .o_hold_ready (controls[1:0]),
       .i_hold_msg   ('0),
@@ -20,6 +23,7 @@ module tb_gate_lme_seq;
       .i_rej_msg    ('0),
       .i_admin_valid('0),
       .o_admin_ready(controls[4]),
+      .o_admin_room (controls[9]),
       .i_admin_msg  ('0),
       .o_valid      (controls[5]),
       .i_ready      ('0),

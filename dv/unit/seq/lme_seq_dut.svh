@@ -14,6 +14,7 @@
   msg_t [NUM_GATEWAYS-1:0] rej_msg;
   logic admin_valid;
   logic admin_ready;
+  logic admin_room;
   msg_t admin_msg;
   logic out_valid;
   logic out_ready;
@@ -41,6 +42,7 @@
       .i_rej_msg    (rej_msg),
       .i_admin_valid(admin_valid),
       .o_admin_ready(admin_ready),
+      .o_admin_room (admin_room),
       .i_admin_msg  (admin_msg),
       .o_valid      (out_valid),
       .i_ready      (out_ready),
