@@ -1676,6 +1676,7 @@ module tb_lme_top #(
         "replay_home_move": `LME_TEST_PROCESS(test_replay_home_move())
         "replay_reset": `LME_TEST_PROCESS(test_replay_reset())
         "replay_seq": `LME_TEST_PROCESS(test_replay_seq())
+        "replay_cmd_full": `LME_TEST_PROCESS(test_replay_cmd_full())
         "mass_walk": `LME_TEST_PROCESS(test_mass_walk())
         "mass_alone": `LME_TEST_PROCESS(test_mass_alone(0))
         "disconnect_alone": `LME_TEST_PROCESS(test_mass_alone(1))
@@ -1766,5 +1767,6 @@ module tb_lme_top #(
 `include "tb_lme_wide_tests.svh"
 `include "tb_lme_sequencing_tests.svh"
 `include "tb_lme_idle_tests.svh"
+`include "tb_lme_replay_cmd_tests.svh"
 
 endmodule
