@@ -1,0 +1,20 @@
+[options]
+mode cover
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --ignore-assertions lme_pkg.sv lme_regs.sv lme_regs_env.sv --top lme_regs_env -G NUM_GATEWAYS=2 -G NUM_COUNTERS=1 -G COUNT_ADD_W=1
+read_verilog -formal lme_regs_cover.v
+hierarchy -top lme_regs_cover
+proc
+setundef -undriven -anyseq
+prep -top lme_regs_cover
+
+[files]
+rtl/lme_pkg.sv
+rtl/lme_regs.sv
+formal/lme_regs_env.sv
+formal/lme_regs_cover.v

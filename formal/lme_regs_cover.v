@@ -1,0 +1,32 @@
+module lme_regs_cover (
+    input clk
+);
+  wire assume_ok;
+  wire refused_answer;
+  wire queued_answer;
+  wire slowest_answer;
+  wire slowest_command;
+
+  lme_regs_env u_env (
+      .i_clk            (clk),
+      .o_assume_ok      (assume_ok),
+      .o_bad_answer     (),
+      .o_bad_ready      (),
+      .o_bad_refused    (),
+      .o_bad_queued     (),
+      .o_bad_hold       (),
+      .o_bad_response   (),
+      .o_refused_answer (refused_answer),
+      .o_queued_answer  (queued_answer),
+      .o_slowest_answer (slowest_answer),
+      .o_slowest_command(slowest_command)
+  );
+
+  always @(*) begin
+    assume (assume_ok);
+    cover (refused_answer);
+    cover (queued_answer);
+    cover (slowest_answer);
+    cover (slowest_command);
+  end
+endmodule

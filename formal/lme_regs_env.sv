@@ -1,0 +1,229 @@
+module lme_regs_env
+  import lme_pkg::*;
+#(
+    parameter int NUM_GATEWAYS = 2,
+    parameter int NUM_COUNTERS = 1,
+    parameter int COUNT_ADD_W  = 1
+) (
+    input  logic i_clk,
+    output logic o_assume_ok,
+    output logic o_bad_answer,
+    output logic o_bad_ready,
+    output logic o_bad_refused,
+    output logic o_bad_queued,
+    output logic o_bad_hold,
+    output logic o_bad_response,
+    output logic o_refused_answer,
+    output logic o_queued_answer,
+    output logic o_slowest_answer,
+    output logic o_slowest_command
+);
+
+  // second handshake to bvalid during replay, any write and a CMD write
+  localparam int ANSWER_CYCLES = 5;
+  localparam int CMD_ANSWER_CYCLES = 3;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_CMD = 16'h118;
+  localparam logic [1:0] RESP_OKAY = 2'b00;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+  // free inputs, left undriven and made arbitrary in every cycle
+  logic rst_n;
+  logic init_done;
+  axil_req_t axil;
+  logic admin_ready;
+  logic admin_room;
+  logic tbl_rd_done;
+  logic [TBL_DATA_W-1:0] tbl_rd_data;
+  state_hash_t hash_rd_value;
+  logic [HASH_EPOCH_W-1:0] hash_rd_epoch;
+  logic idle;
+  logic replay_active;
+  logic replay_error;
+  replay_error_e replay_error_code;
+  logic admin_error;
+  reason_e admin_error_reason;
+  seq_t admin_error_seq;
+  logic [NUM_COUNTERS-1:0][COUNT_ADD_W-1:0] count_add;
+
+  axil_rsp_t axil_rsp;
+  logic admin_valid;
+  logic home_wr_valid;
+  logic hash_rd_valid;
+  logic hash_rd_done;
+  logic replay;
+
+  lme_regs #(
+      .NUM_GATEWAYS(NUM_GATEWAYS),
+      .NUM_COUNTERS(NUM_COUNTERS),
+      .COUNT_ADD_W (COUNT_ADD_W)
+  ) u_dut (
+      .i_clk               (i_clk),
+      .i_rst_n             (rst_n),
+      .i_init_done         (init_done),
+      .i_axil              (axil),
+      .o_axil              (axil_rsp),
+      .o_hold_w            (),
+      .o_rate_window       (),
+      .o_rate_limit        (),
+      .o_home_wr_valid     (home_wr_valid),
+      .o_home_wr_part      (),
+      .o_home_wr_port      (),
+      .o_admin_valid       (admin_valid),
+      .i_admin_ready       (admin_ready),
+      .i_admin_room        (admin_room),
+      .o_admin_msg         (),
+      .o_tbl_rd_valid      (),
+      .o_tbl_rd_select     (),
+      .o_tbl_rd_index      (),
+      .i_tbl_rd_done       (tbl_rd_done),
+      .i_tbl_rd_data       (tbl_rd_data),
+      .o_hash_rd_valid     (hash_rd_valid),
+      .o_hash_rd_instr     (),
+      .i_hash_rd_done      (hash_rd_done),
+      .i_hash_rd_value     (hash_rd_value),
+      .i_hash_rd_epoch     (hash_rd_epoch),
+      .o_replay            (replay),
+      .i_idle              (idle),
+      .i_replay_active     (replay_active),
+      .i_replay_error      (replay_error),
+      .i_replay_error_code (replay_error_code),
+      .i_admin_error       (admin_error),
+      .i_admin_error_reason(admin_error_reason),
+      .i_admin_error_seq   (admin_error_seq),
+      .i_count_add         (count_add),
+      .o_irq               ()
+  );
+
+  // previous cycle
+  logic started_r = 1'b0;
+  logic rst_n_r;
+  logic init_done_r;
+  axil_req_t axil_r;
+  axil_rsp_t axil_rsp_r;
+  logic replay_r;
+  logic admin_valid_r;
+  logic admin_ready_r;
+  logic admin_room_r;
+  logic [1:0] hash_rd_valid_r = '0;
+  logic running;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+    rst_n_r <= rst_n;
+    init_done_r <= init_done;
+    axil_r <= axil;
+    axil_rsp_r <= axil_rsp;
+    replay_r <= replay;
+    admin_valid_r <= admin_valid;
+    admin_ready_r <= admin_ready;
+    admin_room_r <= admin_room;
+    hash_rd_valid_r <= {hash_rd_valid_r[0], hash_rd_valid};
+  end
+
+  assign running = started_r && rst_n_r && rst_n;
+
+  // hash readout answers two cycles after the request
+  assign hash_rd_done = hash_rd_valid_r[1];
+
+  // manager: valid held until ready, address and data stable while held
+  logic aw_held_ok;
+  logic w_held_ok;
+
+  assign aw_held_ok = !(running && axil_r.awvalid && !axil_rsp_r.awready)
+      || (axil.awvalid && axil.awaddr == axil_r.awaddr);
+  assign w_held_ok = !(running && axil_r.wvalid && !axil_rsp_r.wready)
+      || (axil.wvalid && axil.wdata == axil_r.wdata && axil.wstrb == axil_r.wstrb);
+
+  // sequencer side
+  // During replay the register file is the only source of the immediate queue, so a command
+  // that finds room is taken at once, and the queue only fills by the commands it takes.
+  logic ready_ok;
+  logic grant_ok;
+  logic room_ok;
+  logic init_ok;
+
+  assign ready_ok = !admin_ready || (admin_valid && admin_room);
+  assign grant_ok = !(replay && admin_valid && admin_room) || admin_ready;
+  assign room_ok = !(running && replay_r && admin_room_r && !admin_room)
+      || (admin_valid_r && admin_ready_r);
+  assign init_ok = !(running && init_done_r && !init_done);
+
+  assign o_assume_ok = (started_r || !rst_n) && aw_held_ok && w_held_ok && ready_ok && grant_ok
+      && room_ok && init_ok;
+
+  // write tracking
+  logic aw_take;
+  logic w_take;
+  logic b_take;
+  logic taken;
+  logic admin_rise;
+  logic aw_got_r;
+  logic w_got_r;
+  logic cmd_r;
+  logic [2:0] wait_r;
+  logic raised_r;
+  logic queued_r;
+  logic answered_r;
+
+  assign aw_take = axil.awvalid && axil_rsp.awready;
+  assign w_take = axil.wvalid && axil_rsp.wready;
+  assign b_take = axil_rsp.bvalid && axil.bready;
+  assign taken = aw_got_r && w_got_r;
+  assign admin_rise = admin_valid && !(rst_n_r && admin_valid_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      aw_got_r <= 1'b0;
+      w_got_r <= 1'b0;
+      wait_r <= '0;
+      raised_r <= 1'b0;
+      queued_r <= 1'b0;
+      answered_r <= 1'b0;
+    end else begin
+      if (aw_take) begin
+        aw_got_r <= 1'b1;
+        cmd_r <= {axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CMD;
+      end else if (b_take) begin
+        aw_got_r <= 1'b0;
+      end
+      if (w_take) begin
+        w_got_r <= 1'b1;
+      end else if (b_take) begin
+        w_got_r <= 1'b0;
+      end
+      wait_r <= (taken && !axil_rsp.bvalid && replay && wait_r != '1) ? wait_r + 1'b1 : '0;
+      raised_r <= taken && !b_take && (raised_r || admin_rise || home_wr_valid);
+      queued_r <= taken && !b_take && (queued_r || (admin_valid && admin_ready));
+      answered_r <= b_take;
+    end
+  end
+
+  // answer bound during replay
+  assign o_bad_answer = rst_n && replay && taken && !axil_rsp.bvalid
+      && 32'(wait_r) >= (cmd_r ? CMD_ANSWER_CYCLES : ANSWER_CYCLES) - 1;
+
+  // awready and wready the cycle after the response
+  assign o_bad_ready = rst_n && answered_r && !(axil_rsp.awready && axil_rsp.wready);
+
+  // refused and queued commands
+  assign o_bad_refused = rst_n && axil_rsp.bvalid && cmd_r && axil_rsp.bresp == RESP_SLVERR
+      && (raised_r || admin_rise || home_wr_valid);
+  assign o_bad_queued = rst_n && axil_rsp.bvalid && cmd_r && axil_rsp.bresp == RESP_OKAY
+      && !queued_r;
+
+  // response held, and only for a taken write
+  assign o_bad_hold = running && axil_rsp_r.bvalid && !axil_r.bready
+      && !(axil_rsp.bvalid && axil_rsp.bresp == axil_rsp_r.bresp);
+  assign o_bad_response = rst_n && axil_rsp.bvalid && !taken;
+
+  // answers during replay, so the proofs are not vacuous
+  assign o_refused_answer = rst_n && replay && axil_rsp.bvalid && cmd_r
+      && axil_rsp.bresp == RESP_SLVERR;
+  assign o_queued_answer = rst_n && replay && axil_rsp.bvalid && cmd_r
+      && axil_rsp.bresp == RESP_OKAY;
+  assign o_slowest_answer = rst_n && replay && axil_rsp.bvalid
+      && 32'(wait_r) == ANSWER_CYCLES - 1;
+  assign o_slowest_command = rst_n && replay && axil_rsp.bvalid && cmd_r
+      && 32'(wait_r) == CMD_ANSWER_CYCLES - 1;
+
+endmodule
