@@ -882,10 +882,10 @@ from ``// assertions`` to       the assertion section at the end of every module
 Formal proofs
 =============
 
-``make formal`` runs four proofs and one cover check in SymbiYosys. Each
-proof drives one unit with free inputs at a small size and checks one
-property, which the unit also asserts as concurrent SVA at the end of its
-module, so the unit tests run the same check in the simulator.
+``make formal`` runs five proofs and two cover checks in SymbiYosys. Each
+proof drives one unit with free inputs at a small size. Where the table names
+an assertion, the unit also asserts the property as concurrent SVA at the end
+of its module, so the tests run the same check in the simulator.
 
 ======================  =====================================  ====================  ==================  ===================
 proof                   property                               size                  result              assertion and tests
@@ -910,6 +910,17 @@ lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown  
                         quantity left, and so refreshes it,    and minimum                               tests
                         names no previous order, at the        allocations below 8,
                         unit's output and at the emitter       Q below 16
+lme_regs                while CTRL.REPLAY is set, a write is   2 gateways,           unbounded           ``a_bvalid_stable``
+                        answered within 5 cycles of its        1 counter             (abc pdr)           (held response),
+                        second handshake and a CMD write                                                 top-level tests
+                        within 3. awready and wready are high
+                        the cycle after the response. A CMD
+                        write answered SLVERR raises neither
+                        o_admin_valid nor o_home_wr_valid,
+                        and one answered OKAY had its command
+                        taken first. bvalid and bresp hold
+                        while bready is low, and there is no
+                        response without a taken write
 ======================  =====================================  ====================  ==================  ===================
 
 Both sequencer proofs read the same wrapper (``formal/lme_seq_env.sv``). Its
@@ -954,6 +965,45 @@ close at 2 orders within five minutes, and at 4 orders the bounded run
 reached depth 16 in about a minute, so levels of three or more orders are
 not covered. A copy of the emitter that does not take the extra quantity out
 of the rest fails the proof.
+
+The register file proof (``formal/lme_regs_env.sv``) drives the write
+channel under the AXI4-Lite rules: a valid is held until its ready, and the
+address, data and strobes do not change while it is held. Reset comes in the
+first cycle and is free afterwards, and i_init_done falls only at a reset.
+The hash readout answers exactly two cycles after its request. i_admin_ready
+is high only while o_admin_valid and i_admin_room are. While CTRL.REPLAY is
+set, i_admin_room falls only in the cycle after a command is taken, and a
+command that finds room is taken at once, because the register file is then
+the only source of the immediate queue. The register file's
+``a_replay_command_queued`` checks this last rule in the top-level tests.
+Outside replay i_admin_room and the take are free, so a CMD write may wait
+there without limit, as the Register map allows. i_idle, the read channel and
+the status inputs are free in every cycle.
+
+The bounds follow from the write sequencing. A write fires in the cycle after
+its second handshake and is answered in the next cycle. A CMD write that is
+queued is answered one cycle later, because during replay its command is
+taken in the first cycle of o_admin_valid, and a HASH_INSTR write three
+cycles later, when the hash readout has answered. After the response
+handshake neither half of a write is held, so awready and wready are high in
+the next cycle. Only the answer bound is limited to replay. The ready rule,
+the response rules and the rules for CMD writes hold at all times, and the
+answer bound holds whatever bready does.
+
+``lme_regs_cover`` checks from reset that, during replay, a CMD write is
+refused (step 6), a queued CMD write is answered at its bound of 3 cycles
+(step 7) and a HASH_INSTR write at the bound of 5 (step 9), so both bounds
+are exact. It fails if any of them is not reached by depth 12.
+
+A copy of the register file that holds every CMD write until its command is
+taken, as the design did before refusing commands during replay, fails the
+answer bound. With i_admin_room low when CTRL.REPLAY is set, a CMD write is
+never answered and the bound fails at step 7. With the immediate queue
+modelled as four entries that nothing leaves during replay, four CMD writes
+are answered OKAY, the fifth is taken and never answered, and the bound
+fails at step 27. These runs, and the proof at 16 gateways and 8 counters,
+which also passes, were made by hand and are not part of ``make formal``.
+Both lme_regs checks take about 1 s under ``make formal``.
 
 The proofs run one after the other in CI, each under ``FORMAL_TIMEOUT``, and
 one that ends undecided fails. In the final ``.ci/run``, before the sequencer
