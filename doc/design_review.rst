@@ -354,7 +354,14 @@ and the specification. Its findings are below, with the fix as built.
        cleared. A host with one write outstanding can then never write the
        CTRL that clears it, and only a reset recovers.
      - hang
-     - None in this change. The specification states the held response (the
-       Interface specification, Journal and replay), and the case is a known
-       issue: the host must not write more than four commands during replay.
-     - None.
+     - A CMD write while CTRL.REPLAY is set that finds the immediate queue
+       full is refused with SLVERR at once and its command is dropped, so
+       the bus stays free for the CTRL write that ends the replay (the
+       Interface specification, Journal and replay). The sequencer passes the
+       queue's room to the register file, which decides at the write's
+       handshake. The assertion a_replay_command_queued checks in every
+       simulation that a command let through in replay is taken at once.
+     - top_replay_cmd_full, top_replay_cmd_full_small and
+       top_replay_cmd_full_fut, top_replay_cmd_empty and
+       top_replay_cmd_empty_fut, and top_regbus_random and
+       top_regbus_random_fut.

@@ -96,12 +96,6 @@ Function
        which cannot hold when the side in surplus has no level at the auction
        price (Auction unit). top_iceberg_edge_open and its twins reach such a
        cut level.
-   * - A fifth CMD write while CTRL.REPLAY is set holds its write response
-       until CTRL.REPLAY is cleared, so a host that waits for each response
-       can no longer write CTRL, and only a reset recovers.
-     - The immediate queue holds four commands and takes no more during
-       replay (Interface specification, Journal and replay). Answering such
-       a write at once was not built, and no test writes five.
 
 Verification
 ============

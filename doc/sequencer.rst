@@ -348,7 +348,9 @@ cleared therefore takes the number after the last record that the allocator
 took, or the number where it stood if the allocator took none. A record that
 the replay reader still holds when replay ends, or one stopped by a replay
 error, was never taken and changes nothing. A take needs ``i_replay`` and a load
-needs its absence, so the two never meet.
+needs its absence, so the two never meet. In replay the register file refuses a
+CMD write that finds the immediate queue full, which it sees from
+``o_admin_room`` (Interface specification, Journal and replay).
 
 Idle
 ----

@@ -56,7 +56,8 @@ The model runs the ingress checks itself, from the beats it is handed, in the
 order of the specification, with per-port rate windows, the last accepted
 timestamp and the ingress copy of the home gateway. An accepted message goes
 to the port's expected hold-back queue and a rejected one to the port's
-expected immediate queue. Admin commands are queued when CMD is written.
+expected immediate queue. Admin commands are queued when CMD is written,
+except one refused with SLVERR in replay.
 
 A link drop queues a disconnect marker behind the port's messages. Its
 arrival time lies between the time input of the first cycle the link is seen
@@ -1124,12 +1125,14 @@ list                          testbench                           checks
 ``top_mass.list``             ``tb_lme_top``                      index reuse, the mass-cancel and INSTR_CANCEL rates (the latter also
                                                                   with the orders of one gateway on an idle engine) and the full-store
                                                                   chain walk at the smallest point
-``top_replay.list``           ``tb_lme_top``                      the replay tests (see Replay) and live numbering after a replay (see
-                                                                  Sequencing and STATUS.IDLE)
+``top_replay.list``           ``tb_lme_top``                      the replay tests (see Replay), and live numbering after a replay and
+                                                                  CMD writes during replay (see Sequencing and STATUS.IDLE)
 ``top_sequencing.list``       ``tb_lme_top``                      a marker's stamp and HOLD_W raises and falls under traffic, at the
                                                                   equities, futures and both smallest points
 ``top_idle.list``             ``tb_lme_top``                      STATUS.IDLE after a message, a link drop and a CMD write, at the
                                                                   equities, smallest and futures points
+``top_regbus.list``           ``tb_lme_top``                      random register bus timing and operations in live operation and
+                                                                  replay, at the equities and futures points
 ``top_large.list``            ``tb_lme_top``                      the smoke test at the equities build's largest point
 ``top_iceberg.list``          ``tb_lme_top``                      the iceberg cases at the equities, smallest and sixteen-gateway points
                                                                   and at the three futures points
@@ -1851,8 +1854,10 @@ Sequencing and STATUS.IDLE
 
 The sequencing tests of ``top_sequencing.list`` run at the equities, futures,
 smallest and futures-smallest points, top_idle at the equities, smallest and
-futures points (``top_idle.list``), and top_replay_seq with its ``_small``
-and ``_fut`` twins (``top_replay.list``). Every report and record is compared
+futures points (``top_idle.list``), top_replay_seq and top_replay_cmd_full
+with their ``_small`` and ``_fut`` twins and top_replay_cmd_empty with its
+``_fut`` twin (``top_replay.list``), and top_regbus_random with its ``_fut``
+twin (``top_regbus.list``). Every report and record is compared
 with the model, whose windows judge the late flags and releases (see
 Reference model), and each case adds the checks named in the table.
 
@@ -1903,12 +1908,22 @@ replay_seq         a live run of seven admin commands and twenty resting bids of
                    must show the check error. ``+command=1`` writes the
                    PART_CONFIG to CMD right after CTRL.REPLAY is set, and its
                    write response must come within 300 cycles
+replay_cmd_full    during replay with records fed, six or more CMD writes. The
+                   first four must be answered OKAY and every later one SLVERR
+                   at once, and CTRL = 0 must then be taken. The four are
+                   sequenced in order after the replayed records, and no
+                   refused command is journaled or takes effect
+replay_cmd_empty   the same with no record fed
+regbus_random      random AXI4-Lite channel timing and register operations in
+                   live operation and in replay. Every access must be answered
+                   within a bound, and its response and read-back must be as
+                   the specification says
 =================  ==============================================================
 
-Each of these tests failed on the fault it targets on the tree before the
-ingress, sequencer and register file followed the present rules of the
-interface specification, except top_seq_hold_fall and its twins, which pass
-on both trees.
+The tests of the cases marker_stamp to replay_seq each failed on the fault
+they target on the tree before the ingress, sequencer and register file
+followed the present rules of the interface specification, except
+top_seq_hold_fall and its twins, which pass on both trees.
 
 The sequencer's unit testbench has four cases for the same rules
 (``front.list``):

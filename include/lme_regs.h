@@ -45,7 +45,7 @@
 #define LME_STATUS_REPLAY_ACTIVE      (1u << 2)
 #define LME_STATUS_REPLAY_ERROR       (1u << 3)
 #define LME_STATUS_REPLAY_CODE(v)     (((v) >> 8) & 0xFFu)
-#define LME_STATUS_CMD_BUSY           (1u << 16)
+#define LME_STATUS_CMD_BUSY           (1u << 16)  /* in replay a CMD write that finds the queue full is refused with SLVERR */
 
 /* replay error codes */
 #define LME_REPLAY_FRAMING            1u
