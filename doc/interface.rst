@@ -1275,9 +1275,11 @@ sequence number of the last record that the allocator took, or where it stood
 if it took none, so the live journal follows the replayed records without a
 gap. A CMD write while CTRL.REPLAY is set is answered OKAY once its command is
 in the sequencer's immediate queue, which holds four, and the queued commands
-are sequenced in order with the numbers after that one once CTRL.REPLAY is
-cleared. A CMD write that finds the queue full is answered SLVERR at once, and
-its command is dropped. Nothing else enters the queue during replay, so the
+are sequenced in order, numbered on from there, once CTRL.REPLAY is cleared.
+The disconnect marker of a link that fell during replay can take a number
+among them. A CMD write that finds the queue full is answered SLVERR at once,
+and its command is dropped with no effect, the ingress home copy of a
+PART_CONFIG included. Nothing else enters the queue during replay, so the
 first four CMD writes of a replay are queued and every later one is refused.
 Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
@@ -1450,9 +1452,8 @@ record ready for the handle allocator.
 
 Admin commands. A write to CMD queues one admin command in the sequencer's
 immediate queue. While the command cannot be queued, STATUS.CMD_BUSY is set
-and the write response is held, except during replay, when a command that
-finds the queue full is refused (Journal and replay). The command's effect
-happens at its place in sequence order.
+and the write response is held, except during replay (Journal and replay).
+The command's effect happens at its place in sequence order.
 
 ==============  ====  ==============================================================
 op              code  arguments

@@ -96,6 +96,24 @@ Function
        which cannot hold when the side in surplus has no level at the auction
        price (Auction unit). top_iceberg_edge_open and its twins reach such a
        cut level.
+   * - TBL_DATA can read the entry of the previous TBL_INDEX after the
+       TBL_INDEX write is answered, and a second TBL_INDEX write in the cycle
+       that pre-trade carries out the first readout is never loaded, so
+       TBL_DATA keeps the old entry until the next TBL_INDEX write.
+     - The register file answers the write at once and pre-trade loads the
+       entry later, when its table stage is free. The completion of the first
+       readout clears the request of the second. The Register map gives no
+       figure for the load, and the top-level tests read TBL_DATA 20 cycles
+       after the write. Both were found by reading the RTL and by a probe
+       that froze pre-trade; no test of the project reaches the second case,
+       and neither is mended.
+   * - A replay from reset leaves the ingress home copies of the participants
+       at reset, so a participant's order on its home port is rejected for
+       HOME_GATEWAY until the host writes its PART_CONFIG again.
+     - The ingress copy is written by the CMD write, not by the sequenced
+       command (Interface specification, Register map), and replayed records
+       do not pass through the register file. top_replay_seq and
+       top_replay_cmd_full write PART_CONFIG again after the replay.
 
 Verification
 ============

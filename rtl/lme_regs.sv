@@ -243,8 +243,8 @@ module lme_regs
       wr_addr
   );
 
-  // write sequencing: a command holds its response until the sequencer takes it, and a
-  // HASH_INSTR write until the hash registers are loaded
+  // write sequencing: a queued command holds its response until the sequencer takes it, and
+  // a HASH_INSTR write until the hash registers are loaded
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_state_r <= WR_IDLE;
