@@ -1032,15 +1032,15 @@ its equivalence proof (``formal/eqy/``) passes. A build error, a wall-clock
 time-out, a moved line that cannot be found and an undecided proof count as
 failed. At most two rows may be waived, each with its reason in the table.
 
-The table holds 116 rows, the 75 of release 1.1, 23 of iceberg orders and 18
-of stop orders. Five are closed by proof (M013, M020, M038, M064 and M116),
-two are waived (M007 and M018) and 109 run against a test. Among the rows of
-release 1.1, M075 to M077 lie on the walker's next-participant stage and
-home-table scan and M078 and M079 on the four-level walk queue. The proof of
-M064 rests on the rule that no order read from a chain carries the number of
-the mass cancel being walked, which the system keeps but the walker's ports
-do not. Neither waived row is proved, because the two designs hold different
-register or RAM contents.
+The table holds 120 rows, the 75 of release 1.1, 23 of iceberg orders, 18 of
+stop orders and 4 of the refusal of CMD writes during replay. Five are closed
+by proof (M013, M020, M038, M064 and M116), two are waived (M007 and M018)
+and 113 run against a test. Among the rows of release 1.1, M075 to M077 lie
+on the walker's next-participant stage and home-table scan and M078 and M079
+on the four-level walk queue. The proof of M064 rests on the rule that no
+order read from a chain carries the number of the mass cancel being walked,
+which the system keeps but the walker's ports do not. Neither waived row is
+proved, because the two designs hold different register or RAM contents.
 
 Of the iceberg rows, M080 to M086 were chosen by hand on the core's lines and
 M087 to M102 drawn by the script on the lines that iceberg orders added in
@@ -1068,6 +1068,24 @@ RAMs out of ``lme_match`` moved the lines of M068 and M069, which stay in
 skipped count pass and radix-4 dividers moved the lines of M035, M072, M073,
 M074 and M098, with their text unchanged, and M074 is killed by two edge
 cases added to ``prorata_edges`` for it.
+
+M122 to M125 were drawn by the script (seed 15) on the four lines of
+``lme_regs.sv`` that refuse a CMD write during replay: the refusal itself,
+the choice of the write response, the next state after the write and the
+gate of the admin valid register. M123 and M124 take the class ``control``
+in place of their operator's. All four name top_replay_cmd_full and were
+killed in their first ``make mutants`` run. M124 sends a refused write to
+wait for the sequencer and is caught by the register file's assertion that
+a CMD write held during replay finds the sequencer ready. No row could be
+drawn on the sequencer's new room output, a plain copy of the queue's ready
+that none of the faults applies to. In a run against top_replay_seq_command,
+top_admin_errors and top_smoke in place of the new test, M122 and M124
+survived all three. M122 also answers a write to an unmapped address OKAY,
+and no test checks that such a write is answered SLVERR, so that half of its
+fault is caught by none. The lines added for the refusal moved M007, M008,
+M009 and M108 in ``lme_seq.sv`` and M027 and M062 in ``lme_regs.sv``, which
+now point at their lines with their text unchanged. The text of M062 occurs
+twice in its file, so the runner cannot find it by text alone.
 
 In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
 four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on the
