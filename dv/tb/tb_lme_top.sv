@@ -1692,6 +1692,7 @@ module tb_lme_top #(
         "hold_fall": `LME_TEST_PROCESS(test_hold_fall())
         "hold_bounce": `LME_TEST_PROCESS(test_hold_bounce())
         "idle_status": `LME_TEST_PROCESS(test_idle_status())
+        "regbus_random": `LME_TEST_PROCESS(test_regbus_random())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1768,5 +1769,6 @@ module tb_lme_top #(
 `include "tb_lme_sequencing_tests.svh"
 `include "tb_lme_idle_tests.svh"
 `include "tb_lme_replay_cmd_tests.svh"
+`include "tb_lme_regbus_tests.svh"
 
 endmodule
