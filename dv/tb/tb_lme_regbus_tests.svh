@@ -83,6 +83,7 @@
   longint unsigned regbus_order_count[3] = '{0, 0, 0};
   longint unsigned regbus_overlap_cycles = 0;
   longint unsigned regbus_b_stalls = 0;
+  longint unsigned regbus_table_judged[2] = '{0, 0};
   longint unsigned regbus_r_stalls = 0;
   longint unsigned regbus_live_commands = 0;
   longint unsigned regbus_queued_total = 0;
@@ -590,8 +591,11 @@
     else if (key >= REG_TBL_DATA0 && key < REG_TBL_DATA0 + 16'(4 * REGBUS_TABLE_WORDS)) begin
       int word;
       word = int'(key - REG_TBL_DATA0) / 4;
-      if (table_fresh && table_load == regbus_table_load_count && data != regbus_table[word])
-        fail($sformatf("TBL_DATA%0d reads %08h, the model's table holds %08h", word, data, regbus_table[word]));
+      if (table_fresh && table_load == regbus_table_load_count) begin
+        regbus_table_judged[regbus_shadow(REG_TBL_SELECT) & 32'h1]++;
+        if (data != regbus_table[word])
+          fail($sformatf("TBL_DATA%0d reads %08h, the model's table holds %08h", word, data, regbus_table[word]));
+      end
     end else if (key inside {REG_HASH_LO, REG_HASH_HI, REG_HASH_EPOCH} && !regbus_hash_loaded && data != 0)
       fail($sformatf("read of %03h gave %08h before any HASH_INSTR write since reset", key, data));
 
@@ -867,8 +871,12 @@
     regbus_write_now(regbus_address(REG_TBL_SELECT), $urandom_range(99) < 70 ? 0 : 1);
     regbus_write_now(regbus_address(REG_TBL_INDEX), $urandom_range(99) < 90 ? $urandom_range(3) : $urandom());
     if (!regbus_table_fresh) fail("a TBL_INDEX write on a drained engine left no table readout to judge");
-    repeat ($urandom_range(1, 4)) regbus_launch_read(regbus_address(REG_TBL_DATA0 + 16'(4 * $urandom_range(8))));
+    for (int w = 0; w < REGBUS_TABLE_WORDS; w++) begin
+      regbus_launch_read(regbus_address(REG_TBL_DATA0 + 16'(4 * w)));
+      if ($urandom_range(1)) regbus_random_write();
+    end
 
+    regbus_channels_idle();
     if (regbus_bytes_known(REG_IRQ_ENABLE) == 4'hF) begin
       enable = regbus_shadow(REG_IRQ_ENABLE);
       regbus_read_now(regbus_address(REG_IRQ_STATUS), value);
@@ -1138,6 +1146,8 @@
     $display("cover: %0d replays without a feed, %0d with a journal fed, %0d with a check fault; %0d CMD writes queued and %0d refused in replay, %0d live",
              regbus_replays[0], regbus_replays[1], regbus_replays[2], regbus_queued_total, regbus_refused_total,
              regbus_live_commands);
+    $display("cover: %0d TBL_DATA reads judged against the model's instrument table and %0d against its participant table",
+             regbus_table_judged[0], regbus_table_judged[1]);
     text = "cover: command ops";
     foreach (regbus_commands_seen[op]) text = {text, $sformatf(" %0d:%0d", op, regbus_commands_seen[op])};
     $display("%s", text);
