@@ -1081,8 +1081,8 @@ drawn on the sequencer's new room output, a plain copy of the queue's ready
 that none of the faults applies to. In a run against top_replay_seq_command,
 top_admin_errors and top_smoke in place of the new test, M122 and M124
 survived all three. M122 also answers a write to an unmapped address OKAY,
-and no test checks that such a write is answered SLVERR, so that half of its
-fault is caught by none. The lines added for the refusal moved M007, M008,
+which top_regbus_random checks, added after this run, so that half of its
+fault was caught by no test of the run. The lines added for the refusal moved M007, M008,
 M009 and M108 in ``lme_seq.sv`` and M027 and M062 in ``lme_regs.sv``, which
 now point at their lines with their text unchanged. The text of M062 occurs
 twice in its file, so the runner cannot find it by text alone.
@@ -2664,6 +2664,8 @@ list               tests
                    (top_stop_random_long) and the random mix with stops and icebergs
                    without gaps, for its cycles a message (top_stop_random_rate,
                    top_stop_random_rate_futures)
+``regbus.list``    the register bus test with 20,000 accesses and up to ten fed replays
+                   in both builds (top_regbus_long, top_regbus_long_fut)
 =================  ==========================================================================
 
 CI keeps a shorter or sibling run of each: the random runs with mass cancels
@@ -2674,8 +2676,9 @@ top_mass_chain_small, the replays at the other points, top_replay_fut,
 top_replay_fut_small and top_replay_err_fut_check beside the equities twins
 of the futures replays, top_disconnect_alone with top_mass_alone_futures
 beside top_disconnect_alone_futures, top_mass_instr_one_idle beside the
-INSTR_CANCEL runs of ``mass.list``, and the iceberg and stop random and
-replay runs at the other five points. ``make test-verilator`` (above), ``make
+INSTR_CANCEL runs of ``mass.list``, the iceberg and stop random and
+replay runs at the other five points, and top_regbus_random and its futures
+twin beside the long register bus runs. ``make test-verilator`` (above), ``make
 model`` (the protocol models), ``make synth`` and ``make pnr`` also run
 outside CI.
 
