@@ -406,11 +406,65 @@ Results
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
-figures of Sequencing and idle mends were measured on this tree, those of
+figures of Refusal of CMD writes in replay were measured on this tree, those
+of Sequencing and idle mends on the tree before it, those of
 Exact level totals on the tree with exact level totals, those of Iceberg orders on the tree with iceberg orders and those of
 Stop orders on the tree with stop orders. Every figure after Stop orders, the
 layouts included, was measured on the tree of release 1.1 or earlier, before
 iceberg orders.
+
+Refusal of CMD writes in replay
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The refusal of a CMD write that finds the immediate queue full in replay
+changes ``lme_regs`` (the refusal at the write's fire cycle and its response),
+``lme_seq`` (the queue's room as an output), ``lme_host`` and ``lme_top``
+(the wire between them). ``lme_match`` is unchanged, so it was not laid out
+again, and its figures below Sequencing and idle mends stand. A comment of
+``lme_regs`` was reworded after these runs, with no change of logic or line.
+
+``make pnr`` ran on this tree, ``equities`` and ``futures`` side by side
+(three cores each) with ``lme_regs`` and ``lme_seq`` beside them. Every top
+met every criterion in its first attempt:
+
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+top (make pnr)  cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+equities        837,343  +165.99   +55.55   +1284.02  +10.49   0    0         63 of 63     pass
+futures         918,951  +247.23   +36.77   +1335.40  +2.64    0    0         73 of 73     pass
+``lme_seq``     36,930   +240.69   +66.85   +1359.76  +16.09   0    0         1 of 1       pass
+``lme_regs``    5,959    +265.38   +67.25   +1389.24  +20.92   0    0         1 of 1       pass
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+
+The whole runs took 44 minutes (equities) and 53 minutes (futures) of wall
+time, and the two units 7 minutes. The peak memory was not recorded. The
+latest BC hold end of the futures build is a data pin of a payload ring
+macro in pre-trade (``u_payload_ring``), timed with the macro's typical view
+as above. The reduced futures synthesis missed the layout estimate by 271 ps
+(ideal clock -412.16 ps), on a path of the replay reader from its record
+register to its output message (``u_replay.rec_r`` to ``out_msg_r``), which
+is not new RTL, and the layout met it. The reduced equities synthesis met the
+estimate by 38 ps.
+
+Full-size synthesis (``make synth SYNTH_RUNS=equities`` and ``futures``, four
+threads, one after the other, 5 minutes each):
+
+=========  =========  =========  ======  ============  ========  ===========
+build      cells      registers  macros  area (um2)    estimate  ideal clock
+=========  =========  =========  ======  ============  ========  ===========
+equities   1,410,219  346,393    1,370   3,125,700     +4 ps     -285.50 ps
+futures    2,183,295  560,803    1,434   2,384,325     +14 ps    -266.00 ps
+=========  =========  =========  ======  ============  ========  ===========
+
+By the estimate the latest path of equities runs between two stages of
+pre-trade's check pipeline (``u_pretrade.check_r[1]`` to ``check_r[2]``),
+where the tree before had the auction price search, and that of futures
+through a radix-4 stage of the 16-bit share divider of an allocation lane
+(``u_div_narrow``), as before. With an ideal clock the latest ends are the
+handle allocator's summary register into its leaf RAM's macro (equities) and
+the pro-rata unit's pick request from a context register (futures), neither
+in the changed units. Both builds meet the estimate, the futures build now by
+14 ps where the tree before missed by 98 ps with unchanged RTL on that path.
 
 Sequencing and idle mends
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -424,7 +478,7 @@ gateway inputs and the register file's write handshakes. ``lme_match`` is
 unchanged, so its synthesized netlist is the one of the tree with exact level
 totals, cell for cell.
 
-``make pnr`` ran on this tree, ``lme_match`` first, then ``equities``,
+``make pnr`` ran on that tree, ``lme_match`` first, then ``equities``,
 ``lme_seq`` and ``lme_regs`` beside it, then ``futures``:
 
 ==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======

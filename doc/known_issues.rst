@@ -179,23 +179,24 @@ Implementation
 
    * - issue
      - reason
-   * - Full-size synthesis of the futures build misses the layout estimate
-       by 98 ps (ideal clock -396.51 ps), and that of the equities build meets
-       it by 2 ps only (``make synth``). Neither build was laid out at full
-       size.
-     - The futures path is a radix-4 stage of the allocation unit's 16-bit
-       share divider, and the equities path the auction price search, neither
-       changed by the sequencing and idle mends. The same RTL gave +8 ps and
-       +15 ps on the tree with exact level totals, and +124 ps and +89 ps
-       with stop orders. Only one futures run finished, because a second was
-       stopped by the machine's memory limit (Implementation, Sequencing and
-       idle mends). Layouts run at reduced sizes.
+   * - Full-size synthesis meets the layout estimate by 4 ps only in the
+       equities build and by 14 ps in the futures build (``make synth``),
+       with ideal-clock slacks of -285.50 and -266.00 ps. Neither build was
+       laid out at full size.
+     - The equities path runs between two stages of pre-trade's check
+       pipeline, and the futures path is a radix-4 stage of the allocation
+       unit's 16-bit share divider, neither changed since the tree with
+       exact level totals. The tree before this one gave +2 ps and -98 ps,
+       the tree with exact level totals +15 ps and +8 ps, and stop orders
+       +89 ps and +124 ps (Implementation). Layouts run at reduced sizes.
    * - Full-size synthesis of the tree with iceberg orders was not run
        (``make synth SYNTH_RUNS='equities futures'``).
      - The full-size figures are those of the tree with stop orders and of
        release 1.1.
-   * - ``make pnr`` fails ``lme_match`` on this tree: its proof of
-       ``lme_auction_walk`` gave no answer in 1,794 s of its 1,800 s budget.
+   * - ``make pnr`` failed ``lme_match`` on the tree with the sequencing and
+       idle mends, whose ``lme_match`` this tree keeps unchanged and did not
+       lay out again: its proof of ``lme_auction_walk`` gave no answer in
+       1,794 s of its 1,800 s budget.
      - The machine also ran the other layouts and the tests then. The same
        proof job run again alone, with the same budget, proved the unit in
        about 780 s, and the unit of both shipped builds was proved inside
@@ -229,12 +230,13 @@ Implementation
        the second proved 61 of 61 and missed on the journal buffer's count
        register. These were the two attempts, and the layouts with stop orders
        meet setup in both builds (Implementation).
-   * - The reduced futures synthesis misses the layout estimate by 258 ps
+   * - The reduced futures synthesis misses the layout estimate by 271 ps
        (``make pnr``, synthesis step).
-     - The latest path runs from the allocation unit's share sum through the
-       first emit step's rest, fill and remaining quantity. The layout of the
-       same netlist meets setup at WC by 242.12 ps. With exact level totals
-       the miss was 36 ps, on another path, from the same kind of run.
+     - The latest path runs in the replay reader from its record register to
+       its output message, which is not new RTL. The layout of the same
+       netlist meets setup at WC by 247.23 ps. The tree before missed by
+       258 ps on the allocation unit's share sum, and the tree with exact
+       level totals by 36 ps on another path, from the same kind of run.
    * - The memory macros are timed at their typical corner at both WC and BC,
        so setup at WC and hold at BC on paths from or to a macro pin are not
        known from the figures of ``make synth`` and ``make pnr``.
@@ -244,15 +246,23 @@ Implementation
        full-size path of the equities build starts at the order store's read
        (+15 ps by the layout estimate), and the BC hold slacks at macro pins
        are a few picoseconds (Implementation).
-   * - Hold at WC in the shipped builds fell to +34.40 ps (equities) and
-       +37.98 ps (futures), from +45.00 and +45.34 with exact level totals
-       (``make pnr``).
+   * - Hold at WC in the futures build fell to +36.77 ps, from +45.34 with
+       exact level totals (``make pnr``). Equities is at +55.55 ps.
      - The layouts of this tree meet every criterion. The fall was not
        traced.
+   * - Setup at WC in the equities layout fell to +165.99 ps, from +186.85
+       on the tree before, and hold at BC in the futures layout to +2.64 ps,
+       from +7.33 (``make pnr``).
+     - The RTL change is confined to the register file and one sequencer
+       output, away from both paths. The futures BC hold end is a payload
+       ring macro's data pin, timed with its typical view. Neither layout was
+       run a second time.
    * - The hold slack at BC is small in every layout.
      - The flow's estimated parasitics read faster than the extracted ones of
-       sign-off by more than the repair margin, now 20 ps. It is +7.33 to
-       +22.13 ps on this tree, +4.46 to +17.09 ps with exact level totals, +6.18 to +12.73 ps with stop orders and +0.59
+       sign-off by more than the repair margin, now 20 ps. It is +2.64 to
+       +20.92 ps on this tree (+17.09 ps for ``lme_match``, not laid out
+       again), +7.33 to +22.13 ps on the tree before, +4.46 to +17.09 ps with
+       exact level totals, +6.18 to +12.73 ps with stop orders and +0.59
        to +10.22 ps with icebergs.
    * - The equities and ``lme_match`` layouts of the final tree of release 1.1
        ran with a hold repair margin of 10 ps.
