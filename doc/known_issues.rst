@@ -107,6 +107,12 @@ Function
        after the write. Both were found by reading the RTL and by a probe
        that froze pre-trade; no test of the project reaches the second case,
        and neither is mended.
+   * - The Register map gives RATE_WINDOW and RATE_LIMIT of port p at
+       0x020 + 8p and 0x024 + 8p without saying that only ports below
+       NUM_GATEWAYS are mapped.
+     - The register file answers an access above the last port with SLVERR,
+       as for any unmapped address. The random register bus test touches
+       only the ports of the build.
    * - A replay from reset leaves the ingress home copies of the participants
        at reset, so a participant's order on its home port is rejected for
        HOME_GATEWAY until the host writes its PART_CONFIG again.
