@@ -77,17 +77,17 @@ tabled in [Design review](doc/design_review.rst) and
 ## Measured results
 
 Figures of the futures build are marked. Every figure names the make target
-that measured it. The synthesis and layout rows were measured on this tree,
-with the refusal of CMD writes that find the immediate queue full in replay,
-the throughput rows, the INSTR_CANCEL row and the coverage row on the tree
-before it, with the sequencing and idle mends, the pro-rata fill and first-fill rows on the tree
+that measured it. The synthesis, layout and throughput rows were measured on
+this tree, with the refusal of CMD writes that find the immediate queue full
+in replay, the INSTR_CANCEL row and the coverage row on the tree before it,
+with the sequencing and idle mends, the pro-rata fill and first-fill rows on the tree
 with exact level totals, the rows of stop orders on the tree with stop orders,
 the iceberg rows on the tree with iceberg orders before stops, and the other
 rows on the final design of release 1.1, and `make test` checks every judged
-figure again in each `.ci/run`. On the tree before this one `make perf` ran
-the two one-million-message throughput runs and the INSTR_CANCEL runs only,
-and on this tree only the two long register bus runs. The other runs of
-`make perf` were not run again.
+figure again in each `.ci/run`. On this tree `make perf` ran the two
+one-million-message throughput runs, with the same cycle counts as on the tree
+before, and the two long register bus runs, and on the tree before it the
+INSTR_CANCEL runs. The other runs of `make perf` were not run again.
 The two smallest points have two gateways and one instrument. There the
 iceberg sweeps print their fill cost without judging it, because one port
 cannot carry a report every two cycles, and the lone iceberg case checks only
