@@ -989,6 +989,7 @@
     longint unsigned base;
     longint unsigned start;
     longint unsigned last_core;
+    jnl_record_t last_fed;
     logic [31:0] value;
     int mark;
     regbus_channels_idle();
@@ -1019,8 +1020,9 @@
         regbus_feed_records.push_back(bits);
         regbus_feed_thirds.push_back(regbus_history_thirds[limit]);
       end
-      last_core = jnl_record_t'(regbus_history[limit-1]).core_cycle;
-      base = jnl_record_t'(regbus_history[limit-1]).seq + 1;
+      last_fed = jnl_record_t'(regbus_history[limit-1]);
+      last_core = last_fed.core_cycle;
+      base = last_fed.seq + 1;
       $display("note: replay %0d with %0d of %0d records fed%s, %0d CMD writes, at cycle %0d", regbus_replays[1] +
                regbus_replays[2] + 1, limit, regbus_history.size(), fault ? " and a check fault after them" : "",
                commands, cycle);
