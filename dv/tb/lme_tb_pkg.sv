@@ -1364,6 +1364,14 @@ package lme_tb_pkg;
     endfunction
   endclass
 
+  typedef enum int {
+    PIN_AWVALID,
+    PIN_WVALID,
+    PIN_BREADY,
+    PIN_ARVALID,
+    PIN_RREADY
+  } axil_pin_e;
+
   class axil_driver;
     virtual lme_axil_if vif;
 
@@ -1381,6 +1389,30 @@ package lme_tb_pkg;
       vif.wdata <= '0;
       vif.wstrb <= '0;
       vif.araddr <= '0;
+    endfunction
+
+    // Single pins, for tests that place every edge themselves. Verilator commits the nonblocking writes of a
+    // module's process to one signal in the order of their lines, not the order they ran, so a pin lowered at
+    // the end of one pass of a loop and raised at the start of the next stays low. Made here, in the class, they
+    // keep their order, so the tests drive the bus only through these.
+    function void set_pin(axil_pin_e pin, logic value);
+      case (pin)
+        PIN_AWVALID: vif.awvalid <= value;
+        PIN_WVALID: vif.wvalid <= value;
+        PIN_BREADY: vif.bready <= value;
+        PIN_ARVALID: vif.arvalid <= value;
+        default: vif.rready <= value;
+      endcase
+    endfunction
+
+    function void set_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb);
+      vif.awaddr <= addr;
+      vif.wdata <= data;
+      vif.wstrb <= strb;
+    endfunction
+
+    function void set_read(logic [15:0] addr);
+      vif.araddr <= addr;
     endfunction
 
     task write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp, input logic [3:0] strb = 4'hF);

@@ -65,12 +65,10 @@
 
     // pins for edge 0
     if (kind == IDLE_MARKER) link_ctl[IDLE_MARKER_PORT] <= 1'b0;
-    axil.rready <= 1'b1;
-    axil.bready <= 1'b1;
-    axil.awaddr <= REG_CMD;
-    axil.wdata <= 32'(ADMIN_INSTR_LIMITS);
-    axil.wstrb <= 4'hF;
-    axil.araddr <= REG_STATUS;
+    host.set_pin(PIN_RREADY, 1'b1);
+    host.set_pin(PIN_BREADY, 1'b1);
+    host.set_write(REG_CMD, 32'(ADMIN_INSTR_LIMITS), 4'hF);
+    host.set_read(REG_STATUS);
     for (int edge_index = 0; edge_index < 400; edge_index++) begin
       if (beat < MSG_BEATS) begin
         order_vif.rx_valid <= 1'b1;
@@ -80,9 +78,9 @@
         order_vif.rx_valid <= 1'b0;
         order_vif.rx_last <= 1'b0;
       end
-      axil.awvalid <= !aw_done;
-      axil.wvalid <= !w_done;
-      axil.arvalid <= read_edge < 0 && edge_index >= read_at;
+      host.set_pin(PIN_AWVALID, !aw_done);
+      host.set_pin(PIN_WVALID, !w_done);
+      host.set_pin(PIN_ARVALID, read_edge < 0 && edge_index >= read_at);
 
       @(posedge clk);
       idle_edge_at[sys.time_ns] = edge_index;

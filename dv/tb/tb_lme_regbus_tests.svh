@@ -304,14 +304,12 @@
     offered = 0;
     latency = 0;
     start = cycle + longint'(aw_at < w_at ? aw_at : w_at);
-    axil.awaddr <= addr;
-    axil.wdata <= data;
-    axil.wstrb <= strb;
+    host.set_write(addr, data, strb);
     step = 0;
     forever begin
-      axil.awvalid <= !aw_done && step >= aw_at;
-      axil.wvalid <= !w_done && step >= w_at;
-      axil.bready <= regbus_ready(spell);
+      host.set_pin(PIN_AWVALID, !aw_done && step >= aw_at);
+      host.set_pin(PIN_WVALID, !w_done && step >= w_at);
+      host.set_pin(PIN_BREADY, regbus_ready(spell));
       @(posedge clk);
       if (axil.bvalid && !offered) begin
         offered = 1;
@@ -334,9 +332,9 @@
                                aw_done ? "taken" : "not taken", w_done ? "taken" : "not taken"));
       step++;
     end
-    axil.awvalid <= 1'b0;
-    axil.wvalid <= 1'b0;
-    axil.bready <= 1'b0;
+    host.set_pin(PIN_AWVALID, 1'b0);
+    host.set_pin(PIN_WVALID, 1'b0);
+    host.set_pin(PIN_BREADY, 1'b0);
   endtask
 
   // one read, with rready low for random spells, also before the data comes
@@ -354,11 +352,11 @@
     offered = 0;
     latency = 0;
     start = cycle + longint'(ar_at);
-    axil.araddr <= addr;
+    host.set_read(addr);
     step = 0;
     forever begin
-      axil.arvalid <= !ar_done && step >= ar_at;
-      axil.rready <= regbus_ready(spell);
+      host.set_pin(PIN_ARVALID, !ar_done && step >= ar_at);
+      host.set_pin(PIN_RREADY, regbus_ready(spell));
       @(posedge clk);
       if (axil.rvalid && !offered) begin
         offered = 1;
@@ -375,8 +373,8 @@
         regbus_stuck($sformatf("%s (read of %03h, address %s)", what, addr, ar_done ? "taken" : "not taken"));
       step++;
     end
-    axil.arvalid <= 1'b0;
-    axil.rready <= 1'b0;
+    host.set_pin(PIN_ARVALID, 1'b0);
+    host.set_pin(PIN_RREADY, 1'b0);
   endtask
 
   // ---------------------------------------------------------------- write operations

@@ -42,12 +42,10 @@
     bit aw_done;
     bit w_done;
     int waited;
-    axil.awvalid <= 1'b1;
-    axil.awaddr <= addr;
-    axil.wvalid <= 1'b1;
-    axil.wdata <= data;
-    axil.wstrb <= 4'hF;
-    axil.bready <= 1'b1;
+    host.set_pin(PIN_AWVALID, 1'b1);
+    host.set_pin(PIN_WVALID, 1'b1);
+    host.set_write(addr, data, 4'hF);
+    host.set_pin(PIN_BREADY, 1'b1);
     aw_done = 0;
     w_done = 0;
     waited = 0;
@@ -56,11 +54,11 @@
       waited++;
       if (axil.awready && axil.awvalid) begin
         aw_done = 1;
-        axil.awvalid <= 1'b0;
+        host.set_pin(PIN_AWVALID, 1'b0);
       end
       if (axil.wready && axil.wvalid) begin
         w_done = 1;
-        axil.wvalid <= 1'b0;
+        host.set_pin(PIN_WVALID, 1'b0);
       end
       if (!(aw_done && w_done) && waited >= BUS_HANG_CYCLES)
         bus_hung($sformatf("write of %08h to %03h: address %0s, data %0s", data, addr,
@@ -75,7 +73,7 @@
     end while (!axil.bvalid);
     resp = axil.bresp;
     answered_at = waited;
-    axil.bready <= 1'b0;
+    host.set_pin(PIN_BREADY, 1'b0);
   endtask
 
   task automatic bus_write_okay(logic [15:0] addr, logic [31:0] data, output int taken_at);
@@ -87,16 +85,16 @@
 
   task automatic bus_read(logic [15:0] addr, output logic [31:0] data);
     int waited;
-    axil.arvalid <= 1'b1;
-    axil.araddr <= addr;
-    axil.rready <= 1'b1;
+    host.set_pin(PIN_ARVALID, 1'b1);
+    host.set_read(addr);
+    host.set_pin(PIN_RREADY, 1'b1);
     waited = 0;
     do begin
       @(posedge clk);
       waited++;
       if (!axil.arready && waited >= BUS_HANG_CYCLES) bus_hung($sformatf("read of %03h not taken", addr));
     end while (!axil.arready);
-    axil.arvalid <= 1'b0;
+    host.set_pin(PIN_ARVALID, 1'b0);
     while (!axil.rvalid) begin
       @(posedge clk);
       waited++;
@@ -105,7 +103,7 @@
     data = axil.rdata;
     if (axil.rresp != 2'b00) fail($sformatf("read of %03h answered %0d", addr, axil.rresp));
     @(posedge clk);
-    axil.rready <= 1'b0;
+    host.set_pin(PIN_RREADY, 1'b0);
   endtask
 
   // CMD_ARG0..5, then CMD. Outside replay the model hears of the command first, as admin() does. In replay

@@ -14,17 +14,17 @@
 
   // counter 6 and the clock cycle of its address handshake; the counter is sampled at that cycle or later
   task automatic read_core_cycle(output longint unsigned value, output longint unsigned at);
-    axil.arvalid <= 1'b1;
-    axil.araddr <= REG_COUNTER + 16'(8 * 6);
-    axil.rready <= 1'b1;
+    host.set_pin(PIN_ARVALID, 1'b1);
+    host.set_read(REG_COUNTER + 16'(8 * 6));
+    host.set_pin(PIN_RREADY, 1'b1);
     do @(posedge clk); while (!axil.arready);
     at = cycle;
-    axil.arvalid <= 1'b0;
+    host.set_pin(PIN_ARVALID, 1'b0);
     while (!axil.rvalid) @(posedge clk);
     value = longint'(axil.rdata);
     if (axil.rresp != 2'b00) fail("read of counter 6 answered an error");
     @(posedge clk);
-    axil.rready <= 1'b0;
+    host.set_pin(PIN_RREADY, 1'b0);
   endtask
 
   function automatic void rest(int participant, int instrument, int side, longint price, int qty);
