@@ -146,15 +146,6 @@ Verification
      - Such a cancel publishes nothing, so it is placed from later evidence,
        and with none it goes ahead of the next message (test plan, Reference
        model).
-   * - top_idle fails in the coverage run under Verilator: none of its cases
-       completes, because the test finds no AXI4-Lite read or write response
-       handshake there (``make coverage``, listed in
-       ``dv/known_issues.list``).
-     - The test samples the register bus and the gateway port in the cycles
-       after each clock edge, which the two simulators order differently. In
-       the simulator of ``make test`` it passes, and its twins top_idle_small
-       and top_idle_fut are judged there. The test was not rewritten for
-       Verilator.
    * - ``tb_lme_mass.svh`` counts only the short form of a walker's level
        change.
      - A walk over a level above 2\ :sup:`32` - 1 would be undercounted.

@@ -49,6 +49,13 @@ floor(cycle * 25 / 8), from an offset of 10^9 ns. Every test has a cycle
 watchdog (``+max_cycles``) and ends with ``TEST PASSED`` or ``TEST FAILED``.
 ``+trace`` prints every report and market data record as it is taken.
 
+Tests that drive the register bus cycle by cycle set its pins through
+``axil_driver`` too, never by nonblocking writes from the testbench module.
+Verilator 5.052 commits two such writes to one signal in one time step in
+the order of their lines, not the order in which they ran, so a ready
+lowered at the end of one loop pass and raised at the start of the next
+stayed low there. Writes made inside a class method keep their order.
+
 Reference model
 ===============
 
@@ -747,9 +754,10 @@ top_disconnect is the test that reaches TS_REGRESSION, top_marker_ts reaches
 IOC_REMAINDER and top_store_full reaches STORE_FULL. The run also holds
 seq_raise, seq_fall, seq_seqload and seq_fall_two (the fall at 2 gateways, a
 compile of its own) for the sequencer's windows and live numbers after a
-replay, and top_seq_hold_bounce and top_idle at the equities point for the
+replay, top_seq_hold_bounce and top_idle at the equities point for the
 windows at the top and the terms of STATUS.IDLE in the register file and the
-host. Left out are the other parameter sets of the unit testbenches, which
+host, and top_replay_cmd_empty for the register file's refusal of CMD writes
+in replay. Left out are the other parameter sets of the unit testbenches, which
 run the same RTL at other sizes, the model self-tests, which have no RTL, the
 smallest and 16-gateway top-level points, top_reset_mid and the long random
 and measurement runs.
