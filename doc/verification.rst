@@ -2591,7 +2591,30 @@ formal                              4 passed, 0 failed
 whole ``.ci/run``                   591 passed, 0 failed
 ==================================  =====================================================
 
-The last ``.ci/run``, on a clean clone of the tree with the sequencing and
+The last ``.ci/run``, on a clean clone of the tree with the refusal of CMD
+writes in replay at its last change of RTL and tests, ran with the defaults
+(eight jobs) on 8 cores with no other run on the machine, as root with an
+empty home folder. It passed 963 checks with none failed in 28.9 minutes and
+used 139.2 minutes of processor time (128.4 user and 10.8 system, from the
+shell's ``time``). Its steps:
+
+==================================  =====================================================
+step                                checks
+==================================  =====================================================
+lint                                31 passed, 0 failed
+test                                620 passed, 0 failed, 1 known issue run
+elab                                31 passed, 0 failed
+mutants                             118 passed, 0 failed (113 killed, 5 proved, 2 waived)
+coverage                            156 passed, 0 failed
+formal                              7 passed, 0 failed
+whole ``.ci/run``                   963 passed, 0 failed
+==================================  =====================================================
+
+The coverage step measured 98.4% of lines (5,378 of 5,463) and 98.2% of
+branches (1,623 of 1,652), with every bin of the eight cover points hit,
+top_idle and top_replay_cmd_empty included.
+
+The ``.ci/run`` before it, on a clean clone of the tree with the sequencing and
 idle mends, ran with ``JOBS=4 HEAVY_JOBS=2`` on 8 cores beside the layouts and
 synthesis runs of that tree, in 71.4 minutes with 246.9 minutes of processor
 time (229.9 user and 17.1 system), which the other runs on the machine
