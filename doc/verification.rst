@@ -1949,7 +1949,10 @@ regbus_random      random AXI4-Lite channel timing and register operations in
 The tests of the cases marker_stamp to replay_seq each failed on the fault
 they target on the tree before the ingress, sequencer and register file
 followed the present rules of the interface specification, except
-top_seq_hold_fall and its twins, which pass on both trees.
+top_seq_hold_fall and its twins, which pass on both trees. Every line of
+replay_cmd_full, replay_cmd_empty and regbus_random failed on the tree before
+the register file refused CMD writes in replay, where the fifth CMD write of a
+replay was taken and not answered within the tests' bound of 2,000 cycles.
 
 The sequencer's unit testbench has four cases for the same rules
 (``front.list``):
