@@ -1952,7 +1952,9 @@ followed the present rules of the interface specification, except
 top_seq_hold_fall and its twins, which pass on both trees. Every line of
 replay_cmd_full, replay_cmd_empty and regbus_random failed on the tree before
 the register file refused CMD writes in replay, where the fifth CMD write of a
-replay was taken and not answered within the tests' bound of 2,000 cycles.
+replay was taken and not answered within the tests' bound of 2,000 cycles. That
+was their first form, before their bus pins moved to the driver class, and the
+present form was not run on that tree.
 
 The sequencer's unit testbench has four cases for the same rules
 (``front.list``):
