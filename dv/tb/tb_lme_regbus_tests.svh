@@ -910,8 +910,6 @@
 
   // feeds the replay input and lets the model run every record ahead of `limit` once the reader has it
   task automatic regbus_feed(int limit, bit fault);
-    longint unsigned moved;
-    longint unsigned beats;
     int taken;
     replayer.gap_percent = $urandom_range(30);
     replayer.stall_percent = $urandom_range(1);
@@ -920,24 +918,7 @@
     replayer.fault_index = fault ? limit : -1;
     replayer.start(regbus_feed_records);
     replayer.display_beats = regbus_feed_thirds;
-    taken = 0;
-    beats = 0;
-    moved = cycle;
-    while (!replayer.done() && !(fault && replayer.fault_sent) && cycle - moved < 100_000) begin
-      @(posedge clk);
-      while (taken < replayer.next && taken < limit) begin
-        scoreboard.replay_taken(regbus_feed_records[taken], regbus_feed_thirds[taken]);
-        taken++;
-      end
-      if (replayer.beats != beats) begin
-        beats = replayer.beats;
-        moved = cycle;
-      end
-    end
-    while (taken < replayer.next && taken < limit) begin
-      scoreboard.replay_taken(regbus_feed_records[taken], regbus_feed_thirds[taken]);
-      taken++;
-    end
+    replay_take_records(regbus_feed_records, regbus_feed_thirds, limit, fault, 100_000, taken);
     if (taken != limit) fail($sformatf("replay input took %0d of the %0d records fed ahead of the end or the fault", taken, limit));
     regbus_feed_done = 1;
   endtask

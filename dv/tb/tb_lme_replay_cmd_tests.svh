@@ -210,26 +210,7 @@
   // records as the replay input takes them, run by the model as seq_replay does
   task automatic cmd_feed(jnl_bits_t records[$], jnl_beat_t thirds[$]);
     int taken;
-    longint unsigned beats;
-    longint unsigned moved;
-    taken = 0;
-    beats = 0;
-    moved = cycle;
-    while (!replayer.done() && cycle - moved < 20_000) begin
-      @(posedge clk);
-      while (taken < replayer.next) begin
-        scoreboard.replay_taken(records[taken], thirds[taken]);
-        taken++;
-      end
-      if (replayer.beats != beats) begin
-        beats = replayer.beats;
-        moved = cycle;
-      end
-    end
-    while (taken < replayer.next) begin
-      scoreboard.replay_taken(records[taken], thirds[taken]);
-      taken++;
-    end
+    replay_take_records(records, thirds, records.size(), 0, 20_000, taken);
     if (taken != records.size()) fail($sformatf("replay input took %0d of %0d records", taken, records.size()));
   endtask
 

@@ -907,6 +907,32 @@
     end
   endtask
 
+  // Runs in the model each record ahead of `limit` that the replay input has taken, until the replayer is
+  // done, has sent its fault (with `stop_at_fault`) or has moved no beat for `stall_limit` cycles
+  task automatic replay_take_records(jnl_bits_t records[$], jnl_beat_t thirds[$], int limit, bit stop_at_fault,
+                                     int stall_limit, output int taken);
+    longint unsigned moved;
+    longint unsigned beats;
+    taken = 0;
+    beats = 0;
+    moved = cycle;
+    while (!replayer.done() && !(stop_at_fault && replayer.fault_sent) && cycle - moved < stall_limit) begin
+      @(posedge clk);
+      while (taken < replayer.next && taken < limit) begin
+        scoreboard.replay_taken(records[taken], thirds[taken]);
+        taken++;
+      end
+      if (replayer.beats != beats) begin
+        beats = replayer.beats;
+        moved = cycle;
+      end
+    end
+    while (taken < replayer.next && taken < limit) begin
+      scoreboard.replay_taken(records[taken], thirds[taken]);
+      taken++;
+    end
+  endtask
+
   // Reset, CTRL.REPLAY while STATUS.IDLE, and `records` fed with a check fault in record `fault_index` when it
   // is not negative. The model runs every record the allocator takes, the ones ahead of the fault. With
   // `command` a PART_CONFIG of participant 1 is written to CMD just after CTRL.REPLAY is set.
@@ -915,7 +941,6 @@
     int taken;
     int limit;
     longint unsigned moved;
-    longint unsigned beats;
     bit written;
     reset_dut();
     foreach (report_taps[p]) report_taps[p].clear();
@@ -952,24 +977,7 @@
     replayer.fault_index = fault_index;
     replayer.start(records);
     replayer.display_beats = thirds;
-    taken = 0;
-    beats = 0;
-    moved = cycle;
-    while (!replayer.done() && !(fault_index >= 0 && replayer.fault_sent) && cycle - moved < 20_000) begin
-      @(posedge clk);
-      while (taken < replayer.next && taken < limit) begin
-        scoreboard.replay_taken(records[taken], thirds[taken]);
-        taken++;
-      end
-      if (replayer.beats != beats) begin
-        beats = replayer.beats;
-        moved = cycle;
-      end
-    end
-    while (taken < replayer.next && taken < limit) begin
-      scoreboard.replay_taken(records[taken], thirds[taken]);
-      taken++;
-    end
+    replay_take_records(records, thirds, limit, fault_index >= 0, 20_000, taken);
     if (taken != limit) begin
       reg_read(REG_STATUS, status);
       fail($sformatf("replay input took %0d of the %0d records ahead of the end or the fault, STATUS %08h", taken,
