@@ -393,3 +393,109 @@
     cmd_check_journal(fed.size(), live_records);
     seq_finish();
   endtask
+
+  // From a configured live engine, CTRL.REPLAY set with nothing on the replay input, four CHECKPOINT writes to
+  // CMD and STATUS, a fifth and STATUS, then the write that clears CTRL.REPLAY.
+  task automatic test_replay_cmd_live();
+    logic [1:0] resp;
+    logic [31:0] status;
+    int first_taken;
+    int taken_at;
+    int answered_at;
+    int stood;
+    longint unsigned start;
+    jnl_record_t r;
+    journal_tap_out.keep = 1;
+    journal_tap_out.clear();
+
+    // live configuration, journaled
+    for (int p = 0; p < 4; p++) live_command(ADMIN_PART_CONFIG, 0, p, 0, ((p % NG) << 4) | 1);
+    live_command(ADMIN_INSTR_REF, 0, 0, SEQ_REFERENCE);
+    live_command(ADMIN_INSTR_ENABLE, 0, 0, 0, 1);
+    live_command(ADMIN_INSTR_PHASE, 0, 0, 0, PHASE_CONTINUOUS);
+    stood = 7;
+    start = cycle;
+    while (journal_tap_out.records.size() < stood && cycle - start < BUS_HANG_CYCLES) @(posedge clk);
+    if (journal_tap_out.records.size() != stood)
+      fail($sformatf("%0d live records journaled, expected %0d", journal_tap_out.records.size(), stood));
+    foreach (journal_tap_out.records[i]) begin
+      r = jnl_record_t'(journal_tap_out.records[i]);
+      if (r.seq != 64'(i + 1)) fail($sformatf("live record %0d has seq %0d", i, r.seq));
+    end
+    bus_read(REG_STATUS, status);
+    start = cycle;
+    while (!status[1] && cycle - start < BUS_HANG_CYCLES) bus_read(REG_STATUS, status);
+    if (status != 32'h0000_0003) fail($sformatf("STATUS %08h before replay, expected 00000003", status));
+    journal_tap_out.clear();
+
+    // tables and epoch once the four queued checkpoints have run
+    cmd_list.delete();
+    repeat (CMD_QUEUE_DEPTH + 1) cmd_list.push_back('{ADMIN_CHECKPOINT, 0, 0, 0, 0});
+    foreach (cmd_part_word[p]) cmd_part_word[p] = 32'(((p % NG) << 4) | 1);
+    cmd_reference = SEQ_REFERENCE;
+    cmd_expect();
+
+    // replay with nothing fed
+    journal_tap_out.idle_expected = 1;
+    bus_write_okay(REG_CTRL, 32'h1, taken_at);
+    replay_mode = 1;
+    bus_read(REG_STATUS, status);
+    if (status != 32'h0000_0007) fail($sformatf("STATUS %08h after CTRL.REPLAY was set, expected 00000007", status));
+
+    // four queued, the fifth refused at once
+    foreach (cmd_list[k]) begin
+      bus_command(cmd_list[k], 1, resp, first_taken, answered_at);
+      $display("note: CMD write %0d in replay answered %0s after %0d cycles", k + 1,
+               resp == 2'b00 ? "OKAY" : resp == 2'b10 ? "SLVERR" : "other", answered_at);
+      if (k < CMD_QUEUE_DEPTH) begin
+        if (resp != 2'b00) fail($sformatf("CMD write %0d in replay answered %0d, expected OKAY", k + 1, resp));
+      end else begin
+        if (resp != 2'b10) fail($sformatf("CMD write %0d in replay answered %0d, expected SLVERR", k + 1, resp));
+        if (answered_at > CMD_REFUSE_CYCLES)
+          fail($sformatf("CMD write %0d refused after %0d cycles, bound %0d", k + 1, answered_at, CMD_REFUSE_CYCLES));
+      end
+      if (k >= CMD_QUEUE_DEPTH - 1) begin
+        bus_read(REG_STATUS, status);
+        $display("note: STATUS %08h after CMD write %0d", status, k + 1);
+        if (status != 32'h0000_0005)
+          fail($sformatf("STATUS %08h after CMD write %0d in replay, expected 00000005", status, k + 1));
+      end
+    end
+
+    // replay ends
+    bus_write(REG_CTRL, 32'h0, resp, taken_at, answered_at);
+    replay_mode = 0;
+    journal_tap_out.idle_expected = 0;
+    $display("note: CTRL write taken after %0d cycles and answered after %0d, at cycle %0d", taken_at, answered_at,
+             cycle);
+    if (resp != 2'b00) fail($sformatf("CTRL write of 0 answered %0d", resp));
+    if (taken_at > CMD_REFUSE_CYCLES) fail($sformatf("CTRL write taken after %0d cycles", taken_at));
+    if (journal_tap_out.beats_while_idle != 0)
+      fail($sformatf("journal valid in %0d cycles of replay", journal_tap_out.beats_while_idle));
+    bus_read(REG_STATUS, status);
+    $display("note: STATUS %08h after CTRL.REPLAY was cleared", status);
+    // IDLE here depends on how far the dispatcher has got with the queued checkpoints
+    if ((status & ~32'h0000_0002) != 32'h0000_0001)
+      fail($sformatf("STATUS %08h after CTRL.REPLAY was cleared, expected 00000001 or 00000003", status));
+
+    // the queued checkpoints, and nothing else, run
+    start = cycle;
+    while (journal_tap_out.records.size() < CMD_QUEUE_DEPTH && cycle - start < BUS_HANG_CYCLES) @(posedge clk);
+    if (journal_tap_out.records.size() < CMD_QUEUE_DEPTH)
+      fail($sformatf("%0d records journaled %0d cycles after CTRL.REPLAY was cleared", journal_tap_out.records.size(),
+                     BUS_HANG_CYCLES));
+    bus_read(REG_STATUS, status);
+    start = cycle;
+    while (!status[1] && cycle - start < BUS_HANG_CYCLES) bus_read(REG_STATUS, status);
+    if (status != 32'h0000_0003) fail($sformatf("STATUS %08h after the queued checkpoints, expected 00000003", status));
+    repeat (200) @(posedge clk);
+    cmd_check_tables();
+
+    // live orders after them
+    send(1 % NG, new_order(SIDE_BUY, 1, 0, SEQ_REFERENCE - 1, 10, TIF_DAY, 0, 'h9100));
+    drain();
+    send(2 % NG, new_order(SIDE_SELL, 2, 0, SEQ_REFERENCE - 2, 15, TIF_DAY, 0, 'h9101));
+    drain();
+    cmd_check_journal(stood, 2);
+    seq_finish();
+  endtask

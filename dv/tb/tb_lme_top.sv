@@ -1677,6 +1677,7 @@ module tb_lme_top #(
         "replay_reset": `LME_TEST_PROCESS(test_replay_reset())
         "replay_seq": `LME_TEST_PROCESS(test_replay_seq())
         "replay_cmd_full": `LME_TEST_PROCESS(test_replay_cmd_full())
+        "replay_cmd_live": `LME_TEST_PROCESS(test_replay_cmd_live())
         "mass_walk": `LME_TEST_PROCESS(test_mass_walk())
         "mass_alone": `LME_TEST_PROCESS(test_mass_alone(0))
         "disconnect_alone": `LME_TEST_PROCESS(test_mass_alone(1))
