@@ -363,5 +363,6 @@ and the specification. Its findings are below, with the fix as built.
        simulation that a command let through in replay is taken at once.
      - top_replay_cmd_full, top_replay_cmd_full_small and
        top_replay_cmd_full_fut, top_replay_cmd_empty and
-       top_replay_cmd_empty_fut, and top_regbus_random and
+       top_replay_cmd_empty_fut, top_replay_cmd_live and
+       top_replay_cmd_live_fut, and top_regbus_random and
        top_regbus_random_fut.

@@ -1881,8 +1881,9 @@ Sequencing and STATUS.IDLE
 The sequencing tests of ``top_sequencing.list`` run at the equities, futures,
 smallest and futures-smallest points, top_idle at the equities, smallest and
 futures points (``top_idle.list``), top_replay_seq and top_replay_cmd_full
-with their ``_small`` and ``_fut`` twins and top_replay_cmd_empty with its
-``_fut`` twin (``top_replay.list``), and top_regbus_random with its ``_fut``
+with their ``_small`` and ``_fut`` twins, top_replay_cmd_empty and
+top_replay_cmd_live with their ``_fut`` twins (``top_replay.list``), and
+top_regbus_random with its ``_fut``
 twin (``top_regbus.list``). Every report and record is compared
 with the model, whose windows judge the late flags and releases (see
 Reference model), and each case adds the checks named in the table.
@@ -1940,6 +1941,13 @@ replay_cmd_full    during replay with records fed, six or more CMD writes. The
                    sequenced in order after the replayed records, and no
                    refused command is journaled or takes effect
 replay_cmd_empty   the same with no record fed
+replay_cmd_live    from a live engine whose configuration is journaled,
+                   CTRL = 1 with no record fed, four CHECKPOINT writes answered
+                   OKAY and a fifth SLVERR at once, with STATUS reading
+                   0x00000005 after the fourth and the fifth, then CTRL = 0
+                   taken. The four must be journaled with the numbers after the
+                   live records, HASH_EPOCH must read 4, and two live orders
+                   then follow them
 regbus_random      random AXI4-Lite channel timing and register operations in
                    live operation and in replay. Every access must be answered
                    within a bound, and its response and read-back must be as
@@ -1954,7 +1962,10 @@ replay_cmd_full, replay_cmd_empty and regbus_random failed on the tree before
 the register file refused CMD writes in replay, where the fifth CMD write of a
 replay was taken and not answered within the tests' bound of 2,000 cycles. That
 was their first form, before their bus pins moved to the driver class, and the
-present form was not run on that tree.
+present form was not run on that tree. Both lines of replay_cmd_live, in their
+present form, failed on the RTL of that tree with
+this testbench, at the fifth CMD write, taken and not answered within 2,000
+cycles.
 
 The sequencer's unit testbench has four cases for the same rules
 (``front.list``):
