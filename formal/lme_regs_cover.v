@@ -16,6 +16,8 @@ module lme_regs_cover (
       .o_bad_queued     (),
       .o_bad_hold       (),
       .o_bad_response   (),
+      .o_bad_room       (),
+      .o_bad_ctrl       (),
       .o_refused_answer (refused_answer),
       .o_queued_answer  (queued_answer),
       .o_slowest_answer (slowest_answer),

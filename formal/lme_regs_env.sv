@@ -13,6 +13,8 @@ module lme_regs_env
     output logic o_bad_queued,
     output logic o_bad_hold,
     output logic o_bad_response,
+    output logic o_bad_room,
+    output logic o_bad_ctrl,
     output logic o_refused_answer,
     output logic o_queued_answer,
     output logic o_slowest_answer,
@@ -22,6 +24,7 @@ module lme_regs_env
   // second handshake to bvalid during replay, any write and a CMD write
   localparam int ANSWER_CYCLES = 5;
   localparam int CMD_ANSWER_CYCLES = 3;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_CTRL = 16'h008;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_CMD = 16'h118;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -164,12 +167,23 @@ module lme_regs_env
   logic raised_r;
   logic queued_r;
   logic answered_r;
+  logic fire;
+  logic fire_r;
+  logic fired_r;
+  logic full_r;
+  logic ctrl_r;
+  logic ctrl_strobe_r;
+  logic ctrl_data_r;
+  logic replay_expected_r;
 
   assign aw_take = axil.awvalid && axil_rsp.awready;
   assign w_take = axil.wvalid && axil_rsp.wready;
   assign b_take = axil_rsp.bvalid && axil.bready;
   assign taken = aw_got_r && w_got_r;
   assign admin_rise = admin_valid && !(rst_n_r && admin_valid_r);
+
+  // the fire cycle is the first cycle of a taken write
+  assign fire = taken && !fired_r;
 
   always_ff @(posedge i_clk) begin
     if (!rst_n) begin
@@ -179,18 +193,32 @@ module lme_regs_env
       raised_r <= 1'b0;
       queued_r <= 1'b0;
       answered_r <= 1'b0;
+      fire_r <= 1'b0;
+      fired_r <= 1'b0;
     end else begin
       if (aw_take) begin
         aw_got_r <= 1'b1;
         cmd_r <= {axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CMD;
+        ctrl_r <= {axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CTRL;
       end else if (b_take) begin
         aw_got_r <= 1'b0;
       end
       if (w_take) begin
         w_got_r <= 1'b1;
+        ctrl_strobe_r <= axil.wstrb[0];
+        ctrl_data_r <= axil.wdata[0];
       end else if (b_take) begin
         w_got_r <= 1'b0;
       end
+      fire_r <= fire;
+      fired_r <= taken && !b_take;
+
+      // what the fire cycle decides
+      if (fire) begin
+        full_r <= replay && !admin_room;
+        replay_expected_r <= (ctrl_r && ctrl_strobe_r) ? ctrl_data_r && (replay || idle) : replay;
+      end
+
       wait_r <= (taken && !axil_rsp.bvalid && replay && wait_r != '1) ? wait_r + 1'b1 : '0;
       raised_r <= taken && !b_take && (raised_r || admin_rise || home_wr_valid);
       queued_r <= taken && !b_take && (queued_r || (admin_valid && admin_ready));
@@ -210,6 +238,15 @@ module lme_regs_env
       && (raised_r || admin_rise || home_wr_valid);
   assign o_bad_queued = rst_n && axil_rsp.bvalid && cmd_r && axil_rsp.bresp == RESP_OKAY
       && !queued_r;
+
+  // SLVERR for a CMD write exactly when its fire cycle found CTRL.REPLAY set and no room
+  assign o_bad_room = rst_n && axil_rsp.bvalid && cmd_r
+      && ((axil_rsp.bresp == RESP_SLVERR) != full_r);
+
+  // CTRL.REPLAY changes only by a CTRL write, which sets it only from IDLE and clears it at
+  // any time
+  assign o_bad_ctrl = (running && replay != replay_r && !fire_r)
+      || (rst_n && axil_rsp.bvalid && replay != replay_expected_r);
 
   // response held, and only for a taken write
   assign o_bad_hold = running && axil_rsp_r.bvalid && !axil_r.bready

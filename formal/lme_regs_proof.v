@@ -8,6 +8,8 @@ module lme_regs_proof (
   wire bad_queued;
   wire bad_hold;
   wire bad_response;
+  wire bad_room;
+  wire bad_ctrl;
 
   lme_regs_env u_env (
       .i_clk            (clk),
@@ -18,6 +20,8 @@ module lme_regs_proof (
       .o_bad_queued     (bad_queued),
       .o_bad_hold       (bad_hold),
       .o_bad_response   (bad_response),
+      .o_bad_room       (bad_room),
+      .o_bad_ctrl       (bad_ctrl),
       .o_refused_answer (),
       .o_queued_answer  (),
       .o_slowest_answer (),
@@ -32,5 +36,7 @@ module lme_regs_proof (
     assert (!bad_queued);
     assert (!bad_hold);
     assert (!bad_response);
+    assert (!bad_room);
+    assert (!bad_ctrl);
   end
 endmodule
