@@ -146,11 +146,6 @@ Verification
      - Such a cancel publishes nothing, so it is placed from later evidence,
        and with none it goes ahead of the next message (test plan, Reference
        model).
-   * - The bounded write task of the replay CMD tests waits for ``bvalid``
-       without checking that its own ``bready`` is high.
-     - A testbench slip that drops ``bready`` shows up as a hang one write
-       later rather than at the write itself. The driver class now keeps the
-       pin writes in order in both simulators.
    * - ``tb_lme_mass.svh`` counts only the short form of a walker's level
        change.
      - A walk over a level above 2\ :sup:`32` - 1 would be undercounted.

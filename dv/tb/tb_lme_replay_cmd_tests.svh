@@ -68,9 +68,9 @@
     do begin
       @(posedge clk);
       waited++;
-      if (!axil.bvalid && waited >= BUS_HANG_CYCLES)
+      if (!(axil.bvalid && axil.bready) && waited >= BUS_HANG_CYCLES)
         bus_hung($sformatf("write of %08h to %03h taken and not answered", data, addr));
-    end while (!axil.bvalid);
+    end while (!(axil.bvalid && axil.bready));
     resp = axil.bresp;
     answered_at = waited;
     host.set_pin(PIN_BREADY, 1'b0);
@@ -92,10 +92,11 @@
     do begin
       @(posedge clk);
       waited++;
-      if (!axil.arready && waited >= BUS_HANG_CYCLES) bus_hung($sformatf("read of %03h not taken", addr));
-    end while (!axil.arready);
+      if (!(axil.arready && axil.arvalid) && waited >= BUS_HANG_CYCLES)
+        bus_hung($sformatf("read of %03h not taken", addr));
+    end while (!(axil.arready && axil.arvalid));
     host.set_pin(PIN_ARVALID, 1'b0);
-    while (!axil.rvalid) begin
+    while (!(axil.rvalid && axil.rready)) begin
       @(posedge clk);
       waited++;
       if (waited >= BUS_HANG_CYCLES) bus_hung($sformatf("read of %03h not answered", addr));
