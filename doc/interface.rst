@@ -1274,13 +1274,13 @@ and journaled. Live sequencing then continues with the number after the
 sequence number of the last record that the allocator took, or where it stood
 if it took none, so the live journal follows the replayed records without a
 gap. A CMD write while CTRL.REPLAY is set is answered OKAY once its command is
-in the sequencer's immediate queue, which holds four, and the queued commands
-are sequenced in order, numbered on from there, once CTRL.REPLAY is cleared.
-The disconnect marker of a link that fell during replay can take a number
-among them. A CMD write that finds the queue full is answered SLVERR at once,
-and its command is dropped with no effect, the ingress home copy of a
-PART_CONFIG included. Nothing else enters the queue during replay, so the
-first four CMD writes of a replay are queued and every later one is refused.
+in the sequencer's immediate queue, which holds four and takes nothing else
+during replay. The queued commands are sequenced in order, numbered on from
+there, once CTRL.REPLAY is cleared, and the disconnect marker of a link that
+fell during replay can take a number among them. Every later CMD write of
+the replay finds the queue full: it is answered SLVERR, with ``bvalid`` two
+cycles after the later of its address and data handshakes, and its command
+is dropped with no effect, the ingress home copy of a PART_CONFIG included.
 Replaying a journal from reset gives byte-identical
 report and market-data streams and identical state hashes.
 
@@ -1448,7 +1448,9 @@ STATUS.IDLE is clear from the cycle in which a message's last beat is accepted
 at an ingress port, a link drop is registered or a CMD write is taken, until
 the dispatcher has taken the message, reject, marker or admin command that it
 makes, and while the dispatcher holds a message or the replay reader has a
-record ready for the handle allocator.
+record ready for the handle allocator. A CMD write refused in replay, which
+makes no command, clears IDLE only in the cycle in which it is taken and the
+next.
 
 Admin commands. A write to CMD queues one admin command in the sequencer's
 immediate queue. While the command cannot be queued, STATUS.CMD_BUSY is set

@@ -20,7 +20,7 @@
 #define LME_CMD_ARG3          0x10Cu
 #define LME_CMD_ARG4          0x110u
 #define LME_CMD_ARG5          0x114u
-#define LME_CMD               0x118u
+#define LME_CMD               0x118u  /* SLVERR in replay once four commands are queued */
 #define LME_TBL_INDEX         0x140u
 #define LME_TBL_SELECT        0x144u
 #define LME_TBL_DATA(i)       (0x148u + 4u * (uint32_t)(i))
@@ -45,7 +45,7 @@
 #define LME_STATUS_REPLAY_ACTIVE      (1u << 2)
 #define LME_STATUS_REPLAY_ERROR       (1u << 3)
 #define LME_STATUS_REPLAY_CODE(v)     (((v) >> 8) & 0xFFu)
-#define LME_STATUS_CMD_BUSY           (1u << 16)  /* in replay a CMD write that finds the queue full is refused with SLVERR */
+#define LME_STATUS_CMD_BUSY           (1u << 16)
 
 /* replay error codes */
 #define LME_REPLAY_FRAMING            1u
