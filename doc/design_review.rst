@@ -358,9 +358,10 @@ and the specification. Its findings are below, with the fix as built.
        full is refused with SLVERR at once and its command is dropped, so
        the bus stays free for the CTRL write that ends the replay (the
        Interface specification, Journal and replay). The sequencer passes the
-       queue's room to the register file, which decides at the write's
-       handshake. The assertion a_replay_command_queued checks in every
-       simulation that a command let through in replay is taken at once.
+       queue's room to the register file, which decides in the cycle after
+       the write's address and data handshakes. The assertion
+       a_replay_command_queued checks in every RTL simulation that a
+       command let through in replay is taken at once.
      - top_replay_cmd_full, top_replay_cmd_full_small and
        top_replay_cmd_full_fut, top_replay_cmd_empty and
        top_replay_cmd_empty_fut, top_replay_cmd_live and

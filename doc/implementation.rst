@@ -1001,7 +1001,7 @@ Synthesis
 The runs of this part used two threads (``SYNTH_THREADS=2``) on a shared and
 heavily loaded machine, so their run times are far above those of an idle
 one. The peak memory is the largest resident size of the run as measured by
-``/usr/bin/time -v``. The reduced builds are synthesized by the synthesis step
+GNU time's ``-v``. The reduced builds are synthesized by the synthesis step
 of ``make pnr``, run alone with the same command (``tools/synth.sh`` on
 ``lme_top`` with ``equities_PNR_PARAMS`` or ``futures_PNR_PARAMS``).
 

@@ -186,10 +186,6 @@ Implementation
        exact level totals. The tree before this one gave +2 ps and -98 ps,
        the tree with exact level totals +15 ps and +8 ps, and stop orders
        +89 ps and +124 ps (Implementation). Layouts run at reduced sizes.
-   * - Full-size synthesis of the tree with iceberg orders was not run
-       (``make synth SYNTH_RUNS='equities futures'``).
-     - The full-size figures are those of the tree with stop orders and of
-       release 1.1.
    * - ``make pnr`` failed ``lme_match`` on the tree with the sequencing and
        idle mends, whose ``lme_match`` this tree keeps unchanged and did not
        lay out again: its proof of ``lme_auction_walk`` gave no answer in
@@ -295,7 +291,3 @@ Mutants
        sequencer and to the core's hash image builder.
      - The lines are struct fields and field copies, and none of the draw
        script's faults applies to them.
-   * - The last ``.ci/run`` failed eight mutant rows (M029, M050, M053, M057,
-       M058, M059, M084, M099) as gone.
-     - The stop changes had moved their lines. Pointed at them, all eight were
-       killed (``make mutants IDS=...``).

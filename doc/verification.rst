@@ -54,7 +54,7 @@ Tests that drive the register bus cycle by cycle set its pins through
 Verilator 5.052 commits two such writes to one signal in one time step in
 the order of their lines, not the order in which they ran, so a ready
 lowered at the end of one loop pass and raised at the start of the next
-stayed low there. Writes made inside a class method keep their order.
+would stay low there. Writes made inside a class method keep their order.
 
 Reference model
 ===============
@@ -1082,7 +1082,9 @@ M122 to M125 were drawn by the script (seed 15) on the four lines of
 the choice of the write response, the next state after the write and the
 gate of the admin valid register. M123 and M124 take the class ``control``
 in place of their operator's. All four name top_replay_cmd_full and were
-killed in their first ``make mutants`` run. M124 sends a refused write to
+killed in their first ``make mutants`` run. The four rows were committed
+together with the statuses of that run, not before it as the table's rule
+asks, so no commit holds them untried. M124 sends a refused write to
 wait for the sequencer and is caught by the register file's assertion that
 a CMD write held during replay finds the sequencer ready. No row could be
 drawn on the sequencer's new room output, a plain copy of the queue's ready
@@ -1937,10 +1939,11 @@ replay_seq         a live run of seven admin commands and twenty resting bids of
                    write response must come within 300 cycles
 replay_cmd_full    during replay with records fed, six or more CMD writes. The
                    first four must be answered OKAY and every later one SLVERR
-                   at once, and CTRL = 0 must then be taken. The four are
-                   sequenced in order after the replayed records, and no
-                   refused command is journaled or takes effect
-replay_cmd_empty   the same with no record fed
+                   within 100 cycles, and CTRL = 0 must then be taken. The
+                   four are sequenced in order after the replayed records, and
+                   no refused command is journaled or takes effect.
+                   ``+no_records=1`` (the top_replay_cmd_empty lines) feeds no
+                   record
 replay_cmd_live    from a live engine whose configuration is journaled,
                    CTRL = 1 with no record fed, four CHECKPOINT writes answered
                    OKAY and a fifth SLVERR at once, with STATUS reading
@@ -1957,15 +1960,12 @@ regbus_random      random AXI4-Lite channel timing and register operations in
 The tests of the cases marker_stamp to replay_seq each failed on the fault
 they target on the tree before the ingress, sequencer and register file
 followed the present rules of the interface specification, except
-top_seq_hold_fall and its twins, which pass on both trees. Every line of
-replay_cmd_full, replay_cmd_empty and regbus_random failed on the tree before
-the register file refused CMD writes in replay, where the fifth CMD write of a
-replay was taken and not answered within the tests' bound of 2,000 cycles. That
-was their first form, before their bus pins moved to the driver class, and the
-present form was not run on that tree. Both lines of replay_cmd_live, in their
-present form, failed on the RTL of that tree with
-this testbench, at the fifth CMD write, taken and not answered within 2,000
-cycles.
+top_seq_hold_fall and its twins, which pass on both trees. Every line of the
+cases replay_cmd_full (the top_replay_cmd_empty lines included),
+replay_cmd_live and regbus_random, in their present form, fails on the RTL of
+the tree before the register file refused CMD writes in replay, run with this
+testbench: the fifth CMD write of a replay is taken and not answered within
+the tests' bound of 2,000 cycles.
 
 The sequencer's unit testbench has four cases for the same rules
 (``front.list``):
@@ -2643,9 +2643,8 @@ interface handles inside a loop), so the 28 top-level coverage runs did not
 build and four top-level cover points had no data. Both were mended, and
 ``make coverage`` then ran alone on the tree: 154 passed and 1 failed, with
 98.0% of lines (5,354 of 5,462), 97.5% of branches (1,611 of 1,652) and every
-bin of the eight cover points hit. The failure is top_idle under Verilator,
-now a listed known issue. Neither ``.ci/run`` nor ``make coverage`` was run
-again after that listing.
+bin of the eight cover points hit. The failure was top_idle under Verilator,
+which was then listed as a known issue and passes in the ``.ci/run`` above.
 
 The ``.ci/run`` before it, on a clean clone of the tree with exact level
 totals at its last RTL change, passed every check, in 45.7 minutes with 185 minutes of
@@ -2728,6 +2727,13 @@ replay runs at the other five points, and top_regbus_random and its futures
 twin beside the long register bus runs. ``make test-verilator`` (above), ``make
 model`` (the protocol models), ``make synth`` and ``make pnr`` also run
 outside CI.
+
+On the present tree ``make perf TESTS='top_regbus_long top_regbus_long_fut'``
+passed both runs: 20,105 accesses (9,829 writes, 869 answered SLVERR) in the
+equities build and 20,045 (10,236 writes, 908 SLVERR) in the futures build,
+with 104 and 125 replays, of which 10 had a journal fed, and 327 and 371 CMD
+writes queued and 201 and 250 refused in replay, no model or testbench
+error.
 
 Known issues
 ============

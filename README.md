@@ -63,7 +63,12 @@ Two parameter sets of one top, `lme_top` (`rtl/builds.mk`):
   an interrupt (register header `include/lme_regs.h`).
 * Proofs (`make formal`) of the sequencer's merge order at every depth by
   k-induction with 4 gateways and HOLD_DEPTH 4, and to depth 24 with 2
-  gateways, and of the handle allocator's uniqueness at every depth.
+  gateways, of the handle allocator's uniqueness at every depth, of the
+  pro-rata unit's refresh at the head of a level to depth 26 with 2 orders,
+  and of the register file's write channel at every depth: every write
+  answered within a bound during replay, a CMD write refused exactly when
+  the immediate queue is full in replay, and CTRL.REPLAY set only from IDLE
+  and cleared by a CTRL write at any time.
 
 The ports and registers are specified in the
 [interface specification](doc/interface.rst). Each unit has its own document
@@ -77,15 +82,15 @@ tabled in [Design review](doc/design_review.rst) and
 ## Measured results
 
 Figures of the futures build are marked. Every figure names the make target
-that measured it. The synthesis, layout and throughput rows were measured on
-this tree, with the refusal of CMD writes that find the immediate queue full
-in replay, the coverage row in this tree's `.ci/run`, the INSTR_CANCEL row on the tree
-before it,
-with the sequencing and idle mends, the pro-rata fill and first-fill rows on the tree
-with exact level totals, the rows of stop orders on the tree with stop orders,
-the iceberg rows on the tree with iceberg orders before stops, and the other
-rows on the final design of release 1.1, and `make test` checks every judged
-figure again in each `.ci/run`. On this tree `make perf` ran the two
+that measured it. The synthesis, layout, netlist-test and throughput rows
+were measured on this tree, with the refusal of CMD writes that find the
+immediate queue full in replay, and the coverage row in this tree's
+`.ci/run`. The INSTR_CANCEL row is of the tree with the sequencing and idle
+mends, the pro-rata fill and first-fill rows of the tree with exact level
+totals, the rows of stop orders of the tree with stop orders, the iceberg
+rows of the tree with iceberg orders before stops, and the other rows of the
+final design of release 1.1. `make test` checks every judged figure again in
+each `.ci/run`. On this tree `make perf` ran the two
 one-million-message throughput runs, with the same cycle counts as on the tree
 before, and the two long register bus runs, and on the tree before it the
 INSTR_CANCEL runs. The other runs of `make perf` were not run again.
