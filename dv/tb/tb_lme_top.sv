@@ -1678,6 +1678,8 @@ module tb_lme_top #(
         "replay_seq": `LME_TEST_PROCESS(test_replay_seq())
         "replay_cmd_full": `LME_TEST_PROCESS(test_replay_cmd_full())
         "replay_cmd_live": `LME_TEST_PROCESS(test_replay_cmd_live())
+        "replay_cmd_probe": `LME_TEST_PROCESS(test_replay_cmd_probe())
+        "cmd_live_hold": `LME_TEST_PROCESS(test_cmd_live_hold())
         "mass_walk": `LME_TEST_PROCESS(test_mass_walk())
         "mass_alone": `LME_TEST_PROCESS(test_mass_alone(0))
         "disconnect_alone": `LME_TEST_PROCESS(test_mass_alone(1))
@@ -1770,6 +1772,7 @@ module tb_lme_top #(
 `include "tb_lme_sequencing_tests.svh"
 `include "tb_lme_idle_tests.svh"
 `include "tb_lme_replay_cmd_tests.svh"
+`include "tb_lme_replay_cmd_probe.svh"
 `include "tb_lme_regbus_tests.svh"
 
 endmodule
