@@ -1455,6 +1455,9 @@ next.
 Admin commands. A write to CMD queues one admin command in the sequencer's
 immediate queue. While the command cannot be queued, STATUS.CMD_BUSY is set
 and the write response is held, except during replay (Journal and replay).
+The register file takes no other write while it holds that response, so a
+host that holds an output stream also holds its own later writes; reads go
+on.
 The command's effect happens at its place in sequence order.
 
 ==============  ====  ==============================================================
