@@ -1680,6 +1680,13 @@ module tb_lme_top #(
         "replay_cmd_live": `LME_TEST_PROCESS(test_replay_cmd_live())
         "replay_cmd_probe": `LME_TEST_PROCESS(test_replay_cmd_probe())
         "cmd_live_hold": `LME_TEST_PROCESS(test_cmd_live_hold())
+        "probe_hold": `LME_TEST_PROCESS(test_probe_hold())
+        "probe_early": `LME_TEST_PROCESS(test_probe_early())
+        "probe_split": `LME_TEST_PROCESS(test_probe_split())
+        "probe_error": `LME_TEST_PROCESS(test_probe_error())
+        "probe_alloc": `LME_TEST_PROCESS(test_probe_alloc())
+        "probe_flood_replay": `LME_TEST_PROCESS(test_probe_flood_replay())
+        "probe_flood_live": `LME_TEST_PROCESS(test_probe_flood_live())
         "mass_walk": `LME_TEST_PROCESS(test_mass_walk())
         "mass_alone": `LME_TEST_PROCESS(test_mass_alone(0))
         "disconnect_alone": `LME_TEST_PROCESS(test_mass_alone(1))
@@ -1773,6 +1780,7 @@ module tb_lme_top #(
 `include "tb_lme_idle_tests.svh"
 `include "tb_lme_replay_cmd_tests.svh"
 `include "tb_lme_replay_cmd_probe.svh"
+`include "tb_lme_replay_probe_tests.svh"
 `include "tb_lme_regbus_tests.svh"
 
 endmodule
