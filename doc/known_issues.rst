@@ -107,6 +107,24 @@ Function
        after the write. Both were found by reading the RTL and by a probe
        that froze pre-trade; no test of the project reaches the second case,
        and neither is mended.
+   * - While pre-trade holds a message that cannot advance, because the
+       outputs are held with ``tready`` low, a TBL_INDEX write is answered
+       and TBL_DATA is not loaded until the message moves on, however long
+       that is. top_probe_flood_replay and its ``_fut`` twin fail on it:
+       after a replay that fills the pipeline with every output held, no
+       load comes within their bound of 2,000 cycles, and the entry of the
+       last TBL_INDEX loads once the outputs run again.
+     - Pre-trade carries out a readout only when its table stage is free,
+       and a stalled message keeps that stage. The Register map gives no
+       figure for the load. The same tests show every other register, CTRL
+       included, answering in that state. Not mended.
+   * - A CMD write in live operation waits for the immediate queue, which
+       drains only as fast as the outputs are taken, so a host that holds an
+       output with ``tready`` low holds that write's response and every
+       later register write for as long; reads go on.
+     - The Register map states it. top_cmd_live_hold and the
+       top_probe_flood_live lines check it, and the write is answered within
+       a few cycles of the outputs running again. No bound is given.
    * - The Register map gives RATE_WINDOW and RATE_LIMIT of port p at
        0x020 + 8p and 0x024 + 8p without saying that only ports below
        NUM_GATEWAYS are mapped.
