@@ -1161,6 +1161,10 @@ list                          testbench                           checks
                                                                   equities, smallest and futures points
 ``top_regbus.list``           ``tb_lme_top``                      random register bus timing and operations in live operation and
                                                                   replay, at the equities and futures points
+``top_replay_probe.list``     ``tb_lme_top``                      the register bus where an access can wait for the engine: replay
+                                                                  input held, a record waiting for its core cycle, split channels, a
+                                                                  replay error, the allocator waiting, and every output held in
+                                                                  replay and live, at the equities and futures points
 ``top_large.list``            ``tb_lme_top``                      the smoke test at the equities build's largest point
 ``top_iceberg.list``          ``tb_lme_top``                      the iceberg cases at the equities, smallest and sixteen-gateway points
                                                                   and at the three futures points
@@ -1884,9 +1888,10 @@ The sequencing tests of ``top_sequencing.list`` run at the equities, futures,
 smallest and futures-smallest points, top_idle at the equities, smallest and
 futures points (``top_idle.list``), top_replay_seq and top_replay_cmd_full
 with their ``_small`` and ``_fut`` twins, top_replay_cmd_empty and
-top_replay_cmd_live with their ``_fut`` twins (``top_replay.list``), and
-top_regbus_random with its ``_fut``
-twin (``top_regbus.list``). Every report and record is compared
+top_replay_cmd_live with their ``_fut`` twins, top_replay_cmd_probe with its
+``_small`` and ``_fut`` twins and top_cmd_live_hold with its ``_fut`` twin
+(``top_replay.list``), top_regbus_random with its ``_fut`` twin
+(``top_regbus.list``), and the probes of ``top_replay_probe.list``. Every report and record is compared
 with the model, whose windows judge the late flags and releases (see
 Reference model), and each case adds the checks named in the table.
 
@@ -1951,6 +1956,23 @@ replay_cmd_live    from a live engine whose configuration is journaled,
                    taken. The four must be journaled with the numbers after the
                    live records, HASH_EPOCH must read 4, and two live orders
                    then follow them
+replay_cmd_probe   replay with nothing fed, four CMD writes queued, then twelve
+                   refused beside link falls on ports 0 and 1, and one with W
+                   five cycles ahead of AW beside a STATUS read held by
+                   rready. Every refused write must be answered SLVERR within
+                   100 cycles and the held read data must not change. After
+                   CTRL = 0 a CMD write is live and answered OKAY, and the
+                   journal must hold the five commands and the markers,
+                   numbered from 1 without a gap
+cmd_live_hold      live CMD writes with the journal output held until one is
+                   not answered within 300 cycles. STATUS must then read
+                   CMD_BUSY, awready and wready must stay low, and the write
+                   must be answered OKAY once the journal output runs
+probe_*            (``top_replay_probe.list``) in each state named by the
+                   list, every register read, the plain ones written and read
+                   back, table entries loaded, the state hash read, six CMD
+                   writes (four queued, two refused) and CTRL = 0, each within
+                   a bound, then the numbers and effect of the queued commands
 regbus_random      random AXI4-Lite channel timing and register operations in
                    live operation and in replay. Every access must be answered
                    within a bound, and its response and read-back must be as
