@@ -573,4 +573,76 @@ module lme_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !i_init_done |-> !o_axil.awready && !o_axil.wready && !o_axil.arready);
 
+  // answer bounds during replay, counted from the second handshake
+  a_replay_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay_r && (aw_take || w_take) && (aw_take || aw_held_r) && (w_take || w_held_r)
+      |-> ##[1:5] o_axil.bvalid);
+
+  a_replay_command_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      replay_r && cmd_taken |-> ##[1:3] o_axil.bvalid);
+
+  a_ready_after_response :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_axil.bvalid && i_axil.bready |=> o_axil.awready && o_axil.wready);
+
+  // responses only for taken writes
+  a_response_after_address :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_rst_n
+  ) || $past(
+      o_axil.bvalid && i_axil.bready
+  ) |-> !o_axil.bvalid until aw_take);
+
+  a_response_after_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      i_rst_n
+  ) || $past(
+      o_axil.bvalid && i_axil.bready
+  ) |-> !o_axil.bvalid until w_take);
+
+  // CMD writes
+  a_refused_command_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_addr == ADDR_CMD && (wr_fire || wr_state_r != WR_IDLE) && (o_admin_valid || o_home_wr_valid)
+      |-> !o_axil.bvalid until (o_axil.bvalid && o_axil.bresp == RESP_OKAY));
+
+  a_queued_command_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_CMD |->
+      !(o_axil.bvalid && o_axil.bresp == RESP_OKAY) until ((o_admin_valid && i_admin_ready
+      && !o_axil.bvalid) || (o_axil.bvalid && o_axil.bresp == RESP_SLVERR)));
+
+  // a CMD write is refused exactly when its fire cycle finds CTRL.REPLAY set and no room
+  a_command_refused :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_CMD && replay_r && !i_admin_room |=>
+      !o_axil.bvalid until (o_axil.bvalid && o_axil.bresp == RESP_SLVERR));
+
+  a_command_accepted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_CMD && !(replay_r && !i_admin_room) |=>
+      !o_axil.bvalid until (o_axil.bvalid && o_axil.bresp == RESP_OKAY));
+
+  // CTRL.REPLAY
+  a_replay_by_ctrl :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(wr_fire && wr_addr == ADDR_CTRL && w_strb_r[0]) |=> $stable(
+      replay_r
+  ));
+
+  a_replay_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_CTRL && w_strb_r[0] && w_data_r[0] && (replay_r || i_idle)
+      |=> replay_r);
+
+  a_replay_set_from_idle :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_CTRL && !replay_r && !i_idle |=> !replay_r);
+
+  a_replay_cleared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_CTRL && w_strb_r[0] && !w_data_r[0] |=> !replay_r);
+
 endmodule
