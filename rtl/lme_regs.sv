@@ -215,8 +215,8 @@ module lme_regs
   assign wr_fire = (wr_state_r == WR_IDLE) && aw_held_r && w_held_r;
   assign wr_addr = {aw_addr_r[AXIL_ADDR_W-1:2], 2'b00};
 
-  // a CMD write clears IDLE from the cycle that completes its address and data handshakes,
-  // and through the fire cycle, until the sequencer's idle flag sees the command
+  // a CMD write clears IDLE in the cycle that completes its address and data handshakes and
+  // in its fire cycle; from then on the sequencer's idle flag covers a queued command
   assign aw_take = i_axil.awvalid && o_axil.awready;
   assign w_take = i_axil.wvalid && o_axil.wready;
   assign take_addr = aw_take ? {i_axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} : wr_addr;
