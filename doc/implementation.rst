@@ -420,8 +420,10 @@ The refusal of a CMD write that finds the immediate queue full in replay
 changes ``lme_regs`` (the refusal at the write's fire cycle and its response),
 ``lme_seq`` (the queue's room as an output), ``lme_host`` and ``lme_top``
 (the wire between them). ``lme_match`` is unchanged, so it was not laid out
-again, and its figures below Sequencing and idle mends stand. A comment of
-``lme_regs`` was reworded after these runs, with no change of logic or line.
+again, and its figures below Sequencing and idle mends stand. After these
+runs ``lme_regs`` gained concurrent assertions and two reworded comments,
+which synthesis does not see: ``make synth SYNTH_RUNS=lme_regs`` gave a
+byte-identical netlist before and after them.
 
 ``make pnr`` ran on this tree, ``equities`` and ``futures`` side by side
 (three cores each) with ``lme_regs`` and ``lme_seq`` beside them. Every top

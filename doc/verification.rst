@@ -919,17 +919,24 @@ lme_alloc_prorata_head  an entry that fills out the shown      2 orders, shown  
                         quantity left, and so refreshes it,    and minimum                               tests
                         names no previous order, at the        allocations below 8,
                         unit's output and at the emitter       Q below 16
-lme_regs                while CTRL.REPLAY is set, a write is   2 gateways,           unbounded           ``a_bvalid_stable``
-                        answered within 5 cycles of its        1 counter             (abc pdr)           (held response),
-                        second handshake and a CMD write                                                 top-level tests
-                        within 3. awready and wready are high
-                        the cycle after the response. A CMD
-                        write answered SLVERR raises neither
-                        o_admin_valid nor o_home_wr_valid,
-                        and one answered OKAY had its command
-                        taken first. bvalid and bresp hold
-                        while bready is low, and there is no
-                        response without a taken write
+lme_regs                while CTRL.REPLAY is set, a write is   2 gateways,           unbounded           ``a_replay_answer``,
+                        answered within 5 cycles of its        1 counter             (abc pdr)           ``a_replay_command_answer``,
+                        second handshake and a CMD write                                                 ``a_ready_after_response``,
+                        within 3. awready and wready are high                                            ``a_refused_command_quiet``,
+                        the cycle after the response. A CMD                                              ``a_queued_command_taken``,
+                        write answered SLVERR raises neither                                             ``a_command_refused``,
+                        o_admin_valid nor o_home_wr_valid,                                               ``a_command_accepted``,
+                        and one answered OKAY had its command                                            ``a_replay_by_ctrl``,
+                        taken first. A CMD write is answered                                             ``a_replay_set``,
+                        SLVERR exactly when its fire cycle                                               ``a_replay_set_from_idle``,
+                        finds CTRL.REPLAY set and no room in                                             ``a_replay_cleared``,
+                        the immediate queue. CTRL.REPLAY                                                 ``a_bvalid_stable``,
+                        changes only by a CTRL write, which                                              ``a_response_after_address``,
+                        sets it only from IDLE (or while set)                                            ``a_response_after_data``,
+                        and clears it at any time. bvalid and                                            top-level tests
+                        bresp hold while bready is low, and
+                        there is no response without a taken
+                        write
 ======================  =====================================  ====================  ==================  ===================
 
 Both sequencer proofs read the same wrapper (``formal/lme_seq_env.sv``). Its
@@ -1012,7 +1019,30 @@ modelled as four entries that nothing leaves during replay, four CMD writes
 are answered OKAY, the fifth is taken and never answered, and the bound
 fails at step 27. These runs, and the proof at 16 gateways and 8 counters,
 which also passes, were made by hand and are not part of ``make formal``.
-Both lme_regs checks take about 1 s under ``make formal``.
+Copies of the register file that refuse every CMD write during replay, or
+also refuse one in live operation, or clear CTRL.REPLAY only while IDLE is
+set, set it whatever IDLE reads, or write CTRL without its byte strobe, each
+fail the proof (by hand, not part of ``make formal``). Both lme_regs checks
+take about 1 s under ``make formal``.
+
+The assertions of the table's lme_regs row state the proof's properties in
+the module's own signals. Verilator takes no local variable across
+``until`` and no ``until`` inside a larger property, so the rule of the
+refusal is two assertions (refused, accepted), and the rule of a response
+without a write two (address, data). The ``until`` forms are weak: a write
+never answered fails only the answer bounds, which hold in replay. Their
+checks of CTRL.REPLAY read the write data as the module holds it, so a fault
+in the capture of the data is outside them. Faults planted by hand in
+copies of ``lme_regs.sv`` (deliberate test bugs, not rows of the mutant
+table) showed each assertion firing in a top-level test: the refusal tied
+off, the CMD state left only after the admin valid fell, a late HASH_INSTR
+answer, awready low after a response, a write fired on one handshake (each
+half), a refused command that still raises the admin valid, a queued
+command answered before its take, a refused command answered OKAY, every
+CMD write in replay refused, CTRL written without its strobe, REPLAY set
+only while IDLE is clear, cleared only while IDLE is set, and set without
+IDLE (``a_replay_set_from_idle``, in top_probe_flood_live). A replay error
+that clears REPLAY at a write's fire cycle tripped no test.
 
 The proofs run one after the other in CI, each under ``FORMAL_TIMEOUT``, and
 one that ends undecided fails. In the final ``.ci/run``, before the sequencer
