@@ -1007,10 +1007,7 @@
                commands, cycle);
       regbus_history = regbus_feed_records[0:limit-1];
       regbus_history_thirds = regbus_feed_thirds[0:limit-1];
-      reset_dut();
-      foreach (report_taps[p]) report_taps[p].clear();
-      md_tap_out.clear();
-      journal_tap_out.clear();
+      replay_reset();
       regbus_tap_mark = 0;
       regbus_after_reset();
       if (fault) regbus_replays[2]++;

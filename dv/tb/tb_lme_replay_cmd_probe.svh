@@ -71,10 +71,7 @@
 
   task automatic probe_wait_idle();
     logic [31:0] status;
-    longint unsigned start;
-    bus_read(REG_STATUS, status);
-    start = cycle;
-    while (!status[1] && cycle - start < BUS_HANG_CYCLES) bus_read(REG_STATUS, status);
+    bus_wait_idle(status);
     if (!status[1]) fail($sformatf("STATUS %08h: IDLE low", status));
   endtask
 
@@ -92,7 +89,6 @@
     int markers;
     int admins;
     int port;
-    longint unsigned start;
     journal_tap_out.keep = 1;
     foreach (report_taps[p]) report_taps[p].keep = 1;
     journal_tap_out.clear();
@@ -171,9 +167,7 @@
     $display("note: CMD write behind the CTRL write that ended the replay answered after %0d cycles", answered_at);
 
     // the five commands in order, the markers among them, numbered from 1 without a gap
-    start = cycle;
-    while (journal_tap_out.records.size() < CMD_QUEUE_DEPTH + 1 + markers && cycle - start < BUS_HANG_CYCLES)
-      @(posedge clk);
+    journal_wait(CMD_QUEUE_DEPTH + 1 + markers);
     drain();
     admins = 0;
     foreach (journal_tap_out.records[i]) begin

@@ -35,6 +35,18 @@
     $finish;
   endtask
 
+  // drops each write valid whose handshake came at the edge just passed
+  function automatic void bus_write_handshakes(inout bit aw_done, inout bit w_done);
+    if (axil.awvalid && axil.awready) begin
+      aw_done = 1;
+      host.set_pin(PIN_AWVALID, 1'b0);
+    end
+    if (axil.wvalid && axil.wready) begin
+      w_done = 1;
+      host.set_pin(PIN_WVALID, 1'b0);
+    end
+  endfunction
+
   // A register write whose waits are all bounded. Returns the cycles from the first valid to the later of
   // the address and data handshakes, and to the response.
   task automatic bus_write(logic [15:0] addr, logic [31:0] data, output logic [1:0] resp, output int taken_at,
@@ -52,14 +64,7 @@
     while (!(aw_done && w_done)) begin
       @(posedge clk);
       waited++;
-      if (axil.awready && axil.awvalid) begin
-        aw_done = 1;
-        host.set_pin(PIN_AWVALID, 1'b0);
-      end
-      if (axil.wready && axil.wvalid) begin
-        w_done = 1;
-        host.set_pin(PIN_WVALID, 1'b0);
-      end
+      bus_write_handshakes(aw_done, w_done);
       if (!(aw_done && w_done) && waited >= BUS_HANG_CYCLES)
         bus_hung($sformatf("write of %08h to %03h: address %0s, data %0s", data, addr,
                            aw_done ? "taken" : "not taken", w_done ? "taken" : "not taken"));
@@ -105,6 +110,19 @@
     if (axil.rresp != 2'b00) fail($sformatf("read of %03h answered %0d", addr, axil.rresp));
     @(posedge clk);
     host.set_pin(PIN_RREADY, 1'b0);
+  endtask
+
+  task automatic bus_wait_idle(output logic [31:0] status);
+    longint unsigned start;
+    bus_read(REG_STATUS, status);
+    start = cycle;
+    while (!status[1] && cycle - start < BUS_HANG_CYCLES) bus_read(REG_STATUS, status);
+  endtask
+
+  task automatic journal_wait(int count);
+    longint unsigned start;
+    start = cycle;
+    while (journal_tap_out.records.size() < count && cycle - start < BUS_HANG_CYCLES) @(posedge clk);
   endtask
 
   // CMD_ARG0..5, then CMD. Outside replay the model hears of the command first, as admin() does. In replay
@@ -166,6 +184,17 @@
     cmd_reference = 0;
   endfunction
 
+  // the answer to CMD write k (from 0) in replay, with the queue empty before the first
+  function automatic void cmd_check_answer(int k, logic [1:0] resp, int answered_at);
+    if (k < CMD_QUEUE_DEPTH) begin
+      if (resp != 2'b00) fail($sformatf("CMD write %0d in replay answered %0d, expected OKAY", k + 1, resp));
+    end else begin
+      if (resp != 2'b10) fail($sformatf("CMD write %0d in replay answered %0d, expected SLVERR", k + 1, resp));
+      if (answered_at > CMD_REFUSE_CYCLES)
+        fail($sformatf("CMD write %0d refused after %0d cycles, bound %0d", k + 1, answered_at, CMD_REFUSE_CYCLES));
+    end
+  endfunction
+
   // tables and epoch after the queued commands alone
   function automatic void cmd_expect();
     cmd_epochs = 0;
@@ -191,13 +220,7 @@
                replayer.next);
       if (k > 0 && first_taken > CMD_REFUSE_CYCLES)
         fail($sformatf("CMD_ARG0 write after CMD write %0d taken after %0d cycles", k, first_taken));
-      if (k < CMD_QUEUE_DEPTH) begin
-        if (resp != 2'b00) fail($sformatf("CMD write %0d in replay answered %0d, expected OKAY", k + 1, resp));
-      end else begin
-        if (resp != 2'b10) fail($sformatf("CMD write %0d in replay answered %0d, expected SLVERR", k + 1, resp));
-        if (answered_at > CMD_REFUSE_CYCLES)
-          fail($sformatf("CMD write %0d refused after %0d cycles, bound %0d", k + 1, answered_at, CMD_REFUSE_CYCLES));
-      end
+      cmd_check_answer(k, resp, answered_at);
       bus_read(REG_STATUS, status);
       if (status[16]) fail($sformatf("STATUS %08h: CMD_BUSY set after CMD write %0d was answered", status, k + 1));
       if (!status[2] || status[3])
@@ -308,25 +331,17 @@
       reset_dut();
     end
     cmd_expect();
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
+    taps_clear();
 
     // replay
-    bus_read(REG_STATUS, status);
-    start = cycle;
-    while (!status[1] && cycle - start < BUS_HANG_CYCLES) bus_read(REG_STATUS, status);
+    bus_wait_idle(status);
     if (!status[1]) fail($sformatf("STATUS %08h: IDLE low before replay", status));
     journal_tap_out.idle_expected = 1;
     bus_write_okay(REG_CTRL, 32'h1, taken_at);
     replay_mode = 1;
     bus_read(REG_STATUS, status);
     if (!status[2] || status[3]) fail($sformatf("STATUS %08h after CTRL.REPLAY was set", status));
-    replayer.gap_percent = 0;
-    replayer.stall_percent = 0;
-    replayer.pause_after.delete();
-    replayer.fault = FAULT_NONE;
-    replayer.fault_index = -1;
+    replayer_plain(FAULT_NONE, -1);
     replayer.start(fed);
     replayer.display_beats = fed_thirds;
     fork
@@ -358,8 +373,7 @@
              fed.size(), cycle, model.next_seq);
 
     // the queued commands, and nothing else, run
-    start = cycle;
-    while (journal_tap_out.records.size() < CMD_QUEUE_DEPTH && cycle - start < BUS_HANG_CYCLES) @(posedge clk);
+    journal_wait(CMD_QUEUE_DEPTH);
     if (journal_tap_out.records.size() < CMD_QUEUE_DEPTH)
       fail($sformatf("%0d records journaled %0d cycles after CTRL.REPLAY was cleared", journal_tap_out.records.size(),
                      BUS_HANG_CYCLES));
@@ -404,8 +418,6 @@
     int taken_at;
     int answered_at;
     int stood;
-    longint unsigned start;
-    jnl_record_t r;
     journal_tap_out.keep = 1;
     journal_tap_out.clear();
 
@@ -415,17 +427,11 @@
     live_command(ADMIN_INSTR_ENABLE, 0, 0, 0, 1);
     live_command(ADMIN_INSTR_PHASE, 0, 0, 0, PHASE_CONTINUOUS);
     stood = 7;
-    start = cycle;
-    while (journal_tap_out.records.size() < stood && cycle - start < BUS_HANG_CYCLES) @(posedge clk);
+    journal_wait(stood);
     if (journal_tap_out.records.size() != stood)
       fail($sformatf("%0d live records journaled, expected %0d", journal_tap_out.records.size(), stood));
-    foreach (journal_tap_out.records[i]) begin
-      r = jnl_record_t'(journal_tap_out.records[i]);
-      if (r.seq != 64'(i + 1)) fail($sformatf("live record %0d has seq %0d", i, r.seq));
-    end
-    bus_read(REG_STATUS, status);
-    start = cycle;
-    while (!status[1] && cycle - start < BUS_HANG_CYCLES) bus_read(REG_STATUS, status);
+    journal_check_numbers(journal_tap_out.records);
+    bus_wait_idle(status);
     if (status != 32'h0000_0003) fail($sformatf("STATUS %08h before replay, expected 00000003", status));
     journal_tap_out.clear();
 
@@ -448,13 +454,7 @@
       bus_command(cmd_list[k], 1, resp, first_taken, answered_at);
       $display("note: CMD write %0d in replay answered %0s after %0d cycles", k + 1,
                resp == 2'b00 ? "OKAY" : resp == 2'b10 ? "SLVERR" : "other", answered_at);
-      if (k < CMD_QUEUE_DEPTH) begin
-        if (resp != 2'b00) fail($sformatf("CMD write %0d in replay answered %0d, expected OKAY", k + 1, resp));
-      end else begin
-        if (resp != 2'b10) fail($sformatf("CMD write %0d in replay answered %0d, expected SLVERR", k + 1, resp));
-        if (answered_at > CMD_REFUSE_CYCLES)
-          fail($sformatf("CMD write %0d refused after %0d cycles, bound %0d", k + 1, answered_at, CMD_REFUSE_CYCLES));
-      end
+      cmd_check_answer(k, resp, answered_at);
       if (k >= CMD_QUEUE_DEPTH - 1) begin
         bus_read(REG_STATUS, status);
         $display("note: STATUS %08h after CMD write %0d", status, k + 1);
@@ -480,14 +480,11 @@
       fail($sformatf("STATUS %08h after CTRL.REPLAY was cleared, expected 00000001 or 00000003", status));
 
     // the queued checkpoints, and nothing else, run
-    start = cycle;
-    while (journal_tap_out.records.size() < CMD_QUEUE_DEPTH && cycle - start < BUS_HANG_CYCLES) @(posedge clk);
+    journal_wait(CMD_QUEUE_DEPTH);
     if (journal_tap_out.records.size() < CMD_QUEUE_DEPTH)
       fail($sformatf("%0d records journaled %0d cycles after CTRL.REPLAY was cleared", journal_tap_out.records.size(),
                      BUS_HANG_CYCLES));
-    bus_read(REG_STATUS, status);
-    start = cycle;
-    while (!status[1] && cycle - start < BUS_HANG_CYCLES) bus_read(REG_STATUS, status);
+    bus_wait_idle(status);
     if (status != 32'h0000_0003) fail($sformatf("STATUS %08h after the queued checkpoints, expected 00000003", status));
     repeat (200) @(posedge clk);
     cmd_check_tables();

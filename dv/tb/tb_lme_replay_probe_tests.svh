@@ -105,10 +105,7 @@
   task automatic probe_replay_start();
     logic [31:0] status;
     scoreboard.muted = 1;
-    reset_dut();
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
+    replay_reset();
     bus_read(REG_STATUS, status);
     if (!status[1]) fail($sformatf("STATUS %08h: IDLE low before replay", status));
     journal_tap_out.idle_expected = 1;
@@ -116,11 +113,7 @@
     replay_mode = 1;
     bus_read(REG_STATUS, status);
     if (!status[2] || status[3]) fail($sformatf("STATUS %08h after CTRL.REPLAY was set", status));
-    replayer.gap_percent = 0;
-    replayer.stall_percent = 0;
-    replayer.pause_after.delete();
-    replayer.fault = FAULT_NONE;
-    replayer.fault_index = -1;
+    replayer_plain(FAULT_NONE, -1);
     replayer.display_beats = probe_thirds;
   endtask
 
@@ -372,14 +365,7 @@
     w_done = 0;
     for (int k = 0; k < PROBE_APART_CYCLES; k++) begin
       @(posedge clk);
-      if (axil.awvalid && axil.awready) begin
-        aw_done = 1;
-        host.set_pin(PIN_AWVALID, 1'b0);
-      end
-      if (axil.wvalid && axil.wready) begin
-        w_done = 1;
-        host.set_pin(PIN_WVALID, 1'b0);
-      end
+      bus_write_handshakes(aw_done, w_done);
       if (axil.bvalid) fail($sformatf("%s: answered before its %s was given", what, data_first ? "address" : "data"));
     end
     early = data_first ? w_done : aw_done;
@@ -395,14 +381,7 @@
     while (!(aw_done && w_done)) begin
       @(posedge clk);
       waited++;
-      if (axil.awvalid && axil.awready) begin
-        aw_done = 1;
-        host.set_pin(PIN_AWVALID, 1'b0);
-      end
-      if (axil.wvalid && axil.wready) begin
-        w_done = 1;
-        host.set_pin(PIN_WVALID, 1'b0);
-      end
+      bus_write_handshakes(aw_done, w_done);
       if (!(aw_done && w_done) && waited >= BUS_HANG_CYCLES)
         bus_hung($sformatf("%s: write of %08h to %03h, %s given first, address %0s, data %0s", what, data, addr,
                            data_first ? "data" : "address", aw_done ? "taken" : "not taken",
@@ -448,14 +427,7 @@
   task automatic probe_write_watch(int limit);
     for (int k = 0; k < limit && !probe_answered; k++) begin
       @(posedge clk);
-      if (axil.awvalid && axil.awready) begin
-        probe_aw_done = 1;
-        host.set_pin(PIN_AWVALID, 1'b0);
-      end
-      if (axil.wvalid && axil.wready) begin
-        probe_w_done = 1;
-        host.set_pin(PIN_WVALID, 1'b0);
-      end
+      bus_write_handshakes(probe_aw_done, probe_w_done);
       if (axil.bvalid && probe_aw_done && probe_w_done) begin
         probe_answered = 1;
         probe_resp = axil.bresp;

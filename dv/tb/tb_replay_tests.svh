@@ -29,6 +29,26 @@
     join_none
   end
 
+  function automatic void taps_clear();
+    foreach (report_taps[p]) report_taps[p].clear();
+    md_tap_out.clear();
+    journal_tap_out.clear();
+  endfunction
+
+  task automatic replay_reset();
+    reset_dut();
+    taps_clear();
+  endtask
+
+  // replay input without gaps, stalls or pauses
+  function automatic void replayer_plain(replay_fault_e fault, int fault_index);
+    replayer.gap_percent = 0;
+    replayer.stall_percent = 0;
+    replayer.pause_after.delete();
+    replayer.fault = fault;
+    replayer.fault_index = fault_index;
+  endfunction
+
   // options of the replay tests
   bit replay_judge;
   bit replay_hash;
@@ -315,9 +335,7 @@
     invariants.enabled = ALLOC_MODE == ALLOC_PRICE_TIME && invariants_apply;
     live_epochs = 0;
     live_hash.delete();
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
+    taps_clear();
 
     // the replay's first record must reach the dispatcher before the core cycle it was taken at
     repeat (100) @(posedge clk);
@@ -468,10 +486,7 @@
     foreach (reports[p]) reports[p].ready_percent = p % 2 == 0 ? 35 : 100;
     md_out.ready_percent = 45;
     jnl_out.ready_percent = 100;
-    reset_dut();
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
+    replay_reset();
     journal_tap_out.idle_expected = 1;
     replayer.gap_percent = gap;
     replayer.stall_percent = stall;
@@ -611,16 +626,21 @@
     $finish;
   endtask
 
-  task automatic test_replay();
-    replay_options();
-    replay_live();
-    replay_begin(25, 2);
-    replay_feed();
+  // outputs drained around the end of the replay, then the replay judged
+  task automatic replay_close();
     wait_idle_outputs(2000);
     replay_end();
     wait_idle_outputs(500);
     replay_compare_all();
     replay_finish();
+  endtask
+
+  task automatic test_replay();
+    replay_options();
+    replay_live();
+    replay_begin(25, 2);
+    replay_feed();
+    replay_close();
   endtask
 
   // replay faults
@@ -821,9 +841,7 @@
     journal_tap_out.idle_expected = 0;
     foreach (reports[p]) reports[p].flush();
     md_out.flush();
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
+    taps_clear();
     host.idle_pins();
 
     // the journal's first beat is offered from within reset, and a register read from the first cycle after it
@@ -866,11 +884,7 @@
     reg_write(REG_CTRL, 32'h1);
     replay_mode = 1;
     replay_feed(-1, 0);
-    wait_idle_outputs(2000);
-    replay_end();
-    wait_idle_outputs(500);
-    replay_compare_all();
-    replay_finish();
+    replay_close();
   endtask
 
   // live sequencing after a replay
@@ -883,9 +897,7 @@
     foreach (report_taps[p]) report_taps[p].keep = 1;
     md_tap_out.keep = 1;
     journal_tap_out.keep = 1;
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
+    taps_clear();
 
     // the replay's first record must reach the dispatcher before the core cycle it was taken at
     repeat (100) @(posedge clk);
@@ -900,12 +912,17 @@
     replayer.display_beats = journal_tap_out.extra;
     if (live_journal.size() != SEQ_ORDERS + 7)
       fail($sformatf("live run journaled %0d records, expected %0d", live_journal.size(), SEQ_ORDERS + 7));
-    foreach (live_journal[i]) begin
+    journal_check_numbers(live_journal);
+  endtask
+
+  // a live journal from reset is numbered from 1 without a gap
+  function automatic void journal_check_numbers(jnl_bits_t records[$]);
+    foreach (records[i]) begin
       jnl_record_t r;
-      r = jnl_record_t'(live_journal[i]);
+      r = jnl_record_t'(records[i]);
       if (r.seq != 64'(i + 1)) fail($sformatf("live record %0d has seq %0d", i, r.seq));
     end
-  endtask
+  endfunction
 
   // Runs in the model each record ahead of `limit` that the replay input has taken, until the replayer is
   // done, has sent its fault (with `stop_at_fault`) or has moved no beat for `stall_limit` cycles
@@ -942,10 +959,7 @@
     int limit;
     longint unsigned moved;
     bit written;
-    reset_dut();
-    foreach (report_taps[p]) report_taps[p].clear();
-    md_tap_out.clear();
-    journal_tap_out.clear();
+    replay_reset();
     reg_read(REG_STATUS, status);
     if (!status[1]) fail($sformatf("STATUS %08h: IDLE low before replay", status));
     journal_tap_out.idle_expected = 1;
@@ -970,11 +984,7 @@
     end
 
     limit = fault_index >= 0 ? fault_index : records.size();
-    replayer.gap_percent = 0;
-    replayer.stall_percent = 0;
-    replayer.pause_after.delete();
-    replayer.fault = fault_index >= 0 ? FAULT_CHECK : FAULT_NONE;
-    replayer.fault_index = fault_index;
+    replayer_plain(fault_index >= 0 ? FAULT_CHECK : FAULT_NONE, fault_index);
     replayer.start(records);
     replayer.display_beats = thirds;
     replay_take_records(records, thirds, limit, fault_index >= 0, 20_000, taken);
