@@ -84,7 +84,6 @@
     logic [31:0] early;
     logic [1:0] resp;
     bit answered;
-    int taken_at;
     int answered_at;
     int markers;
     int admins;
@@ -95,9 +94,7 @@
     probe_args(0);
     probe_wait_idle();
 
-    journal_tap_out.idle_expected = 1;
-    bus_write_okay(REG_CTRL, 32'h1, taken_at);
-    replay_mode = 1;
+    cmd_replay_set();
     for (int k = 0; k < CMD_QUEUE_DEPTH; k++) begin
       probe_write(REG_CMD, 32'(ADMIN_CHECKPOINT), 0, BUS_HANG_CYCLES, answered, resp, answered_at);
       if (!answered) bus_hung($sformatf("CMD write %0d in replay", k + 1));
@@ -154,12 +151,7 @@
     if (status[16] || !status[2]) fail($sformatf("STATUS %08h after the refused writes", status));
 
     // end of replay, and a live CMD write behind it
-    bus_write_okay(REG_CTRL, 32'h0, taken_at);
-    if (taken_at > CMD_REFUSE_CYCLES) fail($sformatf("CTRL write taken after %0d cycles", taken_at));
-    replay_mode = 0;
-    journal_tap_out.idle_expected = 0;
-    if (journal_tap_out.beats_while_idle != 0)
-      fail($sformatf("journal valid in %0d cycles of replay", journal_tap_out.beats_while_idle));
+    cmd_replay_clear();
     model.admin_write(8'(ADMIN_CHECKPOINT), 0, 0, 0, 0, 0, 0);
     probe_write(REG_CMD, 32'(ADMIN_CHECKPOINT), 0, BUS_HANG_CYCLES, answered, resp, answered_at);
     if (!answered) bus_hung("CMD write after CTRL.REPLAY was cleared");

@@ -125,6 +125,21 @@
     while (journal_tap_out.records.size() < count && cycle - start < BUS_HANG_CYCLES) @(posedge clk);
   endtask
 
+  task automatic cmd_replay_set();
+    int taken_at;
+    journal_tap_out.idle_expected = 1;
+    bus_write_okay(REG_CTRL, 32'h1, taken_at);
+    replay_mode = 1;
+  endtask
+
+  // CTRL.REPLAY cleared, its write taken within CMD_REFUSE_CYCLES
+  task automatic cmd_replay_clear();
+    int taken_at;
+    bus_write_okay(REG_CTRL, 32'h0, taken_at);
+    if (taken_at > CMD_REFUSE_CYCLES) fail($sformatf("CTRL write taken after %0d cycles", taken_at));
+    replay_mode_off();
+  endtask
+
   // CMD_ARG0..5, then CMD. Outside replay the model hears of the command first, as admin() does. In replay
   // it hears of it only once the CMD write is answered OKAY, because a refused command is dropped, and no
   // record can be journaled before that answer.
@@ -336,9 +351,7 @@
     // replay
     bus_wait_idle(status);
     if (!status[1]) fail($sformatf("STATUS %08h: IDLE low before replay", status));
-    journal_tap_out.idle_expected = 1;
-    bus_write_okay(REG_CTRL, 32'h1, taken_at);
-    replay_mode = 1;
+    cmd_replay_set();
     bus_read(REG_STATUS, status);
     if (!status[2] || status[3]) fail($sformatf("STATUS %08h after CTRL.REPLAY was set", status));
     replayer_plain(FAULT_NONE, -1);
@@ -361,12 +374,7 @@
     if (!status[2] || status[3] || status[16]) fail($sformatf("STATUS %08h before CTRL.REPLAY was cleared", status));
     bus_read(REG_CTRL, status);
     if (status[0] != 1'b1) fail($sformatf("CTRL reads %08h in replay", status));
-    bus_write_okay(REG_CTRL, 32'h0, taken_at);
-    if (taken_at > CMD_REFUSE_CYCLES) fail($sformatf("CTRL write taken after %0d cycles", taken_at));
-    replay_mode = 0;
-    journal_tap_out.idle_expected = 0;
-    if (journal_tap_out.beats_while_idle != 0)
-      fail($sformatf("journal valid in %0d cycles of replay", journal_tap_out.beats_while_idle));
+    cmd_replay_clear();
     bus_read(REG_STATUS, status);
     if (status[2] || status[3]) fail($sformatf("STATUS %08h after CTRL.REPLAY was cleared", status));
     $display("note: replay of %0d records, CTRL.REPLAY cleared at cycle %0d, the live journal continues at seq %0d",
@@ -443,9 +451,7 @@
     cmd_expect();
 
     // replay with nothing fed
-    journal_tap_out.idle_expected = 1;
-    bus_write_okay(REG_CTRL, 32'h1, taken_at);
-    replay_mode = 1;
+    cmd_replay_set();
     bus_read(REG_STATUS, status);
     if (status != 32'h0000_0007) fail($sformatf("STATUS %08h after CTRL.REPLAY was set, expected 00000007", status));
 

@@ -75,6 +75,14 @@
       if (rx_tready != '0) fail($sformatf("gateway tready %b in replay mode", rx_tready));
     end
 
+  // out of replay, with the journal output idle throughout it
+  function automatic void replay_mode_off();
+    replay_mode = 0;
+    journal_tap_out.idle_expected = 0;
+    if (journal_tap_out.beats_while_idle != 0)
+      fail($sformatf("journal valid in %0d cycles of replay", journal_tap_out.beats_while_idle));
+  endfunction
+
   // the taps keep every output only in the replay tests, so the other runs do not grow with their length
   function automatic void replay_options();
     foreach (report_taps[p]) report_taps[p].keep = 1;
@@ -1005,10 +1013,7 @@
         fail($sformatf("STATUS %08h after a check fault in record %0d", status, fault_index));
     end else if (status[3] || !status[2]) fail($sformatf("STATUS %08h after the whole journal was fed", status));
     reg_write(REG_CTRL, 32'h0);
-    replay_mode = 0;
-    journal_tap_out.idle_expected = 0;
-    if (journal_tap_out.beats_while_idle != 0)
-      fail($sformatf("journal valid in %0d cycles of replay", journal_tap_out.beats_while_idle));
+    replay_mode_off();
     $display("note: replay of %0d records took %0d, the live journal continues at seq %0d", records.size(), taken,
              model.next_seq);
   endtask
