@@ -180,7 +180,7 @@
       if (hash != 0) nonzero++;
       if (value != 32'(epoch)) fail($sformatf("epoch moved on to %0d during the pass of epoch %0d", value, epoch));
       if (live) begin
-        if (!live_hash[epoch].exists(instrument)) live_hash[epoch][instrument] = hash;
+        if (!live_hash.exists(epoch) || !live_hash[epoch].exists(instrument)) live_hash[epoch][instrument] = hash;
         else if (live_hash[epoch][instrument] != hash)
           fail($sformatf("epoch %0d instrument %0d: HASH_INSTR %0d loads %016h, instrument %0d loaded %016h",
                          epoch, instrument, list[k], hash, instrument, live_hash[epoch][instrument]));
