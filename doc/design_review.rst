@@ -365,5 +365,6 @@ and the specification. Its findings are below, with the fix as built.
      - top_replay_cmd_full, top_replay_cmd_full_small and
        top_replay_cmd_full_fut, top_replay_cmd_empty and
        top_replay_cmd_empty_fut, top_replay_cmd_live and
-       top_replay_cmd_live_fut, and top_regbus_random and
-       top_regbus_random_fut.
+       top_replay_cmd_live_fut, top_replay_cmd_probe with its
+       ``_small`` and ``_fut`` twins, top_regbus_random and
+       top_regbus_random_fut, and the probes of ``top_replay_probe.list``.
