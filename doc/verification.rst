@@ -787,13 +787,10 @@ pre-trade, the sequencer, the journal and the hash. top_iceberg_fok_futures
 and top_iceberg_replace_futures, one compile of the futures point, add the
 bin divided_shown of top_iceberg_event and its refreshes in a divided pass.
 
-The six rows of the sequencer's windows and STATUS.IDLE were added after the
-runs below, and no coverage run has been made with them.
-
-The last ``.ci/run``, on the tree with exact level totals, measured 98.0% of
-lines (5,329 of 5,435) and 97.5% of branches (1,593 of 1,634), with every bin
-of the eight cover points hit and 149 checks passed (CI and make perf). The
-table below is that of the tree with iceberg orders, 98.0% of lines (4,856 of
+The last ``.ci/run``, on this tree, measured 98.4% of lines (5,378 of 5,463)
+and 98.2% of branches (1,623 of 1,652), with every bin of the eight cover
+points hit and 156 checks passed (146 tests; CI and make perf). The table
+below is that of the tree with iceberg orders, 98.0% of lines (4,856 of
 4,954) and 97.6% of branches (1,484 of 1,520), and was not written again. Per
 file:
 
@@ -1128,10 +1125,9 @@ now point at their lines with their text unchanged. The text of M062 occurs
 twice in its file, so the runner cannot find it by text alone.
 
 In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
-four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on the
-tree with exact level totals, 109 rows were killed and 5 proved,
-114 passed and none failed, and 2 rows kept their waivers (CI and make
-perf).
+four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on
+this tree, 113 rows were killed and 5 proved, 118 passed and none failed,
+and 2 rows kept their waivers (CI and make perf).
 
 Test lists
 ==========
@@ -2659,8 +2655,19 @@ formal                              4 passed, 0 failed
 whole ``.ci/run``                   591 passed, 0 failed
 ==================================  =====================================================
 
-The last ``.ci/run``, on a clean clone of the tree with the refusal of CMD
-writes in replay at its last change of RTL and tests, ran with the defaults
+The last ``.ci/run``, on a clean clone of this tree with the register file's
+assertions, the register bus probes and the shared testbench steps, ran with
+the defaults (eight jobs) on 8 cores with no other run on the machine, as
+root with an empty home folder. It passed 988 checks with none failed in
+33.7 minutes and used 154.9 minutes of processor time (143.2 user and 11.7
+system, from the shell's ``time``): lint 31, test 645 with 3 known issues
+run (the INSTR_CANCEL miss and top_probe_flood_replay with its futures twin),
+elab 31, mutants 118 (113 killed, 5 proved, 2 waived), coverage 156 (98.4%
+of lines, 5,378 of 5,463, and 98.2% of branches, 1,623 of 1,652, every bin
+of the eight cover points hit) and formal 7.
+
+The ``.ci/run`` before it, on a clean clone of the tree with the refusal of CMD
+writes in replay at its first landing, ran with the defaults
 (eight jobs) on 8 cores with no other run on the machine, as root with an
 empty home folder. It passed 963 checks with none failed in 28.9 minutes and
 used 139.2 minutes of processor time (128.4 user and 10.8 system, from the
