@@ -1198,11 +1198,7 @@
 
     replay_begin(25, 2);
     replay_feed();
-    wait_idle_outputs(2000);
-    replay_end();
-    wait_idle_outputs(500);
-    replay_compare_all();
-    replay_finish();
+    replay_close();
   endtask
 
   // journal bandwidth with icebergs

@@ -356,11 +356,7 @@
     replay_live_end();
     replay_begin(25, 2);
     replay_feed();
-    wait_idle_outputs(2000);
-    replay_end();
-    wait_idle_outputs(500);
-    replay_compare_all();
-    replay_finish();
+    replay_close();
   endtask
 
   // only the participants the cases use, so that the sixteen-gateway runs skip most of the set-up
