@@ -196,14 +196,21 @@ sweep and the register file readout are in ``lme_pretrade_access``, and
 ``lme_pretrade`` decides which user takes the port in each cycle.
 
 Table hazards are resolved by stalling. An admin command writes its entry in
-the cycle after it is taken, and nothing is taken in that cycle. A message
-taken after an admin command therefore reads the new value, even when it
-follows it directly. A register-file table read (``i_tbl_rd_valid``) takes the
-RAM port for one cycle, and no message is taken in that cycle.
-``o_tbl_rd_done`` rises in the next cycle with the entry in the TBL_DATA
-layout, the packed struct ``tbl_instr_data_t`` or ``tbl_part_data_t`` of
-``lme_pkg``. An index out of range reads the fields of entry 0, as the
-register map gives.
+the cycle in which it leaves stage 0, and nothing is taken in that cycle. A
+message taken after an admin command therefore reads the new value, even
+when it follows it directly.
+
+A register-file table read (``i_tbl_rd_valid``) takes the RAM port for one
+cycle, the first in which no admin command writes, so it waits one cycle at
+most, and no message is taken in that cycle. The read never waits for the
+pipeline. When stage 0 holds a message that cannot advance, the read goes
+ahead of it, and stage 0 reads its own entries again in the next cycle. In
+that cycle stage 0 neither advances nor writes, and the next stage gets a
+bubble. The read returns the table as written by the commands that have left
+stage 0, so a command held in stage 0 does not show yet. ``o_tbl_rd_done``
+rises in the cycle after the read with the entry in the TBL_DATA layout, the
+packed struct ``tbl_instr_data_t`` or ``tbl_part_data_t`` of ``lme_pkg``. An
+index out of range reads the fields of entry 0, as the register map gives.
 
 A message whose instrument or participant index is out of range reads entry 0.
 Its table fields are then those of entry 0 and carry no meaning.

@@ -1486,6 +1486,12 @@ for invalid INSTR_REF or INSTR_TICK arguments. Self-trade mode 3 is reserved
 and must not be written. PART_CONFIG also writes the ingress copy of
 the home gateway when the command is written, ahead of its sequenced effect.
 
+A TBL_INDEX write loads TBL_DATA0..8 with the entry of the written index in
+the table that TBL_SELECT names, and its response is sent once they hold it,
+with ``bvalid`` at most five cycles after the later of the address and data
+handshakes, whatever the traffic, the output streams or a replay do. The
+entry shows every admin command that pre-trade has applied. A command that is
+sequenced but still on its way through pre-trade may not show yet.
 A TBL_INDEX out of range loads the fields of entry 0. TBL_DATA words for an
 instrument: 0 {phase [3:1], enable [0]}, 1 tick size,
 2 lot size, 3 reference price low, 4 reference price high, 5 band, 6 maximum

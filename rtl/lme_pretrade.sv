@@ -106,7 +106,12 @@ module lme_pretrade
   // port use
   // a RAM read for the register file, for the REF/TICK unit or for a taken message, one per
   // cycle; an admin command in stage 0 writes in the cycle it leaves, so nothing reads then
+  // A register file read goes ahead of a stage 0 that cannot advance, which then reads its own
+  // entries again in the next cycle and holds until they are back on the RAM outputs. The
+  // readout therefore never waits for the pipeline to move.
   logic tbl_rd_busy_r;
+  logic s0_reread_r;
+  logic s0_pass;
   logic tbl_rd_go;
   logic ref_read_go;
   logic ref_read_r;
@@ -119,8 +124,8 @@ module lme_pretrade
   logic head_read;
   logic admin_write;
 
-  assign ports_free = init_done && !(s0_valid_r && (!advance || s0_admin));
-  assign tbl_rd_go = ports_free && i_tbl_rd_valid && !tbl_rd_busy_r;
+  assign ports_free = init_done && !s0_reread_r && !(s0_valid_r && (!advance || s0_admin));
+  assign tbl_rd_go = init_done && i_tbl_rd_valid && !tbl_rd_busy_r && !admin_write;
   assign ref_read_go = ports_free && !tbl_rd_go && i_valid && head_ref && head_instr_in_range
       && !s0_valid_r && !ref_read_r && !ref_busy_r && !ref_done;
 
@@ -133,15 +138,18 @@ module lme_pretrade
 
   assign take = i_valid && o_ready;
   assign head_read = ref_read_go || take;
-  assign admin_write = s0_admin && advance;
+  assign admin_write = s0_admin && advance && !s0_reread_r;
+  assign s0_pass = s0_valid_r && !s0_reread_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tbl_rd_busy_r <= 1'b0;
+      s0_reread_r <= 1'b0;
       ref_read_r <= 1'b0;
       ref_busy_r <= 1'b0;
     end else begin
       tbl_rd_busy_r <= tbl_rd_go;
+      s0_reread_r <= tbl_rd_go && s0_valid_r && !advance;
       ref_read_r <= ref_read_go;
       if (ref_read_go) begin
         ref_busy_r <= 1'b1;
@@ -178,13 +186,14 @@ module lme_pretrade
       .i_head_instr_addr  (head_instr_addr),
       .i_head_part_addr   (head_part_addr),
       .i_admin_write      (admin_write),
-      .i_admin_instrument (s0_message.instrument),
-      .i_admin_participant(s0_message.participant),
+      .i_stage_instrument (s0_message.instrument),
+      .i_stage_participant(s0_message.participant),
       .i_write_instr      (write_instr),
       .i_instr_new        (instr_new),
       .i_write_part       (write_part),
       .i_part_new         (part_new),
       .i_tbl_rd_go        (tbl_rd_go),
+      .i_reread           (s0_reread_r),
       .i_tbl_rd_select    (i_tbl_rd_select),
       .i_tbl_rd_index     (i_tbl_rd_index),
       .o_tbl_rd_data      (o_tbl_rd_data),
@@ -229,7 +238,7 @@ module lme_pretrade
     if (!i_rst_n) begin
       s0_valid_r <= 1'b0;
     end else if (advance) begin
-      s0_valid_r <= take;
+      s0_valid_r <= take || s0_reread_r;
     end
   end
 
@@ -358,7 +367,7 @@ module lme_pretrade
       .i_clk               (i_clk),
       .i_rst_n             (i_rst_n),
       .i_advance           (advance),
-      .i_valid             (s0_valid_r),
+      .i_valid             (s0_pass),
       .i_qty               (s0_message.qty),
       .i_display           (s0_message.display),
       .i_trigger_check     (table_trigger_check),
@@ -462,7 +471,7 @@ module lme_pretrade
     if (!i_rst_n) begin
       check_valid_r <= '0;
     end else if (advance) begin
-      check_valid_r <= {check_valid_r[LAST-1:0], s0_valid_r};
+      check_valid_r <= {check_valid_r[LAST-1:0], s0_pass};
     end
   end
 
@@ -605,7 +614,7 @@ module lme_pretrade
 
   a_one_port_user :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {tbl_rd_go, ref_read_go, take, admin_write}
+      {tbl_rd_go, ref_read_go, take, admin_write, s0_reread_r}
   ));
 
   a_take_after_init :
@@ -631,5 +640,16 @@ module lme_pretrade
 
   a_tbl_rd_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tbl_rd_done |-> !tbl_rd_go);
+
+  // an admin write delays a readout by one cycle at most
+  a_tbl_rd_prompt :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      init_done && i_tbl_rd_valid && !tbl_rd_busy_r && !tbl_rd_go |=> tbl_rd_go);
+
+  a_reread_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      tbl_rd_go && s0_valid_r && !advance |=> s0_valid_r && s0_reread_r && $stable(
+      s0_msg_r
+  ));
 
 endmodule

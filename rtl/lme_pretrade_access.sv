@@ -14,13 +14,14 @@ module lme_pretrade_access
     input  logic         [INSTR_IDX_W-1:0] i_head_instr_addr,
     input  logic         [ PART_IDX_W-1:0] i_head_part_addr,
     input  logic                           i_admin_write,
-    input  instr_t                         i_admin_instrument,
-    input  part_t                          i_admin_participant,
+    input  instr_t                         i_stage_instrument,
+    input  part_t                          i_stage_participant,
     input  logic                           i_write_instr,
     input  instr_entry_t                   i_instr_new,
     input  logic                           i_write_part,
     input  part_entry_t                    i_part_new,
     input  logic                           i_tbl_rd_go,
+    input  logic                           i_reread,
     input  logic                           i_tbl_rd_select,
     input  logic         [TBL_INDEX_W-1:0] i_tbl_rd_index,
     output logic         [ TBL_DATA_W-1:0] o_tbl_rd_data,
@@ -77,14 +78,14 @@ module lme_pretrade_access
   logic [PART_IDX_W-1:0] part_addr;
   part_entry_t part_wdata;
 
-  logic [INSTR_IDX_W-1:0] admin_instr_addr;
-  logic [PART_IDX_W-1:0] admin_part_addr;
+  logic [INSTR_IDX_W-1:0] stage_instr_addr;
+  logic [PART_IDX_W-1:0] stage_part_addr;
   logic [INSTR_IDX_W-1:0] tbl_instr_addr;
   logic [PART_IDX_W-1:0] tbl_part_addr;
 
   // an index out of range takes entry 0
-  assign admin_instr_addr = (32'(i_admin_instrument) < NUM_INSTRUMENTS) ? INSTR_IDX_W'(i_admin_instrument) : '0;
-  assign admin_part_addr = (32'(i_admin_participant) < NUM_PARTICIPANTS) ? PART_IDX_W'(i_admin_participant) : '0;
+  assign stage_instr_addr = (32'(i_stage_instrument) < NUM_INSTRUMENTS) ? INSTR_IDX_W'(i_stage_instrument) : '0;
+  assign stage_part_addr = (32'(i_stage_participant) < NUM_PARTICIPANTS) ? PART_IDX_W'(i_stage_participant) : '0;
   assign tbl_instr_addr = (32'(i_tbl_rd_index) < NUM_INSTRUMENTS)
       ? INSTR_IDX_W'(i_tbl_rd_index) : '0;
   assign tbl_part_addr = (32'(i_tbl_rd_index) < NUM_PARTICIPANTS)
@@ -111,15 +112,20 @@ module lme_pretrade_access
     end else if (i_admin_write) begin
       instr_en = i_write_instr;
       instr_we = 1'b1;
-      instr_addr = admin_instr_addr;
+      instr_addr = stage_instr_addr;
       part_en = i_write_part;
       part_we = 1'b1;
-      part_addr = admin_part_addr;
+      part_addr = stage_part_addr;
     end else if (i_tbl_rd_go) begin
       instr_en = 1'b1;
       instr_addr = tbl_instr_addr;
       part_en = 1'b1;
       part_addr = tbl_part_addr;
+    end else if (i_reread) begin
+      instr_en = 1'b1;
+      instr_addr = stage_instr_addr;
+      part_en = 1'b1;
+      part_addr = stage_part_addr;
     end else if (i_head_read) begin
       instr_en = 1'b1;
       part_en  = 1'b1;

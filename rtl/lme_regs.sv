@@ -85,10 +85,11 @@ module lme_regs
   localparam int NUM_ARGS = 6;
   localparam int NUM_TBL_WORDS = TBL_WORDS;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WR_IDLE,
     WR_CMD,
     WR_HASH,
+    WR_TABLE,
     WR_RESP
   } wr_state_e;
 
@@ -134,7 +135,6 @@ module lme_regs
   logic [NUM_ARGS-1:0][AXIL_DATA_W-1:0] arg_r;
   logic [TBL_INDEX_W-1:0] tbl_index_r;
   logic tbl_select_r;
-  logic tbl_pending_r;
   logic [TBL_DATA_W-1:0] tbl_data_r;
   logic replay_error_seen_r;
   instr_t hash_instr_r;
@@ -243,8 +243,8 @@ module lme_regs
       wr_addr
   );
 
-  // write sequencing: a queued command holds its response until the sequencer takes it, and
-  // a HASH_INSTR write until the hash registers are loaded
+  // write sequencing: a queued command holds its response until the sequencer takes it, a
+  // HASH_INSTR write until the hash registers are loaded and a TBL_INDEX write until TBL_DATA is
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wr_state_r <= WR_IDLE;
@@ -256,11 +256,17 @@ module lme_regs
             bresp_r <= (wr_decode_ok && !(wr_addr == ADDR_CMD && cmd_refused)) ? RESP_OKAY
                 : RESP_SLVERR;
             wr_state_r <= (wr_addr == ADDR_CMD && !cmd_refused) ? WR_CMD
-                : (wr_addr == ADDR_HASH_INSTR) ? WR_HASH : WR_RESP;
+                : (wr_addr == ADDR_HASH_INSTR) ? WR_HASH
+                : (wr_addr == ADDR_TBL_INDEX) ? WR_TABLE : WR_RESP;
           end
         end
         WR_HASH: begin
           if (i_hash_rd_done) begin
+            wr_state_r <= WR_RESP;
+          end
+        end
+        WR_TABLE: begin
+          if (i_tbl_rd_done) begin
             wr_state_r <= WR_RESP;
           end
         end
@@ -375,23 +381,13 @@ module lme_regs
   // table readout
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tbl_pending_r <= 1'b0;
-    end else if (wr_fire && wr_addr == ADDR_TBL_INDEX) begin
-      tbl_pending_r <= 1'b1;
-    end else if (i_tbl_rd_done) begin
-      tbl_pending_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
       tbl_data_r <= '0;
     end else if (i_tbl_rd_done) begin
       tbl_data_r <= i_tbl_rd_data;
     end
   end
 
-  assign o_tbl_rd_valid  = tbl_pending_r;
+  assign o_tbl_rd_valid  = wr_state_r == WR_TABLE;
   assign o_tbl_rd_select = tbl_select_r;
   assign o_tbl_rd_index  = tbl_index_r;
 
@@ -564,6 +560,14 @@ module lme_regs
   a_hash_answered :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hash_rd_valid |-> wr_state_r == WR_HASH ##2 i_hash_rd_done);
+
+  a_table_answered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_tbl_rd_valid
+  ) |-> ##[1:2] i_tbl_rd_done);
+
+  a_table_requested :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_rd_done |-> o_tbl_rd_valid);
 
   a_replay_command_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
