@@ -95,6 +95,40 @@ module tb_lme_pretrade
   int valid_percent = 90;
   int ready_percent = 90;
   int tbl_percent = 2;
+  int stall_max = 0;
+  int young_read_percent = 0;
+
+  // youngest taken message, the entries it found and where the ports place it
+  typedef enum logic [1:0] {
+    PLACE_STAGE0,
+    PLACE_LATER,
+    PLACE_UNKNOWN
+  } place_e;
+
+  logic young_admin = 1'b0;
+  logic young_gateway = 1'b0;
+  seq_t young_seq = '0;
+  int young_instr = 0;
+  int young_part = 0;
+  instr_entry_t young_instr_before;
+  part_entry_t young_part_before;
+  place_e place = PLACE_LATER;
+  place_e place_prev = PLACE_LATER;
+  logic ready_prev = 1'b0;
+  logic stall_prev = 1'b0;
+
+  // table reads: promptness, judgement and reads that went ahead of a held stage 0
+  logic read_pending = 1'b0;
+  logic read_may_wait = 1'b0;
+  int reads_exact = 0;
+  int reads_either = 0;
+  int read_rise = 0;
+  int read_delay[3];
+  int read_longest = 0;
+  int held_orders = 0;
+  int held_orders_other = 0;
+  int held_admins = 0;
+  int held_admins_changed = 0;
 
   // coverage: reason by phase for messages, refused and allowed transitions, admin errors
   int reason_phase[256][NUM_PHASES];
@@ -131,6 +165,30 @@ module tb_lme_pretrade
       part_m[i].stp_mode = STP_CANCEL_NEWEST;
     end
   endtask
+
+  // an entry in the TBL_DATA layout, before the youngest taken message when asked
+  function automatic logic [TBL_DATA_W-1:0] table_data(logic select, int index, bit before_young);
+    logic [TBL_DATA_W-1:0] data;
+    instr_entry_t ie;
+    part_entry_t pe;
+    data = '0;
+    if (index < 0 || index >= (select ? NUM_PARTICIPANTS : NUM_INSTRUMENTS)) index = 0;
+    if (select) begin
+      pe = (before_young && index == young_part) ? young_part_before : part_m[index];
+      data[31:0] = {24'd0, pe.home, 1'b0, pe.stp_mode, pe.enable};
+    end else begin
+      ie = (before_young && index == young_instr) ? young_instr_before : instr_m[index];
+      data[31:0] = {28'd0, ie.phase, ie.enable};
+      data[63:32] = ie.tick_size;
+      data[95:64] = ie.lot_size;
+      data[159:96] = ie.ref_price;
+      data[191:160] = ie.band_ticks;
+      data[223:192] = ie.max_qty;
+      data[255:224] = ie.protect_ticks;
+      data[287:256] = ie.min_alloc;
+    end
+    return data;
+  endfunction
 
   function automatic bit transition_allowed(phase_e from, logic [7:0] to);
     case (from)
@@ -677,17 +735,35 @@ module tb_lme_pretrade
   endfunction
 
   // driver
+  logic ready_run = 1'b1;
+  int ready_run_left = 0;
+
   always @(negedge clk) begin
     if (rst_n) begin
       if (!in_valid && stim_q.size() > 0 && $urandom_range(99) < valid_percent) begin
         in_msg   <= stim_q.pop_front();
         in_valid <= 1'b1;
       end
-      out_ready <= $urandom_range(99) < ready_percent;
+      if (stall_max > 0) begin
+        if (ready_run_left == 0) begin
+          ready_run = !ready_run;
+          ready_run_left = ready_run ? $urandom_range(8, 1) : $urandom_range(stall_max, 20);
+        end
+        ready_run_left--;
+        out_ready <= ready_run;
+      end else begin
+        out_ready <= $urandom_range(99) < ready_percent;
+      end
       if (!tbl_rd_valid && init_done && $urandom_range(99) < tbl_percent) begin
+        logic select;
+        select = $urandom_range(1);
         tbl_rd_valid  <= 1'b1;
-        tbl_rd_select <= $urandom_range(1);
-        tbl_rd_index  <= 16'($urandom_range(NUM_INSTRUMENTS + 2));
+        tbl_rd_select <= select;
+        if ($urandom_range(99) < young_read_percent) begin
+          tbl_rd_index <= 16'(select ? young_part : young_instr);
+        end else begin
+          tbl_rd_index <= 16'($urandom_range(select ? NUM_PARTICIPANTS + 2 : NUM_INSTRUMENTS + 2));
+        end
       end
     end
   end
@@ -698,37 +774,115 @@ module tb_lme_pretrade
   int   last_take_instr = -1;
 
   always @(posedge clk) begin
+    bit took;
+    bit reread;
+    bit maybe_reread;
     cycle++;
+    took = 1'b0;
     if (rst_n) begin
+      // promptness: the read waits only for the admin write of a command leaving stage 0
+      if (tbl_rd_valid && !read_pending) begin
+        read_pending = 1'b1;
+        read_rise = cycle;
+        read_may_wait = young_admin && place != PLACE_LATER && !(out_valid && !out_ready);
+      end
+      if (read_pending && !tbl_rd_done && cycle - read_rise == 2) begin
+        fail($sformatf("table read of cycle %0d not done within two cycles", read_rise));
+      end
+
+      reread = 1'b0;
+      maybe_reread = 1'b0;
       if (tbl_rd_done) begin
-        logic [TBL_DATA_W-1:0] exp;
+        logic [TBL_DATA_W-1:0] shown;
+        logic [TBL_DATA_W-1:0] hidden;
+        int delay;
         int index;
-        exp   = '0;
+        bit wrote;
+        bit stuck;
+        place_e at_read;
         index = int'(tbl_rd_index);
+        delay = cycle - read_rise;
         if (!tbl_rd_valid) fail("table read done without a request");
-        if (index >= (tbl_rd_select ? NUM_PARTICIPANTS : NUM_INSTRUMENTS)) index = 0;
-        if (tbl_rd_select && index < NUM_PARTICIPANTS) begin
-          exp[31:0] = {
-            24'd0, part_m[index].home, 1'b0, part_m[index].stp_mode, part_m[index].enable
-          };
-        end else if (!tbl_rd_select && index < NUM_INSTRUMENTS) begin
-          exp[31:0] = {28'd0, instr_m[index].phase, instr_m[index].enable};
-          exp[63:32] = instr_m[index].tick_size;
-          exp[95:64] = instr_m[index].lot_size;
-          exp[159:96] = instr_m[index].ref_price;
-          exp[191:160] = instr_m[index].band_ticks;
-          exp[223:192] = instr_m[index].max_qty;
-          exp[255:224] = instr_m[index].protect_ticks;
-          exp[287:256] = instr_m[index].min_alloc;
+        if (delay == 2 && !read_may_wait) begin
+          fail($sformatf("table read of cycle %0d waited with no admin command to write",
+                         read_rise));
         end
-        if (tbl_rd_data !== exp)
-          fail($sformatf(
-               "table read %0d/%0d: %h, expected %h", tbl_rd_select, index, tbl_rd_data, exp));
+        if (delay >= 1 && delay <= 2) read_delay[delay]++;
+        if (delay > read_longest) read_longest = delay;
+
+        // only the youngest taken command can be missing. it is judged exactly unless a cycle with
+        // the output neither valid nor ready, or a read beside it that could not tell, hid its place
+        shown = table_data(tbl_rd_select, index, 1'b0);
+        hidden = table_data(tbl_rd_select, index, 1'b1);
+        wrote = delay == 2;
+        at_read = place_prev;
+        if (young_admin && at_read == PLACE_UNKNOWN && !wrote && shown !== hidden) begin
+          at_read = (tbl_rd_data === hidden) ? PLACE_STAGE0 : PLACE_LATER;
+        end
+        if (!young_admin || wrote || at_read == PLACE_LATER) begin
+          if (tbl_rd_data !== shown) begin
+            fail($sformatf("table read %0d/%0d: %h, expected %h", tbl_rd_select, index, tbl_rd_data,
+                           shown));
+          end
+        end else if (at_read == PLACE_STAGE0) begin
+          if (tbl_rd_data !== hidden) begin
+            fail($sformatf("table read %0d/%0d ahead of held admin seq %0d: %h, expected %h",
+                           tbl_rd_select, index, young_seq, tbl_rd_data, hidden));
+          end
+          if (ready_prev) begin
+            fail($sformatf("table read went ahead of the write of admin seq %0d", young_seq));
+          end
+        end else if (tbl_rd_data !== shown && tbl_rd_data !== hidden) begin
+          fail($sformatf("table read %0d/%0d beside admin seq %0d: %h, expected %h or %h",
+                         tbl_rd_select, index, young_seq, tbl_rd_data, shown, hidden));
+        end
+        if (young_admin && place_prev != PLACE_LATER) begin
+          if (at_read == PLACE_UNKNOWN && !wrote) reads_either++;
+          else reads_exact++;
+        end
+
+        // a stage 0 that cannot advance under the read reads its entries again in the next cycle,
+        // and an admin command there cannot advance, or the read would have waited for its write
+        if (young_admin) begin
+          stuck = !wrote && at_read == PLACE_STAGE0;
+          maybe_reread = !wrote && at_read == PLACE_UNKNOWN;
+          if (wrote || at_read == PLACE_LATER) place = PLACE_LATER;
+        end else begin
+          stuck = at_read == PLACE_STAGE0 && stall_prev;
+          maybe_reread = at_read == PLACE_UNKNOWN
+              || (at_read == PLACE_STAGE0 && !ready_prev && !stall_prev);
+        end
+        if (stuck) begin
+          reread = 1'b1;
+          place = PLACE_STAGE0;
+        end
+
+        // reads that went ahead of a message held in stage 0
+        if (stuck && young_admin) begin
+          held_admins++;
+          if (shown !== hidden) held_admins_changed++;
+        end else if (stuck && young_gateway) begin
+          held_orders++;
+          if (shown !== table_data(tbl_rd_select, tbl_rd_select ? young_part : young_instr, 1'b0))
+            held_orders_other++;
+        end
+
         tbl_rd_valid <= 1'b0;
+        read_pending = 1'b0;
         tbl_reads++;
       end
+
       if (in_valid && in_ready) begin
         expect_t e;
+        if (tbl_rd_valid && !tbl_rd_done) fail("message taken in a cycle of a table read");
+        took = 1'b1;
+        young_admin = in_msg.sm.msg.kind == KIND_ADMIN;
+        young_gateway = in_msg.sm.msg.kind == KIND_GATEWAY;
+        young_seq = in_msg.sm.seq;
+        young_instr = int'(in_msg.sm.msg.instrument);
+        young_part = int'(in_msg.sm.msg.participant);
+        young_instr_before = instr_m[(young_instr < NUM_INSTRUMENTS) ? young_instr : 0];
+        young_part_before = part_m[(young_part < NUM_PARTICIPANTS) ? young_part : 0];
         e = model(in_msg);
         e.take_cycle = cycle;
         expected_q.push_back(e);
@@ -749,6 +903,7 @@ module tb_lme_pretrade
         end else begin
           expect_t e;
           e = expected_q.pop_front();
+          if (e.msg.seq == young_seq) place = PLACE_LATER;
           // latency counts only without output backpressure
           if (ready_percent == 100) begin
             if (cycle - e.take_cycle > max_latency) max_latency = cycle - e.take_cycle;
@@ -800,6 +955,17 @@ module tb_lme_pretrade
       end else if (admin_error) begin
         fail("admin error pulse without a transfer");
       end
+
+      // place in the next cycle: a held output holds every stage, and a ready one moves every
+      // stage but a stage 0 that reads its entries again
+      place_prev = place;
+      if (took) begin
+        place = PLACE_STAGE0;
+      end else if (place != PLACE_LATER && !reread && !(out_valid && !out_ready)) begin
+        place = (out_ready && !maybe_reread) ? PLACE_LATER : PLACE_UNKNOWN;
+      end
+      ready_prev = out_ready;
+      stall_prev = out_valid && !out_ready;
     end
   end
 
@@ -1027,13 +1193,23 @@ module tb_lme_pretrade
         for (int i = 0; i < NUM_INSTRUMENTS; i++) transitions(i);
         random_traffic(MESSAGES, 30, 80);
       end
-      "backpressure": begin
-        ready_percent = 30;
-        tbl_percent   = 10;
+      "backpressure", "readout": begin
+        int admin_percent;
+        if (scenario == "readout") begin
+          // long held outputs and a table read in most cycles, half of them of the youngest entries
+          stall_max = 200;
+          tbl_percent = 60;
+          young_read_percent = 50;
+          admin_percent = 25;
+        end else begin
+          ready_percent = 30;
+          tbl_percent   = 10;
+          admin_percent = 15;
+        end
         setup_tables();
         drain();
         transitions(1 % NUM_INSTRUMENTS);
-        random_traffic(MESSAGES, 15, 50);
+        random_traffic(MESSAGES, admin_percent, 50);
       end
       default: fail($sformatf("unknown scenario %s", scenario));
     endcase
@@ -1049,6 +1225,15 @@ module tb_lme_pretrade
              + stop_passed[PHASE_CLOSING][0], stop_passed[PHASE_CONTINUOUS][1]
              + stop_passed[PHASE_PRE_OPEN][1] + stop_passed[PHASE_CLOSING][1],
              trigger_beyond_band, trigger_wrapped);
+    $display("table reads done after one cycle %0d, two cycles %0d, longest %0d", read_delay[1],
+             read_delay[2], read_longest);
+    $display("table reads beside an admin command in flight: %0d judged exactly, %0d either way",
+             reads_exact, reads_either);
+    $display("table reads ahead of a held order %0d (another entry %0d), of a held admin command %0d (entry changed %0d)",
+             held_orders, held_orders_other, held_admins, held_admins_changed);
+    if (scenario == "readout" && (held_orders_other == 0 || held_admins_changed == 0)) begin
+      fail("no table read went ahead of a held order and of a held admin command");
+    end
     if (rejects_seen != rejects_expected)
       fail($sformatf("%0d reject pulses, expected %0d", rejects_seen, rejects_expected));
     if (missing != 0) fail($sformatf("%0d coverage bins missing", missing));
