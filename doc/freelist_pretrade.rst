@@ -355,6 +355,9 @@ pretrade_stops             as pretrade_random with 60% of new orders and
                            replaces of a stop type
 pretrade_stops_hazard      as pretrade_hazard with 60% stop types and
                            LADDER_TICKS 8,192
+pretrade_readout           output held for 20 to 200 cycles at a time and ready
+                           for 1 to 8, a table read in most cycles, half of
+                           them of the entries of the youngest message taken
 =========================  ======================================================
 
 One in four new limit day orders and replaces of more than one lot carries a
@@ -373,6 +376,22 @@ PRE_OPEN, CONTINUOUS and CLOSING, a stop type refused in CLOSED and in HALTED,
 a passing replace of each of the types 0, 2 and 3, a passing trigger further
 from the reference position than the band, a trigger whose circular index
 wraps, and an INSTR_ENABLE or INSTR_TICK with its price and position.
+
+A table read is judged by the readout rule of the Tables section. Only the
+youngest message taken can be in stage 0, so a read can miss only that
+message, and only when it is an admin command. The testbench places it from
+the ports. In a cycle with the output valid and not ready every stage holds,
+and in a cycle with the output ready every stage moves except a stage 0 that
+reads its entries again after a table read. A read must miss the command while
+it is placed in stage 0 and must show it once it is placed further on. A cycle
+with the output neither valid nor ready leaves its place open, and a read may
+then show either entry until a later cycle or read places it.
+``o_tbl_rd_done`` must rise one cycle after ``i_tbl_rd_valid``, or two when an
+admin command may have left stage 0 in the first. A read must not go ahead of
+an admin command in stage 0 in a cycle with the output ready, and no message
+may be taken from the rise of ``i_tbl_rd_valid`` to the read. pretrade_readout
+fails unless some reads went ahead of a held order and named another entry,
+and some went ahead of a held admin command that changes the entry read.
 
 The allocator's testbench keeps its own count of free indexes from the
 messages it sees taken and the frees it sends, and expects a new order to be

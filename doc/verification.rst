@@ -1146,7 +1146,8 @@ list                          testbench                           checks
                                                                   13 with the largest tables, a marker's stamp and the busy output
 ``alloc.list``                ``tb_lme_freelist``,                the handle allocator full, exhausted, random, in replay, through reset
                               ``tb_lme_pretrade``                 and from a random start state, and pre-trade checks with their table
-                                                                  hazards, backpressure and a wide ladder
+                                                                  hazards, backpressure, a wide ladder and table reads that go ahead
+                                                                  of a held stage 0
 ``common.list``               one testbench a block               FIFOs, RAM wrappers, divider, CRC-64, priority encoder, round-robin
                                                                   arbiter and clock gate, at several sizes, the divider also at the
                                                                   pro-rata unit's two shapes and with a 50-bit divisor
