@@ -1703,6 +1703,7 @@ module tb_lme_top #(
         "hold_bounce": `LME_TEST_PROCESS(test_hold_bounce())
         "idle_status": `LME_TEST_PROCESS(test_idle_status())
         "regbus_random": `LME_TEST_PROCESS(test_regbus_random())
+        "tbl_index_pair": `LME_TEST_PROCESS(test_tbl_index_pair())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1782,5 +1783,6 @@ module tb_lme_top #(
 `include "tb_lme_replay_cmd_probe.svh"
 `include "tb_lme_replay_probe_tests.svh"
 `include "tb_lme_regbus_tests.svh"
+`include "tb_lme_table_tests.svh"
 
 endmodule
