@@ -96,28 +96,6 @@ Function
        which cannot hold when the side in surplus has no level at the auction
        price (Auction unit). top_iceberg_edge_open and its twins reach such a
        cut level.
-   * - TBL_DATA can read the entry of the previous TBL_INDEX after the
-       TBL_INDEX write is answered, and a second TBL_INDEX write in the cycle
-       that pre-trade carries out the first readout is never loaded, so
-       TBL_DATA keeps the old entry until the next TBL_INDEX write.
-     - The register file answers the write at once and pre-trade loads the
-       entry later, when its table stage is free. The completion of the first
-       readout clears the request of the second. The Register map gives no
-       figure for the load, and the top-level tests read TBL_DATA 20 cycles
-       after the write. Both were found by reading the RTL and by a probe
-       that froze pre-trade; no test of the project reaches the second case,
-       and neither is mended.
-   * - While pre-trade holds a message that cannot advance, because the
-       outputs are held with ``tready`` low, a TBL_INDEX write is answered
-       and TBL_DATA is not loaded until the message moves on, however long
-       that is. top_probe_flood_replay and its ``_fut`` twin fail on it:
-       after a replay that fills the pipeline with every output held, no
-       load comes within their bound of 2,000 cycles, and the entry of the
-       last TBL_INDEX loads once the outputs run again.
-     - Pre-trade carries out a readout only when its table stage is free,
-       and a stalled message keeps that stage. The Register map gives no
-       figure for the load. The same tests show every other register, CTRL
-       included, answering in that state. Not mended.
    * - A CMD write in live operation waits for the immediate queue, which
        drains only as fast as the outputs are taken, so a host that holds an
        output with ``tready`` low holds that write's response and every

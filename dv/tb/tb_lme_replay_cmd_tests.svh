@@ -5,9 +5,6 @@
   // A refused CMD write is answered at once, which has no cycle figure, so 100 cycles stands for it. The
   // address and data of the write after any CMD answer must be taken within the same bound.
   localparam int CMD_REFUSE_CYCLES = 100;
-  // TBL_DATA is loaded a few cycles after the TBL_INDEX write is answered, and the register map gives no
-  // figure for it, so the readout waits this long before it reads
-  localparam int TBL_LOAD_CYCLES = 20;
   localparam int CMD_QUEUE_DEPTH = 4;
   localparam int CMD_UNFED_RECORDS = 4;
 
@@ -261,14 +258,12 @@
     bus_write_okay(REG_TBL_SELECT, 1, taken_at);
     foreach (cmd_part_word[p]) begin
       bus_write_okay(REG_TBL_INDEX, 32'(p), taken_at);
-      repeat (TBL_LOAD_CYCLES) @(posedge clk);
       bus_read(REG_TBL_DATA0, value);
       if (value != cmd_part_word[p])
         fail($sformatf("participant %0d reads %08h, expected %08h", p, value, cmd_part_word[p]));
     end
     bus_write_okay(REG_TBL_SELECT, 0, taken_at);
     bus_write_okay(REG_TBL_INDEX, 0, taken_at);
-    repeat (TBL_LOAD_CYCLES) @(posedge clk);
     bus_read(REG_TBL_DATA0 + 12, value);
     bus_read(REG_TBL_DATA0 + 16, high);
     if ({high, value} != 64'(cmd_reference))

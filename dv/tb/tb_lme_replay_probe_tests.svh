@@ -1,7 +1,5 @@
   // register bus against waits that can stop in replay or under output back-pressure
 
-  // a TBL_INDEX write whose entry is not in TBL_DATA this long after its answer has stopped loading
-  localparam int PROBE_LOAD_CYCLES = 2000;
   // the replay input or the engine stands still this long before the probes start
   localparam int PROBE_SETTLE_CYCLES = 300;
   // the channel given first waits this long for the other one
@@ -216,24 +214,17 @@
     end
   endtask
 
-  // one table entry: TBL_INDEX written, then TBL_DATA polled until it holds the entry, or `other` where a
-  // command may or may not have run
+  // one table entry: TBL_INDEX written, then TBL_DATA read right after the answer, which may give `other`
+  // where a command may or may not have run
   task automatic probe_load(int select, int index, int word, logic [31:0] want, string where, bit two = 0,
                             logic [31:0] other = '0);
     logic [31:0] value;
-    longint unsigned answered;
     probe_plain_write(REG_TBL_SELECT, 32'(select), {where, ", TBL_SELECT"});
     probe_plain_write(REG_TBL_INDEX, 32'(index), {where, ", TBL_INDEX"});
-    answered = cycle;
     bus_read(REG_TBL_DATA0 + 16'(4 * word), value);
-    while (value != want && !(two && value == other) && cycle - answered < PROBE_LOAD_CYCLES)
-      bus_read(REG_TBL_DATA0 + 16'(4 * word), value);
     if (value != want && !(two && value == other))
-      fail($sformatf("%s: TBL_DATA%0d of %s %0d reads %08h %0d cycles after the TBL_INDEX write was answered, expected %08h",
-                     where, word, select ? "participant" : "instrument", index, value, cycle - answered, want));
-    else
-      $display("note: %s: TBL_DATA%0d of %s %0d loaded within %0d cycles of the TBL_INDEX answer", where, word,
-               select ? "participant" : "instrument", index, cycle - answered);
+      fail($sformatf("%s: TBL_DATA%0d of %s %0d reads %08h right after the TBL_INDEX answer, expected %08h", where,
+                     word, select ? "participant" : "instrument", index, value, want));
   endtask
 
   // participants 2, 3 and 2 again, so that each load changes what TBL_DATA0 holds, then instrument 0
