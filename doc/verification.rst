@@ -1124,6 +1124,37 @@ M009 and M108 in ``lme_seq.sv`` and M027 and M062 in ``lme_regs.sv``, which
 now point at their lines with their text unchanged. The text of M062 occurs
 twice in its file, so the runner cannot find it by text alone.
 
+M126 to M140 were drawn by the script (seed 16) on the lines that the table
+readout change added or rewrote, in one draw for each of
+``lme_pretrade.sv``, ``lme_pretrade_access.sv`` and ``lme_regs.sv``. Each
+draw had ``LINES`` set to the file's added lines and ``COUNT`` to the number
+of those lines that a fault of the list applies to, so each such line has one
+row. The pre-trade rows lie on the grant of the table read, the reread
+register, the hold of stage 0 and the reread branch of the RAM ports, and
+name pretrade_random. The register file rows lie on the choice of WR_TABLE,
+its exit and the readout request, and name top_regbus_random, which checks
+TBL_DATA as soon as a TBL_INDEX write is answered. M126 and M127 drop the
+``!`` of the read grant and of the reread register's hold term, so their
+class was corrected by hand to ``control``. The rows were committed before
+their first ``make mutants`` run, which killed all fifteen. The change moved
+the lines of M012, M013, M027 and M125 with their text unchanged, and they
+now point at their new lines. In the same run M012, M014, M027, M062 and M122
+to M125 were killed and the proof of M013 passed.
+
+M126 and M138 are caught only by assertions of the design. M126 never grants
+the table read, and pretrade_random fails on ``a_tbl_rd_prompt`` alone. Run
+by hand with the simulator's assertions dropped, the test passes with no
+table read answered, because its testbench counts the reads but requires
+none and bounds no answer. M138 leaves WR_TABLE in its first cycle, so the
+write is answered before pre-trade returns the entry, and only
+``a_table_requested`` fails. With the assertions dropped top_regbus_random
+passes, because its read of TBL_DATA after the answer arrives once the entry
+has loaded. The answer comes one cycle early, which no read after it can
+see. The fault loses the readout only when an admin command leaves stage 0,
+or the tables are still being initialized, in the one cycle of WR_TABLE, and
+the run did not produce that case. M128 and M130 fail on ``a_one_port_user`` and are also
+caught by the testbench's own checks when the assertions are dropped.
+
 In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
 four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on
 this tree, 113 rows were killed and 5 proved, 118 passed and none failed,
