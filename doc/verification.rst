@@ -787,6 +787,21 @@ pre-trade, the sequencer, the journal and the hash. top_iceberg_fok_futures
 and top_iceberg_replace_futures, one compile of the futures point, add the
 bin divided_shown of top_iceberg_event and its refreshes in a divided pass.
 
+The lines that the table readout change added are reached by tests of the
+run. pretrade_random and pretrade_stops take the reread branch of the
+pre-trade RAM ports (84 and 72 cycles), where stage 0 is held while the
+register file's read goes ahead, and the three passing pre-trade tests take
+the out-of-range side of stage 0's two addresses. top_replay_cmd_empty
+enters WR_TABLE five times and takes both sides of its exit and of the new
+choice of the next state. The new continuous assignments (the read grant,
+the hold terms and ``o_tbl_rd_valid``) carry no line or branch point.
+pretrade_backpressure fails since the change and writes no coverage data.
+These counts come from Verilator runs of those tests with the coverage
+options of ``make coverage``, made by hand through the test runner and not
+by a whole ``make coverage`` run. Of the tests outside the run,
+top_probe_flood_replay takes the reread branch (10 cycles) and
+top_regbus_random does not take it.
+
 The last ``.ci/run``, on this tree, measured 98.4% of lines (5,378 of 5,463)
 and 98.2% of branches (1,623 of 1,652), with every bin of the eight cover
 points hit and 156 checks passed (146 tests; CI and make perf). The table
