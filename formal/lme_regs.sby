@@ -11,6 +11,10 @@ hierarchy -top lme_regs_proof
 proc
 setundef -undriven -anyseq
 prep -top lme_regs_proof
+# a register read past the end of its array gives x, which the read decode never selects,
+# so those bits are left free
+techmap t:$shiftx t:$bmux
+setundef -anyseq
 
 [files]
 rtl/lme_pkg.sv

@@ -15,10 +15,18 @@ module lme_regs_env
     output logic o_bad_response,
     output logic o_bad_room,
     output logic o_bad_ctrl,
+    output logic o_bad_table_load,
+    output logic o_bad_table_request,
+    output logic o_bad_table_entry,
+    output logic o_bad_table_data,
+    output logic o_bad_table_answer,
     output logic o_refused_answer,
     output logic o_queued_answer,
     output logic o_slowest_answer,
-    output logic o_slowest_command
+    output logic o_slowest_command,
+    output logic o_slowest_table_live,
+    output logic o_slowest_table_replay,
+    output logic o_table_read_checked
 );
 
   // second handshake to bvalid during replay, any write and a CMD write
@@ -26,6 +34,9 @@ module lme_regs_env
   localparam int CMD_ANSWER_CYCLES = 3;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_CTRL = 16'h008;
   localparam logic [AXIL_ADDR_W-1:0] ADDR_CMD = 16'h118;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_INDEX = 16'h140;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_SELECT = 16'h144;
+  localparam logic [AXIL_ADDR_W-1:0] ADDR_TBL_DATA = 16'h148;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
 
@@ -54,6 +65,9 @@ module lme_regs_env
   logic hash_rd_valid;
   logic hash_rd_done;
   logic replay;
+  logic tbl_rd_valid;
+  logic tbl_rd_select;
+  logic [TBL_INDEX_W-1:0] tbl_rd_index;
 
   lme_regs #(
       .NUM_GATEWAYS(NUM_GATEWAYS),
@@ -75,9 +89,9 @@ module lme_regs_env
       .i_admin_ready       (admin_ready),
       .i_admin_room        (admin_room),
       .o_admin_msg         (),
-      .o_tbl_rd_valid      (),
-      .o_tbl_rd_select     (),
-      .o_tbl_rd_index      (),
+      .o_tbl_rd_valid      (tbl_rd_valid),
+      .o_tbl_rd_select     (tbl_rd_select),
+      .o_tbl_rd_index      (tbl_rd_index),
       .i_tbl_rd_done       (tbl_rd_done),
       .i_tbl_rd_data       (tbl_rd_data),
       .o_hash_rd_valid     (hash_rd_valid),
@@ -151,8 +165,35 @@ module lme_regs_env
       || (admin_valid_r && admin_ready_r);
   assign init_ok = !(running && init_done_r && !init_done);
 
+  // Pre-trade's table read gives one done, one or two cycles after the request rises, and none
+  // without a request. The done is tied to the request of the cycle before, because pre-trade
+  // reads in that cycle.
+  logic request_r;
+  logic request_first_r;
+  logic request_second_r;
+  logic tbl_rd_done_r;
+  logic table_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      request_r <= 1'b0;
+      request_first_r <= 1'b0;
+      request_second_r <= 1'b0;
+      tbl_rd_done_r <= 1'b0;
+    end else begin
+      request_r <= tbl_rd_valid;
+      request_first_r <= tbl_rd_valid && !request_r;
+      request_second_r <= tbl_rd_valid && request_first_r;
+      tbl_rd_done_r <= tbl_rd_done;
+    end
+  end
+
+  assign table_ok = !rst_n
+      || ((!tbl_rd_done || request_first_r || (request_second_r && !tbl_rd_done_r))
+      && (!(request_second_r && !tbl_rd_done_r) || tbl_rd_done));
+
   assign o_assume_ok = (started_r || !rst_n) && aw_held_ok && w_held_ok && ready_ok && grant_ok
-      && room_ok && init_ok;
+      && room_ok && init_ok && table_ok;
 
   // write tracking
   logic aw_take;
@@ -175,12 +216,25 @@ module lme_regs_env
   logic ctrl_strobe_r;
   logic ctrl_data_r;
   logic replay_expected_r;
+  logic table_r;
+  logic select_r;
+  logic [2:0] table_wait_r;
+  logic request_rise;
+  logic [1:0] requests_r;
+  logic [1:0] loads_r;
+  logic [TBL_INDEX_W-1:0] index_model_r;
+  logic select_model_r;
+  logic [AXIL_DATA_W-1:0] write_data_r;
+  logic [AXIL_DATA_W/8-1:0] write_strobes_r;
+  logic [TBL_DATA_W-1:0] load_data_r;
+  logic loaded_r;
 
   assign aw_take = axil.awvalid && axil_rsp.awready;
   assign w_take = axil.wvalid && axil_rsp.wready;
   assign b_take = axil_rsp.bvalid && axil.bready;
   assign taken = aw_got_r && w_got_r;
   assign admin_rise = admin_valid && !(rst_n_r && admin_valid_r);
+  assign request_rise = tbl_rd_valid && !request_r;
 
   // the fire cycle is the first cycle of a taken write
   assign fire = taken && !fired_r;
@@ -195,11 +249,16 @@ module lme_regs_env
       answered_r <= 1'b0;
       fire_r <= 1'b0;
       fired_r <= 1'b0;
+      table_wait_r <= '0;
+      requests_r <= '0;
+      loads_r <= '0;
     end else begin
       if (aw_take) begin
         aw_got_r <= 1'b1;
         cmd_r <= {axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CMD;
         ctrl_r <= {axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_CTRL;
+        table_r <= {axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_TBL_INDEX;
+        select_r <= {axil.awaddr[AXIL_ADDR_W-1:2], 2'b00} == ADDR_TBL_SELECT;
       end else if (b_take) begin
         aw_got_r <= 1'b0;
       end
@@ -207,6 +266,8 @@ module lme_regs_env
         w_got_r <= 1'b1;
         ctrl_strobe_r <= axil.wstrb[0];
         ctrl_data_r <= axil.wdata[0];
+        write_data_r <= axil.wdata;
+        write_strobes_r <= axil.wstrb;
       end else if (b_take) begin
         w_got_r <= 1'b0;
       end
@@ -223,6 +284,37 @@ module lme_regs_env
       raised_r <= taken && !b_take && (raised_r || admin_rise || home_wr_valid);
       queued_r <= taken && !b_take && (queued_r || (admin_valid && admin_ready));
       answered_r <= b_take;
+
+      // requests and loads from the cycle after the fire cycle on
+      table_wait_r <= (taken && !axil_rsp.bvalid && table_wait_r != '1) ? table_wait_r + 1'b1 : '0;
+      if (fire) begin
+        requests_r <= '0;
+        loads_r <= '0;
+      end else begin
+        if (request_rise && requests_r != '1) begin
+          requests_r <= requests_r + 1'b1;
+        end
+        if (tbl_rd_done && loads_r != '1) begin
+          loads_r <= loads_r + 1'b1;
+        end
+      end
+    end
+  end
+
+  // entry named by the TBL_INDEX and TBL_SELECT writes, merged by strobe as the register map
+  // gives
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      index_model_r  <= '0;
+      select_model_r <= 1'b0;
+    end else if (fire && table_r) begin
+      for (int b = 0; b < TBL_INDEX_W / 8; b++) begin
+        if (write_strobes_r[b]) begin
+          index_model_r[8*b+:8] <= write_data_r[8*b+:8];
+        end
+      end
+    end else if (fire && select_r && write_strobes_r[0]) begin
+      select_model_r <= write_data_r[0];
     end
   end
 
@@ -253,6 +345,65 @@ module lme_regs_env
       && !(axil_rsp.bvalid && axil_rsp.bresp == axil_rsp_r.bresp);
   assign o_bad_response = rst_n && axil_rsp.bvalid && !taken;
 
+  // table readout: a TBL_INDEX write has exactly one request and one done, both after its fire
+  // cycle, and is answered after them with no request open; any other write has neither
+  assign o_bad_table_load = rst_n && axil_rsp.bvalid
+      && (table_r ? (requests_r != 2'd1 || loads_r != 2'd1) : (requests_r != '0 || loads_r != '0));
+  assign o_bad_table_request = rst_n && ((tbl_rd_valid
+      && !(taken && !fire && table_r && !axil_rsp.bvalid)) || (tbl_rd_done && !tbl_rd_valid));
+
+  // the request names the written entry and holds it
+  assign o_bad_table_entry = rst_n && tbl_rd_valid
+      && (tbl_rd_index != index_model_r || tbl_rd_select != select_model_r);
+
+  // A TBL_DATA read from the response of a TBL_INDEX write up to the next one's fire cycle
+  // returns the data of the write's done. The data is free, so only its path is checked.
+  logic ar_take;
+  logic [AXIL_ADDR_W-1:0] read_addr;
+  logic [AXIL_ADDR_W-1:0] read_offset;
+  logic [AXIL_DATA_W-1:0] read_word;
+  logic read_check_r;
+  logic [AXIL_DATA_W-1:0] read_expected_r;
+
+  assign ar_take = axil.arvalid && axil_rsp.arready;
+  assign read_addr = {axil.araddr[AXIL_ADDR_W-1:2], 2'b00};
+  assign read_offset = read_addr - ADDR_TBL_DATA;
+
+  always_comb begin
+    read_word = '0;
+    for (int w = 0; w < TBL_WORDS; w++) begin
+      if (32'(read_offset) == 32'(4 * w)) begin
+        read_word = load_data_r[32*w+:32];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!rst_n) begin
+      loaded_r <= 1'b0;
+      read_check_r <= 1'b0;
+    end else begin
+      if (tbl_rd_done) begin
+        load_data_r <= tbl_rd_data;
+      end
+      if (fire && table_r) begin
+        loaded_r <= 1'b0;
+      end else if (axil_rsp.bvalid && table_r) begin
+        loaded_r <= 1'b1;
+      end
+      read_check_r <= ar_take && (loaded_r || (axil_rsp.bvalid && table_r))
+          && read_addr >= ADDR_TBL_DATA && read_offset < AXIL_ADDR_W'(4 * TBL_WORDS);
+      read_expected_r <= read_word;
+    end
+  end
+
+  assign o_bad_table_data = rst_n && read_check_r
+      && !(axil_rsp.rvalid && axil_rsp.rdata == read_expected_r);
+
+  // TBL_INDEX answer bound, live and in replay
+  assign o_bad_table_answer = rst_n && table_r && taken && !axil_rsp.bvalid
+      && 32'(table_wait_r) >= ANSWER_CYCLES - 1;
+
   // answers during replay, so the proofs are not vacuous
   assign o_refused_answer = rst_n && replay && axil_rsp.bvalid && cmd_r
       && axil_rsp.bresp == RESP_SLVERR;
@@ -262,5 +413,10 @@ module lme_regs_env
       && 32'(wait_r) == ANSWER_CYCLES - 1;
   assign o_slowest_command = rst_n && replay && axil_rsp.bvalid && cmd_r
       && 32'(wait_r) == CMD_ANSWER_CYCLES - 1;
+  assign o_slowest_table_live = rst_n && !replay && axil_rsp.bvalid && table_r
+      && 32'(table_wait_r) == ANSWER_CYCLES - 1;
+  assign o_slowest_table_replay = rst_n && replay && axil_rsp.bvalid && table_r
+      && 32'(table_wait_r) == ANSWER_CYCLES - 1;
+  assign o_table_read_checked = rst_n && read_check_r && answered_r && table_r;
 
 endmodule

@@ -569,6 +569,54 @@ module lme_regs
   a_table_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_rd_done |-> o_tbl_rd_valid);
 
+  // one request and one load per TBL_INDEX write, answered after the load
+  a_table_request_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_tbl_rd_valid
+  ) |-> $past(
+      wr_fire && wr_addr == ADDR_TBL_INDEX
+  ));
+
+  a_table_load_before_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_TBL_INDEX |=>
+      (o_tbl_rd_valid && !o_axil.bvalid) until_with i_tbl_rd_done);
+
+  a_table_answer_after_load :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tbl_rd_valid && i_tbl_rd_done |=> o_axil.bvalid && !o_tbl_rd_valid);
+
+  a_table_request_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      wr_fire && wr_addr == ADDR_TBL_INDEX |=> o_tbl_rd_index == TBL_INDEX_W'(merge_strobes(
+      AXIL_DATA_W'($past(tbl_index_r)), $past(w_data_r), $past(w_strb_r)
+  )) && o_tbl_rd_select == $past(
+      tbl_select_r
+  ));
+
+  a_table_request_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_tbl_rd_valid && !i_tbl_rd_done |=> $stable(
+      o_tbl_rd_index
+  ) && $stable(
+      o_tbl_rd_select
+  ));
+
+  // TBL_DATA holds the entry of the last load
+  a_table_data_loaded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tbl_rd_done |=> tbl_data_r == $past(
+      i_tbl_rd_data
+  ));
+
+  a_table_data_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_tbl_rd_done |=> $stable(tbl_data_r));
+
+  // TBL_INDEX answer bound, live and in replay, counted from the second handshake
+  a_table_answer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (aw_take || w_take) && (aw_take || aw_held_r) && (w_take || w_held_r)
+      && take_addr == ADDR_TBL_INDEX |-> ##[1:5] o_axil.bvalid);
+
   a_replay_command_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       wr_state_r == WR_CMD && replay_r |-> i_admin_ready);
