@@ -1704,6 +1704,10 @@ module tb_lme_top #(
         "idle_status": `LME_TEST_PROCESS(test_idle_status())
         "regbus_random": `LME_TEST_PROCESS(test_regbus_random())
         "tbl_index_pair": `LME_TEST_PROCESS(test_tbl_index_pair())
+        "table_stall_live": `LME_TEST_PROCESS(test_table_stall_live())
+        "table_stall_admin": `LME_TEST_PROCESS(test_table_stall_admin())
+        "table_stall_replay": `LME_TEST_PROCESS(test_table_stall_replay())
+        "table_stall_flip": `LME_TEST_PROCESS(test_table_stall_flip())
         default: fail($sformatf("unknown test %s", test_name));
       endcase
     end
@@ -1784,5 +1788,6 @@ module tb_lme_top #(
 `include "tb_lme_replay_probe_tests.svh"
 `include "tb_lme_regbus_tests.svh"
 `include "tb_lme_table_tests.svh"
+`include "tb_lme_table_stall_tests.svh"
 
 endmodule
