@@ -158,6 +158,17 @@ Verification
        judged by replay only.
      - Such a checkpoint holds the cancels made before its take, and no output
        shows that point.
+   * - The reference model cannot judge an INSTR_LIMITS or INSTR_PROTECT
+       command written while a participant mass cancel of the traffic is
+       walked. top_table_stall_flip_cmd_mass and its ``_fut`` twin fail on
+       it ("handle index handed out while live").
+     - The model holds such a command, and every message after it, until the
+       walk is placed, and puts an order aside only in an instrument that a
+       walk holds. When a held message has ended an order in the engine and
+       the allocator hands its index to a new order, the model still counts
+       the order as live. The same runs without mass cancels pass
+       (top_table_stall_flip_cmd), and the runs fail the same way on the tree
+       before the table readout change. The model was not changed.
    * - top_random_million (``make perf``) is not known to fill the order
        store.
      - Its log does not show it. top_mass_chain (``make perf``) and
@@ -219,13 +230,13 @@ Implementation
        the second proved 61 of 61 and missed on the journal buffer's count
        register. These were the two attempts, and the layouts with stop orders
        meet setup in both builds (Implementation).
-   * - The reduced futures synthesis misses the layout estimate by 271 ps
+   * - The reduced futures synthesis misses the layout estimate by 195 ps
        (``make pnr``, synthesis step).
-     - The latest path runs in the replay reader from its record register to
-       its output message, which is not new RTL. The layout of the same
-       netlist meets setup at WC by 247.23 ps. The tree before missed by
-       258 ps on the allocation unit's share sum, and the tree with exact
-       level totals by 36 ps on another path, from the same kind of run.
+     - The latest path runs in the allocation unit from its share sum to the
+       emit step's remaining quantity, which is not new RTL. The layout of the
+       same netlist meets setup at WC by 171.06 ps. The tree before missed by
+       271 ps in the replay reader, and earlier trees by 258 ps and 36 ps on
+       other paths, from the same kind of run.
    * - The memory macros are timed at their typical corner at both WC and BC,
        so setup at WC and hold at BC on paths from or to a macro pin are not
        known from the figures of ``make synth`` and ``make pnr``.
@@ -235,22 +246,21 @@ Implementation
        full-size path of the equities build starts at the order store's read
        (+15 ps by the layout estimate), and the BC hold slacks at macro pins
        are a few picoseconds (Implementation).
-   * - Hold at WC in the futures build fell to +36.77 ps, from +45.34 with
-       exact level totals (``make pnr``). Equities is at +55.55 ps.
-     - The layouts of this tree meet every criterion. The fall was not
-       traced.
-   * - Setup at WC in the equities layout fell to +165.99 ps, from +186.85
-       on the tree before, and hold at BC in the futures layout to +2.64 ps,
-       from +7.33 (``make pnr``).
-     - The RTL change is confined to the register file and one sequencer
-       output, away from both paths. The futures BC hold end is a payload
-       ring macro's data pin, timed with its typical view. Neither layout was
-       run a second time.
+   * - Setup at WC in the futures layout fell to +171.06 ps, from +247.23
+       on the tree before, hold at WC to +22.81 ps in futures and +44.64 ps
+       in equities, from +36.77 and +55.55, and hold at BC in the equities
+       layout to +6.34 ps, from +10.49 (``make pnr``).
+     - The layouts of this tree meet every criterion. The latest setup end of
+       both builds is the auction price search, whose RTL is unchanged, and
+       the BC hold end a payload ring macro's data pin, timed with its
+       typical view. The RTL change lies in the register file and in
+       pre-trade's table port. Neither layout was run a second time.
    * - The hold slack at BC is small in every layout.
      - The flow's estimated parasitics read faster than the extracted ones of
-       sign-off by more than the repair margin, now 20 ps. It is +2.64 to
-       +20.92 ps on this tree (+17.09 ps for ``lme_match``, not laid out
-       again), +7.33 to +22.13 ps on the tree before, +4.46 to +17.09 ps with
+       sign-off by more than the repair margin, now 20 ps. It is +6.34 to
+       +23.58 ps on this tree (+16.09 ps for ``lme_seq`` and +17.09 ps for
+       ``lme_match``, not laid out again), +2.64 to +20.92 ps on the tree
+       before, +7.33 to +22.13 ps on the tree before that, +4.46 to +17.09 ps with
        exact level totals, +6.18 to +12.73 ps with stop orders and +0.59
        to +10.22 ps with icebergs.
    * - The equities and ``lme_match`` layouts of the final tree of release 1.1
