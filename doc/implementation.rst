@@ -406,12 +406,71 @@ Results
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
-figures of Refusal of CMD writes in replay were measured on this tree, those
-of Sequencing and idle mends on the tree before it, those of
+figures of Table readout were measured on this tree, those of Refusal of CMD
+writes in replay on the tree before it, those of Sequencing and idle mends on
+the tree before that, those of
 Exact level totals on the tree with exact level totals, those of Iceberg orders on the tree with iceberg orders and those of
 Stop orders on the tree with stop orders. Every figure after Stop orders, the
 layouts included, was measured on the tree of release 1.1 or earlier, before
 iceberg orders.
+
+Table readout
+~~~~~~~~~~~~~
+
+The TBL_INDEX write that waits for its entry changes ``lme_regs`` (a write
+state and the readout request), ``lme_pretrade`` and
+``lme_pretrade_access`` (the read that goes ahead of a held stage 0 and the
+reread after it). ``lme_seq`` and ``lme_match`` are unchanged, so they were
+not laid out again, and their figures below stand. After these runs
+``lme_regs`` gained concurrent assertions of the readout, which synthesis
+does not see: ``make synth SYNTH_RUNS=lme_regs`` gave a byte-identical
+netlist before and after them.
+
+``make pnr PNR_TOPS='lme_regs equities futures'`` ran on this tree, the three
+tops side by side (two cores each) while tests ran beside them. Every top met
+every criterion in its first attempt:
+
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+top (make pnr)  cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+equities        837,700  +208.94   +44.64   +1265.13  +6.34    0    0         63 of 63     pass
+futures         911,744  +171.06   +22.81   +1229.16  +7.00    0    0         73 of 73     pass
+``lme_regs``    5,951    +245.20   +75.89   +1362.83  +23.58   0    0         1 of 1       pass
+==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
+
+The whole runs took 73 minutes (equities) and 79 minutes (futures) of wall
+time, and ``lme_regs`` 2 minutes. The peak memory was not recorded. The
+latest WC setup end of both builds is the auction price search
+(``u_match.u_auction.u_search.gap_r``), whose RTL is unchanged. The latest BC
+hold ends are data pins of memory macros, the payload ring in pre-trade
+(equities) and the dispatcher's message store (futures), timed with the
+macros' typical views as above. The reduced futures synthesis missed the
+layout estimate by 195 ps, and the layout met it. The reduced equities
+synthesis met the estimate by 71 ps.
+
+Full-size synthesis (``make synth SYNTH_RUNS=equities`` and ``futures``, one
+after the other, three threads, and futures again with four):
+
+=========  =========  =========  ======  ============  ========  ===========
+build      cells      registers  macros  area (um2)    estimate  ideal clock
+=========  =========  =========  ======  ============  ========  ===========
+equities   1,403,371  346,394    1,370   3,125,281     +27 ps    -300.72 ps
+futures    2,175,039  560,804    1,434   2,384,040     -161 ps   -301.87 ps
+=========  =========  =========  ======  ============  ========  ===========
+
+Equities meets the estimate, its latest path running from a read register of
+the order store's macro bank to the market data register of the core
+(``u_match.md_r``). Futures misses it by 161 ps on a radix-4 stage of the
+16-bit share divider of an allocation lane (``u_div_narrow``, ``work_r[6]``
+to ``remainder_r[7]``), the path that met by 14 ps on the tree before with
+the same RTL. Synthesis of this tree gave the same netlist figures with three
+and with four threads. The tree before, synthesized again on the same day,
+gave +14 ps once more, so the move comes from the changed pre-trade logic
+and not from the run. A variant of the pre-trade change that feeds the table
+request without the admin write term to the ready and the port select, equal
+at the ports, gave -64 ps on the same path. This path has met and missed by
+up to 160 ps on trees whose divider RTL did not change, and it is listed in
+the known issues with its figure.
 
 Refusal of CMD writes in replay
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

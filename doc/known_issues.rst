@@ -237,6 +237,17 @@ Implementation
        same netlist meets setup at WC by 171.06 ps. The tree before missed by
        271 ps in the replay reader, and earlier trees by 258 ps and 36 ps on
        other paths, from the same kind of run.
+   * - The full-size futures build misses the layout estimate by 161 ps
+       (``make synth``), where the tree before met it by 14 ps.
+     - The latest path is a radix-4 stage of the allocation unit's 16-bit
+       share divider, whose RTL is unchanged. The tree before, synthesized
+       again, gives +14 ps, so the move follows the change of pre-trade's
+       table port, far from that path. Two runs of this tree (three and four
+       threads) gave the same figure, and a variant of the pre-trade change
+       that is equal at the ports gave -64 ps. The path has moved by up to
+       160 ps between trees whose divider did not change. The reduced
+       futures layout meets setup at WC by 171.06 ps. Not mended, since the
+       divider is outside the change (Implementation, Table readout).
    * - The memory macros are timed at their typical corner at both WC and BC,
        so setup at WC and hold at BC on paths from or to a macro pin are not
        known from the figures of ``make synth`` and ``make pnr``.

@@ -117,7 +117,7 @@ its fills.
 | stop orders: a triggered stop's steps, printed and not judged against the architecture's budget of one remove step | 3 steps of its own (lookup, level record, trigger) before the steps of the order it becomes, and a fourth when its bitmap word empties; 13 steps for an operation that triggers a stop, against 4 for the operation alone and 6 for the stop's market order alone; an operation that triggers nothing takes the same steps as without stops (judged exactly for nine operations); missed against the budget | `make test` (match_stop_steps) |
 | the random mix with stops (20% of new orders) and icebergs (20%), no gaps and every output ready, printed and not judged | equities 3.036 cycles a message (20,000 in 60,726 cycles), futures 3.818 (20,000 in 76,363 cycles), no model error | `make perf` (top_stop_random_rate, top_stop_random_rate_futures) |
 | 90% of lines and branches | on this tree, the whole coverage list (unit tests and the top-level tests of both builds) in the last `.ci/run`: 98.4% of lines (5,378 of 5,463) and 98.2% of branches (1,623 of 1,652), every bin of the eight cover points of the test plan reached, top_iceberg_event at the top included, 156 checks passed (146 tests) and none failed; met | `make coverage` |
-| 320 MHz on ASAP7, full size | equities build 1,410,219 cells, +4 ps by the synthesis tool's layout estimate (latest path in pre-trade's check pipeline), -285.50 ps with an ideal clock; futures build 2,183,295 cells, +14 ps by the estimate (a radix-4 stage of the allocation unit's 16-bit divider), -266.00 ps; both met by the estimate, by a few picoseconds. On the tree before: +2 ps and -98 ps; with exact level totals +15 ps and +8 ps. No layout at full size. Synthesis times the memory macros with their typical views, so a path that starts at a macro pin is not known at the slow corner (Known issues) | `make synth` |
+| 320 MHz on ASAP7, full size | equities build 1,403,371 cells, +27 ps by the synthesis tool's layout estimate (latest path from the order store's macro read to the core's market data register), -300.72 ps with an ideal clock; met by the estimate. Futures build 2,175,039 cells, -161 ps by the estimate on a radix-4 stage of the allocation unit's 16-bit share divider, whose RTL is unchanged, -301.87 ps with an ideal clock; missed (Known issues). On the tree before: +4 ps and +14 ps; earlier +2 ps and -98 ps. No layout at full size. Synthesis times the memory macros with their typical views, so a path that starts at a macro pin is not known at the slow corner (Known issues) | `make synth` |
 | layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on this tree (the Implementation document, Table readout), each in its first attempt: equities WC setup +208.94 ps, hold +44.64 ps, BC +1,265.13 / +6.34 ps, 63 of 63 kept units proved equal to their RTL; futures WC +171.06 / +22.81 ps, BC +1,229.16 / +7.00 ps, 73 of 73 (its synthesis had missed the estimate by 195 ps, which the layout's repair met); `lme_regs` WC +245.20 / +75.89 ps, BC +1,362.83 / +23.58 ps, proved equal to its RTL. `lme_seq` and `lme_match`, whose RTL is unchanged, were not laid out again: `lme_seq` on the tree before, WC +240.69 / +66.85 ps, BC +1,359.76 / +16.09 ps; `lme_match` on an earlier tree, WC +258.84 / +40.10 ps, BC +1,443.18 / +17.09 ps, 27 of 28, failed by `make pnr` because the proof of `lme_auction_walk` gave no answer in its 1,800 s budget on the loaded machine (the same job alone then proved it in about 780 s). No DRC, no unrouted net and the routed netlist equal to the synthesized one in every layout. The memory macros are timed at their typical corner at both WC and BC, so paths from or to a macro pin are timed with typical macro delays and checks at both corners, and setup at WC and hold at BC on those paths are not known from these figures (Known issues) | `make pnr` |
 | top-level test of the netlist | the routed netlists of both reduced builds on this tree ran top_smoke from unknown values and passed, with every control output known after reset, and the routed `lme_regs` passed its own gate test (`lme_seq` on the tree before, `lme_match` on an earlier tree) | the X check step of `make pnr` |
 
