@@ -368,3 +368,62 @@ and the specification. Its findings are below, with the fix as built.
        top_replay_cmd_live_fut, top_replay_cmd_probe with its
        ``_small`` and ``_fut`` twins, top_regbus_random and
        top_regbus_random_fut, and the probes of ``top_replay_probe.list``.
+
+Table readout at the ports
+==========================
+
+A check at the ports of both shipped builds, made after the fix of W6, found
+one more fault of the register bus, in the table readout. It is below, with
+the fix as built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix as built
+     - covered by
+   * - W7
+     - A TBL_INDEX write was answered at once, and pre-trade loaded the entry
+       later, when its table stage was free. Under crossing traffic a
+       TBL_DATA read right after the answer could return the previous entry.
+       After TBL_INDEX writes of 1 and then 2, each issued as soon as the one
+       before was answered, TBL_DATA3 read 0x1388 (instrument 0) instead of
+       0x1B58. A second TBL_INDEX write in the cycle in which pre-trade read
+       the first entry was never loaded, and TBL_DATA kept the first entry
+       until the next TBL_INDEX write. While the outputs were held the load
+       waited for as long as they were.
+     - data
+     - A TBL_INDEX write is answered once TBL_DATA0..8 hold its entry, at
+       most five cycles after the later of its address and data handshakes,
+       whatever the traffic, the output streams or a replay do. The entry
+       shows every admin command that pre-trade has applied, and a command
+       still on its way through pre-trade may not show yet (the Interface
+       specification, Register map). The register file waits for pre-trade's
+       done in a write state of its own, as it does for HASH_INSTR, and
+       requests the read only in that state, so with one write outstanding
+       no TBL_INDEX write can be lost. Pre-trade's table read waits at most
+       one cycle, for the admin write of a command leaving stage 0, and goes
+       ahead of a stage 0 that cannot advance, which then reads its own
+       entries again (the Handle allocator and pre-trade document, Tables).
+       No register write waits on the pipeline except a live CMD write, so
+       the CTRL write that ends a replay stays reachable. The register file
+       proof holds the readout and its bound with pre-trade's answer as an
+       assumption, and assertions at the end of lme_regs and lme_pretrade
+       check both sides in every RTL simulation.
+     - top_tbl_index_pair and top_tbl_index_pair_fut, the case of the row in
+       120 pairs each, which fail on the tree before the fix. The lines of
+       ``top_table_stall.list``: live and replay with pre-trade unable to
+       advance, admin commands in flight and TBL_SELECT flipped between two
+       writes. pretrade_readout, with reads that go ahead of a held stage 0.
+       The probes of ``top_replay_probe.list``, which read TBL_DATA right
+       after each answer, top_probe_flood_replay and its twin among them.
+       The lme_regs proof and cover run. No top-level test reaches the
+       answer of five cycles, in which the read waits for an admin write.
+       The pre-trade unit tests and the cover run reach it. Pre-trade's
+       answer within two cycles, which the proof assumes, is checked in
+       simulation only. A TBL_INDEX answer one cycle before the load, and a
+       load lost by it, are seen by assertions alone (the Test plan,
+       Mutants, M138).

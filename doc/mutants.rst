@@ -185,6 +185,15 @@ table. M113 now names ``top_stop_liquidity``,
 M121 names ``match_stop_every_word`` and M116 is closed by a proof, as
 described below.
 
+Rows drawn on the table readout lines
+-------------------------------------
+
+The rows M126 to M140 were drawn with ``SEED=16`` on the lines that the
+table readout change added or rewrote, one draw for each of
+``lme_pretrade.sv``, ``lme_pretrade_access.sv`` and ``lme_regs.sv``. Their
+first run killed all of them, so none is listed above. The Test plan,
+Mutants, gives the draw and the rows that only the design's assertions catch.
+
 New tests
 ---------
 

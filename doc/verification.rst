@@ -790,17 +790,18 @@ bin divided_shown of top_iceberg_event and its refreshes in a divided pass.
 The lines that the table readout change added are reached by tests of the
 run. pretrade_random and pretrade_stops take the reread branch of the
 pre-trade RAM ports (84 and 72 cycles), where stage 0 is held while the
-register file's read goes ahead, and the three passing pre-trade tests take
-the out-of-range side of stage 0's two addresses. top_replay_cmd_empty
-enters WR_TABLE five times and takes both sides of its exit and of the new
-choice of the next state. The new continuous assignments (the read grant,
-the hold terms and ``o_tbl_rd_valid``) carry no line or branch point.
-pretrade_backpressure fails since the change and writes no coverage data.
-These counts come from Verilator runs of those tests with the coverage
-options of ``make coverage``, made by hand through the test runner and not
-by a whole ``make coverage`` run. Of the tests outside the run,
-top_probe_flood_replay takes the reread branch (10 cycles) and
-top_regbus_random does not take it.
+register file's read goes ahead, and pretrade_random, pretrade_hazard and
+pretrade_stops take the out-of-range side of stage 0's two addresses.
+top_replay_cmd_empty enters WR_TABLE five times and takes both sides of its
+exit and of the new choice of the next state. The new continuous assignments
+(the read grant, the hold terms and ``o_tbl_rd_valid``) carry no line or
+branch point. pretrade_backpressure failed on the tree of these runs, before
+its testbench took the readout rule, and wrote no coverage data. It passes
+on this tree and was not run again with the coverage options. These counts
+come from Verilator runs of those tests with the coverage options of
+``make coverage``, made by hand through the test runner and not by a whole
+``make coverage`` run. Of the tests outside the run, top_probe_flood_replay
+takes the reread branch (10 cycles) and top_regbus_random does not take it.
 
 The last ``.ci/run``, on this tree, measured 98.4% of lines (5,378 of 5,463)
 and 98.2% of branches (1,623 of 1,652), with every bin of the eight cover
@@ -945,10 +946,23 @@ lme_regs                while CTRL.REPLAY is set, a write is   2 gateways,      
                         the immediate queue. CTRL.REPLAY                                                 ``a_bvalid_stable``,
                         changes only by a CTRL write, which                                              ``a_response_after_address``,
                         sets it only from IDLE (or while set)                                            ``a_response_after_data``,
-                        and clears it at any time. bvalid and                                            top-level tests
-                        bresp hold while bready is low, and
-                        there is no response without a taken
-                        write
+                        and clears it at any time. bvalid and                                            ``a_table_request_source``,
+                        bresp hold while bready is low, and                                              ``a_table_load_before_answer``,
+                        there is no response without a taken                                             ``a_table_answer_after_load``,
+                        write. A TBL_INDEX write raises                                                  ``a_table_request_entry``,
+                        exactly one table read request and                                               ``a_table_request_stable``,
+                        gets one done, both after its fire                                               ``a_table_data_loaded``,
+                        cycle, and is answered after the done                                            ``a_table_data_held``,
+                        with the request closed, and no other                                            ``a_table_answer``,
+                        write raises a request. The request                                              top-level tests
+                        holds until its done and names the
+                        written index and the TBL_SELECT in
+                        force. A TBL_DATA read from the
+                        response up to the next TBL_INDEX
+                        write returns the entry of that done.
+                        A TBL_INDEX write is answered within
+                        5 cycles of its second handshake,
+                        live and in replay
 ======================  =====================================  ====================  ==================  ===================
 
 Both sequencer proofs read the same wrapper (``formal/lme_seq_env.sv``). Its
@@ -1008,20 +1022,39 @@ Outside replay i_admin_room and the take are free, so a CMD write may wait
 there without limit, as the Register map allows. i_idle, the read channel and
 the status inputs are free in every cycle.
 
+The table read answers as pre-trade does. Its done comes one or two cycles
+after the request rises, in a cycle whose previous cycle had the request
+high, exactly once for each request, and never without a request. The entry
+it returns is free. The done is tied to the request of the cycle before
+because pre-trade reads in that cycle, so a request that falls early cannot
+make the assumption block a trace. In the top-level tests
+``a_table_answered`` and ``a_table_requested`` check this rule at the
+register file's inputs, and pre-trade's ``a_tbl_rd_prompt`` and its unit
+testbench check the one cycle that a read may wait (the Handle allocator and
+pre-trade document, Tables). The register read mux gives x past the end of
+its arrays, which the read decode never selects. Both scripts leave those
+bits free, because the proof compares read data.
+
 The bounds follow from the write sequencing. A write fires in the cycle after
 its second handshake and is answered in the next cycle. A CMD write that is
 queued is answered one cycle later, because during replay its command is
 taken in the first cycle of o_admin_valid, and a HASH_INSTR write three
 cycles later, when the hash readout has answered. After the response
 handshake neither half of a write is held, so awready and wready are high in
-the next cycle. Only the answer bound is limited to replay. The ready rule,
-the response rules and the rules for CMD writes hold at all times, and the
-answer bound holds whatever bready does.
+the next cycle. A TBL_INDEX write raises its request in the cycle after its
+fire cycle and is answered in the cycle after the done, 4 or 5 cycles after
+its second handshake. Only the answer bound of the other writes is limited to
+replay. The ready rule, the response rules, the rules for CMD writes and the
+table readout rules hold at all times, and the answer bounds hold whatever
+bready does.
 
 ``lme_regs_cover`` checks from reset that, during replay, a CMD write is
 refused (step 6), a queued CMD write is answered at its bound of 3 cycles
 (step 7) and a HASH_INSTR write at the bound of 5 (step 9), so both bounds
-are exact. It fails if any of them is not reached by depth 12.
+are exact. It also reaches a TBL_INDEX write answered at its bound of 5
+cycles in live operation (step 6) and during replay (step 9), and a TBL_DATA
+read checked at the response of a TBL_INDEX write (step 6). It fails if any
+of them is not reached by depth 12.
 
 A copy of the register file that holds every CMD write until its command is
 taken, as the design did before refusing commands during replay, fails the
@@ -1034,8 +1067,35 @@ which also passes, were made by hand and are not part of ``make formal``.
 Copies of the register file that refuse every CMD write during replay, or
 also refuse one in live operation, or clear CTRL.REPLAY only while IDLE is
 set, set it whatever IDLE reads, or write CTRL without its byte strobe, each
-fail the proof (by hand, not part of ``make formal``). Both lme_regs checks
-take about 1 s under ``make formal``.
+fail the proof (by hand, not part of ``make formal``).
+
+Copies of the register file with one planted fault in the table readout each
+(deliberate test bugs, run by hand with the proof's script and not part of
+``make formal``) fail the proof:
+
+============================================  ==================================  ====
+fault                                         property that fails                 step
+============================================  ==================================  ====
+the register file as it was before a          one request and one done, and a     3
+TBL_INDEX write waited for its load,          request only while a TBL_INDEX
+answered at once with a pending flag set      write waits
+until pre-trade's done
+WR_TABLE left without waiting for the done    one request and one done            4
+the request held through the response         a request only while a TBL_INDEX    3
+                                              write waits
+the request naming the instrument table       the request names the written       6
+whatever TBL_SELECT holds                     entry
+TBL_DATA never loaded                         a TBL_DATA read returns the entry   6
+                                              of the done
+WR_TABLE left only on a done that comes       the TBL_INDEX answer within 5       6
+while IDLE is set                             cycles
+============================================  ==================================  ====
+
+The proof also passes at 16 gateways and 8 counters with the table readout
+properties (by hand, not part of ``make formal``). On this tree
+``make formal`` passed all seven checks, and the lme_regs proof took 12 s
+(11 s of process time) and lme_regs_cover 42 s (42 s). The same two sby
+commands run alone by hand took 12 s and 34 s.
 
 The assertions of the table's lme_regs row state the proof's properties in
 the module's own signals. Verilator takes no local variable across
@@ -1055,6 +1115,28 @@ CMD write in replay refused, CTRL written without its strobe, REPLAY set
 only while IDLE is clear, cleared only while IDLE is set, and set without
 IDLE (``a_replay_set_from_idle``, in top_probe_flood_live). A replay error
 that clears REPLAY at a write's fire cycle tripped no test.
+
+Faults planted by hand in copies of ``lme_regs.sv`` on this tree (deliberate
+test bugs, not rows of the mutant table) showed the table readout assertions
+firing in top_table_stall_flip:
+
+==============================================  ===============================
+fault                                           assertion that fails
+==============================================  ===============================
+WR_TABLE left without waiting for the done      ``a_table_requested``
+the request held through the response           ``a_table_request_source``
+the request naming the instrument table         ``a_table_request_entry``
+whatever TBL_SELECT holds
+TBL_DATA never loaded                           ``a_table_data_loaded``
+TBL_DATA loaded in every cycle                  ``a_table_data_held``
+WR_TABLE left only on a done that comes while   ``a_table_answer_after_load``
+IDLE is set
+==============================================  ===============================
+
+Each run stops at its first failing assertion. No run failed first on
+``a_table_answered``, ``a_table_load_before_answer``,
+``a_table_request_stable`` or ``a_table_answer``, so these four have not
+been seen firing.
 
 The proofs run one after the other in CI, each under ``FORMAL_TIMEOUT``, and
 one that ends undecided fails. In the final ``.ci/run``, before the sequencer
@@ -1156,19 +1238,30 @@ the lines of M012, M013, M027 and M125 with their text unchanged, and they
 now point at their new lines. In the same run M012, M014, M027, M062 and M122
 to M125 were killed and the proof of M013 passed.
 
-M126 and M138 are caught only by assertions of the design. M126 never grants
-the table read, and pretrade_random fails on ``a_tbl_rd_prompt`` alone. Run
-by hand with the simulator's assertions dropped, the test passes with no
-table read answered, because its testbench counts the reads but requires
-none and bounds no answer. M138 leaves WR_TABLE in its first cycle, so the
-write is answered before pre-trade returns the entry, and only
-``a_table_requested`` fails. With the assertions dropped top_regbus_random
-passes, because its read of TBL_DATA after the answer arrives once the entry
-has loaded. The answer comes one cycle early, which no read after it can
-see. The fault loses the readout only when an admin command leaves stage 0,
-or the tables are still being initialized, in the one cycle of WR_TABLE, and
-the run did not produce that case. M128 and M130 fail on ``a_one_port_user`` and are also
-caught by the testbench's own checks when the assertions are dropped.
+In that run M126 and M138 were caught only by assertions of the design.
+M126 never grants the table read, and pretrade_random failed on
+``a_tbl_rd_prompt`` alone. Run by hand with the simulator's assertions
+dropped, the test then passed with no table read answered, because its
+testbench counted the reads but required none. M128 and M130 failed on
+``a_one_port_user`` and were also caught by the testbench's own checks with
+the assertions dropped. The pre-trade testbench now requires every read to
+be done within two cycles of its request. On this tree, with M126 applied
+and ``a_tbl_rd_prompt`` dropped in a copy (by hand), pretrade_random and
+pretrade_readout fail on the testbench's own checks.
+
+M138 leaves WR_TABLE in its first cycle, so the write is answered before
+pre-trade returns the entry, and in that run ``a_table_requested`` alone
+failed. The answer comes one cycle early, which no read after it can see.
+The fault loses the readout only when an admin command leaves stage 0, or
+the tables are still being initialized, in the one cycle of WR_TABLE. On
+this tree, with M138 applied and the register file's table assertions
+dropped in a copy (by hand), top_regbus_random and its futures twin fail on
+pre-trade's ``a_tbl_rd_prompt``, so that case does occur in them. With that
+assertion dropped as well both pass, so their TBL_DATA checks did not see
+the lost load. top_tbl_index_pair, top_table_stall_admin and
+top_table_stall_flip_cmd pass with the register file's table assertions
+dropped and pre-trade's kept, so the case did not occur in them. In the
+tests that were tried, only assertions catch M138.
 
 In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
 four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on
@@ -1238,6 +1331,13 @@ list                          testbench                           checks
                                                                   input held, a record waiting for its core cycle, split channels, a
                                                                   replay error, the allocator waiting, and every output held in
                                                                   replay and live, at the equities and futures points
+``top_table.list``            ``tb_lme_top``                      two TBL_INDEX writes in a row under crossing traffic, with TBL_DATA
+                                                                  read right after the second answer, at the equities and futures
+                                                                  points (see Table readout)
+``top_table_stall.list``      ``tb_lme_top``                      the TBL_INDEX answer bound and the entry read right after it where
+                                                                  pre-trade cannot advance, live and in replay, with admin commands in
+                                                                  flight and with TBL_SELECT flipped between two writes, at the
+                                                                  equities and futures points (see Table readout)
 ``top_large.list``            ``tb_lme_top``                      the smoke test at the equities build's largest point
 ``top_iceberg.list``          ``tb_lme_top``                      the iceberg cases at the equities, smallest and sixteen-gateway points
                                                                   and at the three futures points
@@ -2043,9 +2143,10 @@ cmd_live_hold      live CMD writes with the journal output held until one is
                    must be answered OKAY once the journal output runs
 probe_*            (``top_replay_probe.list``) in each state named by the
                    list, every register read, the plain ones written and read
-                   back, table entries loaded, the state hash read, six CMD
-                   writes (four queued, two refused) and CTRL = 0, each within
-                   a bound, then the numbers and effect of the queued commands
+                   back, table entries loaded and read right after each
+                   TBL_INDEX answer, the state hash read, six CMD writes (four
+                   queued, two refused) and CTRL = 0, each within a bound,
+                   then the numbers and effect of the queued commands
 regbus_random      random AXI4-Lite channel timing and register operations in
                    live operation and in replay. Every access must be answered
                    within a bound, and its response and read-back must be as
@@ -2091,6 +2192,69 @@ ingress_basic checks the port's busy output against the testbench's model in
 every cycle. After one link drop, and after two drops in a row, it sends
 messages stamped below the last marker's stamp, which must be TS_REGRESSION
 rejects, and one at or just above it, which must be accepted.
+
+Table readout
+-------------
+
+The table readout tests run in both shipped builds (``top_table.list`` and
+``top_table_stall.list``). Every TBL_INDEX write must be answered OKAY within
+five cycles of its later handshake, and TBL_DATA is read right after the
+answer. Each run is then judged by the model.
+
+==================  ==============================================================
+case                stimulus and checks
+==================  ==============================================================
+tbl_index_pair      participants homed on their own gateways and instruments 0 to
+                    3 at reference prices 5,000 to 8,000. Each of 120 rounds
+                    offers a burst of 24 crossing limit orders on instrument 3
+                    and, 20 to 80 cycles later, writes TBL_INDEX with one of
+                    entries 0 to 2 and, once it is answered, with another.
+                    TBL_DATA3 read right after the second answer must hold the
+                    second entry's reference price. After a wrong read it is
+                    read until it holds the entry and once more with the engine
+                    idle, which tells a late load from a lost one
+table_stall_live    crossing traffic with every output held (``_core``: reports
+                    and market data alone, so that the core stops) until the
+                    engine stands still, then entries of both tables, indexes
+                    out of range among them, with the channels of each write
+                    given together or up to 12 cycles apart, judged whole
+                    against the model's tables
+table_stall_admin   INSTR_LIMITS, INSTR_PROTECT, INSTR_REF and PART_CONFIG
+                    written as the held outputs stop the engine (``_core``: as
+                    the core stops, ``_late``: once it stands still), with
+                    orders that depend on them behind. An entry read while its
+                    command is in flight may show it or not, and must show it
+                    once the outputs are released. The dependent orders must
+                    meet the new settings
+table_stall_replay  a replay whose first record after a long idle waits at the
+                    dispatcher for its core cycle with the pipeline full behind
+                    it (``_held``: every output held until the core stops).
+                    The entries are read, CTRL = 0 must then be taken, and the
+                    records taken and live orders after them are judged
+table_stall_flip    pairs of TBL_INDEX writes under crossing traffic with the
+                    outputs held now and then. The second write follows the
+                    first answer at once, under the same TBL_SELECT or a
+                    flipped one, or after a read of one word, or after a flip
+                    and a read of the whole entry, which the TBL_SELECT write
+                    alone must leave as it was. ``_cmd`` writes an INSTR_LIMITS,
+                    INSTR_PROTECT or PART_CONFIG ahead of some pairs, and
+                    ``_cmd_mass`` adds participant mass cancels to the traffic
+==================  ==============================================================
+
+Run with this testbench on the RTL of the tree before a TBL_INDEX write
+waited for its load, both tbl_index_pair lines fail. The read right after the
+second answer returned another entry in 118 of 120 pairs (equities) and 113
+of 120 (futures), and the second entry was never loaded in 4 and 5 pairs.
+Every line of ``top_table_stall.list`` fails there too, on an entry read
+right after its answer. On the present tree every TBL_INDEX write of these
+lines was answered 4 cycles after its later handshake, so none of them
+reaches the answer of 5 cycles, in which pre-trade's read waits one cycle for
+the admin write of a command leaving stage 0. The pre-trade unit tests reach
+that wait (pretrade_readout had 3,262 reads done after two cycles), and so
+does the register file's cover run (see Formal proofs).
+
+top_table_stall_flip_cmd_mass and its futures twin fail in the reference
+model, not in the engine, and are listed known issues (see Known issues).
 
 Parameter points
 ================
@@ -2848,11 +3012,17 @@ Known issues
 test is still run and reported, and does not fail CI. On the present tree it
 holds the six INSTR_CANCEL runs whose rates miss their targets (see Measured
 targets): top_mass_instr_one_idle in ``make test`` and its futures twin,
-top_mass_instr_one, top_mass_instr_idle and their futures twins in ``make
-perf``. match_prorata_mixed, listed before, passes (2.00 cycles a fill beyond
-the first in both of its sweeps, ``make test``). Every known issue of the
-design and its verification is listed, one line and a reason each, in the
-Known issues document.
+top_mass_instr_one, top_mass_instr_idle and their futures twins in
+``make perf``. It also holds top_table_stall_flip_cmd_mass and its futures
+twin (``make test``), which fail in the reference model and not in the
+engine. The model holds an INSTR_LIMITS or INSTR_PROTECT written during a
+participant mass cancel's walk, and so reports as still live an order index
+that the engine has already freed and handed out again. The same lines
+without mass cancels pass. top_probe_flood_replay and its futures twin,
+listed before for the table readout, pass. match_prorata_mixed, listed
+before, passes (2.00 cycles a fill beyond the first in both of its sweeps,
+``make test``). Every known issue of the design and its verification is
+listed, one line and a reason each, in the Known issues document.
 
 The walk-alone tests (top_mass_alone, top_mass_alone_futures,
 top_disconnect_alone and top_disconnect_alone_futures) left the known issues
