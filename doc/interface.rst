@@ -1670,6 +1670,8 @@ lme_match              lme_hash                hash_valid, hash_upd        hash_
 lme_dispatch           lme_hash                checkpoint                  CHECKPOINT taken
 lme_regs               lme_hash                hash_rd_valid, instr;       HASH_INSTR readout
                                                done, value, epoch
+lme_regs               lme_pretrade            tbl_rd_valid, select,       TBL_INDEX readout, done one or two
+                                               index; done, data           cycles after valid rises
 =====================  ======================  ==========================  =====================================
 
 The mass-cancel walker in the chain unit sends each cancel to the dispatcher as

@@ -708,13 +708,11 @@
                  32'(cmd_list[2].scope & 8'hF7));
     probe_until_held(where, 0, answered);
 
-    // the last TBL_INDEX write (instrument 0) shows once the outputs are released
+    // TBL_DATA keeps the entry of the last TBL_INDEX write (instrument 0) after the outputs are released
     $display("note: %s: outputs released %0d cycles after the core stopped", where, cycle - held_from);
     probe_release(where);
     repeat (200) @(posedge clk);
-    bus_read(REG_TBL_DATA0, status);
-    $display("note: %s: TBL_DATA0 reads %08h 200 cycles after the outputs were released, with no TBL_INDEX write since",
-             where, status);
+    probe_expect_read(REG_TBL_DATA0, 32'((PHASE_CONTINUOUS << 1) | 1), {where, ", outputs released"});
 
     // the records the allocator took, the queued commands and the live ones, numbered without a gap
     start = cycle;

@@ -67,8 +67,11 @@ Two parameter sets of one top, `lme_top` (`rtl/builds.mk`):
   pro-rata unit's refresh at the head of a level to depth 26 with 2 orders,
   and of the register file's write channel at every depth: every write
   answered within a bound during replay, a CMD write refused exactly when
-  the immediate queue is full in replay, and CTRL.REPLAY set only from IDLE
-  and cleared by a CTRL write at any time.
+  the immediate queue is full in replay, a TBL_INDEX write answered only
+  once TBL_DATA holds its entry, with one load for each write, and
+  CTRL.REPLAY set only from IDLE and cleared by a CTRL write at any time
+  (the register file's proof assumes pre-trade's table read of one or two
+  cycles, which simulation checks).
 
 The ports and registers are specified in the
 [interface specification](doc/interface.rst). Each unit has its own document
