@@ -803,8 +803,8 @@ come from Verilator runs of those tests with the coverage options of
 ``make coverage`` run. Of the tests outside the run, top_probe_flood_replay
 takes the reread branch (10 cycles) and top_regbus_random does not take it.
 
-The last ``.ci/run``, on this tree, measured 98.4% of lines (5,378 of 5,463)
-and 98.2% of branches (1,623 of 1,652), with every bin of the eight cover
+The last ``.ci/run``, on this tree, measured 98.4% of lines (5,382 of 5,467)
+and 98.4% of branches (1,627 of 1,654), with every bin of the eight cover
 points hit and 156 checks passed (146 tests; CI and make perf). The table
 below is that of the tree with iceberg orders, 98.0% of lines (4,856 of
 4,954) and 97.6% of branches (1,484 of 1,520), and was not written again. Per
@@ -1265,7 +1265,7 @@ tests that were tried, only assertions catch M138.
 
 In the final ``.ci/run`` of release 1.1 every one of the 69 was killed and the
 four proofs passed, 73 passed and none failed. In the last ``.ci/run``, on
-this tree, 113 rows were killed and 5 proved, 118 passed and none failed,
+this tree, 128 rows were killed and 5 proved, 133 passed and none failed,
 and 2 rows kept their waivers (CI and make perf).
 
 Test lists
@@ -2866,16 +2866,22 @@ formal                              4 passed, 0 failed
 whole ``.ci/run``                   591 passed, 0 failed
 ==================================  =====================================================
 
-The last ``.ci/run``, on a clean clone of this tree with the register file's
-assertions, the register bus probes and the shared testbench steps, ran with
-the defaults (eight jobs) on 8 cores with no other run on the machine, as
-root with an empty home folder. It passed 988 checks with none failed in
-33.7 minutes and used 154.9 minutes of processor time (143.2 user and 11.7
-system, from the shell's ``time``): lint 31, test 645 with 3 known issues
-run (the INSTR_CANCEL miss and top_probe_flood_replay with its futures twin),
-elab 31, mutants 118 (113 killed, 5 proved, 2 waived), coverage 156 (98.4%
-of lines, 5,378 of 5,463, and 98.2% of branches, 1,623 of 1,652, every bin
-of the eight cover points hit) and formal 7.
+The last ``.ci/run``, on a clean clone of this tree with the table readout
+mend, ran with the defaults (eight jobs) on 8 cores, as root with an empty
+home folder, while ``make perf`` ran the throughput and long register bus
+runs on the same machine. It passed 1,026 checks with none failed in 42.8
+minutes and used 183.3 minutes of processor time (170.3 user and 13.1
+system, from the shell's ``time``): lint 31, test 668 with 3 known issues
+run (the INSTR_CANCEL miss and top_table_stall_flip_cmd_mass with its
+futures twin), elab 31, mutants 133 (128 killed, 5 proved, 2 waived),
+coverage 156 (98.4% of lines, 5,382 of 5,467, and 98.4% of branches, 1,627
+of 1,654, every bin of the eight cover points hit) and formal 7.
+
+The ``.ci/run`` before it, on a clean clone of the tree with the register
+file's assertions, the register bus probes and the shared testbench steps,
+passed 988 checks with none failed in 33.7 minutes and 154.9 minutes of
+processor time: lint 31, test 645 with 3 known issues run, elab 31, mutants
+118 (113 killed, 5 proved, 2 waived), coverage 156 and formal 7.
 
 The ``.ci/run`` before it, on a clean clone of the tree with the refusal of CMD
 writes in replay at its first landing, ran with the defaults
@@ -2999,11 +3005,13 @@ model`` (the protocol models), ``make synth`` and ``make pnr`` also run
 outside CI.
 
 On the present tree ``make perf TESTS='top_regbus_long top_regbus_long_fut'``
-passed both runs: 20,105 accesses (9,829 writes, 869 answered SLVERR) in the
-equities build and 20,045 (10,236 writes, 908 SLVERR) in the futures build,
-with 104 and 125 replays, of which 10 had a journal fed, and 327 and 371 CMD
-writes queued and 201 and 250 refused in replay, no model or testbench
-error.
+passed both runs: 20,125 accesses (10,266 writes, 890 answered SLVERR) in the
+equities build and 20,039 (10,358 writes, 916 SLVERR) in the futures build,
+with 118 and 117 replays, of which 7 and 10 had a journal fed, and 365 and
+391 CMD writes queued and 218 and 257 refused in replay, no model or
+testbench error. ``make perf TESTS='top_throughput top_throughput_futures'``
+gave 3,001,796 and 3,003,439 cycles for the million messages, as on the two
+trees before.
 
 Known issues
 ============

@@ -86,18 +86,16 @@ tabled in [Design review](doc/design_review.rst) and
 
 Figures of the futures build are marked. Every figure names the make target
 that measured it. The synthesis, layout, netlist-test and throughput rows
-were measured on this tree, with the refusal of CMD writes that find the
-immediate queue full in replay, and the coverage row in this tree's
-`.ci/run`. The INSTR_CANCEL row is of the tree with the sequencing and idle
+were measured on this tree, with the TBL_INDEX write answered once its
+entry is loaded, and the coverage row in this tree's `.ci/run`. The INSTR_CANCEL row is of the tree with the sequencing and idle
 mends, the pro-rata fill and first-fill rows of the tree with exact level
 totals, the rows of stop orders of the tree with stop orders, the iceberg
 rows of the tree with iceberg orders before stops, and the other rows of the
 final design of release 1.1. `make test` checks every judged figure again in
-each `.ci/run`. `make perf` ran the two one-million-message throughput runs,
-with the same cycle counts as on the tree before, on this tree's RTL before
-the register file's assertions were added, the two long register bus runs
-on this tree before those assertions, the register bus probes and the
-testbench's shared steps, and the INSTR_CANCEL runs on the tree before it. The other runs of `make perf` were not run again.
+each `.ci/run`. `make perf` ran the two one-million-message throughput runs
+on this tree, with the same cycle counts as on the two trees before, the two
+long register bus runs on this tree, and the INSTR_CANCEL runs on the tree
+with the sequencing and idle mends. The other runs of `make perf` were not run again.
 The two smallest points have two gateways and one instrument. There the
 iceberg sweeps print their fill cost without judging it, because one port
 cannot carry a report every two cycles, and the lone iceberg case checks only
@@ -119,7 +117,7 @@ its fills.
 | auction uncross within 200 cycles plus two per occupied level, with icebergs | a book with 32 icebergs at the cut level and icebergs at every third level: 671 cycles for 300 levels (limit 800) at the equities, 16-gateway and futures points, 263 and 267 for 100 levels (limit 400), 8,263 for 4,096 levels (limit 8,392); met | `make test` (top_iceberg_uncross\*), `make perf` (top_iceberg_uncross_futures_large) |
 | stop orders: a triggered stop's steps, printed and not judged against the architecture's budget of one remove step | 3 steps of its own (lookup, level record, trigger) before the steps of the order it becomes, and a fourth when its bitmap word empties; 13 steps for an operation that triggers a stop, against 4 for the operation alone and 6 for the stop's market order alone; an operation that triggers nothing takes the same steps as without stops (judged exactly for nine operations); missed against the budget | `make test` (match_stop_steps) |
 | the random mix with stops (20% of new orders) and icebergs (20%), no gaps and every output ready, printed and not judged | equities 3.036 cycles a message (20,000 in 60,726 cycles), futures 3.818 (20,000 in 76,363 cycles), no model error | `make perf` (top_stop_random_rate, top_stop_random_rate_futures) |
-| 90% of lines and branches | on this tree, the whole coverage list (unit tests and the top-level tests of both builds) in the last `.ci/run`: 98.4% of lines (5,378 of 5,463) and 98.2% of branches (1,623 of 1,652), every bin of the eight cover points of the test plan reached, top_iceberg_event at the top included, 156 checks passed (146 tests) and none failed; met | `make coverage` |
+| 90% of lines and branches | on this tree, the whole coverage list (unit tests and the top-level tests of both builds) in the last `.ci/run`: 98.4% of lines (5,382 of 5,467) and 98.4% of branches (1,627 of 1,654), every bin of the eight cover points of the test plan reached, top_iceberg_event at the top included, 156 checks passed (146 tests) and none failed; met | `make coverage` |
 | 320 MHz on ASAP7, full size | equities build 1,403,371 cells, +27 ps by the synthesis tool's layout estimate (latest path from the order store's macro read to the core's market data register), -300.72 ps with an ideal clock; met by the estimate. Futures build 2,175,039 cells, -161 ps by the estimate on a radix-4 stage of the allocation unit's 16-bit share divider, whose RTL is unchanged, -301.87 ps with an ideal clock; missed (Known issues). On the tree before: +4 ps and +14 ps; earlier +2 ps and -98 ps. No layout at full size. Synthesis times the memory macros with their typical views, so a path that starts at a macro pin is not known at the slow corner (Known issues) | `make synth` |
 | layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on this tree (the Implementation document, Table readout), each in its first attempt: equities WC setup +208.94 ps, hold +44.64 ps, BC +1,265.13 / +6.34 ps, 63 of 63 kept units proved equal to their RTL; futures WC +171.06 / +22.81 ps, BC +1,229.16 / +7.00 ps, 73 of 73 (its synthesis had missed the estimate by 195 ps, which the layout's repair met); `lme_regs` WC +245.20 / +75.89 ps, BC +1,362.83 / +23.58 ps, proved equal to its RTL. `lme_seq` and `lme_match`, whose RTL is unchanged, were not laid out again: `lme_seq` on the tree before, WC +240.69 / +66.85 ps, BC +1,359.76 / +16.09 ps; `lme_match` on an earlier tree, WC +258.84 / +40.10 ps, BC +1,443.18 / +17.09 ps, 27 of 28, failed by `make pnr` because the proof of `lme_auction_walk` gave no answer in its 1,800 s budget on the loaded machine (the same job alone then proved it in about 780 s). No DRC, no unrouted net and the routed netlist equal to the synthesized one in every layout. The memory macros are timed at their typical corner at both WC and BC, so paths from or to a macro pin are timed with typical macro delays and checks at both corners, and setup at WC and hold at BC on those paths are not known from these figures (Known issues) | `make pnr` |
 | top-level test of the netlist | the routed netlists of both reduced builds on this tree ran top_smoke from unknown values and passed, with every control output known after reset, and the routed `lme_regs` passed its own gate test (`lme_seq` on the tree before, `lme_match` on an earlier tree) | the X check step of `make pnr` |
