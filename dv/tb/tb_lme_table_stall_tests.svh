@@ -1,7 +1,5 @@
   // table readout while pre-trade cannot advance
 
-  // register map bound: bvalid of a TBL_INDEX write at most this many cycles after its later handshake
-  localparam int STALL_ANSWER_CYCLES = 5;
   localparam int STALL_WORDS = 9;
   localparam int STALL_TRADED = 4;
   localparam int STALL_BOOK_ORDERS = 320;
@@ -74,9 +72,9 @@
           taken = stall_taken_at - (stall_aw_at > stall_w_at ? stall_aw_at : stall_w_at);
           stall_answers[int'(answer)]++;
           if (taken > stall_worst_taken) stall_worst_taken = taken;
-          if (answer > STALL_ANSWER_CYCLES)
+          if (answer > TABLE_ANSWER_CYCLES)
             fail($sformatf("TBL_INDEX write of %08h answered %0d cycles after its later handshake, bound %0d",
-                           stall_data, answer, STALL_ANSWER_CYCLES));
+                           stall_data, answer, TABLE_ANSWER_CYCLES));
           if (taken > CMD_REFUSE_CYCLES)
             fail($sformatf("TBL_INDEX write of %08h taken %0d cycles after both channels were offered", stall_data,
                            taken));

@@ -8,6 +8,7 @@
   localparam int TABLE_ENTRIES = 3;
   localparam int TABLE_REFERENCE = 5000;
   localparam int TABLE_REFERENCE_STEP = 1000;
+  // register map bound: bvalid of a TBL_INDEX write at most this many cycles after its later handshake
   localparam int TABLE_ANSWER_CYCLES = 5;
   localparam int TABLE_DELAY_MIN = 20;
   localparam int TABLE_DELAY_MAX = 80;
