@@ -161,7 +161,8 @@ pnr:
 	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-,$(PNR_TOPS)) || true
 	@$(PYTHON) syn/pnr_summary.py $(BUILD)/pnr $(PNR_TOPS) | tee $(BUILD)/pnr/summary.txt
 
-# every step runs and leaves its own log, so that the summary names each unmet criterion
+# every step runs and leaves its own log, and synthesis and the layout their exit status (synth/synth.rc,
+# flow.rc), so that the summary names each unmet criterion
 # the flow's own make runs alone, because its steps write side files that a parallel make does not wait for
 # a shipped build runs as lme_top from its file list, and its routed netlist runs the smoke test of the testbench
 # equivalence is proved in two steps, the synthesized netlist against the RTL, one kept unit at a time
@@ -178,11 +179,13 @@ pnr-%:
 	@d=$(BUILD)/pnr/$*; top=$(call pnr_design,$*); \
 	$(if $(PNR_KEEP_SYNTH),mkdir -p $$d && find $$d -mindepth 1 -maxdepth 1 ! -name synth -exec rm -rf {} +,rm -rf $$d); mkdir -p $$d/flow; \
 	$(if $(filter $*,$(BUILDS)),,$(call unit_list,$*,$$d/files.f);) \
-	$(if $(PNR_KEEP_SYNTH),[ -s $$d/synth/$$top.v ] ||) SYNTH_KEEP='$($*_PNR_KEEP)' \
-	  $(SYNTH_SCRIPT) $$top $(call pnr_files,$*,$$d) syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS) || echo "FAIL   synth $*"; \
+	$(if $(PNR_KEEP_SYNTH),[ -s $$d/synth/$$top.v ] ||) { mkdir -p $$d/synth; SYNTH_KEEP='$($*_PNR_KEEP)' \
+	  $(SYNTH_SCRIPT) $$top $(call pnr_files,$*,$$d) syn/lme_top.sdc $$d/synth $($*_PNR_PARAMS); echo $$? > $$d/synth/synth.rc; }; \
+	[ "$$(cat $$d/synth/synth.rc 2>/dev/null)" = 0 ] || echo "FAIL   synth $*"; \
 	( cd $$d/flow && MAKEFLAGS= make -j1 --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	    PNR_TOP=$$top PNR_NETLIST=$(abspath $(BUILD))/pnr/$*/synth/$$top.v WORK_HOME=$(abspath $(BUILD))/pnr/$*/flow \
-	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_GOAL) ) > $$d/flow.log 2>&1 || echo "FAIL   layout $*  ($$d/flow.log)"; \
+	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_GOAL) ) > $$d/flow.log 2>&1; echo $$? > $$d/flow.rc; \
+	[ "$$(cat $$d/flow.rc)" = 0 ] || echo "FAIL   layout $*  ($$d/flow.log)"; \
 	for corner in WC:SS BC:FF; do \
 	  SIGNOFF_TOP=$$top SIGNOFF_DIR=$$d/flow/results/asap7/$$top/base SIGNOFF_SDC=syn/lme_top.sdc SIGNOFF_CORNER=$${corner%:*} \
 	  SIGNOFF_LIBS="$$( [ $${corner#*:} = SS ] && echo '$(call asap7_libs,SS)' || echo '$(call asap7_libs,FF)' )" \
