@@ -259,7 +259,10 @@ met. ``make pnr`` lays out the units and both builds of ``syn/pnr.mk`` at
 reduced sizes, with the units of ``<top>_PNR_KEEP`` kept apart by synthesis.
 It proves each synthesized netlist against its RTL one kept unit at a time,
 and each routed netlist against the synthesized one, and runs the top-level
-smoke test on the netlist of each build. ``PNR_TOPS`` chooses the tops,
+smoke test on the netlist of each build. It fails a top on any criterion of
+the Implementation document (Layout, Pass criteria), the exit status and
+layout estimate of its synthesis, the exit status of the router's flow and
+the flow's own final figures among them. ``PNR_TOPS`` chooses the tops,
 ``EQUIV_JOBS`` and ``EQUIV_UNIT_BUDGET_S`` set the unit proofs run at once
 and the wall budget of each, and ``PNR_FLOW_GOAL=cts`` stops the layout
 after the clock tree, whose insertion delay it reports. Both need

@@ -194,9 +194,10 @@ Layout
 sizes, from ``syn/config.mk`` and ``syn/lme_top.sdc``. The tops run in
 parallel (``PNR_JOBS``), each in ``build/pnr/<top>/``, through these steps:
 
-#. synthesis at the reduced sizes, as above (``synth/``),
+#. synthesis at the reduced sizes, as above (``synth/``, exit status in
+   ``synth/synth.rc``),
 #. OpenROAD-flow-scripts with the netlist as ``SYNTH_NETLIST_FILES``
-   (``flow/``, log in ``flow.log``),
+   (``flow/``, log in ``flow.log``, exit status in ``flow.rc``),
 #. static timing of ``6_final.v`` with ``6_final.spef`` in OpenSTA, once with
    the SS libraries (WC) and once with the FF libraries (BC), by
    ``syn/signoff.tcl`` (``signoff_WC.log``, ``signoff_BC.log``),
@@ -355,15 +356,32 @@ before iceberg orders.
 Pass criteria
 ~~~~~~~~~~~~~
 
-A top passes when every criterion below holds. A missing log or an
-unparsed figure fails it.
+A top passes when every criterion below holds. A missing log, report or
+exit status and an unparsed figure fail it. The flow's figures are read from
+its step logs (``flow/logs/asap7/<design>/base/<step>.json``) and reports.
 
 ==================  ==========================================================
 criterion           source
 ==================  ==========================================================
+synthesis           exit 0 of the synthesis step (``synth/synth.rc``), and
+                    its layout estimate ``slack_ps`` ≥ 0 in
+                    ``synth/summary.txt``
+layout exit 0       the flow (``flow.rc``)
 setup slack ≥ 0     OpenSTA, WC and BC
 hold slack ≥ 0      OpenSTA, WC and BC
-route DRC = 0       ``detailedroute__route__drc_errors`` of the route step
+flow slack ≥ 0      ``finish__timing__setup__ws`` and
+                    ``finish__timing__hold__ws`` of ``6_report``
+flow counts = 0     ``setup_violation_count``, ``hold_violation_count``,
+                    ``max_slew``, ``max_cap`` and ``max_fanout`` of
+                    ``finish__timing__drv__`` in ``6_report``, the placement
+                    check ``design__violations`` of ``5_3_fillcell``, and
+                    ``placeopt__timing__drv__floating__nets`` and
+                    ``__pins`` of ``3_4_place_resized``
+route DRC = 0       ``detailedroute__route__drc_errors`` of ``5_2_route``,
+                    and ``5_route_drc.rpt`` empty
+antenna = 0         ``detailedroute__antenna__violating__nets`` and
+                    ``__pins`` of ``5_2_route``, and ``drt_antennas.log``
+                    empty
 unrouted nets = 0   signal nets of two or more pins without wiring in
                     ``6_final.def``
 equivalence         the checker's exit 0 for every kept unit and the top
@@ -373,10 +391,27 @@ X check             exit 0, ``TEST PASSED``, and every control output known
                     on each of 64 cycles after reset is released
 ==================  ==========================================================
 
-At a macro pin the two slack criteria are judged with the macros' typical
-timing. ``make pnr`` prints one line a top, a table of these figures, the
-verdict and time of every unit proof of each top, and the closing count, and
-writes them to ``build/pnr/summary.txt``.
+At a macro pin the slack criteria are judged with the macros' typical
+timing. The flow's slacks are its final timing of both corners in one run,
+with the parasitics it extracts and the port clock's latency of that run, so
+they can differ from those of sign-off, and both are judged.
+
+Only the last report of each figure is judged, because the repairs after an
+earlier step change its figures (placement reports hold violations that the
+hold repair after clock-tree synthesis removes). Three kinds of flow figures
+are not criteria. The global router may end with overflow against the track
+capacity it keeps back for detailed routing (``lme_seq`` and ``lme_journal``
+in a run of this tree, every edge with tracks still free), and
+detailed routing then finishes it, so the route DRC and unrouted criteria
+stand for it. The flow counts one error in its netlist-reading and
+clock-tree steps of every layout read so far, where the constraints ask the
+timer for the design's name and catch its refusal. An error that stops a
+step fails the layout's exit status instead. The power, IR drop and clock
+skew figures have no limit.
+
+``make pnr`` prints one line a top, a table of these figures, the verdict
+and time of every unit proof of each top, and the closing count, and writes
+them to ``build/pnr/summary.txt``.
 
 Reset check
 ~~~~~~~~~~~
@@ -428,7 +463,7 @@ netlist before and after them.
 
 ``make pnr PNR_TOPS='lme_regs equities futures'`` ran on this tree, the three
 tops side by side (two cores each) while tests ran beside them. Every top met
-every criterion in its first attempt:
+in its first attempt every criterion that the summary judged then:
 
 ==============  =======  ========  =======  ========  =======  ===  ========  ===========  =======
 top (make pnr)  cells    setup WC  hold WC  setup BC  hold BC  DRC  unrouted  equivalence  X check
@@ -446,7 +481,10 @@ hold ends are data pins of memory macros, the payload ring in pre-trade
 (equities) and the dispatcher's message store (futures), timed with the
 macros' typical views as above. The reduced futures synthesis missed the
 layout estimate by 195 ps, and the layout met it. The reduced equities
-synthesis met the estimate by 71 ps.
+synthesis met the estimate by 71 ps. The summary of these runs judged
+neither the exit status of synthesis and of the flow nor the flow's own
+figures (Pass criteria), which were added later and were not read for them.
+On its estimate alone, futures fails ``make pnr`` now.
 
 Full-size synthesis (``make synth SYNTH_RUNS=equities`` and ``futures``, one
 after the other, three threads, and futures again with four):

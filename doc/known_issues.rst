@@ -234,7 +234,8 @@ Implementation
        (``make pnr``, synthesis step).
      - The latest path runs in the allocation unit from its share sum to the
        emit step's remaining quantity, which is not new RTL. The layout of the
-       same netlist meets setup at WC by 171.06 ps. The tree before missed by
+       same netlist meets setup at WC by 171.06 ps, and ``make pnr`` fails the
+       futures top on the estimate. The tree before missed by
        271 ps in the replay reader, and earlier trees by 258 ps and 36 ps on
        other paths, from the same kind of run.
    * - The full-size futures build misses the layout estimate by 161 ps
