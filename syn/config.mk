@@ -27,10 +27,14 @@ export PLACE_DENSITY ?= 0.60
 # insertion delay of the clock tree, read into the constraints' table of port clocks
 export POST_CTS_TCL = $(SYN_DIR)/cts_latency.tcl
 
-# hold is repaired to a margin, because the flow's estimated parasitics read a
-# little faster than the extracted ones of sign-off (lme_regs missed by 0.32 ps at BC without it,
-# and the futures build by 1.06 ps at BC with 10 ps)
-export HOLD_SLACK_MARGIN ?= 20
+# hold is repaired to a margin, because the parasitics of global routing read faster than the
+# extracted ones after detailed routing (lme_regs missed by 0.32 ps at BC without it, the futures
+# build by 1.06 ps at BC with 10 ps, and lme_match's own final timing by 1.04 ps at WC with 20 ps)
+export HOLD_SLACK_MARGIN ?= 35
+# slew and capacitance are repaired with a margin for the same reason (the equities build kept
+# nine hold buffers up to 33 ps over the slew limit after detailed routing with none)
+export SLEW_MARGIN ?= 20
+export CAP_MARGIN ?= 20
 # with a higher cap on the hold buffers (lme_freelist stopped at 20% with 2,665 ends short)
 # before clock-tree synthesis the constraints are read again as for a propagated clock
 export PRE_CTS_TCL = $(SYN_DIR)/cts_constraints.tcl
