@@ -1567,7 +1567,31 @@ books            levels of 1,000 orders of 10 on instruments 0 and 1 (and 2
                  with ``+books=3``), and aggressors of 5,000 on each entered
                  back to back from ports of their own, while the next port
                  sends orders of the next instrument one at a time, at W = 0
+arith_min        shares of 70, 11, 10 and 9 of 101 over a level of 1,000 under
+                 minimum allocations of 0, 9, 10 and 11, then a minimum of
+                 2\ :sup:`32` - 1 with 999 given in time order, and behind a
+                 top order
+arith_rest       a minimum of 25 that leaves a rest of 39, 40 and 41 for a
+                 first order with a share of 40 and a room of 40 (an iceberg
+                 that refreshes at 40), the same behind a top order filled
+                 whole, and Q' = T - 1, where each order but the last takes 1
+arith_range      orders and an aggressor of 2\ :sup:`31` under a maximum
+                 quantity of 2\ :sup:`31` (one lot above it refused), then
+                 2\ :sup:`32` - 1 against a level of 2\ :sup:`32`, a top iceberg
+                 and icebergs of 2\ :sup:`32` - 1, cancel oldest taking two
+                 orders out of T, and a rest of 2\ :sup:`32` - 2 under a minimum
+                 of 2\ :sup:`32` - 1
+arith_div        Q' of 65,535, 65,536 and 65,537 against T = 65,538, the same
+                 limit crossed by a top order of 1 ahead of orders of
+                 2\ :sup:`32` - 1, and after a level of 6,000 taken whole
+                 through both passes of its iceberg
 ===============  ===============================================================
+
+The ``arith`` cases also check every resting fill against figures worked out
+by hand from the interface specification. Two edges of the rest cannot be
+reached. A share never equals its order's shown quantity in a divided pass,
+because Q' is below T, and the rest never fills the last order exactly,
+because that would need Q' = T.
 
 The iceberg tests run as ``+test=iceberg +case=NAME``, each at the equities,
 smallest and sixteen-gateway points and at the three futures points. Every
@@ -2281,7 +2305,7 @@ The futures build's tests are in ``dv/tests.d/top_futures.list``. At the
 futures point they repeat every directed, reset, random and measured test of
 the equities point, with the store-full test at 1,024 orders as there, and
 add the pro-rata cases. The smallest point repeats the tests the equities
-list runs there, with ten pro-rata cases. The largest legal set is the
+list runs there, with fourteen pro-rata cases. The largest legal set is the
 third point. ``make test`` runs smoke, first access, two pro-rata cases and
 random start state there, and ``make perf`` runs reset in mid-traffic and
 random traffic with and without mass cancels. The store-full test is left out

@@ -1779,6 +1779,7 @@ module tb_lme_top #(
 
 `include "tb_lme_iceberg_tests.svh"
 `include "tb_lme_iceberg_edge.svh"
+`include "tb_lme_prorata_arith.svh"
 `include "tb_lme_stop_tests.svh"
 `include "tb_lme_wide_tests.svh"
 `include "tb_lme_sequencing_tests.svh"

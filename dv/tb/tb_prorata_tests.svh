@@ -648,6 +648,10 @@
       "mixed": prorata_mixed();
       "first_fill": prorata_first_fill();
       "books": prorata_books();
+      "arith_min": prorata_arith_min();
+      "arith_rest": prorata_arith_rest();
+      "arith_range": prorata_arith_range();
+      "arith_div": prorata_arith_div();
       default: fail($sformatf("unknown pro-rata case %s", name));
     endcase
   endtask
