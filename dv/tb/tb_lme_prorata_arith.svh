@@ -109,7 +109,7 @@
     // cancel oldest takes two group orders out of T, which leaves 6,442,450,943
     arith_level(50, '{ARITH_MAX, ARITH_2_31, ARITH_MAX, ARITH_2_31 + 1}, '{}, 0, 'hC260, '{7, 0, 0, 7});
     arith_take("cancel oldest with 2^32 - 1", 50, ARITH_MAX, 'hC270, '{'hC261, 'hC262},
-               '{1_431_655_766, 2_863_311_529}, 7, 1);
+               '{1_431_655_766, 64'd2_863_311_529}, 7, 1);
 
     // every share below the minimum: a rest of 2^32 - 2 goes to the first order
     arith_min_alloc(ARITH_MAX);
