@@ -62,22 +62,46 @@ module lme_alloc_prorata_emit
   logic moved_nxt;
   logic [ORDER_W-1:0] moved_first_nxt;
 
-  // share after the minimum allocation
   logic take;
-  qty_t share;
+  logic share_zero;
   qty_t qty_rem;
   logic final_entry;
   logic refresh;
 
-  assign take  = i_valid && i_en && i_level_valid && (i_id == i_level_id);
-  assign share = (i_zero || i_share < i_level_min_alloc) ? '0 : i_share;
+  assign take = i_valid && i_en && i_level_valid && (i_id == i_level_id);
+  assign share_zero = i_zero || i_share < i_level_min_alloc;
+
+  // share plus min(rest, room), where room = shown - share, with each outcome summed beside the
+  // compare rather than after it. The room wraps when shown < share, and rest < room is then
+  // excess < 2^32 rather than excess < 0.
+  function automatic alloc_fill_t fill_below_top(qty_t share, qty_t shown, qty_t rest, qty_t qty);
+    logic [QTY_W+1:0] excess;
+    alloc_fill_t result;
+
+    // rest - shown is written first, because synthesis builds rest + share - shown on the
+    // share + rest of the fill and puts two carry chains in a row
+    excess = {2'b00, rest} - {2'b00, shown} + {2'b00, share};
+    result.rest_short = (shown < share) ? !excess[QTY_W] : excess[QTY_W+1];
+    result.fill = result.rest_short ? share + rest : shown;
+    result.fill_nonzero = result.rest_short ? (share + rest) != '0 : shown != '0;
+    result.leaves = result.rest_short ? shown - share - rest : '0;
+    result.rest = result.rest_short ? '0 : excess[QTY_W-1:0];
+    result.qty_rem = result.rest_short ? qty - share - rest : qty - shown;
+    result.qty_empty = result.rest_short ? qty == share + rest : qty == shown;
+    return result;
+  endfunction
 
   always_comb begin
     qty_t rest;
     logic [COUNT_W-1:0] group_left;
     qty_t fill;
-    qty_t extra;
-    qty_t room;
+    qty_t leaves;
+    logic fill_nonzero;
+    logic fill_whole;
+    logic qty_empty;
+    alloc_fill_t with_share;
+    alloc_fill_t without_share;
+    alloc_fill_t below_top;
     logic cancel;
     logic agg_cancel;
 
@@ -95,8 +119,10 @@ module lme_alloc_prorata_emit
     rest = started_r ? rest_r : i_level_rest_qty - share_sum_r;
     group_left = started_r ? group_left_r : i_level_group_count;
     fill = '0;
-    extra = '0;
-    room = i_shown - share;
+    leaves = i_shown;
+    fill_nonzero = 1'b0;
+    fill_whole = i_shown == '0;
+    qty_empty = qty_rem == '0;
     cancel = 1'b0;
     agg_cancel = 1'b0;
     final_entry = 1'b0;
@@ -106,23 +132,42 @@ module lme_alloc_prorata_emit
     o_level_ready = 1'b0;
     o_abort_valid = 1'b0;
 
+    // both values of the share, so that the minimum allocation's compare only selects
+    with_share = fill_below_top(i_share, i_shown, rest, qty_rem);
+    without_share = fill_below_top('0, i_shown, rest, qty_rem);
+    below_top = share_zero ? without_share : with_share;
+
     if (take && !i_emit) begin
       // sum of the shares
       if (i_kind == KIND_OTHER) begin
-        share_sum_nxt = share_sum_r + share;
+        share_sum_nxt = share_zero ? share_sum_r : share_sum_r + i_share;
       end
     end else if (take) begin
       case (i_kind)
         KIND_TOP: begin
           fill = (qty_rem < i_shown) ? qty_rem : i_shown;
+          leaves = i_shown - fill;
+          fill_nonzero = fill != '0;
+          fill_whole = fill == i_shown;
+          qty_rem = qty_rem - fill;
+          qty_empty = qty_rem == '0;
         end
         KIND_OTHER: begin
           if (i_level_full) begin
             fill = i_shown;
+            leaves = '0;
+            fill_nonzero = i_shown != '0;
+            fill_whole = 1'b1;
+            qty_rem = qty_rem - i_shown;
+            qty_empty = qty_rem == '0;
           end else begin
-            extra = (rest < room) ? rest : room;
-            fill  = share + extra;
-            rest  = rest - extra;
+            fill = below_top.fill;
+            leaves = below_top.leaves;
+            fill_nonzero = below_top.fill_nonzero;
+            fill_whole = !below_top.rest_short;
+            qty_rem = below_top.qty_rem;
+            qty_empty = below_top.qty_empty;
+            rest = below_top.rest;
           end
         end
         KIND_GROUP: begin
@@ -137,16 +182,15 @@ module lme_alloc_prorata_emit
         default: begin
         end
       endcase
-      qty_rem = qty_rem - fill;
-      final_entry = i_last || (qty_rem == '0 && group_left == '0);
+      final_entry = i_last || (qty_empty && group_left == '0);
 
-      o_entry.valid = fill != '0 || cancel || agg_cancel || final_entry;
+      o_entry.valid = fill_nonzero || cancel || agg_cancel || final_entry;
 
       // the previous order that stays in its place. An order whose shown quantity is filled
       // out with hidden quantity behind it refreshes and moves behind the level's tail at
       // arrival, so the first such order becomes that tail's next.
-      refresh = !cancel && fill == i_shown && i_hidden;
-      if (!cancel && fill != i_shown) begin
+      refresh = !cancel && fill_whole && i_hidden;
+      if (!cancel && !fill_whole) begin
         prev_valid_nxt = 1'b1;
         prev_nxt = i_index;
       end
@@ -169,10 +213,10 @@ module lme_alloc_prorata_emit
       end
     end
 
-    o_entry.rest_valid = (i_kind == KIND_GROUP) ? cancel : fill != '0;
+    o_entry.rest_valid = (i_kind == KIND_GROUP) ? cancel : fill_nonzero;
     o_entry.index = ALLOC_ORDER_W'(i_index);
     o_entry.fill = fill;
-    o_entry.leaves = cancel ? '0 : i_shown - fill;
+    o_entry.leaves = cancel ? '0 : leaves;
     o_entry.rest_cancel = cancel;
     o_entry.agg_cancel = agg_cancel;
     o_entry.prev_valid = prev_valid_r && started_r;
@@ -239,6 +283,10 @@ module lme_alloc_prorata_emit
   a_refresh_at_head :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_entry.valid && refresh |-> !o_entry.prev_valid);
+
+  a_fill_and_leaves_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_entry.valid && !o_entry.rest_cancel |-> qty_t'(o_entry.fill + o_entry.leaves) == i_shown);
 
   a_clear_empties :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_clear |=> !started_r && !moved_r);

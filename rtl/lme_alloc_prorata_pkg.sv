@@ -43,4 +43,16 @@ package lme_alloc_prorata_pkg;
     logic level_end;
   } alloc_entry_t;
 
+  // fill of an order below the top for one value of its share. rest_short is rest < room,
+  // where room is the shown quantity less the share.
+  typedef struct packed {
+    logic rest_short;
+    qty_t fill;
+    logic fill_nonzero;
+    qty_t leaves;
+    qty_t rest;
+    qty_t qty_rem;
+    logic qty_empty;
+  } alloc_fill_t;
+
 endpackage
