@@ -326,14 +326,19 @@ the divisor, so that a stage holds one carry chain. This step is the function
 ``div_radix4_step`` of ``lme_div_pkg``, which also serves the REF and TICK
 divider of pre-trade. It takes a divisor of up to 64 bits, zero-extended, and
 ``lme_div`` refuses a wider radix-4 divisor at elaboration. Three times the
-divisor is formed at the input and carried down the stages. With ``CARRY_SELECT`` set
-and one bit per stage, the upper half of the trial is subtracted twice, once
-for each borrow of the lower half, and the borrow of the lower half picks the
-result, so the longest carry chain of a stage spans half the trial. The
-pro-rata allocation unit uses this for its 47-bit divisor. The latency is
-``1 + ceil(QUOTIENT_W / BITS_PER_STAGE)`` enabled cycles: a division presented
-in enabled cycle t is seen on the outputs in enabled cycle t plus the latency,
-and the outputs hold while ``i_en`` is low.
+divisor is formed at the input and carried down the stages. With
+``CARRY_SELECT`` set, every trial subtraction is split in two halves. The
+upper half is subtracted twice, once for each borrow of the lower half, and
+the borrow of the lower half picks the result, so the longest carry chain of a
+stage spans half the trial. With two bits per stage the three compares are
+split this way in place of ``div_radix4_step``, the quotient digit is formed
+from their three borrows, and the digit then selects the remainder. The
+results are the same as without the option, cycle for cycle. The pro-rata
+allocation unit's share dividers use it with two bits per stage for their
+47-bit divisor. The latency is ``1 + ceil(QUOTIENT_W / BITS_PER_STAGE)``
+enabled cycles: a division presented in enabled cycle t is seen on the outputs
+in enabled cycle t plus the latency, and the outputs hold while ``i_en`` is
+low.
 
 =============  =========  ======================  ==========================================
 port           dir        width                   meaning
@@ -357,10 +362,12 @@ The quotient fits in ``QUOTIENT_W`` bits exactly when the dividend is below
 ``(dividend >> QUOTIENT_W) < divisor``. ``o_overflow`` is set when this fails
 or the divisor is zero, and the quotient and remainder are then not meaningful.
 Parameters: ``DIVIDEND_W`` (64), ``DIVISOR_W`` (32), ``QUOTIENT_W`` (32),
-``BITS_PER_STAGE`` (1), ``CARRY_SELECT`` (0), ``TAG_W`` (1). ``BITS_PER_STAGE``
-of 1 or 2 is meant for the 320 MHz clock. Its timing has not been measured on
-the block alone. The testbench checks every result against the ``/`` and
-``%`` operators, with clears drawn among the divisions.
+``BITS_PER_STAGE`` (1), ``CARRY_SELECT`` (0), ``TAG_W`` (1). ``CARRY_SELECT``
+needs one or two bits per stage, a divisor of at least 3 bits and a quotient
+of at least 2 bits, and ``lme_div`` refuses other values at elaboration.
+``BITS_PER_STAGE`` of 1 or 2 is meant for the 320 MHz clock. Its timing has
+not been measured on the block alone. The testbench checks every result
+against the ``/`` and ``%`` operators, with clears drawn among the divisions.
 
 lme_crc64
 ---------

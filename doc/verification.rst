@@ -1861,6 +1861,11 @@ common_div_share,                   the divider at the pro-rata unit's two shape
 common_div_share_half               bits a stage (64 by 47 bits to 32, and 48 by 47 bits to 16)
 common_div_share_large              the same with a 50-bit divisor, the width of an exact level
                                     total
+common_div_select_share,            the same three shapes with carry-select stages, as the
+common_div_select_half,             pro-rata unit builds its dividers
+common_div_select_large
+common_div_select_radix4            carry-select stages of two quotient bits and a last stage of
+                                    one (20 by 12 bits to 9)
 ==================================  ==============================================================
 
 Stop orders

@@ -96,7 +96,7 @@ module lme_div
     logic [ DIVISOR_W-1:0] remainder_nxt;
     logic [QUOTIENT_W-1:0] work_nxt;
 
-    if (RADIX4 && STEPS == 2) begin : g_radix4
+    if (RADIX4 && !CARRY_SELECT && STEPS == 2) begin : g_radix4
       logic [TRIAL_W-1:0] trial;
       // a divisor narrower than the step's leaves its upper remainder bits zero
       /* verilator lint_off UNUSEDSIGNAL */
@@ -113,6 +113,50 @@ module lme_div
       );
       assign work_nxt = (work_r[s] << 2) | QUOTIENT_W'(step_digit);
       assign remainder_nxt = step_remainder[DIVISOR_W-1:0];
+    end else if (RADIX4 && CARRY_SELECT && STEPS == 2) begin : g_radix4_select
+      localparam int TRIAL_LOW_W = TRIAL_W / 2;
+      localparam int TRIAL_UPPER_W = TRIAL_W - TRIAL_LOW_W;
+
+      logic [TRIAL_W-1:0] trial;
+      logic [TRIAL_W-1:0] multiple[1:3];
+      logic [3:1] borrow;
+      logic [TRIAL_W-1:0] difference[1:3];
+      logic [1:0] digit;
+
+      assign trial = {remainder_r[s], work_r[s][QUOTIENT_W-1-:2]};
+      assign multiple[1] = TRIAL_W'(divisor_r[s]);
+      assign multiple[2] = TRIAL_W'(divisor_r[s]) << 1;
+      assign multiple[3] = g_triple.triple_r[s];
+
+      // carry-select trials, each upper half subtracted for either borrow of its lower half
+      for (genvar k = 1; k <= 3; k++) begin : g_trial
+        logic [TRIAL_LOW_W:0] lower;
+        logic [TRIAL_UPPER_W:0] upper;
+        logic [TRIAL_UPPER_W:0] upper_borrow;
+
+        assign lower = {1'b0, trial[TRIAL_LOW_W-1:0]} - {1'b0, multiple[k][TRIAL_LOW_W-1:0]};
+        assign upper = {1'b0, trial[TRIAL_W-1:TRIAL_LOW_W]}
+            - {1'b0, multiple[k][TRIAL_W-1:TRIAL_LOW_W]};
+        assign upper_borrow = {1'b0, trial[TRIAL_W-1:TRIAL_LOW_W]}
+            + ~{1'b0, multiple[k][TRIAL_W-1:TRIAL_LOW_W]};
+        assign borrow[k] = lower[TRIAL_LOW_W] ? upper_borrow[TRIAL_UPPER_W] : upper[TRIAL_UPPER_W];
+        assign difference[k] = lower[TRIAL_LOW_W]
+            ? {upper_borrow[TRIAL_UPPER_W-1:0], lower[TRIAL_LOW_W-1:0]}
+            : {upper[TRIAL_UPPER_W-1:0], lower[TRIAL_LOW_W-1:0]};
+      end
+
+      // digit from the borrows, then the remainder
+      assign digit = !borrow[3] ? 2'd3 : !borrow[2] ? 2'd2 : !borrow[1] ? 2'd1 : 2'd0;
+      assign work_nxt = (work_r[s] << 2) | QUOTIENT_W'(digit);
+
+      always_comb begin
+        case (digit)
+          2'd3: remainder_nxt = difference[3][DIVISOR_W-1:0];
+          2'd2: remainder_nxt = difference[2][DIVISOR_W-1:0];
+          2'd1: remainder_nxt = difference[1][DIVISOR_W-1:0];
+          default: remainder_nxt = trial[DIVISOR_W-1:0];
+        endcase
+      end
     end else if (CARRY_SELECT && STEPS == 1) begin : g_select
       logic [DIVISOR_W:0] trial;
       logic [DIVISOR_W:0] divisor;
@@ -197,8 +241,9 @@ module lme_div
     $error("lme_div: a radix-4 stage takes a divisor of at most %0d bits", DIV_STEP_MAX_W);
   end
 
-  if (CARRY_SELECT && (BITS_PER_STAGE != 1 || DIVISOR_W < 3 || QUOTIENT_W < 2)) begin : g_bad_select
-    $error("lme_div: CARRY_SELECT needs one bit a stage and a divisor of 3 bits or more");
+  if (CARRY_SELECT && (BITS_PER_STAGE < 1 || BITS_PER_STAGE > 2 || DIVISOR_W < 3 || QUOTIENT_W < 2))
+      begin : g_bad_select
+    $error("lme_div: CARRY_SELECT needs one or two bits a stage and a divisor of 3 bits or more");
   end
 
 endmodule
