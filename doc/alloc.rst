@@ -219,7 +219,9 @@ The narrow flag (Q' below 2\ :sup:`16`) is formed there as well.
 
 The share floor(Q' x q / T) comes from one of two ``lme_div`` instances, both
 with a divisor of T's width and two quotient bits per stage, each stage
-comparing the partial remainder with T, 2T and 3T side by side. The share is
+comparing the partial remainder with T, 2T and 3T side by side. Each compare
+is split into carry-select halves (``CARRY_SELECT``), so the longest carry
+chain of a stage spans about half the trial. The share is
 below Q', so a level whose Q' is below 2\ :sup:`16` uses the narrow divider,
 with a 48-bit dividend and a 16-bit quotient, which answers 9 cycles after
 its input. Every other level uses the wide divider, with a 64-bit dividend and
@@ -461,15 +463,15 @@ request is taken in the first enabled cycle after reset.
 Limits
 ======
 
-Synthesis of the unit alone at its default size of 32,768 orders
-(``make synth SYNTH_RUNS=lme_alloc_prorata``) gives 35,078 cells, 7,359
-registers and 48 memory macros for its quantity and link mirrors, in
-166,367 um2, and meets the 320 MHz clock on the layout estimate with 75 ps to
-spare. With an ideal clock, before the synthesis tool's repair, the worst
-path is 350 ps short. The latest paths are the half product of Q' x q_max (a
-32 by 16 multiply between two registers) and the radix-4 stages of both
-dividers, all within 4 ps of each other. No path from a mirror read is among
-them.
+Synthesis of the unit alone at its default size of 32,768 orders (``make synth
+SYNTH_RUNS=lme_alloc_prorata``) gives 39,653 cells, 7,381 registers and 48
+memory macros for its quantity and link mirrors, in 166,802 um2, and meets the
+320 MHz clock on the layout estimate with 113 ps to spare. With an ideal
+clock, before the synthesis tool's repair, the worst path is 248 ps short. The
+four latest register paths are the emitter's remaining quantity
+(``qty_rem_r``, from its started flag) and the half products of Q' x q_max (32
+by 16 multiplies between two registers), within 29 ps of each other. No
+divider stage and no path from a mirror read is among them.
 
 The mirror's macros deliver their data late in the cycle, which matters most
 in a full build. Without the entry register, the reduced futures build of
@@ -480,6 +482,15 @@ most a select, with two exceptions: the compare of the order's self-trade
 group with the aggressor's, which sets the order's kind and can stop the
 count pass, and the next link, which is the following read address. ``make
 pnr`` was not run again with the entry register.
+
+The tree before the carry-select divider stages gave 35,078 cells, 7,359
+registers, 166,367 um2, 75 ps to spare and 350 ps short with an ideal clock.
+Its latest paths were the half product of Q' x q_max and the radix-4 stages of
+both dividers, all within 4 ps of each other, and a stage's longest path ran
+through 45 to 46 full adders in a row. The split adds 4,575 cells and 435 um2. The
+RTL holds the same registers in both trees, and the 22 more register cells
+are bits of the dividers that synthesis merged with others or removed as
+constant in the earlier tree.
 
 The tree before the entry register gave 35,418 cells, 7,280 registers,
 166,391 um2 and 76 ps to spare, and 264 ps short with an ideal clock, from

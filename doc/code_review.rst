@@ -1798,9 +1798,10 @@ ones in Iceberg orders read in full are those of that tree.
      - 
      - No instance in the product takes the carry-select option any more,
        since the allocation unit's dividers moved to two quotient bits a stage.
-     - open
-     - The option stays as a library choice of the common block, run by
-       common_div_select and common_div_select_odd.
+     - fixed
+     - The option now also covers stages of two quotient bits, and the
+       pro-rata share dividers take it again. common_div_select_share and
+       common_div_select_half run it at their widths.
    * - lme_pretrade_access.sv, lme_match_book.sv
      - 
      - The two splits were not proved equal to the modules they came from.

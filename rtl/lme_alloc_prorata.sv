@@ -299,7 +299,7 @@ module lme_alloc_prorata
       .DIVISOR_W     (TOTAL_W),
       .QUOTIENT_W    (QTY_W),
       .BITS_PER_STAGE(2),
-      .CARRY_SELECT  (1'b0),
+      .CARRY_SELECT  (1'b1),
       .TAG_W         (ENTRY_W)
   ) u_div (
       .i_clk      (i_clk),
@@ -327,7 +327,7 @@ module lme_alloc_prorata
       .DIVISOR_W     (TOTAL_W),
       .QUOTIENT_W    (HALF_W),
       .BITS_PER_STAGE(2),
-      .CARRY_SELECT  (1'b0),
+      .CARRY_SELECT  (1'b1),
       .TAG_W         (ENTRY_W)
   ) u_div_narrow (
       .i_clk      (i_clk),
