@@ -25,10 +25,11 @@ futures_PNR_PARAMS := -GALLOC_MODE=1 $(PNR_REDUCED)
 MATCH_UNITS := lme_match_issue lme_match_bucket_hash lme_match_exec lme_match_hash lme_auction_walk lme_auction lme_price_time_fill lme_ostore lme_ram_pdp
 TOP_UNITS := lme_regs lme_ingress lme_seq lme_replay lme_freelist lme_pretrade lme_core_ctl lme_dispatch lme_journal \
 	lme_match lme_hash lme_pchain lme_mcancel lme_evgen lme_egress lme_mdtx lme_crc64 lme_crc64_zeros
-# a name that the design lacks stops synthesis, so the pro-rata units are named in that build alone
-PRORATA_UNITS := lme_match_prorata lme_alloc_prorata lme_alloc_prorata_scan lme_div
+# The pro-rata units are flattened into lme_match and proved with it. Kept apart, each was built
+# with the shorter wires of its own size, and the reduced futures synthesis missed the layout
+# estimate by 72 to 280 ps on paths inside them or at their ports, where flattened it met it.
 lme_match_PNR_KEEP := $(MATCH_UNITS)
 equities_PNR_KEEP := $(TOP_UNITS) $(MATCH_UNITS)
-futures_PNR_KEEP := $(TOP_UNITS) $(MATCH_UNITS) $(PRORATA_UNITS)
+futures_PNR_KEEP := $(TOP_UNITS) $(MATCH_UNITS)
 # the handle allocator keeps its RAM wrapper, so that a small top runs the hierarchical path
 lme_freelist_PNR_KEEP := lme_ram_1r1w
