@@ -148,6 +148,8 @@ formal:
 PNR_JOBS ?= $(words $(PNR_TOPS))
 PNR_CORES ?= $(shell echo $$(( $(JOBS) / $(PNR_JOBS) > 1 ? $(JOBS) / $(PNR_JOBS) : 1 )))
 # PNR_KEEP_SYNTH=1 lays out the netlist of an earlier synthesis of the same top, where there is one
+# the databases of the flow's steps before the last are deleted once the flow ends, because the seven
+# layouts at once fill some 65 GB with them; PNR_KEEP_STAGES=1 keeps them
 # the flow's goal, the whole flow when empty; cts stops after the clock tree, whose insertion delay it reports
 PNR_FLOW_GOAL ?=
 ASAP7 = $(FLOW_HOME)/platforms/asap7
@@ -186,6 +188,7 @@ pnr-%:
 	    PNR_TOP=$$top PNR_NETLIST=$(abspath $(BUILD))/pnr/$*/synth/$$top.v WORK_HOME=$(abspath $(BUILD))/pnr/$*/flow \
 	    OPENROAD_EXE=$$(command -v $(PNR_EXE)) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_GOAL) ) > $$d/flow.log 2>&1; echo $$? > $$d/flow.rc; \
 	[ "$$(cat $$d/flow.rc)" = 0 ] || echo "FAIL   layout $*  ($$d/flow.log)"; \
+	$(if $(PNR_KEEP_STAGES),,find $$d/flow/results -name '*.odb' ! -name '6_final.odb' -delete;) \
 	for corner in WC:SS BC:FF; do \
 	  SIGNOFF_TOP=$$top SIGNOFF_DIR=$$d/flow/results/asap7/$$top/base SIGNOFF_SDC=syn/lme_top.sdc SIGNOFF_CORNER=$${corner%:*} \
 	  SIGNOFF_LIBS="$$( [ $${corner#*:} = SS ] && echo '$(call asap7_libs,SS)' || echo '$(call asap7_libs,FF)' )" \

@@ -464,14 +464,22 @@ Limits
 ======
 
 Synthesis of the unit alone at its default size of 32,768 orders (``make synth
-SYNTH_RUNS=lme_alloc_prorata``) gives 39,653 cells, 7,381 registers and 48
-memory macros for its quantity and link mirrors, in 166,802 um2, and meets the
-320 MHz clock on the layout estimate with 113 ps to spare. With an ideal
-clock, before the synthesis tool's repair, the worst path is 248 ps short. The
-four latest register paths are the emitter's remaining quantity
-(``qty_rem_r``, from its started flag) and the half products of Q' x q_max (32
-by 16 multiplies between two registers), within 29 ps of each other. No
-divider stage and no path from a mirror read is among them.
+SYNTH_RUNS=lme_alloc_prorata``) gives 39,447 cells, 7,381 registers and 48
+memory macros for its quantity and link mirrors, in 166,820 um2, and meets the
+320 MHz clock on the layout estimate with 29 ps to spare. With an ideal
+clock, before the synthesis tool's repair, the worst path is 310 ps short,
+from the scan's remaining quantity into the half product of Q' x q. The tool
+trades spare time for area, so the unit's paths come out within a few tens of
+picoseconds of each other whatever their depth, and this figure does not rank
+the stages.
+
+The emitter forms an order's fill from one compare, whether the rest is below
+the order's room, beside the sums of both outcomes, and does so for the share
+and for a zero share, so that the minimum allocation only selects. Alone at a
+1,600 ps clock, the stage met the estimate with 4 ps to spare, where the
+earlier form of five carry chains in a row missed it by 257 ps (a synthesis
+run by hand, not a make target). The tree before this form gave 39,653 cells
+and 113 ps to spare on the unit.
 
 The mirror's macros deliver their data late in the cycle, which matters most
 in a full build. Without the entry register, the reduced futures build of

@@ -155,9 +155,7 @@ top                 kept units
                     ``lme_evgen``, ``lme_egress``, ``lme_mdtx``), the
                     record check ``lme_crc64``, its check extension
                     ``lme_crc64_zeros`` and those of ``lme_match``
-``futures``         as ``equities``, and ``lme_match_prorata``,
-                    ``lme_alloc_prorata``, ``lme_alloc_prorata_scan`` and
-                    ``lme_div``
+``futures``         as ``equities``
 ==================  ===================================================
 
 The RAM wrapper ``lme_ram_pdp`` is kept wherever it appears, because at the
@@ -250,22 +248,31 @@ variable                   value
 ``GDS_ALLOW_EMPTY``        ``fake.*``
 ``CORE_UTILIZATION``       40
 ``PLACE_DENSITY``          0.60
-``HOLD_SLACK_MARGIN``      20
+``HOLD_SLACK_MARGIN``      35
+``SLEW_MARGIN``            20 (%)
+``CAP_MARGIN``             20 (%)
 ``POST_CTS_TCL``           ``syn/cts_latency.tcl``, the insertion delay
 ``PRE_CTS_TCL``            ``syn/cts_constraints.tcl``, the constraints
                            read again as for a propagated clock, then
                            ``syn/hold_buffers.tcl``
 ``PRE_GLOBAL_ROUTE_TCL``   ``syn/hold_buffers.tcl``, hold buffers up to 80%
-                           of the design instead of the default 20%, and the
-                           port clock kept on the tree
+                           of the design instead of the default 20%, a
+                           repair of slew and capacitance after each timing
+                           repair, and the port clock kept on the tree
 =========================  ===============================================
 
-The hold margin covers the difference between the flow's estimated
-parasitics and the extracted ones of sign-off. The higher buffer cap was
-needed while the hold uncertainty after clock-tree synthesis was 50 ps, which
-asked for delay on most short register-to-register paths, and the flow
-stopped repairing at its default cap. It is kept at 20 ps, where it costs
-nothing unless the repair needs it.
+The margins cover the difference between the parasitics of global routing,
+which the last repairs read, and the extracted ones after detailed routing,
+which the flow's final figures and sign-off read. With a hold margin of 20 ps,
+``lme_match`` ended 1.04 ps short of hold at WC by the flow's own final
+timing, on an input port path repaired to +20 ps after global routing, and
+the equities build ended with nine hold buffers up to 33 ps over the slew
+limit, because the hold repair runs after the flow's repair of slew and
+capacitance and nothing repaired them after it. The hook therefore repairs
+slew and capacitance again after every timing repair, with the margins above.
+The higher buffer cap was needed while the hold uncertainty after clock-tree
+synthesis was 50 ps, which asked for delay on most short register-to-register
+paths, and the flow stopped repairing at its default cap.
 
 ``lme_top`` alone adds three settings that save run time and leave every
 constraint and check as it is:
