@@ -160,14 +160,18 @@ top                 kept units
 
 The RAM wrapper ``lme_ram_pdp`` is kept wherever it appears, because at the
 reduced sizes many of its arrays are built from flops and make most of the
-registers of ``lme_match``. A unit that the design does not contain stops
-synthesis, so the pro-rata units are named in the futures build alone. The
-bucket hash of the issue stage, the pro-rata scan and the dividers are kept
-so that each product and each divider stage is proved alone between the
-ports of its unit. Without them the proofs of the issue stage and of one
-allocation unit gave no answer (Release 1.1 below). With them, the issue
-stage and the allocation unit, each synthesized alone at the reduced sizes
-with its new units kept, were proved in under 10 s a unit. The record check
+registers of ``lme_match``. The bucket hash of the issue stage is kept so
+that its products are proved alone between the ports of its unit. Without it
+the proof of the issue stage gave no answer (Release 1.1 below). The
+pro-rata units (``lme_match_prorata``, ``lme_alloc_prorata`` with its scan,
+emitter and dividers) are flattened into ``lme_match`` and proved with it.
+Kept apart, each of them was built with the wire estimate of its own size,
+and the reduced futures synthesis then missed the layout estimate on paths
+inside them or at their ports: by 195 ps on the tree before the carry-select
+dividers, and by 72 to 280 ps over seven variants of the allocation unit's
+RTL and of the synthesis effort and aim. Flattened, the same RTL met the
+estimate by 34 ps (synthesis runs by hand at the settings of ``make pnr``).
+The record check
 ``lme_crc64`` is kept for the same reason. With iceberg orders the journal
 tap and the replay reader each hold a check over two beats and one over
 three, and synthesis merged the two into one network of exclusive ors that
