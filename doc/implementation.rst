@@ -452,13 +452,66 @@ Results
 Each figure below names the make target that measured it. Slacks are in
 picoseconds. The figures marked as earlier were measured on the tree before
 the changes described in this section and were not measured again. The
-figures of Table readout were measured on this tree, those of Refusal of CMD
+figures of Layout flow mends were measured on this tree, those of Table
+readout on the tree before it, those of Refusal of CMD
 writes in replay on the tree before it, those of Sequencing and idle mends on
 the tree before that, those of
 Exact level totals on the tree with exact level totals, those of Iceberg orders on the tree with iceberg orders and those of
 Stop orders on the tree with stop orders. Every figure after Stop orders, the
 layouts included, was measured on the tree of release 1.1 or earlier, before
 iceberg orders.
+
+Layout flow mends
+~~~~~~~~~~~~~~~~~
+
+This tree changes the layout settings (hold margin 35 ps, slew and
+capacitance margins of 20%, and the repair of slew and capacitance after each
+timing repair), flattens the pro-rata units into ``lme_match`` in the reduced
+futures synthesis, builds the share dividers with carry-select radix-4 stages
+and forms the emitter's fills beside one compare. ``make pnr`` now also judges
+the synthesis status and estimate, the flow's exit status and its own final
+figures (Pass criteria above). Plain ``make pnr`` on a clean checkout, seven
+tops at once on 8 cores, passed all seven in 160 minutes (394 minutes of
+processor time), with a peak of about 22 GB of memory while both builds were
+routed, and gave:
+
+================  =======  ========  =========  =======  =========  =======  ==========  =========
+top               cells    estimate  setup WC   hold WC  setup BC   hold BC  flow setup  flow hold
+================  =======  ========  =========  =======  =========  =======  ==========  =========
+``lme_regs``      5,951    +12       +242.98    +82.92   +1,356.59  +34.25   +206.74     +34.25
+``lme_freelist``  10,100   +184      +1,312.83  +97.16   +1,585.34  +34.49   +1,254.72   +34.22
+``lme_journal``   42,063   +48       +27.70     +88.81   +1,244.30  +24.98   +67.43      +24.97
+``lme_seq``       36,930   +5        +254.64    +91.06   +1,399.35  +29.45   +253.81     +23.42
+``lme_match``     413,432  +86       +266.37    +67.98   +1,501.38  +21.49   +266.06     +21.58
+equities          837,700  +71       +137.44    +74.39   +1,301.76  +16.65   +137.12     +15.33
+futures           910,574  +34       +150.99    +69.64   +1,240.46  +12.36   +147.34     +12.31
+================  =======  ========  =========  =======  =========  =======  ==========  =========
+
+Every layout has no route DRC, antenna, slew, capacitance, placement or
+unrouted-net violation. The equities build proved 63 of 63 kept units
+against their RTL and the futures build 67 of 67, where ``lme_match`` with
+the pro-rata units inside it took 127 s and the longest proof, of a bucket
+hash unit, 898 s. ``lme_match`` alone proved its 28 units, the longest
+``lme_auction_walk`` in 801 s. Every routed netlist was proved equal to its
+synthesized one, and every X check passed, the smoke test of both builds
+included.
+The same plain ``make pnr`` on the tree before passed by its summary of then,
+but by the flow's own final figures ``lme_match`` was 1.04 ps short of hold
+at WC and the equities build held nine slew violations, and the reduced
+futures synthesis missed its estimate by 195 ps. The larger hold margin and
+the repairs after it cost setup at WC: equities +208.94 to +137.44 ps, futures
++171.06 to +150.99 ps and ``lme_journal`` +177.14 to +27.70 ps, whose latest
+path runs from its message input, which the hold repair pads. Hold at BC rose
+in every layout, from +6.34 to +23.58 ps to +12.36 to +34.49 ps.
+
+Plain ``make synth`` gave the equities build 1,403,371 cells and +27 ps by the
+layout estimate, as on the tree before, whose RTL in that build is the same.
+The futures build gave 2,188,389 cells (560,884 registers, 1,434 macros) and
++72 ps, where the tree before missed by 161 ps on a radix-4 stage of the share
+divider. Its latest path now runs from pre-trade's instrument table read into
+the unit that works out the REF and TICK arguments of an admin command
+(``lme_pretrade_ref``), and with an ideal clock it is
+198.85 ps short. Both runs took 11 minutes in all.
 
 Table readout
 ~~~~~~~~~~~~~

@@ -183,24 +183,23 @@ Implementation
 
    * - issue
      - reason
-   * - Full-size synthesis meets the layout estimate by 4 ps only in the
-       equities build and by 14 ps in the futures build (``make synth``),
-       with ideal-clock slacks of -285.50 and -266.00 ps. Neither build was
-       laid out at full size.
-     - The equities path runs between two stages of pre-trade's check
-       pipeline, and the futures path is a radix-4 stage of the allocation
-       unit's 16-bit share divider, neither changed since the tree with
-       exact level totals. The tree before this one gave +2 ps and -98 ps,
-       the tree with exact level totals +15 ps and +8 ps, and stop orders
-       +89 ps and +124 ps (Implementation). Layouts run at reduced sizes.
-   * - ``make pnr`` failed ``lme_match`` on the tree with the sequencing and
-       idle mends, whose ``lme_match`` this tree keeps unchanged and did not
-       lay out again: its proof of ``lme_auction_walk`` gave no answer in
-       1,794 s of its 1,800 s budget.
-     - The machine also ran the other layouts and the tests then. The same
-       proof job run again alone, with the same budget, proved the unit in
-       about 780 s, and the unit of both shipped builds was proved inside
-       ``make pnr``. Every other criterion of ``lme_match`` is met.
+   * - Full-size synthesis meets the layout estimate by only 27 ps in the
+       equities build and 72 ps in the futures build (``make synth``), with
+       ideal-clock slacks of -300.72 and -198.85 ps. Neither build was laid
+       out at full size.
+     - The equities path runs from the order store's macro read to the
+       core's market data register, and the futures path from pre-trade's
+       instrument table read into the unit that works out the REF and TICK
+       arguments of an admin command. The synthesis
+       tool trades spare time for area, so such margins move by up to about
+       160 ps between trees whose paths did not change; the futures build
+       missed by 161 ps on the tree before. Layouts run at reduced sizes.
+   * - The proof of ``lme_auction_walk`` takes 801 s of its 1,800 s budget
+       in plain ``make pnr`` on this tree (829 s on the tree before), and on
+       an earlier tree it gave no answer in 1,794 s.
+     - That earlier run shared the machine with the tests. A proof that runs
+       past the budget fails ``make pnr``, so a loaded machine can fail a
+       layout that meets every other criterion.
    * - The splits of ``lme_pretrade`` (into ``lme_pretrade_access``) and of
        ``lme_match`` (into ``lme_match_book``) were not proved equivalent to
        the modules they came from.
@@ -230,25 +229,15 @@ Implementation
        the second proved 61 of 61 and missed on the journal buffer's count
        register. These were the two attempts, and the layouts with stop orders
        meet setup in both builds (Implementation).
-   * - The reduced futures synthesis misses the layout estimate by 195 ps
-       (``make pnr``, synthesis step).
-     - The latest path runs in the allocation unit from its share sum to the
-       emit step's remaining quantity, which is not new RTL. The layout of the
-       same netlist meets setup at WC by 171.06 ps, and ``make pnr`` fails the
-       futures top on the estimate. The tree before missed by
-       271 ps in the replay reader, and earlier trees by 258 ps and 36 ps on
-       other paths, from the same kind of run.
-   * - The full-size futures build misses the layout estimate by 161 ps
-       (``make synth``), where the tree before met it by 14 ps.
-     - The latest path is a radix-4 stage of the allocation unit's 16-bit
-       share divider, whose RTL is unchanged. The tree before, synthesized
-       again, gives +14 ps, so the move follows the change of pre-trade's
-       table port, far from that path. Two runs of this tree (three and four
-       threads) gave the same figure, and a variant of the pre-trade change
-       that is equal at the ports gave -64 ps. The path has moved by up to
-       160 ps between trees whose divider did not change. The reduced
-       futures layout meets setup at WC by 171.06 ps. Not mended, since the
-       divider is outside the change (Implementation, Table readout).
+   * - In the reduced futures build the pro-rata units are proved inside
+       ``lme_match``, not each between its own ports (``make pnr``).
+     - Kept apart, the units were built with the wire estimate of their own
+       size, and the reduced futures synthesis missed the layout estimate by
+       72 to 280 ps on paths inside them or at their ports, over seven
+       variants of the RTL and of the synthesis effort and aim. Flattened into
+       ``lme_match`` the same RTL meets it by 34 ps, and ``lme_match`` with
+       them was proved in 187 s, every unit of the top in a run by hand with
+       the scripts of ``make pnr``.
    * - The memory macros are timed at their typical corner at both WC and BC,
        so setup at WC and hold at BC on paths from or to a macro pin are not
        known from the figures of ``make synth`` and ``make pnr``.
@@ -258,21 +247,21 @@ Implementation
        full-size path of the equities build starts at the order store's read
        (+15 ps by the layout estimate), and the BC hold slacks at macro pins
        are a few picoseconds (Implementation).
-   * - Setup at WC in the futures layout fell to +171.06 ps, from +247.23
-       on the tree before, hold at WC to +22.81 ps in futures and +44.64 ps
-       in equities, from +36.77 and +55.55, and hold at BC in the equities
-       layout to +6.34 ps, from +10.49 (``make pnr``).
-     - The layouts of this tree meet every criterion. The latest setup end of
-       both builds is the auction price search, whose RTL is unchanged, and
-       the BC hold end a payload ring macro's data pin, timed with its
-       typical view. The RTL change lies in the register file and in
-       pre-trade's table port. Neither layout was run a second time.
+   * - Setup at WC fell to +137.44 ps in the equities layout, +150.99 ps in
+       the futures layout and +27.70 ps in ``lme_journal``, from +208.94,
+       +171.06 and +177.14 on the tree before (``make pnr``).
+     - The hold margin was raised from 20 to 35 ps, and slew and capacitance
+       are repaired again after each hold repair, so that the flow's own
+       final figures meet hold and slew (Implementation, Layout flow mends).
+       The hold repair pads port paths, which the flow times with the
+       earliest tree arrival as the port clock, and the latest path of
+       ``lme_journal`` runs from its message input. Each layout ran once.
    * - The hold slack at BC is small in every layout.
-     - The flow's estimated parasitics read faster than the extracted ones of
-       sign-off by more than the repair margin, now 20 ps. It is +6.34 to
-       +23.58 ps on this tree (+16.09 ps for ``lme_seq`` and +17.09 ps for
-       ``lme_match``, not laid out again), +2.64 to +20.92 ps on the tree
-       before, +7.33 to +22.13 ps on the tree before that, +4.46 to +17.09 ps with
+     - The parasitics of global routing, which the last hold repair reads,
+       read faster than the extracted ones after detailed routing by up to
+       about 21 ps. With a repair margin of 35 ps it is +12.36 to +34.49 ps
+       on this tree, +6.34 to +23.58 ps on the tree before with 20 ps,
+       +2.64 to +20.92 ps on the tree before that, +4.46 to +17.09 ps with
        exact level totals, +6.18 to +12.73 ps with stop orders and +0.59
        to +10.22 ps with icebergs.
    * - The equities and ``lme_match`` layouts of the final tree of release 1.1
@@ -298,6 +287,18 @@ Mutants
 
    * - issue
      - reason
+   * - A probe of 26 one-line faults drawn on the emitter, the divider and
+       the allocation unit (not rows of the table) left 8 alive against the
+       new top-level division cases, seven existing pro-rata top-level tests,
+       ``prorata_edges``, ``prorata_random_1``, ``prorata_iceberg`` and four
+       ``common_div`` tests.
+     - The faults were drawn on the tree before the carry-select dividers and
+       the emitter's new form. Four lie in the divider's radix-2 carry-select
+       stage, which no pro-rata divider used on that tree, two on reset or
+       default values of the emitter (``prev_r``, ``refresh``) and two in the
+       allocation unit (``o_hold`` and the default of the entry's narrow flag,
+       which the multiply stage sets). Whether they are equivalent was not
+       judged.
    * - Mutant rows M007 and M018 are waived and not proved.
      - The two designs hold different register or RAM contents, and neither
        fault shows at a port (Mutant survivors).
