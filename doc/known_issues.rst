@@ -183,6 +183,14 @@ Implementation
 
    * - issue
      - reason
+   * - The last ``.ci/run`` used 284.5 minutes of processor time, above the
+       budget of about 200, and took 59.4 minutes on 8 cores.
+     - It shared the machine with the equivalence proofs and X checks of
+       ``make pnr`` for its first 28 minutes, and the run before, on the tree
+       before, used 183.3 minutes. This tree adds 12 tests of a few seconds
+       each. The run was not repeated alone, so whether the budget is met, and
+       whether a two-core machine finishes within 120 minutes, is not known
+       on this tree.
    * - Full-size synthesis meets the layout estimate by only 27 ps in the
        equities build and 72 ps in the futures build (``make synth``), with
        ideal-clock slacks of -300.72 and -198.85 ps. Neither build was laid

@@ -2895,7 +2895,22 @@ formal                              4 passed, 0 failed
 whole ``.ci/run``                   591 passed, 0 failed
 ==================================  =====================================================
 
-The last ``.ci/run``, on a clean clone of this tree with the table readout
+The last ``.ci/run``, on a clean clone of this tree with the layout flow
+mends (the commit before the documents that give its layouts), ran with the
+defaults (eight jobs) on 8 cores, as root with an empty home folder. For its
+first 28 minutes the equivalence proofs and X checks of both reduced builds
+of ``make pnr`` ran on the same machine. It passed 1,038 checks with none
+failed in 59.4 minutes and used 284.5 minutes of processor time (266.7 user
+and 17.8 system, from the shell's ``time``), against 183.3 minutes for the
+run before, of which the test step took 159.9 by the runner's count: lint
+31, test 680 with 3 known issues run (the INSTR_CANCEL miss and
+top_table_stall_flip_cmd_mass with its futures twin), elab 31, mutants 133,
+coverage 156 (98.5% of lines, 5,426 of 5,511, and 98.4% of branches, 1,651
+of 1,678, every bin of the eight cover points hit) and formal 7. It was not
+run again alone, so the processor time of this tree's ``.ci/run`` without
+other load is not known (Known issues).
+
+The ``.ci/run`` before it, on a clean clone of the tree with the table readout
 mend, ran with the defaults (eight jobs) on 8 cores, as root with an empty
 home folder, while ``make perf`` ran the throughput and long register bus
 runs on the same machine. It passed 1,026 checks with none failed in 42.8

@@ -88,7 +88,7 @@ Figures of the futures build are marked. Every figure names the make target
 that measured it. The synthesis, layout and netlist-test rows were measured
 on this tree, with the layout flow mends. The throughput rows were measured
 on the tree before, with the TBL_INDEX write answered once its entry is
-loaded, and the coverage row in that tree's `.ci/run`. This tree changes the
+loaded, and the coverage row in this tree's `.ci/run`. This tree changes the
 RTL there only in the pro-rata allocation unit's emitter and share dividers,
 whose new forms were each proved equal to the old one, module by module. The INSTR_CANCEL row is of the tree with the sequencing and idle
 mends, the pro-rata fill and first-fill rows of the tree with exact level
@@ -120,7 +120,7 @@ its fills.
 | auction uncross within 200 cycles plus two per occupied level, with icebergs | a book with 32 icebergs at the cut level and icebergs at every third level: 671 cycles for 300 levels (limit 800) at the equities, 16-gateway and futures points, 263 and 267 for 100 levels (limit 400), 8,263 for 4,096 levels (limit 8,392); met | `make test` (top_iceberg_uncross\*), `make perf` (top_iceberg_uncross_futures_large) |
 | stop orders: a triggered stop's steps, printed and not judged against the architecture's budget of one remove step | 3 steps of its own (lookup, level record, trigger) before the steps of the order it becomes, and a fourth when its bitmap word empties; 13 steps for an operation that triggers a stop, against 4 for the operation alone and 6 for the stop's market order alone; an operation that triggers nothing takes the same steps as without stops (judged exactly for nine operations); missed against the budget | `make test` (match_stop_steps) |
 | the random mix with stops (20% of new orders) and icebergs (20%), no gaps and every output ready, printed and not judged | equities 3.036 cycles a message (20,000 in 60,726 cycles), futures 3.818 (20,000 in 76,363 cycles), no model error | `make perf` (top_stop_random_rate, top_stop_random_rate_futures) |
-| 90% of lines and branches | on the tree before, the whole coverage list (unit tests and the top-level tests of both builds) in the last `.ci/run`: 98.4% of lines (5,382 of 5,467) and 98.4% of branches (1,627 of 1,654), every bin of the eight cover points of the test plan reached, top_iceberg_event at the top included, 156 checks passed (146 tests) and none failed; met | `make coverage` |
+| 90% of lines and branches | on this tree, the whole coverage list (unit tests and the top-level tests of both builds) in the last `.ci/run`: 98.5% of lines (5,426 of 5,511) and 98.4% of branches (1,651 of 1,678), every bin of the eight cover points of the test plan reached, top_iceberg_event at the top included, 156 checks passed (146 tests) and none failed; met | `make coverage` |
 | 320 MHz on ASAP7, full size | plain `make synth` on this tree: equities build 1,403,371 cells, +27 ps by the synthesis tool's layout estimate (latest path from the order store's macro read to the core's market data register), -300.72 ps with an ideal clock; futures build 2,188,389 cells, +72 ps by the estimate (from pre-trade's instrument table read into the unit that works out the REF and TICK arguments of an admin command), -198.85 ps with an ideal clock; met by the estimate in both. On the tree before: +27 ps and -161 ps. No layout at full size. Synthesis times the memory macros with their typical views, so a path that starts at a macro pin is not known at the slow corner (Known issues) | `make synth` |
 | layout at reduced size: routed, no DRC, no negative slack at WC and BC, equivalent | on this tree, plain `make pnr` on a clean checkout, all seven tops at once, one attempt, 7 passed and 0 failed in 160 minutes: equities WC setup +137.44 ps, hold +74.39 ps, BC +1,301.76 / +16.65 ps; futures WC +150.99 / +69.64 ps, BC +1,240.46 / +12.36 ps; `lme_match` WC +266.37 / +67.98, BC +1,501.38 / +21.49; `lme_seq` WC +254.64 / +91.06, BC +1,399.35 / +29.45; `lme_journal` WC +27.70 / +88.81, BC +1,244.30 / +24.98; `lme_regs` WC +242.98 / +82.92, BC +1,356.59 / +34.25; `lme_freelist` WC +1,312.83 / +97.16, BC +1,585.34 / +34.49. The flow's own final timing of both corners is met in every layout (lowest hold +12.31 ps, futures), every synthesis meets its layout estimate (futures +34 ps), and no layout has a route DRC, antenna, slew, capacitance or unrouted-net violation. Equivalence: equities 63 of 63 kept units proved equal to their RTL, futures 67 of 67 (the pro-rata units proved inside `lme_match`), `lme_match` 28 of 28, and every routed netlist equal to its synthesized one. Setup at WC fell from the tree before in the equities, futures and `lme_journal` layouts with the larger hold margin (Known issues). The memory macros are timed at their typical corner at both WC and BC, so setup at WC and hold at BC on paths from or to a macro pin are not known from these figures (Known issues) | `make pnr` |
 | top-level test of the netlist | on this tree, in the same `make pnr`: the routed netlists of both reduced builds ran top_smoke from unknown values and passed, with every control output known after reset, and the routed `lme_regs`, `lme_freelist`, `lme_journal`, `lme_seq` and `lme_match` passed their own gate tests | the X check step of `make pnr` |
