@@ -183,6 +183,13 @@ Implementation
 
    * - issue
      - reason
+   * - Plain ``make pnr`` runs all seven tops at once and needed about 22 GB
+       of memory while both builds were routed, on a machine of 24 GB.
+     - A full-size futures synthesis started beside it was ended by the kernel
+       for want of memory, and an earlier plain run beside other work filled
+       the disk with the flow's step databases, which the layout step now
+       deletes once a top's flow ends. ``make synth`` and other large runs
+       must not share the machine with it.
    * - The last ``.ci/run`` used 284.5 minutes of processor time, above the
        budget of about 200, and took 59.4 minutes on 8 cores.
      - It shared the machine with the equivalence proofs and X checks of
