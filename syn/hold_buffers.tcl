@@ -5,12 +5,8 @@ if {[info commands repair_timing_flow] eq ""} {
   proc repair_timing {args} {
     repair_timing_flow {*}$args -max_buffer_percent 80
     # hold buffers can load a net past its slew or capacitance limit, and no later step
-    # repairs that, so the design is repaired again with the flow's margins
-    set margins {}
-    foreach {name option} {SLEW_MARGIN -slew_margin CAP_MARGIN -cap_margin} {
-      if {[info exists ::env($name)]} { lappend margins $option $::env($name) }
-    }
-    repair_design {*}$margins
+    # repairs that, so the design is repaired again, as the flow does with its margins
+    repair_design_helper
   }
 }
 
